@@ -1,0 +1,153 @@
+Microarchitecture
+=================
+
+This note gives the units of the block and the contracts between them. What is
+seen at the block's own ports is in the interface specification. The records
+named here are defined in ``hum_pkg`` and are passed to each unit as type
+parameters, and every unit takes the one configuration struct ``hum_cfg_t``.
+
+Conventions
+-----------
+
+* A *handshake* port has ``*_valid`` and ``*_ready``. A transfer happens in a
+  cycle where both are high. Valid never waits for ready, and the payload holds
+  while valid is high and ready is low.
+* A *pulse* port has ``*_valid`` only. The receiver takes one transfer in every
+  cycle where valid is high.
+* Every unit leaves reset with its outputs idle. A unit with a RAM to clear runs
+  its own initialization sweep and raises ``init_done``. The top level holds
+  every stream input off until all of them are done.
+* Indices are those of the large build. The small build uses their low bits.
+* ``func = host * funcs_per_host + local``, and ``queue = func * classes + class``.
+  ``hum_pkg::func_host`` maps a function to its host without a divider.
+
+Receive data flow
+-----------------
+
+.. code-block:: text
+
+   s_rx --> rx_ingress --frame--> rx_admission --enq--> queue_mgr --deq--> read_engine --> host_egress --> m_host[h]
+                |    ^                 |    |               ^   |              |    |
+                |    +----decision-----+    |charge         |   |grant/done    |    |release
+                |                           v            grant  v              |    v
+                +--write/reclaim--> cell_buffer <--reserve  rx_host_sched[h]   |   acct
+                                        ^                                      |
+                                        +------walk/read/copy done-------------+
+
+Unit contracts
+--------------
+
+Ingress and admission
+~~~~~~~~~~~~~~~~~~~~~
+
+``frm`` (handshake, ``rx_frame_t``)
+  One per frame, in arrival order, sent when the frame's first beat is taken
+  into the skid FIFO. Ingress may run ahead of the beats it still holds.
+  ``bad`` is set for an empty bitmap or a class at or above the configured
+  number of classes, and admission then tries no copy.
+
+``dec`` (pulse, ``dec_keep``)
+  One per frame, in frame order. ``dec_keep`` is high as soon as one copy of the
+  frame is admitted, which is when its ``ncells`` cells are reserved, and low
+  when every copy was dropped. Ingress holds the frame's beats until then, and
+  discards them unwritten on a low ``dec_keep``.
+
+``eop`` (pulse, ``rx_eop_t``)
+  One per kept frame, after its last beat. ``drop`` is set when the frame must
+  be dropped whole (error flag, tkeep fault, length mismatch in either
+  direction). Ingress itself returns the unused reservation and hands the
+  written chain to the reclaim walker. Admission then releases the charges of
+  every admitted copy, or enqueues the copies in bitmap order when ``drop`` is
+  clear.
+
+Admission, queue manager and cell buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cb_avail`` (cell buffer output)
+  Free cells not reserved, registered. A reservation made in cycle ``t`` is
+  seen in ``t + 1``.
+
+``rsv`` (pulse, ``rsv_cells``)
+  Reserves cells. Admission issues it only from the stage that read
+  ``cb_avail``, so a reservation never exceeds what is free.
+
+``rsv_ret`` (pulse, ``rsv_ret_cells``)
+  Returns reserved cells that were never written.
+
+``pd_avail`` (queue manager output)
+  Free PDs, dummies excluded, registered, with the same one-cycle rule.
+
+``enq`` (handshake, ``qm_enq_t``)
+  Appends a PD to a queue. An enqueue is visible to a dequeue of the same queue
+  from the next cycle, and a same-cycle enqueue is forwarded into the empty test.
+
+Ingress and cell buffer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``wr`` (handshake, ``cb_wr_t``) and ``wr_ptr``
+  One cell write. ``wr_ptr`` is the cell allocated, valid in the handshake
+  cycle. Writes with ``sop`` clear start a chain link from the previous write.
+  Ingress writes only cells that were reserved.
+
+``rcl_in`` (handshake, ``cb_chain_t``)
+  A chain of ``ncells`` cells from ``head`` to return to the free lists.
+
+Read engine and cell buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``walk`` (handshake, ``cb_walk_t``) and ``walk_rsp`` (pulse, ``cb_walk_rsp_t``)
+  A link read. The response comes exactly one cycle after the handshake, so a
+  context can follow a chain at one cell per cycle.
+
+``rd`` (handshake, ``cb_rd_t``) and ``rd_rsp`` (pulse, ``cb_rd_rsp_t``)
+  A data read. The response comes ``CB_RD_LAT`` cycles after the handshake.
+  ``rd_ready`` is low only before ``init_done``. ``free`` returns the cell to
+  its bank once read, so a cell released in cycle ``t`` can be claimed in
+  ``t + 1``.
+
+``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``)
+  The end of one copy of a replicated frame (read, flushed or discarded).
+  Responses come in request order. ``copy_rsp_last`` is high for the copy that
+  completes the count, whose chain then goes to the reclaim walker.
+
+``rcl_rd`` (handshake, ``cb_chain_t``)
+  A discarded unicast chain to return.
+
+Schedulers and queue manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``q_nonempty`` (queue manager output)
+  One flop per queue.
+
+``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
+  One active grant per output. The grant engine dequeues frames of the queue
+  while the remaining credit is positive, the queue is not empty and fewer than
+  ``desc`` frames were taken, and only while the output has a free slot. It
+  then reports the bytes and frames taken and why it stopped.
+
+``pcie_credit[o]`` (scheduler output) and ``pcie_take[o]`` (pulse)
+  Host credit in cells, registered. The grant engine commits a frame only when
+  its cells fit ``pcie_credit[o]``, and takes them in the same cycle. The
+  grant waits, without ending, until they fit.
+
+``deq`` (handshake, ``qm_deq_t``) and ``slot_free[o]`` (pulse)
+  One PD per cycle at most. A PD for output ``o`` is sent only against a slot
+  credit, of which there are ``egress_frames`` per output. A slot returns when
+  the frame's last beat leaves the host link. PDs with ``discard`` need no slot.
+
+Read engine and accounts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rel`` (pulse, ``acct_copy_t``)
+  A copy's charges, released when its last cell has been read or it has been
+  discarded.
+
+``hr_rel`` (pulse, ``acct_hr_t``)
+  A frame's port headroom charge, released when its chain is freed.
+
+Registers
+~~~~~~~~~
+
+``hum_csr`` drives the active configuration ``rx_cfg_t``. A commit copies the
+shadow tables into it in one cycle, once every consumer has raised its
+``commit_ack`` at a decision boundary, and pulses ``cfg_commit`` in that cycle.

@@ -1,0 +1,322 @@
+// Build configurations, field widths and the records passed between units.
+package hum_pkg;
+
+  // FIXED FIGURES
+  localparam int unsigned DATA_W = 1024;
+  localparam int unsigned KEEP_W = DATA_W / 8;
+  localparam int unsigned CELL_BYTES = 128;
+  localparam int unsigned CELL_SHIFT = 7;
+  localparam int unsigned MIN_FRAME = 60;
+  localparam int unsigned MAX_FRAME = 9216;
+  localparam int unsigned MAX_FRAME_CELLS = 72;
+  localparam int unsigned QUANTUM_BYTES = 2048;
+
+  // FIELD WIDTHS
+  // Records are sized for the large build. The small build uses the same records
+  // and only the low bits of each index, while RAM widths follow the configuration.
+  localparam int unsigned MAX_HOSTS = 4;
+  localparam int unsigned MAX_PORTS = 2;
+  localparam int unsigned MAX_FUNCS = 260;
+  localparam int unsigned MAX_CLASSES = 8;
+  localparam int unsigned MAX_QUEUES = 2080;
+  localparam int unsigned HOST_W = 2;
+  localparam int unsigned PORT_W = 1;
+  localparam int unsigned FUNC_W = 9;
+  localparam int unsigned LOCAL_W = 7;  // function within its host
+  localparam int unsigned CLASS_W = 3;
+  localparam int unsigned QUEUE_W = 12;
+  localparam int unsigned CELL_W = 15;
+  localparam int unsigned PD_W = 16;
+  localparam int unsigned LEN_W = 14;
+  localparam int unsigned NCELL_W = 7;  // 1 to 72 cells
+  localparam int unsigned COPY_W = 9;  // copies of one frame, up to 260
+  localparam int unsigned CNT_W = 16;  // cell occupancy counters and limits
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned ALPHA_W = 4;  // alpha = 2^(code - 6), code 0 to 9
+  localparam int unsigned DESC_W = 16;  // RX descriptor credits per function
+  localparam int unsigned PCIE_W = 16;  // PCIe posted-write credits per host, in cells
+  localparam int unsigned CREDIT_W = 16;  // signed byte credit of a grant
+  localparam int unsigned HANDLE_W = 16;  // TX doorbell handle
+  localparam int unsigned APB_ADDR_W = 16;
+
+  // UNIT TIMING
+  localparam int unsigned CB_RD_LAT = 3;  // cell read handshake to data
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned hosts;
+    int unsigned ports;
+    int unsigned funcs_per_host;  // VFs plus the PF, which is the last local
+    int unsigned functions;
+    int unsigned classes;
+    int unsigned queues;
+    int unsigned rx_cells;
+    int unsigned rx_banks;
+    int unsigned tx_cells;
+    int unsigned tx_banks;
+    int unsigned tag_w;  // WFQ finish tag and key width
+    int unsigned tag_frac;  // fraction bits of a tag
+    int unsigned skid_beats;  // RX ingress skid FIFO depth
+    int unsigned egress_frames;  // frames in flight per output
+    int unsigned default_headroom;  // cells per lossless port and priority
+  } hum_cfg_t;
+
+  localparam hum_cfg_t HUM_CFG_LARGE = '{
+      hosts: 4,
+      ports: 2,
+      funcs_per_host: 65,
+      functions: 260,
+      classes: 8,
+      queues: 2080,
+      rx_cells: 32768,
+      rx_banks: 16,
+      tx_cells: 8192,
+      tx_banks: 8,
+      tag_w: 20,
+      tag_frac: 4,
+      skid_beats: 16,
+      egress_frames: 8,
+      default_headroom: 416
+  };
+
+  localparam hum_cfg_t HUM_CFG_SMALL = '{
+      hosts: 2,
+      ports: 1,
+      funcs_per_host: 17,
+      functions: 34,
+      classes: 4,
+      queues: 136,
+      rx_cells: 4096,
+      rx_banks: 8,
+      tx_cells: 2048,
+      tx_banks: 8,
+      tag_w: 20,
+      tag_frac: 4,
+      skid_beats: 16,
+      egress_frames: 8,
+      default_headroom: 416
+  };
+
+  // POOLS
+  typedef enum logic [1:0] {
+    POOL_MIN      = 2'd0,
+    POOL_SHARED   = 2'd1,
+    POOL_HEADROOM = 2'd2
+  } pool_e;
+
+  // GRANT END REASONS
+  typedef enum logic [1:0] {
+    GRANT_CREDIT = 2'd0,  // byte credit spent
+    GRANT_EMPTY  = 2'd1,  // queue ran empty
+    GRANT_DESC   = 2'd2,  // descriptor budget spent
+    GRANT_ABORT  = 2'd3   // function disabled or flushed
+  } grant_end_e;
+
+  // PACKET DESCRIPTOR
+  // Function and class are implied by the queue that holds the PD.
+  typedef struct packed {
+    logic [CELL_W-1:0]  head;
+    logic [LEN_W-1:0]   len;
+    logic [PORT_W-1:0]  port;
+    pool_e              pool;
+    logic               hr_frame;  // frame holds a port headroom charge
+    logic               ecn;
+    logic [COPY_W-1:0]  copies;  // admitted copies of the frame
+  } pd_t;
+
+  // RX INGRESS TO ADMISSION
+  typedef struct packed {
+    logic [MAX_FUNCS-1:0] bitmap;
+    logic [PORT_W-1:0]    port;
+    logic [CLASS_W-1:0]   tclass;
+    logic [LEN_W-1:0]     len;
+    logic [NCELL_W-1:0]   ncells;
+    logic                 bad;  // descriptor error, no copy is tried
+  } rx_frame_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0]  head;
+    logic [NCELL_W-1:0] written;  // cells written
+    logic               drop;  // error, tkeep fault, overrun or underrun
+  } rx_eop_t;
+
+  // QUEUE MANAGER
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    pd_t                pd;
+  } qm_enq_t;
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0]         queue;
+    logic signed [CREDIT_W-1:0] credit;  // byte credit, positive at grant start
+    logic [DESC_W-1:0]          desc;  // frames the grant may take
+  } qm_grant_t;
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0]  queue;
+    logic [CREDIT_W-1:0] bytes;
+    logic [DESC_W-1:0]   frames;
+    grant_end_e          reason;
+  } qm_grant_done_t;
+
+  // Dequeued PD for the read side. Flushed PDs carry discard.
+  typedef struct packed {
+    logic [HOST_W-1:0]  out;
+    logic [QUEUE_W-1:0] queue;
+    pd_t                pd;
+    logic               discard;
+  } qm_deq_t;
+
+  // CELL BUFFER
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic              sop;
+  } cb_wr_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0] ptr;
+    logic [HOST_W-1:0] tag;
+  } cb_walk_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0] next;
+    logic [HOST_W-1:0] tag;
+  } cb_walk_rsp_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0] ptr;
+    logic [HOST_W-1:0] tag;
+    logic              last;  // last cell of the copy
+    logic              free;  // return the cell once read
+  } cb_rd_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [HOST_W-1:0] tag;
+    logic              last;
+  } cb_rd_rsp_t;
+
+  // End of one copy of a replicated frame. The copy that completes the count frees
+  // the chain through the reclaim walker.
+  typedef struct packed {
+    logic [CELL_W-1:0]  head;
+    logic [NCELL_W-1:0] ncells;
+    logic [COPY_W-1:0]  copies;
+  } cb_copy_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0]  head;
+    logic [NCELL_W-1:0] ncells;
+  } cb_chain_t;
+
+  // ACCOUNTING
+  typedef struct packed {
+    logic [FUNC_W-1:0]  func;
+    logic [CLASS_W-1:0] tclass;
+    logic [PORT_W-1:0]  port;
+    pool_e              pool;
+    logic [NCELL_W-1:0] ncells;
+  } acct_copy_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [NCELL_W-1:0] ncells;
+  } acct_hr_t;
+
+  // RX EGRESS
+  typedef struct packed {
+    logic [FUNC_W-1:0]  func;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+    logic               ecn;
+  } rx_side_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    rx_side_t          side;
+  } rx_beat_t;
+
+  // RX EVENTS FOR COUNTERS
+  typedef enum logic [2:0] {
+    EV_ADMIT         = 3'd0,
+    EV_DROP_LOSSY    = 3'd1,
+    EV_DROP_LOSSLESS = 3'd2,
+    EV_MARK          = 3'd3,
+    EV_ERROR         = 3'd4,
+    EV_DELIVER       = 3'd5
+  } rx_event_e;
+
+  typedef struct packed {
+    rx_event_e          kind;
+    logic [FUNC_W-1:0]  func;
+    logic [CLASS_W-1:0] tclass;
+    logic [PORT_W-1:0]  port;
+    logic [LEN_W-1:0]   len;
+  } rx_event_t;
+
+  // ACTIVE RX CONFIGURATION FROM THE REGISTERS
+  typedef struct packed {
+    logic [MAX_FUNCS-1:0]                         func_enable;
+    logic [MAX_FUNCS-1:0][WEIGHT_W-1:0]           func_weight;
+    logic [MAX_FUNCS-1:0][CNT_W-1:0]              func_min;
+    logic [MAX_FUNCS-1:0][ALPHA_W-1:0]            func_alpha;
+    logic [CNT_W-1:0]                             shared_size;
+    logic [MAX_HOSTS-1:0][CNT_W-1:0]              host_quota;
+    logic [MAX_PORTS-1:0][MAX_CLASSES-1:0]        lossless;
+    logic [MAX_PORTS-1:0][MAX_CLASSES-1:0][CNT_W-1:0] headroom;
+    logic [MAX_PORTS-1:0][MAX_CLASSES-1:0][CNT_W-1:0] xoff_thr;
+    logic [MAX_PORTS-1:0][MAX_CLASSES-1:0][CNT_W-1:0] xon_thr;
+    logic [MAX_CLASSES-1:0]                       ecn_enable;
+    logic [MAX_CLASSES-1:0][CNT_W-1:0]            ecn_thr;  // queue depth in cells
+    logic [MAX_CLASSES-1:0]                       class_strict;
+    logic [MAX_CLASSES-1:0][WEIGHT_W-1:0]         class_weight;
+  } rx_cfg_t;
+
+  // HELPERS
+  function automatic logic [NCELL_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
+    logic [LEN_W:0] rounded;
+    rounded = {1'b0, len} + (LEN_W + 1)'(CELL_BYTES - 1);
+    return NCELL_W'(rounded >> CELL_SHIFT);
+  endfunction
+
+  // Host of a function by comparison, because functions per host is not a power of two.
+  function automatic logic [HOST_W-1:0] func_host(input hum_cfg_t cfg,
+                                                  input logic [FUNC_W-1:0] func);
+    logic [HOST_W-1:0] host;
+    host = '0;
+    for (int unsigned h = 1; h < cfg.hosts; h++) begin
+      if (func >= FUNC_W'(h * cfg.funcs_per_host)) host = HOST_W'(h);
+    end
+    return host;
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] queue_of(input hum_cfg_t cfg,
+                                                  input logic [FUNC_W-1:0] func,
+                                                  input logic [CLASS_W-1:0] tclass);
+    return QUEUE_W'(func) * QUEUE_W'(cfg.classes) + QUEUE_W'(tclass);
+  endfunction
+
+  // Classes per function is a power of two in both builds, so these are bit selects.
+  function automatic logic [FUNC_W-1:0] queue_func(input hum_cfg_t cfg,
+                                                   input logic [QUEUE_W-1:0] queue);
+    return FUNC_W'(queue >> $clog2(cfg.classes));
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] queue_class(input hum_cfg_t cfg,
+                                                     input logic [QUEUE_W-1:0] queue);
+    return CLASS_W'(queue & QUEUE_W'(cfg.classes - 1));
+  endfunction
+
+  // alpha * free as a shift: code 6 is alpha = 1
+  function automatic logic [CNT_W+3:0] alpha_scale(input logic [ALPHA_W-1:0] code,
+                                                   input logic [CNT_W-1:0] free);
+    logic [CNT_W+3:0] wide;
+    wide = {4'd0, free};
+    if (code >= 4'd6) return wide << (code - 4'd6);
+    return wide >> (4'd6 - code);
+  endfunction
+
+endpackage
