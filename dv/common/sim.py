@@ -1,0 +1,61 @@
+"""Verilator build and cocotb run shared by every test."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = ROOT / "build"
+
+COMPILE_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-WIDTHTRUNC",
+    "-Wno-WIDTHEXPAND",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "-O2",
+]
+
+
+def rtl(*names):
+    """Paths of RTL files found by file name anywhere under rtl/."""
+    found = []
+    for name in names:
+        hits = sorted(RTL.rglob(name))
+        if len(hits) != 1:
+            raise FileNotFoundError(f"{name}: {len(hits)} matches under rtl/")
+        found.append(hits[0])
+    return found
+
+
+def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
+        extra_args=(), plusargs=(), extra_env=None):
+    """Build once into build/NAME and run the tests of TEST_MODULE."""
+    runner = get_runner("verilator")
+    build_dir = BUILD / name
+    jobs = str(max(1, min(4, os.cpu_count() or 1)))
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        build_args=COMPILE_ARGS + ["-j", jobs] + list(extra_args),
+    )
+    xml = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        extra_env=extra_env or {},
+        results_xml=str(build_dir / "results.xml"),
+    )
+    total, failed = get_results(xml)
+    assert total > 0, f"{name}: no test ran"
+    assert failed == 0, f"{name}: {failed} of {total} failed"
