@@ -97,6 +97,47 @@ package hum_pkg;
       default_headroom: 416
   };
 
+  // UNIT CONFIGURATIONS
+  // Units built once per direction or per scheduler take one of these instead of
+  // hum_cfg_t. The functions below derive them from the build.
+  typedef struct packed {
+    int unsigned n;  // candidates
+    int unsigned key_w;
+    int unsigned slices_per_stage;
+  } sel_cfg_t;
+
+  typedef struct packed {
+    int unsigned cells;
+    int unsigned banks;
+    int unsigned outputs;
+  } cb_cfg_t;
+
+  typedef struct packed {
+    int unsigned queues;
+    int unsigned classes;
+    int unsigned pds;  // one per cell plus one dummy per queue
+    int unsigned outputs;
+    int unsigned egress_frames;
+  } qm_cfg_t;
+
+  function automatic cb_cfg_t cb_cfg_rx(input hum_cfg_t cfg);
+    return '{cells: cfg.rx_cells, banks: cfg.rx_banks, outputs: cfg.hosts};
+  endfunction
+
+  function automatic qm_cfg_t qm_cfg_rx(input hum_cfg_t cfg);
+    return '{
+        queues: cfg.queues,
+        classes: cfg.classes,
+        pds: cfg.rx_cells + cfg.queues,
+        outputs: cfg.hosts,
+        egress_frames: cfg.egress_frames
+    };
+  endfunction
+
+  function automatic sel_cfg_t sel_cfg_rx(input hum_cfg_t cfg);
+    return '{n: cfg.funcs_per_host, key_w: cfg.tag_w, slices_per_stage: 3};
+  endfunction
+
   // POOLS
   typedef enum logic [1:0] {
     POOL_MIN      = 2'd0,
