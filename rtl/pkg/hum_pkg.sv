@@ -183,18 +183,18 @@ package hum_pkg;
 
   // QUEUE MANAGER
   typedef struct packed {
-    logic [QUEUE_W-1:0] queue;
+    logic [QUEUE_W-1:0] qid;
     pd_t                pd;
   } qm_enq_t;
 
   typedef struct packed {
-    logic [QUEUE_W-1:0]         queue;
+    logic [QUEUE_W-1:0]         qid;
     logic signed [CREDIT_W-1:0] credit;  // byte credit, positive at grant start
     logic [DESC_W-1:0]          desc;  // frames the grant may take
   } qm_grant_t;
 
   typedef struct packed {
-    logic [QUEUE_W-1:0]  queue;
+    logic [QUEUE_W-1:0]  qid;
     logic [CREDIT_W-1:0] bytes;
     logic [DESC_W-1:0]   frames;
     grant_end_e          reason;
@@ -203,7 +203,7 @@ package hum_pkg;
   // Dequeued PD for the read side. Flushed PDs carry discard.
   typedef struct packed {
     logic [HOST_W-1:0]  out;
-    logic [QUEUE_W-1:0] queue;
+    logic [QUEUE_W-1:0] qid;
     pd_t                pd;
     logic               discard;
   } qm_deq_t;
@@ -342,13 +342,13 @@ package hum_pkg;
 
   // Classes per function is a power of two in both builds, so these are bit selects.
   function automatic logic [FUNC_W-1:0] queue_func(input hum_cfg_t cfg,
-                                                   input logic [QUEUE_W-1:0] queue);
-    return FUNC_W'(queue >> $clog2(cfg.classes));
+                                                   input logic [QUEUE_W-1:0] qid);
+    return FUNC_W'(qid >> $clog2(cfg.classes));
   endfunction
 
   function automatic logic [CLASS_W-1:0] queue_class(input hum_cfg_t cfg,
-                                                     input logic [QUEUE_W-1:0] queue);
-    return CLASS_W'(queue & QUEUE_W'(cfg.classes - 1));
+                                                     input logic [QUEUE_W-1:0] qid);
+    return CLASS_W'(qid & QUEUE_W'(cfg.classes - 1));
   endfunction
 
   // alpha * free as a shift: code 6 is alpha = 1
