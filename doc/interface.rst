@@ -1,0 +1,949 @@
+Interface Specification
+=======================
+
+Humidity-TM is the shared-buffer traffic manager of a multi-host 2x100GbE NIC.
+On the receive side (RX) it takes frames from the MAC and steering logic,
+admits one copy per destination function into a shared cell buffer and
+schedules the copies onto one AXI4-Stream per PCIe host. On the transmit side
+(TX) it takes doorbells from the DMA engine, fetches each frame once buffer
+space is reserved for it and schedules the frames onto the network ports. This
+note specifies everything seen at the ports of ``hum_top`` and in its
+registers. Where the reference model or a test and the RTL disagree, this note
+decides which one is fixed.
+
+Figures are given for the large build, with the small build in parentheses
+where it differs.
+
+.. list-table:: Build sizes
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Figure
+     - Large
+     - Small
+   * - Hosts
+     - 4
+     - 2
+   * - Network ports
+     - 2
+     - 1
+   * - Functions per host (VFs plus one PF)
+     - 65
+     - 17
+   * - Functions
+     - 260
+     - 34
+   * - Traffic classes
+     - 8
+     - 4
+   * - Queues per direction
+     - 2,080
+     - 136
+   * - RX cells of 128 bytes
+     - 32,768
+     - 4,096
+   * - TX cells of 128 bytes
+     - 8,192
+     - 2,048
+
+Function ``f = host * funcs_per_host + local``. Locals below
+``funcs_per_host - 1`` are the host's VFs and the last local is its PF. The
+queue of function ``f`` and class ``c`` is ``q = f * classes + c`` in each
+direction. A frame of ``len`` bytes occupies ``n = ceil(len / 128)`` cells.
+Frame lengths run from 60 to 9,216 bytes, so ``n`` runs from 1 to 72.
+
+Conventions
+-----------
+
+* Everything runs on ``clk`` at 360 MHz. All inputs are sampled and all
+  outputs change at the rising edge.
+* A stream transfer (a *beat*) takes place in a cycle where ``tvalid`` and
+  ``tready`` are both high. ``tvalid`` never waits for ``tready``, and data,
+  ``tkeep``, ``tlast``, ``tuser`` and sideband hold while ``tvalid`` is high
+  and ``tready`` is low. The same holds for ``valid``/``ready`` handshakes.
+* A *pulse* port has a ``valid`` and no ready. The block takes one transfer in
+  every cycle where ``valid`` is high.
+* The first beat of a frame is the first beat after ``rst_n`` rises and every
+  beat after a ``tlast`` beat.
+* Byte 0 of a beat is ``tdata[7:0]``, qualified by ``tkeep[0]``. Bytes are in
+  frame order from byte 0 upward.
+* Cycle counts are in ``clk`` cycles. Counts of cells are in 128-byte cells.
+
+Ports
+-----
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``clk``
+     - 1
+     - in
+     - Clock, 360 MHz.
+   * - ``rst_n``
+     - 1
+     - in
+     - Reset, active low. Asserted asynchronously, released synchronously to
+       ``clk`` by logic outside the block.
+   * - ``irq``
+     - 1
+     - out
+     - Interrupt, high while any enabled bit of ``INT_STATUS`` is set. Level,
+       registered.
+
+RX ingress stream
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning and sampling
+   * - ``s_rx_tdata``
+     - 1024
+     - in
+     - Frame data, 128 bytes per beat.
+   * - ``s_rx_tkeep``
+     - 128
+     - in
+     - Byte enables. All ones on every beat except the last, and contiguous
+       from byte 0 on the last beat.
+   * - ``s_rx_tlast``
+     - 1
+     - in
+     - Last beat of the frame.
+   * - ``s_rx_tuser``
+     - 1
+     - in
+     - Frame error from the MAC. Sampled with the ``tlast`` beat only.
+   * - ``s_rx_tvalid``
+     - 1
+     - in
+     - Beat valid.
+   * - ``s_rx_tready``
+     - 1
+     - out
+     - Beat accepted. Low during reset and the initialization sweep, and
+       whenever the skid FIFO is full.
+   * - ``s_rx_port``
+     - 1
+     - in
+     - Network port of arrival, 0 to ``ports - 1``. Sampled with the first beat.
+   * - ``s_rx_bitmap``
+     - ``functions``
+     - in
+     - Destination functions, one bit per function. Sampled with the first
+       beat.
+   * - ``s_rx_class``
+     - 3
+     - in
+     - Traffic class (PFC priority), 0 to ``classes - 1``. Sampled with the
+       first beat.
+   * - ``s_rx_len``
+     - 14
+     - in
+     - Frame length in bytes, 60 to 9,216. Sampled with the first beat.
+
+RX host links
+~~~~~~~~~~~~~
+
+There is one stream per host ``h``. The sideband of a frame is valid and
+constant on every beat of the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``m_host_tdata[h]``
+     - 1024
+     - out
+     - Frame data.
+   * - ``m_host_tkeep[h]``
+     - 128
+     - out
+     - Byte enables, with the same rules as ingress.
+   * - ``m_host_tlast[h]``
+     - 1
+     - out
+     - Last beat of the frame.
+   * - ``m_host_tvalid[h]``
+     - 1
+     - out
+     - Beat valid. It may fall between beats of a frame.
+   * - ``m_host_tready[h]``
+     - 1
+     - in
+     - Beat accepted by the DMA engine. It may stay low for any time, which
+       holds up this host only.
+   * - ``m_host_func[h]``
+     - 9
+     - out
+     - Destination function of the copy.
+   * - ``m_host_class[h]``
+     - 3
+     - out
+     - Traffic class.
+   * - ``m_host_len[h]``
+     - 14
+     - out
+     - Frame length in bytes.
+   * - ``m_host_ecn[h]``
+     - 1
+     - out
+     - The copy was ECN-marked at admission. The frame bytes are never
+       modified.
+
+RX credit returns
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``rx_desc_valid``
+     - 1
+     - in
+     - Pulse. Adds ``rx_desc_count`` receive descriptors to function
+       ``rx_desc_func``.
+   * - ``rx_desc_func``
+     - 9
+     - in
+     - Function, sampled with ``rx_desc_valid``. Values at or above
+       ``functions`` are ignored.
+   * - ``rx_desc_count``
+     - 8
+     - in
+     - Descriptors added, 0 to 255.
+   * - ``pcie_cred_valid[h]``
+     - 1
+     - in
+     - Pulse per host. Adds ``pcie_cred_cells[h]`` cells of PCIe posted-write
+       credit to host ``h``.
+   * - ``pcie_cred_cells[h]``
+     - 8
+     - in
+     - Credit added, in 128-byte cells, 0 to 255.
+
+TX doorbells and fetches
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``s_db_valid``
+     - 1
+     - in
+     - Doorbell valid.
+   * - ``s_db_ready``
+     - 1
+     - out
+     - Doorbell accepted. Low during reset and the initialization sweep.
+   * - ``s_db_func``
+     - 9
+     - in
+     - Function that owns the frame.
+   * - ``s_db_class``
+     - 3
+     - in
+     - Traffic class.
+   * - ``s_db_len``
+     - 14
+     - in
+     - Frame length in bytes, 60 to 9,216.
+   * - ``s_db_handle``
+     - 16
+     - in
+     - Opaque handle, returned with the fetch.
+   * - ``m_dbc_valid``
+     - 1
+     - out
+     - Pulse. Returns one doorbell credit of queue ``m_dbc_queue``.
+   * - ``m_dbc_queue``
+     - 12
+     - out
+     - TX queue ``f * classes + c`` of the returned credit.
+   * - ``m_fetch_valid``
+     - 1
+     - out
+     - Fetch command valid.
+   * - ``m_fetch_ready``
+     - 1
+     - in
+     - Fetch command accepted by the DMA engine.
+   * - ``m_fetch_func``, ``m_fetch_class``, ``m_fetch_len``, ``m_fetch_handle``
+     - 9, 3, 14, 16
+     - out
+     - The doorbell being fetched.
+
+TX fetched data
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``s_txd_tdata``, ``s_txd_tkeep``, ``s_txd_tlast``
+     - 1024, 128, 1
+     - in
+     - Fetched frame, with the same beat rules as RX ingress.
+   * - ``s_txd_tuser``
+     - 1
+     - in
+     - Fetch error. Sampled with the ``tlast`` beat only.
+   * - ``s_txd_tvalid``
+     - 1
+     - in
+     - Beat valid.
+   * - ``s_txd_tready``
+     - 1
+     - out
+     - Beat accepted. Low during reset and the initialization sweep.
+
+TX network ports
+~~~~~~~~~~~~~~~~
+
+There is one stream per port ``p``. The sideband is valid and constant on
+every beat of the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``m_port_tdata[p]``, ``m_port_tkeep[p]``, ``m_port_tlast[p]``
+     - 1024, 128, 1
+     - out
+     - Frame data, with the same beat rules as RX ingress.
+   * - ``m_port_tvalid[p]``
+     - 1
+     - out
+     - Beat valid. It may fall between beats of a frame.
+   * - ``m_port_tready[p]``
+     - 1
+     - in
+     - Beat accepted by the MAC.
+   * - ``m_port_func[p]``, ``m_port_class[p]``, ``m_port_len[p]``
+     - 9, 3, 14
+     - out
+     - Source function, class and length of the frame.
+
+Priority flow control
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``xoff_req[p][c]``
+     - ``ports`` x ``classes``
+     - out
+     - Level, registered. High asks the MAC to send XOFF for priority ``c`` on
+       port ``p``, low asks for XON.
+   * - ``pause_rx[p][c]``
+     - ``ports`` x ``classes``
+     - in
+     - Level. High while the link partner has paused priority ``c`` on port
+       ``p``. Sampled every cycle.
+
+APB
+~~~
+
+APB4 slave with a 16-bit byte address and 32-bit data. The registers are
+specified under `Registers`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Width
+     - Dir
+     - Meaning
+   * - ``paddr``
+     - 16
+     - in
+     - Byte address. Bits 1:0 are ignored.
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1 each
+     - in
+     - APB4 control.
+   * - ``pwdata``
+     - 32
+     - in
+     - Write data.
+   * - ``pstrb``
+     - 4
+     - in
+     - Write byte strobes. A byte lane with its strobe low is not written.
+   * - ``pprot``
+     - 3
+     - in
+     - Ignored.
+   * - ``prdata``
+     - 32
+     - out
+     - Read data, valid in the cycle ``pready`` is high. Zero on an error.
+   * - ``pready``
+     - 1
+     - out
+     - Transfer done. Low while ``rst_n`` is low.
+   * - ``pslverr``
+     - 1
+     - out
+     - Transfer failed, valid in the cycle ``pready`` is high.
+
+Receive path
+------------
+
+RX ingress
+~~~~~~~~~~
+
+A frame is a run of beats ending with ``tlast``. Its sideband (port, bitmap,
+class and length) is sampled with the first beat and ignored on later beats.
+The frame is stored whole before any copy is sent to a host. A well-formed
+frame of ``len`` bytes has exactly ``n = ceil(len / 128)`` beats, every beat
+but the last has all 128 ``tkeep`` bits set, and the last beat has
+``len - 128 * (n - 1)`` bits set, contiguous from byte 0.
+
+Ingress checks each frame as below. A frame that fails any check is dropped
+whole, no copy of it reaches a host, and it adds exactly one to the ingress
+error counter, whatever the number of faults it has. The count is made when
+the frame's ``tlast`` beat is accepted.
+
+.. list-table:: Ingress checks
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Fault
+     - Found at
+     - Action
+   * - Length outside 60 to 9,216
+     - First beat
+     - Descriptor error. No copy is tried.
+   * - Empty bitmap
+     - First beat
+     - Descriptor error. No copy is tried.
+   * - Class at or above ``classes``
+     - First beat
+     - Descriptor error. No copy is tried.
+   * - Port at or above ``ports``
+     - First beat
+     - Descriptor error. No copy is tried.
+   * - Long frame: beat ``n + 1`` arrives without ``tlast`` having been seen
+     - First surplus beat
+     - Data error. Nothing more is written, and every beat up to and
+       including the next ``tlast`` is accepted and discarded.
+   * - Short frame: ``tlast`` on a beat before beat ``n``
+     - ``tlast`` beat
+     - Data error.
+   * - Length mismatch on beat ``n``: ``tlast`` with the wrong number of
+       ``tkeep`` bits
+     - ``tlast`` beat
+     - Data error.
+   * - ``tkeep`` fault: a beat other than the last not all ones, or a last
+       beat whose ones are not contiguous from byte 0 or are all zero
+     - That beat
+     - Data error.
+   * - ``tuser`` high with ``tlast``
+     - ``tlast`` beat
+     - Data error.
+
+An *unterminated* frame is a long frame whose ``tlast`` is late or missing. It
+is handled as a long frame. Ingress keeps accepting and discarding beats until
+``tlast`` arrives, so the source must end every frame. There is no timeout.
+
+A frame with a descriptor error never reaches admission. For a frame with a
+data error, admission decides and counts its copies as usual at the first
+beat, and all of them are dropped when the frame ends. Their charges are then
+released.
+
+``s_rx_tready`` is low during reset and the initialization sweep, and whenever
+the skid FIFO is full. The skid FIFO holds ``skid_beats`` (16) beats. Beats
+leave it once admission has decided the frame's first copy, so ``tready``
+also falls while admission works through a backlog of copies (see
+`Known issues`_).
+
+Admission
+~~~~~~~~~
+
+For each set bit of the bitmap, lowest function first, admission decides one
+copy per cycle. A copy for function ``f`` (host ``h``), class ``c``, arrival
+port ``p`` and ``n`` cells goes through these steps in order and stops at the
+first that applies.
+
+1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
+   watchdog drop mode, if no packet descriptor (PD) is free, or if this is the
+   first admitted copy of the frame and fewer than ``n`` physical cells are
+   free and unreserved.
+2. **MIN pool** if ``min_used[f] + n <= min[f]``.
+3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
+   shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
+   host_quota[h]`` hold.
+4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
+   frame already holds a headroom charge from an earlier copy or
+   ``headroom_used[p][c] + n <= headroom[p][c]``.
+5. **Refused** otherwise.
+
+``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
+from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
+and a right shift rounds down. ``S`` is the ``SHARED_SIZE`` register.
+
+The accounts are in cells and are charged per copy, except the headroom of a
+port and priority, which is charged per frame.
+
+.. list-table:: Accounts
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Account
+     - Holds
+   * - ``min_used[f]``
+     - Cells of ``f``'s copies in the MIN pool.
+   * - ``shared_used[f]``
+     - Cells of ``f``'s copies in the SHARED pool.
+   * - ``shared_total``
+     - Cells of all copies in the SHARED pool.
+   * - ``host_used[h]``
+     - Cells of all copies of ``h``'s functions, in every pool.
+   * - ``depth[q]``
+     - Cells of the copies held for queue ``q``, in every pool.
+   * - ``lossless_used[p][c]``
+     - Cells of the copies of class ``c`` from port ``p`` in the MIN and SHARED
+       pools, while ``c`` is lossless on ``p``.
+   * - ``headroom_used[p][c]``
+     - ``n`` for each frame from port ``p`` with class ``c`` that holds a
+       headroom charge.
+
+The first copy of a frame placed in the HEADROOM pool charges ``n`` to
+``headroom_used[p][c]``. Later copies of that frame that reach step 4 are
+admitted without a new charge, whatever the headroom left. The charge is
+returned when the frame's cells are freed, which is after its last copy has
+been read or discarded.
+
+A copy holds its charges until its last cell has been read onto the host link,
+or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
+waiting in a host's output and frames being streamed therefore count.
+
+A copy is refused as a **lossless drop** when its class is lossless on its
+port and it was refused at step 1 for lack of a PD or of cells, or at step 5.
+Every other refused copy is a **lossy drop**, including copies refused
+because the function is disabled or in FLR. Copies refused in watchdog drop
+mode are counted as lossy drops and as watchdog drops.
+
+An admitted copy of a lossy class is **ECN-marked** if ECN is enabled for its
+class and ``depth[q]`` after the copy's charge is greater than the class mark
+threshold. Lossless copies are never marked.
+
+Each copy decision is one event for the counters: admitted, admitted and
+marked, lossy drop or lossless drop. Admitted copies of a frame later dropped
+for a data error stay counted as admitted.
+
+Software keeps the pools within the buffer (see `Register rules`_). The
+physical check in step 1 stops an overrun when the rule is broken.
+
+Replication and queues
+~~~~~~~~~~~~~~~~~~~~~~
+
+The frame is stored once. Every admitted copy becomes a PD on the tail of
+queue ``(f, c)``, and the copies of a frame enter their queues at the end of
+the frame in bitmap order, lowest function first, one per cycle. The cells are
+freed once, after the last copy has been read or discarded.
+
+* Every queue is FIFO.
+* A host receives its frames in grant order (see below), and every frame is
+  sent whole, with no beats of another frame between its first and last beat.
+* The order of frames on different host links is free.
+
+Host scheduler
+~~~~~~~~~~~~~~
+
+Each host link has its own scheduler. It picks a function by weighted fair
+queuing (WFQ) and serves classes inside the function.
+
+**Eligibility.** Function ``f`` is eligible when it is enabled, not in FLR,
+has at least one non-empty queue and has a non-zero descriptor count. PCIe
+credit is not part of eligibility.
+
+**WFQ.** Each function has a finish tag ``T[f]`` and a weight ``w[f]`` of 1 to
+255. The host keeps a virtual time ``V``. Among eligible functions the
+scheduler picks the smallest ``max(T[f] - V, 0)``, ties going to the first
+function at or after a round-robin pointer, which then moves past the winner.
+After a decision ``V`` takes ``max(V, T[f])`` and ``T[f]`` grows by the fixed
+charge ``2048 / w[f]``. Tags have ``tag_frac`` (4) fraction bits, and the
+charge is exact over any run of decisions to within one unit of ``2^-4``: the
+integer part of ``2048 * 16 / w`` is added each time, and a residue of the
+remainders adds one more unit whenever it reaches ``w``. Tags of idle
+functions are raised to ``V`` by a background sweep. Weight changes take
+effect at a commit.
+
+**Byte credit.** Each decision adds 2,048 bytes to the function's signed byte
+credit ``C[f]``. The function is then served while ``C[f] > 0``. A grant
+passes the queue and the credit to the grant engine, which dequeues frames of
+that queue while the credit left is positive, the queue is not empty and the
+function's descriptor count is not zero. The bytes taken are subtracted, so
+``C[f]`` can go negative by up to one frame less one byte, and a negative
+credit is carried into the next decision, which may then issue no grant.
+A positive credit is cleared to zero when all of the function's queues have
+run empty or its descriptor count reaches zero.
+
+**Classes.** While ``C[f] > 0``, the highest backlogged strict class of ``f``
+is served first. When no strict class is backlogged, the weighted classes are
+served by deficit round robin. Each weighted queue keeps a signed deficit
+``D[q]``. When the class pointer arrives at a backlogged weighted class, that
+queue's deficit grows by ``128 * class_weight[c]`` bytes. The queue is granted
+``min(C[f], D[q])``, its deficit and the function credit both lose the bytes
+taken, and the pointer moves to the next backlogged weighted class when
+``D[q]`` is no longer positive or the queue runs empty. A queue that runs empty
+has a positive deficit cleared to zero. A negative deficit is carried.
+
+The fairness target is that two continuously backlogged functions ``i`` and
+``j`` on one host link receive bytes ``S_i`` and ``S_j`` with ``|S_i / w_i -
+S_j / w_j| <= G / w_i + G / w_j``, where ``G = 2048 + 9216``. The exact grant
+sequence depends on pipeline timing and is not specified. Tests check the
+bound.
+
+**PCIe credit.** One frame takes ``n`` cells of its host's PCIe credit and one
+descriptor of its function. A grant whose next frame needs more credit than
+the host has waits, without ending, until enough credit has returned. This
+holds up only that host.
+
+Credit returns
+~~~~~~~~~~~~~~
+
+* Descriptor counts are per function and PCIe credits are per host. Both are
+  zero after reset and after an FLR of the function (descriptors only).
+* A return pulse adds its count. A frame dequeued in the same cycle subtracts
+  its own at the same time, and both take effect.
+* A count that would pass 65,535 saturates at 65,535 and sets the overflow
+  flag of its kind (``DESC_OVF`` for any function, ``PCIE_OVF[h]`` per host)
+  in ``INT_STATUS``.
+* Returns are taken from the first cycle after ``rst_n`` rises, including the
+  initialization sweep. A descriptor return for a function in FLR is counted
+  and then cleared when the FLR completes.
+
+PFC and watchdog
+~~~~~~~~~~~~~~~~
+
+Only a (port, priority) pair whose class is lossless on that port takes part.
+For every other pair ``xoff_req`` is low.
+
+**XOFF.** ``xoff_req[p][c]`` rises when ``lossless_used[p][c] >=
+xoff_thr[p][c]`` or ``headroom_used[p][c] > 0``. It falls when
+``lossless_used[p][c] <= xon_thr[p][c]`` and ``headroom_used[p][c] == 0``. When
+both conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of
+the charge or release that crossed the threshold. The defaults (both
+thresholds 0xFFFF) raise XOFF on headroom alone.
+
+**Headroom.** The default headroom of 416 cells per lossless port and priority
+covers two 9,216-byte frames (144 cells), 1.5 us at 100 Gb/s of 129-byte
+frames (252 cells) and 20 cells of skid FIFO and XOFF latency. Lossless
+operation is guaranteed when the link partner stops within 1.5 us of the XOFF
+request leaving the block.
+
+**Watchdog.** A lossless queue is a queue whose class is lossless on at least
+one port. The watchdog divides time into ticks of ``WDOG_TICK`` cycles. A tick
+is *stalled* for a lossless queue when the queue is non-empty at the end of
+the tick and either
+
+* no frame was dequeued from it during the tick, or
+* ``xoff_req[p][c]`` was high for its class ``c`` on some port ``p`` through
+  the whole tick and the queue was never empty during the tick.
+
+The second case catches a queue that drains slowly while XOFF is held, by
+occupancy or by headroom. After ``WDOG_LIMIT`` consecutive stalled ticks the
+queue enters drop mode, and it does so before the end of the next tick. In
+drop mode the queue is flushed, its cells and headroom are returned, new
+copies for it are refused and counted as watchdog drops, and ``WDOG`` is set
+in ``INT_STATUS``. After ``WDOG_RECOVERY`` ticks in drop mode it returns to
+lossless operation. A limit of zero turns the watchdog off.
+
+Transmit path
+-------------
+
+Doorbells
+~~~~~~~~~
+
+Each TX queue ``(f, c)`` has a doorbell FIFO of 4 entries. The DMA engine
+holds 4 doorbell credits per queue after reset and spends one per doorbell.
+When a doorbell leaves its FIFO (its fetch is issued, or it is discarded), the
+credit is returned on ``m_dbc_valid`` with the queue number, at most one per
+cycle. ``s_db_ready`` is low only during reset and the initialization sweep,
+and for short stalls, so one full queue never blocks another.
+
+A doorbell with a length outside 60 to 9,216, a class at or above ``classes``
+or a function at or above ``functions`` is discarded, its credit is returned
+and it is counted as a TX error. A doorbell for a disabled function or one in
+FLR is discarded and its credit returned. A doorbell sent without a credit,
+to a full FIFO, is discarded without a credit return and sets ``DB_OVF`` in
+``INT_STATUS``.
+
+Fetches
+~~~~~~~
+
+Before it fetches a frame of ``n`` cells for queue ``(f, c)`` on port ``p``
+(the port that ``f`` is bound to), the fetch scheduler reserves the cells
+against all of these:
+
+* the function quota ``tx_quota[f]``,
+* the class cap ``tx_quota[f] >> tx_cap_shift[c]`` on ``f``'s cells of class
+  ``c``,
+* the (port, class) cap ``tx_pc_cap[p][c]`` on all cells of port ``p`` and
+  class ``c``,
+* the TX buffer of ``tx_cells`` cells.
+
+A reservation becomes held cells when the frame arrives and is released when
+the cells have been read out or the frame is dropped, so the TX buffer never
+drops for lack of space. Fetches go round-robin over functions, then over the
+classes of a function, among queues whose head doorbell fits. A queue at a cap
+is skipped until room is released. Up to one fetch is issued per cycle.
+
+Two rules keep rate-limited and large frames from being starved:
+
+* **Token debt.** A function's fetched but not yet sent bytes are subtracted
+  from its tokens, and no fetch is issued for it while the result is negative.
+  The token check at the port scheduler also applies.
+* **Cap claim.** When the head doorbell of a queue fits its function's quota
+  and class cap but not its (port, class) cap, that queue claims the cap. Other
+  fetches against the same (port, class) cap are held until the claiming fetch
+  fits and is issued. The (port, class) caps must sum to no more than the TX
+  buffer, so a claim is always met once enough frames have left.
+
+Fetched data
+~~~~~~~~~~~~
+
+The DMA engine answers every fetch exactly once, in fetch order, with one
+frame on ``s_txd`` of the fetched length, or with a frame that has ``tuser``
+high with ``tlast``. The data checks of RX ingress apply against the fetch
+length. A frame that fails them (long, short, unterminated, ``tkeep`` fault
+or ``tuser``) is dropped, its reservation is released and it is counted as a
+TX error. A good frame is enqueued on TX queue ``(f, c)``.
+
+Port scheduler
+~~~~~~~~~~~~~~
+
+Every function is bound to one port by ``TX_FUNC.PORT``. Per port, strict
+classes are served first in descending class order, then weighted classes by
+WFQ on class tags with a charge of ``2048 / tx_class_weight[c]`` per decision.
+Within the chosen class, WFQ runs over the functions bound to the port, with
+the tags, fixed charge and byte credit of the host scheduler kept per
+function and class. A queue's positive byte credit is cleared when the queue
+runs empty, and a negative credit is carried.
+
+**Token buckets.** Each function with a non-zero ``TX_RATE`` has a token
+bucket of signed bytes. A sweep adds ``TX_RATE`` bytes every
+``TX_TOKEN_PERIOD`` cycles, up to ``TX_BURST``. Frames are debited at dequeue.
+A function with negative tokens is not eligible at the port. A rate of zero
+means no limit.
+
+**Received PFC.** While ``pause_rx[p][c]`` is high, class ``c`` is not chosen
+on port ``p``, and a grant of class ``c`` stops at the next frame boundary.
+After ``pause_rx[p][c]`` rises, at most two maximum frames (18,432 bytes) of
+class ``c`` still start on port ``p``. A frame already started is always
+finished.
+
+Function-level reset
+--------------------
+
+Software starts an FLR of function ``f`` by writing ``FLR_CTRL``. One FLR runs
+at a time. While it runs:
+
+* ``f`` is disabled at once. Admission refuses its copies, the schedulers
+  mask it, its active grants end at the next frame boundary and its doorbells
+  are discarded with their credits returned.
+* Its RX and TX queues are flushed while other traffic runs.
+* A frame of ``f`` already started on a host link or port is finished. Frames
+  of ``f`` waiting behind it are discarded.
+* An RX frame still arriving loses its copy for ``f`` at the end of the
+  frame, and its other copies proceed. Cells shared with other functions stay
+  until their last copy is done.
+* Outstanding fetches of ``f`` are answered by the DMA engine as usual and
+  dropped.
+
+The FLR completes when every account of ``f`` is zero, frames in flight
+included. Its tags are then set to ``V``, its byte credits, deficits,
+descriptor count and tokens are cleared, ``FLR_STATUS.BUSY`` falls, ``DONE``
+rises and ``FLR`` is set in ``INT_STATUS``. The function stays disabled until
+software enables it again and commits.
+
+Configuration commit
+--------------------
+
+Writes to configuration registers go to a shadow copy, and reads return the
+shadow. The block runs on an active copy. A write of 1 to ``COMMIT.REQ``
+raises a commit request. Each consumer of the configuration (admission, host
+schedulers, PFC and the TX units) acknowledges at its next decision boundary,
+and in the cycle after all have acknowledged the whole shadow is copied to
+the active copy at once. ``COMMIT.REQ`` then reads 0, ``STATUS.COMMIT_DONE``
+is set and ``COMMIT`` is set in ``INT_STATUS``.
+
+* A shadow write that completes in the cycle of the copy reaches the active
+  copy at the next commit.
+* A write to ``COMMIT`` while a request is pending has no further effect.
+* ``STATUS.COMMIT_DONE`` is cleared by the next request.
+* A commit can change any field while traffic runs. Frames already admitted
+  keep the pools they were charged to. A lower ``alpha`` or ``min`` below a
+  function's current use refuses its new copies until its use falls.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Admission charge and release of one account in one cycle
+     - The account moves by the difference.
+   * - Consecutive copies of one frame, or of back-to-back frames, for one
+       account
+     - Each decision sees the charges of every earlier decision.
+   * - Last free cell released and a frame needing it
+     - A cell freed in cycle ``t`` can be reserved from cycle ``t + 1``.
+   * - Enqueue and dequeue on one queue in one cycle
+     - The enqueued frame is never lost. If the dequeue empties the queue,
+       the new frame is its next head.
+   * - Credit return and frame dequeue on one count in one cycle
+     - Both apply. Saturation is applied to the result.
+   * - Copies of one frame to several functions of one host
+     - Each copy is scheduled on its own queue. Their order on the host link
+       is free.
+   * - XOFF set and clear conditions true together
+     - XOFF is kept.
+   * - ``pause_rx`` rising during a frame
+     - The frame is finished.
+   * - Two TX queues whose head doorbells fit in one cycle
+     - The order of their fetches is free, subject to the round-robin and cap
+       claim rules.
+   * - Doorbell credit returns of different queues
+     - Their order is free.
+   * - Shadow write and commit copy at the same edge
+     - The copy takes the value from before the write.
+   * - ``INT_STATUS`` write-1-to-clear and a new event on the same bit
+     - The bit stays set.
+   * - Counter read and counter event in one cycle
+     - The read returns the value without the event.
+   * - FLR of a function holding one copy of a replicated frame
+     - The other copies are delivered whole and the cells are freed once.
+   * - Descriptor return for a function in FLR
+     - Counted, then cleared at FLR completion.
+
+Reset
+-----
+
+``rst_n`` resets the whole block, which has one clock and no other reset. The
+function-level reset is specified above.
+
+While ``rst_n`` is low, every stream output has ``tvalid`` low, every
+``tready`` and ``s_db_ready`` are low, ``m_fetch_valid``, ``m_dbc_valid``,
+``xoff_req``, ``pready`` and ``irq`` are low, and no input is taken. A frame
+in progress on any stream is abandoned. The sinks must discard a partial
+frame, and a source must start again with a first beat.
+
+After ``rst_n`` rises, an initialization sweep builds the free lists and
+clears the queue tables and statistics. It takes about 2,100 cycles. During
+the sweep every stream input holds ``tready`` low and doorbells are refused.
+Tests wait for ``tready`` and treat more than 4,096 cycles as a hang.
+``STATUS.INIT_DONE`` rises when the sweep ends. APB accesses work from the
+first cycle after ``rst_n`` rises. An access that needs an initialized RAM
+(the statistics window) holds ``pready`` low until the sweep is done.
+
+Reset leaves the following state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - State
+     - After reset
+   * - Cell buffers, queues, accounts, headroom charges
+     - Empty and zero.
+   * - Descriptor counts and PCIe credits
+     - Zero.
+   * - Doorbell credits held by the DMA engine
+     - 4 per TX queue.
+   * - Tags, virtual times, byte credits, deficits, tokens
+     - Zero. Token buckets start empty.
+   * - Watchdog
+     - Every queue in lossless operation.
+   * - Shadow and active configuration
+     - The reset values in the register tables, in both copies.
+   * - Counters, statistics, ``INT_STATUS``, ``INT_ENABLE``
+     - Zero.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Known issues
+------------
+
+* A replicated frame takes one admission cycle per set bit of its bitmap, and
+  ingress ``tready`` falls while that backlog drains. Sustained replicated
+  traffic above about ``360M / copies`` frames per second (about 1 Gb/s of
+  64-byte broadcast to 260 functions) therefore holds off the whole ingress
+  without raising XOFF, and the MAC can lose lossless frames. The throughput
+  target applies to unicast traffic.
+* Replicated lossless frames use one PD per copy but charge headroom once per
+  frame. PDs can run out before headroom does, and lossless copies are then
+  refused as lossless drops.
+
+Current build
+-------------
+
+These interfaces are held idle in the current build: inputs are not taken and
+outputs stay low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Interface
+     - State
+   * - TX doorbells (``s_db``, ``m_dbc``)
+     - ``s_db_ready`` and ``m_dbc_valid`` low.
+   * - TX fetches (``m_fetch``)
+     - ``m_fetch_valid`` low.
+   * - TX fetched data (``s_txd``)
+     - ``s_txd_tready`` low.
+   * - TX network ports (``m_port``)
+     - ``m_port_tvalid`` low.
+   * - PFC requests (``xoff_req``)
+     - Low. ``pause_rx`` is ignored.
+   * - FLR (``FLR_CTRL``, ``FLR_STATUS``)
+     - Not present. Accesses end with PSLVERR.

@@ -1,0 +1,432 @@
+The registers sit on the APB4 slave. Every access, read or write, takes one
+wait state: ``pready`` is low in the first cycle of the access phase and high
+in the second. Accesses to the statistics window may take more. ``pprot`` is
+ignored and bits 1:0 of ``paddr`` are ignored.
+
+An access ends with ``pslverr`` high, and changes nothing, when:
+
+* the address is not listed for the build (an index at or above the build's
+  number of hosts, ports, classes or functions is not listed),
+* it writes a read-only register,
+* it writes a weight of zero or an alpha code above 9 (the value checked is
+  the one that would result after the byte strobes are applied).
+
+A failed read returns zero. Register names and fields are also given in the C
+header ``sw/hum_regs.h``.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Type
+     - Meaning
+   * - RO
+     - Read only. A write fails.
+   * - RW
+     - Read and write, taking effect at once.
+   * - RWS
+     - Read and write to the shadow copy. The block uses the value after the
+       next commit. Reads return the shadow.
+   * - W1C
+     - Read, and write 1 to clear a bit.
+   * - CNT
+     - 64-bit event counter in two words, read only. Reading the low word
+       latches the high word of the same counter, and reading the high word
+       returns the latched value. Counters wrap at ``2^64``.
+
+Register map
+~~~~~~~~~~~~
+
+Registers marked *not built* are part of the specification, but in the
+current build an access to them ends with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 10 52
+
+   * - Address
+     - Name
+     - Type
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x48554D54.
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000 (major 1, minor 0).
+   * - 0x0008
+     - ``BUILD``
+     - RO
+     - Sizes of the build.
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - Initialization, commit and overflow state.
+   * - 0x0014
+     - ``INT_STATUS``
+     - W1C
+     - Sticky event flags.
+   * - 0x0018
+     - ``INT_ENABLE``
+     - RW
+     - Interrupt enables, same layout as ``INT_STATUS``.
+   * - 0x001C
+     - ``COMMIT``
+     - RW
+     - Commit request.
+   * - 0x0020
+     - ``SHARED_SIZE``
+     - RWS
+     - Shared pool size ``S`` in cells.
+   * - 0x0030 + 4h
+     - ``HOST_QUOTA[h]``
+     - RWS
+     - Host quota in cells.
+   * - 0x0040
+     - ``WDOG_TICK``
+     - RWS
+     - Watchdog tick in cycles. Not built.
+   * - 0x0044
+     - ``WDOG_LIMIT``
+     - RWS
+     - Stalled ticks before drop mode. Not built.
+   * - 0x0048
+     - ``WDOG_RECOVERY``
+     - RWS
+     - Ticks in drop mode. Not built.
+   * - 0x0050
+     - ``FLR_CTRL``
+     - RW
+     - FLR start. Not built.
+   * - 0x0054
+     - ``FLR_STATUS``
+     - RO
+     - FLR state. Not built.
+   * - 0x0060
+     - ``TX_TOKEN_PERIOD``
+     - RWS
+     - Token refill period in cycles. Not built.
+   * - 0x0100
+     - ``CNT_ADMIT``
+     - CNT
+     - Admitted copies, marked ones included.
+   * - 0x0108
+     - ``CNT_DROP_LOSSY``
+     - CNT
+     - Lossy drops.
+   * - 0x0110
+     - ``CNT_DROP_LOSSLESS``
+     - CNT
+     - Lossless drops.
+   * - 0x0118
+     - ``CNT_MARK``
+     - CNT
+     - ECN-marked copies.
+   * - 0x0120
+     - ``CNT_ERROR``
+     - CNT
+     - RX frames with an ingress error.
+   * - 0x0128
+     - ``CNT_WDOG_DROP``
+     - CNT
+     - Copies refused in watchdog drop mode. Not built.
+   * - 0x0130
+     - ``CNT_TX_ERROR``
+     - CNT
+     - Bad doorbells and bad fetched frames. Not built.
+   * - 0x0200 + 4c
+     - ``CLASS[c]``
+     - RWS
+     - RX class settings.
+   * - 0x0300 + 4c
+     - ``TX_CLASS[c]``
+     - RWS
+     - TX class settings. Not built.
+   * - 0x0400 + 0x40p + 8c
+     - ``PC_HEADROOM[p][c]``
+     - RWS
+     - Lossless enable and headroom.
+   * - 0x0404 + 0x40p + 8c
+     - ``PC_THRESH[p][c]``
+     - RWS
+     - XOFF and XON thresholds.
+   * - 0x0480 + 0x20p + 4c
+     - ``TX_PC_CAP[p][c]``
+     - RWS
+     - TX (port, class) cap in cells. Not built.
+   * - 0x0600
+     - ``STAT_INDEX``
+     - RW
+     - Queue shown in the statistics window. Not built.
+   * - 0x0640 + 8k
+     - ``STAT[k]``
+     - CNT
+     - Statistics of the indexed queue, ``k`` = 0 to 6. Not built.
+   * - 0x0700 + 0x80p + 0x10c
+     - ``XOFF_TIME[p][c]``
+     - CNT
+     - Cycles with ``xoff_req[p][c]`` high. Not built.
+   * - 0x0708 + 0x80p + 0x10c
+     - ``PAUSE_TIME[p][c]``
+     - CNT
+     - Cycles with ``pause_rx[p][c]`` high. Not built.
+   * - 0x1000 + 4f
+     - ``FUNC[f]``
+     - RWS
+     - RX function settings.
+   * - 0x2000 + 8f
+     - ``TX_FUNC[f]``
+     - RWS
+     - TX quota, weight and port. Not built.
+   * - 0x2004 + 8f
+     - ``TX_RATE[f]``
+     - RWS
+     - TX token rate and burst. Not built.
+
+Fields
+~~~~~~
+
+Unlisted bits read as zero and ignore writes. Reset values apply to the shadow
+and to the active copy. ``rx_cells`` is 32,768 (4,096), and the default
+headroom is 416.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 20 44
+
+   * - Register
+     - Bits
+     - Reset
+     - Field
+   * - ``BUILD``
+     - 3:0
+     - 4 (2)
+     - ``HOSTS``
+   * -
+     - 7:4
+     - 2 (1)
+     - ``PORTS``
+   * -
+     - 11:8
+     - 8 (4)
+     - ``CLASSES``
+   * -
+     - 24:16
+     - 260 (34)
+     - ``FUNCTIONS``
+   * - ``STATUS``
+     - 0
+     - 0
+     - ``INIT_DONE``: the initialization sweep has finished.
+   * -
+     - 1
+     - 0
+     - ``COMMIT_PENDING``: a commit request is waiting.
+   * -
+     - 2
+     - 0
+     - ``COMMIT_DONE``: the last commit request has been applied.
+   * -
+     - 8
+     - 0
+     - ``DESC_OVF``: copy of ``INT_STATUS.DESC_OVF``.
+   * -
+     - 15:12
+     - 0
+     - ``PCIE_OVF``: copy of ``INT_STATUS.PCIE_OVF``.
+   * - ``INT_STATUS``
+     - 0
+     - 0
+     - ``COMMIT``: a commit was applied.
+   * -
+     - 2
+     - 0
+     - ``DB_OVF``: a doorbell arrived for a full FIFO.
+   * -
+     - 3
+     - 0
+     - ``WDOG``: a queue entered watchdog drop mode.
+   * -
+     - 4
+     - 0
+     - ``FLR``: an FLR completed.
+   * -
+     - 8
+     - 0
+     - ``DESC_OVF``: a descriptor count saturated.
+   * -
+     - 15:12
+     - 0
+     - ``PCIE_OVF``: the PCIe credit of host ``h`` (bit ``12 + h``) saturated.
+   * - ``COMMIT``
+     - 0
+     - 0
+     - ``REQ``: write 1 to request a commit. Reads 1 until it is applied.
+   * - ``SHARED_SIZE``
+     - 15:0
+     - ``rx_cells``
+     - ``S`` in cells.
+   * - ``HOST_QUOTA[h]``
+     - 15:0
+     - ``rx_cells``
+     - Cells that host ``h``'s functions may hold when taking the SHARED pool.
+   * - ``CLASS[c]``
+     - 15:0
+     - 0xFFFF
+     - ``ECN_THR``: ECN mark threshold, queue depth in cells.
+   * -
+     - 23:16
+     - 1
+     - ``WEIGHT``: DWRR weight, 1 to 255. The quantum is ``128 * WEIGHT``
+       bytes.
+   * -
+     - 24
+     - 0
+     - ``ECN_EN``: mark admitted lossy copies of this class.
+   * -
+     - 25
+     - 0
+     - ``STRICT``: serve the class ahead of the weighted classes.
+   * - ``PC_HEADROOM[p][c]``
+     - 15:0
+     - 416
+     - ``HEADROOM``: headroom in cells.
+   * -
+     - 31
+     - 0
+     - ``LOSSLESS``: class ``c`` is lossless on port ``p``.
+   * - ``PC_THRESH[p][c]``
+     - 15:0
+     - 0xFFFF
+     - ``XOFF``: XOFF threshold on ``lossless_used[p][c]``.
+   * -
+     - 31:16
+     - 0xFFFF
+     - ``XON``: XON threshold.
+   * - ``FUNC[f]``
+     - 15:0
+     - 0
+     - ``MIN``: guaranteed minimum in cells.
+   * -
+     - 23:16
+     - 1
+     - ``WEIGHT``: WFQ weight, 1 to 255.
+   * -
+     - 27:24
+     - 6
+     - ``ALPHA``: alpha code 0 to 9, alpha ``= 2^(ALPHA - 6)``.
+   * -
+     - 31
+     - 1
+     - ``ENABLE``: the function takes traffic.
+   * - ``WDOG_TICK``
+     - 23:0
+     - 0x10000
+     - Tick length in cycles. Values below ``queues`` act as ``queues``.
+   * - ``WDOG_LIMIT``
+     - 7:0
+     - 0
+     - Stalled ticks before drop mode. Zero turns the watchdog off.
+   * - ``WDOG_RECOVERY``
+     - 7:0
+     - 16
+     - Ticks in drop mode before lossless operation resumes.
+   * - ``FLR_CTRL``
+     - 8:0
+     - 0
+     - ``FUNC``: function to reset.
+   * -
+     - 31
+     - 0
+     - ``START``: write 1 to start. Fails while an FLR runs.
+   * - ``FLR_STATUS``
+     - 0
+     - 0
+     - ``BUSY``
+   * -
+     - 1
+     - 0
+     - ``DONE``: the last FLR has completed. Cleared by the next start.
+   * -
+     - 24:16
+     - 0
+     - ``FUNC``: function of the last FLR.
+   * - ``TX_TOKEN_PERIOD``
+     - 15:0
+     - 1024
+     - Cycles between refills. Values below ``functions`` act as
+       ``functions``.
+   * - ``TX_CLASS[c]``
+     - 7:0
+     - 1
+     - ``WEIGHT``: ETS weight, 1 to 255.
+   * -
+     - 8
+     - 0
+     - ``STRICT``
+   * -
+     - 19:16
+     - 0
+     - ``CAP_SHIFT``: class cap is the function quota shifted right by this.
+   * - ``TX_PC_CAP[p][c]``
+     - 15:0
+     - ``tx_cells / (ports * classes)``
+     - Cap in cells.
+   * - ``TX_FUNC[f]``
+     - 15:0
+     - 144
+     - ``QUOTA`` in cells.
+   * -
+     - 23:16
+     - 1
+     - ``WEIGHT``: WFQ weight, 1 to 255.
+   * -
+     - 24
+     - 0
+     - ``PORT``: port the function sends on.
+   * - ``TX_RATE[f]``
+     - 15:0
+     - 0
+     - ``RATE``: bytes added per refill. Zero means no limit.
+   * -
+     - 31:16
+     - 0xFFFF
+     - ``BURST``: bucket limit in bytes.
+   * - ``STAT_INDEX``
+     - 11:0
+     - 0
+     - ``QUEUE``
+   * - ``STAT[k]``
+     - 63:0
+     - 0
+     - ``k`` = 0 RX packets, 1 RX bytes, 2 RX drops, 3 RX marks, 4 TX packets,
+       5 TX bytes, 6 TX drops.
+
+Counters
+~~~~~~~~
+
+The global counters count the admission decisions and ingress errors of the
+RX path as specified under Admission and RX ingress. Several counters can
+count in one cycle. A read returns every event before the first cycle of
+its access phase, and the low and high words come from the same cycle when
+the low word is read first. Writes to counters fail.
+
+Register rules
+~~~~~~~~~~~~~~
+
+Software must keep these rules. The block does not check them.
+
+* ``sum(FUNC.MIN) + SHARED_SIZE + sum(HEADROOM of lossless pairs) <=
+  rx_cells``. A lossless class needs its headroom taken out of
+  ``SHARED_SIZE``.
+* ``XON < XOFF`` for hysteresis. With ``XON >= XOFF`` the pair still works,
+  but XOFF is kept while both conditions hold.
+* ``sum(TX_PC_CAP) <= tx_cells``.
+* ``TX_PC_CAP`` and ``TX_FUNC.QUOTA >> TX_CLASS.CAP_SHIFT`` are at least 72,
+  so that a maximum frame fits.
+* ``TX_RATE.BURST`` of a limited function is at least 9,216.
