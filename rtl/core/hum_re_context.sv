@@ -1,0 +1,239 @@
+// One host read context of the read engine.
+module hum_re_context
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type deq_t = hum_pkg::qm_deq_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PD ARRIVAL
+    input logic push_valid,
+    input deq_t push_pd,
+
+    // CHAIN WALK
+    output logic              walk_req,
+    output logic [CELL_W-1:0] walk_ptr,
+    input  logic              walk_take,      // walk handshake for this context
+    input  logic              walk_rsp_mine,  // walk response for this context
+    input  logic [CELL_W-1:0] walk_next,
+
+    // CELL READ
+    output logic              rd_req,   // a pointer is ready and the egress has room
+    output logic [CELL_W-1:0] rd_ptr,
+    output logic              rd_last,  // last cell of the PD
+    output deq_t              rd_pd,
+    input  logic              rd_take,
+
+    // EGRESS CREDIT
+    input logic egress_pop
+);
+
+  // The host egress FIFO holds this many beats, and every read in flight takes one.
+  localparam int unsigned EGRESS_BEATS = CB_RD_LAT + 5;
+  localparam int unsigned EGRESS_CNT_W = $clog2(EGRESS_BEATS + 1);
+
+  localparam int unsigned PDQ_DEPTH = CFG.egress_frames;
+  localparam int unsigned PDQ_IDX_W = (PDQ_DEPTH > 1) ? $clog2(PDQ_DEPTH) : 1;
+  localparam int unsigned PDQ_CNT_W = $clog2(PDQ_DEPTH + 1);
+  localparam logic [PDQ_IDX_W-1:0] PDQ_LAST = PDQ_IDX_W'(PDQ_DEPTH - 1);
+
+  // Three entries cover the walk round trip, so one context follows a chain at one
+  // cell per cycle.
+  localparam int unsigned PTRQ_DEPTH = 4;
+  localparam int unsigned PTRQ_IDX_W = 2;
+  localparam int unsigned PTRQ_CNT_W = 3;
+
+  // PD QUEUE
+  deq_t                    pdq                                                  [ PDQ_DEPTH];
+  logic [     NCELL_W-1:0] pdq_ncells                                           [ PDQ_DEPTH];
+  logic [   PDQ_IDX_W-1:0] pdq_wr_idx;
+  logic [   PDQ_IDX_W-1:0] pdq_load_idx;
+  logic [   PDQ_IDX_W-1:0] pdq_read_idx;
+  logic [   PDQ_CNT_W-1:0] pdq_waiting;  // PDs not yet loaded into the cursor
+  logic [   PDQ_CNT_W-1:0] pdq_held;  // PDs not yet fully read
+
+  // CURSOR
+  logic [     NCELL_W-1:0] remaining;  // links still to follow
+  logic [      CELL_W-1:0] cursor;
+  logic                    load;
+
+  // POINTER QUEUE
+  logic [      CELL_W-1:0] ptrq_ptr                                             [PTRQ_DEPTH];
+  logic [  PTRQ_DEPTH-1:0] ptrq_last;
+  logic [  PTRQ_DEPTH-1:0] ptrq_filled;
+  logic [  PTRQ_IDX_W-1:0] ptrq_wr_idx;
+  logic [  PTRQ_IDX_W-1:0] ptrq_rd_idx;
+  logic [  PTRQ_IDX_W-1:0] ptrq_fill_idx;  // slot waiting for the walk response
+  logic [  PTRQ_CNT_W-1:0] ptrq_count;
+  logic                    ptrq_room;
+  logic                    ptrq_push;
+
+  // EGRESS CREDIT
+  logic [EGRESS_CNT_W-1:0] egress_used;
+
+  // PD QUEUE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pdq_wr_idx   <= '0;
+      pdq_load_idx <= '0;
+      pdq_read_idx <= '0;
+      pdq_waiting  <= '0;
+      pdq_held     <= '0;
+    end else begin
+      if (push_valid) pdq_wr_idx <= (pdq_wr_idx == PDQ_LAST) ? '0 : pdq_wr_idx + 1'b1;
+      if (load) pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
+      if (rd_take && rd_last) begin
+        pdq_read_idx <= (pdq_read_idx == PDQ_LAST) ? '0 : pdq_read_idx + 1'b1;
+      end
+
+      if (push_valid && !load) pdq_waiting <= pdq_waiting + 1'b1;
+      else if (load && !push_valid) pdq_waiting <= pdq_waiting - 1'b1;
+
+      if (push_valid && !(rd_take && rd_last)) pdq_held <= pdq_held + 1'b1;
+      else if (rd_take && rd_last && !push_valid) pdq_held <= pdq_held - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      pdq[pdq_wr_idx]        <= push_pd;
+      pdq_ncells[pdq_wr_idx] <= cells_of_len(push_pd.pd.len);
+    end
+  end
+
+  // CURSOR
+  // A PD is loaded only once the previous chain is fully walked, and its head goes
+  // straight into the pointer queue.
+  assign load     = (remaining == '0) && (pdq_waiting != '0) && ptrq_room;
+  assign walk_req = (remaining != '0) && ptrq_room;
+  assign walk_ptr = walk_rsp_mine ? walk_next : cursor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining <= '0;
+      cursor    <= '0;
+    end else begin
+      if (load) begin
+        remaining <= pdq_ncells[pdq_load_idx] - 1'b1;
+        cursor    <= pdq[pdq_load_idx].pd.head;
+      end else begin
+        if (walk_take) remaining <= remaining - 1'b1;
+        if (walk_rsp_mine) cursor <= walk_next;
+      end
+    end
+  end
+
+  // POINTER QUEUE
+  // A walk reserves its slot at the handshake, and the response fills it one cycle
+  // later. Reads take slots in order, so an unfilled slot blocks the ones behind it.
+  assign ptrq_room = (ptrq_count != PTRQ_CNT_W'(PTRQ_DEPTH));
+  assign ptrq_push = load || walk_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptrq_wr_idx   <= '0;
+      ptrq_rd_idx   <= '0;
+      ptrq_fill_idx <= '0;
+      ptrq_count    <= '0;
+      ptrq_filled   <= '0;
+      ptrq_last     <= '0;
+    end else begin
+      if (ptrq_push) ptrq_wr_idx <= ptrq_wr_idx + 1'b1;
+      if (rd_take) ptrq_rd_idx <= ptrq_rd_idx + 1'b1;
+      if (walk_take) ptrq_fill_idx <= ptrq_wr_idx;
+
+      if (ptrq_push && !rd_take) ptrq_count <= ptrq_count + 1'b1;
+      else if (rd_take && !ptrq_push) ptrq_count <= ptrq_count - 1'b1;
+
+      if (rd_take) ptrq_filled[ptrq_rd_idx] <= 1'b0;
+      if (walk_rsp_mine) ptrq_filled[ptrq_fill_idx] <= 1'b1;
+      if (load) begin
+        ptrq_filled[ptrq_wr_idx] <= 1'b1;
+        ptrq_last[ptrq_wr_idx]   <= (pdq_ncells[pdq_load_idx] <= NCELL_W'(1));
+      end
+      if (walk_take) begin
+        ptrq_filled[ptrq_wr_idx] <= 1'b0;
+        ptrq_last[ptrq_wr_idx]   <= (remaining == NCELL_W'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) ptrq_ptr[ptrq_wr_idx] <= pdq[pdq_load_idx].pd.head;
+    if (walk_rsp_mine) ptrq_ptr[ptrq_fill_idx] <= walk_next;
+  end
+
+  // CELL READ
+  assign rd_req = (ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] &&
+      (egress_used != EGRESS_CNT_W'(EGRESS_BEATS));
+  assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
+  assign rd_last = ptrq_last[ptrq_rd_idx];
+  assign rd_pd = pdq[pdq_read_idx];
+
+  // EGRESS CREDIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_used <= '0;
+    end else if (rd_take && !egress_pop) begin
+      egress_used <= egress_used + 1'b1;
+    end else if (egress_pop && !rd_take) begin
+      egress_used <= egress_used - 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic               walk_take_q;
+  logic [NCELL_W-1:0] cells_read;  // cells of the PD at the read index already read
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_take_q <= 1'b0;
+      cells_read  <= '0;
+    end else begin
+      walk_take_q <= walk_take;
+      if (rd_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
+    end
+  end
+
+  a_pdq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid |-> (pdq_held != PDQ_CNT_W'(PDQ_DEPTH)));
+
+  a_pdq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pdq_waiting <= pdq_held);
+
+  a_walk_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take |-> walk_req);
+
+  a_walk_rsp_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_mine == walk_take_q);
+
+  a_ptrq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ptrq_count <= PTRQ_CNT_W'(PTRQ_DEPTH));
+
+  a_read_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_req);
+
+  a_read_active_pd :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> (pdq_held > pdq_waiting));
+
+  a_read_in_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take |-> (cells_read < pdq_ncells[pdq_read_idx]) &&
+      (rd_last == (cells_read == pdq_ncells[pdq_read_idx] - 1'b1)));
+
+  a_read_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_take && cells_read == '0) |-> (rd_ptr == rd_pd.pd.head));
+
+  a_egress_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) egress_used <= EGRESS_CNT_W'(EGRESS_BEATS));
+
+  a_egress_pop_known :
+  assert property (@(posedge clk) disable iff (!rst_n) egress_pop |-> (egress_used != '0));
+`endif
+
+endmodule

@@ -1,0 +1,315 @@
+// Copy ends of the read engine: copy counts, discarded chains and account releases.
+module hum_re_release
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type deq_t = hum_pkg::qm_deq_t,
+    parameter type copy_t = hum_pkg::cb_copy_t,
+    parameter type chain_t = hum_pkg::cb_chain_t,
+    parameter type rel_t = hum_pkg::acct_copy_t,
+    parameter type hr_t = hum_pkg::acct_hr_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // READ ENDS
+    input  logic read_end_valid,  // last cell of a copy read
+    input  deq_t read_end,
+    output logic read_end_room,
+
+    // DISCARDS
+    input  logic discard_valid,
+    output logic discard_ready,
+    input  deq_t discard,
+
+    // CELL BUFFER
+    output logic   copy_valid,
+    input  logic   copy_ready,
+    output copy_t  copy,
+    input  logic   copy_rsp_valid,
+    input  logic   copy_rsp_last,
+    output logic   rcl_rd_valid,
+    input  logic   rcl_rd_ready,
+    output chain_t rcl_rd,
+
+    // ACCOUNTS
+    output logic rel_valid,
+    output rel_t rel,
+    output logic hr_rel_valid,
+    output hr_t  hr_rel
+);
+
+  localparam int unsigned END_DEPTH = 4;
+  localparam int unsigned END_CNT_W = $clog2(END_DEPTH + 1);
+  localparam int unsigned PEND_DEPTH = 8;
+  localparam int unsigned PEND_CNT_W = $clog2(PEND_DEPTH + 1);
+  localparam int unsigned HR_DEPTH = 2;
+  localparam int unsigned HR_CNT_W = $clog2(HR_DEPTH + 1);
+
+  // Headroom of a replicated copy waiting for its copy count
+  typedef struct packed {
+    logic               hr_frame;
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [NCELL_W-1:0] ncells;
+  } pend_t;
+
+  // EVENT QUEUES
+  logic                   read_out_valid;
+  logic                   read_out_ready;
+  deq_t                   read_out;
+  logic  [ END_CNT_W-1:0] read_count;
+  logic                   discard_out_valid;
+  logic                   discard_out_ready;
+  deq_t                   discard_out;
+  logic  [ END_CNT_W-1:0] discard_count;
+
+  // EVENT STAGE
+  logic                   event_valid;
+  // The output field of a PD does not matter once it reaches this stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  deq_t                   event_pd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [   NCELL_W-1:0] event_ncells;
+  logic                   event_load;
+  logic                   event_done;
+  logic                   event_replicated;
+  logic                   event_hr;  // unicast copy whose headroom goes with it
+  logic                   pick_discard;
+  logic                   discard_first;  // alternates between the two queues
+  deq_t                   next_event;
+
+  // PENDING COPIES AND HEADROOM
+  logic                   pend_in_ready;
+  pend_t                  pend_in;
+  logic                   pend_out_valid;
+  pend_t                  pend_out;
+  logic  [PEND_CNT_W-1:0] pend_count;
+  logic                   hr_in_ready;
+  hr_t                    hr_in;
+  logic                   hr_out_valid;
+  logic                   hr_out_ready;
+  hr_t                    hr_out;
+  logic  [  HR_CNT_W-1:0] hr_count;
+  logic                   hr_room;
+  logic                   copy_hr;  // the count completed on a frame holding headroom
+
+  // EVENT QUEUES
+  hum_fifo #(
+      .DEPTH (END_DEPTH),
+      .data_t(deq_t)
+  ) u_read_ends (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_end_valid),
+      .in_ready (read_end_room),
+      .in_data  (read_end),
+      .out_valid(read_out_valid),
+      .out_ready(read_out_ready),
+      .out_data (read_out),
+      .count    (read_count)
+  );
+
+  hum_fifo #(
+      .DEPTH (END_DEPTH),
+      .data_t(deq_t)
+  ) u_discards (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (discard_valid),
+      .in_ready (discard_ready),
+      .in_data  (discard),
+      .out_valid(discard_out_valid),
+      .out_ready(discard_out_ready),
+      .out_data (discard_out),
+      .count    (discard_count)
+  );
+
+  // EVENT STAGE
+  assign event_load = !event_valid || event_done;
+  assign pick_discard = discard_out_valid && (discard_first || !read_out_valid);
+  assign next_event = pick_discard ? discard_out : read_out;
+  assign read_out_ready = event_load && !pick_discard;
+  assign discard_out_ready = event_load && pick_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid   <= 1'b0;
+      discard_first <= 1'b0;
+    end else if (event_load) begin
+      event_valid <= read_out_valid || discard_out_valid;
+      if (read_out_valid && discard_out_valid) discard_first <= !pick_discard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_load) begin
+      event_pd     <= next_event;
+      event_ncells <= cells_of_len(next_event.pd.len);
+    end
+  end
+
+  // A copy count of one or zero is unicast and frees cells as they are read.
+  assign event_replicated = (event_pd.pd.copies > COPY_W'(1));
+  assign event_hr = !event_replicated && event_pd.pd.hr_frame;
+  assign hr_room = (hr_count != HR_CNT_W'(HR_DEPTH));
+
+  // Valid is raised only with room for the follow-up, and that room can only grow
+  // until this stage takes it, so valid never drops before the handshake.
+  assign copy_valid = event_valid && event_replicated && pend_in_ready;
+  assign rcl_rd_valid = event_valid && !event_replicated && event_pd.discard &&
+      (!event_hr || hr_room);
+
+  always_comb begin
+    event_done = 1'b0;
+    if (event_valid) begin
+      if (event_replicated) event_done = copy_valid && copy_ready;
+      else if (event_pd.discard) event_done = rcl_rd_valid && rcl_rd_ready;
+      else event_done = !event_hr || hr_room;
+    end
+  end
+
+  always_comb begin
+    copy          = '0;
+    copy.head     = event_pd.pd.head;
+    copy.ncells   = event_ncells;
+    copy.copies   = event_pd.pd.copies;
+    rcl_rd        = '0;
+    rcl_rd.head   = event_pd.pd.head;
+    rcl_rd.ncells = event_ncells;
+  end
+
+  // PENDING COPIES
+  always_comb begin
+    pend_in.hr_frame = event_pd.pd.hr_frame;
+    pend_in.port     = event_pd.pd.port;
+    pend_in.tclass   = queue_class(CFG, event_pd.qid);
+    pend_in.ncells   = event_ncells;
+  end
+
+  hum_fifo #(
+      .DEPTH (PEND_DEPTH),
+      .data_t(pend_t)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (copy_valid && copy_ready),
+      .in_ready (pend_in_ready),
+      .in_data  (pend_in),
+      .out_valid(pend_out_valid),
+      .out_ready(copy_rsp_valid),
+      .out_data (pend_out),
+      .count    (pend_count)
+  );
+
+  // UNICAST HEADROOM
+  always_comb begin
+    hr_in        = '0;
+    hr_in.port   = event_pd.pd.port;
+    hr_in.tclass = queue_class(CFG, event_pd.qid);
+    hr_in.ncells = event_ncells;
+  end
+
+  hum_fifo #(
+      .DEPTH (HR_DEPTH),
+      .data_t(hr_t)
+  ) u_headroom (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_done && event_hr),
+      .in_ready (hr_in_ready),
+      .in_data  (hr_in),
+      .out_valid(hr_out_valid),
+      .out_ready(hr_out_ready),
+      .out_data (hr_out),
+      .count    (hr_count)
+  );
+
+  // A completed copy count takes the output first because it cannot wait.
+  assign copy_hr = copy_rsp_valid && copy_rsp_last && pend_out.hr_frame;
+  assign hr_out_ready = !copy_hr;
+
+  // ACCOUNT OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid    <= 1'b0;
+      hr_rel_valid <= 1'b0;
+    end else begin
+      rel_valid    <= event_done;
+      hr_rel_valid <= copy_hr || hr_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_done) begin
+      rel        <= '0;
+      rel.func   <= queue_func(CFG, event_pd.qid);
+      rel.tclass <= queue_class(CFG, event_pd.qid);
+      rel.port   <= event_pd.pd.port;
+      rel.pool   <= event_pd.pd.pool;
+      rel.ncells <= event_ncells;
+    end
+    if (copy_hr) begin
+      hr_rel        <= '0;
+      hr_rel.port   <= pend_out.port;
+      hr_rel.tclass <= pend_out.tclass;
+      hr_rel.ncells <= pend_out.ncells;
+    end else if (hr_out_valid) begin
+      hr_rel <= hr_out;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // Every copy that enters leaves as exactly one release.
+  logic [7:0] outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + 8'(read_end_valid && read_end_room) +
+          8'(discard_valid && discard_ready) - 8'(rel_valid);
+    end
+  end
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding == 8'(read_count) + 8'(discard_count) + 8'(event_valid) + 8'(rel_valid));
+
+  a_read_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_end_valid |-> read_end_room);
+
+  a_read_end_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) read_end_valid |-> !read_end.discard);
+
+  a_discard_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard.discard);
+
+  a_copies_known :
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> (event_pd.pd.copies != '0));
+
+  a_copy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (copy_valid && !copy_ready) |=> (copy_valid && $stable(
+      copy
+  )));
+
+  a_rcl_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rcl_rd_valid && !rcl_rd_ready) |=> (rcl_rd_valid && $stable(
+      rcl_rd
+  )));
+
+  a_copy_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_rsp_valid |-> pend_out_valid);
+
+  a_headroom_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (event_done && event_hr) |-> hr_in_ready);
+
+  a_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (copy_valid && copy_ready) |-> (pend_count != PEND_CNT_W'(PEND_DEPTH)));
+`endif
+
+endmodule

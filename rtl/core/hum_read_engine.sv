@@ -1,0 +1,353 @@
+// RX read engine: per-host contexts that walk, read and release dequeued frames.
+module hum_read_engine
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type deq_t = hum_pkg::qm_deq_t,
+    parameter type walk_t = hum_pkg::cb_walk_t,
+    parameter type walk_rsp_t = hum_pkg::cb_walk_rsp_t,
+    parameter type rd_t = hum_pkg::cb_rd_t,
+    parameter type rd_rsp_t = hum_pkg::cb_rd_rsp_t,
+    parameter type copy_t = hum_pkg::cb_copy_t,
+    parameter type chain_t = hum_pkg::cb_chain_t,
+    parameter type rel_t = hum_pkg::acct_copy_t,
+    parameter type hr_t = hum_pkg::acct_hr_t,
+    parameter type beat_t = hum_pkg::rx_beat_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // QUEUE MANAGER
+    input  logic                 deq_valid,
+    output logic                 deq_ready,
+    input  deq_t                 deq,
+    output logic [CFG.hosts-1:0] slot_free,
+
+    // CELL BUFFER WALK
+    output logic      walk_valid,
+    input  logic      walk_ready,
+    output walk_t     walk,
+    input  logic      walk_rsp_valid,
+    input  walk_rsp_t walk_rsp,
+
+    // CELL BUFFER READ
+    output logic    rd_valid,
+    input  logic    rd_ready,
+    output rd_t     rd,
+    input  logic    rd_rsp_valid,
+    // The response last flag is not used because the read pipeline carries its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_rsp_t rd_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // CELL BUFFER COPY ENDS AND RECLAIM
+    output logic   copy_valid,
+    input  logic   copy_ready,
+    output copy_t  copy,
+    input  logic   copy_rsp_valid,
+    input  logic   copy_rsp_last,
+    output logic   rcl_rd_valid,
+    input  logic   rcl_rd_ready,
+    output chain_t rcl_rd,
+
+    // ACCOUNTS
+    output logic rel_valid,
+    output rel_t rel,
+    output logic hr_rel_valid,
+    output hr_t  hr_rel,
+
+    // HOST EGRESS
+    output logic  [CFG.hosts-1:0] egress_valid,
+    output beat_t                 egress_beat,      // shared by every host
+    input  logic  [CFG.hosts-1:0] egress_pop,
+    input  logic  [CFG.hosts-1:0] egress_frame_end
+);
+
+  localparam int unsigned HOSTS = CFG.hosts;
+  localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+
+  // Read metadata carried alongside the cell buffer latency
+  typedef struct packed {
+    logic [HOST_IDX_W-1:0] host;
+    logic                  last;
+    rx_side_t              side;
+  } flight_t;
+
+  // DEQUEUE ROUTING
+  logic                     deq_take;
+  logic                     discard_valid;
+  logic                     discard_ready;
+  logic    [     HOSTS-1:0] push_valid;
+
+  // CONTEXTS
+  logic    [     HOSTS-1:0] walk_req;
+  logic    [    CELL_W-1:0] walk_ptr                                                    [    HOSTS];
+  logic    [     HOSTS-1:0] walk_take;
+  logic    [     HOSTS-1:0] walk_rsp_mine;
+  logic    [     HOSTS-1:0] rd_req;
+  logic    [    CELL_W-1:0] rd_ptr                                                      [    HOSTS];
+  logic    [     HOSTS-1:0] rd_last;
+  deq_t                     rd_pd                                                       [    HOSTS];
+  logic    [     HOSTS-1:0] rd_take;
+
+  // WALK ARBITER
+  logic    [     HOSTS-1:0] walk_arb_req;
+  logic    [     HOSTS-1:0] walk_grant;
+  logic                     walk_grant_valid;
+  logic    [HOST_IDX_W-1:0] walk_grant_index;
+  logic                     walk_hold;  // a walk was offered and not taken
+  logic    [     HOSTS-1:0] walk_hold_mask;
+
+  // READ ARBITER
+  logic                     read_end_room;
+  logic    [     HOSTS-1:0] rd_cand;
+  logic    [     HOSTS-1:0] rd_arb_req;
+  logic    [     HOSTS-1:0] rd_grant;
+  logic                     rd_grant_valid;
+  logic    [HOST_IDX_W-1:0] rd_grant_index;
+  logic                     rd_hold;
+  logic    [     HOSTS-1:0] rd_hold_mask;
+  deq_t                     rd_sel_pd;
+  logic                     rd_handshake;
+
+  // READ PIPELINE
+  logic    [ CB_RD_LAT-1:0] flight_valid;
+  flight_t                  flight                                                      [CB_RD_LAT];
+  flight_t                  flight_issue;
+  flight_t                  flight_out;
+  logic    [           6:0] tail_bytes;  // bytes of the last cell, zero for a full cell
+
+  // DEQUEUE ROUTING
+  // Ready follows the discard queue alone. Slot credits held by the queue manager
+  // guarantee room in the PD queue of every context.
+  assign deq_ready = discard_ready;
+  assign deq_take = deq_valid && deq_ready;
+  assign discard_valid = deq_valid && deq.discard;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      push_valid[h] = deq_take && !deq.discard && (32'(deq.out) == h);
+    end
+  end
+
+  // CONTEXTS
+  for (genvar h = 0; h < HOSTS; h++) begin : g_context
+    assign walk_rsp_mine[h] = walk_rsp_valid && (32'(walk_rsp.tag) == h);
+    assign walk_take[h] = walk_grant[h] && walk_ready;
+    assign rd_take[h] = rd_grant[h] && rd_ready;
+
+    hum_re_context #(
+        .CFG  (CFG),
+        .deq_t(deq_t)
+    ) u_context (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .push_valid   (push_valid[h]),
+        .push_pd      (deq),
+        .walk_req     (walk_req[h]),
+        .walk_ptr     (walk_ptr[h]),
+        .walk_take    (walk_take[h]),
+        .walk_rsp_mine(walk_rsp_mine[h]),
+        .walk_next    (walk_rsp.next),
+        .rd_req       (rd_req[h]),
+        .rd_ptr       (rd_ptr[h]),
+        .rd_last      (rd_last[h]),
+        .rd_pd        (rd_pd[h]),
+        .rd_take      (rd_take[h]),
+        .egress_pop   (egress_pop[h])
+    );
+  end
+
+  // WALK ARBITER
+  // An offer that was not taken is repeated to the same context, so the payload
+  // holds until the handshake.
+  assign walk_arb_req = walk_hold ? (walk_req & walk_hold_mask) : walk_req;
+
+  hum_rr_arb #(
+      .N(HOSTS)
+  ) u_walk_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (walk_arb_req),
+      .accept     (walk_ready),
+      .grant      (walk_grant),
+      .grant_valid(walk_grant_valid),
+      .grant_index(walk_grant_index)
+  );
+
+  assign walk_valid = walk_grant_valid;
+
+  always_comb begin
+    walk     = '0;
+    walk.ptr = walk_ptr[walk_grant_index];
+    walk.tag = HOST_W'(walk_grant_index);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_hold      <= 1'b0;
+      walk_hold_mask <= '0;
+    end else begin
+      walk_hold      <= walk_valid && !walk_ready;
+      walk_hold_mask <= walk_grant;
+    end
+  end
+
+  // READ ARBITER
+  // A context with a last cell ready waits while the read-end queue is full.
+  assign rd_cand = rd_req & ~(rd_last &{HOSTS{!read_end_room}});
+  assign rd_arb_req = rd_hold ? (rd_cand & rd_hold_mask) : rd_cand;
+
+  hum_rr_arb #(
+      .N(HOSTS)
+  ) u_read_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rd_arb_req),
+      .accept     (rd_ready),
+      .grant      (rd_grant),
+      .grant_valid(rd_grant_valid),
+      .grant_index(rd_grant_index)
+  );
+
+  assign rd_valid = rd_grant_valid;
+  assign rd_sel_pd = rd_pd[rd_grant_index];
+  assign rd_handshake = rd_valid && rd_ready;
+
+  always_comb begin
+    rd      = '0;
+    rd.ptr  = rd_ptr[rd_grant_index];
+    rd.tag  = HOST_W'(rd_grant_index);
+    rd.last = rd_last[rd_grant_index];
+    rd.free = (rd_sel_pd.pd.copies <= COPY_W'(1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_hold      <= 1'b0;
+      rd_hold_mask <= '0;
+    end else begin
+      rd_hold      <= rd_valid && !rd_ready;
+      rd_hold_mask <= rd_grant;
+    end
+  end
+
+  // READ PIPELINE
+  always_comb begin
+    flight_issue.host        = rd_grant_index;
+    flight_issue.last        = rd_last[rd_grant_index];
+    flight_issue.side.func   = queue_func(CFG, rd_sel_pd.qid);
+    flight_issue.side.tclass = queue_class(CFG, rd_sel_pd.qid);
+    flight_issue.side.len    = rd_sel_pd.pd.len;
+    flight_issue.side.ecn    = rd_sel_pd.pd.ecn;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+    end else begin
+      flight_valid <= {flight_valid[CB_RD_LAT-2:0], rd_handshake};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flight[0] <= flight_issue;
+    for (int unsigned s = 1; s < CB_RD_LAT; s++) begin
+      flight[s] <= flight[s-1];
+    end
+  end
+
+  // EGRESS BEATS
+  assign flight_out = flight[CB_RD_LAT-1];
+  assign tail_bytes = flight_out.side.len[6:0];
+
+  always_comb begin
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      egress_valid[h] = rd_rsp_valid && (32'(flight_out.host) == h);
+    end
+  end
+
+  always_comb begin
+    egress_beat      = '0;
+    egress_beat.data = rd_rsp.data;
+    egress_beat.last = flight_out.last;
+    egress_beat.side = flight_out.side;
+    for (int unsigned b = 0; b < KEEP_W; b++) begin
+      egress_beat.keep[b] = !flight_out.last || (tail_bytes == '0) || (b < 32'(tail_bytes));
+    end
+  end
+
+  assign slot_free = egress_frame_end;
+
+  // RELEASE PATH
+  hum_re_release #(
+      .CFG    (CFG),
+      .deq_t  (deq_t),
+      .copy_t (copy_t),
+      .chain_t(chain_t),
+      .rel_t  (rel_t),
+      .hr_t   (hr_t)
+  ) u_release (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_end_valid(rd_handshake && rd.last),
+      .read_end      (rd_sel_pd),
+      .read_end_room (read_end_room),
+      .discard_valid (discard_valid),
+      .discard_ready (discard_ready),
+      .discard       (deq),
+      .copy_valid    (copy_valid),
+      .copy_ready    (copy_ready),
+      .copy          (copy),
+      .copy_rsp_valid(copy_rsp_valid),
+      .copy_rsp_last (copy_rsp_last),
+      .rcl_rd_valid  (rcl_rd_valid),
+      .rcl_rd_ready  (rcl_rd_ready),
+      .rcl_rd        (rcl_rd),
+      .rel_valid     (rel_valid),
+      .rel           (rel),
+      .hr_rel_valid  (hr_rel_valid),
+      .hr_rel        (hr_rel)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_deq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (deq_valid && !deq_ready) |=> (deq_valid && $stable(
+      deq
+  )));
+
+  a_deq_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (deq_valid && !deq.discard) |-> (32'(deq.out) < HOSTS));
+
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_valid && !walk_ready) |=> (walk_valid && $stable(
+      walk
+  )));
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_valid && !rd_ready) |=> (rd_valid && $stable(
+      rd
+  )));
+
+  a_rd_rsp_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid == flight_valid[CB_RD_LAT-1]);
+
+  // Responses carry the tag of the read that is due, so per-host data stays in order.
+  a_rd_rsp_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rsp_valid |-> (32'(rd_rsp.tag) == 32'(flight_out.host)));
+
+  a_walk_rsp_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_rsp_valid |-> (32'(walk_rsp.tag) < HOSTS));
+
+  a_slot_free_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (egress_frame_end & ~egress_pop) == '0);
+`endif
+
+endmodule

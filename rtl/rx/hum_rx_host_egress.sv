@@ -1,0 +1,124 @@
+// RX host link adapter: a beat FIFO in front of one host's AXI4-Stream.
+module hum_rx_host_egress
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type beat_t = hum_pkg::rx_beat_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // BEATS FROM THE READ ENGINE
+    input  logic  beat_valid,  // pushed against the read engine's credit
+    input  beat_t beat,
+    output logic  beat_pop,
+    output logic  frame_end,
+
+    // HOST LINK
+    output logic [ DATA_W-1:0] m_tdata,
+    output logic [ KEEP_W-1:0] m_tkeep,
+    output logic               m_tlast,
+    output logic               m_tvalid,
+    input  logic               m_tready,
+    output logic [ FUNC_W-1:0] m_func,
+    output logic [CLASS_W-1:0] m_class,
+    output logic [  LEN_W-1:0] m_len,
+    output logic               m_ecn
+);
+
+  // Must equal the credit in the read engine contexts. It covers the read round
+  // trip of CB_RD_LAT + 2 cycles with room to spare.
+  localparam int unsigned EGRESS_BEATS = CB_RD_LAT + 5;
+  localparam int unsigned COUNT_W = $clog2(EGRESS_BEATS + 1);
+
+  logic                fifo_ready;
+  logic                out_valid;
+  beat_t               out_beat;
+  logic  [COUNT_W-1:0] count;
+
+  // BEAT FIFO
+  hum_fifo #(
+      .DEPTH (EGRESS_BEATS),
+      .data_t(beat_t)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (fifo_ready),
+      .in_data  (beat),
+      .out_valid(out_valid),
+      .out_ready(m_tready),
+      .out_data (out_beat),
+      .count    (count)
+  );
+
+  // HOST LINK
+  // Every beat of a frame carries the same sideband, so it holds through the frame.
+  assign m_tvalid  = out_valid;
+  assign m_tdata   = out_beat.data;
+  assign m_tkeep   = out_beat.keep;
+  assign m_tlast   = out_beat.last;
+  assign m_func    = out_beat.side.func;
+  assign m_class   = out_beat.side.tclass;
+  assign m_len     = out_beat.side.len;
+  assign m_ecn     = out_beat.side.ecn;
+
+  assign beat_pop  = out_valid && m_tready;
+  assign frame_end = beat_pop && out_beat.last;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic               mid_frame;
+  logic [ FUNC_W-1:0] frame_func;
+  logic [CLASS_W-1:0] frame_class;
+  logic [  LEN_W-1:0] frame_len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_frame <= 1'b0;
+    end else if (beat_pop) begin
+      mid_frame <= !m_tlast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_pop) begin
+      frame_func  <= m_func;
+      frame_class <= m_class;
+      frame_len   <= m_len;
+    end
+  end
+
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> fifo_ready);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(EGRESS_BEATS));
+
+  a_stream_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_tvalid && !m_tready) |=> (m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tkeep
+  ) && $stable(
+      m_tlast
+  ) && $stable(
+      m_func
+  ) && $stable(
+      m_len
+  )));
+
+  a_side_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_tvalid && mid_frame) |->
+      (m_func == frame_func) && (m_class == frame_class) && (m_len == frame_len));
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_tvalid && !m_tlast) |-> (m_tkeep == '1));
+
+  a_config :
+  assert property (@(posedge clk) disable iff (!rst_n) CFG.hosts <= MAX_HOSTS);
+`endif
+
+endmodule
