@@ -1,0 +1,522 @@
+// APB4 register block with shadowed receive configuration and global event counters.
+module hum_csr
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type cfg_t = hum_pkg::rx_cfg_t,
+    parameter type event_t = hum_pkg::rx_event_t,
+    localparam int unsigned COMMIT_ACKS = 8,  // consumers, unused ones tied high
+    localparam int unsigned OVF_W = MAX_HOSTS + 1  // descriptors, then PCIe per host
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           2:0] pprot,    // protection is not checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // CONFIGURATION
+    output cfg_t                   cfg,
+    output logic                   commit_req,
+    input  logic [COMMIT_ACKS-1:0] commit_ack,
+    output logic                   cfg_commit,
+
+    // EVENTS AND STATUS
+    input  logic               rx_ev_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  event_t             rx_ev,        // only the kind is counted here
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               err_valid,
+    input  logic               init_done,
+    input  logic   [OVF_W-1:0] credit_ovf,
+    output logic               irq
+);
+
+  // CONSTANTS
+  localparam logic [31:0] ID_VALUE = 32'h4855_4D54;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam int unsigned COUNTERS = 5;
+  localparam int unsigned COUNT_W = 64;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned INDEX_W = 10;  // widest table index in an address
+  localparam logic [ALPHA_W-1:0] ALPHA_MAX = ALPHA_W'(9);
+  localparam logic [ALPHA_W-1:0] ALPHA_ONE = ALPHA_W'(6);
+  localparam logic [CNT_W-1:0] THRESH_OFF = '1;
+
+  // INT_STATUS and STATUS bit positions
+  localparam int unsigned INT_COMMIT = 0;
+  localparam int unsigned INT_DB_OVF = 2;
+  localparam int unsigned INT_WDOG = 3;
+  localparam int unsigned INT_FLR = 4;
+  localparam int unsigned INT_DESC_OVF = 8;
+  localparam int unsigned INT_PCIE_OVF = 12;
+  localparam int unsigned INT_W = 16;
+  localparam logic [INT_W-1:0] INT_MASK = INT_W'(
+      (1 << INT_COMMIT) | (1 << INT_DB_OVF) | (1 << INT_WDOG) | (1 << INT_FLR)
+      | (1 << INT_DESC_OVF) | (((1 << MAX_HOSTS) - 1) << INT_PCIE_OVF));
+
+  localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned STATUS_COMMIT_PENDING = 1;
+  localparam int unsigned STATUS_COMMIT_DONE = 2;
+
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_VERSION,
+    REG_BUILD,
+    REG_STATUS,
+    REG_INT_STATUS,
+    REG_INT_ENABLE,
+    REG_COMMIT,
+    REG_SHARED_SIZE,
+    REG_HOST_QUOTA,
+    REG_COUNT_LOW,
+    REG_COUNT_HIGH,
+    REG_CLASS,
+    REG_PC_HEADROOM,
+    REG_PC_THRESH,
+    REG_FUNC
+  } reg_e;
+
+  typedef enum logic [2:0] {
+    COUNT_ADMIT         = 3'd0,
+    COUNT_DROP_LOSSY    = 3'd1,
+    COUNT_DROP_LOSSLESS = 3'd2,
+    COUNT_MARK          = 3'd3,
+    COUNT_ERROR         = 3'd4
+  } count_e;
+
+  // RESET CONFIGURATION
+  function automatic cfg_t reset_cfg();
+    cfg_t value;
+    value = cfg_t'(0);
+    for (int unsigned f = 0; f < MAX_FUNCS; f++) begin
+      value.func_enable[f] = 1'b1;
+      value.func_weight[f] = WEIGHT_W'(1);
+      value.func_alpha[f]  = ALPHA_ONE;
+    end
+    value.shared_size = CNT_W'(CFG.rx_cells);
+    for (int unsigned h = 0; h < MAX_HOSTS; h++) begin
+      value.host_quota[h] = CNT_W'(CFG.rx_cells);
+    end
+    for (int unsigned p = 0; p < MAX_PORTS; p++) begin
+      for (int unsigned c = 0; c < MAX_CLASSES; c++) begin
+        value.headroom[p][c] = CNT_W'(CFG.default_headroom);
+        value.xoff_thr[p][c] = THRESH_OFF;
+        value.xon_thr[p][c]  = THRESH_OFF;
+      end
+    end
+    for (int unsigned c = 0; c < MAX_CLASSES; c++) begin
+      value.ecn_thr[c]      = THRESH_OFF;
+      value.class_weight[c] = WEIGHT_W'(1);
+    end
+    return value;
+  endfunction
+
+  localparam cfg_t CFG_RESET = reset_cfg();
+
+  localparam logic [WORD_W-1:0] BUILD_VALUE = {
+    7'd0, 9'(CFG.functions), 4'd0, 4'(CFG.classes), 4'(CFG.ports), 4'(CFG.hosts)
+  };
+
+  // Merge one byte lane pair of a 16-bit field.
+  function automatic logic [CNT_W-1:0] merge16(
+      input logic [CNT_W-1:0] old, input logic [CNT_W-1:0] data, input logic [1:0] strobe);
+    logic [CNT_W-1:0] merged;
+    merged[7:0]  = strobe[0] ? data[7:0] : old[7:0];
+    merged[15:8] = strobe[1] ? data[15:8] : old[15:8];
+    return merged;
+  endfunction
+
+  // STATE
+  cfg_t               shadow_q;
+  cfg_t               active_q;
+  logic               commit_req_q;
+  logic               commit_done_q;
+  logic               cfg_commit_q;
+  logic [  INT_W-1:0] int_status_q;
+  logic [  INT_W-1:0] int_enable_q;
+  logic               irq_q;
+  logic [COUNT_W-1:0] count_q         [COUNTERS];
+  logic [ WORD_W-1:0] count_high_q    [COUNTERS];
+  logic               pready_q;
+  logic               pslverr_q;
+  logic [ WORD_W-1:0] prdata_q;
+
+  // APB DECODE
+  reg_e               sel;
+  logic [INDEX_W-1:0] func_index_wide;
+  logic [ FUNC_W-1:0] func_index;
+  logic [ HOST_W-1:0] host_index;
+  logic [ PORT_W-1:0] port_index;
+  logic [CLASS_W-1:0] class_index;
+  logic [        2:0] count_index;
+
+  assign func_index_wide = paddr[11:2];
+  assign func_index      = FUNC_W'(func_index_wide);
+  assign host_index      = paddr[3:2];
+  assign port_index      = paddr[6];
+  assign count_index     = paddr[5:3];
+
+  always_comb begin
+    sel         = REG_NONE;
+    class_index = paddr[4:2];
+    unique case (paddr[15:12])
+      4'h0: begin
+        unique case (paddr[11:8])
+          4'h0: begin
+            unique case (paddr[7:2])
+              6'h00:   sel = REG_ID;
+              6'h01:   sel = REG_VERSION;
+              6'h02:   sel = REG_BUILD;
+              6'h04:   sel = REG_STATUS;
+              6'h05:   sel = REG_INT_STATUS;
+              6'h06:   sel = REG_INT_ENABLE;
+              6'h07:   sel = REG_COMMIT;
+              6'h08:   sel = REG_SHARED_SIZE;
+              6'h0C, 6'h0D, 6'h0E, 6'h0F: begin
+                if (32'(host_index) < CFG.hosts) sel = REG_HOST_QUOTA;
+              end
+              default: sel = REG_NONE;
+            endcase
+          end
+          4'h1: begin
+            if (paddr[7:2] < 6'(2 * COUNTERS)) sel = paddr[2] ? REG_COUNT_HIGH : REG_COUNT_LOW;
+          end
+          4'h2: begin
+            if (paddr[7:5] == 3'd0 && 32'(paddr[4:2]) < CFG.classes) sel = REG_CLASS;
+          end
+          4'h4: begin
+            class_index = paddr[5:3];
+            if (!paddr[7] && 32'(port_index) < CFG.ports && 32'(paddr[5:3]) < CFG.classes) begin
+              sel = paddr[2] ? REG_PC_THRESH : REG_PC_HEADROOM;
+            end
+          end
+          default: sel = REG_NONE;
+        endcase
+      end
+      4'h1: begin
+        if (32'(func_index_wide) < CFG.functions) sel = REG_FUNC;
+      end
+      default: sel = REG_NONE;
+    endcase
+  end
+
+  // ACCESS PHASE
+  // Every access completes in its second access cycle. Writes, read side effects
+  // and the read data register all act at the end of the first.
+  logic access;
+  logic write;
+  logic read;
+  logic value_bad;
+  logic error;
+  logic write_ok;
+
+  assign access = psel && penable && !pready_q;
+  assign write  = access && pwrite;
+  assign read   = access && !pwrite;
+
+  always_comb begin
+    value_bad = 1'b0;
+    unique case (sel)
+      REG_FUNC: begin
+        value_bad = (pstrb[2] && pwdata[23:16] == 8'd0) || (pstrb[3] && pwdata[27:24] > ALPHA_MAX);
+      end
+      REG_CLASS: value_bad = pstrb[2] && pwdata[23:16] == 8'd0;
+      default:   value_bad = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (sel)
+      REG_NONE: error = 1'b1;
+      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH: error = pwrite;
+      default: error = pwrite && value_bad;
+    endcase
+  end
+
+  assign write_ok = write && !error;
+
+  // READ DATA
+  logic [WORD_W-1:0] read_word;
+  logic [WORD_W-1:0] status_word;
+
+  always_comb begin
+    status_word                          = '0;
+    status_word[STATUS_INIT_DONE]        = init_done;
+    status_word[STATUS_COMMIT_PENDING]   = commit_req_q;
+    status_word[STATUS_COMMIT_DONE]      = commit_done_q;
+    status_word[INT_DESC_OVF]            = int_status_q[INT_DESC_OVF];
+    status_word[INT_PCIE_OVF+:MAX_HOSTS] = int_status_q[INT_PCIE_OVF+:MAX_HOSTS];
+  end
+
+  always_comb begin
+    read_word = '0;
+    unique case (sel)
+      REG_ID:          read_word = ID_VALUE;
+      REG_VERSION:     read_word = VERSION_VALUE;
+      REG_BUILD:       read_word = BUILD_VALUE;
+      REG_STATUS:      read_word = status_word;
+      REG_INT_STATUS:  read_word = WORD_W'(int_status_q);
+      REG_INT_ENABLE:  read_word = WORD_W'(int_enable_q);
+      REG_COMMIT:      read_word = WORD_W'(commit_req_q);
+      REG_SHARED_SIZE: read_word = WORD_W'(shadow_q.shared_size);
+      REG_HOST_QUOTA:  read_word = WORD_W'(shadow_q.host_quota[host_index]);
+      REG_COUNT_LOW:   read_word = count_q[count_index][WORD_W-1:0];
+      REG_COUNT_HIGH:  read_word = count_high_q[count_index];
+      REG_CLASS: begin
+        read_word = {
+          6'd0,
+          shadow_q.class_strict[class_index],
+          shadow_q.ecn_enable[class_index],
+          shadow_q.class_weight[class_index],
+          shadow_q.ecn_thr[class_index]
+        };
+      end
+      REG_PC_HEADROOM: begin
+        read_word = {
+          shadow_q.lossless[port_index][class_index],
+          15'd0,
+          shadow_q.headroom[port_index][class_index]
+        };
+      end
+      REG_PC_THRESH: begin
+        read_word = {
+          shadow_q.xon_thr[port_index][class_index], shadow_q.xoff_thr[port_index][class_index]
+        };
+      end
+      REG_FUNC: begin
+        read_word = {
+          shadow_q.func_enable[func_index],
+          3'd0,
+          shadow_q.func_alpha[func_index],
+          shadow_q.func_weight[func_index],
+          shadow_q.func_min[func_index]
+        };
+      end
+      default:         read_word = '0;
+    endcase
+  end
+
+  // APB RESPONSE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= access;
+      pslverr_q <= access && error;
+      prdata_q  <= (read && !error) ? read_word : '0;
+    end
+  end
+
+  assign pready  = pready_q;
+  assign pslverr = pslverr_q;
+  assign prdata  = prdata_q;
+
+  // SHADOW CONFIGURATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CFG_RESET;
+    end else if (write_ok) begin
+      unique case (sel)
+        REG_SHARED_SIZE: begin
+          shadow_q.shared_size <= merge16(shadow_q.shared_size, pwdata[15:0], pstrb[1:0]);
+        end
+        REG_HOST_QUOTA: begin
+          shadow_q.host_quota[host_index] <=
+              merge16(shadow_q.host_quota[host_index], pwdata[15:0], pstrb[1:0]);
+        end
+        REG_CLASS: begin
+          shadow_q.ecn_thr[class_index] <= merge16(
+              shadow_q.ecn_thr[class_index], pwdata[15:0], pstrb[1:0]
+          );
+          if (pstrb[2]) shadow_q.class_weight[class_index] <= pwdata[23:16];
+          if (pstrb[3]) begin
+            shadow_q.ecn_enable[class_index]   <= pwdata[24];
+            shadow_q.class_strict[class_index] <= pwdata[25];
+          end
+        end
+        REG_PC_HEADROOM: begin
+          shadow_q.headroom[port_index][class_index] <= merge16(
+              shadow_q.headroom[port_index][class_index], pwdata[15:0], pstrb[1:0]
+          );
+          if (pstrb[3]) shadow_q.lossless[port_index][class_index] <= pwdata[31];
+        end
+        REG_PC_THRESH: begin
+          shadow_q.xoff_thr[port_index][class_index] <= merge16(
+              shadow_q.xoff_thr[port_index][class_index], pwdata[15:0], pstrb[1:0]
+          );
+          shadow_q.xon_thr[port_index][class_index] <= merge16(
+              shadow_q.xon_thr[port_index][class_index], pwdata[31:16], pstrb[3:2]
+          );
+        end
+        REG_FUNC: begin
+          shadow_q.func_min[func_index] <= merge16(
+              shadow_q.func_min[func_index], pwdata[15:0], pstrb[1:0]
+          );
+          if (pstrb[2]) shadow_q.func_weight[func_index] <= pwdata[23:16];
+          if (pstrb[3]) begin
+            shadow_q.func_alpha[func_index]  <= pwdata[27:24];
+            shadow_q.func_enable[func_index] <= pwdata[31];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // COMMIT
+  // The copy takes the shadow as it stood before this edge, so a shadow write
+  // finishing in the same cycle waits for the next commit.
+  logic commit_fire;
+  logic commit_write;
+
+  assign commit_fire  = commit_req_q && (&commit_ack);
+  assign commit_write = write_ok && (sel == REG_COMMIT) && pstrb[0] && pwdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q      <= CFG_RESET;
+      commit_req_q  <= 1'b0;
+      commit_done_q <= 1'b0;
+      cfg_commit_q  <= 1'b0;
+    end else begin
+      cfg_commit_q <= commit_fire;
+      if (commit_fire) begin
+        active_q      <= shadow_q;
+        commit_req_q  <= 1'b0;
+        commit_done_q <= 1'b1;
+      end else if (commit_write && !commit_req_q) begin
+        commit_req_q  <= 1'b1;
+        commit_done_q <= 1'b0;
+      end
+    end
+  end
+
+  assign cfg        = active_q;
+  assign commit_req = commit_req_q;
+  assign cfg_commit = cfg_commit_q;
+
+  // INTERRUPTS
+  // A new event wins over a write-1-to-clear of the same bit.
+  logic [INT_W-1:0] int_set;
+  logic [INT_W-1:0] int_clear;
+
+  always_comb begin
+    int_set                          = '0;
+    int_set[INT_COMMIT]              = commit_fire;
+    int_set[INT_DESC_OVF]            = credit_ovf[0];
+    int_set[INT_PCIE_OVF+:MAX_HOSTS] = credit_ovf[OVF_W-1:1];
+    int_clear                        = '0;
+    if (write_ok && sel == REG_INT_STATUS) begin
+      int_clear[7:0]  = pstrb[0] ? pwdata[7:0] : 8'd0;
+      int_clear[15:8] = pstrb[1] ? pwdata[15:8] : 8'd0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status_q <= '0;
+      int_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      int_status_q <= ((int_status_q & ~int_clear) | int_set) & INT_MASK;
+      if (write_ok && sel == REG_INT_ENABLE) begin
+        int_enable_q <= merge16(int_enable_q, pwdata[15:0], pstrb[1:0]) & INT_MASK;
+      end
+      irq_q <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // EVENT COUNTERS
+  logic [COUNTERS-1:0] count_event;
+
+  always_comb begin
+    count_event = '0;
+    count_event[COUNT_ADMIT] = rx_ev_valid && (rx_ev.kind == EV_ADMIT || rx_ev.kind == EV_MARK);
+    count_event[COUNT_DROP_LOSSY] = rx_ev_valid && rx_ev.kind == EV_DROP_LOSSY;
+    count_event[COUNT_DROP_LOSSLESS] = rx_ev_valid && rx_ev.kind == EV_DROP_LOSSLESS;
+    count_event[COUNT_MARK] = rx_ev_valid && rx_ev.kind == EV_MARK;
+    count_event[COUNT_ERROR] = err_valid;
+  end
+
+  // The high word is latched with the value the low word read returns.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < COUNTERS; k++) begin
+        count_q[k]      <= '0;
+        count_high_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned k = 0; k < COUNTERS; k++) begin
+        if (count_event[k]) count_q[k] <= count_q[k] + COUNT_W'(1);
+        if (read && sel == REG_COUNT_LOW && 32'(count_index) == k) begin
+          count_high_q[k] <= count_q[k][COUNT_W-1:WORD_W];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_pready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(psel && penable));
+
+  a_master_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && !pready) |=> (psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  )));
+
+  a_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) |=> (psel && penable));
+
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_commit |-> !commit_req && commit_done_q);
+
+  a_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_commit |=> !cfg_commit);
+
+  a_commit_from_request :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_commit |-> $past(commit_req));
+
+  a_active_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_commit |-> $stable(active_q));
+
+  a_int_defined :
+  assert property (@(posedge clk) disable iff (!rst_n) ((int_status_q | int_enable_q) & ~INT_MASK) == '0);
+
+  for (genvar f = 0; f < MAX_FUNCS; f++) begin : g_func_valid
+    a_func_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_q.func_weight[f] != '0 && shadow_q.func_alpha[f] <= ALPHA_MAX
+        && active_q.func_weight[f] != '0 && active_q.func_alpha[f] <= ALPHA_MAX);
+  end
+
+  for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class_valid
+    a_class_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_q.class_weight[c] != '0 && active_q.class_weight[c] != '0);
+  end
+`endif
+
+endmodule
