@@ -9,12 +9,10 @@ module hum_ffs #(
     output logic [IDX_W-1:0] index
 );
 
-  localparam int unsigned LEVELS = (N > 1) ? $clog2(N) : 1;
-
   logic [N-1:0] upper;  // bits at or after the pointer
   logic [N-1:0] upper_hits;
   logic [N-1:0] search;
-  logic [N-1:0] prefix[LEVELS+1];  // inclusive prefix OR from bit 0
+  logic [N-1:0] prefix;  // inclusive prefix OR from bit 0
   logic [N-1:0] first;
 
   // SEARCH WINDOW
@@ -29,18 +27,16 @@ module hum_ffs #(
   assign found      = |vec;
 
   // PREFIX OR
-  assign prefix[0]  = search;
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int unsigned SPAN = 2 ** level;
-    if (SPAN < N) begin : g_span
-      assign prefix[level+1] = prefix[level] | {prefix[level][N-SPAN-1:0], SPAN'(0)};
-    end else begin : g_pass
-      assign prefix[level+1] = prefix[level];
+  // Doubling spans give log2(N) levels of OR instead of a ripple chain.
+  always_comb begin
+    prefix = search;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      prefix = prefix | (prefix << span);
     end
   end
 
   if (N > 1) begin : g_first
-    assign first = search & ~{prefix[LEVELS][N-2:0], 1'b0};
+    assign first = search & ~{prefix[N-2:0], 1'b0};
   end else begin : g_single
     assign first = search;
   end
@@ -70,7 +66,16 @@ module hum_ffs #(
     if (!$isunknown({vec, ptr})) begin
       a_matches_reference :
       assert ({found, index} == reference(vec, ptr) || !found)
-      else $error("hum_ffs: index %0d differs from the reference", index);
+      else
+        $error(
+            "hum_ffs: index %0d differs from the reference %0d for %b from %0d",
+            index,
+            reference(
+                vec, ptr
+            ),
+            vec,
+            ptr
+        );
       a_found :
       assert (found == reference(vec, ptr) [IDX_W])
       else $error("hum_ffs: found flag wrong");
