@@ -1,0 +1,256 @@
+// Reclaim walker that returns whole chains to the free lists at up to one cell per cycle.
+module hum_cb_reclaim
+  import hum_pkg::*;
+#(
+    parameter  cb_cfg_t     CB      = cb_cfg_rx(HUM_CFG_LARGE),
+    parameter  type         chain_t = hum_pkg::cb_chain_t,
+    localparam int unsigned ROWS    = CB.cells / CB.banks,
+    localparam int unsigned ROW_W   = $clog2(ROWS),
+    localparam int unsigned BANK_W  = $clog2(CB.banks),
+    localparam int unsigned PTR_W   = $clog2(CB.cells),
+    localparam int unsigned COUNT_W = $clog2(CB.cells + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // chains from outside
+    input  logic   rcl_in_valid,
+    output logic   rcl_in_ready,
+    input  chain_t rcl_in,
+    input  logic   rcl_rd_valid,
+    output logic   rcl_rd_ready,
+    input  chain_t rcl_rd,
+
+    // chains of replicated frames whose last copy ended
+    input  logic   last_valid,
+    input  chain_t last_chain,
+    output logic   last_room,   // room for two more last chains
+
+    // link memory
+    output logic [CB.banks-1:0] walker_req,
+    output logic [   ROW_W-1:0] walker_row,
+    input  logic [CB.banks-1:0] walker_gnt,
+    input  logic [   PTR_W-1:0] link_rdata [CB.banks],
+
+    // bank of the cell a data read releases in this cycle
+    input logic              read_rel_valid,
+    input logic [BANK_W-1:0] read_rel_bank,
+
+    // released cell
+    output logic             rel_valid,
+    output logic [PTR_W-1:0] rel_cell,
+
+    output logic [COUNT_W-1:0] backlog
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // CHAIN QUEUES
+  logic                     outer_valid;
+  logic                     outer_ready;
+  chain_t                   outer_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [QUEUE_CNT_W-1:0] outer_count;  // room is taken from in_ready
+  logic                     outer_out_valid;
+  logic                     outer_out_ready;
+  chain_t                   outer_out;
+  logic   [            1:0] outer_req;
+  logic   [            1:0] outer_grant;
+  logic                     outer_grant_valid;
+  logic   [            0:0] outer_grant_index;  // the one-hot grant is used
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                     last_in_ready;
+  logic   [QUEUE_CNT_W-1:0] last_count;
+  logic                     last_out_valid;
+  logic                     last_out_ready;
+  chain_t                   last_out;
+
+  // Both outside ports share one queue. A request is offered to the queue only
+  // while it has room, so the granted payload never changes under backpressure.
+  assign outer_req = init_done ? {rcl_in_valid, rcl_rd_valid} : 2'b00;
+  assign outer_valid = outer_grant_valid && outer_ready;
+  assign outer_data = outer_grant[0] ? rcl_rd : rcl_in;
+  assign rcl_rd_ready = init_done && outer_ready && outer_grant[0];
+  assign rcl_in_ready = init_done && outer_ready && outer_grant[1];
+
+  hum_rr_arb #(
+      .N(2)
+  ) u_outer_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (outer_req),
+      .accept     (outer_valid),
+      .grant      (outer_grant),
+      .grant_valid(outer_grant_valid),
+      .grant_index(outer_grant_index)
+  );
+
+  hum_fifo #(
+      .DEPTH (QUEUE_DEPTH),
+      .data_t(chain_t)
+  ) u_outer_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (outer_valid),
+      .in_ready (outer_ready),
+      .in_data  (outer_data),
+      .out_valid(outer_out_valid),
+      .out_ready(outer_out_ready),
+      .out_data (outer_out),
+      .count    (outer_count)
+  );
+
+  hum_fifo #(
+      .DEPTH (QUEUE_DEPTH),
+      .data_t(chain_t)
+  ) u_last_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (last_valid),
+      .in_ready (last_in_ready),
+      .in_data  (last_chain),
+      .out_valid(last_out_valid),
+      .out_ready(last_out_ready),
+      .out_data (last_out),
+      .count    (last_count)
+  );
+
+  assign last_room = (last_count <= QUEUE_CNT_W'(QUEUE_DEPTH - 2));
+
+  // WALKER
+  logic                 active;
+  logic   [  PTR_W-1:0] cur;
+  logic   [NCELL_W-1:0] left;  // cells of the chain not yet released
+  logic                 link_pending;  // cur arrives on the link read of link_bank
+  logic   [ BANK_W-1:0] link_bank;
+
+  logic   [  PTR_W-1:0] cur_now;
+  logic   [ BANK_W-1:0] cur_bank;
+  logic                 need_link;
+  logic                 blocked;
+  logic                 step;
+  logic                 finish;
+  logic                 load;
+  logic   [        1:0] pick_req;
+  logic   [        1:0] pick_grant;
+  logic                 pick_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [        0:0] pick_index;  // the one-hot grant is used
+  // verilator lint_on UNUSEDSIGNAL
+  chain_t               pick;
+
+  assign cur_now   = link_pending ? link_rdata[link_bank] : cur;
+  assign cur_bank  = cur_now[BANK_W-1:0];
+  assign need_link = (left != NCELL_W'(1));
+
+  // The walker gives way to a data read releasing a cell in the same bank, so a
+  // bank never takes two released cells in one cycle.
+  assign blocked   = read_rel_valid && (read_rel_bank == cur_bank);
+
+  always_comb begin
+    for (int unsigned b = 0; b < CB.banks; b++) begin
+      walker_req[b] = active && !blocked && need_link && (cur_bank == BANK_W'(b));
+    end
+  end
+  assign walker_row = cur_now[PTR_W-1:BANK_W];
+
+  assign step = active && !blocked && (!need_link || walker_gnt[cur_bank]);
+  assign finish = step && !need_link;
+  assign rel_valid = step;
+  assign rel_cell = cur_now;
+
+  // NEXT CHAIN
+  assign pick_req = {outer_out_valid, last_out_valid};
+  assign load = (!active || finish) && pick_valid;
+  assign pick = pick_grant[0] ? last_out : outer_out;
+  assign last_out_ready = load && pick_grant[0];
+  assign outer_out_ready = load && pick_grant[1];
+
+  hum_rr_arb #(
+      .N(2)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pick_req),
+      .accept     (load),
+      .grant      (pick_grant),
+      .grant_valid(pick_valid),
+      .grant_index(pick_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active       <= 1'b0;
+      cur          <= '0;
+      left         <= '0;
+      link_pending <= 1'b0;
+      link_bank    <= '0;
+    end else begin
+      if (load) begin
+        active       <= 1'b1;
+        cur          <= PTR_W'(pick.head);
+        left         <= pick.ncells;
+        link_pending <= 1'b0;
+      end else if (finish) begin
+        active       <= 1'b0;
+        link_pending <= 1'b0;
+      end else if (step) begin
+        left         <= left - 1'b1;
+        link_pending <= 1'b1;
+        link_bank    <= cur_bank;
+      end else begin
+        cur          <= cur_now;
+        link_pending <= 1'b0;
+      end
+    end
+  end
+
+  // BACKLOG
+  logic [COUNT_W-1:0] backlog_in;
+
+  assign backlog_in = (outer_valid ? COUNT_W'(outer_data.ncells) : '0) +
+      (last_valid ? COUNT_W'(last_chain.ncells) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog <= '0;
+    end else begin
+      backlog <= backlog + backlog_in - COUNT_W'(step);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // Assertions are disabled in reset, which is not a synchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  a_last_room :
+  assert property (@(posedge clk) disable iff (!rst_n) last_valid |-> last_in_ready);
+
+  a_chain_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (outer_valid |-> (outer_data.ncells != '0)) and (last_valid |-> (last_chain.ncells != '0)));
+
+  a_active_left :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> (left != '0));
+
+  a_backlog_covers_walker :
+  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(left) <= backlog || !active);
+
+  a_rcl_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rcl_in_valid && !rcl_in_ready) |=> (rcl_in_valid && $stable(
+      rcl_in
+  )));
+
+  a_rcl_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rcl_rd_valid && !rcl_rd_ready) |=> (rcl_rd_valid && $stable(
+      rcl_rd
+  )));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
