@@ -1,0 +1,268 @@
+"""Receive admission and buffer accounting, one copy at a time."""
+
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+MIN = "min"
+SHARED = "shared"
+HEADROOM = "headroom"
+
+ALPHA_ONE = 6  # code of alpha = 1
+
+
+def alpha_of(code):
+    return Fraction(2) ** (code - ALPHA_ONE)
+
+
+@dataclass
+class RxConfig:
+    """Active receive configuration, one entry per function, class, port or host."""
+
+    build: object
+    enable: list = None
+    flr: set = field(default_factory=set)
+    wdog_drop: set = field(default_factory=set)  # queues in watchdog drop mode
+    weight: list = None
+    min: list = None
+    alpha: list = None  # codes 0 to 9
+    shared_size: int = 0
+    host_quota: list = None
+    lossless: list = None  # [port][class]
+    headroom: list = None  # [port][class], cells
+    xoff_thr: list = None
+    xon_thr: list = None
+    ecn_enable: list = None
+    ecn_thr: list = None  # queue depth in cells
+    class_strict: list = None
+    class_weight: list = None
+
+    def __post_init__(self):
+        b = self.build
+        if self.enable is None:
+            self.enable = [True] * b.functions
+        if self.weight is None:
+            self.weight = [1] * b.functions
+        if self.min is None:
+            self.min = [0] * b.functions
+        if self.alpha is None:
+            self.alpha = [ALPHA_ONE] * b.functions
+        if self.host_quota is None:
+            self.host_quota = [0] * b.hosts
+        if self.lossless is None:
+            self.lossless = [[False] * b.classes for _ in range(b.ports)]
+        if self.headroom is None:
+            self.headroom = [[0] * b.classes for _ in range(b.ports)]
+        if self.xoff_thr is None:
+            self.xoff_thr = [[0] * b.classes for _ in range(b.ports)]
+        if self.xon_thr is None:
+            self.xon_thr = [[0] * b.classes for _ in range(b.ports)]
+        if self.ecn_enable is None:
+            self.ecn_enable = [False] * b.classes
+        if self.ecn_thr is None:
+            self.ecn_thr = [0] * b.classes
+        if self.class_strict is None:
+            self.class_strict = [False] * b.classes
+        if self.class_weight is None:
+            self.class_weight = [1] * b.classes
+
+    def reserved_cells(self):
+        """Cells the accounts can hand out at most, counted per copy."""
+        hr = sum(self.headroom[p][c] for p in range(self.build.ports)
+                 for c in range(self.build.classes) if self.lossless[p][c])
+        return self.shared_size + sum(self.min) + hr
+
+
+@dataclass
+class Frame:
+    fid: int
+    port: int
+    bitmap: int
+    tclass: int
+    length: int
+    data: bytes = b""
+
+    def funcs(self):
+        out = []
+        bits = self.bitmap
+        f = 0
+        while bits:
+            if bits & 1:
+                out.append(f)
+            bits >>= 1
+            f += 1
+        return out
+
+
+@dataclass
+class Copy:
+    fid: int
+    func: int
+    tclass: int
+    port: int
+    length: int
+    ncells: int
+    pool: str = None
+    ecn: bool = False
+    hr_frame: bool = False
+    admitted: bool = False
+    reason: str = ""  # why a copy was dropped
+    lossless: bool = False
+
+
+class RxAdmission:
+    """Accounts of the receive buffer. admit() decides one frame's copies in bitmap order."""
+
+    def __init__(self, cfg, free_cells=None, free_pds=None):
+        b = cfg.build
+        self.cfg = cfg
+        self.b = b
+        self.free_cells = b.rx_cells if free_cells is None else free_cells
+        self.free_pds = b.rx_cells if free_pds is None else free_pds
+        self.min_used = [0] * b.functions
+        self.shared_used = [0] * b.functions
+        self.hr_used = [0] * b.functions  # per copy
+        self.depth = [0] * b.queues
+        self.class_used = [0] * b.classes
+        self.port_used = [0] * b.ports
+        self.host_used = [0] * b.hosts
+        self.shared_total = 0
+        self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
+        self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
+        self.stats = {k: [0] * b.functions for k in
+                      ("admit", "bytes", "drop_lossy", "drop_lossless", "mark")}
+
+    # DECISION
+    def _pool(self, f, c, p, n, frame_hr):
+        cfg = self.cfg
+        h = self.b.host_of(f)
+        if self.min_used[f] + n <= cfg.min[f]:
+            return MIN
+        free = cfg.shared_size - self.shared_total
+        if (self.shared_used[f] + n <= alpha_of(cfg.alpha[f]) * free
+                and self.shared_total + n <= cfg.shared_size
+                and self.host_used[h] + n <= cfg.host_quota[h]):
+            return SHARED
+        if cfg.lossless[p][c]:
+            if frame_hr:
+                return HEADROOM
+            if self.port_hr[p][c] + n <= cfg.headroom[p][c]:
+                return HEADROOM
+        return None
+
+    def admit(self, frame):
+        """Decide every copy of FRAME. Returns the copies, admitted or not, in bitmap order."""
+        b = self.b
+        cfg = self.cfg
+        funcs = frame.funcs()
+        if (not funcs or frame.tclass >= b.classes or frame.port >= b.ports
+                or any(f >= b.functions for f in funcs)
+                or not b.min_frame <= frame.length <= b.max_frame):
+            return []
+        n = b.cells(frame.length)
+        c = frame.tclass
+        p = frame.port
+        record = [0, None, 0]
+        copies = []
+        for f in funcs:
+            cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=bool(cfg.lossless[p][c]))
+            copies.append(cp)
+            q = b.queue(f, c)
+            if not cfg.enable[f] or f in cfg.flr or q in cfg.wdog_drop:
+                cp.reason = "disabled"
+                self.stats["drop_lossy"][f] += 1
+                continue
+            need_cells = n if record[2] == 0 else 0
+            if self.free_pds < 1 or self.free_cells < need_cells:
+                cp.reason = "resources"
+                self._count_drop(cp)
+                continue
+            pool = self._pool(f, c, p, n, record[1] is not None)
+            if pool is None:
+                cp.reason = "limit"
+                self._count_drop(cp)
+                continue
+            cp.pool = pool
+            cp.admitted = True
+            self._charge(cp, +1)
+            if pool == HEADROOM:
+                cp.hr_frame = True
+                if record[1] is None:
+                    record[1] = (p, c, n)
+                    self.port_hr[p][c] += n
+            if record[1] is not None:
+                cp.hr_frame = True
+            self.free_pds -= 1
+            self.free_cells -= need_cells
+            record[2] += need_cells
+            record[0] += 1
+            if not cp.lossless and cfg.ecn_enable[c] and self.depth[q] > cfg.ecn_thr[c]:
+                cp.ecn = True
+                self.stats["mark"][f] += 1
+            self.stats["admit"][f] += 1
+            self.stats["bytes"][f] += frame.length
+        # copies admitted before the frame's first headroom charge ride on it too
+        if record[1] is not None:
+            for cp in copies:
+                if cp.admitted:
+                    cp.hr_frame = True
+        if record[0]:
+            self.frames[frame.fid] = record
+        return copies
+
+    def _count_drop(self, cp):
+        key = "drop_lossless" if cp.lossless else "drop_lossy"
+        self.stats[key][cp.func] += 1
+
+    def totals(self):
+        """Global event counts as the counter registers show them."""
+        return {k: sum(v) for k, v in self.stats.items() if k != "bytes"}
+
+    def _charge(self, cp, sign):
+        f = cp.func
+        n = cp.ncells * sign
+        if cp.pool == MIN:
+            self.min_used[f] += n
+        elif cp.pool == SHARED:
+            self.shared_used[f] += n
+            self.shared_total += n
+        else:
+            self.hr_used[f] += n
+        self.depth[self.b.queue(f, cp.tclass)] += n
+        self.class_used[cp.tclass] += n
+        self.port_used[cp.port] += n
+        self.host_used[self.b.host_of(f)] += n
+
+    # RELEASE
+    def release(self, cp):
+        """The copy's last cell has been read, or the copy was discarded."""
+        assert cp.admitted, "release of a copy that was never admitted"
+        self._charge(cp, -1)
+        self.free_pds += 1
+        record = self.frames[cp.fid]
+        record[0] -= 1
+        if record[0] == 0:
+            if record[1] is not None:
+                p, c, n = record[1]
+                self.port_hr[p][c] -= n
+            self.free_cells += record[2]
+            del self.frames[cp.fid]
+
+    def drop_frame(self, copies):
+        """The frame ended with a data error after its copies were decided. The copies stay
+        counted as admitted."""
+        for cp in copies:
+            if cp.admitted:
+                self.release(cp)
+                cp.admitted = False
+                cp.reason = "error"
+
+    # INVARIANTS
+    def idle(self):
+        """Every account is back at zero."""
+        return (not any(self.min_used) and not any(self.shared_used) and not any(self.hr_used)
+                and not any(self.depth) and not any(self.class_used) and not any(self.port_used)
+                and not any(self.host_used) and self.shared_total == 0
+                and not any(any(row) for row in self.port_hr) and not self.frames)
+
+    def func_cells(self, f):
+        return self.min_used[f] + self.shared_used[f] + self.hr_used[f]

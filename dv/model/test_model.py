@@ -1,0 +1,150 @@
+import random
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import HEADROOM, MIN, SHARED, Frame, HostWfq, RxAdmission, RxConfig, alpha_of, load  # noqa: E402
+from model import fairness  # noqa: E402
+
+SMALL = load("small")
+LARGE = load("large")
+
+
+def one_function_config(build, **kw):
+    cfg = RxConfig(build, **kw)
+    cfg.host_quota = [build.rx_cells] * build.hosts
+    return cfg
+
+
+def test_alpha_every_code():
+    size = 1000
+    for code in range(10):
+        cfg = one_function_config(SMALL, shared_size=size)
+        cfg.alpha = [code] * SMALL.functions
+        model = RxAdmission(cfg)
+        admitted = 0
+        for fid in range(2 * size):
+            copies = model.admit(Frame(fid, 0, 1 << 3, 0, 100))
+            admitted += copies[0].admitted
+        # closed form: k + 1 <= a (S - k) for k = 0 .. admitted - 1
+        a = alpha_of(code)
+        expect = int((a * size - 1) / (1 + a)) + 1 if a * size >= 1 else 0
+        expect = min(expect, size)
+        assert admitted == expect, (code, admitted, expect)
+
+
+def test_min_then_shared_then_drop():
+    cfg = one_function_config(SMALL, shared_size=10)
+    cfg.min[2] = 4
+    cfg.alpha = [9] * SMALL.functions
+    model = RxAdmission(cfg)
+    pools = [model.admit(Frame(i, 0, 1 << 2, 1, 256))[0].pool for i in range(10)]
+    assert pools == [MIN, MIN] + [SHARED] * 5 + [None] * 3
+
+
+def test_host_quota():
+    cfg = RxConfig(SMALL, shared_size=100)
+    cfg.alpha = [9] * SMALL.functions
+    cfg.host_quota = [6, 100]
+    model = RxAdmission(cfg)
+    got = [model.admit(Frame(i, 0, 1 << (i % 3), 0, 200))[0].admitted for i in range(6)]
+    assert got == [True, True, True, False, False, False]
+
+
+def test_headroom_once_per_frame():
+    cfg = RxConfig(SMALL, shared_size=0)
+    cfg.host_quota = [0, 0]
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 10
+    model = RxAdmission(cfg)
+    copies = model.admit(Frame(1, 0, 0b1111, 3, 9 * 128))
+    assert [c.pool for c in copies] == [HEADROOM] * 4
+    assert model.port_hr[0][3] == 9
+    second = model.admit(Frame(2, 0, 0b1, 3, 2 * 128))
+    assert not second[0].admitted and model.stats["drop_lossless"][0] == 1
+    for cp in copies[:3]:
+        model.release(cp)
+    assert model.port_hr[0][3] == 9
+    model.release(copies[3])
+    assert model.port_hr[0][3] == 0 and model.idle()
+
+
+def test_ecn_after_admission():
+    cfg = one_function_config(SMALL, shared_size=100)
+    cfg.ecn_enable[1] = True
+    cfg.ecn_thr[1] = 3
+    cfg.alpha = [9] * SMALL.functions
+    model = RxAdmission(cfg)
+    marks = [model.admit(Frame(i, 0, 1, 1, 128))[0].ecn for i in range(5)]
+    assert marks == [False, False, False, True, True]
+
+
+def test_alpha_lowered_below_occupancy():
+    cfg = one_function_config(SMALL, shared_size=100)
+    cfg.alpha = [9] * SMALL.functions
+    model = RxAdmission(cfg)
+    copies = [model.admit(Frame(i, 0, 1, 0, 128))[0] for i in range(20)]
+    assert all(c.admitted for c in copies)
+    cfg.alpha[0] = 0
+    assert not model.admit(Frame(99, 0, 1, 0, 128))[0].admitted
+    for cp in copies:
+        model.release(cp)
+    assert model.admit(Frame(100, 0, 1, 0, 128))[0].admitted
+
+
+def test_error_frame_releases():
+    cfg = one_function_config(SMALL, shared_size=100)
+    model = RxAdmission(cfg)
+    copies = model.admit(Frame(1, 0, 0b110, 0, 1000))
+    model.drop_frame(copies)
+    assert model.idle()
+
+
+def wfq_sequence(build, weights, frames_per_func, seed, sizes):
+    rng = random.Random(seed)
+    host = 1
+    sched = HostWfq(build, host, weights)
+    last = {}
+    fid = 0
+    for f in build.funcs_of(host):
+        if weights[f] == 0:
+            continue
+        for _ in range(frames_per_func):
+            sched.push(f, 0, fid, rng.choice(sizes))
+            last[f] = fid
+            fid += 1
+    order = [(f, length, fid) for f, c, fid, length in sched.run()]
+    return order, last
+
+
+def test_wfq_bound_holds_in_model():
+    weights = [0] * SMALL.functions
+    for f, w in zip(SMALL.funcs_of(1)[:5], (3, 5, 7, 11, 200)):
+        weights[f] = w
+    funcs = [f for f in SMALL.funcs_of(1) if weights[f]]
+    for seed in range(3):
+        order, last = wfq_sequence(SMALL, weights, 300, seed, (60, 64, 129, 1500, 9216))
+        window = fairness.backlogged_prefix(order, funcs, last)
+        assert fairness.violations(window, weights, funcs) == []
+
+
+def test_wfq_shares_follow_weights():
+    weights = [0] * SMALL.functions
+    funcs = SMALL.funcs_of(0)[:3]
+    for f, w in zip(funcs, (3, 6, 9)):
+        weights[f] = w
+    order, last = wfq_sequence(SMALL, weights, 2000, 7, (1024,))
+    window = fairness.backlogged_prefix(order, funcs, last)
+    served = {f: sum(length for g, length, _ in window if g == f) for f in funcs}
+    total = sum(served.values())
+    for f in funcs:
+        share = Fraction(weights[f], 18) * total
+        assert abs(served[f] - share) <= fairness.GRANULE
+
+
+def test_spread_detects_unfair_sequence():
+    weights = {1: 1, 2: 1}
+    seq = [(1, 9216, 0)] * 3 + [(2, 9216, 1)] * 3
+    assert fairness.violations(seq, weights, [1, 2])

@@ -1,0 +1,117 @@
+"""Receive host scheduler: WFQ among a host's functions with exact virtual time."""
+
+from collections import deque
+from fractions import Fraction
+
+FIXED_CHARGE = 2048  # bytes charged to a tag per decision
+
+
+class HostWfq:
+    """One host link. Frames are pushed per queue, and decide() returns the frames one
+    decision sends."""
+
+    def __init__(self, build, host, weight, class_strict=None, class_weight=None):
+        self.b = build
+        self.host = host
+        self.funcs = build.funcs_of(host)
+        self.weight = weight
+        self.class_strict = class_strict or [False] * build.classes
+        self.class_weight = class_weight or [1] * build.classes
+        self.queues = {(f, c): deque() for f in self.funcs for c in range(build.classes)}
+        self.desc = {f: None for f in self.funcs}  # None means unlimited
+        self.enabled = {f: True for f in self.funcs}
+        self.tag = {f: Fraction(0) for f in self.funcs}
+        self.credit = {f: 0 for f in self.funcs}
+        self.deficit = {(f, c): 0 for f in self.funcs for c in range(build.classes)}
+        self.rr_class = {f: 0 for f in self.funcs}
+        self.vtime = Fraction(0)
+        self.pointer = 0
+        self.decisions = 0
+
+    def push(self, func, tclass, fid, length):
+        if not self._backlogged(func):
+            self.tag[func] = max(self.tag[func], self.vtime)
+        self.queues[(func, tclass)].append((fid, length))
+
+    def _backlogged(self, f):
+        return any(self.queues[(f, c)] for c in range(self.b.classes))
+
+    def eligible(self, f):
+        return self.enabled[f] and self._backlogged(f) and self.desc[f] != 0
+
+    def _select(self):
+        best = None
+        best_key = None
+        n = len(self.funcs)
+        for k in range(n):
+            local = (self.pointer + k) % n
+            f = self.funcs[local]
+            if not self.eligible(f):
+                continue
+            key = max(self.tag[f] - self.vtime, Fraction(0))
+            if best is None or key < best_key:
+                best, best_key = local, key
+        return best
+
+    def decide(self):
+        local = self._select()
+        if local is None:
+            return None
+        f = self.funcs[local]
+        self.pointer = (local + 1) % len(self.funcs)
+        self.vtime = max(self.vtime, self.tag[f])
+        self.tag[f] += Fraction(FIXED_CHARGE, self.weight[f])
+        self.credit[f] += FIXED_CHARGE
+        self.decisions += 1
+        sent = self._serve(f)
+        if self.credit[f] > 0 and (not self._backlogged(f) or self.desc[f] == 0):
+            self.credit[f] = 0
+        return sent
+
+    def _take(self, f, c, sent):
+        fid, length = self.queues[(f, c)].popleft()
+        self.credit[f] -= length
+        if self.desc[f] is not None:
+            self.desc[f] -= 1
+        sent.append((f, c, fid, length))
+
+    def _serve(self, f):
+        sent = []
+        classes = range(self.b.classes)
+        for c in sorted((c for c in classes if self.class_strict[c]), reverse=True):
+            while self.credit[f] > 0 and self.queues[(f, c)] and self.desc[f] != 0:
+                self._take(f, c, sent)
+        weighted = [c for c in classes if not self.class_strict[c]]
+        while self.credit[f] > 0 and self.desc[f] != 0:
+            backlogged = [c for c in weighted if self.queues[(f, c)]]
+            if not backlogged:
+                break
+            c = weighted[self.rr_class[f] % len(weighted)]
+            q = self.queues[(f, c)]
+            if not q:
+                self.rr_class[f] += 1
+                continue
+            key = (f, c)
+            if self.deficit[key] <= 0:
+                self.deficit[key] += self.b.cell_bytes * self.class_weight[c]
+            allowance = min(self.credit[f], self.deficit[key])
+            while q and allowance > 0 and self.desc[f] != 0:
+                length = q[0][1]
+                allowance -= length
+                self.deficit[key] -= length
+                self._take(f, c, sent)
+            if not q and self.deficit[key] > 0:
+                self.deficit[key] = 0
+            if self.deficit[key] <= 0 or not q:
+                self.rr_class[f] += 1
+        return sent
+
+    def run(self, limit=None):
+        """Decide until nothing is eligible. Returns the frames in send order."""
+        order = []
+        while limit is None or self.decisions < limit:
+            sent = self.decide()
+            if sent is None:
+                break
+            order.extend(sent)
+        return order

@@ -1,0 +1,543 @@
+"""Top-level testbench: MAC source, host sinks, DMA credit model, APB and checks."""
+
+import logging
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.apb import ApbHost
+from cocotbext.apb.apb_bus import Apb4Bus
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import Frame, RxAdmission, RxConfig, load  # noqa: E402
+
+from hum_regs import Regs, reset_config  # noqa: E402
+from hum_scoreboard import HEADER, RxScoreboard  # noqa: E402
+
+INIT_LIMIT = 4096  # cycles, the specification's hang limit for the initialization sweep
+
+CLOCK_NS = 10
+CREDIT_CHUNK = 255  # largest count of one credit pulse
+COUNT_MAX = 65535  # descriptor and PCIe credit counts saturate here
+
+
+class TestFailure(AssertionError):
+    pass
+
+
+# HOST SINK
+class HostSink(AxiStreamSink):
+    """AxiStreamSink that reads each 1024-bit beat once instead of once per byte lane, and
+    flags a tkeep that is not contiguous or a short beat before the last."""
+
+    async def _run(self):
+        frame = None
+        beats = 0
+        self.active = False
+        lanes = self.byte_lanes
+        full = (1 << lanes) - 1
+        clock_edge_event = RisingEdge(self.clock)
+        wake_event = self.wake_event.wait()
+
+        while True:
+            pause_sample = bool(self.pause)
+            await clock_edge_event
+            tready_sample = self.bus.tready.value
+            tvalid_sample = self.bus.tvalid.value
+
+            if tready_sample and tvalid_sample:
+                if not frame:
+                    frame = AxiStreamFrame(bytearray(), [], [], [], [])
+                    frame.sim_time_start = get_sim_time()
+                    frame.user_beats = []
+                    frame.keep_fault = False
+                    beats = 0
+                    self.active = True
+                data = int(self.bus.tdata.value).to_bytes(lanes, "little")
+                keep = int(self.bus.tkeep.value)
+                last = bool(self.bus.tlast.value)
+                user = int(self.bus.tuser.value)
+                count = keep.bit_length()
+                if keep != (1 << count) - 1 or count == 0 or (not last and keep != full):
+                    frame.keep_fault = True
+                frame.tdata.extend(data[:count])
+                frame.tkeep.extend([1] * count)
+                frame.tuser.extend([user] * count)
+                frame.user_beats.append(user)
+                func = user & 0x1FF
+                if func < len(self.func_beats):
+                    self.func_beats[func] += 1
+                beats += 1
+                if last:
+                    frame.sim_time_end = get_sim_time()
+                    self.queue_occupancy_bytes += len(frame)
+                    self.queue_occupancy_frames += 1
+                    self.queue.put_nowait(frame)
+                    self.active_event.set()
+                    frame = None
+            else:
+                self.active = bool(frame)
+
+            paused = self.full() or pause_sample
+            self.bus.tready.value = not paused
+            if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
+                self.wake_event.clear()
+                await wake_event
+
+
+def random_pause(rng, ready_fraction):
+    while True:
+        yield rng.random() >= ready_fraction
+
+
+def pause_forever():
+    while True:
+        yield True
+
+
+# DMA ENGINE MODEL
+class DmaModel:
+    """Returns RX descriptor credits and PCIe posted-write credits, and checks that no host
+    or function receives more than it was granted."""
+
+    def __init__(self, tb, pcie_delay=16, desc_delay=16):
+        self.tb = tb
+        self.b = tb.b
+        self.pcie_delay = pcie_delay
+        self.desc_delay = desc_delay
+        self.reset()
+
+    def reset(self):
+        """Counts are zero after a reset of the block."""
+        self.desc_queue = deque()  # (func, count)
+        self.pcie_queue = [deque() for _ in range(self.b.hosts)]
+        self.pcie_later = deque()  # (cycle, host, cells)
+        self.desc_later = deque()  # (cycle, func)
+        self.desc_granted = [0] * self.b.functions
+        self.desc_balance = [0] * self.b.functions  # saturating, as the block counts
+        self.pcie_granted = [0] * self.b.hosts
+        self.pcie_balance = [0] * self.b.hosts
+        self.pcie_hold = [False] * self.b.hosts
+        self.desc_auto = [True] * self.b.functions
+        self.errors = []
+
+    def grant_desc(self, func, count):
+        while count > 0:
+            step = min(count, CREDIT_CHUNK)
+            self.desc_queue.append((func, step))
+            count -= step
+
+    def grant_pcie(self, host, cells):
+        while cells > 0:
+            step = min(cells, CREDIT_CHUNK)
+            self.pcie_queue[host].append(step)
+            cells -= step
+
+    def delivered(self, host, func, length):
+        cells = self.b.cells(length)
+        self.desc_balance[func] -= 1
+        self.pcie_balance[host] -= cells
+        if self.desc_balance[func] < 0:
+            self.errors.append(f"function {func} got a frame beyond its "
+                               f"{self.desc_granted[func]} descriptors granted")
+        if self.pcie_balance[host] < 0:
+            self.errors.append(f"host {host} got {-self.pcie_balance[host]} cells beyond its "
+                               f"PCIe credit ({self.pcie_granted[host]} granted)")
+        self.pcie_later.append((self.tb.cycle + self.pcie_delay, host, cells))
+        if self.desc_auto[func]:
+            self.desc_later.append((self.tb.cycle + self.desc_delay, func))
+
+    def idle(self):
+        return (not self.desc_queue and not any(self.pcie_queue) and not self.pcie_later
+                and not self.desc_later)
+
+    async def run(self):
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk)
+            now = self.tb.cycle
+            while self.pcie_later and self.pcie_later[0][0] <= now:
+                _, host, cells = self.pcie_later[0]
+                if self.pcie_hold[host]:
+                    break
+                self.pcie_later.popleft()
+                self.grant_pcie(host, cells)
+            while self.desc_later and self.desc_later[0][0] <= now:
+                _, func = self.desc_later.popleft()
+                self.grant_desc(func, 1)
+            if self.desc_queue and self.tb.in_reset is False:
+                func, count = self.desc_queue.popleft()
+                dut.rx_desc_valid.value = 1
+                dut.rx_desc_func.value = func
+                dut.rx_desc_count.value = count
+                self.desc_granted[func] += count
+                self.desc_balance[func] = min(COUNT_MAX, self.desc_balance[func] + count)
+            else:
+                dut.rx_desc_valid.value = 0
+            valid = 0
+            cells = 0
+            for h in range(self.b.hosts):
+                if self.pcie_queue[h] and not self.pcie_hold[h] and self.tb.in_reset is False:
+                    step = self.pcie_queue[h].popleft()
+                    valid |= 1 << h
+                    cells |= step << (8 * h)
+                    self.pcie_granted[h] += step
+                    self.pcie_balance[h] = min(COUNT_MAX, self.pcie_balance[h] + step)
+            dut.pcie_cred_valid.value = valid
+            dut.pcie_cred_cells.value = cells
+
+
+# TESTBENCH
+class Tb:
+    def __init__(self, dut, build_name, seed, exact=True, cfg=None):
+        self.dut = dut
+        self.b = load(build_name)
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.cycle = 0
+        self.in_reset = True
+        self.next_fid = 1
+        self.frames = {}
+        self.reset_count = 0
+
+        for name in ("cocotb.hum_tb_top", "cocotb.apb_host"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self._idle_inputs()
+        self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_rx"), dut.clk, dut.rst_n,
+                                   reset_active_level=False)
+        self.mac.log.setLevel(logging.WARNING)
+        self.sinks = []
+        for h in range(self.b.hosts):
+            sink = HostSink(AxiStreamBus.from_prefix(dut, f"m_host{h}"), dut.clk, dut.rst_n,
+                            reset_active_level=False)
+            sink.log.setLevel(logging.WARNING)
+            sink.func_beats = [0] * self.b.functions
+            self.sinks.append(sink)
+        for h in range(self.b.hosts, 4):
+            getattr(dut, f"m_host{h}_tready").value = 0
+        self.apb = ApbHost(Apb4Bus.from_entity(dut), dut.clk, timeout_max=2000,
+                           seednum=seed)
+        self.apb.log.setLevel(logging.WARNING)
+        self.cfg = cfg or reset_config(RxConfig(self.b))
+        self.exact = exact
+        self.model = RxAdmission(self.cfg)
+        self.sb = RxScoreboard(self.b, self.model, self.log, exact=exact)
+        self.dma = DmaModel(self)
+        self.regs = Regs(self)
+        self.expected_errors = 0
+        self.ready_cycles = [0] * self.b.hosts
+        self.port_faults = []
+        cocotb.start_soon(self._count())
+        cocotb.start_soon(self.dma.run())
+        cocotb.start_soon(self._watch_ports())
+        cocotb.start_soon(self._count_ready())
+        cocotb.start_soon(self._watch_ingress())
+        for h in range(self.b.hosts):
+            cocotb.start_soon(self._collect(h))
+
+    def _idle_inputs(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name, value in (("s_rx_tvalid", 0), ("rx_desc_valid", 0), ("pcie_cred_valid", 0),
+                            ("s_db_valid", 0), ("m_fetch_ready", 0), ("s_txd_tvalid", 0),
+                            ("s_txd_tdata", 0), ("s_txd_tkeep", 0), ("s_txd_tlast", 0),
+                            ("s_txd_tuser", 0), ("s_db_func", 0), ("s_db_class", 0),
+                            ("s_db_len", 0), ("s_db_handle", 0), ("m_port0_tready", 1),
+                            ("m_port1_tready", 1), ("pause_rx", 0), ("rx_desc_func", 0),
+                            ("rx_desc_count", 0), ("pcie_cred_cells", 0)):
+            getattr(dut, name).value = value
+
+    async def _watch_ingress(self):
+        dut = self.dut
+        self.ingress_frames = 0
+        self.ingress_beats = 0
+        self.ingress_first = None
+        self.ingress_last = None
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.s_rx_tvalid.value and dut.s_rx_tready.value:
+                self.ingress_beats += 1
+                if self.ingress_first is None:
+                    self.ingress_first = self.cycle
+                self.ingress_last = self.cycle
+                if dut.s_rx_tlast.value:
+                    self.ingress_frames += 1
+
+    async def _count_ready(self):
+        dut = self.dut
+        names = [getattr(dut, f"m_host{h}_tready") for h in range(self.b.hosts)]
+        while True:
+            await RisingEdge(dut.clk)
+            for h, sig in enumerate(names):
+                if sig.value:
+                    self.ready_cycles[h] += 1
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    # RESET AND INITIALIZATION
+    async def reset(self, cycles=8):
+        self.in_reset = True
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        self.reset_count += 1
+        self.reset_end = self.cycle
+
+    async def wait_ready(self, limit=INIT_LIMIT):
+        """Initialization is done when the ingress first raises tready."""
+        await self.wait_for(lambda: int(self.dut.s_rx_tready.value) == 1, limit,
+                            "s_rx_tready after reset (initialization never finished)")
+        self.ready_cycle = self.cycle
+
+    async def start(self, configure=True):
+        await self.reset()
+        await self.wait_ready()
+        if configure:
+            await self.regs.apply(self.cfg)
+
+    async def _watch_ports(self):
+        """No port takes a transfer while its logic is in reset or initializing, and no
+        output is valid then."""
+        dut = self.dut
+        inputs = ("s_rx_tready", "s_db_ready", "s_txd_tready")
+        outputs = ["m_dbc_valid", "m_fetch_valid"] + [f"m_host{h}_tvalid" for h in range(self.b.hosts)]
+        outputs += [f"m_port{p}_tvalid" for p in range(self.b.ports)]
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            in_reset = int(dut.rst_n.value) == 0
+            if in_reset or self.cycle == getattr(self, "reset_end", -1) + 1:
+                names = inputs + tuple(outputs) + (("pready", "irq") if in_reset else ())
+                for name in names:
+                    if int(getattr(dut, name).value):
+                        self.port_faults.append(f"{name} high at cycle {self.cycle} in reset")
+                if in_reset and int(dut.xoff_req.value):
+                    self.port_faults.append(f"xoff_req high at cycle {self.cycle} in reset")
+
+    # MAC
+    def make_frame(self, funcs, tclass, length, port=0, data=None):
+        fid = self.next_fid
+        self.next_fid += 1
+        if data is None:
+            body = self.rng.randbytes(max(0, length - HEADER))
+            data = fid.to_bytes(4, "little") + length.to_bytes(4, "little") + body
+            data = data[:length]
+        bitmap = 0
+        for f in funcs:
+            bitmap |= 1 << f
+        return Frame(fid, port, bitmap, tclass, length, data)
+
+    def sideband(self, frame, error=False, length=None):
+        w = self.b.widths
+        length = frame.length if length is None else length
+        bitmap_lsb = 1 + w["PORT_W"]
+        class_lsb = bitmap_lsb + w["MAX_FUNCS"]
+        len_lsb = class_lsb + w["CLASS_W"]
+        value = int(error)
+        value |= frame.port << 1
+        value |= frame.bitmap << bitmap_lsb
+        value |= frame.tclass << class_lsb
+        value |= (length & ((1 << w["LEN_W"]) - 1)) << len_lsb
+        return value
+
+    def garbage_user(self):
+        w = self.b.widths
+        width = 1 + w["PORT_W"] + w["MAX_FUNCS"] + w["CLASS_W"] + w["LEN_W"]
+        return self.rng.getrandbits(width) & ~1
+
+    def faulty(self, frame, fault):
+        """Wire bytes, tkeep and error flag of FRAME sent with one ingress data fault."""
+        data = frame.data
+        n = self.b.cells(frame.length)
+        tkeep = None
+        error = False
+        if fault == "error":
+            error = True
+        elif fault == "long":
+            data = data + self.rng.randbytes(128 * self.rng.randint(1, 3))
+        elif fault == "unterminated":
+            data = data + self.rng.randbytes(128 * (80 + self.rng.randint(0, 40)))
+        elif fault == "short":
+            assert n >= 2
+            data = data[:128 * self.rng.randint(1, n - 1)]
+        elif fault == "length":
+            tail = frame.length - 128 * (n - 1)
+            data = data[:-1] if tail > 1 else data + b"\x5a"
+        elif fault == "keep":
+            assert n >= 2
+            tkeep = [1] * len(data)
+            tkeep[128 * self.rng.randint(0, n - 2) + self.rng.randint(0, 127)] = 0
+        elif fault == "keep_last":
+            tkeep = [1] * len(data)
+            tkeep[128 * (n - 1)] = 0
+            if len(data) - 128 * (n - 1) < 2:
+                data = data + b"\x00"
+                tkeep.append(1)
+        else:
+            raise ValueError(fault)
+        return data, tkeep, error
+
+    async def send_fault(self, frame, fault):
+        """Send FRAME with a data fault. Its copies are decided and then dropped whole."""
+        data, tkeep, error = self.faulty(frame, fault)
+        copies = self.model.admit(frame)
+        if self._descriptor_ok(frame):
+            self.model.drop_frame(copies)
+            self.expected_errors += 1
+        await self._put(frame, data, tkeep, error, side_len=None)
+
+    def _descriptor_ok(self, frame):
+        b = self.b
+        funcs = frame.funcs()
+        return (bool(funcs) and frame.tclass < b.classes and frame.port < b.ports
+                and all(f < b.functions for f in funcs)
+                and b.min_frame <= frame.length <= b.max_frame)
+
+    async def _put(self, frame, wire, tkeep, error, side_len):
+        beats = max(1, (len(wire) + 127) // 128)
+        users = [self.garbage_user() for _ in range(beats)]
+        users[0] = self.sideband(frame, length=side_len)
+        users[-1] = (users[-1] & ~1) | int(error)
+        axis = AxiStreamFrame(wire, tkeep=tkeep, tuser=[])
+        axis.tuser = [users[i // 128] for i in range(len(wire))]
+        await self.mac.send(axis)
+
+    async def send(self, frame):
+        """Queue a well-formed FRAME on the MAC. The model decides its copies now, in send
+        order, which is the order the design admits them."""
+        copies = self.model.admit(frame)
+        if not self._descriptor_ok(frame):
+            self.expected_errors += 1
+        self.frames[frame.fid] = (frame, copies)
+        self.sb.offer(frame, copies)
+        await self._put(frame, frame.data, None, False, None)
+        return copies
+
+    async def feed(self, frames, depth=4, faults=None):
+        """Send FRAMES while keeping at most DEPTH queued in the source, so the model decides
+        each frame close to the cycle the design does."""
+        for k, frame in enumerate(frames):
+            while self.mac.count() >= depth:
+                await RisingEdge(self.dut.clk)
+            fault = faults[k] if faults else None
+            if fault:
+                await self.send_fault(frame, fault)
+            else:
+                await self.send(frame)
+
+    def offer_rate(self, beats_per_cycle):
+        """Limit the MAC to a fixed share of cycles."""
+        def pattern():
+            acc = 0.0
+            while True:
+                acc += beats_per_cycle
+                if acc >= 1.0:
+                    acc -= 1.0
+                    yield False
+                else:
+                    yield True
+        if beats_per_cycle >= 1:
+            self.mac.clear_pause_generator()
+        else:
+            self.mac.set_pause_generator(pattern())
+
+    async def ingress_idle(self, limit):
+        await self.wait_for(lambda: self.mac.empty() and not self.mac.active, limit,
+                            "the MAC to send every queued frame" + self._progress())
+        for _ in range(8):
+            await RisingEdge(self.dut.clk)
+
+    # HOSTS
+    async def _collect(self, host):
+        sink = self.sinks[host]
+        while True:
+            axis = await sink.recv(compact=False)
+            user = axis.user_beats[0]
+            w = self.b.widths
+            func = user & ((1 << w["FUNC_W"]) - 1)
+            user_class = user >> w["FUNC_W"]
+            tclass = user_class & ((1 << w["CLASS_W"]) - 1)
+            user_len = user_class >> w["CLASS_W"]
+            length = user_len & ((1 << w["LEN_W"]) - 1)
+            ecn = (user_len >> w["LEN_W"]) & 1
+            if axis.keep_fault:
+                self.sb.fail(f"host {host}: frame with a broken tkeep at cycle {self.cycle}")
+            if any(u != user for u in axis.user_beats):
+                self.sb.fail(f"host {host}: sideband changed inside a frame at cycle {self.cycle}")
+            self.dma.delivered(host, func, len(axis.tdata))
+            self.sb.receive(self.cycle, host, axis.tdata, (func, tclass, length, ecn))
+
+    def set_host_ready(self, host, fraction):
+        if fraction >= 1:
+            self.sinks[host].clear_pause_generator()
+            self.sinks[host].pause = False
+        elif fraction <= 0:
+            self.sinks[host].set_pause_generator(pause_forever())
+        else:
+            self.sinks[host].set_pause_generator(random_pause(self.rng, fraction))
+
+    # CREDITS
+    def open_credits(self, funcs, desc=64, pcie=512):
+        for f in funcs:
+            self.dma.grant_desc(f, desc)
+        for h in range(self.b.hosts):
+            self.dma.grant_pcie(h, pcie)
+
+    # WAITING
+    async def wait_for(self, cond, limit, what):
+        for _ in range(limit):
+            if cond():
+                return
+            await RisingEdge(self.dut.clk)
+        if cond():
+            return
+        raise TestFailure(f"timeout after {limit} cycles waiting for {what}")
+
+    async def drain(self, limit, what="every admitted copy to reach its host"):
+        await self.wait_for(lambda: not self.sb.outstanding() or self.sb.errors, limit,
+                            what + self._progress())
+        await self.wait_for(lambda: self.mac.empty() and not self.mac.active, limit,
+                            "the MAC queue to empty")
+        for _ in range(64):
+            await RisingEdge(self.dut.clk)
+
+    def _progress(self):
+        left = self.sb.outstanding()
+        return (f" ({len(self.sb.delivered)} delivered, {len(left)} outstanding, "
+                f"s_rx_tready={int(self.dut.s_rx_tready.value)})")
+
+    def check(self):
+        """End-of-test checks common to every test."""
+        problems = list(self.port_faults[:4]) + self.dma.errors[:4]
+        self.sb.check_done()
+        if problems:
+            raise TestFailure("; ".join(problems))
+
+    async def check_counters(self):
+        """Event counters against the model, in exact mode only."""
+        got = await self.regs.counters()
+        want = self.model.totals()
+        want["error"] = self.expected_errors
+        bad = [f"{k} {got[k]} (model {want[k]})" for k in want if got[k] != want[k]]
+        if bad:
+            raise TestFailure("counters differ: " + ", ".join(bad))
+        return got
+
+    def check_model_idle(self):
+        if not self.model.idle():
+            raise TestFailure("model accounts not empty after drain, so a copy was never released")

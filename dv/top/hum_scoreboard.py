@@ -1,0 +1,117 @@
+"""Receive scoreboard: per-queue order, data and sideband against the model."""
+
+from collections import deque
+from dataclasses import dataclass
+
+HEADER = 8  # fid and length at the start of every payload
+
+
+@dataclass
+class Expect:
+    fid: int
+    copy: object  # model Copy
+    data: bytes
+    optional: bool  # may be dropped in a test whose drops the model cannot time
+
+
+class ScoreboardError(AssertionError):
+    pass
+
+
+class RxScoreboard:
+    """EXACT mode expects every admitted copy of the model. LOOSE mode takes the delivered
+    copies as a subsequence of the offered ones, for tests whose drops depend on timing."""
+
+    def __init__(self, build, model, log, exact=True):
+        self.b = build
+        self.model = model
+        self.log = log
+        self.exact = exact
+        self.expect = {}  # queue -> deque of Expect
+        self.delivered = []  # (cycle, host, func, class, length, fid, ecn)
+        self.per_func_bytes = [0] * build.functions
+        self.per_func_frames = [0] * build.functions
+        self.errors = []
+        self.seen = set()  # (fid, func)
+
+    def offer(self, frame, copies):
+        """Record the model's decision for FRAME."""
+        for cp in copies:
+            if not (cp.admitted or not self.exact):
+                continue
+            q = self.b.queue(cp.func, cp.tclass)
+            self.expect.setdefault(q, deque()).append(
+                Expect(frame.fid, cp, frame.data, optional=not self.exact))
+
+    def fail(self, text):
+        self.errors.append(text)
+        self.log.error(text)
+        if len(self.errors) < 2:
+            raise ScoreboardError(text)
+
+    def receive(self, cycle, host, data, sideband):
+        func, tclass, length, ecn = sideband
+        data = bytes(data)
+        if len(data) < HEADER:
+            self.fail(f"host {host}: {len(data)}-byte frame at cycle {cycle}, too short to name")
+            return None
+        fid = int.from_bytes(data[0:4], "little")
+        if self.b.host_of(func) != host:
+            self.fail(f"host {host}: frame {fid} for function {func} of host {self.b.host_of(func)}")
+        if func >= self.b.functions or tclass >= self.b.classes:
+            self.fail(f"host {host}: sideband function {func} class {tclass} out of range")
+            return None
+        key = (fid, func)
+        if key in self.seen:
+            self.fail(f"host {host}: frame {fid} delivered twice to function {func}")
+            return None
+        self.seen.add(key)
+        q = self.b.queue(func, tclass)
+        pending = self.expect.get(q)
+        if not pending:
+            self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) was not expected")
+            return None
+        skipped = []
+        while pending and pending[0].fid != fid:
+            skipped.append(pending.popleft())
+        if not pending:
+            self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) not among the expected")
+            return None
+        required = [e.fid for e in skipped if not e.optional]
+        if required:
+            self.fail(f"queue ({func},{tclass}): frame {fid} overtook {required}")
+        for e in skipped:
+            self.log.debug("queue (%d,%d): frame %d dropped", func, tclass, e.fid)
+        entry = pending.popleft()
+        cp = entry.copy
+        if data != entry.data:
+            diff = next((i for i in range(min(len(data), len(entry.data)))
+                         if data[i] != entry.data[i]), min(len(data), len(entry.data)))
+            self.fail(f"host {host}: frame {fid} to function {func}: data differs at byte {diff} "
+                      f"({len(data)} bytes, expected {len(entry.data)})")
+        if length != len(entry.data):
+            self.fail(f"host {host}: frame {fid}: sideband length {length}, sent {len(entry.data)}")
+        if self.exact and bool(ecn) != cp.ecn:
+            self.fail(f"host {host}: frame {fid} to function {func}: ECN {ecn}, model {int(cp.ecn)}")
+        self.delivered.append((cycle, host, func, tclass, len(data), fid, ecn))
+        self.per_func_bytes[func] += len(data)
+        self.per_func_frames[func] += 1
+        if cp.admitted:
+            self.model.release(cp)
+        return entry
+
+    def outstanding(self):
+        """Required copies not delivered yet."""
+        return [(q, e.fid) for q, d in self.expect.items() for e in d if not e.optional]
+
+    def check_done(self):
+        left = self.outstanding()
+        if left:
+            sample = ", ".join(f"frame {fid} on queue {q}" for q, fid in left[:6])
+            self.fail(f"{len(left)} admitted copies never delivered: {sample}")
+        if self.errors:
+            raise ScoreboardError(f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}")
+
+    def sequence(self, host):
+        """Delivery order on one host as (func, bytes, fid)."""
+        return [(f, n, fid) for _, h, f, _, n, fid, _ in self.delivered if h == host]
