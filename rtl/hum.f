@@ -1,7 +1,27 @@
 rtl/pkg/hum_pkg.sv
+rtl/core/hum_wfq_pkg.sv
 rtl/common/hum_ffs.sv
 rtl/common/hum_rr_arb.sv
 rtl/common/hum_fifo.sv
 rtl/common/hum_ram_1rw.sv
 rtl/common/hum_ram_1r1w.sv
+rtl/core/hum_wfq_selector.sv
+rtl/core/hum_cb_copy_count.sv
+rtl/core/hum_cb_link_bank.sv
+rtl/core/hum_cb_reclaim.sv
+rtl/core/hum_cell_buffer.sv
+rtl/core/hum_qm_free_list.sv
+rtl/core/hum_qm_pd_store.sv
+rtl/core/hum_queue_mgr.sv
+rtl/core/hum_re_context.sv
+rtl/core/hum_re_release.sv
+rtl/core/hum_read_engine.sv
+rtl/core/hum_acct.sv
+rtl/rx/hum_rx_ingress.sv
+rtl/rx/hum_rx_adm_copyq.sv
+rtl/rx/hum_rx_admission.sv
+rtl/rx/hum_rx_sched_div.sv
+rtl/rx/hum_rx_host_sched.sv
+rtl/rx/hum_rx_host_egress.sv
+rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv

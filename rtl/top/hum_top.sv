@@ -90,36 +90,454 @@ module hum_top
     output logic irq
 );
 
-  // UNITS NOT BUILT YET
-  assign s_rx_tready   = 1'b0;
-  assign m_host_tdata  = '0;
-  assign m_host_tkeep  = '0;
-  assign m_host_tlast  = '0;
-  assign m_host_tvalid = '0;
-  assign m_host_func   = '0;
-  assign m_host_class  = '0;
-  assign m_host_len    = '0;
-  assign m_host_ecn    = '0;
-  assign s_db_ready    = 1'b0;
-  assign m_dbc_valid   = 1'b0;
-  assign m_dbc_queue   = '0;
-  assign m_fetch_valid = 1'b0;
-  assign m_fetch_func  = '0;
-  assign m_fetch_class = '0;
-  assign m_fetch_len   = '0;
+  localparam cb_cfg_t CB = cb_cfg_rx(CFG);
+  localparam qm_cfg_t QM = qm_cfg_rx(CFG);
+  localparam int unsigned CB_COUNT_W = $clog2(CB.cells + 1);
+  localparam int unsigned QUEUES_PER_HOST = CFG.funcs_per_host * CFG.classes;
+  localparam int unsigned COMMIT_ACKS = 8;
+
+  // CONFIGURATION AND INITIALIZATION
+  rx_cfg_t                   cfg;
+  logic                      commit_req;
+  logic    [COMMIT_ACKS-1:0] commit_ack;
+  logic                      admission_commit_ack;
+  logic    [  CFG.hosts-1:0] host_commit_ack;
+  logic                      cfg_commit;
+  logic                      cb_init_done;
+  logic                      qm_init_done;
+  logic                      acct_init_done;
+  logic                      init_done;
+
+  assign init_done = cb_init_done & qm_init_done & acct_init_done;
+
+  // INGRESS AND ADMISSION
+  logic                  frm_valid;
+  logic                  frm_ready;
+  rx_frame_t             frm;
+  logic                  dec_valid;
+  logic                  dec_keep;
+  logic                  eop_valid;
+  rx_eop_t               eop;
+  logic                  err_valid;
+  rx_event_t             err;
+  logic                  rx_ev_valid;
+  rx_event_t             rx_ev;
+
+  // CELL BUFFER
+  logic [CB_COUNT_W-1:0] cb_avail;
+  logic                  rsv_valid;
+  logic [   NCELL_W-1:0] rsv_cells;
+  logic                  rsv_ret_valid;
+  logic [   NCELL_W-1:0] rsv_ret_cells;
+  logic                  wr_valid;
+  logic                  wr_ready;
+  cb_wr_t                wr;
+  logic [    CELL_W-1:0] wr_ptr;
+  logic                  rcl_in_valid;
+  logic                  rcl_in_ready;
+  cb_chain_t             rcl_in;
+  logic                  walk_valid;
+  logic                  walk_ready;
+  cb_walk_t              walk;
+  logic                  walk_rsp_valid;
+  cb_walk_rsp_t          walk_rsp;
+  logic                  rd_valid;
+  logic                  rd_ready;
+  cb_rd_t                rd;
+  logic                  rd_rsp_valid;
+  cb_rd_rsp_t            rd_rsp;
+  logic                  copy_valid;
+  logic                  copy_ready;
+  cb_copy_t              copy;
+  logic                  copy_rsp_valid;
+  logic                  copy_rsp_last;
+  logic                  rcl_rd_valid;
+  logic                  rcl_rd_ready;
+  cb_chain_t             rcl_rd;
+  logic [CB_COUNT_W-1:0] cb_free_cells;
+  logic [CB_COUNT_W-1:0] cb_reserved_cells;
+  logic [CB_COUNT_W-1:0] cb_reclaim_backlog;
+
+  // QUEUE MANAGER
+  logic [PD_W-1:0] pd_avail;
+  logic enq_valid;
+  logic enq_ready;
+  qm_enq_t enq;
+  logic [QM.queues-1:0] q_nonempty;
+  logic [CFG.hosts-1:0] grant_valid;
+  logic [CFG.hosts-1:0] grant_ready;
+  qm_grant_t [CFG.hosts-1:0] grant;
+  logic [CFG.hosts-1:0] done_valid;
+  qm_grant_done_t [CFG.hosts-1:0] done;
+  logic [CFG.hosts-1:0][PCIE_W-1:0] pcie_credit;
+  logic [CFG.hosts-1:0] pcie_take_valid;
+  logic [CFG.hosts-1:0][NCELL_W-1:0] pcie_take_cells;
+  logic deq_valid;
+  logic deq_ready;
+  qm_deq_t deq;
+  logic [CFG.hosts-1:0] slot_free;
+  logic flush_ready;
+  logic flush_done_valid;
+  logic [QUEUE_W-1:0] flush_done_qid;
+
+  // ACCOUNTS
+  logic                                                acct_valid;
+  logic                                                acct_release;
+  logic                                                acct_hr;
+  acct_copy_t                                          acct;
+  logic                                                acct_depth_valid;
+  logic [CNT_W-1:0]                                    acct_depth;
+  logic                                                rel_valid;
+  acct_copy_t                                          rel;
+  logic                                                hr_rel_valid;
+  acct_hr_t                                            hr_rel;
+  logic [CFG.functions-1:0][CNT_W-1:0]                 func_min_used;
+  logic [CFG.functions-1:0][CNT_W-1:0]                 func_shared_used;
+  logic [CFG.functions-1:0][CNT_W-1:0]                 func_headroom_used;
+  logic [CFG.hosts-1:0][CNT_W-1:0]                     host_used;
+  logic [CNT_W-1:0]                                    shared_total;
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0]    port_hr_used;
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0]    lossless_used;
+  logic [CFG.classes-1:0][CNT_W-1:0]                   class_used;
+  logic [CFG.ports-1:0][CNT_W-1:0]                     port_used;
+
+  // READ ENGINE AND EGRESS
+  logic [CFG.hosts-1:0] egress_valid;
+  rx_beat_t egress_beat;
+  logic [CFG.hosts-1:0] egress_pop;
+  logic [CFG.hosts-1:0] egress_frame_end;
+
+  // SCHEDULER FLAGS
+  logic [CFG.hosts-1:0] desc_overflow;
+  logic [CFG.hosts-1:0] pcie_overflow;
+  logic [MAX_HOSTS:0] credit_ovf;
+
+  // REGISTERS
+  always_comb begin
+    commit_ack = '1;
+    commit_ack[0] = admission_commit_ack;
+    for (int h = 0; h < CFG.hosts; h++) begin
+      commit_ack[h+1] = host_commit_ack[h];
+    end
+    credit_ovf = '0;
+    credit_ovf[0] = |desc_overflow;
+    for (int h = 0; h < CFG.hosts; h++) begin
+      credit_ovf[h+1] = pcie_overflow[h];
+    end
+  end
+
+  hum_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cfg(cfg),
+      .commit_req(commit_req),
+      .commit_ack(commit_ack),
+      .cfg_commit(cfg_commit),
+      .rx_ev_valid(rx_ev_valid),
+      .rx_ev(rx_ev),
+      .err_valid(err_valid),
+      .init_done(init_done),
+      .credit_ovf(credit_ovf),
+      .irq(irq)
+  );
+
+  // RX INGRESS
+  hum_rx_ingress #(
+      .CFG(CFG)
+  ) u_rx_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .s_rx_tdata(s_rx_tdata),
+      .s_rx_tkeep(s_rx_tkeep),
+      .s_rx_tlast(s_rx_tlast),
+      .s_rx_tuser(s_rx_tuser),
+      .s_rx_tvalid(s_rx_tvalid),
+      .s_rx_tready(s_rx_tready),
+      .s_rx_port(s_rx_port),
+      .s_rx_bitmap(s_rx_bitmap),
+      .s_rx_class(s_rx_class),
+      .s_rx_len(s_rx_len),
+      .frm_valid(frm_valid),
+      .frm_ready(frm_ready),
+      .frm(frm),
+      .dec_valid(dec_valid),
+      .dec_keep(dec_keep),
+      .eop_valid(eop_valid),
+      .eop(eop),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr(wr),
+      .wr_ptr(wr_ptr),
+      .rcl_in_valid(rcl_in_valid),
+      .rcl_in_ready(rcl_in_ready),
+      .rcl_in(rcl_in),
+      .rsv_ret_valid(rsv_ret_valid),
+      .rsv_ret_cells(rsv_ret_cells),
+      .err_valid(err_valid),
+      .err(err)
+  );
+
+  // RX ADMISSION
+  hum_rx_admission #(
+      .CFG(CFG)
+  ) u_rx_admission (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .commit_req(commit_req),
+      .commit_ack(admission_commit_ack),
+      .flr('0),
+      .wd_drop('0),
+      .frm_valid(frm_valid),
+      .frm_ready(frm_ready),
+      .frm(frm),
+      .dec_valid(dec_valid),
+      .dec_keep(dec_keep),
+      .eop_valid(eop_valid),
+      .eop(eop),
+      .cb_avail(CNT_W'(cb_avail)),
+      .rsv_valid(rsv_valid),
+      .rsv_cells(rsv_cells),
+      .pd_avail(CNT_W'(pd_avail)),
+      .enq_valid(enq_valid),
+      .enq_ready(enq_ready),
+      .enq(enq),
+      .acct_valid(acct_valid),
+      .acct_release(acct_release),
+      .acct_hr(acct_hr),
+      .acct(acct),
+      .acct_depth_valid(acct_depth_valid),
+      .acct_depth(acct_depth),
+      .func_min_used(func_min_used),
+      .func_shared_used(func_shared_used),
+      .host_used(host_used),
+      .shared_total(shared_total),
+      .port_hr_used(port_hr_used),
+      .rx_ev_valid(rx_ev_valid),
+      .rx_ev(rx_ev)
+  );
+
+  // RX ACCOUNTS
+  hum_acct #(
+      .CFG(CFG)
+  ) u_rx_acct (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(acct_init_done),
+      .adm_valid(acct_valid),
+      .adm_release(acct_release),
+      .adm_hr(acct_hr),
+      .adm(acct),
+      .adm_depth_valid(acct_depth_valid),
+      .adm_depth(acct_depth),
+      .rel_valid(rel_valid),
+      .rel(rel),
+      .hr_rel_valid(hr_rel_valid),
+      .hr_rel(hr_rel),
+      .func_min_used(func_min_used),
+      .func_shared_used(func_shared_used),
+      .func_headroom_used(func_headroom_used),
+      .host_used(host_used),
+      .shared_total(shared_total),
+      .port_hr_used(port_hr_used),
+      .lossless_used(lossless_used),
+      .class_used(class_used),
+      .port_used(port_used)
+  );
+
+  // RX CELL BUFFER
+  hum_cell_buffer #(
+      .CB(CB)
+  ) u_rx_cell_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(cb_init_done),
+      .cb_avail(cb_avail),
+      .rsv_valid(rsv_valid),
+      .rsv_cells(rsv_cells),
+      .rsv_ret_valid(rsv_ret_valid),
+      .rsv_ret_cells(rsv_ret_cells),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr(wr),
+      .wr_ptr(wr_ptr),
+      .walk_valid(walk_valid),
+      .walk_ready(walk_ready),
+      .walk(walk),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd(rd),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp(rd_rsp),
+      .copy_valid(copy_valid),
+      .copy_ready(copy_ready),
+      .copy(copy),
+      .copy_rsp_valid(copy_rsp_valid),
+      .copy_rsp_last(copy_rsp_last),
+      .rcl_in_valid(rcl_in_valid),
+      .rcl_in_ready(rcl_in_ready),
+      .rcl_in(rcl_in),
+      .rcl_rd_valid(rcl_rd_valid),
+      .rcl_rd_ready(rcl_rd_ready),
+      .rcl_rd(rcl_rd),
+      .free_cells(cb_free_cells),
+      .reserved_cells(cb_reserved_cells),
+      .reclaim_backlog(cb_reclaim_backlog)
+  );
+
+  // RX QUEUE MANAGER
+  hum_queue_mgr #(
+      .QM(QM)
+  ) u_rx_queue_mgr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(qm_init_done),
+      .pd_avail(pd_avail),
+      .enq_valid(enq_valid),
+      .enq_ready(enq_ready),
+      .enq(enq),
+      .q_nonempty(q_nonempty),
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant(grant),
+      .done_valid(done_valid),
+      .done(done),
+      .pcie_credit(pcie_credit),
+      .pcie_take_valid(pcie_take_valid),
+      .pcie_take_cells(pcie_take_cells),
+      .deq_valid(deq_valid),
+      .deq_ready(deq_ready),
+      .deq(deq),
+      .slot_free(slot_free),
+      .flush_valid(1'b0),
+      .flush_ready(flush_ready),
+      .flush_qid('0),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_qid(flush_done_qid)
+  );
+
+  // RX READ ENGINE
+  hum_read_engine #(
+      .CFG(CFG)
+  ) u_rx_read_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .deq_valid(deq_valid),
+      .deq_ready(deq_ready),
+      .deq(deq),
+      .slot_free(slot_free),
+      .walk_valid(walk_valid),
+      .walk_ready(walk_ready),
+      .walk(walk),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd(rd),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp(rd_rsp),
+      .copy_valid(copy_valid),
+      .copy_ready(copy_ready),
+      .copy(copy),
+      .copy_rsp_valid(copy_rsp_valid),
+      .copy_rsp_last(copy_rsp_last),
+      .rcl_rd_valid(rcl_rd_valid),
+      .rcl_rd_ready(rcl_rd_ready),
+      .rcl_rd(rcl_rd),
+      .rel_valid(rel_valid),
+      .rel(rel),
+      .hr_rel_valid(hr_rel_valid),
+      .hr_rel(hr_rel),
+      .egress_valid(egress_valid),
+      .egress_beat(egress_beat),
+      .egress_pop(egress_pop),
+      .egress_frame_end(egress_frame_end)
+  );
+
+  // RX HOST SCHEDULERS AND LINKS
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
+    hum_rx_host_sched #(
+        .CFG(CFG)
+    ) u_sched (
+        .clk(clk),
+        .rst_n(rst_n),
+        .host_id(HOST_W'(h)),
+        .cfg(cfg),
+        .cfg_commit(cfg_commit),
+        .commit_req(commit_req),
+        .commit_ack(host_commit_ack[h]),
+        .q_nonempty(q_nonempty[h*QUEUES_PER_HOST+:QUEUES_PER_HOST]),
+        .flr('0),
+        .desc_valid(rx_desc_valid),
+        .desc_func(rx_desc_func),
+        .desc_count(rx_desc_count),
+        .pcie_ret_valid(pcie_cred_valid[h]),
+        .pcie_ret_cells(pcie_cred_cells[h]),
+        .grant_valid(grant_valid[h]),
+        .grant_ready(grant_ready[h]),
+        .grant(grant[h]),
+        .done_valid(done_valid[h]),
+        .done(done[h]),
+        .pcie_credit(pcie_credit[h]),
+        .pcie_take_valid(pcie_take_valid[h]),
+        .pcie_take_cells(pcie_take_cells[h]),
+        .desc_overflow(desc_overflow[h]),
+        .pcie_overflow(pcie_overflow[h])
+    );
+
+    hum_rx_host_egress #(
+        .CFG(CFG)
+    ) u_egress (
+        .clk(clk),
+        .rst_n(rst_n),
+        .beat_valid(egress_valid[h]),
+        .beat(egress_beat),
+        .beat_pop(egress_pop[h]),
+        .frame_end(egress_frame_end[h]),
+        .m_tdata(m_host_tdata[h]),
+        .m_tkeep(m_host_tkeep[h]),
+        .m_tlast(m_host_tlast[h]),
+        .m_tvalid(m_host_tvalid[h]),
+        .m_tready(m_host_tready[h]),
+        .m_func(m_host_func[h]),
+        .m_class(m_host_class[h]),
+        .m_len(m_host_len[h]),
+        .m_ecn(m_host_ecn[h])
+    );
+  end
+
+  // TRANSMIT PATH AND PFC NOT BUILT YET
+  assign s_db_ready     = 1'b0;
+  assign m_dbc_valid    = 1'b0;
+  assign m_dbc_queue    = '0;
+  assign m_fetch_valid  = 1'b0;
+  assign m_fetch_func   = '0;
+  assign m_fetch_class  = '0;
+  assign m_fetch_len    = '0;
   assign m_fetch_handle = '0;
-  assign s_txd_tready  = 1'b0;
-  assign m_port_tdata  = '0;
-  assign m_port_tkeep  = '0;
-  assign m_port_tlast  = '0;
-  assign m_port_tvalid = '0;
-  assign m_port_func   = '0;
-  assign m_port_class  = '0;
-  assign m_port_len    = '0;
-  assign xoff_req      = '0;
-  assign prdata        = '0;
-  assign pready        = 1'b1;
-  assign pslverr       = psel;
-  assign irq           = 1'b0;
+  assign s_txd_tready   = 1'b0;
+  assign m_port_tdata   = '0;
+  assign m_port_tkeep   = '0;
+  assign m_port_tlast   = '0;
+  assign m_port_tvalid  = '0;
+  assign m_port_func    = '0;
+  assign m_port_class   = '0;
+  assign m_port_len     = '0;
+  assign xoff_req       = '0;
 
 endmodule
