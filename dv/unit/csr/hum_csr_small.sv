@@ -1,0 +1,59 @@
+// Register block in the small build.
+module hum_csr_small
+  import hum_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    output rx_cfg_t       cfg,
+    output logic          commit_req,
+    input  logic    [7:0] commit_ack,
+    output logic          cfg_commit,
+
+    input  logic                    rx_ev_valid,
+    input  rx_event_t               rx_ev,
+    input  logic                    err_valid,
+    input  logic                    init_done,
+    input  logic      [MAX_HOSTS:0] credit_ovf,
+    output logic                    irq
+);
+
+  hum_csr #(
+      .CFG(HUM_CFG_SMALL)
+  ) u_csr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .paddr      (paddr),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .cfg        (cfg),
+      .commit_req (commit_req),
+      .commit_ack (commit_ack),
+      .cfg_commit (cfg_commit),
+      .rx_ev_valid(rx_ev_valid),
+      .rx_ev      (rx_ev),
+      .err_valid  (err_valid),
+      .init_done  (init_done),
+      .credit_ovf (credit_ovf),
+      .irq        (irq)
+  );
+
+endmodule
