@@ -66,7 +66,7 @@ module hum_wfq_selector
     localparam int unsigned COUNT = KEY_IN - KEY_OUT;
 
     logic [    N-1:0][KEY_IN-1:0] key_in;
-    logic [  COUNT:0][     N-1:0] mask_step;
+    logic [COUNT-1:0][     N-1:0] mask_step;  // after each slice of the stage
     logic                         valid_q;
     logic [    N-1:0]             mask_q;
     logic [IDX_W-1:0]             ptr_q;
@@ -78,18 +78,22 @@ module hum_wfq_selector
     end
 
     // A candidate with a one in the slice drops out, unless every candidate would.
-    assign mask_step[0] = stage_mask[k];
-    for (genvar s = 0; s < COUNT; s++) begin : g_slice
+    always_comb begin
+      logic [N-1:0] mask;
       logic [N-1:0] slice_bits;
       logic [N-1:0] survivors;
 
-      for (genvar i = 0; i < N; i++) begin : g_cand
-        assign slice_bits[i] = key_in[i][KEY_IN-1-s];
+      mask = stage_mask[k];
+      for (int unsigned s = 0; s < COUNT; s++) begin
+        for (int unsigned i = 0; i < N; i++) slice_bits[i] = key_in[i][KEY_IN-1-s];
+        survivors = mask & ~slice_bits;
+        if (|survivors) mask = survivors;
+        mask_step[s] = mask;
       end
+    end
 
-      assign survivors = mask_step[s] & ~slice_bits;
-      assign mask_step[s+1] = (|survivors) ? survivors : mask_step[s];
-      assign slice_mask[KEY_IN-1-s] = mask_step[s+1];
+    for (genvar s = 0; s < COUNT; s++) begin : g_slice
+      assign slice_mask[KEY_IN-1-s] = mask_step[s];
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -99,7 +103,7 @@ module hum_wfq_selector
 
     always_ff @(posedge clk) begin
       if (stage_valid[k]) begin
-        mask_q <= mask_step[COUNT];
+        mask_q <= mask_step[COUNT-1];
         ptr_q  <= stage_ptr[k];
       end
     end
