@@ -46,8 +46,8 @@ module hum_re_context
   localparam int unsigned PTRQ_CNT_W = 3;
 
   // PD QUEUE
-  deq_t                    pdq                                                  [ PDQ_DEPTH];
-  logic [     NCELL_W-1:0] pdq_ncells                                           [ PDQ_DEPTH];
+  deq_t                    pdq                                                   [ PDQ_DEPTH];
+  logic [     NCELL_W-1:0] pdq_ncells                                            [ PDQ_DEPTH];
   logic [   PDQ_IDX_W-1:0] pdq_wr_idx;
   logic [   PDQ_IDX_W-1:0] pdq_load_idx;
   logic [   PDQ_IDX_W-1:0] pdq_read_idx;
@@ -60,9 +60,10 @@ module hum_re_context
   logic                    load;
 
   // POINTER QUEUE
-  logic [      CELL_W-1:0] ptrq_ptr                                             [PTRQ_DEPTH];
+  logic [      CELL_W-1:0] ptrq_ptr                                              [PTRQ_DEPTH];
   logic [  PTRQ_DEPTH-1:0] ptrq_last;
   logic [  PTRQ_DEPTH-1:0] ptrq_filled;
+  logic [  PTRQ_DEPTH-1:0] ptrq_walked;  // link already read, or no link to read
   logic [  PTRQ_IDX_W-1:0] ptrq_wr_idx;
   logic [  PTRQ_IDX_W-1:0] ptrq_rd_idx;
   logic [  PTRQ_IDX_W-1:0] ptrq_fill_idx;  // slot waiting for the walk response
@@ -128,6 +129,8 @@ module hum_re_context
   // POINTER QUEUE
   // A walk reserves its slot at the handshake, and the response fills it one cycle
   // later. Reads take slots in order, so an unfilled slot blocks the ones behind it.
+  // A read with free set returns the cell at once, so a cell is read only after its
+  // own link has been walked. The cursor always walks the newest slot.
   assign ptrq_room = (ptrq_count != PTRQ_CNT_W'(PTRQ_DEPTH));
   assign ptrq_push = load || walk_take;
 
@@ -138,6 +141,7 @@ module hum_re_context
       ptrq_fill_idx <= '0;
       ptrq_count    <= '0;
       ptrq_filled   <= '0;
+      ptrq_walked   <= '0;
       ptrq_last     <= '0;
     end else begin
       if (ptrq_push) ptrq_wr_idx <= ptrq_wr_idx + 1'b1;
@@ -151,11 +155,14 @@ module hum_re_context
       if (walk_rsp_mine) ptrq_filled[ptrq_fill_idx] <= 1'b1;
       if (load) begin
         ptrq_filled[ptrq_wr_idx] <= 1'b1;
+        ptrq_walked[ptrq_wr_idx] <= (pdq_ncells[pdq_load_idx] <= NCELL_W'(1));
         ptrq_last[ptrq_wr_idx]   <= (pdq_ncells[pdq_load_idx] <= NCELL_W'(1));
       end
       if (walk_take) begin
-        ptrq_filled[ptrq_wr_idx] <= 1'b0;
-        ptrq_last[ptrq_wr_idx]   <= (remaining == NCELL_W'(1));
+        ptrq_walked[ptrq_wr_idx-1'b1] <= 1'b1;
+        ptrq_filled[ptrq_wr_idx]      <= 1'b0;
+        ptrq_walked[ptrq_wr_idx]      <= (remaining == NCELL_W'(1));
+        ptrq_last[ptrq_wr_idx]        <= (remaining == NCELL_W'(1));
       end
     end
   end
@@ -166,7 +173,7 @@ module hum_re_context
   end
 
   // CELL READ
-  assign rd_req = (ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] &&
+  assign rd_req = (ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] && ptrq_walked[ptrq_rd_idx] &&
       (egress_used != EGRESS_CNT_W'(EGRESS_BEATS));
   assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
   assign rd_last = ptrq_last[ptrq_rd_idx];
@@ -213,6 +220,10 @@ module hum_re_context
 
   a_ptrq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) ptrq_count <= PTRQ_CNT_W'(PTRQ_DEPTH));
+
+  a_walk_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_take |-> (ptrq_count != '0) && !ptrq_walked[ptrq_wr_idx-1'b1]);
 
   a_read_requested :
   assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_req);

@@ -169,7 +169,7 @@ module hum_read_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (walk_arb_req),
-      .accept     (walk_ready),
+      .accept     (walk_valid && walk_ready),
       .grant      (walk_grant),
       .grant_valid(walk_grant_valid),
       .grant_index(walk_grant_index)
@@ -204,7 +204,7 @@ module hum_read_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (rd_arb_req),
-      .accept     (rd_ready),
+      .accept     (rd_handshake),
       .grant      (rd_grant),
       .grant_valid(rd_grant_valid),
       .grant_index(rd_grant_index)
