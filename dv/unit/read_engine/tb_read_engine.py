@@ -1,0 +1,467 @@
+"""Read engine and host egress against models of the queue manager and cell buffer."""
+
+import os
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+SMALL = os.environ.get("HUM_RE_SMALL", "0") == "1"
+
+# Build figures from the architecture
+HOSTS = 2 if SMALL else 4
+FUNCS_PER_HOST = 17 if SMALL else 65
+CLASSES = 4 if SMALL else 8
+CELLS = 4096 if SMALL else 32768
+EGRESS_FRAMES = 8
+CELL_BYTES = 128
+DATA_W = 1024
+KEEP_W = 128
+RD_LAT = 3
+COPY_LAT = 2
+POOLS = 3
+
+
+def cells_of(length):
+    return (length + CELL_BYTES - 1) // CELL_BYTES
+
+
+def keep_of(length, last):
+    tail = length % CELL_BYTES
+    if not last or tail == 0:
+        return (1 << KEEP_W) - 1
+    return (1 << tail) - 1
+
+
+class Frame:
+    def __init__(self, uid, length, cells, tclass, port, pool, hr_frame, ecn, copies):
+        self.uid = uid
+        self.length = length
+        self.cells = cells
+        self.tclass = tclass
+        self.port = port
+        self.pool = pool
+        self.hr_frame = hr_frame
+        self.ecn = ecn
+        self.copies = copies
+        self.count = copies  # copy counter in the cell buffer model
+
+
+class Pd:
+    def __init__(self, frame, host, func, discard):
+        self.frame = frame
+        self.host = host
+        self.func = func
+        self.qid = func * CLASSES + frame.tclass
+        self.discard = discard
+
+
+class CellBuffer:
+    """Cell storage, links, copy counters and the free list."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        cells = list(range(CELLS))
+        rng.shuffle(cells)
+        self.free = deque(cells)
+        self.data = {}
+        self.link = {}
+        self.owner = {}  # allocated cell -> frame
+        self.errors = []
+
+    def alloc(self, n):
+        chain = [self.free.popleft() for _ in range(n)]
+        for i, ptr in enumerate(chain):
+            self.data[ptr] = self.rng.getrandbits(DATA_W)
+            self.link[ptr] = chain[i + 1] if i + 1 < n else None
+        return chain
+
+    def release(self, ptr, why):
+        if ptr not in self.owner:
+            self.errors.append(f"{why}: cell {ptr} freed while not allocated")
+            return
+        del self.owner[ptr]
+        self.free.append(ptr)
+
+    def release_chain(self, frame, why):
+        for ptr in frame.cells:
+            self.release(ptr, why)
+
+
+class Bench:
+    def __init__(self, dut, rng, frames, lengths, copy_prob, discard_prob, hosts,
+                 deq_prob, ready_prob, walk_ready_prob, rd_ready_prob, side_ready_prob):
+        self.dut = dut
+        self.rng = rng
+        self.frames_left = frames
+        self.lengths = lengths
+        self.copy_prob = copy_prob
+        self.discard_prob = discard_prob
+        self.hosts = hosts
+        self.deq_prob = deq_prob
+        self.ready_prob = ready_prob
+        self.walk_ready_prob = walk_ready_prob
+        self.rd_ready_prob = rd_ready_prob
+        self.side_ready_prob = side_ready_prob
+        self.cb = CellBuffer(rng)
+        self.uid = 0
+        self.pending = []  # PDs the queue manager model holds
+        self.credit = [EGRESS_FRAMES] * HOSTS
+        self.presented = None
+        self.expect_host = [deque() for _ in range(HOSTS)]
+        self.beat_index = [0] * HOSTS
+        self.walk_rsp = None
+        self.rd_rsp = {}
+        self.copy_rsp = deque()  # (cycle, last)
+        self.expect_rel = Counter()
+        self.expect_hr = Counter()
+        self.got_rel = Counter()
+        self.got_hr = Counter()
+        self.cycle = 0
+        self.delivered = 0
+        self.rd_count = 0
+        self.beats = [0] * HOSTS
+        self.errors = self.cb.errors
+
+    # FRAME SOURCE
+    def new_frame(self):
+        length = self.rng.choice(self.lengths)
+        if isinstance(length, tuple):
+            length = self.rng.randint(*length)
+        n = cells_of(length)
+        if len(self.cb.free) < n:
+            return False
+        copies = 1
+        if self.rng.random() < self.copy_prob:
+            copies = self.rng.randint(2, 4)
+        frame = Frame(self.uid, length, self.cb.alloc(n), self.rng.randrange(CLASSES),
+                      self.rng.randrange(2 if not SMALL else 1), self.rng.randrange(POOLS),
+                      self.rng.random() < 0.3, self.rng.random() < 0.2, copies)
+        self.uid += 1
+        for ptr in frame.cells:
+            self.cb.owner[ptr] = frame
+        frame.data = [self.cb.data[ptr] for ptr in frame.cells]
+        for _ in range(copies):
+            host = self.rng.choice(self.hosts)
+            func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
+            pd = Pd(frame, host, func, self.rng.random() < self.discard_prob)
+            self.pending.append(pd)
+            self.expect_rel[(func, frame.tclass, frame.port, frame.pool, n)] += 1
+            if frame.hr_frame and copies == 1:
+                self.expect_hr[(frame.port, frame.tclass, n)] += 1
+        if frame.hr_frame and copies > 1:
+            self.expect_hr[(frame.port, frame.tclass, n)] += 1
+        self.frames_left -= 1
+        return True
+
+    def choose_pd(self):
+        while self.frames_left > 0 and len(self.pending) < 16:
+            if not self.new_frame():
+                break
+        for i, pd in enumerate(self.pending[:8]):
+            if pd.discard or self.credit[pd.host] > 0:
+                return self.pending.pop(i)
+        return None
+
+    # DRIVE ONE CYCLE
+    def drive(self):
+        dut = self.dut
+        if self.presented is None and self.rng.random() < self.deq_prob:
+            self.presented = self.choose_pd()
+        pd = self.presented
+        dut.deq_valid.value = int(pd is not None)
+        if pd is not None:
+            f = pd.frame
+            dut.deq_out.value = pd.host if not pd.discard else self.rng.randrange(HOSTS)
+            dut.deq_qid.value = pd.qid
+            dut.deq_head.value = f.cells[0]
+            dut.deq_len.value = f.length
+            dut.deq_port.value = f.port
+            dut.deq_pool.value = f.pool
+            dut.deq_hr_frame.value = int(f.hr_frame)
+            dut.deq_ecn.value = int(f.ecn)
+            dut.deq_copies.value = f.copies
+            dut.deq_discard.value = int(pd.discard)
+
+        if self.walk_rsp is not None:
+            ptr, tag = self.walk_rsp
+            nxt = self.cb.link.get(ptr)
+            dut.walk_rsp_valid.value = 1
+            dut.walk_rsp_next.value = nxt if nxt is not None else self.rng.randrange(CELLS)
+            dut.walk_rsp_tag.value = tag
+            self.walk_rsp = None
+        else:
+            dut.walk_rsp_valid.value = 0
+
+        rsp = self.rd_rsp.pop(self.cycle, None)
+        dut.rd_rsp_valid.value = int(rsp is not None)
+        if rsp is not None:
+            dut.rd_rsp_data.value = rsp[0]
+            dut.rd_rsp_tag.value = rsp[1]
+
+        if self.copy_rsp and self.copy_rsp[0][0] == self.cycle:
+            _, last = self.copy_rsp.popleft()
+            dut.copy_rsp_valid.value = 1
+            dut.copy_rsp_last.value = int(last)
+        else:
+            dut.copy_rsp_valid.value = 0
+            dut.copy_rsp_last.value = 0
+
+        dut.walk_ready.value = int(self.rng.random() < self.walk_ready_prob)
+        dut.rd_ready.value = int(self.rng.random() < self.rd_ready_prob)
+        dut.copy_ready.value = int(self.rng.random() < self.side_ready_prob)
+        dut.rcl_ready.value = int(self.rng.random() < self.side_ready_prob)
+        ready = 0
+        for h in range(HOSTS):
+            if self.rng.random() < self.ready_prob[h]:
+                ready |= 1 << h
+        dut.m_tready.value = ready
+
+    # SAMPLE ONE CYCLE
+    def sample(self):
+        dut = self.dut
+        v = lambda s: int(s.value)  # noqa: E731
+
+        if v(dut.deq_valid) and v(dut.deq_ready):
+            pd = self.presented
+            if not pd.discard:
+                self.credit[pd.host] -= 1
+                self.expect_host[pd.host].append(pd)
+            self.presented = None
+
+        slots = v(dut.slot_free)
+        for h in range(HOSTS):
+            if slots >> h & 1:
+                self.credit[h] += 1
+                if self.credit[h] > EGRESS_FRAMES:
+                    self.errors.append(f"host {h}: slot returned twice")
+
+        if v(dut.walk_valid) and v(dut.walk_ready):
+            ptr = v(dut.walk_ptr)
+            tag = v(dut.walk_tag)
+            if ptr not in self.cb.owner:
+                self.errors.append(f"walk of free cell {ptr}")
+            elif self.cb.link.get(ptr) is None:
+                self.errors.append(f"walk past the end of a chain at cell {ptr}")
+            self.walk_rsp = (ptr, tag)
+
+        if v(dut.rd_valid) and v(dut.rd_ready):
+            ptr = v(dut.rd_ptr)
+            tag = v(dut.rd_tag)
+            self.rd_count += 1
+            frame = self.cb.owner.get(ptr)
+            if frame is None:
+                self.errors.append(f"read of free cell {ptr}")
+                data = 0
+            else:
+                data = self.cb.data[ptr]
+                if v(dut.rd_free) != int(frame.copies == 1):
+                    self.errors.append(f"cell {ptr}: free flag with {frame.copies} copies")
+                if v(dut.rd_last) != int(ptr == frame.cells[-1]):
+                    self.errors.append(f"cell {ptr}: wrong last flag")
+                if v(dut.rd_free):
+                    self.cb.release(ptr, "read")
+            self.rd_rsp[self.cycle + RD_LAT] = (data, tag)
+
+        if v(dut.copy_valid) and v(dut.copy_ready):
+            head = v(dut.copy_head)
+            frame = self.cb.owner.get(head)
+            if frame is None or frame.cells[0] != head:
+                self.errors.append(f"copy end for {head}, not an allocated head")
+                last = False
+            else:
+                if v(dut.copy_ncells) != len(frame.cells) or v(dut.copy_copies) != frame.copies:
+                    self.errors.append(f"copy end for {head} with wrong ncells or copies")
+                frame.count -= 1
+                last = frame.count == 0
+                if frame.count < 0:
+                    self.errors.append(f"frame {frame.uid}: copy counted past zero")
+                if last:
+                    self.cb.release_chain(frame, "copy count")
+            when = self.cycle + COPY_LAT
+            if self.copy_rsp:
+                when = max(when, self.copy_rsp[-1][0] + 1)
+            self.copy_rsp.append((when, last))
+
+        if v(dut.rcl_valid) and v(dut.rcl_ready):
+            head = v(dut.rcl_head)
+            frame = self.cb.owner.get(head)
+            if frame is None or frame.cells[0] != head or frame.copies != 1:
+                self.errors.append(f"reclaim of {head}, not a unicast head")
+            else:
+                if v(dut.rcl_ncells) != len(frame.cells):
+                    self.errors.append(f"reclaim of {head} with wrong ncells")
+                self.cb.release_chain(frame, "reclaim")
+
+        if v(dut.rel_valid):
+            self.got_rel[(v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port),
+                          v(dut.rel_pool), v(dut.rel_ncells))] += 1
+        if v(dut.hr_valid):
+            self.got_hr[(v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))] += 1
+
+        taken = v(dut.m_tvalid) & v(dut.m_tready)
+        if taken:
+            tdata = v(dut.m_tdata)
+            tkeep = v(dut.m_tkeep)
+            tlast = v(dut.m_tlast)
+            func = v(dut.m_func)
+            tclass = v(dut.m_class)
+            length = v(dut.m_len)
+            ecn = v(dut.m_ecn)
+            for h in range(HOSTS):
+                if (taken >> h) & 1:
+                    self.check_beat(h, tdata >> (h * DATA_W) & ((1 << DATA_W) - 1),
+                                    tkeep >> (h * KEEP_W) & ((1 << KEEP_W) - 1),
+                                    tlast >> h & 1, func >> (h * 9) & 0x1FF,
+                                    tclass >> (h * 3) & 7, length >> (h * 14) & 0x3FFF,
+                                    ecn >> h & 1)
+
+    def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
+        self.beats[h] += 1
+        if not self.expect_host[h]:
+            self.errors.append(f"host {h}: beat with no frame expected")
+            return
+        pd = self.expect_host[h][0]
+        f = pd.frame
+        i = self.beat_index[h]
+        is_last = i == len(f.cells) - 1
+        where = f"host {h} frame {f.uid} beat {i}"
+        if data != f.data[i]:
+            self.errors.append(f"{where}: data")
+        if keep != keep_of(f.length, is_last):
+            self.errors.append(f"{where}: tkeep {keep:x}")
+        if last != int(is_last):
+            self.errors.append(f"{where}: tlast {last}")
+        if (func, tclass, length, ecn) != (pd.func, f.tclass, f.length, int(f.ecn)):
+            self.errors.append(f"{where}: sideband {(func, tclass, length, ecn)}")
+        if is_last:
+            self.expect_host[h].popleft()
+            self.beat_index[h] = 0
+            self.delivered += 1
+        else:
+            self.beat_index[h] = i + 1
+
+    def busy(self):
+        return (self.frames_left > 0 or self.pending or self.presented is not None
+                or any(self.expect_host) or self.copy_rsp or self.rd_rsp
+                or sum(self.got_rel.values()) < sum(self.expect_rel.values())
+                or sum(self.got_hr.values()) < sum(self.expect_hr.values()))
+
+
+async def reset(dut):
+    Clock(dut.clk, 10, unit="ns").start()
+    for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
+                 "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
+                 "m_tready"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+async def run_bench(bench, limit, window=None):
+    """Run until every frame is delivered and released. Returns cycles used."""
+    start_reads = start_beats = None
+    while bench.busy():
+        bench.drive()
+        await Timer(1, unit="ns")
+        bench.sample()
+        if bench.errors:
+            break
+        bench.cycle += 1
+        if window and bench.cycle == window[0]:
+            start_reads, start_beats = bench.rd_count, list(bench.beats)
+        if window and bench.cycle == window[1]:
+            bench.rate_reads = (bench.rd_count - start_reads) / (window[1] - window[0])
+            bench.rate_beats = [(b - s) / (window[1] - window[0])
+                                for b, s in zip(bench.beats, start_beats)]
+        assert bench.cycle < limit, f"no progress: {bench.delivered} delivered"
+        await FallingEdge(bench.dut.clk)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+
+    # Let the last releases drain, then check the totals.
+    for _ in range(20):
+        bench.drive()
+        await Timer(1, unit="ns")
+        bench.sample()
+        bench.cycle += 1
+        await FallingEdge(bench.dut.clk)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert bench.got_rel == bench.expect_rel, "account releases differ from the model"
+    assert bench.got_hr == bench.expect_hr, "headroom releases differ from the model"
+    assert len(bench.cb.free) == CELLS, f"{CELLS - len(bench.cb.free)} cells not returned"
+    assert bench.credit == [EGRESS_FRAMES] * HOSTS, f"slot credits {bench.credit}"
+    return bench.cycle
+
+
+def make(dut, seed, **kw):
+    rng = random.Random(seed)
+    args = dict(frames=400, lengths=[64, 129, (60, 600), (60, 9216)], copy_prob=0.0,
+                discard_prob=0.0, hosts=list(range(HOSTS)), deq_prob=1.0,
+                ready_prob=[1.0] * HOSTS, walk_ready_prob=1.0, rd_ready_prob=1.0,
+                side_ready_prob=1.0)
+    args.update(kw)
+    return Bench(dut, rng, **args)
+
+
+@cocotb.test()
+async def unicast_mixed(dut):
+    """Mixed lengths to every host with random host backpressure."""
+    await reset(dut)
+    bench = make(dut, 1, frames=600, ready_prob=[0.9, 0.5, 1.0, 0.3][:HOSTS],
+                 deq_prob=0.8)
+    await run_bench(bench, 200000)
+
+
+@cocotb.test()
+async def replicated_and_discarded(dut):
+    """Replicated copies, flushed PDs and slow cell buffer handshakes."""
+    await reset(dut)
+    bench = make(dut, 2, frames=600, copy_prob=0.4, discard_prob=0.25,
+                 ready_prob=[0.7] * HOSTS, walk_ready_prob=0.8, rd_ready_prob=0.9,
+                 side_ready_prob=0.6)
+    await run_bench(bench, 300000)
+
+
+@cocotb.test()
+async def stalled_host(dut):
+    """One host stops for a long stretch while the others keep streaming."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[0] = 0.05
+    bench = make(dut, 3, frames=300, copy_prob=0.2, discard_prob=0.1, ready_prob=ready)
+    await run_bench(bench, 400000)
+
+
+@cocotb.test()
+async def rate_129_bytes(dut):
+    """129-byte frames spread over the hosts need 0.93 cell reads per cycle."""
+    await reset(dut)
+    bench = make(dut, 4, frames=3000, lengths=[129])
+    await run_bench(bench, 100000, window=(200, 2500))
+    dut._log.info("129-byte frames: %.3f cell reads per cycle", bench.rate_reads)
+    assert bench.rate_reads >= 0.93, f"{bench.rate_reads:.3f} reads per cycle"
+
+
+@cocotb.test()
+async def rate_jumbo_one_host(dut):
+    """One host streaming jumbo frames takes one cell per cycle."""
+    await reset(dut)
+    bench = make(dut, 5, frames=60, lengths=[9216], hosts=[0])
+    await run_bench(bench, 100000, window=(100, 4000))
+    dut._log.info("jumbo frames on one host: %.3f beats per cycle", bench.rate_beats[0])
+    assert bench.rate_beats[0] >= 0.99, f"{bench.rate_beats[0]:.3f} beats per cycle"
+
+
+@cocotb.test()
+async def rate_64_bytes_one_host(dut):
+    """64-byte frames to one host, limited by the slot round trip."""
+    await reset(dut)
+    bench = make(dut, 6, frames=3000, lengths=[64], hosts=[0])
+    await run_bench(bench, 100000, window=(200, 2500))
+    dut._log.info("64-byte frames on one host: %.3f frames per cycle", bench.rate_beats[0])
+    assert bench.rate_beats[0] >= 0.83, f"{bench.rate_beats[0]:.3f} frames per cycle"
