@@ -119,8 +119,8 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Each function keeps the quotient and remainder of ``2048 * 2^F / w``,
        from a shift-subtract divider at commit, and a residue accumulator, so
        the charge is exact to one unit over any run.
-     - Top-level ``fairness_mixed``. A long run with weights that are not
-       powers of two, against exact fractions: not yet run.
+     - Top-level ``fairness_mixed`` (weights 3 to 19, short run). A long run
+       against exact fractions: not yet run.
    * - 11
      - Broadcast to many functions takes one admission cycle per copy, so
        above about ``360M / copies`` frames per second (about 1 Gb/s of
@@ -138,8 +138,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A positive byte credit is cleared when all of the function's queues
        run empty or its descriptors run out, and a negative credit is
        carried. On TX the same holds per queue.
-     - Top-level ``fairness_mixed`` and ``isolation``. A directed idle and
-       burst case: not yet run.
+     - Not yet run (a directed case of idle queues followed by a burst).
    * - 13
      - A slow lossless queue keeps XOFF raised by occupancy alone, with no
        headroom held. Its dequeues continue, so the watchdog never fires and

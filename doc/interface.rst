@@ -796,8 +796,8 @@ at a time. While it runs:
 The FLR completes when every account of ``f`` is zero, frames in flight
 included. Its tags are then set to ``V``, its byte credits, deficits,
 descriptor count and tokens are cleared, ``FLR_STATUS.BUSY`` falls, ``DONE``
-rises and ``FLR`` is set in ``INT_STATUS``. The function stays disabled until
-software enables it again and commits.
+rises and ``FLR`` is set in ``INT_STATUS``. The function then takes traffic
+again if ``FUNC.ENABLE`` is set.
 
 Configuration commit
 --------------------
@@ -805,9 +805,9 @@ Configuration commit
 Writes to configuration registers go to a shadow copy, and reads return the
 shadow. The block runs on an active copy. A write of 1 to ``COMMIT.REQ``
 raises a commit request. Each consumer of the configuration (admission, host
-schedulers, PFC and the TX units) acknowledges at its next decision boundary,
-and in the cycle after all have acknowledged the whole shadow is copied to
-the active copy at once. ``COMMIT.REQ`` then reads 0, ``STATUS.COMMIT_DONE``
+schedulers, PFC and the TX units) acknowledges at its next decision boundary.
+At the end of the first cycle in which all of them acknowledge, the whole
+shadow is copied to the active copy at once. ``COMMIT.REQ`` then reads 0, ``STATUS.COMMIT_DONE``
 is set and ``COMMIT`` is set in ``INT_STATUS``.
 
 * A shadow write that completes in the cycle of the copy reaches the active
@@ -844,6 +844,9 @@ Requests that meet
        is free.
    * - XOFF set and clear conditions true together
      - XOFF is kept.
+   * - XOFF threshold crossed while a jumbo frame is arriving
+     - The frame was charged whole at its first beat and is never cut off.
+       XOFF follows within 4 cycles of that charge.
    * - ``pause_rx`` rising during a frame
      - The frame is finished.
    * - Two TX queues whose head doorbells fit in one cycle
@@ -861,6 +864,39 @@ Requests that meet
      - The other copies are delivered whole and the cells are freed once.
    * - Descriptor return for a function in FLR
      - Counted, then cleared at FLR completion.
+
+Errors
+------
+
+Every error is handled without stopping the block. Frames are dropped whole,
+never truncated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Error
+     - Result
+   * - RX descriptor error (length, bitmap, class, port)
+     - Frame dropped, no copy tried, one ingress error counted.
+   * - RX data error (long, short, unterminated, length mismatch, ``tkeep``,
+       ``tuser``)
+     - Frame dropped at its end, charges released, one ingress error counted.
+       Its copies stay counted as admitted, marked or dropped.
+   * - Copy refused at admission
+     - That copy dropped and counted as a lossy or lossless drop. The other
+       copies proceed.
+   * - Descriptor count or PCIe credit past 65,535
+     - Saturates. ``DESC_OVF`` or ``PCIE_OVF[h]`` set.
+   * - Doorbell with a bad length, class or function
+     - Discarded, credit returned, one TX error counted.
+   * - Doorbell to a full FIFO
+     - Discarded without a credit return. ``DB_OVF`` set.
+   * - Fetched frame with a data error
+     - Dropped, reservation released, one TX error counted.
+   * - APB access to an unlisted address, write to a read-only register or a
+       bad value
+     - PSLVERR, nothing changed.
 
 Reset
 -----
