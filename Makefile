@@ -1,0 +1,92 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := all
+
+# TOOLS AND PATHS
+PYTHON3   ?= python3
+VENV      ?= .venv
+PYTHON    := $(VENV)/bin/python
+BUILD     := build
+FILELIST  := rtl/hum.f
+MACRO_F   := syn/hum_macros.f
+VLT       := rtl/lint/verilator.vlt
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PY_PINS   := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 \
+             cocotb-coverage==2.0 pytest==9.2.0 pytest-xdist==3.8.0
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
+
+export TMPDIR := /tmp
+
+# BUILDS
+# The large build is hum_top with its default configuration. The small build is
+# the thin top in syn/, because Verilator cannot set a struct parameter.
+BUILDS      := large small
+TOP_large   := hum_top
+SRC_large   :=
+TOP_small   := hum_top_small
+SRC_small   := syn/hum_top_small.sv
+
+need = @command -v $(1) >/dev/null 2>&1 || { echo "make: $(1) not found on PATH, so $@ cannot run" >&2; exit 127; }
+
+.PHONY: all venv lint lint-% test elab elab-% elab-macros-% mutants clean
+
+all: lint test elab
+
+# PYTHON ENVIRONMENT
+venv: $(VENV)/.pins
+
+$(VENV)/.pins: Makefile
+	$(call need,$(PYTHON3))
+	$(PYTHON3) -m venv $(VENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check $(PY_PINS)
+	echo "$(PY_PINS)" > $@
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+	@echo "lint: passed for $(BUILDS)"
+
+lint-%:
+	$(call need,verilator)
+	$(call need,slang)
+	verilator --lint-only -Wall $(VLT) -f $(FILELIST) $(SRC_$*) --top-module $(TOP_$*)
+	slang -q -Werror -f $(FILELIST) $(SRC_$*) --top $(TOP_$*)
+
+# TESTS
+# pytest exits non-zero when a test fails and when none was collected.
+test:
+	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
+	$(call need,verilator)
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile -rfE dv
+
+# ELABORATION
+# No latch is intended anywhere, so any latch from proc fails, and check -assert
+# fails on combinational loops, undriven nets and multiple drivers.
+ELAB_CHECKS = hierarchy -check -top $(TOP_$*); proc; \
+              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+              flatten; check -assert
+
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
+	@echo "elab: passed for $(BUILDS), behavioural and macro RAM views"
+
+elab-%:
+	$(call need,yosys)
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*.log -p \
+	  'read_slang -D SYNTHESIS -f $(FILELIST) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+
+# Macro view: RAMs over 4,096 bits become ASAP7 macros, read as blackboxes.
+elab-macros-%:
+	$(call need,yosys)
+	@test -d $(ASAP7_LIB) || { echo "make: ASAP7 macro libraries not found under FLOW_HOME" >&2; exit 127; }
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/$*_macros.log -p \
+	  '$(foreach lib,$(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib),read_liberty -lib $(lib);) \
+	   read_slang -D SYNTHESIS -D HUM_RAM_MACROS -f $(FILELIST) -f $(MACRO_F) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+
+# MUTANTS
+mutants:
+	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
+	$(PYTHON) scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,280 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants listed in dv/mutants/mutants.csv."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = Path(os.environ.get("HUM_MUTANTS_TABLE", ROOT / "dv" / "mutants" / "mutants.csv"))
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "file", "line", "old", "new", "kind", "test"]
+COPY_DIRS = ["rtl", "dv", "syn"]
+TIMEOUT_S = int(os.environ.get("HUM_MUTANT_TIMEOUT", "900"))
+
+# OPERATORS
+# Tried in this order on a drawn line; the first that changes it is the fault.
+# Each entry is (name, pattern, replacement) applied to the first match only.
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("bitand-to-bitor", r"(?<![&|~^])&(?![&=])", "|"),
+    ("bitor-to-bitand", r"(?<![&|~^])\|(?![|=-])", "&"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:=])", "-"),
+    ("minus-to-plus", r"(?<![-\[])-(?![-:>=])", "+"),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("invert-condition", r"\bif \(", "if (!("),
+    ("drop-not", r"(?<![!=])!(?!=)", ""),
+    ("constant-plus-one", r"(?<![\w'.])([1-9][0-9]*)(?![\w'.])", None),
+]
+
+# Lines worth mutating: logic that assigns, tests or computes something.
+LOGIC = re.compile(r"(<=|=|\bif\b|\?|&&|\|\||==|!=)")
+SKIP = re.compile(
+    r"^\s*(//|`|import\b|module\b|endmodule|package\b|parameter\b|localparam\b|"
+    r"typedef\b|input\b|output\b|logic\b|genvar\b|function\b|return\b|"
+    r"assert|a_\w+\s*:|assume|cover|else\s+\$|\$)")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open(newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def assertion_lines(lines):
+    """Line numbers inside `ifndef SYNTHESIS blocks, which hold checks only."""
+    inside = set()
+    depth = 0
+    for number, text in enumerate(lines, 1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            depth += 1
+        elif depth and stripped.startswith("`ifdef"):
+            depth += 1
+        elif depth and stripped.startswith("`endif"):
+            depth -= 1
+        elif depth:
+            inside.add(number)
+    return inside
+
+
+def matching_paren(text, open_at):
+    depth = 0
+    for position in range(open_at, len(text)):
+        if text[position] == "(":
+            depth += 1
+        elif text[position] == ")":
+            depth -= 1
+            if depth == 0:
+                return position
+    return None
+
+
+def mutate(text):
+    """First operator from the fixed list that changes the line."""
+    code, sep, comment = text.partition("//")
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if not match:
+            continue
+        if name == "constant-plus-one":
+            new_code = code[:match.start()] + str(int(match.group(1)) + 1) + code[match.end():]
+        elif name == "invert-condition":
+            close = matching_paren(code, match.end() - 1)
+            if close is None:
+                continue
+            new_code = (code[:match.start()] + "if (!(" + code[match.end():close] + "))"
+                        + code[close + 1:])
+        else:
+            new_code = code[:match.start()] + replacement + code[match.end():]
+        if new_code != code:
+            return name, new_code + sep + comment
+    return None, None
+
+
+def candidates(path):
+    lines = path.read_text().splitlines()
+    checks = assertion_lines(lines)
+    found = []
+    for number, text in enumerate(lines, 1):
+        if number in checks or SKIP.match(text) or not LOGIC.search(text.split("//")[0]):
+            continue
+        if mutate(text)[0] is not None:
+            found.append(number)
+    return lines, found
+
+
+def shuffled(numbers, seed):
+    """Shuffle with shuf and a repeatable random source, so a draw can be replayed."""
+    data = "\n".join(str(n) for n in numbers) + "\n"
+    command = f"shuf --random-source=<(yes {int(seed)})"
+    result = subprocess.run(["bash", "-c", command], input=data, capture_output=True,
+                            text=True, check=True)
+    return [int(n) for n in result.stdout.split()]
+
+
+def cmd_draw(args):
+    path = (ROOT / args.file).resolve()
+    relative = path.relative_to(ROOT).as_posix()
+    lines, found = candidates(path)
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    order = [n for n in shuffled(found, args.seed) if (relative, str(n)) not in taken]
+    if len(order) < args.count:
+        sys.exit(f"mutants: only {len(order)} candidate lines left in {relative}")
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for number in order[:args.count]:
+        old = lines[number - 1]
+        _, new = mutate(old)
+        rows.append({"id": f"M{next_id:03d}", "file": relative, "line": str(number),
+                     "old": old.strip(), "new": new.strip(), "kind": args.kind,
+                     "test": args.test})
+        print(f"M{next_id:03d} {relative}:{number}: {old.strip()}  ->  {new.strip()}")
+        next_id += 1
+    write_table(rows)
+
+
+def waived():
+    if not WAIVERS.exists():
+        return {}
+    with WAIVERS.open(newline="") as handle:
+        return {row["id"]: row["reason"] for row in csv.DictReader(handle)
+                if row.get("reason", "").strip()}
+
+
+def run_pytest(tree, node, python, log):
+    """Run one pytest node in TREE; returns the exit code, or None on a timeout."""
+    command = [python, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", node]
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return None
+    return result.returncode
+
+
+def classify(code, log):
+    if code is None:
+        return "timeout"
+    text = log.read_text(errors="replace")
+    # Verilator stops with this line only while compiling, never at run time.
+    if "Exiting due to" in text or "make: ***" in text:
+        return "build-error"
+    if code == 0:
+        return "survived"
+    if code == 1:
+        return "killed"
+    return "no-result"
+
+
+def run_one(row, python):
+    tree = WORK / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for name in COPY_DIRS:
+        shutil.copytree(ROOT / name, tree / name,
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line-gone"
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    log = tree / "pytest.log"
+    return classify(run_pytest(tree, row["test"], python, log), log)
+
+
+def cmd_run(args):
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        sys.exit("mutants: the table has no rows to run")
+    python = str(ROOT / ".venv" / "bin" / "python")
+    reasons = waived()
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # BASELINE
+    # Every named test must pass on the unchanged tree, or a kill means nothing.
+    for node in sorted({row["test"] for row in rows}):
+        log = WORK / ("baseline_" + re.sub(r"\W+", "_", node) + ".log")
+        outcome = classify(run_pytest(ROOT, node, python, log), log)
+        if outcome != "survived":
+            sys.exit(f"mutants: {node} does not pass on the unchanged tree ({outcome}), see {log}")
+
+    # MUTANTS
+    results = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, python): row for row in rows}
+        for future in as_completed(futures):
+            row = futures[future]
+            results[row["id"]] = future.result()
+            print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
+
+    counts = {}
+    for outcome in results.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    survivors = sorted(i for i, o in results.items() if o == "survived" and i not in reasons)
+    waived_survivors = sorted(i for i, o in results.items() if o == "survived" and i in reasons)
+    broken = sorted(i for i, o in results.items() if o not in ("killed", "survived"))
+    summary = ", ".join(f"{n} {o}" for o, n in sorted(counts.items()))
+    print(f"mutants: {len(rows)} run, {summary}, {len(waived_survivors)} of them waived")
+    for ident in waived_survivors:
+        print(f"mutants: {ident} survived, waived: {reasons[ident]}")
+    for ident in survivors:
+        print(f"mutants: {ident} survived and is not waived")
+    for ident in broken:
+        print(f"mutants: {ident} gave {results[ident]}, which is no kill")
+    if len(waived_survivors) > 2:
+        print("mutants: more than two waivers")
+    if survivors or broken or len(waived_survivors) > 2:
+        sys.exit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw = sub.add_parser("draw", help="append rows drawn from one RTL file")
+    draw.add_argument("--file", required=True)
+    draw.add_argument("--count", type=int, required=True)
+    draw.add_argument("--seed", type=int, required=True)
+    draw.add_argument("--test", required=True, help="pytest node that must kill the mutants")
+    draw.add_argument("--kind", choices=["control", "data"], required=True)
+    draw.set_defaults(func=cmd_draw)
+    run = sub.add_parser("run", help="apply each row to a copy and run its test")
+    run.add_argument("ids", nargs="*", help="row ids, all rows when none")
+    run.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
+    run.set_defaults(func=cmd_run)
+    args = parser.parse_args()
+    args.func(args)
+
+
+if __name__ == "__main__":
+    main()
