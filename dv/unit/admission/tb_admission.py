@@ -1,0 +1,410 @@
+"""Admission and receive accounts against the reference model, with the cell buffer,
+queue manager and read side played by the testbench."""
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from model import HEADROOM, MIN, SHARED, Frame, RxAdmission, RxConfig, load  # noqa: E402
+
+CNT_W = 16
+POOL_CODE = {MIN: 0, SHARED: 1, HEADROOM: 2}
+EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK = 0, 1, 2, 3
+TIMEOUT = 5000
+
+
+def pack(values, width=CNT_W):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (int(v) & ((1 << width) - 1)) << (i * width)
+    return word
+
+
+def unpack(word, count, width=CNT_W):
+    return [(word >> (i * width)) & ((1 << width) - 1) for i in range(count)]
+
+
+def expected_kind(cp):
+    if cp.admitted:
+        return EV_MARK if cp.ecn else EV_ADMIT
+    if cp.reason in ("resources", "limit") and cp.lossless:
+        return EV_DROP_LOSSLESS
+    return EV_DROP_LOSSY
+
+
+class AdmEnv:
+    def __init__(self, dut, seed, cells, pds):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.b = load("small")
+        self.cells = cells
+        self.pds = pds
+        self.cb = cells
+        self.pd = pds
+        self.cycle = 0
+        self.frm_queue = deque()
+        self.eop_queue = deque()
+        self.rel_queue = deque()
+        self.hr_queue = deque()
+        self.enq_ready_prob = 1.0
+        self.decs = []
+        self.events = []
+        self.enqs = []
+        self.rsv_cells = 0
+        self.next_fid = 0
+        self.live = []  # admitted copies enqueued and not yet released
+        self.cfg = None
+        self.model = None
+
+    # CONFIGURATION
+    def configure(self, cfg):
+        b = self.b
+        d = self.dut
+        self.cfg = cfg
+        self.model = RxAdmission(cfg, free_cells=self.cells, free_pds=self.pds)
+        d.func_enable.value = sum(1 << f for f in range(b.functions) if cfg.enable[f])
+        d.func_min.value = pack(cfg.min)
+        d.func_alpha.value = pack(cfg.alpha, 4)
+        d.shared_size.value = cfg.shared_size
+        d.host_quota.value = pack(cfg.host_quota)
+        d.lossless.value = sum(1 << (p * b.classes + c) for p in range(b.ports)
+                               for c in range(b.classes) if cfg.lossless[p][c])
+        d.headroom.value = pack([cfg.headroom[p][c] for p in range(b.ports)
+                                 for c in range(b.classes)])
+        d.ecn_enable.value = sum(1 << c for c in range(b.classes) if cfg.ecn_enable[c])
+        d.ecn_thr.value = pack(cfg.ecn_thr)
+        d.flr.value = sum(1 << f for f in cfg.flr)
+        d.wd_drop.value = sum(1 << q for q in cfg.wdog_drop)
+
+    async def start(self):
+        d = self.dut
+        # Reset before the first clock edge, so no RAM sees a random address
+        d.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
+        for name in ("frm_valid", "eop_valid", "rel_valid", "hr_rel_valid", "commit_req",
+                     "frm_bad"):
+            getattr(d, name).value = 0
+        for name in ("frm_bitmap", "frm_port", "frm_class", "frm_len", "eop_head", "eop_drop",
+                     "rel_func", "rel_class", "rel_port", "rel_pool", "rel_ncells",
+                     "hr_rel_port", "hr_rel_class", "hr_rel_ncells"):
+            getattr(d, name).value = 0
+        d.enq_ready.value = 1
+        d.cb_avail.value = self.cb
+        d.pd_avail.value = self.pd
+        d.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(d.clk)
+        d.rst_n.value = 1
+        for _ in range(self.b.queues + 10):
+            await FallingEdge(d.clk)
+        assert int(d.init_done.value) == 1, "accounts never finished their sweep"
+
+    # ONE CYCLE
+    async def step(self):
+        d = self.dut
+        await FallingEdge(d.clk)
+        self.cycle += 1
+        d.cb_avail.value = self.cb
+        d.pd_avail.value = self.pd
+
+        frame = self.frm_queue[0] if self.frm_queue else None
+        d.frm_valid.value = 1 if frame else 0
+        if frame:
+            d.frm_bitmap.value = frame.bitmap
+            d.frm_port.value = frame.port
+            d.frm_class.value = frame.tclass
+            d.frm_len.value = frame.length
+            d.frm_bad.value = 0
+
+        eop = self.eop_queue.popleft() if self.eop_queue else None
+        d.eop_valid.value = 1 if eop else 0
+        if eop:
+            d.eop_head.value = eop[0]
+            d.eop_drop.value = eop[1]
+
+        rel = self.rel_queue.popleft() if self.rel_queue else None
+        d.rel_valid.value = 1 if rel else 0
+        if rel:
+            d.rel_func.value = rel.func
+            d.rel_class.value = rel.tclass
+            d.rel_port.value = rel.port
+            d.rel_pool.value = POOL_CODE[rel.pool]
+            d.rel_ncells.value = rel.ncells
+
+        hr = self.hr_queue.popleft() if self.hr_queue else None
+        d.hr_rel_valid.value = 1 if hr else 0
+        if hr:
+            d.hr_rel_port.value, d.hr_rel_class.value, d.hr_rel_ncells.value = hr
+
+        d.enq_ready.value = 1 if self.rng.random() < self.enq_ready_prob else 0
+
+        await ReadOnly()
+        if frame and int(d.frm_ready.value):
+            self.frm_queue.popleft()
+        if int(d.dec_valid.value):
+            self.decs.append(int(d.dec_keep.value))
+        if int(d.rsv_valid.value):
+            cells = int(d.rsv_cells.value)
+            self.cb -= cells
+            assert self.cb >= 0, "reservation beyond the free cells"
+        if int(d.enq_valid.value) and int(d.enq_ready.value):
+            self.pd -= 1
+            assert self.pd >= 0, "enqueue without a free PD"
+            self.enqs.append({
+                "qid": int(d.enq_qid.value), "head": int(d.enq_head.value),
+                "len": int(d.enq_len.value), "port": int(d.enq_port.value),
+                "pool": int(d.enq_pool.value), "hr": int(d.enq_hr_frame.value),
+                "ecn": int(d.enq_ecn.value), "copies": int(d.enq_copies.value)})
+        if int(d.ev_valid.value):
+            self.events.append((int(d.ev_func.value), int(d.ev_kind.value)))
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def wait_for(self, cond, what):
+        for _ in range(TIMEOUT):
+            if cond():
+                return
+            await self.step()
+        raise AssertionError(f"timeout waiting for {what}")
+
+    # FRAMES
+    def frame(self, funcs, tclass, length, port=0):
+        fr = Frame(self.next_fid, port, sum(1 << f for f in funcs), tclass, length)
+        self.next_fid += 1
+        return fr
+
+    async def burst(self, frames, drop_prob=0.0):
+        """Decides a batch of frames, ends them, and checks every decision and PD.
+
+        Without data errors each frame ends as soon as it is decided, as ingress would
+        end it. With data errors the ends wait until every copy is decided, because a
+        drop returns its charges a few cycles late and the model returns them at once.
+        """
+        dec_base = len(self.decs)
+        ev_base = len(self.events)
+        enq_base = len(self.enqs)
+        ncopies = sum(len(fr.funcs()) for fr in frames)
+        eager = drop_prob == 0.0
+        heads = {}
+        for fr in frames:
+            self.frm_queue.append(fr)
+        for _ in range(TIMEOUT):
+            seen = len(self.decs) - dec_base
+            for i in range(len(heads), seen):
+                heads[i] = self.rng.randrange(self.cells)
+                if eager and self.decs[dec_base + i]:
+                    self.eop_queue.append((heads[i], 0))
+            if seen == len(frames) and len(self.events) - ev_base == ncopies:
+                break
+            await self.step()
+        else:
+            raise AssertionError("timeout waiting for decisions")
+        await self.run(4)
+        assert len(self.events) - ev_base == ncopies, "extra copy events"
+
+        decided = [self.model.admit(fr) for fr in frames]
+        expect_events = [(cp.func, expected_kind(cp)) for copies in decided for cp in copies]
+        got_events = self.events[ev_base:]
+        for i, (want, got) in enumerate(zip(expect_events, got_events)):
+            assert want == got, f"copy {i}: model {want}, design {got} (func, kind)"
+        expect_keep = [int(any(cp.admitted for cp in copies)) for copies in decided]
+        assert self.decs[dec_base:] == expect_keep, \
+            f"decisions {self.decs[dec_base:]} but model {expect_keep}"
+
+        # End every kept frame, some of them with a data error
+        expect_enq = []
+        for i, (fr, copies) in enumerate(zip(frames, decided)):
+            if not any(cp.admitted for cp in copies):
+                continue
+            drop = (not eager) and self.rng.random() < drop_prob
+            head = heads[i]
+            if not eager:
+                self.eop_queue.append((head, int(drop)))
+            if drop:
+                self.model.drop_frame(copies)
+                self.cb += self.b.cells(fr.length)
+                continue
+            admitted = [cp for cp in copies if cp.admitted]
+            for cp in admitted:
+                expect_enq.append({
+                    "qid": self.b.queue(cp.func, cp.tclass), "head": head, "len": fr.length,
+                    "port": fr.port, "pool": POOL_CODE[cp.pool], "hr": int(cp.hr_frame),
+                    "ecn": int(cp.ecn), "copies": len(admitted)})
+                self.live.append(cp)
+        adm = self.dut.u_adm
+        await self.wait_for(lambda: len(self.enqs) - enq_base >= len(expect_enq)
+                            and not self.eop_queue and int(adm.eop_count.value) == 0
+                            and int(adm.pend_count.value) == 0, "enqueues and releases")
+        await self.run(10)
+        got_enq = self.enqs[enq_base:]
+        assert len(got_enq) == len(expect_enq), \
+            f"{len(got_enq)} enqueues, model has {len(expect_enq)}"
+        for i, (want, got) in enumerate(zip(expect_enq, got_enq)):
+            assert want == got, f"enqueue {i}: model {want}, design {got}"
+        self.check_counters()
+
+    async def release(self, fraction):
+        """The read side ends a random part of the copies held."""
+        chosen = [cp for cp in self.live if self.rng.random() < fraction]
+        for cp in chosen:
+            self.live.remove(cp)
+            record = self.model.frames[cp.fid]
+            hr, cells = record[1], record[2]
+            self.model.release(cp)
+            self.rel_queue.append(cp)
+            self.pd += 1
+            if cp.fid not in self.model.frames:
+                self.cb += cells
+                if hr is not None:
+                    self.hr_queue.append(hr)
+            if self.rng.random() < 0.3:
+                self.rel_queue.append(None)
+        await self.wait_for(lambda: not self.rel_queue and not self.hr_queue, "releases")
+        await self.run(6)
+        self.check_counters()
+
+    # COUNTERS
+    def check_counters(self):
+        b = self.b
+        m = self.model
+        acct = self.dut.u_acct
+        got = {
+            "func_min_used": unpack(int(acct.func_min_used.value), b.functions),
+            "func_shared_used": unpack(int(acct.func_shared_used.value), b.functions),
+            "func_headroom_used": unpack(int(acct.func_headroom_used.value), b.functions),
+            "host_used": unpack(int(acct.host_used.value), b.hosts),
+            "shared_total": int(acct.shared_total.value),
+            "port_hr_used": unpack(int(acct.port_hr_used.value), b.ports * b.classes),
+            "class_used": unpack(int(acct.class_used.value), b.classes),
+            "port_used": unpack(int(acct.port_used.value), b.ports),
+        }
+        want = {
+            "func_min_used": m.min_used,
+            "func_shared_used": m.shared_used,
+            "func_headroom_used": m.hr_used,
+            "host_used": m.host_used,
+            "shared_total": m.shared_total,
+            "port_hr_used": [m.port_hr[p][c] for p in range(b.ports) for c in range(b.classes)],
+            "class_used": m.class_used,
+            "port_used": m.port_used,
+        }
+        for name in want:
+            assert got[name] == want[name], f"{name}: design {got[name]}, model {want[name]}"
+
+
+def random_config(env, rng, tight):
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.min = [rng.choice([0, 0, 4, 10, 40]) for _ in range(b.functions)]
+    cfg.alpha = [rng.randrange(10) for _ in range(b.functions)]
+    cfg.shared_size = rng.choice([60, 200, 600]) if tight else rng.choice([1000, 3000])
+    cfg.host_quota = [rng.choice([50, 150, 2000]) for _ in range(b.hosts)]
+    cfg.lossless = [[rng.random() < 0.4 for _ in range(b.classes)] for _ in range(b.ports)]
+    cfg.headroom = [[rng.choice([0, 20, 100]) for _ in range(b.classes)]
+                    for _ in range(b.ports)]
+    cfg.ecn_enable = [rng.random() < 0.5 for _ in range(b.classes)]
+    cfg.ecn_thr = [rng.choice([0, 5, 30]) for _ in range(b.classes)]
+    cfg.enable = [rng.random() < 0.95 for _ in range(b.functions)]
+    cfg.flr = {f for f in range(b.functions) if rng.random() < 0.03}
+    cfg.wdog_drop = {q for q in range(b.queues) if rng.random() < 0.03}
+    return cfg
+
+
+def random_frame(env, rng, funcs, max_copies):
+    b = env.b
+    count = rng.randint(1, max_copies)
+    chosen = sorted(rng.sample(funcs, min(count, len(funcs))))
+    length = rng.choice([60, 64, 129, 256, 1500, rng.randint(60, 9216)])
+    return env.frame(chosen, rng.randrange(b.classes), length)
+
+
+async def random_rounds(dut, seed, rounds, tight, funcs_of, max_copies, cells, pds,
+                        drop_prob=0.2, enq_ready_prob=0.8):
+    env = AdmEnv(dut, seed, cells, pds)
+    rng = env.rng
+    env.configure(random_config(env, rng, tight))
+    env.enq_ready_prob = enq_ready_prob
+    await env.start()
+    for _ in range(rounds):
+        funcs = funcs_of(env, rng)
+        frames = [random_frame(env, rng, funcs, max_copies) for _ in range(rng.randint(1, 12))]
+        held = rng.random() < 0.5
+        if held:
+            # Ends wait for every decision, so the copies must fit the pending queue
+            while sum(len(fr.funcs()) for fr in frames) > 48:
+                frames.pop()
+        await env.burst(frames, drop_prob if held else 0.0)
+        await env.release(rng.choice([0.0, 0.3, 0.7]))
+    await env.release(1.0)
+    assert env.model.idle(), "model still holds charges after every copy was released"
+    env.check_counters()
+    kinds = [sum(1 for _, k in env.events if k == kind) for kind in range(4)]
+    pools = [sum(1 for e in env.enqs if e["pool"] == code) for code in range(3)]
+    dut._log.info("copies: admitted %d, lossy drops %d, lossless drops %d, marked %d; "
+                  "enqueued MIN %d, SHARED %d, HEADROOM %d, riding frames %d",
+                  *kinds, *pools, sum(1 for e in env.enqs if e["hr"]))
+
+
+def all_funcs(env, rng):
+    return list(range(env.b.functions))
+
+
+def few_funcs(env, rng):
+    """Two or three functions, mostly on one host, so consecutive copies share counters."""
+    return rng.sample(range(env.b.funcs_per_host), rng.randint(1, 3))
+
+
+@cocotb.test()
+async def test_random_unicast(dut):
+    """Back-to-back unicast frames on few functions, so every check needs forwarding."""
+    await random_rounds(dut, 11, 40, True, few_funcs, 1, cells=4096, pds=4000)
+
+
+@cocotb.test()
+async def test_random_multicast(dut):
+    """Replicated frames over all functions with lossless headroom and ECN."""
+    await random_rounds(dut, 12, 30, True, all_funcs, 12, cells=4096, pds=4000)
+
+
+@cocotb.test()
+async def test_physical_limits(dut):
+    """Few free cells and PDs, so the physical check of step 1 refuses copies."""
+    await random_rounds(dut, 13, 40, False, few_funcs, 3, cells=150, pds=12)
+
+
+@cocotb.test()
+async def test_full_bitmap(dut):
+    """Every function in one frame, with a slow queue manager."""
+    await random_rounds(dut, 14, 6, False, all_funcs, 34, cells=4096, pds=4000,
+                        enq_ready_prob=0.5)
+
+
+@cocotb.test()
+async def test_one_decision_per_cycle(dut):
+    """Unicast frames presented back to back are decided one per cycle."""
+    env = AdmEnv(dut, 15, 4096, 4000)
+    cfg = RxConfig(env.b)
+    cfg.shared_size = 4000
+    cfg.host_quota = [4000] * env.b.hosts
+    env.configure(cfg)
+    await env.start()
+    frames = [env.frame([f % env.b.functions], 0, 64) for f in range(24)]
+    start = env.cycle
+    ev_base = len(env.events)
+    for fr in frames:
+        env.frm_queue.append(fr)
+    await env.wait_for(lambda: len(env.events) - ev_base == len(frames), "decisions")
+    cycles = env.cycle - start
+    # Fill of the pipeline plus one cycle per copy
+    assert cycles <= len(frames) + 10, f"{len(frames)} copies took {cycles} cycles"
+    assert all(kind == EV_ADMIT for _, kind in env.events[ev_base:])

@@ -1,0 +1,22 @@
+"""Unit tests of receive admission with its accounts."""
+
+from pathlib import Path
+import sys
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+from sim import rtl, run  # noqa: E402
+
+SOURCES = ["hum_pkg.sv", "hum_ram_1r1w.sv", "hum_fifo.sv", "hum_rx_adm_copyq.sv",
+           "hum_rx_admission.sv", "hum_acct.sv"]
+
+
+def test_admission():
+    run(
+        name="admission",
+        toplevel="hum_adm_tb",
+        sources=rtl(*SOURCES) + [HERE / "hum_adm_tb.sv"],
+        test_module="tb_admission",
+        test_dir=HERE,
+    )
