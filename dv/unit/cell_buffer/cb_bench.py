@@ -134,13 +134,24 @@ class Bench:
             waited += 1
             if self.get("init_done"):
                 break
-            if self.get("rd_ready") or self.get("wr_ready") or self.get("walk_ready"):
-                self.fail("a port is ready before init_done")
+            self.check_idle_in_init()
             if waited > self.cells:
                 self.fail("init_done never rose")
                 break
         self.init_cycles = waited
         self.check_counts(exact=True)
+
+    READIES = ["wr_ready", "walk_ready", "rd_ready", "copy_ready", "rcl_in_ready",
+               "rcl_rd_ready"]
+    RESPONSES = ["walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid"]
+
+    def check_idle_in_init(self):
+        for name in self.READIES + self.RESPONSES:
+            if self.get(name):
+                self.fail(f"{name} high before init_done")
+        if (self.get("free_cells") != self.cells or self.get("reserved_cells") != 0
+                or self.get("reclaim_backlog") != 0):
+            self.fail("counts not at their reset values during init")
 
     # CYCLE
     async def step(self):

@@ -4,6 +4,7 @@ import itertools
 import os
 
 import cocotb
+from cocotb.triggers import FallingEdge, Timer
 
 from cb_bench import Bench, Frame, Item, Reader, Writer, raise_errors, seed_of
 
@@ -302,3 +303,113 @@ async def throughput(dut):
 
 
 __all__ = ["Item"]
+
+
+@cocotb.test()
+async def reclaim_rate(dut):
+    """Dropped chains returned while reads free cells, in cells per cycle."""
+    bench = Bench(dut, CELLS, BANKS, seed_of(6))
+    await bench.start()
+    sizes = []
+    while sum(sizes) < CELLS // 2:
+        sizes.append(bench.rng.randint(1, MAX_CELLS))
+    frames = await write_frames(bench, sizes)
+    await bench.run(8)
+    dropped = frames[0::2]
+    kept = frames[1::2]
+    for frame in dropped:
+        port = bench.rcl_in if bench.rng.random() < 0.5 else bench.rcl_rd
+        port.push(bench.chain_item(frame))
+    for frame in kept:
+        for cell in frame.cells:
+            bench.rd.push(bench.read_item(cell, 0, 0, 1))
+    start = bench.cycle
+    cells = sum(len(f.cells) for f in dropped)
+    while bench.rcl_in.busy() or bench.rcl_rd.busy() or bench.get("reclaim_backlog"):
+        await bench.step()
+        if bench.cycle - start > 20 * cells:
+            bench.fail("reclaim does not finish")
+            break
+    cycles = bench.cycle - start
+    dut._log.info("reclaim: %d cells of %d chains in %d cycles (%.3f per cycle) beside %d "
+                  "freeing reads", cells, len(dropped), cycles, cells / cycles, bench.rd_fires)
+    await bench.drain()
+    bench.quiet_check()
+    if bench.get("free_cells") != CELLS:
+        bench.fail("cells lost")
+    if cells / cycles < 0.8:
+        bench.fail(f"reclaim ran at {cells / cycles:.3f} cells per cycle")
+    raise_errors(bench)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset under random traffic, ports held off in the sweep, access in its first cycle."""
+    first = Bench(dut, CELLS, BANKS, seed_of(7))
+    await first.start()
+    reader = Reader(first)
+    first.agents = [Writer(first, reader, MAX_CELLS, start_rate=1.0), reader]
+    await first.run(1500)
+
+    bench = Bench(dut, CELLS, BANKS, seed_of(8))
+    bench.current = dict(first.current)
+    dut.rst_n.value = 0
+    await Timer(3, unit="ns")
+    for name, val in [("rd_valid", 1), ("rd_ptr", 0), ("rd_tag", 2), ("rd_last", 1),
+                      ("rd_free", 0), ("walk_valid", 1), ("walk_ptr", 0), ("walk_tag", 3),
+                      ("wr_valid", 0), ("copy_valid", 0), ("rcl_in_valid", 0), ("rcl_rd_valid", 0),
+                      ("rsv_valid", 0), ("rsv_ret_valid", 0)]:
+        bench.set(name, val)
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        bench.check_idle_in_init()
+    dut.rst_n.value = 1
+    sweep = 0
+    while True:
+        await FallingEdge(dut.clk)
+        if bench.get("init_done"):
+            break
+        bench.check_idle_in_init()
+        sweep += 1
+        if sweep > CELLS:
+            bench.fail("init_done never rose after the reset")
+            raise_errors(bench)
+
+    # first cycle after the sweep: reserve and write, read and walk
+    bench.set("rsv_valid", 1)
+    bench.set("rsv_cells", 1)
+    bench.set("wr_valid", 1)
+    bench.set("wr_sop", 1)
+    bench.set("wr_data", 0x5A5A)
+    bench.model.reserve(1)
+    await Timer(1, unit="ns")
+    for name in ["wr_ready", "rd_ready", "walk_ready", "copy_ready"]:
+        if not bench.get(name):
+            bench.fail(f"{name} low in the first cycle after init_done")
+    cell = bench.get("wr_ptr")
+    bench.model.write(cell, 0x5A5A, 1)
+    await FallingEdge(dut.clk)
+    for name in ["rsv_valid", "wr_valid", "rd_valid", "walk_valid"]:
+        bench.set(name, 0)
+    if not bench.get("walk_rsp_valid") or bench.get("walk_rsp_tag") != 3:
+        bench.fail("walk response missing after the first-cycle walk")
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    if not bench.get("rd_rsp_valid") or bench.get("rd_rsp_tag") != 2:
+        bench.fail("read response missing after the first-cycle read")
+    if bench.get("reserved_cells") != 0 or bench.get("free_cells") != CELLS - 1:
+        bench.fail("counts wrong after the first-cycle write")
+
+    # traffic again on a fresh model
+    reader = Reader(bench)
+    writer = Writer(bench, reader, MAX_CELLS)
+    bench.agents = [writer, reader]
+    await bench.run(3000)
+    writer.active = False
+    await bench.drain(limit=100000)
+    await free_cells_by_read(bench, [cell])
+    bench.quiet_check()
+    if bench.get("free_cells") != CELLS:
+        bench.fail("cells lost after the reset")
+    dut._log.info("reset: sweep of %d cycles, %d checks after it", sweep + 1, bench.checks)
+    raise_errors(bench)

@@ -20,7 +20,7 @@ RTL_FILES = [
 SIZES = {
     # name: cells, banks, largest frame in cells, random cycles, tests
     "small": (256, 8, 8, 20000, None),
-    "rx_large": (32768, 16, 72, 12000, "random_traffic,throughput"),
+    "rx_large": (32768, 16, 72, 12000, "random_traffic,throughput,reset_mid_traffic"),
 }
 
 
