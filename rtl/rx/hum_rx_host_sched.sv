@@ -57,8 +57,8 @@ module hum_rx_host_sched
   localparam int unsigned SEL_LAT = hum_wfq_pkg::sel_latency(SEL);
   localparam int unsigned TAG_W = CFG.tag_w;
   localparam int unsigned QUO_W = $clog2(QUANTUM_BYTES) + CFG.tag_frac + 1;
-  localparam int unsigned DEF_W = CREDIT_W + 2;  // class deficit, signed
-  localparam int unsigned CLASS_UNIT_SHIFT = CELL_SHIFT;  // class weight unit is one cell
+  localparam int unsigned CLASS_UNIT_SHIFT = $clog2(QUANTUM_BYTES);  // class weight unit
+  localparam int unsigned DEF_W = WEIGHT_W + CLASS_UNIT_SHIFT + 2;  // class deficit, signed
   localparam int unsigned TURN_DEPTH = 2;
   localparam int unsigned SETTLE = 2;  // cycles for q_nonempty to follow a done
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
@@ -363,10 +363,17 @@ module hum_rx_host_sched
 
   // A weighted class is given its quantum when it is visited with no deficit
   // left. If that is still not enough to cover an earlier overshoot, the pick
-  // moves on to the next class in the following cycle.
+  // moves on to the next class in the following cycle. A class that is the only
+  // one backlogged is served at once and its debt forgiven, because no other
+  // class can be owed anything then.
+  logic weighted_alone;
+
+  assign weighted_alone = $onehot(weighted_ne);
   assign pick_deficit = deficit[turn_func][weighted_class];
-  assign visit_deficit   = (pick_deficit <= 0) ? pick_deficit + class_quantum[weighted_class]
-                                               : pick_deficit;
+  assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
+                        : (weighted_alone && (pick_deficit + class_quantum[weighted_class] <= 0))
+                        ? class_quantum[weighted_class]
+                        : pick_deficit + class_quantum[weighted_class];
   assign pick_next_class = (weighted_class == CIDX_W'(NC - 1)) ? '0 : weighted_class + 1'b1;
 
   assign pick_ready = (turn_state == TURN_PICK) && (settle == '0);

@@ -1,0 +1,96 @@
+"""Reference WFQ of one host link with exact fractions, and the fairness bound."""
+
+from collections import deque
+from fractions import Fraction
+from itertools import combinations
+
+QUANTUM = 2048
+MAX_FRAME = 9216
+G = QUANTUM + MAX_FRAME
+
+
+def pair_bound(w_i, w_j):
+    return Fraction(G, w_i) + Fraction(G, w_j)
+
+
+def pair_spread(sequence, weight, f_i, f_j):
+    """Largest |S_i/w_i - S_j/w_j| over every interval of SEQUENCE (func, bytes)."""
+    d = Fraction(0)
+    low = high = d
+    for func, length in sequence:
+        if func == f_i:
+            d += Fraction(length, weight[f_i])
+        elif func == f_j:
+            d -= Fraction(length, weight[f_j])
+        else:
+            continue
+        low = min(low, d)
+        high = max(high, d)
+    return high - low
+
+
+def fairness_violations(sequence, weight, funcs):
+    bad = []
+    for f_i, f_j in combinations(sorted(funcs), 2):
+        spread = pair_spread(sequence, weight, f_i, f_j)
+        limit = pair_bound(weight[f_i], weight[f_j])
+        if spread > limit:
+            bad.append((f_i, f_j, float(spread), float(limit)))
+    return bad
+
+
+def worst_ratio(sequence, weight, funcs):
+    worst = 0.0
+    for f_i, f_j in combinations(sorted(funcs), 2):
+        spread = pair_spread(sequence, weight, f_i, f_j)
+        worst = max(worst, float(spread / pair_bound(weight[f_i], weight[f_j])))
+    return worst
+
+
+class ReferenceWfq:
+    """Start-tag WFQ with a fixed 2,048-byte charge per decision and a byte credit.
+
+    Every function in FRAMES is backlogged for the whole run with the frame lengths
+    its generator yields. Tags are exact fractions, so this is the ideal scheduler
+    that the hardware's quotient, remainder and residue approximate.
+    """
+
+    def __init__(self, weight, frames):
+        self.weight = dict(weight)
+        self.frames = {f: frames[f] for f in frames}
+        self.head = {f: deque() for f in frames}
+        self.tag = {f: Fraction(0) for f in frames}
+        self.credit = {f: 0 for f in frames}
+        self.vtime = Fraction(0)
+        self.service = {f: 0 for f in frames}
+        self.total = 0
+        self.ptr = 0
+        self.order = sorted(frames)
+
+    def _next_frame(self, f):
+        if not self.head[f]:
+            self.head[f].append(next(self.frames[f]))
+        return self.head[f][0]
+
+    def decide(self):
+        low = min(self.tag.values())
+        n = len(self.order)
+        for step in range(n):
+            f = self.order[(self.ptr + step) % n]
+            if self.tag[f] == low:
+                break
+        self.ptr = (self.order.index(f) + 1) % n
+        self.vtime = self.tag[f]
+        self.tag[f] += Fraction(QUANTUM, self.weight[f])
+        self.credit[f] += QUANTUM
+        while self.credit[f] > 0:
+            length = self._next_frame(f)
+            self.head[f].popleft()
+            self.credit[f] -= length
+            self.service[f] += length
+            self.total += length
+
+    def run_to(self, total):
+        while self.total < total:
+            self.decide()
+        return self.service

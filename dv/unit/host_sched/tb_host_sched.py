@@ -1,0 +1,512 @@
+"""Host scheduler tests against a queue manager model and the exact WFQ reference."""
+
+import os
+import random
+from collections import deque
+from fractions import Fraction
+from itertools import cycle as repeat
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from hs_model import G, QUANTUM, ReferenceWfq, fairness_violations, worst_ratio
+
+LARGE = os.environ.get("HS_LARGE", "0") == "1"
+NF = 65 if LARGE else 17
+NC = 8 if LARGE else 4
+TAG_FRAC = 4
+SEL_LATENCY = -(-20 // 3) + 1
+CELL = 128
+LINK_BYTES = 128  # host link drain per cycle
+EGRESS_FRAMES = 8
+DESC_MAX = 0xFFFF
+PCIE_MAX = 0xFFFF
+
+CREDIT, EMPTY, DESC, ABORT = 0, 1, 2, 3
+
+
+def cells(length):
+    return -(-length // CELL)
+
+
+def signed16(value):
+    return value - (1 << 16) if value & 0x8000 else value
+
+
+class Env:
+    """Queue manager, DMA and host link models around one scheduler."""
+
+    def __init__(self, dut, host=0, weights=None, class_strict=0, class_weights=None,
+                 instant=False, pcie_every=1, pcie_cells=255, seed=1):
+        self.dut = dut
+        self.host = host
+        self.rng = random.Random(seed)
+        self.weights = list(weights or [1] * NF)
+        self.class_strict = class_strict
+        self.class_weights = list(class_weights or [1] * NC)
+        self.instant = instant
+        self.pcie_every = pcie_every
+        self.pcie_cells = pcie_cells
+        self.queues = {(f, c): deque() for f in range(NF) for c in range(NC)}
+        self.desc = [0] * NF
+        self.desc_return = [0] * NF  # pending returns the DMA model still has to send
+        self.pcie = 0  # model of the scheduler's PCIe credit
+        self.pcie_returned = 0
+        self.grant = None
+        self.egress = deque()  # frames on the host link, bytes left
+        self.cycle = 0
+        self.service = []  # (func, bytes) in dequeue order
+        self.service_class = []  # (func, class, bytes)
+        self.grants = []  # (cycle, func, class, credit, desc)
+        self.decisions = []  # cycles of accepted WFQ decisions
+        self.launches = []
+        self.empty_seen = set()  # functions that ran empty while watched
+        self.watch = set()
+        self.generators = {}  # (func, class) -> iterator of frame lengths, topped up
+        self.top_level = 40
+        self.errors = []
+        self.other_host_desc = 0
+
+    # CONFIGURATION
+    def drive_cfg(self):
+        dut = self.dut
+        enable = 0
+        weight = 0
+        for f in range(NF):
+            g = self.host * NF + f
+            enable |= 1 << g
+            weight |= (self.weights[f] & 0xFF) << (8 * g)
+        dut.func_enable.value = enable
+        dut.func_weight.value = weight
+        dut.class_strict.value = self.class_strict
+        cw = 0
+        for c in range(NC):
+            cw |= (self.class_weights[c] & 0xFF) << (8 * c)
+        dut.class_weight.value = cw
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.host_id.value = self.host
+        self.drive_cfg()
+        for name in ("cfg_commit", "commit_req", "q_nonempty", "flr", "desc_valid", "desc_func",
+                     "desc_count", "pcie_ret_valid", "pcie_ret_cells", "grant_ready",
+                     "done_valid", "done_qid", "done_bytes", "done_frames", "done_reason",
+                     "pcie_take_valid", "pcie_take_cells"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        # The divider takes about 17 cycles per function after reset.
+        for _ in range(17 * NF + 20):
+            await FallingEdge(dut.clk)
+        cocotb.start_soon(self.run())
+
+    async def commit(self, weights):
+        """Apply new weights through the commit handshake."""
+        dut = self.dut
+        dut.commit_req.value = 1
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.commit_ack.value):
+                break
+        self.weights = list(weights)
+        self.drive_cfg()
+        dut.cfg_commit.value = 1
+        dut.commit_req.value = 0
+        await FallingEdge(dut.clk)
+        dut.cfg_commit.value = 0
+
+    # TRAFFIC
+    def feed(self, func, tclass, lengths):
+        self.generators[(func, tclass)] = iter(lengths)
+
+    def stop(self, func):
+        for key in list(self.generators):
+            if key[0] == func:
+                del self.generators[key]
+
+    def push(self, func, tclass, length):
+        self.queues[(func, tclass)].append(length)
+
+    def backlogged(self, func):
+        return any(self.queues[(func, c)] for c in range(NC))
+
+    def give_desc(self, func, count):
+        self.desc_return[func] += count
+
+    # ONE CYCLE
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.step()
+
+    def step(self):
+        dut = self.dut
+        self.cycle += 1
+        dut.done_valid.value = 0
+        dut.pcie_take_valid.value = 0
+        dut.grant_ready.value = 0
+        dut.desc_valid.value = 0
+        dut.pcie_ret_valid.value = 0
+
+        # Registered outputs as of the last edge
+        pcie_seen = int(dut.pcie_credit.value)
+        if pcie_seen != self.pcie:
+            self.errors.append(f"cycle {self.cycle}: pcie_credit {pcie_seen}, model {self.pcie}")
+        if int(dut.u_sched.turn_push.value):
+            self.decisions.append(self.cycle)
+        if int(dut.u_sched.launch.value):
+            self.launches.append(self.cycle)
+
+        # Host link drain
+        budget = LINK_BYTES
+        while self.egress and budget:
+            take = min(budget, self.egress[0])
+            budget -= take
+            self.egress[0] -= take
+            if self.egress[0] == 0:
+                self.egress.popleft()
+
+        # Active grant: one frame per cycle, or the whole grant in instant mode
+        if self.grant is not None:
+            self.serve_grant()
+        elif int(dut.grant_valid.value):
+            self.accept_grant()
+
+        # Top-ups
+        for (f, c), gen in self.generators.items():
+            q = self.queues[(f, c)]
+            while len(q) < self.top_level:
+                q.append(next(gen))
+
+        # Descriptor returns, one per cycle
+        pending = [f for f in range(NF) if self.desc_return[f]]
+        if pending:
+            f = pending[self.cycle % len(pending)]
+            n = min(255, self.desc_return[f])
+            self.desc_return[f] -= n
+            dut.desc_valid.value = 1
+            dut.desc_func.value = self.host * NF + f
+            dut.desc_count.value = n
+            self.desc[f] = min(DESC_MAX, self.desc[f] + n)
+        elif self.other_host_desc:
+            # A return for another host's function must not be counted here.
+            self.other_host_desc -= 1
+            other = (self.host + 1) % 2
+            dut.desc_valid.value = 1
+            dut.desc_func.value = other * NF + self.rng.randrange(NF)
+            dut.desc_count.value = 200
+
+        # PCIe credit returns
+        if self.pcie_every and self.cycle % self.pcie_every == 0:
+            dut.pcie_ret_valid.value = 1
+            dut.pcie_ret_cells.value = self.pcie_cells
+            self.pcie = min(PCIE_MAX, self.pcie + self.pcie_cells)
+
+        # Queue state after this cycle's dequeues and arrivals
+        bits = 0
+        for (f, c), q in self.queues.items():
+            if q:
+                bits |= 1 << (f * NC + c)
+        dut.q_nonempty.value = bits
+        for f in self.watch:
+            if not self.backlogged(f):
+                self.empty_seen.add(f)
+
+    def accept_grant(self):
+        dut = self.dut
+        qid = int(dut.grant_qid.value)
+        credit = signed16(int(dut.grant_credit.value))
+        desc = int(dut.grant_desc.value)
+        func_global, tclass = divmod(qid, NC)
+        func = func_global - self.host * NF
+        if not 0 <= func < NF:
+            self.errors.append(f"cycle {self.cycle}: grant for foreign queue {qid}")
+            return
+        if not 0 < credit <= QUANTUM:
+            self.errors.append(f"cycle {self.cycle}: grant credit {credit} outside 1..{QUANTUM}")
+        if not 0 < desc <= self.desc[func]:
+            self.errors.append(f"cycle {self.cycle}: grant desc {desc}, model {self.desc[func]}")
+        strict_live = [c for c in range(NC) if self.class_strict >> c & 1
+                       and self.queues[(func, c)]]
+        if strict_live and tclass != max(strict_live):
+            self.errors.append(f"cycle {self.cycle}: class {tclass} granted, strict {strict_live}")
+        dut.grant_ready.value = 1
+        self.grants.append((self.cycle, func, tclass, credit, desc))
+        self.grant = {"qid": qid, "func": func, "class": tclass, "credit": credit, "desc": desc,
+                      "bytes": 0, "frames": 0}
+
+    def serve_grant(self):
+        dut = self.dut
+        g = self.grant
+        q = self.queues[(g["func"], g["class"])]
+        while True:
+            reason = None
+            if g["credit"] <= 0:
+                reason = CREDIT
+            elif not q:
+                reason = EMPTY
+            elif g["frames"] >= g["desc"]:
+                reason = DESC
+            if reason is not None:
+                dut.done_valid.value = 1
+                dut.done_qid.value = g["qid"]
+                dut.done_bytes.value = g["bytes"]
+                dut.done_frames.value = g["frames"]
+                dut.done_reason.value = reason
+                self.desc[g["func"]] -= g["frames"]
+                self.grant = None
+                return
+            length = q[0]
+            need = cells(length)
+            if self.instant:
+                q.popleft()
+                self.pcie -= 0
+            else:
+                if len(self.egress) >= EGRESS_FRAMES or need > self.pcie:
+                    return
+                q.popleft()
+                dut.pcie_take_valid.value = 1
+                dut.pcie_take_cells.value = need
+                self.pcie -= need
+                self.egress.append(length)
+            g["credit"] -= length
+            g["bytes"] += length
+            g["frames"] += 1
+            self.service.append((g["func"], length))
+            self.service_class.append((g["func"], g["class"], length))
+            if not self.instant:
+                return
+
+    def check_errors(self):
+        assert not self.errors, "\n".join(self.errors[:10])
+
+
+def mixed_frames(rng, jumbo_share):
+    while True:
+        yield 9216 if rng.random() < jumbo_share else 64
+
+
+async def settle(env, cycles):
+    for _ in range(cycles):
+        await FallingEdge(env.dut.clk)
+    env.check_errors()
+
+
+def check_fairness(env, start, funcs, label):
+    sequence = [s for s in env.service[start:] if s[0] in funcs]
+    assert len(sequence) > 50, f"{label}: only {len(sequence)} frames served"
+    ran_empty = env.empty_seen & set(funcs)
+    assert not ran_empty, f"{label}: functions {sorted(ran_empty)} were not continuously backlogged"
+    bad = fairness_violations(sequence, {f: env.weights[f] for f in funcs}, funcs)
+    ratio = worst_ratio(sequence, {f: env.weights[f] for f in funcs}, funcs)
+    env.dut._log.info("%s: %d frames, worst spread/bound %.3f", label, len(sequence), ratio)
+    assert not bad, f"{label}: fairness bound exceeded {bad[:5]}"
+
+
+def check_reference(env, start, funcs, patterns, label):
+    """Per-function service against the exact-fraction reference at equal total bytes."""
+    served = {f: 0 for f in funcs}
+    for f, length in env.service[start:]:
+        if f in served:
+            served[f] += length
+    total = sum(served.values())
+    ref = ReferenceWfq({f: env.weights[f] for f in funcs}, {f: patterns[f]() for f in funcs})
+    expect = ref.run_to(total)
+    w_min = min(env.weights[f] for f in funcs)
+    for f in funcs:
+        w = env.weights[f]
+        gap = abs(Fraction(served[f], w) - Fraction(expect[f], w))
+        limit = 2 * (Fraction(G, w) + Fraction(G, w_min)) + Fraction(ref.total - total, w_min)
+        assert gap <= limit, (f"{label}: function {f} served {served[f]}, reference {expect[f]}, "
+                              f"gap {float(gap):.1f} over {float(limit):.1f}")
+
+
+def backlog_all(env, funcs, pattern_of, tclass=0):
+    for f in funcs:
+        env.feed(f, tclass, pattern_of(f))
+        env.give_desc(f, 60000)
+
+
+@cocotb.test()
+async def charge_table(dut):
+    """The divider's quotient and remainder for every weight after reset."""
+    weights = [(7 * f + 3) % 256 for f in range(NF)]
+    env = Env(dut, weights=weights)
+    await env.start()
+    quo = int(dut.u_sched.quo.value)
+    rem = int(dut.u_sched.rem.value)
+    for f in range(NF):
+        w = weights[f] or 1
+        q_hw = quo >> (16 * f) & 0xFFFF
+        r_hw = rem >> (8 * f) & 0xFF
+        assert (q_hw, r_hw) == divmod(QUANTUM << TAG_FRAC, w), (f, w, q_hw, r_hw)
+
+
+@cocotb.test()
+async def fairness_long_mixed(dut):
+    """Weights that are not powers of two, 64- and 9,216-byte frames, a long run."""
+    weights = [3, 5, 7, 10, 13, 1, 100, 255, 6, 11, 17, 2, 9, 50, 33, 71, 200]
+    weights = (weights * 5)[:NF]
+    env = Env(dut, weights=weights, seed=11)
+    funcs = list(range(min(NF, 12)))
+    shares = {f: [0.0, 0.02, 0.2, 0.6][f % 4] for f in funcs}
+    patterns = {f: (lambda f=f: mixed_frames(random.Random(100 + f), shares[f])) for f in funcs}
+    backlog_all(env, funcs, lambda f: patterns[f]())
+    env.other_host_desc = 50
+    await env.start()
+    await settle(env, 2000)
+    env.watch = set(funcs)
+    start = len(env.service)
+    await settle(env, 120000 if not LARGE else 40000)
+    check_fairness(env, start, funcs, "long mixed run")
+    # The reference sees frame sequences from the start of the run.
+    check_reference(env, 0, funcs, patterns, "long mixed run")
+
+
+@cocotb.test()
+async def pcie_limited(dut):
+    """PCIe credit trickles in at half the link rate, jumbo and small functions mixed."""
+    weights = [3, 5, 7, 2, 9, 6] + [1] * (NF - 6)
+    env = Env(dut, weights=weights, pcie_every=2, pcie_cells=1, seed=12)
+    funcs = list(range(6))
+    patterns = {f: (lambda f=f: mixed_frames(random.Random(200 + f), 1.0 if f % 2 else 0.0))
+                for f in funcs}
+    backlog_all(env, funcs, lambda f: patterns[f]())
+    await env.start()
+    await settle(env, 3000)
+    env.watch = set(funcs)
+    start = len(env.service)
+    await settle(env, 150000 if not LARGE else 40000)
+    check_fairness(env, start, funcs, "PCIe-limited host")
+
+
+@cocotb.test()
+async def idle_function_returns(dut):
+    """A function trickles, then backlogs: no credit may have built up meanwhile."""
+    weights = [4, 3, 5, 7] + [1] * (NF - 4)
+    env = Env(dut, weights=weights, seed=13)
+    busy = [0, 1, 2]
+    back = 3
+    backlog_all(env, busy, lambda f: mixed_frames(random.Random(300 + f), 0.1))
+    env.give_desc(back, 60000)
+    await env.start()
+    env.watch = set(busy)
+    for _ in range(300):
+        env.push(back, 0, 64)
+        await settle(env, 97)
+    first = len(env.grants)
+    env.feed(back, 0, mixed_frames(random.Random(399), 0.1))
+    await settle(env, 10)
+    start = len(env.service)
+    env.watch = set(busy + [back])
+    await settle(env, 60000 if not LARGE else 30000)
+    assert any(g[1] == back for g in env.grants[first:]), "returning function never granted"
+    check_fairness(env, start, busy + [back], "idle then backlogged")
+    trickle = [g for g in env.grants[:first] if g[1] == back]
+    assert len(trickle) > 100, f"trickling function granted only {len(trickle)} times"
+
+
+@cocotb.test()
+async def decision_rate(dut):
+    """With a queue manager that answers at once, decisions come every L + 3 cycles or better."""
+    env = Env(dut, weights=[1 + f % 5 for f in range(NF)], instant=True, seed=14)
+    funcs = list(range(NF))
+    backlog_all(env, funcs, lambda f: repeat([64]))
+    await env.start()
+    await settle(env, 500)
+    d0, b0, c0 = len(env.decisions), sum(s[1] for s in env.service), env.cycle
+    await settle(env, 4000)
+    decisions = len(env.decisions) - d0
+    granted = sum(s[1] for s in env.service) - b0
+    cycles = env.cycle - c0
+    gaps = [b - a for a, b in zip(env.launches[len(env.launches) // 2:],
+                                   env.launches[len(env.launches) // 2 + 1:])]
+    dut._log.info("decisions %d in %d cycles, %.1f bytes per cycle, launch gap min %d",
+                  decisions, cycles, granted / cycles, min(gaps))
+    assert cycles / decisions <= SEL_LATENCY + 3, f"{cycles / decisions:.2f} cycles per decision"
+    assert granted / cycles >= LINK_BYTES, f"{granted / cycles:.1f} bytes per cycle"
+
+
+@cocotb.test()
+async def classes_strict_and_weighted(dut):
+    """Strict classes first, highest first, then weighted classes in proportion."""
+    strict = 0b1000 if NC == 4 else 0b1100_0000
+    class_weights = [1, 2, 3, 1] + [1] * (NC - 4)
+    env = Env(dut, weights=[2, 3] + [1] * (NF - 2), class_strict=strict,
+              class_weights=class_weights, seed=15)
+    await env.start()
+    env.give_desc(0, 60000)
+    env.give_desc(1, 60000)
+    for f in (0, 1):
+        for c in range(3):
+            env.feed(f, c, mixed_frames(random.Random(500 + 4 * f + c), 0.05))
+    top_strict = max(c for c in range(NC) if strict >> c & 1)
+    for _ in range(40):
+        env.push(0, top_strict, 1500)
+    await settle(env, 500)
+    start = len(env.service_class)
+    await settle(env, 60000)
+    strict_left = len(env.queues[(0, top_strict)])
+    assert strict_left == 0, f"{strict_left} strict frames left behind weighted traffic"
+    for f in (0, 1):
+        byclass = [sum(b for ff, c, b in env.service_class[start:] if ff == f and c == k)
+                   for k in range(3)]
+        total = sum(byclass)
+        wsum = sum(class_weights[:3])
+        for k in range(3):
+            share = byclass[k] / total
+            want = class_weights[k] / wsum
+            assert abs(share - want) < 0.05, f"function {f} class {k}: share {share:.3f}, want {want:.3f}"
+
+
+@cocotb.test()
+async def weight_commit(dut):
+    """New weights take effect after a commit at a decision boundary."""
+    env = Env(dut, weights=[1] * NF, seed=16)
+    funcs = [0, 1, 2]
+    backlog_all(env, funcs, lambda f: mixed_frames(random.Random(600 + f), 0.05))
+    await env.start()
+    env.watch = set(funcs)
+    await settle(env, 5000)
+    new = list(env.weights)
+    new[0], new[1], new[2] = 9, 3, 1
+    await env.commit(new)
+    await settle(env, 17 * NF + 50)
+    start = len(env.service)
+    await settle(env, 40000)
+    check_fairness(env, start, funcs, "after commit")
+    served = {f: sum(b for ff, b in env.service[start:] if ff == f) for f in funcs}
+    ratio = served[0] / served[2]
+    assert 8 < ratio < 10, f"weight 9 against 1 served in ratio {ratio:.2f}"
+
+
+@cocotb.test()
+async def descriptors_and_overflow(dut):
+    """Grants stop at the descriptor count, and the counters saturate with a flag."""
+    env = Env(dut, weights=[1] * NF, pcie_every=0, seed=17)
+    await env.start()
+    env.give_desc(0, 5)
+    env.feed(0, 0, repeat([64]))
+    env.pcie = 0
+    dut.pcie_ret_valid.value = 0
+    # 5 descriptors and no PCIe credit: one grant that waits, then credit arrives
+    await settle(env, 200)
+    assert sum(1 for s in env.service if s[0] == 0) == 0, "frame sent without PCIe credit"
+    env.pcie_every = 1
+    env.pcie_cells = 10
+    await settle(env, 200)
+    sent = sum(1 for s in env.service if s[0] == 0)
+    assert sent == 5, f"{sent} frames sent on 5 descriptors"
+    assert not int(dut.desc_overflow.value) and not int(dut.pcie_overflow.value)
+    env.give_desc(1, 70000)
+    await settle(env, 600)
+    assert int(dut.desc_overflow.value), "descriptor count did not flag its saturation"
+    env.pcie_cells = 255
+    await settle(env, 400)
+    assert int(dut.pcie_overflow.value), "PCIe credit did not flag its saturation"
+    assert int(dut.pcie_credit.value) == PCIE_MAX
