@@ -74,6 +74,7 @@ module hum_read_engine
   } flight_t;
 
   // DEQUEUE ROUTING
+  logic                     live;  // out of reset
   logic                     deq_take;
   logic                     discard_valid;
   logic                     discard_ready;
@@ -118,11 +119,16 @@ module hum_read_engine
   logic    [           6:0] tail_bytes;  // bytes of the last cell, zero for a full cell
 
   // DEQUEUE ROUTING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
   // Ready follows the discard queue alone. Slot credits held by the queue manager
   // guarantee room in the PD queue of every context.
-  assign deq_ready = discard_ready;
+  assign deq_ready = live && discard_ready;
   assign deq_take = deq_valid && deq_ready;
-  assign discard_valid = deq_valid && deq.discard;
+  assign discard_valid = deq_valid && deq.discard && live;
 
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
