@@ -146,7 +146,9 @@ class Bench:
         for _ in range(copies):
             host = self.rng.choice(self.hosts)
             func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
-            pd = Pd(frame, host, func, self.rng.random() < self.discard_prob)
+            # A flushed PD names any output, and the read engine must ignore it.
+            discard = self.rng.random() < self.discard_prob
+            pd = Pd(frame, self.rng.randrange(HOSTS) if discard else host, func, discard)
             self.pending.append(pd)
             self.expect_rel[(func, frame.tclass, frame.port, frame.pool, n)] += 1
             if frame.hr_frame and copies == 1:
@@ -174,7 +176,7 @@ class Bench:
         dut.deq_valid.value = int(pd is not None)
         if pd is not None:
             f = pd.frame
-            dut.deq_out.value = pd.host if not pd.discard else self.rng.randrange(HOSTS)
+            dut.deq_out.value = pd.host
             dut.deq_qid.value = pd.qid
             dut.deq_head.value = f.cells[0]
             dut.deq_len.value = f.length
@@ -435,6 +437,40 @@ async def stalled_host(dut):
     ready[0] = 0.05
     bench = make(dut, 3, frames=300, copy_prob=0.2, discard_prob=0.1, ready_prob=ready)
     await run_bench(bench, 400000)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset in mid-traffic leaves nothing behind, and traffic then runs clean."""
+    await reset(dut)
+    bench = make(dut, 7, frames=400, copy_prob=0.3, discard_prob=0.2,
+                 ready_prob=[0.6] * HOSTS)
+    for _ in range(700):
+        bench.drive()
+        await Timer(1, unit="ns")
+        bench.sample()
+        bench.cycle += 1
+        await FallingEdge(dut.clk)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert bench.rd_count > 0 and bench.frames_left > 0, "reset did not land in traffic"
+
+    # The PD offered when the reset lands stays offered through it, as from a queue
+    # manager on another reset. It is withdrawn once the reset ends, as both units
+    # then start empty.
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await Timer(1, unit="ns")
+        for name in ("deq_ready", "walk_valid", "rd_valid", "copy_valid", "rcl_valid",
+                     "rel_valid", "hr_valid", "m_tvalid", "slot_free"):
+            assert int(getattr(dut, name).value) == 0, f"{name} active in reset"
+        await FallingEdge(dut.clk)
+    for name in ("deq_valid", "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 1
+
+    bench = make(dut, 8, frames=300, copy_prob=0.3, discard_prob=0.2,
+                 ready_prob=[0.8] * HOSTS)
+    await run_bench(bench, 200000)
 
 
 @cocotb.test()
