@@ -139,6 +139,8 @@ module hum_csr
   endfunction
 
   // STATE
+  // Both configuration copies are flops, because a commit copies every entry of
+  // the shadow in one cycle and the consumers index the active tables freely.
   cfg_t               shadow_q;
   cfg_t               active_q;
   logic               commit_req_q;
