@@ -20,3 +20,13 @@ def test_admission():
         test_module="tb_admission",
         test_dir=HERE,
     )
+
+
+def test_ingress():
+    run(
+        name="ingress",
+        toplevel="hum_ing_tb",
+        sources=rtl("hum_pkg.sv", "hum_fifo.sv", "hum_rx_ingress.sv") + [HERE / "hum_ing_tb.sv"],
+        test_module="tb_ingress",
+        test_dir=HERE,
+    )
