@@ -2,10 +2,10 @@
 module hum_cb_tb_top
   import hum_pkg::*;
 #(
-    parameter  int unsigned    CELLS   = 256,
-    parameter  int unsigned    BANKS   = 8,
-    localparam cb_cfg_t        CB      = '{cells: CELLS, banks: BANKS, outputs: MAX_HOSTS},
-    localparam int unsigned    COUNT_W = $clog2(CELLS + 1)
+    parameter  int unsigned CELLS   = 256,
+    parameter  int unsigned BANKS   = 8,
+    localparam cb_cfg_t     CB      = '{cells: CELLS, banks: BANKS, outputs: MAX_HOSTS},
+    localparam int unsigned COUNT_W = $clog2(CELLS + 1)
 ) (
     input  logic clk,
     input  logic rst_n,
