@@ -56,10 +56,11 @@ module hum_qm_free_list
 
   // REFILL
   // A refill is started only while the cache and the read in flight leave a slot, so
-  // the cache needs no look at this cycle's allocation.
+  // the cache needs no look at this cycle's allocation. Never-used indices go first,
+  // because the RAM alone refills at one per cycle only while it holds several.
   assign refill_room    = ((cache_count + CACHE_COUNT_W'(in_flight)) < CACHE_FULL);
-  assign ram_re         = refill_room && (ram_count != '0);
-  assign take_fresh     = refill_room && (ram_count == '0) && !in_flight && fresh_left;
+  assign take_fresh     = refill_room && fresh_left;
+  assign ram_re         = refill_room && !fresh_left && (ram_count != '0);
   assign cache_push     = in_flight || take_fresh;
   assign cache_push_idx = in_flight ? ram_rdata : fresh_next[ADDR_W-1:0];
   assign cache_slot     = 2'(cache_count - CACHE_COUNT_W'(alloc));

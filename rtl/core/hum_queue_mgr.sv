@@ -163,6 +163,8 @@ module hum_queue_mgr
 
   // READ ARBITRATION
   logic deq_room;
+  logic [OUTPUTS-1:0] out_rd_known;  // next address in a register
+  logic [OUTPUTS-1:0] out_rd_next;  // successor of the PD read now
   logic [OUTPUTS-1:0] out_rd_req;
   logic [OUTPUTS-1:0] out_rd_gnt;
   logic out_rd_any;
@@ -408,6 +410,8 @@ module hum_queue_mgr
   // A context whose PD read returns this cycle asks again at once for the PD's
   // successor, so one queue can stream at one frame per cycle. Outputs share the
   // port round-robin, and the flush takes cycles no output wants, or every 16th.
+  // Such a successor read is wasted when the grant ends, so a context with its next
+  // address already known goes first.
   assign deq_room = (deq_count <= DEQ_COUNT_W'(1));
 
   always_comb begin
@@ -415,12 +419,12 @@ module hum_queue_mgr
       logic [PCIE_W:0] need;
       need = (PCIE_W + 1)'(cells_of_len(ctx_len[o])) + (PCIE_W + 1)'(take_prev[o]);
       fits_held[o] = (need <= (PCIE_W + 1)'(pcie_credit[o]));
-      out_rd_req[o] = deq_room && (
-          ((ctx_state[o] == CTX_READ) && (slot_count[o] != '0)
-           && (!ctx_len_known[o] || fits_held[o]))
-          || ((ctx_state[o] == CTX_INFL) && (slot_count[o] >= SLOT_W'(2))
-           && (ctx_desc[o] > DESC_W'(1))));
+      out_rd_known[o] = deq_room && (ctx_state[o] == CTX_READ) && (slot_count[o] != '0)
+          && (!ctx_len_known[o] || fits_held[o]);
+      out_rd_next[o] = deq_room && (ctx_state[o] == CTX_INFL)
+          && (slot_count[o] >= SLOT_W'(2)) && (ctx_desc[o] > DESC_W'(1));
     end
+    out_rd_req   = (|out_rd_known) ? out_rd_known : out_rd_next;
     flush_rd_req = deq_room && ((ctx_state[FLUSH] == CTX_READ) || (ctx_state[FLUSH] == CTX_INFL));
     flush_rd_win = flush_rd_req && (!out_rd_any || (flush_wait == FLUSH_WAIT_MAX));
   end
