@@ -1,0 +1,474 @@
+"""Queue manager testbench environment: drivers, a scheduler and read-engine stand-in,
+and a Python model of the queues that checks every grant, dequeue and credit."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+QUEUE_W = 12
+PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1), ("ecn", 1),
+             ("copies", 9)]
+PD_BITS = sum(w for _, w in PD_FIELDS)
+GRANT_BITS = QUEUE_W + 16 + 16
+DONE_BITS = QUEUE_W + 16 + 16 + 2
+PCIE_W = 16
+NCELL_W = 7
+REASON = {0: "CREDIT", 1: "EMPTY", 2: "DESC", 3: "ABORT"}
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (values[name] & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    out = {}
+    shift = sum(w for _, w in fields)
+    for name, width in fields:
+        shift -= width
+        out[name] = (word >> shift) & ((1 << width) - 1)
+    return out
+
+
+def cells_of_len(length):
+    return (length + 127) // 128
+
+
+def config_from_env():
+    return {
+        "queues": int(os.environ["HUM_QM_QUEUES"]),
+        "free_pds": int(os.environ["HUM_QM_FREE_PDS"]),
+        "outputs": int(os.environ["HUM_QM_OUTPUTS"]),
+        "egress": int(os.environ["HUM_QM_EGRESS"]),
+    }
+
+
+class Entry:
+    """One enqueued PD as the model sees it."""
+
+    def __init__(self, pd, accepted):
+        self.pd = pd
+        self.fields = unpack(PD_FIELDS, pd)
+        self.length = self.fields["len"]
+        self.accepted = accepted
+        self.expect = None  # (out, discard) once its grant or flush has ended
+        self.seen = None  # (out, discard) once dequeued
+
+
+class Grant:
+    def __init__(self, out, qid, credit, desc, cycle):
+        self.out = out
+        self.qid = qid
+        self.credit = credit
+        self.desc = desc
+        self.cycle = cycle
+        self.frames = None  # from its done record
+        self.deqs = 0
+
+
+class QmEnv:
+    def __init__(self, dut, cfg, seed=1):
+        self.dut = dut
+        self.cfg = cfg
+        self.rng = random.Random(seed)
+        self.queues = cfg["queues"]
+        self.outputs = cfg["outputs"]
+        self.egress = cfg["egress"]
+        self.free_pds = cfg["free_pds"]
+        self.cycle = 0
+
+        # Model of every queue
+        self.entries = [[] for _ in range(self.queues)]
+        self.deq_idx = [0] * self.queues
+        self.commit_idx = [0] * self.queues
+
+        # Drivers
+        self.enq_src = None  # callable returning (qid, pd) or None
+        self.enq_cur = None
+        self.grant_cur = [None] * self.outputs
+        self.grant_active = [None] * self.outputs
+        self.grant_hist = [deque() for _ in range(self.outputs)]
+        self.scheduler = None  # callable(out) returning (qid, credit, desc) or None
+        self.flush_cur = None
+        self.flush_active = None
+        self.flush_queue = deque()
+        self.flush_exclude = None  # queue the scheduler leaves alone
+        self.deq_ready_prob = 1.0
+
+        # Read-engine stand-in: a frame holds its slot for a few cycles
+        self.slot_delay = (1, 4)
+        self.slot_hold = [False] * self.outputs
+        self.slot_returns = [deque() for _ in range(self.outputs)]
+        self.outstanding = [0] * self.outputs
+
+        # Scheduler's PCIe credit register, which subtracts a take one cycle late
+        self.pcie = [4096] * self.outputs
+        self.pcie_pending = [0] * self.outputs
+        self.pcie_return = None  # callable(out) returning cells returned this cycle
+        self.takes = [deque() for _ in range(self.outputs)]
+
+        # Statistics
+        self.stats = {"enq": 0, "deq": 0, "discard": 0, "grants": 0, "flushes": 0,
+                      "CREDIT": 0, "EMPTY": 0, "DESC": 0, "start_empty": 0}
+        self.enq_cycles = []
+        self.deq_cycles = []
+        self.done_log = []
+        self.flush_done_log = []
+        self.probe = None  # called once per cycle with the outputs settled
+
+    # ------------------------------------------------------------------
+    # SETUP
+    async def start(self):
+        dut = self.dut
+        # Reset is asserted before the first clock edge, so no RAM sees a random address.
+        dut.rst_n.value = 0
+        dut.clk.value = 0
+        self.drive_idle()
+        await Timer(5, unit="ns")
+        Clock(dut.clk, 10, unit="ns").start(start_high=False)
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        limit = self.queues + 20
+        waited = 0
+        while not int(dut.init_done.value):
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < limit, "init_done did not rise"
+        self.init_cycles = waited
+        assert int(dut.pd_avail.value) == self.free_pds, "pd_avail after init"
+        assert int(dut.q_nonempty.value) == 0, "q_nonempty after init"
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.enq_valid.value = 0
+        dut.enq.value = 0
+        dut.grant_valid.value = 0
+        dut.grant.value = 0
+        dut.flush_valid.value = 0
+        dut.flush_qid.value = 0
+        dut.deq_ready.value = 0
+        dut.slot_free.value = 0
+        dut.pcie_credit.value = 0
+
+    def random_pd(self, length=None):
+        values = {name: self.rng.getrandbits(width) for name, width in PD_FIELDS}
+        if length is None:
+            roll = self.rng.random()
+            if roll < 0.5:
+                length = 64
+            elif roll < 0.9:
+                length = self.rng.randint(60, 1600)
+            else:
+                length = self.rng.randint(1601, 9216)
+        values["len"] = length
+        return pack(PD_FIELDS, values)
+
+    def owner(self, qid):
+        return qid * self.outputs // self.queues
+
+    def queued(self, qid):
+        """PDs of a queue not yet taken by an ended grant or flush."""
+        return len(self.entries[qid]) - self.commit_idx[qid]
+
+    # ------------------------------------------------------------------
+    # ONE CYCLE
+    async def step(self):
+        dut = self.dut
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+
+        if self.enq_cur is None and self.enq_src is not None:
+            self.enq_cur = self.enq_src()
+        if self.enq_cur is not None:
+            qid, pd = self.enq_cur
+            dut.enq_valid.value = 1
+            dut.enq.value = (qid << PD_BITS) | pd
+        else:
+            dut.enq_valid.value = 0
+
+        valid = 0
+        word = 0
+        for o in range(self.outputs):
+            if self.grant_cur[o] is None and self.grant_active[o] is None and self.scheduler:
+                pick = self.scheduler(o)
+                if pick is not None:
+                    self.grant_cur[o] = pick
+            if self.grant_cur[o] is not None:
+                qid, credit, desc = self.grant_cur[o]
+                valid |= 1 << o
+                word |= ((qid << 32) | ((credit & 0xFFFF) << 16) | desc) << (o * GRANT_BITS)
+        dut.grant_valid.value = valid
+        dut.grant.value = word
+
+        if self.flush_cur is None and self.flush_queue:
+            self.flush_cur = self.flush_queue.popleft()
+        dut.flush_valid.value = int(self.flush_cur is not None)
+        dut.flush_qid.value = self.flush_cur if self.flush_cur is not None else 0
+
+        dut.deq_ready.value = int(rng.random() < self.deq_ready_prob)
+
+        slot = 0
+        for o in range(self.outputs):
+            ret = self.slot_returns[o]
+            if not self.slot_hold[o] and ret and ret[0] <= self.cycle:
+                ret.popleft()
+                slot |= 1 << o
+                self.outstanding[o] -= 1
+        dut.slot_free.value = slot
+
+        word = 0
+        for o in range(self.outputs):
+            word |= self.pcie[o] << (o * PCIE_W)
+        dut.pcie_credit.value = word
+
+    def sample(self):
+        dut = self.dut
+        cyc = self.cycle
+        if self.probe is not None:
+            self.probe()
+
+        # Grant results first: a done and a new grant can share a cycle.
+        done_valid = int(dut.done_valid.value)
+        if done_valid:
+            done_word = int(dut.done.value)
+            for o in range(self.outputs):
+                if done_valid >> o & 1:
+                    rec = unpack([("qid", QUEUE_W), ("bytes", 16), ("frames", 16),
+                                  ("reason", 2)], done_word >> (o * DONE_BITS))
+                    self.grant_done(o, rec, cyc)
+
+        if int(dut.flush_done_valid.value):
+            self.flush_done(int(dut.flush_done_qid.value), cyc)
+
+        if int(dut.enq_valid.value) and int(dut.enq_ready.value):
+            qid, pd = self.enq_cur
+            self.entries[qid].append(Entry(pd, cyc))
+            self.enq_cur = None
+            self.stats["enq"] += 1
+            self.enq_cycles.append(cyc)
+
+        grant_ready = int(dut.grant_ready.value)
+        grant_valid = int(dut.grant_valid.value)
+        for o in range(self.outputs):
+            if grant_ready >> o & 1:
+                assert grant_valid >> o & 1, f"grant_ready[{o}] without valid"
+                assert self.grant_active[o] is None, f"second grant active on output {o}"
+                qid, credit, desc = self.grant_cur[o]
+                g = Grant(o, qid, credit, desc, cyc)
+                self.grant_active[o] = g
+                self.grant_hist[o].append(g)
+                self.grant_cur[o] = None
+                self.stats["grants"] += 1
+
+        if int(dut.flush_valid.value) and int(dut.flush_ready.value):
+            assert self.flush_active is None, "second flush active"
+            self.flush_active = (self.flush_cur, cyc)
+            self.flush_cur = None
+            self.stats["flushes"] += 1
+
+        if int(dut.deq_valid.value) and dut.deq_ready.value == 1:
+            self.dequeue(int(dut.deq.value), cyc)
+
+        take_valid = int(dut.pcie_take_valid.value)
+        take_cells = int(dut.pcie_take_cells.value)
+        for o in range(self.outputs):
+            taken = 0
+            if take_valid >> o & 1:
+                taken = (take_cells >> (o * NCELL_W)) & ((1 << NCELL_W) - 1)
+                self.takes[o].append(taken)
+            if self.pcie_return is None:
+                returned = self.pcie_pending[o]  # credit comes straight back
+            else:
+                returned = self.pcie_return(o)
+            self.pcie[o] = self.pcie[o] - self.pcie_pending[o] + returned
+            assert self.pcie[o] >= 0, f"output {o} PCIe credit went negative"
+            assert self.pcie[o] < (1 << PCIE_W)
+            self.pcie_pending[o] = taken
+
+    # ------------------------------------------------------------------
+    # CHECKS
+    def dequeue(self, word, cyc):
+        rec = unpack([("out", 2), ("qid", QUEUE_W), ("pd", PD_BITS), ("discard", 1)], word)
+        qid = rec["qid"]
+        assert qid < self.queues, f"dequeue of queue {qid}"
+        idx = self.deq_idx[qid]
+        assert idx < len(self.entries[qid]), f"dequeue from empty queue {qid}"
+        entry = self.entries[qid][idx]
+        assert rec["pd"] == entry.pd, (
+            f"queue {qid} entry {idx}: PD {rec['pd']:#x} expected {entry.pd:#x}")
+        self.deq_idx[qid] += 1
+        seen = (rec["out"], rec["discard"])
+        entry.seen = seen
+        if entry.expect is not None:
+            self.check_route(qid, idx, entry)
+        self.deq_cycles.append(cyc)
+        if rec["discard"]:
+            self.stats["discard"] += 1
+            return
+        self.stats["deq"] += 1
+        o = rec["out"]
+        assert o < self.outputs
+        self.outstanding[o] += 1
+        assert self.outstanding[o] <= self.egress, f"output {o} beyond its slots"
+        lo, hi = self.slot_delay
+        self.slot_returns[o].append(cyc + self.rng.randint(lo, hi))
+        assert self.takes[o], f"output {o} dequeue without a PCIe take"
+        taken = self.takes[o].popleft()
+        assert taken == cells_of_len(entry.length), (
+            f"output {o} took {taken} cells for a {entry.length}-byte frame")
+        hist = self.grant_hist[o]
+        assert hist, f"output {o} dequeue outside a grant"
+        g = hist[0]
+        assert g.qid == qid, f"output {o} dequeued queue {qid} under a grant of {g.qid}"
+        g.deqs += 1
+        if g.frames is not None and g.deqs == g.frames:
+            hist.popleft()
+
+    def check_route(self, qid, idx, entry):
+        out, discard = entry.expect
+        s_out, s_discard = entry.seen
+        assert s_discard == discard, f"queue {qid} entry {idx}: discard {s_discard}"
+        if not discard:
+            assert s_out == out, f"queue {qid} entry {idx}: output {s_out}, expected {out}"
+
+    def grant_done(self, o, rec, cyc):
+        g = self.grant_active[o]
+        assert g is not None, f"done on output {o} without a grant"
+        assert rec["qid"] == g.qid, f"done qid {rec['qid']} for a grant of {g.qid}"
+        qid = g.qid
+        frames = rec["frames"]
+        start = self.commit_idx[qid]
+        taken = self.entries[qid][start:start + frames]
+        assert len(taken) == frames, f"grant on {qid} took {frames}, only {len(taken)} queued"
+        horizon = cyc - 2  # enqueues accepted up to here are visible to the last commit
+        total = 0
+        for i, entry in enumerate(taken):
+            assert entry.accepted <= horizon, "grant took a PD enqueued too late"
+            if i > 0:
+                assert g.credit - total > 0, "grant went on after its credit was spent"
+                assert i < g.desc, "grant went on past its descriptors"
+            total += entry.length
+            entry.expect = (o, 0)
+            if entry.seen is not None:
+                self.check_route(qid, start + i, entry)
+        assert rec["bytes"] == total & 0xFFFF, f"grant bytes {rec['bytes']}, model {total}"
+        rest = self.entries[qid][start + frames:]
+        visible = bool(rest) and rest[0].accepted <= horizon
+        if not visible:
+            expected = "EMPTY"
+        elif frames == g.desc:
+            expected = "DESC"
+        elif g.credit - total <= 0:
+            expected = "CREDIT"
+        else:
+            raise AssertionError(f"grant on {qid} ended early after {frames} frames")
+        got = REASON[rec["reason"]]
+        assert got == expected, f"grant on {qid} ended {got}, model says {expected}"
+        self.stats[got] += 1
+        if frames == 0:
+            self.stats["start_empty"] += 1
+        self.commit_idx[qid] += frames
+        g.frames = frames
+        hist = self.grant_hist[o]
+        # A grant whose frames all left already is retired at once.
+        while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
+            hist.popleft()
+        self.grant_active[o] = None
+        self.done_log.append((cyc, o, qid, frames, total, got))
+
+    def flush_done(self, qid, cyc):
+        assert self.flush_active is not None, "flush done without a flush"
+        fq, _ = self.flush_active
+        assert qid == fq, f"flush done for {qid}, active flush {fq}"
+        horizon = cyc - 2
+        idx = self.commit_idx[qid]
+        entries = self.entries[qid]
+        while idx < len(entries) and entries[idx].accepted <= horizon:
+            entries[idx].expect = (0, 1)
+            if entries[idx].seen is not None:
+                self.check_route(qid, idx, entries[idx])
+            idx += 1
+        self.commit_idx[qid] = idx
+        self.flush_active = None
+        self.flush_done_log.append((cyc, qid))
+
+    def idle(self):
+        return (all(g is None for g in self.grant_active)
+                and all(g is None for g in self.grant_cur)
+                and self.flush_active is None and self.flush_cur is None
+                and not self.flush_queue and self.enq_cur is None)
+
+    async def drain(self, limit=200000):
+        """Stop enqueues and grant until every PD has left, then check the idle state."""
+        self.enq_src = None
+        spent = 0
+        while True:
+            done = self.idle() and all(self.deq_idx[q] == len(self.entries[q])
+                                       for q in range(self.queues))
+            if done:
+                break
+            await self.step()
+            spent += 1
+            assert spent < limit, "queues did not drain"
+        self.slot_hold = [False] * self.outputs
+        await self.run(12)
+        await self.check_idle()
+
+    async def check_idle(self):
+        """At rest, the flags, pd_avail and every credit agree with the model."""
+        dut = self.dut
+        await ReadOnly()
+        nonempty = int(dut.q_nonempty.value)
+        for q in range(self.queues):
+            model = self.deq_idx[q] < len(self.entries[q])
+            assert (nonempty >> q & 1) == int(model), f"q_nonempty[{q}] disagrees"
+        held = sum(len(e) - self.deq_idx[q] for q, e in enumerate(self.entries))
+        assert int(dut.pd_avail.value) == self.free_pds - held, "pd_avail disagrees"
+        assert int(dut.deq_valid.value) == 0
+        for o in range(self.outputs):
+            assert not self.takes[o], f"output {o} has takes without dequeues"
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+
+    def rate(self, cycles, lo, hi):
+        enq = sum(1 for c in cycles if lo <= c < hi)
+        return enq / max(1, hi - lo)
+
+
+def standard_scheduler(env, credit=(1, 4096), desc=(1, 40)):
+    """Grants a random non-empty queue of the output, the way a host scheduler would."""
+
+    def pick(o):
+        busy = {g.qid for g in env.grant_active if g is not None}
+        busy.add(env.flush_exclude)
+        cands = [q for q in range(env.queues)
+                 if env.owner(q) == o and env.queued(q) > 0 and q not in busy]
+        if not cands:
+            return None
+        q = env.rng.choice(cands)
+        return (q, env.rng.randint(*credit), env.rng.randint(*desc))
+
+    return pick
+
+
+__all__ = ["QmEnv", "config_from_env", "standard_scheduler", "cells_of_len", "cocotb",
+           "PD_FIELDS", "pack", "unpack"]

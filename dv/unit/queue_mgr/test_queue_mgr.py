@@ -1,0 +1,42 @@
+"""Unit tests of the queue manager."""
+
+from pathlib import Path
+import sys
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+from sim import BUILD, rtl, run  # noqa: E402
+
+SOURCES = ["hum_pkg.sv", "hum_ram_1rw.sv", "hum_ram_1r1w.sv", "hum_ffs.sv", "hum_rr_arb.sv",
+           "hum_fifo.sv", "hum_qm_pd_store.sv", "hum_qm_free_list.sv", "hum_queue_mgr.sv"]
+
+DIRECTED = ["test_random_traffic", "test_same_cycle_enqueue", "test_grant_ends",
+            "test_pcie_wait", "test_slot_credits", "test_flush", "test_pd_exhaustion"]
+
+# name: (queues, free PDs, outputs, egress slots, tests)
+BUILDS = {
+    "small": (32, 96, 4, 8, DIRECTED),
+    "mid": (136, 4096, 4, 8, ["test_full_rate", "test_random_traffic"]),
+    "rx_large": (2080, 32768, 4, 8, ["test_full_rate", "test_random_traffic"]),
+}
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_queue_mgr(build):
+    queues, free_pds, outputs, egress, tests = BUILDS[build]
+    name = f"qm/{build}"
+    run(
+        name=name,
+        toplevel="hum_qm_tb",
+        sources=rtl(*SOURCES) + [HERE / "hum_qm_tb.sv"],
+        test_module="tb_queue_mgr",
+        testcase=tests,
+        test_dir=HERE,
+        extra_args=[f"-GQUEUES={queues}", f"-GFREE_PDS={free_pds}", f"-GOUTPUTS={outputs}",
+                    f"-GEGRESS={egress}"],
+        extra_env={"HUM_QM_QUEUES": str(queues), "HUM_QM_FREE_PDS": str(free_pds),
+                   "HUM_QM_OUTPUTS": str(outputs), "HUM_QM_EGRESS": str(egress)},
+    )
