@@ -122,8 +122,6 @@ module hum_cb_copy_count
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Assertions are disabled in reset, which is not a synchronous reset.
-  // verilator lint_off SYNCASYNCNET
   a_no_copy_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !(init_we && (req_valid || upd_valid)));
 
@@ -134,7 +132,6 @@ module hum_cb_copy_count
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> (stored < upd_copies))
   else
     $error("hum_cb_copy_count: head %0d counted %0d of %0d copies", upd_head, stored, upd_copies);
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -315,8 +315,6 @@ module hum_cb_link_bank
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Assertions are disabled in reset, which is not a synchronous reset.
-  // verilator lint_off SYNCASYNCNET
   initial begin
     a_rows :
     assert (ROWS > CACHE_DEPTH && 2 ** ROW_W == ROWS)
@@ -356,7 +354,6 @@ module hum_cb_link_bank
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {init_we, drain, walk_req, walker_gnt, pop_go}
   ));
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

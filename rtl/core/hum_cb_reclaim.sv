@@ -224,8 +224,6 @@ module hum_cb_reclaim
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Assertions are disabled in reset, which is not a synchronous reset.
-  // verilator lint_off SYNCASYNCNET
   a_last_room :
   assert property (@(posedge clk) disable iff (!rst_n) last_valid |-> last_in_ready);
 
@@ -250,7 +248,6 @@ module hum_cb_reclaim
       (rcl_rd_valid && !rcl_rd_ready) |=> (rcl_rd_valid && $stable(
       rcl_rd
   )));
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

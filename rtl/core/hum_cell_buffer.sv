@@ -412,8 +412,6 @@ module hum_cell_buffer
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Assertions are disabled in reset, which is not a synchronous reset.
-  // verilator lint_off SYNCASYNCNET
   initial begin
     a_banks :
     assert (BANKS >= 2 && 2 ** BANK_W == BANKS && ROWS * BANKS == CB.cells)
@@ -539,7 +537,6 @@ module hum_cell_buffer
 
   a_rd_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> !$isunknown(rd_rsp.tag));
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
