@@ -522,6 +522,25 @@ first that applies.
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
 and a right shift rounds down. ``S`` is the ``SHARED_SIZE`` register.
 
+The limits in these rules are register fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Name in the rules
+     - Register field
+   * - ``min[f]``, ``w[f]``, alpha code, enable
+     - ``FUNC[f]``: ``MIN``, ``WEIGHT``, ``ALPHA``, ``ENABLE``
+   * - ``S``, ``host_quota[h]``
+     - ``SHARED_SIZE``, ``HOST_QUOTA[h]``
+   * - lossless, ``headroom[p][c]``
+     - ``PC_HEADROOM[p][c]``: ``LOSSLESS``, ``HEADROOM``
+   * - ``xoff_thr[p][c]``, ``xon_thr[p][c]``
+     - ``PC_THRESH[p][c]``: ``XOFF``, ``XON``
+   * - ECN enable, mark threshold, strict, ``class_weight[c]``
+     - ``CLASS[c]``: ``ECN_EN``, ``ECN_THR``, ``STRICT``, ``WEIGHT``
+
 The accounts are in cells and are charged per copy, except the headroom of a
 port and priority, which is charged per frame.
 
@@ -543,7 +562,7 @@ port and priority, which is charged per frame.
      - Cells of the copies held for queue ``q``, in every pool.
    * - ``lossless_used[p][c]``
      - Cells of the copies of class ``c`` from port ``p`` in the MIN and SHARED
-       pools, while ``c`` is lossless on ``p``.
+       pools. PFC uses it only while ``c`` is lossless on ``p``.
    * - ``headroom_used[p][c]``
      - ``n`` for each frame from port ``p`` with class ``c`` that holds a
        headroom charge.
@@ -621,14 +640,23 @@ A positive credit is cleared to zero when all of the function's queues have
 run empty or its descriptor count reaches zero.
 
 **Classes.** While ``C[f] > 0``, the highest backlogged strict class of ``f``
-is served first. When no strict class is backlogged, the weighted classes are
-served by deficit round robin. Each weighted queue keeps a signed deficit
-``D[q]``. When the class pointer arrives at a backlogged weighted class, that
-queue's deficit grows by ``128 * class_weight[c]`` bytes. The queue is granted
-``min(C[f], D[q])``, its deficit and the function credit both lose the bytes
-taken, and the pointer moves to the next backlogged weighted class when
-``D[q]`` is no longer positive or the queue runs empty. A queue that runs empty
-has a positive deficit cleared to zero. A negative deficit is carried.
+is served first, with a grant of ``C[f]``. When no strict class is
+backlogged, the weighted classes are served by deficit round robin with a
+quantum of ``2048 * class_weight[c]`` bytes:
+
+* Each weighted queue keeps a signed deficit ``D[q]``, and each function a
+  class pointer.
+* The first backlogged weighted class at or after the pointer is visited. If
+  its deficit is not positive, the quantum is added. If the deficit is still
+  not positive, the pointer moves on without a grant, except when the class is
+  the only backlogged weighted class, whose deficit is then set to the quantum.
+* A visited class with a positive deficit is granted ``min(C[f], D[q])``.
+  The bytes taken come off both ``D[q]`` and ``C[f]``.
+* The pointer moves to the next class when the queue runs empty or ``D[q]`` is
+  no longer positive. It stays when ``C[f]`` runs out first.
+* A queue that runs empty restarts from a deficit of zero, and so does a class
+  that the pointer passes because it is no longer backlogged. Otherwise a
+  negative deficit is carried.
 
 The fairness target is that two continuously backlogged functions ``i`` and
 ``j`` on one host link receive bytes ``S_i`` and ``S_j`` with ``|S_i / w_i -
@@ -718,11 +746,11 @@ Before it fetches a frame of ``n`` cells for queue ``(f, c)`` on port ``p``
 (the port that ``f`` is bound to), the fetch scheduler reserves the cells
 against all of these:
 
-* the function quota ``tx_quota[f]``,
-* the class cap ``tx_quota[f] >> tx_cap_shift[c]`` on ``f``'s cells of class
-  ``c``,
-* the (port, class) cap ``tx_pc_cap[p][c]`` on all cells of port ``p`` and
-  class ``c``,
+* the function quota ``tx_quota[f]`` (``TX_FUNC.QUOTA``),
+* the class cap ``tx_quota[f] >> tx_cap_shift[c]`` (``TX_CLASS.CAP_SHIFT``) on
+  ``f``'s cells of class ``c``,
+* the (port, class) cap ``tx_pc_cap[p][c]`` (``TX_PC_CAP``) on all cells of
+  port ``p`` and class ``c``,
 * the TX buffer of ``tx_cells`` cells.
 
 A reservation becomes held cells when the frame arrives and is released when
@@ -757,15 +785,16 @@ Port scheduler
 
 Every function is bound to one port by ``TX_FUNC.PORT``. Per port, strict
 classes are served first in descending class order, then weighted classes by
-WFQ on class tags with a charge of ``2048 / tx_class_weight[c]`` per decision.
+WFQ on class tags with a charge of ``2048 / TX_CLASS.WEIGHT`` per decision.
 Within the chosen class, WFQ runs over the functions bound to the port, with
 the tags, fixed charge and byte credit of the host scheduler kept per
-function and class. A queue's positive byte credit is cleared when the queue
+function and class, and with ``TX_FUNC.WEIGHT`` as the function weight. A
+queue's positive byte credit is cleared when the queue
 runs empty, and a negative credit is carried.
 
-**Token buckets.** Each function with a non-zero ``TX_RATE`` has a token
-bucket of signed bytes. A sweep adds ``TX_RATE`` bytes every
-``TX_TOKEN_PERIOD`` cycles, up to ``TX_BURST``. Frames are debited at dequeue.
+**Token buckets.** Each function with a non-zero ``TX_RATE.RATE`` has a token
+bucket of signed bytes. A sweep adds ``TX_RATE.RATE`` bytes every
+``TX_TOKEN_PERIOD`` cycles, up to ``TX_RATE.BURST``. Frames are debited at dequeue.
 A function with negative tokens is not eligible at the port. A rate of zero
 means no limit.
 

@@ -282,7 +282,7 @@ headroom is 416.
    * -
      - 23:16
      - 1
-     - ``WEIGHT``: DWRR weight, 1 to 255. The quantum is ``128 * WEIGHT``
+     - ``WEIGHT``: DWRR weight, 1 to 255. The quantum is ``2048 * WEIGHT``
        bytes.
    * -
      - 24
