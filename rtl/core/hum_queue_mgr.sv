@@ -204,7 +204,6 @@ module hum_queue_mgr
   logic [QM.queues-1:0] q_set;
   logic [QM.queues-1:0] q_clear;
 
-  // ---------------------------------------------------------------------------
   // INIT SWEEP
   // Every queue starts empty with PD q as its dummy tail.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,7 +216,6 @@ module hum_queue_mgr
     end
   end
 
-  // ---------------------------------------------------------------------------
   // POINTER TABLES
   assign head_we    = !init_done || finish_any;
   assign head_waddr = init_done ? commit_qid : init_qid;
@@ -287,7 +285,6 @@ module hum_queue_mgr
     last_tail_ptr <= tail_wdata;
   end
 
-  // ---------------------------------------------------------------------------
   // ENQUEUE
   // E0 reads the tail and takes a new dummy. E1 writes the PD into the old dummy and
   // moves the tail to the new one.
@@ -346,7 +343,6 @@ module hum_queue_mgr
       .buffer_high(pd_buffer_high)
   );
 
-  // ---------------------------------------------------------------------------
   // CONTEXT INPUTS
   // Contexts 0 to OUTPUTS-1 serve the grants, the last one serves flushes.
   always_comb begin
@@ -405,7 +401,6 @@ module hum_queue_mgr
     end
   end
 
-  // ---------------------------------------------------------------------------
   // READ ARBITRATION
   // A context whose PD read returns this cycle asks again at once for the PD's
   // successor, so one queue can stream at one frame per cycle. Outputs share the
@@ -471,7 +466,6 @@ module hum_queue_mgr
     if (pd_rd_valid) rd_ctx_q <= flush_rd_win ? CTX_W'(FLUSH) : CTX_W'(out_rd_idx);
   end
 
-  // ---------------------------------------------------------------------------
   // COMMIT
   // The PD read in the previous cycle is committed when its output has a slot and
   // enough PCIe credit. The take of the previous cycle is not in pcie_credit yet, so
@@ -537,7 +531,6 @@ module hum_queue_mgr
     end
   end
 
-  // ---------------------------------------------------------------------------
   // CONTEXT STATE
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
@@ -636,7 +629,6 @@ module hum_queue_mgr
     end
   end
 
-  // ---------------------------------------------------------------------------
   // OUTPUT CREDITS AND GRANT RESULTS
   always_comb begin
     for (int unsigned o = 0; o < OUTPUTS; o++) begin
@@ -679,7 +671,6 @@ module hum_queue_mgr
     flush_done_qid <= QUEUE_W'(ctx_qid[FLUSH]);
   end
 
-  // ---------------------------------------------------------------------------
   // DEQUEUE FIFO
   // Reads are issued only while the FIFO holds at most one PD, so a commit always
   // finds room.
@@ -706,7 +697,6 @@ module hum_queue_mgr
       .count    (deq_count)
   );
 
-  // ---------------------------------------------------------------------------
   // QUEUE STATE
   // An enqueue in the cycle of the emptying dequeue moves the tail first, so the
   // dequeue does not see the queue empty and set and clear never meet.
@@ -726,7 +716,6 @@ module hum_queue_mgr
   end
 
 `ifndef SYNTHESIS
-  // ---------------------------------------------------------------------------
   // ASSERTIONS
 
   // Handshakes

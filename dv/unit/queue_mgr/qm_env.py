@@ -1,5 +1,5 @@
-"""Queue manager testbench environment: drivers, a scheduler and read-engine stand-in,
-and a Python model of the queues that checks every grant, dequeue and credit."""
+"""Drivers, scheduler and read-engine stand-ins, and the queue model that checks every
+grant, dequeue and credit of the queue manager."""
 
 import os
 import random

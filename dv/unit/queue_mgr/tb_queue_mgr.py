@@ -62,6 +62,7 @@ async def test_random_traffic(dut):
     """Random enqueues over every queue with concurrent grants on every output."""
     env = QmEnv(dut, config_from_env(), seed=11)
     await env.start()
+    dut._log.info("init_done %d cycles after reset", env.init_cycles)
     env.enq_src = random_source(env, prob=0.7)
     env.scheduler = standard_scheduler(env)
     env.deq_ready_prob = 0.8
@@ -137,13 +138,16 @@ async def test_grant_ends(dut):
         (c, 2, q1, 30000, 2),  # descriptors run out after two
         (c, 2, q2, 30000, 9),  # queue empties after three
         (c, 2, q0, 1, 50),  # one frame on the smallest credit
-        (c, 2, q0, 1000, 1),  # credit and descriptors both spent: DESC wins
+        (c, 2, q0, 1000, 1),  # credit and descriptors both spent, DESC wins
+        (c, 2, q0, 1000, 0),  # no descriptors at the start
+        (c, 2, q0, 0, 5),  # no credit at the start
     ])
     await env.run(200)
     got = [(q, frames, total, reason) for _, _, q, frames, total, reason in env.done_log]
     dut._log.info("grant ends: %s", got)
     assert got == [(q0, 3, 1500, "CREDIT"), (q1, 2, 600, "DESC"), (q2, 3, 27648, "EMPTY"),
-                   (q0, 1, 500, "CREDIT"), (q0, 1, 500, "DESC")]
+                   (q0, 1, 500, "CREDIT"), (q0, 1, 500, "DESC"), (q0, 0, 0, "DESC"),
+                   (q0, 0, 0, "CREDIT")]
     env.scheduler = standard_scheduler(env)
     await env.drain()
 
