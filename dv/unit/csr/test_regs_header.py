@@ -1,0 +1,61 @@
+"""The C register header against the register map used by the register tests."""
+
+from pathlib import Path
+import shutil
+import subprocess
+import sys
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+sys.path.insert(0, str(HERE))
+
+from sim import BUILD  # noqa: E402
+import tb_csr as regmap  # noqa: E402
+
+CHECKS = {
+    "HUM_ID": regmap.ID,
+    "HUM_VERSION": regmap.VERSION,
+    "HUM_BUILD": regmap.BUILD,
+    "HUM_STATUS": regmap.STATUS,
+    "HUM_INT_STATUS": regmap.INT_STATUS,
+    "HUM_INT_ENABLE": regmap.INT_ENABLE,
+    "HUM_COMMIT": regmap.COMMIT,
+    "HUM_SHARED_SIZE": regmap.SHARED_SIZE,
+    "HUM_HOST_QUOTA(3)": regmap.host_quota(3),
+    "HUM_CNT_ADMIT": regmap.cnt_low(0),
+    "HUM_CNT_DROP_LOSSY": regmap.cnt_low(1),
+    "HUM_CNT_DROP_LOSSLESS": regmap.cnt_low(2),
+    "HUM_CNT_MARK": regmap.cnt_low(3),
+    "HUM_CNT_HIGH(HUM_CNT_ERROR)": regmap.cnt_low(4) + 4,
+    "HUM_CLASS(7)": regmap.class_reg(7),
+    "HUM_PC_HEADROOM(1, 5)": regmap.pc_headroom(1, 5),
+    "HUM_PC_THRESH(1, 7)": regmap.pc_thresh(1, 7),
+    "HUM_FUNC(259)": regmap.func_reg(259),
+    "HUM_INT_DESC_OVF | HUM_INT_PCIE_OVF(3) | HUM_INT_COMMIT": 0x8101,
+    "HUM_FUNC_ENABLE | HUM_FIELD(9, HUM_FUNC_ALPHA_SHIFT, HUM_FUNC_ALPHA_MASK)"
+    " | HUM_FIELD(255, HUM_FUNC_WEIGHT_SHIFT, HUM_FUNC_WEIGHT_MASK) | 0xFFFF": 0x89FFFFFF,
+    "HUM_CLASS_STRICT | HUM_CLASS_ECN_EN": 3 << 24,
+    "HUM_PC_HEADROOM_LOSSLESS": 1 << 31,
+    "HUM_FIELD(0x1234, HUM_PC_THRESH_XON_SHIFT, HUM_PC_THRESH_XON_MASK)": 0x12340000,
+}
+
+
+def test_header_matches_map():
+    cc = shutil.which("cc") or shutil.which("gcc")
+    assert cc, "no C compiler to check the register header"
+    work = BUILD / "spec" / "regs_header"
+    work.mkdir(parents=True, exist_ok=True)
+    lines = ['#include <stdio.h>', '#include "hum_regs.h"', "int main(void) {"]
+    for expr in CHECKS:
+        lines.append(f'  printf("%lu\\n", (unsigned long)({expr}));')
+    lines += ["  return 0;", "}"]
+    source = work / "regs.c"
+    source.write_text("\n".join(lines) + "\n")
+    exe = work / "regs"
+    subprocess.run([cc, "-std=c99", "-Wall", "-Werror", "-I", str(ROOT / "sw"), str(source),
+                    "-o", str(exe)], check=True)
+    out = subprocess.run([str(exe)], check=True, capture_output=True, text=True).stdout.split()
+    assert len(out) == len(CHECKS)
+    for (expr, exp), got in zip(CHECKS.items(), out):
+        assert int(got) == exp, f"{expr}: {int(got):#x}, expected {exp:#x}"
