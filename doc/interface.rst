@@ -836,16 +836,17 @@ shadow. The block runs on an active copy. A write of 1 to ``COMMIT.REQ``
 raises a commit request. Each consumer of the configuration (admission, host
 schedulers, PFC and the TX units) acknowledges at its next decision boundary.
 At the end of the first cycle in which all of them acknowledge, the whole
-shadow is copied to the active copy at once. ``COMMIT.REQ`` then reads 0, ``STATUS.COMMIT_DONE``
-is set and ``COMMIT`` is set in ``INT_STATUS``.
+shadow is copied to the active copy at once. ``COMMIT.REQ`` then reads 0,
+``STATUS.COMMIT_DONE`` is set and ``COMMIT`` is set in ``INT_STATUS``.
 
 * A shadow write that completes in the cycle of the copy reaches the active
   copy at the next commit.
 * A write to ``COMMIT`` while a request is pending has no further effect.
 * ``STATUS.COMMIT_DONE`` is cleared by the next request.
 * A commit can change any field while traffic runs. Frames already admitted
-  keep the pools they were charged to. A lower ``alpha`` or ``min`` below a
-  function's current use refuses its new copies until its use falls.
+  keep the pools they were charged to. When a commit lowers ``min`` or
+  ``alpha`` below a function's current use, nothing is released, and its new
+  copies fall through to the next pool until its use is back under the limit.
 
 Requests that meet
 ------------------
@@ -887,8 +888,9 @@ Requests that meet
      - The copy takes the value from before the write.
    * - ``INT_STATUS`` write-1-to-clear and a new event on the same bit
      - The bit stays set.
-   * - Counter read and counter event in one cycle
-     - The read returns the value without the event.
+   * - Counter event in the first access cycle of a counter read
+     - The value read does not include it. Events in earlier cycles, the setup
+       cycle included, are included.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
    * - Descriptor return for a function in FLR
