@@ -60,10 +60,23 @@ test:
 
 # ELABORATION
 # No latch is intended anywhere, so any latch from proc fails, and check -assert
-# fails on combinational loops, undriven nets and multiple drivers.
+# fails on combinational loops, undriven nets and multiple drivers. read_slang
+# ties a variable that nothing drives to all-x through a $buf, which check does
+# not report, so those buffers are dumped and looked for as well.
 ELAB_CHECKS = hierarchy -check -top $(TOP_$*); proc; \
               select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+              select -set constant_bufs t:$$buf w:* %co1:+$$buf[A] %d; \
+              dump -o $(BUILD)/elab/$@.il @constant_bufs; \
               flatten; check -assert
+UNDRIVEN_X = connect .A [0-9]+'x+$$
+
+define elab_undriven
+	@if grep -qE "$(UNDRIVEN_X)" $(BUILD)/elab/$@.il; then \
+	  echo "elab: variables with no driver in $@:" >&2; \
+	  grep -A1 -E "$(UNDRIVEN_X)" $(BUILD)/elab/$@.il | grep "connect .Y" >&2; \
+	  exit 1; \
+	fi
+endef
 
 elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
 	@echo "elab: passed for $(BUILDS), behavioural and macro RAM views"
@@ -71,17 +84,20 @@ elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
 elab-%:
 	$(call need,yosys)
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p \
+	yosys -q -l $(BUILD)/elab/$@.log -p \
 	  'read_slang -D SYNTHESIS -f $(FILELIST) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+	$(elab_undriven)
 
 # Macro view: RAMs over 4,096 bits become ASAP7 macros, read as blackboxes.
+MACRO_LIBS = $(foreach lib,$(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib),read_liberty -lib $(lib);)
+
 elab-macros-%:
 	$(call need,yosys)
 	@test -d $(ASAP7_LIB) || { echo "make: ASAP7 macro libraries not found under FLOW_HOME" >&2; exit 127; }
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*_macros.log -p \
-	  '$(foreach lib,$(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib),read_liberty -lib $(lib);) \
-	   read_slang -D SYNTHESIS -D HUM_RAM_MACROS -f $(FILELIST) -f $(MACRO_F) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+	yosys -q -l $(BUILD)/elab/$@.log -p \
+	  '$(MACRO_LIBS) read_slang -D SYNTHESIS -D HUM_RAM_MACROS -f $(FILELIST) -f $(MACRO_F) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+	$(elab_undriven)
 
 # MUTANTS
 mutants:
