@@ -40,10 +40,11 @@ def fairness_violations(sequence, weight, funcs):
 
 
 def worst_ratio(sequence, weight, funcs):
-    worst = 0.0
+    """Largest spread over bound among the pairs, and that pair."""
+    worst = (0.0, None)
     for f_i, f_j in combinations(sorted(funcs), 2):
         spread = pair_spread(sequence, weight, f_i, f_j)
-        worst = max(worst, float(spread / pair_bound(weight[f_i], weight[f_j])))
+        worst = max(worst, (float(spread / pair_bound(weight[f_i], weight[f_j])), (f_i, f_j)))
     return worst
 
 

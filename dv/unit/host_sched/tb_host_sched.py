@@ -61,6 +61,7 @@ class Env:
         self.grants = []  # (cycle, func, class, credit, desc)
         self.decisions = []  # cycles of accepted WFQ decisions
         self.launches = []
+        self.winners = []  # local function of each accepted decision
         self.empty_seen = set()  # functions that ran empty while watched
         self.watch = set()
         self.generators = {}  # (func, class) -> iterator of frame lengths, topped up
@@ -159,6 +160,7 @@ class Env:
             self.errors.append(f"cycle {self.cycle}: pcie_credit {pcie_seen}, model {self.pcie}")
         if int(dut.u_sched.turn_push.value):
             self.decisions.append(self.cycle)
+            self.winners.append(int(dut.u_sched.sel_index.value))
         if int(dut.u_sched.launch.value):
             self.launches.append(self.cycle)
 
@@ -303,8 +305,9 @@ def check_fairness(env, start, funcs, label):
     ran_empty = env.empty_seen & set(funcs)
     assert not ran_empty, f"{label}: functions {sorted(ran_empty)} were not continuously backlogged"
     bad = fairness_violations(sequence, {f: env.weights[f] for f in funcs}, funcs)
-    ratio = worst_ratio(sequence, {f: env.weights[f] for f in funcs}, funcs)
-    env.dut._log.info("%s: %d frames, worst spread/bound %.3f", label, len(sequence), ratio)
+    ratio, pair = worst_ratio(sequence, {f: env.weights[f] for f in funcs}, funcs)
+    env.dut._log.info("%s: %d frames, worst spread/bound %.3f for functions %s", label,
+                      len(sequence), ratio, pair)
     assert not bad, f"{label}: fairness bound exceeded {bad[:5]}"
 
 
@@ -324,6 +327,14 @@ def check_reference(env, start, funcs, patterns, label):
         limit = 2 * (Fraction(G, w) + Fraction(G, w_min)) + Fraction(ref.total - total, w_min)
         assert gap <= limit, (f"{label}: function {f} served {served[f]}, reference {expect[f]}, "
                               f"gap {float(gap):.1f} over {float(limit):.1f}")
+
+
+async def read_tags(dut):
+    # Read between decisions, so the tags and the recorded winners agree.
+    while int(dut.u_sched.turn_push.value):
+        await FallingEdge(dut.clk)
+    word = int(dut.u_sched.tag.value)
+    return [word >> (20 * f) & 0xFFFFF for f in range(NF)]
 
 
 def backlog_all(env, funcs, pattern_of, tclass=0):
@@ -362,8 +373,18 @@ async def fairness_long_mixed(dut):
     await settle(env, 2000)
     env.watch = set(funcs)
     start = len(env.service)
+    tags0 = await read_tags(dut)
+    won0 = len(env.winners)
     await settle(env, 120000 if not LARGE else 40000)
     check_fairness(env, start, funcs, "long mixed run")
+    # Each tag must have advanced by the exact charge sum, to within one unit.
+    tags1 = await read_tags(dut)
+    for f in funcs:
+        n = env.winners[won0:].count(f)
+        exact = Fraction(n * (QUANTUM << TAG_FRAC), weights[f])
+        moved = (tags1[f] - tags0[f]) % (1 << 20)
+        assert n > 0 and abs(moved - exact) <= 1, (
+            f"function {f} weight {weights[f]}: tag moved {moved} in {n} decisions, exact {exact}")
     # The reference sees frame sequences from the start of the run.
     check_reference(env, 0, funcs, patterns, "long mixed run")
 
