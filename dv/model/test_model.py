@@ -148,3 +148,23 @@ def test_spread_detects_unfair_sequence():
     weights = {1: 1, 2: 1}
     seq = [(1, 9216, 0)] * 3 + [(2, 9216, 1)] * 3
     assert fairness.violations(seq, weights, [1, 2])
+
+
+def test_classes_strict_first_then_dwrr():
+    weights = [1] * SMALL.functions
+    sched = HostWfq(SMALL, 0, weights, class_strict=[False, False, False, True],
+                    class_weight=[1, 3, 1, 1])
+    f = 2
+    fid = 0
+    for c in range(4):
+        for _ in range(40):
+            sched.push(f, c, fid, 512)
+            fid += 1
+    order = sched.run()
+    classes = [c for _, c, _, _ in order]
+    assert classes[:40] == [3] * 40
+    rest = classes[40:]
+    # class 1 takes three quanta for every one of classes 0 and 2 while all are backlogged
+    head = rest[:60]
+    assert abs(head.count(1) - 3 * head.count(0)) <= 4 and abs(head.count(0) - head.count(2)) <= 4
+    assert sorted(fid for _, _, fid, _ in order) == list(range(160))

@@ -86,23 +86,33 @@ class HostWfq:
             backlogged = [c for c in weighted if self.queues[(f, c)]]
             if not backlogged:
                 break
-            c = weighted[self.rr_class[f] % len(weighted)]
-            q = self.queues[(f, c)]
-            if not q:
-                self.rr_class[f] += 1
-                continue
+            start = self.rr_class[f] % len(weighted)
+            for step in range(len(weighted)):
+                c = weighted[(start + step) % len(weighted)]
+                if self.queues[(f, c)]:
+                    self.rr_class[f] = (start + step) % len(weighted)
+                    break
+                self.deficit[(f, c)] = 0
             key = (f, c)
+            q = self.queues[key]
+            quantum = FIXED_CHARGE * self.class_weight[c]
             if self.deficit[key] <= 0:
-                self.deficit[key] += self.b.cell_bytes * self.class_weight[c]
+                self.deficit[key] += quantum
+            if self.deficit[key] <= 0:
+                if len(backlogged) > 1:
+                    self.rr_class[f] += 1
+                    continue
+                self.deficit[key] = quantum
             allowance = min(self.credit[f], self.deficit[key])
             while q and allowance > 0 and self.desc[f] != 0:
                 length = q[0][1]
                 allowance -= length
                 self.deficit[key] -= length
                 self._take(f, c, sent)
-            if not q and self.deficit[key] > 0:
+            if not q:
                 self.deficit[key] = 0
-            if self.deficit[key] <= 0 or not q:
+                self.rr_class[f] += 1
+            elif self.deficit[key] <= 0:
                 self.rr_class[f] += 1
         return sent
 

@@ -8,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbHost
 from cocotbext.apb.apb_bus import Apb4Bus
@@ -18,6 +18,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import Frame, RxAdmission, RxConfig, load  # noqa: E402
 
+import hum_coverage as cover  # noqa: E402
 from hum_regs import Regs, reset_config  # noqa: E402
 from hum_scoreboard import HEADER, RxScoreboard  # noqa: E402
 
@@ -201,7 +202,8 @@ class Tb:
         self.b = load(build_name)
         self.seed = seed
         self.rng = random.Random(seed)
-        self.log = dut._log
+        self.log = logging.getLogger("cocotb.tb")
+        self.log.setLevel(logging.INFO)
         self.cycle = 0
         self.in_reset = True
         self.next_fid = 1
@@ -211,11 +213,12 @@ class Tb:
         for name in ("cocotb.hum_tb_top", "cocotb.apb_host"):
             logging.getLogger(name).setLevel(logging.WARNING)
 
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         self._idle_inputs()
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._power_on())
         self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_rx"), dut.clk, dut.rst_n,
                                    reset_active_level=False)
-        self.mac.log.setLevel(logging.WARNING)
+        self.mac.log.setLevel(logging.ERROR)  # a frame cut by reset is expected
         self.sinks = []
         for h in range(self.b.hosts):
             sink = HostSink(AxiStreamBus.from_prefix(dut, f"m_host{h}"), dut.clk, dut.rst_n,
@@ -288,6 +291,14 @@ class Tb:
             self.cycle += 1
 
     # RESET AND INITIALIZATION
+    async def _power_on(self):
+        """Give rst_n a falling edge before the first clock edge, so that every flop is reset
+        before any assertion samples it."""
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+
     async def reset(self, cycles=8):
         self.in_reset = True
         self.dut.rst_n.value = 0
@@ -396,10 +407,17 @@ class Tb:
         """Send FRAME with a data fault. Its copies are decided and then dropped whole."""
         data, tkeep, error = self.faulty(frame, fault)
         copies = self.model.admit(frame)
+        self._sample(frame, copies)
+        cover.sample_fault(fault if self._descriptor_ok(frame) else "descriptor")
         if self._descriptor_ok(frame):
             self.model.drop_frame(copies)
             self.expected_errors += 1
         await self._put(frame, data, tkeep, error, side_len=None)
+
+    def _sample(self, frame, copies):
+        cover.sample_frame(frame.length, len(copies))
+        for cp in copies:
+            cover.sample_copy(cp, self.cfg.alpha[cp.func])
 
     def _descriptor_ok(self, frame):
         b = self.b
@@ -421,8 +439,10 @@ class Tb:
         """Queue a well-formed FRAME on the MAC. The model decides its copies now, in send
         order, which is the order the design admits them."""
         copies = self.model.admit(frame)
+        self._sample(frame, copies)
         if not self._descriptor_ok(frame):
             self.expected_errors += 1
+            cover.sample_fault("descriptor")
         self.frames[frame.fid] = (frame, copies)
         self.sb.offer(frame, copies)
         await self._put(frame, frame.data, None, False, None)
@@ -480,6 +500,7 @@ class Tb:
             if any(u != user for u in axis.user_beats):
                 self.sb.fail(f"host {host}: sideband changed inside a frame at cycle {self.cycle}")
             self.dma.delivered(host, func, len(axis.tdata))
+            cover.sample_delivery(host, self.sinks[host]._pause_generator is not None)
             self.sb.receive(self.cycle, host, axis.tdata, (func, tclass, length, ecn))
 
     def set_host_ready(self, host, fraction):

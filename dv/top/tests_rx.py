@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import RxAdmission, RxConfig, fairness  # noqa: E402
 
+import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import Tb, TestFailure  # noqa: E402
 from hum_scoreboard import RxScoreboard  # noqa: E402
@@ -25,8 +26,12 @@ def expect(cond, text):
         raise TestFailure(text)
 
 
+COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif" / "coverage"
+
+
 async def finish(tb, limit, counters=True):
     await tb.drain(limit)
+    cover.export(COVERAGE / f"{BUILD}_seed{tb.seed}.yml")
     tb.check()
     if tb.exact:
         tb.check_model_idle()
@@ -69,8 +74,7 @@ async def throughput(dut, seed, count, size, rate, label):
     b = tb.b
     funcs = list(range(b.functions))
     tb.open_credits(funcs, desc=255, pcie=2048)
-    for _ in range(b.functions // 2 + 8):
-        await RisingEdge(dut.clk)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 100, "credit pulses to go out")
     tb.offer_rate(rate)
     frames = []
     for _ in range(count):
