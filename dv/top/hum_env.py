@@ -452,8 +452,15 @@ class Tb:
         """Send FRAMES while keeping at most DEPTH queued in the source, so the model decides
         each frame close to the cycle the design does."""
         for k, frame in enumerate(frames):
+            beats = self.ingress_beats
+            since = self.cycle
             while self.mac.count() >= depth:
                 await RisingEdge(self.dut.clk)
+                if self.ingress_beats != beats:
+                    beats = self.ingress_beats
+                    since = self.cycle
+                elif self.cycle - since > 8000:
+                    raise TestFailure("ingress took no beat for 8000 cycles" + self._progress())
             fault = faults[k] if faults else None
             if fault:
                 await self.send_fault(frame, fault)
@@ -478,7 +485,7 @@ class Tb:
 
     async def ingress_idle(self, limit):
         await self.wait_for(lambda: self.mac.empty() and not self.mac.active, limit,
-                            "the MAC to send every queued frame" + self._progress())
+                            lambda: "the MAC to send every queued frame" + self._progress())
         for _ in range(8):
             await RisingEdge(self.dut.clk)
 
@@ -527,11 +534,26 @@ class Tb:
             await RisingEdge(self.dut.clk)
         if cond():
             return
+        what = what() if callable(what) else what
         raise TestFailure(f"timeout after {limit} cycles waiting for {what}")
 
-    async def drain(self, limit, what="every admitted copy to reach its host"):
-        await self.wait_for(lambda: not self.sb.outstanding() or self.sb.errors, limit,
-                            what + self._progress())
+    async def drain(self, limit, what="every admitted copy to reach its host", stall=8000):
+        """Wait until every expected copy has arrived. Fails after LIMIT cycles, or after STALL
+        cycles in which nothing arrived while copies were outstanding."""
+        seen = len(self.sb.delivered)
+        last = self.cycle
+        start = self.cycle
+        while self.sb.outstanding() and not self.sb.errors:
+            await RisingEdge(self.dut.clk)
+            if len(self.sb.delivered) != seen:
+                seen = len(self.sb.delivered)
+                last = self.cycle
+            if self.cycle - last > stall:
+                raise TestFailure(f"nothing delivered for {stall} cycles waiting for {what}"
+                                  + self._progress())
+            if self.cycle - start > limit:
+                raise TestFailure(f"timeout after {limit} cycles waiting for {what}"
+                                  + self._progress())
         await self.wait_for(lambda: self.mac.empty() and not self.mac.active, limit,
                             "the MAC queue to empty")
         for _ in range(64):
@@ -539,8 +561,8 @@ class Tb:
 
     def _progress(self):
         left = self.sb.outstanding()
-        return (f" ({len(self.sb.delivered)} delivered, {len(left)} outstanding, "
-                f"s_rx_tready={int(self.dut.s_rx_tready.value)})")
+        return (f" ({self.ingress_frames} frames taken by ingress, {len(self.sb.delivered)} "
+                f"delivered, {len(left)} outstanding, s_rx_tready={int(self.dut.s_rx_tready.value)})")
 
     def check(self):
         """End-of-test checks common to every test."""
