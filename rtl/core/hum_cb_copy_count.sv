@@ -33,17 +33,17 @@ module hum_cb_copy_count
   // one pass over the rows together with the link memory.
   logic   [CB.banks-1:0] bank_re;
   logic   [CB.banks-1:0] bank_we;
-  count_t                bank_rdata  [CB.banks];
+  count_t                bank_rdata    [CB.banks];
   count_t                write_value;
 
   logic   [  BANK_W-1:0] req_bank;
   logic   [   ROW_W-1:0] req_row;
 
   // UPDATE STAGE
-  logic                  upd_valid;
-  logic   [   PTR_W-1:0] upd_head;
-  logic   [ NCELL_W-1:0] upd_ncells;
-  count_t                upd_copies;
+  logic                  update_valid;
+  logic   [   PTR_W-1:0] update_head;
+  logic   [ NCELL_W-1:0] update_ncells;
+  count_t                update_copies;
 
   // LAST WRITE FOR FORWARDING
   logic                  fwd_valid;
@@ -59,26 +59,26 @@ module hum_cb_copy_count
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_valid  <= 1'b0;
-      upd_head   <= '0;
-      upd_ncells <= '0;
-      upd_copies <= '0;
+      update_valid  <= 1'b0;
+      update_head   <= '0;
+      update_ncells <= '0;
+      update_copies <= '0;
     end else begin
-      upd_valid <= req_valid;
+      update_valid <= req_valid;
       if (req_valid) begin
-        upd_head   <= PTR_W'(req.head);
-        upd_ncells <= req.ncells;
-        upd_copies <= req.copies;
+        update_head   <= PTR_W'(req.head);
+        update_ncells <= req.ncells;
+        update_copies <= req.copies;
       end
     end
   end
 
   // The RAM returns the old value when the previous cycle wrote the same
   // counter, so that write is forwarded.
-  assign stored = (fwd_valid && (fwd_head == upd_head)) ? fwd_value :
-      bank_rdata[upd_head[BANK_W-1:0]];
+  assign stored = (fwd_valid && (fwd_head == update_head)) ? fwd_value :
+      bank_rdata[update_head[BANK_W-1:0]];
   assign done = stored + 1'b1;
-  assign last = (done == upd_copies);
+  assign last = (done == update_copies);
   assign write_value = last ? '0 : done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,9 +87,9 @@ module hum_cb_copy_count
       fwd_head  <= '0;
       fwd_value <= '0;
     end else begin
-      fwd_valid <= upd_valid;
-      if (upd_valid) begin
-        fwd_head  <= upd_head;
+      fwd_valid <= update_valid;
+      if (update_valid) begin
+        fwd_head  <= update_head;
         fwd_value <= write_value;
       end
     end
@@ -98,7 +98,7 @@ module hum_cb_copy_count
   // COUNTER BANKS
   for (genvar b = 0; b < CB.banks; b++) begin : g_bank
     assign bank_re[b] = req_valid && (req_bank == BANK_W'(b));
-    assign bank_we[b] = init_we || (upd_valid && (upd_head[BANK_W-1:0] == BANK_W'(b)));
+    assign bank_we[b] = init_we || (update_valid && (update_head[BANK_W-1:0] == BANK_W'(b)));
 
     hum_ram_1r1w #(
         .DEPTH(ROWS),
@@ -106,7 +106,7 @@ module hum_cb_copy_count
     ) u_count (
         .clk  (clk),
         .we   (bank_we[b]),
-        .waddr(init_we ? init_row : upd_head[PTR_W-1:BANK_W]),
+        .waddr(init_we ? init_row : update_head[PTR_W-1:BANK_W]),
         .wdata(init_we ? '0 : write_value),
         .re   (bank_re[b]),
         .raddr(req_row),
@@ -115,23 +115,25 @@ module hum_cb_copy_count
   end
 
   // RESPONSE
-  assign rsp_valid        = upd_valid;
-  assign rsp_last         = upd_valid && last;
-  assign rsp_chain.head   = CELL_W'(upd_head);
-  assign rsp_chain.ncells = upd_ncells;
+  assign rsp_valid        = update_valid;
+  assign rsp_last         = update_valid && last;
+  assign rsp_chain.head   = CELL_W'(update_head);
+  assign rsp_chain.ncells = update_ncells;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_no_copy_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !(init_we && (req_valid || upd_valid)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_we && (req_valid || update_valid)));
 
   a_copies_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req.copies != '0));
 
   a_count_below_total :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> (stored < upd_copies))
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> (stored < update_copies))
   else
-    $error("hum_cb_copy_count: head %0d counted %0d of %0d copies", upd_head, stored, upd_copies);
+    $error(
+        "hum_cb_copy_count: head %0d counted %0d of %0d copies", update_head, stored, update_copies
+    );
 `endif
 
 endmodule

@@ -52,9 +52,9 @@ module hum_cb_link_bank
     output logic [LIST_W-1:0] free_count
 );
 
-  localparam int unsigned WBUF_DEPTH = 3;
-  localparam int unsigned WBUF_IDX_W = $clog2(WBUF_DEPTH);
-  localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam int unsigned BUF_DEPTH = 3;
+  localparam int unsigned BUF_IDX_W = $clog2(BUF_DEPTH);
+  localparam int unsigned BUF_COUNT_W = $clog2(BUF_DEPTH + 1);
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -71,44 +71,44 @@ module hum_cb_link_bank
   endfunction
 
   // STATE
-  logic [WBUF_DEPTH-1:0] wb_valid;
-  row_t                  wb_row                                          [ WBUF_DEPTH];
-  ptr_t                  wb_next                                         [ WBUF_DEPTH];
-  logic [WBUF_CNT_W-1:0] wb_count;
+  logic [  BUF_DEPTH-1:0] buf_valid;
+  row_t                   buf_row                                         [  BUF_DEPTH];
+  ptr_t                   buf_next                                        [  BUF_DEPTH];
+  logic [BUF_COUNT_W-1:0] buf_count;
 
-  ptr_t                  cache                                           [CACHE_DEPTH];
-  logic [   CACHE_W-1:0] cache_count;
-  ptr_t                  list_head;
-  logic [    LIST_W-1:0] list_count;
-  logic                  pop_pending;  // list head arrives on link_rdata
+  ptr_t                   cache                                           [CACHE_DEPTH];
+  logic [    CACHE_W-1:0] cache_count;
+  ptr_t                   list_head;
+  logic [     LIST_W-1:0] list_count;
+  logic                   pop_pending;  // list head arrives on link_rdata
 
-  logic                  fwd_hit;
-  ptr_t                  fwd_next;
-  ptr_t                  ram_rdata;
+  logic                   fwd_hit;
+  ptr_t                   fwd_next;
+  ptr_t                   ram_rdata;
 
   // PORT CHOICE
-  logic                  rel_to_cache;
-  logic                  rel_to_list;
-  logic                  pop_want;
-  logic                  pop_go;
-  logic                  drain;
-  logic [WBUF_IDX_W-1:0] drain_idx;
-  logic                  read_go;
-  row_t                  read_row;
-  ptr_t                  head_now;
+  logic                   rel_to_cache;
+  logic                   rel_to_list;
+  logic                   pop_want;
+  logic                   pop_go;
+  logic                   drain;
+  logic [  BUF_IDX_W-1:0] drain_idx;
+  logic                   read_go;
+  row_t                   read_row;
+  ptr_t                   head_now;
 
-  logic                  ram_en;
-  logic                  ram_we;
-  row_t                  ram_addr;
-  ptr_t                  ram_wdata;
+  logic                   ram_en;
+  logic                   ram_we;
+  row_t                   ram_addr;
+  ptr_t                   ram_wdata;
 
   always_comb begin
-    wb_count = '0;
-    for (int unsigned i = 0; i < WBUF_DEPTH; i++) wb_count = wb_count + WBUF_CNT_W'(wb_valid[i]);
+    buf_count = '0;
+    for (int unsigned i = 0; i < BUF_DEPTH; i++) buf_count = buf_count + BUF_COUNT_W'(buf_valid[i]);
   end
 
-  assign urgent = (wb_count >= WBUF_CNT_W'(2));
-  assign wbuf_full = (wb_count == WBUF_CNT_W'(WBUF_DEPTH));
+  assign urgent = (buf_count >= BUF_COUNT_W'(2));
+  assign wbuf_full = (buf_count == BUF_COUNT_W'(BUF_DEPTH));
 
   assign head_now = pop_pending ? link_rdata : list_head;
   assign rel_to_cache = rel_valid && (cache_count < CACHE_W'(CACHE_DEPTH));
@@ -122,12 +122,12 @@ module hum_cb_link_bank
   assign walker_gnt = walker_req && !init_we && !urgent && !walk_req;
   assign pop_go = pop_want && !init_we && !urgent && !walk_req && !walker_req;
   assign read_go = walk_req || walker_gnt || pop_go;
-  assign drain = !init_we && (wb_valid != '0) && (urgent || !read_go);
+  assign drain = !init_we && (buf_valid != '0) && (urgent || !read_go);
 
   always_comb begin
     drain_idx = '0;
-    for (int i = WBUF_DEPTH - 1; i >= 0; i--) begin
-      if (wb_valid[i]) drain_idx = WBUF_IDX_W'(i);
+    for (int i = BUF_DEPTH - 1; i >= 0; i--) begin
+      if (buf_valid[i]) drain_idx = BUF_IDX_W'(i);
     end
   end
 
@@ -146,11 +146,11 @@ module hum_cb_link_bank
       ram_addr  = init_row;
       ram_wdata = cell_at(init_row + 1'b1);
     end else if (drain) begin
-      ram_addr  = wb_row[drain_idx];
-      ram_wdata = wb_next[drain_idx];
+      ram_addr  = buf_row[drain_idx];
+      ram_wdata = buf_next[drain_idx];
     end else begin
       ram_addr  = read_row;
-      ram_wdata = wb_next[drain_idx];
+      ram_wdata = buf_next[drain_idx];
     end
   end
 
@@ -176,10 +176,10 @@ module hum_cb_link_bank
     end else begin
       fwd_hit <= 1'b0;
       if (read_go && !ram_we) begin
-        for (int unsigned i = 0; i < WBUF_DEPTH; i++) begin
-          if (wb_valid[i] && (wb_row[i] == read_row)) begin
+        for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+          if (buf_valid[i] && (buf_row[i] == read_row)) begin
             fwd_hit  <= 1'b1;
-            fwd_next <= wb_next[i];
+            fwd_next <= buf_next[i];
           end
         end
       end
@@ -191,70 +191,70 @@ module hum_cb_link_bank
   // WRITE BUFFER
   // A new write to a row already buffered overwrites that entry, so every
   // buffered row is unique and the drain order is free.
-  logic [WBUF_DEPTH-1:0] wb_valid_next;
-  row_t                  wb_row_next   [WBUF_DEPTH];
-  ptr_t                  wb_next_next  [WBUF_DEPTH];
-  logic                  wb_overflow;
-  logic                  link_placed;
-  logic                  push_placed;
+  logic [BUF_DEPTH-1:0] buf_valid_next;
+  row_t                 buf_row_next   [BUF_DEPTH];
+  ptr_t                 buf_next_next  [BUF_DEPTH];
+  logic                 buf_overflow;
+  logic                 link_placed;
+  logic                 push_placed;
 
   always_comb begin
-    wb_valid_next = wb_valid;
-    wb_row_next   = wb_row;
-    wb_next_next  = wb_next;
-    wb_overflow   = 1'b0;
-    link_placed   = 1'b0;
-    push_placed   = 1'b0;
-    if (drain) wb_valid_next[drain_idx] = 1'b0;
+    buf_valid_next = buf_valid;
+    buf_row_next = buf_row;
+    buf_next_next = buf_next;
+    buf_overflow = 1'b0;
+    link_placed = 1'b0;
+    push_placed = 1'b0;
+    if (drain) buf_valid_next[drain_idx] = 1'b0;
 
     // chain link
-    for (int unsigned i = 0; i < WBUF_DEPTH; i++) begin
-      if (link_wr && !link_placed && wb_valid_next[i] && (wb_row_next[i] == link_wr_row)) begin
-        wb_next_next[i] = link_wr_next;
-        link_placed     = 1'b1;
+    for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+      if (link_wr && !link_placed && buf_valid_next[i] && (buf_row_next[i] == link_wr_row)) begin
+        buf_next_next[i] = link_wr_next;
+        link_placed      = 1'b1;
       end
     end
-    for (int unsigned i = 0; i < WBUF_DEPTH; i++) begin
-      if (link_wr && !link_placed && !wb_valid_next[i]) begin
-        wb_valid_next[i] = 1'b1;
-        wb_row_next[i]   = link_wr_row;
-        wb_next_next[i]  = link_wr_next;
-        link_placed      = 1'b1;
+    for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+      if (link_wr && !link_placed && !buf_valid_next[i]) begin
+        buf_valid_next[i] = 1'b1;
+        buf_row_next[i]   = link_wr_row;
+        buf_next_next[i]  = link_wr_next;
+        link_placed       = 1'b1;
       end
     end
 
     // free list push
-    for (int unsigned i = 0; i < WBUF_DEPTH; i++) begin
-      if (rel_to_list && !push_placed && wb_valid_next[i] && (wb_row_next[i] == row_of(
+    for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+      if (rel_to_list && !push_placed && buf_valid_next[i] && (buf_row_next[i] == row_of(
               rel_cell
           ))) begin
-        wb_next_next[i] = head_now;
-        push_placed     = 1'b1;
-      end
-    end
-    for (int unsigned i = 0; i < WBUF_DEPTH; i++) begin
-      if (rel_to_list && !push_placed && !wb_valid_next[i]) begin
-        wb_valid_next[i] = 1'b1;
-        wb_row_next[i]   = row_of(rel_cell);
-        wb_next_next[i]  = head_now;
+        buf_next_next[i] = head_now;
         push_placed      = 1'b1;
       end
     end
+    for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+      if (rel_to_list && !push_placed && !buf_valid_next[i]) begin
+        buf_valid_next[i] = 1'b1;
+        buf_row_next[i]   = row_of(rel_cell);
+        buf_next_next[i]  = head_now;
+        push_placed       = 1'b1;
+      end
+    end
 
-    wb_overflow = (link_wr && !link_placed) || (rel_to_list && !push_placed);
+    buf_overflow = (link_wr && !link_placed) || (rel_to_list && !push_placed);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_valid <= '0;
-      for (int unsigned i = 0; i < WBUF_DEPTH; i++) begin
-        wb_row[i]  <= '0;
-        wb_next[i] <= '0;
+      buf_valid <= '0;
+      for (int unsigned i = 0; i < BUF_DEPTH; i++) begin
+        buf_row[i]  <= '0;
+        buf_next[i] <= '0;
       end
     end else begin
-      wb_valid <= wb_valid_next;
-      wb_row   <= wb_row_next;
-      wb_next  <= wb_next_next;
+      buf_valid <= buf_valid_next;
+      buf_row   <= buf_row_next;
+      buf_next  <= buf_next_next;
     end
   end
 
@@ -322,7 +322,7 @@ module hum_cb_link_bank
   end
 
   a_wbuf_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !wb_overflow)
+  assert property (@(posedge clk) disable iff (!rst_n) !buf_overflow)
   else $error("hum_cb_link_bank %0d: link write buffer overflow", BANK);
 
   a_walk_not_urgent :

@@ -45,28 +45,28 @@ module hum_cb_reclaim
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // CHAIN QUEUES
-  logic                     outer_valid;
-  logic                     outer_ready;
-  chain_t                   outer_data;
+  logic                       outer_valid;
+  logic                       outer_ready;
+  chain_t                     outer_data;
   // verilator lint_off UNUSEDSIGNAL
-  logic   [QUEUE_CNT_W-1:0] outer_count;  // room is taken from in_ready
-  logic                     outer_out_valid;
-  logic                     outer_out_ready;
-  chain_t                   outer_out;
-  logic   [            1:0] outer_req;
-  logic   [            1:0] outer_grant;
-  logic                     outer_grant_valid;
-  logic   [            0:0] outer_grant_index;  // the one-hot grant is used
+  logic   [QUEUE_COUNT_W-1:0] outer_count;  // room is taken from in_ready
+  logic                       outer_out_valid;
+  logic                       outer_out_ready;
+  chain_t                     outer_out;
+  logic   [              1:0] outer_req;
+  logic   [              1:0] outer_grant;
+  logic                       outer_grant_valid;
+  logic   [              0:0] outer_grant_index;  // the one-hot grant is used
   // verilator lint_on UNUSEDSIGNAL
 
-  logic                     last_in_ready;
-  logic   [QUEUE_CNT_W-1:0] last_count;
-  logic                     last_out_valid;
-  logic                     last_out_ready;
-  chain_t                   last_out;
+  logic                       last_in_ready;
+  logic   [QUEUE_COUNT_W-1:0] last_count;
+  logic                       last_out_valid;
+  logic                       last_out_ready;
+  chain_t                     last_out;
 
   // Both outside ports share one queue. A request is offered to the queue only
   // while it has room, so the granted payload never changes under backpressure.
@@ -118,17 +118,17 @@ module hum_cb_reclaim
       .count    (last_count)
   );
 
-  assign last_room = (last_count <= QUEUE_CNT_W'(QUEUE_DEPTH - 2));
+  assign last_room = (last_count <= QUEUE_COUNT_W'(QUEUE_DEPTH - 2));
 
   // WALKER
   logic                 active;
-  logic   [  PTR_W-1:0] cur;
+  logic   [  PTR_W-1:0] current;
   logic   [NCELL_W-1:0] left;  // cells of the chain not yet released
-  logic                 link_pending;  // cur arrives on the link read of link_bank
+  logic                 link_pending;  // current arrives on the link read of link_bank
   logic   [ BANK_W-1:0] link_bank;
 
-  logic   [  PTR_W-1:0] cur_now;
-  logic   [ BANK_W-1:0] cur_bank;
+  logic   [  PTR_W-1:0] current_now;
+  logic   [ BANK_W-1:0] current_bank;
   logic                 need_link;
   logic                 blocked;
   logic                 step;
@@ -142,25 +142,25 @@ module hum_cb_reclaim
   // verilator lint_on UNUSEDSIGNAL
   chain_t               pick;
 
-  assign cur_now   = link_pending ? link_rdata[link_bank] : cur;
-  assign cur_bank  = cur_now[BANK_W-1:0];
+  assign current_now = link_pending ? link_rdata[link_bank] : current;
+  assign current_bank = current_now[BANK_W-1:0];
   assign need_link = (left != NCELL_W'(1));
 
   // The walker gives way to a data read releasing a cell in the same bank, so a
   // bank never takes two released cells in one cycle.
-  assign blocked   = read_rel_valid && (read_rel_bank == cur_bank);
+  assign blocked = read_rel_valid && (read_rel_bank == current_bank);
 
   always_comb begin
     for (int unsigned b = 0; b < CB.banks; b++) begin
-      walker_req[b] = active && !blocked && need_link && (cur_bank == BANK_W'(b));
+      walker_req[b] = active && !blocked && need_link && (current_bank == BANK_W'(b));
     end
   end
-  assign walker_row = cur_now[PTR_W-1:BANK_W];
+  assign walker_row = current_now[PTR_W-1:BANK_W];
 
-  assign step = active && !blocked && (!need_link || walker_gnt[cur_bank]);
+  assign step = active && !blocked && (!need_link || walker_gnt[current_bank]);
   assign finish = step && !need_link;
   assign rel_valid = step;
-  assign rel_cell = cur_now;
+  assign rel_cell = current_now;
 
   // NEXT CHAIN
   assign pick_req = {outer_out_valid, last_out_valid};
@@ -184,14 +184,14 @@ module hum_cb_reclaim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active       <= 1'b0;
-      cur          <= '0;
+      current      <= '0;
       left         <= '0;
       link_pending <= 1'b0;
       link_bank    <= '0;
     end else begin
       if (load) begin
         active       <= 1'b1;
-        cur          <= PTR_W'(pick.head);
+        current      <= PTR_W'(pick.head);
         left         <= pick.ncells;
         link_pending <= 1'b0;
       end else if (finish) begin
@@ -200,9 +200,9 @@ module hum_cb_reclaim
       end else if (step) begin
         left         <= left - 1'b1;
         link_pending <= 1'b1;
-        link_bank    <= cur_bank;
+        link_bank    <= current_bank;
       end else begin
-        cur          <= cur_now;
+        current      <= current_now;
         link_pending <= 1'b0;
       end
     end

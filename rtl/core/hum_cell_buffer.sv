@@ -122,11 +122,11 @@ module hum_cell_buffer
   // READ PIPELINE
   // A read is accepted two cycles before it reaches its bank, so the allocator
   // always knows which bank the read of the current cycle occupies.
-  logic  [READ_STAGES-1:0] rp_valid;
-  ptr_t                    rp_ptr        [READ_STAGES];
-  logic  [READ_STAGES-1:0] rp_last;
-  logic  [READ_STAGES-1:0] rp_free;
-  logic  [     HOST_W-1:0] rp_tag        [READ_STAGES];
+  logic  [READ_STAGES-1:0] pipe_valid;
+  ptr_t                    pipe_ptr      [READ_STAGES];
+  logic  [READ_STAGES-1:0] pipe_last;
+  logic  [READ_STAGES-1:0] pipe_free;
+  logic  [     HOST_W-1:0] pipe_tag      [READ_STAGES];
   logic                    rsp_valid;
   bank_t                   rsp_bank;
   logic  [     HOST_W-1:0] rsp_tag;
@@ -139,40 +139,40 @@ module hum_cell_buffer
 
   assign rd_ready      = init_done;
   assign rd_fire       = rd_valid && rd_ready;
-  assign bank_read     = rp_valid[READ_STAGES-1];
-  assign bank_read_ptr = rp_ptr[READ_STAGES-1];
-  assign read_rel      = bank_read && rp_free[READ_STAGES-1];
+  assign bank_read     = pipe_valid[READ_STAGES-1];
+  assign bank_read_ptr = pipe_ptr[READ_STAGES-1];
+  assign read_rel      = bank_read && pipe_free[READ_STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_valid <= '0;
-      rp_last  <= '0;
-      rp_free  <= '0;
+      pipe_valid <= '0;
+      pipe_last  <= '0;
+      pipe_free  <= '0;
       for (int unsigned s = 0; s < READ_STAGES; s++) begin
-        rp_ptr[s] <= '0;
-        rp_tag[s] <= '0;
+        pipe_ptr[s] <= '0;
+        pipe_tag[s] <= '0;
       end
       rsp_valid <= 1'b0;
       rsp_bank  <= '0;
       rsp_tag   <= '0;
       rsp_last  <= 1'b0;
     end else begin
-      rp_valid[0] <= rd_fire;
-      rp_ptr[0]   <= PTR_W'(rd.ptr);
-      rp_last[0]  <= rd.last;
-      rp_free[0]  <= rd.free;
-      rp_tag[0]   <= rd.tag;
+      pipe_valid[0] <= rd_fire;
+      pipe_ptr[0]   <= PTR_W'(rd.ptr);
+      pipe_last[0]  <= rd.last;
+      pipe_free[0]  <= rd.free;
+      pipe_tag[0]   <= rd.tag;
       for (int unsigned s = 1; s < READ_STAGES; s++) begin
-        rp_valid[s] <= rp_valid[s-1];
-        rp_ptr[s]   <= rp_ptr[s-1];
-        rp_last[s]  <= rp_last[s-1];
-        rp_free[s]  <= rp_free[s-1];
-        rp_tag[s]   <= rp_tag[s-1];
+        pipe_valid[s] <= pipe_valid[s-1];
+        pipe_ptr[s]   <= pipe_ptr[s-1];
+        pipe_last[s]  <= pipe_last[s-1];
+        pipe_free[s]  <= pipe_free[s-1];
+        pipe_tag[s]   <= pipe_tag[s-1];
       end
       rsp_valid <= bank_read;
       rsp_bank  <= bank_of(bank_read_ptr);
-      rsp_tag   <= rp_tag[READ_STAGES-1];
-      rsp_last  <= rp_last[READ_STAGES-1];
+      rsp_tag   <= pipe_tag[READ_STAGES-1];
+      rsp_last  <= pipe_last[READ_STAGES-1];
     end
   end
 
