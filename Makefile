@@ -78,7 +78,9 @@ define elab_undriven
 	fi
 endef
 
-elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
+# The four elaborations are independent, so they run side by side.
+elab:
+	@$(MAKE) --no-print-directory -j4 $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
 	@echo "elab: passed for $(BUILDS), behavioural and macro RAM views"
 
 elab-%:
