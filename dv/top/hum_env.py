@@ -550,14 +550,31 @@ class Tb:
                 last = self.cycle
             if self.cycle - last > stall:
                 raise TestFailure(f"nothing delivered for {stall} cycles waiting for {what}"
-                                  + self._progress())
+                                  + self._progress() + await self._detail())
             if self.cycle - start > limit:
                 raise TestFailure(f"timeout after {limit} cycles waiting for {what}"
-                                  + self._progress())
+                                  + self._progress() + await self._detail())
         await self.wait_for(lambda: self.mac.empty() and not self.mac.active, limit,
                             "the MAC queue to empty")
         for _ in range(64):
             await RisingEdge(self.dut.clk)
+
+    async def _detail(self):
+        """Counters and the oldest missing copies, for the failure message."""
+        left = self.sb.outstanding()
+        by_host = {}
+        for q, fid in left:
+            f = q // self.b.classes
+            by_host.setdefault(self.b.host_of(f), []).append(f"{fid}->({f},{q % self.b.classes})")
+        hosts = "; ".join(f"host {h}: {len(v)} missing, first {' '.join(v[:3])}"
+                          for h, v in sorted(by_host.items()))
+        try:
+            got = await self.regs.counters()
+        except Exception as err:  # the APB port may be what hangs
+            got = f"unreadable ({err})"
+        want = self.model.totals()
+        want["error"] = self.expected_errors
+        return f". {hosts}. Counters {got}, model {want}"
 
     def _progress(self):
         left = self.sb.outstanding()

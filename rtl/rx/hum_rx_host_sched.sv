@@ -368,7 +368,7 @@ module hum_rx_host_sched
   // class can be owed anything then.
   logic weighted_alone;
 
-  assign weighted_alone = $onehot(weighted_ne);
+  assign weighted_alone = (weighted_ne != '0) && ((weighted_ne & (weighted_ne - 1'b1)) == '0);
   assign pick_deficit = deficit[turn_func][weighted_class];
   assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
                         : (weighted_alone && (pick_deficit + class_quantum[weighted_class] <= 0))

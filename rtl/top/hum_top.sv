@@ -441,6 +441,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
+      .flr('0),
       .walk_valid(walk_valid),
       .walk_ready(walk_ready),
       .walk(walk),
@@ -522,6 +523,16 @@ module hum_top
   end
 
   // TRANSMIT PATH AND PFC NOT BUILT YET
+  // Inputs and status of the parts still to come are gathered into one unused net,
+  // so that lint keeps reporting anything else left unconnected.
+  logic unused;
+
+  assign unused = ^{s_db_valid, s_db_func, s_db_class, s_db_len, s_db_handle, m_fetch_ready,
+                    s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
+                    m_port_tready, pause_rx, err, flush_ready, flush_done_valid, flush_done_qid,
+                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
+                    lossless_used, class_used, port_used};
+
   assign s_db_ready     = 1'b0;
   assign m_dbc_valid    = 1'b0;
   assign m_dbc_queue    = '0;
