@@ -9,8 +9,9 @@ module hum_re_context
     input logic rst_n,
 
     // PD ARRIVAL
-    input logic push_valid,
-    input deq_t push_pd,
+    input logic                     push_valid,
+    input deq_t                     push_pd,
+    input logic [CFG.functions-1:0] flr,
 
     // CHAIN WALK
     output logic              walk_req,
@@ -21,6 +22,7 @@ module hum_re_context
 
     // CELL READ
     output logic              rd_req,   // a pointer is ready and the egress has room
+    output logic              rd_drop,  // the request drops a PD instead of a read
     output logic [CELL_W-1:0] rd_ptr,
     output logic              rd_last,  // last cell of the PD
     output deq_t              rd_pd,
@@ -58,6 +60,10 @@ module hum_re_context
   logic [     NCELL_W-1:0] remaining;  // links still to follow
   logic [      CELL_W-1:0] cursor;
   logic                    load;
+  logic                    load_flr;  // the next PD belongs to a function in FLR
+  logic                    drop_req;
+  logic                    drop_take;
+  logic                    read_take;
 
   // POINTER QUEUE
   logic [      CELL_W-1:0] ptrq_ptr                                              [PTRQ_DEPTH];
@@ -84,13 +90,15 @@ module hum_re_context
       pdq_held     <= '0;
     end else begin
       if (push_valid) pdq_wr_idx <= (pdq_wr_idx == PDQ_LAST) ? '0 : pdq_wr_idx + 1'b1;
-      if (load) pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
+      if (load || drop_take) begin
+        pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
+      end
       if (rd_take && rd_last) begin
         pdq_read_idx <= (pdq_read_idx == PDQ_LAST) ? '0 : pdq_read_idx + 1'b1;
       end
 
-      if (push_valid && !load) pdq_waiting <= pdq_waiting + 1'b1;
-      else if (load && !push_valid) pdq_waiting <= pdq_waiting - 1'b1;
+      if (push_valid && !(load || drop_take)) pdq_waiting <= pdq_waiting + 1'b1;
+      else if ((load || drop_take) && !push_valid) pdq_waiting <= pdq_waiting - 1'b1;
 
       if (push_valid && !(rd_take && rd_last)) pdq_held <= pdq_held + 1'b1;
       else if (rd_take && rd_last && !push_valid) pdq_held <= pdq_held - 1'b1;
@@ -107,7 +115,8 @@ module hum_re_context
   // CURSOR
   // A PD is loaded only once the previous chain is fully walked, and its head goes
   // straight into the pointer queue.
-  assign load     = (remaining == '0) && (pdq_waiting != '0) && ptrq_room;
+  assign load_flr = flr[queue_func(CFG, pdq[pdq_load_idx].qid)];
+  assign load     = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr;
   assign walk_req = (remaining != '0) && ptrq_room;
   assign walk_ptr = walk_rsp_mine ? walk_next : cursor;
 
@@ -145,13 +154,13 @@ module hum_re_context
       ptrq_last     <= '0;
     end else begin
       if (ptrq_push) ptrq_wr_idx <= ptrq_wr_idx + 1'b1;
-      if (rd_take) ptrq_rd_idx <= ptrq_rd_idx + 1'b1;
+      if (read_take) ptrq_rd_idx <= ptrq_rd_idx + 1'b1;
       if (walk_take) ptrq_fill_idx <= ptrq_wr_idx;
 
-      if (ptrq_push && !rd_take) ptrq_count <= ptrq_count + 1'b1;
-      else if (rd_take && !ptrq_push) ptrq_count <= ptrq_count - 1'b1;
+      if (ptrq_push && !read_take) ptrq_count <= ptrq_count + 1'b1;
+      else if (read_take && !ptrq_push) ptrq_count <= ptrq_count - 1'b1;
 
-      if (rd_take) ptrq_filled[ptrq_rd_idx] <= 1'b0;
+      if (read_take) ptrq_filled[ptrq_rd_idx] <= 1'b0;
       if (walk_rsp_mine) ptrq_filled[ptrq_fill_idx] <= 1'b1;
       if (load) begin
         ptrq_filled[ptrq_wr_idx] <= 1'b1;
@@ -172,20 +181,30 @@ module hum_re_context
     if (walk_rsp_mine) ptrq_ptr[ptrq_fill_idx] <= walk_next;
   end
 
+  // FLR DROP
+  // A PD of a function in FLR that has not been loaded is dropped through the read
+  // port. It waits until every loaded PD ahead of it has been read, because the read
+  // index must pass it.
+  assign drop_req  = (remaining == '0) && (pdq_waiting != '0) && (pdq_held == pdq_waiting) &&
+      load_flr;
+  assign drop_take = rd_take && rd_drop;
+  assign read_take = rd_take && !rd_drop;
+
   // CELL READ
-  assign rd_req = (ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] && ptrq_walked[ptrq_rd_idx] &&
-      (egress_used != EGRESS_CNT_W'(EGRESS_BEATS));
+  assign rd_drop = drop_req;
+  assign rd_req = drop_req || ((ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] &&
+      ptrq_walked[ptrq_rd_idx] && (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)));
   assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
-  assign rd_last = ptrq_last[ptrq_rd_idx];
+  assign rd_last = drop_req || ptrq_last[ptrq_rd_idx];
   assign rd_pd = pdq[pdq_read_idx];
 
   // EGRESS CREDIT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_used <= '0;
-    end else if (rd_take && !egress_pop) begin
+    end else if (read_take && !egress_pop) begin
       egress_used <= egress_used + 1'b1;
-    end else if (egress_pop && !rd_take) begin
+    end else if (egress_pop && !read_take) begin
       egress_used <= egress_used - 1'b1;
     end
   end
@@ -201,7 +220,7 @@ module hum_re_context
       cells_read  <= '0;
     end else begin
       walk_take_q <= walk_take;
-      if (rd_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
+      if (read_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
     end
   end
 
@@ -229,16 +248,20 @@ module hum_re_context
   assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> rd_req);
 
   a_read_active_pd :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> (pdq_held > pdq_waiting));
+  assert property (@(posedge clk) disable iff (!rst_n) read_take |-> (pdq_held > pdq_waiting));
 
   a_read_in_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_take |-> (cells_read < pdq_ncells[pdq_read_idx]) &&
+      read_take |-> (cells_read < pdq_ncells[pdq_read_idx]) &&
       (rd_last == (cells_read == pdq_ncells[pdq_read_idx] - 1'b1)));
 
   a_read_head_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_take && cells_read == '0) |-> (rd_ptr == rd_pd.pd.head));
+      (read_take && cells_read == '0) |-> (rd_ptr == rd_pd.pd.head));
+
+  a_drop_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_take |-> (pdq_held == pdq_waiting) && (ptrq_count == '0) && load_flr);
 
   a_egress_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) egress_used <= EGRESS_CNT_W'(EGRESS_BEATS));

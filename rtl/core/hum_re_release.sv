@@ -13,7 +13,7 @@ module hum_re_release
     input logic rst_n,
 
     // READ ENDS
-    input  logic read_end_valid,  // last cell of a copy read
+    input  logic read_end_valid,  // last cell of a copy read, or a dropped copy
     input  deq_t read_end,
     output logic read_end_room,
 
@@ -279,9 +279,6 @@ module hum_re_release
 
   a_read_end_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_end_valid |-> read_end_room);
-
-  a_read_end_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) read_end_valid |-> !read_end.discard);
 
   a_discard_kind :
   assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard.discard);

@@ -23,6 +23,9 @@ module hum_read_engine
     input  deq_t                 deq,
     output logic [CFG.hosts-1:0] slot_free,
 
+    // FUNCTION-LEVEL RESET
+    input logic [CFG.functions-1:0] flr,  // functions whose waiting frames are dropped
+
     // CELL BUFFER WALK
     output logic      walk_valid,
     input  logic      walk_ready,
@@ -65,6 +68,7 @@ module hum_read_engine
 
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
 
   // Read metadata carried alongside the cell buffer latency
   typedef struct packed {
@@ -88,6 +92,7 @@ module hum_read_engine
   logic    [     HOSTS-1:0] rd_req;
   logic    [    CELL_W-1:0] rd_ptr                                                      [    HOSTS];
   logic    [     HOSTS-1:0] rd_last;
+  logic    [     HOSTS-1:0] rd_drop;
   deq_t                     rd_pd                                                       [    HOSTS];
   logic    [     HOSTS-1:0] rd_take;
 
@@ -110,6 +115,8 @@ module hum_read_engine
   logic    [     HOSTS-1:0] rd_hold_mask;
   deq_t                     rd_sel_pd;
   logic                     rd_handshake;
+  logic                     drop_handshake;
+  deq_t                     read_end;
 
   // READ PIPELINE
   logic    [ CB_RD_LAT-1:0] flight_valid;
@@ -140,7 +147,7 @@ module hum_read_engine
   for (genvar h = 0; h < HOSTS; h++) begin : g_context
     assign walk_rsp_mine[h] = walk_rsp_valid && (32'(walk_rsp.tag) == h);
     assign walk_take[h] = walk_grant[h] && walk_ready;
-    assign rd_take[h] = rd_grant[h] && rd_ready;
+    assign rd_take[h] = rd_grant[h] && (rd_ready || rd_drop[h]);
 
     hum_re_context #(
         .CFG  (CFG),
@@ -150,12 +157,14 @@ module hum_read_engine
         .rst_n        (rst_n),
         .push_valid   (push_valid[h]),
         .push_pd      (deq),
+        .flr          (flr),
         .walk_req     (walk_req[h]),
         .walk_ptr     (walk_ptr[h]),
         .walk_take    (walk_take[h]),
         .walk_rsp_mine(walk_rsp_mine[h]),
         .walk_next    (walk_rsp.next),
         .rd_req       (rd_req[h]),
+        .rd_drop      (rd_drop[h]),
         .rd_ptr       (rd_ptr[h]),
         .rd_last      (rd_last[h]),
         .rd_pd        (rd_pd[h]),
@@ -210,13 +219,15 @@ module hum_read_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (rd_arb_req),
-      .accept     (rd_handshake),
+      .accept     (rd_handshake || drop_handshake),
       .grant      (rd_grant),
       .grant_valid(rd_grant_valid),
       .grant_index(rd_grant_index)
   );
 
-  assign rd_valid = rd_grant_valid;
+  // A granted drop takes no cell buffer cycle.
+  assign rd_valid = rd_grant_valid && !rd_drop[rd_grant_index];
+  assign drop_handshake = rd_grant_valid && rd_drop[rd_grant_index];
   assign rd_sel_pd = rd_pd[rd_grant_index];
   assign rd_handshake = rd_valid && rd_ready;
 
@@ -283,9 +294,36 @@ module hum_read_engine
     end
   end
 
-  assign slot_free = egress_frame_end;
+  // SLOT RETURNS
+  // A dropped PD owes its slot. The return waits for a cycle without a frame end on
+  // that host, so at most one slot leaves per host and cycle.
+  for (genvar h = 0; h < HOSTS; h++) begin : g_slot
+    logic [SLOT_CNT_W-1:0] owed;
+
+    assign slot_free[h] = egress_frame_end[h] || (owed != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed <= '0;
+      end else if (rd_take[h] && rd_drop[h]) begin
+        if (owed == '0 || egress_frame_end[h]) owed <= owed + 1'b1;
+      end else if (owed != '0 && !egress_frame_end[h]) begin
+        owed <= owed - 1'b1;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_owed_range :
+    assert property (@(posedge clk) disable iff (!rst_n) owed <= SLOT_CNT_W'(CFG.egress_frames));
+`endif
+  end
 
   // RELEASE PATH
+  always_comb begin
+    read_end         = rd_sel_pd;
+    read_end.discard = drop_handshake;
+  end
+
   hum_re_release #(
       .CFG    (CFG),
       .deq_t  (deq_t),
@@ -296,8 +334,8 @@ module hum_read_engine
   ) u_release (
       .clk           (clk),
       .rst_n         (rst_n),
-      .read_end_valid(rd_handshake && rd.last),
-      .read_end      (rd_sel_pd),
+      .read_end_valid((rd_handshake && rd.last) || drop_handshake),
+      .read_end      (read_end),
       .read_end_room (read_end_room),
       .discard_valid (discard_valid),
       .discard_ready (discard_ready),
