@@ -13,6 +13,7 @@ SMALL = os.environ.get("HUM_RE_SMALL", "0") == "1"
 # Build figures from the architecture
 HOSTS = 2 if SMALL else 4
 FUNCS_PER_HOST = 17 if SMALL else 65
+FUNCTIONS = HOSTS * FUNCS_PER_HOST
 CLASSES = 4 if SMALL else 8
 CELLS = 4096 if SMALL else 32768
 EGRESS_FRAMES = 8
@@ -124,6 +125,9 @@ class Bench:
         self.rd_count = 0
         self.beats = [0] * HOSTS
         self.errors = self.cb.errors
+        self.flr = set()  # functions in FLR
+        self.dropped = 0
+        self.unicast_pd = {}  # frame -> its one PD
 
     # FRAME SOURCE
     def new_frame(self):
@@ -146,10 +150,14 @@ class Bench:
         for _ in range(copies):
             host = self.rng.choice(self.hosts)
             func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
+            while func in self.flr:
+                func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
             # A flushed PD names any output, and the read engine must ignore it.
             discard = self.rng.random() < self.discard_prob
             pd = Pd(frame, self.rng.randrange(HOSTS) if discard else host, func, discard)
             self.pending.append(pd)
+            if copies == 1:
+                self.unicast_pd[frame] = pd
             self.expect_rel[(func, frame.tclass, frame.port, frame.pool, n)] += 1
             if frame.hr_frame and copies == 1:
                 self.expect_hr[(frame.port, frame.tclass, n)] += 1
@@ -163,6 +171,8 @@ class Bench:
             if not self.new_frame():
                 break
         for i, pd in enumerate(self.pending[:8]):
+            if pd.func in self.flr:
+                pd.discard = True  # the queue manager flushes the function's queues
             if pd.discard or self.credit[pd.host] > 0:
                 return self.pending.pop(i)
         return None
@@ -186,6 +196,11 @@ class Bench:
             dut.deq_ecn.value = int(f.ecn)
             dut.deq_copies.value = f.copies
             dut.deq_discard.value = int(pd.discard)
+
+        mask = 0
+        for func in self.flr:
+            mask |= 1 << func
+        dut.flr.value = mask
 
         if self.walk_rsp is not None:
             ptr, tag = self.walk_rsp
@@ -296,6 +311,7 @@ class Bench:
                 if v(dut.rcl_ncells) != len(frame.cells):
                     self.errors.append(f"reclaim of {head} with wrong ncells")
                 self.cb.release_chain(frame, "reclaim")
+                self.check_drop(self.unicast_pd[frame])
 
         if v(dut.rel_valid):
             self.got_rel[(v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port),
@@ -319,6 +335,21 @@ class Bench:
                                     tlast >> h & 1, func >> (h * 9) & 0x1FF,
                                     tclass >> (h * 3) & 7, length >> (h * 14) & 0x3FFF,
                                     ecn >> h & 1)
+
+    def check_drop(self, pd):
+        """A reclaimed PD that was not flushed must be a waiting frame of an FLR."""
+        if pd.discard:
+            return
+        queue = self.expect_host[pd.host]
+        if pd not in queue:
+            self.errors.append(f"frame {pd.frame.uid}: dropped after delivery")
+            return
+        if pd.func not in self.flr:
+            self.errors.append(f"frame {pd.frame.uid}: dropped without an FLR")
+        if queue[0] is pd and self.beat_index[pd.host] != 0:
+            self.errors.append(f"frame {pd.frame.uid}: dropped in mid-stream")
+        queue.remove(pd)
+        self.dropped += 1
 
     def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
         self.beats[h] += 1
@@ -356,7 +387,7 @@ async def reset(dut):
     Clock(dut.clk, 10, unit="ns").start()
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
-                 "m_tready"):
+                 "m_tready", "flr"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -471,6 +502,31 @@ async def reset_mid_traffic(dut):
     bench = make(dut, 8, frames=300, copy_prob=0.3, discard_prob=0.2,
                  ready_prob=[0.8] * HOSTS)
     await run_bench(bench, 200000)
+
+
+@cocotb.test()
+async def flr_drops_waiting_frames(dut):
+    """Waiting frames of functions in FLR are dropped, and started ones finish."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, 9, frames=400, discard_prob=0.05, ready_prob=ready,
+                 lengths=[(600, 2000)])
+    orig_drive = bench.drive
+
+    # Host 1 stalls with its context full, half of its functions enter FLR, and the
+    # host then drains.
+    def drive():
+        if bench.cycle == 600:
+            bench.flr = {FUNCS_PER_HOST + local for local in range(0, FUNCS_PER_HOST, 2)}
+        if bench.cycle == 1500:
+            bench.ready_prob[1] = 0.5
+        orig_drive()
+
+    bench.drive = drive
+    await run_bench(bench, 300000)
+    dut._log.info("FLR dropped %d waiting frames", bench.dropped)
+    assert bench.dropped > 0, "the FLR dropped no waiting frame"
 
 
 @cocotb.test()
