@@ -43,6 +43,12 @@ first operator of a fixed list that changes it:
 * a ``!`` removed
 * a decimal constant raised by one
 
+With ``--kind control`` only control lines are drawn, and with ``--kind data``
+only the others. A control line is one with a condition, a handshake, an
+enable, a state or a last or done flag in it (the ``CONTROL`` pattern of the
+script). Each unit's share is drawn half from each kind, so that the 30 rows
+split evenly.
+
 The table is committed before any run. Later draws only add rows. A row leaves
 the table only when its mutant does not build or its line is gone.
 

@@ -114,12 +114,24 @@ def mutate(text):
     return None, None
 
 
-def candidates(path):
+# Control lines decide when something happens: conditions, handshakes, enables and
+# state. Every other logic line is taken as data.
+CONTROL = re.compile(r"(\bif\b|\bcase\b|\?|valid|ready|\bwe\b|\ben\b|_en\b|\bre\b|"
+                     r"state|take|grant|req\b|done|full|empty|stall|last|\bsop\b|\beop\b)")
+
+
+def kind_of(text):
+    return "control" if CONTROL.search(text.split("//")[0]) else "data"
+
+
+def candidates(path, kind=None):
     lines = path.read_text().splitlines()
     checks = assertion_lines(lines)
     found = []
     for number, text in enumerate(lines, 1):
         if number in checks or SKIP.match(text) or not LOGIC.search(text.split("//")[0]):
+            continue
+        if kind is not None and kind_of(text) != kind:
             continue
         if mutate(text)[0] is not None:
             found.append(number)
@@ -138,7 +150,7 @@ def shuffled(numbers, seed):
 def cmd_draw(args):
     path = (ROOT / args.file).resolve()
     relative = path.relative_to(ROOT).as_posix()
-    lines, found = candidates(path)
+    lines, found = candidates(path, args.kind)
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     order = [n for n in shuffled(found, args.seed) if (relative, str(n)) not in taken]
