@@ -107,6 +107,7 @@ class Copy:
     admitted: bool = False
     reason: str = ""  # why a copy was dropped
     lossless: bool = False
+    state: str = ""  # accounts seen by the decision
 
 
 class RxAdmission:
@@ -176,6 +177,9 @@ class RxAdmission:
                 cp.reason = "resources"
                 self._count_drop(cp)
                 continue
+            cp.state = (f"min_used={self.min_used[f]} shared_used={self.shared_used[f]} "
+                        f"shared_total={self.shared_total} host_used={self.host_used[b.host_of(f)]} "
+                        f"depth={self.depth[q]} headroom_used={self.port_hr[p][c]} n={n}")
             pool = self._pool(f, c, p, n, record[1] is not None)
             if pool is None:
                 cp.reason = "limit"

@@ -33,11 +33,13 @@ class RxScoreboard:
         self.per_func_frames = [0] * build.functions
         self.errors = []
         self.seen = set()  # (fid, func)
+        self.refused = {}  # (fid, func) -> model Copy
 
     def offer(self, frame, copies):
         """Record the model's decision for FRAME."""
         for cp in copies:
             if not (cp.admitted or not self.exact):
+                self.refused[(frame.fid, cp.func)] = cp
                 continue
             q = self.b.queue(cp.func, cp.tclass)
             self.expect.setdefault(q, deque()).append(
@@ -69,13 +71,15 @@ class RxScoreboard:
         q = self.b.queue(func, tclass)
         pending = self.expect.get(q)
         if not pending:
-            self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) was not expected")
+            self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) was not expected"
+                      + self._why(fid, func))
             return None
         skipped = []
         while pending and pending[0].fid != fid:
             skipped.append(pending.popleft())
         if not pending:
-            self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) not among the expected")
+            self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) not among the expected"
+                      + self._why(fid, func))
             return None
         required = [e.fid for e in skipped if not e.optional]
         if required:
@@ -99,6 +103,12 @@ class RxScoreboard:
         if cp.admitted:
             self.model.release(cp)
         return entry
+
+    def _why(self, fid, func):
+        cp = self.refused.get((fid, func))
+        if cp is None:
+            return ""
+        return f" (model refused it: {cp.reason}, {cp.state})"
 
     def outstanding(self):
         """Required copies not delivered yet."""

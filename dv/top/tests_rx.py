@@ -522,7 +522,8 @@ async def credit_overflow(dut):
     b = tb.b
     await tb.start()
     status = await tb.regs.read(R.INT_STATUS)
-    expect(status == 0, f"INT_STATUS {status:#x} after reset")
+    expect(status == R.INT_COMMIT, f"INT_STATUS {status:#x} after reset and one commit")
+    await tb.regs.write(R.INT_STATUS, R.INT_COMMIT)
     f = b.funcs_of(1)[2]
     tb.dma.grant_desc(f, 65535 + 300)
     tb.dma.grant_pcie(1, 70000)
