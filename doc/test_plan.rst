@@ -216,3 +216,198 @@ Not covered yet
   16 fraction bits, which no simulation here reaches.
 * Physical PD exhaustion is not driven, because the register rules keep the
   accounts below it.
+
+Design review cases
+-------------------
+
+Every row of the design review that concerns the receive path has a top-level
+test named after it in ``dv/top/tests_review.py``, run by
+``dv/top/test_review.py`` into its own build folders. The tests use the
+testbench above, with the model deciding every copy, so the end-of-test checks
+apply to each of them as well.
+
+A test for a listed known issue raises ``KnownIssue`` from the one check that
+the issue breaks, and only after the other checks have passed. Pytest marks it
+``xfail(strict=True, raises=KnownIssue)`` with the issue as its reason. It
+therefore runs and is reported, and it fails CI if it passes or if it fails in
+any other way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 7 6 63
+
+   * - Test
+     - Build
+     - Row
+     - Stimulus and pass condition
+   * - ``review_headroom_cells``
+     - small
+     - 1
+     - ``PC_HEADROOM`` reads 416 after reset. With ``S`` of 0, class 3 lossless
+       frames of 9,216, 129 and 64 bytes, ten of them replicated to six
+       functions, fill the headroom to exactly 416 cells with the hosts held.
+       The next four frames are refused as seven lossless drops, and after a
+       drain the headroom takes exactly 416 cells again.
+   * - ``review_replicated_stalled``
+     - small
+     - 2
+     - Host 0 gets no PCIe credit while 1,200 frames replicated to host 0 and
+       host 1 arrive, then 300 frames of another tenant replicated within
+       host 1. Every host 1 copy is delivered while host 0 is stalled, and
+       host 0 drains whole once it gets credit.
+   * - ``review_release_at_read``
+     - small
+     - 3
+     - Function A has ``MIN`` of 72 and ``S`` is 0. A's jumbo frame is held in
+       the output of a stalled host, then part streamed. A probe frame for A
+       is refused in both states and admitted after the last beat. A frame
+       replicated to A and a function of host 1 keeps A's charge after host
+       1's copy is read, and A's copy arrives intact after 40 jumbo frames
+       have been written into the buffer.
+   * - ``review_length_mismatch``
+     - small
+     - 4
+     - The ``MIN`` pools cover the whole buffer and are filled to 72 cells
+       short. A long frame (descriptor 60 bytes, 72 beats), a short frame
+       (9,216 bytes, 10 beats) and an unterminated frame (128 bytes, 200
+       beats) are dropped. The last 72 cells are then admitted and nothing
+       more. The three bad frames are sent again into the full buffer.
+       ``CNT_ERROR`` reads 6.
+   * - ``review_pcie_fairness``
+     - small
+     - 6
+     - Functions of host 1 with weights 2, 3, 1 and 5 send 9,216-byte,
+       64-byte, mixed and 1,500-byte frames, 250 cells per unit of weight. The
+       host starts with 120 cells of PCIe credit, each returned 300 cycles
+       after use. The fairness bound holds for every pair until the first
+       function runs empty.
+   * - ``review_same_cycle_enqueue``
+     - small
+     - 7
+     - 2,000 64-byte frames at 0.83 per cycle over all 136 queues are accepted
+       at no less than 99% of that rate and all delivered. One queue then gets
+       64-byte frames at every spacing from 0 to 47 cycles, and two queues of
+       one function get pairs at spacings of 0 to 23 cycles, so that an
+       enqueue meets the dequeue that empties its queue. Every frame arrives.
+   * - ``review_egress_fifo``
+     - small
+     - 8
+     - 1,500 64-byte frames at 0.83 per cycle to the functions of one host,
+       then of the other. Each host delivers them at no less than 99% of 0.83
+       frames per cycle.
+   * - ``review_fixed_quantum``
+     - small
+     - 10
+     - Two functions with weights 230 and 255 stay backlogged with frames of
+       1,024 to 2,048 bytes for 3,600 decisions' worth of bytes. A reciprocal
+       rounded to 4 fraction bits would cross the bound after about 3,100
+       decisions with these weights. The bound is checked in exact fractions,
+       and the reference scheduler's spread on the same frames is logged.
+   * - ``review_broadcast``
+     - large
+     - 11
+     - Expected failure. Port 0 carries 64-byte lossy frames replicated to all
+       256 VFs at 1.5 Gb/s, and port 1 lossless unicast at 40 Gb/s, for 8,000
+       cycles. Each port is a MAC that cannot stop its wire, with a FIFO of
+       4,096 bytes that loses a frame arriving when it is full. The test logs
+       the cycles with ``tready`` low, the longest such stretch, whether XOFF
+       rose and the counted drops. It fails as the known issue when a
+       lossless unicast frame is lost in the MAC.
+   * - ``review_byte_credit``
+     - small
+     - 12
+     - Function A gets 150 single 64-byte frames, each sent after the last
+       one arrived, so each has its own decision. A and B, weight 1, then get
+       100 frames of 1,024 bytes each with the host held. From the release,
+       the bound of 22,528 bytes holds until the first runs empty.
+   * - ``review_lossless_pds``
+     - small
+     - 16
+     - Expected failure. The ``MIN`` pools of the VFs and the ``SHARED`` pool
+       are filled with one-cell frames, leaving the 416 headroom cells and as
+       many PDs. Then 300 64-byte lossless frames are replicated to all 32
+       VFs. The counters must account for every copy and the delivered copies
+       must equal ``CNT_ADMIT``. It fails as the known issue when a lossless
+       copy is dropped, because at most 300 headroom cells are then in use.
+
+The number of PDs is not given in the interface specification. The model
+assumes one per cell, so ``review_lossless_pds`` compares its decisions
+exactly only while PDs are plentiful.
+
+Cases for parts not built
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases are written for the TX path, PFC, the watchdog and FLR, and will
+become tests when those parts are in the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 40 36
+
+   * - Case
+     - Row
+     - Stimulus
+     - Expected result
+   * - Lossless at the response limit
+     - 1
+     - Class 3 lossless on both ports with the default thresholds. A partner
+       model stops class 3 exactly 1.5 us (540 cycles) after ``xoff_req``
+       rises, sending 64-, 129- and 9,216-byte frames back to back, with the
+       hosts held. Repeated with one replicated lossless frame per XOFF.
+     - No lossless drop, ``headroom_used`` never above 416 cells, XOFF within
+       4 cycles of the crossing charge.
+   * - Replicated frame and FLR
+     - 2
+     - A frame replicated to A and B. An FLR of A is started while the frame
+       is still arriving, and again while B's copy is being read.
+     - B's copy is delivered whole, A's is not, the FLR completes, and a fill
+       of the buffer afterwards admits every cell exactly once.
+   * - FLR with a stalled host
+     - 3
+     - A's jumbo frame is held in the output of a host with ``tready`` low.
+       An FLR of A is started.
+     - The FLR does not complete while the frame is held. The frame is
+       finished or discarded, never delivered after ``DONE``.
+   * - TX length mismatch
+     - 4
+     - Fetched frames longer, shorter and unterminated against their fetch
+       length, with the TX buffer two frames short of full.
+     - Each is dropped and counted in ``CNT_TX_ERROR``, its reservation is
+       released, and the buffer then fills to exactly its size.
+   * - Watchdog against a trickle
+     - 5, 13
+     - Class 3 lossless, ``WDOG_TICK`` 4,096, ``WDOG_LIMIT`` 4,
+       ``WDOG_RECOVERY`` 8, ``XOFF`` 100 and ``XON`` 50 cells. The host of
+       function A drains one frame per half tick, so A's queue stays above
+       ``XOFF`` with no headroom held and is never empty. Repeated with
+       headroom held.
+     - The queue enters drop mode before the end of tick 5 of held XOFF,
+       ``WDOG`` is set, the queue is flushed, XON follows, later copies count
+       in ``CNT_WDOG_DROP``, and after 8 ticks it admits again.
+   * - TX port line rate and pause
+     - 8
+     - 64-byte doorbells at 0.413 frames per cycle per port. Then
+       ``pause_rx`` rises for class 2 while it is sending 9,216-byte frames.
+     - Line rate on both ports. At most 18,432 bytes of class 2 start after
+       the pause, and frames already started finish.
+   * - Paused class and the other port
+     - 9
+     - Port 0 class 3 paused while function f rings class 3 and class 0
+       doorbells alternately, and functions on port 1 ring class 3.
+     - f's class 0 and port 1 keep their rate, and f's class 3 stops at its
+       class cap.
+   * - TX token debt
+     - 14
+     - Function R with ``TX_RATE.RATE`` of 256 bytes per period and a burst of
+       9,216, a large quota, and a backlog of 9,216-byte doorbells. Functions
+       U1 and U2 on the same port without a limit.
+     - No fetch for R while its tokens less its fetched but unsent bytes are
+       negative, R holds at most one burst and one frame of TX buffer, and U1
+       and U2 share the rest of the port.
+   * - TX cap starvation
+     - 15
+     - ``TX_PC_CAP`` of port 0 class 0 at 144 cells. Queue J rings 9,216-byte
+       doorbells while four queues ring 64-byte doorbells against the same
+       cap, port ``tready`` at 50%.
+     - J's head claims the cap, no other fetch against it is issued until J's
+       fetch is, and J gets its weighted share of the port.

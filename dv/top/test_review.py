@@ -1,0 +1,65 @@
+"""Top-level tests of the design review cases. The long runs use the small build."""
+
+import re
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+sys.path.insert(0, str(HERE))
+
+from sim import BUILD, run  # noqa: E402
+from test_top import sources  # noqa: E402
+
+
+class KnownIssue(AssertionError):
+    """The test failed on the check that a listed known issue breaks, and on nothing else."""
+
+
+def known_failure(build_dir):
+    """Messages of the failed tests, and whether every failure was raised as a known issue."""
+    xml = (build_dir / "results.xml").read_text()
+    failures = re.findall(r'<failure message="([^"]*)" type="([^"]*)"', xml)
+    known = bool(failures) and all(kind == "KnownIssue" for _, kind in failures)
+    return known, "; ".join(message for message, _ in failures)
+
+
+def top(build, testcase, seed=1):
+    name = f"verif2/top_{build}"
+    args = ["-GSMALL=1"] if build == "small" else []
+    try:
+        run(name, "hum_tb_top", sources(), "tests_review", HERE, testcase=testcase, seed=seed,
+            extra_args=args, extra_env={"HUM_BUILD": build})
+    except (AssertionError, SystemExit):
+        known, message = known_failure(BUILD / name)
+        if known:
+            raise KnownIssue(message) from None
+        raise
+
+
+SMALL = ["review_headroom_cells", "review_replicated_stalled", "review_release_at_read",
+         "review_length_mismatch", "review_pcie_fairness", "review_same_cycle_enqueue",
+         "review_fixed_quantum", "review_egress_fifo", "review_byte_credit"]
+
+BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
+             "second holds off the whole ingress without raising XOFF")
+PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy but charge "
+                 "headroom once per frame, so PDs run out before headroom does")
+
+
+@pytest.mark.parametrize("testcase", SMALL)
+def test_small(testcase):
+    top("small", testcase)
+
+
+@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=BROADCAST)
+def test_review_broadcast():
+    top("large", "review_broadcast")
+
+
+@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=PD_EXHAUSTION)
+def test_review_lossless_pds():
+    top("small", "review_lossless_pds")
