@@ -123,7 +123,7 @@ module hum_read_engine
   flight_t                  flight                                                      [CB_RD_LAT];
   flight_t                  flight_issue;
   flight_t                  flight_out;
-  logic    [           6:0] tail_bytes;  // bytes of the last cell, zero for a full cell
+  logic    [CELL_SHIFT-1:0] tail_bytes;  // bytes of the last cell, zero for a full cell
 
   // DEQUEUE ROUTING
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,7 +276,7 @@ module hum_read_engine
 
   // EGRESS BEATS
   assign flight_out = flight[CB_RD_LAT-1];
-  assign tail_bytes = flight_out.side.len[6:0];
+  assign tail_bytes = flight_out.side.len[CELL_SHIFT-1:0];
 
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
