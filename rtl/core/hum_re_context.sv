@@ -61,6 +61,7 @@ module hum_re_context
   logic [      CELL_W-1:0] cursor;
   logic                    load;
   logic                    load_flr;  // the next PD belongs to a function in FLR
+  logic                    drop_ready;
   logic                    drop_req;
   logic                    drop_take;
   logic                    read_take;
@@ -116,7 +117,7 @@ module hum_re_context
   // A PD is loaded only once the previous chain is fully walked, and its head goes
   // straight into the pointer queue.
   assign load_flr = flr[queue_func(CFG, pdq[pdq_load_idx].qid)];
-  assign load     = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr;
+  assign load = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr && !drop_req;
   assign walk_req = (remaining != '0) && ptrq_room;
   assign walk_ptr = walk_rsp_mine ? walk_next : cursor;
 
@@ -184,11 +185,18 @@ module hum_re_context
   // FLR DROP
   // A PD of a function in FLR that has not been loaded is dropped through the read
   // port. It waits until every loaded PD ahead of it has been read, because the read
-  // index must pass it.
-  assign drop_req  = (remaining == '0) && (pdq_waiting != '0) && (pdq_held == pdq_waiting) &&
+  // index must pass it. The request is registered to keep the function lookup off the
+  // read arbiter path. Nothing but a push can change the state in between, and a
+  // push leaves the PD at the load index in place.
+  assign drop_ready = (remaining == '0) && (pdq_waiting != '0) && (pdq_held == pdq_waiting) &&
       load_flr;
   assign drop_take = rd_take && rd_drop;
   assign read_take = rd_take && !rd_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drop_req <= 1'b0;
+    else drop_req <= drop_ready && !drop_take;
+  end
 
   // CELL READ
   assign rd_drop = drop_req;

@@ -72,12 +72,15 @@ module hum_rx_host_egress
   logic [ FUNC_W-1:0] frame_func;
   logic [CLASS_W-1:0] frame_class;
   logic [  LEN_W-1:0] frame_len;
+  logic [NCELL_W-1:0] frame_beats;  // beats of the current frame already sent
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mid_frame <= 1'b0;
+      mid_frame   <= 1'b0;
+      frame_beats <= '0;
     end else if (beat_pop) begin
-      mid_frame <= !m_tlast;
+      mid_frame   <= !m_tlast;
+      frame_beats <= m_tlast ? '0 : frame_beats + 1'b1;
     end
   end
 
@@ -113,6 +116,13 @@ module hum_rx_host_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       (m_tvalid && mid_frame) |->
       (m_func == frame_func) && (m_class == frame_class) && (m_len == frame_len));
+
+  // Each frame leaves as exactly its own cells, in order.
+  a_frame_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_pop |-> (m_tlast == (frame_beats == cells_of_len(
+      m_len
+  ) - 1'b1)));
 
   a_keep_full :
   assert property (@(posedge clk) disable iff (!rst_n) (m_tvalid && !m_tlast) |-> (m_tkeep == '1));
