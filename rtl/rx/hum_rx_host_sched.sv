@@ -564,12 +564,27 @@ module hum_rx_host_sched
   end
 
   // PCIE CREDIT
-  logic [PCIE_W+1:0] pcie_sum;
+  // The take comes straight from the grant engine's PD read, so it is registered
+  // before the subtraction. The grant engine counts its previous take against
+  // pcie_credit for exactly this cycle of delay.
+  logic [ PCIE_W+1:0] pcie_sum;
+  logic               take_q_valid;
+  logic [NCELL_W-1:0] take_q_cells;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q_valid <= 1'b0;
+      take_q_cells <= '0;
+    end else begin
+      take_q_valid <= pcie_take_valid;
+      take_q_cells <= pcie_take_cells;
+    end
+  end
 
   always_comb begin
     pcie_sum = {2'b00, pcie_credit};
     if (pcie_ret_valid) pcie_sum = pcie_sum + (PCIE_W + 2)'(pcie_ret_cells);
-    if (pcie_take_valid) pcie_sum = pcie_sum - (PCIE_W + 2)'(pcie_take_cells);
+    if (take_q_valid) pcie_sum = pcie_sum - (PCIE_W + 2)'(take_q_cells);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -630,7 +645,9 @@ module hum_rx_host_sched
 
   a_pcie_take_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pcie_take_valid |-> (PCIE_W'(pcie_take_cells) <= pcie_credit));
+      pcie_take_valid |->
+      ((PCIE_W + 1)'(pcie_take_cells) + (take_q_valid ? (PCIE_W + 1)'(take_q_cells) : '0)
+       <= (PCIE_W + 1)'(pcie_credit)));
 
   a_commit_ack_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_ack |-> !search_busy);

@@ -52,6 +52,10 @@ class Env:
         self.desc = [0] * NF
         self.desc_return = [0] * NF  # pending returns the DMA model still has to send
         self.pcie = 0  # model of the scheduler's PCIe credit
+        self.pcie_reg = 0  # the scheduler's registered pcie_credit
+        self.take_last = 0  # take of this cycle, registered before it is subtracted
+        self.take_prev = 0
+        self.ret_now = 0
         self.pcie_returned = 0
         self.grant = None
         self.egress = deque()  # frames on the host link, bytes left
@@ -144,6 +148,8 @@ class Env:
         while True:
             await FallingEdge(dut.clk)
             self.step()
+            total = self.pcie_reg + self.ret_now - self.take_prev
+            self.pcie_reg = min(PCIE_MAX, max(0, total))
 
     def step(self):
         dut = self.dut
@@ -154,10 +160,16 @@ class Env:
         dut.desc_valid.value = 0
         dut.pcie_ret_valid.value = 0
 
-        # Registered outputs as of the last edge
+        # Registered outputs as of the last edge. A take is registered before it is
+        # subtracted, so the previous cycle's take is not in pcie_credit yet.
         pcie_seen = int(dut.pcie_credit.value)
-        if pcie_seen != self.pcie:
-            self.errors.append(f"cycle {self.cycle}: pcie_credit {pcie_seen}, model {self.pcie}")
+        if pcie_seen != self.pcie_reg:
+            self.errors.append(f"cycle {self.cycle}: pcie_credit {pcie_seen}, "
+                               f"model {self.pcie_reg}")
+        self.take_prev = self.take_last
+        self.take_last = 0
+        self.ret_now = 0
+        self.pcie = self.pcie_reg - self.take_prev
         if int(dut.u_sched.turn_push.value):
             self.decisions.append(self.cycle)
             self.winners.append(int(dut.u_sched.sel_index.value))
@@ -207,7 +219,7 @@ class Env:
         if self.pcie_every and self.cycle % self.pcie_every == 0:
             dut.pcie_ret_valid.value = 1
             dut.pcie_ret_cells.value = self.pcie_cells
-            self.pcie = min(PCIE_MAX, self.pcie + self.pcie_cells)
+            self.ret_now = self.pcie_cells
 
         # Queue state after this cycle's dequeues and arrivals
         bits = 0
@@ -275,6 +287,7 @@ class Env:
                 dut.pcie_take_valid.value = 1
                 dut.pcie_take_cells.value = need
                 self.pcie -= need
+                self.take_last = need
                 self.egress.append(length)
             g["credit"] -= length
             g["bytes"] += length
