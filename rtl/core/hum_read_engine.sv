@@ -362,6 +362,11 @@ module hum_read_engine
       deq
   )));
 
+  a_deq_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid |-> (deq.pd.len != '0) &&
+      (32'(deq.pd.len) <= ((2 ** NCELL_W) - 1) * CELL_BYTES));
+
   a_deq_output :
   assert property (@(posedge clk) disable iff (!rst_n)
       (deq_valid && !deq.discard) |-> (32'(deq.out) < HOSTS));
