@@ -26,8 +26,10 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Headroom is counted in cells at the worst fill: 396 cells plus 20 for
        the skid FIFO and XOFF latency, a default of 416. It is taken out of
        the shared pool and charged once per frame.
-     - Top-level ``admission_headroom`` for the pool rules. The lossless run
-       at 1.5 us with 64-, 129- and 9,216-byte frames: not yet run.
+     - ``review_headroom_cells``: fails. With the default 416 cells of
+       headroom full, a further 64-byte lossless copy is still admitted, on
+       both builds. ``admission_headroom`` covers the pool rules. The lossless
+       run at a 1.5 us response: not yet run (PFC not built).
    * - 2
      - An FLR flushes one copy of a two-copy frame and frees the whole chain
        while the other copy is still queued, so another tenant's host reads
@@ -37,8 +39,9 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Critical
      - A copy counter per head cell (32,768 x 9 bits) cannot run out. Every
        end of a copy counts on it, and only the last copy frees the chain.
-     - Top-level ``replication`` for delivery and freeing. FLR mid-arrival
-       and mid-read, and multicast to a stalled host: not yet run.
+     - ``review_replicated_stalled``, 1,200 replicated frames held by a
+       stalled host: passes. ``replication`` for delivery and freeing. FLR
+       mid-arrival and mid-read: not yet run (FLR not built).
    * - 3
      - Accounts released at dequeue let an FLR complete while the function's
        jumbo frame still sits in a stalled host's read context, and the old
@@ -48,8 +51,9 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A copy's accounts are released when its last cell is read or it is
        discarded. FLR discards frames not yet started and waits for every
        account of the function to reach zero.
-     - Counters equal to cells held: checked in every top-level test. FLR
-       with a stalled host: not yet run.
+     - ``review_release_at_read``: passes. Counters equal to cells held:
+       checked in every top-level test. FLR with a stalled host: not yet run
+       (FLR not built).
    * - 4
      - A descriptor of 60 bytes reserves one cell and 72 beats arrive.
        Ingress takes 71 cells that belong to other frames' reservations, and
@@ -59,8 +63,8 @@ fixed plan. The rules they led to are stated in the interface specification.
        first surplus beat, discards up to ``tlast`` and drops the frame. A
        short frame returns its unused cells. TX ingress checks against the
        fetch length the same way.
-     - Top-level ``errors`` for RX. Near a full buffer, and on TX: not yet
-       run.
+     - ``review_length_mismatch`` near a full buffer: passes. ``errors`` for
+       RX. TX: not yet run (TX not built).
    * - 5
      - A lossless function drains one frame every ``limit - 1`` ticks while it
        holds headroom. The queue is never idle for ``limit`` ticks, so XOFF
@@ -68,7 +72,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Major
      - A tick also counts as stalled when the class is in XOFF through the
        whole tick. Row 13 widens the rule.
-     - Not yet run (watchdog not built).
+     - Not yet run (watchdog not built). Written as a case in the test plan.
    * - 6
      - With slow PCIe credit returns, a function sending jumbo frames wins
        WFQ and is charged, but its grant ends for lack of 72 cells of credit.
@@ -77,7 +81,8 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Critical
      - PCIe credit is not part of eligibility. A grant waits for enough
        credit for its next frame, which holds up only that host.
-     - Top-level ``fairness_pcie_limited``. Queue manager unit test
+     - ``review_pcie_fairness``: passes, worst pair at 0.96 of the bound.
+       Top-level ``fairness_pcie_limited``. Queue manager unit test
        ``test_pcie_wait``.
    * - 7
      - At 0.83 enqueues and dequeues per cycle, the queue depth needs two
@@ -89,7 +94,8 @@ fixed plan. The rules they led to are stated in the interface specification.
        with a second copy of the released count for admission. The tail
        table is duplicated, and a same-cycle enqueue is forwarded into the
        empty test.
-     - Queue manager unit tests ``test_same_cycle_enqueue`` and
+     - ``review_same_cycle_enqueue``: passes, 0.830 frames per cycle
+       accepted. Queue manager unit tests ``test_same_cycle_enqueue`` and
        ``test_full_rate``. Top-level ``throughput_64``.
    * - 8
      - Two frames in flight per TX port against a 5 to 7 cycle refill give
@@ -99,8 +105,11 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Port and host frame FIFOs hold at least 8 frames, port FIFOs at most
        144 cells. Received pause is applied at each dequeue, so at most two
        maximum frames leave after pause rises.
-     - Top-level ``throughput_64`` for the hosts. Port line rate and bytes
-       after pause: not yet run (TX not built).
+     - ``review_egress_fifo``: fails. 64-byte frames offered at 0.83 per
+       cycle to one host leave it at 0.486 per cycle (0.248 when run by hand
+       on the large build). Top-level ``throughput_64`` for the hosts
+       together. Port line rate and bytes after pause: not yet run (TX not
+       built).
    * - 9
      - Priority 3 is paused on port 0. Held class 3 frames fill the
        function's TX quota and stop its class 0, and with oversubscribed
@@ -109,7 +118,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Doorbell FIFOs are per TX queue with per-queue credits. Fetches check
        a class cap inside the function quota and a (port, class) cap on the
        pool.
-     - Not yet run (TX not built).
+     - Not yet run (TX not built). Written as a case in the test plan.
    * - 10
      - A rounded reciprocal of the weight drifts in one direction. With
        weights 3 and 1 and 16 fraction bits, the fairness bound of 15,019
@@ -119,8 +128,9 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Each function keeps the quotient and remainder of ``2048 * 2^F / w``,
        from a shift-subtract divider at commit, and a residue accumulator, so
        the charge is exact to one unit over any run.
-     - Top-level ``fairness_mixed`` (weights 3 to 19, short run). A long run
-       against exact fractions: not yet run.
+     - ``review_fixed_quantum``, weights 230 and 255 over 3,600 decisions in
+       exact fractions: passes, worst pair at 0.329 of the bound (the model
+       reaches 0.325). Top-level ``fairness_mixed``.
    * - 11
      - Broadcast to many functions takes one admission cycle per copy, so
        above about ``360M / copies`` frames per second (about 1 Gb/s of
@@ -129,7 +139,10 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Major
      - None yet. Listed as a known issue in the interface specification, and
        the throughput target applies to unicast traffic.
-     - Not yet run.
+     - ``review_broadcast``: fails as a known issue. Ingress ``tready`` was
+       low in 12,573 of the 14,422 cycles of the run, in stretches of up to
+       255, and XOFF never rose. The MAC lost 105 of 192 lossless unicast frames, unicast
+       got 19% of its bytes, and the block counted no drop.
    * - 12
      - Byte credit left unused when a function's queues run empty builds up
        over many decisions and later lets one VF hold its host link for a
@@ -138,7 +151,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A positive byte credit is cleared when all of the function's queues
        run empty or its descriptors run out, and a negative credit is
        carried. On TX the same holds per queue.
-     - Not yet run (a directed case of idle queues followed by a burst).
+     - ``review_byte_credit``: passes, worst pair at 0.14 of the bound.
    * - 13
      - A slow lossless queue keeps XOFF raised by occupancy alone, with no
        headroom held. Its dequeues continue, so the watchdog never fires and
@@ -147,7 +160,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A tick is stalled when the queue is non-empty and either had no
        dequeue, or its class was in XOFF through the whole tick and the queue
        was never empty during it.
-     - Not yet run (watchdog not built).
+     - Not yet run (watchdog not built). Written as a case in the test plan.
    * - 14
      - Rate-limited VFs keep fetching while their tokens are spent. Their
        frames wait in the TX buffer, fill it and stop fetches for unlimited
@@ -156,7 +169,8 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A function's fetched but unsent bytes are subtracted from its tokens,
        and no fetch is issued for it while the result is negative. The token
        check at the port stays.
-     - Not yet run (TX not built).
+     - Not yet run (TX not built). Written as the token debt case in the test
+       plan.
    * - 15
      - When a shared (port, class) cap is full, small frames of other queues
        keep taking each released cell, and a queue with a jumbo frame at its
@@ -165,11 +179,20 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A head doorbell that fits its function's caps but not the (port,
        class) cap claims it, and other fetches against that cap wait until
        it fits. The caps must sum to no more than the pool.
-     - Not yet run (TX not built).
+     - Not yet run (TX not built). Written as the cap starvation case in the
+       test plan.
    * - 16
      - Replicated lossless frames use one PD per copy but charge headroom
        once per frame, so PDs run out before headroom does and lossless
        copies are dropped.
      - Major
      - None yet. Listed as a known issue in the interface specification.
-     - Not yet run.
+     - ``review_lossless_pds``: fails as a known issue. Of 9,600 lossless
+       copies, 8,710 were dropped for lack of PDs with at most 300 of 416
+       headroom cells in use.
+
+The review tests run from ``dv/top/test_review.py``, on the small build except
+``review_broadcast``, which needs both ports of the large build. The results
+above are from runs of the current design. A test of a listed known issue is an
+expected failure that CI reports without failing, and every failing test stays
+in the suite.

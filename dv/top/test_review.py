@@ -37,7 +37,7 @@ def top(build, testcase, seed=1):
         known, message = known_failure(BUILD / name)
         if known:
             raise KnownIssue(message) from None
-        raise
+        raise AssertionError(message or f"{testcase} did not run") from None
 
 
 SMALL = ["review_headroom_cells", "review_replicated_stalled", "review_release_at_read",

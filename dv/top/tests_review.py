@@ -334,9 +334,24 @@ async def review_length_mismatch(dut):
 
 
 # FAIRNESS ON A CREDIT-LIMITED HOST
-def check_fair(tb, seq, weights, last, label):
+def backlogged_window(seq, totals):
+    """SEQ of (func, bytes, fid) up to the frame that empties the first of the functions in
+    TOTALS, which maps each to its number of frames. Frames of one function travel on
+    several class queues, so its last frame sent need not be its last delivered."""
+    left = dict(totals)
+    out = []
+    for entry in seq:
+        out.append(entry)
+        if entry[0] in left:
+            left[entry[0]] -= 1
+            if left[entry[0]] == 0:
+                break
+    return out
+
+
+def check_fair(tb, seq, weights, totals, label):
     funcs = list(weights)
-    window = fairness.backlogged_prefix(seq, funcs, last)
+    window = backlogged_window(seq, totals)
     worst = fairness.worst_ratio(window, weights, funcs)
     tb.log.info("%s: %d frames in the backlogged window, worst pair at %.3f of the bound",
                 label, len(window), float(worst))
@@ -372,15 +387,13 @@ async def review_pcie_fairness(dut):
             frames.append(tb.make_frame([f], tb.rng.randrange(b.classes), length))
             budget -= b.cells(length)
     tb.rng.shuffle(frames)
-    last = {}
-    for fr in frames:
-        last[fr.funcs()[0]] = fr.fid
+    totals = {f: sum(fr.funcs()[0] == f for fr in frames) for f in funcs}
     await tb.feed(frames, depth=16)
     await tb.ingress_idle(40000)
     expect(not tb.sb.delivered, "a frame left before the host had PCIe credit")
     tb.dma.grant_pcie(host, 120)
     await finish(tb, 200000, "review_pcie_fairness")
-    check_fair(tb, tb.sb.sequence(host), weights, last, "credit-limited host")
+    check_fair(tb, tb.sb.sequence(host), weights, totals, "credit-limited host")
 
 
 # SAME-CYCLE ENQUEUE AND DEQUEUE
@@ -563,15 +576,12 @@ async def review_fixed_quantum(dut):
     tb.dma.grant_pcie(host, 4096)
     lengths = {f: [] for f in pair}
     sent = {f: 0 for f in pair}
-    last = {}
 
     def frame_for(f):
         length = tb.rng.randint(1024, 2048)
         lengths[f].append(length)
         sent[f] += b.cells(length)
-        fr = tb.make_frame([f], tb.rng.randrange(b.classes), length)
-        last[f] = fr.fid
-        return fr
+        return tb.make_frame([f], tb.rng.randrange(b.classes), length)
 
     # preload with the host held, then keep both backlogged
     mac = WireMac(tb, fifo_bytes=None)
@@ -599,7 +609,8 @@ async def review_fixed_quantum(dut):
     await tb.wait_for(mac.idle, 40000, "the last frames")
     driver.cancel()
     await finish(tb, 400000, "review_fixed_quantum")
-    window, worst = check_fair(tb, tb.sb.sequence(host), weights, last, "weights 230 and 255")
+    totals = {f: len(lengths[f]) for f in pair}
+    window, worst = check_fair(tb, tb.sb.sequence(host), weights, totals, "weights 230 and 255")
     reference = model_spread(b, host, weights, lengths, decisions)
     tb.log.info("reference model over %d decisions: worst pair at %.3f of the bound",
                 decisions, float(reference))
@@ -661,13 +672,12 @@ async def review_byte_credit(dut):
     tb.set_host_ready(host, 0)
     backlog = [tb.make_frame([f], tb.rng.randrange(b.classes), 1024)
                for _ in range(100) for f in (a, c)]
-    last = {a: backlog[-2].fid, c: backlog[-1].fid}
     await tb.feed(backlog, depth=16)
     await tb.ingress_idle(40000)
     tb.set_host_ready(host, 1)
     await finish(tb, 100000, "review_byte_credit")
     seq = [(f, n, fid) for _, h, f, _, n, fid, _ in tb.sb.delivered[start:] if h == host]
-    check_fair(tb, seq, {a: 1, c: 1}, last, "after single frames")
+    check_fair(tb, seq, {a: 1, c: 1}, {a: 100, c: 100}, "after single frames")
 
 
 # BROADCAST AGAINST A MAC THAT CANNOT STOP THE WIRE
