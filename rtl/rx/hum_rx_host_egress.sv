@@ -54,14 +54,16 @@ module hum_rx_host_egress
 
   // HOST LINK
   // Every beat of a frame carries the same sideband, so it holds through the frame.
-  assign m_tvalid  = out_valid;
-  assign m_tdata   = out_beat.data;
-  assign m_tkeep   = out_beat.keep;
-  assign m_tlast   = out_beat.last;
-  assign m_func    = out_beat.side.func;
-  assign m_class   = out_beat.side.tclass;
-  assign m_len     = out_beat.side.len;
-  assign m_ecn     = out_beat.side.ecn;
+  // Control and sideband are forced to zero while idle, because the FIFO slots are
+  // not reset and the outputs must be known after reset.
+  assign m_tvalid = out_valid;
+  assign m_tdata  = out_beat.data;
+  assign m_tkeep  = out_valid ? out_beat.keep : '0;
+  assign m_tlast  = out_valid && out_beat.last;
+  assign m_func   = out_valid ? out_beat.side.func : '0;
+  assign m_class  = out_valid ? out_beat.side.tclass : '0;
+  assign m_len    = out_valid ? out_beat.side.len : '0;
+  assign m_ecn    = out_valid && out_beat.side.ecn;
 
   assign beat_pop  = out_valid && m_tready;
   assign frame_end = beat_pop && out_beat.last;
