@@ -150,6 +150,13 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
      - Class 3 lossless with 40 cells of headroom and ``S`` of 50. Replicated
        lossless frames charge headroom once. Lossy and lossless drops counted
        apart.
+   * - ``admission_credit_hold``
+     - small
+     - Every rule above at once (MIN, each alpha code on two functions, a
+       host quota, ECN, lossless headroom, 15% replicated frames), with the
+       hosts held by withholding PCIe credit, so that nothing is dequeued
+       while the accounts fill. The counters must equal the model before the
+       drain as well as after.
    * - ``errors``
      - small
      - 240 frames, one in three with a data error (error flag, long,

@@ -43,7 +43,7 @@ def top(build, testcase, seed):
 LARGE = ["smoke", "throughput_64", "throughput_129", "throughput_jumbo", "fairness_mixed",
          "fairness_pcie_limited", "replication"]
 SMALL = ["isolation", "admission_min", "admission_alpha", "admission_alpha_lowered",
-         "admission_host_quota", "admission_ecn", "admission_headroom", "errors",
+         "admission_host_quota", "admission_ecn", "admission_headroom", "admission_credit_hold", "errors",
          "credit_overflow", "reset_mid_traffic", "reset_ports_idle"]
 
 

@@ -157,8 +157,14 @@ async def fairness_run(dut, seed, cells_per_weight, sizes, ready, pcie, pcie_del
     tb.log.info("fairness: %d frames in the backlogged window, worst pair at %.3f of the bound",
                 len(window), float(worst))
     bad = fairness.violations(window, weights, funcs)
+    served = {f: sum(n for g, n, _ in window if g == f) for f in funcs}
+    total = sum(served.values())
+    shares = ", ".join(f"{f} (w {weights[f]}): {served[f]} bytes, {served[f] / total:.3f} of the "
+                       f"window against {weights[f] / sum(weights.values()):.3f}" for f in funcs)
+    tb.log.info("fairness service: %s", shares)
     expect(not bad, "fairness bound broken: " + "; ".join(
-        f"functions {i},{j} spread {float(s):.0f} > {float(lim):.0f}" for i, j, s, lim in bad[:4]))
+        f"functions {i},{j} spread {float(s):.0f} > {float(lim):.0f}" for i, j, s, lim in bad[:4])
+        + f". Window of {len(window)} frames: {shares}")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -453,6 +459,48 @@ async def admission_headroom(dut):
     await finish(tb, 20000)
 
 
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def admission_credit_hold(dut):
+    """Every admission rule at once, with the hosts held by PCIe credit instead of tready,
+    so that no frame is dequeued while the accounts fill."""
+    tb = Tb(dut, BUILD, seed=57)
+    b = tb.b
+    cfg = tb.cfg
+    cfg.shared_size = 400
+    cfg.host_quota[0] = 150
+    cfg.min[1] = 20
+    cfg.min[b.funcs_per_host + 3] = 30
+    funcs = [1, b.funcs_per_host + 3]
+    for code in range(10):
+        for f in (2 + code, b.funcs_per_host + 5 + code):
+            cfg.alpha[f] = code
+            funcs.append(f)
+    cfg.ecn_enable[1] = True
+    cfg.ecn_thr[1] = 8
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 60
+    await tb.start()
+    for f in range(b.functions):
+        tb.dma.grant_desc(f, 255)
+    frames = []
+    for _ in range(300):
+        if tb.rng.random() < 0.15:
+            dest = tb.rng.sample(funcs, tb.rng.randint(2, 4))
+        else:
+            dest = [tb.rng.choice(funcs)]
+        frames.append(tb.make_frame(dest, tb.rng.randrange(b.classes), tb.rng.randint(60, 1000)))
+    await tb.feed(frames)
+    await tb.ingress_idle(20000)
+    t = tb.model.totals()
+    expect(t["mark"] and t["drop_lossy"] and t["drop_lossless"], f"setup: model totals {t}")
+    got = await tb.regs.counters()
+    want = dict(t, error=tb.expected_errors)
+    expect(got == want, f"counters with the hosts held {got}, model {want}")
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 4096)
+    await finish(tb, 50000)
+
+
 # ERRORS
 FAULTS = ("error", "long", "unterminated", "short", "length", "keep", "keep_last")
 
@@ -504,7 +552,8 @@ async def errors(dut):
     left = b.rx_cells - 2
     while left > 0:
         n = min(left, tb.rng.randint(1, 72))
-        fill.append(tb.make_frame([tb.rng.randrange(b.functions)], 0, max(60, 128 * n - tb.rng.randint(0, 100))))
+        func = tb.rng.choice([f for f in range(b.functions) if f not in (5, 6)])
+        fill.append(tb.make_frame([func], 0, max(60, 128 * n - tb.rng.randint(0, 100))))
         left -= n
     await tb.feed(fill)
     await tb.feed([tb.make_frame([3], 0, 60)], faults=["unterminated"])
@@ -538,7 +587,8 @@ async def credit_overflow(dut):
     st = await tb.regs.read(R.STATUS)
     expect(st & (1 << 8) and st & (1 << 13), f"STATUS {st:#x} lacks the overflow copies")
     await tb.regs.write(R.INT_STATUS, status)
-    expect(await tb.regs.read(R.INT_STATUS) == 0, "INT_STATUS not cleared by write 1")
+    left = await tb.regs.read(R.INT_STATUS)
+    expect(left == 0, f"INT_STATUS {left:#x} after writing {status:#x} to clear it")
     # saturated counts still work
     frames = [tb.make_frame([f], 0, 1000) for _ in range(20)]
     await tb.feed(frames)
