@@ -116,7 +116,12 @@ module hum_re_context
   // CURSOR
   // A PD is loaded only once the previous chain is fully walked, and its head goes
   // straight into the pointer queue.
-  assign load_flr = flr[queue_func(CFG, pdq[pdq_load_idx].qid)];
+  localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
+
+  logic [FUNC_IDX_W-1:0] load_func;
+
+  assign load_func = FUNC_IDX_W'(queue_func(CFG, pdq[pdq_load_idx].qid));
+  assign load_flr  = flr[load_func];
   assign load = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr && !drop_req;
   assign walk_req = (remaining != '0) && ptrq_room;
   assign walk_ptr = walk_rsp_mine ? walk_next : cursor;
