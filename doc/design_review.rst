@@ -105,11 +105,12 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Port and host frame FIFOs hold at least 8 frames, port FIFOs at most
        144 cells. Received pause is applied at each dequeue, so at most two
        maximum frames leave after pause rises.
-     - ``review_egress_fifo``: fails. 64-byte frames offered at 0.83 per
-       cycle to one host leave it at 0.486 per cycle (0.248 when run by hand
-       on the large build). Top-level ``throughput_64`` for the hosts
-       together. Port line rate and bytes after pause: not yet run (TX not
-       built).
+     - ``review_egress_fifo``: fails. 64-byte frames at the line rate of
+       both ports (0.827 per cycle) to the functions of one host leave it at
+       0.191 per cycle. Run by hand on the small build at its own line rate
+       (0.413), a host delivers 0.318. Top-level ``throughput_64`` for the
+       hosts together. Port line rate and bytes after pause: not yet run (TX
+       not built).
    * - 9
      - Priority 3 is paused on port 0. Held class 3 frames fill the
        function's TX quota and stop its class 0, and with oversubscribed
@@ -192,7 +193,8 @@ fixed plan. The rules they led to are stated in the interface specification.
        headroom cells in use.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
-``review_broadcast``, which needs both ports of the large build. The results
+``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
+line rate is that of both ports. These two run on the large build. The results
 above are from runs of the current design. A test of a listed known issue is an
 expected failure that CI reports without failing, and every failing test stays
 in the suite.

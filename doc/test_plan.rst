@@ -297,11 +297,11 @@ any other way.
        one function get pairs at spacings of 0 to 23 cycles, so that an
        enqueue meets the dequeue that empties its queue. Every frame arrives.
    * - ``review_egress_fifo``
-     - small
+     - large
      - 8
-     - 1,500 64-byte frames at 0.83 per cycle to the functions of one host,
-       then of the other. Each host delivers them at no less than 99% of 0.83
-       frames per cycle.
+     - 800 64-byte frames at the line rate of both ports (0.827 per cycle) to
+       the functions of one host, then of each other host in turn. Each host
+       delivers them at no less than 99% of that rate.
    * - ``review_fixed_quantum``
      - small
      - 10

@@ -42,7 +42,7 @@ def top(build, testcase, seed=1):
 
 SMALL = ["review_headroom_cells", "review_replicated_stalled", "review_release_at_read",
          "review_length_mismatch", "review_pcie_fairness", "review_same_cycle_enqueue",
-         "review_fixed_quantum", "review_egress_fifo", "review_byte_credit"]
+         "review_fixed_quantum", "review_byte_credit"]
 
 BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
              "second holds off the whole ingress without raising XOFF")
@@ -53,6 +53,10 @@ PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy bu
 @pytest.mark.parametrize("testcase", SMALL)
 def test_small(testcase):
     top("small", testcase)
+
+
+def test_review_egress_fifo():
+    top("large", "review_egress_fifo")
 
 
 @pytest.mark.xfail(strict=True, raises=KnownIssue, reason=BROADCAST)

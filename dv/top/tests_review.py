@@ -26,6 +26,7 @@ ALPHA_MAX = 9
 LINE_RATE_64 = Fraction(83, 100)  # 64-byte frames of both ports, per cycle
 CLOCK_MHZ = 360
 WIRE_OVERHEAD = 20  # preamble and inter-frame gap, bytes
+PORT_GBPS = 100
 
 
 class KnownIssue(AssertionError):
@@ -622,29 +623,32 @@ async def review_fixed_quantum(dut):
 # EGRESS FIFO LINE RATE PER HOST
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def review_egress_fifo(dut):
-    """64-byte frames at 0.83 per cycle to the functions of one host at a time. The host
-    link must carry them at that rate."""
+    """64-byte frames of every port at line rate, all to the functions of one host at a
+    time. The host link must carry them at that rate."""
     tb = Tb(dut, BUILD, seed=107)
     b = tb.b
+    rate = Fraction(PORT_GBPS * 1000, (64 + WIRE_OVERHEAD) * 8 * CLOCK_MHZ) * b.ports
     await tb.start()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
     for host in range(b.hosts):
         funcs = b.funcs_of(host)
         frames = [tb.make_frame([tb.rng.choice(funcs)], tb.rng.randrange(b.classes), 64)
-                  for _ in range(1500)]
+                  for _ in range(800)]
         done = len(tb.sb.delivered)
-        fpc, _ = await line_rate(tb, frames, float(LINE_RATE_64))
+        fpc, _ = await line_rate(tb, frames, float(rate))
         await drain(tb, 40000)
         times = [cyc for cyc, h, *_ in tb.sb.delivered[done:] if h == host]
         out = Fraction(len(times), times[-1] - times[0] + 1)
-        tb.log.info("host %d: %.3f frames per cycle accepted, %.3f delivered", host, float(fpc),
-                    float(out))
+        tb.log.info("host %d: %.3f frames per cycle offered, %.3f accepted, %.3f delivered",
+                    host, float(rate), float(fpc), float(out))
         expect(len(times) == len(frames), f"host {host}: {len(times)} of {len(frames)} delivered")
-        expect(fpc >= LINE_RATE_64 * Fraction(99, 100),
-               f"host {host}: accepted at {float(fpc):.3f} frames per cycle, target 0.83")
-        expect(out >= LINE_RATE_64 * Fraction(99, 100),
-               f"host {host}: delivered at {float(out):.3f} frames per cycle, target 0.83")
+        expect(fpc >= rate * Fraction(99, 100),
+               f"host {host}: accepted at {float(fpc):.3f} frames per cycle, line rate "
+               f"{float(rate):.3f}")
+        expect(out >= rate * Fraction(99, 100),
+               f"host {host}: delivered at {float(out):.3f} frames per cycle, line rate "
+               f"{float(rate):.3f}")
     await finish(tb, 20000, "review_egress_fifo")
 
 
