@@ -108,3 +108,52 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS AND TIMING
+# Every receive-path unit is synthesized on its own onto the ASAP7 RVT cells of
+# the slow corner and timed register to register at 2,780 ps, with RAMs over
+# 4,096 bits as macros, before and after fanout buffering. A unit fails when a
+# tool step fails or times out, and the table fails on negative slack after
+# buffering.
+SYN_UNITS    := hum_wfq_selector hum_rx_host_sched hum_queue_mgr hum_cell_buffer \
+                hum_rx_ingress hum_rx_admission hum_acct hum_read_engine \
+                hum_rx_host_egress hum_csr
+SYN_BUILDS   ?= small large
+SYNTH_JOBS   ?= 4
+SYNTH_LIMIT  ?= 600
+SYN_DIR      := $(BUILD)/synth
+SYN_GZ_LIBS  := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
+                OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
+SYN_LIBS     := $(foreach lib,$(SYN_GZ_LIBS),$(SYN_DIR)/lib/asap7sc7p5t_$(lib).lib) \
+                $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYN_MACROS    = $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
+ASAP7_LEF    := $(FLOW_HOME)/platforms/asap7/lef
+SYN_LEFS      = $(ASAP7_LEF)/asap7_tech_1x_201209.lef $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
+                $(wildcard $(ASAP7_LEF)/fakeram7_*.lef $(ASAP7_LEF)/fakeregfile_*.lef)
+SYN_RUNS     := $(foreach build,$(SYN_BUILDS),$(addprefix synth-$(build)-,$(SYN_UNITS)))
+
+.PHONY: synth synth-libs $(SYN_RUNS)
+
+# Units run side by side with -k, then the table reports every gap and failure.
+synth: synth-libs
+	$(call need,yosys)
+	$(call need,openroad)
+	$(call need,timeout)
+	@status=0; $(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYN_RUNS) || status=$$?; \
+	  $(PYTHON3) syn/timing_table.py $(SYN_DIR) --builds $(SYN_BUILDS) --units $(SYN_UNITS) && exit $$status
+
+# abc reads plain Liberty, so the compressed cell libraries are unpacked once.
+synth-libs: $(SYN_LIBS)
+
+$(SYN_DIR)/lib/%.lib: $(ASAP7_LIB)/%.lib.gz
+	mkdir -p $(@D)
+	gunzip -c $< > $@.tmp
+	mv $@.tmp $@
+
+$(SYN_RUNS): synth-%: synth-libs
+	@test -n "$(SYN_MACROS)" || { echo "make: ASAP7 macro libraries not found under FLOW_HOME" >&2; exit 127; }
+	@test -f "$(firstword $(SYN_LEFS))" || { echo "make: ASAP7 LEF files not found under FLOW_HOME" >&2; exit 127; }
+	@echo "synth: $(subst -, ,$*)"
+	@HUM_LIBS="$(SYN_LIBS)" HUM_MACRO_LIBS="$(SYN_MACROS)" HUM_LEFS="$(SYN_LEFS)" \
+	  bash syn/run_unit.sh $(lastword $(subst -, ,$*)) $(firstword $(subst -, ,$*)) \
+	  $(SYN_DIR)/$(subst -,/,$*) $(SYNTH_LIMIT)
