@@ -62,12 +62,14 @@ module hum_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The random start state can show an edge at time zero, before any reset was
+  // applied to the units that drive these ports, so the checks start after it.
   a_waddr_range :
-  assert property (@(posedge clk) (we === 1'b1) |-> (32'(waddr) < DEPTH))
+  assert property (@(posedge clk) disable iff ($realtime == 0) (we === 1'b1) |-> (32'(waddr) < DEPTH))
   else $error("hum_ram_1r1w: write address %0d out of range", waddr);
 
   a_raddr_range :
-  assert property (@(posedge clk) (re === 1'b1) |-> (32'(raddr) < DEPTH))
+  assert property (@(posedge clk) disable iff ($realtime == 0) (re === 1'b1) |-> (32'(raddr) < DEPTH))
   else $error("hum_ram_1r1w: read address %0d out of range", raddr);
 `endif
 

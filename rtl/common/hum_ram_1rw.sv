@@ -61,12 +61,14 @@ module hum_ram_1rw #(
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The random start state can show an edge at time zero, before any reset was
+  // applied to the units that drive these ports, so the checks start after it.
   a_addr_range :
-  assert property (@(posedge clk) (en === 1'b1) |-> (32'(addr) < DEPTH))
+  assert property (@(posedge clk) disable iff ($realtime == 0) (en === 1'b1) |-> (32'(addr) < DEPTH))
   else $error("hum_ram_1rw: address %0d out of range", addr);
 
   a_ctrl_known :
-  assert property (@(posedge clk) (en === 1'b1) |-> !$isunknown(we))
+  assert property (@(posedge clk) disable iff ($realtime == 0) (en === 1'b1) |-> !$isunknown(we))
   else $error("hum_ram_1rw: write enable unknown");
 `endif
 
