@@ -75,7 +75,7 @@ package hum_pkg;
       tag_w: 20,
       tag_frac: 4,
       skid_beats: 16,
-      egress_frames: 8,
+      egress_frames: 16,
       default_headroom: 416
   };
 
@@ -93,7 +93,7 @@ package hum_pkg;
       tag_w: 20,
       tag_frac: 4,
       skid_beats: 16,
-      egress_frames: 8,
+      egress_frames: 16,
       default_headroom: 416
   };
 
