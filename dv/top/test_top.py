@@ -1,6 +1,7 @@
 """Top-level tests of the receive path. The long runs use the small build."""
 
 import sys
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 import pytest
@@ -8,7 +9,7 @@ import pytest
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 
-from sim import run  # noqa: E402
+from sim import BUILD, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 
@@ -43,15 +44,44 @@ def top(build, testcase, seed):
 LARGE = ["smoke", "throughput_64", "throughput_129", "throughput_jumbo", "fairness_mixed",
          "fairness_pcie_limited", "replication"]
 SMALL = ["isolation", "admission_min", "admission_alpha", "admission_alpha_lowered",
-         "admission_host_quota", "admission_ecn", "admission_headroom", "admission_credit_hold", "errors",
-         "credit_overflow", "reset_mid_traffic", "reset_ports_idle"]
+         "admission_host_quota", "admission_ecn", "admission_headroom", "admission_credit_hold",
+         "errors", "credit_overflow", "reset_mid_traffic", "reset_ports_idle"]
+
+_outcomes = {}
+
+
+def outcomes(build, names):
+    """Run every test of one build in one simulation, because the Verilator runner rebuilds
+    on every call. Returns the outcome of each test by name."""
+    if build not in _outcomes:
+        try:
+            top(build, names, seed=1)
+        except (AssertionError, SystemExit):
+            pass  # the runner exits on a failed test, and each test reports its own outcome below
+        found = {}
+        xml = BUILD / f"verif/top_{build}" / "results.xml"
+        if xml.exists():
+            for case in ET.parse(xml).getroot().iter("testcase"):
+                failure = case.find("failure")
+                if failure is None:
+                    failure = case.find("error")
+                found[case.get("name")] = "passed" if failure is None else (
+                    failure.get("message") or "failed")
+        _outcomes[build] = found
+    return _outcomes[build]
+
+
+def check(build, names, testcase):
+    outcome = outcomes(build, names).get(testcase)
+    assert outcome is not None, f"{testcase} did not run in the {build} build"
+    assert outcome == "passed", f"{testcase}: {outcome}"
 
 
 @pytest.mark.parametrize("testcase", LARGE)
 def test_large(testcase):
-    top("large", testcase, seed=1)
+    check("large", LARGE, testcase)
 
 
 @pytest.mark.parametrize("testcase", SMALL)
 def test_small(testcase):
-    top("small", testcase, seed=1)
+    check("small", SMALL, testcase)
