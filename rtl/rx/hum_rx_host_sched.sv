@@ -548,6 +548,7 @@ module hum_rx_host_sched
       desc_cnt      <= '0;
       desc_overflow <= 1'b0;
     end else begin
+      desc_overflow <= 1'b0;
       for (int unsigned l = 0; l < NF; l++) begin
         if (flr[l]) begin
           desc_cnt[l] <= '0;
@@ -592,6 +593,7 @@ module hum_rx_host_sched
       pcie_credit   <= '0;
       pcie_overflow <= 1'b0;
     end else begin
+      pcie_overflow <= 1'b0;
       if (pcie_sum[PCIE_W+1]) begin
         pcie_credit <= '0;
       end else if (pcie_sum[PCIE_W]) begin

@@ -56,6 +56,8 @@ class Env:
         self.take_last = 0  # take of this cycle, registered before it is subtracted
         self.take_prev = 0
         self.ret_now = 0
+        self.desc_ovf_seen = False
+        self.pcie_ovf_seen = False
         self.pcie_returned = 0
         self.grant = None
         self.egress = deque()  # frames on the host link, bytes left
@@ -159,6 +161,10 @@ class Env:
         dut.grant_ready.value = 0
         dut.desc_valid.value = 0
         dut.pcie_ret_valid.value = 0
+
+        # Overflow flags are one-cycle event pulses.
+        self.desc_ovf_seen |= bool(int(dut.desc_overflow.value))
+        self.pcie_ovf_seen |= bool(int(dut.pcie_overflow.value))
 
         # Registered outputs as of the last edge. A take is registered before it is
         # subtracted, so the previous cycle's take is not in pcie_credit yet.
@@ -536,11 +542,11 @@ async def descriptors_and_overflow(dut):
     await settle(env, 200)
     sent = sum(1 for s in env.service if s[0] == 0)
     assert sent == 5, f"{sent} frames sent on 5 descriptors"
-    assert not int(dut.desc_overflow.value) and not int(dut.pcie_overflow.value)
+    assert not env.desc_ovf_seen and not env.pcie_ovf_seen
     env.give_desc(1, 70000)
     await settle(env, 600)
-    assert int(dut.desc_overflow.value), "descriptor count did not flag its saturation"
+    assert env.desc_ovf_seen, "descriptor count did not flag its saturation"
     env.pcie_cells = 255
     await settle(env, 400)
-    assert int(dut.pcie_overflow.value), "PCIe credit did not flag its saturation"
+    assert env.pcie_ovf_seen, "PCIe credit did not flag its saturation"
     assert int(dut.pcie_credit.value) == PCIE_MAX
