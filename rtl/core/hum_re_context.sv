@@ -3,7 +3,9 @@ module hum_re_context
   import hum_pkg::*;
 #(
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
-    parameter type deq_t = hum_pkg::qm_deq_t
+    parameter type deq_t = hum_pkg::qm_deq_t,
+    parameter type rel_t = hum_pkg::acct_copy_t,
+    parameter int unsigned LINK_IDX_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +31,18 @@ module hum_re_context
     input  logic              rd_take,
 
     // EGRESS CREDIT
-    input logic egress_pop
+    input logic egress_pop,
+
+    // LINK DEPARTURES
+    input  logic                  egress_frame_end,
+    output logic [LINK_IDX_W-1:0] link_idx,          // entry of the copy read last
+    input  logic                  outcome_valid,     // copy count of a replicated copy
+    input  logic [LINK_IDX_W-1:0] outcome_idx,
+    input  logic                  outcome_hr,        // that copy returns the headroom
+    output logic                  retire_valid,
+    output rel_t                  retire_rel,
+    output logic                  retire_hr,
+    input  logic                  retire_take
 );
 
   // The host egress FIFO holds this many beats, and every read in flight takes one.
@@ -41,6 +54,12 @@ module hum_re_context
   localparam int unsigned PDQ_CNT_W = $clog2(PDQ_DEPTH + 1);
   localparam logic [PDQ_IDX_W-1:0] PDQ_LAST = PDQ_IDX_W'(PDQ_DEPTH - 1);
 
+  // Frames read and not yet retired. The egress credit bounds the frames between the
+  // read and the link, and four more entries cover the retire lag.
+  localparam int unsigned LINK_DEPTH = EGRESS_BEATS + 4;
+  localparam int unsigned LINK_CNT_W = $clog2(LINK_DEPTH + 1);
+  localparam logic [LINK_IDX_W-1:0] LINK_LAST = LINK_IDX_W'(LINK_DEPTH - 1);
+
   // Three entries cover the walk round trip, so one context follows a chain at one
   // cell per cycle.
   localparam int unsigned PTRQ_DEPTH = 4;
@@ -48,38 +67,50 @@ module hum_re_context
   localparam int unsigned PTRQ_CNT_W = 3;
 
   // PD QUEUE
-  deq_t                    pdq                                                   [ PDQ_DEPTH];
-  logic [     NCELL_W-1:0] pdq_ncells                                            [ PDQ_DEPTH];
-  logic [   PDQ_IDX_W-1:0] pdq_wr_idx;
-  logic [   PDQ_IDX_W-1:0] pdq_load_idx;
-  logic [   PDQ_IDX_W-1:0] pdq_read_idx;
-  logic [   PDQ_CNT_W-1:0] pdq_waiting;  // PDs not yet loaded into the cursor
-  logic [   PDQ_CNT_W-1:0] pdq_held;  // PDs not yet fully read
+  deq_t pdq[PDQ_DEPTH];
+  logic [NCELL_W-1:0] pdq_ncells[PDQ_DEPTH];
+  logic [PDQ_IDX_W-1:0] pdq_wr_idx;
+  logic [PDQ_IDX_W-1:0] pdq_load_idx;
+  logic [PDQ_IDX_W-1:0] pdq_read_idx;
+  logic [PDQ_CNT_W-1:0] pdq_waiting;  // PDs not yet loaded into the cursor
+  logic [PDQ_CNT_W-1:0] pdq_held;  // PDs not yet fully read
 
   // CURSOR
-  logic [     NCELL_W-1:0] remaining;  // links still to follow
-  logic [      CELL_W-1:0] cursor;
-  logic                    load;
-  logic                    load_flr;  // the next PD belongs to a function in FLR
-  logic                    drop_ready;
-  logic                    drop_req;
-  logic                    drop_take;
-  logic                    read_take;
+  logic [NCELL_W-1:0] remaining;  // links still to follow
+  logic [CELL_W-1:0] cursor;
+  logic load;
+  logic load_flr;  // the next PD belongs to a function in FLR
+  logic drop_ready;
+  logic drop_req;
+  logic drop_take;
+  logic read_take;
 
   // POINTER QUEUE
-  logic [      CELL_W-1:0] ptrq_ptr                                              [PTRQ_DEPTH];
-  logic [  PTRQ_DEPTH-1:0] ptrq_last;
-  logic [  PTRQ_DEPTH-1:0] ptrq_filled;
-  logic [  PTRQ_DEPTH-1:0] ptrq_walked;  // link already read, or no link to read
-  logic [  PTRQ_IDX_W-1:0] ptrq_wr_idx;
-  logic [  PTRQ_IDX_W-1:0] ptrq_rd_idx;
-  logic [  PTRQ_IDX_W-1:0] ptrq_fill_idx;  // slot waiting for the walk response
-  logic [  PTRQ_CNT_W-1:0] ptrq_count;
-  logic                    ptrq_room;
-  logic                    ptrq_push;
+  logic [CELL_W-1:0] ptrq_ptr[PTRQ_DEPTH];
+  logic [PTRQ_DEPTH-1:0] ptrq_last;
+  logic [PTRQ_DEPTH-1:0] ptrq_filled;
+  logic [PTRQ_DEPTH-1:0] ptrq_walked;  // link already read, or no link to read
+  logic [PTRQ_IDX_W-1:0] ptrq_wr_idx;
+  logic [PTRQ_IDX_W-1:0] ptrq_rd_idx;
+  logic [PTRQ_IDX_W-1:0] ptrq_fill_idx;  // slot waiting for the walk response
+  logic [PTRQ_CNT_W-1:0] ptrq_count;
+  logic ptrq_room;
+  logic ptrq_push;
 
   // EGRESS CREDIT
   logic [EGRESS_CNT_W-1:0] egress_used;
+
+  // LINK QUEUE
+  rel_t link_rel[LINK_DEPTH];
+  logic [LINK_DEPTH-1:0] link_hr;  // the entry returns headroom when it retires
+  logic [LINK_DEPTH-1:0] link_known;  // copy count done, or nothing to wait for
+  logic [LINK_IDX_W-1:0] link_wr_idx;
+  logic [LINK_IDX_W-1:0] link_rd_idx;
+  logic [LINK_CNT_W-1:0] link_count;
+  logic [LINK_CNT_W-1:0] link_departed;  // oldest entries whose frame has left the link
+  logic link_room;
+  logic link_push;
+  logic read_replicated;
 
   // PD QUEUE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,7 +152,7 @@ module hum_re_context
   logic [FUNC_IDX_W-1:0] load_func;
 
   assign load_func = FUNC_IDX_W'(queue_func(CFG, pdq[pdq_load_idx].qid));
-  assign load_flr  = flr[load_func];
+  assign load_flr = flr[load_func];
   assign load = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr && !drop_req;
   assign walk_req = (remaining != '0) && ptrq_room;
   assign walk_ptr = walk_rsp_mine ? walk_next : cursor;
@@ -206,7 +237,8 @@ module hum_re_context
   // CELL READ
   assign rd_drop = drop_req;
   assign rd_req = drop_req || ((ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] &&
-      ptrq_walked[ptrq_rd_idx] && (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)));
+      ptrq_walked[ptrq_rd_idx] && (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)) &&
+      (link_room || !ptrq_last[ptrq_rd_idx]));
   assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
   assign rd_last = drop_req || ptrq_last[ptrq_rd_idx];
   assign rd_pd = pdq[pdq_read_idx];
@@ -219,6 +251,61 @@ module hum_re_context
       egress_used <= egress_used + 1'b1;
     end else if (egress_pop && !read_take) begin
       egress_used <= egress_used - 1'b1;
+    end
+  end
+
+  // LINK QUEUE
+  // Every frame read onto the link keeps its charges here until its last beat leaves
+  // the host link. Frames leave in read order, so a count of departed entries at the
+  // head is enough. A replicated copy also waits for its copy count, which says
+  // whether it freed the chain and so returns the frame's headroom. The count can
+  // land before or after the departure, and the entry is not reused before both.
+  assign link_room = (link_count != LINK_CNT_W'(LINK_DEPTH));
+  assign link_push = read_take && rd_last;
+  assign link_idx = link_wr_idx;
+  assign read_replicated = (rd_pd.pd.copies > COPY_W'(1));
+
+  assign retire_valid = (link_departed != '0) && link_known[link_rd_idx];
+  assign retire_rel = link_rel[link_rd_idx];
+  assign retire_hr = link_hr[link_rd_idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_wr_idx   <= '0;
+      link_rd_idx   <= '0;
+      link_count    <= '0;
+      link_departed <= '0;
+      link_known    <= '0;
+      link_hr       <= '0;
+    end else begin
+      if (link_push) link_wr_idx <= (link_wr_idx == LINK_LAST) ? '0 : link_wr_idx + 1'b1;
+      if (retire_take) link_rd_idx <= (link_rd_idx == LINK_LAST) ? '0 : link_rd_idx + 1'b1;
+
+      if (link_push && !retire_take) link_count <= link_count + 1'b1;
+      else if (retire_take && !link_push) link_count <= link_count - 1'b1;
+
+      if (egress_frame_end && !retire_take) link_departed <= link_departed + 1'b1;
+      else if (retire_take && !egress_frame_end) link_departed <= link_departed - 1'b1;
+
+      if (outcome_valid) begin
+        link_known[outcome_idx] <= 1'b1;
+        link_hr[outcome_idx]    <= outcome_hr;
+      end
+      if (link_push) begin
+        link_known[link_wr_idx] <= !read_replicated;
+        link_hr[link_wr_idx]    <= !read_replicated && rd_pd.pd.hr_frame;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_push) begin
+      link_rel[link_wr_idx]        <= '0;
+      link_rel[link_wr_idx].func   <= queue_func(CFG, rd_pd.qid);
+      link_rel[link_wr_idx].tclass <= queue_class(CFG, rd_pd.qid);
+      link_rel[link_wr_idx].port   <= rd_pd.pd.port;
+      link_rel[link_wr_idx].pool   <= rd_pd.pd.pool;
+      link_rel[link_wr_idx].ncells <= pdq_ncells[pdq_read_idx];
     end
   end
 
@@ -278,6 +365,33 @@ module hum_re_context
 
   a_egress_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) egress_used <= EGRESS_CNT_W'(EGRESS_BEATS));
+
+  a_link_room :
+  assert property (@(posedge clk) disable iff (!rst_n) link_push |-> link_room);
+
+  a_link_departed :
+  assert property (@(posedge clk) disable iff (!rst_n) link_departed <= link_count);
+
+  // A frame end always belongs to a queued frame that has not left yet.
+  a_frame_end_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_frame_end |-> (link_departed < link_count));
+
+  a_retire_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_take |-> retire_valid);
+
+  // A copy count lands once, on a queued replicated entry still waiting for it.
+  int unsigned outcome_age;  // entries ahead of the counted one
+
+  assign outcome_age = (outcome_idx >= link_rd_idx) ? 32'(outcome_idx - link_rd_idx) :
+      32'(outcome_idx) + LINK_DEPTH - 32'(link_rd_idx);
+
+  a_outcome_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid |-> !link_known[outcome_idx] && (outcome_age < 32'(link_count)));
+
+  a_link_config :
+  assert property (@(posedge clk) disable iff (!rst_n) LINK_DEPTH <= (2 ** LINK_IDX_W));
 
   a_egress_pop_known :
   assert property (@(posedge clk) disable iff (!rst_n) egress_pop |-> (egress_used != '0));

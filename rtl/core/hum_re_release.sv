@@ -7,14 +7,16 @@ module hum_re_release
     parameter type copy_t = hum_pkg::cb_copy_t,
     parameter type chain_t = hum_pkg::cb_chain_t,
     parameter type rel_t = hum_pkg::acct_copy_t,
-    parameter type hr_t = hum_pkg::acct_hr_t
+    parameter type hr_t = hum_pkg::acct_hr_t,
+    parameter type tag_t = logic  // host and link entry of a read copy
 ) (
     input logic clk,
     input logic rst_n,
 
     // READ ENDS
-    input  logic read_end_valid,  // last cell of a copy read, or a dropped copy
+    input  logic read_end_valid,  // last cell of a replicated copy read, or a dropped copy
     input  deq_t read_end,
+    input  tag_t read_end_tag,
     output logic read_end_room,
 
     // DISCARDS
@@ -32,6 +34,17 @@ module hum_re_release
     input  logic   rcl_rd_ready,
     output chain_t rcl_rd,
 
+    // COPY COUNTS OF READ COPIES
+    output logic outcome_valid,
+    output tag_t outcome_tag,
+    output logic outcome_hr,
+
+    // COPIES THAT LEFT THE LINK
+    input  logic retire_valid,
+    output logic retire_ready,
+    input  rel_t retire,
+    input  logic retire_hr,
+
     // ACCOUNTS
     output logic rel_valid,
     output rel_t rel,
@@ -46,8 +59,16 @@ module hum_re_release
   localparam int unsigned HR_DEPTH = 2;
   localparam int unsigned HR_CNT_W = $clog2(HR_DEPTH + 1);
 
-  // Headroom of a replicated copy waiting for its copy count
+  // Read end with the link entry it answers to
   typedef struct packed {
+    deq_t pd;
+    tag_t tag;
+  } end_t;
+
+  // Replicated copy waiting for its copy count
+  typedef struct packed {
+    logic               discard;
+    tag_t               tag;
     logic               hr_frame;
     logic [PORT_W-1:0]  port;
     logic [CLASS_W-1:0] tclass;
@@ -55,9 +76,10 @@ module hum_re_release
   } pend_t;
 
   // EVENT QUEUES
+  end_t                   read_in;
   logic                   read_out_valid;
   logic                   read_out_ready;
-  deq_t                   read_out;
+  end_t                   read_out;
   logic  [ END_CNT_W-1:0] read_count;
   logic                   discard_out_valid;
   logic                   discard_out_ready;
@@ -70,6 +92,7 @@ module hum_re_release
   /* verilator lint_off UNUSEDSIGNAL */
   deq_t                   event_pd;
   /* verilator lint_on UNUSEDSIGNAL */
+  tag_t                   event_tag;
   logic  [   NCELL_W-1:0] event_ncells;
   logic                   event_load;
   logic                   event_done;
@@ -92,18 +115,23 @@ module hum_re_release
   hr_t                    hr_out;
   logic  [  HR_CNT_W-1:0] hr_count;
   logic                   hr_room;
-  logic                   copy_hr;  // the count completed on a frame holding headroom
+  logic                   copy_hr;  // a discard completed the count on a headroom frame
+  logic                   event_rel;  // a discarded copy releases from this stage
+  logic                   retire_take;
 
   // EVENT QUEUES
+  assign read_in.pd  = read_end;
+  assign read_in.tag = read_end_tag;
+
   hum_fifo #(
       .DEPTH (END_DEPTH),
-      .data_t(deq_t)
+      .data_t(end_t)
   ) u_read_ends (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (read_end_valid),
       .in_ready (read_end_room),
-      .in_data  (read_end),
+      .in_data  (read_in),
       .out_valid(read_out_valid),
       .out_ready(read_out_ready),
       .out_data (read_out),
@@ -128,7 +156,7 @@ module hum_re_release
   // EVENT STAGE
   assign event_load = !event_valid || event_done;
   assign pick_discard = discard_out_valid && (discard_first || !read_out_valid);
-  assign next_event = pick_discard ? discard_out : read_out;
+  assign next_event = pick_discard ? discard_out : read_out.pd;
   assign read_out_ready = event_load && !pick_discard;
   assign discard_out_ready = event_load && pick_discard;
 
@@ -145,6 +173,7 @@ module hum_re_release
   always_ff @(posedge clk) begin
     if (event_load) begin
       event_pd     <= next_event;
+      event_tag    <= read_out.tag;
       event_ncells <= cells_of_len(next_event.pd.len);
     end
   end
@@ -181,6 +210,8 @@ module hum_re_release
 
   // PENDING COPIES
   always_comb begin
+    pend_in.discard  = event_pd.discard;
+    pend_in.tag      = event_tag;
     pend_in.hr_frame = event_pd.pd.hr_frame;
     pend_in.port     = event_pd.pd.port;
     pend_in.tclass   = queue_class(CFG, event_pd.qid);
@@ -225,23 +256,38 @@ module hum_re_release
       .count    (hr_count)
   );
 
-  // A completed copy count takes the output first because it cannot wait.
-  assign copy_hr = copy_rsp_valid && copy_rsp_last && pend_out.hr_frame;
-  assign hr_out_ready = !copy_hr;
+  // COPY COUNTS
+  // The count of a read copy goes back to its link entry, which releases when the
+  // copy has left the link. A discarded copy has no link to wait for.
+  assign outcome_valid = copy_rsp_valid && !pend_out.discard;
+  assign outcome_tag = pend_out.tag;
+  assign outcome_hr = copy_rsp_last && pend_out.hr_frame;
 
   // ACCOUNT OUTPUTS
+  // A copy count cannot wait, so it takes the headroom output first, then the queued
+  // headroom of discards. A discard in the event stage holds the copy output, so
+  // retires wait for it and both never release in one cycle.
+  assign copy_hr = copy_rsp_valid && pend_out.discard && copy_rsp_last && pend_out.hr_frame;
+  assign hr_out_ready = !copy_hr;
+  assign event_rel = event_done && event_pd.discard;
+  assign retire_ready = !(event_valid && event_pd.discard) &&
+      !(retire_hr && (copy_hr || hr_out_valid));
+  assign retire_take = retire_valid && retire_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid    <= 1'b0;
       hr_rel_valid <= 1'b0;
     end else begin
-      rel_valid    <= event_done;
-      hr_rel_valid <= copy_hr || hr_out_valid;
+      rel_valid    <= event_rel || retire_take;
+      hr_rel_valid <= copy_hr || hr_out_valid || (retire_take && retire_hr);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (event_done) begin
+    if (retire_take) begin
+      rel <= retire;
+    end else if (event_rel) begin
       rel        <= '0;
       rel.func   <= queue_func(CFG, event_pd.qid);
       rel.tclass <= queue_class(CFG, event_pd.qid);
@@ -256,26 +302,47 @@ module hum_re_release
       hr_rel.ncells <= pend_out.ncells;
     end else if (hr_out_valid) begin
       hr_rel <= hr_out;
+    end else if (retire_take) begin
+      hr_rel        <= '0;
+      hr_rel.port   <= retire.port;
+      hr_rel.tclass <= retire.tclass;
+      hr_rel.ncells <= retire.ncells;
     end
   end
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Every copy that enters leaves as exactly one release.
+  // Every event leaves once, a discard as one release and a read copy as one copy
+  // count.
   logic [7:0] outstanding;
+  logic [7:0] pend_reads;  // read copies waiting for their copy count
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
+      pend_reads  <= '0;
     end else begin
       outstanding <= outstanding + 8'(read_end_valid && read_end_room) +
-          8'(discard_valid && discard_ready) - 8'(rel_valid);
+          8'(discard_valid && discard_ready) - 8'(event_rel) - 8'(outcome_valid);
+      pend_reads <= pend_reads + 8'(copy_valid && copy_ready && !event_pd.discard) -
+          8'(outcome_valid);
     end
   end
 
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding == 8'(read_count) + 8'(discard_count) + 8'(event_valid) + 8'(rel_valid));
+      outstanding == 8'(read_count) + 8'(discard_count) + 8'(event_valid) + pend_reads);
+
+  a_read_end_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_end_valid |-> read_end.discard || (read_end.pd.copies > COPY_W'(1)));
+
+  a_one_rel :
+  assert property (@(posedge clk) disable iff (!rst_n) !(event_rel && retire_take));
+
+  a_one_hr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(copy_hr) + 32'(hr_out_valid && hr_out_ready) + 32'(retire_take && retire_hr) <= 1);
 
   a_read_end_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_end_valid |-> read_end_room);

@@ -70,6 +70,15 @@ module hum_read_engine
   localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
 
+  // Must cover the link queue depth of the contexts.
+  localparam int unsigned LINK_IDX_W = $clog2(CB_RD_LAT + 5 + 4);
+
+  // Host and link entry of a replicated read copy
+  typedef struct packed {
+    logic [HOST_IDX_W-1:0] host;
+    logic [LINK_IDX_W-1:0] idx;
+  } tag_t;
+
   // Read metadata carried alongside the cell buffer latency
   typedef struct packed {
     logic [HOST_IDX_W-1:0] host;
@@ -95,6 +104,21 @@ module hum_read_engine
   logic    [     HOSTS-1:0] rd_drop;
   deq_t                     rd_pd                                                       [    HOSTS];
   logic    [     HOSTS-1:0] rd_take;
+  logic    [LINK_IDX_W-1:0] link_idx                                                    [    HOSTS];
+  logic    [     HOSTS-1:0] outcome_mine;
+  logic    [     HOSTS-1:0] retire_req;
+  rel_t                     retire_rel                                                  [    HOSTS];
+  logic    [     HOSTS-1:0] retire_hr;
+  logic    [     HOSTS-1:0] retire_take;
+
+  // RETIRE ARBITER
+  logic    [     HOSTS-1:0] retire_grant;
+  logic                     retire_grant_valid;
+  logic    [HOST_IDX_W-1:0] retire_grant_index;
+  logic                     retire_ready;
+  logic                     outcome_valid;
+  tag_t                     outcome_tag;
+  logic                     outcome_hr;
 
   // WALK ARBITER
   logic    [     HOSTS-1:0] walk_arb_req;
@@ -117,6 +141,7 @@ module hum_read_engine
   logic                     rd_handshake;
   logic                     drop_handshake;
   deq_t                     read_end;
+  tag_t                     read_end_tag;
 
   // READ PIPELINE
   logic    [ CB_RD_LAT-1:0] flight_valid;
@@ -148,30 +173,58 @@ module hum_read_engine
     assign walk_rsp_mine[h] = walk_rsp_valid && (32'(walk_rsp.tag) == h);
     assign walk_take[h] = walk_grant[h] && walk_ready;
     assign rd_take[h] = rd_grant[h] && (rd_ready || rd_drop[h]);
+    assign outcome_mine[h] = outcome_valid && (32'(outcome_tag.host) == h);
+    assign retire_take[h] = retire_grant[h] && retire_ready;
 
     hum_re_context #(
-        .CFG  (CFG),
-        .deq_t(deq_t)
+        .CFG       (CFG),
+        .deq_t     (deq_t),
+        .rel_t     (rel_t),
+        .LINK_IDX_W(LINK_IDX_W)
     ) u_context (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .push_valid   (push_valid[h]),
-        .push_pd      (deq),
-        .flr          (flr),
-        .walk_req     (walk_req[h]),
-        .walk_ptr     (walk_ptr[h]),
-        .walk_take    (walk_take[h]),
-        .walk_rsp_mine(walk_rsp_mine[h]),
-        .walk_next    (walk_rsp.next),
-        .rd_req       (rd_req[h]),
-        .rd_drop      (rd_drop[h]),
-        .rd_ptr       (rd_ptr[h]),
-        .rd_last      (rd_last[h]),
-        .rd_pd        (rd_pd[h]),
-        .rd_take      (rd_take[h]),
-        .egress_pop   (egress_pop[h])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .push_valid      (push_valid[h]),
+        .push_pd         (deq),
+        .flr             (flr),
+        .walk_req        (walk_req[h]),
+        .walk_ptr        (walk_ptr[h]),
+        .walk_take       (walk_take[h]),
+        .walk_rsp_mine   (walk_rsp_mine[h]),
+        .walk_next       (walk_rsp.next),
+        .rd_req          (rd_req[h]),
+        .rd_drop         (rd_drop[h]),
+        .rd_ptr          (rd_ptr[h]),
+        .rd_last         (rd_last[h]),
+        .rd_pd           (rd_pd[h]),
+        .rd_take         (rd_take[h]),
+        .egress_pop      (egress_pop[h]),
+        .egress_frame_end(egress_frame_end[h]),
+        .link_idx        (link_idx[h]),
+        .outcome_valid   (outcome_mine[h]),
+        .outcome_idx     (outcome_tag.idx),
+        .outcome_hr      (outcome_hr),
+        .retire_valid    (retire_req[h]),
+        .retire_rel      (retire_rel[h]),
+        .retire_hr       (retire_hr[h]),
+        .retire_take     (retire_take[h])
     );
   end
+
+  // RETIRE ARBITER
+  // Several hosts can end frames in one cycle. Their entries wait in the link queues
+  // and retire one per cycle.
+  hum_rr_arb #(
+      .N(HOSTS)
+  ) u_retire_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (retire_req),
+      .accept     (retire_grant_valid && retire_ready),
+      .grant      (retire_grant),
+      .grant_valid(retire_grant_valid),
+      .grant_index(retire_grant_index)
+  );
 
   // WALK ARBITER
   // An offer that was not taken is repeated to the same context, so the payload
@@ -319,9 +372,14 @@ module hum_read_engine
   end
 
   // RELEASE PATH
+  // A unicast copy read onto the link has nothing to do before it leaves. A
+  // replicated copy ends its count on the cell buffer at once, so its cells are freed
+  // without waiting for the host.
   always_comb begin
-    read_end         = rd_sel_pd;
-    read_end.discard = drop_handshake;
+    read_end          = rd_sel_pd;
+    read_end.discard  = drop_handshake;
+    read_end_tag.host = rd_grant_index;
+    read_end_tag.idx  = link_idx[rd_grant_index];
   end
 
   hum_re_release #(
@@ -330,12 +388,14 @@ module hum_read_engine
       .copy_t (copy_t),
       .chain_t(chain_t),
       .rel_t  (rel_t),
-      .hr_t   (hr_t)
+      .hr_t   (hr_t),
+      .tag_t  (tag_t)
   ) u_release (
       .clk           (clk),
       .rst_n         (rst_n),
-      .read_end_valid((rd_handshake && rd.last) || drop_handshake),
+      .read_end_valid((rd_handshake && rd.last && !rd.free) || drop_handshake),
       .read_end      (read_end),
+      .read_end_tag  (read_end_tag),
       .read_end_room (read_end_room),
       .discard_valid (discard_valid),
       .discard_ready (discard_ready),
@@ -348,6 +408,13 @@ module hum_read_engine
       .rcl_rd_valid  (rcl_rd_valid),
       .rcl_rd_ready  (rcl_rd_ready),
       .rcl_rd        (rcl_rd),
+      .outcome_valid (outcome_valid),
+      .outcome_tag   (outcome_tag),
+      .outcome_hr    (outcome_hr),
+      .retire_valid  (retire_grant_valid),
+      .retire_ready  (retire_ready),
+      .retire        (retire_rel[retire_grant_index]),
+      .retire_hr     (retire_hr[retire_grant_index]),
       .rel_valid     (rel_valid),
       .rel           (rel),
       .hr_rel_valid  (hr_rel_valid),
@@ -394,6 +461,17 @@ module hum_read_engine
   a_walk_rsp_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_rsp_valid |-> (32'(walk_rsp.tag) < HOSTS));
+
+  // A copy is released at most once, and only after it was dequeued.
+  logic [15:0] rel_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rel_owed <= '0;
+    else rel_owed <= rel_owed + 16'(deq_take) - 16'(rel_valid);
+  end
+
+  a_rel_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> (rel_owed != '0));
 
   a_slot_free_known :
   assert property (@(posedge clk) disable iff (!rst_n) (egress_frame_end & ~egress_pop) == '0);

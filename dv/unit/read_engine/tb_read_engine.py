@@ -48,6 +48,10 @@ class Frame:
         self.ecn = ecn
         self.copies = copies
         self.count = copies  # copy counter in the cell buffer model
+        self.freed = False  # chain returned by the copy count
+        self.any_discard = False
+        self.last_read = None  # copy whose last cell was read last
+        self.hr_due = False
 
 
 class Pd:
@@ -57,6 +61,12 @@ class Pd:
         self.func = func
         self.qid = func * CLASSES + frame.tclass
         self.discard = discard
+        self.read_end = False  # last cell read
+        self.left = False  # last beat left the host link
+
+    def rel_key(self):
+        f = self.frame
+        return (self.func, f.tclass, f.port, f.pool, len(f.cells))
 
 
 class CellBuffer:
@@ -120,6 +130,10 @@ class Bench:
         self.expect_hr = Counter()
         self.got_rel = Counter()
         self.got_hr = Counter()
+        # Releases that may have happened by now: a copy is due once its last beat
+        # has left the host link or once it was discarded.
+        self.due_rel = Counter()
+        self.due_hr = Counter()
         self.cycle = 0
         self.delivered = 0
         self.rd_count = 0
@@ -246,6 +260,8 @@ class Bench:
             if not pd.discard:
                 self.credit[pd.host] -= 1
                 self.expect_host[pd.host].append(pd)
+            else:
+                self.copy_gone(pd)
             self.presented = None
 
         slots = v(dut.slot_free)
@@ -280,6 +296,8 @@ class Bench:
                     self.errors.append(f"cell {ptr}: wrong last flag")
                 if v(dut.rd_free):
                     self.cb.release(ptr, "read")
+                elif v(dut.rd_last):
+                    self.read_ended(tag, frame)
             self.rd_rsp[self.cycle + RD_LAT] = (data, tag)
 
         if v(dut.copy_valid) and v(dut.copy_ready):
@@ -297,6 +315,8 @@ class Bench:
                     self.errors.append(f"frame {frame.uid}: copy counted past zero")
                 if last:
                     self.cb.release_chain(frame, "copy count")
+                    frame.freed = True
+                    self.check_hr_due(frame)
             when = self.cycle + COPY_LAT
             if self.copy_rsp:
                 when = max(when, self.copy_rsp[-1][0] + 1)
@@ -314,10 +334,16 @@ class Bench:
                 self.check_drop(self.unicast_pd[frame])
 
         if v(dut.rel_valid):
-            self.got_rel[(v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port),
-                          v(dut.rel_pool), v(dut.rel_ncells))] += 1
+            key = (v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port), v(dut.rel_pool),
+                   v(dut.rel_ncells))
+            self.got_rel[key] += 1
+            if self.got_rel[key] > self.due_rel[key]:
+                self.errors.append(f"cycle {self.cycle}: release {key} before its copy left")
         if v(dut.hr_valid):
-            self.got_hr[(v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))] += 1
+            key = (v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))
+            self.got_hr[key] += 1
+            if self.got_hr[key] > self.due_hr[key]:
+                self.errors.append(f"cycle {self.cycle}: headroom {key} released early")
 
         taken = v(dut.m_tvalid) & v(dut.m_tready)
         if taken:
@@ -336,6 +362,39 @@ class Bench:
                                     tclass >> (h * 3) & 7, length >> (h * 14) & 0x3FFF,
                                     ecn >> h & 1)
 
+    def copy_gone(self, pd):
+        """A copy left the link or was discarded, so its charges may be returned."""
+        f = pd.frame
+        self.due_rel[pd.rel_key()] += 1
+        if f.copies == 1:
+            if f.hr_frame:
+                self.due_hr[(f.port, f.tclass, len(f.cells))] += 1
+        elif pd.discard:
+            f.any_discard = True
+            self.check_hr_due(f)
+        else:
+            pd.left = True
+            self.check_hr_due(f)
+
+    def read_ended(self, host, frame):
+        """Last cell of a replicated copy read for a host."""
+        for pd in self.expect_host[host]:
+            if pd.frame is frame and not pd.read_end:
+                pd.read_end = True
+                frame.last_read = pd
+                return
+        self.errors.append(f"frame {frame.uid}: last cell read for host {host} with no copy")
+
+    def check_hr_due(self, f):
+        """The headroom of a replicated frame returns once its chain is freed and the
+        copy counted last has left the link, or any copy was discarded (which copy
+        was counted last is then not known here)."""
+        if not f.hr_frame or f.hr_due or not f.freed:
+            return
+        if f.any_discard or (f.last_read is not None and f.last_read.left):
+            f.hr_due = True
+            self.due_hr[(f.port, f.tclass, len(f.cells))] += 1
+
     def check_drop(self, pd):
         """A reclaimed PD that was not flushed must be a waiting frame of an FLR."""
         if pd.discard:
@@ -350,6 +409,7 @@ class Bench:
             self.errors.append(f"frame {pd.frame.uid}: dropped in mid-stream")
         queue.remove(pd)
         self.dropped += 1
+        self.copy_gone(pd)
 
     def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
         self.beats[h] += 1
@@ -370,6 +430,7 @@ class Bench:
         if (func, tclass, length, ecn) != (pd.func, f.tclass, f.length, int(f.ecn)):
             self.errors.append(f"{where}: sideband {(func, tclass, length, ecn)}")
         if is_last:
+            self.copy_gone(pd)
             self.expect_host[h].popleft()
             self.beat_index[h] = 0
             self.delivered += 1
@@ -557,3 +618,35 @@ async def rate_64_bytes_one_host(dut):
     await run_bench(bench, 100000, window=(200, 2500))
     dut._log.info("64-byte frames on one host: %.3f frames per cycle", bench.rate_beats[0])
     assert bench.rate_beats[0] >= 0.83, f"{bench.rate_beats[0]:.3f} frames per cycle"
+
+
+@cocotb.test()
+async def held_frames_keep_charges(dut):
+    """Frames waiting in a stopped host's output keep their charges until they leave."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[0] = 0.0
+    bench = make(dut, 10, frames=200, lengths=[64, 100], copy_prob=0.3, hosts=[0],
+                 ready_prob=ready)
+
+    # Host 0 holds tready low until its output is full and the reads have stopped.
+    for _ in range(400):
+        bench.drive()
+        await Timer(1, unit="ns")
+        bench.sample()
+        bench.cycle += 1
+        await FallingEdge(dut.clk)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    # One-cell frames, so the output holds one frame per beat.
+    read = [pd for pd in bench.expect_host[0]
+            if pd.read_end or (pd.frame.copies == 1 and pd.frame.cells[0] not in bench.cb.owner)]
+    dut._log.info("%d frames read and waiting in the host output", len(read))
+    assert len(read) >= 6, f"only {len(read)} frames read before the host stopped"
+    assert bench.beats[0] == 0, "host 0 took a beat with tready low"
+    assert sum(bench.got_rel.values()) == 0, f"{sum(bench.got_rel.values())} early releases"
+    assert sum(bench.got_hr.values()) == 0, f"{sum(bench.got_hr.values())} early headroom"
+
+    # The host then drains, and every charge returns as its frame leaves.
+    bench.ready_prob[0] = 0.5
+    await run_bench(bench, 200000)
+    assert sum(bench.got_rel.values()) == sum(bench.expect_rel.values())
