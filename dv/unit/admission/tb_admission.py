@@ -408,3 +408,91 @@ async def test_one_decision_per_cycle(dut):
     # Fill of the pipeline plus one cycle per copy
     assert cycles <= len(frames) + 10, f"{len(frames)} copies took {cycles} cycles"
     assert all(kind == EV_ADMIT for _, kind in env.events[ev_base:])
+
+
+async def headroom_fill(dut, seed, headroom):
+    """Fills the headroom of one lossless port and priority to its limit with the read side
+    held, then checks that the next lossless copies are refused and that the freed
+    headroom can be filled again to exactly the same limit."""
+    env = AdmEnv(dut, seed, 4096, 4000)
+    b = env.b
+    rng = env.rng
+    port, lossless, lossy = 0, b.classes - 1, 0
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.min[1] = 10
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = headroom
+    env.configure(cfg)
+    await env.start()
+    funcs = list(range(b.functions))
+
+    def lossless_frame(targets, length):
+        return env.frame(sorted(targets), lossless, length, port)
+
+    def hr_used():
+        return unpack(int(dut.u_acct.port_hr_used.value), b.ports * b.classes)[
+            port * b.classes + lossless]
+
+    # lossy frames take the MIN of function 1, then nothing else fits outside headroom
+    await env.burst([env.frame([1], lossy, 128 * 5) for _ in range(2)]
+                    + [env.frame([rng.choice(funcs)], lossy, 64) for _ in range(3)])
+
+    # fill with jumbo, 129-byte and replicated 64-byte frames, back to back
+    fill = [lossless_frame([2], 9216), lossless_frame([b.funcs_per_host + 2], 9216)]
+    fill += [lossless_frame([rng.choice(funcs)], 129) for _ in range(126)]
+    fill += [lossless_frame(rng.sample(funcs, 6), 64) for _ in range(10)]
+    fill += [lossless_frame([rng.choice(funcs)], 64) for _ in range(10)]
+    charged = 0
+    kept = []
+    for fr in fill:
+        n = b.cells(fr.length)
+        if charged + n <= headroom:
+            charged += n
+            kept.append(fr)
+    assert charged == headroom, f"setup: the fill charges {charged} of {headroom} cells"
+    events = len(env.events)
+    await env.burst(kept)
+    kinds = [kind for _, kind in env.events[events:]]
+    assert kinds == [EV_ADMIT] * len(kinds), f"copies refused with headroom left: {kinds}"
+    assert hr_used() == charged, f"headroom {hr_used()} cells after the fill, {charged} charged"
+
+    # everything past the limit is a lossless drop, replicated or not
+    over = [lossless_frame([29], 64), lossless_frame([rng.choice(funcs)], 129),
+            lossless_frame(rng.sample(funcs, 4), 64)]
+    events = len(env.events)
+    await env.burst(over)
+    kinds = [kind for _, kind in env.events[events:]]
+    assert kinds == [EV_DROP_LOSSLESS] * len(kinds), f"copies past a full headroom: {kinds}"
+    assert hr_used() == charged, f"headroom {hr_used()} cells after refusals, {charged} charged"
+
+    # the read side returns every frame, then the headroom fills once more, away from
+    # the MIN of function 1 that is now free
+    await env.release(1.0)
+    assert hr_used() == 0, f"headroom {hr_used()} cells with every frame returned"
+    funcs.remove(1)
+    again = [lossless_frame([rng.choice(funcs)], 9216) for _ in range(headroom // 72)]
+    again += [lossless_frame([rng.choice(funcs)], 256) for _ in range((headroom % 72) // 2)]
+    again += [lossless_frame([rng.choice(funcs)], 64) for _ in range(headroom % 2)]
+    tail = lossless_frame([rng.choice(funcs)], 60)
+    events = len(env.events)
+    await env.burst(again + [tail])
+    kinds = [kind for _, kind in env.events[events:]]
+    assert kinds == [EV_ADMIT] * len(again) + [EV_DROP_LOSSLESS], \
+        f"refill to {headroom} cells: {kinds}"
+    assert hr_used() == headroom, f"headroom {hr_used()} cells after the refill"
+    await env.release(1.0)
+    assert env.model.idle(), "model still holds charges after every copy was released"
+
+
+@cocotb.test()
+async def test_headroom_default_fill(dut):
+    """The default headroom of 416 cells fills exactly and refuses the next copy."""
+    await headroom_fill(dut, 16, 416)
+
+
+@cocotb.test()
+async def test_headroom_small_fill(dut):
+    """A headroom of two cells holds one two-cell frame and refuses every later copy."""
+    await headroom_fill(dut, 17, 2)
