@@ -205,6 +205,10 @@ module hum_rx_host_sched
 
   // DECISION
   // A winner that lost its eligibility during the search is dropped uncharged.
+  // So is a winner whose charge was divided from a weight other than its active
+  // one, because a weight commit restarts the divider sweep and the new charge
+  // can take a whole sweep to arrive. The search repeats until it has.
+  logic [      NF-1:0] charge_stale;
   logic [   TAG_W-1:0] win_tag;
   logic [WEIGHT_W-1:0] win_divisor;
   logic [  WEIGHT_W:0] residue_sum;
@@ -212,7 +216,13 @@ module hum_rx_host_sched
   logic [WEIGHT_W-1:0] residue_next;
   logic [   TAG_W-1:0] tag_next;
 
-  assign turn_push = sel_valid && sel_found && eligible[sel_index];
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      charge_stale[l] = (divisor[l] != ((func_weight[l] == '0) ? WEIGHT_W'(1) : func_weight[l]));
+    end
+  end
+
+  assign turn_push = sel_valid && sel_found && eligible[sel_index] && !charge_stale[sel_index];
   assign win_tag = tag[sel_index];
   assign win_divisor = divisor[sel_index];
   assign residue_sum = {1'b0, residue[sel_index]} + {1'b0, rem[sel_index]};

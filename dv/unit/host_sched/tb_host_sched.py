@@ -526,6 +526,29 @@ async def weight_commit(dut):
 
 
 @cocotb.test()
+async def weight_commit_charge(dut):
+    """Decisions right after a weight commit are charged at the new weight, also for the
+    function that the divider sweep reaches last."""
+    last = NF - 1
+    old = [4] * NF
+    old[last] = 200
+    env = Env(dut, weights=old, seed=18)
+    funcs = [0, last]
+    backlog_all(env, funcs, lambda f: repeat([1024]))
+    await env.start()
+    env.watch = set(funcs)
+    await settle(env, 2000)
+    new = list(old)
+    new[last] = 1
+    await env.commit(new)
+    # Turns decided before the commit drain first.
+    await settle(env, 100)
+    start = len(env.service)
+    await settle(env, 17 * NF + 2000)
+    check_fairness(env, start, funcs, "right after a weight commit")
+
+
+@cocotb.test()
 async def descriptors_and_overflow(dut):
     """Grants stop at the descriptor count, and the counters saturate with a flag."""
     env = Env(dut, weights=[1] * NF, pcie_every=0, seed=17)
