@@ -178,7 +178,8 @@ module hum_re_release
     end
   end
 
-  // A copy count of one or zero is unicast and frees cells as they are read.
+  // A copy count of one or zero is unicast and frees cells as they are read, so a
+  // unicast event is always a discard.
   assign event_replicated = (event_pd.pd.copies > COPY_W'(1));
   assign event_hr = !event_replicated && event_pd.pd.hr_frame;
   assign hr_room = (hr_count != HR_CNT_W'(HR_DEPTH));
@@ -186,17 +187,9 @@ module hum_re_release
   // Valid is raised only with room for the follow-up, and that room can only grow
   // until this stage takes it, so valid never drops before the handshake.
   assign copy_valid = event_valid && event_replicated && pend_in_ready;
-  assign rcl_rd_valid = event_valid && !event_replicated && event_pd.discard &&
-      (!event_hr || hr_room);
-
-  always_comb begin
-    event_done = 1'b0;
-    if (event_valid) begin
-      if (event_replicated) event_done = copy_valid && copy_ready;
-      else if (event_pd.discard) event_done = rcl_rd_valid && rcl_rd_ready;
-      else event_done = !event_hr || hr_room;
-    end
-  end
+  assign rcl_rd_valid = event_valid && !event_replicated && (!event_hr || hr_room);
+  assign event_done = event_replicated ? (copy_valid && copy_ready) :
+      (rcl_rd_valid && rcl_rd_ready);
 
   always_comb begin
     copy          = '0;
