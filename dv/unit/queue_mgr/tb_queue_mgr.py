@@ -336,3 +336,23 @@ async def test_full_rate(dut):
     assert enq_rate >= 0.99, "enqueue below one per cycle"
     assert deq_rate >= 0.83, "dequeue below the budget"
     assert stream_rate >= 0.95, "one queue does not stream at one frame per cycle"
+
+
+@cocotb.test()
+async def test_pcie_wide_credit(dut):
+    """A grant waiting for PCIe credit resumes when the credit has its top bit set."""
+    env = QmEnv(dut, config_from_env(), seed=16)
+    await env.start()
+    out = 1
+    q = owned(env, out)[0]
+    await preload(env, [(q, 1500)] * 4)
+    env.pcie[out] = 0
+    env.scheduler = directed_scheduler(env, [(env.cycle, out, q, 30000, 100)])
+    await env.run(50)
+    assert env.deq_idx[q] == 0 and env.grant_active[out] is not None, "grant did not wait"
+    env.pcie[out] = 1 << 15
+    await env.run(100)
+    got = [(qid, frames, reason) for _, _, qid, frames, _, reason in env.done_log]
+    assert got == [(q, 4, "EMPTY")], f"grant ends {got}, expected four frames then empty"
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
