@@ -68,12 +68,14 @@ set summary [list cells [llength $cells] macros [llength $macros]]
 lappend summary {*}[timing_report $out raw]
 
 # FANOUT BUFFERING
-# abc sizes and buffers only the logic it maps, so a net that fans out to many
-# RAM macro pins, or straight from a register, is left with one driver. The
-# resizer adds the buffer trees that any layout flow would, with no wire load.
+# abc buffers only inside the logic it maps and sees every output net as one
+# light load, so a net that fans out to hundreds of RAM macro pins is left with
+# one small driver. Gain buffering adds the trees that any layout flow would,
+# with no wire load because nothing is placed. The synthesis buffers stay,
+# because removing them first makes the largest units take over ten minutes.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-repair_design
-lappend summary buffers [expr {[llength [get_cells *]] - [llength $cells]}]
+repair_design -pre_placement
+lappend summary cells_buffered [llength [get_cells *]]
 lappend summary {*}[timing_report $out buffered]
 
 set file [open $out/sta.txt w]

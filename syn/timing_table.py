@@ -68,8 +68,12 @@ def main():
                 reason = "did not run" if sta is None else f"exited with {sta[0]}"
                 problems.append(f"{build} {unit}: timing {reason}")
                 continue
-            summary = read_summary(unit_dir)
-            start, end, levels = worst_path(unit_dir)
+            try:
+                summary = read_summary(unit_dir)
+                start, end, levels = worst_path(unit_dir)
+            except (OSError, KeyError, IndexError, ValueError) as error:
+                problems.append(f"{build} {unit}: timing results unreadable ({error})")
+                continue
             wns = float(summary["wns_buffered_ps"])
             rows.append(
                 [
@@ -77,7 +81,7 @@ def main():
                     unit,
                     summary["cells"],
                     summary["macros"],
-                    summary["buffers"],
+                    summary["cells_buffered"],
                     f"{float(summary['wns_raw_ps']):.0f}",
                     f"{wns:.0f}",
                     f"{float(summary['tns_buffered_ps']):.0f}",
@@ -97,7 +101,7 @@ def main():
 
     # Slack is given before (raw) and after fanout buffering, and only the
     # buffered figure decides the result.
-    header = ["build", "unit", "cells", "macros", "buffers", "wns_raw_ps", "wns_ps",
+    header = ["build", "unit", "cells", "macros", "cells_buf", "wns_raw_ps", "wns_ps",
               "tns_ps", "failing", "levels", "start", "end", "synth_s", "sta_s"]
     widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
