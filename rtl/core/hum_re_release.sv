@@ -258,8 +258,8 @@ module hum_re_release
 
   // ACCOUNT OUTPUTS
   // A copy count cannot wait, so it takes the headroom output first, then the queued
-  // headroom of discards. A discard in the event stage holds the copy output, so
-  // retires wait for it and both never release in one cycle.
+  // headroom of discards, then a retire. A discard in the event stage owns the account
+  // output while it is there, so a retire waits for it.
   assign copy_hr = copy_rsp_valid && pend_out.discard && copy_rsp_last && pend_out.hr_frame;
   assign hr_out_ready = !copy_hr;
   assign event_rel = event_done && event_pd.discard;
