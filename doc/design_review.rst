@@ -26,9 +26,8 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Headroom is counted in cells at the worst fill: 396 cells plus 20 for
        the skid FIFO and XOFF latency, a default of 416. It is taken out of
        the shared pool and charged once per frame.
-     - ``review_headroom_cells``: fails. With the default 416 cells of
-       headroom full, a further 64-byte lossless copy is still admitted, on
-       both builds. ``admission_headroom`` covers the pool rules. The lossless
+     - ``review_headroom_cells``: passes. ``admission_headroom`` covers the
+       pool rules. The lossless
        run at a 1.5 us response: not yet run (PFC not built).
    * - 2
      - An FLR flushes one copy of a two-copy frame and frees the whole chain

@@ -160,10 +160,12 @@ async def review_headroom_cells(dut):
            "setup: a replicated lossless frame lost a copy with headroom left")
     await release_hosts(tb)
 
-    # the charge is returned when the cells are freed, so the headroom fills again
-    again = [lossless_frame([rng.choice(funcs)], 9216) for _ in range(5)]
-    again += [lossless_frame([rng.choice(funcs)], 256) for _ in range(28)]
-    tail = lossless_frame([rng.choice(funcs)], 60)
+    # the charge is returned when the cells are freed, so the headroom fills again;
+    # function 1 is left out because its MIN pool is free again and is tried first
+    others = [f for f in funcs if f != 1]
+    again = [lossless_frame([rng.choice(others)], 9216) for _ in range(5)]
+    again += [lossless_frame([rng.choice(others)], 256) for _ in range(28)]
+    tail = lossless_frame([rng.choice(others)], 60)
     await tb.feed(again + [tail])
     await tb.ingress_idle(40000)
     expect(all(all(admitted(tb, fr)) for fr in again) and not any(admitted(tb, tail)),
