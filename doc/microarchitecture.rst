@@ -139,11 +139,13 @@ Read engine and accounts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rel`` (pulse, ``acct_copy_t``)
-  A copy's charges, released when its last cell has been read or it has been
-  discarded.
+  A copy's charges, released when its last beat has left the host link, or
+  when it has been discarded. Cells are still freed as they are read, so the
+  accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released when its chain is freed.
+  A frame's port headroom charge, released once its chain is freed and, for a
+  copy sent to a host, that copy has left the link.
 
 Registers
 ~~~~~~~~~
