@@ -1,0 +1,376 @@
+Timing probe
+============
+
+We synthesize every receive-path unit on its own onto ASAP7 and time it
+register to register at 360 MHz (2,780 ps). The probe shows which paths need
+another pipeline stage long before a layout exists. There are no wires and no
+clock skew in these figures, so the slack left here is the margin that wire
+delay and skew will take.
+
+What is run
+-----------
+
+``make synth`` runs the probe on both builds and prints one table. Each unit
+goes through the same steps.
+
+* Yosys 0.69 reads ``rtl/hum.f`` and ``syn/hum_macros.f`` with ``read_slang``,
+  ``-D HUM_RAM_MACROS`` and the unit as top. The build is chosen with
+  ``-G``, for example ``-G CFG=hum_pkg::HUM_CFG_SMALL``, so no wrapper is
+  needed. RAMs over 4,096 bits become ``fakeram7_*`` and ``fakeregfile_*``
+  macros, read as black boxes from their Liberty files.
+* ``synth -flatten -booth -noabc``, then ``dfflibmap`` and ``abc -D 2780`` on
+  the ASAP7 7.5-track RVT libraries of the slow corner (SS, 0.63 V, 100 C,
+  NLDM): ``AO``, ``OA`` and ``SIMPLE`` of 2021-11-20, ``INVBUF`` of 2022-01-22
+  and ``SEQ`` of 2022-01-23. These are the files the ASAP7 platform uses at
+  its WC corner. The cells the platform never places (``*x1p*``, ``*xp*``,
+  ``SDF*``, ``ICG*``) are kept out. abc sees a ``BUFx2`` driver and a 3.9 fF
+  load on every output.
+* OpenSTA, inside OpenROAD 26Q2, times the netlist with an ideal 2,780 ps
+  clock and no input or output delays, so only paths from a register or a
+  macro to a register or a macro are checked. The reset port is a false path.
+* The netlist is timed twice. The raw figure is the Yosys netlist as it
+  stands. The buffered figure follows ``repair_design -pre_placement``, which
+  adds gain-based buffer trees with no wire load, because nothing is placed.
+
+The buffered figure decides the result. abc sees each output net as a single
+light load, so a net that feeds the same pin of 256 macros (the write data of
+a tiled RAM, for example) keeps one small driver and shows several
+nanoseconds of slew in the raw figure. Any layout flow buffers such a net.
+Gain buffering also adds buffers on nets that abc had already buffered, which
+costs up to about 320 ps on some units, so the buffered figure is slightly
+pessimistic where the raw figure is close to it.
+
+The macro Liberty files have one nominal corner with a fixed 218 ps clock to
+read data and 50 ps of setup. These were used as they are, without derating
+to the slow corner.
+
+What is not run
+---------------
+
+* No floorplan, placement, clock tree or routing, and so no wire load,
+  parasitics or clock skew.
+* No hold, recovery or removal checks. The reset is unbuffered before
+  placement.
+* No paths through unit ports, so paths between units are not seen.
+* No timing-driven resizing (``repair_timing``) and no other corner.
+
+Results
+-------
+
+Cells counts the mapped cells and macros before gain buffering. Slack is in
+picoseconds, raw and after buffering. The worst path after buffering is given
+by its start and end registers, or by the RAM wrapper that holds the macro.
+
+Small build
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Raw slack
+     - Slack
+     - Worst path
+     - Cause
+   * - ``hum_wfq_selector``
+     - 4,821
+     - 0
+     - 1,838
+     - 1,803
+     - ``g_stage[1].g_keys.key_q`` to ``g_stage[2].mask_q``
+     - One three-slice stage of the minimum search over 17 keys
+   * - ``hum_rx_host_sched``
+     - 31,172
+     - 0
+     - 1,117
+     - 796
+     - ``turn_func`` to ``credit``
+     - 17:1 credit mux on the turn function, 18-bit subtract and clamp,
+       written back
+   * - ``hum_queue_mgr``
+     - 47,479
+     - 72
+     - 1,085
+     - 991
+     - PD bank 3 RAM to ``pd_avail``
+     - PD read data sets the cells taken from the PCIe credit and the PD free
+       count in the same cycle
+   * - ``hum_cell_buffer``
+     - 65,250
+     - 112
+     - 844
+     - 772
+     - Link RAM of bank 2 to ``g_bank[7].u_link_bank.buf_next``
+     - Link read data through the row and bank muxes into another bank's
+       next-pointer buffer
+   * - ``hum_rx_ingress``
+     - 85,055
+     - 0
+     - 1,920
+     - 1,862
+     - ``u_skid.rd_ptr`` to ``skid_count``
+     - Skid FIFO occupancy update
+   * - ``hum_rx_admission``
+     - 27,958
+     - 0
+     - 1,277
+     - 1,038
+     - ``s1`` to ``r_shared_used``
+     - 34:1 mux of the function's shared-pool counter
+   * - ``hum_acct``
+     - 42,753
+     - 0
+     - 1,583
+     - 1,467
+     - ``rel_q`` to ``func_headroom_used``
+     - Function decode of the release record, 16-bit subtract in every
+       function counter
+   * - ``hum_read_engine``
+     - 18,470
+     - 0
+     - 1,810
+     - 1,712
+     - ``g_context[1].u_context.ptrq_rd_idx`` to
+       ``u_release.u_read_ends.wr_ptr``
+     - Pointer queue read select into the read-end FIFO
+   * - ``hum_rx_host_egress``
+     - 40,914
+     - 0
+     - 2,218
+     - 2,127
+     - ``count`` to ``u_beats.slots``
+     - Slot write enables fanned out to 1,024 data bits
+   * - ``hum_csr``
+     - 67,064
+     - 0
+     - 1,040
+     - 791
+     - ``count_q`` to ``count_q``
+     - 64-bit counter increment
+
+Large build
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Raw slack
+     - Slack
+     - Worst path
+     - Cause
+   * - ``hum_wfq_selector``
+     - 16,349
+     - 0
+     - 1,119
+     - 957
+     - ``g_stage[6].ptr_q`` to ``out_index``
+     - Tie break from the pointer over 65 candidates, then the index encode
+   * - ``hum_rx_host_sched``
+     - 160,673
+     - 0
+     - 719
+     - 517
+     - ``turn_func`` to ``deficit``
+     - Class deficit of the turn function picked from 65 x 8, subtract,
+       written back. Synthesis takes 619 s, over the limit.
+   * - ``hum_queue_mgr``
+     - 68,446
+     - 587
+     - -7,770
+     - 543
+     - Row register of PD bank 3 to the RAM of PD bank 1
+     - PD read data through the row mux of one bank is written into another
+       bank in the same cycle
+   * - ``hum_cell_buffer``
+     - 307,055
+     - 784
+     - -6,433
+     - 724
+     - Link RAM of bank 0 to ``g_bank[10].u_link_bank.buf_next``
+     - Link read data (2048x39 macro) through the 16-bank mux into another
+       bank's next-pointer buffer
+   * - ``hum_rx_ingress``
+     - 103,350
+     - 0
+     - 1,848
+     - 1,821
+     - ``in_last`` to ``u_skid.slots``
+     - Input beat fanned out to the 16 skid slots
+   * - ``hum_rx_admission``
+     - 42,776
+     - 4
+     - 1,086
+     - 973
+     - ``remaining`` to ``remaining``
+     - Lowest set bit of the 260-bit copy bitmap by prefix OR, and its zero
+       test
+   * - ``hum_acct``
+     - 146,902
+     - 51
+     - 612
+     - 1,301
+     - ``rel_q`` to ``func_shared_used``
+     - 260-way function decode of the release record, 16-bit subtract in
+       every function counter
+   * - ``hum_read_engine``
+     - 18,500
+     - 0
+     - 1,708
+     - 1,538
+     - ``g_context[3].u_context.ptrq_rd_idx`` to
+       ``u_release.u_read_ends.slots``
+     - Pointer queue read select into the read-end FIFO
+   * - ``hum_rx_host_egress``
+     - 40,617
+     - 0
+     - 2,204
+     - 2,109
+     - ``count`` to ``u_beats.slots``
+     - Slot write enables fanned out to 1,024 data bits
+   * - ``hum_csr``
+     - 76,568
+     - 0
+     - 1,037
+     - 793
+     - ``count_q`` to ``count_q``
+     - 64-bit counter increment
+
+Critical paths
+--------------
+
+No unit misses 2,780 ps after buffering, in either build. The tightest paths
+are these.
+
+* Host scheduler, large build (517 ps). ``turn_func`` selects one of 65
+  functions and then one of eight class deficits, the charge is subtracted and
+  the result is written back, all in one cycle. The small build has 796 ps on
+  the matching credit path. This is the first place to add a stage.
+* Queue manager, large build (543 ps). The PD store reads a PD from one bank
+  through the registered row select of its tiled RAM and writes it into
+  another bank in the same cycle. The write data then drives every macro row of
+  the target bank.
+* Cell buffer, large build (724 ps). A link word read from a 2048x39 macro
+  (218 ps clock to data) passes the row mux and the 16-bank mux into the
+  next-pointer buffer of another bank.
+* Registers (791 ps). The 64-bit event counters increment in one cycle. The
+  counter width does not change with the build.
+
+In the raw netlists of the large queue manager and cell buffer, about 4,000
+to 6,000 endpoints fail by up to 7.8 ns. Every one of these ends at a RAM
+macro input whose net feeds the same pin of up to 256 macros from one small
+cell (the write address of the free list and the write data of the copy
+counts, for example). Gain buffering clears all of them. The accounts unit
+shows the same effect in reverse, because its worst raw path is the
+read-add-write of the released counts RAM, which buffering lifts from 612 ps
+to well over 1 ns.
+
+The worst register and signal names come from the netlist, in which every
+register keeps the name of the signal it holds and a RAM macro is shown by the
+wrapper around it. The logic between them is renamed by abc, so the cause
+column is taken from the RTL on either side.
+
+Run times
+---------
+
+Wall-clock times are from an 8-core machine shared with simulations, so they
+vary by a factor of two from run to run. The small build takes about 7 minutes
+with four units side by side. A unit takes under 1 GB in Yosys and under 2 GB
+in OpenROAD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Small synthesis (s)
+     - Small timing (s)
+     - Large synthesis (s)
+     - Large timing (s)
+   * - ``hum_wfq_selector``
+     - 8
+     - 13
+     - 22
+     - 29
+   * - ``hum_rx_host_sched``
+     - 126
+     - 59
+     - 619
+     - 214
+   * - ``hum_queue_mgr``
+     - 153
+     - 87
+     - 432
+     - 229
+   * - ``hum_cell_buffer``
+     - 140
+     - 123
+     - 350
+     - 522
+   * - ``hum_rx_ingress``
+     - 120
+     - 132
+     - 65
+     - 195
+   * - ``hum_rx_admission``
+     - 52
+     - 43
+     - 49
+     - 101
+   * - ``hum_acct``
+     - 56
+     - 62
+     - 213
+     - 301
+   * - ``hum_read_engine``
+     - 25
+     - 24
+     - 19
+     - 41
+   * - ``hum_rx_host_egress``
+     - 24
+     - 48
+     - 20
+     - 85
+   * - ``hum_csr``
+     - 75
+     - 72
+     - 91
+     - 145
+
+The large host scheduler spends almost all of its time in abc and does not
+finish within the 600 s limit, so ``make synth`` reports it as timed out.
+Its figures above come from one run with a 1,800 s limit. The timing of the
+large cell buffer takes between 200 s and 600 s depending on the load, most of
+it in gain buffering.
+
+Running the probe
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SYN_BUILDS``
+     - ``small large``
+     - Builds to run.
+   * - ``SYNTH_JOBS``
+     - 4
+     - Units run side by side. A large unit takes under 1 GB.
+   * - ``SYNTH_LIMIT``
+     - 600
+     - Seconds allowed for each of synthesis and timing of one unit.
+
+A single unit runs with ``make synth-small-hum_acct``. Its netlist, cell
+statistics and reports are placed in ``build/synth/<build>/<unit>/``:
+``timing_raw.rpt`` and ``timing_buffered.rpt`` hold the worst slack, the ten
+worst endpoints and the three worst paths in full.
+
+``make synth`` fails when a tool is missing, when a step of any unit fails or
+runs out of time, when a unit's results are missing and when any unit has
+negative slack after buffering. It lists every such unit on the way out.
