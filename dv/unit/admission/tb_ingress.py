@@ -24,7 +24,7 @@ def last_keep(length):
 class Case:
     """One frame as sent, with the outcome the rules give for it."""
 
-    def __init__(self, fid, length, beats, keeps, user, bitmap, tclass, keep_decision):
+    def __init__(self, fid, length, beats, keeps, user, bitmap, tclass, keep_decision, port):
         self.fid = fid
         self.length = length
         self.beats = beats
@@ -33,9 +33,11 @@ class Case:
         self.bitmap = bitmap
         self.tclass = tclass
         self.keep_decision = keep_decision
+        self.port = port
         n = cells(length)
         self.n = n
-        self.bad = (length < 60 or length > 9216 or bitmap == 0 or tclass >= CLASSES)
+        self.bad = (length < 60 or length > 9216 or bitmap == 0 or tclass >= CLASSES
+                    or port >= PORTS)
         fault = user or beats != n
         for i, k in enumerate(keeps):
             if i < beats - 1 and k != ALL_KEEP:
@@ -46,7 +48,7 @@ class Case:
         self.written = min(beats, n)
 
 
-def make_case(rng, fid):
+def make_case(rng, fid, port=0):
     length = rng.choice([60, 64, 128, 129, 300, 1500, rng.randint(60, 9216)])
     n = cells(length)
     kind = rng.choice(["good"] * 6 + ["long", "short", "keep", "user", "bad", "refused"])
@@ -69,13 +71,15 @@ def make_case(rng, fid):
         else:
             tclass = CLASSES + rng.randrange(4)
     return Case(fid, length, beats, keeps, kind == "user", bitmap, tclass,
-                kind != "refused")
+                kind != "refused", port)
 
 
 @cocotb.test()
 async def test_ingress_checks(dut):
     rng = random.Random(21)
-    cases = [make_case(rng, i) for i in range(300)]
+    # Every twentieth frame names the first port past the build's own, which is a
+    # descriptor error whatever else the frame carries.
+    cases = [make_case(rng, i, PORTS if i % 20 == 7 else 0) for i in range(300)]
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -120,7 +124,7 @@ async def test_ingress_checks(dut):
             dut.s_rx_tkeep.value = c.keeps[i]
             dut.s_rx_tlast.value = int(i == c.beats - 1)
             dut.s_rx_tuser.value = int(c.user and i == c.beats - 1)
-            dut.s_rx_port.value = 0
+            dut.s_rx_port.value = c.port
             dut.s_rx_bitmap.value = c.bitmap
             dut.s_rx_class.value = c.tclass % 8
             dut.s_rx_len.value = c.length
@@ -183,6 +187,9 @@ async def test_ingress_checks(dut):
     assert rets == want_rets, "returned reservations differ"
     want_errors = sum(1 for c in cases if c.bad or c.fault)
     assert errors == want_errors, f"{errors} error events, rules give {want_errors}"
-    dut._log.info("%d frames: %d kept, %d dropped at end, %d descriptor errors, %d refused",
-                  len(cases), len(want_eops), len(want_rcls), sum(c.bad for c in cases),
+    port_errors = sum(1 for c in cases if c.port >= PORTS)
+    assert port_errors > 0, "no frame named a port past the build's own"
+    dut._log.info("%d frames: %d kept, %d dropped at end, %d descriptor errors (%d by port), "
+                  "%d refused", len(cases), len(want_eops), len(want_rcls),
+                  sum(c.bad for c in cases), port_errors,
                   sum(1 for c in cases if not c.bad and not c.keep_decision))
