@@ -57,7 +57,7 @@ async def preload(env, items):
     await env.run(4)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_random_traffic(dut):
     """Random enqueues over every queue with concurrent grants on every output."""
     env = QmEnv(dut, config_from_env(), seed=11)
@@ -83,7 +83,7 @@ async def test_random_traffic(dut):
         assert s[reason] > 0, f"no grant ended by {reason}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_same_cycle_enqueue(dut):
     """An enqueue meets the dequeue that empties a one-frame queue, at every offset."""
     env = QmEnv(dut, config_from_env(), seed=12)
@@ -125,7 +125,7 @@ async def test_same_cycle_enqueue(dut):
         assert count > 0, f"case {name} never happened"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_grant_ends(dut):
     """Grants end by credit, by descriptors and by an empty queue, with exact counts."""
     env = QmEnv(dut, config_from_env(), seed=13)
@@ -152,7 +152,7 @@ async def test_grant_ends(dut):
     await env.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_pcie_wait(dut):
     """A grant short of PCIe credit waits without ending and holds up only its output."""
     env = QmEnv(dut, config_from_env(), seed=14)
@@ -202,7 +202,7 @@ async def test_pcie_wait(dut):
     await env.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_slot_credits(dut):
     """An output sends only against its slots, one more PD per returned slot."""
     env = QmEnv(dut, config_from_env(), seed=15)
@@ -228,7 +228,7 @@ async def test_slot_credits(dut):
     await env.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_flush(dut):
     """A flush discards one queue while every output streams, and waits for a grant on it."""
     env = QmEnv(dut, config_from_env(), seed=16)
@@ -274,7 +274,7 @@ async def test_flush(dut):
     assert env.stats["discard"] >= 40
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_pd_exhaustion(dut):
     """pd_avail counts down to zero, enqueue stops there, and dequeues give PDs back."""
     env = QmEnv(dut, config_from_env(), seed=17)
@@ -301,7 +301,7 @@ async def test_pd_exhaustion(dut):
     await env.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_full_rate(dut):
     """Measures enqueues and dequeues per cycle with every output busy, and one stream."""
     env = QmEnv(dut, config_from_env(), seed=18)
@@ -338,7 +338,7 @@ async def test_full_rate(dut):
     assert stream_rate >= 0.95, "one queue does not stream at one frame per cycle"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_pcie_wide_credit(dut):
     """A grant waiting for PCIe credit resumes when the credit has its top bit set."""
     env = QmEnv(dut, config_from_env(), seed=16)
