@@ -179,11 +179,11 @@ Large build
      - Class deficit of the turn function picked from 65 x 8, subtract,
        written back. Synthesis takes 619 s, over the limit.
    * - ``hum_queue_mgr``
-     - 68,446
+     - 68,437
      - 587
-     - -7,770
-     - 543
-     - Row register of PD bank 3 to the RAM of PD bank 1
+     - -7,766
+     - 486
+     - Row register of PD bank 5 to the RAM of PD bank 1
      - PD read data through the row mux of one bank is written into another
        bank in the same cycle
    * - ``hum_cell_buffer``
@@ -218,18 +218,18 @@ Large build
      - 260-way function decode of the release record, 16-bit subtract in
        every function counter
    * - ``hum_read_engine``
-     - 18,500
+     - 35,917
      - 0
-     - 1,708
-     - 1,538
-     - ``g_context[3].u_context.ptrq_rd_idx`` to
-       ``u_release.u_read_ends.slots``
+     - 1,588
+     - 1,477
+     - ``g_context[0].u_context.ptrq_rd_idx`` to
+       ``u_release.u_read_ends.wr_ptr``
      - Pointer queue read select into the read-end FIFO
    * - ``hum_rx_host_egress``
-     - 40,617
+     - 40,914
      - 0
-     - 2,204
-     - 2,109
+     - 2,218
+     - 2,127
      - ``count`` to ``u_beats.slots``
      - Slot write enables fanned out to 1,024 data bits
    * - ``hum_csr``
@@ -246,28 +246,28 @@ Critical paths
 No unit misses 2,780 ps after buffering, in either build. The tightest paths
 are these.
 
-* Host scheduler, large build (517 ps). ``turn_func`` selects one of 65
-  functions and then one of eight class deficits, the charge is subtracted and
-  the result is written back, all in one cycle. The small build has 796 ps on
-  the matching credit path. This is the first place to add a stage.
-* Queue manager, large build (543 ps). The PD store reads a PD from one bank
+* Queue manager, large build (486 ps). The PD store reads a PD from one bank
   through the registered row select of its tiled RAM and writes it into
   another bank in the same cycle. The write data then drives every macro row of
   the target bank.
+* Host scheduler, large build (517 ps). ``turn_func`` selects one of 65
+  functions and then one of eight class deficits, the charge is subtracted and
+  the result is written back, all in one cycle. The small build has 796 ps on
+  the matching credit path.
 * Cell buffer, large build (724 ps). A link word read from a 2048x39 macro
   (218 ps clock to data) passes the row mux and the 16-bank mux into the
   next-pointer buffer of another bank.
 * Registers (791 ps). The 64-bit event counters increment in one cycle. The
   counter width does not change with the build.
 
-In the raw netlists of the large queue manager and cell buffer, about 4,000
-to 6,000 endpoints fail by up to 7.8 ns. Every one of these ends at a RAM
-macro input whose net feeds the same pin of up to 256 macros from one small
-cell (the write address of the free list and the write data of the copy
-counts, for example). Gain buffering clears all of them. The accounts unit
-shows the same effect in reverse, because its worst raw path is the
-read-add-write of the released counts RAM, which buffering lifts from 612 ps
-to well over 1 ns.
+In the raw netlists of the large queue manager and cell buffer, 16,264 and
+6,144 endpoints fail by up to 7.8 ns. Each of these paths passes a net that
+feeds the same pin of up to 256 macros from one small cell, such as the write
+address of the free list (which also loops back to its own pointer register)
+or the write data of the copy counts. Gain buffering clears all of them. The
+accounts unit shows the same effect, because its worst raw path is the
+read-add-write of the released counts RAM at 612 ps, which buffering lifts
+above 1.3 ns.
 
 The worst register and signal names come from the netlist, in which every
 register keeps the name of the signal it holds and a RAM macro is shown by the
@@ -279,8 +279,8 @@ Run times
 
 Wall-clock times are from an 8-core machine shared with simulations, so they
 vary by a factor of two from run to run. The small build takes about 7 minutes
-with four units side by side. A unit takes under 1 GB in Yosys and under 2 GB
-in OpenROAD.
+with four units side by side, and the large build about 19 minutes with
+three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
 
 .. list-table::
    :header-rows: 1
@@ -293,8 +293,8 @@ in OpenROAD.
    * - ``hum_wfq_selector``
      - 8
      - 13
-     - 22
-     - 29
+     - 52
+     - 34
    * - ``hum_rx_host_sched``
      - 126
      - 59
@@ -303,43 +303,43 @@ in OpenROAD.
    * - ``hum_queue_mgr``
      - 153
      - 87
-     - 432
-     - 229
+     - 563
+     - 120
    * - ``hum_cell_buffer``
      - 140
      - 123
-     - 350
-     - 522
+     - 416
+     - 428
    * - ``hum_rx_ingress``
      - 120
      - 132
-     - 65
-     - 195
+     - 64
+     - 119
    * - ``hum_rx_admission``
      - 52
      - 43
-     - 49
-     - 101
+     - 58
+     - 54
    * - ``hum_acct``
      - 56
      - 62
-     - 213
-     - 301
+     - 210
+     - 152
    * - ``hum_read_engine``
      - 25
      - 24
-     - 19
-     - 41
+     - 33
+     - 43
    * - ``hum_rx_host_egress``
      - 24
      - 48
-     - 20
-     - 85
+     - 22
+     - 42
    * - ``hum_csr``
      - 75
      - 72
-     - 91
-     - 145
+     - 88
+     - 82
 
 The large host scheduler spends almost all of its time in abc and does not
 finish within the 600 s limit, so ``make synth`` reports it as timed out.
@@ -361,7 +361,7 @@ Running the probe
      - Builds to run.
    * - ``SYNTH_JOBS``
      - 4
-     - Units run side by side. A large unit takes under 1 GB.
+     - Units run side by side. One unit needs up to 2 GB.
    * - ``SYNTH_LIMIT``
      - 600
      - Seconds allowed for each of synthesis and timing of one unit.
