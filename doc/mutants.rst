@@ -50,7 +50,9 @@ script). Each unit's share is drawn half from each kind, so that the 30 rows
 split evenly.
 
 The table is committed before any run. Later draws only add rows. A row leaves
-the table only when its mutant does not build or its line is gone.
+the table only when its mutant does not build or its line is gone. It then
+moves to ``dv/mutants/removed.csv`` with a ``reason`` column, and a later draw
+never takes its line again.
 
 Running
 -------
@@ -58,8 +60,54 @@ Running
 ``scripts/mutants.py run`` first runs each named test on the unchanged tree
 and stops if one fails there. It then applies every row to its own copy and
 runs the named test in it, several copies at a time. A row is killed when the
-test fails. A build error or a timeout is no kill. A surviving row needs a new
-test or a proof of equivalence. At most two survivors may be waived, each with
-a reason in ``dv/mutants/waivers.csv`` (columns ``id`` and ``reason``). The run
-prints one summary line and exits non-zero when a row survives without a
-waiver or gives no result.
+test fails. A build error or a timeout is no kill.
+
+A mutant builds only if slang elaborates the changed module, as the lint and
+synthesis flows do. Verilator accepts a constant index past the end of an
+unpacked array and wraps it to the index width, so such a fault can reach
+simulation unchanged in behaviour although slang rejects it. The run checks the
+unchanged module with slang first and reports ``build-error`` for a mutant that
+only the change breaks. A surviving row needs a new test or a proof of
+equivalence. At most two survivors may be waived, each with a reason in
+``dv/mutants/waivers.csv`` (columns ``id`` and ``reason``). The run prints one
+summary line and exits non-zero when a row survives without a waiver or gives
+no result.
+
+Equivalence proofs
+------------------
+
+A row whose fault cannot change the design is proved equivalent with eqy. It is
+listed in ``dv/mutants/equivalent.csv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - The row
+   * - ``proof``
+     - The eqy configuration, under ``dv/mutants/eqy/``
+   * - ``control``
+     - A row of ``dv/mutants/controls.csv`` that the proof must reject
+   * - ``reason``
+     - Why the fault leaves the design unchanged
+
+The ``[gold]`` section of a configuration reads the sources through ``@GOLD@``
+and the ``[gate]`` section through ``@GATE@``. The script puts the unchanged
+tree in place of ``@GOLD@`` and a copy with the row applied in place of
+``@GATE@``, under ``build/mutants/eqy/``. A proof reads the unit at the small
+build through its testbench's wrapper, or alone at its default configuration
+when that is small (the reclaim walker). The design is flattened first.
+
+Every proof names a control from ``dv/mutants/controls.csv``, a fault in the
+same file known to change the design, in the columns of the table. The proof
+counts only if the same configuration fails on its control. We added this
+because the ``sat`` strategy, whose gold flops start undefined, passed a fault
+the tests kill, so the proofs use the ``sby`` strategy.
+
+When ``run`` sees a listed row survive its test, it runs the row's proof, and
+the row counts as resolved only if eqy passes it and fails its control. A proof
+that fails, times out or cannot start (eqy missing, configuration missing, line
+gone) is no result, so ``make mutants`` fails. ``scripts/mutants.py prove
+[ids]`` runs the listed proofs alone.

@@ -14,10 +14,15 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = Path(os.environ.get("HUM_MUTANTS_TABLE", ROOT / "dv" / "mutants" / "mutants.csv"))
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.csv"
+CONTROLS = ROOT / "dv" / "mutants" / "controls.csv"
+REMOVED = ROOT / "dv" / "mutants" / "removed.csv"
 WORK = ROOT / "build" / "mutants"
 FIELDS = ["id", "file", "line", "old", "new", "kind", "test"]
 COPY_DIRS = ["rtl", "dv", "syn"]
 TIMEOUT_S = int(os.environ.get("HUM_MUTANT_TIMEOUT", "900"))
+PROOF_TIMEOUT_S = int(os.environ.get("HUM_PROOF_TIMEOUT", "1800"))
+PROOF_JOBS = os.environ.get("HUM_PROOF_JOBS", "4")
 
 # OPERATORS
 # Tried in this order on a drawn line; the first that changes it is the fault.
@@ -152,7 +157,7 @@ def cmd_draw(args):
     relative = path.relative_to(ROOT).as_posix()
     lines, found = candidates(path, args.kind)
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {(row["file"], row["line"]) for row in rows + removed()}
     order = [n for n in shuffled(found, args.seed) if (relative, str(n)) not in taken]
     if len(order) < args.count:
         sys.exit(f"mutants: only {len(order)} candidate lines left in {relative}")
@@ -202,8 +207,8 @@ def classify(code, log):
     return "no-result"
 
 
-def run_one(row, python):
-    tree = WORK / row["id"]
+def mutant_tree(row, tree):
+    """Copy the tree to TREE and apply ROW; False when its line is gone."""
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
@@ -214,13 +219,104 @@ def run_one(row, python):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line-gone"
+        return False
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return True
+
+
+def removed():
+    """Rows that left the table, kept so that a later draw never takes their lines again."""
+    if not REMOVED.exists():
+        return []
+    with REMOVED.open(newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def elaborates(tree, row):
+    """Slang elaboration of the row's module, the front end of lint and synthesis."""
+    sources = sorted(str(path) for path in (tree / "rtl").rglob("*.sv"))
+    command = ["slang", "-q", "--top", Path(row["file"]).stem] + sources
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
+                            stdin=subprocess.DEVNULL)
+    return result.returncode == 0
+
+
+def run_one(row, python):
+    tree = WORK / row["id"]
+    if not mutant_tree(row, tree):
+        return "line-gone"
+    # Verilator accepts some faults that slang rejects, such as a constant index
+    # past an unpacked array, and then reads a wrapped index. Such a mutant does
+    # not build in the synthesis flow, so it is no kill either.
+    if shutil.which("slang") is None:
+        return "no-result"
+    if elaborates(ROOT, row) and not elaborates(tree, row):
+        return "build-error"
     log = tree / "pytest.log"
     return classify(run_pytest(tree, row["test"], python, log), log)
+
+
+# EQUIVALENCE PROOFS
+# A row listed in equivalent.csv names an eqy configuration whose [gold] section
+# reads the sources through @GOLD@ and whose [gate] section reads them through
+# @GATE@. Gold is the unchanged tree and gate is a copy with the row applied.
+# The same configuration must also reject its control, a fault from controls.csv
+# known to change the design, or the proof itself is not trusted.
+def proofs():
+    if not EQUIVALENT.exists():
+        return {}
+    with EQUIVALENT.open(newline="") as handle:
+        return {row["id"]: row for row in csv.DictReader(handle)}
+
+
+def controls():
+    if not CONTROLS.exists():
+        return {}
+    with CONTROLS.open(newline="") as handle:
+        return {row["id"]: row for row in csv.DictReader(handle)}
+
+
+def run_eqy(row, config):
+    """Run CONFIG with ROW applied to the gate; returns PASS, FAIL or an error name."""
+    base = WORK / "eqy" / row["id"]
+    if not mutant_tree(row, base / "gate"):
+        return "line-gone"
+    text = config.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(base / "gate"))
+    (base / "proof.eqy").write_text(text)
+    log = base / "eqy.log"
+    env = dict(os.environ, TMPDIR="/tmp")
+    command = ["eqy", "-f", "-j", PROOF_JOBS, "-d", str(base / "work"), str(base / "proof.eqy")]
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(command, cwd=base, stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, env=env, timeout=PROOF_TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    text = log.read_text(errors="replace")
+    if result.returncode == 0 and "DONE (PASS" in text:
+        return "PASS"
+    if "DONE (FAIL" in text:
+        return "FAIL"
+    return "error"
+
+
+def prove_one(row, proof):
+    """'equivalent' only when eqy passes the row and fails its control."""
+    if shutil.which("eqy") is None:
+        return "proof-error"
+    config = ROOT / proof["proof"]
+    control = controls().get(proof.get("control", ""))
+    if not config.exists() or control is None:
+        return "proof-error"
+    outcome = run_eqy(row, config)
+    if outcome != "PASS":
+        return "proof-failed" if outcome == "FAIL" else f"proof-{outcome}"
+    if run_eqy(control, config) != "FAIL":
+        return "proof-control-passed"
+    return "equivalent"
 
 
 def cmd_run(args):
@@ -250,12 +346,21 @@ def cmd_run(args):
             results[row["id"]] = future.result()
             print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
 
+    # PROOFS
+    # A survivor with a proof listed is resolved only by that proof passing.
+    listed = proofs()
+    for row in rows:
+        if results[row["id"]] == "survived" and row["id"] in listed:
+            results[row["id"]] = prove_one(row, listed[row["id"]])
+            print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
+
     counts = {}
     for outcome in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     survivors = sorted(i for i, o in results.items() if o == "survived" and i not in reasons)
     waived_survivors = sorted(i for i, o in results.items() if o == "survived" and i in reasons)
-    broken = sorted(i for i, o in results.items() if o not in ("killed", "survived"))
+    broken = sorted(i for i, o in results.items()
+                    if o not in ("killed", "survived", "equivalent"))
     summary = ", ".join(f"{n} {o}" for o, n in sorted(counts.items()))
     print(f"mutants: {len(rows)} run, {summary}, {len(waived_survivors)} of them waived")
     for ident in waived_survivors:
@@ -267,6 +372,25 @@ def cmd_run(args):
     if len(waived_survivors) > 2:
         print("mutants: more than two waivers")
     if survivors or broken or len(waived_survivors) > 2:
+        sys.exit(1)
+
+
+def cmd_prove(args):
+    listed = proofs()
+    rows = [row for row in read_table() if row["id"] in listed]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        sys.exit("mutants: no listed proof to run")
+    WORK.mkdir(parents=True, exist_ok=True)
+    failed = []
+    for row in rows:
+        outcome = prove_one(row, listed[row["id"]])
+        print(f"{row['id']} {row['file']}:{row['line']} {outcome}", flush=True)
+        if outcome != "equivalent":
+            failed.append(row["id"])
+    print(f"mutants: {len(rows)} proofs, {len(rows) - len(failed)} equivalent")
+    if failed:
         sys.exit(1)
 
 
@@ -284,6 +408,9 @@ def main():
     run.add_argument("ids", nargs="*", help="row ids, all rows when none")
     run.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
     run.set_defaults(func=cmd_run)
+    prove = sub.add_parser("prove", help="run the equivalence proofs of listed rows")
+    prove.add_argument("ids", nargs="*", help="row ids, all listed rows when none")
+    prove.set_defaults(func=cmd_prove)
     args = parser.parse_args()
     args.func(args)
 
