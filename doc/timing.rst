@@ -171,13 +171,13 @@ Large build
      - ``g_stage[6].ptr_q`` to ``out_index``
      - Tie break from the pointer over 65 candidates, then the index encode
    * - ``hum_rx_host_sched``
-     - 160,673
+     - 162,196
      - 0
-     - 719
-     - 517
+     - 760
+     - 422
      - ``turn_func`` to ``deficit``
      - Class deficit of the turn function picked from 65 x 8, subtract,
-       written back. Synthesis takes 619 s, over the limit.
+       written back. Synthesis takes 704 s, over the limit.
    * - ``hum_queue_mgr``
      - 68,437
      - 587
@@ -246,14 +246,14 @@ Critical paths
 No unit misses 2,780 ps after buffering, in either build. The tightest paths
 are these.
 
+* Host scheduler, large build (422 ps). ``turn_func`` selects one of 65
+  functions and then one of eight class deficits, the charge is subtracted and
+  the result is written back, all in one cycle. The small build has 796 ps on
+  the matching credit path.
 * Queue manager, large build (486 ps). The PD store reads a PD from one bank
   through the registered row select of its tiled RAM and writes it into
   another bank in the same cycle. The write data then drives every macro row of
   the target bank.
-* Host scheduler, large build (517 ps). ``turn_func`` selects one of 65
-  functions and then one of eight class deficits, the charge is subtracted and
-  the result is written back, all in one cycle. The small build has 796 ps on
-  the matching credit path.
 * Cell buffer, large build (724 ps). A link word read from a 2048x39 macro
   (218 ps clock to data) passes the row mux and the 16-bank mux into the
   next-pointer buffer of another bank.
@@ -298,8 +298,8 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
    * - ``hum_rx_host_sched``
      - 126
      - 59
-     - 619
-     - 214
+     - 704
+     - 187
    * - ``hum_queue_mgr``
      - 153
      - 87
