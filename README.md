@@ -5,39 +5,150 @@ It serves 4 PCIe hosts, 256 SR-IOV virtual functions plus 4 physical functions
 and 8 traffic classes, with a 4 MiB receive and a 1 MiB transmit cell buffer,
 per-function buffer quotas, lossless classes and weighted fair queuing onto
 every host link and network port. A small build serves a single-port adapter
-with 2 hosts, 32 VFs and 4 classes.
+with 2 hosts, 32 VFs, 2 PFs and 4 classes.
+
+The receive path is built end to end. The transmit path, PFC and the stall
+watchdog, function-level reset and the statistics block are specified but not
+built yet, and their ports are held idle (see Known issues).
 
 ## Block diagram
 
 ```text
-(block diagram to be added)
+                     +-------------------------------- hum_top ---------------------------------+
+ s_rx (1024b AXIS    |  rx_ingress --frame--> rx_admission --enq--> queue_mgr --deq--> read_engine|
+ + port, bitmap,  -->|   skid FIFO    <--dec--   min/shared/      PD lists,     ^       contexts  |
+   class, len)       |   checks            headroom, ECN      grant engine     |       per host  |
+                     |      |  write          |  charge          ^  |           |          |      |
+                     |      v                 v                  |  | done      | walk,    v      |
+                     |   cell_buffer <--rsv- acct <--release-----+--+-----------+ read  host_egress|--> m_host[h]
+                     |   banked data + link,                   rx_host_sched[h]            x hosts |    (1024b AXIS
+                     |   free lists, copy counts,              WFQ selector, byte credit,         |     + func, class,
+                     |   reclaim walker                        strict + DWRR classes              |     len, ECN)
+                     |                                                 ^ descriptor and PCIe      |
+ APB4 ------------->|  csr: shadowed configuration, commit, event counters, interrupt           |<-- rx_desc, pcie_cred
+                     +--------------------------------------------------------------------------+
 ```
+
+## Features
+
+- 1024-bit AXI4-Stream ingress with a sideband descriptor (port, function
+  bitmap, class, length), length, tkeep and error checks, and whole-frame drop.
+- Admission per copy in bitmap order: guaranteed minimum, dynamic threshold of
+  alpha times the free shared pool (alpha 1/64 to 8 by shifting), host quota,
+  lossless headroom charged once per frame, ECN marking above a per-class queue
+  depth, lossy and lossless drop counting.
+- Banked single-port cell buffer of 128-byte cells with per-bank linked free
+  lists and prefetch caches, physical reservation, one write and one read per
+  cycle in different banks, copy counters for replicated frames and a reclaim
+  walker.
+- Queue manager with per-queue PD lists behind a dummy tail, duplicated tail
+  table, read-after-write forwarding, one enqueue and one dequeue per cycle,
+  a grant engine that holds a grant waiting for PCIe credit without blocking
+  other hosts, and flushes.
+- One WFQ scheduler per host link: pipelined associative minimum search with
+  responder resolution, exact fixed-quantum charges (quotient, remainder and
+  residue), a byte credit per function across its classes, strict then DWRR
+  class selection, descriptor and PCIe credit counters with overflow events.
+- APB4 registers with wait states and PSLVERR, shadowed configuration applied
+  by a commit at decision boundaries, 64-bit event counters and a C register
+  header (`sw/hum_regs.h`).
+
+The specification is `doc/interface.rst` (ports, rules, registers in
+`doc/registers.rst`). The units and their contracts are in
+`doc/microarchitecture.rst`, the design review table in
+`doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
 
 ## Build and test
 
-The tools expected on the machine are Verilator 5, slang, Yosys with
+The EDA tools are expected on the machine: Verilator 5, slang, Yosys with
 `read_slang`, Verible and the OpenROAD flow scripts (`FLOW_HOME`) for the ASAP7
-macro libraries. The Python environment is made in `.venv` with
-
-```sh
-make venv
-```
-
-and CI runs
+libraries. The Python environment is made in `.venv` by `make venv`. The test
+command, which CI runs through `bash .ci/run` on a clean clone, is
 
 ```sh
 make lint test elab
 make mutants
 ```
 
-where `make mutants` runs only once the mutant table has rows. `bash .ci/run`
-does all of this on a clean clone. The targets are described in the build flow
-note (*Build flow*, section Targets).
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Werror` on the large and small builds |
+| `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents |
+| `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches, loops, undriven or multiply driven nets |
+| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.csv`, each run against its test |
+| `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
+
+## Measured results
+
+Figures come from the runs named in the first column. Cycle figures are at
+the block clock and do not depend on the machine.
+
+| target and test | figure | requirement |
+|---|---|---|
+| `make test`, `dv/top/test_top.py` `throughput_64` (large) | 0.830 frames per cycle accepted and delivered over all hosts, no loss (3,000 frames in 3,614 cycles) | 0.83 frames per cycle, no loss |
+| `make test`, `throughput_129` (large) | 0.932 beats per cycle, no loss | 0.93 beats per cycle |
+| `make test`, `throughput_jumbo` (large) | 0.95 beats per cycle, no loss | |
+| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 0.191 frames per cycle delivered to one host, 0.827 offered | 0.827 frames per cycle (Known issues) |
+| `make test`, `fairness_mixed`, `fairness_pcie_limited` (large) | worst pair at 0.937 and 0.899 of the bound | at most 1.0 of the bound |
+| `make test`, `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pair at 0.312, 0.822 and 0.136 of the bound | at most 1.0 of the bound |
+| `make test`, `isolation` (small, one host stalled) | other functions received 99.7% to 100.2% of their weighted share | at least 98% |
+| `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 0.97 dequeues per cycle over 136 queues, 0.858 over 2,080 queues | one enqueue and one dequeue per cycle |
+| `make test`, `dv/unit/cell_buffer` | 1.0 write and 1.0 read per cycle saturated | one of each per cycle |
+| `make test`, `dv/unit/host_sched` | one decision per 10 cycles, 204.8 bytes per cycle granted to one host | 128 bytes per cycle |
+| `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
+
+The timing probe is described, with what it leaves out, in the timing note
+(*Timing probe*). `make pnr` has not been run.
 
 ## Known issues
 
-- `make lint` fails while top-level inputs of units that are not built yet
-  are unused.
+Each line is a test that fails as a listed known issue, a target that is
+missed, or a part that is not built yet.
+
+- The transmit path (doorbells, fetch scheduler, TX ingress, port
+  schedulers), PFC and the stall watchdog, function-level reset and the
+  statistics block are not built. Their ports are held idle: `s_db_ready`,
+  `m_dbc_valid`, `m_fetch_valid`, `s_txd_tready`, `m_port_tvalid` and
+  `xoff_req` are low, and their registers answer with PSLVERR. The FLR
+  inputs of admission, the read engine and the schedulers are tied off.
+- One host receives 64-byte frames spread over many queues at 0.191 frames
+  per cycle against 0.827 offered (`review_egress_fifo`, which fails). Each
+  grant covers one queue and a class change within a function's turn waits for
+  the previous grant's end, so a host gets about one frame per 5 to 8 cycles
+  when its queues hold one or two frames each. The frames are buffered, not
+  lost, in that test.
+- Sustained replicated traffic above about 360M / copies frames per second
+  holds off the whole ingress without raising XOFF, because each copy takes
+  one admission cycle (`review_broadcast`, expected to fail).
+- Replicated lossless frames use one PD per copy but charge headroom once per
+  frame, so PDs can run out before headroom does and lossless copies are
+  dropped (`review_lossless_pds`, expected to fail).
+- The host scheduler decides up to three turns ahead of service. A function
+  that becomes backlogged behind turns already decided for another function
+  can see the fairness bound exceeded; a constructed case in the scheduler's
+  unit bench reached 1.36 of the bound. No test in the suite covers it yet.
+- After a commit that changes a function's weight, that function is not
+  chosen until the weight divider has reached it, up to 1,105 cycles on a
+  large-build host, so a host whose minimum-key function is waiting makes no
+  decision meanwhile.
+- A replicated frame's headroom is returned when the copy counted last has
+  left its link, while another copy of the frame may still wait in a
+  different host's output.
+- The queue manager dequeues 0.858 frames per cycle over 2,080 one-frame
+  queues, below the one per cycle of the plan (above the 0.83 needed).
+- The configuration tables (about 17,700 flops in the register block) and the
+  host schedulers' per-function state (about 15,600 flops per host, mostly
+  class deficits) are in flops. The memory plan puts deficits and credits in
+  1R1W RAM.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. Its
   library does not state this.
+- One planted fault (M019, a reset value in the accounts) is waived as
+  equivalent at every valid output; eqy cannot prove it because the
+  difference is visible on unqualified internal nets for one cycle.
+- `make synth` exits non-zero on the large build because synthesis of the
+  large host scheduler takes 704 s, past the probe's 10-minute step limit.
+  Its figure above comes from one run with a longer limit. `SYN_BUILDS=small`
+  passes.
+- Coverage and formal targets of the sign-off are not built, and `make pnr`
+  has not been run.
