@@ -120,10 +120,43 @@ Schedulers and queue manager
   One flop per queue.
 
 ``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
-  One active grant per output. The grant engine dequeues frames of the queue
-  while the remaining credit is positive, the queue is not empty and fewer than
-  ``desc`` frames were taken, and only while the output has a free slot. It
-  then reports the bytes and frames taken and why it stopped.
+  The grant engine holds four grants per output, the active one and three
+  queued, and accepts a grant whenever one of its four slots is free. Queued
+  grants read their head and tail while the active one streams, and when the
+  active grant's last frame is committed, the read slot that would have fetched
+  its successor fetches the next grant's first PD instead. Queues can then
+  change at one frame per cycle. A queue is held by at most one grant, so a
+  grant of a queue that is already held waits for its predecessor to end.
+
+  The active grant dequeues frames of its queue while the remaining credit is
+  positive, the queue is not empty and fewer than ``desc`` frames were taken,
+  and only while the output has a free slot. It then reports the bytes and
+  frames taken and why it stopped. Dones come in grant order, one per grant.
+
+  A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
+  the credit and descriptor count that the previous grant of the output left at
+  its end. A continuing grant whose inherited credit is not positive or whose
+  count is zero ends with no frame (``GRANT_CREDIT`` or ``GRANT_DESC``), as does
+  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``).
+
+  The host scheduler keeps up to four grants outstanding and issues the class
+  grants of one function turn back to back. The first grant issued while no
+  grant of the turn is in flight carries the function's credit and descriptor
+  count, and every later one continues. Each class that is backlogged at a pick
+  is granted once per round, and a new round starts only when every grant of the
+  turn is done and ``q_nonempty`` has settled. When a done reports that the
+  credit or the descriptors ran out, no further grant of the turn is issued, and
+  those already queued end empty. A turn with nothing left to grant is closed
+  while its last grants run, and the next turn, of another function, can start
+  in the same cycle. Credit can still be positive after the closed turn's last
+  done only if each of its grants ran its queue empty, and it is then cleared.
+  The DWRR pointer stays on a class whose done spent the credit with deficit
+  left.
+
+  A WFQ decision needs no search when some candidate's key is zero (its tag at or
+  behind virtual time), because zero is then the minimum and the search would
+  return the first such candidate from the round-robin pointer. The scheduler
+  takes that candidate directly, so decisions can come every other cycle.
 
 ``pcie_credit[o]`` (scheduler output) and ``pcie_take[o]`` (pulse)
   Host credit in cells, registered. The grant engine commits a frame only when

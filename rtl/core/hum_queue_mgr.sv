@@ -48,8 +48,11 @@ module hum_queue_mgr
 );
 
   localparam int unsigned OUTPUTS = QM.outputs;
-  localparam int unsigned CONTEXTS = OUTPUTS + 1;
-  localparam int unsigned FLUSH = OUTPUTS;  // context index of the flush
+  localparam int unsigned GRANT_SLOTS = 4;  // grants held per output, the active one first
+  localparam int unsigned SLOTI_W = $clog2(GRANT_SLOTS);
+  localparam int unsigned GRANT_CTX = GRANT_SLOTS * OUTPUTS;
+  localparam int unsigned CONTEXTS = GRANT_CTX + 1;
+  localparam int unsigned FLUSH = GRANT_CTX;  // context index of the flush
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned OUT_W = (OUTPUTS > 1) ? $clog2(OUTPUTS) : 1;
   localparam int unsigned QID_W = $clog2(QM.queues);
@@ -70,7 +73,7 @@ module hum_queue_mgr
   typedef enum logic [1:0] {
     CTX_IDLE,
     CTX_START,  // head and tail reads return
-    CTX_READ,   // next PD address known, waiting for the read port
+    CTX_READ,   // next PD address known, waiting for the read port or its turn
     CTX_INFL    // PD read returns, commit decided
   } ctx_state_e;
 
@@ -129,6 +132,8 @@ module hum_queue_mgr
   logic [DESC_W-1:0] ctx_frames[CONTEXTS];
   logic ctx_len_known[CONTEXTS];  // PD at ptr was read and waits for credit
   logic [LEN_W-1:0] ctx_len[CONTEXTS];
+  logic ctx_inherit[CONTEXTS];  // credit and desc still to come from the previous grant
+  logic ctx_first[CONTEXTS];  // nothing committed yet
 
   ctx_state_e ctx_state_d[CONTEXTS];
   logic [QID_W-1:0] ctx_qid_d[CONTEXTS];
@@ -141,16 +146,36 @@ module hum_queue_mgr
   logic [DESC_W-1:0] ctx_frames_d[CONTEXTS];
   logic ctx_len_known_d[CONTEXTS];
   logic [LEN_W-1:0] ctx_len_d[CONTEXTS];
+  logic ctx_inherit_d[CONTEXTS];
+  logic ctx_first_d[CONTEXTS];
 
   logic [CONTEXTS-1:0] ctx_valid;  // request at the context's input
   logic [QID_W-1:0] ctx_in_qid[CONTEXTS];
   logic [CONTEXTS-1:0] ctx_e1_hit;
   logic [PD_AW-1:0] ctx_tail_live[CONTEXTS];
 
+  // Grant order per output
+  logic [SLOTI_W-1:0] act_sel[OUTPUTS];  // slot of the active grant
+  logic [SLOTI_W-1:0] wr_sel[OUTPUTS];  // slot that takes the next grant
+  logic [CONTEXTS-1:0] ctx_active;
+  logic [CONTEXTS-1:0] other_ready;  // the grant after this one has its head
+  logic signed [CREDIT_W-1:0] out_credit[OUTPUTS];  // left by the last grant to end
+  logic [DESC_W-1:0] out_desc[OUTPUTS];
+  logic signed [CREDIT_W-1:0] eff_credit[CONTEXTS];
+  logic [DESC_W-1:0] eff_desc[CONTEXTS];
+  logic [CONTEXTS-1:0] hold_read;
+  logic [CONTEXTS-1:0] bad_read;
+  logic [CONTEXTS-1:0] bad_infl;
+  logic [CONTEXTS-1:0] retry_infl;
+  logic [CONTEXTS-1:0] zend;  // grant ends with no frame
+  grant_end_e zend_reason[CONTEXTS];
+  logic [CONTEXTS-1:0] end_now;
+  logic [CONTEXTS-1:0] switch_rd;  // successor read slot goes to the next grant
+
   // Per-output credit state
   logic [SLOT_W-1:0] slot_count[OUTPUTS];
   logic [NCELL_W-1:0] take_prev[OUTPUTS];  // cells taken in the previous cycle
-  logic [OUTPUTS-1:0] fits_held;
+  logic [CONTEXTS-1:0] fits_held;
 
   // START ARBITRATION
   logic [CONTEXTS-1:0] start_req;
@@ -168,11 +193,12 @@ module hum_queue_mgr
   logic [OUTPUTS-1:0] out_rd_req;
   logic [OUTPUTS-1:0] out_rd_gnt;
   logic out_rd_any;
-  logic [OUT_W-1:0] out_rd_idx;
   logic flush_rd_req;
   logic flush_rd_win;
   logic [FLUSH_WAIT_W-1:0] flush_wait;
-  logic [CONTEXTS-1:0] rd_win;
+  logic [CONTEXTS-1:0] rd_win;  // read won by the context's output
+  logic [CONTEXTS-1:0] rd_win_ctx;  // context the read is for
+  logic [CTX_W-1:0] rd_ctx;
   logic rd_q;
   logic [CTX_W-1:0] rd_ctx_q;
 
@@ -186,7 +212,6 @@ module hum_queue_mgr
   logic [CONTEXTS-1:0] empty_after;
   grant_end_e finish_reason[CONTEXTS];
   logic [CONTEXTS-1:0] start_end;
-  grant_end_e start_reason[CONTEXTS];
   logic commit_any;
   logic finish_any;
   logic [QID_W-1:0] commit_qid;
@@ -344,11 +369,13 @@ module hum_queue_mgr
   );
 
   // CONTEXT INPUTS
-  // Contexts 0 to OUTPUTS-1 serve the grants, the last one serves flushes.
+  // Contexts o + k * OUTPUTS serve output o and take its grants in turn, so the
+  // following grants read their heads while the active one streams. The last
+  // context serves flushes.
   always_comb begin
-    for (int unsigned c = 0; c < OUTPUTS; c++) begin
-      ctx_valid[c]  = grant_valid[c];
-      ctx_in_qid[c] = QID_W'(grant[c].qid);
+    for (int unsigned c = 0; c < GRANT_CTX; c++) begin
+      ctx_valid[c]  = grant_valid[c%OUTPUTS] && (wr_sel[c%OUTPUTS] == SLOTI_W'(c / OUTPUTS));
+      ctx_in_qid[c] = QID_W'(grant[c%OUTPUTS].qid);
     end
     ctx_valid[FLUSH]  = flush_valid;
     ctx_in_qid[FLUSH] = QID_W'(flush_qid);
@@ -379,7 +406,15 @@ module hum_queue_mgr
       .grant_index(start_idx)
   );
 
-  assign grant_ready = start_gnt[OUTPUTS-1:0];
+  always_comb begin
+    for (int unsigned o = 0; o < OUTPUTS; o++) begin
+      grant_ready[o] = 1'b0;
+      for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
+        if (start_gnt[o+k*OUTPUTS]) grant_ready[o] = 1'b1;
+      end
+    end
+  end
+
   assign flush_ready = start_gnt[FLUSH];
 
   always_ff @(posedge clk) begin
@@ -401,25 +436,78 @@ module hum_queue_mgr
     end
   end
 
+  // GRANT ORDER
+  // A continuing grant takes the credit and descriptors its predecessor left, read
+  // once it is active. The predecessor ended at least one cycle before.
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      ctx_active[c]  = 1'b0;
+      other_ready[c] = 1'b0;
+      eff_credit[c]  = ctx_credit[c];
+      eff_desc[c]    = ctx_desc[c];
+      if (c < GRANT_CTX) begin
+        ctx_active[c] = (act_sel[c%OUTPUTS] == SLOTI_W'(c / OUTPUTS));
+        other_ready[c] = (ctx_state[(c+OUTPUTS)%GRANT_CTX] == CTX_READ)
+            && !hold_read[(c+OUTPUTS)%GRANT_CTX];
+        if (ctx_inherit[c]) begin
+          eff_credit[c] = out_credit[c%OUTPUTS];
+          eff_desc[c]   = out_desc[c%OUTPUTS];
+        end
+      end
+    end
+  end
+
+  // End checks of a grant before its first frame. A read of an address that the
+  // enqueue writes in the same cycle is forwarded by the PD store, so it waits only
+  // when the queue looked empty at the read.
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      logic empty_read;
+      logic empty_infl;
+      logic spent;
+      empty_read = (ctx_ptr[c] == ctx_tail_live[c]);
+      empty_infl = (ctx_addr[c] == ctx_tail[c]);
+      spent = (eff_desc[c] == '0) || (eff_credit[c] <= 0);
+      hold_read[c] = ctx_e1_hit[c] && (ctx_ptr[c] == ctx_tail[c]);
+      bad_read[c] = (c < GRANT_CTX) && (empty_read || spent);
+      retry_infl[c] = (c < GRANT_CTX) && ctx_first[c] && empty_infl && ctx_e1_hit[c];
+      bad_infl[c] = (c < GRANT_CTX) && ctx_first[c] && ((empty_infl && !ctx_e1_hit[c]) || spent);
+      if ((ctx_state[c] == CTX_INFL) ? empty_infl : empty_read) zend_reason[c] = GRANT_EMPTY;
+      else if (eff_desc[c] == '0) zend_reason[c] = GRANT_DESC;
+      else zend_reason[c] = GRANT_CREDIT;
+    end
+  end
+
   // READ ARBITRATION
   // A context whose PD read returns this cycle asks again at once for the PD's
-  // successor, so one queue can stream at one frame per cycle. Outputs share the
-  // port round-robin, and the flush takes cycles no output wants, or every 16th.
-  // Such a successor read is wasted when the grant ends, so a context with its next
-  // address already known goes first.
+  // successor, so one queue can stream at one frame per cycle. When that PD turns
+  // out to be the grant's last, the read goes to the head of the output's next
+  // grant instead, so queues change without a gap. Outputs share the port
+  // round-robin, and the flush takes cycles no output wants, or every 16th. A
+  // successor read is wasted when the grant ends with no next grant ready, so a
+  // context with its next address already known goes first.
   assign deq_room = (deq_count <= DEQ_COUNT_W'(1));
 
   always_comb begin
-    for (int unsigned o = 0; o < OUTPUTS; o++) begin
+    out_rd_known = '0;
+    out_rd_next  = '0;
+    for (int unsigned c = 0; c < GRANT_CTX; c++) begin
       logic [PCIE_W:0] need;
-      need = (PCIE_W + 1)'(cells_of_len(ctx_len[o])) + (PCIE_W + 1)'(take_prev[o]);
-      fits_held[o] = (need <= (PCIE_W + 1)'(pcie_credit[o]));
-      out_rd_known[o] = deq_room && (ctx_state[o] == CTX_READ) && (slot_count[o] != '0)
-          && (!ctx_len_known[o] || fits_held[o]);
-      out_rd_next[o] = deq_room && (ctx_state[o] == CTX_INFL)
-          && (slot_count[o] >= SLOT_W'(2)) && (ctx_desc[o] > DESC_W'(1));
+      need = (PCIE_W + 1)'(cells_of_len(ctx_len[c])) + (PCIE_W + 1)'(take_prev[c%OUTPUTS]);
+      fits_held[c] = (need <= (PCIE_W + 1)'(pcie_credit[c%OUTPUTS]));
+      if (deq_room && ctx_active[c] && (ctx_state[c] == CTX_READ)
+          && (slot_count[c%OUTPUTS] != '0) && (!ctx_len_known[c] || fits_held[c])
+          && !bad_read[c] && !hold_read[c]) begin
+        out_rd_known[c%OUTPUTS] = 1'b1;
+      end
+      if (deq_room && ctx_active[c] && (ctx_state[c] == CTX_INFL)
+          && (slot_count[c%OUTPUTS] >= SLOT_W'(2))
+          && ((eff_desc[c] > DESC_W'(1)) || other_ready[c])) begin
+        out_rd_next[c%OUTPUTS] = 1'b1;
+      end
     end
-    out_rd_req   = (|out_rd_known) ? out_rd_known : out_rd_next;
+    fits_held[FLUSH] = 1'b1;
+    out_rd_req = (|out_rd_known) ? out_rd_known : out_rd_next;
     flush_rd_req = deq_room && ((ctx_state[FLUSH] == CTX_READ) || (ctx_state[FLUSH] == CTX_INFL));
     flush_rd_win = flush_rd_req && (!out_rd_any || (flush_wait == FLUSH_WAIT_MAX));
   end
@@ -433,21 +521,41 @@ module hum_queue_mgr
       .accept     (out_rd_any && !flush_rd_win),
       .grant      (out_rd_gnt),
       .grant_valid(out_rd_any),
-      .grant_index(out_rd_idx)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_index()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_comb begin
     rd_win = '0;
-    if (flush_rd_win) rd_win[FLUSH] = 1'b1;
-    else rd_win[OUTPUTS-1:0] = out_rd_gnt;
+    if (flush_rd_win) begin
+      rd_win[FLUSH] = 1'b1;
+    end else begin
+      for (int unsigned c = 0; c < GRANT_CTX; c++) begin
+        rd_win[c] = out_rd_gnt[c%OUTPUTS] && ctx_active[c];
+      end
+    end
   end
 
   assign pd_rd_valid = |rd_win;
 
   always_comb begin
     pd_rd_addr = '0;
+    rd_win_ctx = '0;
+    rd_ctx     = '0;
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      if (rd_win[c]) pd_rd_addr = (ctx_state[c] == CTX_INFL) ? pd_rd_data.next : ctx_ptr[c];
+      switch_rd[c] = (c < GRANT_CTX) && (ctx_state[c] == CTX_INFL) && end_now[c] && other_ready[c];
+      if (rd_win[c]) begin
+        if (switch_rd[c]) begin
+          pd_rd_addr = ctx_ptr[(c+OUTPUTS)%GRANT_CTX];
+          rd_win_ctx[(c+OUTPUTS)%GRANT_CTX] = 1'b1;
+          rd_ctx = CTX_W'((c + OUTPUTS) % GRANT_CTX);
+        end else begin
+          pd_rd_addr = (ctx_state[c] == CTX_INFL) ? pd_rd_data.next : ctx_ptr[c];
+          rd_win_ctx[c] = 1'b1;
+          rd_ctx = CTX_W'(c);
+        end
+      end
     end
   end
 
@@ -463,7 +571,7 @@ module hum_queue_mgr
   end
 
   always_ff @(posedge clk) begin
-    if (pd_rd_valid) rd_ctx_q <= flush_rd_win ? CTX_W'(FLUSH) : CTX_W'(out_rd_idx);
+    if (pd_rd_valid) rd_ctx_q <= rd_ctx;
   end
 
   // COMMIT
@@ -480,22 +588,26 @@ module hum_queue_mgr
       // A read won by a context that has since finished or gone back to waiting is dropped.
       infl[c] = rd_q && (rd_ctx_q == CTX_W'(c)) && (ctx_state[c] == CTX_INFL);
       fits = 1'b1;
-      if (c < OUTPUTS) begin
-        fits = ((PCIE_W + 1)'(rd_cells) + (PCIE_W + 1)'(take_prev[c]))
-            <= (PCIE_W + 1)'(pcie_credit[c]);
-        commit[c] = infl[c] && (slot_count[c] != '0) && fits;
+      if (c < GRANT_CTX) begin
+        fits = ((PCIE_W + 1)'(rd_cells) + (PCIE_W + 1)'(take_prev[c%OUTPUTS]))
+            <= (PCIE_W + 1)'(pcie_credit[c%OUTPUTS]);
+        commit[c] = infl[c] && !bad_infl[c] && !retry_infl[c] && (slot_count[c%OUTPUTS] != '0)
+            && fits;
       end else begin
         commit[c] = infl[c];
       end
-      credit_left[c] = ctx_credit[c] - $signed({1'b0, pd_rd_data.pd.len});
-      desc_left[c] = ctx_desc[c] - 1'b1;
+      credit_left[c] = eff_credit[c] - $signed({1'b0, pd_rd_data.pd.len});
+      desc_left[c] = eff_desc[c] - 1'b1;
       empty_after[c] = (pd_rd_data.next == ctx_tail_live[c]);
-      end_desc = (c < OUTPUTS) && (desc_left[c] == '0);
-      end_credit = (c < OUTPUTS) && (credit_left[c] <= 0);
+      end_desc = (c < GRANT_CTX) && (desc_left[c] == '0);
+      end_credit = (c < GRANT_CTX) && (credit_left[c] <= 0);
       finish[c] = commit[c] && (empty_after[c] || end_desc || end_credit);
       if (empty_after[c]) finish_reason[c] = GRANT_EMPTY;
       else if (end_desc) finish_reason[c] = GRANT_DESC;
       else finish_reason[c] = GRANT_CREDIT;
+      zend[c] = ctx_active[c] && (((ctx_state[c] == CTX_READ) && bad_read[c])
+          || (infl[c] && bad_infl[c]));
+      end_now[c] = finish[c] || zend[c];
     end
   end
 
@@ -512,22 +624,16 @@ module hum_queue_mgr
         commit_qid     = ctx_qid[c];
         commit_addr    = ctx_addr[c];
         commit_discard = (c == FLUSH);
-        commit_out     = (c < OUTPUTS) ? OUT_W'(c) : '0;
+        commit_out     = (c < GRANT_CTX) ? OUT_W'(c % OUTPUTS) : '0;
         commit_empties = commit[c] && empty_after[c];
       end
     end
   end
 
-  // Empty test at grant start
+  // Empty test at flush start
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      logic empty;
-      empty = (start_head == ctx_tail_live[c]);
-      start_end[c] = (ctx_state[c] == CTX_START)
-          && (empty || ((c < OUTPUTS) && ((ctx_desc[c] == '0) || (ctx_credit[c] <= 0))));
-      if (empty) start_reason[c] = GRANT_EMPTY;
-      else if (ctx_desc[c] == '0) start_reason[c] = GRANT_DESC;
-      else start_reason[c] = GRANT_CREDIT;
+      start_end[c] = (c == FLUSH) && (ctx_state[c] == CTX_START) && (start_head == ctx_tail_live[c]);
     end
   end
 
@@ -545,6 +651,15 @@ module hum_queue_mgr
       ctx_frames_d[c]    = ctx_frames[c];
       ctx_len_known_d[c] = ctx_len_known[c];
       ctx_len_d[c]       = ctx_len[c];
+      ctx_inherit_d[c]   = ctx_inherit[c];
+      ctx_first_d[c]     = ctx_first[c];
+
+      // Inherited values are taken over once the grant is active.
+      if (ctx_active[c] && ctx_inherit[c] && (ctx_state[c] != CTX_IDLE)) begin
+        ctx_credit_d[c]  = eff_credit[c];
+        ctx_desc_d[c]    = eff_desc[c];
+        ctx_inherit_d[c] = 1'b0;
+      end
 
       unique case (ctx_state[c])
         CTX_IDLE: begin
@@ -554,12 +669,14 @@ module hum_queue_mgr
             ctx_bytes_d[c]     = '0;
             ctx_frames_d[c]    = '0;
             ctx_len_known_d[c] = 1'b0;
-            if (c < OUTPUTS) begin
-              ctx_credit_d[c] = grant[c].credit;
-              ctx_desc_d[c]   = grant[c].desc;
-            end else begin
-              ctx_credit_d[c] = '0;
-              ctx_desc_d[c]   = '0;
+            ctx_first_d[c]     = 1'b1;
+            ctx_inherit_d[c]   = 1'b0;
+            ctx_credit_d[c]    = '0;
+            ctx_desc_d[c]      = '0;
+            if (c < GRANT_CTX) begin
+              ctx_inherit_d[c] = grant[c%OUTPUTS].cont;
+              ctx_credit_d[c]  = grant[c%OUTPUTS].credit;
+              ctx_desc_d[c]    = grant[c%OUTPUTS].desc;
             end
           end
         end
@@ -570,28 +687,36 @@ module hum_queue_mgr
         end
 
         CTX_READ: begin
-          if (rd_win[c]) begin
+          if (zend[c]) begin
+            ctx_state_d[c] = CTX_IDLE;
+          end else if (rd_win_ctx[c]) begin
             ctx_state_d[c] = CTX_INFL;
             ctx_addr_d[c]  = ctx_ptr[c];
           end
         end
 
         CTX_INFL: begin
-          if (commit[c]) begin
+          if (zend[c]) begin
+            ctx_state_d[c] = CTX_IDLE;
+          end else if (commit[c]) begin
             ctx_credit_d[c]    = credit_left[c];
             ctx_desc_d[c]      = desc_left[c];
             ctx_bytes_d[c]     = ctx_bytes[c] + CREDIT_W'(pd_rd_data.pd.len);
             ctx_frames_d[c]    = ctx_frames[c] + 1'b1;
             ctx_len_known_d[c] = 1'b0;
+            ctx_first_d[c]     = 1'b0;
             if (finish[c]) begin
               ctx_state_d[c] = CTX_IDLE;
-            end else if (rd_win[c]) begin
+            end else if (rd_win_ctx[c]) begin
               ctx_state_d[c] = CTX_INFL;
               ctx_addr_d[c]  = pd_rd_data.next;
             end else begin
               ctx_state_d[c] = CTX_READ;
               ctx_ptr_d[c]   = pd_rd_data.next;
             end
+          end else if (retry_infl[c]) begin
+            ctx_state_d[c] = CTX_READ;
+            ctx_ptr_d[c]   = ctx_addr[c];
           end else begin
             // Wait for credit with the length known, and read the PD again then.
             ctx_state_d[c]     = CTX_READ;
@@ -626,13 +751,18 @@ module hum_queue_mgr
       ctx_frames[c]    <= ctx_frames_d[c];
       ctx_len_known[c] <= ctx_len_known_d[c];
       ctx_len[c]       <= ctx_len_d[c];
+      ctx_inherit[c]   <= ctx_inherit_d[c];
+      ctx_first[c]     <= ctx_first_d[c];
     end
   end
 
   // OUTPUT CREDITS AND GRANT RESULTS
   always_comb begin
     for (int unsigned o = 0; o < OUTPUTS; o++) begin
-      pcie_take_valid[o] = commit[o];
+      pcie_take_valid[o] = 1'b0;
+      for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
+        if (commit[o+k*OUTPUTS]) pcie_take_valid[o] = 1'b1;
+      end
       pcie_take_cells[o] = rd_cells;
     end
   end
@@ -642,14 +772,36 @@ module hum_queue_mgr
       for (int unsigned o = 0; o < OUTPUTS; o++) begin
         slot_count[o] <= SLOT_W'(QM.egress_frames);
         take_prev[o]  <= '0;
+        out_credit[o] <= '0;
+        out_desc[o]   <= '0;
+      end
+      for (int unsigned o = 0; o < OUTPUTS; o++) begin
+        act_sel[o] <= '0;
+        wr_sel[o]  <= '0;
       end
       done_valid       <= '0;
       flush_done_valid <= 1'b0;
     end else begin
       for (int unsigned o = 0; o < OUTPUTS; o++) begin
-        slot_count[o] <= slot_count[o] - SLOT_W'(commit[o]) + SLOT_W'(slot_free[o]);
-        take_prev[o]  <= commit[o] ? rd_cells : '0;
-        done_valid[o] <= finish[o] || start_end[o];
+        logic ended;
+        ended = 1'b0;
+        for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
+          if (end_now[o+k*OUTPUTS]) ended = 1'b1;
+        end
+        slot_count[o] <= slot_count[o] - SLOT_W'(pcie_take_valid[o]) + SLOT_W'(slot_free[o]);
+        take_prev[o]  <= pcie_take_valid[o] ? rd_cells : '0;
+        done_valid[o] <= ended;
+        if (grant_ready[o]) wr_sel[o] <= wr_sel[o] + 1'b1;
+        if (ended) act_sel[o] <= act_sel[o] + 1'b1;
+        for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
+          if (finish[o+k*OUTPUTS]) begin
+            out_credit[o] <= credit_left[o+k*OUTPUTS];
+            out_desc[o]   <= desc_left[o+k*OUTPUTS];
+          end else if (zend[o+k*OUTPUTS]) begin
+            out_credit[o] <= eff_credit[o+k*OUTPUTS];
+            out_desc[o]   <= eff_desc[o+k*OUTPUTS];
+          end
+        end
       end
       flush_done_valid <= finish[FLUSH] || start_end[FLUSH];
     end
@@ -657,15 +809,18 @@ module hum_queue_mgr
 
   always_ff @(posedge clk) begin
     for (int unsigned o = 0; o < OUTPUTS; o++) begin
-      done[o].qid <= QUEUE_W'(ctx_qid[o]);
-      if (start_end[o]) begin
-        done[o].bytes  <= '0;
-        done[o].frames <= '0;
-        done[o].reason <= start_reason[o];
-      end else begin
-        done[o].bytes  <= ctx_bytes_d[o];
-        done[o].frames <= ctx_frames_d[o];
-        done[o].reason <= finish_reason[o];
+      for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
+        if (zend[o+k*OUTPUTS]) begin
+          done[o].qid    <= QUEUE_W'(ctx_qid[o+k*OUTPUTS]);
+          done[o].bytes  <= ctx_bytes[o+k*OUTPUTS];
+          done[o].frames <= ctx_frames[o+k*OUTPUTS];
+          done[o].reason <= zend_reason[o+k*OUTPUTS];
+        end else if (finish[o+k*OUTPUTS]) begin
+          done[o].qid    <= QUEUE_W'(ctx_qid[o+k*OUTPUTS]);
+          done[o].bytes  <= ctx_bytes_d[o+k*OUTPUTS];
+          done[o].frames <= ctx_frames_d[o+k*OUTPUTS];
+          done[o].reason <= finish_reason[o+k*OUTPUTS];
+        end
       end
     end
     flush_done_qid <= QUEUE_W'(ctx_qid[FLUSH]);
@@ -744,14 +899,27 @@ module hum_queue_mgr
         grant[o]
     )));
 
-    // One active grant per output
-    a_one_grant :
+    // Grants go to the two contexts of the output in turn
+    a_grant_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
-        grant_ready[o] |-> (ctx_state[o] == CTX_IDLE));
+        grant_ready[o] |-> (ctx_state[o+32'(wr_sel[o])*OUTPUTS] == CTX_IDLE));
 
-    a_done_active :
+    // Only the active grant commits or ends
+    for (genvar k = 0; k < GRANT_SLOTS; k++) begin : g_slot
+      a_done_active :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          end_now[o+k*OUTPUTS] |-> (ctx_active[o+k*OUTPUTS]
+          && (ctx_state[o+k*OUTPUTS] != CTX_IDLE)));
+
+      a_commit_active :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          commit[o+k*OUTPUTS] |-> ctx_active[o+k*OUTPUTS]);
+    end
+
+    // With the active slot idle, no grant is held.
+    a_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (finish[o] || start_end[o]) |-> (ctx_state[o] != CTX_IDLE));
+        (ctx_state[o+32'(act_sel[o])*OUTPUTS] == CTX_IDLE) |-> (act_sel[o] == wr_sel[o]));
 
     // No commit beyond the PCIe credit
     a_pcie_credit :
@@ -763,7 +931,8 @@ module hum_queue_mgr
     assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_count[o]) <= QM.egress_frames);
 
     a_slot_taken :
-    assert property (@(posedge clk) disable iff (!rst_n) commit[o] |-> (slot_count[o] != '0));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pcie_take_valid[o] |-> (slot_count[o] != '0));
   end
 
   a_one_commit :

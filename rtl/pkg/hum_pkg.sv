@@ -191,6 +191,7 @@ package hum_pkg;
     logic [QUEUE_W-1:0]         qid;
     logic signed [CREDIT_W-1:0] credit;  // byte credit, positive at grant start
     logic [DESC_W-1:0]          desc;  // frames the grant may take
+    logic                       cont;  // take credit and desc left by the previous grant
   } qm_grant_t;
 
   typedef struct packed {

@@ -60,6 +60,7 @@ module hum_rx_host_sched
   localparam int unsigned CLASS_UNIT_SHIFT = $clog2(QUANTUM_BYTES);  // class weight unit
   localparam int unsigned DEF_W = WEIGHT_W + CLASS_UNIT_SHIFT + 2;  // class deficit, signed
   localparam int unsigned TURN_DEPTH = 2;
+  localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
   localparam int unsigned SETTLE = 2;  // cycles for q_nonempty to follow a done
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
@@ -73,11 +74,9 @@ module hum_rx_host_sched
   typedef logic signed [CREDIT_W-1:0] credit_t;
   typedef logic signed [DEF_W-1:0] deficit_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     TURN_IDLE,
-    TURN_PICK,
-    TURN_GRANT,
-    TURN_WAIT
+    TURN_PICK
   } turn_state_e;
 
   // Saturate a wide signed sum into a byte credit
@@ -137,6 +136,7 @@ module hum_rx_host_sched
   logic     [   NF-1:0][   TAG_W-1:0] lead;  // tag minus virtual time, modulo 2^W
   logic     [   NF-1:0]               behind;
   logic     [   NF-1:0][   TAG_W-1:0] key_q;
+  logic     [   NF-1:0]               key_zero_q;  // at or behind virtual time
   logic     [   NF-1:0]               cand_q;
 
   always_comb begin
@@ -150,7 +150,8 @@ module hum_rx_host_sched
 
   always_ff @(posedge clk) begin
     for (int unsigned l = 0; l < NF; l++) begin
-      key_q[l] <= behind[l] ? '0 : lead[l];
+      key_q[l]      <= behind[l] ? '0 : lead[l];
+      key_zero_q[l] <= behind[l] || (lead[l] == '0);
     end
   end
 
@@ -162,8 +163,13 @@ module hum_rx_host_sched
   // SEARCH
   // One search is in flight at a time. The winner's tag lands in the cycle after
   // the result and the keys one cycle later, so the next search waits for both.
+  // When some candidate's key is zero, that is the minimum, and the search would
+  // return the first such candidate from the pointer. That candidate is then
+  // taken at once without a search, which gives a decision every other cycle
+  // while functions sit at virtual time.
   logic              search_busy;
   logic              search_cool;
+  logic              search_free;
   logic              launch;
   logic [LIDX_W-1:0] rr_ptr;
   logic              sel_valid;
@@ -172,9 +178,24 @@ module hum_rx_host_sched
   logic              turn_push;
   logic              turn_push_ready;
   logic [       1:0] turn_count;
+  logic              zero_found;
+  logic [LIDX_W-1:0] zero_index;
+  logic              fast_pick;
+  logic [LIDX_W-1:0] dec_index;
 
-  assign launch = !search_busy && !search_cool && !commit_req && (|cand_q)
-      && (turn_count < 2'(TURN_DEPTH));
+  assign search_free = !search_busy && !search_cool && !commit_req && (turn_count < 2'(TURN_DEPTH));
+
+  hum_ffs #(
+      .N(NF)
+  ) u_zero_ffs (
+      .vec  (cand_q & key_zero_q),
+      .ptr  (rr_ptr),
+      .found(zero_found),
+      .index(zero_index)
+  );
+
+  assign fast_pick = search_free && zero_found;
+  assign launch = search_free && !zero_found && (|cand_q);
 
   hum_wfq_selector #(
       .SEL(SEL)
@@ -198,7 +219,7 @@ module hum_rx_host_sched
     end else begin
       if (launch) search_busy <= 1'b1;
       else if (sel_valid) search_busy <= 1'b0;
-      search_cool <= sel_valid;
+      search_cool <= sel_valid || fast_pick;
       commit_ack  <= commit_req && !search_busy && !search_cool;
     end
   end
@@ -212,14 +233,16 @@ module hum_rx_host_sched
   logic [WEIGHT_W-1:0] residue_next;
   logic [   TAG_W-1:0] tag_next;
 
-  assign turn_push = sel_valid && sel_found && eligible[sel_index];
-  assign win_tag = tag[sel_index];
-  assign win_divisor = divisor[sel_index];
-  assign residue_sum = {1'b0, residue[sel_index]} + {1'b0, rem[sel_index]};
+  assign dec_index = fast_pick ? zero_index : sel_index;
+  assign turn_push = fast_pick ? eligible[zero_index] : (sel_valid && sel_found
+      && eligible[sel_index]);
+  assign win_tag = tag[dec_index];
+  assign win_divisor = divisor[dec_index];
+  assign residue_sum = {1'b0, residue[dec_index]} + {1'b0, rem[dec_index]};
   assign residue_carry = (residue_sum >= {1'b0, win_divisor});
   assign residue_next = residue_carry ? WEIGHT_W'(residue_sum - {1'b0, win_divisor})
                                       : WEIGHT_W'(residue_sum);
-  assign tag_next = win_tag + TAG_W'(quo[sel_index]) + TAG_W'(residue_carry);
+  assign tag_next = win_tag + TAG_W'(quo[dec_index]) + TAG_W'(residue_carry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +250,7 @@ module hum_rx_host_sched
       rr_ptr <= '0;
     end else if (turn_push) begin
       vtime  <= win_tag;
-      rr_ptr <= (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
+      rr_ptr <= (dec_index == LAST_LOCAL) ? '0 : dec_index + 1'b1;
     end
   end
 
@@ -238,7 +261,7 @@ module hum_rx_host_sched
       tag <= '0;
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
-        if (turn_push && (sel_index == LIDX_W'(l))) tag[l] <= tag_next;
+        if (turn_push && (dec_index == LIDX_W'(l))) tag[l] <= tag_next;
         else if (flr[l] || behind[l]) tag[l] <= vtime;
       end
     end
@@ -280,7 +303,7 @@ module hum_rx_host_sched
           rem[l]     <= div_rem;
           divisor[l] <= div_weight;
           residue[l] <= '0;
-        end else if (turn_push && (sel_index == LIDX_W'(l))) begin
+        end else if (turn_push && (dec_index == LIDX_W'(l))) begin
           residue[l] <= residue_next;
         end
       end
@@ -300,7 +323,7 @@ module hum_rx_host_sched
       .rst_n    (rst_n),
       .in_valid (turn_push),
       .in_ready (turn_push_ready),
-      .in_data  (sel_index),
+      .in_data  (dec_index),
       .out_valid(turn_avail),
       .out_ready(turn_pop),
       .out_data (turn_head),
@@ -308,41 +331,95 @@ module hum_rx_host_sched
   );
 
   // TURN ENGINE
-  turn_state_e                turn_state;
-  logic        [  LIDX_W-1:0] turn_func;
-  logic        [  CIDX_W-1:0] turn_class;
-  logic                       turn_weighted;
-  logic        [SETTLE_W-1:0] settle;
-  grant_t                     grant_q;
+  // Class grants of a turn are issued back to back. Every grant after the first
+  // that finds no earlier grant of the turn outstanding continues the turn, so the
+  // queue manager hands it the credit and descriptors the previous grant left.
+  // Each class backlogged at a pick is granted once until the turn's grants are all
+  // done. A turn with nothing left to grant is closed at once while its last grants
+  // run, and the next turn starts.
+  typedef struct packed {
+    logic [LIDX_W-1:0] func;
+    logic [CIDX_W-1:0] tclass;
+    logic              weighted;
+  } issued_t;
 
-  logic        [      NC-1:0] func_ne;
-  logic        [      NC-1:0] strict_ne;
-  logic        [      NC-1:0] weighted_ne;
-  logic        [  CIDX_W-1:0] strict_class;
-  logic                       weighted_found;
-  logic        [  CIDX_W-1:0] weighted_class;
-  credit_t                    turn_credit;
-  logic        [  DESC_W-1:0] turn_desc;
-  logic                       turn_can_send;
-  deficit_t                   pick_deficit;
-  deficit_t                   visit_deficit;
-  logic                       pick_ready;
-  logic                       pick_end;
-  logic                       pick_strict;
-  logic                       pick_weighted;
-  logic        [  CIDX_W-1:0] pick_next_class;
+  turn_state_e                   turn_state;
+  logic        [     LIDX_W-1:0] turn_func;
+  logic        [         NC-1:0] issued;  // classes granted in this round of the turn
+  logic                          turn_dead;  // a done of the turn spent its credit
+  logic        [   SETTLE_W-1:0] settle;
+  grant_t                        grant_q;
+  logic                          grant_valid_q;
+  issued_t                       grant_info_q;
 
-  logic                       done_turn;
-  logic signed [CREDIT_W+1:0] done_spend;
-  credit_t                    done_credit_left;
+  // Grants accepted and not yet done, oldest first
+  issued_t     [GRANT_DEPTH-1:0] pend;
+  logic        [GRANT_DEPTH-1:0] pend_valid;
+  issued_t                       done_info;
 
+  // Turn closed early, waiting for its last done
+  logic                          close_valid;
+  logic        [     LIDX_W-1:0] close_func;
+  logic        [   SETTLE_W-1:0] close_settle;
+  logic                          close_free;
+  logic                          close_now;
+  logic                          close_clear;
+
+  logic        [         NC-1:0] func_ne;
+  logic        [         NC-1:0] cand_ne;
+  logic        [         NC-1:0] strict_ne;
+  logic        [         NC-1:0] weighted_ne;
+  logic        [     CIDX_W-1:0] strict_class;
+  logic                          weighted_found;
+  logic        [     CIDX_W-1:0] weighted_class;
+  credit_t                       turn_credit;
+  logic        [     DESC_W-1:0] turn_desc;
+  logic                          turn_can_send;
+  logic                          turn_out;  // a grant of the turn is in flight
+  logic                          turn_exact;  // credit and counts of the turn are final
+  logic                          turn_settled;
+  logic                          issue_free;
+  deficit_t                      pick_deficit;
+  deficit_t                      visit_deficit;
+  logic                          pick_active;
+  logic                          pick_end;
+  logic                          pick_revive;
+  logic                          pick_round;
+  logic                          pick_close;
+  logic                          pick_last;  // the grant issued now is the round's last
+  logic                          turn_close;
+  logic                          turn_end;
+  logic                          pick_strict;
+  logic                          pick_weighted;
+  logic                          pick_issue;
+  logic        [     CIDX_W-1:0] pick_class;
+  logic        [     CIDX_W-1:0] pick_next_class;
+  logic                          head_busy;
+
+  logic                          done_turn;
+  logic signed [   CREDIT_W+1:0] done_spend;
+  credit_t                       done_credit_left;
+
+  assign done_info = pend[0];
   assign func_ne = q_nonempty[turn_func*NC+:NC];
-  assign strict_ne = func_ne & class_strict;
-  assign weighted_ne = func_ne & ~class_strict;
+  assign cand_ne = func_ne & ~issued;
+  assign strict_ne = cand_ne & class_strict;
+  assign weighted_ne = cand_ne & ~class_strict;
   assign turn_credit = credit[turn_func];
   assign turn_desc = desc_cnt[turn_func];
   assign turn_can_send = (|func_ne) && (turn_desc != '0) && !flr[turn_func]
       && func_enable[turn_func];
+
+  always_comb begin
+    turn_out = grant_valid_q && (grant_info_q.func == turn_func);
+    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
+      if (pend_valid[k] && (pend[k].func == turn_func)) turn_out = 1'b1;
+    end
+  end
+
+  assign turn_exact   = !turn_out;
+  assign turn_settled = (settle == '0);
+  assign issue_free   = !grant_valid_q || grant_ready;
 
   // Strict classes go highest first.
   always_comb begin
@@ -376,54 +453,81 @@ module hum_rx_host_sched
                         : pick_deficit + class_quantum[weighted_class];
   assign pick_next_class = (weighted_class == CIDX_W'(NC - 1)) ? '0 : weighted_class + 1'b1;
 
-  assign pick_ready = (turn_state == TURN_PICK) && (settle == '0);
-  assign pick_end = pick_ready && ((turn_credit <= 0) || !turn_can_send);
-  assign pick_strict = pick_ready && !pick_end && (|strict_ne);
-  assign pick_weighted = pick_ready && !pick_end && !(|strict_ne) && weighted_found;
+  // PICK DECISIONS
+  // The end test needs the final credit, and the nonempty flags two cycles after
+  // the last done of the function.
+  assign pick_active = (turn_state == TURN_PICK);
+  assign pick_end = pick_active && turn_exact
+      && ((turn_credit <= 0) || (turn_settled && !turn_can_send));
+  assign pick_revive = pick_active && !pick_end && turn_exact && turn_settled && turn_dead;
+  assign pick_round = pick_active && !pick_end && !turn_dead && turn_exact && turn_settled
+      && !(|strict_ne) && !weighted_found && (issued != '0);
+  assign pick_close = pick_active && !turn_dead && !turn_exact && close_free
+      && !(|strict_ne) && !weighted_found;
+  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && (|strict_ne);
+  assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
+      && !(|strict_ne) && weighted_found;
+  assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
+  assign pick_class = pick_strict ? strict_class : weighted_class;
+  assign pick_last = pick_issue && close_free && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
 
-  assign turn_pop = (turn_state == TURN_IDLE) && turn_avail;
+  // A turn closes with its last grants in flight, and the next turn of another
+  // function can start in the same cycle.
+  assign turn_close = pick_close || pick_last;
+  assign turn_end = pick_end || turn_close;
+
+  // A turn waits behind any grant or closing turn of the same function.
+  always_comb begin
+    head_busy = close_valid && (close_func == turn_head);
+    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
+      if (pend_valid[k] && (pend[k].func == turn_head)) head_busy = 1'b1;
+    end
+    if (grant_valid_q && (grant_info_q.func == turn_head)) head_busy = 1'b1;
+  end
+
+  assign turn_pop = turn_avail && !head_busy
+      && ((turn_state == TURN_IDLE) || (turn_end && (turn_head != turn_func)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_state    <= TURN_IDLE;
-      turn_func     <= '0;
-      turn_class    <= '0;
-      turn_weighted <= 1'b0;
-      settle        <= '0;
+      turn_state <= TURN_IDLE;
+      turn_func  <= '0;
+      issued     <= '0;
+      turn_dead  <= 1'b0;
+      settle     <= '0;
     end else begin
-      if (done_valid) settle <= SETTLE_W'(SETTLE);
+      if (done_turn) settle <= SETTLE_W'(SETTLE);
       else if (settle != '0) settle <= settle - 1'b1;
+
+      if (done_turn && ((done.reason == GRANT_ABORT) || (done.reason == GRANT_DESC)
+                        || (done_credit_left <= 0))) begin
+        turn_dead <= 1'b1;
+      end
 
       case (turn_state)
         TURN_IDLE: begin
           if (turn_pop) begin
             turn_func  <= turn_head;
+            issued     <= '0;
+            turn_dead  <= 1'b0;
+            settle     <= '0;
             turn_state <= TURN_PICK;
           end
         end
 
         TURN_PICK: begin
-          if (pick_end) begin
+          if (turn_pop) begin
+            turn_func <= turn_head;
+            issued    <= '0;
+            turn_dead <= 1'b0;
+            settle    <= '0;
+          end else if (turn_end) begin
             turn_state <= TURN_IDLE;
-          end else if (pick_strict) begin
-            turn_class    <= strict_class;
-            turn_weighted <= 1'b0;
-            turn_state    <= TURN_GRANT;
-          end else if (pick_weighted && (visit_deficit > 0)) begin
-            turn_class    <= weighted_class;
-            turn_weighted <= 1'b1;
-            turn_state    <= TURN_GRANT;
-          end
-        end
-
-        TURN_GRANT: begin
-          if (grant_ready) turn_state <= TURN_WAIT;
-        end
-
-        TURN_WAIT: begin
-          if (done_valid) begin
-            if ((done.reason == GRANT_ABORT) || (done_credit_left <= 0)) turn_state <= TURN_IDLE;
-            else turn_state <= TURN_PICK;
+          end else if (pick_revive || pick_round) begin
+            issued    <= '0;
+            turn_dead <= 1'b0;
+          end else if (pick_issue) begin
+            issued[pick_class] <= 1'b1;
           end
         end
 
@@ -433,66 +537,147 @@ module hum_rx_host_sched
   end
 
   // GRANT
-  // The payload is fixed at the pick, so it holds while the grant waits.
+  // The payload is fixed at the pick, so it holds while the grant waits. A grant
+  // issued with none of the turn in flight carries the final credit and count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= 1'b0;
+    end else if (pick_issue) begin
+      grant_valid_q <= 1'b1;
+    end else if (grant_ready) begin
+      grant_valid_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (pick_strict || (pick_weighted && (visit_deficit > 0))) begin
-      grant_q.qid <= queue_of(
-          CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_strict ? strict_class : weighted_class)
-      );
+    if (pick_issue) begin
+      grant_q.qid <= queue_of(CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_class));
       grant_q.credit <= turn_credit;
       grant_q.desc <= turn_desc;
+      grant_q.cont <= !turn_exact;
+      grant_info_q <= '{func: turn_func, tclass: pick_class, weighted: !pick_strict};
     end
   end
 
-  assign grant_valid = (turn_state == TURN_GRANT);
+  assign grant_valid = grant_valid_q;
   assign grant       = grant_q;
 
-  // BYTE CREDIT
-  // One write per cycle: the quantum at a turn's start, the spend at a done, or
-  // the clear of unused credit when the function has nothing left to send.
-  logic                 credit_we;
-  logic    [LIDX_W-1:0] credit_local;
-  credit_t              credit_wdata;
-
-  assign done_turn = done_valid && (turn_state == TURN_WAIT);
-  assign done_spend = (CREDIT_W + 2)'(turn_credit) - (CREDIT_W + 2)'({1'b0, done.bytes});
-  assign done_credit_left = credit_clamp(done_spend);
-
-  always_comb begin
-    credit_we    = 1'b0;
-    credit_local = turn_func;
-    credit_wdata = turn_credit;
-    if (turn_pop) begin
-      credit_we    = 1'b1;
-      credit_local = turn_head;
-      credit_wdata = credit_clamp((CREDIT_W + 2)'(credit[turn_head]) + QUANTUM_WIDE);
-    end else if (done_turn) begin
-      credit_we = 1'b1;
-      if ((done.reason == GRANT_ABORT) && (done_credit_left > 0)) credit_wdata = '0;
-      else credit_wdata = done_credit_left;
-    end else if (pick_end && (turn_credit > 0)) begin
-      credit_we    = 1'b1;
-      credit_wdata = '0;
+  // GRANTS IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid <= '0;
+    end else begin
+      logic [GRANT_DEPTH-1:0] valid_next;
+      valid_next = pend_valid;
+      if (done_valid) begin
+        for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) valid_next[k] = pend_valid[k+1];
+        valid_next[GRANT_DEPTH-1] = 1'b0;
+      end
+      if (grant_valid_q && grant_ready) begin
+        for (int unsigned k = GRANT_DEPTH; k > 0; k--) begin
+          if (!valid_next[k-1] && ((k == 1) || valid_next[k-2])) valid_next[k-1] = 1'b1;
+        end
+      end
+      pend_valid <= valid_next;
     end
   end
+
+  always_ff @(posedge clk) begin
+    logic [GRANT_DEPTH-1:0] valid_next;
+    issued_t [GRANT_DEPTH-1:0] pend_next;
+    valid_next = pend_valid;
+    pend_next  = pend;
+    if (done_valid) begin
+      for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) begin
+        valid_next[k] = pend_valid[k+1];
+        pend_next[k]  = pend[k+1];
+      end
+      valid_next[GRANT_DEPTH-1] = 1'b0;
+    end
+    if (grant_valid_q && grant_ready) begin
+      for (int unsigned k = GRANT_DEPTH; k > 0; k--) begin
+        if (!valid_next[k-1] && ((k == 1) || valid_next[k-2])) pend_next[k-1] = grant_info_q;
+      end
+    end
+    pend <= pend_next;
+  end
+
+  // CLOSING TURN
+  // Credit is still positive after a closed turn's last done only if each of its
+  // grants ran its queue empty, so that credit is cleared.
+  assign close_free = !close_valid || close_now;
+
+  always_comb begin
+    close_now = close_valid && (close_settle == '0);
+    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
+      if (pend_valid[k] && (pend[k].func == close_func)) close_now = 1'b0;
+    end
+    if (grant_valid_q && (grant_info_q.func == close_func)) close_now = 1'b0;
+    close_clear = close_now && (credit[close_func] > 0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid  <= 1'b0;
+      close_func   <= '0;
+      close_settle <= '0;
+    end else begin
+      if (turn_close) begin
+        close_valid  <= 1'b1;
+        close_func   <= turn_func;
+        close_settle <= done_turn ? SETTLE_W'(SETTLE) : settle;
+      end else begin
+        if (close_now) close_valid <= 1'b0;
+        if (done_valid && (done_info.func == close_func)) close_settle <= SETTLE_W'(SETTLE);
+        else if (close_settle != '0) close_settle <= close_settle - 1'b1;
+      end
+    end
+  end
+
+  // BYTE CREDIT
+  // The quantum at a turn's start, the spend at a done, and the clear of unused
+  // credit when the function has nothing left to send. These never meet on one
+  // function, because a turn starts only with no grant of its function in flight.
+  logic    credit_done_we;
+  credit_t credit_done;
+
+  assign done_turn = done_valid && (done_info.func == turn_func) && (turn_state == TURN_PICK);
+  assign done_spend = (CREDIT_W + 2)'(credit[done_info.func]) - (CREDIT_W + 2)'({1'b0, done.bytes});
+  assign done_credit_left = credit_clamp(done_spend);
+  assign credit_done_we = done_valid;
+  assign credit_done = ((done.reason == GRANT_ABORT) && (done_credit_left > 0)) ? '0
+                                                                               : done_credit_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= '0;
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
-        if (flr[l]) credit[l] <= '0;
-        else if (credit_we && (credit_local == LIDX_W'(l))) credit[l] <= credit_wdata;
+        if (flr[l]) begin
+          credit[l] <= '0;
+        end else if (turn_pop && (turn_head == LIDX_W'(l))) begin
+          credit[l] <= credit_clamp((CREDIT_W + 2)'(credit[l]) + QUANTUM_WIDE);
+        end else if (credit_done_we && (done_info.func == LIDX_W'(l))) begin
+          credit[l] <= credit_done;
+        end else if (pick_end && (turn_func == LIDX_W'(l)) && (credit[l] > 0)) begin
+          credit[l] <= '0;
+        end else if (close_clear && (close_func == LIDX_W'(l))) begin
+          credit[l] <= '0;
+        end
       end
     end
   end
 
   // CLASS DEFICITS
   // A class that ran empty restarts from zero. The pointer stays on a class that
-  // still has deficit when the function's credit runs out first.
+  // still has deficit when the function's credit runs out first. A done with no
+  // frame that did not find its queue empty leaves the pointer alone, because its
+  // grant was issued after the turn's credit ran out.
   deficit_t done_deficit;
+  logic     done_moves;
 
-  assign done_deficit = deficit[turn_func][turn_class] - DEF_W'({1'b0, done.bytes});
+  assign done_deficit = deficit[done_info.func][done_info.tclass] - DEF_W'({1'b0, done.bytes});
+  assign done_moves   = (done.frames != '0) || (done.reason == GRANT_EMPTY);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -503,19 +688,25 @@ module hum_rx_host_sched
         if (flr[l]) begin
           deficit[l]  <= '0;
           dwrr_ptr[l] <= '0;
-        end else if (turn_func == LIDX_W'(l)) begin
-          if (pick_weighted) begin
-            if (weighted_class != dwrr_ptr[l]) deficit[l][dwrr_ptr[l]] <= '0;
+        end else begin
+          if ((turn_func == LIDX_W'(l)) && pick_weighted) begin
+            if ((weighted_class != dwrr_ptr[l]) && !issued[dwrr_ptr[l]])
+              deficit[l][dwrr_ptr[l]] <= '0;
             deficit[l][weighted_class] <= visit_deficit;
             dwrr_ptr[l] <= (visit_deficit > 0) ? weighted_class : pick_next_class;
-          end else if (done_turn && turn_weighted) begin
-            if (done.reason == GRANT_EMPTY) begin
-              deficit[l][turn_class] <= '0;
-            end else begin
-              deficit[l][turn_class] <= done_deficit;
-            end
-            if ((done.reason == GRANT_EMPTY) || (done_deficit <= 0)) begin
-              dwrr_ptr[l] <= (turn_class == CIDX_W'(NC - 1)) ? '0 : turn_class + 1'b1;
+          end
+          if (done_valid && done_info.weighted && (done_info.func == LIDX_W'(l))) begin
+            if (done.reason == GRANT_EMPTY) deficit[l][done_info.tclass] <= '0;
+            else deficit[l][done_info.tclass] <= done_deficit;
+            if (done_moves) begin
+              if ((done.reason == GRANT_EMPTY) || (done_deficit <= 0)) begin
+                if (dwrr_ptr[l] == done_info.tclass) begin
+                  dwrr_ptr[l] <= (done_info.tclass == CIDX_W'(NC - 1)) ? '0
+                                                                       : done_info.tclass + 1'b1;
+                end
+              end else begin
+                dwrr_ptr[l] <= done_info.tclass;
+              end
             end
           end
         end
@@ -537,7 +728,7 @@ module hum_rx_host_sched
       if (desc_mine && (desc_local == LIDX_W'(l))) begin
         desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(desc_count);
       end
-      if (done_turn && (turn_func == LIDX_W'(l))) begin
+      if (done_valid && (done_info.func == LIDX_W'(l))) begin
         desc_sum[l] = desc_sum[l] - (DESC_W + 2)'(done.frames);
       end
     end
@@ -612,24 +803,35 @@ module hum_rx_host_sched
   ));
 
   a_grant_credit_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> (grant.credit > 0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_valid && !grant.cont) |-> (grant.credit > 0));
 
   a_grant_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> (grant.desc != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_valid && !grant.cont) |-> (grant.desc != '0));
 
   a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> (turn_state == TURN_WAIT));
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> pend_valid[0]);
 
   a_done_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> (done.qid == grant_q.qid));
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> (done.qid == queue_of(
+      CFG, host_base + FUNC_W'(done_info.func), CLASS_W'(done_info.tclass)
+  )));
 
-  a_done_frames :
+  // The queue manager holds at most GRANT_DEPTH grants of the output.
+  a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> ((DESC_W + 1)'(done.frames) <= (DESC_W + 1)'(grant_q.desc)));
+      (grant_valid && grant_ready) |-> (!pend_valid[GRANT_DEPTH-1] || done_valid));
+
+  a_pend_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_valid[GRANT_DEPTH-1] |-> pend_valid[0]);
+
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> issue_free);
 
   a_desc_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !desc_sum[turn_func][DESC_W+1] || flr[turn_func]);
+      !desc_sum[done_info.func][DESC_W+1] || flr[done_info.func]);
 
   a_turn_room :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> turn_push_ready);
@@ -656,7 +858,7 @@ module hum_rx_host_sched
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> (residue_next < win_divisor));
 
   a_winner_not_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind[$past(sel_index)]);
+  assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind[$past(dec_index)]);
 `endif
 
 endmodule

@@ -10,13 +10,13 @@ module hum_hs_tb #(
 
     input logic [hum_pkg::HOST_W-1:0] host_id,
 
-    input  logic [ hum_pkg::MAX_FUNCS-1:0] func_enable,
-    input  logic [hum_pkg::MAX_FUNCS*8-1:0] func_weight,
-    input  logic [hum_pkg::MAX_CLASSES-1:0] class_strict,
+    input  logic [    hum_pkg::MAX_FUNCS-1:0] func_enable,
+    input  logic [  hum_pkg::MAX_FUNCS*8-1:0] func_weight,
+    input  logic [  hum_pkg::MAX_CLASSES-1:0] class_strict,
     input  logic [hum_pkg::MAX_CLASSES*8-1:0] class_weight,
-    input  logic                             cfg_commit,
-    input  logic                             commit_req,
-    output logic                             commit_ack,
+    input  logic                              cfg_commit,
+    input  logic                              commit_req,
+    output logic                              commit_ack,
 
     input logic [NF*NC-1:0] q_nonempty,
     input logic [   NF-1:0] flr,
@@ -27,11 +27,12 @@ module hum_hs_tb #(
     input logic                       pcie_ret_valid,
     input logic [                7:0] pcie_ret_cells,
 
-    output logic                        grant_valid,
-    input  logic                        grant_ready,
-    output logic [hum_pkg::QUEUE_W-1:0] grant_qid,
+    output logic                         grant_valid,
+    input  logic                         grant_ready,
+    output logic [ hum_pkg::QUEUE_W-1:0] grant_qid,
     output logic [hum_pkg::CREDIT_W-1:0] grant_credit,
-    output logic [hum_pkg::DESC_W-1:0]   grant_desc,
+    output logic [  hum_pkg::DESC_W-1:0] grant_desc,
+    output logic                         grant_cont,
 
     input logic                         done_valid,
     input logic [ hum_pkg::QUEUE_W-1:0] done_qid,
@@ -47,9 +48,9 @@ module hum_hs_tb #(
     output logic pcie_overflow
 );
 
-  hum_pkg::rx_cfg_t         cfg;
-  hum_pkg::qm_grant_t       grant;
-  hum_pkg::qm_grant_done_t  done;
+  hum_pkg::rx_cfg_t        cfg;
+  hum_pkg::qm_grant_t      grant;
+  hum_pkg::qm_grant_done_t done;
 
   always_comb begin
     cfg              = '0;
@@ -62,6 +63,7 @@ module hum_hs_tb #(
   assign grant_qid    = grant.qid;
   assign grant_credit = grant.credit;
   assign grant_desc   = grant.desc;
+  assign grant_cont   = grant.cont;
 
   assign done.qid    = done_qid;
   assign done.bytes  = done_bytes;

@@ -24,6 +24,7 @@ DESC_MAX = 0xFFFF
 PCIE_MAX = 0xFFFF
 
 CREDIT, EMPTY, DESC, ABORT = 0, 1, 2, 3
+GRANT_DEPTH = 4  # grants the queue manager holds per output
 
 
 def cells(length):
@@ -57,7 +58,9 @@ class Env:
         self.take_prev = 0
         self.ret_now = 0
         self.pcie_returned = 0
-        self.grant = None
+        self.held = deque()  # accepted grants, the active one first
+        self.left = (0, 0)  # credit and descriptors the last ended grant left
+        self.last_func = None  # function of the last accepted grant
         self.egress = deque()  # frames on the host link, bytes left
         self.cycle = 0
         self.service = []  # (func, bytes) in dequeue order
@@ -172,7 +175,7 @@ class Env:
         self.pcie = self.pcie_reg - self.take_prev
         if int(dut.u_sched.turn_push.value):
             self.decisions.append(self.cycle)
-            self.winners.append(int(dut.u_sched.sel_index.value))
+            self.winners.append(int(dut.u_sched.dec_index.value))
         if int(dut.u_sched.launch.value):
             self.launches.append(self.cycle)
 
@@ -185,10 +188,12 @@ class Env:
             if self.egress[0] == 0:
                 self.egress.popleft()
 
-        # Active grant: one frame per cycle, or the whole grant in instant mode
-        if self.grant is not None:
+        # Active grant: one frame per cycle, or the whole grant in instant mode. The
+        # next grant is taken while the active one runs.
+        room = len(self.held) < GRANT_DEPTH
+        if self.held:
             self.serve_grant()
-        elif int(dut.grant_valid.value):
+        if room and int(dut.grant_valid.value):
             self.accept_grant()
 
         # Top-ups
@@ -236,28 +241,45 @@ class Env:
         qid = int(dut.grant_qid.value)
         credit = signed16(int(dut.grant_credit.value))
         desc = int(dut.grant_desc.value)
+        cont = int(dut.grant_cont.value)
         func_global, tclass = divmod(qid, NC)
         func = func_global - self.host * NF
         if not 0 <= func < NF:
             self.errors.append(f"cycle {self.cycle}: grant for foreign queue {qid}")
             return
-        if not 0 < credit <= QUANTUM:
-            self.errors.append(f"cycle {self.cycle}: grant credit {credit} outside 1..{QUANTUM}")
-        if not 0 < desc <= self.desc[func]:
-            self.errors.append(f"cycle {self.cycle}: grant desc {desc}, model {self.desc[func]}")
-        strict_live = [c for c in range(NC) if self.class_strict >> c & 1
-                       and self.queues[(func, c)]]
-        if strict_live and tclass != max(strict_live):
-            self.errors.append(f"cycle {self.cycle}: class {tclass} granted, strict {strict_live}")
+        held = {(g["func"], g["class"]) for g in self.held}
+        if (func, tclass) in held:
+            self.errors.append(f"cycle {self.cycle}: queue {qid} granted twice")
+        if not cont:
+            # A grant that starts a turn or a round carries the final values.
+            if any(g["func"] == func for g in self.held):
+                self.errors.append(f"cycle {self.cycle}: fresh grant with the turn in flight")
+            if not 0 < credit <= QUANTUM:
+                self.errors.append(f"cycle {self.cycle}: grant credit {credit} outside "
+                                   f"1..{QUANTUM}")
+            if not 0 < desc <= self.desc[func]:
+                self.errors.append(f"cycle {self.cycle}: grant desc {desc}, "
+                                   f"model {self.desc[func]}")
+        elif self.last_func != func:
+            self.errors.append(f"cycle {self.cycle}: continuing grant without its turn")
+        self.last_func = func
         dut.grant_ready.value = 1
         self.grants.append((self.cycle, func, tclass, credit, desc))
-        self.grant = {"qid": qid, "func": func, "class": tclass, "credit": credit, "desc": desc,
-                      "bytes": 0, "frames": 0}
+        self.held.append({"qid": qid, "func": func, "class": tclass, "credit": credit,
+                          "desc": desc, "cont": cont, "started": False, "bytes": 0,
+                          "frames": 0})
 
     def serve_grant(self):
         dut = self.dut
-        g = self.grant
+        g = self.held[0]
         q = self.queues[(g["func"], g["class"])]
+        if not g["started"]:
+            g["started"] = True
+            if g["cont"]:
+                g["credit"], g["desc"] = self.left
+                if g["desc"] > self.desc[g["func"]]:
+                    self.errors.append(f"cycle {self.cycle}: inherited desc {g['desc']}, "
+                                       f"model {self.desc[g['func']]}")
         while True:
             reason = None
             if g["credit"] <= 0:
@@ -273,9 +295,20 @@ class Env:
                 dut.done_frames.value = g["frames"]
                 dut.done_reason.value = reason
                 self.desc[g["func"]] -= g["frames"]
-                self.grant = None
+                self.left = (g["credit"], g["desc"] - g["frames"])
+                self.held.popleft()
                 return
             length = q[0]
+            if g["frames"] == 0:
+                # Strict priority holds for the frames taken. A grant queued behind a
+                # strict class may only take frames once that class ran empty.
+                strict = self.class_strict
+                ahead = [c for c in range(NC) if strict >> c & 1 and c != g["class"]
+                         and self.queues[(g["func"], c)]
+                         and (not strict >> g["class"] & 1 or c > g["class"])]
+                if ahead:
+                    self.errors.append(f"cycle {self.cycle}: class {g['class']} served, "
+                                       f"strict {ahead} backlogged")
             need = cells(length)
             if self.instant:
                 q.popleft()
@@ -458,10 +491,11 @@ async def decision_rate(dut):
     decisions = len(env.decisions) - d0
     granted = sum(s[1] for s in env.service) - b0
     cycles = env.cycle - c0
-    gaps = [b - a for a, b in zip(env.launches[len(env.launches) // 2:],
-                                   env.launches[len(env.launches) // 2 + 1:])]
-    dut._log.info("decisions %d in %d cycles, %.1f bytes per cycle, launch gap min %d",
-                  decisions, cycles, granted / cycles, min(gaps))
+    gaps = [b - a for a, b in zip(env.decisions[len(env.decisions) // 2:],
+                                   env.decisions[len(env.decisions) // 2 + 1:])]
+    dut._log.info("decisions %d in %d cycles, %.1f bytes per cycle, %d searches, "
+                  "decision gap min %d", decisions, cycles, granted / cycles,
+                  len(env.launches), min(gaps))
     assert cycles / decisions <= SEL_LATENCY + 3, f"{cycles / decisions:.2f} cycles per decision"
     assert granted / cycles >= LINK_BYTES, f"{granted / cycles:.1f} bytes per cycle"
 

@@ -13,7 +13,8 @@ QUEUE_W = 12
 PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1), ("ecn", 1),
              ("copies", 9)]
 PD_BITS = sum(w for _, w in PD_FIELDS)
-GRANT_BITS = QUEUE_W + 16 + 16
+GRANT_BITS = QUEUE_W + 16 + 16 + 1
+GRANT_DEPTH = 4  # grants an output holds, the active one first
 DONE_BITS = QUEUE_W + 16 + 16 + 2
 PCIE_W = 16
 NCELL_W = 7
@@ -62,11 +63,12 @@ class Entry:
 
 
 class Grant:
-    def __init__(self, out, qid, credit, desc, cycle):
+    def __init__(self, out, qid, credit, desc, cycle, cont=0):
         self.out = out
         self.qid = qid
         self.credit = credit
         self.desc = desc
+        self.cont = cont
         self.cycle = cycle
         self.frames = None  # from its done record
         self.deqs = 0
@@ -92,7 +94,8 @@ class QmEnv:
         self.enq_src = None  # callable returning (qid, pd) or None
         self.enq_cur = None
         self.grant_cur = [None] * self.outputs
-        self.grant_active = [None] * self.outputs
+        self.grant_active = [deque() for _ in range(self.outputs)]
+        self.left = [(0, 0)] * self.outputs  # credit and desc the last ended grant left
         self.grant_hist = [deque() for _ in range(self.outputs)]
         self.scheduler = None  # callable(out) returning (qid, credit, desc) or None
         self.flush_cur = None
@@ -208,14 +211,16 @@ class QmEnv:
         valid = 0
         word = 0
         for o in range(self.outputs):
-            if self.grant_cur[o] is None and self.grant_active[o] is None and self.scheduler:
+            if (self.grant_cur[o] is None and len(self.grant_active[o]) < GRANT_DEPTH
+                    and self.scheduler):
                 pick = self.scheduler(o)
                 if pick is not None:
-                    self.grant_cur[o] = pick
+                    self.grant_cur[o] = pick if len(pick) == 4 else pick + (0,)
             if self.grant_cur[o] is not None:
-                qid, credit, desc = self.grant_cur[o]
+                qid, credit, desc, cont = self.grant_cur[o]
                 valid |= 1 << o
-                word |= ((qid << 32) | ((credit & 0xFFFF) << 16) | desc) << (o * GRANT_BITS)
+                word |= (((qid << 33) | ((credit & 0xFFFF) << 17) | (desc << 1) | cont)
+                         << (o * GRANT_BITS))
         dut.grant_valid.value = valid
         dut.grant.value = word
 
@@ -271,10 +276,10 @@ class QmEnv:
         for o in range(self.outputs):
             if grant_ready >> o & 1:
                 assert grant_valid >> o & 1, f"grant_ready[{o}] without valid"
-                assert self.grant_active[o] is None, f"second grant active on output {o}"
-                qid, credit, desc = self.grant_cur[o]
-                g = Grant(o, qid, credit, desc, cyc)
-                self.grant_active[o] = g
+                assert len(self.grant_active[o]) < GRANT_DEPTH, f"third grant on output {o}"
+                qid, credit, desc, cont = self.grant_cur[o]
+                g = Grant(o, qid, credit, desc, cyc, cont)
+                self.grant_active[o].append(g)
                 self.grant_hist[o].append(g)
                 self.grant_cur[o] = None
                 self.stats["grants"] += 1
@@ -337,10 +342,14 @@ class QmEnv:
             f"output {o} took {taken} cells for a {entry.length}-byte frame")
         hist = self.grant_hist[o]
         assert hist, f"output {o} dequeue outside a grant"
+        # The next grant may stream before the done of the one ahead is seen, but
+        # only once that one has taken its last frame.
         g = hist[0]
+        if g.qid != qid and g.frames is None and len(hist) > 1:
+            g = hist[1]
         assert g.qid == qid, f"output {o} dequeued queue {qid} under a grant of {g.qid}"
         g.deqs += 1
-        if g.frames is not None and g.deqs == g.frames:
+        while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
             hist.popleft()
 
     def check_route(self, qid, idx, entry):
@@ -351,9 +360,11 @@ class QmEnv:
             assert s_out == out, f"queue {qid} entry {idx}: output {s_out}, expected {out}"
 
     def grant_done(self, o, rec, cyc):
-        g = self.grant_active[o]
-        assert g is not None, f"done on output {o} without a grant"
+        assert self.grant_active[o], f"done on output {o} without a grant"
+        g = self.grant_active[o][0]
         assert rec["qid"] == g.qid, f"done qid {rec['qid']} for a grant of {g.qid}"
+        if g.cont:
+            g.credit, g.desc = self.left[o]
         qid = g.qid
         frames = rec["frames"]
         start = self.commit_idx[qid]
@@ -373,7 +384,9 @@ class QmEnv:
         assert rec["bytes"] == total & 0xFFFF, f"grant bytes {rec['bytes']}, model {total}"
         rest = self.entries[qid][start + frames:]
         visible = bool(rest) and rest[0].accepted <= horizon
-        if not visible:
+        if frames == 0 and (g.desc == 0 or g.credit <= 0) and visible:
+            expected = "DESC" if g.desc == 0 else "CREDIT"
+        elif not visible:
             expected = "EMPTY"
         elif frames == g.desc:
             expected = "DESC"
@@ -392,7 +405,8 @@ class QmEnv:
         # A grant whose frames all left already is retired at once.
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
             hist.popleft()
-        self.grant_active[o] = None
+        self.grant_active[o].popleft()
+        self.left[o] = (g.credit - total, g.desc - frames)
         self.done_log.append((cyc, o, qid, frames, total, got))
 
     def flush_done(self, qid, cyc):
@@ -412,7 +426,7 @@ class QmEnv:
         self.flush_done_log.append((cyc, qid))
 
     def idle(self):
-        return (all(g is None for g in self.grant_active)
+        return (all(not g for g in self.grant_active)
                 and all(g is None for g in self.grant_cur)
                 and self.flush_active is None and self.flush_cur is None
                 and not self.flush_queue and self.enq_cur is None)
@@ -454,18 +468,20 @@ class QmEnv:
         return enq / max(1, hi - lo)
 
 
-def standard_scheduler(env, credit=(1, 4096), desc=(1, 40)):
+def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3):
     """Grants a random non-empty queue of the output, the way a host scheduler would."""
 
     def pick(o):
-        busy = {g.qid for g in env.grant_active if g is not None}
+        busy = {g.qid for a in env.grant_active for g in a}
+        busy |= {g[0] for g in env.grant_cur if g is not None}
         busy.add(env.flush_exclude)
         cands = [q for q in range(env.queues)
                  if env.owner(q) == o and env.queued(q) > 0 and q not in busy]
         if not cands:
             return None
         q = env.rng.choice(cands)
-        return (q, env.rng.randint(*credit), env.rng.randint(*desc))
+        cont = int(env.rng.random() < cont_share)
+        return (q, env.rng.randint(*credit), env.rng.randint(*desc), cont)
 
     return pick
 

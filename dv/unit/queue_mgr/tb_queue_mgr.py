@@ -181,20 +181,20 @@ async def test_pcie_wait(dut):
     deq_before = env.stats["deq"]
     await env.run(1000)
     moved = env.stats["deq"] - deq_before
-    assert env.grant_active[starved] is not None, "starved grant ended"
+    assert env.grant_active[starved], "starved grant ended"
     assert env.deq_idx[q] == 0, "frame left without PCIe credit"
     dut._log.info("other outputs moved %d frames in 1000 cycles while output 0 waited", moved)
     assert moved > 800, "a waiting grant held up the other outputs"
     # Two cells let the first frame go, and the jumbo frame waits again.
     grant_credit["cells"] = 2
     await env.run(50)
-    assert env.deq_idx[q] == 1 and env.grant_active[starved] is not None
+    assert env.deq_idx[q] == 1 and env.grant_active[starved]
     grant_credit["cells"] = 71
     await env.run(50)
     assert env.deq_idx[q] == 1, "a 72-cell frame went on 71 cells"
     grant_credit["cells"] = 2
     await env.run(50)
-    assert env.deq_idx[q] == 3 and env.grant_active[starved] is None
+    assert env.deq_idx[q] == 3 and not env.grant_active[starved]
     assert env.done_log[-1][2:] == (q, 3, 200 + 9216 + 64, "EMPTY") or any(
         d[2:] == (q, 3, 200 + 9216 + 64, "EMPTY") for d in env.done_log)
     env.pcie_return = None
@@ -214,7 +214,7 @@ async def test_slot_credits(dut):
     env.scheduler = directed_scheduler(env, [(env.cycle, out, q, 30000, 100)])
     await env.run(100)
     assert env.deq_idx[q] == env.egress, f"{env.deq_idx[q]} PDs left on {env.egress} slots"
-    assert env.grant_active[out] is not None
+    assert env.grant_active[out]
     for extra in range(1, 4):
         env.slot_hold[out] = False
         await env.step()
@@ -223,7 +223,7 @@ async def test_slot_credits(dut):
         assert env.deq_idx[q] == env.egress + extra, "one returned slot, one more PD"
     env.slot_hold[out] = False
     await env.run(100)
-    assert env.deq_idx[q] == 20 and env.grant_active[out] is None
+    assert env.deq_idx[q] == 20 and not env.grant_active[out]
     env.scheduler = standard_scheduler(env)
     await env.drain()
 
@@ -336,3 +336,38 @@ async def test_full_rate(dut):
     assert enq_rate >= 0.99, "enqueue below one per cycle"
     assert deq_rate >= 0.83, "dequeue below the budget"
     assert stream_rate >= 0.95, "one queue does not stream at one frame per cycle"
+
+
+@cocotb.test()
+async def test_many_queue_rate(dut):
+    """One output takes one 64-byte frame from each queue in turn, each queue its own
+    grant, the grants after the first continuing the same credit."""
+    env = QmEnv(dut, config_from_env(), seed=19)
+    await env.start()
+    env.slot_delay = (1, 2)
+    queues = list(range(env.queues))
+    await preload(env, [(q, 64) for q in queues])
+    plan = list(queues)
+    first = [True]
+
+    def pick(o):
+        if o != 0 or not plan:
+            return None
+        cont = 0 if first[0] else 1
+        first[0] = False
+        return (plan.pop(0), 30000, 1000, cont)
+
+    env.scheduler = pick
+    lo = env.cycle
+    while sum(env.deq_idx) < len(queues):
+        await env.step()
+        assert env.cycle - lo < 20 * len(queues), "queues did not drain"
+    window = [c for c in env.deq_cycles if c >= lo]
+    rate = (len(window) - 1) / (window[-1] - window[0])
+    dut._log.info("one output, one frame in each of %d queues: %.3f dequeues per cycle",
+                  len(queues), rate)
+    ends = [d for d in env.done_log if d[1] == 0]
+    assert len(ends) == len(queues) and all(d[3] == 1 and d[5] == "EMPTY" for d in ends)
+    env.scheduler = None
+    await env.drain()
+    assert rate >= 0.8, "switching queues costs more than a frame time in four"

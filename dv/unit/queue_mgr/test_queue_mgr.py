@@ -19,7 +19,7 @@ DIRECTED = ["test_random_traffic", "test_same_cycle_enqueue", "test_grant_ends",
 # name: (queues, free PDs, outputs, egress slots, tests)
 BUILDS = {
     "small": (32, 96, 4, 8, DIRECTED),
-    "mid": (136, 4096, 4, 8, ["test_full_rate", "test_random_traffic"]),
+    "mid": (136, 4096, 4, 8, ["test_full_rate", "test_random_traffic", "test_many_queue_rate"]),
     "rx_large": (2080, 32768, 4, 8, ["test_full_rate", "test_random_traffic"]),
 }
 
