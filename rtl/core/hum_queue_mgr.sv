@@ -441,14 +441,11 @@ module hum_queue_mgr
   // once it is active. The predecessor ended at least one cycle before.
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      ctx_active[c]  = 1'b0;
-      other_ready[c] = 1'b0;
-      eff_credit[c]  = ctx_credit[c];
-      eff_desc[c]    = ctx_desc[c];
+      ctx_active[c] = 1'b0;
+      eff_credit[c] = ctx_credit[c];
+      eff_desc[c]   = ctx_desc[c];
       if (c < GRANT_CTX) begin
         ctx_active[c] = (act_sel[c%OUTPUTS] == SLOTI_W'(c / OUTPUTS));
-        other_ready[c] = (ctx_state[(c+OUTPUTS)%GRANT_CTX] == CTX_READ)
-            && !hold_read[(c+OUTPUTS)%GRANT_CTX];
         if (ctx_inherit[c]) begin
           eff_credit[c] = out_credit[c%OUTPUTS];
           eff_desc[c]   = out_desc[c%OUTPUTS];
@@ -475,6 +472,15 @@ module hum_queue_mgr
       if ((ctx_state[c] == CTX_INFL) ? empty_infl : empty_read) zend_reason[c] = GRANT_EMPTY;
       else if (eff_desc[c] == '0) zend_reason[c] = GRANT_DESC;
       else zend_reason[c] = GRANT_CREDIT;
+    end
+  end
+
+  // The grant after each one, ready to take the read slot
+  always_comb begin
+    other_ready = '0;
+    for (int unsigned c = 0; c < GRANT_CTX; c++) begin
+      other_ready[c] = (ctx_state[(c+OUTPUTS)%GRANT_CTX] == CTX_READ)
+          && !hold_read[(c+OUTPUTS)%GRANT_CTX];
     end
   end
 

@@ -165,8 +165,10 @@ module hum_rx_host_sched
   // the result and the keys one cycle later, so the next search waits for both.
   // When some candidate's key is zero, that is the minimum, and the search would
   // return the first such candidate from the pointer. That candidate is then
-  // taken at once without a search, which gives a decision every other cycle
-  // while functions sit at virtual time.
+  // taken at once without a search. Such a decision leaves virtual time where it
+  // was, so in the next cycle the keys are still right for every function but
+  // the winner, which is masked. Decisions can then come every cycle while
+  // functions sit at virtual time.
   logic              search_busy;
   logic              search_cool;
   logic              search_free;
@@ -181,21 +183,29 @@ module hum_rx_host_sched
   logic              zero_found;
   logic [LIDX_W-1:0] zero_index;
   logic              fast_pick;
+  logic              fast_q;  // the last cycle's decision was taken without a search
+  logic [    NF-1:0] fast_mask;
   logic [LIDX_W-1:0] dec_index;
+  logic [LIDX_W-1:0] dec_index_q;
 
   assign search_free = !search_busy && !search_cool && !commit_req && (turn_count < 2'(TURN_DEPTH));
+
+  always_comb begin
+    fast_mask = '1;
+    if (fast_q) fast_mask[dec_index_q] = 1'b0;
+  end
 
   hum_ffs #(
       .N(NF)
   ) u_zero_ffs (
-      .vec  (cand_q & key_zero_q),
+      .vec  (cand_q & key_zero_q & fast_mask),
       .ptr  (rr_ptr),
       .found(zero_found),
       .index(zero_index)
   );
 
   assign fast_pick = search_free && zero_found;
-  assign launch = search_free && !zero_found && (|cand_q);
+  assign launch = search_free && !fast_q && !zero_found && (|cand_q);
 
   hum_wfq_selector #(
       .SEL(SEL)
@@ -215,11 +225,13 @@ module hum_rx_host_sched
     if (!rst_n) begin
       search_busy <= 1'b0;
       search_cool <= 1'b0;
+      fast_q      <= 1'b0;
       commit_ack  <= 1'b0;
     end else begin
       if (launch) search_busy <= 1'b1;
       else if (sel_valid) search_busy <= 1'b0;
-      search_cool <= sel_valid || fast_pick;
+      search_cool <= sel_valid;
+      fast_q      <= fast_pick && turn_push;
       commit_ack  <= commit_req && !search_busy && !search_cool;
     end
   end
@@ -234,6 +246,10 @@ module hum_rx_host_sched
   logic [   TAG_W-1:0] tag_next;
 
   assign dec_index = fast_pick ? zero_index : sel_index;
+
+  always_ff @(posedge clk) begin
+    if (turn_push) dec_index_q <= dec_index;
+  end
   assign turn_push = fast_pick ? eligible[zero_index] : (sel_valid && sel_found
       && eligible[sel_index]);
   assign win_tag = tag[dec_index];
@@ -340,7 +356,8 @@ module hum_rx_host_sched
   typedef struct packed {
     logic [LIDX_W-1:0] func;
     logic [CIDX_W-1:0] tclass;
-    logic              weighted;
+    logic weighted;
+    deficit_t added;  // deficit given at the pick, taken back if the grant finds no credit
   } issued_t;
 
   turn_state_e                   turn_state;
@@ -443,9 +460,12 @@ module hum_rx_host_sched
   // moves on to the next class in the following cycle. A class that is the only
   // one backlogged is served at once and its debt forgiven, because no other
   // class can be owed anything then.
-  logic weighted_alone;
+  // Classes already granted in the round still count as backlogged here.
+  logic          weighted_alone;
+  logic [NC-1:0] weighted_all;
 
-  assign weighted_alone = (weighted_ne != '0) && ((weighted_ne & (weighted_ne - 1'b1)) == '0);
+  assign weighted_all = func_ne & ~class_strict;
+  assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
   assign pick_deficit = deficit[turn_func][weighted_class];
   assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
                         : (weighted_alone && (pick_deficit + class_quantum[weighted_class] <= 0))
@@ -462,11 +482,13 @@ module hum_rx_host_sched
   assign pick_revive = pick_active && !pick_end && turn_exact && turn_settled && turn_dead;
   assign pick_round = pick_active && !pick_end && !turn_dead && turn_exact && turn_settled
       && !(|strict_ne) && !weighted_found && (issued != '0);
-  assign pick_close = pick_active && !turn_dead && !turn_exact && close_free
-      && !(|strict_ne) && !weighted_found;
+  // A turn whose credit ran out closes without waiting for the grants queued
+  // behind, which end empty.
+  assign pick_close = pick_active && !turn_exact && close_free
+      && (turn_dead ? (turn_credit <= 0) : (!(|strict_ne) && !weighted_found));
   assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && (|strict_ne);
   assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
-      && !(|strict_ne) && weighted_found;
+      && !(|strict_ne) && weighted_found && (turn_exact || (visit_deficit > 0));
   assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
   assign pick_class = pick_strict ? strict_class : weighted_class;
   assign pick_last = pick_issue && close_free && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
@@ -555,7 +577,12 @@ module hum_rx_host_sched
       grant_q.credit <= turn_credit;
       grant_q.desc <= turn_desc;
       grant_q.cont <= !turn_exact;
-      grant_info_q <= '{func: turn_func, tclass: pick_class, weighted: !pick_strict};
+      grant_info_q <= '{
+          func: turn_func,
+          tclass: pick_class,
+          weighted: !pick_strict,
+          added: pick_strict ? '0 : visit_deficit - pick_deficit
+      };
     end
   end
 
@@ -669,15 +696,22 @@ module hum_rx_host_sched
   end
 
   // CLASS DEFICITS
-  // A class that ran empty restarts from zero. The pointer stays on a class that
-  // still has deficit when the function's credit runs out first. A done with no
-  // frame that did not find its queue empty leaves the pointer alone, because its
-  // grant was issued after the turn's credit ran out.
+  // A class that ran empty restarts from zero. A pick ahead of the dones may give
+  // a class its quantum before the turn is known to reach it, so a grant that ends
+  // with no frame for lack of credit takes that quantum back. A class whose visit
+  // would not be enough to grant is passed over only with no grant of the turn in
+  // flight. Picks run ahead of the dones, so
+  // the pointer is set again by each done that took frames: past the class when
+  // it ran empty or spent its deficit, and on the class when the function's credit
+  // ran out first. A done with no frame that did not find its queue empty leaves
+  // the pointer alone, because its grant was issued after the turn's credit ran out.
   deficit_t done_deficit;
+  deficit_t done_undo;
   logic     done_moves;
 
   assign done_deficit = deficit[done_info.func][done_info.tclass] - DEF_W'({1'b0, done.bytes});
-  assign done_moves   = (done.frames != '0) || (done.reason == GRANT_EMPTY);
+  assign done_moves = (done.frames != '0) || (done.reason == GRANT_EMPTY);
+  assign done_undo = deficit[done_info.func][done_info.tclass] - done_info.added;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -697,13 +731,11 @@ module hum_rx_host_sched
           end
           if (done_valid && done_info.weighted && (done_info.func == LIDX_W'(l))) begin
             if (done.reason == GRANT_EMPTY) deficit[l][done_info.tclass] <= '0;
+            else if (!done_moves) deficit[l][done_info.tclass] <= done_undo;
             else deficit[l][done_info.tclass] <= done_deficit;
             if (done_moves) begin
               if ((done.reason == GRANT_EMPTY) || (done_deficit <= 0)) begin
-                if (dwrr_ptr[l] == done_info.tclass) begin
-                  dwrr_ptr[l] <= (done_info.tclass == CIDX_W'(NC - 1)) ? '0
-                                                                       : done_info.tclass + 1'b1;
-                end
+                dwrr_ptr[l] <= (done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1;
               end else begin
                 dwrr_ptr[l] <= done_info.tclass;
               end
@@ -831,7 +863,7 @@ module hum_rx_host_sched
 
   a_desc_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !desc_sum[done_info.func][DESC_W+1] || flr[done_info.func]);
+      done_valid |-> (!desc_sum[done_info.func][DESC_W+1] || flr[done_info.func]));
 
   a_turn_room :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> turn_push_ready);
@@ -856,6 +888,10 @@ module hum_rx_host_sched
 
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> (residue_next < win_divisor));
+
+  // A decision without a search leaves virtual time unchanged.
+  a_fast_at_vtime :
+  assert property (@(posedge clk) disable iff (!rst_n) (fast_pick && turn_push) |-> (win_tag == vtime));
 
   a_winner_not_behind :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind[$past(dec_index)]);

@@ -211,8 +211,9 @@ class QmEnv:
         valid = 0
         word = 0
         for o in range(self.outputs):
-            if (self.grant_cur[o] is None and len(self.grant_active[o]) < GRANT_DEPTH
-                    and self.scheduler):
+            # A grant is offered at any time, and the queue manager takes it when a
+            # slot is free.
+            if self.grant_cur[o] is None and self.scheduler:
                 pick = self.scheduler(o)
                 if pick is not None:
                     self.grant_cur[o] = pick if len(pick) == 4 else pick + (0,)
