@@ -151,12 +151,18 @@ Schedulers and queue manager
   in the same cycle. Credit can still be positive after the closed turn's last
   done only if each of its grants ran its queue empty, and it is then cleared.
   The DWRR pointer stays on a class whose done spent the credit with deficit
-  left.
+  left. A pick ahead of the dones can give a class its quantum before the turn is
+  known to reach it, so a grant that ends with no frame for lack of credit or
+  descriptors takes that quantum back. A class whose deficit would still not be
+  positive after its quantum is passed over only while no grant of the turn is in
+  flight.
 
   A WFQ decision needs no search when some candidate's key is zero (its tag at or
   behind virtual time), because zero is then the minimum and the search would
   return the first such candidate from the round-robin pointer. The scheduler
-  takes that candidate directly, so decisions can come every other cycle.
+  takes that candidate directly. Such a decision leaves virtual time unchanged,
+  so in the next cycle the registered keys still hold for every function except
+  the winner, which is masked, and decisions can come every cycle.
 
 ``pcie_credit[o]`` (scheduler output) and ``pcie_take[o]`` (pulse)
   Host credit in cells, registered. The grant engine commits a frame only when
