@@ -347,17 +347,18 @@ module hum_rx_host_sched
   );
 
   // TURN ENGINE
-  // Class grants of a turn are issued back to back. Every grant after the first
-  // that finds no earlier grant of the turn outstanding continues the turn, so the
-  // queue manager hands it the credit and descriptors the previous grant left.
-  // Each class backlogged at a pick is granted once until the turn's grants are all
-  // done. A turn with nothing left to grant is closed at once while its last grants
-  // run, and the next turn starts.
+  // Class grants of a turn are issued back to back. A grant issued while an
+  // earlier grant of the turn is outstanding continues the turn, so the queue
+  // manager hands it the credit and descriptors the previous grant left. Each
+  // class backlogged at a pick is granted once until the turn's grants are all
+  // done. A turn with nothing left to grant is closed at once while its last
+  // grants run, and the next turn starts.
   typedef struct packed {
     logic [LIDX_W-1:0] func;
     logic [CIDX_W-1:0] tclass;
     logic weighted;
     deficit_t added;  // deficit given at the pick, taken back if the grant finds no credit
+    logic last;  // last grant of a closed turn
   } issued_t;
 
   turn_state_e                   turn_state;
@@ -374,13 +375,9 @@ module hum_rx_host_sched
   logic        [GRANT_DEPTH-1:0] pend_valid;
   issued_t                       done_info;
 
-  // Turn closed early, waiting for its last done
-  logic                          close_valid;
-  logic        [     LIDX_W-1:0] close_func;
-  logic        [   SETTLE_W-1:0] close_settle;
-  logic                          close_free;
-  logic                          close_now;
-  logic                          close_clear;
+  // Turn closed early: its youngest grant in flight is marked as its last
+  logic                          mark_reg;
+  logic        [GRANT_DEPTH-1:0] mark_pend;
 
   logic        [         NC-1:0] func_ne;
   logic        [         NC-1:0] cand_ne;
@@ -484,14 +481,14 @@ module hum_rx_host_sched
       && !(|strict_ne) && !weighted_found && (issued != '0);
   // A turn whose credit ran out closes without waiting for the grants queued
   // behind, which end empty.
-  assign pick_close = pick_active && !turn_exact && close_free
+  assign pick_close = pick_active && !turn_exact
       && (turn_dead ? (turn_credit <= 0) : (!(|strict_ne) && !weighted_found));
   assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && (|strict_ne);
   assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
       && !(|strict_ne) && weighted_found && (turn_exact || (visit_deficit > 0));
   assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
   assign pick_class = pick_strict ? strict_class : weighted_class;
-  assign pick_last = pick_issue && close_free && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
+  assign pick_last = pick_issue && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
 
   // A turn closes with its last grants in flight, and the next turn of another
   // function can start in the same cycle.
@@ -500,7 +497,7 @@ module hum_rx_host_sched
 
   // A turn waits behind any grant or closing turn of the same function.
   always_comb begin
-    head_busy = close_valid && (close_func == turn_head);
+    head_busy = 1'b0;
     for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
       if (pend_valid[k] && (pend[k].func == turn_head)) head_busy = 1'b1;
     end
@@ -581,8 +578,11 @@ module hum_rx_host_sched
           func: turn_func,
           tclass: pick_class,
           weighted: !pick_strict,
-          added: pick_strict ? '0 : visit_deficit - pick_deficit
+          added: pick_strict ? '0 : visit_deficit - pick_deficit,
+          last: pick_last
       };
+    end else if (mark_reg) begin
+      grant_info_q.last <= 1'b1;
     end
   end
 
@@ -609,56 +609,45 @@ module hum_rx_host_sched
     end
   end
 
+  // A turn closed with no candidate left marks its youngest grant, which is in
+  // the grant register or else the youngest entry in flight.
+  always_comb begin
+    mark_reg  = pick_close && grant_valid_q;
+    mark_pend = '0;
+    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
+      if (pick_close && !grant_valid_q && pend_valid[k]
+          && ((k + 1 == GRANT_DEPTH) || !pend_valid[k+1])) begin
+        mark_pend[k] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     logic [GRANT_DEPTH-1:0] valid_next;
     issued_t [GRANT_DEPTH-1:0] pend_next;
+    issued_t [GRANT_DEPTH-1:0] pend_marked;
+    issued_t push_info;
+    pend_marked = pend;
+    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
+      if (mark_pend[k]) pend_marked[k].last = 1'b1;
+    end
+    push_info = grant_info_q;
+    if (mark_reg) push_info.last = 1'b1;
     valid_next = pend_valid;
-    pend_next  = pend;
+    pend_next  = pend_marked;
     if (done_valid) begin
       for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) begin
         valid_next[k] = pend_valid[k+1];
-        pend_next[k]  = pend[k+1];
+        pend_next[k]  = pend_marked[k+1];
       end
       valid_next[GRANT_DEPTH-1] = 1'b0;
     end
     if (grant_valid_q && grant_ready) begin
       for (int unsigned k = GRANT_DEPTH; k > 0; k--) begin
-        if (!valid_next[k-1] && ((k == 1) || valid_next[k-2])) pend_next[k-1] = grant_info_q;
+        if (!valid_next[k-1] && ((k == 1) || valid_next[k-2])) pend_next[k-1] = push_info;
       end
     end
     pend <= pend_next;
-  end
-
-  // CLOSING TURN
-  // Credit is still positive after a closed turn's last done only if each of its
-  // grants ran its queue empty, so that credit is cleared.
-  assign close_free = !close_valid || close_now;
-
-  always_comb begin
-    close_now = close_valid && (close_settle == '0);
-    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (pend_valid[k] && (pend[k].func == close_func)) close_now = 1'b0;
-    end
-    if (grant_valid_q && (grant_info_q.func == close_func)) close_now = 1'b0;
-    close_clear = close_now && (credit[close_func] > 0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_valid  <= 1'b0;
-      close_func   <= '0;
-      close_settle <= '0;
-    end else begin
-      if (turn_close) begin
-        close_valid  <= 1'b1;
-        close_func   <= turn_func;
-        close_settle <= done_turn ? SETTLE_W'(SETTLE) : settle;
-      end else begin
-        if (close_now) close_valid <= 1'b0;
-        if (done_valid && (done_info.func == close_func)) close_settle <= SETTLE_W'(SETTLE);
-        else if (close_settle != '0) close_settle <= close_settle - 1'b1;
-      end
-    end
   end
 
   // BYTE CREDIT
@@ -672,8 +661,10 @@ module hum_rx_host_sched
   assign done_spend = (CREDIT_W + 2)'(credit[done_info.func]) - (CREDIT_W + 2)'({1'b0, done.bytes});
   assign done_credit_left = credit_clamp(done_spend);
   assign credit_done_we = done_valid;
-  assign credit_done = ((done.reason == GRANT_ABORT) && (done_credit_left > 0)) ? '0
-                                                                               : done_credit_left;
+  // Credit is still positive after a closed turn's last done only if each of its
+  // grants ran its queue empty, so that credit is cleared.
+  assign credit_done = (((done.reason == GRANT_ABORT) || done_info.last) && (done_credit_left > 0))
+      ? '0 : done_credit_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -687,8 +678,6 @@ module hum_rx_host_sched
         end else if (credit_done_we && (done_info.func == LIDX_W'(l))) begin
           credit[l] <= credit_done;
         end else if (pick_end && (turn_func == LIDX_W'(l)) && (credit[l] > 0)) begin
-          credit[l] <= '0;
-        end else if (close_clear && (close_func == LIDX_W'(l))) begin
           credit[l] <= '0;
         end
       end
