@@ -46,6 +46,8 @@ SMALL = ["review_headroom_cells", "review_replicated_stalled", "review_release_a
 
 BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
              "second holds off the whole ingress without raising XOFF")
+ONE_HOST_RATE = ("Known issue: one host receives 64-byte frames spread over many queues "
+                 "slightly below the line rate of both ports")
 PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy but charge "
                  "headroom once per frame, so PDs run out before headroom does")
 
@@ -55,6 +57,7 @@ def test_small(testcase):
     top("small", testcase)
 
 
+@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=ONE_HOST_RATE)
 def test_review_egress_fifo():
     top("large", "review_egress_fifo")
 

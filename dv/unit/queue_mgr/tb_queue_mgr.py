@@ -253,6 +253,8 @@ async def test_flush(dut):
     dut._log.info("flush of %d PDs took %d cycles under full load", flushed, spent)
     assert flushed >= 40
     assert spent <= 16 * (flushed + 2) + 8, "flush got less than one cycle in 16"
+    # every output streams here, so the flush must not take more than its share
+    assert spent >= 12 * flushed, "flush took dequeue cycles that grants wanted"
 
     # A flush of a queue that a stalled grant holds waits for the grant to end.
     env.flush_exclude = None
@@ -391,3 +393,18 @@ async def test_many_queue_rate(dut):
     env.scheduler = None
     await env.drain()
     assert rate >= 0.8, "switching queues costs more than a frame time in four"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_nonempty_at_rest(dut):
+    """With no grant and no enqueue, the non-empty flags hold what the queues hold."""
+    env = QmEnv(dut, config_from_env(), seed=20)
+    await env.start()
+    filled = [0, 1, env.queues - 1]
+    await preload(env, [(q, 64) for q in filled])
+    await env.run(50)
+    flags = int(dut.q_nonempty.value)
+    expected = sum(1 << q for q in filled)
+    assert flags == expected, f"q_nonempty {flags:#x} at rest, queues hold {expected:#x}"
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
