@@ -88,17 +88,19 @@ the block clock and do not depend on the machine.
 | `make test`, `dv/top/test_top.py` `throughput_64` (large) | 0.830 frames per cycle accepted and delivered over all hosts, no loss (3,000 frames in 3,614 cycles) | 0.83 frames per cycle, no loss |
 | `make test`, `throughput_129` (large) | 0.932 beats per cycle, no loss | 0.93 beats per cycle |
 | `make test`, `throughput_jumbo` (large) | 0.95 beats per cycle, no loss | |
-| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 0.191 frames per cycle delivered to one host, 0.827 offered | 0.827 frames per cycle (Known issues) |
+| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 0.807 frames per cycle delivered to one host, 0.827 offered and accepted | 0.819 frames per cycle, 99% of line rate (Known issues) |
 | `make test`, `fairness_mixed`, `fairness_pcie_limited` (large) | worst pair at 0.937 and 0.899 of the bound | at most 1.0 of the bound |
 | `make test`, `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pair at 0.312, 0.822 and 0.136 of the bound | at most 1.0 of the bound |
 | `make test`, `isolation` (small, one host stalled) | other functions received 99.7% to 100.2% of their weighted share | at least 98% |
-| `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 0.97 dequeues per cycle over 136 queues, 0.858 over 2,080 queues | one enqueue and one dequeue per cycle |
+| `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 1.0 dequeue per cycle to one output taking one frame from each of 136 queues | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/cell_buffer` | 1.0 write and 1.0 read per cycle saturated | one of each per cycle |
-| `make test`, `dv/unit/host_sched` | one decision per 10 cycles, 204.8 bytes per cycle granted to one host | 128 bytes per cycle |
+| `make test`, `dv/unit/host_sched` | one decision per 10 cycles when a search is needed, one per cycle while functions sit at virtual time | 128 bytes per cycle |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
 
 The timing probe is described, with what it leaves out, in the timing note
-(*Timing probe*). `make pnr` has not been run.
+(*Timing probe*). Its figures were taken before the grant pipelining of the
+queue manager and host scheduler, and those two units have not been timed
+since. `make pnr` has not been run.
 
 ## Known issues
 
@@ -111,12 +113,11 @@ missed, or a part that is not built yet.
   `m_dbc_valid`, `m_fetch_valid`, `s_txd_tready`, `m_port_tvalid` and
   `xoff_req` are low, and their registers answer with PSLVERR. The FLR
   inputs of admission, the read engine and the schedulers are tied off.
-- One host receives 64-byte frames spread over many queues at 0.191 frames
-  per cycle against 0.827 offered (`review_egress_fifo`, which fails). Each
-  grant covers one queue and a class change within a function's turn waits for
-  the previous grant's end, so a host gets about one frame per 5 to 8 cycles
-  when its queues hold one or two frames each. The frames are buffered, not
-  lost, in that test.
+- One host receives 64-byte frames spread over many queues at 0.807 frames
+  per cycle against 0.827 offered (`review_egress_fifo`, expected to fail
+  below 99% of line rate). The frames are buffered, not lost, in that test.
+  The remaining gap is thought to be the 10-cycle search when no function sits
+  at virtual time, and the two-deep turn queue; this was not confirmed.
 - Sustained replicated traffic above about 360M / copies frames per second
   holds off the whole ingress without raising XOFF, because each copy takes
   one admission cycle (`review_broadcast`, expected to fail).
@@ -134,8 +135,12 @@ missed, or a part that is not built yet.
 - A replicated frame's headroom is returned when the copy counted last has
   left its link, while another copy of the frame may still wait in a
   different host's output.
-- The queue manager dequeues 0.858 frames per cycle over 2,080 one-frame
-  queues, below the one per cycle of the plan (above the 0.83 needed).
+- `hum_queue_mgr.sv` (about 1,000 lines) and `hum_rx_host_sched.sv` (about
+  900 lines) are past the size at which a module is split.
+- Timing of the pipelined grant paths is not known: the queue manager's PD
+  read feeds the credit subtract, the empty compare and the PCIe fit that pick
+  the next read address in one cycle, and the scheduler's zero-key pick feeds
+  a 65-to-1 tag mux and the tag adder in one cycle.
 - The configuration tables (about 17,700 flops in the register block) and the
   host schedulers' per-function state (about 15,600 flops per host, mostly
   class deficits) are in flops. The memory plan puts deficits and credits in
