@@ -104,11 +104,12 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Port and host frame FIFOs hold at least 8 frames, port FIFOs at most
        144 cells. Received pause is applied at each dequeue, so at most two
        maximum frames leave after pause rises.
-     - ``review_egress_fifo``: fails. 64-byte frames at the line rate of
-       both ports (0.827 per cycle) to the functions of one host leave it at
-       0.191 per cycle. Run by hand on the small build at its own line rate
-       (0.413), a host delivers 0.318. Top-level ``throughput_64`` for the
-       hosts together. Port line rate and bytes after pause: not yet run (TX
+     - ``review_egress_fifo``: fails as a listed known issue. 64-byte
+       frames at the line rate of both ports (0.827 per cycle) to the
+       functions of one host leave it at 0.807 per cycle, below the test's
+       99% line. It was 0.191 before grants were pipelined in the queue
+       manager and the host scheduler. Top-level ``throughput_64`` for the
+       hosts together: passes. Port line rate and bytes after pause: not yet run (TX
        not built).
    * - 9
      - Priority 3 is paused on port 0. Held class 3 frames fill the
