@@ -90,8 +90,8 @@ the block clock and do not depend on the machine.
 | `make test`, `throughput_jumbo` (large) | 0.95 beats per cycle, no loss | |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 0.807 frames per cycle delivered to one host, 0.827 offered and accepted | 0.819 frames per cycle, 99% of line rate (Known issues) |
 | `make test`, `fairness_mixed`, `fairness_pcie_limited` (large) | worst pair at 0.937 and 0.899 of the bound | at most 1.0 of the bound |
-| `make test`, `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pair at 0.312, 0.822 and 0.136 of the bound | at most 1.0 of the bound |
-| `make test`, `isolation` (small, one host stalled) | other functions received 99.7% to 100.2% of their weighted share | at least 98% |
+| `make test`, `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pair at 0.330, 0.800 and 0.227 of the bound | at most 1.0 of the bound |
+| `make test`, `isolation` (small, one host stalled) | other functions received 99.6% to 100.4% of their weighted share | at least 98% |
 | `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 1.0 dequeue per cycle to one output taking one frame from each of 136 queues | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/cell_buffer` | 1.0 write and 1.0 read per cycle saturated | one of each per cycle |
 | `make test`, `dv/unit/host_sched` | one decision per 10 cycles when a search is needed, one per cycle while functions sit at virtual time | 128 bytes per cycle |
