@@ -80,7 +80,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Critical
      - PCIe credit is not part of eligibility. A grant waits for enough
        credit for its next frame, which holds up only that host.
-     - ``review_pcie_fairness``: passes, worst pair at 0.96 of the bound.
+     - ``review_pcie_fairness``: passes, worst pair at 0.80 of the bound.
        Top-level ``fairness_pcie_limited``. Queue manager unit test
        ``test_pcie_wait``.
    * - 7
@@ -130,8 +130,8 @@ fixed plan. The rules they led to are stated in the interface specification.
        from a shift-subtract divider at commit, and a residue accumulator, so
        the charge is exact to one unit over any run.
      - ``review_fixed_quantum``, weights 230 and 255 over 3,600 decisions in
-       exact fractions: passes, worst pair at 0.329 of the bound (the model
-       reaches 0.325). Top-level ``fairness_mixed``.
+       exact fractions: passes, worst pair at 0.330 of the bound (the model
+       reaches 0.316). Top-level ``fairness_mixed``.
    * - 11
      - Broadcast to many functions takes one admission cycle per copy, so
        above about ``360M / copies`` frames per second (about 1 Gb/s of
@@ -152,7 +152,7 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A positive byte credit is cleared when all of the function's queues
        run empty or its descriptors run out, and a negative credit is
        carried. On TX the same holds per queue.
-     - ``review_byte_credit``: passes, worst pair at 0.14 of the bound.
+     - ``review_byte_credit``: passes, worst pair at 0.23 of the bound.
    * - 13
      - A slow lossless queue keeps XOFF raised by occupancy alone, with no
        headroom held. Its dequeues continue, so the watchdog never fires and
