@@ -192,3 +192,45 @@ Registers
 ``hum_csr`` drives the active configuration ``rx_cfg_t``. A commit copies the
 shadow tables into it in one cycle, once every consumer has raised its
 ``commit_ack`` at a decision boundary, and pulses ``cfg_commit`` in that cycle.
+
+Contracts added with the lossless and transmit paths
+----------------------------------------------------
+
+These contracts are shared by units that are built side by side. Each unit's
+own section gives the detail.
+
+``withdraw[o]`` (queue manager input, pulse)
+  Takes back the turns decided ahead of service on output ``o``. A turn is a
+  grant with ``cont`` clear and the grants with ``cont`` set that follow it.
+  Every grant of the output behind the oldest one, from the first grant that
+  starts a turn onward, ends with no frame and reason ``GRANT_WITHDRAWN``.
+  The turn of the oldest grant is in service and is never withdrawn. Dones of
+  withdrawn grants come in grant order like any other done, so the scheduler
+  refunds exactly the turns that report ``GRANT_WITHDRAWN``.
+
+``pause[o][c]`` (queue manager input, level)
+  Received PFC on the transmit side, tied low on the receive side. An active
+  grant of a paused class ends at its next frame boundary with
+  ``GRANT_PAUSED``, and a grant of a paused class that becomes active ends
+  with no frame. A frame already committed is always sent whole.
+
+``func_stop[f]`` (queue manager input, level)
+  Function-level reset. Grants of ``f`` end at their next frame boundary with
+  ``GRANT_ABORT``.
+
+``rx_event_t.count``
+  The number of copies an event stands for. Every decision of one copy counts
+  one, and a replicated frame dropped whole at the replication queue is one
+  event with its number of copies.
+
+``tx_fetch_t`` (fetch scheduler to TX ingress, handshake)
+  One per fetch issued on ``m_fetch``, in fetch order. TX ingress checks the
+  fetched frame against it and enqueues the frame on queue ``(func, tclass)``.
+
+Transmit token buckets
+  A function's tokens are debited by each frame dequeued for a port. Its
+  fetched but unsent bytes grow at each fetch and shrink when the frame is
+  dequeued or dropped. The port scheduler takes a function only while its
+  tokens are not negative, and the fetch scheduler fetches for it only while
+  its tokens less its unsent bytes are not negative. A rate of zero means no
+  limit and both flags stay high.

@@ -38,6 +38,10 @@ package hum_pkg;
   localparam int unsigned CREDIT_W = 16;  // signed byte credit of a grant
   localparam int unsigned HANDLE_W = 16;  // TX doorbell handle
   localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned WDOG_TICK_W = 24;
+  localparam int unsigned WDOG_CNT_W = 8;
+  localparam int unsigned CAP_SHIFT_W = 4;
+  localparam int unsigned TOKEN_W = 18;  // signed bytes of a token bucket
 
   // UNIT TIMING
   localparam int unsigned CB_RD_LAT = 3;  // cell read handshake to data
@@ -59,6 +63,7 @@ package hum_pkg;
     int unsigned skid_beats;  // RX ingress skid FIFO depth
     int unsigned egress_frames;  // frames in flight per output
     int unsigned default_headroom;  // cells per lossless port and priority
+    int unsigned rep_entries;  // frames the replication queue holds
   } hum_cfg_t;
 
   localparam hum_cfg_t HUM_CFG_LARGE = '{
@@ -76,7 +81,8 @@ package hum_pkg;
       tag_frac: 4,
       skid_beats: 16,
       egress_frames: 16,
-      default_headroom: 416
+      default_headroom: 416,
+      rep_entries: 1024
   };
 
   localparam hum_cfg_t HUM_CFG_SMALL = '{
@@ -94,7 +100,8 @@ package hum_pkg;
       tag_frac: 4,
       skid_beats: 16,
       egress_frames: 16,
-      default_headroom: 416
+      default_headroom: 416,
+      rep_entries: 512
   };
 
   // UNIT CONFIGURATIONS
@@ -138,6 +145,29 @@ package hum_pkg;
     return '{n: cfg.funcs_per_host, key_w: cfg.tag_w, slices_per_stage: 3};
   endfunction
 
+  function automatic cb_cfg_t cb_cfg_tx(input hum_cfg_t cfg);
+    return '{cells: cfg.tx_cells, banks: cfg.tx_banks, outputs: cfg.ports};
+  endfunction
+
+  function automatic qm_cfg_t qm_cfg_tx(input hum_cfg_t cfg);
+    return '{
+        queues: cfg.queues,
+        classes: cfg.classes,
+        pds: cfg.tx_cells + cfg.queues,
+        outputs: cfg.ports,
+        egress_frames: cfg.egress_frames
+    };
+  endfunction
+
+  // TX port schedulers: functions inside the chosen class, then the classes of ETS
+  function automatic sel_cfg_t sel_cfg_tx_func(input hum_cfg_t cfg);
+    return '{n: cfg.functions, key_w: cfg.tag_w, slices_per_stage: 3};
+  endfunction
+
+  function automatic sel_cfg_t sel_cfg_tx_class(input hum_cfg_t cfg);
+    return '{n: cfg.classes, key_w: cfg.tag_w, slices_per_stage: 3};
+  endfunction
+
   // POOLS
   typedef enum logic [1:0] {
     POOL_MIN      = 2'd0,
@@ -146,11 +176,13 @@ package hum_pkg;
   } pool_e;
 
   // GRANT END REASONS
-  typedef enum logic [1:0] {
-    GRANT_CREDIT = 2'd0,  // byte credit spent
-    GRANT_EMPTY  = 2'd1,  // queue ran empty
-    GRANT_DESC   = 2'd2,  // descriptor budget spent
-    GRANT_ABORT  = 2'd3   // function disabled or flushed
+  typedef enum logic [2:0] {
+    GRANT_CREDIT    = 3'd0,  // byte credit spent
+    GRANT_EMPTY     = 3'd1,  // queue ran empty
+    GRANT_DESC      = 3'd2,  // descriptor budget spent
+    GRANT_ABORT     = 3'd3,  // function stopped for FLR
+    GRANT_WITHDRAWN = 3'd4,  // taken back before its turn sent a frame
+    GRANT_PAUSED    = 3'd5   // class paused by the link partner
   } grant_end_e;
 
   // PACKET DESCRIPTOR
@@ -288,10 +320,14 @@ package hum_pkg;
     EV_DROP_LOSSLESS = 3'd2,
     EV_MARK          = 3'd3,
     EV_ERROR         = 3'd4,
-    EV_DELIVER       = 3'd5
+    EV_DELIVER       = 3'd5,
+    EV_DROP_WDOG     = 3'd6   // lossy drop in watchdog drop mode
   } rx_event_e;
 
+  // An event stands for count copies of one frame, so a replicated frame dropped
+  // whole is one event.
   typedef struct packed {
+    logic [COPY_W-1:0]  count;
     rx_event_e          kind;
     logic [FUNC_W-1:0]  func;
     logic [CLASS_W-1:0] tclass;
@@ -315,7 +351,44 @@ package hum_pkg;
     logic [MAX_CLASSES-1:0][CNT_W-1:0]            ecn_thr;  // queue depth in cells
     logic [MAX_CLASSES-1:0]                       class_strict;
     logic [MAX_CLASSES-1:0][WEIGHT_W-1:0]         class_weight;
+    logic [WDOG_TICK_W-1:0]                       wdog_tick;  // cycles
+    logic [WDOG_CNT_W-1:0]                        wdog_limit;  // stalled ticks, zero for off
+    logic [WDOG_CNT_W-1:0]                        wdog_recovery;  // ticks in drop mode
+    logic [CNT_W-1:0]                             rep_lossy;  // entries past which lossy frames drop
+    logic [CNT_W-1:0]                             rep_xoff;  // entries from which lossless XOFF rises
+    logic [CNT_W-1:0]                             rep_cells;  // cells the queue may hold
   } rx_cfg_t;
+
+  // ACTIVE TX CONFIGURATION FROM THE REGISTERS
+  typedef struct packed {
+    logic [MAX_FUNCS-1:0][PORT_W-1:0]                 func_port;
+    logic [MAX_FUNCS-1:0][WEIGHT_W-1:0]               func_weight;
+    logic [MAX_FUNCS-1:0][CNT_W-1:0]                  func_quota;  // cells
+    logic [MAX_FUNCS-1:0][CNT_W-1:0]                  func_rate;  // bytes per refill, zero for no limit
+    logic [MAX_FUNCS-1:0][CNT_W-1:0]                  func_burst;  // bytes
+    logic [MAX_CLASSES-1:0][WEIGHT_W-1:0]             class_weight;
+    logic [MAX_CLASSES-1:0]                           class_strict;
+    logic [MAX_CLASSES-1:0][CAP_SHIFT_W-1:0]          cap_shift;
+    logic [MAX_PORTS-1:0][MAX_CLASSES-1:0][CNT_W-1:0] pc_cap;  // cells
+    logic [CNT_W-1:0]                                 token_period;  // cycles
+  } tx_cfg_t;
+
+  // TX DOORBELLS AND FETCHES
+  typedef struct packed {
+    logic [FUNC_W-1:0]   func;
+    logic [CLASS_W-1:0]  tclass;
+    logic [LEN_W-1:0]    len;
+    logic [HANDLE_W-1:0] handle;
+  } tx_db_t;
+
+  // One per issued fetch, in fetch order, from the fetch scheduler to TX ingress.
+  typedef struct packed {
+    logic [FUNC_W-1:0]   func;
+    logic [CLASS_W-1:0]  tclass;
+    logic [PORT_W-1:0]   port;
+    logic [LEN_W-1:0]    len;
+    logic [HANDLE_W-1:0] handle;
+  } tx_fetch_t;
 
   // HELPERS
   function automatic logic [NCELL_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);

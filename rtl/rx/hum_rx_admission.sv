@@ -677,6 +677,7 @@ module hum_rx_admission
   end
 
   always_ff @(posedge clk) begin
+    rx_ev.count  <= COPY_W'(1);
     rx_ev.func   <= s6.func;
     rx_ev.tclass <= s6.tclass;
     rx_ev.port   <= s6.port;

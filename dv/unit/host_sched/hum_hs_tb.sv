@@ -38,7 +38,7 @@ module hum_hs_tb #(
     input logic [ hum_pkg::QUEUE_W-1:0] done_qid,
     input logic [hum_pkg::CREDIT_W-1:0] done_bytes,
     input logic [  hum_pkg::DESC_W-1:0] done_frames,
-    input logic [                  1:0] done_reason,
+    input logic [                  2:0] done_reason,
 
     output logic [ hum_pkg::PCIE_W-1:0] pcie_credit,
     input  logic                        pcie_take_valid,

@@ -15,7 +15,7 @@ PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1), ("e
 PD_BITS = sum(w for _, w in PD_FIELDS)
 GRANT_BITS = QUEUE_W + 16 + 16 + 1
 GRANT_DEPTH = 4  # grants an output holds, the active one first
-DONE_BITS = QUEUE_W + 16 + 16 + 2
+DONE_BITS = QUEUE_W + 16 + 16 + 3
 PCIE_W = 16
 NCELL_W = 7
 REASON = {0: "CREDIT", 1: "EMPTY", 2: "DESC", 3: "ABORT"}
@@ -259,7 +259,7 @@ class QmEnv:
             for o in range(self.outputs):
                 if done_valid >> o & 1:
                     rec = unpack([("qid", QUEUE_W), ("bytes", 16), ("frames", 16),
-                                  ("reason", 2)], done_word >> (o * DONE_BITS))
+                                  ("reason", 3)], done_word >> (o * DONE_BITS))
                     self.grant_done(o, rec, cyc)
 
         if int(dut.flush_done_valid.value):
