@@ -125,6 +125,11 @@ module hum_qm_free_list
       32'(free_count) == 32'(cache_count) + 32'(in_flight) + 32'(ram_count)
       + (QM.pds - 32'(fresh_next)));
 
+  // The RAM is read only at entries written in earlier cycles, so it never sees a
+  // read and a write of one entry in the same cycle.
+  a_ram_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_valid && ram_re) |-> (wr_ptr != rd_ptr));
+
   a_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (32'(free_idx) < QM.pds));
 `endif

@@ -6,9 +6,11 @@ module hum_qm_tb
     parameter int unsigned FREE_PDS = 64,
     parameter int unsigned OUTPUTS = 4,
     parameter int unsigned EGRESS = 8,
+    parameter int unsigned CLASSES = 4,
+    localparam int unsigned FUNCS = QUEUES / CLASSES,
     localparam qm_cfg_t QM = '{
         queues: QUEUES,
-        classes: 4,
+        classes: CLASSES,
         pds: QUEUES + FREE_PDS,
         outputs: OUTPUTS,
         egress_frames: EGRESS
@@ -29,6 +31,10 @@ module hum_qm_tb
     input  qm_grant_t      [OUTPUTS-1:0] grant,
     output logic           [OUTPUTS-1:0] done_valid,
     output qm_grant_done_t [OUTPUTS-1:0] done,
+
+    input logic [OUTPUTS-1:0]              withdraw,
+    input logic [OUTPUTS-1:0][CLASSES-1:0] pause,
+    input logic [  FUNCS-1:0]              func_stop,
 
     input  logic [OUTPUTS-1:0][ PCIE_W-1:0] pcie_credit,
     output logic [OUTPUTS-1:0]              pcie_take_valid,
@@ -62,6 +68,9 @@ module hum_qm_tb
       .grant           (grant),
       .done_valid      (done_valid),
       .done            (done),
+      .withdraw        (withdraw),
+      .pause           (pause),
+      .func_stop       (func_stop),
       .pcie_credit     (pcie_credit),
       .pcie_take_valid (pcie_take_valid),
       .pcie_take_cells (pcie_take_cells),

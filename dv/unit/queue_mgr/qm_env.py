@@ -14,11 +14,11 @@ PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1), ("e
              ("copies", 9)]
 PD_BITS = sum(w for _, w in PD_FIELDS)
 GRANT_BITS = QUEUE_W + 16 + 16 + 1
-GRANT_DEPTH = 4  # grants an output holds, the active one first
+GRANT_DEPTH = 8  # grants an output holds, the active one first
 DONE_BITS = QUEUE_W + 16 + 16 + 3
 PCIE_W = 16
 NCELL_W = 7
-REASON = {0: "CREDIT", 1: "EMPTY", 2: "DESC", 3: "ABORT"}
+REASON = {0: "CREDIT", 1: "EMPTY", 2: "DESC", 3: "ABORT", 4: "WITHDRAWN", 5: "PAUSED"}
 
 
 def pack(fields, values):
@@ -47,6 +47,8 @@ def config_from_env():
         "free_pds": int(os.environ["HUM_QM_FREE_PDS"]),
         "outputs": int(os.environ["HUM_QM_OUTPUTS"]),
         "egress": int(os.environ["HUM_QM_EGRESS"]),
+        "classes": int(os.environ.get("HUM_QM_CLASSES", "4")),
+        "tx": os.environ.get("HUM_QM_TX", "0") == "1",
     }
 
 
@@ -83,7 +85,14 @@ class QmEnv:
         self.outputs = cfg["outputs"]
         self.egress = cfg["egress"]
         self.free_pds = cfg["free_pds"]
+        self.classes = cfg["classes"]
+        self.funcs = self.queues // self.classes
         self.cycle = 0
+
+        # Grant stops: withdraw pulses by cycle, pause and function stop levels
+        self.withdraw_at = {}  # cycle: output bitmap
+        self.pause = [0] * self.outputs  # class bitmap per output
+        self.func_stop = 0
 
         # Model of every queue
         self.entries = [[] for _ in range(self.queues)]
@@ -110,18 +119,22 @@ class QmEnv:
         self.slot_returns = [deque() for _ in range(self.outputs)]
         self.outstanding = [0] * self.outputs
 
-        # Scheduler's PCIe credit register, which subtracts a take one cycle late
-        self.pcie = [4096] * self.outputs
+        # Scheduler's PCIe credit register, which subtracts a take one cycle late. The
+        # transmit side ties it to its maximum.
+        self.tx = cfg["tx"]
+        self.pcie = [0xFFFF if self.tx else 4096] * self.outputs
         self.pcie_pending = [0] * self.outputs
         self.pcie_return = None  # callable(out) returning cells returned this cycle
         self.takes = [deque() for _ in range(self.outputs)]
 
         # Statistics
         self.stats = {"enq": 0, "deq": 0, "discard": 0, "grants": 0, "flushes": 0,
-                      "CREDIT": 0, "EMPTY": 0, "DESC": 0, "start_empty": 0}
+                      "CREDIT": 0, "EMPTY": 0, "DESC": 0, "ABORT": 0, "WITHDRAWN": 0,
+                      "PAUSED": 0, "start_empty": 0}
         self.enq_cycles = []
         self.deq_cycles = []
         self.done_log = []
+        self.stop_log = []
         self.flush_done_log = []
         self.probe = None  # called once per cycle with the outputs settled
 
@@ -160,6 +173,9 @@ class QmEnv:
         dut.deq_ready.value = 0
         dut.slot_free.value = 0
         dut.pcie_credit.value = 0
+        dut.withdraw.value = 0
+        dut.pause.value = 0
+        dut.func_stop.value = 0
 
     def random_pd(self, length=None):
         values = {name: self.rng.getrandbits(width) for name, width in PD_FIELDS}
@@ -246,6 +262,13 @@ class QmEnv:
             word |= self.pcie[o] << (o * PCIE_W)
         dut.pcie_credit.value = word
 
+        dut.withdraw.value = self.withdraw_at.pop(self.cycle, 0)
+        word = 0
+        for o in range(self.outputs):
+            word |= self.pause[o] << (o * self.classes)
+        dut.pause.value = word
+        dut.func_stop.value = self.func_stop
+
     def sample(self):
         dut = self.dut
         cyc = self.cycle
@@ -275,9 +298,8 @@ class QmEnv:
         grant_ready = int(dut.grant_ready.value)
         grant_valid = int(dut.grant_valid.value)
         for o in range(self.outputs):
-            if grant_ready >> o & 1:
-                assert grant_valid >> o & 1, f"grant_ready[{o}] without valid"
-                assert len(self.grant_active[o]) < GRANT_DEPTH, f"third grant on output {o}"
+            if (grant_ready & grant_valid) >> o & 1:
+                assert len(self.grant_active[o]) < GRANT_DEPTH, f"too many grants on output {o}"
                 qid, credit, desc, cont = self.grant_cur[o]
                 g = Grant(o, qid, credit, desc, cyc, cont)
                 self.grant_active[o].append(g)
@@ -343,13 +365,21 @@ class QmEnv:
             f"output {o} took {taken} cells for a {entry.length}-byte frame")
         hist = self.grant_hist[o]
         assert hist, f"output {o} dequeue outside a grant"
-        # The next grant may stream before the done of the one ahead is seen, but
-        # only once that one has taken its last frame.
-        g = hist[0]
-        if g.qid != qid and g.frames is None and len(hist) > 1:
-            g = hist[1]
-        assert g.qid == qid, f"output {o} dequeued queue {qid} under a grant of {g.qid}"
+        # Grants stream in order, and a later grant may stream before the dones of
+        # the ones ahead are seen, but only once those have taken their last frame.
+        g = None
+        for h in hist:
+            if h.frames is not None and h.deqs == h.frames:
+                continue
+            if h.qid == qid:
+                g = h
+                break
+            assert h.frames is None, (
+                f"output {o} dequeued queue {qid} while grant of {h.qid} owes frames")
+        assert g is not None, f"output {o} dequeued queue {qid} outside its grants"
         g.deqs += 1
+        if g.frames is not None:
+            assert g.deqs <= g.frames, f"output {o} queue {qid} beyond its grant"
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
             hist.popleft()
 
@@ -371,8 +401,14 @@ class QmEnv:
         start = self.commit_idx[qid]
         taken = self.entries[qid][start:start + frames]
         assert len(taken) == frames, f"grant on {qid} took {frames}, only {len(taken)} queued"
-        horizon = cyc - 2  # enqueues accepted up to here are visible to the last commit
+        # An enqueue is seen by the end decision when it was accepted two cycles before
+        # it. The decision comes after the grant was accepted and before its done, so
+        # enqueues up to two cycles before the grant must be seen, and none after the
+        # done may be.
+        horizon = cyc - 2
+        lower = g.cycle - 2
         total = 0
+        got = REASON[rec["reason"]]
         for i, entry in enumerate(taken):
             assert entry.accepted <= horizon, "grant took a PD enqueued too late"
             if i > 0:
@@ -383,20 +419,26 @@ class QmEnv:
             if entry.seen is not None:
                 self.check_route(qid, start + i, entry)
         assert rec["bytes"] == total & 0xFFFF, f"grant bytes {rec['bytes']}, model {total}"
+        if frames:
+            assert g.credit > 0 and g.desc > 0, "grant sent a frame with nothing to spend"
         rest = self.entries[qid][start + frames:]
-        visible = bool(rest) and rest[0].accepted <= horizon
-        if frames == 0 and (g.desc == 0 or g.credit <= 0) and visible:
-            expected = "DESC" if g.desc == 0 else "CREDIT"
-        elif not visible:
-            expected = "EMPTY"
-        elif frames == g.desc:
-            expected = "DESC"
-        elif g.credit - total <= 0:
-            expected = "CREDIT"
+        must_see = bool(rest) and rest[0].accepted <= lower
+        may_see = bool(rest) and rest[0].accepted <= horizon
+        spent_desc = frames == g.desc
+        spent_credit = g.credit - total <= 0
+        if got == "WITHDRAWN":
+            assert frames == 0, f"withdrawn grant on {qid} took {frames} frames"
+        elif got in ("ABORT", "PAUSED"):
+            self.stop_log.append((cyc, o, qid, frames, got))
+        elif got == "EMPTY":
+            assert not must_see, f"grant on {qid} ended EMPTY with a frame queued"
+        elif got == "DESC":
+            assert spent_desc and may_see, f"grant on {qid} ended DESC after {frames} frames"
+        elif got == "CREDIT":
+            assert spent_credit and not spent_desc and may_see, (
+                f"grant on {qid} ended CREDIT after {frames} frames, {total} bytes")
         else:
-            raise AssertionError(f"grant on {qid} ended early after {frames} frames")
-        got = REASON[rec["reason"]]
-        assert got == expected, f"grant on {qid} ended {got}, model says {expected}"
+            raise AssertionError(f"grant on {qid} ended with reason {rec['reason']}")
         self.stats[got] += 1
         if frames == 0:
             self.stats["start_empty"] += 1
@@ -407,7 +449,8 @@ class QmEnv:
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
             hist.popleft()
         self.grant_active[o].popleft()
-        self.left[o] = (g.credit - total, g.desc - frames)
+        if got != "WITHDRAWN":
+            self.left[o] = (g.credit - total, g.desc - frames)
         self.done_log.append((cyc, o, qid, frames, total, got))
 
     def flush_done(self, qid, cyc):

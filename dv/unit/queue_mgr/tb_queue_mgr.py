@@ -99,7 +99,7 @@ async def test_same_cycle_enqueue(dut):
             hits["same"] += 1
         if commit is not None and last["e1"] == commit:
             hits["after"] += 1
-        wr = int(top.pd_wr_addr.value) if int(top.pd_wr_valid.value) else None
+        wr = int(top.u_tables.e1_tail.value) if int(top.e1_valid.value) else None
         rd = int(top.pd_rd_addr.value) if int(top.pd_rd_valid.value) else None
         if rd is not None and rd == wr:
             hits["rd_wr_same"] += 1
@@ -408,3 +408,386 @@ async def test_nonempty_at_rest(dut):
     assert flags == expected, f"q_nonempty {flags:#x} at rest, queues hold {expected:#x}"
     env.scheduler = standard_scheduler(env)
     await env.drain()
+
+
+def turn_scheduler(env, out, classes=4, credits=(128, 256, 2048), funcs=None):
+    """A host scheduler stand-in that gives one function a turn at a time and grants
+    every class of the turn back to back, the first with fresh credit and the rest
+    continuing it, whether or not the class queue holds a frame."""
+    mine = set(owned(env, out))
+    if funcs is None:
+        funcs = sorted({q // classes for q in mine
+                        if all(q // classes * classes + c in mine for c in range(classes))})
+    state = {"turn": [], "next": 0}
+
+    def pick(o):
+        if o != out:
+            return None
+        if not state["turn"]:
+            f = funcs[state["next"] % len(funcs)]
+            state["next"] += 1
+            credit = env.rng.choice(credits)
+            state["turn"] = [(f * classes + c, credit, 64, int(c > 0)) for c in range(classes)]
+        return state["turn"].pop(0)
+
+    return pick
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_turn_rate(dut):
+    """One output takes turns over many queues holding one to three 64-byte frames,
+    with class grants that find their queue empty and continuing grants left with no
+    credit, and counts the cycles in which no frame left and why."""
+    env = QmEnv(dut, config_from_env(), seed=21)
+    await env.start()
+    out = 0
+    env.slot_delay = (1, 2)
+    queues = owned(env, out)
+
+    # Each queue is topped up to its own depth of zero to three frames, so a class
+    # grant of a zero-depth queue always finds it empty.
+    depth = {q: env.rng.choice([0, 1, 2, 3, 3]) for q in queues}
+
+    def refill():
+        low = [q for q in queues if env.queued(q) < depth[q]]
+        if not low:
+            return None
+        return (env.rng.choice(low), env.random_pd(64))
+
+    env.enq_src = refill
+    env.scheduler = turn_scheduler(env, out, classes=env.classes)
+    lost = {}
+    cycles = {"n": 0, "frames": 0}
+    last = {"cause": "no grant"}
+
+    eng = dut.u_dut.g_out[out].u_engine
+    ring = 2 * len(eng.state)
+    held = {"sum": 0, "full": 0}
+
+    def probe():
+        cause = qm_read_cause(dut.u_dut, out)
+        if measuring[0]:
+            cycles["n"] += 1
+            count = (int(eng.wr.value) - int(eng.dn.value)) % ring
+            held["sum"] += count
+            held["full"] += count == len(eng.state)
+            if int(dut.pcie_take_valid.value) & (1 << out):
+                cycles["frames"] += 1
+            else:
+                key = last["cause"] or "PCIe credit"
+                lost[key] = lost.get(key, 0) + 1
+        last["cause"] = cause
+
+    measuring = [False]
+    env.probe = probe
+    await env.run(2000)
+    measuring[0] = True
+    lo = env.cycle
+    await env.run(20000)
+    measuring[0] = False
+    rate = cycles["frames"] / cycles["n"]
+    ends = {}
+    for cyc, o, _, frames, _, reason in env.done_log:
+        if o == out and cyc >= lo:
+            key = reason if frames else f"{reason} with no frame"
+            ends[key] = ends.get(key, 0) + 1
+    dut._log.info("turns over %d queues: %.4f frames per cycle, lost cycles %s, grant ends %s",
+                  len(queues), rate, lost, ends)
+    dut._log.info("grants held: %.2f on average, all %d slots held in %d cycles",
+                  held["sum"] / cycles["n"], len(eng.state), held["full"])
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+    assert rate >= 0.8267, "one output below 0.8267 frames per cycle"
+
+
+def qm_read_cause(top, out):
+    """Why output OUT issued no PD read this cycle, from its grant engine's state, or
+    None when it did. A cycle with no read costs the frame of the next cycle."""
+    eng = top.g_out[out].u_engine
+    if int(eng.rd_fire.value):
+        return None
+    if int(eng.act.value) == int(eng.wr.value):
+        return "no grant"
+    if int(eng.slot_count.value) <= int(eng.rdq.value):
+        return "slot credit"
+    if int(eng.rd_req.value) and not int(eng.rd_gnt.value):
+        return "read port"
+    if int(eng.rdq.value) and not int(eng.commit.value):
+        return "PCIe credit"
+    slots = len(eng.state)
+    if int(eng.a_end.value):
+        if int(eng.tgt_live.value):
+            return "other"
+        state = int(eng.state[int(eng.tgt.value) % slots].value)
+        return "no grant" if state == 0 else "grant start"
+    if not int(eng.a_ready.value):
+        return "grant start"
+    return "other"
+
+
+def commit_log(env):
+    """Records (cycle, output, qid) of every frame committed to an output."""
+    log = []
+    top = env.dut.u_dut
+
+    def probe():
+        takes = int(env.dut.pcie_take_valid.value)
+        if takes:
+            o = takes.bit_length() - 1
+            log.append((env.cycle, o, int(top.commit_qid.value)))
+
+    return log, probe
+
+
+def queue_of(env, func, tclass):
+    return func * env.classes + tclass
+
+
+def owned_funcs(env, out):
+    mine = set(owned(env, out))
+    return [f for f in range(env.funcs)
+            if all(queue_of(env, f, c) in mine for c in range(env.classes))]
+
+
+async def hold_grants(env, out, plan):
+    """Takes the grants of PLAN with the output's PCIe credit at zero, so they all
+    wait in the grant engine, and returns with every one accepted."""
+    env.pcie[out] = 0
+    base = len(env.grant_hist[out])
+    env.scheduler = directed_scheduler(env, [(env.cycle, out) + p for p in plan])
+    while env.stats["grants"] < base + len(plan) or any(g is not None for g in env.grant_cur):
+        await env.step()
+    await env.run(6)
+
+
+def turn_grants(env, plan):
+    """(qid, credit, desc, cont) tuples as a directed plan for one output."""
+    todo = list(plan)
+
+    def pick(o):
+        if todo and o == todo[0][0]:
+            return todo.pop(0)[1:]
+        return None
+
+    return pick
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_dead_grants(dut):
+    """Grants that end with no frame, empty or out of credit, cost no cycle: the
+    frames of the live grants around them leave back to back."""
+    env = QmEnv(dut, config_from_env(), seed=22)
+    await env.start()
+    out = 0
+    fa, fb = owned_funcs(env, out)[:2]
+    qa = [queue_of(env, fa, c) for c in range(4)]
+    qb = [queue_of(env, fb, c) for c in range(4)]
+    await preload(env, [(qa[0], 64)] * 2 + [(qa[3], 64)] * 2 + [(qb[0], 64)] * 3
+                  + [(qb[1], 64), (qb[2], 64)] + [(qb[3], 64)] * 2)
+    log, env.probe = commit_log(env)
+    env.pcie[out] = 0
+    env.scheduler = turn_grants(env, [
+        (out, qa[0], 4000, 50, 0),  # two frames, then empty
+        (out, qa[1], 0, 0, 1),  # empty
+        (out, qa[2], 0, 0, 1),  # empty
+        (out, qa[3], 0, 0, 1),  # two frames on the running credit
+        (out, qb[0], 100, 50, 0),  # credit spent on the second frame
+        (out, qb[1], 0, 0, 1),  # no credit left
+        (out, qb[2], 0, 0, 1),  # no credit left
+        (out, qb[3], 3000, 50, 0),  # new turn, two frames
+    ])
+    while env.stats["grants"] < 8:
+        await env.step()
+    await env.run(8)
+    assert not log, "a frame left with no PCIe credit"
+    env.pcie[out] = 4096
+    await env.run(60)
+    cycles = [c for c, o, _ in log if o == out]
+    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    dut._log.info("commit cycles %s, grant ends %s", cycles, got)
+    assert got == [(qa[0], 2, "EMPTY"), (qa[1], 0, "EMPTY"), (qa[2], 0, "EMPTY"),
+                   (qa[3], 2, "EMPTY"), (qb[0], 2, "CREDIT"), (qb[1], 0, "CREDIT"),
+                   (qb[2], 0, "CREDIT"), (qb[3], 2, "EMPTY")]
+    assert [q for _, _, q in log] == [qa[0]] * 2 + [qa[3]] * 2 + [qb[0]] * 2 + [qb[3]] * 2
+    assert cycles == list(range(cycles[0], cycles[0] + 8)), "a dead grant cost a cycle"
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_withdraw(dut):
+    """A withdraw ends every held grant from the first that starts a turn behind the
+    active one, with no frame and in grant order, and leaves the active turn alone."""
+    env = QmEnv(dut, config_from_env(), seed=23)
+    await env.start()
+    out = 1
+    fa, fb = owned_funcs(env, out)[:2]
+    qa0, qa1 = queue_of(env, fa, 0), queue_of(env, fa, 1)
+    qb0, qb1 = queue_of(env, fb, 0), queue_of(env, fb, 1)
+    qc0 = queue_of(env, fb, 2)
+    await preload(env, [(q, 64) for q in (qa0, qa1, qb0, qb1, qc0) for _ in range(2)])
+    log, env.probe = commit_log(env)
+    env.pcie[out] = 0
+    env.scheduler = turn_grants(env, [
+        (out, qa0, 4000, 50, 0), (out, qa1, 0, 0, 1),
+        (out, qb0, 4000, 50, 0), (out, qb1, 0, 0, 1), (out, qc0, 4000, 50, 0)])
+    while env.stats["grants"] < 5:
+        await env.step()
+    await env.run(6)
+    env.withdraw_at[env.cycle] = 1 << out
+    await env.run(4)
+    assert not [d for d in env.done_log if d[1] == out], "a withdrawn grant ended early"
+    env.pcie[out] = 4096
+    await env.run(60)
+    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    dut._log.info("grant ends after a withdraw: %s", got)
+    assert got == [(qa0, 2, "EMPTY"), (qa1, 2, "EMPTY"), (qb0, 0, "WITHDRAWN"),
+                   (qb1, 0, "WITHDRAWN"), (qc0, 0, "WITHDRAWN")]
+    assert sorted({q for _, _, q in log}) == [qa0, qa1]
+    # A withdraw with only the active turn held changes nothing.
+    env.scheduler = turn_grants(env, [(out, qb0, 4000, 50, 0), (out, qb1, 0, 0, 1)])
+    env.withdraw_at[env.cycle + 3] = 1 << out
+    await env.run(40)
+    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    assert got[-2:] == [(qb0, 2, "EMPTY"), (qb1, 2, "EMPTY")]
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_withdraw_at_commit(dut):
+    """A withdraw in every cycle around the hand-over from one turn to the next. A turn
+    whose first frame commits in the withdraw cycle is in service and keeps going. In
+    the cycle before, it is still behind the active grant and is withdrawn."""
+    env = QmEnv(dut, config_from_env(), seed=24)
+    await env.start()
+    out = 2 % env.outputs
+    fa, fb = owned_funcs(env, out)[:2]
+    qa, qb, qc = queue_of(env, fa, 0), queue_of(env, fb, 0), queue_of(env, fb, 1)
+    seen = {"withdrawn": 0, "kept": 0, "at_handover": 0, "at_first_commit": 0}
+    for offset in range(0, 14):
+        await preload(env, [(qa, 64)] * 4 + [(qb, 64)] * 2 + [(qc, 64)])
+        log, commit_probe = commit_log(env)
+        accepted = {}
+
+        def probe():
+            commit_probe()
+            if int(dut.grant_valid.value) & int(dut.grant_ready.value) & (1 << out):
+                accepted[len(accepted)] = env.cycle
+
+        env.probe = probe
+        start = env.cycle
+        env.scheduler = turn_grants(env, [
+            (out, qa, 4000, 50, 0), (out, qb, 4000, 50, 0), (out, qc, 4000, 50, 0)])
+        w = start + offset
+        env.withdraw_at[w] = 1 << out
+        await env.run(40)
+        ends = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log[-3:]]
+        takes = [(c, q) for c, o, q in log if o == out]
+        a_last = max(c for c, q in takes if q == qa)
+        dut._log.info("withdraw at %+d of the first turn's last frame: %s", w - a_last, ends)
+        assert ends[0] == (qa, 4, "EMPTY")
+        # A grant is withdrawn when it is held behind the active one at the withdraw.
+        expect_b = accepted[1] < w <= a_last
+        b_takes = [c for c, q in takes if q == qb]
+        ahead_of_c = a_last if expect_b else max(b_takes)
+        expect_c = accepted[2] < w <= ahead_of_c
+        assert (ends[1][2] == "WITHDRAWN") == expect_b, f"second turn {ends[1]}"
+        assert (ends[2][2] == "WITHDRAWN") == expect_c, f"third turn {ends[2]}"
+        if expect_b:
+            seen["withdrawn"] += 1
+            seen["at_handover"] += w == a_last
+            assert not [q for _, q in takes if q == qb]
+        else:
+            seen["kept"] += 1
+            b_first = min(c for c, q in takes if q == qb)
+            assert b_first == a_last + 1, "the hand-over lost a cycle"
+            seen["at_first_commit"] += w == b_first
+        env.scheduler = standard_scheduler(env)
+        await env.drain()
+    dut._log.info("hand-over cases: %s", seen)
+    assert seen["at_handover"] and seen["at_first_commit"], f"hand-over cycle not hit: {seen}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_pause(dut):
+    """Pause rising mid-grant ends the grant at a frame boundary with no frame of the
+    class committed from the next cycle, the next class of the turn goes on with the
+    credit, and a grant of a paused class that becomes active ends with no frame."""
+    env = QmEnv(dut, config_from_env(), seed=25)
+    await env.start()
+    out = env.outputs - 1
+    f = owned_funcs(env, out)[0]
+    q0, q1 = queue_of(env, f, 0), queue_of(env, f, 1)
+    await preload(env, [(q0, 64)] * 12 + [(q1, 64)] * 3)
+    log, env.probe = commit_log(env)
+    env.scheduler = turn_grants(env, [(out, q0, 8000, 100, 0), (out, q1, 0, 0, 1)])
+    while not [c for c, o, q in log if q == q0]:
+        await env.step()
+    await env.run(3)
+    paused_at = env.cycle
+    env.pause[out] = 1
+    await env.run(30)
+    q0_cycles = [c for c, o, q in log if q == q0]
+    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    dut._log.info("pause at cycle %d, class 0 commits %s, ends %s", paused_at, q0_cycles, got)
+    assert max(q0_cycles) <= paused_at, "a paused class committed a frame after the pause"
+    assert got[0][0] == q0 and got[0][2] == "PAUSED" and 0 < got[0][1] < 12
+    assert got[1] == (q1, 3, "EMPTY"), "the next class did not go on with the credit"
+    # A grant of the paused class ends at once.
+    env.scheduler = turn_grants(env, [(out, q0, 8000, 100, 0)])
+    await env.run(20)
+    assert env.done_log[-1][2:] == (q0, 0, 0, "PAUSED")
+    env.pause[out] = 0
+    env.scheduler = turn_grants(env, [(out, q0, 8000, 100, 0)])
+    await env.run(40)
+    assert env.done_log[-1][2] == q0 and env.done_log[-1][5] == "EMPTY"
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_func_stop(dut):
+    """A stopped function's grants end at a frame boundary with ABORT, held ones with no
+    frame, while another function's grant on the same output goes on."""
+    env = QmEnv(dut, config_from_env(), seed=26)
+    await env.start()
+    out = 3 % env.outputs
+    fa, fb = owned_funcs(env, out)[:2]
+    qa0, qa1, qb0 = queue_of(env, fa, 0), queue_of(env, fa, 1), queue_of(env, fb, 0)
+    await preload(env, [(qa0, 64)] * 12 + [(qa1, 64)] * 3 + [(qb0, 64)] * 3)
+    log, env.probe = commit_log(env)
+    env.scheduler = turn_grants(env, [(out, qa0, 8000, 100, 0), (out, qa1, 0, 0, 1),
+                                      (out, qb0, 8000, 100, 0)])
+    while not [c for c, o, q in log if q == qa0]:
+        await env.step()
+    await env.run(2)
+    stopped_at = env.cycle
+    env.func_stop = 1 << fa
+    await env.run(30)
+    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    dut._log.info("stop at cycle %d, ends %s", stopped_at, got)
+    assert max(c for c, o, q in log if q in (qa0, qa1)) <= stopped_at
+    assert got[0][0] == qa0 and got[0][2] == "ABORT" and 0 < got[0][1] < 12
+    assert got[1] == (qa1, 0, "ABORT")
+    assert got[2] == (qb0, 3, "EMPTY")
+    env.func_stop = 0
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_tx_ports(dut):
+    """Transmit configuration: every port takes random traffic with PCIe credit tied to
+    its maximum, then one port streams turns over all of its queues."""
+    env = QmEnv(dut, config_from_env(), seed=27)
+    await env.start()
+    assert env.tx and all(p == 0xFFFF for p in env.pcie)
+    env.enq_src = random_source(env, prob=0.8)
+    env.scheduler = standard_scheduler(env)
+    env.slot_delay = (1, 6)
+    await env.run(4000)
+    await env.drain()
+    s = env.stats
+    dut._log.info("TX ports: %s", s)
+    assert s["deq"] == s["enq"] and s["deq"] > 1000

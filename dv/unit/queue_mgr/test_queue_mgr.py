@@ -11,23 +11,30 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 from sim import BUILD, rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_ram_1rw.sv", "hum_ram_1r1w.sv", "hum_ffs.sv", "hum_rr_arb.sv",
-           "hum_fifo.sv", "hum_qm_pd_store.sv", "hum_qm_free_list.sv", "hum_queue_mgr.sv"]
+           "hum_fifo.sv", "hum_qm_pd_store.sv", "hum_qm_free_list.sv", "hum_qm_tables.sv",
+           "hum_qm_grant_engine.sv", "hum_queue_mgr.sv"]
 
 DIRECTED = ["test_random_traffic", "test_same_cycle_enqueue", "test_grant_ends",
             "test_pcie_wait", "test_slot_credits", "test_flush", "test_pd_exhaustion",
-            "test_pcie_wide_credit", "test_nonempty_at_rest"]
+            "test_pcie_wide_credit", "test_nonempty_at_rest", "test_withdraw",
+            "test_withdraw_at_commit", "test_pause", "test_func_stop", "test_dead_grants"]
 
-# name: (queues, free PDs, outputs, egress slots, tests)
+# name: (queues, free PDs, outputs, egress slots, classes, tests)
 BUILDS = {
-    "small": (32, 96, 4, 8, DIRECTED),
-    "mid": (136, 4096, 4, 8, ["test_full_rate", "test_random_traffic", "test_many_queue_rate"]),
-    "rx_large": (2080, 32768, 4, 8, ["test_full_rate", "test_random_traffic"]),
+    "small": (32, 96, 4, 8, 4, DIRECTED),
+    "mid": (136, 4096, 4, 8, 4, ["test_turn_rate", "test_full_rate", "test_random_traffic",
+                                 "test_many_queue_rate"]),
+    "rx_large": (2080, 32768, 4, 16, 8, ["test_full_rate", "test_random_traffic",
+                                         "test_turn_rate"]),
+    # TX: one output per port, PCIe credit tied to its maximum
+    "tx_small": (136, 2048, 1, 16, 4, ["test_tx_ports", "test_turn_rate", "test_pause"]),
+    "tx_large": (2080, 8192, 2, 16, 8, ["test_tx_ports", "test_random_traffic"]),
 }
 
 
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_queue_mgr(build):
-    queues, free_pds, outputs, egress, tests = BUILDS[build]
+    queues, free_pds, outputs, egress, classes, tests = BUILDS[build]
     name = f"qm/{build}"
     run(
         name=name,
@@ -37,7 +44,8 @@ def test_queue_mgr(build):
         testcase=tests,
         test_dir=HERE,
         extra_args=[f"-GQUEUES={queues}", f"-GFREE_PDS={free_pds}", f"-GOUTPUTS={outputs}",
-                    f"-GEGRESS={egress}"],
+                    f"-GEGRESS={egress}", f"-GCLASSES={classes}"],
         extra_env={"HUM_QM_QUEUES": str(queues), "HUM_QM_FREE_PDS": str(free_pds),
-                   "HUM_QM_OUTPUTS": str(outputs), "HUM_QM_EGRESS": str(egress)},
+                   "HUM_QM_OUTPUTS": str(outputs), "HUM_QM_EGRESS": str(egress),
+                   "HUM_QM_CLASSES": str(classes), "HUM_QM_TX": str(int(build.startswith("tx")))},
     )

@@ -1,0 +1,595 @@
+// Grant engine of one output: held grants, the output's PD read stream and grant results.
+module hum_qm_grant_engine
+  import hum_pkg::*;
+#(
+    parameter qm_cfg_t QM = qm_cfg_rx(HUM_CFG_LARGE),
+    parameter int unsigned SLOTS = 8,
+    parameter type grant_t = hum_pkg::qm_grant_t,
+    parameter type done_t = hum_pkg::qm_grant_done_t,
+    localparam int unsigned QID_W = $clog2(QM.queues),
+    localparam int unsigned PD_AW = $clog2(QM.pds),
+    localparam int unsigned FUNCS = QM.queues / QM.classes
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // GRANTS
+    input  logic                    grant_valid,
+    output logic                    grant_ready,
+    input  grant_t                  grant,
+    input  logic                    grant_held,   // another holder has the queue
+    output logic                    done_valid,
+    output done_t                   done,
+    input  logic                    withdraw,
+    input  logic   [QM.classes-1:0] pause,
+    input  logic   [     FUNCS-1:0] func_stop,
+
+    // Queues held, for the exclusion of other holders
+    output logic [SLOTS-1:0]            hold_valid,
+    output logic [SLOTS-1:0][QID_W-1:0] hold_qid,
+
+    // HEAD AND TAIL READ, DATA IN THE NEXT CYCLE
+    output logic             start_req,
+    output logic [QID_W-1:0] start_qid,
+    input  logic             start_gnt,
+    input  logic [PD_AW-1:0] start_head,
+    input  logic [PD_AW-1:0] start_tail,
+
+    // Enqueue writing its PD now
+    input logic             e1_valid,
+    input logic [QID_W-1:0] e1_qid,
+    input logic [PD_AW-1:0] e1_dummy,
+
+    // OUTPUT CREDITS
+    input  logic [ PCIE_W-1:0] pcie_credit,
+    output logic               pcie_take_valid,
+    output logic [NCELL_W-1:0] pcie_take_cells,
+    input  logic               slot_free,
+
+    // PD READ
+    output logic             rd_req,
+    input  logic             rd_gnt,
+    output logic             rd_fire,
+    output logic [PD_AW-1:0] rd_addr,
+    input  logic [LEN_W-1:0] rd_len,
+    input  logic [PD_AW-1:0] rd_next,
+
+    // COMMIT
+    output logic             commit,
+    output logic [QID_W-1:0] commit_qid,
+    output logic [PD_AW-1:0] commit_addr,
+    output logic             commit_empties
+);
+
+  localparam int unsigned IDX_W = $clog2(SLOTS);
+  localparam int unsigned PTR_W = IDX_W + 1;  // slot pointers carry a wrap bit
+  localparam int unsigned SLOT_W = $clog2(QM.egress_frames + 1);
+  localparam int unsigned CLASS_SHIFT = $clog2(QM.classes);
+  localparam int unsigned FUNC_IDX_W = $clog2(FUNCS);
+  localparam int unsigned ROOM_W = 7;  // PCIe room in cells, saturated past any frame
+  localparam logic [ROOM_W-1:0] ROOM_MAX = '1;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE,
+    SLOT_WAIT,   // waits for the head and tail read
+    SLOT_HEAD,   // head and tail return
+    SLOT_READY,
+    SLOT_ENDED   // result waits for its turn on done
+  } slot_state_e;
+
+  // SLOTS
+  slot_state_e state[SLOTS];
+  logic [QID_W-1:0] qid[SLOTS];
+  logic cont[SLOTS];
+  logic signed [CREDIT_W-1:0] own_credit[SLOTS];
+  logic [DESC_W-1:0] own_desc[SLOTS];
+  logic own_ok[SLOTS];  // credit positive and descriptors left
+  logic own_desc_zero[SLOTS];
+  logic [PD_AW-1:0] ptr[SLOTS];  // next PD to read
+  logic [PD_AW-1:0] tail[SLOTS];
+  logic filled[SLOTS];  // a PD sits at ptr
+  logic stop[SLOTS];
+  grant_end_e stop_reason[SLOTS];
+  logic withdrawn[SLOTS];
+  logic [CREDIT_W-1:0] end_bytes[SLOTS];
+  logic [DESC_W-1:0] end_frames[SLOTS];
+  grant_end_e end_reason[SLOTS];
+
+  // OUTPUT STATE
+  logic [PTR_W-1:0] act;  // oldest grant not ended
+  logic [PTR_W-1:0] wr;  // next slot to fill
+  logic [PTR_W-1:0] dn;  // oldest result not reported
+  logic started;  // active grant has taken a frame
+  logic signed [CREDIT_W-1:0] run_credit;  // left by the last grant to end or commit
+  logic [DESC_W-1:0] run_desc;
+  logic run_ok;
+  logic run_desc_zero;
+  logic [CREDIT_W-1:0] cur_bytes;
+  logic [DESC_W-1:0] cur_frames;
+  logic rdq;  // PD read for the active grant returns now
+  logic [PD_AW-1:0] rdq_addr;
+  logic wait_known;  // active grant waits for PCIe credit with its length known
+  logic [LEN_W-1:0] wait_len;
+  logic [SLOT_W-1:0] slot_count;
+  logic [NCELL_W-1:0] take_prev;  // cells taken in the previous cycle
+
+  // PER-SLOT VIEW
+  logic [SLOTS-1:0] e1_hit;
+  logic [SLOTS-1:0] ne;
+  logic [PD_AW-1:0] tail_live[SLOTS];
+  logic [SLOTS-1:0] ready;
+  logic [SLOTS-1:0] occupied;
+  logic [SLOTS-1:0] withdraw_now;
+
+  // ACTIVE GRANT
+  logic [IDX_W-1:0] a;
+  logic act_held;
+  logic a_ready;
+  logic a_inherit;
+  logic signed [CREDIT_W-1:0] eff_credit;
+  logic [DESC_W-1:0] eff_desc;
+  logic eff_ok;
+  logic eff_desc_zero;
+  logic [PCIE_W:0] room_full;
+  logic [ROOM_W-1:0] room;
+  logic [LEN_W-1:0] room_bytes;
+  logic fits_wait;
+  logic a_live_idle;
+  logic a_stop_end;
+  logic a_dead;
+
+  // COMMIT
+  logic [LEN_W-1:0] len;
+  logic fits;
+  logic credit_more;
+  logic desc_more;
+  logic left_ok;
+  logic empty_after;
+  logic finish;
+  logic a_end;
+  grant_end_e a_reason;
+  logic signed [CREDIT_W-1:0] credit_left;
+  logic [DESC_W-1:0] desc_left;
+
+  // SUCCESSOR SEARCH, ONE RESULT PER VALUE OF THE CREDIT PASSED ON
+  logic [1:0][SLOTS-1:0] chain_end;  // by ring position
+  logic [1:0][PTR_W-1:0] chain_tgt;
+  logic [1:0] chain_live;
+  logic chain_sel;
+  logic [SLOTS-1:0] ended_now;  // by ring position, the active one excluded
+  logic [PTR_W-1:0] tgt;
+  logic tgt_live;
+  logic [IDX_W-1:0] tgt_idx;
+  grant_end_e chain_reason[SLOTS];
+  logic base_found;  // a grant that starts a turn ended in the search
+  logic [IDX_W-1:0] base_idx;
+
+  // READ AND START
+  logic cont_read;
+  logic switch_read;
+  logic idle_read;
+  logic slot_room;
+  logic has_wait;
+  logic [IDX_W-1:0] wait_idx;
+  logic accept;
+  logic start_new;
+
+  // DONE
+  logic emit_ended;
+  logic emit_active;
+
+  // PER-SLOT VIEW
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      e1_hit[k]     = e1_valid && (e1_qid == qid[k]);
+      ne[k]         = filled[k] || e1_hit[k];
+      tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
+      ready[k]      = (state[k] == SLOT_READY);
+      occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
+      hold_valid[k] = occupied[k];
+      hold_qid[k]   = qid[k];
+    end
+  end
+
+  // A withdraw takes every grant behind the active one from the first that starts a turn.
+  always_comb begin
+    logic turn_seen;
+    turn_seen    = 1'b0;
+    withdraw_now = '0;
+    for (int unsigned d = 1; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      if (occupied[k] && !cont[k]) turn_seen = 1'b1;
+      withdraw_now[k] = withdraw && turn_seen && occupied[k];
+    end
+  end
+
+  // ACTIVE GRANT
+  // A continuing grant, and any grant once it has taken a frame, works on the
+  // running credit.
+  assign a = act[IDX_W-1:0];
+  assign act_held = (act != wr);
+  assign a_ready = act_held && ready[a];
+  assign a_inherit = cont[a] || started;
+  assign eff_credit = a_inherit ? run_credit : own_credit[a];
+  assign eff_desc = a_inherit ? run_desc : own_desc[a];
+  assign eff_ok = a_inherit ? run_ok : own_ok[a];
+  assign eff_desc_zero = a_inherit ? run_desc_zero : own_desc_zero[a];
+
+  // The take of the previous cycle is not in pcie_credit yet. A frame fits when its
+  // length is at most 128 bytes per cell of room, which keeps the add of the cell
+  // count off the PD read path.
+  assign room_full = (PCIE_W + 1)'(pcie_credit) - (PCIE_W + 1)'(take_prev);
+  assign room = room_full[PCIE_W] ? '0 :
+      ((room_full >= (PCIE_W + 1)'(ROOM_MAX)) ? ROOM_MAX : room_full[ROOM_W-1:0]);
+  assign room_bytes = {room, 7'd0};
+  assign fits_wait = (wait_len <= room_bytes);
+
+  assign a_stop_end = a_ready && stop[a];
+  assign a_dead = a_ready && !rdq && !started && !stop[a] && (!ne[a] || !eff_ok);
+  assign a_live_idle = a_ready && !rdq && !stop[a] && ne[a] && eff_ok && (!wait_known || fits_wait);
+
+  // COMMIT
+  // Reads are issued only against a free output slot, so a returning PD waits only
+  // for PCIe credit or ends on a stop.
+  assign len = rd_len;
+  assign fits = (len <= room_bytes);
+  assign credit_more = (eff_credit > $signed({2'b00, len}));
+  assign desc_more = (eff_desc > DESC_W'(1));
+  assign left_ok = credit_more && desc_more;
+  assign empty_after = (rd_next == tail_live[a]);
+  assign commit = rdq && !stop[a] && fits;
+  assign finish = commit && (empty_after || !left_ok);
+  assign a_end = finish || a_stop_end || a_dead;
+  assign credit_left = eff_credit - $signed({2'b00, len});
+  assign desc_left = eff_desc - 1'b1;
+
+  always_comb begin
+    if (a_stop_end) a_reason = stop_reason[a];
+    else if (finish && empty_after) a_reason = GRANT_EMPTY;
+    else if (finish && !desc_more) a_reason = GRANT_DESC;
+    else if (finish) a_reason = GRANT_CREDIT;
+    else if (!ne[a]) a_reason = GRANT_EMPTY;
+    else if (eff_desc_zero) a_reason = GRANT_DESC;
+    else a_reason = GRANT_CREDIT;
+  end
+
+  // SUCCESSOR SEARCH
+  // Behind an ending grant, ready grants that cannot send end in the same cycle,
+  // and the first grant that can send takes the read. Continuing grants see the
+  // credit passed on, which for a finishing grant depends on the PD read now, so
+  // the search runs for both values and the PD picks one at the end.
+  always_comb begin
+    for (int unsigned x = 0; x < 2; x++) begin
+      logic ok_prev;
+      logic pass;
+      ok_prev = (x == 1);
+      pass = 1'b1;
+      chain_end[x] = '0;
+      chain_tgt[x] = act + PTR_W'(SLOTS);
+      chain_live[x] = 1'b0;
+      for (int unsigned d = 1; d < SLOTS; d++) begin
+        logic [IDX_W-1:0] k;
+        logic ok;
+        logic dead;
+        logic live;
+        k = IDX_W'(act + PTR_W'(d));
+        ok = cont[k] ? ok_prev : own_ok[k];
+        ok_prev = ok;
+        dead = occupied[k] && (withdrawn[k] || withdraw_now[k]
+            || (ready[k] && (stop[k] || !ne[k] || !ok)));
+        live = ready[k] && !withdrawn[k] && !withdraw_now[k] && !stop[k] && ne[k] && ok;
+        if (pass) begin
+          if (dead) begin
+            chain_end[x][d] = 1'b1;
+          end else begin
+            chain_tgt[x]  = act + PTR_W'(d);
+            chain_live[x] = live;
+          end
+        end
+        pass = pass && dead;
+      end
+    end
+  end
+
+  assign chain_sel = finish ? left_ok : eff_ok;
+  assign ended_now = a_end ? chain_end[chain_sel] : '0;
+  assign tgt = chain_tgt[chain_sel];
+  assign tgt_live = chain_live[chain_sel];
+  assign tgt_idx = tgt[IDX_W-1:0];
+
+  // Reasons of the grants ended by the search, and the last one that started a
+  // turn, whose own credit is then passed on. Withdrawn grants pass nothing.
+  always_comb begin
+    logic zero_prev;
+    zero_prev  = finish ? !desc_more : eff_desc_zero;
+    base_found = 1'b0;
+    base_idx   = '0;
+    for (int unsigned k = 0; k < SLOTS; k++) chain_reason[k] = GRANT_EMPTY;
+    for (int unsigned d = 1; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      logic zero;
+      k = IDX_W'(act + PTR_W'(d));
+      zero = cont[k] ? zero_prev : own_desc_zero[k];
+      zero_prev = zero;
+      if (withdrawn[k] || withdraw_now[k]) chain_reason[k] = GRANT_WITHDRAWN;
+      else if (stop[k]) chain_reason[k] = stop_reason[k];
+      else if (!ne[k]) chain_reason[k] = GRANT_EMPTY;
+      else if (zero) chain_reason[k] = GRANT_DESC;
+      else chain_reason[k] = GRANT_CREDIT;
+      if (ended_now[d] && !cont[k] && !withdrawn[k] && !withdraw_now[k]) begin
+        base_found = 1'b1;
+        base_idx   = k;
+      end
+    end
+  end
+
+  // PD READ
+  // The successor of the PD that returns now is read straight from the read data,
+  // so one queue streams at one frame per cycle. When the grant ends, the read goes
+  // to the first grant behind it that can send.
+  assign slot_room = (slot_count > SLOT_W'(rdq));
+  assign cont_read = commit && !finish;
+  assign switch_read = a_end && tgt_live;
+  assign idle_read = a_live_idle;
+  assign rd_req = init_done && slot_room
+      && (rdq || a_live_idle || ((a_stop_end || a_dead) && chain_live[eff_ok]));
+  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
+  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+
+  assign commit_qid = qid[a];
+  assign commit_addr = rdq_addr;
+  assign commit_empties = commit && empty_after;
+  assign pcie_take_valid = commit;
+  assign pcie_take_cells = cells_of_len(len);
+
+  // START
+  // Head and tail reads go in grant order. A grant that arrives with no other
+  // waiting may start in the cycle it is taken.
+  always_comb begin
+    has_wait = 1'b0;
+    wait_idx = '0;
+    for (int d = SLOTS - 1; d >= 0; d--) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k]) begin
+        has_wait = 1'b1;
+        wait_idx = k;
+      end
+    end
+  end
+
+  assign grant_ready = init_done && (state[wr[IDX_W-1:0]] == SLOT_FREE) && !grant_held;
+  assign accept = grant_valid && grant_ready;
+  assign start_req = has_wait || accept;
+  assign start_qid = has_wait ? qid[wait_idx] : QID_W'(grant.qid);
+  assign start_new = start_gnt && !has_wait;
+
+  // DONE
+  // Results leave in grant order, one per cycle. The active grant's result goes
+  // straight out when nothing older waits.
+  assign emit_ended = (dn != act);
+  assign emit_active = !emit_ended && act_held && a_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= emit_ended || emit_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_ended) begin
+      done.qid    <= QUEUE_W'(qid[dn[IDX_W-1:0]]);
+      done.bytes  <= end_bytes[dn[IDX_W-1:0]];
+      done.frames <= end_frames[dn[IDX_W-1:0]];
+      done.reason <= end_reason[dn[IDX_W-1:0]];
+    end else begin
+      done.qid    <= QUEUE_W'(qid[a]);
+      done.bytes  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
+      done.frames <= cur_frames + DESC_W'(commit);
+      done.reason <= a_reason;
+    end
+  end
+
+  // SLOT STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        state[k]     <= SLOT_FREE;
+        withdrawn[k] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (withdraw_now[k]) withdrawn[k] <= 1'b1;
+        if (state[k] == SLOT_HEAD) state[k] <= SLOT_READY;
+        if (has_wait && start_gnt && (IDX_W'(k) == wait_idx)) state[k] <= SLOT_HEAD;
+      end
+      for (int unsigned d = 1; d < SLOTS; d++) begin
+        if (ended_now[d]) state[IDX_W'(act+PTR_W'(d))] <= SLOT_ENDED;
+      end
+      if (act_held && a_end) state[a] <= emit_active ? SLOT_FREE : SLOT_ENDED;
+      if (emit_ended) state[dn[IDX_W-1:0]] <= SLOT_FREE;
+      if (accept) begin
+        state[wr[IDX_W-1:0]]     <= start_new ? SLOT_HEAD : SLOT_WAIT;
+        withdrawn[wr[IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      // Stops act from the cycle after the input, on every held grant of the
+      // function or class.
+      logic [FUNC_IDX_W-1:0] func;
+      func = FUNC_IDX_W'(qid[k] >> CLASS_SHIFT);
+      stop[k] <= func_stop[func] || pause[CLASS_SHIFT'(qid[k])];
+      stop_reason[k] <= func_stop[func] ? GRANT_ABORT : GRANT_PAUSED;
+
+      if (e1_hit[k]) begin
+        tail[k]   <= e1_dummy;
+        filled[k] <= 1'b1;
+      end
+      if (state[k] == SLOT_HEAD) begin
+        ptr[k]    <= start_head;
+        tail[k]   <= e1_hit[k] ? e1_dummy : start_tail;
+        filled[k] <= (start_head != start_tail) || e1_hit[k];
+      end
+    end
+
+    if (commit) begin
+      ptr[a]    <= rd_next;
+      filled[a] <= !empty_after;
+    end
+
+    for (int unsigned d = 1; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      if (ended_now[d]) begin
+        end_bytes[k]  <= '0;
+        end_frames[k] <= '0;
+        end_reason[k] <= chain_reason[k];
+      end
+    end
+    if (act_held && a_end) begin
+      end_bytes[a]  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
+      end_frames[a] <= cur_frames + DESC_W'(commit);
+      end_reason[a] <= a_reason;
+    end
+
+    if (accept) begin
+      qid[wr[IDX_W-1:0]]           <= QID_W'(grant.qid);
+      cont[wr[IDX_W-1:0]]          <= grant.cont;
+      own_credit[wr[IDX_W-1:0]]    <= grant.credit;
+      own_desc[wr[IDX_W-1:0]]      <= grant.desc;
+      own_ok[wr[IDX_W-1:0]]        <= (grant.credit > 0) && (grant.desc != '0);
+      own_desc_zero[wr[IDX_W-1:0]] <= (grant.desc == '0);
+    end
+  end
+
+  // OUTPUT STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act           <= '0;
+      wr            <= '0;
+      dn            <= '0;
+      started       <= 1'b0;
+      run_credit    <= '0;
+      run_desc      <= '0;
+      run_ok        <= 1'b0;
+      run_desc_zero <= 1'b1;
+      cur_bytes     <= '0;
+      cur_frames    <= '0;
+      rdq           <= 1'b0;
+      wait_known    <= 1'b0;
+      slot_count    <= SLOT_W'(QM.egress_frames);
+      take_prev     <= '0;
+    end else begin
+      if (accept) wr <= wr + 1'b1;
+      if (emit_ended || emit_active) dn <= dn + 1'b1;
+      rdq        <= rd_fire;
+      slot_count <= slot_count - SLOT_W'(commit) + SLOT_W'(slot_free);
+      take_prev  <= commit ? pcie_take_cells : '0;
+
+      if (commit) begin
+        run_credit    <= credit_left;
+        run_desc      <= desc_left;
+        run_ok        <= left_ok;
+        run_desc_zero <= !desc_more;
+        cur_bytes     <= cur_bytes + CREDIT_W'(len);
+        cur_frames    <= cur_frames + 1'b1;
+        started       <= 1'b1;
+        wait_known    <= 1'b0;
+      end else if (rdq && !stop[a]) begin
+        wait_known <= 1'b1;
+      end
+
+      if (act_held && a_end) begin
+        act        <= tgt;
+        started    <= 1'b0;
+        cur_bytes  <= '0;
+        cur_frames <= '0;
+        wait_known <= 1'b0;
+        if (base_found) begin
+          run_credit    <= own_credit[base_idx];
+          run_desc      <= own_desc[base_idx];
+          run_ok        <= own_ok[base_idx];
+          run_desc_zero <= own_desc_zero[base_idx];
+        end else if (!commit && !a_inherit) begin
+          run_credit    <= own_credit[a];
+          run_desc      <= own_desc[a];
+          run_ok        <= own_ok[a];
+          run_desc_zero <= own_desc_zero[a];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_fire) rdq_addr <= rd_addr;
+    if (rdq && !commit) wait_len <= len;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  localparam int unsigned RING = 2 ** PTR_W;
+
+  a_grant_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_valid && !grant_ready) |=> (grant_valid && $stable(
+      grant
+  )));
+
+  // Pointers keep their order: reported, ended, held
+  a_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(PTR_W'(act - dn)) <= 32'(PTR_W'(wr - dn))) && (32'(PTR_W'(wr - dn)) <= SLOTS));
+
+  logic [SLOTS-1:0] head_vec;
+
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) head_vec[k] = (state[k] == SLOT_HEAD);
+  end
+
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_vec));
+
+  // Slots from the reported to the active pointer hold results only
+  for (genvar k = 0; k < SLOTS; k++) begin : g_slot_assert
+    a_ended_before_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (32'(IDX_W'(IDX_W'(k) - dn[IDX_W-1:0])) < 32'(PTR_W'(act - dn)))
+        |-> (state[k] == SLOT_ENDED));
+  end
+
+  a_read_active :
+  assert property (@(posedge clk) disable iff (!rst_n) rdq |-> (a_ready && ne[a]));
+
+  a_start_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) start_gnt |-> start_req);
+
+  a_commit_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> (slot_count != '0));
+
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_count) <= QM.egress_frames);
+
+  a_pcie_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> (32'(pcie_take_cells) + 32'(take_prev) <= 32'(pcie_credit)));
+
+  a_fire_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> (rd_gnt && rd_req));
+
+  // Every grant that sends a frame has credit and descriptors left
+  a_commit_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> ((eff_credit > 0) && (eff_desc != '0)));
+
+  a_ring_size :
+  assert property (@(posedge clk) RING == 2 * SLOTS);
+`endif
+
+endmodule
