@@ -315,10 +315,9 @@ module hum_queue_mgr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_wait <= '0;
-    end else if (!flush_rd_req || flush_rd_win) begin
-      flush_wait <= '0;
-    end else if (flush_wait != FLUSH_WAIT_MAX) begin
-      flush_wait <= flush_wait + 1'b1;
+    end else begin
+      if (!flush_rd_req || flush_rd_win) flush_wait <= '0;
+      else if (flush_wait != FLUSH_WAIT_MAX) flush_wait <= flush_wait + 1'b1;
     end
   end
 
