@@ -120,24 +120,34 @@ Schedulers and queue manager
   One flop per queue.
 
 ``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
-  The grant engine holds four grants per output, the active one and three
-  queued, and accepts a grant whenever one of its four slots is free. Queued
-  grants read their head and tail while the active one streams, and when the
-  active grant's last frame is committed, the read slot that would have fetched
-  its successor fetches the next grant's first PD instead. Queues can then
+  The grant engine holds eight grants per output, in grant order, and accepts a
+  grant whenever the next of its eight slots is free. A slot is held from the
+  grant's acceptance until its done has been sent. Held grants read their head
+  and tail while the active one streams, and when the active grant ends, the
+  first held grant behind it that can send takes the next PD read in the same
+  cycle. Grants between them that cannot send (empty queue, no credit or
+  descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
   change at one frame per cycle. A queue is held by at most one grant, so a
   grant of a queue that is already held waits for its predecessor to end.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
   and only while the output has a free slot. It then reports the bytes and
-  frames taken and why it stopped. Dones come in grant order, one per grant.
+  frames taken and why it stopped. Dones come in grant order, one per grant and
+  at most one per cycle. A done follows its grant's end by one cycle unless the
+  dones of earlier grants are still waiting, so several grants that end in one
+  cycle report in the cycles after.
 
   A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
   the credit and descriptor count that the previous grant of the output left at
   its end. A continuing grant whose inherited credit is not positive or whose
   count is zero ends with no frame (``GRANT_CREDIT`` or ``GRANT_DESC``), as does
-  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``).
+  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``). An
+  enqueue is seen by this test from the cycle after its handshake. A grant that
+  ends with no frame passes on the credit and count that it would have used,
+  its own when ``cont`` is clear. When several reasons hold for a grant with no
+  frame, the first of these is reported: ``GRANT_WITHDRAWN``, ``GRANT_ABORT`` or
+  ``GRANT_PAUSED``, ``GRANT_EMPTY``, ``GRANT_DESC``, ``GRANT_CREDIT``.
 
   The host scheduler keeps up to four grants outstanding and issues the class
   grants of one function turn back to back. The first grant issued while no
@@ -202,21 +212,33 @@ own section gives the detail.
 ``withdraw[o]`` (queue manager input, pulse)
   Takes back the turns decided ahead of service on output ``o``. A turn is a
   grant with ``cont`` clear and the grants with ``cont`` set that follow it.
-  Every grant of the output behind the oldest one, from the first grant that
-  starts a turn onward, ends with no frame and reason ``GRANT_WITHDRAWN``.
-  The turn of the oldest grant is in service and is never withdrawn. Dones of
-  withdrawn grants come in grant order like any other done, so the scheduler
-  refunds exactly the turns that report ``GRANT_WITHDRAWN``.
+  The oldest grant that has not ended is the active one, and its turn is in
+  service and is never withdrawn. Every grant held behind it, from the first
+  grant that starts a turn onward, ends with no frame and reason
+  ``GRANT_WITHDRAWN`` when the engine reaches it. Dones of withdrawn grants come
+  in grant order like any other done, so the scheduler refunds exactly the
+  turns that report ``GRANT_WITHDRAWN``. A withdrawn grant passes no credit on.
+
+  The withdraw applies to the grants held at the start of its cycle, and a grant
+  taken in that cycle is not withdrawn. The first frame of a turn commits in the
+  cycle after the last frame of the turn before it. A withdraw in the cycle of
+  that first frame finds the new turn active, so the frame is sent and the turn
+  goes on. A withdraw one cycle earlier, in the cycle of the last frame before
+  it, finds the new turn still held behind and withdraws it, and its first frame
+  is not sent.
 
 ``pause[o][c]`` (queue manager input, level)
-  Received PFC on the transmit side, tied low on the receive side. An active
-  grant of a paused class ends at its next frame boundary with
-  ``GRANT_PAUSED``, and a grant of a paused class that becomes active ends
-  with no frame. A frame already committed is always sent whole.
+  Received PFC on the transmit side, tied low on the receive side. No frame of a
+  paused class commits from the cycle after ``pause`` is high, so an active
+  grant of that class ends at that frame boundary with ``GRANT_PAUSED``, and a
+  grant of a paused class that becomes active ends with no frame. A frame
+  already committed is always sent whole. The turn's next class continues with
+  the credit left.
 
 ``func_stop[f]`` (queue manager input, level)
-  Function-level reset. Grants of ``f`` end at their next frame boundary with
-  ``GRANT_ABORT``.
+  Function-level reset. The function of a queue is ``qid >> log2(classes)``.
+  From the cycle after ``func_stop[f]`` is high, no frame of ``f`` commits, and
+  its grants end at their next frame boundary with ``GRANT_ABORT``.
 
 ``rx_event_t.count``
   The number of copies an event stands for. Every decision of one copy counts
@@ -234,3 +256,126 @@ Transmit token buckets
   tokens are not negative, and the fetch scheduler fetches for it only while
   its tokens less its unsent bytes are not negative. A rate of zero means no
   limit and both flags stay high.
+
+Queue manager
+-------------
+
+The queue manager is split into ``hum_qm_tables`` (head and tail tables, the
+enqueue pipeline, free PDs, the PD store and the non-empty flags), one
+``hum_qm_grant_engine`` per output, and ``hum_queue_mgr``, which shares the
+head read port and the PD read port among the engines and the flush and
+commits at most one PD per cycle.
+
+Grant engine
+~~~~~~~~~~~~
+
+Each engine keeps its eight grants in a ring of slots with three pointers: the
+oldest done not yet sent, the active grant and the next free slot. A grant is
+taken into a free slot and reads its head and tail (in the same cycle when no
+older grant waits for the port), so it is ready two cycles after it was taken.
+From then on its slot tracks the queue's tail through every enqueue, and so
+knows at all times whether the queue holds a frame.
+
+The output streams one PD read at a time. The read issued in cycle ``t``
+returns in ``t + 1``, where the frame is committed if the PCIe credit covers
+it and no stop is set (a read is issued only against a free output slot). In
+the same cycle the next read address is chosen from three candidates: the
+returned PD's next pointer when the grant goes on, or the head of the first
+held grant that can send, for either value of the credit the grant passes on.
+The successor search runs over the ring from registered state for both values,
+so the PD read only picks one of them at the end. The grants skipped on the way
+end in that cycle.
+
+* The running credit and descriptor count of the output hold what the last
+  grant to commit or end left. A grant with ``cont`` set, and any grant after
+  its first frame, works on them.
+* A PD that fails the PCIe check is not committed. Its length is kept, and the
+  PD is read again once the credit covers it.
+* ``pause`` and ``func_stop`` are sampled into a per-slot stop flag every
+  cycle, so they act from the cycle after they are seen.
+* The engine's results go out in grant order from the oldest slot, one per
+  cycle. The active grant's result goes straight to ``done`` when nothing older
+  waits.
+
+Memories
+~~~~~~~~
+
+The ASAP7 register file does not state what it returns when one address is
+read and written in the same cycle, so nothing here relies on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Read and write of one address in one cycle
+   * - Head table
+     - Cannot happen. Only the holder of a queue writes its head (at each
+       commit), and a head is read only when no grant or flush holds the queue.
+       ``a_head_no_collision`` checks it.
+   * - Tail tables
+     - Happens on back-to-back enqueues to one queue and on a grant start during
+       an enqueue. The last write is forwarded in logic.
+   * - Free PD FIFO
+     - Cannot happen, because an entry is read only after the cycle it was
+       written in. ``a_ram_no_collision`` checks it.
+   * - PD store
+     - Single-port banks. A write waiting in a bank buffer, or written in the
+       read cycle, is forwarded to the read.
+
+Measured rate
+~~~~~~~~~~~~~
+
+The unit test ``test_turn_rate`` gives one output turns over every function it
+owns. Each turn grants every class of the function back to back, the first with
+a credit of 128, 256 or 2,048 bytes and the rest continuing it. The queues are
+topped up to fixed depths of zero to three 64-byte frames, so many class grants
+find their queue empty and many continuing grants find the credit spent. Other
+outputs are idle, the output's slots return in one or two cycles and the
+stand-in scheduler offers a grant in every cycle. The figures are over 20,000
+cycles after 2,000 cycles of warm-up, on the 34 queues of one output out of
+136, with four classes, unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Frames per cycle
+     - Cycles lost to grants with no frame
+     - Cycles lost to grant start
+     - Cycles lost to PD reads, slots or the read port
+   * - Previous (four grants)
+     - 0.7189
+     - 5,622 (2,370 empty, 3,252 no credit)
+     - 0
+     - 0
+   * - Four grants held
+     - 0.7412
+     - 0
+     - 5,175 (1,197 with no grant held)
+     - 0
+   * - Eight grants held
+     - 0.9308
+     - 0
+     - 1,384
+     - 0
+   * - Sixteen grants held
+     - 0.9858
+     - 0
+     - 285
+     - 0
+   * - Eight grants, 520 of 2,080 queues, eight classes
+     - 0.7056
+     - 0
+     - 5,887 (185 with no grant held)
+     - 0
+
+Grants that send nothing no longer cost a cycle. What is left is the supply of
+grants. With one grant per cycle at the port, this stimulus yields at most the
+share of grants that send (55 % with four classes, 42 % with eight) times
+about two frames each. Skipping several dead grants in one cycle drains the
+held grants faster than the scheduler refills them, and the engine then waits
+two cycles for the next grant to read its head. With eight classes and small
+credits the bound is 0.84 frames per cycle, and the engine reaches 0.71 with
+eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
+engine's eight slots filled and avoid class grants that cannot send, which it
+can tell from ``q_nonempty`` and from the dones of its turn.
