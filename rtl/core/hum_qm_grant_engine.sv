@@ -271,15 +271,16 @@ module hum_qm_grant_engine
       chain_live[x] = 1'b0;
       for (int unsigned d = 1; d < SLOTS; d++) begin
         logic [IDX_W-1:0] k;
+        logic gone;
         logic ok;
         logic dead;
         logic live;
         k = IDX_W'(act + PTR_W'(d));
-        ok = cont[k] ? ok_prev : own_ok[k];
+        gone = withdrawn[k] || withdraw_now[k];
+        ok = (cont[k] || gone) ? ok_prev : own_ok[k];
         ok_prev = ok;
-        dead = occupied[k] && (withdrawn[k] || withdraw_now[k]
-            || (ready[k] && (stop[k] || !ne[k] || !ok)));
-        live = ready[k] && !withdrawn[k] && !withdraw_now[k] && !stop[k] && ne[k] && ok;
+        dead = occupied[k] && (gone || (ready[k] && (stop[k] || !ne[k] || !ok)));
+        live = ready[k] && !gone && !stop[k] && ne[k] && ok;
         if (pass) begin
           if (dead) begin
             chain_end[x][d] = 1'b1;
@@ -300,7 +301,8 @@ module hum_qm_grant_engine
   assign tgt_idx = tgt[IDX_W-1:0];
 
   // Reasons of the grants ended by the search, and the last one that started a
-  // turn, whose own credit is then passed on. Withdrawn grants pass nothing.
+  // turn, whose own credit is then passed on. Withdrawn grants pass nothing, so
+  // the credit before them goes through.
   always_comb begin
     logic zero_prev;
     zero_prev  = finish ? !desc_more : eff_desc_zero;
@@ -311,7 +313,7 @@ module hum_qm_grant_engine
       logic [IDX_W-1:0] k;
       logic zero;
       k = IDX_W'(act + PTR_W'(d));
-      zero = cont[k] ? zero_prev : own_desc_zero[k];
+      zero = (cont[k] || withdrawn[k] || withdraw_now[k]) ? zero_prev : own_desc_zero[k];
       zero_prev = zero;
       if (withdrawn[k] || withdraw_now[k]) chain_reason[k] = GRANT_WITHDRAWN;
       else if (stop[k]) chain_reason[k] = stop_reason[k];

@@ -791,3 +791,38 @@ async def test_tx_ports(dut):
     s = env.stats
     dut._log.info("TX ports: %s", s)
     assert s["deq"] == s["enq"] and s["deq"] > 1000
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_random_stops(dut):
+    """Random traffic with withdraws, pauses and function stops coming and going on
+    every output, checked by the model and the unit's assertions."""
+    env = QmEnv(dut, config_from_env(), seed=28)
+    await env.start()
+    env.enq_src = random_source(env, prob=0.8, length=64)
+    env.scheduler = standard_scheduler(env, credit=(64, 1024), desc=(1, 6), cont_share=0.6)
+    env.slot_delay = (1, 4)
+    rng = env.rng
+    # Each stop holds for a few tens of cycles, so queues keep moving.
+    paused = {}  # (output, class): last cycle
+    stopped = {}  # function: last cycle
+    for _ in range(6000):
+        for o in range(env.outputs):
+            if rng.random() < 0.02:
+                env.withdraw_at[env.cycle] = env.withdraw_at.get(env.cycle, 0) | (1 << o)
+            if rng.random() < 0.01:
+                paused[(o, rng.randrange(env.classes))] = env.cycle + rng.randint(2, 60)
+        if rng.random() < 0.01:
+            stopped[rng.randrange(env.funcs)] = env.cycle + rng.randint(2, 60)
+        env.pause = [sum(1 << c for (p, c), end in paused.items() if p == o and end > env.cycle)
+                     for o in range(env.outputs)]
+        env.func_stop = sum(1 << f for f, end in stopped.items() if end > env.cycle)
+        await env.step()
+    env.pause = [0] * env.outputs
+    env.func_stop = 0
+    await env.drain()
+    s = env.stats
+    dut._log.info("random stops: %s", s)
+    assert s["deq"] == s["enq"]
+    for reason in ("WITHDRAWN", "PAUSED", "ABORT", "EMPTY", "CREDIT"):
+        assert s[reason] > 0, f"no grant ended by {reason}"
