@@ -60,7 +60,7 @@ module hum_rx_host_sched
   localparam int unsigned CLASS_UNIT_SHIFT = $clog2(QUANTUM_BYTES);  // class weight unit
   localparam int unsigned DEF_W = WEIGHT_W + CLASS_UNIT_SHIFT + 2;  // class deficit, signed
   localparam int unsigned TURN_DEPTH = 2;
-  localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
+  localparam int unsigned GRANT_DEPTH = 8;  // grants the queue manager holds per output
   localparam int unsigned SETTLE = 2;  // cycles for q_nonempty to follow a done
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
