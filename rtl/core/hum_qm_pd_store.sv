@@ -65,7 +65,9 @@ module hum_qm_pd_store
 
   // BANK PORTS
   // A read always wins its bank. A buffered write drains in the first cycle its bank
-  // is not read, and a new write goes behind any buffered one of its bank.
+  // is not read, and a new write goes behind any buffered one of its bank. The write
+  // data is chosen without the read address, which comes late from the grant
+  // engine and would otherwise fan out to every macro of the bank.
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
       logic read_here;
@@ -78,7 +80,7 @@ module hum_qm_pd_store
       bank_en[b]    = read_here || drain[b] || direct[b];
       bank_we[b]    = drain[b] || direct[b];
       bank_row[b]   = read_here ? rd_row : (drain[b] ? buf_row[b][0] : wr_row);
-      bank_wdata[b] = drain[b] ? buf_data[b][0] : wr_data;
+      bank_wdata[b] = (buf_count[b] != '0) ? buf_data[b][0] : wr_data;
     end
   end
 
