@@ -23,5 +23,6 @@ rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
+rtl/rx/hum_pfc_wdog.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv
