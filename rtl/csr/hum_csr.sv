@@ -1,9 +1,10 @@
-// APB4 register block with shadowed receive configuration and global event counters.
+// APB4 register block with shadowed receive and transmit configuration and global event counters.
 module hum_csr
   import hum_pkg::*;
 #(
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
     parameter type cfg_t = hum_pkg::rx_cfg_t,
+    parameter type tx_config_t = hum_pkg::tx_cfg_t,
     parameter type event_t = hum_pkg::rx_event_t,
     localparam int unsigned COMMIT_ACKS = 8,  // consumers, unused ones tied high
     localparam int unsigned OVF_W = MAX_HOSTS + 1  // descriptors, then PCIe per host
@@ -26,44 +27,57 @@ module hum_csr
     output logic                  pslverr,
 
     // CONFIGURATION
-    output cfg_t                   cfg,
-    output logic                   commit_req,
-    input  logic [COMMIT_ACKS-1:0] commit_ack,
-    output logic                   cfg_commit,
+    output cfg_t                         cfg,
+    output tx_config_t                   tx_cfg,
+    output logic                         commit_req,
+    input  logic       [COMMIT_ACKS-1:0] commit_ack,
+    output logic                         cfg_commit,
 
     // EVENTS AND STATUS
-    input  logic               rx_ev_valid,
+    input  logic                 rx_ev_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  event_t             rx_ev,        // only the kind is counted here
+    input  event_t               rx_ev,            // kind and copy count only
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               err_valid,
-    input  logic               init_done,
-    input  logic   [OVF_W-1:0] credit_ovf,
-    output logic               irq
+    input  logic                 err_valid,
+    input  logic   [        1:0] tx_err_valid,     // doorbell errors, fetched-frame errors
+    input  logic                 wdog_enter,
+    input  logic                 wdog_end,
+    input  logic   [QUEUE_W-1:0] wdog_last_qid,
+    input  logic   [QUEUE_W-1:0] wdog_drop_count,
+    input  logic                 init_done,
+    input  logic   [  OVF_W-1:0] credit_ovf,
+    output logic                 irq
 );
 
   // CONSTANTS
   localparam logic [31:0] ID_VALUE = 32'h4855_4D54;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam int unsigned COUNTERS = 5;
+  localparam int unsigned COUNTERS = 7;
   localparam int unsigned COUNT_W = 64;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned INDEX_W = 10;  // widest table index in an address
+  localparam int unsigned ADD_W = COPY_W + 1;  // widest amount added in one cycle
   localparam logic [ALPHA_W-1:0] ALPHA_MAX = ALPHA_W'(9);
   localparam logic [ALPHA_W-1:0] ALPHA_ONE = ALPHA_W'(6);
   localparam logic [CNT_W-1:0] THRESH_OFF = '1;
+  localparam logic [WDOG_TICK_W-1:0] WDOG_TICK_RESET = WDOG_TICK_W'(32'h1_0000);
+  localparam logic [WDOG_CNT_W-1:0] WDOG_RECOVERY_RESET = WDOG_CNT_W'(16);
+  localparam logic [CNT_W-1:0] TX_QUOTA_RESET = CNT_W'(2 * MAX_FRAME_CELLS);
+  localparam logic [CNT_W-1:0] TX_BURST_RESET = '1;
+  localparam logic [CNT_W-1:0] TOKEN_PERIOD_RESET = CNT_W'(1024);
 
   // INT_STATUS and STATUS bit positions
   localparam int unsigned INT_COMMIT = 0;
   localparam int unsigned INT_DB_OVF = 2;
   localparam int unsigned INT_WDOG = 3;
   localparam int unsigned INT_FLR = 4;
+  localparam int unsigned INT_WDOG_END = 5;
   localparam int unsigned INT_DESC_OVF = 8;
   localparam int unsigned INT_PCIE_OVF = 12;
   localparam int unsigned INT_W = 16;
   localparam logic [INT_W-1:0] INT_MASK = INT_W'(
       (1 << INT_COMMIT) | (1 << INT_DB_OVF) | (1 << INT_WDOG) | (1 << INT_FLR)
-      | (1 << INT_DESC_OVF) | (((1 << MAX_HOSTS) - 1) << INT_PCIE_OVF));
+      | (1 << INT_WDOG_END) | (1 << INT_DESC_OVF) | (((1 << MAX_HOSTS) - 1) << INT_PCIE_OVF));
 
   localparam int unsigned STATUS_INIT_DONE = 0;
   localparam int unsigned STATUS_COMMIT_PENDING = 1;
@@ -85,7 +99,18 @@ module hum_csr
     REG_CLASS,
     REG_PC_HEADROOM,
     REG_PC_THRESH,
-    REG_FUNC
+    REG_FUNC,
+    REG_WDOG_TICK,
+    REG_WDOG_LIMIT,
+    REG_WDOG_RECOVERY,
+    REG_WDOG_STATUS,
+    REG_REP_LIMIT,
+    REG_REP_CELLS,
+    REG_TOKEN_PERIOD,
+    REG_TX_CLASS,
+    REG_TX_PC_CAP,
+    REG_TX_FUNC,
+    REG_TX_RATE
   } reg_e;
 
   typedef enum logic [2:0] {
@@ -93,7 +118,9 @@ module hum_csr
     COUNT_DROP_LOSSY    = 3'd1,
     COUNT_DROP_LOSSLESS = 3'd2,
     COUNT_MARK          = 3'd3,
-    COUNT_ERROR         = 3'd4
+    COUNT_ERROR         = 3'd4,
+    COUNT_WDOG_DROP     = 3'd5,
+    COUNT_TX_ERROR      = 3'd6
   } count_e;
 
   // RESET CONFIGURATION
@@ -120,10 +147,36 @@ module hum_csr
       value.ecn_thr[c]      = THRESH_OFF;
       value.class_weight[c] = WEIGHT_W'(1);
     end
+    value.wdog_tick     = WDOG_TICK_RESET;
+    value.wdog_recovery = WDOG_RECOVERY_RESET;
+    value.rep_lossy     = CNT_W'(CFG.rep_entries / 4);
+    value.rep_xoff      = CNT_W'(CFG.rep_entries / 2);
+    value.rep_cells     = CNT_W'(CFG.rx_cells / 16);
+    return value;
+  endfunction
+
+  function automatic tx_config_t reset_tx_cfg();
+    tx_config_t value;
+    value = tx_config_t'(0);
+    for (int unsigned f = 0; f < MAX_FUNCS; f++) begin
+      value.func_weight[f] = WEIGHT_W'(1);
+      value.func_quota[f]  = TX_QUOTA_RESET;
+      value.func_burst[f]  = TX_BURST_RESET;
+    end
+    for (int unsigned c = 0; c < MAX_CLASSES; c++) begin
+      value.class_weight[c] = WEIGHT_W'(1);
+    end
+    for (int unsigned p = 0; p < MAX_PORTS; p++) begin
+      for (int unsigned c = 0; c < MAX_CLASSES; c++) begin
+        value.pc_cap[p][c] = CNT_W'(CFG.tx_cells / (CFG.ports * CFG.classes));
+      end
+    end
+    value.token_period = TOKEN_PERIOD_RESET;
     return value;
   endfunction
 
   localparam cfg_t CFG_RESET = reset_cfg();
+  localparam tx_config_t TX_CFG_RESET = reset_tx_cfg();
 
   localparam logic [WORD_W-1:0] BUILD_VALUE = {
     7'd0, 9'(CFG.functions), 4'd0, 4'(CFG.classes), 4'(CFG.ports), 4'(CFG.hosts)
@@ -141,31 +194,37 @@ module hum_csr
   // STATE
   // Both configuration copies are flops, because a commit copies every entry of
   // the shadow in one cycle and the consumers index the active tables freely.
-  cfg_t               shadow_q;
-  cfg_t               active_q;
-  logic               commit_req_q;
-  logic               commit_done_q;
-  logic               cfg_commit_q;
-  logic [  INT_W-1:0] int_status_q;
-  logic [  INT_W-1:0] int_enable_q;
-  logic               irq_q;
-  logic [COUNT_W-1:0] count_q         [COUNTERS];
-  logic [ WORD_W-1:0] count_high_q    [COUNTERS];
-  logic               pready_q;
-  logic               pslverr_q;
-  logic [ WORD_W-1:0] prdata_q;
+  cfg_t                     shadow_q;
+  cfg_t                     active_q;
+  tx_config_t               tx_shadow_q;
+  tx_config_t               tx_active_q;
+  logic                     commit_req_q;
+  logic                     commit_done_q;
+  logic                     cfg_commit_q;
+  logic       [  INT_W-1:0] int_status_q;
+  logic       [  INT_W-1:0] int_enable_q;
+  logic                     irq_q;
+  logic       [COUNT_W-1:0] count_q         [COUNTERS];
+  logic       [ WORD_W-1:0] count_high_q    [COUNTERS];
+  logic                     pready_q;
+  logic                     pslverr_q;
+  logic       [ WORD_W-1:0] prdata_q;
 
   // APB DECODE
-  reg_e               sel;
-  logic [INDEX_W-1:0] func_index_wide;
-  logic [ FUNC_W-1:0] func_index;
-  logic [ HOST_W-1:0] host_index;
-  logic [ PORT_W-1:0] port_index;
-  logic [CLASS_W-1:0] class_index;
-  logic [        2:0] count_index;
+  reg_e                     sel;
+  logic       [INDEX_W-1:0] func_index_wide;
+  logic       [ FUNC_W-1:0] func_index;
+  logic       [ FUNC_W-1:0] tx_func_index;
+  logic       [ HOST_W-1:0] host_index;
+  logic       [ PORT_W-1:0] port_index;
+  logic       [CLASS_W-1:0] class_index;
+  logic       [        2:0] count_index;
+  logic       [ PORT_W-1:0] cap_port_index;
 
   assign func_index_wide = paddr[11:2];
   assign func_index      = FUNC_W'(func_index_wide);
+  assign tx_func_index   = paddr[11:3];
+  assign cap_port_index  = paddr[5];
   assign host_index      = paddr[3:2];
   assign port_index      = paddr[6];
   assign count_index     = paddr[5:3];
@@ -189,6 +248,13 @@ module hum_csr
               6'h0C, 6'h0D, 6'h0E, 6'h0F: begin
                 if (32'(host_index) < CFG.hosts) sel = REG_HOST_QUOTA;
               end
+              6'h10:   sel = REG_WDOG_TICK;
+              6'h11:   sel = REG_WDOG_LIMIT;
+              6'h12:   sel = REG_WDOG_RECOVERY;
+              6'h13:   sel = REG_WDOG_STATUS;
+              6'h16:   sel = REG_REP_LIMIT;
+              6'h17:   sel = REG_REP_CELLS;
+              6'h18:   sel = REG_TOKEN_PERIOD;
               default: sel = REG_NONE;
             endcase
           end
@@ -198,10 +264,18 @@ module hum_csr
           4'h2: begin
             if (paddr[7:5] == 3'd0 && 32'(paddr[4:2]) < CFG.classes) sel = REG_CLASS;
           end
+          4'h3: begin
+            if (paddr[7:5] == 3'd0 && 32'(paddr[4:2]) < CFG.classes) sel = REG_TX_CLASS;
+          end
           4'h4: begin
-            class_index = paddr[5:3];
-            if (!paddr[7] && 32'(port_index) < CFG.ports && 32'(paddr[5:3]) < CFG.classes) begin
-              sel = paddr[2] ? REG_PC_THRESH : REG_PC_HEADROOM;
+            if (!paddr[7]) begin
+              class_index = paddr[5:3];
+              if (32'(port_index) < CFG.ports && 32'(paddr[5:3]) < CFG.classes) begin
+                sel = paddr[2] ? REG_PC_THRESH : REG_PC_HEADROOM;
+              end
+            end else if (!paddr[6] && 32'(cap_port_index) < CFG.ports
+                && 32'(paddr[4:2]) < CFG.classes) begin
+              sel = REG_TX_PC_CAP;
             end
           end
           default: sel = REG_NONE;
@@ -209,6 +283,9 @@ module hum_csr
       end
       4'h1: begin
         if (32'(func_index_wide) < CFG.functions) sel = REG_FUNC;
+      end
+      4'h2: begin
+        if (32'(tx_func_index) < CFG.functions) sel = paddr[2] ? REG_TX_RATE : REG_TX_FUNC;
       end
       default: sel = REG_NONE;
     endcase
@@ -235,14 +312,19 @@ module hum_csr
         value_bad = (pstrb[2] && pwdata[23:16] == 8'd0) || (pstrb[3] && pwdata[27:24] > ALPHA_MAX);
       end
       REG_CLASS: value_bad = pstrb[2] && pwdata[23:16] == 8'd0;
-      default:   value_bad = 1'b0;
+      REG_TX_CLASS: value_bad = pstrb[0] && pwdata[7:0] == 8'd0;
+      REG_TX_FUNC: begin
+        value_bad = (pstrb[2] && pwdata[23:16] == 8'd0) || (pstrb[3] && 32'(pwdata[24]) >= CFG.ports);
+      end
+      default: value_bad = 1'b0;
     endcase
   end
 
   always_comb begin
     unique case (sel)
       REG_NONE: error = 1'b1;
-      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH: error = pwrite;
+      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_WDOG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH:
+      error = pwrite;
       default: error = pwrite && value_bad;
     endcase
   end
@@ -265,17 +347,17 @@ module hum_csr
   always_comb begin
     read_word = '0;
     unique case (sel)
-      REG_ID:          read_word = ID_VALUE;
-      REG_VERSION:     read_word = VERSION_VALUE;
-      REG_BUILD:       read_word = BUILD_VALUE;
-      REG_STATUS:      read_word = status_word;
-      REG_INT_STATUS:  read_word = WORD_W'(int_status_q);
-      REG_INT_ENABLE:  read_word = WORD_W'(int_enable_q);
-      REG_COMMIT:      read_word = WORD_W'(commit_req_q);
-      REG_SHARED_SIZE: read_word = WORD_W'(shadow_q.shared_size);
-      REG_HOST_QUOTA:  read_word = WORD_W'(shadow_q.host_quota[host_index]);
-      REG_COUNT_LOW:   read_word = count_q[count_index][WORD_W-1:0];
-      REG_COUNT_HIGH:  read_word = count_high_q[count_index];
+      REG_ID:            read_word = ID_VALUE;
+      REG_VERSION:       read_word = VERSION_VALUE;
+      REG_BUILD:         read_word = BUILD_VALUE;
+      REG_STATUS:        read_word = status_word;
+      REG_INT_STATUS:    read_word = WORD_W'(int_status_q);
+      REG_INT_ENABLE:    read_word = WORD_W'(int_enable_q);
+      REG_COMMIT:        read_word = WORD_W'(commit_req_q);
+      REG_SHARED_SIZE:   read_word = WORD_W'(shadow_q.shared_size);
+      REG_HOST_QUOTA:    read_word = WORD_W'(shadow_q.host_quota[host_index]);
+      REG_COUNT_LOW:     read_word = count_q[count_index][WORD_W-1:0];
+      REG_COUNT_HIGH:    read_word = count_high_q[count_index];
       REG_CLASS: begin
         read_word = {
           6'd0,
@@ -306,7 +388,37 @@ module hum_csr
           shadow_q.func_min[func_index]
         };
       end
-      default:         read_word = '0;
+      REG_WDOG_TICK:     read_word = WORD_W'(shadow_q.wdog_tick);
+      REG_WDOG_LIMIT:    read_word = WORD_W'(shadow_q.wdog_limit);
+      REG_WDOG_RECOVERY: read_word = WORD_W'(shadow_q.wdog_recovery);
+      REG_WDOG_STATUS: begin
+        read_word = {4'd0, wdog_drop_count, 4'd0, wdog_last_qid};
+      end
+      REG_REP_LIMIT:     read_word = {shadow_q.rep_xoff, shadow_q.rep_lossy};
+      REG_REP_CELLS:     read_word = WORD_W'(shadow_q.rep_cells);
+      REG_TOKEN_PERIOD:  read_word = WORD_W'(tx_shadow_q.token_period);
+      REG_TX_CLASS: begin
+        read_word = {
+          12'd0,
+          tx_shadow_q.cap_shift[class_index],
+          7'd0,
+          tx_shadow_q.class_strict[class_index],
+          tx_shadow_q.class_weight[class_index]
+        };
+      end
+      REG_TX_PC_CAP:     read_word = WORD_W'(tx_shadow_q.pc_cap[cap_port_index][class_index]);
+      REG_TX_FUNC: begin
+        read_word = {
+          7'd0,
+          tx_shadow_q.func_port[tx_func_index],
+          tx_shadow_q.func_weight[tx_func_index],
+          tx_shadow_q.func_quota[tx_func_index]
+        };
+      end
+      REG_TX_RATE: begin
+        read_word = {tx_shadow_q.func_burst[tx_func_index], tx_shadow_q.func_rate[tx_func_index]};
+      end
+      default:           read_word = '0;
     endcase
   end
 
@@ -374,6 +486,62 @@ module hum_csr
             shadow_q.func_enable[func_index] <= pwdata[31];
           end
         end
+        REG_WDOG_TICK: begin
+          if (pstrb[0]) shadow_q.wdog_tick[7:0] <= pwdata[7:0];
+          if (pstrb[1]) shadow_q.wdog_tick[15:8] <= pwdata[15:8];
+          if (pstrb[2]) shadow_q.wdog_tick[23:16] <= pwdata[23:16];
+        end
+        REG_WDOG_LIMIT: begin
+          if (pstrb[0]) shadow_q.wdog_limit <= pwdata[7:0];
+        end
+        REG_WDOG_RECOVERY: begin
+          if (pstrb[0]) shadow_q.wdog_recovery <= pwdata[7:0];
+        end
+        REG_REP_LIMIT: begin
+          shadow_q.rep_lossy <= merge16(shadow_q.rep_lossy, pwdata[15:0], pstrb[1:0]);
+          shadow_q.rep_xoff  <= merge16(shadow_q.rep_xoff, pwdata[31:16], pstrb[3:2]);
+        end
+        REG_REP_CELLS: begin
+          shadow_q.rep_cells <= merge16(shadow_q.rep_cells, pwdata[15:0], pstrb[1:0]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // TX SHADOW CONFIGURATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_shadow_q <= TX_CFG_RESET;
+    end else if (write_ok) begin
+      unique case (sel)
+        REG_TOKEN_PERIOD: begin
+          tx_shadow_q.token_period <= merge16(tx_shadow_q.token_period, pwdata[15:0], pstrb[1:0]);
+        end
+        REG_TX_CLASS: begin
+          if (pstrb[0]) tx_shadow_q.class_weight[class_index] <= pwdata[7:0];
+          if (pstrb[1]) tx_shadow_q.class_strict[class_index] <= pwdata[8];
+          if (pstrb[2]) tx_shadow_q.cap_shift[class_index] <= pwdata[19:16];
+        end
+        REG_TX_PC_CAP: begin
+          tx_shadow_q.pc_cap[cap_port_index][class_index] <=
+              merge16(tx_shadow_q.pc_cap[cap_port_index][class_index], pwdata[15:0], pstrb[1:0]);
+        end
+        REG_TX_FUNC: begin
+          tx_shadow_q.func_quota[tx_func_index] <= merge16(
+              tx_shadow_q.func_quota[tx_func_index], pwdata[15:0], pstrb[1:0]
+          );
+          if (pstrb[2]) tx_shadow_q.func_weight[tx_func_index] <= pwdata[23:16];
+          if (pstrb[3]) tx_shadow_q.func_port[tx_func_index] <= pwdata[24];
+        end
+        REG_TX_RATE: begin
+          tx_shadow_q.func_rate[tx_func_index] <= merge16(
+              tx_shadow_q.func_rate[tx_func_index], pwdata[15:0], pstrb[1:0]
+          );
+          tx_shadow_q.func_burst[tx_func_index] <= merge16(
+              tx_shadow_q.func_burst[tx_func_index], pwdata[31:16], pstrb[3:2]
+          );
+        end
         default: ;
       endcase
     end
@@ -391,6 +559,7 @@ module hum_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q      <= CFG_RESET;
+      tx_active_q   <= TX_CFG_RESET;
       commit_req_q  <= 1'b0;
       commit_done_q <= 1'b0;
       cfg_commit_q  <= 1'b0;
@@ -398,6 +567,7 @@ module hum_csr
       cfg_commit_q <= commit_fire;
       if (commit_fire) begin
         active_q      <= shadow_q;
+        tx_active_q   <= tx_shadow_q;
         commit_req_q  <= 1'b0;
         commit_done_q <= 1'b1;
       end else if (commit_write && !commit_req_q) begin
@@ -408,6 +578,7 @@ module hum_csr
   end
 
   assign cfg        = active_q;
+  assign tx_cfg     = tx_active_q;
   assign commit_req = commit_req_q;
   assign cfg_commit = cfg_commit_q;
 
@@ -419,6 +590,8 @@ module hum_csr
   always_comb begin
     int_set                          = '0;
     int_set[INT_COMMIT]              = commit_fire;
+    int_set[INT_WDOG]                = wdog_enter;
+    int_set[INT_WDOG_END]            = wdog_end;
     int_set[INT_DESC_OVF]            = credit_ovf[0];
     int_set[INT_PCIE_OVF+:MAX_HOSTS] = credit_ovf[OVF_W-1:1];
     int_clear                        = '0;
@@ -445,15 +618,22 @@ module hum_csr
   assign irq = irq_q;
 
   // EVENT COUNTERS
-  logic [COUNTERS-1:0] count_event;
+  logic [COUNTERS-1:0][ADD_W-1:0] count_add;
+  logic [   ADD_W-1:0]            copies;
+
+  assign copies = rx_ev_valid ? ADD_W'(rx_ev.count) : '0;
 
   always_comb begin
-    count_event = '0;
-    count_event[COUNT_ADMIT] = rx_ev_valid && (rx_ev.kind == EV_ADMIT || rx_ev.kind == EV_MARK);
-    count_event[COUNT_DROP_LOSSY] = rx_ev_valid && rx_ev.kind == EV_DROP_LOSSY;
-    count_event[COUNT_DROP_LOSSLESS] = rx_ev_valid && rx_ev.kind == EV_DROP_LOSSLESS;
-    count_event[COUNT_MARK] = rx_ev_valid && rx_ev.kind == EV_MARK;
-    count_event[COUNT_ERROR] = err_valid;
+    count_add = '0;
+    if (rx_ev.kind == EV_ADMIT || rx_ev.kind == EV_MARK) count_add[COUNT_ADMIT] = copies;
+    if (rx_ev.kind == EV_DROP_LOSSY || rx_ev.kind == EV_DROP_WDOG) begin
+      count_add[COUNT_DROP_LOSSY] = copies;
+    end
+    if (rx_ev.kind == EV_DROP_LOSSLESS) count_add[COUNT_DROP_LOSSLESS] = copies;
+    if (rx_ev.kind == EV_MARK) count_add[COUNT_MARK] = copies;
+    if (rx_ev.kind == EV_DROP_WDOG) count_add[COUNT_WDOG_DROP] = copies;
+    count_add[COUNT_ERROR]    = ADD_W'(err_valid);
+    count_add[COUNT_TX_ERROR] = ADD_W'(tx_err_valid[0]) + ADD_W'(tx_err_valid[1]);
   end
 
   // The high word is latched with the value the low word read returns.
@@ -465,7 +645,7 @@ module hum_csr
       end
     end else begin
       for (int unsigned k = 0; k < COUNTERS; k++) begin
-        if (count_event[k]) count_q[k] <= count_q[k] + COUNT_W'(1);
+        count_q[k] <= count_q[k] + COUNT_W'(count_add[k]);
         if (read && sel == REG_COUNT_LOW && 32'(count_index) == k) begin
           count_high_q[k] <= count_q[k][COUNT_W-1:WORD_W];
         end
@@ -504,6 +684,9 @@ module hum_csr
   a_active_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_commit |-> $stable(active_q));
 
+  a_tx_active_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_commit |-> $stable(tx_active_q));
+
   a_int_defined :
   assert property (@(posedge clk) disable iff (!rst_n) ((int_status_q | int_enable_q) & ~INT_MASK) == '0);
 
@@ -517,8 +700,20 @@ module hum_csr
   for (genvar c = 0; c < MAX_CLASSES; c++) begin : g_class_valid
     a_class_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-        shadow_q.class_weight[c] != '0 && active_q.class_weight[c] != '0);
+        shadow_q.class_weight[c] != '0 && active_q.class_weight[c] != '0
+        && tx_shadow_q.class_weight[c] != '0 && tx_active_q.class_weight[c] != '0);
   end
+
+  for (genvar f = 0; f < MAX_FUNCS; f++) begin : g_tx_func_valid
+    a_tx_func_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tx_shadow_q.func_weight[f] != '0 && tx_active_q.func_weight[f] != '0
+        && 32'(tx_shadow_q.func_port[f]) < CFG.ports && 32'(tx_active_q.func_port[f]) < CFG.ports);
+  end
+
+  a_wdog_status_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wdog_drop_count) <= CFG.queues && 32'(wdog_last_qid) < CFG.queues);
 `endif
 
 endmodule
