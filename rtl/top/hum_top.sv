@@ -8,16 +8,16 @@ module hum_top
     input logic rst_n,
 
     // RX INGRESS FROM MAC AND STEERING
-    input  logic [      DATA_W-1:0] s_rx_tdata,
-    input  logic [      KEEP_W-1:0] s_rx_tkeep,
-    input  logic                    s_rx_tlast,
-    input  logic                    s_rx_tuser,     // frame error, sampled with tlast
-    input  logic                    s_rx_tvalid,
-    output logic                    s_rx_tready,
-    input  logic [      PORT_W-1:0] s_rx_port,      // sideband, sampled with the first beat
+    input  logic [       DATA_W-1:0] s_rx_tdata,
+    input  logic [       KEEP_W-1:0] s_rx_tkeep,
+    input  logic                     s_rx_tlast,
+    input  logic                     s_rx_tuser,   // frame error, sampled with tlast
+    input  logic                     s_rx_tvalid,
+    output logic                     s_rx_tready,
+    input  logic [       PORT_W-1:0] s_rx_port,    // sideband, sampled with the first beat
     input  logic [CFG.functions-1:0] s_rx_bitmap,
-    input  logic [     CLASS_W-1:0] s_rx_class,
-    input  logic [       LEN_W-1:0] s_rx_len,
+    input  logic [      CLASS_W-1:0] s_rx_class,
+    input  logic [        LEN_W-1:0] s_rx_len,
 
     // RX HOST LINKS TO THE DMA ENGINE
     output logic [CFG.hosts-1:0][ DATA_W-1:0] m_host_tdata,
@@ -31,11 +31,11 @@ module hum_top
     output logic [CFG.hosts-1:0]              m_host_ecn,
 
     // RX CREDIT RETURNS FROM THE DMA ENGINE
-    input logic                              rx_desc_valid,
-    input logic [                FUNC_W-1:0] rx_desc_func,
-    input logic [                       7:0] rx_desc_count,
-    input logic [CFG.hosts-1:0]              pcie_cred_valid,
-    input logic [CFG.hosts-1:0][        7:0] pcie_cred_cells,
+    input logic                      rx_desc_valid,
+    input logic [   FUNC_W-1:0]      rx_desc_func,
+    input logic [          7:0]      rx_desc_count,
+    input logic [CFG.hosts-1:0]      pcie_cred_valid,
+    input logic [CFG.hosts-1:0][7:0] pcie_cred_cells,
 
     // TX DOORBELLS AND FETCHES
     input  logic                s_db_valid,
@@ -57,7 +57,7 @@ module hum_top
     input  logic [DATA_W-1:0] s_txd_tdata,
     input  logic [KEEP_W-1:0] s_txd_tkeep,
     input  logic              s_txd_tlast,
-    input  logic              s_txd_tuser,  // fetch error, sampled with tlast
+    input  logic              s_txd_tuser,   // fetch error, sampled with tlast
     input  logic              s_txd_tvalid,
     output logic              s_txd_tready,
 
@@ -98,10 +98,12 @@ module hum_top
 
   // CONFIGURATION AND INITIALIZATION
   rx_cfg_t                   cfg;
+  tx_cfg_t                   tx_cfg;
   logic                      commit_req;
   logic    [COMMIT_ACKS-1:0] commit_ack;
   logic                      admission_commit_ack;
   logic    [  CFG.hosts-1:0] host_commit_ack;
+  logic                      pfc_commit_ack;
   logic                      cfg_commit;
   logic                      cb_init_done;
   logic                      qm_init_done;
@@ -111,106 +113,117 @@ module hum_top
   assign init_done = cb_init_done & qm_init_done & acct_init_done;
 
   // INGRESS AND ADMISSION
-  logic                  frm_valid;
-  logic                  frm_ready;
-  rx_frame_t             frm;
-  logic                  dec_valid;
-  logic                  dec_keep;
-  logic                  eop_valid;
-  rx_eop_t               eop;
-  logic                  err_valid;
-  rx_event_t             err;
-  logic                  rx_ev_valid;
-  rx_event_t             rx_ev;
+  logic                                                           frm_valid;
+  logic                                                           frm_ready;
+  rx_frame_t                                                      frm;
+  logic                                                           dec_valid;
+  logic                                                           dec_keep;
+  logic                                                           eop_valid;
+  rx_eop_t                                                        eop;
+  logic                                                           err_valid;
+  rx_event_t                                                      err;
+  logic                                                           rx_ev_valid;
+  rx_event_t                                                      rx_ev;
 
   // CELL BUFFER
-  logic [CB_COUNT_W-1:0] cb_avail;
-  logic                  rsv_valid;
-  logic [   NCELL_W-1:0] rsv_cells;
-  logic                  rsv_ret_valid;
-  logic [   NCELL_W-1:0] rsv_ret_cells;
-  logic                  wr_valid;
-  logic                  wr_ready;
-  cb_wr_t                wr;
-  logic [    CELL_W-1:0] wr_ptr;
-  logic                  rcl_in_valid;
-  logic                  rcl_in_ready;
-  cb_chain_t             rcl_in;
-  logic                  walk_valid;
-  logic                  walk_ready;
-  cb_walk_t              walk;
-  logic                  walk_rsp_valid;
-  cb_walk_rsp_t          walk_rsp;
-  logic                  rd_valid;
-  logic                  rd_ready;
-  cb_rd_t                rd;
-  logic                  rd_rsp_valid;
-  cb_rd_rsp_t            rd_rsp;
-  logic                  copy_valid;
-  logic                  copy_ready;
-  cb_copy_t              copy;
-  logic                  copy_rsp_valid;
-  logic                  copy_rsp_last;
-  logic                  rcl_rd_valid;
-  logic                  rcl_rd_ready;
-  cb_chain_t             rcl_rd;
-  logic [CB_COUNT_W-1:0] cb_free_cells;
-  logic [CB_COUNT_W-1:0] cb_reserved_cells;
-  logic [CB_COUNT_W-1:0] cb_reclaim_backlog;
+  logic           [   CB_COUNT_W-1:0]                             cb_avail;
+  logic                                                           rsv_valid;
+  logic           [      NCELL_W-1:0]                             rsv_cells;
+  logic                                                           rsv_ret_valid;
+  logic           [      NCELL_W-1:0]                             rsv_ret_cells;
+  logic                                                           wr_valid;
+  logic                                                           wr_ready;
+  cb_wr_t                                                         wr;
+  logic           [       CELL_W-1:0]                             wr_ptr;
+  logic                                                           rcl_in_valid;
+  logic                                                           rcl_in_ready;
+  cb_chain_t                                                      rcl_in;
+  logic                                                           walk_valid;
+  logic                                                           walk_ready;
+  cb_walk_t                                                       walk;
+  logic                                                           walk_rsp_valid;
+  cb_walk_rsp_t                                                   walk_rsp;
+  logic                                                           rd_valid;
+  logic                                                           rd_ready;
+  cb_rd_t                                                         rd;
+  logic                                                           rd_rsp_valid;
+  cb_rd_rsp_t                                                     rd_rsp;
+  logic                                                           copy_valid;
+  logic                                                           copy_ready;
+  cb_copy_t                                                       copy;
+  logic                                                           copy_rsp_valid;
+  logic                                                           copy_rsp_last;
+  logic                                                           rcl_rd_valid;
+  logic                                                           rcl_rd_ready;
+  cb_chain_t                                                      rcl_rd;
+  logic           [   CB_COUNT_W-1:0]                             cb_free_cells;
+  logic           [   CB_COUNT_W-1:0]                             cb_reserved_cells;
+  logic           [   CB_COUNT_W-1:0]                             cb_reclaim_backlog;
 
   // QUEUE MANAGER
-  logic [PD_W-1:0] pd_avail;
-  logic enq_valid;
-  logic enq_ready;
-  qm_enq_t enq;
-  logic [QM.queues-1:0] q_nonempty;
-  logic [CFG.hosts-1:0] grant_valid;
-  logic [CFG.hosts-1:0] grant_ready;
-  qm_grant_t [CFG.hosts-1:0] grant;
-  logic [CFG.hosts-1:0] done_valid;
-  qm_grant_done_t [CFG.hosts-1:0] done;
-  logic [CFG.hosts-1:0][PCIE_W-1:0] pcie_credit;
-  logic [CFG.hosts-1:0] pcie_take_valid;
-  logic [CFG.hosts-1:0][NCELL_W-1:0] pcie_take_cells;
-  logic deq_valid;
-  logic deq_ready;
-  qm_deq_t deq;
-  logic [CFG.hosts-1:0] slot_free;
-  logic flush_ready;
-  logic flush_done_valid;
-  logic [QUEUE_W-1:0] flush_done_qid;
+  logic           [         PD_W-1:0]                             pd_avail;
+  logic                                                           enq_valid;
+  logic                                                           enq_ready;
+  qm_enq_t                                                        enq;
+  logic           [    QM.queues-1:0]                             q_nonempty;
+  logic           [    CFG.hosts-1:0]                             grant_valid;
+  logic           [    CFG.hosts-1:0]                             grant_ready;
+  qm_grant_t      [    CFG.hosts-1:0]                             grant;
+  logic           [    CFG.hosts-1:0]                             done_valid;
+  qm_grant_done_t [    CFG.hosts-1:0]                             done;
+  logic           [    CFG.hosts-1:0][     PCIE_W-1:0]            pcie_credit;
+  logic           [    CFG.hosts-1:0]                             pcie_take_valid;
+  logic           [    CFG.hosts-1:0][    NCELL_W-1:0]            pcie_take_cells;
+  logic                                                           deq_valid;
+  logic                                                           deq_ready;
+  qm_deq_t                                                        deq;
+  logic           [    CFG.hosts-1:0]                             slot_free;
+  logic                                                           flush_valid;
+  logic                                                           flush_ready;
+  logic           [      QUEUE_W-1:0]                             flush_qid;
+  logic                                                           flush_done_valid;
+  logic           [      QUEUE_W-1:0]                             flush_done_qid;
+
+  // PFC AND WATCHDOG
+  logic           [    QM.queues-1:0]                             wd_drop;
+  logic                                                           wdog_enter;
+  logic                                                           wdog_end;
+  logic           [      QUEUE_W-1:0]                             wdog_last_qid;
+  logic           [      QUEUE_W-1:0]                             wdog_drop_count;
+  logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_xoff;
+  logic           [              1:0]                             tx_err_valid;
 
   // ACCOUNTS
-  logic                                                acct_valid;
-  logic                                                acct_release;
-  logic                                                acct_hr;
-  acct_copy_t                                          acct;
-  logic                                                acct_depth_valid;
-  logic [CNT_W-1:0]                                    acct_depth;
-  logic                                                rel_valid;
-  acct_copy_t                                          rel;
-  logic                                                hr_rel_valid;
-  acct_hr_t                                            hr_rel;
-  logic [CFG.functions-1:0][CNT_W-1:0]                 func_min_used;
-  logic [CFG.functions-1:0][CNT_W-1:0]                 func_shared_used;
-  logic [CFG.functions-1:0][CNT_W-1:0]                 func_headroom_used;
-  logic [CFG.hosts-1:0][CNT_W-1:0]                     host_used;
-  logic [CNT_W-1:0]                                    shared_total;
-  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0]    port_hr_used;
-  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0]    lossless_used;
-  logic [CFG.classes-1:0][CNT_W-1:0]                   class_used;
-  logic [CFG.ports-1:0][CNT_W-1:0]                     port_used;
+  logic                                                           acct_valid;
+  logic                                                           acct_release;
+  logic                                                           acct_hr;
+  acct_copy_t                                                     acct;
+  logic                                                           acct_depth_valid;
+  logic           [        CNT_W-1:0]                             acct_depth;
+  logic                                                           rel_valid;
+  acct_copy_t                                                     rel;
+  logic                                                           hr_rel_valid;
+  acct_hr_t                                                       hr_rel;
+  logic           [CFG.functions-1:0][      CNT_W-1:0]            func_min_used;
+  logic           [CFG.functions-1:0][      CNT_W-1:0]            func_shared_used;
+  logic           [CFG.functions-1:0][      CNT_W-1:0]            func_headroom_used;
+  logic           [    CFG.hosts-1:0][      CNT_W-1:0]            host_used;
+  logic           [        CNT_W-1:0]                             shared_total;
+  logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used;
+  logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] lossless_used;
+  logic           [  CFG.classes-1:0][      CNT_W-1:0]            class_used;
+  logic           [    CFG.ports-1:0][      CNT_W-1:0]            port_used;
 
   // READ ENGINE AND EGRESS
-  logic [CFG.hosts-1:0] egress_valid;
-  rx_beat_t egress_beat;
-  logic [CFG.hosts-1:0] egress_pop;
-  logic [CFG.hosts-1:0] egress_frame_end;
+  logic           [    CFG.hosts-1:0]                             egress_valid;
+  rx_beat_t                                                       egress_beat;
+  logic           [    CFG.hosts-1:0]                             egress_pop;
+  logic           [    CFG.hosts-1:0]                             egress_frame_end;
 
   // SCHEDULER FLAGS
-  logic [CFG.hosts-1:0] desc_overflow;
-  logic [CFG.hosts-1:0] pcie_overflow;
-  logic [MAX_HOSTS:0] credit_ovf;
+  logic           [    CFG.hosts-1:0]                             desc_overflow;
+  logic           [    CFG.hosts-1:0]                             pcie_overflow;
+  logic           [      MAX_HOSTS:0]                             credit_ovf;
 
   // REGISTERS
   always_comb begin
@@ -219,6 +232,7 @@ module hum_top
     for (int h = 0; h < CFG.hosts; h++) begin
       commit_ack[h+1] = host_commit_ack[h];
     end
+    commit_ack[5] = pfc_commit_ack;
     credit_ovf = '0;
     credit_ovf[0] = |desc_overflow;
     for (int h = 0; h < CFG.hosts; h++) begin
@@ -242,12 +256,18 @@ module hum_top
       .pready(pready),
       .pslverr(pslverr),
       .cfg(cfg),
+      .tx_cfg(tx_cfg),
       .commit_req(commit_req),
       .commit_ack(commit_ack),
       .cfg_commit(cfg_commit),
       .rx_ev_valid(rx_ev_valid),
       .rx_ev(rx_ev),
       .err_valid(err_valid),
+      .tx_err_valid(tx_err_valid),
+      .wdog_enter(wdog_enter),
+      .wdog_end(wdog_end),
+      .wdog_last_qid(wdog_last_qid),
+      .wdog_drop_count(wdog_drop_count),
       .init_done(init_done),
       .credit_ovf(credit_ovf),
       .irq(irq)
@@ -300,7 +320,7 @@ module hum_top
       .commit_req(commit_req),
       .commit_ack(admission_commit_ack),
       .flr('0),
-      .wd_drop('0),
+      .wd_drop(wd_drop),
       .frm_valid(frm_valid),
       .frm_ready(frm_ready),
       .frm(frm),
@@ -424,9 +444,9 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
-      .flush_valid(1'b0),
+      .flush_valid(flush_valid),
       .flush_ready(flush_ready),
-      .flush_qid('0),
+      .flush_qid(flush_qid),
       .flush_done_valid(flush_done_valid),
       .flush_done_qid(flush_done_qid)
   );
@@ -522,33 +542,65 @@ module hum_top
     );
   end
 
-  // TRANSMIT PATH AND PFC NOT BUILT YET
+  // PFC AND WATCHDOG
+  // The replication queue's XOFF levels and the TX error pulses come with the
+  // units that raise them.
+  assign rep_xoff     = '0;
+  assign tx_err_valid = '0;
+
+  hum_pfc_wdog #(
+      .CFG(CFG)
+  ) u_pfc_wdog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .commit_req(commit_req),
+      .commit_ack(pfc_commit_ack),
+      .lossless_used(lossless_used),
+      .headroom_used(port_hr_used),
+      .rep_xoff(rep_xoff),
+      .xoff_req(xoff_req),
+      .q_nonempty(q_nonempty),
+      .deq_valid(deq_valid),
+      .deq_ready(deq_ready),
+      .deq(deq),
+      .flush_valid(flush_valid),
+      .flush_ready(flush_ready),
+      .flush_qid(flush_qid),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_qid(flush_done_qid),
+      .wd_drop(wd_drop),
+      .wd_enter(wdog_enter),
+      .wd_end(wdog_end),
+      .wd_last_qid(wdog_last_qid),
+      .wd_drop_count(wdog_drop_count)
+  );
+
+  // TRANSMIT PATH NOT BUILT YET
   // Inputs and status of the parts still to come are gathered into one unused net,
   // so that lint keeps reporting anything else left unconnected.
   logic unused;
 
   assign unused = ^{s_db_valid, s_db_func, s_db_class, s_db_len, s_db_handle, m_fetch_ready,
                     s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
-                    m_port_tready, pause_rx, err, flush_ready, flush_done_valid, flush_done_qid,
-                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
-                    lossless_used, class_used, port_used};
+                    m_port_tready, pause_rx, err, tx_cfg, cb_free_cells, cb_reserved_cells,
+                    cb_reclaim_backlog, func_headroom_used, class_used, port_used};
 
-  assign s_db_ready     = 1'b0;
-  assign m_dbc_valid    = 1'b0;
-  assign m_dbc_queue    = '0;
-  assign m_fetch_valid  = 1'b0;
-  assign m_fetch_func   = '0;
-  assign m_fetch_class  = '0;
-  assign m_fetch_len    = '0;
+  assign s_db_ready = 1'b0;
+  assign m_dbc_valid = 1'b0;
+  assign m_dbc_queue = '0;
+  assign m_fetch_valid = 1'b0;
+  assign m_fetch_func = '0;
+  assign m_fetch_class = '0;
+  assign m_fetch_len = '0;
   assign m_fetch_handle = '0;
-  assign s_txd_tready   = 1'b0;
-  assign m_port_tdata   = '0;
-  assign m_port_tkeep   = '0;
-  assign m_port_tlast   = '0;
-  assign m_port_tvalid  = '0;
-  assign m_port_func    = '0;
-  assign m_port_class   = '0;
-  assign m_port_len     = '0;
-  assign xoff_req       = '0;
+  assign s_txd_tready = 1'b0;
+  assign m_port_tdata = '0;
+  assign m_port_tkeep = '0;
+  assign m_port_tlast = '0;
+  assign m_port_tvalid = '0;
+  assign m_port_func = '0;
+  assign m_port_class = '0;
+  assign m_port_len = '0;
 
 endmodule
