@@ -275,8 +275,8 @@ module hum_pfc_wdog
   assign ticks = (count_rdata == TICKS_MAX) ? TICKS_MAX : count_rdata + 1'b1;
   assign recovery = (cfg.wdog_recovery == '0) ? ONE_TICK : cfg.wdog_recovery;
 
-  // A queue stays in drop mode until its own flush has finished, so that the
-  // flush never discards a frame admitted after the queue left drop mode.
+  // A queue leaves drop mode only once it is empty and its flush has finished,
+  // so that a flush never discards a frame admitted after the queue left.
   assign flush_owned = (flush_valid || flush_busy) && (QID_W'(flush_qid) == s1_qid);
 
   always_comb begin
@@ -285,7 +285,7 @@ module hum_pfc_wdog
     count_wdata = '0;
     if (s1_swept) begin
       if (s1_drop) begin
-        if (ticks >= recovery && !flush_owned) leave = 1'b1;
+        if (ticks >= recovery && !s1_nonempty && !flush_owned) leave = 1'b1;
         else count_wdata = ticks;
       end else if (cfg.wdog_limit != '0 && s1_lossless && stalled) begin
         if (ticks >= cfg.wdog_limit) enter = 1'b1;

@@ -1,0 +1,189 @@
+// PFC and watchdog behind the receive accounts, in the small build with both ports.
+module hum_pfc_tb
+  import hum_pkg::*;
+#(
+    localparam hum_cfg_t CFG = '{
+        hosts: HUM_CFG_SMALL.hosts,
+        ports: 2,
+        funcs_per_host: HUM_CFG_SMALL.funcs_per_host,
+        functions: HUM_CFG_SMALL.functions,
+        classes: HUM_CFG_SMALL.classes,
+        queues: HUM_CFG_SMALL.queues,
+        rx_cells: HUM_CFG_SMALL.rx_cells,
+        rx_banks: HUM_CFG_SMALL.rx_banks,
+        tx_cells: HUM_CFG_SMALL.tx_cells,
+        tx_banks: HUM_CFG_SMALL.tx_banks,
+        tag_w: HUM_CFG_SMALL.tag_w,
+        tag_frac: HUM_CFG_SMALL.tag_frac,
+        skid_beats: HUM_CFG_SMALL.skid_beats,
+        egress_frames: HUM_CFG_SMALL.egress_frames,
+        default_headroom: HUM_CFG_SMALL.default_headroom,
+        rep_entries: HUM_CFG_SMALL.rep_entries
+    },
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned Q = CFG.queues
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // SETTINGS
+    input  logic [          P-1:0][C-1:0]            lossless,
+    input  logic [          P-1:0][C-1:0][CNT_W-1:0] xoff_thr,
+    input  logic [          P-1:0][C-1:0][CNT_W-1:0] xon_thr,
+    input  logic [WDOG_TICK_W-1:0]                   wdog_tick,
+    input  logic [ WDOG_CNT_W-1:0]                   wdog_limit,
+    input  logic [ WDOG_CNT_W-1:0]                   wdog_recovery,
+    input  logic                                     commit_req,
+    output logic                                     commit_ack,
+
+    // ACCOUNT OPERATIONS
+    input logic               adm_valid,
+    input logic               adm_release,
+    input logic               adm_hr,
+    input logic [ PORT_W-1:0] adm_port,
+    input logic [CLASS_W-1:0] adm_class,
+    input logic [        1:0] adm_pool,
+    input logic [NCELL_W-1:0] adm_cells,
+    input logic               rel_valid,
+    input logic [ PORT_W-1:0] rel_port,
+    input logic [CLASS_W-1:0] rel_class,
+    input logic [        1:0] rel_pool,
+    input logic [NCELL_W-1:0] rel_cells,
+    input logic               hr_valid,
+    input logic [ PORT_W-1:0] hr_port,
+    input logic [CLASS_W-1:0] hr_class,
+    input logic [NCELL_W-1:0] hr_cells,
+
+    // PFC
+    input  logic [P-1:0][C-1:0] rep_xoff,
+    output logic [P-1:0][C-1:0] xoff_req,
+
+    // QUEUES
+    input logic [      Q-1:0] q_nonempty,
+    input logic               deq_valid,
+    input logic               deq_ready,
+    input logic [QUEUE_W-1:0] deq_qid,
+    input logic               deq_discard,
+
+    // FLUSH
+    output logic               flush_valid,
+    input  logic               flush_ready,
+    output logic [QUEUE_W-1:0] flush_qid,
+    input  logic               flush_done_valid,
+    input  logic [QUEUE_W-1:0] flush_done_qid,
+
+    // DROP MODE
+    output logic [      Q-1:0] wd_drop,
+    output logic               wd_enter,
+    output logic               wd_end,
+    output logic [QUEUE_W-1:0] wd_last_qid,
+    output logic [QUEUE_W-1:0] wd_drop_count
+);
+
+  rx_cfg_t cfg;
+  acct_copy_t adm;
+  acct_copy_t rel;
+  acct_hr_t hr_rel;
+  qm_deq_t deq;
+  logic [P-1:0][C-1:0][CNT_W-1:0] lossless_used;
+  logic [P-1:0][C-1:0][CNT_W-1:0] port_hr_used;
+  logic adm_depth_valid;
+  logic [CNT_W-1:0] adm_depth;
+  logic [CFG.functions-1:0][CNT_W-1:0] func_min_used;
+  logic [CFG.functions-1:0][CNT_W-1:0] func_shared_used;
+  logic [CFG.functions-1:0][CNT_W-1:0] func_headroom_used;
+  logic [CFG.hosts-1:0][CNT_W-1:0] host_used;
+  logic [CNT_W-1:0] shared_total;
+  logic [C-1:0][CNT_W-1:0] class_used;
+  logic [P-1:0][CNT_W-1:0] port_used;
+
+  always_comb begin
+    cfg = rx_cfg_t'(0);
+    for (int unsigned p = 0; p < P; p++) begin
+      for (int unsigned c = 0; c < C; c++) begin
+        cfg.lossless[p][c] = lossless[p][c];
+        cfg.xoff_thr[p][c] = xoff_thr[p][c];
+        cfg.xon_thr[p][c]  = xon_thr[p][c];
+      end
+    end
+    cfg.wdog_tick     = wdog_tick;
+    cfg.wdog_limit    = wdog_limit;
+    cfg.wdog_recovery = wdog_recovery;
+  end
+
+  // Accounts of function 0, so only the port and class fields matter here.
+  always_comb begin
+    adm         = '0;
+    adm.port    = adm_port;
+    adm.tclass  = adm_class;
+    adm.pool    = pool_e'(adm_pool);
+    adm.ncells  = adm_cells;
+    rel         = '0;
+    rel.port    = rel_port;
+    rel.tclass  = rel_class;
+    rel.pool    = pool_e'(rel_pool);
+    rel.ncells  = rel_cells;
+    hr_rel      = '{port: hr_port, tclass: hr_class, ncells: hr_cells};
+    deq         = '0;
+    deq.qid     = deq_qid;
+    deq.discard = deq_discard;
+  end
+
+  hum_acct #(
+      .CFG(CFG)
+  ) u_acct (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .adm_valid         (adm_valid),
+      .adm_release       (adm_release),
+      .adm_hr            (adm_hr),
+      .adm               (adm),
+      .adm_depth_valid   (adm_depth_valid),
+      .adm_depth         (adm_depth),
+      .rel_valid         (rel_valid),
+      .rel               (rel),
+      .hr_rel_valid      (hr_valid),
+      .hr_rel            (hr_rel),
+      .func_min_used     (func_min_used),
+      .func_shared_used  (func_shared_used),
+      .func_headroom_used(func_headroom_used),
+      .host_used         (host_used),
+      .shared_total      (shared_total),
+      .port_hr_used      (port_hr_used),
+      .lossless_used     (lossless_used),
+      .class_used        (class_used),
+      .port_used         (port_used)
+  );
+
+  hum_pfc_wdog #(
+      .CFG(CFG)
+  ) u_pfc_wdog (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .commit_req      (commit_req),
+      .commit_ack      (commit_ack),
+      .lossless_used   (lossless_used),
+      .headroom_used   (port_hr_used),
+      .rep_xoff        (rep_xoff),
+      .xoff_req        (xoff_req),
+      .q_nonempty      (q_nonempty),
+      .deq_valid       (deq_valid),
+      .deq_ready       (deq_ready),
+      .deq             (deq),
+      .flush_valid     (flush_valid),
+      .flush_ready     (flush_ready),
+      .flush_qid       (flush_qid),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_qid  (flush_done_qid),
+      .wd_drop         (wd_drop),
+      .wd_enter        (wd_enter),
+      .wd_end          (wd_end),
+      .wd_last_qid     (wd_last_qid),
+      .wd_drop_count   (wd_drop_count)
+  );
+
+endmodule

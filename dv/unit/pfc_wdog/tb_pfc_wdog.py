@@ -1,0 +1,622 @@
+"""PFC hysteresis and stall watchdog, checked against a model of the interface specification."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+# BUILD FIGURES OF THE TESTBENCH
+PORTS = 2
+CLASSES = 4
+QUEUES = 136
+POOL_MIN, POOL_SHARED, POOL_HEADROOM = 0, 1, 2
+XOFF_LATENCY = 4  # cycles, the specification's limit
+INIT_LIMIT = 4096
+
+
+def queue_class(q):
+    return q % CLASSES
+
+
+class PfcModel:
+    """Occupancy and XOFF state per port and priority, from the PFC rules."""
+
+    def __init__(self):
+        self.lossless = [[False] * CLASSES for _ in range(PORTS)]
+        self.xoff_thr = [[0xFFFF] * CLASSES for _ in range(PORTS)]
+        self.xon_thr = [[0xFFFF] * CLASSES for _ in range(PORTS)]
+        self.used = [[0] * CLASSES for _ in range(PORTS)]
+        self.hr = [[0] * CLASSES for _ in range(PORTS)]
+        self.rep = [[0] * CLASSES for _ in range(PORTS)]
+        self.hyst = [[False] * CLASSES for _ in range(PORTS)]
+
+    def update(self):
+        for p in range(PORTS):
+            for c in range(CLASSES):
+                rise = self.used[p][c] >= self.xoff_thr[p][c] or self.hr[p][c] > 0
+                fall = self.used[p][c] <= self.xon_thr[p][c] and self.hr[p][c] == 0
+                if not self.lossless[p][c]:
+                    self.hyst[p][c] = False
+                elif rise:
+                    self.hyst[p][c] = True
+                elif fall:
+                    self.hyst[p][c] = False
+
+    def xoff(self, p, c):
+        return self.lossless[p][c] and (self.hyst[p][c] or bool(self.rep[p][c]))
+
+
+class QueueWatch:
+    """Watchdog state of one queue in the model."""
+
+    def __init__(self):
+        self.deq = False
+        self.empty = False
+        self.xoff_gap = [False] * PORTS
+        self.stalled_run = 0
+        self.drop = False
+        self.drop_ticks = 0
+
+
+class Tb:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.pfc = PfcModel()
+        self.k = 0  # rising edges since reset was released
+        self.tick = QUEUES
+        self.limit = 0
+        self.recovery = 16
+        self.frames = [0] * QUEUES
+        self.watch = [QueueWatch() for _ in range(QUEUES)]
+        self.ops = {"adm": [], "rel": [], "hr": []}
+        self.deq_queue = None
+        self.flush_ready_rate = 0.5
+        self.flush_delay = (3, 12)
+        self.flush_active = None  # (qid, done cycle)
+        self.flush_valid_prev = 0
+        self.flush_ready_driven = 0
+        self.charges = {q: [] for q in range(QUEUES)}  # released when the queue is flushed
+        self.expect = []  # (qid, kind, earliest, latest)
+        self.events = []  # (cycle, qid, kind) seen at the DUT
+        self.drop_seen = [0] * QUEUES
+        self.flushes = []
+        self.errors = []
+        self.xoff_model_log = {}  # (p, c) -> [(cycle, value)]
+        self.xoff_dut_log = {}
+        self.model_started = False
+
+    # SETUP
+    async def start(self, tick, limit, recovery):
+        dut = self.dut
+        self.tick, self.limit, self.recovery = tick, limit, recovery
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        for name in ["adm_valid", "adm_release", "adm_hr", "adm_port", "adm_class", "adm_pool",
+                     "adm_cells", "rel_valid", "rel_port", "rel_class", "rel_pool", "rel_cells",
+                     "hr_valid", "hr_port", "hr_class", "hr_cells", "rep_xoff", "q_nonempty",
+                     "deq_valid", "deq_qid", "deq_discard", "flush_ready", "flush_done_valid",
+                     "flush_done_qid", "commit_req"]:
+            getattr(dut, name).value = 0
+        dut.deq_ready.value = 1
+        self.drive_settings()
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.k = 0
+        for _ in range(INIT_LIMIT):
+            await self.step()
+            if int(self.dut.init_done.value):
+                break
+        else:
+            raise AssertionError("accounts never finished their initialization sweep")
+
+    def drive_settings(self):
+        dut = self.dut
+        lossless = 0
+        xoff = 0
+        xon = 0
+        for p in range(PORTS):
+            for c in range(CLASSES):
+                i = p * CLASSES + c
+                lossless |= int(self.pfc.lossless[p][c]) << i
+                xoff |= self.pfc.xoff_thr[p][c] << (16 * i)
+                xon |= self.pfc.xon_thr[p][c] << (16 * i)
+        dut.lossless.value = lossless
+        dut.xoff_thr.value = xoff
+        dut.xon_thr.value = xon
+        dut.wdog_tick.value = self.tick
+        dut.wdog_limit.value = self.limit
+        dut.wdog_recovery.value = self.recovery
+
+    def set_lossless(self, p, c, on=True):
+        self.pfc.lossless[p][c] = on
+        self.drive_settings()
+
+    def set_thresholds(self, p, c, xoff, xon):
+        self.pfc.xoff_thr[p][c] = xoff
+        self.pfc.xon_thr[p][c] = xon
+        self.drive_settings()
+
+    def set_limit(self, limit):
+        self.limit = limit
+        self.drive_settings()
+
+    # OPERATIONS
+    def charge(self, p, c, cells, pool=POOL_MIN, hr=False, owner=None):
+        self.ops["adm"].append((p, c, cells, pool, hr, False))
+        if owner is not None:
+            self.charges[owner].append((p, c, cells, pool, hr))
+
+    def release(self, p, c, cells, pool=POOL_MIN):
+        self.ops["rel"].append((p, c, cells, pool))
+
+    def release_hr(self, p, c, cells):
+        self.ops["hr"].append((p, c, cells))
+
+    def add_frames(self, q, n=1):
+        self.frames[q] += n
+
+    def dequeue(self, q):
+        """Dequeue one frame of Q in the next cycle, if it holds one."""
+        assert self.deq_queue is None
+        if self.frames[q]:
+            self.deq_queue = q
+
+    # ONE CYCLE
+    async def step(self):
+        """Drive this cycle's inputs, take the edge, then sample and check."""
+        dut = self.dut
+        adm = self.ops["adm"].pop(0) if self.ops["adm"] else None
+        rel = self.ops["rel"].pop(0) if self.ops["rel"] else None
+        hr = self.ops["hr"].pop(0) if self.ops["hr"] else None
+        dut.adm_valid.value = int(adm is not None)
+        if adm:
+            p, c, cells, pool, with_hr, _ = adm
+            dut.adm_port.value, dut.adm_class.value, dut.adm_cells.value = p, c, cells
+            dut.adm_pool.value, dut.adm_hr.value = pool, int(with_hr)
+        dut.rel_valid.value = int(rel is not None)
+        if rel:
+            p, c, cells, pool = rel
+            dut.rel_port.value, dut.rel_class.value, dut.rel_cells.value = p, c, cells
+            dut.rel_pool.value = pool
+        dut.hr_valid.value = int(hr is not None)
+        if hr:
+            p, c, cells = hr
+            dut.hr_port.value, dut.hr_class.value, dut.hr_cells.value = p, c, cells
+
+        deq = self.deq_queue
+        self.deq_queue = None
+        if deq is not None:
+            assert self.frames[deq] > 0, "testbench dequeued an empty queue"
+            self.frames[deq] -= 1
+        dut.deq_valid.value = int(deq is not None)
+        dut.deq_qid.value = deq if deq is not None else 0
+
+        done = None
+        if self.flush_active and self.flush_active[1] == self.k + 1:
+            done = self.flush_active[0]
+            self.flush_active = None
+        dut.flush_done_valid.value = int(done is not None)
+        dut.flush_done_qid.value = done if done is not None else 0
+        if done is not None:
+            self.frames[done] = 0
+            for p, c, cells, pool, with_hr in self.charges[done]:
+                if with_hr:
+                    self.release_hr(p, c, cells)
+                else:
+                    self.release(p, c, cells, pool)
+            self.charges[done] = []
+        self.flush_ready_driven = int(self.flush_active is None
+                                      and self.rng.random() < self.flush_ready_rate)
+        dut.flush_ready.value = self.flush_ready_driven
+        rep = 0
+        for p in range(PORTS):
+            for c in range(CLASSES):
+                rep |= self.pfc.rep[p][c] << (p * CLASSES + c)
+        dut.rep_xoff.value = rep
+        nonempty = 0
+        for q in range(QUEUES):
+            if self.frames[q]:
+                nonempty |= 1 << q
+        dut.q_nonempty.value = nonempty
+
+        await RisingEdge(dut.clk)
+        self.k += 1
+        await ReadOnly()
+
+        # Model of the accounts as of this edge
+        if adm:
+            p, c, cells, pool, with_hr, _ = adm
+            if pool != POOL_HEADROOM:
+                self.pfc.used[p][c] += cells
+            if with_hr:
+                self.pfc.hr[p][c] += cells
+        if rel:
+            p, c, cells, pool = rel
+            if pool != POOL_HEADROOM:
+                self.pfc.used[p][c] -= cells
+        if hr:
+            p, c, cells = hr
+            self.pfc.hr[p][c] -= cells
+        self.pfc.update()
+
+        self.sample(deq)
+        await FallingEdge(dut.clk)
+
+    def sample(self, deq):
+        dut = self.dut
+        k = self.k
+        xoff = int(dut.xoff_req.value)
+        for p in range(PORTS):
+            for c in range(CLASSES):
+                key = (p, c)
+                model = self.pfc.xoff(p, c)
+                log = self.xoff_model_log.setdefault(key, [(0, False)])
+                if log[-1][1] != model:
+                    log.append((k, model))
+                got = bool(xoff >> (p * CLASSES + c) & 1)
+                dlog = self.xoff_dut_log.setdefault(key, [(0, False)])
+                if dlog[-1][1] != got:
+                    dlog.append((k, got))
+
+        if not int(dut.init_done.value) and not self.model_started:
+            return
+        self.model_started = True
+
+        # Flush handshake at this edge
+        if self.flush_valid_prev and self.flush_ready_driven:
+            qid = self.flush_qid_prev
+            if not self.drop_seen[qid]:
+                self.errors.append(f"cycle {k}: flush of queue {qid}, which is not in drop mode")
+            self.flushes.append((k, qid))
+            self.flush_active = (qid, k + self.rng.randint(*self.flush_delay))
+        self.flush_valid_prev = int(dut.flush_valid.value)
+        self.flush_qid_prev = int(dut.flush_qid.value)
+
+        drop = int(dut.wd_drop.value)
+        for q in range(QUEUES):
+            now = drop >> q & 1
+            if now != self.drop_seen[q]:
+                self.events.append((k, q, "enter" if now else "leave"))
+                self.drop_seen[q] = now
+        if int(dut.wd_enter.value):
+            last = int(dut.wd_last_qid.value)
+            if not self.drop_seen[last]:
+                self.errors.append(f"cycle {k}: last queue {last} is not in drop mode")
+        count = int(dut.wd_drop_count.value)
+        if count != sum(self.drop_seen):
+            self.errors.append(f"cycle {k}: drop count {count}, {sum(self.drop_seen)} queues")
+
+        self.watch_model(deq)
+
+    # WATCHDOG MODEL
+    # Queue q's ticks end q cycles after every multiple of the tick counted from
+    # the release of reset. The first, partial tick is not judged.
+    def watch_model(self, deq):
+        k = self.k
+        t = max(self.tick, QUEUES)
+        xoff_now = [[self.pfc.xoff(p, c) for c in range(CLASSES)] for p in range(PORTS)]
+        for q in range(QUEUES):
+            w = self.watch[q]
+            if deq == q:
+                w.deq = True
+            if not self.frames[q]:
+                w.empty = True
+            for p in range(PORTS):
+                if not xoff_now[p][queue_class(q)]:
+                    w.xoff_gap[p] = True
+        for q in range(QUEUES):
+            if (k - 1 - q) % t != 0:
+                continue
+            w = self.watch[q]
+            if k - 1 - q < t:
+                w.deq = False
+                w.empty = False
+                w.xoff_gap = [False] * PORTS
+                continue
+            c = queue_class(q)
+            lossless = any(self.pfc.lossless[p][c] for p in range(PORTS))
+            held = any(not w.xoff_gap[p] for p in range(PORTS))
+            stalled = bool(self.frames[q]) and (not w.deq or (held and not w.empty))
+            if w.drop:
+                w.drop_ticks += 1
+                if w.drop_ticks >= max(self.recovery, 1) and not self.frames[q]:
+                    w.drop = False
+                    w.drop_ticks = 0
+                    self.expect.append((q, "leave", k, k + t))
+            elif self.limit and lossless and stalled:
+                w.stalled_run += 1
+                if w.stalled_run >= self.limit:
+                    w.drop = True
+                    w.stalled_run = 0
+                    self.expect.append((q, "enter", k, k + t))
+            else:
+                w.stalled_run = 0
+            w.deq = False
+            w.empty = False
+            w.xoff_gap = [False] * PORTS
+
+    async def run(self, cycles, each=None):
+        for _ in range(cycles):
+            if each:
+                each(self)
+            await self.step()
+
+    # CHECKS
+    def check_watchdog(self, end=None):
+        """Every expected entry and exit happened in its window, and nothing else."""
+        end = self.k if end is None else end
+        seen = list(self.events)
+        for q, kind, earliest, latest in self.expect:
+            if latest > end:
+                continue
+            hits = [e for e in seen if e[1] == q and e[2] == kind and earliest <= e[0] <= latest]
+            assert hits, (f"queue {q}: {kind} expected in cycles {earliest} to {latest}, "
+                          f"seen {[e for e in self.events if e[1] == q]}")
+            seen.remove(hits[0])
+        pending = [(q, kind) for q, kind, earliest, latest in self.expect if latest > end]
+        extra = [e for e in seen if (e[1], e[2]) not in pending]
+        assert not extra, f"unexpected drop mode changes {extra[:5]}"
+        assert not self.errors, self.errors[:5]
+
+    def xoff_latencies(self, key):
+        """Cycles from each model change of XOFF to the DUT's, checked one to one."""
+        model = self.xoff_model_log.get(key, [(0, False)])[1:]
+        dut = self.xoff_dut_log.get(key, [(0, False)])[1:]
+        assert len(model) == len(dut), f"xoff {key}: model changes {model[:8]}, DUT {dut[:8]}"
+        lat = []
+        for (mk, mv), (dk, dv) in zip(model, dut):
+            assert mv == dv
+            assert 0 <= dk - mk <= XOFF_LATENCY, f"xoff {key}: model {mk}, DUT {dk}"
+            lat.append(dk - mk)
+        return lat
+
+
+# TESTS
+async def settle(tb, cycles=16):
+    await tb.run(cycles)
+
+
+@cocotb.test()
+async def test_xoff_hysteresis(dut):
+    """Random charges and releases against the thresholds, with latency measured."""
+    tb = Tb(dut, seed=21)
+    rng = tb.rng
+    for p in range(PORTS):
+        for c in range(CLASSES):
+            tb.pfc.lossless[p][c] = (p, c) != (1, 2)
+            xoff = rng.choice([40, 100, 0xFFFF])
+            tb.pfc.xoff_thr[p][c] = xoff
+            tb.pfc.xon_thr[p][c] = rng.choice([max(xoff - 30, 0), xoff, xoff + 5])
+    await tb.start(tick=QUEUES, limit=0, recovery=1)
+    held = {}  # (p, c, pool) -> cells
+    kinds = {"charge": [], "release": []}
+    for _ in range(2000):
+        p, c = rng.randrange(PORTS), rng.randrange(CLASSES)
+        roll = rng.random()
+        before = [row[:] for row in tb.pfc.hyst]
+        used = tb.pfc.used[p][c]
+        hr_held = held.get((p, c, POOL_HEADROOM), 0)
+        kind = None
+        if roll < 0.08 and not hr_held:
+            cells = rng.randint(1, 72)
+            tb.charge(p, c, cells, POOL_HEADROOM, hr=True)
+            held[(p, c, POOL_HEADROOM)] = cells
+            kind = "charge"
+        elif roll < 0.3 and hr_held:
+            tb.release_hr(p, c, hr_held)
+            held[(p, c, POOL_HEADROOM)] = 0
+            kind = "release"
+        elif roll < 0.95:
+            # A walk that stays around the thresholds
+            charge = used < 20 or (used < 130 and rng.random() < 0.5)
+            pool = rng.choice([POOL_MIN, POOL_SHARED])
+            if charge:
+                cells = rng.randint(1, 40)
+                tb.charge(p, c, cells, pool)
+                held[(p, c, pool)] = held.get((p, c, pool), 0) + cells
+                kind = "charge"
+            elif held.get((p, c, pool), 0):
+                cells = rng.randint(1, min(held[(p, c, pool)], 40))
+                held[(p, c, pool)] -= cells
+                tb.release(p, c, cells, pool)
+                kind = "release"
+        else:
+            tb.pfc.rep[p][c] ^= 1
+        await tb.step()
+        if kind and tb.pfc.hyst != before:
+            kinds[kind].append(tb.k)
+        await tb.run(rng.randint(6, 12))
+    await settle(tb)
+    lat = []
+    for p in range(PORTS):
+        for c in range(CLASSES):
+            lat += tb.xoff_latencies((p, c))
+        assert not tb.xoff_dut_log.get((1, 2), [(0, False)])[1:], "xoff on a lossy pair"
+    changes = sum(len(v) - 1 for v in tb.xoff_model_log.values())
+    assert changes > 100, f"only {changes} XOFF changes were exercised"
+    dut._log.info("xoff_req changes: %d, latency after the edge that takes the operation: "
+                  "min %d max %d cycles (charges %d, releases %d crossing)", changes, min(lat),
+                  max(lat), len(kinds["charge"]), len(kinds["release"]))
+
+
+@cocotb.test()
+async def test_xoff_latency_by_source(dut):
+    """A charge and a release that cross, measured one at a time."""
+    tb = Tb(dut, seed=22)
+    tb.pfc.lossless[0][3] = True
+    tb.pfc.xoff_thr[0][3] = 50
+    tb.pfc.xon_thr[0][3] = 20
+    await tb.start(tick=QUEUES, limit=0, recovery=1)
+    results = {}
+    for name, ops in [("charge to XOFF", lambda: tb.charge(0, 3, 50)),
+                      ("release to XON", lambda: tb.release(0, 3, 30)),
+                      ("headroom charge", lambda: tb.charge(0, 3, 5, POOL_HEADROOM, hr=True)),
+                      ("headroom release", lambda: tb.release_hr(0, 3, 5))]:
+        before = len(tb.xoff_dut_log.get((0, 3), [(0, False)]))
+        ops()
+        start = tb.k + 1
+        await tb.run(10)
+        log = tb.xoff_dut_log[(0, 3)]
+        assert len(log) == before + 1, f"{name}: xoff_req did not change once ({log})"
+        results[name] = log[-1][0] - start
+        assert results[name] <= XOFF_LATENCY, f"{name}: {results[name]} cycles"
+    tb.xoff_latencies((0, 3))
+    dut._log.info("xoff_req latency in cycles after the operation's edge: %s", results)
+
+
+@cocotb.test()
+async def test_wdog_stalled_queue(dut):
+    """A stalled lossless queue enters drop mode, is flushed and recovers; others do not."""
+    tb = Tb(dut, seed=31)
+    tick = 300
+    for c in (1, 2):
+        tb.pfc.lossless[0][c] = True
+    await tb.start(tick=tick, limit=3, recovery=2)
+    stalled = 5 * CLASSES + 1   # function 5, class 1
+    served = 9 * CLASSES + 2    # drained every 50 cycles
+    lossy = 7 * CLASSES + 3     # lossy class, never judged
+    tb.add_frames(stalled, 4)
+    tb.add_frames(served, 1000)
+    tb.add_frames(lossy, 4)
+
+    def traffic(tb):
+        if tb.k % 50 == 17:
+            tb.dequeue(served)
+
+    await tb.run(tick * 9, traffic)
+    tb.check_watchdog()
+    enters = [e for e in tb.events if e[2] == "enter"]
+    leaves = [e for e in tb.events if e[2] == "leave"]
+    assert [e[1] for e in enters] == [stalled], enters
+    assert [e[1] for e in leaves] == [stalled], leaves
+    assert any(q == stalled for _, q in tb.flushes), "the stalled queue was never flushed"
+    assert leaves[0][0] - enters[0][0] == 2 * tick, "recovery took other than two ticks"
+
+
+@cocotb.test()
+async def test_wdog_trickle_under_xoff(dut):
+    """A queue that drains one frame a tick while XOFF is held by headroom fires, and XON
+    follows its flush. The same trickle without XOFF never fires."""
+    tb = Tb(dut, seed=32)
+    tick = 400
+    limit = 4
+    for c in (1, 2):
+        tb.pfc.lossless[0][c] = True
+    await tb.start(tick=tick, limit=limit, recovery=3)
+    trickle = 12 * CLASSES + 1
+    free = 13 * CLASSES + 2
+    # A jumbo frame of the trickling queue holds headroom on port 0, class 1.
+    tb.charge(0, 1, 72, POOL_HEADROOM, hr=True, owner=trickle)
+    tb.add_frames(trickle, 200)
+    tb.add_frames(free, 200)
+
+    def trickle_traffic(tb):
+        phase = (tb.k - 1) % tick
+        if phase == 200:
+            tb.dequeue(trickle)
+        if phase == 210:
+            tb.dequeue(free)
+
+    await tb.run(tick * (limit + 3), trickle_traffic)
+    tb.check_watchdog()
+    enters = [e for e in tb.events if e[2] == "enter"]
+    assert [e[1] for e in enters] == [trickle], enters
+    flush = [k for k, q in tb.flushes if q == trickle]
+    assert flush, "trickling queue not flushed"
+    xon = [k for k, v in tb.xoff_dut_log[(0, 1)] if not v and k > enters[0][0]]
+    assert xon, "XON did not follow the flush"
+    dut._log.info("trickle: drop mode at cycle %d, flush at %d, XON at %d", enters[0][0],
+                  flush[0], xon[0])
+    tb.xoff_latencies((0, 1))
+
+
+@cocotb.test()
+async def test_wdog_occupancy_only(dut):
+    """XOFF held by occupancy alone, on the second port: a trickle fires, and a queue that
+    empties once every tick does not."""
+    tb = Tb(dut, seed=33)
+    tick = 300
+    limit = 2
+    tb.pfc.lossless[0][2] = True
+    tb.pfc.lossless[1][2] = True
+    tb.pfc.xoff_thr[1][2] = 100
+    tb.pfc.xon_thr[1][2] = 50
+    await tb.start(tick=tick, limit=limit, recovery=2)
+    trickle = 20 * CLASSES + 2
+    gaps = 21 * CLASSES + 2
+    tb.charge(1, 2, 120, POOL_SHARED)
+    tb.add_frames(trickle, 100)
+    tb.add_frames(gaps, 1)
+
+    def traffic(tb):
+        phase = (tb.k - 1) % tick
+        if phase == 150:
+            tb.dequeue(trickle)
+        if phase == 100:
+            tb.dequeue(gaps)
+        if phase == 103:
+            tb.add_frames(gaps, 1)
+
+    await tb.run(tick * (limit + 4), traffic)
+    tb.check_watchdog()
+    enters = [e for e in tb.events if e[2] == "enter"]
+    assert [e[1] for e in enters] == [trickle], enters
+    assert all(v for _, v in tb.xoff_dut_log[(1, 2)][1:]) and not tb.xoff_dut_log.get(
+        (0, 2), [(0, False)])[1:], "XOFF should be held on port 1 only"
+
+
+@cocotb.test()
+async def test_wdog_limit_zero(dut):
+    """A limit of zero turns the watchdog off, and setting a limit turns it on."""
+    tb = Tb(dut, seed=34)
+    tick = QUEUES  # the shortest tick
+    tb.pfc.lossless[1][0] = True
+    await tb.start(tick=50, limit=0, recovery=1)
+    q = 3 * CLASSES
+    tb.add_frames(q, 2)
+    await tb.run(tick * 40)
+    assert not tb.events, f"drop mode with the watchdog off: {tb.events[:3]}"
+    tb.set_limit(2)
+    await tb.run(tick * 4)
+    tb.check_watchdog()
+    assert [e[1] for e in tb.events if e[2] == "enter"] == [q], tb.events
+
+
+@cocotb.test()
+async def test_wdog_fires_within_one_tick(dut):
+    """For several limits, a stall that starts at a random point of the tick fires within
+    one tick of the limit, on many queues at once."""
+    tb = Tb(dut, seed=35)
+    tick = 257
+    for c in range(CLASSES):
+        tb.pfc.lossless[c % PORTS][c] = True
+    await tb.start(tick=tick, limit=1, recovery=1)
+    rng = tb.rng
+    report = []
+    for limit in (1, 2, 3, 5, 8):
+        tb.set_limit(limit)
+        await tb.run(rng.randrange(tick))
+        queues = rng.sample(range(QUEUES), 12)
+        start = tb.k + 1
+        for q in queues:
+            tb.add_frames(q, rng.randint(1, 5))
+        await tb.run(tick * (limit + 2))
+        tb.check_watchdog()
+        for q in queues:
+            enter = [e[0] for e in tb.events if e[1] == q and e[2] == "enter" and e[0] >= start]
+            assert enter, f"limit {limit}: queue {q} never fired"
+            delay = enter[0] - start
+            assert (limit - 1) * tick <= delay <= (limit + 1) * tick, (
+                f"limit {limit}: queue {q} fired {delay} cycles after its stall began")
+            report.append(delay / tick - limit)
+        # let every queue recover and drain before the next limit
+        await tb.run(tick * 3)
+        for q in queues:
+            tb.frames[q] = 0
+        await tb.run(tick * 2)
+    tb.check_watchdog()
+    dut._log.info("entry after the stall began, in ticks beyond the limit: min %.2f max %.2f",
+                  min(report), max(report))
