@@ -17,12 +17,15 @@
 #define HUM_ID_VALUE            0x48554D54u
 #define HUM_VERSION_VALUE       0x00010000u
 
-/* Watchdog, FLR and TX globals, not in the current build */
+/* WATCHDOG, REPLICATION, FLR AND TX GLOBALS */
 #define HUM_WDOG_TICK           0x0040u
 #define HUM_WDOG_LIMIT          0x0044u
 #define HUM_WDOG_RECOVERY       0x0048u
-#define HUM_FLR_CTRL            0x0050u
-#define HUM_FLR_STATUS          0x0054u
+#define HUM_WDOG_STATUS         0x004Cu
+#define HUM_FLR_CTRL            0x0050u /* not in the current build */
+#define HUM_FLR_STATUS          0x0054u /* not in the current build */
+#define HUM_REP_LIMIT           0x0058u
+#define HUM_REP_CELLS           0x005Cu
 #define HUM_TX_TOKEN_PERIOD     0x0060u
 
 /* EVENT COUNTERS */
@@ -32,8 +35,8 @@
 #define HUM_CNT_DROP_LOSSLESS   0x0110u
 #define HUM_CNT_MARK            0x0118u
 #define HUM_CNT_ERROR           0x0120u
-#define HUM_CNT_WDOG_DROP       0x0128u /* not in the current build */
-#define HUM_CNT_TX_ERROR        0x0130u /* not in the current build */
+#define HUM_CNT_WDOG_DROP       0x0128u
+#define HUM_CNT_TX_ERROR        0x0130u
 #define HUM_CNT_LOW(c)          (c)
 #define HUM_CNT_HIGH(c)         ((c) + 4u)
 
@@ -42,9 +45,10 @@
 #define HUM_PC_HEADROOM(p, c)   (0x0400u + 0x40u * (uint32_t)(p) + 8u * (uint32_t)(c))
 #define HUM_PC_THRESH(p, c)     (0x0404u + 0x40u * (uint32_t)(p) + 8u * (uint32_t)(c))
 
-/* Not in the current build */
 #define HUM_TX_CLASS(c)         (0x0300u + 4u * (uint32_t)(c))
 #define HUM_TX_PC_CAP(p, c)     (0x0480u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(c))
+
+/* Not in the current build */
 #define HUM_STAT_INDEX          0x0600u
 #define HUM_STAT(k)             (0x0640u + 8u * (uint32_t)(k))
 #define HUM_XOFF_TIME(p, c)     (0x0700u + 0x80u * (uint32_t)(p) + 0x10u * (uint32_t)(c))
@@ -52,8 +56,8 @@
 
 /* FUNCTION TABLES */
 #define HUM_FUNC(f)             (0x1000u + 4u * (uint32_t)(f))
-#define HUM_TX_FUNC(f)          (0x2000u + 8u * (uint32_t)(f)) /* not in the current build */
-#define HUM_TX_RATE(f)          (0x2004u + 8u * (uint32_t)(f)) /* not in the current build */
+#define HUM_TX_FUNC(f)          (0x2000u + 8u * (uint32_t)(f))
+#define HUM_TX_RATE(f)          (0x2004u + 8u * (uint32_t)(f))
 
 /* FIELDS */
 #define HUM_FIELD(v, shift, mask)      (((uint32_t)(v) & (mask)) << (shift))
@@ -78,6 +82,7 @@
 #define HUM_INT_DB_OVF                  (1u << 2)
 #define HUM_INT_WDOG                    (1u << 3)
 #define HUM_INT_FLR                     (1u << 4)
+#define HUM_INT_WDOG_END                (1u << 5)
 #define HUM_INT_DESC_OVF                (1u << 8)
 #define HUM_INT_PCIE_OVF(h)             (1u << (12u + (uint32_t)(h)))
 
@@ -114,6 +119,15 @@
 #define HUM_WDOG_TICK_MASK              0xFFFFFFu
 #define HUM_WDOG_LIMIT_MASK             0xFFu
 #define HUM_WDOG_RECOVERY_MASK          0xFFu
+#define HUM_WDOG_STATUS_QUEUE_SHIFT     0u
+#define HUM_WDOG_STATUS_QUEUE_MASK      0xFFFu
+#define HUM_WDOG_STATUS_COUNT_SHIFT     16u
+#define HUM_WDOG_STATUS_COUNT_MASK      0xFFFu
+
+#define HUM_REP_LIMIT_LOSSY_SHIFT       0u
+#define HUM_REP_LIMIT_LOSSY_MASK        0xFFFFu
+#define HUM_REP_LIMIT_XOFF_SHIFT        16u
+#define HUM_REP_LIMIT_XOFF_MASK         0xFFFFu
 
 #define HUM_FLR_CTRL_FUNC_SHIFT         0u
 #define HUM_FLR_CTRL_FUNC_MASK          0x1FFu
@@ -128,6 +142,8 @@
 #define HUM_TX_CLASS_STRICT             (1u << 8)
 #define HUM_TX_CLASS_CAP_SHIFT_SHIFT    16u
 #define HUM_TX_CLASS_CAP_SHIFT_MASK     0xFu
+
+#define HUM_TX_TOKEN_PERIOD_MASK        0xFFFFu
 
 #define HUM_TX_FUNC_QUOTA_SHIFT         0u
 #define HUM_TX_FUNC_QUOTA_MASK          0xFFFFu

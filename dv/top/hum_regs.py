@@ -11,7 +11,14 @@ INT_STATUS = 0x0014
 INT_ENABLE = 0x0018
 COMMIT = 0x001C
 SHARED_SIZE = 0x0020
+WDOG_TICK = 0x0040
+WDOG_LIMIT = 0x0044
+WDOG_RECOVERY = 0x0048
+WDOG_STATUS = 0x004C
 FLR_CTRL = 0x0050
+REP_LIMIT = 0x0058
+REP_CELLS = 0x005C
+TX_TOKEN_PERIOD = 0x0060
 
 
 def HOST_QUOTA(h):
@@ -23,8 +30,12 @@ CNT_DROP_LOSSY = 0x0108
 CNT_DROP_LOSSLESS = 0x0110
 CNT_MARK = 0x0118
 CNT_ERROR = 0x0120
+CNT_WDOG_DROP = 0x0128
+CNT_TX_ERROR = 0x0130
 COUNTERS = {"admit": CNT_ADMIT, "drop_lossy": CNT_DROP_LOSSY,
             "drop_lossless": CNT_DROP_LOSSLESS, "mark": CNT_MARK, "error": CNT_ERROR}
+# Watchdog and transmit counters, kept apart from the receive totals
+WDOG_TX_COUNTERS = {"wdog_drop": CNT_WDOG_DROP, "tx_error": CNT_TX_ERROR}
 
 
 def CLASS(c):
@@ -43,15 +54,40 @@ def FUNC(f):
     return 0x1000 + 4 * f
 
 
+def TX_CLASS(c):
+    return 0x0300 + 4 * c
+
+
+def TX_PC_CAP(p, c):
+    return 0x0480 + 0x20 * p + 4 * c
+
+
+def TX_FUNC(f):
+    return 0x2000 + 8 * f
+
+
+def TX_RATE(f):
+    return 0x2004 + 8 * f
+
+
 STATUS_INIT_DONE = 1 << 0
 STATUS_COMMIT_PENDING = 1 << 1
 STATUS_COMMIT_DONE = 1 << 2
 INT_COMMIT = 1 << 0
+INT_DB_OVF = 1 << 2
+INT_WDOG = 1 << 3
+INT_FLR = 1 << 4
+INT_WDOG_END = 1 << 5
 INT_DESC_OVF = 1 << 8
 
 
 def PCIE_OVF(h):
     return 1 << (12 + h)
+
+
+def wdog_status(word):
+    """(last queue to enter drop mode, queues in drop mode) of a WDOG_STATUS word."""
+    return word & 0xFFF, (word >> 16) & 0xFFF
 
 
 def func_word(cfg, f):

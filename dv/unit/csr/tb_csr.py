@@ -10,8 +10,10 @@ from cocotbext.apb import ApbBus, ApbMaster
 
 # BUILD FIGURES
 BUILDS = {
-    "large": dict(hosts=4, ports=2, classes=8, functions=260, rx_cells=32768),
-    "small": dict(hosts=2, ports=1, classes=4, functions=34, rx_cells=4096),
+    "large": dict(hosts=4, ports=2, classes=8, functions=260, rx_cells=32768, tx_cells=8192,
+                  rep_entries=1024),
+    "small": dict(hosts=2, ports=1, classes=4, functions=34, rx_cells=4096, tx_cells=2048,
+                  rep_entries=512),
 }
 MAX_FUNCS = 260
 MAX_HOSTS = 4
@@ -29,8 +31,15 @@ INT_STATUS = 0x0014
 INT_ENABLE = 0x0018
 COMMIT = 0x001C
 SHARED_SIZE = 0x0020
+WDOG_TICK = 0x0040
+WDOG_LIMIT = 0x0044
+WDOG_RECOVERY = 0x0048
+WDOG_STATUS = 0x004C
+REP_LIMIT = 0x0058
+REP_CELLS = 0x005C
+TX_TOKEN_PERIOD = 0x0060
 CNT_BASE = 0x0100
-COUNTERS = ["admit", "drop_lossy", "drop_lossless", "mark", "error"]
+COUNTERS = ["admit", "drop_lossy", "drop_lossless", "mark", "error", "wdog_drop", "tx_error"]
 
 
 def host_quota(h):
@@ -53,21 +62,41 @@ def func_reg(f):
     return 0x1000 + 4 * f
 
 
+def tx_class(c):
+    return 0x0300 + 4 * c
+
+
+def tx_pc_cap(p, c):
+    return 0x0480 + 0x20 * p + 4 * c
+
+
+def tx_func(f):
+    return 0x2000 + 8 * f
+
+
+def tx_rate(f):
+    return 0x2004 + 8 * f
+
+
 def cnt_low(k):
     return CNT_BASE + 8 * k
 
 
 # Addresses that the specification lists but the current build leaves out, and
 # holes in the map. All of them must fail.
-NOT_BUILT = [0x0040, 0x0044, 0x0048, 0x0050, 0x0054, 0x0060, 0x0128, 0x012C,
-             0x0130, 0x0300, 0x0480, 0x0600, 0x0640, 0x0700, 0x0708, 0x2000,
-             0x2004]
-HOLES = [0x000C, 0x0024, 0x0028, 0x0080, 0x00FC, 0x0138, 0x0220, 0x0440 + 0x40,
-         0x0500, 0x0800, 0x0F00, 0x3000, 0x8000, 0xFFFC]
+NOT_BUILT = [0x0050, 0x0054, 0x0600, 0x0640, 0x0700, 0x0708]
+HOLES = [0x000C, 0x0024, 0x0028, 0x004C + 0x04, 0x0064, 0x0080, 0x00FC, 0x0138, 0x0220,
+         0x0320, 0x04C0, 0x0500, 0x0800, 0x0F00, 0x3000, 0x8000, 0xFFFC]
 
-INT_MASK = 0xF11D
+INT_MASK = 0xF13D
 
-EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_ERROR, EV_DELIVER = range(6)
+(EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_ERROR, EV_DELIVER,
+ EV_DROP_WDOG) = range(7)
+
+
+def event_word(kind, count=1, low=0):
+    """rx_event_t with its copy count, kind and the fields below them."""
+    return (count << 30) | (kind << 27) | low
 
 
 class RegModel:
@@ -92,6 +121,22 @@ class RegModel:
                 r[pc_thresh(p, c)] = [0xFFFFFFFF, 0xFFFFFFFF, "shadow"]
         for f in range(b["functions"]):
             r[func_reg(f)] = [(1 << 31) | (6 << 24) | (1 << 16), 0x8FFFFFFF, "func"]
+        r[WDOG_TICK] = [0x10000, 0xFFFFFF, "shadow"]
+        r[WDOG_LIMIT] = [0, 0xFF, "shadow"]
+        r[WDOG_RECOVERY] = [16, 0xFF, "shadow"]
+        r[REP_LIMIT] = [(b["rep_entries"] // 2) << 16 | b["rep_entries"] // 4, 0xFFFFFFFF,
+                        "shadow"]
+        r[REP_CELLS] = [b["rx_cells"] // 16, 0xFFFF, "shadow"]
+        r[TX_TOKEN_PERIOD] = [1024, 0xFFFF, "shadow"]
+        for c in range(b["classes"]):
+            r[tx_class(c)] = [1, 0x000F01FF, "tx_class"]
+        cap = b["tx_cells"] // (b["ports"] * b["classes"])
+        for p in range(b["ports"]):
+            for c in range(b["classes"]):
+                r[tx_pc_cap(p, c)] = [cap, 0xFFFF, "shadow"]
+        for f in range(b["functions"]):
+            r[tx_func(f)] = [(1 << 16) | 144, 0x01FFFFFF, "tx_func"]
+            r[tx_rate(f)] = [0xFFFF0000, 0xFFFFFFFF, "shadow"]
         self.regs = r
         self.active = {a: v[0] for a, v in r.items()}
         self.int_status = 0
@@ -100,6 +145,7 @@ class RegModel:
         self.commit_done = 0
         self.counts = [0] * len(COUNTERS)
         self.count_high = [0] * len(COUNTERS)
+        self.wdog_status = 0
 
     def build_word(self):
         b = self.b
@@ -118,6 +164,10 @@ class RegModel:
             return (value >> 16) & 0xFF != 0 and (value >> 24) & 0xF <= 9
         if kind == "class":
             return (value >> 16) & 0xFF != 0
+        if kind == "tx_class":
+            return value & 0xFF != 0
+        if kind == "tx_func":
+            return (value >> 16) & 0xFF != 0 and (value >> 24) & 1 < self.b["ports"]
         return True
 
     def read(self, addr, init_done=1):
@@ -136,6 +186,8 @@ class RegModel:
             return self.int_enable, False
         if addr == COMMIT:
             return self.commit_req, False
+        if addr == WDOG_STATUS:
+            return self.wdog_status, False
         if CNT_BASE <= addr < CNT_BASE + 8 * len(COUNTERS):
             k = (addr - CNT_BASE) // 8
             if addr & 4:
@@ -199,22 +251,58 @@ CFG_FIELDS = [
     ("ecn_thr", MAX_CLASSES, 16),
     ("class_strict", MAX_CLASSES, 1),
     ("class_weight", MAX_CLASSES, 8),
+    ("wdog_tick", 1, 24),
+    ("wdog_limit", 1, 8),
+    ("wdog_recovery", 1, 8),
+    ("rep_lossy", 1, 16),
+    ("rep_xoff", 1, 16),
+    ("rep_cells", 1, 16),
+]
+
+TX_FIELDS = [
+    ("func_port", MAX_FUNCS, 1),
+    ("func_weight", MAX_FUNCS, 8),
+    ("func_quota", MAX_FUNCS, 16),
+    ("func_rate", MAX_FUNCS, 16),
+    ("func_burst", MAX_FUNCS, 16),
+    ("class_weight", MAX_CLASSES, 8),
+    ("class_strict", MAX_CLASSES, 1),
+    ("cap_shift", MAX_CLASSES, 4),
+    ("pc_cap", MAX_PORTS * MAX_CLASSES, 16),
+    ("token_period", 1, 16),
 ]
 
 
-def decode_cfg(value):
+def decode_cfg(value, layout=None):
+    layout = CFG_FIELDS if layout is None else layout
     fields = {}
-    pos = sum(n * w for _, n, w in CFG_FIELDS)
-    for name, n, w in CFG_FIELDS:
+    pos = sum(n * w for _, n, w in layout)
+    for name, n, w in layout:
         pos -= n * w
         chunk = value >> pos
         fields[name] = [(chunk >> (i * w)) & ((1 << w) - 1) for i in range(n)]
     return fields
 
 
-def cfg_as_registers(fields, build):
-    """Active record rearranged into register words of the build."""
+def cfg_as_registers(fields, tx, build):
+    """Active records rearranged into register words of the build."""
     regs = {SHARED_SIZE: fields["shared_size"][0]}
+    regs[WDOG_TICK] = fields["wdog_tick"][0]
+    regs[WDOG_LIMIT] = fields["wdog_limit"][0]
+    regs[WDOG_RECOVERY] = fields["wdog_recovery"][0]
+    regs[REP_LIMIT] = fields["rep_lossy"][0] | fields["rep_xoff"][0] << 16
+    regs[REP_CELLS] = fields["rep_cells"][0]
+    regs[TX_TOKEN_PERIOD] = tx["token_period"][0]
+    for c in range(build["classes"]):
+        regs[tx_class(c)] = (tx["class_weight"][c] | tx["class_strict"][c] << 8
+                             | tx["cap_shift"][c] << 16)
+    for p in range(build["ports"]):
+        for c in range(build["classes"]):
+            regs[tx_pc_cap(p, c)] = tx["pc_cap"][p * MAX_CLASSES + c]
+    for f in range(build["functions"]):
+        regs[tx_func(f)] = (tx["func_quota"][f] | tx["func_weight"][f] << 16
+                            | tx["func_port"][f] << 24)
+        regs[tx_rate(f)] = tx["func_rate"][f] | tx["func_burst"][f] << 16
     for h in range(build["hosts"]):
         regs[host_quota(h)] = fields["host_quota"][h]
     for c in range(build["classes"]):
@@ -240,6 +328,14 @@ def default_tail(fields, build):
         assert fields["func_min"][f] == 0 and fields["func_alpha"][f] == 6
     for c in range(build["classes"], MAX_CLASSES):
         assert fields["class_weight"][c] == 1 and fields["ecn_thr"][c] == 0xFFFF
+
+
+def default_tx_tail(tx, build):
+    for f in range(build["functions"], MAX_FUNCS):
+        assert tx["func_weight"][f] == 1 and tx["func_quota"][f] == 144
+        assert tx["func_port"][f] == 0 and tx["func_burst"][f] == 0xFFFF
+    for c in range(build["classes"], MAX_CLASSES):
+        assert tx["class_weight"][c] == 1
 
 
 # TESTBENCH
@@ -268,6 +364,11 @@ class Tb:
         dut.rx_ev_valid.value = 0
         dut.rx_ev.value = 0
         dut.err_valid.value = 0
+        dut.tx_err_valid.value = 0
+        dut.wdog_enter.value = 0
+        dut.wdog_end.value = 0
+        dut.wdog_last_qid.value = 0
+        dut.wdog_drop_count.value = 0
         dut.init_done.value = self.init_done
         dut.credit_ovf.value = 0
         for _ in range(3):
@@ -344,10 +445,12 @@ class Tb:
     def compare_active(self):
         """Compare the active record with the model. Call in a read-only phase."""
         fields = decode_cfg(int(self.dut.cfg.value))
-        got = cfg_as_registers(fields, self.build)
+        tx = decode_cfg(int(self.dut.tx_cfg.value), TX_FIELDS)
+        got = cfg_as_registers(fields, tx, self.build)
         for addr, exp in self.model.active.items():
             assert got[addr] == exp, f"active 0x{addr:04x}: 0x{got[addr]:08x}, expected 0x{exp:08x}"
         default_tail(fields, self.build)
+        default_tx_tail(tx, self.build)
 
     async def check_active(self):
         await ReadOnly()
@@ -355,7 +458,7 @@ class Tb:
         await RisingEdge(self.dut.clk)
 
     async def check_all_registers(self):
-        for addr in [ID, VERSION, BUILD, STATUS, INT_STATUS, INT_ENABLE, COMMIT]:
+        for addr in [ID, VERSION, BUILD, STATUS, INT_STATUS, INT_ENABLE, COMMIT, WDOG_STATUS]:
             await self.check_read(addr)
         for addr in self.model.addresses():
             await self.check_read(addr)
@@ -406,7 +509,13 @@ async def test_errors(dut):
     for addr in undefined:
         await tb.check_read(addr)
         await tb.check_write(addr, 0xFFFFFFFF)
-    for addr in [ID, VERSION, BUILD, STATUS, cnt_low(0), cnt_low(2) + 4]:
+    if b["classes"] < MAX_CLASSES:
+        undefined += [tx_class(b["classes"]), tx_pc_cap(0, b["classes"])]
+    if b["ports"] < MAX_PORTS:
+        undefined.append(tx_pc_cap(b["ports"], 0))
+    undefined += [tx_func(b["functions"]), tx_rate(b["functions"]), tx_func(511)]
+    for addr in [ID, VERSION, BUILD, STATUS, WDOG_STATUS, cnt_low(0), cnt_low(2) + 4,
+                 cnt_low(6)]:
         await tb.check_write(addr, 0x12345678)
         await tb.check_write(addr, 0, strb=0)
 
@@ -419,6 +528,13 @@ async def test_errors(dut):
     await tb.check_write(func_reg(f), 0x0009_0000, strb=0x4)
     await tb.check_write(class_reg(0), 0x0000_0000, strb=0x4)
     await tb.check_write(class_reg(0), 0x0100_0000, strb=0x8)
+    await tb.check_write(tx_class(1), 0x000F_0100, strb=0x1)
+    await tb.check_write(tx_class(1), 0x000F_0100, strb=0x6)
+    await tb.check_write(tx_func(f), 0x0100_0000 | 300, strb=0xF)
+    await tb.check_write(tx_func(f), 0x0105_0000, strb=0xC)
+    await tb.check_write(tx_func(f), 0x0000_0000, strb=0x4)
+    await tb.check_write(WDOG_TICK, 0xAB12_3456, strb=0xF)
+    await tb.check_write(REP_LIMIT, 0x1234_5678, strb=0x9)
     # Unaligned addresses select the same word.
     await tb.check_write(func_reg(1) | 3, 0x0000_1234, strb=0x3)
     await tb.check_read(func_reg(1) | 2)
@@ -434,7 +550,7 @@ async def test_random_access(dut):
     apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
     apb.return_int = True
     rng = random.Random(11)
-    addrs = tb.model.addresses() + [INT_ENABLE, ID, STATUS] + NOT_BUILT + HOLES
+    addrs = tb.model.addresses() + [INT_ENABLE, ID, STATUS, WDOG_STATUS] + NOT_BUILT + HOLES
     for _ in range(1500):
         addr = rng.choice(addrs)
         if rng.random() < 0.5:
@@ -565,6 +681,12 @@ async def test_interrupts(dut):
         await ReadOnly()
         assert int(dut.irq.value) == 0
         await RisingEdge(dut.clk)
+    for signal, bit in [(dut.wdog_enter, 3), (dut.wdog_end, 5)]:
+        signal.value = 1
+        await RisingEdge(dut.clk)
+        signal.value = 0
+        m.int_status |= 1 << bit
+        await tb.check_read(INT_STATUS)
     await tb.check_write(INT_ENABLE, 0xFFFFFFFF)
     await RisingEdge(dut.clk)
     await ReadOnly()
@@ -603,25 +725,32 @@ async def test_interrupts(dut):
 async def drive_events(dut, model, cycles, rng, start_counts=None):
     for _ in range(cycles):
         valid = rng.random() < 0.7
-        kind = rng.randrange(6)
+        kind = rng.randrange(8)
+        count = rng.choice([1, 1, 2, rng.randrange(512)])
         err = rng.random() < 0.3
+        tx_err = rng.randrange(4)
         dut.rx_ev_valid.value = int(valid)
-        dut.rx_ev.value = (kind << 27) | rng.getrandbits(27)
+        dut.rx_ev.value = event_word(kind, count, rng.getrandbits(27))
         dut.err_valid.value = int(err)
+        dut.tx_err_valid.value = tx_err
         if valid:
             if kind in (EV_ADMIT, EV_MARK):
-                model.counts[0] += 1
-            if kind == EV_DROP_LOSSY:
-                model.counts[1] += 1
+                model.counts[0] += count
+            if kind in (EV_DROP_LOSSY, EV_DROP_WDOG):
+                model.counts[1] += count
             if kind == EV_DROP_LOSSLESS:
-                model.counts[2] += 1
+                model.counts[2] += count
             if kind == EV_MARK:
-                model.counts[3] += 1
+                model.counts[3] += count
+            if kind == EV_DROP_WDOG:
+                model.counts[5] += count
         if err:
             model.counts[4] += 1
+        model.counts[6] += bin(tx_err).count("1")
         await RisingEdge(dut.clk)
     dut.rx_ev_valid.value = 0
     dut.err_valid.value = 0
+    dut.tx_err_valid.value = 0
     for k in range(len(COUNTERS)):
         model.counts[k] &= (1 << 64) - 1
 
@@ -660,7 +789,7 @@ async def test_counters(dut):
     m.counts[0] = 0x00000005_FFFFFFFF
     await RisingEdge(dut.clk)
     dut.rx_ev_valid.value = 1
-    dut.rx_ev.value = EV_ADMIT << 27
+    dut.rx_ev.value = event_word(EV_ADMIT)
     await RisingEdge(dut.clk)
     dut.rx_ev_valid.value = 0
     m.counts[0] += 1
@@ -752,4 +881,22 @@ async def test_init_done(dut):
     tb.init_done = 1
     await RisingEdge(dut.clk)
     await tb.check_read(STATUS)
+    tb.check_protocol()
+
+
+@cocotb.test()
+async def test_wdog_status(dut):
+    """WDOG_STATUS shows the watchdog's last queue and drop-mode count as they stand."""
+    tb = Tb(dut)
+    await tb.start()
+    rng = random.Random(13)
+    queues = 2080 if tb.build["functions"] == MAX_FUNCS else 136
+    for _ in range(20):
+        last = rng.randrange(queues)
+        count = rng.randrange(queues + 1)
+        dut.wdog_last_qid.value = last
+        dut.wdog_drop_count.value = count
+        tb.model.wdog_status = count << 16 | last
+        await tb.check_read(WDOG_STATUS)
+    await tb.check_write(WDOG_STATUS, 0)
     tb.check_protocol()
