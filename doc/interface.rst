@@ -694,7 +694,9 @@ xoff_thr[p][c]`` or ``headroom_used[p][c] > 0``. It falls when
 ``lossless_used[p][c] <= xon_thr[p][c]`` and ``headroom_used[p][c] == 0``. When
 both conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of
 the charge or release that crossed the threshold. The defaults (both
-thresholds 0xFFFF) raise XOFF on headroom alone.
+thresholds 0xFFFF) raise XOFF on headroom alone. The replication queue also
+raises XOFF for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or
+more (see Admission), independently of the thresholds.
 
 **Headroom.** The default headroom of 416 cells per lossless port and priority
 covers two 9,216-byte frames (144 cells), 1.5 us at 100 Gb/s of 129-byte
@@ -703,21 +705,39 @@ operation is guaranteed when the link partner stops within 1.5 us of the XOFF
 request leaving the block.
 
 **Watchdog.** A lossless queue is a queue whose class is lossless on at least
-one port. The watchdog divides time into ticks of ``WDOG_TICK`` cycles. A tick
-is *stalled* for a lossless queue when the queue is non-empty at the end of
-the tick and either
+one port. The watchdog divides time into ticks of ``T = max(WDOG_TICK,
+queues)`` cycles, counted from the first cycle after ``rst_n`` rises. The
+ticks of queue ``q`` end ``q`` cycles after each multiple of ``T``, so every
+queue is judged on exactly ``T`` cycles, and the first, shorter tick after
+reset is not judged. A tick is *stalled* for a lossless queue when the queue
+is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
 * ``xoff_req[p][c]`` was high for its class ``c`` on some port ``p`` through
   the whole tick and the queue was never empty during the tick.
 
 The second case catches a queue that drains slowly while XOFF is held, by
-occupancy or by headroom. After ``WDOG_LIMIT`` consecutive stalled ticks the
-queue enters drop mode, and it does so before the end of the next tick. In
-drop mode the queue is flushed, its cells and headroom are returned, new
-copies for it are refused and counted as watchdog drops, and ``WDOG`` is set
-in ``INT_STATUS``. After ``WDOG_RECOVERY`` ticks in drop mode it returns to
-lossless operation. A limit of zero turns the watchdog off.
+occupancy or by headroom. Flushed frames are not dequeues. After
+``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
+does so before the end of the next tick. A tick that is not stalled, or a
+queue that is not lossless, starts the count again. A limit of zero turns the
+watchdog off, and queues already in drop mode still return.
+
+In drop mode:
+
+* the queue is flushed while other traffic runs, and its cells and headroom
+  are returned as for any discarded copy, so XON follows,
+* new copies for it are refused, counted as lossy drops and as watchdog drops
+  (``CNT_WDOG_DROP``),
+* ``WDOG`` is set in ``INT_STATUS`` when it enters, and ``WDOG_STATUS`` gives
+  the queue that entered last and the number of queues in drop mode.
+
+A copy admitted before the queue entered drop mode can still be enqueued after
+the first flush, and it is flushed in turn. The queue returns to lossless
+operation at the end of its ``WDOG_RECOVERY``-th tick in drop mode (a
+recovery of zero acts as one), or at the end of the first tick after that in
+which it is empty and no flush of it is running. ``WDOG_END`` is then set in
+``INT_STATUS``. The stalled count starts from zero.
 
 Transmit path
 -------------
@@ -1010,7 +1030,7 @@ outputs stay low.
      - ``s_txd_tready`` low.
    * - TX network ports (``m_port``)
      - ``m_port_tvalid`` low.
-   * - PFC requests (``xoff_req``)
-     - Low. ``pause_rx`` is ignored.
+   * - Received PFC (``pause_rx``)
+     - Ignored.
    * - FLR (``FLR_CTRL``, ``FLR_STATUS``)
      - Not present. Accesses end with PSLVERR.

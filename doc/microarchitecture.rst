@@ -189,9 +189,52 @@ Read engine and accounts
 Registers
 ~~~~~~~~~
 
-``hum_csr`` drives the active configuration ``rx_cfg_t``. A commit copies the
-shadow tables into it in one cycle, once every consumer has raised its
-``commit_ack`` at a decision boundary, and pulses ``cfg_commit`` in that cycle.
+``hum_csr`` drives the active configurations ``rx_cfg_t`` and ``tx_cfg_t``. A
+commit copies the shadow tables into both in one cycle, once every consumer
+has raised its ``commit_ack`` at a decision boundary, and pulses
+``cfg_commit`` in that cycle. The acknowledge bits are admission (0), the host
+schedulers (1 to 4), PFC and watchdog (5), the TX fetch scheduler (6) and the
+TX port schedulers (7). The top ties unused bits high.
+
+``tx_err_valid[1:0]`` (pulses)
+  A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
+  ``CNT_TX_ERROR``. Both can come in one cycle.
+
+PFC and watchdog
+~~~~~~~~~~~~~~~~
+
+``hum_pfc_wdog`` compares ``lossless_used`` and ``port_hr_used`` from the RX
+accounts with the thresholds every cycle and registers ``xoff_req``, so a
+charge shows one cycle and a release two cycles after the edge that takes it.
+``rep_xoff[p][c]`` from the replication queue is ORed in for lossless pairs.
+It acknowledges a commit in the cycle after the request.
+
+The watchdog keeps three flags per queue in flops (dequeued, seen empty, in
+drop mode), because events set them in any cycle. A run counter per port and
+priority gives the cycles for which XOFF has been held. The stalled-tick or
+drop-mode count of each queue (8 bits) is in a 1R1W RAM that only the sweep
+reads and writes. The sweep reads queue ``q`` when the tick count equals ``q``
+and writes it back one cycle later, so a read never meets a write to its own
+address.
+
+``deq`` (observed, ``qm_deq_t``)
+  A handshake of the queue manager's dequeue port whose PD is not a discard is
+  a dequeue of ``qid``.
+
+``q_nonempty`` (queue manager output)
+  Sampled by the sweep and by the flush scan.
+
+``flush`` (handshake, ``flush_qid``) and ``flush_done`` (pulse, ``flush_done_qid``)
+  A scan pointer walks the queues one per cycle and requests a flush of any
+  queue in drop mode that holds frames. One flush is outstanding at a time,
+  and the next is requested after its done.
+
+``wd_drop[q]`` (level, to admission)
+  Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
+
+``wd_enter``, ``wd_end`` (pulses), ``wd_last_qid``, ``wd_drop_count``
+  Drop mode entries and exits for ``INT_STATUS``, and the fields of
+  ``WDOG_STATUS``.
 
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------

@@ -8,8 +8,9 @@ An access ends with ``pslverr`` high, and changes nothing, when:
 * the address is not listed for the build (an index at or above the build's
   number of hosts, ports, classes or functions is not listed),
 * it writes a read-only register,
-* it writes a weight of zero or an alpha code above 9 (the value checked is
-  the one that would result after the byte strobes are applied).
+* it writes a weight of zero, an alpha code above 9 or a TX port at or above
+  the build's number of ports (the value checked is the one that would result
+  after the byte strobes are applied).
 
 A failed read returns zero. Register names and fields are also given in the C
 header ``sw/hum_regs.h``.
@@ -90,15 +91,19 @@ current build an access to them ends with PSLVERR.
    * - 0x0040
      - ``WDOG_TICK``
      - RWS
-     - Watchdog tick in cycles. Not built.
+     - Watchdog tick in cycles.
    * - 0x0044
      - ``WDOG_LIMIT``
      - RWS
-     - Stalled ticks before drop mode. Not built.
+     - Stalled ticks before drop mode.
    * - 0x0048
      - ``WDOG_RECOVERY``
      - RWS
-     - Ticks in drop mode. Not built.
+     - Ticks in drop mode.
+   * - 0x004C
+     - ``WDOG_STATUS``
+     - RO
+     - Queues in drop mode.
    * - 0x0050
      - ``FLR_CTRL``
      - RW
@@ -107,10 +112,18 @@ current build an access to them ends with PSLVERR.
      - ``FLR_STATUS``
      - RO
      - FLR state. Not built.
+   * - 0x0058
+     - ``REP_LIMIT``
+     - RWS
+     - Replication queue levels.
+   * - 0x005C
+     - ``REP_CELLS``
+     - RWS
+     - Cells the replication queue may hold.
    * - 0x0060
      - ``TX_TOKEN_PERIOD``
      - RWS
-     - Token refill period in cycles. Not built.
+     - Token refill period in cycles.
    * - 0x0100
      - ``CNT_ADMIT``
      - CNT
@@ -134,11 +147,11 @@ current build an access to them ends with PSLVERR.
    * - 0x0128
      - ``CNT_WDOG_DROP``
      - CNT
-     - Copies refused in watchdog drop mode. Not built.
+     - Copies refused in watchdog drop mode.
    * - 0x0130
      - ``CNT_TX_ERROR``
      - CNT
-     - Bad doorbells and bad fetched frames. Not built.
+     - Bad doorbells and bad fetched frames.
    * - 0x0200 + 4c
      - ``CLASS[c]``
      - RWS
@@ -146,7 +159,7 @@ current build an access to them ends with PSLVERR.
    * - 0x0300 + 4c
      - ``TX_CLASS[c]``
      - RWS
-     - TX class settings. Not built.
+     - TX class settings.
    * - 0x0400 + 0x40p + 8c
      - ``PC_HEADROOM[p][c]``
      - RWS
@@ -158,7 +171,7 @@ current build an access to them ends with PSLVERR.
    * - 0x0480 + 0x20p + 4c
      - ``TX_PC_CAP[p][c]``
      - RWS
-     - TX (port, class) cap in cells. Not built.
+     - TX (port, class) cap in cells.
    * - 0x0600
      - ``STAT_INDEX``
      - RW
@@ -182,18 +195,18 @@ current build an access to them ends with PSLVERR.
    * - 0x2000 + 8f
      - ``TX_FUNC[f]``
      - RWS
-     - TX quota, weight and port. Not built.
+     - TX quota, weight and port.
    * - 0x2004 + 8f
      - ``TX_RATE[f]``
      - RWS
-     - TX token rate and burst. Not built.
+     - TX token rate and burst.
 
 Fields
 ~~~~~~
 
 Unlisted bits read as zero and ignore writes. Reset values apply to the shadow
-and to the active copy. ``rx_cells`` is 32,768 (4,096), and the default
-headroom is 416.
+and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
+(2,048), ``rep_entries`` is 1,024 (512), and the default headroom is 416.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +268,11 @@ headroom is 416.
      - 4
      - 0
      - ``FLR``: an FLR completed.
+   * -
+     - 5
+     - 0
+     - ``WDOG_END``: a queue returned from watchdog drop mode to lossless
+       operation.
    * -
      - 8
      - 0
@@ -335,7 +353,29 @@ headroom is 416.
    * - ``WDOG_RECOVERY``
      - 7:0
      - 16
-     - Ticks in drop mode before lossless operation resumes.
+     - Ticks in drop mode before lossless operation resumes. Zero acts as one.
+   * - ``WDOG_STATUS``
+     - 11:0
+     - 0
+     - ``QUEUE``: the queue that entered drop mode last.
+   * -
+     - 27:16
+     - 0
+     - ``COUNT``: queues in drop mode now.
+   * - ``REP_LIMIT``
+     - 15:0
+     - ``rep_entries / 4``
+     - ``LOSSY``: entries of the replication queue past which a new lossy
+       replicated frame is dropped whole.
+   * -
+     - 31:16
+     - ``rep_entries / 2``
+     - ``XOFF``: entries from which the replication queue raises XOFF for the
+       port and priority of its lossless frames.
+   * - ``REP_CELLS``
+     - 15:0
+     - ``rx_cells / 16``
+     - Cells that frames in the replication queue may hold.
    * - ``FLR_CTRL``
      - 8:0
      - 0
@@ -411,8 +451,12 @@ Counters
 ~~~~~~~~
 
 The global counters count the admission decisions and ingress errors of the
-RX path as specified under Admission and RX ingress. Several counters can
-count in one cycle. A read returns every event before the first cycle of
+RX path as specified under Admission and RX ingress, and the TX errors of
+Doorbells and Fetched data. A decision counts the copies it stands for, so a
+replicated frame dropped whole at the replication queue adds its number of
+copies. A watchdog drop adds to both ``CNT_DROP_LOSSY`` and
+``CNT_WDOG_DROP``. A bad doorbell and a bad fetched frame can both be counted
+in one cycle. Several counters can count in one cycle. A read returns every event before the first cycle of
 its access phase, and the low and high words come from the same cycle when
 the low word is read first. Writes to counters fail.
 
