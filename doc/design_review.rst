@@ -71,7 +71,9 @@ fixed plan. The rules they led to are stated in the interface specification.
      - Major
      - A tick also counts as stalled when the class is in XOFF through the
        whole tick. Row 13 widens the rule.
-     - Not yet run (watchdog not built). Written as a case in the test plan.
+     - ``test_wdog_trickle_under_xoff`` in the PFC and watchdog unit test:
+       passes, the queue fires within one tick of the limit and XON follows
+       its flush. The top-level case of the test plan is not yet run.
    * - 6
      - With slow PCIe credit returns, a function sending jumbo frames wins
        WFQ and is charged, but its grant ends for lack of 72 cells of credit.
@@ -161,7 +163,9 @@ fixed plan. The rules they led to are stated in the interface specification.
      - A tick is stalled when the queue is non-empty and either had no
        dequeue, or its class was in XOFF through the whole tick and the queue
        was never empty during it.
-     - Not yet run (watchdog not built). Written as a case in the test plan.
+     - ``test_wdog_occupancy_only`` in the PFC and watchdog unit test:
+       passes with XOFF held by occupancy on the second port. The top-level
+       case of the test plan is not yet run.
    * - 14
      - Rate-limited VFs keep fetching while their tokens are spent. Their
        frames wait in the TX buffer, fill it and stop fetches for unlimited
