@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 # BUILD FIGURES OF THE TESTBENCH
 PORTS = 2
@@ -111,6 +111,37 @@ class Tb:
                 break
         else:
             raise AssertionError("accounts never finished their initialization sweep")
+
+    async def restart(self, hold=4):
+        """Assert reset in the middle of a cycle, check the outputs, then start the model over."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        await Timer(3, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        for _ in range(hold):
+            assert int(dut.xoff_req.value) == 0, "xoff_req high in reset"
+            assert int(dut.wd_drop.value) == 0, "drop mode held in reset"
+            assert int(dut.flush_valid.value) == 0, "flush requested in reset"
+            assert int(dut.wd_drop_count.value) == 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+        await FallingEdge(dut.clk)
+        self.pfc.used = [[0] * CLASSES for _ in range(PORTS)]
+        self.pfc.hr = [[0] * CLASSES for _ in range(PORTS)]
+        self.pfc.hyst = [[False] * CLASSES for _ in range(PORTS)]
+        self.frames = [0] * QUEUES
+        self.watch = [QueueWatch() for _ in range(QUEUES)]
+        self.ops = {"adm": [], "rel": [], "hr": []}
+        self.charges = {q: [] for q in range(QUEUES)}
+        self.flush_active = None
+        self.flush_valid_prev = 0
+        self.drop_seen = [0] * QUEUES
+        self.expect, self.events, self.flushes = [], [], []
+        self.xoff_model_log, self.xoff_dut_log = {}, {}
+        self.model_started = False
+        dut.rst_n.value = 1
+        self.k = 0
 
     def drive_settings(self):
         dut = self.dut
@@ -620,3 +651,30 @@ async def test_wdog_fires_within_one_tick(dut):
     tb.check_watchdog()
     dut._log.info("entry after the stall began, in ticks beyond the limit: min %.2f max %.2f",
                   min(report), max(report))
+
+
+@cocotb.test()
+async def test_reset_in_drop_mode(dut):
+    """Reset with a queue in drop mode and XOFF raised clears both, and a queue that is
+    non-empty from the first cycle after reset is judged on the usual ticks."""
+    tb = Tb(dut, seed=36)
+    tick = 200
+    tb.pfc.lossless[0][1] = True
+    await tb.start(tick=tick, limit=1, recovery=50)
+    q = 4 * CLASSES + 1
+    tb.charge(0, 1, 10, POOL_HEADROOM, hr=True)
+    tb.add_frames(q, 3)
+    tb.flush_ready_rate = 0.0  # the flush never starts, so the queue stays in drop mode
+    await tb.run(tick * 3)
+    tb.check_watchdog()
+    assert tb.drop_seen[q] and int(dut.xoff_req.value), "setup: no drop mode or no XOFF"
+    await tb.restart()
+    tb.flush_ready_rate = 0.5
+    tb.add_frames(q, 1)  # present in the first cycle after reset
+    await tb.step()
+    while not int(dut.init_done.value):
+        await tb.step()
+    await tb.run(tick * 3)
+    tb.check_watchdog()
+    enters = [e for e in tb.events if e[2] == "enter"]
+    assert [e[1] for e in enters] == [q], enters
