@@ -143,12 +143,19 @@ Small build
      - ``count`` to ``u_beats.slots``
      - Slot write enables fanned out to 1,024 data bits
    * - ``hum_csr``
-     - 67,064
+     - 184,680
      - 0
-     - 1,040
-     - 791
+     - 794
+     - 469
      - ``count_q`` to ``count_q``
-     - 64-bit counter increment
+     - 64-bit counter plus the copies of one event
+   * - ``hum_pfc_wdog``
+     - 9,250
+     - 0
+     - 1,421
+     - 1,416
+     - ``count_rdata`` to ``wd_drop_count``
+     - Stalled count read, limit compare, drop-mode count update
 
 Large build
 ~~~~~~~~~~~
@@ -233,12 +240,20 @@ Large build
      - ``count`` to ``u_beats.slots``
      - Slot write enables fanned out to 1,024 data bits
    * - ``hum_csr``
-     - 76,568
+     - 209,651
      - 0
-     - 1,037
-     - 793
+     - 807
+     - 473
      - ``count_q`` to ``count_q``
-     - 64-bit counter increment
+     - 64-bit counter plus the copies of one event
+   * - ``hum_pfc_wdog``
+     - 44,757
+     - 17
+     - 1,002
+     - 1,258
+     - ``u_counts`` to ``wd_drop_count``
+     - Stalled count read from the tiled RAM, limit compare, drop-mode count
+       update
 
 Critical paths
 --------------
@@ -257,8 +272,10 @@ are these.
 * Cell buffer, large build (724 ps). A link word read from a 2048x39 macro
   (218 ps clock to data) passes the row mux and the 16-bank mux into the
   next-pointer buffer of another bank.
-* Registers (791 ps). The 64-bit event counters increment in one cycle. The
-  counter width does not change with the build.
+* Registers (469 ps). Each 64-bit event counter adds the copies of one event
+  (up to 10 bits) in one cycle. The counter width does not change with the
+  build. The TX tables roughly tripled the cell count, all of it flops and read
+  muxes of the shadow and active copies.
 
 In the raw netlists of the large queue manager and cell buffer, 16,264 and
 6,144 endpoints fail by up to 7.8 ns. Each of these paths passes a net that
@@ -336,10 +353,15 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
      - 22
      - 42
    * - ``hum_csr``
-     - 75
-     - 72
-     - 88
-     - 82
+     - 225
+     - 347
+     - 110
+     - 292
+   * - ``hum_pfc_wdog``
+     - 22
+     - 36
+     - 49
+     - 248
 
 The large host scheduler spends almost all of its time in abc and does not
 finish within the 600 s limit, so ``make synth`` reports it as timed out.
