@@ -29,6 +29,8 @@ module hum_csr
     // CONFIGURATION
     output cfg_t                         cfg,
     output tx_config_t                   tx_cfg,
+    output cfg_t                         cfg_shadow,
+    output tx_config_t                   tx_cfg_shadow,
     output logic                         commit_req,
     input  logic       [COMMIT_ACKS-1:0] commit_ack,
     output logic                         cfg_commit,
@@ -577,10 +579,14 @@ module hum_csr
     end
   end
 
-  assign cfg        = active_q;
-  assign tx_cfg     = tx_active_q;
-  assign commit_req = commit_req_q;
-  assign cfg_commit = cfg_commit_q;
+  assign cfg           = active_q;
+  assign tx_cfg        = tx_active_q;
+  assign commit_req    = commit_req_q;
+  assign cfg_commit    = cfg_commit_q;
+
+  // Shadow copies, for consumers that prepare a commit ahead of it
+  assign cfg_shadow    = shadow_q;
+  assign tx_cfg_shadow = tx_shadow_q;
 
   // INTERRUPTS
   // A new event wins over a write-1-to-clear of the same bit.

@@ -99,6 +99,8 @@ module hum_top
   // CONFIGURATION AND INITIALIZATION
   rx_cfg_t                   cfg;
   tx_cfg_t                   tx_cfg;
+  rx_cfg_t                   cfg_shadow;
+  tx_cfg_t                   tx_cfg_shadow;
   logic                      commit_req;
   logic    [COMMIT_ACKS-1:0] commit_ack;
   logic                      admission_commit_ack;
@@ -257,6 +259,8 @@ module hum_top
       .pslverr(pslverr),
       .cfg(cfg),
       .tx_cfg(tx_cfg),
+      .cfg_shadow(cfg_shadow),
+      .tx_cfg_shadow(tx_cfg_shadow),
       .commit_req(commit_req),
       .commit_ack(commit_ack),
       .cfg_commit(cfg_commit),
@@ -583,8 +587,9 @@ module hum_top
 
   assign unused = ^{s_db_valid, s_db_func, s_db_class, s_db_len, s_db_handle, m_fetch_ready,
                     s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
-                    m_port_tready, pause_rx, err, tx_cfg, cb_free_cells, cb_reserved_cells,
-                    cb_reclaim_backlog, func_headroom_used, class_used, port_used};
+                    m_port_tready, pause_rx, err, tx_cfg, cfg_shadow, tx_cfg_shadow,
+                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
+                    class_used, port_used};
 
   assign s_db_ready = 1'b0;
   assign m_dbc_valid = 1'b0;

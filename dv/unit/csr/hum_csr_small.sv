@@ -18,6 +18,8 @@ module hum_csr_small
 
     output rx_cfg_t       cfg,
     output tx_cfg_t       tx_cfg,
+    output rx_cfg_t       cfg_shadow,
+    output tx_cfg_t       tx_cfg_shadow,
     output logic          commit_req,
     input  logic    [7:0] commit_ack,
     output logic          cfg_commit,
@@ -52,6 +54,8 @@ module hum_csr_small
       .pslverr        (pslverr),
       .cfg            (cfg),
       .tx_cfg         (tx_cfg),
+      .cfg_shadow     (cfg_shadow),
+      .tx_cfg_shadow  (tx_cfg_shadow),
       .commit_req     (commit_req),
       .commit_ack     (commit_ack),
       .cfg_commit     (cfg_commit),

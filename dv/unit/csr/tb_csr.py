@@ -451,6 +451,12 @@ class Tb:
             assert got[addr] == exp, f"active 0x{addr:04x}: 0x{got[addr]:08x}, expected 0x{exp:08x}"
         default_tail(fields, self.build)
         default_tx_tail(tx, self.build)
+        shadow = cfg_as_registers(decode_cfg(int(self.dut.cfg_shadow.value)),
+                                  decode_cfg(int(self.dut.tx_cfg_shadow.value), TX_FIELDS),
+                                  self.build)
+        for addr, (exp, _, _) in self.model.regs.items():
+            assert shadow[addr] == exp, (
+                f"shadow 0x{addr:04x}: 0x{shadow[addr]:08x}, expected 0x{exp:08x}")
 
     async def check_active(self):
         await ReadOnly()
