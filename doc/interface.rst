@@ -709,7 +709,8 @@ one port. The watchdog divides time into ticks of ``T = max(WDOG_TICK,
 queues)`` cycles, counted from the first cycle after ``rst_n`` rises. The
 ticks of queue ``q`` end ``q`` cycles after each multiple of ``T``, so every
 queue is judged on exactly ``T`` cycles, and the first, shorter tick after
-reset is not judged. A tick is *stalled* for a lossless queue when the queue
+reset is not judged. A commit that changes ``WDOG_TICK`` can shorten or
+lengthen the tick in progress. A tick is *stalled* for a lossless queue when the queue
 is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
