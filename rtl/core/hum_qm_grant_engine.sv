@@ -160,7 +160,7 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] ended_now;  // by ring position, the active one excluded
   logic [PTR_W-1:0] tgt;
   logic tgt_live;
-  logic [1:0][PD_AW-1:0] tgt_ptr;  // head of each search result, read before the PD picks
+  logic [IDX_W-1:0] tgt_idx;
   grant_end_e chain_reason[SLOTS];
   logic base_found;  // a grant that starts a turn ended in the search
   logic [IDX_W-1:0] base_idx;
@@ -298,6 +298,7 @@ module hum_qm_grant_engine
   assign ended_now = a_end ? chain_end[chain_sel] : '0;
   assign tgt = chain_tgt[chain_sel];
   assign tgt_live = chain_live[chain_sel];
+  assign tgt_idx = tgt[IDX_W-1:0];
 
   // Reasons of the grants ended by the search, and the last one that started a
   // turn, whose own credit is then passed on. Withdrawn grants pass nothing, so
@@ -337,9 +338,7 @@ module hum_qm_grant_engine
   assign rd_req = init_done && slot_room
       && (rdq || a_live_idle || ((a_stop_end || a_dead) && chain_live[eff_ok]));
   assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
-  assign tgt_ptr[0] = ptr[chain_tgt[0][IDX_W-1:0]];
-  assign tgt_ptr[1] = ptr[chain_tgt[1][IDX_W-1:0]];
-  assign rd_addr = cont_read ? rd_next : (switch_read ? tgt_ptr[chain_sel] : ptr[a]);
+  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
 
   assign commit_qid = qid[a];
   assign commit_addr = rdq_addr;
