@@ -90,13 +90,14 @@ Small build
      - 17:1 credit mux on the turn function, 18-bit subtract and clamp,
        written back
    * - ``hum_queue_mgr``
-     - 47,479
+     - 62,597
      - 72
-     - 1,085
-     - 991
-     - PD bank 3 RAM to ``pd_avail``
-     - PD read data sets the cells taken from the PCIe credit and the PD free
-       count in the same cycle
+     - 374
+     - 520
+     - ``g_out[0].u_engine.a`` to ``u_tables.u_pd_store.fwd_data_q``
+     - Active slot selects the grant's credit and tail, the PD read data is
+       compared with them, and the next read address goes into the PD store's
+       forwarding compare
    * - ``hum_cell_buffer``
      - 65,250
      - 112
@@ -186,13 +187,14 @@ Large build
      - Class deficit of the turn function picked from 65 x 8, subtract,
        written back. Synthesis takes 704 s, over the limit.
    * - ``hum_queue_mgr``
-     - 68,437
+     - 114,889
      - 587
      - -7,766
-     - 486
-     - Row register of PD bank 5 to the RAM of PD bank 1
-     - PD read data through the row mux of one bank is written into another
-       bank in the same cycle
+     - 92
+     - Row register of PD bank 4 to the RAM of PD bank 3
+     - PD read data decides the grant engine's commit and next read address,
+       which enables one row of macros in another bank. Synthesis takes
+       1,383 s, over the limit.
    * - ``hum_cell_buffer``
      - 307,055
      - 784
@@ -261,14 +263,22 @@ Critical paths
 No unit misses 2,780 ps after buffering, in either build. The tightest paths
 are these.
 
+* Queue manager, large build (92 ps). A PD read from one bank passes the row
+  and bank muxes, the grant engine compares its length and next pointer with
+  the grant's credit, tail and PCIe room, and the result picks the next read
+  address, which selects a bank and enables one of its macro rows. This is
+  the one-cycle turnaround that lets a queue stream at one frame per cycle and
+  lets the next grant start in the cycle its predecessor ends, so it is not
+  pipelined. About a fifth of the path is buffering of the row select at its
+  start and of the macro enables at its end. This leaves little for wire delay,
+  so the layout of this unit must keep the PD banks close to the grant
+  engines. The small build has 520 ps on the matching path. The write
+  data of the PD banks no longer depends on the read address, which removed
+  the previous worst path of this unit.
 * Host scheduler, large build (422 ps). ``turn_func`` selects one of 65
   functions and then one of eight class deficits, the charge is subtracted and
   the result is written back, all in one cycle. The small build has 796 ps on
   the matching credit path.
-* Queue manager, large build (486 ps). The PD store reads a PD from one bank
-  through the registered row select of its tiled RAM and writes it into
-  another bank in the same cycle. The write data then drives every macro row of
-  the target bank.
 * Cell buffer, large build (724 ps). A link word read from a 2048x39 macro
   (218 ps clock to data) passes the row mux and the 16-bank mux into the
   next-pointer buffer of another bank.
@@ -277,7 +287,7 @@ are these.
   build. The TX tables roughly tripled the cell count, all of it flops and read
   muxes of the shadow and active copies.
 
-In the raw netlists of the large queue manager and cell buffer, 16,264 and
+In the raw netlists of the large queue manager and cell buffer, 8,460 and
 6,144 endpoints fail by up to 7.8 ns. Each of these paths passes a net that
 feeds the same pin of up to 256 macros from one small cell, such as the write
 address of the free list (which also loops back to its own pointer register)
@@ -318,10 +328,10 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
      - 704
      - 187
    * - ``hum_queue_mgr``
-     - 153
-     - 87
-     - 563
-     - 120
+     - 203
+     - 119
+     - 1,383
+     - 131
    * - ``hum_cell_buffer``
      - 140
      - 123
@@ -365,7 +375,10 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
 
 The large host scheduler spends almost all of its time in abc and does not
 finish within the 600 s limit, so ``make synth`` reports it as timed out.
-Its figures above come from one run with a 1,800 s limit. The timing of the
+Its figures above come from one run with a 1,800 s limit. The large queue
+manager also runs past the limit since its grant engines were rebuilt (about
+500 s in ``share`` and 300 s in abc), and its figures come from a run with a
+2,400 s limit. The timing of the
 large cell buffer takes between 200 s and 600 s depending on the load, most of
 it in gain buffering.
 
