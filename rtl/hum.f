@@ -5,6 +5,7 @@ rtl/common/hum_rr_arb.sv
 rtl/common/hum_fifo.sv
 rtl/common/hum_ram_1rw.sv
 rtl/common/hum_ram_1r1w.sv
+rtl/common/hum_frame_check.sv
 rtl/core/hum_wfq_selector.sv
 rtl/core/hum_cb_copy_count.sv
 rtl/core/hum_cb_link_bank.sv
@@ -23,5 +24,10 @@ rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
+rtl/tx/hum_tx_fetch_sched_db.sv
+rtl/tx/hum_tx_fetch_sched_ofq.sv
+rtl/tx/hum_tx_fetch_sched.sv
+rtl/tx/hum_tx_acct.sv
+rtl/tx/hum_tx_ingress.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv

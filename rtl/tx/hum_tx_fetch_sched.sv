@@ -1,0 +1,640 @@
+// Transmit fetch scheduler: doorbell checks, cap reservation and one fetch per cycle.
+module hum_tx_fetch_sched
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type db_t = hum_pkg::tx_db_t,
+    parameter type fetch_t = hum_pkg::tx_fetch_t,
+    parameter type copy_t = hum_pkg::acct_copy_t,
+    parameter type cfg_t = hum_pkg::tx_cfg_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // CONFIGURATION
+    // The fetch scheduler reads the quota, cap and port fields only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                     cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     cfg_commit,
+    input  logic                     commit_req,
+    output logic                     commit_ack,
+    input  logic [CFG.functions-1:0] func_enable,
+    input  logic [CFG.functions-1:0] func_stop,
+    input  logic [CFG.functions-1:0] fetch_ok,
+
+    // DOORBELLS
+    input  logic               s_db_valid,
+    output logic               s_db_ready,
+    input  db_t                s_db,
+    output logic               m_dbc_valid,
+    output logic [QUEUE_W-1:0] m_dbc_queue,
+
+    // FETCHES
+    output logic   m_fetch_valid,
+    input  logic   m_fetch_ready,
+    output fetch_t m_fetch,
+    output logic   ofs_valid,
+    input  logic   ofs_ready,
+    output fetch_t ofs,
+    output logic   fetched_valid,
+    output fetch_t fetched,
+
+    // ACCOUNTS
+    output logic                                                  rsv_valid,
+    output copy_t                                                 rsv,
+    input  logic  [CFG.functions-1:0][      CNT_W-1:0]            func_used,
+    input  logic  [   CFG.queues-1:0][      CNT_W-1:0]            queue_used,
+    input  logic  [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used,
+    input  logic  [        CNT_W-1:0]                             pool_used,
+    input  logic  [              1:0]                             freed_valid,
+    input  logic  [              1:0][     FUNC_W-1:0]            freed_func,
+
+    // CELL BUFFER
+    input  logic [  CNT_W-1:0] cb_avail,
+    output logic               cb_rsv_valid,
+    output logic [NCELL_W-1:0] cb_rsv_cells,
+
+    // STATUS
+    output logic [CFG.functions-1:0] db_pending,
+    output logic                     db_ovf,
+    output logic                     err_valid,
+    output logic [       FUNC_W-1:0] err_func,
+    output logic [      CLASS_W-1:0] err_class
+);
+
+  // SIZES
+  localparam int unsigned FUNCS = CFG.functions;
+  localparam int unsigned CLASSES = CFG.classes;
+  localparam int unsigned PORTS = CFG.ports;
+  localparam int unsigned QUEUES = CFG.queues;
+  localparam int unsigned FUNC_IDX_W = $clog2(FUNCS);
+  localparam int unsigned CLASS_IDX_W = $clog2(CLASSES);
+  localparam int unsigned QUEUE_IDX_W = $clog2(QUEUES);
+  localparam int unsigned PORT_IDX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned SUM_W = CNT_W + 2;  // use plus charges, against a limit
+  localparam int unsigned FETCH_FIFO = 4;  // fetch commands waiting for the DMA engine
+  localparam int unsigned FETCH_CNT_W = $clog2(FETCH_FIFO + 1);
+  localparam int unsigned OUTSTANDING = 256;  // fetches not yet answered on s_txd
+  localparam int unsigned OUT_CNT_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned DBC_FIFO = 2;  // credit returns of each source
+  localparam int unsigned DBC_CNT_W = $clog2(DBC_FIFO + 1);
+
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [FUNC_IDX_W-1:0] func_idx_t;
+  typedef logic [CLASS_IDX_W-1:0] class_idx_t;
+
+  function automatic logic [QUEUE_W-1:0] queue_id(input func_idx_t func, input class_idx_t tclass);
+    return QUEUE_W'({func, tclass});
+  endfunction
+
+  // ===========================================================================
+  // DOORBELL INPUT
+  // ===========================================================================
+  logic                 db_q_valid;
+  db_t                  db_q;
+  logic                 db_bad;
+  logic                 db_off;
+  logic                 db_full;
+  logic                 db_push;
+  logic                 db_discard;
+  logic [  QUEUE_W-1:0] db_queue;
+  logic [DBC_CNT_W-1:0] discard_count;
+
+  // Ready from registers, with room for a discard of the doorbell held now.
+  assign s_db_ready = init_done && ((32'(discard_count) + 32'(db_q_valid)) < DBC_FIFO);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_q_valid <= 1'b0;
+    end else begin
+      db_q_valid <= s_db_valid && s_db_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_db_valid && s_db_ready) db_q <= s_db;
+  end
+
+  // CHECKS
+  assign db_bad = (db_q.len < LEN_W'(MIN_FRAME)) || (db_q.len > LEN_W'(MAX_FRAME)) ||
+      (32'(db_q.tclass) >= CLASSES) || (32'(db_q.func) >= FUNCS);
+  assign db_off = !func_enable[FUNC_IDX_W'(db_q.func)] || func_stop[FUNC_IDX_W'(db_q.func)];
+  assign db_queue = QUEUE_W'(db_q.func) * QUEUE_W'(CLASSES) + QUEUE_W'(db_q.tclass);
+  assign db_push = db_q_valid && !db_bad && !db_off && !db_full;
+  assign db_discard = db_q_valid && (db_bad || db_off);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_ovf    <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      db_ovf    <= db_q_valid && !db_bad && !db_off && db_full;
+      err_valid <= db_q_valid && db_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_func  <= db_q.func;
+    err_class <= db_q.tclass;
+  end
+
+  // ===========================================================================
+  // DOORBELL FIFOS
+  // ===========================================================================
+  logic                             pop_valid;
+  logic [ QUEUE_W-1:0]              pop_queue;
+  logic [   LEN_W-1:0]              pop_len;
+  logic [HANDLE_W-1:0]              pop_handle;
+  logic [  QUEUES-1:0]              head_valid;
+  logic [  QUEUES-1:0][NCELL_W-1:0] head_cells;
+  logic [  QUEUES-1:0]              nonempty;
+
+  hum_tx_fetch_sched_db #(
+      .CFG(CFG)
+  ) u_db (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (db_push),
+      .push_queue (db_queue),
+      .push_len   (db_q.len),
+      .push_handle(db_q.handle),
+      .push_full  (db_full),
+      .pop_valid  (pop_valid),
+      .pop_queue  (pop_queue),
+      .pop_len    (pop_len),
+      .pop_handle (pop_handle),
+      .head_valid (head_valid),
+      .head_cells (head_cells),
+      .nonempty   (nonempty)
+  );
+
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      db_pending[f] = |nonempty[f*CLASSES+:CLASSES];
+    end
+  end
+
+  // ===========================================================================
+  // CANDIDATES
+  // ===========================================================================
+  // A queue is a candidate while its head is known, it was not found over its
+  // function quota or class cap since the last release of its function, and no
+  // other queue holds the claim on its (port, class) cap. A claimant waits until
+  // its claim fits.
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_valid;
+  logic [ PORTS-1:0][CLASSES-1:0][ FUNC_W-1:0] claim_func;
+  logic [ PORTS-1:0][CLASSES-1:0][NCELL_W-1:0] claim_cells;
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_active;
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_fits;
+  logic [QUEUES-1:0]                           claimant;
+  logic [QUEUES-1:0]                           over_cap;
+  logic [QUEUES-1:0]                           ready_queue;
+  logic [ FUNCS-1:0]                           live;
+  logic [ FUNCS-1:0]                           func_cand;
+
+  // A claim stands only while its function can fetch, so a function held by its
+  // tokens or by an FLR never blocks the others.
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        claim_active[p][c] = claim_valid[p][c] && fetch_ok[FUNC_IDX_W'(claim_func[p][c])] &&
+            live[FUNC_IDX_W'(claim_func[p][c])];
+        claim_fits[p][c] = (sum_t'(pc_used[p][c]) + sum_t'(claim_cells[p][c])) <=
+            sum_t'(cfg.pc_cap[p][c]);
+      end
+    end
+  end
+
+  assign live = func_enable & ~func_stop;
+
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        ready_queue[f*CLASSES+c] = head_valid[f*CLASSES+c] && !over_cap[f*CLASSES+c] &&
+            (claimant[f*CLASSES+c] ? claim_fits[PORT_IDX_W'(cfg.func_port[f])][c] :
+                                      !claim_active[PORT_IDX_W'(cfg.func_port[f])][c]);
+      end
+      // Functions that may not fetch still drain their doorbells.
+      func_cand[f] = live[f] ? (fetch_ok[f] && (|ready_queue[f*CLASSES+:CLASSES])) :
+          (|head_valid[f*CLASSES+:CLASSES]);
+    end
+  end
+
+  // ===========================================================================
+  // FUNCTION PICK
+  // ===========================================================================
+  logic                  pick_valid;
+  logic      [FUNCS-1:0] pick_onehot;
+  func_idx_t             pick_func;
+  logic                  pick_take;
+  logic                  hold;
+  logic                  eval_valid;
+  func_idx_t             eval_func;
+
+  hum_rr_arb #(
+      .N(FUNCS)
+  ) u_func_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (func_cand),
+      .accept     (pick_take),
+      .grant      (pick_onehot),
+      .grant_valid(pick_valid),
+      .grant_index(pick_func)
+  );
+
+  assign pick_take = pick_valid && !hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_valid <= 1'b0;
+      eval_func  <= '0;
+    end else if (!hold) begin
+      eval_valid <= pick_valid;
+      eval_func  <= pick_func;
+    end
+  end
+
+  // ===========================================================================
+  // EVALUATION
+  // ===========================================================================
+  // The accounts take a reservation one cycle after it is issued, so the issue of
+  // the previous cycle is added here.
+  logic                                      fwd_valid;
+  func_idx_t                                 fwd_func;
+  class_idx_t                                fwd_class;
+  logic       [     PORT_W-1:0]              fwd_port;
+  logic       [    NCELL_W-1:0]              fwd_cells;
+
+  logic       [     PORT_W-1:0]              eval_port;
+  logic       [ PORT_IDX_W-1:0]              eval_port_idx;
+  logic                                      eval_live;
+  logic                                      eval_ok;
+  logic       [      CNT_W-1:0]              eval_quota;
+  sum_t                                      eval_func_sum;
+  logic       [    CLASSES-1:0]              row_head;
+  logic       [    CLASSES-1:0]              row_claimant;
+  logic       [    CLASSES-1:0]              fit_local;
+  logic       [    CLASSES-1:0]              fit_pc;
+  logic       [    CLASSES-1:0]              eligible;
+  logic       [    CLASSES-1:0]              choice_vec;
+  logic       [    CLASSES-1:0][NCELL_W-1:0] row_cells;
+  logic       [    CLASSES-1:0]              set_claim;
+  logic       [    CLASSES-1:0]              set_over;
+  class_idx_t                                class_ptr;
+  logic                                      choice_found;
+  class_idx_t                                choice;
+  logic       [    NCELL_W-1:0]              choice_cells;
+  sum_t                                      pool_sum;
+  logic                                      fit_pool;
+  logic                                      out_room;
+  logic                                      credit_room;
+  logic                                      issue;
+  logic                                      flush;
+  logic       [FETCH_CNT_W-1:0]              fetch_count;
+  logic       [  OUT_CNT_W-1:0]              out_count;
+  logic       [  DBC_CNT_W-1:0]              pop_ret_count;
+  logic                                      issue_q;
+
+  class_idx_t                                class_pointer [FUNCS];
+
+  assign eval_port = cfg.func_port[eval_func];
+  assign eval_port_idx = PORT_IDX_W'(eval_port);
+  assign eval_live = live[eval_func];
+  assign eval_ok = fetch_ok[eval_func];
+  assign eval_quota = cfg.func_quota[eval_func];
+  assign class_ptr = class_pointer[eval_func];
+  assign eval_func_sum = sum_t'(func_used[eval_func]) +
+      ((fwd_valid && (fwd_func == eval_func)) ? sum_t'(fwd_cells) : '0);
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'({eval_func, class_idx_t'(c)});
+      automatic sum_t queue_sum;
+      automatic sum_t pc_sum;
+      automatic sum_t class_cap;
+      row_head[c] = head_valid[q];
+      row_cells[c] = head_cells[q];
+      row_claimant[c] = claimant[q];
+      queue_sum = sum_t'(queue_used[q]) + sum_t'(row_cells[c]) +
+          ((fwd_valid && (fwd_func == eval_func) && (fwd_class == class_idx_t'(c))) ?
+           sum_t'(fwd_cells) : '0);
+      pc_sum = sum_t'(pc_used[eval_port_idx][c]) + sum_t'(row_cells[c]) +
+          ((fwd_valid && (fwd_port == eval_port) && (fwd_class == class_idx_t'(c))) ?
+           sum_t'(fwd_cells) : '0);
+      class_cap = sum_t'(eval_quota) >> cfg.cap_shift[c];
+      fit_local[c] = ((eval_func_sum + sum_t'(row_cells[c])) <= sum_t'(eval_quota)) &&
+          (queue_sum <= class_cap);
+      fit_pc[c] = (pc_sum <= sum_t'(cfg.pc_cap[eval_port_idx][c]));
+      eligible[c] = row_head[c] && fit_local[c] && fit_pc[c] &&
+          (row_claimant[c] || !claim_active[eval_port_idx][c]);
+      set_claim[c] = eval_valid && eval_live && eval_ok && row_head[c] && fit_local[c] &&
+          !fit_pc[c] && !claim_valid[eval_port_idx][c];
+      set_over[c] = eval_valid && eval_live && eval_ok && row_head[c] && !fit_local[c];
+    end
+  end
+
+  // CLASS CHOICE
+  assign choice_vec = eval_live ? eligible : row_head;
+
+  hum_ffs #(
+      .N(CLASSES)
+  ) u_class_ffs (
+      .vec  (choice_vec),
+      .ptr  (class_ptr),
+      .found(choice_found),
+      .index(choice)
+  );
+
+  assign choice_cells = row_cells[choice];
+  assign pool_sum = sum_t'(pool_used) + (fwd_valid ? sum_t'(fwd_cells) : '0) + sum_t'(choice_cells);
+  assign fit_pool = (pool_sum <= sum_t'(CFG.tx_cells)) && (sum_t'(choice_cells) <= sum_t'(cb_avail));
+
+  // ROOM DOWNSTREAM
+  // The fetch record leaves one cycle after the issue, so the issue of the previous
+  // cycle counts as taken.
+  assign out_room = ((32'(fetch_count) + 32'(issue_q)) < FETCH_FIFO) &&
+      ((32'(out_count) + 32'(issue_q)) < OUTSTANDING);
+  assign credit_room = (32'(pop_ret_count) < DBC_FIFO);
+
+  // DECISION
+  // A live function issues its chosen class when every resource fits, and holds
+  // the evaluation while the buffer, the fetch outputs or the credit return are
+  // short. A function that may not fetch drains one doorbell per evaluation.
+  assign issue = eval_valid && eval_live && eval_ok && choice_found && fit_pool && out_room &&
+      credit_room;
+  assign flush = eval_valid && !eval_live && choice_found && credit_room;
+  assign hold = eval_valid && choice_found &&
+      (eval_live ? (eval_ok && !(fit_pool && out_room && credit_room)) : !credit_room);
+
+  assign pop_valid = issue || flush;
+  assign pop_queue = queue_id(eval_func, choice);
+
+  // CLASS POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < FUNCS; f++) class_pointer[f] <= '0;
+    end else if (pop_valid) begin
+      class_pointer[eval_func] <= choice + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // CLAIMS AND CAP STATE
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid <= '0;
+      claim_func  <= '0;
+      claim_cells <= '0;
+    end else if (cfg_commit) begin
+      claim_valid <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        if (set_claim[c]) begin
+          claim_valid[eval_port_idx][c] <= 1'b1;
+          claim_func[eval_port_idx][c]  <= FUNC_W'(eval_func);
+          claim_cells[eval_port_idx][c] <= row_cells[c];
+        end else if (eval_valid && row_claimant[c] && claim_valid[eval_port_idx][c] &&
+                     (!eval_live || (issue && (choice == class_idx_t'(c))))) begin
+          claim_valid[eval_port_idx][c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Claimant flags follow the claims, and over-cap flags clear once a release of
+  // the function has reached the accounts or the queue's head changes.
+  logic [FUNCS-1:0] freed;
+
+  always_comb begin
+    freed = '0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (freed_valid[k]) freed[FUNC_IDX_W'(freed_func[k])] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimant <= '0;
+      over_cap <= '0;
+    end else begin
+      for (int unsigned f = 0; f < FUNCS; f++) begin
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'(f * CLASSES + c);
+          automatic logic here = eval_valid && (eval_func == func_idx_t'(f));
+          if (cfg_commit || !claim_valid[PORT_IDX_W'(cfg.func_port[f])][c]) begin
+            claimant[q] <= 1'b0;
+          end
+          if (here && set_claim[c]) claimant[q] <= 1'b1;
+          if (here && claimant[q] && (!eval_live || (issue && (choice == class_idx_t'(c))))) begin
+            claimant[q] <= 1'b0;
+          end
+          over_cap[q] <= head_valid[q] && !freed[f] && !cfg_commit &&
+              (over_cap[q] || (here && set_over[c]));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // RESERVATION AND FETCH RECORD
+  // ===========================================================================
+  assign rsv_valid = issue;
+  assign cb_rsv_valid = issue;
+  assign cb_rsv_cells = choice_cells;
+
+  always_comb begin
+    rsv        = '0;
+    rsv.func   = FUNC_W'(eval_func);
+    rsv.tclass = CLASS_W'(choice);
+    rsv.port   = eval_port;
+    rsv.pool   = POOL_MIN;
+    rsv.ncells = choice_cells;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      issue_q   <= 1'b0;
+    end else begin
+      fwd_valid <= issue;
+      issue_q   <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      fwd_func  <= eval_func;
+      fwd_class <= choice;
+      fwd_port  <= eval_port;
+      fwd_cells <= choice_cells;
+    end
+  end
+
+  fetch_t record;
+  logic   fetch_in_ready;
+
+  always_comb begin
+    record        = '0;
+    record.func   = FUNC_W'(fwd_func);
+    record.tclass = CLASS_W'(fwd_class);
+    record.port   = fwd_port;
+    record.len    = pop_len;
+    record.handle = pop_handle;
+  end
+
+  assign fetched_valid = issue_q;
+  assign fetched = record;
+
+  hum_fifo #(
+      .DEPTH (FETCH_FIFO),
+      .data_t(fetch_t)
+  ) u_fetch_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_q),
+      .in_ready (fetch_in_ready),
+      .in_data  (record),
+      .out_valid(m_fetch_valid),
+      .out_ready(m_fetch_ready),
+      .out_data (m_fetch),
+      .count    (fetch_count)
+  );
+
+  hum_tx_fetch_sched_ofq #(
+      .DEPTH (OUTSTANDING),
+      .data_t(fetch_t)
+  ) u_outstanding (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_q),
+      .in_data  (record),
+      .out_valid(ofs_valid),
+      .out_ready(ofs_ready),
+      .out_data (ofs),
+      .count    (out_count)
+  );
+
+  // ===========================================================================
+  // CREDIT RETURNS
+  // ===========================================================================
+  logic [QUEUE_W-1:0] discard_queue;
+  logic [QUEUE_W-1:0] pop_ret_queue;
+  logic               discard_out;
+  logic               pop_ret_out;
+  logic               discard_in_ready;
+  logic               pop_ret_in_ready;
+  logic               take_discard;
+  logic               prefer_discard;
+
+  hum_fifo #(
+      .DEPTH(DBC_FIFO),
+      .WIDTH(QUEUE_W)
+  ) u_discard_ret (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (db_discard),
+      .in_ready (discard_in_ready),
+      .in_data  (db_queue),
+      .out_valid(discard_out),
+      .out_ready(take_discard),
+      .out_data (discard_queue),
+      .count    (discard_count)
+  );
+
+  hum_fifo #(
+      .DEPTH(DBC_FIFO),
+      .WIDTH(QUEUE_W)
+  ) u_pop_ret (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pop_valid),
+      .in_ready (pop_ret_in_ready),
+      .in_data  (pop_queue),
+      .out_valid(pop_ret_out),
+      .out_ready(!take_discard),
+      .out_data (pop_ret_queue),
+      .count    (pop_ret_count)
+  );
+
+  // The two sources alternate when both wait.
+  assign take_discard = discard_out && (!pop_ret_out || prefer_discard);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_discard <= 1'b0;
+      m_dbc_valid    <= 1'b0;
+    end else begin
+      if (discard_out && pop_ret_out) prefer_discard <= !take_discard;
+      m_dbc_valid <= discard_out || pop_ret_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    m_dbc_queue <= take_discard ? discard_queue : pop_ret_queue;
+  end
+
+  // ===========================================================================
+  // CONFIGURATION COMMIT
+  // ===========================================================================
+  // Every cycle is a decision boundary, because each evaluation reads the active
+  // configuration in the cycle it issues.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_ack <= 1'b0;
+    end else begin
+      commit_ack <= commit_req;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_db_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_db_valid && !s_db_ready) |=> (s_db_valid && $stable(
+      s_db
+  )));
+
+  a_no_db_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s_db_ready);
+
+  a_discard_room :
+  assert property (@(posedge clk) disable iff (!rst_n) db_discard |-> discard_in_ready);
+
+  a_pop_ret_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_ret_in_ready);
+
+  a_fetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_q |-> fetch_in_ready);
+
+  a_issue_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && row_head[choice]));
+
+  a_issue_fetch_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (fetch_ok[eval_func] && eval_live));
+
+  a_one_claim_per_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eval_valid && issue) |-> (row_claimant[choice] || !claim_active[eval_port_idx][choice]));
+
+  a_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_fetch_valid && !m_fetch_ready) |=> (m_fetch_valid && $stable(
+      m_fetch
+  )));
+
+  a_ofs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ofs_valid && !ofs_ready) |=> (ofs_valid && $stable(
+      ofs
+  )));
+
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot));
+`endif
+
+endmodule
