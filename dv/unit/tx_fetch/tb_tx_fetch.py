@@ -1,0 +1,266 @@
+"""Fetch scheduler and TX accounts against the doorbell, cap and account rules."""
+
+import cocotb
+
+from txf_bench import CLASSES, FUNCTIONS, PORTS, TX_CELLS, Bench
+from txf_model import cells
+
+FRAME_RATE = 0.8267  # 64-byte frames on both ports, per cycle
+
+
+def any_length(rng):
+    return rng.choice([60, 64, 128, 129, 256, 1500, 4000, 9216, rng.randint(60, 9216)])
+
+
+def random_source(rng, lengths=any_length, bad_p=0.0, funcs=None):
+    """Doorbells for random queues that hold a credit."""
+    funcs = list(range(FUNCTIONS)) if funcs is None else funcs
+
+    def source(bench):
+        if rng.random() < bad_p:
+            kind = rng.randrange(3)
+            if kind == 0:
+                return (rng.randrange(FUNCTIONS), 0, rng.choice([0, 59, 9217, 16383]), True)
+            if kind == 1:
+                return (rng.randrange(FUNCTIONS), rng.randrange(CLASSES, 8), 64, False)
+            return (rng.randrange(FUNCTIONS, 512), rng.randrange(CLASSES), 64, False)
+        for _ in range(8):
+            func = rng.choice(funcs)
+            tclass = rng.randrange(CLASSES)
+            if bench.credited(func, tclass):
+                return (func, tclass, lengths(rng), True)
+        return None
+
+    return source
+
+
+def sweep_source(queues, length):
+    """Doorbells for the listed queues in turn, skipping those without a credit."""
+    state = {"next": 0}
+
+    def source(bench):
+        for _ in range(len(queues)):
+            func, tclass = queues[state["next"]]
+            state["next"] = (state["next"] + 1) % len(queues)
+            if bench.credited(func, tclass):
+                return (func, tclass, length, True)
+        return None
+
+    return source
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random lengths, caps that bind, backpressure, drops and bad doorbells."""
+    bench = Bench(dut, 11)
+    rng = bench.rng
+    bench.default_config(pc_cap=256)
+    for f in range(FUNCTIONS):
+        bench.set_quota(f, rng.choice([150, 300, 1024]))
+    for c in range(CLASSES):
+        bench.set_shift(c, rng.choice([0, 0, 1]))
+    bench.enable &= ~(1 << 7)
+    bench.fetch_ready_p = 0.8
+    bench.ofs_ready_p = 0.9
+    bench.release_delay = lambda: rng.randint(5, 400)
+    bench.drop_p = 0.1
+    await bench.start()
+    bench.source = random_source(rng, bad_p=0.03)
+    for _ in range(8000):
+        await bench.cycle()
+    await bench.drain()
+    dut._log.info("%d doorbells, %d fetches, %d errors", len(bench.doorbells_taken),
+                  len(bench.fetches), bench.errors)
+    assert len(bench.fetches) > 300, "too few fetches to mean anything"
+    assert bench.errors > 0, "no bad doorbell was sent"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """64-byte doorbells over every queue with nothing short: one fetch per cycle."""
+    bench = Bench(dut, 12)
+    bench.default_config(quota=1024)
+    bench.release_delay = lambda: 30
+    bench.check_accounts_every = 16
+    await bench.start()
+    queues = [(f, c) for c in range(CLASSES) for f in range(FUNCTIONS)]
+    bench.source = sweep_source(queues, 64)
+    cycles = 6000
+    start = bench.t
+    for _ in range(cycles):
+        await bench.cycle()
+    half = start + cycles // 2
+    issued = sum(1 for t, *_ in bench.issues if t > half)
+    taken = sum(1 for t in bench.doorbells_taken if t > half)
+    rate = issued / (bench.t - half)
+    db_rate = taken / (bench.t - half)
+    dut._log.info("second half: %.4f fetches and %.4f doorbells per cycle", rate, db_rate)
+    await bench.drain()
+    assert rate >= FRAME_RATE, f"{rate:.4f} fetches per cycle, need {FRAME_RATE}"
+    assert db_rate >= FRAME_RATE, f"{db_rate:.4f} doorbells per cycle, need {FRAME_RATE}"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_full_buffer(dut):
+    """A cell buffer short of cells holds fetches back, and nothing is dropped."""
+    bench = Bench(dut, 13)
+    rng = bench.rng
+    bench.default_config(quota=2048)
+    bench.cb_free = 160
+    bench.release_delay = lambda: rng.randint(200, 600)
+    await bench.start()
+    bench.source = random_source(rng)
+    for _ in range(6000):
+        await bench.cycle()
+    held = bench.source_idle
+    await bench.drain(limit=40000)
+    dut._log.info("%d fetches, %d cycles with no doorbell to send", len(bench.fetches), held)
+    assert held > 1000, "the hosts were never held back by credits"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_cap_claim(dut):
+    """A 72-cell doorbell is not starved by 64-byte floods against its full (port, class) cap."""
+    bench = Bench(dut, 14)
+    rng = bench.rng
+    bench.default_config(quota=1024, pc_cap=200)
+    bench.set_pc_cap(0, 2, 72)
+    bench.release_gap = 6
+    bench.release_delay = lambda: 10
+    await bench.start()
+    flood = [(f, 2) for f in (0, 2, 4, 6, 8, 12, 14)] + [(1, 2), (3, 2)]
+    flood_source = sweep_source(flood, 64)
+    state = {"sent": False}
+
+    def source(b):
+        if b.t > 600 and not state["sent"] and b.credited(10, 2):
+            state["sent"] = True
+            return (10, 2, 9216, True)
+        return flood_source(b)
+
+    bench.source = source
+    big_issue = None
+    for _ in range(8000):
+        await bench.cycle()
+        if big_issue is None:
+            for t, f, c, p, n in bench.issues[-1:]:
+                if f == 10:
+                    big_issue = t
+    pc0 = [t for t, f, c, p, n in bench.issues if p == 0 and c == 2 and t > 400]
+    pc1 = [t for t, f, c, p, n in bench.issues if p == 1 and c == 2 and t > 600]
+    dut._log.info("72-cell doorbell fetched at cycle %s, %d port 0 and %d port 1 fetches",
+                  big_issue, len(pc0), len(pc1))
+    await bench.drain(limit=40000)
+    assert big_issue is not None, "the 72-cell doorbell was starved"
+    assert big_issue < 600 + 3000, f"72-cell doorbell fetched only at cycle {big_issue}"
+    assert len(pc1) > 200, "port 1 was held by port 0's claim"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_token_debt(dut):
+    """No fetch for a function while fetch_ok is low, and its doorbells wait."""
+    bench = Bench(dut, 15)
+    rng = bench.rng
+    bench.default_config(quota=1024)
+    bench.release_delay = lambda: rng.randint(10, 100)
+    await bench.start()
+    bench.source = random_source(rng, lengths=lambda r: r.choice([64, 200, 1500]))
+    blocked_cycles = 0
+    for _ in range(6000):
+        if rng.random() < 0.3:
+            bench.fetch_ok ^= 1 << rng.randrange(FUNCTIONS)
+        await bench.cycle()
+        blocked_cycles += bin(((1 << FUNCTIONS) - 1) & ~bench.fetch_ok).count("1")
+    bench.fetch_ok = (1 << FUNCTIONS) - 1
+    await bench.drain()
+    assert blocked_cycles > 10000, "fetch_ok was hardly ever low"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_doorbell_errors(dut):
+    """Bad, disabled, stopped and overflowing doorbells."""
+    bench = Bench(dut, 16)
+    bench.default_config()
+    bench.enable &= ~(1 << 7)
+    await bench.start()
+    bench.fetch_ok &= ~(1 << 5)
+    script = [(5, 1, 64, True)] * 4 + [(5, 1, 64, False)]
+    script += [(3, 0, 59, True), (3, 1, 9217, True), (3, 2, 0, True), (4, 0, 16383, True)]
+    script += [(3, 4, 64, False), (3, 7, 64, False), (34, 0, 64, False), (300, 3, 64, False)]
+    script += [(7, 0, 64, True), (7, 3, 9216, True)]
+    bench.stop |= 1 << 9
+    script += [(9, 2, 64, True)]
+    script += [(3, 3, 60, True), (3, 3, 9216, True)]
+    items = list(script)
+    bench.source = lambda b: items.pop(0) if items else None
+    for _ in range(200):
+        await bench.cycle()
+    bench.fetch_ok |= 1 << 5
+    bench.stop &= ~(1 << 9)
+    await bench.drain()
+    dut._log.info("%d errors, %d overflows, %d fetches", bench.errors, bench.overflows,
+                  len(bench.fetches))
+    assert bench.errors == 8, f"{bench.errors} TX errors, 8 bad doorbells"
+    assert bench.overflows == 1, f"{bench.overflows} overflows, one doorbell to a full FIFO"
+    assert len(bench.fetches) == 6, f"{len(bench.fetches)} fetches, 6 good doorbells"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """A stopped function's doorbells come back as credits without a fetch."""
+    bench = Bench(dut, 17)
+    bench.default_config()
+    await bench.start()
+    bench.fetch_ok &= ~(1 << 12)
+    items = [(12, c, 64 + 100 * k, True) for c in range(CLASSES) for k in range(4)]
+    items += [(13, 0, 64, True)]
+    bench.source = lambda b: items.pop(0) if items else None
+    for _ in range(60):
+        await bench.cycle()
+    assert int(dut.db_pending.value) >> 12 & 1, "function 12 shows no pending doorbell"
+    fetched_before = len(bench.fetches)
+    bench.stop_function(12)
+    for _ in range(60):
+        await bench.cycle()
+    assert not int(dut.db_pending.value) >> 12 & 1, "function 12 still holds doorbells"
+    assert len(bench.fetches) == fetched_before, "a stopped function was fetched"
+    bench.stop &= ~(1 << 12)
+    bench.fetch_ok |= 1 << 12
+    items += [(12, 3, 1500, True)]
+    for _ in range(40):
+        await bench.cycle()
+    await bench.drain()
+    assert len(bench.fetches) == 2, f"{len(bench.fetches)} fetches, expected 2"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_commit(dut):
+    """Quotas and caps lowered and raised while traffic runs."""
+    bench = Bench(dut, 18)
+    rng = bench.rng
+    bench.default_config(quota=600, pc_cap=256)
+    bench.release_delay = lambda: rng.randint(50, 300)
+    await bench.start()
+    bench.source = random_source(rng)
+    for step in range(6):
+        for _ in range(1000):
+            await bench.cycle()
+        for f in rng.sample(range(FUNCTIONS), 10):
+            bench.set_quota(f, rng.choice([72, 100, 400, 2000]))
+        bench.set_shift(rng.randrange(CLASSES), rng.choice([0, 1, 2]))
+        bench.set_pc_cap(rng.randrange(PORTS), rng.randrange(CLASSES), rng.choice([72, 128, 256]))
+    for f in range(FUNCTIONS):
+        bench.set_quota(f, 1024)
+    for c in range(CLASSES):
+        bench.set_shift(c, 0)
+    await bench.drain(limit=40000)
+    assert len(bench.fetches) > 500
+    assert cells(9216) <= TX_CELLS
+    bench.finish()
