@@ -729,15 +729,25 @@ Each TX queue ``(f, c)`` has a doorbell FIFO of 4 entries. The DMA engine
 holds 4 doorbell credits per queue after reset and spends one per doorbell.
 When a doorbell leaves its FIFO (its fetch is issued, or it is discarded), the
 credit is returned on ``m_dbc_valid`` with the queue number, at most one per
-cycle. ``s_db_ready`` is low only during reset and the initialization sweep,
-and for short stalls, so one full queue never blocks another.
+cycle. ``s_db_ready`` is low during reset and the initialization sweep, and
+for short stalls while credit returns of discarded doorbells wait, so one full
+queue never blocks another.
 
-A doorbell with a length outside 60 to 9,216, a class at or above ``classes``
-or a function at or above ``functions`` is discarded, its credit is returned
-and it is counted as a TX error. A doorbell for a disabled function or one in
-FLR is discarded and its credit returned. A doorbell sent without a credit,
-to a full FIFO, is discarded without a credit return and sets ``DB_OVF`` in
-``INT_STATUS``.
+A doorbell is checked in this order, and the first rule that applies decides:
+
+#. A length outside 60 to 9,216, a class at or above ``classes`` or a
+   function at or above ``functions``. The doorbell is discarded, a credit
+   is returned on queue ``f * classes + c`` computed from its own fields in
+   12 bits, and one TX error is counted.
+#. A function that is disabled (``FUNC.ENABLE`` clear) or in FLR. The
+   doorbell is discarded and its credit returned.
+#. A full FIFO. The doorbell was sent without a credit. It is discarded
+   without a credit return and sets ``DB_OVF`` in ``INT_STATUS``.
+#. Otherwise the doorbell enters the FIFO of queue ``(f, c)``.
+
+Doorbells already in the FIFOs of a function that is disabled or enters FLR
+are discarded, one per cycle at most, and their credits are returned. None of
+them is fetched once the function is disabled.
 
 Fetches
 ~~~~~~~
@@ -751,13 +761,23 @@ against all of these:
   ``f``'s cells of class ``c``,
 * the (port, class) cap ``tx_pc_cap[p][c]`` (``TX_PC_CAP``) on all cells of
   port ``p`` and class ``c``,
-* the TX buffer of ``tx_cells`` cells.
+* the TX buffer of ``tx_cells`` cells, and the cells of the TX buffer that
+  are free and not reserved.
 
 A reservation becomes held cells when the frame arrives and is released when
 the cells have been read out or the frame is dropped, so the TX buffer never
-drops for lack of space. Fetches go round-robin over functions, then over the
-classes of a function, among queues whose head doorbell fits. A queue at a cap
-is skipped until room is released. Up to one fetch is issued per cycle.
+drops for lack of space. Each check uses the active configuration of the
+cycle in which the fetch is decided, and a release is returned to the
+accounts it was reserved against, even if a commit has changed the function's
+port since.
+
+Fetches go round-robin over functions, then over the classes of a function,
+among queues whose head doorbell fits. Each queue is fetched in doorbell
+order, and the fetch carries the doorbell's handle. A queue at a cap is
+skipped until room is released. Up to one fetch is issued per cycle. While
+the TX buffer is short of cells, or the DMA engine holds ``m_fetch_ready``
+low, fetches wait and nothing is dropped. The hosts are then held back by
+their doorbell credits.
 
 Two rules keep rate-limited and large frames from being starved:
 
@@ -768,17 +788,30 @@ Two rules keep rate-limited and large frames from being starved:
   and class cap but not its (port, class) cap, that queue claims the cap. Other
   fetches against the same (port, class) cap are held until the claiming fetch
   fits and is issued. The (port, class) caps must sum to no more than the TX
-  buffer, so a claim is always met once enough frames have left.
+  buffer, so a claim is always met once enough frames have left. A claim has
+  no effect while its function is held by token debt, disabled or in FLR, and
+  it lapses when that function's doorbells are discarded.
 
 Fetched data
 ~~~~~~~~~~~~
 
 The DMA engine answers every fetch exactly once, in fetch order, with one
 frame on ``s_txd`` of the fetched length, or with a frame that has ``tuser``
-high with ``tlast``. The data checks of RX ingress apply against the fetch
-length. A frame that fails them (long, short, unterminated, ``tkeep`` fault
-or ``tuser``) is dropped, its reservation is released and it is counted as a
-TX error. A good frame is enqueued on TX queue ``(f, c)``.
+high with ``tlast``. ``s_txd_tready`` stays low at the first beat of a frame
+until that frame's fetch has been issued. The data checks of RX ingress apply
+against the fetch length:
+
+* a frame with more beats than ``ceil(len / 128)`` (long, or with no ``tlast``
+  where the fetch ends),
+* a frame that ends early (short),
+* ``tkeep`` other than all ones on a beat before the last, or other than the
+  ``((len - 1) mod 128) + 1`` low bytes on the last beat,
+* ``tuser`` high on the last beat.
+
+A frame that fails any of them is dropped whole at its last beat, its
+reservation is released, its function's unsent bytes are reduced by its
+length, and it is counted as a TX error. Beats past the reservation are taken
+and discarded. A good frame is enqueued on TX queue ``(f, c)``.
 
 Port scheduler
 ~~~~~~~~~~~~~~

@@ -234,3 +234,154 @@ Transmit token buckets
   tokens are not negative, and the fetch scheduler fetches for it only while
   its tokens less its unsent bytes are not negative. A rate of zero means no
   limit and both flags stay high.
+
+Transmit fetch path
+-------------------
+
+.. code-block:: text
+
+   s_db --> tx_fetch_sched --m_fetch--> DMA engine --s_txd--> tx_ingress --enq--> queue_mgr (TX)
+              |  |   |  ^                                       ^  |  |
+              |  |   |  +--fetch_ok-- tx_tokens <--tok_drop-----|--+  +--wr/rcl_in/rsv_ret--> cell_buffer (TX)
+              |  |   +--ofs (outstanding fetches, in order)-----+  |
+              |  +--rsv--> tx_acct <--rel (read engine)            |
+              |             ^  +--accounts, freed-->fetch_sched    |
+              |             +--drop--------------------------------+
+              +--cb_rsv--> cell_buffer (TX), cb_avail back
+
+The fetch scheduler takes one doorbell and issues one fetch per cycle. It
+reserves the frame's cells in the TX accounts and in the TX cell buffer in the
+cycle it issues, so TX ingress always finds its cells. TX ingress writes the
+fetched frame and enqueues it, or drops it and gives everything back.
+
+Fetch scheduler
+~~~~~~~~~~~~~~~
+
+Doorbells are registered and checked in the next cycle. A doorbell that passes
+is written into the FIFO of its queue. Each queue keeps a count and a head
+slot in flops. The entries (length and handle) sit in a 1R1W RAM of
+``queues x 4``, and a second 1R1W RAM holds each entry's cell count. The head
+entry's cell count is kept in flops with a head-valid bit per queue. A pop
+reads the popped entry for the fetch and, in the same cycle, the next entry's
+cell count from the second RAM, so a popped queue has a valid head again two
+cycles later. A push in the same cycle as the pop that empties the queue
+supplies the new head directly.
+
+A decision takes two stages.
+
+#. **Pick.** A function is a candidate when it may fetch (enabled, not in
+   FLR, ``fetch_ok``) and one of its queues is ready: its head is valid, its
+   over-cap flag is clear, and no other queue holds the claim on its (port,
+   class) cap. A claimant is ready once its claimed cells fit under the cap.
+   A disabled or stopped function is a candidate while it holds a doorbell.
+   A round-robin find-first over functions picks one per cycle.
+#. **Evaluate.** For the picked function, the stage reads the head cell counts
+   of its classes and its accounts, adds the reservation issued in the
+   previous cycle, and tests every class against the quota, class cap and
+   (port, class) cap. A find-first from the function's class pointer picks
+   among the classes that fit. The chosen frame issues when it also fits the
+   pool and ``cb_avail`` and the fetch outputs and credit return have room.
+   Otherwise the stage holds and the pick waits.
+
+The evaluation also maintains the flags that keep the pick from choosing
+queues that cannot go. A class that fails its quota or class cap sets the
+queue's over-cap flag, which clears when a release of the function reaches the
+accounts (the ``freed`` pulse), when the head changes or at a commit. A class
+that fits its function but not its (port, class) cap claims that cap if it is
+free. The claim clears when the claimant issues, when its function is
+stopped, or at a commit. No search runs over a RAM: the candidate bits are
+flops, and each cycle needs one find-first over functions and one over
+classes.
+
+A function that is disabled or in FLR drains one doorbell per evaluation
+without a fetch and returns its credit. Issued fetches and discards return
+credits through two small FIFOs that alternate onto ``m_dbc``.
+
+The evaluation reads the active configuration in the cycle it issues, so every
+cycle is a decision boundary, and ``commit_ack`` follows ``commit_req`` by one
+cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
+
+.. list-table:: Fetch scheduler sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Doorbell entry RAM
+     - ``queues x 4`` of 30 bits, 1R1W
+   * - Doorbell cell-count RAM
+     - ``queues x 4`` of 7 bits, 1R1W
+   * - Outstanding-fetch queue
+     - 256 fetches, 1R1W RAM with a 3-entry output buffer
+   * - Fetch command FIFO
+     - 4 entries
+   * - Per-queue flops
+     - count, head slot, head cells, head valid, over-cap, claimant
+   * - Decision latency
+     - doorbell handshake to the earliest decision 3 cycles, decision to
+       ``m_fetch_valid`` 2 cycles
+
+TX accounts
+~~~~~~~~~~~
+
+``hum_tx_acct`` keeps the cells reserved per function, per queue (which is the
+class cap account of a function), per (port, class) and in the pool, all in
+flops. Its three inputs (reservation, read-side release and ingress drop) are
+registered, and each account array is then written at up to three entries
+with the net change of every operation that hits that entry. A reservation is
+therefore visible one cycle after the cycle it was issued in, and the fetch
+scheduler adds that cycle's issue itself. Releases are not forwarded, which
+only delays the room they free by two cycles.
+
+TX ingress
+~~~~~~~~~~
+
+TX ingress takes the next outstanding fetch with the first beat of each frame
+and checks the beats against it with ``hum_frame_check``, the beat checks it
+shares with RX ingress. Beats pass a 4-entry skid FIFO and are written one
+cell each while they fall within the reservation. At a good end the frame is
+enqueued with ``copies`` of 1. At a bad end the written chain goes to the
+reclaim walker, the unwritten cells go back to the cell buffer, and the drop
+is reported to the accounts, the token unit and the error count.
+
+Transmit contracts
+~~~~~~~~~~~~~~~~~~
+
+``ofs`` (handshake, ``tx_fetch_t``)
+  From the fetch scheduler to TX ingress, one per fetch in fetch order. TX
+  ingress takes one with the first beat of each frame.
+
+``fetched`` (pulse, ``tx_fetch_t``)
+  From the fetch scheduler to the token unit, one per fetch, in the cycle the
+  record is pushed towards ``m_fetch``. The token unit adds its length to the
+  function's unsent bytes.
+
+``fetch_ok[f]`` (fetch scheduler input, level)
+  From the token unit, sampled in the cycle of the decision. The ``fetched``
+  pulse comes one cycle after its decision, so when ``fetch_ok`` falls in the
+  cycle after the pulse that makes the balance negative, at most one more
+  fetch of the function is decided.
+
+``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
+  One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
+  ``cb_avail`` must show a reservation from the next cycle, as the cell buffer
+  does.
+
+``rel`` (pulse, ``acct_copy_t``)
+  From the read engine, a frame's cells released after its last cell has been
+  read out, with the function, class and port of its fetch.
+
+``drop`` (pulse, ``acct_copy_t``) and ``tok_drop`` (pulse, function and length)
+  From TX ingress at the end of a dropped frame, with the fetched cell count.
+
+``freed[k]`` (pulse, function)
+  From the TX accounts to the fetch scheduler, in the cycle a release or drop
+  is written into the accounts, so over-cap flags clear only once the room is
+  visible.
+
+``func_enable[f]``, ``func_stop[f]`` (fetch scheduler inputs, level)
+  ``FUNC.ENABLE`` and the FLR stop of the function. ``db_pending[f]`` tells
+  the FLR unit that the function still holds doorbells.
+
+``enq`` (handshake, ``qm_enq_t``)
+  From TX ingress to the TX queue manager, with ``head``, ``len``, ``port``
+  and ``copies = 1``. The pool, headroom and ECN fields are zero.

@@ -264,3 +264,31 @@ async def test_commit(dut):
     assert len(bench.fetches) > 500
     assert cells(9216) <= TX_CELLS
     bench.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic empties every FIFO and account, and doorbells sent in the
+    first cycle after it are fetched."""
+    bench = Bench(dut, 19)
+    rng = bench.rng
+    bench.default_config(quota=300)
+    bench.release_delay = lambda: rng.randint(20, 200)
+    bench.fetch_ready_p = 0.7
+    await bench.start()
+    bench.source = random_source(rng)
+    for _ in range(1500):
+        await bench.cycle()
+    assert int(dut.pool_used.value) > 0, "nothing in flight at the reset"
+    bench = Bench(dut, 20)
+    rng = bench.rng
+    bench.default_config(quota=300)
+    bench.release_delay = lambda: rng.randint(20, 200)
+    await bench.start(clock=False)
+    assert int(dut.db_pending.value) == 0, "doorbells left after reset"
+    bench.source = random_source(rng)
+    for _ in range(1500):
+        await bench.cycle()
+    await bench.drain()
+    assert bench.doorbells_taken[0] == bench.t_init + 1, "no doorbell taken in the first cycle after reset"
+    bench.finish()

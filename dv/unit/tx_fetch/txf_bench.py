@@ -102,11 +102,14 @@ class Bench:
                 self.set_pc_cap(p, c, cap)
 
     # RESET
-    async def start(self):
+    async def start(self, clock=True):
         dut = self.dut
+        if not clock:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if clock:
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("init_done", "cfg_we", "cfg_field", "cfg_index", "cfg_value", "cfg_commit",
                      "commit_req", "s_db_valid", "s_db_func", "s_db_class", "s_db_len",
                      "s_db_handle", "m_fetch_ready", "ofs_ready", "rel_valid", "rel_func",
@@ -118,6 +121,12 @@ class Bench:
         dut.fetch_ok.value = self.fetch_ok
         for _ in range(3):
             await FallingEdge(dut.clk)
+            await ReadOnly()
+            for name in ("s_db_ready", "m_dbc_valid", "m_fetch_valid", "ofs_valid", "rsv_valid",
+                         "err_valid", "db_ovf"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high during reset"
+            assert int(dut.pool_used.value) == 0, "accounts not cleared by reset"
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         for _ in range(2):
             await FallingEdge(dut.clk)
@@ -128,6 +137,7 @@ class Bench:
             await self.cycle()
         await FallingEdge(self.dut.clk)
         dut.init_done.value = 1
+        self.t_init = self.t
 
     # ONE CYCLE
     async def cycle(self):
