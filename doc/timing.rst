@@ -135,7 +135,7 @@ Small build
      - ``g_context[1].u_context.ptrq_rd_idx`` to
        ``u_release.u_read_ends.wr_ptr``
      - Pointer queue read select into the read-end FIFO
-   * - ``hum_rx_host_egress``
+   * - ``hum_egress``
      - 40,914
      - 0
      - 2,218
@@ -225,7 +225,7 @@ Large build
      - ``g_context[0].u_context.ptrq_rd_idx`` to
        ``u_release.u_read_ends.wr_ptr``
      - Pointer queue read select into the read-end FIFO
-   * - ``hum_rx_host_egress``
+   * - ``hum_egress``
      - 40,914
      - 0
      - 2,218
@@ -330,7 +330,7 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
      - 24
      - 33
      - 43
-   * - ``hum_rx_host_egress``
+   * - ``hum_egress``
      - 24
      - 48
      - 22

@@ -18,12 +18,12 @@ rtl/core/hum_re_context.sv
 rtl/core/hum_re_release.sv
 rtl/core/hum_read_engine.sv
 rtl/core/hum_acct.sv
+rtl/core/hum_egress.sv
 rtl/rx/hum_rx_ingress.sv
 rtl/rx/hum_rx_adm_copyq.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
-rtl/rx/hum_rx_host_egress.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
 rtl/tx/hum_tx_fetch_sched.sv

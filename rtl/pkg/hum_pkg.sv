@@ -159,6 +159,15 @@ package hum_pkg;
     };
   endfunction
 
+  // The read engine and the output adapters serve one output per host. On TX they
+  // serve one per port, so they see the build with the ports in place of the hosts.
+  function automatic hum_cfg_t cfg_tx_view(input hum_cfg_t cfg);
+    hum_cfg_t view;
+    view = cfg;
+    view.hosts = cfg.ports;
+    return view;
+  endfunction
+
   // TX port schedulers: functions inside the chosen class, then the classes of ETS
   function automatic sel_cfg_t sel_cfg_tx_func(input hum_cfg_t cfg);
     return '{n: cfg.functions, key_w: cfg.tag_w, slices_per_stage: 3};

@@ -501,7 +501,7 @@ module hum_top
         .pcie_overflow(pcie_overflow[h])
     );
 
-    hum_rx_host_egress #(
+    hum_egress #(
         .CFG(CFG)
     ) u_egress (
         .clk(clk),

@@ -172,7 +172,7 @@ module hum_re_tb
 
   // HOST EGRESS
   for (genvar h = 0; h < HOSTS; h++) begin : g_host
-    hum_rx_host_egress #(
+    hum_egress #(
         .CFG(CFG)
     ) u_egress (
         .clk       (clk),

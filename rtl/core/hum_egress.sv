@@ -1,5 +1,5 @@
-// RX host link adapter: a beat FIFO in front of one host's AXI4-Stream.
-module hum_rx_host_egress
+// Output link adapter: a beat FIFO in front of one host or port AXI4-Stream.
+module hum_egress
   import hum_pkg::*;
 #(
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
