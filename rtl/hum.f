@@ -23,5 +23,8 @@ rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
+rtl/tx/hum_tx_tokens.sv
+rtl/tx/hum_tx_port_sched_div.sv
+rtl/tx/hum_tx_port_sched.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv

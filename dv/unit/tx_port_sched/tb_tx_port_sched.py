@@ -1,0 +1,708 @@
+"""Port scheduler and token bucket tests against queue, port and bucket models."""
+
+import os
+import random
+from collections import deque
+from fractions import Fraction
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from txp_model import (G, LINK_BYTES_PER_CYCLE, MAX_FRAME, PAUSE_LIMIT, QUANTUM, TAG_FRAC,
+                       WIRE_OVERHEAD, TokenModel, charge_units, refill_limit, worst_pair)
+
+LARGE = os.environ.get("TXP_LARGE", "0") == "1"
+NF = 260 if LARGE else 34
+NC = 8 if LARGE else 4
+NQ = NF * NC
+MF = 260
+MC = 8
+TAG_W = 20
+TX_CELLS = 8192 if LARGE else 2048
+UNSENT_W = (TX_CELLS * 128).bit_length()  # bytes the TX buffer holds, plus one
+CELL = 128
+EGRESS_FRAMES = 16  # port frame FIFO, in-flight frames included
+EGRESS_CELLS = 144
+GRANT_DEPTH = 4
+DECISION_MAX = 2 * (-(-TAG_W // 3) + 1) + 8  # two searches and the decision stages
+
+CREDIT, EMPTY, DESC, ABORT, WITHDRAWN, PAUSED = range(6)
+
+
+def cells(length):
+    return -(-length // CELL)
+
+
+def signed16(value):
+    return value - (1 << 16) if value & 0x8000 else value
+
+
+def pack(values, width):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (v & ((1 << width) - 1)) << (width * i)
+    return word
+
+
+class Env:
+    """Queue manager, port and fetch models around one port scheduler."""
+
+    def __init__(self, dut, weights=None, class_weights=None, class_strict=0, port=0,
+                 func_port=None, rates=None, bursts=None, period=1024, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.port = port
+        self.weights = list(weights or [1] * NF)
+        self.shadow_weights = list(self.weights)
+        self.class_weights = list(class_weights or [1] * NC)
+        self.shadow_class_weights = list(self.class_weights)
+        self.class_strict = class_strict
+        self.func_port = list(func_port or [port] * NF)
+        self.rates = list(rates or [0] * NF)
+        self.bursts = list(bursts or [0xFFFF] * NF)
+        self.period = period
+        self.func_on = [1] * NF
+        self.flr = [0] * NF
+        self.pause = [0] * NC
+        self.queues = [deque() for _ in range(NQ)]
+        self.ne_bits = 0
+        self.generators = {}  # qid -> iterator of lengths, kept topped up
+        self.top_level = 24
+        self.held = deque()  # grants accepted, the active one first
+        self.egress = deque()  # (qid, len) in the port FIFO, head in flight
+        self.egress_cells = 0
+        self.link_free = Fraction(0)
+        self.cycle = 0
+        self.service = []  # (cycle, qid, len) at dequeue
+        self.starts = []  # (cycle, qid, len) when the frame starts on the port
+        self.grants = []  # (cycle, qid, credit)
+        self.dones = []  # (cycle, qid, bytes, frames, reason)
+        self.decisions = []  # (cycle, qid) from the scheduler's write stage
+        self.fetches = deque()  # (func, len) waiting to be issued, one per cycle
+        self.fetch_log = []
+        self.deq_log = []
+        self.errors = []
+        self.watch = set()  # queues that must stay backlogged
+        self.ran_empty = set()
+        self.token_model = None
+        self.token_lag = deque()
+        self.arrival = None  # callable per cycle for open-loop traffic
+        self.head_started = False
+        self.fetched_funcs = set()
+        self.idle_cycles = []  # cycles the port idled with frames queued
+        self.model_flags = None
+
+    # CONFIGURATION
+    def drive_cfg(self):
+        dut = self.dut
+        pad = [0] * (MF - NF)
+        dut.func_port.value = pack(self.func_port + pad, 1)
+        dut.func_weight.value = pack(self.weights + pad, 8)
+        dut.shadow_func_weight.value = pack(self.shadow_weights + pad, 8)
+        dut.func_rate.value = pack(self.rates + pad, 16)
+        dut.func_burst.value = pack(self.bursts + pad, 16)
+        dut.class_weight.value = pack(self.class_weights + [0] * (MC - NC), 8)
+        dut.shadow_class_weight.value = pack(self.shadow_class_weights + [0] * (MC - NC), 8)
+        dut.class_strict.value = self.class_strict
+        dut.token_period.value = self.period
+        dut.func_on.value = pack(self.func_on, 1)
+        dut.flr.value = pack(self.flr, 1)
+        dut.pause_rx.value = pack(self.pause, 1)
+
+    async def start(self, wait_init=True, run=True):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.port_id.value = self.port
+        self.drive_cfg()
+        for name in ("cfg_commit", "commit_req", "q_nonempty", "grant_ready", "done_valid",
+                     "done_qid", "done_bytes", "done_frames", "done_reason", "deq_valid",
+                     "deq_qid", "deq_len", "deq_discard", "fetch_valid", "fetch_func",
+                     "fetch_len", "drop_valid", "drop_func", "drop_len"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        if run:
+            cocotb.start_soon(self.run())
+        if wait_init:
+            while not int(dut.init_done.value):
+                await FallingEdge(dut.clk)
+
+    async def commit(self, weights=None, class_weights=None, during=None):
+        """Write shadow weights, request a commit and apply it when acknowledged."""
+        dut = self.dut
+        if weights is not None:
+            self.shadow_weights = list(weights)
+        if class_weights is not None:
+            self.shadow_class_weights = list(class_weights)
+        self.drive_cfg()
+        await FallingEdge(dut.clk)
+        dut.commit_req.value = 1
+        waited = 0
+        while True:
+            await FallingEdge(dut.clk)
+            waited += 1
+            if int(dut.commit_ack.value):
+                break
+            if during is not None:
+                during(waited)
+        self.weights = list(self.shadow_weights)
+        self.class_weights = list(self.shadow_class_weights)
+        self.drive_cfg()
+        dut.cfg_commit.value = 1
+        dut.commit_req.value = 0
+        await FallingEdge(dut.clk)
+        dut.cfg_commit.value = 0
+        return waited
+
+    # TRAFFIC
+    def qid(self, func, tclass):
+        return func * NC + tclass
+
+    def feed(self, func, tclass, lengths):
+        self.generators[self.qid(func, tclass)] = iter(lengths)
+
+    def push(self, qid, length):
+        if not self.queues[qid]:
+            self.ne_bits |= 1 << qid
+        self.queues[qid].append(length)
+
+    def pop(self, qid):
+        length = self.queues[qid].popleft()
+        if not self.queues[qid]:
+            self.ne_bits &= ~(1 << qid)
+        return length
+
+    # ONE CYCLE
+    async def run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.step()
+
+    def step(self):
+        dut = self.dut
+        self.cycle += 1
+        dut.done_valid.value = 0
+        dut.grant_ready.value = 0
+        dut.deq_valid.value = 0
+        dut.fetch_valid.value = 0
+        dut.drop_valid.value = 0
+
+        if int(dut.u_sched.dec_write.value):
+            self.decisions.append((self.cycle, int(dut.u_sched.w_qid.value)))
+        if self.token_model is not None:
+            self.check_tokens()
+
+        self.drain_port()
+
+        room = len(self.held) < GRANT_DEPTH
+        deq = None
+        if self.held:
+            deq = self.serve_grant()
+        if room and int(dut.grant_valid.value):
+            self.accept_grant()
+
+        fetch = None
+        if self.fetches:
+            fetch = self.fetches.popleft()
+            dut.fetch_valid.value = 1
+            dut.fetch_func.value = fetch[0]
+            dut.fetch_len.value = fetch[1]
+            self.fetch_log.append((self.cycle, fetch[0], fetch[1]))
+            self.push(self.qid(fetch[0], fetch[2]), fetch[1])
+            fetch = fetch[:2]
+        if self.token_model is not None:
+            self.log_events(deq=deq, fetch=fetch)
+
+        if self.arrival is not None:
+            self.arrival(self)
+        for qid, gen in self.generators.items():
+            q = self.queues[qid]
+            while len(q) < self.top_level:
+                self.push(qid, next(gen))
+        for qid in self.watch:
+            if not self.queues[qid]:
+                self.ran_empty.add(qid)
+        dut.q_nonempty.value = self.ne_bits
+
+    def drain_port(self):
+        # A frame is on the wire from its start until link_free and leaves the FIFO
+        # then. The next frame starts when the link frees or when it was queued,
+        # whichever is later, so back-to-back frames keep the exact line rate.
+        while self.egress and self.link_free <= self.cycle:
+            qid, length, queued = self.egress[0]
+            if self.head_started:
+                self.egress.popleft()
+                self.egress_cells -= cells(length)
+                self.head_started = False
+                continue
+            begin = max(self.link_free, Fraction(queued))
+            self.starts.append((self.cycle, qid, length))
+            self.link_free = begin + Fraction(length + WIRE_OVERHEAD) / LINK_BYTES_PER_CYCLE
+            self.head_started = True
+        if not self.egress and self.ne_bits and self.link_free <= self.cycle:
+            self.idle_cycles.append(self.cycle)
+
+    def accept_grant(self):
+        dut = self.dut
+        qid = int(dut.grant_qid.value)
+        credit = signed16(int(dut.grant_credit.value))
+        func, tclass = divmod(qid, NC)
+        if any(g["qid"] == qid for g in self.held):
+            self.errors.append(f"cycle {self.cycle}: queue {qid} granted twice")
+        if int(dut.grant_cont.value):
+            self.errors.append(f"cycle {self.cycle}: grant with cont set")
+        if int(dut.grant_desc.value) != 0xFFFF:
+            self.errors.append(f"cycle {self.cycle}: grant desc {int(dut.grant_desc.value)}")
+        if not 0 < credit <= QUANTUM:
+            self.errors.append(f"cycle {self.cycle}: grant credit {credit} outside 1..{QUANTUM}")
+        if self.func_port[func] != self.port:
+            self.errors.append(f"cycle {self.cycle}: function {func} of another port granted")
+        dut.grant_ready.value = 1
+        self.grants.append((self.cycle, qid, credit))
+        self.held.append({"qid": qid, "class": tclass, "credit": credit, "bytes": 0,
+                          "frames": 0})
+
+    def serve_grant(self):
+        """One frame per cycle, or the end of the active grant."""
+        dut = self.dut
+        g = self.held[0]
+        q = self.queues[g["qid"]]
+        reason = None
+        if self.pause[g["class"]]:
+            reason = PAUSED
+        elif g["credit"] <= 0:
+            reason = CREDIT
+        elif not q:
+            reason = EMPTY
+        if reason is not None:
+            dut.done_valid.value = 1
+            dut.done_qid.value = g["qid"]
+            dut.done_bytes.value = g["bytes"]
+            dut.done_frames.value = g["frames"]
+            dut.done_reason.value = reason
+            self.dones.append((self.cycle, g["qid"], g["bytes"], g["frames"], reason))
+            self.held.popleft()
+            return None
+        length = q[0]
+        if len(self.egress) >= EGRESS_FRAMES or self.egress_cells + cells(length) > EGRESS_CELLS:
+            return None
+        self.pop(g["qid"])
+        self.egress.append((g["qid"], length, self.cycle))
+        self.egress_cells += cells(length)
+        g["credit"] -= length
+        g["bytes"] += length
+        g["frames"] += 1
+        self.service.append((self.cycle, g["qid"], length))
+        func = g["qid"] // NC
+        self.deq_log.append((self.cycle, func, length))
+        if func not in self.fetched_funcs:
+            return None
+        # Only frames that came through a fetch are known to the buckets.
+        dut.deq_valid.value = 1
+        dut.deq_qid.value = g["qid"]
+        dut.deq_len.value = length
+        dut.deq_discard.value = 0
+        return (func, length, 0)
+
+    def log_events(self, deq=None, fetch=None, drop=None):
+        dut = self.dut
+        refill = int(dut.u_tokens.sweep_func.value) if int(dut.u_tokens.sweep_on.value) else None
+        self.token_lag.append({"refill": refill, "deq": deq, "fetch": fetch, "drop": drop,
+                               "flr": list(self.flr)})
+
+    def check_tokens(self):
+        # The buckets show a cycle's events two edges later.
+        dut = self.dut
+        if len(self.token_lag) >= 2:
+            events = self.token_lag.popleft()
+            if any(e.startswith("cycle") for e in self.errors[-1:]):
+                self.check_errors()
+            # The counts take the FLR level of the cycle after the events.
+            self.token_model.cycle(self.rates, self.bursts, self.token_lag[0]["flr"],
+                                   refill=events["refill"], deq=events["deq"],
+                                   fetch=events["fetch"], drop=events["drop"])
+            tokens = int(dut.u_tokens.tokens.value)
+            unsent = int(dut.u_tokens.unsent.value)
+            for f in range(NF):
+                tok = tokens >> (18 * f) & 0x3FFFF
+                tok = tok - (1 << 18) if tok >> 17 else tok
+                uns = unsent >> (UNSENT_W * f) & ((1 << UNSENT_W) - 1)
+                if tok != self.token_model.tokens[f] or uns != self.token_model.unsent[f]:
+                    self.errors.append(
+                        f"cycle {self.cycle}: function {f} tokens {tok} unsent {uns}, model "
+                        f"{self.token_model.tokens[f]} {self.token_model.unsent[f]}")
+                    self.token_model.tokens[f] = tok
+                    self.token_model.unsent[f] = uns
+            # Flags are registered from the counts, so they show the previous state.
+            send = int(dut.send_ok.value)
+            fetch = int(dut.fetch_ok.value)
+            if self.model_flags is not None:
+                want_send, want_fetch = self.model_flags
+                if send != want_send or fetch != want_fetch:
+                    self.errors.append(f"cycle {self.cycle}: send_ok {send:x} fetch_ok {fetch:x},"
+                                       f" model {want_send:x} {want_fetch:x}")
+            model = self.token_model
+            self.model_flags = (
+                sum(int(model.send_ok(f, self.rates)) << f for f in range(NF)),
+                sum(int(model.fetch_ok(f, self.rates)) << f for f in range(NF)))
+
+    def check_errors(self):
+        assert not self.errors, "\n".join(self.errors[:10])
+
+
+async def settle(env, cycles):
+    for _ in range(cycles):
+        await FallingEdge(env.dut.clk)
+    env.check_errors()
+
+
+def mixed_frames(rng, jumbo_share, small=64):
+    while True:
+        yield MAX_FRAME if rng.random() < jumbo_share else small
+
+
+def repeat(length):
+    while True:
+        yield length
+
+
+def fairness(env, start_cycle, qids, weight, label, g=G):
+    sequence = [(qid, length) for cycle, qid, length in env.service
+                if cycle >= start_cycle and qid in qids]
+    assert len(sequence) > 50, f"{label}: only {len(sequence)} frames served"
+    assert not (env.ran_empty & set(qids)), f"{label}: queues ran empty {env.ran_empty}"
+    worst, over = worst_pair(sequence, weight, qids, g)
+    env.dut._log.info("%s: %d frames, worst spread/bound %.3f for queues %s", label,
+                      len(sequence), worst[0], worst[1])
+    assert not over, f"{label}: fairness bound exceeded {over[:5]}"
+    return worst[0]
+
+
+def read_tags(dut):
+    word = int(dut.u_sched.tag.value)
+    return [word >> (TAG_W * q) & ((1 << TAG_W) - 1) for q in range(NQ)]
+
+
+async def quiet_tags(env):
+    # Read between decisions so the tags and the recorded decisions agree.
+    while int(env.dut.u_sched.state.value) in (5, 6):
+        await FallingEdge(env.dut.clk)
+    return read_tags(env.dut), len(env.decisions)
+
+
+@cocotb.test()
+async def fairness_in_class(dut):
+    """WFQ among functions of one class with weights that are not powers of two,
+    64- and 9,216-byte frames, and exact charges over the run."""
+    count = min(NF, 12)
+    base = [3, 5, 7, 10, 13, 1, 100, 255, 6, 11, 17, 2]
+    weights = [1] * NF
+    for f in range(count):
+        weights[f] = base[f]
+    env = Env(dut, weights=weights, seed=11)
+    funcs = list(range(count))
+    shares = [0.0, 0.02, 0.2, 0.6]
+    for f in funcs:
+        env.feed(f, 0, mixed_frames(random.Random(100 + f), shares[f % 4]))
+    await env.start()
+    await settle(env, 2000)
+    qids = [env.qid(f, 0) for f in funcs]
+    env.watch = set(qids)
+    start = env.cycle
+    tags0, dec0 = await quiet_tags(env)
+    await settle(env, 60000 if not LARGE else 20000)
+    tags1, dec1 = await quiet_tags(env)
+    fairness(env, start, qids, {env.qid(f, 0): weights[f] for f in funcs}, "one class")
+    for f in funcs:
+        q = env.qid(f, 0)
+        n = sum(1 for _, qq in env.decisions[dec0:dec1] if qq == q)
+        exact = Fraction(n * (QUANTUM << TAG_FRAC), weights[f])
+        moved = (tags1[q] - tags0[q]) % (1 << TAG_W)
+        assert n > 0 and abs(moved - exact) <= 1, (
+            f"function {f} weight {weights[f]}: tag moved {moved} in {n} decisions, exact {exact}")
+    quo, rem = charge_units(weights[0])
+    dut._log.info("charge of weight %d: %d + %d/%d units", weights[0], quo, rem, weights[0])
+
+
+@cocotb.test()
+async def ets_classes(dut):
+    """A strict class first, then weighted classes by WFQ on class tags."""
+    strict_class = NC - 1
+    class_weights = [1, 3, 7] + [2] * (NC - 3)
+    env = Env(dut, class_weights=class_weights, class_strict=1 << strict_class, seed=12)
+    # One backlogged function per weighted class, and a strict class below line rate.
+    weighted = list(range(NC - 1))
+    for c in weighted:
+        env.feed(c, c, mixed_frames(random.Random(200 + c), 0.1, small=300))
+    strict_func = NC
+    strict_q = env.qid(strict_func, strict_class)
+    late = []
+
+    def strict_arrivals(env):
+        if env.cycle % 200 == 0:
+            env.push(strict_q, 1500)
+            late.append(env.cycle)
+
+    env.arrival = strict_arrivals
+    await env.start()
+    await settle(env, 2000)
+    qids = [env.qid(c, c) for c in weighted]
+    env.watch = set(qids)
+    start = env.cycle
+    await settle(env, 60000 if not LARGE else 20000)
+    fairness(env, start, qids, {env.qid(c, c): class_weights[c] for c in weighted}, "classes")
+    # Strict frames wait at most for the grants already held and one decision.
+    waits = []
+    pushed = [c for c in late if c >= start]
+    served = [c for c, q, _ in env.service if q == strict_q and c >= start]
+    for arrive, leave in zip(pushed, served):
+        waits.append(leave - arrive)
+    assert len(served) >= len(pushed) - 1, f"strict frames left behind: {len(pushed) - len(served)}"
+    worst_wait = max(waits)
+    dut._log.info("strict class: %d frames, longest wait %d cycles", len(waits), worst_wait)
+    # Ahead of a strict frame are at most the held grants and the one in the grant
+    # register, each under 2,048 + 9,216 bytes, the port FIFO and one decision.
+    ahead = (GRANT_DEPTH + 1) * G + EGRESS_CELLS * CELL
+    wire = ahead + WIRE_OVERHEAD * (ahead // 60 + 1)
+    limit = int(wire / LINK_BYTES_PER_CYCLE) + DECISION_MAX
+    assert worst_wait <= limit, f"strict frame waited {worst_wait} cycles, limit {limit}"
+
+
+@cocotb.test()
+async def pause_class(dut):
+    """Received pause stops a class within two maximum frames, and the others go on."""
+    env = Env(dut, class_weights=[1, 1] + [1] * (NC - 2), seed=13)
+    for f in range(4):
+        env.feed(f, 0, mixed_frames(random.Random(300 + f), 0.3))
+        env.feed(f, 1, mixed_frames(random.Random(310 + f), 0.5))
+    await env.start()
+    await settle(env, 3000)
+    rng = random.Random(14)
+    worst = 0
+    for _ in range(12):
+        await settle(env, rng.randrange(200, 3000))
+        rise = env.cycle + 1
+        env.pause[1] = 1
+        env.drive_cfg()
+        await settle(env, 4000)
+        after = sum(length for c, q, length in env.starts if c >= rise and q % NC == 1)
+        worst = max(worst, after)
+        assert after <= PAUSE_LIMIT, f"{after} bytes of class 1 started after pause"
+        chosen = [c for c, q in env.decisions if c >= rise + 4 and q % NC == 1]
+        assert not chosen, f"class 1 chosen at cycles {chosen[:4]} while paused from {rise}"
+        other = sum(length for c, q, length in env.starts if c >= rise + 2000 and q % NC == 0)
+        assert other > 0, "class 0 stopped while class 1 was paused"
+        env.pause[1] = 0
+        env.drive_cfg()
+        resumed = env.cycle
+        await settle(env, 2000)
+        back = sum(1 for c, q, _ in env.starts if c >= resumed and q % NC == 1)
+        assert back > 0, "class 1 did not resume after pause fell"
+    dut._log.info("bytes of the paused class started after pause: at most %d", worst)
+
+
+@cocotb.test()
+async def decision_rate(dut):
+    """64-byte frames at the port's line rate spread over every queue of the port."""
+    weights = [1 + f % 5 for f in range(NF)]
+    env = Env(dut, weights=weights, seed=15)
+    rng = random.Random(16)
+    per_frame = Fraction(64 + WIRE_OVERHEAD) / LINK_BYTES_PER_CYCLE
+    state = {"next": Fraction(0), "arrived": 0}
+
+    def arrivals(env):
+        while state["next"] <= env.cycle:
+            env.push(rng.randrange(NQ), 64)
+            state["arrived"] += 1
+            state["next"] += per_frame
+
+    await env.start()
+    state["next"] = Fraction(env.cycle)
+    env.arrival = arrivals
+    total = 100000 if not LARGE else 40000
+    held = []
+    for _ in range(total // 500):
+        await settle(env, 500)
+        held.append(sum(len(q) for q in env.queues))
+    half = env.cycle - total // 2
+    sent = sum(1 for c, _, _ in env.starts if c >= half)
+    rate = sent / (env.cycle - half)
+    decisions = sum(1 for c, _ in env.decisions if c >= half)
+    quarter = len(held) // 4
+    idle = sum(1 for c in env.idle_cycles if c >= half)
+    dut._log.info("port: %.4f frames per cycle (line rate %.4f), %.4f decisions per cycle, "
+                  "%.2f frames per decision, queued frames by quarter %s, port idle with "
+                  "frames queued %d cycles in the second half", rate, float(1 / per_frame),
+                  decisions / (env.cycle - half), sent / max(1, decisions),
+                  [held[quarter * k - 1] for k in range(1, 5)], idle)
+    # Arrivals come at exactly the line rate, so a port that never idles with frames
+    # queued keeps up and the queued frames level off.
+    assert idle == 0, f"port idled {idle} cycles with frames queued in the second half"
+
+
+@cocotb.test()
+async def token_buckets(dut):
+    """Rate-limited functions with jumbo doorbells beside an unlimited one on the port."""
+    free = 0
+    if LARGE:
+        # 113 functions at 10 Mb/s, which is 10 bytes per 2,880 cycles
+        limited = list(range(1, 114))
+        period, rate = 2880, 10
+    else:
+        # Every other function at about 0.8 Gb/s, so that buckets refill within the run
+        limited = list(range(1, NF))
+        period, rate = 1024, 300
+    rates = [0] * NF
+    bursts = [0xFFFF] * NF
+    for f in limited:
+        rates[f] = rate
+        bursts[f] = 9216 + 64 * (f % 8)
+    env = Env(dut, rates=rates, bursts=bursts, period=period, seed=17)
+    env.token_model = TokenModel(NF)
+    env.fetched_funcs = set(limited)
+    env.feed(free, 0, repeat(1500))
+    fetched = {f: 0 for f in limited}
+
+    def fetches(env):
+        # The fetch scheduler model keeps one doorbell per limited function and
+        # fetches only while the bucket allows it.
+        ok = int(env.dut.fetch_ok.value)
+        for f in limited:
+            if ok >> f & 1 and not env.queues[env.qid(f, 0)] and fetched[f] == 0:
+                env.fetches.append((f, MAX_FRAME, 0))
+                fetched[f] = 1
+        for f in limited:
+            if fetched[f] and env.queues[env.qid(f, 0)]:
+                fetched[f] = 0
+
+    env.arrival = fetches
+    await env.start()
+    start = env.cycle
+    total = 120000 if not LARGE else 60000
+    await settle(env, total // 2)
+    half = env.cycle
+    await settle(env, total // 2)
+    elapsed = env.cycle - start
+    worst = 0
+    for f in limited:
+        sent = sum(length for c, ff, length in env.deq_log if ff == f)
+        limit = refill_limit(rates[f], period, env.cycle, bursts[f])
+        worst = max(worst, sent / limit)
+        assert sent <= limit, f"function {f} sent {sent} bytes, limit {limit}"
+    capacity = float(LINK_BYTES_PER_CYCLE) * (env.cycle - half)
+    wire = lambda rows: sum(length + WIRE_OVERHEAD for c, q, length in rows)  # noqa: E731
+    limited_wire = wire([s for s in env.starts if s[0] >= half and s[1] // NC != free])
+    free_wire = wire([s for s in env.starts if s[0] >= half and s[1] // NC == free])
+    share = free_wire / (capacity - limited_wire)
+    dut._log.info("%d limited functions over %d cycles: largest use of rate and burst %.3f, "
+                  "unlimited function %.4f of what they left", len(limited), elapsed, worst, share)
+    assert share >= 0.98, f"unlimited function got {share:.4f} of the capacity left to it"
+
+
+@cocotb.test()
+async def token_events(dut):
+    """Refill, debit, fetch and drop events meeting on one function, against the model."""
+    rates = [0] * NF
+    bursts = [0xFFFF] * NF
+    for f in range(NF):
+        rates[f] = [0, 1, 100, 3000, 65535][f % 5]
+        bursts[f] = [0, 9216, 20000, 65535, 100][f % 5]
+    env = Env(dut, rates=rates, bursts=bursts, period=5, seed=18)
+    env.token_model = TokenModel(NF)
+    rng = random.Random(19)
+    outstanding = {f: deque() for f in range(NF)}
+    hot = [0, 1, 2, 3, 6, 8]  # a few functions so that events meet on one
+    await env.start(wait_init=False, run=False)
+    for cycle in range(8000):
+        await FallingEdge(dut.clk)
+        env.cycle += 1
+        env.check_tokens()
+        for name in ("fetch_valid", "deq_valid", "drop_valid"):
+            getattr(dut, name).value = 0
+        fetch = deq = drop = None
+        if rng.random() < 0.7:
+            f = rng.choice(hot) if rng.random() < 0.8 else rng.randrange(NF)
+            length = rng.randrange(60, 9217)
+            dut.fetch_valid.value = 1
+            dut.fetch_func.value = f
+            dut.fetch_len.value = length
+            outstanding[f].append(length)
+            fetch = (f, length)
+        owners = [g for g in range(NF) if outstanding[g]]
+        if owners and rng.random() < 0.6:
+            g = rng.choice(owners)
+            length = outstanding[g].popleft()
+            discard = int(rng.random() < 0.1)
+            dut.deq_valid.value = 1
+            dut.deq_qid.value = g * NC + rng.randrange(NC)
+            dut.deq_len.value = length
+            dut.deq_discard.value = discard
+            deq = (g, length, discard)
+        owners = [g for g in range(NF) if outstanding[g]]
+        if owners and rng.random() < 0.2:
+            g = rng.choice(owners)
+            length = outstanding[g].popleft()
+            dut.drop_valid.value = 1
+            dut.drop_func.value = g
+            dut.drop_len.value = length
+            drop = (g, length)
+        if cycle in (3000, 5000):
+            env.flr[3] = env.flr[8] = 1
+            env.drive_cfg()
+        if cycle in (3400, 5001):
+            env.flr[3] = env.flr[8] = 0
+            env.drive_cfg()
+        env.log_events(deq=deq, fetch=fetch, drop=drop)
+    env.check_errors()
+    dut._log.info("token events: %d cycles matched the model", env.cycle)
+
+
+@cocotb.test()
+async def weight_commit(dut):
+    """New weights are divided during the commit while decisions go on."""
+    weights = [1] * NF
+    env = Env(dut, weights=weights, seed=20)
+    funcs = [0, 1, 2]
+    for f in funcs:
+        env.feed(f, 0, mixed_frames(random.Random(600 + f), 0.05))
+    await env.start()
+    qids = [env.qid(f, 0) for f in funcs]
+    env.watch = set(qids)
+    await settle(env, 3000)
+    new = list(weights)
+    new[0], new[1], new[2] = 9, 3, 1
+    before = len(env.decisions)
+    waited = await env.commit(weights=new)
+    during = len(env.decisions) - before
+    dut._log.info("commit acknowledged after %d cycles with %d decisions meanwhile", waited, during)
+    idle = [c for c in env.idle_cycles if c > env.cycle - waited]
+    assert not idle, f"port idled {len(idle)} cycles with frames queued during the commit"
+    start = env.cycle + 50
+    await settle(env, 40000)
+    fairness(env, start, qids, {env.qid(f, 0): new[f] for f in funcs}, "after commit")
+    served = {f: sum(b for c, q, b in env.service if c >= start and q == env.qid(f, 0))
+              for f in funcs}
+    dut._log.info("weights 9, 3, 1 served in ratio %.2f : %.2f : 1", served[0] / served[2],
+                  served[1] / served[2])
+
+
+@cocotb.test()
+async def other_port_and_stop(dut):
+    """Functions bound to the other port, stopped or in FLR are never granted."""
+    func_port = [0] * NF
+    for f in range(0, NF, 3):
+        func_port[f] = 1
+    env = Env(dut, func_port=func_port, seed=21)
+    for f in range(min(NF, 24)):
+        env.feed(f, f % NC, mixed_frames(random.Random(700 + f), 0.1))
+    env.func_on[4] = 0
+    env.flr[5] = 1
+    await env.start()
+    await settle(env, 20000)
+    granted = {q // NC for _, q, _ in env.grants}
+    assert not any(func_port[f] for f in granted), "function of the other port granted"
+    assert 4 not in granted and 5 not in granted, "stopped function granted"
+    assert len(granted) >= 10, f"only functions {sorted(granted)} granted"

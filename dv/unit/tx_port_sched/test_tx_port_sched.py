@@ -1,0 +1,28 @@
+"""Transmit port scheduler and token bucket tests on the small build and a shorter large run."""
+
+from pathlib import Path
+import sys
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+
+from sim import rtl, run  # noqa: E402
+
+SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram_1r1w.sv",
+           "hum_wfq_selector.sv", "hum_tx_port_sched_div.sv", "hum_tx_port_sched.sv",
+           "hum_tx_tokens.sv"]
+
+
+@pytest.mark.parametrize("large", [0, 1])
+def test_tx_port_sched(large):
+    run(
+        name=f"sched/tx_port_sched_{'large' if large else 'small'}",
+        toplevel="hum_txp_tb",
+        sources=rtl(*SOURCES) + [HERE / "hum_txp_tb.sv"],
+        test_module="tb_tx_port_sched",
+        test_dir=HERE,
+        extra_args=[f"-GLARGE={large}"],
+        extra_env={"TXP_LARGE": str(large), "PYTHONPATH": str(HERE)},
+    )

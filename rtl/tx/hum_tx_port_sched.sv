@@ -1,0 +1,925 @@
+// Transmit scheduler of one network port: ETS among classes, WFQ among functions.
+module hum_tx_port_sched
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type grant_t = hum_pkg::qm_grant_t,
+    parameter type done_t = hum_pkg::qm_grant_done_t,
+    localparam int unsigned NF = CFG.functions,
+    localparam int unsigned NC = CFG.classes,
+    localparam int unsigned NQ = CFG.queues
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PORT_W-1:0] port_id,
+
+    // Configuration. Only the port, weight and class fields are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tx_cfg_t cfg,
+    input  tx_cfg_t cfg_shadow,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    cfg_commit,
+    input  logic    commit_req,
+    output logic    commit_ack,
+    output logic    init_done,    // charge table filled after reset
+
+    // Eligibility
+    input logic [NQ-1:0] q_nonempty,
+    input logic [NF-1:0] func_on,     // enabled and not stopped
+    input logic [NF-1:0] send_ok,     // tokens not negative
+    input logic [NF-1:0] flr,
+    input logic [NC-1:0] pause_rx,
+
+    // Grants to the queue manager output of this port
+    output logic   grant_valid,
+    input  logic   grant_ready,
+    output grant_t grant,
+
+    input logic  done_valid,
+    input done_t done
+);
+
+  localparam int unsigned FIDX_W = $clog2(NF);
+  localparam int unsigned CIDX_W = (NC > 1) ? $clog2(NC) : 1;
+  localparam int unsigned QIDX_W = $clog2(NQ);
+  localparam int unsigned TAG_W = CFG.tag_w;
+  localparam int unsigned QUO_W = $clog2(QUANTUM_BYTES) + CFG.tag_frac + 1;
+  localparam int unsigned CHARGE_W = QUO_W + 2 * WEIGHT_W;  // quotient, remainder, divisor
+  localparam int unsigned CHARGE_DEPTH = 2 * NF;  // two banks of functions
+  localparam int unsigned CHARGE_AW = $clog2(CHARGE_DEPTH);
+  localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
+  localparam int unsigned SETTLE = 1;  // cycles for the class keys to follow a decision
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+  localparam sel_cfg_t SEL_FUNC = sel_cfg_tx_func(CFG);
+  localparam logic [TAG_W-1:0] KEY_BASE = TAG_W'(1) << (TAG_W - 2);  // key of a tag at virtual time
+  localparam sel_cfg_t SEL_CLASS = sel_cfg_tx_class(CFG);
+
+  localparam logic [FIDX_W-1:0] LAST_FUNC = FIDX_W'(NF - 1);
+  localparam logic [CIDX_W-1:0] LAST_CLASS = CIDX_W'(NC - 1);
+  localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
+  localparam logic signed [CREDIT_W-1:0] CREDIT_MIN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
+  localparam logic signed [CREDIT_W+1:0] QUANTUM_WIDE = (CREDIT_W + 2)'(QUANTUM_BYTES);
+
+  typedef logic signed [CREDIT_W-1:0] credit_t;
+
+  typedef struct packed {
+    logic [QUO_W-1:0]    quo;
+    logic [WEIGHT_W-1:0] rem;
+    logic [WEIGHT_W-1:0] divisor;
+  } charge_t;
+
+  typedef struct packed {
+    logic [QIDX_W-1:0] qid;
+    credit_t           credit;
+  } pend_t;
+
+  typedef enum logic [2:0] {
+    DEC_IDLE,    // pick a class
+    DEC_CLASS,   // class search in flight
+    DEC_KEYS,    // function keys of the chosen class
+    DEC_LAUNCH,  // function taken at virtual time, or search launched
+    DEC_FUNC,    // function search in flight
+    DEC_READ,    // charge, residue and credit reads return
+    DEC_WRITE,   // tags, residue, credit and grant written
+    DEC_WAIT     // the winner's queue still has a grant in flight
+  } dec_state_e;
+
+  // Saturate a wide signed sum into a byte credit
+  function automatic credit_t credit_clamp(input logic signed [CREDIT_W+1:0] value);
+    if (value > (CREDIT_W + 2)'(CREDIT_MAX)) return CREDIT_MAX;
+    if (value < (CREDIT_W + 2)'(CREDIT_MIN)) return CREDIT_MIN;
+    return CREDIT_W'(value);
+  endfunction
+
+  // Highest set bit of a class vector
+  function automatic logic [CIDX_W-1:0] highest_class(input logic [NC-1:0] vec);
+    logic [CIDX_W-1:0] index;
+    index = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (vec[c]) index = CIDX_W'(c);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [WEIGHT_W-1:0] weight_or_one(input logic [WEIGHT_W-1:0] weight);
+    return (weight == '0) ? WEIGHT_W'(1) : weight;
+  endfunction
+
+  // CONFIGURATION VIEW
+  logic [NF-1:0] bound;
+  logic [NF-1:0] func_ok;
+  logic [NC-1:0] class_strict;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) begin
+      bound[f] = (cfg.func_port[f] == port_id);
+    end
+  end
+
+  assign func_ok      = bound & func_on & send_ok & ~flr;
+  assign class_strict = cfg.class_strict[NC-1:0];
+
+  // SCHEDULER STATE
+  logic    [    NQ-1:0][   TAG_W-1:0] tag;
+  logic    [    NC-1:0][   TAG_W-1:0] vtime;
+  logic    [    NC-1:0][  FIDX_W-1:0] rr_ptr;
+  logic    [    NC-1:0][   TAG_W-1:0] class_tag;
+  logic    [ TAG_W-1:0]               class_vtime;
+  logic    [    NC-1:0][WEIGHT_W-1:0] class_residue;
+  logic    [CIDX_W-1:0]               class_rr_ptr;
+  charge_t [       1:0][      NC-1:0] class_charge;  // per bank
+  logic                               bank;  // active bank of the charge tables
+  logic    [    NQ-1:0]               busy;  // grant in flight
+
+  // ELIGIBILITY
+  // A queue with a grant in flight stays a candidate. When it wins, decisions
+  // wait for its done instead of serving later tags first, which would cost a
+  // heavily weighted queue its share. Candidates are registered per queue and
+  // then per class, so a decision waits SETTLE cycles before it trusts the class
+  // view again.
+  logic    [    NQ-1:0]               cand_q;
+  logic    [    NC-1:0]               class_elig_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q       <= '0;
+      class_elig_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        for (int unsigned c = 0; c < NC; c++) begin
+          cand_q[f*NC+c] <= func_ok[f] && q_nonempty[f*NC+c];
+        end
+      end
+      for (int unsigned c = 0; c < NC; c++) begin
+        logic any;
+        any = 1'b0;
+        for (int unsigned f = 0; f < NF; f++) any = any | cand_q[f*NC+c];
+        class_elig_q[c] <= any && !pause_rx[c];
+      end
+    end
+  end
+
+  // CLASS KEYS
+  logic [NC-1:0][TAG_W-1:0] class_lead;
+  logic [NC-1:0]            class_behind;
+  logic [NC-1:0]            class_far;  // more than a quarter of the range behind
+  logic [NC-1:0][TAG_W-1:0] class_key_q;
+  logic [NC-1:0]            class_behind_q;
+  logic [NC-1:0]            class_zero_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      class_lead[c]   = class_tag[c] - class_vtime;
+      class_behind[c] = class_lead[c][TAG_W-1];
+      class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      class_key_q[c]    <= class_far[c] ? '0 : class_lead[c] + KEY_BASE;
+      class_behind_q[c] <= class_behind[c];
+      class_zero_q[c]   <= (class_lead[c] == '0);
+    end
+  end
+
+  // DECISION STATE MACHINE
+  dec_state_e                state;
+  logic       [SETTLE_W-1:0] settle;
+  logic       [  CIDX_W-1:0] cls;  // chosen class
+  logic                      cls_weighted;
+  logic       [  FIDX_W-1:0] win;  // chosen function
+  logic                      grant_valid_q;
+  grant_t                    grant_q;
+  logic                      credit_hold;  // decision credit write waiting for the port
+  logic                      dec_go;
+
+  logic       [      NC-1:0] strict_avail;
+  logic       [      NC-1:0] weighted_avail;
+  logic       [      NC-1:0] class_live;
+  logic                      weighted_single;
+  logic       [      NC-1:0] class_fast_vec;
+  logic                      class_fast_found;
+  logic       [  CIDX_W-1:0] class_fast_index;
+  logic                      class_launch;
+  logic                      class_sel_valid;
+  logic                      class_sel_found;
+  logic       [  CIDX_W-1:0] class_sel_index;
+
+  assign dec_go = init_done && !grant_valid_q && !credit_hold && (settle == '0);
+  assign strict_avail = class_elig_q & class_strict;
+  assign weighted_avail = class_elig_q & ~class_strict;
+  assign class_live = class_elig_q & ~pause_rx;
+  assign weighted_single = ((weighted_avail & (weighted_avail - 1'b1)) == '0);
+
+  // A class at virtual time is the minimum only while no candidate is behind it.
+  always_comb begin
+    if (weighted_single) class_fast_vec = weighted_avail;
+    else if ((weighted_avail & class_behind_q) != '0) class_fast_vec = '0;
+    else class_fast_vec = weighted_avail & class_zero_q;
+  end
+  assign class_launch = (state == DEC_IDLE) && dec_go && !(|strict_avail) && (|weighted_avail)
+      && !class_fast_found;
+
+  // A lone weighted class, or one at virtual time, is taken without a search.
+  hum_ffs #(
+      .N(NC)
+  ) u_class_fast (
+      .vec  (class_fast_vec),
+      .ptr  (class_rr_ptr),
+      .found(class_fast_found),
+      .index(class_fast_index)
+  );
+
+  hum_wfq_selector #(
+      .SEL(SEL_CLASS)
+  ) u_class_sel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (class_launch),
+      .in_cand  (weighted_avail),
+      .in_key   (class_key_q),
+      .in_ptr   (class_rr_ptr),
+      .out_valid(class_sel_valid),
+      .out_found(class_sel_found),
+      .out_index(class_sel_index)
+  );
+
+  // FUNCTION KEYS OF THE CHOSEN CLASS
+  logic [   NF-1:0][TAG_W-1:0] func_key_q;
+  logic [   NF-1:0]            func_behind_q;
+  logic [   NF-1:0]            func_zero_q;
+  logic [   NF-1:0]            func_cand_q;
+  logic [TAG_W-1:0]            cls_vtime;
+
+  assign cls_vtime = vtime[cls];
+
+  always_ff @(posedge clk) begin
+    if (state == DEC_KEYS) begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        logic [TAG_W-1:0] lead;
+        lead = tag[f*NC+32'(cls)] - cls_vtime;
+        func_key_q[f]    <= (lead[TAG_W-1] && !lead[TAG_W-2]) ? '0 : lead + KEY_BASE;
+        func_behind_q[f] <= lead[TAG_W-1];
+        func_zero_q[f]   <= (lead == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) func_cand_q <= '0;
+    else if (state == DEC_KEYS) begin
+      for (int unsigned f = 0; f < NF; f++) func_cand_q[f] <= cand_q[f*NC+32'(cls)];
+    end
+  end
+
+  // FUNCTION PICK
+  logic              func_fast_found;
+  logic [FIDX_W-1:0] func_fast_index;
+  logic              func_launch;
+  logic              func_sel_valid;
+  logic              func_sel_found;
+  logic [FIDX_W-1:0] func_sel_index;
+  logic              pick_valid;
+  logic [FIDX_W-1:0] pick_func;
+  logic [QIDX_W-1:0] pick_qid;
+  logic              pick_live;
+  logic              pick_take;
+  logic              pick_wait;
+  logic [QIDX_W-1:0] wait_qid;
+
+  hum_ffs #(
+      .N(NF)
+  ) u_func_fast (
+      .vec  (((func_cand_q & func_behind_q) != '0) ? '0 : (func_cand_q & func_zero_q)),
+      .ptr  (rr_ptr[cls]),
+      .found(func_fast_found),
+      .index(func_fast_index)
+  );
+
+  assign func_launch = (state == DEC_LAUNCH) && (|func_cand_q) && !func_fast_found;
+
+  hum_wfq_selector #(
+      .SEL(SEL_FUNC)
+  ) u_func_sel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (func_launch),
+      .in_cand  (func_cand_q),
+      .in_key   (func_key_q),
+      .in_ptr   (rr_ptr[cls]),
+      .out_valid(func_sel_valid),
+      .out_found(func_sel_found),
+      .out_index(func_sel_index)
+  );
+
+  // The winner must still be eligible, because the candidates were taken a few
+  // cycles earlier.
+  assign pick_valid = ((state == DEC_LAUNCH) && func_fast_found)
+      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found);
+  assign pick_func = (state == DEC_LAUNCH) ? func_fast_index : func_sel_index;
+  assign pick_qid = QIDX_W'(pick_func) * QIDX_W'(NC) + QIDX_W'(cls);
+  assign pick_live = func_ok[pick_func] && q_nonempty[pick_qid] && !pause_rx[cls];
+  assign pick_take = pick_valid && pick_live && !busy[pick_qid];
+  assign pick_wait = pick_valid && pick_live && busy[pick_qid];
+
+  // RAM CLEAR AFTER RESET
+  logic              clear_on;
+  logic [QIDX_W-1:0] clear_qid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_on  <= 1'b1;
+      clear_qid <= '0;
+    end else if (clear_on) begin
+      if (clear_qid == QIDX_W'(NQ - 1)) clear_on <= 1'b0;
+      else clear_qid <= clear_qid + 1'b1;
+    end
+  end
+
+  // PER-QUEUE RAMS
+  // Byte credits are written by dones and by decisions that issue no grant, and
+  // read at a pick. Residues are written and read by decisions only.
+  logic                    credit_we;
+  logic    [   QIDX_W-1:0] credit_waddr;
+  credit_t                 credit_wdata;
+  credit_t                 credit_rdata;
+  logic                    credit_fwd;
+  credit_t                 credit_fwd_data;
+  credit_t                 credit_rd;
+
+  logic                    residue_we;
+  logic    [   QIDX_W-1:0] residue_waddr;
+  logic    [ WEIGHT_W-1:0] residue_wdata;
+  logic    [ WEIGHT_W-1:0] residue_rdata;
+
+  logic                    charge_we;
+  logic    [CHARGE_AW-1:0] charge_waddr;
+  charge_t                 charge_wdata;
+  charge_t                 charge_rdata;
+  logic    [CHARGE_AW-1:0] charge_raddr;
+
+  hum_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH(CREDIT_W)
+  ) u_credit (
+      .clk  (clk),
+      .we   (credit_we),
+      .waddr(credit_waddr),
+      .wdata(credit_wdata),
+      .re   (pick_take),
+      .raddr(pick_qid),
+      .rdata(credit_rdata)
+  );
+
+  hum_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH(WEIGHT_W)
+  ) u_residue (
+      .clk  (clk),
+      .we   (residue_we),
+      .waddr(residue_waddr),
+      .wdata(residue_wdata),
+      .re   (pick_take),
+      .raddr(pick_qid),
+      .rdata(residue_rdata)
+  );
+
+  // Two banks of function charges: decisions read the active bank while a commit
+  // fills the other one.
+  assign charge_raddr = bank ? CHARGE_AW'(pick_func) + CHARGE_AW'(NF) : CHARGE_AW'(pick_func);
+
+  hum_ram_1r1w #(
+      .DEPTH(CHARGE_DEPTH),
+      .WIDTH(CHARGE_W)
+  ) u_charge (
+      .clk  (clk),
+      .we   (charge_we),
+      .waddr(charge_waddr),
+      .wdata(charge_wdata),
+      .re   (pick_take),
+      .raddr(charge_raddr),
+      .rdata(charge_rdata)
+  );
+
+  // A credit write in the cycle of the read is forwarded, because the RAM returns
+  // the old value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_fwd <= 1'b0;
+    else if (pick_take) credit_fwd <= credit_we && (credit_waddr == pick_qid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) credit_fwd_data <= credit_wdata;
+  end
+
+  assign credit_rd = credit_fwd ? credit_fwd_data : credit_rdata;
+
+  // DECISION ARITHMETIC
+  logic    [  QIDX_W-1:0] read_qid;
+  logic    [   TAG_W-1:0] func_lead;
+  logic    [   TAG_W-1:0] func_start;
+  logic    [WEIGHT_W-1:0] func_residue;
+  logic    [  WEIGHT_W:0] func_sum;
+  logic                   func_carry;
+  logic    [WEIGHT_W-1:0] func_residue_next;
+  logic                   func_stale;
+  charge_t                cls_charge;
+  logic    [   TAG_W-1:0] cls_start;
+  logic    [WEIGHT_W-1:0] cls_residue;
+  logic    [  WEIGHT_W:0] cls_sum;
+  logic                   cls_carry;
+  logic                   cls_stale;
+  credit_t                credit_next;
+
+  // A residue left from another weight is dropped, which costs at most one unit.
+  assign read_qid = QIDX_W'(win) * QIDX_W'(NC) + QIDX_W'(cls);
+  assign func_lead = tag[read_qid] - cls_vtime;
+  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? cls_vtime : tag[read_qid];
+  assign func_residue = (residue_rdata < charge_rdata.divisor) ? residue_rdata : '0;
+  assign func_sum = {1'b0, func_residue} + {1'b0, charge_rdata.rem};
+  assign func_carry = (func_sum >= {1'b0, charge_rdata.divisor});
+  assign func_residue_next = func_carry ? WEIGHT_W'(func_sum - {1'b0, charge_rdata.divisor})
+                                       : WEIGHT_W'(func_sum);
+  assign func_stale = (charge_rdata.divisor != weight_or_one(cfg.func_weight[win]));
+
+  assign cls_charge = class_charge[bank][cls];
+  assign cls_start = class_far[cls] ? class_vtime : class_tag[cls];
+  assign cls_residue = (class_residue[cls] < cls_charge.divisor) ? class_residue[cls] : '0;
+  assign cls_sum = {1'b0, cls_residue} + {1'b0, cls_charge.rem};
+  assign cls_carry = (cls_sum >= {1'b0, cls_charge.divisor});
+  assign cls_stale = cls_weighted && (cls_charge.divisor != weight_or_one(cfg.class_weight[cls]));
+
+  assign credit_next = credit_clamp((CREDIT_W + 2)'(credit_rd) + QUANTUM_WIDE);
+
+  // Results registered for the write cycle
+  logic                   w_stale;
+  logic    [  QIDX_W-1:0] w_qid;
+  logic    [   TAG_W-1:0] w_tag;
+  logic    [   TAG_W-1:0] w_vtime;
+  logic    [WEIGHT_W-1:0] w_residue;
+  logic    [   TAG_W-1:0] w_class_tag;
+  logic    [   TAG_W-1:0] w_class_vtime;
+  logic    [WEIGHT_W-1:0] w_class_residue;
+  credit_t                w_credit;
+  logic                   w_grant;
+
+  always_ff @(posedge clk) begin
+    if (state == DEC_READ) begin
+      w_stale <= func_stale || cls_stale;
+      w_qid <= read_qid;
+      w_tag <= func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
+      w_vtime <= func_lead[TAG_W-1] ? cls_vtime : func_start;
+      w_residue <= func_residue_next;
+      w_class_tag <= cls_start + TAG_W'(cls_charge.quo) + TAG_W'(cls_carry);
+      w_class_vtime <= class_behind[cls] ? class_vtime : cls_start;
+      w_class_residue <= cls_carry ? WEIGHT_W'(cls_sum - {1'b0, cls_charge.divisor})
+                                   : WEIGHT_W'(cls_sum);
+      w_credit <= credit_next;
+      w_grant <= (credit_next > 0);
+    end
+  end
+
+  logic dec_write;
+  logic dec_repair;  // a charge did not match its active weight
+
+  assign dec_write  = (state == DEC_WRITE) && !w_stale;
+  assign dec_repair = (state == DEC_WRITE) && w_stale;
+
+  // STATE TRANSITIONS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= DEC_IDLE;
+      settle       <= '0;
+      cls          <= '0;
+      cls_weighted <= 1'b0;
+      win          <= '0;
+      wait_qid     <= '0;
+    end else begin
+      if (settle != '0) settle <= settle - 1'b1;
+
+      case (state)
+        DEC_IDLE: begin
+          if (dec_go && (|strict_avail)) begin
+            cls          <= highest_class(strict_avail);
+            cls_weighted <= 1'b0;
+            state        <= DEC_KEYS;
+          end else if (dec_go && (|weighted_avail) && class_fast_found) begin
+            cls          <= class_fast_index;
+            cls_weighted <= 1'b1;
+            state        <= DEC_KEYS;
+          end else if (class_launch) begin
+            state <= DEC_CLASS;
+          end
+        end
+
+        DEC_CLASS: begin
+          if (class_sel_valid) begin
+            if (class_sel_found && class_live[class_sel_index] && !class_strict[class_sel_index]) begin
+              cls          <= class_sel_index;
+              cls_weighted <= 1'b1;
+              state        <= DEC_KEYS;
+            end else begin
+              state <= DEC_IDLE;
+            end
+          end
+        end
+
+        DEC_KEYS: state <= DEC_LAUNCH;
+
+        DEC_LAUNCH: begin
+          if (pick_take) begin
+            win   <= pick_func;
+            state <= DEC_READ;
+          end else if (pick_wait) begin
+            wait_qid <= pick_qid;
+            state    <= DEC_WAIT;
+          end else if (func_launch) begin
+            state <= DEC_FUNC;
+          end else begin
+            state <= DEC_IDLE;
+          end
+        end
+
+        DEC_FUNC: begin
+          if (pick_take) begin
+            win   <= pick_func;
+            state <= DEC_READ;
+          end else if (pick_wait) begin
+            wait_qid <= pick_qid;
+            state    <= DEC_WAIT;
+          end else if (func_sel_valid) begin
+            state <= DEC_IDLE;
+          end
+        end
+
+        DEC_READ: state <= DEC_WRITE;
+
+        DEC_WRITE: begin
+          settle <= SETTLE_W'(SETTLE);
+          state  <= DEC_IDLE;
+        end
+
+        // The search starts again once the grant is done.
+        DEC_WAIT: begin
+          if (!busy[wait_qid]) begin
+            settle <= SETTLE_W'(SETTLE);
+            state  <= DEC_IDLE;
+          end
+        end
+
+        default: state <= DEC_IDLE;
+      endcase
+    end
+  end
+
+  // TAGS AND VIRTUAL TIMES
+  // One class column per cycle is swept, and a tag behind its class's virtual
+  // time, or of a function in FLR, is raised to it. Virtual time moves by at most
+  // one charge per decision, so tags never fall half the range behind.
+  logic [CIDX_W-1:0] sweep_class;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_class <= '0;
+    else sweep_class <= (sweep_class == LAST_CLASS) ? '0 : sweep_class + 1'b1;
+  end
+
+  logic [NF-1:0] sweep_raise;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) begin
+      logic [TAG_W-1:0] lead;
+      lead = tag[f*NC+32'(sweep_class)] - vtime[sweep_class];
+      sweep_raise[f] = flr[f] || (lead[TAG_W-1] && !lead[TAG_W-2])
+          || (lead[TAG_W-1] && !(func_ok[f] && q_nonempty[f*NC+32'(sweep_class)]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < NQ; q++) tag[q] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        for (int unsigned c = 0; c < NC; c++) begin
+          if (dec_write && (w_qid == QIDX_W'(f * NC + c))) begin
+            tag[f*NC+c] <= w_tag;
+          end else if ((sweep_class == CIDX_W'(c)) && sweep_raise[f]) begin
+            tag[f*NC+c] <= vtime[c];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vtime  <= '0;
+      rr_ptr <= '0;
+    end else if (dec_write) begin
+      vtime[cls]  <= w_vtime;
+      rr_ptr[cls] <= (win == LAST_FUNC) ? '0 : win + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_tag     <= '0;
+      class_vtime   <= '0;
+      class_residue <= '0;
+      class_rr_ptr  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NC; c++) begin
+        if (dec_write && cls_weighted && (cls == CIDX_W'(c))) begin
+          class_tag[c]     <= w_class_tag;
+          class_residue[c] <= w_class_residue;
+        end else if (class_far[c] || (class_behind[c] && !class_elig_q[c])) begin
+          class_tag[c] <= class_vtime;
+        end
+      end
+      if (dec_write && cls_weighted) begin
+        class_vtime  <= w_class_vtime;
+        class_rr_ptr <= (cls == LAST_CLASS) ? '0 : cls + 1'b1;
+      end
+    end
+  end
+
+  assign residue_we    = dec_write || clear_on;
+  assign residue_waddr = clear_on ? clear_qid : w_qid;
+  assign residue_wdata = clear_on ? '0 : w_residue;
+
+  // GRANT
+  pend_t pend_in;
+  logic [$clog2(GRANT_DEPTH+2)-1:0] pend_count;
+  pend_t pend_head;
+  logic pend_avail;
+  logic pend_ready;
+  logic done_q_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  done_t done_q;  // frame count not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= 1'b0;
+    end else if (dec_write && w_grant) begin
+      grant_valid_q <= 1'b1;
+    end else if (grant_ready) begin
+      grant_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_write && w_grant) begin
+      grant_q.qid    <= QUEUE_W'(w_qid);
+      grant_q.credit <= w_credit;
+      grant_q.desc   <= '1;
+      grant_q.cont   <= 1'b0;
+    end
+  end
+
+  assign pend_in     = '{qid: QIDX_W'(grant_q.qid), credit: grant_q.credit};
+  assign grant_valid = grant_valid_q;
+  assign grant       = grant_q;
+
+  // One entry more than the queue manager holds, because dones are registered.
+  hum_fifo #(
+      .DEPTH (GRANT_DEPTH + 1),
+      .data_t(pend_t)
+  ) u_pend (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_valid_q && grant_ready),
+      .in_ready (pend_ready),
+      .in_data  (pend_in),
+      .out_valid(pend_avail),
+      .out_ready(done_q_valid),
+      .out_data (pend_head),
+      .count    (pend_count)
+  );
+
+  // DONES AND BYTE CREDIT
+  // A done is registered before it is applied. The spent credit is written back,
+  // and a positive credit is cleared unless the grant stopped for lack of it.
+  logic signed [CREDIT_W+1:0] done_left;
+  credit_t                    done_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_q_valid <= 1'b0;
+    else done_q_valid <= done_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) done_q <= done;
+  end
+
+  assign done_left = (CREDIT_W + 2)'(pend_head.credit) - (CREDIT_W + 2)'({1'b0, done_q.bytes});
+  assign done_credit = ((done_q.reason != GRANT_CREDIT) && (done_left > 0)) ? '0 : credit_clamp(
+      done_left
+  );
+
+  // A decision's credit write waits for a cycle without a done.
+  logic                 hold_valid;
+  logic    [QIDX_W-1:0] hold_qid;
+  credit_t              hold_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (dec_write && !w_grant) begin
+      hold_valid <= 1'b1;
+    end else if (!done_q_valid) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_write && !w_grant) begin
+      hold_qid    <= w_qid;
+      hold_credit <= w_credit;
+    end
+  end
+
+  assign credit_hold = hold_valid;
+  assign credit_we = clear_on || done_q_valid || hold_valid;
+  assign credit_waddr = clear_on ? clear_qid : (done_q_valid ? pend_head.qid : hold_qid);
+  assign credit_wdata = clear_on ? '0 : (done_q_valid ? done_credit : hold_credit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (dec_write && w_grant && (w_qid == QIDX_W'(q))) busy[q] <= 1'b1;
+        else if (done_q_valid && (pend_head.qid == QIDX_W'(q))) busy[q] <= 1'b0;
+      end
+    end
+  end
+
+  // CHARGE TABLES AND COMMIT
+  // After reset the active bank is filled from the active weights, and the
+  // credit and residue RAMs are cleared, before the first decision. A commit request fills the other bank from the shadow
+  // weights while decisions go on, and the banks swap at the commit. A decision
+  // whose charge does not match its active weight, because a shadow weight was
+  // written during the commit, is dropped and the active bank is divided again.
+  localparam int unsigned ENTRIES = NF + NC;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+
+  logic                              div_start;
+  logic                              div_busy;
+  logic                              div_on;  // a sweep was started and has not ended
+  logic                              div_shadow;  // the sweep divides the shadow weights
+  logic                              div_bank;  // bank the sweep writes
+  logic                              div_end;
+  logic [ ENTRIES-1:0][WEIGHT_W-1:0] div_weight;
+  logic                              upd_valid;
+  logic [ ENTRY_W-1:0]               upd_entry;
+  logic [   QUO_W-1:0]               upd_quo;
+  logic [WEIGHT_W-1:0]               upd_rem;
+  logic [WEIGHT_W-1:0]               upd_divisor;
+  logic                              need_active;  // the active bank must be divided
+  logic                              commit_ready;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) begin
+      div_weight[f] = div_shadow ? cfg_shadow.func_weight[f] : cfg.func_weight[f];
+    end
+    for (int unsigned c = 0; c < NC; c++) begin
+      div_weight[NF+c] = div_shadow ? cfg_shadow.class_weight[c] : cfg.class_weight[c];
+    end
+  end
+
+  assign div_end   = div_on && !div_busy;
+  assign div_start = !div_on && (need_active || (commit_req && !commit_ready && !cfg_commit));
+
+  hum_tx_port_sched_div #(
+      .CFG(CFG)
+  ) u_div (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (div_start),
+      .weight    (div_weight),
+      .busy      (div_busy),
+      .upd_valid (upd_valid),
+      .upd_entry (upd_entry),
+      .upd_quo   (upd_quo),
+      .upd_rem   (upd_rem),
+      .upd_weight(upd_divisor)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_on       <= 1'b0;
+      div_shadow   <= 1'b0;
+      div_bank     <= 1'b0;
+      need_active  <= 1'b1;
+      commit_ready <= 1'b0;
+      commit_ack   <= 1'b0;
+      init_done    <= 1'b0;
+      bank         <= 1'b0;
+    end else begin
+      if (div_start) begin
+        div_on      <= 1'b1;
+        div_shadow  <= !need_active;
+        div_bank    <= need_active ? bank : !bank;
+        need_active <= 1'b0;
+      end else if (div_end) begin
+        div_on <= 1'b0;
+        if (div_shadow) commit_ready <= commit_req;
+      end
+      if (!div_on && !div_shadow && !clear_on && !need_active) begin
+        init_done <= 1'b1;
+      end
+      if (dec_repair) need_active <= 1'b1;
+
+      if (cfg_commit) begin
+        bank         <= !bank;
+        commit_ready <= 1'b0;
+      end else if (!commit_req) begin
+        commit_ready <= 1'b0;
+      end
+      commit_ack <= commit_req && commit_ready && !cfg_commit;
+    end
+  end
+
+  assign charge_we = upd_valid && (upd_entry < ENTRY_W'(NF));
+  assign charge_waddr = div_bank ? CHARGE_AW'(upd_entry) + CHARGE_AW'(NF) : CHARGE_AW'(upd_entry);
+  assign charge_wdata = '{quo: upd_quo, rem: upd_rem, divisor: upd_divisor};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_charge <= '0;
+    end else if (upd_valid && (upd_entry >= ENTRY_W'(NF))) begin
+      class_charge[div_bank][CIDX_W'(upd_entry-ENTRY_W'(NF))] <= '{
+          quo: upd_quo,
+          rem: upd_rem,
+          divisor: upd_divisor
+      };
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_grant_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
+
+  a_grant_credit_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> (grant.credit > 0));
+
+  a_grant_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !grant.cont);
+
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH));
+
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> pend_avail);
+
+  a_done_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_q_valid |-> (QIDX_W'(done_q.qid) == pend_head.qid));
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> busy[pend_head.qid]);
+
+  a_grant_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_write && w_grant) |-> !busy[w_qid]);
+
+  a_pick_class_not_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !pause_rx[cls]);
+
+  a_pick_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> bound[pick_func]);
+
+  a_strict_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state == DEC_IDLE) && dec_go && (|strict_avail)) |=> !cls_weighted);
+
+  // No credit write meets the read of its own queue while the decision is open.
+  a_credit_no_meet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == DEC_READ) && credit_we |-> (credit_waddr != read_qid));
+
+  a_residue_no_meet :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !residue_we);
+
+  a_residue_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == DEC_READ) |-> (func_residue_next < charge_rdata.divisor));
+
+  a_charge_no_meet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take && charge_we |-> (charge_waddr != charge_raddr) || (div_bank == bank));
+
+  a_decide_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> init_done);
+
+  a_commit_ack_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_ack |-> !div_on || !div_shadow);
+`endif
+
+endmodule
