@@ -49,8 +49,6 @@ module hum_tx_port_sched
   localparam int unsigned CHARGE_DEPTH = 2 * NF;  // two banks of functions
   localparam int unsigned CHARGE_AW = $clog2(CHARGE_DEPTH);
   localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
-  localparam int unsigned SETTLE = 1;  // cycles for the class keys to follow a decision
-  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
   localparam sel_cfg_t SEL_FUNC = sel_cfg_tx_func(CFG);
   localparam logic [TAG_W-1:0] KEY_BASE = TAG_W'(1) << (TAG_W - 2);  // key of a tag at virtual time
   localparam sel_cfg_t SEL_CLASS = sel_cfg_tx_class(CFG);
@@ -75,15 +73,19 @@ module hum_tx_port_sched
   } pend_t;
 
   typedef enum logic [2:0] {
-    DEC_IDLE,    // pick a class
-    DEC_CLASS,   // class search in flight
-    DEC_KEYS,    // function keys of the chosen class
+    DEC_IDLE,    // wait for a class pick
+    DEC_KEYS,    // function keys of the picked class
     DEC_LAUNCH,  // function taken at virtual time, or search launched
     DEC_FUNC,    // function search in flight
     DEC_READ,    // charge, residue and credit reads return
     DEC_WRITE,   // tags, residue, credit and grant written
     DEC_WAIT     // the winner's queue still has a grant in flight
   } dec_state_e;
+
+  typedef enum logic {
+    CLASS_IDLE,
+    CLASS_SEARCH
+  } class_state_e;
 
   // Saturate a wide signed sum into a byte credit
   function automatic credit_t credit_clamp(input logic signed [CREDIT_W+1:0] value);
@@ -136,8 +138,7 @@ module hum_tx_port_sched
   // A queue with a grant in flight stays a candidate. When it wins, decisions
   // wait for its done instead of serving later tags first, which would cost a
   // heavily weighted queue its share. Candidates are registered per queue and
-  // then per class, so a decision waits SETTLE cycles before it trusts the class
-  // view again.
+  // then per class, and every pick is checked against the live flags.
   logic    [    NQ-1:0]               cand_q;
   logic    [    NC-1:0]               class_elig_q;
 
@@ -184,30 +185,35 @@ module hum_tx_port_sched
     end
   end
 
-  // DECISION STATE MACHINE
-  dec_state_e                state;
-  logic       [SETTLE_W-1:0] settle;
-  logic       [  CIDX_W-1:0] cls;  // chosen class
-  logic                      cls_weighted;
-  logic       [  FIDX_W-1:0] win;  // chosen function
-  logic                      grant_valid_q;
-  grant_t                    grant_q;
-  logic                      credit_hold;  // decision credit write waiting for the port
-  logic                      dec_go;
+  // CLASS PICKS
+  // Classes are picked one decision ahead of the function search, and a weighted
+  // class is charged at its pick, so the next class search can start while the
+  // function search of the last pick runs. A pick whose function search finds no
+  // queue keeps its charge, which only a class that stopped being backlogged
+  // can meet.
+  class_state_e              class_state;
+  logic                      pick_ready;  // a class pick waits for the function search
+  logic         [CIDX_W-1:0] pick_class;
+  logic                      pick_weighted;
+  logic                      pick_used;  // the function side takes the pick now
+  logic                      class_go;
 
-  logic       [      NC-1:0] strict_avail;
-  logic       [      NC-1:0] weighted_avail;
-  logic       [      NC-1:0] class_live;
+  logic         [    NC-1:0] strict_avail;
+  logic         [    NC-1:0] weighted_avail;
+  logic         [    NC-1:0] class_live;
   logic                      weighted_single;
-  logic       [      NC-1:0] class_fast_vec;
+  logic         [    NC-1:0] class_fast_vec;
   logic                      class_fast_found;
-  logic       [  CIDX_W-1:0] class_fast_index;
+  logic         [CIDX_W-1:0] class_fast_index;
   logic                      class_launch;
   logic                      class_sel_valid;
   logic                      class_sel_found;
-  logic       [  CIDX_W-1:0] class_sel_index;
+  logic         [CIDX_W-1:0] class_sel_index;
+  logic                      class_take;  // a weighted class is picked and charged now
+  logic         [CIDX_W-1:0] class_index;
+  logic                      class_repair;  // a class charge did not match its weight
 
-  assign dec_go = init_done && !grant_valid_q && !credit_hold && (settle == '0);
+  assign class_go = init_done && !pick_ready && (class_state == CLASS_IDLE);
   assign strict_avail = class_elig_q & class_strict;
   assign weighted_avail = class_elig_q & ~class_strict;
   assign class_live = class_elig_q & ~pause_rx;
@@ -219,8 +225,8 @@ module hum_tx_port_sched
     else if ((weighted_avail & class_behind_q) != '0) class_fast_vec = '0;
     else class_fast_vec = weighted_avail & class_zero_q;
   end
-  assign class_launch = (state == DEC_IDLE) && dec_go && !(|strict_avail) && (|weighted_avail)
-      && !class_fast_found;
+
+  assign class_launch = class_go && !(|strict_avail) && (|weighted_avail) && !class_fast_found;
 
   // A lone weighted class, or one at virtual time, is taken without a search.
   hum_ffs #(
@@ -246,12 +252,87 @@ module hum_tx_port_sched
       .out_index(class_sel_index)
   );
 
+  // Class charge, from flops, applied in the cycle of the pick
+  charge_t                class_charge_now;
+  logic    [   TAG_W-1:0] class_start;
+  logic    [WEIGHT_W-1:0] class_residue_now;
+  logic    [  WEIGHT_W:0] class_sum;
+  logic                   class_carry;
+  logic                   class_found;
+  logic                   class_stale;
+
+  assign class_found = (class_go && !(|strict_avail) && class_fast_found)
+      || ((class_state == CLASS_SEARCH) && class_sel_valid && class_sel_found
+          && class_live[class_sel_index] && !class_strict[class_sel_index]);
+  assign class_index = (class_state == CLASS_SEARCH) ? class_sel_index : class_fast_index;
+  assign class_charge_now = class_charge[bank][class_index];
+  assign class_stale = (class_charge_now.divisor != weight_or_one(cfg.class_weight[class_index]));
+  assign class_take = class_found && !class_stale;
+  assign class_repair = class_found && class_stale;
+  assign class_start = class_far[class_index] ? class_vtime : class_tag[class_index];
+  assign class_residue_now = (class_residue[class_index] < class_charge_now.divisor)
+      ? class_residue[class_index] : '0;
+  assign class_sum = {1'b0, class_residue_now} + {1'b0, class_charge_now.rem};
+  assign class_carry = (class_sum >= {1'b0, class_charge_now.divisor});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_state   <= CLASS_IDLE;
+      pick_ready    <= 1'b0;
+      pick_class    <= '0;
+      pick_weighted <= 1'b0;
+    end else begin
+      if (pick_used) pick_ready <= 1'b0;
+
+      case (class_state)
+        CLASS_IDLE: begin
+          if (class_go && (|strict_avail)) begin
+            pick_ready    <= 1'b1;
+            pick_class    <= highest_class(strict_avail);
+            pick_weighted <= 1'b0;
+          end else if (class_take) begin
+            pick_ready    <= 1'b1;
+            pick_class    <= class_index;
+            pick_weighted <= 1'b1;
+          end else if (class_launch) begin
+            class_state <= CLASS_SEARCH;
+          end
+        end
+
+        CLASS_SEARCH: begin
+          if (class_sel_valid) begin
+            class_state <= CLASS_IDLE;
+            if (class_take) begin
+              pick_ready    <= 1'b1;
+              pick_class    <= class_index;
+              pick_weighted <= 1'b1;
+            end
+          end
+        end
+
+        default: class_state <= CLASS_IDLE;
+      endcase
+    end
+  end
+
+  // FUNCTION DECISION STATE
+  dec_state_e state;
+  logic [CIDX_W-1:0] cls;  // class of the function search
+  logic [FIDX_W-1:0] win;  // chosen function
+  logic [1:0] retry;  // searches left in the class after one came back empty
+  logic [1:0] wait_free;  // the awaited grant has been done for two cycles
+  logic grant_valid_q;
+  grant_t grant_q;
+  logic hold_valid;  // decision credit write waiting for the port
+  logic [QIDX_W-1:0] hold_qid;
+  credit_t hold_credit;
+
   // FUNCTION KEYS OF THE CHOSEN CLASS
-  logic [   NF-1:0][TAG_W-1:0] func_key_q;
-  logic [   NF-1:0]            func_behind_q;
-  logic [   NF-1:0]            func_zero_q;
-  logic [   NF-1:0]            func_cand_q;
-  logic [TAG_W-1:0]            cls_vtime;
+  logic [NF-1:0][TAG_W-1:0] func_key_q;
+  logic [NF-1:0] func_behind_q;
+  logic [NF-1:0] func_zero_q;
+  logic [NF-1:0] func_cand_q;
+  logic [TAG_W-1:0] cls_vtime;
 
   assign cls_vtime = vtime[cls];
 
@@ -407,11 +488,16 @@ module hum_tx_port_sched
   // the old value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_fwd <= 1'b0;
-    else if (pick_take) credit_fwd <= credit_we && (credit_waddr == pick_qid);
+    else if (pick_take) begin
+      credit_fwd <= (credit_we && (credit_waddr == pick_qid)) || (hold_valid && (hold_qid == pick_qid));
+    end
   end
 
+  // A held credit write is newer than one written by a done in the same cycle.
   always_ff @(posedge clk) begin
-    if (pick_take) credit_fwd_data <= credit_wdata;
+    if (pick_take) begin
+      credit_fwd_data <= (hold_valid && (hold_qid == pick_qid)) ? hold_credit : credit_wdata;
+    end
   end
 
   assign credit_rd = credit_fwd ? credit_fwd_data : credit_rdata;
@@ -425,12 +511,6 @@ module hum_tx_port_sched
   logic                   func_carry;
   logic    [WEIGHT_W-1:0] func_residue_next;
   logic                   func_stale;
-  charge_t                cls_charge;
-  logic    [   TAG_W-1:0] cls_start;
-  logic    [WEIGHT_W-1:0] cls_residue;
-  logic    [  WEIGHT_W:0] cls_sum;
-  logic                   cls_carry;
-  logic                   cls_stale;
   credit_t                credit_next;
 
   // A residue left from another weight is dropped, which costs at most one unit.
@@ -444,13 +524,6 @@ module hum_tx_port_sched
                                        : WEIGHT_W'(func_sum);
   assign func_stale = (charge_rdata.divisor != weight_or_one(cfg.func_weight[win]));
 
-  assign cls_charge = class_charge[bank][cls];
-  assign cls_start = class_far[cls] ? class_vtime : class_tag[cls];
-  assign cls_residue = (class_residue[cls] < cls_charge.divisor) ? class_residue[cls] : '0;
-  assign cls_sum = {1'b0, cls_residue} + {1'b0, cls_charge.rem};
-  assign cls_carry = (cls_sum >= {1'b0, cls_charge.divisor});
-  assign cls_stale = cls_weighted && (cls_charge.divisor != weight_or_one(cfg.class_weight[cls]));
-
   assign credit_next = credit_clamp((CREDIT_W + 2)'(credit_rd) + QUANTUM_WIDE);
 
   // Results registered for the write cycle
@@ -459,76 +532,60 @@ module hum_tx_port_sched
   logic    [   TAG_W-1:0] w_tag;
   logic    [   TAG_W-1:0] w_vtime;
   logic    [WEIGHT_W-1:0] w_residue;
-  logic    [   TAG_W-1:0] w_class_tag;
-  logic    [   TAG_W-1:0] w_class_vtime;
-  logic    [WEIGHT_W-1:0] w_class_residue;
   credit_t                w_credit;
   logic                   w_grant;
 
   always_ff @(posedge clk) begin
     if (state == DEC_READ) begin
-      w_stale <= func_stale || cls_stale;
+      w_stale <= func_stale;
       w_qid <= read_qid;
       w_tag <= func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
       w_vtime <= func_lead[TAG_W-1] ? cls_vtime : func_start;
       w_residue <= func_residue_next;
-      w_class_tag <= cls_start + TAG_W'(cls_charge.quo) + TAG_W'(cls_carry);
-      w_class_vtime <= class_behind[cls] ? class_vtime : cls_start;
-      w_class_residue <= cls_carry ? WEIGHT_W'(cls_sum - {1'b0, cls_charge.divisor})
-                                   : WEIGHT_W'(cls_sum);
       w_credit <= credit_next;
       w_grant <= (credit_next > 0);
     end
   end
 
+  // The write waits while the grant register or the credit hold is taken.
+  logic dec_ready;
   logic dec_write;
-  logic dec_repair;  // a charge did not match its active weight
+  logic dec_repair;  // a function charge did not match its active weight
+  logic search_empty;  // the search of the class came back without a live winner
 
-  assign dec_write  = (state == DEC_WRITE) && !w_stale;
+  assign dec_ready = w_grant ? (!grant_valid_q || grant_ready) : !hold_valid;
+  assign dec_write = (state == DEC_WRITE) && !w_stale && dec_ready;
   assign dec_repair = (state == DEC_WRITE) && w_stale;
+  assign pick_used = pick_ready && ((state == DEC_IDLE)
+      || ((state == DEC_WRITE) && (w_stale || dec_ready)));
+  assign search_empty = ((state == DEC_LAUNCH) && !pick_take && !pick_wait && !func_launch)
+      || ((state == DEC_FUNC) && func_sel_valid && !pick_take && !pick_wait);
 
   // STATE TRANSITIONS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= DEC_IDLE;
-      settle       <= '0;
-      cls          <= '0;
-      cls_weighted <= 1'b0;
-      win          <= '0;
-      wait_qid     <= '0;
+      state     <= DEC_IDLE;
+      cls       <= '0;
+      win       <= '0;
+      wait_qid  <= '0;
+      retry     <= '0;
+      wait_free <= '0;
     end else begin
-      if (settle != '0) settle <= settle - 1'b1;
+      wait_free <= {wait_free[0], !busy[wait_qid]};
+
+      if (pick_used) begin
+        cls   <= pick_class;
+        retry <= 2'd3;
+      end
 
       case (state)
         DEC_IDLE: begin
-          if (dec_go && (|strict_avail)) begin
-            cls          <= highest_class(strict_avail);
-            cls_weighted <= 1'b0;
-            state        <= DEC_KEYS;
-          end else if (dec_go && (|weighted_avail) && class_fast_found) begin
-            cls          <= class_fast_index;
-            cls_weighted <= 1'b1;
-            state        <= DEC_KEYS;
-          end else if (class_launch) begin
-            state <= DEC_CLASS;
-          end
-        end
-
-        DEC_CLASS: begin
-          if (class_sel_valid) begin
-            if (class_sel_found && class_live[class_sel_index] && !class_strict[class_sel_index]) begin
-              cls          <= class_sel_index;
-              cls_weighted <= 1'b1;
-              state        <= DEC_KEYS;
-            end else begin
-              state <= DEC_IDLE;
-            end
-          end
+          if (pick_used) state <= DEC_KEYS;
         end
 
         DEC_KEYS: state <= DEC_LAUNCH;
 
-        DEC_LAUNCH: begin
+        DEC_LAUNCH, DEC_FUNC: begin
           if (pick_take) begin
             win   <= pick_func;
             state <= DEC_READ;
@@ -537,36 +594,29 @@ module hum_tx_port_sched
             state    <= DEC_WAIT;
           end else if (func_launch) begin
             state <= DEC_FUNC;
-          end else begin
-            state <= DEC_IDLE;
-          end
-        end
-
-        DEC_FUNC: begin
-          if (pick_take) begin
-            win   <= pick_func;
-            state <= DEC_READ;
-          end else if (pick_wait) begin
-            wait_qid <= pick_qid;
-            state    <= DEC_WAIT;
-          end else if (func_sel_valid) begin
-            state <= DEC_IDLE;
+          end else if (search_empty) begin
+            // Candidates are registered, so a class that is still live is tried
+            // again a few times before its pick is dropped.
+            if (class_live[cls] && (retry != '0)) begin
+              retry <= retry - 1'b1;
+              state <= DEC_KEYS;
+            end else begin
+              state <= DEC_IDLE;
+            end
           end
         end
 
         DEC_READ: state <= DEC_WRITE;
 
         DEC_WRITE: begin
-          settle <= SETTLE_W'(SETTLE);
-          state  <= DEC_IDLE;
+          if (pick_used) state <= DEC_KEYS;
+          else if (w_stale || dec_ready) state <= DEC_IDLE;
         end
 
-        // The search starts again once the grant is done.
+        // The class is searched again once the awaited grant is done and the
+        // queue's flags have followed it.
         DEC_WAIT: begin
-          if (!busy[wait_qid]) begin
-            settle <= SETTLE_W'(SETTLE);
-            state  <= DEC_IDLE;
-          end
+          if (wait_free == 2'b11) state <= DEC_KEYS;
         end
 
         default: state <= DEC_IDLE;
@@ -630,16 +680,17 @@ module hum_tx_port_sched
       class_rr_ptr  <= '0;
     end else begin
       for (int unsigned c = 0; c < NC; c++) begin
-        if (dec_write && cls_weighted && (cls == CIDX_W'(c))) begin
-          class_tag[c]     <= w_class_tag;
-          class_residue[c] <= w_class_residue;
+        if (class_take && (class_index == CIDX_W'(c))) begin
+          class_tag[c] <= class_start + TAG_W'(class_charge_now.quo) + TAG_W'(class_carry);
+          class_residue[c] <= class_carry
+              ? WEIGHT_W'(class_sum - {1'b0, class_charge_now.divisor}) : WEIGHT_W'(class_sum);
         end else if (class_far[c] || (class_behind[c] && !class_elig_q[c])) begin
           class_tag[c] <= class_vtime;
         end
       end
-      if (dec_write && cls_weighted) begin
-        class_vtime  <= w_class_vtime;
-        class_rr_ptr <= (cls == LAST_CLASS) ? '0 : cls + 1'b1;
+      if (class_take) begin
+        class_vtime  <= class_behind[class_index] ? class_vtime : class_start;
+        class_rr_ptr <= (class_index == LAST_CLASS) ? '0 : class_index + 1'b1;
       end
     end
   end
@@ -719,9 +770,6 @@ module hum_tx_port_sched
   );
 
   // A decision's credit write waits for a cycle without a done.
-  logic                 hold_valid;
-  logic    [QIDX_W-1:0] hold_qid;
-  credit_t              hold_credit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -740,7 +788,6 @@ module hum_tx_port_sched
     end
   end
 
-  assign credit_hold = hold_valid;
   assign credit_we = clear_on || done_q_valid || hold_valid;
   assign credit_waddr = clear_on ? clear_qid : (done_q_valid ? pend_head.qid : hold_qid);
   assign credit_wdata = clear_on ? '0 : (done_q_valid ? done_credit : hold_credit);
@@ -830,7 +877,7 @@ module hum_tx_port_sched
       if (!div_on && !div_shadow && !clear_on && !need_active) begin
         init_done <= 1'b1;
       end
-      if (dec_repair) need_active <= 1'b1;
+      if (dec_repair || class_repair) need_active <= 1'b1;
 
       if (cfg_commit) begin
         bank         <= !bank;
@@ -897,7 +944,13 @@ module hum_tx_port_sched
 
   a_strict_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((state == DEC_IDLE) && dec_go && (|strict_avail)) |=> !cls_weighted);
+      (class_go && (|strict_avail)) |=> pick_ready && !pick_weighted);
+
+  a_pick_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_ready && !pick_used |=> pick_ready && $stable(
+      pick_class
+  ));
 
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :

@@ -90,6 +90,7 @@ class Env:
         self.arrival = None  # callable per cycle for open-loop traffic
         self.head_started = False
         self.fetched_funcs = set()
+        self.state_counts = None
         self.idle_cycles = []  # cycles the port idled with frames queued
         self.model_flags = None
 
@@ -192,6 +193,9 @@ class Env:
 
         if int(dut.u_sched.dec_write.value):
             self.decisions.append((self.cycle, int(dut.u_sched.w_qid.value)))
+        if self.state_counts is not None:
+            st = int(dut.u_sched.state.value)
+            self.state_counts[st] = self.state_counts.get(st, 0) + 1
         if self.token_model is not None:
             self.check_tokens()
 
@@ -388,7 +392,7 @@ def read_tags(dut):
 
 async def quiet_tags(env):
     # Read between decisions so the tags and the recorded decisions agree.
-    while int(env.dut.u_sched.state.value) in (5, 6):
+    while int(env.dut.u_sched.state.value) in (4, 5):
         await FallingEdge(env.dut.clk)
     return read_tags(env.dut), len(env.decisions)
 
@@ -520,6 +524,7 @@ async def decision_rate(dut):
             state["next"] += per_frame
 
     await env.start()
+    env.state_counts = {}
     state["next"] = Fraction(env.cycle)
     env.arrival = arrivals
     total = 100000 if not LARGE else 40000
@@ -533,6 +538,7 @@ async def decision_rate(dut):
     decisions = sum(1 for c, _ in env.decisions if c >= half)
     quarter = len(held) // 4
     idle = sum(1 for c in env.idle_cycles if c >= half)
+    dut._log.info("cycles by decision state: %s", sorted(env.state_counts.items()))
     dut._log.info("port: %.4f frames per cycle (line rate %.4f), %.4f decisions per cycle, "
                   "%.2f frames per decision, queued frames by quarter %s, port idle with "
                   "frames queued %d cycles in the second half", rate, float(1 / per_frame),
