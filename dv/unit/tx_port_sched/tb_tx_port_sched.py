@@ -90,6 +90,9 @@ class Env:
         self.arrival = None  # callable per cycle for open-loop traffic
         self.head_started = False
         self.fetched_funcs = set()
+        self.snapshot = None
+        self.snapshot_wanted = False
+        self.prev_state = 0
         self.state_counts = None
         self.idle_cycles = []  # cycles the port idled with frames queued
         self.model_flags = None
@@ -191,8 +194,15 @@ class Env:
         dut.fetch_valid.value = 0
         dut.drop_valid.value = 0
 
-        if int(dut.u_sched.dec_write.value):
-            self.decisions.append((self.cycle, int(dut.u_sched.w_qid.value)))
+        # A decision is written at the edge where the state leaves its write stage,
+        # because the grant handshake that lets it go is driven here.
+        state = int(dut.u_sched.state.value)
+        if self.prev_state == 5 and state != 5 and not int(dut.u_sched.w_stale.value):
+            self.decisions.append((self.cycle - 1, int(dut.u_sched.w_qid.value)))
+        self.prev_state = state
+        if self.snapshot_wanted and state not in (4, 5):
+            self.snapshot = (read_tags(dut), len(self.decisions))
+            self.snapshot_wanted = False
         if self.state_counts is not None:
             st = int(dut.u_sched.state.value)
             self.state_counts[st] = self.state_counts.get(st, 0) + 1
@@ -391,10 +401,13 @@ def read_tags(dut):
 
 
 async def quiet_tags(env):
-    # Read between decisions so the tags and the recorded decisions agree.
-    while int(env.dut.u_sched.state.value) in (4, 5):
+    """Tags and the count of recorded decisions, taken together by the cycle model
+    between decisions."""
+    env.snapshot = None
+    env.snapshot_wanted = True
+    while env.snapshot is None:
         await FallingEdge(env.dut.clk)
-    return read_tags(env.dut), len(env.decisions)
+    return env.snapshot
 
 
 @cocotb.test()
