@@ -28,6 +28,7 @@ module hum_tx_port_sched
     input logic [NQ-1:0] q_nonempty,
     input logic [NF-1:0] func_on,     // enabled and not stopped
     input logic [NF-1:0] send_ok,     // tokens not negative
+    input logic [NF-1:0] send_full,   // tokens for a whole quantum
     input logic [NF-1:0] flr,
     input logic [NC-1:0] pause_rx,
 
@@ -542,7 +543,9 @@ module hum_tx_port_sched
       w_tag <= func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
       w_vtime <= func_lead[TAG_W-1] ? cls_vtime : func_start;
       w_residue <= func_residue_next;
-      w_credit <= credit_next;
+      // A function short of a quantum of tokens is granted one frame, so it sends
+      // at most one frame past its tokens. Its unused credit is dropped.
+      w_credit <= ((credit_next > 0) && !send_full[win]) ? credit_t'(1) : credit_next;
       w_grant <= (credit_next > 0);
     end
   end

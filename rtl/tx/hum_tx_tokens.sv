@@ -32,8 +32,9 @@ module hum_tx_tokens
     input fetch_t drop,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [NF-1:0] send_ok,  // tokens not negative, or no limit
-    output logic [NF-1:0] fetch_ok  // tokens less unsent bytes not negative, or no limit
+    output logic [NF-1:0] send_ok,    // tokens not negative, or no limit
+    output logic [NF-1:0] send_full,  // tokens for a whole quantum, or no limit
+    output logic [NF-1:0] fetch_ok    // tokens less unsent bytes not negative, or no limit
 );
 
   localparam int unsigned FIDX_W = $clog2(NF);
@@ -199,12 +200,14 @@ module hum_tx_tokens
   // FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      send_ok  <= '1;
-      fetch_ok <= '1;
+      send_ok   <= '1;
+      send_full <= '1;
+      fetch_ok  <= '1;
     end else begin
       for (int unsigned f = 0; f < NF; f++) begin
-        send_ok[f]  <= unlimited[f] || !tokens[f][TOKEN_W-1];
-        fetch_ok[f] <= unlimited[f] || fetch_fits[f];
+        send_ok[f]   <= unlimited[f] || !tokens[f][TOKEN_W-1];
+        send_full[f] <= unlimited[f] || (tokens[f] >= token_t'(QUANTUM_BYTES));
+        fetch_ok[f]  <= unlimited[f] || fetch_fits[f];
       end
     end
   end

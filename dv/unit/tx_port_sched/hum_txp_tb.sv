@@ -59,6 +59,7 @@ module hum_txp_tb #(
     input logic [ hum_pkg::LEN_W-1:0] drop_len,
 
     output logic [NF-1:0] send_ok,
+    output logic [NF-1:0] send_full,
     output logic [NF-1:0] fetch_ok
 );
 
@@ -126,6 +127,7 @@ module hum_txp_tb #(
       .q_nonempty (q_nonempty),
       .func_on    (func_on),
       .send_ok    (send_ok),
+      .send_full  (send_full),
       .flr        (flr),
       .pause_rx   (pause_rx),
       .grant_valid(grant_valid),
@@ -151,6 +153,7 @@ module hum_txp_tb #(
       .drop_valid (drop_valid),
       .drop       (drop),
       .send_ok    (send_ok),
+      .send_full  (send_full),
       .fetch_ok   (fetch_ok)
   );
 

@@ -351,17 +351,15 @@ class Env:
                     self.token_model.tokens[f] = tok
                     self.token_model.unsent[f] = uns
             # Flags are registered from the counts, so they show the previous state.
-            send = int(dut.send_ok.value)
-            fetch = int(dut.fetch_ok.value)
-            if self.model_flags is not None:
-                want_send, want_fetch = self.model_flags
-                if send != want_send or fetch != want_fetch:
-                    self.errors.append(f"cycle {self.cycle}: send_ok {send:x} fetch_ok {fetch:x},"
-                                       f" model {want_send:x} {want_fetch:x}")
+            seen = (int(dut.send_ok.value), int(dut.send_full.value), int(dut.fetch_ok.value))
+            if self.model_flags is not None and seen != self.model_flags:
+                self.errors.append(f"cycle {self.cycle}: send_ok, send_full, fetch_ok "
+                                   f"{[hex(v) for v in seen]}, model "
+                                   f"{[hex(v) for v in self.model_flags]}")
             model = self.token_model
-            self.model_flags = (
-                sum(int(model.send_ok(f, self.rates)) << f for f in range(NF)),
-                sum(int(model.fetch_ok(f, self.rates)) << f for f in range(NF)))
+            self.model_flags = tuple(
+                sum(int(check(f, self.rates)) << f for f in range(NF))
+                for check in (model.send_ok, model.send_full, model.fetch_ok))
 
     def check_errors(self):
         assert not self.errors, "\n".join(self.errors[:10])
@@ -583,19 +581,19 @@ async def token_buckets(dut):
     env.token_model = TokenModel(NF)
     env.fetched_funcs = set(limited)
     env.feed(free, 0, repeat(1500))
-    fetched = {f: 0 for f in limited}
+    sizes = random.Random(22)
+    pending = {f: 0 for f in limited}  # fetches queued but not yet issued
 
     def fetches(env):
-        # The fetch scheduler model keeps one doorbell per limited function and
-        # fetches only while the bucket allows it.
+        # The fetch scheduler model keeps up to four frames of mixed sizes per
+        # limited function and fetches only while the bucket allows it.
         ok = int(env.dut.fetch_ok.value)
         for f in limited:
-            if ok >> f & 1 and not env.queues[env.qid(f, 0)] and fetched[f] == 0:
-                env.fetches.append((f, MAX_FRAME, 0))
-                fetched[f] = 1
-        for f in limited:
-            if fetched[f] and env.queues[env.qid(f, 0)]:
-                fetched[f] = 0
+            if pending[f]:
+                pending[f] -= sum(1 for c, ff, _ in env.fetch_log[-1:] if ff == f and c == env.cycle)
+            if ok >> f & 1 and len(env.queues[env.qid(f, 0)]) + pending[f] < 4 and not pending[f]:
+                env.fetches.append((f, sizes.choice([64, 1500, MAX_FRAME]), 0))
+                pending[f] += 1
 
     env.arrival = fetches
     await env.start()
@@ -608,7 +606,7 @@ async def token_buckets(dut):
     worst = 0
     for f in limited:
         sent = sum(length for c, ff, length in env.deq_log if ff == f)
-        limit = refill_limit(rates[f], period, env.cycle, bursts[f])
+        limit = refill_limit(rates[f], period, env.cycle)
         worst = max(worst, sent / limit)
         assert sent <= limit, f"function {f} sent {sent} bytes, limit {limit}"
     capacity = float(LINK_BYTES_PER_CYCLE) * (env.cycle - half)
@@ -616,7 +614,7 @@ async def token_buckets(dut):
     limited_wire = wire([s for s in env.starts if s[0] >= half and s[1] // NC != free])
     free_wire = wire([s for s in env.starts if s[0] >= half and s[1] // NC == free])
     share = free_wire / (capacity - limited_wire)
-    dut._log.info("%d limited functions over %d cycles: largest use of rate and burst %.3f, "
+    dut._log.info("%d limited functions over %d cycles: at most %.3f of the token limit, "
                   "unlimited function %.4f of what they left", len(limited), elapsed, worst, share)
     assert share >= 0.98, f"unlimited function got {share:.4f} of the capacity left to it"
 

@@ -99,10 +99,14 @@ class TokenModel:
     def send_ok(self, f, rate):
         return rate[f] == 0 or self.tokens[f] >= 0
 
+    def send_full(self, f, rate):
+        return rate[f] == 0 or self.tokens[f] >= QUANTUM
+
     def fetch_ok(self, f, rate):
         return rate[f] == 0 or self.tokens[f] - self.unsent[f] >= 0
 
 
-def refill_limit(rate, period, cycles, burst):
-    """Most bytes a limited function may send in CYCLES from an empty bucket."""
-    return rate * (cycles // period + 1) + burst
+def refill_limit(rate, period, cycles):
+    """Most bytes a limited function may send in CYCLES from an empty bucket: the
+    refills, and one frame sent while its tokens were not negative."""
+    return rate * (cycles // period + 1) + MAX_FRAME
