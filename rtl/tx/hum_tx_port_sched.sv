@@ -78,10 +78,15 @@ module hum_tx_port_sched
     DEC_KEYS,    // function keys of the picked class
     DEC_LAUNCH,  // function taken at virtual time, or search launched
     DEC_FUNC,    // function search in flight
-    DEC_READ,    // charge, residue and credit reads return
-    DEC_WRITE,   // tags, residue, credit and grant written
+    DEC_HOLD,    // winner waits for the write stage
     DEC_WAIT     // the winner's queue still has a grant in flight
   } dec_state_e;
+
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_READ,  // charge, residue and credit reads return
+    WR_WRITE  // tags, residue, credit and grant written
+  } write_state_e;
 
   typedef enum logic {
     CLASS_IDLE,
@@ -317,13 +322,24 @@ module hum_tx_port_sched
   end
 
   // FUNCTION DECISION STATE
+  // The search of the next decision runs while the last one is charged and
+  // written. Its keys still hold the last winner's old tag, so a search won by
+  // the queue being written waits and runs again, like one won by a queue whose
+  // grant is in flight.
   dec_state_e state;
   logic [CIDX_W-1:0] cls;  // class of the function search
-  logic [FIDX_W-1:0] win;  // chosen function
+  logic [FIDX_W-1:0] hold_func;  // winner waiting for the write stage
   logic [1:0] retry;  // searches left in the class after one came back empty
   logic [1:0] wait_free;  // the awaited grant has been done for two cycles
-  logic grant_valid_q;
-  grant_t grant_q;
+  write_state_e write_state;
+  logic [CIDX_W-1:0] write_class;
+  logic [FIDX_W-1:0] win;  // function being charged and written
+  logic write_same;  // the winner is the queue being written
+  logic wait_write;  // the wait is for the write stage, not for a done
+  logic keys_stale;  // the keys hold the old tag of the function then being written
+  logic [FIDX_W-1:0] keys_stale_func;
+  logic [QIDX_W-1:0] read_qid;  // queue being written
+  logic write_free;  // the write stage takes a winner now
   logic hold_valid;  // decision credit write waiting for the port
   logic [QIDX_W-1:0] hold_qid;
   credit_t hold_credit;
@@ -350,9 +366,21 @@ module hum_tx_port_sched
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keys_stale      <= 1'b0;
+      keys_stale_func <= '0;
+    end else if (state == DEC_KEYS) begin
+      keys_stale      <= (write_state != WR_IDLE) && (write_class == cls);
+      keys_stale_func <= win;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) func_cand_q <= '0;
     else if (state == DEC_KEYS) begin
-      for (int unsigned f = 0; f < NF; f++) func_cand_q[f] <= cand_q[f*NC+32'(cls)];
+      for (int unsigned f = 0; f < NF; f++) begin
+        func_cand_q[f] <= cand_q[f*NC+32'(cls)];
+      end
     end
   end
 
@@ -367,7 +395,9 @@ module hum_tx_port_sched
   logic [FIDX_W-1:0] pick_func;
   logic [QIDX_W-1:0] pick_qid;
   logic              pick_live;
+  logic              pick_ok;
   logic              pick_take;
+  logic              pick_park;
   logic              pick_wait;
   logic [QIDX_W-1:0] wait_qid;
 
@@ -399,12 +429,22 @@ module hum_tx_port_sched
   // The winner must still be eligible, because the candidates were taken a few
   // cycles earlier.
   assign pick_valid = ((state == DEC_LAUNCH) && func_fast_found)
-      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found);
-  assign pick_func = (state == DEC_LAUNCH) ? func_fast_index : func_sel_index;
+      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found) || (state == DEC_HOLD);
+  always_comb begin
+    case (state)
+      DEC_LAUNCH: pick_func = func_fast_index;
+      DEC_HOLD: pick_func = hold_func;
+      default: pick_func = func_sel_index;
+    endcase
+  end
   assign pick_qid = QIDX_W'(pick_func) * QIDX_W'(NC) + QIDX_W'(cls);
   assign pick_live = func_ok[pick_func] && q_nonempty[pick_qid] && !pause_rx[cls];
-  assign pick_take = pick_valid && pick_live && !busy[pick_qid];
-  assign pick_wait = pick_valid && pick_live && busy[pick_qid];
+  assign write_same = ((write_state != WR_IDLE) && (pick_qid == read_qid))
+      || (keys_stale && (pick_func == keys_stale_func));
+  assign pick_ok = pick_valid && pick_live && !busy[pick_qid] && !write_same;
+  assign pick_take = pick_ok && write_free;
+  assign pick_park = pick_ok && !write_free;
+  assign pick_wait = pick_valid && pick_live && (busy[pick_qid] || write_same);
 
   // RAM CLEAR AFTER RESET
   logic              clear_on;
@@ -504,7 +544,7 @@ module hum_tx_port_sched
   assign credit_rd = credit_fwd ? credit_fwd_data : credit_rdata;
 
   // DECISION ARITHMETIC
-  logic    [  QIDX_W-1:0] read_qid;
+  logic    [   TAG_W-1:0] write_vtime;
   logic    [   TAG_W-1:0] func_lead;
   logic    [   TAG_W-1:0] func_start;
   logic    [WEIGHT_W-1:0] func_residue;
@@ -515,9 +555,10 @@ module hum_tx_port_sched
   credit_t                credit_next;
 
   // A residue left from another weight is dropped, which costs at most one unit.
-  assign read_qid = QIDX_W'(win) * QIDX_W'(NC) + QIDX_W'(cls);
-  assign func_lead = tag[read_qid] - cls_vtime;
-  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? cls_vtime : tag[read_qid];
+  assign write_vtime = vtime[write_class];
+  assign read_qid = QIDX_W'(win) * QIDX_W'(NC) + QIDX_W'(write_class);
+  assign func_lead = tag[read_qid] - write_vtime;
+  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? write_vtime : tag[read_qid];
   assign func_residue = (residue_rdata < charge_rdata.divisor) ? residue_rdata : '0;
   assign func_sum = {1'b0, func_residue} + {1'b0, charge_rdata.rem};
   assign func_carry = (func_sum >= {1'b0, charge_rdata.divisor});
@@ -537,11 +578,11 @@ module hum_tx_port_sched
   logic                   w_grant;
 
   always_ff @(posedge clk) begin
-    if (state == DEC_READ) begin
+    if (write_state == WR_READ) begin
       w_stale <= func_stale;
       w_qid <= read_qid;
       w_tag <= func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
-      w_vtime <= func_lead[TAG_W-1] ? cls_vtime : func_start;
+      w_vtime <= func_lead[TAG_W-1] ? write_vtime : func_start;
       w_residue <= func_residue_next;
       // A function short of a quantum of tokens is granted one frame, so it sends
       // at most one frame past its tokens. Its unused credit is dropped.
@@ -550,29 +591,34 @@ module hum_tx_port_sched
     end
   end
 
-  // The write waits while the grant register or the credit hold is taken.
+  // The write waits while the grant FIFO or the credit hold is full.
   logic dec_ready;
   logic dec_write;
   logic dec_repair;  // a function charge did not match its active weight
+  logic write_leave;
   logic search_empty;  // the search of the class came back without a live winner
+  logic grant_room;
 
-  assign dec_ready = w_grant ? (!grant_valid_q || grant_ready) : !hold_valid;
-  assign dec_write = (state == DEC_WRITE) && !w_stale && dec_ready;
-  assign dec_repair = (state == DEC_WRITE) && w_stale;
-  assign pick_used = pick_ready && ((state == DEC_IDLE)
-      || ((state == DEC_WRITE) && (w_stale || dec_ready)));
-  assign search_empty = ((state == DEC_LAUNCH) && !pick_take && !pick_wait && !func_launch)
-      || ((state == DEC_FUNC) && func_sel_valid && !pick_take && !pick_wait);
+  assign dec_ready = w_grant ? grant_room : !hold_valid;
+  assign dec_write = (write_state == WR_WRITE) && !w_stale && dec_ready;
+  assign dec_repair = (write_state == WR_WRITE) && w_stale;
+  assign write_leave = (write_state == WR_WRITE) && (w_stale || dec_ready);
+  assign write_free = (write_state == WR_IDLE) || write_leave;
+  assign pick_used = pick_ready && ((state == DEC_IDLE) || pick_take);
+  assign search_empty = (pick_valid && !pick_live)
+      || ((state == DEC_LAUNCH) && !func_fast_found && !func_launch)
+      || ((state == DEC_FUNC) && func_sel_valid && !func_sel_found);
 
-  // STATE TRANSITIONS
+  // SEARCH STATE TRANSITIONS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state     <= DEC_IDLE;
-      cls       <= '0;
-      win       <= '0;
-      wait_qid  <= '0;
-      retry     <= '0;
-      wait_free <= '0;
+      state      <= DEC_IDLE;
+      cls        <= '0;
+      hold_func  <= '0;
+      wait_qid   <= '0;
+      wait_write <= 1'b0;
+      retry      <= '0;
+      wait_free  <= '0;
     end else begin
       wait_free <= {wait_free[0], !busy[wait_qid]};
 
@@ -588,13 +634,16 @@ module hum_tx_port_sched
 
         DEC_KEYS: state <= DEC_LAUNCH;
 
-        DEC_LAUNCH, DEC_FUNC: begin
+        DEC_LAUNCH, DEC_FUNC, DEC_HOLD: begin
           if (pick_take) begin
-            win   <= pick_func;
-            state <= DEC_READ;
+            state <= pick_used ? DEC_KEYS : DEC_IDLE;
+          end else if (pick_park) begin
+            hold_func <= pick_func;
+            state     <= DEC_HOLD;
           end else if (pick_wait) begin
-            wait_qid <= pick_qid;
-            state    <= DEC_WAIT;
+            wait_qid   <= pick_qid;
+            wait_write <= write_same;
+            state      <= DEC_WAIT;
           end else if (func_launch) begin
             state <= DEC_FUNC;
           end else if (search_empty) begin
@@ -609,21 +658,33 @@ module hum_tx_port_sched
           end
         end
 
-        DEC_READ: state <= DEC_WRITE;
-
-        DEC_WRITE: begin
-          if (pick_used) state <= DEC_KEYS;
-          else if (w_stale || dec_ready) state <= DEC_IDLE;
-        end
-
         // The class is searched again once the awaited grant is done and the
-        // queue's flags have followed it.
+        // queue's flags have followed it, or once the winner's new tag is written.
         DEC_WAIT: begin
-          if (wait_free == 2'b11) state <= DEC_KEYS;
+          if (wait_write ? (write_state == WR_IDLE) : (wait_free == 2'b11)) state <= DEC_KEYS;
         end
 
         default: state <= DEC_IDLE;
       endcase
+    end
+  end
+
+  // WRITE STAGE TRANSITIONS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_state <= WR_IDLE;
+      write_class <= '0;
+      win         <= '0;
+    end else begin
+      if (pick_take) begin
+        write_state <= WR_READ;
+        write_class <= cls;
+        win         <= pick_func;
+      end else if (write_state == WR_READ) begin
+        write_state <= WR_WRITE;
+      end else if (write_leave) begin
+        write_state <= WR_IDLE;
+      end
     end
   end
 
@@ -670,8 +731,8 @@ module hum_tx_port_sched
       vtime  <= '0;
       rr_ptr <= '0;
     end else if (dec_write) begin
-      vtime[cls]  <= w_vtime;
-      rr_ptr[cls] <= (win == LAST_FUNC) ? '0 : win + 1'b1;
+      vtime[write_class]  <= w_vtime;
+      rr_ptr[write_class] <= (win == LAST_FUNC) ? '0 : win + 1'b1;
     end
   end
 
@@ -705,6 +766,8 @@ module hum_tx_port_sched
   // GRANT
   pend_t pend_in;
   logic [$clog2(GRANT_DEPTH+2)-1:0] pend_count;
+  logic [1:0] grant_count;
+  logic grant_fifo_room;
   pend_t pend_head;
   logic pend_avail;
   logic pend_ready;
@@ -713,28 +776,38 @@ module hum_tx_port_sched
   done_t done_q;  // frame count not needed
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_valid_q <= 1'b0;
-    end else if (dec_write && w_grant) begin
-      grant_valid_q <= 1'b1;
-    end else if (grant_ready) begin
-      grant_valid_q <= 1'b0;
-    end
+  // A small FIFO keeps the queue manager's ready off the decision's write path.
+  grant_t grant_in;
+
+  always_comb begin
+    grant_in        = grant_t'('0);
+    grant_in.qid    = QUEUE_W'(w_qid);
+    grant_in.credit = w_credit;
+    grant_in.desc   = '1;
+    grant_in.cont   = 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    if (dec_write && w_grant) begin
-      grant_q.qid    <= QUEUE_W'(w_qid);
-      grant_q.credit <= w_credit;
-      grant_q.desc   <= '1;
-      grant_q.cont   <= 1'b0;
-    end
-  end
+  hum_fifo #(
+      .DEPTH (2),
+      .data_t(grant_t)
+  ) u_grants (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dec_write && w_grant),
+      .in_ready (grant_fifo_room),
+      .in_data  (grant_in),
+      .out_valid(grant_valid),
+      .out_ready(grant_ready),
+      .out_data (grant),
+      .count    (grant_count)
+  );
 
-  assign pend_in     = '{qid: QIDX_W'(grant_q.qid), credit: grant_q.credit};
-  assign grant_valid = grant_valid_q;
-  assign grant       = grant_q;
+  assign pend_in = '{qid: QIDX_W'(grant.qid), credit: grant.credit};
+
+  // Grants decided ahead of service delay a heavily weighted queue, whose next
+  // decision waits for its done, so no more than one grant waits beyond the
+  // queue manager's four.
+  assign grant_room = grant_fifo_room && (32'(pend_count) + 32'(grant_count) <= GRANT_DEPTH);
 
   // One entry more than the queue manager holds, because dones are registered.
   hum_fifo #(
@@ -743,7 +816,7 @@ module hum_tx_port_sched
   ) u_pend (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (grant_valid_q && grant_ready),
+      .in_valid (grant_valid && grant_ready),
       .in_ready (pend_ready),
       .in_data  (pend_in),
       .out_valid(pend_avail),
@@ -926,6 +999,12 @@ module hum_tx_port_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH));
 
+  // Every queue marked busy has its grant in the grant FIFO or at the queue manager.
+  a_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      busy
+  ) == (32'(pend_count) + 32'(grant_count)));
+
   a_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> pend_avail);
 
@@ -958,14 +1037,15 @@ module hum_tx_port_sched
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == DEC_READ) && credit_we |-> (credit_waddr != read_qid));
+      (write_state == WR_READ) && credit_we |-> (credit_waddr != read_qid));
 
   a_residue_no_meet :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !residue_we);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take && residue_we |-> (residue_waddr != pick_qid));
 
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == DEC_READ) |-> (func_residue_next < charge_rdata.divisor));
+      (write_state == WR_READ) |-> (func_residue_next < charge_rdata.divisor));
 
   a_charge_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)

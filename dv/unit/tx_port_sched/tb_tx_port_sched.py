@@ -194,13 +194,12 @@ class Env:
         dut.fetch_valid.value = 0
         dut.drop_valid.value = 0
 
-        # A decision is written at the edge where the state leaves its write stage,
-        # because the grant handshake that lets it go is driven here.
-        state = int(dut.u_sched.state.value)
-        if self.prev_state == 5 and state != 5 and not int(dut.u_sched.w_stale.value):
+        # A decision is written at the edge where it leaves the write stage.
+        state = int(dut.u_sched.write_state.value)
+        if self.prev_state == 2 and state != 2 and not int(dut.u_sched.w_stale.value):
             self.decisions.append((self.cycle - 1, int(dut.u_sched.w_qid.value)))
         self.prev_state = state
-        if self.snapshot_wanted and state not in (4, 5):
+        if self.snapshot_wanted and state == 0:
             self.snapshot = (read_tags(dut), len(self.decisions))
             self.snapshot_wanted = False
         if self.state_counts is not None:
@@ -400,7 +399,7 @@ def read_tags(dut):
 
 async def quiet_tags(env):
     """Tags and the count of recorded decisions, taken together by the cycle model
-    between decisions."""
+    while no decision is being written."""
     env.snapshot = None
     env.snapshot_wanted = True
     while env.snapshot is None:
@@ -549,6 +548,7 @@ async def decision_rate(dut):
     decisions = sum(1 for c, _ in env.decisions if c >= half)
     quarter = len(held) // 4
     idle = sum(1 for c in env.idle_cycles if c >= half)
+    dut._log.info("idle cycles %s", [c for c in env.idle_cycles if c >= half][:20])
     dut._log.info("cycles by decision state: %s", sorted(env.state_counts.items()))
     dut._log.info("port: %.4f frames per cycle (line rate %.4f), %.4f decisions per cycle, "
                   "%.2f frames per decision, queued frames by quarter %s, port idle with "
