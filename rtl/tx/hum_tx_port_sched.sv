@@ -192,17 +192,20 @@ module hum_tx_port_sched
   end
 
   // CLASS PICKS
-  // Classes are picked one decision ahead of the function search, and a weighted
-  // class is charged at its pick, so the next class search can start while the
-  // function search of the last pick runs. A pick whose function search finds no
-  // queue keeps its charge, which only a class that stopped being backlogged
-  // can meet.
+  // Classes are picked up to two decisions ahead of the function search, and a
+  // weighted class is charged at its pick, so class searches run while function
+  // searches do. A pick whose function search finds no queue keeps its charge,
+  // which only a class that stopped being backlogged can meet.
   class_state_e              class_state;
   logic                      pick_ready;  // a class pick waits for the function search
   logic         [CIDX_W-1:0] pick_class;
-  logic                      pick_weighted;
   logic                      pick_used;  // the function side takes the pick now
+  logic                      pick_room;
+  logic                      class_push;
+  logic         [CIDX_W-1:0] class_push_index;
+  logic                      class_cool;  // class keys follow the last charge
   logic                      class_go;
+  logic         [       1:0] pick_count;
 
   logic         [    NC-1:0] strict_avail;
   logic         [    NC-1:0] weighted_avail;
@@ -219,7 +222,7 @@ module hum_tx_port_sched
   logic         [CIDX_W-1:0] class_index;
   logic                      class_repair;  // a class charge did not match its weight
 
-  assign class_go = init_done && !pick_ready && (class_state == CLASS_IDLE);
+  assign class_go = init_done && pick_room && !class_cool && (class_state == CLASS_IDLE);
   assign strict_avail = class_elig_q & class_strict;
   assign weighted_avail = class_elig_q & ~class_strict;
   assign class_live = class_elig_q & ~pause_rx;
@@ -281,45 +284,45 @@ module hum_tx_port_sched
   assign class_sum = {1'b0, class_residue_now} + {1'b0, class_charge_now.rem};
   assign class_carry = (class_sum >= {1'b0, class_charge_now.divisor});
 
+  assign class_push = (class_go && (|strict_avail)) || class_take;
+  assign class_push_index = (class_go && (|strict_avail)) ? highest_class(
+      strict_avail
+  ) : class_index;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_state   <= CLASS_IDLE;
-      pick_ready    <= 1'b0;
-      pick_class    <= '0;
-      pick_weighted <= 1'b0;
+      class_state <= CLASS_IDLE;
+      class_cool  <= 1'b0;
     end else begin
-      if (pick_used) pick_ready <= 1'b0;
-
+      class_cool <= class_push;
       case (class_state)
         CLASS_IDLE: begin
-          if (class_go && (|strict_avail)) begin
-            pick_ready    <= 1'b1;
-            pick_class    <= highest_class(strict_avail);
-            pick_weighted <= 1'b0;
-          end else if (class_take) begin
-            pick_ready    <= 1'b1;
-            pick_class    <= class_index;
-            pick_weighted <= 1'b1;
-          end else if (class_launch) begin
-            class_state <= CLASS_SEARCH;
-          end
+          if (class_launch) class_state <= CLASS_SEARCH;
         end
 
         CLASS_SEARCH: begin
-          if (class_sel_valid) begin
-            class_state <= CLASS_IDLE;
-            if (class_take) begin
-              pick_ready    <= 1'b1;
-              pick_class    <= class_index;
-              pick_weighted <= 1'b1;
-            end
-          end
+          if (class_sel_valid) class_state <= CLASS_IDLE;
         end
 
         default: class_state <= CLASS_IDLE;
       endcase
     end
   end
+
+  hum_fifo #(
+      .DEPTH(2),
+      .WIDTH(CIDX_W)
+  ) u_picks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (class_push),
+      .in_ready (pick_room),
+      .in_data  (class_push_index),
+      .out_valid(pick_ready),
+      .out_ready(pick_used),
+      .out_data (pick_class),
+      .count    (pick_count)
+  );
 
   // FUNCTION DECISION STATE
   // The search of the next decision runs while the last one is charged and
@@ -1026,13 +1029,13 @@ module hum_tx_port_sched
 
   a_strict_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (class_go && (|strict_avail)) |=> pick_ready && !pick_weighted);
+      (class_go && (|strict_avail)) |-> class_push && class_strict[class_push_index]);
 
-  a_pick_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pick_ready && !pick_used |=> pick_ready && $stable(
-      pick_class
-  ));
+  a_pick_room :
+  assert property (@(posedge clk) disable iff (!rst_n) class_push |-> pick_room);
+
+  a_pick_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_ready == (pick_count != '0));
 
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :
