@@ -117,7 +117,7 @@ clean:
 # buffering.
 SYN_UNITS    := hum_wfq_selector hum_rx_host_sched hum_queue_mgr hum_cell_buffer \
                 hum_rx_ingress hum_rx_admission hum_acct hum_read_engine \
-                hum_rx_host_egress hum_csr
+                hum_rx_host_egress hum_csr hum_tx_port_sched hum_tx_tokens
 SYN_BUILDS   ?= small large
 SYNTH_JOBS   ?= 4
 SYNTH_LIMIT  ?= 600
