@@ -783,26 +783,87 @@ TX error. A good frame is enqueued on TX queue ``(f, c)``.
 Port scheduler
 ~~~~~~~~~~~~~~
 
-Every function is bound to one port by ``TX_FUNC.PORT``. Per port, strict
-classes are served first in descending class order, then weighted classes by
-WFQ on class tags with a charge of ``2048 / TX_CLASS.WEIGHT`` per decision.
-Within the chosen class, WFQ runs over the functions bound to the port, with
-the tags, fixed charge and byte credit of the host scheduler kept per
-function and class, and with ``TX_FUNC.WEIGHT`` as the function weight. A
-queue's positive byte credit is cleared when the queue
-runs empty, and a negative credit is carried.
+Every function is bound to one port by ``TX_FUNC.PORT``. Each port has its own
+scheduler, which makes one decision at a time: it picks a class, then a queue
+of that class, and grants the queue a byte credit. The queue manager then sends
+frames of the queue on the port while the credit lasts.
+
+**Eligibility.** Queue ``(f, c)`` takes part on port ``p`` when ``f`` is bound
+to ``p``, enabled and not in FLR, the queue is not empty, ``f`` has no negative
+tokens and ``pause_rx[p][c]`` is low. A class takes part when one of its queues
+does. A queue whose grant is still at the queue manager keeps its place. When
+it wins, the port waits for that grant to end and decides again, so a queue
+never has two grants at once.
+
+**Classes.** Strict classes (``TX_CLASS.STRICT``) are served first, the highest
+class first. The weighted classes are then served by WFQ on class tags, with
+one tag per port and class and a class virtual time per port. A decision
+charges the class it picks ``2048 / TX_CLASS.WEIGHT``, whichever queue it
+grants. Ties go to the first class at or after a round-robin pointer.
+
+**Queues.** Within the class, WFQ runs over the class's queues on the port with
+a tag per queue and a virtual time per port and class. The charge of a decision
+is ``2048 / TX_FUNC.WEIGHT``. Tags have 4 fraction bits, and both charges are
+exact over any run of decisions to within one unit of ``2^-4`` (quotient,
+remainder and residue as in the host scheduler). The queue with the smallest
+tag wins, ties going to the first function at or after the class's round-robin
+pointer, which then moves past the winner. The winner's tag grows from
+``max(T, V)`` by the charge, and ``V`` takes ``max(V, T)``. A tag stays put
+while its queue is backlogged. The tag of a queue that is empty or not eligible
+is raised to ``V`` once it falls behind, so a queue that returns from idle
+starts at ``V``.
+
+**Byte credit.** Each queue has a signed byte credit, zero after reset. Each
+decision adds 2,048 bytes, and the queue is granted the result when it is
+positive. A decision whose result is not positive issues no grant and keeps the
+result. The grant sends frames while its remaining credit is positive, so a
+grant ends at most one frame less one byte below zero, and that debt is
+carried to the next decision. A grant that ends with credit left, because the
+queue ran empty, the class was paused or the function was stopped, leaves the
+queue a credit of zero.
+
+**Fairness.** Two queues ``i`` and ``j`` of one class on one port that stay
+backlogged receive bytes ``S_i`` and ``S_j`` with ``|S_i / w_i - S_j / w_j| <=
+G / w_i + G / w_j``, where ``G = 2048 + 9216`` and ``w`` is ``TX_FUNC.WEIGHT``.
+Two weighted classes with one backlogged queue each meet the same bound with
+``TX_CLASS.WEIGHT``. The exact grant sequence depends on pipeline timing and
+is not specified.
 
 **Token buckets.** Each function with a non-zero ``TX_RATE.RATE`` has a token
-bucket of signed bytes. A sweep adds ``TX_RATE.RATE`` bytes every
-``TX_TOKEN_PERIOD`` cycles, up to ``TX_RATE.BURST``. Frames are debited at dequeue.
-A function with negative tokens is not eligible at the port. A rate of zero
-means no limit.
+bucket of signed bytes, empty after reset. A refill sweep visits every function
+once every ``TX_TOKEN_PERIOD`` cycles (``functions`` cycles when the register
+is smaller) and adds ``RATE`` bytes, but not beyond ``BURST``. Each frame
+dequeued for a port takes its length from the tokens, and a flushed frame
+takes nothing. A function with negative tokens is not eligible at the port. A
+function with fewer than 2,048 tokens is granted one frame per decision, so a
+grant started at zero tokens or more sends at most one frame beyond them.
+Grants of several classes of one function can be in flight together, and each
+of them can send one such frame. With ``RATE`` zero the bucket is held empty
+and never limits. An FLR holds its function's tokens at zero.
+
+The fetch scheduler also counts each function's unsent bytes: the length of a
+fetch is added when it is issued and removed when the frame is dequeued or
+dropped at TX ingress. It fetches for a limited function only while the
+tokens less the unsent bytes are not negative. Over any run from the time a
+limit took effect, a function with one class sends at most ``RATE x refills +
+9,216`` bytes, where ``refills`` in ``t`` cycles is at most ``t / period + 1``.
+A window that starts later may add ``BURST``.
 
 **Received PFC.** While ``pause_rx[p][c]`` is high, class ``c`` is not chosen
-on port ``p``, and a grant of class ``c`` stops at the next frame boundary.
-After ``pause_rx[p][c]`` rises, at most two maximum frames (18,432 bytes) of
-class ``c`` still start on port ``p``. A frame already started is always
-finished.
+on port ``p``. A grant of class ``c`` stops at the next frame boundary, and one
+that reaches the head of the queue manager while the class is paused sends
+nothing. After ``pause_rx[p][c]`` rises, at most two maximum frames (18,432
+bytes) of class ``c`` still start on port ``p``. A frame already started is
+always finished.
+
+**Weight changes.** A commit changes ``TX_FUNC.WEIGHT`` and
+``TX_CLASS.WEIGHT`` without pausing the port. The port acknowledges a commit
+once the charges of the shadow weights are computed, which takes 17 cycles per
+function and class (4,556 cycles in the large build, 646 in the small), and
+decisions after the commit use the new weights. A shadow weight written while
+the commit is pending stalls the port's decisions until its charge is computed
+again after the commit. After reset the first grant is issued once the charges
+of the reset weights are computed, the same number of cycles.
 
 Function-level reset
 --------------------

@@ -234,3 +234,140 @@ Transmit token buckets
   tokens are not negative, and the fetch scheduler fetches for it only while
   its tokens less its unsent bytes are not negative. A rate of zero means no
   limit and both flags stay high.
+
+Transmit port scheduler
+-----------------------
+
+``hum_tx_port_sched`` is instantiated once per port with the port number on
+``port_id``. It issues ``qm_grant_t`` grants to the TX queue manager output of
+its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``, ``cfg_shadow``
+     - in
+     - Active and shadow ``tx_cfg_t``. Port binding, weights and strict flags
+       are read.
+   * - ``commit_req``, ``commit_ack``, ``cfg_commit``
+     - in, out, in
+     - Commit handshake of the registers.
+   * - ``init_done``
+     - out
+     - The charge table is filled and the per-queue RAMs are cleared.
+   * - ``q_nonempty``
+     - in
+     - Non-empty flags of every TX queue.
+   * - ``func_on``
+     - in
+     - Function enabled and not stopped.
+   * - ``send_ok``, ``send_full``
+     - in
+     - From ``hum_tx_tokens``: tokens not negative, and tokens for a whole
+       quantum.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tags are raised to virtual time.
+   * - ``pause_rx``
+     - in
+     - Received pause of the port's classes.
+   * - ``grant``, ``done``
+     - out, in
+     - Grant handshake and done pulse of the port's queue manager output.
+
+Decisions run in three stages that overlap:
+
+* **Class picks.** A class engine picks the highest backlogged strict class,
+  or runs the class selector (``sel_cfg_tx_class``) over the weighted classes.
+  A lone weighted class, or one at class virtual time with none behind it, is
+  taken without a search. A weighted class is charged at its pick, so the next
+  class search can start at once. Up to two picks wait in a FIFO. A pick whose
+  function search finds no live queue keeps its charge, which only a class that
+  stopped being backlogged can meet.
+* **Function search.** The keys of the picked class (``T - V`` plus a quarter
+  of the tag range, so that tags a little behind ``V`` keep their order) are
+  registered, and the function selector (``sel_cfg_tx_func``) runs over the
+  backlogged queues of the class. A queue at ``V`` with none behind it is taken
+  without a search. The winner is checked against the live flags. A winner
+  whose grant is still in flight, or whose old tag was in the keys because it
+  was being written, sends the search back to its keys once its done has come
+  or its tag is written. Queues that lost eligibility are retried a few times
+  before the pick is dropped.
+* **Write.** The winner's charge, residue and byte credit are read from RAM,
+  its new tag, residue and the class's virtual time are written, and the grant
+  goes to a two-entry FIFO. The queue is marked busy until its done. No more
+  than five grants (four at the queue manager and one waiting) are
+  outstanding, because grants decided ahead of service delay a heavily
+  weighted queue, whose next decision waits for its done.
+
+Tags are flops (``queues x tag_w``), because the keys of a whole class are read
+at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
+written by a done (registered first) or by a decision that issues no grant,
+which waits in a hold register for a cycle without a done. The credit read is
+forwarded from a write of the same cycle and from the hold register. A residue
+is written only by the write stage, and the search never picks the queue being
+written, so its read and write cannot meet. The sweep raises one class column
+of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
+eligible, and any tag more than a quarter of the range behind, so tags never
+wrap.
+
+The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
+banks of ``functions`` entries, and the class charges in flops. The divider
+``hum_tx_port_sched_div`` takes 17 cycles per entry. After reset it fills the
+active bank from the active weights. A commit request fills the other bank from
+``cfg_shadow``, ``commit_ack`` rises when it is done, and the banks swap at
+``cfg_commit``. A decision whose stored divisor differs from its active weight
+is dropped and the active bank is divided again. A residue not below its
+divisor is taken as zero, which costs at most one unit.
+
+In the unit testbench, 64-byte frames arriving at the port's line rate
+(0.4134 frames per cycle) over all 136 queues of the small build are sent at
+0.4129 frames per cycle over the second half of a 100,000-cycle run, with
+0.096 decisions per cycle and 4.3 frames per decision. The queued frames level
+off at about 400 (three per queue), and the port idles 62 cycles with frames
+queued, in bursts where queues are shallow, so the rate test of the unit
+testbench fails.
+
+Transmit token buckets
+----------------------
+
+``hum_tx_tokens`` is one unit for the block. It keeps per function a signed
+token count (``TOKEN_W``) and the unsent bytes in flops, because every
+function's flags are outputs in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``func_rate``, ``func_burst`` and ``token_period``.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tokens are held at zero.
+   * - ``deq``
+     - in
+     - Pulse with ``qm_deq_t`` of the TX queue manager. Debits the frame unless
+       ``discard`` is set, and removes it from the unsent bytes.
+   * - ``fetch``, ``drop``
+     - in
+     - Pulses with ``tx_fetch_t``: a fetch issued, and a fetched frame dropped
+       by TX ingress.
+   * - ``send_ok``, ``send_full``, ``fetch_ok``
+     - out
+     - Registered flags per function: tokens not negative, tokens at least
+       2,048, and tokens not below the unsent bytes. All are high for a
+       function with rate zero.
+
+The events are registered, and the refill sweep visits one function per cycle
+once per period. Up to four events (refill, dequeue, fetch and drop) can meet
+on one function in a cycle. Each event's function gets its new counts from all
+of them, refill before debit, and the debit saturates at the most negative
+count. Both flags follow the counts one cycle later.

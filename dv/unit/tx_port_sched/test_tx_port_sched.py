@@ -14,15 +14,25 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
            "hum_wfq_selector.sv", "hum_tx_port_sched_div.sv", "hum_tx_port_sched.sv",
            "hum_tx_tokens.sv"]
 
+GROUPS = {
+    "sched": ["fairness_in_class", "ets_classes", "pause_class", "weight_commit",
+              "other_port_and_stop"],
+    "tokens": ["token_buckets", "token_events"],
+    "rate": ["decision_rate"],
+}
 
-@pytest.mark.parametrize("large", [0, 1])
-def test_tx_port_sched(large):
+
+@pytest.mark.parametrize("group", list(GROUPS))
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_tx_port_sched(build, group):
+    large = int(build == "large")
     run(
-        name=f"sched/tx_port_sched_{'large' if large else 'small'}",
+        name=f"sched/tx_port_sched_{build}",
         toplevel="hum_txp_tb",
         sources=rtl(*SOURCES) + [HERE / "hum_txp_tb.sv"],
         test_module="tb_tx_port_sched",
         test_dir=HERE,
+        testcase=GROUPS[group],
         extra_args=[f"-GLARGE={large}"],
         extra_env={"TXP_LARGE": str(large), "PYTHONPATH": str(HERE)},
     )
