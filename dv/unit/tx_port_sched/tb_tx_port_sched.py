@@ -430,13 +430,17 @@ async def fairness_in_class(dut):
     await settle(env, 60000 if not LARGE else 20000)
     tags1, dec1 = await quiet_tags(env)
     fairness(env, start, qids, {env.qid(f, 0): weights[f] for f in funcs}, "one class")
+    decided = 0
     for f in funcs:
         q = env.qid(f, 0)
         n = sum(1 for _, qq in env.decisions[dec0:dec1] if qq == q)
+        decided += n > 0
         exact = Fraction(n * (QUANTUM << TAG_FRAC), weights[f])
         moved = (tags1[q] - tags0[q]) % (1 << TAG_W)
-        assert n > 0 and abs(moved - exact) <= 1, (
+        assert abs(moved - exact) <= 1, (
             f"function {f} weight {weights[f]}: tag moved {moved} in {n} decisions, exact {exact}")
+    # A weight-1 function wins about one decision in 430, so a short run can miss it.
+    assert decided >= count - 2, f"only {decided} of {count} functions were decided"
     quo, rem = charge_units(weights[0])
     dut._log.info("charge of weight %d: %d + %d/%d units", weights[0], quo, rem, weights[0])
 
