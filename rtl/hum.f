@@ -25,6 +25,7 @@ rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
 rtl/tx/hum_tx_tokens.sv
 rtl/tx/hum_tx_port_sched_div.sv
+rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv

@@ -52,7 +52,6 @@ module hum_tx_port_sched
   localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
   localparam sel_cfg_t SEL_FUNC = sel_cfg_tx_func(CFG);
   localparam logic [TAG_W-1:0] KEY_BASE = TAG_W'(1) << (TAG_W - 2);  // key of a tag at virtual time
-  localparam sel_cfg_t SEL_CLASS = sel_cfg_tx_class(CFG);
 
   localparam logic [FIDX_W-1:0] LAST_FUNC = FIDX_W'(NF - 1);
   localparam logic [CIDX_W-1:0] LAST_CLASS = CIDX_W'(NC - 1);
@@ -88,26 +87,11 @@ module hum_tx_port_sched
     WR_WRITE  // tags, residue, credit and grant written
   } write_state_e;
 
-  typedef enum logic {
-    CLASS_IDLE,
-    CLASS_SEARCH
-  } class_state_e;
-
   // Saturate a wide signed sum into a byte credit
   function automatic credit_t credit_clamp(input logic signed [CREDIT_W+1:0] value);
     if (value > (CREDIT_W + 2)'(CREDIT_MAX)) return CREDIT_MAX;
     if (value < (CREDIT_W + 2)'(CREDIT_MIN)) return CREDIT_MIN;
     return CREDIT_W'(value);
-  endfunction
-
-  // Highest set bit of a class vector
-  function automatic logic [CIDX_W-1:0] highest_class(input logic [NC-1:0] vec);
-    logic [CIDX_W-1:0] index;
-    index = '0;
-    for (int unsigned c = 0; c < NC; c++) begin
-      if (vec[c]) index = CIDX_W'(c);
-    end
-    return index;
   endfunction
 
   function automatic logic [WEIGHT_W-1:0] weight_or_one(input logic [WEIGHT_W-1:0] weight);
@@ -129,24 +113,19 @@ module hum_tx_port_sched
   assign class_strict = cfg.class_strict[NC-1:0];
 
   // SCHEDULER STATE
-  logic    [    NQ-1:0][   TAG_W-1:0] tag;
-  logic    [    NC-1:0][   TAG_W-1:0] vtime;
-  logic    [    NC-1:0][  FIDX_W-1:0] rr_ptr;
-  logic    [    NC-1:0][   TAG_W-1:0] class_tag;
-  logic    [ TAG_W-1:0]               class_vtime;
-  logic    [    NC-1:0][WEIGHT_W-1:0] class_residue;
-  logic    [CIDX_W-1:0]               class_rr_ptr;
-  charge_t [       1:0][      NC-1:0] class_charge;  // per bank
-  logic                               bank;  // active bank of the charge tables
-  logic    [    NQ-1:0]               busy;  // grant in flight
+  logic [NQ-1:0][ TAG_W-1:0] tag;
+  logic [NC-1:0][ TAG_W-1:0] vtime;
+  logic [NC-1:0][FIDX_W-1:0] rr_ptr;
+  logic                      bank;  // active bank of the charge tables
+  logic [NQ-1:0]             busy;  // grant in flight
 
   // ELIGIBILITY
   // A queue with a grant in flight stays a candidate. When it wins, decisions
   // wait for its done instead of serving later tags first, which would cost a
   // heavily weighted queue its share. Candidates are registered per queue and
   // then per class, and every pick is checked against the live flags.
-  logic    [    NQ-1:0]               cand_q;
-  logic    [    NC-1:0]               class_elig_q;
+  logic [NQ-1:0]             cand_q;
+  logic [NC-1:0]             class_elig_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,162 +146,17 @@ module hum_tx_port_sched
     end
   end
 
-  // CLASS KEYS
-  logic [NC-1:0][TAG_W-1:0] class_lead;
-  logic [NC-1:0]            class_behind;
-  logic [NC-1:0]            class_far;  // more than a quarter of the range behind
-  logic [NC-1:0][TAG_W-1:0] class_key_q;
-  logic [NC-1:0]            class_behind_q;
-  logic [NC-1:0]            class_zero_q;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NC; c++) begin
-      class_lead[c]   = class_tag[c] - class_vtime;
-      class_behind[c] = class_lead[c][TAG_W-1];
-      class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned c = 0; c < NC; c++) begin
-      class_key_q[c]    <= class_far[c] ? '0 : class_lead[c] + KEY_BASE;
-      class_behind_q[c] <= class_behind[c];
-      class_zero_q[c]   <= (class_lead[c] == '0);
-    end
-  end
-
   // CLASS PICKS
-  // Classes are picked up to two decisions ahead of the function search, and a
-  // weighted class is charged at its pick, so class searches run while function
-  // searches do. A pick whose function search finds no queue keeps its charge,
-  // which only a class that stopped being backlogged can meet.
-  class_state_e              class_state;
-  logic                      pick_ready;  // a class pick waits for the function search
-  logic         [CIDX_W-1:0] pick_class;
-  logic                      pick_used;  // the function side takes the pick now
-  logic                      pick_room;
-  logic                      class_push;
-  logic         [CIDX_W-1:0] class_push_index;
-  logic                      class_cool;  // class keys follow the last charge
-  logic                      class_go;
-  logic         [       1:0] pick_count;
+  logic                            pick_ready;  // a class pick waits for the function search
+  logic [CIDX_W-1:0]               pick_class;
+  logic                            pick_used;  // the function side takes the pick now
+  logic                            class_repair;  // a class charge did not match its weight
+  logic [    NC-1:0]               class_live;
+  logic [    NC-1:0][WEIGHT_W-1:0] class_weight;
 
-  logic         [    NC-1:0] strict_avail;
-  logic         [    NC-1:0] weighted_avail;
-  logic         [    NC-1:0] class_live;
-  logic                      weighted_single;
-  logic         [    NC-1:0] class_fast_vec;
-  logic                      class_fast_found;
-  logic         [CIDX_W-1:0] class_fast_index;
-  logic                      class_launch;
-  logic                      class_sel_valid;
-  logic                      class_sel_found;
-  logic         [CIDX_W-1:0] class_sel_index;
-  logic                      class_take;  // a weighted class is picked and charged now
-  logic         [CIDX_W-1:0] class_index;
-  logic                      class_repair;  // a class charge did not match its weight
+  assign class_live   = class_elig_q & ~pause_rx;
+  assign class_weight = cfg.class_weight[NC-1:0];
 
-  assign class_go = init_done && pick_room && !class_cool && (class_state == CLASS_IDLE);
-  assign strict_avail = class_elig_q & class_strict;
-  assign weighted_avail = class_elig_q & ~class_strict;
-  assign class_live = class_elig_q & ~pause_rx;
-  assign weighted_single = ((weighted_avail & (weighted_avail - 1'b1)) == '0);
-
-  // A class at virtual time is the minimum only while no candidate is behind it.
-  always_comb begin
-    if (weighted_single) class_fast_vec = weighted_avail;
-    else if ((weighted_avail & class_behind_q) != '0) class_fast_vec = '0;
-    else class_fast_vec = weighted_avail & class_zero_q;
-  end
-
-  assign class_launch = class_go && !(|strict_avail) && (|weighted_avail) && !class_fast_found;
-
-  // A lone weighted class, or one at virtual time, is taken without a search.
-  hum_ffs #(
-      .N(NC)
-  ) u_class_fast (
-      .vec  (class_fast_vec),
-      .ptr  (class_rr_ptr),
-      .found(class_fast_found),
-      .index(class_fast_index)
-  );
-
-  hum_wfq_selector #(
-      .SEL(SEL_CLASS)
-  ) u_class_sel (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (class_launch),
-      .in_cand  (weighted_avail),
-      .in_key   (class_key_q),
-      .in_ptr   (class_rr_ptr),
-      .out_valid(class_sel_valid),
-      .out_found(class_sel_found),
-      .out_index(class_sel_index)
-  );
-
-  // Class charge, from flops, applied in the cycle of the pick
-  charge_t                class_charge_now;
-  logic    [   TAG_W-1:0] class_start;
-  logic    [WEIGHT_W-1:0] class_residue_now;
-  logic    [  WEIGHT_W:0] class_sum;
-  logic                   class_carry;
-  logic                   class_found;
-  logic                   class_stale;
-
-  assign class_found = (class_go && !(|strict_avail) && class_fast_found)
-      || ((class_state == CLASS_SEARCH) && class_sel_valid && class_sel_found
-          && class_live[class_sel_index] && !class_strict[class_sel_index]);
-  assign class_index = (class_state == CLASS_SEARCH) ? class_sel_index : class_fast_index;
-  assign class_charge_now = class_charge[bank][class_index];
-  assign class_stale = (class_charge_now.divisor != weight_or_one(cfg.class_weight[class_index]));
-  assign class_take = class_found && !class_stale;
-  assign class_repair = class_found && class_stale;
-  assign class_start = class_far[class_index] ? class_vtime : class_tag[class_index];
-  assign class_residue_now = (class_residue[class_index] < class_charge_now.divisor)
-      ? class_residue[class_index] : '0;
-  assign class_sum = {1'b0, class_residue_now} + {1'b0, class_charge_now.rem};
-  assign class_carry = (class_sum >= {1'b0, class_charge_now.divisor});
-
-  assign class_push = (class_go && (|strict_avail)) || class_take;
-  assign class_push_index = (class_go && (|strict_avail)) ? highest_class(
-      strict_avail
-  ) : class_index;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_state <= CLASS_IDLE;
-      class_cool  <= 1'b0;
-    end else begin
-      class_cool <= class_push;
-      case (class_state)
-        CLASS_IDLE: begin
-          if (class_launch) class_state <= CLASS_SEARCH;
-        end
-
-        CLASS_SEARCH: begin
-          if (class_sel_valid) class_state <= CLASS_IDLE;
-        end
-
-        default: class_state <= CLASS_IDLE;
-      endcase
-    end
-  end
-
-  hum_fifo #(
-      .DEPTH(2),
-      .WIDTH(CIDX_W)
-  ) u_picks (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (class_push),
-      .in_ready (pick_room),
-      .in_data  (class_push_index),
-      .out_valid(pick_ready),
-      .out_ready(pick_used),
-      .out_data (pick_class),
-      .count    (pick_count)
-  );
 
   // FUNCTION DECISION STATE
   // The search of the next decision runs while the last one is charged and
@@ -739,29 +573,6 @@ module hum_tx_port_sched
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_tag     <= '0;
-      class_vtime   <= '0;
-      class_residue <= '0;
-      class_rr_ptr  <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NC; c++) begin
-        if (class_take && (class_index == CIDX_W'(c))) begin
-          class_tag[c] <= class_start + TAG_W'(class_charge_now.quo) + TAG_W'(class_carry);
-          class_residue[c] <= class_carry
-              ? WEIGHT_W'(class_sum - {1'b0, class_charge_now.divisor}) : WEIGHT_W'(class_sum);
-        end else if (class_far[c] || (class_behind[c] && !class_elig_q[c])) begin
-          class_tag[c] <= class_vtime;
-        end
-      end
-      if (class_take) begin
-        class_vtime  <= class_behind[class_index] ? class_vtime : class_start;
-        class_rr_ptr <= (class_index == LAST_CLASS) ? '0 : class_index + 1'b1;
-      end
-    end
-  end
-
   assign residue_we    = dec_write || clear_on;
   assign residue_waddr = clear_on ? clear_qid : w_qid;
   assign residue_wdata = clear_on ? '0 : w_residue;
@@ -972,17 +783,29 @@ module hum_tx_port_sched
   assign charge_waddr = div_bank ? CHARGE_AW'(upd_entry) + CHARGE_AW'(NF) : CHARGE_AW'(upd_entry);
   assign charge_wdata = '{quo: upd_quo, rem: upd_rem, divisor: upd_divisor};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      class_charge <= '0;
-    end else if (upd_valid && (upd_entry >= ENTRY_W'(NF))) begin
-      class_charge[div_bank][CIDX_W'(upd_entry-ENTRY_W'(NF))] <= '{
-          quo: upd_quo,
-          rem: upd_rem,
-          divisor: upd_divisor
-      };
-    end
-  end
+  // CLASS PICKS AHEAD OF THE FUNCTION SEARCH
+  hum_tx_port_sched_class #(
+      .CFG(CFG)
+  ) u_class (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .go          (init_done),
+      .class_elig  (class_elig_q),
+      .pause_rx    (pause_rx),
+      .class_strict(class_strict),
+      .class_weight(class_weight),
+      .bank        (bank),
+      .upd_valid   (upd_valid && (upd_entry >= ENTRY_W'(NF))),
+      .upd_bank    (div_bank),
+      .upd_class   (CIDX_W'(upd_entry - ENTRY_W'(NF))),
+      .upd_quo     (upd_quo),
+      .upd_rem     (upd_rem),
+      .upd_divisor (upd_divisor),
+      .pick_ready  (pick_ready),
+      .pick_used   (pick_used),
+      .pick_class  (pick_class),
+      .repair      (class_repair)
+  );
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -1026,16 +849,6 @@ module hum_tx_port_sched
 
   a_pick_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> bound[pick_func]);
-
-  a_strict_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (class_go && (|strict_avail)) |-> class_push && class_strict[class_push_index]);
-
-  a_pick_room :
-  assert property (@(posedge clk) disable iff (!rst_n) class_push |-> pick_room);
-
-  a_pick_count :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_ready == (pick_count != '0));
 
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :

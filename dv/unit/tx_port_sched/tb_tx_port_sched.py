@@ -701,9 +701,14 @@ async def weight_commit(dut):
     dut._log.info("commit acknowledged after %d cycles with %d decisions meanwhile", waited, during)
     idle = [c for c in env.idle_cycles if c > env.cycle - waited]
     assert not idle, f"port idled {len(idle)} cycles with frames queued during the commit"
-    start = env.cycle + 50
+    switched = env.cycle
     await settle(env, 40000)
-    fairness(env, start, qids, {env.qid(f, 0): new[f] for f in funcs}, "after commit")
+    # Tags charged at the old weights keep their offsets until every function has
+    # been decided once at the new ones, so the bound applies from then on.
+    start = max(min(c for c, q in env.decisions if c > switched and q == qid) for qid in qids)
+    dut._log.info("every function decided at its new weight %d cycles after the commit",
+                  start - switched)
+    fairness(env, start + 1, qids, {env.qid(f, 0): new[f] for f in funcs}, "after commit")
     served = {f: sum(b for c, q, b in env.service if c >= start and q == env.qid(f, 0))
               for f in funcs}
     dut._log.info("weights 9, 3, 1 served in ratio %.2f : %.2f : 1", served[0] / served[2],
