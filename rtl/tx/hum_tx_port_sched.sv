@@ -77,7 +77,7 @@ module hum_tx_port_sched
     DEC_KEYS,    // function keys of the picked class
     DEC_LAUNCH,  // function taken at virtual time, or search launched
     DEC_FUNC,    // function search in flight
-    DEC_HOLD,    // winner waits for the write stage
+    DEC_PARK,    // winner waits for the write stage
     DEC_WAIT     // the winner's queue still has a grant in flight
   } dec_state_e;
 
@@ -157,7 +157,6 @@ module hum_tx_port_sched
   assign class_live   = class_elig_q & ~pause_rx;
   assign class_weight = cfg.class_weight[NC-1:0];
 
-
   // FUNCTION DECISION STATE
   // The search of the next decision runs while the last one is charged and
   // written. Its keys still hold the last winner's old tag, so a search won by
@@ -165,7 +164,7 @@ module hum_tx_port_sched
   // grant is in flight.
   dec_state_e state;
   logic [CIDX_W-1:0] cls;  // class of the function search
-  logic [FIDX_W-1:0] hold_func;  // winner waiting for the write stage
+  logic [FIDX_W-1:0] park_func;  // winner waiting for the write stage
   logic [1:0] retry;  // searches left in the class after one came back empty
   logic [1:0] wait_free;  // the awaited grant has been done for two cycles
   write_state_e write_state;
@@ -266,11 +265,11 @@ module hum_tx_port_sched
   // The winner must still be eligible, because the candidates were taken a few
   // cycles earlier.
   assign pick_valid = ((state == DEC_LAUNCH) && func_fast_found)
-      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found) || (state == DEC_HOLD);
+      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found) || (state == DEC_PARK);
   always_comb begin
     case (state)
       DEC_LAUNCH: pick_func = func_fast_index;
-      DEC_HOLD: pick_func = hold_func;
+      DEC_PARK: pick_func = park_func;
       default: pick_func = func_sel_index;
     endcase
   end
@@ -451,7 +450,7 @@ module hum_tx_port_sched
     if (!rst_n) begin
       state      <= DEC_IDLE;
       cls        <= '0;
-      hold_func  <= '0;
+      park_func  <= '0;
       wait_qid   <= '0;
       wait_write <= 1'b0;
       retry      <= '0;
@@ -471,12 +470,12 @@ module hum_tx_port_sched
 
         DEC_KEYS: state <= DEC_LAUNCH;
 
-        DEC_LAUNCH, DEC_FUNC, DEC_HOLD: begin
+        DEC_LAUNCH, DEC_FUNC, DEC_PARK: begin
           if (pick_take) begin
             state <= pick_used ? DEC_KEYS : DEC_IDLE;
           end else if (pick_park) begin
-            hold_func <= pick_func;
-            state     <= DEC_HOLD;
+            park_func <= pick_func;
+            state     <= DEC_PARK;
           end else if (pick_wait) begin
             wait_qid   <= pick_qid;
             wait_write <= write_same;
