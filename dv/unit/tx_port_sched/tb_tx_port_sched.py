@@ -28,6 +28,7 @@ GRANT_DEPTH = 4
 DECISION_MAX = 2 * (-(-TAG_W // 3) + 1) + 8  # two searches and the decision stages
 
 CREDIT, EMPTY, DESC, ABORT, WITHDRAWN, PAUSED = range(6)
+SIM_LIMIT_MS = 4  # every test ends well within this, so a hang fails
 
 
 def cells(length):
@@ -407,7 +408,7 @@ async def quiet_tags(env):
     return env.snapshot
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def fairness_in_class(dut):
     """WFQ among functions of one class with weights that are not powers of two,
     64- and 9,216-byte frames, and exact charges over the run."""
@@ -445,7 +446,7 @@ async def fairness_in_class(dut):
     dut._log.info("charge of weight %d: %d + %d/%d units", weights[0], quo, rem, weights[0])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def ets_classes(dut):
     """A strict class first, then weighted classes by WFQ on class tags."""
     strict_class = NC - 1
@@ -489,7 +490,7 @@ async def ets_classes(dut):
     assert worst_wait <= limit, f"strict frame waited {worst_wait} cycles, limit {limit}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def pause_class(dut):
     """Received pause stops a class within two maximum frames, and the others go on."""
     env = Env(dut, class_weights=[1, 1] + [1] * (NC - 2), seed=13)
@@ -522,7 +523,7 @@ async def pause_class(dut):
     dut._log.info("bytes of the paused class started after pause: at most %d", worst)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def decision_rate(dut):
     """64-byte frames at the port's line rate spread over every queue of the port."""
     weights = [1 + f % 5 for f in range(NF)]
@@ -541,7 +542,7 @@ async def decision_rate(dut):
     env.state_counts = {}
     state["next"] = Fraction(env.cycle)
     env.arrival = arrivals
-    total = 100000 if not LARGE else 40000
+    total = 100000 if not LARGE else 160000
     held = []
     for _ in range(total // 500):
         await settle(env, 500)
@@ -564,7 +565,7 @@ async def decision_rate(dut):
     assert idle == 0, f"port idled {idle} cycles with frames queued in the second half"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def token_buckets(dut):
     """Rate-limited functions with jumbo doorbells beside an unlimited one on the port."""
     free = 0
@@ -623,7 +624,7 @@ async def token_buckets(dut):
     assert share >= 0.98, f"unlimited function got {share:.4f} of the capacity left to it"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def token_events(dut):
     """Refill, debit, fetch and drop events meeting on one function, against the model."""
     rates = [0] * NF
@@ -681,7 +682,7 @@ async def token_events(dut):
     dut._log.info("token events: %d cycles matched the model", env.cycle)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def weight_commit(dut):
     """New weights are divided during the commit while decisions go on."""
     weights = [1] * NF
@@ -715,7 +716,7 @@ async def weight_commit(dut):
                   served[1] / served[2])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def other_port_and_stop(dut):
     """Functions bound to the other port, stopped or in FLR are never granted."""
     func_port = [0] * NF
