@@ -30,5 +30,9 @@ rtl/tx/hum_tx_fetch_sched_ofq.sv
 rtl/tx/hum_tx_fetch_sched.sv
 rtl/tx/hum_tx_acct.sv
 rtl/tx/hum_tx_ingress.sv
+rtl/tx/hum_tx_tokens.sv
+rtl/tx/hum_tx_port_sched_div.sv
+rtl/tx/hum_tx_port_sched_class.sv
+rtl/tx/hum_tx_port_sched.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv
