@@ -36,5 +36,6 @@ rtl/tx/hum_tx_tokens.sv
 rtl/tx/hum_tx_port_sched_div.sv
 rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched.sv
+rtl/tx/hum_tx_path.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv

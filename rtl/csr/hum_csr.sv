@@ -42,6 +42,7 @@ module hum_csr
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 err_valid,
     input  logic   [        1:0] tx_err_valid,     // doorbell errors, fetched-frame errors
+    input  logic                 db_ovf,
     input  logic                 wdog_enter,
     input  logic                 wdog_end,
     input  logic   [QUEUE_W-1:0] wdog_last_qid,
@@ -596,6 +597,7 @@ module hum_csr
   always_comb begin
     int_set                          = '0;
     int_set[INT_COMMIT]              = commit_fire;
+    int_set[INT_DB_OVF]              = db_ovf;
     int_set[INT_WDOG]                = wdog_enter;
     int_set[INT_WDOG_END]            = wdog_end;
     int_set[INT_DESC_OVF]            = credit_ovf[0];

@@ -112,7 +112,12 @@ module hum_top
   logic                      acct_init_done;
   logic                      init_done;
 
-  assign init_done = cb_init_done & qm_init_done & acct_init_done;
+  logic                      tx_init_done;
+  logic                      fetch_commit_ack;
+  logic                      port_commit_ack;
+  logic                      db_ovf;
+
+  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done;
 
   // INGRESS AND ADMISSION
   logic                                                           frm_valid;
@@ -235,6 +240,8 @@ module hum_top
       commit_ack[h+1] = host_commit_ack[h];
     end
     commit_ack[5] = pfc_commit_ack;
+    commit_ack[6] = fetch_commit_ack;
+    commit_ack[7] = port_commit_ack;
     credit_ovf = '0;
     credit_ovf[0] = |desc_overflow;
     for (int h = 0; h < CFG.hosts; h++) begin
@@ -268,6 +275,7 @@ module hum_top
       .rx_ev(rx_ev),
       .err_valid(err_valid),
       .tx_err_valid(tx_err_valid),
+      .db_ovf(db_ovf),
       .wdog_enter(wdog_enter),
       .wdog_end(wdog_end),
       .wdog_last_qid(wdog_last_qid),
@@ -553,7 +561,6 @@ module hum_top
   // The replication queue's XOFF levels and the TX error pulses come with the
   // units that raise them.
   assign rep_xoff     = '0;
-  assign tx_err_valid = '0;
 
   hum_pfc_wdog #(
       .CFG(CFG)
@@ -583,32 +590,68 @@ module hum_top
       .wd_drop_count(wdog_drop_count)
   );
 
-  // TRANSMIT PATH NOT BUILT YET
-  // Inputs and status of the parts still to come are gathered into one unused net,
-  // so that lint keeps reporting anything else left unconnected.
+  // TRANSMIT PATH
+  tx_db_t    s_db;
+  tx_fetch_t m_fetch;
+
+  always_comb begin
+    s_db.func   = s_db_func;
+    s_db.tclass = s_db_class;
+    s_db.len    = s_db_len;
+    s_db.handle = s_db_handle;
+  end
+
+  assign m_fetch_func   = m_fetch.func;
+  assign m_fetch_class  = m_fetch.tclass;
+  assign m_fetch_len    = m_fetch.len;
+  assign m_fetch_handle = m_fetch.handle;
+
+  hum_tx_path #(
+      .CFG(CFG)
+  ) u_tx_path (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .tx_init_done(tx_init_done),
+      .cfg(tx_cfg),
+      .cfg_shadow(tx_cfg_shadow),
+      .cfg_commit(cfg_commit),
+      .commit_req(commit_req),
+      .fetch_commit_ack(fetch_commit_ack),
+      .port_commit_ack(port_commit_ack),
+      .func_enable(cfg.func_enable[CFG.functions-1:0]),
+      .func_stop('0),
+      .s_db_valid(s_db_valid),
+      .s_db_ready(s_db_ready),
+      .s_db(s_db),
+      .m_dbc_valid(m_dbc_valid),
+      .m_dbc_queue(m_dbc_queue),
+      .m_fetch_valid(m_fetch_valid),
+      .m_fetch_ready(m_fetch_ready),
+      .m_fetch(m_fetch),
+      .s_txd_tdata(s_txd_tdata),
+      .s_txd_tkeep(s_txd_tkeep),
+      .s_txd_tlast(s_txd_tlast),
+      .s_txd_tuser(s_txd_tuser),
+      .s_txd_tvalid(s_txd_tvalid),
+      .s_txd_tready(s_txd_tready),
+      .m_port_tdata(m_port_tdata),
+      .m_port_tkeep(m_port_tkeep),
+      .m_port_tlast(m_port_tlast),
+      .m_port_tvalid(m_port_tvalid),
+      .m_port_tready(m_port_tready),
+      .m_port_func(m_port_func),
+      .m_port_class(m_port_class),
+      .m_port_len(m_port_len),
+      .pause_rx(pause_rx),
+      .err_valid(tx_err_valid),
+      .db_ovf(db_ovf)
+  );
+
+  // Status that only later units read
   logic unused;
 
-  assign unused = ^{s_db_valid, s_db_func, s_db_class, s_db_len, s_db_handle, m_fetch_ready,
-                    s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
-                    m_port_tready, pause_rx, err, tx_cfg, cfg_shadow, tx_cfg_shadow,
-                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
-                    class_used, port_used};
-
-  assign s_db_ready = 1'b0;
-  assign m_dbc_valid = 1'b0;
-  assign m_dbc_queue = '0;
-  assign m_fetch_valid = 1'b0;
-  assign m_fetch_func = '0;
-  assign m_fetch_class = '0;
-  assign m_fetch_len = '0;
-  assign m_fetch_handle = '0;
-  assign s_txd_tready = 1'b0;
-  assign m_port_tdata = '0;
-  assign m_port_tkeep = '0;
-  assign m_port_tlast = '0;
-  assign m_port_tvalid = '0;
-  assign m_port_func = '0;
-  assign m_port_class = '0;
-  assign m_port_len = '0;
+  assign unused = ^{err, cfg_shadow, m_fetch.port, cb_free_cells, cb_reserved_cells, cb_reclaim_backlog,
+                    func_headroom_used, class_used, port_used};
 
 endmodule

@@ -84,9 +84,14 @@ module hum_tx_path
   logic [1:0][FUNC_W-1:0]               freed_func;
   logic [CFG.functions-1:0]             fetch_ok;
   logic [CFG.functions-1:0]             send_ok;
+  logic [CFG.functions-1:0]             send_full;
   logic [CFG.functions-1:0]             db_pending;
   logic                                 fetch_err_valid;
+  logic [FUNC_W-1:0]                    fetch_err_func;
+  logic [CLASS_W-1:0]                   fetch_err_class;
   logic                                 ingress_err_valid;
+  logic [FUNC_W-1:0]                    ingress_err_func;
+  logic [CLASS_W-1:0]                   ingress_err_class;
   logic                                 drop_valid;
   acct_copy_t                           drop;
   logic [CFG.ports-1:0]                 sched_commit_ack;
@@ -209,8 +214,8 @@ module hum_tx_path
       .db_pending   (db_pending),
       .db_ovf       (db_ovf),
       .err_valid    (fetch_err_valid),
-      .err_func     (),
-      .err_class    ()
+      .err_func     (fetch_err_func),
+      .err_class    (fetch_err_class)
   );
 
   // ACCOUNTS
@@ -269,8 +274,8 @@ module hum_tx_path
       .tok_drop_func (tok_drop_func),
       .tok_drop_len  (tok_drop_len),
       .err_valid     (ingress_err_valid),
-      .err_func      (),
-      .err_class     ()
+      .err_func      (ingress_err_func),
+      .err_class     (ingress_err_class)
   );
 
   assign err_valid = {ingress_err_valid, fetch_err_valid};
@@ -299,6 +304,7 @@ module hum_tx_path
       .drop_valid (tok_drop_valid),
       .drop       (tok_drop),
       .send_ok    (send_ok),
+      .send_full  (send_full),
       .fetch_ok   (fetch_ok)
   );
 
@@ -437,6 +443,7 @@ module hum_tx_path
         .q_nonempty (q_nonempty),
         .func_on    (func_enable & ~func_stop),
         .send_ok    (send_ok),
+        .send_full  (send_full),
         .flr        (func_stop),
         .pause_rx   (pause_rx[p]),
         .grant_valid(grant_valid[p]),
@@ -476,6 +483,7 @@ module hum_tx_path
 
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
                     flush_done_qid, hr_rel_valid, hr_rel, port_ecn, db_pending,
+                    fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog};
 
   // ASSERTIONS
