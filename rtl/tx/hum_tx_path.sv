@@ -487,7 +487,9 @@ module hum_tx_path
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog};
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) deq_send |-> (deq.pd.copies <= COPY_W'(1)));
   assert property (@(posedge clk) disable iff (!rst_n) !hr_rel_valid);
+`endif
 
 endmodule
