@@ -17,24 +17,31 @@ module hum_cb_copy_count
     input logic             init_we,
     input logic [ROW_W-1:0] init_row,
 
-    // accepted end of one copy
+    // accepted ends of copies
     input logic  req_valid,
     input copy_t req,
 
     // one cycle later
     output logic   rsp_valid,
     output logic   rsp_last,
+    output logic   rsp_hr,     // some end of the frame held headroom
     output chain_t rsp_chain
 );
 
   typedef logic [COPY_W-1:0] count_t;
 
+  // Ends counted so far, and whether any of them held headroom
+  typedef struct packed {
+    count_t done;
+    logic   hr;
+  } entry_t;
+
   // The counters are banked like the cells, so the reset sweep clears them in
   // one pass over the rows together with the link memory.
   logic   [CB.banks-1:0] bank_re;
   logic   [CB.banks-1:0] bank_we;
-  count_t                bank_rdata    [CB.banks];
-  count_t                write_value;
+  entry_t                bank_rdata    [CB.banks];
+  entry_t                write_value;
 
   logic   [  BANK_W-1:0] req_bank;
   logic   [   ROW_W-1:0] req_row;
@@ -44,13 +51,15 @@ module hum_cb_copy_count
   logic   [   PTR_W-1:0] update_head;
   logic   [ NCELL_W-1:0] update_ncells;
   count_t                update_copies;
+  count_t                update_count;
+  logic                  update_hr;
 
   // LAST WRITE FOR FORWARDING
   logic                  fwd_valid;
   logic   [   PTR_W-1:0] fwd_head;
-  count_t                fwd_value;
+  entry_t                fwd_value;
 
-  count_t                stored;
+  entry_t                stored;
   count_t                done;
   logic                  last;
 
@@ -63,12 +72,16 @@ module hum_cb_copy_count
       update_head   <= '0;
       update_ncells <= '0;
       update_copies <= '0;
+      update_count  <= '0;
+      update_hr     <= 1'b0;
     end else begin
       update_valid <= req_valid;
       if (req_valid) begin
         update_head   <= PTR_W'(req.head);
         update_ncells <= req.ncells;
         update_copies <= req.copies;
+        update_count  <= req.count;
+        update_hr     <= req.hr;
       end
     end
   end
@@ -77,9 +90,9 @@ module hum_cb_copy_count
   // counter, so that write is forwarded.
   assign stored = (fwd_valid && (fwd_head == update_head)) ? fwd_value :
       bank_rdata[update_head[BANK_W-1:0]];
-  assign done = stored + 1'b1;
+  assign done = stored.done + update_count;
   assign last = (done == update_copies);
-  assign write_value = last ? '0 : done;
+  assign write_value = last ? '0 : '{done: done, hr: stored.hr || update_hr};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,7 +115,7 @@ module hum_cb_copy_count
 
     hum_ram_1r1w #(
         .DEPTH(ROWS),
-        .WIDTH(COPY_W)
+        .WIDTH($bits(entry_t))
     ) u_count (
         .clk  (clk),
         .we   (bank_we[b]),
@@ -117,6 +130,7 @@ module hum_cb_copy_count
   // RESPONSE
   assign rsp_valid        = update_valid;
   assign rsp_last         = update_valid && last;
+  assign rsp_hr           = stored.hr || update_hr;
   assign rsp_chain.head   = CELL_W'(update_head);
   assign rsp_chain.ncells = update_ncells;
 
@@ -126,13 +140,20 @@ module hum_cb_copy_count
   assert property (@(posedge clk) disable iff (!rst_n) !(init_we && (req_valid || update_valid)));
 
   a_copies_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req.copies != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> ((req.copies != '0) && (req.count != '0)));
 
-  a_count_below_total :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> (stored < update_copies))
+  a_count_within_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> ((stored.done < update_copies) &&
+      ((COPY_W + 1)'(stored.done) + (COPY_W + 1)'(update_count) <= (COPY_W + 1)'(update_copies))))
   else
     $error(
-        "hum_cb_copy_count: head %0d counted %0d of %0d copies", update_head, stored, update_copies
+        "hum_cb_copy_count: head %0d counted %0d and %0d more of %0d copies",
+        update_head,
+        stored.done,
+        update_count,
+        update_copies
     );
 `endif
 

@@ -43,12 +43,13 @@ module hum_cell_buffer
     output logic    rd_rsp_valid,
     output rd_rsp_t rd_rsp,
 
-    // end of one copy of a replicated frame
+    // ends of copies of a replicated frame
     input  logic  copy_valid,
     output logic  copy_ready,
     input  copy_t copy,
     output logic  copy_rsp_valid,
     output logic  copy_rsp_last,
+    output logic  copy_rsp_hr,
 
     // whole chains to return
     input  logic   rcl_in_valid,
@@ -305,6 +306,7 @@ module hum_cell_buffer
       .req      (copy),
       .rsp_valid(copy_rsp_valid),
       .rsp_last (last_valid),
+      .rsp_hr   (copy_rsp_hr),
       .rsp_chain(last_chain)
   );
 

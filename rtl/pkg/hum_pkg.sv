@@ -270,12 +270,15 @@ package hum_pkg;
     logic              last;
   } cb_rd_rsp_t;
 
-  // End of one copy of a replicated frame. The copy that completes the count frees
-  // the chain through the reclaim walker.
+  // Ends of copies of a replicated frame. The end that completes the count frees
+  // the chain through the reclaim walker. Admission reports the copies it refused
+  // in one end, so count can be more than one.
   typedef struct packed {
     logic [CELL_W-1:0]  head;
     logic [NCELL_W-1:0] ncells;
     logic [COPY_W-1:0]  copies;
+    logic [COPY_W-1:0]  count;
+    logic               hr;  // the frame holds a port headroom charge
   } cb_copy_t;
 
   typedef struct packed {

@@ -93,7 +93,7 @@ class Bench:
         self.wr = Port(self, "wr", ["data", "sop"])
         self.walk = Port(self, "walk", ["ptr", "tag"])
         self.rd = Port(self, "rd", ["ptr", "tag", "last", "free"])
-        self.copy = Port(self, "copy", ["head", "ncells", "copies"])
+        self.copy = Port(self, "copy", ["head", "ncells", "copies", "count", "hr"])
         self.rcl_in = Port(self, "rcl_in", ["head", "ncells"])
         self.rcl_rd = Port(self, "rcl_rd", ["head", "ncells"])
         self.ports = [self.wr, self.walk, self.rd, self.copy, self.rcl_in, self.rcl_rd]
@@ -121,7 +121,7 @@ class Bench:
             self.set(name, 0)
         for name in ["rsv_cells", "rsv_ret_cells", "wr_data", "wr_sop", "walk_ptr", "walk_tag",
                      "rd_ptr", "rd_tag", "rd_last", "rd_free", "copy_head", "copy_ncells",
-                     "copy_copies", "rcl_in_head", "rcl_in_ncells", "rcl_rd_head",
+                     "copy_copies", "copy_count", "copy_hr", "rcl_in_head", "rcl_in_ncells", "rcl_rd_head",
                      "rcl_rd_ncells"]:
             self.set(name, 0)
         self.dut.rst_n.value = 0
@@ -232,8 +232,10 @@ class Bench:
         if self.get("copy_rsp_valid"):
             if exp is None:
                 self.fail("unexpected copy_rsp")
-            elif self.get("copy_rsp_last") != exp:
-                self.fail(f"copy_rsp_last {self.get('copy_rsp_last')}, expected {exp}")
+            elif self.get("copy_rsp_last") != exp[0]:
+                self.fail(f"copy_rsp_last {self.get('copy_rsp_last')}, expected {exp[0]}")
+            elif exp[0] and self.get("copy_rsp_hr") != exp[1]:
+                self.fail(f"copy_rsp_hr {self.get('copy_rsp_hr')}, expected {exp[1]}")
             else:
                 self.checks += 1
         elif exp is not None:
@@ -296,13 +298,14 @@ class Bench:
                 after()
         return Item([cell, tag, last, free], fired, ready_when)
 
-    def copy_item(self, frame, ready_when=None):
+    def copy_item(self, frame, ready_when=None, count=1, hr=0):
         def fired(item):
-            last = self.model.copy_end(frame.cells[0], frame.copies)
-            self.expect_copy[self.cycle + 1] = int(last)
+            last, hr_any = self.model.copy_end(frame.cells[0], frame.copies, count, hr)
+            self.expect_copy[self.cycle + 1] = (int(last), int(hr_any))
             if last:
                 self.model.reclaim(frame.cells)
-        return Item([frame.cells[0], len(frame.cells), frame.copies], fired, ready_when)
+        return Item([frame.cells[0], len(frame.cells), frame.copies, count, hr], fired,
+                    ready_when)
 
     def chain_item(self, frame):
         def fired(item):
@@ -331,6 +334,7 @@ class Writer:
         self.active = True
         self.frames = deque()  # written in order
         self.started = 0
+        self.group_refused = False
 
     def busy(self):
         return bool(self.frames)
@@ -375,9 +379,17 @@ class Writer:
         elif frame.fate == "unicast":
             self.reader.add(("read", frame, True))
         else:
-            for _ in range(frame.copies):
+            # Admission reports the copies it refused in one end, and one end of a
+            # frame may carry its headroom.
+            refused = b.rng.randint(0, frame.copies - 1) if self.group_refused else 0
+            ends = frame.copies - refused
+            hr_end = b.rng.randrange(ends + 1) if self.group_refused else ends + 1
+            if refused:
+                self.reader.add(("refused", frame, False, refused, int(hr_end == ends)),
+                                spread=True)
+            for i in range(ends):
                 kind = "read" if b.rng.random() < 0.7 else "skip"
-                self.reader.add((kind, frame, False), spread=True)
+                self.reader.add((kind, frame, False, 1, int(i == hr_end)), spread=True)
 
 
 class Reader:
@@ -393,6 +405,8 @@ class Reader:
         return self.active and bool(self.tasks)
 
     def add(self, task, spread=False):
+        if len(task) == 3:
+            task = task + (1, 0)
         if spread and self.tasks:
             self.tasks.insert(self.bench.rng.randint(0, len(self.tasks)), task)
         else:
@@ -404,9 +418,9 @@ class Reader:
             return
         if b.rng.random() >= self.load_rate:
             return
-        kind, frame, unicast = self.tasks.pop(0)
-        if kind == "skip":
-            b.copy.push(b.copy_item(frame))
+        kind, frame, unicast, count, hr = self.tasks.pop(0)
+        if kind in ("skip", "refused"):
+            b.copy.push(b.copy_item(frame, count=count, hr=hr))
             return
         tag = b.rng.randrange(4)
         cells = frame.cells
@@ -419,7 +433,7 @@ class Reader:
             last_item = b.rd.push(b.read_item(cell, tag, int(i == len(cells) - 1), int(unicast),
                                               ready_when=cond))
         if not unicast:
-            b.copy.push(b.copy_item(frame, ready_when=lambda it=last_item: it.fired))
+            b.copy.push(b.copy_item(frame, ready_when=lambda it=last_item: it.fired, hr=hr))
 
 
 def seed_of(default=1):

@@ -89,13 +89,19 @@ class CellBufferModel:
             self.link.pop(cell, None)
             self.reclaiming.add(cell)
 
-    def copy_end(self, head, copies):
-        done = self.copy_done.get(head, 0) + 1
+    def copy_end(self, head, copies, count=1, hr=False):
+        """COUNT ends of the frame at HEAD. Returns whether the count is complete, and
+        whether any end of the frame held headroom."""
+        done, hr_any = self.copy_done.get(head, (0, False))
+        done += count
+        hr_any = hr_any or bool(hr)
+        if done > copies:
+            self.error(f"head {head}: {done} ends of {copies} copies")
         if done >= copies:
             self.copy_done.pop(head, None)
-            return True
-        self.copy_done[head] = done
-        return False
+            return True, hr_any
+        self.copy_done[head] = (done, hr_any)
+        return False, hr_any
 
     def settle_reclaim(self):
         self.free |= self.reclaiming

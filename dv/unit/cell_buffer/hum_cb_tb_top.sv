@@ -47,8 +47,11 @@ module hum_cb_tb_top
     input  logic [ CELL_W-1:0] copy_head,
     input  logic [NCELL_W-1:0] copy_ncells,
     input  logic [ COPY_W-1:0] copy_copies,
+    input  logic [ COPY_W-1:0] copy_count,
+    input  logic               copy_hr,
     output logic               copy_rsp_valid,
     output logic               copy_rsp_last,
+    output logic               copy_rsp_hr,
 
     input  logic               rcl_in_valid,
     output logic               rcl_in_ready,
@@ -84,6 +87,8 @@ module hum_cb_tb_top
   assign copy.head     = copy_head;
   assign copy.ncells   = copy_ncells;
   assign copy.copies   = copy_copies;
+  assign copy.count    = copy_count;
+  assign copy.hr       = copy_hr;
   assign rcl_in.head   = rcl_in_head;
   assign rcl_in.ncells = rcl_in_ncells;
   assign rcl_rd.head   = rcl_rd_head;
@@ -125,6 +130,7 @@ module hum_cb_tb_top
       .copy           (copy),
       .copy_rsp_valid (copy_rsp_valid),
       .copy_rsp_last  (copy_rsp_last),
+      .copy_rsp_hr    (copy_rsp_hr),
       .rcl_in_valid   (rcl_in_valid),
       .rcl_in_ready   (rcl_in_ready),
       .rcl_in         (rcl_in),

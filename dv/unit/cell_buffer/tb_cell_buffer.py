@@ -278,6 +278,44 @@ async def copy_orders(dut):
 
 
 @cocotb.test()
+async def copy_groups(dut):
+    """Several copy ends counted at once, and the headroom flag kept until the last end."""
+    bench = Bench(dut, CELLS, BANKS, seed_of(7))
+    await bench.start()
+    reader = Reader(bench)
+    bench.agents = [reader]
+
+    # every copy refused at once, then groups around single ends in every order
+    cases = [(3, [(3, 0)]), (3, [(3, 1)]), (4, [(2, 1), (1, 0), (1, 0)]),
+             (4, [(1, 0), (1, 0), (2, 0)]), (5, [(1, 0), (3, 0), (1, 1)]),
+             (2, [(1, 1), (1, 0)])]
+    for copies, ends in cases:
+        for order in itertools.permutations(range(len(ends))):
+            frame = (await write_frames(bench, [bench.rng.randint(1, 4)]))[0]
+            frame.copies = copies
+            for index in order:
+                count, hr = ends[index]
+                bench.copy.push(bench.copy_item(frame, count=count, hr=hr))
+            await bench.drain()
+            bench.quiet_check()
+
+    # random traffic whose replicated frames report refused copies in one end
+    writer = Writer(bench, reader, MAX_CELLS)
+    writer.group_refused = True
+    writer.mix = {"unicast": 2, "replicated": 6, "discard": 1}
+    bench.agents = [writer, reader]
+    for _ in range(CYCLES // 4):
+        await bench.step()
+    writer.active = False
+    await bench.drain(limit=200000)
+    bench.quiet_check()
+    if bench.get("free_cells") != CELLS:
+        bench.fail("cells lost")
+    dut._log.info("copy groups: %d frames, %d checks", writer.started, bench.checks)
+    raise_errors(bench)
+
+
+@cocotb.test()
 async def throughput(dut):
     """Writes and reads offered every cycle with unicast frames."""
     bench = Bench(dut, CELLS, BANKS, seed_of(5))
