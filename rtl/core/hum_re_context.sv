@@ -38,10 +38,8 @@ module hum_re_context
     output logic [LINK_IDX_W-1:0] link_idx,          // entry of the copy read last
     input  logic                  outcome_valid,     // copy count of a replicated copy
     input  logic [LINK_IDX_W-1:0] outcome_idx,
-    input  logic                  outcome_hr,        // that copy returns the headroom
     output logic                  retire_valid,
     output rel_t                  retire_rel,
-    output logic                  retire_hr,
     input  logic                  retire_take
 );
 
@@ -102,7 +100,6 @@ module hum_re_context
 
   // LINK QUEUE
   rel_t link_rel[LINK_DEPTH];
-  logic [LINK_DEPTH-1:0] link_hr;  // the entry returns headroom when it retires
   logic [LINK_DEPTH-1:0] link_known;  // copy count done, or nothing to wait for
   logic [LINK_IDX_W-1:0] link_wr_idx;
   logic [LINK_IDX_W-1:0] link_rd_idx;
@@ -267,7 +264,6 @@ module hum_re_context
 
   assign retire_valid = (link_departed != '0) && link_known[link_rd_idx];
   assign retire_rel = link_rel[link_rd_idx];
-  assign retire_hr = link_hr[link_rd_idx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,7 +272,6 @@ module hum_re_context
       link_count    <= '0;
       link_departed <= '0;
       link_known    <= '0;
-      link_hr       <= '0;
     end else begin
       if (link_push) link_wr_idx <= (link_wr_idx == LINK_LAST) ? '0 : link_wr_idx + 1'b1;
       if (retire_take) link_rd_idx <= (link_rd_idx == LINK_LAST) ? '0 : link_rd_idx + 1'b1;
@@ -287,14 +282,8 @@ module hum_re_context
       if (egress_frame_end && !retire_take) link_departed <= link_departed + 1'b1;
       else if (retire_take && !egress_frame_end) link_departed <= link_departed - 1'b1;
 
-      if (outcome_valid) begin
-        link_known[outcome_idx] <= 1'b1;
-        link_hr[outcome_idx]    <= outcome_hr;
-      end
-      if (link_push) begin
-        link_known[link_wr_idx] <= !read_replicated;
-        link_hr[link_wr_idx]    <= !read_replicated && rd_pd.pd.hr_frame;
-      end
+      if (outcome_valid) link_known[outcome_idx] <= 1'b1;
+      if (link_push) link_known[link_wr_idx] <= !read_replicated;
     end
   end
 

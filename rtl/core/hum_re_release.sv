@@ -14,7 +14,7 @@ module hum_re_release
     input logic rst_n,
 
     // READ ENDS
-    input  logic read_end_valid,  // last cell of a replicated copy read, or a dropped copy
+    input  logic read_end_valid,  // last cell read of a replicated or headroom copy, or a drop
     input  deq_t read_end,
     input  tag_t read_end_tag,
     output logic read_end_room,
@@ -24,12 +24,19 @@ module hum_re_release
     output logic discard_ready,
     input  deq_t discard,
 
+    // COPIES REFUSED AT ADMISSION
+    input  logic  adm_end_valid,
+    output logic  adm_end_ready,
+    input  copy_t adm_end,
+    input  hr_t   adm_end_hr,
+
     // CELL BUFFER
     output logic   copy_valid,
     input  logic   copy_ready,
     output copy_t  copy,
     input  logic   copy_rsp_valid,
     input  logic   copy_rsp_last,
+    input  logic   copy_rsp_hr,
     output logic   rcl_rd_valid,
     input  logic   rcl_rd_ready,
     output chain_t rcl_rd,
@@ -37,13 +44,11 @@ module hum_re_release
     // COPY COUNTS OF READ COPIES
     output logic outcome_valid,
     output tag_t outcome_tag,
-    output logic outcome_hr,
 
     // COPIES THAT LEFT THE LINK
     input  logic retire_valid,
     output logic retire_ready,
     input  rel_t retire,
-    input  logic retire_hr,
 
     // ACCOUNTS
     output logic rel_valid,
@@ -65,11 +70,10 @@ module hum_re_release
     tag_t tag;
   } end_t;
 
-  // Replicated copy waiting for its copy count
+  // Copy end waiting for its copy count. Only read copies answer to a link entry.
   typedef struct packed {
     logic               discard;
     tag_t               tag;
-    logic               hr_frame;
     logic [PORT_W-1:0]  port;
     logic [CLASS_W-1:0] tclass;
     logic [NCELL_W-1:0] ncells;
@@ -98,6 +102,12 @@ module hum_re_release
   logic                   event_done;
   logic                   event_replicated;
   logic                   event_hr;  // unicast copy whose headroom goes with it
+  logic                   event_copy;  // the event offers its copy end
+  logic                   copy_fire;
+  logic                   copy_pick_adm;
+  logic                   copy_hold;  // an offer was not taken
+  logic                   copy_hold_adm;
+  logic                   adm_copy;
   logic                   pick_discard;
   logic                   discard_first;  // alternates between the two queues
   deq_t                   next_event;
@@ -115,7 +125,7 @@ module hum_re_release
   hr_t                    hr_out;
   logic  [  HR_CNT_W-1:0] hr_count;
   logic                   hr_room;
-  logic                   copy_hr;  // a discard completed the count on a headroom frame
+  logic                   copy_hr;  // an end completed the count of a headroom frame
   logic                   event_rel;  // a discarded copy releases from this stage
   logic                   retire_take;
 
@@ -178,24 +188,50 @@ module hum_re_release
     end
   end
 
-  // A copy count of one or zero is unicast and frees cells as they are read, so a
-  // unicast event is always a discard.
+  // A copy count of one or zero is unicast and frees cells as they are read. A
+  // unicast event is a discard, or a read whose frame returns its headroom now
+  // that its cells are free.
   assign event_replicated = (event_pd.pd.copies > COPY_W'(1));
   assign event_hr = !event_replicated && event_pd.pd.hr_frame;
   assign hr_room = (hr_count != HR_CNT_W'(HR_DEPTH));
 
+  // COPY ENDS
   // Valid is raised only with room for the follow-up, and that room can only grow
-  // until this stage takes it, so valid never drops before the handshake.
-  assign copy_valid = event_valid && event_replicated && pend_in_ready;
-  assign rcl_rd_valid = event_valid && !event_replicated && (!event_hr || hr_room);
-  assign event_done = event_replicated ? (copy_valid && copy_ready) :
-      (rcl_rd_valid && rcl_rd_ready);
+  // until the handshake. An offer that was not taken keeps its source, so the
+  // payload holds.
+  assign event_copy = event_valid && event_replicated && pend_in_ready;
+  assign adm_copy = adm_end_valid && pend_in_ready;
+  assign copy_pick_adm = copy_hold ? copy_hold_adm : adm_copy;
+  assign copy_valid = copy_pick_adm ? adm_copy : event_copy;
+  assign copy_fire = copy_valid && copy_ready;
+  assign adm_end_ready = copy_fire && copy_pick_adm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_hold     <= 1'b0;
+      copy_hold_adm <= 1'b0;
+    end else begin
+      copy_hold     <= copy_valid && !copy_ready;
+      copy_hold_adm <= copy_pick_adm;
+    end
+  end
+
+  assign rcl_rd_valid = event_valid && !event_replicated && event_pd.discard &&
+      (!event_hr || hr_room);
+  assign event_done = event_replicated ? (copy_fire && !copy_pick_adm) :
+      (event_pd.discard ? (rcl_rd_valid && rcl_rd_ready) : (event_valid && hr_room));
 
   always_comb begin
-    copy          = '0;
-    copy.head     = event_pd.pd.head;
-    copy.ncells   = event_ncells;
-    copy.copies   = event_pd.pd.copies;
+    copy = '0;
+    if (copy_pick_adm) begin
+      copy = adm_end;
+    end else begin
+      copy.head   = event_pd.pd.head;
+      copy.ncells = event_ncells;
+      copy.copies = event_pd.pd.copies;
+      copy.count  = COPY_W'(1);
+      copy.hr     = event_pd.pd.hr_frame;
+    end
     rcl_rd        = '0;
     rcl_rd.head   = event_pd.pd.head;
     rcl_rd.ncells = event_ncells;
@@ -203,12 +239,19 @@ module hum_re_release
 
   // PENDING COPIES
   always_comb begin
-    pend_in.discard  = event_pd.discard;
-    pend_in.tag      = event_tag;
-    pend_in.hr_frame = event_pd.pd.hr_frame;
-    pend_in.port     = event_pd.pd.port;
-    pend_in.tclass   = queue_class(CFG, event_pd.qid);
-    pend_in.ncells   = event_ncells;
+    if (copy_pick_adm) begin
+      pend_in.discard = 1'b1;
+      pend_in.tag     = event_tag;
+      pend_in.port    = adm_end_hr.port;
+      pend_in.tclass  = adm_end_hr.tclass;
+      pend_in.ncells  = adm_end_hr.ncells;
+    end else begin
+      pend_in.discard = event_pd.discard;
+      pend_in.tag     = event_tag;
+      pend_in.port    = event_pd.pd.port;
+      pend_in.tclass  = queue_class(CFG, event_pd.qid);
+      pend_in.ncells  = event_ncells;
+    end
   end
 
   hum_fifo #(
@@ -217,7 +260,7 @@ module hum_re_release
   ) u_pending (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (copy_valid && copy_ready),
+      .in_valid (copy_fire),
       .in_ready (pend_in_ready),
       .in_data  (pend_in),
       .out_valid(pend_out_valid),
@@ -251,20 +294,19 @@ module hum_re_release
 
   // COPY COUNTS
   // The count of a read copy goes back to its link entry, which releases when the
-  // copy has left the link. A discarded copy has no link to wait for.
+  // copy has left the link. Discards and refused copies have no link to wait for.
   assign outcome_valid = copy_rsp_valid && !pend_out.discard;
   assign outcome_tag = pend_out.tag;
-  assign outcome_hr = copy_rsp_last && pend_out.hr_frame;
 
   // ACCOUNT OUTPUTS
-  // A copy count cannot wait, so it takes the headroom output first, then the queued
-  // headroom of discards, then a retire. A discard in the event stage owns the account
-  // output while it is there, so a retire waits for it.
-  assign copy_hr = copy_rsp_valid && pend_out.discard && copy_rsp_last && pend_out.hr_frame;
+  // Headroom goes back when the frame's cells are freed, at the count that
+  // completes a replicated frame. That count cannot wait, so it goes ahead of the
+  // queued headroom of unicast frames. A discard in the event stage owns the
+  // account output while it is there, so a retire waits for it.
+  assign copy_hr = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
   assign hr_out_ready = !copy_hr;
   assign event_rel = event_done && event_pd.discard;
-  assign retire_ready = !(event_valid && event_pd.discard) &&
-      !(retire_hr && (copy_hr || hr_out_valid));
+  assign retire_ready = !(event_valid && event_pd.discard);
   assign retire_take = retire_valid && retire_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,7 +315,7 @@ module hum_re_release
       hr_rel_valid <= 1'b0;
     end else begin
       rel_valid    <= event_rel || retire_take;
-      hr_rel_valid <= copy_hr || hr_out_valid || (retire_take && retire_hr);
+      hr_rel_valid <= copy_hr || hr_out_valid;
     end
   end
 
@@ -295,18 +337,13 @@ module hum_re_release
       hr_rel.ncells <= pend_out.ncells;
     end else if (hr_out_valid) begin
       hr_rel <= hr_out;
-    end else if (retire_take) begin
-      hr_rel        <= '0;
-      hr_rel.port   <= retire.port;
-      hr_rel.tclass <= retire.tclass;
-      hr_rel.ncells <= retire.ncells;
     end
   end
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // Every event leaves once, a discard as one release and a read copy as one copy
-  // count.
+  // Every event leaves once, a discard as one release, a replicated read copy as
+  // one copy count and a unicast read as its headroom.
   logic [7:0] outstanding;
   logic [7:0] pend_reads;  // read copies waiting for their copy count
 
@@ -316,8 +353,9 @@ module hum_re_release
       pend_reads  <= '0;
     end else begin
       outstanding <= outstanding + 8'(read_end_valid && read_end_room) +
-          8'(discard_valid && discard_ready) - 8'(event_rel) - 8'(outcome_valid);
-      pend_reads <= pend_reads + 8'(copy_valid && copy_ready && !event_pd.discard) -
+          8'(discard_valid && discard_ready) - 8'(event_rel) - 8'(outcome_valid) -
+          8'(event_done && !event_replicated && !event_pd.discard);
+      pend_reads <= pend_reads + 8'(copy_fire && !copy_pick_adm && !event_pd.discard) -
           8'(outcome_valid);
     end
   end
@@ -328,14 +366,19 @@ module hum_re_release
 
   a_read_end_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_end_valid |-> read_end.discard || (read_end.pd.copies > COPY_W'(1)));
+      read_end_valid |-> read_end.discard || (read_end.pd.copies > COPY_W'(1)) ||
+      read_end.pd.hr_frame);
 
   a_one_rel :
   assert property (@(posedge clk) disable iff (!rst_n) !(event_rel && retire_take));
 
   a_one_hr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(copy_hr) + 32'(hr_out_valid && hr_out_ready) + 32'(retire_take && retire_hr) <= 1);
+      32'(copy_hr) + 32'(hr_out_valid && hr_out_ready) <= 1);
+
+  a_adm_end_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_end_valid |-> ((adm_end.count != '0) && (adm_end.copies > COPY_W'(1))));
 
   a_read_end_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_end_valid |-> read_end_room);
@@ -366,7 +409,7 @@ module hum_re_release
 
   a_pending_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (copy_valid && copy_ready) |-> (pend_count != PEND_CNT_W'(PEND_DEPTH)));
+      copy_fire |-> (pend_count != PEND_CNT_W'(PEND_DEPTH)));
 `endif
 
 endmodule

@@ -49,9 +49,16 @@ module hum_read_engine
     output copy_t  copy,
     input  logic   copy_rsp_valid,
     input  logic   copy_rsp_last,
+    input  logic   copy_rsp_hr,
     output logic   rcl_rd_valid,
     input  logic   rcl_rd_ready,
     output chain_t rcl_rd,
+
+    // COPIES REFUSED AT ADMISSION
+    input  logic  adm_end_valid,
+    output logic  adm_end_ready,
+    input  copy_t adm_end,
+    input  hr_t   adm_end_hr,
 
     // ACCOUNTS
     output logic rel_valid,
@@ -108,7 +115,6 @@ module hum_read_engine
   logic    [     HOSTS-1:0] outcome_mine;
   logic    [     HOSTS-1:0] retire_req;
   rel_t                     retire_rel                                                  [    HOSTS];
-  logic    [     HOSTS-1:0] retire_hr;
   logic    [     HOSTS-1:0] retire_take;
 
   // RETIRE ARBITER
@@ -118,7 +124,6 @@ module hum_read_engine
   logic                     retire_ready;
   logic                     outcome_valid;
   tag_t                     outcome_tag;
-  logic                     outcome_hr;
 
   // WALK ARBITER
   logic    [     HOSTS-1:0] walk_arb_req;
@@ -203,10 +208,8 @@ module hum_read_engine
         .link_idx        (link_idx[h]),
         .outcome_valid   (outcome_mine[h]),
         .outcome_idx     (outcome_tag.idx),
-        .outcome_hr      (outcome_hr),
         .retire_valid    (retire_req[h]),
         .retire_rel      (retire_rel[h]),
-        .retire_hr       (retire_hr[h]),
         .retire_take     (retire_take[h])
     );
   end
@@ -372,9 +375,9 @@ module hum_read_engine
   end
 
   // RELEASE PATH
-  // A unicast copy read onto the link has nothing to do before it leaves. A
-  // replicated copy ends its count on the cell buffer at once, so its cells are freed
-  // without waiting for the host.
+  // A replicated copy ends its count on the cell buffer at once, so its cells are
+  // freed without waiting for the host. A unicast copy that holds headroom returns
+  // it as its last cell is read, which is when its cells are free.
   always_comb begin
     read_end          = rd_sel_pd;
     read_end.discard  = drop_handshake;
@@ -393,7 +396,8 @@ module hum_read_engine
   ) u_release (
       .clk           (clk),
       .rst_n         (rst_n),
-      .read_end_valid((rd_handshake && rd.last && !rd.free) || drop_handshake),
+      .read_end_valid((rd_handshake && rd.last && (!rd.free || rd_sel_pd.pd.hr_frame)) ||
+                      drop_handshake),
       .read_end      (read_end),
       .read_end_tag  (read_end_tag),
       .read_end_room (read_end_room),
@@ -405,16 +409,19 @@ module hum_read_engine
       .copy          (copy),
       .copy_rsp_valid(copy_rsp_valid),
       .copy_rsp_last (copy_rsp_last),
+      .copy_rsp_hr   (copy_rsp_hr),
+      .adm_end_valid (adm_end_valid),
+      .adm_end_ready (adm_end_ready),
+      .adm_end       (adm_end),
+      .adm_end_hr    (adm_end_hr),
       .rcl_rd_valid  (rcl_rd_valid),
       .rcl_rd_ready  (rcl_rd_ready),
       .rcl_rd        (rcl_rd),
       .outcome_valid (outcome_valid),
       .outcome_tag   (outcome_tag),
-      .outcome_hr    (outcome_hr),
       .retire_valid  (retire_grant_valid),
       .retire_ready  (retire_ready),
       .retire        (retire_rel[retire_grant_index]),
-      .retire_hr     (retire_hr[retire_grant_index]),
       .rel_valid     (rel_valid),
       .rel           (rel),
       .hr_rel_valid  (hr_rel_valid),

@@ -47,8 +47,20 @@ module hum_re_tb
     output logic [ CELL_W-1:0] copy_head,
     output logic [NCELL_W-1:0] copy_ncells,
     output logic [ COPY_W-1:0] copy_copies,
+    output logic [ COPY_W-1:0] copy_count,
+    output logic               copy_hr,
     input  logic               copy_rsp_valid,
     input  logic               copy_rsp_last,
+    input  logic               copy_rsp_hr,
+    input  logic               adm_end_valid,
+    output logic               adm_end_ready,
+    input  logic [ CELL_W-1:0] adm_end_head,
+    input  logic [NCELL_W-1:0] adm_end_ncells,
+    input  logic [ COPY_W-1:0] adm_end_copies,
+    input  logic [ COPY_W-1:0] adm_end_count,
+    input  logic               adm_end_hr,
+    input  logic [ PORT_W-1:0] adm_end_port,
+    input  logic [CLASS_W-1:0] adm_end_tclass,
     output logic               rcl_valid,
     input  logic               rcl_ready,
     output logic [ CELL_W-1:0] rcl_head,
@@ -84,6 +96,8 @@ module hum_re_tb
   cb_rd_t                   rd;
   cb_rd_rsp_t               rd_rsp;
   cb_copy_t                 copy;
+  cb_copy_t                 adm_end;
+  acct_hr_t                 adm_end_rec;
   cb_chain_t                rcl;
   acct_copy_t               rel;
   acct_hr_t                 hr;
@@ -109,6 +123,14 @@ module hum_re_tb
     rd_rsp.data     = rd_rsp_data;
     rd_rsp.tag      = rd_rsp_tag;
     rd_rsp.last     = 1'b0;
+    adm_end         = '{
+        head: adm_end_head,
+        ncells: adm_end_ncells,
+        copies: adm_end_copies,
+        count: adm_end_count,
+        hr: adm_end_hr
+    };
+    adm_end_rec     = '{port: adm_end_port, tclass: adm_end_tclass, ncells: adm_end_ncells};
   end
 
   assign walk_ptr    = walk.ptr;
@@ -120,6 +142,8 @@ module hum_re_tb
   assign copy_head   = copy.head;
   assign copy_ncells = copy.ncells;
   assign copy_copies = copy.copies;
+  assign copy_count  = copy.count;
+  assign copy_hr     = copy.hr;
   assign rcl_head    = rcl.head;
   assign rcl_ncells  = rcl.ncells;
   assign rel_func    = rel.func;
@@ -157,6 +181,11 @@ module hum_re_tb
       .copy            (copy),
       .copy_rsp_valid  (copy_rsp_valid),
       .copy_rsp_last   (copy_rsp_last),
+      .copy_rsp_hr     (copy_rsp_hr),
+      .adm_end_valid   (adm_end_valid),
+      .adm_end_ready   (adm_end_ready),
+      .adm_end         (adm_end),
+      .adm_end_hr      (adm_end_rec),
       .rcl_rd_valid    (rcl_valid),
       .rcl_rd_ready    (rcl_ready),
       .rcl_rd          (rcl),

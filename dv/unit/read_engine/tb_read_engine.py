@@ -48,10 +48,9 @@ class Frame:
         self.ecn = ecn
         self.copies = copies
         self.count = copies  # copy counter in the cell buffer model
+        self.hr_seen = False  # an end of the frame carried its headroom flag
         self.freed = False  # chain returned by the copy count
-        self.any_discard = False
-        self.last_read = None  # copy whose last cell was read last
-        self.hr_due = False
+        self.refused = 0  # copies refused at admission, ended in one report
 
 
 class Pd:
@@ -125,13 +124,18 @@ class Bench:
         self.beat_index = [0] * HOSTS
         self.walk_rsp = None
         self.rd_rsp = {}
-        self.copy_rsp = deque()  # (cycle, last)
+        self.copy_rsp = deque()  # (cycle, last, headroom)
+        self.refused_prob = 0.0
+        self.hr_prob = 0.3
+        self.adm_ends = deque()  # frames whose refused copies are still to be reported
+        self.adm_end_offered = None
         self.expect_rel = Counter()
         self.expect_hr = Counter()
         self.got_rel = Counter()
         self.got_hr = Counter()
         # Releases that may have happened by now: a copy is due once its last beat
-        # has left the host link or once it was discarded.
+        # has left the host link or once it was discarded. Headroom is due once the
+        # frame's cells are free.
         self.due_rel = Counter()
         self.due_hr = Counter()
         self.cycle = 0
@@ -152,16 +156,22 @@ class Bench:
         if len(self.cb.free) < n:
             return False
         copies = 1
+        refused = 0
         if self.rng.random() < self.copy_prob:
             copies = self.rng.randint(2, 4)
+            if self.rng.random() < self.refused_prob:
+                refused = self.rng.randint(1, copies)
         frame = Frame(self.uid, length, self.cb.alloc(n), self.rng.randrange(CLASSES),
                       self.rng.randrange(2 if not SMALL else 1), self.rng.randrange(POOLS),
-                      self.rng.random() < 0.3, self.rng.random() < 0.2, copies)
+                      self.rng.random() < self.hr_prob, self.rng.random() < 0.2, copies)
         self.uid += 1
         for ptr in frame.cells:
             self.cb.owner[ptr] = frame
         frame.data = [self.cb.data[ptr] for ptr in frame.cells]
-        for _ in range(copies):
+        frame.refused = refused
+        if refused:
+            self.adm_ends.append(frame)
+        for _ in range(copies - refused):
             host = self.rng.choice(self.hosts)
             func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
             while func in self.flr:
@@ -233,12 +243,28 @@ class Bench:
             dut.rd_rsp_tag.value = rsp[1]
 
         if self.copy_rsp and self.copy_rsp[0][0] == self.cycle:
-            _, last = self.copy_rsp.popleft()
+            _, last, hr = self.copy_rsp.popleft()
             dut.copy_rsp_valid.value = 1
             dut.copy_rsp_last.value = int(last)
+            dut.copy_rsp_hr.value = int(hr)
         else:
             dut.copy_rsp_valid.value = 0
             dut.copy_rsp_last.value = 0
+            dut.copy_rsp_hr.value = 0
+
+        # Admission reports refused copies at any time after the frame is stored.
+        if self.adm_end_offered is None and self.adm_ends and self.rng.random() < 0.3:
+            self.adm_end_offered = self.adm_ends.popleft()
+        f = self.adm_end_offered
+        dut.adm_end_valid.value = int(f is not None)
+        if f is not None:
+            dut.adm_end_head.value = f.cells[0]
+            dut.adm_end_ncells.value = len(f.cells)
+            dut.adm_end_copies.value = f.copies
+            dut.adm_end_count.value = f.refused
+            dut.adm_end_hr.value = int(f.hr_frame)
+            dut.adm_end_port.value = f.port
+            dut.adm_end_tclass.value = f.tclass
 
         dut.walk_ready.value = int(self.rng.random() < self.walk_ready_prob)
         dut.rd_ready.value = int(self.rng.random() < self.rd_ready_prob)
@@ -296,31 +322,40 @@ class Bench:
                     self.errors.append(f"cell {ptr}: wrong last flag")
                 if v(dut.rd_free):
                     self.cb.release(ptr, "read")
+                    if v(dut.rd_last) and frame.hr_frame:
+                        self.due_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
                 elif v(dut.rd_last):
                     self.read_ended(tag, frame)
             self.rd_rsp[self.cycle + RD_LAT] = (data, tag)
 
+        if v(dut.adm_end_valid) and v(dut.adm_end_ready):
+            self.adm_end_offered = None
+
         if v(dut.copy_valid) and v(dut.copy_ready):
             head = v(dut.copy_head)
             frame = self.cb.owner.get(head)
+            last = False
             if frame is None or frame.cells[0] != head:
                 self.errors.append(f"copy end for {head}, not an allocated head")
-                last = False
             else:
                 if v(dut.copy_ncells) != len(frame.cells) or v(dut.copy_copies) != frame.copies:
                     self.errors.append(f"copy end for {head} with wrong ncells or copies")
-                frame.count -= 1
+                if v(dut.copy_hr) != int(frame.hr_frame):
+                    self.errors.append(f"copy end for {head} with headroom flag {v(dut.copy_hr)}")
+                frame.count -= v(dut.copy_count)
+                frame.hr_seen = frame.hr_seen or bool(v(dut.copy_hr))
                 last = frame.count == 0
                 if frame.count < 0:
                     self.errors.append(f"frame {frame.uid}: copy counted past zero")
                 if last:
                     self.cb.release_chain(frame, "copy count")
                     frame.freed = True
-                    self.check_hr_due(frame)
+                    if frame.hr_frame:
+                        self.due_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
             when = self.cycle + COPY_LAT
             if self.copy_rsp:
                 when = max(when, self.copy_rsp[-1][0] + 1)
-            self.copy_rsp.append((when, last))
+            self.copy_rsp.append((when, last, last and frame is not None and frame.hr_seen))
 
         if v(dut.rcl_valid) and v(dut.rcl_ready):
             head = v(dut.rcl_head)
@@ -331,6 +366,8 @@ class Bench:
                 if v(dut.rcl_ncells) != len(frame.cells):
                     self.errors.append(f"reclaim of {head} with wrong ncells")
                 self.cb.release_chain(frame, "reclaim")
+                if frame.hr_frame:
+                    self.due_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
                 self.check_drop(self.unicast_pd[frame])
 
         if v(dut.rel_valid):
@@ -364,36 +401,15 @@ class Bench:
 
     def copy_gone(self, pd):
         """A copy left the link or was discarded, so its charges may be returned."""
-        f = pd.frame
         self.due_rel[pd.rel_key()] += 1
-        if f.copies == 1:
-            if f.hr_frame:
-                self.due_hr[(f.port, f.tclass, len(f.cells))] += 1
-        elif pd.discard:
-            f.any_discard = True
-            self.check_hr_due(f)
-        else:
-            pd.left = True
-            self.check_hr_due(f)
 
     def read_ended(self, host, frame):
         """Last cell of a replicated copy read for a host."""
         for pd in self.expect_host[host]:
             if pd.frame is frame and not pd.read_end:
                 pd.read_end = True
-                frame.last_read = pd
                 return
         self.errors.append(f"frame {frame.uid}: last cell read for host {host} with no copy")
-
-    def check_hr_due(self, f):
-        """The headroom of a replicated frame returns once its chain is freed and the
-        copy counted last has left the link, or any copy was discarded (which copy
-        was counted last is then not known here)."""
-        if not f.hr_frame or f.hr_due or not f.freed:
-            return
-        if f.any_discard or (f.last_read is not None and f.last_read.left):
-            f.hr_due = True
-            self.due_hr[(f.port, f.tclass, len(f.cells))] += 1
 
     def check_drop(self, pd):
         """A reclaimed PD that was not flushed must be a waiting frame of an FLR."""
@@ -439,6 +455,7 @@ class Bench:
 
     def busy(self):
         return (self.frames_left > 0 or self.pending or self.presented is not None
+                or self.adm_ends or self.adm_end_offered is not None
                 or any(self.expect_host) or self.copy_rsp or self.rd_rsp
                 or sum(self.got_rel.values()) < sum(self.expect_rel.values())
                 or sum(self.got_hr.values()) < sum(self.expect_hr.values()))
@@ -448,7 +465,7 @@ async def reset(dut):
     Clock(dut.clk, 10, unit="ns").start()
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
-                 "m_tready", "flr"):
+                 "copy_rsp_hr", "adm_end_valid", "m_tready", "flr"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -556,7 +573,8 @@ async def reset_mid_traffic(dut):
                      "rel_valid", "hr_valid", "m_tvalid", "slot_free"):
             assert int(getattr(dut, name).value) == 0, f"{name} active in reset"
         await FallingEdge(dut.clk)
-    for name in ("deq_valid", "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid"):
+    for name in ("deq_valid", "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid",
+                 "adm_end_valid"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 1
 
@@ -644,9 +662,53 @@ async def held_frames_keep_charges(dut):
     assert len(read) >= 6, f"only {len(read)} frames read before the host stopped"
     assert bench.beats[0] == 0, "host 0 took a beat with tready low"
     assert sum(bench.got_rel.values()) == 0, f"{sum(bench.got_rel.values())} early releases"
-    assert sum(bench.got_hr.values()) == 0, f"{sum(bench.got_hr.values())} early headroom"
+    # Headroom goes back as soon as a frame's cells are free, held or not.
+    assert bench.got_hr == bench.due_hr, \
+        f"headroom {sum(bench.got_hr.values())} returned, {sum(bench.due_hr.values())} due"
 
     # The host then drains, and every charge returns as its frame leaves.
     bench.ready_prob[0] = 0.5
     await run_bench(bench, 200000)
     assert sum(bench.got_rel.values()) == sum(bench.expect_rel.values())
+
+
+async def step_bench(bench, cycles):
+    for _ in range(cycles):
+        bench.drive()
+        await Timer(1, unit="ns")
+        bench.sample()
+        bench.cycle += 1
+        await FallingEdge(bench.dut.clk)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+
+
+@cocotb.test()
+async def refused_copy_reports(dut):
+    """Copies refused at admission end in one report on the copy counter, among read and
+    flushed copies of the same frames."""
+    await reset(dut)
+    bench = make(dut, 12, frames=500, copy_prob=0.6, discard_prob=0.15,
+                 ready_prob=[0.8] * HOSTS, side_ready_prob=0.6)
+    bench.refused_prob = 0.5
+    await run_bench(bench, 300000)
+
+
+@cocotb.test()
+async def headroom_at_last_count(dut):
+    """Headroom of a replicated frame returns at the copy count that frees its cells,
+    while one of its copies still waits in a stalled host's output."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[0] = 0.0
+    bench = make(dut, 13, frames=80, lengths=[64, 100], copy_prob=1.0, hosts=[0, 1],
+                 ready_prob=ready)
+    bench.hr_prob = 1.0
+    await step_bench(bench, 800)
+    held = {pd.frame.uid for pd in bench.expect_host[0] if pd.read_end and pd.frame.freed}
+    dut._log.info("%d replicated frames freed with a copy held in host 0", len(held))
+    assert held, "no frame was freed while a copy waited in the stalled host"
+    assert bench.got_hr == bench.due_hr, \
+        f"headroom {sum(bench.got_hr.values())} returned, {sum(bench.due_hr.values())} due"
+    assert sum(bench.got_hr.values()) >= len(held), "headroom waited for the stalled host"
+    bench.ready_prob[0] = 0.7
+    await run_bench(bench, 200000)
