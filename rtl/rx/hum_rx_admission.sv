@@ -1,4 +1,4 @@
-// Receive admission: one copy decision per cycle and the enqueue of copies at end of frame.
+// Receive admission: unicast copies first, replicated frames through the replication queue.
 module hum_rx_admission
   import hum_pkg::*;
 #(
@@ -7,6 +7,8 @@ module hum_rx_admission
     parameter type eop_t = hum_pkg::rx_eop_t,
     parameter type enq_t = hum_pkg::qm_enq_t,
     parameter type copy_t = hum_pkg::acct_copy_t,
+    parameter type end_t = hum_pkg::cb_copy_t,
+    parameter type hr_t = hum_pkg::acct_hr_t,
     parameter type ev_t = hum_pkg::rx_event_t,
     parameter type cfg_t = hum_pkg::rx_cfg_t
 ) (
@@ -22,6 +24,9 @@ module hum_rx_admission
     output logic                     commit_ack,
     input  logic [CFG.functions-1:0] flr,
     input  logic [   CFG.queues-1:0] wd_drop,
+    input  logic                     flr_sweep_valid,
+    input  logic [       FUNC_W-1:0] flr_sweep_func,
+    output logic                     flr_sweep_done,
 
     // INGRESS
     input  logic frm_valid,
@@ -36,6 +41,12 @@ module hum_rx_admission
     input  logic [  CNT_W-1:0] cb_avail,
     output logic               rsv_valid,
     output logic [NCELL_W-1:0] rsv_cells,
+
+    // REFUSED COPIES OF REPLICATED FRAMES, TO THE READ ENGINE
+    output logic end_valid,
+    input  logic end_ready,
+    output end_t end_copy,
+    output hr_t  end_hr,
 
     // QUEUE MANAGER
     input  logic [CNT_W-1:0] pd_avail,
@@ -56,36 +67,54 @@ module hum_rx_admission
     input  logic  [        CNT_W-1:0]                             shared_total,
     input  logic  [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
 
+    // LOSSLESS REPLICATED FRAMES WAITING
+    output logic [CFG.ports-1:0][CFG.classes-1:0] rep_xoff,
+
     // EVENTS
     output logic rx_ev_valid,
     output ev_t  rx_ev
 );
 
   // SIZES
+  localparam int unsigned F = CFG.functions;
   localparam int unsigned FRAMES = 2 * CFG.skid_beats;  // frames between frm and their end
   localparam int unsigned FRAMES_W = $clog2(FRAMES + 1);
   localparam int unsigned PEND_DEPTH = 2 ** $clog2(CFG.functions + 8);
   localparam int unsigned PEND_W = $clog2(PEND_DEPTH + 4);
+  localparam int unsigned REP_ENQ_DEPTH = 8;  // decided copies waiting for the enqueue port
+  localparam int unsigned REP_ENQ_W = $clog2(REP_ENQ_DEPTH + 1);
+  localparam int unsigned END_DEPTH = 4;
+  localparam int unsigned END_W = $clog2(END_DEPTH + 1);
+  localparam int unsigned REP_W = $clog2(CFG.rep_entries + 1);
   localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
   localparam int unsigned QUEUE_IDX_W = $clog2(CFG.queues);
   localparam int unsigned SLACK_W = CNT_W + 3;  // signed room left in a limit
   localparam int unsigned SCALE_W = CNT_W + 4;  // alpha_scale result
+  localparam int unsigned PD_SUM_W = CNT_W + 5;  // PDs with the headroom reserve
+  localparam int unsigned CHUNK = 32;  // popcount chunk
+  localparam int unsigned CHUNKS = (F + CHUNK - 1) / CHUNK;
+  localparam int unsigned CHUNK_W = $clog2(CHUNK + 1);
 
   typedef logic signed [SLACK_W-1:0] slack_t;
   typedef logic [SCALE_W-1:0] scale_t;
+  typedef logic [PD_SUM_W-1:0] pd_sum_t;
+  typedef logic [F-1:0] bitmap_t;
 
-  typedef enum logic [1:0] {
-    OP_COPY    = 2'd0,  // decide one copy
-    OP_RELEASE = 2'd1,  // return the charges of a copy dropped at end of frame
-    OP_NONE    = 2'd2   // frame without copies, decided as dropped
+  typedef enum logic [2:0] {
+    OP_COPY    = 3'd0,  // decide one copy
+    OP_RELEASE = 3'd1,  // return the charges of a copy dropped at end of frame
+    OP_NONE    = 3'd2,  // frame without copies, decided as dropped
+    OP_ACCEPT  = 3'd3,  // replicated frame into the replication queue
+    OP_FINISH  = 3'd4   // replication entry with no copy left to decide
   } op_e;
 
   // One slot of the decision pipeline
   typedef struct packed {
     logic               valid;
     op_e                op;
-    logic               first;   // first copy of its frame
-    logic               last;    // last copy of its frame
+    logic               rep;       // copy of a replicated frame
+    logic               first;     // first slot of its replication entry
+    logic               last;      // last slot of its replication entry
     logic [FUNC_W-1:0]  func;
     logic [HOST_W-1:0]  host;
     logic [QUEUE_W-1:0] qid;
@@ -93,8 +122,12 @@ module hum_rx_admission
     logic [PORT_W-1:0]  port;
     logic [NCELL_W-1:0] ncells;
     logic [LEN_W-1:0]   len;
-    pool_e              pool;    // pool of a released copy
-    logic               hr;      // a released copy returns the frame's headroom
+    pool_e              pool;      // pool of a released copy
+    logic               hr;        // a released copy returns the frame's headroom
+    logic [CELL_W-1:0]  chain;     // head cell of a replicated frame
+    logic [COPY_W-1:0]  copies;    // copies of a replicated frame
+    logic               dead;      // replicated frame dropped at its end
+    logic               lossless;  // replicated frame counted as lossless
   } slot_t;
 
   // Outcome of one slot
@@ -102,15 +135,16 @@ module hum_rx_admission
     logic              admit;
     pool_e             pool;
     logic              hr_charge;       // first headroom copy of the frame
-    logic              rsv;             // first admitted copy of the frame
+    logic              rsv;             // cells reserved for the frame
     logic              lossless;
     logic              refused;         // disabled, in FLR or in watchdog drop mode
+    logic              wdog;            // refused in watchdog drop mode
     logic              dec;
     logic              keep;
-    logic              frame_end_drop;  // frame ends here with no copy admitted
-    logic              frame_kept;      // last copy of a frame with admitted copies
+    logic              frame_end_drop;  // frame ends here with nothing kept
+    logic              frame_kept;      // frame goes on to its end
     logic              frame_hr;
-    logic [COPY_W-1:0] frame_copies;
+    logic [COPY_W-1:0] frame_copies;    // admitted copies so far
   } dcsn_t;
 
   // Same-counter flags against an older slot
@@ -132,8 +166,18 @@ module hum_rx_admission
     logic [LEN_W-1:0]   len;
     logic [NCELL_W-1:0] ncells;
     logic               hr;
-    logic [COPY_W-1:0]  copies;
+    logic               rep;
   } frame_rec_t;
+
+  // Replication entry as written at acceptance
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+    logic [NCELL_W-1:0] ncells;
+    logic [COPY_W-1:0]  copies;
+    logic               lossless;
+  } rep_rec_t;
 
   // The last stages carry whole slots, of which only some fields are still read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -211,70 +255,204 @@ module hum_rx_admission
   );
 
   // ===========================================================================
+  // REPLICATION QUEUE
+  // ===========================================================================
+  logic                     rep_alloc;
+  bitmap_t                  rep_alloc_bitmap;
+  rep_rec_t                 rep_alloc_rec;
+  logic                     rep_end;
+  logic                     rep_head_valid;
+  rep_rec_t                 rep_head_rec;
+  logic     [ CELL_W-1:0]   rep_head_cell;
+  logic                     rep_head_dead;
+  logic                     rep_head_any;
+  logic                     rep_head_single;
+  logic     [ FUNC_W-1:0]   rep_head_func;
+  logic                     rep_take;
+  logic                     rep_pop;
+  logic                     sweep_active;
+  logic     [  REP_W-1:0]   rep_count;
+
+  hum_rx_rep_queue #(
+      .CFG  (CFG),
+      .rec_t(rep_rec_t)
+  ) u_rep_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (rep_alloc),
+      .alloc_bitmap(rep_alloc_bitmap),
+      .alloc_rec   (rep_alloc_rec),
+      .end_valid   (rep_end),
+      .end_head    (eop_head.head),
+      .end_drop    (eop_head.drop),
+      .head_valid  (rep_head_valid),
+      .head_rec    (rep_head_rec),
+      .head_cell   (rep_head_cell),
+      .head_dead   (rep_head_dead),
+      .head_any    (rep_head_any),
+      .head_single (rep_head_single),
+      .head_func   (rep_head_func),
+      .head_take   (rep_take),
+      .head_pop    (rep_pop),
+      .sweep_valid (flr_sweep_valid),
+      .sweep_func  (flr_sweep_func),
+      .sweep_done  (flr_sweep_done),
+      .sweep_active(sweep_active),
+      .count       (rep_count)
+  );
+
+  // Function of the running sweep, for copies already past the queue
+  logic [FUNC_W-1:0] sweep_func_q;
+
+  always_ff @(posedge clk) begin
+    if (flr_sweep_valid && !sweep_active) sweep_func_q <= flr_sweep_func;
+  end
+
+  // ===========================================================================
   // ENQUEUE AND RELEASE AT END OF FRAME
   // ===========================================================================
   logic              frame_ready;
+  logic              uni_ready;
+  logic              uni_enq_valid;
   logic              release_req;
   logic              enq_take;
-  logic [COPY_W-1:0] copy_index;
-  logic              last_pend;
+  logic              enq_take_rep;
+  logic              rep_enq_push;
+  enq_t              rep_enq_in;
+  logic              rep_enq_valid;
+  enq_t              rep_enq_head;
+  logic [REP_ENQ_W-1:0] rep_enq_count;
+  logic              rep_enq_room;
+  logic              enq_pick_rep;
+  logic              enq_hold_rep;  // a replicated copy was offered and not taken
+  enq_t              uni_enq;
 
-  assign frame_ready  = eop_out_valid && rec_out_valid;
-  assign last_pend    = (copy_index == rec_head.copies - 1'b1);
-  assign enq_valid    = frame_ready && !eop_head.drop && pend_out_valid;
-  assign release_req  = frame_ready && eop_head.drop && pend_out_valid;
-  assign enq_take     = enq_valid && enq_ready;
+  assign frame_ready   = eop_out_valid && rec_out_valid;
+  assign uni_ready     = frame_ready && !rec_head.rep;
+  assign uni_enq_valid = uni_ready && !eop_head.drop && pend_out_valid;
+  assign release_req   = uni_ready && eop_head.drop && pend_out_valid;
+  assign rep_end       = frame_ready && rec_head.rep;
 
-  // Releases always win the issue slot, so a request is taken at once
-  assign pend_pop     = enq_take || release_req;
-  assign frame_finish = pend_pop && last_pend;
+  // Unicast copies go first. An offer holds until it is taken.
+  assign enq_pick_rep  = enq_hold_rep || (!uni_enq_valid && rep_enq_valid);
+  assign enq_valid     = uni_enq_valid || rep_enq_valid;
+  assign enq           = enq_pick_rep ? rep_enq_head : uni_enq;
+  assign enq_take      = enq_valid && enq_ready;
+  assign enq_take_rep  = enq_take && enq_pick_rep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_index <= '0;
-    end else if (pend_pop) begin
-      copy_index <= last_pend ? '0 : copy_index + 1'b1;
+      enq_hold_rep <= 1'b0;
+    end else begin
+      enq_hold_rep <= enq_valid && !enq_ready && enq_pick_rep;
     end
   end
 
+  // Releases always win the issue slot, so a request is taken at once
+  assign pend_pop     = (enq_take && !enq_pick_rep) || release_req;
+  assign frame_finish = pend_pop || rep_end;
+
   always_comb begin
-    enq             = '0;
-    enq.qid         = pend_head.qid;
-    enq.pd.head     = eop_head.head;
-    enq.pd.len      = rec_head.len;
-    enq.pd.port     = rec_head.port;
-    enq.pd.pool     = pend_head.pool;
-    enq.pd.hr_frame = rec_head.hr;
-    enq.pd.ecn      = pend_head.ecn;
-    enq.pd.copies   = rec_head.copies;
+    uni_enq             = '0;
+    uni_enq.qid         = pend_head.qid;
+    uni_enq.pd.head     = eop_head.head;
+    uni_enq.pd.len      = rec_head.len;
+    uni_enq.pd.port     = rec_head.port;
+    uni_enq.pd.pool     = pend_head.pool;
+    uni_enq.pd.hr_frame = rec_head.hr;
+    uni_enq.pd.ecn      = pend_head.ecn;
+    uni_enq.pd.copies   = COPY_W'(1);
+  end
+
+  hum_fifo #(
+      .DEPTH (REP_ENQ_DEPTH),
+      .data_t(enq_t)
+  ) u_rep_enq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rep_enq_push),
+      .in_ready (rep_enq_room),
+      .in_data  (rep_enq_in),
+      .out_valid(rep_enq_valid),
+      .out_ready(enq_take_rep),
+      .out_data (rep_enq_head),
+      .count    (rep_enq_count)
+  );
+
+  // ===========================================================================
+  // HEADROOM RESERVE OF PDS
+  // ===========================================================================
+  // Unused headroom of every lossless port and priority, summed over three
+  // registered steps. It lags the accounts, so a release can leave it a few
+  // cycles small.
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] hr_unused;
+  pd_sum_t [CFG.ports-1:0] hr_port_sum;
+  pd_sum_t hr_reserve;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hr_unused   <= '0;
+      hr_port_sum <= '0;
+      hr_reserve  <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < CFG.classes; c++) begin
+          hr_unused[p][c] <= (cfg.lossless[p][c] &&
+                              (cfg.headroom[p][c] > port_hr_used[p][c])) ?
+              cfg.headroom[p][c] - port_hr_used[p][c] : '0;
+        end
+      end
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        pd_sum_t sum;
+        sum = '0;
+        for (int unsigned c = 0; c < CFG.classes; c++) sum = sum + pd_sum_t'(hr_unused[p][c]);
+        hr_port_sum[p] <= sum;
+      end
+      begin
+        pd_sum_t sum;
+        sum = '0;
+        for (int unsigned p = 0; p < CFG.ports; p++) sum = sum + hr_port_sum[p];
+        hr_reserve <= sum;
+      end
+    end
   end
 
   // ===========================================================================
-  // STAGE 0: COPY SELECTION
+  // STAGE 0: SLOT SELECTION
   // ===========================================================================
   logic                      busy;
   logic                      frame_bad;
-  logic                      frame_first;
-  logic  [CFG.functions-1:0] remaining;
+  bitmap_t                   remaining;
   logic  [       PORT_W-1:0] frame_port;
   logic  [      CLASS_W-1:0] frame_class;
   logic  [        LEN_W-1:0] frame_len;
   logic  [      NCELL_W-1:0] frame_ncells;
-  logic  [CFG.functions-1:0] prefix;
-  logic  [CFG.functions-1:0] first_bit;
-  logic  [CFG.functions-1:0] remaining_next;
+  bitmap_t                   prefix;
+  bitmap_t                   first_bit;
+  bitmap_t                   remaining_next;
   logic  [       FUNC_W-1:0] next_func;
-  logic  [CFG.functions-1:0] load_bitmap;
-  logic                      issue_copy;
-  logic                      issue_none;
-  logic                      frame_done;
+  bitmap_t                   load_bitmap;
+  logic                      frame_multi;
+  logic                      frame_can;
+  logic                      issue_frame;
+  logic                      issue_copy;  // unicast copy
   logic                      load;
   logic  [       PEND_W-1:0] credits_used;  // copies issued and not yet dropped or popped
   logic                      credit_ok;
   logic  [     FRAMES_W-1:0] frames_open;
+  logic  [    REP_ENQ_W-1:0] rep_credits;  // replicated copies issued and not yet enqueued
+  logic  [        END_W-1:0] end_credits;  // entry ends issued and not yet sent
+  logic  [        CNT_W-1:0] pd_pending;  // admitted copies not yet enqueued or released
+  logic                      rep_started;  // the head entry has issued a copy
+  logic                      rep_slot;
+  logic                      rep_finish;
+  logic                      rep_copy;
+  logic                      rep_last;
+  logic                      rep_pd_ok;
+  logic  [              2:0] copies_ahead;
   slot_t                     s0;
 
-  // Lowest remaining function, by prefix OR
+  // Lowest function of the loaded frame, by prefix OR
   always_comb begin
     prefix = remaining;
     for (int unsigned span = 1; span < CFG.functions; span = span * 2) begin
@@ -288,31 +466,28 @@ module hum_rx_admission
     end
   end
 
+  // Loaded frames take the slot in one cycle each, after the releases.
+  assign frame_multi = (remaining_next != '0);
   assign credit_ok   = (32'(credits_used) < PEND_DEPTH);
-  assign issue_copy  = busy && !frame_bad && !release_req && !commit_req && credit_ok;
-  assign issue_none  = busy && frame_bad && !release_req && !commit_req;
-  assign frame_done  = issue_none || (issue_copy && (remaining_next == '0));
-  assign frm_ready   = (!busy || frame_done) && (32'(frames_open) < FRAMES);
+  assign frame_can   = frame_bad || frame_multi || credit_ok;
+  assign issue_frame = busy && frame_can && !release_req && !commit_req;
+  assign issue_copy  = issue_frame && !frame_bad && !frame_multi;
+  assign frm_ready   = (!busy || issue_frame) && (32'(frames_open) < FRAMES);
   assign load        = frm_valid && frm_ready;
   assign load_bitmap = frm.bitmap[CFG.functions-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy        <= 1'b0;
-      frame_bad   <= 1'b0;
-      frame_first <= 1'b0;
-      remaining   <= '0;
+      busy      <= 1'b0;
+      frame_bad <= 1'b0;
+      remaining <= '0;
     end else if (load) begin
-      busy        <= 1'b1;
-      frame_bad   <= frm.bad || (load_bitmap == '0);
-      frame_first <= 1'b1;
-      remaining   <= load_bitmap;
-    end else if (frame_done) begin
+      busy      <= 1'b1;
+      frame_bad <= frm.bad || (load_bitmap == '0);
+      remaining <= load_bitmap;
+    end else if (issue_frame) begin
       busy      <= 1'b0;
       remaining <= '0;
-    end else if (issue_copy) begin
-      frame_first <= 1'b0;
-      remaining   <= remaining_next;
     end
   end
 
@@ -322,6 +497,35 @@ module hum_rx_admission
       frame_class  <= frm.tclass;
       frame_len    <= frm.len;
       frame_ncells <= frm.ncells;
+    end
+  end
+
+  // Replication head. A copy goes out only while the free PDs outside the
+  // headroom reserve cover it and every copy ahead of it, so the head waits
+  // instead of being refused.
+  always_comb begin
+    copies_ahead = 3'(s1.valid && (s1.op == OP_COPY)) + 3'(s2.valid && (s2.op == OP_COPY)) +
+        3'(s3.valid && (s3.op == OP_COPY)) + 3'(s4.valid && (s4.op == OP_COPY));
+  end
+
+  assign rep_pd_ok = pd_sum_t'(pd_avail) >
+      (pd_sum_t'(pd_pending) + hr_reserve + pd_sum_t'(copies_ahead));
+  assign rep_last = rep_head_dead || rep_head_single || !rep_head_any;
+  assign rep_slot = rep_head_valid && !issue_frame && !release_req && !commit_req &&
+      (!rep_last || (32'(end_credits) < END_DEPTH));
+  assign rep_finish = rep_slot && (rep_head_dead || !rep_head_any);
+  assign rep_copy = rep_slot && !rep_head_dead && rep_head_any && rep_pd_ok &&
+      (32'(rep_credits) < REP_ENQ_DEPTH);
+  assign rep_take = rep_copy;
+  assign rep_pop = rep_finish || (rep_copy && rep_head_single);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_started <= 1'b0;
+    end else if (rep_pop) begin
+      rep_started <= 1'b0;
+    end else if (rep_copy) begin
+      rep_started <= 1'b1;
     end
   end
 
@@ -337,56 +541,88 @@ module hum_rx_admission
       s0.ncells = rec_head.ncells;
       s0.len    = rec_head.len;
       s0.pool   = pend_head.pool;
-      s0.hr     = rec_head.hr && last_pend;
-    end else begin
-      s0.valid  = issue_copy || issue_none;
-      s0.op     = issue_none ? OP_NONE : OP_COPY;
-      s0.first  = frame_first;
-      s0.last   = frame_done;
+      s0.hr     = rec_head.hr;
+    end else if (issue_frame) begin
+      s0.valid  = 1'b1;
+      s0.op     = frame_bad ? OP_NONE : (frame_multi ? OP_ACCEPT : OP_COPY);
+      s0.first  = 1'b1;
+      s0.last   = 1'b1;
       s0.func   = next_func;
       s0.tclass = frame_class;
       s0.qid    = queue_of(CFG, next_func, frame_class);
       s0.port   = frame_port;
       s0.ncells = frame_ncells;
       s0.len    = frame_len;
-      s0.pool   = POOL_MIN;
+    end else begin
+      s0.valid    = rep_finish || rep_copy;
+      s0.op       = rep_finish ? OP_FINISH : OP_COPY;
+      s0.rep      = 1'b1;
+      s0.first    = !rep_started;
+      s0.last     = rep_pop;
+      s0.func     = rep_head_func;
+      s0.tclass   = rep_head_rec.tclass;
+      s0.qid      = queue_of(CFG, rep_head_func, rep_head_rec.tclass);
+      s0.port     = rep_head_rec.port;
+      s0.ncells   = rep_head_rec.ncells;
+      s0.len      = rep_head_rec.len;
+      s0.chain    = rep_head_cell;
+      s0.copies   = rep_head_rec.copies;
+      s0.dead     = rep_head_dead;
+      s0.lossless = rep_head_rec.lossless;
     end
     s0.host = func_host(CFG, s0.func);
   end
 
   // Copy credits and open frames
-  logic copy_dropped;
+  logic uni_dropped;
+  logic rep_dropped;
   logic frame_closed;
+  logic rep_closing;  // an entry completes at stage 4
+  logic end_push;
 
-  assign copy_dropped = s4.valid && (s4.op == OP_COPY) && !d4.admit;
+  assign uni_dropped = s4.valid && (s4.op == OP_COPY) && !s4.rep && !d4.admit;
+  assign rep_dropped = s4.valid && (s4.op == OP_COPY) && s4.rep && !d4.admit;
   assign frame_closed = s4.valid && d4.frame_end_drop;
+  assign rep_closing = s4.valid && s4.rep && s4.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_used <= '0;
       frames_open  <= '0;
+      rep_credits  <= '0;
+      end_credits  <= '0;
     end else begin
-      credits_used <= credits_used + PEND_W'(issue_copy) - PEND_W'(copy_dropped) -
+      credits_used <= credits_used + PEND_W'(issue_copy) - PEND_W'(uni_dropped) -
           PEND_W'(pend_pop);
       frames_open <= frames_open + FRAMES_W'(load) - FRAMES_W'(frame_closed) -
           FRAMES_W'(frame_finish);
+      rep_credits <= rep_credits + REP_ENQ_W'(rep_copy) - REP_ENQ_W'(rep_dropped) -
+          REP_ENQ_W'(enq_take_rep);
+      end_credits <= end_credits + END_W'(rep_pop) - END_W'(rep_closing && !end_push) -
+          END_W'(end_valid && end_ready);
     end
   end
 
   // ===========================================================================
   // STAGE 1: ACCOUNT AND CONFIGURATION READS
   // ===========================================================================
-  slack_t               r_min_slack;
-  logic   [  CNT_W-1:0] r_shared_used;
-  slack_t               r_free;
-  slack_t               r_host_slack;
-  slack_t               r_hr_slack;
-  logic   [ALPHA_W-1:0] r_alpha;
-  logic                 r_lossless;
-  logic                 r_refuse;
-  match_t               r_match_a;  // against the slot one ahead
-  match_t               r_match_b;  // two ahead
-  match_t               r_match_c;  // three ahead
+  slack_t                            r_min_slack;
+  logic   [     CNT_W-1:0]           r_shared_used;
+  slack_t                            r_free;
+  slack_t                            r_host_slack;
+  slack_t                            r_hr_slack;
+  logic   [   ALPHA_W-1:0]           r_alpha;
+  logic                              r_lossless;
+  logic                              r_refuse;
+  logic                              r_wdog;
+  match_t                            r_match_a;  // against the slot one ahead
+  match_t                            r_match_b;  // two ahead
+  match_t                            r_match_c;  // three ahead
+  bitmap_t                           bitmap_1;  // bitmap of a replicated frame by stage
+  bitmap_t                           bitmap_2;
+  bitmap_t                           bitmap_3;
+  bitmap_t                           bitmap_4;
+  logic   [    CHUNKS-1:0][CHUNK_W-1:0] r_chunks;  // popcount by chunk
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic match_t match_of(input slot_t young, input slot_t old);
@@ -408,6 +644,13 @@ module hum_rx_admission
   end
 
   always_ff @(posedge clk) begin
+    if (issue_frame) bitmap_1 <= remaining;
+    bitmap_2 <= bitmap_1;
+    bitmap_3 <= bitmap_2;
+    bitmap_4 <= bitmap_3;
+  end
+
+  always_ff @(posedge clk) begin
     r_min_slack <= slack_t'(cfg.func_min[s1.func]) - slack_t'(func_min_used[s1.func]);
     r_shared_used <= func_shared_used[s1.func];
     r_free <= slack_t'(cfg.shared_size) - slack_t'(shared_total);
@@ -415,12 +658,20 @@ module hum_rx_admission
     r_hr_slack    <= slack_t'(cfg.headroom[s1.port][s1.tclass]) -
         slack_t'(port_hr_used[s1.port][s1.tclass]);
     r_alpha <= cfg.func_alpha[s1.func];
-    r_lossless <= cfg.lossless[s1.port][s1.tclass];
-    r_refuse      <= !cfg.func_enable[s1.func] || flr[FUNC_IDX_W'(s1.func)] ||
-        wd_drop[QUEUE_IDX_W'(s1.qid)];
+    r_lossless <= s1.rep ? s1.lossless : cfg.lossless[s1.port][s1.tclass];
+    r_refuse <= !cfg.func_enable[s1.func] || flr[FUNC_IDX_W'(s1.func)];
+    r_wdog <= wd_drop[QUEUE_IDX_W'(s1.qid)];
     r_match_a <= match_of(s1, s2);
     r_match_b <= match_of(s1, s3);
     r_match_c <= match_of(s1, s4);
+    for (int unsigned k = 0; k < CHUNKS; k++) begin
+      logic [CHUNK_W-1:0] ones;
+      ones = '0;
+      for (int unsigned b = 0; b < CHUNK; b++) begin
+        if (k * CHUNK + b < F) ones = ones + CHUNK_W'(bitmap_1[k*CHUNK+b]);
+      end
+      r_chunks[k] <= ones;
+    end
   end
 
   // ===========================================================================
@@ -429,33 +680,35 @@ module hum_rx_admission
   // Slots two and three ahead are decided, so their charges are added here. The
   // slot one ahead is deciding now, so each check is made both without and with
   // its charge, and stage 3 picks one.
-  slack_t             fwd_min;
-  slack_t             fwd_shared_func;
-  slack_t             fwd_shared_total;
-  slack_t             fwd_host;
-  slack_t             fwd_hr;
-  slack_t             own_cells;
-  slack_t             ahead_cells;
-  slack_t             free_now;
-  slack_t             free_after;
-  scale_t             used_now;
-  scale_t             used_after;
-  scale_t             limit_now;
-  scale_t             limit_after;
-  logic               c_min_ok;
-  logic               c_min_ok_after;
-  logic               c_shared_ok;  // one ahead not in SHARED
-  logic               c_shared_ok_other;  // one ahead in SHARED for another function
-  logic               c_shared_ok_same;  // one ahead in SHARED for this function
-  logic               c_host_ok;
-  logic               c_host_ok_after;
-  logic               c_hr_ok;
-  logic               c_hr_ok_after;
-  logic   [CNT_W-1:0] c_need;  // cells to reserve
-  logic   [CNT_W-1:0] c_need_after;  // plus the reservation one ahead
-  logic               c_lossless;
-  logic               c_refuse;
-  match_t             c_match_a;
+  slack_t              fwd_min;
+  slack_t              fwd_shared_func;
+  slack_t              fwd_shared_total;
+  slack_t              fwd_host;
+  slack_t              fwd_hr;
+  slack_t              own_cells;
+  slack_t              ahead_cells;
+  slack_t              free_now;
+  slack_t              free_after;
+  scale_t              used_now;
+  scale_t              used_after;
+  scale_t              limit_now;
+  scale_t              limit_after;
+  logic   [COPY_W-1:0] frame_copies_total;
+  logic                c_min_ok;
+  logic                c_min_ok_after;
+  logic                c_shared_ok;  // one ahead not in SHARED
+  logic                c_shared_ok_other;  // one ahead in SHARED for another function
+  logic                c_shared_ok_same;  // one ahead in SHARED for this function
+  logic                c_host_ok;
+  logic                c_host_ok_after;
+  logic                c_hr_ok;
+  logic                c_hr_ok_after;
+  logic   [ CNT_W-1:0] c_need;  // cells to reserve
+  logic   [ CNT_W-1:0] c_need_after;  // plus the reservation one ahead
+  logic                c_lossless;
+  logic                c_refuse;
+  logic                c_wdog;
+  match_t              c_match_a;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic slack_t charge_of(input logic hit, input slot_t slot);
@@ -487,6 +740,11 @@ module hum_rx_admission
     used_after = used_now + scale_t'(s3.ncells);
     limit_now = alpha_scale(r_alpha, clamp_free(free_now));
     limit_after = alpha_scale(r_alpha, clamp_free(free_after));
+
+    frame_copies_total = '0;
+    for (int unsigned k = 0; k < CHUNKS; k++) begin
+      frame_copies_total = frame_copies_total + COPY_W'(r_chunks[k]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -511,39 +769,50 @@ module hum_rx_admission
     c_need_after <= CNT_W'(s2.ncells) + CNT_W'(s3.ncells);
     c_lossless <= r_lossless;
     c_refuse <= r_refuse;
+    c_wdog <= r_wdog;
     c_match_a <= r_match_a;
   end
 
   // ===========================================================================
   // STAGE 3: DECISION
   // ===========================================================================
-  logic              frame_any;  // a copy of the frame in decision was admitted
-  logic              frame_hr;  // the frame holds a headroom charge
-  logic [COPY_W-1:0] frame_copies;
-  logic [ CNT_W-1:0] pd_pending;  // admitted copies not yet enqueued or released
-  logic              any_now;
-  logic              hr_now;
-  logic [COPY_W-1:0] copies_now;
-  logic              ahead_min;
-  logic              ahead_shared;
-  logic              pd_ok;
-  logic              cb_ok;
-  logic              resource_ok;
-  logic              min_ok;
-  logic              shared_ok;
-  logic              host_ok;
-  logic              hr_ok;
-  logic              admit;
+  logic                 rep_any;  // the entry in decision has an admitted copy
+  logic                 rep_hr;  // the entry holds a headroom charge
+  logic [ COPY_W-1:0]   rep_admitted;
+  logic [  CNT_W-1:0]   rep_cells_used;  // cells of entries not yet complete
+  logic [  REP_W-1:0]   rep_entries_now;
+  logic [CNT_W:0]       rep_cells_now;
+  logic                 any_now;
+  logic                 hr_now;
+  logic [ COPY_W-1:0]   copies_now;
+  logic                 ahead_min;
+  logic                 ahead_shared;
+  logic                 pd_ok;
+  logic                 pd_free_ok;  // outside the headroom reserve
+  logic                 cb_ok;
+  logic                 min_ok;
+  logic                 shared_ok;
+  logic                 host_ok;
+  logic                 hr_ok;
+  logic                 min_take;
+  logic                 shared_take;
+  logic                 hr_take;
+  logic                 refused;
+  logic                 swept;
+  logic                 admit;
+  logic                 accept;
+  logic                 entry_room;
 
-  assign any_now = !s3.first && frame_any;
-  assign hr_now = !s3.first && frame_hr;
-  assign copies_now = s3.first ? '0 : frame_copies;
+  assign any_now = s3.rep && !s3.first && rep_any;
+  assign hr_now = s3.rep && !s3.first && rep_hr;
+  assign copies_now = (s3.rep && !s3.first) ? rep_admitted : '0;
   assign ahead_min = d4.admit && (d4.pool == POOL_MIN);
   assign ahead_shared = d4.admit && (d4.pool == POOL_SHARED);
 
   assign pd_ok = d4.admit ? (pd_avail > (pd_pending + 1'b1)) : (pd_avail > pd_pending);
+  assign pd_free_ok = pd_sum_t'(pd_avail) >
+      (pd_sum_t'(pd_pending) + hr_reserve + pd_sum_t'(d4.admit));
   assign cb_ok = d4.rsv ? (cb_avail >= c_need_after) : (cb_avail >= c_need);
-  assign resource_ok = pd_ok && (any_now || cb_ok);
 
   assign min_ok = (ahead_min && c_match_a.func) ? c_min_ok_after : c_min_ok;
   assign host_ok = (d4.admit && c_match_a.host) ? c_host_ok_after : c_host_ok;
@@ -552,44 +821,79 @@ module hum_rx_admission
   assign hr_ok = c_lossless &&
       (hr_now || ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
 
-  assign admit = s3.valid && (s3.op == OP_COPY) && !c_refuse && resource_ok &&
-      (min_ok || shared_ok || hr_ok);
+  // Replicated copies passed the reserve when they left the queue, so they need
+  // only a free PD here.
+  assign min_take = min_ok && (s3.rep ? pd_ok : pd_free_ok);
+  assign shared_take = shared_ok && (s3.rep ? pd_ok : pd_free_ok);
+  assign hr_take = hr_ok && pd_ok;
+
+  assign swept = sweep_active && s3.rep && (s3.func == sweep_func_q);
+  assign refused = c_refuse || c_wdog || swept;
+  assign admit = s3.valid && (s3.op == OP_COPY) && !refused && (s3.rep || cb_ok) &&
+      (min_take || shared_take || hr_take);
+
+  // Acceptance sees the entries and cells of the acceptance one ahead.
+  assign rep_entries_now = rep_count + REP_W'(s4.valid && (s4.op == OP_ACCEPT) && d4.rsv);
+  assign rep_cells_now = (CNT_W + 1)'(rep_cells_used) + (CNT_W + 1)'(s3.ncells) +
+      ((s4.valid && (s4.op == OP_ACCEPT) && d4.rsv) ? (CNT_W + 1)'(s4.ncells) : '0);
+  assign entry_room = (32'(rep_entries_now) < CFG.rep_entries) &&
+      (rep_cells_now <= (CNT_W + 1)'(cfg.rep_cells)) &&
+      (c_lossless || ((CNT_W + 1)'(rep_entries_now) < (CNT_W + 1)'(cfg.rep_lossy)));
+  assign accept = s3.valid && (s3.op == OP_ACCEPT) && entry_room && cb_ok;
 
   always_comb begin
     d3 = '0;
     d3.admit = admit;
-    d3.pool = min_ok ? POOL_MIN : (shared_ok ? POOL_SHARED : POOL_HEADROOM);
+    d3.pool = min_take ? POOL_MIN : (shared_take ? POOL_SHARED : POOL_HEADROOM);
     if (s3.op == OP_RELEASE) d3.pool = s3.pool;
-    d3.hr_charge = admit && !min_ok && !shared_ok && !hr_now;
-    d3.rsv = admit && !any_now;
+    d3.hr_charge = admit && !min_take && !shared_take && !hr_now;
     d3.lossless = c_lossless;
-    d3.refused = c_refuse;
+    d3.refused = (s3.op == OP_COPY) && refused;
+    d3.wdog = (s3.op == OP_COPY) && c_wdog && !c_refuse && !swept;
     d3.frame_hr = hr_now || d3.hr_charge;
     d3.frame_copies = copies_now + COPY_W'(admit);
-    if (s3.valid && (s3.op == OP_NONE)) begin
-      d3.dec = 1'b1;
-      d3.keep = 1'b0;
-      d3.frame_end_drop = 1'b1;
-    end else if (s3.valid && (s3.op == OP_COPY)) begin
-      d3.dec = d3.rsv || (s3.last && !any_now && !admit);
-      d3.keep = d3.rsv;
-      d3.frame_end_drop = s3.last && !any_now && !admit;
-      d3.frame_kept = s3.last && (any_now || admit);
+    if (s3.valid) begin
+      case (s3.op)
+        OP_NONE: begin
+          d3.dec = 1'b1;
+          d3.frame_end_drop = 1'b1;
+        end
+        OP_ACCEPT: begin
+          d3.rsv = accept;
+          d3.dec = 1'b1;
+          d3.keep = accept;
+          d3.frame_end_drop = !accept;
+          d3.frame_kept = accept;
+        end
+        OP_COPY: begin
+          if (!s3.rep) begin
+            d3.rsv = admit;
+            d3.dec = 1'b1;
+            d3.keep = admit;
+            d3.frame_end_drop = !admit;
+            d3.frame_kept = admit;
+          end
+        end
+        default: begin
+          d3.frame_hr = hr_now;
+        end
+      endcase
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3           <= '0;
-      frame_any    <= 1'b0;
-      frame_hr     <= 1'b0;
-      frame_copies <= '0;
+      rep_any      <= 1'b0;
+      rep_hr       <= 1'b0;
+      rep_admitted <= '0;
     end else begin
       s3 <= s2;
-      if (s3.valid && (s3.op == OP_COPY)) begin
-        frame_any    <= any_now || admit;
-        frame_hr     <= d3.frame_hr;
-        frame_copies <= d3.frame_copies;
+      if (s2.op == OP_ACCEPT) s3.copies <= frame_copies_total;
+      if (s3.valid && s3.rep) begin
+        rep_any      <= any_now || admit;
+        rep_hr       <= d3.frame_hr;
+        rep_admitted <= d3.frame_copies;
       end
     end
   end
@@ -597,6 +901,9 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 4: ACCOUNT OPERATION, RESERVATION AND DECISION TO INGRESS
   // ===========================================================================
+  logic [CFG.ports-1:0][CFG.classes-1:0][REP_W-1:0] rep_lossless;  // lossless entries
+  logic [COPY_W-1:0] refused_copies;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4 <= '0;
@@ -633,9 +940,95 @@ module hum_rx_admission
     if (!rst_n) begin
       pd_pending <= '0;
     end else begin
-      pd_pending <= pd_pending + CNT_W'(s4.valid && d4.admit) - CNT_W'(pend_pop);
+      pd_pending <= pd_pending + CNT_W'(s4.valid && d4.admit) - CNT_W'(enq_take) -
+          CNT_W'(release_req);
     end
   end
+
+  // Replication entries
+  assign rep_alloc = s4.valid && (s4.op == OP_ACCEPT) && d4.rsv;
+  assign rep_alloc_bitmap = bitmap_4;
+  assign rep_alloc_rec = '{
+          port: s4.port,
+          tclass: s4.tclass,
+          len: s4.len,
+          ncells: s4.ncells,
+          copies: s4.copies,
+          lossless: d4.lossless
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_cells_used <= '0;
+      rep_lossless   <= '0;
+    end else begin
+      if (rep_alloc) begin
+        rep_cells_used <= rep_cells_used + CNT_W'(s4.ncells);
+        if (d4.lossless) rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] + 1'b1;
+      end else if (rep_closing) begin
+        rep_cells_used <= rep_cells_used - CNT_W'(s4.ncells);
+        if (s4.lossless) rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_xoff <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < CFG.classes; c++) begin
+          rep_xoff[p][c] <= ((CNT_W + 1)'(rep_count) >= (CNT_W + 1)'(cfg.rep_xoff)) &&
+              (rep_lossless[p][c] != '0);
+        end
+      end
+    end
+  end
+
+  // Copies that were refused or swept end in one report when the entry completes.
+  logic end_in_ready;
+  logic [END_W-1:0] end_count;
+
+  typedef struct packed {
+    end_t copy;
+    hr_t  hr;
+  } end_rec_t;
+
+  end_rec_t end_in;
+  end_rec_t end_out;
+
+  assign refused_copies = s4.copies - d4.frame_copies;
+  assign end_push = rep_closing && !s4.dead && (refused_copies != '0);
+
+  always_comb begin
+    end_in             = '0;
+    end_in.copy.head   = s4.chain;
+    end_in.copy.ncells = s4.ncells;
+    end_in.copy.copies = s4.copies;
+    end_in.copy.count  = refused_copies;
+    end_in.copy.hr     = d4.frame_hr;
+    end_in.hr.port     = s4.port;
+    end_in.hr.tclass   = s4.tclass;
+    end_in.hr.ncells   = s4.ncells;
+  end
+
+  hum_fifo #(
+      .DEPTH (END_DEPTH),
+      .data_t(end_rec_t)
+  ) u_end_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (end_push),
+      .in_ready (end_in_ready),
+      .in_data  (end_in),
+      .out_valid(end_valid),
+      .out_ready(end_ready),
+      .out_data (end_out),
+      .count    (end_count)
+  );
+
+  assign end_copy = end_out.copy;
+  assign end_hr   = end_out.hr;
 
   // ===========================================================================
   // STAGE 6: MARKING, PENDING COPIES AND EVENTS
@@ -655,8 +1048,22 @@ module hum_rx_admission
   assign ecn = d6.admit && !d6.lossless && cfg.ecn_enable[s6.tclass] &&
       (acct_depth > cfg.ecn_thr[s6.tclass]);
 
-  assign pend_push = s6.valid && d6.admit;
+  assign pend_push = s6.valid && d6.admit && !s6.rep;
   assign pend_in = '{qid: s6.qid, pool: d6.pool, ecn: ecn};
+
+  assign rep_enq_push = s6.valid && d6.admit && s6.rep;
+
+  always_comb begin
+    rep_enq_in             = '0;
+    rep_enq_in.qid         = s6.qid;
+    rep_enq_in.pd.head     = s6.chain;
+    rep_enq_in.pd.len      = s6.len;
+    rep_enq_in.pd.port     = s6.port;
+    rep_enq_in.pd.pool     = d6.pool;
+    rep_enq_in.pd.hr_frame = d6.frame_hr;
+    rep_enq_in.pd.ecn      = ecn;
+    rep_enq_in.pd.copies   = s6.copies;
+  end
 
   assign rec_push = s6.valid && d6.frame_kept;
   assign rec_in = '{
@@ -665,24 +1072,26 @@ module hum_rx_admission
           len: s6.len,
           ncells: s6.ncells,
           hr: d6.frame_hr,
-          copies: d6.frame_copies
+          rep: (s6.op == OP_ACCEPT)
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_ev_valid <= 1'b0;
     end else begin
-      rx_ev_valid <= s6.valid && (s6.op == OP_COPY);
+      rx_ev_valid <= s6.valid &&
+          ((s6.op == OP_COPY) || ((s6.op == OP_ACCEPT) && !d6.keep));
     end
   end
 
   always_ff @(posedge clk) begin
-    rx_ev.count  <= COPY_W'(1);
+    rx_ev.count  <= (s6.op == OP_ACCEPT) ? s6.copies : COPY_W'(1);
     rx_ev.func   <= s6.func;
     rx_ev.tclass <= s6.tclass;
     rx_ev.port   <= s6.port;
     rx_ev.len    <= s6.len;
     if (d6.admit) rx_ev.kind <= ecn ? EV_MARK : EV_ADMIT;
+    else if (d6.wdog) rx_ev.kind <= EV_DROP_WDOG;
     else if (d6.lossless && !d6.refused) rx_ev.kind <= EV_DROP_LOSSLESS;
     else rx_ev.kind <= EV_DROP_LOSSY;
   end
@@ -690,8 +1099,8 @@ module hum_rx_admission
   // ===========================================================================
   // CONFIGURATION COMMIT
   // ===========================================================================
-  // Copies stop at stage 0 while a commit is requested, and the acknowledge
-  // waits until no copy is between its reads and its decision.
+  // Slots stop at stage 0 while a commit is requested, and the acknowledge
+  // waits until no slot is between its reads and its decision.
   assign commit_ack = commit_req &&
       !(s1.valid && (s1.op != OP_RELEASE)) &&
       !(s2.valid && (s2.op != OP_RELEASE)) &&
@@ -711,6 +1120,12 @@ module hum_rx_admission
       enq
   )));
 
+  a_end_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (end_valid && !end_ready) |=> (end_valid && $stable(
+      end_copy
+  )));
+
   a_eop_room :
   assert property (@(posedge clk) disable iff (!rst_n) eop_valid |-> eop_in_ready);
 
@@ -720,8 +1135,17 @@ module hum_rx_admission
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> (32'(pend_count) < PEND_DEPTH));
 
+  a_rep_enq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_enq_push |-> rep_enq_room);
+
+  a_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_in_ready);
+
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_used) <= PEND_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(credits_used) <= PEND_DEPTH) && (32'(rep_credits) <= REP_ENQ_DEPTH) &&
+      (32'(end_credits) <= END_DEPTH) && (32'(end_count) <= 32'(end_credits)) &&
+      (32'(rep_enq_count) <= 32'(rep_credits)));
 
   a_frames_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(frames_open) <= FRAMES);
@@ -732,7 +1156,7 @@ module hum_rx_admission
 
   a_pd_pending_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pend_pop |-> ((pd_pending != '0) || (s4.valid && d4.admit)));
+      (pend_pop || enq_take) |-> ((pd_pending != '0) || (s4.valid && d4.admit)));
 
   a_depth_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -742,56 +1166,51 @@ module hum_rx_admission
   assert property (@(posedge clk) disable iff (!rst_n)
       (s0.valid && (s0.op == OP_RELEASE)) |-> (frame_ready && eop_head.drop));
 
-  a_record_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> (rec_in.copies != '0));
+  a_charge_is_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acct_valid && !acct_release) |-> (s4.op == OP_COPY));
 
-  a_enq_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> (copy_index < rec_head.copies));
+  // A replicated copy left the queue against free PDs outside the reserve, so it
+  // never finds the PDs gone.
+  a_rep_copy_has_pd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3.valid && s3.rep && (s3.op == OP_COPY)) |-> pd_ok);
 
-  // Per-frame checks at stage 4: copies in strictly rising function order, so no
-  // copy is charged twice, one reservation and exactly one decision per frame.
+  a_rep_cells_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_closing |-> (rep_cells_used >= CNT_W'(s4.ncells)));
+
+  a_refused_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_closing |-> (d4.frame_copies <= s4.copies));
+
+  // Per-entry checks at stage 4: copies in strictly rising function order, so no
+  // copy is decided twice, and every entry opens and closes once.
   logic              chk_started;
   logic [FUNC_W-1:0] chk_last_func;
-  logic              chk_rsv_seen;
-  logic              chk_dec_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_started   <= 1'b0;
       chk_last_func <= '0;
-      chk_rsv_seen  <= 1'b0;
-      chk_dec_seen  <= 1'b0;
-    end else if (s4.valid && (s4.op == OP_COPY)) begin
+    end else if (s4.valid && s4.rep) begin
       chk_started   <= !s4.last;
       chk_last_func <= s4.func;
-      chk_rsv_seen  <= (!s4.first && chk_rsv_seen) || d4.rsv;
-      chk_dec_seen  <= (!s4.first && chk_dec_seen) || d4.dec;
     end
   end
 
   a_copy_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s4.valid && (s4.op == OP_COPY) && !s4.first) |-> (chk_started && (s4.func > chk_last_func)));
+      (s4.valid && s4.rep && (s4.op == OP_COPY) && !s4.first) |->
+      (chk_started && (s4.func > chk_last_func)));
 
-  a_first_copy :
+  a_first_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s4.valid && (s4.op == OP_COPY) && s4.first) |-> !chk_started);
+      (s4.valid && s4.rep && s4.first) |-> !chk_started);
 
-  a_one_reservation :
+  a_unicast_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s4.valid && d4.rsv && !s4.first) |-> !chk_rsv_seen);
-
-  a_one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s4.valid && (s4.op == OP_COPY) && !s4.first) |-> !(chk_dec_seen && d4.dec));
-
-  a_decision_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s4.valid && (s4.op == OP_COPY) && s4.last) |-> ((!s4.first && chk_dec_seen) || d4.dec));
-
-  a_charge_is_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (acct_valid && !acct_release) |-> (s4.op == OP_COPY));
+      (s4.valid && !s4.rep && (s4.op == OP_COPY)) |-> (s4.first && s4.last));
 `endif
 
 endmodule

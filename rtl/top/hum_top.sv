@@ -122,6 +122,14 @@ module hum_top
   rx_event_t             err;
   logic                  rx_ev_valid;
   rx_event_t             rx_ev;
+  logic                  adm_end_valid;
+  logic                  adm_end_ready;
+  cb_copy_t              adm_end;
+  acct_hr_t              adm_end_hr;
+  logic                  flr_sweep_done;
+
+  // Level from the replication queue for the PFC unit, which ORs it into xoff_req
+  logic [CFG.ports-1:0][CFG.classes-1:0] rep_xoff;
 
   // CELL BUFFER
   logic [CB_COUNT_W-1:0] cb_avail;
@@ -151,6 +159,7 @@ module hum_top
   cb_copy_t              copy;
   logic                  copy_rsp_valid;
   logic                  copy_rsp_last;
+  logic                  copy_rsp_hr;
   logic                  rcl_rd_valid;
   logic                  rcl_rd_ready;
   cb_chain_t             rcl_rd;
@@ -301,6 +310,9 @@ module hum_top
       .commit_ack(admission_commit_ack),
       .flr('0),
       .wd_drop('0),
+      .flr_sweep_valid(1'b0),
+      .flr_sweep_func('0),
+      .flr_sweep_done(flr_sweep_done),
       .frm_valid(frm_valid),
       .frm_ready(frm_ready),
       .frm(frm),
@@ -311,6 +323,10 @@ module hum_top
       .cb_avail(CNT_W'(cb_avail)),
       .rsv_valid(rsv_valid),
       .rsv_cells(rsv_cells),
+      .end_valid(adm_end_valid),
+      .end_ready(adm_end_ready),
+      .end_copy(adm_end),
+      .end_hr(adm_end_hr),
       .pd_avail(CNT_W'(pd_avail)),
       .enq_valid(enq_valid),
       .enq_ready(enq_ready),
@@ -326,6 +342,7 @@ module hum_top
       .host_used(host_used),
       .shared_total(shared_total),
       .port_hr_used(port_hr_used),
+      .rep_xoff(rep_xoff),
       .rx_ev_valid(rx_ev_valid),
       .rx_ev(rx_ev)
   );
@@ -389,6 +406,7 @@ module hum_top
       .copy(copy),
       .copy_rsp_valid(copy_rsp_valid),
       .copy_rsp_last(copy_rsp_last),
+      .copy_rsp_hr(copy_rsp_hr),
       .rcl_in_valid(rcl_in_valid),
       .rcl_in_ready(rcl_in_ready),
       .rcl_in(rcl_in),
@@ -457,9 +475,14 @@ module hum_top
       .copy(copy),
       .copy_rsp_valid(copy_rsp_valid),
       .copy_rsp_last(copy_rsp_last),
+      .copy_rsp_hr(copy_rsp_hr),
       .rcl_rd_valid(rcl_rd_valid),
       .rcl_rd_ready(rcl_rd_ready),
       .rcl_rd(rcl_rd),
+      .adm_end_valid(adm_end_valid),
+      .adm_end_ready(adm_end_ready),
+      .adm_end(adm_end),
+      .adm_end_hr(adm_end_hr),
       .rel_valid(rel_valid),
       .rel(rel),
       .hr_rel_valid(hr_rel_valid),
@@ -531,7 +554,7 @@ module hum_top
                     s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
                     m_port_tready, pause_rx, err, flush_ready, flush_done_valid, flush_done_qid,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
-                    lossless_used, class_used, port_used};
+                    lossless_used, class_used, port_used, rep_xoff, flr_sweep_done};
 
   assign s_db_ready     = 1'b0;
   assign m_dbc_valid    = 1'b0;

@@ -1,0 +1,326 @@
+// Replication queue of admission: frames waiting for their copies, in arrival order.
+module hum_rx_rep_queue
+  import hum_pkg::*;
+#(
+    parameter  hum_cfg_t    CFG     = HUM_CFG_LARGE,
+    parameter  type         rec_t   = logic          [31:0],  // frame record
+    localparam int unsigned DEPTH   = CFG.rep_entries,
+    localparam int unsigned ROW_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ACCEPTANCE
+    input logic                     alloc_valid,
+    input logic [CFG.functions-1:0] alloc_bitmap,
+    input rec_t                     alloc_rec,
+
+    // END OF FRAME, IN ACCEPTANCE ORDER
+    input logic              end_valid,
+    input logic [CELL_W-1:0] end_head,
+    input logic              end_drop,
+
+    // HEAD ENTRY
+    output logic              head_valid,
+    output rec_t              head_rec,
+    output logic [CELL_W-1:0] head_cell,
+    output logic              head_dead,    // dropped at end of frame
+    output logic              head_any,     // a copy is left
+    output logic              head_single,  // exactly one copy is left
+    output logic [FUNC_W-1:0] head_func,    // lowest function left
+    input  logic              head_take,    // one copy issued
+    input  logic              head_pop,     // entry finished
+
+    // FUNCTION-LEVEL RESET SWEEP
+    input  logic              sweep_valid,
+    input  logic [FUNC_W-1:0] sweep_func,
+    output logic              sweep_done,
+    output logic              sweep_active,
+
+    output logic [COUNT_W-1:0] count  // entries held
+);
+
+  localparam int unsigned F = CFG.functions;
+
+  typedef logic [F-1:0] bitmap_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  typedef struct packed {
+    logic [CELL_W-1:0] head;
+    logic              drop;
+  } end_rec_t;
+
+  // SWEEP MASK
+  // The mask applies to every copy of the bitmaps outside the RAM from the start
+  // cycle to the done cycle, so the RAM sweep needs to cover each row once.
+  bitmap_t sweep_mask;
+  bitmap_t start_mask;
+  bitmap_t mask_now;
+
+  always_comb begin
+    for (int unsigned f = 0; f < F; f++) start_mask[f] = (sweep_func != FUNC_W'(f));
+  end
+
+  assign mask_now = sweep_active ? sweep_mask : (sweep_valid ? start_mask : '1);
+
+  // POINTERS
+  row_t tail_row;  // next row to allocate
+  row_t end_row;  // next row to end
+  row_t read_row;  // next row to prefetch
+  logic [COUNT_W-1:0] ready_count;  // ended and not yet prefetched
+  logic prefetch;
+  logic prefetch_pending;
+  logic next_valid;
+  logic next_load;  // next entry moves to the head
+  logic head_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_row    <= '0;
+      end_row     <= '0;
+      read_row    <= '0;
+      ready_count <= '0;
+      count       <= '0;
+    end else begin
+      if (alloc_valid) tail_row <= tail_row + 1'b1;
+      if (end_valid) end_row <= end_row + 1'b1;
+      if (prefetch) read_row <= read_row + 1'b1;
+      ready_count <= ready_count + COUNT_W'(end_valid) - COUNT_W'(prefetch);
+      count       <= count + COUNT_W'(alloc_valid) - COUNT_W'(head_valid && head_pop);
+    end
+  end
+
+  // MEMORIES
+  logic     sweep_read;
+  row_t     sweep_row;
+  logic     sweep_write;
+  row_t     sweep_write_row;
+  bitmap_t  sweep_write_data;
+  bitmap_t  bitmap_rdata;
+  rec_t     rec_rdata;
+  end_rec_t end_rdata;
+  end_rec_t end_in;
+
+  assign end_in = '{head: end_head, drop: end_drop};
+
+  hum_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(F)
+  ) u_bitmap (
+      .clk  (clk),
+      .we   (alloc_valid || sweep_write),
+      .waddr(alloc_valid ? tail_row : sweep_write_row),
+      .wdata(alloc_valid ? (alloc_bitmap & mask_now) : sweep_write_data),
+      .re   (prefetch || sweep_read),
+      .raddr(prefetch ? read_row : sweep_row),
+      .rdata(bitmap_rdata)
+  );
+
+  hum_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(rec_t))
+  ) u_record (
+      .clk  (clk),
+      .we   (alloc_valid),
+      .waddr(tail_row),
+      .wdata(alloc_rec),
+      .re   (prefetch),
+      .raddr(read_row),
+      .rdata(rec_rdata)
+  );
+
+  hum_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(end_rec_t))
+  ) u_end (
+      .clk  (clk),
+      .we   (end_valid),
+      .waddr(end_row),
+      .wdata(end_in),
+      .re   (prefetch),
+      .raddr(read_row),
+      .rdata(end_rdata)
+  );
+
+  // PREFETCH
+  // One entry waits behind the head, and a read is issued only when that slot will
+  // be free as its data arrives.
+  rec_t              next_rec;
+  bitmap_t           next_bitmap;
+  logic [CELL_W-1:0] next_cell;
+  logic              next_dead;
+
+  assign head_load = next_valid && (!head_valid || head_pop);
+  assign next_load = head_load;
+  assign prefetch  = (ready_count != '0) && !prefetch_pending && (!next_valid || next_load);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_pending <= 1'b0;
+      next_valid       <= 1'b0;
+    end else begin
+      prefetch_pending <= prefetch;
+      if (prefetch_pending) next_valid <= 1'b1;
+      else if (next_load) next_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prefetch_pending) begin
+      next_rec    <= rec_rdata;
+      next_bitmap <= bitmap_rdata & mask_now;
+      next_cell   <= end_rdata.head;
+      next_dead   <= end_rdata.drop;
+    end else begin
+      next_bitmap <= next_bitmap & mask_now;
+    end
+  end
+
+  // HEAD
+  bitmap_t remaining;
+  bitmap_t prefix;
+  bitmap_t first_bit;
+  bitmap_t rest;
+
+  always_comb begin
+    prefix = remaining;
+    for (int unsigned span = 1; span < F; span = span * 2) begin
+      prefix = prefix | (prefix << span);
+    end
+    first_bit = remaining & ~(prefix << 1);
+    rest = remaining & ~first_bit;
+    head_func = '0;
+    for (int unsigned f = 0; f < F; f++) begin
+      if (first_bit[f]) head_func = head_func | FUNC_W'(f);
+    end
+  end
+
+  assign head_any    = (remaining != '0);
+  assign head_single = head_any && (rest == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= 1'b1;
+    end else if (head_pop) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_rec  <= next_rec;
+      head_cell <= next_cell;
+      head_dead <= next_dead;
+      remaining <= next_bitmap & mask_now;
+    end else if (head_take) begin
+      remaining <= rest & mask_now;
+    end else begin
+      remaining <= remaining & mask_now;
+    end
+  end
+
+  // RAM SWEEP
+  // Each row is read and written back without the function's bit. The read port
+  // goes to the prefetch first and the write port to acceptance first. A row that
+  // acceptance writes between the sweep's read and its write-back already has the
+  // mask, so the stale write-back is dropped.
+  logic    sweep_rows_left;
+  logic    sweep_inflight;
+  row_t    sweep_inflight_row;
+  logic    sweep_inflight_stale;
+  logic    hold_valid;
+  row_t    hold_row;
+  bitmap_t hold_data;
+  logic    capture_write;  // read data written back at once
+  logic    capture_hold;
+  logic    sweep_last;
+
+  assign sweep_read = sweep_active && sweep_rows_left && !prefetch && !hold_valid &&
+      !(sweep_inflight && alloc_valid);
+  assign capture_write = sweep_inflight && !sweep_inflight_stale && !alloc_valid;
+  assign capture_hold = sweep_inflight && !sweep_inflight_stale && alloc_valid &&
+      (tail_row != sweep_inflight_row);
+  assign sweep_write = capture_write || (hold_valid && !alloc_valid);
+  assign sweep_write_row = capture_write ? sweep_inflight_row : hold_row;
+  assign sweep_write_data = capture_write ? (bitmap_rdata & mask_now) : hold_data;
+  assign sweep_last = sweep_active && !sweep_rows_left && !sweep_inflight && !hold_valid;
+  assign sweep_done = sweep_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active         <= 1'b0;
+      sweep_mask           <= '1;
+      sweep_row            <= '0;
+      sweep_rows_left      <= 1'b0;
+      sweep_inflight       <= 1'b0;
+      sweep_inflight_row   <= '0;
+      sweep_inflight_stale <= 1'b0;
+      hold_valid           <= 1'b0;
+      hold_row             <= '0;
+    end else begin
+      if (sweep_valid && !sweep_active) begin
+        sweep_active    <= 1'b1;
+        sweep_mask      <= start_mask;
+        sweep_row       <= '0;
+        sweep_rows_left <= 1'b1;
+      end else if (sweep_last) begin
+        sweep_active <= 1'b0;
+        sweep_mask   <= '1;
+      end
+      if (sweep_read) begin
+        sweep_row <= sweep_row + 1'b1;
+        if (sweep_row == row_t'(DEPTH - 1)) sweep_rows_left <= 1'b0;
+      end
+      sweep_inflight       <= sweep_read;
+      sweep_inflight_row   <= sweep_row;
+      sweep_inflight_stale <= alloc_valid && (tail_row == sweep_row);
+      if (capture_hold) begin
+        hold_valid <= 1'b1;
+        hold_row   <= sweep_inflight_row;
+      end else if (hold_valid && (!alloc_valid || (tail_row == hold_row))) begin
+        hold_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_hold) hold_data <= bitmap_rdata & mask_now;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  initial begin
+    a_depth_power :
+    assert (2 ** ROW_W == DEPTH)
+    else $fatal(1, "hum_rx_rep_queue: entries must be a power of two");
+  end
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (32'(count) < DEPTH));
+
+  a_end_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> (32'(ready_count) + 32'(next_valid) + 32'(head_valid) +
+      32'(prefetch_pending) < 32'(count) + 32'(alloc_valid)));
+
+  a_take_live :
+  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> (head_valid && head_any));
+
+  a_pop_live :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  a_one_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_valid |-> !sweep_active);
+
+  a_swept_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sweep_active && head_valid) |-> ((remaining & ~sweep_mask) == '0));
+
+  a_write_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_write && hold_valid));
+`endif
+
+endmodule
