@@ -35,9 +35,18 @@ class RxConfig:
     ecn_thr: list = None  # queue depth in cells
     class_strict: list = None
     class_weight: list = None
+    rep_lossy: int = None  # replication entries from which lossy frames drop
+    rep_xoff: int = None  # replication entries from which lossless XOFF rises
+    rep_cells: int = None  # cells the replication queue may hold
 
     def __post_init__(self):
         b = self.build
+        if self.rep_lossy is None:
+            self.rep_lossy = b.rep_entries // 4
+        if self.rep_xoff is None:
+            self.rep_xoff = b.rep_entries // 2
+        if self.rep_cells is None:
+            self.rep_cells = b.rx_cells // 16
         if self.enable is None:
             self.enable = [True] * b.functions
         if self.weight is None:
@@ -106,12 +115,23 @@ class Copy:
     hr_frame: bool = False
     admitted: bool = False
     reason: str = ""  # why a copy was dropped
+    replicated: bool = False
+    whole: int = 0  # copies of a replicated frame dropped whole, on its lowest copy
     lossless: bool = False
     state: str = ""  # accounts seen by the decision
 
 
+class RepWait(Exception):
+    """A replicated copy would wait in the replication queue for a PD outside the
+    headroom reserve, which this model does not follow."""
+
+
 class RxAdmission:
-    """Accounts of the receive buffer. admit() decides one frame's copies in bitmap order."""
+    """Accounts of the receive buffer. admit() decides one frame's copies in bitmap order.
+
+    A replicated frame is modelled as if the replication queue were empty when it
+    arrives and its copies were decided before the next frame, which is what the
+    design does when no unicast frame competes for the slots."""
 
     def __init__(self, cfg, free_cells=None, free_pds=None):
         b = cfg.build
@@ -133,15 +153,25 @@ class RxAdmission:
                       ("admit", "bytes", "drop_lossy", "drop_lossless", "mark")}
 
     # DECISION
-    def _pool(self, f, c, p, n, frame_hr):
+    def hr_reserve(self):
+        """PDs kept for the unused headroom of every lossless port and priority."""
+        cfg = self.cfg
+        return sum(max(0, cfg.headroom[p][c] - self.port_hr[p][c])
+                   for p in range(self.b.ports) for c in range(self.b.classes)
+                   if cfg.lossless[p][c])
+
+    def _pool(self, f, c, p, n, frame_hr, replicated=False):
         cfg = self.cfg
         h = self.b.host_of(f)
-        if self.min_used[f] + n <= cfg.min[f]:
+        # MIN and SHARED copies of single-copy frames leave the reserve alone.
+        # Replicated copies passed the reserve before they were decided.
+        outside = replicated or self.free_pds > self.hr_reserve()
+        if self.min_used[f] + n <= cfg.min[f] and outside:
             return MIN
         free = cfg.shared_size - self.shared_total
         if (self.shared_used[f] + n <= alpha_of(cfg.alpha[f]) * free
                 and self.shared_total + n <= cfg.shared_size
-                and self.host_used[h] + n <= cfg.host_quota[h]):
+                and self.host_used[h] + n <= cfg.host_quota[h] and outside):
             return SHARED
         if cfg.lossless[p][c]:
             if frame_hr:
@@ -150,8 +180,12 @@ class RxAdmission:
                 return HEADROOM
         return None
 
-    def admit(self, frame):
-        """Decide every copy of FRAME. Returns the copies, admitted or not, in bitmap order."""
+    def admit(self, frame, data_error=False):
+        """Decide every copy of FRAME. Returns the copies, admitted or not, in bitmap order.
+
+        DATA_ERROR is for a replicated frame that ends with a data error, whose copies are
+        then never decided. A single-copy frame is decided first and dropped with
+        drop_frame()."""
         b = self.b
         cfg = self.cfg
         funcs = frame.funcs()
@@ -162,17 +196,42 @@ class RxAdmission:
         n = b.cells(frame.length)
         c = frame.tclass
         p = frame.port
+        replicated = len(funcs) > 1
+        lossless = bool(cfg.lossless[p][c])
         record = [0, None, 0]
         copies = []
+        self.rep_end = None
+        if replicated:
+            # acceptance into the replication queue, which is empty here
+            if self.free_cells < n or n > cfg.rep_cells or (not lossless and cfg.rep_lossy == 0):
+                for f in funcs:
+                    cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
+                              replicated=True, reason="rep_full")
+                    self._count_drop(cp)
+                    copies.append(cp)
+                copies[0].whole = len(funcs)
+                return copies
+            self.free_cells -= n
+            if data_error:
+                self.free_cells += n
+                return [Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
+                             replicated=True, reason="error") for f in funcs]
         for f in funcs:
-            cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=bool(cfg.lossless[p][c]))
+            cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
+                      replicated=replicated)
             copies.append(cp)
             q = b.queue(f, c)
-            if not cfg.enable[f] or f in cfg.flr or q in cfg.wdog_drop:
+            if not cfg.enable[f] or f in cfg.flr:
                 cp.reason = "disabled"
                 self.stats["drop_lossy"][f] += 1
                 continue
-            need_cells = n if record[2] == 0 else 0
+            if q in cfg.wdog_drop:
+                cp.reason = "wdog"
+                self.stats["drop_lossy"][f] += 1
+                continue
+            need_cells = 0 if replicated else n
+            if replicated and self.free_pds <= self.hr_reserve():
+                raise RepWait(f"frame {frame.fid} copy for {f}")
             if self.free_pds < 1 or self.free_cells < need_cells:
                 cp.reason = "resources"
                 self._count_drop(cp)
@@ -180,7 +239,7 @@ class RxAdmission:
             cp.state = (f"min_used={self.min_used[f]} shared_used={self.shared_used[f]} "
                         f"shared_total={self.shared_total} host_used={self.host_used[b.host_of(f)]} "
                         f"depth={self.depth[q]} headroom_used={self.port_hr[p][c]} n={n}")
-            pool = self._pool(f, c, p, n, record[1] is not None)
+            pool = self._pool(f, c, p, n, record[1] is not None, replicated)
             if pool is None:
                 cp.reason = "limit"
                 self._count_drop(cp)
@@ -204,8 +263,15 @@ class RxAdmission:
                 self.stats["mark"][f] += 1
             self.stats["admit"][f] += 1
             self.stats["bytes"][f] += frame.length
-        # copies admitted before the frame's first headroom charge ride on it too
-        if record[1] is not None:
+        if replicated:
+            # refused copies end in one report, which frees the cells when nothing
+            # was admitted
+            refused = len(funcs) - record[0]
+            self.rep_end = (refused, record[1] is not None)
+            record[2] = n
+            if record[0] == 0:
+                self.free_cells += n
+        elif record[1] is not None:
             for cp in copies:
                 if cp.admitted:
                     cp.hr_frame = True

@@ -46,6 +46,7 @@ class Build:
     skid_beats: int
     egress_frames: int
     default_headroom: int
+    rep_entries: int
     widths: dict
 
     @property
@@ -82,7 +83,7 @@ class Build:
 
 
 _FIELDS = ("hosts ports funcs_per_host functions classes queues rx_cells rx_banks tx_cells "
-           "tx_banks tag_w tag_frac skid_beats egress_frames default_headroom").split()
+           "tx_banks tag_w tag_frac skid_beats egress_frames default_headroom rep_entries").split()
 
 
 def load(name):

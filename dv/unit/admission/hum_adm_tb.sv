@@ -25,6 +25,13 @@ module hum_adm_tb
     input  logic [    C-1:0][  CNT_W-1:0]            ecn_thr,
     input  logic [    F-1:0]                         flr,
     input  logic [    Q-1:0]                         wd_drop,
+    input  logic [CNT_W-1:0]                         rep_lossy,
+    input  logic [CNT_W-1:0]                         rep_xoff_level,
+    input  logic [CNT_W-1:0]                         rep_cells,
+    input  logic                                     flr_sweep_valid,
+    input  logic [FUNC_W-1:0]                        flr_sweep_func,
+    output logic                                     flr_sweep_done,
+    output logic [    P-1:0][      C-1:0]            rep_xoff,
     input  logic                                     commit_req,
     output logic                                     commit_ack,
 
@@ -58,6 +65,17 @@ module hum_adm_tb
     output logic               enq_ecn,
     output logic [ COPY_W-1:0] enq_copies,
 
+    // REFUSED COPIES OF REPLICATED FRAMES
+    output logic               end_valid,
+    input  logic               end_ready,
+    output logic [ CELL_W-1:0] end_head,
+    output logic [NCELL_W-1:0] end_ncells,
+    output logic [ COPY_W-1:0] end_copies,
+    output logic [ COPY_W-1:0] end_count,
+    output logic               end_hr,
+    output logic [ PORT_W-1:0] end_port,
+    output logic [CLASS_W-1:0] end_class,
+
     // READ SIDE STAND-IN
     input logic               rel_valid,
     input logic [ FUNC_W-1:0] rel_func,
@@ -73,7 +91,8 @@ module hum_adm_tb
     // EVENTS
     output logic              ev_valid,
     output logic [       2:0] ev_kind,
-    output logic [FUNC_W-1:0] ev_func
+    output logic [FUNC_W-1:0] ev_func,
+    output logic [COPY_W-1:0] ev_count
 );
 
   rx_cfg_t                                      cfg;
@@ -90,6 +109,8 @@ module hum_adm_tb
   logic                                         acct_hr;
   logic                                         acct_depth_valid;
   logic       [CNT_W-1:0]                       acct_depth;
+  cb_copy_t                                     end_copy;
+  acct_hr_t                                     end_rec;
 
   logic       [    F-1:0][CNT_W-1:0]            func_min_used;
   logic       [    F-1:0][CNT_W-1:0]            func_shared_used;
@@ -121,6 +142,9 @@ module hum_adm_tb
       cfg.ecn_enable[c] = ecn_enable[c];
       cfg.ecn_thr[c]    = ecn_thr[c];
     end
+    cfg.rep_lossy = rep_lossy;
+    cfg.rep_xoff  = rep_xoff_level;
+    cfg.rep_cells = rep_cells;
   end
 
   // RECORDS
@@ -156,6 +180,14 @@ module hum_adm_tb
   assign ev_valid     = rx_ev_valid;
   assign ev_kind      = rx_ev.kind;
   assign ev_func      = rx_ev.func;
+  assign ev_count     = rx_ev.count;
+  assign end_head     = end_copy.head;
+  assign end_ncells   = end_copy.ncells;
+  assign end_copies   = end_copy.copies;
+  assign end_count    = end_copy.count;
+  assign end_hr       = end_copy.hr;
+  assign end_port     = end_rec.port;
+  assign end_class    = end_rec.tclass;
 
 
   hum_rx_admission #(
@@ -168,6 +200,9 @@ module hum_adm_tb
       .commit_ack      (commit_ack),
       .flr             (flr),
       .wd_drop         (wd_drop),
+      .flr_sweep_valid (flr_sweep_valid),
+      .flr_sweep_func  (flr_sweep_func),
+      .flr_sweep_done  (flr_sweep_done),
       .frm_valid       (frm_valid),
       .frm_ready       (frm_ready),
       .frm             (frm),
@@ -178,6 +213,10 @@ module hum_adm_tb
       .cb_avail        (cb_avail),
       .rsv_valid       (rsv_valid),
       .rsv_cells       (rsv_cells),
+      .end_valid       (end_valid),
+      .end_ready       (end_ready),
+      .end_copy        (end_copy),
+      .end_hr          (end_rec),
       .pd_avail        (pd_avail),
       .enq_valid       (enq_valid),
       .enq_ready       (enq_ready),
@@ -193,6 +232,7 @@ module hum_adm_tb
       .host_used       (host_used),
       .shared_total    (shared_total),
       .port_hr_used    (port_hr_used),
+      .rep_xoff        (rep_xoff),
       .rx_ev_valid     (rx_ev_valid),
       .rx_ev           (rx_ev)
   );

@@ -17,6 +17,7 @@ from model import HEADROOM, MIN, SHARED, Frame, RxAdmission, RxConfig, load  # n
 CNT_W = 16
 POOL_CODE = {MIN: 0, SHARED: 1, HEADROOM: 2}
 EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK = 0, 1, 2, 3
+EV_DROP_WDOG = 6
 TIMEOUT = 5000
 
 
@@ -34,9 +35,26 @@ def unpack(word, count, width=CNT_W):
 def expected_kind(cp):
     if cp.admitted:
         return EV_MARK if cp.ecn else EV_ADMIT
-    if cp.reason in ("resources", "limit") and cp.lossless:
+    if cp.reason == "wdog":
+        return EV_DROP_WDOG
+    if cp.reason in ("resources", "limit", "rep_full") and cp.lossless:
         return EV_DROP_LOSSLESS
     return EV_DROP_LOSSY
+
+
+def expected_events(copies):
+    """Events of one frame's decisions: one per copy, or one for a replicated frame
+    dropped whole, and none for a replicated frame that ended with a data error."""
+    if copies and copies[0].whole:
+        return [(copies[0].func, expected_kind(copies[0]), copies[0].whole)]
+    return [(cp.func, expected_kind(cp), 1) for cp in copies if cp.reason != "error"]
+
+
+def kept(copies):
+    """The frame's cells were reserved, which is what ingress is told."""
+    if copies and copies[0].replicated:
+        return int(not copies[0].whole)
+    return int(any(cp.admitted for cp in copies))
 
 
 class AdmEnv:
@@ -57,6 +75,8 @@ class AdmEnv:
         self.decs = []
         self.events = []
         self.enqs = []
+        self.ends = []
+        self.end_ready_prob = 1.0
         self.rsv_cells = 0
         self.next_fid = 0
         self.live = []  # admitted copies enqueued and not yet released
@@ -82,6 +102,9 @@ class AdmEnv:
         d.ecn_thr.value = pack(cfg.ecn_thr)
         d.flr.value = sum(1 << f for f in cfg.flr)
         d.wd_drop.value = sum(1 << q for q in cfg.wdog_drop)
+        d.rep_lossy.value = cfg.rep_lossy
+        d.rep_xoff_level.value = cfg.rep_xoff
+        d.rep_cells.value = cfg.rep_cells
 
     async def start(self):
         d = self.dut
@@ -90,13 +113,14 @@ class AdmEnv:
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for name in ("frm_valid", "eop_valid", "rel_valid", "hr_rel_valid", "commit_req",
-                     "frm_bad"):
+                     "frm_bad", "flr_sweep_valid", "flr_sweep_func"):
             getattr(d, name).value = 0
         for name in ("frm_bitmap", "frm_port", "frm_class", "frm_len", "eop_head", "eop_drop",
                      "rel_func", "rel_class", "rel_port", "rel_pool", "rel_ncells",
                      "hr_rel_port", "hr_rel_class", "hr_rel_ncells"):
             getattr(d, name).value = 0
         d.enq_ready.value = 1
+        d.end_ready.value = 1
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
         d.rst_n.value = 0
@@ -145,6 +169,7 @@ class AdmEnv:
             d.hr_rel_port.value, d.hr_rel_class.value, d.hr_rel_ncells.value = hr
 
         d.enq_ready.value = 1 if self.rng.random() < self.enq_ready_prob else 0
+        d.end_ready.value = 1 if self.rng.random() < self.end_ready_prob else 0
 
         await ReadOnly()
         if frame and int(d.frm_ready.value):
@@ -164,7 +189,15 @@ class AdmEnv:
                 "pool": int(d.enq_pool.value), "hr": int(d.enq_hr_frame.value),
                 "ecn": int(d.enq_ecn.value), "copies": int(d.enq_copies.value)})
         if int(d.ev_valid.value):
-            self.events.append((int(d.ev_func.value), int(d.ev_kind.value)))
+            self.events.append((int(d.ev_func.value), int(d.ev_kind.value),
+                                int(d.ev_count.value)))
+        if int(d.end_valid.value) and int(d.end_ready.value):
+            end = {"head": int(d.end_head.value), "ncells": int(d.end_ncells.value),
+                   "copies": int(d.end_copies.value), "count": int(d.end_count.value),
+                   "hr": int(d.end_hr.value)}
+            self.ends.append(end)
+            if end["count"] == end["copies"]:
+                self.cb += end["ncells"]  # the report completes the count
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -184,17 +217,43 @@ class AdmEnv:
         return fr
 
     async def burst(self, frames, drop_prob=0.0):
-        """Decides a batch of frames, ends them, and checks every decision and PD.
+        """Decides a batch of frames, ends them, and checks every decision, PD and
+        refused-copy report against the model.
 
-        Without data errors each frame ends as soon as it is decided, as ingress would
-        end it. With data errors the ends wait until every copy is decided, because a
-        drop returns its charges a few cycles late and the model returns them at once.
+        Unicast frames go back to back. A replicated frame goes alone, because the model
+        decides its copies before the next frame, which the design does when no unicast
+        frame competes for the slots. Without data errors each unicast frame ends as soon
+        as it is decided, as ingress would end it. With data errors its end waits until
+        every frame of the batch is decided, because a drop returns its charges a few
+        cycles late and the model returns them at once. A replicated frame ends once it
+        is accepted, since its copies are decided only after its end.
         """
+        segment = []
+        for fr in frames:
+            if len(fr.funcs()) > 1:
+                if segment:
+                    await self.segment(segment, drop_prob)
+                    segment = []
+                await self.segment([fr], drop_prob)
+            else:
+                segment.append(fr)
+        if segment:
+            await self.segment(segment, drop_prob)
+
+    async def segment(self, frames, drop_prob):
+        eager = drop_prob == 0.0
+        replicated = len(frames[0].funcs()) > 1
+        errors = [drop_prob > 0.0 and self.rng.random() < drop_prob for _ in frames]
+        decided = [self.model.admit(fr, data_error=err and replicated)
+                   for fr, err in zip(frames, errors)]
+        rep_end = self.model.rep_end if replicated else None
+        expect_events = [e for copies in decided for e in expected_events(copies)]
+        expect_keep = [kept(copies) for copies in decided]
+
         dec_base = len(self.decs)
         ev_base = len(self.events)
         enq_base = len(self.enqs)
-        ncopies = sum(len(fr.funcs()) for fr in frames)
-        eager = drop_prob == 0.0
+        end_base = len(self.ends)
         heads = {}
         for fr in frames:
             self.frm_queue.append(fr)
@@ -202,36 +261,33 @@ class AdmEnv:
             seen = len(self.decs) - dec_base
             for i in range(len(heads), seen):
                 heads[i] = self.rng.randrange(self.cells)
-                if eager and self.decs[dec_base + i]:
-                    self.eop_queue.append((heads[i], 0))
-            if seen == len(frames) and len(self.events) - ev_base == ncopies:
+                if self.decs[dec_base + i] and (eager or replicated):
+                    self.eop_queue.append((heads[i], int(errors[i])))
+            if seen == len(frames) and len(self.events) - ev_base >= len(expect_events):
                 break
             await self.step()
         else:
             raise AssertionError("timeout waiting for decisions")
         await self.run(4)
-        assert len(self.events) - ev_base == ncopies, "extra copy events"
-
-        decided = [self.model.admit(fr) for fr in frames]
-        expect_events = [(cp.func, expected_kind(cp)) for copies in decided for cp in copies]
         got_events = self.events[ev_base:]
         for i, (want, got) in enumerate(zip(expect_events, got_events)):
-            assert want == got, f"copy {i}: model {want}, design {got} (func, kind)"
-        expect_keep = [int(any(cp.admitted for cp in copies)) for copies in decided]
+            assert want == got, f"event {i}: model {want}, design {got} (func, kind, count)"
+        assert len(got_events) == len(expect_events), \
+            f"{len(got_events)} events, model has {len(expect_events)}"
         assert self.decs[dec_base:] == expect_keep, \
             f"decisions {self.decs[dec_base:]} but model {expect_keep}"
 
-        # End every kept frame, some of them with a data error
+        # End every kept unicast frame left, some of them with a data error
         expect_enq = []
         for i, (fr, copies) in enumerate(zip(frames, decided)):
-            if not any(cp.admitted for cp in copies):
+            if not expect_keep[i]:
                 continue
-            drop = (not eager) and self.rng.random() < drop_prob
             head = heads[i]
-            if not eager:
-                self.eop_queue.append((head, int(drop)))
-            if drop:
-                self.model.drop_frame(copies)
+            if not (eager or replicated):
+                self.eop_queue.append((head, int(errors[i])))
+            if errors[i]:
+                if not replicated:
+                    self.model.drop_frame(copies)
                 self.cb += self.b.cells(fr.length)
                 continue
             admitted = [cp for cp in copies if cp.admitted]
@@ -239,18 +295,27 @@ class AdmEnv:
                 expect_enq.append({
                     "qid": self.b.queue(cp.func, cp.tclass), "head": head, "len": fr.length,
                     "port": fr.port, "pool": POOL_CODE[cp.pool], "hr": int(cp.hr_frame),
-                    "ecn": int(cp.ecn), "copies": len(admitted)})
+                    "ecn": int(cp.ecn), "copies": len(copies)})
                 self.live.append(cp)
+        expect_ends = []
+        if rep_end and rep_end[0] and expect_keep[0] and not errors[0]:
+            expect_ends.append({"head": heads[0], "ncells": self.b.cells(frames[0].length),
+                                "copies": len(decided[0]), "count": rep_end[0],
+                                "hr": int(rep_end[1])})
         adm = self.dut.u_adm
         await self.wait_for(lambda: len(self.enqs) - enq_base >= len(expect_enq)
+                            and len(self.ends) - end_base >= len(expect_ends)
                             and not self.eop_queue and int(adm.eop_count.value) == 0
-                            and int(adm.pend_count.value) == 0, "enqueues and releases")
+                            and int(adm.pend_count.value) == 0
+                            and int(adm.rep_count.value) == 0, "enqueues and releases")
         await self.run(10)
         got_enq = self.enqs[enq_base:]
         assert len(got_enq) == len(expect_enq), \
             f"{len(got_enq)} enqueues, model has {len(expect_enq)}"
         for i, (want, got) in enumerate(zip(expect_enq, got_enq)):
             assert want == got, f"enqueue {i}: model {want}, design {got}"
+        assert self.ends[end_base:] == expect_ends, \
+            f"refused-copy reports {self.ends[end_base:]}, model {expect_ends}"
         self.check_counters()
 
     async def release(self, fraction):
@@ -348,7 +413,7 @@ async def random_rounds(dut, seed, rounds, tight, funcs_of, max_copies, cells, p
     await env.release(1.0)
     assert env.model.idle(), "model still holds charges after every copy was released"
     env.check_counters()
-    kinds = [sum(1 for _, k in env.events if k == kind) for kind in range(4)]
+    kinds = [sum(c for _, k, c in env.events if k == kind) for kind in range(4)]
     pools = [sum(1 for e in env.enqs if e["pool"] == code) for code in range(3)]
     dut._log.info("copies: admitted %d, lossy drops %d, lossless drops %d, marked %d; "
                   "enqueued MIN %d, SHARED %d, HEADROOM %d, riding frames %d",
@@ -378,8 +443,9 @@ async def test_random_multicast(dut):
 
 @cocotb.test()
 async def test_physical_limits(dut):
-    """Few free cells and PDs, so the physical check of step 1 refuses copies."""
-    await random_rounds(dut, 13, 40, False, few_funcs, 3, cells=150, pds=12)
+    """Few free cells and PDs, so the physical check of step 1 refuses copies. Frames are
+    unicast, because a replicated copy waits for a PD instead of being refused."""
+    await random_rounds(dut, 13, 40, False, few_funcs, 1, cells=150, pds=12)
 
 
 @cocotb.test()
@@ -407,7 +473,7 @@ async def test_one_decision_per_cycle(dut):
     cycles = env.cycle - start
     # Fill of the pipeline plus one cycle per copy
     assert cycles <= len(frames) + 10, f"{len(frames)} copies took {cycles} cycles"
-    assert all(kind == EV_ADMIT for _, kind in env.events[ev_base:])
+    assert all(kind == EV_ADMIT for _, kind, _ in env.events[ev_base:])
 
 
 async def headroom_fill(dut, seed, headroom):
@@ -454,7 +520,7 @@ async def headroom_fill(dut, seed, headroom):
     assert charged == headroom, f"setup: the fill charges {charged} of {headroom} cells"
     events = len(env.events)
     await env.burst(kept)
-    kinds = [kind for _, kind in env.events[events:]]
+    kinds = [kind for _, kind, _ in env.events[events:]]
     assert kinds == [EV_ADMIT] * len(kinds), f"copies refused with headroom left: {kinds}"
     assert hr_used() == charged, f"headroom {hr_used()} cells after the fill, {charged} charged"
 
@@ -463,7 +529,7 @@ async def headroom_fill(dut, seed, headroom):
             lossless_frame(rng.sample(funcs, 4), 64)]
     events = len(env.events)
     await env.burst(over)
-    kinds = [kind for _, kind in env.events[events:]]
+    kinds = [kind for _, kind, _ in env.events[events:]]
     assert kinds == [EV_DROP_LOSSLESS] * len(kinds), f"copies past a full headroom: {kinds}"
     assert hr_used() == charged, f"headroom {hr_used()} cells after refusals, {charged} charged"
 
@@ -478,7 +544,7 @@ async def headroom_fill(dut, seed, headroom):
     tail = lossless_frame([rng.choice(funcs)], 60)
     events = len(env.events)
     await env.burst(again + [tail])
-    kinds = [kind for _, kind in env.events[events:]]
+    kinds = [kind for _, kind, _ in env.events[events:]]
     assert kinds == [EV_ADMIT] * len(again) + [EV_DROP_LOSSLESS], \
         f"refill to {headroom} cells: {kinds}"
     assert hr_used() == headroom, f"headroom {hr_used()} cells after the refill"
