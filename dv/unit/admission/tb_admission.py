@@ -562,3 +562,253 @@ async def test_headroom_default_fill(dut):
 async def test_headroom_small_fill(dut):
     """A headroom of two cells holds one two-cell frame and refuses every later copy."""
     await headroom_fill(dut, 17, 2)
+
+
+# REPLICATION QUEUE CASES
+# The expected outcomes below follow from the rules of the specification directly, so
+# these tests do not use the model.
+
+async def present(env, frames, heads):
+    """Presents FRAMES back to back and ends every kept frame once it is decided, with
+    the next head from HEADS. Returns the decisions, in frame order."""
+    base = len(env.decs)
+    for fr in frames:
+        env.frm_queue.append(fr)
+    ended = 0
+    for _ in range(TIMEOUT + 10 * len(frames)):
+        for i in range(ended, len(env.decs) - base):
+            if env.decs[base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - base
+        if ended == len(frames):
+            return env.decs[base:]
+        await env.step()
+    raise AssertionError("timeout waiting for decisions")
+
+
+def rep_xoff_bits(env):
+    return int(env.dut.rep_xoff.value)
+
+
+def plain_config(env):
+    cfg = RxConfig(env.b)
+    cfg.shared_size = 4000
+    cfg.host_quota = [4000] * env.b.hosts
+    cfg.alpha = [9] * env.b.functions
+    return cfg
+
+
+@cocotb.test()
+async def test_unicast_ahead_of_copies(dut):
+    """Unicast frames behind broadcasts are decided one per cycle and enqueued before the
+    broadcasts' copies, which then fill the slots that unicast leaves free."""
+    env = AdmEnv(dut, 21, 4096, 4000)
+    b = env.b
+    env.configure(plain_config(env))
+    await env.start()
+    heads = iter(range(1, 4096))
+    everyone = list(range(b.functions))
+    broadcasts = [env.frame(everyone, 0, 64) for _ in range(4)]
+    unicast = [env.frame([f % b.functions], 1, 64) for f in range(60)]
+    ev_base = len(env.events)
+    enq_base = len(env.enqs)
+    start = env.cycle
+    await present(env, broadcasts + unicast, heads)
+    await env.wait_for(lambda: len(env.events) - ev_base >= len(unicast), "unicast decisions")
+    uni_events = [e for e in env.events[ev_base:] if e[2] == 1][:len(unicast)]
+    cycles = env.cycle - start
+    dut._log.info("%d unicast frames behind %d broadcasts decided in %d cycles",
+                  len(unicast), len(broadcasts), cycles)
+    assert cycles <= len(broadcasts) + len(unicast) + 12, \
+        f"{len(unicast)} unicast frames behind broadcasts took {cycles} cycles"
+    assert [e[0] for e in uni_events] == [f % b.functions for f in range(60)], \
+        "unicast decisions out of order or mixed with copies"
+    assert all(e[1] == EV_ADMIT for e in uni_events), "a unicast frame was refused"
+
+    total = len(unicast) + len(broadcasts) * b.functions
+    await env.wait_for(lambda: len(env.enqs) - enq_base >= total
+                       and int(dut.u_adm.rep_count.value) == 0, "broadcast copies")
+    enqs = env.enqs[enq_base:]
+    assert [e["copies"] for e in enqs[:len(unicast)]] == [1] * len(unicast), \
+        "a copy was enqueued ahead of the unicast frames"
+    copies = enqs[len(unicast):]
+    assert len(copies) == len(broadcasts) * b.functions
+    # copies keep their order among themselves: broadcast by broadcast, bitmap order
+    want = [(i, f) for i in range(len(broadcasts)) for f in everyone]
+    got = [(e["head"] - 1, e["qid"] // b.classes) for e in copies]
+    assert got == want, "copies out of order"
+    assert all(e["copies"] == b.functions for e in copies)
+
+
+@cocotb.test()
+async def test_rep_limits(dut):
+    """Lossy frames drop whole at the lossy limit, lossless ones at the cell limit and at
+    a full queue, each counted once per copy, and rep_xoff follows its level."""
+    env = AdmEnv(dut, 22, 4096, 0)  # no PD, so every copy waits in the queue
+    b = env.b
+    cfg = plain_config(env)
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 0
+    cfg.rep_lossy = 6
+    cfg.rep_xoff = 10
+    cfg.rep_cells = 100
+    env.configure(cfg)
+    await env.start()
+    heads = iter(range(1, 4096))
+    three = [1, 5, 20]
+
+    # lossy frames past the lossy limit
+    ev_base = len(env.events)
+    decs = await present(env, [env.frame(three, 0, 64) for _ in range(8)], heads)
+    await env.run(10)
+    assert decs == [1] * 6 + [0] * 2, f"lossy acceptance {decs}"
+    assert env.events[ev_base:] == [(1, EV_DROP_LOSSY, 3)] * 2, \
+        f"lossy frames dropped whole: {env.events[ev_base:]}"
+    assert rep_xoff_bits(env) == 0, "rep_xoff with no lossless frame waiting"
+
+    # lossless frames pass the lossy limit, and rep_xoff rises at 10 entries
+    decs = await present(env, [env.frame(three, 3, 64) for _ in range(3)], heads)
+    await env.run(4)
+    assert decs == [1] * 3 and rep_xoff_bits(env) == 0, "rep_xoff below its level"
+    decs = await present(env, [env.frame(three, 3, 64)], heads)
+    await env.run(4)
+    assert decs == [1], "lossless frame refused below the limits"
+    assert rep_xoff_bits(env) == 1 << 3, f"rep_xoff {rep_xoff_bits(env):#x} at 10 entries"
+
+    # cell limit: 10 cells held, a jumbo fits, the next one does not
+    ev_base = len(env.events)
+    decs = await present(env, [env.frame(three, 3, 9216), env.frame(three, 3, 9216)], heads)
+    await env.run(10)
+    assert decs == [1, 0], f"cell limit {decs}"
+    assert env.events[ev_base:] == [(1, EV_DROP_LOSSLESS, 3)], \
+        f"jumbo past the cell limit: {env.events[ev_base:]}"
+
+    # full queue: 11 entries of 82 cells, then one-cell frames up to the entry count
+    await Timer(1, unit="ns")
+    dut.rep_cells.value = 4000
+    room = env.b.rep_entries - 11
+    decs = await present(env, [env.frame(three, 3, 64) for _ in range(room + 2)], heads)
+    await env.run(10)
+    assert decs == [1] * room + [0] * 2, f"full queue: {decs.count(1)} accepted of {room}"
+    assert int(dut.u_adm.rep_count.value) == env.b.rep_entries
+
+    # PDs return and every waiting copy is admitted
+    accepted = 6 + 4 + 1 + room
+    ev_base = len(env.events)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    for _ in range(TIMEOUT):
+        if len(env.events) - ev_base >= 3 * accepted:
+            break
+        await env.step()
+    await env.run(10)
+    kinds = [k for _, k, _ in env.events[ev_base:]]
+    assert kinds == [EV_ADMIT] * (3 * accepted), "copies refused after the queue waited"
+    assert rep_xoff_bits(env) == 0, "rep_xoff with the queue empty"
+
+
+@cocotb.test()
+async def test_reserve_for_unicast(dut):
+    """Host 0 stalled with headroom in use: seven lossless broadcasts wait for PDs outside
+    the reserve while 216 lossless unicast frames for host 0 take the reserve, with no
+    lossless drop and every queue in order."""
+    env = AdmEnv(dut, 23, 4096, 420)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 416
+    env.configure(cfg)
+    await env.start()
+    heads = iter(range(1, 4096))
+    everyone = list(range(b.functions))
+    host0 = list(range(b.funcs_per_host))
+    broadcasts = [env.frame(everyone, 3, 64) for _ in range(7)]
+    unicast = [env.frame([host0[i % len(host0)]], 3, 64) for i in range(216)]
+    ev_base = len(env.events)
+    enq_base = len(env.enqs)
+    decs = await present(env, broadcasts + unicast, heads)
+    assert decs == [1] * len(decs), "a frame was not kept"
+    await env.wait_for(lambda: sum(1 for e in env.events[ev_base:] if e[2] == 1)
+                       >= len(unicast), "unicast decisions")
+    await env.run(20)
+    events = env.events[ev_base:]
+    lossless_drops = [e for e in events if e[1] == EV_DROP_LOSSLESS]
+    assert not lossless_drops, f"{len(lossless_drops)} lossless drops with the reserve"
+    waiting = int(dut.u_adm.rep_count.value)
+    dut._log.info("unicast decided with %d broadcasts waiting and %d copies decided",
+                  waiting, len(events) - len(unicast))
+    assert waiting > 0, "the broadcasts did not wait for PDs"
+
+    # host 0 drains: PDs come back and the copies follow
+    env.pd += 400
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "broadcast copies")
+    await env.wait_for(lambda: len(env.enqs) - enq_base >= len(unicast) + 7 * b.functions,
+                       "enqueues")
+    await env.run(10)
+    events = env.events[ev_base:]
+    assert all(k == EV_ADMIT for _, k, _ in events), "a copy was refused"
+    assert len(events) == len(unicast) + 7 * b.functions
+
+    # per queue, unicast frames in arrival order, broadcast copies in frame order
+    order = {}
+    for e in env.enqs[enq_base:]:
+        order.setdefault(e["qid"], []).append(e["head"])
+    for qid, got in order.items():
+        uni = [h for h in got if h > len(broadcasts)]
+        rep = [h for h in got if h <= len(broadcasts)]
+        assert uni == sorted(uni), f"queue {qid}: unicast out of order"
+        assert rep == sorted(rep), f"queue {qid}: copies out of order"
+
+
+@cocotb.test()
+async def test_flr_sweep(dut):
+    """An FLR sweep clears a function from every waiting entry within one pass of the
+    queue, its copies are never decided, and they end as refused copies."""
+    env = AdmEnv(dut, 24, 4096, 0)
+    b = env.b
+    rng = env.rng
+    env.configure(plain_config(env))
+    await env.start()
+    heads = iter(range(1, 4096))
+    target = 5
+    frames = []
+    for _ in range(40):
+        funcs = set(rng.sample(range(b.functions), rng.randint(2, 6)))
+        if rng.random() < 0.7:
+            funcs.add(target)
+        frames.append(env.frame(sorted(funcs), 0, 200))
+    ev_base = len(env.events)
+    end_base = len(env.ends)
+    decs = await present(env, frames, heads)
+    assert decs == [1] * len(frames)
+
+    await Timer(1, unit="ns")
+    dut.flr_sweep_func.value = target
+    dut.flr_sweep_valid.value = 1
+    await env.step()
+    await Timer(1, unit="ns")
+    dut.flr_sweep_valid.value = 0
+    cycles = 1
+    while not int(dut.flr_sweep_done.value):
+        await env.step()
+        cycles += 1
+        assert cycles < 4 * b.rep_entries, "sweep never finished"
+    dut._log.info("sweep of %d entries took %d cycles", b.rep_entries, cycles)
+    assert cycles <= b.rep_entries + 8, f"sweep took {cycles} cycles"
+
+    # a frame accepted after the sweep keeps the function
+    later = env.frame([target, target + 1], 0, 200)
+    await present(env, [later], heads)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    await env.run(20)
+    events = env.events[ev_base:]
+    want = [(f, EV_ADMIT, 1) for fr in frames for f in fr.funcs() if f != target]
+    want += [(target, EV_ADMIT, 1), (target + 1, EV_ADMIT, 1)]
+    assert events == want, "copies after the sweep differ from the swept bitmaps"
+    ends = env.ends[end_base:]
+    swept = [i + 1 for i, fr in enumerate(frames) if target in fr.funcs()]
+    assert [e["head"] for e in ends] == swept, "swept copies not reported as refused"
+    assert all(e["count"] == 1 for e in ends)
