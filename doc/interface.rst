@@ -493,30 +493,44 @@ released.
 
 ``s_rx_tready`` is low during reset and the initialization sweep, and whenever
 the skid FIFO is full. The skid FIFO holds ``skid_beats`` (16) beats. Beats
-leave it once admission has decided the frame's first copy, so ``tready``
-also falls while admission works through a backlog of copies (see
-`Known issues`_).
+leave it once admission has decided whether the frame is kept, which takes one
+admission cycle per frame, unicast or replicated.
 
 Admission
 ~~~~~~~~~
 
-For each set bit of the bitmap, lowest function first, admission decides one
-copy per cycle. A copy for function ``f`` (host ``h``), class ``c``, arrival
-port ``p`` and ``n`` cells goes through these steps in order and stops at the
-first that applies.
+Admission makes one decision per cycle. A frame with exactly one bit set in
+its bitmap is a *unicast* frame, and its one copy is decided when the frame
+arrives, in arrival order. A frame with more bits set is a *replicated* frame.
+It is accepted into the replication queue or dropped whole in one cycle, and
+its copies are decided later, one per cycle, in cycles that no unicast frame
+needs (see `Replication and queues`_). Unicast frames never wait for copies.
+
+A copy for function ``f`` (host ``h``), class ``c``, arrival port ``p`` and
+``n`` cells goes through these steps in order and stops at the first that
+applies.
 
 1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
-   watchdog drop mode, if no packet descriptor (PD) is free, or if this is the
-   first admitted copy of the frame and fewer than ``n`` physical cells are
-   free and unreserved.
-2. **MIN pool** if ``min_used[f] + n <= min[f]``.
+   watchdog drop mode, if no packet descriptor (PD) is free, or if the frame is
+   unicast and fewer than ``n`` physical cells are free and unreserved.
+2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
+   headroom reserve is free.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
    shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
-   host_quota[h]`` hold.
+   host_quota[h]`` hold and a PD outside the headroom reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
    frame already holds a headroom charge from an earlier copy or
    ``headroom_used[p][c] + n <= headroom[p][c]``.
 5. **Refused** otherwise.
+
+**Headroom reserve.** The reserve is ``R = sum(headroom[p][c] -
+headroom_used[p][c])`` over the lossless pairs, one PD for each unused cell of
+headroom. A PD outside the reserve is free when more than ``R`` PDs are free.
+A unicast copy in the HEADROOM pool may take any free PD, so a lossless unicast
+frame that fits its headroom always finds one. The reserve sees a headroom
+release four cycles late. Copies of replicated frames never take reserved PDs
+(see `Replication and queues`_), so the check in steps 2 and 3 always passes
+for them.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
@@ -578,31 +592,89 @@ or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
 waiting in a host's output and frames being streamed therefore count.
 
 A copy is refused as a **lossless drop** when its class is lossless on its
-port and it was refused at step 1 for lack of a PD or of cells, or at step 5.
-Every other refused copy is a **lossy drop**, including copies refused
-because the function is disabled or in FLR. Copies refused in watchdog drop
-mode are counted as lossy drops and as watchdog drops.
+port and it was refused at step 1 for lack of a PD or of cells, or at step 5,
+or when its replicated frame was dropped whole on arrival. Every other refused
+copy is a **lossy drop**, including copies refused because the function is
+disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
+events, which the registers count as lossy drops and as watchdog drops.
 
 An admitted copy of a lossy class is **ECN-marked** if ECN is enabled for its
 class and ``depth[q]`` after the copy's charge is greater than the class mark
 threshold. Lossless copies are never marked.
 
-Each copy decision is one event for the counters: admitted, admitted and
-marked, lossy drop or lossless drop. Admitted copies of a frame later dropped
-for a data error stay counted as admitted.
+Each copy decision is one event for the counters with a count of one:
+admitted, admitted and marked, lossy drop, lossless drop or watchdog drop. A
+replicated frame dropped whole on arrival is one lossy or lossless drop event
+whose count is its number of copies, reported for the lowest function of its
+bitmap. An admitted unicast copy later dropped for a data error stays counted
+as admitted.
 
-Software keeps the pools within the buffer (see `Register rules`_). The
-physical check in step 1 stops an overrun when the rule is broken.
+Software keeps the pools within the buffer (see `Register rules`_), and with
+the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
+sum(HEADROOM of lossless pairs) + REP_CELLS <= rx_cells``. The physical check
+in step 1 stops an overrun when the rule is broken.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The frame is stored once. Every admitted copy becomes a PD on the tail of
-queue ``(f, c)``, and the copies of a frame enter their queues at the end of
-the frame in bitmap order, lowest function first, one per cycle. The cells are
-freed once, after the last copy has been read or discarded.
+queue ``(f, c)``. A unicast copy is enqueued at the end of its frame. The
+cells are freed once, after the last copy has been read or discarded.
+
+A replicated frame of ``n`` cells that arrives is dropped whole if any of
+these holds, and accepted otherwise:
+
+* the replication queue holds ``rep_entries`` frames (1,024 in the large build
+  and 512 in the small one),
+* the cells held by the queue plus ``n`` would pass ``REP_CELLS``,
+* fewer than ``n`` physical cells are free and unreserved,
+* the class is lossy on the arrival port and the queue holds
+  ``REP_LIMIT.LOSSY`` frames or more.
+
+An accepted frame reserves its ``n`` cells and is written as it arrives. Its
+entry keeps the frame and the functions whose copies are still to be decided.
+The copies of the entry at the head of the queue are decided one per free
+cycle, lowest function first, once the frame's last beat has arrived. The
+cells held by the queue are those of the frames whose copies are not all
+decided. They belong to no account, so ``REP_CELLS`` keeps them out of the
+MIN guarantees and the headroom.
+
+A copy leaves the queue only while the free PDs outside the headroom reserve
+cover it and every copy already being decided. Otherwise the head of the queue
+waits. Its copies are never refused for lack of a PD, and unicast frames keep
+taking the reserve meanwhile.
+
+The first copy of a replicated frame placed in the HEADROOM pool charges the
+frame's headroom, and later copies ride on it. The charge is returned when the
+frame's cells are freed. Copies that are refused, or cleared by an FLR, end
+together when the entry's last copy is decided, and the cells are freed by the
+copy that ends last, whether it was read, discarded or refused. A replicated
+frame that ends with a data error is dropped whole at its end. None of its
+copies is decided or counted, and it adds only the ingress error.
+
+**Replication XOFF.** ``rep_xoff[p][c]`` is high while the queue holds at least
+``REP_LIMIT.XOFF`` frames and at least one of them is lossless and arrived on
+port ``p`` with class ``c``. The PFC unit ORs it into ``xoff_req[p][c]``. The
+reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``, ``rep_entries /
+2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 16`` for ``REP_CELLS``. The room
+above the XOFF level (512 frames in the large build and 256 in the small one)
+covers what every port can deliver within the 1.5 us response, about 240
+64-byte frames per port, plus the 16 frames that the skid FIFO can hold.
+
+**FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
+queue in one pass, which takes ``rep_entries`` cycles and a few more. A copy of
+``f`` that is cleared is never decided and is not counted as an event. A copy
+of ``f`` already leaving the queue when the sweep starts is refused as a lossy
+drop. Frames accepted while the sweep runs lose their copy for ``f`` as well,
+and frames accepted after it keep it, to be refused while ``f`` is in FLR.
+
+Order:
 
 * Every queue is FIFO.
+* Unicast frames enter their queues in arrival order. Copies of replicated
+  frames enter their queues in the arrival order of their frames and, within a
+  frame, in bitmap order. A copy can enter a queue after a unicast frame of
+  the same queue that arrived later.
 * A host receives its frames in grant order (see below), and every frame is
   sent whole, with no beats of another frame between its first and last beat.
 * The order of frames on different host links is free.
@@ -893,6 +965,12 @@ Requests that meet
        cycle included, are included.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
+   * - Replicated frame and a later unicast frame for one queue
+     - The unicast frame can be enqueued first. Copies keep their order among
+       themselves.
+   * - FLR sweep start and a copy of that function leaving the replication
+       queue
+     - The copy is refused as a lossy drop.
    * - Descriptor return for a function in FLR
      - Counted, then cleared at FLR completion.
 
@@ -980,15 +1058,10 @@ Registers
 Known issues
 ------------
 
-* A replicated frame takes one admission cycle per set bit of its bitmap, and
-  ingress ``tready`` falls while that backlog drains. Sustained replicated
-  traffic above about ``360M / copies`` frames per second (about 1 Gb/s of
-  64-byte broadcast to 260 functions) therefore holds off the whole ingress
-  without raising XOFF, and the MAC can lose lossless frames. The throughput
-  target applies to unicast traffic.
-* Replicated lossless frames use one PD per copy but charge headroom once per
-  frame. PDs can run out before headroom does, and lossless copies are then
-  refused as lossless drops.
+* ``rep_xoff`` counts frames, while ``REP_CELLS`` counts cells. At the reset
+  values, lossless replicated jumbo frames fill ``REP_CELLS`` (2,048 cells in
+  the large build) at 28 frames, far below the XOFF level, and the next one is
+  dropped whole as lossless drops.
 
 Current build
 -------------

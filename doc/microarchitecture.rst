@@ -47,18 +47,63 @@ Ingress and admission
   number of classes, and admission then tries no copy.
 
 ``dec`` (pulse, ``dec_keep``)
-  One per frame, in frame order. ``dec_keep`` is high as soon as one copy of the
-  frame is admitted, which is when its ``ncells`` cells are reserved, and low
-  when every copy was dropped. Ingress holds the frame's beats until then, and
-  discards them unwritten on a low ``dec_keep``.
+  One per frame, in frame order, when its ``ncells`` cells are reserved or the
+  frame is refused. A unicast frame is kept when its copy is admitted, and a
+  replicated frame when the replication queue accepts it, before any of its
+  copies is decided. Ingress holds the frame's beats until then, and discards
+  them unwritten on a low ``dec_keep``.
 
 ``eop`` (pulse, ``rx_eop_t``)
   One per kept frame, after its last beat. ``drop`` is set when the frame must
   be dropped whole (error flag, tkeep fault, length mismatch in either
   direction). Ingress itself returns the unused reservation and hands the
-  written chain to the reclaim walker. Admission then releases the charges of
-  every admitted copy, or enqueues the copies in bitmap order when ``drop`` is
-  clear.
+  written chain to the reclaim walker. For a unicast frame admission then
+  releases the charges of the copy, or enqueues it when ``drop`` is clear. For a
+  replicated frame the end marks its replication entry ready, or dead when
+  ``drop`` is set.
+
+Replication queue
+~~~~~~~~~~~~~~~~~
+
+``hum_rx_rep_queue`` sits inside admission. Entries are written at
+acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
+``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
+the head cell with a drop flag. One entry is read ahead of the head, and the
+head keeps its remaining bitmap in flops with a prefix-OR find-first, so a
+copy can leave every cycle.
+
+* Stage 0 gives the slot to a release at end of frame first, then to the
+  loaded frame, then to the head of the queue. Acceptance costs a frame one
+  slot whatever its number of copies.
+* A copy leaves the head only while ``pd_avail`` exceeds the admitted copies
+  not yet enqueued, the headroom reserve and the copy slots in stages 1 to 4.
+  The reserve is summed from the accounts over three registered steps, less
+  the charges of stage 4 in the last four cycles.
+* Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
+  that unicast copies leave free. An offer that was not taken keeps the port.
+* Stage 4 closes an entry with its last copy, or with a slot of its own when
+  the sweep emptied its bitmap or the frame was dropped at its end.
+* The sweep reads and writes back one row per cycle. The prefetch has the read
+  port and acceptance the write port first. A row that acceptance writes
+  between the sweep's read and its write-back is not written back, because
+  acceptance applies the mask itself. The mask also applies to the flop copies
+  of the bitmap from the start cycle to the done pulse.
+
+``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
+  The copies of one replication entry that were refused or swept, as one copy
+  end with ``count`` set to their number and ``hr`` set when the frame holds a
+  headroom charge. Sent when the entry's last copy is decided and at least one
+  copy was not admitted. The read engine's release unit passes it to the
+  copy counters.
+
+``rep_xoff[p][c]`` (admission output, level)
+  Registered. High while ``rep_count >= rep_xoff`` and the queue holds a
+  lossless frame of port ``p`` and class ``c``.
+
+``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
+  Starts the sweep of one function. One sweep runs at a time, and a start
+  while one runs is not allowed. Done comes when every row has been written
+  back, after ``rep_entries`` cycles and a few more.
 
 Admission, queue manager and cell buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,10 +150,14 @@ Read engine and cell buffer
   its bank once read, so a cell released in cycle ``t`` can be claimed in
   ``t + 1``.
 
-``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``)
-  The end of one copy of a replicated frame (read, flushed or discarded).
-  Responses come in request order. ``copy_rsp_last`` is high for the copy that
-  completes the count, whose chain then goes to the reclaim walker.
+``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``, ``copy_rsp_hr``)
+  The end of ``count`` copies of a replicated frame: one read, flushed or
+  discarded copy, or the copies that admission refused. Responses come in
+  request order. ``copy_rsp_last`` is high for the end that completes the count,
+  whose chain then goes to the reclaim walker, and ``copy_rsp_hr`` is then high
+  if any end of the frame had ``hr`` set. The counter RAM keeps that flag beside
+  the count, so copies enqueued before the frame's headroom charge need not
+  carry it.
 
 ``rcl_rd`` (handshake, ``cb_chain_t``)
   A discarded unicast chain to return.
@@ -183,8 +232,10 @@ Read engine and accounts
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released once its chain is freed and, for a
-  copy sent to a host, that copy has left the link.
+  A frame's port headroom charge, released when its cells are freed: for a
+  unicast frame when its last cell is read or its chain is discarded, and for a
+  replicated frame at the copy count response that completes the count. A
+  frame waiting in a host's output no longer holds headroom.
 
 Registers
 ~~~~~~~~~

@@ -145,6 +145,7 @@ module hum_read_engine
   deq_t                     rd_sel_pd;
   logic                     rd_handshake;
   logic                     drop_handshake;
+  logic                     read_end_valid;
   deq_t                     read_end;
   tag_t                     read_end_tag;
 
@@ -378,6 +379,9 @@ module hum_read_engine
   // A replicated copy ends its count on the cell buffer at once, so its cells are
   // freed without waiting for the host. A unicast copy that holds headroom returns
   // it as its last cell is read, which is when its cells are free.
+  assign read_end_valid = (rd_handshake && rd.last && (!rd.free || rd_sel_pd.pd.hr_frame)) ||
+      drop_handshake;
+
   always_comb begin
     read_end          = rd_sel_pd;
     read_end.discard  = drop_handshake;
@@ -396,8 +400,7 @@ module hum_read_engine
   ) u_release (
       .clk           (clk),
       .rst_n         (rst_n),
-      .read_end_valid((rd_handshake && rd.last && (!rd.free || rd_sel_pd.pd.hr_frame)) ||
-                      drop_handshake),
+      .read_end_valid(read_end_valid),
       .read_end      (read_end),
       .read_end_tag  (read_end_tag),
       .read_end_room (read_end_room),

@@ -257,21 +257,21 @@ module hum_rx_admission
   // ===========================================================================
   // REPLICATION QUEUE
   // ===========================================================================
-  logic                     rep_alloc;
-  bitmap_t                  rep_alloc_bitmap;
-  rep_rec_t                 rep_alloc_rec;
-  logic                     rep_end;
-  logic                     rep_head_valid;
-  rep_rec_t                 rep_head_rec;
-  logic     [ CELL_W-1:0]   rep_head_cell;
-  logic                     rep_head_dead;
-  logic                     rep_head_any;
-  logic                     rep_head_single;
-  logic     [ FUNC_W-1:0]   rep_head_func;
-  logic                     rep_take;
-  logic                     rep_pop;
-  logic                     sweep_active;
-  logic     [  REP_W-1:0]   rep_count;
+  logic                  rep_alloc;
+  bitmap_t               rep_alloc_bitmap;
+  rep_rec_t              rep_alloc_rec;
+  logic                  rep_end;
+  logic                  rep_head_valid;
+  rep_rec_t              rep_head_rec;
+  logic     [CELL_W-1:0] rep_head_cell;
+  logic                  rep_head_dead;
+  logic                  rep_head_any;
+  logic                  rep_head_single;
+  logic     [FUNC_W-1:0] rep_head_func;
+  logic                  rep_take;
+  logic                  rep_pop;
+  logic                  sweep_active;
+  logic     [ REP_W-1:0] rep_count;
 
   hum_rx_rep_queue #(
       .CFG  (CFG),
@@ -311,21 +311,21 @@ module hum_rx_admission
   // ===========================================================================
   // ENQUEUE AND RELEASE AT END OF FRAME
   // ===========================================================================
-  logic              frame_ready;
-  logic              uni_ready;
-  logic              uni_enq_valid;
-  logic              release_req;
-  logic              enq_take;
-  logic              enq_take_rep;
-  logic              rep_enq_push;
-  enq_t              rep_enq_in;
-  logic              rep_enq_valid;
-  enq_t              rep_enq_head;
+  logic                 frame_ready;
+  logic                 uni_ready;
+  logic                 uni_enq_valid;
+  logic                 release_req;
+  logic                 enq_take;
+  logic                 enq_take_rep;
+  logic                 rep_enq_push;
+  enq_t                 rep_enq_in;
+  logic                 rep_enq_valid;
+  enq_t                 rep_enq_head;
   logic [REP_ENQ_W-1:0] rep_enq_count;
-  logic              rep_enq_room;
-  logic              enq_pick_rep;
-  logic              enq_hold_rep;  // a replicated copy was offered and not taken
-  enq_t              uni_enq;
+  logic                 rep_enq_room;
+  logic                 enq_pick_rep;
+  logic                 enq_hold_rep;  // a replicated copy was offered and not taken
+  enq_t                 uni_enq;
 
   assign frame_ready   = eop_out_valid && rec_out_valid;
   assign uni_ready     = frame_ready && !rec_head.rep;
@@ -383,18 +383,24 @@ module hum_rx_admission
   // HEADROOM RESERVE OF PDS
   // ===========================================================================
   // Unused headroom of every lossless port and priority, summed over three
-  // registered steps. It lags the accounts, so a release can leave it a few
-  // cycles small.
+  // registered steps. The charges of the last four slots at stage 4 are not in
+  // the sum yet and are taken off here. Releases reach it four cycles late, so it
+  // can be a few cycles large.
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] hr_unused;
   pd_sum_t [CFG.ports-1:0] hr_port_sum;
+  pd_sum_t hr_reserve_base;  // sum less the charges of the last three cycles
   pd_sum_t hr_reserve;
+  logic [1:0][NCELL_W-1:0] hr_flight;  // charges that left stage 4 one and two cycles ago
+  logic [NCELL_W-1:0] hr_charge_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hr_unused   <= '0;
-      hr_port_sum <= '0;
-      hr_reserve  <= '0;
+      hr_unused       <= '0;
+      hr_port_sum     <= '0;
+      hr_reserve_base <= '0;
+      hr_flight       <= '0;
     end else begin
+      hr_flight <= {hr_flight[0], hr_charge_now};
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < CFG.classes; c++) begin
           hr_unused[p][c] <= (cfg.lossless[p][c] &&
@@ -410,47 +416,53 @@ module hum_rx_admission
       end
       begin
         pd_sum_t sum;
+        pd_sum_t flight;
         sum = '0;
         for (int unsigned p = 0; p < CFG.ports; p++) sum = sum + hr_port_sum[p];
-        hr_reserve <= sum;
+        flight = pd_sum_t'(hr_charge_now) + pd_sum_t'(hr_flight[0]) + pd_sum_t'(hr_flight[1]);
+        hr_reserve_base <= (sum > flight) ? sum - flight : '0;
       end
     end
   end
 
+  assign hr_charge_now = (s4.valid && d4.hr_charge) ? s4.ncells : NCELL_W'(0);
+  assign hr_reserve = (hr_reserve_base > pd_sum_t'(hr_charge_now)) ?
+      hr_reserve_base - pd_sum_t'(hr_charge_now) : '0;
+
   // ===========================================================================
   // STAGE 0: SLOT SELECTION
   // ===========================================================================
-  logic                      busy;
-  logic                      frame_bad;
-  bitmap_t                   remaining;
-  logic  [       PORT_W-1:0] frame_port;
-  logic  [      CLASS_W-1:0] frame_class;
-  logic  [        LEN_W-1:0] frame_len;
-  logic  [      NCELL_W-1:0] frame_ncells;
-  bitmap_t                   prefix;
-  bitmap_t                   first_bit;
-  bitmap_t                   remaining_next;
-  logic  [       FUNC_W-1:0] next_func;
-  bitmap_t                   load_bitmap;
-  logic                      frame_multi;
-  logic                      frame_can;
-  logic                      issue_frame;
-  logic                      issue_copy;  // unicast copy
-  logic                      load;
-  logic  [       PEND_W-1:0] credits_used;  // copies issued and not yet dropped or popped
-  logic                      credit_ok;
-  logic  [     FRAMES_W-1:0] frames_open;
-  logic  [    REP_ENQ_W-1:0] rep_credits;  // replicated copies issued and not yet enqueued
-  logic  [        END_W-1:0] end_credits;  // entry ends issued and not yet sent
-  logic  [        CNT_W-1:0] pd_pending;  // admitted copies not yet enqueued or released
-  logic                      rep_started;  // the head entry has issued a copy
-  logic                      rep_slot;
-  logic                      rep_finish;
-  logic                      rep_copy;
-  logic                      rep_last;
-  logic                      rep_pd_ok;
-  logic  [              2:0] copies_ahead;
-  slot_t                     s0;
+  logic                    busy;
+  logic                    frame_bad;
+  bitmap_t                 remaining;
+  logic    [   PORT_W-1:0] frame_port;
+  logic    [  CLASS_W-1:0] frame_class;
+  logic    [    LEN_W-1:0] frame_len;
+  logic    [  NCELL_W-1:0] frame_ncells;
+  bitmap_t                 prefix;
+  bitmap_t                 first_bit;
+  bitmap_t                 remaining_next;
+  logic    [   FUNC_W-1:0] next_func;
+  bitmap_t                 load_bitmap;
+  logic                    frame_multi;
+  logic                    frame_can;
+  logic                    issue_frame;
+  logic                    issue_copy;  // unicast copy
+  logic                    load;
+  logic    [   PEND_W-1:0] credits_used;  // copies issued and not yet dropped or popped
+  logic                    credit_ok;
+  logic    [ FRAMES_W-1:0] frames_open;
+  logic    [REP_ENQ_W-1:0] rep_credits;  // replicated copies issued and not yet enqueued
+  logic    [    END_W-1:0] end_credits;  // entry ends issued and not yet sent
+  logic    [    CNT_W-1:0] pd_pending;  // admitted copies not yet enqueued or released
+  logic                    rep_started;  // the head entry has issued a copy
+  logic                    rep_slot;
+  logic                    rep_finish;
+  logic                    rep_copy;
+  logic                    rep_last;
+  logic                    rep_pd_ok;
+  logic    [          2:0] copies_ahead;
+  slot_t                   s0;
 
   // Lowest function of the loaded frame, by prefix OR
   always_comb begin
@@ -580,10 +592,10 @@ module hum_rx_admission
   logic rep_closing;  // an entry completes at stage 4
   logic end_push;
 
-  assign uni_dropped = s4.valid && (s4.op == OP_COPY) && !s4.rep && !d4.admit;
-  assign rep_dropped = s4.valid && (s4.op == OP_COPY) && s4.rep && !d4.admit;
+  assign uni_dropped  = s4.valid && (s4.op == OP_COPY) && !s4.rep && !d4.admit;
+  assign rep_dropped  = s4.valid && (s4.op == OP_COPY) && s4.rep && !d4.admit;
   assign frame_closed = s4.valid && d4.frame_end_drop;
-  assign rep_closing = s4.valid && s4.rep && s4.last;
+  assign rep_closing  = s4.valid && s4.rep && s4.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -592,8 +604,7 @@ module hum_rx_admission
       rep_credits  <= '0;
       end_credits  <= '0;
     end else begin
-      credits_used <= credits_used + PEND_W'(issue_copy) - PEND_W'(uni_dropped) -
-          PEND_W'(pend_pop);
+      credits_used <= credits_used + PEND_W'(issue_copy) - PEND_W'(uni_dropped) - PEND_W'(pend_pop);
       frames_open <= frames_open + FRAMES_W'(load) - FRAMES_W'(frame_closed) -
           FRAMES_W'(frame_finish);
       rep_credits <= rep_credits + REP_ENQ_W'(rep_copy) - REP_ENQ_W'(rep_dropped) -
@@ -606,23 +617,23 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 1: ACCOUNT AND CONFIGURATION READS
   // ===========================================================================
-  slack_t                            r_min_slack;
-  logic   [     CNT_W-1:0]           r_shared_used;
-  slack_t                            r_free;
-  slack_t                            r_host_slack;
-  slack_t                            r_hr_slack;
-  logic   [   ALPHA_W-1:0]           r_alpha;
-  logic                              r_lossless;
-  logic                              r_refuse;
-  logic                              r_wdog;
-  match_t                            r_match_a;  // against the slot one ahead
-  match_t                            r_match_b;  // two ahead
-  match_t                            r_match_c;  // three ahead
-  bitmap_t                           bitmap_1;  // bitmap of a replicated frame by stage
-  bitmap_t                           bitmap_2;
-  bitmap_t                           bitmap_3;
-  bitmap_t                           bitmap_4;
-  logic   [    CHUNKS-1:0][CHUNK_W-1:0] r_chunks;  // popcount by chunk
+  slack_t                             r_min_slack;
+  logic    [  CNT_W-1:0]              r_shared_used;
+  slack_t                             r_free;
+  slack_t                             r_host_slack;
+  slack_t                             r_hr_slack;
+  logic    [ALPHA_W-1:0]              r_alpha;
+  logic                               r_lossless;
+  logic                               r_refuse;
+  logic                               r_wdog;
+  match_t                             r_match_a;  // against the slot one ahead
+  match_t                             r_match_b;  // two ahead
+  match_t                             r_match_c;  // three ahead
+  bitmap_t                            bitmap_1;  // bitmap of a replicated frame by stage
+  bitmap_t                            bitmap_2;
+  bitmap_t                            bitmap_3;
+  bitmap_t                            bitmap_4;
+  logic    [ CHUNKS-1:0][CHUNK_W-1:0] r_chunks;  // popcount by chunk
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic match_t match_of(input slot_t young, input slot_t old);
@@ -776,32 +787,32 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 3: DECISION
   // ===========================================================================
-  logic                 rep_any;  // the entry in decision has an admitted copy
-  logic                 rep_hr;  // the entry holds a headroom charge
-  logic [ COPY_W-1:0]   rep_admitted;
-  logic [  CNT_W-1:0]   rep_cells_used;  // cells of entries not yet complete
-  logic [  REP_W-1:0]   rep_entries_now;
-  logic [CNT_W:0]       rep_cells_now;
-  logic                 any_now;
-  logic                 hr_now;
-  logic [ COPY_W-1:0]   copies_now;
-  logic                 ahead_min;
-  logic                 ahead_shared;
-  logic                 pd_ok;
-  logic                 pd_free_ok;  // outside the headroom reserve
-  logic                 cb_ok;
-  logic                 min_ok;
-  logic                 shared_ok;
-  logic                 host_ok;
-  logic                 hr_ok;
-  logic                 min_take;
-  logic                 shared_take;
-  logic                 hr_take;
-  logic                 refused;
-  logic                 swept;
-  logic                 admit;
-  logic                 accept;
-  logic                 entry_room;
+  logic              rep_any;  // the entry in decision has an admitted copy
+  logic              rep_hr;  // the entry holds a headroom charge
+  logic [COPY_W-1:0] rep_admitted;
+  logic [ CNT_W-1:0] rep_cells_used;  // cells of entries not yet complete
+  logic [ REP_W-1:0] rep_entries_now;
+  logic [   CNT_W:0] rep_cells_now;
+  logic              any_now;
+  logic              hr_now;
+  logic [COPY_W-1:0] copies_now;
+  logic              ahead_min;
+  logic              ahead_shared;
+  logic              pd_ok;
+  logic              pd_free_ok;  // outside the headroom reserve
+  logic              cb_ok;
+  logic              min_ok;
+  logic              shared_ok;
+  logic              host_ok;
+  logic              hr_ok;
+  logic              min_take;
+  logic              shared_take;
+  logic              hr_take;
+  logic              refused;
+  logic              swept;
+  logic              admit;
+  logic              accept;
+  logic              entry_room;
 
   assign any_now = s3.rep && !s3.first && rep_any;
   assign hr_now = s3.rep && !s3.first && rep_hr;
@@ -964,10 +975,12 @@ module hum_rx_admission
     end else begin
       if (rep_alloc) begin
         rep_cells_used <= rep_cells_used + CNT_W'(s4.ncells);
-        if (d4.lossless) rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] + 1'b1;
+        if (d4.lossless)
+          rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] + 1'b1;
       end else if (rep_closing) begin
         rep_cells_used <= rep_cells_used - CNT_W'(s4.ncells);
-        if (s4.lossless) rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] - 1'b1;
+        if (s4.lossless)
+          rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] - 1'b1;
       end
     end
   end
@@ -1079,8 +1092,7 @@ module hum_rx_admission
     if (!rst_n) begin
       rx_ev_valid <= 1'b0;
     end else begin
-      rx_ev_valid <= s6.valid &&
-          ((s6.op == OP_COPY) || ((s6.op == OP_ACCEPT) && !d6.keep));
+      rx_ev_valid <= s6.valid && ((s6.op == OP_COPY) || ((s6.op == OP_ACCEPT) && !d6.keep));
     end
   end
 

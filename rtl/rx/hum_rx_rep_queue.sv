@@ -3,7 +3,7 @@ module hum_rx_rep_queue
   import hum_pkg::*;
 #(
     parameter  hum_cfg_t    CFG     = HUM_CFG_LARGE,
-    parameter  type         rec_t   = logic          [31:0],  // frame record
+    parameter  type         rec_t   = logic             [31:0],  // frame record
     localparam int unsigned DEPTH   = CFG.rep_entries,
     localparam int unsigned ROW_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
@@ -146,10 +146,10 @@ module hum_rx_rep_queue
   // PREFETCH
   // One entry waits behind the head, and a read is issued only when that slot will
   // be free as its data arrives.
-  rec_t              next_rec;
-  bitmap_t           next_bitmap;
-  logic [CELL_W-1:0] next_cell;
-  logic              next_dead;
+  rec_t                 next_rec;
+  bitmap_t              next_bitmap;
+  logic    [CELL_W-1:0] next_cell;
+  logic                 next_dead;
 
   assign head_load = next_valid && (!head_valid || head_pop);
   assign next_load = head_load;

@@ -108,29 +108,29 @@ module hum_re_tb
 
   // RECORDS
   always_comb begin
-    deq.out         = deq_out;
-    deq.qid         = deq_qid;
-    deq.pd.head     = deq_head;
-    deq.pd.len      = deq_len;
-    deq.pd.port     = deq_port;
-    deq.pd.pool     = pool_e'(deq_pool);
+    deq.out = deq_out;
+    deq.qid = deq_qid;
+    deq.pd.head = deq_head;
+    deq.pd.len = deq_len;
+    deq.pd.port = deq_port;
+    deq.pd.pool = pool_e'(deq_pool);
     deq.pd.hr_frame = deq_hr_frame;
-    deq.pd.ecn      = deq_ecn;
-    deq.pd.copies   = deq_copies;
-    deq.discard     = deq_discard;
-    walk_rsp.next   = walk_rsp_next;
-    walk_rsp.tag    = walk_rsp_tag;
-    rd_rsp.data     = rd_rsp_data;
-    rd_rsp.tag      = rd_rsp_tag;
-    rd_rsp.last     = 1'b0;
-    adm_end         = '{
+    deq.pd.ecn = deq_ecn;
+    deq.pd.copies = deq_copies;
+    deq.discard = deq_discard;
+    walk_rsp.next = walk_rsp_next;
+    walk_rsp.tag = walk_rsp_tag;
+    rd_rsp.data = rd_rsp_data;
+    rd_rsp.tag = rd_rsp_tag;
+    rd_rsp.last = 1'b0;
+    adm_end = '{
         head: adm_end_head,
         ncells: adm_end_ncells,
         copies: adm_end_copies,
         count: adm_end_count,
         hr: adm_end_hr
     };
-    adm_end_rec     = '{port: adm_end_port, tclass: adm_end_tclass, ncells: adm_end_ncells};
+    adm_end_rec = '{port: adm_end_port, tclass: adm_end_tclass, ncells: adm_end_ncells};
   end
 
   assign walk_ptr    = walk.ptr;
