@@ -213,6 +213,16 @@ package hum_pkg;
     logic               drop;  // error, tkeep fault, overrun or underrun
   } rx_eop_t;
 
+  // Replication entry as written at acceptance
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+    logic [NCELL_W-1:0] ncells;
+    logic [COPY_W-1:0]  copies;
+    logic               lossless;
+  } rx_rep_rec_t;
+
   // QUEUE MANAGER
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;

@@ -9,6 +9,7 @@ module hum_rx_admission
     parameter type copy_t = hum_pkg::acct_copy_t,
     parameter type end_t = hum_pkg::cb_copy_t,
     parameter type hr_t = hum_pkg::acct_hr_t,
+    parameter type rep_rec_t = hum_pkg::rx_rep_rec_t,
     parameter type ev_t = hum_pkg::rx_event_t,
     parameter type cfg_t = hum_pkg::rx_cfg_t
 ) (
@@ -169,15 +170,6 @@ module hum_rx_admission
     logic               rep;
   } frame_rec_t;
 
-  // Replication entry as written at acceptance
-  typedef struct packed {
-    logic [PORT_W-1:0]  port;
-    logic [CLASS_W-1:0] tclass;
-    logic [LEN_W-1:0]   len;
-    logic [NCELL_W-1:0] ncells;
-    logic [COPY_W-1:0]  copies;
-    logic               lossless;
-  } rep_rec_t;
 
   // The last stages carry whole slots, of which only some fields are still read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -271,6 +263,9 @@ module hum_rx_admission
   logic                  rep_take;
   logic                  rep_pop;
   logic                  sweep_active;
+  logic                  rep_closing;  // an entry completes at stage 4
+  rep_rec_t              rep_close_rec;
+  logic     [ CNT_W-1:0] rep_cells_used;  // cells of entries not yet complete
   logic     [ REP_W-1:0] rep_count;
 
   hum_rx_rep_queue #(
@@ -298,6 +293,11 @@ module hum_rx_admission
       .sweep_func  (flr_sweep_func),
       .sweep_done  (flr_sweep_done),
       .sweep_active(sweep_active),
+      .close_valid (rep_closing),
+      .close_rec   (rep_close_rec),
+      .xoff_level  (cfg.rep_xoff),
+      .xoff        (rep_xoff),
+      .cells_used  (rep_cells_used),
       .count       (rep_count)
   );
 
@@ -316,41 +316,23 @@ module hum_rx_admission
   logic                 uni_enq_valid;
   logic                 release_req;
   logic                 enq_take;
+  logic                 uni_enq_take;
   logic                 enq_take_rep;
   logic                 rep_enq_push;
   enq_t                 rep_enq_in;
-  logic                 rep_enq_valid;
-  enq_t                 rep_enq_head;
   logic [REP_ENQ_W-1:0] rep_enq_count;
-  logic                 rep_enq_room;
-  logic                 enq_pick_rep;
-  logic                 enq_hold_rep;  // a replicated copy was offered and not taken
   enq_t                 uni_enq;
 
   assign frame_ready   = eop_out_valid && rec_out_valid;
   assign uni_ready     = frame_ready && !rec_head.rep;
   assign uni_enq_valid = uni_ready && !eop_head.drop && pend_out_valid;
   assign release_req   = uni_ready && eop_head.drop && pend_out_valid;
+  assign enq_take      = uni_enq_take || enq_take_rep;
   assign rep_end       = frame_ready && rec_head.rep;
 
-  // Unicast copies go first. An offer holds until it is taken.
-  assign enq_pick_rep  = enq_hold_rep || (!uni_enq_valid && rep_enq_valid);
-  assign enq_valid     = uni_enq_valid || rep_enq_valid;
-  assign enq           = enq_pick_rep ? rep_enq_head : uni_enq;
-  assign enq_take      = enq_valid && enq_ready;
-  assign enq_take_rep  = enq_take && enq_pick_rep;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enq_hold_rep <= 1'b0;
-    end else begin
-      enq_hold_rep <= enq_valid && !enq_ready && enq_pick_rep;
-    end
-  end
-
   // Releases always win the issue slot, so a request is taken at once
-  assign pend_pop     = (enq_take && !enq_pick_rep) || release_req;
-  assign frame_finish = pend_pop || rep_end;
+  assign pend_pop      = uni_enq_take || release_req;
+  assign frame_finish  = pend_pop || rep_end;
 
   always_comb begin
     uni_enq             = '0;
@@ -364,70 +346,41 @@ module hum_rx_admission
     uni_enq.pd.copies   = COPY_W'(1);
   end
 
-  hum_fifo #(
-      .DEPTH (REP_ENQ_DEPTH),
-      .data_t(enq_t)
-  ) u_rep_enq (
+  hum_rx_rep_enq #(
+      .DEPTH(REP_ENQ_DEPTH),
+      .enq_t(enq_t)
+  ) u_enq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rep_enq_push),
-      .in_ready (rep_enq_room),
-      .in_data  (rep_enq_in),
-      .out_valid(rep_enq_valid),
-      .out_ready(enq_take_rep),
-      .out_data (rep_enq_head),
-      .count    (rep_enq_count)
+      .uni_valid(uni_enq_valid),
+      .uni      (uni_enq),
+      .uni_take (uni_enq_take),
+      .rep_push (rep_enq_push),
+      .rep_in   (rep_enq_in),
+      .rep_take (enq_take_rep),
+      .rep_count(rep_enq_count),
+      .enq_valid(enq_valid),
+      .enq_ready(enq_ready),
+      .enq      (enq)
   );
 
   // ===========================================================================
   // HEADROOM RESERVE OF PDS
   // ===========================================================================
-  // Unused headroom of every lossless port and priority, summed over three
-  // registered steps. The charges of the last four slots at stage 4 are not in
-  // the sum yet and are taken off here. Releases reach it four cycles late, so it
-  // can be a few cycles large.
-  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] hr_unused;
-  pd_sum_t [CFG.ports-1:0] hr_port_sum;
-  pd_sum_t hr_reserve_base;  // sum less the charges of the last three cycles
   pd_sum_t hr_reserve;
-  logic [1:0][NCELL_W-1:0] hr_flight;  // charges that left stage 4 one and two cycles ago
-  logic [NCELL_W-1:0] hr_charge_now;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hr_unused       <= '0;
-      hr_port_sum     <= '0;
-      hr_reserve_base <= '0;
-      hr_flight       <= '0;
-    end else begin
-      hr_flight <= {hr_flight[0], hr_charge_now};
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        for (int unsigned c = 0; c < CFG.classes; c++) begin
-          hr_unused[p][c] <= (cfg.lossless[p][c] &&
-                              (cfg.headroom[p][c] > port_hr_used[p][c])) ?
-              cfg.headroom[p][c] - port_hr_used[p][c] : '0;
-        end
-      end
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        pd_sum_t sum;
-        sum = '0;
-        for (int unsigned c = 0; c < CFG.classes; c++) sum = sum + pd_sum_t'(hr_unused[p][c]);
-        hr_port_sum[p] <= sum;
-      end
-      begin
-        pd_sum_t sum;
-        pd_sum_t flight;
-        sum = '0;
-        for (int unsigned p = 0; p < CFG.ports; p++) sum = sum + hr_port_sum[p];
-        flight = pd_sum_t'(hr_charge_now) + pd_sum_t'(hr_flight[0]) + pd_sum_t'(hr_flight[1]);
-        hr_reserve_base <= (sum > flight) ? sum - flight : '0;
-      end
-    end
-  end
-
-  assign hr_charge_now = (s4.valid && d4.hr_charge) ? s4.ncells : NCELL_W'(0);
-  assign hr_reserve = (hr_reserve_base > pd_sum_t'(hr_charge_now)) ?
-      hr_reserve_base - pd_sum_t'(hr_charge_now) : '0;
+  hum_rx_rep_reserve #(
+      .CFG  (CFG),
+      .cfg_t(cfg_t)
+  ) u_reserve (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .port_hr_used(port_hr_used),
+      .charge_valid(s4.valid && d4.hr_charge),
+      .charge_cells(s4.ncells),
+      .reserve     (hr_reserve)
+  );
 
   // ===========================================================================
   // STAGE 0: SLOT SELECTION
@@ -589,7 +542,6 @@ module hum_rx_admission
   logic uni_dropped;
   logic rep_dropped;
   logic frame_closed;
-  logic rep_closing;  // an entry completes at stage 4
   logic end_push;
 
   assign uni_dropped  = s4.valid && (s4.op == OP_COPY) && !s4.rep && !d4.admit;
@@ -790,7 +742,6 @@ module hum_rx_admission
   logic              rep_any;  // the entry in decision has an admitted copy
   logic              rep_hr;  // the entry holds a headroom charge
   logic [COPY_W-1:0] rep_admitted;
-  logic [ CNT_W-1:0] rep_cells_used;  // cells of entries not yet complete
   logic [ REP_W-1:0] rep_entries_now;
   logic [   CNT_W:0] rep_cells_now;
   logic              any_now;
@@ -912,7 +863,6 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 4: ACCOUNT OPERATION, RESERVATION AND DECISION TO INGRESS
   // ===========================================================================
-  logic [CFG.ports-1:0][CFG.classes-1:0][REP_W-1:0] rep_lossless;  // lossless entries
   logic [COPY_W-1:0] refused_copies;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -959,6 +909,15 @@ module hum_rx_admission
   // Replication entries
   assign rep_alloc = s4.valid && (s4.op == OP_ACCEPT) && d4.rsv;
   assign rep_alloc_bitmap = bitmap_4;
+  assign rep_close_rec = '{
+          port: s4.port,
+          tclass: s4.tclass,
+          len: s4.len,
+          ncells: s4.ncells,
+          copies: s4.copies,
+          lossless: s4.lossless
+      };
+
   assign rep_alloc_rec = '{
           port: s4.port,
           tclass: s4.tclass,
@@ -967,36 +926,6 @@ module hum_rx_admission
           copies: s4.copies,
           lossless: d4.lossless
       };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rep_cells_used <= '0;
-      rep_lossless   <= '0;
-    end else begin
-      if (rep_alloc) begin
-        rep_cells_used <= rep_cells_used + CNT_W'(s4.ncells);
-        if (d4.lossless)
-          rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] + 1'b1;
-      end else if (rep_closing) begin
-        rep_cells_used <= rep_cells_used - CNT_W'(s4.ncells);
-        if (s4.lossless)
-          rep_lossless[s4.port][s4.tclass] <= rep_lossless[s4.port][s4.tclass] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rep_xoff <= '0;
-    end else begin
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        for (int unsigned c = 0; c < CFG.classes; c++) begin
-          rep_xoff[p][c] <= ((CNT_W + 1)'(rep_count) >= (CNT_W + 1)'(cfg.rep_xoff)) &&
-              (rep_lossless[p][c] != '0);
-        end
-      end
-    end
-  end
 
   // Copies that were refused or swept end in one report when the entry completes.
   logic end_in_ready;
@@ -1147,9 +1076,6 @@ module hum_rx_admission
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> (32'(pend_count) < PEND_DEPTH));
 
-  a_rep_enq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_enq_push |-> rep_enq_room);
-
   a_end_room :
   assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_in_ready);
 
@@ -1187,10 +1113,6 @@ module hum_rx_admission
   a_rep_copy_has_pd :
   assert property (@(posedge clk) disable iff (!rst_n)
       (s3.valid && s3.rep && (s3.op == OP_COPY)) |-> pd_ok);
-
-  a_rep_cells_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rep_closing |-> (rep_cells_used >= CNT_W'(s4.ncells)));
 
   a_refused_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,7 +3,7 @@ module hum_rx_rep_queue
   import hum_pkg::*;
 #(
     parameter  hum_cfg_t    CFG     = HUM_CFG_LARGE,
-    parameter  type         rec_t   = logic             [31:0],  // frame record
+    parameter  type         rec_t   = hum_pkg::rx_rep_rec_t,
     localparam int unsigned DEPTH   = CFG.rep_entries,
     localparam int unsigned ROW_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
@@ -37,6 +37,17 @@ module hum_rx_rep_queue
     input  logic [FUNC_W-1:0] sweep_func,
     output logic              sweep_done,
     output logic              sweep_active,
+
+    // ENTRY ACCOUNTS
+    // An entry counts from its acceptance until admission closes it with its last
+    // copy, which can be after it left the head.
+    input  logic                                  close_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rec_t                                  close_rec,    // length and copies unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [    CNT_W-1:0]                  xoff_level,
+    output logic [CFG.ports-1:0][CFG.classes-1:0] xoff,
+    output logic [    CNT_W-1:0]                  cells_used,
 
     output logic [COUNT_W-1:0] count  // entries held
 );
@@ -290,6 +301,41 @@ module hum_rx_rep_queue
     if (capture_hold) hold_data <= bitmap_rdata & mask_now;
   end
 
+  // ENTRY ACCOUNTS
+  logic [CFG.ports-1:0][CFG.classes-1:0][COUNT_W-1:0] lossless_entries;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cells_used       <= '0;
+      lossless_entries <= '0;
+    end else if (alloc_valid) begin
+      cells_used <= cells_used + CNT_W'(alloc_rec.ncells);
+      if (alloc_rec.lossless) begin
+        lossless_entries[alloc_rec.port][alloc_rec.tclass] <=
+            lossless_entries[alloc_rec.port][alloc_rec.tclass] + 1'b1;
+      end
+    end else if (close_valid) begin
+      cells_used <= cells_used - CNT_W'(close_rec.ncells);
+      if (close_rec.lossless) begin
+        lossless_entries[close_rec.port][close_rec.tclass] <=
+            lossless_entries[close_rec.port][close_rec.tclass] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xoff <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < CFG.classes; c++) begin
+          xoff[p][c] <= ((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level)) &&
+              (lossless_entries[p][c] != '0);
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   initial begin
@@ -318,6 +364,13 @@ module hum_rx_rep_queue
   a_swept_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sweep_active && head_valid) |-> ((remaining & ~sweep_mask) == '0));
+
+  a_one_account_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && close_valid));
+
+  a_cells_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> (cells_used >= CNT_W'(close_rec.ncells)));
 
   a_write_ports :
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_write && hold_valid));
