@@ -1058,10 +1058,12 @@ Registers
 Known issues
 ------------
 
-* ``rep_xoff`` counts frames, while ``REP_CELLS`` counts cells. At the reset
-  values, lossless replicated jumbo frames fill ``REP_CELLS`` (2,048 cells in
-  the large build) at 28 frames, far below the XOFF level, and the next one is
-  dropped whole as lossless drops.
+* ``rep_xoff`` counts frames, while ``REP_CELLS`` counts cells, so lossless
+  replicated frames can meet the cell limit before XOFF has risen. At the reset
+  values, jumbo frames fill ``REP_CELLS`` (2,048 cells in the large build) at 28
+  frames. In the small build one-cell frames fill its 256 cells at the XOFF
+  level of 256 frames, so the frames that the link partner still sends after
+  XOFF are dropped whole as lossless drops.
 
 Current build
 -------------

@@ -75,6 +75,10 @@ module hum_rx_rep_enq
       enq
   )));
 
+  // The held offer is still at the FIFO head, because only a take pops it.
+  a_hold_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_rep |-> rep_valid);
+
   a_uni_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (uni_valid && !uni_take) |=> uni_valid);
 `endif

@@ -812,3 +812,28 @@ async def test_flr_sweep(dut):
     swept = [i + 1 for i, fr in enumerate(frames) if target in fr.funcs()]
     assert [e["head"] for e in ends] == swept, "swept copies not reported as refused"
     assert all(e["count"] == 1 for e in ends)
+
+
+@cocotb.test()
+async def test_reserve_follows_charges(dut):
+    """MIN copies right behind a headroom charge see the reserve less that charge, although
+    the charge is still on its way into the accounts."""
+    env = AdmEnv(dut, 25, 4096, 103)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    for f in range(1, 9):
+        cfg.min[f] = 10
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 100
+    env.configure(cfg)
+    await env.start()
+    for _ in range(3):
+        frames = [env.frame([20], 3, 9216)]
+        frames += [env.frame([f], 0, 64) for f in range(1, 9)]
+        events = len(env.events)
+        await env.burst(frames)
+        kinds = [kind for _, kind, _ in env.events[events:]]
+        assert kinds == [EV_ADMIT] * len(frames), f"copies behind a headroom charge: {kinds}"
+        await env.release(1.0)

@@ -1,0 +1,15 @@
+[gold]
+read_slang -D SYNTHESIS @GOLD@/rtl/pkg/hum_pkg.sv @GOLD@/rtl/rx/hum_rx_rep_reserve.sv --top hum_rx_rep_reserve
+prep -auto-top -flatten
+opt -full
+opt_clean -purge
+
+[gate]
+read_slang -D SYNTHESIS @GATE@/rtl/pkg/hum_pkg.sv @GATE@/rtl/rx/hum_rx_rep_reserve.sv --top hum_rx_rep_reserve
+prep -auto-top -flatten
+opt -full
+opt_clean -purge
+
+[strategy sby]
+use sby
+depth 5
