@@ -76,9 +76,11 @@ copy can leave every cycle.
   loaded frame, then to the head of the queue. Acceptance costs a frame one
   slot whatever its number of copies.
 * A copy leaves the head only while ``pd_avail`` exceeds the admitted copies
-  not yet enqueued, the headroom reserve and the copy slots in stages 1 to 4.
-  The reserve is summed from the accounts over three registered steps, less
-  the charges of stage 4 in the last four cycles.
+  not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
+  one more slot. The test is registered, and the extra slot covers the copy
+  that stage 0 may issue in the cycle the test is made. The reserve is summed
+  from the accounts over three registered steps, less the charges of stage 4
+  in the last four cycles.
 * Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
   that unicast copies leave free. An offer that was not taken keeps the port.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when

@@ -467,14 +467,22 @@ module hum_rx_admission
 
   // Replication head. A copy goes out only while the free PDs outside the
   // headroom reserve cover it and every copy ahead of it, so the head waits
-  // instead of being refused.
+  // instead of being refused. The test is registered for timing, so it counts the
+  // copies in stages 1 to 4 and one more for the slot now at stage 0.
   always_comb begin
     copies_ahead = 3'(s1.valid && (s1.op == OP_COPY)) + 3'(s2.valid && (s2.op == OP_COPY)) +
         3'(s3.valid && (s3.op == OP_COPY)) + 3'(s4.valid && (s4.op == OP_COPY));
   end
 
-  assign rep_pd_ok = pd_sum_t'(pd_avail) >
-      (pd_sum_t'(pd_pending) + hr_reserve + pd_sum_t'(copies_ahead));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_pd_ok <= 1'b0;
+    end else begin
+      rep_pd_ok <= pd_sum_t'(pd_avail) >
+          (pd_sum_t'(pd_pending) + hr_reserve + pd_sum_t'(copies_ahead) + pd_sum_t'(1));
+    end
+  end
+
   assign rep_last = rep_head_dead || rep_head_single || !rep_head_any;
   assign rep_slot = rep_head_valid && !issue_frame && !release_req && !commit_req &&
       (!rep_last || (32'(end_credits) < END_DEPTH));
