@@ -662,7 +662,10 @@ covers what every port can deliver within the 1.5 us response, about 240
 64-byte frames per port, plus the 16 frames that the skid FIFO can hold.
 
 **FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
-queue in one pass, which takes ``rep_entries`` cycles and a few more. A copy of
+queue in one pass. The pass takes ``rep_entries`` cycles and a few more while
+no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
+any case, because replicated frames are accepted at most every other cycle
+while it runs. A copy of
 ``f`` that is cleared is never decided and is not counted as an event. A copy
 of ``f`` already leaving the queue when the sweep starts is refused as a lossy
 drop. Frames accepted while the sweep runs lose their copy for ``f`` as well,

@@ -86,7 +86,9 @@ copy can leave every cycle.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when
   the sweep emptied its bitmap or the frame was dropped at its end.
 * The sweep reads and writes back one row per cycle. The prefetch has the read
-  port and acceptance the write port first. A row that acceptance writes
+  port and acceptance the write port first. While the sweep runs, stage 0
+  issues an acceptance at most every other cycle, so the sweep is never starved
+  of the write port and advances at least one row every two cycles. A row that acceptance writes
   between the sweep's read and its write-back is not written back, because
   acceptance applies the mask itself. The mask also applies to the flop copies
   of the bitmap from the start cycle to the done pulse.
@@ -105,7 +107,7 @@ copy can leave every cycle.
 ``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
   Starts the sweep of one function. One sweep runs at a time, and a start
   while one runs is not allowed. Done comes when every row has been written
-  back, after ``rep_entries`` cycles and a few more.
+  back, within ``2 * rep_entries + 16`` cycles.
 
 Admission, queue manager and cell buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -399,6 +399,7 @@ module hum_rx_admission
   bitmap_t                 load_bitmap;
   logic                    frame_multi;
   logic                    frame_can;
+  logic                    accept_held;
   logic                    issue_frame;
   logic                    issue_copy;  // unicast copy
   logic                    load;
@@ -431,10 +432,13 @@ module hum_rx_admission
     end
   end
 
-  // Loaded frames take the slot in one cycle each, after the releases.
+  // Loaded frames take the slot in one cycle each, after the releases. While an
+  // FLR sweep runs, replicated frames are accepted at most every other cycle, so
+  // that the sweep gets the bitmap RAM's write port at least half the time.
+  assign accept_held = sweep_active && s1.valid && (s1.op == OP_ACCEPT);
   assign frame_multi = (remaining_next != '0);
   assign credit_ok   = (32'(credits_used) < PEND_DEPTH);
-  assign frame_can   = frame_bad || frame_multi || credit_ok;
+  assign frame_can   = frame_bad || (frame_multi ? !accept_held : credit_ok);
   assign issue_frame = busy && frame_can && !release_req && !commit_req;
   assign issue_copy  = issue_frame && !frame_bad && !frame_multi;
   assign frm_ready   = (!busy || issue_frame) && (32'(frames_open) < FRAMES);

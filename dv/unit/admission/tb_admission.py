@@ -76,6 +76,7 @@ class AdmEnv:
         self.events = []
         self.enqs = []
         self.ends = []
+        self.dec_cycles = []
         self.end_ready_prob = 1.0
         self.rsv_cells = 0
         self.next_fid = 0
@@ -176,6 +177,7 @@ class AdmEnv:
             self.frm_queue.popleft()
         if int(d.dec_valid.value):
             self.decs.append(int(d.dec_keep.value))
+            self.dec_cycles.append(self.cycle)
         if int(d.rsv_valid.value):
             cells = int(d.rsv_cells.value)
             self.cb -= cells
@@ -837,3 +839,77 @@ async def test_reserve_follows_charges(dut):
         kinds = [kind for _, kind, _ in env.events[events:]]
         assert kinds == [EV_ADMIT] * len(frames), f"copies behind a headroom charge: {kinds}"
         await env.release(1.0)
+
+
+@cocotb.test()
+async def test_flr_sweep_under_arrivals(dut):
+    """Replicated frames keep arriving while the sweep runs. Every frame accepted up to
+    the done pulse loses the function, whether the sweep had passed its row or not, and
+    frames accepted later keep it."""
+    env = AdmEnv(dut, 26, 4096, 0)
+    b = env.b
+    rng = env.rng
+    cfg = plain_config(env)
+    cfg.rep_lossy = b.rep_entries
+    cfg.rep_cells = 4000
+    env.configure(cfg)
+    await env.start()
+    target = 9
+    heads = iter(range(1, 4096))
+
+    def frame():
+        others = [f for f in range(b.functions) if f != target]
+        funcs = set(rng.sample(others, rng.randint(1, 4)))
+        funcs.add(target)
+        return env.frame(sorted(funcs), 0, 64)
+
+    before = [frame() for _ in range(60)]
+    await present(env, before, heads)
+    during = [frame() for _ in range(b.rep_entries - len(before) - 8)]
+    base = len(env.decs)
+    await Timer(1, unit="ns")
+    dut.flr_sweep_func.value = target
+    dut.flr_sweep_valid.value = 1
+    start = env.cycle + 1
+    done_cycle = None
+    ended = 0
+    fed = 0
+    for _ in range(TIMEOUT):
+        # arrivals every cycle, then every fourth cycle, so that they outlast the sweep
+        if fed < len(during) and (fed < 200 or env.cycle % 4 == 0):
+            env.frm_queue.append(during[fed])
+            fed += 1
+        await env.step()
+        if env.cycle == start:
+            await Timer(1, unit="ns")
+            dut.flr_sweep_valid.value = 0
+        if int(dut.flr_sweep_done.value):
+            done_cycle = env.cycle
+        for i in range(ended, len(env.decs) - base):
+            if env.decs[base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - base
+        if done_cycle is not None and ended == len(during):
+            break
+    else:
+        raise AssertionError("sweep or decisions did not finish")
+    cycles = env.dec_cycles[base:]
+    swept_during = sum(1 for c in cycles if c <= done_cycle)
+    dut._log.info("sweep from cycle %d to %d, %d of %d arrivals accepted while it ran",
+                  start, done_cycle, swept_during, len(during))
+    assert 0 < swept_during < len(during), "arrivals did not straddle the done pulse"
+    assert done_cycle - start <= 2 * b.rep_entries + 16, \
+        f"the sweep took {done_cycle - start} cycles under arrivals"
+
+    ev_base = len(env.events)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    await env.run(20)
+    want = []
+    for k, fr in enumerate(before + during):
+        cleared = k < len(before) or cycles[k - len(before)] <= done_cycle
+        want += [(f, EV_ADMIT, 1) for f in fr.funcs() if not (cleared and f == target)]
+    got = env.events[ev_base:]
+    assert len(got) == len(want), f"{len(got)} copies decided, {len(want)} expected"
+    for i, (w, g) in enumerate(zip(want, got)):
+        assert w == g, f"copy {i}: expected {w}, decided {g}"
