@@ -657,19 +657,20 @@ copies is decided or counted, and it adds only the ingress error.
 port ``p`` with class ``c``. The PFC unit ORs it into ``xoff_req[p][c]``. The
 reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``, ``rep_entries /
 2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 16`` for ``REP_CELLS``. The room
-above the XOFF level (512 frames in the large build and 256 in the small one)
-covers what every port can deliver within the 1.5 us response, about 240
-64-byte frames per port, plus the 16 frames that the skid FIFO can hold.
+above the XOFF level covers what the ports can deliver within the 1.5 us
+response, about 240 64-byte frames per port, and the 16 frames that the skid
+FIFO can hold. That is 496 of 512 frames in the large build and 256 of 256 in
+the small one.
 
 **FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
 queue in one pass. The pass takes ``rep_entries`` cycles and a few more while
 no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
-while it runs. A copy of
-``f`` that is cleared is never decided and is not counted as an event. A copy
-of ``f`` already leaving the queue when the sweep starts is refused as a lossy
-drop. Frames accepted while the sweep runs lose their copy for ``f`` as well,
-and frames accepted after it keep it, to be refused while ``f`` is in FLR.
+while it runs. A copy of ``f`` that is cleared is never decided and is not
+counted as an event. A copy of ``f`` already leaving the queue when the sweep
+starts is refused as a lossy drop. Frames accepted while the sweep runs lose
+their copy for ``f`` as well, and frames accepted after it keep it, to be
+refused while ``f`` is in FLR.
 
 Order:
 
