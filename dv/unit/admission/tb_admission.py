@@ -913,3 +913,26 @@ async def test_flr_sweep_under_arrivals(dut):
     assert len(got) == len(want), f"{len(got)} copies decided, {len(want)} expected"
     for i, (w, g) in enumerate(zip(want, got)):
         assert w == g, f"copy {i}: expected {w}, decided {g}"
+
+
+@cocotb.test()
+async def test_watchdog_events(dut):
+    """Copies for queues in watchdog drop mode are watchdog drop events, unicast or
+    replicated, and the other copies of their frames go on."""
+    env = AdmEnv(dut, 27, 4096, 4000)
+    b = env.b
+    cfg = plain_config(env)
+    cfg.wdog_drop = {b.queue(3, 0), b.queue(7, 1)}
+    env.configure(cfg)
+    await env.start()
+    frames = [env.frame([3], 0, 64), env.frame([3], 1, 64), env.frame([3, 7, 8], 1, 300),
+              env.frame([2, 3, 4], 0, 64), env.frame([7], 1, 1500)]
+    events = len(env.events)
+    await env.burst(frames)
+    got = env.events[events:]
+    want = [(3, EV_DROP_WDOG, 1), (3, EV_ADMIT, 1), (3, EV_ADMIT, 1), (7, EV_DROP_WDOG, 1),
+            (8, EV_ADMIT, 1), (2, EV_ADMIT, 1), (3, EV_DROP_WDOG, 1), (4, EV_ADMIT, 1),
+            (7, EV_DROP_WDOG, 1)]
+    assert got == want, f"events {got}"
+    await env.release(1.0)
+    assert env.model.idle()
