@@ -87,11 +87,15 @@ copy can leave every cycle.
   the sweep emptied its bitmap or the frame was dropped at its end.
 * The sweep reads and writes back one row per cycle. The prefetch has the read
   port and acceptance the write port first. While the sweep runs, stage 0
-  issues an acceptance at most every other cycle, so the sweep is never starved
-  of the write port and advances at least one row every two cycles. A row that acceptance writes
-  between the sweep's read and its write-back is not written back, because
-  acceptance applies the mask itself. The mask also applies to the flop copies
-  of the bitmap from the start cycle to the done pulse.
+  issues an acceptance at most every other cycle, so the sweep is never
+  starved of the write port and advances at least one row every two cycles.
+  A row that acceptance writes between the sweep's read and its write-back is
+  not written back, because acceptance applies the mask itself. The mask also
+  applies to the flop copies of the bitmap from the start cycle to the done
+  pulse.
+* The entry counts (frames, cells, lossless frames per port and class) rise at
+  acceptance and fall when stage 4 closes the entry, and ``rep_xoff`` is
+  registered from them.
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
@@ -101,8 +105,8 @@ copy can leave every cycle.
   copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
-  Registered. High while ``rep_count >= rep_xoff`` and the queue holds a
-  lossless frame of port ``p`` and class ``c``.
+  High while the queue holds at least ``rep_xoff`` frames and a lossless frame
+  of port ``p`` and class ``c``, one cycle after the count that crosses.
 
 ``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
   Starts the sweep of one function. One sweep runs at a time, and a start
