@@ -93,9 +93,10 @@ copy can leave every cycle.
   not written back, because acceptance applies the mask itself. The mask also
   applies to the flop copies of the bitmap from the start cycle to the done
   pulse.
-* The entry counts (frames, cells, lossless frames per port and class) rise at
-  acceptance and fall when stage 4 closes the entry, and ``rep_xoff`` is
-  registered from them.
+* The entry counts rise at acceptance. The frame count falls when the entry
+  leaves the head, and the cell count and the lossless frames per port and
+  class fall when stage 4 closes the entry. ``rep_xoff`` is registered from
+  them.
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
