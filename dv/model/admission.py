@@ -121,11 +121,6 @@ class Copy:
     state: str = ""  # accounts seen by the decision
 
 
-class RepWait(Exception):
-    """A replicated copy would wait in the replication queue for a PD outside the
-    headroom reserve, which this model does not follow."""
-
-
 class RxAdmission:
     """Accounts of the receive buffer. admit() decides one frame's copies in bitmap order.
 
@@ -149,6 +144,7 @@ class RxAdmission:
         self.shared_total = 0
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
+        self.rep_waits = 0  # replicated copies that the design would hold back
         self.stats = {k: [0] * b.functions for k in
                       ("admit", "bytes", "drop_lossy", "drop_lossless", "mark")}
 
@@ -231,7 +227,9 @@ class RxAdmission:
                 continue
             need_cells = 0 if replicated else n
             if replicated and self.free_pds <= self.hr_reserve():
-                raise RepWait(f"frame {frame.fid} copy for {f}")
+                # The design waits here for a PD outside the reserve. The model decides
+                # at once with the accounts of now, so it is no longer exact.
+                self.rep_waits += 1
             if self.free_pds < 1 or self.free_cells < need_cells:
                 cp.reason = "resources"
                 self._count_drop(cp)

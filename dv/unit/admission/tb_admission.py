@@ -249,6 +249,7 @@ class AdmEnv:
         decided = [self.model.admit(fr, data_error=err and replicated)
                    for fr, err in zip(frames, errors)]
         rep_end = self.model.rep_end if replicated else None
+        assert self.model.rep_waits == 0, "setup: a replicated copy would wait for a PD"
         expect_events = [e for copies in decided for e in expected_events(copies)]
         expect_keep = [kept(copies) for copies in decided]
 
