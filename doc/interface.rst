@@ -526,8 +526,10 @@ applies.
 **Headroom reserve.** The reserve is ``R = sum(headroom[p][c] -
 headroom_used[p][c])`` over the lossless pairs, one PD for each unused cell of
 headroom. A PD outside the reserve is free when more than ``R`` PDs are free.
-A unicast copy in the HEADROOM pool may take any free PD, so a lossless unicast
-frame that fits its headroom always finds one. The reserve sees a headroom
+A unicast copy of a lossless class that finds no such PD goes on to step 4 as
+if MIN and SHARED had failed, and a unicast copy of a lossy class is then
+refused as a lossy drop. A unicast copy in the HEADROOM pool may take any free
+PD, so a lossless unicast frame that fits its headroom always finds one. The reserve sees a headroom
 release four cycles late. Copies of replicated frames never take reserved PDs
 (see `Replication and queues`_), so the check in steps 2 and 3 always passes
 for them.
@@ -601,6 +603,16 @@ events, which the registers count as lossy drops and as watchdog drops.
 An admitted copy of a lossy class is **ECN-marked** if ECN is enabled for its
 class and ``depth[q]`` after the copy's charge is greater than the class mark
 threshold. Lossless copies are never marked.
+
+**Charge time.** The copy of a unicast frame is charged in cycle ``t + 7``,
+where ``t`` is the cycle in which the frame's first beat is accepted, and the
+accounts hold the charge from ``t + 8``. This holds for back-to-back frames.
+The charge comes one cycle later for each frame ahead of it that ended with a
+data error, waits while a configuration commit is pending, and waits while the
+queue manager holds off enqueues for long enough to fill admission's queue of
+decided copies. The copies of a replicated frame are charged when they are
+decided, in cycles that unicast frames leave free, so their charge time has no
+bound.
 
 Each copy decision is one event for the counters with a count of one:
 admitted, admitted and marked, lossy drop, lossless drop or watchdog drop. A
