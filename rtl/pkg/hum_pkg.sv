@@ -213,6 +213,16 @@ package hum_pkg;
     logic               drop;  // error, tkeep fault, overrun or underrun
   } rx_eop_t;
 
+  // Replication entry as written at acceptance
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+    logic [NCELL_W-1:0] ncells;
+    logic [COPY_W-1:0]  copies;
+    logic               lossless;
+  } rx_rep_rec_t;
+
   // QUEUE MANAGER
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
@@ -270,12 +280,15 @@ package hum_pkg;
     logic              last;
   } cb_rd_rsp_t;
 
-  // End of one copy of a replicated frame. The copy that completes the count frees
-  // the chain through the reclaim walker.
+  // Ends of copies of a replicated frame. The end that completes the count frees
+  // the chain through the reclaim walker. Admission reports the copies it refused
+  // in one end, so count can be more than one.
   typedef struct packed {
     logic [CELL_W-1:0]  head;
     logic [NCELL_W-1:0] ncells;
     logic [COPY_W-1:0]  copies;
+    logic [COPY_W-1:0]  count;
+    logic               hr;  // the frame holds a port headroom charge
   } cb_copy_t;
 
   typedef struct packed {
