@@ -802,11 +802,13 @@ lengthen the tick in progress. A tick is *stalled* for a lossless queue when the
 is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
-* ``xoff_req[p][c]`` was high for its class ``c`` on some port ``p`` through
-  the whole tick and the queue was never empty during the tick.
+* XOFF was held by occupancy or headroom for its class ``c`` on some port
+  ``p`` through the whole tick and the queue was never empty during the tick.
 
 The second case catches a queue that drains slowly while XOFF is held, by
-occupancy or by headroom. Flushed frames are not dequeues. After
+occupancy or by headroom. XOFF raised by the replication queue alone does not
+count, because it can last several ticks while every queue still drains.
+Flushed frames are not dequeues. After
 ``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
 does so before the end of the next tick. A tick that is not stalled, or a
 queue that is not lossless, starts the count again. A limit of zero turns the

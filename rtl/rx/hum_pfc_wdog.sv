@@ -104,7 +104,9 @@ module hum_pfc_wdog
 
   // XOFF RUN LENGTHS
   // Cycles in a row that each pair has held XOFF, up to the last cycle. A tick
-  // was covered by XOFF when the run reaches the tick length.
+  // was covered by XOFF when the run reaches the tick length. Only occupancy and
+  // headroom count here. The replication queue's XOFF says nothing about this
+  // queue's progress and can last several ticks while every queue drains.
   logic [PORTS-1:0][CLASSES-1:0][WDOG_TICK_W-1:0] run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,7 +115,7 @@ module hum_pfc_wdog
     end else begin
       for (int unsigned p = 0; p < PORTS; p++) begin
         for (int unsigned c = 0; c < CLASSES; c++) begin
-          if (!xoff_q[p][c]) run_q[p][c] <= '0;
+          if (!hyst_q[p][c]) run_q[p][c] <= '0;
           else if (run_q[p][c] != RUN_MAX) run_q[p][c] <= run_q[p][c] + 1'b1;
         end
       end
@@ -227,7 +229,7 @@ module hum_pfc_wdog
     s1_empty    <= empty_seen[visit_qid] || !q_nonempty[visit_qid];
     s1_drop     <= drop_q[visit_qid];
     for (int unsigned p = 0; p < PORTS; p++) begin
-      s1_xoff[p] <= xoff_q[p][visit_class];
+      s1_xoff[p] <= hyst_q[p][visit_class];
       s1_run[p]  <= run_q[p][visit_class];
     end
   end
