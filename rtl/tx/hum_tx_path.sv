@@ -124,6 +124,8 @@ module hum_tx_path
   cb_copy_t                             copy;
   logic                                 copy_rsp_valid;
   logic                                 copy_rsp_last;
+  logic                                 copy_rsp_hr;
+  logic                                 adm_end_ready;
   logic                                 rcl_rd_valid;
   logic                                 rcl_rd_ready;
   cb_chain_t                            rcl_rd;
@@ -339,6 +341,7 @@ module hum_tx_path
       .copy           (copy),
       .copy_rsp_valid (copy_rsp_valid),
       .copy_rsp_last  (copy_rsp_last),
+      .copy_rsp_hr    (copy_rsp_hr),
       .rcl_in_valid   (rcl_in_valid),
       .rcl_in_ready   (rcl_in_ready),
       .rcl_in         (rcl_in),
@@ -413,6 +416,11 @@ module hum_tx_path
       .copy            (copy),
       .copy_rsp_valid  (copy_rsp_valid),
       .copy_rsp_last   (copy_rsp_last),
+      .copy_rsp_hr     (copy_rsp_hr),
+      .adm_end_valid   (1'b0),
+      .adm_end_ready   (adm_end_ready),
+      .adm_end         ('0),
+      .adm_end_hr      ('0),
       .rcl_rd_valid    (rcl_rd_valid),
       .rcl_rd_ready    (rcl_rd_ready),
       .rcl_rd          (rcl_rd),
@@ -477,12 +485,12 @@ module hum_tx_path
   assign port_commit_ack = &sched_commit_ack;
 
   // UNUSED
-  // Frames on TX are never replicated and never use headroom, and flushes come with
-  // function-level reset.
+  // Frames on TX are never replicated and never use headroom, so admission reports no
+  // copy ends, and flushes come with function-level reset.
   logic unused;
 
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
-                    flush_done_qid, hr_rel_valid, hr_rel, port_ecn, db_pending,
+                    flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, port_ecn, db_pending,
                     fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog};
 

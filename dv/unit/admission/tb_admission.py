@@ -17,6 +17,7 @@ from model import HEADROOM, MIN, SHARED, Frame, RxAdmission, RxConfig, load  # n
 CNT_W = 16
 POOL_CODE = {MIN: 0, SHARED: 1, HEADROOM: 2}
 EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK = 0, 1, 2, 3
+EV_DROP_WDOG = 6
 TIMEOUT = 5000
 
 
@@ -34,9 +35,26 @@ def unpack(word, count, width=CNT_W):
 def expected_kind(cp):
     if cp.admitted:
         return EV_MARK if cp.ecn else EV_ADMIT
-    if cp.reason in ("resources", "limit") and cp.lossless:
+    if cp.reason == "wdog":
+        return EV_DROP_WDOG
+    if cp.reason in ("resources", "limit", "rep_full") and cp.lossless:
         return EV_DROP_LOSSLESS
     return EV_DROP_LOSSY
+
+
+def expected_events(copies):
+    """Events of one frame's decisions: one per copy, or one for a replicated frame
+    dropped whole, and none for a replicated frame that ended with a data error."""
+    if copies and copies[0].whole:
+        return [(copies[0].func, expected_kind(copies[0]), copies[0].whole)]
+    return [(cp.func, expected_kind(cp), 1) for cp in copies if cp.reason != "error"]
+
+
+def kept(copies):
+    """The frame's cells were reserved, which is what ingress is told."""
+    if copies and copies[0].replicated:
+        return int(not copies[0].whole)
+    return int(any(cp.admitted for cp in copies))
 
 
 class AdmEnv:
@@ -57,6 +75,9 @@ class AdmEnv:
         self.decs = []
         self.events = []
         self.enqs = []
+        self.ends = []
+        self.dec_cycles = []
+        self.end_ready_prob = 1.0
         self.rsv_cells = 0
         self.next_fid = 0
         self.live = []  # admitted copies enqueued and not yet released
@@ -82,6 +103,9 @@ class AdmEnv:
         d.ecn_thr.value = pack(cfg.ecn_thr)
         d.flr.value = sum(1 << f for f in cfg.flr)
         d.wd_drop.value = sum(1 << q for q in cfg.wdog_drop)
+        d.rep_lossy.value = cfg.rep_lossy
+        d.rep_xoff_level.value = cfg.rep_xoff
+        d.rep_cells.value = cfg.rep_cells
 
     async def start(self):
         d = self.dut
@@ -90,13 +114,14 @@ class AdmEnv:
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         for name in ("frm_valid", "eop_valid", "rel_valid", "hr_rel_valid", "commit_req",
-                     "frm_bad"):
+                     "frm_bad", "flr_sweep_valid", "flr_sweep_func"):
             getattr(d, name).value = 0
         for name in ("frm_bitmap", "frm_port", "frm_class", "frm_len", "eop_head", "eop_drop",
                      "rel_func", "rel_class", "rel_port", "rel_pool", "rel_ncells",
                      "hr_rel_port", "hr_rel_class", "hr_rel_ncells"):
             getattr(d, name).value = 0
         d.enq_ready.value = 1
+        d.end_ready.value = 1
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
         d.rst_n.value = 0
@@ -145,12 +170,14 @@ class AdmEnv:
             d.hr_rel_port.value, d.hr_rel_class.value, d.hr_rel_ncells.value = hr
 
         d.enq_ready.value = 1 if self.rng.random() < self.enq_ready_prob else 0
+        d.end_ready.value = 1 if self.rng.random() < self.end_ready_prob else 0
 
         await ReadOnly()
         if frame and int(d.frm_ready.value):
             self.frm_queue.popleft()
         if int(d.dec_valid.value):
             self.decs.append(int(d.dec_keep.value))
+            self.dec_cycles.append(self.cycle)
         if int(d.rsv_valid.value):
             cells = int(d.rsv_cells.value)
             self.cb -= cells
@@ -164,7 +191,15 @@ class AdmEnv:
                 "pool": int(d.enq_pool.value), "hr": int(d.enq_hr_frame.value),
                 "ecn": int(d.enq_ecn.value), "copies": int(d.enq_copies.value)})
         if int(d.ev_valid.value):
-            self.events.append((int(d.ev_func.value), int(d.ev_kind.value)))
+            self.events.append((int(d.ev_func.value), int(d.ev_kind.value),
+                                int(d.ev_count.value)))
+        if int(d.end_valid.value) and int(d.end_ready.value):
+            end = {"head": int(d.end_head.value), "ncells": int(d.end_ncells.value),
+                   "copies": int(d.end_copies.value), "count": int(d.end_count.value),
+                   "hr": int(d.end_hr.value)}
+            self.ends.append(end)
+            if end["count"] == end["copies"]:
+                self.cb += end["ncells"]  # the report completes the count
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -184,17 +219,44 @@ class AdmEnv:
         return fr
 
     async def burst(self, frames, drop_prob=0.0):
-        """Decides a batch of frames, ends them, and checks every decision and PD.
+        """Decides a batch of frames, ends them, and checks every decision, PD and
+        refused-copy report against the model.
 
-        Without data errors each frame ends as soon as it is decided, as ingress would
-        end it. With data errors the ends wait until every copy is decided, because a
-        drop returns its charges a few cycles late and the model returns them at once.
+        Unicast frames go back to back. A replicated frame goes alone, because the model
+        decides its copies before the next frame, which the design does when no unicast
+        frame competes for the slots. Without data errors each unicast frame ends as soon
+        as it is decided, as ingress would end it. With data errors its end waits until
+        every frame of the batch is decided, because a drop returns its charges a few
+        cycles late and the model returns them at once. A replicated frame ends once it
+        is accepted, since its copies are decided only after its end.
         """
+        segment = []
+        for fr in frames:
+            if len(fr.funcs()) > 1:
+                if segment:
+                    await self.segment(segment, drop_prob)
+                    segment = []
+                await self.segment([fr], drop_prob)
+            else:
+                segment.append(fr)
+        if segment:
+            await self.segment(segment, drop_prob)
+
+    async def segment(self, frames, drop_prob):
+        eager = drop_prob == 0.0
+        replicated = len(frames[0].funcs()) > 1
+        errors = [drop_prob > 0.0 and self.rng.random() < drop_prob for _ in frames]
+        decided = [self.model.admit(fr, data_error=err and replicated)
+                   for fr, err in zip(frames, errors)]
+        rep_end = self.model.rep_end if replicated else None
+        assert self.model.rep_waits == 0, "setup: a replicated copy would wait for a PD"
+        expect_events = [e for copies in decided for e in expected_events(copies)]
+        expect_keep = [kept(copies) for copies in decided]
+
         dec_base = len(self.decs)
         ev_base = len(self.events)
         enq_base = len(self.enqs)
-        ncopies = sum(len(fr.funcs()) for fr in frames)
-        eager = drop_prob == 0.0
+        end_base = len(self.ends)
         heads = {}
         for fr in frames:
             self.frm_queue.append(fr)
@@ -202,36 +264,33 @@ class AdmEnv:
             seen = len(self.decs) - dec_base
             for i in range(len(heads), seen):
                 heads[i] = self.rng.randrange(self.cells)
-                if eager and self.decs[dec_base + i]:
-                    self.eop_queue.append((heads[i], 0))
-            if seen == len(frames) and len(self.events) - ev_base == ncopies:
+                if self.decs[dec_base + i] and (eager or replicated):
+                    self.eop_queue.append((heads[i], int(errors[i])))
+            if seen == len(frames) and len(self.events) - ev_base >= len(expect_events):
                 break
             await self.step()
         else:
             raise AssertionError("timeout waiting for decisions")
         await self.run(4)
-        assert len(self.events) - ev_base == ncopies, "extra copy events"
-
-        decided = [self.model.admit(fr) for fr in frames]
-        expect_events = [(cp.func, expected_kind(cp)) for copies in decided for cp in copies]
         got_events = self.events[ev_base:]
         for i, (want, got) in enumerate(zip(expect_events, got_events)):
-            assert want == got, f"copy {i}: model {want}, design {got} (func, kind)"
-        expect_keep = [int(any(cp.admitted for cp in copies)) for copies in decided]
+            assert want == got, f"event {i}: model {want}, design {got} (func, kind, count)"
+        assert len(got_events) == len(expect_events), \
+            f"{len(got_events)} events, model has {len(expect_events)}"
         assert self.decs[dec_base:] == expect_keep, \
             f"decisions {self.decs[dec_base:]} but model {expect_keep}"
 
-        # End every kept frame, some of them with a data error
+        # End every kept unicast frame left, some of them with a data error
         expect_enq = []
         for i, (fr, copies) in enumerate(zip(frames, decided)):
-            if not any(cp.admitted for cp in copies):
+            if not expect_keep[i]:
                 continue
-            drop = (not eager) and self.rng.random() < drop_prob
             head = heads[i]
-            if not eager:
-                self.eop_queue.append((head, int(drop)))
-            if drop:
-                self.model.drop_frame(copies)
+            if not (eager or replicated):
+                self.eop_queue.append((head, int(errors[i])))
+            if errors[i]:
+                if not replicated:
+                    self.model.drop_frame(copies)
                 self.cb += self.b.cells(fr.length)
                 continue
             admitted = [cp for cp in copies if cp.admitted]
@@ -239,18 +298,27 @@ class AdmEnv:
                 expect_enq.append({
                     "qid": self.b.queue(cp.func, cp.tclass), "head": head, "len": fr.length,
                     "port": fr.port, "pool": POOL_CODE[cp.pool], "hr": int(cp.hr_frame),
-                    "ecn": int(cp.ecn), "copies": len(admitted)})
+                    "ecn": int(cp.ecn), "copies": len(copies)})
                 self.live.append(cp)
+        expect_ends = []
+        if rep_end and rep_end[0] and expect_keep[0] and not errors[0]:
+            expect_ends.append({"head": heads[0], "ncells": self.b.cells(frames[0].length),
+                                "copies": len(decided[0]), "count": rep_end[0],
+                                "hr": int(rep_end[1])})
         adm = self.dut.u_adm
         await self.wait_for(lambda: len(self.enqs) - enq_base >= len(expect_enq)
+                            and len(self.ends) - end_base >= len(expect_ends)
                             and not self.eop_queue and int(adm.eop_count.value) == 0
-                            and int(adm.pend_count.value) == 0, "enqueues and releases")
+                            and int(adm.pend_count.value) == 0
+                            and int(adm.rep_count.value) == 0, "enqueues and releases")
         await self.run(10)
         got_enq = self.enqs[enq_base:]
         assert len(got_enq) == len(expect_enq), \
             f"{len(got_enq)} enqueues, model has {len(expect_enq)}"
         for i, (want, got) in enumerate(zip(expect_enq, got_enq)):
             assert want == got, f"enqueue {i}: model {want}, design {got}"
+        assert self.ends[end_base:] == expect_ends, \
+            f"refused-copy reports {self.ends[end_base:]}, model {expect_ends}"
         self.check_counters()
 
     async def release(self, fraction):
@@ -348,7 +416,7 @@ async def random_rounds(dut, seed, rounds, tight, funcs_of, max_copies, cells, p
     await env.release(1.0)
     assert env.model.idle(), "model still holds charges after every copy was released"
     env.check_counters()
-    kinds = [sum(1 for _, k in env.events if k == kind) for kind in range(4)]
+    kinds = [sum(c for _, k, c in env.events if k == kind) for kind in range(4)]
     pools = [sum(1 for e in env.enqs if e["pool"] == code) for code in range(3)]
     dut._log.info("copies: admitted %d, lossy drops %d, lossless drops %d, marked %d; "
                   "enqueued MIN %d, SHARED %d, HEADROOM %d, riding frames %d",
@@ -378,8 +446,9 @@ async def test_random_multicast(dut):
 
 @cocotb.test()
 async def test_physical_limits(dut):
-    """Few free cells and PDs, so the physical check of step 1 refuses copies."""
-    await random_rounds(dut, 13, 40, False, few_funcs, 3, cells=150, pds=12)
+    """Few free cells and PDs, so the physical check of step 1 refuses copies. Frames are
+    unicast, because a replicated copy waits for a PD instead of being refused."""
+    await random_rounds(dut, 13, 40, False, few_funcs, 1, cells=150, pds=12)
 
 
 @cocotb.test()
@@ -407,7 +476,7 @@ async def test_one_decision_per_cycle(dut):
     cycles = env.cycle - start
     # Fill of the pipeline plus one cycle per copy
     assert cycles <= len(frames) + 10, f"{len(frames)} copies took {cycles} cycles"
-    assert all(kind == EV_ADMIT for _, kind in env.events[ev_base:])
+    assert all(kind == EV_ADMIT for _, kind, _ in env.events[ev_base:])
 
 
 async def headroom_fill(dut, seed, headroom):
@@ -454,7 +523,7 @@ async def headroom_fill(dut, seed, headroom):
     assert charged == headroom, f"setup: the fill charges {charged} of {headroom} cells"
     events = len(env.events)
     await env.burst(kept)
-    kinds = [kind for _, kind in env.events[events:]]
+    kinds = [kind for _, kind, _ in env.events[events:]]
     assert kinds == [EV_ADMIT] * len(kinds), f"copies refused with headroom left: {kinds}"
     assert hr_used() == charged, f"headroom {hr_used()} cells after the fill, {charged} charged"
 
@@ -463,7 +532,7 @@ async def headroom_fill(dut, seed, headroom):
             lossless_frame(rng.sample(funcs, 4), 64)]
     events = len(env.events)
     await env.burst(over)
-    kinds = [kind for _, kind in env.events[events:]]
+    kinds = [kind for _, kind, _ in env.events[events:]]
     assert kinds == [EV_DROP_LOSSLESS] * len(kinds), f"copies past a full headroom: {kinds}"
     assert hr_used() == charged, f"headroom {hr_used()} cells after refusals, {charged} charged"
 
@@ -478,7 +547,7 @@ async def headroom_fill(dut, seed, headroom):
     tail = lossless_frame([rng.choice(funcs)], 60)
     events = len(env.events)
     await env.burst(again + [tail])
-    kinds = [kind for _, kind in env.events[events:]]
+    kinds = [kind for _, kind, _ in env.events[events:]]
     assert kinds == [EV_ADMIT] * len(again) + [EV_DROP_LOSSLESS], \
         f"refill to {headroom} cells: {kinds}"
     assert hr_used() == headroom, f"headroom {hr_used()} cells after the refill"
@@ -496,3 +565,375 @@ async def test_headroom_default_fill(dut):
 async def test_headroom_small_fill(dut):
     """A headroom of two cells holds one two-cell frame and refuses every later copy."""
     await headroom_fill(dut, 17, 2)
+
+
+# REPLICATION QUEUE CASES
+# The expected outcomes below follow from the rules of the specification directly, so
+# these tests do not use the model.
+
+async def present(env, frames, heads):
+    """Presents FRAMES back to back and ends every kept frame once it is decided, with
+    the next head from HEADS. Returns the decisions, in frame order."""
+    base = len(env.decs)
+    for fr in frames:
+        env.frm_queue.append(fr)
+    ended = 0
+    for _ in range(TIMEOUT + 10 * len(frames)):
+        for i in range(ended, len(env.decs) - base):
+            if env.decs[base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - base
+        if ended == len(frames):
+            return env.decs[base:]
+        await env.step()
+    raise AssertionError("timeout waiting for decisions")
+
+
+def rep_xoff_bits(env):
+    return int(env.dut.rep_xoff.value)
+
+
+def plain_config(env):
+    cfg = RxConfig(env.b)
+    cfg.shared_size = 4000
+    cfg.host_quota = [4000] * env.b.hosts
+    cfg.alpha = [9] * env.b.functions
+    return cfg
+
+
+@cocotb.test()
+async def test_unicast_ahead_of_copies(dut):
+    """Unicast frames behind broadcasts are decided one per cycle and enqueued before the
+    broadcasts' copies, which then fill the slots that unicast leaves free."""
+    env = AdmEnv(dut, 21, 4096, 4000)
+    b = env.b
+    env.configure(plain_config(env))
+    await env.start()
+    heads = iter(range(1, 4096))
+    everyone = list(range(b.functions))
+    broadcasts = [env.frame(everyone, 0, 64) for _ in range(4)]
+    unicast = [env.frame([f % b.functions], 1, 64) for f in range(60)]
+    ev_base = len(env.events)
+    enq_base = len(env.enqs)
+    start = env.cycle
+    await present(env, broadcasts + unicast, heads)
+    await env.wait_for(lambda: len(env.events) - ev_base >= len(unicast), "unicast decisions")
+    uni_events = [e for e in env.events[ev_base:] if e[2] == 1][:len(unicast)]
+    cycles = env.cycle - start
+    dut._log.info("%d unicast frames behind %d broadcasts decided in %d cycles",
+                  len(unicast), len(broadcasts), cycles)
+    assert cycles <= len(broadcasts) + len(unicast) + 12, \
+        f"{len(unicast)} unicast frames behind broadcasts took {cycles} cycles"
+    assert [e[0] for e in uni_events] == [f % b.functions for f in range(60)], \
+        "unicast decisions out of order or mixed with copies"
+    assert all(e[1] == EV_ADMIT for e in uni_events), "a unicast frame was refused"
+
+    total = len(unicast) + len(broadcasts) * b.functions
+    await env.wait_for(lambda: len(env.enqs) - enq_base >= total
+                       and int(dut.u_adm.rep_count.value) == 0, "broadcast copies")
+    enqs = env.enqs[enq_base:]
+    assert [e["copies"] for e in enqs[:len(unicast)]] == [1] * len(unicast), \
+        "a copy was enqueued ahead of the unicast frames"
+    copies = enqs[len(unicast):]
+    assert len(copies) == len(broadcasts) * b.functions
+    # copies keep their order among themselves: broadcast by broadcast, bitmap order
+    want = [(i, f) for i in range(len(broadcasts)) for f in everyone]
+    got = [(e["head"] - 1, e["qid"] // b.classes) for e in copies]
+    assert got == want, "copies out of order"
+    assert all(e["copies"] == b.functions for e in copies)
+
+
+@cocotb.test()
+async def test_rep_limits(dut):
+    """Lossy frames drop whole at the lossy limit, lossless ones at the cell limit and at
+    a full queue, each counted once per copy, and rep_xoff follows its level."""
+    env = AdmEnv(dut, 22, 4096, 0)  # no PD, so every copy waits in the queue
+    b = env.b
+    cfg = plain_config(env)
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 0
+    cfg.rep_lossy = 6
+    cfg.rep_xoff = 10
+    cfg.rep_cells = 100
+    env.configure(cfg)
+    await env.start()
+    heads = iter(range(1, 4096))
+    three = [1, 5, 20]
+
+    # lossy frames past the lossy limit
+    ev_base = len(env.events)
+    decs = await present(env, [env.frame(three, 0, 64) for _ in range(8)], heads)
+    await env.run(10)
+    assert decs == [1] * 6 + [0] * 2, f"lossy acceptance {decs}"
+    assert env.events[ev_base:] == [(1, EV_DROP_LOSSY, 3)] * 2, \
+        f"lossy frames dropped whole: {env.events[ev_base:]}"
+    assert rep_xoff_bits(env) == 0, "rep_xoff with no lossless frame waiting"
+
+    # lossless frames pass the lossy limit, and rep_xoff rises at 10 entries
+    decs = await present(env, [env.frame(three, 3, 64) for _ in range(3)], heads)
+    await env.run(4)
+    assert decs == [1] * 3 and rep_xoff_bits(env) == 0, "rep_xoff below its level"
+    decs = await present(env, [env.frame(three, 3, 64)], heads)
+    await env.run(4)
+    assert decs == [1], "lossless frame refused below the limits"
+    assert rep_xoff_bits(env) == 1 << 3, f"rep_xoff {rep_xoff_bits(env):#x} at 10 entries"
+
+    # cell limit: 10 cells held, a jumbo fits, the next one does not
+    ev_base = len(env.events)
+    decs = await present(env, [env.frame(three, 3, 9216), env.frame(three, 3, 9216)], heads)
+    await env.run(10)
+    assert decs == [1, 0], f"cell limit {decs}"
+    assert env.events[ev_base:] == [(1, EV_DROP_LOSSLESS, 3)], \
+        f"jumbo past the cell limit: {env.events[ev_base:]}"
+
+    # full queue: 11 entries of 82 cells, then one-cell frames up to the entry count
+    await Timer(1, unit="ns")
+    dut.rep_cells.value = 4000
+    room = env.b.rep_entries - 11
+    decs = await present(env, [env.frame(three, 3, 64) for _ in range(room + 2)], heads)
+    await env.run(10)
+    assert decs == [1] * room + [0] * 2, f"full queue: {decs.count(1)} accepted of {room}"
+    assert int(dut.u_adm.rep_count.value) == env.b.rep_entries
+
+    # PDs return and every waiting copy is admitted
+    accepted = 6 + 4 + 1 + room
+    ev_base = len(env.events)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    for _ in range(TIMEOUT):
+        if len(env.events) - ev_base >= 3 * accepted:
+            break
+        await env.step()
+    await env.run(10)
+    kinds = [k for _, k, _ in env.events[ev_base:]]
+    assert kinds == [EV_ADMIT] * (3 * accepted), "copies refused after the queue waited"
+    assert rep_xoff_bits(env) == 0, "rep_xoff with the queue empty"
+
+
+@cocotb.test()
+async def test_reserve_for_unicast(dut):
+    """Host 0 stalled with headroom in use: seven lossless broadcasts wait for PDs outside
+    the reserve while 216 lossless unicast frames for host 0 take the reserve, with no
+    lossless drop and every queue in order."""
+    env = AdmEnv(dut, 23, 4096, 420)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 416
+    env.configure(cfg)
+    await env.start()
+    heads = iter(range(1, 4096))
+    everyone = list(range(b.functions))
+    host0 = list(range(b.funcs_per_host))
+    broadcasts = [env.frame(everyone, 3, 64) for _ in range(7)]
+    unicast = [env.frame([host0[i % len(host0)]], 3, 64) for i in range(216)]
+    ev_base = len(env.events)
+    enq_base = len(env.enqs)
+    decs = await present(env, broadcasts + unicast, heads)
+    assert decs == [1] * len(decs), "a frame was not kept"
+    await env.wait_for(lambda: sum(1 for e in env.events[ev_base:] if e[2] == 1)
+                       >= len(unicast), "unicast decisions")
+    await env.run(20)
+    events = env.events[ev_base:]
+    lossless_drops = [e for e in events if e[1] == EV_DROP_LOSSLESS]
+    assert not lossless_drops, f"{len(lossless_drops)} lossless drops with the reserve"
+    waiting = int(dut.u_adm.rep_count.value)
+    dut._log.info("unicast decided with %d broadcasts waiting and %d copies decided",
+                  waiting, len(events) - len(unicast))
+    assert waiting > 0, "the broadcasts did not wait for PDs"
+
+    # host 0 drains: PDs come back and the copies follow
+    env.pd += 400
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "broadcast copies")
+    await env.wait_for(lambda: len(env.enqs) - enq_base >= len(unicast) + 7 * b.functions,
+                       "enqueues")
+    await env.run(10)
+    events = env.events[ev_base:]
+    assert all(k == EV_ADMIT for _, k, _ in events), "a copy was refused"
+    assert len(events) == len(unicast) + 7 * b.functions
+
+    # per queue, unicast frames in arrival order, broadcast copies in frame order
+    order = {}
+    for e in env.enqs[enq_base:]:
+        order.setdefault(e["qid"], []).append(e["head"])
+    for qid, got in order.items():
+        uni = [h for h in got if h > len(broadcasts)]
+        rep = [h for h in got if h <= len(broadcasts)]
+        assert uni == sorted(uni), f"queue {qid}: unicast out of order"
+        assert rep == sorted(rep), f"queue {qid}: copies out of order"
+
+
+@cocotb.test()
+async def test_flr_sweep(dut):
+    """An FLR sweep clears a function from every waiting entry within one pass of the
+    queue, its copies are never decided, and they end as refused copies."""
+    env = AdmEnv(dut, 24, 4096, 0)
+    b = env.b
+    rng = env.rng
+    env.configure(plain_config(env))
+    await env.start()
+    heads = iter(range(1, 4096))
+    target = 5
+    frames = []
+    for _ in range(40):
+        funcs = set(rng.sample(range(b.functions), rng.randint(2, 6)))
+        if rng.random() < 0.7:
+            funcs.add(target)
+        frames.append(env.frame(sorted(funcs), 0, 200))
+    ev_base = len(env.events)
+    end_base = len(env.ends)
+    decs = await present(env, frames, heads)
+    assert decs == [1] * len(frames)
+
+    await Timer(1, unit="ns")
+    dut.flr_sweep_func.value = target
+    dut.flr_sweep_valid.value = 1
+    await env.step()
+    await Timer(1, unit="ns")
+    dut.flr_sweep_valid.value = 0
+    cycles = 1
+    while not int(dut.flr_sweep_done.value):
+        await env.step()
+        cycles += 1
+        assert cycles < 4 * b.rep_entries, "sweep never finished"
+    dut._log.info("sweep of %d entries took %d cycles", b.rep_entries, cycles)
+    assert cycles <= b.rep_entries + 8, f"sweep took {cycles} cycles"
+
+    # a frame accepted after the sweep keeps the function
+    later = env.frame([target, target + 1], 0, 200)
+    await present(env, [later], heads)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    await env.run(20)
+    events = env.events[ev_base:]
+    want = [(f, EV_ADMIT, 1) for fr in frames for f in fr.funcs() if f != target]
+    want += [(target, EV_ADMIT, 1), (target + 1, EV_ADMIT, 1)]
+    assert events == want, "copies after the sweep differ from the swept bitmaps"
+    ends = env.ends[end_base:]
+    swept = [i + 1 for i, fr in enumerate(frames) if target in fr.funcs()]
+    assert [e["head"] for e in ends] == swept, "swept copies not reported as refused"
+    assert all(e["count"] == 1 for e in ends)
+
+
+@cocotb.test()
+async def test_reserve_follows_charges(dut):
+    """MIN copies right behind a headroom charge see the reserve less that charge, although
+    the charge is still on its way into the accounts."""
+    env = AdmEnv(dut, 25, 4096, 103)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    for f in range(1, 9):
+        cfg.min[f] = 10
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 100
+    env.configure(cfg)
+    await env.start()
+    for _ in range(3):
+        frames = [env.frame([20], 3, 9216)]
+        frames += [env.frame([f], 0, 64) for f in range(1, 9)]
+        events = len(env.events)
+        await env.burst(frames)
+        kinds = [kind for _, kind, _ in env.events[events:]]
+        assert kinds == [EV_ADMIT] * len(frames), f"copies behind a headroom charge: {kinds}"
+        await env.release(1.0)
+
+
+@cocotb.test()
+async def test_flr_sweep_under_arrivals(dut):
+    """Replicated frames keep arriving while the sweep runs. Every frame accepted up to
+    the done pulse loses the function, whether the sweep had passed its row or not, and
+    frames accepted later keep it."""
+    env = AdmEnv(dut, 26, 4096, 0)
+    b = env.b
+    rng = env.rng
+    cfg = plain_config(env)
+    cfg.rep_lossy = b.rep_entries
+    cfg.rep_cells = 4000
+    env.configure(cfg)
+    await env.start()
+    target = 9
+    heads = iter(range(1, 4096))
+
+    def frame():
+        others = [f for f in range(b.functions) if f != target]
+        funcs = set(rng.sample(others, rng.randint(1, 4)))
+        funcs.add(target)
+        return env.frame(sorted(funcs), 0, 64)
+
+    before = [frame() for _ in range(60)]
+    await present(env, before, heads)
+    during = [frame() for _ in range(b.rep_entries - len(before) - 8)]
+    base = len(env.decs)
+    await Timer(1, unit="ns")
+    dut.flr_sweep_func.value = target
+    dut.flr_sweep_valid.value = 1
+    start = env.cycle + 1
+    done_cycle = None
+    ended = 0
+    fed = 0
+    for _ in range(TIMEOUT):
+        # arrivals every cycle, then every fourth cycle, so that they outlast the sweep
+        if fed < len(during) and (fed < 200 or env.cycle % 4 == 0):
+            env.frm_queue.append(during[fed])
+            fed += 1
+        await env.step()
+        if env.cycle == start:
+            await Timer(1, unit="ns")
+            dut.flr_sweep_valid.value = 0
+        if int(dut.flr_sweep_done.value):
+            done_cycle = env.cycle
+        for i in range(ended, len(env.decs) - base):
+            if env.decs[base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - base
+        if done_cycle is not None and ended == len(during):
+            break
+    else:
+        raise AssertionError("sweep or decisions did not finish")
+    cycles = env.dec_cycles[base:]
+    swept_during = sum(1 for c in cycles if c <= done_cycle)
+    dut._log.info("sweep from cycle %d to %d, %d of %d arrivals accepted while it ran",
+                  start, done_cycle, swept_during, len(during))
+    assert 0 < swept_during < len(during), "arrivals did not straddle the done pulse"
+    assert done_cycle - start <= 2 * b.rep_entries + 16, \
+        f"the sweep took {done_cycle - start} cycles under arrivals"
+
+    ev_base = len(env.events)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    await env.run(20)
+    want = []
+    for k, fr in enumerate(before + during):
+        cleared = k < len(before) or cycles[k - len(before)] <= done_cycle
+        want += [(f, EV_ADMIT, 1) for f in fr.funcs() if not (cleared and f == target)]
+    got = env.events[ev_base:]
+    assert len(got) == len(want), f"{len(got)} copies decided, {len(want)} expected"
+    for i, (w, g) in enumerate(zip(want, got)):
+        assert w == g, f"copy {i}: expected {w}, decided {g}"
+
+
+@cocotb.test()
+async def test_watchdog_events(dut):
+    """Copies for queues in watchdog drop mode are watchdog drop events, unicast or
+    replicated, and the other copies of their frames go on."""
+    env = AdmEnv(dut, 27, 4096, 4000)
+    b = env.b
+    cfg = plain_config(env)
+    cfg.wdog_drop = {b.queue(3, 0), b.queue(7, 1)}
+    env.configure(cfg)
+    await env.start()
+    frames = [env.frame([3], 0, 64), env.frame([3], 1, 64), env.frame([3, 7, 8], 1, 300),
+              env.frame([2, 3, 4], 0, 64), env.frame([7], 1, 1500)]
+    events = len(env.events)
+    await env.burst(frames)
+    got = env.events[events:]
+    want = [(3, EV_DROP_WDOG, 1), (3, EV_ADMIT, 1), (3, EV_ADMIT, 1), (7, EV_DROP_WDOG, 1),
+            (8, EV_ADMIT, 1), (2, EV_ADMIT, 1), (3, EV_DROP_WDOG, 1), (4, EV_ADMIT, 1),
+            (7, EV_DROP_WDOG, 1)]
+    assert got == want, f"events {got}"
+    await env.release(1.0)
+    assert env.model.idle()
