@@ -66,7 +66,10 @@ module hum_tx_path
   logic                                 qm_init_done;
   logic [CFG.ports-1:0]                 sched_init_done;
 
-  assign tx_init_done = cb_init_done && qm_init_done && (&sched_init_done);
+  // The port schedulers fill their charge tables after the sweep ends, which takes
+  // longer in the large build. Frames fetched meanwhile wait in their queues, so
+  // the ports need not hold off the block's other inputs.
+  assign tx_init_done = cb_init_done && qm_init_done;
 
   // FETCH AND ACCOUNTS
   logic                                 ofs_valid;
@@ -490,7 +493,7 @@ module hum_tx_path
   logic unused;
 
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
-                    flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, port_ecn, db_pending,
+                    flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
                     fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog};
 
