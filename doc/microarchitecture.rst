@@ -281,10 +281,10 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
 
 Decisions run in three stages that overlap:
 
-* **Class picks.** A class engine picks the highest backlogged strict class,
-  or runs the class selector (``sel_cfg_tx_class``) over the weighted classes.
-  A lone weighted class, or one at class virtual time with none behind it, is
-  taken without a search. A weighted class is charged at its pick, so the next
+* **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
+  strict class, or runs the class selector (``sel_cfg_tx_class``) over the
+  weighted classes. A lone weighted class, or one at class virtual time with
+  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
   class search can start at once. Up to two picks wait in a FIFO. A pick whose
   function search finds no live queue keeps its charge, which only a class that
   stopped being backlogged can meet.
