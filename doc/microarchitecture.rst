@@ -375,8 +375,8 @@ off at about 400 (three per queue), and the port idles 62 cycles with frames
 queued, in bursts where queues are shallow, so the rate test of the unit
 testbench fails.
 
-Transmit token buckets
-----------------------
+Token bucket unit
+-----------------
 
 ``hum_tx_tokens`` is one unit for the block. It keeps per function a signed
 token count (``TOKEN_W``) and the unsent bytes in flops, because every
