@@ -342,10 +342,9 @@ Decisions run in three stages that overlap:
   before the pick is dropped.
 * **Write.** The winner's charge, residue and byte credit are read from RAM,
   its new tag, residue and the class's virtual time are written, and the grant
-  goes to a two-entry FIFO. The queue is marked busy until its done. No more
-  than five grants (four at the queue manager and one waiting) are
-  outstanding, because grants decided ahead of service delay a heavily
-  weighted queue, whose next decision waits for its done.
+  goes to a two-entry FIFO, which keeps the queue manager's ready off the
+  write path. The queue is marked busy until its done, so up to six grants
+  (four at the queue manager and two in the FIFO) are outstanding.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
@@ -369,11 +368,9 @@ divisor is taken as zero, which costs at most one unit.
 
 In the unit testbench, 64-byte frames arriving at the port's line rate
 (0.4134 frames per cycle) over all 136 queues of the small build are sent at
-0.4129 frames per cycle over the second half of a 100,000-cycle run, with
-0.096 decisions per cycle and 4.3 frames per decision. The queued frames level
-off at about 400 (three per queue), and the port idles 62 cycles with frames
-queued, in bursts where queues are shallow, so the rate test of the unit
-testbench fails.
+the line rate over the second half of a 100,000-cycle run, with 0.108
+decisions per cycle and 3.8 frames per decision. The queued frames level off
+at 348 (2.6 per queue), and the port never idles with frames queued.
 
 Token bucket unit
 -----------------

@@ -580,7 +580,6 @@ module hum_tx_port_sched
   pend_t pend_in;
   logic [$clog2(GRANT_DEPTH+2)-1:0] pend_count;
   logic [1:0] grant_count;
-  logic grant_fifo_room;
   pend_t pend_head;
   logic pend_avail;
   logic pend_ready;
@@ -607,7 +606,7 @@ module hum_tx_port_sched
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (dec_write && w_grant),
-      .in_ready (grant_fifo_room),
+      .in_ready (grant_room),
       .in_data  (grant_in),
       .out_valid(grant_valid),
       .out_ready(grant_ready),
@@ -617,10 +616,6 @@ module hum_tx_port_sched
 
   assign pend_in = '{qid: QIDX_W'(grant.qid), credit: grant.credit};
 
-  // Grants decided ahead of service delay a heavily weighted queue, whose next
-  // decision waits for its done, so no more than one grant waits beyond the
-  // queue manager's four.
-  assign grant_room = grant_fifo_room && (32'(pend_count) + 32'(grant_count) <= GRANT_DEPTH);
 
   // One entry more than the queue manager holds, because dones are registered.
   hum_fifo #(
