@@ -370,7 +370,11 @@ In the unit testbench, 64-byte frames arriving at the port's line rate
 (0.4134 frames per cycle) over all 136 queues of the small build are sent at
 the line rate over the second half of a 100,000-cycle run, with 0.108
 decisions per cycle and 3.8 frames per decision. The queued frames level off
-at 348 (2.6 per queue), and the port never idles with frames queued.
+at 348 (2.6 per queue), and the port never idles with frames queued. The same
+test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
+frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
+Its queued frames still grow at the end of the run (2,566), the port idles 941
+cycles of the second half with frames queued, and the test fails.
 
 Token bucket unit
 -----------------
