@@ -556,10 +556,10 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
 
 Decisions run in three stages that overlap:
 
-* **Class picks.** A class engine picks the highest backlogged strict class,
-  or runs the class selector (``sel_cfg_tx_class``) over the weighted classes.
-  A lone weighted class, or one at class virtual time with none behind it, is
-  taken without a search. A weighted class is charged at its pick, so the next
+* **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
+  strict class, or runs the class selector (``sel_cfg_tx_class``) over the
+  weighted classes. A lone weighted class, or one at class virtual time with
+  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
   class search can start at once. Up to two picks wait in a FIFO. A pick whose
   function search finds no live queue keeps its charge, which only a class that
   stopped being backlogged can meet.
@@ -574,10 +574,9 @@ Decisions run in three stages that overlap:
   before the pick is dropped.
 * **Write.** The winner's charge, residue and byte credit are read from RAM,
   its new tag, residue and the class's virtual time are written, and the grant
-  goes to a two-entry FIFO. The queue is marked busy until its done. No more
-  than five grants (four at the queue manager and one waiting) are
-  outstanding, because grants decided ahead of service delay a heavily
-  weighted queue, whose next decision waits for its done.
+  goes to a two-entry FIFO, which keeps the queue manager's ready off the
+  write path. The queue is marked busy until its done, so up to six grants
+  (four at the queue manager and two in the FIFO) are outstanding.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
@@ -601,14 +600,16 @@ divisor is taken as zero, which costs at most one unit.
 
 In the unit testbench, 64-byte frames arriving at the port's line rate
 (0.4134 frames per cycle) over all 136 queues of the small build are sent at
-0.4129 frames per cycle over the second half of a 100,000-cycle run, with
-0.096 decisions per cycle and 4.3 frames per decision. The queued frames level
-off at about 400 (three per queue), and the port idles 62 cycles with frames
-queued, in bursts where queues are shallow, so the rate test of the unit
-testbench fails.
+the line rate over the second half of a 100,000-cycle run, with 0.108
+decisions per cycle and 3.8 frames per decision. The queued frames level off
+at 348 (2.6 per queue), and the port never idles with frames queued. The same
+test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
+frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
+Its queued frames still grow at the end of the run (2,566), the port idles 941
+cycles of the second half with frames queued, and the test fails.
 
-Transmit token buckets
-----------------------
+Token bucket unit
+-----------------
 
 ``hum_tx_tokens`` is one unit for the block. It keeps per function a signed
 token count (``TOKEN_W``) and the unsent bytes in flops, because every
