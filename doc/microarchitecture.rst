@@ -178,24 +178,34 @@ Schedulers and queue manager
   One flop per queue.
 
 ``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
-  The grant engine holds four grants per output, the active one and three
-  queued, and accepts a grant whenever one of its four slots is free. Queued
-  grants read their head and tail while the active one streams, and when the
-  active grant's last frame is committed, the read slot that would have fetched
-  its successor fetches the next grant's first PD instead. Queues can then
+  The grant engine holds eight grants per output, in grant order, and accepts a
+  grant whenever the next of its eight slots is free. A slot is held from the
+  grant's acceptance until its done has been sent. Held grants read their head
+  and tail while the active one streams, and when the active grant ends, the
+  first held grant behind it that can send takes the next PD read in the same
+  cycle. Grants between them that cannot send (empty queue, no credit or
+  descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
   change at one frame per cycle. A queue is held by at most one grant, so a
   grant of a queue that is already held waits for its predecessor to end.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
   and only while the output has a free slot. It then reports the bytes and
-  frames taken and why it stopped. Dones come in grant order, one per grant.
+  frames taken and why it stopped. Dones come in grant order, one per grant and
+  at most one per cycle. A done follows its grant's end by one cycle unless the
+  dones of earlier grants are still waiting, so several grants that end in one
+  cycle report in the cycles after.
 
   A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
   the credit and descriptor count that the previous grant of the output left at
   its end. A continuing grant whose inherited credit is not positive or whose
   count is zero ends with no frame (``GRANT_CREDIT`` or ``GRANT_DESC``), as does
-  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``).
+  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``). An
+  enqueue is seen by this test from the cycle after its handshake. A grant that
+  ends with no frame passes on the credit and count that it would have used,
+  its own when ``cont`` is clear. When several reasons hold for a grant with no
+  frame, the first of these is reported: ``GRANT_WITHDRAWN``, ``GRANT_ABORT`` or
+  ``GRANT_PAUSED``, ``GRANT_EMPTY``, ``GRANT_DESC``, ``GRANT_CREDIT``.
 
   The host scheduler keeps up to four grants outstanding and issues the class
   grants of one function turn back to back. The first grant issued while no
@@ -305,21 +315,33 @@ own section gives the detail.
 ``withdraw[o]`` (queue manager input, pulse)
   Takes back the turns decided ahead of service on output ``o``. A turn is a
   grant with ``cont`` clear and the grants with ``cont`` set that follow it.
-  Every grant of the output behind the oldest one, from the first grant that
-  starts a turn onward, ends with no frame and reason ``GRANT_WITHDRAWN``.
-  The turn of the oldest grant is in service and is never withdrawn. Dones of
-  withdrawn grants come in grant order like any other done, so the scheduler
-  refunds exactly the turns that report ``GRANT_WITHDRAWN``.
+  The oldest grant that has not ended is the active one, and its turn is in
+  service and is never withdrawn. Every grant held behind it, from the first
+  grant that starts a turn onward, ends with no frame and reason
+  ``GRANT_WITHDRAWN`` when the engine reaches it. Dones of withdrawn grants come
+  in grant order like any other done, so the scheduler refunds exactly the
+  turns that report ``GRANT_WITHDRAWN``. A withdrawn grant passes no credit on.
+
+  The withdraw applies to the grants held at the start of its cycle, and a grant
+  taken in that cycle is not withdrawn. The first frame of a turn commits in the
+  cycle after the last frame of the turn before it. A withdraw in the cycle of
+  that first frame finds the new turn active, so the frame is sent and the turn
+  goes on. A withdraw one cycle earlier, in the cycle of the last frame before
+  it, finds the new turn still held behind and withdraws it, and its first frame
+  is not sent.
 
 ``pause[o][c]`` (queue manager input, level)
-  Received PFC on the transmit side, tied low on the receive side. An active
-  grant of a paused class ends at its next frame boundary with
-  ``GRANT_PAUSED``, and a grant of a paused class that becomes active ends
-  with no frame. A frame already committed is always sent whole.
+  Received PFC on the transmit side, tied low on the receive side. No frame of a
+  paused class commits from the cycle after ``pause`` is high, so an active
+  grant of that class ends at that frame boundary with ``GRANT_PAUSED``, and a
+  grant of a paused class that becomes active ends with no frame. A frame
+  already committed is always sent whole. The turn's next class continues with
+  the credit left.
 
 ``func_stop[f]`` (queue manager input, level)
-  Function-level reset. Grants of ``f`` end at their next frame boundary with
-  ``GRANT_ABORT``.
+  Function-level reset. The function of a queue is ``qid >> log2(classes)``.
+  From the cycle after ``func_stop[f]`` is high, no frame of ``f`` commits, and
+  its grants end at their next frame boundary with ``GRANT_ABORT``.
 
 ``rx_event_t.count``
   The number of copies an event stands for. Every decision of one copy counts
@@ -337,3 +359,413 @@ Transmit token buckets
   tokens are not negative, and the fetch scheduler fetches for it only while
   its tokens less its unsent bytes are not negative. A rate of zero means no
   limit and both flags stay high.
+
+Transmit fetch path
+-------------------
+
+.. code-block:: text
+
+   s_db --> tx_fetch_sched --m_fetch--> DMA engine --s_txd--> tx_ingress --enq--> queue_mgr (TX)
+              |  |   |  ^                                       ^  |  |
+              |  |   |  +--fetch_ok-- tx_tokens <--tok_drop-----|--+  +--wr/rcl_in/rsv_ret--> cell_buffer (TX)
+              |  |   +--ofs (outstanding fetches, in order)-----+  |
+              |  +--rsv--> tx_acct <--rel (read engine)            |
+              |             ^  +--accounts, freed-->fetch_sched    |
+              |             +--drop--------------------------------+
+              +--cb_rsv--> cell_buffer (TX), cb_avail back
+
+The fetch scheduler takes one doorbell and issues one fetch per cycle. It
+reserves the frame's cells in the TX accounts and in the TX cell buffer in the
+cycle it issues, so TX ingress always finds its cells. TX ingress writes the
+fetched frame and enqueues it, or drops it and gives everything back.
+
+Fetch scheduler
+~~~~~~~~~~~~~~~
+
+Doorbells are registered and checked in the next cycle. A doorbell that passes
+is written into the FIFO of its queue. Each queue keeps a count and a head
+slot in flops. The entries (length and handle) sit in a 1R1W RAM of
+``queues x 4``, and a second 1R1W RAM holds each entry's cell count. The head
+entry's cell count is kept in flops with a head-valid bit per queue. A pop
+reads the popped entry for the fetch and, in the same cycle, the next entry's
+cell count from the second RAM, so a popped queue has a valid head again two
+cycles later. A push in the same cycle as the pop that empties the queue
+supplies the new head directly.
+
+A decision takes two stages.
+
+#. **Pick.** A function is a candidate when it may fetch (enabled, not in
+   FLR, ``fetch_ok``) and one of its queues is ready: its head is valid, its
+   over-cap flag is clear, and no other queue holds the claim on its (port,
+   class) cap. A claimant is ready once its claimed cells fit under the cap.
+   A disabled or stopped function is a candidate while it holds a doorbell.
+   A round-robin find-first over functions picks one per cycle.
+#. **Evaluate.** For the picked function, the stage reads the head cell counts
+   of its classes and its accounts, adds the reservation issued in the
+   previous cycle, and tests every class against the quota, class cap and
+   (port, class) cap. A find-first from the function's class pointer picks
+   among the classes that fit. The chosen frame issues when it also fits the
+   pool and ``cb_avail`` and the fetch outputs and credit return have room.
+   Otherwise the stage holds and the pick waits.
+
+The evaluation also maintains the flags that keep the pick from choosing
+queues that cannot go. A class that fails its quota or class cap sets the
+queue's over-cap flag, which clears when a release of the function reaches the
+accounts (the ``freed`` pulse), when the head changes or at a commit. A class
+that fits its function but not its (port, class) cap claims that cap if it is
+free. The claim clears when the claimant issues, when its function is
+stopped, or at a commit. No search runs over a RAM: the candidate bits are
+flops, and each cycle needs one find-first over functions and one over
+classes.
+
+A function that is disabled or in FLR drains one doorbell per evaluation
+without a fetch and returns its credit. Issued fetches and discards return
+credits through two small FIFOs that alternate onto ``m_dbc``.
+
+The evaluation reads the active configuration in the cycle it issues, so every
+cycle is a decision boundary, and ``commit_ack`` follows ``commit_req`` by one
+cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
+
+.. list-table:: Fetch scheduler sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Doorbell entry RAM
+     - ``queues x 4`` of 30 bits, 1R1W
+   * - Doorbell cell-count RAM
+     - ``queues x 4`` of 7 bits, 1R1W
+   * - Outstanding-fetch queue
+     - 256 fetches, 1R1W RAM with a 3-entry output buffer
+   * - Fetch command FIFO
+     - 4 entries
+   * - Per-queue flops
+     - count, head slot, head cells, head valid, over-cap, claimant
+   * - Decision latency
+     - doorbell handshake to the earliest decision 3 cycles, decision to
+       ``m_fetch_valid`` 2 cycles
+
+TX accounts
+~~~~~~~~~~~
+
+``hum_tx_acct`` keeps the cells reserved per function, per queue (which is the
+class cap account of a function), per (port, class) and in the pool, all in
+flops. Its three inputs (reservation, read-side release and ingress drop) are
+registered, and each account array is then written at up to three entries
+with the net change of every operation that hits that entry. A reservation is
+therefore visible one cycle after the cycle it was issued in, and the fetch
+scheduler adds that cycle's issue itself. Releases are not forwarded, which
+only delays the room they free by two cycles.
+
+TX ingress
+~~~~~~~~~~
+
+TX ingress takes the next outstanding fetch with the first beat of each frame
+and checks the beats against it with ``hum_frame_check``, the beat checks it
+shares with RX ingress. Beats pass a 4-entry skid FIFO and are written one
+cell each while they fall within the reservation. At a good end the frame is
+enqueued with ``copies`` of 1. At a bad end the written chain goes to the
+reclaim walker, the unwritten cells go back to the cell buffer, and the drop
+is reported to the accounts, the token unit and the error count.
+
+Transmit contracts
+~~~~~~~~~~~~~~~~~~
+
+``ofs`` (handshake, ``tx_fetch_t``)
+  From the fetch scheduler to TX ingress, one per fetch in fetch order. TX
+  ingress takes one with the first beat of each frame.
+
+``fetched`` (pulse, ``tx_fetch_t``)
+  From the fetch scheduler to the token unit, one per fetch, in the cycle the
+  record is pushed towards ``m_fetch``. The token unit adds its length to the
+  function's unsent bytes.
+
+``fetch_ok[f]`` (fetch scheduler input, level)
+  From the token unit, sampled in the cycle of the decision. The ``fetched``
+  pulse comes one cycle after its decision, so when ``fetch_ok`` falls in the
+  cycle after the pulse that makes the balance negative, at most one more
+  fetch of the function is decided.
+
+``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
+  One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
+  ``cb_avail`` must show a reservation from the next cycle, as the cell buffer
+  does.
+
+``rel`` (pulse, ``acct_copy_t``)
+  From the read engine, a frame's cells released after its last cell has been
+  read out, with the function, class and port of its fetch.
+
+``drop`` (pulse, ``acct_copy_t``) and ``tok_drop`` (pulse, function and length)
+  From TX ingress at the end of a dropped frame, with the fetched cell count.
+
+``freed[k]`` (pulse, function)
+  From the TX accounts to the fetch scheduler, in the cycle a release or drop
+  is written into the accounts, so over-cap flags clear only once the room is
+  visible.
+
+``func_enable[f]``, ``func_stop[f]`` (fetch scheduler inputs, level)
+  ``FUNC.ENABLE`` and the FLR stop of the function. ``db_pending[f]`` tells
+  the FLR unit that the function still holds doorbells.
+
+``enq`` (handshake, ``qm_enq_t``)
+  From TX ingress to the TX queue manager, with ``head``, ``len``, ``port``
+  and ``copies = 1``. The pool, headroom and ECN fields are zero.
+Transmit port scheduler
+-----------------------
+
+``hum_tx_port_sched`` is instantiated once per port with the port number on
+``port_id``. It issues ``qm_grant_t`` grants to the TX queue manager output of
+its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``, ``cfg_shadow``
+     - in
+     - Active and shadow ``tx_cfg_t``. Port binding, weights and strict flags
+       are read.
+   * - ``commit_req``, ``commit_ack``, ``cfg_commit``
+     - in, out, in
+     - Commit handshake of the registers.
+   * - ``init_done``
+     - out
+     - The charge table is filled and the per-queue RAMs are cleared.
+   * - ``q_nonempty``
+     - in
+     - Non-empty flags of every TX queue.
+   * - ``func_on``
+     - in
+     - Function enabled and not stopped.
+   * - ``send_ok``, ``send_full``
+     - in
+     - From ``hum_tx_tokens``: tokens not negative, and tokens for a whole
+       quantum.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tags are raised to virtual time.
+   * - ``pause_rx``
+     - in
+     - Received pause of the port's classes.
+   * - ``grant``, ``done``
+     - out, in
+     - Grant handshake and done pulse of the port's queue manager output.
+
+Decisions run in three stages that overlap:
+
+* **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
+  strict class, or runs the class selector (``sel_cfg_tx_class``) over the
+  weighted classes. A lone weighted class, or one at class virtual time with
+  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
+  class search can start at once. Up to two picks wait in a FIFO. A pick whose
+  function search finds no live queue keeps its charge, which only a class that
+  stopped being backlogged can meet.
+* **Function search.** The keys of the picked class (``T - V`` plus a quarter
+  of the tag range, so that tags a little behind ``V`` keep their order) are
+  registered, and the function selector (``sel_cfg_tx_func``) runs over the
+  backlogged queues of the class. A queue at ``V`` with none behind it is taken
+  without a search. The winner is checked against the live flags. A winner
+  whose grant is still in flight, or whose old tag was in the keys because it
+  was being written, sends the search back to its keys once its done has come
+  or its tag is written. Queues that lost eligibility are retried a few times
+  before the pick is dropped.
+* **Write.** The winner's charge, residue and byte credit are read from RAM,
+  its new tag, residue and the class's virtual time are written, and the grant
+  goes to a two-entry FIFO, which keeps the queue manager's ready off the
+  write path. The queue is marked busy until its done, so up to six grants
+  (four at the queue manager and two in the FIFO) are outstanding.
+
+Tags are flops (``queues x tag_w``), because the keys of a whole class are read
+at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
+written by a done (registered first) or by a decision that issues no grant,
+which waits in a hold register for a cycle without a done. The credit read is
+forwarded from a write of the same cycle and from the hold register. A residue
+is written only by the write stage, and the search never picks the queue being
+written, so its read and write cannot meet. The sweep raises one class column
+of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
+eligible, and any tag more than a quarter of the range behind, so tags never
+wrap.
+
+The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
+banks of ``functions`` entries, and the class charges in flops. The divider
+``hum_tx_port_sched_div`` takes 17 cycles per entry. After reset it fills the
+active bank from the active weights. A commit request fills the other bank from
+``cfg_shadow``, ``commit_ack`` rises when it is done, and the banks swap at
+``cfg_commit``. A decision whose stored divisor differs from its active weight
+is dropped and the active bank is divided again. A residue not below its
+divisor is taken as zero, which costs at most one unit.
+
+In the unit testbench, 64-byte frames arriving at the port's line rate
+(0.4134 frames per cycle) over all 136 queues of the small build are sent at
+the line rate over the second half of a 100,000-cycle run, with 0.108
+decisions per cycle and 3.8 frames per decision. The queued frames level off
+at 348 (2.6 per queue), and the port never idles with frames queued. The same
+test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
+frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
+Its queued frames still grow at the end of the run (2,566), the port idles 941
+cycles of the second half with frames queued, and the test fails.
+
+Token bucket unit
+-----------------
+
+``hum_tx_tokens`` is one unit for the block. It keeps per function a signed
+token count (``TOKEN_W``) and the unsent bytes in flops, because every
+function's flags are outputs in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``func_rate``, ``func_burst`` and ``token_period``.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tokens are held at zero.
+   * - ``deq``
+     - in
+     - Pulse with ``qm_deq_t`` of the TX queue manager. Debits the frame unless
+       ``discard`` is set, and removes it from the unsent bytes.
+   * - ``fetch``, ``drop``
+     - in
+     - Pulses with ``tx_fetch_t``: a fetch issued, and a fetched frame dropped
+       by TX ingress.
+   * - ``send_ok``, ``send_full``, ``fetch_ok``
+     - out
+     - Registered flags per function: tokens not negative, tokens at least
+       2,048, and tokens not below the unsent bytes. All are high for a
+       function with rate zero.
+
+The events are registered, and the refill sweep visits one function per cycle
+once per period. Up to four events (refill, dequeue, fetch and drop) can meet
+on one function in a cycle. Each event's function gets its new counts from all
+of them, refill before debit, and the debit saturates at the most negative
+count. Both flags follow the counts one cycle later.
+Queue manager
+-------------
+
+The queue manager is split into ``hum_qm_tables`` (head and tail tables, the
+enqueue pipeline, free PDs, the PD store and the non-empty flags), one
+``hum_qm_grant_engine`` per output, and ``hum_queue_mgr``, which shares the
+head read port and the PD read port among the engines and the flush and
+commits at most one PD per cycle.
+
+Grant engine
+~~~~~~~~~~~~
+
+Each engine keeps its eight grants in a ring of slots with three pointers: the
+oldest done not yet sent, the active grant and the next free slot. A grant is
+taken into a free slot and reads its head and tail (in the same cycle when no
+older grant waits for the port), so it is ready two cycles after it was taken.
+From then on its slot tracks the queue's tail through every enqueue, and so
+knows at all times whether the queue holds a frame.
+
+The output streams one PD read at a time. The read issued in cycle ``t``
+returns in ``t + 1``, where the frame is committed if the PCIe credit covers
+it and no stop is set (a read is issued only against a free output slot). In
+the same cycle the next read address is chosen from three candidates: the
+returned PD's next pointer when the grant goes on, or the head of the first
+held grant that can send, for either value of the credit the grant passes on.
+The successor search runs over the ring from registered state for both values,
+so the PD read only picks one of them at the end. The grants skipped on the way
+end in that cycle.
+
+* The running credit and descriptor count of the output hold what the last
+  grant to commit or end left. A grant with ``cont`` set, and any grant after
+  its first frame, works on them.
+* A PD that fails the PCIe check is not committed. Its length is kept, and the
+  PD is read again once the credit covers it.
+* ``pause`` and ``func_stop`` are sampled into a per-slot stop flag every
+  cycle, so they act from the cycle after they are seen.
+* The engine's results go out in grant order from the oldest slot, one per
+  cycle. The active grant's result goes straight to ``done`` when nothing older
+  waits.
+
+Memories
+~~~~~~~~
+
+The ASAP7 register file does not state what it returns when one address is
+read and written in the same cycle, so nothing here relies on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Read and write of one address in one cycle
+   * - Head table
+     - Cannot happen. Only the holder of a queue writes its head (at each
+       commit), and a head is read only when no grant or flush holds the queue.
+       ``a_head_no_collision`` checks it.
+   * - Tail tables
+     - Happens on back-to-back enqueues to one queue and on a grant start during
+       an enqueue. The last write is forwarded in logic.
+   * - Free PD FIFO
+     - Cannot happen, because an entry is read only after the cycle it was
+       written in. ``a_ram_no_collision`` checks it.
+   * - PD store
+     - Single-port banks. A write waiting in a bank buffer, or written in the
+       read cycle, is forwarded to the read.
+
+Measured rate
+~~~~~~~~~~~~~
+
+The unit test ``test_turn_rate`` gives one output turns over every function it
+owns. Each turn grants every class of the function back to back, the first with
+a credit of 128, 256 or 2,048 bytes and the rest continuing it. The queues are
+topped up to fixed depths of zero to three 64-byte frames, so many class grants
+find their queue empty and many continuing grants find the credit spent. Other
+outputs are idle, the output's slots return in one or two cycles and the
+stand-in scheduler offers a grant in every cycle. The figures are over 20,000
+cycles after 2,000 cycles of warm-up, on the 34 queues of one output out of
+136, with four classes, unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Frames per cycle
+     - Cycles lost to grants with no frame
+     - Cycles lost to grant start
+     - Cycles lost to PD reads, slots or the read port
+   * - Previous (four grants)
+     - 0.7189
+     - 5,622 (2,370 empty, 3,252 no credit)
+     - 0
+     - 0
+   * - Four grants held
+     - 0.7412
+     - 0
+     - 5,175 (1,197 with no grant held)
+     - 0
+   * - Eight grants held
+     - 0.9308
+     - 0
+     - 1,384
+     - 0
+   * - Sixteen grants held
+     - 0.9858
+     - 0
+     - 285
+     - 0
+   * - Eight grants, 520 of 2,080 queues, eight classes
+     - 0.7056
+     - 0
+     - 5,887 (185 with no grant held)
+     - 0
+
+Grants that send nothing no longer cost a cycle. What is left is the supply of
+grants. With one grant per cycle at the port, this stimulus yields at most the
+share of grants that send (55 % with four classes, 42 % with eight) times
+about two frames each. Skipping several dead grants in one cycle drains the
+held grants faster than the scheduler refills them, and the engine then waits
+two cycles for the next grant to read its head. With eight classes and small
+credits the bound is 0.84 frames per cycle, and the engine reaches 0.71 with
+eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
+engine's eight slots filled and avoid class grants that cannot send, which it
+can tell from ``q_nonempty`` and from the dones of its turn.

@@ -5,6 +5,7 @@ rtl/common/hum_rr_arb.sv
 rtl/common/hum_fifo.sv
 rtl/common/hum_ram_1rw.sv
 rtl/common/hum_ram_1r1w.sv
+rtl/common/hum_frame_check.sv
 rtl/core/hum_wfq_selector.sv
 rtl/core/hum_cb_copy_count.sv
 rtl/core/hum_cb_link_bank.sv
@@ -12,11 +13,14 @@ rtl/core/hum_cb_reclaim.sv
 rtl/core/hum_cell_buffer.sv
 rtl/core/hum_qm_free_list.sv
 rtl/core/hum_qm_pd_store.sv
+rtl/core/hum_qm_tables.sv
+rtl/core/hum_qm_grant_engine.sv
 rtl/core/hum_queue_mgr.sv
 rtl/core/hum_re_context.sv
 rtl/core/hum_re_release.sv
 rtl/core/hum_read_engine.sv
 rtl/core/hum_acct.sv
+rtl/core/hum_egress.sv
 rtl/rx/hum_rx_ingress.sv
 rtl/rx/hum_rx_adm_copyq.sv
 rtl/rx/hum_rx_rep_queue.sv
@@ -25,7 +29,16 @@ rtl/rx/hum_rx_rep_reserve.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
-rtl/rx/hum_rx_host_egress.sv
 rtl/rx/hum_pfc_wdog.sv
+rtl/tx/hum_tx_fetch_sched_db.sv
+rtl/tx/hum_tx_fetch_sched_ofq.sv
+rtl/tx/hum_tx_fetch_sched.sv
+rtl/tx/hum_tx_acct.sv
+rtl/tx/hum_tx_ingress.sv
+rtl/tx/hum_tx_tokens.sv
+rtl/tx/hum_tx_port_sched_div.sv
+rtl/tx/hum_tx_port_sched_class.sv
+rtl/tx/hum_tx_port_sched.sv
+rtl/tx/hum_tx_path.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv
