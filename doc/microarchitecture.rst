@@ -47,18 +47,72 @@ Ingress and admission
   number of classes, and admission then tries no copy.
 
 ``dec`` (pulse, ``dec_keep``)
-  One per frame, in frame order. ``dec_keep`` is high as soon as one copy of the
-  frame is admitted, which is when its ``ncells`` cells are reserved, and low
-  when every copy was dropped. Ingress holds the frame's beats until then, and
-  discards them unwritten on a low ``dec_keep``.
+  One per frame, in frame order, when its ``ncells`` cells are reserved or the
+  frame is refused. A unicast frame is kept when its copy is admitted, and a
+  replicated frame when the replication queue accepts it, before any of its
+  copies is decided. Ingress holds the frame's beats until then, and discards
+  them unwritten on a low ``dec_keep``.
 
 ``eop`` (pulse, ``rx_eop_t``)
   One per kept frame, after its last beat. ``drop`` is set when the frame must
   be dropped whole (error flag, tkeep fault, length mismatch in either
   direction). Ingress itself returns the unused reservation and hands the
-  written chain to the reclaim walker. Admission then releases the charges of
-  every admitted copy, or enqueues the copies in bitmap order when ``drop`` is
-  clear.
+  written chain to the reclaim walker. For a unicast frame admission then
+  releases the charges of the copy, or enqueues it when ``drop`` is clear. For a
+  replicated frame the end marks its replication entry ready, or dead when
+  ``drop`` is set.
+
+Replication queue
+~~~~~~~~~~~~~~~~~
+
+``hum_rx_rep_queue`` sits inside admission. Entries are written at
+acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
+``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
+the head cell with a drop flag. One entry is read ahead of the head, and the
+head keeps its remaining bitmap in flops with a prefix-OR find-first, so a
+copy can leave every cycle.
+
+* Stage 0 gives the slot to a release at end of frame first, then to the
+  loaded frame, then to the head of the queue. Acceptance costs a frame one
+  slot whatever its number of copies.
+* A copy leaves the head only while ``pd_avail`` exceeds the admitted copies
+  not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
+  one more slot. The test is registered, and the extra slot covers the copy
+  that stage 0 may issue in the cycle the test is made. The reserve is summed
+  from the accounts over three registered steps, less the charges of stage 4
+  in the last four cycles.
+* Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
+  that unicast copies leave free. An offer that was not taken keeps the port.
+* Stage 4 closes an entry with its last copy, or with a slot of its own when
+  the sweep emptied its bitmap or the frame was dropped at its end.
+* The sweep reads and writes back one row per cycle. The prefetch has the read
+  port and acceptance the write port first. While the sweep runs, stage 0
+  issues an acceptance at most every other cycle, so the sweep is never
+  starved of the write port and advances at least one row every two cycles.
+  A row that acceptance writes between the sweep's read and its write-back is
+  not written back, because acceptance applies the mask itself. The mask also
+  applies to the flop copies of the bitmap from the start cycle to the done
+  pulse.
+* The entry counts rise at acceptance. The frame count falls when the entry
+  leaves the head, and the cell count and the lossless frames per port and
+  class fall when stage 4 closes the entry. ``rep_xoff`` is registered from
+  them.
+
+``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
+  The copies of one replication entry that were refused or swept, as one copy
+  end with ``count`` set to their number and ``hr`` set when the frame holds a
+  headroom charge. Sent when the entry's last copy is decided and at least one
+  copy was not admitted. The read engine's release unit passes it to the
+  copy counters.
+
+``rep_xoff[p][c]`` (admission output, level)
+  High while the queue holds at least ``rep_xoff`` frames and a lossless frame
+  of port ``p`` and class ``c``, one cycle after the count that crosses.
+
+``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
+  Starts the sweep of one function. One sweep runs at a time, and a start
+  while one runs is not allowed. Done comes when every row has been written
+  back, within ``2 * rep_entries + 16`` cycles.
 
 Admission, queue manager and cell buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,10 +159,14 @@ Read engine and cell buffer
   its bank once read, so a cell released in cycle ``t`` can be claimed in
   ``t + 1``.
 
-``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``)
-  The end of one copy of a replicated frame (read, flushed or discarded).
-  Responses come in request order. ``copy_rsp_last`` is high for the copy that
-  completes the count, whose chain then goes to the reclaim walker.
+``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``, ``copy_rsp_hr``)
+  The end of ``count`` copies of a replicated frame: one read, flushed or
+  discarded copy, or the copies that admission refused. Responses come in
+  request order. ``copy_rsp_last`` is high for the end that completes the count,
+  whose chain then goes to the reclaim walker, and ``copy_rsp_hr`` is then high
+  if any end of the frame had ``hr`` set. The counter RAM keeps that flag beside
+  the count, so copies enqueued before the frame's headroom charge need not
+  carry it.
 
 ``rcl_rd`` (handshake, ``cb_chain_t``)
   A discarded unicast chain to return.
@@ -193,8 +251,10 @@ Read engine and accounts
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released once its chain is freed and, for a
-  copy sent to a host, that copy has left the link.
+  A frame's port headroom charge, released when its cells are freed: for a
+  unicast frame when its last cell is read or its chain is discarded, and for a
+  replicated frame at the copy count response that completes the count. A
+  frame waiting in a host's output no longer holds headroom.
 
 Registers
 ~~~~~~~~~
@@ -300,6 +360,293 @@ Transmit token buckets
   its tokens less its unsent bytes are not negative. A rate of zero means no
   limit and both flags stay high.
 
+Transmit fetch path
+-------------------
+
+.. code-block:: text
+
+   s_db --> tx_fetch_sched --m_fetch--> DMA engine --s_txd--> tx_ingress --enq--> queue_mgr (TX)
+              |  |   |  ^                                       ^  |  |
+              |  |   |  +--fetch_ok-- tx_tokens <--tok_drop-----|--+  +--wr/rcl_in/rsv_ret--> cell_buffer (TX)
+              |  |   +--ofs (outstanding fetches, in order)-----+  |
+              |  +--rsv--> tx_acct <--rel (read engine)            |
+              |             ^  +--accounts, freed-->fetch_sched    |
+              |             +--drop--------------------------------+
+              +--cb_rsv--> cell_buffer (TX), cb_avail back
+
+The fetch scheduler takes one doorbell and issues one fetch per cycle. It
+reserves the frame's cells in the TX accounts and in the TX cell buffer in the
+cycle it issues, so TX ingress always finds its cells. TX ingress writes the
+fetched frame and enqueues it, or drops it and gives everything back.
+
+Fetch scheduler
+~~~~~~~~~~~~~~~
+
+Doorbells are registered and checked in the next cycle. A doorbell that passes
+is written into the FIFO of its queue. Each queue keeps a count and a head
+slot in flops. The entries (length and handle) sit in a 1R1W RAM of
+``queues x 4``, and a second 1R1W RAM holds each entry's cell count. The head
+entry's cell count is kept in flops with a head-valid bit per queue. A pop
+reads the popped entry for the fetch and, in the same cycle, the next entry's
+cell count from the second RAM, so a popped queue has a valid head again two
+cycles later. A push in the same cycle as the pop that empties the queue
+supplies the new head directly.
+
+A decision takes two stages.
+
+#. **Pick.** A function is a candidate when it may fetch (enabled, not in
+   FLR, ``fetch_ok``) and one of its queues is ready: its head is valid, its
+   over-cap flag is clear, and no other queue holds the claim on its (port,
+   class) cap. A claimant is ready once its claimed cells fit under the cap.
+   A disabled or stopped function is a candidate while it holds a doorbell.
+   A round-robin find-first over functions picks one per cycle.
+#. **Evaluate.** For the picked function, the stage reads the head cell counts
+   of its classes and its accounts, adds the reservation issued in the
+   previous cycle, and tests every class against the quota, class cap and
+   (port, class) cap. A find-first from the function's class pointer picks
+   among the classes that fit. The chosen frame issues when it also fits the
+   pool and ``cb_avail`` and the fetch outputs and credit return have room.
+   Otherwise the stage holds and the pick waits.
+
+The evaluation also maintains the flags that keep the pick from choosing
+queues that cannot go. A class that fails its quota or class cap sets the
+queue's over-cap flag, which clears when a release of the function reaches the
+accounts (the ``freed`` pulse), when the head changes or at a commit. A class
+that fits its function but not its (port, class) cap claims that cap if it is
+free. The claim clears when the claimant issues, when its function is
+stopped, or at a commit. No search runs over a RAM: the candidate bits are
+flops, and each cycle needs one find-first over functions and one over
+classes.
+
+A function that is disabled or in FLR drains one doorbell per evaluation
+without a fetch and returns its credit. Issued fetches and discards return
+credits through two small FIFOs that alternate onto ``m_dbc``.
+
+The evaluation reads the active configuration in the cycle it issues, so every
+cycle is a decision boundary, and ``commit_ack`` follows ``commit_req`` by one
+cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
+
+.. list-table:: Fetch scheduler sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Doorbell entry RAM
+     - ``queues x 4`` of 30 bits, 1R1W
+   * - Doorbell cell-count RAM
+     - ``queues x 4`` of 7 bits, 1R1W
+   * - Outstanding-fetch queue
+     - 256 fetches, 1R1W RAM with a 3-entry output buffer
+   * - Fetch command FIFO
+     - 4 entries
+   * - Per-queue flops
+     - count, head slot, head cells, head valid, over-cap, claimant
+   * - Decision latency
+     - doorbell handshake to the earliest decision 3 cycles, decision to
+       ``m_fetch_valid`` 2 cycles
+
+TX accounts
+~~~~~~~~~~~
+
+``hum_tx_acct`` keeps the cells reserved per function, per queue (which is the
+class cap account of a function), per (port, class) and in the pool, all in
+flops. Its three inputs (reservation, read-side release and ingress drop) are
+registered, and each account array is then written at up to three entries
+with the net change of every operation that hits that entry. A reservation is
+therefore visible one cycle after the cycle it was issued in, and the fetch
+scheduler adds that cycle's issue itself. Releases are not forwarded, which
+only delays the room they free by two cycles.
+
+TX ingress
+~~~~~~~~~~
+
+TX ingress takes the next outstanding fetch with the first beat of each frame
+and checks the beats against it with ``hum_frame_check``, the beat checks it
+shares with RX ingress. Beats pass a 4-entry skid FIFO and are written one
+cell each while they fall within the reservation. At a good end the frame is
+enqueued with ``copies`` of 1. At a bad end the written chain goes to the
+reclaim walker, the unwritten cells go back to the cell buffer, and the drop
+is reported to the accounts, the token unit and the error count.
+
+Transmit contracts
+~~~~~~~~~~~~~~~~~~
+
+``ofs`` (handshake, ``tx_fetch_t``)
+  From the fetch scheduler to TX ingress, one per fetch in fetch order. TX
+  ingress takes one with the first beat of each frame.
+
+``fetched`` (pulse, ``tx_fetch_t``)
+  From the fetch scheduler to the token unit, one per fetch, in the cycle the
+  record is pushed towards ``m_fetch``. The token unit adds its length to the
+  function's unsent bytes.
+
+``fetch_ok[f]`` (fetch scheduler input, level)
+  From the token unit, sampled in the cycle of the decision. The ``fetched``
+  pulse comes one cycle after its decision, so when ``fetch_ok`` falls in the
+  cycle after the pulse that makes the balance negative, at most one more
+  fetch of the function is decided.
+
+``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
+  One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
+  ``cb_avail`` must show a reservation from the next cycle, as the cell buffer
+  does.
+
+``rel`` (pulse, ``acct_copy_t``)
+  From the read engine, a frame's cells released after its last cell has been
+  read out, with the function, class and port of its fetch.
+
+``drop`` (pulse, ``acct_copy_t``) and ``tok_drop`` (pulse, function and length)
+  From TX ingress at the end of a dropped frame, with the fetched cell count.
+
+``freed[k]`` (pulse, function)
+  From the TX accounts to the fetch scheduler, in the cycle a release or drop
+  is written into the accounts, so over-cap flags clear only once the room is
+  visible.
+
+``func_enable[f]``, ``func_stop[f]`` (fetch scheduler inputs, level)
+  ``FUNC.ENABLE`` and the FLR stop of the function. ``db_pending[f]`` tells
+  the FLR unit that the function still holds doorbells.
+
+``enq`` (handshake, ``qm_enq_t``)
+  From TX ingress to the TX queue manager, with ``head``, ``len``, ``port``
+  and ``copies = 1``. The pool, headroom and ECN fields are zero.
+Transmit port scheduler
+-----------------------
+
+``hum_tx_port_sched`` is instantiated once per port with the port number on
+``port_id``. It issues ``qm_grant_t`` grants to the TX queue manager output of
+its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``, ``cfg_shadow``
+     - in
+     - Active and shadow ``tx_cfg_t``. Port binding, weights and strict flags
+       are read.
+   * - ``commit_req``, ``commit_ack``, ``cfg_commit``
+     - in, out, in
+     - Commit handshake of the registers.
+   * - ``init_done``
+     - out
+     - The charge table is filled and the per-queue RAMs are cleared.
+   * - ``q_nonempty``
+     - in
+     - Non-empty flags of every TX queue.
+   * - ``func_on``
+     - in
+     - Function enabled and not stopped.
+   * - ``send_ok``, ``send_full``
+     - in
+     - From ``hum_tx_tokens``: tokens not negative, and tokens for a whole
+       quantum.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tags are raised to virtual time.
+   * - ``pause_rx``
+     - in
+     - Received pause of the port's classes.
+   * - ``grant``, ``done``
+     - out, in
+     - Grant handshake and done pulse of the port's queue manager output.
+
+Decisions run in three stages that overlap:
+
+* **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
+  strict class, or runs the class selector (``sel_cfg_tx_class``) over the
+  weighted classes. A lone weighted class, or one at class virtual time with
+  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
+  class search can start at once. Up to two picks wait in a FIFO. A pick whose
+  function search finds no live queue keeps its charge, which only a class that
+  stopped being backlogged can meet.
+* **Function search.** The keys of the picked class (``T - V`` plus a quarter
+  of the tag range, so that tags a little behind ``V`` keep their order) are
+  registered, and the function selector (``sel_cfg_tx_func``) runs over the
+  backlogged queues of the class. A queue at ``V`` with none behind it is taken
+  without a search. The winner is checked against the live flags. A winner
+  whose grant is still in flight, or whose old tag was in the keys because it
+  was being written, sends the search back to its keys once its done has come
+  or its tag is written. Queues that lost eligibility are retried a few times
+  before the pick is dropped.
+* **Write.** The winner's charge, residue and byte credit are read from RAM,
+  its new tag, residue and the class's virtual time are written, and the grant
+  goes to a two-entry FIFO, which keeps the queue manager's ready off the
+  write path. The queue is marked busy until its done, so up to six grants
+  (four at the queue manager and two in the FIFO) are outstanding.
+
+Tags are flops (``queues x tag_w``), because the keys of a whole class are read
+at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
+written by a done (registered first) or by a decision that issues no grant,
+which waits in a hold register for a cycle without a done. The credit read is
+forwarded from a write of the same cycle and from the hold register. A residue
+is written only by the write stage, and the search never picks the queue being
+written, so its read and write cannot meet. The sweep raises one class column
+of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
+eligible, and any tag more than a quarter of the range behind, so tags never
+wrap.
+
+The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
+banks of ``functions`` entries, and the class charges in flops. The divider
+``hum_tx_port_sched_div`` takes 17 cycles per entry. After reset it fills the
+active bank from the active weights. A commit request fills the other bank from
+``cfg_shadow``, ``commit_ack`` rises when it is done, and the banks swap at
+``cfg_commit``. A decision whose stored divisor differs from its active weight
+is dropped and the active bank is divided again. A residue not below its
+divisor is taken as zero, which costs at most one unit.
+
+In the unit testbench, 64-byte frames arriving at the port's line rate
+(0.4134 frames per cycle) over all 136 queues of the small build are sent at
+the line rate over the second half of a 100,000-cycle run, with 0.108
+decisions per cycle and 3.8 frames per decision. The queued frames level off
+at 348 (2.6 per queue), and the port never idles with frames queued. The same
+test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
+frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
+Its queued frames still grow at the end of the run (2,566), the port idles 941
+cycles of the second half with frames queued, and the test fails.
+
+Token bucket unit
+-----------------
+
+``hum_tx_tokens`` is one unit for the block. It keeps per function a signed
+token count (``TOKEN_W``) and the unsent bytes in flops, because every
+function's flags are outputs in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``func_rate``, ``func_burst`` and ``token_period``.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tokens are held at zero.
+   * - ``deq``
+     - in
+     - Pulse with ``qm_deq_t`` of the TX queue manager. Debits the frame unless
+       ``discard`` is set, and removes it from the unsent bytes.
+   * - ``fetch``, ``drop``
+     - in
+     - Pulses with ``tx_fetch_t``: a fetch issued, and a fetched frame dropped
+       by TX ingress.
+   * - ``send_ok``, ``send_full``, ``fetch_ok``
+     - out
+     - Registered flags per function: tokens not negative, tokens at least
+       2,048, and tokens not below the unsent bytes. All are high for a
+       function with rate zero.
+
+The events are registered, and the refill sweep visits one function per cycle
+once per period. Up to four events (refill, dequeue, fetch and drop) can meet
+on one function in a cycle. Each event's function gets its new counts from all
+of them, refill before debit, and the debit saturates at the most negative
+count. Both flags follow the counts one cycle later.
 Queue manager
 -------------
 

@@ -159,6 +159,15 @@ package hum_pkg;
     };
   endfunction
 
+  // The read engine and the output adapters serve one output per host. On TX they
+  // serve one per port, so they see the build with the ports in place of the hosts.
+  function automatic hum_cfg_t cfg_tx_view(input hum_cfg_t cfg);
+    hum_cfg_t view;
+    view = cfg;
+    view.hosts = cfg.ports;
+    return view;
+  endfunction
+
   // TX port schedulers: functions inside the chosen class, then the classes of ETS
   function automatic sel_cfg_t sel_cfg_tx_func(input hum_cfg_t cfg);
     return '{n: cfg.functions, key_w: cfg.tag_w, slices_per_stage: 3};
@@ -212,6 +221,16 @@ package hum_pkg;
     logic [NCELL_W-1:0] written;  // cells written
     logic               drop;  // error, tkeep fault, overrun or underrun
   } rx_eop_t;
+
+  // Replication entry as written at acceptance
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+    logic [NCELL_W-1:0] ncells;
+    logic [COPY_W-1:0]  copies;
+    logic               lossless;
+  } rx_rep_rec_t;
 
   // QUEUE MANAGER
   typedef struct packed {
@@ -270,12 +289,15 @@ package hum_pkg;
     logic              last;
   } cb_rd_rsp_t;
 
-  // End of one copy of a replicated frame. The copy that completes the count frees
-  // the chain through the reclaim walker.
+  // Ends of copies of a replicated frame. The end that completes the count frees
+  // the chain through the reclaim walker. Admission reports the copies it refused
+  // in one end, so count can be more than one.
   typedef struct packed {
     logic [CELL_W-1:0]  head;
     logic [NCELL_W-1:0] ncells;
     logic [COPY_W-1:0]  copies;
+    logic [COPY_W-1:0]  count;
+    logic               hr;  // the frame holds a port headroom charge
   } cb_copy_t;
 
   typedef struct packed {
