@@ -24,6 +24,8 @@ module hum_qm_grant_engine
     input  logic                    withdraw,
     input  logic   [QM.classes-1:0] pause,
     input  logic   [     FUNCS-1:0] func_stop,
+    input  logic                    yield_valid,  // a flush waits for this queue
+    input  logic   [     QID_W-1:0] yield_qid,
 
     // Queues held, for the exclusion of other holders
     output logic [SLOTS-1:0]            hold_valid,
@@ -424,11 +426,13 @@ module hum_qm_grant_engine
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
       // Stops act from the cycle after the input, on every held grant of the
-      // function or class.
+      // function, class or flushed queue.
       logic [FUNC_IDX_W-1:0] func;
+      logic                  flushed;
       func = FUNC_IDX_W'(qid[k] >> CLASS_SHIFT);
-      stop[k] <= func_stop[func] || pause[CLASS_SHIFT'(qid[k])];
-      stop_reason[k] <= func_stop[func] ? GRANT_ABORT : GRANT_PAUSED;
+      flushed = yield_valid && (yield_qid == qid[k]);
+      stop[k] <= func_stop[func] || flushed || pause[CLASS_SHIFT'(qid[k])];
+      stop_reason[k] <= (func_stop[func] || flushed) ? GRANT_ABORT : GRANT_PAUSED;
 
       if (e1_hit[k]) begin
         tail[k]   <= e1_dummy;

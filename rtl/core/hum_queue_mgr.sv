@@ -181,12 +181,15 @@ module hum_queue_mgr
   // QUEUE EXCLUSION
   // A queue is walked by one holder at a time, so a grant or flush of a queue that is
   // already held waits. Grants that meet on one queue in the same cycle go in output
-  // order, and a flush waits for any grant of its queue.
+  // order. A requested flush goes first: new grants of its queue wait, and the grants
+  // that hold it stop at their next frame boundary, so a stalled output never holds
+  // up a flush.
   always_comb begin
     flush_held = 1'b0;
     for (int unsigned o = 0; o < OUTPUTS; o++) begin
       logic held;
-      held = (flush_state != FLUSH_IDLE) && (flush_q == QID_W'(grant[o].qid));
+      held = ((flush_state != FLUSH_IDLE) && (flush_q == QID_W'(grant[o].qid)))
+          || (flush_valid && (QID_W'(flush_qid) == QID_W'(grant[o].qid)));
       for (int unsigned p = 0; p < OUTPUTS; p++) begin
         for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
           if (hold_valid[p][k] && (hold_qid[p][k] == QID_W'(grant[o].qid))) held = 1'b1;
@@ -194,7 +197,6 @@ module hum_queue_mgr
         end
         if ((p < o) && grant_valid[p] && (grant[p].qid == grant[o].qid)) held = 1'b1;
       end
-      if (grant_valid[o] && (QID_W'(grant[o].qid) == QID_W'(flush_qid))) flush_held = 1'b1;
       grant_held[o] = held;
     end
   end
@@ -219,6 +221,8 @@ module hum_queue_mgr
         .withdraw       (withdraw[o]),
         .pause          (pause[o]),
         .func_stop      (func_stop),
+        .yield_valid    (flush_valid && (flush_state == FLUSH_IDLE)),
+        .yield_qid      (QID_W'(flush_qid)),
         .hold_valid     (hold_valid[o]),
         .hold_qid       (hold_qid[o]),
         .start_req      (out_start_req[o]),

@@ -256,21 +256,26 @@ async def test_flush(dut):
     # every output streams here, so the flush must not take more than its share
     assert spent >= 12 * flushed, "flush took dequeue cycles that grants wanted"
 
-    # A flush of a queue that a stalled grant holds waits for the grant to end.
+    # A flush of a queue that a grant holds on a stalled output stops the grant at
+    # its frame boundary and goes ahead while the output stays stalled.
     env.flush_exclude = None
     env.enq_src = None
     await env.drain()
     out = env.owner(q)
     await preload(env, [(q, 64)] * 12)
+    base_deq, base_commit = env.deq_idx[q], env.commit_idx[q]
     env.slot_hold[out] = True
     env.scheduler = directed_scheduler(env, [(env.cycle, out, q, 30000, 100)])
     await env.run(40)
+    assert env.deq_idx[q] - base_deq == env.egress, "the grant did not fill the output's slots"
     env.flush_queue.append(q)
     await env.run(40)
-    assert env.flush_active is None and env.flush_cur == q, "flush started on a walked queue"
+    assert len(env.flush_done_log) == 2, "a stalled output held up the flush"
+    end = env.done_log[-1]
+    assert end[2:4] == (q, env.egress) and end[5] == "ABORT", f"holding grant ended {end}"
+    assert env.commit_idx[q] - base_commit == 12, "the flush left PDs behind"
     env.slot_hold[out] = False
     await env.run(100)
-    assert len(env.flush_done_log) == 2
     env.scheduler = standard_scheduler(env)
     await env.drain()
     assert env.stats["discard"] >= 40
