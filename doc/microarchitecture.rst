@@ -299,6 +299,14 @@ address.
   queue in drop mode that holds frames. One flush is outstanding at a time,
   and the next is requested after its done.
 
+  In the queue manager a requested flush goes ahead of grants. While
+  ``flush_valid`` names a queue, no new grant of it is taken, and every held
+  grant of it stops from the next cycle at its frame boundary with
+  ``GRANT_ABORT``, whether or not its output has a free slot. The flush starts
+  once no grant holds the queue, takes every PD the queue holds at its start
+  and those enqueued until it reaches the tail, and sends them to the release
+  path with ``discard``. A frame already committed to an output is sent whole.
+
 ``wd_drop[q]`` (level, to admission)
   Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
 
@@ -681,8 +689,9 @@ end in that cycle.
   its first frame, works on them.
 * A PD that fails the PCIe check is not committed. Its length is kept, and the
   PD is read again once the credit covers it.
-* ``pause`` and ``func_stop`` are sampled into a per-slot stop flag every
-  cycle, so they act from the cycle after they are seen.
+* ``pause``, ``func_stop`` and a waiting flush of the slot's queue are
+  sampled into a per-slot stop flag every cycle, so they act from the cycle
+  after they are seen.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.
