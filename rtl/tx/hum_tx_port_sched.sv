@@ -49,7 +49,7 @@ module hum_tx_port_sched
   localparam int unsigned CHARGE_W = QUO_W + 2 * WEIGHT_W;  // quotient, remainder, divisor
   localparam int unsigned CHARGE_DEPTH = 2 * NF;  // two banks of functions
   localparam int unsigned CHARGE_AW = $clog2(CHARGE_DEPTH);
-  localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
+  localparam int unsigned GRANT_DEPTH = 8;  // grants the queue manager holds per output
   localparam sel_cfg_t SEL_FUNC = sel_cfg_tx_func(CFG);
   localparam logic [TAG_W-1:0] KEY_BASE = TAG_W'(1) << (TAG_W - 2);  // key of a tag at virtual time
 
