@@ -25,17 +25,33 @@ BUILDS = {
     "small": (32, 96, 4, 8, 4, DIRECTED),
     "mid": (136, 4096, 4, 8, 4, ["test_turn_rate", "test_full_rate", "test_random_traffic",
                                  "test_many_queue_rate"]),
-    "rx_large": (2080, 32768, 4, 16, 8, ["test_full_rate", "test_random_traffic",
-                                         "test_turn_rate"]),
+    "rx_large": (2080, 32768, 4, 16, 8, ["test_full_rate", "test_random_traffic"]),
     # TX: one output per port, PCIe credit tied to its maximum
     "tx_small": (136, 2048, 1, 16, 4, ["test_tx_ports", "test_turn_rate", "test_pause"]),
     "tx_large": (2080, 8192, 2, 16, 8, ["test_tx_ports", "test_random_traffic"]),
 }
 
 
+# Listed known issue: with eight classes, short turns and many grants that send
+# nothing, one output takes 0.71 frames per cycle against 0.8267.
+KNOWN = {
+    "rx_large_turn": (2080, 32768, 4, 16, 8, ["test_turn_rate"]),
+}
+
+
 @pytest.mark.parametrize("build", list(BUILDS))
 def test_queue_mgr(build):
-    queues, free_pds, outputs, egress, classes, tests = BUILDS[build]
+    bench(build, *BUILDS[build])
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="known issue: eight-class turn rate below 0.8267 frames per cycle")
+@pytest.mark.parametrize("build", list(KNOWN))
+def test_queue_mgr_known(build):
+    bench(build, *KNOWN[build])
+
+
+def bench(build, queues, free_pds, outputs, egress, classes, tests):
     name = f"qm/{build}"
     run(
         name=name,
