@@ -57,3 +57,68 @@ def worst_ratio(sequence, weight, funcs, granule=GRANULE):
         spread = pair_spread(sequence, weight, f_i, f_j)
         worst = max(worst, spread / bound(weight[f_i], weight[f_j], granule))
     return worst
+
+
+def sure_backlog(deliveries, taken, funcs, slots, margin):
+    """Per function of FUNCS, whether it was surely backlogged when each delivery of one
+    host link was dequeued. DELIVERIES is the link's sequence of (end cycle, func, bytes,
+    fid), and TAKEN maps a fid to the cycle the ingress took its last beat. Delivery k was
+    dequeued no earlier than the end of delivery k - SLOTS, because the host's output holds
+    SLOTS frames. A function is therefore backlogged at k if one of its frames delivered
+    after k was taken more than MARGIN cycles before that end."""
+    count = len(deliveries)
+    later = {f: [None] * count for f in funcs}
+    best = {f: None for f in funcs}
+    for k in range(count - 1, -1, -1):
+        for f in funcs:
+            later[f][k] = best[f]
+        _, func, _, fid = deliveries[k]
+        if func in best:
+            when = taken[fid]
+            best[func] = when if best[func] is None else min(best[func], when)
+    out = {}
+    for f in funcs:
+        flags = []
+        for k in range(count):
+            first = later[f][k]
+            flags.append(k >= slots and first is not None
+                         and first + margin <= deliveries[k - slots][0])
+        out[f] = flags
+    return out
+
+
+def backlogged_windows(deliveries, flags, f_i, f_j):
+    """Runs of consecutive deliveries, as (first, last) indices, in which both functions
+    were surely backlogged."""
+    runs = []
+    start = None
+    for k in range(len(deliveries)):
+        both = flags[f_i][k] and flags[f_j][k]
+        if both and start is None:
+            start = k
+        elif not both and start is not None:
+            runs.append((start, k - 1))
+            start = None
+    if start is not None:
+        runs.append((start, len(deliveries) - 1))
+    return runs
+
+
+def window_check(deliveries, flags, weight, funcs, granule=GRANULE):
+    """Every pair of FUNCS over every window in which both were backlogged. Returns the
+    violations as (f_i, f_j, spread, bound, first index), the worst spread over bound, and
+    the number of deliveries checked per pair."""
+    bad = []
+    worst = Fraction(0)
+    checked = {}
+    for f_i, f_j in combinations(sorted(funcs), 2):
+        limit = bound(weight[f_i], weight[f_j], granule)
+        checked[(f_i, f_j)] = 0
+        for first, last in backlogged_windows(deliveries, flags, f_i, f_j):
+            part = [(f, n) for _, f, n, _ in deliveries[first:last + 1]]
+            checked[(f_i, f_j)] += len(part)
+            spread = pair_spread(part, weight, f_i, f_j)
+            worst = max(worst, spread / limit)
+            if spread > limit:
+                bad.append((f_i, f_j, spread, limit, first))
+    return bad, worst, checked

@@ -1,9 +1,11 @@
 """Top-level testbench: MAC source, host sinks, DMA credit model, APB and checks."""
 
 import logging
+import math
 import random
 import sys
 from collections import deque
+from fractions import Fraction
 from pathlib import Path
 
 import cocotb
@@ -27,6 +29,21 @@ INIT_LIMIT = 4096  # cycles, the specification's hang limit for the initializati
 CLOCK_NS = 10
 CREDIT_CHUNK = 255  # largest count of one credit pulse
 COUNT_MAX = 65535  # descriptor and PCIe credit counts saturate here
+
+CLOCK_MHZ = 360
+PORT_GBPS = 100
+WIRE_OVERHEAD = 20  # preamble and inter-frame gap, bytes
+PFC_RESPONSE = 540  # cycles, 1.5 us at 360 MHz
+
+
+def wire_cycles(length, gbps=PORT_GBPS):
+    """Cycles one frame of LENGTH bytes takes on a network wire of GBPS."""
+    return Fraction((length + WIRE_OVERHEAD) * 8 * CLOCK_MHZ, 1000) / Fraction(gbps)
+
+
+def line_rate(length, ports, gbps=PORT_GBPS):
+    """Frames per cycle that PORTS wires carry back to back."""
+    return ports / wire_cycles(length, gbps)
 
 
 class TestFailure(AssertionError):
@@ -601,3 +618,258 @@ class Tb:
     def check_model_idle(self):
         if not self.model.idle():
             raise TestFailure("model accounts not empty after drain, so a copy was never released")
+
+
+# LINK PARTNER
+class LinkPartner:
+    """The far end of one network port. It sends frames back to back at wire rate, the
+    oldest first among the classes it may send. Once xoff_req of a class has been high for
+    RESPONSE cycles it starts no frame of that class until xoff_req falls, and a frame
+    already started is finished. With honor=False it ignores PFC. SOURCE, if given, is an
+    iterator that keeps the partner backlogged, so it sends for as long as it is allowed."""
+
+    def __init__(self, port, classes, gbps=PORT_GBPS, response=PFC_RESPONSE, start=0,
+                 honor=True, source=None, depth=64):
+        self.port = port
+        self.gbps = gbps
+        self.response = response
+        self.honor = honor
+        self.source = source
+        self.depth = depth
+        self.queues = [deque() for _ in range(classes)]
+        self.xoff_since = [None] * classes
+        self.next_start = Fraction(start)
+        self.seq = 0
+        self.sent = 0
+        self.sent_class = [0] * classes
+        self.xoff_events = [0] * classes
+        self.xoff_cycles = [0] * classes
+        self.idle_cycles = 0
+
+    def offer(self, frame):
+        self.queues[frame.tclass].append((self.seq, frame))
+        self.seq += 1
+
+    def pending(self):
+        return sum(len(q) for q in self.queues)
+
+    def _fill(self):
+        while self.source is not None and self.pending() < self.depth:
+            frame = next(self.source, None)
+            if frame is None:
+                self.source = None
+                break
+            self.offer(frame)
+
+    def sees(self, now, xoff_bits):
+        for c, since in enumerate(self.xoff_since):
+            if (xoff_bits >> c) & 1:
+                self.xoff_cycles[c] += 1
+                if since is None:
+                    self.xoff_since[c] = now
+                    self.xoff_events[c] += 1
+            else:
+                self.xoff_since[c] = None
+
+    def paused(self, c, t):
+        since = self.xoff_since[c]
+        return self.honor and since is not None and t >= since + self.response
+
+    def step(self, now):
+        """Frames whose last byte has arrived by the end of cycle NOW's wire time, as
+        (arrival cycle, frame)."""
+        out = []
+        while self.next_start <= now:
+            self._fill()
+            best = None
+            for c, q in enumerate(self.queues):
+                if q and not self.paused(c, self.next_start):
+                    if best is None or q[0][0] < best[0][0]:
+                        best = q
+            if best is None:
+                self.next_start = Fraction(now + 1)
+                self.idle_cycles += 1
+                break
+            _, frame = best.popleft()
+            end = self.next_start + wire_cycles(frame.length, self.gbps)
+            self.next_start = end
+            self.sent += 1
+            self.sent_class[frame.tclass] += 1
+            out.append((math.ceil(end), frame))
+        return out
+
+    def done(self):
+        self._fill()
+        return not self.pending() and self.source is None
+
+
+# WIRE MAC
+class WireMac:
+    """The MAC between the link partners and the ingress stream. Frames arrive from the
+    partners at wire timing into a FIFO per port, and the MAC offers the oldest frame
+    waiting to the ingress, one beat per cycle. With FIFO_BYTES a frame arriving at a full
+    FIFO is lost and counted, as at a port that cannot stop its wire. Frames can also be
+    handed in directly with arrive(). For every frame the MAC records its arrival and the
+    cycle its first beat was accepted, and it tracks an ingress that is always ready, so
+    that the lag the design adds can be measured."""
+
+    def __init__(self, tb, fifo_bytes=None, partners=None):
+        self.tb = tb
+        self.fifo_bytes = fifo_bytes
+        ports = tb.b.ports
+        self.partners = partners or []
+        self.fifos = [deque() for _ in range(ports)]
+        self.level = [0] * ports
+        self.lost = [[] for _ in range(ports)]
+        self.arrived = [0] * ports
+        self.now = tb.cycle
+        self.wait_cycles = 0
+        self.longest_wait = 0
+        self.xoff_seen = 0
+        self.busy = False
+        self.accepted = {}  # fid -> (arrival, first beat accepted, last beat accepted)
+        self.ideal_free = 0  # first cycle an always-ready ingress is free
+        self.ideal_start = {}  # fid -> cycle an always-ready ingress takes the first beat
+        self.worst_lag = 0  # cycles behind the always-ready ingress
+        self.frames_done = 0
+        self.done_host = [0] * tb.b.hosts  # copies whose frame was taken whole
+        self.first_accept = None
+        self.last_accept = None
+        self.arrival_order = []
+        self.current = None
+
+    def arrive(self, frame, when=None):
+        when = self.now if when is None else when
+        p = frame.port
+        self.arrived[p] += 1
+        if self.fifo_bytes is not None and self.level[p] + frame.length > self.fifo_bytes:
+            self.lost[p].append(frame)
+            return
+        beats = self.tb.b.cells(frame.length)
+        start = max(when, self.ideal_free)
+        self.ideal_free = start + beats
+        self.ideal_start[frame.fid] = start + 1  # a beat driven after edge t is taken at t + 1
+        self.fifos[p].append((when, frame))
+        self.level[p] += frame.length
+
+    def idle(self):
+        return (not self.busy and not any(self.fifos)
+                and all(partner.done() for partner in self.partners))
+
+    def queued(self):
+        return sum(len(fifo) for fifo in self.fifos)
+
+    def _next(self):
+        best = None
+        for fifo in self.fifos:
+            if fifo and fifo[0][0] <= self.now and (best is None or fifo[0][0] < best[0][0]):
+                best = fifo
+        return best.popleft() if best else None
+
+    async def run(self):
+        tb = self.tb
+        dut = tb.dut
+        b = tb.b
+        beats = []
+        index = 0
+        frame = None
+        arrival = 0
+        stretch = 0
+        while True:
+            await RisingEdge(dut.clk)
+            self.now += 1
+            xoff = int(dut.xoff_req.value)
+            self.xoff_seen |= xoff
+            for partner in self.partners:
+                partner.sees(self.now, xoff >> (partner.port * 8))
+                for when, fr in partner.step(self.now):
+                    self.arrive(fr, when)
+            if frame is not None:
+                if int(dut.s_rx_tready.value):
+                    if index == 0:
+                        first = self.now
+                        lag = self.now - self.ideal_start[frame.fid]
+                        self.worst_lag = max(self.worst_lag, lag)
+                        if self.first_accept is None:
+                            self.first_accept = self.now
+                        self.last_accept = self.now
+                    self.level[frame.port] -= min(128, frame.length - 128 * index)
+                    index += 1
+                    stretch = 0
+                    if index == len(beats):
+                        self.accepted[frame.fid] = (arrival, first, self.now)
+                        self.frames_done += 1
+                        for f in frame.funcs():
+                            if f < b.functions:
+                                self.done_host[b.host_of(f)] += 1
+                        frame = None
+                else:
+                    self.wait_cycles += 1
+                    stretch += 1
+                    self.longest_wait = max(self.longest_wait, stretch)
+            if frame is None:
+                item = self._next()
+                if item is not None:
+                    arrival, frame = item
+                    copies = tb.model.admit(frame)
+                    tb._sample(frame, copies)
+                    tb.frames[frame.fid] = (frame, copies)
+                    tb.sb.offer(frame, copies)
+                    beats = self._beats(frame)
+                    index = 0
+            self.busy = frame is not None
+            self.current = frame
+            if frame is None:
+                dut.s_rx_tvalid.value = 0
+                continue
+            data, keep, lastbeat = beats[index]
+            dut.s_rx_tdata.value = data
+            dut.s_rx_tkeep.value = keep
+            dut.s_rx_tlast.value = lastbeat
+            dut.s_rx_tuser.value = tb.sideband(frame)
+            dut.s_rx_tvalid.value = 1
+
+    @staticmethod
+    def _beats(frame):
+        out = []
+        data = frame.data
+        for k in range(0, len(data), 128):
+            chunk = data[k:k + 128]
+            out.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1,
+                        int(k + 128 >= len(data))))
+        return out
+
+
+# HELD BUFFER
+class HeldProbe:
+    """Copies taken whole by the ingress less copies delivered, per host, averaged over
+    windows of WINDOW cycles."""
+
+    def __init__(self, tb, mac, window=512):
+        self.tb = tb
+        self.mac = mac
+        self.window = window
+        self.samples = []  # (cycle at the window end, [mean held per host])
+
+    async def run(self):
+        tb = self.tb
+        hosts = tb.b.hosts
+        sums = [0] * hosts
+        count = 0
+        while True:
+            await RisingEdge(tb.dut.clk)
+            count += 1
+            for h in range(hosts):
+                sums[h] += self.mac.done_host[h] - tb.sb.per_host[h]
+            if count == self.window:
+                self.samples.append((tb.cycle, [Fraction(s, count) for s in sums]))
+                sums = [0] * hosts
+                count = 0
+
+    def at(self, cycle):
+        """Mean held copies per host over the last window that ends by CYCLE."""
+        best = None
+        for when, held in self.samples:
+            if when <= cycle:
+                best = held
+        return best

@@ -31,6 +31,7 @@ class RxScoreboard:
         self.delivered = []  # (cycle, host, func, class, length, fid, ecn)
         self.per_func_bytes = [0] * build.functions
         self.per_func_frames = [0] * build.functions
+        self.per_host = [0] * build.hosts
         self.errors = []
         self.seen = set()  # (fid, func)
         self.refused = {}  # (fid, func) -> model Copy
@@ -100,6 +101,7 @@ class RxScoreboard:
         self.delivered.append((cycle, host, func, tclass, len(data), fid, ecn))
         self.per_func_bytes[func] += len(data)
         self.per_func_frames[func] += 1
+        self.per_host[host] += 1
         if cp.admitted:
             self.model.release(cp)
         return entry

@@ -17,6 +17,7 @@ from model import HostWfq, fairness  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import Tb, TestFailure  # noqa: E402
+from hum_rate import INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems, start_mac, wire_run  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "small")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif2" / "coverage"
@@ -623,35 +624,29 @@ async def review_fixed_quantum(dut):
 
 
 # EGRESS FIFO LINE RATE PER HOST
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def review_egress_fifo(dut):
-    """64-byte frames of every port at line rate, all to the functions of one host at a
-    time. The host link must carry them at that rate."""
+    """64-byte frames of both ports at line rate, 20,000 to the queues of one host at a time.
+    The ingress must keep up with the wire, and the host must deliver at the line rate with
+    its held buffer levelling off."""
     tb = Tb(dut, BUILD, seed=107)
     b = tb.b
-    rate = Fraction(PORT_GBPS * 1000, (64 + WIRE_OVERHEAD) * 8 * CLOCK_MHZ) * b.ports
     await tb.start()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    start_mac(tb)
     short = []
     for host in range(b.hosts):
-        funcs = b.funcs_of(host)
-        frames = [tb.make_frame([tb.rng.choice(funcs)], tb.rng.randrange(b.classes), 64)
-                  for _ in range(800)]
-        done = len(tb.sb.delivered)
-        fpc, _ = await line_rate(tb, frames, float(rate))
-        await drain(tb, 40000)
-        times = [cyc for cyc, h, *_ in tb.sb.delivered[done:] if h == host]
-        out = Fraction(len(times), times[-1] - times[0] + 1)
-        tb.log.info("host %d: %.3f frames per cycle offered, %.3f accepted, %.3f delivered",
-                    host, float(rate), float(fpc), float(out))
-        expect(len(times) == len(frames), f"host {host}: {len(times)} of {len(frames)} delivered")
-        expect(fpc >= rate * Fraction(99, 100),
-               f"host {host}: accepted at {float(fpc):.3f} frames per cycle, line rate "
-               f"{float(rate):.3f}")
-        if out < rate * Fraction(99, 100):
-            short.append(f"host {host}: delivered at {float(out):.3f} frames per cycle, line "
-                         f"rate {float(rate):.3f}")
+        queues = [(f, c) for f in b.funcs_of(host) for c in range(b.classes)]
+        run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, lambda: tb.rng.choice(queues))
+        tb.log.info("host %d: %s", host, run.text())
+        expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+        expect(run.worst_lag <= INGRESS_LAG,
+               f"host {host}: the ingress fell {run.worst_lag} cycles behind the wire")
+        if run.delivered < RATE_64:
+            short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
+                         f"over the second half, line rate {float(RATE_64)}")
+        short += level_problems(tb, run)
     await finish(tb, 20000, "review_egress_fifo")
     if short:
         raise KnownIssue("; ".join(short))

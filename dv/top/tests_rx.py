@@ -16,6 +16,7 @@ from model import RxAdmission, RxConfig, fairness  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import Tb, TestFailure  # noqa: E402
+from hum_rate import BEATS_129, INGRESS_LAG, RATE_64, start_mac, wire_run  # noqa: E402
 from hum_scoreboard import RxScoreboard  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "large")
@@ -96,18 +97,39 @@ async def throughput(dut, seed, count, size, rate, label):
     return tb, fpc, bpc
 
 
+async def wire_throughput(dut, seed, count, length):
+    """COUNT frames of LENGTH bytes from both ports at wire rate over every queue."""
+    tb = Tb(dut, BUILD, seed=seed)
+    await tb.start()
+    b = tb.b
+    tb.open_credits(range(b.functions), desc=255, pcie=2048)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 100, "credit pulses to go out")
+    start_mac(tb, probe=False)
+
+    def pick():
+        return tb.rng.randrange(b.functions), tb.rng.randrange(b.classes)
+
+    run = await wire_run(tb, list(range(b.hosts)), count, length, pick)
+    tb.log.info("%d-byte frames: %s", length, run.text())
+    await finish(tb, 20000)
+    drops = sum(tb.model.totals()[k] for k in ("drop_lossy", "drop_lossless"))
+    expect(drops == 0, f"model refused {drops} copies, so the test setup is wrong")
+    expect(run.worst_lag <= INGRESS_LAG,
+           f"{length}-byte frames: the ingress fell {run.worst_lag} cycles behind the wire")
+    return run
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def throughput_64(dut):
-    tb, fpc, bpc = await throughput(dut, 11, 3000, 64, 0.83, "64-byte")
-    expect(fpc >= Fraction(83, 100) * Fraction(99, 100),
-           f"64-byte frames accepted at {float(fpc):.3f} per cycle, target 0.83")
+    run = await wire_throughput(dut, 11, 3000, 64)
+    expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} frames per cycle")
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def throughput_129(dut):
-    tb, fpc, bpc = await throughput(dut, 12, 1500, 129, 0.932, "129-byte")
-    expect(bpc >= Fraction(932, 1000) * Fraction(99, 100),
-           f"129-byte frames accepted at {float(bpc):.3f} beats per cycle, target 0.932")
+    run = await wire_throughput(dut, 12, 1500, 129)
+    expect(run.offered * 2 >= BEATS_129,
+           f"setup: offered {float(run.offered * 2):.4f} beats per cycle")
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
