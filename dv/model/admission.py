@@ -108,6 +108,7 @@ class Copy:
     reason: str = ""  # why a copy was dropped
     lossless: bool = False
     state: str = ""  # accounts seen by the decision
+    reserved_pd: bool = False  # holds a PD of the headroom reserve
 
 
 class RxAdmission:
@@ -129,8 +130,9 @@ class RxAdmission:
         self.shared_total = 0
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
+        self.reserve_used = [[0] * b.classes for _ in range(b.ports)]  # reserved PDs held
         self.stats = {k: [0] * b.functions for k in
-                      ("admit", "bytes", "drop_lossy", "drop_lossless", "mark")}
+                      ("admit", "bytes", "drop_lossy", "drop_lossless", "mark", "wdog_drop")}
 
     # DECISION
     def _pool(self, f, c, p, n, frame_hr):
@@ -169,11 +171,13 @@ class RxAdmission:
             copies.append(cp)
             q = b.queue(f, c)
             if not cfg.enable[f] or f in cfg.flr or q in cfg.wdog_drop:
-                cp.reason = "disabled"
+                cp.reason = "watchdog" if q in cfg.wdog_drop else "disabled"
                 self.stats["drop_lossy"][f] += 1
+                if q in cfg.wdog_drop:
+                    self.stats["wdog_drop"][f] += 1
                 continue
             need_cells = n if record[2] == 0 else 0
-            if self.free_pds < 1 or self.free_cells < need_cells:
+            if self.free_cells < need_cells:
                 cp.reason = "resources"
                 self._count_drop(cp)
                 continue
@@ -185,6 +189,17 @@ class RxAdmission:
                 cp.reason = "limit"
                 self._count_drop(cp)
                 continue
+            # A single-copy frame in HEADROOM may take a PD of its port and priority's
+            # reserve. Every other copy needs an unreserved PD, and a replicated copy waits
+            # for one instead of being refused, so only single-copy frames are refused here.
+            reserved = pool == HEADROOM and len(funcs) == 1 and self._reserve_left(p, c) > 0
+            if not reserved and len(funcs) == 1 and self.free_pds - self.reserve_total() < 1:
+                cp.reason = "resources"
+                self._count_drop(cp)
+                continue
+            if reserved:
+                cp.reserved_pd = True
+                self.reserve_used[p][c] += 1
             cp.pool = pool
             cp.admitted = True
             self._charge(cp, +1)
@@ -213,13 +228,25 @@ class RxAdmission:
             self.frames[frame.fid] = record
         return copies
 
+    def _reserve_left(self, p, c):
+        if not self.cfg.lossless[p][c]:
+            return 0
+        return max(0, self.cfg.headroom[p][c] - self.reserve_used[p][c])
+
+    def reserve_total(self):
+        """PDs kept back for single-copy headroom frames."""
+        return sum(self._reserve_left(p, c) for p in range(self.b.ports)
+                   for c in range(self.b.classes))
+
     def _count_drop(self, cp):
         key = "drop_lossless" if cp.lossless else "drop_lossy"
         self.stats[key][cp.func] += 1
 
-    def totals(self):
-        """Global event counts as the counter registers show them."""
-        return {k: sum(v) for k, v in self.stats.items() if k != "bytes"}
+    def totals(self, watchdog=False):
+        """Global event counts as the counter registers show them. CNT_WDOG_DROP is left
+        out unless WATCHDOG is set."""
+        skip = {"bytes"} if watchdog else {"bytes", "wdog_drop"}
+        return {k: sum(v) for k, v in self.stats.items() if k not in skip}
 
     def _charge(self, cp, sign):
         f = cp.func
@@ -242,6 +269,9 @@ class RxAdmission:
         assert cp.admitted, "release of a copy that was never admitted"
         self._charge(cp, -1)
         self.free_pds += 1
+        if cp.reserved_pd:
+            self.reserve_used[cp.port][cp.tclass] -= 1
+            cp.reserved_pd = False
         record = self.frames[cp.fid]
         record[0] -= 1
         if record[0] == 0:

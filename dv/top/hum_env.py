@@ -18,7 +18,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import Frame, RxAdmission, RxConfig, load  # noqa: E402
+from model import Copy, Frame, RxAdmission, RxConfig, load  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 from hum_regs import Regs, reset_config  # noqa: E402
@@ -34,6 +34,7 @@ CLOCK_MHZ = 360
 PORT_GBPS = 100
 WIRE_OVERHEAD = 20  # preamble and inter-frame gap, bytes
 PFC_RESPONSE = 540  # cycles, 1.5 us at 360 MHz
+XOFF_STRIDE = 8  # bits per port in the harness's xoff_req
 
 
 def wire_cycles(length, gbps=PORT_GBPS):
@@ -644,6 +645,7 @@ class LinkPartner:
         self.sent_class = [0] * classes
         self.xoff_events = [0] * classes
         self.xoff_cycles = [0] * classes
+        self.edges = []  # (cycle, class, level) of every xoff_req change seen
         self.idle_cycles = 0
 
     def offer(self, frame):
@@ -654,10 +656,14 @@ class LinkPartner:
         return sum(len(q) for q in self.queues)
 
     def _fill(self):
+        """Pull frames from the source. A source yields None while it has nothing to send
+        yet, and ends when it is done."""
         while self.source is not None and self.pending() < self.depth:
-            frame = next(self.source, None)
-            if frame is None:
+            frame = next(self.source, self)
+            if frame is self:
                 self.source = None
+                break
+            if frame is None:
                 break
             self.offer(frame)
 
@@ -668,8 +674,10 @@ class LinkPartner:
                 if since is None:
                     self.xoff_since[c] = now
                     self.xoff_events[c] += 1
-            else:
+                    self.edges.append((now, c, 1))
+            elif since is not None:
                 self.xoff_since[c] = None
+                self.edges.append((now, c, 0))
 
     def paused(self, c, t):
         since = self.xoff_since[c]
@@ -735,8 +743,11 @@ class WireMac:
         self.done_host = [0] * tb.b.hosts  # copies whose frame was taken whole
         self.first_accept = None
         self.last_accept = None
-        self.arrival_order = []
         self.current = None
+        self.crossings = []  # (fid, port, class, length) of frames the model put first in headroom
+        self.optional = None  # frames whose copies the model leaves to the design
+        self.xoff_now = 0
+        self.xoff_edges = []  # (cycle, port, class, level) of every xoff_req change
 
     def arrive(self, frame, when=None):
         when = self.now if when is None else when
@@ -780,8 +791,15 @@ class WireMac:
             self.now += 1
             xoff = int(dut.xoff_req.value)
             self.xoff_seen |= xoff
+            if xoff != self.xoff_now:
+                changed = xoff ^ self.xoff_now
+                for bit in range(changed.bit_length()):
+                    if (changed >> bit) & 1:
+                        self.xoff_edges.append((self.now, bit // XOFF_STRIDE, bit % XOFF_STRIDE,
+                                                (xoff >> bit) & 1))
+                self.xoff_now = xoff
             for partner in self.partners:
-                partner.sees(self.now, xoff >> (partner.port * 8))
+                partner.sees(self.now, xoff >> (partner.port * XOFF_STRIDE))
                 for when, fr in partner.step(self.now):
                     self.arrive(fr, when)
             if frame is not None:
@@ -811,10 +829,22 @@ class WireMac:
                 item = self._next()
                 if item is not None:
                     arrival, frame = item
-                    copies = tb.model.admit(frame)
-                    tb._sample(frame, copies)
-                    tb.frames[frame.fid] = (frame, copies)
-                    tb.sb.offer(frame, copies)
+                    if self.optional is not None and self.optional(frame):
+                        n = b.cells(frame.length)
+                        copies = [Copy(frame.fid, f, frame.tclass, frame.port, frame.length, n)
+                                  for f in frame.funcs()]
+                        tb.frames[frame.fid] = (frame, copies)
+                        tb.sb.offer(frame, copies, optional=True)
+                    else:
+                        p, c = frame.port, frame.tclass
+                        charged = p < b.ports and c < b.classes
+                        before = tb.model.port_hr[p][c] if charged else 0
+                        copies = tb.model.admit(frame)
+                        if charged and before == 0 and tb.model.port_hr[p][c] > 0:
+                            self.crossings.append((frame.fid, p, c, frame.length))
+                        tb._sample(frame, copies)
+                        tb.frames[frame.fid] = (frame, copies)
+                        tb.sb.offer(frame, copies)
                     beats = self._beats(frame)
                     index = 0
             self.busy = frame is not None

@@ -12,6 +12,7 @@ class Expect:
     copy: object  # model Copy
     data: bytes
     optional: bool  # may be dropped in a test whose drops the model cannot time
+    replicated: bool = False  # a copy of a frame with more than one copy
 
 
 class ScoreboardError(AssertionError):
@@ -35,16 +36,21 @@ class RxScoreboard:
         self.errors = []
         self.seen = set()  # (fid, func)
         self.refused = {}  # (fid, func) -> model Copy
+        self.loose_queues = set()  # queues whose copies may be dropped or flushed
+        self.dropped = []  # optional copies that never arrived
 
-    def offer(self, frame, copies):
-        """Record the model's decision for FRAME."""
+    def offer(self, frame, copies, optional=False):
+        """Record the model's decision for FRAME. OPTIONAL copies may be dropped."""
+        replicated = len(copies) > 1
         for cp in copies:
-            if not (cp.admitted or not self.exact):
+            q = self.b.queue(cp.func, cp.tclass)
+            loose = optional or not self.exact
+            if not (cp.admitted or loose):
                 self.refused[(frame.fid, cp.func)] = cp
                 continue
-            q = self.b.queue(cp.func, cp.tclass)
+            loose = loose or q in self.loose_queues
             self.expect.setdefault(q, deque()).append(
-                Expect(frame.fid, cp, frame.data, optional=not self.exact))
+                Expect(frame.fid, cp, frame.data, optional=loose, replicated=replicated))
 
     def fail(self, text):
         self.errors.append(text)
@@ -75,19 +81,30 @@ class RxScoreboard:
             self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) was not expected"
                       + self._why(fid, func))
             return None
-        skipped = []
-        while pending and pending[0].fid != fid:
-            skipped.append(pending.popleft())
-        if not pending:
+        index = next((k for k, e in enumerate(pending) if e.fid == fid), None)
+        if index is None:
             self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) not among the expected"
                       + self._why(fid, func))
             return None
+        # a single-copy frame may overtake copies of replicated frames sent before it
+        target = pending[index]
+        kept = []
+        skipped = []
+        for _ in range(index):
+            e = pending.popleft()
+            if e.replicated and not target.replicated:
+                kept.append(e)
+            else:
+                skipped.append(e)
+        entry = pending.popleft()
+        for e in reversed(kept):
+            pending.appendleft(e)
         required = [e.fid for e in skipped if not e.optional]
         if required:
             self.fail(f"queue ({func},{tclass}): frame {fid} overtook {required}")
         for e in skipped:
             self.log.debug("queue (%d,%d): frame %d dropped", func, tclass, e.fid)
-        entry = pending.popleft()
+            self._forget(e)
         cp = entry.copy
         if data != entry.data:
             diff = next((i for i in range(min(len(data), len(entry.data)))
@@ -105,6 +122,24 @@ class RxScoreboard:
         if cp.admitted:
             self.model.release(cp)
         return entry
+
+    def _forget(self, e):
+        """An optional copy that never arrived was refused or flushed by the design, so the
+        model gives back what it charged for it."""
+        if e.copy.admitted:
+            self.model.release(e.copy)
+            e.copy.admitted = False
+        self.dropped.append(e)
+
+    def forget_optional(self):
+        """Give up on every optional copy still expected. Returns how many there were."""
+        count = 0
+        for pending in self.expect.values():
+            for e in [e for e in pending if e.optional]:
+                pending.remove(e)
+                self._forget(e)
+                count += 1
+        return count
 
     def _why(self, fid, func):
         cp = self.refused.get((fid, func))

@@ -2,7 +2,6 @@
 
 import os
 import sys
-from collections import deque
 from fractions import Fraction
 from pathlib import Path
 
@@ -16,7 +15,7 @@ from model import HostWfq, fairness  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
-from hum_env import Tb, TestFailure  # noqa: E402
+from hum_env import LinkPartner, Tb, TestFailure, WireMac, wire_cycles  # noqa: E402
 from hum_rate import INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems, start_mac, wire_run  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "small")
@@ -24,10 +23,8 @@ COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif2" / "coverage"
 
 SPEC_HEADROOM = 416  # PC_HEADROOM reset value, cells
 ALPHA_MAX = 9
+REP_LOSSY = 8  # replication queue frames past which lossy replicated frames are dropped
 LINE_RATE_64 = Fraction(83, 100)  # 64-byte frames of both ports, per cycle
-CLOCK_MHZ = 360
-WIRE_OVERHEAD = 20  # preamble and inter-frame gap, bytes
-PORT_GBPS = 100
 
 
 class KnownIssue(AssertionError):
@@ -446,107 +443,6 @@ async def review_same_cycle_enqueue(dut):
     await finish(tb, 40000, "review_same_cycle_enqueue")
 
 
-# WIRE MAC
-class WireMac:
-    """Network ports that cannot stop their wire. Each port has a small FIFO in front of the
-    shared ingress stream, and a frame arriving at a full FIFO is lost and counted. Without
-    a FIFO size it is a plain source that builds each beat once, which is faster than the
-    AxiStreamSource for long runs."""
-
-    def __init__(self, tb, fifo_bytes):
-        self.tb = tb
-        self.fifo_bytes = fifo_bytes
-        ports = tb.b.ports
-        self.fifos = [deque() for _ in range(ports)]
-        self.level = [0] * ports
-        self.lost = [[] for _ in range(ports)]
-        self.arrived = [0] * ports
-        self.pointer = 0
-        self.wait_cycles = 0
-        self.longest_wait = 0
-        self.xoff_seen = 0
-        self.busy = False
-
-    def arrive(self, frame):
-        p = frame.port
-        self.arrived[p] += 1
-        if self.fifo_bytes is not None and self.level[p] + frame.length > self.fifo_bytes:
-            self.lost[p].append(frame)
-            return
-        self.fifos[p].append(frame)
-        self.level[p] += frame.length
-
-    def idle(self):
-        return not self.busy and not any(self.fifos)
-
-    def queued(self):
-        return sum(len(fifo) for fifo in self.fifos)
-
-    def _next(self):
-        ports = len(self.fifos)
-        for k in range(ports):
-            p = (self.pointer + k) % ports
-            if self.fifos[p]:
-                self.pointer = (p + 1) % ports
-                return self.fifos[p].popleft()
-        return None
-
-    async def run(self):
-        tb = self.tb
-        dut = tb.dut
-        beats = []
-        index = 0
-        frame = None
-        stretch = 0
-        while True:
-            await RisingEdge(dut.clk)
-            self.xoff_seen |= int(dut.xoff_req.value)
-            if frame is not None:
-                if int(dut.s_rx_tready.value):
-                    self.level[frame.port] -= min(128, frame.length - 128 * index)
-                    index += 1
-                    stretch = 0
-                    if index == len(beats):
-                        frame = None
-                else:
-                    self.wait_cycles += 1
-                    stretch += 1
-                    self.longest_wait = max(self.longest_wait, stretch)
-            if frame is None:
-                frame = self._next()
-                if frame is not None:
-                    copies = tb.model.admit(frame)
-                    tb._sample(frame, copies)
-                    tb.frames[frame.fid] = (frame, copies)
-                    tb.sb.offer(frame, copies)
-                    beats = self._beats(frame)
-                    index = 0
-            self.busy = frame is not None
-            if frame is None:
-                dut.s_rx_tvalid.value = 0
-                continue
-            data, keep, lastbeat = beats[index]
-            dut.s_rx_tdata.value = data
-            dut.s_rx_tkeep.value = keep
-            dut.s_rx_tlast.value = lastbeat
-            dut.s_rx_tuser.value = tb.sideband(frame)
-            dut.s_rx_tvalid.value = 1
-
-    @staticmethod
-    def _beats(frame):
-        out = []
-        data = frame.data
-        for k in range(0, len(data), 128):
-            chunk = data[k:k + 128]
-            out.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1,
-                        int(k + 128 >= len(data))))
-        return out
-
-
-def wire_cycles(length, gbps):
-    return Fraction((length + WIRE_OVERHEAD) * 8 * CLOCK_MHZ, 1000) / Fraction(gbps)
-
-
 # EXACT FIXED CHARGE OVER A LONG RUN
 def model_spread(b, host, weights, lengths, decisions):
     """Largest pair spread of the reference scheduler, both functions always backlogged."""
@@ -684,63 +580,75 @@ async def review_byte_credit(dut):
     check_fair(tb, seq, {a: 1, c: 1}, {a: 100, c: 100}, "after single frames")
 
 
-# BROADCAST AGAINST A MAC THAT CANNOT STOP THE WIRE
-@cocotb.test(timeout_time=3000, timeout_unit="ms")
+# BROADCAST AND UNICAST AT LINE RATE
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def review_broadcast(dut):
-    """Port 0 carries 64-byte lossy broadcast to every VF at 1.5 Gb/s, port 1 lossless
-    unicast at 40 Gb/s. The ports cannot stop the wire, so a held-off ingress loses frames
-    in the MAC."""
+    """Port 0 sends 64-byte lossy broadcast to every VF at line rate while port 1 sends
+    unicast at line rate. Every unicast frame is taken as it arrives and delivered, refused
+    broadcast copies are counted as lossy drops, and unicast tenants lose nothing."""
     tb = Tb(dut, BUILD, seed=109)
     b = tb.b
-    lossless = 3
-    tb.cfg.lossless[1][lossless] = True
-    tb.cfg.shared_size = b.rx_cells - SPEC_HEADROOM
     await tb.start()
-    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    await tb.regs.write(R.REP_LIMIT, (0xFFFF << 16) | REP_LOSSY)
+    await tb.regs.commit()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
-    mac = WireMac(tb, fifo_bytes=4096)
-    driver = cocotb.start_soon(mac.run())
+    mac = start_mac(tb, probe=False)
+    mac.fifo_bytes = 4096
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
     run = 8000
-    arrivals = []  # (cycle, frame)
-    t = Fraction(0)
-    while t < run:
-        arrivals.append((t, tb.make_frame(vfs, 0, 64, port=0)))
-        t += wire_cycles(64, Fraction(3, 2))
-    t = Fraction(0)
-    while t < run:
-        length = tb.rng.choice((64, 64, 256, 1024, 1500))
-        arrivals.append((t, tb.make_frame([tb.rng.randrange(b.functions)], lossless, length,
-                                          port=1)))
-        t += wire_cycles(length, 40)
-    arrivals.sort(key=lambda item: item[0])
-    pending = deque(arrivals)
-    start = tb.cycle
-    while pending:
-        now = tb.cycle - start
-        while pending and pending[0][0] <= now:
-            mac.arrive(pending.popleft()[1])
-        await RisingEdge(dut.clk)
-    await tb.wait_for(mac.idle, 400000, "the wire MAC to empty")
-    got = await finish(tb, 400000, "review_broadcast")
-    unicast = [fr for _, fr in arrivals if fr.port == 1]
-    lost = mac.lost[1]
-    lost_fids = {fr.fid for fr in lost}
-    wanted = sum(fr.length for fr in unicast)
-    delivered = sum(fr.length for fr in unicast if fr.fid not in lost_fids)
-    tb.log.info("broadcast: ingress held off in %d of %d cycles, longest %d cycles, XOFF %s",
-                mac.wait_cycles, tb.cycle - start, mac.longest_wait,
-                "raised" if mac.xoff_seen else "never raised")
-    tb.log.info("broadcast: MAC lost %d of %d broadcast and %d of %d unicast frames, unicast "
-                "got %d of %d bytes, drops counted lossy %d lossless %d",
-                len(mac.lost[0]), mac.arrived[0], len(lost), mac.arrived[1], delivered,
-                wanted, got["drop_lossy"], got["drop_lossless"])
-    driver.cancel()
-    if lost:
-        raise KnownIssue(
-            f"broadcast to {len(vfs)} VFs held the ingress off for {mac.longest_wait} cycles "
-            f"without XOFF, and the MAC lost {len(lost)} of {mac.arrived[1]} lossless unicast "
-            f"frames, none of them counted by the block")
+    ends = {"now": False}
+    broadcasts = []
+
+    def broadcast():
+        while not ends["now"]:
+            fr = tb.make_frame(vfs, 0, 64, port=0)
+            broadcasts.append(fr)
+            yield fr
+
+    def unicast():
+        while not ends["now"]:
+            yield tb.make_frame([tb.rng.randrange(b.functions)], tb.rng.randrange(b.classes), 64,
+                                port=1)
+
+    # the replication queue decides which broadcast frames are dropped whole, so their copies
+    # are optional and charge nothing in the model
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=broadcast(), honor=False,
+                                depth=1),
+                    LinkPartner(1, b.classes, start=mac.now + 2, source=unicast(), honor=False,
+                                depth=1)]
+    await cycles(tb, run)
+    ends["now"] = True
+    await tb.wait_for(mac.idle, 20000, "the partners to stop")
+    await tb.drain(200000)
+    tb.sb.forget_optional()
+    dropped = len(tb.sb.dropped)
+    cover.export(COVERAGE / "review_broadcast.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    copies = (len(broadcasts) - len(mac.lost[0])) * len(vfs)
+    delivered = copies - dropped
+    unicast_frames = [fr for fid, (fr, _) in tb.frames.items() if fr.port == 1]
+    lag = max(mac.accepted[fr.fid][1] - mac.ideal_start[fr.fid] for fr in unicast_frames)
+    tb.log.info("broadcast: %d broadcast frames (%d copies, %d delivered), %d unicast frames, "
+                "worst unicast lag %d cycles, MAC lost %d broadcast and %d unicast frames, "
+                "counters %s", len(broadcasts), copies, delivered, len(unicast_frames), lag,
+                len(mac.lost[0]), len(mac.lost[1]), got)
+    want = tb.model.totals()
+    expect(got["admit"] == want["admit"] + delivered,
+           f"CNT_ADMIT {got['admit']}, {want['admit']} unicast and {delivered} broadcast copies "
+           "delivered")
+    expect(got["drop_lossy"] == want["drop_lossy"] + dropped,
+           f"CNT_DROP_LOSSY {got['drop_lossy']}, {dropped} broadcast copies not delivered")
+    expect(got["drop_lossless"] == 0 and got["mark"] == want["mark"], f"counters {got}")
+    expect(mac.partners[1].sent * wire_cycles(64) >= run - 2 * wire_cycles(64),
+           "setup: port 1 did not send at line rate")
+    if mac.lost[1] or lag > INGRESS_LAG:
+        raise KnownIssue(f"unicast held off behind broadcast: {len(mac.lost[1])} of "
+                         f"{mac.partners[1].sent} unicast frames lost at the MAC, worst lag {lag} "
+                         "cycles")
 
 
 # LOSSLESS COPIES AGAINST THE PD SUPPLY

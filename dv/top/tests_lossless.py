@@ -1,0 +1,571 @@
+"""Top-level tests of lossless receive, the watchdog and replication, run through
+test_lossless.py."""
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import hum_coverage as cover  # noqa: E402
+import hum_regs as R  # noqa: E402
+from hum_env import LinkPartner, Tb, TestFailure, wire_cycles  # noqa: E402
+from hum_rate import INGRESS_LAG, start_mac  # noqa: E402
+
+BUILD = os.environ.get("HUM_BUILD", "small")
+COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_lossless" / "coverage"
+
+LOSSLESS = 3
+ALPHA_MAX = 9
+HEADROOM = 416  # PC_HEADROOM reset value, cells
+XOFF_SEEN = 16 + 4  # skid FIFO beats before the charge, plus the specified 4 cycles
+
+
+class KnownIssue(AssertionError):
+    """Raised only by the check that a listed known issue breaks."""
+
+
+def expect(cond, text, kind=TestFailure):
+    if not cond:
+        raise kind(text)
+
+
+async def cycles(tb, n):
+    for _ in range(n):
+        await RisingEdge(tb.dut.clk)
+
+
+async def finish(tb, limit, name, watchdog=False):
+    await tb.drain(limit)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / f"{name}.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.check_counters()
+    if watchdog:
+        got["wdog_drop"] = await tb.regs.counter(R.CNT_WDOG_DROP)
+        want = tb.model.totals(watchdog=True)["wdog_drop"]
+        expect(got["wdog_drop"] == want, f"CNT_WDOG_DROP {got['wdog_drop']}, model {want}")
+    return got
+
+
+class Gate:
+    """Lets a partner's source send a set number of frames, and then nothing until opened
+    again."""
+
+    def __init__(self):
+        self.allowed = 0
+        self.ended = False
+
+    def open(self, count):
+        self.allowed += count
+
+    def source(self, make):
+        while not self.ended:
+            if self.allowed > 0:
+                self.allowed -= 1
+                yield make()
+            else:
+                yield None
+
+
+def xoff_latency(tb, mac):
+    """Cycles from the first beat of each frame that the model put first into headroom to
+    the rise of xoff_req for its port and priority. Crossings where XOFF was already up, or
+    where it rose before the frame, are left out."""
+    out = []
+    for fid, p, c, length in mac.crossings:
+        first = mac.accepted.get(fid, (None, None, None))[1]
+        if first is None:
+            continue
+        level = 0
+        for when, port, tclass, value in mac.xoff_edges:
+            if (port, tclass) != (p, c):
+                continue
+            if when < first:
+                level = value
+                continue
+            if value and not level:
+                out.append((fid, length, when - first, mac.accepted[fid][2] - when))
+            break
+    return out
+
+
+# LOSSLESS RECEIVE
+def lossless_setup(tb, shared=1200):
+    b = tb.b
+    for p in range(b.ports):
+        tb.cfg.lossless[p][LOSSLESS] = True
+    tb.cfg.shared_size = shared
+
+
+async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=False, phase=8000):
+    """Both ports' partners send lossless frames back to back, honoring XOFF within the
+    response time. Host 0 is stalled for the first phase and host 1 runs at 40%, so the
+    SHARED pool fills and headroom is charged. Then host 0 is released."""
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    lossless_setup(tb)
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    stalled = b.funcs_of(0)[:8]
+    slow = b.funcs_of(1)[:8]
+    tb.set_host_ready(0, 0)
+    tb.set_host_ready(1, 0.4)
+    gate = Gate()
+
+    def make(port):
+        def one():
+            if tb.rng.random() < replicated:
+                funcs = tb.rng.sample(stalled, 2) + tb.rng.sample(slow, tb.rng.randint(1, 2))
+            else:
+                funcs = [tb.rng.choice(stalled + slow)]
+            return tb.make_frame(funcs, LOSSLESS, tb.rng.choice(lengths), port=port)
+        return one
+
+    mac.partners = [LinkPartner(p, b.classes, start=mac.now + 2,
+                                source=gate.source(make(p))) for p in range(b.ports)]
+    gate.open(1 << 30)
+    await cycles(tb, phase)
+    xoff_stall = [partner.xoff_events[LOSSLESS] for partner in mac.partners]
+    if lower_alpha:
+        for f in slow:
+            tb.cfg.alpha[f] = 0
+        await tb.regs.apply(tb.cfg, funcs=slow)
+    tb.set_host_ready(0, 1)
+    await cycles(tb, phase)
+    gate.ended = True
+    await tb.wait_for(mac.idle, 40000, "the partners to send their last frames")
+    got = await finish(tb, 100000, name)
+    sent = [partner.sent for partner in mac.partners]
+    latency = xoff_latency(tb, mac)
+    worst = max((lat for _, _, lat, _ in latency), default=None)
+    mid = [(fid, left) for fid, length, _, left in latency if length > 128 and left > 0]
+    tb.log.info("%s: %s frames sent per port, XOFF raised %s times per port in the stall, %s "
+                "in all, %d copies admitted, lossless drops %d, XOFF seen %s cycles after the "
+                "first beat of the crossing frame (%d crossings matched), %d crossings with "
+                "the frame still arriving", name, sent, xoff_stall,
+                [partner.xoff_events[LOSSLESS] for partner in mac.partners], got["admit"],
+                got["drop_lossless"], worst, len(latency), len(mid))
+    expect(all(xoff_stall), f"setup: XOFF did not rise on every port while host 0 was stalled "
+           f"({xoff_stall})")
+    expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
+    expect(worst is not None and worst <= XOFF_SEEN,
+           f"xoff_req rose {worst} cycles after the first beat of the frame whose charge crossed, "
+           f"at most {XOFF_SEEN}")
+    return tb, mac, mid
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_64(dut):
+    await lossless_run(dut, 301, "lossless_64", (64,))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_129(dut):
+    await lossless_run(dut, 302, "lossless_129", (129,))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_jumbo(dut):
+    """XOFF is crossed while a jumbo frame is arriving, and the frame completes into
+    headroom."""
+    tb, mac, mid = await lossless_run(dut, 303, "lossless_jumbo", (9216,))
+    expect(mid, "setup: XOFF never rose while a jumbo frame was arriving")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_mix(dut):
+    """64-, 129-, 1,500- and 9,216-byte frames, a third replicated across both hosts, and
+    the alpha of the slow host's functions lowered to 1/64 below their occupancy."""
+    await lossless_run(dut, 304, "lossless_mix", (64, 129, 1500, 9216), replicated=0.3,
+                       lower_alpha=True)
+
+
+# WATCHDOG
+class IntPoll:
+    """Reads INT_STATUS back to back and records the cycle each bit was first seen set."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.first = {}
+        self.stop = False
+
+    async def run(self):
+        while not self.stop:
+            value = await self.tb.regs.read(R.INT_STATUS)
+            for bit in range(32):
+                if (value >> bit) & 1 and bit not in self.first:
+                    self.first[bit] = self.tb.cycle
+
+    def seen(self, mask):
+        return self.first.get(mask.bit_length() - 1)
+
+
+async def wdog_setup(tb, tick, limit, recovery):
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.write(R.WDOG_RECOVERY, recovery)
+    await tb.regs.commit()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+
+
+def trickle(tb, func, tick):
+    """One descriptor for FUNC every TICK cycles."""
+    tb.dma.desc_auto[func] = False
+
+    async def run():
+        while True:
+            tb.dma.grant_desc(func, 1)
+            await cycles(tb, tick)
+    return cocotb.start_soon(run())
+
+
+async def wdog_fire(tb, poll, start, tick, limit, what):
+    """Wait for WDOG and check that it came within one tick of the limit. The tick phase is
+    not visible, so the stall that began at START may have filled its first tick from up to
+    one tick earlier or later."""
+    high = start + (limit + 2) * tick
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None, high - tb.cycle + 64,
+                      f"INT_STATUS.WDOG after {what}")
+    fired = poll.seen(R.INT_WDOG)
+    low = start + (limit - 1) * tick
+    tb.log.info("watchdog: %s at cycle %d, WDOG seen at %d, %.2f ticks later", what, start,
+                fired, (fired - start) / tick)
+    expect(low <= fired <= high, f"WDOG seen {fired - start} cycles after {what}, expected "
+           f"between {low - start} and {high - start} for a limit of {limit} ticks of {tick}")
+    return fired
+
+
+async def wdog_after(tb, poll, mac, q, fired, tick, recovery, port, tclass, xoff, send):
+    """Drop mode: XON follows, new copies are refused and counted, WDOG_STATUS names the
+    queue, and after RECOVERY ticks the queue admits again. SEND(count) offers frames for
+    the queue and returns them."""
+    b = tb.b
+    tb.cfg.wdog_drop.add(q)
+    status = await tb.regs.read(R.WDOG_STATUS)
+    expect(status & 0xFFF == q and (status >> 16) & 0xFFF >= 1,
+           f"WDOG_STATUS {status:#x} in drop mode of queue {q}")
+    if xoff:
+        def up():
+            return any(p == port and c == tclass for _, p, c, _ in mac.xoff_edges) and \
+                (mac.xoff_now >> (port * 8 + tclass)) & 1
+        await tb.wait_for(lambda: not up(), tick + 200, "XON after the flush")
+        tb.log.info("watchdog: XON %d cycles after WDOG was seen", tb.cycle - fired)
+    refused = await send(5)
+    await tb.wait_for(lambda: mac.idle(), 20000, "the refused frames to be taken")
+    await cycles(tb, 32)
+    count = await tb.regs.counter(R.CNT_WDOG_DROP)
+    want = tb.model.totals(watchdog=True)["wdog_drop"]
+    expect(count == want and want >= 5,
+           f"CNT_WDOG_DROP {count} after {want} copies for a queue in drop mode")
+    status = await tb.regs.read(R.INT_STATUS)
+    expect(status & R.INT_WDOG, f"INT_STATUS {status:#x} lacks WDOG in drop mode")
+    limit_end = fired + (recovery + 2) * tick
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None, limit_end - tb.cycle + 64,
+                      "INT_STATUS.WDOG_END")
+    ended = poll.seen(R.INT_WDOG_END)
+    tb.log.info("watchdog: drop mode ended %.2f ticks after WDOG was seen", (ended - fired) / tick)
+    expect(ended - fired >= (recovery - 1) * tick,
+           f"drop mode ended {ended - fired} cycles after it began, recovery {recovery} ticks")
+    tb.cfg.wdog_drop.discard(q)
+    tb.sb.loose_queues.discard(q)
+    return refused
+
+
+async def wdog_start(dut, seed, cfg_setup, tick=1024, limit=4, recovery=8):
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    tb.cfg.lossless[0][LOSSLESS] = True
+    cfg_setup(tb.cfg, b)
+    await tb.start()
+    await wdog_setup(tb, tick, limit, recovery)
+    poll = IntPoll(tb)
+    mac = start_mac(tb, probe=False)
+    return tb, poll, mac
+
+
+def direct_sender(tb, mac, func, length, tclass=LOSSLESS, port=0):
+    async def send(count):
+        frames = [tb.make_frame([func], tclass, length, port=port) for _ in range(count)]
+        for fr in frames:
+            mac.arrive(fr)
+        return frames
+    return send
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def wdog_stalled_host(dut):
+    """A lossless queue of a host with tready low. The watchdog fires within one tick of
+    its limit, new copies are refused and counted, and the queue recovers."""
+    tick, limit, recovery = 1024, 4, 8
+
+    def setup(cfg, b):
+        cfg.shared_size = 600
+
+    tb, poll, mac = await wdog_start(dut, 311, setup, tick, limit, recovery)
+    b = tb.b
+    f = b.funcs_of(0)[2]
+    q = b.queue(f, LOSSLESS)
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    tb.set_host_ready(0, 0)
+    tb.sb.loose_queues.add(q)
+    send = direct_sender(tb, mac, f, 256)
+    frames = await send(b.egress_frames + 6)
+    await tb.wait_for(mac.idle, 20000, "the frames to be taken")
+    start = mac.accepted[frames[b.egress_frames].fid][2]
+    task = cocotb.start_soon(poll.run())
+    fired = await wdog_fire(tb, poll, start, tick, limit, "the queue stopped draining")
+    await wdog_after(tb, poll, mac, q, fired, tick, recovery, 0, LOSSLESS, False, send)
+    tb.set_host_ready(0, 1)
+    await send(5)
+    poll.stop = True
+    await task
+    await finish(tb, 40000, "wdog_stalled_host", watchdog=True)
+
+
+async def wdog_xoff_case(dut, seed, name, setup, func_of, fill, tick=1024, limit=4,
+                         recovery=8, preload=None):
+    """A lossless queue drains one descriptor per tick while XOFF is held. The partner
+    sends FILL frames for it and stops within the response time."""
+    tb, poll, mac = await wdog_start(dut, seed, setup, tick, limit, recovery)
+    b = tb.b
+    f = func_of(b)
+    q = b.queue(f, LOSSLESS)
+    tb.open_credits([g for g in range(b.functions) if g != f], desc=255, pcie=4096)
+    tb.sb.loose_queues.add(q)
+    trickle(tb, f, tick)
+    if preload:
+        await preload(tb, mac, f)
+    gate = Gate()
+    length, count = fill
+
+    def one():
+        return tb.make_frame([f], LOSSLESS, length, port=0)
+
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=gate.source(one),
+                                depth=1)]
+    gate.open(count)
+    await tb.wait_for(lambda: any(p == 0 and c == LOSSLESS and v for _, p, c, v in mac.xoff_edges),
+                      40000, "XOFF to rise")
+    rise = next(w for w, p, c, v in mac.xoff_edges if p == 0 and c == LOSSLESS and v)
+    gate.allowed = 0  # what the partner sends after XON must meet drop mode
+    task = cocotb.start_soon(poll.run())
+    fired = await wdog_fire(tb, poll, rise, tick, limit, "XOFF rose")
+
+    async def send(n):
+        gate.open(n)
+        return []
+
+    await wdog_after(tb, poll, mac, q, fired, tick, recovery, 0, LOSSLESS, True, send)
+    tb.dma.desc_auto[f] = True
+    tb.dma.grant_desc(f, 255)
+    await send(5)
+    gate.ended = True
+    await tb.wait_for(mac.idle, 40000, "the partner to send its last frames")
+    poll.stop = True
+    await task
+    got = await finish(tb, 100000, name, watchdog=True)
+    expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
+    return tb
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def wdog_trickle_headroom(dut):
+    """XOFF held by headroom while the queue drains one frame per tick."""
+    def setup(cfg, b):
+        cfg.shared_size = 40
+
+    await wdog_xoff_case(dut, 312, "wdog_trickle_headroom", setup, lambda b: b.funcs_of(0)[3],
+                         (512, 120))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def wdog_trickle_occupancy(dut):
+    """XOFF held by occupancy alone (XOFF 100, XON 50 cells), no headroom charged, while
+    the queue drains one frame per tick."""
+    def setup(cfg, b):
+        cfg.shared_size = 2000
+        cfg.xoff_thr[0][LOSSLESS] = 100
+        cfg.xon_thr[0][LOSSLESS] = 50
+        for f in range(b.functions):
+            cfg.alpha[f] = ALPHA_MAX
+
+    await wdog_xoff_case(dut, 313, "wdog_trickle_occupancy", setup, lambda b: b.funcs_of(1)[4],
+                         (512, 60))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def wdog_broadcast_headroom(dut):
+    """A lossless jumbo broadcast charges headroom through a copy on host 0, while its copy
+    for function F of host 1 waits behind 500 frames and F drains one descriptor per tick.
+    XOFF is held by the other copy's headroom, and queue (F, 3) enters drop mode."""
+    def setup(cfg, b):
+        cfg.shared_size = 0
+        cfg.min[b.funcs_of(1)[5]] = 510
+
+    async def preload(tb, mac, f):
+        b = tb.b
+        tb.dma.desc_auto[f] = False
+        frames = [tb.make_frame([f], LOSSLESS, 64, port=0) for _ in range(500)]
+        for fr in frames:
+            mac.arrive(fr)
+        await tb.wait_for(mac.idle, 20000, "the 500 frames")
+        others = b.funcs_of(0)[:4]
+        mac.arrive(tb.make_frame(others + [f], LOSSLESS, 9216, port=0))
+
+    await wdog_xoff_case(dut, 314, "wdog_broadcast_headroom", setup, lambda b: b.funcs_of(1)[5],
+                         (64, 0), preload=preload)
+
+
+# REPLICATION
+async def rep_limits(tb, lossy, xoff):
+    await tb.regs.write(R.REP_LIMIT, (xoff & 0xFFFF) << 16 | (lossy & 0xFFFF))
+    await tb.regs.commit()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def rep_broadcast_lossless(dut):
+    """Port 0 sends 64-byte lossless broadcast to every VF back to back, honoring XOFF,
+    while port 1 sends unicast at line rate. Each port is a MAC with a 4,096-byte FIFO that
+    cannot stop its wire. No lossless copy is dropped or lost, and every unicast frame is
+    taken as it arrives and delivered."""
+    tb = Tb(dut, BUILD, seed=321)
+    b = tb.b
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.shared_size = b.rx_cells - HEADROOM
+    await tb.start()
+    await rep_limits(tb, 0xFFFF, 8)
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    mac.fifo_bytes = 4096
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    run = 2000
+    ends = {"now": False}
+
+    def broadcast():
+        while not ends["now"]:
+            yield tb.make_frame(vfs, LOSSLESS, 64, port=0)
+
+    def unicast():
+        while not ends["now"]:
+            yield tb.make_frame([tb.rng.randrange(b.functions)], tb.rng.choice((0, 1, 2)), 64,
+                                port=1)
+
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=broadcast(), depth=1),
+                    LinkPartner(1, b.classes, start=mac.now + 2, source=unicast(), depth=1)]
+    await cycles(tb, run)
+    ends["now"] = True
+    await tb.wait_for(mac.idle, 20000, "the partners to stop")
+    got = await finish(tb, 200000, "rep_broadcast_lossless")
+    unicast_lag = max((mac.accepted[fid][1] - mac.ideal_start[fid] for fid, (fr, _) in
+                       tb.frames.items() if fr.port == 1 and fid in mac.accepted), default=0)
+    tb.log.info("lossless broadcast: %d broadcast and %d unicast frames sent, XOFF raised %d "
+                "times, %d copies admitted, lossless drops %d, MAC lost %d broadcast and %d "
+                "unicast frames, unicast lag %d cycles", mac.partners[0].sent,
+                mac.partners[1].sent, mac.partners[0].xoff_events[LOSSLESS], got["admit"],
+                got["drop_lossless"], len(mac.lost[0]), len(mac.lost[1]), unicast_lag)
+    expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
+    expect(not mac.lost[0], f"the MAC lost {len(mac.lost[0])} lossless broadcast frames because "
+           "the ingress held them off")
+    expect(not mac.lost[1] and unicast_lag <= INGRESS_LAG,
+           f"unicast held off behind broadcast: {len(mac.lost[1])} lost at the MAC, worst lag "
+           f"{unicast_lag} cycles")
+
+
+async def fill_pds(tb, port, lossless, shared):
+    """Fill the VFs' MIN pools and the SHARED pool with one-cell frames, so that only the
+    headroom's cells and PDs are left."""
+    b = tb.b
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    pfs = [b.pf_of(h) for h in range(b.hosts)]
+    fill = [tb.make_frame([f], 0, tb.rng.randint(60, 128)) for f in vfs for _ in range(tb.cfg.min[f])]
+    fill += [tb.make_frame([pfs[k % len(pfs)]], 0, 64) for k in range(2 * shared)]
+    await tb.feed(fill, depth=16)
+    await tb.ingress_idle(60000)
+    return vfs, pfs
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def rep_stalled_pds(dut):
+    """Host 0 stalled with XOFF up on port 0 priority 3, seven lossless broadcasts to host
+    0's functions and then 216 lossless unicast frames for them, with every cell and PD
+    outside the headroom in use. No lossless drop, and every queue in order."""
+    tb = Tb(dut, BUILD, seed=322)
+    b = tb.b
+    port = 0
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    pfs = [b.pf_of(h) for h in range(b.hosts)]
+    shared = 64
+    per_vf = (b.rx_cells - HEADROOM - shared) // len(vfs)
+    for f in vfs:
+        tb.cfg.min[f] = per_vf
+    tb.cfg.min[vfs[0]] += b.rx_cells - HEADROOM - shared - per_vf * len(vfs)
+    tb.cfg.shared_size = shared
+    for f in pfs:
+        tb.cfg.alpha[f] = ALPHA_MAX
+    tb.cfg.lossless[port][LOSSLESS] = True
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    for h in range(b.hosts):
+        tb.set_host_ready(h, 0)
+    mac = start_mac(tb, probe=False)
+    await fill_pds(tb, port, LOSSLESS, shared)
+    host0 = b.funcs_of(0)
+    first = tb.make_frame([host0[0]], LOSSLESS, 64, port=port)
+    mac.arrive(first)
+    await tb.wait_for(lambda: (mac.xoff_now >> (port * 8 + LOSSLESS)) & 1, 2000,
+                      "XOFF on port 0 priority 3")
+    for _ in range(7):
+        mac.arrive(tb.make_frame(host0, LOSSLESS, 64, port=port))
+    for k in range(216):
+        mac.arrive(tb.make_frame([host0[k % len(host0)]], LOSSLESS, 64, port=port))
+    await tb.wait_for(mac.idle, 20000, "the frames to be taken")
+    await cycles(tb, 200)
+    counted = await tb.regs.counters()
+    tb.log.info("stalled PDs: counters with host 0 held %s", counted)
+    for h in range(b.hosts):
+        tb.set_host_ready(h, 1)
+    got = await finish(tb, 200000, "rep_stalled_pds")
+    expect(counted["drop_lossless"] == 0 and got["drop_lossless"] == 0,
+           f"{got['drop_lossless']} lossless copies dropped")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def rep_headroom_last_copy(dut):
+    """A lossless frame replicated to a function of stalled host 0 and one of host 1 is put
+    in headroom. Its charge, and XOFF with it, stays until the copy on host 0 has been read."""
+    tb = Tb(dut, BUILD, seed=323)
+    b = tb.b
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.shared_size = 0
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    mac = start_mac(tb, probe=False)
+    a, c = b.funcs_of(0)[2], b.funcs_of(1)[3]
+    tb.set_host_ready(0, 0)
+    frame = tb.make_frame([a, c], LOSSLESS, 4000, port=0)
+    mac.arrive(frame)
+    await tb.wait_for(lambda: (mac.xoff_now >> LOSSLESS) & 1, 2000, "XOFF for the headroom charge")
+    await tb.wait_for(lambda: tb.sb.per_func_frames[c] == 1, 4000, "the copy on host 1")
+    read_c = tb.cycle
+    await cycles(tb, 400)
+    up = (mac.xoff_now >> LOSSLESS) & 1
+    expect(up, "xoff_req fell after the first copy was read, with the other copy still held")
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: tb.sb.per_func_frames[a] == 1, 4000, "the copy on host 0")
+    read_a = tb.cycle
+    await tb.wait_for(lambda: not (mac.xoff_now >> LOSSLESS) & 1, 200, "XON after the last copy")
+    falls = [w for w, p, cl, v in mac.xoff_edges if p == 0 and cl == LOSSLESS and not v]
+    tb.log.info("last copy: host 1 copy read at %d, host 0 copy at %d, XON at %d", read_c,
+                read_a, falls[-1])
+    expect(falls[-1] >= read_a - 8, f"XON at cycle {falls[-1]}, before the last copy was read "
+           f"at {read_a}")
+    await finish(tb, 20000, "rep_headroom_last_copy")
