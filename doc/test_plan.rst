@@ -25,6 +25,19 @@ Testbench
   credit per host, each a fixed number of cycles after the frame that used it
   has left the host link. It keeps its own saturating count of both and fails
   the test when a function or host receives more than it was given.
+* **Link partners and wire MAC.** For line-rate and lossless tests each network
+  port has a link partner that sends frames back to back at 100 Gb/s, with 20
+  bytes of preamble and gap per frame, the oldest first among the classes it may
+  send. It honors PFC: once ``xoff_req`` of a class has been high for 540
+  cycles (1.5 us) it starts no frame of that class until ``xoff_req`` falls,
+  and it finishes a frame already started. The tests keep it backlogged, so it
+  sends for as long as it is allowed. The MAC puts arriving frames into a FIFO
+  per port and offers the oldest to the ingress, one beat per cycle. It records
+  how many cycles the ingress falls behind one that is always ready (the
+  *lag*). Where a port cannot stop its wire, the FIFO holds 4,096 bytes and a
+  frame that arrives at a full FIFO is lost and counted.
+* **Held copies.** Copies taken whole by the ingress less copies delivered, per
+  host, averaged over windows of 512 cycles.
 * **APB.** The cocotbext-apb ``ApbHost`` drives the APB4 port (``pstrb`` and
   ``pprot`` included) and fails the test on an unexpected PSLVERR. It fits
   APB4 as it is, so no driver of our own was needed.
@@ -34,7 +47,11 @@ Testbench
   headroom once per frame and releases a copy when its last beat has left the
   host. The scheduler model runs WFQ with virtual time in exact fractions, the
   fixed charge of 2,048 bytes, a carried byte credit and strict then DWRR
-  classes. The model has its own unit tests (``dv/model/test_model.py``), which
+  classes. The admission model keeps the headroom PD reserve (a PD per
+  headroom cell of each lossless port and priority, for single-copy frames
+  only) and counts copies refused in watchdog drop mode as lossy and watchdog
+  drops. Which replicated frames the replication queue drops, and when a queue
+  enters drop mode, depend on timing, so the tests tell the model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
   headroom per frame, ECN and the fairness bound on the model's own sequences.
 * **Scoreboard.** Every delivered frame is matched by the identifier in its
@@ -42,7 +59,11 @@ Testbench
   copy, and the frame must be the oldest expected copy of its queue. In exact
   mode every copy the model admits must arrive and nothing else may. Loose mode,
   used only around a reset, accepts the delivered frames of a queue as a
-  subsequence of those offered.
+  subsequence of those offered. A queue can also be made loose on its own, for
+  a queue that the watchdog flushes. Copies of replicated frames are decided
+  after later unicast frames may have been enqueued, so a single-copy frame may
+  overtake replicated copies sent before it to the same queue. Each kind keeps
+  its own order, and a replicated copy never overtakes anything.
 
 The model decides a frame when it is handed to the MAC, so tests keep the MAC
 queue short (``feed``) and hold the hosts while an account fills. Because a
@@ -70,6 +91,33 @@ small-build buffer after a run of faulty frames, with ``SHARED_SIZE`` equal to
 the buffer and the hosts held. Every cell must still be admitted, which fails
 if a fault leaked a cell or an account.
 
+Measurements
+------------
+
+* **Line rate.** Both partners send 64-byte frames back to back, which is
+  0.82672 frames per cycle (297.6 Mpps at 360 MHz), at least the 0.8267 that
+  the targets ask for. The ingress must take every frame with a lag of 0. The
+  delivery rate is measured over the second half of the run: the copies
+  delivered after the arrival of the run's middle frame, divided by the cycles
+  from that arrival to the last delivery. It must be at least 0.8267.
+* **Held buffer.** The held copies of a host level off when their mean at the
+  end of the offered run is at most one copy per function of the host above
+  their mean at three quarters of it.
+* **Backlogged windows.** A function is backlogged at delivery ``k`` of its
+  host link when one of its frames delivered later was taken by the ingress at
+  least 64 cycles before delivery ``k - egress_frames`` ended. Delivery ``k``
+  cannot have been dequeued before that, because the host's output holds
+  ``egress_frames`` frames, and the later frame was then already queued. The
+  fairness bound is checked in exact fractions for every pair over every run
+  of deliveries in which both were backlogged.
+* **Watchdog timing.** The tick phase is not visible at the ports. A stall
+  that starts at cycle ``t`` therefore fills its first tick from between
+  ``t - tick`` and ``t + tick``, and ``WDOG`` must be seen between
+  ``t + (limit - 1) * tick`` and ``t + (limit + 2) * tick``.
+* **XOFF latency.** The charge that crosses is made after the frame's first
+  beat has left the skid FIFO, so ``xoff_req`` must rise within 16 + 4 cycles
+  of the first beat of the frame that the model puts first into headroom.
+
 Tests
 -----
 
@@ -89,13 +137,12 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
        bytes, the last to a PF). All delivered, counters equal the model.
    * - ``throughput_64``
      - large
-     - 3,000 64-byte frames offered at 0.83 per cycle over all 260 functions,
-       hosts always ready. Nothing lost, and accepted at no less than 99% of
-       0.83 frames per cycle.
+     - 3,000 64-byte frames from both partners at line rate over all 260
+       functions and 8 classes, hosts always ready. Lag 0 and nothing lost.
    * - ``throughput_129``
      - large
-     - 1,500 129-byte frames offered at 0.932 beats per cycle (200 Gb/s).
-       Nothing lost, accepted at no less than 99% of the offered rate.
+     - 1,500 129-byte frames the same way, 0.9321 beats per cycle (at least
+       0.932). Lag 0 and nothing lost.
    * - ``throughput_jumbo``
      - large
      - 500 frames of 60 to 9,216 bytes at 0.95 beats per cycle. Nothing lost,
@@ -185,6 +232,104 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
        initialization. No transfer is taken, ``tready`` does not rise while
        ``STATUS.INIT_DONE`` reads 0, and the frame offered is delivered after.
 
+Scheduler, lossless and replication tests
+-----------------------------------------
+
+``dv/top/tests_sched.py`` and ``dv/top/tests_lossless.py`` are run by
+``test_sched.py`` and ``test_lossless.py``, each build in one simulation. The
+end-of-test checks above apply to every test. Lossless tests use class 3,
+lossless on every port with the default headroom of 416 cells and the default
+thresholds, so XOFF follows the headroom charge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``line_rate_all_hosts``
+     - large
+     - 20,000 64-byte frames at line rate spread over every queue of every
+       host. Lag 0, nothing lost, delivery rate at least 0.8267 and every
+       host's held buffer levelling off.
+   * - ``fairness_turn_ahead``
+     - small
+     - Function i (weight 1) has a turn of 2,048 bytes held in the stalled
+       host's output and a next turn of 2,047 and 9,216 bytes waiting for PCIe
+       credit when function j (weight 8) becomes backlogged. i sends at most
+       12,672 bytes before j's first byte, and the bound holds until one of
+       them runs empty.
+   * - ``fairness_join_leave``
+     - small
+     - Six functions of host 1 with weights of 1 to 255 (1 and 255 among them)
+       are switched on and off every 2,000 to 9,000 cycles for 60,000 cycles,
+       with frames of 60 to 9,216 bytes and the host ready 60% of cycles. The
+       bound holds over every backlogged window of every pair, and each pair
+       shares at least 20 deliveries.
+   * - ``weight_commit_load``
+     - small
+     - Every function of host 0 kept backlogged with the link always ready.
+       Weights drawn from 4 to 40 are replaced by weights from 1 to 12 in one
+       commit. No idle gap on the link around the commit is longer than the
+       longest before it, and the bound holds with the old weights before the
+       request and with the new ones after ``STATUS.COMMIT_DONE``.
+   * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
+     - large
+     - Both partners send lossless frames of one size to 8 functions of host
+       0, stalled for 8,000 cycles, and 8 of host 1, ready 40%. Host 0 is then
+       released for 8,000 cycles. XOFF rises on both ports, no lossless drop,
+       counters equal the model and the XOFF latency is met. The jumbo run
+       also needs an XOFF that rises while the crossing frame is still
+       arriving.
+   * - ``lossless_mix``
+     - large
+     - As above with 64-, 129-, 1,500- and 9,216-byte frames, 30% replicated
+       to two functions of host 0 and one or two of host 1, and the alpha of
+       host 1's functions lowered to 1/64 below their occupancy when host 0 is
+       released.
+   * - ``wdog_stalled_host``
+     - small
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. A lossless
+       queue of host 0 with ``tready`` low stops draining. ``WDOG`` is seen
+       within the watchdog timing, ``WDOG_STATUS`` names the queue, five new
+       copies are refused and counted in ``CNT_WDOG_DROP`` and as lossy drops,
+       ``WDOG_END`` follows after at least 7 ticks, and the queue then admits
+       and delivers again.
+   * - ``wdog_trickle_headroom``
+     - small
+     - ``SHARED_SIZE`` of 40 cells. 512-byte lossless frames for one function
+       that gets one descriptor per tick, so XOFF is held by headroom while the
+       queue drains. As above, timed from the rise of XOFF, and XON follows the
+       flush within a tick.
+   * - ``wdog_trickle_occupancy``
+     - small
+     - As above with XOFF held by occupancy alone (``XOFF`` 100 and ``XON`` 50
+       cells) and no headroom charged.
+   * - ``wdog_broadcast_headroom``
+     - small
+     - Function F of host 1 holds 500 lossless frames in its MIN pool and
+       drains one per tick. A lossless 9,216-byte frame replicated to four
+       functions of host 0 and to F charges headroom through host 0's copy.
+       Queue (F, 3) enters drop mode and XON follows.
+   * - ``rep_broadcast_lossless``
+     - large
+     - Port 0 sends lossless 64-byte broadcast to every VF, honoring XOFF,
+       while port 1 sends unicast at line rate for 2,000 cycles.
+       ``REP_LIMIT.XOFF`` is 8 frames. Both MAC FIFOs hold 4,096 bytes. No
+       lossless drop or loss at the MAC, and unicast lag 0.
+   * - ``rep_stalled_pds``
+     - small
+     - Every cell and PD outside the headroom in use, hosts held and XOFF up on
+       port 0 priority 3. Seven lossless broadcasts to host 0's functions, then
+       216 lossless unicast frames for them. No lossless drop, and every queue
+       in order.
+   * - ``rep_headroom_last_copy``
+     - small
+     - A lossless 4,000-byte frame replicated to a function of stalled host 0
+       and one of host 1 is put in headroom. XOFF stays up after host 1's copy
+       is read and falls only once host 0's copy has been read.
+
 Cover points
 ------------
 
@@ -216,12 +361,15 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* The TX path, PFC, the watchdog and FLR are held idle in the current build,
-  and there are no tests for them here.
+* The TX path and FLR are held idle in the current build, and there are no
+  tests for them here. The lossless, watchdog and replication tests need the
+  PFC and watchdog unit and the replication queue, and fail until they are in
+  the build.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
-* Physical PD exhaustion is not driven, because the register rules keep the
+* Physical PD exhaustion is driven only by ``review_lossless_pds`` and
+  ``rep_stalled_pds``, because elsewhere the register rules keep the
   accounts below it.
 
 Design review cases
@@ -299,9 +447,10 @@ any other way.
    * - ``review_egress_fifo``
      - large
      - 8
-     - 800 64-byte frames at the line rate of both ports (0.827 per cycle) to
-       the functions of one host, then of each other host in turn. Each host
-       delivers them at no less than 99% of that rate.
+     - Expected failure. 20,000 64-byte frames at line rate to the 520 queues
+       of one host, then of each other host in turn. Lag 0, nothing lost,
+       delivery rate at least 0.8267 and the held buffer levelling off. It
+       fails as the known issue on the delivery rate or the levelling.
    * - ``review_fixed_quantum``
      - small
      - 10
@@ -313,13 +462,14 @@ any other way.
    * - ``review_broadcast``
      - large
      - 11
-     - Expected failure. Port 0 carries 64-byte lossy frames replicated to all
-       256 VFs at 1.5 Gb/s, and port 1 lossless unicast at 40 Gb/s, for 8,000
-       cycles. Each port is a MAC that cannot stop its wire, with a FIFO of
-       4,096 bytes that loses a frame arriving when it is full. The test logs
-       the cycles with ``tready`` low, the longest such stretch, whether XOFF
-       rose and the counted drops. It fails as the known issue when a
-       lossless unicast frame is lost in the MAC.
+     - Expected failure. Port 0 sends 64-byte lossy broadcast to every VF at
+       line rate and port 1 unicast at line rate, for 8,000 cycles, with
+       ``REP_LIMIT.LOSSY`` of 8 frames. Each port is a MAC with a FIFO of
+       4,096 bytes that cannot stop its wire. Every unicast frame must be
+       delivered, ``CNT_ADMIT`` and ``CNT_DROP_LOSSY`` must account for every
+       broadcast copy delivered or not, and no lossless drop is counted. It
+       fails as the known issue when a unicast frame is lost at the MAC or
+       has a lag.
    * - ``review_byte_credit``
      - small
      - 12
@@ -344,8 +494,9 @@ exactly only while PDs are plentiful.
 Cases for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These cases are written for the TX path, PFC, the watchdog and FLR, and will
-become tests when those parts are in the build.
+These cases are written for the TX path and FLR, and will become tests when
+those parts are in the build. The lossless and watchdog cases of rows 1, 5 and
+13 are tests in ``tests_lossless.py``.
 
 .. list-table::
    :header-rows: 1
@@ -355,14 +506,6 @@ become tests when those parts are in the build.
      - Row
      - Stimulus
      - Expected result
-   * - Lossless at the response limit
-     - 1
-     - Class 3 lossless on both ports with the default thresholds. A partner
-       model stops class 3 exactly 1.5 us (540 cycles) after ``xoff_req``
-       rises, sending 64-, 129- and 9,216-byte frames back to back, with the
-       hosts held. Repeated with one replicated lossless frame per XOFF.
-     - No lossless drop, ``headroom_used`` never above 416 cells, XOFF within
-       4 cycles of the crossing charge.
    * - Replicated frame and FLR
      - 2
      - A frame replicated to A and B. An FLR of A is started while the frame
@@ -381,16 +524,6 @@ become tests when those parts are in the build.
        length, with the TX buffer two frames short of full.
      - Each is dropped and counted in ``CNT_TX_ERROR``, its reservation is
        released, and the buffer then fills to exactly its size.
-   * - Watchdog against a trickle
-     - 5, 13
-     - Class 3 lossless, ``WDOG_TICK`` 4,096, ``WDOG_LIMIT`` 4,
-       ``WDOG_RECOVERY`` 8, ``XOFF`` 100 and ``XON`` 50 cells. The host of
-       function A drains one frame per half tick, so A's queue stays above
-       ``XOFF`` with no headroom held and is never empty. Repeated with
-       headroom held.
-     - The queue enters drop mode before the end of tick 5 of held XOFF,
-       ``WDOG`` is set, the queue is flushed, XON follows, later copies count
-       in ``CNT_WDOG_DROP``, and after 8 ticks it admits again.
    * - TX port line rate and pause
      - 8
      - 64-byte doorbells at 0.413 frames per cycle per port. Then
