@@ -277,11 +277,12 @@ thresholds, so XOFF follows the headroom charge.
    * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
      - large
      - Both partners send lossless frames of one size to 8 functions of host
-       0, stalled for 8,000 cycles, and 8 of host 1, ready 40%. Host 0 is then
-       released for 8,000 cycles. XOFF rises on both ports, no lossless drop,
-       counters equal the model and the XOFF latency is met. The jumbo run
-       also needs an XOFF that rises while the crossing frame is still
-       arriving.
+       0, stalled for 8,000 cycles, and 8 of host 1, held for 4,000 cycles and
+       then ready 40%. Host 0 is then released for 8,000 cycles. XOFF rises on
+       both ports, no lossless drop, and counters equal the model. The XOFF
+       latency is checked on the crossings made while both hosts are held,
+       where the model times them exactly. The jumbo run also needs an XOFF
+       that rises while the crossing frame is still arriving.
    * - ``lossless_mix``
      - large
      - As above with 64-, 129-, 1,500- and 9,216-byte frames, 30% replicated

@@ -90,7 +90,7 @@ def xoff_latency(tb, mac):
                 level = value
                 continue
             if value and not level:
-                out.append((fid, length, when - first, mac.accepted[fid][2] - when))
+                out.append((fid, length, when - first, mac.accepted[fid][2] - when, first))
             break
     return out
 
@@ -105,8 +105,9 @@ def lossless_setup(tb, shared=1200):
 
 async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=False, phase=8000):
     """Both ports' partners send lossless frames back to back, honoring XOFF within the
-    response time. Host 0 is stalled for the first phase and host 1 runs at 40%, so the
-    SHARED pool fills and headroom is charged. Then host 0 is released."""
+    response time. Host 0 is stalled for the first phase, and host 1 is held for its first
+    half and then runs at 40%, so the SHARED pool fills and headroom is charged. Then host 0
+    is released."""
     tb = Tb(dut, BUILD, seed=seed)
     b = tb.b
     lossless_setup(tb)
@@ -117,7 +118,7 @@ async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=Fal
     stalled = b.funcs_of(0)[:8]
     slow = b.funcs_of(1)[:8]
     tb.set_host_ready(0, 0)
-    tb.set_host_ready(1, 0.4)
+    tb.set_host_ready(1, 0)
     gate = Gate()
 
     def make(port):
@@ -132,7 +133,10 @@ async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=Fal
     mac.partners = [LinkPartner(p, b.classes, start=mac.now + 2,
                                 source=gate.source(make(p))) for p in range(b.ports)]
     gate.open(1 << 30)
-    await cycles(tb, phase)
+    # both hosts held until XOFF has risen, so that the model times the first crossings exactly
+    await cycles(tb, phase // 2)
+    tb.set_host_ready(1, 0.4)
+    await cycles(tb, phase - phase // 2)
     xoff_stall = [partner.xoff_events[LOSSLESS] for partner in mac.partners]
     if lower_alpha:
         for f in slow:
@@ -145,14 +149,18 @@ async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=Fal
     got = await finish(tb, 100000, name)
     sent = [partner.sent for partner in mac.partners]
     latency = xoff_latency(tb, mac)
-    worst = max((lat for _, _, lat, _ in latency), default=None)
-    mid = [(fid, left) for fid, length, _, left in latency if length > 128 and left > 0]
+    first_out = min((entry[0] for entry in tb.sb.delivered), default=tb.cycle)
+    held = [lat for _, _, lat, _, first in latency if first < first_out]
+    worst = max(held, default=None)
+    mid = [(fid, left) for fid, length, _, left, _ in latency if length > 128 and left > 0]
     tb.log.info("%s: %s frames sent per port, XOFF raised %s times per port in the stall, %s "
                 "in all, %d copies admitted, lossless drops %d, XOFF seen %s cycles after the "
-                "first beat of the crossing frame (%d crossings matched), %d crossings with "
-                "the frame still arriving", name, sent, xoff_stall,
-                [partner.xoff_events[LOSSLESS] for partner in mac.partners], got["admit"],
-                got["drop_lossless"], worst, len(latency), len(mid))
+                "first beat of the crossing frame with the hosts held (%d crossings, latency "
+                "of the others %s), %d crossings with the frame still arriving", name, sent,
+                xoff_stall, [partner.xoff_events[LOSSLESS] for partner in mac.partners],
+                got["admit"], got["drop_lossless"], worst, len(held),
+                sorted(lat for _, _, lat, _, first in latency if first >= first_out)[-3:],
+                len(mid))
     expect(all(xoff_stall), f"setup: XOFF did not rise on every port while host 0 was stalled "
            f"({xoff_stall})")
     expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
