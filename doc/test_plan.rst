@@ -94,12 +94,15 @@ if a fault leaked a cell or an account.
 Measurements
 ------------
 
-* **Line rate.** Both partners send 64-byte frames back to back, which is
-  0.82672 frames per cycle (297.6 Mpps at 360 MHz), at least the 0.8267 that
-  the targets ask for. The ingress must take every frame with a lag of 0. The
-  delivery rate is measured over the second half of the run: the copies
-  delivered after the arrival of the run's middle frame, divided by the cycles
-  from that arrival to the last delivery. It must be at least 0.8267.
+* **Line rate.** The targets ask for 297.6 Mpps of 64-byte frames, which is
+  0.8267 frames per cycle (62 per 75 cycles). Both partners send 64-byte frames
+  back to back, which is 0.82672 frames per cycle. The ingress must take every
+  frame with a lag of 0. The delivery rate over the second half of the run is
+  the number of frames that arrived in it, less the growth of the held copies
+  (each end averaged over 2,048 cycles), divided by its span between exact wire
+  arrival times. It must be at least 62/75. An estimate from delivery times
+  alone would move by the latency of the frames at its ends, which is more
+  than the margin between the offered and the required rate.
 * **Held buffer.** The held copies of a host level off when their mean at the
   end of the offered run is at most one copy per function of the host above
   their mean at three quarters of it.

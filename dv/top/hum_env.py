@@ -701,6 +701,7 @@ class LinkPartner:
             _, frame = best.popleft()
             end = self.next_start + wire_cycles(frame.length, self.gbps)
             self.next_start = end
+            frame.wire_end = end
             self.sent += 1
             self.sent_class[frame.tclass] += 1
             out.append((math.ceil(end), frame))
@@ -896,10 +897,12 @@ class HeldProbe:
                 sums = [0] * hosts
                 count = 0
 
-    def at(self, cycle):
-        """Mean held copies per host over the last window that ends by CYCLE."""
-        best = None
-        for when, held in self.samples:
-            if when <= cycle:
-                best = held
-        return best
+    def at(self, cycle, span=None):
+        """Mean held copies per host over the windows that end by CYCLE and within SPAN
+        cycles of it, or over the last such window."""
+        span = span or self.window
+        picked = [held for when, held in self.samples if cycle - span < when <= cycle]
+        if not picked:
+            return None
+        hosts = len(picked[0])
+        return [sum(held[h] for held in picked) / len(picked) for h in range(hosts)]

@@ -5,9 +5,10 @@ from fractions import Fraction
 
 from hum_env import HeldProbe, LinkPartner, TestFailure, WireMac, line_rate, wire_cycles
 
-RATE_64 = Fraction(8267, 10000)  # 64-byte frames of both ports, per cycle
+RATE_64 = Fraction(2976, 3600)  # 297.6 Mpps at 360 MHz, 0.8267 frames per cycle
 BEATS_129 = Fraction(932, 1000)  # 129-byte frames of both ports, beats per cycle
 LINE_RATE_FRAMES = 20000
+SMOOTHING = 2048  # cycles of held copies averaged at each end of the measured half
 INGRESS_LAG = 0  # cycles the ingress may fall behind one that is always ready
 
 
@@ -20,7 +21,6 @@ class RateRun:
     accepted_beats: Fraction = Fraction(0)
     worst_lag: int = 0  # cycles behind an ingress that is always ready
     delivered: Fraction = Fraction(0)  # frames per cycle over the second half
-    delivered_host: dict = field(default_factory=dict)
     held_3q: dict = field(default_factory=dict)  # mean held copies per host
     held_end: dict = field(default_factory=dict)
     cycles: int = 0
@@ -75,6 +75,7 @@ async def wire_run(tb, hosts, count, length, pick):
     run = RateRun(hosts=list(hosts), frames=count, cycles=tb.cycle - begin)
     run.offered = line_rate(length, b.ports)
     arrivals = sorted(mac.accepted[fid][0] for fid in fids)
+    exact = sorted(tb.frames[fid][0].wire_end for fid in fids)
     firsts = [mac.accepted[fid][1] for fid in fids]
     span = max(firsts) - min(firsts) + 1
     run.accepted = Fraction(count, span)
@@ -83,15 +84,15 @@ async def wire_run(tb, hosts, count, length, pick):
     t_mid = arrivals[count // 2]
     t_3q = arrivals[(3 * count) // 4]
     t_end = arrivals[-1]
-    mine = [entry for entry in tb.sb.delivered[seen:] if entry[1] in hosts]
-    late = [entry[0] for entry in mine if entry[0] >= t_mid]
-    if late:
-        run.delivered = Fraction(len(late), max(late) - t_mid + 1)
+    # copies taken over the second half less the growth of those held, over its exact span
+    zero = [Fraction(0)] * b.hosts
+    held_mid = tb.held.at(t_mid, SMOOTHING) or zero
+    held_end = tb.held.at(t_end, SMOOTHING) or zero
+    growth = sum(held_end[h] - held_mid[h] for h in hosts)
+    run.delivered = (count - 1 - count // 2 - growth) / (exact[-1] - exact[count // 2])
     for h in hosts:
-        times = [entry[0] for entry in mine if entry[1] == h and entry[0] >= t_mid]
-        run.delivered_host[h] = Fraction(len(times), max(times) - t_mid + 1) if times else 0
-        run.held_3q[h] = (tb.held.at(t_3q) or [0] * b.hosts)[h]
-        run.held_end[h] = (tb.held.at(t_end) or [0] * b.hosts)[h]
+        run.held_3q[h] = (tb.held.at(t_3q) or zero)[h]
+        run.held_end[h] = (tb.held.at(t_end) or zero)[h]
     return run
 
 
