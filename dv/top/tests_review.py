@@ -541,7 +541,7 @@ async def review_egress_fifo(dut):
                f"host {host}: the ingress fell {run.worst_lag} cycles behind the wire")
         if run.delivered < RATE_64:
             short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
-                         f"over the second half, line rate {float(RATE_64)}")
+                         f"over the second half, line rate {float(RATE_64):.5f}")
         short += level_problems(tb, run)
     await finish(tb, 20000, "review_egress_fifo")
     if short:

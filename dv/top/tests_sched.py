@@ -109,7 +109,7 @@ async def line_rate_all_hosts(dut):
     expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
     expect(run.delivered >= RATE_64,
            f"delivered at {float(run.delivered):.5f} frames per cycle over the second half, "
-           f"line rate {float(RATE_64)}")
+           f"line rate {float(RATE_64):.5f}")
     problems = level_problems(tb, run)
     expect(not problems, "; ".join(problems))
 
