@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
-from hum_env import LinkPartner, Tb, TestFailure, wire_cycles  # noqa: E402
+from hum_env import PFC_RESPONSE, LinkPartner, Tb, TestFailure, wire_cycles  # noqa: E402
 from hum_rate import INGRESS_LAG, start_mac  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "small")
@@ -363,8 +363,11 @@ async def wdog_xoff_case(dut, seed, name, setup, func_of, fill, tick=1024, limit
     await tb.wait_for(lambda: any(p == 0 and c == LOSSLESS and v for _, p, c, v in mac.xoff_edges),
                       40000, "XOFF to rise")
     rise = next(w for w, p, c, v in mac.xoff_edges if p == 0 and c == LOSSLESS and v)
-    gate.allowed = 0  # what the partner sends after XON must meet drop mode
     task = cocotb.start_soon(poll.run())
+    partner = mac.partners[0]
+    await tb.wait_for(lambda: partner.paused(LOSSLESS, mac.now) or not partner.xoff_since[LOSSLESS],
+                      2 * PFC_RESPONSE, "the partner to pause")
+    gate.allowed = 0  # what the partner sends after XON must meet drop mode
     fired = await wdog_fire(tb, poll, rise, tick, limit, "XOFF rose")
 
     async def send(n):
@@ -406,7 +409,7 @@ async def wdog_trickle_occupancy(dut):
             cfg.alpha[f] = ALPHA_MAX
 
     await wdog_xoff_case(dut, 313, "wdog_trickle_occupancy", setup, lambda b: b.funcs_of(1)[4],
-                         (512, 60))
+                         (512, 120))
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
