@@ -49,8 +49,10 @@ Testbench
   fixed charge of 2,048 bytes, a carried byte credit and strict then DWRR
   classes. The admission model keeps the headroom PD reserve (a PD per
   headroom cell of each lossless port and priority, for single-copy frames
-  only) and counts copies refused in watchdog drop mode as lossy and watchdog
-  drops. Which replicated frames the replication queue drops, and when a queue
+  only). A single-copy lossless frame that finds no unreserved PD goes on to
+  HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
+  admits it. Copies refused in watchdog drop mode count as lossy and as
+  watchdog drops. Which replicated frames the replication queue drops, and when a queue
   enters drop mode, depend on timing, so the tests tell the model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
   headroom per frame, ECN and the fairness bound on the model's own sequences.

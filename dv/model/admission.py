@@ -145,6 +145,10 @@ class RxAdmission:
                 and self.shared_total + n <= cfg.shared_size
                 and self.host_used[h] + n <= cfg.host_quota[h]):
             return SHARED
+        return self._headroom(c, p, n, frame_hr)
+
+    def _headroom(self, c, p, n, frame_hr):
+        cfg = self.cfg
         if cfg.lossless[p][c]:
             if frame_hr:
                 return HEADROOM
@@ -184,16 +188,25 @@ class RxAdmission:
             cp.state = (f"min_used={self.min_used[f]} shared_used={self.shared_used[f]} "
                         f"shared_total={self.shared_total} host_used={self.host_used[b.host_of(f)]} "
                         f"depth={self.depth[q]} headroom_used={self.port_hr[p][c]} n={n}")
-            pool = self._pool(f, c, p, n, record[1] is not None)
-            if pool is None:
-                cp.reason = "limit"
+            single = len(funcs) == 1
+            unreserved = self.free_pds - self.reserve_total() >= 1
+            if single and not unreserved and not cfg.lossless[p][c]:
+                cp.reason = "resources"
                 self._count_drop(cp)
                 continue
-            # A single-copy frame in HEADROOM may take a PD of its port and priority's
-            # reserve. Every other copy needs an unreserved PD, and a replicated copy waits
-            # for one instead of being refused, so only single-copy frames are refused here.
-            reserved = pool == HEADROOM and len(funcs) == 1 and self._reserve_left(p, c) > 0
-            if not reserved and len(funcs) == 1 and self.free_pds - self.reserve_total() < 1:
+            # A single-copy lossless frame with no unreserved PD goes on to HEADROOM as if
+            # MIN and SHARED had failed. Replicated copies wait for an unreserved PD in the
+            # replication queue instead of being refused, so the model admits them.
+            if single and not unreserved:
+                pool = self._headroom(c, p, n, record[1] is not None)
+            else:
+                pool = self._pool(f, c, p, n, record[1] is not None)
+            if pool is None:
+                cp.reason = "limit" if unreserved or not single else "resources"
+                self._count_drop(cp)
+                continue
+            reserved = pool == HEADROOM and single and self._reserve_left(p, c) > 0
+            if single and not reserved and not unreserved:
                 cp.reason = "resources"
                 self._count_drop(cp)
                 continue

@@ -168,3 +168,33 @@ def test_classes_strict_first_then_dwrr():
     head = rest[:60]
     assert abs(head.count(1) - 3 * head.count(0)) <= 4 and abs(head.count(0) - head.count(2)) <= 4
     assert sorted(fid for _, _, fid, _ in order) == list(range(160))
+
+
+def test_headroom_pd_reserve():
+    cfg = one_function_config(SMALL, shared_size=100)
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 10
+    model = RxAdmission(cfg, free_pds=12)
+    assert all(model.admit(Frame(k, 0, 0b10, 0, 64))[0].admitted for k in (1, 2))
+    lossy = model.admit(Frame(3, 0, 0b10, 0, 64))[0]
+    assert not lossy.admitted and lossy.reason == "resources"
+    assert model.totals()["drop_lossy"] == 1
+    lossless = model.admit(Frame(4, 0, 0b10, 3, 64))[0]
+    assert lossless.admitted and lossless.pool == HEADROOM and lossless.reserved_pd
+    copies = model.admit(Frame(5, 0, 0b110, 3, 64))
+    assert all(cp.admitted and not cp.reserved_pd for cp in copies)
+    for cp in [lossless] + copies:
+        model.release(cp)
+    assert model.reserve_used[0][3] == 0
+
+
+def test_watchdog_drop_counted():
+    cfg = one_function_config(SMALL, shared_size=100)
+    cfg.lossless[0][3] = True
+    cfg.wdog_drop.add(SMALL.queue(1, 3))
+    model = RxAdmission(cfg)
+    cp = model.admit(Frame(1, 0, 0b10, 3, 64))[0]
+    assert not cp.admitted
+    totals = model.totals(watchdog=True)
+    assert totals["drop_lossy"] == 1 and totals["wdog_drop"] == 1 and totals["drop_lossless"] == 0
+    assert "wdog_drop" not in model.totals()
