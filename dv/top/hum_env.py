@@ -647,6 +647,7 @@ class LinkPartner:
         self.xoff_cycles = [0] * classes
         self.edges = []  # (cycle, class, level) of every xoff_req change seen
         self.idle_cycles = 0
+        self.starved = False
 
     def offer(self, frame):
         self.queues[frame.tclass].append((self.seq, frame))
@@ -658,12 +659,14 @@ class LinkPartner:
     def _fill(self):
         """Pull frames from the source. A source yields None while it has nothing to send
         yet, and ends when it is done."""
+        self.starved = False
         while self.source is not None and self.pending() < self.depth:
             frame = next(self.source, self)
             if frame is self:
                 self.source = None
                 break
             if frame is None:
+                self.starved = True
                 break
             self.offer(frame)
 
@@ -708,8 +711,9 @@ class LinkPartner:
         return out
 
     def done(self):
+        """Nothing queued, and the source has ended or has nothing to send now."""
         self._fill()
-        return not self.pending() and self.source is None
+        return not self.pending() and (self.source is None or self.starved)
 
 
 # WIRE MAC

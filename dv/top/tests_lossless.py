@@ -491,7 +491,7 @@ async def rep_broadcast_lossless(dut):
            f"{unicast_lag} cycles")
 
 
-async def fill_pds(tb, port, lossless, shared):
+async def fill_pds(tb, mac, shared):
     """Fill the VFs' MIN pools and the SHARED pool with one-cell frames, so that only the
     headroom's cells and PDs are left."""
     b = tb.b
@@ -499,9 +499,9 @@ async def fill_pds(tb, port, lossless, shared):
     pfs = [b.pf_of(h) for h in range(b.hosts)]
     fill = [tb.make_frame([f], 0, tb.rng.randint(60, 128)) for f in vfs for _ in range(tb.cfg.min[f])]
     fill += [tb.make_frame([pfs[k % len(pfs)]], 0, 64) for k in range(2 * shared)]
-    await tb.feed(fill, depth=16)
-    await tb.ingress_idle(60000)
-    return vfs, pfs
+    for fr in fill:
+        mac.arrive(fr)
+    await tb.wait_for(mac.idle, 20 * len(fill) + 2000, "the fill to be taken")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
@@ -528,7 +528,7 @@ async def rep_stalled_pds(dut):
     for h in range(b.hosts):
         tb.set_host_ready(h, 0)
     mac = start_mac(tb, probe=False)
-    await fill_pds(tb, port, LOSSLESS, shared)
+    await fill_pds(tb, mac, shared)
     host0 = b.funcs_of(0)
     first = tb.make_frame([host0[0]], LOSSLESS, 64, port=port)
     mac.arrive(first)
