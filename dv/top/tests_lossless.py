@@ -156,11 +156,12 @@ async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=Fal
     tb.log.info("%s: %s frames sent per port, XOFF raised %s times per port in the stall, %s "
                 "in all, %d copies admitted, lossless drops %d, XOFF seen %s cycles after the "
                 "first beat of the crossing frame with the hosts held (%d crossings, latency "
-                "of the others %s), %d crossings with the frame still arriving", name, sent,
+                "of the others %s), %d crossings with the frame still arriving, ingress lag "
+                "at most %d cycles", name, sent,
                 xoff_stall, [partner.xoff_events[LOSSLESS] for partner in mac.partners],
                 got["admit"], got["drop_lossless"], worst, len(held),
                 sorted(lat for _, _, lat, _, first in latency if first >= first_out)[-3:],
-                len(mid))
+                len(mid), mac.worst_lag)
     expect(all(xoff_stall), f"setup: XOFF did not rise on every port while host 0 was stalled "
            f"({xoff_stall})")
     expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
