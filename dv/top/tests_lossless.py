@@ -498,7 +498,8 @@ async def fill_pds(tb, mac, shared):
     b = tb.b
     vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
     pfs = [b.pf_of(h) for h in range(b.hosts)]
-    fill = [tb.make_frame([f], 0, tb.rng.randint(60, 128)) for f in vfs for _ in range(tb.cfg.min[f])]
+    fill = [tb.make_frame([f], 0, tb.rng.randint(60, 128)) for f in vfs
+            for _ in range(tb.cfg.min[f])]
     fill += [tb.make_frame([pfs[k % len(pfs)]], 0, 64) for k in range(2 * shared)]
     for fr in fill:
         mac.arrive(fr)

@@ -16,7 +16,8 @@ from model import HostWfq, fairness  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import LinkPartner, Tb, TestFailure, WireMac, wire_cycles  # noqa: E402
-from hum_rate import INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems, start_mac, wire_run  # noqa: E402
+from hum_rate import (INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems,  # noqa: E402
+                      start_mac, wire_run)
 
 BUILD = os.environ.get("HUM_BUILD", "small")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif2" / "coverage"

@@ -16,7 +16,8 @@ from model import fairness  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import Tb, TestFailure  # noqa: E402
-from hum_rate import LINE_RATE_FRAMES, RATE_64, INGRESS_LAG, level_problems, start_mac, wire_run  # noqa: E402
+from hum_rate import (INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems,  # noqa: E402
+                      start_mac, wire_run)
 
 BUILD = os.environ.get("HUM_BUILD", "small")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_sched" / "coverage"
@@ -302,8 +303,8 @@ async def weight_commit_load(dut):
     expect(len(before) > 100 and len(after) > 100,
            f"setup: {len(before)} frames before the commit and {len(after)} after")
     part = seq[:before[-1] + 1]
-    bad_old, worst_old, _ = fairness.window_check(part, {f: v[:len(part)] for f, v in flags.items()},
-                                                  old, funcs)
+    bad_old, worst_old, _ = fairness.window_check(
+        part, {f: v[:len(part)] for f, v in flags.items()}, old, funcs)
     part = seq[after[0]:after[-1] + 1]
     bad_new, worst_new, _ = fairness.window_check(
         part, {f: v[after[0]:after[-1] + 1] for f, v in flags.items()}, new, funcs)
