@@ -579,6 +579,6 @@ async def rep_headroom_last_copy(dut):
     falls = [w for w, p, cl, v in mac.xoff_edges if p == 0 and cl == LOSSLESS and not v]
     tb.log.info("last copy: host 1 copy read at %d, host 0 copy at %d, XON at %d", read_c,
                 read_a, falls[-1])
-    expect(falls[-1] >= read_a - 8, f"XON at cycle {falls[-1]}, before the last copy was read "
-           f"at {read_a}")
+    expect(read_a - 8 <= falls[-1] <= read_a + XOFF_SEEN, f"XON at cycle {falls[-1]}, the last "
+           f"copy was read at {read_a}")
     await finish(tb, 20000, "rep_headroom_last_copy")
