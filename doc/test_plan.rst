@@ -334,7 +334,8 @@ thresholds, so XOFF follows the headroom charge.
      - small
      - A lossless 4,000-byte frame replicated to a function of stalled host 0
        and one of host 1 is put in headroom. XOFF stays up after host 1's copy
-       is read and falls only once host 0's copy has been read.
+       is read and falls within 20 cycles of the read of host 0's copy, not
+       before it.
 
 Cover points
 ------------
