@@ -115,10 +115,15 @@ Measurements
   ``egress_frames`` frames, and the later frame was then already queued. The
   fairness bound is checked in exact fractions for every pair over every run
   of deliveries in which both were backlogged.
-* **Watchdog timing.** The tick phase is not visible at the ports. A stall
-  that starts at cycle ``t`` therefore fills its first tick from between
-  ``t - tick`` and ``t + tick``, and ``WDOG`` must be seen between
-  ``t + (limit - 1) * tick`` and ``t + (limit + 2) * tick``.
+* **Watchdog timing.** The ticks of queue ``q`` end ``q`` cycles after each
+  multiple of ``max(WDOG_TICK, queues)`` from reset, so the testbench knows
+  where they fall. The first stalled tick starts at the first tick end after
+  the stall began (the rise of XOFF, or the last possible dequeue), and
+  ``WDOG`` must be seen after ``WDOG_LIMIT`` ticks from it and before the end
+  of the next, with 4 cycles of doubt at each edge and 8 cycles for the
+  ``INT_STATUS`` reads. ``WDOG_END`` must follow after ``WDOG_RECOVERY`` ticks,
+  within one tick. Trickled descriptors arrive in the middle of each tick, so
+  every tick has exactly one dequeue.
 * **XOFF latency.** The charge that crosses is made after the frame's first
   beat has left the skid FIFO, so ``xoff_req`` must rise within 16 + 4 cycles
   of the first beat of the frame that the model puts first into headroom.

@@ -23,6 +23,9 @@ LOSSLESS = 3
 ALPHA_MAX = 9
 HEADROOM = 416  # PC_HEADROOM reset value, cells
 XOFF_SEEN = 16 + 4  # skid FIFO beats before the charge, plus the specified 4 cycles
+EDGE = 4  # cycles of doubt where a tick starts or a level is sampled
+APB_POLL = 8  # cycles from an INT_STATUS bit rising to a back-to-back read showing it
+ENQUEUE_SPAN = 64  # cycles around a frame's last beat in which its queue may last move
 
 
 class KnownIssue(AssertionError):
@@ -225,30 +228,52 @@ async def wdog_setup(tb, tick, limit, recovery):
     await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
 
 
-def trickle(tb, func, tick):
-    """One descriptor for FUNC every TICK cycles."""
+class Ticks:
+    """Tick boundaries of one queue: ticks of T = max(WDOG_TICK, queues) cycles are counted
+    from the first cycle after reset, and those of queue Q end Q cycles after each multiple
+    of T."""
+
+    def __init__(self, tb, queue, tick):
+        self.tb = tb
+        self.length = max(tick, tb.b.queues)
+        self.base = tb.reset_end + 1 + queue
+
+    def after(self, cycle):
+        """The first tick end of the queue at or after CYCLE."""
+        k = -((self.base - cycle) // self.length)
+        return self.base + max(k, 0) * self.length
+
+
+def trickle(tb, func, ticks):
+    """One descriptor for FUNC in the middle of every tick of its queue, so that each tick
+    has exactly one dequeue while the queue holds frames."""
     tb.dma.desc_auto[func] = False
 
     async def run():
+        await tb.wait_for(lambda: tb.cycle >= ticks.after(tb.cycle + 1) - ticks.length // 2,
+                          2 * ticks.length, "the middle of a tick")
         while True:
             tb.dma.grant_desc(func, 1)
-            await cycles(tb, tick)
+            await cycles(tb, ticks.length)
     return cocotb.start_soon(run())
 
 
-async def wdog_fire(tb, poll, start, tick, limit, what):
-    """Wait for WDOG and check that it came within one tick of the limit. The tick phase is
-    not visible, so the stall that began at START may have filled its first tick from up to
-    one tick earlier or later."""
-    high = start + (limit + 2) * tick
-    await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None, high - tb.cycle + 64,
+async def wdog_fire(tb, poll, ticks, low, high, limit, what):
+    """Wait for WDOG. The first stalled tick starts at a tick end between LOW and HIGH,
+    and drop mode must begin after LIMIT stalled ticks and before the end of the next."""
+    length = ticks.length
+    first_low = ticks.after(low)
+    first_high = ticks.after(high)
+    earliest = first_low + limit * length - EDGE
+    latest = first_high + (limit + 1) * length + EDGE + APB_POLL
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None, latest - tb.cycle + 64,
                       f"INT_STATUS.WDOG after {what}")
     fired = poll.seen(R.INT_WDOG)
-    low = start + (limit - 1) * tick
-    tb.log.info("watchdog: %s at cycle %d, WDOG seen at %d, %.2f ticks later", what, start,
-                fired, (fired - start) / tick)
-    expect(low <= fired <= high, f"WDOG seen {fired - start} cycles after {what}, expected "
-           f"between {low - start} and {high - start} for a limit of {limit} ticks of {tick}")
+    tb.log.info("watchdog: %s at cycle %d, first stalled tick from %d, WDOG seen at %d, %.2f "
+                "ticks after the first stalled tick began", what, low, first_low, fired,
+                (fired - first_low) / length)
+    expect(earliest <= fired <= latest, f"WDOG seen at cycle {fired}, expected from {earliest} "
+           f"to {latest} for {limit} stalled ticks of {length} cycles from cycle {first_low}")
     return fired
 
 
@@ -276,13 +301,14 @@ async def wdog_after(tb, poll, mac, q, fired, tick, recovery, port, tclass, xoff
            f"CNT_WDOG_DROP {count} after {want} copies for a queue in drop mode")
     status = await tb.regs.read(R.INT_STATUS)
     expect(status & R.INT_WDOG, f"INT_STATUS {status:#x} lacks WDOG in drop mode")
-    limit_end = fired + (recovery + 2) * tick
-    await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None, limit_end - tb.cycle + 64,
+    latest = fired + (recovery + 1) * tick + EDGE + APB_POLL
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None, latest - tb.cycle + 64,
                       "INT_STATUS.WDOG_END")
     ended = poll.seen(R.INT_WDOG_END)
     tb.log.info("watchdog: drop mode ended %.2f ticks after WDOG was seen", (ended - fired) / tick)
-    expect(ended - fired >= (recovery - 1) * tick,
-           f"drop mode ended {ended - fired} cycles after it began, recovery {recovery} ticks")
+    expect(fired - APB_POLL + (recovery - 1) * tick <= ended <= latest,
+           f"drop mode ended {ended - fired} cycles after WDOG was seen, recovery {recovery} "
+           f"ticks of {tick}")
     tb.cfg.wdog_drop.discard(q)
     tb.sb.loose_queues.discard(q)
     return refused
@@ -330,8 +356,10 @@ async def wdog_stalled_host(dut):
     await tb.wait_for(mac.idle, 20000, "the frames to be taken")
     start = mac.accepted[frames[b.egress_frames].fid][2]
     task = cocotb.start_soon(poll.run())
-    fired = await wdog_fire(tb, poll, start, tick, limit, "the queue stopped draining")
-    await wdog_after(tb, poll, mac, q, fired, tick, recovery, 0, LOSSLESS, False, send)
+    ticks = Ticks(tb, q, tick)
+    fired = await wdog_fire(tb, poll, ticks, start - ENQUEUE_SPAN, start + ENQUEUE_SPAN, limit,
+                            "the queue stopped draining")
+    await wdog_after(tb, poll, mac, q, fired, ticks.length, recovery, 0, LOSSLESS, False, send)
     tb.set_host_ready(0, 1)
     await send(5)
     poll.stop = True
@@ -349,7 +377,8 @@ async def wdog_xoff_case(dut, seed, name, setup, func_of, fill, tick=1024, limit
     q = b.queue(f, LOSSLESS)
     tb.open_credits([g for g in range(b.functions) if g != f], desc=255, pcie=4096)
     tb.sb.loose_queues.add(q)
-    trickle(tb, f, tick)
+    ticks = Ticks(tb, q, tick)
+    trickle(tb, f, ticks)
     if preload:
         await preload(tb, mac, f)
     gate = Gate()
@@ -369,13 +398,13 @@ async def wdog_xoff_case(dut, seed, name, setup, func_of, fill, tick=1024, limit
     await tb.wait_for(lambda: partner.paused(LOSSLESS, mac.now) or not partner.xoff_since[LOSSLESS],
                       2 * PFC_RESPONSE, "the partner to pause")
     gate.allowed = 0  # what the partner sends after XON must meet drop mode
-    fired = await wdog_fire(tb, poll, rise, tick, limit, "XOFF rose")
+    fired = await wdog_fire(tb, poll, ticks, rise - EDGE, rise + EDGE, limit, "XOFF rose")
 
     async def send(n):
         gate.open(n)
         return []
 
-    await wdog_after(tb, poll, mac, q, fired, tick, recovery, 0, LOSSLESS, True, send)
+    await wdog_after(tb, poll, mac, q, fired, ticks.length, recovery, 0, LOSSLESS, True, send)
     tb.dma.desc_auto[f] = True
     tb.dma.grant_desc(f, 255)
     await send(5)
