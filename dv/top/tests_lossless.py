@@ -297,8 +297,10 @@ async def wdog_after(tb, poll, mac, q, fired, tick, recovery, port, tclass, xoff
     await cycles(tb, 32)
     count = await tb.regs.counter(R.CNT_WDOG_DROP)
     want = tb.model.totals(watchdog=True)["wdog_drop"]
-    expect(count == want and want >= 5,
-           f"CNT_WDOG_DROP {count} after {want} copies for a queue in drop mode")
+    if count != want or want < 5:
+        got = await tb.regs.counters()
+        raise TestFailure(f"CNT_WDOG_DROP {count} after {want} copies for a queue in drop mode "
+                          f"(counters {got}, model {tb.model.totals()})")
     status = await tb.regs.read(R.INT_STATUS)
     expect(status & R.INT_WDOG, f"INT_STATUS {status:#x} lacks WDOG in drop mode")
     latest = fired + (recovery + 1) * tick + EDGE + APB_POLL
