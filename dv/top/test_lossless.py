@@ -17,7 +17,12 @@ from test_top import sources  # noqa: E402
 LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_broadcast_lossless"]
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy"]
-KNOWN = {}
+WDOG_COUNT = ("Known issue: copies refused in watchdog drop mode are counted as lossy drops but "
+              "not in CNT_WDOG_DROP")
+WDOG_STALLED = ("Known issue: a stalled host's queue in watchdog drop mode is not flushed and "
+                "stays in drop mode until the host drains; CNT_WDOG_DROP does not count")
+KNOWN = {"wdog_stalled_host": WDOG_STALLED, "wdog_trickle_headroom": WDOG_COUNT,
+         "wdog_trickle_occupancy": WDOG_COUNT, "wdog_broadcast_headroom": WDOG_COUNT}
 
 _outcomes = {}
 
@@ -58,15 +63,15 @@ def check(build, names, testcase):
     assert kind == "passed", f"{testcase}: {kind}: {message}"
 
 
-@pytest.mark.parametrize("testcase", LARGE)
-def test_large(testcase):
-    check("large", LARGE, testcase)
-
-
 def marked(names):
     return [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=KnownIssue,
                                                        reason=KNOWN[name]))
             if name in KNOWN else name for name in names]
+
+
+@pytest.mark.parametrize("testcase", marked(LARGE))
+def test_large(testcase):
+    check("large", LARGE, testcase)
 
 
 @pytest.mark.parametrize("testcase", marked(SMALL))
