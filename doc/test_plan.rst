@@ -325,16 +325,21 @@ thresholds, so XOFF follows the headroom charge.
        Queue (F, 3) enters drop mode and XON follows.
    * - ``rep_broadcast_lossless``
      - large
-     - Port 0 sends lossless 64-byte broadcast to every VF, honoring XOFF,
-       while port 1 sends unicast at line rate for 2,000 cycles.
+     - Expected failure. Port 0 sends lossless 64-byte broadcast to every VF,
+       honoring XOFF, while port 1 sends unicast at line rate for 2,000 cycles.
        ``REP_LIMIT.XOFF`` is 8 frames. Both MAC FIFOs hold 4,096 bytes. No
-       lossless drop or loss at the MAC, and unicast lag 0.
+       lossless drop, and it fails as the known issue on broadcast when a frame
+       is lost at the MAC or unicast has a lag.
    * - ``rep_stalled_pds``
      - small
-     - Every cell and PD outside the headroom in use, hosts held and XOFF up on
-       port 0 priority 3. Seven lossless broadcasts to host 0's functions, then
-       216 lossless unicast frames for them. No lossless drop, and every queue
-       in order.
+     - Expected failure. Every cell and PD outside the headroom in use, hosts
+       held and XOFF up on port 0 priority 3. Lossless broadcasts to host 0's
+       functions, then 216 lossless unicast frames for them. The design review
+       case has seven broadcasts of 65 copies. A small-build host has 17
+       functions, so the test sends 15 (255 copies), which with the unicast
+       frames again needs more PDs than the 416 the headroom keeps. No lossless
+       drop, and every queue in order. It fails as the known issue on PD
+       exhaustion when lossless copies are counted as dropped.
    * - ``rep_headroom_last_copy``
      - small
      - A lossless 4,000-byte frame replicated to a function of stalled host 0

@@ -131,6 +131,13 @@ class RxScoreboard:
             e.copy.admitted = False
         self.dropped.append(e)
 
+    def make_optional(self, queues):
+        """Copies still expected on QUEUES, and those offered later, may be missing."""
+        for q in queues:
+            self.loose_queues.add(q)
+            for e in self.expect.get(q, ()):
+                e.optional = True
+
     def forget_optional(self):
         """Give up on every optional copy still expected. Returns how many there were."""
         count = 0

@@ -21,7 +21,11 @@ WDOG_COUNT = ("Known issue: copies refused in watchdog drop mode are counted as 
               "not in CNT_WDOG_DROP")
 WDOG_STALLED = ("Known issue: a stalled host's queue in watchdog drop mode is not flushed and "
                 "stays in drop mode until the host drains; CNT_WDOG_DROP does not count")
-KNOWN = {"wdog_stalled_host": WDOG_STALLED, "wdog_trickle_headroom": WDOG_COUNT,
+BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
+             "second holds off the whole ingress without raising XOFF")
+PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy but charge "
+                 "headroom once per frame, so PDs run out before headroom does")
+KNOWN = {"rep_broadcast_lossless": BROADCAST, "rep_stalled_pds": PD_EXHAUSTION, "wdog_stalled_host": WDOG_STALLED, "wdog_trickle_headroom": WDOG_COUNT,
          "wdog_trickle_occupancy": WDOG_COUNT, "wdog_broadcast_headroom": WDOG_COUNT}
 
 _outcomes = {}

@@ -545,44 +545,50 @@ async def rep_broadcast_lossless(dut):
                 mac.partners[1].sent, mac.partners[0].xoff_events[LOSSLESS], got["admit"],
                 got["drop_lossless"], len(mac.lost[0]), len(mac.lost[1]), unicast_lag)
     expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
-    expect(not mac.lost[0], f"the MAC lost {len(mac.lost[0])} lossless broadcast frames because "
-           "the ingress held them off")
-    expect(not mac.lost[1] and unicast_lag <= INGRESS_LAG,
-           f"unicast held off behind broadcast: {len(mac.lost[1])} lost at the MAC, worst lag "
-           f"{unicast_lag} cycles")
+    expect(mac.partners[1].sent * wire_cycles(64) >= run - 2 * wire_cycles(64),
+           "setup: port 1 did not send at line rate")
+    if mac.lost[0] or mac.lost[1] or unicast_lag > INGRESS_LAG:
+        raise KnownIssue(f"broadcast held the ingress off: the MAC lost {len(mac.lost[0])} "
+                         f"lossless broadcast and {len(mac.lost[1])} unicast frames, worst "
+                         f"unicast lag {unicast_lag} cycles")
 
 
 async def fill_pds(tb, mac, shared):
-    """Fill the VFs' MIN pools and the SHARED pool with one-cell frames, so that only the
-    headroom's cells and PDs are left."""
+    """Fill the VFs' MIN pools and then the SHARED pool with one-cell frames, so that only
+    the headroom's cells and PDs are left. SHARED is filled one frame at a time, each to
+    the VF holding least of it, so that alpha lets the last cell in."""
     b = tb.b
     vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
-    pfs = [b.pf_of(h) for h in range(b.hosts)]
     fill = [tb.make_frame([f], 0, tb.rng.randint(60, 128)) for f in vfs
             for _ in range(tb.cfg.min[f])]
-    fill += [tb.make_frame([pfs[k % len(pfs)]], 0, 64) for k in range(2 * shared)]
     for fr in fill:
         mac.arrive(fr)
-    await tb.wait_for(mac.idle, 20 * len(fill) + 2000, "the fill to be taken")
+    await tb.wait_for(mac.idle, 20 * len(fill) + 2000, "the MIN fill to be taken")
+    while tb.model.shared_total < shared and not tb.model.totals()["drop_lossy"]:
+        f = min(vfs, key=lambda g: tb.model.shared_used[g])
+        mac.arrive(tb.make_frame([f], 0, 64))
+        await tb.wait_for(mac.idle, 2000, "a SHARED fill frame to be taken")
+    expect(tb.model.shared_total == shared and tb.model.totals()["drop_lossy"] == 0,
+           f"setup: SHARED holds {tb.model.shared_total} of {shared} cells")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def rep_stalled_pds(dut):
-    """Host 0 stalled with XOFF up on port 0 priority 3, seven lossless broadcasts to host
-    0's functions and then 216 lossless unicast frames for them, with every cell and PD
-    outside the headroom in use. No lossless drop, and every queue in order."""
+    """Host 0 stalled with XOFF up on port 0 priority 3, lossless broadcasts to host 0's
+    functions and then 216 lossless unicast frames for them, with every cell and PD outside
+    the headroom in use and more copies than the headroom has PDs. No lossless drop, and
+    every queue in order."""
     tb = Tb(dut, BUILD, seed=322)
     b = tb.b
     port = 0
     vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
-    pfs = [b.pf_of(h) for h in range(b.hosts)]
     shared = 64
     per_vf = (b.rx_cells - HEADROOM - shared) // len(vfs)
     for f in vfs:
         tb.cfg.min[f] = per_vf
     tb.cfg.min[vfs[0]] += b.rx_cells - HEADROOM - shared - per_vf * len(vfs)
     tb.cfg.shared_size = shared
-    for f in pfs:
+    for f in vfs:
         tb.cfg.alpha[f] = ALPHA_MAX
     tb.cfg.lossless[port][LOSSLESS] = True
     await tb.start()
@@ -596,19 +602,40 @@ async def rep_stalled_pds(dut):
     mac.arrive(first)
     await tb.wait_for(lambda: (mac.xoff_now >> (port * 8 + LOSSLESS)) & 1, 2000,
                       "XOFF on port 0 priority 3")
-    for _ in range(7):
+    # seven broadcasts to a large-build host give 455 copies, more than the 416 PDs left with
+    # the unicast frames; a small-build host has 17 functions, so it takes 15 of them
+    broadcasts = 7 if len(host0) * 7 + 216 > HEADROOM + 40 else 15
+    for _ in range(broadcasts):
         mac.arrive(tb.make_frame(host0, LOSSLESS, 64, port=port))
     for k in range(216):
         mac.arrive(tb.make_frame([host0[k % len(host0)]], LOSSLESS, 64, port=port))
     await tb.wait_for(mac.idle, 20000, "the frames to be taken")
     await cycles(tb, 200)
     counted = await tb.regs.counters()
-    tb.log.info("stalled PDs: counters with host 0 held %s", counted)
+    tb.log.info("stalled PDs: %d broadcasts, counters with host 0 held %s", broadcasts, counted)
+    dropped = counted["drop_lossless"]
+    if dropped:
+        # which copies were refused is not visible, so host 0's lossless queues are checked
+        # for order only, and the counters for the sum
+        tb.sb.make_optional([b.queue(f, LOSSLESS) for f in host0])
     for h in range(b.hosts):
         tb.set_host_ready(h, 1)
-    got = await finish(tb, 200000, "rep_stalled_pds")
-    expect(counted["drop_lossless"] == 0 and got["drop_lossless"] == 0,
-           f"{got['drop_lossless']} lossless copies dropped")
+    if not dropped:
+        await finish(tb, 200000, "rep_stalled_pds")
+        return
+    await tb.drain(200000)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / "rep_stalled_pds.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    expect(got["admit"] + got["drop_lossless"] == want["admit"] and got["drop_lossy"] == 0,
+           f"counters {got}, model {want}")
+    expect(len(tb.sb.dropped) == dropped, f"{len(tb.sb.dropped)} copies missing, "
+           f"{dropped} counted as lossless drops")
+    raise KnownIssue(f"{dropped} lossless copies dropped with every PD outside the headroom in "
+                     f"use and {HEADROOM - 1 - broadcasts - 216} headroom cells left")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
