@@ -52,10 +52,12 @@ Testbench
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
   admits it. Copies refused in watchdog drop mode count as lossy and as
-  watchdog drops. Which replicated frames the replication queue drops, and when a queue
-  enters drop mode, depend on timing, so the tests tell the model. The model has its own unit tests (``dv/model/test_model.py``), which
+  watchdog drops. Which replicated frames the replication queue drops, and
+  when a queue enters drop mode, depend on timing, so the tests tell the
+  model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
-  headroom per frame, ECN and the fairness bound on the model's own sequences.
+  headroom per frame, ECN, the PD reserve, watchdog drop counts and the
+  fairness bound on the model's own sequences.
 * **Scoreboard.** Every delivered frame is matched by the identifier in its
   first bytes. Data, length, function, class and ECN must equal the model's
   copy, and the frame must be the oldest expected copy of its queue. In exact
