@@ -29,6 +29,7 @@ INIT_LIMIT = 4096  # cycles, the specification's hang limit for the initializati
 CLOCK_NS = 10
 CREDIT_CHUNK = 255  # largest count of one credit pulse
 COUNT_MAX = 65535  # descriptor and PCIe credit counts saturate here
+SETTLE_CYCLES = 16  # admission latency allowed after a replicated frame's last beat
 
 CLOCK_MHZ = 360
 PORT_GBPS = 100
@@ -424,13 +425,28 @@ class Tb:
     async def send_fault(self, frame, fault):
         """Send FRAME with a data fault. Its copies are decided and then dropped whole."""
         data, tkeep, error = self.faulty(frame, fault)
-        copies = self.model.admit(frame)
+        replicated = len(frame.funcs()) > 1
+        # a replicated frame with a data error is dropped whole at its end, undecided
+        copies = self.model.admit(frame, data_error=replicated)
         self._sample(frame, copies)
         cover.sample_fault(fault if self._descriptor_ok(frame) else "descriptor")
         if self._descriptor_ok(frame):
-            self.model.drop_frame(copies)
+            if not replicated:
+                self.model.drop_frame(copies)
             self.expected_errors += 1
         await self._put(frame, data, tkeep, error, side_len=None)
+        if replicated:
+            await self.settle_copies(frame)
+
+    async def settle_copies(self, frame):
+        """Wait until the ingress has taken FRAME and admission has had a free cycle for each
+        of its copies. The model decides a replicated frame's copies before the next frame,
+        and the design decides them in cycles that no unicast frame needs, so the next frame
+        waits for them."""
+        await self.wait_for(lambda: self.mac.empty() and not self.mac.active, 40000,
+                            lambda: "the MAC to send a replicated frame" + self._progress())
+        for _ in range(len(frame.funcs()) + SETTLE_CYCLES):
+            await RisingEdge(self.dut.clk)
 
     def _sample(self, frame, copies):
         cover.sample_frame(frame.length, len(copies))
@@ -484,6 +500,8 @@ class Tb:
                 await self.send_fault(frame, fault)
             else:
                 await self.send(frame)
+                if len(frame.funcs()) > 1:
+                    await self.settle_copies(frame)
 
     def offer_rate(self, beats_per_cycle):
         """Limit the MAC to a fixed share of cycles."""
