@@ -70,7 +70,11 @@ Testbench
   its own order, and a replicated copy never overtakes anything.
 
 The model decides a frame when it is handed to the MAC, so tests keep the MAC
-queue short (``feed``) and hold the hosts while an account fills. Because a
+queue short (``feed``) and hold the hosts while an account fills. The design
+decides a replicated frame's copies later, in cycles that no unicast frame
+needs, so ``feed`` waits after a replicated frame until the MAC is empty and
+admission has had a cycle for each copy plus 16. A replicated frame that ends
+with a data error has no copies decided and adds only the ingress error. Because a
 copy holds its charges until its last cell has left the host link, a host held
 by ``tready`` releases nothing, and the model's decisions are then exact.
 
