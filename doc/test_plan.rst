@@ -338,14 +338,15 @@ thresholds, so XOFF follows the headroom charge.
        is lost at the MAC or unicast has a lag.
    * - ``rep_stalled_pds``
      - small
-     - Expected failure. Every cell and PD outside the headroom in use, hosts
+     - Every cell and PD outside the headroom in use, hosts
        held and XOFF up on port 0 priority 3. Lossless broadcasts to host 0's
        functions, then 216 lossless unicast frames for them. The design review
        case has seven broadcasts of 65 copies. A small-build host has 17
        functions, so the test sends 15 (255 copies), which with the unicast
-       frames again needs more PDs than the 416 the headroom keeps. No lossless
-       drop, and every queue in order. It fails as the known issue on PD
-       exhaustion when lossless copies are counted as dropped.
+       frames again needs more PDs than the 416 the headroom keeps. The copies
+       wait for PDs in the replication queue, which the model cannot time, so
+       they are counted apart from the model. No lossless drop, and every queue
+       in order.
    * - ``rep_headroom_last_copy``
      - small
      - A lossless 4,000-byte frame replicated to a function of stalled host 0

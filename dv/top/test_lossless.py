@@ -17,16 +17,11 @@ from test_top import sources  # noqa: E402
 LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_broadcast_lossless"]
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy"]
-WDOG_COUNT = ("Known issue: copies refused in watchdog drop mode are counted as lossy drops but "
-              "not in CNT_WDOG_DROP")
 WDOG_STALLED = ("Known issue: a stalled host's queue in watchdog drop mode is not flushed and "
-                "stays in drop mode until the host drains; CNT_WDOG_DROP does not count")
+                "stays in drop mode until the host drains")
 BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
              "second holds off the whole ingress without raising XOFF")
-PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy but charge "
-                 "headroom once per frame, so PDs run out before headroom does")
-KNOWN = {"rep_broadcast_lossless": BROADCAST, "rep_stalled_pds": PD_EXHAUSTION, "wdog_stalled_host": WDOG_STALLED, "wdog_trickle_headroom": WDOG_COUNT,
-         "wdog_trickle_occupancy": WDOG_COUNT, "wdog_broadcast_headroom": WDOG_COUNT}
+KNOWN = {"rep_broadcast_lossless": BROADCAST, "wdog_stalled_host": WDOG_STALLED}
 
 _outcomes = {}
 

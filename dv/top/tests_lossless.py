@@ -605,6 +605,10 @@ async def rep_stalled_pds(dut):
     # seven broadcasts to a large-build host give 455 copies, more than the 416 PDs left with
     # the unicast frames; a small-build host has 17 functions, so it takes 15 of them
     broadcasts = 7 if len(host0) * 7 + 216 > HEADROOM + 40 else 15
+    # the copies wait in the replication queue for PDs while the unicast frames take the
+    # reserve, which the model cannot time, so they charge nothing in the model and are
+    # counted apart
+    mac.optional = lambda fr: len(fr.funcs()) > 1
     for _ in range(broadcasts):
         mac.arrive(tb.make_frame(host0, LOSSLESS, 64, port=port))
     for k in range(216):
@@ -620,8 +624,18 @@ async def rep_stalled_pds(dut):
         tb.sb.make_optional([b.queue(f, LOSSLESS) for f in host0])
     for h in range(b.hosts):
         tb.set_host_ready(h, 1)
+    copies = broadcasts * len(host0)
     if not dropped:
-        await finish(tb, 200000, "rep_stalled_pds")
+        await tb.wait_for(lambda: not any(e.optional for d in tb.sb.expect.values() for e in d),
+                          200000, "every broadcast copy")
+        await tb.drain(200000)
+        cover.export(COVERAGE / "rep_stalled_pds.yml")
+        tb.check()
+        tb.check_model_idle()
+        got = await tb.regs.counters()
+        want = tb.model.totals()
+        expect(got == dict(want, admit=want["admit"] + copies, error=0),
+               f"counters {got}, model {want} and {copies} broadcast copies")
         return
     await tb.drain(200000)
     tb.sb.forget_optional()
@@ -630,8 +644,8 @@ async def rep_stalled_pds(dut):
     tb.check_model_idle()
     got = await tb.regs.counters()
     want = tb.model.totals()
-    expect(got["admit"] + got["drop_lossless"] == want["admit"] and got["drop_lossy"] == 0,
-           f"counters {got}, model {want}")
+    expect(got["admit"] + got["drop_lossless"] == want["admit"] + copies
+           and got["drop_lossy"] == 0, f"counters {got}, model {want}")
     expect(len(tb.sb.dropped) == dropped, f"{len(tb.sb.dropped)} copies missing, "
            f"{dropped} counted as lossless drops")
     raise KnownIssue(f"{dropped} lossless copies dropped with every PD outside the headroom in "

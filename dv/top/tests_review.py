@@ -691,7 +691,12 @@ async def review_lossless_pds(dut):
     burst = [tb.make_frame(vfs, lossless, 64, port=port) for _ in range(frames)]
     await tb.feed(burst, depth=4)
     await tb.ingress_idle(60000)
-    await release_hosts(tb, 200000)
+    # every copy is optional here, so the drain cannot tell when the last one is out
+    hold_hosts(tb, 1)
+    seen = -1
+    while seen != len(tb.sb.delivered):
+        seen = len(tb.sb.delivered)
+        await cycles(tb, 4000)
     await drain(tb, 20000)
     cover.export(COVERAGE / "review_lossless_pds.yml")
     tb.check()
