@@ -130,9 +130,11 @@ Measurements
   ``INT_STATUS`` reads. ``WDOG_END`` must follow after ``WDOG_RECOVERY`` ticks,
   within one tick. Trickled descriptors arrive in the middle of each tick, so
   every tick has exactly one dequeue.
-* **XOFF latency.** The charge that crosses is made after the frame's first
-  beat has left the skid FIFO, so ``xoff_req`` must rise within 16 + 4 cycles
-  of the first beat of the frame that the model puts first into headroom.
+* **XOFF latency.** A unicast copy is charged 7 cycles after its frame's first
+  beat is accepted and the accounts hold it from the cycle after, so
+  ``xoff_req`` must rise within 8 + 4 cycles of the first beat of the unicast
+  frame that the model puts first into headroom. Replicated copies have no
+  bound on their charge time and are not timed.
 
 Tests
 -----

@@ -22,7 +22,7 @@ COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_lossless" / "c
 LOSSLESS = 3
 ALPHA_MAX = 9
 HEADROOM = 416  # PC_HEADROOM reset value, cells
-XOFF_SEEN = 16 + 4  # skid FIFO beats before the charge, plus the specified 4 cycles
+XOFF_SEEN = 8 + 4  # a unicast charge is held from 8 cycles after the first beat, then 4
 EDGE = 4  # cycles of doubt where a tick starts or a level is sampled
 APB_POLL = 8  # cycles from an INT_STATUS bit rising to a back-to-back read showing it
 ENQUEUE_SPAN = 64  # cycles around a frame's last beat in which its queue may last move
@@ -80,13 +80,14 @@ class Gate:
 
 
 def xoff_latency(tb, mac):
-    """Cycles from the first beat of each frame that the model put first into headroom to
-    the rise of xoff_req for its port and priority. Crossings where XOFF was already up, or
-    where it rose before the frame, are left out."""
+    """Cycles from the first beat of each unicast frame that the model put first into
+    headroom to the rise of xoff_req for its port and priority. Crossings where XOFF was
+    already up, or where it rose before the frame, are left out, and so are replicated
+    frames, whose copies are charged in cycles that unicast frames leave free."""
     out = []
     for fid, p, c, length in mac.crossings:
         first = mac.accepted.get(fid, (None, None, None))[1]
-        if first is None:
+        if first is None or len(tb.frames[fid][0].funcs()) > 1:
             continue
         level = 0
         for when, port, tclass, value in mac.xoff_edges:
@@ -518,6 +519,7 @@ async def rep_broadcast_lossless(dut):
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
     mac = start_mac(tb, probe=False)
     mac.fifo_bytes = 4096
+    mac.optional = lambda fr: len(fr.funcs()) > 1
     vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
     run = 2000
     ends = {"now": False}
@@ -536,7 +538,19 @@ async def rep_broadcast_lossless(dut):
     await cycles(tb, run)
     ends["now"] = True
     await tb.wait_for(mac.idle, 20000, "the partners to stop")
-    got = await finish(tb, 200000, "rep_broadcast_lossless")
+    # every broadcast copy must arrive, but when each is decided depends on the free slots,
+    # so the copies charge nothing in the model and are counted apart
+    await tb.wait_for(lambda: not any(e.optional for d in tb.sb.expect.values() for e in d),
+                      400000, "every broadcast copy")
+    await tb.drain(200000)
+    cover.export(COVERAGE / "rep_broadcast_lossless.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    copies = sum(len(fr.funcs()) for fr, _ in tb.frames.values() if len(fr.funcs()) > 1)
+    expect(got == dict(want, admit=want["admit"] + copies, error=0),
+           f"counters {got}, model {want} and {copies} broadcast copies")
     unicast_lag = max((mac.accepted[fid][1] - mac.ideal_start[fid] for fid, (fr, _) in
                        tb.frames.items() if fr.port == 1 and fid in mac.accepted), default=0)
     tb.log.info("lossless broadcast: %d broadcast and %d unicast frames sent, XOFF raised %d "
