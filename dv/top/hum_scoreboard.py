@@ -38,6 +38,7 @@ class RxScoreboard:
         self.refused = {}  # (fid, func) -> model Copy
         self.loose_queues = set()  # queues whose copies may be dropped or flushed
         self.dropped = []  # optional copies that never arrived
+        self.last = {}  # queue -> the last few (cycle, fid) delivered
 
     def offer(self, frame, copies, optional=False):
         """Record the model's decision for FRAME. OPTIONAL copies may be dropped."""
@@ -79,12 +80,12 @@ class RxScoreboard:
         pending = self.expect.get(q)
         if not pending:
             self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) was not expected"
-                      + self._why(fid, func))
+                      + self._why(fid, func) + self._before(q))
             return None
         index = next((k for k, e in enumerate(pending) if e.fid == fid), None)
         if index is None:
             self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) not among the expected"
-                      + self._why(fid, func))
+                      + self._why(fid, func) + self._before(q))
             return None
         # a single-copy frame may overtake copies of replicated frames sent before it
         target = pending[index]
@@ -116,6 +117,7 @@ class RxScoreboard:
         if self.exact and bool(ecn) != cp.ecn:
             self.fail(f"host {host}: frame {fid} to function {func}: ECN {ecn}, model {int(cp.ecn)}")
         self.delivered.append((cycle, host, func, tclass, len(data), fid, ecn))
+        self.last.setdefault(q, deque(maxlen=4)).append((cycle, fid))
         self.per_func_bytes[func] += len(data)
         self.per_func_frames[func] += 1
         self.per_host[host] += 1
@@ -147,6 +149,10 @@ class RxScoreboard:
                 self._forget(e)
                 count += 1
         return count
+
+    def _before(self, q):
+        seen = self.last.get(q)
+        return f" (last delivered there: {list(seen)})" if seen else ""
 
     def _why(self, fid, func):
         cp = self.refused.get((fid, func))
