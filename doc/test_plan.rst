@@ -306,7 +306,8 @@ thresholds, so XOFF follows the headroom charge.
      - As above with 64-, 129-, 1,500- and 9,216-byte frames, 30% replicated
        to two functions of host 0 and one or two of host 1, and the alpha of
        host 1's functions lowered to 1/64 below their occupancy when host 0 is
-       released.
+       released. The model charges replicated copies before the design does,
+       so here the XOFF latency is only logged.
    * - ``wdog_stalled_host``
      - small
      - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. A lossless

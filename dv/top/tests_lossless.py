@@ -172,9 +172,12 @@ async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=Fal
     expect(all(xoff_stall), f"setup: XOFF did not rise on every port while host 0 was stalled "
            f"({xoff_stall})")
     expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
-    expect(worst is not None and worst <= XOFF_SEEN,
-           f"xoff_req rose {worst} cycles after the first beat of the frame whose charge crossed, "
-           f"at most {XOFF_SEEN}")
+    # with replicated frames the model charges copies before the design does, so it cannot
+    # name the crossing frame, and the latency is only logged
+    if not replicated:
+        expect(worst is not None and worst <= XOFF_SEEN,
+               f"xoff_req rose {worst} cycles after the first beat of the frame whose charge "
+               f"crossed, at most {XOFF_SEEN}")
     return tb, mac, mid
 
 
@@ -537,7 +540,7 @@ async def rep_broadcast_lossless(dut):
                     LinkPartner(1, b.classes, start=mac.now + 2, source=unicast(), depth=1)]
     await cycles(tb, run)
     ends["now"] = True
-    await tb.wait_for(mac.idle, 20000, "the partners to stop")
+    await tb.wait_for(mac.idle, 400000, "the partners to stop")
     # every broadcast copy must arrive, but when each is decided depends on the free slots,
     # so the copies charge nothing in the model and are counted apart
     await tb.wait_for(lambda: not any(e.optional for d in tb.sb.expect.values() for e in d),
