@@ -334,11 +334,11 @@ thresholds, so XOFF follows the headroom charge.
        Queue (F, 3) enters drop mode and XON follows.
    * - ``rep_broadcast_lossless``
      - large
-     - Expected failure. Port 0 sends lossless 64-byte broadcast to every VF,
-       honoring XOFF, while port 1 sends unicast at line rate for 2,000 cycles.
-       ``REP_LIMIT.XOFF`` is 8 frames. Both MAC FIFOs hold 4,096 bytes. No
-       lossless drop, and it fails as the known issue on broadcast when a frame
-       is lost at the MAC or unicast has a lag.
+     - Port 0 sends lossless 64-byte broadcast to every VF, honoring XOFF,
+       while port 1 sends unicast at line rate for 2,000 cycles.
+       ``REP_LIMIT.XOFF`` is 8 frames. Both MAC FIFOs hold 4,096 bytes. Every
+       broadcast copy is delivered, counted apart from the model, no lossless
+       drop, no frame lost at the MAC and unicast lag 0.
    * - ``rep_stalled_pds``
      - small
      - Every cell and PD outside the headroom in use, hosts

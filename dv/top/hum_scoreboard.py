@@ -152,7 +152,7 @@ class RxScoreboard:
 
     def _before(self, q):
         seen = self.last.get(q)
-        return f" (last delivered there: {list(seen)})" if seen else ""
+        return f" (last delivered there: {list(seen)})" if seen else " (nothing delivered there)"
 
     def _why(self, fid, func):
         cp = self.refused.get((fid, func))

@@ -19,9 +19,7 @@ SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy"]
 WDOG_STALLED = ("Known issue: a stalled host's queue in watchdog drop mode is not flushed and "
                 "stays in drop mode until the host drains")
-BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
-             "second holds off the whole ingress without raising XOFF")
-KNOWN = {"rep_broadcast_lossless": BROADCAST, "wdog_stalled_host": WDOG_STALLED}
+KNOWN = {"wdog_stalled_host": WDOG_STALLED}
 
 _outcomes = {}
 
