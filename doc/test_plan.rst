@@ -489,14 +489,13 @@ any other way.
    * - ``review_broadcast``
      - large
      - 11
-     - Expected failure. Port 0 sends 64-byte lossy broadcast to every VF at
-       line rate and port 1 unicast at line rate, for 8,000 cycles, with
-       ``REP_LIMIT.LOSSY`` of 8 frames. Each port is a MAC with a FIFO of
-       4,096 bytes that cannot stop its wire. Every unicast frame must be
-       delivered, ``CNT_ADMIT`` and ``CNT_DROP_LOSSY`` must account for every
-       broadcast copy delivered or not, and no lossless drop is counted. It
-       fails as the known issue when a unicast frame is lost at the MAC or
-       has a lag.
+     - Port 0 sends 64-byte lossy broadcast to every VF at line rate and port
+       1 unicast at line rate, for 8,000 cycles, with ``REP_LIMIT.LOSSY`` of 8
+       frames. Each port is a MAC with a FIFO of 4,096 bytes that cannot stop
+       its wire. Every unicast frame must be delivered with a lag of 0 and
+       none lost at the MAC, ``CNT_ADMIT`` and ``CNT_DROP_LOSSY`` must account
+       for every broadcast copy delivered or not, and no lossless drop is
+       counted.
    * - ``review_byte_credit``
      - small
      - 12

@@ -39,12 +39,12 @@ class RxScoreboard:
         self.loose_queues = set()  # queues whose copies may be dropped or flushed
         self.dropped = []  # optional copies that never arrived
         self.last = {}  # queue -> the last few (cycle, fid) delivered
-        self.offered = set()  # fids handed to the ingress
+        self.offered = {}  # fid -> (port, class, first functions) of frames sent
 
     def offer(self, frame, copies, optional=False):
         """Record the model's decision for FRAME. OPTIONAL copies may be dropped."""
         replicated = len(copies) > 1
-        self.offered.add(frame.fid)
+        self.offered[frame.fid] = (frame.port, frame.tclass, [cp.func for cp in copies][:4])
         for cp in copies:
             q = self.b.queue(cp.func, cp.tclass)
             loose = optional or not self.exact
@@ -82,7 +82,8 @@ class RxScoreboard:
         pending = self.expect.get(q)
         if not pending:
             self.fail(f"host {host}: frame {fid} on queue ({func},{tclass}) was not expected"
-                      + ("" if fid in self.offered else ", and it was never sent")
+                      + (f", sent as {self.offered[fid]}" if fid in self.offered
+                         else ", and it was never sent")
                       + self._why(fid, func) + self._before(q))
             return None
         index = next((k for k, e in enumerate(pending) if e.fid == fid), None)

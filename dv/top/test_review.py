@@ -44,8 +44,6 @@ SMALL = ["review_headroom_cells", "review_replicated_stalled", "review_release_a
          "review_length_mismatch", "review_pcie_fairness", "review_same_cycle_enqueue",
          "review_fixed_quantum", "review_byte_credit"]
 
-BROADCAST = ("Known issue: sustained replicated traffic above about 360M / copies frames per "
-             "second holds off the whole ingress without raising XOFF")
 ONE_HOST_RATE = ("Known issue: one host receives 64-byte frames spread over many queues "
                  "slightly below the line rate of both ports")
 PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy but charge "
@@ -62,7 +60,6 @@ def test_review_egress_fifo():
     top("large", "review_egress_fifo")
 
 
-@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=BROADCAST)
 def test_review_broadcast():
     top("large", "review_broadcast")
 

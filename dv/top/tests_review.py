@@ -623,6 +623,11 @@ async def review_broadcast(dut):
     ends["now"] = True
     await tb.wait_for(mac.idle, 20000, "the partners to stop")
     await tb.drain(200000)
+    # broadcast copies are optional, so wait until they stop arriving before giving up on any
+    seen = -1
+    while seen != len(tb.sb.delivered):
+        seen = len(tb.sb.delivered)
+        await cycles(tb, 4000)
     tb.sb.forget_optional()
     dropped = len(tb.sb.dropped)
     cover.export(COVERAGE / "review_broadcast.yml")
