@@ -389,9 +389,7 @@ Not covered yet
 ---------------
 
 * The TX path and FLR are held idle in the current build, and there are no
-  tests for them here. The lossless, watchdog and replication tests need the
-  PFC and watchdog unit and the replication queue, and fail until they are in
-  the build.
+  tests for them here.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
