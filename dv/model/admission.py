@@ -146,7 +146,7 @@ class RxAdmission:
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
         self.stats = {k: [0] * b.functions for k in
-                      ("admit", "bytes", "drop_lossy", "drop_lossless", "mark")}
+                      ("admit", "bytes", "drop_lossy", "drop_lossless", "mark", "wdog_drop")}
 
     # DECISION
     def hr_reserve(self):
@@ -224,6 +224,7 @@ class RxAdmission:
             if q in cfg.wdog_drop:
                 cp.reason = "wdog"
                 self.stats["drop_lossy"][f] += 1
+                self.stats["wdog_drop"][f] += 1
                 continue
             need_cells = 0 if replicated else n
             if replicated and self.free_pds <= self.hr_reserve():
@@ -281,9 +282,11 @@ class RxAdmission:
         key = "drop_lossless" if cp.lossless else "drop_lossy"
         self.stats[key][cp.func] += 1
 
-    def totals(self):
-        """Global event counts as the counter registers show them."""
-        return {k: sum(v) for k, v in self.stats.items() if k != "bytes"}
+    def totals(self, watchdog=False):
+        """Global event counts as the counter registers show them. CNT_WDOG_DROP is left
+        out unless WATCHDOG is set."""
+        skip = {"bytes"} if watchdog else {"bytes", "wdog_drop"}
+        return {k: sum(v) for k, v in self.stats.items() if k not in skip}
 
     def _charge(self, cp, sign):
         f = cp.func
