@@ -7,6 +7,8 @@ from hum_env import HeldProbe, LinkPartner, TestFailure, WireMac, line_rate, wir
 
 RATE_64 = Fraction(2976, 3600)  # 297.6 Mpps at 360 MHz, 0.8267 frames per cycle
 BEATS_129 = Fraction(932, 1000)  # 129-byte frames of both ports, beats per cycle
+# 9,216-byte frames of both ports: 9,236 wire bytes each at 100 Gb/s, per cycle at 360 MHz
+RATE_JUMBO = Fraction(2 * 100_000_000_000, 8 * 9236 * 360_000_000)
 LINE_RATE_FRAMES = 20000
 SMOOTHING = 2048  # cycles of held copies averaged at each end of the measured half
 INGRESS_LAG = 0  # cycles the ingress may fall behind one that is always ready

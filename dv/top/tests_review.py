@@ -25,7 +25,7 @@ COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif2" / "coverage"
 SPEC_HEADROOM = 416  # PC_HEADROOM reset value, cells
 ALPHA_MAX = 9
 REP_LOSSY = 8  # replication queue frames past which lossy replicated frames are dropped
-LINE_RATE_64 = Fraction(83, 100)  # 64-byte frames of both ports, per cycle
+LINE_RATE_64 = Fraction(62, 75)  # 297.6 Mpps of 64-byte frames at 360 MHz, per cycle
 
 
 class KnownIssue(AssertionError):
@@ -413,7 +413,7 @@ async def line_rate(tb, frames, rate):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def review_same_cycle_enqueue(dut):
-    """64-byte frames at 0.83 per cycle over every queue, then one queue fed at a sweep of
+    """64-byte frames at 297.6 Mpps over every queue, then one queue fed at a sweep of
     spacings so that an enqueue meets the dequeue that empties it."""
     tb = Tb(dut, BUILD, seed=105)
     b = tb.b
@@ -424,8 +424,9 @@ async def review_same_cycle_enqueue(dut):
               for q in (tb.rng.randrange(b.queues) for _ in range(2000))]
     fpc, _ = await line_rate(tb, frames, float(LINE_RATE_64))
     tb.log.info("all queues: %.3f frames per cycle accepted", float(fpc))
-    expect(fpc >= LINE_RATE_64 * Fraction(99, 100),
-           f"64-byte frames over every queue accepted at {float(fpc):.3f} per cycle, target 0.83")
+    expect(fpc >= LINE_RATE_64,
+           f"64-byte frames over every queue accepted at {float(fpc):.5f} per cycle, "
+           f"offered {float(LINE_RATE_64):.5f}")
     await drain(tb, 40000)
 
     # one queue, spacing swept over the enqueue to dequeue distance

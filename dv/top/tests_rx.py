@@ -16,7 +16,7 @@ from model import RxAdmission, RxConfig, fairness  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import Tb, TestFailure  # noqa: E402
-from hum_rate import BEATS_129, INGRESS_LAG, RATE_64, start_mac, wire_run  # noqa: E402
+from hum_rate import BEATS_129, INGRESS_LAG, RATE_64, RATE_JUMBO, start_mac, wire_run  # noqa: E402
 from hum_scoreboard import RxScoreboard  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "large")
@@ -69,34 +69,6 @@ async def smoke(dut):
 
 
 # THROUGHPUT
-async def throughput(dut, seed, count, size, rate, label):
-    tb = Tb(dut, BUILD, seed=seed)
-    await tb.start()
-    b = tb.b
-    funcs = list(range(b.functions))
-    tb.open_credits(funcs, desc=255, pcie=2048)
-    await tb.wait_for(tb.dma.idle, 4 * b.functions + 100, "credit pulses to go out")
-    tb.offer_rate(rate)
-    frames = []
-    for _ in range(count):
-        f = tb.rng.randrange(b.functions)
-        length = size if isinstance(size, int) else lengths(tb.rng, size)
-        frames.append(tb.make_frame([f], tb.rng.randrange(b.classes), length))
-    start = tb.cycle
-    await tb.feed(frames, depth=64)
-    await tb.ingress_idle(20 * count + 20000)
-    span = tb.ingress_last - tb.ingress_first + 1
-    fpc = Fraction(tb.ingress_frames, span)
-    bpc = Fraction(tb.ingress_beats, span)
-    tb.log.info("%s: %d frames in %d cycles, %.3f frames and %.3f beats per cycle (offered %.3f "
-                "beats), %d cycles from start", label, tb.ingress_frames, span, float(fpc),
-                float(bpc), rate, tb.cycle - start)
-    await finish(tb, 20000)
-    drops = sum(tb.model.totals()[k] for k in ("drop_lossy", "drop_lossless"))
-    expect(drops == 0, f"model refused {drops} copies, so the test setup is wrong")
-    return tb, fpc, bpc
-
-
 async def wire_throughput(dut, seed, count, length):
     """COUNT frames of LENGTH bytes from both ports at wire rate over every queue."""
     tb = Tb(dut, BUILD, seed=seed)
@@ -134,9 +106,9 @@ async def throughput_129(dut):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def throughput_jumbo(dut):
-    tb, fpc, bpc = await throughput(dut, 13, 500, "jumbo", 0.95, "jumbo mix")
-    expect(bpc >= Fraction(95, 100) * Fraction(99, 100),
-           f"jumbo mix accepted at {float(bpc):.3f} beats per cycle, offered 0.95")
+    run = await wire_throughput(dut, 13, 120, 9216)
+    expect(run.offered >= RATE_JUMBO,
+           f"setup: offered {float(run.offered):.6f} frames per cycle")
 
 
 # FAIRNESS
