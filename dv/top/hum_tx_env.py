@@ -461,7 +461,8 @@ class TxTb(Tb):
         """Applied by the TX loop at its next drive, and logged with the first edge that
         samples it."""
         bit = 1 << (port * self.b.widths["MAX_CLASSES"] + tclass)
-        bits = self.pause_bits | bit if level else self.pause_bits & ~bit
+        base = self.pause_bits if self._pause_request is None else self._pause_request
+        bits = base | bit if level else base & ~bit
         self._pause_request = bits
 
     def _apply_pause(self):
@@ -580,6 +581,9 @@ class TxTb(Tb):
         """Hand the TX inputs to the test, or take them back."""
         self.frozen = frozen
         self._driven = {}
+        if not frozen:
+            self._idle_tx()
+            self._drive("pause_rx", self.pause_bits)
 
     # WAITING AND CHECKS
     async def edges(self, n):
@@ -591,7 +595,7 @@ class TxTb(Tb):
         start = self.now
         while not cond():
             if self.tx_errors:
-                raise TestFailure(f"{len(self.tx_errors)} TX errors, first: {self.tx_errors[0]}")
+                raise TestFailure(f"{len(self.tx_errors)} TX errors: " + "; ".join(self.tx_errors[:3]))
             if self.now - start > limit:
                 what = what() if callable(what) else what
                 raise TestFailure(f"timeout after {limit} cycles waiting for {what}"
@@ -622,7 +626,7 @@ class TxTb(Tb):
         mark = None
         while self.pending():
             if self.tx_errors:
-                raise TestFailure(f"{len(self.tx_errors)} TX errors, first: {self.tx_errors[0]}")
+                raise TestFailure(f"{len(self.tx_errors)} TX errors: " + "; ".join(self.tx_errors[:3]))
             progress = (len(self.rung), len(self.fetch_log), sum(len(x) for x in self.port_log),
                         self.returns, len(self.answers))
             if progress != mark:

@@ -120,8 +120,9 @@ async def throughput(dut, seed, count, mix, label):
     tb = await start(dut, seed, setup)
     b = tb.b
     rng = tb.trng
-    dbs = [tb.doorbell(rng.randrange(b.functions), rng.randrange(b.classes), lengths(rng, mix))
-           for _ in range(count)]
+    on_port = [port_funcs(tb, p, b.functions) for p in range(b.ports)]
+    dbs = [tb.doorbell(rng.choice(on_port[k % b.ports]), rng.randrange(b.classes),
+                       lengths(rng, mix)) for k in range(count)]
     tb.ring(dbs)
     await tb.tx_drain(40 * count + 20000)
     first = tb.fetch_log[0].t_fetch
@@ -686,7 +687,9 @@ async def tx_data_errors(dut):
     tb.ring(interleave(fill))
     await settle_fetches(tb)
     held = held_by_class(tb)
-    expect(held == [cap[c] - 18 for c in range(b.classes)], f"held {held} before the bad frames")
+    expect(held == [cap[c] - 18 for c in range(b.classes)],
+           f"buffer filled to {held} cells by class before the bad frames, caps "
+           f"{cap[:b.classes]}" + tb.tx_progress() + tb._stuck())
     tb.ring([tb.doorbell(tb.owners[c][0], c, 1100, fault=faults[(c + k) % len(faults)])
              for c in range(b.classes) for k in range(2)])
     await settle_fetches(tb)
@@ -705,6 +708,23 @@ async def tx_data_errors(dut):
 
 
 # RESET
+async def offer(tb):
+    """Every TX input offered: a doorbell, a fetched-data beat, fetch and port ready."""
+    dut = tb.dut
+    dut.s_db_valid.value = 1
+    dut.s_db_func.value = 1
+    dut.s_db_class.value = 0
+    dut.s_db_len.value = 60
+    dut.s_db_handle.value = 77
+    dut.s_txd_tvalid.value = 1
+    dut.s_txd_tlast.value = 1
+    dut.s_txd_tkeep.value = 1
+    dut.m_fetch_ready.value = 1
+    dut.pause_rx.value = 0
+    for p in range(tb.b.ports):
+        getattr(dut, f"m_port{p}_tready").value = 1
+
+
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def tx_reset(dut):
     """Reset in mid-traffic on the TX ports, with every TX input offered through reset and in
@@ -720,58 +740,33 @@ async def tx_reset(dut):
     tb.ring(dbs)
     await tb.until(lambda: len(tb.fetch_log) > 60 and tb.macs[0].busy and tb.txd_cur, 100000,
                    "traffic on every TX port")
-    dut = tb.dut
     tb.freeze(True)
-    early = []
-    first_rx_ready = []
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.s_rx_tready.value):
-                first_rx_ready.append(tb.now)
-                return
-            if int(dut.s_db_ready.value) or int(dut.s_txd_tready.value):
-                early.append(tb.now)
-
-    async def offer():
-        dut.s_db_valid.value = 1
-        dut.s_db_func.value = 1
-        dut.s_db_class.value = 0
-        dut.s_db_len.value = 60
-        dut.s_db_handle.value = 77
-        dut.s_txd_tvalid.value = 1
-        dut.s_txd_tlast.value = 1
-        dut.s_txd_tkeep.value = 1
-        dut.m_fetch_ready.value = 1
-        dut.pause_rx.value = 0
-        for p in range(b.ports):
-            getattr(dut, f"m_port{p}_tready").value = 1
-
-    await offer()
+    await offer(tb)
     await tb.reset()
-    watcher = cocotb.start_soon(watch())
     reset_end = tb.now
-    await RisingEdge(dut.clk)
-    await RisingEdge(dut.clk)
-    dut.s_txd_tvalid.value = 0
+    early = []
+    rx_ready = None
     taken = None
-    for _ in range(4 * 4096):
+    for k in range(4 * 4096):
         await RisingEdge(dut.clk)
+        if k == 1:
+            dut.s_txd_tvalid.value = 0
+        if rx_ready is None and int(dut.s_rx_tready.value):
+            rx_ready = tb.now
+        if rx_ready is None and (int(dut.s_db_ready.value) or int(dut.s_txd_tready.value)):
+            early.append(tb.now - reset_end)
         if int(dut.s_db_ready.value):
             taken = tb.now
             break
-    watcher.cancel()
     expect(taken is not None, "the doorbell offered after reset was never taken")
-    expect(not early, f"TX inputs ready during initialization at edges {early[:3]}")
-    expect(first_rx_ready and taken >= first_rx_ready[0],
-           f"s_db_ready rose at edge {taken}, before the initialization sweep ended")
+    expect(not early, f"TX inputs ready during initialization, {early[:3]} cycles after reset")
     db = tb.doorbell(1, 0, 60)
     db.handle = 77
     tb.freeze(False)
     tb._doorbell_taken(db)
     tb._drive("s_db_valid", 0)
-    tb.log.info("reset: doorbell taken %d edges after reset", taken - reset_end)
+    tb.log.info("reset: doorbell taken %d cycles after reset, RX ingress ready after %d",
+                taken - reset_end, rx_ready - reset_end)
     tb.port_mode(0, "random", 0.7)
     tb.ring([tb.doorbell(rng.randrange(b.functions), rng.randrange(b.classes),
                          lengths(rng, "jumbo")) for _ in range(200)])
