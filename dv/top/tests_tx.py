@@ -235,12 +235,16 @@ async def tx_fairness(dut):
         caps[0][0] = b.tx_cells - 72 * (b.ports * b.classes - 1)
     tb = await start(dut, 121, setup)
     tb.port_mode(0, "line")
+    tb.set_pause(0, 0, 1)
     per_weight = 12000
     lists = [backlog(tb, f, 0, per_weight * w, "any") for f, w in zip(tb.funcs, weights)]
     tb.ring(interleave(lists))
+    await settle_fetches(tb)
+    release = tb.now + 1
+    tb.set_pause(0, 0, 0)
     await finish(tb, 400000)
     w = dict(zip(tb.funcs, weights))
-    check_bound(tb, tb.port_log[0], lambda db: db.func, w, "functions of class 0")
+    check_bound(tb, tb.sent(0, release), lambda db: db.func, w, "functions of class 0")
     model = txm.PortScheduler(tb.tx, 0)
     for db in tb.rung:
         model.push(db.func, db.tclass, db.fid, db.length)
@@ -431,11 +435,11 @@ async def tx_token_many(dut):
 # CAPS
 @cocotb.test(timeout_time=1500, timeout_unit="ms")
 async def tx_cap_claim(dut):
-    """TX_PC_CAP of port 0 class 0 at 144 cells. J rings 9,216-byte doorbells while four
-    functions ring 64-byte doorbells against the same cap, port ready half the time. J is
-    never starved and gets its weighted share."""
+    """TX_PC_CAP of port 0 class 0 at 144 cells, filled by four functions' 64-byte frames
+    while the class is paused. J then rings 9,216-byte doorbells, and the class is let out a
+    few frames at a time. No other fetch against the cap is issued until J's is, and with
+    the port ready half the time J is never starved."""
     def setup(tb):
-        b = tb.b
         tb.j = 1
         tb.small = [3, 7, 9, 12]
         for f in [tb.j] + tb.small:
@@ -443,12 +447,47 @@ async def tx_cap_claim(dut):
         tb.tx.pc_cap[0][0] = 144
     tb = await start(dut, 141, setup)
     tb.port_mode(0, "random", 0.5)
-    j_list = [tb.doorbell(tb.j, 0, 9216) for _ in range(12)]
+    tb.set_pause(0, 0, 1)
+    tb.check_caps = True
     s_lists = [[tb.doorbell(f, 0, 64) for _ in range(12 * 9216 // 64 + 200)] for f in tb.small]
-    tb.ring(interleave([j_list] + s_lists))
+    tb.ring(interleave(s_lists))
+    await settle_fetches(tb)
+    held = held_by_class(tb)[0]
+    expect(held == 144, f"paused class 0 filled to {held} cells of its 144-cell cap")
+    j_list = [tb.doorbell(tb.j, 0, 9216) for _ in range(12)]
+    tb.ring(j_list)
+    await settle_fetches(tb)
+    expect(j_list[0].t_fetch is None, "J fetched into a full cap")
+    t_claim = tb.now
+    tb.check_caps = False
+    for step in range(8):
+        tb.set_pause(0, 0, 0)
+        goal = len(tb.port_log[0]) + 16
+        await tb.until(lambda: len(tb.port_log[0]) >= goal or j_list[0].t_fetch is not None,
+                       20000, "16 more frames out of the cap")
+        tb.set_pause(0, 0, 1)
+        await settle_fetches(tb, quiet=400)
+        if j_list[0].t_fetch is not None:
+            break
+    t_j = j_list[0].t_fetch
+    expect(t_j is not None, "J's doorbell never fetched while the cap was let out")
+    taken = [db for db in tb.fetch_log if t_claim < db.t_fetch < t_j and db.tclass == 0]
+    tb.log.info("J fetched %d cycles after its claim, %d frames let out meanwhile", t_j - t_claim,
+                len(tb.sent(0, t_claim, t_j)))
+    expect(not taken, f"{len(taken)} fetches against the claimed cap before J's, the first of "
+           f"function {taken[0].func} at edge {taken[0].t_fetch}" if taken else "")
+    release = tb.now + 1
+    tb.set_pause(0, 0, 0)
     await finish(tb, 600000)
-    weights = {f: 1 for f in [tb.j] + tb.small}
-    check_bound(tb, tb.port_log[0], lambda db: db.func, weights, "J and the 64-byte functions")
+    frames = tb.sent(0, release)
+    last_j = j_list[-1].fid
+    cut = next(k for k, db in enumerate(frames) if db.fid == last_j)
+    per = {f: sum(db.length for db in frames[:cut + 1] if db.func == f) for f in tb.small}
+    got = sum(db.length for db in frames[:cut + 1] if db.func == tb.j)
+    tb.log.info("J sent %d bytes while the 64-byte functions sent %s", got, per)
+    floor = max(per.values()) - 2 * txm.GRANULE
+    expect(got >= floor, f"J sent {got} bytes while a 64-byte function of equal weight sent "
+           f"{max(per.values())}, more than the bound of {2 * txm.GRANULE} ahead")
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="ms")
