@@ -185,6 +185,170 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
        initialization. No transfer is taken, ``tready`` does not rise while
        ``STATUS.INIT_DONE`` reads 0, and the frame offered is delivered after.
 
+Transmit path
+-------------
+
+The transmit tests live in ``dv/top/tests_tx.py`` and run through
+``dv/top/test_tx.py`` into their own build folders. They reuse the receive
+testbench for reset, APB and the port checks in reset, and add the following.
+
+* **DMA engine.** It holds 4 doorbell credits per TX queue after reset and
+  rings a doorbell only with a credit, unless a test sends one to a full FIFO on
+  purpose. A credit returned to a queue that already holds 4 fails the test.
+  Each fetch must carry the handle, function, class and length of the oldest
+  unfetched doorbell of its queue. Fetches are answered in fetch order on
+  ``s_txd`` a fixed 24 cycles later, with the frame or with one data fault.
+  ``m_fetch_ready``, doorbell spacing and gaps between data beats are random in
+  the backpressure test.
+* **MACs.** Each port is always ready, ready at random, held, or paced at
+  100 Gb/s. The paced MAC keeps a credit of wire bytes (34.72 per cycle, 20
+  bytes of overhead per frame) with one beat of lead. It checks ``tkeep`` and
+  a sideband that stays constant over the frame.
+* **Pause.** ``pause_rx`` changes are applied between edges and logged with the
+  first edge that samples them.
+* **Scoreboard.** A frame on a port is named by the identifier in its first
+  bytes. It must have been fetched and answered good, start after its last data
+  beat, leave on the port its function is bound to, carry the doorbell's
+  function, class and length, equal the answered data, and be the oldest
+  unsent frame of its queue.
+* **Model.** ``dv/model/tx.py`` holds the doorbell checks, the TX accounts with
+  the four caps, the token allowances and a port scheduler (strict classes,
+  WFQ on class tags, WFQ on function tags inside a class, byte credit per
+  queue) with exact fractions. Its own checks run in ``test_tx.py``.
+
+Every test ends with these checks.
+
+* Every doorbell taken was fetched and sent, dropped for a data fault,
+  refused as a bad doorbell, discarded for a disabled function, or counted as
+  an overflow. Nothing else reaches a port.
+* Every queue holds its 4 credits again, and every bad doorbell returned one.
+* ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
+  ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
+* The model's TX accounts are empty.
+
+The TX buffer has no occupancy register, so cell conservation is checked by
+filling it. With every class of a port paused nothing is dequeued, so the
+model's accounts equal the block's, every fetch must fit them, and the fill
+must reach the caps exactly.
+
+A few figures are derived from the specification rather than stated in it.
+
+* The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
+  with one queue per class. Each class decision then works like a function
+  decision of the host scheduler.
+* A limited function's fetched bytes, not counting drops, stay within its
+  rate times the refills since its limit took effect, because tokens start at
+  zero and a fetch needs tokens less unsent bytes not negative. Its sent bytes
+  may pass that by one maximum frame, because a frame is dequeued while the
+  tokens are not negative. The refills in ``t`` cycles are at most
+  ``t / TX_TOKEN_PERIOD + 1``.
+* A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
+  that the other traffic kept the port busy, it allows one maximum frame at
+  each end of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``tx_smoke``
+     - both
+     - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
+       functions bound to alternate ports. All sent.
+   * - ``tx_throughput_64``
+     - large
+     - 6,000 64-byte doorbells over every function and class, alternating
+       between the ports, MACs always ready. Over the second half of the
+       fetches each port sends at least 0.4133 frames per cycle and both
+       together at least 0.8267. Nothing lost, FIFO order per queue.
+   * - ``tx_throughput_129``
+     - large
+     - As above with 3,000 129-byte doorbells, at least 0.2330 frames per
+       cycle per port (100 Gb/s).
+   * - ``tx_throughput_jumbo``
+     - large
+     - 800 doorbells of 60 to 9,216 bytes, at least 34.72 wire bytes per cycle
+       per port.
+   * - ``tx_fairness``
+     - small
+     - Five functions of class 0 with weights 3, 5, 7, 11 and 19, 12,000 bytes
+       of 60- to 9,216-byte frames per unit of weight, class paused until the
+       buffer holds a backlog of each, MAC at 100 Gb/s. The pair bound holds
+       from the release until the first function runs empty. The reference
+       scheduler's spread on the same backlog is logged.
+   * - ``tx_ets``
+     - large
+     - Port 0 with strict classes 7 and 6 and weighted classes 0 to 3 (weights
+       1, 2, 3 and 5), one function each, all paused until the buffer holds a
+       backlog, then released together. Every class 7 frame buffered at the
+       release starts before any frame of a lower class, then likewise class
+       6. The weighted classes keep the pair bound.
+   * - ``tx_token_bucket``
+     - small
+     - R limited to 2,048 bytes per 1,024 cycles with a burst of 9,216 and
+       jumbo doorbells, U1 and U2 unlimited on the same port and class, MAC at
+       100 Gb/s. R keeps its token allowances at every fetch and frame. U1
+       and U2 keep the pair bound, and over the second half they fill the
+       port less R's allowance.
+   * - ``tx_token_many``
+     - large
+     - 113 functions limited to 10 Mb/s (10 bytes every 2,880 cycles, burst
+       9,216) ring 9,216-byte doorbells beside unlimited U on port 0 class 0.
+       Each limited function gets one fetch. Once their frames are out, U
+       fills the port for 12,000 cycles, less the limited allowances.
+   * - ``tx_cap_claim``
+     - small
+     - ``TX_PC_CAP`` of port 0 class 0 at 144 cells, filled exactly with four
+       functions' 64-byte frames while the class is paused. J rings 9,216-byte
+       doorbells and the class is let out 16 frames at a time. No other fetch
+       against the cap is issued until J's is. Then, with the port ready half
+       the time, J sends no less than each 64-byte function less ``2G``
+       until J runs empty.
+   * - ``tx_paused_class``
+     - large
+     - Port 0 class 3 paused from the start, class cap shift 1. F rings class 3
+       and class 0 doorbells, eight more port 0 functions ring class 3, and 16
+       port 1 functions ring 64-byte class 3 doorbells. F's class 3 stays
+       within its class cap and port 0 class 3 fills its cap to within one
+       frame. F's class 0 is all sent, and port 1 sends at least 0.4133
+       frames per cycle over the second half.
+   * - ``tx_pfc``
+     - large
+     - Port 0 carries class 2 (9,216-byte frames) and classes 0 and 1, port 1
+       class 2, MACs at 100 Gb/s. ``pause_rx[0][2]`` rises five times, the first
+       while a class 2 frame is on the wire. At most 18,432 bytes of class 2
+       start after each rise, port 1 keeps sending class 2, and classes 0 and
+       1 fill port 0 while class 2 is paused and keep the pair bound.
+   * - ``tx_backpressure``
+     - small
+     - Port 0 paused on every class, caps adding up to the buffer, doorbells
+       for three times the buffer, with ``m_fetch_ready`` at 60%, doorbell
+       gaps and data gaps. Every fetch fits the model, and a head that fits
+       every cap waits only behind another queue's claim. Bad length, class
+       and function doorbells return credits and count. A disabled function's
+       doorbells return credits. A doorbell to a full FIFO sets ``DB_OVF``.
+       Nothing is lost after the release.
+   * - ``tx_data_errors``
+     - small
+     - 120 fetched frames, one in three with a data fault (error flag, long,
+       unterminated, short, length mismatch, ``tkeep`` hole, bad last
+       ``tkeep``). Then, paused, the buffer is filled to 18 cells short of
+       each cap, two faulty 9-cell frames per class are fetched into it, and
+       64-byte frames fill it again. Each class ends exactly at its cap.
+   * - ``tx_reset``
+     - small
+     - Reset in mid-traffic with a doorbell, a data beat, ``m_fetch_ready``
+       and port ``tready`` offered through reset. Nothing is taken in reset
+       or before the RX ingress is ready again, the doorbell is served after,
+       no frame from before the reset appears, and later traffic checks
+       exactly.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
+Design review cases.
+
 Cover points
 ------------
 
@@ -216,8 +380,9 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* The TX path, PFC, the watchdog and FLR are held idle in the current build,
-  and there are no tests for them here.
+* PFC requests, the watchdog and FLR are held idle in the current build, and
+  there are no tests for them here. The transmit tests above fail at their
+  first doorbell until the TX path is in the build.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
@@ -344,8 +509,12 @@ exactly only while PDs are plentiful.
 Cases for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These cases are written for the TX path, PFC, the watchdog and FLR, and will
-become tests when those parts are in the build.
+These cases are written for PFC, the watchdog and FLR, and will become tests
+when those parts are in the build. The transmit rows are tests now:
+``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
+``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row 14) and
+``tx_cap_claim``
+(row 15), listed under Transmit path.
 
 .. list-table::
    :header-rows: 1
@@ -375,12 +544,6 @@ become tests when those parts are in the build.
        An FLR of A is started.
      - The FLR does not complete while the frame is held. The frame is
        finished or discarded, never delivered after ``DONE``.
-   * - TX length mismatch
-     - 4
-     - Fetched frames longer, shorter and unterminated against their fetch
-       length, with the TX buffer two frames short of full.
-     - Each is dropped and counted in ``CNT_TX_ERROR``, its reservation is
-       released, and the buffer then fills to exactly its size.
    * - Watchdog against a trickle
      - 5, 13
      - Class 3 lossless, ``WDOG_TICK`` 4,096, ``WDOG_LIMIT`` 4,
@@ -391,30 +554,3 @@ become tests when those parts are in the build.
      - The queue enters drop mode before the end of tick 5 of held XOFF,
        ``WDOG`` is set, the queue is flushed, XON follows, later copies count
        in ``CNT_WDOG_DROP``, and after 8 ticks it admits again.
-   * - TX port line rate and pause
-     - 8
-     - 64-byte doorbells at 0.413 frames per cycle per port. Then
-       ``pause_rx`` rises for class 2 while it is sending 9,216-byte frames.
-     - Line rate on both ports. At most 18,432 bytes of class 2 start after
-       the pause, and frames already started finish.
-   * - Paused class and the other port
-     - 9
-     - Port 0 class 3 paused while function f rings class 3 and class 0
-       doorbells alternately, and functions on port 1 ring class 3.
-     - f's class 0 and port 1 keep their rate, and f's class 3 stops at its
-       class cap.
-   * - TX token debt
-     - 14
-     - Function R with ``TX_RATE.RATE`` of 256 bytes per period and a burst of
-       9,216, a large quota, and a backlog of 9,216-byte doorbells. Functions
-       U1 and U2 on the same port without a limit.
-     - No fetch for R while its tokens less its fetched but unsent bytes are
-       negative, R holds at most one burst and one frame of TX buffer, and U1
-       and U2 share the rest of the port.
-   * - TX cap starvation
-     - 15
-     - ``TX_PC_CAP`` of port 0 class 0 at 144 cells. Queue J rings 9,216-byte
-       doorbells while four queues ring 64-byte doorbells against the same
-       cap, port ``tready`` at 50%.
-     - J's head claims the cap, no other fetch against it is issued until J's
-       fetch is, and J gets its weighted share of the port.
