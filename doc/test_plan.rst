@@ -512,9 +512,8 @@ Cases for parts not built
 These cases are written for PFC, the watchdog and FLR, and will become tests
 when those parts are in the build. The transmit rows are tests now:
 ``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
-``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row 14) and
-``tx_cap_claim``
-(row 15), listed under Transmit path.
+``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
+14) and ``tx_cap_claim`` (row 15), listed under Transmit path.
 
 .. list-table::
    :header-rows: 1
