@@ -253,7 +253,7 @@ class TxTb(Tb):
         self.to_ring.extend(doorbells)
 
     def _next_doorbell(self):
-        for k, db in enumerate(self.to_ring[:64]):
+        for k, db in enumerate(self.to_ring[:256]):
             q = self.queue_of(db)
             if not db.credit:
                 if q is None or self.credits[q] == 0:

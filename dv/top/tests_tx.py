@@ -70,7 +70,7 @@ def pause_port(tb, port, level):
         tb.set_pause(port, c, level)
 
 
-async def settle_fetches(tb, quiet=FETCH_SETTLE, limit=200000):
+async def settle_fetches(tb, quiet=FETCH_SETTLE, limit=100000):
     """Wait until no fetch has been issued for QUIET cycles."""
     start = tb.now
     last = (len(tb.fetch_log), tb.now)
@@ -355,7 +355,7 @@ async def tx_token_bucket(dut):
     tb.ring(interleave([r_list] + u_lists))
     await tb.until(lambda: not tb.to_ring and not any(tb.unfetched[tb.b.queue(f, 0)]
                                                        for f in (tb.u1, tb.u2)),
-                   400000, "the unlimited functions' doorbells to be fetched")
+                   60000, "the unlimited functions' doorbells to be fetched")
     end = tb.now
     fetched = check_tokens(tb, tb.r, tb.t_commit)
     tb.log.info("R fetched %d bytes by edge %d", fetched, end)
@@ -411,7 +411,7 @@ async def tx_token_many(dut):
     def firsts_out():
         done = {db.func for db in tb.port_log[0] if db.func in tb.limited}
         return len(done) == len(tb.limited)
-    await tb.until(firsts_out, 300000, "every limited function to send its first frame")
+    await tb.until(firsts_out, 80000, "every limited function to send its first frame")
     t_a = tb.now + int(txm.wire_cycles(9216)) + RELEASE_FIFO
     await tb.edges(t_a - tb.now + 12000)
     t_b = tb.now
@@ -515,7 +515,7 @@ async def tx_paused_class(dut):
     near = [tb.doorbell(g, 3, 1500) for g in tb.others for _ in range(12)]
     far = [tb.doorbell(tb.far[k % 16], 3, 64) for k in range(5000)]
     tb.ring(interleave([interleave([f3, f0[:12]]) + f0[12:], near, far]))
-    await tb.until(lambda: all(db.t_start is not None for db in f0 + far), 200000,
+    await tb.until(lambda: all(db.t_start is not None for db in f0 + far), 40000,
                    "F's class 0 and port 1 frames to be sent while port 0 class 3 is paused")
     held_f = sum(db.ncells for db in tb.fetch_log if db.func == tb.f and db.tclass == 3)
     held_p = sum(db.ncells for db in tb.fetch_log if db.port == 0 and db.tclass == 3)
@@ -567,13 +567,13 @@ async def tx_pfc(dut):
     y_list = backlog(tb, tb.y, 1, 600000, "any")
     d_list = [tb.doorbell(tb.d, 2, 9216) for _ in range(200)]
     tb.ring(interleave([a_list, x_list, y_list, d_list]))
-    await tb.until(lambda: len(tb.sent(0, tclass=2)) >= 4, 100000, "class 2 to start on port 0")
+    await tb.until(lambda: len(tb.sent(0, tclass=2)) >= 4, 20000, "class 2 to start on port 0")
     episodes = []
     for k in range(5):
         if k == 0:
             await tb.until(lambda: tb.macs[0].busy
                            and (tb.macs[0].user >> tb.b.widths["FUNC_W"]) & 7 == 2,
-                           100000, "a class 2 frame on port 0's wire")
+                           20000, "a class 2 frame on port 0's wire")
         tb.set_pause(0, 2, 1)
         await tb.edges(2)
         rise = tb.pause_log[-1][0]
@@ -777,7 +777,7 @@ async def tx_reset(dut):
     dbs = [tb.doorbell(rng.randrange(b.functions), rng.randrange(b.classes),
                        lengths(rng, "jumbo")) for _ in range(300)]
     tb.ring(dbs)
-    await tb.until(lambda: len(tb.fetch_log) > 60 and tb.macs[0].busy and tb.txd_cur, 100000,
+    await tb.until(lambda: len(tb.fetch_log) > 60 and tb.macs[0].busy and tb.txd_cur, 20000,
                    "traffic on every TX port")
     tb.freeze(True)
     await offer(tb)
