@@ -221,27 +221,34 @@ Every test ends with these checks.
 * Every doorbell taken was fetched and sent, dropped for a data fault,
   refused as a bad doorbell, discarded for a disabled function, or counted as
   an overflow. Nothing else reaches a port.
-* Every queue holds its 4 credits again, and every bad doorbell returned one.
+* Every queue holds its 4 credits again. A doorbell with a bad length returns
+  its credit, and one that names no queue (function or class out of range)
+  returns none.
 * ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
   ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
 * The model's TX accounts are empty.
 
-The TX buffer has no occupancy register, so cell conservation is checked by
-filling it. With every class of a port paused nothing is dequeued, so the
-model's accounts equal the block's, every fetch must fit them, and the fill
-must reach the caps exactly.
+Every fetch must fit the model's accounts. The model releases a sent frame at
+its last beat on the port, which is no later than the block, and a faulty frame
+at its first data beat, which is no later than any beat where the block can
+find the fault. The block's accounts therefore never hold less than the
+model's. The TX buffer has no occupancy register, so cell conservation is
+checked by filling it. With every class of a port paused nothing is dequeued,
+so the model's accounts equal the block's, and the fill must reach the caps
+exactly.
 
 A few figures are derived from the specification rather than stated in it.
 
 * The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
   with one queue per class. Each class decision then works like a function
   decision of the host scheduler.
-* A limited function's fetched bytes, not counting drops, stay within its
-  rate times the refills since its limit took effect, because tokens start at
-  zero and a fetch needs tokens less unsent bytes not negative. Its sent bytes
-  may pass that by one maximum frame, because a frame is dequeued while the
-  tokens are not negative. The refills in ``t`` cycles are at most
-  ``t / TX_TOKEN_PERIOD + 1``.
+* Before each fetch, a limited function's fetched bytes, not counting drops,
+  stay within its rate times the refills since its limit took effect, because
+  tokens start at zero and a fetch needs tokens less unsent bytes not
+  negative. Its sent bytes may pass that by one maximum frame, because a frame
+  is dequeued while the tokens are not negative. The refills in ``t`` cycles
+  are at most ``t / TX_TOKEN_PERIOD + 1``. A window that starts later gets that
+  allowance less what the function sent before the window.
 * A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
   that the other traffic kept the port busy, it allows one maximum frame at
   each end of the window.
@@ -327,9 +334,9 @@ A few figures are derived from the specification rather than stated in it.
        for three times the buffer, with ``m_fetch_ready`` at 60%, doorbell
        gaps and data gaps. Every fetch fits the model, and a head that fits
        every cap waits only behind another queue's claim. Bad length, class
-       and function doorbells return credits and count. A disabled function's
-       doorbells return credits. A doorbell to a full FIFO sets ``DB_OVF``.
-       Nothing is lost after the release.
+       and function doorbells count as TX errors. A disabled function's
+       doorbells return credits and do not count. A doorbell to a full FIFO
+       sets ``DB_OVF``. Nothing is lost after the release.
    * - ``tx_data_errors``
      - small
      - 120 fetched frames, one in three with a data fault (error flag, long,

@@ -119,7 +119,7 @@ class TxTb(Tb):
         self.fetch_latency = 24  # fetch to first data beat, cycles
         self.txd_gaps = 0.0  # share of idle cycles between fetched-data beats
         self.db_gaps = 0.0  # share of idle cycles between doorbells
-        self.check_caps = False  # each fetch must fit the model's accounts
+        self.check_caps = True  # each fetch must fit the model's accounts
         self.macs = [PortMac(p) for p in range(b.ports)]
         self.pause_bits = 0
         self.pause_log = []  # (edge, port, class, level)
@@ -146,7 +146,6 @@ class TxTb(Tb):
         self.port_log = [[] for _ in range(b.ports)]  # doorbells in start order
         self.rung = []  # doorbells accepted on s_db
         self.returns = 0
-        self.bad_returns = 0  # credit returns expected for doorbells without a queue
         self.expected_tx_errors = 0
         self.overflows = 0
         self.void = set()  # fids cut off by a reset
@@ -243,7 +242,8 @@ class TxTb(Tb):
         return db
 
     def queue_of(self, db):
-        """Queue whose credit the doorbell spends, or None when it names no queue."""
+        """Queue whose credit the doorbell spends, or None when it names no queue. Such a
+        doorbell spends no credit and gets none back."""
         b = self.b
         if db.func >= b.functions or db.tclass >= b.classes:
             return None
@@ -272,8 +272,6 @@ class TxTb(Tb):
         if db.outcome == txm.OVERFLOW:
             self.overflows += 1
             return
-        if q is None:
-            self.bad_returns += 1
         if db.outcome == txm.ERROR:
             self.expected_tx_errors += 1
             return
@@ -291,11 +289,8 @@ class TxTb(Tb):
     def _credit_return(self, q):
         self.returns += 1
         if q >= self.b.queues:
-            if self.bad_returns > 0:
-                self.bad_returns -= 1
-            else:
-                self.tx_fail(f"credit returned for queue {q}, beyond the build's queues, at "
-                             f"edge {self.now}")
+            self.tx_fail(f"credit returned for queue {q}, beyond the build's queues, at edge "
+                         f"{self.now}")
             return
         if self.credits[q] >= txm.DOORBELL_CREDITS:
             self.tx_fail(f"credit returned for queue {q} that holds all "
@@ -365,7 +360,6 @@ class TxTb(Tb):
         db.t_answer = self.now
         if db.fault:
             self.expected_tx_errors += 1
-            self.acct.release(db.func, db.tclass, db.port, db.ncells)
             return
         self.expect_port[self.b.queue(db.func, db.tclass)].append(db)
 
@@ -515,6 +509,9 @@ class TxTb(Tb):
                             int(sig["m_fetch_len"].value), int(sig["m_fetch_handle"].value))
             if self._txd_valid and int(sig["s_txd_tready"].value):
                 db, beats, index = self.txd_cur
+                if index == 0 and db.fault:
+                    # the block may drop it at any beat, so the model lets go at the first
+                    self.acct.release(db.func, db.tclass, db.port, db.ncells)
                 if index + 1 == len(beats):
                     self._answered(db)
                     self.txd_cur = None
@@ -659,8 +656,6 @@ class TxTb(Tb):
         if short:
             problems.append(f"{len(short)} queues short of doorbell credits, first queue "
                             f"{short[0]} holds {self.credits[short[0]]}")
-        if self.bad_returns:
-            problems.append(f"{self.bad_returns} bad doorbells never returned their credit")
         if not self.acct.idle():
             problems.append(f"model TX accounts not empty: {self.acct.total} cells")
         errors = await self.regs.counter(CNT_TX_ERROR)

@@ -336,6 +336,15 @@ def check_tokens(tb, func, t0):
     return fetched
 
 
+def late_allowance(tb, func, start, end):
+    """Wire bytes a limited function may still start in [START, END): its allowance since
+    its limit took effect, less what it sent before START, with a gap per frame."""
+    before = sum(db.length for p in range(tb.b.ports) for db in tb.sent(p, 0, start, func=func))
+    most = txm.send_allowance(tb.tx.rate[func], tb.tx.period(), end - tb.t_commit) - before
+    frames = most // tb.b.min_frame + 1
+    return max(0, most + frames * txm.WIRE_OVERHEAD)
+
+
 @cocotb.test(timeout_time=1500, timeout_unit="ms")
 async def tx_token_bucket(dut):
     """Function R limited to 2,048 bytes per 1,024 cycles with a burst of 9,216 and jumbo
@@ -365,7 +374,7 @@ async def tx_token_bucket(dut):
     mid = (start_edge + end) // 2
     window = end - mid
     u_bytes = wire_bytes(tb.sent(0, mid, end, func=tb.u1) + tb.sent(0, mid, end, func=tb.u2))
-    r_most = txm.send_allowance(2048, tb.tx.period(), window) + txm.WIRE_OVERHEAD * 2
+    r_most = late_allowance(tb, tb.r, mid, end)
     need = window * txm.WIRE_BYTES_PER_CYCLE - r_most - 2 * (txm.MAX_FRAME + txm.WIRE_OVERHEAD)
     tb.log.info("unlimited functions: %d wire bytes in the %d cycles of the second half, at "
                 "least %d required", u_bytes, window, int(need))
@@ -421,7 +430,7 @@ async def tx_token_many(dut):
     u_bytes = wire_bytes(u_frames)
     others = tb.sent(0, t_a, t_b)
     need = (t_b - t_a) * txm.WIRE_BYTES_PER_CYCLE - 2 * (txm.MAX_FRAME + txm.WIRE_OVERHEAD)
-    need -= sum(txm.send_allowance(10, tb.tx.period(), t_b - t_a) for _ in tb.limited)
+    need -= sum(late_allowance(tb, f, t_a, t_b) for f in tb.limited)
     tb.log.info("U sent %d wire bytes in cycles %d to %d (%d frames of others), at least %d "
                 "required", u_bytes, t_a, t_b, len(others) - len(u_frames), int(need))
     expect(u_bytes >= need, f"U sent {u_bytes} wire bytes in {t_b - t_a} cycles after the "
@@ -448,7 +457,6 @@ async def tx_cap_claim(dut):
     tb = await start(dut, 141, setup)
     tb.port_mode(0, "random", 0.5)
     tb.set_pause(0, 0, 1)
-    tb.check_caps = True
     s_lists = [[tb.doorbell(f, 0, 64) for _ in range(12 * 9216 // 64 + 200)] for f in tb.small]
     tb.ring(interleave(s_lists))
     await settle_fetches(tb)
@@ -459,7 +467,6 @@ async def tx_cap_claim(dut):
     await settle_fetches(tb)
     expect(j_list[0].t_fetch is None, "J fetched into a full cap")
     t_claim = tb.now
-    tb.check_caps = False
     for step in range(8):
         tb.set_pause(0, 0, 0)
         goal = len(tb.port_log[0]) + 16
@@ -659,7 +666,6 @@ async def tx_backpressure(dut):
     tb = await start(dut, 161, fill_caps)
     b = tb.b
     pause_port(tb, 0, 1)
-    tb.check_caps = True
     tb.fetch_ready = 0.6
     tb.txd_gaps = 0.3
     tb.db_gaps = 0.2
@@ -690,7 +696,6 @@ async def tx_backpressure(dut):
     tb.ring([tb.doorbell(q // b.classes, q % b.classes, 64, credit=False)])
     await tb.edges(200)
     expect(tb.overflows == 1, "the doorbell without a credit was not taken")
-    tb.check_caps = False
     pause_port(tb, 0, 0)
     await finish(tb, 400000)
 
@@ -718,7 +723,6 @@ async def tx_data_errors(dut):
     expect(sent == 80, f"{sent} good frames sent, expected 80")
     pause_port(tb, 0, 1)
     await tb.edges(8)
-    tb.check_caps = True
     cap = tb.tx.pc_cap[0]
     fill = []
     for c in range(b.classes):
@@ -741,7 +745,6 @@ async def tx_data_errors(dut):
            f"buffer filled to {held} cells by class, caps {cap[:b.classes]}: a bad frame kept "
            "its reservation or a fetch passed a cap")
     check_held_back(tb)
-    tb.check_caps = False
     pause_port(tb, 0, 0)
     await finish(tb, 200000)
 
