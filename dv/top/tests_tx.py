@@ -14,7 +14,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import tx as txm  # noqa: E402
 
-import hum_regs as R  # noqa: E402
 from hum_env import TestFailure  # noqa: E402
 from hum_tx_env import TxTb  # noqa: E402
 
