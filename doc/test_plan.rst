@@ -360,7 +360,8 @@ Cover points
 ------------
 
 The cover points are sampled with cocotb-coverage and exported per test to
-``build/verif/coverage``.
+``build/verif/coverage``, and those of the transmit tests per build to
+``build/verif_tx/coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +384,16 @@ The cover points are sampled with cocotb-coverage and exported per test to
        bad last ``tkeep``, descriptor error
    * - ``rx.host.delivered`` and ``rx.host.backpressure``
      - Each host, with and without ``tready`` backpressure
+   * - ``tx.doorbell.outcome``
+     - Queued, TX error, disabled function, full FIFO
+   * - ``tx.fetch.fault``
+     - None, error flag, long, unterminated, short, length mismatch, ``tkeep``
+       hole, bad last ``tkeep``
+   * - ``tx.frame.size`` and ``tx.port.mode``
+     - The RX size bins, and a MAC always ready, ready at random or paced at
+       100 Gb/s
+   * - ``tx.pause.rise``
+     - ``pause_rx`` rising during a frame on the port, and between frames
 
 Not covered yet
 ---------------

@@ -9,6 +9,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb_coverage.coverage import CoverPoint, coverage_db, coverage_section
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -54,6 +55,44 @@ def tx_class_word(cfg, c):
 
 
 HEADER = 8  # fid and length at the start of every payload
+
+# COVER POINTS
+SIZES = [(60, 64), (65, 128), (129, 129), (130, 1518), (1519, 9215), (9216, 9216)]
+FAULTS = ["none", "error", "long", "unterminated", "short", "length", "keep", "keep_last"]
+
+
+def _size_bin(length):
+    return next(((low, high) for low, high in SIZES if low <= length <= high), None)
+
+
+@coverage_section(CoverPoint("tx.doorbell.outcome", xf=lambda outcome: outcome,
+                             bins=[txm.QUEUED, txm.ERROR, txm.DISABLED, txm.OVERFLOW]))
+def _cover_doorbell(outcome):
+    pass
+
+
+@coverage_section(CoverPoint("tx.fetch.fault", xf=lambda fault: fault or "none", bins=FAULTS))
+def _cover_fetch(fault):
+    pass
+
+
+@coverage_section(
+    CoverPoint("tx.frame.size", xf=lambda length, mode: _size_bin(length), bins=SIZES),
+    CoverPoint("tx.port.mode", xf=lambda length, mode: mode,
+               bins=["always", "random", "line"]),
+)
+def _cover_frame(length, mode):
+    pass
+
+
+@coverage_section(CoverPoint("tx.pause.rise", xf=lambda busy: busy, bins=[True, False]))
+def _cover_pause(busy):
+    pass
+
+
+def export_coverage(path):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    coverage_db.export_to_yaml(filename=str(path))
 HANDLES = 1 << 16
 
 
@@ -265,6 +304,7 @@ class TxTb(Tb):
 
     def _doorbell_taken(self, db):
         db.t_ring = self.now
+        _cover_doorbell(db.outcome)
         self.rung.append(db)
         q = self.queue_of(db)
         if db.credit and q is not None:
@@ -326,6 +366,7 @@ class TxTb(Tb):
                              f"{self._acct_text(db)}")
         self.acct.reserve(db.func, db.tclass, db.port, db.ncells)
         self.fetch_log.append(db)
+        _cover_fetch(db.fault)
         db.extra["beats"] = self._beats(db)
         self.answers.append((self.now + self.fetch_latency, db))
 
@@ -437,6 +478,7 @@ class TxTb(Tb):
         db.t_start = t_start
         db.t_end = self.now
         self.port_log[port].append(db)
+        _cover_frame(db.length, self.macs[port].mode)
         self.acct.release(db.func, db.tclass, db.port, db.ncells)
 
     def _mac_ready(self, mac):
@@ -468,6 +510,8 @@ class TxTb(Tb):
                 bit = 1 << (p * stride + c)
                 if (bits ^ self.pause_bits) & bit:
                     self.pause_log.append((self.now + 1, p, c, int(bool(bits & bit))))
+                    if bits & bit:
+                        _cover_pause(self.macs[p].busy)
         self.pause_bits = bits
         self._drive("pause_rx", bits)
 

@@ -15,9 +15,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import tx as txm  # noqa: E402
 
 from hum_env import TestFailure  # noqa: E402
-from hum_tx_env import TxTb  # noqa: E402
+from hum_tx_env import TxTb, export_coverage  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "large")
+COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_tx" / "coverage"
 FETCH_SETTLE = 2000  # cycles without a fetch before a fill counts as complete
 RELEASE_FIFO = 540  # cycles a port FIFO of 144 cells takes to empty at 100 Gb/s
 
@@ -50,6 +51,7 @@ async def finish(tb, limit, ovf=None):
     await tb.tx_drain(limit)
     await tb.tx_check(ovf)
     tb.check()
+    export_coverage(COVERAGE / f"{BUILD}.yml")
     wall = time.monotonic() - tb.wall_start
     tb.log.info("%d cycles simulated in %.1f s", tb.now, wall)
 
@@ -140,6 +142,7 @@ async def throughput(dut, seed, count, mix, label):
                     float(wpc))
     await tb.tx_check()
     tb.check()
+    export_coverage(COVERAGE / f"{BUILD}.yml")
     tb.log.info("%s: %d cycles, %.1f s", label, tb.now, time.monotonic() - tb.wall_start)
     return tb, rates
 
