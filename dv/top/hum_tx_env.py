@@ -16,30 +16,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from model import tx as txm  # noqa: E402
 
+import hum_regs as R  # noqa: E402
 from hum_env import INIT_LIMIT, Tb, TestFailure  # noqa: E402
-
-# TX REGISTERS
-TX_TOKEN_PERIOD = 0x0060
-CNT_TX_ERROR = 0x0130
-INT_STATUS = 0x0014
-INT_DB_OVF = 1 << 2
-
-
-def TX_CLASS(c):
-    return 0x0300 + 4 * c
-
-
-def TX_PC_CAP(p, c):
-    return 0x0480 + 0x20 * p + 4 * c
-
-
-def TX_FUNC(f):
-    return 0x2000 + 8 * f
-
-
-def TX_RATE(f):
-    return 0x2004 + 8 * f
-
 
 def tx_func_word(cfg, f):
     return (cfg.quota[f] & 0xFFFF) | (cfg.weight[f] & 0xFF) << 16 | (cfg.port[f] & 1) << 24
@@ -229,19 +207,19 @@ class TxTb(Tb):
         if rx:
             await self.regs.apply(self.cfg, commit=False)
         if cfg.token_period != reset.token_period:
-            await self.regs.write(TX_TOKEN_PERIOD, cfg.token_period)
+            await self.regs.write(R.TX_TOKEN_PERIOD, cfg.token_period)
         for c in range(b.classes):
             if tx_class_word(cfg, c) != tx_class_word(reset, c):
-                await self.regs.write(TX_CLASS(c), tx_class_word(cfg, c))
+                await self.regs.write(R.TX_CLASS(c), tx_class_word(cfg, c))
         for p in range(b.ports):
             for c in range(b.classes):
                 if cfg.pc_cap[p][c] != reset.pc_cap[p][c]:
-                    await self.regs.write(TX_PC_CAP(p, c), cfg.pc_cap[p][c])
+                    await self.regs.write(R.TX_PC_CAP(p, c), cfg.pc_cap[p][c])
         for f in range(b.functions):
             if tx_func_word(cfg, f) != tx_func_word(reset, f):
-                await self.regs.write(TX_FUNC(f), tx_func_word(cfg, f))
+                await self.regs.write(R.TX_FUNC(f), tx_func_word(cfg, f))
             if tx_rate_word(cfg, f) != tx_rate_word(reset, f):
-                await self.regs.write(TX_RATE(f), tx_rate_word(cfg, f))
+                await self.regs.write(R.TX_RATE(f), tx_rate_word(cfg, f))
         t_commit = self.now
         await self.regs.commit()
         return t_commit
@@ -702,13 +680,13 @@ class TxTb(Tb):
                             f"{short[0]} holds {self.credits[short[0]]}")
         if not self.acct.idle():
             problems.append(f"model TX accounts not empty: {self.acct.total} cells")
-        errors = await self.regs.counter(CNT_TX_ERROR)
+        errors = await self.regs.counter(R.CNT_TX_ERROR)
         if errors != self.expected_tx_errors:
             problems.append(f"CNT_TX_ERROR {errors}, expected {self.expected_tx_errors}")
-        status = await self.regs.read(INT_STATUS)
+        status = await self.regs.read(R.INT_STATUS)
         want = self.overflows > 0 if ovf is None else ovf
-        if bool(status & INT_DB_OVF) != want:
-            problems.append(f"INT_STATUS.DB_OVF {int(bool(status & INT_DB_OVF))}, expected "
+        if bool(status & R.INT_DB_OVF) != want:
+            problems.append(f"INT_STATUS.DB_OVF {int(bool(status & R.INT_DB_OVF))}, expected "
                             f"{int(want)} after {self.overflows} doorbells without a credit")
         problems += self.port_faults[:4]
         if problems:
