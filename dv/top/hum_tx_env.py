@@ -34,6 +34,11 @@ def tx_class_word(cfg, c):
 
 HEADER = 8  # fid and length at the start of every payload
 
+
+class KnownIssue(AssertionError):
+    """Raised only by the check that a listed known issue breaks."""
+
+
 # COVER POINTS
 SIZES = [(60, 64), (65, 128), (129, 129), (130, 1518), (1519, 9215), (9216, 9216)]
 FAULTS = ["none", "error", "long", "unterminated", "short", "length", "keep", "keep_last"]
@@ -235,8 +240,8 @@ class TxTb(Tb):
                 break
             await RisingEdge(self.dut.clk)
         else:
-            raise TestFailure(f"s_db_ready still low {limit} cycles after the RX ingress became "
-                              "ready, so no doorbell can be taken (TX path idle in this build)")
+            raise KnownIssue(f"Known issue: the TX path is not in the build, s_db_ready is still "
+                             f"low {limit} cycles after the RX ingress became ready")
         self.t_ready = self.now
         if apply:
             return await self.tx_apply()

@@ -26,7 +26,13 @@ LARGE = ["tx_smoke", "tx_throughput_64", "tx_throughput_129", "tx_throughput_jum
 SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_backpressure",
          "tx_data_errors", "tx_reset"]
 
-# Tests that fail on a listed known issue, with the issue.
+# The TX path is held idle in the current build (interface specification, Current build),
+# so every test stops at its first doorbell. Set TX_BUILT when it is in the build.
+TX_BUILT = False
+NOT_BUILT = ("Known issue: the TX path is not in the build, so s_db_ready stays low and no "
+             "doorbell is taken")
+
+# Tests that fail on a listed known issue, with the issue, by (build, test).
 KNOWN = {}
 
 _outcomes = {}
@@ -81,7 +87,7 @@ def check(build, names, testcase):
 def params(names, build):
     out = []
     for name in names:
-        reason = KNOWN.get((build, name))
+        reason = KNOWN.get((build, name)) or (None if TX_BUILT else NOT_BUILT)
         marks = [pytest.mark.xfail(strict=True, raises=KnownIssue, reason=reason)] if reason \
             else []
         out.append(pytest.param(name, marks=marks, id=name))

@@ -15,16 +15,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import tx as txm  # noqa: E402
 
 from hum_env import TestFailure  # noqa: E402
-from hum_tx_env import TxTb, export_coverage  # noqa: E402
+from hum_tx_env import KnownIssue, TxTb, export_coverage  # noqa: E402, F401
 
 BUILD = os.environ.get("HUM_BUILD", "large")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_tx" / "coverage"
 FETCH_SETTLE = 2000  # cycles without a fetch before a fill counts as complete
 RELEASE_FIFO = 540  # cycles a port FIFO of 144 cells takes to empty at 100 Gb/s
-
-
-class KnownIssue(AssertionError):
-    """Raised only by the check that a listed known issue breaks."""
 
 
 def expect(cond, text):
