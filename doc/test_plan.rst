@@ -354,7 +354,8 @@ A few figures are derived from the specification rather than stated in it.
 
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
-Design review cases.
+Design review cases. While the TX path is missing, the simulations of both
+builds and the model checks take about 4 minutes in all, most of it compiling.
 
 Cover points
 ------------
@@ -399,8 +400,12 @@ Not covered yet
 ---------------
 
 * PFC requests, the watchdog and FLR are held idle in the current build, and
-  there are no tests for them here. The transmit tests above fail at their
-  first doorbell until the TX path is in the build.
+  there are no tests for them here.
+* The TX path is not in the current build either. Every transmit simulation
+  therefore stops at its first doorbell, where ``s_db_ready`` never rises, and
+  raises ``KnownIssue``. ``test_tx.py`` marks them strict xfail until
+  ``TX_BUILT`` is set. None of the transmit checks past that point has run
+  against the TX path yet.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
