@@ -268,8 +268,9 @@ A few figures are derived from the specification rather than stated in it.
      - large
      - 6,000 64-byte doorbells over every function and class, alternating
        between the ports, MACs always ready. Over the second half of the
-       fetches each port sends at least 0.4133 frames per cycle and both
-       together at least 0.8267. Nothing lost, FIFO order per queue.
+       fetches each port sends at least 31/75 (0.4133) frames per cycle and
+       both together at least 62/75 (0.8267), the requirement's figures
+       exactly. Nothing lost, FIFO order per queue.
    * - ``tx_throughput_129``
      - large
      - As above with 3,000 129-byte doorbells, at least 0.2330 frames per
