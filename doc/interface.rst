@@ -493,30 +493,46 @@ released.
 
 ``s_rx_tready`` is low during reset and the initialization sweep, and whenever
 the skid FIFO is full. The skid FIFO holds ``skid_beats`` (16) beats. Beats
-leave it once admission has decided the frame's first copy, so ``tready``
-also falls while admission works through a backlog of copies (see
-`Known issues`_).
+leave it once admission has decided whether the frame is kept, which takes one
+admission cycle per frame, unicast or replicated.
 
 Admission
 ~~~~~~~~~
 
-For each set bit of the bitmap, lowest function first, admission decides one
-copy per cycle. A copy for function ``f`` (host ``h``), class ``c``, arrival
-port ``p`` and ``n`` cells goes through these steps in order and stops at the
-first that applies.
+Admission makes one decision per cycle. A frame with exactly one bit set in
+its bitmap is a *unicast* frame, and its one copy is decided when the frame
+arrives, in arrival order. A frame with more bits set is a *replicated* frame.
+It is accepted into the replication queue or dropped whole in one cycle, and
+its copies are decided later, one per cycle, in cycles that no unicast frame
+needs (see `Replication and queues`_). Unicast frames never wait for copies.
+
+A copy for function ``f`` (host ``h``), class ``c``, arrival port ``p`` and
+``n`` cells goes through these steps in order and stops at the first that
+applies.
 
 1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
-   watchdog drop mode, if no packet descriptor (PD) is free, or if this is the
-   first admitted copy of the frame and fewer than ``n`` physical cells are
-   free and unreserved.
-2. **MIN pool** if ``min_used[f] + n <= min[f]``.
+   watchdog drop mode, if no packet descriptor (PD) is free, or if the frame is
+   unicast and fewer than ``n`` physical cells are free and unreserved.
+2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
+   headroom reserve is free.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
    shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
-   host_quota[h]`` hold.
+   host_quota[h]`` hold and a PD outside the headroom reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
    frame already holds a headroom charge from an earlier copy or
    ``headroom_used[p][c] + n <= headroom[p][c]``.
 5. **Refused** otherwise.
+
+**Headroom reserve.** The reserve is ``R = sum(headroom[p][c] -
+headroom_used[p][c])`` over the lossless pairs, one PD for each unused cell of
+headroom. A PD outside the reserve is free when more than ``R`` PDs are free.
+A unicast copy of a lossless class that finds no such PD goes on to step 4 as
+if MIN and SHARED had failed, and a unicast copy of a lossy class is then
+refused as a lossy drop. A unicast copy in the HEADROOM pool may take any free
+PD, so a lossless unicast frame that fits its headroom always finds one. The reserve sees a headroom
+release four cycles late. Copies of replicated frames never take reserved PDs
+(see `Replication and queues`_), so the check in steps 2 and 3 always passes
+for them.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
@@ -578,31 +594,103 @@ or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
 waiting in a host's output and frames being streamed therefore count.
 
 A copy is refused as a **lossless drop** when its class is lossless on its
-port and it was refused at step 1 for lack of a PD or of cells, or at step 5.
-Every other refused copy is a **lossy drop**, including copies refused
-because the function is disabled or in FLR. Copies refused in watchdog drop
-mode are counted as lossy drops and as watchdog drops.
+port and it was refused at step 1 for lack of a PD or of cells, or at step 5,
+or when its replicated frame was dropped whole on arrival. Every other refused
+copy is a **lossy drop**, including copies refused because the function is
+disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
+events, which the registers count as lossy drops and as watchdog drops.
 
 An admitted copy of a lossy class is **ECN-marked** if ECN is enabled for its
 class and ``depth[q]`` after the copy's charge is greater than the class mark
 threshold. Lossless copies are never marked.
 
-Each copy decision is one event for the counters: admitted, admitted and
-marked, lossy drop or lossless drop. Admitted copies of a frame later dropped
-for a data error stay counted as admitted.
+**Charge time.** The copy of a unicast frame is charged in cycle ``t + 7``,
+where ``t`` is the cycle in which the frame's first beat is accepted, and the
+accounts hold the charge from ``t + 8``. This holds for back-to-back frames.
+The charge comes one cycle later for each frame ahead of it that ended with a
+data error, waits while a configuration commit is pending, and waits while the
+queue manager holds off enqueues for long enough to fill admission's queue of
+decided copies. The copies of a replicated frame are charged when they are
+decided, in cycles that unicast frames leave free, so their charge time has no
+bound.
 
-Software keeps the pools within the buffer (see `Register rules`_). The
-physical check in step 1 stops an overrun when the rule is broken.
+Each copy decision is one event for the counters with a count of one:
+admitted, admitted and marked, lossy drop, lossless drop or watchdog drop. A
+replicated frame dropped whole on arrival is one lossy or lossless drop event
+whose count is its number of copies, reported for the lowest function of its
+bitmap. An admitted unicast copy later dropped for a data error stays counted
+as admitted.
+
+Software keeps the pools within the buffer (see `Register rules`_), and with
+the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
+sum(HEADROOM of lossless pairs) + REP_CELLS <= rx_cells``. The physical check
+in step 1 stops an overrun when the rule is broken.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The frame is stored once. Every admitted copy becomes a PD on the tail of
-queue ``(f, c)``, and the copies of a frame enter their queues at the end of
-the frame in bitmap order, lowest function first, one per cycle. The cells are
-freed once, after the last copy has been read or discarded.
+queue ``(f, c)``. A unicast copy is enqueued at the end of its frame. The
+cells are freed once, after the last copy has been read or discarded.
+
+A replicated frame of ``n`` cells that arrives is dropped whole if any of
+these holds, and accepted otherwise:
+
+* the replication queue holds ``rep_entries`` frames (1,024 in the large build
+  and 512 in the small one),
+* the cells held by the queue plus ``n`` would pass ``REP_CELLS``,
+* fewer than ``n`` physical cells are free and unreserved,
+* the class is lossy on the arrival port and the queue holds
+  ``REP_LIMIT.LOSSY`` frames or more.
+
+An accepted frame reserves its ``n`` cells and is written as it arrives. Its
+entry keeps the frame and the functions whose copies are still to be decided.
+The copies of the entry at the head of the queue are decided one per free
+cycle, lowest function first, once the frame's last beat has arrived. The
+cells held by the queue are those of the frames whose copies are not all
+decided. They belong to no account, so ``REP_CELLS`` keeps them out of the
+MIN guarantees and the headroom.
+
+A copy leaves the queue only while the free PDs outside the headroom reserve
+cover it and every copy already being decided. Otherwise the head of the queue
+waits. Its copies are never refused for lack of a PD, and unicast frames keep
+taking the reserve meanwhile.
+
+The first copy of a replicated frame placed in the HEADROOM pool charges the
+frame's headroom, and later copies ride on it. The charge is returned when the
+frame's cells are freed. Copies that are refused, or cleared by an FLR, end
+together when the entry's last copy is decided, and the cells are freed by the
+copy that ends last, whether it was read, discarded or refused. A replicated
+frame that ends with a data error is dropped whole at its end. None of its
+copies is decided or counted, and it adds only the ingress error.
+
+**Replication XOFF.** ``rep_xoff[p][c]`` is high while the queue holds at least
+``REP_LIMIT.XOFF`` frames and at least one of them is lossless and arrived on
+port ``p`` with class ``c``. The PFC unit ORs it into ``xoff_req[p][c]``. The
+reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``, ``rep_entries /
+2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 16`` for ``REP_CELLS``. The room
+above the XOFF level covers what the ports can deliver within the 1.5 us
+response, about 240 64-byte frames per port, and the 16 frames that the skid
+FIFO can hold. That is 496 of 512 frames in the large build and 256 of 256 in
+the small one.
+
+**FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
+queue in one pass. The pass takes ``rep_entries`` cycles and a few more while
+no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
+any case, because replicated frames are accepted at most every other cycle
+while it runs. A copy of ``f`` that is cleared is never decided and is not
+counted as an event. A copy of ``f`` already leaving the queue when the sweep
+starts is refused as a lossy drop. Frames accepted while the sweep runs lose
+their copy for ``f`` as well, and frames accepted after it keep it, to be
+refused while ``f`` is in FLR.
+
+Order:
 
 * Every queue is FIFO.
+* Unicast frames enter their queues in arrival order. Copies of replicated
+  frames enter their queues in the arrival order of their frames and, within a
+  frame, in bitmap order. A copy can enter a queue after a unicast frame of
+  the same queue that arrived later.
 * A host receives its frames in grant order (see below), and every frame is
   sent whole, with no beats of another frame between its first and last beat.
 * The order of frames on different host links is free.
@@ -714,11 +802,13 @@ lengthen the tick in progress. A tick is *stalled* for a lossless queue when the
 is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
-* ``xoff_req[p][c]`` was high for its class ``c`` on some port ``p`` through
-  the whole tick and the queue was never empty during the tick.
+* XOFF was held by occupancy or headroom for its class ``c`` on some port
+  ``p`` through the whole tick and the queue was never empty during the tick.
 
 The second case catches a queue that drains slowly while XOFF is held, by
-occupancy or by headroom. Flushed frames are not dequeues. After
+occupancy or by headroom. XOFF raised by the replication queue alone does not
+count, because it can last several ticks while every queue still drains.
+Flushed frames are not dequeues. After
 ``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
 does so before the end of the next tick. A tick that is not stalled, or a
 queue that is not lossless, starts the count again. A limit of zero turns the
@@ -750,15 +840,25 @@ Each TX queue ``(f, c)`` has a doorbell FIFO of 4 entries. The DMA engine
 holds 4 doorbell credits per queue after reset and spends one per doorbell.
 When a doorbell leaves its FIFO (its fetch is issued, or it is discarded), the
 credit is returned on ``m_dbc_valid`` with the queue number, at most one per
-cycle. ``s_db_ready`` is low only during reset and the initialization sweep,
-and for short stalls, so one full queue never blocks another.
+cycle. ``s_db_ready`` is low during reset and the initialization sweep, and
+for short stalls while credit returns of discarded doorbells wait, so one full
+queue never blocks another.
 
-A doorbell with a length outside 60 to 9,216, a class at or above ``classes``
-or a function at or above ``functions`` is discarded, its credit is returned
-and it is counted as a TX error. A doorbell for a disabled function or one in
-FLR is discarded and its credit returned. A doorbell sent without a credit,
-to a full FIFO, is discarded without a credit return and sets ``DB_OVF`` in
-``INT_STATUS``.
+A doorbell is checked in this order, and the first rule that applies decides:
+
+#. A length outside 60 to 9,216, a class at or above ``classes`` or a
+   function at or above ``functions``. The doorbell is discarded, a credit
+   is returned on queue ``f * classes + c`` computed from its own fields in
+   12 bits, and one TX error is counted.
+#. A function that is disabled (``FUNC.ENABLE`` clear) or in FLR. The
+   doorbell is discarded and its credit returned.
+#. A full FIFO. The doorbell was sent without a credit. It is discarded
+   without a credit return and sets ``DB_OVF`` in ``INT_STATUS``.
+#. Otherwise the doorbell enters the FIFO of queue ``(f, c)``.
+
+Doorbells already in the FIFOs of a function that is disabled or enters FLR
+are discarded, one per cycle at most, and their credits are returned. None of
+them is fetched once the function is disabled.
 
 Fetches
 ~~~~~~~
@@ -772,13 +872,23 @@ against all of these:
   ``f``'s cells of class ``c``,
 * the (port, class) cap ``tx_pc_cap[p][c]`` (``TX_PC_CAP``) on all cells of
   port ``p`` and class ``c``,
-* the TX buffer of ``tx_cells`` cells.
+* the TX buffer of ``tx_cells`` cells, and the cells of the TX buffer that
+  are free and not reserved.
 
 A reservation becomes held cells when the frame arrives and is released when
 the cells have been read out or the frame is dropped, so the TX buffer never
-drops for lack of space. Fetches go round-robin over functions, then over the
-classes of a function, among queues whose head doorbell fits. A queue at a cap
-is skipped until room is released. Up to one fetch is issued per cycle.
+drops for lack of space. Each check uses the active configuration of the
+cycle in which the fetch is decided, and a release is returned to the
+accounts it was reserved against, even if a commit has changed the function's
+port since.
+
+Fetches go round-robin over functions, then over the classes of a function,
+among queues whose head doorbell fits. Each queue is fetched in doorbell
+order, and the fetch carries the doorbell's handle. A queue at a cap is
+skipped until room is released. Up to one fetch is issued per cycle. While
+the TX buffer is short of cells, or the DMA engine holds ``m_fetch_ready``
+low, fetches wait and nothing is dropped. The hosts are then held back by
+their doorbell credits.
 
 Two rules keep rate-limited and large frames from being starved:
 
@@ -789,41 +899,115 @@ Two rules keep rate-limited and large frames from being starved:
   and class cap but not its (port, class) cap, that queue claims the cap. Other
   fetches against the same (port, class) cap are held until the claiming fetch
   fits and is issued. The (port, class) caps must sum to no more than the TX
-  buffer, so a claim is always met once enough frames have left.
+  buffer, so a claim is always met once enough frames have left. A claim has
+  no effect while its function is held by token debt, disabled or in FLR, and
+  it lapses when that function's doorbells are discarded.
 
 Fetched data
 ~~~~~~~~~~~~
 
 The DMA engine answers every fetch exactly once, in fetch order, with one
 frame on ``s_txd`` of the fetched length, or with a frame that has ``tuser``
-high with ``tlast``. The data checks of RX ingress apply against the fetch
-length. A frame that fails them (long, short, unterminated, ``tkeep`` fault
-or ``tuser``) is dropped, its reservation is released and it is counted as a
-TX error. A good frame is enqueued on TX queue ``(f, c)``.
+high with ``tlast``. ``s_txd_tready`` stays low at the first beat of a frame
+until that frame's fetch has been issued. The data checks of RX ingress apply
+against the fetch length:
+
+* a frame with more beats than ``ceil(len / 128)`` (long, or with no ``tlast``
+  where the fetch ends),
+* a frame that ends early (short),
+* ``tkeep`` other than all ones on a beat before the last, or other than the
+  ``((len - 1) mod 128) + 1`` low bytes on the last beat,
+* ``tuser`` high on the last beat.
+
+A frame that fails any of them is dropped whole at its last beat, its
+reservation is released, its function's unsent bytes are reduced by its
+length, and it is counted as a TX error. Beats past the reservation are taken
+and discarded. A good frame is enqueued on TX queue ``(f, c)``.
 
 Port scheduler
 ~~~~~~~~~~~~~~
 
-Every function is bound to one port by ``TX_FUNC.PORT``. Per port, strict
-classes are served first in descending class order, then weighted classes by
-WFQ on class tags with a charge of ``2048 / TX_CLASS.WEIGHT`` per decision.
-Within the chosen class, WFQ runs over the functions bound to the port, with
-the tags, fixed charge and byte credit of the host scheduler kept per
-function and class, and with ``TX_FUNC.WEIGHT`` as the function weight. A
-queue's positive byte credit is cleared when the queue
-runs empty, and a negative credit is carried.
+Every function is bound to one port by ``TX_FUNC.PORT``. Each port has its own
+scheduler, which makes one decision at a time: it picks a class, then a queue
+of that class, and grants the queue a byte credit. The queue manager then sends
+frames of the queue on the port while the credit lasts.
+
+**Eligibility.** Queue ``(f, c)`` takes part on port ``p`` when ``f`` is bound
+to ``p``, enabled and not in FLR, the queue is not empty, ``f`` has no negative
+tokens and ``pause_rx[p][c]`` is low. A class takes part when one of its queues
+does. A queue whose grant is still at the queue manager keeps its place. When
+it wins, the port waits for that grant to end and decides again, so a queue
+never has two grants at once.
+
+**Classes.** Strict classes (``TX_CLASS.STRICT``) are served first, the highest
+class first. The weighted classes are then served by WFQ on class tags, with
+one tag per port and class and a class virtual time per port. A decision
+charges the class it picks ``2048 / TX_CLASS.WEIGHT``, whichever queue it
+grants. Ties go to the first class at or after a round-robin pointer.
+
+**Queues.** Within the class, WFQ runs over the class's queues on the port with
+a tag per queue and a virtual time per port and class. The charge of a decision
+is ``2048 / TX_FUNC.WEIGHT``. Tags have 4 fraction bits, and both charges are
+exact over any run of decisions to within one unit of ``2^-4`` (quotient,
+remainder and residue as in the host scheduler). The queue with the smallest
+tag wins, ties going to the first function at or after the class's round-robin
+pointer, which then moves past the winner. The winner's tag grows from
+``max(T, V)`` by the charge, and ``V`` takes ``max(V, T)``. A tag stays put
+while its queue is backlogged. The tag of a queue that is empty or not eligible
+is raised to ``V`` once it falls behind, so a queue that returns from idle
+starts at ``V``.
+
+**Byte credit.** Each queue has a signed byte credit, zero after reset. Each
+decision adds 2,048 bytes, and the queue is granted the result when it is
+positive. A decision whose result is not positive issues no grant and keeps the
+result. The grant sends frames while its remaining credit is positive, so a
+grant ends at most one frame less one byte below zero, and that debt is
+carried to the next decision. A grant that ends with credit left, because the
+queue ran empty, the class was paused or the function was stopped, leaves the
+queue a credit of zero.
+
+**Fairness.** Two queues ``i`` and ``j`` of one class on one port that stay
+backlogged receive bytes ``S_i`` and ``S_j`` with ``|S_i / w_i - S_j / w_j| <=
+G / w_i + G / w_j``, where ``G = 2048 + 9216`` and ``w`` is ``TX_FUNC.WEIGHT``.
+Two weighted classes with one backlogged queue each meet the same bound with
+``TX_CLASS.WEIGHT``. The exact grant sequence depends on pipeline timing and
+is not specified.
 
 **Token buckets.** Each function with a non-zero ``TX_RATE.RATE`` has a token
-bucket of signed bytes. A sweep adds ``TX_RATE.RATE`` bytes every
-``TX_TOKEN_PERIOD`` cycles, up to ``TX_RATE.BURST``. Frames are debited at dequeue.
-A function with negative tokens is not eligible at the port. A rate of zero
-means no limit.
+bucket of signed bytes, empty after reset. A refill sweep visits every function
+once every ``TX_TOKEN_PERIOD`` cycles (``functions`` cycles when the register
+is smaller) and adds ``RATE`` bytes, but not beyond ``BURST``. Each frame
+dequeued for a port takes its length from the tokens, and a flushed frame
+takes nothing. A function with negative tokens is not eligible at the port. A
+function with fewer than 2,048 tokens is granted one frame per decision, so a
+grant started at zero tokens or more sends at most one frame beyond them.
+Grants of several classes of one function can be in flight together, and each
+of them can send one such frame. With ``RATE`` zero the bucket is held empty
+and never limits. An FLR holds its function's tokens at zero.
+
+The fetch scheduler also counts each function's unsent bytes: the length of a
+fetch is added when it is issued and removed when the frame is dequeued or
+dropped at TX ingress. It fetches for a limited function only while the
+tokens less the unsent bytes are not negative. Over any run from the time a
+limit took effect, a function with one class sends at most ``RATE x refills +
+9,216`` bytes, where ``refills`` in ``t`` cycles is at most ``t / period + 1``.
+A window that starts later may add ``BURST``.
 
 **Received PFC.** While ``pause_rx[p][c]`` is high, class ``c`` is not chosen
-on port ``p``, and a grant of class ``c`` stops at the next frame boundary.
-After ``pause_rx[p][c]`` rises, at most two maximum frames (18,432 bytes) of
-class ``c`` still start on port ``p``. A frame already started is always
-finished.
+on port ``p``. A grant of class ``c`` stops at the next frame boundary, and one
+that reaches the head of the queue manager while the class is paused sends
+nothing. After ``pause_rx[p][c]`` rises, at most two maximum frames (18,432
+bytes) of class ``c`` still start on port ``p``. A frame already started is
+always finished.
+
+**Weight changes.** A commit changes ``TX_FUNC.WEIGHT`` and
+``TX_CLASS.WEIGHT`` without pausing the port. The port acknowledges a commit
+once the charges of the shadow weights are computed, which takes 17 cycles per
+function and class (4,556 cycles in the large build, 646 in the small), and
+decisions after the commit use the new weights. A shadow weight written while
+the commit is pending stalls the port's decisions until its charge is computed
+again after the commit. After reset the first grant is issued once the charges
+of the reset weights are computed, the same number of cycles.
 
 Function-level reset
 --------------------
@@ -914,6 +1098,12 @@ Requests that meet
        cycle included, are included.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
+   * - Replicated frame and a later unicast frame for one queue
+     - The unicast frame can be enqueued first. Copies keep their order among
+       themselves.
+   * - FLR sweep start and a copy of that function leaving the replication
+       queue
+     - The copy is refused as a lossy drop.
    * - Descriptor return for a function in FLR
      - Counted, then cleared at FLR completion.
 
@@ -1001,15 +1191,12 @@ Registers
 Known issues
 ------------
 
-* A replicated frame takes one admission cycle per set bit of its bitmap, and
-  ingress ``tready`` falls while that backlog drains. Sustained replicated
-  traffic above about ``360M / copies`` frames per second (about 1 Gb/s of
-  64-byte broadcast to 260 functions) therefore holds off the whole ingress
-  without raising XOFF, and the MAC can lose lossless frames. The throughput
-  target applies to unicast traffic.
-* Replicated lossless frames use one PD per copy but charge headroom once per
-  frame. PDs can run out before headroom does, and lossless copies are then
-  refused as lossless drops.
+* ``rep_xoff`` counts frames, while ``REP_CELLS`` counts cells, so lossless
+  replicated frames can meet the cell limit before XOFF has risen. At the reset
+  values, jumbo frames fill ``REP_CELLS`` (2,048 cells in the large build) at 28
+  frames. In the small build one-cell frames fill its 256 cells at the XOFF
+  level of 256 frames, so the frames that the link partner still sends after
+  XOFF are dropped whole as lossless drops.
 
 Current build
 -------------
