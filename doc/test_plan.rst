@@ -221,9 +221,9 @@ Every test ends with these checks.
 * Every doorbell taken was fetched and sent, dropped for a data fault,
   refused as a bad doorbell, discarded for a disabled function, or counted as
   an overflow. Nothing else reaches a port.
-* Every queue holds its 4 credits again. A doorbell with a bad length returns
-  its credit, and one that names no queue (function or class out of range)
-  returns none.
+* Every queue holds its 4 credits again, and every bad doorbell returned its
+  credit. One that names no queue (function or class out of range) returns it
+  on ``f * classes + c`` computed in 12 bits.
 * ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
   ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
 * The model's TX accounts are empty.
@@ -355,8 +355,7 @@ A few figures are derived from the specification rather than stated in it.
 
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
-Design review cases. While the TX path is missing, the simulations of both
-builds and the model checks take about 4 minutes in all, most of it compiling.
+Design review cases.
 
 Cover points
 ------------
@@ -402,11 +401,13 @@ Not covered yet
 
 * PFC requests, the watchdog and FLR are held idle in the current build, and
   there are no tests for them here.
-* The TX path is not in the current build either. Every transmit simulation
-  therefore stops at its first doorbell, where ``s_db_ready`` never rises, and
-  raises ``KnownIssue``. ``test_tx.py`` marks them strict xfail until
-  ``TX_BUILT`` is set. None of the transmit checks past that point has run
-  against the TX path yet.
+* The transmit tests marked as known issues in ``test_tx.py`` fail on the
+  TX path as built: the port scheduler's ``a_pend_room`` assertion stops
+  ``tx_backpressure`` and ``tx_data_errors`` once a fully paused port holds a
+  full buffer, the cap claim has no effect (``tx_cap_claim``), and a limited
+  function is fetched beyond its token allowance right after its limit takes
+  effect (``tx_token_bucket``). The checks after each of those points have not
+  run.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.

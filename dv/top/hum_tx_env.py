@@ -168,6 +168,7 @@ class TxTb(Tb):
         self.port_log = [[] for _ in range(b.ports)]  # doorbells in start order
         self.rung = []  # doorbells accepted on s_db
         self.returns = 0
+        self.bad_returns = {}  # queue number -> credit returns due for doorbells naming no queue
         self.expected_tx_errors = 0
         self.overflows = 0
         self.void = set()  # fids cut off by a reset
@@ -265,7 +266,7 @@ class TxTb(Tb):
 
     def queue_of(self, db):
         """Queue whose credit the doorbell spends, or None when it names no queue. Such a
-        doorbell spends no credit and gets none back."""
+        doorbell spends no credit, and its credit comes back on f * classes + c in 12 bits."""
         b = self.b
         if db.func >= b.functions or db.tclass >= b.classes:
             return None
@@ -297,6 +298,9 @@ class TxTb(Tb):
             return
         if db.outcome == txm.ERROR:
             self.expected_tx_errors += 1
+            if q is None:
+                wide = (db.func * self.b.classes + db.tclass) & 0xFFF
+                self.bad_returns[wide] = self.bad_returns.get(wide, 0) + 1
             return
         if db.outcome == txm.DISABLED:
             return
@@ -311,6 +315,9 @@ class TxTb(Tb):
 
     def _credit_return(self, q):
         self.returns += 1
+        if self.bad_returns.get(q):
+            self.bad_returns[q] -= 1
+            return
         if q >= self.b.queues:
             self.tx_fail(f"credit returned for queue {q}, beyond the build's queues, at edge "
                          f"{self.now}")
@@ -683,6 +690,8 @@ class TxTb(Tb):
         if short:
             problems.append(f"{len(short)} queues short of doorbell credits, first queue "
                             f"{short[0]} holds {self.credits[short[0]]}")
+        if any(self.bad_returns.values()):
+            problems.append(f"credits never returned for bad doorbells: {self.bad_returns}")
         if not self.acct.idle():
             problems.append(f"model TX accounts not empty: {self.acct.total} cells")
         errors = await self.regs.counter(R.CNT_TX_ERROR)

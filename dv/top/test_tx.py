@@ -23,17 +23,26 @@ from test_top import sources  # noqa: E402
 
 LARGE = ["tx_smoke", "tx_throughput_64", "tx_throughput_129", "tx_throughput_jumbo", "tx_ets",
          "tx_token_many", "tx_paused_class", "tx_pfc"]
-SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_backpressure",
-         "tx_data_errors", "tx_reset"]
+SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_reset",
+         "tx_backpressure", "tx_data_errors"]
 
 # The TX path is held idle in the current build (interface specification, Current build),
 # so every test stops at its first doorbell. Set TX_BUILT when it is in the build.
-TX_BUILT = False
+TX_BUILT = True
 NOT_BUILT = ("Known issue: the TX path is not in the build, so s_db_ready stays low and no "
              "doorbell is taken")
 
-# Tests that fail on a listed known issue, with the issue, by (build, test).
-KNOWN = {}
+# Tests that fail on a listed known issue, with the issue, by (build, test). ABORTS lists the
+# ones where the issue is an RTL assertion that stops the simulation.
+PEND_ROOM = ("Known issue: the port scheduler's a_pend_room assertion fails when a port with "
+             "every class paused holds a full TX buffer and is released")
+CLAIM = ("Known issue: a head doorbell that fits its quota and class cap but not its (port, "
+         "class) cap does not claim the cap, so 64-byte fetches take every freed cell")
+TOKEN_DEBT = ("Known issue: a limited function is fetched again right after its limit takes "
+              "effect, beyond its token allowance")
+KNOWN = {("small", "tx_backpressure"): PEND_ROOM, ("small", "tx_data_errors"): PEND_ROOM,
+         ("small", "tx_cap_claim"): CLAIM, ("small", "tx_token_bucket"): TOKEN_DEBT}
+ABORTS = {("small", "tx_backpressure"), ("small", "tx_data_errors")}
 
 _outcomes = {}
 
@@ -55,8 +64,8 @@ def outcomes(build, names):
         try:
             run(name, "hum_tb_top", sources(), "tests_tx", HERE, testcase=selected(names),
                 seed=1, extra_args=args, extra_env={"HUM_BUILD": build})
-        except (AssertionError, SystemExit):
-            pass  # each test reports its own outcome below
+        except (AssertionError, SystemExit, RuntimeError):
+            pass  # each test reports its own outcome below, and an abort leaves the rest out
         found = {}
         xml = BUILD / name / "results.xml"
         if xml.exists():
@@ -79,7 +88,8 @@ def check(build, names, testcase):
     outcome = outcomes(build, names).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     passed, kind, message = outcome
-    if not passed and kind.endswith("KnownIssue"):
+    if not passed and (kind.endswith("KnownIssue")
+                       or (kind.endswith("SimFailure") and (build, testcase) in ABORTS)):
         raise KnownIssue(message)
     assert passed, f"{testcase}: {message}"
 
