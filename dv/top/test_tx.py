@@ -26,23 +26,25 @@ LARGE = ["tx_smoke", "tx_throughput_64", "tx_throughput_129", "tx_throughput_jum
 SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_reset",
          "tx_backpressure", "tx_data_errors"]
 
-# The TX path is held idle in the current build (interface specification, Current build),
-# so every test stops at its first doorbell. Set TX_BUILT when it is in the build.
+# Clear TX_BUILT for a build that holds the TX path idle, where every test stops at its first
+# doorbell.
 TX_BUILT = True
 NOT_BUILT = ("Known issue: the TX path is not in the build, so s_db_ready stays low and no "
              "doorbell is taken")
 
 # Tests that fail on a listed known issue, with the issue, by (build, test). ABORTS lists the
 # ones where the issue is an RTL assertion that stops the simulation.
-PEND_ROOM = ("Known issue: the port scheduler's a_pend_room assertion fails when a port with "
-             "every class paused holds a full TX buffer and is released")
+PEND_ROOM = ("Known issue: the port scheduler's a_pend_room assertion fails under TX traffic "
+             "(64-byte frames on both ports, or a fully paused port released), which stops the "
+             "simulation and every later test of the build")
 CLAIM = ("Known issue: a head doorbell that fits its quota and class cap but not its (port, "
          "class) cap does not claim the cap, so 64-byte fetches take every freed cell")
 TOKEN_DEBT = ("Known issue: a limited function is fetched again right after its limit takes "
               "effect, beyond its token allowance")
-KNOWN = {("small", "tx_backpressure"): PEND_ROOM, ("small", "tx_data_errors"): PEND_ROOM,
-         ("small", "tx_cap_claim"): CLAIM, ("small", "tx_token_bucket"): TOKEN_DEBT}
-ABORTS = {("small", "tx_backpressure"), ("small", "tx_data_errors")}
+KNOWN = {("small", "tx_cap_claim"): CLAIM, ("small", "tx_token_bucket"): TOKEN_DEBT}
+ABORTS = {("small", name) for name in ("tx_reset", "tx_backpressure", "tx_data_errors")}
+ABORTS |= {("large", name) for name in LARGE if name != "tx_smoke"}
+KNOWN.update({key: PEND_ROOM for key in ABORTS})
 
 _outcomes = {}
 

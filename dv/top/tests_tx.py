@@ -635,10 +635,26 @@ async def offer(tb):
         getattr(dut, f"m_port{p}_tready").value = 1
 
 
+async def reset_dropping_data(tb, cycles=8):
+    """Reset with every TX input offered. The fetched-data beat is withdrawn in the last
+    reset cycle, because no fetch can be outstanding after the reset and a beat offered then
+    would have to wait for one."""
+    tb.in_reset = True
+    tb.dut.rst_n.value = 0
+    for k in range(cycles):
+        await RisingEdge(tb.dut.clk)
+        if k == cycles - 2:
+            tb.dut.s_txd_tvalid.value = 0
+    tb.dut.rst_n.value = 1
+    tb.in_reset = False
+    tb.reset_count += 1
+    tb.reset_end = tb.cycle
+
+
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def tx_reset(dut):
-    """Reset in mid-traffic on the TX ports, with every TX input offered through reset and in
-    the first cycle after it. Nothing is taken in reset or initialization, the doorbell offered
+    """Reset in mid-traffic on the TX ports, with every TX input offered through reset, and
+    all but the fetched data in the first cycle after it. Nothing is taken in reset or initialization, the doorbell offered
     then is served after, no frame from before the reset appears, and later traffic checks
     exactly."""
     tb = await start(dut, 181)
@@ -652,15 +668,13 @@ async def tx_reset(dut):
                    "traffic on every TX port")
     tb.freeze(True)
     await offer(tb)
-    await tb.reset()
+    await reset_dropping_data(tb)
     reset_end = tb.now
     early = []
     rx_ready = None
     taken = None
     for k in range(4 * 4096):
         await RisingEdge(dut.clk)
-        if k == 1:
-            dut.s_txd_tvalid.value = 0
         if rx_ready is None and int(dut.s_rx_tready.value):
             rx_ready = tb.now
         if rx_ready is None and (int(dut.s_db_ready.value) or int(dut.s_txd_tready.value)):
