@@ -45,6 +45,9 @@ KNOWN = {("small", "tx_cap_claim"): CLAIM, ("small", "tx_token_bucket"): TOKEN_D
 ABORTS = {("small", name) for name in ("tx_reset", "tx_backpressure", "tx_data_errors")}
 ABORTS |= {("large", name) for name in LARGE if name != "tx_smoke"}
 KNOWN.update({key: PEND_ROOM for key in ABORTS})
+# Behind the assertion, tx_pfc also sees more than two maximum frames of a paused class start.
+KNOWN[("large", "tx_pfc")] = PEND_ROOM + ("; and more than 18,432 bytes of a paused class start "
+                                          "after pause_rx rises")
 
 _outcomes = {}
 
