@@ -402,12 +402,16 @@ Not covered yet
 * PFC requests, the watchdog and FLR are held idle in the current build, and
   there are no tests for them here.
 * The transmit tests marked as known issues in ``test_tx.py`` fail on the
-  TX path as built: the port scheduler's ``a_pend_room`` assertion stops
-  ``tx_backpressure`` and ``tx_data_errors`` once a fully paused port holds a
-  full buffer, the cap claim has no effect (``tx_cap_claim``), and a limited
+  TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
+  simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
+  and after a fully paused port is released (``tx_backpressure``,
+  ``tx_data_errors``, ``tx_reset``), and every later test of the build
+  fails with it. The cap claim has no effect (``tx_cap_claim``), a limited
   function is fetched beyond its token allowance right after its limit takes
-  effect (``tx_token_bucket``). The checks after each of those points have not
-  run.
+  effect (``tx_token_bucket``), and four maximum frames of a paused class
+  start after ``pause_rx`` rises (``tx_pfc``, run alone). ``tx_ets`` and
+  ``tx_throughput_jumbo`` pass when run alone. The checks after each failure
+  point have not run.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
