@@ -143,13 +143,14 @@ module hum_tx_fetch_sched
   // ===========================================================================
   // DOORBELL FIFOS
   // ===========================================================================
-  logic                             pop_valid;
-  logic [ QUEUE_W-1:0]              pop_queue;
-  logic [   LEN_W-1:0]              pop_len;
-  logic [HANDLE_W-1:0]              pop_handle;
-  logic [  QUEUES-1:0]              head_valid;
-  logic [  QUEUES-1:0][NCELL_W-1:0] head_cells;
-  logic [  QUEUES-1:0]              nonempty;
+  logic                                   pop_valid;
+  func_idx_t                              eval_func;  // function under evaluation
+  class_idx_t                             choice;  // its class that is popped
+  logic       [   LEN_W-1:0]              pop_len;
+  logic       [HANDLE_W-1:0]              pop_handle;
+  logic       [  QUEUES-1:0]              head_valid;
+  logic       [  QUEUES-1:0][NCELL_W-1:0] head_cells;
+  logic       [  QUEUES-1:0]              nonempty;
 
   hum_tx_fetch_sched_db #(
       .CFG(CFG)
@@ -162,7 +163,8 @@ module hum_tx_fetch_sched
       .push_handle(db_q.handle),
       .push_full  (db_full),
       .pop_valid  (pop_valid),
-      .pop_queue  (pop_queue),
+      .pop_func   (FUNC_W'(eval_func)),
+      .pop_class  (CLASS_W'(choice)),
       .pop_len    (pop_len),
       .pop_handle (pop_handle),
       .head_valid (head_valid),
@@ -194,6 +196,8 @@ module hum_tx_fetch_sched
   logic [ FUNCS-1:0]                           live;
   logic [ FUNCS-1:0]                           func_cand;
 
+  assign live = func_enable & ~func_stop;
+
   // A claim stands only while its function can fetch, so a function held by its
   // tokens or by an FLR never blocks the others.
   always_comb begin
@@ -206,8 +210,6 @@ module hum_tx_fetch_sched
       end
     end
   end
-
-  assign live = func_enable & ~func_stop;
 
   always_comb begin
     for (int unsigned f = 0; f < FUNCS; f++) begin
@@ -225,13 +227,23 @@ module hum_tx_fetch_sched
   // ===========================================================================
   // FUNCTION PICK
   // ===========================================================================
-  logic                  pick_valid;
-  logic      [FUNCS-1:0] pick_onehot;
-  func_idx_t             pick_func;
-  logic                  pick_take;
-  logic                  hold;
-  logic                  eval_valid;
-  func_idx_t             eval_func;
+  // The pick registers the accounts and heads of the chosen function, so the
+  // evaluation in the next cycle starts from flops.
+  logic                                  pick_valid;
+  logic       [  FUNCS-1:0]              pick_onehot;
+  func_idx_t                             pick_func;
+  logic                                  pick_take;
+  logic                                  hold;
+  logic                                  eval_valid;
+  logic       [  FUNCS-1:0]              freed;
+  class_idx_t                            class_pointer   [FUNCS];
+
+  logic       [  CNT_W-1:0]              pick_func_used;
+  logic       [CLASSES-1:0][  CNT_W-1:0] pick_queue_used;
+  logic       [CLASSES-1:0]              pick_head;
+  logic       [CLASSES-1:0][NCELL_W-1:0] pick_cells;
+  logic       [CLASSES-1:0]              pick_claimant;
+  class_idx_t                            pick_ptr;
 
   hum_rr_arb #(
       .N(FUNCS)
@@ -247,45 +259,75 @@ module hum_tx_fetch_sched
 
   assign pick_take = pick_valid && !hold;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eval_valid <= 1'b0;
-      eval_func  <= '0;
-    end else if (!hold) begin
-      eval_valid <= pick_valid;
-      eval_func  <= pick_func;
+  // One-hot selection of the picked function's row
+  always_comb begin
+    pick_func_used  = '0;
+    pick_queue_used = '0;
+    pick_head       = '0;
+    pick_cells      = '0;
+    pick_claimant   = '0;
+    pick_ptr        = '0;
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      if (pick_onehot[f]) begin
+        pick_func_used = pick_func_used | func_used[f];
+        pick_ptr = pick_ptr | class_pointer[f];
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          pick_queue_used[c] = pick_queue_used[c] | queue_used[f*CLASSES+c];
+          pick_head[c] = pick_head[c] | head_valid[f*CLASSES+c];
+          pick_cells[c] = pick_cells[c] | head_cells[f*CLASSES+c];
+          pick_claimant[c] = pick_claimant[c] | claimant[f*CLASSES+c];
+        end
+      end
     end
   end
 
   // ===========================================================================
   // EVALUATION
   // ===========================================================================
-  // The accounts take a reservation one cycle after it is issued, so the issue of
-  // the previous cycle is added here.
-  logic                                      fwd_valid;
+  // The accounts show a reservation two cycles after its issue, so a row taken
+  // at the pick misses the issues of the pick cycle and the one before, which are
+  // added here. A row that is held keeps those additions folded in.
+  logic                                      fwd_valid;  // issue of the previous cycle
   func_idx_t                                 fwd_func;
   class_idx_t                                fwd_class;
   logic       [     PORT_W-1:0]              fwd_port;
   logic       [    NCELL_W-1:0]              fwd_cells;
+  logic                                      fwd_old_valid;  // issue two cycles back
+  func_idx_t                                 fwd_old_func;
+  class_idx_t                                fwd_old_class;
+  logic       [    NCELL_W-1:0]              fwd_old_cells;
+  logic                                      pop_q_valid;  // pop of the previous cycle
+  class_idx_t                                pop_q_class;
+
+  logic       [      CNT_W-1:0]              row_func_used;
+  logic       [    CLASSES-1:0][  CNT_W-1:0] row_queue_used;
+  logic       [    CLASSES-1:0]              row_head;
+  logic       [    CLASSES-1:0][NCELL_W-1:0] row_cells;
+  logic       [    CLASSES-1:0]              row_claimant;
+  class_idx_t                                row_ptr;
+  logic                                      row_fresh;  // taken at the pick in the previous cycle
+  logic                                      row_clean;  // no release landed as it was taken
+
+  logic                                      fwd_same;
+  logic                                      fwd_old_same;
+  logic                                      popped_same;
+  sum_t                                      eff_func_used;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_queue_used;
+  logic       [    CLASSES-1:0]              eff_head;
+  class_idx_t                                eff_ptr;
 
   logic       [     PORT_W-1:0]              eval_port;
   logic       [ PORT_IDX_W-1:0]              eval_port_idx;
   logic                                      eval_live;
   logic                                      eval_ok;
   logic       [      CNT_W-1:0]              eval_quota;
-  sum_t                                      eval_func_sum;
-  logic       [    CLASSES-1:0]              row_head;
-  logic       [    CLASSES-1:0]              row_claimant;
   logic       [    CLASSES-1:0]              fit_local;
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
   logic       [    CLASSES-1:0]              choice_vec;
-  logic       [    CLASSES-1:0][NCELL_W-1:0] row_cells;
   logic       [    CLASSES-1:0]              set_claim;
   logic       [    CLASSES-1:0]              set_over;
-  class_idx_t                                class_ptr;
   logic                                      choice_found;
-  class_idx_t                                choice;
   logic       [    NCELL_W-1:0]              choice_cells;
   sum_t                                      pool_sum;
   logic                                      fit_pool;
@@ -298,59 +340,98 @@ module hum_tx_fetch_sched
   logic       [  DBC_CNT_W-1:0]              pop_ret_count;
   logic                                      issue_q;
 
-  class_idx_t                                class_pointer [FUNCS];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_valid <= 1'b0;
+      eval_func  <= '0;
+      row_fresh  <= 1'b0;
+      row_clean  <= 1'b0;
+    end else if (!hold) begin
+      eval_valid <= pick_valid;
+      eval_func  <= pick_func;
+      row_fresh  <= 1'b1;
+      row_clean  <= !freed[pick_func];
+    end else begin
+      row_fresh <= 1'b0;
+      row_clean <= 1'b0;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (!hold) begin
+      row_func_used  <= pick_func_used;
+      row_queue_used <= pick_queue_used;
+      row_head       <= pick_head;
+      row_cells      <= pick_cells;
+      row_claimant   <= pick_claimant;
+      row_ptr        <= pick_ptr;
+    end else begin
+      row_func_used <= CNT_W'(eff_func_used);
+      for (int unsigned c = 0; c < CLASSES; c++) row_queue_used[c] <= CNT_W'(eff_queue_used[c]);
+      row_head <= eff_head;
+      row_ptr  <= eff_ptr;
+    end
+  end
+
+  // FORWARDING
+  assign fwd_same = row_fresh && fwd_valid && (fwd_func == eval_func);
+  assign fwd_old_same = row_fresh && fwd_old_valid && (fwd_old_func == eval_func);
+  assign popped_same = row_fresh && pop_q_valid && (fwd_func == eval_func);
+  assign eff_func_used = sum_t'(row_func_used) + (fwd_same ? sum_t'(fwd_cells) : '0) +
+      (fwd_old_same ? sum_t'(fwd_old_cells) : '0);
+  assign eff_ptr = popped_same ? (pop_q_class + 1'b1) : row_ptr;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      eff_queue_used[c] = sum_t'(row_queue_used[c]) +
+          ((fwd_same && (fwd_class == class_idx_t'(c))) ? sum_t'(fwd_cells) : '0) +
+          ((fwd_old_same && (fwd_old_class == class_idx_t'(c))) ? sum_t'(fwd_old_cells) : '0);
+      eff_head[c] = row_head[c] && !(popped_same && (pop_q_class == class_idx_t'(c)));
+    end
+  end
+
+  // FITS
   assign eval_port = cfg.func_port[eval_func];
   assign eval_port_idx = PORT_IDX_W'(eval_port);
   assign eval_live = live[eval_func];
   assign eval_ok = fetch_ok[eval_func];
   assign eval_quota = cfg.func_quota[eval_func];
-  assign class_ptr = class_pointer[eval_func];
-  assign eval_func_sum = sum_t'(func_used[eval_func]) +
-      ((fwd_valid && (fwd_func == eval_func)) ? sum_t'(fwd_cells) : '0);
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'({eval_func, class_idx_t'(c)});
-      automatic sum_t queue_sum;
       automatic sum_t pc_sum;
       automatic sum_t class_cap;
-      row_head[c] = head_valid[q];
-      row_cells[c] = head_cells[q];
-      row_claimant[c] = claimant[q];
-      queue_sum = sum_t'(queue_used[q]) + sum_t'(row_cells[c]) +
-          ((fwd_valid && (fwd_func == eval_func) && (fwd_class == class_idx_t'(c))) ?
-           sum_t'(fwd_cells) : '0);
       pc_sum = sum_t'(pc_used[eval_port_idx][c]) + sum_t'(row_cells[c]) +
           ((fwd_valid && (fwd_port == eval_port) && (fwd_class == class_idx_t'(c))) ?
            sum_t'(fwd_cells) : '0);
       class_cap = sum_t'(eval_quota) >> cfg.cap_shift[c];
-      fit_local[c] = ((eval_func_sum + sum_t'(row_cells[c])) <= sum_t'(eval_quota)) &&
-          (queue_sum <= class_cap);
+      fit_local[c] = ((eff_func_used + sum_t'(row_cells[c])) <= sum_t'(eval_quota)) &&
+          ((eff_queue_used[c] + sum_t'(row_cells[c])) <= class_cap);
       fit_pc[c] = (pc_sum <= sum_t'(cfg.pc_cap[eval_port_idx][c]));
-      eligible[c] = row_head[c] && fit_local[c] && fit_pc[c] &&
+      eligible[c] = eff_head[c] && fit_local[c] && fit_pc[c] &&
           (row_claimant[c] || !claim_active[eval_port_idx][c]);
-      set_claim[c] = eval_valid && eval_live && eval_ok && row_head[c] && fit_local[c] &&
+      set_claim[c] = eval_valid && eval_live && eval_ok && eff_head[c] && fit_local[c] &&
           !fit_pc[c] && !claim_valid[eval_port_idx][c];
-      set_over[c] = eval_valid && eval_live && eval_ok && row_head[c] && !fit_local[c];
+      set_over[c] = eval_valid && eval_live && eval_ok && row_clean && eff_head[c] && !fit_local[c];
     end
   end
 
   // CLASS CHOICE
-  assign choice_vec = eval_live ? eligible : row_head;
+  assign choice_vec = eval_live ? eligible : eff_head;
 
   hum_ffs #(
       .N(CLASSES)
   ) u_class_ffs (
       .vec  (choice_vec),
-      .ptr  (class_ptr),
+      .ptr  (eff_ptr),
       .found(choice_found),
       .index(choice)
   );
 
   assign choice_cells = row_cells[choice];
   assign pool_sum = sum_t'(pool_used) + (fwd_valid ? sum_t'(fwd_cells) : '0) + sum_t'(choice_cells);
-  assign fit_pool = (pool_sum <= sum_t'(CFG.tx_cells)) && (sum_t'(choice_cells) <= sum_t'(cb_avail));
+  assign fit_pool = (pool_sum <= sum_t'(CFG.tx_cells)) &&
+      (sum_t'(choice_cells) <= sum_t'(cb_avail));
 
   // ROOM DOWNSTREAM
   // The fetch record leaves one cycle after the issue, so the issue of the previous
@@ -370,7 +451,18 @@ module hum_tx_fetch_sched
       (eval_live ? (eval_ok && !(fit_pool && out_room && credit_room)) : !credit_room);
 
   assign pop_valid = issue || flush;
-  assign pop_queue = queue_id(eval_func, choice);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q_valid <= 1'b0;
+    end else begin
+      pop_q_valid <= pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid) pop_q_class <= choice;
+  end
 
   // CLASS POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -407,8 +499,6 @@ module hum_tx_fetch_sched
 
   // Claimant flags follow the claims, and over-cap flags clear once a release of
   // the function has reached the accounts or the queue's head changes.
-  logic [FUNCS-1:0] freed;
-
   always_comb begin
     freed = '0;
     for (int unsigned k = 0; k < 2; k++) begin
@@ -457,21 +547,27 @@ module hum_tx_fetch_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid <= 1'b0;
-      issue_q   <= 1'b0;
+      fwd_valid     <= 1'b0;
+      fwd_old_valid <= 1'b0;
+      issue_q       <= 1'b0;
     end else begin
-      fwd_valid <= issue;
-      issue_q   <= issue;
+      fwd_valid     <= issue;
+      fwd_old_valid <= fwd_valid;
+      issue_q       <= issue;
     end
   end
 
+  // The pop of a flush also sets the function, for the row's head mask.
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (pop_valid) begin
       fwd_func  <= eval_func;
       fwd_class <= choice;
       fwd_port  <= eval_port;
       fwd_cells <= choice_cells;
     end
+    fwd_old_func  <= fwd_func;
+    fwd_old_class <= fwd_class;
+    fwd_old_cells <= fwd_cells;
   end
 
   fetch_t record;
@@ -553,7 +649,7 @@ module hum_tx_fetch_sched
       .rst_n    (rst_n),
       .in_valid (pop_valid),
       .in_ready (pop_ret_in_ready),
-      .in_data  (pop_queue),
+      .in_data  (queue_id(eval_func, choice)),
       .out_valid(pop_ret_out),
       .out_ready(!take_discard),
       .out_data (pop_ret_queue),
@@ -612,7 +708,7 @@ module hum_tx_fetch_sched
 
   a_issue_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && row_head[choice]));
+      issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && eff_head[choice]));
 
   a_issue_fetch_ok :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> (fetch_ok[eval_func] && eval_live));

@@ -15,8 +15,11 @@ module hum_tx_fetch_sched_db
     output logic                push_full,    // queue of push_queue holds four
 
     // POP
+    // The function is known a cycle ahead and the class late in the cycle, so the
+    // count and head slot of every class of the function are selected early.
     input  logic                pop_valid,
-    input  logic [ QUEUE_W-1:0] pop_queue,
+    input  logic [  FUNC_W-1:0] pop_func,
+    input  logic [ CLASS_W-1:0] pop_class,
     output logic [   LEN_W-1:0] pop_len,    // the popped doorbell, one cycle later
     output logic [HANDLE_W-1:0] pop_handle,
 
@@ -27,6 +30,9 @@ module hum_tx_fetch_sched_db
 );
 
   localparam int unsigned QUEUES = CFG.queues;
+  localparam int unsigned CLASSES = CFG.classes;
+  localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
+  localparam int unsigned CLASS_IDX_W = $clog2(CFG.classes);
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned COUNT_W = 3;
@@ -58,12 +64,22 @@ module hum_tx_fetch_sched_db
   logic [ NCELL_W-1:0]              push_cells;
 
   assign push_addr = Q_ADDR_W'(push_queue);
-  assign pop_addr = Q_ADDR_W'(pop_queue);
+  logic [CLASSES-1:0][COUNT_W-1:0] row_count;
+  logic [CLASSES-1:0][ SLOT_W-1:0] row_slot;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      row_count[c] = count[Q_ADDR_W'({FUNC_IDX_W'(pop_func), CLASS_IDX_W'(c)})];
+      row_slot[c]  = head_slot[Q_ADDR_W'({FUNC_IDX_W'(pop_func), CLASS_IDX_W'(c)})];
+    end
+  end
+
+  assign pop_addr = Q_ADDR_W'({FUNC_IDX_W'(pop_func), CLASS_IDX_W'(pop_class)});
   assign push_count = count[push_addr];
   assign push_slot = head_slot[push_addr] + SLOT_W'(push_count);
   assign push_full = (push_count == FULL_COUNT);
-  assign pop_count = count[pop_addr];
-  assign pop_slot = head_slot[pop_addr];
+  assign pop_count = row_count[CLASS_IDX_W'(pop_class)];
+  assign pop_slot = row_slot[CLASS_IDX_W'(pop_class)];
   assign next_slot = pop_slot + 1'b1;
   assign push_cells = cells_of_len(push_len);
 
@@ -199,7 +215,8 @@ module hum_tx_fetch_sched_db
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> (32'(push_queue) < QUEUES));
 
   a_pop_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> (32'(pop_queue) < QUEUES));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> ((32'(pop_func) < CFG.functions) && (32'(pop_class) < CLASSES)));
 
   a_head_only_when_held :
   assert property (@(posedge clk) disable iff (!rst_n) (head_valid & ~nonempty) == '0);
