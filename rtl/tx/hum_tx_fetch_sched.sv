@@ -184,12 +184,14 @@ module hum_tx_fetch_sched
   // A queue is a candidate while its head is known, it was not found over its
   // function quota or class cap since the last release of its function, and no
   // other queue holds the claim on its (port, class) cap. A claimant waits until
-  // its claim fits.
+  // its claim fits. The claim terms are registered here, because the evaluation
+  // checks them again.
   logic [ PORTS-1:0][CLASSES-1:0]              claim_valid;
   logic [ PORTS-1:0][CLASSES-1:0][ FUNC_W-1:0] claim_func;
   logic [ PORTS-1:0][CLASSES-1:0][NCELL_W-1:0] claim_cells;
   logic [ PORTS-1:0][CLASSES-1:0]              claim_active;
-  logic [ PORTS-1:0][CLASSES-1:0]              claim_fits;
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_active_q;
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_fits_q;
   logic [QUEUES-1:0]                           claimant;
   logic [QUEUES-1:0]                           over_cap;
   logic [QUEUES-1:0]                           ready_queue;
@@ -205,8 +207,21 @@ module hum_tx_fetch_sched
       for (int unsigned c = 0; c < CLASSES; c++) begin
         claim_active[p][c] = claim_valid[p][c] && fetch_ok[FUNC_IDX_W'(claim_func[p][c])] &&
             live[FUNC_IDX_W'(claim_func[p][c])];
-        claim_fits[p][c] = (sum_t'(pc_used[p][c]) + sum_t'(claim_cells[p][c])) <=
-            sum_t'(cfg.pc_cap[p][c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_active_q <= '0;
+      claim_fits_q   <= '0;
+    end else begin
+      claim_active_q <= claim_active;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          claim_fits_q[p][c] <= (sum_t'(pc_used[p][c]) + sum_t'(claim_cells[p][c])) <=
+              sum_t'(cfg.pc_cap[p][c]);
+        end
       end
     end
   end
@@ -215,8 +230,8 @@ module hum_tx_fetch_sched
     for (int unsigned f = 0; f < FUNCS; f++) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
         ready_queue[f*CLASSES+c] = head_valid[f*CLASSES+c] && !over_cap[f*CLASSES+c] &&
-            (claimant[f*CLASSES+c] ? claim_fits[PORT_IDX_W'(cfg.func_port[f])][c] :
-                                      !claim_active[PORT_IDX_W'(cfg.func_port[f])][c]);
+            (claimant[f*CLASSES+c] ? claim_fits_q[PORT_IDX_W'(cfg.func_port[f])][c] :
+                                      !claim_active_q[PORT_IDX_W'(cfg.func_port[f])][c]);
       end
       // Functions that may not fetch still drain their doorbells.
       func_cand[f] = live[f] ? (fetch_ok[f] && (|ready_queue[f*CLASSES+:CLASSES])) :
@@ -227,23 +242,14 @@ module hum_tx_fetch_sched
   // ===========================================================================
   // FUNCTION PICK
   // ===========================================================================
-  // The pick registers the accounts and heads of the chosen function, so the
-  // evaluation in the next cycle starts from flops.
-  logic                                  pick_valid;
-  logic       [  FUNCS-1:0]              pick_onehot;
-  func_idx_t                             pick_func;
-  logic                                  pick_take;
-  logic                                  hold;
-  logic                                  eval_valid;
-  logic       [  FUNCS-1:0]              freed;
-  class_idx_t                            class_pointer   [FUNCS];
-
-  logic       [  CNT_W-1:0]              pick_func_used;
-  logic       [CLASSES-1:0][  CNT_W-1:0] pick_queue_used;
-  logic       [CLASSES-1:0]              pick_head;
-  logic       [CLASSES-1:0][NCELL_W-1:0] pick_cells;
-  logic       [CLASSES-1:0]              pick_claimant;
-  class_idx_t                            pick_ptr;
+  logic                  pick_valid;
+  logic      [FUNCS-1:0] pick_onehot;
+  func_idx_t             pick_func;
+  logic                  pick_take;
+  logic                  hold;
+  logic                  sel_valid;
+  logic      [FUNCS-1:0] sel_onehot;
+  func_idx_t             sel_func;
 
   hum_rr_arb #(
       .N(FUNCS)
@@ -259,68 +265,120 @@ module hum_tx_fetch_sched
 
   assign pick_take = pick_valid && !hold;
 
-  // One-hot selection of the picked function's row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid  <= 1'b0;
+      sel_onehot <= '0;
+      sel_func   <= '0;
+    end else if (!hold) begin
+      sel_valid  <= pick_valid;
+      sel_onehot <= pick_onehot;
+      sel_func   <= pick_func;
+    end
+  end
+
+  // ===========================================================================
+  // ROW READ
+  // ===========================================================================
+  // The selected function's heads and the room left under each of its caps are
+  // registered for the evaluation. The accounts show a reservation two cycles
+  // after its issue, so the room takes off the issue of the previous cycle here,
+  // and the evaluation takes off the issue of its own previous cycle.
+  logic                                     fwd_valid;  // issue of the previous cycle
+  func_idx_t                                fwd_func;
+  class_idx_t                               fwd_class;
+  logic       [    PORT_W-1:0]              fwd_port;
+  logic       [   NCELL_W-1:0]              fwd_cells;
+  logic                                     pop_q_valid;  // pop of the previous cycle
+  logic       [     FUNCS-1:0]              freed;
+  class_idx_t                               class_pointer                             [FUNCS];
+
+  logic       [     CNT_W-1:0]              sel_func_used;
+  logic       [   CLASSES-1:0][  CNT_W-1:0] sel_queue_used;
+  logic       [   CLASSES-1:0]              sel_head;
+  logic       [   CLASSES-1:0][NCELL_W-1:0] sel_cells;
+  logic       [   CLASSES-1:0]              sel_claimant;
+  class_idx_t                               sel_ptr;
+  logic       [    PORT_W-1:0]              sel_port;
+  logic       [PORT_IDX_W-1:0]              sel_port_idx;
+  logic       [     CNT_W-1:0]              sel_quota;
+  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_func;
+  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_queue;
+  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_pc;
+
+  // One-hot selection of the row
   always_comb begin
-    pick_func_used  = '0;
-    pick_queue_used = '0;
-    pick_head       = '0;
-    pick_cells      = '0;
-    pick_claimant   = '0;
-    pick_ptr        = '0;
+    sel_func_used  = '0;
+    sel_queue_used = '0;
+    sel_head       = '0;
+    sel_cells      = '0;
+    sel_claimant   = '0;
+    sel_ptr        = '0;
+    sel_port       = '0;
+    sel_quota      = '0;
     for (int unsigned f = 0; f < FUNCS; f++) begin
-      if (pick_onehot[f]) begin
-        pick_func_used = pick_func_used | func_used[f];
-        pick_ptr = pick_ptr | class_pointer[f];
+      if (sel_onehot[f]) begin
+        sel_func_used = sel_func_used | func_used[f];
+        sel_ptr = sel_ptr | class_pointer[f];
+        sel_port = sel_port | cfg.func_port[f];
+        sel_quota = sel_quota | cfg.func_quota[f];
         for (int unsigned c = 0; c < CLASSES; c++) begin
-          pick_queue_used[c] = pick_queue_used[c] | queue_used[f*CLASSES+c];
-          pick_head[c] = pick_head[c] | head_valid[f*CLASSES+c];
-          pick_cells[c] = pick_cells[c] | head_cells[f*CLASSES+c];
-          pick_claimant[c] = pick_claimant[c] | claimant[f*CLASSES+c];
+          sel_queue_used[c] = sel_queue_used[c] | queue_used[f*CLASSES+c];
+          sel_head[c] = sel_head[c] | head_valid[f*CLASSES+c];
+          sel_cells[c] = sel_cells[c] | head_cells[f*CLASSES+c];
+          sel_claimant[c] = sel_claimant[c] | claimant[f*CLASSES+c];
         end
       end
+    end
+  end
+
+  assign sel_port_idx = PORT_IDX_W'(sel_port);
+
+  // Room left for each class's head, negative when it does not fit
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      automatic logic func_hit = fwd_valid && (fwd_func == sel_func);
+      automatic logic queue_hit = func_hit && (fwd_class == class_idx_t'(c));
+      automatic
+      logic
+      pc_hit = fwd_valid && (fwd_port == sel_port) && (fwd_class == class_idx_t'(c));
+      sel_room_func[c] = sum_t'(sel_quota) - sum_t'(sel_func_used) - sum_t'(sel_cells[c]) -
+          (func_hit ? sum_t'(fwd_cells) : '0);
+      sel_room_queue[c] = (sum_t'(sel_quota) >> cfg.cap_shift[c]) - sum_t'(sel_queue_used[c]) -
+          sum_t'(sel_cells[c]) - (queue_hit ? sum_t'(fwd_cells) : '0);
+      sel_room_pc[c] = sum_t'(cfg.pc_cap[sel_port_idx][c]) - sum_t'(pc_used[sel_port_idx][c]) -
+          sum_t'(sel_cells[c]) - (pc_hit ? sum_t'(fwd_cells) : '0);
     end
   end
 
   // ===========================================================================
   // EVALUATION
   // ===========================================================================
-  // The accounts show a reservation two cycles after its issue, so a row taken
-  // at the pick misses the issues of the pick cycle and the one before, which are
-  // added here. A row that is held keeps those additions folded in.
-  logic                                      fwd_valid;  // issue of the previous cycle
-  func_idx_t                                 fwd_func;
-  class_idx_t                                fwd_class;
-  logic       [     PORT_W-1:0]              fwd_port;
-  logic       [    NCELL_W-1:0]              fwd_cells;
-  logic                                      fwd_old_valid;  // issue two cycles back
-  func_idx_t                                 fwd_old_func;
-  class_idx_t                                fwd_old_class;
-  logic       [    NCELL_W-1:0]              fwd_old_cells;
-  logic                                      pop_q_valid;  // pop of the previous cycle
-  class_idx_t                                pop_q_class;
-
-  logic       [      CNT_W-1:0]              row_func_used;
-  logic       [    CLASSES-1:0][  CNT_W-1:0] row_queue_used;
+  logic                                      eval_valid;
+  logic                                      eval_go;
+  logic                                      commit_q;
   logic       [    CLASSES-1:0]              row_head;
   logic       [    CLASSES-1:0][NCELL_W-1:0] row_cells;
   logic       [    CLASSES-1:0]              row_claimant;
   class_idx_t                                row_ptr;
-  logic                                      row_fresh;  // taken at the pick in the previous cycle
-  logic                                      row_clean;  // no release landed as it was taken
+  logic       [     PORT_W-1:0]              row_port;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] row_room_func;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] row_room_queue;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] row_room_pc;
+  logic                                      row_fresh;  // read in the previous cycle
+  logic                                      row_clean;  // no release landed as it was read
 
   logic                                      fwd_same;
-  logic                                      fwd_old_same;
   logic                                      popped_same;
-  sum_t                                      eff_func_used;
-  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_queue_used;
   logic       [    CLASSES-1:0]              eff_head;
   class_idx_t                                eff_ptr;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_room_func;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_room_queue;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_room_pc;
 
-  logic       [     PORT_W-1:0]              eval_port;
   logic       [ PORT_IDX_W-1:0]              eval_port_idx;
   logic                                      eval_live;
   logic                                      eval_ok;
-  logic       [      CNT_W-1:0]              eval_quota;
   logic       [    CLASSES-1:0]              fit_local;
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
@@ -329,7 +387,7 @@ module hum_tx_fetch_sched
   logic       [    CLASSES-1:0]              set_over;
   logic                                      choice_found;
   logic       [    NCELL_W-1:0]              choice_cells;
-  sum_t                                      pool_sum;
+  sum_t                                      pool_room;
   logic                                      fit_pool;
   logic                                      out_room;
   logic                                      credit_room;
@@ -346,73 +404,78 @@ module hum_tx_fetch_sched
       eval_func  <= '0;
       row_fresh  <= 1'b0;
       row_clean  <= 1'b0;
-    end else if (!hold) begin
-      eval_valid <= pick_valid;
-      eval_func  <= pick_func;
-      row_fresh  <= 1'b1;
-      row_clean  <= !freed[pick_func];
+      commit_q   <= 1'b0;
     end else begin
-      row_fresh <= 1'b0;
-      row_clean <= 1'b0;
+      commit_q <= cfg_commit;
+      if (!hold) begin
+        eval_valid <= sel_valid;
+        eval_func  <= sel_func;
+        row_fresh  <= 1'b1;
+        row_clean  <= !freed[sel_func];
+      end else begin
+        row_fresh <= 1'b0;
+        row_clean <= 1'b0;
+      end
     end
   end
 
+  // A held row keeps the last issue and pop folded in, because nothing else issues
+  // while it waits.
   always_ff @(posedge clk) begin
     if (!hold) begin
-      row_func_used  <= pick_func_used;
-      row_queue_used <= pick_queue_used;
-      row_head       <= pick_head;
-      row_cells      <= pick_cells;
-      row_claimant   <= pick_claimant;
-      row_ptr        <= pick_ptr;
+      row_head       <= sel_head;
+      row_cells      <= sel_cells;
+      row_claimant   <= sel_claimant;
+      row_ptr        <= sel_ptr;
+      row_port       <= sel_port;
+      row_room_func  <= sel_room_func;
+      row_room_queue <= sel_room_queue;
+      row_room_pc    <= sel_room_pc;
     end else begin
-      row_func_used <= CNT_W'(eff_func_used);
-      for (int unsigned c = 0; c < CLASSES; c++) row_queue_used[c] <= CNT_W'(eff_queue_used[c]);
-      row_head <= eff_head;
-      row_ptr  <= eff_ptr;
+      row_head       <= eff_head;
+      row_ptr        <= eff_ptr;
+      row_room_func  <= eff_room_func;
+      row_room_queue <= eff_room_queue;
+      row_room_pc    <= eff_room_pc;
     end
   end
 
   // FORWARDING
   assign fwd_same = row_fresh && fwd_valid && (fwd_func == eval_func);
-  assign fwd_old_same = row_fresh && fwd_old_valid && (fwd_old_func == eval_func);
   assign popped_same = row_fresh && pop_q_valid && (fwd_func == eval_func);
-  assign eff_func_used = sum_t'(row_func_used) + (fwd_same ? sum_t'(fwd_cells) : '0) +
-      (fwd_old_same ? sum_t'(fwd_old_cells) : '0);
-  assign eff_ptr = popped_same ? (pop_q_class + 1'b1) : row_ptr;
+  assign eff_ptr = popped_same ? (fwd_class + 1'b1) : row_ptr;
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      eff_queue_used[c] = sum_t'(row_queue_used[c]) +
-          ((fwd_same && (fwd_class == class_idx_t'(c))) ? sum_t'(fwd_cells) : '0) +
-          ((fwd_old_same && (fwd_old_class == class_idx_t'(c))) ? sum_t'(fwd_old_cells) : '0);
-      eff_head[c] = row_head[c] && !(popped_same && (pop_q_class == class_idx_t'(c)));
+      automatic logic queue_hit = fwd_same && (fwd_class == class_idx_t'(c));
+      automatic
+      logic
+      pc_hit = row_fresh && fwd_valid && (fwd_port == row_port) && (fwd_class == class_idx_t'(c));
+      eff_room_func[c] = row_room_func[c] - (fwd_same ? sum_t'(fwd_cells) : '0);
+      eff_room_queue[c] = row_room_queue[c] - (queue_hit ? sum_t'(fwd_cells) : '0);
+      eff_room_pc[c] = row_room_pc[c] - (pc_hit ? sum_t'(fwd_cells) : '0);
+      eff_head[c] = row_head[c] && !(popped_same && (fwd_class == class_idx_t'(c)));
     end
   end
 
   // FITS
-  assign eval_port = cfg.func_port[eval_func];
-  assign eval_port_idx = PORT_IDX_W'(eval_port);
+  assign eval_port_idx = PORT_IDX_W'(row_port);
   assign eval_live = live[eval_func];
   assign eval_ok = fetch_ok[eval_func];
-  assign eval_quota = cfg.func_quota[eval_func];
+
+  // The cycle after a commit drops the evaluation, whose row was read under the
+  // previous configuration.
+  assign eval_go = eval_valid && !commit_q;
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      automatic sum_t pc_sum;
-      automatic sum_t class_cap;
-      pc_sum = sum_t'(pc_used[eval_port_idx][c]) + sum_t'(row_cells[c]) +
-          ((fwd_valid && (fwd_port == eval_port) && (fwd_class == class_idx_t'(c))) ?
-           sum_t'(fwd_cells) : '0);
-      class_cap = sum_t'(eval_quota) >> cfg.cap_shift[c];
-      fit_local[c] = ((eff_func_used + sum_t'(row_cells[c])) <= sum_t'(eval_quota)) &&
-          ((eff_queue_used[c] + sum_t'(row_cells[c])) <= class_cap);
-      fit_pc[c] = (pc_sum <= sum_t'(cfg.pc_cap[eval_port_idx][c]));
+      fit_local[c] = !eff_room_func[c][SUM_W-1] && !eff_room_queue[c][SUM_W-1];
+      fit_pc[c] = !eff_room_pc[c][SUM_W-1];
       eligible[c] = eff_head[c] && fit_local[c] && fit_pc[c] &&
           (row_claimant[c] || !claim_active[eval_port_idx][c]);
-      set_claim[c] = eval_valid && eval_live && eval_ok && eff_head[c] && fit_local[c] &&
+      set_claim[c] = eval_go && eval_live && eval_ok && eff_head[c] && fit_local[c] &&
           !fit_pc[c] && !claim_valid[eval_port_idx][c];
-      set_over[c] = eval_valid && eval_live && eval_ok && row_clean && eff_head[c] && !fit_local[c];
+      set_over[c] = eval_go && eval_live && eval_ok && row_clean && eff_head[c] && !fit_local[c];
     end
   end
 
@@ -429,8 +492,9 @@ module hum_tx_fetch_sched
   );
 
   assign choice_cells = row_cells[choice];
-  assign pool_sum = sum_t'(pool_used) + (fwd_valid ? sum_t'(fwd_cells) : '0) + sum_t'(choice_cells);
-  assign fit_pool = (pool_sum <= sum_t'(CFG.tx_cells)) &&
+  assign pool_room = sum_t'(CFG.tx_cells) - sum_t'(pool_used) -
+      (fwd_valid ? sum_t'(fwd_cells) : '0);
+  assign fit_pool = (sum_t'(choice_cells) <= pool_room) &&
       (sum_t'(choice_cells) <= sum_t'(cb_avail));
 
   // ROOM DOWNSTREAM
@@ -444,10 +508,10 @@ module hum_tx_fetch_sched
   // A live function issues its chosen class when every resource fits, and holds
   // the evaluation while the buffer, the fetch outputs or the credit return are
   // short. A function that may not fetch drains one doorbell per evaluation.
-  assign issue = eval_valid && eval_live && eval_ok && choice_found && fit_pool && out_room &&
+  assign issue = eval_go && eval_live && eval_ok && choice_found && fit_pool && out_room &&
       credit_room;
-  assign flush = eval_valid && !eval_live && choice_found && credit_room;
-  assign hold = eval_valid && choice_found &&
+  assign flush = eval_go && !eval_live && choice_found && credit_room;
+  assign hold = eval_go && choice_found &&
       (eval_live ? (eval_ok && !(fit_pool && out_room && credit_room)) : !credit_room);
 
   assign pop_valid = issue || flush;
@@ -458,10 +522,6 @@ module hum_tx_fetch_sched
     end else begin
       pop_q_valid <= pop_valid;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_valid) pop_q_class <= choice;
   end
 
   // CLASS POINTERS
@@ -489,7 +549,7 @@ module hum_tx_fetch_sched
           claim_valid[eval_port_idx][c] <= 1'b1;
           claim_func[eval_port_idx][c]  <= FUNC_W'(eval_func);
           claim_cells[eval_port_idx][c] <= row_cells[c];
-        end else if (eval_valid && row_claimant[c] && claim_valid[eval_port_idx][c] &&
+        end else if (eval_go && row_claimant[c] && claim_valid[eval_port_idx][c] &&
                      (!eval_live || (issue && (choice == class_idx_t'(c))))) begin
           claim_valid[eval_port_idx][c] <= 1'b0;
         end
@@ -514,7 +574,7 @@ module hum_tx_fetch_sched
       for (int unsigned f = 0; f < FUNCS; f++) begin
         for (int unsigned c = 0; c < CLASSES; c++) begin
           automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'(f * CLASSES + c);
-          automatic logic here = eval_valid && (eval_func == func_idx_t'(f));
+          automatic logic here = eval_go && (eval_func == func_idx_t'(f));
           if (cfg_commit || !claim_valid[PORT_IDX_W'(cfg.func_port[f])][c]) begin
             claimant[q] <= 1'b0;
           end
@@ -540,20 +600,18 @@ module hum_tx_fetch_sched
     rsv        = '0;
     rsv.func   = FUNC_W'(eval_func);
     rsv.tclass = CLASS_W'(choice);
-    rsv.port   = eval_port;
+    rsv.port   = row_port;
     rsv.pool   = POOL_MIN;
     rsv.ncells = choice_cells;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid     <= 1'b0;
-      fwd_old_valid <= 1'b0;
-      issue_q       <= 1'b0;
+      fwd_valid <= 1'b0;
+      issue_q   <= 1'b0;
     end else begin
-      fwd_valid     <= issue;
-      fwd_old_valid <= fwd_valid;
-      issue_q       <= issue;
+      fwd_valid <= issue;
+      issue_q   <= issue;
     end
   end
 
@@ -562,12 +620,9 @@ module hum_tx_fetch_sched
     if (pop_valid) begin
       fwd_func  <= eval_func;
       fwd_class <= choice;
-      fwd_port  <= eval_port;
+      fwd_port  <= row_port;
       fwd_cells <= choice_cells;
     end
-    fwd_old_func  <= fwd_func;
-    fwd_old_class <= fwd_class;
-    fwd_old_cells <= fwd_cells;
   end
 
   fetch_t record;
