@@ -735,10 +735,12 @@ queue never blocks another.
 
 A doorbell is checked in this order, and the first rule that applies decides:
 
-#. A length outside 60 to 9,216, a class at or above ``classes`` or a
-   function at or above ``functions``. The doorbell is discarded, a credit
-   is returned on queue ``f * classes + c`` computed from its own fields in
-   12 bits, and one TX error is counted.
+#. A class at or above ``classes`` or a function at or above
+   ``functions``. The doorbell names no queue, so it is discarded and counted
+   as a TX error, and no credit is returned (``f * classes + c`` could name
+   another queue).
+#. A length outside 60 to 9,216. The doorbell is discarded, its credit is
+   returned on its queue, and one TX error is counted.
 #. A function that is disabled (``FUNC.ENABLE`` clear) or in FLR. The
    doorbell is discarded and its credit returned.
 #. A full FIFO. The doorbell was sent without a credit. It is discarded
@@ -764,9 +766,10 @@ against all of these:
 * the TX buffer of ``tx_cells`` cells, and the cells of the TX buffer that
   are free and not reserved.
 
-A reservation becomes held cells when the frame arrives and is released when
-the cells have been read out or the frame is dropped, so the TX buffer never
-drops for lack of space. Each check uses the active configuration of the
+A reservation becomes held cells when the frame arrives. It is released when
+the frame's last beat has left the port link, so frames waiting in a port
+output still count, or when the frame is dropped. The TX buffer therefore
+never drops for lack of space. Each check uses the active configuration of the
 cycle in which the fetch is decided, and a release is returned to the
 accounts it was reserved against, even if a commit has changed the function's
 port since.
@@ -783,14 +786,17 @@ Two rules keep rate-limited and large frames from being starved:
 
 * **Token debt.** A function's fetched but not yet sent bytes are subtracted
   from its tokens, and no fetch is issued for it while the result is negative.
-  The token check at the port scheduler also applies.
+  The token check at the port scheduler also applies. A function with a
+  non-zero ``TX_RATE.RATE`` can therefore fetch at most one frame beyond its
+  tokens.
 * **Cap claim.** When the head doorbell of a queue fits its function's quota
   and class cap but not its (port, class) cap, that queue claims the cap. Other
   fetches against the same (port, class) cap are held until the claiming fetch
   fits and is issued. The (port, class) caps must sum to no more than the TX
-  buffer, so a claim is always met once enough frames have left. A claim has
-  no effect while its function is held by token debt, disabled or in FLR, and
-  it lapses when that function's doorbells are discarded.
+  buffer, so a claim is always met once enough frames have left. A queue held
+  by token debt does not claim. A claim has no effect while its function is
+  held by token debt, disabled or in FLR, and it lapses when that function's
+  doorbells are discarded.
 
 Fetched data
 ~~~~~~~~~~~~
@@ -952,8 +958,10 @@ never truncated.
        copies proceed.
    * - Descriptor count or PCIe credit past 65,535
      - Saturates. ``DESC_OVF`` or ``PCIE_OVF[h]`` set.
-   * - Doorbell with a bad length, class or function
+   * - Doorbell with a bad length
      - Discarded, credit returned, one TX error counted.
+   * - Doorbell with a class or function that names no queue
+     - Discarded without a credit return, one TX error counted.
    * - Doorbell to a full FIFO
      - Discarded without a credit return. ``DB_OVF`` set.
    * - Fetched frame with a data error

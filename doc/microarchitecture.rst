@@ -267,7 +267,7 @@ cell count from the second RAM, so a popped queue has a valid head again two
 cycles later. A push in the same cycle as the pop that empties the queue
 supplies the new head directly.
 
-A decision takes two stages.
+A decision takes three stages.
 
 #. **Pick.** A function is a candidate when it may fetch (enabled, not in
    FLR, ``fetch_ok``) and one of its queues is ready: its head is valid, its
@@ -275,13 +275,17 @@ A decision takes two stages.
    class) cap. A claimant is ready once its claimed cells fit under the cap.
    A disabled or stopped function is a candidate while it holds a doorbell.
    A round-robin find-first over functions picks one per cycle.
-#. **Evaluate.** For the picked function, the stage reads the head cell counts
-   of its classes and its accounts, adds the reservation issued in the
-   previous cycle, and tests every class against the quota, class cap and
-   (port, class) cap. A find-first from the function's class pointer picks
-   among the classes that fit. The chosen frame issues when it also fits the
-   pool and ``cb_avail`` and the fetch outputs and credit return have room.
-   Otherwise the stage holds and the pick waits.
+#. **Row read.** The picked function's head cell counts, claimant flags and
+   class pointer are registered, with the room that each class's head leaves
+   under the quota, the class cap and the (port, class) cap. The accounts show
+   a reservation two cycles after its issue, so the room takes off the issue
+   of the previous cycle.
+#. **Evaluate.** The stage takes off the issue of its own previous cycle and
+   masks the queue popped then. A find-first from the function's class
+   pointer picks among the classes whose room is not negative. The chosen
+   frame issues when it also fits the pool and ``cb_avail`` and the fetch
+   outputs and credit return have room. Otherwise the stage holds, with the
+   forwarded issue folded into the held row, and the earlier stages wait.
 
 The evaluation also maintains the flags that keep the pick from choosing
 queues that cannot go. A class that fails its quota or class cap sets the
@@ -297,9 +301,15 @@ A function that is disabled or in FLR drains one doorbell per evaluation
 without a fetch and returns its credit. Issued fetches and discards return
 credits through two small FIFOs that alternate onto ``m_dbc``.
 
-The evaluation reads the active configuration in the cycle it issues, so every
-cycle is a decision boundary, and ``commit_ack`` follows ``commit_req`` by one
-cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
+A commit is taken at any cycle, so ``commit_ack`` follows ``commit_req`` by one
+cycle. The row read uses the configuration of its cycle, so the evaluation in
+the cycle after ``cfg_commit`` is dropped, and over-cap flags and claims are
+cleared with ``cfg_commit``.
+
+A rate-limited function (``TX_RATE.RATE`` not zero) is not fetched in the two
+cycles after its last fetch. The token unit then has seen the ``fetched``
+pulse of that fetch in ``fetch_ok`` even when ``fetch_ok`` is registered, so the
+function overshoots its tokens by one frame at most.
 
 .. list-table:: Fetch scheduler sizes
    :header-rows: 1
@@ -317,7 +327,7 @@ cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
    * - Per-queue flops
      - count, head slot, head cells, head valid, over-cap, claimant
    * - Decision latency
-     - doorbell handshake to the earliest decision 3 cycles, decision to
+     - doorbell handshake to the earliest decision 4 cycles, decision to
        ``m_fetch_valid`` 2 cycles
 
 TX accounts
@@ -356,10 +366,10 @@ Transmit contracts
   function's unsent bytes.
 
 ``fetch_ok[f]`` (fetch scheduler input, level)
-  From the token unit, sampled in the cycle of the decision. The ``fetched``
-  pulse comes one cycle after its decision, so when ``fetch_ok`` falls in the
-  cycle after the pulse that makes the balance negative, at most one more
-  fetch of the function is decided.
+  From the token unit, sampled in the cycle of the decision. It must include
+  every ``fetched`` pulse up to the cycle before, so it may be registered.
+  The ``fetched`` pulse comes one cycle after its decision, and a limited
+  function is not decided again in the two cycles after a fetch.
 
 ``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
   One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
@@ -367,8 +377,8 @@ Transmit contracts
   does.
 
 ``rel`` (pulse, ``acct_copy_t``)
-  From the read engine, a frame's cells released after its last cell has been
-  read out, with the function, class and port of its fetch.
+  From the read engine, a frame's cells released once its last beat has left
+  the port link, with the function, class and port of its fetch.
 
 ``drop`` (pulse, ``acct_copy_t``) and ``tok_drop`` (pulse, function and length)
   From TX ingress at the end of a dropped frame, with the fetched cell count.

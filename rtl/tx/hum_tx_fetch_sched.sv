@@ -95,6 +95,7 @@ module hum_tx_fetch_sched
   logic                 db_q_valid;
   db_t                  db_q;
   logic                 db_bad;
+  logic                 db_no_queue;
   logic                 db_off;
   logic                 db_full;
   logic                 db_push;
@@ -118,12 +119,14 @@ module hum_tx_fetch_sched
   end
 
   // CHECKS
-  assign db_bad = (db_q.len < LEN_W'(MIN_FRAME)) || (db_q.len > LEN_W'(MAX_FRAME)) ||
-      (32'(db_q.tclass) >= CLASSES) || (32'(db_q.func) >= FUNCS);
+  // A doorbell that names no queue has no credit to return, because its queue
+  // number could alias a real queue.
+  assign db_no_queue = (32'(db_q.tclass) >= CLASSES) || (32'(db_q.func) >= FUNCS);
+  assign db_bad = db_no_queue || (db_q.len < LEN_W'(MIN_FRAME)) || (db_q.len > LEN_W'(MAX_FRAME));
   assign db_off = !func_enable[FUNC_IDX_W'(db_q.func)] || func_stop[FUNC_IDX_W'(db_q.func)];
   assign db_queue = QUEUE_W'(db_q.func) * QUEUE_W'(CLASSES) + QUEUE_W'(db_q.tclass);
   assign db_push = db_q_valid && !db_bad && !db_off && !db_full;
-  assign db_discard = db_q_valid && (db_bad || db_off);
+  assign db_discard = db_q_valid && !db_no_queue && (db_bad || db_off);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,6 +382,10 @@ module hum_tx_fetch_sched
   logic       [ PORT_IDX_W-1:0]              eval_port_idx;
   logic                                      eval_live;
   logic                                      eval_ok;
+  logic       [      FUNCS-1:0]              limited;
+  logic                                      token_wait;
+  logic                                      fwd2_valid;  // issue two cycles back
+  func_idx_t                                 fwd2_func;
   logic       [    CLASSES-1:0]              fit_local;
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
@@ -461,7 +468,15 @@ module hum_tx_fetch_sched
   // FITS
   assign eval_port_idx = PORT_IDX_W'(row_port);
   assign eval_live = live[eval_func];
-  assign eval_ok = fetch_ok[eval_func];
+  // A rate-limited function is not fetched in the two cycles after its last fetch,
+  // so a registered fetch_ok has seen that fetch before the next decision.
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) limited[f] = (cfg.func_rate[f] != '0);
+  end
+
+  assign token_wait = limited[eval_func] &&
+      ((fwd_valid && (fwd_func == eval_func)) || (fwd2_valid && (fwd2_func == eval_func)));
+  assign eval_ok = fetch_ok[eval_func] && !token_wait;
 
   // The cycle after a commit drops the evaluation, whose row was read under the
   // previous configuration.
@@ -607,11 +622,13 @@ module hum_tx_fetch_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid <= 1'b0;
-      issue_q   <= 1'b0;
+      fwd_valid  <= 1'b0;
+      fwd2_valid <= 1'b0;
+      issue_q    <= 1'b0;
     end else begin
-      fwd_valid <= issue;
-      issue_q   <= issue;
+      fwd_valid  <= issue;
+      fwd2_valid <= fwd_valid;
+      issue_q    <= issue;
     end
   end
 
@@ -623,6 +640,7 @@ module hum_tx_fetch_sched
       fwd_port  <= row_port;
       fwd_cells <= choice_cells;
     end
+    fwd2_func <= fwd_func;
   end
 
   fetch_t record;
@@ -767,6 +785,15 @@ module hum_tx_fetch_sched
 
   a_issue_fetch_ok :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> (fetch_ok[eval_func] && eval_live));
+
+  a_issue_limited_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue && limited[eval_func]) |=> !(issue && (eval_func == $past(
+      eval_func
+  ))) ##1
+      !(issue && (eval_func == $past(
+      eval_func, 2
+  ))));
 
   a_one_claim_per_cap :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,13 +26,13 @@ module hum_txf_tb
     input logic init_done,
 
     // CONFIGURATION WRITES
-    input  logic             cfg_we,
-    input  logic [      1:0] cfg_field,   // 0 port, 1 quota, 2 cap shift, 3 (port, class) cap
-    input  logic [      7:0] cfg_index,
-    input  logic [CNT_W-1:0] cfg_value,
-    input  logic             cfg_commit,
-    input  logic             commit_req,
-    output logic             commit_ack,
+    input logic cfg_we,
+    input logic [2:0] cfg_field,  // 0 port, 1 quota, 2 cap shift, 3 (port, class) cap, 4 rate
+    input logic [7:0] cfg_index,
+    input logic [CNT_W-1:0] cfg_value,
+    input logic cfg_commit,
+    input logic commit_req,
+    output logic commit_ack,
 
     input logic [CFG.functions-1:0] func_enable,
     input logic [CFG.functions-1:0] func_stop,
@@ -58,6 +58,8 @@ module hum_txf_tb
     input  logic                ofs_ready,
     output logic [HANDLE_W-1:0] ofs_handle,
     output logic                fetched_valid,
+    output logic [  FUNC_W-1:0] fetched_func,
+    output logic [   LEN_W-1:0] fetched_len,
 
     output logic               rsv_valid,
     output logic [ FUNC_W-1:0] rsv_func,
@@ -109,10 +111,11 @@ module hum_txf_tb
       cfg <= '0;
     end else if (cfg_we) begin
       case (cfg_field)
-        2'd0: cfg.func_port[cfg_index] <= PORT_W'(cfg_value);
-        2'd1: cfg.func_quota[cfg_index] <= cfg_value;
-        2'd2: cfg.cap_shift[cfg_index] <= CAP_SHIFT_W'(cfg_value);
-        default: cfg.pc_cap[cfg_index[3]][cfg_index[2:0]] <= cfg_value;
+        3'd0: cfg.func_port[cfg_index] <= PORT_W'(cfg_value);
+        3'd1: cfg.func_quota[cfg_index] <= cfg_value;
+        3'd2: cfg.cap_shift[cfg_index] <= CAP_SHIFT_W'(cfg_value);
+        3'd3: cfg.pc_cap[cfg_index[3]][cfg_index[2:0]] <= cfg_value;
+        default: cfg.func_rate[cfg_index] <= cfg_value;
       endcase
     end
   end
@@ -128,6 +131,8 @@ module hum_txf_tb
   assign m_fetch_len = m_fetch.len;
   assign m_fetch_handle = m_fetch.handle;
   assign ofs_handle = ofs.handle;
+  assign fetched_func = fetched.func;
+  assign fetched_len = fetched.len;
 
   assign rsv_func = rsv.func;
   assign rsv_class = rsv.tclass;

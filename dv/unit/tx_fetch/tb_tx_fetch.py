@@ -162,22 +162,36 @@ async def test_cap_claim(dut):
 
 @cocotb.test()
 async def test_token_debt(dut):
-    """No fetch for a function while fetch_ok is low, and its doorbells wait."""
+    """No fetch while fetch_ok is low, and a rate-limited function fetches no more than
+    its tokens and one frame when fetch_ok follows the fetched pulses a cycle late."""
     bench = Bench(dut, 15)
     rng = bench.rng
     bench.default_config(quota=1024)
+    limited = list(range(0, FUNCTIONS, 3))
+    for f in limited:
+        bench.set_rate(f, rng.choice([16, 64, 200]))
+    bench.token_period = 8
     bench.release_delay = lambda: rng.randint(10, 100)
     await bench.start()
     bench.source = random_source(rng, lengths=lambda r: r.choice([64, 200, 1500]))
     blocked_cycles = 0
     for _ in range(6000):
         if rng.random() < 0.3:
-            bench.fetch_ok ^= 1 << rng.randrange(FUNCTIONS)
+            f = rng.randrange(FUNCTIONS)
+            if f not in limited:
+                bench.fetch_ok ^= 1 << f
         await bench.cycle()
         blocked_cycles += bin(((1 << FUNCTIONS) - 1) & ~bench.fetch_ok).count("1")
+    limited_fetches = sum(1 for _, f, *_ in bench.issues if f in limited)
+    dut._log.info("%d fetches of limited functions, %d function-cycles blocked",
+                  limited_fetches, blocked_cycles)
+    for f in limited:
+        bench.set_rate(f, 0)
+    bench.token_period = 0
     bench.fetch_ok = (1 << FUNCTIONS) - 1
     await bench.drain()
     assert blocked_cycles > 10000, "fetch_ok was hardly ever low"
+    assert limited_fetches > 100, "limited functions hardly fetched"
     bench.finish()
 
 

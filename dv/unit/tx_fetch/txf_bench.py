@@ -18,7 +18,7 @@ QUEUES = FUNCTIONS * CLASSES
 CNT_W = 16
 QUEUE_MASK = (1 << 12) - 1
 
-FIELD_PORT, FIELD_QUOTA, FIELD_SHIFT, FIELD_PC_CAP = 0, 1, 2, 3
+FIELD_PORT, FIELD_QUOTA, FIELD_SHIFT, FIELD_PC_CAP, FIELD_RATE = 0, 1, 2, 3, 4
 
 
 def unpack(word, count, width=CNT_W):
@@ -35,7 +35,6 @@ class Bench:
         self.lagged = Accounts(self.cfg)  # what the account outputs show
         self.t = 0
         self.credits = [DB_ENTRIES] * QUEUES
-        self.phantom = [0] * 4096  # returns owed for doorbells sent without a credit
         self.expected_ret = [0] * 4096
         self.returned = [0] * 4096
         self.enable = (1 << FUNCTIONS) - 1
@@ -65,6 +64,13 @@ class Bench:
         self.overflows = 0
         self.expected_overflows = 0
         self.cfg_writes = deque()
+        self.rate = [0] * FUNCTIONS
+        self.last_issue = {}
+        self.token_period = 0  # cycles between refills of the token model, zero for none
+        self.granted = [0] * FUNCTIONS  # token bytes granted by the model
+        self.pulsed = [0] * FUNCTIONS  # bytes of fetched pulses seen
+        self.decided = [0] * FUNCTIONS  # bytes of issued fetches
+        self.ok_driven = self.fetch_ok
         self.check_accounts_every = 1
         self.failures = []
 
@@ -81,8 +87,13 @@ class Bench:
     def set_pc_cap(self, port, tclass, cap):
         self.cfg_writes.append((FIELD_PC_CAP, port * 8 + tclass, cap))
 
+    def set_rate(self, func, rate):
+        self.cfg_writes.append((FIELD_RATE, func, rate))
+
     def _apply_cfg(self, field, index, value):
-        if field == FIELD_PORT:
+        if field == FIELD_RATE:
+            self.rate[index] = value
+        elif field == FIELD_PORT:
             self.cfg.port[index] = value
         elif field == FIELD_QUOTA:
             self.cfg.quota[index] = value
@@ -184,6 +195,16 @@ class Bench:
         dut.ofs_ready.value = int(rng.random() < self.ofs_ready_p)
         dut.func_enable.value = self.enable
         dut.func_stop.value = self.stop
+        if self.token_period:
+            # Token model: a limited function may fetch while its credited bytes
+            # cover every fetch it has been told about.
+            for f in range(FUNCTIONS):
+                if self.rate[f]:
+                    if t % self.token_period == 0:
+                        self.granted[f] += self.rate[f]
+                    ok = self.granted[f] - self.pulsed[f] >= 0
+                    self.fetch_ok = (self.fetch_ok & ~(1 << f)) | (int(ok) << f)
+        self.ok_driven = self.fetch_ok
         dut.fetch_ok.value = self.fetch_ok
         dut.cb_avail.value = self.cb_free
         self.cb_driven = self.cb_free
@@ -227,11 +248,11 @@ class Bench:
                 if func < FUNCTIONS else False
             outcome = self.doorbells.classify(func, tclass, length, live)
             q = (func * CLASSES + tclass) & QUEUE_MASK
+            names_queue = func < FUNCTIONS and tclass < CLASSES
             if credit:
                 self.credits[q] -= 1
-            elif outcome != "full":
-                self.phantom[q] += 1
-            if outcome in ("bad", "off"):
+            # A doorbell that names no queue gets no credit back.
+            if outcome in ("bad", "off") and names_queue:
                 self.expected_ret[q] += 1
             if outcome == "bad":
                 self.bad_sent.append((func, tclass))
@@ -251,7 +272,7 @@ class Bench:
             n = int(dut.rsv_cells.value)
             self._check(int(dut.cb_rsv_valid.value) == 1 and int(dut.cb_rsv_cells.value) == n,
                         "cell buffer reservation differs from the account reservation")
-            self._check((self.fetch_ok >> func) & 1, f"issue for function {func} with fetch_ok low")
+            self._check((self.ok_driven >> func) & 1, f"issue for function {func} with fetch_ok low")
             self._check((self.enable >> func) & 1 and not (self.stop >> func) & 1,
                         f"issue for function {func} that is disabled or stopped")
             self._check(port == self.cfg.port[func], f"issue on port {port}, function bound to "
@@ -260,17 +281,30 @@ class Bench:
             self._check(not misfit, f"cycle {t}: issue {func}/{tclass} of {n} crosses {misfit}")
             self._check(n <= self.cb_driven, f"issue of {n} cells with {self.cb_driven} free")
             fifo = self.doorbells.fifo[self.cfg.queue(func, tclass)]
+            self.decided_before = self.decided[func]
             if not fifo:
                 self._check(False, f"issue for empty queue {func}/{tclass}")
             else:
                 length, handle = self.doorbells.pop(func, tclass)
                 self._check(cells(length) == n, f"issue of {n} cells for a {length}-byte doorbell")
+                self.decided_before = self.decided[func]
+                self.decided[func] += length
                 self.expect_fetch.append((func, tclass, port, length, handle))
                 self.expect_ofs.append((handle, func, tclass, port, n))
             self.expected_ret[self.cfg.queue(func, tclass)] += 1
             self.pending_apply.append((t + 1, "view", func, tclass, port, n))
             self.pending_apply.append((t + 2, "lagged", func, tclass, port, n))
             self.cb_free -= n
+            if self.rate[func] and self.token_period:
+                balance = self.granted[func] - self.decided_before
+                self._check(balance >= 0, f"cycle {t}: limited function {func} fetched with "
+                            f"{balance} bytes of tokens")
+            if self.rate[func]:
+                last = self.last_issue.get(func)
+                gap = t - last if last is not None else None
+                self._check(gap is None or gap >= 3, f"cycle {t}: limited function {func} "
+                            f"fetched {gap} cycles after its previous fetch")
+                self.last_issue[func] = t
             self.issues.append((t, func, tclass, port, n))
         else:
             self._check(int(dut.cb_rsv_valid.value) == 0, "cell buffer reservation without issue")
@@ -283,6 +317,9 @@ class Bench:
             want = self.expect_fetch.popleft() if self.expect_fetch else None
             self._check(seen == want, f"cycle {t}: fetch {seen}, expected {want}")
             self.fetches.append(t)
+
+        if int(dut.fetched_valid.value):
+            self.pulsed[int(dut.fetched_func.value)] += int(dut.fetched_len.value)
 
         # OUTSTANDING FETCH TO INGRESS
         if int(dut.ofs_valid.value) and int(dut.ofs_ready.value):
@@ -303,9 +340,8 @@ class Bench:
             self.returned[q] += 1
             self._check(self.returned[q] <= self.expected_ret[q],
                         f"cycle {t}: credit of queue {q} returned with no doorbell leaving")
-            if self.phantom[q]:
-                self.phantom[q] -= 1
-            else:
+            self._check(q < QUEUES, f"credit returned on queue {q}, which does not exist")
+            if q < QUEUES:
                 self.credits[q] += 1
 
         # ERRORS
