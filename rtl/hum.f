@@ -24,6 +24,7 @@ rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
+rtl/rx/hum_pfc_wdog.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
 rtl/tx/hum_tx_fetch_sched.sv
