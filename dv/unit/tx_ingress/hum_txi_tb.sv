@@ -47,7 +47,18 @@ module hum_txi_tb
     output logic [  LEN_W-1:0] tok_drop_len,
     output logic               err_valid,
     output logic [ FUNC_W-1:0] err_func,
-    output logic [CLASS_W-1:0] err_class
+    output logic [CLASS_W-1:0] err_class,
+
+    // A frame check driven on its own
+    input  logic               fc_beat_valid,
+    input  logic               fc_sop,
+    input  logic               fc_last,
+    input  logic [ KEEP_W-1:0] fc_keep,
+    input  logic               fc_user,
+    input  logic [NCELL_W-1:0] fc_ncells,
+    input  logic [ KEEP_W-1:0] fc_last_keep,
+    output logic               fc_write,
+    output logic               fc_drop
 );
 
   tx_fetch_t  ofs;
@@ -113,6 +124,20 @@ module hum_txi_tb
       .err_valid     (err_valid),
       .err_func      (err_func),
       .err_class     (err_class)
+  );
+
+  hum_frame_check u_check_alone (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_valid(fc_beat_valid),
+      .sop       (fc_sop),
+      .last      (fc_last),
+      .keep      (fc_keep),
+      .user      (fc_user),
+      .ncells    (fc_ncells),
+      .last_keep (fc_last_keep),
+      .write     (fc_write),
+      .drop      (fc_drop)
   );
 
 endmodule

@@ -82,7 +82,8 @@ class Bench:
             cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("init_done", "ofs_valid", "ofs_func", "ofs_class", "ofs_port", "ofs_len",
                      "s_txd_tdata", "s_txd_tkeep", "s_txd_tlast", "s_txd_tuser", "s_txd_tvalid",
-                     "wr_ready", "wr_ptr", "rcl_in_ready", "enq_ready"):
+                     "wr_ready", "wr_ptr", "rcl_in_ready", "enq_ready", "fc_beat_valid", "fc_sop",
+                     "fc_last", "fc_keep", "fc_user", "fc_ncells", "fc_last_keep"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -230,3 +231,38 @@ async def test_reset_mid_frame(dut):
     first = bench.next_cell
     await bench.run(cases, ofs_p=1.0, beat_p=1.0)
     bench.check(cases, first_cell=first)
+
+
+@cocotb.test()
+async def test_frame_check_after_reset(dut):
+    """The shared frame check starts clean after a reset, even when the reset cut a
+    frame whose earlier beats failed."""
+    rng = random.Random(34)
+    bench = Bench(dut, rng)
+    await bench.reset(first=True)
+
+    async def beat(sop, last, keep, ncells, length):
+        await FallingEdge(dut.clk)
+        dut.fc_beat_valid.value = 1
+        dut.fc_sop.value = sop
+        dut.fc_last.value = last
+        dut.fc_keep.value = keep
+        dut.fc_user.value = 0
+        dut.fc_ncells.value = ncells
+        dut.fc_last_keep.value = last_keep(length)
+        await ReadOnly()
+        return int(dut.fc_write.value), int(dut.fc_drop.value)
+
+    # A first beat with a tkeep fault, then a reset in mid-frame
+    await beat(1, 0, ALL_KEEP >> 1, 2, 200)
+    await FallingEdge(dut.clk)
+    dut.fc_beat_valid.value = 0
+    await bench.reset()
+    # The next beat is taken as the frame's first and only beat
+    write, drop = await beat(0, 1, last_keep(100), 1, 100)
+    assert (write, drop) == (1, 0), f"first beat after reset gives write {write}, drop {drop}"
+    # A good two-beat frame and one with a tkeep fault on its first beat
+    assert await beat(1, 0, ALL_KEEP, 2, 200) == (1, 1)
+    assert await beat(0, 1, last_keep(200), 2, 200) == (1, 0)
+    assert await beat(1, 0, ALL_KEEP >> 3, 2, 200) == (1, 1)
+    assert await beat(0, 1, last_keep(200), 2, 200) == (1, 1)
