@@ -47,18 +47,72 @@ Ingress and admission
   number of classes, and admission then tries no copy.
 
 ``dec`` (pulse, ``dec_keep``)
-  One per frame, in frame order. ``dec_keep`` is high as soon as one copy of the
-  frame is admitted, which is when its ``ncells`` cells are reserved, and low
-  when every copy was dropped. Ingress holds the frame's beats until then, and
-  discards them unwritten on a low ``dec_keep``.
+  One per frame, in frame order, when its ``ncells`` cells are reserved or the
+  frame is refused. A unicast frame is kept when its copy is admitted, and a
+  replicated frame when the replication queue accepts it, before any of its
+  copies is decided. Ingress holds the frame's beats until then, and discards
+  them unwritten on a low ``dec_keep``.
 
 ``eop`` (pulse, ``rx_eop_t``)
   One per kept frame, after its last beat. ``drop`` is set when the frame must
   be dropped whole (error flag, tkeep fault, length mismatch in either
   direction). Ingress itself returns the unused reservation and hands the
-  written chain to the reclaim walker. Admission then releases the charges of
-  every admitted copy, or enqueues the copies in bitmap order when ``drop`` is
-  clear.
+  written chain to the reclaim walker. For a unicast frame admission then
+  releases the charges of the copy, or enqueues it when ``drop`` is clear. For a
+  replicated frame the end marks its replication entry ready, or dead when
+  ``drop`` is set.
+
+Replication queue
+~~~~~~~~~~~~~~~~~
+
+``hum_rx_rep_queue`` sits inside admission. Entries are written at
+acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
+``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
+the head cell with a drop flag. One entry is read ahead of the head, and the
+head keeps its remaining bitmap in flops with a prefix-OR find-first, so a
+copy can leave every cycle.
+
+* Stage 0 gives the slot to a release at end of frame first, then to the
+  loaded frame, then to the head of the queue. Acceptance costs a frame one
+  slot whatever its number of copies.
+* A copy leaves the head only while ``pd_avail`` exceeds the admitted copies
+  not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
+  one more slot. The test is registered, and the extra slot covers the copy
+  that stage 0 may issue in the cycle the test is made. The reserve is summed
+  from the accounts over three registered steps, less the charges of stage 4
+  in the last four cycles.
+* Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
+  that unicast copies leave free. An offer that was not taken keeps the port.
+* Stage 4 closes an entry with its last copy, or with a slot of its own when
+  the sweep emptied its bitmap or the frame was dropped at its end.
+* The sweep reads and writes back one row per cycle. The prefetch has the read
+  port and acceptance the write port first. While the sweep runs, stage 0
+  issues an acceptance at most every other cycle, so the sweep is never
+  starved of the write port and advances at least one row every two cycles.
+  A row that acceptance writes between the sweep's read and its write-back is
+  not written back, because acceptance applies the mask itself. The mask also
+  applies to the flop copies of the bitmap from the start cycle to the done
+  pulse.
+* The entry counts rise at acceptance. The frame count falls when the entry
+  leaves the head, and the cell count and the lossless frames per port and
+  class fall when stage 4 closes the entry. ``rep_xoff`` is registered from
+  them.
+
+``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
+  The copies of one replication entry that were refused or swept, as one copy
+  end with ``count`` set to their number and ``hr`` set when the frame holds a
+  headroom charge. Sent when the entry's last copy is decided and at least one
+  copy was not admitted. The read engine's release unit passes it to the
+  copy counters.
+
+``rep_xoff[p][c]`` (admission output, level)
+  High while the queue holds at least ``rep_xoff`` frames and a lossless frame
+  of port ``p`` and class ``c``, one cycle after the count that crosses.
+
+``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
+  Starts the sweep of one function. One sweep runs at a time, and a start
+  while one runs is not allowed. Done comes when every row has been written
+  back, within ``2 * rep_entries + 16`` cycles.
 
 Admission, queue manager and cell buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -105,10 +159,14 @@ Read engine and cell buffer
   its bank once read, so a cell released in cycle ``t`` can be claimed in
   ``t + 1``.
 
-``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``)
-  The end of one copy of a replicated frame (read, flushed or discarded).
-  Responses come in request order. ``copy_rsp_last`` is high for the copy that
-  completes the count, whose chain then goes to the reclaim walker.
+``copy`` (handshake, ``cb_copy_t``) and ``copy_rsp`` (pulse, ``copy_rsp_last``, ``copy_rsp_hr``)
+  The end of ``count`` copies of a replicated frame: one read, flushed or
+  discarded copy, or the copies that admission refused. Responses come in
+  request order. ``copy_rsp_last`` is high for the end that completes the count,
+  whose chain then goes to the reclaim walker, and ``copy_rsp_hr`` is then high
+  if any end of the frame had ``hr`` set. The counter RAM keeps that flag beside
+  the count, so copies enqueued before the frame's headroom charge need not
+  carry it.
 
 ``rcl_rd`` (handshake, ``cb_chain_t``)
   A discarded unicast chain to return.
@@ -120,24 +178,34 @@ Schedulers and queue manager
   One flop per queue.
 
 ``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
-  The grant engine holds four grants per output, the active one and three
-  queued, and accepts a grant whenever one of its four slots is free. Queued
-  grants read their head and tail while the active one streams, and when the
-  active grant's last frame is committed, the read slot that would have fetched
-  its successor fetches the next grant's first PD instead. Queues can then
+  The grant engine holds eight grants per output, in grant order, and accepts a
+  grant whenever the next of its eight slots is free. A slot is held from the
+  grant's acceptance until its done has been sent. Held grants read their head
+  and tail while the active one streams, and when the active grant ends, the
+  first held grant behind it that can send takes the next PD read in the same
+  cycle. Grants between them that cannot send (empty queue, no credit or
+  descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
   change at one frame per cycle. A queue is held by at most one grant, so a
   grant of a queue that is already held waits for its predecessor to end.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
   and only while the output has a free slot. It then reports the bytes and
-  frames taken and why it stopped. Dones come in grant order, one per grant.
+  frames taken and why it stopped. Dones come in grant order, one per grant and
+  at most one per cycle. A done follows its grant's end by one cycle unless the
+  dones of earlier grants are still waiting, so several grants that end in one
+  cycle report in the cycles after.
 
   A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
   the credit and descriptor count that the previous grant of the output left at
   its end. A continuing grant whose inherited credit is not positive or whose
   count is zero ends with no frame (``GRANT_CREDIT`` or ``GRANT_DESC``), as does
-  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``).
+  any grant whose queue is empty when it becomes active (``GRANT_EMPTY``). An
+  enqueue is seen by this test from the cycle after its handshake. A grant that
+  ends with no frame passes on the credit and count that it would have used,
+  its own when ``cont`` is clear. When several reasons hold for a grant with no
+  frame, the first of these is reported: ``GRANT_WITHDRAWN``, ``GRANT_ABORT`` or
+  ``GRANT_PAUSED``, ``GRANT_EMPTY``, ``GRANT_DESC``, ``GRANT_CREDIT``.
 
   The host scheduler keeps up to four grants outstanding and issues the class
   grants of one function turn back to back. The first grant issued while no
@@ -183,8 +251,10 @@ Read engine and accounts
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released once its chain is freed and, for a
-  copy sent to a host, that copy has left the link.
+  A frame's port headroom charge, released when its cells are freed: for a
+  unicast frame when its last cell is read or its chain is discarded, and for a
+  replicated frame at the copy count response that completes the count. A
+  frame waiting in a host's output no longer holds headroom.
 
 Registers
 ~~~~~~~~~
@@ -229,6 +299,14 @@ address.
   queue in drop mode that holds frames. One flush is outstanding at a time,
   and the next is requested after its done.
 
+  In the queue manager a requested flush goes ahead of grants. While
+  ``flush_valid`` names a queue, no new grant of it is taken, and every held
+  grant of it stops from the next cycle at its frame boundary with
+  ``GRANT_ABORT``, whether or not its output has a free slot. The flush starts
+  once no grant holds the queue, takes every PD the queue holds at its start
+  and those enqueued until it reaches the tail, and sends them to the release
+  path with ``discard``. A frame already committed to an output is sent whole.
+
 ``wd_drop[q]`` (level, to admission)
   Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
 
@@ -245,21 +323,33 @@ own section gives the detail.
 ``withdraw[o]`` (queue manager input, pulse)
   Takes back the turns decided ahead of service on output ``o``. A turn is a
   grant with ``cont`` clear and the grants with ``cont`` set that follow it.
-  Every grant of the output behind the oldest one, from the first grant that
-  starts a turn onward, ends with no frame and reason ``GRANT_WITHDRAWN``.
-  The turn of the oldest grant is in service and is never withdrawn. Dones of
-  withdrawn grants come in grant order like any other done, so the scheduler
-  refunds exactly the turns that report ``GRANT_WITHDRAWN``.
+  The oldest grant that has not ended is the active one, and its turn is in
+  service and is never withdrawn. Every grant held behind it, from the first
+  grant that starts a turn onward, ends with no frame and reason
+  ``GRANT_WITHDRAWN`` when the engine reaches it. Dones of withdrawn grants come
+  in grant order like any other done, so the scheduler refunds exactly the
+  turns that report ``GRANT_WITHDRAWN``. A withdrawn grant passes no credit on.
+
+  The withdraw applies to the grants held at the start of its cycle, and a grant
+  taken in that cycle is not withdrawn. The first frame of a turn commits in the
+  cycle after the last frame of the turn before it. A withdraw in the cycle of
+  that first frame finds the new turn active, so the frame is sent and the turn
+  goes on. A withdraw one cycle earlier, in the cycle of the last frame before
+  it, finds the new turn still held behind and withdraws it, and its first frame
+  is not sent.
 
 ``pause[o][c]`` (queue manager input, level)
-  Received PFC on the transmit side, tied low on the receive side. An active
-  grant of a paused class ends at its next frame boundary with
-  ``GRANT_PAUSED``, and a grant of a paused class that becomes active ends
-  with no frame. A frame already committed is always sent whole.
+  Received PFC on the transmit side, tied low on the receive side. No frame of a
+  paused class commits from the cycle after ``pause`` is high, so an active
+  grant of that class ends at that frame boundary with ``GRANT_PAUSED``, and a
+  grant of a paused class that becomes active ends with no frame. A frame
+  already committed is always sent whole. The turn's next class continues with
+  the credit left.
 
 ``func_stop[f]`` (queue manager input, level)
-  Function-level reset. Grants of ``f`` end at their next frame boundary with
-  ``GRANT_ABORT``.
+  Function-level reset. The function of a queue is ``qid >> log2(classes)``.
+  From the cycle after ``func_stop[f]`` is high, no frame of ``f`` commits, and
+  its grants end at their next frame boundary with ``GRANT_ABORT``.
 
 ``rx_event_t.count``
   The number of copies an event stands for. Every decision of one copy counts
@@ -438,3 +528,263 @@ Transmit contracts
 ``enq`` (handshake, ``qm_enq_t``)
   From TX ingress to the TX queue manager, with ``head``, ``len``, ``port``
   and ``copies = 1``. The pool, headroom and ECN fields are zero.
+Transmit port scheduler
+-----------------------
+
+``hum_tx_port_sched`` is instantiated once per port with the port number on
+``port_id``. It issues ``qm_grant_t`` grants to the TX queue manager output of
+its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``, ``cfg_shadow``
+     - in
+     - Active and shadow ``tx_cfg_t``. Port binding, weights and strict flags
+       are read.
+   * - ``commit_req``, ``commit_ack``, ``cfg_commit``
+     - in, out, in
+     - Commit handshake of the registers.
+   * - ``init_done``
+     - out
+     - The charge table is filled and the per-queue RAMs are cleared.
+   * - ``q_nonempty``
+     - in
+     - Non-empty flags of every TX queue.
+   * - ``func_on``
+     - in
+     - Function enabled and not stopped.
+   * - ``send_ok``, ``send_full``
+     - in
+     - From ``hum_tx_tokens``: tokens not negative, and tokens for a whole
+       quantum.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tags are raised to virtual time.
+   * - ``pause_rx``
+     - in
+     - Received pause of the port's classes.
+   * - ``grant``, ``done``
+     - out, in
+     - Grant handshake and done pulse of the port's queue manager output.
+
+Decisions run in three stages that overlap:
+
+* **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
+  strict class, or runs the class selector (``sel_cfg_tx_class``) over the
+  weighted classes. A lone weighted class, or one at class virtual time with
+  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
+  class search can start at once. Up to two picks wait in a FIFO. A pick whose
+  function search finds no live queue keeps its charge, which only a class that
+  stopped being backlogged can meet.
+* **Function search.** The keys of the picked class (``T - V`` plus a quarter
+  of the tag range, so that tags a little behind ``V`` keep their order) are
+  registered, and the function selector (``sel_cfg_tx_func``) runs over the
+  backlogged queues of the class. A queue at ``V`` with none behind it is taken
+  without a search. The winner is checked against the live flags. A winner
+  whose grant is still in flight, or whose old tag was in the keys because it
+  was being written, sends the search back to its keys once its done has come
+  or its tag is written. Queues that lost eligibility are retried a few times
+  before the pick is dropped.
+* **Write.** The winner's charge, residue and byte credit are read from RAM,
+  its new tag, residue and the class's virtual time are written, and the grant
+  goes to a two-entry FIFO, which keeps the queue manager's ready off the
+  write path. The queue is marked busy until its done, so up to six grants
+  (four at the queue manager and two in the FIFO) are outstanding.
+
+Tags are flops (``queues x tag_w``), because the keys of a whole class are read
+at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
+written by a done (registered first) or by a decision that issues no grant,
+which waits in a hold register for a cycle without a done. The credit read is
+forwarded from a write of the same cycle and from the hold register. A residue
+is written only by the write stage, and the search never picks the queue being
+written, so its read and write cannot meet. The sweep raises one class column
+of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
+eligible, and any tag more than a quarter of the range behind, so tags never
+wrap.
+
+The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
+banks of ``functions`` entries, and the class charges in flops. The divider
+``hum_tx_port_sched_div`` takes 17 cycles per entry. After reset it fills the
+active bank from the active weights. A commit request fills the other bank from
+``cfg_shadow``, ``commit_ack`` rises when it is done, and the banks swap at
+``cfg_commit``. A decision whose stored divisor differs from its active weight
+is dropped and the active bank is divided again. A residue not below its
+divisor is taken as zero, which costs at most one unit.
+
+In the unit testbench, 64-byte frames arriving at the port's line rate
+(0.4134 frames per cycle) over all 136 queues of the small build are sent at
+the line rate over the second half of a 100,000-cycle run, with 0.108
+decisions per cycle and 3.8 frames per decision. The queued frames level off
+at 348 (2.6 per queue), and the port never idles with frames queued. The same
+test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
+frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
+Its queued frames still grow at the end of the run (2,566), the port idles 941
+cycles of the second half with frames queued, and the test fails.
+
+Token bucket unit
+-----------------
+
+``hum_tx_tokens`` is one unit for the block. It keeps per function a signed
+token count (``TOKEN_W``) and the unsent bytes in flops, because every
+function's flags are outputs in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg``
+     - in
+     - ``func_rate``, ``func_burst`` and ``token_period``.
+   * - ``flr``
+     - in
+     - Function in FLR. Its tokens are held at zero.
+   * - ``deq``
+     - in
+     - Pulse with ``qm_deq_t`` of the TX queue manager. Debits the frame unless
+       ``discard`` is set, and removes it from the unsent bytes.
+   * - ``fetch``, ``drop``
+     - in
+     - Pulses with ``tx_fetch_t``: a fetch issued, and a fetched frame dropped
+       by TX ingress.
+   * - ``send_ok``, ``send_full``, ``fetch_ok``
+     - out
+     - Registered flags per function: tokens not negative, tokens at least
+       2,048, and tokens not below the unsent bytes. All are high for a
+       function with rate zero.
+
+The events are registered, and the refill sweep visits one function per cycle
+once per period. Up to four events (refill, dequeue, fetch and drop) can meet
+on one function in a cycle. Each event's function gets its new counts from all
+of them, refill before debit, and the debit saturates at the most negative
+count. Both flags follow the counts one cycle later.
+Queue manager
+-------------
+
+The queue manager is split into ``hum_qm_tables`` (head and tail tables, the
+enqueue pipeline, free PDs, the PD store and the non-empty flags), one
+``hum_qm_grant_engine`` per output, and ``hum_queue_mgr``, which shares the
+head read port and the PD read port among the engines and the flush and
+commits at most one PD per cycle.
+
+Grant engine
+~~~~~~~~~~~~
+
+Each engine keeps its eight grants in a ring of slots with three pointers: the
+oldest done not yet sent, the active grant and the next free slot. A grant is
+taken into a free slot and reads its head and tail (in the same cycle when no
+older grant waits for the port), so it is ready two cycles after it was taken.
+From then on its slot tracks the queue's tail through every enqueue, and so
+knows at all times whether the queue holds a frame.
+
+The output streams one PD read at a time. The read issued in cycle ``t``
+returns in ``t + 1``, where the frame is committed if the PCIe credit covers
+it and no stop is set (a read is issued only against a free output slot). In
+the same cycle the next read address is chosen from three candidates: the
+returned PD's next pointer when the grant goes on, or the head of the first
+held grant that can send, for either value of the credit the grant passes on.
+The successor search runs over the ring from registered state for both values,
+so the PD read only picks one of them at the end. The grants skipped on the way
+end in that cycle.
+
+* The running credit and descriptor count of the output hold what the last
+  grant to commit or end left. A grant with ``cont`` set, and any grant after
+  its first frame, works on them.
+* A PD that fails the PCIe check is not committed. Its length is kept, and the
+  PD is read again once the credit covers it.
+* ``pause``, ``func_stop`` and a waiting flush of the slot's queue are
+  sampled into a per-slot stop flag every cycle, so they act from the cycle
+  after they are seen.
+* The engine's results go out in grant order from the oldest slot, one per
+  cycle. The active grant's result goes straight to ``done`` when nothing older
+  waits.
+
+Memories
+~~~~~~~~
+
+The ASAP7 register file does not state what it returns when one address is
+read and written in the same cycle, so nothing here relies on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Read and write of one address in one cycle
+   * - Head table
+     - Cannot happen. Only the holder of a queue writes its head (at each
+       commit), and a head is read only when no grant or flush holds the queue.
+       ``a_head_no_collision`` checks it.
+   * - Tail tables
+     - Happens on back-to-back enqueues to one queue and on a grant start during
+       an enqueue. The last write is forwarded in logic.
+   * - Free PD FIFO
+     - Cannot happen, because an entry is read only after the cycle it was
+       written in. ``a_ram_no_collision`` checks it.
+   * - PD store
+     - Single-port banks. A write waiting in a bank buffer, or written in the
+       read cycle, is forwarded to the read.
+
+Measured rate
+~~~~~~~~~~~~~
+
+The unit test ``test_turn_rate`` gives one output turns over every function it
+owns. Each turn grants every class of the function back to back, the first with
+a credit of 128, 256 or 2,048 bytes and the rest continuing it. The queues are
+topped up to fixed depths of zero to three 64-byte frames, so many class grants
+find their queue empty and many continuing grants find the credit spent. Other
+outputs are idle, the output's slots return in one or two cycles and the
+stand-in scheduler offers a grant in every cycle. The figures are over 20,000
+cycles after 2,000 cycles of warm-up, on the 34 queues of one output out of
+136, with four classes, unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Frames per cycle
+     - Cycles lost to grants with no frame
+     - Cycles lost to grant start
+     - Cycles lost to PD reads, slots or the read port
+   * - Previous (four grants)
+     - 0.7189
+     - 5,622 (2,370 empty, 3,252 no credit)
+     - 0
+     - 0
+   * - Four grants held
+     - 0.7412
+     - 0
+     - 5,175 (1,197 with no grant held)
+     - 0
+   * - Eight grants held
+     - 0.9308
+     - 0
+     - 1,384
+     - 0
+   * - Sixteen grants held
+     - 0.9858
+     - 0
+     - 285
+     - 0
+   * - Eight grants, 520 of 2,080 queues, eight classes
+     - 0.7056
+     - 0
+     - 5,887 (185 with no grant held)
+     - 0
+
+Grants that send nothing no longer cost a cycle. What is left is the supply of
+grants. With one grant per cycle at the port, this stimulus yields at most the
+share of grants that send (55 % with four classes, 42 % with eight) times
+about two frames each. Skipping several dead grants in one cycle drains the
+held grants faster than the scheduler refills them, and the engine then waits
+two cycles for the next grant to read its head. With eight classes and small
+credits the bound is 0.84 frames per cycle, and the engine reaches 0.71 with
+eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
+engine's eight slots filled and avoid class grants that cannot send, which it
+can tell from ``q_nonempty`` and from the dones of its turn.
