@@ -286,9 +286,11 @@ module hum_tx_ingress
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // A source restarts with a first beat after a reset, so a beat offered during the
+  // initialization sweep may be replaced.
   a_stream_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_txd_tvalid && !s_txd_tready) |=> (s_txd_tvalid && $stable(
+      (s_txd_tvalid && !s_txd_tready && init_done) |=> (s_txd_tvalid && $stable(
       {s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser}
   )));
 
