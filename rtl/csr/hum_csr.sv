@@ -27,6 +27,7 @@ module hum_csr
 
     // CONFIGURATION
     output cfg_t                   cfg,
+    output cfg_t                   cfg_shadow,
     output logic                   commit_req,
     input  logic [COMMIT_ACKS-1:0] commit_ack,
     output logic                   cfg_commit,
@@ -408,6 +409,7 @@ module hum_csr
   end
 
   assign cfg        = active_q;
+  assign cfg_shadow = shadow_q;
   assign commit_req = commit_req_q;
   assign cfg_commit = cfg_commit_q;
 

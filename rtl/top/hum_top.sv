@@ -98,6 +98,7 @@ module hum_top
 
   // CONFIGURATION AND INITIALIZATION
   rx_cfg_t                   cfg;
+  rx_cfg_t                   cfg_shadow;
   logic                      commit_req;
   logic    [COMMIT_ACKS-1:0] commit_ack;
   logic                      admission_commit_ack;
@@ -242,6 +243,7 @@ module hum_top
       .pready(pready),
       .pslverr(pslverr),
       .cfg(cfg),
+      .cfg_shadow(cfg_shadow),
       .commit_req(commit_req),
       .commit_ack(commit_ack),
       .cfg_commit(cfg_commit),
@@ -531,7 +533,7 @@ module hum_top
                     s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
                     m_port_tready, pause_rx, err, flush_ready, flush_done_valid, flush_done_qid,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
-                    lossless_used, class_used, port_used};
+                    lossless_used, class_used, port_used, cfg_shadow};
 
   assign s_db_ready     = 1'b0;
   assign m_dbc_valid    = 1'b0;
