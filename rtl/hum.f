@@ -20,7 +20,10 @@ rtl/core/hum_acct.sv
 rtl/rx/hum_rx_ingress.sv
 rtl/rx/hum_rx_adm_copyq.sv
 rtl/rx/hum_rx_admission.sv
+rtl/rx/hum_rx_sched_pkg.sv
 rtl/rx/hum_rx_sched_div.sv
+rtl/rx/hum_rx_sched_wfq.sv
+rtl/rx/hum_rx_sched_turn.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
 rtl/csr/hum_csr.sv

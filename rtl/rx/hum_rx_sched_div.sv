@@ -1,4 +1,4 @@
-// Shift-subtract divider for the per-function WFQ charge of one host.
+// Shift-subtract divider for the per-function WFQ charges of one host.
 module hum_rx_sched_div
   import hum_pkg::*;
 #(
@@ -10,14 +10,14 @@ module hum_rx_sched_div
     input logic clk,
     input logic rst_n,
 
-    input logic                        start,  // divide every function again
-    input logic [NF-1:0][WEIGHT_W-1:0] weight,
+    input logic [NF-1:0]               need,   // functions whose charge is out of date
+    input logic [NF-1:0][WEIGHT_W-1:0] weight, // divisor of each, never zero
 
     output logic                upd_valid,
     output logic [  LIDX_W-1:0] upd_local,
     output logic [   QUO_W-1:0] upd_quo,
     output logic [WEIGHT_W-1:0] upd_rem,
-    output logic [WEIGHT_W-1:0] upd_weight  // divisor, zero taken as one
+    output logic [WEIGHT_W-1:0] upd_weight  // divisor the result was computed from
 );
 
   // The dividend 2048 * 2^F is a single one bit, at the top of the quotient.
@@ -26,31 +26,46 @@ module hum_rx_sched_div
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(DIV_BITS - 1);
   localparam logic [LIDX_W-1:0] LAST_LOCAL = LIDX_W'(NF - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     DIV_IDLE,
-    DIV_LOAD,
     DIV_STEP
   } div_state_e;
 
   div_state_e                state;
-  logic                      restart;  // a commit arrived mid-sweep
   logic       [  LIDX_W-1:0] local_idx;
+  logic       [  LIDX_W-1:0] next_ptr;  // search starts past the last division
   logic       [  STEP_W-1:0] step;
   logic       [WEIGHT_W-1:0] divisor;
   logic       [  WEIGHT_W:0] partial;
   logic       [   QUO_W-2:0] quotient;  // bits taken so far
   logic       [  WEIGHT_W:0] shifted;
   logic                      fits;
+  logic                      pick_found;
+  logic       [  LIDX_W-1:0] pick_local;
+  logic                      last_step;
+
+  // NEXT FUNCTION
+  // The result of a division lands in the tables one cycle after the last step,
+  // so the search skips the function just divided.
+  hum_ffs #(
+      .N(NF)
+  ) u_pick (
+      .vec  (need),
+      .ptr  (next_ptr),
+      .found(pick_found),
+      .index(pick_local)
+  );
 
   // ONE QUOTIENT BIT PER CYCLE
-  assign shifted = {partial[WEIGHT_W-1:0], (step == '0)};
-  assign fits    = (shifted >= {1'b0, divisor});
+  assign shifted   = {partial[WEIGHT_W-1:0], (step == '0)};
+  assign fits      = (shifted >= {1'b0, divisor});
+  assign last_step = (state == DIV_STEP) && (step == LAST_STEP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state     <= DIV_LOAD;
-      restart   <= 1'b0;
+      state     <= DIV_IDLE;
       local_idx <= '0;
+      next_ptr  <= '0;
       step      <= '0;
       divisor   <= WEIGHT_W'(1);
       partial   <= '0;
@@ -58,19 +73,14 @@ module hum_rx_sched_div
     end else begin
       case (state)
         DIV_IDLE: begin
-          if (start) begin
-            local_idx <= '0;
-            state     <= DIV_LOAD;
+          if (pick_found) begin
+            local_idx <= pick_local;
+            divisor   <= weight[pick_local];
+            partial   <= '0;
+            quotient  <= '0;
+            step      <= '0;
+            state     <= DIV_STEP;
           end
-        end
-
-        DIV_LOAD: begin
-          divisor  <= (weight[local_idx] == '0) ? WEIGHT_W'(1) : weight[local_idx];
-          partial  <= '0;
-          quotient <= '0;
-          step     <= '0;
-          restart  <= start;
-          state    <= DIV_STEP;
         end
 
         DIV_STEP: begin
@@ -78,17 +88,8 @@ module hum_rx_sched_div
           quotient <= {quotient[QUO_W-3:0], fits};
           step     <= step + 1'b1;
           if (step == LAST_STEP) begin
-            if (restart || start) begin
-              local_idx <= '0;
-              state     <= DIV_LOAD;
-            end else if (local_idx == LAST_LOCAL) begin
-              state <= DIV_IDLE;
-            end else begin
-              local_idx <= local_idx + 1'b1;
-              state     <= DIV_LOAD;
-            end
-          end else if (start) begin
-            restart <= 1'b1;
+            next_ptr <= (local_idx == LAST_LOCAL) ? '0 : local_idx + 1'b1;
+            state    <= DIV_IDLE;
           end
         end
 
@@ -98,18 +99,13 @@ module hum_rx_sched_div
   end
 
   // RESULT
-  // Written back in the cycle after the last step. A result computed under a
-  // superseded weight is dropped.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upd_valid <= 1'b0;
-    end else begin
-      upd_valid <= (state == DIV_STEP) && (step == LAST_STEP) && !restart && !start;
-    end
+    if (!rst_n) upd_valid <= 1'b0;
+    else upd_valid <= last_step;
   end
 
   always_ff @(posedge clk) begin
-    if ((state == DIV_STEP) && (step == LAST_STEP)) begin
+    if (last_step) begin
       upd_local  <= local_idx;
       upd_quo    <= {quotient, fits};
       upd_rem    <= fits ? WEIGHT_W'(shifted - {1'b0, divisor}) : WEIGHT_W'(shifted);

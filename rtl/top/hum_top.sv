@@ -168,6 +168,7 @@ module hum_top
   logic [CFG.hosts-1:0] grant_valid;
   logic [CFG.hosts-1:0] grant_ready;
   qm_grant_t [CFG.hosts-1:0] grant;
+  logic [CFG.hosts-1:0] withdraw;  // the queue manager has no withdraw input yet
   logic [CFG.hosts-1:0] done_valid;
   qm_grant_done_t [CFG.hosts-1:0] done;
   logic [CFG.hosts-1:0][PCIE_W-1:0] pcie_credit;
@@ -481,6 +482,7 @@ module hum_top
         .rst_n(rst_n),
         .host_id(HOST_W'(h)),
         .cfg(cfg),
+        .cfg_shadow(cfg_shadow),
         .cfg_commit(cfg_commit),
         .commit_req(commit_req),
         .commit_ack(host_commit_ack[h]),
@@ -494,6 +496,7 @@ module hum_top
         .grant_valid(grant_valid[h]),
         .grant_ready(grant_ready[h]),
         .grant(grant[h]),
+        .withdraw(withdraw[h]),
         .done_valid(done_valid[h]),
         .done(done[h]),
         .pcie_credit(pcie_credit[h]),
@@ -533,7 +536,7 @@ module hum_top
                     s_txd_tdata, s_txd_tkeep, s_txd_tlast, s_txd_tuser, s_txd_tvalid,
                     m_port_tready, pause_rx, err, flush_ready, flush_done_valid, flush_done_qid,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, func_headroom_used,
-                    lossless_used, class_used, port_used, cfg_shadow};
+                    lossless_used, class_used, port_used, withdraw};
 
   assign s_db_ready     = 1'b0;
   assign m_dbc_valid    = 1'b0;

@@ -12,6 +12,7 @@ module hum_hs_tb #(
 
     input  logic [    hum_pkg::MAX_FUNCS-1:0] func_enable,
     input  logic [  hum_pkg::MAX_FUNCS*8-1:0] func_weight,
+    input  logic [  hum_pkg::MAX_FUNCS*8-1:0] shadow_weight,
     input  logic [  hum_pkg::MAX_CLASSES-1:0] class_strict,
     input  logic [hum_pkg::MAX_CLASSES*8-1:0] class_weight,
     input  logic                              cfg_commit,
@@ -33,6 +34,7 @@ module hum_hs_tb #(
     output logic [hum_pkg::CREDIT_W-1:0] grant_credit,
     output logic [  hum_pkg::DESC_W-1:0] grant_desc,
     output logic                         grant_cont,
+    output logic                         withdraw,
 
     input logic                         done_valid,
     input logic [ hum_pkg::QUEUE_W-1:0] done_qid,
@@ -49,6 +51,7 @@ module hum_hs_tb #(
 );
 
   hum_pkg::rx_cfg_t        cfg;
+  hum_pkg::rx_cfg_t        cfg_shadow;
   hum_pkg::qm_grant_t      grant;
   hum_pkg::qm_grant_done_t done;
 
@@ -58,6 +61,8 @@ module hum_hs_tb #(
     cfg.func_weight  = func_weight;
     cfg.class_strict = class_strict;
     cfg.class_weight = class_weight;
+    cfg_shadow             = cfg;
+    cfg_shadow.func_weight = shadow_weight;
   end
 
   assign grant_qid    = grant.qid;
@@ -79,6 +84,7 @@ module hum_hs_tb #(
       .rst_n          (rst_n),
       .host_id        (host_id),
       .cfg            (cfg),
+      .cfg_shadow     (cfg_shadow),
       .cfg_commit     (cfg_commit),
       .commit_req     (commit_req),
       .commit_ack     (commit_ack),
@@ -92,6 +98,7 @@ module hum_hs_tb #(
       .grant_valid    (grant_valid),
       .grant_ready    (grant_ready),
       .grant          (grant),
+      .withdraw       (withdraw),
       .done_valid     (done_valid),
       .done           (done),
       .pcie_credit    (pcie_credit),

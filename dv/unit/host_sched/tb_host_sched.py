@@ -23,7 +23,7 @@ EGRESS_FRAMES = 8
 DESC_MAX = 0xFFFF
 PCIE_MAX = 0xFFFF
 
-CREDIT, EMPTY, DESC, ABORT = 0, 1, 2, 3
+CREDIT, EMPTY, DESC, ABORT, WITHDRAWN = 0, 1, 2, 3, 4
 GRANT_DEPTH = 4  # grants the queue manager holds per output
 
 
@@ -44,6 +44,7 @@ class Env:
         self.host = host
         self.rng = random.Random(seed)
         self.weights = list(weights or [1] * NF)
+        self.shadow = list(self.weights)
         self.class_strict = class_strict
         self.class_weights = list(class_weights or [1] * NC)
         self.instant = instant
@@ -77,18 +78,35 @@ class Env:
         self.top_level = 40
         self.errors = []
         self.other_host_desc = 0
+        self.eager_done = True  # a grant ends with its last frame, as the grant engine does
+        self.arrival_rate = 0.0  # 64-byte frames per cycle spread over every queue
+        self.arrival_acc = 0.0
+        self.arrivals = 0
+        self.delivered = []  # cycles of frames taken
+        self.held_frames = []  # (cycle, frames queued) samples
+        self.probe = None  # called every cycle with the environment
+        self.stall = False  # the grant engine takes no frame
+        self.withdraws = 0
+        self.withdrawn = 0  # grants ended by a withdraw
+        self.commits = []  # cycles of cfg_commit
+        self.service_cycle = []  # (cycle, func, bytes)
+        self.backlog_log = {}  # func -> [(cycle, backlogged)] transitions
+        self.track = set()
 
     # CONFIGURATION
     def drive_cfg(self):
         dut = self.dut
         enable = 0
         weight = 0
+        shadow = 0
         for f in range(NF):
             g = self.host * NF + f
             enable |= 1 << g
             weight |= (self.weights[f] & 0xFF) << (8 * g)
+            shadow |= (self.shadow[f] & 0xFF) << (8 * g)
         dut.func_enable.value = enable
         dut.func_weight.value = weight
+        dut.shadow_weight.value = shadow
         dut.class_strict.value = self.class_strict
         cw = 0
         for c in range(NC):
@@ -115,19 +133,27 @@ class Env:
         cocotb.start_soon(self.run())
 
     async def commit(self, weights):
-        """Apply new weights through the commit handshake."""
+        """Write the shadow weights, then commit them through the handshake as the
+        register block does: the active table changes with the cfg_commit pulse."""
         dut = self.dut
+        self.shadow = list(weights)
+        self.drive_cfg()
+        await FallingEdge(dut.clk)
         dut.commit_req.value = 1
+        waited = 0
         while True:
             await FallingEdge(dut.clk)
+            waited += 1
             if int(dut.commit_ack.value):
                 break
         self.weights = list(weights)
         self.drive_cfg()
         dut.cfg_commit.value = 1
         dut.commit_req.value = 0
+        self.commits.append(self.cycle + 1)
         await FallingEdge(dut.clk)
         dut.cfg_commit.value = 0
+        return waited
 
     # TRAFFIC
     def feed(self, func, tclass, lengths):
@@ -179,11 +205,22 @@ class Env:
         self.take_last = 0
         self.ret_now = 0
         self.pcie = self.pcie_reg - self.take_prev
-        if int(dut.u_sched.turn_push.value):
+        wfq = dut.u_sched.u_wfq
+        if int(wfq.turn_push.value):
             self.decisions.append(self.cycle)
-            self.winners.append(int(dut.u_sched.dec_index.value))
-        if int(dut.u_sched.launch.value):
+            self.winners.append(int(wfq.dec_index.value))
+        if int(wfq.launch.value):
             self.launches.append(self.cycle)
+        if int(dut.withdraw.value):
+            self.withdraws += 1
+            if int(dut.grant_valid.value):
+                self.errors.append(f"cycle {self.cycle}: withdraw with a grant on offer")
+            opened = False
+            for g in list(self.held)[1:]:
+                opened = opened or not g["cont"]
+                if opened and not g["withdrawn"]:
+                    g["withdrawn"] = True
+                    self.withdrawn += 1
 
         # Host link drain
         budget = LINK_BYTES
@@ -197,10 +234,23 @@ class Env:
         # Active grant: one frame per cycle, or the whole grant in instant mode. The
         # next grant is taken while the active one runs.
         room = len(self.held) < GRANT_DEPTH
-        if self.held:
+        if self.held and (not self.stall or self.held[0]["withdrawn"]):
             self.serve_grant()
         if room and int(dut.grant_valid.value):
             self.accept_grant()
+
+        # Spread arrivals
+        if self.arrival_rate:
+            self.arrival_acc += self.arrival_rate
+            while self.arrival_acc >= 1.0:
+                self.arrival_acc -= 1.0
+                f = self.rng.randrange(NF)
+                self.queues[(f, self.rng.randrange(NC))].append(64)
+                self.arrivals += 1
+            if self.cycle % 64 == 0:
+                self.held_frames.append((self.cycle, sum(len(q) for q in self.queues.values())))
+        if self.probe:
+            self.probe(self)
 
         # Top-ups
         for (f, c), gen in self.generators.items():
@@ -241,6 +291,11 @@ class Env:
         for f in self.watch:
             if not self.backlogged(f):
                 self.empty_seen.add(f)
+        for f in self.track:
+            now = self.backlogged(f)
+            log = self.backlog_log.setdefault(f, [(0, False)])
+            if log[-1][1] != now:
+                log.append((self.cycle, now))
 
     def accept_grant(self):
         dut = self.dut
@@ -273,12 +328,20 @@ class Env:
         self.grants.append((self.cycle, func, tclass, credit, desc))
         self.held.append({"qid": qid, "func": func, "class": tclass, "credit": credit,
                           "desc": desc, "cont": cont, "started": False, "bytes": 0,
-                          "frames": 0})
+                          "frames": 0, "withdrawn": False})
 
     def serve_grant(self):
         dut = self.dut
         g = self.held[0]
         q = self.queues[(g["func"], g["class"])]
+        if g["withdrawn"]:
+            dut.done_valid.value = 1
+            dut.done_qid.value = g["qid"]
+            dut.done_bytes.value = 0
+            dut.done_frames.value = 0
+            dut.done_reason.value = WITHDRAWN
+            self.held.popleft()
+            return
         if not g["started"]:
             g["started"] = True
             if g["cont"]:
@@ -333,7 +396,11 @@ class Env:
             g["frames"] += 1
             self.service.append((g["func"], length))
             self.service_class.append((g["func"], g["class"], length))
+            self.delivered.append(self.cycle)
+            self.service_cycle.append((self.cycle, g["func"], length))
             if not self.instant:
+                if self.eager_done and (g["credit"] <= 0 or not q or g["frames"] >= g["desc"]):
+                    continue
                 return
 
     def check_errors(self):
@@ -383,9 +450,9 @@ def check_reference(env, start, funcs, patterns, label):
 
 async def read_tags(dut):
     # Read between decisions, so the tags and the recorded winners agree.
-    while int(dut.u_sched.turn_push.value):
+    while int(dut.u_sched.u_wfq.turn_push.value):
         await FallingEdge(dut.clk)
-    word = int(dut.u_sched.tag.value)
+    word = int(dut.u_sched.u_wfq.tag.value)
     return [word >> (20 * f) & 0xFFFFF for f in range(NF)]
 
 
@@ -401,8 +468,8 @@ async def charge_table(dut):
     weights = [(7 * f + 3) % 256 for f in range(NF)]
     env = Env(dut, weights=weights)
     await env.start()
-    quo = int(dut.u_sched.quo.value)
-    rem = int(dut.u_sched.rem.value)
+    quo = int(dut.u_sched.u_wfq.quo.value)
+    rem = int(dut.u_sched.u_wfq.rem.value)
     for f in range(NF):
         w = weights[f] or 1
         q_hw = quo >> (16 * f) & 0xFFFF
@@ -607,3 +674,66 @@ async def descriptors_and_overflow(dut):
     await settle(env, 400)
     assert env.pcie_ovf_seen, "PCIe credit did not flag its saturation"
     assert int(dut.pcie_credit.value) == PCIE_MAX
+
+
+LINE_RATE = Fraction(2 * 100_000, (64 + 20) * 8 * 360)  # 64-byte frames of both ports
+
+
+@cocotb.test()
+async def host_line_rate(dut):
+    """64-byte frames of both ports at line rate, spread over every queue of one host, with a
+    grant engine that takes one frame per cycle and ends a grant with its last frame. The rate
+    is the frames taken from the arrival of the middle frame to the arrival of the last, over
+    those cycles, and the frames held for the host must level off: the most held in the last
+    quarter may exceed the most held in the second quarter by at most one frame per function.
+    The rate figure is required of the large build, and the small build only logs it."""
+    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 12000))
+    env = Env(dut, weights=[1 + f % 7 for f in range(NF)], seed=19)
+    env.eager_done = os.environ.get("HS_RATE_LAZY", "0") != "1"
+    for f in range(NF):
+        env.give_desc(f, 60000)
+    await env.start()
+    stats = {"search": 0, "turns_full": 0, "turns_empty": 0, "engine_idle": 0, "no_grant": 0,
+             "hold": 0, "head_blocks": 0}
+
+    def probe(e):
+        wfq = dut.u_sched.u_wfq
+        turn = dut.u_sched.u_turn
+        stats["search"] += int(wfq.search_busy.value)
+        stats["turns_full"] += int(wfq.turn_count.value) == 4
+        stats["turns_empty"] += int(wfq.turn_count.value) == 0
+        stats["engine_idle"] += int(turn.turn_state.value) == 0
+        stats["no_grant"] += not e.held
+        stats["hold"] += int(wfq.hold_q.value)
+        stats["head_blocks"] += (int(turn.turn_valid.value) and int(turn.head_busy.value)
+                                 and int(turn.turn_state.value) == 0)
+    env.probe = probe
+    env.arrival_rate = float(LINE_RATE)
+    arrived = []  # cycle of each arrival
+    start_cycle = env.cycle
+    while env.arrivals < total:
+        before = env.arrivals
+        await FallingEdge(dut.clk)
+        arrived += [env.cycle] * (env.arrivals - before)
+    env.arrival_rate = 0.0
+    cycles = env.cycle - start_cycle
+    await settle(env, 4000)
+    assert len(env.delivered) == env.arrivals, "frames left in the queues"
+
+    half = total // 2
+    first_cycle, last_cycle = arrived[half], arrived[total - 1]
+    taken = sum(1 for c in env.delivered if first_cycle <= c <= last_cycle)
+    rate = Fraction(taken, last_cycle - first_cycle + 1)
+    marks = [(c, n) for c, n in env.held_frames if start_cycle <= c <= start_cycle + cycles]
+    quarter = len(marks) // 4
+    second = max(n for _, n in marks[quarter:2 * quarter])
+    last = max(n for _, n in marks[3 * quarter:])
+    dut._log.info("%d frames in %d cycles, second half %.4f frames per cycle (line %.4f), "
+                  "most held %d in the second quarter, %d in the last", total, cycles,
+                  float(rate), float(LINE_RATE), second, last)
+    dut._log.info("share of cycles %s, %d withdraws, %d decisions, %d searches, %d grants",
+                  {k: round(v / cycles, 3) for k, v in stats.items()}, env.withdraws,
+                  len(env.decisions), len(env.launches), len(env.grants))
+    assert rate >= LINE_RATE or not LARGE, (
+        f"{float(rate):.4f} frames per cycle, line rate {float(LINE_RATE):.4f}")
+    assert last <= second + NF, f"held frames grew from {second} to {last}"

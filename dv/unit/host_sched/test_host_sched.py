@@ -1,5 +1,6 @@
 """Receive host scheduler unit tests on the small build and a shorter large run."""
 
+import os
 from pathlib import Path
 import sys
 
@@ -10,8 +11,9 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 
 from sim import rtl, run  # noqa: E402
 
-SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_wfq_selector.sv",
-           "hum_rx_sched_div.sv", "hum_rx_host_sched.sv"]
+SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_wfq_selector.sv",
+           "hum_rx_sched_pkg.sv", "hum_rx_sched_div.sv", "hum_rx_sched_wfq.sv",
+           "hum_rx_sched_turn.sv", "hum_rx_host_sched.sv"]
 
 
 @pytest.mark.parametrize("large", [0, 1])
@@ -22,6 +24,7 @@ def test_host_sched(large):
         sources=rtl(*SOURCES) + [HERE / "hum_hs_tb.sv"],
         test_module="tb_host_sched",
         test_dir=HERE,
+        testcase=os.environ["HS_TESTS"].split(",") if os.environ.get("HS_TESTS") else None,
         extra_args=[f"-GLARGE={large}"],
         extra_env={"HS_LARGE": str(large), "PYTHONPATH": str(HERE)},
     )

@@ -1,0 +1,471 @@
+// WFQ decisions of one host link: finish tags, virtual time, charges and turns decided ahead.
+module hum_rx_sched_wfq
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type turn_t = hum_rx_sched_pkg::sched_turn_t,
+    parameter int unsigned RESTORES = 4,  // records of started turns from the turn engine
+    localparam int unsigned NF = CFG.funcs_per_host,
+    localparam int unsigned LIDX_W = $clog2(NF),
+    localparam int unsigned TAG_W = CFG.tag_w
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NF-1:0] eligible,
+    input logic [NF-1:0] flr,
+
+    // Weights, zero taken as one
+    input  logic [NF-1:0][WEIGHT_W-1:0] weight,         // active
+    input  logic [NF-1:0][WEIGHT_W-1:0] shadow_weight,
+    input  logic                        cfg_commit,
+    input  logic                        commit_req,
+    output logic                        commit_ack,
+
+    // Decided turns
+    output logic  turn_valid,
+    input  logic  turn_pop,
+    output turn_t turn_head,
+
+    // Start tag of the turn that entered service
+    input logic             serve_valid,
+    input logic [TAG_W-1:0] serve_tag,
+
+    // Withdraw of the turns decided ahead of service
+    input  logic                 issue_busy,     // a grant is on offer
+    output logic                 hold,           // no turn starts, no grant issues
+    output logic                 withdraw,
+    input  logic  [RESTORES-1:0] restore_valid,
+    input  turn_t [RESTORES-1:0] restore         // oldest first
+);
+
+  localparam sel_cfg_t SEL = sel_cfg_rx(CFG);
+  localparam int unsigned SEL_LAT = hum_wfq_pkg::sel_latency(SEL);
+  localparam int unsigned QUO_W = $clog2(QUANTUM_BYTES) + CFG.tag_frac + 1;
+  localparam int unsigned TURN_DEPTH = 4;
+  localparam int unsigned TCNT_W = $clog2(TURN_DEPTH + 1);
+  localparam logic [LIDX_W-1:0] LAST_LOCAL = LIDX_W'(NF - 1);
+
+  if (TAG_W != hum_rx_sched_pkg::SCHED_TAG_W) begin : g_bad_tag
+    $error("hum_rx_sched_wfq: tag width differs from the turn record");
+  end
+
+  // WEIGHTS
+  logic [NF-1:0][WEIGHT_W-1:0] weight_n;
+  logic [NF-1:0][WEIGHT_W-1:0] shadow_n;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      weight_n[l] = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
+      shadow_n[l] = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
+    end
+  end
+
+  // PER-FUNCTION STATE
+  logic [   NF-1:0][   TAG_W-1:0] tag;
+  logic [   NF-1:0][WEIGHT_W-1:0] residue;
+  logic [   NF-1:0][   QUO_W-1:0] quo;  // active charge
+  logic [   NF-1:0][WEIGHT_W-1:0] rem;
+  logic [   NF-1:0][WEIGHT_W-1:0] divisor;  // weight behind quo and rem
+  logic [   NF-1:0][   QUO_W-1:0] quo_next;  // charge of the shadow weight
+  logic [   NF-1:0][WEIGHT_W-1:0] rem_next;
+  logic [   NF-1:0][WEIGHT_W-1:0] divisor_next;
+  logic [TAG_W-1:0]               vtime;  // start tag of the latest decision
+  logic [TAG_W-1:0]               vserve;  // start tag of the latest turn in service
+  logic [TAG_W-1:0]               vserve_next;
+
+  assign vserve_next = serve_valid ? serve_tag : vserve;
+
+  // KEYS
+  logic [NF-1:0][TAG_W-1:0] lead;  // tag minus virtual time, modulo 2^W
+  logic [NF-1:0][TAG_W-1:0] lead_serve;
+  logic [NF-1:0]            behind;
+  logic [NF-1:0]            behind_serve;
+  logic [NF-1:0][TAG_W-1:0] key_q;
+  logic [NF-1:0]            key_zero_q;  // exactly at virtual time
+  logic [NF-1:0]            cand_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      lead[l]         = tag[l] - vtime;
+      lead_serve[l]   = tag[l] - vserve;
+      behind[l]       = lead[l][TAG_W-1];
+      behind_serve[l] = lead_serve[l][TAG_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      key_q[l]      <= behind[l] ? '0 : lead[l];
+      key_zero_q[l] <= (lead[l] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cand_q <= '0;
+    else cand_q <= eligible;
+  end
+
+  // WITHDRAW
+  // An eligible function below virtual time joined after turns were decided
+  // ahead of it. Every turn not yet in service is then taken back and refunded,
+  // and virtual time returns to the turn in service. The withdraw waits for the
+  // grant on offer to be accepted, so that the queue manager holds every grant
+  // of the turns taken back.
+  logic       ahead;
+  logic       late;
+  logic       detect;
+  logic       hold_q;
+  logic [1:0] cool;  // cycles until the keys follow the refunded tags
+
+  assign ahead    = (vtime != vserve);
+  assign late     = |(eligible & behind);
+  assign detect   = ahead && late && !hold_q && (cool == '0);
+  assign withdraw = hold_q && !issue_busy;
+  assign hold     = hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      cool   <= '0;
+    end else begin
+      if (withdraw) hold_q <= 1'b0;
+      else if (detect) hold_q <= 1'b1;
+      if (withdraw) cool <= 2'd1;
+      else if (cool != '0) cool <= cool - 1'b1;
+    end
+  end
+
+  // SEARCH
+  // One search is in flight at a time. The winner's tag lands in the cycle after
+  // the result and the keys one cycle later, so the next search waits for both.
+  // When some candidate's key is zero, that is the minimum, and the search would
+  // return the first such candidate from the pointer. That candidate is then
+  // taken at once without a search, and since virtual time stays where it was,
+  // decisions can come every cycle while functions sit at virtual time.
+  logic              block;
+  logic              search_busy;
+  logic              search_cool;
+  logic              search_void;  // the search in flight started before a withdraw
+  logic              search_free;
+  logic              launch;
+  logic [LIDX_W-1:0] rr_ptr;
+  logic              sel_valid;
+  logic              sel_found;
+  logic [LIDX_W-1:0] sel_index;
+  logic              zero_found;
+  logic [LIDX_W-1:0] zero_index;
+  logic              fast_pick;
+  logic              fast_q;  // the last decision was taken without a search
+  logic [    NF-1:0] fast_mask;
+  logic              turn_push;
+  logic [LIDX_W-1:0] dec_index;
+  logic [LIDX_W-1:0] dec_index_q;
+  logic [TCNT_W-1:0] turn_count;
+
+  assign block = hold_q || (cool != '0);
+  assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH));
+
+  always_comb begin
+    fast_mask = '1;
+    if (fast_q) fast_mask[dec_index_q] = 1'b0;
+  end
+
+  hum_ffs #(
+      .N(NF)
+  ) u_zero_ffs (
+      .vec  (cand_q & key_zero_q & fast_mask),
+      .ptr  (rr_ptr),
+      .found(zero_found),
+      .index(zero_index)
+  );
+
+  assign fast_pick = search_free && zero_found;
+  assign launch    = search_free && !fast_q && !zero_found && (|cand_q);
+
+  hum_wfq_selector #(
+      .SEL(SEL)
+  ) u_selector (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (launch),
+      .in_cand  (cand_q),
+      .in_key   (key_q),
+      .in_ptr   (rr_ptr),
+      .out_valid(sel_valid),
+      .out_found(sel_found),
+      .out_index(sel_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_busy <= 1'b0;
+      search_cool <= 1'b0;
+      search_void <= 1'b0;
+      fast_q      <= 1'b0;
+    end else begin
+      if (launch) search_busy <= 1'b1;
+      else if (sel_valid) search_busy <= 1'b0;
+      if (sel_valid) search_void <= 1'b0;
+      else if (withdraw && search_busy) search_void <= 1'b1;
+      search_cool <= sel_valid;
+      fast_q      <= fast_pick && turn_push;
+    end
+  end
+
+  // DECISION
+  // A winner that lost its eligibility during the search is dropped uncharged.
+  // A winner below virtual time starts at virtual time, which only happens in
+  // the cycles before a withdraw refunds every turn decided after it.
+  logic [   TAG_W-1:0] win_start;
+  logic [WEIGHT_W-1:0] win_divisor;
+  logic [  WEIGHT_W:0] residue_sum;
+  logic                residue_carry;
+  logic [WEIGHT_W-1:0] residue_next;
+  logic [   TAG_W-1:0] tag_next;
+
+  assign dec_index = fast_pick ? zero_index : sel_index;
+  assign turn_push = !block && (fast_pick ? eligible[zero_index]
+      : (sel_valid && sel_found && !search_void && eligible[sel_index]));
+
+  always_ff @(posedge clk) begin
+    if (turn_push) dec_index_q <= dec_index;
+  end
+
+  assign win_start = behind[dec_index] ? vtime : tag[dec_index];
+  assign win_divisor = divisor[dec_index];
+  assign residue_sum = {1'b0, residue[dec_index]} + {1'b0, rem[dec_index]};
+  assign residue_carry = (residue_sum >= {1'b0, win_divisor});
+  assign residue_next  = residue_carry ? WEIGHT_W'(residue_sum - {1'b0, win_divisor})
+                                       : WEIGHT_W'(residue_sum);
+  assign tag_next = win_start + TAG_W'(quo[dec_index]) + TAG_W'(residue_carry);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vtime  <= '0;
+      vserve <= '0;
+      rr_ptr <= '0;
+    end else begin
+      vserve <= vserve_next;
+      if (withdraw) begin
+        vtime <= vserve_next;
+      end else if (turn_push) begin
+        vtime  <= win_start;
+        rr_ptr <= (dec_index == LAST_LOCAL) ? '0 : dec_index + 1'b1;
+      end
+    end
+  end
+
+  // TURN QUEUE
+  turn_t [TURN_DEPTH-1:0] turn_q;
+  turn_t                  push_rec;
+
+  assign push_rec   = '{func: LOCAL_W'(dec_index), start: win_start, residue: residue[dec_index]};
+  assign turn_valid = (turn_count != '0);
+  assign turn_head  = turn_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_count <= '0;
+    end else if (withdraw) begin
+      turn_count <= '0;
+    end else begin
+      turn_count <= turn_count - TCNT_W'(turn_pop) + TCNT_W'(turn_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    turn_t [TURN_DEPTH-1:0] shifted;
+    shifted = turn_q;
+    if (turn_pop) begin
+      for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = turn_q[k+1];
+    end
+    if (turn_push) shifted[turn_count-TCNT_W'(turn_pop)] = push_rec;
+    turn_q <= shifted;
+  end
+
+  // REFUNDS
+  // Records go from the youngest to the oldest, so a function with several
+  // turns taken back returns to the state before its oldest.
+  logic [NF-1:0]               refund;
+  logic [NF-1:0][   TAG_W-1:0] refund_tag;
+  logic [NF-1:0][WEIGHT_W-1:0] refund_residue;
+
+  always_comb begin
+    refund         = '0;
+    refund_tag     = '0;
+    refund_residue = '0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      for (int unsigned k = TURN_DEPTH; k > 0; k--) begin
+        if ((32'(turn_count) >= k) && (turn_q[k-1].func == LOCAL_W'(l))) begin
+          refund[l]         = 1'b1;
+          refund_tag[l]     = turn_q[k-1].start;
+          refund_residue[l] = turn_q[k-1].residue;
+        end
+      end
+      for (int unsigned k = RESTORES; k > 0; k--) begin
+        if (restore_valid[k-1] && (restore[k-1].func == LOCAL_W'(l))) begin
+          refund[l]         = 1'b1;
+          refund_tag[l]     = restore[k-1].start;
+          refund_residue[l] = restore[k-1].residue;
+        end
+      end
+    end
+  end
+
+  // TAGS
+  // Tags behind the turn in service are raised to it, so they never wrap, and a
+  // function that joins starts no earlier than the turn in service. FLR holds a
+  // function's tag there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NF; l++) begin
+        if (withdraw && refund[l]) tag[l] <= refund_tag[l];
+        else if (turn_push && (dec_index == LIDX_W'(l))) tag[l] <= tag_next;
+        else if (flr[l] || behind_serve[l]) tag[l] <= vserve;
+      end
+    end
+  end
+
+  // CHARGE TABLES
+  // The divider keeps a second table at the shadow weights, and a commit copies
+  // it into the active table in one cycle. An active entry whose weight changed
+  // with no matching shadow charge, as after reset, is divided again and
+  // written straight into the active table.
+  logic [      NF-1:0]               active_stale;
+  logic [      NF-1:0]               shadow_stale;
+  logic [      NF-1:0][WEIGHT_W-1:0] div_weight;
+  logic [      NF-1:0]               commit_take;
+  logic                              div_valid;
+  logic [  LIDX_W-1:0]               div_local;
+  logic [   QUO_W-1:0]               div_quo;
+  logic [WEIGHT_W-1:0]               div_rem;
+  logic [WEIGHT_W-1:0]               div_divisor;
+  logic                              div_active;
+  logic                              div_shadow;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      active_stale[l] = (divisor[l] != weight_n[l]);
+      shadow_stale[l] = (divisor_next[l] != shadow_n[l]);
+      div_weight[l]   = active_stale[l] ? weight_n[l] : shadow_n[l];
+      commit_take[l]  = cfg_commit && (divisor_next[l] == weight_n[l]);
+    end
+  end
+
+  hum_rx_sched_div #(
+      .CFG(CFG)
+  ) u_div (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .need      (active_stale | shadow_stale),
+      .weight    (div_weight),
+      .upd_valid (div_valid),
+      .upd_local (div_local),
+      .upd_quo   (div_quo),
+      .upd_rem   (div_rem),
+      .upd_weight(div_divisor)
+  );
+
+  assign div_active = div_valid && active_stale[div_local] && (div_divisor == weight_n[div_local]);
+  assign div_shadow = div_valid && (div_divisor == shadow_n[div_local]);
+
+  // Until the divider has run after reset, every function is charged as weight one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quo          <= {NF{QUO_W'(QUANTUM_BYTES) << CFG.tag_frac}};
+      rem          <= '0;
+      divisor      <= {NF{WEIGHT_W'(1)}};
+      quo_next     <= {NF{QUO_W'(QUANTUM_BYTES) << CFG.tag_frac}};
+      rem_next     <= '0;
+      divisor_next <= {NF{WEIGHT_W'(1)}};
+    end else begin
+      for (int unsigned l = 0; l < NF; l++) begin
+        if (commit_take[l]) begin
+          quo[l]     <= quo_next[l];
+          rem[l]     <= rem_next[l];
+          divisor[l] <= divisor_next[l];
+        end else if (div_active && (div_local == LIDX_W'(l))) begin
+          quo[l]     <= div_quo;
+          rem[l]     <= div_rem;
+          divisor[l] <= div_divisor;
+        end
+        if (div_shadow && (div_local == LIDX_W'(l))) begin
+          quo_next[l]     <= div_quo;
+          rem_next[l]     <= div_rem;
+          divisor_next[l] <= div_divisor;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commit_ack <= 1'b0;
+    else commit_ack <= commit_req && !(|shadow_stale);
+  end
+
+  // RESIDUES
+  // A refunded residue computed under a weight that a commit has since replaced
+  // restarts from zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residue <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NF; l++) begin
+        if ((commit_take[l] && (divisor_next[l] != divisor[l]))
+            || (div_active && (div_local == LIDX_W'(l)))) begin
+          residue[l] <= '0;
+        end else if (withdraw && refund[l]) begin
+          residue[l] <= (refund_residue[l] < divisor[l]) ? refund_residue[l] : '0;
+        end else if (turn_push && (dec_index == LIDX_W'(l))) begin
+          residue[l] <= residue_next;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_turn_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_push |-> (turn_count < TCNT_W'(TURN_DEPTH)) || turn_pop);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> turn_valid);
+
+  a_no_push_at_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !turn_push && !turn_pop);
+
+  a_result_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $past(launch, SEL_LAT));
+
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> search_busy);
+
+  a_result_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_found |-> (32'(sel_index) < NF));
+
+  a_residue_range :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> (residue_next < win_divisor));
+
+  a_residue_below_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (residue[dec_index] < divisor[dec_index]) || !turn_push);
+
+  // A decision without a search leaves virtual time unchanged.
+  a_fast_at_vtime :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fast_pick && turn_push) |-> (win_start == vtime));
+
+  a_winner_not_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind_serve[$past(
+      dec_index
+  )]);
+
+  a_hold_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q && !issue_busy |-> withdraw);
+`endif
+
+endmodule
