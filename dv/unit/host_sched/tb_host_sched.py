@@ -10,7 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from hs_model import G, QUANTUM, ReferenceWfq, fairness_violations, worst_ratio
+from hs_model import (G, QUANTUM, ReferenceWfq, fairness_violations, pair_bound, pair_spread,
+                      worst_ratio)
 
 LARGE = os.environ.get("HS_LARGE", "0") == "1"
 NF = 65 if LARGE else 17
@@ -86,6 +87,7 @@ class Env:
         self.held_frames = []  # (cycle, frames queued) samples
         self.probe = None  # called every cycle with the environment
         self.stall = False  # the grant engine takes no frame
+        self.link_share = 1.0  # share of cycles in which the host link takes a beat
         self.withdraws = 0
         self.withdrawn = 0  # grants ended by a withdraw
         self.commits = []  # cycles of cfg_commit
@@ -223,7 +225,7 @@ class Env:
                     self.withdrawn += 1
 
         # Host link drain
-        budget = LINK_BYTES
+        budget = LINK_BYTES if self.rng.random() < self.link_share else 0
         while self.egress and budget:
             take = min(budget, self.egress[0])
             budget -= take
@@ -737,3 +739,180 @@ async def host_line_rate(dut):
     assert rate >= LINE_RATE or not LARGE, (
         f"{float(rate):.4f} frames per cycle, line rate {float(LINE_RATE):.4f}")
     assert last <= second + NF, f"held frames grew from {second} to {last}"
+
+
+# FAIRNESS WITH TURNS DECIDED AHEAD
+def backlog_intervals(env, func, end):
+    """Cycles (start, stop] over which FUNC was backlogged, from the transitions logged."""
+    spans = []
+    log = env.backlog_log.get(func, [(0, False)]) + [(end, False)]
+    for (c0, on), (c1, _) in zip(log, log[1:]):
+        if on:
+            spans.append((c0, c1))
+    return spans
+
+
+def pair_checks(env, funcs, end, label):
+    """Every pair over every stretch in which both were continuously backlogged, against
+    the bound with exact fractions. Returns the worst spread over bound."""
+    worst = 0.0
+    spans = {f: backlog_intervals(env, f, end) for f in funcs}
+    for n, f_i in enumerate(funcs):
+        for f_j in funcs[n + 1:]:
+            for a_i, b_i in spans[f_i]:
+                for a_j, b_j in spans[f_j]:
+                    a, b = max(a_i, a_j), min(b_i, b_j)
+                    if b - a < 2:
+                        continue
+                    seq = [(f, n_b) for c, f, n_b in env.service_cycle
+                           if a < c <= b and f in (f_i, f_j)]
+                    weights = {f_i: env.weights[f_i], f_j: env.weights[f_j]}
+                    spread = pair_spread(seq, weights, f_i, f_j)
+                    bound = pair_bound(weights[f_i], weights[f_j])
+                    worst = max(worst, float(spread / bound))
+                    assert spread <= bound, (
+                        f"{label}: functions {f_i} (w {weights[f_i]}) and {f_j} (w {weights[f_j]}) "
+                        f"over cycles {a}..{b}: spread {float(spread):.1f} over bound "
+                        f"{float(bound):.1f}")
+    return worst
+
+
+@cocotb.test()
+async def turn_ahead_join(dut):
+    """Turn A of function i (weight 1) is in service and turn B of i is decided when j
+    (weight 8) becomes backlogged. A sends 2,048 bytes, and B would send 2,047 and then
+    9,216 bytes. B must be withdrawn, so S_i before j's first byte stays within the bound."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=21)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    env.track = {f_i, f_j}
+    await env.start()
+    env.stall = True
+    for length in [2048, 2047, 9216] + [2048] * 4:
+        env.push(f_i, 0, length)
+    await settle(env, 200)
+    assert env.held and env.held[0]["func"] == f_i, "turn A is not in service"
+    decided = len(env.winners)
+    for _ in range(24):
+        env.push(f_j, 0, 1024)
+    await settle(env, 30)
+    env.stall = False
+    await settle(env, 2000)
+    first_j = next(n for n, (_, f, _) in enumerate(env.service_cycle) if f == f_j)
+    before = sum(b for _, f, b in env.service_cycle[:first_j] if f == f_i)
+    bound = pair_bound(1, 8)
+    dut._log.info("S_i before j's first byte %d, bound %.0f, %d decisions of i before the join, "
+                  "%d withdraws", before, float(bound), decided, env.withdraws)
+    assert before <= bound, f"S_i reached {before} before j's first byte, bound {float(bound):.0f}"
+    pair_checks(env, [f_i, f_j], env.cycle, "turn ahead")
+    assert env.withdraws > 0, "no withdraw was issued"
+    env.check_errors()
+
+
+@cocotb.test()
+async def join_leave_slow_link(dut):
+    """Six functions of weights 1, 255, 216, 126, 154 and 237 go on and off every 2,000 to
+    9,000 cycles with frames of 60 to 9,216 bytes, while the host link takes a beat in 60% of
+    cycles. Before withdrawals, a case like this reached 1.11 of the bound at the top level."""
+    rng = random.Random(203)
+    funcs = [0, 2, 5, 9, 14, 16] if not LARGE else [0, 2, 5, 9, 14, 64]
+    weights = [1] * NF
+    for f, w in zip(funcs, [1, 255, 216, 126, 154, 237]):
+        weights[f] = w
+    env = Env(dut, weights=weights, seed=203)
+    env.link_share = 0.6
+    for f in funcs:
+        env.give_desc(f, 60000)
+    env.track = set(funcs)
+    await env.start()
+    on = set()
+    for step in range(24 if not LARGE else 12):
+        for f in funcs:
+            if rng.random() < 0.5:
+                if f in on:
+                    env.stop(f)
+                    on.discard(f)
+                else:
+                    r = random.Random(50 * step + f)
+                    env.feed(f, rng.randrange(NC), iter(lambda r=r: r.randint(60, 9216), None))
+                    on.add(f)
+        await settle(env, rng.randint(2000, 9000))
+    worst = pair_checks(env, funcs, env.cycle, "joins and leaves on a slow link")
+    dut._log.info("worst spread over bound %.3f, %d withdraws", worst, env.withdraws)
+    env.check_errors()
+
+
+@cocotb.test()
+async def join_leave_random(dut):
+    """Six functions with random weights from 1 to 255 join and leave at random, with frames
+    of 60 to 9,216 bytes, checked pair by pair against the bound with exact fractions."""
+    rng = random.Random(23)
+    funcs = [0, 2, 5, 7, 9, NF - 1]
+    weights = [1] * NF
+    for f in funcs:
+        weights[f] = rng.randint(1, 255)
+    weights[funcs[0]] = 1
+    weights[funcs[1]] = 255
+    env = Env(dut, weights=weights, seed=23)
+    for f in funcs:
+        env.give_desc(f, 60000)
+    env.track = set(funcs)
+    await env.start()
+    on = set()
+
+    def sizes(seed):
+        r = random.Random(seed)
+        while True:
+            yield r.choice([60, 64, 1500, 9216, r.randint(60, 9216)])
+
+    for step in range(60 if not LARGE else 25):
+        f = rng.choice(funcs)
+        if f in on:
+            env.stop(f)
+            on.discard(f)
+        else:
+            env.feed(f, rng.randrange(NC), sizes(1000 * step + f))
+            on.add(f)
+        await settle(env, rng.randint(500, 4000))
+    worst = pair_checks(env, funcs, env.cycle, "random joins and leaves")
+    dut._log.info("worst spread over bound %.3f, %d withdraws, weights %s", worst, env.withdraws,
+                  {f: weights[f] for f in funcs})
+    env.check_errors()
+
+
+# WEIGHT COMMIT UNDER LOAD
+@cocotb.test()
+async def commit_under_load(dut):
+    """New weights for every function of the host while all are backlogged. Decisions go on
+    during the division with no gap longer than in steady state, the bound holds with the old
+    weights before the switch and with the new ones after it."""
+    rng = random.Random(24)
+    old = [rng.randint(1, 255) for _ in range(NF)]
+    new = [rng.randint(1, 255) for _ in range(NF)]
+    env = Env(dut, weights=old, seed=24)
+    funcs = list(range(NF))
+    backlog_all(env, funcs, lambda f: repeat([1024]))
+    await env.start()
+    env.watch = set(funcs)
+    await settle(env, 3000)
+    steady_from, start = env.cycle, len(env.service)
+    await settle(env, 20000 if not LARGE else 12000)
+    steady = [b - a for a, b in zip(env.decisions, env.decisions[1:]) if a >= steady_from]
+    check_fairness(env, start, funcs, "old weights before the commit")
+    request = env.cycle
+    waited = await env.commit(new)
+    switch = env.commits[-1]
+    during = [b - a for a, b in zip(env.decisions, env.decisions[1:]) if request <= a < switch]
+    dut._log.info("commit acknowledged after %d cycles, %d decisions meanwhile, longest gap %d "
+                  "against %d in steady state", waited, len(during) + 1, max(during),
+                  max(steady))
+    assert len(during) > waited // (2 * max(steady)), "decisions stopped during the commit"
+    assert max(during) <= max(steady), f"gap of {max(during)} cycles during the commit"
+    await settle(env, 500)
+    start = len(env.service)
+    await settle(env, 20000 if not LARGE else 12000)
+    check_fairness(env, start, funcs, "new weights after the commit")
+    env.check_errors()
