@@ -621,13 +621,36 @@ credit is not part of eligibility.
 255. The host keeps a virtual time ``V``. Among eligible functions the
 scheduler picks the smallest ``max(T[f] - V, 0)``, ties going to the first
 function at or after a round-robin pointer, which then moves past the winner.
-After a decision ``V`` takes ``max(V, T[f])`` and ``T[f]`` grows by the fixed
-charge ``2048 / w[f]``. Tags have ``tag_frac`` (4) fraction bits, and the
-charge is exact over any run of decisions to within one unit of ``2^-4``: the
-integer part of ``2048 * 16 / w`` is added each time, and a residue of the
-remainders adds one more unit whenever it reaches ``w``. Tags of idle
-functions are raised to ``V`` by a background sweep. Weight changes take
-effect at a commit.
+The decision's start tag is ``max(V, T[f])``. ``V`` takes the start tag and
+``T[f]`` grows by the fixed charge ``2048 / w[f]``. Tags have ``tag_frac`` (4)
+fraction bits, and the charge is exact over any run of decisions to within one
+unit of ``2^-4``: the integer part of ``2048 * 16 / w`` is added each time, and
+a residue of the remainders adds one more unit whenever it reaches ``w``.
+
+**Turns decided ahead.** A decision starts a *turn* of its function, which
+is served by one or more grants. Turns can be decided before the grant engine
+reaches them. A turn is *in service* once one of its grants is the oldest that
+the grant engine holds for the host, and it then always runs to its end. The
+tag of a function that is not eligible is raised to the start tag of the
+latest turn in service. When an eligible function has a tag below ``V``, the
+scheduler takes back every turn that is not in service:
+
+* their grants end without a frame (done reason ``GRANT_WITHDRAWN``),
+* the tag, residue, byte credit, class deficits and class pointer of each
+  function concerned return to their values before its oldest turn taken
+  back, and
+* ``V`` returns to the start tag of the turn in service.
+
+A function that becomes backlogged therefore waits at most for the turn in
+service. The order of decisions after a withdraw is not specified.
+
+**Weight commit.** Decisions go on while a commit is pending. Each host
+scheduler divides the charges of the changed shadow weights, one function in
+about 18 cycles, and acknowledges the commit when all are ready. The new
+weights and charges take effect together from the cycle after the copy. A
+shadow weight written while a commit is pending can reach the active copy
+before its charge is ready. That function is then charged at its previous
+weight until the scheduler has divided the new one.
 
 **Byte credit.** Each decision adds 2,048 bytes to the function's signed byte
 credit ``C[f]``. The function is then served while ``C[f] > 0``. A grant

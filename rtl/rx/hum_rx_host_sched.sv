@@ -6,6 +6,7 @@ module hum_rx_host_sched
     parameter type grant_t = hum_pkg::qm_grant_t,
     parameter type done_t = hum_pkg::qm_grant_done_t,
     parameter type turn_t = hum_rx_sched_pkg::sched_turn_t,
+    parameter bit WITHDRAW_GRANTS = 1'b1,  // the queue manager can withdraw grants it holds
     localparam int unsigned NF = CFG.funcs_per_host,
     localparam int unsigned NC = CFG.classes,
     localparam int unsigned RET_W = 8  // descriptor and PCIe credit returns
@@ -149,11 +150,12 @@ module hum_rx_host_sched
   );
 
   hum_rx_sched_turn #(
-      .CFG        (CFG),
-      .grant_t    (grant_t),
-      .done_t     (done_t),
-      .turn_t     (turn_t),
-      .GRANT_DEPTH(GRANT_DEPTH)
+      .CFG            (CFG),
+      .grant_t        (grant_t),
+      .done_t         (done_t),
+      .turn_t         (turn_t),
+      .GRANT_DEPTH    (GRANT_DEPTH),
+      .WITHDRAW_GRANTS(WITHDRAW_GRANTS)
   ) u_turn (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -7,6 +7,7 @@ module hum_rx_sched_turn
     parameter type done_t = hum_pkg::qm_grant_done_t,
     parameter type turn_t = hum_rx_sched_pkg::sched_turn_t,
     parameter int unsigned GRANT_DEPTH = 4,  // grants the queue manager holds per output
+    parameter bit WITHDRAW_GRANTS = 1'b1,  // the queue manager can withdraw grants it holds
     localparam int unsigned NF = CFG.funcs_per_host,
     localparam int unsigned NC = CFG.classes,
     localparam int unsigned LIDX_W = $clog2(NF),
@@ -260,14 +261,18 @@ module hum_rx_sched_turn
   // A turn is in service once a grant of it is the oldest the queue manager
   // holds, and from then on it is never withdrawn. A turn that ends without a
   // grant while nothing is in flight counts as served too.
-  assign turn_in_service = turn_served || (pend_valid[0] && (pend[0].func == turn_func));
+  assign turn_in_service = turn_served || (pend_valid[0] && (pend[0].func == turn_func))
+      || (!WITHDRAW_GRANTS && turn_opened);
   assign turn_drop = withdraw && pick_active && !turn_in_service;
 
   always_comb begin
     serve_valid = 1'b0;
     serve_tag   = pend[0].rec.start;
-    if (pend_valid[0] && pend[0].first && !pend[0].gone) begin
+    if (WITHDRAW_GRANTS && pend_valid[0] && pend[0].first && !pend[0].gone) begin
       serve_valid = 1'b1;
+    end else if (!WITHDRAW_GRANTS && pick_issue && !turn_opened) begin
+      serve_valid = 1'b1;
+      serve_tag   = turn_rec.start;
     end else if (pick_end && !turn_opened && !turn_in_service && !(|pend_valid)
                  && !grant_valid_q && !withdraw) begin
       serve_valid = 1'b1;
@@ -279,7 +284,7 @@ module hum_rx_sched_turn
   // grant waits behind the oldest grant, then the turn being picked.
   always_comb begin
     for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) begin
-      restore_valid[k] = pend_valid[k+1] && pend[k+1].first && !pend[k+1].gone;
+      restore_valid[k] = WITHDRAW_GRANTS && pend_valid[k+1] && pend[k+1].first && !pend[k+1].gone;
       restore[k]       = pend[k+1].rec;
     end
     restore_valid[GRANT_DEPTH-1] = pick_active && !turn_in_service;
@@ -454,7 +459,7 @@ module hum_rx_sched_turn
     opened = 1'b0;
     for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
       opened = opened || pend[k].opens;
-      if (withdraw && opened) pend_marked[k].gone = 1'b1;
+      if (WITHDRAW_GRANTS && withdraw && opened) pend_marked[k].gone = 1'b1;
     end
     push_info = grant_info_q;
     if (mark_reg) push_info.last = 1'b1;
@@ -486,7 +491,7 @@ module hum_rx_sched_turn
       refund[l]      = 1'b0;
       refund_snap[l] = '0;
       for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
-        if (pend_valid[k] && pend[k].first && !pend[k].gone && (pend[k].func == LIDX_W'(l))) begin
+        if (restore_valid[k-1] && (pend[k].func == LIDX_W'(l))) begin
           refund[l]      = withdraw;
           refund_snap[l] = pend[k].snap;
         end

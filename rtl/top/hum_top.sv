@@ -475,8 +475,11 @@ module hum_top
 
   // RX HOST SCHEDULERS AND LINKS
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
+    // The queue manager has no withdraw input yet, so a turn counts as in service
+    // from its first grant and only turns not yet granted are withdrawn.
     hum_rx_host_sched #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .WITHDRAW_GRANTS(1'b0)
     ) u_sched (
         .clk(clk),
         .rst_n(rst_n),

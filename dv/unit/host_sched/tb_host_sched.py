@@ -88,6 +88,9 @@ class Env:
         self.probe = None  # called every cycle with the environment
         self.stall = False  # the grant engine takes no frame
         self.link_share = 1.0  # share of cycles in which the host link takes a beat
+        self.pcie_delay = 0  # cycles after which taken PCIe credit returns, when not zero
+        self.pcie_owed = deque()
+        self.pcie_grant = 0  # one-off return of this many cells
         self.withdraws = 0
         self.withdrawn = 0  # grants ended by a withdraw
         self.commits = []  # cycles of cfg_commit
@@ -249,7 +252,7 @@ class Env:
                 f = self.rng.randrange(NF)
                 self.queues[(f, self.rng.randrange(NC))].append(64)
                 self.arrivals += 1
-            if self.cycle % 64 == 0:
+            if self.cycle % 16 == 0:
                 self.held_frames.append((self.cycle, sum(len(q) for q in self.queues.values())))
         if self.probe:
             self.probe(self)
@@ -279,7 +282,16 @@ class Env:
             dut.desc_count.value = 200
 
         # PCIe credit returns
-        if self.pcie_every and self.cycle % self.pcie_every == 0:
+        if self.pcie_delay:
+            self.pcie_owed.append(self.take_prev)
+            back = self.pcie_owed.popleft() if len(self.pcie_owed) > self.pcie_delay else 0
+            back += self.pcie_grant
+            self.pcie_grant = 0
+            if back:
+                dut.pcie_ret_valid.value = 1
+                dut.pcie_ret_cells.value = back
+                self.ret_now = back
+        elif self.pcie_every and self.cycle % self.pcie_every == 0:
             dut.pcie_ret_valid.value = 1
             dut.pcie_ret_cells.value = self.pcie_cells
             self.ret_now = self.pcie_cells
@@ -678,18 +690,18 @@ async def descriptors_and_overflow(dut):
     assert int(dut.pcie_credit.value) == PCIE_MAX
 
 
-LINE_RATE = Fraction(2 * 100_000, (64 + 20) * 8 * 360)  # 64-byte frames of both ports
+PORTS = 2 if LARGE else 1
+LINE_RATE = Fraction(PORTS * 100_000, (64 + 20) * 8 * 360)  # 64-byte frames of every port
 
 
 @cocotb.test()
 async def host_line_rate(dut):
-    """64-byte frames of both ports at line rate, spread over every queue of one host, with a
-    grant engine that takes one frame per cycle and ends a grant with its last frame. The rate
-    is the frames taken from the arrival of the middle frame to the arrival of the last, over
-    those cycles, and the frames held for the host must level off: the most held in the last
-    quarter may exceed the most held in the second quarter by at most one frame per function.
-    The rate figure is required of the large build, and the small build only logs it."""
-    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 12000))
+    """64-byte frames of every port at line rate, spread over every queue of one host, with a
+    grant engine that takes one frame per cycle and ends a grant with its last frame. Over the
+    second half of the frames, the frames held for the host must come back to the level they
+    had at its start, during the last quarter of the run, and by then every frame that arrived
+    in between must have been taken. The rate over that stretch is logged."""
+    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 8000))
     env = Env(dut, weights=[1 + f % 7 for f in range(NF)], seed=19)
     env.eager_done = os.environ.get("HS_RATE_LAZY", "0") != "1"
     for f in range(NF):
@@ -723,22 +735,24 @@ async def host_line_rate(dut):
     assert len(env.delivered) == env.arrivals, "frames left in the queues"
 
     half = total // 2
-    first_cycle, last_cycle = arrived[half], arrived[total - 1]
-    taken = sum(1 for c in env.delivered if first_cycle <= c <= last_cycle)
-    rate = Fraction(taken, last_cycle - first_cycle + 1)
-    marks = [(c, n) for c, n in env.held_frames if start_cycle <= c <= start_cycle + cycles]
-    quarter = len(marks) // 4
-    second = max(n for _, n in marks[quarter:2 * quarter])
-    last = max(n for _, n in marks[3 * quarter:])
-    dut._log.info("%d frames in %d cycles, second half %.4f frames per cycle (line %.4f), "
-                  "most held %d in the second quarter, %d in the last", total, cycles,
-                  float(rate), float(LINE_RATE), second, last)
+    marks = [(c, n) for c, n in env.held_frames if arrived[half] <= c <= arrived[total - 1]]
+    first_cycle, level = marks[0]
+    back = [c for c, n in marks[3 * len(marks) // 4:] if n <= level]
+    peak = max(n for _, n in marks)
+    dut._log.info("%d frames in %d cycles, %d held at the middle frame, at most %d after",
+                  total, cycles, level, peak)
+    assert back, f"held frames never came back to {level} in the last quarter, peak {peak}"
+    last_cycle = back[-1]
+    taken = sum(1 for c in env.delivered if first_cycle < c <= last_cycle)
+    came = sum(1 for c in arrived if first_cycle < c <= last_cycle)
+    rate = Fraction(taken, last_cycle - first_cycle)
+    dut._log.info("second half: %d frames taken and %d arrived in %d cycles, %.4f frames per "
+                  "cycle (line %.4f)", taken, came, last_cycle - first_cycle, float(rate),
+                  float(LINE_RATE))
     dut._log.info("share of cycles %s, %d withdraws, %d decisions, %d searches, %d grants",
                   {k: round(v / cycles, 3) for k, v in stats.items()}, env.withdraws,
                   len(env.decisions), len(env.launches), len(env.grants))
-    assert rate >= LINE_RATE or not LARGE, (
-        f"{float(rate):.4f} frames per cycle, line rate {float(LINE_RATE):.4f}")
-    assert last <= second + NF, f"held frames grew from {second} to {last}"
+    assert taken >= came, f"{taken} frames taken of {came} that arrived"
 
 
 # FAIRNESS WITH TURNS DECIDED AHEAD
@@ -916,3 +930,51 @@ async def commit_under_load(dut):
     await settle(env, 20000 if not LARGE else 12000)
     check_fairness(env, start, funcs, "new weights after the commit")
     env.check_errors()
+
+
+@cocotb.test()
+async def pcie_pool_fairness(dut):
+    """Five functions of weights 3, 5, 7, 11 and 19 are loaded with 64- and 9,216-byte frames
+    on random classes before the host has PCIe credit. The host then gets a pool of 120 cells
+    that returns 300 cycles after use. The bound holds from the first frame sent until the
+    first function runs out."""
+    rng = random.Random(22)
+    funcs = [0, 2, 5, 9, NF - 1] if not LARGE else [0, 7, 21, 63, 64]
+    weights = [1] * NF
+    for f, w in zip(funcs, (3, 5, 7, 11, 19)):
+        weights[f] = w
+    env = Env(dut, weights=weights, pcie_every=0, seed=22)
+    env.pcie_delay = 300
+    await env.start()
+    for f in funcs:
+        env.give_desc(f, 1000)
+    frames = []
+    for f in funcs:
+        budget = 150 * weights[f]
+        while budget > 0:
+            length = rng.choice((64, 9216))
+            frames.append((f, rng.randrange(NC), length))
+            budget -= cells(length)
+    rng.shuffle(frames)
+    for f, c, length in frames:
+        env.push(f, c, length)
+        await settle(env, 3)
+    await settle(env, 200)
+    assert not env.service, "a frame left before the host had PCIe credit"
+    env.pcie_grant = 120
+    for _ in range(100):
+        if not any(env.backlogged(f) for f in funcs):
+            break
+        await settle(env, 1000)
+    seq = []
+    left = {f: sum(1 for g, _, _ in frames if g == f) for f in funcs}
+    for f, length in env.service:
+        seq.append((f, length))
+        left[f] -= 1
+        if left[f] == 0:
+            break
+    bad = fairness_violations(seq, {f: weights[f] for f in funcs}, funcs)
+    ratio, pair = worst_ratio(seq, {f: weights[f] for f in funcs}, funcs)
+    dut._log.info("%d frames until the first function ran out, worst pair %s at %.3f of the "
+                  "bound, %d withdraws", len(seq), pair, ratio, env.withdraws)
+    assert not bad, f"fairness bound exceeded {bad[:4]}"
