@@ -192,6 +192,72 @@ Registers
 ``hum_csr`` drives the active configuration ``rx_cfg_t``. A commit copies the
 shadow tables into it in one cycle, once every consumer has raised its
 ``commit_ack`` at a decision boundary, and pulses ``cfg_commit`` in that cycle.
+The shadow tables are driven out too (``cfg_shadow``), so that the host
+schedulers can divide new weights before they acknowledge.
+
+Receive host scheduler
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler of one host link is three units under ``hum_rx_host_sched``,
+which itself keeps the configuration view, eligibility, descriptor counts and
+PCIe credit.
+
+* ``hum_rx_sched_wfq`` holds the tags, residues, virtual times and charge
+  tables, makes the decisions and keeps up to four decided turns in a queue.
+* ``hum_rx_sched_turn`` takes turns from that queue, issues their class grants
+  and keeps byte credits, DWRR deficits and the grants in flight.
+* ``hum_rx_sched_div`` is the shift-subtract divider of the charges.
+
+Each decided turn carries a record (``sched_turn_t``) with its start tag and
+the residue before its charge. When the turn starts, the turn engine adds a
+snapshot of the function's credit, deficits and class pointer, and the first
+grant of the turn carries both.
+
+**Decision rate.** We keep one search in flight, because a search issued
+before the previous winner is known returns the same winner. A search takes
+the selector latency plus two cycles, and a candidate exactly at virtual time
+is taken without a search, one per cycle. Under load the rate comes from the
+frames per turn instead: lightly loaded functions' queues deepen until a turn
+takes enough frames, and the turn queue and the four grant slots cover the
+search time. A grant is issued only into a slot that the queue manager has
+free, so it is accepted in the cycle it is offered.
+
+**Two virtual times.** ``vtime`` is the start tag of the latest decision and
+keys the search. ``vserve`` is the start tag of the latest turn in service,
+which is the turn of the oldest grant the queue manager holds (a turn that
+ends without any grant, with nothing in flight, also counts). Tags behind
+``vserve`` are raised to it, so a function that joins starts no earlier than
+the turn in service.
+
+**Withdraw.** When an eligible function has a tag below ``vtime`` and
+``vtime`` differs from ``vserve``, the scheduler holds grant issue and turn
+starts for a cycle, then raises ``withdraw`` in a cycle with no grant on offer.
+In that cycle:
+
+* the turn queue is emptied, and the turn being picked is dropped unless it is
+  in service,
+* grants in flight behind the oldest, from the first one with ``cont`` clear,
+  are marked as withdrawn, and their dones must report ``GRANT_WITHDRAWN``,
+* every function with a turn taken back gets back the tag and residue of its
+  oldest such turn, and, if that turn had started, its credit, deficits and
+  class pointer, and
+* ``vtime`` takes ``vserve``.
+
+Decisions resume two cycles later, once the keys follow the refunded tags.
+A search in flight at the withdraw is discarded. Until the queue manager has
+its ``withdraw`` input, the top level builds the scheduler with
+``WITHDRAW_GRANTS`` clear, and a turn then counts as in service from its first
+grant, so only turns that have issued no grant are taken back.
+
+**Weight commit.** The charge tables are kept twice, for the active and for
+the shadow weights. The divider works through every function whose shadow
+charge does not match its shadow weight, and ``commit_ack`` is high while a
+commit is requested and none is left. ``cfg_commit`` copies each shadow charge
+whose weight is the new active weight into the active table, in the cycle
+in which the active weights change, and clears the residue of each function
+whose divisor changed. An active entry whose divisor does not match its
+active weight, as after reset, is divided again and written straight into the
+active table. Decisions never wait on the divider.
 
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------

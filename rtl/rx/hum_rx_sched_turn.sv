@@ -79,6 +79,7 @@ module hum_rx_sched_turn
     logic [CIDX_W-1:0] tclass;
     logic weighted;
     deficit_t added;  // deficit given at the pick, taken back if the grant finds no credit
+    deficit_t visit;  // class deficit after the pick
     logic last;  // last grant of a closed turn
     logic first;  // first grant of its turn, which carries the turn's records
     logic opens;  // issued with cont clear
@@ -98,6 +99,8 @@ module hum_rx_sched_turn
   credit_t     [         NF-1:0]             credit;
   deficit_t    [         NF-1:0][    NC-1:0] deficit;
   logic        [         NF-1:0][CIDX_W-1:0] dwrr_ptr;
+  deficit_t    [         NC-1:0]             turn_deficit;  // row of the function being picked
+  logic        [     CIDX_W-1:0]             turn_ptr;
 
   // TURN ENGINE
   // Class grants of a turn are issued back to back. A grant issued while an
@@ -209,7 +212,7 @@ module hum_rx_sched_turn
       .N(NC)
   ) u_class_rr (
       .vec  (weighted_ne),
-      .ptr  (dwrr_ptr[turn_func]),
+      .ptr  (turn_ptr),
       .found(weighted_found),
       .index(weighted_class)
   );
@@ -225,7 +228,7 @@ module hum_rx_sched_turn
 
   assign weighted_all = func_ne & ~class_strict;
   assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
-  assign pick_deficit = deficit[turn_func][weighted_class];
+  assign pick_deficit = turn_deficit[weighted_class];
   assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
                         : (weighted_alone && (pick_deficit + class_quantum[weighted_class] <= 0))
                         ? class_quantum[weighted_class]
@@ -396,6 +399,7 @@ module hum_rx_sched_turn
           tclass: pick_class,
           weighted: !pick_strict,
           added: pick_strict ? '0 : visit_deficit - pick_deficit,
+          visit: visit_deficit,
           last: pick_last,
           first: !turn_opened,
           opens: turn_exact,
@@ -550,13 +554,28 @@ module hum_rx_sched_turn
   // and on the class when the function's credit ran out first. A done with no
   // frame that did not find its queue empty leaves the pointer alone, because its
   // grant was issued after the turn's credit ran out.
-  deficit_t done_deficit;
-  deficit_t done_undo;
-  logic     done_moves;
+  //
+  // A class is granted once per round, and nothing else writes its deficit
+  // until its done, so the done starts from the deficit its grant carries and
+  // the table is only read when a turn starts. The turn's own row is kept in
+  // turn_deficit and turn_ptr, which follow every write to it.
+  deficit_t              done_deficit;
+  deficit_t              done_undo;
+  deficit_t              done_value;
+  logic                  done_moves;
+  logic                  done_write;
+  logic     [CIDX_W-1:0] done_ptr;
+  logic     [CIDX_W-1:0] pick_ptr;
 
-  assign done_deficit = deficit[done_info.func][done_info.tclass] - DEF_W'({1'b0, done.bytes});
+  assign done_deficit = done_info.visit - DEF_W'({1'b0, done.bytes});
+  assign done_undo = done_info.visit - done_info.added;
   assign done_moves = (done.frames != '0) || (done.reason == GRANT_EMPTY);
-  assign done_undo = deficit[done_info.func][done_info.tclass] - done_info.added;
+  assign done_write = done_valid && !done_withdrawn && done_info.weighted;
+  assign done_value = (done.reason == GRANT_EMPTY) ? '0 : (!done_moves ? done_undo : done_deficit);
+  assign done_ptr = ((done.reason == GRANT_EMPTY) || (done_deficit <= 0))
+      ? ((done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1)
+      : done_info.tclass;
+  assign pick_ptr = (visit_deficit > 0) ? weighted_class : pick_next_class;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -572,25 +591,38 @@ module hum_rx_sched_turn
           dwrr_ptr[l] <= refund_snap[l].dwrr_ptr;
         end else begin
           if ((turn_func == LIDX_W'(l)) && pick_weighted) begin
-            if ((weighted_class != dwrr_ptr[l]) && !issued[dwrr_ptr[l]])
-              deficit[l][dwrr_ptr[l]] <= '0;
+            if ((weighted_class != turn_ptr) && !issued[turn_ptr]) deficit[l][turn_ptr] <= '0;
             deficit[l][weighted_class] <= visit_deficit;
-            dwrr_ptr[l] <= (visit_deficit > 0) ? weighted_class : pick_next_class;
+            dwrr_ptr[l] <= pick_ptr;
           end
-          if (done_valid && !done_withdrawn && done_info.weighted
-              && (done_info.func == LIDX_W'(l))) begin
-            if (done.reason == GRANT_EMPTY) deficit[l][done_info.tclass] <= '0;
-            else if (!done_moves) deficit[l][done_info.tclass] <= done_undo;
-            else deficit[l][done_info.tclass] <= done_deficit;
-            if (done_moves) begin
-              if ((done.reason == GRANT_EMPTY) || (done_deficit <= 0)) begin
-                dwrr_ptr[l] <= (done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1;
-              end else begin
-                dwrr_ptr[l] <= done_info.tclass;
-              end
-            end
+          if (done_write && (done_info.func == LIDX_W'(l))) begin
+            deficit[l][done_info.tclass] <= done_value;
+            if (done_moves) dwrr_ptr[l] <= done_ptr;
           end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_deficit <= '0;
+      turn_ptr     <= '0;
+    end else if (turn_pop) begin
+      turn_deficit <= deficit[turn_head.func];
+      turn_ptr     <= dwrr_ptr[turn_head.func];
+    end else if (flr[turn_func]) begin
+      turn_deficit <= '0;
+      turn_ptr     <= '0;
+    end else begin
+      if (pick_weighted) begin
+        if ((weighted_class != turn_ptr) && !issued[turn_ptr]) turn_deficit[turn_ptr] <= '0;
+        turn_deficit[weighted_class] <= visit_deficit;
+        turn_ptr <= pick_ptr;
+      end
+      if (done_write && (done_info.func == turn_func)) begin
+        turn_deficit[done_info.tclass] <= done_value;
+        if (done_moves) turn_ptr <= done_ptr;
       end
     end
   end

@@ -95,6 +95,10 @@ the block clock and do not depend on the machine.
 | `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 1.0 dequeue per cycle to one output taking one frame from each of 136 queues | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/cell_buffer` | 1.0 write and 1.0 read per cycle saturated | one of each per cycle |
 | `make test`, `dv/unit/host_sched` | one decision per 10 cycles when a search is needed, one per cycle while functions sit at virtual time | 128 bytes per cycle |
+| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model taking one frame per cycle) | 64-byte frames over the 520 queues of one host: 0.833 frames per cycle taken over the second half of 24,000 frames, all that arrived; held frames level off at about 440 (peak 495) | 0.8267 frames per cycle, held buffer levelling off |
+| `make test`, `dv/unit/host_sched` `turn_ahead_join` (small) | weights 1 and 8: S_i before j's first byte 2,048 bytes (13,311 with withdrawals switched off) | at most 12,672 |
+| `make test`, `dv/unit/host_sched` `join_leave_random`, `join_leave_slow_link` (small) | worst pair at 0.948 and 0.880 of the bound over every stretch in which both were backlogged | at most 1.0 of the bound |
+| `make test`, `dv/unit/host_sched` `commit_under_load` (small) | new weights for all 17 functions acknowledged after 290 cycles, longest gap between decisions 24 cycles, as in steady state; worst pair 0.18 of the bound before and 0.20 after | no decision stops, bound holds |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
 
 The timing probe is described, with what it leaves out, in the timing note
@@ -116,27 +120,29 @@ missed, or a part that is not built yet.
 - One host receives 64-byte frames spread over many queues at 0.807 frames
   per cycle against 0.827 offered (`review_egress_fifo`, expected to fail
   below 99% of line rate). The frames are buffered, not lost, in that test.
-  The remaining gap is thought to be the 10-cycle search when no function sits
-  at virtual time, and the two-deep turn queue; this was not confirmed.
+  In the scheduler's unit bench the old scheduler already took 0.830 frames
+  per cycle over the second half of 24,000 frames when the grant engine model
+  ends a grant with its last frame, but only 0.730 when every grant end costs
+  a cycle, and 0.63 over the second half of an 800-frame run. The top-level
+  figure therefore depends on the grant engine and on the length of the run;
+  it has not been measured again with the reworked scheduler.
 - Sustained replicated traffic above about 360M / copies frames per second
   holds off the whole ingress without raising XOFF, because each copy takes
   one admission cycle (`review_broadcast`, expected to fail).
 - Replicated lossless frames use one PD per copy but charge headroom once per
   frame, so PDs can run out before headroom does and lossless copies are
   dropped (`review_lossless_pds`, expected to fail).
-- The host scheduler decides up to three turns ahead of service. A function
-  that becomes backlogged behind turns already decided for another function
-  can see the fairness bound exceeded; a constructed case in the scheduler's
-  unit bench reached 1.36 of the bound. No test in the suite covers it yet.
-- After a commit that changes a function's weight, that function is not
-  chosen until the weight divider has reached it, up to 1,105 cycles on a
-  large-build host, so a host whose minimum-key function is waiting makes no
-  decision meanwhile.
+- The queue manager has no `withdraw` input yet, so the top level builds the
+  host schedulers with `WITHDRAW_GRANTS` clear: a turn counts as in service
+  from its first grant, and only turns that have issued no grant are taken
+  back when a function joins. A function can then wait behind up to four
+  grants of other turns, and the fairness bound is not guaranteed at the top
+  level. The unit bench runs the scheduler with withdrawals of held grants.
 - A replicated frame's headroom is returned when the copy counted last has
   left its link, while another copy of the frame may still wait in a
   different host's output.
-- `hum_queue_mgr.sv` (about 1,000 lines) and `hum_rx_host_sched.sv` (about
-  900 lines) are past the size at which a module is split.
+- `hum_queue_mgr.sv` (about 1,000 lines) is past the size at which a module
+  is split.
 - Timing of the pipelined grant paths is not known: the queue manager's PD
   read feeds the credit subtract, the empty compare and the PCIe fit that pick
   the next read address in one cycle, and the scheduler's zero-key pick feeds
