@@ -67,12 +67,15 @@ module hum_rx_sched_turn
     TURN_PICK
   } turn_state_e;
 
-  // Function state as it stood before a turn, restored when the turn is withdrawn
+  // Credit and DWRR state of one function, one row of the function table
   typedef struct packed {
     credit_t           credit;
     deficit_t [NC-1:0] deficit;
     logic [CIDX_W-1:0] dwrr_ptr;
-  } snap_t;
+  } row_t;
+
+  localparam int unsigned ENTRIES = GRANT_DEPTH + 1;  // the turn being picked and those in flight
+  localparam int unsigned SLOT_W = $clog2(ENTRIES);
 
   typedef struct packed {
     logic [LIDX_W-1:0] func;
@@ -85,7 +88,7 @@ module hum_rx_sched_turn
     logic opens;  // issued with cont clear
     logic gone;  // withdrawn, its done still to come
     turn_t rec;
-    snap_t snap;
+    logic [SLOT_W-1:0] slot;  // row entry of its function
   } issued_t;
 
   // Saturate a wide signed sum into a byte credit
@@ -95,12 +98,20 @@ module hum_rx_sched_turn
     return CREDIT_W'(value);
   endfunction
 
-  // PER-FUNCTION STATE
-  credit_t     [         NF-1:0]             credit;
-  deficit_t    [         NF-1:0][    NC-1:0] deficit;
-  logic        [         NF-1:0][CIDX_W-1:0] dwrr_ptr;
-  deficit_t    [         NC-1:0]             turn_deficit;  // row of the function being picked
+  // FUNCTION ROWS
+  // The rows live in a 1R1W RAM. A turn copies its function's row into an entry
+  // when it starts, and picks and dones work on the entry until the turn has
+  // ended and its last grant is done. The entry is then written back, or
+  // dropped if the turn was withdrawn, since the RAM still holds the row from
+  // before the turn. A turn never starts while its function holds an entry.
+  logic        [    ENTRIES-1:0]             ent_valid;
+  logic        [    ENTRIES-1:0]             ent_drop;  // withdrawn, not written back
+  logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
+  row_t        [    ENTRIES-1:0]             ent_row;
+  logic        [     SLOT_W-1:0]             cur;  // entry of the turn being picked
+  row_t                                      cur_row;
   logic        [     CIDX_W-1:0]             turn_ptr;
+  logic        [         NF-1:0]             row_clear;  // row reads as zero after reset or FLR
 
   // TURN ENGINE
   // Class grants of a turn are issued back to back. A grant issued while an
@@ -112,7 +123,6 @@ module hum_rx_sched_turn
   turn_state_e                               turn_state;
   logic        [     LIDX_W-1:0]             turn_func;
   turn_t                                     turn_rec;
-  snap_t                                     turn_snap;
   logic                                      turn_opened;  // its first grant is issued
   logic                                      turn_served;  // a grant of the turn reached the head
   logic                                      turn_in_service;
@@ -179,7 +189,7 @@ module hum_rx_sched_turn
   assign cand_ne = func_ne & ~issued;
   assign strict_ne = cand_ne & class_strict;
   assign weighted_ne = cand_ne & ~class_strict;
-  assign turn_credit = credit[turn_func];
+  assign turn_credit = cur_row.credit;
   assign turn_desc = desc_cnt[turn_func];
   assign turn_can_send  = (|func_ne) && (turn_desc != '0) && !flr[turn_func]
       && func_enable[turn_func];
@@ -228,7 +238,7 @@ module hum_rx_sched_turn
 
   assign weighted_all = func_ne & ~class_strict;
   assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
-  assign pick_deficit = turn_deficit[weighted_class];
+  assign pick_deficit = cur_row.deficit[weighted_class];
   assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
                         : (weighted_alone && (pick_deficit + class_quantum[weighted_class] <= 0))
                         ? class_quantum[weighted_class]
@@ -294,27 +304,30 @@ module hum_rx_sched_turn
     restore[GRANT_DEPTH-1]       = turn_rec;
   end
 
-  // A turn waits behind any grant or closing turn of the same function.
+  // A turn waits until its function holds no entry, which covers its grants in
+  // flight, and until the RAM read of its row has been issued.
+  logic              row_free;
+  logic [SLOT_W-1:0] alloc;
+  logic              head_read;
+
   always_comb begin
     head_busy = 1'b0;
-    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (pend_valid[k] && (pend[k].func == LIDX_W'(turn_head.func))) head_busy = 1'b1;
+    row_free  = 1'b0;
+    alloc     = '0;
+    for (int unsigned e = ENTRIES; e > 0; e--) begin
+      if (ent_valid[e-1] && (ent_func[e-1] == LIDX_W'(turn_head.func))) head_busy = 1'b1;
+      if (!ent_valid[e-1]) begin
+        row_free = 1'b1;
+        alloc    = SLOT_W'(e - 1);
+      end
     end
-    if (grant_valid_q && (grant_info_q.func == LIDX_W'(turn_head.func))) head_busy = 1'b1;
   end
 
-  assign turn_pop = turn_valid && !head_busy && !hold
+  assign turn_pop = turn_valid && !head_busy && !hold && row_free && head_read
       && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
 
   always_ff @(posedge clk) begin
-    if (turn_pop) begin
-      turn_rec <= turn_head;
-      turn_snap <= '{
-          credit: credit[turn_head.func],
-          deficit: deficit[turn_head.func],
-          dwrr_ptr: dwrr_ptr[turn_head.func]
-      };
-    end
+    if (turn_pop) turn_rec <= turn_head;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,7 +418,7 @@ module hum_rx_sched_turn
           opens: turn_exact,
           gone: 1'b0,
           rec: turn_rec,
-          snap: turn_snap
+          slot: cur
       };
     end else if (mark_reg) begin
       grant_info_q.last <= 1'b1;
@@ -484,67 +497,106 @@ module hum_rx_sched_turn
     pend <= pend_next;
   end
 
-  // REFUNDS
-  // A withdrawn turn sent nothing, and no other turn of its function was in
-  // flight, so its function returns to the state saved when the turn started.
-  logic  [NF-1:0] refund;
-  snap_t [NF-1:0] refund_snap;
+  // ROW RAM
+  // The read follows the head of the turn queue, and a turn starts only on a
+  // read issued for its own function in the previous cycle. A write to that
+  // row in the cycle of the read is forwarded, because the RAM's result is
+  // then not defined.
+  logic              ram_we;
+  logic [LIDX_W-1:0] ram_waddr;
+  row_t              ram_wdata;
+  row_t              ram_rdata;
+  logic [LIDX_W-1:0] read_func_q;
+  logic              read_valid_q;
+  logic              write_hit_q;
+  row_t              write_data_q;
+  row_t              head_row;
 
-  always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      refund[l]      = 1'b0;
-      refund_snap[l] = '0;
-      for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
-        if (restore_valid[k-1] && (pend[k].func == LIDX_W'(l))) begin
-          refund[l]      = withdraw;
-          refund_snap[l] = pend[k].snap;
-        end
-      end
-      if (turn_drop && (turn_func == LIDX_W'(l))) begin
-        refund[l]      = 1'b1;
-        refund_snap[l] = turn_snap;
-      end
-    end
-  end
-
-  // BYTE CREDIT
-  // The quantum at a turn's start, the spend at a done, and the clear of unused
-  // credit when the function has nothing left to send. These never meet on one
-  // function, because a turn starts only with no grant of its function in flight.
-  logic    credit_done_we;
-  credit_t credit_done;
-
-  assign done_turn = done_valid && (done_info.func == turn_func) && (turn_state == TURN_PICK)
-      && !done_withdrawn;
-  assign done_spend = (CREDIT_W + 2)'(credit[done_info.func]) - (CREDIT_W + 2)'({1'b0, done.bytes});
-  assign done_credit_left = credit_clamp(done_spend);
-  assign credit_done_we = done_valid && !done_withdrawn;
-  // Credit is still positive after a closed turn's last done only if each of its
-  // grants ran its queue empty, so that credit is cleared.
-  assign credit_done = (((done.reason == GRANT_ABORT) || done_info.last) && (done_credit_left > 0))
-      ? '0 : done_credit_left;
+  hum_ram_1r1w #(
+      .DEPTH(NF),
+      .WIDTH($bits(row_t))
+  ) u_rows (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (turn_valid),
+      .raddr(LIDX_W'(turn_head.func)),
+      .rdata(ram_rdata)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_valid_q <= 1'b0;
+    else read_valid_q <= turn_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    read_func_q  <= LIDX_W'(turn_head.func);
+    write_hit_q  <= ram_we && (ram_waddr == LIDX_W'(turn_head.func));
+    write_data_q <= ram_wdata;
+  end
+
+  assign head_read = read_valid_q && (read_func_q == LIDX_W'(turn_head.func));
+  assign head_row  = row_clear[read_func_q] ? '0 : (write_hit_q ? write_data_q : ram_rdata);
+
+  // A write-back clears the flag, unless FLR holds the function.
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit <= '0;
+      row_clear <= '1;
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
-        if (flr[l]) begin
-          credit[l] <= '0;
-        end else if (refund[l]) begin
-          credit[l] <= refund_snap[l].credit;
-        end else if (turn_pop && (turn_head.func == LOCAL_W'(l))) begin
-          credit[l] <= credit_clamp((CREDIT_W + 2)'(credit[l]) + QUANTUM_WIDE);
-        end else if (credit_done_we && (done_info.func == LIDX_W'(l))) begin
-          credit[l] <= credit_done;
-        end else if (pick_end && (turn_func == LIDX_W'(l)) && (credit[l] > 0)) begin
-          credit[l] <= '0;
-        end
+        if (flr[l]) row_clear[l] <= 1'b1;
+        else if (ram_we && (ram_waddr == LIDX_W'(l))) row_clear[l] <= 1'b0;
       end
     end
   end
 
-  // CLASS DEFICITS
+  // ENTRY RETIREMENT
+  // An entry retires once its turn is no longer picked and none of its grants
+  // is in flight, one entry per cycle.
+  logic [ENTRIES-1:0] ent_busy;
+  logic               retire;
+  logic [ SLOT_W-1:0] retire_slot;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      ent_busy[e] = pick_active && (cur == SLOT_W'(e));
+      if (grant_valid_q && (grant_info_q.slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
+      for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
+        if (pend_valid[k] && (pend[k].slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
+      end
+    end
+    retire      = 1'b0;
+    retire_slot = '0;
+    for (int unsigned e = ENTRIES; e > 0; e--) begin
+      if (ent_valid[e-1] && !ent_busy[e-1]) begin
+        retire      = 1'b1;
+        retire_slot = SLOT_W'(e - 1);
+      end
+    end
+  end
+
+  assign ram_we    = retire && !ent_drop[retire_slot];
+  assign ram_waddr = ent_func[retire_slot];
+  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : ent_row[retire_slot];
+
+  // Entries of the turns a withdraw takes back
+  logic [ENTRIES-1:0] ent_withdrawn;
+
+  always_comb begin
+    ent_withdrawn = '0;
+    for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
+      if (withdraw && restore_valid[k-1]) ent_withdrawn[pend[k].slot] = 1'b1;
+    end
+    if (turn_drop) ent_withdrawn[cur] = 1'b1;
+  end
+
+  // BYTE CREDIT AND CLASS DEFICITS
+  // The quantum at a turn's start, the spend at a done, and the clear of unused
+  // credit when the function has nothing left to send. Credit is still positive
+  // after a closed turn's last done only if each of its grants ran its queue
+  // empty, so that credit is cleared.
+  //
   // A class that ran empty restarts from zero. A pick ahead of the dones may give
   // a class its quantum before the turn is known to reach it, so a grant that ends
   // with no frame for lack of credit takes that quantum back. A class whose visit
@@ -553,24 +605,34 @@ module hum_rx_sched_turn
   // done that took frames: past the class when it ran empty or spent its deficit,
   // and on the class when the function's credit ran out first. A done with no
   // frame that did not find its queue empty leaves the pointer alone, because its
-  // grant was issued after the turn's credit ran out.
-  //
-  // A class is granted once per round, and nothing else writes its deficit
-  // until its done, so the done starts from the deficit its grant carries and
-  // the table is only read when a turn starts. The turn's own row is kept in
-  // turn_deficit and turn_ptr, which follow every write to it.
+  // grant was issued after the turn's credit ran out. A class is granted once per
+  // round and nothing else writes its deficit until its done, so the done starts
+  // from the deficit its grant carries.
+  credit_t               done_base;  // credit of the done's function
+  logic                  done_write;
   deficit_t              done_deficit;
   deficit_t              done_undo;
   deficit_t              done_value;
   logic                  done_moves;
-  logic                  done_write;
   logic     [CIDX_W-1:0] done_ptr;
   logic     [CIDX_W-1:0] pick_ptr;
+  credit_t               credit_done;
+
+  assign cur_row = ent_row[cur];
+  assign turn_ptr = cur_row.dwrr_ptr;
+  assign done_base = ent_row[done_info.slot].credit;
+
+  assign done_turn = done_valid && (done_info.func == turn_func) && (turn_state == TURN_PICK)
+      && !done_withdrawn;
+  assign done_spend = (CREDIT_W + 2)'(done_base) - (CREDIT_W + 2)'({1'b0, done.bytes});
+  assign done_credit_left = credit_clamp(done_spend);
+  assign done_write = done_valid && !done_withdrawn;
+  assign credit_done = (((done.reason == GRANT_ABORT) || done_info.last) && (done_credit_left > 0))
+      ? '0 : done_credit_left;
 
   assign done_deficit = done_info.visit - DEF_W'({1'b0, done.bytes});
   assign done_undo = done_info.visit - done_info.added;
   assign done_moves = (done.frames != '0) || (done.reason == GRANT_EMPTY);
-  assign done_write = done_valid && !done_withdrawn && done_info.weighted;
   assign done_value = (done.reason == GRANT_EMPTY) ? '0 : (!done_moves ? done_undo : done_deficit);
   assign done_ptr = ((done.reason == GRANT_EMPTY) || (done_deficit <= 0))
       ? ((done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1)
@@ -579,50 +641,49 @@ module hum_rx_sched_turn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned l = 0; l < NF; l++) deficit[l] <= '0;
-      dwrr_ptr <= '0;
+      ent_valid <= '0;
+      ent_drop  <= '0;
+      cur       <= '0;
     end else begin
-      for (int unsigned l = 0; l < NF; l++) begin
-        if (flr[l]) begin
-          deficit[l]  <= '0;
-          dwrr_ptr[l] <= '0;
-        end else if (refund[l]) begin
-          deficit[l]  <= refund_snap[l].deficit;
-          dwrr_ptr[l] <= refund_snap[l].dwrr_ptr;
-        end else begin
-          if ((turn_func == LIDX_W'(l)) && pick_weighted) begin
-            if ((weighted_class != turn_ptr) && !issued[turn_ptr]) deficit[l][turn_ptr] <= '0;
-            deficit[l][weighted_class] <= visit_deficit;
-            dwrr_ptr[l] <= pick_ptr;
-          end
-          if (done_write && (done_info.func == LIDX_W'(l))) begin
-            deficit[l][done_info.tclass] <= done_value;
-            if (done_moves) dwrr_ptr[l] <= done_ptr;
-          end
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (turn_pop && (alloc == SLOT_W'(e))) begin
+          ent_valid[e] <= 1'b1;
+          ent_drop[e]  <= 1'b0;
+        end else if (retire && (retire_slot == SLOT_W'(e))) begin
+          ent_valid[e] <= 1'b0;
+        end else if (ent_withdrawn[e]) begin
+          ent_drop[e] <= 1'b1;
         end
       end
+      if (turn_pop) cur <= alloc;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_deficit <= '0;
-      turn_ptr     <= '0;
-    end else if (turn_pop) begin
-      turn_deficit <= deficit[turn_head.func];
-      turn_ptr     <= dwrr_ptr[turn_head.func];
-    end else if (flr[turn_func]) begin
-      turn_deficit <= '0;
-      turn_ptr     <= '0;
-    end else begin
-      if (pick_weighted) begin
-        if ((weighted_class != turn_ptr) && !issued[turn_ptr]) turn_deficit[turn_ptr] <= '0;
-        turn_deficit[weighted_class] <= visit_deficit;
-        turn_ptr <= pick_ptr;
-      end
-      if (done_write && (done_info.func == turn_func)) begin
-        turn_deficit[done_info.tclass] <= done_value;
-        if (done_moves) turn_ptr <= done_ptr;
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (turn_pop && (alloc == SLOT_W'(e))) begin
+        ent_func[e]       <= LIDX_W'(turn_head.func);
+        ent_row[e]        <= head_row;
+        ent_row[e].credit <= credit_clamp((CREDIT_W + 2)'(head_row.credit) + QUANTUM_WIDE);
+      end else if (flr[ent_func[e]]) begin
+        ent_row[e] <= '0;
+      end else begin
+        if (pick_active && (cur == SLOT_W'(e))) begin
+          if (pick_weighted) begin
+            if ((weighted_class != turn_ptr) && !issued[turn_ptr])
+              ent_row[e].deficit[turn_ptr] <= '0;
+            ent_row[e].deficit[weighted_class] <= visit_deficit;
+            ent_row[e].dwrr_ptr <= pick_ptr;
+          end
+          if (pick_end && (cur_row.credit > 0)) ent_row[e].credit <= '0;
+        end
+        if (done_write && (done_info.slot == SLOT_W'(e))) begin
+          ent_row[e].credit <= credit_done;
+          if (done_info.weighted) begin
+            ent_row[e].deficit[done_info.tclass] <= done_value;
+            if (done_moves) ent_row[e].dwrr_ptr <= done_ptr;
+          end
+        end
       end
     end
   end
@@ -674,6 +735,19 @@ module hum_rx_sched_turn
   a_withdrawn_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> (done_withdrawn == done_info.gone));
+
+  // A turn starts on its own row, never on one its function still holds.
+  a_pop_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_pop |-> row_free && head_read && !head_busy);
+
+  a_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> ent_valid[done_info.slot] && (ent_func[done_info.slot] == done_info.func));
+
+  a_cur_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_active |-> ent_valid[cur] && (ent_func[cur] == turn_func));
 
   a_pop_with_state :
   assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> !withdraw);

@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 
 from sim import rtl, run  # noqa: E402
 
-SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_wfq_selector.sv",
+SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum_wfq_selector.sv",
            "hum_rx_sched_pkg.sv", "hum_rx_sched_div.sv", "hum_rx_sched_wfq.sv",
            "hum_rx_sched_turn.sv", "hum_rx_host_sched.sv"]
 
