@@ -209,9 +209,24 @@ PCIe credit.
 * ``hum_rx_sched_div`` is the shift-subtract divider of the charges.
 
 Each decided turn carries a record (``sched_turn_t``) with its start tag and
-the residue before its charge. When the turn starts, the turn engine adds a
-snapshot of the function's credit, deficits and class pointer, and the first
-grant of the turn carries both.
+the residue before its charge, and the first grant of the turn carries it on.
+
+**Function rows.** Byte credit, class deficits and class pointer of each
+function form one row of a 1R1W RAM (``hum_ram_1r1w``). The RAM is read at the
+address of the turn queue's head, and a turn starts only on the row read for
+it in the previous cycle. The turn engine copies the row into one of five
+entries, and picks and dones work on the entry, found through the slot that
+each grant carries. An entry is written back once its turn is no longer picked
+and none of its grants is in flight, one per cycle. A turn does not start
+while its function holds an entry, so a row is never in the RAM and in an
+entry at once. A write-back in the cycle of the head's read is forwarded,
+because the register file's result for a read and write of one address in a
+cycle is not defined. A flag per function makes a row read as zero after reset
+and while an FLR holds the function.
+
+A class is granted once per round and nothing else writes its deficit until
+its done, so the grant carries the deficit left by its pick and the done
+starts from it.
 
 **Decision rate.** We keep one search in flight, because a search issued
 before the previous winner is known returns the same winner. A search takes
@@ -239,8 +254,9 @@ In that cycle:
 * grants in flight behind the oldest, from the first one with ``cont`` clear,
   are marked as withdrawn, and their dones must report ``GRANT_WITHDRAWN``,
 * every function with a turn taken back gets back the tag and residue of its
-  oldest such turn, and, if that turn had started, its credit, deficits and
-  class pointer, and
+  oldest such turn, and the row entry of a started turn is dropped without a
+  write-back, so the RAM keeps the credit, deficits and class pointer from
+  before the turn, and
 * ``vtime`` takes ``vserve``.
 
 Decisions resume two cycles later, once the keys follow the refunded tags.

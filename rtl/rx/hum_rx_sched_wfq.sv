@@ -217,28 +217,36 @@ module hum_rx_sched_wfq
   // A winner that lost its eligibility during the search is dropped uncharged.
   // A winner below virtual time starts at virtual time, which only happens in
   // the cycles before a withdraw refunds every turn decided after it.
-  logic [   TAG_W-1:0] win_start;
-  logic [WEIGHT_W-1:0] win_divisor;
-  logic [  WEIGHT_W:0] residue_sum;
-  logic                residue_carry;
-  logic [WEIGHT_W-1:0] residue_next;
-  logic [   TAG_W-1:0] tag_next;
+  //
+  // Every function's next tag and residue are computed in parallel from its own
+  // state, so the pick only selects which one is written. A mux of the tags
+  // ahead of the adder would put the whole find-first, the 65-to-1 mux and the
+  // adder into one cycle.
+  logic [   NF-1:0][   TAG_W-1:0] start_of;
+  logic [   NF-1:0][   TAG_W-1:0] tag_next_of;
+  logic [   NF-1:0][WEIGHT_W-1:0] residue_next_of;
+  logic [TAG_W-1:0]               win_start;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      logic [WEIGHT_W:0] sum;
+      logic              carry;
+      start_of[l]        = behind[l] ? vtime : tag[l];
+      sum                = {1'b0, residue[l]} + {1'b0, rem[l]};
+      carry              = (sum >= {1'b0, divisor[l]});
+      residue_next_of[l] = carry ? WEIGHT_W'(sum - {1'b0, divisor[l]}) : WEIGHT_W'(sum);
+      tag_next_of[l]     = start_of[l] + TAG_W'(quo[l]) + TAG_W'(carry);
+    end
+  end
 
   assign dec_index = fast_pick ? zero_index : sel_index;
   assign turn_push = !block && (fast_pick ? eligible[zero_index]
       : (sel_valid && sel_found && !search_void && eligible[sel_index]));
+  assign win_start = start_of[dec_index];
 
   always_ff @(posedge clk) begin
     if (turn_push) dec_index_q <= dec_index;
   end
-
-  assign win_start = behind[dec_index] ? vtime : tag[dec_index];
-  assign win_divisor = divisor[dec_index];
-  assign residue_sum = {1'b0, residue[dec_index]} + {1'b0, rem[dec_index]};
-  assign residue_carry = (residue_sum >= {1'b0, win_divisor});
-  assign residue_next  = residue_carry ? WEIGHT_W'(residue_sum - {1'b0, win_divisor})
-                                       : WEIGHT_W'(residue_sum);
-  assign tag_next = win_start + TAG_W'(quo[dec_index]) + TAG_W'(residue_carry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,7 +331,7 @@ module hum_rx_sched_wfq
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
         if (withdraw && refund[l]) tag[l] <= refund_tag[l];
-        else if (turn_push && (dec_index == LIDX_W'(l))) tag[l] <= tag_next;
+        else if (turn_push && (dec_index == LIDX_W'(l))) tag[l] <= tag_next_of[l];
         else if (flr[l] || behind_serve[l]) tag[l] <= vserve;
       end
     end
@@ -420,7 +428,7 @@ module hum_rx_sched_wfq
         end else if (withdraw && refund[l]) begin
           residue[l] <= (refund_residue[l] < divisor[l]) ? refund_residue[l] : '0;
         end else if (turn_push && (dec_index == LIDX_W'(l))) begin
-          residue[l] <= residue_next;
+          residue[l] <= residue_next_of[l];
         end
       end
     end
@@ -448,7 +456,8 @@ module hum_rx_sched_wfq
   assert property (@(posedge clk) disable iff (!rst_n) sel_found |-> (32'(sel_index) < NF));
 
   a_residue_range :
-  assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> (residue_next < win_divisor));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_push |-> (residue_next_of[dec_index] < divisor[dec_index]));
 
   a_residue_below_divisor :
   assert property (@(posedge clk) disable iff (!rst_n)
