@@ -100,11 +100,13 @@ the block clock and do not depend on the machine.
 | `make test`, `dv/unit/host_sched` `join_leave_random`, `join_leave_slow_link` (small) | worst pair at 0.948 and 0.880 of the bound over every stretch in which both were backlogged | at most 1.0 of the bound |
 | `make test`, `dv/unit/host_sched` `commit_under_load` (small) | new weights for all 17 functions acknowledged after 290 cycles, longest gap between decisions 24 cycles, as in steady state; worst pair 0.18 of the bound before and 0.20 after | no decision stops, bound holds |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
+| `make synth SYN_UNITS="hum_wfq_selector hum_rx_host_sched"` (both builds, after the scheduler rework) | `hum_rx_host_sched` large: 161,203 cells, 130 ps slack on the pick to tag write path, synthesis 289 s; small: 594 ps; `hum_wfq_selector` large: 957 ps | 360 MHz, each step within 600 s |
 
 The timing probe is described, with what it leaves out, in the timing note
 (*Timing probe*). Its figures were taken before the grant pipelining of the
-queue manager and host scheduler, and those two units have not been timed
-since. `make pnr` has not been run.
+queue manager and host scheduler. The host scheduler and selector were timed
+again after the scheduler rework (row above), the queue manager was not.
+`make pnr` has not been run.
 
 ## Known issues
 
@@ -143,23 +145,21 @@ missed, or a part that is not built yet.
   different host's output.
 - `hum_queue_mgr.sv` (about 1,000 lines) is past the size at which a module
   is split.
-- Timing of the pipelined grant paths is not known: the queue manager's PD
+- Timing of the queue manager's pipelined grant path is not known: its PD
   read feeds the credit subtract, the empty compare and the PCIe fit that pick
-  the next read address in one cycle, and the scheduler's zero-key pick feeds
-  a 65-to-1 tag mux and the tag adder in one cycle.
-- The configuration tables (about 17,700 flops in the register block) and the
-  host schedulers' per-function state (about 15,600 flops per host, mostly
-  class deficits) are in flops. The memory plan puts deficits and credits in
-  1R1W RAM.
+  the next read address in one cycle.
+- The configuration tables (about 17,700 flops in the register block) are in
+  flops. In the host schedulers, byte credits, class deficits and DWRR
+  pointers are in a 1R1W RAM, but residues, descriptor counts and the two
+  charge tables are still flops (about 5,800 per large-build host besides the
+  tags). Residues are read by every decision in the cycle of the pick, and
+  descriptor counts take a return and a done of different functions in one
+  cycle, so each would need a second port or a pipelined decision.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. Its
   library does not state this.
 - One planted fault (M019, a reset value in the accounts) is waived as
   equivalent at every valid output; eqy cannot prove it because the
   difference is visible on unqualified internal nets for one cycle.
-- `make synth` exits non-zero on the large build because synthesis of the
-  large host scheduler takes 704 s, past the probe's 10-minute step limit.
-  Its figure above comes from one run with a longer limit. `SYN_BUILDS=small`
-  passes.
 - Coverage and formal targets of the sign-off are not built, and `make pnr`
   has not been run.
