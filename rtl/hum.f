@@ -19,6 +19,9 @@ rtl/core/hum_read_engine.sv
 rtl/core/hum_acct.sv
 rtl/rx/hum_rx_ingress.sv
 rtl/rx/hum_rx_adm_copyq.sv
+rtl/rx/hum_rx_rep_queue.sv
+rtl/rx/hum_rx_rep_enq.sv
+rtl/rx/hum_rx_rep_reserve.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_pkg.sv
 rtl/rx/hum_rx_sched_div.sv
@@ -26,5 +29,6 @@ rtl/rx/hum_rx_sched_wfq.sv
 rtl/rx/hum_rx_sched_turn.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_rx_host_egress.sv
+rtl/rx/hum_pfc_wdog.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv
