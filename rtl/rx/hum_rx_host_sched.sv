@@ -58,7 +58,7 @@ module hum_rx_host_sched
   localparam int unsigned LIDX_W = $clog2(NF);
   localparam int unsigned CLASS_UNIT_SHIFT = $clog2(QUANTUM_BYTES);  // class weight unit
   localparam int unsigned DEF_W = WEIGHT_W + CLASS_UNIT_SHIFT + 2;  // class deficit, signed
-  localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
+  localparam int unsigned GRANT_DEPTH = 8;  // grants the queue manager holds per output
   localparam int unsigned TAG_W = CFG.tag_w;
 
   localparam logic [DESC_W-1:0] DESC_MAX = '1;

@@ -25,7 +25,7 @@ DESC_MAX = 0xFFFF
 PCIE_MAX = 0xFFFF
 
 CREDIT, EMPTY, DESC, ABORT, WITHDRAWN = 0, 1, 2, 3, 4
-GRANT_DEPTH = 4  # grants the queue manager holds per output
+GRANT_DEPTH = 8  # grants the queue manager holds per output
 
 
 def cells(length):
