@@ -95,10 +95,10 @@ the block clock and do not depend on the machine.
 | `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 1.0 dequeue per cycle to one output taking one frame from each of 136 queues | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/cell_buffer` | 1.0 write and 1.0 read per cycle saturated | one of each per cycle |
 | `make test`, `dv/unit/host_sched` | one decision per 10 cycles when a search is needed, one per cycle while functions sit at virtual time | 128 bytes per cycle |
-| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model taking one frame per cycle) | 64-byte frames over the 520 queues of one host: 0.833 frames per cycle taken over the second half of 24,000 frames, all that arrived; held frames level off at about 440 (peak 495) | 0.8267 frames per cycle, held buffer levelling off |
+| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model taking one frame per cycle) | 64-byte frames over the 520 queues of one host, eight grants held: 0.8271 frames per cycle over the second half of 24,000 frames (11,831 taken, 11,825 arrived), held frames back to 325 after a peak of 411 | 0.8267 frames per cycle, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `turn_ahead_join` (small) | weights 1 and 8: S_i before j's first byte 2,048 bytes (13,311 with withdrawals switched off) | at most 12,672 |
 | `make test`, `dv/unit/host_sched` `join_leave_random`, `join_leave_slow_link` (small) | worst pair at 0.948 and 0.880 of the bound over every stretch in which both were backlogged | at most 1.0 of the bound |
-| `make test`, `dv/unit/host_sched` `commit_under_load` (small) | new weights for all 17 functions acknowledged after 290 cycles, longest gap between decisions 24 cycles, as in steady state; worst pair 0.18 of the bound before and 0.20 after | no decision stops, bound holds |
+| `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with 68 decisions meanwhile, longest gap between decisions 24 cycles, as in steady state; worst pair 0.18 of the bound before and 0.40 after | no decision stops, bound holds |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
 | `make synth SYN_UNITS="hum_wfq_selector hum_rx_host_sched"` (both builds, after the scheduler rework) | `hum_rx_host_sched` large: 161,203 cells, 130 ps slack on the pick to tag write path, synthesis 289 s; small: 594 ps; `hum_wfq_selector` large: 957 ps | 360 MHz, each step within 600 s |
 
