@@ -100,7 +100,7 @@ the block clock and do not depend on the machine.
 | `make test`, `dv/unit/host_sched` `join_leave_random`, `join_leave_slow_link` (small) | worst pair at 0.948 and 0.880 of the bound over every stretch in which both were backlogged | at most 1.0 of the bound |
 | `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with 68 decisions meanwhile, longest gap between decisions 24 cycles, as in steady state; worst pair 0.18 of the bound before and 0.40 after | no decision stops, bound holds |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
-| `make synth SYN_UNITS="hum_wfq_selector hum_rx_host_sched"` (both builds, after the scheduler rework) | `hum_rx_host_sched` large: 161,203 cells, 130 ps slack on the pick to tag write path, synthesis 289 s; small: 594 ps; `hum_wfq_selector` large: 957 ps | 360 MHz, each step within 600 s |
+| `make synth SYN_UNITS="hum_wfq_selector hum_rx_host_sched"` (both builds, after the scheduler rework, four grants held per output) | `hum_rx_host_sched` large: 161,203 cells, 130 ps slack on the pick to tag write path, synthesis 289 s; small: 594 ps; `hum_wfq_selector` large: 957 ps | 360 MHz, each step within 600 s |
 
 The timing probe is described, with what it leaves out, in the timing note
 (*Timing probe*). Its figures were taken before the grant pipelining of the
@@ -161,5 +161,9 @@ missed, or a part that is not built yet.
 - One planted fault (M019, a reset value in the accounts) is waived as
   equivalent at every valid output; eqy cannot prove it because the
   difference is visible on unqualified internal nets for one cycle.
+- Sized for eight grants held per output, the large host scheduler's
+  synthesis ran past the probe's 600 s step limit in the one run made, on a
+  machine busy with other builds, so that version has no timing figure. The
+  figure in the results is for four grants held.
 - Coverage and formal targets of the sign-off are not built, and `make pnr`
   has not been run.
