@@ -608,7 +608,8 @@ threshold. Lossless copies are never marked.
 where ``t`` is the cycle in which the frame's first beat is accepted, and the
 accounts hold the charge from ``t + 8``. This holds for back-to-back frames.
 The charge comes one cycle later for each frame ahead of it that ended with a
-data error, waits while a configuration commit is pending, and waits while the
+data error, waits for the few cycles in which admission acknowledges a
+configuration commit, and waits while the
 queue manager holds off enqueues for long enough to fill admission's queue of
 decided copies. The copies of a replicated frame are charged when they are
 decided, in cycles that unicast frames leave free, so their charge time has no
@@ -709,13 +710,36 @@ credit is not part of eligibility.
 255. The host keeps a virtual time ``V``. Among eligible functions the
 scheduler picks the smallest ``max(T[f] - V, 0)``, ties going to the first
 function at or after a round-robin pointer, which then moves past the winner.
-After a decision ``V`` takes ``max(V, T[f])`` and ``T[f]`` grows by the fixed
-charge ``2048 / w[f]``. Tags have ``tag_frac`` (4) fraction bits, and the
-charge is exact over any run of decisions to within one unit of ``2^-4``: the
-integer part of ``2048 * 16 / w`` is added each time, and a residue of the
-remainders adds one more unit whenever it reaches ``w``. Tags of idle
-functions are raised to ``V`` by a background sweep. Weight changes take
-effect at a commit.
+The decision's start tag is ``max(V, T[f])``. ``V`` takes the start tag and
+``T[f]`` grows by the fixed charge ``2048 / w[f]``. Tags have ``tag_frac`` (4)
+fraction bits, and the charge is exact over any run of decisions to within one
+unit of ``2^-4``: the integer part of ``2048 * 16 / w`` is added each time, and
+a residue of the remainders adds one more unit whenever it reaches ``w``.
+
+**Turns decided ahead.** A decision starts a *turn* of its function, which
+is served by one or more grants. Turns can be decided before the grant engine
+reaches them. A turn is *in service* once one of its grants is the oldest that
+the grant engine holds for the host, and it then always runs to its end. The
+tag of a function that is not eligible is raised to the start tag of the
+latest turn in service. When an eligible function has a tag below ``V``, the
+scheduler takes back every turn that is not in service:
+
+* their grants end without a frame (done reason ``GRANT_WITHDRAWN``),
+* the tag, residue, byte credit, class deficits and class pointer of each
+  function concerned return to their values before its oldest turn taken
+  back, and
+* ``V`` returns to the start tag of the turn in service.
+
+A function that becomes backlogged therefore waits at most for the turn in
+service. The order of decisions after a withdraw is not specified.
+
+**Weight commit.** Decisions go on while a commit is pending. Each host
+scheduler divides the charges of the changed shadow weights, one function in
+about 18 cycles, and acknowledges the commit when all are ready. The new
+weights and charges take effect together from the cycle after the copy. A
+shadow weight written while a commit is pending can reach the active copy
+before its charge is ready. That function is then charged at its previous
+weight until the scheduler has divided the new one.
 
 **Byte credit.** Each decision adds 2,048 bytes to the function's signed byte
 credit ``C[f]``. The function is then served while ``C[f] > 0``. A grant
@@ -1046,8 +1070,12 @@ Writes to configuration registers go to a shadow copy, and reads return the
 shadow. The block runs on an active copy. A write of 1 to ``COMMIT.REQ``
 raises a commit request. Each consumer of the configuration (admission, host
 schedulers, PFC and the TX units) acknowledges at its next decision boundary.
-At the end of the first cycle in which all of them acknowledge, the whole
-shadow is copied to the active copy at once. ``COMMIT.REQ`` then reads 0,
+The schedulers first divide the new weights into charges while they go on
+deciding at the old ones, which takes up to about 1,200 cycles per host and
+about 4,600 per TX port in the large build. Admission is asked only once every
+other consumer has acknowledged, because it takes no frame while it
+acknowledges. At the end of the first cycle in which all of them acknowledge,
+the whole shadow is copied to the active copy at once. ``COMMIT.REQ`` then reads 0,
 ``STATUS.COMMIT_DONE`` is set and ``COMMIT`` is set in ``INT_STATUS``.
 
 * A shadow write that completes in the cycle of the copy reaches the active

@@ -264,7 +264,9 @@ commit copies the shadow tables into both in one cycle, once every consumer
 has raised its ``commit_ack`` at a decision boundary, and pulses
 ``cfg_commit`` in that cycle. The acknowledge bits are admission (0), the host
 schedulers (1 to 4), PFC and watchdog (5), the TX fetch scheduler (6) and the
-TX port schedulers (7). The top ties unused bits high.
+TX port schedulers (7). The top ties unused bits high. The shadow tables are
+driven out too (``cfg_shadow``, ``tx_cfg_shadow``), so that the host schedulers
+can divide new weights before they acknowledge.
 
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
@@ -313,6 +315,86 @@ address.
 ``wd_enter``, ``wd_end`` (pulses), ``wd_last_qid``, ``wd_drop_count``
   Drop mode entries and exits for ``INT_STATUS``, and the fields of
   ``WDOG_STATUS``.
+
+Receive host scheduler
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler of one host link is three units under ``hum_rx_host_sched``,
+which itself keeps the configuration view, eligibility, descriptor counts and
+PCIe credit.
+
+* ``hum_rx_sched_wfq`` holds the tags, residues, virtual times and charge
+  tables, makes the decisions and keeps up to four decided turns in a queue.
+* ``hum_rx_sched_turn`` takes turns from that queue, issues their class grants
+  and keeps byte credits, DWRR deficits and the grants in flight.
+* ``hum_rx_sched_div`` is the shift-subtract divider of the charges.
+
+Each decided turn carries a record (``sched_turn_t``) with its start tag and
+the residue before its charge, and the first grant of the turn carries it on.
+
+**Function rows.** Byte credit, class deficits and class pointer of each
+function form one row of a 1R1W RAM (``hum_ram_1r1w``). The RAM is read at the
+address of the turn queue's head, and a turn starts only on the row read for
+it in the previous cycle. The turn engine copies the row into one of five
+entries, and picks and dones work on the entry, found through the slot that
+each grant carries. An entry is written back once its turn is no longer picked
+and none of its grants is in flight, one per cycle. A turn does not start
+while its function holds an entry, so a row is never in the RAM and in an
+entry at once. A write-back in the cycle of the head's read is forwarded,
+because the register file's result for a read and write of one address in a
+cycle is not defined. A flag per function makes a row read as zero after reset
+and while an FLR holds the function.
+
+A class is granted once per round and nothing else writes its deficit until
+its done, so the grant carries the deficit left by its pick and the done
+starts from it.
+
+**Decision rate.** We keep one search in flight, because a search issued
+before the previous winner is known returns the same winner. A search takes
+the selector latency plus two cycles, and a candidate exactly at virtual time
+is taken without a search, one per cycle. Under load the rate comes from the
+frames per turn instead: lightly loaded functions' queues deepen until a turn
+takes enough frames, and the turn queue and the four grant slots cover the
+search time. A grant is issued only into a slot that the queue manager has
+free, so it is accepted in the cycle it is offered.
+
+**Two virtual times.** ``vtime`` is the start tag of the latest decision and
+keys the search. ``vserve`` is the start tag of the latest turn in service,
+which is the turn of the oldest grant the queue manager holds (a turn that
+ends without any grant, with nothing in flight, also counts). Tags behind
+``vserve`` are raised to it, so a function that joins starts no earlier than
+the turn in service.
+
+**Withdraw.** When an eligible function has a tag below ``vtime`` and
+``vtime`` differs from ``vserve``, the scheduler holds grant issue and turn
+starts for a cycle, then raises ``withdraw`` in a cycle with no grant on offer.
+In that cycle:
+
+* the turn queue is emptied, and the turn being picked is dropped unless it is
+  in service,
+* grants in flight behind the oldest, from the first one with ``cont`` clear,
+  are marked as withdrawn, and their dones must report ``GRANT_WITHDRAWN``,
+* every function with a turn taken back gets back the tag and residue of its
+  oldest such turn, and the row entry of a started turn is dropped without a
+  write-back, so the RAM keeps the credit, deficits and class pointer from
+  before the turn, and
+* ``vtime`` takes ``vserve``.
+
+Decisions resume two cycles later, once the keys follow the refunded tags.
+A search in flight at the withdraw is discarded. Until the queue manager has
+its ``withdraw`` input, the top level builds the scheduler with
+``WITHDRAW_GRANTS`` clear, and a turn then counts as in service from its first
+grant, so only turns that have issued no grant are taken back.
+
+**Weight commit.** The charge tables are kept twice, for the active and for
+the shadow weights. The divider works through every function whose shadow
+charge does not match its shadow weight, and ``commit_ack`` is high while a
+commit is requested and none is left. ``cfg_commit`` copies each shadow charge
+whose weight is the new active weight into the active table, in the cycle
+in which the active weights change, and clears the residue of each function
+whose divisor changed. An active entry whose divisor does not match its
+active weight, as after reset, is divided again and written straight into the
+active table. Decisions never wait on the divider.
 
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------

@@ -27,7 +27,10 @@ rtl/rx/hum_rx_rep_queue.sv
 rtl/rx/hum_rx_rep_enq.sv
 rtl/rx/hum_rx_rep_reserve.sv
 rtl/rx/hum_rx_admission.sv
+rtl/rx/hum_rx_sched_pkg.sv
 rtl/rx/hum_rx_sched_div.sv
+rtl/rx/hum_rx_sched_wfq.sv
+rtl/rx/hum_rx_sched_turn.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_pfc_wdog.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
