@@ -1,5 +1,6 @@
 """Verilator build and cocotb run shared by every test."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -34,17 +35,24 @@ def rtl(*names):
 
 
 def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
-        extra_args=(), plusargs=(), extra_env=None):
-    """Build once into build/NAME and run the tests of TEST_MODULE."""
+        extra_args=(), plusargs=(), extra_env=None, build_name=None):
+    """Build into build/BUILD_NAME (build/NAME by default) and run the tests of TEST_MODULE,
+    with the results in build/NAME. Runs that name one build share it: the first builds
+    under a lock, and Verilator skips the others because nothing changed."""
     runner = get_runner("verilator")
-    build_dir = BUILD / name
+    build_dir = BUILD / (build_name or name)
+    result_dir = BUILD / name
+    result_dir.mkdir(parents=True, exist_ok=True)
+    build_dir.mkdir(parents=True, exist_ok=True)
     jobs = str(max(1, min(4, os.cpu_count() or 1)))
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        build_args=COMPILE_ARGS + ["-j", jobs] + list(extra_args),
-    )
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(s) for s in sources],
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            build_args=COMPILE_ARGS + ["-j", jobs] + list(extra_args),
+        )
     xml = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -54,7 +62,7 @@ def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
         extra_env=extra_env or {},
-        results_xml=str(build_dir / "results.xml"),
+        results_xml=str(result_dir / "results.xml"),
     )
     total, failed = get_results(xml)
     assert total > 0, f"{name}: no test ran"

@@ -35,7 +35,8 @@ def outcomes(build, names):
         args = ["-GSMALL=1"] if build == "small" else []
         try:
             run(name, "hum_tb_top", sources(), "tests_lossless", HERE, testcase=names, seed=1,
-                extra_args=args, extra_env={"HUM_BUILD": build})
+                extra_args=args, extra_env={"HUM_BUILD": build},
+                build_name=f"top/{build}")
         except (AssertionError, SystemExit):
             pass  # each test reports its own outcome below
         found = {}

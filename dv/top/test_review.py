@@ -32,7 +32,8 @@ def top(build, testcase, seed=1):
     args = ["-GSMALL=1"] if build == "small" else []
     try:
         run(name, "hum_tb_top", sources(), "tests_review", HERE, testcase=testcase, seed=seed,
-            extra_args=args, extra_env={"HUM_BUILD": build})
+            extra_args=args, extra_env={"HUM_BUILD": build},
+            build_name=f"top/{build}")
     except (AssertionError, SystemExit):
         known, message = known_failure(BUILD / name)
         if known:

@@ -38,7 +38,8 @@ def sources():
 def top(build, testcase, seed):
     args = ["-GSMALL=1"] if build == "small" else []
     run(f"verif/top_{build}", "hum_tb_top", sources(), "tests_rx", HERE, testcase=testcase,
-        seed=seed, extra_args=args, extra_env={"HUM_BUILD": build})
+        seed=seed, extra_args=args, extra_env={"HUM_BUILD": build},
+        build_name=f"top/{build}")
 
 
 LARGE = ["smoke", "throughput_64", "throughput_129", "throughput_jumbo", "fairness_mixed",

@@ -68,7 +68,8 @@ def outcomes(build, names):
             args += ["-j", os.environ["HUM_SIM_JOBS"]]
         try:
             run(name, "hum_tb_top", sources(), "tests_tx", HERE, testcase=selected(names),
-                seed=1, extra_args=args, extra_env={"HUM_BUILD": build})
+                seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
+                build_name=f"top/{build}")
         except (AssertionError, SystemExit, RuntimeError):
             pass  # each test reports its own outcome below, and an abort leaves the rest out
         found = {}
