@@ -365,6 +365,7 @@ class Tb:
         dut.rx_ev.value = 0
         dut.err_valid.value = 0
         dut.tx_err_valid.value = 0
+        dut.db_ovf.value = 0
         dut.wdog_enter.value = 0
         dut.wdog_end.value = 0
         dut.wdog_last_qid.value = 0
@@ -687,7 +688,7 @@ async def test_interrupts(dut):
         await ReadOnly()
         assert int(dut.irq.value) == 0
         await RisingEdge(dut.clk)
-    for signal, bit in [(dut.wdog_enter, 3), (dut.wdog_end, 5)]:
+    for signal, bit in [(dut.db_ovf, 2), (dut.wdog_enter, 3), (dut.wdog_end, 5)]:
         signal.value = 1
         await RisingEdge(dut.clk)
         signal.value = 0
