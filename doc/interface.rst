@@ -664,15 +664,42 @@ copy that ends last, whether it was read, discarded or refused. A replicated
 frame that ends with a data error is dropped whole at its end. None of its
 copies is decided or counted, and it adds only the ingress error.
 
-**Replication XOFF.** ``rep_xoff[p][c]`` is high while the queue holds at least
-``REP_LIMIT.XOFF`` frames and at least one of them is lossless and arrived on
-port ``p`` with class ``c``. The PFC unit ORs it into ``xoff_req[p][c]``. The
-reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``, ``rep_entries /
-2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 16`` for ``REP_CELLS``. The room
-above the XOFF level covers what the ports can deliver within the 1.5 us
-response, about 240 64-byte frames per port, and the 16 frames that the skid
-FIFO can hold. That is 496 of 512 frames in the large build and 256 of 256 in
-the small one.
+**Replication XOFF.** ``rep_xoff[p][c]`` is high while the queue holds a
+lossless frame that arrived on port ``p`` with class ``c`` and either the
+queue holds at least ``REP_LIMIT.XOFF`` frames or the cells it holds reach
+``REP_CELLS / 2`` (rounded down). It falls when both counts are below their
+levels or no such frame is left. The PFC unit ORs it into ``xoff_req[p][c]``.
+
+The reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``,
+``rep_entries / 2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 8`` for
+``REP_CELLS``. The room above each level must hold what the ports deliver
+within the 1.5 us response, because a lossless frame that finds either limit
+reached is dropped whole. One port delivers about 240 64-byte frames, or 252
+cells of 129-byte frames, in that time, and the skid FIFO holds up to 16
+frames and 20 cells more.
+
+.. list-table:: Room above the replication XOFF levels
+   :header-rows: 1
+   :widths: 22 20 20 20 18
+
+   * - Build
+     - Frame room
+     - Frames needed
+     - Cell room
+     - Cells needed
+   * - Large (2 ports)
+     - 512
+     - 496
+     - 2,048
+     - 524
+   * - Small (1 port)
+     - 256
+     - 256
+     - 256
+     - 272
+
+In the small build the cell room covers the 252 cells of the response but
+not a full skid FIFO on top of it.
 
 **FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
 queue in one pass. The pass takes ``rep_entries`` cycles and a few more while

@@ -106,8 +106,9 @@ copy can leave every cycle.
   copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
-  High while the queue holds at least ``rep_xoff`` frames and a lossless frame
-  of port ``p`` and class ``c``, one cycle after the count that crosses.
+  High while the queue holds a lossless frame of port ``p`` and class ``c``
+  and either at least ``rep_xoff`` frames or at least ``rep_cells / 2``
+  cells, one cycle after the count that crosses.
 
 ``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
   Starts the sweep of one function. One sweep runs at a time, and a start

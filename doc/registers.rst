@@ -374,8 +374,9 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
        port and priority of its lossless frames.
    * - ``REP_CELLS``
      - 15:0
-     - ``rx_cells / 16``
-     - Cells that frames in the replication queue may hold.
+     - ``rx_cells / 8``
+     - Cells that frames in the replication queue may hold. The queue raises
+       XOFF for its lossless frames from half of this value.
    * - ``FLR_CTRL``
      - 8:0
      - 0
@@ -465,9 +466,9 @@ Register rules
 
 Software must keep these rules. The block does not check them.
 
-* ``sum(FUNC.MIN) + SHARED_SIZE + sum(HEADROOM of lossless pairs) <=
-  rx_cells``. A lossless class needs its headroom taken out of
-  ``SHARED_SIZE``.
+* ``sum(FUNC.MIN) + SHARED_SIZE + sum(HEADROOM of lossless pairs) +
+  REP_CELLS <= rx_cells``. A lossless class needs its headroom taken out of
+  ``SHARED_SIZE``, and so does the replication queue.
 * ``XON < XOFF`` for hysteresis. With ``XON >= XOFF`` the pair still works,
   but XOFF is kept while both conditions hold.
 * ``sum(TX_PC_CAP) <= tx_cells``.

@@ -153,7 +153,7 @@ module hum_csr
     value.wdog_recovery = WDOG_RECOVERY_RESET;
     value.rep_lossy     = CNT_W'(CFG.rep_entries / 4);
     value.rep_xoff      = CNT_W'(CFG.rep_entries / 2);
-    value.rep_cells     = CNT_W'(CFG.rx_cells / 16);
+    value.rep_cells     = CNT_W'(CFG.rx_cells / 8);
     return value;
   endfunction
 

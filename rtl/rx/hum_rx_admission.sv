@@ -296,6 +296,7 @@ module hum_rx_admission
       .close_valid (rep_closing),
       .close_rec   (rep_close_rec),
       .xoff_level  (cfg.rep_xoff),
+      .xoff_cells  (cfg.rep_cells >> 1),
       .xoff        (rep_xoff),
       .cells_used  (rep_cells_used),
       .count       (rep_count)

@@ -46,6 +46,7 @@ module hum_rx_rep_queue
     input  rec_t                                  close_rec,    // length and copies unused
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [    CNT_W-1:0]                  xoff_level,
+    input  logic [    CNT_W-1:0]                  xoff_cells,
     output logic [CFG.ports-1:0][CFG.classes-1:0] xoff,
     output logic [    CNT_W-1:0]                  cells_used,
 
@@ -329,8 +330,8 @@ module hum_rx_rep_queue
     end else begin
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < CFG.classes; c++) begin
-          xoff[p][c] <= ((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level)) &&
-              (lossless_entries[p][c] != '0);
+          xoff[p][c] <= (((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level)) ||
+              (cells_used >= xoff_cells)) && (lossless_entries[p][c] != '0);
         end
       end
     end

@@ -4,6 +4,7 @@ queue manager and read side played by the testbench."""
 import random
 import sys
 from collections import deque
+from fractions import Fraction
 from pathlib import Path
 
 import cocotb
@@ -937,3 +938,99 @@ async def test_watchdog_events(dut):
     assert got == want, f"events {got}"
     await env.release(1.0)
     assert env.model.idle()
+
+
+# LINE-RATE BROADCASTS AGAINST REP_XOFF
+# One 100 Gb/s port at 360 MHz carries 100e9 / 8 / 360e6 bytes per cycle, so a frame
+# of W wire bytes (length plus 20) takes W * 0.0288 cycles. The link partner honours
+# rep_xoff 1.5 us late, which is 540 cycles.
+CYCLES_PER_WIRE_BYTE = Fraction(288, 10000)
+RESPONSE_CYCLES = 540
+
+
+async def line_rate_broadcasts(dut, seed, length, drain):
+    """Lossless broadcasts arrive back to back at line rate on port 0 with host 0 stalled,
+    so no copy leaves the queue. The partner stops RESPONSE_CYCLES after rep_xoff rises,
+    and every frame sent up to then must be kept. With DRAIN the PDs then return, every
+    copy is admitted, and rep_xoff falls."""
+    env = AdmEnv(dut, seed, 4096, 0)
+    b = env.b
+    lossless = 3
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.min = [1000] * b.functions
+    cfg.lossless[0][lossless] = True
+    env.configure(cfg)
+    await env.start()
+    everyone = list(range(b.functions))
+    interval = (length + 20) * CYCLES_PER_WIRE_BYTE
+    heads = iter(range(1, 4096))
+    adm = dut.u_adm
+    ev_base = len(env.events)
+    dec_base = len(env.decs)
+    start = env.cycle
+    sent = 0
+    xoff_cycle = None
+    peak_entries = 0
+    peak_cells = 0
+    ended = 0
+    for _ in range(20 * TIMEOUT):
+        due = start + interval * sent
+        stop = xoff_cycle is not None and due > xoff_cycle + RESPONSE_CYCLES
+        if not stop and env.cycle >= due:
+            env.frm_queue.append(env.frame(everyone, lossless, length))
+            sent += 1
+        await env.step()
+        if xoff_cycle is None and rep_xoff_bits(env) & (1 << lossless):
+            xoff_cycle = env.cycle
+        peak_entries = max(peak_entries, int(adm.rep_count.value))
+        peak_cells = max(peak_cells, int(adm.rep_cells_used.value))
+        for i in range(ended, len(env.decs) - dec_base):
+            if env.decs[dec_base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - dec_base
+        if stop and not env.frm_queue and ended == sent:
+            break
+    else:
+        raise AssertionError("arrivals never stopped")
+    await env.run(10)
+    peak_entries = max(peak_entries, int(adm.rep_count.value))
+    peak_cells = max(peak_cells, int(adm.rep_cells_used.value))
+    after = sent - int((xoff_cycle - start) / interval) - 1
+    dut._log.info("%d-byte broadcasts: rep_xoff at cycle %d, %d frames sent, about %d after "
+                  "it, peak %d entries and %d cells of %d", length, xoff_cycle - start, sent,
+                  after, peak_entries, peak_cells, cfg.rep_cells)
+    decs = env.decs[dec_base:]
+    drops = [e for e in env.events[ev_base:] if e[1] == EV_DROP_LOSSLESS]
+    assert not drops, f"{len(drops)} lossless broadcasts dropped whole: {drops[:4]}"
+    assert decs == [1] * sent, f"{decs.count(0)} of {sent} broadcasts not kept"
+    if not drain:
+        return
+
+    env.pd = 4000
+    total = sent * b.functions
+    for _ in range(total + TIMEOUT):
+        if len(env.events) - ev_base >= total and int(adm.rep_count.value) == 0:
+            break
+        await env.step()
+    else:
+        raise AssertionError("broadcast copies never drained")
+    await env.run(10)
+    kinds = [k for _, k, _ in env.events[ev_base:]]
+    assert kinds == [EV_ADMIT] * total, \
+        f"{total - kinds.count(EV_ADMIT)} of {total} copies not admitted"
+    assert rep_xoff_bits(env) == 0, "rep_xoff with the queue empty"
+
+
+@cocotb.test()
+async def test_rep_xoff_one_cell_line_rate(dut):
+    """64-byte lossless broadcasts at line rate: zero lossless drops with the partner
+    stopping within the response time."""
+    await line_rate_broadcasts(dut, 28, 64, drain=False)
+
+
+@cocotb.test()
+async def test_rep_xoff_jumbo_line_rate(dut):
+    """Jumbo lossless broadcasts at line rate raise rep_xoff on cells long before the
+    entry level, and none is dropped."""
+    await line_rate_broadcasts(dut, 29, 9216, drain=True)
