@@ -46,7 +46,7 @@ class RxConfig:
         if self.rep_xoff is None:
             self.rep_xoff = b.rep_entries // 2
         if self.rep_cells is None:
-            self.rep_cells = b.rx_cells // 16
+            self.rep_cells = b.rx_cells // 8
         if self.enable is None:
             self.enable = [True] * b.functions
         if self.weight is None:
