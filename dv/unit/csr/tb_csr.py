@@ -126,7 +126,7 @@ class RegModel:
         r[WDOG_RECOVERY] = [16, 0xFF, "shadow"]
         r[REP_LIMIT] = [(b["rep_entries"] // 2) << 16 | b["rep_entries"] // 4, 0xFFFFFFFF,
                         "shadow"]
-        r[REP_CELLS] = [b["rx_cells"] // 16, 0xFFFF, "shadow"]
+        r[REP_CELLS] = [b["rx_cells"] // 8, 0xFFFF, "shadow"]
         r[TX_TOKEN_PERIOD] = [1024, 0xFFFF, "shadow"]
         for c in range(b["classes"]):
             r[tx_class(c)] = [1, 0x000F01FF, "tx_class"]
