@@ -62,6 +62,12 @@ Ingress and admission
   replicated frame the end marks its replication entry ready, or dead when
   ``drop`` is set.
 
+Admission is two modules. ``hum_rx_admission`` issues the slots at stage 0,
+keeps the end-of-frame queues and does the account operation, enqueue and
+events of stages 4 to 6. ``hum_rx_adm_decide`` holds stages 1 to 3 (account
+reads, limit checks with forwarding, decision) and the slot registers of
+stages 4 and 5. The slot and decision types are in ``hum_rx_adm_pkg``.
+
 Replication queue
 ~~~~~~~~~~~~~~~~~
 

@@ -18,10 +18,12 @@ rtl/core/hum_re_release.sv
 rtl/core/hum_read_engine.sv
 rtl/core/hum_acct.sv
 rtl/rx/hum_rx_ingress.sv
+rtl/rx/hum_rx_adm_pkg.sv
 rtl/rx/hum_rx_adm_copyq.sv
 rtl/rx/hum_rx_rep_queue.sv
 rtl/rx/hum_rx_rep_enq.sv
 rtl/rx/hum_rx_rep_reserve.sv
+rtl/rx/hum_rx_adm_decide.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_host_sched.sv
