@@ -84,8 +84,7 @@ module hum_rx_rep_queue
   logic prefetch;
   logic prefetch_pending;
   logic next_valid;
-  logic next_load;  // next entry moves to the head
-  logic head_load;
+  logic head_load;  // next entry moves to the head
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,36 +155,49 @@ module hum_rx_rep_queue
   );
 
   // PREFETCH
-  // One entry waits behind the head, and a read is issued only when that slot will
-  // be free as its data arrives.
-  rec_t                 next_rec;
-  bitmap_t              next_bitmap;
-  logic    [CELL_W-1:0] next_cell;
-  logic                 next_dead;
+  // Up to two entries wait behind the head. A read is issued from registered
+  // counts only, which keeps the head pop off the RAM read enables, and the second
+  // entry covers the cycle that this costs.
+  localparam int unsigned NEXT_DEPTH = 2;
 
+  rec_t                 next_rec   [NEXT_DEPTH];
+  bitmap_t              next_bitmap[NEXT_DEPTH];
+  logic    [CELL_W-1:0] next_cell  [NEXT_DEPTH];
+  logic                 next_dead  [NEXT_DEPTH];
+  logic    [       1:0] next_count;
+
+  assign next_valid = (next_count != '0);
   assign head_load = next_valid && (!head_valid || head_pop);
-  assign next_load = head_load;
-  assign prefetch  = (ready_count != '0) && !prefetch_pending && (!next_valid || next_load);
+  assign prefetch = (ready_count != '0) && ((32'(next_count) + 32'(prefetch_pending)) < NEXT_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_pending <= 1'b0;
-      next_valid       <= 1'b0;
+      next_count       <= '0;
     end else begin
       prefetch_pending <= prefetch;
-      if (prefetch_pending) next_valid <= 1'b1;
-      else if (next_load) next_valid <= 1'b0;
+      next_count       <= next_count + 2'(prefetch_pending) - 2'(head_load);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (prefetch_pending) begin
-      next_rec    <= rec_rdata;
-      next_bitmap <= bitmap_rdata & mask_now;
-      next_cell   <= end_rdata.head;
-      next_dead   <= end_rdata.drop;
-    end else begin
-      next_bitmap <= next_bitmap & mask_now;
+    next_bitmap[0] <= next_bitmap[0] & mask_now;
+    next_bitmap[1] <= next_bitmap[1] & mask_now;
+    if (head_load && (next_count == 2'd2)) begin
+      next_rec[0]    <= next_rec[1];
+      next_bitmap[0] <= next_bitmap[1] & mask_now;
+      next_cell[0]   <= next_cell[1];
+      next_dead[0]   <= next_dead[1];
+    end else if (prefetch_pending && (head_load || (next_count == '0))) begin
+      next_rec[0]    <= rec_rdata;
+      next_bitmap[0] <= bitmap_rdata & mask_now;
+      next_cell[0]   <= end_rdata.head;
+      next_dead[0]   <= end_rdata.drop;
+    end else if (prefetch_pending) begin
+      next_rec[1]    <= rec_rdata;
+      next_bitmap[1] <= bitmap_rdata & mask_now;
+      next_cell[1]   <= end_rdata.head;
+      next_dead[1]   <= end_rdata.drop;
     end
   end
 
@@ -223,10 +235,10 @@ module hum_rx_rep_queue
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_rec  <= next_rec;
-      head_cell <= next_cell;
-      head_dead <= next_dead;
-      remaining <= next_bitmap & mask_now;
+      head_rec  <= next_rec[0];
+      head_cell <= next_cell[0];
+      head_dead <= next_dead[0];
+      remaining <= next_bitmap[0] & mask_now;
     end else if (head_take) begin
       remaining <= rest & mask_now;
     end else begin
@@ -350,8 +362,12 @@ module hum_rx_rep_queue
 
   a_end_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid |-> (32'(ready_count) + 32'(next_valid) + 32'(head_valid) +
+      end_valid |-> (32'(ready_count) + 32'(next_count) + 32'(head_valid) +
       32'(prefetch_pending) < 32'(count) + 32'(alloc_valid)));
+
+  a_next_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(next_count) + 32'(prefetch_pending)) <= NEXT_DEPTH);
 
   a_take_live :
   assert property (@(posedge clk) disable iff (!rst_n) head_take |-> (head_valid && head_any));
