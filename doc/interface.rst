@@ -675,8 +675,8 @@ The reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``,
 ``REP_CELLS``. The room above each level must hold what the ports deliver
 within the 1.5 us response, because a lossless frame that finds either limit
 reached is dropped whole. One port delivers about 240 64-byte frames, or 252
-cells of 129-byte frames, in that time, and the skid FIFO holds up to 16
-frames and 20 cells more.
+cells of 129-byte frames, in that time. The skid FIFO and the four cycles
+of XOFF latency add up to 16 frames and 20 cells more.
 
 .. list-table:: Room above the replication XOFF levels
    :header-rows: 1

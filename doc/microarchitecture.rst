@@ -74,9 +74,11 @@ Replication queue
 ``hum_rx_rep_queue`` sits inside admission. Entries are written at
 acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
 ``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
-the head cell with a drop flag. One entry is read ahead of the head, and the
-head keeps its remaining bitmap in flops with a prefix-OR find-first, so a
-copy can leave every cycle.
+the head cell with a drop flag. Up to two entries are read ahead of the head,
+and the head keeps its remaining bitmap in flops with a prefix-OR find-first,
+so a copy can leave every cycle. A read is issued from registered counts, so
+the head pop does not reach the RAM read enables, and the second entry covers
+the cycle that this costs.
 
 * Stage 0 gives the slot to a release at end of frame first, then to the
   loaded frame, then to the head of the queue. Acceptance costs a frame one

@@ -113,12 +113,13 @@ Small build
      - ``u_skid.rd_ptr`` to ``skid_count``
      - Skid FIFO occupancy update
    * - ``hum_rx_admission``
-     - 27,958
-     - 0
-     - 1,277
-     - 1,038
-     - ``s1`` to ``r_shared_used``
-     - 34:1 mux of the function's shared-pool counter
+     - 35,035
+     - 12
+     - 1,003
+     - 809
+     - ``s4`` to ``u_decide.rep_admitted``
+     - Admitted-copy count of the replication entry in decision, updated
+       from the stage 4 slot
    * - ``hum_acct``
      - 42,753
      - 0
@@ -209,13 +210,13 @@ Large build
      - ``in_last`` to ``u_skid.slots``
      - Input beat fanned out to the 16 skid slots
    * - ``hum_rx_admission``
-     - 42,776
-     - 4
-     - 1,086
-     - 973
-     - ``remaining`` to ``remaining``
-     - Lowest set bit of the 260-bit copy bitmap by prefix OR, and its zero
-       test
+     - 65,885
+     - 60
+     - 658
+     - 434
+     - ``u_rep_queue.remaining`` to ``u_rep_queue.next_cell``
+     - Last-copy test of the head entry's 260-bit bitmap, head pop, and the
+       shift of the entries waiting behind the head
    * - ``hum_acct``
      - 146,902
      - 51
@@ -333,9 +334,9 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
      - 64
      - 119
    * - ``hum_rx_admission``
-     - 52
-     - 43
-     - 58
+     - 93
+     - 110
+     - 288
      - 54
    * - ``hum_acct``
      - 56

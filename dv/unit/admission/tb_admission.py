@@ -1034,3 +1034,10 @@ async def test_rep_xoff_jumbo_line_rate(dut):
     """Jumbo lossless broadcasts at line rate raise rep_xoff on cells long before the
     entry level, and none is dropped."""
     await line_rate_broadcasts(dut, 29, 9216, drain=True)
+
+
+@cocotb.test()
+async def test_rep_xoff_two_cell_line_rate(dut):
+    """129-byte lossless broadcasts at line rate fill two cells for 149 wire bytes, the
+    worst cell fill, and none is dropped."""
+    await line_rate_broadcasts(dut, 30, 129, drain=False)
