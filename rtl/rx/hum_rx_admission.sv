@@ -192,24 +192,32 @@ module hum_rx_admission
   // ===========================================================================
   // REPLICATION QUEUE
   // ===========================================================================
-  logic                  rep_alloc;
-  bitmap_t               rep_alloc_bitmap;
-  rep_rec_t              rep_alloc_rec;
-  logic                  rep_end;
-  logic                  rep_head_valid;
-  rep_rec_t              rep_head_rec;
-  logic     [CELL_W-1:0] rep_head_cell;
-  logic                  rep_head_dead;
-  logic                  rep_head_any;
-  logic                  rep_head_single;
-  logic     [FUNC_W-1:0] rep_head_func;
-  logic                  rep_take;
-  logic                  rep_pop;
-  logic                  sweep_active;
-  logic                  rep_closing;  // an entry completes at stage 4
-  rep_rec_t              rep_close_rec;
-  logic     [ CNT_W-1:0] rep_cells_used;  // cells of entries not yet complete
-  logic     [ REP_W-1:0] rep_count;
+  logic                                      rep_alloc;
+  bitmap_t                                   rep_alloc_bitmap;
+  rep_rec_t                                  rep_alloc_rec;
+  logic                                      rep_end;
+  logic                                      rep_head_valid;
+  rep_rec_t                                  rep_head_rec;
+  logic     [   CELL_W-1:0]                  rep_head_cell;
+  logic                                      rep_head_dead;
+  logic                                      rep_head_any;
+  logic                                      rep_head_single;
+  logic     [   FUNC_W-1:0]                  rep_head_func;
+  logic                                      rep_take;
+  logic                                      rep_pop;
+  logic                                      sweep_active;
+  logic                                      rep_closing;  // an entry completes at stage 4
+  rep_rec_t                                  rep_close_rec;
+  logic     [    CNT_W-1:0]                  rep_cells_used;  // cells of entries not yet complete
+  logic     [    REP_W-1:0]                  rep_count;
+
+  logic     [CFG.ports-1:0][CFG.classes-1:0] lossless_pairs;
+
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      for (int unsigned c = 0; c < CFG.classes; c++) lossless_pairs[p][c] = cfg.lossless[p][c];
+    end
+  end
 
   hum_rx_rep_queue #(
       .CFG  (CFG),
@@ -239,7 +247,8 @@ module hum_rx_admission
       .close_valid (rep_closing),
       .close_rec   (rep_close_rec),
       .xoff_level  (cfg.rep_xoff),
-      .xoff_cells  (cfg.rep_cells >> 1),
+      .cells_limit (cfg.rep_cells),
+      .lossless    (lossless_pairs),
       .xoff        (rep_xoff),
       .cells_used  (rep_cells_used),
       .count       (rep_count)
@@ -596,7 +605,9 @@ module hum_rx_admission
 
   // Replication entries
   assign rep_alloc = s4.valid && (s4.op == OP_ACCEPT) && d4.rsv;
-  assign rep_alloc_bitmap = bitmap_4;
+  // Functions in FLR lose their copies at acceptance, so that no frame accepted
+  // after the sweep can reach the function's next tenant.
+  assign rep_alloc_bitmap = bitmap_4 & ~flr;
   assign rep_close_rec = '{
           port: s4.port,
           tclass: s4.tclass,

@@ -46,7 +46,8 @@ module hum_rx_rep_queue
     input  rec_t                                  close_rec,    // length and copies unused
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [    CNT_W-1:0]                  xoff_level,
-    input  logic [    CNT_W-1:0]                  xoff_cells,
+    input  logic [    CNT_W-1:0]                  cells_limit,
+    input  logic [CFG.ports-1:0][CFG.classes-1:0] lossless,
     output logic [CFG.ports-1:0][CFG.classes-1:0] xoff,
     output logic [    CNT_W-1:0]                  cells_used,
 
@@ -315,37 +316,38 @@ module hum_rx_rep_queue
   end
 
   // ENTRY ACCOUNTS
-  logic [CFG.ports-1:0][CFG.classes-1:0][COUNT_W-1:0] lossless_entries;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cells_used       <= '0;
-      lossless_entries <= '0;
+      cells_used <= '0;
     end else if (alloc_valid) begin
       cells_used <= cells_used + CNT_W'(alloc_rec.ncells);
-      if (alloc_rec.lossless) begin
-        lossless_entries[alloc_rec.port][alloc_rec.tclass] <=
-            lossless_entries[alloc_rec.port][alloc_rec.tclass] + 1'b1;
-      end
     end else if (close_valid) begin
       cells_used <= cells_used - CNT_W'(close_rec.ncells);
-      if (close_rec.lossless) begin
-        lossless_entries[close_rec.port][close_rec.tclass] <=
-            lossless_entries[close_rec.port][close_rec.tclass] - 1'b1;
-      end
     end
   end
+
+  // REPLICATION XOFF
+  // Every lossless pair is paused, whatever frames the queue holds, because a port
+  // can switch to another lossless class within its response. The cell level
+  // leaves ROOM_CELLS below the limit: for each port 540 cycles of 129-byte frames
+  // and a jumbo frame already started, plus the skid FIFO.
+  localparam int unsigned RESPONSE_CELLS = 252;
+  localparam int unsigned STARTED_CELLS = 72;
+  localparam int unsigned SKID_CELLS = 87;
+  localparam int unsigned ROOM_CELLS = CFG.ports * (RESPONSE_CELLS + STARTED_CELLS) + SKID_CELLS;
+
+  logic over_entries;
+  logic over_cells;
+
+  assign over_entries = ((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level));
+  assign over_cells = (cells_used != '0) &&
+      (((CNT_W + 1)'(cells_used) + (CNT_W + 1)'(ROOM_CELLS)) >= (CNT_W + 1)'(cells_limit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xoff <= '0;
     end else begin
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        for (int unsigned c = 0; c < CFG.classes; c++) begin
-          xoff[p][c] <= (((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level)) ||
-              (cells_used >= xoff_cells)) && (lossless_entries[p][c] != '0);
-        end
-      end
+      xoff <= lossless & {(CFG.ports * CFG.classes) {over_entries || over_cells}};
     end
   end
 

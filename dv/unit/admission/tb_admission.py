@@ -668,12 +668,14 @@ async def test_rep_limits(dut):
     assert decs == [1] * 6 + [0] * 2, f"lossy acceptance {decs}"
     assert env.events[ev_base:] == [(1, EV_DROP_LOSSY, 3)] * 2, \
         f"lossy frames dropped whole: {env.events[ev_base:]}"
-    assert rep_xoff_bits(env) == 0, "rep_xoff with no lossless frame waiting"
+    # REP_CELLS is below the room kept under the cell level, so any cell held raises
+    # rep_xoff for the lossless pair, although only lossy frames wait
+    assert rep_xoff_bits(env) == 1 << 3, "rep_xoff below a cell level of zero"
 
-    # lossless frames pass the lossy limit, and rep_xoff rises at 10 entries
+    # lossless frames pass the lossy limit
     decs = await present(env, [env.frame(three, 3, 64) for _ in range(3)], heads)
     await env.run(4)
-    assert decs == [1] * 3 and rep_xoff_bits(env) == 0, "rep_xoff below its level"
+    assert decs == [1] * 3, "lossless frame refused below the limits"
     decs = await present(env, [env.frame(three, 3, 64)], heads)
     await env.run(4)
     assert decs == [1], "lossless frame refused below the limits"
@@ -1041,3 +1043,80 @@ async def test_rep_xoff_two_cell_line_rate(dut):
     """129-byte lossless broadcasts at line rate fill two cells for 149 wire bytes, the
     worst cell fill, and none is dropped."""
     await line_rate_broadcasts(dut, 30, 129, drain=False)
+
+
+# Cells kept free above the replication cell level in the small build: one port's
+# 252 cells of response, a started jumbo frame of 72 cells, and 87 of skid FIFO.
+ROOM_SMALL = 252 + 72 + 87
+
+
+@cocotb.test()
+async def test_rep_xoff_levels(dut):
+    """rep_xoff rises for every lossless pair, whatever the classes of the frames waiting,
+    at REP_LIMIT.XOFF entries and at REP_CELLS less the room, and falls below both."""
+    env = AdmEnv(dut, 31, 4096, 0)
+    cfg = plain_config(env)
+    cfg.lossless[0][1] = True
+    cfg.lossless[0][3] = True
+    cfg.rep_xoff = 10
+    cfg.rep_cells = ROOM_SMALL + 50
+    env.configure(cfg)
+    await env.start()
+    heads = iter(range(1, 4096))
+    pairs = (1 << 1) | (1 << 3)
+    three = [1, 5, 20]
+    adm = dut.u_adm
+
+    async def drain():
+        env.pd = 4000
+        await env.wait_for(lambda: int(adm.rep_count.value) == 0, "queue drained")
+        await env.run(20)
+        env.pd = 0
+        assert rep_xoff_bits(env) == 0, "rep_xoff with the queue empty"
+
+    # entry level, reached by lossy frames only
+    decs = await present(env, [env.frame(three, 0, 64) for _ in range(9)], heads)
+    await env.run(4)
+    assert decs == [1] * 9 and rep_xoff_bits(env) == 0, "rep_xoff below both levels"
+    decs = await present(env, [env.frame(three, 2, 64)], heads)
+    await env.run(4)
+    assert decs == [1] and rep_xoff_bits(env) == pairs, \
+        f"rep_xoff {rep_xoff_bits(env):#x} at the entry level"
+    await drain()
+
+    # cell level of 50 cells, reached by a lossy frame of 49 cells and one more cell
+    decs = await present(env, [env.frame(three, 0, 49 * 128)], heads)
+    await env.run(4)
+    assert decs == [1] and rep_xoff_bits(env) == 0, "rep_xoff at 49 cells"
+    decs = await present(env, [env.frame(three, 2, 64)], heads)
+    await env.run(4)
+    assert decs == [1] and rep_xoff_bits(env) == pairs, \
+        f"rep_xoff {rep_xoff_bits(env):#x} at the cell level"
+    await drain()
+
+
+@cocotb.test()
+async def test_flr_accept_mask(dut):
+    """Frames accepted while a function is in FLR lose its copy at acceptance, although no
+    sweep runs, and the lost copies end as refused copies."""
+    env = AdmEnv(dut, 32, 4096, 0)
+    env.configure(plain_config(env))
+    await env.start()
+    heads = iter(range(1, 4096))
+    target, other = 6, 10
+    await Timer(1, unit="ns")
+    dut.flr.value = (1 << target) | (1 << other)
+    frames = [env.frame([target, 7, 8], 0, 64) for _ in range(4)]
+    frames += [env.frame([target, 9], 0, 300), env.frame([target, other], 0, 64)]
+    ev_base = len(env.events)
+    end_base = len(env.ends)
+    decs = await present(env, frames, heads)
+    assert decs == [1] * len(frames)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    await env.run(20)
+    want = [(7, EV_ADMIT, 1), (8, EV_ADMIT, 1)] * 4 + [(9, EV_ADMIT, 1)]
+    got = env.events[ev_base:]
+    assert got == want, f"copies decided {got}"
+    ends = [(e["head"], e["count"]) for e in env.ends[end_base:]]
+    assert ends == [(1, 1), (2, 1), (3, 1), (4, 1), (5, 1), (6, 2)], f"refused copies {ends}"
