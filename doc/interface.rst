@@ -486,10 +486,11 @@ An *unterminated* frame is a long frame whose ``tlast`` is late or missing. It
 is handled as a long frame. Ingress keeps accepting and discarding beats until
 ``tlast`` arrives, so the source must end every frame. There is no timeout.
 
-A frame with a descriptor error never reaches admission. For a frame with a
-data error, admission decides and counts its copies as usual at the first
-beat, and all of them are dropped when the frame ends. Their charges are then
-released.
+A frame with a descriptor error never reaches admission. For a unicast frame
+with a data error, admission decides and counts its copy as usual at the first
+beat, and the copy is dropped when the frame ends. Its charges are then
+released. A replicated frame with a data error is handled as described in
+`Replication and queues`_.
 
 ``s_rx_tready`` is low during reset and the initialization sweep, and whenever
 the skid FIFO is full. The skid FIFO holds ``skid_beats`` (16) beats. Beats
@@ -522,6 +523,12 @@ applies.
    frame already holds a headroom charge from an earlier copy or
    ``headroom_used[p][c] + n <= headroom[p][c]``.
 5. **Refused** otherwise.
+
+**Free PDs.** The queue manager holds ``rx_cells + queues`` PDs (34,848 in
+the large build and 4,232 in the small one). A PD counts as free for admission
+when the queue manager reports it free and no copy that admission has admitted
+and not yet enqueued or released claims it. A copy is admitted only against a
+free PD, so every admitted copy finds a PD at enqueue.
 
 **Headroom reserve.** The reserve is ``R = sum(headroom[p][c] -
 headroom_used[p][c])`` over the lossless pairs, one PD for each unused cell of
@@ -612,7 +619,14 @@ data error, waits while a configuration commit is pending, and waits while the
 queue manager holds off enqueues for long enough to fill admission's queue of
 decided copies. The copies of a replicated frame are charged when they are
 decided, in cycles that unicast frames leave free, so their charge time has no
-bound.
+bound. Tests check the outcome of such a copy only where no unicast charge can
+fall between the frame's arrival and the copy's decision, or against the
+rules with the accounts at either end of that span.
+
+A copy sees the watchdog drop mode of its queue, the FLR state and the enable
+of its function as they are three cycles before its charge (cycle ``t + 4``
+for a unicast copy). A copy decided in the cycle its queue enters or leaves
+drop mode therefore follows the mode of that earlier cycle.
 
 Each copy decision is one event for the counters with a count of one:
 admitted, admitted and marked, lossy drop, lossless drop or watchdog drop. A
@@ -664,42 +678,57 @@ copy that ends last, whether it was read, discarded or refused. A replicated
 frame that ends with a data error is dropped whole at its end. None of its
 copies is decided or counted, and it adds only the ingress error.
 
-**Replication XOFF.** ``rep_xoff[p][c]`` is high while the queue holds a
-lossless frame that arrived on port ``p`` with class ``c`` and either the
-queue holds at least ``REP_LIMIT.XOFF`` frames or the cells it holds reach
-``REP_CELLS / 2`` (rounded down). It falls when both counts are below their
-levels or no such frame is left. The PFC unit ORs it into ``xoff_req[p][c]``.
+**Replication XOFF.** ``rep_xoff[p][c]`` is high for every pair ``(p, c)``
+that is lossless while the queue holds at least ``REP_LIMIT.XOFF`` frames, or
+while it holds cells and they reach ``REP_CELLS - ROOM``. The ports and
+classes of the frames held do not matter, because a port can switch to
+another lossless class within its response. ``ROOM`` is ``ports * (252 +
+72) + 87`` cells, 735 in the large build and 411 in the small one. The PFC unit
+ORs ``rep_xoff`` into ``xoff_req[p][c]``. It follows the counts two cycles
+late, so it rises in cycle ``t + 9`` for a frame whose first beat was taken in
+cycle ``t`` and whose acceptance crosses a level. The frame count falls when
+an entry leaves the head of the queue, and the cell count falls when its last
+copy is decided. An entry dropped at its end still counts until it reaches
+the head.
 
 The reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``,
 ``rep_entries / 2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 8`` for
 ``REP_CELLS``. The room above each level must hold what the ports deliver
-within the 1.5 us response, because a lossless frame that finds either limit
-reached is dropped whole. One port delivers about 240 64-byte frames, or 252
-cells of 129-byte frames, in that time. The skid FIFO and the four cycles
-of XOFF latency add up to 16 frames and 20 cells more.
+within the 1.5 us response, because a lossless frame that finds a limit
+reached is dropped whole. One port delivers 223 64-byte frames in 540 cycles,
+the skid FIFO holds 16 more and about 6 are in the pipeline. In cells, one
+port delivers 252 cells of 129-byte frames and a jumbo frame that had already
+started (72 cells), and the skid FIFO holds 87 cells (15 one-beat frames and a
+jumbo frame).
 
-.. list-table:: Room above the replication XOFF levels
+.. list-table:: Replication XOFF levels at reset
    :header-rows: 1
-   :widths: 22 20 20 20 18
+   :widths: 16 14 14 14 14 14 14
 
    * - Build
+     - Frame level
      - Frame room
      - Frames needed
+     - Cell level
      - Cell room
      - Cells needed
    * - Large (2 ports)
      - 512
-     - 496
-     - 2,048
-     - 524
+     - 512
+     - 468
+     - 3,361
+     - 735
+     - 735
    * - Small (1 port)
      - 256
      - 256
-     - 256
-     - 272
+     - 245
+     - 101
+     - 411
+     - 411
 
-In the small build the cell room covers the 252 cells of the response but
-not a full skid FIFO on top of it.
+The cell level of the small build is conservative, and software can raise
+``REP_CELLS`` within the register rule.
 
 **FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
 queue in one pass. The pass takes ``rep_entries`` cycles and a few more while
@@ -707,9 +736,11 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts is refused as a lossy drop. Frames accepted while the sweep runs lose
-their copy for ``f`` as well, and frames accepted after it keep it, to be
-refused while ``f`` is in FLR.
+starts is refused as a lossy drop. Every frame accepted while ``f`` is in FLR,
+from the start of the FLR until it completes, loses its copy for ``f`` at
+acceptance. Such a copy is never decided, is not counted as an event and ends
+with its entry like a swept copy, so no frame accepted during the FLR can
+reach the function's next tenant.
 
 Order:
 
@@ -1055,7 +1086,9 @@ never truncated.
    * - RX data error (long, short, unterminated, length mismatch, ``tkeep``,
        ``tuser``)
      - Frame dropped at its end, charges released, one ingress error counted.
-       Its copies stay counted as admitted, marked or dropped.
+       The copy of a unicast frame stays counted as admitted, marked or
+       dropped, and so does a replicated frame dropped whole on arrival. The
+       copies of an accepted replicated frame are not decided or counted.
    * - Copy refused at admission
      - That copy dropped and counted as a lossy or lossless drop. The other
        copies proceed.

@@ -102,9 +102,8 @@ the cycle that this costs.
   applies to the flop copies of the bitmap from the start cycle to the done
   pulse.
 * The entry counts rise at acceptance. The frame count falls when the entry
-  leaves the head, and the cell count and the lossless frames per port and
-  class fall when stage 4 closes the entry. ``rep_xoff`` is registered from
-  them.
+  leaves the head, and the cell count falls when stage 4 closes the entry.
+  ``rep_xoff`` is registered from them.
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
@@ -114,9 +113,10 @@ the cycle that this costs.
   copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
-  High while the queue holds a lossless frame of port ``p`` and class ``c``
-  and either at least ``rep_xoff`` frames or at least ``rep_cells / 2``
-  cells, one cycle after the count that crosses.
+  High for every lossless pair while the queue holds at least ``rep_xoff``
+  frames, or holds cells and they reach ``rep_cells`` less the room of
+  735 cells (411 in the small build), one cycle after the count that
+  crosses.
 
 ``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
   Starts the sweep of one function. One sweep runs at a time, and a start

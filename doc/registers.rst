@@ -365,18 +365,19 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
    * - ``REP_LIMIT``
      - 15:0
      - ``rep_entries / 4``
-     - ``LOSSY``: entries of the replication queue past which a new lossy
-       replicated frame is dropped whole.
+     - ``LOSSY``: a new lossy replicated frame is dropped whole while the
+       replication queue holds this many entries or more.
    * -
      - 31:16
      - ``rep_entries / 2``
-     - ``XOFF``: entries from which the replication queue raises XOFF for the
-       port and priority of its lossless frames.
+     - ``XOFF``: entries from which the replication queue raises XOFF for
+       every lossless port and priority.
    * - ``REP_CELLS``
      - 15:0
      - ``rx_cells / 8``
      - Cells that frames in the replication queue may hold. The queue raises
-       XOFF for its lossless frames from half of this value.
+       XOFF for every lossless port and priority from this value less 735
+       cells (411 in the small build).
    * - ``FLR_CTRL``
      - 8:0
      - 0
