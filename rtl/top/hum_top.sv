@@ -352,6 +352,8 @@ module hum_top
       .enq_valid(enq_valid),
       .enq_ready(enq_ready),
       .enq(enq),
+      .pd_deq_valid(deq_valid && deq_ready),
+      .pd_deq(deq),
       .acct_valid(acct_valid),
       .acct_release(acct_release),
       .acct_hr(acct_hr),
