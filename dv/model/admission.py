@@ -143,6 +143,7 @@ class RxAdmission:
         self.host_used = [0] * b.hosts
         self.shared_total = 0
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
+        self.hr_pds = [[0] * b.classes for _ in range(b.ports)]  # PDs of headroom copies
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
         self.stats = {k: [0] * b.functions for k in
@@ -152,7 +153,7 @@ class RxAdmission:
     def hr_reserve(self):
         """PDs kept for the unused headroom of every lossless port and priority."""
         cfg = self.cfg
-        return sum(max(0, cfg.headroom[p][c] - self.port_hr[p][c])
+        return sum(max(0, cfg.headroom[p][c] - self.hr_pds[p][c])
                    for p in range(self.b.ports) for c in range(self.b.classes)
                    if cfg.lossless[p][c])
 
@@ -247,6 +248,7 @@ class RxAdmission:
             self._charge(cp, +1)
             if pool == HEADROOM:
                 cp.hr_frame = True
+                self.hr_pds[p][c] += 1
                 if record[1] is None:
                     record[1] = (p, c, n)
                     self.port_hr[p][c] += n
@@ -306,6 +308,8 @@ class RxAdmission:
         assert cp.admitted, "release of a copy that was never admitted"
         self._charge(cp, -1)
         self.free_pds += 1
+        if cp.pool == HEADROOM:
+            self.hr_pds[cp.port][cp.tclass] -= 1
         record = self.frames[cp.fid]
         record[0] -= 1
         if record[0] == 0:
