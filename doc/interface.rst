@@ -530,16 +530,24 @@ when the queue manager reports it free and no copy that admission has admitted
 and not yet enqueued or released claims it. A copy is admitted only against a
 free PD, so every admitted copy finds a PD at enqueue.
 
-**Headroom reserve.** The reserve is ``R = sum(headroom[p][c] -
-headroom_used[p][c])`` over the lossless pairs, one PD for each unused cell of
-headroom. A PD outside the reserve is free when more than ``R`` PDs are free.
-A unicast copy of a lossless class that finds no such PD goes on to step 4 as
-if MIN and SHARED had failed, and a unicast copy of a lossy class is then
-refused as a lossy drop. A unicast copy in the HEADROOM pool may take any free
-PD, so a lossless unicast frame that fits its headroom always finds one. The reserve sees a headroom
-release four cycles late. Copies of replicated frames never take reserved PDs
-(see `Replication and queues`_), so the check in steps 2 and 3 always passes
-for them.
+**Headroom reserve.** The reserve is ``R = sum(max(0, headroom[p][c] -
+hr_pds[p][c]))`` over the lossless pairs, where ``hr_pds[p][c]`` counts the
+PDs held by copies of port ``p`` and class ``c`` in the HEADROOM pool. A copy
+adds its PD when it is admitted to the HEADROOM pool, and removes it when the
+queue manager dequeues or flushes it or when it is dropped at the end of its
+frame. A frame that fits its headroom needs at least one cell of it, so ``R``
+covers every lossless frame that still fits. A PD outside the reserve is free
+when more than ``R`` PDs are free. A unicast copy of a lossless class that
+finds no such PD goes on to step 4 as if MIN and SHARED had failed, and a
+unicast copy of a lossy class is then refused as a lossy drop. A unicast copy
+in the HEADROOM pool may take any free PD. Taking or returning a headroom PD
+therefore moves the free PDs and ``R`` together, so the PDs outside the
+reserve never leak to headroom frames that have been read. The reserve sees
+each take and return in the cycle it happens. Copies of replicated frames
+never take reserved PDs (see `Replication and queues`_), so the check in steps
+2 and 3 always passes for them. Their own headroom PDs count in
+``hr_pds[p][c]``, so copies that ride on a frame's charge can use up the
+reserve of their pair.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,

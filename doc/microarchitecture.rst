@@ -86,9 +86,12 @@ the cycle that this costs.
 * A copy leaves the head only while ``pd_avail`` exceeds the admitted copies
   not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
   one more slot. The test is registered, and the extra slot covers the copy
-  that stage 0 may issue in the cycle the test is made. The reserve is summed
-  from the accounts over three registered steps, less the charges of stage 4
-  in the last four cycles.
+  that stage 0 may issue in the cycle the test is made. The reserve keeps a
+  count of headroom PDs per lossless pair, raised by a HEADROOM copy at stage
+  4 and lowered by its release at stage 4 or by the queue manager's dequeue
+  handshake (``pd_deq``), which the top connects to admission. The unused
+  headroom is summed over three registered steps, and the takes and returns
+  of the last three cycles are applied to the sum.
 * Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
   that unicast copies leave free. An offer that was not taken keeps the port.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when

@@ -7,6 +7,7 @@ module hum_rx_admission
     parameter type frm_t = hum_pkg::rx_frame_t,
     parameter type eop_t = hum_pkg::rx_eop_t,
     parameter type enq_t = hum_pkg::qm_enq_t,
+    parameter type deq_t = hum_pkg::qm_deq_t,
     parameter type copy_t = hum_pkg::acct_copy_t,
     parameter type end_t = hum_pkg::cb_copy_t,
     parameter type hr_t = hum_pkg::acct_hr_t,
@@ -55,6 +56,11 @@ module hum_rx_admission
     output logic             enq_valid,
     input  logic             enq_ready,
     output enq_t             enq,
+    // Dequeues and flushes, for the PDs held by headroom copies
+    input  logic             pd_deq_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  deq_t             pd_deq,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // ACCOUNTS
     output logic                                                  acct_valid,
@@ -321,18 +327,26 @@ module hum_rx_admission
   // HEADROOM RESERVE OF PDS
   // ===========================================================================
   pd_sum_t hr_reserve;
+  logic    hr_slot_valid;  // headroom copy admitted or released at stage 4
+
+  assign hr_slot_valid = s4.valid && (d4.pool == POOL_HEADROOM) &&
+      (((s4.op == OP_COPY) && d4.admit) || (s4.op == OP_RELEASE));
 
   hum_rx_rep_reserve #(
       .CFG  (CFG),
       .cfg_t(cfg_t)
   ) u_reserve (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .port_hr_used(port_hr_used),
-      .charge_valid(s4.valid && d4.hr_charge),
-      .charge_cells(s4.ncells),
-      .reserve     (hr_reserve)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .slot_valid(hr_slot_valid),
+      .slot_take (s4.op == OP_COPY),
+      .slot_port (s4.port),
+      .slot_class(s4.tclass),
+      .deq_valid (pd_deq_valid && (pd_deq.pd.pool == POOL_HEADROOM)),
+      .deq_port  (pd_deq.pd.port),
+      .deq_class (queue_class(CFG, pd_deq.qid)),
+      .reserve   (hr_reserve)
   );
 
   // ===========================================================================

@@ -11,42 +11,82 @@ module hum_rx_rep_reserve
 
     // Only the lossless flags and the headroom sizes are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                                             cfg,
+    input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
 
-    // headroom charge at stage 4 of admission
-    input logic               charge_valid,
-    input logic [NCELL_W-1:0] charge_cells,
+    // HEADROOM COPY ADMITTED OR RELEASED AT END OF FRAME, FROM STAGE 4
+    input logic               slot_valid,
+    input logic               slot_take,   // admitted, else released
+    input logic [ PORT_W-1:0] slot_port,
+    input logic [CLASS_W-1:0] slot_class,
+
+    // HEADROOM PD DEQUEUED OR FLUSHED BY THE QUEUE MANAGER
+    input logic               deq_valid,
+    input logic [ PORT_W-1:0] deq_port,
+    input logic [CLASS_W-1:0] deq_class,
 
     output logic [SUM_W-1:0] reserve
 );
 
+  localparam int unsigned LAG = 3;  // registered steps of the sum
+
   typedef logic [SUM_W-1:0] sum_t;
 
-  // The unused headroom is summed over three registered steps, so the charges of
-  // the last four cycles are not in the sum yet and are taken off here. Releases
-  // reach the sum four cycles late, so the reserve can be a few cycles large.
-  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] unused;
-  sum_t [CFG.ports-1:0] port_sum;
-  sum_t base;  // sum less the charges of the last three cycles
-  logic [1:0][NCELL_W-1:0] flight;  // charges one and two cycles ago
-  logic [NCELL_W-1:0] charge_now;
+  // PDS HELD BY HEADROOM COPIES
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] held;
+  logic take_counts;  // the take lowers the reserve
+  logic slot_return_counts;
+  logic deq_counts;
 
-  assign charge_now = charge_valid ? charge_cells : '0;
+  assign take_counts = slot_valid && slot_take && cfg.lossless[slot_port][slot_class] &&
+      (held[slot_port][slot_class] < cfg.headroom[slot_port][slot_class]);
+  assign slot_return_counts = slot_valid && !slot_take && cfg.lossless[slot_port][slot_class] &&
+      (held[slot_port][slot_class] <= cfg.headroom[slot_port][slot_class]);
+  assign deq_counts = deq_valid && cfg.lossless[deq_port][deq_class] &&
+      (held[deq_port][deq_class] <= cfg.headroom[deq_port][deq_class]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unused   <= '0;
-      port_sum <= '0;
-      base     <= '0;
-      flight   <= '0;
+      held <= '0;
     end else begin
-      flight <= {flight[0], charge_now};
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < CFG.classes; c++) begin
-          unused[p][c] <= (cfg.lossless[p][c] && (cfg.headroom[p][c] > port_hr_used[p][c])) ?
-              cfg.headroom[p][c] - port_hr_used[p][c] : '0;
+          logic slot_hit;
+          logic deq_hit;
+          slot_hit = slot_valid && (32'(slot_port) == p) && (32'(slot_class) == c);
+          deq_hit  = deq_valid && (32'(deq_port) == p) && (32'(deq_class) == c);
+          held[p][c] <= held[p][c] + CNT_W'(slot_hit && slot_take) -
+              CNT_W'(slot_hit && !slot_take) - CNT_W'(deq_hit);
+        end
+      end
+    end
+  end
+
+  // SUM OF THE UNUSED HEADROOM
+  // The sum takes three registered steps, so the takes and returns of the last
+  // three cycles and of this one are applied to it here.
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] unused;
+  sum_t [CFG.ports-1:0] port_sum;
+  sum_t base;
+  logic [LAG-1:0] take_flight;
+  logic [LAG-1:0][1:0] return_flight;
+  sum_t takes;
+  sum_t returns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unused        <= '0;
+      port_sum      <= '0;
+      base          <= '0;
+      take_flight   <= '0;
+      return_flight <= '0;
+    end else begin
+      take_flight   <= {take_flight[LAG-2:0], take_counts};
+      return_flight <= {return_flight[LAG-2:0], {slot_return_counts, deq_counts}};
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < CFG.classes; c++) begin
+          unused[p][c] <= (cfg.lossless[p][c] && (cfg.headroom[p][c] > held[p][c])) ?
+              cfg.headroom[p][c] - held[p][c] : '0;
         end
       end
       for (int unsigned p = 0; p < CFG.ports; p++) begin
@@ -57,21 +97,32 @@ module hum_rx_rep_reserve
       end
       begin
         sum_t sum;
-        sum_t charges;
         sum = '0;
         for (int unsigned p = 0; p < CFG.ports; p++) sum = sum + port_sum[p];
-        charges = sum_t'(charge_now) + sum_t'(flight[0]) + sum_t'(flight[1]);
-        base <= (sum > charges) ? sum - charges : '0;
+        base <= sum;
       end
     end
   end
 
-  assign reserve = (base > sum_t'(charge_now)) ? base - sum_t'(charge_now) : '0;
+  always_comb begin
+    takes   = sum_t'(take_counts);
+    returns = '0;
+    for (int unsigned k = 0; k < LAG; k++) begin
+      takes   = takes + sum_t'(take_flight[k]);
+      returns = returns + sum_t'(return_flight[k][0]) + sum_t'(return_flight[k][1]);
+    end
+  end
+
+  assign reserve = ((base + returns) > takes) ? base + returns - takes : '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_reserve_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(reserve));
+
+  a_held_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_valid && !slot_take) |-> (held[slot_port][slot_class] != '0));
 `endif
 
 endmodule

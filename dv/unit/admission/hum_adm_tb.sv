@@ -103,6 +103,7 @@ module hum_adm_tb
   acct_copy_t                                   rel;
   acct_hr_t                                     hr_rel;
   rx_event_t                                    rx_ev;
+  qm_deq_t                                      pd_deq;
   logic                                         rx_ev_valid;
   logic                                         acct_valid;
   logic                                         acct_release;
@@ -167,6 +168,11 @@ module hum_adm_tb
         ncells: rel_ncells
     };
     hr_rel = '{port: hr_rel_port, tclass: hr_rel_class, ncells: hr_rel_ncells};
+    // The read side stand-in dequeues each copy's PD as it releases the copy
+    pd_deq = '0;
+    pd_deq.qid = queue_of(CFG, rel_func, rel_class);
+    pd_deq.pd.port = rel_port;
+    pd_deq.pd.pool = pool_e'(rel_pool);
   end
 
   assign enq_qid      = enq.qid;
@@ -221,6 +227,8 @@ module hum_adm_tb
       .enq_valid       (enq_valid),
       .enq_ready       (enq_ready),
       .enq             (enq),
+      .pd_deq_valid    (rel_valid),
+      .pd_deq          (pd_deq),
       .acct_valid      (acct_valid),
       .acct_release    (acct_release),
       .acct_hr         (acct_hr),

@@ -325,6 +325,10 @@ class AdmEnv:
     async def release(self, fraction):
         """The read side ends a random part of the copies held."""
         chosen = [cp for cp in self.live if self.rng.random() < fraction]
+        await self.release_copies(chosen)
+
+    async def release_copies(self, chosen):
+        """The read side ends the copies CHOSEN, in order."""
         for cp in chosen:
             self.live.remove(cp)
             record = self.model.frames[cp.fid]
@@ -822,9 +826,10 @@ async def test_flr_sweep(dut):
 
 @cocotb.test()
 async def test_reserve_follows_charges(dut):
-    """MIN copies right behind a headroom charge see the reserve less that charge, although
-    the charge is still on its way into the accounts."""
-    env = AdmEnv(dut, 25, 4096, 103)
+    """MIN copies right behind a headroom copy see the reserve less that copy's PD,
+    although the take is still on its way into the reserve's sum. With 108 PDs the eighth
+    MIN copy finds exactly 100 free PDs against a reserve of 99."""
+    env = AdmEnv(dut, 25, 4096, 108)
     b = env.b
     cfg = RxConfig(b)
     cfg.shared_size = 0
@@ -1120,3 +1125,37 @@ async def test_flr_accept_mask(dut):
     assert got == want, f"copies decided {got}"
     ends = [(e["head"], e["count"]) for e in env.ends[end_base:]]
     assert ends == [(1, 1), (2, 1), (3, 1), (4, 1), (5, 1), (6, 2)], f"refused copies {ends}"
+
+
+@cocotb.test()
+async def test_reserve_in_pds(dut):
+    """The headroom reserve is kept in PDs. Five lossless jumbo frames take five PDs of a
+    416-PD reserve, MIN copies for a stalled host take every PD outside it, and the
+    jumbo frames are then read. The reserve is back at 416 with 416 PDs free, so 224
+    one-cell lossless frames at the next XOFF are all admitted."""
+    env = AdmEnv(dut, 33, 4096, 600)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    for f in range(1, 17):
+        cfg.min[f] = 40
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 416
+    env.configure(cfg)
+    await env.start()
+
+    events = len(env.events)
+    await env.burst([env.frame([20], 3, 9216) for _ in range(5)])
+    await env.burst([env.frame([1 + k % 16], 0, 64) for k in range(200)])
+    kinds = [kind for _, kind, _ in env.events[events:]]
+    assert kinds == [EV_ADMIT] * (5 + 184) + [EV_DROP_LOSSY] * 16, \
+        f"{kinds.count(EV_ADMIT)} copies admitted of 5 jumbo and 200 MIN frames"
+
+    await env.release_copies([cp for cp in env.live if cp.func == 20])
+    assert env.pd == 416, f"setup: {env.pd} PDs free"
+    events = len(env.events)
+    await env.burst([env.frame([21], 3, 64) for _ in range(224)])
+    kinds = [kind for _, kind, _ in env.events[events:]]
+    drops = kinds.count(EV_DROP_LOSSLESS)
+    assert drops == 0, f"{drops} lossless drops of 224 frames after the headroom was read"
