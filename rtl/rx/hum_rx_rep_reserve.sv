@@ -106,7 +106,7 @@ module hum_rx_rep_reserve
 
   always_comb begin
     takes   = sum_t'(take_counts);
-    returns = '0;
+    returns = sum_t'(slot_return_counts) + sum_t'(deq_counts);
     for (int unsigned k = 0; k < LAG; k++) begin
       takes   = takes + sum_t'(take_flight[k]);
       returns = returns + sum_t'(return_flight[k][0]) + sum_t'(return_flight[k][1]);

@@ -1159,3 +1159,43 @@ async def test_reserve_in_pds(dut):
     kinds = [kind for _, kind, _ in env.events[events:]]
     drops = kinds.count(EV_DROP_LOSSLESS)
     assert drops == 0, f"{drops} lossless drops of 224 frames after the headroom was read"
+
+
+@cocotb.test()
+async def test_reserve_after_drop(dut):
+    """A lossless unicast copy in the HEADROOM pool is dropped at its end with a data error,
+    and a MIN copy takes the very next slot. The dropped copy's PD is back in the reserve
+    at once, so with 100 PDs free and a reserve of 100 the MIN copy is refused."""
+    env = AdmEnv(dut, 34, 4096, 100)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.min[1] = 10
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 100
+    env.configure(cfg)
+    await env.start()
+    for round_ in range(3):
+        lossless = env.frame([20], 3, 64)
+        minimum = env.frame([1], 0, 64)
+        events = len(env.events)
+        decs = len(env.decs)
+        env.frm_queue.append(lossless)
+        await env.wait_for(lambda: len(env.decs) > decs, "headroom decision")
+        assert env.decs[-1] == 1, "the headroom copy was not kept"
+        copies = env.model.admit(lossless)
+        assert copies[0].pool == HEADROOM, "setup: the copy is not in the headroom pool"
+        env.model.drop_frame(copies)
+        # the frame record reaches the end-of-frame queue a few cycles after the decision
+        await env.run(4)
+        env.frm_queue.append(minimum)
+        env.eop_queue.append((round_ + 1, 1))
+        want = env.model.admit(minimum)
+        await env.wait_for(lambda: len(env.events) - events >= 2, "MIN decision")
+        await env.run(10)
+        got = env.events[events:]
+        assert got == [(20, EV_ADMIT, 1), (1, expected_kind(want[0]), 1)], \
+            f"events {got}, model refuses the MIN copy: {not want[0].admitted}"
+        env.cb += b.cells(lossless.length)
+        env.check_counters()
