@@ -88,7 +88,7 @@ the cycle that this costs.
   one more slot. The test is registered, and the extra slot covers the copy
   that stage 0 may issue in the cycle the test is made. The reserve keeps a
   count of headroom PDs per lossless pair, raised by a HEADROOM copy at stage
-  4 and lowered by its release at stage 4 or by the queue manager's dequeue
+  4 and lowered by its release at stage 3 or by the queue manager's dequeue
   handshake (``pd_deq``), which the top connects to admission. The unused
   headroom is summed over three registered steps, and the takes and returns
   of the last three cycles are applied to the sum.

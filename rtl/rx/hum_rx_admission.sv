@@ -327,10 +327,6 @@ module hum_rx_admission
   // HEADROOM RESERVE OF PDS
   // ===========================================================================
   pd_sum_t hr_reserve;
-  logic    hr_slot_valid;  // headroom copy admitted or released at stage 4
-
-  assign hr_slot_valid = s4.valid && (d4.pool == POOL_HEADROOM) &&
-      (((s4.op == OP_COPY) && d4.admit) || (s4.op == OP_RELEASE));
 
   hum_rx_rep_reserve #(
       .CFG  (CFG),
@@ -339,10 +335,12 @@ module hum_rx_admission
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .slot_valid(hr_slot_valid),
-      .slot_take (s4.op == OP_COPY),
-      .slot_port (s4.port),
-      .slot_class(s4.tclass),
+      .take_valid(s4.valid && (s4.op == OP_COPY) && d4.admit && (d4.pool == POOL_HEADROOM)),
+      .take_port (s4.port),
+      .take_class(s4.tclass),
+      .give_valid(s3.valid && (s3.op == OP_RELEASE) && (s3.pool == POOL_HEADROOM)),
+      .give_port (s3.port),
+      .give_class(s3.tclass),
       .deq_valid (pd_deq_valid && (pd_deq.pd.pool == POOL_HEADROOM)),
       .deq_port  (pd_deq.pd.port),
       .deq_class (queue_class(CFG, pd_deq.qid)),

@@ -14,11 +14,15 @@ module hum_rx_rep_reserve
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // HEADROOM COPY ADMITTED OR RELEASED AT END OF FRAME, FROM STAGE 4
-    input logic               slot_valid,
-    input logic               slot_take,   // admitted, else released
-    input logic [ PORT_W-1:0] slot_port,
-    input logic [CLASS_W-1:0] slot_class,
+    // HEADROOM COPY ADMITTED AT STAGE 4
+    input logic               take_valid,
+    input logic [ PORT_W-1:0] take_port,
+    input logic [CLASS_W-1:0] take_class,
+
+    // HEADROOM COPY RELEASED AT END OF FRAME, FROM STAGE 3
+    input logic               give_valid,
+    input logic [ PORT_W-1:0] give_port,
+    input logic [CLASS_W-1:0] give_class,
 
     // HEADROOM PD DEQUEUED OR FLUSHED BY THE QUEUE MANAGER
     input logic               deq_valid,
@@ -35,13 +39,13 @@ module hum_rx_rep_reserve
   // PDS HELD BY HEADROOM COPIES
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] held;
   logic take_counts;  // the take lowers the reserve
-  logic slot_return_counts;
+  logic give_counts;
   logic deq_counts;
 
-  assign take_counts = slot_valid && slot_take && cfg.lossless[slot_port][slot_class] &&
-      (held[slot_port][slot_class] < cfg.headroom[slot_port][slot_class]);
-  assign slot_return_counts = slot_valid && !slot_take && cfg.lossless[slot_port][slot_class] &&
-      (held[slot_port][slot_class] <= cfg.headroom[slot_port][slot_class]);
+  assign take_counts = take_valid && cfg.lossless[take_port][take_class] &&
+      (held[take_port][take_class] < cfg.headroom[take_port][take_class]);
+  assign give_counts = give_valid && cfg.lossless[give_port][give_class] &&
+      (held[give_port][give_class] <= cfg.headroom[give_port][give_class]);
   assign deq_counts = deq_valid && cfg.lossless[deq_port][deq_class] &&
       (held[deq_port][deq_class] <= cfg.headroom[deq_port][deq_class]);
 
@@ -51,20 +55,23 @@ module hum_rx_rep_reserve
     end else begin
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < CFG.classes; c++) begin
-          logic slot_hit;
+          logic take_hit;
+          logic give_hit;
           logic deq_hit;
-          slot_hit = slot_valid && (32'(slot_port) == p) && (32'(slot_class) == c);
+          take_hit = take_valid && (32'(take_port) == p) && (32'(take_class) == c);
+          give_hit = give_valid && (32'(give_port) == p) && (32'(give_class) == c);
           deq_hit  = deq_valid && (32'(deq_port) == p) && (32'(deq_class) == c);
-          held[p][c] <= held[p][c] + CNT_W'(slot_hit && slot_take) -
-              CNT_W'(slot_hit && !slot_take) - CNT_W'(deq_hit);
+          held[p][c] <= held[p][c] + CNT_W'(take_hit) - CNT_W'(give_hit) - CNT_W'(deq_hit);
         end
       end
     end
   end
 
   // SUM OF THE UNUSED HEADROOM
-  // The sum takes three registered steps, so the takes and returns of the last
-  // three cycles and of this one are applied to it here.
+  // The sum takes three registered steps, so the takes of the last three cycles
+  // and of this one, and the returns of the last three cycles, are applied to it
+  // here. A release is taken from stage 3, so that the slot behind it sees its
+  // return through a register.
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] unused;
   sum_t [CFG.ports-1:0] port_sum;
   sum_t base;
@@ -82,7 +89,7 @@ module hum_rx_rep_reserve
       return_flight <= '0;
     end else begin
       take_flight   <= {take_flight[LAG-2:0], take_counts};
-      return_flight <= {return_flight[LAG-2:0], {slot_return_counts, deq_counts}};
+      return_flight <= {return_flight[LAG-2:0], {give_counts, deq_counts}};
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < CFG.classes; c++) begin
           unused[p][c] <= (cfg.lossless[p][c] && (cfg.headroom[p][c] > held[p][c])) ?
@@ -106,7 +113,7 @@ module hum_rx_rep_reserve
 
   always_comb begin
     takes   = sum_t'(take_counts);
-    returns = sum_t'(slot_return_counts) + sum_t'(deq_counts);
+    returns = '0;
     for (int unsigned k = 0; k < LAG; k++) begin
       takes   = takes + sum_t'(take_flight[k]);
       returns = returns + sum_t'(return_flight[k][0]) + sum_t'(return_flight[k][1]);
@@ -122,7 +129,7 @@ module hum_rx_rep_reserve
 
   a_held_returned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (slot_valid && !slot_take) |-> (held[slot_port][slot_class] != '0));
+      give_valid |-> (held[give_port][give_class] != '0));
 `endif
 
 endmodule
