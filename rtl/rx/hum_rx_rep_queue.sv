@@ -158,14 +158,17 @@ module hum_rx_rep_queue
   // PREFETCH
   // Up to two entries wait behind the head. A read is issued from registered
   // counts only, which keeps the head pop off the RAM read enables, and the second
-  // entry covers the cycle that this costs.
+  // entry covers the cycle that this costs. The entries are a ring, so the head pop
+  // moves no data between them.
   localparam int unsigned NEXT_DEPTH = 2;
 
-  rec_t                 next_rec   [NEXT_DEPTH];
-  bitmap_t              next_bitmap[NEXT_DEPTH];
-  logic    [CELL_W-1:0] next_cell  [NEXT_DEPTH];
-  logic                 next_dead  [NEXT_DEPTH];
+  rec_t                 next_rec                                      [NEXT_DEPTH];
+  bitmap_t              next_bitmap                                   [NEXT_DEPTH];
+  logic    [CELL_W-1:0] next_cell                                     [NEXT_DEPTH];
+  logic                 next_dead                                     [NEXT_DEPTH];
   logic    [       1:0] next_count;
+  logic                 next_read;  // entry that the head takes next
+  logic                 next_write;  // entry that the read data fills
 
   assign next_valid = (next_count != '0);
   assign head_load = next_valid && (!head_valid || head_pop);
@@ -175,30 +178,24 @@ module hum_rx_rep_queue
     if (!rst_n) begin
       prefetch_pending <= 1'b0;
       next_count       <= '0;
+      next_read        <= 1'b0;
+      next_write       <= 1'b0;
     end else begin
       prefetch_pending <= prefetch;
       next_count       <= next_count + 2'(prefetch_pending) - 2'(head_load);
+      if (head_load) next_read <= !next_read;
+      if (prefetch_pending) next_write <= !next_write;
     end
   end
 
   always_ff @(posedge clk) begin
     next_bitmap[0] <= next_bitmap[0] & mask_now;
     next_bitmap[1] <= next_bitmap[1] & mask_now;
-    if (head_load && (next_count == 2'd2)) begin
-      next_rec[0]    <= next_rec[1];
-      next_bitmap[0] <= next_bitmap[1] & mask_now;
-      next_cell[0]   <= next_cell[1];
-      next_dead[0]   <= next_dead[1];
-    end else if (prefetch_pending && (head_load || (next_count == '0))) begin
-      next_rec[0]    <= rec_rdata;
-      next_bitmap[0] <= bitmap_rdata & mask_now;
-      next_cell[0]   <= end_rdata.head;
-      next_dead[0]   <= end_rdata.drop;
-    end else if (prefetch_pending) begin
-      next_rec[1]    <= rec_rdata;
-      next_bitmap[1] <= bitmap_rdata & mask_now;
-      next_cell[1]   <= end_rdata.head;
-      next_dead[1]   <= end_rdata.drop;
+    if (prefetch_pending) begin
+      next_rec[next_write]    <= rec_rdata;
+      next_bitmap[next_write] <= bitmap_rdata & mask_now;
+      next_cell[next_write]   <= end_rdata.head;
+      next_dead[next_write]   <= end_rdata.drop;
     end
   end
 
@@ -236,10 +233,10 @@ module hum_rx_rep_queue
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_rec  <= next_rec[0];
-      head_cell <= next_cell[0];
-      head_dead <= next_dead[0];
-      remaining <= next_bitmap[0] & mask_now;
+      head_rec  <= next_rec[next_read];
+      head_cell <= next_cell[next_read];
+      head_dead <= next_dead[next_read];
+      remaining <= next_bitmap[next_read] & mask_now;
     end else if (head_take) begin
       remaining <= rest & mask_now;
     end else begin
