@@ -113,11 +113,11 @@ Small build
      - ``u_skid.rd_ptr`` to ``skid_count``
      - Skid FIFO occupancy update
    * - ``hum_rx_admission``
-     - 35,035
+     - 36,165
      - 12
-     - 1,003
-     - 809
-     - ``s4`` to ``u_decide.rep_admitted``
+     - 496
+     - 325
+     - ``acct`` to ``u_decide.rep_admitted``
      - Admitted-copy count of the replication entry in decision, updated
        from the stage 4 slot
    * - ``hum_acct``
@@ -210,13 +210,13 @@ Large build
      - ``in_last`` to ``u_skid.slots``
      - Input beat fanned out to the 16 skid slots
    * - ``hum_rx_admission``
-     - 65,885
+     - 68,253
      - 60
-     - 658
-     - 434
-     - ``u_rep_queue.remaining`` to ``u_rep_queue.next_cell``
-     - Last-copy test of the head entry's 260-bit bitmap, head pop, and the
-       shift of the entries waiting behind the head
+     - 336
+     - 231
+     - ``remaining`` to ``rep_count``
+     - Lowest function of the loaded frame's 260-bit bitmap, slot choice at
+       stage 0, head pop and the entry count of the replication queue
    * - ``hum_acct``
      - 146,902
      - 51
@@ -334,10 +334,10 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
      - 64
      - 119
    * - ``hum_rx_admission``
-     - 93
-     - 110
-     - 288
-     - 54
+     - 31
+     - 34
+     - 89
+     - 70
    * - ``hum_acct``
      - 56
      - 62
