@@ -486,10 +486,11 @@ An *unterminated* frame is a long frame whose ``tlast`` is late or missing. It
 is handled as a long frame. Ingress keeps accepting and discarding beats until
 ``tlast`` arrives, so the source must end every frame. There is no timeout.
 
-A frame with a descriptor error never reaches admission. For a frame with a
-data error, admission decides and counts its copies as usual at the first
-beat, and all of them are dropped when the frame ends. Their charges are then
-released.
+A frame with a descriptor error never reaches admission. For a unicast frame
+with a data error, admission decides and counts its copy as usual at the first
+beat, and the copy is dropped when the frame ends. Its charges are then
+released. A replicated frame with a data error is handled as described in
+`Replication and queues`_.
 
 ``s_rx_tready`` is low during reset and the initialization sweep, and whenever
 the skid FIFO is full. The skid FIFO holds ``skid_beats`` (16) beats. Beats
@@ -523,16 +524,30 @@ applies.
    ``headroom_used[p][c] + n <= headroom[p][c]``.
 5. **Refused** otherwise.
 
-**Headroom reserve.** The reserve is ``R = sum(headroom[p][c] -
-headroom_used[p][c])`` over the lossless pairs, one PD for each unused cell of
-headroom. A PD outside the reserve is free when more than ``R`` PDs are free.
-A unicast copy of a lossless class that finds no such PD goes on to step 4 as
-if MIN and SHARED had failed, and a unicast copy of a lossy class is then
-refused as a lossy drop. A unicast copy in the HEADROOM pool may take any free
-PD, so a lossless unicast frame that fits its headroom always finds one. The reserve sees a headroom
-release four cycles late. Copies of replicated frames never take reserved PDs
-(see `Replication and queues`_), so the check in steps 2 and 3 always passes
-for them.
+**Free PDs.** The queue manager holds ``rx_cells + queues`` PDs (34,848 in
+the large build and 4,232 in the small one). A PD counts as free for admission
+when the queue manager reports it free and no copy that admission has admitted
+and not yet enqueued or released claims it. A copy is admitted only against a
+free PD, so every admitted copy finds a PD at enqueue.
+
+**Headroom reserve.** The reserve is ``R = sum(max(0, headroom[p][c] -
+hr_pds[p][c]))`` over the lossless pairs, where ``hr_pds[p][c]`` counts the
+PDs held by copies of port ``p`` and class ``c`` in the HEADROOM pool. A copy
+adds its PD when it is admitted to the HEADROOM pool, and removes it when the
+queue manager dequeues or flushes it or when it is dropped at the end of its
+frame. A frame that fits its headroom needs at least one cell of it, so ``R``
+covers every lossless frame that still fits. A PD outside the reserve is free
+when more than ``R`` PDs are free. A unicast copy of a lossless class that
+finds no such PD goes on to step 4 as if MIN and SHARED had failed, and a
+unicast copy of a lossy class is then refused as a lossy drop. A unicast copy
+in the HEADROOM pool may take any free PD. Taking or returning a headroom PD
+therefore moves the free PDs and ``R`` together, so the PDs outside the
+reserve never leak to headroom frames that have been read. The reserve sees
+each take and return in the cycle it happens. Copies of replicated frames
+never take reserved PDs (see `Replication and queues`_), so the check in steps
+2 and 3 always passes for them. Their own headroom PDs count in
+``hr_pds[p][c]``, so copies that ride on a frame's charge can use up the
+reserve of their pair.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
@@ -613,7 +628,14 @@ configuration commit, and waits while the
 queue manager holds off enqueues for long enough to fill admission's queue of
 decided copies. The copies of a replicated frame are charged when they are
 decided, in cycles that unicast frames leave free, so their charge time has no
-bound.
+bound. Tests check the outcome of such a copy only where no unicast charge can
+fall between the frame's arrival and the copy's decision, or against the
+rules with the accounts at either end of that span.
+
+A copy sees the watchdog drop mode of its queue, the FLR state and the enable
+of its function as they are three cycles before its charge (cycle ``t + 4``
+for a unicast copy). A copy decided in the cycle its queue enters or leaves
+drop mode therefore follows the mode of that earlier cycle.
 
 Each copy decision is one event for the counters with a count of one:
 admitted, admitted and marked, lossy drop, lossless drop or watchdog drop. A
@@ -665,15 +687,57 @@ copy that ends last, whether it was read, discarded or refused. A replicated
 frame that ends with a data error is dropped whole at its end. None of its
 copies is decided or counted, and it adds only the ingress error.
 
-**Replication XOFF.** ``rep_xoff[p][c]`` is high while the queue holds at least
-``REP_LIMIT.XOFF`` frames and at least one of them is lossless and arrived on
-port ``p`` with class ``c``. The PFC unit ORs it into ``xoff_req[p][c]``. The
-reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``, ``rep_entries /
-2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 16`` for ``REP_CELLS``. The room
-above the XOFF level covers what the ports can deliver within the 1.5 us
-response, about 240 64-byte frames per port, and the 16 frames that the skid
-FIFO can hold. That is 496 of 512 frames in the large build and 256 of 256 in
-the small one.
+**Replication XOFF.** ``rep_xoff[p][c]`` is high for every pair ``(p, c)``
+that is lossless while the queue holds at least ``REP_LIMIT.XOFF`` frames, or
+while it holds cells and they reach ``REP_CELLS - ROOM``. The ports and
+classes of the frames held do not matter, because a port can switch to
+another lossless class within its response. ``ROOM`` is ``ports * (252 +
+72) + 87`` cells, 735 in the large build and 411 in the small one. The PFC unit
+ORs ``rep_xoff`` into ``xoff_req[p][c]``. It follows the counts two cycles
+late, so it rises in cycle ``t + 9`` for a frame whose first beat was taken in
+cycle ``t`` and whose acceptance crosses a level. The frame count falls when
+an entry leaves the head of the queue, and the cell count falls when its last
+copy is decided. An entry dropped at its end still counts until it reaches
+the head.
+
+The reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``,
+``rep_entries / 2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 8`` for
+``REP_CELLS``. The room above each level must hold what the ports deliver
+within the 1.5 us response, because a lossless frame that finds a limit
+reached is dropped whole. One port delivers 223 64-byte frames in 540 cycles,
+the skid FIFO holds 16 more and about 6 are in the pipeline. In cells, one
+port delivers 252 cells of 129-byte frames and a jumbo frame that had already
+started (72 cells), and the skid FIFO holds 87 cells (15 one-beat frames and a
+jumbo frame).
+
+.. list-table:: Replication XOFF levels at reset
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Build
+     - Frame level
+     - Frame room
+     - Frames needed
+     - Cell level
+     - Cell room
+     - Cells needed
+   * - Large (2 ports)
+     - 512
+     - 512
+     - 468
+     - 3,361
+     - 735
+     - 735
+   * - Small (1 port)
+     - 256
+     - 256
+     - 245
+     - 101
+     - 411
+     - 411
+
+The cell level of the small build is conservative, and software can raise
+``REP_CELLS`` within the register rule.
 
 **FLR sweep.** An FLR of function ``f`` clears ``f`` from every entry of the
 queue in one pass. The pass takes ``rep_entries`` cycles and a few more while
@@ -681,9 +745,11 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts is refused as a lossy drop. Frames accepted while the sweep runs lose
-their copy for ``f`` as well, and frames accepted after it keep it, to be
-refused while ``f`` is in FLR.
+starts is refused as a lossy drop. Every frame accepted while ``f`` is in FLR,
+from the start of the FLR until it completes, loses its copy for ``f`` at
+acceptance. Such a copy is never decided, is not counted as an event and ends
+with its entry like a swept copy, so no frame accepted during the FLR can
+reach the function's next tenant.
 
 Order:
 
@@ -1158,7 +1224,9 @@ never truncated.
    * - RX data error (long, short, unterminated, length mismatch, ``tkeep``,
        ``tuser``)
      - Frame dropped at its end, charges released, one ingress error counted.
-       Its copies stay counted as admitted, marked or dropped.
+       The copy of a unicast frame stays counted as admitted, marked or
+       dropped, and so does a replicated frame dropped whole on arrival. The
+       copies of an accepted replicated frame are not decided or counted.
    * - Copy refused at admission
      - That copy dropped and counted as a lossy or lossless drop. The other
        copies proceed.

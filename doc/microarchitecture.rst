@@ -62,15 +62,23 @@ Ingress and admission
   replicated frame the end marks its replication entry ready, or dead when
   ``drop`` is set.
 
+Admission is two modules. ``hum_rx_admission`` issues the slots at stage 0,
+keeps the end-of-frame queues and does the account operation, enqueue and
+events of stages 4 to 6. ``hum_rx_adm_decide`` holds stages 1 to 3 (account
+reads, limit checks with forwarding, decision) and the slot registers of
+stages 4 and 5. The slot and decision types are in ``hum_rx_adm_pkg``.
+
 Replication queue
 ~~~~~~~~~~~~~~~~~
 
 ``hum_rx_rep_queue`` sits inside admission. Entries are written at
 acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
 ``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
-the head cell with a drop flag. One entry is read ahead of the head, and the
-head keeps its remaining bitmap in flops with a prefix-OR find-first, so a
-copy can leave every cycle.
+the head cell with a drop flag. Up to two entries are read ahead of the head,
+and the head keeps its remaining bitmap in flops with a prefix-OR find-first,
+so a copy can leave every cycle. A read is issued from registered counts, so
+the head pop does not reach the RAM read enables, and the second entry covers
+the cycle that this costs.
 
 * Stage 0 gives the slot to a release at end of frame first, then to the
   loaded frame, then to the head of the queue. Acceptance costs a frame one
@@ -78,9 +86,12 @@ copy can leave every cycle.
 * A copy leaves the head only while ``pd_avail`` exceeds the admitted copies
   not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
   one more slot. The test is registered, and the extra slot covers the copy
-  that stage 0 may issue in the cycle the test is made. The reserve is summed
-  from the accounts over three registered steps, less the charges of stage 4
-  in the last four cycles.
+  that stage 0 may issue in the cycle the test is made. The reserve keeps a
+  count of headroom PDs per lossless pair, raised by a HEADROOM copy at stage
+  4 and lowered by its release at stage 3 or by the queue manager's dequeue
+  handshake (``pd_deq``), which the top connects to admission. The unused
+  headroom is summed over three registered steps, and the takes and returns
+  of the last three cycles are applied to the sum.
 * Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
   that unicast copies leave free. An offer that was not taken keeps the port.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when
@@ -94,9 +105,8 @@ copy can leave every cycle.
   applies to the flop copies of the bitmap from the start cycle to the done
   pulse.
 * The entry counts rise at acceptance. The frame count falls when the entry
-  leaves the head, and the cell count and the lossless frames per port and
-  class fall when stage 4 closes the entry. ``rep_xoff`` is registered from
-  them.
+  leaves the head, and the cell count falls when stage 4 closes the entry.
+  ``rep_xoff`` is registered from them.
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
@@ -106,8 +116,10 @@ copy can leave every cycle.
   copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
-  High while the queue holds at least ``rep_xoff`` frames and a lossless frame
-  of port ``p`` and class ``c``, one cycle after the count that crosses.
+  High for every lossless pair while the queue holds at least ``rep_xoff``
+  frames, or holds cells and they reach ``rep_cells`` less the room of
+  735 cells (411 in the small build), one cycle after the count that
+  crosses.
 
 ``flr_sweep`` (admission input, pulse ``flr_sweep_valid`` with ``flr_sweep_func``) and ``flr_sweep_done`` (pulse)
   Starts the sweep of one function. One sweep runs at a time, and a start

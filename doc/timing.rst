@@ -114,12 +114,13 @@ Small build
      - ``u_skid.rd_ptr`` to ``skid_count``
      - Skid FIFO occupancy update
    * - ``hum_rx_admission``
-     - 27,958
-     - 0
-     - 1,277
-     - 1,038
-     - ``s1`` to ``r_shared_used``
-     - 34:1 mux of the function's shared-pool counter
+     - 36,165
+     - 12
+     - 496
+     - 325
+     - ``acct`` to ``u_decide.rep_admitted``
+     - Admitted-copy count of the replication entry in decision, updated
+       from the stage 4 slot
    * - ``hum_acct``
      - 42,753
      - 0
@@ -211,13 +212,13 @@ Large build
      - ``in_last`` to ``u_skid.slots``
      - Input beat fanned out to the 16 skid slots
    * - ``hum_rx_admission``
-     - 42,776
-     - 4
-     - 1,086
-     - 973
-     - ``remaining`` to ``remaining``
-     - Lowest set bit of the 260-bit copy bitmap by prefix OR, and its zero
-       test
+     - 68,253
+     - 60
+     - 336
+     - 231
+     - ``remaining`` to ``rep_count``
+     - Lowest function of the loaded frame's 260-bit bitmap, slot choice at
+       stage 0, head pop and the entry count of the replication queue
    * - ``hum_acct``
      - 146,902
      - 51
@@ -343,10 +344,10 @@ three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
      - 64
      - 119
    * - ``hum_rx_admission``
-     - 52
-     - 43
-     - 58
-     - 54
+     - 31
+     - 34
+     - 89
+     - 70
    * - ``hum_acct``
      - 56
      - 62

@@ -46,6 +46,8 @@ module hum_rx_rep_queue
     input  rec_t                                  close_rec,    // length and copies unused
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [    CNT_W-1:0]                  xoff_level,
+    input  logic [    CNT_W-1:0]                  cells_limit,
+    input  logic [CFG.ports-1:0][CFG.classes-1:0] lossless,
     output logic [CFG.ports-1:0][CFG.classes-1:0] xoff,
     output logic [    CNT_W-1:0]                  cells_used,
 
@@ -83,8 +85,7 @@ module hum_rx_rep_queue
   logic prefetch;
   logic prefetch_pending;
   logic next_valid;
-  logic next_load;  // next entry moves to the head
-  logic head_load;
+  logic head_load;  // next entry moves to the head
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,36 +156,46 @@ module hum_rx_rep_queue
   );
 
   // PREFETCH
-  // One entry waits behind the head, and a read is issued only when that slot will
-  // be free as its data arrives.
-  rec_t                 next_rec;
-  bitmap_t              next_bitmap;
-  logic    [CELL_W-1:0] next_cell;
-  logic                 next_dead;
+  // Up to two entries wait behind the head. A read is issued from registered
+  // counts only, which keeps the head pop off the RAM read enables, and the second
+  // entry covers the cycle that this costs. The entries are a ring, so the head pop
+  // moves no data between them.
+  localparam int unsigned NEXT_DEPTH = 2;
 
+  rec_t                 next_rec                                      [NEXT_DEPTH];
+  bitmap_t              next_bitmap                                   [NEXT_DEPTH];
+  logic    [CELL_W-1:0] next_cell                                     [NEXT_DEPTH];
+  logic                 next_dead                                     [NEXT_DEPTH];
+  logic    [       1:0] next_count;
+  logic                 next_read;  // entry that the head takes next
+  logic                 next_write;  // entry that the read data fills
+
+  assign next_valid = (next_count != '0);
   assign head_load = next_valid && (!head_valid || head_pop);
-  assign next_load = head_load;
-  assign prefetch  = (ready_count != '0) && !prefetch_pending && (!next_valid || next_load);
+  assign prefetch = (ready_count != '0) && ((32'(next_count) + 32'(prefetch_pending)) < NEXT_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_pending <= 1'b0;
-      next_valid       <= 1'b0;
+      next_count       <= '0;
+      next_read        <= 1'b0;
+      next_write       <= 1'b0;
     end else begin
       prefetch_pending <= prefetch;
-      if (prefetch_pending) next_valid <= 1'b1;
-      else if (next_load) next_valid <= 1'b0;
+      next_count       <= next_count + 2'(prefetch_pending) - 2'(head_load);
+      if (head_load) next_read <= !next_read;
+      if (prefetch_pending) next_write <= !next_write;
     end
   end
 
   always_ff @(posedge clk) begin
+    next_bitmap[0] <= next_bitmap[0] & mask_now;
+    next_bitmap[1] <= next_bitmap[1] & mask_now;
     if (prefetch_pending) begin
-      next_rec    <= rec_rdata;
-      next_bitmap <= bitmap_rdata & mask_now;
-      next_cell   <= end_rdata.head;
-      next_dead   <= end_rdata.drop;
-    end else begin
-      next_bitmap <= next_bitmap & mask_now;
+      next_rec[next_write]    <= rec_rdata;
+      next_bitmap[next_write] <= bitmap_rdata & mask_now;
+      next_cell[next_write]   <= end_rdata.head;
+      next_dead[next_write]   <= end_rdata.drop;
     end
   end
 
@@ -222,10 +233,10 @@ module hum_rx_rep_queue
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_rec  <= next_rec;
-      head_cell <= next_cell;
-      head_dead <= next_dead;
-      remaining <= next_bitmap & mask_now;
+      head_rec  <= next_rec[next_read];
+      head_cell <= next_cell[next_read];
+      head_dead <= next_dead[next_read];
+      remaining <= next_bitmap[next_read] & mask_now;
     end else if (head_take) begin
       remaining <= rest & mask_now;
     end else begin
@@ -302,37 +313,38 @@ module hum_rx_rep_queue
   end
 
   // ENTRY ACCOUNTS
-  logic [CFG.ports-1:0][CFG.classes-1:0][COUNT_W-1:0] lossless_entries;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cells_used       <= '0;
-      lossless_entries <= '0;
+      cells_used <= '0;
     end else if (alloc_valid) begin
       cells_used <= cells_used + CNT_W'(alloc_rec.ncells);
-      if (alloc_rec.lossless) begin
-        lossless_entries[alloc_rec.port][alloc_rec.tclass] <=
-            lossless_entries[alloc_rec.port][alloc_rec.tclass] + 1'b1;
-      end
     end else if (close_valid) begin
       cells_used <= cells_used - CNT_W'(close_rec.ncells);
-      if (close_rec.lossless) begin
-        lossless_entries[close_rec.port][close_rec.tclass] <=
-            lossless_entries[close_rec.port][close_rec.tclass] - 1'b1;
-      end
     end
   end
+
+  // REPLICATION XOFF
+  // Every lossless pair is paused, whatever frames the queue holds, because a port
+  // can switch to another lossless class within its response. The cell level
+  // leaves ROOM_CELLS below the limit: for each port 540 cycles of 129-byte frames
+  // and a jumbo frame already started, plus the skid FIFO.
+  localparam int unsigned RESPONSE_CELLS = 252;
+  localparam int unsigned STARTED_CELLS = 72;
+  localparam int unsigned SKID_CELLS = 87;
+  localparam int unsigned ROOM_CELLS = CFG.ports * (RESPONSE_CELLS + STARTED_CELLS) + SKID_CELLS;
+
+  logic over_entries;
+  logic over_cells;
+
+  assign over_entries = ((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level));
+  assign over_cells = (cells_used != '0) &&
+      (((CNT_W + 1)'(cells_used) + (CNT_W + 1)'(ROOM_CELLS)) >= (CNT_W + 1)'(cells_limit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xoff <= '0;
     end else begin
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        for (int unsigned c = 0; c < CFG.classes; c++) begin
-          xoff[p][c] <= ((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level)) &&
-              (lossless_entries[p][c] != '0);
-        end
-      end
+      xoff <= lossless & {(CFG.ports * CFG.classes) {over_entries || over_cells}};
     end
   end
 
@@ -349,8 +361,12 @@ module hum_rx_rep_queue
 
   a_end_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid |-> (32'(ready_count) + 32'(next_valid) + 32'(head_valid) +
+      end_valid |-> (32'(ready_count) + 32'(next_count) + 32'(head_valid) +
       32'(prefetch_pending) < 32'(count) + 32'(alloc_valid)));
+
+  a_next_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(next_count) + 32'(prefetch_pending)) <= NEXT_DEPTH);
 
   a_take_live :
   assert property (@(posedge clk) disable iff (!rst_n) head_take |-> (head_valid && head_any));

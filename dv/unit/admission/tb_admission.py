@@ -4,6 +4,7 @@ queue manager and read side played by the testbench."""
 import random
 import sys
 from collections import deque
+from fractions import Fraction
 from pathlib import Path
 
 import cocotb
@@ -324,6 +325,10 @@ class AdmEnv:
     async def release(self, fraction):
         """The read side ends a random part of the copies held."""
         chosen = [cp for cp in self.live if self.rng.random() < fraction]
+        await self.release_copies(chosen)
+
+    async def release_copies(self, chosen):
+        """The read side ends the copies CHOSEN, in order."""
         for cp in chosen:
             self.live.remove(cp)
             record = self.model.frames[cp.fid]
@@ -667,12 +672,14 @@ async def test_rep_limits(dut):
     assert decs == [1] * 6 + [0] * 2, f"lossy acceptance {decs}"
     assert env.events[ev_base:] == [(1, EV_DROP_LOSSY, 3)] * 2, \
         f"lossy frames dropped whole: {env.events[ev_base:]}"
-    assert rep_xoff_bits(env) == 0, "rep_xoff with no lossless frame waiting"
+    # REP_CELLS is below the room kept under the cell level, so any cell held raises
+    # rep_xoff for the lossless pair, although only lossy frames wait
+    assert rep_xoff_bits(env) == 1 << 3, "rep_xoff below a cell level of zero"
 
-    # lossless frames pass the lossy limit, and rep_xoff rises at 10 entries
+    # lossless frames pass the lossy limit
     decs = await present(env, [env.frame(three, 3, 64) for _ in range(3)], heads)
     await env.run(4)
-    assert decs == [1] * 3 and rep_xoff_bits(env) == 0, "rep_xoff below its level"
+    assert decs == [1] * 3, "lossless frame refused below the limits"
     decs = await present(env, [env.frame(three, 3, 64)], heads)
     await env.run(4)
     assert decs == [1], "lossless frame refused below the limits"
@@ -819,9 +826,10 @@ async def test_flr_sweep(dut):
 
 @cocotb.test()
 async def test_reserve_follows_charges(dut):
-    """MIN copies right behind a headroom charge see the reserve less that charge, although
-    the charge is still on its way into the accounts."""
-    env = AdmEnv(dut, 25, 4096, 103)
+    """MIN copies right behind a headroom copy see the reserve less that copy's PD,
+    although the take is still on its way into the reserve's sum. With 108 PDs the eighth
+    MIN copy finds exactly 100 free PDs against a reserve of 99."""
+    env = AdmEnv(dut, 25, 4096, 108)
     b = env.b
     cfg = RxConfig(b)
     cfg.shared_size = 0
@@ -937,3 +945,257 @@ async def test_watchdog_events(dut):
     assert got == want, f"events {got}"
     await env.release(1.0)
     assert env.model.idle()
+
+
+# LINE-RATE BROADCASTS AGAINST REP_XOFF
+# One 100 Gb/s port at 360 MHz carries 100e9 / 8 / 360e6 bytes per cycle, so a frame
+# of W wire bytes (length plus 20) takes W * 0.0288 cycles. The link partner honours
+# rep_xoff 1.5 us late, which is 540 cycles.
+CYCLES_PER_WIRE_BYTE = Fraction(288, 10000)
+RESPONSE_CYCLES = 540
+
+
+async def line_rate_broadcasts(dut, seed, length, drain):
+    """Lossless broadcasts arrive back to back at line rate on port 0 with host 0 stalled,
+    so no copy leaves the queue. The partner stops RESPONSE_CYCLES after rep_xoff rises,
+    and every frame sent up to then must be kept. With DRAIN the PDs then return, every
+    copy is admitted, and rep_xoff falls."""
+    env = AdmEnv(dut, seed, 4096, 0)
+    b = env.b
+    lossless = 3
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.min = [1000] * b.functions
+    cfg.lossless[0][lossless] = True
+    env.configure(cfg)
+    await env.start()
+    everyone = list(range(b.functions))
+    interval = (length + 20) * CYCLES_PER_WIRE_BYTE
+    heads = iter(range(1, 4096))
+    adm = dut.u_adm
+    ev_base = len(env.events)
+    dec_base = len(env.decs)
+    start = env.cycle
+    sent = 0
+    xoff_cycle = None
+    peak_entries = 0
+    peak_cells = 0
+    ended = 0
+    for _ in range(20 * TIMEOUT):
+        due = start + interval * sent
+        stop = xoff_cycle is not None and due > xoff_cycle + RESPONSE_CYCLES
+        if not stop and env.cycle >= due:
+            env.frm_queue.append(env.frame(everyone, lossless, length))
+            sent += 1
+        await env.step()
+        if xoff_cycle is None and rep_xoff_bits(env) & (1 << lossless):
+            xoff_cycle = env.cycle
+        peak_entries = max(peak_entries, int(adm.rep_count.value))
+        peak_cells = max(peak_cells, int(adm.rep_cells_used.value))
+        for i in range(ended, len(env.decs) - dec_base):
+            if env.decs[dec_base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - dec_base
+        if stop and not env.frm_queue and ended == sent:
+            break
+    else:
+        raise AssertionError("arrivals never stopped")
+    await env.run(10)
+    peak_entries = max(peak_entries, int(adm.rep_count.value))
+    peak_cells = max(peak_cells, int(adm.rep_cells_used.value))
+    after = sent - int((xoff_cycle - start) / interval) - 1
+    dut._log.info("%d-byte broadcasts: rep_xoff at cycle %d, %d frames sent, about %d after "
+                  "it, peak %d entries and %d cells of %d", length, xoff_cycle - start, sent,
+                  after, peak_entries, peak_cells, cfg.rep_cells)
+    decs = env.decs[dec_base:]
+    drops = [e for e in env.events[ev_base:] if e[1] == EV_DROP_LOSSLESS]
+    assert not drops, f"{len(drops)} lossless broadcasts dropped whole: {drops[:4]}"
+    assert decs == [1] * sent, f"{decs.count(0)} of {sent} broadcasts not kept"
+    if not drain:
+        return
+
+    env.pd = 4000
+    total = sent * b.functions
+    for _ in range(total + TIMEOUT):
+        if len(env.events) - ev_base >= total and int(adm.rep_count.value) == 0:
+            break
+        await env.step()
+    else:
+        raise AssertionError("broadcast copies never drained")
+    await env.run(10)
+    kinds = [k for _, k, _ in env.events[ev_base:]]
+    assert kinds == [EV_ADMIT] * total, \
+        f"{total - kinds.count(EV_ADMIT)} of {total} copies not admitted"
+    assert rep_xoff_bits(env) == 0, "rep_xoff with the queue empty"
+
+
+@cocotb.test()
+async def test_rep_xoff_one_cell_line_rate(dut):
+    """64-byte lossless broadcasts at line rate: zero lossless drops with the partner
+    stopping within the response time."""
+    await line_rate_broadcasts(dut, 28, 64, drain=False)
+
+
+@cocotb.test()
+async def test_rep_xoff_jumbo_line_rate(dut):
+    """Jumbo lossless broadcasts at line rate raise rep_xoff on cells long before the
+    entry level, and none is dropped."""
+    await line_rate_broadcasts(dut, 29, 9216, drain=True)
+
+
+@cocotb.test()
+async def test_rep_xoff_two_cell_line_rate(dut):
+    """129-byte lossless broadcasts at line rate fill two cells for 149 wire bytes, the
+    worst cell fill, and none is dropped."""
+    await line_rate_broadcasts(dut, 30, 129, drain=False)
+
+
+# Cells kept free above the replication cell level in the small build: one port's
+# 252 cells of response, a started jumbo frame of 72 cells, and 87 of skid FIFO.
+ROOM_SMALL = 252 + 72 + 87
+
+
+@cocotb.test()
+async def test_rep_xoff_levels(dut):
+    """rep_xoff rises for every lossless pair, whatever the classes of the frames waiting,
+    at REP_LIMIT.XOFF entries and at REP_CELLS less the room, and falls below both."""
+    env = AdmEnv(dut, 31, 4096, 0)
+    cfg = plain_config(env)
+    cfg.lossless[0][1] = True
+    cfg.lossless[0][3] = True
+    cfg.rep_xoff = 10
+    cfg.rep_cells = ROOM_SMALL + 50
+    env.configure(cfg)
+    await env.start()
+    heads = iter(range(1, 4096))
+    pairs = (1 << 1) | (1 << 3)
+    three = [1, 5, 20]
+    adm = dut.u_adm
+
+    async def drain():
+        env.pd = 4000
+        await env.wait_for(lambda: int(adm.rep_count.value) == 0, "queue drained")
+        await env.run(20)
+        env.pd = 0
+        assert rep_xoff_bits(env) == 0, "rep_xoff with the queue empty"
+
+    # entry level, reached by lossy frames only
+    decs = await present(env, [env.frame(three, 0, 64) for _ in range(9)], heads)
+    await env.run(4)
+    assert decs == [1] * 9 and rep_xoff_bits(env) == 0, "rep_xoff below both levels"
+    decs = await present(env, [env.frame(three, 2, 64)], heads)
+    await env.run(4)
+    assert decs == [1] and rep_xoff_bits(env) == pairs, \
+        f"rep_xoff {rep_xoff_bits(env):#x} at the entry level"
+    await drain()
+
+    # cell level of 50 cells, reached by a lossy frame of 49 cells and one more cell
+    decs = await present(env, [env.frame(three, 0, 49 * 128)], heads)
+    await env.run(4)
+    assert decs == [1] and rep_xoff_bits(env) == 0, "rep_xoff at 49 cells"
+    decs = await present(env, [env.frame(three, 2, 64)], heads)
+    await env.run(4)
+    assert decs == [1] and rep_xoff_bits(env) == pairs, \
+        f"rep_xoff {rep_xoff_bits(env):#x} at the cell level"
+    await drain()
+
+
+@cocotb.test()
+async def test_flr_accept_mask(dut):
+    """Frames accepted while a function is in FLR lose its copy at acceptance, although no
+    sweep runs, and the lost copies end as refused copies."""
+    env = AdmEnv(dut, 32, 4096, 0)
+    env.configure(plain_config(env))
+    await env.start()
+    heads = iter(range(1, 4096))
+    target, other = 6, 10
+    await Timer(1, unit="ns")
+    dut.flr.value = (1 << target) | (1 << other)
+    frames = [env.frame([target, 7, 8], 0, 64) for _ in range(4)]
+    frames += [env.frame([target, 9], 0, 300), env.frame([target, other], 0, 64)]
+    ev_base = len(env.events)
+    end_base = len(env.ends)
+    decs = await present(env, frames, heads)
+    assert decs == [1] * len(frames)
+    env.pd = 4000
+    await env.wait_for(lambda: int(dut.u_adm.rep_count.value) == 0, "queue drained")
+    await env.run(20)
+    want = [(7, EV_ADMIT, 1), (8, EV_ADMIT, 1)] * 4 + [(9, EV_ADMIT, 1)]
+    got = env.events[ev_base:]
+    assert got == want, f"copies decided {got}"
+    ends = [(e["head"], e["count"]) for e in env.ends[end_base:]]
+    assert ends == [(1, 1), (2, 1), (3, 1), (4, 1), (5, 1), (6, 2)], f"refused copies {ends}"
+
+
+@cocotb.test()
+async def test_reserve_in_pds(dut):
+    """The headroom reserve is kept in PDs. Five lossless jumbo frames take five PDs of a
+    416-PD reserve, MIN copies for a stalled host take every PD outside it, and the
+    jumbo frames are then read. The reserve is back at 416 with 416 PDs free, so 224
+    one-cell lossless frames at the next XOFF are all admitted."""
+    env = AdmEnv(dut, 33, 4096, 600)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    for f in range(1, 17):
+        cfg.min[f] = 40
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 416
+    env.configure(cfg)
+    await env.start()
+
+    events = len(env.events)
+    await env.burst([env.frame([20], 3, 9216) for _ in range(5)])
+    await env.burst([env.frame([1 + k % 16], 0, 64) for k in range(200)])
+    kinds = [kind for _, kind, _ in env.events[events:]]
+    assert kinds == [EV_ADMIT] * (5 + 184) + [EV_DROP_LOSSY] * 16, \
+        f"{kinds.count(EV_ADMIT)} copies admitted of 5 jumbo and 200 MIN frames"
+
+    await env.release_copies([cp for cp in env.live if cp.func == 20])
+    assert env.pd == 416, f"setup: {env.pd} PDs free"
+    events = len(env.events)
+    await env.burst([env.frame([21], 3, 64) for _ in range(224)])
+    kinds = [kind for _, kind, _ in env.events[events:]]
+    drops = kinds.count(EV_DROP_LOSSLESS)
+    assert drops == 0, f"{drops} lossless drops of 224 frames after the headroom was read"
+
+
+@cocotb.test()
+async def test_reserve_after_drop(dut):
+    """A lossless unicast copy in the HEADROOM pool is dropped at its end with a data error,
+    and a MIN copy takes the very next slot. The dropped copy's PD is back in the reserve
+    at once, so with 100 PDs free and a reserve of 100 the MIN copy is refused."""
+    env = AdmEnv(dut, 34, 4096, 100)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.min[1] = 10
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 100
+    env.configure(cfg)
+    await env.start()
+    for round_ in range(3):
+        lossless = env.frame([20], 3, 64)
+        minimum = env.frame([1], 0, 64)
+        events = len(env.events)
+        decs = len(env.decs)
+        env.frm_queue.append(lossless)
+        await env.wait_for(lambda: len(env.decs) > decs, "headroom decision")
+        assert env.decs[-1] == 1, "the headroom copy was not kept"
+        copies = env.model.admit(lossless)
+        assert copies[0].pool == HEADROOM, "setup: the copy is not in the headroom pool"
+        env.model.drop_frame(copies)
+        # the frame record reaches the end-of-frame queue a few cycles after the decision
+        await env.run(4)
+        env.frm_queue.append(minimum)
+        env.eop_queue.append((round_ + 1, 1))
+        want = env.model.admit(minimum)
+        await env.wait_for(lambda: len(env.events) - events >= 2, "MIN decision")
+        await env.run(10)
+        got = env.events[events:]
+        assert got == [(20, EV_ADMIT, 1), (1, expected_kind(want[0]), 1)], \
+            f"events {got}, model refuses the MIN copy: {not want[0].admitted}"
+        env.cb += b.cells(lossless.length)
+        env.check_counters()
