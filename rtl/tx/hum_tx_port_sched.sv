@@ -49,7 +49,7 @@ module hum_tx_port_sched
   localparam int unsigned CHARGE_W = QUO_W + 2 * WEIGHT_W;  // quotient, remainder, divisor
   localparam int unsigned CHARGE_DEPTH = 2 * NF;  // two banks of functions
   localparam int unsigned CHARGE_AW = $clog2(CHARGE_DEPTH);
-  localparam int unsigned GRANT_DEPTH = 4;  // grants the queue manager holds per output
+  localparam int unsigned GRANT_DEPTH = 8;  // grants the queue manager holds per output
   localparam sel_cfg_t SEL_FUNC = sel_cfg_tx_func(CFG);
   localparam logic [TAG_W-1:0] KEY_BASE = TAG_W'(1) << (TAG_W - 2);  // key of a tag at virtual time
 
@@ -73,13 +73,12 @@ module hum_tx_port_sched
   } pend_t;
 
   typedef enum logic [2:0] {
-    DEC_IDLE,    // wait for a class pick
-    DEC_KEYS,    // function keys of the picked class
-    DEC_LAUNCH,  // function taken at virtual time, or search launched
-    DEC_FUNC,    // function search in flight
-    DEC_PARK,    // winner waits for the write stage
-    DEC_WAIT     // the winner's queue still has a grant in flight
-  } dec_state_e;
+    CLASS_IDLE,    // no pick of the class open
+    CLASS_READY,   // keys wanted, for a new pick or a retry
+    CLASS_SEARCH,  // keys taken, search in flight or its result waiting
+    CLASS_WAIT,    // the winner's queue still has a grant in flight
+    CLASS_WRITE    // the winner is being charged and written
+  } class_state_e;
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -158,42 +157,63 @@ module hum_tx_port_sched
   assign class_weight = cfg.class_weight[NC-1:0];
 
   // FUNCTION DECISION STATE
-  // The search of the next decision runs while the last one is charged and
-  // written. Its keys still hold the last winner's old tag, so a search won by
-  // the queue being written waits and runs again, like one won by a queue whose
-  // grant is in flight.
-  dec_state_e state;
-  logic [CIDX_W-1:0] cls;  // class of the function search
-  logic [FIDX_W-1:0] park_func;  // winner waiting for the write stage
-  logic [1:0] retry;  // searches left in the class after one came back empty
-  logic [1:0] wait_free;  // the awaited grant has been done for two cycles
+  // Every class has at most one pick open. Searches of different classes
+  // overlap in the function selector, because their keys and candidates are
+  // apart. A class stays open until its winner is written, so the next search
+  // of the class always sees the winner's new tag.
+  class_state_e [NC-1:0] class_state;
+  logic [NC-1:0][1:0] retry;  // searches left after one came back empty
+  logic [NC-1:0][QIDX_W-1:0] wait_qid;
+  logic [NC-1:0][1:0] wait_free;  // the awaited grant has been done for two cycles
   write_state_e write_state;
   logic [CIDX_W-1:0] write_class;
   logic [FIDX_W-1:0] win;  // function being charged and written
-  logic write_same;  // the winner is the queue being written
-  logic wait_write;  // the wait is for the write stage, not for a done
-  logic keys_stale;  // the keys hold the old tag of the function then being written
-  logic [FIDX_W-1:0] keys_stale_func;
   logic [QIDX_W-1:0] read_qid;  // queue being written
   logic write_free;  // the write stage takes a winner now
   logic hold_valid;  // decision credit write waiting for the port
   logic [QIDX_W-1:0] hold_qid;
   credit_t hold_credit;
 
-  // FUNCTION KEYS OF THE CHOSEN CLASS
+  // KEY STAGE
+  logic [NC-1:0] keys_want;
+  logic keys_go;
+  logic [CIDX_W-1:0] keys_class;
+  logic [CIDX_W-1:0] keys_ptr;
+  logic [TAG_W-1:0] keys_vtime;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) keys_want[c] = (class_state[c] == CLASS_READY);
+  end
+
+  hum_ffs #(
+      .N(NC)
+  ) u_keys_pick (
+      .vec  (keys_want),
+      .ptr  (keys_ptr),
+      .found(keys_go),
+      .index(keys_class)
+  );
+
+  assign keys_vtime = vtime[keys_class];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) keys_ptr <= '0;
+    else if (keys_go) keys_ptr <= (keys_class == LAST_CLASS) ? '0 : keys_class + 1'b1;
+  end
+
+  // FUNCTION KEYS OF ONE CLASS
   logic [NF-1:0][TAG_W-1:0] func_key_q;
   logic [NF-1:0] func_behind_q;
   logic [NF-1:0] func_zero_q;
   logic [NF-1:0] func_cand_q;
-  logic [TAG_W-1:0] cls_vtime;
-
-  assign cls_vtime = vtime[cls];
+  logic launch_valid;
+  logic [CIDX_W-1:0] launch_class;
 
   always_ff @(posedge clk) begin
-    if (state == DEC_KEYS) begin
+    if (keys_go) begin
       for (int unsigned f = 0; f < NF; f++) begin
         logic [TAG_W-1:0] lead;
-        lead = tag[f*NC+32'(cls)] - cls_vtime;
+        lead = tag[f*NC+32'(keys_class)] - keys_vtime;
         func_key_q[f]    <= (lead[TAG_W-1] && !lead[TAG_W-2]) ? '0 : lead + KEY_BASE;
         func_behind_q[f] <= lead[TAG_W-1];
         func_zero_q[f]   <= (lead == '0);
@@ -203,50 +223,42 @@ module hum_tx_port_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keys_stale      <= 1'b0;
-      keys_stale_func <= '0;
-    end else if (state == DEC_KEYS) begin
-      keys_stale      <= (write_state != WR_IDLE) && (write_class == cls);
-      keys_stale_func <= win;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) func_cand_q <= '0;
-    else if (state == DEC_KEYS) begin
-      for (int unsigned f = 0; f < NF; f++) begin
-        func_cand_q[f] <= cand_q[f*NC+32'(cls)];
+      func_cand_q  <= '0;
+      launch_valid <= 1'b0;
+      launch_class <= '0;
+    end else begin
+      launch_valid <= keys_go;
+      if (keys_go) begin
+        launch_class <= keys_class;
+        for (int unsigned f = 0; f < NF; f++) begin
+          func_cand_q[f] <= cand_q[f*NC+32'(keys_class)];
+        end
       end
     end
   end
 
-  // FUNCTION PICK
-  logic              func_fast_found;
-  logic [FIDX_W-1:0] func_fast_index;
-  logic              func_launch;
-  logic              func_sel_valid;
-  logic              func_sel_found;
-  logic [FIDX_W-1:0] func_sel_index;
-  logic              pick_valid;
-  logic [FIDX_W-1:0] pick_func;
-  logic [QIDX_W-1:0] pick_qid;
-  logic              pick_live;
-  logic              pick_ok;
-  logic              pick_take;
-  logic              pick_park;
-  logic              pick_wait;
-  logic [QIDX_W-1:0] wait_qid;
+  // LAUNCH STAGE
+  logic                    func_fast_found;
+  logic [      FIDX_W-1:0] func_fast_index;
+  logic                    func_launch;
+  logic                    func_sel_valid;
+  logic                    func_sel_found;
+  logic [      FIDX_W-1:0] func_sel_index;
+  logic [      CIDX_W-1:0] func_sel_class;
+  logic                    flight_ready;
+  logic                    flight_valid;
+  logic [$clog2(NC+1)-1:0] flight_count;
 
   hum_ffs #(
       .N(NF)
   ) u_func_fast (
       .vec  (((func_cand_q & func_behind_q) != '0) ? '0 : (func_cand_q & func_zero_q)),
-      .ptr  (rr_ptr[cls]),
+      .ptr  (rr_ptr[launch_class]),
       .found(func_fast_found),
       .index(func_fast_index)
   );
 
-  assign func_launch = (state == DEC_LAUNCH) && (|func_cand_q) && !func_fast_found;
+  assign func_launch = launch_valid && (|func_cand_q) && !func_fast_found;
 
   hum_wfq_selector #(
       .SEL(SEL_FUNC)
@@ -256,31 +268,97 @@ module hum_tx_port_sched
       .in_valid (func_launch),
       .in_cand  (func_cand_q),
       .in_key   (func_key_q),
-      .in_ptr   (rr_ptr[cls]),
+      .in_ptr   (rr_ptr[launch_class]),
       .out_valid(func_sel_valid),
       .out_found(func_sel_found),
       .out_index(func_sel_index)
   );
 
+  // Classes of the searches in flight, in launch order
+  hum_fifo #(
+      .DEPTH(NC),
+      .WIDTH(CIDX_W)
+  ) u_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (func_launch),
+      .in_ready (flight_ready),
+      .in_data  (launch_class),
+      .out_valid(flight_valid),
+      .out_ready(func_sel_valid),
+      .out_data (func_sel_class),
+      .count    (flight_count)
+  );
+
+  // RESULTS
+  // A class taken at virtual time, or with no candidate, has its result at
+  // launch. The selector's result of another class can land in the same cycle.
+  logic [    NC-1:0]             res_valid;
+  logic [    NC-1:0]             res_found;
+  logic [    NC-1:0][FIDX_W-1:0] res_func;
+  logic                          res_go;
+  logic [CIDX_W-1:0]             res_class;
+  logic [CIDX_W-1:0]             res_ptr;
+
+  hum_ffs #(
+      .N(NC)
+  ) u_res_pick (
+      .vec  (res_valid),
+      .ptr  (res_ptr),
+      .found(res_go),
+      .index(res_class)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) res_ptr <= '0;
+    else if (res_go) res_ptr <= (res_class == LAST_CLASS) ? '0 : res_class + 1'b1;
+  end
+
+  // FUNCTION PICK
   // The winner must still be eligible, because the candidates were taken a few
   // cycles earlier.
-  assign pick_valid = ((state == DEC_LAUNCH) && func_fast_found)
-      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found) || (state == DEC_PARK);
-  always_comb begin
-    case (state)
-      DEC_LAUNCH: pick_func = func_fast_index;
-      DEC_PARK: pick_func = park_func;
-      default: pick_func = func_sel_index;
-    endcase
-  end
+  logic              pick_valid;
+  logic [FIDX_W-1:0] pick_func;
+  logic [QIDX_W-1:0] pick_qid;
+  logic              pick_live;
+  logic              pick_ok;
+  logic              pick_take;
+  logic              pick_wait;
+  logic              pick_empty;
+  logic [CIDX_W-1:0] cls;
+
+  assign cls = res_class;
+  assign pick_func = res_func[cls];
+  assign pick_valid = res_go && res_found[cls];
   assign pick_qid = QIDX_W'(pick_func) * QIDX_W'(NC) + QIDX_W'(cls);
   assign pick_live = func_ok[pick_func] && q_nonempty[pick_qid] && !pause_rx[cls];
-  assign write_same = ((write_state != WR_IDLE) && (pick_qid == read_qid))
-      || (keys_stale && (pick_func == keys_stale_func));
-  assign pick_ok = pick_valid && pick_live && !busy[pick_qid] && !write_same;
+  assign pick_ok = pick_valid && pick_live && !busy[pick_qid];
   assign pick_take = pick_ok && write_free;
-  assign pick_park = pick_ok && !write_free;
-  assign pick_wait = pick_valid && pick_live && (busy[pick_qid] || write_same);
+  assign pick_wait = pick_valid && pick_live && busy[pick_qid];
+  assign pick_empty = res_go && !(res_found[cls] && pick_live);
+  assign pick_used = pick_ready && (class_state[pick_class] == CLASS_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid <= '0;
+      res_found <= '0;
+      res_func  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NC; c++) begin
+        if (launch_valid && !func_launch && (launch_class == CIDX_W'(c))) begin
+          res_valid[c] <= 1'b1;
+          res_found[c] <= func_fast_found;
+          res_func[c]  <= func_fast_index;
+        end else if (func_sel_valid && (func_sel_class == CIDX_W'(c))) begin
+          res_valid[c] <= 1'b1;
+          res_found[c] <= func_sel_found;
+          res_func[c]  <= func_sel_index;
+        end else if ((res_class == CIDX_W'(c)) && (pick_take || pick_wait || pick_empty)) begin
+          res_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // RAM CLEAR AFTER RESET
   logic              clear_on;
@@ -377,7 +455,35 @@ module hum_tx_port_sched
     end
   end
 
-  assign credit_rd = credit_fwd ? credit_fwd_data : credit_rdata;
+  // FLR CLEAR
+  // The credit and residue of every queue of a function in FLR read as zero at
+  // the queue's next decision, so the FLR needs no sweep of the RAMs.
+  logic [NQ-1:0] flr_dirty;
+  logic          flr_clear;  // the queue being written reads as cleared
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_dirty <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        for (int unsigned c = 0; c < NC; c++) begin
+          if (flr[f]) flr_dirty[f*NC+c] <= 1'b1;
+          else if (pick_take && (pick_qid == QIDX_W'(f * NC + c))) flr_dirty[f*NC+c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flr_clear <= 1'b0;
+    else if (pick_take) flr_clear <= flr_dirty[pick_qid];
+  end
+
+  always_comb begin
+    if (flr_clear) credit_rd = '0;
+    else if (credit_fwd) credit_rd = credit_fwd_data;
+    else credit_rd = credit_rdata;
+  end
 
   // DECISION ARITHMETIC
   logic    [   TAG_W-1:0] write_vtime;
@@ -395,7 +501,7 @@ module hum_tx_port_sched
   assign read_qid = QIDX_W'(win) * QIDX_W'(NC) + QIDX_W'(write_class);
   assign func_lead = tag[read_qid] - write_vtime;
   assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? write_vtime : tag[read_qid];
-  assign func_residue = (residue_rdata < charge_rdata.divisor) ? residue_rdata : '0;
+  assign func_residue = (!flr_clear && (residue_rdata < charge_rdata.divisor)) ? residue_rdata : '0;
   assign func_sum = {1'b0, func_residue} + {1'b0, charge_rdata.rem};
   assign func_carry = (func_sum >= {1'b0, charge_rdata.divisor});
   assign func_residue_next = func_carry ? WEIGHT_W'(func_sum - {1'b0, charge_rdata.divisor})
@@ -432,78 +538,13 @@ module hum_tx_port_sched
   logic dec_write;
   logic dec_repair;  // a function charge did not match its active weight
   logic write_leave;
-  logic search_empty;  // the search of the class came back without a live winner
   logic grant_room;
 
-  assign dec_ready = w_grant ? grant_room : !hold_valid;
-  assign dec_write = (write_state == WR_WRITE) && !w_stale && dec_ready;
-  assign dec_repair = (write_state == WR_WRITE) && w_stale;
+  assign dec_ready   = w_grant ? grant_room : !hold_valid;
+  assign dec_write   = (write_state == WR_WRITE) && !w_stale && dec_ready;
+  assign dec_repair  = (write_state == WR_WRITE) && w_stale;
   assign write_leave = (write_state == WR_WRITE) && (w_stale || dec_ready);
-  assign write_free = (write_state == WR_IDLE) || write_leave;
-  assign pick_used = pick_ready && ((state == DEC_IDLE) || pick_take);
-  assign search_empty = (pick_valid && !pick_live)
-      || ((state == DEC_LAUNCH) && !func_fast_found && !func_launch)
-      || ((state == DEC_FUNC) && func_sel_valid && !func_sel_found);
-
-  // SEARCH STATE TRANSITIONS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state      <= DEC_IDLE;
-      cls        <= '0;
-      park_func  <= '0;
-      wait_qid   <= '0;
-      wait_write <= 1'b0;
-      retry      <= '0;
-      wait_free  <= '0;
-    end else begin
-      wait_free <= {wait_free[0], !busy[wait_qid]};
-
-      if (pick_used) begin
-        cls   <= pick_class;
-        retry <= 2'd3;
-      end
-
-      case (state)
-        DEC_IDLE: begin
-          if (pick_used) state <= DEC_KEYS;
-        end
-
-        DEC_KEYS: state <= DEC_LAUNCH;
-
-        DEC_LAUNCH, DEC_FUNC, DEC_PARK: begin
-          if (pick_take) begin
-            state <= pick_used ? DEC_KEYS : DEC_IDLE;
-          end else if (pick_park) begin
-            park_func <= pick_func;
-            state     <= DEC_PARK;
-          end else if (pick_wait) begin
-            wait_qid   <= pick_qid;
-            wait_write <= write_same;
-            state      <= DEC_WAIT;
-          end else if (func_launch) begin
-            state <= DEC_FUNC;
-          end else if (search_empty) begin
-            // Candidates are registered, so a class that is still live is tried
-            // again a few times before its pick is dropped.
-            if (class_live[cls] && (retry != '0)) begin
-              retry <= retry - 1'b1;
-              state <= DEC_KEYS;
-            end else begin
-              state <= DEC_IDLE;
-            end
-          end
-        end
-
-        // The class is searched again once the awaited grant is done and the
-        // queue's flags have followed it, or once the winner's new tag is written.
-        DEC_WAIT: begin
-          if (wait_write ? (write_state == WR_IDLE) : (wait_free == 2'b11)) state <= DEC_KEYS;
-        end
-
-        default: state <= DEC_IDLE;
-      endcase
-    end
-  end
+  assign write_free  = (write_state == WR_IDLE) || write_leave;
 
   // WRITE STAGE TRANSITIONS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -687,6 +728,73 @@ module hum_tx_port_sched
     end
   end
 
+  // CLASS STATE TRANSITIONS
+  logic [NC-1:0] wait_done;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      wait_done[c] = done_q_valid && (pend_head.qid == wait_qid[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_state <= {NC{CLASS_IDLE}};
+      retry       <= '0;
+      wait_qid    <= '0;
+      wait_free   <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NC; c++) begin
+        case (class_state[c])
+          CLASS_IDLE: begin
+            if (pick_used && (pick_class == CIDX_W'(c))) begin
+              class_state[c] <= CLASS_READY;
+              retry[c]       <= 2'd3;
+            end
+          end
+
+          CLASS_READY: begin
+            if (keys_go && (keys_class == CIDX_W'(c))) class_state[c] <= CLASS_SEARCH;
+          end
+
+          CLASS_SEARCH: begin
+            if (res_class == CIDX_W'(c)) begin
+              if (pick_take) begin
+                class_state[c] <= CLASS_WRITE;
+              end else if (pick_wait) begin
+                // A done in this cycle is the awaited one.
+                class_state[c] <= CLASS_WAIT;
+                wait_qid[c]    <= pick_qid;
+                wait_free[c]   <= {1'b0, done_q_valid && (pend_head.qid == pick_qid)};
+              end else if (pick_empty) begin
+                // Candidates are registered, so a class that is still live is
+                // tried again a few times before its pick is dropped.
+                if (class_live[c] && (retry[c] != '0)) begin
+                  retry[c]       <= retry[c] - 1'b1;
+                  class_state[c] <= CLASS_READY;
+                end else begin
+                  class_state[c] <= CLASS_IDLE;
+                end
+              end
+            end
+          end
+
+          // The class is searched again once the awaited grant is done and the
+          // queue's flags have followed it.
+          CLASS_WAIT: begin
+            wait_free[c] <= {wait_free[c][0], wait_free[c][0] || wait_done[c]};
+            if (wait_free[c][1]) class_state[c] <= CLASS_READY;
+          end
+
+          CLASS_WRITE: begin
+            if (write_leave) class_state[c] <= CLASS_IDLE;
+          end
+
+          default: class_state[c] <= CLASS_IDLE;
+        endcase
+      end
+    end
+  end
   // CHARGE TABLES AND COMMIT
   // After reset the active bank is filled from the active weights, and the
   // credit and residue RAMs are cleared, before the first decision. A commit request fills the other bank from the shadow
@@ -837,6 +945,29 @@ module hum_tx_port_sched
 
   a_grant_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (dec_write && w_grant) |-> !busy[w_qid]);
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) func_launch |-> flight_ready);
+
+  a_flight_result :
+  assert property (@(posedge clk) disable iff (!rst_n) func_sel_valid |-> flight_valid);
+
+  // One search at most per class, and a class being written is never searched.
+  a_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_count) <= NC);
+
+  a_launch_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_valid |-> (class_state[launch_class] == CLASS_SEARCH) && !res_valid[launch_class]);
+
+  a_result_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_sel_valid |-> (class_state[func_sel_class] == CLASS_SEARCH)
+      && !res_valid[func_sel_class]);
+
+  a_pick_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take && (write_state != WR_IDLE) |-> (cls != write_class));
 
   a_pick_class_not_paused :
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !pause_rx[cls]);

@@ -71,7 +71,6 @@ module hum_tx_port_sched_class
   logic    [    NC-1:0]               class_far;  // more than a quarter of the range behind
   logic    [    NC-1:0][   TAG_W-1:0] class_key_q;
   logic    [    NC-1:0]               class_behind_q;
-  logic    [    NC-1:0]               class_zero_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
@@ -85,7 +84,6 @@ module hum_tx_port_sched_class
     for (int unsigned c = 0; c < NC; c++) begin
       class_key_q[c]    <= class_far[c] ? '0 : class_lead[c] + KEY_BASE;
       class_behind_q[c] <= class_behind[c];
-      class_zero_q[c]   <= (class_lead[c] == '0);
     end
   end
 
@@ -99,7 +97,8 @@ module hum_tx_port_sched_class
   logic         [       1:0] pick_count;
   logic                      push;
   logic         [CIDX_W-1:0] push_class;
-  logic                      cool;  // class keys follow the last charge
+  logic                      cool;  // class keys do not yet follow the last charge
+  logic         [    NC-1:0] class_zero;
   logic                      pick_go;
   logic         [    NC-1:0] strict_avail;
   logic         [    NC-1:0] weighted_avail;
@@ -116,19 +115,23 @@ module hum_tx_port_sched_class
   logic                      take;  // a weighted class is picked and charged now
   logic         [CIDX_W-1:0] index;
 
-  assign pick_go = go && pick_room && !cool && (state == CLASS_IDLE);
+  assign pick_go = go && pick_room && (state == CLASS_IDLE);
   assign strict_avail = class_elig & class_strict;
   assign weighted_avail = class_elig & ~class_strict;
   assign weighted_single = ((weighted_avail & (weighted_avail - 1'b1)) == '0);
 
   // A class at virtual time is the minimum only while no candidate is behind it.
+  // The test at virtual time is taken from the live tags, so that a class can be
+  // taken at virtual time in the cycle after a charge. The behind flags may lag
+  // a cycle, because a charge never moves a candidate behind virtual time.
   always_comb begin
+    for (int unsigned c = 0; c < NC; c++) class_zero[c] = (class_tag[c] == class_vtime);
     if (weighted_single) fast_vec = weighted_avail;
     else if ((weighted_avail & class_behind_q) != '0) fast_vec = '0;
-    else fast_vec = weighted_avail & class_zero_q;
+    else fast_vec = weighted_avail & class_zero;
   end
 
-  assign launch = pick_go && !(|strict_avail) && (|weighted_avail) && !fast_found;
+  assign launch = pick_go && !cool && !(|strict_avail) && (|weighted_avail) && !fast_found;
 
   // A lone weighted class, or one at virtual time, is taken without a search.
   hum_ffs #(

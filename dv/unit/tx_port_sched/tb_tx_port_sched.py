@@ -24,7 +24,7 @@ UNSENT_W = (TX_CELLS * 128).bit_length()  # bytes the TX buffer holds, plus one
 CELL = 128
 EGRESS_FRAMES = 16  # port frame FIFO, in-flight frames included
 EGRESS_CELLS = 144
-GRANT_DEPTH = 4
+GRANT_DEPTH = 8  # grants the queue manager holds per output
 DECISION_MAX = 2 * (-(-TAG_W // 3) + 1) + 8  # two searches and the decision stages
 
 CREDIT, EMPTY, DESC, ABORT, WITHDRAWN, PAUSED = range(6)
@@ -204,8 +204,8 @@ class Env:
             self.snapshot = (read_tags(dut), len(self.decisions))
             self.snapshot_wanted = False
         if self.state_counts is not None:
-            st = int(dut.u_sched.state.value)
-            self.state_counts[st] = self.state_counts.get(st, 0) + 1
+            key = (int(dut.u_sched.flight_count.value), state)
+            self.state_counts[key] = self.state_counts.get(key, 0) + 1
         if self.token_model is not None:
             self.check_tokens()
 
@@ -554,7 +554,8 @@ async def decision_rate(dut):
     quarter = len(held) // 4
     idle = sum(1 for c in env.idle_cycles if c >= half)
     dut._log.info("idle cycles %s", [c for c in env.idle_cycles if c >= half][:20])
-    dut._log.info("cycles by decision state: %s", sorted(env.state_counts.items()))
+    dut._log.info("cycles by searches in flight and write stage state: %s",
+                  sorted(env.state_counts.items()))
     dut._log.info("port: %.4f frames per cycle (line rate %.4f), %.4f decisions per cycle, "
                   "%.2f frames per decision, queued frames by quarter %s, port idle with "
                   "frames queued %d cycles in the second half", rate, float(1 / per_frame),
@@ -733,3 +734,72 @@ async def other_port_and_stop(dut):
     assert not any(func_port[f] for f in granted), "function of the other port granted"
     assert 4 not in granted and 5 not in granted, "stopped function granted"
     assert len(granted) >= 10, f"only functions {sorted(granted)} granted"
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def flr_clear(dut):
+    """An FLR clears its function's byte credit, residue and tags, and leaves other
+    functions' debts alone."""
+    weight = 3
+    weights = [1] * NF
+    flr_func, kept_func = 1, 2
+    weights[flr_func] = weights[kept_func] = weight
+    env = Env(dut, weights=weights, seed=23)
+    q_flr, q_kept = env.qid(flr_func, 0), env.qid(kept_func, 0)
+    await env.start()
+    await settle(env, 100)
+
+    # One jumbo frame each leaves a debt and a residue after one decision.
+    for qid in (q_flr, q_kept):
+        env.push(qid, MAX_FRAME)
+    await settle(env, 400)
+    credit = {}
+    residue = {}
+    for qid in (q_flr, q_kept):
+        grants = [g for g in env.grants if g[1] == qid]
+        dones = [d for d in env.dones if d[1] == qid]
+        assert len(grants) == 1 and grants[0][2] == QUANTUM, f"queue {qid} grants {grants}"
+        assert len(dones) == 1 and dones[0][2] == MAX_FRAME, f"queue {qid} dones {dones}"
+        credit[qid] = QUANTUM - MAX_FRAME
+        residue[qid] = charge_units(weight)[1] % weight
+    assert residue[q_flr] != 0 and credit[q_flr] < 0
+
+    env.flr[flr_func] = 1
+    env.drive_cfg()
+    await settle(env, 4 * NC)
+    tags = read_tags(dut)
+    vtime0 = int(dut.u_sched.vtime.value) & ((1 << TAG_W) - 1)
+    assert tags[q_flr] == vtime0, f"tag {tags[q_flr]} of the function in FLR, V {vtime0}"
+    env.flr[flr_func] = 0
+    env.drive_cfg()
+    await settle(env, 10)
+
+    # The cleared queue is granted a whole quantum at once, and its one decision
+    # moves its tag by the charge with no residue carried.
+    decided = len(env.decisions)
+    tags0, _ = await quiet_tags(env)
+    for _ in range(4):
+        env.push(q_flr, 64)
+    await settle(env, 300)
+    tags1, _ = await quiet_tags(env)
+    first = [g for g in env.grants if g[1] == q_flr][1]
+    assert first[2] == QUANTUM, f"first grant after FLR had credit {first[2]}, model {QUANTUM}"
+    count = sum(1 for _, q in env.decisions[decided:] if q == q_flr)
+    quo, _ = charge_units(weight)
+    moved = (tags1[q_flr] - tags0[q_flr]) % (1 << TAG_W)
+    assert count == 1, f"{count} decisions of the queue after FLR"
+    assert moved == quo, f"tag moved {moved}, model {quo} with the residue cleared"
+
+    # The other queue works off its debt first, one quantum per decision.
+    for _ in range(4):
+        env.push(q_kept, 64)
+    await settle(env, 300)
+    expect = credit[q_kept]
+    while expect + QUANTUM <= 0:
+        expect += QUANTUM
+    expect += QUANTUM
+    kept = [g for g in env.grants if g[1] == q_kept][1]
+    assert kept[2] == expect, f"queue without FLR granted {kept[2]}, model {expect}"
+    env.check_errors()
+    dut._log.info("after FLR: grant %d, other queue's grant %d after its debt, tag moved %d",
+                  first[2], kept[2], moved)

@@ -17,7 +17,7 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
 
 GROUPS = {
     "sched": ["fairness_in_class", "ets_classes", "pause_class", "weight_commit",
-              "other_port_and_stop"],
+              "other_port_and_stop", "flr_clear"],
     "tokens": ["token_buckets", "token_events"],
     "rate": ["decision_rate"],
 }
