@@ -936,8 +936,9 @@ frames of the queue on the port while the credit lasts.
 to ``p``, enabled and not in FLR, the queue is not empty, ``f`` has no negative
 tokens and ``pause_rx[p][c]`` is low. A class takes part when one of its queues
 does. A queue whose grant is still at the queue manager keeps its place. When
-it wins, the port waits for that grant to end and decides again, so a queue
-never has two grants at once.
+it wins, its class waits for that grant to end and is decided again, so a
+queue never has two grants at once. Decisions of the other classes go on
+meanwhile.
 
 **Classes.** Strict classes (``TX_CLASS.STRICT``) are served first, the highest
 class first. The weighted classes are then served by WFQ on class tags, with

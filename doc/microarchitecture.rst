@@ -546,7 +546,8 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
        quantum.
    * - ``flr``
      - in
-     - Function in FLR. Its tags are raised to virtual time.
+     - Function in FLR. Its tags are raised to virtual time, and the byte
+       credits and residues of its queues read as zero at their next decision.
    * - ``pause_rx``
      - in
      - Received pause of the port's classes.
@@ -554,37 +555,45 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
      - out, in
      - Grant handshake and done pulse of the port's queue manager output.
 
-Decisions run in three stages that overlap:
+Decisions run in stages that overlap, and the function searches of different
+classes overlap as well:
 
 * **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
   strict class, or runs the class selector (``sel_cfg_tx_class``) over the
   weighted classes. A lone weighted class, or one at class virtual time with
-  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
-  class search can start at once. Up to two picks wait in a FIFO. A pick whose
-  function search finds no live queue keeps its charge, which only a class that
-  stopped being backlogged can meet.
-* **Function search.** The keys of the picked class (``T - V`` plus a quarter
-  of the tag range, so that tags a little behind ``V`` keep their order) are
-  registered, and the function selector (``sel_cfg_tx_func``) runs over the
-  backlogged queues of the class. A queue at ``V`` with none behind it is taken
-  without a search. The winner is checked against the live flags. A winner
-  whose grant is still in flight, or whose old tag was in the keys because it
-  was being written, sends the search back to its keys once its done has come
-  or its tag is written. Queues that lost eligibility are retried a few times
-  before the pick is dropped.
+  none behind it, is taken without a search. A weighted class is charged at
+  its pick, so the next class search can start at once. Up to two picks wait
+  in a FIFO. A pick whose function search finds no live queue keeps its
+  charge, which only a class that stopped being backlogged can meet.
+* **Function search.** Each class has at most one pick open at a time, which
+  is taken from the FIFO once the class's last pick is closed. An open class
+  has its keys (``T - V`` plus a quarter of the tag range, so that tags a
+  little behind ``V`` keep their order) registered in one cycle, and the
+  function selector (``sel_cfg_tx_func``) runs over the backlogged queues of
+  the class in the next. A queue at ``V`` with none behind it is taken without
+  a search. The selector takes a new search every cycle, so up to ``classes``
+  searches are in flight, each over its own class. Each result waits in a
+  register of its class, and one result per cycle is checked against the live
+  flags. A winner whose grant is still in flight holds its class until the
+  done has come, and the class is then searched again. Queues that lost
+  eligibility are retried a few times before the pick is dropped.
 * **Write.** The winner's charge, residue and byte credit are read from RAM,
   its new tag, residue and the class's virtual time are written, and the grant
   goes to a two-entry FIFO, which keeps the queue manager's ready off the
-  write path. The queue is marked busy until its done, so up to six grants
-  (four at the queue manager and two in the FIFO) are outstanding.
+  write path. The class stays open until the write, so its next search always
+  sees the new tag. The write stage takes a decision every two cycles. The
+  queue is marked busy until its done, so up to ten grants (eight at the
+  queue manager and two in the FIFO) are outstanding.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
 written by a done (registered first) or by a decision that issues no grant,
 which waits in a hold register for a cycle without a done. The credit read is
 forwarded from a write of the same cycle and from the hold register. A residue
-is written only by the write stage, and the search never picks the queue being
-written, so its read and write cannot meet. The sweep raises one class column
+is written only by the write stage, and the class being written is never
+searched, so its read and write cannot meet. A flag per queue is set while its
+function is in FLR, and the queue's next decision reads its credit and residue
+as zero and clears the flag. The FLR therefore needs no sweep of the RAMs. The sweep raises one class column
 of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
 eligible, and any tag more than a quarter of the range behind, so tags never
 wrap.
