@@ -80,11 +80,18 @@ module hum_tx_port_sched
     CLASS_WRITE    // the winner is being charged and written
   } class_state_e;
 
-  typedef enum logic [1:0] {
-    WR_IDLE,
-    WR_READ,  // charge, residue and credit reads return
-    WR_WRITE  // tags, residue, credit and grant written
-  } write_state_e;
+  // A decision between its RAM reads and its write
+  typedef struct packed {
+    logic                stale;    // charge did not match the active weight
+    logic [CIDX_W-1:0]   cls;
+    logic [FIDX_W-1:0]   func;
+    logic [QIDX_W-1:0]   qid;
+    logic [TAG_W-1:0]    tag;
+    logic [TAG_W-1:0]    vtime;
+    logic [WEIGHT_W-1:0] residue;
+    credit_t             credit;
+    logic                grant;
+  } dec_t;
 
   // Saturate a wide signed sum into a byte credit
   function automatic credit_t credit_clamp(input logic signed [CREDIT_W+1:0] value);
@@ -165,11 +172,11 @@ module hum_tx_port_sched
   logic [NC-1:0][1:0] retry;  // searches left after one came back empty
   logic [NC-1:0][QIDX_W-1:0] wait_qid;
   logic [NC-1:0][1:0] wait_free;  // the awaited grant has been done for two cycles
-  write_state_e write_state;
-  logic [CIDX_W-1:0] write_class;
-  logic [FIDX_W-1:0] win;  // function being charged and written
-  logic [QIDX_W-1:0] read_qid;  // queue being written
-  logic write_free;  // the write stage takes a winner now
+  logic read_valid;  // charge, residue and credit reads return
+  logic [CIDX_W-1:0] read_class;
+  logic [FIDX_W-1:0] read_func;
+  logic [QIDX_W-1:0] read_qid;
+  logic write_free;  // the read stage takes a winner now
   logic hold_valid;  // decision credit write waiting for the port
   logic [QIDX_W-1:0] hold_qid;
   credit_t hold_credit;
@@ -486,7 +493,7 @@ module hum_tx_port_sched
   end
 
   // DECISION ARITHMETIC
-  logic    [   TAG_W-1:0] write_vtime;
+  logic    [   TAG_W-1:0] read_vtime;
   logic    [   TAG_W-1:0] func_lead;
   logic    [   TAG_W-1:0] func_start;
   logic    [WEIGHT_W-1:0] func_residue;
@@ -497,40 +504,44 @@ module hum_tx_port_sched
   credit_t                credit_next;
 
   // A residue left from another weight is dropped, which costs at most one unit.
-  assign write_vtime = vtime[write_class];
-  assign read_qid = QIDX_W'(win) * QIDX_W'(NC) + QIDX_W'(write_class);
-  assign func_lead = tag[read_qid] - write_vtime;
-  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? write_vtime : tag[read_qid];
+  assign read_vtime = vtime[read_class];
+  assign read_qid = QIDX_W'(read_func) * QIDX_W'(NC) + QIDX_W'(read_class);
+  assign func_lead = tag[read_qid] - read_vtime;
+  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? read_vtime : tag[read_qid];
   assign func_residue = (!flr_clear && (residue_rdata < charge_rdata.divisor)) ? residue_rdata : '0;
   assign func_sum = {1'b0, func_residue} + {1'b0, charge_rdata.rem};
   assign func_carry = (func_sum >= {1'b0, charge_rdata.divisor});
   assign func_residue_next = func_carry ? WEIGHT_W'(func_sum - {1'b0, charge_rdata.divisor})
                                        : WEIGHT_W'(func_sum);
-  assign func_stale = (charge_rdata.divisor != weight_or_one(cfg.func_weight[win]));
+  assign func_stale = (charge_rdata.divisor != weight_or_one(cfg.func_weight[read_func]));
 
   assign credit_next = credit_clamp((CREDIT_W + 2)'(credit_rd) + QUANTUM_WIDE);
 
-  // Results registered for the write cycle
-  logic                   w_stale;
-  logic    [  QIDX_W-1:0] w_qid;
-  logic    [   TAG_W-1:0] w_tag;
-  logic    [   TAG_W-1:0] w_vtime;
-  logic    [WEIGHT_W-1:0] w_residue;
-  credit_t                w_credit;
-  logic                   w_grant;
+  // WRITE STAGE
+  // Every read goes on to a two-entry write queue, so the RAM outputs never
+  // have to be held. A winner is taken only while the queue has room for it.
+  // Decisions in the queue belong to different classes, so a write never
+  // changes what a later decision read.
+  dec_t              read_dec;
+  dec_t              w;  // decision at the head of the write queue
+  logic              w_valid;
+  logic              w_room;
+  logic [       1:0] w_count;
+  logic [QIDX_W-1:0] w_qid;
 
-  always_ff @(posedge clk) begin
-    if (write_state == WR_READ) begin
-      w_stale <= func_stale;
-      w_qid <= read_qid;
-      w_tag <= func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
-      w_vtime <= func_lead[TAG_W-1] ? write_vtime : func_start;
-      w_residue <= func_residue_next;
-      // A function short of a quantum of tokens is granted one frame, so it sends
-      // at most one frame past its tokens. Its unused credit is dropped.
-      w_credit <= ((credit_next > 0) && !send_full[win]) ? credit_t'(1) : credit_next;
-      w_grant <= (credit_next > 0);
-    end
+  always_comb begin
+    read_dec         = dec_t'('0);
+    read_dec.stale   = func_stale;
+    read_dec.cls     = read_class;
+    read_dec.func    = read_func;
+    read_dec.qid     = read_qid;
+    read_dec.tag     = func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
+    read_dec.vtime   = func_lead[TAG_W-1] ? read_vtime : func_start;
+    read_dec.residue = func_residue_next;
+    // A function short of a quantum of tokens is granted one frame, so it sends
+    // at most one frame past its tokens. Its unused credit is dropped.
+    read_dec.credit  = ((credit_next > 0) && !send_full[read_func]) ? credit_t'(1) : credit_next;
+    read_dec.grant   = (credit_next > 0);
   end
 
   // The write waits while the grant FIFO or the credit hold is full.
@@ -540,27 +551,38 @@ module hum_tx_port_sched
   logic write_leave;
   logic grant_room;
 
-  assign dec_ready   = w_grant ? grant_room : !hold_valid;
-  assign dec_write   = (write_state == WR_WRITE) && !w_stale && dec_ready;
-  assign dec_repair  = (write_state == WR_WRITE) && w_stale;
-  assign write_leave = (write_state == WR_WRITE) && (w_stale || dec_ready);
-  assign write_free  = (write_state == WR_IDLE) || write_leave;
+  hum_fifo #(
+      .DEPTH (2),
+      .data_t(dec_t)
+  ) u_writes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid),
+      .in_ready (w_room),
+      .in_data  (read_dec),
+      .out_valid(w_valid),
+      .out_ready(write_leave),
+      .out_data (w),
+      .count    (w_count)
+  );
 
-  // WRITE STAGE TRANSITIONS
+  assign w_qid       = w.qid;
+  assign dec_ready   = w.grant ? grant_room : !hold_valid;
+  assign dec_write   = w_valid && !w.stale && dec_ready;
+  assign dec_repair  = w_valid && w.stale;
+  assign write_leave = w_valid && (w.stale || dec_ready);
+  assign write_free  = (3'(read_valid) + 3'(w_count) - 3'(write_leave)) < 3'd2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_state <= WR_IDLE;
-      write_class <= '0;
-      win         <= '0;
+      read_valid <= 1'b0;
+      read_class <= '0;
+      read_func  <= '0;
     end else begin
+      read_valid <= pick_take;
       if (pick_take) begin
-        write_state <= WR_READ;
-        write_class <= cls;
-        win         <= pick_func;
-      end else if (write_state == WR_READ) begin
-        write_state <= WR_WRITE;
-      end else if (write_leave) begin
-        write_state <= WR_IDLE;
+        read_class <= cls;
+        read_func  <= pick_func;
       end
     end
   end
@@ -594,7 +616,7 @@ module hum_tx_port_sched
       for (int unsigned f = 0; f < NF; f++) begin
         for (int unsigned c = 0; c < NC; c++) begin
           if (dec_write && (w_qid == QIDX_W'(f * NC + c))) begin
-            tag[f*NC+c] <= w_tag;
+            tag[f*NC+c] <= w.tag;
           end else if ((sweep_class == CIDX_W'(c)) && sweep_raise[f]) begin
             tag[f*NC+c] <= vtime[c];
           end
@@ -608,14 +630,14 @@ module hum_tx_port_sched
       vtime  <= '0;
       rr_ptr <= '0;
     end else if (dec_write) begin
-      vtime[write_class]  <= w_vtime;
-      rr_ptr[write_class] <= (win == LAST_FUNC) ? '0 : win + 1'b1;
+      vtime[w.cls]  <= w.vtime;
+      rr_ptr[w.cls] <= (w.func == LAST_FUNC) ? '0 : w.func + 1'b1;
     end
   end
 
   assign residue_we    = dec_write || clear_on;
   assign residue_waddr = clear_on ? clear_qid : w_qid;
-  assign residue_wdata = clear_on ? '0 : w_residue;
+  assign residue_wdata = clear_on ? '0 : w.residue;
 
   // GRANT
   pend_t pend_in;
@@ -635,7 +657,7 @@ module hum_tx_port_sched
   always_comb begin
     grant_in        = grant_t'('0);
     grant_in.qid    = QUEUE_W'(w_qid);
-    grant_in.credit = w_credit;
+    grant_in.credit = w.credit;
     grant_in.desc   = '1;
     grant_in.cont   = 1'b0;
   end
@@ -646,7 +668,7 @@ module hum_tx_port_sched
   ) u_grants (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dec_write && w_grant),
+      .in_valid (dec_write && w.grant),
       .in_ready (grant_room),
       .in_data  (grant_in),
       .out_valid(grant_valid),
@@ -699,7 +721,7 @@ module hum_tx_port_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
-    end else if (dec_write && !w_grant) begin
+    end else if (dec_write && !w.grant) begin
       hold_valid <= 1'b1;
     end else if (!done_q_valid) begin
       hold_valid <= 1'b0;
@@ -707,9 +729,9 @@ module hum_tx_port_sched
   end
 
   always_ff @(posedge clk) begin
-    if (dec_write && !w_grant) begin
+    if (dec_write && !w.grant) begin
       hold_qid    <= w_qid;
-      hold_credit <= w_credit;
+      hold_credit <= w.credit;
     end
   end
 
@@ -722,7 +744,7 @@ module hum_tx_port_sched
       busy <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        if (dec_write && w_grant && (w_qid == QIDX_W'(q))) busy[q] <= 1'b1;
+        if (dec_write && w.grant && (w_qid == QIDX_W'(q))) busy[q] <= 1'b1;
         else if (done_q_valid && (pend_head.qid == QIDX_W'(q))) busy[q] <= 1'b0;
       end
     end
@@ -787,7 +809,7 @@ module hum_tx_port_sched
           end
 
           CLASS_WRITE: begin
-            if (write_leave) class_state[c] <= CLASS_IDLE;
+            if (write_leave && (w.cls == CIDX_W'(c))) class_state[c] <= CLASS_IDLE;
           end
 
           default: class_state[c] <= CLASS_IDLE;
@@ -944,7 +966,7 @@ module hum_tx_port_sched
   assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> busy[pend_head.qid]);
 
   a_grant_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (dec_write && w_grant) |-> !busy[w_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_write && w.grant) |-> !busy[w_qid]);
 
   a_flight_room :
   assert property (@(posedge clk) disable iff (!rst_n) func_launch |-> flight_ready);
@@ -967,7 +989,10 @@ module hum_tx_port_sched
 
   a_pick_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_take && (write_state != WR_IDLE) |-> (cls != write_class));
+      pick_take |-> (class_state[cls] == CLASS_SEARCH));
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> w_room);
 
   a_pick_class_not_paused :
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !pause_rx[cls]);
@@ -978,7 +1003,7 @@ module hum_tx_port_sched
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (write_state == WR_READ) && credit_we |-> (credit_waddr != read_qid));
+      read_valid && credit_we |-> (credit_waddr != read_qid));
 
   a_residue_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -986,7 +1011,7 @@ module hum_tx_port_sched
 
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (write_state == WR_READ) |-> (func_residue_next < charge_rdata.divisor));
+      read_valid |-> (func_residue_next < charge_rdata.divisor));
 
   a_charge_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -93,7 +93,6 @@ class Env:
         self.fetched_funcs = set()
         self.snapshot = None
         self.snapshot_wanted = False
-        self.prev_state = 0
         self.state_counts = None
         self.idle_cycles = []  # cycles the port idled with frames queued
         self.model_flags = None
@@ -195,11 +194,10 @@ class Env:
         dut.fetch_valid.value = 0
         dut.drop_valid.value = 0
 
-        # A decision is written at the edge where it leaves the write stage.
-        state = int(dut.u_sched.write_state.value)
-        if self.prev_state == 2 and state != 2 and not int(dut.u_sched.w_stale.value):
-            self.decisions.append((self.cycle - 1, int(dut.u_sched.w_qid.value)))
-        self.prev_state = state
+        # A decision is written at the edge that ends the cycle of dec_write.
+        if int(dut.u_sched.dec_write.value):
+            self.decisions.append((self.cycle, int(dut.u_sched.w_qid.value)))
+        state = int(dut.u_sched.read_valid.value) + int(dut.u_sched.w_count.value)
         if self.snapshot_wanted and state == 0:
             self.snapshot = (read_tags(dut), len(self.decisions))
             self.snapshot_wanted = False
