@@ -578,12 +578,16 @@ classes overlap as well:
   done has come, and the class is then searched again. Queues that lost
   eligibility are retried a few times before the pick is dropped.
 * **Write.** The winner's charge, residue and byte credit are read from RAM,
-  its new tag, residue and the class's virtual time are written, and the grant
-  goes to a two-entry FIFO, which keeps the queue manager's ready off the
-  write path. The class stays open until the write, so its next search always
-  sees the new tag. The write stage takes a decision every two cycles. The
-  queue is marked busy until its done, so up to ten grants (eight at the
-  queue manager and two in the FIFO) are outstanding.
+  and the new tag, residue, virtual time and credit are computed in the next
+  cycle into a two-entry write queue. The head of the queue writes them and
+  sends the grant to a two-entry FIFO, which keeps the queue manager's ready
+  off the write path. A winner is taken only while the write queue has room
+  for it, so the RAM outputs never have to be held, and a decision can be
+  written every cycle. Decisions in the write queue belong to different
+  classes, because a class stays open until its write. A write therefore never
+  changes what a later decision read, and the next search of the class always
+  sees the new tag. The queue is marked busy until its done, so up to ten
+  grants (eight at the queue manager and two in the FIFO) are outstanding.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
@@ -607,15 +611,40 @@ active bank from the active weights. A commit request fills the other bank from
 is dropped and the active bank is divided again. A residue not below its
 divisor is taken as zero, which costs at most one unit.
 
-In the unit testbench, 64-byte frames arriving at the port's line rate
-(0.4134 frames per cycle) over all 136 queues of the small build are sent at
-the line rate over the second half of a 100,000-cycle run, with 0.108
-decisions per cycle and 3.8 frames per decision. The queued frames level off
-at 348 (2.6 per queue), and the port never idles with frames queued. The same
-test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
-frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
-Its queued frames still grow at the end of the run (2,566), the port idles 941
-cycles of the second half with frames queued, and the test fails.
+We measured the rate in the unit testbench with 64-byte frames arriving at the
+port's line rate (0.4134 frames per cycle), spread at random over every queue
+of the port, over the second half of a 100,000-cycle run. The queue manager
+model holds eight grants and loses a cycle at the end of each grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Queues
+     - Frames per cycle
+     - Decisions per cycle
+     - Frames per decision
+     - Queued frames by quarter
+     - Idle cycles with frames queued
+   * - small
+     - 136
+     - 0.4134
+     - 0.273
+     - 1.51
+     - 72, 73, 73, 73
+     - 0
+   * - large
+     - 2,080
+     - 0.4134
+     - 0.394
+     - 1.05
+     - 62, 113, 114, 114 (160,000 cycles)
+     - 0
+
+Before the searches of different classes overlapped, one decision at a time
+went through keys, launch, the 8-cycle search and a two-cycle write, and the
+large build reached only 0.195 decisions per cycle. The queued frames then
+kept growing and the port idled 941 cycles of the second half.
 
 Token bucket unit
 -----------------
