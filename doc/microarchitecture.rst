@@ -264,7 +264,9 @@ commit copies the shadow tables into both in one cycle, once every consumer
 has raised its ``commit_ack`` at a decision boundary, and pulses
 ``cfg_commit`` in that cycle. The acknowledge bits are admission (0), the host
 schedulers (1 to 4), PFC and watchdog (5), the TX fetch scheduler (6) and the
-TX port schedulers (7). The top ties unused bits high.
+TX port schedulers (7). The top ties unused bits high. The shadow tables are
+driven out too (``cfg_shadow``, ``tx_cfg_shadow``), so that the host schedulers
+can divide new weights before they acknowledge.
 
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
@@ -299,12 +301,100 @@ address.
   queue in drop mode that holds frames. One flush is outstanding at a time,
   and the next is requested after its done.
 
+  In the queue manager a requested flush goes ahead of grants. While
+  ``flush_valid`` names a queue, no new grant of it is taken, and every held
+  grant of it stops from the next cycle at its frame boundary with
+  ``GRANT_ABORT``, whether or not its output has a free slot. The flush starts
+  once no grant holds the queue, takes every PD the queue holds at its start
+  and those enqueued until it reaches the tail, and sends them to the release
+  path with ``discard``. A frame already committed to an output is sent whole.
+
 ``wd_drop[q]`` (level, to admission)
   Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
 
 ``wd_enter``, ``wd_end`` (pulses), ``wd_last_qid``, ``wd_drop_count``
   Drop mode entries and exits for ``INT_STATUS``, and the fields of
   ``WDOG_STATUS``.
+
+Receive host scheduler
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler of one host link is three units under ``hum_rx_host_sched``,
+which itself keeps the configuration view, eligibility, descriptor counts and
+PCIe credit.
+
+* ``hum_rx_sched_wfq`` holds the tags, residues, virtual times and charge
+  tables, makes the decisions and keeps up to four decided turns in a queue.
+* ``hum_rx_sched_turn`` takes turns from that queue, issues their class grants
+  and keeps byte credits, DWRR deficits and the grants in flight.
+* ``hum_rx_sched_div`` is the shift-subtract divider of the charges.
+
+Each decided turn carries a record (``sched_turn_t``) with its start tag and
+the residue before its charge, and the first grant of the turn carries it on.
+
+**Function rows.** Byte credit, class deficits and class pointer of each
+function form one row of a 1R1W RAM (``hum_ram_1r1w``). The RAM is read at the
+address of the turn queue's head, and a turn starts only on the row read for
+it in the previous cycle. The turn engine copies the row into one of five
+entries, and picks and dones work on the entry, found through the slot that
+each grant carries. An entry is written back once its turn is no longer picked
+and none of its grants is in flight, one per cycle. A turn does not start
+while its function holds an entry, so a row is never in the RAM and in an
+entry at once. A write-back in the cycle of the head's read is forwarded,
+because the register file's result for a read and write of one address in a
+cycle is not defined. A flag per function makes a row read as zero after reset
+and while an FLR holds the function.
+
+A class is granted once per round and nothing else writes its deficit until
+its done, so the grant carries the deficit left by its pick and the done
+starts from it.
+
+**Decision rate.** We keep one search in flight, because a search issued
+before the previous winner is known returns the same winner. A search takes
+the selector latency plus two cycles, and a candidate exactly at virtual time
+is taken without a search, one per cycle. Under load the rate comes from the
+frames per turn instead: lightly loaded functions' queues deepen until a turn
+takes enough frames, and the turn queue and the four grant slots cover the
+search time. A grant is issued only into a slot that the queue manager has
+free, so it is accepted in the cycle it is offered.
+
+**Two virtual times.** ``vtime`` is the start tag of the latest decision and
+keys the search. ``vserve`` is the start tag of the latest turn in service,
+which is the turn of the oldest grant the queue manager holds (a turn that
+ends without any grant, with nothing in flight, also counts). Tags behind
+``vserve`` are raised to it, so a function that joins starts no earlier than
+the turn in service.
+
+**Withdraw.** When an eligible function has a tag below ``vtime`` and
+``vtime`` differs from ``vserve``, the scheduler holds grant issue and turn
+starts for a cycle, then raises ``withdraw`` in a cycle with no grant on offer.
+In that cycle:
+
+* the turn queue is emptied, and the turn being picked is dropped unless it is
+  in service,
+* grants in flight behind the oldest, from the first one with ``cont`` clear,
+  are marked as withdrawn, and their dones must report ``GRANT_WITHDRAWN``,
+* every function with a turn taken back gets back the tag and residue of its
+  oldest such turn, and the row entry of a started turn is dropped without a
+  write-back, so the RAM keeps the credit, deficits and class pointer from
+  before the turn, and
+* ``vtime`` takes ``vserve``.
+
+Decisions resume two cycles later, once the keys follow the refunded tags.
+A search in flight at the withdraw is discarded. Until the queue manager has
+its ``withdraw`` input, the top level builds the scheduler with
+``WITHDRAW_GRANTS`` clear, and a turn then counts as in service from its first
+grant, so only turns that have issued no grant are taken back.
+
+**Weight commit.** The charge tables are kept twice, for the active and for
+the shadow weights. The divider works through every function whose shadow
+charge does not match its shadow weight, and ``commit_ack`` is high while a
+commit is requested and none is left. ``cfg_commit`` copies each shadow charge
+whose weight is the new active weight into the active table, in the cycle
+in which the active weights change, and clears the residue of each function
+whose divisor changed. An active entry whose divisor does not match its
+active weight, as after reset, is divided again and written straight into the
+active table. Decisions never wait on the divider.
 
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------
@@ -392,7 +482,7 @@ cell count from the second RAM, so a popped queue has a valid head again two
 cycles later. A push in the same cycle as the pop that empties the queue
 supplies the new head directly.
 
-A decision takes two stages.
+A decision takes three stages.
 
 #. **Pick.** A function is a candidate when it may fetch (enabled, not in
    FLR, ``fetch_ok``) and one of its queues is ready: its head is valid, its
@@ -400,13 +490,17 @@ A decision takes two stages.
    class) cap. A claimant is ready once its claimed cells fit under the cap.
    A disabled or stopped function is a candidate while it holds a doorbell.
    A round-robin find-first over functions picks one per cycle.
-#. **Evaluate.** For the picked function, the stage reads the head cell counts
-   of its classes and its accounts, adds the reservation issued in the
-   previous cycle, and tests every class against the quota, class cap and
-   (port, class) cap. A find-first from the function's class pointer picks
-   among the classes that fit. The chosen frame issues when it also fits the
-   pool and ``cb_avail`` and the fetch outputs and credit return have room.
-   Otherwise the stage holds and the pick waits.
+#. **Row read.** The picked function's head cell counts, claimant flags and
+   class pointer are registered, with the room that each class's head leaves
+   under the quota, the class cap and the (port, class) cap. The accounts show
+   a reservation two cycles after its issue, so the room takes off the issue
+   of the previous cycle.
+#. **Evaluate.** The stage takes off the issue of its own previous cycle and
+   masks the queue popped then. A find-first from the function's class
+   pointer picks among the classes whose room is not negative. The chosen
+   frame issues when it also fits the pool and ``cb_avail`` and the fetch
+   outputs and credit return have room. Otherwise the stage holds, with the
+   forwarded issue folded into the held row, and the earlier stages wait.
 
 The evaluation also maintains the flags that keep the pick from choosing
 queues that cannot go. A class that fails its quota or class cap sets the
@@ -422,9 +516,15 @@ A function that is disabled or in FLR drains one doorbell per evaluation
 without a fetch and returns its credit. Issued fetches and discards return
 credits through two small FIFOs that alternate onto ``m_dbc``.
 
-The evaluation reads the active configuration in the cycle it issues, so every
-cycle is a decision boundary, and ``commit_ack`` follows ``commit_req`` by one
-cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
+A commit is taken at any cycle, so ``commit_ack`` follows ``commit_req`` by one
+cycle. The row read uses the configuration of its cycle, so the evaluation in
+the cycle after ``cfg_commit`` is dropped, and over-cap flags and claims are
+cleared with ``cfg_commit``.
+
+A rate-limited function (``TX_RATE.RATE`` not zero) is not fetched in the two
+cycles after its last fetch. The token unit then has seen the ``fetched``
+pulse of that fetch in ``fetch_ok`` even when ``fetch_ok`` is registered, so the
+function overshoots its tokens by one frame at most.
 
 .. list-table:: Fetch scheduler sizes
    :header-rows: 1
@@ -442,7 +542,7 @@ cycle. Over-cap flags and claims are cleared with ``cfg_commit``.
    * - Per-queue flops
      - count, head slot, head cells, head valid, over-cap, claimant
    * - Decision latency
-     - doorbell handshake to the earliest decision 3 cycles, decision to
+     - doorbell handshake to the earliest decision 4 cycles, decision to
        ``m_fetch_valid`` 2 cycles
 
 TX accounts
@@ -481,10 +581,10 @@ Transmit contracts
   function's unsent bytes.
 
 ``fetch_ok[f]`` (fetch scheduler input, level)
-  From the token unit, sampled in the cycle of the decision. The ``fetched``
-  pulse comes one cycle after its decision, so when ``fetch_ok`` falls in the
-  cycle after the pulse that makes the balance negative, at most one more
-  fetch of the function is decided.
+  From the token unit, sampled in the cycle of the decision. It must include
+  every ``fetched`` pulse up to the cycle before, so it may be registered.
+  The ``fetched`` pulse comes one cycle after its decision, and a limited
+  function is not decided again in the two cycles after a fetch.
 
 ``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
   One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
@@ -492,8 +592,8 @@ Transmit contracts
   does.
 
 ``rel`` (pulse, ``acct_copy_t``)
-  From the read engine, a frame's cells released after its last cell has been
-  read out, with the function, class and port of its fetch.
+  From the read engine, a frame's cells released once its last beat has left
+  the port link, with the function, class and port of its fetch.
 
 ``drop`` (pulse, ``acct_copy_t``) and ``tok_drop`` (pulse, function and length)
   From TX ingress at the end of a dropped frame, with the fetched cell count.
@@ -719,8 +819,9 @@ end in that cycle.
   its first frame, works on them.
 * A PD that fails the PCIe check is not committed. Its length is kept, and the
   PD is read again once the credit covers it.
-* ``pause`` and ``func_stop`` are sampled into a per-slot stop flag every
-  cycle, so they act from the cycle after they are seen.
+* ``pause``, ``func_stop`` and a waiting flush of the slot's queue are
+  sampled into a per-slot stop flag every cycle, so they act from the cycle
+  after they are seen.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.

@@ -25,6 +25,19 @@ Testbench
   credit per host, each a fixed number of cycles after the frame that used it
   has left the host link. It keeps its own saturating count of both and fails
   the test when a function or host receives more than it was given.
+* **Link partners and wire MAC.** For line-rate and lossless tests each network
+  port has a link partner that sends frames back to back at 100 Gb/s, with 20
+  bytes of preamble and gap per frame, the oldest first among the classes it may
+  send. It honors PFC: once ``xoff_req`` of a class has been high for 540
+  cycles (1.5 us) it starts no frame of that class until ``xoff_req`` falls,
+  and it finishes a frame already started. The tests keep it backlogged, so it
+  sends for as long as it is allowed. The MAC puts arriving frames into a FIFO
+  per port and offers the oldest to the ingress, one beat per cycle. It records
+  how many cycles the ingress falls behind one that is always ready (the
+  *lag*). Where a port cannot stop its wire, the FIFO holds 4,096 bytes and a
+  frame that arrives at a full FIFO is lost and counted.
+* **Held copies.** Copies taken whole by the ingress less copies delivered, per
+  host, averaged over windows of 512 cycles.
 * **APB.** The cocotbext-apb ``ApbHost`` drives the APB4 port (``pstrb`` and
   ``pprot`` included) and fails the test on an unexpected PSLVERR. It fits
   APB4 as it is, so no driver of our own was needed.
@@ -34,18 +47,34 @@ Testbench
   headroom once per frame and releases a copy when its last beat has left the
   host. The scheduler model runs WFQ with virtual time in exact fractions, the
   fixed charge of 2,048 bytes, a carried byte credit and strict then DWRR
-  classes. The model has its own unit tests (``dv/model/test_model.py``), which
+  classes. The admission model keeps the headroom PD reserve (a PD per
+  headroom cell of each lossless port and priority, for single-copy frames
+  only). A single-copy lossless frame that finds no unreserved PD goes on to
+  HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
+  admits it. Copies refused in watchdog drop mode count as lossy and as
+  watchdog drops. Which replicated frames the replication queue drops, and
+  when a queue enters drop mode, depend on timing, so the tests tell the
+  model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
-  headroom per frame, ECN and the fairness bound on the model's own sequences.
+  headroom per frame, ECN, the PD reserve, watchdog drop counts and the
+  fairness bound on the model's own sequences.
 * **Scoreboard.** Every delivered frame is matched by the identifier in its
   first bytes. Data, length, function, class and ECN must equal the model's
   copy, and the frame must be the oldest expected copy of its queue. In exact
   mode every copy the model admits must arrive and nothing else may. Loose mode,
   used only around a reset, accepts the delivered frames of a queue as a
-  subsequence of those offered.
+  subsequence of those offered. A queue can also be made loose on its own, for
+  a queue that the watchdog flushes. Copies of replicated frames are decided
+  after later unicast frames may have been enqueued, so a single-copy frame may
+  overtake replicated copies sent before it to the same queue. Each kind keeps
+  its own order, and a replicated copy never overtakes anything.
 
 The model decides a frame when it is handed to the MAC, so tests keep the MAC
-queue short (``feed``) and hold the hosts while an account fills. Because a
+queue short (``feed``) and hold the hosts while an account fills. The design
+decides a replicated frame's copies later, in cycles that no unicast frame
+needs, so ``feed`` waits after a replicated frame until the MAC is empty and
+admission has had a cycle for each copy plus 16. A replicated frame that ends
+with a data error has no copies decided and adds only the ingress error. Because a
 copy holds its charges until its last cell has left the host link, a host held
 by ``tready`` releases nothing, and the model's decisions are then exact.
 
@@ -70,6 +99,43 @@ small-build buffer after a run of faulty frames, with ``SHARED_SIZE`` equal to
 the buffer and the hosts held. Every cell must still be admitted, which fails
 if a fault leaked a cell or an account.
 
+Measurements
+------------
+
+* **Line rate.** The targets ask for 297.6 Mpps of 64-byte frames, which is
+  0.8267 frames per cycle (62 per 75 cycles). Both partners send 64-byte frames
+  back to back, which is 0.82672 frames per cycle. The ingress must take every
+  frame with a lag of 0. The delivery rate over the second half of the run is
+  the number of frames that arrived in it, less the growth of the held copies
+  (each end averaged over 2,048 cycles), divided by its span between exact wire
+  arrival times. It must be at least 62/75. An estimate from delivery times
+  alone would move by the latency of the frames at its ends, which is more
+  than the margin between the offered and the required rate.
+* **Held buffer.** The held copies of a host level off when their mean at the
+  end of the offered run is at most one copy per function of the host above
+  their mean at three quarters of it.
+* **Backlogged windows.** A function is backlogged at delivery ``k`` of its
+  host link when one of its frames delivered later was taken by the ingress at
+  least 64 cycles before delivery ``k - egress_frames`` ended. Delivery ``k``
+  cannot have been dequeued before that, because the host's output holds
+  ``egress_frames`` frames, and the later frame was then already queued. The
+  fairness bound is checked in exact fractions for every pair over every run
+  of deliveries in which both were backlogged.
+* **Watchdog timing.** The ticks of queue ``q`` end ``q`` cycles after each
+  multiple of ``max(WDOG_TICK, queues)`` from reset, so the testbench knows
+  where they fall. The first stalled tick starts at the first tick end after
+  the stall began (the rise of XOFF, or the last possible dequeue), and
+  ``WDOG`` must be seen after ``WDOG_LIMIT`` ticks from it and before the end
+  of the next, with 4 cycles of doubt at each edge and 8 cycles for the
+  ``INT_STATUS`` reads. ``WDOG_END`` must follow after ``WDOG_RECOVERY`` ticks,
+  within one tick. Trickled descriptors arrive in the middle of each tick, so
+  every tick has exactly one dequeue.
+* **XOFF latency.** A unicast copy is charged 7 cycles after its frame's first
+  beat is accepted and the accounts hold it from the cycle after, so
+  ``xoff_req`` must rise within 8 + 4 cycles of the first beat of the unicast
+  frame that the model puts first into headroom. Replicated copies have no
+  bound on their charge time and are not timed.
+
 Tests
 -----
 
@@ -89,13 +155,12 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
        bytes, the last to a PF). All delivered, counters equal the model.
    * - ``throughput_64``
      - large
-     - 3,000 64-byte frames offered at 0.83 per cycle over all 260 functions,
-       hosts always ready. Nothing lost, and accepted at no less than 99% of
-       0.83 frames per cycle.
+     - 3,000 64-byte frames from both partners at line rate over all 260
+       functions and 8 classes, hosts always ready. Lag 0 and nothing lost.
    * - ``throughput_129``
      - large
-     - 1,500 129-byte frames offered at 0.932 beats per cycle (200 Gb/s).
-       Nothing lost, accepted at no less than 99% of the offered rate.
+     - 1,500 129-byte frames the same way, 0.9321 beats per cycle (at least
+       0.932). Lag 0 and nothing lost.
    * - ``throughput_jumbo``
      - large
      - 500 frames of 60 to 9,216 bytes at 0.95 beats per cycle. Nothing lost,
@@ -185,11 +250,286 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
        initialization. No transfer is taken, ``tready`` does not rise while
        ``STATUS.INIT_DONE`` reads 0, and the frame offered is delivered after.
 
+Scheduler, lossless and replication tests
+-----------------------------------------
+
+``dv/top/tests_sched.py`` and ``dv/top/tests_lossless.py`` are run by
+``test_sched.py`` and ``test_lossless.py``, each build in one simulation. The
+end-of-test checks above apply to every test. Lossless tests use class 3,
+lossless on every port with the default headroom of 416 cells and the default
+thresholds, so XOFF follows the headroom charge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+Transmit path
+-------------
+
+The transmit tests live in ``dv/top/tests_tx.py`` and run through
+``dv/top/test_tx.py`` into their own build folders. They reuse the receive
+testbench for reset, APB and the port checks in reset, and add the following.
+
+* **DMA engine.** It holds 4 doorbell credits per TX queue after reset and
+  rings a doorbell only with a credit, unless a test sends one to a full FIFO on
+  purpose. A credit returned to a queue that already holds 4 fails the test.
+  Each fetch must carry the handle, function, class and length of the oldest
+  unfetched doorbell of its queue. Fetches are answered in fetch order on
+  ``s_txd`` a fixed 24 cycles later, with the frame or with one data fault.
+  ``m_fetch_ready``, doorbell spacing and gaps between data beats are random in
+  the backpressure test.
+* **MACs.** Each port is always ready, ready at random, held, or paced at
+  100 Gb/s. The paced MAC keeps a credit of wire bytes (34.72 per cycle, 20
+  bytes of overhead per frame) with one beat of lead. It checks ``tkeep`` and
+  a sideband that stays constant over the frame.
+* **Pause.** ``pause_rx`` changes are applied between edges and logged with the
+  first edge that samples them.
+* **Scoreboard.** A frame on a port is named by the identifier in its first
+  bytes. It must have been fetched and answered good, start after its last data
+  beat, leave on the port its function is bound to, carry the doorbell's
+  function, class and length, equal the answered data, and be the oldest
+  unsent frame of its queue.
+* **Model.** ``dv/model/tx.py`` holds the doorbell checks, the TX accounts with
+  the four caps, the token allowances and a port scheduler (strict classes,
+  WFQ on class tags, WFQ on function tags inside a class, byte credit per
+  queue) with exact fractions. Its own checks run in ``test_tx.py``.
+
+Every test ends with these checks.
+
+* Every doorbell taken was fetched and sent, dropped for a data fault,
+  refused as a bad doorbell, discarded for a disabled function, or counted as
+  an overflow. Nothing else reaches a port.
+* Every queue holds its 4 credits again, and every bad doorbell returned its
+  credit. One that names no queue (function or class out of range) returns it
+  on ``f * classes + c`` computed in 12 bits.
+* ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
+  ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
+* The model's TX accounts are empty.
+
+Every fetch must fit the model's accounts. The model releases a sent frame at
+its last beat on the port, which is no later than the block, and a faulty frame
+at its first data beat, which is no later than any beat where the block can
+find the fault. The block's accounts therefore never hold less than the
+model's. The TX buffer has no occupancy register, so cell conservation is
+checked by filling it. With every class of a port paused nothing is dequeued,
+so the model's accounts equal the block's, and the fill must reach the caps
+exactly.
+
+A few figures are derived from the specification rather than stated in it.
+
+* The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
+  with one queue per class. Each class decision then works like a function
+  decision of the host scheduler.
+* Before each fetch, a limited function's fetched bytes, not counting drops,
+  stay within its rate times the refills since its limit took effect, because
+  tokens start at zero and a fetch needs tokens less unsent bytes not
+  negative. Its sent bytes may pass that by one maximum frame, because a frame
+  is dequeued while the tokens are not negative. The refills in ``t`` cycles
+  are at most ``t / TX_TOKEN_PERIOD + 1``. A window that starts later gets that
+  allowance less what the function sent before the window.
+* A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
+  that the other traffic kept the port busy, it allows one maximum frame at
+  each end of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``line_rate_all_hosts``
+     - large
+     - 20,000 64-byte frames at line rate spread over every queue of every
+       host. Lag 0, nothing lost, delivery rate at least 0.8267 and every
+       host's held buffer levelling off.
+   * - ``fairness_turn_ahead``
+     - small
+     - Function i (weight 1) has a turn of 2,048 bytes held in the stalled
+       host's output and a next turn of 2,047 and 9,216 bytes waiting for PCIe
+       credit when function j (weight 8) becomes backlogged. i sends at most
+       12,672 bytes before j's first byte, and the bound holds until one of
+       them runs empty.
+   * - ``fairness_join_leave``
+     - small
+     - Six functions of host 1 with weights of 1 to 255 (1 and 255 among them)
+       are switched on and off every 2,000 to 9,000 cycles for 60,000 cycles,
+       with frames of 60 to 9,216 bytes and the host ready 60% of cycles. The
+       bound holds over every backlogged window of every pair, and each pair
+       shares at least 20 deliveries.
+   * - ``weight_commit_load``
+     - small
+     - Every function of host 0 kept backlogged with the link always ready.
+       Weights drawn from 4 to 40 are replaced by weights from 1 to 12 in one
+       commit. No idle gap on the link around the commit is longer than the
+       longest before it, and the bound holds with the old weights before the
+       request and with the new ones after ``STATUS.COMMIT_DONE``.
+   * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
+     - large
+     - Both partners send lossless frames of one size to 8 functions of host
+       0, stalled for 8,000 cycles, and 8 of host 1, held for 4,000 cycles and
+       then ready 40%. Host 0 is then released for 8,000 cycles. XOFF rises on
+       both ports, no lossless drop, and counters equal the model. The XOFF
+       latency is checked on the crossings made while both hosts are held,
+       where the model times them exactly. The jumbo run also needs an XOFF
+       that rises while the crossing frame is still arriving.
+   * - ``lossless_mix``
+     - large
+     - As above with 64-, 129-, 1,500- and 9,216-byte frames, 30% replicated
+       to two functions of host 0 and one or two of host 1, and the alpha of
+       host 1's functions lowered to 1/64 below their occupancy when host 0 is
+       released. The model charges replicated copies before the design does,
+       so here the XOFF latency is only logged.
+   * - ``wdog_stalled_host``
+     - small
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. A lossless
+       queue of host 0 with ``tready`` low stops draining. ``WDOG`` is seen
+       within the watchdog timing, ``WDOG_STATUS`` names the queue, five new
+       copies are refused and counted in ``CNT_WDOG_DROP`` and as lossy drops,
+       ``WDOG_END`` follows after at least 7 ticks, and the queue then admits
+       and delivers again.
+   * - ``wdog_trickle_headroom``
+     - small
+     - ``SHARED_SIZE`` of 40 cells. 512-byte lossless frames for one function
+       that gets one descriptor per tick, so XOFF is held by headroom while the
+       queue drains. As above, timed from the rise of XOFF, and XON follows the
+       flush within a tick.
+   * - ``wdog_trickle_occupancy``
+     - small
+     - As above with XOFF held by occupancy alone (``XOFF`` 100 and ``XON`` 50
+       cells) and no headroom charged.
+   * - ``wdog_broadcast_headroom``
+     - small
+     - Function F of host 1 holds 500 lossless frames in its MIN pool and
+       drains one per tick. A lossless 9,216-byte frame replicated to four
+       functions of host 0 and to F charges headroom through host 0's copy.
+       Queue (F, 3) enters drop mode and XON follows.
+   * - ``rep_broadcast_lossless``
+     - large
+     - Port 0 sends lossless 64-byte broadcast to every VF, honoring XOFF,
+       while port 1 sends unicast at line rate for 2,000 cycles.
+       ``REP_LIMIT.XOFF`` is 8 frames. Both MAC FIFOs hold 4,096 bytes. Every
+       broadcast copy is delivered, counted apart from the model, no lossless
+       drop, no frame lost at the MAC and unicast lag 0.
+   * - ``rep_stalled_pds``
+     - small
+     - Every cell and PD outside the headroom in use, hosts
+       held and XOFF up on port 0 priority 3. Lossless broadcasts to host 0's
+       functions, then 216 lossless unicast frames for them. The design review
+       case has seven broadcasts of 65 copies. A small-build host has 17
+       functions, so the test sends 15 (255 copies), which with the unicast
+       frames again needs more PDs than the 416 the headroom keeps. The copies
+       wait for PDs in the replication queue, which the model cannot time, so
+       they are counted apart from the model. No lossless drop, and every queue
+       in order.
+   * - ``rep_headroom_last_copy``
+     - small
+     - A lossless 4,000-byte frame replicated to a function of stalled host 0
+       and one of host 1 is put in headroom. XOFF stays up after host 1's copy
+       is read and falls within 20 cycles of the read of host 0's copy, not
+       before it.
+   * - ``tx_smoke``
+     - both
+     - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
+       functions bound to alternate ports. All sent.
+   * - ``tx_throughput_64``
+     - large
+     - 6,000 64-byte doorbells over every function and class, alternating
+       between the ports, MACs always ready. Over the second half of the
+       fetches each port sends at least 31/75 (0.4133) frames per cycle and
+       both together at least 62/75 (0.8267), the requirement's figures
+       exactly. Nothing lost, FIFO order per queue.
+   * - ``tx_throughput_129``
+     - large
+     - As above with 3,000 129-byte doorbells, at least 0.2330 frames per
+       cycle per port (100 Gb/s).
+   * - ``tx_throughput_jumbo``
+     - large
+     - 800 doorbells of 60 to 9,216 bytes, at least 34.72 wire bytes per cycle
+       per port.
+   * - ``tx_fairness``
+     - small
+     - Five functions of class 0 with weights 3, 5, 7, 11 and 19, 12,000 bytes
+       of 60- to 9,216-byte frames per unit of weight, class paused until the
+       buffer holds a backlog of each, MAC at 100 Gb/s. The pair bound holds
+       from the release until the first function runs empty. The reference
+       scheduler's spread on the same backlog is logged.
+   * - ``tx_ets``
+     - large
+     - Port 0 with strict classes 7 and 6 and weighted classes 0 to 3 (weights
+       1, 2, 3 and 5), one function each, all paused until the buffer holds a
+       backlog, then released together. Every class 7 frame buffered at the
+       release starts before any frame of a lower class, then likewise class
+       6. The weighted classes keep the pair bound.
+   * - ``tx_token_bucket``
+     - small
+     - R limited to 2,048 bytes per 1,024 cycles with a burst of 9,216 and
+       jumbo doorbells, U1 and U2 unlimited on the same port and class, MAC at
+       100 Gb/s. R keeps its token allowances at every fetch and frame. U1
+       and U2 keep the pair bound, and over the second half they fill the
+       port less R's allowance.
+   * - ``tx_token_many``
+     - large
+     - 113 functions limited to 10 Mb/s (10 bytes every 2,880 cycles, burst
+       9,216) ring 9,216-byte doorbells beside unlimited U on port 0 class 0.
+       Each limited function gets one fetch. Once their frames are out, U
+       fills the port for 12,000 cycles, less the limited allowances.
+   * - ``tx_cap_claim``
+     - small
+     - ``TX_PC_CAP`` of port 0 class 0 at 144 cells, filled exactly with four
+       functions' 64-byte frames while the class is paused. J rings 9,216-byte
+       doorbells and the class is let out 16 frames at a time. No other fetch
+       against the cap is issued until J's is. Then, with the port ready half
+       the time, J sends no less than each 64-byte function less ``2G``
+       until J runs empty.
+   * - ``tx_paused_class``
+     - large
+     - Port 0 class 3 paused from the start, class cap shift 1. F rings class 3
+       and class 0 doorbells, eight more port 0 functions ring class 3, and 16
+       port 1 functions ring 64-byte class 3 doorbells. F's class 3 stays
+       within its class cap and port 0 class 3 fills its cap to within one
+       frame. F's class 0 is all sent, and port 1 sends at least 0.4133
+       frames per cycle over the second half.
+   * - ``tx_pfc``
+     - large
+     - Port 0 carries class 2 (9,216-byte frames) and classes 0 and 1, port 1
+       class 2, MACs at 100 Gb/s. ``pause_rx[0][2]`` rises five times, the first
+       while a class 2 frame is on the wire. At most 18,432 bytes of class 2
+       start after each rise, port 1 keeps sending class 2, and classes 0 and
+       1 fill port 0 while class 2 is paused and keep the pair bound.
+   * - ``tx_backpressure``
+     - small
+     - Port 0 paused on every class, caps adding up to the buffer, doorbells
+       for three times the buffer, with ``m_fetch_ready`` at 60%, doorbell
+       gaps and data gaps. Every fetch fits the model, and a head that fits
+       every cap waits only behind another queue's claim. Bad length, class
+       and function doorbells count as TX errors. A disabled function's
+       doorbells return credits and do not count. A doorbell to a full FIFO
+       sets ``DB_OVF``. Nothing is lost after the release.
+   * - ``tx_data_errors``
+     - small
+     - 120 fetched frames, one in three with a data fault (error flag, long,
+       unterminated, short, length mismatch, ``tkeep`` hole, bad last
+       ``tkeep``). Then, paused, the buffer is filled to 18 cells short of
+       each cap, two faulty 9-cell frames per class are fetched into it, and
+       64-byte frames fill it again. Each class ends exactly at its cap.
+   * - ``tx_reset``
+     - small
+     - Reset in mid-traffic with a doorbell, a data beat, ``m_fetch_ready``
+       and port ``tready`` offered through reset. Nothing is taken in reset
+       or before the RX ingress is ready again, the doorbell is served after,
+       no frame from before the reset appears, and later traffic checks
+       exactly.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
+Design review cases.
+
 Cover points
 ------------
 
 The cover points are sampled with cocotb-coverage and exported per test to
-``build/verif/coverage``.
+``build/verif/coverage``, and those of the transmit tests per build to
+``build/verif_tx/coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -212,16 +552,37 @@ The cover points are sampled with cocotb-coverage and exported per test to
        bad last ``tkeep``, descriptor error
    * - ``rx.host.delivered`` and ``rx.host.backpressure``
      - Each host, with and without ``tready`` backpressure
+   * - ``tx.doorbell.outcome``
+     - Queued, TX error, disabled function, full FIFO
+   * - ``tx.fetch.fault``
+     - None, error flag, long, unterminated, short, length mismatch, ``tkeep``
+       hole, bad last ``tkeep``
+   * - ``tx.frame.size`` and ``tx.port.mode``
+     - The RX size bins, and a MAC always ready, ready at random or paced at
+       100 Gb/s
+   * - ``tx.pause.rise``
+     - ``pause_rx`` rising during a frame on the port, and between frames
 
 Not covered yet
 ---------------
 
-* The TX path, PFC, the watchdog and FLR are held idle in the current build,
-  and there are no tests for them here.
+* FLR is not built, and there are no tests for it here.
+* The transmit tests marked as known issues in ``test_tx.py`` fail on the
+  TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
+  simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
+  and after a fully paused port is released (``tx_backpressure``,
+  ``tx_data_errors``, ``tx_reset``), and every later test of the build
+  fails with it. The cap claim has no effect (``tx_cap_claim``), a limited
+  function is fetched beyond its token allowance right after its limit takes
+  effect (``tx_token_bucket``), and four maximum frames of a paused class
+  start after ``pause_rx`` rises (``tx_pfc``, run alone). ``tx_ets`` and
+  ``tx_throughput_jumbo`` pass when run alone. The checks after each failure
+  point have not run.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
-* Physical PD exhaustion is not driven, because the register rules keep the
+* Physical PD exhaustion is driven only by ``review_lossless_pds`` and
+  ``rep_stalled_pds``, because elsewhere the register rules keep the
   accounts below it.
 
 Design review cases
@@ -299,9 +660,10 @@ any other way.
    * - ``review_egress_fifo``
      - large
      - 8
-     - 800 64-byte frames at the line rate of both ports (0.827 per cycle) to
-       the functions of one host, then of each other host in turn. Each host
-       delivers them at no less than 99% of that rate.
+     - Expected failure. 20,000 64-byte frames at line rate to the 520 queues
+       of one host, then of each other host in turn. Lag 0, nothing lost,
+       delivery rate at least 0.8267 and the held buffer levelling off. It
+       fails as the known issue on the delivery rate or the levelling.
    * - ``review_fixed_quantum``
      - small
      - 10
@@ -313,13 +675,13 @@ any other way.
    * - ``review_broadcast``
      - large
      - 11
-     - Expected failure. Port 0 carries 64-byte lossy frames replicated to all
-       256 VFs at 1.5 Gb/s, and port 1 lossless unicast at 40 Gb/s, for 8,000
-       cycles. Each port is a MAC that cannot stop its wire, with a FIFO of
-       4,096 bytes that loses a frame arriving when it is full. The test logs
-       the cycles with ``tready`` low, the longest such stretch, whether XOFF
-       rose and the counted drops. It fails as the known issue when a
-       lossless unicast frame is lost in the MAC.
+     - Port 0 sends 64-byte lossy broadcast to every VF at line rate and port
+       1 unicast at line rate, for 8,000 cycles, with ``REP_LIMIT.LOSSY`` of 8
+       frames. Each port is a MAC with a FIFO of 4,096 bytes that cannot stop
+       its wire. Every unicast frame must be delivered with a lag of 0 and
+       none lost at the MAC, ``CNT_ADMIT`` and ``CNT_DROP_LOSSY`` must account
+       for every broadcast copy delivered or not, and no lossless drop is
+       counted.
    * - ``review_byte_credit``
      - small
      - 12
@@ -344,8 +706,12 @@ exactly only while PDs are plentiful.
 Cases for parts not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These cases are written for the TX path, PFC, the watchdog and FLR, and will
-become tests when those parts are in the build.
+These cases are written for FLR and will become tests when it is in the
+build. The lossless and watchdog cases of rows 1, 5 and 13 are tests in
+``tests_lossless.py``. The transmit rows are tests now: ``tx_data_errors``
+(row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8), ``tx_paused_class``
+(row 9), ``tx_token_bucket`` and ``tx_token_many`` (row 14) and
+``tx_cap_claim`` (row 15), listed under Transmit path.
 
 .. list-table::
    :header-rows: 1
@@ -355,14 +721,6 @@ become tests when those parts are in the build.
      - Row
      - Stimulus
      - Expected result
-   * - Lossless at the response limit
-     - 1
-     - Class 3 lossless on both ports with the default thresholds. A partner
-       model stops class 3 exactly 1.5 us (540 cycles) after ``xoff_req``
-       rises, sending 64-, 129- and 9,216-byte frames back to back, with the
-       hosts held. Repeated with one replicated lossless frame per XOFF.
-     - No lossless drop, ``headroom_used`` never above 416 cells, XOFF within
-       4 cycles of the crossing charge.
    * - Replicated frame and FLR
      - 2
      - A frame replicated to A and B. An FLR of A is started while the frame
@@ -375,46 +733,3 @@ become tests when those parts are in the build.
        An FLR of A is started.
      - The FLR does not complete while the frame is held. The frame is
        finished or discarded, never delivered after ``DONE``.
-   * - TX length mismatch
-     - 4
-     - Fetched frames longer, shorter and unterminated against their fetch
-       length, with the TX buffer two frames short of full.
-     - Each is dropped and counted in ``CNT_TX_ERROR``, its reservation is
-       released, and the buffer then fills to exactly its size.
-   * - Watchdog against a trickle
-     - 5, 13
-     - Class 3 lossless, ``WDOG_TICK`` 4,096, ``WDOG_LIMIT`` 4,
-       ``WDOG_RECOVERY`` 8, ``XOFF`` 100 and ``XON`` 50 cells. The host of
-       function A drains one frame per half tick, so A's queue stays above
-       ``XOFF`` with no headroom held and is never empty. Repeated with
-       headroom held.
-     - The queue enters drop mode before the end of tick 5 of held XOFF,
-       ``WDOG`` is set, the queue is flushed, XON follows, later copies count
-       in ``CNT_WDOG_DROP``, and after 8 ticks it admits again.
-   * - TX port line rate and pause
-     - 8
-     - 64-byte doorbells at 0.413 frames per cycle per port. Then
-       ``pause_rx`` rises for class 2 while it is sending 9,216-byte frames.
-     - Line rate on both ports. At most 18,432 bytes of class 2 start after
-       the pause, and frames already started finish.
-   * - Paused class and the other port
-     - 9
-     - Port 0 class 3 paused while function f rings class 3 and class 0
-       doorbells alternately, and functions on port 1 ring class 3.
-     - f's class 0 and port 1 keep their rate, and f's class 3 stops at its
-       class cap.
-   * - TX token debt
-     - 14
-     - Function R with ``TX_RATE.RATE`` of 256 bytes per period and a burst of
-       9,216, a large quota, and a backlog of 9,216-byte doorbells. Functions
-       U1 and U2 on the same port without a limit.
-     - No fetch for R while its tokens less its fetched but unsent bytes are
-       negative, R holds at most one burst and one frame of TX buffer, and U1
-       and U2 share the rest of the port.
-   * - TX cap starvation
-     - 15
-     - ``TX_PC_CAP`` of port 0 class 0 at 144 cells. Queue J rings 9,216-byte
-       doorbells while four queues ring 64-byte doorbells against the same
-       cap, port ``tready`` at 50%.
-     - J's head claims the cap, no other fetch against it is issued until J's
-       fetch is, and J gets its weighted share of the port.

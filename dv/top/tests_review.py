@@ -2,7 +2,6 @@
 
 import os
 import sys
-from collections import deque
 from fractions import Fraction
 from pathlib import Path
 
@@ -16,17 +15,17 @@ from model import HostWfq, fairness  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
-from hum_env import Tb, TestFailure  # noqa: E402
+from hum_env import LinkPartner, Tb, TestFailure, WireMac, wire_cycles  # noqa: E402
+from hum_rate import (INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems,  # noqa: E402
+                      start_mac, wire_run)
 
 BUILD = os.environ.get("HUM_BUILD", "small")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif2" / "coverage"
 
 SPEC_HEADROOM = 416  # PC_HEADROOM reset value, cells
 ALPHA_MAX = 9
-LINE_RATE_64 = Fraction(83, 100)  # 64-byte frames of both ports, per cycle
-CLOCK_MHZ = 360
-WIRE_OVERHEAD = 20  # preamble and inter-frame gap, bytes
-PORT_GBPS = 100
+REP_LOSSY = 8  # replication queue frames past which lossy replicated frames are dropped
+LINE_RATE_64 = Fraction(62, 75)  # 297.6 Mpps of 64-byte frames at 360 MHz, per cycle
 
 
 class KnownIssue(AssertionError):
@@ -414,7 +413,7 @@ async def line_rate(tb, frames, rate):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def review_same_cycle_enqueue(dut):
-    """64-byte frames at 0.83 per cycle over every queue, then one queue fed at a sweep of
+    """64-byte frames at 297.6 Mpps over every queue, then one queue fed at a sweep of
     spacings so that an enqueue meets the dequeue that empties it."""
     tb = Tb(dut, BUILD, seed=105)
     b = tb.b
@@ -425,8 +424,9 @@ async def review_same_cycle_enqueue(dut):
               for q in (tb.rng.randrange(b.queues) for _ in range(2000))]
     fpc, _ = await line_rate(tb, frames, float(LINE_RATE_64))
     tb.log.info("all queues: %.3f frames per cycle accepted", float(fpc))
-    expect(fpc >= LINE_RATE_64 * Fraction(99, 100),
-           f"64-byte frames over every queue accepted at {float(fpc):.3f} per cycle, target 0.83")
+    expect(fpc >= LINE_RATE_64,
+           f"64-byte frames over every queue accepted at {float(fpc):.5f} per cycle, "
+           f"offered {float(LINE_RATE_64):.5f}")
     await drain(tb, 40000)
 
     # one queue, spacing swept over the enqueue to dequeue distance
@@ -443,107 +443,6 @@ async def review_same_cycle_enqueue(dut):
         await tb.ingress_idle(2000)
         await cycles(tb, gap)
     await finish(tb, 40000, "review_same_cycle_enqueue")
-
-
-# WIRE MAC
-class WireMac:
-    """Network ports that cannot stop their wire. Each port has a small FIFO in front of the
-    shared ingress stream, and a frame arriving at a full FIFO is lost and counted. Without
-    a FIFO size it is a plain source that builds each beat once, which is faster than the
-    AxiStreamSource for long runs."""
-
-    def __init__(self, tb, fifo_bytes):
-        self.tb = tb
-        self.fifo_bytes = fifo_bytes
-        ports = tb.b.ports
-        self.fifos = [deque() for _ in range(ports)]
-        self.level = [0] * ports
-        self.lost = [[] for _ in range(ports)]
-        self.arrived = [0] * ports
-        self.pointer = 0
-        self.wait_cycles = 0
-        self.longest_wait = 0
-        self.xoff_seen = 0
-        self.busy = False
-
-    def arrive(self, frame):
-        p = frame.port
-        self.arrived[p] += 1
-        if self.fifo_bytes is not None and self.level[p] + frame.length > self.fifo_bytes:
-            self.lost[p].append(frame)
-            return
-        self.fifos[p].append(frame)
-        self.level[p] += frame.length
-
-    def idle(self):
-        return not self.busy and not any(self.fifos)
-
-    def queued(self):
-        return sum(len(fifo) for fifo in self.fifos)
-
-    def _next(self):
-        ports = len(self.fifos)
-        for k in range(ports):
-            p = (self.pointer + k) % ports
-            if self.fifos[p]:
-                self.pointer = (p + 1) % ports
-                return self.fifos[p].popleft()
-        return None
-
-    async def run(self):
-        tb = self.tb
-        dut = tb.dut
-        beats = []
-        index = 0
-        frame = None
-        stretch = 0
-        while True:
-            await RisingEdge(dut.clk)
-            self.xoff_seen |= int(dut.xoff_req.value)
-            if frame is not None:
-                if int(dut.s_rx_tready.value):
-                    self.level[frame.port] -= min(128, frame.length - 128 * index)
-                    index += 1
-                    stretch = 0
-                    if index == len(beats):
-                        frame = None
-                else:
-                    self.wait_cycles += 1
-                    stretch += 1
-                    self.longest_wait = max(self.longest_wait, stretch)
-            if frame is None:
-                frame = self._next()
-                if frame is not None:
-                    copies = tb.model.admit(frame)
-                    tb._sample(frame, copies)
-                    tb.frames[frame.fid] = (frame, copies)
-                    tb.sb.offer(frame, copies)
-                    beats = self._beats(frame)
-                    index = 0
-            self.busy = frame is not None
-            if frame is None:
-                dut.s_rx_tvalid.value = 0
-                continue
-            data, keep, lastbeat = beats[index]
-            dut.s_rx_tdata.value = data
-            dut.s_rx_tkeep.value = keep
-            dut.s_rx_tlast.value = lastbeat
-            dut.s_rx_tuser.value = tb.sideband(frame)
-            dut.s_rx_tvalid.value = 1
-
-    @staticmethod
-    def _beats(frame):
-        out = []
-        data = frame.data
-        for k in range(0, len(data), 128):
-            chunk = data[k:k + 128]
-            out.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1,
-                        int(k + 128 >= len(data))))
-        return out
-
-
-def wire_cycles(length, gbps):
-    return Fraction((length + WIRE_OVERHEAD) * 8 * CLOCK_MHZ, 1000) / Fraction(gbps)
 
 
 # EXACT FIXED CHARGE OVER A LONG RUN
@@ -623,35 +522,29 @@ async def review_fixed_quantum(dut):
 
 
 # EGRESS FIFO LINE RATE PER HOST
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def review_egress_fifo(dut):
-    """64-byte frames of every port at line rate, all to the functions of one host at a
-    time. The host link must carry them at that rate."""
+    """64-byte frames of both ports at line rate, 20,000 to the queues of one host at a time.
+    The ingress must keep up with the wire, and the host must deliver at the line rate with
+    its held buffer levelling off."""
     tb = Tb(dut, BUILD, seed=107)
     b = tb.b
-    rate = Fraction(PORT_GBPS * 1000, (64 + WIRE_OVERHEAD) * 8 * CLOCK_MHZ) * b.ports
     await tb.start()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    start_mac(tb)
     short = []
     for host in range(b.hosts):
-        funcs = b.funcs_of(host)
-        frames = [tb.make_frame([tb.rng.choice(funcs)], tb.rng.randrange(b.classes), 64)
-                  for _ in range(800)]
-        done = len(tb.sb.delivered)
-        fpc, _ = await line_rate(tb, frames, float(rate))
-        await drain(tb, 40000)
-        times = [cyc for cyc, h, *_ in tb.sb.delivered[done:] if h == host]
-        out = Fraction(len(times), times[-1] - times[0] + 1)
-        tb.log.info("host %d: %.3f frames per cycle offered, %.3f accepted, %.3f delivered",
-                    host, float(rate), float(fpc), float(out))
-        expect(len(times) == len(frames), f"host {host}: {len(times)} of {len(frames)} delivered")
-        expect(fpc >= rate * Fraction(99, 100),
-               f"host {host}: accepted at {float(fpc):.3f} frames per cycle, line rate "
-               f"{float(rate):.3f}")
-        if out < rate * Fraction(99, 100):
-            short.append(f"host {host}: delivered at {float(out):.3f} frames per cycle, line "
-                         f"rate {float(rate):.3f}")
+        queues = [(f, c) for f in b.funcs_of(host) for c in range(b.classes)]
+        run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, lambda: tb.rng.choice(queues))
+        tb.log.info("host %d: %s", host, run.text())
+        expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+        expect(run.worst_lag <= INGRESS_LAG,
+               f"host {host}: the ingress fell {run.worst_lag} cycles behind the wire")
+        if run.delivered < RATE_64:
+            short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
+                         f"over the second half, line rate {float(RATE_64):.5f}")
+        short += level_problems(tb, run)
     await finish(tb, 20000, "review_egress_fifo")
     if short:
         raise KnownIssue("; ".join(short))
@@ -689,63 +582,80 @@ async def review_byte_credit(dut):
     check_fair(tb, seq, {a: 1, c: 1}, {a: 100, c: 100}, "after single frames")
 
 
-# BROADCAST AGAINST A MAC THAT CANNOT STOP THE WIRE
-@cocotb.test(timeout_time=3000, timeout_unit="ms")
+# BROADCAST AND UNICAST AT LINE RATE
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def review_broadcast(dut):
-    """Port 0 carries 64-byte lossy broadcast to every VF at 1.5 Gb/s, port 1 lossless
-    unicast at 40 Gb/s. The ports cannot stop the wire, so a held-off ingress loses frames
-    in the MAC."""
+    """Port 0 sends 64-byte lossy broadcast to every VF at line rate while port 1 sends
+    unicast at line rate. Every unicast frame is taken as it arrives and delivered, refused
+    broadcast copies are counted as lossy drops, and unicast tenants lose nothing."""
     tb = Tb(dut, BUILD, seed=109)
     b = tb.b
-    lossless = 3
-    tb.cfg.lossless[1][lossless] = True
-    tb.cfg.shared_size = b.rx_cells - SPEC_HEADROOM
     await tb.start()
-    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    await tb.regs.write(R.REP_LIMIT, (0xFFFF << 16) | REP_LOSSY)
+    await tb.regs.commit()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
-    mac = WireMac(tb, fifo_bytes=4096)
-    driver = cocotb.start_soon(mac.run())
+    mac = start_mac(tb, probe=False)
+    mac.fifo_bytes = 4096
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
     run = 8000
-    arrivals = []  # (cycle, frame)
-    t = Fraction(0)
-    while t < run:
-        arrivals.append((t, tb.make_frame(vfs, 0, 64, port=0)))
-        t += wire_cycles(64, Fraction(3, 2))
-    t = Fraction(0)
-    while t < run:
-        length = tb.rng.choice((64, 64, 256, 1024, 1500))
-        arrivals.append((t, tb.make_frame([tb.rng.randrange(b.functions)], lossless, length,
-                                          port=1)))
-        t += wire_cycles(length, 40)
-    arrivals.sort(key=lambda item: item[0])
-    pending = deque(arrivals)
-    start = tb.cycle
-    while pending:
-        now = tb.cycle - start
-        while pending and pending[0][0] <= now:
-            mac.arrive(pending.popleft()[1])
-        await RisingEdge(dut.clk)
-    await tb.wait_for(mac.idle, 400000, "the wire MAC to empty")
-    got = await finish(tb, 400000, "review_broadcast")
-    unicast = [fr for _, fr in arrivals if fr.port == 1]
-    lost = mac.lost[1]
-    lost_fids = {fr.fid for fr in lost}
-    wanted = sum(fr.length for fr in unicast)
-    delivered = sum(fr.length for fr in unicast if fr.fid not in lost_fids)
-    tb.log.info("broadcast: ingress held off in %d of %d cycles, longest %d cycles, XOFF %s",
-                mac.wait_cycles, tb.cycle - start, mac.longest_wait,
-                "raised" if mac.xoff_seen else "never raised")
-    tb.log.info("broadcast: MAC lost %d of %d broadcast and %d of %d unicast frames, unicast "
-                "got %d of %d bytes, drops counted lossy %d lossless %d",
-                len(mac.lost[0]), mac.arrived[0], len(lost), mac.arrived[1], delivered,
-                wanted, got["drop_lossy"], got["drop_lossless"])
-    driver.cancel()
-    if lost:
-        raise KnownIssue(
-            f"broadcast to {len(vfs)} VFs held the ingress off for {mac.longest_wait} cycles "
-            f"without XOFF, and the MAC lost {len(lost)} of {mac.arrived[1]} lossless unicast "
-            f"frames, none of them counted by the block")
+    ends = {"now": False}
+    broadcasts = []
+
+    def broadcast():
+        while not ends["now"]:
+            fr = tb.make_frame(vfs, 0, 64, port=0)
+            broadcasts.append(fr)
+            yield fr
+
+    def unicast():
+        while not ends["now"]:
+            yield tb.make_frame([tb.rng.randrange(b.functions)], tb.rng.randrange(b.classes), 64,
+                                port=1)
+
+    # the replication queue decides which broadcast frames are dropped whole, so their copies
+    # are optional and charge nothing in the model
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=broadcast(), honor=False,
+                                depth=1),
+                    LinkPartner(1, b.classes, start=mac.now + 2, source=unicast(), honor=False,
+                                depth=1)]
+    await cycles(tb, run)
+    ends["now"] = True
+    await tb.wait_for(mac.idle, 20000, "the partners to stop")
+    await tb.drain(200000)
+    # broadcast copies are optional, so wait until they stop arriving before giving up on any
+    seen = -1
+    while seen != len(tb.sb.delivered):
+        seen = len(tb.sb.delivered)
+        await cycles(tb, 4000)
+    tb.sb.forget_optional()
+    dropped = len(tb.sb.dropped)
+    cover.export(COVERAGE / "review_broadcast.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    copies = (len(broadcasts) - len(mac.lost[0])) * len(vfs)
+    delivered = copies - dropped
+    unicast_frames = [fr for fid, (fr, _) in tb.frames.items() if fr.port == 1]
+    lag = max(mac.accepted[fr.fid][1] - mac.ideal_start[fr.fid] for fr in unicast_frames)
+    tb.log.info("broadcast: %d broadcast frames (%d copies, %d delivered), %d unicast frames, "
+                "worst unicast lag %d cycles, MAC lost %d broadcast and %d unicast frames, "
+                "counters %s", len(broadcasts), copies, delivered, len(unicast_frames), lag,
+                len(mac.lost[0]), len(mac.lost[1]), got)
+    want = tb.model.totals()
+    expect(got["admit"] == want["admit"] + delivered,
+           f"CNT_ADMIT {got['admit']}, {want['admit']} unicast and {delivered} broadcast copies "
+           "delivered")
+    expect(got["drop_lossy"] == want["drop_lossy"] + dropped,
+           f"CNT_DROP_LOSSY {got['drop_lossy']}, {dropped} broadcast copies not delivered")
+    expect(got["drop_lossless"] == 0 and got["mark"] == want["mark"], f"counters {got}")
+    expect(mac.partners[1].sent * wire_cycles(64) >= run - 2 * wire_cycles(64),
+           "setup: port 1 did not send at line rate")
+    if mac.lost[1] or lag > INGRESS_LAG:
+        raise KnownIssue(f"unicast held off behind broadcast: {len(mac.lost[1])} of "
+                         f"{mac.partners[1].sent} unicast frames lost at the MAC, worst lag {lag} "
+                         "cycles")
 
 
 # LOSSLESS COPIES AGAINST THE PD SUPPLY
@@ -787,7 +697,12 @@ async def review_lossless_pds(dut):
     burst = [tb.make_frame(vfs, lossless, 64, port=port) for _ in range(frames)]
     await tb.feed(burst, depth=4)
     await tb.ingress_idle(60000)
-    await release_hosts(tb, 200000)
+    # every copy is optional here, so the drain cannot tell when the last one is out
+    hold_hosts(tb, 1)
+    seen = -1
+    while seen != len(tb.sb.delivered):
+        seen = len(tb.sb.delivered)
+        await cycles(tb, 4000)
     await drain(tb, 20000)
     cover.export(COVERAGE / "review_lossless_pds.yml")
     tb.check()

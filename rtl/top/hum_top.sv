@@ -103,6 +103,7 @@ module hum_top
   tx_cfg_t                   tx_cfg_shadow;
   logic                      commit_req;
   logic    [COMMIT_ACKS-1:0] commit_ack;
+  logic                      admission_commit_req;
   logic                      admission_commit_ack;
   logic    [  CFG.hosts-1:0] host_commit_ack;
   logic                      pfc_commit_ack;
@@ -182,6 +183,7 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             grant_valid;
   logic           [    CFG.hosts-1:0]                             grant_ready;
   qm_grant_t      [    CFG.hosts-1:0]                             grant;
+  logic           [    CFG.hosts-1:0]                             withdraw;
   logic           [    CFG.hosts-1:0]                             done_valid;
   qm_grant_done_t [    CFG.hosts-1:0]                             done;
   logic           [    CFG.hosts-1:0][     PCIE_W-1:0]            pcie_credit;
@@ -254,6 +256,11 @@ module hum_top
       credit_ovf[h+1] = pcie_overflow[h];
     end
   end
+
+  // Admission stops taking frames while it acknowledges, so it is asked only once
+  // every other consumer is ready. The schedulers take up to a few thousand cycles
+  // to divide new charges, and ingress would be held off all that time.
+  assign admission_commit_req = commit_req && (&commit_ack[COMMIT_ACKS-1:1]);
 
   hum_csr #(
       .CFG(CFG)
@@ -335,7 +342,7 @@ module hum_top
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
-      .commit_req(commit_req),
+      .commit_req(admission_commit_req),
       .commit_ack(admission_commit_ack),
       .flr('0),
       .wd_drop(wd_drop),
@@ -527,13 +534,19 @@ module hum_top
 
   // RX HOST SCHEDULERS AND LINKS
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
+    // Turns count as in service from their first grant, and only turns with no grant
+    // issued are withdrawn. The queue manager's view of the turn in service can run
+    // up to eight cycles ahead of the scheduler's, so a withdraw of granted turns
+    // could refund a turn that is being sent.
     hum_rx_host_sched #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .WITHDRAW_GRANTS(1'b0)
     ) u_sched (
         .clk(clk),
         .rst_n(rst_n),
         .host_id(HOST_W'(h)),
         .cfg(cfg),
+        .cfg_shadow(cfg_shadow),
         .cfg_commit(cfg_commit),
         .commit_req(commit_req),
         .commit_ack(host_commit_ack[h]),
@@ -547,6 +560,7 @@ module hum_top
         .grant_valid(grant_valid[h]),
         .grant_ready(grant_ready[h]),
         .grant(grant[h]),
+        .withdraw(withdraw[h]),
         .done_valid(done_valid[h]),
         .done(done[h]),
         .pcie_credit(pcie_credit[h]),
@@ -668,7 +682,7 @@ module hum_top
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, cfg_shadow, m_fetch.port, cb_free_cells, cb_reserved_cells,
+  assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
                     cb_reclaim_backlog, func_headroom_used, class_used, port_used, flr_sweep_done};
 
 endmodule

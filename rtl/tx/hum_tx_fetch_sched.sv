@@ -95,6 +95,7 @@ module hum_tx_fetch_sched
   logic                 db_q_valid;
   db_t                  db_q;
   logic                 db_bad;
+  logic                 db_no_queue;
   logic                 db_off;
   logic                 db_full;
   logic                 db_push;
@@ -118,12 +119,14 @@ module hum_tx_fetch_sched
   end
 
   // CHECKS
-  assign db_bad = (db_q.len < LEN_W'(MIN_FRAME)) || (db_q.len > LEN_W'(MAX_FRAME)) ||
-      (32'(db_q.tclass) >= CLASSES) || (32'(db_q.func) >= FUNCS);
+  // A doorbell that names no queue has no credit to return, because its queue
+  // number could alias a real queue.
+  assign db_no_queue = (32'(db_q.tclass) >= CLASSES) || (32'(db_q.func) >= FUNCS);
+  assign db_bad = db_no_queue || (db_q.len < LEN_W'(MIN_FRAME)) || (db_q.len > LEN_W'(MAX_FRAME));
   assign db_off = !func_enable[FUNC_IDX_W'(db_q.func)] || func_stop[FUNC_IDX_W'(db_q.func)];
   assign db_queue = QUEUE_W'(db_q.func) * QUEUE_W'(CLASSES) + QUEUE_W'(db_q.tclass);
   assign db_push = db_q_valid && !db_bad && !db_off && !db_full;
-  assign db_discard = db_q_valid && (db_bad || db_off);
+  assign db_discard = db_q_valid && !db_no_queue && (db_bad || db_off);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,13 +146,14 @@ module hum_tx_fetch_sched
   // ===========================================================================
   // DOORBELL FIFOS
   // ===========================================================================
-  logic                             pop_valid;
-  logic [ QUEUE_W-1:0]              pop_queue;
-  logic [   LEN_W-1:0]              pop_len;
-  logic [HANDLE_W-1:0]              pop_handle;
-  logic [  QUEUES-1:0]              head_valid;
-  logic [  QUEUES-1:0][NCELL_W-1:0] head_cells;
-  logic [  QUEUES-1:0]              nonempty;
+  logic                                   pop_valid;
+  func_idx_t                              eval_func;  // function under evaluation
+  class_idx_t                             choice;  // its class that is popped
+  logic       [   LEN_W-1:0]              pop_len;
+  logic       [HANDLE_W-1:0]              pop_handle;
+  logic       [  QUEUES-1:0]              head_valid;
+  logic       [  QUEUES-1:0][NCELL_W-1:0] head_cells;
+  logic       [  QUEUES-1:0]              nonempty;
 
   hum_tx_fetch_sched_db #(
       .CFG(CFG)
@@ -162,7 +166,8 @@ module hum_tx_fetch_sched
       .push_handle(db_q.handle),
       .push_full  (db_full),
       .pop_valid  (pop_valid),
-      .pop_queue  (pop_queue),
+      .pop_func   (FUNC_W'(eval_func)),
+      .pop_class  (CLASS_W'(choice)),
       .pop_len    (pop_len),
       .pop_handle (pop_handle),
       .head_valid (head_valid),
@@ -182,17 +187,21 @@ module hum_tx_fetch_sched
   // A queue is a candidate while its head is known, it was not found over its
   // function quota or class cap since the last release of its function, and no
   // other queue holds the claim on its (port, class) cap. A claimant waits until
-  // its claim fits.
+  // its claim fits. The claim terms are registered here, because the evaluation
+  // checks them again.
   logic [ PORTS-1:0][CLASSES-1:0]              claim_valid;
   logic [ PORTS-1:0][CLASSES-1:0][ FUNC_W-1:0] claim_func;
   logic [ PORTS-1:0][CLASSES-1:0][NCELL_W-1:0] claim_cells;
   logic [ PORTS-1:0][CLASSES-1:0]              claim_active;
-  logic [ PORTS-1:0][CLASSES-1:0]              claim_fits;
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_active_q;
+  logic [ PORTS-1:0][CLASSES-1:0]              claim_fits_q;
   logic [QUEUES-1:0]                           claimant;
   logic [QUEUES-1:0]                           over_cap;
   logic [QUEUES-1:0]                           ready_queue;
   logic [ FUNCS-1:0]                           live;
   logic [ FUNCS-1:0]                           func_cand;
+
+  assign live = func_enable & ~func_stop;
 
   // A claim stands only while its function can fetch, so a function held by its
   // tokens or by an FLR never blocks the others.
@@ -201,20 +210,31 @@ module hum_tx_fetch_sched
       for (int unsigned c = 0; c < CLASSES; c++) begin
         claim_active[p][c] = claim_valid[p][c] && fetch_ok[FUNC_IDX_W'(claim_func[p][c])] &&
             live[FUNC_IDX_W'(claim_func[p][c])];
-        claim_fits[p][c] = (sum_t'(pc_used[p][c]) + sum_t'(claim_cells[p][c])) <=
-            sum_t'(cfg.pc_cap[p][c]);
       end
     end
   end
 
-  assign live = func_enable & ~func_stop;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_active_q <= '0;
+      claim_fits_q   <= '0;
+    end else begin
+      claim_active_q <= claim_active;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          claim_fits_q[p][c] <= (sum_t'(pc_used[p][c]) + sum_t'(claim_cells[p][c])) <=
+              sum_t'(cfg.pc_cap[p][c]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned f = 0; f < FUNCS; f++) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
         ready_queue[f*CLASSES+c] = head_valid[f*CLASSES+c] && !over_cap[f*CLASSES+c] &&
-            (claimant[f*CLASSES+c] ? claim_fits[PORT_IDX_W'(cfg.func_port[f])][c] :
-                                      !claim_active[PORT_IDX_W'(cfg.func_port[f])][c]);
+            (claimant[f*CLASSES+c] ? claim_fits_q[PORT_IDX_W'(cfg.func_port[f])][c] :
+                                      !claim_active_q[PORT_IDX_W'(cfg.func_port[f])][c]);
       end
       // Functions that may not fetch still drain their doorbells.
       func_cand[f] = live[f] ? (fetch_ok[f] && (|ready_queue[f*CLASSES+:CLASSES])) :
@@ -230,8 +250,9 @@ module hum_tx_fetch_sched
   func_idx_t             pick_func;
   logic                  pick_take;
   logic                  hold;
-  logic                  eval_valid;
-  func_idx_t             eval_func;
+  logic                  sel_valid;
+  logic      [FUNCS-1:0] sel_onehot;
+  func_idx_t             sel_func;
 
   hum_rr_arb #(
       .N(FUNCS)
@@ -249,45 +270,131 @@ module hum_tx_fetch_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eval_valid <= 1'b0;
-      eval_func  <= '0;
+      sel_valid  <= 1'b0;
+      sel_onehot <= '0;
+      sel_func   <= '0;
     end else if (!hold) begin
-      eval_valid <= pick_valid;
-      eval_func  <= pick_func;
+      sel_valid  <= pick_valid;
+      sel_onehot <= pick_onehot;
+      sel_func   <= pick_func;
+    end
+  end
+
+  // ===========================================================================
+  // ROW READ
+  // ===========================================================================
+  // The selected function's heads and the room left under each of its caps are
+  // registered for the evaluation. The accounts show a reservation two cycles
+  // after its issue, so the room takes off the issue of the previous cycle here,
+  // and the evaluation takes off the issue of its own previous cycle.
+  logic                                     fwd_valid;  // issue of the previous cycle
+  func_idx_t                                fwd_func;
+  class_idx_t                               fwd_class;
+  logic       [    PORT_W-1:0]              fwd_port;
+  logic       [   NCELL_W-1:0]              fwd_cells;
+  logic                                     pop_q_valid;  // pop of the previous cycle
+  logic       [     FUNCS-1:0]              freed;
+  class_idx_t                               class_pointer                             [FUNCS];
+
+  logic       [     CNT_W-1:0]              sel_func_used;
+  logic       [   CLASSES-1:0][  CNT_W-1:0] sel_queue_used;
+  logic       [   CLASSES-1:0]              sel_head;
+  logic       [   CLASSES-1:0][NCELL_W-1:0] sel_cells;
+  logic       [   CLASSES-1:0]              sel_claimant;
+  class_idx_t                               sel_ptr;
+  logic       [    PORT_W-1:0]              sel_port;
+  logic       [PORT_IDX_W-1:0]              sel_port_idx;
+  logic       [     CNT_W-1:0]              sel_quota;
+  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_func;
+  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_queue;
+  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_pc;
+
+  // One-hot selection of the row
+  always_comb begin
+    sel_func_used  = '0;
+    sel_queue_used = '0;
+    sel_head       = '0;
+    sel_cells      = '0;
+    sel_claimant   = '0;
+    sel_ptr        = '0;
+    sel_port       = '0;
+    sel_quota      = '0;
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      if (sel_onehot[f]) begin
+        sel_func_used = sel_func_used | func_used[f];
+        sel_ptr = sel_ptr | class_pointer[f];
+        sel_port = sel_port | cfg.func_port[f];
+        sel_quota = sel_quota | cfg.func_quota[f];
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          sel_queue_used[c] = sel_queue_used[c] | queue_used[f*CLASSES+c];
+          sel_head[c] = sel_head[c] | head_valid[f*CLASSES+c];
+          sel_cells[c] = sel_cells[c] | head_cells[f*CLASSES+c];
+          sel_claimant[c] = sel_claimant[c] | claimant[f*CLASSES+c];
+        end
+      end
+    end
+  end
+
+  assign sel_port_idx = PORT_IDX_W'(sel_port);
+
+  // Room left for each class's head, negative when it does not fit
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      automatic logic func_hit = fwd_valid && (fwd_func == sel_func);
+      automatic logic queue_hit = func_hit && (fwd_class == class_idx_t'(c));
+      automatic
+      logic
+      pc_hit = fwd_valid && (fwd_port == sel_port) && (fwd_class == class_idx_t'(c));
+      sel_room_func[c] = sum_t'(sel_quota) - sum_t'(sel_func_used) - sum_t'(sel_cells[c]) -
+          (func_hit ? sum_t'(fwd_cells) : '0);
+      sel_room_queue[c] = (sum_t'(sel_quota) >> cfg.cap_shift[c]) - sum_t'(sel_queue_used[c]) -
+          sum_t'(sel_cells[c]) - (queue_hit ? sum_t'(fwd_cells) : '0);
+      sel_room_pc[c] = sum_t'(cfg.pc_cap[sel_port_idx][c]) - sum_t'(pc_used[sel_port_idx][c]) -
+          sum_t'(sel_cells[c]) - (pc_hit ? sum_t'(fwd_cells) : '0);
     end
   end
 
   // ===========================================================================
   // EVALUATION
   // ===========================================================================
-  // The accounts take a reservation one cycle after it is issued, so the issue of
-  // the previous cycle is added here.
-  logic                                      fwd_valid;
-  func_idx_t                                 fwd_func;
-  class_idx_t                                fwd_class;
-  logic       [     PORT_W-1:0]              fwd_port;
-  logic       [    NCELL_W-1:0]              fwd_cells;
+  logic                                      eval_valid;
+  logic                                      eval_go;
+  logic                                      commit_q;
+  logic       [    CLASSES-1:0]              row_head;
+  logic       [    CLASSES-1:0][NCELL_W-1:0] row_cells;
+  logic       [    CLASSES-1:0]              row_claimant;
+  class_idx_t                                row_ptr;
+  logic       [     PORT_W-1:0]              row_port;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] row_room_func;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] row_room_queue;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] row_room_pc;
+  logic                                      row_fresh;  // read in the previous cycle
+  logic                                      row_clean;  // no release landed as it was read
 
-  logic       [     PORT_W-1:0]              eval_port;
+  logic                                      fwd_same;
+  logic                                      popped_same;
+  logic       [    CLASSES-1:0]              eff_head;
+  class_idx_t                                eff_ptr;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_room_func;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_room_queue;
+  logic       [    CLASSES-1:0][  SUM_W-1:0] eff_room_pc;
+
   logic       [ PORT_IDX_W-1:0]              eval_port_idx;
   logic                                      eval_live;
   logic                                      eval_ok;
-  logic       [      CNT_W-1:0]              eval_quota;
-  sum_t                                      eval_func_sum;
-  logic       [    CLASSES-1:0]              row_head;
-  logic       [    CLASSES-1:0]              row_claimant;
+  logic       [      FUNCS-1:0]              limited;
+  logic                                      token_wait;
+  logic                                      fwd2_valid;  // issue two cycles back
+  func_idx_t                                 fwd2_func;
   logic       [    CLASSES-1:0]              fit_local;
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
   logic       [    CLASSES-1:0]              choice_vec;
-  logic       [    CLASSES-1:0][NCELL_W-1:0] row_cells;
   logic       [    CLASSES-1:0]              set_claim;
   logic       [    CLASSES-1:0]              set_over;
-  class_idx_t                                class_ptr;
   logic                                      choice_found;
-  class_idx_t                                choice;
   logic       [    NCELL_W-1:0]              choice_cells;
-  sum_t                                      pool_sum;
+  sum_t                                      pool_room;
   logic                                      fit_pool;
   logic                                      out_room;
   logic                                      credit_room;
@@ -298,59 +405,112 @@ module hum_tx_fetch_sched
   logic       [  DBC_CNT_W-1:0]              pop_ret_count;
   logic                                      issue_q;
 
-  class_idx_t                                class_pointer [FUNCS];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_valid <= 1'b0;
+      eval_func  <= '0;
+      row_fresh  <= 1'b0;
+      row_clean  <= 1'b0;
+      commit_q   <= 1'b0;
+    end else begin
+      commit_q <= cfg_commit;
+      if (!hold) begin
+        eval_valid <= sel_valid;
+        eval_func  <= sel_func;
+        row_fresh  <= 1'b1;
+        row_clean  <= !freed[sel_func];
+      end else begin
+        row_fresh <= 1'b0;
+        row_clean <= 1'b0;
+      end
+    end
+  end
 
-  assign eval_port = cfg.func_port[eval_func];
-  assign eval_port_idx = PORT_IDX_W'(eval_port);
-  assign eval_live = live[eval_func];
-  assign eval_ok = fetch_ok[eval_func];
-  assign eval_quota = cfg.func_quota[eval_func];
-  assign class_ptr = class_pointer[eval_func];
-  assign eval_func_sum = sum_t'(func_used[eval_func]) +
-      ((fwd_valid && (fwd_func == eval_func)) ? sum_t'(fwd_cells) : '0);
+  // A held row keeps the last issue and pop folded in, because nothing else issues
+  // while it waits.
+  always_ff @(posedge clk) begin
+    if (!hold) begin
+      row_head       <= sel_head;
+      row_cells      <= sel_cells;
+      row_claimant   <= sel_claimant;
+      row_ptr        <= sel_ptr;
+      row_port       <= sel_port;
+      row_room_func  <= sel_room_func;
+      row_room_queue <= sel_room_queue;
+      row_room_pc    <= sel_room_pc;
+    end else begin
+      row_head       <= eff_head;
+      row_ptr        <= eff_ptr;
+      row_room_func  <= eff_room_func;
+      row_room_queue <= eff_room_queue;
+      row_room_pc    <= eff_room_pc;
+    end
+  end
+
+  // FORWARDING
+  assign fwd_same = row_fresh && fwd_valid && (fwd_func == eval_func);
+  assign popped_same = row_fresh && pop_q_valid && (fwd_func == eval_func);
+  assign eff_ptr = popped_same ? (fwd_class + 1'b1) : row_ptr;
 
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'({eval_func, class_idx_t'(c)});
-      automatic sum_t queue_sum;
-      automatic sum_t pc_sum;
-      automatic sum_t class_cap;
-      row_head[c] = head_valid[q];
-      row_cells[c] = head_cells[q];
-      row_claimant[c] = claimant[q];
-      queue_sum = sum_t'(queue_used[q]) + sum_t'(row_cells[c]) +
-          ((fwd_valid && (fwd_func == eval_func) && (fwd_class == class_idx_t'(c))) ?
-           sum_t'(fwd_cells) : '0);
-      pc_sum = sum_t'(pc_used[eval_port_idx][c]) + sum_t'(row_cells[c]) +
-          ((fwd_valid && (fwd_port == eval_port) && (fwd_class == class_idx_t'(c))) ?
-           sum_t'(fwd_cells) : '0);
-      class_cap = sum_t'(eval_quota) >> cfg.cap_shift[c];
-      fit_local[c] = ((eval_func_sum + sum_t'(row_cells[c])) <= sum_t'(eval_quota)) &&
-          (queue_sum <= class_cap);
-      fit_pc[c] = (pc_sum <= sum_t'(cfg.pc_cap[eval_port_idx][c]));
-      eligible[c] = row_head[c] && fit_local[c] && fit_pc[c] &&
+      automatic logic queue_hit = fwd_same && (fwd_class == class_idx_t'(c));
+      automatic
+      logic
+      pc_hit = row_fresh && fwd_valid && (fwd_port == row_port) && (fwd_class == class_idx_t'(c));
+      eff_room_func[c] = row_room_func[c] - (fwd_same ? sum_t'(fwd_cells) : '0);
+      eff_room_queue[c] = row_room_queue[c] - (queue_hit ? sum_t'(fwd_cells) : '0);
+      eff_room_pc[c] = row_room_pc[c] - (pc_hit ? sum_t'(fwd_cells) : '0);
+      eff_head[c] = row_head[c] && !(popped_same && (fwd_class == class_idx_t'(c)));
+    end
+  end
+
+  // FITS
+  assign eval_port_idx = PORT_IDX_W'(row_port);
+  assign eval_live = live[eval_func];
+  // A rate-limited function is not fetched in the two cycles after its last fetch,
+  // so a registered fetch_ok has seen that fetch before the next decision.
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) limited[f] = (cfg.func_rate[f] != '0);
+  end
+
+  assign token_wait = limited[eval_func] &&
+      ((fwd_valid && (fwd_func == eval_func)) || (fwd2_valid && (fwd2_func == eval_func)));
+  assign eval_ok = fetch_ok[eval_func] && !token_wait;
+
+  // The cycle after a commit drops the evaluation, whose row was read under the
+  // previous configuration.
+  assign eval_go = eval_valid && !commit_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      fit_local[c] = !eff_room_func[c][SUM_W-1] && !eff_room_queue[c][SUM_W-1];
+      fit_pc[c] = !eff_room_pc[c][SUM_W-1];
+      eligible[c] = eff_head[c] && fit_local[c] && fit_pc[c] &&
           (row_claimant[c] || !claim_active[eval_port_idx][c]);
-      set_claim[c] = eval_valid && eval_live && eval_ok && row_head[c] && fit_local[c] &&
+      set_claim[c] = eval_go && eval_live && eval_ok && eff_head[c] && fit_local[c] &&
           !fit_pc[c] && !claim_valid[eval_port_idx][c];
-      set_over[c] = eval_valid && eval_live && eval_ok && row_head[c] && !fit_local[c];
+      set_over[c] = eval_go && eval_live && eval_ok && row_clean && eff_head[c] && !fit_local[c];
     end
   end
 
   // CLASS CHOICE
-  assign choice_vec = eval_live ? eligible : row_head;
+  assign choice_vec = eval_live ? eligible : eff_head;
 
   hum_ffs #(
       .N(CLASSES)
   ) u_class_ffs (
       .vec  (choice_vec),
-      .ptr  (class_ptr),
+      .ptr  (eff_ptr),
       .found(choice_found),
       .index(choice)
   );
 
   assign choice_cells = row_cells[choice];
-  assign pool_sum = sum_t'(pool_used) + (fwd_valid ? sum_t'(fwd_cells) : '0) + sum_t'(choice_cells);
-  assign fit_pool = (pool_sum <= sum_t'(CFG.tx_cells)) && (sum_t'(choice_cells) <= sum_t'(cb_avail));
+  assign pool_room = sum_t'(CFG.tx_cells) - sum_t'(pool_used) -
+      (fwd_valid ? sum_t'(fwd_cells) : '0);
+  assign fit_pool = (sum_t'(choice_cells) <= pool_room) &&
+      (sum_t'(choice_cells) <= sum_t'(cb_avail));
 
   // ROOM DOWNSTREAM
   // The fetch record leaves one cycle after the issue, so the issue of the previous
@@ -363,14 +523,21 @@ module hum_tx_fetch_sched
   // A live function issues its chosen class when every resource fits, and holds
   // the evaluation while the buffer, the fetch outputs or the credit return are
   // short. A function that may not fetch drains one doorbell per evaluation.
-  assign issue = eval_valid && eval_live && eval_ok && choice_found && fit_pool && out_room &&
+  assign issue = eval_go && eval_live && eval_ok && choice_found && fit_pool && out_room &&
       credit_room;
-  assign flush = eval_valid && !eval_live && choice_found && credit_room;
-  assign hold = eval_valid && choice_found &&
+  assign flush = eval_go && !eval_live && choice_found && credit_room;
+  assign hold = eval_go && choice_found &&
       (eval_live ? (eval_ok && !(fit_pool && out_room && credit_room)) : !credit_room);
 
   assign pop_valid = issue || flush;
-  assign pop_queue = queue_id(eval_func, choice);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q_valid <= 1'b0;
+    end else begin
+      pop_q_valid <= pop_valid;
+    end
+  end
 
   // CLASS POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -397,7 +564,7 @@ module hum_tx_fetch_sched
           claim_valid[eval_port_idx][c] <= 1'b1;
           claim_func[eval_port_idx][c]  <= FUNC_W'(eval_func);
           claim_cells[eval_port_idx][c] <= row_cells[c];
-        end else if (eval_valid && row_claimant[c] && claim_valid[eval_port_idx][c] &&
+        end else if (eval_go && row_claimant[c] && claim_valid[eval_port_idx][c] &&
                      (!eval_live || (issue && (choice == class_idx_t'(c))))) begin
           claim_valid[eval_port_idx][c] <= 1'b0;
         end
@@ -407,8 +574,6 @@ module hum_tx_fetch_sched
 
   // Claimant flags follow the claims, and over-cap flags clear once a release of
   // the function has reached the accounts or the queue's head changes.
-  logic [FUNCS-1:0] freed;
-
   always_comb begin
     freed = '0;
     for (int unsigned k = 0; k < 2; k++) begin
@@ -424,7 +589,7 @@ module hum_tx_fetch_sched
       for (int unsigned f = 0; f < FUNCS; f++) begin
         for (int unsigned c = 0; c < CLASSES; c++) begin
           automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'(f * CLASSES + c);
-          automatic logic here = eval_valid && (eval_func == func_idx_t'(f));
+          automatic logic here = eval_go && (eval_func == func_idx_t'(f));
           if (cfg_commit || !claim_valid[PORT_IDX_W'(cfg.func_port[f])][c]) begin
             claimant[q] <= 1'b0;
           end
@@ -450,28 +615,32 @@ module hum_tx_fetch_sched
     rsv        = '0;
     rsv.func   = FUNC_W'(eval_func);
     rsv.tclass = CLASS_W'(choice);
-    rsv.port   = eval_port;
+    rsv.port   = row_port;
     rsv.pool   = POOL_MIN;
     rsv.ncells = choice_cells;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid <= 1'b0;
-      issue_q   <= 1'b0;
+      fwd_valid  <= 1'b0;
+      fwd2_valid <= 1'b0;
+      issue_q    <= 1'b0;
     end else begin
-      fwd_valid <= issue;
-      issue_q   <= issue;
+      fwd_valid  <= issue;
+      fwd2_valid <= fwd_valid;
+      issue_q    <= issue;
     end
   end
 
+  // The pop of a flush also sets the function, for the row's head mask.
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (pop_valid) begin
       fwd_func  <= eval_func;
       fwd_class <= choice;
-      fwd_port  <= eval_port;
+      fwd_port  <= row_port;
       fwd_cells <= choice_cells;
     end
+    fwd2_func <= fwd_func;
   end
 
   fetch_t record;
@@ -553,7 +722,7 @@ module hum_tx_fetch_sched
       .rst_n    (rst_n),
       .in_valid (pop_valid),
       .in_ready (pop_ret_in_ready),
-      .in_data  (pop_queue),
+      .in_data  (queue_id(eval_func, choice)),
       .out_valid(pop_ret_out),
       .out_ready(!take_discard),
       .out_data (pop_ret_queue),
@@ -612,10 +781,19 @@ module hum_tx_fetch_sched
 
   a_issue_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && row_head[choice]));
+      issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && eff_head[choice]));
 
   a_issue_fetch_ok :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> (fetch_ok[eval_func] && eval_live));
+
+  a_issue_limited_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue && limited[eval_func]) |=> !(issue && (eval_func == $past(
+      eval_func
+  ))) ##1
+      !(issue && (eval_func == $past(
+      eval_func, 2
+  ))));
 
   a_one_claim_per_cap :
   assert property (@(posedge clk) disable iff (!rst_n)

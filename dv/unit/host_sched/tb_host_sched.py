@@ -10,7 +10,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from hs_model import G, QUANTUM, ReferenceWfq, fairness_violations, worst_ratio
+from hs_model import (G, QUANTUM, ReferenceWfq, fairness_violations, pair_bound, pair_spread,
+                      worst_ratio)
 
 LARGE = os.environ.get("HS_LARGE", "0") == "1"
 NF = 65 if LARGE else 17
@@ -23,8 +24,8 @@ EGRESS_FRAMES = 8
 DESC_MAX = 0xFFFF
 PCIE_MAX = 0xFFFF
 
-CREDIT, EMPTY, DESC, ABORT = 0, 1, 2, 3
-GRANT_DEPTH = 4  # grants the queue manager holds per output
+CREDIT, EMPTY, DESC, ABORT, WITHDRAWN = 0, 1, 2, 3, 4
+GRANT_DEPTH = 8  # grants the queue manager holds per output
 
 
 def cells(length):
@@ -44,6 +45,7 @@ class Env:
         self.host = host
         self.rng = random.Random(seed)
         self.weights = list(weights or [1] * NF)
+        self.shadow = list(self.weights)
         self.class_strict = class_strict
         self.class_weights = list(class_weights or [1] * NC)
         self.instant = instant
@@ -77,18 +79,39 @@ class Env:
         self.top_level = 40
         self.errors = []
         self.other_host_desc = 0
+        self.eager_done = True  # a grant ends with its last frame, as the grant engine does
+        self.arrival_rate = 0.0  # 64-byte frames per cycle spread over every queue
+        self.arrival_acc = 0.0
+        self.arrivals = 0
+        self.delivered = []  # cycles of frames taken
+        self.held_frames = []  # (cycle, frames queued) samples
+        self.probe = None  # called every cycle with the environment
+        self.stall = False  # the grant engine takes no frame
+        self.link_share = 1.0  # share of cycles in which the host link takes a beat
+        self.pcie_delay = 0  # cycles after which taken PCIe credit returns, when not zero
+        self.pcie_owed = deque()
+        self.pcie_grant = 0  # one-off return of this many cells
+        self.withdraws = 0
+        self.withdrawn = 0  # grants ended by a withdraw
+        self.commits = []  # cycles of cfg_commit
+        self.service_cycle = []  # (cycle, func, bytes)
+        self.backlog_log = {}  # func -> [(cycle, backlogged)] transitions
+        self.track = set()
 
     # CONFIGURATION
     def drive_cfg(self):
         dut = self.dut
         enable = 0
         weight = 0
+        shadow = 0
         for f in range(NF):
             g = self.host * NF + f
             enable |= 1 << g
             weight |= (self.weights[f] & 0xFF) << (8 * g)
+            shadow |= (self.shadow[f] & 0xFF) << (8 * g)
         dut.func_enable.value = enable
         dut.func_weight.value = weight
+        dut.shadow_weight.value = shadow
         dut.class_strict.value = self.class_strict
         cw = 0
         for c in range(NC):
@@ -115,19 +138,27 @@ class Env:
         cocotb.start_soon(self.run())
 
     async def commit(self, weights):
-        """Apply new weights through the commit handshake."""
+        """Write the shadow weights, then commit them through the handshake as the
+        register block does: the active table changes with the cfg_commit pulse."""
         dut = self.dut
+        self.shadow = list(weights)
+        self.drive_cfg()
+        await FallingEdge(dut.clk)
         dut.commit_req.value = 1
+        waited = 0
         while True:
             await FallingEdge(dut.clk)
+            waited += 1
             if int(dut.commit_ack.value):
                 break
         self.weights = list(weights)
         self.drive_cfg()
         dut.cfg_commit.value = 1
         dut.commit_req.value = 0
+        self.commits.append(self.cycle + 1)
         await FallingEdge(dut.clk)
         dut.cfg_commit.value = 0
+        return waited
 
     # TRAFFIC
     def feed(self, func, tclass, lengths):
@@ -179,14 +210,25 @@ class Env:
         self.take_last = 0
         self.ret_now = 0
         self.pcie = self.pcie_reg - self.take_prev
-        if int(dut.u_sched.turn_push.value):
+        wfq = dut.u_sched.u_wfq
+        if int(wfq.turn_push.value):
             self.decisions.append(self.cycle)
-            self.winners.append(int(dut.u_sched.dec_index.value))
-        if int(dut.u_sched.launch.value):
+            self.winners.append(int(wfq.dec_index.value))
+        if int(wfq.launch.value):
             self.launches.append(self.cycle)
+        if int(dut.withdraw.value):
+            self.withdraws += 1
+            if int(dut.grant_valid.value):
+                self.errors.append(f"cycle {self.cycle}: withdraw with a grant on offer")
+            opened = False
+            for g in list(self.held)[1:]:
+                opened = opened or not g["cont"]
+                if opened and not g["withdrawn"]:
+                    g["withdrawn"] = True
+                    self.withdrawn += 1
 
         # Host link drain
-        budget = LINK_BYTES
+        budget = LINK_BYTES if self.rng.random() < self.link_share else 0
         while self.egress and budget:
             take = min(budget, self.egress[0])
             budget -= take
@@ -197,10 +239,23 @@ class Env:
         # Active grant: one frame per cycle, or the whole grant in instant mode. The
         # next grant is taken while the active one runs.
         room = len(self.held) < GRANT_DEPTH
-        if self.held:
+        if self.held and (not self.stall or self.held[0]["withdrawn"]):
             self.serve_grant()
         if room and int(dut.grant_valid.value):
             self.accept_grant()
+
+        # Spread arrivals
+        if self.arrival_rate:
+            self.arrival_acc += self.arrival_rate
+            while self.arrival_acc >= 1.0:
+                self.arrival_acc -= 1.0
+                f = self.rng.randrange(NF)
+                self.queues[(f, self.rng.randrange(NC))].append(64)
+                self.arrivals += 1
+            if self.cycle % 16 == 0:
+                self.held_frames.append((self.cycle, sum(len(q) for q in self.queues.values())))
+        if self.probe:
+            self.probe(self)
 
         # Top-ups
         for (f, c), gen in self.generators.items():
@@ -227,7 +282,16 @@ class Env:
             dut.desc_count.value = 200
 
         # PCIe credit returns
-        if self.pcie_every and self.cycle % self.pcie_every == 0:
+        if self.pcie_delay:
+            self.pcie_owed.append(self.take_prev)
+            back = self.pcie_owed.popleft() if len(self.pcie_owed) > self.pcie_delay else 0
+            back += self.pcie_grant
+            self.pcie_grant = 0
+            if back:
+                dut.pcie_ret_valid.value = 1
+                dut.pcie_ret_cells.value = back
+                self.ret_now = back
+        elif self.pcie_every and self.cycle % self.pcie_every == 0:
             dut.pcie_ret_valid.value = 1
             dut.pcie_ret_cells.value = self.pcie_cells
             self.ret_now = self.pcie_cells
@@ -241,6 +305,11 @@ class Env:
         for f in self.watch:
             if not self.backlogged(f):
                 self.empty_seen.add(f)
+        for f in self.track:
+            now = self.backlogged(f)
+            log = self.backlog_log.setdefault(f, [(0, False)])
+            if log[-1][1] != now:
+                log.append((self.cycle, now))
 
     def accept_grant(self):
         dut = self.dut
@@ -273,12 +342,20 @@ class Env:
         self.grants.append((self.cycle, func, tclass, credit, desc))
         self.held.append({"qid": qid, "func": func, "class": tclass, "credit": credit,
                           "desc": desc, "cont": cont, "started": False, "bytes": 0,
-                          "frames": 0})
+                          "frames": 0, "withdrawn": False})
 
     def serve_grant(self):
         dut = self.dut
         g = self.held[0]
         q = self.queues[(g["func"], g["class"])]
+        if g["withdrawn"]:
+            dut.done_valid.value = 1
+            dut.done_qid.value = g["qid"]
+            dut.done_bytes.value = 0
+            dut.done_frames.value = 0
+            dut.done_reason.value = WITHDRAWN
+            self.held.popleft()
+            return
         if not g["started"]:
             g["started"] = True
             if g["cont"]:
@@ -333,7 +410,11 @@ class Env:
             g["frames"] += 1
             self.service.append((g["func"], length))
             self.service_class.append((g["func"], g["class"], length))
+            self.delivered.append(self.cycle)
+            self.service_cycle.append((self.cycle, g["func"], length))
             if not self.instant:
+                if self.eager_done and (g["credit"] <= 0 or not q or g["frames"] >= g["desc"]):
+                    continue
                 return
 
     def check_errors(self):
@@ -383,9 +464,9 @@ def check_reference(env, start, funcs, patterns, label):
 
 async def read_tags(dut):
     # Read between decisions, so the tags and the recorded winners agree.
-    while int(dut.u_sched.turn_push.value):
+    while int(dut.u_sched.u_wfq.turn_push.value):
         await FallingEdge(dut.clk)
-    word = int(dut.u_sched.tag.value)
+    word = int(dut.u_sched.u_wfq.tag.value)
     return [word >> (20 * f) & 0xFFFFF for f in range(NF)]
 
 
@@ -401,8 +482,8 @@ async def charge_table(dut):
     weights = [(7 * f + 3) % 256 for f in range(NF)]
     env = Env(dut, weights=weights)
     await env.start()
-    quo = int(dut.u_sched.quo.value)
-    rem = int(dut.u_sched.rem.value)
+    quo = int(dut.u_sched.u_wfq.quo.value)
+    rem = int(dut.u_sched.u_wfq.rem.value)
     for f in range(NF):
         w = weights[f] or 1
         q_hw = quo >> (16 * f) & 0xFFFF
@@ -607,3 +688,293 @@ async def descriptors_and_overflow(dut):
     await settle(env, 400)
     assert env.pcie_ovf_seen, "PCIe credit did not flag its saturation"
     assert int(dut.pcie_credit.value) == PCIE_MAX
+
+
+PORTS = 2 if LARGE else 1
+LINE_RATE = Fraction(PORTS * 100_000, (64 + 20) * 8 * 360)  # 64-byte frames of every port
+
+
+@cocotb.test()
+async def host_line_rate(dut):
+    """64-byte frames of every port at line rate, spread over every queue of one host, with a
+    grant engine that takes one frame per cycle and ends a grant with its last frame. Over the
+    second half of the frames, the frames held for the host must come back to the level they
+    had at its start, during the last quarter of the run, and by then every frame that arrived
+    in between must have been taken. The rate over that stretch is logged."""
+    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 8000))
+    env = Env(dut, weights=[1 + f % 7 for f in range(NF)], seed=19)
+    env.eager_done = os.environ.get("HS_RATE_LAZY", "0") != "1"
+    for f in range(NF):
+        env.give_desc(f, 60000)
+    await env.start()
+    stats = {"search": 0, "turns_full": 0, "turns_empty": 0, "engine_idle": 0, "no_grant": 0,
+             "hold": 0, "head_blocks": 0}
+
+    def probe(e):
+        wfq = dut.u_sched.u_wfq
+        turn = dut.u_sched.u_turn
+        stats["search"] += int(wfq.search_busy.value)
+        stats["turns_full"] += int(wfq.turn_count.value) == 4
+        stats["turns_empty"] += int(wfq.turn_count.value) == 0
+        stats["engine_idle"] += int(turn.turn_state.value) == 0
+        stats["no_grant"] += not e.held
+        stats["hold"] += int(wfq.hold_q.value)
+        stats["head_blocks"] += (int(turn.turn_valid.value) and int(turn.head_busy.value)
+                                 and int(turn.turn_state.value) == 0)
+    env.probe = probe
+    env.arrival_rate = float(LINE_RATE)
+    arrived = []  # cycle of each arrival
+    start_cycle = env.cycle
+    while env.arrivals < total:
+        before = env.arrivals
+        await FallingEdge(dut.clk)
+        arrived += [env.cycle] * (env.arrivals - before)
+    env.arrival_rate = 0.0
+    cycles = env.cycle - start_cycle
+    await settle(env, 4000)
+    assert len(env.delivered) == env.arrivals, "frames left in the queues"
+
+    half = total // 2
+    marks = [(c, n) for c, n in env.held_frames if arrived[half] <= c <= arrived[total - 1]]
+    first_cycle, level = marks[0]
+    back = [c for c, n in marks[3 * len(marks) // 4:] if n <= level]
+    peak = max(n for _, n in marks)
+    dut._log.info("%d frames in %d cycles, %d held at the middle frame, at most %d after",
+                  total, cycles, level, peak)
+    assert back, f"held frames never came back to {level} in the last quarter, peak {peak}"
+    last_cycle = back[-1]
+    taken = sum(1 for c in env.delivered if first_cycle < c <= last_cycle)
+    came = sum(1 for c in arrived if first_cycle < c <= last_cycle)
+    rate = Fraction(taken, last_cycle - first_cycle)
+    dut._log.info("second half: %d frames taken and %d arrived in %d cycles, %.4f frames per "
+                  "cycle (line %.4f)", taken, came, last_cycle - first_cycle, float(rate),
+                  float(LINE_RATE))
+    dut._log.info("share of cycles %s, %d withdraws, %d decisions, %d searches, %d grants",
+                  {k: round(v / cycles, 3) for k, v in stats.items()}, env.withdraws,
+                  len(env.decisions), len(env.launches), len(env.grants))
+    assert taken >= came, f"{taken} frames taken of {came} that arrived"
+
+
+# FAIRNESS WITH TURNS DECIDED AHEAD
+def backlog_intervals(env, func, end):
+    """Cycles (start, stop] over which FUNC was backlogged, from the transitions logged."""
+    spans = []
+    log = env.backlog_log.get(func, [(0, False)]) + [(end, False)]
+    for (c0, on), (c1, _) in zip(log, log[1:]):
+        if on:
+            spans.append((c0, c1))
+    return spans
+
+
+def pair_checks(env, funcs, end, label):
+    """Every pair over every stretch in which both were continuously backlogged, against
+    the bound with exact fractions. Returns the worst spread over bound."""
+    worst = 0.0
+    spans = {f: backlog_intervals(env, f, end) for f in funcs}
+    for n, f_i in enumerate(funcs):
+        for f_j in funcs[n + 1:]:
+            for a_i, b_i in spans[f_i]:
+                for a_j, b_j in spans[f_j]:
+                    a, b = max(a_i, a_j), min(b_i, b_j)
+                    if b - a < 2:
+                        continue
+                    seq = [(f, n_b) for c, f, n_b in env.service_cycle
+                           if a < c <= b and f in (f_i, f_j)]
+                    weights = {f_i: env.weights[f_i], f_j: env.weights[f_j]}
+                    spread = pair_spread(seq, weights, f_i, f_j)
+                    bound = pair_bound(weights[f_i], weights[f_j])
+                    worst = max(worst, float(spread / bound))
+                    assert spread <= bound, (
+                        f"{label}: functions {f_i} (w {weights[f_i]}) and {f_j} (w {weights[f_j]}) "
+                        f"over cycles {a}..{b}: spread {float(spread):.1f} over bound "
+                        f"{float(bound):.1f}")
+    return worst
+
+
+@cocotb.test()
+async def turn_ahead_join(dut):
+    """Turn A of function i (weight 1) is in service and turn B of i is decided when j
+    (weight 8) becomes backlogged. A sends 2,048 bytes, and B would send 2,047 and then
+    9,216 bytes. B must be withdrawn, so S_i before j's first byte stays within the bound."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=21)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    env.track = {f_i, f_j}
+    await env.start()
+    env.stall = True
+    for length in [2048, 2047, 9216] + [2048] * 4:
+        env.push(f_i, 0, length)
+    await settle(env, 200)
+    assert env.held and env.held[0]["func"] == f_i, "turn A is not in service"
+    decided = len(env.winners)
+    for _ in range(24):
+        env.push(f_j, 0, 1024)
+    await settle(env, 30)
+    env.stall = False
+    await settle(env, 2000)
+    first_j = next(n for n, (_, f, _) in enumerate(env.service_cycle) if f == f_j)
+    before = sum(b for _, f, b in env.service_cycle[:first_j] if f == f_i)
+    bound = pair_bound(1, 8)
+    dut._log.info("S_i before j's first byte %d, bound %.0f, %d decisions of i before the join, "
+                  "%d withdraws", before, float(bound), decided, env.withdraws)
+    assert before <= bound, f"S_i reached {before} before j's first byte, bound {float(bound):.0f}"
+    pair_checks(env, [f_i, f_j], env.cycle, "turn ahead")
+    assert env.withdraws > 0, "no withdraw was issued"
+    env.check_errors()
+
+
+@cocotb.test()
+async def join_leave_slow_link(dut):
+    """Six functions of weights 1, 255, 216, 126, 154 and 237 go on and off every 2,000 to
+    9,000 cycles with frames of 60 to 9,216 bytes, while the host link takes a beat in 60% of
+    cycles. Before withdrawals, a case like this reached 1.11 of the bound at the top level."""
+    rng = random.Random(203)
+    funcs = [0, 2, 5, 9, 14, 16] if not LARGE else [0, 2, 5, 9, 14, 64]
+    weights = [1] * NF
+    for f, w in zip(funcs, [1, 255, 216, 126, 154, 237]):
+        weights[f] = w
+    env = Env(dut, weights=weights, seed=203)
+    env.link_share = 0.6
+    for f in funcs:
+        env.give_desc(f, 60000)
+    env.track = set(funcs)
+    await env.start()
+    on = set()
+    for step in range(24 if not LARGE else 12):
+        for f in funcs:
+            if rng.random() < 0.5:
+                if f in on:
+                    env.stop(f)
+                    on.discard(f)
+                else:
+                    r = random.Random(50 * step + f)
+                    env.feed(f, rng.randrange(NC), iter(lambda r=r: r.randint(60, 9216), None))
+                    on.add(f)
+        await settle(env, rng.randint(2000, 9000))
+    worst = pair_checks(env, funcs, env.cycle, "joins and leaves on a slow link")
+    dut._log.info("worst spread over bound %.3f, %d withdraws", worst, env.withdraws)
+    env.check_errors()
+
+
+@cocotb.test()
+async def join_leave_random(dut):
+    """Six functions with random weights from 1 to 255 join and leave at random, with frames
+    of 60 to 9,216 bytes, checked pair by pair against the bound with exact fractions."""
+    rng = random.Random(23)
+    funcs = [0, 2, 5, 7, 9, NF - 1]
+    weights = [1] * NF
+    for f in funcs:
+        weights[f] = rng.randint(1, 255)
+    weights[funcs[0]] = 1
+    weights[funcs[1]] = 255
+    env = Env(dut, weights=weights, seed=23)
+    for f in funcs:
+        env.give_desc(f, 60000)
+    env.track = set(funcs)
+    await env.start()
+    on = set()
+
+    def sizes(seed):
+        r = random.Random(seed)
+        while True:
+            yield r.choice([60, 64, 1500, 9216, r.randint(60, 9216)])
+
+    for step in range(60 if not LARGE else 25):
+        f = rng.choice(funcs)
+        if f in on:
+            env.stop(f)
+            on.discard(f)
+        else:
+            env.feed(f, rng.randrange(NC), sizes(1000 * step + f))
+            on.add(f)
+        await settle(env, rng.randint(500, 4000))
+    worst = pair_checks(env, funcs, env.cycle, "random joins and leaves")
+    dut._log.info("worst spread over bound %.3f, %d withdraws, weights %s", worst, env.withdraws,
+                  {f: weights[f] for f in funcs})
+    env.check_errors()
+
+
+# WEIGHT COMMIT UNDER LOAD
+@cocotb.test()
+async def commit_under_load(dut):
+    """New weights for every function of the host while all are backlogged. Decisions go on
+    during the division with no gap longer than in steady state, the bound holds with the old
+    weights before the switch and with the new ones after it."""
+    rng = random.Random(24)
+    old = [rng.randint(1, 255) for _ in range(NF)]
+    new = [rng.randint(1, 255) for _ in range(NF)]
+    env = Env(dut, weights=old, seed=24)
+    funcs = list(range(NF))
+    backlog_all(env, funcs, lambda f: repeat([1024]))
+    await env.start()
+    env.watch = set(funcs)
+    await settle(env, 3000)
+    steady_from, start = env.cycle, len(env.service)
+    await settle(env, 20000 if not LARGE else 12000)
+    steady = [b - a for a, b in zip(env.decisions, env.decisions[1:]) if a >= steady_from]
+    check_fairness(env, start, funcs, "old weights before the commit")
+    request = env.cycle
+    waited = await env.commit(new)
+    switch = env.commits[-1]
+    during = [b - a for a, b in zip(env.decisions, env.decisions[1:]) if request <= a < switch]
+    dut._log.info("commit acknowledged after %d cycles, %d decisions meanwhile, longest gap %d "
+                  "against %d in steady state", waited, len(during) + 1, max(during),
+                  max(steady))
+    assert len(during) > waited // (2 * max(steady)), "decisions stopped during the commit"
+    assert max(during) <= max(steady), f"gap of {max(during)} cycles during the commit"
+    await settle(env, 500)
+    start = len(env.service)
+    await settle(env, 20000 if not LARGE else 12000)
+    check_fairness(env, start, funcs, "new weights after the commit")
+    env.check_errors()
+
+
+@cocotb.test()
+async def pcie_pool_fairness(dut):
+    """Five functions of weights 3, 5, 7, 11 and 19 are loaded with 64- and 9,216-byte frames
+    on random classes before the host has PCIe credit. The host then gets a pool of 120 cells
+    that returns 300 cycles after use. The bound holds from the first frame sent until the
+    first function runs out."""
+    rng = random.Random(22)
+    funcs = [0, 2, 5, 9, NF - 1] if not LARGE else [0, 7, 21, 63, 64]
+    weights = [1] * NF
+    for f, w in zip(funcs, (3, 5, 7, 11, 19)):
+        weights[f] = w
+    env = Env(dut, weights=weights, pcie_every=0, seed=22)
+    env.pcie_delay = 300
+    await env.start()
+    for f in funcs:
+        env.give_desc(f, 1000)
+    frames = []
+    for f in funcs:
+        budget = 150 * weights[f]
+        while budget > 0:
+            length = rng.choice((64, 9216))
+            frames.append((f, rng.randrange(NC), length))
+            budget -= cells(length)
+    rng.shuffle(frames)
+    for f, c, length in frames:
+        env.push(f, c, length)
+        await settle(env, 3)
+    await settle(env, 200)
+    assert not env.service, "a frame left before the host had PCIe credit"
+    env.pcie_grant = 120
+    for _ in range(100):
+        if not any(env.backlogged(f) for f in funcs):
+            break
+        await settle(env, 1000)
+    seq = []
+    left = {f: sum(1 for g, _, _ in frames if g == f) for f in funcs}
+    for f, length in env.service:
+        seq.append((f, length))
+        left[f] -= 1
+        if left[f] == 0:
+            break
+    bad = fairness_violations(seq, {f: weights[f] for f in funcs}, funcs)
+    ratio, pair = worst_ratio(seq, {f: weights[f] for f in funcs}, funcs)
+    dut._log.info("%d frames until the first function ran out, worst pair %s at %.3f of the "
+                  "bound, %d withdraws", len(seq), pair, ratio, env.withdraws)
+    assert not bad, f"fairness bound exceeded {bad[:4]}"

@@ -1,0 +1,702 @@
+"""Top-level tests of lossless receive, the watchdog and replication, run through
+test_lossless.py."""
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import hum_coverage as cover  # noqa: E402
+import hum_regs as R  # noqa: E402
+from hum_env import PFC_RESPONSE, LinkPartner, Tb, TestFailure, wire_cycles  # noqa: E402
+from hum_rate import INGRESS_LAG, start_mac  # noqa: E402
+
+BUILD = os.environ.get("HUM_BUILD", "small")
+COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_lossless" / "coverage"
+
+LOSSLESS = 3
+ALPHA_MAX = 9
+HEADROOM = 416  # PC_HEADROOM reset value, cells
+XOFF_SEEN = 8 + 4  # a unicast charge is held from 8 cycles after the first beat, then 4
+EDGE = 4  # cycles of doubt where a tick starts or a level is sampled
+APB_POLL = 8  # cycles from an INT_STATUS bit rising to a back-to-back read showing it
+ENQUEUE_SPAN = 64  # cycles around a frame's last beat in which its queue may last move
+
+
+class KnownIssue(AssertionError):
+    """Raised only by the check that a listed known issue breaks."""
+
+
+def expect(cond, text, kind=TestFailure):
+    if not cond:
+        raise kind(text)
+
+
+async def cycles(tb, n):
+    for _ in range(n):
+        await RisingEdge(tb.dut.clk)
+
+
+async def finish(tb, limit, name, watchdog=False, known=None):
+    await tb.drain(limit)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / f"{name}.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.check_counters()
+    if watchdog:
+        got["wdog_drop"] = await tb.regs.counter(R.CNT_WDOG_DROP)
+        want = tb.model.totals(watchdog=True)["wdog_drop"]
+        if got["wdog_drop"] != want:
+            text = f"CNT_WDOG_DROP {got['wdog_drop']} at the end, model {want}"
+            if not any(k.startswith("CNT_WDOG_DROP") for k in known or []):
+                raise TestFailure(text)
+    return got
+
+
+class Gate:
+    """Lets a partner's source send a set number of frames, and then nothing until opened
+    again."""
+
+    def __init__(self):
+        self.allowed = 0
+        self.ended = False
+
+    def open(self, count):
+        self.allowed += count
+
+    def source(self, make):
+        while not self.ended:
+            if self.allowed > 0:
+                self.allowed -= 1
+                yield make()
+            else:
+                yield None
+
+
+def xoff_latency(tb, mac):
+    """Cycles from the first beat of each unicast frame that the model put first into
+    headroom to the rise of xoff_req for its port and priority. Crossings where XOFF was
+    already up, or where it rose before the frame, are left out, and so are replicated
+    frames, whose copies are charged in cycles that unicast frames leave free."""
+    out = []
+    for fid, p, c, length in mac.crossings:
+        first = mac.accepted.get(fid, (None, None, None))[1]
+        if first is None or len(tb.frames[fid][0].funcs()) > 1:
+            continue
+        level = 0
+        for when, port, tclass, value in mac.xoff_edges:
+            if (port, tclass) != (p, c):
+                continue
+            if when < first:
+                level = value
+                continue
+            if value and not level:
+                out.append((fid, length, when - first, mac.accepted[fid][2] - when, first))
+            break
+    return out
+
+
+# LOSSLESS RECEIVE
+def lossless_setup(tb, shared=1200):
+    b = tb.b
+    for p in range(b.ports):
+        tb.cfg.lossless[p][LOSSLESS] = True
+    tb.cfg.shared_size = shared
+
+
+async def lossless_run(dut, seed, name, lengths, replicated=0.0, lower_alpha=False, phase=8000):
+    """Both ports' partners send lossless frames back to back, honoring XOFF within the
+    response time. Host 0 is stalled for the first phase, and host 1 is held for its first
+    half and then runs at 40%, so the SHARED pool fills and headroom is charged. Then host 0
+    is released."""
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    lossless_setup(tb)
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    stalled = b.funcs_of(0)[:8]
+    slow = b.funcs_of(1)[:8]
+    tb.set_host_ready(0, 0)
+    tb.set_host_ready(1, 0)
+    gate = Gate()
+
+    def make(port):
+        def one():
+            if tb.rng.random() < replicated:
+                funcs = tb.rng.sample(stalled, 2) + tb.rng.sample(slow, tb.rng.randint(1, 2))
+            else:
+                funcs = [tb.rng.choice(stalled + slow)]
+            return tb.make_frame(funcs, LOSSLESS, tb.rng.choice(lengths), port=port)
+        return one
+
+    mac.partners = [LinkPartner(p, b.classes, start=mac.now + 2,
+                                source=gate.source(make(p))) for p in range(b.ports)]
+    gate.open(1 << 30)
+    # both hosts held until XOFF has risen, so that the model times the first crossings exactly
+    await cycles(tb, phase // 2)
+    tb.set_host_ready(1, 0.4)
+    await cycles(tb, phase - phase // 2)
+    xoff_stall = [partner.xoff_events[LOSSLESS] for partner in mac.partners]
+    if lower_alpha:
+        for f in slow:
+            tb.cfg.alpha[f] = 0
+        await tb.regs.apply(tb.cfg, funcs=slow)
+    tb.set_host_ready(0, 1)
+    await cycles(tb, phase)
+    gate.ended = True
+    await tb.wait_for(mac.idle, 40000, "the partners to send their last frames")
+    got = await finish(tb, 100000, name)
+    sent = [partner.sent for partner in mac.partners]
+    latency = xoff_latency(tb, mac)
+    first_out = min((entry[0] for entry in tb.sb.delivered), default=tb.cycle)
+    held = [lat for _, _, lat, _, first in latency if first < first_out]
+    worst = max(held, default=None)
+    mid = [(fid, left) for fid, length, _, left, _ in latency if length > 128 and left > 0]
+    tb.log.info("%s: %s frames sent per port, XOFF raised %s times per port in the stall, %s "
+                "in all, %d copies admitted, lossless drops %d, XOFF seen %s cycles after the "
+                "first beat of the crossing frame with the hosts held (%d crossings, latency "
+                "of the others %s), %d crossings with the frame still arriving, ingress lag "
+                "at most %d cycles", name, sent,
+                xoff_stall, [partner.xoff_events[LOSSLESS] for partner in mac.partners],
+                got["admit"], got["drop_lossless"], worst, len(held),
+                sorted(lat for _, _, lat, _, first in latency if first >= first_out)[-3:],
+                len(mid), mac.worst_lag)
+    expect(all(xoff_stall), f"setup: XOFF did not rise on every port while host 0 was stalled "
+           f"({xoff_stall})")
+    expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
+    # with replicated frames the model charges copies before the design does, so it cannot
+    # name the crossing frame, and the latency is only logged
+    if not replicated:
+        expect(worst is not None and worst <= XOFF_SEEN,
+               f"xoff_req rose {worst} cycles after the first beat of the frame whose charge "
+               f"crossed, at most {XOFF_SEEN}")
+    return tb, mac, mid
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_64(dut):
+    await lossless_run(dut, 301, "lossless_64", (64,))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_129(dut):
+    await lossless_run(dut, 302, "lossless_129", (129,))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_jumbo(dut):
+    """XOFF is crossed while a jumbo frame is arriving, and the frame completes into
+    headroom."""
+    tb, mac, mid = await lossless_run(dut, 303, "lossless_jumbo", (9216,))
+    expect(mid, "setup: XOFF never rose while a jumbo frame was arriving")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def lossless_mix(dut):
+    """64-, 129-, 1,500- and 9,216-byte frames, a third replicated across both hosts, and
+    the alpha of the slow host's functions lowered to 1/64 below their occupancy."""
+    await lossless_run(dut, 304, "lossless_mix", (64, 129, 1500, 9216), replicated=0.3,
+                       lower_alpha=True)
+
+
+# WATCHDOG
+class IntPoll:
+    """Reads INT_STATUS back to back and records the cycle each bit was first seen set."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.first = {}
+        self.stop = False
+
+    async def run(self):
+        while not self.stop:
+            value = await self.tb.regs.read(R.INT_STATUS)
+            for bit in range(32):
+                if (value >> bit) & 1 and bit not in self.first:
+                    self.first[bit] = self.tb.cycle
+
+    def seen(self, mask):
+        return self.first.get(mask.bit_length() - 1)
+
+
+async def wdog_setup(tb, tick, limit, recovery):
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.write(R.WDOG_RECOVERY, recovery)
+    await tb.regs.commit()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+
+
+class Ticks:
+    """Tick boundaries of one queue: ticks of T = max(WDOG_TICK, queues) cycles are counted
+    from the first cycle after reset, and those of queue Q end Q cycles after each multiple
+    of T."""
+
+    def __init__(self, tb, queue, tick):
+        self.tb = tb
+        self.length = max(tick, tb.b.queues)
+        self.base = tb.reset_end + 1 + queue
+
+    def after(self, cycle):
+        """The first tick end of the queue at or after CYCLE."""
+        k = -((self.base - cycle) // self.length)
+        return self.base + max(k, 0) * self.length
+
+
+def trickle(tb, func, ticks):
+    """One descriptor for FUNC in the middle of every tick of its queue, so that each tick
+    has exactly one dequeue while the queue holds frames."""
+    tb.dma.desc_auto[func] = False
+
+    async def run():
+        await tb.wait_for(lambda: tb.cycle >= ticks.after(tb.cycle + 1) - ticks.length // 2,
+                          2 * ticks.length, "the middle of a tick")
+        while True:
+            tb.dma.grant_desc(func, 1)
+            await cycles(tb, ticks.length)
+    return cocotb.start_soon(run())
+
+
+async def wdog_fire(tb, poll, ticks, low, high, limit, what):
+    """Wait for WDOG. The first stalled tick starts at a tick end between LOW and HIGH,
+    and drop mode must begin after LIMIT stalled ticks and before the end of the next."""
+    length = ticks.length
+    first_low = ticks.after(low)
+    first_high = ticks.after(high)
+    earliest = first_low + limit * length - EDGE
+    latest = first_high + (limit + 1) * length + EDGE + APB_POLL
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None, latest - tb.cycle + 64,
+                      f"INT_STATUS.WDOG after {what}")
+    fired = poll.seen(R.INT_WDOG)
+    tb.log.info("watchdog: %s at cycle %d, first stalled tick from %d, WDOG seen at %d, %.2f "
+                "ticks after the first stalled tick began", what, low, first_low, fired,
+                (fired - first_low) / length)
+    expect(earliest <= fired <= latest, f"WDOG seen at cycle {fired}, expected from {earliest} "
+           f"to {latest} for {limit} stalled ticks of {length} cycles from cycle {first_low}")
+    return fired
+
+
+async def wdog_after(tb, poll, mac, q, fired, tick, recovery, port, tclass, xoff, send,
+                     known, stalled_host=None):
+    """Drop mode: XON follows, new copies are refused and counted, WDOG_STATUS names the
+    queue, and after RECOVERY ticks the queue admits again. SEND(count) offers frames for
+    the queue. Breaks of listed known issues are appended to KNOWN. STALLED_HOST, if given,
+    is released when drop mode does not end while it is held."""
+    tb.cfg.wdog_drop.add(q)
+    status = await tb.regs.read(R.WDOG_STATUS)
+    expect(status & 0xFFF == q and (status >> 16) & 0xFFF >= 1,
+           f"WDOG_STATUS {status:#x} in drop mode of queue {q}")
+    if xoff:
+        def up():
+            return any(p == port and c == tclass for _, p, c, _ in mac.xoff_edges) and \
+                (mac.xoff_now >> (port * 8 + tclass)) & 1
+        await tb.wait_for(lambda: not up(), tick + 200, "XON after the flush")
+        tb.log.info("watchdog: XON %d cycles after WDOG was seen", tb.cycle - fired)
+    await send(5)
+    await tb.wait_for(lambda: mac.idle(), 20000, "the refused frames to be taken")
+    await cycles(tb, 32)
+    count = await tb.regs.counter(R.CNT_WDOG_DROP)
+    want = tb.model.totals(watchdog=True)["wdog_drop"]
+    expect(want >= 5, f"setup: the model refused {want} copies in drop mode")
+    got = await tb.regs.counters()
+    expect(got == dict(tb.model.totals(), error=tb.expected_errors),
+           f"counters {got} in drop mode, model {tb.model.totals()}")
+    if count != want:
+        known.append(f"CNT_WDOG_DROP {count} after {want} copies refused in drop mode and "
+                     f"counted as lossy drops")
+    status = await tb.regs.read(R.INT_STATUS)
+    expect(status & R.INT_WDOG, f"INT_STATUS {status:#x} lacks WDOG in drop mode")
+    latest = fired + (recovery + 1) * tick + EDGE + APB_POLL
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None or tb.cycle > latest,
+                      latest - tb.cycle + 64, "INT_STATUS.WDOG_END")
+    if poll.seen(R.INT_WDOG_END) is None and stalled_host is not None:
+        known.append(f"drop mode of a queue of stalled host {stalled_host} did not end "
+                     f"{recovery + 1} ticks after WDOG")
+        tb.set_host_ready(stalled_host, 1)
+        await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None, 4 * tick,
+                          "INT_STATUS.WDOG_END once the host was released")
+        ended = poll.seen(R.INT_WDOG_END)
+    else:
+        expect(poll.seen(R.INT_WDOG_END) is not None,
+               f"INT_STATUS.WDOG_END not seen {recovery + 1} ticks after WDOG")
+        ended = poll.seen(R.INT_WDOG_END)
+        expect(fired - APB_POLL + (recovery - 1) * tick <= ended <= latest,
+               f"drop mode ended {ended - fired} cycles after WDOG was seen, recovery "
+               f"{recovery} ticks of {tick}")
+    tb.log.info("watchdog: drop mode ended %.2f ticks after WDOG was seen", (ended - fired) / tick)
+    tb.cfg.wdog_drop.discard(q)
+    tb.sb.loose_queues.discard(q)
+
+
+async def wdog_start(dut, seed, cfg_setup, tick=1024, limit=4, recovery=8):
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    tb.cfg.lossless[0][LOSSLESS] = True
+    cfg_setup(tb.cfg, b)
+    await tb.start()
+    await wdog_setup(tb, tick, limit, recovery)
+    poll = IntPoll(tb)
+    mac = start_mac(tb, probe=False)
+    return tb, poll, mac
+
+
+def direct_sender(tb, mac, func, length, tclass=LOSSLESS, port=0):
+    async def send(count):
+        frames = [tb.make_frame([func], tclass, length, port=port) for _ in range(count)]
+        for fr in frames:
+            mac.arrive(fr)
+        return frames
+    return send
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def wdog_stalled_host(dut):
+    """A lossless queue of a host with tready low. The watchdog fires within one tick of
+    its limit, new copies are refused and counted, and the queue recovers."""
+    tick, limit, recovery = 1024, 4, 8
+
+    def setup(cfg, b):
+        cfg.shared_size = 600
+
+    tb, poll, mac = await wdog_start(dut, 311, setup, tick, limit, recovery)
+    b = tb.b
+    f = b.funcs_of(0)[2]
+    q = b.queue(f, LOSSLESS)
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    tb.set_host_ready(0, 0)
+    tb.sb.loose_queues.add(q)
+    send = direct_sender(tb, mac, f, 256)
+    frames = await send(b.egress_frames + 6)
+    await tb.wait_for(mac.idle, 20000, "the frames to be taken")
+    start = mac.accepted[frames[b.egress_frames].fid][2]
+    task = cocotb.start_soon(poll.run())
+    ticks = Ticks(tb, q, tick)
+    fired = await wdog_fire(tb, poll, ticks, start - ENQUEUE_SPAN, start + ENQUEUE_SPAN, limit,
+                            "the queue stopped draining")
+    known = []
+    await wdog_after(tb, poll, mac, q, fired, ticks.length, recovery, 0, LOSSLESS, False, send,
+                     known, stalled_host=0)
+    tb.set_host_ready(0, 1)
+    await send(5)
+    poll.stop = True
+    await task
+    await finish(tb, 40000, "wdog_stalled_host", watchdog=True, known=known)
+    queued = frames[b.egress_frames:]
+    leaked = [fr.fid for fr in queued if (fr.fid, f) in tb.sb.seen]
+    if leaked:
+        known.append(f"{len(leaked)} of the {len(queued)} frames still queued when drop mode "
+                     f"began were delivered instead of flushed")
+    if known:
+        raise KnownIssue("; ".join(known))
+
+
+async def wdog_xoff_case(dut, seed, name, setup, func_of, fill, tick=1024, limit=4,
+                         recovery=8, preload=None):
+    """A lossless queue drains one descriptor per tick while XOFF is held. The partner
+    sends FILL frames for it and stops within the response time."""
+    tb, poll, mac = await wdog_start(dut, seed, setup, tick, limit, recovery)
+    b = tb.b
+    f = func_of(b)
+    q = b.queue(f, LOSSLESS)
+    tb.open_credits([g for g in range(b.functions) if g != f], desc=255, pcie=4096)
+    tb.sb.loose_queues.add(q)
+    ticks = Ticks(tb, q, tick)
+    trickle(tb, f, ticks)
+    if preload:
+        await preload(tb, mac, f)
+    gate = Gate()
+    length, count = fill
+
+    def one():
+        return tb.make_frame([f], LOSSLESS, length, port=0)
+
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=gate.source(one),
+                                depth=1)]
+    gate.open(count)
+    await tb.wait_for(lambda: any(p == 0 and c == LOSSLESS and v for _, p, c, v in mac.xoff_edges),
+                      40000, "XOFF to rise")
+    rise = next(w for w, p, c, v in mac.xoff_edges if p == 0 and c == LOSSLESS and v)
+    task = cocotb.start_soon(poll.run())
+    partner = mac.partners[0]
+    await tb.wait_for(lambda: partner.paused(LOSSLESS, mac.now) or not partner.xoff_since[LOSSLESS],
+                      2 * PFC_RESPONSE, "the partner to pause")
+    gate.allowed = 0  # what the partner sends after XON must meet drop mode
+    fired = await wdog_fire(tb, poll, ticks, rise - EDGE, rise + EDGE, limit, "XOFF rose")
+
+    async def send(n):
+        gate.open(n)
+        return []
+
+    known = []
+    await wdog_after(tb, poll, mac, q, fired, ticks.length, recovery, 0, LOSSLESS, True, send,
+                     known)
+    tb.dma.desc_auto[f] = True
+    tb.dma.grant_desc(f, 255)
+    await send(5)
+    gate.ended = True
+    await tb.wait_for(mac.idle, 40000, "the partner to send its last frames")
+    poll.stop = True
+    await task
+    got = await finish(tb, 100000, name, watchdog=True, known=known)
+    expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
+    if known:
+        raise KnownIssue("; ".join(known))
+    return tb
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def wdog_trickle_headroom(dut):
+    """XOFF held by headroom while the queue drains one frame per tick."""
+    def setup(cfg, b):
+        cfg.shared_size = 40
+
+    await wdog_xoff_case(dut, 312, "wdog_trickle_headroom", setup, lambda b: b.funcs_of(0)[3],
+                         (512, 120))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def wdog_trickle_occupancy(dut):
+    """XOFF held by occupancy alone (XOFF 100, XON 50 cells), no headroom charged, while
+    the queue drains one frame per tick."""
+    def setup(cfg, b):
+        cfg.shared_size = 2000
+        cfg.xoff_thr[0][LOSSLESS] = 100
+        cfg.xon_thr[0][LOSSLESS] = 50
+        for f in range(b.functions):
+            cfg.alpha[f] = ALPHA_MAX
+
+    await wdog_xoff_case(dut, 313, "wdog_trickle_occupancy", setup, lambda b: b.funcs_of(1)[4],
+                         (512, 120))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def wdog_broadcast_headroom(dut):
+    """A lossless jumbo broadcast charges headroom through a copy on host 0, while its copy
+    for function F of host 1 waits behind 500 frames and F drains one descriptor per tick.
+    XOFF is held by the other copy's headroom, and queue (F, 3) enters drop mode."""
+    def setup(cfg, b):
+        cfg.shared_size = 0
+        cfg.min[b.funcs_of(1)[5]] = 510
+
+    async def preload(tb, mac, f):
+        b = tb.b
+        tb.dma.desc_auto[f] = False
+        frames = [tb.make_frame([f], LOSSLESS, 64, port=0) for _ in range(500)]
+        for fr in frames:
+            mac.arrive(fr)
+        await tb.wait_for(mac.idle, 20000, "the 500 frames")
+        others = b.funcs_of(0)[:4]
+        mac.arrive(tb.make_frame(others + [f], LOSSLESS, 9216, port=0))
+
+    await wdog_xoff_case(dut, 314, "wdog_broadcast_headroom", setup, lambda b: b.funcs_of(1)[5],
+                         (64, 0), preload=preload)
+
+
+# REPLICATION
+async def rep_limits(tb, lossy, xoff):
+    await tb.regs.write(R.REP_LIMIT, (xoff & 0xFFFF) << 16 | (lossy & 0xFFFF))
+    await tb.regs.commit()
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def rep_broadcast_lossless(dut):
+    """Port 0 sends 64-byte lossless broadcast to every VF back to back, honoring XOFF,
+    while port 1 sends unicast at line rate. Each port is a MAC with a 4,096-byte FIFO that
+    cannot stop its wire. No lossless copy is dropped or lost, and every unicast frame is
+    taken as it arrives and delivered."""
+    tb = Tb(dut, BUILD, seed=321)
+    b = tb.b
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.shared_size = b.rx_cells - HEADROOM
+    await tb.start()
+    await rep_limits(tb, 0xFFFF, 8)
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    mac.fifo_bytes = 4096
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    run = 2000
+    ends = {"now": False}
+
+    def broadcast():
+        while not ends["now"]:
+            yield tb.make_frame(vfs, LOSSLESS, 64, port=0)
+
+    def unicast():
+        while not ends["now"]:
+            yield tb.make_frame([tb.rng.randrange(b.functions)], tb.rng.choice((0, 1, 2)), 64,
+                                port=1)
+
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=broadcast(), depth=1),
+                    LinkPartner(1, b.classes, start=mac.now + 2, source=unicast(), depth=1)]
+    await cycles(tb, run)
+    ends["now"] = True
+    await tb.wait_for(mac.idle, 400000, "the partners to stop")
+    # every broadcast copy must arrive, but when each is decided depends on the free slots,
+    # so the copies charge nothing in the model and are counted apart
+    await tb.wait_for(lambda: not any(e.optional for d in tb.sb.expect.values() for e in d),
+                      400000, "every broadcast copy")
+    await tb.drain(200000)
+    cover.export(COVERAGE / "rep_broadcast_lossless.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    copies = sum(len(fr.funcs()) for fr, _ in tb.frames.values() if len(fr.funcs()) > 1)
+    expect(got == dict(want, admit=want["admit"] + copies, error=0),
+           f"counters {got}, model {want} and {copies} broadcast copies")
+    unicast_lag = max((mac.accepted[fid][1] - mac.ideal_start[fid] for fid, (fr, _) in
+                       tb.frames.items() if fr.port == 1 and fid in mac.accepted), default=0)
+    tb.log.info("lossless broadcast: %d broadcast and %d unicast frames sent, XOFF raised %d "
+                "times, %d copies admitted, lossless drops %d, MAC lost %d broadcast and %d "
+                "unicast frames, unicast lag %d cycles", mac.partners[0].sent,
+                mac.partners[1].sent, mac.partners[0].xoff_events[LOSSLESS], got["admit"],
+                got["drop_lossless"], len(mac.lost[0]), len(mac.lost[1]), unicast_lag)
+    expect(got["drop_lossless"] == 0, f"{got['drop_lossless']} lossless copies dropped")
+    expect(mac.partners[1].sent * wire_cycles(64) >= run - 2 * wire_cycles(64),
+           "setup: port 1 did not send at line rate")
+    if mac.lost[0] or mac.lost[1] or unicast_lag > INGRESS_LAG:
+        raise KnownIssue(f"broadcast held the ingress off: the MAC lost {len(mac.lost[0])} "
+                         f"lossless broadcast and {len(mac.lost[1])} unicast frames, worst "
+                         f"unicast lag {unicast_lag} cycles")
+
+
+async def fill_pds(tb, mac, shared):
+    """Fill the VFs' MIN pools and then the SHARED pool with one-cell frames, so that only
+    the headroom's cells and PDs are left. SHARED is filled one frame at a time, each to
+    the VF holding least of it, so that alpha lets the last cell in."""
+    b = tb.b
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    fill = [tb.make_frame([f], 0, tb.rng.randint(60, 128)) for f in vfs
+            for _ in range(tb.cfg.min[f])]
+    for fr in fill:
+        mac.arrive(fr)
+    await tb.wait_for(mac.idle, 20 * len(fill) + 2000, "the MIN fill to be taken")
+    while tb.model.shared_total < shared and not tb.model.totals()["drop_lossy"]:
+        f = min(vfs, key=lambda g: tb.model.shared_used[g])
+        mac.arrive(tb.make_frame([f], 0, 64))
+        await tb.wait_for(mac.idle, 2000, "a SHARED fill frame to be taken")
+    expect(tb.model.shared_total == shared and tb.model.totals()["drop_lossy"] == 0,
+           f"setup: SHARED holds {tb.model.shared_total} of {shared} cells")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def rep_stalled_pds(dut):
+    """Host 0 stalled with XOFF up on port 0 priority 3, lossless broadcasts to host 0's
+    functions and then 216 lossless unicast frames for them, with every cell and PD outside
+    the headroom in use and more copies than the headroom has PDs. No lossless drop, and
+    every queue in order."""
+    tb = Tb(dut, BUILD, seed=322)
+    b = tb.b
+    port = 0
+    vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
+    shared = 64
+    per_vf = (b.rx_cells - HEADROOM - shared) // len(vfs)
+    for f in vfs:
+        tb.cfg.min[f] = per_vf
+    tb.cfg.min[vfs[0]] += b.rx_cells - HEADROOM - shared - per_vf * len(vfs)
+    tb.cfg.shared_size = shared
+    for f in vfs:
+        tb.cfg.alpha[f] = ALPHA_MAX
+    tb.cfg.lossless[port][LOSSLESS] = True
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    for h in range(b.hosts):
+        tb.set_host_ready(h, 0)
+    mac = start_mac(tb, probe=False)
+    await fill_pds(tb, mac, shared)
+    host0 = b.funcs_of(0)
+    first = tb.make_frame([host0[0]], LOSSLESS, 64, port=port)
+    mac.arrive(first)
+    await tb.wait_for(lambda: (mac.xoff_now >> (port * 8 + LOSSLESS)) & 1, 2000,
+                      "XOFF on port 0 priority 3")
+    # seven broadcasts to a large-build host give 455 copies, more than the 416 PDs left with
+    # the unicast frames; a small-build host has 17 functions, so it takes 15 of them
+    broadcasts = 7 if len(host0) * 7 + 216 > HEADROOM + 40 else 15
+    # the copies wait in the replication queue for PDs while the unicast frames take the
+    # reserve, which the model cannot time, so they charge nothing in the model and are
+    # counted apart
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    for _ in range(broadcasts):
+        mac.arrive(tb.make_frame(host0, LOSSLESS, 64, port=port))
+    for k in range(216):
+        mac.arrive(tb.make_frame([host0[k % len(host0)]], LOSSLESS, 64, port=port))
+    await tb.wait_for(mac.idle, 20000, "the frames to be taken")
+    await cycles(tb, 200)
+    counted = await tb.regs.counters()
+    tb.log.info("stalled PDs: %d broadcasts, counters with host 0 held %s", broadcasts, counted)
+    dropped = counted["drop_lossless"]
+    if dropped:
+        # which copies were refused is not visible, so host 0's lossless queues are checked
+        # for order only, and the counters for the sum
+        tb.sb.make_optional([b.queue(f, LOSSLESS) for f in host0])
+    for h in range(b.hosts):
+        tb.set_host_ready(h, 1)
+    copies = broadcasts * len(host0)
+    if not dropped:
+        await tb.wait_for(lambda: not any(e.optional for d in tb.sb.expect.values() for e in d),
+                          200000, "every broadcast copy")
+        await tb.drain(200000)
+        cover.export(COVERAGE / "rep_stalled_pds.yml")
+        tb.check()
+        tb.check_model_idle()
+        got = await tb.regs.counters()
+        want = tb.model.totals()
+        expect(got == dict(want, admit=want["admit"] + copies, error=0),
+               f"counters {got}, model {want} and {copies} broadcast copies")
+        return
+    await tb.drain(200000)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / "rep_stalled_pds.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    expect(got["admit"] + got["drop_lossless"] == want["admit"] + copies
+           and got["drop_lossy"] == 0, f"counters {got}, model {want}")
+    expect(len(tb.sb.dropped) == dropped, f"{len(tb.sb.dropped)} copies missing, "
+           f"{dropped} counted as lossless drops")
+    raise KnownIssue(f"{dropped} lossless copies dropped with every PD outside the headroom in "
+                     f"use and {HEADROOM - 1 - broadcasts - 216} headroom cells left")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def rep_headroom_last_copy(dut):
+    """A lossless frame replicated to a function of stalled host 0 and one of host 1 is put
+    in headroom. Its charge, and XOFF with it, stays until the copy on host 0 has been read."""
+    tb = Tb(dut, BUILD, seed=323)
+    b = tb.b
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.shared_size = 0
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    mac = start_mac(tb, probe=False)
+    a, c = b.funcs_of(0)[2], b.funcs_of(1)[3]
+    tb.set_host_ready(0, 0)
+    frame = tb.make_frame([a, c], LOSSLESS, 4000, port=0)
+    mac.arrive(frame)
+    await tb.wait_for(lambda: (mac.xoff_now >> LOSSLESS) & 1, 2000, "XOFF for the headroom charge")
+    await tb.wait_for(lambda: tb.sb.per_func_frames[c] == 1, 4000, "the copy on host 1")
+    read_c = tb.cycle
+    await cycles(tb, 400)
+    up = (mac.xoff_now >> LOSSLESS) & 1
+    expect(up, "xoff_req fell after the first copy was read, with the other copy still held")
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: tb.sb.per_func_frames[a] == 1, 4000, "the copy on host 0")
+    read_a = tb.cycle
+    await tb.wait_for(lambda: not (mac.xoff_now >> LOSSLESS) & 1, 200, "XON after the last copy")
+    falls = [w for w, p, cl, v in mac.xoff_edges if p == 0 and cl == LOSSLESS and not v]
+    tb.log.info("last copy: host 1 copy read at %d, host 0 copy at %d, XON at %d", read_c,
+                read_a, falls[-1])
+    expect(read_a - 8 <= falls[-1] <= read_a + XOFF_SEEN, f"XON at cycle {falls[-1]}, the last "
+           f"copy was read at {read_a}")
+    await finish(tb, 20000, "rep_headroom_last_copy")
