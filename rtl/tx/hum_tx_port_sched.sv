@@ -641,7 +641,7 @@ module hum_tx_port_sched
 
   // GRANT
   pend_t pend_in;
-  logic [$clog2(GRANT_DEPTH+2)-1:0] pend_count;
+  logic [$clog2(GRANT_DEPTH+3)-1:0] pend_count;
   logic [1:0] grant_count;
   pend_t pend_head;
   logic pend_avail;
@@ -680,9 +680,10 @@ module hum_tx_port_sched
   assign pend_in = '{qid: QIDX_W'(grant.qid), credit: grant.credit};
 
 
-  // One entry more than the queue manager holds, because dones are registered.
+  // The queue manager can take a grant in the cycle of a done, and the done is
+  // applied a cycle later, so two entries more than it holds are kept.
   hum_fifo #(
-      .DEPTH (GRANT_DEPTH + 1),
+      .DEPTH (GRANT_DEPTH + 2),
       .data_t(pend_t)
   ) u_pend (
       .clk      (clk),
@@ -947,7 +948,7 @@ module hum_tx_port_sched
 
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH));
+      (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH + 1));
 
   // Every queue marked busy has its grant in the grant FIFO or at the queue manager.
   a_busy_count :
