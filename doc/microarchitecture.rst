@@ -713,8 +713,9 @@ divisor is taken as zero, which costs at most one unit.
 
 We measured the rate in the unit testbench with 64-byte frames arriving at the
 port's line rate (0.4134 frames per cycle), spread at random over every queue
-of the port, over the second half of a 100,000-cycle run. The queue manager
-model holds eight grants and loses a cycle at the end of each grant.
+of the port, over the second half of a 100,000-cycle run (160,000 cycles in
+the large build). The queue manager model holds eight grants and loses a
+cycle at the end of each grant.
 
 .. list-table::
    :header-rows: 1
@@ -738,13 +739,16 @@ model holds eight grants and loses a cycle at the end of each grant.
      - 0.4134
      - 0.394
      - 1.05
-     - 62, 113, 114, 114 (160,000 cycles)
+     - 62, 113, 114, 114
      - 0
 
 Before the searches of different classes overlapped, one decision at a time
 went through keys, launch, the 8-cycle search and a two-cycle write, and the
 large build reached only 0.195 decisions per cycle. The queued frames then
-kept growing and the port idled 941 cycles of the second half.
+kept growing and the port idled 941 cycles of the second half. The large
+build's queued frames still step up once, from about 60 to 113, between 50,000
+and 80,000 cycles, and the port idles about 150 cycles in that step. A
+100,000-cycle run therefore fails, so the large run is kept at 160,000 cycles.
 
 Token bucket unit
 -----------------

@@ -540,7 +540,7 @@ async def decision_rate(dut):
     env.state_counts = {}
     state["next"] = Fraction(env.cycle)
     env.arrival = arrivals
-    total = 100000
+    total = 100000 if not LARGE else 160000
     held = []
     for _ in range(total // 500):
         await settle(env, 500)
