@@ -661,8 +661,10 @@ classes overlap as well:
 * **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
   strict class, or runs the class selector (``sel_cfg_tx_class``) over the
   weighted classes. A lone weighted class, or one at class virtual time with
-  none behind it, is taken without a search. A weighted class is charged at
-  its pick, so the next class search can start at once. Up to two picks wait
+  none behind it, is taken without a search, and such picks can follow each
+  other every cycle because the test at virtual time reads the live tags. A
+  weighted class is charged at its pick, so the next class search can start
+  once its keys follow the charge. Up to two picks wait
   in a FIFO. A pick whose function search finds no live queue keeps its
   charge, which only a class that stopped being backlogged can meet.
 * **Function search.** Each class has at most one pick open at a time, which
