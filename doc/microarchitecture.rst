@@ -658,7 +658,8 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
        quantum.
    * - ``flr``
      - in
-     - Function in FLR. Its tags are raised to virtual time.
+     - Function in FLR. Its tags are raised to virtual time, and the byte
+       credits and residues of its queues read as zero at their next decision.
    * - ``pause_rx``
      - in
      - Received pause of the port's classes.
@@ -666,37 +667,51 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
      - out, in
      - Grant handshake and done pulse of the port's queue manager output.
 
-Decisions run in three stages that overlap:
+Decisions run in stages that overlap, and the function searches of different
+classes overlap as well:
 
 * **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
   strict class, or runs the class selector (``sel_cfg_tx_class``) over the
   weighted classes. A lone weighted class, or one at class virtual time with
-  none behind it, is taken without a search. A weighted class is charged at its pick, so the next
-  class search can start at once. Up to two picks wait in a FIFO. A pick whose
-  function search finds no live queue keeps its charge, which only a class that
-  stopped being backlogged can meet.
-* **Function search.** The keys of the picked class (``T - V`` plus a quarter
-  of the tag range, so that tags a little behind ``V`` keep their order) are
-  registered, and the function selector (``sel_cfg_tx_func``) runs over the
-  backlogged queues of the class. A queue at ``V`` with none behind it is taken
-  without a search. The winner is checked against the live flags. A winner
-  whose grant is still in flight, or whose old tag was in the keys because it
-  was being written, sends the search back to its keys once its done has come
-  or its tag is written. Queues that lost eligibility are retried a few times
-  before the pick is dropped.
+  none behind it, is taken without a search, and such picks can follow each
+  other every cycle because the test at virtual time reads the live tags. A
+  weighted class is charged at its pick, so the next class search can start
+  once its keys follow the charge. Up to two picks wait
+  in a FIFO. A pick whose function search finds no live queue keeps its
+  charge, which only a class that stopped being backlogged can meet.
+* **Function search.** Each class has at most one pick open at a time, which
+  is taken from the FIFO once the class's last pick is closed. An open class
+  has its keys (``T - V`` plus a quarter of the tag range, so that tags a
+  little behind ``V`` keep their order) registered in one cycle, and the
+  function selector (``sel_cfg_tx_func``) runs over the backlogged queues of
+  the class in the next. A queue at ``V`` with none behind it is taken without
+  a search. The selector takes a new search every cycle, so up to ``classes``
+  searches are in flight, each over its own class. Each result waits in a
+  register of its class, and one result per cycle is checked against the live
+  flags. A winner whose grant is still in flight holds its class until the
+  done has come, and the class is then searched again. Queues that lost
+  eligibility are retried a few times before the pick is dropped.
 * **Write.** The winner's charge, residue and byte credit are read from RAM,
-  its new tag, residue and the class's virtual time are written, and the grant
-  goes to a two-entry FIFO, which keeps the queue manager's ready off the
-  write path. The queue is marked busy until its done, so up to six grants
-  (four at the queue manager and two in the FIFO) are outstanding.
+  and the new tag, residue, virtual time and credit are computed in the next
+  cycle into a two-entry write queue. The head of the queue writes them and
+  sends the grant to a two-entry FIFO, which keeps the queue manager's ready
+  off the write path. A winner is taken only while the write queue has room
+  for it, so the RAM outputs never have to be held, and a decision can be
+  written every cycle. Decisions in the write queue belong to different
+  classes, because a class stays open until its write. A write therefore never
+  changes what a later decision read, and the next search of the class always
+  sees the new tag. The queue is marked busy until its done, so up to ten
+  grants (eight at the queue manager and two in the FIFO) are outstanding.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
 written by a done (registered first) or by a decision that issues no grant,
 which waits in a hold register for a cycle without a done. The credit read is
 forwarded from a write of the same cycle and from the hold register. A residue
-is written only by the write stage, and the search never picks the queue being
-written, so its read and write cannot meet. The sweep raises one class column
+is written only by the write stage, and the class being written is never
+searched, so its read and write cannot meet. A flag per queue is set while its
+function is in FLR, and the queue's next decision reads its credit and residue
+as zero and clears the flag. The FLR therefore needs no sweep of the RAMs. The sweep raises one class column
 of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
 eligible, and any tag more than a quarter of the range behind, so tags never
 wrap.
@@ -710,15 +725,44 @@ active bank from the active weights. A commit request fills the other bank from
 is dropped and the active bank is divided again. A residue not below its
 divisor is taken as zero, which costs at most one unit.
 
-In the unit testbench, 64-byte frames arriving at the port's line rate
-(0.4134 frames per cycle) over all 136 queues of the small build are sent at
-the line rate over the second half of a 100,000-cycle run, with 0.108
-decisions per cycle and 3.8 frames per decision. The queued frames level off
-at 348 (2.6 per queue), and the port never idles with frames queued. The same
-test on the 2,080 queues of the large build, 160,000 cycles long, reaches 0.4090
-frames per cycle with 0.195 decisions per cycle and 2.1 frames per decision.
-Its queued frames still grow at the end of the run (2,566), the port idles 941
-cycles of the second half with frames queued, and the test fails.
+We measured the rate in the unit testbench with 64-byte frames arriving at the
+port's line rate (0.4134 frames per cycle), spread at random over every queue
+of the port, over the second half of a 100,000-cycle run (160,000 cycles in
+the large build). The queue manager model holds eight grants and loses a
+cycle at the end of each grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Queues
+     - Frames per cycle
+     - Decisions per cycle
+     - Frames per decision
+     - Queued frames by quarter
+     - Idle cycles with frames queued
+   * - small
+     - 136
+     - 0.4134
+     - 0.273
+     - 1.51
+     - 72, 73, 73, 73
+     - 0
+   * - large
+     - 2,080
+     - 0.4134
+     - 0.394
+     - 1.05
+     - 62, 113, 114, 114
+     - 0
+
+Before the searches of different classes overlapped, one decision at a time
+went through keys, launch, the 8-cycle search and a two-cycle write, and the
+large build reached only 0.195 decisions per cycle. The queued frames then
+kept growing and the port idled 941 cycles of the second half. The large
+build's queued frames still step up once, from about 60 to 113, between 50,000
+and 80,000 cycles, and the port idles about 150 cycles in that step. A
+100,000-cycle run therefore fails, so the large run is kept at 160,000 cycles.
 
 Token bucket unit
 -----------------

@@ -73,19 +73,25 @@ module hum_tx_port_sched
   } pend_t;
 
   typedef enum logic [2:0] {
-    DEC_IDLE,    // wait for a class pick
-    DEC_KEYS,    // function keys of the picked class
-    DEC_LAUNCH,  // function taken at virtual time, or search launched
-    DEC_FUNC,    // function search in flight
-    DEC_PARK,    // winner waits for the write stage
-    DEC_WAIT     // the winner's queue still has a grant in flight
-  } dec_state_e;
+    CLASS_IDLE,    // no pick of the class open
+    CLASS_READY,   // keys wanted, for a new pick or a retry
+    CLASS_SEARCH,  // keys taken, search in flight or its result waiting
+    CLASS_WAIT,    // the winner's queue still has a grant in flight
+    CLASS_WRITE    // the winner is being charged and written
+  } class_state_e;
 
-  typedef enum logic [1:0] {
-    WR_IDLE,
-    WR_READ,  // charge, residue and credit reads return
-    WR_WRITE  // tags, residue, credit and grant written
-  } write_state_e;
+  // A decision between its RAM reads and its write
+  typedef struct packed {
+    logic                stale;    // charge did not match the active weight
+    logic [CIDX_W-1:0]   cls;
+    logic [FIDX_W-1:0]   func;
+    logic [QIDX_W-1:0]   qid;
+    logic [TAG_W-1:0]    tag;
+    logic [TAG_W-1:0]    vtime;
+    logic [WEIGHT_W-1:0] residue;
+    credit_t             credit;
+    logic                grant;
+  } dec_t;
 
   // Saturate a wide signed sum into a byte credit
   function automatic credit_t credit_clamp(input logic signed [CREDIT_W+1:0] value);
@@ -158,42 +164,63 @@ module hum_tx_port_sched
   assign class_weight = cfg.class_weight[NC-1:0];
 
   // FUNCTION DECISION STATE
-  // The search of the next decision runs while the last one is charged and
-  // written. Its keys still hold the last winner's old tag, so a search won by
-  // the queue being written waits and runs again, like one won by a queue whose
-  // grant is in flight.
-  dec_state_e state;
-  logic [CIDX_W-1:0] cls;  // class of the function search
-  logic [FIDX_W-1:0] park_func;  // winner waiting for the write stage
-  logic [1:0] retry;  // searches left in the class after one came back empty
-  logic [1:0] wait_free;  // the awaited grant has been done for two cycles
-  write_state_e write_state;
-  logic [CIDX_W-1:0] write_class;
-  logic [FIDX_W-1:0] win;  // function being charged and written
-  logic write_same;  // the winner is the queue being written
-  logic wait_write;  // the wait is for the write stage, not for a done
-  logic keys_stale;  // the keys hold the old tag of the function then being written
-  logic [FIDX_W-1:0] keys_stale_func;
-  logic [QIDX_W-1:0] read_qid;  // queue being written
-  logic write_free;  // the write stage takes a winner now
+  // Every class has at most one pick open. Searches of different classes
+  // overlap in the function selector, because their keys and candidates are
+  // apart. A class stays open until its winner is written, so the next search
+  // of the class always sees the winner's new tag.
+  class_state_e [NC-1:0] class_state;
+  logic [NC-1:0][1:0] retry;  // searches left after one came back empty
+  logic [NC-1:0][QIDX_W-1:0] wait_qid;
+  logic [NC-1:0][1:0] wait_free;  // the awaited grant has been done for two cycles
+  logic read_valid;  // charge, residue and credit reads return
+  logic [CIDX_W-1:0] read_class;
+  logic [FIDX_W-1:0] read_func;
+  logic [QIDX_W-1:0] read_qid;
+  logic write_free;  // the read stage takes a winner now
   logic hold_valid;  // decision credit write waiting for the port
   logic [QIDX_W-1:0] hold_qid;
   credit_t hold_credit;
 
-  // FUNCTION KEYS OF THE CHOSEN CLASS
+  // KEY STAGE
+  logic [NC-1:0] keys_want;
+  logic keys_go;
+  logic [CIDX_W-1:0] keys_class;
+  logic [CIDX_W-1:0] keys_ptr;
+  logic [TAG_W-1:0] keys_vtime;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) keys_want[c] = (class_state[c] == CLASS_READY);
+  end
+
+  hum_ffs #(
+      .N(NC)
+  ) u_keys_pick (
+      .vec  (keys_want),
+      .ptr  (keys_ptr),
+      .found(keys_go),
+      .index(keys_class)
+  );
+
+  assign keys_vtime = vtime[keys_class];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) keys_ptr <= '0;
+    else if (keys_go) keys_ptr <= (keys_class == LAST_CLASS) ? '0 : keys_class + 1'b1;
+  end
+
+  // FUNCTION KEYS OF ONE CLASS
   logic [NF-1:0][TAG_W-1:0] func_key_q;
   logic [NF-1:0] func_behind_q;
   logic [NF-1:0] func_zero_q;
   logic [NF-1:0] func_cand_q;
-  logic [TAG_W-1:0] cls_vtime;
-
-  assign cls_vtime = vtime[cls];
+  logic launch_valid;
+  logic [CIDX_W-1:0] launch_class;
 
   always_ff @(posedge clk) begin
-    if (state == DEC_KEYS) begin
+    if (keys_go) begin
       for (int unsigned f = 0; f < NF; f++) begin
         logic [TAG_W-1:0] lead;
-        lead = tag[f*NC+32'(cls)] - cls_vtime;
+        lead = tag[f*NC+32'(keys_class)] - keys_vtime;
         func_key_q[f]    <= (lead[TAG_W-1] && !lead[TAG_W-2]) ? '0 : lead + KEY_BASE;
         func_behind_q[f] <= lead[TAG_W-1];
         func_zero_q[f]   <= (lead == '0);
@@ -203,50 +230,42 @@ module hum_tx_port_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keys_stale      <= 1'b0;
-      keys_stale_func <= '0;
-    end else if (state == DEC_KEYS) begin
-      keys_stale      <= (write_state != WR_IDLE) && (write_class == cls);
-      keys_stale_func <= win;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) func_cand_q <= '0;
-    else if (state == DEC_KEYS) begin
-      for (int unsigned f = 0; f < NF; f++) begin
-        func_cand_q[f] <= cand_q[f*NC+32'(cls)];
+      func_cand_q  <= '0;
+      launch_valid <= 1'b0;
+      launch_class <= '0;
+    end else begin
+      launch_valid <= keys_go;
+      if (keys_go) begin
+        launch_class <= keys_class;
+        for (int unsigned f = 0; f < NF; f++) begin
+          func_cand_q[f] <= cand_q[f*NC+32'(keys_class)];
+        end
       end
     end
   end
 
-  // FUNCTION PICK
-  logic              func_fast_found;
-  logic [FIDX_W-1:0] func_fast_index;
-  logic              func_launch;
-  logic              func_sel_valid;
-  logic              func_sel_found;
-  logic [FIDX_W-1:0] func_sel_index;
-  logic              pick_valid;
-  logic [FIDX_W-1:0] pick_func;
-  logic [QIDX_W-1:0] pick_qid;
-  logic              pick_live;
-  logic              pick_ok;
-  logic              pick_take;
-  logic              pick_park;
-  logic              pick_wait;
-  logic [QIDX_W-1:0] wait_qid;
+  // LAUNCH STAGE
+  logic                    func_fast_found;
+  logic [      FIDX_W-1:0] func_fast_index;
+  logic                    func_launch;
+  logic                    func_sel_valid;
+  logic                    func_sel_found;
+  logic [      FIDX_W-1:0] func_sel_index;
+  logic [      CIDX_W-1:0] func_sel_class;
+  logic                    flight_ready;
+  logic                    flight_valid;
+  logic [$clog2(NC+1)-1:0] flight_count;
 
   hum_ffs #(
       .N(NF)
   ) u_func_fast (
       .vec  (((func_cand_q & func_behind_q) != '0) ? '0 : (func_cand_q & func_zero_q)),
-      .ptr  (rr_ptr[cls]),
+      .ptr  (rr_ptr[launch_class]),
       .found(func_fast_found),
       .index(func_fast_index)
   );
 
-  assign func_launch = (state == DEC_LAUNCH) && (|func_cand_q) && !func_fast_found;
+  assign func_launch = launch_valid && (|func_cand_q) && !func_fast_found;
 
   hum_wfq_selector #(
       .SEL(SEL_FUNC)
@@ -256,31 +275,97 @@ module hum_tx_port_sched
       .in_valid (func_launch),
       .in_cand  (func_cand_q),
       .in_key   (func_key_q),
-      .in_ptr   (rr_ptr[cls]),
+      .in_ptr   (rr_ptr[launch_class]),
       .out_valid(func_sel_valid),
       .out_found(func_sel_found),
       .out_index(func_sel_index)
   );
 
+  // Classes of the searches in flight, in launch order
+  hum_fifo #(
+      .DEPTH(NC),
+      .WIDTH(CIDX_W)
+  ) u_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (func_launch),
+      .in_ready (flight_ready),
+      .in_data  (launch_class),
+      .out_valid(flight_valid),
+      .out_ready(func_sel_valid),
+      .out_data (func_sel_class),
+      .count    (flight_count)
+  );
+
+  // RESULTS
+  // A class taken at virtual time, or with no candidate, has its result at
+  // launch. The selector's result of another class can land in the same cycle.
+  logic [    NC-1:0]             res_valid;
+  logic [    NC-1:0]             res_found;
+  logic [    NC-1:0][FIDX_W-1:0] res_func;
+  logic                          res_go;
+  logic [CIDX_W-1:0]             res_class;
+  logic [CIDX_W-1:0]             res_ptr;
+
+  hum_ffs #(
+      .N(NC)
+  ) u_res_pick (
+      .vec  (res_valid),
+      .ptr  (res_ptr),
+      .found(res_go),
+      .index(res_class)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) res_ptr <= '0;
+    else if (res_go) res_ptr <= (res_class == LAST_CLASS) ? '0 : res_class + 1'b1;
+  end
+
+  // FUNCTION PICK
   // The winner must still be eligible, because the candidates were taken a few
   // cycles earlier.
-  assign pick_valid = ((state == DEC_LAUNCH) && func_fast_found)
-      || ((state == DEC_FUNC) && func_sel_valid && func_sel_found) || (state == DEC_PARK);
-  always_comb begin
-    case (state)
-      DEC_LAUNCH: pick_func = func_fast_index;
-      DEC_PARK: pick_func = park_func;
-      default: pick_func = func_sel_index;
-    endcase
-  end
+  logic              pick_valid;
+  logic [FIDX_W-1:0] pick_func;
+  logic [QIDX_W-1:0] pick_qid;
+  logic              pick_live;
+  logic              pick_ok;
+  logic              pick_take;
+  logic              pick_wait;
+  logic              pick_empty;
+  logic [CIDX_W-1:0] cls;
+
+  assign cls = res_class;
+  assign pick_func = res_func[cls];
+  assign pick_valid = res_go && res_found[cls];
   assign pick_qid = QIDX_W'(pick_func) * QIDX_W'(NC) + QIDX_W'(cls);
   assign pick_live = func_ok[pick_func] && q_nonempty[pick_qid] && !pause_rx[cls];
-  assign write_same = ((write_state != WR_IDLE) && (pick_qid == read_qid))
-      || (keys_stale && (pick_func == keys_stale_func));
-  assign pick_ok = pick_valid && pick_live && !busy[pick_qid] && !write_same;
+  assign pick_ok = pick_valid && pick_live && !busy[pick_qid];
   assign pick_take = pick_ok && write_free;
-  assign pick_park = pick_ok && !write_free;
-  assign pick_wait = pick_valid && pick_live && (busy[pick_qid] || write_same);
+  assign pick_wait = pick_valid && pick_live && busy[pick_qid];
+  assign pick_empty = res_go && !(res_found[cls] && pick_live);
+  assign pick_used = pick_ready && (class_state[pick_class] == CLASS_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid <= '0;
+      res_found <= '0;
+      res_func  <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NC; c++) begin
+        if (launch_valid && !func_launch && (launch_class == CIDX_W'(c))) begin
+          res_valid[c] <= 1'b1;
+          res_found[c] <= func_fast_found;
+          res_func[c]  <= func_fast_index;
+        end else if (func_sel_valid && (func_sel_class == CIDX_W'(c))) begin
+          res_valid[c] <= 1'b1;
+          res_found[c] <= func_sel_found;
+          res_func[c]  <= func_sel_index;
+        end else if ((res_class == CIDX_W'(c)) && (pick_take || pick_wait || pick_empty)) begin
+          res_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // RAM CLEAR AFTER RESET
   logic              clear_on;
@@ -377,10 +462,38 @@ module hum_tx_port_sched
     end
   end
 
-  assign credit_rd = credit_fwd ? credit_fwd_data : credit_rdata;
+  // FLR CLEAR
+  // The credit and residue of every queue of a function in FLR read as zero at
+  // the queue's next decision, so the FLR needs no sweep of the RAMs.
+  logic [NQ-1:0] flr_dirty;
+  logic          flr_clear;  // the queue being written reads as cleared
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_dirty <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        for (int unsigned c = 0; c < NC; c++) begin
+          if (flr[f]) flr_dirty[f*NC+c] <= 1'b1;
+          else if (pick_take && (pick_qid == QIDX_W'(f * NC + c))) flr_dirty[f*NC+c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flr_clear <= 1'b0;
+    else if (pick_take) flr_clear <= flr_dirty[pick_qid];
+  end
+
+  always_comb begin
+    if (flr_clear) credit_rd = '0;
+    else if (credit_fwd) credit_rd = credit_fwd_data;
+    else credit_rd = credit_rdata;
+  end
 
   // DECISION ARITHMETIC
-  logic    [   TAG_W-1:0] write_vtime;
+  logic    [   TAG_W-1:0] read_vtime;
   logic    [   TAG_W-1:0] func_lead;
   logic    [   TAG_W-1:0] func_start;
   logic    [WEIGHT_W-1:0] func_residue;
@@ -391,40 +504,44 @@ module hum_tx_port_sched
   credit_t                credit_next;
 
   // A residue left from another weight is dropped, which costs at most one unit.
-  assign write_vtime = vtime[write_class];
-  assign read_qid = QIDX_W'(win) * QIDX_W'(NC) + QIDX_W'(write_class);
-  assign func_lead = tag[read_qid] - write_vtime;
-  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? write_vtime : tag[read_qid];
-  assign func_residue = (residue_rdata < charge_rdata.divisor) ? residue_rdata : '0;
+  assign read_vtime = vtime[read_class];
+  assign read_qid = QIDX_W'(read_func) * QIDX_W'(NC) + QIDX_W'(read_class);
+  assign func_lead = tag[read_qid] - read_vtime;
+  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? read_vtime : tag[read_qid];
+  assign func_residue = (!flr_clear && (residue_rdata < charge_rdata.divisor)) ? residue_rdata : '0;
   assign func_sum = {1'b0, func_residue} + {1'b0, charge_rdata.rem};
   assign func_carry = (func_sum >= {1'b0, charge_rdata.divisor});
   assign func_residue_next = func_carry ? WEIGHT_W'(func_sum - {1'b0, charge_rdata.divisor})
                                        : WEIGHT_W'(func_sum);
-  assign func_stale = (charge_rdata.divisor != weight_or_one(cfg.func_weight[win]));
+  assign func_stale = (charge_rdata.divisor != weight_or_one(cfg.func_weight[read_func]));
 
   assign credit_next = credit_clamp((CREDIT_W + 2)'(credit_rd) + QUANTUM_WIDE);
 
-  // Results registered for the write cycle
-  logic                   w_stale;
-  logic    [  QIDX_W-1:0] w_qid;
-  logic    [   TAG_W-1:0] w_tag;
-  logic    [   TAG_W-1:0] w_vtime;
-  logic    [WEIGHT_W-1:0] w_residue;
-  credit_t                w_credit;
-  logic                   w_grant;
+  // WRITE STAGE
+  // Every read goes on to a two-entry write queue, so the RAM outputs never
+  // have to be held. A winner is taken only while the queue has room for it.
+  // Decisions in the queue belong to different classes, so a write never
+  // changes what a later decision read.
+  dec_t              read_dec;
+  dec_t              w;  // decision at the head of the write queue
+  logic              w_valid;
+  logic              w_room;
+  logic [       1:0] w_count;
+  logic [QIDX_W-1:0] w_qid;
 
-  always_ff @(posedge clk) begin
-    if (write_state == WR_READ) begin
-      w_stale <= func_stale;
-      w_qid <= read_qid;
-      w_tag <= func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
-      w_vtime <= func_lead[TAG_W-1] ? write_vtime : func_start;
-      w_residue <= func_residue_next;
-      // A function short of a quantum of tokens is granted one frame, so it sends
-      // at most one frame past its tokens. Its unused credit is dropped.
-      w_credit <= ((credit_next > 0) && !send_full[win]) ? credit_t'(1) : credit_next;
-      w_grant <= (credit_next > 0);
-    end
+  always_comb begin
+    read_dec         = dec_t'('0);
+    read_dec.stale   = func_stale;
+    read_dec.cls     = read_class;
+    read_dec.func    = read_func;
+    read_dec.qid     = read_qid;
+    read_dec.tag     = func_start + TAG_W'(charge_rdata.quo) + TAG_W'(func_carry);
+    read_dec.vtime   = func_lead[TAG_W-1] ? read_vtime : func_start;
+    read_dec.residue = func_residue_next;
+    // A function short of a quantum of tokens is granted one frame, so it sends
+    // at most one frame past its tokens. Its unused credit is dropped.
+    read_dec.credit  = ((credit_next > 0) && !send_full[read_func]) ? credit_t'(1) : credit_next;
+    read_dec.grant   = (credit_next > 0);
   end
 
   // The write waits while the grant FIFO or the credit hold is full.
@@ -432,94 +549,40 @@ module hum_tx_port_sched
   logic dec_write;
   logic dec_repair;  // a function charge did not match its active weight
   logic write_leave;
-  logic search_empty;  // the search of the class came back without a live winner
   logic grant_room;
 
-  assign dec_ready = w_grant ? grant_room : !hold_valid;
-  assign dec_write = (write_state == WR_WRITE) && !w_stale && dec_ready;
-  assign dec_repair = (write_state == WR_WRITE) && w_stale;
-  assign write_leave = (write_state == WR_WRITE) && (w_stale || dec_ready);
-  assign write_free = (write_state == WR_IDLE) || write_leave;
-  assign pick_used = pick_ready && ((state == DEC_IDLE) || pick_take);
-  assign search_empty = (pick_valid && !pick_live)
-      || ((state == DEC_LAUNCH) && !func_fast_found && !func_launch)
-      || ((state == DEC_FUNC) && func_sel_valid && !func_sel_found);
+  hum_fifo #(
+      .DEPTH (2),
+      .data_t(dec_t)
+  ) u_writes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid),
+      .in_ready (w_room),
+      .in_data  (read_dec),
+      .out_valid(w_valid),
+      .out_ready(write_leave),
+      .out_data (w),
+      .count    (w_count)
+  );
 
-  // SEARCH STATE TRANSITIONS
+  assign w_qid       = w.qid;
+  assign dec_ready   = w.grant ? grant_room : !hold_valid;
+  assign dec_write   = w_valid && !w.stale && dec_ready;
+  assign dec_repair  = w_valid && w.stale;
+  assign write_leave = w_valid && (w.stale || dec_ready);
+  assign write_free  = (3'(read_valid) + 3'(w_count) - 3'(write_leave)) < 3'd2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state      <= DEC_IDLE;
-      cls        <= '0;
-      park_func  <= '0;
-      wait_qid   <= '0;
-      wait_write <= 1'b0;
-      retry      <= '0;
-      wait_free  <= '0;
+      read_valid <= 1'b0;
+      read_class <= '0;
+      read_func  <= '0;
     end else begin
-      wait_free <= {wait_free[0], !busy[wait_qid]};
-
-      if (pick_used) begin
-        cls   <= pick_class;
-        retry <= 2'd3;
-      end
-
-      case (state)
-        DEC_IDLE: begin
-          if (pick_used) state <= DEC_KEYS;
-        end
-
-        DEC_KEYS: state <= DEC_LAUNCH;
-
-        DEC_LAUNCH, DEC_FUNC, DEC_PARK: begin
-          if (pick_take) begin
-            state <= pick_used ? DEC_KEYS : DEC_IDLE;
-          end else if (pick_park) begin
-            park_func <= pick_func;
-            state     <= DEC_PARK;
-          end else if (pick_wait) begin
-            wait_qid   <= pick_qid;
-            wait_write <= write_same;
-            state      <= DEC_WAIT;
-          end else if (func_launch) begin
-            state <= DEC_FUNC;
-          end else if (search_empty) begin
-            // Candidates are registered, so a class that is still live is tried
-            // again a few times before its pick is dropped.
-            if (class_live[cls] && (retry != '0)) begin
-              retry <= retry - 1'b1;
-              state <= DEC_KEYS;
-            end else begin
-              state <= DEC_IDLE;
-            end
-          end
-        end
-
-        // The class is searched again once the awaited grant is done and the
-        // queue's flags have followed it, or once the winner's new tag is written.
-        DEC_WAIT: begin
-          if (wait_write ? (write_state == WR_IDLE) : (wait_free == 2'b11)) state <= DEC_KEYS;
-        end
-
-        default: state <= DEC_IDLE;
-      endcase
-    end
-  end
-
-  // WRITE STAGE TRANSITIONS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_state <= WR_IDLE;
-      write_class <= '0;
-      win         <= '0;
-    end else begin
+      read_valid <= pick_take;
       if (pick_take) begin
-        write_state <= WR_READ;
-        write_class <= cls;
-        win         <= pick_func;
-      end else if (write_state == WR_READ) begin
-        write_state <= WR_WRITE;
-      end else if (write_leave) begin
-        write_state <= WR_IDLE;
+        read_class <= cls;
+        read_func  <= pick_func;
       end
     end
   end
@@ -553,7 +616,7 @@ module hum_tx_port_sched
       for (int unsigned f = 0; f < NF; f++) begin
         for (int unsigned c = 0; c < NC; c++) begin
           if (dec_write && (w_qid == QIDX_W'(f * NC + c))) begin
-            tag[f*NC+c] <= w_tag;
+            tag[f*NC+c] <= w.tag;
           end else if ((sweep_class == CIDX_W'(c)) && sweep_raise[f]) begin
             tag[f*NC+c] <= vtime[c];
           end
@@ -567,18 +630,18 @@ module hum_tx_port_sched
       vtime  <= '0;
       rr_ptr <= '0;
     end else if (dec_write) begin
-      vtime[write_class]  <= w_vtime;
-      rr_ptr[write_class] <= (win == LAST_FUNC) ? '0 : win + 1'b1;
+      vtime[w.cls]  <= w.vtime;
+      rr_ptr[w.cls] <= (w.func == LAST_FUNC) ? '0 : w.func + 1'b1;
     end
   end
 
   assign residue_we    = dec_write || clear_on;
   assign residue_waddr = clear_on ? clear_qid : w_qid;
-  assign residue_wdata = clear_on ? '0 : w_residue;
+  assign residue_wdata = clear_on ? '0 : w.residue;
 
   // GRANT
   pend_t pend_in;
-  logic [$clog2(GRANT_DEPTH+2)-1:0] pend_count;
+  logic [$clog2(GRANT_DEPTH+3)-1:0] pend_count;
   logic [1:0] grant_count;
   pend_t pend_head;
   logic pend_avail;
@@ -594,7 +657,7 @@ module hum_tx_port_sched
   always_comb begin
     grant_in        = grant_t'('0);
     grant_in.qid    = QUEUE_W'(w_qid);
-    grant_in.credit = w_credit;
+    grant_in.credit = w.credit;
     grant_in.desc   = '1;
     grant_in.cont   = 1'b0;
   end
@@ -605,7 +668,7 @@ module hum_tx_port_sched
   ) u_grants (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dec_write && w_grant),
+      .in_valid (dec_write && w.grant),
       .in_ready (grant_room),
       .in_data  (grant_in),
       .out_valid(grant_valid),
@@ -617,9 +680,10 @@ module hum_tx_port_sched
   assign pend_in = '{qid: QIDX_W'(grant.qid), credit: grant.credit};
 
 
-  // One entry more than the queue manager holds, because dones are registered.
+  // The queue manager can take a grant in the cycle of a done, and the done is
+  // applied a cycle later, so two entries more than it holds are kept.
   hum_fifo #(
-      .DEPTH (GRANT_DEPTH + 1),
+      .DEPTH (GRANT_DEPTH + 2),
       .data_t(pend_t)
   ) u_pend (
       .clk      (clk),
@@ -658,7 +722,7 @@ module hum_tx_port_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
-    end else if (dec_write && !w_grant) begin
+    end else if (dec_write && !w.grant) begin
       hold_valid <= 1'b1;
     end else if (!done_q_valid) begin
       hold_valid <= 1'b0;
@@ -666,9 +730,9 @@ module hum_tx_port_sched
   end
 
   always_ff @(posedge clk) begin
-    if (dec_write && !w_grant) begin
+    if (dec_write && !w.grant) begin
       hold_qid    <= w_qid;
-      hold_credit <= w_credit;
+      hold_credit <= w.credit;
     end
   end
 
@@ -681,12 +745,79 @@ module hum_tx_port_sched
       busy <= '0;
     end else begin
       for (int unsigned q = 0; q < NQ; q++) begin
-        if (dec_write && w_grant && (w_qid == QIDX_W'(q))) busy[q] <= 1'b1;
+        if (dec_write && w.grant && (w_qid == QIDX_W'(q))) busy[q] <= 1'b1;
         else if (done_q_valid && (pend_head.qid == QIDX_W'(q))) busy[q] <= 1'b0;
       end
     end
   end
 
+  // CLASS STATE TRANSITIONS
+  logic [NC-1:0] wait_done;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      wait_done[c] = done_q_valid && (pend_head.qid == wait_qid[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_state <= {NC{CLASS_IDLE}};
+      retry       <= '0;
+      wait_qid    <= '0;
+      wait_free   <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NC; c++) begin
+        case (class_state[c])
+          CLASS_IDLE: begin
+            if (pick_used && (pick_class == CIDX_W'(c))) begin
+              class_state[c] <= CLASS_READY;
+              retry[c]       <= 2'd3;
+            end
+          end
+
+          CLASS_READY: begin
+            if (keys_go && (keys_class == CIDX_W'(c))) class_state[c] <= CLASS_SEARCH;
+          end
+
+          CLASS_SEARCH: begin
+            if (res_class == CIDX_W'(c)) begin
+              if (pick_take) begin
+                class_state[c] <= CLASS_WRITE;
+              end else if (pick_wait) begin
+                // A done in this cycle is the awaited one.
+                class_state[c] <= CLASS_WAIT;
+                wait_qid[c]    <= pick_qid;
+                wait_free[c]   <= {1'b0, done_q_valid && (pend_head.qid == pick_qid)};
+              end else if (pick_empty) begin
+                // Candidates are registered, so a class that is still live is
+                // tried again a few times before its pick is dropped.
+                if (class_live[c] && (retry[c] != '0)) begin
+                  retry[c]       <= retry[c] - 1'b1;
+                  class_state[c] <= CLASS_READY;
+                end else begin
+                  class_state[c] <= CLASS_IDLE;
+                end
+              end
+            end
+          end
+
+          // The class is searched again once the awaited grant is done and the
+          // queue's flags have followed it.
+          CLASS_WAIT: begin
+            wait_free[c] <= {wait_free[c][0], wait_free[c][0] || wait_done[c]};
+            if (wait_free[c][1]) class_state[c] <= CLASS_READY;
+          end
+
+          CLASS_WRITE: begin
+            if (write_leave && (w.cls == CIDX_W'(c))) class_state[c] <= CLASS_IDLE;
+          end
+
+          default: class_state[c] <= CLASS_IDLE;
+        endcase
+      end
+    end
+  end
   // CHARGE TABLES AND COMMIT
   // After reset the active bank is filled from the active weights, and the
   // credit and residue RAMs are cleared, before the first decision. A commit request fills the other bank from the shadow
@@ -817,7 +948,7 @@ module hum_tx_port_sched
 
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH));
+      (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH + 1));
 
   // Every queue marked busy has its grant in the grant FIFO or at the queue manager.
   a_busy_count :
@@ -836,7 +967,33 @@ module hum_tx_port_sched
   assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> busy[pend_head.qid]);
 
   a_grant_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (dec_write && w_grant) |-> !busy[w_qid]);
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_write && w.grant) |-> !busy[w_qid]);
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) func_launch |-> flight_ready);
+
+  a_flight_result :
+  assert property (@(posedge clk) disable iff (!rst_n) func_sel_valid |-> flight_valid);
+
+  // One search at most per class, and a class being written is never searched.
+  a_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_count) <= NC);
+
+  a_launch_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_valid |-> (class_state[launch_class] == CLASS_SEARCH) && !res_valid[launch_class]);
+
+  a_result_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_sel_valid |-> (class_state[func_sel_class] == CLASS_SEARCH)
+      && !res_valid[func_sel_class]);
+
+  a_pick_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take |-> (class_state[cls] == CLASS_SEARCH));
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> w_room);
 
   a_pick_class_not_paused :
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !pause_rx[cls]);
@@ -847,7 +1004,7 @@ module hum_tx_port_sched
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (write_state == WR_READ) && credit_we |-> (credit_waddr != read_qid));
+      read_valid && credit_we |-> (credit_waddr != read_qid));
 
   a_residue_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -855,7 +1012,7 @@ module hum_tx_port_sched
 
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (write_state == WR_READ) |-> (func_residue_next < charge_rdata.divisor));
+      read_valid |-> (func_residue_next < charge_rdata.divisor));
 
   a_charge_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
