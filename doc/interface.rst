@@ -1296,34 +1296,29 @@ Registers
 Known issues
 ------------
 
-* ``rep_xoff`` counts frames, while ``REP_CELLS`` counts cells, so lossless
-  replicated frames can meet the cell limit before XOFF has risen. At the reset
-  values, jumbo frames fill ``REP_CELLS`` (2,048 cells in the large build) at 28
-  frames. In the small build one-cell frames fill its 256 cells at the XOFF
-  level of 256 frames, so the frames that the link partner still sends after
-  XOFF are dropped whole as lossless drops.
+* A lossless copy of a replicated frame that is refused at step 5 is dropped
+  as a lossless drop. It should make the head of the replication queue wait
+  instead, because a replicated frame is charged only when its copies are
+  decided, which can be long after XOFF would have stopped the link partner.
+* Copies of a replicated frame that ride on the frame's headroom charge take
+  one PD each and are not limited. With the shared pool full, a lossless
+  broadcast flood can take every PD outside the headroom reserve, and a copy
+  of another function within its ``min`` is then refused.
+* Replicated copies are decided in admission slots that unicast leaves free,
+  one per cycle. Sustained lossless broadcast that fills the replication queue
+  raises XOFF for every lossless pair, which pauses unicast tenants of those
+  classes too.
+* The host schedulers withdraw only turns that have issued no grant. The queue
+  manager can start a held turn up to eight cycles before the scheduler sees
+  the done that ends the turn before it, so a withdraw of granted turns could
+  refund a turn that is being sent. A function that becomes backlogged can
+  therefore wait behind turns already granted, and the fairness bound can be
+  exceeded for it.
 
 Current build
 -------------
 
-These interfaces are held idle in the current build: inputs are not taken and
-outputs stay low.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Interface
-     - State
-   * - TX doorbells (``s_db``, ``m_dbc``)
-     - ``s_db_ready`` and ``m_dbc_valid`` low.
-   * - TX fetches (``m_fetch``)
-     - ``m_fetch_valid`` low.
-   * - TX fetched data (``s_txd``)
-     - ``s_txd_tready`` low.
-   * - TX network ports (``m_port``)
-     - ``m_port_tvalid`` low.
-   * - Received PFC (``pause_rx``)
-     - Ignored.
-   * - FLR (``FLR_CTRL``, ``FLR_STATUS``)
-     - Not present. Accesses end with PSLVERR.
+The function-level reset is not built: ``FLR_CTRL`` and ``FLR_STATUS`` end
+with PSLVERR, and no function is ever in FLR. The statistics window
+(``STAT_INDEX``, ``STAT[k]``) and the pause-time counters (``XOFF_TIME``,
+``PAUSE_TIME``) are not built either and end with PSLVERR.

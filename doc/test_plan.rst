@@ -121,12 +121,11 @@ Measurements
   ``egress_frames`` frames, and the later frame was then already queued. The
   fairness bound is checked in exact fractions for every pair over every run
   of deliveries in which both were backlogged.
-* **Watchdog timing.** The ticks of queue ``q`` end ``q`` cycles after each
-  multiple of ``max(WDOG_TICK, queues)`` from reset, so the testbench knows
-  where they fall. The first stalled tick starts at the first tick end after
-  the stall began (the rise of XOFF, or the last possible dequeue), and
-  ``WDOG`` must be seen after ``WDOG_LIMIT`` ticks from it and before the end
-  of the next, with 4 cycles of doubt at each edge and 8 cycles for the
+* **Watchdog timing.** A commit of ``WDOG_TICK`` can move the tick ends, and
+  the commit's cycle is not seen at the ports, so the testbench checks the
+  requirement's window: ``WDOG`` must be seen within one tick of
+  ``WDOG_LIMIT`` ticks after the stall began (the rise of XOFF, or the last
+  possible dequeue), with 4 cycles of doubt at each edge and 8 cycles for the
   ``INT_STATUS`` reads. ``WDOG_END`` must follow after ``WDOG_RECOVERY`` ticks,
   within one tick. Trickled descriptors arrive in the middle of each tick, so
   every tick has exactly one dequeue.

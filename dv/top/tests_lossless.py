@@ -266,21 +266,20 @@ def trickle(tb, func, ticks):
 
 
 async def wdog_fire(tb, poll, ticks, low, high, limit, what):
-    """Wait for WDOG. The first stalled tick starts at a tick end between LOW and HIGH,
-    and drop mode must begin after LIMIT stalled ticks and before the end of the next."""
+    """Wait for WDOG. The stall begins between LOW and HIGH, and WDOG must come within one
+    tick of LIMIT ticks from it. A commit of WDOG_TICK may move the tick ends, so only the
+    requirement's window is checked: the stall's first tick can be a partial one, and drop
+    mode begins before the end of the tick after the last stalled one."""
     length = ticks.length
-    first_low = ticks.after(low)
-    first_high = ticks.after(high)
-    earliest = first_low + limit * length - EDGE
-    latest = first_high + (limit + 1) * length + EDGE + APB_POLL
+    earliest = low + (limit - 1) * length - EDGE
+    latest = high + (limit + 1) * length + EDGE + APB_POLL
     await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None, latest - tb.cycle + 64,
                       f"INT_STATUS.WDOG after {what}")
     fired = poll.seen(R.INT_WDOG)
-    tb.log.info("watchdog: %s at cycle %d, first stalled tick from %d, WDOG seen at %d, %.2f "
-                "ticks after the first stalled tick began", what, low, first_low, fired,
-                (fired - first_low) / length)
+    tb.log.info("watchdog: %s at cycle %d, WDOG seen at %d, %.2f ticks after the stall began",
+                what, low, fired, (fired - low) / length)
     expect(earliest <= fired <= latest, f"WDOG seen at cycle {fired}, expected from {earliest} "
-           f"to {latest} for {limit} stalled ticks of {length} cycles from cycle {first_low}")
+           f"to {latest} for {limit} stalled ticks of {length} cycles from cycle {low}")
     return fired
 
 
