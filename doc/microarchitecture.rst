@@ -596,7 +596,9 @@ Transmit contracts
   From the token unit, sampled in the cycle of the decision. It must include
   every ``fetched`` pulse up to the cycle before, so it may be registered.
   The ``fetched`` pulse comes one cycle after its decision, and a limited
-  function is not decided again in the two cycles after a fetch.
+  function is not decided again in the two cycles after a fetch. The token
+  unit's counts show a pulse two cycles late, so it holds ``fetch_ok`` of a
+  limited function low from the cycle after the pulse until then.
 
 ``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
   One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
@@ -795,8 +797,9 @@ function's flags are outputs in every cycle.
    * - ``send_ok``, ``send_full``, ``fetch_ok``
      - out
      - Registered flags per function: tokens not negative, tokens at least
-       2,048, and tokens not below the unsent bytes. All are high for a
-       function with rate zero.
+       2,048, and tokens not below the unsent bytes. ``fetch_ok`` is also low
+       in the two cycles after a ``fetch`` pulse of the function. All are high
+       for a function with rate zero.
 
 The events are registered, and the refill sweep visits one function per cycle
 once per period. Up to four events (refill, dequeue, fetch and drop) can meet

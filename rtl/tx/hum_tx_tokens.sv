@@ -198,6 +198,18 @@ module hum_tx_tokens
   end
 
   // FLAGS
+  // A fetch reaches fetch_fits two cycles after it is seen here, so fetch_ok of
+  // its function is held low over those cycles. Otherwise a second fetch could
+  // pass on the flag from before the first.
+  logic [NF-1:0] fetch_seen;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) begin
+      fetch_seen[f] = (fetch_valid && (FIDX_W'(fetch.func) == FIDX_W'(f))) ||
+          (ev_valid[FETCH] && (ev_func[FETCH] == FIDX_W'(f)));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       send_ok   <= '1;
@@ -207,7 +219,7 @@ module hum_tx_tokens
       for (int unsigned f = 0; f < NF; f++) begin
         send_ok[f]   <= unlimited[f] || !tokens[f][TOKEN_W-1];
         send_full[f] <= unlimited[f] || (tokens[f] >= token_t'(QUANTUM_BYTES));
-        fetch_ok[f]  <= unlimited[f] || fetch_fits[f];
+        fetch_ok[f]  <= unlimited[f] || (fetch_fits[f] && !fetch_seen[f]);
       end
     end
   end

@@ -349,11 +349,20 @@ class Env:
                     self.token_model.tokens[f] = tok
                     self.token_model.unsent[f] = uns
             # Flags are registered from the counts, so they show the previous state.
+            # fetch_ok of a limited function is also low while a fetch of it, seen
+            # in either of the two cycles before, has not reached the counts.
             seen = (int(dut.send_ok.value), int(dut.send_full.value), int(dut.fetch_ok.value))
-            if self.model_flags is not None and seen != self.model_flags:
-                self.errors.append(f"cycle {self.cycle}: send_ok, send_full, fetch_ok "
-                                   f"{[hex(v) for v in seen]}, model "
-                                   f"{[hex(v) for v in self.model_flags]}")
+            if self.model_flags is not None:
+                fetching = 0
+                for event in (events, self.token_lag[0]):
+                    if event["fetch"] is not None and self.rates[event["fetch"][0]]:
+                        fetching |= 1 << event["fetch"][0]
+                expected = (self.model_flags[0], self.model_flags[1],
+                            self.model_flags[2] & ~fetching)
+                if seen != expected:
+                    self.errors.append(f"cycle {self.cycle}: send_ok, send_full, fetch_ok "
+                                       f"{[hex(v) for v in seen]}, model "
+                                       f"{[hex(v) for v in expected]}")
             model = self.token_model
             self.model_flags = tuple(
                 sum(int(check(f, self.rates)) << f for f in range(NF))
@@ -679,6 +688,57 @@ async def token_events(dut):
         env.log_events(deq=deq, fetch=fetch, drop=drop)
     env.check_errors()
     dut._log.info("token events: %d cycles matched the model", env.cycle)
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def token_fetch_spacing(dut):
+    """A limited function fetched as soon as fetch_ok allows, with the two-cycle
+    spacing of the fetch scheduler, never fetches beyond its refills."""
+    func, rate, burst, period = 2, 2048, 9216, 1024
+    rates = [0] * NF
+    bursts = [0xFFFF] * NF
+    rates[func] = rate
+    bursts[func] = burst
+    env = Env(dut, rates=rates, bursts=bursts, period=period, seed=23)
+    env.token_model = TokenModel(NF)
+    await env.start(wait_init=False, run=False)
+    start = env.cycle
+    fetched = 0
+    fetch_cycles = []
+    in_flight = deque()  # (due, length) of frames still to be sent
+    for _ in range(12000):
+        await FallingEdge(dut.clk)
+        env.cycle += 1
+        env.check_tokens()
+        for name in ("fetch_valid", "deq_valid", "drop_valid"):
+            getattr(dut, name).value = 0
+        fetch = deq = None
+        spaced = not fetch_cycles or env.cycle - fetch_cycles[-1] > 2
+        if int(dut.fetch_ok.value) >> func & 1 and spaced:
+            allowance = rate * ((env.cycle - start) // period + 1)
+            assert fetched <= allowance, (
+                f"cycle {env.cycle}: fetch with {fetched} bytes fetched, allowance {allowance}")
+            dut.fetch_valid.value = 1
+            dut.fetch_func.value = func
+            dut.fetch_len.value = MAX_FRAME
+            fetched += MAX_FRAME
+            fetch_cycles.append(env.cycle)
+            in_flight.append((env.cycle + 300, MAX_FRAME))
+            fetch = (func, MAX_FRAME)
+        elif in_flight and in_flight[0][0] <= env.cycle:
+            _, length = in_flight.popleft()
+            dut.deq_valid.value = 1
+            dut.deq_qid.value = func * NC
+            dut.deq_len.value = length
+            dut.deq_discard.value = 0
+            deq = (func, length, 0)
+        env.log_events(deq=deq, fetch=fetch)
+    env.check_errors()
+    dut._log.info("limited function fetched %d frames at cycles %s", len(fetch_cycles),
+                  [c - start for c in fetch_cycles[:6]])
+    assert len(fetch_cycles) >= 2, "the limited function hardly fetched"
+    assert fetch_cycles[1] - start >= 4 * period, (
+        f"second fetch {fetch_cycles[1] - start} cycles after the start")
 
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
