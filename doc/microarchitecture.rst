@@ -624,6 +624,17 @@ Transmit contracts
 ``enq`` (handshake, ``qm_enq_t``)
   From TX ingress to the TX queue manager, with ``head``, ``len``, ``port``
   and ``copies = 1``. The pool, headroom and ECN fields are zero.
+
+``pcie_credit[p]`` (TX queue manager input, cells)
+  The port's cell budget of two maximum frames (144 cells). The TX path
+  charges the cells of every committed frame and returns them when the frame's
+  slot returns, in commit order. The grant engine commits a frame only when its
+  cells fit, so frames committed and not yet finished hold at most 144 cells,
+  which is what bounds the class bytes that start after ``pause_rx`` rises. A
+  slot returned for a frame dropped in the read engine can come before an
+  earlier frame ends, and the cells returned are then those of the earlier
+  frame until it ends too.
+
 Transmit port scheduler
 -----------------------
 

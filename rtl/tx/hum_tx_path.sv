@@ -356,9 +356,57 @@ module hum_tx_path
       .reclaim_backlog(cb_reclaim_backlog)
   );
 
+  // PORT CELL BUDGET
+  // Each port takes the queue manager's PCIe credit input as a budget of two
+  // maximum frames. A committed frame's cells stay charged until its slot returns,
+  // so after pause_rx rises at most 18,432 bytes of the class still start. The slot
+  // count alone would let 16 jumbo frames wait behind a pause.
+  localparam int unsigned PORT_BUDGET = 2 * MAX_FRAME_CELLS;
+  localparam int unsigned BUDGET_W = $clog2(PORT_BUDGET + 1);
+  localparam int unsigned FRAMES_W = $clog2(CFG.egress_frames + 1);
+
+  logic [CFG.ports-1:0][BUDGET_W-1:0] budget_charged;
+  logic [CFG.ports-1:0][ NCELL_W-1:0] budget_last_take;
+  logic [CFG.ports-1:0]               budget_push_ready;
+  logic [CFG.ports-1:0]               budget_return_valid;
+  logic [CFG.ports-1:0][FRAMES_W-1:0] budget_frames;
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_budget
+    logic [NCELL_W-1:0] return_cells;
+
+    hum_fifo #(
+        .DEPTH(CFG.egress_frames),
+        .WIDTH(NCELL_W)
+    ) u_charges (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (pcie_take_valid[p]),
+        .in_ready (budget_push_ready[p]),
+        .in_data  (pcie_take_cells[p]),
+        .out_valid(budget_return_valid[p]),
+        .out_ready(slot_free[p]),
+        .out_data (return_cells),
+        .count    (budget_frames[p])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        budget_charged[p]   <= '0;
+        budget_last_take[p] <= '0;
+      end else begin
+        budget_charged[p] <= budget_charged[p] +
+            (pcie_take_valid[p] ? BUDGET_W'(pcie_take_cells[p]) : '0) -
+            ((slot_free[p] && budget_return_valid[p]) ? BUDGET_W'(return_cells) : '0);
+        budget_last_take[p] <= pcie_take_valid[p] ? pcie_take_cells[p] : '0;
+      end
+    end
+
+    // The queue manager takes off the previous cycle's take itself.
+    assign pcie_credit[p] = PCIE_W'(PORT_BUDGET) - PCIE_W'(budget_charged[p]) +
+        PCIE_W'(budget_last_take[p]);
+  end
+
   // QUEUE MANAGER
-  // PCIe credit is a host link resource, so the ports see it always at its maximum.
-  assign pcie_credit = '1;
 
   hum_queue_mgr #(
       .QM(QM)
@@ -495,12 +543,24 @@ module hum_tx_path
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
                     flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
                     fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
-                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog};
+                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) deq_send |-> (deq.pd.copies <= COPY_W'(1)));
   assert property (@(posedge clk) disable iff (!rst_n) !hr_rel_valid);
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_budget_check
+    a_budget_push :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pcie_take_valid[p] |-> budget_push_ready[p]);
+
+    a_budget_return :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_free[p] |-> budget_return_valid[p]);
+
+    a_budget_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(budget_charged[p]) <= PORT_BUDGET);
+  end
 `endif
 
 endmodule
