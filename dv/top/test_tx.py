@@ -39,15 +39,10 @@ PEND_ROOM = ("Known issue: the port scheduler's a_pend_room assertion fails unde
              "simulation and every later test of the build")
 CLAIM = ("Known issue: a head doorbell that fits its quota and class cap but not its (port, "
          "class) cap does not claim the cap, so 64-byte fetches take every freed cell")
-TOKEN_DEBT = ("Known issue: a limited function is fetched again right after its limit takes "
-              "effect, beyond its token allowance")
-KNOWN = {("small", "tx_cap_claim"): CLAIM, ("small", "tx_token_bucket"): TOKEN_DEBT}
+KNOWN = {("small", "tx_cap_claim"): CLAIM}
 ABORTS = {("small", name) for name in ("tx_reset", "tx_backpressure", "tx_data_errors")}
 ABORTS |= {("large", name) for name in LARGE if name != "tx_smoke"}
 KNOWN.update({key: PEND_ROOM for key in ABORTS})
-# Behind the assertion, tx_pfc also sees more than two maximum frames of a paused class start.
-KNOWN[("large", "tx_pfc")] = PEND_ROOM + ("; and more than 18,432 bytes of a paused class start "
-                                          "after pause_rx rises")
 
 _outcomes = {}
 
