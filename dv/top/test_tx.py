@@ -40,8 +40,7 @@ PEND_ROOM = ("Known issue: the port scheduler's a_pend_room assertion fails unde
 CLAIM = ("Known issue: a head doorbell that fits its quota and class cap but not its (port, "
          "class) cap does not claim the cap, so 64-byte fetches take every freed cell")
 KNOWN = {("small", "tx_cap_claim"): CLAIM}
-ABORTS = {("small", name) for name in ("tx_reset", "tx_backpressure", "tx_data_errors")}
-ABORTS |= {("large", name) for name in LARGE if name != "tx_smoke"}
+ABORTS = {("small", "tx_backpressure")}
 KNOWN.update({key: PEND_ROOM for key in ABORTS})
 
 _outcomes = {}
