@@ -596,7 +596,9 @@ Transmit contracts
   From the token unit, sampled in the cycle of the decision. It must include
   every ``fetched`` pulse up to the cycle before, so it may be registered.
   The ``fetched`` pulse comes one cycle after its decision, and a limited
-  function is not decided again in the two cycles after a fetch.
+  function is not decided again in the two cycles after a fetch. The token
+  unit's counts show a pulse two cycles late, so it holds ``fetch_ok`` of a
+  limited function low from the cycle after the pulse until then.
 
 ``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
   One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
@@ -622,6 +624,17 @@ Transmit contracts
 ``enq`` (handshake, ``qm_enq_t``)
   From TX ingress to the TX queue manager, with ``head``, ``len``, ``port``
   and ``copies = 1``. The pool, headroom and ECN fields are zero.
+
+``pcie_credit[p]`` (TX queue manager input, cells)
+  The port's cell budget of two maximum frames (144 cells). The TX path
+  charges the cells of every committed frame and returns them when the frame's
+  slot returns, in commit order. The grant engine commits a frame only when its
+  cells fit, so frames committed and not yet finished hold at most 144 cells,
+  which is what bounds the class bytes that start after ``pause_rx`` rises. A
+  slot returned for a frame dropped in the read engine can come before an
+  earlier frame ends, and the cells returned are then those of the earlier
+  frame until it ends too.
+
 Transmit port scheduler
 -----------------------
 
@@ -795,8 +808,9 @@ function's flags are outputs in every cycle.
    * - ``send_ok``, ``send_full``, ``fetch_ok``
      - out
      - Registered flags per function: tokens not negative, tokens at least
-       2,048, and tokens not below the unsent bytes. All are high for a
-       function with rate zero.
+       2,048, and tokens not below the unsent bytes. ``fetch_ok`` is also low
+       in the two cycles after a ``fetch`` pulse of the function. All are high
+       for a function with rate zero.
 
 The events are registered, and the refill sweep visits one function per cycle
 once per period. Up to four events (refill, dequeue, fetch and drop) can meet
