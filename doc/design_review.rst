@@ -6,7 +6,12 @@ that meet on the same state, full queues, errors and resets in mid-operation,
 and a recount of its budgets. Each row below gives a failing case that was
 shown, its severity, the fix taken into the design or the reason for none, and
 the test or run that covers it. Rows 11 to 16 came from a later pass over the
-fixed plan. The rules they led to are stated in the interface specification.
+fixed plan, rows 17 to 21 from a pass over the revisions made after the
+receive path was built, rows 22 to 30 from a review of the replication queue
+as built, and rows 31 to 35 from a review of the reworked receive scheduling.
+The last two passes read only the specification and the changed
+microarchitecture. The rules the rows led to are stated in the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -195,6 +200,185 @@ fixed plan. The rules they led to are stated in the interface specification.
      - ``review_lossless_pds``: fails as a known issue. Of 9,600 lossless
        copies, 8,710 were dropped for lack of PDs with at most 300 of 416
        headroom cells in use.
+   * - 17
+     - One host link takes 64-byte frames spread over its 520 queues. With a
+       selector latency of about 9 cycles, searches issued before a winner is
+       known see the same keys and return the same function, so overlapping
+       them gives about 0.11 decisions per cycle.
+     - Major
+     - Searches are not overlapped. Functions at virtual time are taken
+       without a search, lightly loaded queues deepen until each decision
+       yields several frames, and the grant engine holds eight grants per
+       output and takes one frame per cycle across grant boundaries and grants
+       that send nothing.
+     - ``review_egress_fifo`` (each host in turn, 20,000 frames) and
+       ``line_rate_all_hosts``. Host scheduler unit test ``host_line_rate``:
+       0.8271 frames per cycle. Queue manager unit test ``test_turn_rate`` with
+       eight classes: 0.7056, listed as a known issue.
+   * - 18
+     - Weights 1 and 8. Turn A of function i is in service and turn B of i is
+       already decided when j becomes backlogged. A sends 2,048 bytes, B sends
+       2,047 and then a 9,216-byte frame, so i sends 13,311 bytes before j's
+       first byte against a bound of 12,672.
+     - Major
+     - A decided turn that has not started is withdrawn and refunded when a
+       function becomes eligible with a smaller start tag. At the top level
+       only turns that have issued no grant are withdrawn (row 31).
+     - Host scheduler unit tests ``turn_ahead_join`` (2,048 bytes before j's
+       first byte), ``join_leave_random`` and ``join_leave_slow_link``: pass.
+       Top-level ``fairness_turn_ahead`` and ``fairness_join_leave``: fail as
+       listed known issues.
+   * - 19
+     - Host 0 stalled and XOFF up on port 0 priority 3. Seven lossless
+       broadcasts put 455 copies into headroom and take 455 PDs of a 416
+       reserve, and 216 lossless unicast frames then find no PD.
+     - Critical
+     - The PD reserve serves single-copy frames only. Replicated copies never
+       take reserved PDs and wait in the replication queue for a free one.
+       Unicast never waits there, so unicast queues stay in order.
+     - Admission unit test ``test_reserve_for_unicast`` (the seven broadcasts
+       and 216 unicast frames): passes. Top-level ``rep_stalled_pds``.
+   * - 20
+     - 100 queued broadcasts take about 150,000 cycles to decide at the 0.17
+       slots per cycle that line-rate unicast leaves. An FLR of function 5
+       completes, the function is given to a new tenant, and old broadcasts'
+       copies are then admitted to it.
+     - Major
+     - The FLR clears the function's bit in every replication entry by a sweep
+       and completes only after it (row 25 adds the mask at acceptance).
+     - Admission unit tests ``test_flr_sweep`` and
+       ``test_flr_sweep_under_arrivals``: pass. The FLR itself is not built, so
+       no top-level run.
+   * - 21
+     - A lossless jumbo broadcast charges 72 headroom cells through one copy.
+       Its copy for function 70 waits behind 500 frames, and function 70 posts
+       one descriptor per tick, so XOFF holds port 0 priority 3 for about
+       360 us and the watchdog rule that needs the queue to hold headroom never
+       fires.
+     - Major
+     - A tick is stalled when the class is in XOFF on a port through the tick
+       and the queue was never empty during it, whatever the queue holds.
+     - Top-level ``wdog_broadcast_headroom``.
+   * - 22
+     - The replication queue holds 511 lossless 64-byte frames with a copy for
+       function 5, below the XOFF level. Function 5 then fails its SHARED test
+       and its copy charges headroom, so XOFF rises. The partner still sends
+       223 frames in 1.5 us, and 750 frames meet 416 headroom cells.
+     - Critical
+     - Proposed: a lossless replicated copy refused at step 5 makes the queue
+       head wait instead of being dropped. Not done. Rows 23 and 24 raise XOFF
+       earlier, which narrows the case.
+     - Listed as a known issue in the interface specification. No test.
+   * - 23
+     - The replication queue reaches its XOFF level with frames of port 0
+       class 3 only, so only that pair is paused. Port 1 class 3 and class 4 of
+       both ports go on, and 908 frames meet 512 entries of room.
+     - Critical
+     - At either level the queue raises XOFF for every lossless pair on every
+       port.
+     - Admission unit test ``test_rep_xoff_levels``: passes.
+   * - 24
+     - 512 frames of 400 bytes fill ``REP_CELLS`` (2,048 cells) before the
+       frame-count XOFF level, and jumbo frames fill it at 28 frames, so
+       lossless replicated frames are dropped whole with no XOFF.
+     - Critical
+     - XOFF also rises when the cells held reach ``REP_CELLS`` less the room
+       for what the ports deliver within the response time (735 cells large,
+       411 small). ``REP_CELLS`` resets to an eighth of the buffer.
+     - Admission unit tests ``test_rep_xoff_one_cell_line_rate``,
+       ``test_rep_xoff_two_cell_line_rate`` and ``test_rep_xoff_jumbo_line_rate``
+       with a partner that stops 540 cycles after XOFF: zero lossless drops.
+   * - 25
+     - An FLR's sweep ends, and a replicated frame with the function's bit is
+       accepted right after. Its copy is decided after the FLR completed and
+       reaches the function's next tenant.
+     - Major
+     - Every frame accepted while the function is in FLR loses its copy for it
+       at acceptance.
+     - Admission unit test ``test_flr_accept_mask``: passes.
+   * - 26
+     - Copies that ride on a frame's headroom charge take a PD each without
+       limit. With the shared pool full, lossless broadcasts take every PD
+       outside the reserve, and another function's copy within its ``min``
+       is refused.
+     - Major
+     - Proposed: reserve PDs for unused ``min`` and limit riders per port and
+       priority. Not done.
+     - Listed as a known issue in the interface specification. No test.
+   * - 27
+     - The PD reserve was kept in cells and repaid in PDs. Five jumbo frames
+       in headroom lower the reserve by 360 while holding 5 PDs, and when they
+       leave the reserve is back at 416 with only 56 PDs free.
+     - Major
+     - The reserve is counted in PDs, headroom less the PDs held by headroom
+       copies of the pair.
+     - Admission unit tests ``test_reserve_in_pds`` and
+       ``test_reserve_after_drop``: pass.
+   * - 28
+     - XOFF raised by the replication queue can last several ticks while every
+       queue drains, and the watchdog's held-XOFF rule would put healthy
+       lossless queues into drop mode.
+     - Major
+     - The held-XOFF rule counts only XOFF raised by occupancy or headroom.
+     - Not tested on its own. The watchdog unit and top-level tests run with
+       the rule.
+   * - 29
+     - Sustained lossless broadcast costs unicast tenants of the same classes
+       pause time, because the replication queue's XOFF pauses every lossless
+       pair. 300 kpps of broadcast to 260 functions pauses them about 20% of
+       the time.
+     - Major
+     - None in the design. A second copy decision and enqueue per cycle would
+       be needed. Stated as a known issue in the interface specification.
+     - None.
+   * - 30
+     - The specification counted the copies of a replicated frame with a data
+       error in two different ways.
+     - Minor
+     - Its copies are never decided, and the text now says so in every place.
+     - Top-level ``errors``.
+   * - 31
+     - The queue manager protects only the oldest grant that has not ended,
+       and the scheduler counts a turn as in service until its done, which can
+       come up to eight cycles later. A withdraw in that window refunds a turn
+       that the queue manager sends, and 11,196 bytes go uncharged.
+     - Critical
+     - At the top level the schedulers withdraw only turns that have issued no
+       grant. Proposed: the withdraw names the first grant to take back and the
+       queue manager answers taken or refused. Not done.
+     - Top-level ``fairness_turn_ahead`` and ``fairness_join_leave``: fail as
+       listed known issues.
+   * - 32
+     - A newly eligible function can be decided in the cycle that should
+       trigger its own withdraw, and the refund then restores the decision's
+       start tag rather than the one before it.
+     - Major
+     - Not changed yet. The trigger and the tag carried by a turn need to be
+       taken before the decision.
+     - Not tested on its own.
+   * - 33
+     - The scheduler was specified for four outstanding grants while the grant
+       engine needs eight to take a frame per cycle with short queues.
+     - Major
+     - Both schedulers keep eight grants outstanding, and the grant contract
+       says so.
+     - Host scheduler unit test ``host_line_rate`` and top-level
+       ``review_egress_fifo``.
+   * - 34
+     - A residue in units of the old weight survives a commit through a
+       withdraw or a pending write-back, and adds up to 254 extra units.
+     - Minor
+     - Not changed yet.
+     - Not tested on its own.
+   * - 35
+     - Admission held its charges while a commit waited for the schedulers to
+       divide the new weights, about 1,170 cycles per host, so ingress held off
+       about 967 minimum-size frames.
+     - Major
+     - Admission is asked to acknowledge a commit only once every other
+       consumer has, so it stops for a few cycles.
+     - Host scheduler unit test ``commit_under_load``. Top-level
+       ``weight_commit_load``.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -297,9 +297,9 @@ Every test ends with these checks.
 * Every doorbell taken was fetched and sent, dropped for a data fault,
   refused as a bad doorbell, discarded for a disabled function, or counted as
   an overflow. Nothing else reaches a port.
-* Every queue holds its 4 credits again, and every bad doorbell returned its
-  credit. One that names no queue (function or class out of range) returns it
-  on ``f * classes + c`` computed in 12 bits.
+* Every queue holds its 4 credits again, and every bad doorbell of a real
+  queue returned its credit. One that names no queue (function or class out
+  of range) returns none.
 * ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
   ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
 * The model's TX accounts are empty.

@@ -266,7 +266,8 @@ class TxTb(Tb):
 
     def queue_of(self, db):
         """Queue whose credit the doorbell spends, or None when it names no queue. Such a
-        doorbell spends no credit, and its credit comes back on f * classes + c in 12 bits."""
+        doorbell spends no credit and gets none back, because f * classes + c could name a
+        real queue."""
         b = self.b
         if db.func >= b.functions or db.tclass >= b.classes:
             return None
@@ -298,9 +299,6 @@ class TxTb(Tb):
             return
         if db.outcome == txm.ERROR:
             self.expected_tx_errors += 1
-            if q is None:
-                wide = (db.func * self.b.classes + db.tclass) & 0xFFF
-                self.bad_returns[wide] = self.bad_returns.get(wide, 0) + 1
             return
         if db.outcome == txm.DISABLED:
             return

@@ -26,22 +26,12 @@ LARGE = ["tx_smoke", "tx_throughput_64", "tx_throughput_129", "tx_throughput_jum
 SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_reset",
          "tx_backpressure", "tx_data_errors"]
 
-# Clear TX_BUILT for a build that holds the TX path idle, where every test stops at its first
-# doorbell.
-TX_BUILT = True
-NOT_BUILT = ("Known issue: the TX path is not in the build, so s_db_ready stays low and no "
-             "doorbell is taken")
-
 # Tests that fail on a listed known issue, with the issue, by (build, test). ABORTS lists the
 # ones where the issue is an RTL assertion that stops the simulation.
-PEND_ROOM = ("Known issue: the port scheduler's a_pend_room assertion fails under TX traffic "
-             "(64-byte frames on both ports, or a fully paused port released), which stops the "
-             "simulation and every later test of the build")
 CLAIM = ("Known issue: a head doorbell that fits its quota and class cap but not its (port, "
          "class) cap does not claim the cap, so 64-byte fetches take every freed cell")
 KNOWN = {("small", "tx_cap_claim"): CLAIM}
-ABORTS = {("small", "tx_backpressure")}
-KNOWN.update({key: PEND_ROOM for key in ABORTS})
+ABORTS = set()
 
 _outcomes = {}
 
@@ -97,7 +87,7 @@ def check(build, names, testcase):
 def params(names, build):
     out = []
     for name in names:
-        reason = KNOWN.get((build, name)) or (None if TX_BUILT else NOT_BUILT)
+        reason = KNOWN.get((build, name))
         marks = [pytest.mark.xfail(strict=True, raises=KnownIssue, reason=reason)] if reason \
             else []
         out.append(pytest.param(name, marks=marks, id=name))
