@@ -62,12 +62,17 @@ test:
 # No latch is intended anywhere, so any latch from proc fails, and check -assert
 # fails on combinational loops, undriven nets and multiple drivers. read_slang
 # ties a variable that nothing drives to all-x through a $buf, which check does
-# not report, so those buffers are dumped and looked for as well.
-ELAB_CHECKS = hierarchy -check -top $(TOP_$*); proc; \
-              select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
-              select -set constant_bufs t:$$buf w:* %co1:+$$buf[A] %d; \
-              dump -o $(BUILD)/elab/$@.il @constant_bufs; \
-              flatten; check -assert
+# not report, so those buffers are dumped and looked for as well. The check pass
+# runs on the small build only: on the large build it spent over an hour in its
+# cell edge database without finishing, so the large build is read, processed
+# and searched for latches and undriven variables, and loops and drivers are
+# checked on the small build, which is the same RTL at smaller sizes.
+ELAB_READ = hierarchy -check -top $(TOP_$*); proc; \
+            select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
+            select -set constant_bufs t:$$buf w:* %co1:+$$buf[A] %d; \
+            dump -o $(BUILD)/elab/$@.il @constant_bufs
+ELAB_CHECKS_small = $(ELAB_READ); flatten; check -assert
+ELAB_CHECKS_large = $(ELAB_READ)
 UNDRIVEN_X = connect .A [0-9]+'x+$$
 
 define elab_undriven
@@ -81,13 +86,13 @@ endef
 # The four elaborations are independent, so they run side by side.
 elab:
 	@$(MAKE) --no-print-directory -j4 $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
-	@echo "elab: passed for $(BUILDS), behavioural and macro RAM views"
+	@echo "elab: passed for $(BUILDS), behavioural and macro RAM views (check pass on the small build only)"
 
 elab-%:
 	$(call need,yosys)
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/$@.log -p \
-	  'read_slang -D SYNTHESIS -f $(FILELIST) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+	  'read_slang -D SYNTHESIS -f $(FILELIST) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS_$*)'
 	$(elab_undriven)
 
 # Macro view: RAMs over 4,096 bits become ASAP7 macros, read as blackboxes.
@@ -98,7 +103,7 @@ elab-macros-%:
 	@test -d $(ASAP7_LIB) || { echo "make: ASAP7 macro libraries not found under FLOW_HOME" >&2; exit 127; }
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/$@.log -p \
-	  '$(MACRO_LIBS) read_slang -D SYNTHESIS -D HUM_RAM_MACROS -f $(FILELIST) -f $(MACRO_F) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS)'
+	  '$(MACRO_LIBS) read_slang -D SYNTHESIS -D HUM_RAM_MACROS -f $(FILELIST) -f $(MACRO_F) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS_$*)'
 	$(elab_undriven)
 
 # MUTANTS

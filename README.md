@@ -7,48 +7,71 @@ per-function buffer quotas, lossless classes and weighted fair queuing onto
 every host link and network port. A small build serves a single-port adapter
 with 2 hosts, 32 VFs, 2 PFs and 4 classes.
 
-The receive path is built end to end. The transmit path, PFC and the stall
-watchdog, function-level reset and the statistics block are specified but not
-built yet, and their ports are held idle (see Known issues).
+The receive path, with PFC, the stall watchdog and the replication queue, and
+the transmit path are built end to end and wired into `hum_top` for both
+builds. Function-level reset and the statistics block are specified but not
+built yet (see Known issues).
 
 ## Block diagram
 
 ```text
-                     +-------------------------------- hum_top ---------------------------------+
- s_rx (1024b AXIS    |  rx_ingress --frame--> rx_admission --enq--> queue_mgr --deq--> read_engine|
- + port, bitmap,  -->|   skid FIFO    <--dec--   min/shared/      PD lists,     ^       contexts  |
-   class, len)       |   checks            headroom, ECN      grant engine     |       per host  |
-                     |      |  write          |  charge          ^  |           |          |      |
-                     |      v                 v                  |  | done      | walk,    v      |
-                     |   cell_buffer <--rsv- acct <--release-----+--+-----------+ read  host_egress|--> m_host[h]
-                     |   banked data + link,                   rx_host_sched[h]            x hosts |    (1024b AXIS
-                     |   free lists, copy counts,              WFQ selector, byte credit,         |     + func, class,
-                     |   reclaim walker                        strict + DWRR classes              |     len, ECN)
-                     |                                                 ^ descriptor and PCIe      |
- APB4 ------------->|  csr: shadowed configuration, commit, event counters, interrupt           |<-- rx_desc, pcie_cred
-                     +--------------------------------------------------------------------------+
+                 +---------------------------------- hum_top -----------------------------------+
+ s_rx (1024b --> | rx_ingress -> rx_admission ----enq----> queue_mgr --deq--> read_engine       |--> m_host[h]
+ AXIS + port,    |  skid FIFO    unicast first,            (RX)               contexts,         |    (1024b AXIS
+ bitmap, class,  |  checks       replication queue,          ^ grants         egress per host   |     + func, class,
+ len)            |    |          PD reserve, pools, ECN      |                                  |     len, ECN)
+                 |    v              | charge          rx_host_sched per host                   |<-- rx_desc,
+                 |  cell_buffer  <---+--> acct         WFQ selector, turns,                     |    pcie_cred
+                 |  (RX, 4 MiB)           |            byte credit, DWRR                        |
+                 |                        v                                                     |
+                 |                   pfc_wdog: XOFF/XON, watchdog -> flush                      |--> xoff_req
+                 |                                                                              |
+ s_db, s_txd --> | tx_fetch_sched -> m_fetch   tx_ingress --enq--> queue_mgr --> read_engine    |--> m_port[p]
+ m_fetch,   <--  |  doorbell FIFOs, caps,      checks,            (TX)          egress per port |
+ m_dbc           |  cap claim, token debt      cell_buffer (TX)     ^ grants                    |
+                 |  tx_acct, tx_tokens                  tx_port_sched per port                  |<-- pause_rx
+                 |                                      ETS, WFQ, token buckets                 |
+ APB4 -------->  | csr: shadowed configuration, commit, event counters, interrupt               |--> irq
+                 +------------------------------------------------------------------------------+
 ```
 
 ## Features
 
 - 1024-bit AXI4-Stream ingress with a sideband descriptor (port, function
   bitmap, class, length), length, tkeep and error checks, and whole-frame drop.
-- Admission per copy in bitmap order: guaranteed minimum, dynamic threshold of
-  alpha times the free shared pool (alpha 1/64 to 8 by shifting), host quota,
-  lossless headroom charged once per frame, ECN marking above a per-class queue
-  depth, lossy and lossless drop counting.
-- Banked single-port cell buffer of 128-byte cells with per-bank linked free
-  lists and prefetch caches, physical reservation, one write and one read per
-  cycle in different banks, copy counters for replicated frames and a reclaim
-  walker.
-- Queue manager with per-queue PD lists behind a dummy tail, duplicated tail
-  table, read-after-write forwarding, one enqueue and one dequeue per cycle,
-  a grant engine that holds a grant waiting for PCIe credit without blocking
-  other hosts, and flushes.
-- One WFQ scheduler per host link: pipelined associative minimum search with
-  responder resolution, exact fixed-quantum charges (quotient, remainder and
-  residue), a byte credit per function across its classes, strict then DWRR
-  class selection, descriptor and PCIe credit counters with overflow events.
+- Admission of unicast frames first, one per cycle: guaranteed minimum,
+  dynamic threshold of alpha times the free shared pool (alpha 1/64 to 8 by
+  shifting), host quota, lossless headroom charged once per frame, ECN marking
+  above a per-class queue depth, lossy, lossless and watchdog drop counting.
+- Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
+  are decided in admission slots that unicast leaves free, with a lossy limit,
+  an XOFF level on frames and on cells for every lossless pair, a PD reserve
+  for headroom copies counted in PDs, and an FLR sweep.
+- PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
+  headroom, the request within 4 cycles of the charge. Stall watchdog with a
+  sweep over the lossless queues, a programmable tick, limit and recovery,
+  drop mode with a flush through the queue manager, status and interrupts.
+- Banked single-port cell buffers of 128-byte cells (RX and TX) with per-bank
+  linked free lists and prefetch caches, physical reservation, copy counters
+  that count several copy ends at once, and a reclaim walker.
+- Queue manager (RX and TX) with per-queue PD lists, one enqueue and one
+  dequeue per cycle, a grant engine that holds eight grants per output and
+  takes one frame per cycle across grant boundaries, grant withdraw, received
+  pause and function stop inputs, and flushes that stop the grants holding
+  their queue.
+- One WFQ scheduler per host link: associative minimum search with responder
+  resolution, exact fixed-quantum charges (quotient, remainder and residue),
+  turns decided ahead and withdrawn when a function joins, a byte credit per
+  function, strict then DWRR classes, weight commits divided in the background
+  without stopping decisions, and per-function state in 1R1W RAM.
+- TX fetch scheduler: doorbell FIFOs of 4 per queue in RAM with per-queue
+  credits, reservation against function quota, class cap, (port, class) cap
+  and pool before each fetch, cap claim for large frames, token debt, one
+  doorbell and one fetch per cycle. TX ingress checks fetched frames against
+  their fetch.
+- One TX port scheduler per port: strict classes, then WFQ on class tags,
+  then WFQ among the port's functions with a byte credit per queue, token
+  buckets per function, and received PFC.
 - APB4 registers with wait states and PSLVERR, shadowed configuration applied
   by a commit at decision boundaries, 64-bit event counters and a C register
   header (`sw/hum_regs.h`).
@@ -74,96 +97,101 @@ make mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the large and small builds |
 | `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents |
-| `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the 30 planted one-line faults of `dv/mutants/mutants.csv`, each run against its test |
+| `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches and undriven variables in both builds, and on combinational loops, undriven or multiply driven nets in the flattened small build |
+| `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
 ## Measured results
 
 Figures come from the runs named in the first column. Cycle figures are at
-the block clock and do not depend on the machine.
+the block clock and do not depend on the machine. Rates are offered at exactly
+the requirement's figure (297.6 Mpps of 64-byte frames at 360 MHz is 62/75 =
+0.8267 frames per cycle over both ports), and every offered frame must be
+accepted at it.
 
 | target and test | figure | requirement |
 |---|---|---|
-| `make test`, `dv/top/test_top.py` `throughput_64` (large) | 0.830 frames per cycle accepted and delivered over all hosts, no loss (3,000 frames in 3,614 cycles) | 0.83 frames per cycle, no loss |
-| `make test`, `throughput_129` (large) | 0.932 beats per cycle, no loss | 0.93 beats per cycle |
-| `make test`, `throughput_jumbo` (large) | 0.95 beats per cycle, no loss | |
-| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 0.807 frames per cycle delivered to one host, 0.827 offered and accepted | 0.819 frames per cycle, 99% of line rate (Known issues) |
-| `make test`, `fairness_mixed`, `fairness_pcie_limited` (large) | worst pair at 0.937 and 0.899 of the bound | at most 1.0 of the bound |
-| `make test`, `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pair at 0.330, 0.800 and 0.227 of the bound | at most 1.0 of the bound |
+| `make test`, `dv/top/test_top.py` `throughput_64`, `throughput_129`, `throughput_jumbo` (large) | 64-, 129- and 9,216-byte frames at the wire rate of both ports accepted with no lag and delivered, no loss | 0.8267 frames and 0.932 beats per cycle, no loss |
+| `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82669 frames per cycle delivered over the second half, about 7 copies held per host | 0.8267 frames per cycle |
+| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of one host, each host in turn: see Known issues | 0.8267 frames per cycle to one host, held buffer levelling off |
+| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
+| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held | one enqueue and one dequeue per cycle |
+| `make test`, `dv/unit/host_sched` `turn_ahead_join`, `join_leave_random`, `join_leave_slow_link` | weights 1 and 8: 2,048 bytes of i before j's first byte; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pair at 0.948 of the bound | 12,672 bytes; at most 1.0 of the bound |
+| `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with decisions going on, longest gap 24 cycles as in steady state | no decision stops |
+| `make test`, `fairness_mixed`, `fairness_pcie_limited` (large), `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pairs at or below 0.94 of the bound | at most 1.0 of the bound |
 | `make test`, `isolation` (small, one host stalled) | other functions received 99.6% to 100.4% of their weighted share | at least 98% |
-| `make test`, `dv/unit/queue_mgr` | 1.0 enqueue per cycle; 1.0 dequeue per cycle to one output taking one frame from each of 136 queues | one enqueue and one dequeue per cycle |
-| `make test`, `dv/unit/cell_buffer` | 1.0 write and 1.0 read per cycle saturated | one of each per cycle |
-| `make test`, `dv/unit/host_sched` | one decision per 10 cycles when a search is needed, one per cycle while functions sit at virtual time | 128 bytes per cycle |
-| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model taking one frame per cycle) | 64-byte frames over the 520 queues of one host, eight grants held: 0.8271 frames per cycle over the second half of 24,000 frames (11,831 taken, 11,825 arrived), held frames back to 325 after a peak of 411 | 0.8267 frames per cycle, held buffer levelling off |
-| `make test`, `dv/unit/host_sched` `turn_ahead_join` (small) | weights 1 and 8: S_i before j's first byte 2,048 bytes (13,311 with withdrawals switched off) | at most 12,672 |
-| `make test`, `dv/unit/host_sched` `join_leave_random`, `join_leave_slow_link` (small) | worst pair at 0.948 and 0.880 of the bound over every stretch in which both were backlogged | at most 1.0 of the bound |
-| `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with 68 decisions meanwhile, longest gap between decisions 24 cycles, as in steady state; worst pair 0.18 of the bound before and 0.40 after | no decision stops, bound holds |
-| `make synth` (ASAP7 slow corner, no placement, fanout buffered) | every unit meets 2,780 ps register to register in both builds; least slack 422 ps (`hum_rx_host_sched`, large build) | 360 MHz |
-| `make synth SYN_UNITS="hum_wfq_selector hum_rx_host_sched"` (both builds, after the scheduler rework, four grants held per output) | `hum_rx_host_sched` large: 161,203 cells, 130 ps slack on the pick to tag write path, synthesis 289 s; small: 594 ps; `hum_wfq_selector` large: 957 ps | 360 MHz, each step within 600 s |
+| `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
+| `make test`, `dv/top/test_lossless.py` `lossless_64`, `lossless_129`, `lossless_jumbo`, `lossless_mix` (large) | zero lossless drops with a partner that stops 540 cycles (1.5 us) after XOFF, unicast and replicated | zero lossless drops |
+| `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks | within one tick of the limit |
+| `make test`, `review_broadcast` (large) | 64-byte broadcast to every VF at line rate on port 0 beside line-rate unicast on port 1: every unicast frame accepted with no lag and delivered, the refused broadcast copies counted | unicast unaffected |
+| `make test`, `dv/unit/admission` `test_rep_xoff_*_line_rate` | one port at line rate of one-cell, two-cell and jumbo lossless broadcasts with a partner stopping 540 cycles after XOFF: zero lossless drops | zero lossless drops |
+| `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
+| `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
+| `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
+| `make synth` (ASAP7 slow corner, no placement, fanout buffered), small build | every unit timed meets 2,780 ps; least slack 153 ps (`hum_tx_tokens`) | 360 MHz |
 
-The timing probe is described, with what it leaves out, in the timing note
-(*Timing probe*). Its figures were taken before the grant pipelining of the
-queue manager and host scheduler. The host scheduler and selector were timed
-again after the scheduler rework (row above), the queue manager was not.
-`make pnr` has not been run.
+Synthesis figures per unit and build, with the runs that did not finish, are
+in the timing note. The large builds of `hum_queue_mgr` (92 ps, with a longer
+step limit), `hum_rx_admission` (231 ps) and `hum_pfc_wdog` (1,258 ps) were
+timed after this session's rework. The large host scheduler with eight grants
+held, the large TX fetch scheduler, TX accounts, port scheduler and token
+buckets did not finish within the probe's step limit on a loaded machine, so
+they have no large-build figure. `make pnr` has not been run.
 
 ## Known issues
 
 Each line is a test that fails as a listed known issue, a target that is
 missed, or a part that is not built yet.
 
-- The transmit path (doorbells, fetch scheduler, TX ingress, port
-  schedulers), PFC and the stall watchdog, function-level reset and the
-  statistics block are not built. Their ports are held idle: `s_db_ready`,
-  `m_dbc_valid`, `m_fetch_valid`, `s_txd_tready`, `m_port_tvalid` and
-  `xoff_req` are low, and their registers answer with PSLVERR. The FLR
-  inputs of admission, the read engine and the schedulers are tied off.
-- One host receives 64-byte frames spread over many queues at 0.807 frames
-  per cycle against 0.827 offered (`review_egress_fifo`, expected to fail
-  below 99% of line rate). The frames are buffered, not lost, in that test.
-  In the scheduler's unit bench the old scheduler already took 0.830 frames
-  per cycle over the second half of 24,000 frames when the grant engine model
-  ends a grant with its last frame, but only 0.730 when every grant end costs
-  a cycle, and 0.63 over the second half of an 800-frame run. The top-level
-  figure therefore depends on the grant engine and on the length of the run;
-  it has not been measured again with the reworked scheduler.
-- Sustained replicated traffic above about 360M / copies frames per second
-  holds off the whole ingress without raising XOFF, because each copy takes
-  one admission cycle (`review_broadcast`, expected to fail).
-- Replicated lossless frames use one PD per copy but charge headroom once per
-  frame, so PDs can run out before headroom does and lossless copies are
-  dropped (`review_lossless_pds`, expected to fail).
-- The queue manager has no `withdraw` input yet, so the top level builds the
-  host schedulers with `WITHDRAW_GRANTS` clear: a turn counts as in service
-  from its first grant, and only turns that have issued no grant are taken
-  back when a function joins. A function can then wait behind up to four
-  grants of other turns, and the fairness bound is not guaranteed at the top
-  level. The unit bench runs the scheduler with withdrawals of held grants.
-- A replicated frame's headroom is returned when the copy counted last has
-  left its link, while another copy of the frame may still wait in a
-  different host's output.
-- `hum_queue_mgr.sv` (about 1,000 lines) is past the size at which a module
-  is split.
-- Timing of the queue manager's pipelined grant path is not known: its PD
-  read feeds the credit subtract, the empty compare and the PCIe fit that pick
-  the next read address in one cycle.
-- The configuration tables (about 17,700 flops in the register block) are in
-  flops. In the host schedulers, byte credits, class deficits and DWRR
-  pointers are in a 1R1W RAM, but residues, descriptor counts and the two
-  charge tables are still flops (about 5,800 per large-build host besides the
-  tags). Residues are read by every decision in the cycle of the pick, and
-  descriptor counts take a return and a done of different functions in one
-  cycle, so each would need a second port or a pipelined decision.
+- Function-level reset (`FLR_CTRL`, `FLR_STATUS`) and the statistics block
+  (`STAT_INDEX`, `STAT[k]`, `XOFF_TIME`, `PAUSE_TIME`) are not built; their
+  registers answer with PSLVERR. The units already take FLR inputs (admission
+  with its replication sweep and acceptance mask, the read engines, the
+  schedulers, the queue managers' function stop), tied off in the top.
+- One host at line rate (`review_egress_fifo`): see the test's figure in the
+  CI log. The queue manager's unit case with eight classes, short turns and
+  many grants that send nothing (`test_queue_mgr_known[rx_large_turn]`)
+  reaches 0.7056 frames per cycle against 0.8267. This is the second attempt
+  at this target.
+- The host schedulers withdraw only turns that have issued no grant
+  (`WITHDRAW_GRANTS` clear in the top), because the queue manager can start a
+  held turn up to eight cycles before the scheduler sees the done that ends
+  the one before it (design review row 31). A function that becomes
+  backlogged can then wait behind turns already granted:
+  `fairness_turn_ahead` (13,311 bytes against 12,672) and
+  `fairness_join_leave` fail as known issues. Rows 32 and 34 (the trigger and
+  tag of a withdraw, a residue across a commit) are not fixed either.
+- A lossless replicated copy refused at step 5 is dropped rather than making
+  the replication queue's head wait (row 22), and copies riding on a frame's
+  headroom charge take PDs without limit (row 26). `review_lossless_pds`
+  fails as a known issue. Sustained lossless broadcast pauses unicast tenants
+  of the same classes (row 29).
+- TX cap claim at the top level: a 72-cell doorbell against a (port, class)
+  cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
+  issue), although the fetch scheduler's unit case of the same review row
+  passes.
+- `hum_tx_port_sched.sv`, `hum_rx_admission.sv`, `hum_tx_fetch_sched.sv` and
+  `hum_csr.sv` are past the size at which a module is split (818, 703, 653 and
+  642 lines of code, declarations and assertions included).
+- The configuration tables (about 32,000 flops in the register block with
+  the TX tables), the TX per-queue accounts and doorbell state, and the TX
+  port schedulers' tags (2,080 x 20 per port) are in flops.
+- The large builds of several units have no timing figure (see Measured
+  results), and `make pnr` has not been run. Coverage and formal targets of
+  the sign-off are not built.
+- The TX port budget that bounds frames after a pause can be off by one
+  frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
-  the old word when one address is read and written in the same cycle. Its
-  library does not state this.
+  the old word when one address is read and written in the same cycle. The
+  units read and write one address in one cycle only where they forward in
+  logic or assert that it cannot happen.
 - One planted fault (M019, a reset value in the accounts) is waived as
   equivalent at every valid output; eqy cannot prove it because the
   difference is visible on unqualified internal nets for one cycle.
-- Sized for eight grants held per output, the large host scheduler's
-  synthesis ran past the probe's 600 s step limit in the one run made, on a
-  machine busy with other builds, so that version has no timing figure. The
-  figure in the results is for four grants held.
-- Coverage and formal targets of the sign-off are not built, and `make pnr`
-  has not been run.
+- Yosys's check pass (combinational loops, undriven and multiply driven nets)
+  runs on the small build only. On the large build it ran for over an hour in
+  its cell edge database without finishing, so the large build is read and
+  searched for latches and undriven variables but not checked for loops and
+  drivers.
+- `make test` and `make mutants` together take well over the ten minutes
+  aimed at for CI.
