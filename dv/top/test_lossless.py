@@ -17,9 +17,7 @@ from test_top import sources  # noqa: E402
 LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_broadcast_lossless"]
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy"]
-WDOG_STALLED = ("Known issue: a stalled host's queue in watchdog drop mode is not flushed and "
-                "stays in drop mode until the host drains")
-KNOWN = {"wdog_stalled_host": WDOG_STALLED}
+KNOWN = {}
 
 _outcomes = {}
 

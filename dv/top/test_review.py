@@ -47,8 +47,6 @@ SMALL = ["review_headroom_cells", "review_replicated_stalled", "review_release_a
 
 ONE_HOST_RATE = ("Known issue: one host receives 64-byte frames spread over many queues "
                  "slightly below the line rate of both ports")
-PD_EXHAUSTION = ("Known issue: replicated lossless frames use one PD per copy but charge "
-                 "headroom once per frame, so PDs run out before headroom does")
 
 
 @pytest.mark.parametrize("testcase", SMALL)
@@ -65,6 +63,5 @@ def test_review_broadcast():
     top("large", "review_broadcast")
 
 
-@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=PD_EXHAUSTION)
 def test_review_lossless_pds():
     top("small", "review_lossless_pds")

@@ -16,10 +16,10 @@ from test_top import sources  # noqa: E402
 
 LARGE = ["line_rate_all_hosts"]
 SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load"]
-TURN_AHEAD = ("Known issue: a turn decided ahead of service is not withdrawn when another "
-              "function becomes backlogged, so a weight-1 function can send 13,311 bytes "
-              "against a bound of 12,672")
-KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "fairness_join_leave": TURN_AHEAD}
+TURN_AHEAD = ("Known issue: a turn already granted is not withdrawn when another function "
+              "becomes backlogged, so a weight-1 function can send 13,311 bytes against a "
+              "bound of 12,672")
+KNOWN = {"fairness_turn_ahead": TURN_AHEAD}
 
 _outcomes = {}
 
