@@ -78,7 +78,7 @@ specification.
        whole tick. Row 13 widens the rule.
      - ``test_wdog_trickle_under_xoff`` in the PFC and watchdog unit test:
        passes, the queue fires within one tick of the limit and XON follows
-       its flush. The top-level case of the test plan is not yet run.
+       its flush. Top-level ``wdog_trickle_headroom``: passes.
    * - 6
      - With slow PCIe credit returns, a function sending jumbo frames wins
        WFQ and is charged, but its grant ends for lack of 72 cells of credit.
@@ -126,7 +126,7 @@ specification.
      - Doorbell FIFOs are per TX queue with per-queue credits. Fetches check
        a class cap inside the function quota and a (port, class) cap on the
        pool.
-     - Not yet run (TX not built). Written as a case in the test plan.
+     - ``tx_paused_class`` (large): passes.
    * - 10
      - A rounded reciprocal of the weight drifts in one direction. With
        weights 3 and 1 and 16 fraction bits, the fairness bound of 15,019
@@ -145,12 +145,13 @@ specification.
        64-byte broadcast) ingress ``tready`` stays low without XOFF, and the
        MAC loses lossless frames.
      - Major
-     - None yet. Listed as a known issue in the interface specification, and
-       the throughput target applies to unicast traffic.
-     - ``review_broadcast``: fails as a known issue. Ingress ``tready`` was
-       low in 12,573 of the 14,422 cycles of the run, in stretches of up to
-       255, and XOFF never rose. The MAC lost 105 of 192 lossless unicast frames, unicast
-       got 19% of its bytes, and the block counted no drop.
+     - Replicated frames wait in a replication queue and their copies are
+       decided in admission slots that unicast leaves free (rows 19 and 22 to
+       30).
+     - ``review_broadcast`` (large): passes. Before the replication queue,
+       ingress ``tready`` was low in 12,573 of the 14,422 cycles of the run and
+       the MAC lost 105 of 192 lossless unicast frames. ``rep_broadcast_lossless``
+       with a partner that honors XOFF: passes, no lossless drop.
    * - 12
      - Byte credit left unused when a function's queues run empty builds up
        over many decisions and later lets one VF hold its host link for a
@@ -169,8 +170,8 @@ specification.
        dequeue, or its class was in XOFF through the whole tick and the queue
        was never empty during it.
      - ``test_wdog_occupancy_only`` in the PFC and watchdog unit test:
-       passes with XOFF held by occupancy on the second port. The top-level
-       case of the test plan is not yet run.
+       passes with XOFF held by occupancy on the second port. Top-level
+       ``wdog_trickle_occupancy``: passes.
    * - 14
      - Rate-limited VFs keep fetching while their tokens are spent. Their
        frames wait in the TX buffer, fill it and stop fetches for unlimited
@@ -179,8 +180,8 @@ specification.
      - A function's fetched but unsent bytes are subtracted from its tokens,
        and no fetch is issued for it while the result is negative. The token
        check at the port stays.
-     - Not yet run (TX not built). Written as the token debt case in the test
-       plan.
+     - ``tx_token_bucket`` (small) and ``tx_token_many`` (large, 113
+       functions at 10 Mb/s beside an unlimited one): pass.
    * - 15
      - When a shared (port, class) cap is full, small frames of other queues
        keep taking each released cell, and a queue with a jumbo frame at its
@@ -189,17 +190,18 @@ specification.
      - A head doorbell that fits its function's caps but not the (port,
        class) cap claims it, and other fetches against that cap wait until
        it fits. The caps must sum to no more than the pool.
-     - Not yet run (TX not built). Written as the cap starvation case in the
-       test plan.
+     - Fetch scheduler unit test of the cap claim: passes. Top-level
+       ``tx_cap_claim``: fails as a listed known issue (the 72-cell doorbell is
+       never fetched while 64-byte fetches take the freed cells).
    * - 16
      - Replicated lossless frames use one PD per copy but charge headroom
        once per frame, so PDs run out before headroom does and lossless
        copies are dropped.
      - Major
-     - None yet. Listed as a known issue in the interface specification.
-     - ``review_lossless_pds``: fails as a known issue. Of 9,600 lossless
-       copies, 8,710 were dropped for lack of PDs with at most 300 of 416
-       headroom cells in use.
+     - Each lossless port and priority keeps a reserve of PDs equal to its
+       headroom, counted in PDs (rows 19 and 27).
+     - ``review_lossless_pds``: passes. Before the reserve, 8,710 of 9,600
+       lossless copies were dropped for lack of PDs.
    * - 17
      - One host link takes 64-byte frames spread over its 520 queues. With a
        selector latency of about 9 cycles, searches issued before a winner is
@@ -226,8 +228,8 @@ specification.
        only turns that have issued no grant are withdrawn (row 31).
      - Host scheduler unit tests ``turn_ahead_join`` (2,048 bytes before j's
        first byte), ``join_leave_random`` and ``join_leave_slow_link``: pass.
-       Top-level ``fairness_turn_ahead`` and ``fairness_join_leave``: fail as
-       listed known issues.
+       Top-level ``fairness_join_leave``: passes. ``fairness_turn_ahead``:
+       fails as a listed known issue, 13,311 bytes.
    * - 19
      - Host 0 stalled and XOFF up on port 0 priority 3. Seven lossless
        broadcasts put 455 copies into headroom and take 455 PDs of a 416
@@ -237,7 +239,7 @@ specification.
        take reserved PDs and wait in the replication queue for a free one.
        Unicast never waits there, so unicast queues stay in order.
      - Admission unit test ``test_reserve_for_unicast`` (the seven broadcasts
-       and 216 unicast frames): passes. Top-level ``rep_stalled_pds``.
+       and 216 unicast frames): passes. Top-level ``rep_stalled_pds``: passes.
    * - 20
      - 100 queued broadcasts take about 150,000 cycles to decide at the 0.17
        slots per cycle that line-rate unicast leaves. An FLR of function 5
@@ -258,7 +260,8 @@ specification.
      - Major
      - A tick is stalled when the class is in XOFF on a port through the tick
        and the queue was never empty during it, whatever the queue holds.
-     - Top-level ``wdog_broadcast_headroom``.
+     - Top-level ``wdog_broadcast_headroom``: passes, drop mode within one
+       tick of the limit and XON after the flush.
    * - 22
      - The replication queue holds 511 lossless 64-byte frames with a copy for
        function 5, below the XOFF level. Function 5 then fails its SHARED test
@@ -346,8 +349,7 @@ specification.
      - At the top level the schedulers withdraw only turns that have issued no
        grant. Proposed: the withdraw names the first grant to take back and the
        queue manager answers taken or refused. Not done.
-     - Top-level ``fairness_turn_ahead`` and ``fairness_join_leave``: fail as
-       listed known issues.
+     - Top-level ``fairness_turn_ahead``: fails as a listed known issue.
    * - 32
      - A newly eligible function can be decided in the cycle that should
        trigger its own withdraw, and the refund then restores the decision's
@@ -378,7 +380,7 @@ specification.
      - Admission is asked to acknowledge a commit only once every other
        consumer has, so it stops for a few cycles.
      - Host scheduler unit test ``commit_under_load``. Top-level
-       ``weight_commit_load``.
+       ``weight_commit_load``: passes.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
