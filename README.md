@@ -158,14 +158,15 @@ missed, or a part that is not built yet.
   held turn up to eight cycles before the scheduler sees the done that ends
   the one before it (design review row 31). A function that becomes
   backlogged can then wait behind turns already granted:
-  `fairness_turn_ahead` (13,311 bytes against 12,672) and
-  `fairness_join_leave` fail as known issues. Rows 32 and 34 (the trigger and
-  tag of a withdraw, a residue across a commit) are not fixed either.
+  `fairness_turn_ahead` (13,311 bytes against 12,672) fails as a known issue,
+  while the randomized `fairness_join_leave` passes. Rows 32 and 34 (the
+  trigger and tag of a withdraw, a residue across a commit) are not fixed
+  either. This is the second attempt at this target.
 - A lossless replicated copy refused at step 5 is dropped rather than making
   the replication queue's head wait (row 22), and copies riding on a frame's
-  headroom charge take PDs without limit (row 26). `review_lossless_pds`
-  fails as a known issue. Sustained lossless broadcast pauses unicast tenants
-  of the same classes (row 29).
+  headroom charge take PDs without limit (row 26). Sustained lossless
+  broadcast pauses unicast tenants of the same classes (row 29). No test
+  covers rows 22 and 26 yet.
 - TX cap claim at the top level: a 72-cell doorbell against a (port, class)
   cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
   issue), although the fetch scheduler's unit case of the same review row
