@@ -700,6 +700,12 @@ async def reset_ports_idle(dut):
 
     watcher = cocotb.start_soon(watch())
     await tb.reset()
+    # No fetch is outstanding, so the fetched-data offer could never be taken. It is
+    # withdrawn early in the initialization sweep, where a source may still replace a
+    # beat, because after it the offer would have to be held.
+    for _ in range(16):
+        await RisingEdge(dut.clk)
+    dut.s_txd_tvalid.value = 0
     zero_reads = []
     for _ in range(2000):
         st = await tb.regs.read(R.STATUS)
@@ -710,7 +716,6 @@ async def reset_ports_idle(dut):
     await tb.wait_ready()
     watcher.cancel()
     dut.s_db_valid.value = 0
-    dut.s_txd_tvalid.value = 0
     tb.log.info("reset: INIT_DONE read low %d times, ingress ready %d cycles after reset",
                 len(zero_reads), first_ready[0] - tb.reset_end if first_ready else -1)
     expect(first_ready, "s_rx_tready never rose")
