@@ -349,9 +349,12 @@ def cmd_run(args):
     # PROOFS
     # A survivor with a proof listed is resolved only by that proof passing.
     listed = proofs()
-    for row in rows:
-        if results[row["id"]] == "survived" and row["id"] in listed:
-            results[row["id"]] = prove_one(row, listed[row["id"]])
+    to_prove = [row for row in rows if results[row["id"]] == "survived" and row["id"] in listed]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(prove_one, row, listed[row["id"]]): row for row in to_prove}
+        for future in as_completed(futures):
+            row = futures[future]
+            results[row["id"]] = future.result()
             print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
 
     counts = {}
