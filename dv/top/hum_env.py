@@ -515,7 +515,9 @@ class Tb:
                 else:
                     yield True
         if beats_per_cycle >= 1:
+            # Clearing the generator leaves its last value, which can be a pause.
             self.mac.clear_pause_generator()
+            self.mac.pause = False
         else:
             self.mac.set_pause_generator(pattern())
 
