@@ -100,8 +100,8 @@ specification.
        with a second copy of the released count for admission. The tail
        table is duplicated, and a same-cycle enqueue is forwarded into the
        empty test.
-     - ``review_same_cycle_enqueue``: passes, 0.830 frames per cycle
-       accepted. Queue manager unit tests ``test_same_cycle_enqueue`` and
+     - ``review_same_cycle_enqueue``: passes, 64-byte frames over every queue
+       offered and accepted at 297.6 Mpps (62/75 frames per cycle). Queue manager unit tests ``test_same_cycle_enqueue`` and
        ``test_full_rate``. Top-level ``throughput_64``.
    * - 8
      - Two frames in flight per TX port against a 5 to 7 cycle refill give
@@ -111,13 +111,12 @@ specification.
      - Port and host frame FIFOs hold at least 8 frames, port FIFOs at most
        144 cells. Received pause is applied at each dequeue, so at most two
        maximum frames leave after pause rises.
-     - ``review_egress_fifo``: fails as a listed known issue. 64-byte
-       frames at the line rate of both ports (0.827 per cycle) to the
-       functions of one host leave it at 0.807 per cycle, below the test's
-       99% line. It was 0.191 before grants were pipelined in the queue
-       manager and the host scheduler. Top-level ``throughput_64`` for the
-       hosts together: passes. Port line rate and bytes after pause: not yet run (TX
-       not built).
+     - ``review_egress_fifo``: fails as a listed known issue. 64-byte frames
+       at the line rate of both ports to the 520 queues of host 0 are
+       delivered at 0.82630 frames per cycle against 0.8267 (0.807 before this
+       rework). ``line_rate_all_hosts`` and ``throughput_64`` for the hosts
+       together: pass. TX: ``tx_throughput_64`` at the line rate of both ports
+       and ``tx_pfc`` (at most two maximum frames after pause): pass.
    * - 9
      - Priority 3 is paused on port 0. Held class 3 frames fill the
        function's TX quota and stop its class 0, and with oversubscribed
@@ -213,9 +212,10 @@ specification.
        yields several frames, and the grant engine holds eight grants per
        output and takes one frame per cycle across grant boundaries and grants
        that send nothing.
-     - ``review_egress_fifo`` (each host in turn, 20,000 frames) and
-       ``line_rate_all_hosts``. Host scheduler unit test ``host_line_rate``:
-       0.8271 frames per cycle. Queue manager unit test ``test_turn_rate`` with
+     - ``review_egress_fifo`` (20,000 frames to one host): fails as a listed
+       known issue at 0.82630 frames per cycle. ``line_rate_all_hosts``:
+       passes. Host scheduler unit test ``host_line_rate``: 0.8271 frames per
+       cycle. Queue manager unit test ``test_turn_rate`` with
        eight classes: 0.7056, listed as a known issue.
    * - 18
      - Weights 1 and 8. Turn A of function i is in service and turn B of i is

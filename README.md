@@ -113,7 +113,7 @@ accepted at it.
 |---|---|---|
 | `make test`, `dv/top/test_top.py` `throughput_64`, `throughput_129`, `throughput_jumbo` (large) | 64-, 129- and 9,216-byte frames at the wire rate of both ports accepted with no lag and delivered, no loss | 0.8267 frames and 0.932 beats per cycle, no loss |
 | `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82669 frames per cycle delivered over the second half, about 7 copies held per host | 0.8267 frames per cycle |
-| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of one host, each host in turn: see Known issues | 0.8267 frames per cycle to one host, held buffer levelling off |
+| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
 | `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/host_sched` `turn_ahead_join`, `join_leave_random`, `join_leave_slow_link` | weights 1 and 8: 2,048 bytes of i before j's first byte; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pair at 0.948 of the bound | 12,672 bytes; at most 1.0 of the bound |
@@ -148,11 +148,15 @@ missed, or a part that is not built yet.
   registers answer with PSLVERR. The units already take FLR inputs (admission
   with its replication sweep and acceptance mask, the read engines, the
   schedulers, the queue managers' function stop), tied off in the top.
-- One host at line rate (`review_egress_fifo`): see the test's figure in the
-  CI log. The queue manager's unit case with eight classes, short turns and
-  many grants that send nothing (`test_queue_mgr_known[rx_large_turn]`)
-  reaches 0.7056 frames per cycle against 0.8267. This is the second attempt
-  at this target.
+- One host at line rate (`review_egress_fifo`, large build, known issue):
+  64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
+  queues of host 0 are all accepted with no lag, but delivered at 0.82630
+  frames per cycle over the second half of 20,000 frames, and the copies held
+  for the host still grow (85 to 95). The required figure is 0.8267. The
+  queue manager's unit case with eight classes, short turns and many grants
+  that send nothing (`test_queue_mgr_known[rx_large_turn]`) reaches 0.7056.
+  This is the second attempt at this target. All hosts at once
+  (`line_rate_all_hosts`) pass.
 - The host schedulers withdraw only turns that have issued no grant
   (`WITHDRAW_GRANTS` clear in the top), because the queue manager can start a
   held turn up to eight cycles before the scheduler sees the done that ends
