@@ -101,8 +101,9 @@ specification.
        table is duplicated, and a same-cycle enqueue is forwarded into the
        empty test.
      - ``review_same_cycle_enqueue``: passes, 64-byte frames over every queue
-       offered and accepted at 297.6 Mpps (62/75 frames per cycle). Queue manager unit tests ``test_same_cycle_enqueue`` and
-       ``test_full_rate``. Top-level ``throughput_64``.
+       offered and accepted at 297.6 Mpps (62/75 frames per cycle). Queue
+       manager unit tests ``test_same_cycle_enqueue`` and ``test_full_rate``.
+       Top-level ``throughput_64``.
    * - 8
      - Two frames in flight per TX port against a 5 to 7 cycle refill give
        0.29 to 0.40 frames per cycle, below the 0.413 a port needs for
