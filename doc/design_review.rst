@@ -32,8 +32,9 @@ specification.
        the skid FIFO and XOFF latency, a default of 416. It is taken out of
        the shared pool and charged once per frame.
      - ``review_headroom_cells``: passes. ``admission_headroom`` covers the
-       pool rules. The lossless
-       run at a 1.5 us response: not yet run (PFC not built).
+       pool rules. The lossless runs at a 1.5 us response with a partner that
+       honors XOFF (``lossless_64``, ``lossless_129``, ``lossless_jumbo`` and
+       ``lossless_mix``, unicast and replicated): pass, zero lossless drops.
    * - 2
      - An FLR flushes one copy of a two-copy frame and frees the whole chain
        while the other copy is still queued, so another tenant's host reads
@@ -68,7 +69,8 @@ specification.
        short frame returns its unused cells. TX ingress checks against the
        fetch length the same way.
      - ``review_length_mismatch`` near a full buffer: passes. ``errors`` for
-       RX. TX: not yet run (TX not built).
+       RX. TX: ``tx_data_errors`` at the top and the TX ingress unit test with
+       every data error: pass.
    * - 5
      - A lossless function drains one frame every ``limit - 1`` ticks while it
        holds headroom. The queue is never idle for ``limit`` ticks, so XOFF
