@@ -1109,8 +1109,9 @@ of the reset weights are computed, the same number of cycles.
 Function-level reset
 --------------------
 
-Software starts an FLR of function ``f`` by writing ``FLR_CTRL``. One FLR runs
-at a time. While it runs:
+Software starts an FLR of function ``f`` by writing ``FLR_CTRL``. FLRs of
+several functions can run at once, and each completes on its own. While the
+FLR of ``f`` runs:
 
 * ``f`` is disabled at once. Admission refuses its copies, the schedulers
   mask it, its active grants end at the next frame boundary and its doorbells
@@ -1125,9 +1126,10 @@ at a time. While it runs:
   dropped.
 
 The FLR completes when every account of ``f`` is zero, frames in flight
-included. Its tags are then set to ``V``, its byte credits, deficits,
-descriptor count and tokens are cleared, ``FLR_STATUS.BUSY`` falls, ``DONE``
-rises and ``FLR`` is set in ``INT_STATUS``. The function then takes traffic
+included, and after the replication sweep for ``f`` has ended. Its tags are
+then set to ``V``, its byte credits, deficits, descriptor count and tokens are
+cleared, ``FLR_STATUS.BUSY`` falls for ``f``, ``DONE`` rises for ``f`` and
+``FLR`` is set in ``INT_STATUS``. Its statistics are left as they were. The function then takes traffic
 again if ``FUNC.ENABLE`` is set.
 
 Configuration commit
@@ -1318,7 +1320,6 @@ Known issues
 Current build
 -------------
 
-The function-level reset is not built: ``FLR_CTRL`` and ``FLR_STATUS`` end
-with PSLVERR, and no function is ever in FLR. The statistics window
-(``STAT_INDEX``, ``STAT[k]``) and the pause-time counters (``XOFF_TIME``,
-``PAUSE_TIME``) are not built either and end with PSLVERR.
+The function-level reset and the statistics window are being built. Until
+they are, ``FLR_CTRL``, ``FLR_STATUS``, ``STAT_INDEX``, ``STAT[k]``,
+``XOFF_TIME`` and ``PAUSE_TIME`` end with PSLVERR.

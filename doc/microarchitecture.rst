@@ -940,3 +940,61 @@ credits the bound is 0.84 frames per cycle, and the engine reaches 0.71 with
 eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
 engine's eight slots filled and avoid class grants that cannot send, which it
 can tell from ``q_nonempty`` and from the dones of its turn.
+
+Contracts added with FLR and statistics
+---------------------------------------
+
+``flr_active[f]`` (``hum_flr`` output, level)
+  High from the cycle after software starts an FLR of ``f`` until the cycle
+  in which it completes. Several functions can be in FLR at once. It drives
+  every existing FLR input: admission ``flr``, the host schedulers' ``flr``,
+  the read engines' ``flr``, the queue managers' ``func_stop``, and the TX
+  path's ``func_stop``. A unit that clears per-function state (tags, byte
+  credits, deficits, descriptor counts, tokens) holds it cleared while the bit
+  is high, so the function starts from zero when the bit falls.
+
+``flr_start_valid``, ``flr_start_func`` (``hum_csr`` to ``hum_flr``, pulse)
+  A write of ``FLR_CTRL`` with ``START`` set. The register block ends the write
+  with PSLVERR, and sends nothing, when ``FUNC`` names no function or
+  ``flr_active[FUNC]`` is already high.
+
+``flr_done_valid``, ``flr_done_func`` (``hum_flr`` to ``hum_csr``, pulse)
+  An FLR completed, in the cycle in which its ``flr_active`` bit falls. The
+  register block sets ``FLR_STATUS.DONE`` for the function and ``INT_STATUS.FLR``.
+
+RX flush port
+  ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
+  flush requests through to it, taking turns with its own. ``flush_done`` goes
+  to both, and each takes the dones of the queues it asked for. The TX queue
+  manager's flush port is brought out of ``hum_tx_path`` to ``hum_flr``.
+
+FLR completion
+  ``hum_flr`` flushes the function's RX and TX queues, runs the replication
+  sweep (``flr_sweep_valid``, ``flr_sweep_func``, ``flr_sweep_done``), and
+  then waits until the function's RX accounts (``func_min_used``,
+  ``func_shared_used``, ``func_headroom_used``) and TX account
+  (``func_used``) read zero. While they do not, it flushes the queues again at
+  intervals, so a frame enqueued while the first flush ran cannot keep the FLR
+  open. A frame held by a stalled read context keeps it open until it is sent.
+
+``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
+  The register block raises ``stat_req_valid`` in the access phase of an APB
+  access to 0x0600 to 0x07FF and holds it, with ``stat_req`` stable, until
+  ``stat_rsp_valid`` is high for one cycle. It then completes the APB access
+  with ``stat_rsp.rdata`` and ``stat_rsp.err``. ``stat_req.addr`` is the byte
+  offset from 0x0600.
+
+Statistics events (inputs of ``hum_stats``)
+  * ``rx_ev_valid``, ``rx_ev``: the admission events that the register block
+    also counts.
+  * ``host_frame_valid[h]``, ``host_frame[h]``: the last beat of a frame taken
+    on host link ``h`` (``m_host_tvalid``, ``m_host_tready``, ``m_host_tlast``),
+    with the link's sideband.
+  * ``port_frame_valid[p]``, ``port_frame[p]``: the same on port ``p``.
+  * ``tx_drop_valid``, ``tx_drop``: a fetched frame dropped by TX ingress for
+    an error, with its function, class and length.
+  * ``xoff_req``, ``pause_rx``: the block's ports, sampled every cycle.
+
+  Each source has its own read-modify-write pipeline over its own RAM, with
+  forwarding, so every source can count in every cycle. ``hum_stats`` has its
+  own initialization sweep, and its ``init_done`` joins the block's.

@@ -37,6 +37,9 @@ Access types
      - 64-bit event counter in two words, read only. Reading the low word
        latches the high word of the same counter, and reading the high word
        returns the latched value. Counters wrap at ``2^64``.
+   * - STA
+     - 64-bit statistics counter in two words, read as CNT. A write sets the
+       word written and leaves the other word.
 
 Register map
 ~~~~~~~~~~~~
@@ -107,11 +110,11 @@ current build an access to them ends with PSLVERR.
    * - 0x0050
      - ``FLR_CTRL``
      - RW
-     - FLR start. Not built.
+     - FLR start and status selection.
    * - 0x0054
      - ``FLR_STATUS``
      - RO
-     - FLR state. Not built.
+     - FLR state.
    * - 0x0058
      - ``REP_LIMIT``
      - RWS
@@ -175,19 +178,19 @@ current build an access to them ends with PSLVERR.
    * - 0x0600
      - ``STAT_INDEX``
      - RW
-     - Queue shown in the statistics window. Not built.
+     - Queue shown in the statistics window.
    * - 0x0640 + 8k
      - ``STAT[k]``
-     - CNT
-     - Statistics of the indexed queue, ``k`` = 0 to 6. Not built.
+     - STA
+     - Statistics of the indexed queue, ``k`` = 0 to 8.
    * - 0x0700 + 0x80p + 0x10c
      - ``XOFF_TIME[p][c]``
-     - CNT
-     - Cycles with ``xoff_req[p][c]`` high. Not built.
+     - STA
+     - Cycles with ``xoff_req[p][c]`` high.
    * - 0x0708 + 0x80p + 0x10c
      - ``PAUSE_TIME[p][c]``
-     - CNT
-     - Cycles with ``pause_rx[p][c]`` high. Not built.
+     - STA
+     - Cycles with ``pause_rx[p][c]`` high.
    * - 0x1000 + 4f
      - ``FUNC[f]``
      - RWS
@@ -381,23 +384,30 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
    * - ``FLR_CTRL``
      - 8:0
      - 0
-     - ``FUNC``: function to reset.
+     - ``FUNC``: function to reset, and the function that ``FLR_STATUS``
+       shows. A value that names no function fails.
    * -
      - 31
      - 0
-     - ``START``: write 1 to start. Fails while an FLR runs.
+     - ``START``: write 1 to start an FLR of ``FUNC``. Fails while ``FUNC`` is
+       in FLR. Reads 0.
    * - ``FLR_STATUS``
      - 0
      - 0
-     - ``BUSY``
+     - ``BUSY``: ``FLR_CTRL.FUNC`` is in FLR.
    * -
      - 1
      - 0
-     - ``DONE``: the last FLR has completed. Cleared by the next start.
+     - ``DONE``: an FLR of ``FLR_CTRL.FUNC`` has completed since its last
+       start.
+   * -
+     - 2
+     - 0
+     - ``ANY``: some function is in FLR.
    * -
      - 24:16
      - 0
-     - ``FUNC``: function of the last FLR.
+     - ``LAST``: function of the FLR that completed last.
    * - ``TX_TOKEN_PERIOD``
      - 15:0
      - 1024
@@ -446,8 +456,9 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
    * - ``STAT[k]``
      - 63:0
      - 0
-     - ``k`` = 0 RX packets, 1 RX bytes, 2 RX drops, 3 RX marks, 4 TX packets,
-       5 TX bytes, 6 TX drops.
+     - ``k`` = 0 RX packets, 1 RX bytes, 2 RX lossy drops, 3 RX lossless
+       drops, 4 RX watchdog drops, 5 RX ECN marks, 6 TX packets, 7 TX bytes,
+       8 TX drops.
 
 Counters
 ~~~~~~~~
@@ -461,6 +472,63 @@ copies. A watchdog drop adds to both ``CNT_DROP_LOSSY`` and
 in one cycle. Several counters can count in one cycle. A read returns every event before the first cycle of
 its access phase, and the low and high words come from the same cycle when
 the low word is read first. Writes to counters fail.
+
+Statistics
+~~~~~~~~~~
+
+The statistics window shows the nine counters of the queue ``(f, c)`` named
+by ``STAT_INDEX`` (``f * classes + c``). An index at or above the build's
+number of queues fails. The counters count these events of the queue:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - ``k``
+     - Counter
+     - Event
+   * - 0, 1
+     - RX packets, bytes
+     - A frame taken on its host link, counted at its last beat with the
+       length of its sideband.
+   * - 2
+     - RX lossy drops
+     - A copy refused as a lossy drop at admission, watchdog drops included.
+   * - 3
+     - RX lossless drops
+     - A copy refused as a lossless drop at admission.
+   * - 4
+     - RX watchdog drops
+     - A copy refused in watchdog drop mode.
+   * - 5
+     - RX ECN marks
+     - A copy admitted with its ECN mark set.
+   * - 6, 7
+     - TX packets, bytes
+     - A frame taken on a port, counted at its last beat.
+   * - 8
+     - TX drops
+     - A fetched frame dropped by TX ingress for an error.
+
+A replicated frame dropped whole at the replication queue, or on arrival with
+an error, has no single queue and is counted in the global counters only.
+Frames that an FLR discards, and doorbells, are not counted here.
+``XOFF_TIME[p][c]`` and ``PAUSE_TIME[p][c]`` count the cycles in which
+``xoff_req[p][c]`` and ``pause_rx[p][c]`` are high.
+
+Reads and writes follow the STA type. One latch serves the whole window, so
+software reads the low word of a counter and then its high word, with no other
+statistics access in between. A counter is not cleared by a read. Software
+clears it by writing zero to both words, and it can write ``0xFFFFFFFF`` to the
+low word to see the carry into the high word at the next event. Every event
+before the setup cycle of an access is included in what it reads or
+overwrites. Events in the cycles of the access phase can fall on either side.
+
+Each counter has one event source (admission, one host link, one port or TX
+ingress), and an access is served in a cycle in which that source records no
+event, with ``pready`` low until then. The initialization sweep clears every
+counter, and so does ``rst_n``. An FLR leaves the function's counters as they
+are, so that software can read them before it clears them.
 
 Register rules
 ~~~~~~~~~~~~~~

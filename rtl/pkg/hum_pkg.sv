@@ -412,6 +412,30 @@ package hum_pkg;
     logic [HANDLE_W-1:0] handle;
   } tx_fetch_t;
 
+  // STATISTICS WINDOW
+  // The register block forwards accesses in 0x0600 to 0x07FF to the statistics unit.
+  localparam int unsigned STAT_BASE = 16'h0600;
+  localparam int unsigned STAT_ADDR_W = 9;  // byte offset inside the window
+
+  typedef struct packed {
+    logic                   write;
+    logic [STAT_ADDR_W-1:0] addr;
+    logic [31:0]            wdata;
+    logic [3:0]             strobe;
+  } stat_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;
+  } stat_rsp_t;
+
+  // A frame that left on a host link or port, or a fetched frame that was dropped.
+  typedef struct packed {
+    logic [FUNC_W-1:0]  func;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+  } stat_frame_t;
+
   // HELPERS
   function automatic logic [NCELL_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
     logic [LEN_W:0] rounded;
