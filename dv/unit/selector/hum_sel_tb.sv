@@ -42,4 +42,19 @@ module hum_sel_tb #(
       .out_index(out_index)
   );
 
+  // REFERENCE CHECK
+  hum_sel_check #(
+      .SEL(SEL)
+  ) u_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_cand  (in_cand),
+      .in_key   (in_key),
+      .in_ptr   (in_ptr),
+      .out_valid(out_valid),
+      .out_found(out_found),
+      .out_index(out_index)
+  );
+
 endmodule

@@ -8,7 +8,7 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
-from sim import BUILD, rtl, run  # noqa: E402
+from sim import BUILD, ROOT, rtl, run  # noqa: E402
 
 SIZES = [
     (4, 8, 2),
@@ -27,7 +27,7 @@ def test_selector(n, key_w, slices):
         name=name,
         toplevel="hum_sel_tb",
         sources=rtl("hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_wfq_selector.sv")
-        + [HERE / "hum_sel_tb.sv"],
+        + [ROOT / "formal" / "hum_sel_check.sv", HERE / "hum_sel_tb.sv"],
         test_module="tb_selector",
         test_dir=HERE,
         extra_args=[f"-GN={n}", f"-GKEY_W={key_w}", f"-GSLICES={slices}"],
