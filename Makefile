@@ -28,7 +28,7 @@ SRC_small   := syn/hum_top_small.sv
 
 need = @command -v $(1) >/dev/null 2>&1 || { echo "make: $(1) not found on PATH, so $@ cannot run" >&2; exit 127; }
 
-.PHONY: all venv lint lint-% test elab elab-% elab-macros-% mutants clean
+.PHONY: all venv lint lint-% test elab elab-% elab-macros-% formal formal-% mutants clean
 
 all: lint test elab
 
@@ -105,6 +105,32 @@ elab-macros-%:
 	yosys -q -l $(BUILD)/elab/$@.log -p \
 	  '$(MACRO_LIBS) read_slang -D SYNTHESIS -D HUM_RAM_MACROS -f $(FILELIST) -f $(MACRO_F) $(SRC_$*) --top $(TOP_$*); $(ELAB_CHECKS_$*)'
 	$(elab_undriven)
+
+# FORMAL
+# One sby file per proof, run side by side. sby exits non-zero on FAIL, ERROR,
+# UNKNOWN and TIMEOUT, and every task must also leave PASS in its status file,
+# so a proof that did not run fails the target. The outer timeout catches a
+# solver that ignores the sby one.
+FORMAL_PROOFS := selector acct cell_buffer queue_mgr
+FORMAL_JOBS   ?= 2
+FORMAL_LIMIT  ?= 900
+
+formal:
+	@status=0; $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || status=$$?; \
+	  grep -h "DONE" $(BUILD)/formal/*.log | sed 's/^SBY [0-9:]* //'; exit $$status
+
+formal-%:
+	$(call need,sby)
+	$(call need,yosys-smtbmc)
+	$(call need,boolector)
+	$(call need,timeout)
+	mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/$*_*
+	timeout $(FORMAL_LIMIT) sby -f --sequential --prefix $(BUILD)/formal/$* formal/$*.sby \
+	  > $(BUILD)/formal/$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/$*.log >&2; exit 1; }
+	@for task in $(BUILD)/formal/$*_*/; do \
+	  grep -q "^PASS" $$task/status || { echo "formal: $$task did not pass" >&2; exit 1; }; \
+	done
 
 # MUTANTS
 mutants:

@@ -8,7 +8,7 @@ depth 8
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 three: read_slang -D SYNTHESIS -D FORMAL -G N=5 -G KEY_W=6 -G SLICES=3 hum_pkg.sv hum_wfq_pkg.sv hum_ffs.sv hum_wfq_selector.sv hum_sel_check.sv hum_sel_formal.sv --top hum_sel_formal
