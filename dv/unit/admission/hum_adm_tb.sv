@@ -272,4 +272,60 @@ module hum_adm_tb
       .port_used         (port_used)
   );
 
+  // ACCOUNT CHECK
+  // The compared counters move on every cycle, so a run visits each of them.
+  localparam int unsigned FUNC_IDX_W = $clog2(F);
+  localparam int unsigned HOST_IDX_W = (H > 1) ? $clog2(H) : 1;
+  localparam int unsigned PORT_IDX_W = (P > 1) ? $clog2(P) : 1;
+  localparam int unsigned CLASS_IDX_W = $clog2(C);
+
+  logic [ FUNC_IDX_W-1:0] watch_func;
+  logic [ HOST_IDX_W-1:0] watch_host;
+  logic [ PORT_IDX_W-1:0] watch_port;
+  logic [CLASS_IDX_W-1:0] watch_class;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_func  <= '0;
+      watch_host  <= '0;
+      watch_port  <= '0;
+      watch_class <= '0;
+    end else begin
+      watch_func  <= (32'(watch_func) == F - 1) ? '0 : watch_func + 1'b1;
+      watch_host  <= (32'(watch_host) == H - 1) ? '0 : watch_host + 1'b1;
+      watch_port  <= (32'(watch_port) == P - 1) ? '0 : watch_port + 1'b1;
+      watch_class <= (32'(watch_class) == C - 1) ? '0 : watch_class + 1'b1;
+    end
+  end
+
+  hum_acct_check #(
+      .CFG(CFG)
+  ) u_acct_check (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .watch_func        (watch_func),
+      .watch_host        (watch_host),
+      .watch_port        (watch_port),
+      .watch_class       (watch_class),
+      .adm_valid         (acct_valid),
+      .adm_release       (acct_release),
+      .adm_hr            (acct_hr),
+      .adm               (acct),
+      .adm_depth_valid   (acct_depth_valid),
+      .adm_depth         (acct_depth),
+      .rel_valid         (rel_valid),
+      .rel               (rel),
+      .hr_rel_valid      (hr_rel_valid),
+      .hr_rel            (hr_rel),
+      .func_min_used     (func_min_used),
+      .func_shared_used  (func_shared_used),
+      .func_headroom_used(func_headroom_used),
+      .host_used         (host_used),
+      .shared_total      (shared_total),
+      .port_hr_used      (port_hr_used),
+      .lossless_used     (lossless_used),
+      .class_used        (class_used),
+      .port_used         (port_used)
+  );
+
 endmodule

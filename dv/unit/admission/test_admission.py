@@ -6,7 +6,7 @@ import sys
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
-from sim import rtl, run  # noqa: E402
+from sim import ROOT, rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_rx_adm_pkg.sv", "hum_ram_1r1w.sv", "hum_fifo.sv",
            "hum_rx_adm_copyq.sv", "hum_rx_adm_decide.sv",
@@ -18,7 +18,7 @@ def test_admission():
     run(
         name="admission",
         toplevel="hum_adm_tb",
-        sources=rtl(*SOURCES) + [HERE / "hum_adm_tb.sv"],
+        sources=rtl(*SOURCES) + [ROOT / "formal" / "hum_acct_check.sv", HERE / "hum_adm_tb.sv"],
         test_module="tb_admission",
         test_dir=HERE,
     )

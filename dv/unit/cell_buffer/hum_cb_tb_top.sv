@@ -142,4 +142,19 @@ module hum_cb_tb_top
       .reclaim_backlog(reclaim_backlog)
   );
 
+  // OWNERSHIP CHECK
+  hum_cb_check #(
+      .CELLS(CELLS)
+  ) u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (wr_valid && wr_ready),
+      .alloc_cell      ($clog2(CELLS)'(wr_ptr)),
+      .read_rel_valid  (u_dut.read_rel),
+      .read_rel_cell   (u_dut.bank_read_ptr),
+      .walker_rel_valid(u_dut.walker_rel),
+      .walker_rel_cell (u_dut.walker_cell),
+      .free_cells      (free_cells)
+  );
+
 endmodule

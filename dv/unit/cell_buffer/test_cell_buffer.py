@@ -9,7 +9,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE))
 
-from sim import BUILD, rtl, run  # noqa: E402
+from sim import BUILD, ROOT, rtl, run  # noqa: E402
 
 RTL_FILES = [
     "hum_pkg.sv", "hum_ram_1rw.sv", "hum_ram_1r1w.sv", "hum_fifo.sv", "hum_ffs.sv",
@@ -31,7 +31,7 @@ def test_cell_buffer(size):
     run(
         name=name,
         toplevel="hum_cb_tb_top",
-        sources=rtl(*RTL_FILES) + [HERE / "hum_cb_tb_top.sv"],
+        sources=rtl(*RTL_FILES) + [ROOT / "formal" / "hum_cb_check.sv", HERE / "hum_cb_tb_top.sv"],
         test_module="tb_cell_buffer",
         test_dir=BUILD / name,
         testcase=tests.split(",") if tests else None,
