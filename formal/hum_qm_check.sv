@@ -58,7 +58,7 @@ module hum_qm_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) free_expect <= PD_W'(QM.pds - QM.queues);
-    else free_expect <= free_expect - PD_W'(enq_fire) + PD_W'(pd_free);
+    else free_expect <= free_expect + PD_W'(pd_free) - PD_W'(enq_fire);
   end
 
   logic order_ok;

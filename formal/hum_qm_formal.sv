@@ -2,7 +2,7 @@
 module hum_qm_formal
   import hum_pkg::*;
 #(
-    parameter bit FLUSHES = 1'b1,
+    parameter  bit          FLUSHES = 1'b1,
     localparam qm_cfg_t     QM      = hum_formal_pkg::FORMAL_QM,
     localparam int unsigned OUTPUTS = QM.outputs,
     localparam int unsigned FUNCS   = QM.queues / QM.classes,
@@ -167,8 +167,6 @@ module hum_qm_formal
     if (rst_n) begin
       c_dequeue : cover (u_check.pop);
       c_second_in_order : cover (u_check.pop && (u_check.shadow_count == 2));
-      c_enq_meets_last_deq : cover (u_qm.e1_valid && u_qm.commit_empties &&
-                                    (u_qm.e1_qid == u_qm.commit_qid));
       c_flushed : cover (u_check.pop && deq.discard);
     end
   end

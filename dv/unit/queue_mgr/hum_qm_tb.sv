@@ -85,4 +85,26 @@ module hum_qm_tb
       .flush_done_qid  (flush_done_qid)
   );
 
+  // FIFO CHECK
+  // The first queues are checked, up to 1,024 PDs each, to keep large builds small.
+  localparam int unsigned CHECKED = (QUEUES < 16) ? QUEUES : 16;
+  localparam int unsigned CHECK_DEPTH = (FREE_PDS + 3 < 1024) ? FREE_PDS + 3 : 1024;
+
+  for (genvar q = 0; q < CHECKED; q++) begin : g_check
+    hum_qm_check #(
+        .QM   (QM),
+        .DEPTH(CHECK_DEPTH)
+    ) u_check (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .watch_qid(QUEUE_W'(q)),
+        .enq_fire (enq_valid && enq_ready),
+        .enq      (enq),
+        .deq_fire (deq_valid && deq_ready),
+        .deq      (deq),
+        .pd_free  (u_dut.commit_any),
+        .pd_avail (pd_avail)
+    );
+  end
+
 endmodule

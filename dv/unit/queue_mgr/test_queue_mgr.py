@@ -8,7 +8,7 @@ import pytest
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
-from sim import BUILD, rtl, run  # noqa: E402
+from sim import BUILD, ROOT, rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_ram_1rw.sv", "hum_ram_1r1w.sv", "hum_ffs.sv", "hum_rr_arb.sv",
            "hum_fifo.sv", "hum_qm_pd_store.sv", "hum_qm_free_list.sv", "hum_qm_tables.sv",
@@ -56,7 +56,7 @@ def bench(build, queues, free_pds, outputs, egress, classes, tests):
     run(
         name=name,
         toplevel="hum_qm_tb",
-        sources=rtl(*SOURCES) + [HERE / "hum_qm_tb.sv"],
+        sources=rtl(*SOURCES) + [ROOT / "formal" / "hum_qm_check.sv", HERE / "hum_qm_tb.sv"],
         test_module="tb_queue_mgr",
         testcase=tests,
         test_dir=HERE,
