@@ -117,7 +117,7 @@ FORMAL_LIMIT  ?= 900
 
 formal:
 	@status=0; $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || status=$$?; \
-	  grep -h "DONE" $(BUILD)/formal/*.log | sed 's/^SBY [0-9:]* //'; exit $$status
+	  grep -h "DONE" $(FORMAL_PROOFS:%=$(BUILD)/formal/%.log) | sed 's/^SBY [0-9:]* //'; exit $$status
 
 formal-%:
 	$(call need,sby)

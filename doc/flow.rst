@@ -39,6 +39,11 @@ Targets
      - Yosys ``read_slang``, then ``hierarchy``, ``proc``, ``flatten`` and
        ``check -assert`` on each build, with the behavioural and the macro RAM
        views.
+   * - ``make formal``
+     - ``sby`` on each file in ``formal/``, two at a time (``FORMAL_JOBS``),
+       each under a limit of ``FORMAL_LIMIT`` seconds. It fails unless every
+       task ends in PASS. The proofs are described in the test plan under
+       *Formal proofs*.
    * - ``make mutants``
      - ``scripts/mutants.py run`` on the mutant table, as described in *Mutants*.
 

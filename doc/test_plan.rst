@@ -523,6 +523,172 @@ Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
 Design review cases.
 
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per unit from ``formal/``, two at a
+time, and fails on any result but PASS (FAIL, ERROR, UNKNOWN or a timeout). The
+solver is Boolector through ``yosys-smtbmc``. Each proof reads the RTL with
+``SYNTHESIS`` and ``FORMAL`` defined, instantiates the unit at a small size
+with free inputs, and binds a check module (``hum_*_check``) that holds the
+auxiliary state: a pipeline shadow, an ownership bitmap, a shadow queue or
+shadow sums. The configurations are in ``formal/hum_formal_pkg.sv``, not in
+the product package. The first cycle is reset and reset stays released after
+it.
+
+Every check module is written twice in one file. Under ``FORMAL`` its
+properties are immediate assertions in a clocked block, the form that ``sby``
+reads. Otherwise they are concurrent SVA, and the same module is instantiated
+in the unit testbench, so every property also runs in Verilator on the unit
+tests' traffic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Check module
+     - Unit testbench
+     - Properties
+   * - ``hum_sel_check``
+     - ``hum_sel_tb`` (all six sizes)
+     - ``a_latency``, ``a_found``, ``a_minimum``, ``a_first_after_pointer``
+   * - ``hum_acct_check``
+     - ``hum_adm_tb`` (small build)
+     - ``a_func_counters``, ``a_pool_counters``, ``a_port_counters``,
+       ``a_pair_counters``, ``a_depth``
+   * - ``hum_cb_check``
+     - ``hum_cb_tb_top`` (every size)
+     - ``a_alloc_free``, ``a_read_release_owned``, ``a_walker_release_owned``,
+       ``a_conservation``
+   * - ``hum_qm_check``
+     - ``hum_qm_tb`` (one instance for each of the first 16 queues)
+     - ``a_fifo_order``, ``a_shadow_room``, ``a_pd_conservation``
+
+Two kinds of property sit in the proof tops instead and do not run in
+simulation. The cell buffer's ``a_read_release_handed`` and
+``a_walker_release_handed`` need the proof's frame slots to know which chains
+were handed over, and the accounts proof's four lemmas (``a_charged_read``,
+``a_released_read``, ``a_charged_written``, ``a_released_kept``) only help the
+solver to the depth check.
+
+In simulation the accounts check compares a different function, host, port
+and class in every cycle, so a run visits every counter. The proof takes the
+compared indices as free inputs held from the first cycle, which covers every
+choice.
+
+The proofs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 22 22
+
+   * - Proof (task)
+     - Properties
+     - Configuration
+     - Mode and depth
+   * - ``selector`` (``three``, ``two``)
+     - The result is a candidate with the lowest key, no candidate with that
+       key lies between the pointer and it, found is set exactly when a
+       candidate was offered, and each search answers after the latency.
+       A pointer at or past N counts as 0.
+     - N = 5 with 6-bit keys and 3 slices per stage, N = 5 with 7-bit keys
+       and 2 slices per stage (short last stage)
+     - k-induction, depth 8
+   * - ``acct`` (``funcs``, ``pools``, ``ports``, ``pairs``)
+     - Each counter equals the sum of its charges less its returns and
+       releases, with a charge and a release of any counter in the same cycle
+       allowed.
+     - ``FORMAL_CFG``: 2 hosts of 1 function, 2 ports, 2 classes, 4 queues
+     - k-induction, depth 3
+   * - ``acct`` (``depth``)
+     - The depth returned for a charge equals the queue's charges up to and
+       including it less the releases offered two or more cycles earlier.
+       Four lemmas tie the RAM reads and writes to the shadow sums.
+     - as above
+     - BMC, depth 14 (reset, the 4-cycle sweep, then 9 cycles of traffic)
+   * - ``cell_buffer`` (``bmc``)
+     - A written cell was free and is not released in the same cycle, every
+       released cell was owned, a read and the walker never release one cell
+       together, the free count equals the cells less those owned, and every
+       cell released belongs to a frame whose release was handed over
+       (``a_read_release_handed``, ``a_walker_release_handed``).
+     - 16 cells in 2 banks of 8 rows, free caches of 4. The environment
+       reserves and writes frames of 1 to 4 cells into 4 slots, and releases
+       each by data reads, by a chain on either reclaim port, or by two copy
+       ends (one at a time or both at once), with link walks on held frames.
+     - BMC, depth 19 (reset, the 8-cycle sweep, then 10 cycles of traffic)
+   * - ``queue_mgr`` (``bmc``)
+     - The watched queue (any one, chosen freely) delivers its PDs in enqueue
+       order, flushed PDs included, with nothing lost or repeated, and the
+       free PD count equals the spare PDs less those taken and not freed.
+     - ``FORMAL_QM``: 4 queues of 2 functions and 2 classes, 16 PDs, 1 output,
+       2 egress frames. Grants carry 8,192 bytes of credit and 1 to 3 frames,
+       frames are 64 bytes, PCIe credit never runs out.
+     - BMC, depth 13 (reset, the 4-cycle sweep, then 8 cycles of traffic,
+       with the first dequeue possible at cycle 10)
+
+Each BMC proof has a ``cover`` task of the same depth, which fails unless it
+reaches every cover statement, so the depth is shown to hold these events:
+
+* accounts: a charge and a release of one queue in the same cycle, and a
+  charge that takes both of its counts from forwarding;
+* cell buffer: a cell freed by a read, one freed by the reclaim walker, the
+  last copy of a replicated frame ending, and a release in the cycle of a
+  write (all by cycle 15);
+* queue manager: a dequeue, a dequeue with a second PD of the queue behind it,
+  and a flushed PD (all at cycle 10).
+
+We ran each proof on a machine shared with other builds (load about 20 on 8
+cores), so the times below are upper figures. The whole target took 6 minutes
+32 seconds with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Wall-clock time of its tasks
+   * - ``selector``
+     - 19 s and 36 s
+   * - ``acct``
+     - 28 s, 14 s, 48 s and 65 s for the counters, 70 s for the depth, 2 s
+       for the cover
+   * - ``cell_buffer``
+     - 42 s for the BMC, 8 s for the cover
+   * - ``queue_mgr``
+     - 193 s for the BMC, 86 s for the cover
+
+To see that the proofs can fail, each was run once against a fault planted by
+hand in a scratch copy of the RTL, and each reported FAIL: the selector with
+the slice test not complemented (``a_minimum``) and with the find-first
+window starting one past the pointer (``a_first_after_pointer``), the cell
+buffer with the reclaim walker releasing its stale pointer
+(``a_walker_release_owned``), and the queue manager with a flush that does not
+advance its pointer (``a_fifo_order``).
+
+What the proofs leave out:
+
+* Reset in mid-operation. Reset is applied once, in the first cycle.
+* The BMC depths are short. The cell buffer proof does not reach a full
+  buffer (16 writes after the sweep), so the last free cell released and
+  claimed in one cycle is covered by ``a_alloc_free`` only in the unit
+  tests, not in the proof. Deeper free-list states (the list refilling the
+  cache after many pushes) are likewise beyond the depth.
+* The queue manager depth holds the first two or three dequeues only. An
+  enqueue in the cycle that the dequeue empties the same queue is not
+  reached in it, and rests on ``test_same_cycle_enqueue`` with the queue
+  check bound in.
+* The cell buffer proof returns no reservation (``rsv_ret_valid`` is low) and
+  does not read cells without freeing them.
+* The queue manager proof ties withdraw, pause and the function stops low and
+  gives unlimited PCIe credit, so grants end only on their frame budget or an
+  empty queue. It has one output, so two outputs never meet on one queue.
+* The accounts proofs of the counters are unbounded, but they say nothing
+  about admission choosing the right pool. That is the model's job in the
+  admission tests.
+* Progress within a bound is not proved. The grant engine's and the reclaim
+  walker's progress rest on the simulation tests.
+
 Cover points
 ------------
 

@@ -8,6 +8,7 @@ module hum_acct_check
     parameter bit CHECK_FUNCS = 1'b1,
     parameter bit CHECK_POOLS = 1'b1,
     parameter bit CHECK_PORTS = 1'b1,
+    parameter bit CHECK_PAIRS = 1'b1,
     parameter bit CHECK_DEPTH = 1'b1,
     localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions),
     localparam int unsigned HOST_IDX_W = (CFG.hosts > 1) ? $clog2(CFG.hosts) : 1,
@@ -204,6 +205,7 @@ module hum_acct_check
   logic funcs_ok;
   logic pools_ok;
   logic ports_ok;
+  logic pairs_ok;
 
   always_comb begin
     funcs_ok = 1'b1;
@@ -221,11 +223,12 @@ module hum_acct_check
     end
 
     ports_ok = 1'b1;
+    pairs_ok = 1'b1;
     for (int unsigned p = 0; p < CFG.ports; p++) begin
       for (int unsigned c = 0; c < CFG.classes; c++) begin
         if ((32'(watch_port) == p) && (32'(watch_class) == c)) begin
-          ports_ok = (port_used[p] == port_sum[p]) && (class_used[c] == class_sum[c]) &&
-              (port_hr_used[p][c] == port_hr_sum[p][c]) &&
+          ports_ok = (port_used[p] == port_sum[p]) && (class_used[c] == class_sum[c]);
+          pairs_ok = (port_hr_used[p][c] == port_hr_sum[p][c]) &&
               (lossless_used[p][c] == lossless_sum[p][c]);
         end
       end
@@ -290,6 +293,7 @@ module hum_acct_check
       if (CHECK_FUNCS) a_func_counters : assert (funcs_ok);
       if (CHECK_POOLS) a_pool_counters : assert (pools_ok);
       if (CHECK_PORTS) a_port_counters : assert (ports_ok);
+      if (CHECK_PAIRS) a_pair_counters : assert (pairs_ok);
       if (CHECK_DEPTH && adm_depth_valid) a_depth : assert (adm_depth == depth_expect[1]);
     end
   end
@@ -319,7 +323,18 @@ module hum_acct_check
     assert property (@(posedge clk) disable iff (!rst_n) ports_ok)
     else
       $error(
-          "hum_acct_check: port %0d class %0d counters differ from their charges less releases",
+          "hum_acct_check: port %0d or class %0d count differs from its charges less releases",
+          watch_port,
+          watch_class
+      );
+  end
+
+  if (CHECK_PAIRS) begin : g_pairs
+    a_pair_counters :
+    assert property (@(posedge clk) disable iff (!rst_n) pairs_ok)
+    else
+      $error(
+          "hum_acct_check: port %0d class %0d headroom or lossless count differs from its sums",
           watch_port,
           watch_class
       );

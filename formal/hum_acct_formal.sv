@@ -5,6 +5,7 @@ module hum_acct_formal
     parameter bit CHECK_FUNCS = 1'b1,
     parameter bit CHECK_POOLS = 1'b1,
     parameter bit CHECK_PORTS = 1'b1,
+    parameter bit CHECK_PAIRS = 1'b1,
     parameter bit CHECK_DEPTH = 1'b1,
     localparam hum_cfg_t CFG = hum_formal_pkg::FORMAL_CFG
 ) (
@@ -116,6 +117,7 @@ CFG.classes
       .CHECK_FUNCS(CHECK_FUNCS),
       .CHECK_POOLS(CHECK_POOLS),
       .CHECK_PORTS(CHECK_PORTS),
+      .CHECK_PAIRS(CHECK_PAIRS),
       .CHECK_DEPTH(CHECK_DEPTH)
   ) u_check (
       .clk               (clk),

@@ -98,6 +98,7 @@ make mutants
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the large and small builds |
 | `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents |
 | `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches and undriven variables in both builds, and on combinational loops, undriven or multiply driven nets in the flattened small build |
+| `make formal` | SymbiYosys proofs of the selector, accounts, cell buffer and queue manager at small sizes (k-induction, or BMC of a stated depth), failing on any result but PASS |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
@@ -182,8 +183,9 @@ missed, or a part that is not built yet.
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
 - The large builds of several units have no timing figure (see Measured
-  results), and `make pnr` has not been run. Coverage and formal targets of
-  the sign-off are not built.
+  results), and `make pnr` has not been run. The coverage target of the
+  sign-off is not built, and the cell buffer and queue manager proofs are
+  bounded at 19 and 13 cycles (Test plan, Formal proofs).
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
