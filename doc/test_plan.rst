@@ -559,17 +559,16 @@ tests' traffic:
    * - ``hum_cb_check``
      - ``hum_cb_tb_top`` (every size)
      - ``a_alloc_free``, ``a_read_release_owned``, ``a_walker_release_owned``,
-       ``a_conservation``
+       ``a_conservation``, ``a_read_release_handed``,
+       ``a_walker_release_handed``
    * - ``hum_qm_check``
      - ``hum_qm_tb`` (one instance for each of the first 16 queues)
      - ``a_fifo_order``, ``a_shadow_room``, ``a_pd_conservation``
 
-Two kinds of property sit in the proof tops instead and do not run in
-simulation. The cell buffer's ``a_read_release_handed`` and
-``a_walker_release_handed`` need the proof's frame slots to know which chains
-were handed over, and the accounts proof's four lemmas (``a_charged_read``,
-``a_released_read``, ``a_charged_written``, ``a_released_kept``) only help the
-solver to the depth check.
+Only the accounts proof's four lemmas (``a_charged_read``,
+``a_released_read``, ``a_charged_written``, ``a_released_kept``) sit in the
+proof top and do not run in simulation. They read internal signals and only
+help the solver to the depth check.
 
 In simulation the accounts check compares a different function, host, port
 and class in every cycle, so a run visits every counter. The proof takes the
@@ -610,8 +609,9 @@ The proofs:
      - A written cell was free and is not released in the same cycle, every
        released cell was owned, a read and the walker never release one cell
        together, the free count equals the cells less those owned, and every
-       cell released belongs to a frame whose release was handed over
-       (``a_read_release_handed``, ``a_walker_release_handed``).
+       cell released belongs to a frame whose release was handed over. The
+       check links the cells in write order itself and counts the copy ends
+       of each head cell, so it knows every chain without the unit.
      - 16 cells in 2 banks of 8 rows, free caches of 4. The environment
        reserves and writes frames of 1 to 4 cells into 4 slots, and releases
        each by data reads, by a chain on either reclaim port, or by two copy
@@ -663,7 +663,8 @@ hand in a scratch copy of the RTL, and each reported FAIL: the selector with
 the slice test not complemented (``a_minimum``) and with the find-first
 window starting one past the pointer (``a_first_after_pointer``), the cell
 buffer with the reclaim walker releasing its stale pointer
-(``a_walker_release_owned``), and the queue manager with a flush that does not
+(``a_walker_release_owned``) and walking one cell past the chain
+(``a_walker_release_handed``), and the queue manager with a flush that does not
 advance its pointer (``a_fifo_order``).
 
 What the proofs leave out:

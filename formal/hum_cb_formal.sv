@@ -2,7 +2,6 @@
 module hum_cb_formal
   import hum_pkg::*;
 #(
-    parameter bit CHECK_CHAINS = 1'b1,
     localparam cb_cfg_t CB = '{
         cells: hum_formal_pkg::FORMAL_CFG.rx_cells,
         banks: hum_formal_pkg::FORMAL_CFG.rx_banks,
@@ -362,45 +361,28 @@ module hum_cb_formal
   );
 
   hum_cb_check #(
-      .CELLS(CELLS)
+      .CELLS    (CELLS),
+      .MAX_CHAIN(MAX_CELLS)
   ) u_check (
       .clk             (clk),
       .rst_n           (rst_n),
       .alloc_valid     (wr_fire),
+      .alloc_sop       (wr.sop),
       .alloc_cell      (PTR_W'(wr_ptr)),
+      .rd_free_fire    (rd_fire && rd.free),
+      .rd_free_cell    (PTR_W'(rd.ptr)),
+      .chain_in_fire   (in_fire),
+      .chain_in        (rcl_in),
+      .chain_rd_fire   (rd_chain_fire),
+      .chain_rd        (rcl_rd),
+      .copy_fire       (copy_fire),
+      .copy            (copy),
       .read_rel_valid  (u_cb.read_rel),
       .read_rel_cell   (u_cb.bank_read_ptr),
       .walker_rel_valid(u_cb.walker_rel),
       .walker_rel_cell (u_cb.walker_cell),
       .free_cells      (free_cells)
   );
-
-  // CHAINS RETURNED WHOLE
-  // A released cell must belong to a frame whose release has been handed over.
-  logic [CELLS-1:0] live;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live <= '0;
-    end else begin
-      if (wr_fire) live[PTR_W'(wr_ptr)] <= 1'b1;
-      if (rd_fire) live[PTR_W'(rd.ptr)] <= 1'b0;
-      for (int unsigned k = 0; k < MAX_CELLS; k++) begin
-        if (in_fire && k < slot_cells[in_slot]) live[slot_cell[in_slot][k]] <= 1'b0;
-        if (rd_chain_fire && k < slot_cells[rd_chain_slot]) begin
-          live[slot_cell[rd_chain_slot][k]] <= 1'b0;
-        end
-        if (copy_last && k < slot_cells[copy_slot]) live[slot_cell[copy_slot][k]] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst_n && CHECK_CHAINS) begin
-      if (u_cb.read_rel) a_read_release_handed : assert (!live[u_cb.bank_read_ptr]);
-      if (u_cb.walker_rel) a_walker_release_handed : assert (!live[u_cb.walker_cell]);
-    end
-  end
 
   // REACHABILITY
   always_ff @(posedge clk) begin
