@@ -638,9 +638,9 @@ reaches every cover statement, so the depth is shown to hold these events:
 * queue manager: a dequeue, a dequeue with a second PD of the queue behind it,
   and a flushed PD (all at cycle 10).
 
-We ran each proof on a machine shared with other builds (load about 20 on 8
-cores), so the times below are upper figures. The whole target took 6 minutes
-32 seconds with two jobs.
+We ran the target on a machine shared with other builds (load about 23 on 8
+cores), so the times below are upper figures and vary by a factor of two from
+run to run. The whole target took 3 minutes 45 seconds with two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -649,14 +649,14 @@ cores), so the times below are upper figures. The whole target took 6 minutes
    * - Proof
      - Wall-clock time of its tasks
    * - ``selector``
-     - 19 s and 36 s
+     - 20 s (``three``) and 30 s (``two``)
    * - ``acct``
-     - 28 s, 14 s, 48 s and 65 s for the counters, 70 s for the depth, 2 s
-       for the cover
+     - 47 s, 11 s, 22 s and 38 s for the four counter groups, 41 s for the
+       depth, 1 s for the cover
    * - ``cell_buffer``
      - 42 s for the BMC, 8 s for the cover
    * - ``queue_mgr``
-     - 193 s for the BMC, 86 s for the cover
+     - 82 s for the BMC, 37 s for the cover
 
 To see that the proofs can fail, each was run once against a fault planted by
 hand in a scratch copy of the RTL, and each reported FAIL: the selector with
@@ -672,8 +672,8 @@ What the proofs leave out:
 * Reset in mid-operation. Reset is applied once, in the first cycle.
 * The BMC depths are short. The cell buffer proof does not reach a full
   buffer (16 writes after the sweep), so the last free cell released and
-  claimed in one cycle is covered by ``a_alloc_free`` only in the unit
-  tests, not in the proof. Deeper free-list states (the list refilling the
+  claimed in one cycle is checked only in simulation, by the unit test
+  ``last_free_cell`` with ``hum_cb_check`` bound in. Deeper free-list states (the list refilling the
   cache after many pushes) are likewise beyond the depth.
 * The queue manager depth holds the first two or three dequeues only. An
   enqueue in the cycle that the dequeue empties the same queue is not
