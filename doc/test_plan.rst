@@ -585,13 +585,14 @@ The proofs:
      - Properties
      - Configuration
      - Mode and depth
-   * - ``selector`` (``three``, ``two``)
+   * - ``selector`` (``three``, ``two``, ``wide``)
      - The result is a candidate with the lowest key, no candidate with that
        key lies between the pointer and it, found is set exactly when a
        candidate was offered, and each search answers after the latency.
        A pointer at or past N counts as 0.
      - N = 5 with 6-bit keys and 3 slices per stage, N = 5 with 7-bit keys
-       and 2 slices per stage (short last stage)
+       and 2 slices per stage (short last stage), N = 9 with 8-bit keys and
+       3 slices per stage
      - k-induction, depth 8
    * - ``acct`` (``funcs``, ``pools``, ``ports``, ``pairs``)
      - Each counter equals the sum of its charges less its returns and
@@ -604,7 +605,7 @@ The proofs:
        including it less the releases offered two or more cycles earlier.
        Four lemmas tie the RAM reads and writes to the shadow sums.
      - as above
-     - BMC, depth 14 (reset, the 4-cycle sweep, then 9 cycles of traffic)
+     - BMC, depth 16 (reset, the 4-cycle sweep, then 11 cycles of traffic)
    * - ``cell_buffer`` (``bmc``)
      - A written cell was free and is not released in the same cycle, every
        released cell was owned, a read and the walker never release one cell
@@ -638,9 +639,9 @@ reaches every cover statement, so the depth is shown to hold these events:
 * queue manager: a dequeue, a dequeue with a second PD of the queue behind it,
   and a flushed PD (all at cycle 10).
 
-We ran the target on a machine shared with other builds (load about 23 on 8
-cores), so the times below are upper figures and vary by a factor of two from
-run to run. The whole target took 3 minutes 45 seconds with two jobs.
+We ran the target on a machine shared with other builds (load about 25 on 8
+cores), so the times below are upper figures and vary by a factor of two or
+more from run to run. The whole target took 4 minutes 4 seconds with two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -649,14 +650,14 @@ run to run. The whole target took 3 minutes 45 seconds with two jobs.
    * - Proof
      - Wall-clock time of its tasks
    * - ``selector``
-     - 20 s (``three``) and 30 s (``two``)
+     - 5 s (``three``), 8 s (``two``) and 125 s (``wide``)
    * - ``acct``
-     - 47 s, 11 s, 22 s and 38 s for the four counter groups, 41 s for the
+     - 10 s, 5 s, 11 s and 15 s for the four counter groups, 115 s for the
        depth, 1 s for the cover
    * - ``cell_buffer``
-     - 42 s for the BMC, 8 s for the cover
+     - 22 s for the BMC, 6 s for the cover
    * - ``queue_mgr``
-     - 82 s for the BMC, 37 s for the cover
+     - 51 s for the BMC, 30 s for the cover
 
 To see that the proofs can fail, each was run once against a fault planted by
 hand in a scratch copy of the RTL, and each reported FAIL: the selector with

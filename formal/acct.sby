@@ -10,9 +10,9 @@ cover bounded
 counters: mode prove
 counters: depth 3
 depth: mode bmc
-depth: depth 14
+depth: depth 16
 cover: mode cover
-cover: depth 14
+cover: depth 16
 timeout 600
 
 [engines]
