@@ -27,10 +27,11 @@ module hum_rx_adm_decide
     input logic [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
 
     // FREE CELLS AND PDS
-    input logic [       CNT_W-1:0] cb_avail,
-    input logic [       CNT_W-1:0] pd_avail,
-    input logic [       CNT_W-1:0] pd_pending,
-    input logic [ADM_PD_SUM_W-1:0] hr_reserve,
+    input logic [       CNT_W-1:0]                             cb_avail,
+    input logic [       CNT_W-1:0]                             pd_avail,
+    input logic [       CNT_W-1:0]                             pd_pending,
+    input logic [ADM_PD_SUM_W-1:0]                             hr_reserve,
+    input logic [   CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_held,
 
     // REPLICATION QUEUE
     input logic [ REP_W-1:0] rep_count,
@@ -49,7 +50,11 @@ module hum_rx_adm_decide
     output slot_t                     s5,
     output dcsn_t                     d4,
     output dcsn_t                     d5,
-    output logic  [CFG.functions-1:0] bitmap_4
+    output logic  [CFG.functions-1:0] bitmap_4,
+
+    // A replicated copy at stage 3 waits, so it and every later replicated slot are
+    // issued again
+    output logic rewind
 );
 
   // SIZES
@@ -61,6 +66,7 @@ module hum_rx_adm_decide
   localparam int unsigned CHUNK = 32;  // popcount chunk
   localparam int unsigned CHUNKS = (F + CHUNK - 1) / CHUNK;
   localparam int unsigned CHUNK_W = $clog2(CHUNK + 1);
+  localparam int unsigned PAIR_SHIFT = $clog2(CFG.ports * CFG.classes);
 
   typedef logic signed [SLACK_W-1:0] slack_t;
   typedef logic [SCALE_W-1:0] scale_t;
@@ -95,6 +101,7 @@ module hum_rx_adm_decide
   bitmap_t                            bitmap_2;
   bitmap_t                            bitmap_3;
   logic    [ CHUNKS-1:0][CHUNK_W-1:0] r_chunks;  // popcount by chunk
+  slack_t                             r_ride_slack;  // replicated headroom PDs left
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic match_t match_of(input slot_t young, input slot_t old);
@@ -112,6 +119,7 @@ module hum_rx_adm_decide
       s1 <= '0;
     end else begin
       s1 <= s0;
+      if (rewind && s0.rep) s1.valid <= 1'b0;
     end
   end
 
@@ -130,7 +138,9 @@ module hum_rx_adm_decide
     r_hr_slack    <= slack_t'(cfg.headroom[s1.port][s1.tclass]) -
         slack_t'(port_hr_used[s1.port][s1.tclass]);
     r_alpha <= cfg.func_alpha[s1.func];
-    r_lossless <= s1.rep ? s1.lossless : cfg.lossless[s1.port][s1.tclass];
+    r_lossless <= cfg.lossless[s1.port][s1.tclass] && (!s1.rep || s1.lossless);
+    r_ride_slack <= slack_t'(CNT_W'(cfg.rep_cells >> PAIR_SHIFT)) -
+        slack_t'(rep_hr_held[s1.port][s1.tclass]);
     r_refuse <= !cfg.func_enable[s1.func] || flr[FUNC_IDX_W'(s1.func)];
     r_wdog <= wd_drop[QUEUE_IDX_W'(s1.qid)];
     r_match_a <= match_of(s1, s2);
@@ -175,6 +185,9 @@ module hum_rx_adm_decide
   logic                c_host_ok_after;
   logic                c_hr_ok;
   logic                c_hr_ok_after;
+  slack_t              fwd_ride;
+  logic                c_ride_ok;  // a replicated copy may enter the HEADROOM pool
+  logic                c_ride_ok_after;
   logic   [ CNT_W-1:0] c_need;  // cells to reserve
   logic   [ CNT_W-1:0] c_need_after;  // plus the reservation one ahead
   logic                c_lossless;
@@ -185,6 +198,12 @@ module hum_rx_adm_decide
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic slack_t charge_of(input logic hit, input slot_t slot);
     return hit ? slack_t'(slot.ncells) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rep_headroom(input slot_t slot, input dcsn_t dcsn);
+    return slot.valid && slot.rep && dcsn.admit && (dcsn.pool == POOL_HEADROOM);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -203,6 +222,8 @@ module hum_rx_adm_decide
         charge_of(d5.admit && r_match_c.host, s5);
     fwd_hr = charge_of(d4.hr_charge && r_match_b.port_class, s4) +
         charge_of(d5.hr_charge && r_match_c.port_class, s5);
+    fwd_ride = slack_t'(rep_headroom(s4, d4) && r_match_b.port_class) +
+        slack_t'(rep_headroom(s5, d5) && r_match_c.port_class);
     own_cells = slack_t'(s2.ncells);
     ahead_cells = slack_t'(s3.ncells);
 
@@ -224,6 +245,7 @@ module hum_rx_adm_decide
       s2 <= '0;
     end else begin
       s2 <= s1;
+      if (rewind && s1.rep) s2.valid <= 1'b0;
     end
   end
 
@@ -237,6 +259,8 @@ module hum_rx_adm_decide
     c_host_ok_after <= (r_host_slack - fwd_host - own_cells - ahead_cells) >= 0;
     c_hr_ok <= (r_hr_slack - fwd_hr - own_cells) >= 0;
     c_hr_ok_after <= (r_hr_slack - fwd_hr - own_cells - ahead_cells) >= 0;
+    c_ride_ok <= (r_ride_slack - fwd_ride) >= 1;
+    c_ride_ok_after <= (r_ride_slack - fwd_ride) >= 2;
     c_need <= CNT_W'(s2.ncells);
     c_need_after <= CNT_W'(s2.ncells) + CNT_W'(s3.ncells);
     c_lossless <= r_lossless;
@@ -265,6 +289,8 @@ module hum_rx_adm_decide
   logic              shared_ok;
   logic              host_ok;
   logic              hr_ok;
+  logic              ride_ok;
+  logic              wait_head;
   logic              min_take;
   logic              shared_take;
   logic              hr_take;
@@ -291,17 +317,24 @@ module hum_rx_adm_decide
       (ahead_shared ? (c_match_a.func ? c_shared_ok_same : c_shared_ok_other) : c_shared_ok);
   assign hr_ok = c_lossless &&
       (hr_now || ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
+  assign ride_ok = (rep_headroom(s4, d4) && c_match_a.port_class) ? c_ride_ok_after : c_ride_ok;
 
   // Replicated copies passed the reserve when they left the queue, so they need
   // only a free PD here.
   assign min_take = min_ok && (s3.rep ? pd_ok : pd_free_ok);
   assign shared_take = shared_ok && (s3.rep ? pd_ok : pd_free_ok);
-  assign hr_take = hr_ok && pd_ok;
+  assign hr_take = hr_ok && pd_ok && (!s3.rep || ride_ok);
 
-  assign swept = sweep_active && s3.rep && (s3.func == sweep_func_q);
+  assign swept = s3.rep && (s3.swept || (sweep_active && (s3.func == sweep_func_q)));
   assign refused = c_refuse || c_wdog || swept;
   assign admit = s3.valid && (s3.op == OP_COPY) && !refused && (s3.rep || cb_ok) &&
       (min_take || shared_take || hr_take);
+
+  // A lossless replicated copy that no pool takes goes back to the head instead of
+  // being refused at step 5, because its frame was never covered by XOFF.
+  assign wait_head = s3.valid && (s3.op == OP_COPY) && s3.rep && !refused && c_lossless &&
+      !(min_take || shared_take || hr_take);
+  assign rewind = wait_head;
 
   // Acceptance sees the entries and cells of the acceptance one ahead.
   assign rep_entries_now = rep_count + REP_W'(s4.valid && (s4.op == OP_ACCEPT) && d4.rsv);
@@ -361,7 +394,8 @@ module hum_rx_adm_decide
     end else begin
       s3 <= s2;
       if (s2.op == OP_ACCEPT) s3.copies <= frame_copies_total;
-      if (s3.valid && s3.rep) begin
+      if (rewind && s2.rep) s3.valid <= 1'b0;
+      if (s3.valid && s3.rep && !rewind) begin
         rep_any      <= any_now || admit;
         rep_hr       <= d3.frame_hr;
         rep_admitted <= d3.frame_copies;
@@ -381,6 +415,10 @@ module hum_rx_adm_decide
     end else begin
       s4 <= s3;
       d4 <= s3.valid ? d3 : '0;
+      if (rewind) begin
+        s4.valid <= 1'b0;
+        d4       <= '0;
+      end
       s5 <= s4;
       d5 <= d4;
     end
@@ -392,7 +430,11 @@ module hum_rx_adm_decide
   // never finds the PDs gone.
   a_rep_copy_has_pd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s3.valid && s3.rep && (s3.op == OP_COPY)) |-> pd_ok);
+      (s3.valid && s3.rep && (s3.op == OP_COPY) && !s3.swept) |-> pd_ok);
+
+  // Only lossless copies wait, and never for a PD or cells
+  a_wait_lossless :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_head |-> (c_lossless && pd_ok));
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ package hum_rx_adm_pkg;
     logic [COPY_W-1:0]  copies;    // copies of a replicated frame
     logic               dead;      // replicated frame dropped at its end
     logic               lossless;  // replicated frame counted as lossless
+    logic               swept;     // copy of a function whose FLR sweep has started
   } adm_slot_t;
 
   // Outcome of one slot

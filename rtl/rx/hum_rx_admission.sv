@@ -326,7 +326,8 @@ module hum_rx_admission
   // ===========================================================================
   // HEADROOM RESERVE OF PDS
   // ===========================================================================
-  pd_sum_t hr_reserve;
+  pd_sum_t                                             hr_reserve;
+  logic    [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_held;
 
   hum_rx_rep_reserve #(
       .CFG  (CFG),
@@ -336,15 +337,18 @@ module hum_rx_admission
       .rst_n     (rst_n),
       .cfg       (cfg),
       .take_valid(s4.valid && (s4.op == OP_COPY) && d4.admit && (d4.pool == POOL_HEADROOM)),
+      .take_rep  (s4.rep),
       .take_port (s4.port),
       .take_class(s4.tclass),
       .give_valid(s3.valid && (s3.op == OP_RELEASE) && (s3.pool == POOL_HEADROOM)),
       .give_port (s3.port),
       .give_class(s3.tclass),
       .deq_valid (pd_deq_valid && (pd_deq.pd.pool == POOL_HEADROOM)),
+      .deq_rep   (pd_deq.pd.copies > COPY_W'(1)),
       .deq_port  (pd_deq.pd.port),
       .deq_class (queue_class(CFG, pd_deq.qid)),
-      .reserve   (hr_reserve)
+      .reserve   (hr_reserve),
+      .rep_held  (rep_hr_held)
   );
 
   // ===========================================================================
@@ -381,6 +385,13 @@ module hum_rx_admission
   logic                    rep_last;
   logic                    rep_pd_ok;
   logic    [          2:0] copies_ahead;
+  logic                    rep_free;  // stage 0 left to the replication head
+  logic                    replay_valid;
+  slot_t                   replay_slot;
+  logic                    replay_room;
+  logic                    replay_take;
+  logic                    rewind;
+  slot_t                   head_slot;
   slot_t                   s0;
 
   // Lowest function of the loaded frame, by prefix OR
@@ -452,8 +463,14 @@ module hum_rx_admission
     end
   end
 
+  // Copies sent back by a wait at stage 3 are issued again before the queue head
+  // moves on. They keep the credits they took at their first issue.
+  assign rep_free = !issue_frame && !release_req && !commit_req;
+  assign replay_take = rep_free && replay_valid &&
+      ((replay_slot.op == OP_FINISH) || replay_slot.swept || rep_pd_ok);
+
   assign rep_last = rep_head_dead || rep_head_single || !rep_head_any;
-  assign rep_slot = rep_head_valid && !issue_frame && !release_req && !commit_req &&
+  assign rep_slot = rep_head_valid && rep_free && !replay_valid && replay_room &&
       (!rep_last || (32'(end_credits) < END_DEPTH));
   assign rep_finish = rep_slot && (rep_head_dead || !rep_head_any);
   assign rep_copy = rep_slot && !rep_head_dead && rep_head_any && rep_pd_ok &&
@@ -484,6 +501,7 @@ module hum_rx_admission
       s0.len    = rec_head.len;
       s0.pool   = pend_head.pool;
       s0.hr     = rec_head.hr;
+      s0.host   = func_host(CFG, s0.func);
     end else if (issue_frame) begin
       s0.valid  = 1'b1;
       s0.op     = frame_bad ? OP_NONE : (frame_multi ? OP_ACCEPT : OP_COPY);
@@ -495,25 +513,51 @@ module hum_rx_admission
       s0.port   = frame_port;
       s0.ncells = frame_ncells;
       s0.len    = frame_len;
+      s0.host   = func_host(CFG, next_func);
+    end else if (replay_take) begin
+      s0 = replay_slot;
     end else begin
-      s0.valid    = rep_finish || rep_copy;
-      s0.op       = rep_finish ? OP_FINISH : OP_COPY;
-      s0.rep      = 1'b1;
-      s0.first    = !rep_started;
-      s0.last     = rep_pop;
-      s0.func     = rep_head_func;
-      s0.tclass   = rep_head_rec.tclass;
-      s0.qid      = queue_of(CFG, rep_head_func, rep_head_rec.tclass);
-      s0.port     = rep_head_rec.port;
-      s0.ncells   = rep_head_rec.ncells;
-      s0.len      = rep_head_rec.len;
-      s0.chain    = rep_head_cell;
-      s0.copies   = rep_head_rec.copies;
-      s0.dead     = rep_head_dead;
-      s0.lossless = rep_head_rec.lossless;
+      s0 = head_slot;
     end
-    s0.host = func_host(CFG, s0.func);
   end
+
+  always_comb begin
+    head_slot          = '0;
+    head_slot.valid    = rep_finish || rep_copy;
+    head_slot.op       = rep_finish ? OP_FINISH : OP_COPY;
+    head_slot.rep      = 1'b1;
+    head_slot.first    = !rep_started;
+    head_slot.last     = rep_pop;
+    head_slot.func     = rep_head_func;
+    head_slot.host     = func_host(CFG, rep_head_func);
+    head_slot.tclass   = rep_head_rec.tclass;
+    head_slot.qid      = queue_of(CFG, rep_head_func, rep_head_rec.tclass);
+    head_slot.port     = rep_head_rec.port;
+    head_slot.ncells   = rep_head_rec.ncells;
+    head_slot.len      = rep_head_rec.len;
+    head_slot.chain    = rep_head_cell;
+    head_slot.copies   = rep_head_rec.copies;
+    head_slot.dead     = rep_head_dead;
+    head_slot.lossless = rep_head_rec.lossless;
+  end
+
+  hum_rx_rep_replay #(
+      .slot_t(slot_t),
+      .DEPTH (4)
+  ) u_replay (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .new_valid   (head_slot.valid),
+      .new_slot    (head_slot),
+      .room        (replay_room),
+      .replay_take (replay_take),
+      .replay_valid(replay_valid),
+      .replay_slot (replay_slot),
+      .retire      (s3.valid && s3.rep && !rewind),
+      .rewind      (rewind),
+      .sweep_start (flr_sweep_valid && !sweep_active),
+      .sweep_func  (flr_sweep_func)
+  );
 
   // Copy credits and open frames
   logic uni_dropped;
@@ -580,7 +624,9 @@ module hum_rx_admission
       .s5              (s5),
       .d4              (d4),
       .d5              (d5),
-      .bitmap_4        (bitmap_4)
+      .bitmap_4        (bitmap_4),
+      .rep_hr_held     (rep_hr_held),
+      .rewind          (rewind)
   );
 
   // ===========================================================================

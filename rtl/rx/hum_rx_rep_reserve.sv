@@ -16,6 +16,7 @@ module hum_rx_rep_reserve
 
     // HEADROOM COPY ADMITTED AT STAGE 4
     input logic               take_valid,
+    input logic               take_rep,    // copy of a replicated frame
     input logic [ PORT_W-1:0] take_port,
     input logic [CLASS_W-1:0] take_class,
 
@@ -26,10 +27,14 @@ module hum_rx_rep_reserve
 
     // HEADROOM PD DEQUEUED OR FLUSHED BY THE QUEUE MANAGER
     input logic               deq_valid,
+    input logic               deq_rep,
     input logic [ PORT_W-1:0] deq_port,
     input logic [CLASS_W-1:0] deq_class,
 
-    output logic [SUM_W-1:0] reserve
+    output logic [SUM_W-1:0] reserve,
+
+    // PDS HELD BY REPLICATED COPIES IN THE HEADROOM POOL
+    output logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_held
 );
 
   localparam int unsigned LAG = 3;  // registered steps of the sum
@@ -37,31 +42,46 @@ module hum_rx_rep_reserve
   typedef logic [SUM_W-1:0] sum_t;
 
   // PDS HELD BY HEADROOM COPIES
+  // Only unicast copies count against the reserve. Replicated copies take PDs outside
+  // it and are held to their own limit, so riders can never use up the reserve.
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] held;
+  logic uni_take;
+  logic uni_deq;
+  logic rep_take;
+  logic rep_deq;
   logic take_counts;  // the take lowers the reserve
   logic give_counts;
   logic deq_counts;
 
-  assign take_counts = take_valid && cfg.lossless[take_port][take_class] &&
+  assign uni_take = take_valid && !take_rep;
+  assign uni_deq = deq_valid && !deq_rep;
+  assign rep_take = take_valid && take_rep;
+  assign rep_deq = deq_valid && deq_rep;
+
+  assign take_counts = uni_take && cfg.lossless[take_port][take_class] &&
       (held[take_port][take_class] < cfg.headroom[take_port][take_class]);
   assign give_counts = give_valid && cfg.lossless[give_port][give_class] &&
       (held[give_port][give_class] <= cfg.headroom[give_port][give_class]);
-  assign deq_counts = deq_valid && cfg.lossless[deq_port][deq_class] &&
+  assign deq_counts = uni_deq && cfg.lossless[deq_port][deq_class] &&
       (held[deq_port][deq_class] <= cfg.headroom[deq_port][deq_class]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held <= '0;
+      held     <= '0;
+      rep_held <= '0;
     end else begin
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < CFG.classes; c++) begin
           logic take_hit;
           logic give_hit;
           logic deq_hit;
-          take_hit = take_valid && (32'(take_port) == p) && (32'(take_class) == c);
+          take_hit = (32'(take_port) == p) && (32'(take_class) == c);
           give_hit = give_valid && (32'(give_port) == p) && (32'(give_class) == c);
-          deq_hit  = deq_valid && (32'(deq_port) == p) && (32'(deq_class) == c);
-          held[p][c] <= held[p][c] + CNT_W'(take_hit) - CNT_W'(give_hit) - CNT_W'(deq_hit);
+          deq_hit  = (32'(deq_port) == p) && (32'(deq_class) == c);
+          held[p][c] <= held[p][c] + CNT_W'(uni_take && take_hit) - CNT_W'(give_hit) -
+              CNT_W'(uni_deq && deq_hit);
+          rep_held[p][c] <= rep_held[p][c] + CNT_W'(rep_take && take_hit) -
+              CNT_W'(rep_deq && deq_hit);
         end
       end
     end
@@ -130,6 +150,14 @@ module hum_rx_rep_reserve
   a_held_returned :
   assert property (@(posedge clk) disable iff (!rst_n)
       give_valid |-> (held[give_port][give_class] != '0));
+
+  a_deq_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uni_deq |-> (held[deq_port][deq_class] != '0));
+
+  a_rep_held_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_deq |-> (rep_held[deq_port][deq_class] != '0));
 `endif
 
 endmodule
