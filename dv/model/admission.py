@@ -143,9 +143,11 @@ class RxAdmission:
         self.host_used = [0] * b.hosts
         self.shared_total = 0
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
-        self.hr_pds = [[0] * b.classes for _ in range(b.ports)]  # PDs of headroom copies
+        self.hr_pds = [[0] * b.classes for _ in range(b.ports)]  # PDs of unicast headroom copies
+        self.rep_hr_pds = [[0] * b.classes for _ in range(b.ports)]  # and of replicated ones
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
+        self.rep_full_waits = 0  # of which lossless copies that no pool takes
         self.stats = {k: [0] * b.functions for k in
                       ("admit", "bytes", "drop_lossy", "drop_lossless", "mark", "wdog_drop")}
 
@@ -156,6 +158,10 @@ class RxAdmission:
         return sum(max(0, cfg.headroom[p][c] - self.hr_pds[p][c])
                    for p in range(self.b.ports) for c in range(self.b.classes)
                    if cfg.lossless[p][c])
+
+    def ride_limit(self):
+        """PDs that replicated copies of one port and priority may hold in the HEADROOM pool."""
+        return self.cfg.rep_cells // (self.b.ports * self.b.classes)
 
     def _pool(self, f, c, p, n, frame_hr, replicated=False):
         cfg = self.cfg
@@ -171,6 +177,8 @@ class RxAdmission:
                 and self.host_used[h] + n <= cfg.host_quota[h] and outside):
             return SHARED
         if cfg.lossless[p][c]:
+            if replicated and self.rep_hr_pds[p][c] >= self.ride_limit():
+                return None
             if frame_hr:
                 return HEADROOM
             if self.port_hr[p][c] + n <= cfg.headroom[p][c]:
@@ -240,6 +248,13 @@ class RxAdmission:
                         f"shared_total={self.shared_total} host_used={self.host_used[b.host_of(f)]} "
                         f"depth={self.depth[q]} headroom_used={self.port_hr[p][c]} n={n}")
             pool = self._pool(f, c, p, n, record[1] is not None, replicated)
+            if pool is None and replicated and lossless:
+                # The design sends the copy back to the head of the queue, which waits
+                # until a pool takes it. The model cannot tell when, so it stops being exact.
+                cp.reason = "wait"
+                self.rep_waits += 1
+                self.rep_full_waits += 1
+                continue
             if pool is None:
                 cp.reason = "limit"
                 self._count_drop(cp)
@@ -249,7 +264,8 @@ class RxAdmission:
             self._charge(cp, +1)
             if pool == HEADROOM:
                 cp.hr_frame = True
-                self.hr_pds[p][c] += 1
+                pds = self.rep_hr_pds if replicated else self.hr_pds
+                pds[p][c] += 1
                 if record[1] is None:
                     record[1] = (p, c, n)
                     self.port_hr[p][c] += n
@@ -312,7 +328,8 @@ class RxAdmission:
         self._charge(cp, -1)
         self.free_pds += 1
         if cp.pool == HEADROOM:
-            self.hr_pds[cp.port][cp.tclass] -= 1
+            pds = self.rep_hr_pds if cp.replicated else self.hr_pds
+            pds[cp.port][cp.tclass] -= 1
         record = self.frames[cp.fid]
         record[0] -= 1
         if record[0] == 0:
