@@ -83,6 +83,7 @@ module hum_adm_tb
     input logic [ PORT_W-1:0] rel_port,
     input logic [        1:0] rel_pool,
     input logic [NCELL_W-1:0] rel_ncells,
+    input logic               rel_rep,       // copy of a replicated frame
     input logic               hr_rel_valid,
     input logic [ PORT_W-1:0] hr_rel_port,
     input logic [CLASS_W-1:0] hr_rel_class,
@@ -173,6 +174,7 @@ module hum_adm_tb
     pd_deq.qid = queue_of(CFG, rel_func, rel_class);
     pd_deq.pd.port = rel_port;
     pd_deq.pd.pool = pool_e'(rel_pool);
+    pd_deq.pd.copies = rel_rep ? COPY_W'(2) : COPY_W'(1);
   end
 
   assign enq_qid      = enq.qid;

@@ -1,6 +1,7 @@
 """Admission and receive accounts against the reference model, with the cell buffer,
 queue manager and read side played by the testbench."""
 
+import copy
 import random
 import sys
 from collections import deque
@@ -82,6 +83,7 @@ class AdmEnv:
         self.rsv_cells = 0
         self.next_fid = 0
         self.live = []  # admitted copies enqueued and not yet released
+        self.left_out = 0  # replicated frames not sent because a copy would wait
         self.cfg = None
         self.model = None
 
@@ -118,7 +120,7 @@ class AdmEnv:
                      "frm_bad", "flr_sweep_valid", "flr_sweep_func"):
             getattr(d, name).value = 0
         for name in ("frm_bitmap", "frm_port", "frm_class", "frm_len", "eop_head", "eop_drop",
-                     "rel_func", "rel_class", "rel_port", "rel_pool", "rel_ncells",
+                     "rel_func", "rel_class", "rel_port", "rel_pool", "rel_ncells", "rel_rep",
                      "hr_rel_port", "hr_rel_class", "hr_rel_ncells"):
             getattr(d, name).value = 0
         d.enq_ready.value = 1
@@ -164,6 +166,7 @@ class AdmEnv:
             d.rel_port.value = rel.port
             d.rel_pool.value = POOL_CODE[rel.pool]
             d.rel_ncells.value = rel.ncells
+            d.rel_rep.value = int(rel.replicated)
 
         hr = self.hr_queue.popleft() if self.hr_queue else None
         d.hr_rel_valid.value = 1 if hr else 0
@@ -247,6 +250,15 @@ class AdmEnv:
         eager = drop_prob == 0.0
         replicated = len(frames[0].funcs()) > 1
         errors = [drop_prob > 0.0 and self.rng.random() < drop_prob for _ in frames]
+        if replicated:
+            # A lossless copy that no pool takes waits at the head until the read side
+            # returns room, which the model cannot time, so such frames are left out here
+            # and the wait has directed tests of its own.
+            trial = copy.deepcopy(self.model)
+            trial.admit(frames[0], data_error=errors[0])
+            if trial.rep_waits > self.model.rep_waits:
+                self.left_out += 1
+                return
         decided = [self.model.admit(fr, data_error=err and replicated)
                    for fr, err in zip(frames, errors)]
         rep_end = self.model.rep_end if replicated else None
@@ -322,12 +334,12 @@ class AdmEnv:
             f"refused-copy reports {self.ends[end_base:]}, model {expect_ends}"
         self.check_counters()
 
-    async def release(self, fraction):
+    async def release(self, fraction, check=True):
         """The read side ends a random part of the copies held."""
         chosen = [cp for cp in self.live if self.rng.random() < fraction]
-        await self.release_copies(chosen)
+        await self.release_copies(chosen, check)
 
-    async def release_copies(self, chosen):
+    async def release_copies(self, chosen, check=True):
         """The read side ends the copies CHOSEN, in order."""
         for cp in chosen:
             self.live.remove(cp)
@@ -344,7 +356,8 @@ class AdmEnv:
                 self.rel_queue.append(None)
         await self.wait_for(lambda: not self.rel_queue and not self.hr_queue, "releases")
         await self.run(6)
-        self.check_counters()
+        if check:
+            self.check_counters()
 
     # COUNTERS
     def check_counters(self):
@@ -424,8 +437,9 @@ async def random_rounds(dut, seed, rounds, tight, funcs_of, max_copies, cells, p
     kinds = [sum(c for _, k, c in env.events if k == kind) for kind in range(4)]
     pools = [sum(1 for e in env.enqs if e["pool"] == code) for code in range(3)]
     dut._log.info("copies: admitted %d, lossy drops %d, lossless drops %d, marked %d; "
-                  "enqueued MIN %d, SHARED %d, HEADROOM %d, riding frames %d",
-                  *kinds, *pools, sum(1 for e in env.enqs if e["hr"]))
+                  "enqueued MIN %d, SHARED %d, HEADROOM %d, riding frames %d; %d replicated "
+                  "frames left out because a copy would wait",
+                  *kinds, *pools, sum(1 for e in env.enqs if e["hr"]), env.left_out)
 
 
 def all_funcs(env, rng):
@@ -532,13 +546,12 @@ async def headroom_fill(dut, seed, headroom):
     assert kinds == [EV_ADMIT] * len(kinds), f"copies refused with headroom left: {kinds}"
     assert hr_used() == charged, f"headroom {hr_used()} cells after the fill, {charged} charged"
 
-    # everything past the limit is a lossless drop, replicated or not
-    over = [lossless_frame([29], 64), lossless_frame([rng.choice(funcs)], 129),
-            lossless_frame(rng.sample(funcs, 4), 64)]
+    # unicast copies past the limit are lossless drops
+    over = [lossless_frame([29], 64), lossless_frame([rng.choice(funcs)], 129)]
     events = len(env.events)
     await env.burst(over)
     kinds = [kind for _, kind, _ in env.events[events:]]
-    assert kinds == [EV_DROP_LOSSLESS] * len(kinds), f"copies past a full headroom: {kinds}"
+    assert kinds == [EV_DROP_LOSSLESS] * len(over), f"copies past a full headroom: {kinds}"
     assert hr_used() == charged, f"headroom {hr_used()} cells after refusals, {charged} charged"
 
     # the read side returns every frame, then the headroom fills once more, away from
@@ -556,7 +569,26 @@ async def headroom_fill(dut, seed, headroom):
     assert kinds == [EV_ADMIT] * len(again) + [EV_DROP_LOSSLESS], \
         f"refill to {headroom} cells: {kinds}"
     assert hr_used() == headroom, f"headroom {hr_used()} cells after the refill"
-    await env.release(1.0)
+
+    # a replicated frame past the limit waits at the head of the replication queue, and
+    # its copies are admitted once the read side returns the headroom
+    late = lossless_frame(rng.sample(funcs, 4), 64)
+    events = len(env.events)
+    enqs = len(env.enqs)
+    assert await present(env, [late], iter([4000])) == [1], "the replicated frame was refused"
+    await env.run(200)
+    assert env.events[events:] == [], f"copies decided with the headroom full: {env.events[events:]}"
+    assert int(dut.u_adm.rep_count.value) + int(dut.u_adm.u_replay.replay_valid.value) > 0
+    await env.release(1.0, check=False)
+    await env.wait_for(lambda: len(env.events) - events >= 4, "copies after the release")
+    await env.run(20)
+    assert env.events[events:] == [(f, EV_ADMIT, 1) for f in late.funcs()], \
+        f"waiting copies decided as {env.events[events:]}"
+    assert [e["pool"] for e in env.enqs[enqs:]] == [POOL_CODE[HEADROOM]] * 4
+    assert hr_used() == 1, f"headroom {hr_used()} cells with the late frame held"
+    await release_enqueued(env, env.enqs[enqs:], {})
+    await env.run(10)
+    assert hr_used() == 0, "headroom of the late frame not returned"
     assert env.model.idle(), "model still holds charges after every copy was released"
 
 
@@ -596,6 +628,49 @@ async def present(env, frames, heads):
 
 def rep_xoff_bits(env):
     return int(env.dut.rep_xoff.value)
+
+
+class Held:
+    """A copy as the design enqueued it, for the read side stand-in."""
+
+    def __init__(self, b, enq):
+        self.func = enq["qid"] // b.classes
+        self.tclass = enq["qid"] % b.classes
+        self.port = enq["port"]
+        self.pool = {code: pool for pool, code in POOL_CODE.items()}[enq["pool"]]
+        self.ncells = b.cells(enq["len"])
+        self.replicated = enq["copies"] > 1
+
+
+async def release_enqueued(env, enqs, frames):
+    """The read side ends the enqueued copies ENQS. FRAMES maps a head cell to the copies
+    of its frame not yet ended and whether one of them charged headroom, and the frame's
+    cells and headroom charge come back with its last copy. Every copy of these frames
+    must be admitted."""
+    for e in enqs:
+        held = Held(env.b, e)
+        env.rel_queue.append(held)
+        env.pd += 1
+        left = frames.setdefault(e["head"], [e["copies"], False])
+        left[0] -= 1
+        left[1] = left[1] or held.pool == HEADROOM
+        if left[0] == 0:
+            env.cb += held.ncells
+            if left[1]:
+                env.hr_queue.append((held.port, held.tclass, held.ncells))
+    await env.wait_for(lambda: not env.rel_queue and not env.hr_queue, "releases")
+
+
+def account(env, name, count):
+    return unpack(int(getattr(env.dut.u_acct, name).value), count)
+
+
+def fifo_per_queue(enqs):
+    """Heads enqueued on each queue, in enqueue order."""
+    order = {}
+    for e in enqs:
+        order.setdefault(e["qid"], []).append(e["head"])
+    return order
 
 
 def plain_config(env):
@@ -729,6 +804,9 @@ async def test_reserve_for_unicast(dut):
     cfg.host_quota = [4000] * b.hosts
     cfg.lossless[0][3] = True
     cfg.headroom[0][3] = 416
+    # REP_CELLS sets the PDs that replicated copies may hold in the HEADROOM pool of a
+    # pair to a quarter of it. 4,000 lets all 238 copies in, so only the reserve is tested.
+    cfg.rep_cells = 4000
     env.configure(cfg)
     await env.start()
     heads = iter(range(1, 4096))
@@ -1199,3 +1277,195 @@ async def test_reserve_after_drop(dut):
             f"events {got}, model refuses the MIN copy: {not want[0].admitted}"
         env.cb += b.cells(lossless.length)
         env.check_counters()
+
+
+# COPIES THAT WAIT AT THE HEAD
+def pause_now(env, port, tclass):
+    """XOFF of the pair as the PFC unit raises it with the reset thresholds: headroom held
+    or the replication queue at a level."""
+    b = env.b
+    hr = account(env, "port_hr_used", b.ports * b.classes)[port * b.classes + tclass]
+    return hr > 0 or bool(rep_xoff_bits(env) & (1 << (port * b.classes + tclass)))
+
+
+async def drain_waiting(env, frames, copies, what):
+    """The read side ends every enqueued copy, oldest first, until all COPIES copies have
+    been enqueued and ended and the replication queue is empty."""
+    done = 0
+    ended = {}
+    for _ in range(50 * TIMEOUT):
+        if done == copies and int(env.dut.u_adm.rep_count.value) == 0:
+            return
+        fresh = env.enqs[frames + done:]
+        if fresh:
+            await release_enqueued(env, fresh, ended)
+            done += len(fresh)
+        else:
+            await env.step()
+    raise AssertionError(f"timeout waiting for {what}: {done} of {copies} copies ended")
+
+
+@cocotb.test()
+async def test_rep_wait_for_headroom(dut):
+    """A lossless replicated copy that no pool takes waits at the head. 255 lossless
+    64-byte frames, each with a copy for function 5, wait below REP_LIMIT.XOFF (256) for
+    PDs. Function 5 fails SHARED (its host quota is zero), so its copies charge headroom
+    and XOFF rises, and the partner goes on sending 64-byte frames at line rate for 540
+    cycles. The copies that find the 416 cells of headroom full wait, no copy is dropped,
+    and every queue is in order once the host reads."""
+    env = AdmEnv(dut, 35, 4096, 0)
+    b = env.b
+    port, lossless = 0, 3
+    victim, other = 5, 20  # hosts 0 and 1
+    cfg = RxConfig(b)
+    cfg.shared_size = 2000
+    cfg.host_quota = [0] + [4000] * (b.hosts - 1)
+    cfg.alpha = [9] * b.functions
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = 416
+    cfg.rep_xoff = b.rep_entries // 2
+    # the cell level must stay above the frames queued, and the 416 headroom copies of the
+    # pair must fit the replicated share of PDs (REP_CELLS / 4)
+    cfg.rep_cells = 2048
+    env.configure(cfg)
+    await env.start()
+    adm = dut.u_adm
+    heads = iter(range(1, 4096))
+
+    def frame():
+        return env.frame([victim, other], lossless, 64, port)
+
+    backlog = [frame() for _ in range(255)]
+    assert await present(env, backlog, heads) == [1] * len(backlog)
+    await env.run(10)
+    assert int(adm.rep_count.value) == len(backlog) and not pause_now(env, port, lossless), \
+        "setup: the backlog is not waiting below the XOFF levels"
+
+    # PDs return and the partner sends at line rate until 540 cycles after XOFF
+    interval = 84 * CYCLES_PER_WIRE_BYTE
+    env.pd = 4096
+    dec_base = len(env.decs)
+    start = env.cycle
+    sent = 0
+    xoff_cycle = None
+    ended = 0
+    quiet = 0
+    events = len(env.events)
+    for _ in range(20 * TIMEOUT):
+        due = start + interval * sent
+        stop = xoff_cycle is not None and due > xoff_cycle + RESPONSE_CYCLES
+        if not stop and env.cycle >= due:
+            env.frm_queue.append(frame())
+            sent += 1
+        await env.step()
+        if xoff_cycle is None and pause_now(env, port, lossless):
+            xoff_cycle = env.cycle
+        for i in range(ended, len(env.decs) - dec_base):
+            if env.decs[dec_base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - dec_base
+        quiet = 0 if len(env.events) != events else quiet + 1
+        events = len(env.events)
+        if stop and not env.frm_queue and ended == sent and quiet > 100:
+            break
+    else:
+        raise AssertionError("arrivals never stopped")
+    total = len(backlog) + sent
+    hr = account(env, "port_hr_used", b.ports * b.classes)[port * b.classes + lossless]
+    waiting = int(adm.rep_count.value) + int(adm.u_replay.replay_valid.value)
+    admitted = sum(1 for e in env.enqs if e["qid"] == b.queue(victim, lossless))
+    dut._log.info("%d frames, %d sent from cycle %d after the PDs returned, XOFF at %d; "
+                  "headroom %d cells, %d copies for function %d admitted, %d frames waiting",
+                  total, sent, xoff_cycle - start, xoff_cycle - start, hr, admitted, victim,
+                  int(adm.rep_count.value))
+    assert env.decs[dec_base:] == [1] * sent, "a frame from the partner was not kept"
+    drops = [e for e in env.events if e[1] != EV_ADMIT]
+    assert not drops, f"{len(drops)} copies refused with the headroom full: {drops[:4]}"
+    assert hr == 416, f"headroom {hr} cells when the head waits"
+    assert admitted == 416 and waiting, \
+        f"{admitted} copies admitted and {waiting} frames waiting with the headroom full"
+
+    # the hosts read, the headroom comes back and every waiting copy follows
+    await drain_waiting(env, 0, 2 * total, "the waiting copies")
+    await env.run(20)
+    assert [e for e in env.events if e[1] != EV_ADMIT] == [], "a copy was refused"
+    assert len(env.events) == 2 * total, f"{len(env.events)} copies decided of {2 * total}"
+    order = fifo_per_queue(env.enqs)
+    every = list(range(1, total + 1))
+    for f in (victim, other):
+        assert order[b.queue(f, lossless)] == every, f"queue of function {f} out of order"
+    for name, count in (("port_hr_used", b.ports * b.classes), ("host_used", b.hosts)):
+        assert not any(account(env, name, count)), f"{name} not back at zero"
+
+
+@cocotb.test()
+async def test_ride_limit_keeps_min(dut):
+    """Replicated copies in the HEADROOM pool of a pair hold at most REP_CELLS / 4 PDs in
+    the small build. The shared pool is full and lossless broadcasts to every function but
+    function 1 arrive with their hosts stalled, so every copy after a frame's first rides
+    on its one-cell headroom charge. The riders stop at 128 PDs, and function 1 still finds
+    a PD for each copy within its min, as does a lossless unicast frame within the
+    headroom. The PDs cover the pools and REP_CELLS exactly as the register rule asks."""
+    b = load("small")
+    pds = 10 + 33 + 416 + 512
+    env = AdmEnv(dut, 36, 4096, pds)
+    g = 1
+    port, lossless = 0, 3
+    cfg = RxConfig(b)
+    cfg.min[g] = 10
+    cfg.shared_size = 33
+    cfg.host_quota = [4000] * b.hosts
+    cfg.alpha = [9] * b.functions
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = 416
+    cfg.rep_cells = 512
+    env.configure(cfg)
+    await env.start()
+    adm = dut.u_adm
+    others = [f for f in range(b.functions) if f != g]
+
+    # lossy one-cell frames of the other functions fill the shared pool
+    await env.burst([env.frame([f], 0, 64) for f in others])
+    assert env.model.shared_total == cfg.shared_size, "setup: the shared pool is not full"
+    base_enq = len(env.enqs)
+    base_ev = len(env.events)
+
+    # broadcasts that would take every PD left without the limit
+    floods = (pds - len(others)) // len(others) + 4
+    heads = iter(range(1, 4096))
+    assert await present(env, [env.frame(others, lossless, 64, port)
+                               for _ in range(floods)], heads) == [1] * floods
+    quiet = 0
+    while quiet < 200:
+        events = len(env.events)
+        await env.step()
+        quiet = 0 if len(env.events) != events else quiet + 1
+    riders = unpack(int(adm.u_reserve.rep_held.value), b.ports * b.classes)[
+        port * b.classes + lossless]
+    limit = cfg.rep_cells // (b.ports * b.classes)
+    flood_events = env.events[base_ev:]
+    dut._log.info("%d broadcasts of %d copies: %d copies admitted, %d PDs held by "
+                  "replicated headroom copies, %d PDs free", floods, len(others),
+                  len(flood_events), riders, env.pd)
+    assert [k for _, k, _ in flood_events] == [EV_ADMIT] * limit and riders == limit, \
+        f"{len(flood_events)} copies decided and {riders} riders against a limit of {limit}"
+
+    # function 1 within its min, and a lossless unicast frame within the headroom
+    mins = [env.frame([g], 0, 64) for _ in range(cfg.min[g])]
+    unicast = env.frame([2], lossless, 64, port)
+    events = len(env.events)
+    assert await present(env, mins + [unicast], iter(range(4000, 4096))) == [1] * 11, \
+        "a unicast frame was refused beside the broadcasts"
+    await env.wait_for(lambda: len(env.events) - events >= 11, "unicast decisions")
+    await env.run(20)
+    got = env.events[events:]
+    assert got == [(g, EV_ADMIT, 1)] * 10 + [(2, EV_ADMIT, 1)], f"unicast copies {got}"
+
+    # the hosts read, and the broadcasts follow with no copy refused and queues in order
+    await env.wait_for(lambda: len(env.enqs) - base_enq >= limit + 11, "unicast enqueues")
+    await drain_waiting(env, base_enq, floods * len(others) + 11, "the broadcasts")
+    await env.run(20)
+    assert all(k == EV_ADMIT for _, k, _ in env.events), "a copy was refused"
+    for qid, got in fifo_per_queue(env.enqs[base_enq:]).items():
+        flood = [h for h in got if h < 4000]
+        assert flood == sorted(flood), f"queue {qid}: broadcast copies out of order"
