@@ -521,8 +521,11 @@ applies.
    host_quota[h]`` hold and a PD outside the headroom reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
    frame already holds a headroom charge from an earlier copy or
-   ``headroom_used[p][c] + n <= headroom[p][c]``.
-5. **Refused** otherwise.
+   ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a replicated frame
+   also needs ``rep_hr_pds[p][c] < REP_CELLS / (ports * classes)``.
+5. **Refused** otherwise. A copy of a lossless replicated frame is not refused
+   here. It waits at the head of the replication queue instead (see
+   `Replication and queues`_).
 
 **Free PDs.** The queue manager holds ``rx_cells + queues`` PDs (34,848 in
 the large build and 4,232 in the small one). A PD counts as free for admission
@@ -532,10 +535,10 @@ free PD, so every admitted copy finds a PD at enqueue.
 
 **Headroom reserve.** The reserve is ``R = sum(max(0, headroom[p][c] -
 hr_pds[p][c]))`` over the lossless pairs, where ``hr_pds[p][c]`` counts the
-PDs held by copies of port ``p`` and class ``c`` in the HEADROOM pool. A copy
-adds its PD when it is admitted to the HEADROOM pool, and removes it when the
-queue manager dequeues or flushes it or when it is dropped at the end of its
-frame. A frame that fits its headroom needs at least one cell of it, so ``R``
+PDs held by unicast copies of port ``p`` and class ``c`` in the HEADROOM pool.
+A copy adds its PD when it is admitted to the HEADROOM pool, and removes it
+when the queue manager dequeues or flushes it or when it is dropped at the end
+of its frame. A frame that fits its headroom needs at least one cell of it, so ``R``
 covers every lossless frame that still fits. A PD outside the reserve is free
 when more than ``R`` PDs are free. A unicast copy of a lossless class that
 finds no such PD goes on to step 4 as if MIN and SHARED had failed, and a
@@ -545,9 +548,8 @@ therefore moves the free PDs and ``R`` together, so the PDs outside the
 reserve never leak to headroom frames that have been read. The reserve sees
 each take and return in the cycle it happens. Copies of replicated frames
 never take reserved PDs (see `Replication and queues`_), so the check in steps
-2 and 3 always passes for them. Their own headroom PDs count in
-``hr_pds[p][c]``, so copies that ride on a frame's charge can use up the
-reserve of their pair.
+2 and 3 always passes for them. Their PDs in the HEADROOM pool are counted
+apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
@@ -609,8 +611,9 @@ or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
 waiting in a host's output and frames being streamed therefore count.
 
 A copy is refused as a **lossless drop** when its class is lossless on its
-port and it was refused at step 1 for lack of a PD or of cells, or at step 5,
-or when its replicated frame was dropped whole on arrival. Every other refused
+port and it was refused at step 1 for lack of a PD or of cells, or when it is
+a unicast copy refused at step 5, or when its replicated frame was dropped
+whole on arrival. Every other refused
 copy is a **lossy drop**, including copies refused because the function is
 disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
 events, which the registers count as lossy drops and as watchdog drops.
@@ -679,6 +682,41 @@ cover it and every copy already being decided. Otherwise the head of the queue
 waits. Its copies are never refused for lack of a PD, and unicast frames keep
 taking the reserve meanwhile.
 
+**Waiting head.** A copy of a lossless replicated frame that no pool takes at
+step 4 is not refused. It goes back to the head of the queue with every copy
+decided after it, and the head waits. The frame's charge comes only when its
+copies are decided, which can be long after XOFF would have stopped the link
+partner, so the copy must not be dropped. We use these rules:
+
+* The waiting copy is decided again, with the accounts of that later cycle,
+  in every free admission cycle in which the PD test above passes. It is
+  admitted once MIN, SHARED or headroom room returns, or, for a copy that
+  would ride, once the pair's replicated headroom PDs fall below their limit.
+* It is refused as step 1 says once its function is disabled or in FLR or
+  its queue is in watchdog drop mode. Once its class is no longer lossless on
+  its port, a refusal at step 5 is a lossy drop.
+* Later copies of the same frame and every later replicated frame wait behind
+  it, so the copies of each queue stay in arrival order. The queue keeps
+  accepting frames up to its limits, and ``rep_xoff`` covers the wait.
+* Unicast frames never wait behind it. They are decided on arrival as before,
+  and they can pass the waiting copy in its own queue, as other unicast frames
+  can.
+* A waiting head retries only in cycles that unicast leaves free, so it costs
+  unicast nothing. Headroom held by stalled lossless queues is returned by
+  the watchdog, which is what ends a wait behind a stalled host.
+
+**Replicated headroom PDs.** Copies of replicated frames in the HEADROOM pool
+of pair ``(p, c)``, the one that charged the frame's headroom and those that
+ride on it, hold ``rep_hr_pds[p][c]`` PDs, all taken from outside the reserve.
+A copy adds its PD when it is admitted and removes it when the queue manager
+dequeues or flushes it. At ``REP_CELLS / (ports * classes)`` PDs (256 in the
+large build and 128 in the small one at reset) a further copy for the
+HEADROOM pool of the pair waits as above. The cells that ``REP_CELLS`` keeps
+out of the pools hold no PD, so within the register rule these PDs never
+take one that the pools need. A copy that fits its MIN pool, and a unicast
+copy that fits its headroom, then always find a PD, whatever broadcasts other
+functions receive.
+
 The first copy of a replicated frame placed in the HEADROOM pool charges the
 frame's headroom, and later copies ride on it. The charge is returned when the
 frame's cells are freed. Copies that are refused, or cleared by an FLR, end
@@ -745,7 +783,8 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts is refused as a lossy drop. Every frame accepted while ``f`` is in FLR,
+starts, or waiting to be decided again, is refused as a lossy drop, even if
+it is decided after the sweep has ended. Every frame accepted while ``f`` is in FLR,
 from the start of the FLR until it completes, loses its copy for ``f`` at
 acceptance. Such a copy is never decided, is not counted as an event and ends
 with its entry like a swept copy, so no frame accepted during the FLR can
@@ -1298,14 +1337,6 @@ Registers
 Known issues
 ------------
 
-* A lossless copy of a replicated frame that is refused at step 5 is dropped
-  as a lossless drop. It should make the head of the replication queue wait
-  instead, because a replicated frame is charged only when its copies are
-  decided, which can be long after XOFF would have stopped the link partner.
-* Copies of a replicated frame that ride on the frame's headroom charge take
-  one PD each and are not limited. With the shared pool full, a lossless
-  broadcast flood can take every PD outside the headroom reserve, and a copy
-  of another function within its ``min`` is then refused.
 * Replicated copies are decided in admission slots that unicast leaves free,
   one per cycle. Sustained lossless broadcast that fills the replication queue
   raises XOFF for every lossless pair, which pauses unicast tenants of those

@@ -87,11 +87,29 @@ the cycle that this costs.
   not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
   one more slot. The test is registered, and the extra slot covers the copy
   that stage 0 may issue in the cycle the test is made. The reserve keeps a
-  count of headroom PDs per lossless pair, raised by a HEADROOM copy at stage
-  4 and lowered by its release at stage 3 or by the queue manager's dequeue
-  handshake (``pd_deq``), which the top connects to admission. The unused
+  count of unicast headroom PDs per lossless pair, raised by a HEADROOM copy at
+  stage 4 and lowered by its release at stage 3 or by the queue manager's
+  dequeue handshake (``pd_deq``), which the top connects to admission. The unused
   headroom is summed over three registered steps, and the takes and returns
   of the last three cycles are applied to the sum.
+* Every slot that the head issues is also written into a replay window of
+  four slots (``hum_rx_rep_replay``), which covers stages 0 to 3. A slot
+  leaves the window when stage 3 decides it. A lossless copy that no pool
+  takes raises ``rewind`` at stage 3 instead. The replicated slots in stages
+  0 to 2 are then cleared as they move on, the copy itself goes no further,
+  and stage 0 issues the window's slots again from the waiting copy before
+  the head moves on. Replayed slots keep the enqueue and end credits of their
+  first issue. The rewind reaches the valid bits of stages 1 to 4 and the
+  window pointers only, so stage 0 still issues from registered state.
+* The start of an FLR sweep marks the window's slots of its function, and a
+  marked slot is refused whenever it is decided again, because the sweep
+  cannot reach copies that have left the queue.
+* The reserve unit also counts the PDs of replicated copies in the HEADROOM
+  pool per lossless pair (``rep_held``), raised at stage 4 and lowered by
+  ``pd_deq`` for a PD with more than one copy. These PDs are not in the
+  reserve. Stage 1 reads the count against ``rep_cells`` shifted right by
+  ``log2(ports * classes)``, and stages 2 and 3 forward the replicated
+  headroom copies ahead, as for the headroom charge.
 * Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
   that unicast copies leave free. An offer that was not taken keeps the port.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when

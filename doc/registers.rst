@@ -380,7 +380,9 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
      - ``rx_cells / 8``
      - Cells that frames in the replication queue may hold. The queue raises
        XOFF for every lossless port and priority from this value less 735
-       cells (411 in the small build).
+       cells (411 in the small build). Replicated copies in the HEADROOM pool
+       of one port and priority hold at most this value divided by
+       ``ports * classes`` PDs.
    * - ``FLR_CTRL``
      - 8:0
      - 0
