@@ -271,10 +271,17 @@ specification.
        and its copy charges headroom, so XOFF rises. The partner still sends
        223 frames in 1.5 us, and 750 frames meet 416 headroom cells.
      - Critical
-     - Proposed: a lossless replicated copy refused at step 5 makes the queue
-       head wait instead of being dropped. Not done. Rows 23 and 24 raise XOFF
-       earlier, which narrows the case.
-     - Listed as a known issue in the interface specification. No test.
+     - A lossless replicated copy that no pool takes goes back to the head of
+       the replication queue through a four-slot replay window, with the
+       copies decided after it, and is decided again until a pool takes it or
+       step 1 refuses it. Later replicated frames wait behind it, unicast never
+       does, and ``rep_xoff`` covers the wait.
+     - Admission unit test ``test_rep_wait_for_headroom``, the case at the
+       small build's levels (255 frames below ``REP_LIMIT.XOFF`` of 256, then
+       227 frames at line rate up to 540 cycles after XOFF): passes. 416
+       copies are admitted into headroom, 64 frames wait, no copy is dropped,
+       and both queues are in order after the host reads. The design before
+       the fix dropped 66 copies as lossless drops in the same test.
    * - 23
      - The replication queue reaches its XOFF level with frames of port 0
        class 3 only, so only that pair is paused. Port 1 class 3 and class 4 of
@@ -308,9 +315,17 @@ specification.
        outside the reserve, and another function's copy within its ``min``
        is refused.
      - Major
-     - Proposed: reserve PDs for unused ``min`` and limit riders per port and
-       priority. Not done.
-     - Listed as a known issue in the interface specification. No test.
+     - Replicated copies in the HEADROOM pool take PDs outside the reserve and
+       hold at most ``REP_CELLS / (ports * classes)`` PDs per port and
+       priority. Further ones wait at the head. The cells that ``REP_CELLS``
+       keeps out of the pools hold no PD, so within the register rule a copy
+       within its ``min`` always finds a PD.
+     - Admission unit test ``test_ride_limit_keeps_min`` (shared pool full, 32
+       lossless broadcasts of 33 copies, 971 PDs): passes. The broadcasts stop
+       at 128 copies with 810 PDs free, and ten copies within function 1's
+       ``min`` and a lossless unicast frame are admitted. The design before the
+       fix admitted 938 copies, left no PD free and refused all 11 unicast
+       frames.
    * - 27
      - The PD reserve was kept in cells and repaid in PDs. Five jumbo frames
        in headroom lower the reserve by 360 while holding 5 PDs, and when they
