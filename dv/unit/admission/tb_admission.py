@@ -1469,3 +1469,112 @@ async def test_ride_limit_keeps_min(dut):
     for qid, got in fifo_per_queue(env.enqs[base_enq:]).items():
         flood = [h for h in got if h < 4000]
         assert flood == sorted(flood), f"queue {qid}: broadcast copies out of order"
+
+
+@cocotb.test()
+async def test_wait_random(dut):
+    """Unicast and replicated frames of two lossless and two lossy classes arrive at random
+    while a random read side ends copies, with headroom, PDs and the replicated headroom
+    limit all small, so the head waits and replays often and unicast passes it. Every
+    copy of a kept lossless replicated frame is admitted exactly once, the copies of each
+    queue are enqueued in frame order, and the accounts end at zero."""
+    env = AdmEnv(dut, 37, 4096, 300)
+    b = env.b
+    rng = env.rng
+    cfg = RxConfig(b)
+    cfg.shared_size = 150
+    cfg.host_quota = [120, 400]
+    cfg.alpha = [rng.choice([4, 6, 9]) for _ in range(b.functions)]
+    cfg.min = [rng.choice([0, 0, 4]) for _ in range(b.functions)]
+    cfg.lossless[0][2] = cfg.lossless[0][3] = True
+    cfg.headroom[0][2], cfg.headroom[0][3] = 40, 90
+    cfg.rep_lossy = 64
+    cfg.rep_cells = 160  # 40 replicated headroom PDs per pair
+    env.configure(cfg)
+    await env.start()
+    adm = dut.u_adm
+
+    frames = []
+    for _ in range(700):
+        copies = 1 if rng.random() < 0.6 else rng.randint(2, 8)
+        funcs = sorted(rng.sample(range(b.functions), copies))
+        frames.append(env.frame(funcs, rng.randrange(b.classes),
+                                rng.choice([64, 64, 129, 300, 1500])))
+    heads = {}  # frame index -> head cell
+    ended = {}
+    held = []  # enqueued copies not yet ended
+    fed = 0
+    released = 0
+    waits = 0
+    ends_seen = 0
+    for _ in range(60 * TIMEOUT):
+        if fed < len(frames) and not env.frm_queue and rng.random() < 0.3:
+            env.frm_queue.append(frames[fed])
+            fed += 1
+        was_waiting = int(adm.u_replay.replay_valid.value)
+        await env.step()
+        waits += int(adm.rewind.value)
+        for i in range(len(heads), len(env.decs)):
+            heads[i] = i + 1
+            if env.decs[i]:
+                env.eop_queue.append((i + 1, 0))
+        held.extend(env.enqs[released + len(held):])
+        for end in env.ends[ends_seen:]:
+            left = ended.setdefault(end["head"], [end["copies"], False])
+            left[0] -= end["count"]
+            left[1] = left[1] or bool(end["hr"])
+            if left[0] == 0 and end["count"] != end["copies"]:
+                env.cb += end["ncells"]
+                if left[1]:
+                    env.hr_queue.append((frames[end["head"] - 1].port,
+                                         frames[end["head"] - 1].tclass, end["ncells"]))
+        ends_seen = len(env.ends)
+        if held and rng.random() < 0.25:
+            pick = rng.randrange(min(len(held), 4))
+            release_enqueued_now(env, held.pop(pick), ended)
+            released += 1
+        if (fed == len(frames) and len(env.decs) == len(frames) and not was_waiting
+                and int(adm.rep_count.value) == 0 and not held and not env.eop_queue
+                and int(adm.pend_count.value) == 0 and int(adm.eop_count.value) == 0):
+            break
+    else:
+        raise AssertionError(f"stuck: {fed} frames fed, {len(env.decs)} decided, "
+                             f"{int(adm.rep_count.value)} entries waiting")
+    await env.run(20)
+    dut._log.info("%d frames, %d rewinds at stage 3, %d copies enqueued", len(frames), waits,
+                  len(env.enqs))
+    assert waits > 50, f"setup: the head waited only {waits} times"
+
+    by_head = {}
+    for e in env.enqs:
+        by_head.setdefault(e["head"], []).append(e["qid"])
+    for i, fr in enumerate(frames):
+        funcs = fr.funcs()
+        got = by_head.get(heads[i], [])
+        if len(funcs) > 1 and env.decs[i] and cfg.lossless[fr.port][fr.tclass]:
+            want = [b.queue(f, fr.tclass) for f in funcs]
+            assert got == want, f"frame {i} to {funcs}: copies enqueued for {got}"
+        assert len(got) == len(set(got)), f"frame {i}: a copy enqueued twice"
+    for qid, order in fifo_per_queue(env.enqs).items():
+        rep = [h for h in order if len(frames[h - 1].funcs()) > 1]
+        assert rep == sorted(rep), f"queue {qid}: replicated copies out of frame order"
+    for name, count in (("func_min_used", b.functions), ("func_shared_used", b.functions),
+                        ("func_headroom_used", b.functions), ("host_used", b.hosts),
+                        ("port_hr_used", b.ports * b.classes)):
+        assert not any(account(env, name, count)), f"{name} not back at zero"
+    assert not any(unpack(int(adm.u_reserve.rep_held.value), b.ports * b.classes)), \
+        "replicated headroom PDs not back at zero"
+
+
+def release_enqueued_now(env, enq, frames):
+    """The read side ends one enqueued copy without waiting for it to pass."""
+    held = Held(env.b, enq)
+    env.rel_queue.append(held)
+    env.pd += 1
+    left = frames.setdefault(enq["head"], [enq["copies"], False])
+    left[0] -= 1
+    left[1] = left[1] or held.pool == HEADROOM
+    if left[0] == 0:
+        env.cb += held.ncells
+        if left[1]:
+            env.hr_queue.append((held.port, held.tclass, held.ncells))
