@@ -46,7 +46,9 @@ built yet (see Known issues).
 - Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
-  for headroom copies counted in PDs, and an FLR sweep.
+  for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
+  replicated headroom copies, a head that waits, through a replay window, for
+  a lossless copy that no pool takes, and an FLR sweep.
 - PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
   sweep over the lossless queues, a programmable tick, limit and recovery,
@@ -166,17 +168,14 @@ missed, or a part that is not built yet.
   while the randomized `fairness_join_leave` passes. Rows 32 and 34 (the
   trigger and tag of a withdraw, a residue across a commit) are not fixed
   either. This is the second attempt at this target.
-- A lossless replicated copy refused at step 5 is dropped rather than making
-  the replication queue's head wait (row 22), and copies riding on a frame's
-  headroom charge take PDs without limit (row 26). Sustained lossless
-  broadcast pauses unicast tenants of the same classes (row 29). No test
-  covers rows 22 and 26 yet.
+- Sustained lossless broadcast pauses unicast tenants of the same classes
+  (row 29).
 - TX cap claim at the top level: a 72-cell doorbell against a (port, class)
   cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
   issue), although the fetch scheduler's unit case of the same review row
   passes.
 - `hum_tx_port_sched.sv`, `hum_rx_admission.sv`, `hum_tx_fetch_sched.sv` and
-  `hum_csr.sv` are past the size at which a module is split (818, 703, 653 and
+  `hum_csr.sv` are past the size at which a module is split (818, 744, 653 and
   642 lines of code, declarations and assertions included).
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
