@@ -51,7 +51,11 @@ Testbench
   headroom cell of each lossless port and priority, for single-copy frames
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
-  admits it. Copies refused in watchdog drop mode count as lossy and as
+  admits it. Replicated copies in HEADROOM are counted apart, against their
+  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. A lossless
+  replicated copy that no pool takes waits at the head until the read side
+  returns room, which the model cannot time, so the model flags it and the
+  tests leave such frames out of model runs and check the wait by its rules. Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
