@@ -699,3 +699,73 @@ async def rep_headroom_last_copy(dut):
     expect(read_a - 8 <= falls[-1] <= read_a + XOFF_SEEN, f"XON at cycle {falls[-1]}, the last "
            f"copy was read at {read_a}")
     await finish(tb, 20000, "rep_headroom_last_copy")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def rep_wait_headroom(dut):
+    """Port 0 sends 64-byte lossless frames replicated to function 5 of stalled host 0 and
+    to 15 functions of host 1, honoring XOFF. Copies are decided more slowly than frames
+    arrive, so the replication queue raises XOFF with a few hundred frames waiting.
+    Function 5 has a MIN of 40 cells and no host quota, so its later copies go to
+    headroom, and more of them are waiting than its 416 cells hold. Those copies wait at
+    the head of the replication queue until host 0 reads, and none is dropped."""
+    tb = Tb(dut, BUILD, seed=324)
+    b = tb.b
+    victim = b.funcs_of(0)[5]
+    others = b.funcs_of(1)[:15]
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.host_quota[0] = 0
+    tb.cfg.min[victim] = 40
+    for f in others:
+        tb.cfg.alpha[f] = ALPHA_MAX
+    # the cell level of the replication XOFF must not come before the frame level
+    tb.cfg.rep_cells = 2048
+    await tb.start()
+    await tb.regs.write(R.REP_CELLS, tb.cfg.rep_cells)
+    await tb.regs.commit()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    tb.set_host_ready(0, 0)
+    mac = start_mac(tb, probe=False)
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    ends = {"now": False}
+
+    def frames():
+        while not ends["now"]:
+            yield tb.make_frame([victim] + others, LOSSLESS, 64, port=0)
+
+    partner = LinkPartner(0, b.classes, start=mac.now + 2, source=frames(), depth=1)
+    mac.partners = [partner]
+    await tb.wait_for(lambda: partner.xoff_events[LOSSLESS] > 0, 20000, "XOFF from the queue")
+    await cycles(tb, PFC_RESPONSE + 2000)
+    # the partner holds its next frame until XON, which needs host 0 to read
+    ends["now"] = True
+    # the head has stopped once the queue stops shrinking
+    adm = dut.dut.u_rx_admission
+    seen = []
+    while len(seen) < 4 or len(set(seen[-4:])) > 1:
+        expect(len(seen) < 100, f"the queue never settled: {seen[-4:]} entries")
+        await cycles(tb, 500)
+        seen.append(int(adm.rep_count.value))
+    held = await tb.regs.counters()
+    waiting = seen[-1]
+    tb.log.info("waiting head: %d frames sent, %d still queued with host 0 held, counters %s",
+                partner.sent, waiting, held)
+    expect(held["drop_lossless"] == 0 and held["drop_lossy"] == 0,
+           f"copies dropped with the headroom full: {held}")
+    expect(partner.sent > HEADROOM + tb.cfg.min[victim] and waiting > 0,
+           f"setup: {partner.sent} frames sent and {waiting} waiting")
+
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(mac.idle, 200000, "the partner to send its last frame")
+    await tb.wait_for(lambda: not any(e.optional for d in tb.sb.expect.values() for e in d),
+                      400000, "every replicated copy")
+    await tb.drain(200000)
+    cover.export(COVERAGE / "rep_wait_headroom.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    copies = partner.sent * (1 + len(others))
+    expect(got == dict(want, admit=want["admit"] + copies, error=0),
+           f"counters {got}, model {want} and {copies} replicated copies")
