@@ -282,6 +282,9 @@ specification.
        copies are admitted into headroom, 64 frames wait, no copy is dropped,
        and both queues are in order after the host reads. The design before
        the fix dropped 66 copies as lossless drops in the same test.
+       Top-level ``rep_wait_headroom`` (small, 16 copies per frame, 509 frames
+       sent before XOFF stops the partner): passes, 53 frames wait and none is
+       dropped, where the design before the fix dropped 53 copies.
    * - 23
      - The replication queue reaches its XOFF level with frames of port 0
        class 3 only, so only that pair is paused. Port 1 class 3 and class 4 of

@@ -99,8 +99,9 @@ the cycle that this costs.
   0 to 2 are then cleared as they move on, the copy itself goes no further,
   and stage 0 issues the window's slots again from the waiting copy before
   the head moves on. Replayed slots keep the enqueue and end credits of their
-  first issue. The rewind reaches the valid bits of stages 1 to 4 and the
-  window pointers only, so stage 0 still issues from registered state.
+  first issue. The rewind reaches only the valid bits of stages 1 to 4, the
+  entry state of stage 3 and the window pointers, so stage 0 still issues
+  from registered state.
 * The start of an FLR sweep marks the window's slots of its function, and a
   marked slot is refused whenever it is decided again, because the sweep
   cannot reach copies that have left the queue.
