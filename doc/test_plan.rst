@@ -430,6 +430,15 @@ A few figures are derived from the specification rather than stated in it.
        and one of host 1 is put in headroom. XOFF stays up after host 1's copy
        is read and falls within 20 cycles of the read of host 0's copy, not
        before it.
+   * - ``rep_wait_headroom``
+     - small
+     - Port 0 sends 64-byte lossless frames replicated to function 5 of
+       stalled host 0 and to 15 functions of host 1, honoring XOFF, with
+       ``REP_CELLS`` at 2,048. Copies are decided more slowly than frames
+       arrive, and the replication queue raises XOFF. Function 5 has a MIN of
+       40 cells and no host quota, so more of its copies need headroom than
+       the 416 cells hold. The head waits with frames queued, no copy is
+       dropped, and every copy arrives once host 0 reads.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
