@@ -624,8 +624,9 @@ module hum_top
   );
 
   // TRANSMIT PATH
-  tx_db_t    s_db;
-  tx_fetch_t m_fetch;
+  tx_db_t      s_db;
+  tx_fetch_t   m_fetch;
+  stat_frame_t tx_drop;
 
   always_comb begin
     s_db.func   = s_db_func;
@@ -678,13 +679,16 @@ module hum_top
       .m_port_len(m_port_len),
       .pause_rx(pause_rx),
       .err_valid(tx_err_valid),
+      .drop_func(tx_drop.func),
+      .drop_class(tx_drop.tclass),
+      .drop_len(tx_drop.len),
       .db_ovf(db_ovf)
   );
 
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
+  assign unused = ^{err, m_fetch.port, tx_drop, withdraw, cb_free_cells, cb_reserved_cells,
                     cb_reclaim_backlog, func_headroom_used, class_used, port_used, flr_sweep_done};
 
 endmodule

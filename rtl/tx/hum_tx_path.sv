@@ -52,8 +52,11 @@ module hum_tx_path
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
 
     // EVENTS
-    output logic [1:0] err_valid,  // doorbell error, fetched frame error
-    output logic       db_ovf
+    output logic [        1:0] err_valid,   // doorbell error, fetched frame error
+    output logic [ FUNC_W-1:0] drop_func,   // fetched frame of err_valid[1]
+    output logic [CLASS_W-1:0] drop_class,
+    output logic [  LEN_W-1:0] drop_len,
+    output logic               db_ovf
 );
 
   localparam hum_cfg_t RE = cfg_tx_view(CFG);
@@ -283,7 +286,10 @@ module hum_tx_path
       .err_class     (ingress_err_class)
   );
 
-  assign err_valid = {ingress_err_valid, fetch_err_valid};
+  assign err_valid  = {ingress_err_valid, fetch_err_valid};
+  assign drop_func  = ingress_err_func;
+  assign drop_class = ingress_err_class;
+  assign drop_len   = tok_drop_len;
 
   // TOKEN BUCKETS
   always_comb begin
@@ -542,7 +548,7 @@ module hum_tx_path
 
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
                     flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
-                    fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
+                    fetch_err_func, fetch_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 
   // ASSERTIONS
