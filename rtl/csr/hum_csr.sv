@@ -6,6 +6,8 @@ module hum_csr
     parameter type cfg_t = hum_pkg::rx_cfg_t,
     parameter type tx_config_t = hum_pkg::tx_cfg_t,
     parameter type event_t = hum_pkg::rx_event_t,
+    parameter type req_t = hum_pkg::stat_req_t,
+    parameter type rsp_t = hum_pkg::stat_rsp_t,
     localparam int unsigned COMMIT_ACKS = 8,  // consumers, unused ones tied high
     localparam int unsigned OVF_W = MAX_HOSTS + 1  // descriptors, then PCIe per host
 ) (
@@ -25,6 +27,12 @@ module hum_csr
     output logic [          31:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
+
+    // STATISTICS WINDOW
+    output logic stat_req_valid,
+    output req_t stat_req,
+    input  logic stat_rsp_valid,
+    input  rsp_t stat_rsp,
 
     // CONFIGURATION
     output cfg_t                         cfg,
@@ -113,7 +121,8 @@ module hum_csr
     REG_TX_CLASS,
     REG_TX_PC_CAP,
     REG_TX_FUNC,
-    REG_TX_RATE
+    REG_TX_RATE,
+    REG_STAT
   } reg_e;
 
   typedef enum logic [2:0] {
@@ -270,6 +279,7 @@ module hum_csr
           4'h3: begin
             if (paddr[7:5] == 3'd0 && 32'(paddr[4:2]) < CFG.classes) sel = REG_TX_CLASS;
           end
+          4'h6, 4'h7: sel = REG_STAT;
           4'h4: begin
             if (!paddr[7]) begin
               class_index = paddr[5:3];
@@ -326,6 +336,7 @@ module hum_csr
   always_comb begin
     unique case (sel)
       REG_NONE: error = 1'b1;
+      REG_STAT: error = stat_rsp.err;
       REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_WDOG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH:
       error = pwrite;
       default: error = pwrite && value_bad;
@@ -421,21 +432,38 @@ module hum_csr
       REG_TX_RATE: begin
         read_word = {tx_shadow_q.func_burst[tx_func_index], tx_shadow_q.func_rate[tx_func_index]};
       end
+      REG_STAT:          read_word = stat_rsp.rdata;
       default:           read_word = '0;
     endcase
   end
 
   // APB RESPONSE
+  // Window accesses complete in the cycle after the statistics unit answers.
+  logic done;
+
+  assign done = access && (sel != REG_STAT || stat_rsp_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
     end else begin
-      pready_q  <= access;
-      pslverr_q <= access && error;
+      pready_q  <= done;
+      pslverr_q <= done && error;
       prdata_q  <= (read && !error) ? read_word : '0;
     end
+  end
+
+  // STATISTICS WINDOW
+  assign stat_req_valid = access && (sel == REG_STAT);
+
+  always_comb begin
+    stat_req        = '0;
+    stat_req.write  = pwrite;
+    stat_req.addr   = paddr[STAT_ADDR_W-1:0];
+    stat_req.wdata  = pwdata;
+    stat_req.strobe = pstrb;
   end
 
   assign pready  = pready_q;
@@ -665,6 +693,9 @@ module hum_csr
   // ASSERTIONS
   a_pready_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  a_stat_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |-> stat_req_valid);
 
   a_pready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(psel && penable));

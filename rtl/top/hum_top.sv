@@ -240,6 +240,14 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             pcie_overflow;
   logic           [      MAX_HOSTS:0]                             credit_ovf;
 
+  // STATISTICS WINDOW
+  // The window answers every access with an error until the statistics unit is in.
+  logic                                                           stat_req_valid;
+  stat_req_t                                                      stat_req;
+  stat_rsp_t                                                      stat_rsp;
+
+  assign stat_rsp = '{rdata: '0, err: 1'b1};
+
   // REGISTERS
   always_comb begin
     commit_ack = '1;
@@ -277,6 +285,10 @@ module hum_top
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
+      .stat_req_valid(stat_req_valid),
+      .stat_req(stat_req),
+      .stat_rsp_valid(stat_req_valid),
+      .stat_rsp(stat_rsp),
       .cfg(cfg),
       .tx_cfg(tx_cfg),
       .cfg_shadow(cfg_shadow),
@@ -688,7 +700,7 @@ module hum_top
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, m_fetch.port, tx_drop, withdraw, cb_free_cells, cb_reserved_cells,
+  assign unused = ^{err, m_fetch.port, tx_drop, stat_req, withdraw, cb_free_cells, cb_reserved_cells,
                     cb_reclaim_backlog, func_headroom_used, class_used, port_used, flr_sweep_done};
 
 endmodule

@@ -16,6 +16,11 @@ module hum_csr_small
     output logic                  pready,
     output logic                  pslverr,
 
+    output logic      stat_req_valid,
+    output stat_req_t stat_req,
+    input  logic      stat_rsp_valid,
+    input  stat_rsp_t stat_rsp,
+
     output rx_cfg_t       cfg,
     output tx_cfg_t       tx_cfg,
     output rx_cfg_t       cfg_shadow,
@@ -53,6 +58,10 @@ module hum_csr_small
       .prdata         (prdata),
       .pready         (pready),
       .pslverr        (pslverr),
+      .stat_req_valid (stat_req_valid),
+      .stat_req       (stat_req),
+      .stat_rsp_valid (stat_rsp_valid),
+      .stat_rsp       (stat_rsp),
       .cfg            (cfg),
       .tx_cfg         (tx_cfg),
       .cfg_shadow     (cfg_shadow),

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 # BUILD FIGURES
@@ -84,11 +84,28 @@ def cnt_low(k):
 
 # Addresses that the specification lists but the current build leaves out, and
 # holes in the map. All of them must fail.
-NOT_BUILT = [0x0050, 0x0054, 0x0600, 0x0640, 0x0700, 0x0708]
+NOT_BUILT = [0x0050, 0x0054]
 HOLES = [0x000C, 0x0024, 0x0028, 0x004C + 0x04, 0x0064, 0x0080, 0x00FC, 0x0138, 0x0220,
          0x0320, 0x04C0, 0x0500, 0x0800, 0x0F00, 0x3000, 0x8000, 0xFFFC]
 
 INT_MASK = 0xF13D
+
+# STATISTICS WINDOW
+# The statistics unit is replaced by a responder whose answer depends only on the
+# offset, so that the forwarding of every field can be checked.
+STAT_FIRST = 0x0600
+STAT_LAST = 0x07FF
+STAT_WINDOW = [0x0600, 0x0640, 0x0644, 0x0680, 0x0700, 0x070C, 0x07FC, 0x0604, 0x07F0]
+
+
+def in_window(addr):
+    return STAT_FIRST <= (addr & 0xFFFC) <= STAT_LAST
+
+
+def window_answer(offset, write):
+    """(rdata, err) of the responder for an offset inside the window."""
+    err = offset >= 0x180
+    return (0 if write else 0x5A000000 | offset << 4 | 0x9), err
 
 (EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_ERROR, EV_DELIVER,
  EV_DROP_WDOG) = range(7)
@@ -173,6 +190,9 @@ class RegModel:
     def read(self, addr, init_done=1):
         """(data, error) of a read, with its side effects."""
         addr &= 0xFFFC
+        if in_window(addr):
+            data, err = window_answer(addr - STAT_FIRST, False)
+            return (0 if err else data), err
         if addr in self.regs:
             return self.regs[addr][0], False
         fixed = {ID: 0x48554D54, VERSION: 0x00010000, BUILD: self.build_word()}
@@ -199,6 +219,8 @@ class RegModel:
     def write(self, addr, data, strb):
         """Error flag of a write, with its effect."""
         addr &= 0xFFFC
+        if in_window(addr):
+            return window_answer(addr - STAT_FIRST, True)[1]
         if addr in self.regs:
             old, mask, kind = self.regs[addr]
             new = self.merge(old, data, strb) & mask
@@ -372,11 +394,46 @@ class Tb:
         dut.wdog_drop_count.value = 0
         dut.init_done.value = self.init_done
         dut.credit_ovf.value = 0
+        dut.stat_rsp_valid.value = 0
+        dut.stat_rsp.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.stat_responder())
+
+    async def stat_responder(self):
+        """Answer window requests after zero to three cycles, checking what was forwarded."""
+        dut = self.dut
+        rng = random.Random(17)
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value) or not int(dut.stat_req_valid.value):
+                continue
+            req = int(dut.stat_req.value)
+            paddr = int(dut.paddr.value)
+            write = bool(int(dut.pwrite.value))
+            assert in_window(paddr), f"request forwarded for 0x{paddr:04x}"
+            assert (req >> 36) & 0x1FF == paddr & 0x1FF
+            assert bool(req >> 45 & 1) == write
+            if write:
+                assert (req >> 4) & 0xFFFFFFFF == int(dut.pwdata.value)
+                assert req & 0xF == int(dut.pstrb.value)
+            for _ in range(rng.randrange(4)):
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                assert int(dut.stat_req_valid.value) and int(dut.stat_req.value) == req
+                assert not int(dut.pready.value)
+            await FallingEdge(dut.clk)
+            data, err = window_answer(paddr & 0x1FC, write)
+            dut.stat_rsp.value = data << 1 | int(err)
+            dut.stat_rsp_valid.value = 1
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            dut.stat_rsp_valid.value = 0
+            dut.stat_rsp.value = 0
 
     async def monitor(self):
         """Record the wait states of every access and check pready placement."""
@@ -395,7 +452,9 @@ class Tb:
             if in_access:
                 cycles += 1
                 if ready:
-                    self.waits.append(cycles - 1)
+                    # Window accesses wait for the statistics unit.
+                    if not in_window(int(dut.paddr.value)):
+                        self.waits.append(cycles - 1)
                     cycles = 0
             else:
                 cycles = 0
@@ -516,6 +575,9 @@ async def test_errors(dut):
     for addr in undefined:
         await tb.check_read(addr)
         await tb.check_write(addr, 0xFFFFFFFF)
+    for addr in STAT_WINDOW:
+        await tb.check_read(addr)
+        await tb.check_write(addr, 0x12345678, strb=0x5)
     if b["classes"] < MAX_CLASSES:
         undefined += [tx_class(b["classes"]), tx_pc_cap(0, b["classes"])]
     if b["ports"] < MAX_PORTS:
@@ -557,7 +619,8 @@ async def test_random_access(dut):
     apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
     apb.return_int = True
     rng = random.Random(11)
-    addrs = tb.model.addresses() + [INT_ENABLE, ID, STATUS, WDOG_STATUS] + NOT_BUILT + HOLES
+    addrs = (tb.model.addresses() + [INT_ENABLE, ID, STATUS, WDOG_STATUS] + NOT_BUILT + HOLES
+             + STAT_WINDOW)
     for _ in range(1500):
         addr = rng.choice(addrs)
         if rng.random() < 0.5:
