@@ -46,4 +46,7 @@ rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/tx/hum_tx_path.sv
 rtl/csr/hum_csr.sv
+rtl/stats/hum_stats_pkg.sv
+rtl/stats/hum_stats_rmw.sv
+rtl/stats/hum_stats.sv
 rtl/top/hum_top.sv

@@ -111,6 +111,7 @@ module hum_top
   logic                      cb_init_done;
   logic                      qm_init_done;
   logic                      acct_init_done;
+  logic                      stats_init_done;
   logic                      init_done;
 
   logic                      tx_init_done;
@@ -118,7 +119,7 @@ module hum_top
   logic                      port_commit_ack;
   logic                      db_ovf;
 
-  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done;
+  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done & stats_init_done;
 
   // INGRESS AND ADMISSION
   logic                                                           frm_valid;
@@ -240,13 +241,16 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             pcie_overflow;
   logic           [      MAX_HOSTS:0]                             credit_ovf;
 
-  // STATISTICS WINDOW
-  // The window answers every access with an error until the statistics unit is in.
+  // STATISTICS
   logic                                                           stat_req_valid;
   stat_req_t                                                      stat_req;
+  logic                                                           stat_rsp_valid;
   stat_rsp_t                                                      stat_rsp;
-
-  assign stat_rsp = '{rdata: '0, err: 1'b1};
+  logic           [    CFG.hosts-1:0]                             host_frame_valid;
+  stat_frame_t    [    CFG.hosts-1:0]                             host_frame;
+  logic           [    CFG.ports-1:0]                             port_frame_valid;
+  stat_frame_t    [    CFG.ports-1:0]                             port_frame;
+  stat_frame_t                                                    tx_drop;
 
   // REGISTERS
   always_comb begin
@@ -287,7 +291,7 @@ module hum_top
       .pslverr(pslverr),
       .stat_req_valid(stat_req_valid),
       .stat_req(stat_req),
-      .stat_rsp_valid(stat_req_valid),
+      .stat_rsp_valid(stat_rsp_valid),
       .stat_rsp(stat_rsp),
       .cfg(cfg),
       .tx_cfg(tx_cfg),
@@ -636,9 +640,8 @@ module hum_top
   );
 
   // TRANSMIT PATH
-  tx_db_t      s_db;
-  tx_fetch_t   m_fetch;
-  stat_frame_t tx_drop;
+  tx_db_t    s_db;
+  tx_fetch_t m_fetch;
 
   always_comb begin
     s_db.func   = s_db_func;
@@ -697,10 +700,50 @@ module hum_top
       .db_ovf(db_ovf)
   );
 
+  // STATISTICS
+  // Frames are counted at the last-beat handshake of each output link.
+  always_comb begin
+    for (int h = 0; h < CFG.hosts; h++) begin
+      host_frame_valid[h]  = m_host_tvalid[h] && m_host_tready[h] && m_host_tlast[h];
+      host_frame[h].func   = m_host_func[h];
+      host_frame[h].tclass = m_host_class[h];
+      host_frame[h].len    = m_host_len[h];
+    end
+    for (int p = 0; p < CFG.ports; p++) begin
+      port_frame_valid[p]  = m_port_tvalid[p] && m_port_tready[p] && m_port_tlast[p];
+      port_frame[p].func   = m_port_func[p];
+      port_frame[p].tclass = m_port_class[p];
+      port_frame[p].len    = m_port_len[p];
+    end
+  end
+
+  hum_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .block_init_done(init_done),
+      .init_done(stats_init_done),
+      .stat_req_valid(stat_req_valid),
+      .stat_req(stat_req),
+      .stat_rsp_valid(stat_rsp_valid),
+      .stat_rsp(stat_rsp),
+      .rx_ev_valid(rx_ev_valid),
+      .rx_ev(rx_ev),
+      .host_frame_valid(host_frame_valid),
+      .host_frame(host_frame),
+      .port_frame_valid(port_frame_valid),
+      .port_frame(port_frame),
+      .tx_drop_valid(tx_err_valid[1]),
+      .tx_drop(tx_drop),
+      .xoff_req(xoff_req),
+      .pause_rx(pause_rx)
+  );
+
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, m_fetch.port, tx_drop, stat_req, withdraw, cb_free_cells, cb_reserved_cells,
+  assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
                     cb_reclaim_backlog, func_headroom_used, class_used, port_used, flr_sweep_done};
 
 endmodule

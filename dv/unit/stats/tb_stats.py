@@ -1,0 +1,678 @@
+"""Statistics unit, checked against a reference model of the statistics window."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, with_timeout
+
+# BUILD FIGURES
+BUILDS = {
+    "large": dict(hosts=4, ports=2, classes=8, functions=260, funcs_per_host=65, queues=2080),
+    "small": dict(hosts=2, ports=1, classes=4, functions=34, funcs_per_host=17, queues=136),
+}
+INIT_LIMIT = 4096
+ACCESS_LIMIT = INIT_LIMIT + 200  # cycles, an access made during the sweep included
+MASK64 = (1 << 64) - 1
+
+# RECORD LAYOUTS (most significant field first)
+FRAME_W = 9 + 3 + 14
+EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_ERROR, EV_DELIVER, EV_DROP_WDOG = range(7)
+K_RX_PACKETS, K_RX_BYTES, K_LOSSY, K_LOSSLESS, K_WDOG, K_MARK = range(6)
+K_TX_PACKETS, K_TX_BYTES, K_TX_DROPS = 6, 7, 8
+
+# WINDOW OFFSETS
+STAT_INDEX = 0x000
+
+
+def stat_low(k):
+    return 0x040 + 8 * k
+
+
+def xoff_time(p, c):
+    return 0x100 + 0x80 * p + 0x10 * c
+
+
+def pause_time(p, c):
+    return xoff_time(p, c) + 8
+
+
+def frame_word(func, tclass, length):
+    return (func << 17) | (tclass << 14) | length
+
+
+def event_word(kind, count, func, tclass, length=0, port=0):
+    return (((((count << 3 | kind) << 9 | func) << 3 | tclass) << 1 | port) << 14) | length
+
+
+def req_word(write, addr, wdata, strobe):
+    return (int(write) << 45) | ((addr & 0x1FF) << 36) | ((wdata & 0xFFFFFFFF) << 4) | strobe
+
+
+def merge_bytes(old, data, bytemask):
+    for b in range(8):
+        if bytemask >> b & 1:
+            old = (old & ~(0xFF << 8 * b)) | (data & (0xFF << 8 * b))
+    return old
+
+
+class StatsModel:
+    """Counters of every queue and pause timer as the specification defines them."""
+
+    def __init__(self, build):
+        self.b = build
+        self.reset()
+
+    def reset(self):
+        self.queue = {}
+        self.time = [0] * (2 * self.b["ports"] * self.b["classes"])
+        self.index = 0
+        self.latch = 0
+
+    def counters(self, q):
+        return self.queue.setdefault(q, [0] * 9)
+
+    def qid(self, func, tclass):
+        return func * self.b["classes"] + tclass
+
+    def apply(self, ev, counting_time):
+        b = self.b
+        if ev.get("adm"):
+            kind, count, func, tclass = ev["adm"]
+            if count == 1:
+                c = self.counters(self.qid(func, tclass))
+                if kind in (EV_DROP_LOSSY, EV_DROP_WDOG):
+                    c[K_LOSSY] += 1
+                if kind == EV_DROP_WDOG:
+                    c[K_WDOG] += 1
+                if kind == EV_DROP_LOSSLESS:
+                    c[K_LOSSLESS] += 1
+                if kind == EV_MARK:
+                    c[K_MARK] += 1
+        for frame in ev.get("host", {}).values():
+            c = self.counters(self.qid(frame[0], frame[1]))
+            c[K_RX_PACKETS] += 1
+            c[K_RX_BYTES] += frame[2]
+        for frame in ev.get("port", {}).values():
+            c = self.counters(self.qid(frame[0], frame[1]))
+            c[K_TX_PACKETS] += 1
+            c[K_TX_BYTES] += frame[2]
+        if ev.get("drop"):
+            func, tclass, _ = ev["drop"]
+            self.counters(self.qid(func, tclass))[K_TX_DROPS] += 1
+        if counting_time:
+            for p in range(b["ports"]):
+                for c in range(b["classes"]):
+                    i = (p * b["classes"] + c) * 2
+                    self.time[i] += ev.get("xoff", 0) >> (p * b["classes"] + c) & 1
+                    self.time[i + 1] += ev.get("pause", 0) >> (p * b["classes"] + c) & 1
+        for c in self.queue.values():
+            for k in range(9):
+                c[k] &= MASK64
+
+    def target(self, addr):
+        """What an offset names: ("index",), ("q", queue, k), ("t", timer) or None."""
+        b = self.b
+        addr &= 0x1FC
+        if addr == STAT_INDEX:
+            return ("index",)
+        slot = addr >> 3
+        if not addr & 0x100 and 8 <= slot <= 16:
+            return ("q", self.index, slot - 8)
+        if addr & 0x100:
+            p, c, which = (addr >> 7) & 1, (addr >> 4) & 7, (addr >> 3) & 1
+            if p < b["ports"] and c < b["classes"]:
+                return ("t", (p * b["classes"] + c) * 2 + which)
+        return None
+
+    def value(self, target):
+        if target[0] == "q":
+            return self.counters(target[1])[target[2]]
+        return self.time[target[1]]
+
+    def write(self, target, high, wdata, strobe):
+        bytemask = strobe << 4 if high else strobe
+        data = (wdata << 32 | wdata) & MASK64
+        new = merge_bytes(self.value(target), data, bytemask)
+        if target[0] == "q":
+            self.counters(target[1])[target[2]] = new
+        else:
+            self.time[target[1]] = new
+
+
+class Tb:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.name = os.environ.get("HUM_BUILD", "large")
+        self.b = BUILDS[self.name]
+        self.model = StatsModel(self.b)
+        self.rng = random.Random(seed)
+        self.gen = None  # callable(cycle) -> events of that cycle
+        self.cycle = 0
+        self.pending = []  # accesses not yet raised
+        self.current = None  # access in flight
+        self.gap = 0
+        self.block_init = 0
+        self.init_cycle = None
+        self.reset_cycle = 0
+        self.in_reset = True
+        self.latch_candidates = [0]
+
+    # STIMULUS HELPERS
+    def host_func(self, h):
+        return h * self.b["funcs_per_host"] + self.rng.randrange(self.b["funcs_per_host"])
+
+    def host_of(self, func):
+        return func // self.b["funcs_per_host"]
+
+    def random_queue(self):
+        return self.rng.randrange(self.b["queues"])
+
+    def split(self, q):
+        return q // self.b["classes"], q % self.b["classes"]
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        self.idle_inputs()
+        dut.rst_n.value = 0
+        dut.block_init_done.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.reset_cycle = self.cycle
+        cocotb.start_soon(self.loop())
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.stat_req_valid.value = 0
+        dut.stat_req.value = 0
+        dut.rx_ev_valid.value = 0
+        dut.rx_ev.value = 0
+        dut.host_frame_valid.value = 0
+        dut.host_frame.value = 0
+        dut.port_frame_valid.value = 0
+        dut.port_frame.value = 0
+        dut.tx_drop_valid.value = 0
+        dut.tx_drop.value = 0
+        dut.xoff_req.value = 0
+        dut.pause_rx.value = 0
+
+    async def reset(self, cycles=3):
+        """rst_n in mid-traffic: the generator keeps driving while reset is low."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.stat_rsp_valid.value) == 0
+            assert int(dut.init_done.value) == 0
+        # Stream inputs are held off during the sweep, so their events stop here.
+        self.gen = None
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.model.reset()
+        self.current = None
+        self.pending = []
+        self.block_init = 0
+        self.init_cycle = None
+        self.latch_candidates = [0]
+        dut.block_init_done.value = 0
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.reset_cycle = self.cycle
+
+    # CYCLE LOOP
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            await ReadOnly()
+            if self.in_reset:
+                await FallingEdge(dut.clk)
+                self.drive_events()
+                continue
+            if int(dut.init_done.value) and self.init_cycle is None:
+                self.init_cycle = self.cycle - self.reset_cycle
+            rsp_valid = int(dut.stat_rsp_valid.value)
+            acc = self.current
+            if rsp_valid:
+                assert acc is not None and acc["raised"], "response with no request"
+                assert not acc["answered"], "second response to one request"
+                word = int(dut.stat_rsp.value)
+                acc["rdata"], acc["err"] = word >> 1, bool(word & 1)
+                acc["answered"] = True
+                acc["rsp_cycle"] = self.cycle
+                assert self.init_cycle is not None, "response before the initialization sweep ended"
+                self.check(acc)
+            await FallingEdge(dut.clk)
+            if self.init_cycle is not None and not self.block_init:
+                self.block_init = 1
+                dut.block_init_done.value = 1
+            if acc is not None and acc["answered"] and not rsp_valid:
+                dut.stat_req_valid.value = 0
+                self.current = None
+                self.gap = 1
+                acc["done"].set()
+            elif self.current is None and self.pending and self.gap == 0:
+                acc = self.pending.pop(0)
+                self.current = acc
+                acc["raised"] = True
+                acc["raise_cycle"] = self.cycle
+                acc["target"] = self.model.target(acc["addr"])
+                acc["hist"] = self.snapshot(acc)
+                dut.stat_req.value = req_word(acc["write"], acc["addr"], acc["wdata"],
+                                              acc["strobe"])
+                dut.stat_req_valid.value = 1
+            else:
+                self.gap = max(0, self.gap - 1)
+            counting = self.block_init
+            ev = self.drive_events()
+            self.model.apply(ev, counting)
+            if self.current is not None and not self.current["answered"]:
+                self.current["hist"] += self.snapshot(self.current)
+
+    def snapshot(self, acc):
+        t = acc.get("target")
+        if t is None or t[0] == "index" or acc["write"]:
+            return []
+        return [self.model.value(t)]
+
+    def drive_events(self):
+        dut = self.dut
+        b = self.b
+        ev = self.gen(self.cycle) if self.gen else {}
+        ev = ev or {}
+        if ev.get("adm"):
+            kind, count, func, tclass = ev["adm"]
+            dut.rx_ev.value = event_word(kind, count, func, tclass, self.rng.randrange(9217),
+                                         self.rng.randrange(2))
+            dut.rx_ev_valid.value = 1
+        else:
+            dut.rx_ev_valid.value = 0
+            dut.rx_ev.value = self.rng.getrandbits(39)
+        for name, count in (("host", b["hosts"]), ("port", b["ports"])):
+            valid = 0
+            word = 0
+            for i in range(count):
+                frame = ev.get(name, {}).get(i)
+                if frame:
+                    valid |= 1 << i
+                    word |= frame_word(*frame) << (FRAME_W * i)
+                else:
+                    word |= self.rng.getrandbits(FRAME_W) << (FRAME_W * i)
+            getattr(dut, f"{name}_frame_valid").value = valid
+            getattr(dut, f"{name}_frame").value = word
+        if ev.get("drop"):
+            dut.tx_drop_valid.value = 1
+            dut.tx_drop.value = frame_word(*ev["drop"])
+        else:
+            dut.tx_drop_valid.value = 0
+            dut.tx_drop.value = self.rng.getrandbits(FRAME_W)
+        dut.xoff_req.value = ev.get("xoff", 0)
+        dut.pause_rx.value = ev.get("pause", 0)
+        return ev
+
+    # ACCESSES
+    async def access(self, addr, write=False, wdata=0, strobe=0xF):
+        acc = dict(addr=addr, write=write, wdata=wdata, strobe=strobe if write else 0,
+                   raised=False, answered=False, done=Event(), hist=[])
+        self.pending.append(acc)
+        await with_timeout(acc["done"].wait(), ACCESS_LIMIT * 10, "ns")
+        return acc
+
+    def check(self, acc):
+        """Check a response against the model, and apply a write."""
+        m = self.model
+        t = acc["target"]
+        tag = f"{'write' if acc['write'] else 'read'} 0x{acc['addr']:03x}"
+        if t is None:
+            assert acc["err"] and acc["rdata"] == 0, f"{tag}: expected an error"
+            return
+        if t[0] == "index":
+            if acc["write"]:
+                new = m.index
+                if acc["strobe"] & 1:
+                    new = (new & ~0xFF) | (acc["wdata"] & 0xFF)
+                if acc["strobe"] & 2:
+                    new = (new & ~0xF00) | (acc["wdata"] & 0xF00)
+                bad = new >= self.b["queues"]
+                assert acc["err"] == bad, f"{tag}: error {acc['err']}, expected {bad}"
+                if not bad:
+                    m.index = new
+            else:
+                assert not acc["err"] and acc["rdata"] == m.index, f"{tag}: {acc['rdata']}"
+            return
+        assert not acc["err"], f"{tag}: unexpected error"
+        high = bool(acc["addr"] & 4)
+        if acc["write"]:
+            m.write(t, high, acc["wdata"], acc["strobe"])
+            return
+        if high:
+            lows = {v >> 32 for v in self.latch_candidates}
+            assert acc["rdata"] in lows, f"{tag}: high word 0x{acc['rdata']:x}, expected {lows}"
+            return
+        values = acc["hist"]
+        if t[0] == "q" and t[2] in (K_TX_PACKETS, K_TX_BYTES):
+            # Each port's share is read in its own cycle, so the sum lies between
+            # the totals at the ends of the access.
+            base = values[0] & ~0xFFFFFFFF
+            got = base | acc["rdata"]
+            assert values[0] <= got <= values[-1], (
+                f"{tag} of {t}: 0x{got:x} outside 0x{values[0]:x}..0x{values[-1]:x}")
+            self.latch_candidates = [got]
+            return
+        matches = [v for v in values if v & 0xFFFFFFFF == acc["rdata"]]
+        assert matches, (f"{tag} of {t}: 0x{acc['rdata']:08x}, expected the low word of one of "
+                         f"{[hex(v) for v in values[:4]]}..{[hex(v) for v in values[-2:]]}")
+        self.latch_candidates = matches
+
+    async def read64(self, low_addr):
+        low = await self.access(low_addr)
+        high = await self.access(low_addr + 4)
+        return high["rdata"] << 32 | low["rdata"]
+
+    async def set_index(self, q):
+        acc = await self.access(STAT_INDEX, True, q, 0x3)
+        assert not acc["err"]
+
+    async def wait_cycles(self, n):
+        for _ in range(n):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_init(self):
+        for _ in range(INIT_LIMIT):
+            await RisingEdge(self.dut.clk)
+            if self.block_init:
+                return
+        raise AssertionError(f"init_done not raised within {INIT_LIMIT} cycles")
+
+    async def check_queue(self, q):
+        """Read all nine counters of a queue, with its sources quiet."""
+        await self.set_index(q)
+        for k in range(9):
+            await self.access(stat_low(k))
+            await self.access(stat_low(k) + 4)
+
+    async def check_timers(self):
+        b = self.b
+        for p in range(b["ports"]):
+            for c in range(b["classes"]):
+                for addr in (xoff_time(p, c), pause_time(p, c)):
+                    await self.access(addr)
+                    await self.access(addr + 4)
+
+
+# TRAFFIC
+ALL_KINDS = [EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_DROP_WDOG, EV_DROP_LOSSY,
+             EV_DROP_WDOG, EV_MARK, EV_ERROR, EV_DELIVER]
+COUNTED_KINDS = [EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_DROP_WDOG]
+
+
+def traffic(tb, queues, rate=1.0, sources=("adm", "host", "port", "drop", "time"),
+            time_rate=0.5, counted_only=False):
+    """Events on the given queues from every listed source, each valid with the rate.
+    Admission events include kinds and replicated drops that no queue counts, unless
+    counted_only is set."""
+    b = tb.b
+    rng = random.Random(tb.rng.getrandbits(32))
+    by_host = {}
+    for q in queues:
+        f, _ = tb.split(q)
+        by_host.setdefault(tb.host_of(f), []).append(q)
+
+    def gen(_cycle):
+        ev = {}
+        if "adm" in sources and rng.random() < rate:
+            f, c = tb.split(rng.choice(queues))
+            kind = rng.choice(COUNTED_KINDS if counted_only else ALL_KINDS)
+            count = 1 if counted_only or rng.random() < 0.9 else rng.randrange(2, 261)
+            ev["adm"] = (kind, count, f, c)
+        if "host" in sources:
+            ev["host"] = {}
+            for h, hq in by_host.items():
+                if rng.random() < rate:
+                    f, c = tb.split(rng.choice(hq))
+                    ev["host"][h] = (f, c, rng.randrange(60, 9217))
+        if "port" in sources:
+            ev["port"] = {}
+            for p in range(b["ports"]):
+                if rng.random() < rate:
+                    f, c = tb.split(rng.choice(queues))
+                    ev["port"][p] = (f, c, rng.randrange(60, 9217))
+        if "drop" in sources and rng.random() < rate:
+            f, c = tb.split(rng.choice(queues))
+            ev["drop"] = (f, c, rng.randrange(60, 9217))
+        if "time" in sources:
+            pairs = b["ports"] * b["classes"]
+            ev["xoff"] = sum(int(rng.random() < time_rate) << i for i in range(pairs))
+            ev["pause"] = sum(int(rng.random() < time_rate) << i for i in range(pairs))
+        return ev
+
+    return gen
+
+
+# TESTS
+@cocotb.test()
+async def test_init_sweep(dut):
+    """Every counter reads zero after the sweep, and a window access waits for it."""
+    tb = Tb(dut, seed=1)
+    await tb.start()
+    early = cocotb.start_soon(tb.access(stat_low(0)))
+    await tb.wait_init()
+    acc = await early
+    assert acc["rsp_cycle"] - tb.reset_cycle > tb.init_cycle - 1
+    assert tb.init_cycle <= tb.b["queues"] + 8, f"sweep took {tb.init_cycle} cycles"
+    queues = list(range(tb.b["queues"])) if tb.name == "small" else (
+        [0, 1, 519, 520, 2079] + random.Random(2).sample(range(tb.b["queues"]), 20))
+    for q in queues:
+        await tb.check_queue(q)
+    await tb.check_timers()
+
+    # Reset in mid-traffic, then the first cycle after it starts an access.
+    tb.gen = traffic(tb, queues[:6], rate=0.8)
+    await tb.wait_cycles(200)
+    await tb.reset()
+    first = cocotb.start_soon(tb.access(stat_low(K_LOSSY)))
+    tb.gen = None
+    await tb.wait_init()
+    await first
+    for q in queues[:6] + [tb.b["queues"] - 1]:
+        await tb.check_queue(q)
+    await tb.check_timers()
+
+
+@cocotb.test()
+async def test_forwarding(dut):
+    """Back-to-back events on one counter, and two port events on one queue in one cycle."""
+    tb = Tb(dut, seed=3)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    q = b["queues"] - 3
+    r = b["funcs_per_host"] * b["classes"] + 1
+    for queues, cycles in (([q], 60), ([q, r], 200), ([q, q, q, r], 200)):
+        tb.gen = traffic(tb, queues, rate=1.0)
+        await tb.wait_cycles(cycles)
+        tb.gen = None
+        await tb.wait_cycles(4)
+        for queue in set(queues):
+            await tb.check_queue(queue)
+        await tb.check_timers()
+
+    # Gaps of one, two and three cycles between events on one queue.
+    for spacing in (2, 3, 4):
+        base = traffic(tb, [q], rate=1.0, sources=("adm", "host", "port", "drop"))
+        tb.gen = lambda cycle, base=base, spacing=spacing: base(cycle) if cycle % spacing == 0 else {}
+        await tb.wait_cycles(60)
+        tb.gen = None
+        await tb.wait_cycles(4)
+        await tb.check_queue(q)
+
+
+@cocotb.test()
+async def test_random_sources(dut):
+    """Events from every source in every cycle against the model, with reads in flight."""
+    tb = Tb(dut, seed=5)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    rng = random.Random(7)
+    pool = rng.sample(range(b["queues"]), 6) + [0, b["queues"] - 1]
+    # A source that counts in every cycle holds off the accesses to its counters,
+    # so those phases read only the pause timers.
+    for rate in (1.0, 0.9, 0.6, 1.0, 0.3):
+        tb.gen = traffic(tb, pool, rate=rate, time_rate=rng.random())
+        for _ in range(40):
+            choice = rng.random()
+            if choice < 0.15:
+                await tb.set_index(rng.choice(pool))
+            elif choice < 0.8 and rate < 1.0:
+                await tb.read64(stat_low(rng.randrange(9)))
+            else:
+                p, c = rng.randrange(b["ports"]), rng.randrange(b["classes"])
+                await tb.read64(rng.choice([xoff_time(p, c), pause_time(p, c)]))
+        tb.gen = None
+        await tb.wait_cycles(4)
+        for q in pool:
+            await tb.check_queue(q)
+        await tb.check_timers()
+
+
+@cocotb.test()
+async def test_carry_and_latch(dut):
+    """Writes of either word, the carry into the high word and the latched high word."""
+    tb = Tb(dut, seed=9)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    q = 2 * b["classes"] + 1
+    f, c = tb.split(q)
+    h = tb.host_of(f)
+    await tb.set_index(q)
+    one_event = {
+        K_RX_PACKETS: {"host": {h: (f, c, 100)}},
+        K_RX_BYTES: {"host": {h: (f, c, 100)}},
+        K_LOSSY: {"adm": (EV_DROP_LOSSY, 1, f, c)},
+        K_LOSSLESS: {"adm": (EV_DROP_LOSSLESS, 1, f, c)},
+        K_WDOG: {"adm": (EV_DROP_WDOG, 1, f, c)},
+        K_MARK: {"adm": (EV_MARK, 1, f, c)},
+        K_TX_PACKETS: {"port": {b["ports"] - 1: (f, c, 100)}},
+        K_TX_BYTES: {"port": {0: (f, c, 100)}},
+        K_TX_DROPS: {"drop": (f, c, 100)},
+    }
+    for k, ev in one_event.items():
+        await tb.access(stat_low(k) + 4, True, 0x10 + k)
+        await tb.access(stat_low(k), True, 0xFFFFFFFF)
+        await tb.read64(stat_low(k))
+        tb.gen = lambda cycle, ev=ev, start=tb.cycle: ev if cycle == start + 2 else {}
+        await tb.wait_cycles(6)
+        tb.gen = None
+        value = await tb.read64(stat_low(k))
+        assert value == tb.model.value(("q", q, k))
+        assert value >> 32 == 0x11 + k, f"STAT[{k}]: no carry into the high word, 0x{value:x}"
+
+    # The high word read returns the value latched by the low word read, while the
+    # counter carries again in between.
+    k = K_LOSSY
+    await tb.access(stat_low(k), True, 0xFFFFFFFF)
+    await tb.access(stat_low(k))
+    latched = tb.model.value(("q", q, k)) >> 32
+    tb.gen = lambda cycle, start=tb.cycle: one_event[k] if cycle == start + 2 else {}
+    await tb.wait_cycles(6)
+    tb.gen = None
+    acc = await tb.access(stat_low(k) + 4)
+    assert acc["rdata"] == latched
+    assert tb.model.value(("q", q, k)) >> 32 == latched + 1
+    await tb.read64(stat_low(k))
+
+    # Byte strobes and clearing by writing zero to both words.
+    await tb.access(stat_low(K_RX_BYTES), True, 0x00AB0000, 0x4)
+    await tb.read64(stat_low(K_RX_BYTES))
+    for k in range(9):
+        await tb.access(stat_low(k), True, 0)
+        await tb.access(stat_low(k) + 4, True, 0)
+    await tb.check_queue(q)
+
+    # Pause timers
+    for p in range(b["ports"]):
+        for cl in (0, b["classes"] - 1):
+            for which, addr in enumerate((xoff_time(p, cl), pause_time(p, cl))):
+                bit = 1 << (p * b["classes"] + cl)
+                await tb.access(addr + 4, True, 7)
+                await tb.access(addr, True, 0xFFFFFFF0)
+                name = "pause" if which else "xoff"
+                tb.gen = lambda cycle, name=name, bit=bit, start=tb.cycle: (
+                    {name: bit} if start + 2 <= cycle < start + 22 else {})
+                await tb.wait_cycles(30)
+                tb.gen = None
+                value = await tb.read64(addr)
+                assert value == (8 << 32) | 4, f"timer 0x{addr:03x}: 0x{value:x}"
+
+
+@cocotb.test()
+async def test_access_wait(dut):
+    """An access waits for a cycle with no event of its counter's source."""
+    tb = Tb(dut, seed=11)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    q = 5
+    await tb.set_index(q)
+    busy = 40
+    for k, sources in ((K_LOSSY, ("adm",)), (K_RX_BYTES, ("host",)), (K_TX_BYTES, ("port",)),
+                       (K_TX_DROPS, ("drop",))):
+        others = [s for s in ("adm", "host", "port", "drop") if s not in sources]
+        start = tb.cycle
+        own = traffic(tb, [q, 7], rate=1.0, sources=sources, counted_only=True)
+        rest = traffic(tb, [q], rate=1.0, sources=others)
+
+        def gen(cycle, own=own, rest=rest, start=start):
+            ev = rest(cycle)
+            if cycle < start + busy:
+                ev.update(own(cycle))
+            return ev
+
+        tb.gen = gen
+        await tb.wait_cycles(3)
+        acc = await tb.access(stat_low(k))
+        assert acc["rsp_cycle"] >= start + busy, f"STAT[{k}] served during its source's events"
+        assert acc["rsp_cycle"] <= start + busy + 10, f"STAT[{k}] answered late"
+        tb.gen = None
+        await tb.wait_cycles(4)
+        await tb.check_queue(q)
+
+    # A counter of another source is served while one source counts in every cycle.
+    tb.gen = traffic(tb, [q], rate=1.0, sources=("adm",))
+    acc = await tb.access(stat_low(K_TX_DROPS))
+    assert acc["rsp_cycle"] - acc["raise_cycle"] <= 10
+    tb.gen = None
+    await tb.wait_cycles(4)
+
+
+@cocotb.test()
+async def test_errors(dut):
+    """Undefined offsets and a STAT_INDEX outside the build fail and change nothing."""
+    tb = Tb(dut, seed=13)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    holes = [0x004, 0x008, 0x03C, 0x088, 0x08C, 0x0C0, 0x0FC]
+    if b["ports"] < 2:
+        holes += [xoff_time(1, 0), pause_time(1, 3) + 4]
+    if b["classes"] < 8:
+        holes += [xoff_time(0, b["classes"]), pause_time(0, 7)]
+    for addr in holes:
+        await tb.access(addr)
+        await tb.access(addr, True, 0xFFFFFFFF)
+    await tb.set_index(b["queues"] - 1)
+    for value, strobe in ((b["queues"], 0x3), (0xFFF, 0x3), (0x0F00, 0x2), (0xF005, 0x3),
+                          (0xFFFF0003, 0xC), (0x0000, 0x1)):
+        await tb.access(STAT_INDEX, True, value, strobe)
+        await tb.access(STAT_INDEX)

@@ -1,0 +1,587 @@
+// Per-queue and per-priority statistics counters in RAM, and their register window.
+module hum_stats
+  import hum_pkg::*;
+  import hum_stats_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type req_t = hum_pkg::stat_req_t,
+    parameter type rsp_t = hum_pkg::stat_rsp_t,
+    parameter type event_t = hum_pkg::rx_event_t,
+    parameter type frame_t = hum_pkg::stat_frame_t
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic block_init_done,  // every unit of the block is initialized
+    output logic init_done,
+
+    // REGISTER WINDOW
+    input  logic stat_req_valid,
+    input  req_t stat_req,
+    output logic stat_rsp_valid,
+    output rsp_t stat_rsp,
+
+    // EVENTS
+    input logic                                    rx_ev_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input event_t                                  rx_ev,             // port and length unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [CFG.hosts-1:0]                  host_frame_valid,
+    input frame_t [CFG.hosts-1:0]                  host_frame,
+    input logic   [CFG.ports-1:0]                  port_frame_valid,
+    input frame_t [CFG.ports-1:0]                  port_frame,
+    input logic                                    tx_drop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input frame_t                                  tx_drop,           // length unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [CFG.ports-1:0][CFG.classes-1:0] xoff_req,
+    input logic   [CFG.ports-1:0][CFG.classes-1:0] pause_rx
+);
+
+  // SOURCES
+  localparam int unsigned SRC_ADM = 0;
+  localparam int unsigned SRC_HOST = 1;  // one per host
+  localparam int unsigned SRC_PORT = SRC_HOST + CFG.hosts;  // one per port
+  localparam int unsigned SRC_DROP = SRC_PORT + CFG.ports;
+  localparam int unsigned SRC_TIME = SRC_DROP + 1;
+  localparam int unsigned SOURCES = SRC_TIME + 1;
+
+  localparam int unsigned QUEUES_PER_HOST = CFG.funcs_per_host * CFG.classes;
+  localparam int unsigned CLASS_SHIFT = $clog2(CFG.classes);
+  localparam int unsigned TIMERS = 2 * CFG.ports * CFG.classes;  // XOFF and pause per pair
+  localparam int unsigned TIMER_W = $clog2(TIMERS);
+  localparam int unsigned ACC_W = 8;  // cycles held between two sweep visits
+  localparam int unsigned INDEX_W = QUEUE_W;
+
+  localparam stat_rmw_cfg_t RMW_ADM = '{depth: CFG.queues, lanes: 4};
+  localparam stat_rmw_cfg_t RMW_HOST = '{depth: QUEUES_PER_HOST, lanes: 2};
+  localparam stat_rmw_cfg_t RMW_PORT = '{depth: CFG.queues, lanes: 2};
+  localparam stat_rmw_cfg_t RMW_DROP = '{depth: CFG.queues, lanes: 1};
+  localparam stat_rmw_cfg_t RMW_TIME = '{depth: TIMERS, lanes: 1};
+
+  // Window offsets
+  localparam int unsigned STAT_SLOT_FIRST = 8;  // 0x040 in 8-byte slots
+  localparam int unsigned STAT_SLOT_LAST = 16;  // STAT[8] at 0x080
+  localparam int unsigned K_RX_PACKETS = 0;
+  localparam int unsigned K_ADM_FIRST = 2;
+  localparam int unsigned K_TX_PACKETS = 6;
+  localparam int unsigned K_TX_DROPS = 8;
+
+  // Lanes of the admission entry
+  localparam int unsigned LANE_LOSSY = 0;
+  localparam int unsigned LANE_LOSSLESS = 1;
+  localparam int unsigned LANE_WDOG = 2;
+  localparam int unsigned LANE_MARK = 3;
+
+  function automatic logic [QUEUE_W-1:0] host_base(input logic [HOST_W-1:0] host);
+    return QUEUE_W'(32'(host) * QUEUES_PER_HOST);
+  endfunction
+
+  // ===========================================================================
+  // EVENT STAGE
+  // ===========================================================================
+  logic     [SOURCES-1:0] ev_valid;
+  stat_op_t [SOURCES-1:0] ev_op;
+  logic     [SOURCES-1:0] ev_valid_q;
+  stat_op_t [SOURCES-1:0] ev_op_q;
+
+  // A replicated frame dropped whole stands for several queues, so only the
+  // global counters take it.
+  logic                   adm_counted;
+
+  assign adm_counted = rx_ev_valid && (rx_ev.count == COPY_W'(1)) &&
+      (rx_ev.kind inside {EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_DROP_WDOG, EV_MARK});
+
+  always_comb begin
+    ev_valid = '0;
+    ev_op = '0;
+
+    ev_valid[SRC_ADM] = adm_counted;
+    ev_op[SRC_ADM].kind = STAT_OP_ADD;
+    ev_op[SRC_ADM].addr = queue_of(CFG, rx_ev.func, rx_ev.tclass);
+    ev_op[SRC_ADM].add[LANE_LOSSY] = STAT_ADD_W'(rx_ev.kind inside {EV_DROP_LOSSY, EV_DROP_WDOG});
+    ev_op[SRC_ADM].add[LANE_LOSSLESS] = STAT_ADD_W'(rx_ev.kind == EV_DROP_LOSSLESS);
+    ev_op[SRC_ADM].add[LANE_WDOG] = STAT_ADD_W'(rx_ev.kind == EV_DROP_WDOG);
+    ev_op[SRC_ADM].add[LANE_MARK] = STAT_ADD_W'(rx_ev.kind == EV_MARK);
+
+    for (int unsigned h = 0; h < CFG.hosts; h++) begin
+      ev_valid[SRC_HOST+h] = host_frame_valid[h];
+      ev_op[SRC_HOST+h].kind = STAT_OP_ADD;
+      ev_op[SRC_HOST+h].addr = queue_of(CFG, host_frame[h].func, host_frame[h].tclass) -
+          host_base(HOST_W'(h));
+      ev_op[SRC_HOST+h].add[0] = STAT_ADD_W'(1);
+      ev_op[SRC_HOST+h].add[1] = STAT_ADD_W'(host_frame[h].len);
+    end
+
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      ev_valid[SRC_PORT+p]     = port_frame_valid[p];
+      ev_op[SRC_PORT+p].kind   = STAT_OP_ADD;
+      ev_op[SRC_PORT+p].addr   = queue_of(CFG, port_frame[p].func, port_frame[p].tclass);
+      ev_op[SRC_PORT+p].add[0] = STAT_ADD_W'(1);
+      ev_op[SRC_PORT+p].add[1] = STAT_ADD_W'(port_frame[p].len);
+    end
+
+    ev_valid[SRC_DROP]     = tx_drop_valid;
+    ev_op[SRC_DROP].kind   = STAT_OP_ADD;
+    ev_op[SRC_DROP].addr   = queue_of(CFG, tx_drop.func, tx_drop.tclass);
+    ev_op[SRC_DROP].add[0] = STAT_ADD_W'(1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid_q <= '0;
+    end else begin
+      ev_valid_q <= init_done ? ev_valid : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_op_q <= ev_op;
+  end
+
+  // ===========================================================================
+  // PAUSE TIME ACCUMULATORS
+  // ===========================================================================
+  // Each pair's XOFF and pause cycles gather in a small accumulator, and a sweep
+  // adds one accumulator per cycle into the time RAM, so that every pair can
+  // count in every cycle.
+  logic [ TIMERS-1:0]            level_q;
+  logic [ TIMERS-1:0][ACC_W-1:0] acc_time_q;
+  logic [TIMER_W-1:0]            sweep_ptr;
+  logic [TIMER_W-1:0]            time_slot;
+  logic                          time_op_valid;
+  logic [SOURCES-1:0]            rmw_init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < CFG.classes; c++) begin
+          level_q[(p*CFG.classes+c)*2]   <= block_init_done && xoff_req[p][c];
+          level_q[(p*CFG.classes+c)*2+1] <= block_init_done && pause_rx[p][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_time_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TIMERS; i++) begin
+        if (time_op_valid && 32'(time_slot) == i) acc_time_q[i] <= ACC_W'(level_q[i]);
+        else acc_time_q[i] <= acc_time_q[i] + ACC_W'(level_q[i]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // ACCESS ENGINE
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    ACC_IDLE,
+    ACC_RUN,   // operations issued, results awaited
+    ACC_SUM,   // port results being added
+    ACC_MERGE  // TX total ready
+  } acc_state_e;
+
+  acc_state_e                                         acc_state;
+  logic       [        SOURCES-1:0]                   acc_pend;  // operation not yet issued
+  logic       [        SOURCES-1:0]                   acc_wait;  // result not yet returned
+  logic                                               acc_write;
+  logic                                               acc_tx;  // counter split over the port RAMs
+  logic                                               acc_second;  // TX write, second pass
+  stat_op_e                                           acc_kind;
+  logic       [STAT_ADDR_MAX_W-1:0]                   acc_addr;
+  logic       [    STAT_LANE_W-1:0]                   acc_lane;
+  logic       [     STAT_BYTES-1:0]                   acc_bytes;
+  logic       [   STAT_COUNT_W-1:0]                   acc_wdata;
+  logic       [   STAT_COUNT_W-1:0]                   acc_value;
+  logic       [   STAT_COUNT_W-1:0]                   tx_total;
+  logic       [      CFG.ports-1:0][STAT_COUNT_W-1:0] port_value;
+  logic       [    STAT_WORD_W-1:0]                   high_latch;
+  logic       [        INDEX_W-1:0]                   stat_index;
+  logic       [         HOST_W-1:0]                   stat_host;
+  logic       [        QUEUE_W-1:0]                   stat_local;
+  logic                                               rsp_valid_q;
+  rsp_t                                               rsp_q;
+
+  // Operations and results of every source
+  logic       [        SOURCES-1:0]                   op_valid;
+  logic       [        SOURCES-1:0]                   op_take;
+  stat_op_t   [        SOURCES-1:0]                   op;
+  stat_op_t                                           access_op;
+  logic       [        SOURCES-1:0]                   rmw_rsp_valid;
+  logic       [        SOURCES-1:0][STAT_COUNT_W-1:0] rmw_rsp_value;
+
+  // DECODE
+  // Bits 1:0 of the address are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [    STAT_ADDR_W-1:0]                   offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [                5:0]                   slot;
+  logic       [                3:0]                   counter;
+  logic                                               is_index;
+  logic                                               is_stat;
+  logic                                               is_time;
+  logic                                               is_high;
+  logic       [         PORT_W-1:0]                   time_port;
+  logic       [        CLASS_W-1:0]                   time_class;
+  logic       [        TIMER_W-1:0]                   timer;
+  logic       [        INDEX_W-1:0]                   index_new;
+  logic                                               index_bad;
+  logic                                               accept;
+
+  assign offset = stat_req.addr;
+  assign slot = offset[8:3];
+  assign counter = 4'(slot - 6'(STAT_SLOT_FIRST));
+  assign is_high = offset[2];
+  assign is_index = (offset[8:2] == '0);
+  assign is_stat = (32'(slot) >= STAT_SLOT_FIRST) && (32'(slot) <= STAT_SLOT_LAST);
+  assign time_port = offset[7];
+  assign time_class = offset[6:4];
+  assign is_time = offset[8] && (32'(time_port) < CFG.ports) && (32'(time_class) < CFG.classes);
+  assign timer = TIMER_W'(((32'(time_port) << CLASS_SHIFT) + 32'(time_class)) * 2 + 32'(offset[3]));
+
+  always_comb begin
+    index_new = stat_index;
+    if (stat_req.strobe[0]) index_new[7:0] = stat_req.wdata[7:0];
+    if (stat_req.strobe[1]) index_new[11:8] = stat_req.wdata[11:8];
+  end
+
+  assign index_bad = 32'(index_new) >= CFG.queues;
+  assign accept = stat_req_valid && init_done && (acc_state == ACC_IDLE) && !rsp_valid_q;
+
+  // Host and local queue of a new index, from the function's host
+  logic [ HOST_W-1:0] index_host;
+  logic [QUEUE_W-1:0] index_local;
+
+  assign index_host  = func_host(CFG, queue_func(CFG, index_new));
+  assign index_local = index_new - host_base(index_host);
+
+  // Source of a STAT[k] access
+  logic [SOURCES-1:0] stat_sources;
+  logic [STAT_LANE_W-1:0] stat_lane;
+
+  always_comb begin
+    stat_sources = '0;
+    stat_lane    = '0;
+    if (32'(counter) < K_ADM_FIRST) begin
+      stat_sources[SRC_HOST+32'(stat_host)] = 1'b1;
+      stat_lane = STAT_LANE_W'(32'(counter) - K_RX_PACKETS);
+    end else if (32'(counter) < K_TX_PACKETS) begin
+      stat_sources[SRC_ADM] = 1'b1;
+      stat_lane = STAT_LANE_W'(32'(counter) - K_ADM_FIRST);
+    end else if (32'(counter) < K_TX_DROPS) begin
+      stat_sources[SRC_PORT+:CFG.ports] = '1;
+      stat_lane = STAT_LANE_W'(32'(counter) - K_TX_PACKETS);
+    end else begin
+      stat_sources[SRC_DROP] = 1'b1;
+    end
+  end
+
+  // RESULTS
+  logic                    results_in;
+  logic [STAT_COUNT_W-1:0] merged;
+
+  assign results_in = (acc_state == ACC_RUN) && (acc_pend == '0) && (acc_wait == '0);
+
+  always_comb begin
+    merged = tx_total;
+    for (int unsigned b = 0; b < STAT_BYTES; b++) begin
+      if (acc_bytes[b]) merged[b*8+:8] = acc_wdata[b*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_state   <= ACC_IDLE;
+      acc_pend    <= '0;
+      acc_wait    <= '0;
+      acc_write   <= 1'b0;
+      acc_tx      <= 1'b0;
+      acc_second  <= 1'b0;
+      acc_kind    <= STAT_OP_READ;
+      acc_addr    <= '0;
+      acc_lane    <= '0;
+      acc_bytes   <= '0;
+      acc_wdata   <= '0;
+      stat_index  <= '0;
+      stat_host   <= '0;
+      stat_local  <= '0;
+      high_latch  <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_q       <= '0;
+    end else begin
+      rsp_valid_q <= 1'b0;
+      acc_pend    <= acc_pend & ~op_take;
+      acc_wait    <= acc_wait & ~rmw_rsp_valid;
+
+      unique case (acc_state)
+        ACC_IDLE: begin
+          if (accept) begin
+            acc_write  <= stat_req.write;
+            acc_second <= 1'b0;
+            acc_tx     <= 1'b0;
+            if (is_index) begin
+              rsp_valid_q <= 1'b1;
+              rsp_q       <= '0;
+              if (!stat_req.write) begin
+                rsp_q.rdata <= 32'(stat_index);
+              end else if (index_bad) begin
+                rsp_q.err <= 1'b1;
+              end else begin
+                stat_index <= index_new;
+                stat_host  <= index_host;
+                stat_local <= index_local;
+              end
+            end else if ((is_stat || is_time) && is_high && !stat_req.write) begin
+              rsp_valid_q <= 1'b1;
+              rsp_q       <= '{rdata: high_latch, err: 1'b0};
+            end else if (is_stat || is_time) begin
+              acc_state <= ACC_RUN;
+              acc_kind  <= stat_req.write ? STAT_OP_WRITE : STAT_OP_READ;
+              acc_bytes <= is_high ? {stat_req.strobe, 4'd0} : {4'd0, stat_req.strobe};
+              acc_wdata <= {stat_req.wdata, stat_req.wdata};
+              if (is_time) begin
+                acc_pend[SRC_TIME] <= 1'b1;
+                acc_wait[SRC_TIME] <= 1'b1;
+                acc_addr           <= STAT_ADDR_MAX_W'(timer);
+                acc_lane           <= '0;
+              end else begin
+                acc_pend <= stat_sources;
+                acc_wait <= stat_sources;
+                acc_addr <= (32'(counter) < K_ADM_FIRST) ? stat_local : stat_index;
+                acc_lane <= stat_lane;
+                // A TX write first reads every port's share to find the total.
+                if (32'(counter) == K_TX_PACKETS || 32'(counter) == K_TX_PACKETS + 1) begin
+                  acc_tx <= 1'b1;
+                  if (stat_req.write) acc_kind <= STAT_OP_READ;
+                end
+              end
+            end else begin
+              rsp_valid_q <= 1'b1;
+              rsp_q       <= '{rdata: '0, err: 1'b1};
+            end
+          end
+        end
+
+        ACC_RUN: begin
+          if (results_in) begin
+            if (acc_tx && !acc_second) begin
+              acc_state <= ACC_SUM;
+            end else begin
+              acc_state   <= ACC_IDLE;
+              rsp_valid_q <= 1'b1;
+              rsp_q       <= '0;
+              if (!acc_write) begin
+                rsp_q.rdata <= acc_value[STAT_WORD_W-1:0];
+                high_latch  <= acc_value[STAT_COUNT_W-1:STAT_WORD_W];
+              end
+            end
+          end
+        end
+
+        ACC_SUM: acc_state <= ACC_MERGE;
+
+        ACC_MERGE: begin
+          if (!acc_write) begin
+            acc_state   <= ACC_IDLE;
+            rsp_valid_q <= 1'b1;
+            rsp_q       <= '{rdata: tx_total[STAT_WORD_W-1:0], err: 1'b0};
+            high_latch  <= tx_total[STAT_COUNT_W-1:STAT_WORD_W];
+          end else begin
+            // The first port takes the whole new value and the others are cleared.
+            acc_state                     <= ACC_RUN;
+            acc_second                    <= 1'b1;
+            acc_kind                      <= STAT_OP_WRITE;
+            acc_wdata                     <= merged;
+            acc_bytes                     <= '1;
+            acc_pend[SRC_PORT+:CFG.ports] <= '1;
+            acc_wait[SRC_PORT+:CFG.ports] <= '1;
+          end
+        end
+
+        default: acc_state <= ACC_IDLE;
+      endcase
+    end
+  end
+
+  // Result capture
+  logic [STAT_COUNT_W-1:0] port_sum;
+
+  always_comb begin
+    port_sum = '0;
+    for (int unsigned p = 0; p < CFG.ports; p++) port_sum = port_sum + port_value[p];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      if (rmw_rsp_valid[s] && acc_wait[s]) begin
+        if (s >= SRC_PORT && s < SRC_PORT + CFG.ports) port_value[s-SRC_PORT] <= rmw_rsp_value[s];
+        else acc_value <= rmw_rsp_value[s];
+      end
+    end
+    if (acc_state == ACC_SUM) tx_total <= port_sum;
+  end
+
+  assign stat_rsp_valid = rsp_valid_q;
+  assign stat_rsp       = rsp_q;
+
+  // ===========================================================================
+  // OPERATION SLOTS
+  // ===========================================================================
+  // An access takes a source's slot in a cycle with no event of that source. The
+  // time RAM has no idle cycles, so an access there takes the sweep's slot.
+  always_comb begin
+    access_op       = '0;
+    access_op.kind  = acc_kind;
+    access_op.addr  = acc_addr;
+    access_op.lane  = acc_lane;
+    access_op.bytes = (acc_kind == STAT_OP_WRITE) ? acc_bytes : '0;
+    access_op.wdata = acc_wdata;
+  end
+
+  always_comb begin
+    op_valid = '0;
+    op_take  = '0;
+    op       = '0;
+    for (int unsigned s = 0; s < SRC_TIME; s++) begin
+      op_take[s]  = acc_pend[s] && !ev_valid_q[s];
+      op_valid[s] = ev_valid_q[s] || acc_pend[s];
+      op[s]       = ev_valid_q[s] ? ev_op_q[s] : access_op;
+      if (op_take[s] && acc_second && s > SRC_PORT && s < SRC_PORT + CFG.ports) op[s].wdata = '0;
+    end
+    op_take[SRC_TIME]   = acc_pend[SRC_TIME];
+    op_valid[SRC_TIME]  = rmw_init_done[SRC_TIME];
+    op[SRC_TIME]        = acc_pend[SRC_TIME] ? access_op : '0;
+    op[SRC_TIME].addr   = STAT_ADDR_MAX_W'(time_slot);
+    op[SRC_TIME].add[0] = STAT_ADD_W'(acc_time_q[time_slot]);
+  end
+
+  assign time_slot     = acc_pend[SRC_TIME] ? TIMER_W'(acc_addr) : sweep_ptr;
+  assign time_op_valid = op_valid[SRC_TIME];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ptr <= '0;
+    end else if (time_op_valid && !acc_pend[SRC_TIME]) begin
+      sweep_ptr <= (32'(sweep_ptr) == TIMERS - 1) ? '0 : sweep_ptr + TIMER_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // COUNTER RAMS
+  // ===========================================================================
+  hum_stats_rmw #(
+      .RMW(RMW_ADM)
+  ) u_adm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(rmw_init_done[SRC_ADM]),
+      .op_valid (op_valid[SRC_ADM]),
+      .op       (op[SRC_ADM]),
+      .rsp_valid(rmw_rsp_valid[SRC_ADM]),
+      .rsp_value(rmw_rsp_value[SRC_ADM])
+  );
+
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
+    hum_stats_rmw #(
+        .RMW(RMW_HOST)
+    ) u_host (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .init_done(rmw_init_done[SRC_HOST+h]),
+        .op_valid (op_valid[SRC_HOST+h]),
+        .op       (op[SRC_HOST+h]),
+        .rsp_valid(rmw_rsp_valid[SRC_HOST+h]),
+        .rsp_value(rmw_rsp_value[SRC_HOST+h])
+    );
+  end
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_port
+    hum_stats_rmw #(
+        .RMW(RMW_PORT)
+    ) u_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .init_done(rmw_init_done[SRC_PORT+p]),
+        .op_valid (op_valid[SRC_PORT+p]),
+        .op       (op[SRC_PORT+p]),
+        .rsp_valid(rmw_rsp_valid[SRC_PORT+p]),
+        .rsp_value(rmw_rsp_value[SRC_PORT+p])
+    );
+  end
+
+  hum_stats_rmw #(
+      .RMW(RMW_DROP)
+  ) u_drop (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(rmw_init_done[SRC_DROP]),
+      .op_valid (op_valid[SRC_DROP]),
+      .op       (op[SRC_DROP]),
+      .rsp_valid(rmw_rsp_valid[SRC_DROP]),
+      .rsp_value(rmw_rsp_value[SRC_DROP])
+  );
+
+  hum_stats_rmw #(
+      .RMW(RMW_TIME)
+  ) u_time (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(rmw_init_done[SRC_TIME]),
+      .op_valid (op_valid[SRC_TIME]),
+      .op       (op[SRC_TIME]),
+      .rsp_valid(rmw_rsp_valid[SRC_TIME]),
+      .rsp_value(rmw_rsp_value[SRC_TIME])
+  );
+
+  assign init_done = &rmw_init_done;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stat_req_valid && !stat_rsp_valid) |=> (stat_req_valid && $stable(
+      stat_req
+  )));
+
+  a_rsp_in_request :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |-> stat_req_valid);
+
+  a_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |=> !stat_rsp_valid);
+
+  a_result_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_rsp_valid & ~acc_wait) == '0);
+
+  a_no_event_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !(rx_ev_valid || (|host_frame_valid) || (|port_frame_valid) || tx_drop_valid));
+
+  a_pend_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc_pend & ~acc_wait) == '0);
+
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_host_check
+    a_host_function :
+    assert property (@(posedge clk) disable iff (!rst_n) host_frame_valid[h] |-> (func_host(
+        CFG, host_frame[h].func
+    ) == HOST_W'(h) && 32'(host_frame[h].func) < CFG.functions &&
+        32'(host_frame[h].tclass) < CFG.classes));
+  end
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_port_check
+    a_port_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_frame_valid[p] |-> (32'(port_frame[p].func) < CFG.functions
+        && 32'(port_frame[p].tclass) < CFG.classes));
+  end
+
+  for (genvar i = 0; i < TIMERS; i++) begin : g_time_check
+    a_time_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_time_q[i] != '1);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,154 @@
+// Read-modify-write pipeline of one statistics source over its own counter RAM.
+module hum_stats_rmw
+  import hum_pkg::*;
+  import hum_stats_pkg::*;
+#(
+    parameter stat_rmw_cfg_t RMW = '{depth: 64, lanes: 1},
+    parameter type op_t = hum_stats_pkg::stat_op_t,
+    localparam int unsigned ADDR_W = (RMW.depth > 1) ? $clog2(RMW.depth) : 1,
+    localparam int unsigned WIDTH = RMW.lanes * STAT_COUNT_W
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // OPERATIONS
+    input logic op_valid,
+    input op_t  op,
+
+    // ACCESS RESULT
+    output logic                    rsp_valid,  // in the write cycle of an access
+    output logic [STAT_COUNT_W-1:0] rsp_value   // the lane as written
+);
+
+  typedef logic [RMW.lanes-1:0][STAT_COUNT_W-1:0] entry_t;
+
+  // INITIALIZATION SWEEP
+  logic              init_busy;
+  logic [ADDR_W-1:0] init_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_addr <= '0;
+    end else if (init_busy) begin
+      init_addr <= init_addr + ADDR_W'(1);
+      if (32'(init_addr) == RMW.depth - 1) init_busy <= 1'b0;
+    end
+  end
+
+  assign init_done = !init_busy;
+
+  // PIPELINE STATE
+  // Stage 1 holds the operation whose RAM read is returning, stage 2 the new
+  // entry being written, and stage 3 the entry written in the cycle before.
+  logic                     s1_valid;
+  op_t                      s1_op;
+  logic                     s2_valid;
+  logic                     s2_access;
+  logic   [     ADDR_W-1:0] s2_addr;
+  logic   [STAT_LANE_W-1:0] s2_lane;
+  entry_t                   s2_value;
+  logic                     s3_valid;
+  logic   [     ADDR_W-1:0] s3_addr;
+  entry_t                   s3_value;
+  entry_t                   ram_rdata;
+  logic   [     ADDR_W-1:0] s1_addr;
+  entry_t                   base;
+  entry_t                   next;
+
+  assign s1_addr = ADDR_W'(s1_op.addr);
+
+  // COUNTER RAM
+  logic                ram_we;
+  logic   [ADDR_W-1:0] ram_waddr;
+  entry_t              ram_wdata;
+
+  assign ram_we    = init_busy || s2_valid;
+  assign ram_waddr = init_busy ? init_addr : s2_addr;
+  assign ram_wdata = init_busy ? '0 : s2_value;
+
+  hum_ram_1r1w #(
+      .DEPTH(RMW.depth),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (op_valid),
+      .raddr(ADDR_W'(op.addr)),
+      .rdata(ram_rdata)
+  );
+
+  // STAGE 1: FORWARD AND ADD
+  // The entry in stage 2 is written at the end of this cycle, and the one in
+  // stage 3 was written at the edge that returned the read, which gives old data.
+  always_comb begin
+    base = ram_rdata;
+    if (s3_valid && s3_addr == s1_addr) base = s3_value;
+    if (s2_valid && s2_addr == s1_addr) base = s2_value;
+    for (int unsigned l = 0; l < RMW.lanes; l++) begin
+      next[l] = base[l] + STAT_COUNT_W'(s1_op.add[l]);
+      if (s1_op.kind == STAT_OP_WRITE && 32'(s1_op.lane) == l) begin
+        for (int unsigned b = 0; b < STAT_BYTES; b++) begin
+          if (s1_op.bytes[b]) next[l][b*8+:8] = s1_op.wdata[b*8+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s2_access <= 1'b0;
+      s3_valid  <= 1'b0;
+    end else begin
+      s1_valid  <= op_valid;
+      s2_valid  <= s1_valid;
+      s2_access <= s1_valid && (s1_op.kind != STAT_OP_ADD);
+      s3_valid  <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid) s1_op <= op;
+    if (s1_valid) begin
+      s2_addr  <= s1_addr;
+      s2_lane  <= s1_op.lane;
+      s2_value <= next;
+    end
+    if (s2_valid) begin
+      s3_addr  <= s2_addr;
+      s3_value <= s2_value;
+    end
+  end
+
+  // ACCESS RESULT
+  assign rsp_valid = s2_access;
+
+  always_comb begin
+    rsp_value = s2_value[0];
+    for (int unsigned l = 1; l < RMW.lanes; l++) begin
+      if (32'(s2_lane) == l) rsp_value = s2_value[l];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_no_op_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !init_busy);
+
+  a_op_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> (32'(op.addr) < RMW.depth));
+
+  a_op_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && op.kind != STAT_OP_ADD) |-> (32'(op.lane) < RMW.lanes));
+
+  a_op_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> (op.kind != 2'd3));
+`endif
+
+endmodule
