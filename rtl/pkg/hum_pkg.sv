@@ -349,6 +349,7 @@ package hum_pkg;
   // An event stands for count copies of one frame, so a replicated frame dropped
   // whole is one event.
   typedef struct packed {
+    logic               whole;  // replicated frame dropped whole, no single queue
     logic [COPY_W-1:0]  count;
     rx_event_e          kind;
     logic [FUNC_W-1:0]  func;

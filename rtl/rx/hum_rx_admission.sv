@@ -737,6 +737,7 @@ module hum_rx_admission
   end
 
   always_ff @(posedge clk) begin
+    rx_ev.whole  <= (s6.op == OP_ACCEPT);
     rx_ev.count  <= (s6.op == OP_ACCEPT) ? s6.copies : COPY_W'(1);
     rx_ev.func   <= s6.func;
     rx_ev.tclass <= s6.tclass;

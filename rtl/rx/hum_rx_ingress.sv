@@ -242,6 +242,7 @@ module hum_rx_ingress
   end
 
   always_ff @(posedge clk) begin
+    err.whole  <= 1'b0;
     err.count  <= COPY_W'(1);
     err.kind   <= EV_ERROR;
     err.func   <= desc_func;
