@@ -13,6 +13,7 @@ module hum_egress
     input  beat_t beat,
     output logic  beat_pop,
     output logic  frame_end,
+    input  logic  hold,        // offer no new last beat
 
     // HOST LINK
     output logic [ DATA_W-1:0] m_tdata,
@@ -35,6 +36,19 @@ module hum_egress
   logic                out_valid;
   beat_t               out_beat;
   logic  [COUNT_W-1:0] count;
+  logic                shown;  // beat offered and not yet taken
+  logic                held;
+  logic                offer;
+
+  // A hold keeps back a last beat that is not yet offered, so the link ends no
+  // frame until the hold falls. A beat already offered stays offered.
+  assign held  = hold && out_beat.last && !shown;
+  assign offer = out_valid && !held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shown <= 1'b0;
+    else shown <= offer && !m_tready;
+  end
 
   // BEAT FIFO
   hum_fifo #(
@@ -47,7 +61,7 @@ module hum_egress
       .in_ready (fifo_ready),
       .in_data  (beat),
       .out_valid(out_valid),
-      .out_ready(m_tready),
+      .out_ready(m_tready && !held),
       .out_data (out_beat),
       .count    (count)
   );
@@ -56,16 +70,16 @@ module hum_egress
   // Every beat of a frame carries the same sideband, so it holds through the frame.
   // Control and sideband are forced to zero while idle, because the FIFO slots are
   // not reset and the outputs must be known after reset.
-  assign m_tvalid = out_valid;
+  assign m_tvalid = offer;
   assign m_tdata  = out_beat.data;
-  assign m_tkeep  = out_valid ? out_beat.keep : '0;
-  assign m_tlast  = out_valid && out_beat.last;
-  assign m_func   = out_valid ? out_beat.side.func : '0;
-  assign m_class  = out_valid ? out_beat.side.tclass : '0;
-  assign m_len    = out_valid ? out_beat.side.len : '0;
-  assign m_ecn    = out_valid && out_beat.side.ecn;
+  assign m_tkeep  = offer ? out_beat.keep : '0;
+  assign m_tlast  = offer && out_beat.last;
+  assign m_func   = offer ? out_beat.side.func : '0;
+  assign m_class  = offer ? out_beat.side.tclass : '0;
+  assign m_len    = offer ? out_beat.side.len : '0;
+  assign m_ecn    = offer && out_beat.side.ecn;
 
-  assign beat_pop  = out_valid && m_tready;
+  assign beat_pop  = offer && m_tready;
   assign frame_end = beat_pop && out_beat.last;
 
 `ifndef SYNTHESIS

@@ -30,6 +30,7 @@ module hum_rx_admission
     input  logic                     flr_sweep_valid,
     input  logic [       FUNC_W-1:0] flr_sweep_func,
     output logic                     flr_sweep_done,
+    input  logic                     stat_hold,        // skip one decision slot
 
     // INGRESS
     input  logic frm_valid,
@@ -404,7 +405,7 @@ module hum_rx_admission
   assign frame_multi = (remaining_next != '0);
   assign credit_ok   = (32'(credits_used) < PEND_DEPTH);
   assign frame_can   = frame_bad || (frame_multi ? !accept_held : credit_ok);
-  assign issue_frame = busy && frame_can && !release_req && !commit_req;
+  assign issue_frame = busy && frame_can && !release_req && !commit_req && !stat_hold;
   assign issue_copy  = issue_frame && !frame_bad && !frame_multi;
   assign frm_ready   = (!busy || issue_frame) && (32'(frames_open) < FRAMES);
   assign load        = frm_valid && frm_ready;
@@ -453,7 +454,7 @@ module hum_rx_admission
   end
 
   assign rep_last = rep_head_dead || rep_head_single || !rep_head_any;
-  assign rep_slot = rep_head_valid && !issue_frame && !release_req && !commit_req &&
+  assign rep_slot = rep_head_valid && !issue_frame && !release_req && !commit_req && !stat_hold &&
       (!rep_last || (32'(end_credits) < END_DEPTH));
   assign rep_finish = rep_slot && (rep_head_dead || !rep_head_any);
   assign rep_copy = rep_slot && !rep_head_dead && rep_head_any && rep_pd_ok &&

@@ -12,6 +12,7 @@ module hum_tx_ingress
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic hold,       // end no frame
 
     // OUTSTANDING FETCHES
     // The handle is for the DMA engine and is not checked here.
@@ -206,7 +207,7 @@ module hum_tx_ingress
   logic               bad_end;
 
   // A frame end waits while the previous end still holds its output.
-  assign blocked = head.last && ((enq_valid && !enq_ready) || (rcl_in_valid && !rcl_in_ready));
+  assign blocked = head.last && (hold || (enq_valid && !enq_ready) || (rcl_in_valid && !rcl_in_ready));
   assign wr_valid = skid_valid && !blocked && head.write;
   assign skid_pop = skid_valid && !blocked && (!head.write || wr_ready);
   assign frame_end = skid_pop && head.last;

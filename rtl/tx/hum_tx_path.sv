@@ -50,6 +50,8 @@ module hum_tx_path
     output logic [CFG.ports-1:0][CLASS_W-1:0] m_port_class,
     output logic [CFG.ports-1:0][  LEN_W-1:0] m_port_len,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
+    input  logic [CFG.ports-1:0]              port_hold,   // statistics holds
+    input  logic                              drop_hold,
 
     // EVENTS
     output logic [        1:0] err_valid,   // doorbell error, fetched frame error
@@ -255,6 +257,7 @@ module hum_tx_path
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
+      .hold          (drop_hold),
       .ofs_valid     (ofs_valid),
       .ofs_ready     (ofs_ready),
       .ofs           (ofs),
@@ -527,6 +530,7 @@ module hum_tx_path
         .beat      (egress_beat),
         .beat_pop  (egress_pop[p]),
         .frame_end (egress_frame_end[p]),
+        .hold      (port_hold[p]),
         .m_tdata   (m_port_tdata[p]),
         .m_tkeep   (m_port_tkeep[p]),
         .m_tlast   (m_port_tlast[p]),

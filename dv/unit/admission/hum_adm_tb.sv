@@ -209,6 +209,7 @@ module hum_adm_tb
       .flr_sweep_valid (flr_sweep_valid),
       .flr_sweep_func  (flr_sweep_func),
       .flr_sweep_done  (flr_sweep_done),
+      .stat_hold       (1'b0),
       .frm_valid       (frm_valid),
       .frm_ready       (frm_ready),
       .frm             (frm),

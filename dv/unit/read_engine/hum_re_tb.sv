@@ -210,6 +210,7 @@ module hum_re_tb
         .beat      (beat),
         .beat_pop  (beat_pop[h]),
         .frame_end (frame_end[h]),
+        .hold      (1'b0),
         .m_tdata   (m_tdata[h]),
         .m_tkeep   (m_tkeep[h]),
         .m_tlast   (m_tlast[h]),

@@ -95,6 +95,7 @@ module hum_txi_tb
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
+      .hold          (1'b0),
       .ofs_valid     (ofs_valid),
       .ofs_ready     (ofs_ready),
       .ofs           (ofs),
