@@ -1,4 +1,4 @@
-// Per-queue and per-priority statistics counters in RAM, and their register window.
+// Per-queue statistics counters in RAM, pause-time counters, and their register window.
 module hum_stats
   import hum_pkg::*;
   import hum_stats_pkg::*;
@@ -11,7 +11,6 @@ module hum_stats
 ) (
     input  logic clk,
     input  logic rst_n,
-    input  logic block_init_done,  // every unit of the block is initialized
     output logic init_done,
 
     // REGISTER WINDOW
@@ -34,7 +33,13 @@ module hum_stats
     input frame_t                                  tx_drop,           // length unused
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   [CFG.ports-1:0][CFG.classes-1:0] xoff_req,
-    input logic   [CFG.ports-1:0][CFG.classes-1:0] pause_rx
+    input logic   [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
+
+    // HOLDS FOR AN ACCESS THAT HAS WAITED
+    output logic                 adm_hold,   // pulse, admission skips one decision slot
+    output logic [CFG.hosts-1:0] host_hold,  // level, no new last beat on the link
+    output logic [CFG.ports-1:0] port_hold,
+    output logic                 drop_hold   // level, TX ingress ends no frame
 );
 
   // SOURCES
@@ -42,21 +47,20 @@ module hum_stats
   localparam int unsigned SRC_HOST = 1;  // one per host
   localparam int unsigned SRC_PORT = SRC_HOST + CFG.hosts;  // one per port
   localparam int unsigned SRC_DROP = SRC_PORT + CFG.ports;
-  localparam int unsigned SRC_TIME = SRC_DROP + 1;
-  localparam int unsigned SOURCES = SRC_TIME + 1;
+  localparam int unsigned SOURCES = SRC_DROP + 1;
 
   localparam int unsigned QUEUES_PER_HOST = CFG.funcs_per_host * CFG.classes;
   localparam int unsigned CLASS_SHIFT = $clog2(CFG.classes);
   localparam int unsigned TIMERS = 2 * CFG.ports * CFG.classes;  // XOFF and pause per pair
   localparam int unsigned TIMER_W = $clog2(TIMERS);
-  localparam int unsigned ACC_W = 8;  // cycles held between two sweep visits
   localparam int unsigned INDEX_W = QUEUE_W;
+  localparam int unsigned HOLD_AFTER = 8;  // cycles an access waits before it holds a source
+  localparam int unsigned AGE_W = $clog2(HOLD_AFTER);
 
   localparam stat_rmw_cfg_t RMW_ADM = '{depth: CFG.queues, lanes: 4};
   localparam stat_rmw_cfg_t RMW_HOST = '{depth: QUEUES_PER_HOST, lanes: 2};
   localparam stat_rmw_cfg_t RMW_PORT = '{depth: CFG.queues, lanes: 2};
   localparam stat_rmw_cfg_t RMW_DROP = '{depth: CFG.queues, lanes: 1};
-  localparam stat_rmw_cfg_t RMW_TIME = '{depth: TIMERS, lanes: 1};
 
   // Window offsets
   localparam int unsigned STAT_SLOT_FIRST = 8;  // 0x040 in 8-byte slots
@@ -76,6 +80,17 @@ module hum_stats
     return QUEUE_W'(32'(host) * QUEUES_PER_HOST);
   endfunction
 
+  function automatic logic [STAT_COUNT_W-1:0] merge_bytes(input logic [STAT_COUNT_W-1:0] old,
+                                                          input logic [STAT_COUNT_W-1:0] data,
+                                                          input logic [STAT_BYTES-1:0] bytes);
+    logic [STAT_COUNT_W-1:0] merged;
+    merged = old;
+    for (int unsigned b = 0; b < STAT_BYTES; b++) begin
+      if (bytes[b]) merged[b*8+:8] = data[b*8+:8];
+    end
+    return merged;
+  endfunction
+
   // ===========================================================================
   // EVENT STAGE
   // ===========================================================================
@@ -88,7 +103,7 @@ module hum_stats
   // global counters take it.
   logic                   adm_counted;
 
-  assign adm_counted = rx_ev_valid && (rx_ev.count == COPY_W'(1)) &&
+  assign adm_counted = rx_ev_valid && !rx_ev.whole &&
       (rx_ev.kind inside {EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_DROP_WDOG, EV_MARK});
 
   always_comb begin
@@ -139,38 +154,37 @@ module hum_stats
   end
 
   // ===========================================================================
-  // PAUSE TIME ACCUMULATORS
+  // PAUSE TIME COUNTERS
   // ===========================================================================
-  // Each pair's XOFF and pause cycles gather in a small accumulator, and a sweep
-  // adds one accumulator per cycle into the time RAM, so that every pair can
-  // count in every cycle.
-  logic [ TIMERS-1:0]            level_q;
-  logic [ TIMERS-1:0][ACC_W-1:0] acc_time_q;
-  logic [TIMER_W-1:0]            sweep_ptr;
-  logic [TIMER_W-1:0]            time_slot;
-  logic                          time_op_valid;
-  logic [SOURCES-1:0]            rmw_init_done;
+  // Flops, because every pair can count in every cycle. Entry 2i is XOFF and
+  // entry 2i + 1 is pause of pair i = p * classes + c.
+  logic [      TIMERS-1:0][STAT_COUNT_W-1:0] time_count;
+  logic [      TIMERS-1:0]                   level;
+  logic                                      time_write;
+  logic [     TIMER_W-1:0]                   timer;
+  logic [  STAT_BYTES-1:0]                   write_bytes;
+  logic [STAT_COUNT_W-1:0]                   write_data;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < CFG.ports; p++) begin
-        for (int unsigned c = 0; c < CFG.classes; c++) begin
-          level_q[(p*CFG.classes+c)*2]   <= block_init_done && xoff_req[p][c];
-          level_q[(p*CFG.classes+c)*2+1] <= block_init_done && pause_rx[p][c];
-        end
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      for (int unsigned c = 0; c < CFG.classes; c++) begin
+        level[(p*CFG.classes+c)*2]   = xoff_req[p][c];
+        level[(p*CFG.classes+c)*2+1] = pause_rx[p][c];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_time_q <= '0;
+      time_count <= '0;
     end else begin
       for (int unsigned i = 0; i < TIMERS; i++) begin
-        if (time_op_valid && 32'(time_slot) == i) acc_time_q[i] <= ACC_W'(level_q[i]);
-        else acc_time_q[i] <= acc_time_q[i] + ACC_W'(level_q[i]);
+        if (time_write && 32'(timer) == i) begin
+          time_count[i] <= merge_bytes(time_count[i], write_data, write_bytes) +
+              STAT_COUNT_W'(level[i]);
+        end else begin
+          time_count[i] <= time_count[i] + STAT_COUNT_W'(level[i]);
+        end
       end
     end
   end
@@ -178,7 +192,7 @@ module hum_stats
   // ===========================================================================
   // ACCESS ENGINE
   // ===========================================================================
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ACC_IDLE,
     ACC_RUN,   // operations issued, results awaited
     ACC_SUM,   // port results being added
@@ -188,6 +202,7 @@ module hum_stats
   acc_state_e                                         acc_state;
   logic       [        SOURCES-1:0]                   acc_pend;  // operation not yet issued
   logic       [        SOURCES-1:0]                   acc_wait;  // result not yet returned
+  logic       [          AGE_W-1:0]                   acc_age;  // cycles waited, modulo HOLD_AFTER
   logic                                               acc_write;
   logic                                               acc_tx;  // counter split over the port RAMs
   logic                                               acc_second;  // TX write, second pass
@@ -205,12 +220,14 @@ module hum_stats
   logic       [        QUEUE_W-1:0]                   stat_local;
   logic                                               rsp_valid_q;
   rsp_t                                               rsp_q;
+  logic       [        SOURCES-1:0]                   hold_q;
 
   // Operations and results of every source
   logic       [        SOURCES-1:0]                   op_valid;
   logic       [        SOURCES-1:0]                   op_take;
   stat_op_t   [        SOURCES-1:0]                   op;
   stat_op_t                                           access_op;
+  logic       [        SOURCES-1:0]                   rmw_init_done;
   logic       [        SOURCES-1:0]                   rmw_rsp_valid;
   logic       [        SOURCES-1:0][STAT_COUNT_W-1:0] rmw_rsp_value;
 
@@ -227,10 +244,10 @@ module hum_stats
   logic                                               is_high;
   logic       [         PORT_W-1:0]                   time_port;
   logic       [        CLASS_W-1:0]                   time_class;
-  logic       [        TIMER_W-1:0]                   timer;
   logic       [        INDEX_W-1:0]                   index_new;
   logic                                               index_bad;
   logic                                               accept;
+  logic       [   STAT_COUNT_W-1:0]                   time_value;
 
   assign offset = stat_req.addr;
   assign slot = offset[8:3];
@@ -242,6 +259,7 @@ module hum_stats
   assign time_class = offset[6:4];
   assign is_time = offset[8] && (32'(time_port) < CFG.ports) && (32'(time_class) < CFG.classes);
   assign timer = TIMER_W'(((32'(time_port) << CLASS_SHIFT) + 32'(time_class)) * 2 + 32'(offset[3]));
+  assign time_value = time_count[timer];
 
   always_comb begin
     index_new = stat_index;
@@ -252,6 +270,10 @@ module hum_stats
   assign index_bad = 32'(index_new) >= CFG.queues;
   assign accept = stat_req_valid && init_done && (acc_state == ACC_IDLE) && !rsp_valid_q;
 
+  assign write_bytes = is_high ? {stat_req.strobe, 4'd0} : {4'd0, stat_req.strobe};
+  assign write_data = {stat_req.wdata, stat_req.wdata};
+  assign time_write = accept && is_time && stat_req.write;
+
   // Host and local queue of a new index, from the function's host
   logic [ HOST_W-1:0] index_host;
   logic [QUEUE_W-1:0] index_local;
@@ -259,8 +281,8 @@ module hum_stats
   assign index_host  = func_host(CFG, queue_func(CFG, index_new));
   assign index_local = index_new - host_base(index_host);
 
-  // Source of a STAT[k] access
-  logic [SOURCES-1:0] stat_sources;
+  // Sources of a STAT[k] access
+  logic [    SOURCES-1:0] stat_sources;
   logic [STAT_LANE_W-1:0] stat_lane;
 
   always_comb begin
@@ -281,23 +303,16 @@ module hum_stats
   end
 
   // RESULTS
-  logic                    results_in;
-  logic [STAT_COUNT_W-1:0] merged;
+  logic results_in;
 
   assign results_in = (acc_state == ACC_RUN) && (acc_pend == '0) && (acc_wait == '0);
-
-  always_comb begin
-    merged = tx_total;
-    for (int unsigned b = 0; b < STAT_BYTES; b++) begin
-      if (acc_bytes[b]) merged[b*8+:8] = acc_wdata[b*8+:8];
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_state   <= ACC_IDLE;
       acc_pend    <= '0;
       acc_wait    <= '0;
+      acc_age     <= '0;
       acc_write   <= 1'b0;
       acc_tx      <= 1'b0;
       acc_second  <= 1'b0;
@@ -316,6 +331,8 @@ module hum_stats
       rsp_valid_q <= 1'b0;
       acc_pend    <= acc_pend & ~op_take;
       acc_wait    <= acc_wait & ~rmw_rsp_valid;
+      if ((acc_pend & ~op_take) == '0) acc_age <= '0;
+      else acc_age <= acc_age + AGE_W'(1);
 
       unique case (acc_state)
         ACC_IDLE: begin
@@ -338,26 +355,27 @@ module hum_stats
             end else if ((is_stat || is_time) && is_high && !stat_req.write) begin
               rsp_valid_q <= 1'b1;
               rsp_q       <= '{rdata: high_latch, err: 1'b0};
-            end else if (is_stat || is_time) begin
+            end else if (is_time) begin
+              // Pause time is read or written in the cycle of acceptance.
+              rsp_valid_q <= 1'b1;
+              rsp_q       <= '0;
+              if (!stat_req.write) begin
+                rsp_q.rdata <= time_value[STAT_WORD_W-1:0];
+                high_latch  <= time_value[STAT_COUNT_W-1:STAT_WORD_W];
+              end
+            end else if (is_stat) begin
               acc_state <= ACC_RUN;
               acc_kind  <= stat_req.write ? STAT_OP_WRITE : STAT_OP_READ;
-              acc_bytes <= is_high ? {stat_req.strobe, 4'd0} : {4'd0, stat_req.strobe};
-              acc_wdata <= {stat_req.wdata, stat_req.wdata};
-              if (is_time) begin
-                acc_pend[SRC_TIME] <= 1'b1;
-                acc_wait[SRC_TIME] <= 1'b1;
-                acc_addr           <= STAT_ADDR_MAX_W'(timer);
-                acc_lane           <= '0;
-              end else begin
-                acc_pend <= stat_sources;
-                acc_wait <= stat_sources;
-                acc_addr <= (32'(counter) < K_ADM_FIRST) ? stat_local : stat_index;
-                acc_lane <= stat_lane;
-                // A TX write first reads every port's share to find the total.
-                if (32'(counter) == K_TX_PACKETS || 32'(counter) == K_TX_PACKETS + 1) begin
-                  acc_tx <= 1'b1;
-                  if (stat_req.write) acc_kind <= STAT_OP_READ;
-                end
+              acc_bytes <= write_bytes;
+              acc_wdata <= write_data;
+              acc_pend  <= stat_sources;
+              acc_wait  <= stat_sources;
+              acc_addr  <= (32'(counter) < K_ADM_FIRST) ? stat_local : stat_index;
+              acc_lane  <= stat_lane;
+              // A TX write first reads every port's share to find the total.
+              if (32'(counter) == K_TX_PACKETS || 32'(counter) == K_TX_PACKETS + 1) begin
+                acc_tx <= 1'b1;
+                if (stat_req.write) acc_kind <= STAT_OP_READ;
               end
             end else begin
               rsp_valid_q <= 1'b1;
@@ -391,11 +409,11 @@ module hum_stats
             rsp_q       <= '{rdata: tx_total[STAT_WORD_W-1:0], err: 1'b0};
             high_latch  <= tx_total[STAT_COUNT_W-1:STAT_WORD_W];
           end else begin
-            // The first port takes the whole new value and the others are cleared.
+            // Port 0 takes the whole new value and the other ports are cleared.
             acc_state                     <= ACC_RUN;
             acc_second                    <= 1'b1;
             acc_kind                      <= STAT_OP_WRITE;
-            acc_wdata                     <= merged;
+            acc_wdata                     <= merge_bytes(tx_total, acc_wdata, acc_bytes);
             acc_bytes                     <= '1;
             acc_pend[SRC_PORT+:CFG.ports] <= '1;
             acc_wait[SRC_PORT+:CFG.ports] <= '1;
@@ -429,10 +447,14 @@ module hum_stats
   assign stat_rsp       = rsp_q;
 
   // ===========================================================================
-  // OPERATION SLOTS
+  // OPERATION SLOTS AND HOLDS
   // ===========================================================================
-  // An access takes a source's slot in a cycle with no event of that source. The
-  // time RAM has no idle cycles, so an access there takes the sweep's slot.
+  // An access takes a source's slot in a cycle with no event of that source.
+  // Once it has waited HOLD_AFTER cycles it holds the source. Admission skips one
+  // decision slot per pulse, which comes back here as an empty cycle eight cycles
+  // later, so the pulse repeats only while the access still waits. The links and
+  // TX ingress stop ending frames while the hold is high, which leaves an empty
+  // cycle once a last beat already offered has been taken.
   always_comb begin
     access_op       = '0;
     access_op.kind  = acc_kind;
@@ -446,29 +468,29 @@ module hum_stats
     op_valid = '0;
     op_take  = '0;
     op       = '0;
-    for (int unsigned s = 0; s < SRC_TIME; s++) begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
       op_take[s]  = acc_pend[s] && !ev_valid_q[s];
       op_valid[s] = ev_valid_q[s] || acc_pend[s];
       op[s]       = ev_valid_q[s] ? ev_op_q[s] : access_op;
-      if (op_take[s] && acc_second && s > SRC_PORT && s < SRC_PORT + CFG.ports) op[s].wdata = '0;
+      if (acc_second && s > SRC_PORT && s < SRC_PORT + CFG.ports) op[s].wdata = '0;
     end
-    op_take[SRC_TIME]   = acc_pend[SRC_TIME];
-    op_valid[SRC_TIME]  = rmw_init_done[SRC_TIME];
-    op[SRC_TIME]        = acc_pend[SRC_TIME] ? access_op : '0;
-    op[SRC_TIME].addr   = STAT_ADDR_MAX_W'(time_slot);
-    op[SRC_TIME].add[0] = STAT_ADD_W'(acc_time_q[time_slot]);
   end
-
-  assign time_slot     = acc_pend[SRC_TIME] ? TIMER_W'(acc_addr) : sweep_ptr;
-  assign time_op_valid = op_valid[SRC_TIME];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_ptr <= '0;
-    end else if (time_op_valid && !acc_pend[SRC_TIME]) begin
-      sweep_ptr <= (32'(sweep_ptr) == TIMERS - 1) ? '0 : sweep_ptr + TIMER_W'(1);
+      hold_q <= '0;
+    end else begin
+      hold_q <= acc_pend & ~op_take & {SOURCES{acc_age == AGE_W'(HOLD_AFTER - 1)}};
+      for (int unsigned s = 1; s < SOURCES; s++) begin
+        if (acc_pend[s] && !op_take[s] && hold_q[s]) hold_q[s] <= 1'b1;
+      end
     end
   end
+
+  assign adm_hold  = hold_q[SRC_ADM];
+  assign host_hold = hold_q[SRC_HOST+:CFG.hosts];
+  assign port_hold = hold_q[SRC_PORT+:CFG.ports];
+  assign drop_hold = hold_q[SRC_DROP];
 
   // ===========================================================================
   // COUNTER RAMS
@@ -525,18 +547,6 @@ module hum_stats
       .rsp_value(rmw_rsp_value[SRC_DROP])
   );
 
-  hum_stats_rmw #(
-      .RMW(RMW_TIME)
-  ) u_time (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(rmw_init_done[SRC_TIME]),
-      .op_valid (op_valid[SRC_TIME]),
-      .op       (op[SRC_TIME]),
-      .rsp_valid(rmw_rsp_valid[SRC_TIME]),
-      .rsp_value(rmw_rsp_value[SRC_TIME])
-  );
-
   assign init_done = &rmw_init_done;
 
 `ifndef SYNTHESIS
@@ -556,12 +566,19 @@ module hum_stats
   a_result_awaited :
   assert property (@(posedge clk) disable iff (!rst_n) (rmw_rsp_valid & ~acc_wait) == '0);
 
+  a_pend_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc_pend & ~acc_wait) == '0);
+
   a_no_event_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
       !init_done |-> !(rx_ev_valid || (|host_frame_valid) || (|port_frame_valid) || tx_drop_valid));
 
-  a_pend_awaited :
-  assert property (@(posedge clk) disable iff (!rst_n) (acc_pend & ~acc_wait) == '0);
+  a_single_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_ev_valid && !rx_ev.whole) |-> (rx_ev.count == COPY_W'(1)));
+
+  a_hold_for_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_q & ~acc_wait) == '0);
 
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host_check
     a_host_function :
@@ -576,11 +593,6 @@ module hum_stats
     assert property (@(posedge clk) disable iff (!rst_n)
         port_frame_valid[p] |-> (32'(port_frame[p].func) < CFG.functions
         && 32'(port_frame[p].tclass) < CFG.classes));
-  end
-
-  for (genvar i = 0; i < TIMERS; i++) begin : g_time_check
-    a_time_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) acc_time_q[i] != '1);
   end
 `endif
 

@@ -251,6 +251,10 @@ module hum_top
   logic           [    CFG.ports-1:0]                             port_frame_valid;
   stat_frame_t    [    CFG.ports-1:0]                             port_frame;
   stat_frame_t                                                    tx_drop;
+  logic                                                           adm_hold;
+  logic           [    CFG.hosts-1:0]                             host_hold;
+  logic           [    CFG.ports-1:0]                             port_hold;
+  logic                                                           drop_hold;
 
   // REGISTERS
   always_comb begin
@@ -365,7 +369,7 @@ module hum_top
       .flr_sweep_valid(1'b0),
       .flr_sweep_func('0),
       .flr_sweep_done(flr_sweep_done),
-      .stat_hold(1'b0),
+      .stat_hold(adm_hold),
       .frm_valid(frm_valid),
       .frm_ready(frm_ready),
       .frm(frm),
@@ -598,7 +602,7 @@ module hum_top
         .beat(egress_beat),
         .beat_pop(egress_pop[h]),
         .frame_end(egress_frame_end[h]),
-        .hold(1'b0),
+        .hold(host_hold[h]),
         .m_tdata(m_host_tdata[h]),
         .m_tkeep(m_host_tkeep[h]),
         .m_tlast(m_host_tlast[h]),
@@ -695,8 +699,8 @@ module hum_top
       .m_port_class(m_port_class),
       .m_port_len(m_port_len),
       .pause_rx(pause_rx),
-      .port_hold('0),
-      .drop_hold(1'b0),
+      .port_hold(port_hold),
+      .drop_hold(drop_hold),
       .err_valid(tx_err_valid),
       .drop_func(tx_drop.func),
       .drop_class(tx_drop.tclass),
@@ -726,7 +730,6 @@ module hum_top
   ) u_stats (
       .clk(clk),
       .rst_n(rst_n),
-      .block_init_done(init_done),
       .init_done(stats_init_done),
       .stat_req_valid(stat_req_valid),
       .stat_req(stat_req),
@@ -741,7 +744,11 @@ module hum_top
       .tx_drop_valid(tx_err_valid[1]),
       .tx_drop(tx_drop),
       .xoff_req(xoff_req),
-      .pause_rx(pause_rx)
+      .pause_rx(pause_rx),
+      .adm_hold(adm_hold),
+      .host_hold(host_hold),
+      .port_hold(port_hold),
+      .drop_hold(drop_hold)
   );
 
   // Status that only later units read

@@ -6,7 +6,6 @@ module hum_stats_small
 ) (
     input  logic clk,
     input  logic rst_n,
-    input  logic block_init_done,
     output logic init_done,
 
     input  logic      stat_req_valid,
@@ -23,7 +22,12 @@ module hum_stats_small
     input logic                                       tx_drop_valid,
     input stat_frame_t                                tx_drop,
     input logic        [CFG.ports-1:0][CFG.classes-1:0] xoff_req,
-    input logic        [CFG.ports-1:0][CFG.classes-1:0] pause_rx
+    input logic        [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
+
+    output logic                 adm_hold,
+    output logic [CFG.hosts-1:0] host_hold,
+    output logic [CFG.ports-1:0] port_hold,
+    output logic                 drop_hold
 );
 
   hum_stats #(
@@ -31,7 +35,6 @@ module hum_stats_small
   ) u_stats (
       .clk             (clk),
       .rst_n           (rst_n),
-      .block_init_done (block_init_done),
       .init_done       (init_done),
       .stat_req_valid  (stat_req_valid),
       .stat_req        (stat_req),
@@ -46,7 +49,11 @@ module hum_stats_small
       .tx_drop_valid   (tx_drop_valid),
       .tx_drop         (tx_drop),
       .xoff_req        (xoff_req),
-      .pause_rx        (pause_rx)
+      .pause_rx        (pause_rx),
+      .adm_hold        (adm_hold),
+      .host_hold       (host_hold),
+      .port_hold       (port_hold),
+      .drop_hold       (drop_hold)
   );
 
 endmodule

@@ -14,6 +14,9 @@ BUILDS = {
 }
 INIT_LIMIT = 4096
 ACCESS_LIMIT = INIT_LIMIT + 200  # cycles, an access made during the sweep included
+HOLD_AFTER = 8  # cycles an access waits before it holds its source
+ACCESS_BOUND = 48  # cycles from the first access cycle to the response, the specification's
+ADM_HOLD_DELAY = 7  # cycles from an admission hold to the event slot it empties
 MASK64 = (1 << 64) - 1
 
 # RECORD LAYOUTS (most significant field first)
@@ -43,7 +46,10 @@ def frame_word(func, tclass, length):
 
 
 def event_word(kind, count, func, tclass, length=0, port=0):
-    return (((((count << 3 | kind) << 9 | func) << 3 | tclass) << 1 | port) << 14) | length
+    """rx_event_t, flagged as a replicated frame dropped whole when it has several copies."""
+    whole = int(count > 1)
+    return ((((((whole << 9 | count) << 3 | kind) << 9 | func) << 3 | tclass) << 1 | port) << 14
+            ) | length
 
 
 def req_word(write, addr, wdata, strobe):
@@ -153,8 +159,9 @@ class Tb:
         self.pending = []  # accesses not yet raised
         self.current = None  # access in flight
         self.gap = 0
-        self.block_init = 0
         self.init_cycle = None
+        self.blocked = set()  # (source, cycle) of events that a hold removes
+        self.durations = []
         self.reset_cycle = 0
         self.in_reset = True
         self.latch_candidates = [0]
@@ -177,7 +184,6 @@ class Tb:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         self.idle_inputs()
         dut.rst_n.value = 0
-        dut.block_init_done.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -219,10 +225,9 @@ class Tb:
         self.model.reset()
         self.current = None
         self.pending = []
-        self.block_init = 0
         self.init_cycle = None
+        self.blocked = set()
         self.latch_candidates = [0]
-        dut.block_init_done.value = 0
         dut.rst_n.value = 1
         self.in_reset = False
         self.reset_cycle = self.cycle
@@ -242,6 +247,7 @@ class Tb:
                 self.init_cycle = self.cycle - self.reset_cycle
             rsp_valid = int(dut.stat_rsp_valid.value)
             acc = self.current
+            self.sample_holds()
             if rsp_valid:
                 assert acc is not None and acc["raised"], "response with no request"
                 assert not acc["answered"], "second response to one request"
@@ -252,9 +258,6 @@ class Tb:
                 assert self.init_cycle is not None, "response before the initialization sweep ended"
                 self.check(acc)
             await FallingEdge(dut.clk)
-            if self.init_cycle is not None and not self.block_init:
-                self.block_init = 1
-                dut.block_init_done.value = 1
             if acc is not None and acc["answered"] and not rsp_valid:
                 dut.stat_req_valid.value = 0
                 self.current = None
@@ -267,16 +270,20 @@ class Tb:
                 acc["raise_cycle"] = self.cycle
                 acc["target"] = self.model.target(acc["addr"])
                 acc["hist"] = self.snapshot(acc)
+                if acc["target"] and acc["target"][0] == "t":
+                    acc["pre"] = self.model.value(acc["target"])
                 dut.stat_req.value = req_word(acc["write"], acc["addr"], acc["wdata"],
                                               acc["strobe"])
                 dut.stat_req_valid.value = 1
             else:
                 self.gap = max(0, self.gap - 1)
-            counting = self.block_init
             ev = self.drive_events()
-            self.model.apply(ev, counting)
-            if self.current is not None and not self.current["answered"]:
-                self.current["hist"] += self.snapshot(self.current)
+            self.model.apply(ev, True)
+            cur = self.current
+            if cur is not None and not cur["answered"]:
+                cur["hist"] += self.snapshot(cur)
+                if "pre" in cur and "post" not in cur:
+                    cur["post"] = self.model.value(cur["target"])
 
     def snapshot(self, acc):
         t = acc.get("target")
@@ -284,11 +291,49 @@ class Tb:
             return []
         return [self.model.value(t)]
 
+    def sample_holds(self):
+        """Turn the holds seen in this cycle into the events that the sources leave out."""
+        dut = self.dut
+        b = self.b
+        holds = {}
+        if int(dut.adm_hold.value):
+            holds["adm"] = self.cycle + ADM_HOLD_DELAY
+        host = int(dut.host_hold.value)
+        port = int(dut.port_hold.value)
+        for h in range(b["hosts"]):
+            if host >> h & 1:
+                holds[f"host{h}"] = self.cycle
+        for p in range(b["ports"]):
+            if port >> p & 1:
+                holds[f"port{p}"] = self.cycle
+        if int(dut.drop_hold.value):
+            holds["drop"] = self.cycle + 1
+        if holds:
+            acc = self.current
+            assert acc is not None and acc["raised"] and not acc["answered"], "hold with no access"
+            assert self.cycle - acc["raise_cycle"] > HOLD_AFTER, "hold before the access waited"
+        for name, cycle in holds.items():
+            self.blocked.add((name, cycle))
+
+    def apply_holds(self, ev):
+        c = self.cycle
+        if ("adm", c) in self.blocked:
+            ev.pop("adm", None)
+        for name in ("host", "port"):
+            for i in list(ev.get(name, {})):
+                if (f"{name}{i}", c) in self.blocked:
+                    del ev[name][i]
+        if ("drop", c) in self.blocked:
+            ev.pop("drop", None)
+        self.blocked = {(n, k) for n, k in self.blocked if k > c}
+
     def drive_events(self):
         dut = self.dut
         b = self.b
         ev = self.gen(self.cycle) if self.gen else {}
-        ev = ev or {}
+        ev = dict(ev or {})
+        if not self.in_reset:
+            self.apply_holds(ev)
         if ev.get("adm"):
             kind, count, func, tclass = ev["adm"]
             dut.rx_ev.value = event_word(kind, count, func, tclass, self.rng.randrange(9217),
@@ -296,7 +341,7 @@ class Tb:
             dut.rx_ev_valid.value = 1
         else:
             dut.rx_ev_valid.value = 0
-            dut.rx_ev.value = self.rng.getrandbits(39)
+            dut.rx_ev.value = self.rng.getrandbits(40)
         for name, count in (("host", b["hosts"]), ("port", b["ports"])):
             valid = 0
             word = 0
@@ -351,6 +396,14 @@ class Tb:
             return
         assert not acc["err"], f"{tag}: unexpected error"
         high = bool(acc["addr"] & 4)
+        self.durations.append((t, acc["write"], acc["rsp_cycle"] - acc["raise_cycle"]))
+        if acc["write"] and t[0] == "t":
+            # Written in the cycle the request was taken, after that cycle's count.
+            counted = acc["post"] - acc["pre"]
+            data = (acc["wdata"] << 32 | acc["wdata"]) & MASK64
+            bytemask = acc["strobe"] << 4 if high else acc["strobe"]
+            m.time[t[1]] = (merge_bytes(acc["pre"], data, bytemask) + counted) & MASK64
+            return
         if acc["write"]:
             m.write(t, high, acc["wdata"], acc["strobe"])
             return
@@ -359,6 +412,9 @@ class Tb:
             assert acc["rdata"] in lows, f"{tag}: high word 0x{acc['rdata']:x}, expected {lows}"
             return
         values = acc["hist"]
+        if t[0] == "t":
+            # Pause time is read in the first cycle of the access phase.
+            values = values[:1]
         if t[0] == "q" and t[2] in (K_TX_PACKETS, K_TX_BYTES):
             # Each port's share is read in its own cycle, so the sum lies between
             # the totals at the ends of the access.
@@ -389,7 +445,7 @@ class Tb:
     async def wait_init(self):
         for _ in range(INIT_LIMIT):
             await RisingEdge(self.dut.clk)
-            if self.block_init:
+            if self.init_cycle is not None:
                 return
         raise AssertionError(f"init_done not raised within {INIT_LIMIT} cycles")
 
@@ -618,42 +674,58 @@ async def test_carry_and_latch(dut):
 
 @cocotb.test()
 async def test_access_wait(dut):
-    """An access waits for a cycle with no event of its counter's source."""
+    """An access waits for a cycle with no event of its source, and holds a busy source."""
     tb = Tb(dut, seed=11)
     await tb.start()
     await tb.wait_init()
     b = tb.b
     q = 5
     await tb.set_index(q)
-    busy = 40
-    for k, sources in ((K_LOSSY, ("adm",)), (K_RX_BYTES, ("host",)), (K_TX_BYTES, ("port",)),
-                       (K_TX_DROPS, ("drop",))):
-        others = [s for s in ("adm", "host", "port", "drop") if s not in sources]
-        start = tb.cycle
+    cases = ((K_LOSSY, ("adm",)), (K_MARK, ("adm",)), (K_RX_BYTES, ("host",)),
+             (K_TX_PACKETS, ("port",)), (K_TX_BYTES, ("port",)), (K_TX_DROPS, ("drop",)))
+    for k, sources in cases:
+        # The counter's own source counts in every cycle, on this queue and another.
         own = traffic(tb, [q, 7], rate=1.0, sources=sources, counted_only=True)
-        rest = traffic(tb, [q], rate=1.0, sources=others)
-
-        def gen(cycle, own=own, rest=rest, start=start):
-            ev = rest(cycle)
-            if cycle < start + busy:
-                ev.update(own(cycle))
-            return ev
-
-        tb.gen = gen
+        rest = traffic(tb, [q], rate=0.5, sources=[s for s in ("adm", "host", "port", "drop")
+                                                   if s not in sources])
+        tb.gen = lambda cycle, own=own, rest=rest: {**rest(cycle), **own(cycle)}
         await tb.wait_cycles(3)
-        acc = await tb.access(stat_low(k))
-        assert acc["rsp_cycle"] >= start + busy, f"STAT[{k}] served during its source's events"
-        assert acc["rsp_cycle"] <= start + busy + 10, f"STAT[{k}] answered late"
+        for _ in range(4):
+            acc = await tb.access(stat_low(k))
+            took = acc["rsp_cycle"] - acc["raise_cycle"]
+            assert HOLD_AFTER < took <= ACCESS_BOUND, f"STAT[{k}] took {took} cycles"
+            await tb.access(stat_low(k) + 4)
+        # A TX write sets port 0's share and clears the others from the totals it
+        # read, so port events between its two passes are lost, which the
+        # specification allows for events in the access phase. The model cannot
+        # follow that, so TX counters are written here only once they are quiet.
+        for value in (0x1234, 0) if k not in (K_TX_PACKETS, K_TX_BYTES) else ():
+            acc = await tb.access(stat_low(k) + 4, True, value)
+            took = acc["rsp_cycle"] - acc["raise_cycle"]
+            assert took <= ACCESS_BOUND, f"STAT[{k}] write took {took} cycles"
+        if k in (K_TX_PACKETS, K_TX_BYTES):
+            acc = await tb.access(stat_low(k), True, 0x99)
+            took = acc["rsp_cycle"] - acc["raise_cycle"]
+            assert took <= ACCESS_BOUND, f"STAT[{k}] write took {took} cycles"
         tb.gen = None
         await tb.wait_cycles(4)
+        if k in (K_TX_PACKETS, K_TX_BYTES):
+            await tb.access(stat_low(k), True, 0x77)
+            await tb.access(stat_low(k) + 4, True, 0)
         await tb.check_queue(q)
 
-    # A counter of another source is served while one source counts in every cycle.
-    tb.gen = traffic(tb, [q], rate=1.0, sources=("adm",))
+    # A counter of another source is served at once while one source counts in
+    # every cycle, and pause time is read in any cycle.
+    tb.gen = traffic(tb, [q], rate=1.0, sources=("adm", "time"), time_rate=1.0,
+                     counted_only=True)
     acc = await tb.access(stat_low(K_TX_DROPS))
-    assert acc["rsp_cycle"] - acc["raise_cycle"] <= 10
+    assert acc["rsp_cycle"] - acc["raise_cycle"] <= 6
+    for _ in range(3):
+        await tb.read64(pause_time(0, 1))
     tb.gen = None
     await tb.wait_cycles(4)
+    worst = max(d for _, _, d in tb.durations)
+    dut._log.info("longest access: %d cycles from the first access cycle to the response", worst)
 
 
 @cocotb.test()
