@@ -48,11 +48,13 @@
 #define HUM_TX_CLASS(c)         (0x0300u + 4u * (uint32_t)(c))
 #define HUM_TX_PC_CAP(p, c)     (0x0480u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(c))
 
-/* Not in the current build */
+/* STATISTICS WINDOW */
+/* Read the low word first, which latches the high word. Write the low word first. */
 #define HUM_STAT_INDEX          0x0600u
 #define HUM_STAT(k)             (0x0640u + 8u * (uint32_t)(k))
 #define HUM_XOFF_TIME(p, c)     (0x0700u + 0x80u * (uint32_t)(p) + 0x10u * (uint32_t)(c))
 #define HUM_PAUSE_TIME(p, c)    (0x0708u + 0x80u * (uint32_t)(p) + 0x10u * (uint32_t)(c))
+#define HUM_STAT_QUEUE(f, c, classes) ((uint32_t)(f) * (uint32_t)(classes) + (uint32_t)(c))
 
 /* FUNCTION TABLES */
 #define HUM_FUNC(f)             (0x1000u + 4u * (uint32_t)(f))
@@ -134,8 +136,9 @@
 #define HUM_FLR_CTRL_START              (1u << 31)
 #define HUM_FLR_STATUS_BUSY             (1u << 0)
 #define HUM_FLR_STATUS_DONE             (1u << 1)
-#define HUM_FLR_STATUS_FUNC_SHIFT       16u
-#define HUM_FLR_STATUS_FUNC_MASK        0x1FFu
+#define HUM_FLR_STATUS_ANY              (1u << 2)
+#define HUM_FLR_STATUS_LAST_SHIFT       16u
+#define HUM_FLR_STATUS_LAST_MASK        0x1FFu
 
 #define HUM_TX_CLASS_WEIGHT_SHIFT       0u
 #define HUM_TX_CLASS_WEIGHT_MASK        0xFFu
@@ -157,12 +160,16 @@
 #define HUM_TX_RATE_BURST_SHIFT         16u
 #define HUM_TX_RATE_BURST_MASK          0xFFFFu
 
+#define HUM_STAT_INDEX_QUEUE_MASK       0xFFFu
+
 #define HUM_STAT_RX_PACKETS             0u
 #define HUM_STAT_RX_BYTES               1u
-#define HUM_STAT_RX_DROPS               2u
-#define HUM_STAT_RX_MARKS               3u
-#define HUM_STAT_TX_PACKETS             4u
-#define HUM_STAT_TX_BYTES               5u
-#define HUM_STAT_TX_DROPS               6u
+#define HUM_STAT_RX_LOSSY_DROPS         2u
+#define HUM_STAT_RX_LOSSLESS_DROPS      3u
+#define HUM_STAT_RX_WDOG_DROPS          4u
+#define HUM_STAT_RX_MARKS               5u
+#define HUM_STAT_TX_PACKETS             6u
+#define HUM_STAT_TX_BYTES               7u
+#define HUM_STAT_TX_DROPS               8u
 
 #endif

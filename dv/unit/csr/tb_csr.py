@@ -82,6 +82,23 @@ def cnt_low(k):
     return CNT_BASE + 8 * k
 
 
+STAT_INDEX = 0x0600
+STAT_COUNTERS = ["rx_packets", "rx_bytes", "rx_lossy_drops", "rx_lossless_drops", "rx_wdog_drops",
+                 "rx_marks", "tx_packets", "tx_bytes", "tx_drops"]
+
+
+def stat(k):
+    return 0x0640 + 8 * k
+
+
+def xoff_time(p, c):
+    return 0x0700 + 0x80 * p + 0x10 * c
+
+
+def pause_time(p, c):
+    return 0x0708 + 0x80 * p + 0x10 * c
+
+
 # Addresses that the specification lists but the current build leaves out, and
 # holes in the map. All of them must fail.
 NOT_BUILT = [0x0050, 0x0054]

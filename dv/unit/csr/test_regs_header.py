@@ -60,7 +60,23 @@ CHECKS = {
     " | HUM_FIELD(9, HUM_TX_CLASS_WEIGHT_SHIFT, HUM_TX_CLASS_WEIGHT_MASK)": 3 << 16 | 1 << 8 | 9,
     "HUM_FIELD(1, HUM_TX_FUNC_PORT_SHIFT, HUM_TX_FUNC_PORT_MASK)"
     " | HUM_FIELD(144, HUM_TX_FUNC_QUOTA_SHIFT, HUM_TX_FUNC_QUOTA_MASK)": 1 << 24 | 144,
+    "HUM_STAT_INDEX": regmap.STAT_INDEX,
+    "HUM_STAT(0)": regmap.stat(0),
+    "HUM_STAT(8) + 4u": regmap.stat(8) + 4,
+    "HUM_XOFF_TIME(1, 7)": regmap.xoff_time(1, 7),
+    "HUM_PAUSE_TIME(1, 7) + 4u": regmap.pause_time(1, 7) + 4,
+    "HUM_PAUSE_TIME(0, 3)": regmap.pause_time(0, 3),
+    "HUM_STAT_QUEUE(259, 7, 8)": 2079,
+    "HUM_STAT_INDEX_QUEUE_MASK": 0xFFF,
+    "HUM_FLR_CTRL": 0x0050,
+    "HUM_FLR_STATUS": 0x0054,
+    "HUM_FLR_STATUS_BUSY | HUM_FLR_STATUS_DONE | HUM_FLR_STATUS_ANY"
+    " | HUM_FIELD(259, HUM_FLR_STATUS_LAST_SHIFT, HUM_FLR_STATUS_LAST_MASK)": 259 << 16 | 7,
+    "HUM_FLR_CTRL_START | HUM_FIELD(300, HUM_FLR_CTRL_FUNC_SHIFT, HUM_FLR_CTRL_FUNC_MASK)":
+    1 << 31 | 300,
 }
+# STAT[k] names in the order of the statistics table
+CHECKS.update({f"HUM_STAT_{name.upper()}": k for k, name in enumerate(regmap.STAT_COUNTERS)})
 
 
 def test_header_matches_map():
