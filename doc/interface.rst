@@ -624,7 +624,8 @@ where ``t`` is the cycle in which the frame's first beat is accepted, and the
 accounts hold the charge from ``t + 8``. This holds for back-to-back frames.
 The charge comes one cycle later for each frame ahead of it that ended with a
 data error, waits for the few cycles in which admission acknowledges a
-configuration commit, and waits while the
+configuration commit, waits one cycle for each slot that a statistics access
+holds (see `Statistics`_), and waits while the
 queue manager holds off enqueues for long enough to fill admission's queue of
 decided copies. The copies of a replicated frame are charged when they are
 decided, in cycles that unicast frames leave free, so their charge time has no
@@ -1199,6 +1200,9 @@ Requests that meet
    * - Counter event in the first access cycle of a counter read
      - The value read does not include it. Events in earlier cycles, the setup
        cycle included, are included.
+   * - Statistics event and a window access to its counter
+     - The access is served in a cycle in which the counter's sources record
+       no event. Earlier events are included and later ones are not.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
    * - Replicated frame and a later unicast frame for one queue
@@ -1320,6 +1324,5 @@ Known issues
 Current build
 -------------
 
-The function-level reset and the statistics window are being built. Until
-they are, ``FLR_CTRL``, ``FLR_STATUS``, ``STAT_INDEX``, ``STAT[k]``,
-``XOFF_TIME`` and ``PAUSE_TIME`` end with PSLVERR.
+The function-level reset is being built. Until it is, ``FLR_CTRL`` and
+``FLR_STATUS`` end with PSLVERR.

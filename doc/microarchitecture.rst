@@ -282,7 +282,69 @@ can divide new weights before they acknowledge.
 
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
-  ``CNT_TX_ERROR``. Both can come in one cycle.
+  ``CNT_TX_ERROR``. Both can come in one cycle. ``hum_tx_path`` gives the
+  function, class and length of the bad fetched frame with bit 1
+  (``drop_func``, ``drop_class``, ``drop_len``) for the statistics.
+
+Statistics
+~~~~~~~~~~
+
+``hum_stats`` keeps the per-queue counters in one 1R1W RAM per event source,
+each behind its own read-modify-write pipeline (``hum_stats_rmw``). An entry
+holds the 64-bit counters that its source moves together, so one event is one
+read and one write of one entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Entries (large, small)
+     - Counters in an entry
+   * - Admission (``rx_ev``)
+     - 2,080, 136
+     - ``STAT[2]`` to ``STAT[5]``
+   * - Host link ``h``
+     - 520, 68 (the host's queues)
+     - ``STAT[0]``, ``STAT[1]``
+   * - Port ``p``
+     - 2,080, 136
+     - port ``p``'s copies of ``STAT[6]``, ``STAT[7]``
+   * - TX ingress
+     - 2,080, 136
+     - ``STAT[8]``
+
+The events are registered once at the input. The pipeline then reads the
+entry (stage 0), adds the event in the cycle the data returns (stage 1) and
+writes it back (stage 2). Stage 1 takes its base from the entry in stage 2,
+which is written at the end of that cycle, or else from the entry written in
+the cycle before, whose write met the read at the same edge and so was not
+seen. The ASAP7 register file does not say what a read returns at such an
+edge, so nothing relies on it. A source can therefore count on one entry in
+every cycle. Two ports counting one queue in the same cycle use two RAMs.
+
+A window access becomes one operation in the slot of its source, taken in a
+cycle with no event of that source. The operation adds nothing, returns the
+counter from stage 2, and for a write replaces the bytes of the counter before
+the write-back. The window's own registers, the latch and the pause-time
+counters answer in the cycle after the request. A TX counter is read on every
+port and summed, and a TX write then writes port 0's copy with the new total
+and clears the others in a second pass.
+
+After 8 cycles of waiting the access raises a hold to its source (``adm_hold``,
+``host_hold``, ``port_hold``, ``drop_hold``). Admission treats a hold like a
+commit request and issues no decision in that cycle, which empties its event
+slot eight cycles later. The hold pulses once per 8 cycles of waiting, so it
+costs admission at most one slot in 8 while software reads. The output
+adapters keep a last beat that is not yet offered off the link while the hold
+is high, and never lower ``tvalid`` once raised. TX ingress keeps the last
+beat of a frame in its skid buffer. The worst case we measured in the unit
+testbench with every source counting in every cycle is 29 cycles from the
+first access cycle to the response, for a TX write.
+
+``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,
+because every pair can count in every cycle and software reads them at any
+time. Each RAM has its own clearing sweep of one entry per cycle after
+``rst_n``, 2,080 cycles in the large build, and ``init_done`` is their AND.
 
 PFC and watchdog
 ~~~~~~~~~~~~~~~~
@@ -998,3 +1060,11 @@ Statistics events (inputs of ``hum_stats``)
   Each source has its own read-modify-write pipeline over its own RAM, with
   forwarding, so every source can count in every cycle. ``hum_stats`` has its
   own initialization sweep, and its ``init_done`` joins the block's.
+  ``rx_ev.whole`` marks a replicated frame dropped whole, which the statistics
+  leave out.
+
+Statistics holds (outputs of ``hum_stats``)
+  * ``adm_hold`` (pulse): admission issues no decision in that cycle.
+  * ``host_hold[h]``, ``port_hold[p]`` (level): the output adapter offers no
+    new last beat. A beat already offered stays offered.
+  * ``drop_hold`` (level): TX ingress ends no frame.

@@ -1,6 +1,7 @@
 The registers sit on the APB4 slave. Every access, read or write, takes one
 wait state: ``pready`` is low in the first cycle of the access phase and high
-in the second. Accesses to the statistics window may take more. ``pprot`` is
+in the second. Accesses to the statistics window take longer, as given under
+`Statistics`_. ``pprot`` is
 ignored and bits 1:0 of ``paddr`` are ignored.
 
 An access ends with ``pslverr`` high, and changes nothing, when:
@@ -39,7 +40,8 @@ Access types
        returns the latched value. Counters wrap at ``2^64``.
    * - STA
      - 64-bit statistics counter in two words, read as CNT. A write sets the
-       word written and leaves the other word.
+       word written and leaves the other word. A 64-bit value is written low
+       word first.
 
 Register map
 ~~~~~~~~~~~~
@@ -508,27 +510,58 @@ number of queues fails. The counters count these events of the queue:
      - A frame taken on a port, counted at its last beat.
    * - 8
      - TX drops
-     - A fetched frame dropped by TX ingress for an error.
+     - A fetched frame dropped by TX ingress for an error, as counted in
+       ``CNT_TX_ERROR``. A fetched frame of a function in FLR is counted here
+       when it has an error, and is an uncounted FLR discard otherwise.
 
 A replicated frame dropped whole at the replication queue, or on arrival with
 an error, has no single queue and is counted in the global counters only.
+Admission flags its event as a whole-frame drop, and the statistics leave
+flagged events out.
 Frames that an FLR discards, and doorbells, are not counted here.
 ``XOFF_TIME[p][c]`` and ``PAUSE_TIME[p][c]`` count the cycles in which
 ``xoff_req[p][c]`` and ``pause_rx[p][c]`` are high.
 
-Reads and writes follow the STA type. One latch serves the whole window, so
-software reads the low word of a counter and then its high word, with no other
-statistics access in between. A counter is not cleared by a read. Software
-clears it by writing zero to both words, and it can write ``0xFFFFFFFF`` to the
-low word to see the carry into the high word at the next event. Every event
-before the setup cycle of an access is included in what it reads or
-overwrites. Events in the cycles of the access phase can fall on either side.
+Reads and writes follow the STA type. One latch serves the whole window
+(``STAT[k]``, ``XOFF_TIME`` and ``PAUSE_TIME``). A low-word read loads it with
+the high word of the value it returns, and a high-word read returns the latch,
+whatever counter it names. The latch is zero after reset, and writes, those of
+``STAT_INDEX`` included, leave it. Software therefore reads the low word of a
+counter and then its high word, with no other low-word read in between. A
+counter is not cleared by a read. Software clears it by writing zero to the low
+word and then to the high word, and it can write ``0xFFFFFFFF`` to the low word
+to see the carry into the high word at the next event.
 
-Each counter has one event source (admission, one host link, one port or TX
-ingress), and an access is served in a cycle in which that source records no
-event, with ``pready`` low until then. The initialization sweep clears every
-counter, and so does ``rst_n``. An FLR leaves the function's counters as they
-are, so that software can read them before it clears them.
+The counters of a queue are kept per event source: admission (``k`` = 2 to 5),
+the host link of the queue's function (0 and 1), TX ingress (8) and each port
+(6 and 7). A queue has a copy of ``STAT[6]`` and ``STAT[7]`` on every port,
+because a commit can bind its function to the other port while frames of the
+old binding are still leaving. A read returns the sum of the copies, and a
+write sets port 0's copy to the value that results and clears the others.
+
+An access to a per-queue counter is served in a cycle in which none of its
+sources records an event. Events before that cycle are included in what the
+access reads or overwrites, and later events are not. A copy of ``STAT[6]`` or
+``STAT[7]`` is read in a served cycle of its own port, so the sum lies between
+the totals at the first and the last of them. A write of ``STAT[6]`` or
+``STAT[7]`` reads every copy and then writes them, so a port event between the
+two passes is lost. ``XOFF_TIME`` and ``PAUSE_TIME`` are read and written in the
+first cycle of the access phase. A read includes the cycles before it, and a
+write is followed by the count of that cycle.
+
+An access that has waited 8 cycles for its source holds it. Admission skips one
+decision slot for every 8 cycles of waiting, a host link or port offers no new
+last beat until the access is served, and TX ingress ends no frame. A frame that
+a hold delays is sent or dropped later and counted then. A window access
+therefore ends with ``pready`` within 32 cycles of the first cycle of its
+access phase, plus the cycles in which a held host link or port keeps an
+offered last beat waiting for ``tready``.
+
+The initialization sweep clears every per-queue counter and holds window
+accesses off until it ends. ``rst_n`` clears ``XOFF_TIME`` and ``PAUSE_TIME``,
+which count in every cycle after it rises, the sweep included. An FLR leaves
+the function's counters as they are, so that software can read them before it
+clears them.
 
 Register rules
 ~~~~~~~~~~~~~~
