@@ -545,9 +545,10 @@ access reads or overwrites, and later events are not. A copy of ``STAT[6]`` or
 ``STAT[7]`` is read in a served cycle of its own port, so the sum lies between
 the totals at the first and the last of them. A write of ``STAT[6]`` or
 ``STAT[7]`` reads every copy and then writes them, so a port event between the
-two passes is lost. ``XOFF_TIME`` and ``PAUSE_TIME`` are read and written in the
-first cycle of the access phase. A read includes the cycles before it, and a
-write is followed by the count of that cycle.
+two passes is lost. A read of ``XOFF_TIME`` or ``PAUSE_TIME`` includes the
+cycles before the first cycle of its access phase. A write replaces the count
+of the cycles up to and including that cycle, and later cycles count on top of
+the value written.
 
 An access that has waited 8 cycles for its source holds it. Admission skips one
 decision slot for every 8 cycles of waiting, a host link or port offers no new

@@ -162,6 +162,10 @@ module hum_stats
   logic [      TIMERS-1:0]                   level;
   logic                                      time_write;
   logic [     TIMER_W-1:0]                   timer;
+  logic                                      time_write_q;
+  logic [     TIMER_W-1:0]                   timer_q;
+  logic [  STAT_BYTES-1:0]                   write_bytes_q;
+  logic [STAT_COUNT_W-1:0]                   write_data_q;
   logic [  STAT_BYTES-1:0]                   write_bytes;
   logic [STAT_COUNT_W-1:0]                   write_data;
 
@@ -174,13 +178,31 @@ module hum_stats
     end
   end
 
+  // A write is registered first and lands one cycle after it is accepted, to keep
+  // the window decode out of the 64-bit increment.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_write_q <= 1'b0;
+    end else begin
+      time_write_q <= time_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (time_write) begin
+      timer_q       <= timer;
+      write_bytes_q <= write_bytes;
+      write_data_q  <= write_data;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_count <= '0;
     end else begin
       for (int unsigned i = 0; i < TIMERS; i++) begin
-        if (time_write && 32'(timer) == i) begin
-          time_count[i] <= merge_bytes(time_count[i], write_data, write_bytes) +
+        if (time_write_q && 32'(timer_q) == i) begin
+          time_count[i] <= merge_bytes(time_count[i], write_data_q, write_bytes_q) +
               STAT_COUNT_W'(level[i]);
         end else begin
           time_count[i] <= time_count[i] + STAT_COUNT_W'(level[i]);

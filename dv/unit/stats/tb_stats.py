@@ -270,8 +270,6 @@ class Tb:
                 acc["raise_cycle"] = self.cycle
                 acc["target"] = self.model.target(acc["addr"])
                 acc["hist"] = self.snapshot(acc)
-                if acc["target"] and acc["target"][0] == "t":
-                    acc["pre"] = self.model.value(acc["target"])
                 dut.stat_req.value = req_word(acc["write"], acc["addr"], acc["wdata"],
                                               acc["strobe"])
                 dut.stat_req_valid.value = 1
@@ -282,8 +280,6 @@ class Tb:
             cur = self.current
             if cur is not None and not cur["answered"]:
                 cur["hist"] += self.snapshot(cur)
-                if "pre" in cur and "post" not in cur:
-                    cur["post"] = self.model.value(cur["target"])
 
     def snapshot(self, acc):
         t = acc.get("target")
@@ -397,13 +393,6 @@ class Tb:
         assert not acc["err"], f"{tag}: unexpected error"
         high = bool(acc["addr"] & 4)
         self.durations.append((t, acc["write"], acc["rsp_cycle"] - acc["raise_cycle"]))
-        if acc["write"] and t[0] == "t":
-            # Written in the cycle the request was taken, after that cycle's count.
-            counted = acc["post"] - acc["pre"]
-            data = (acc["wdata"] << 32 | acc["wdata"]) & MASK64
-            bytemask = acc["strobe"] << 4 if high else acc["strobe"]
-            m.time[t[1]] = (merge_bytes(acc["pre"], data, bytemask) + counted) & MASK64
-            return
         if acc["write"]:
             m.write(t, high, acc["wdata"], acc["strobe"])
             return
