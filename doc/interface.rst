@@ -1201,8 +1201,8 @@ Requests that meet
      - The value read does not include it. Events in earlier cycles, the setup
        cycle included, are included.
    * - Statistics event and a window access to its counter
-     - The access is served in a cycle in which the counter's sources record
-       no event. Earlier events are included and later ones are not.
+     - The access is served in a cycle in which no source records an event
+       for the counter. Earlier events are included and later ones are not.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
    * - Replicated frame and a later unicast frame for one queue

@@ -289,10 +289,13 @@ can divide new weights before they acknowledge.
 Statistics
 ~~~~~~~~~~
 
-``hum_stats`` keeps the per-queue counters in one 1R1W RAM per event source,
-each behind its own read-modify-write pipeline (``hum_stats_rmw``). An entry
-holds the 64-bit counters that its source moves together, so one event is one
-read and one write of one entry.
+``hum_stats`` keeps the per-queue counters in 1R1W RAMs, each behind its own
+read-modify-write pipeline (``hum_stats_rmw``). An entry holds the 64-bit
+counters that one event moves together, so one event is one read and one write
+of one entry. Admission has two RAMs, split by event kind, because one entry of
+all four counters (256 bits) put too large a fanout on the registered read
+address that selects among the register file tiles, and the large build missed
+timing by 259 ps after buffering.
 
 .. list-table::
    :header-rows: 1
@@ -300,9 +303,12 @@ read and one write of one entry.
    * - Source
      - Entries (large, small)
      - Counters in an entry
-   * - Admission (``rx_ev``)
+   * - Admission (``rx_ev``), lossy and watchdog drops
      - 2,080, 136
-     - ``STAT[2]`` to ``STAT[5]``
+     - ``STAT[2]``, ``STAT[4]``
+   * - Admission, lossless drops and marks
+     - 2,080, 136
+     - ``STAT[3]``, ``STAT[5]``
    * - Host link ``h``
      - 520, 68 (the host's queues)
      - ``STAT[0]``, ``STAT[1]``

@@ -540,8 +540,8 @@ old binding are still leaving. A read returns the sum of the copies, and a
 write sets port 0's copy to the value that results and clears the others.
 
 An access to a per-queue counter is served in a cycle in which none of its
-sources records an event. Events before that cycle are included in what the
-access reads or overwrites, and later events are not. A copy of ``STAT[6]`` or
+sources records an event for that counter. Events before that cycle are
+included in what the access reads or overwrites, and later events are not. A copy of ``STAT[6]`` or
 ``STAT[7]`` is read in a served cycle of its own port, so the sum lies between
 the totals at the first and the last of them. A write of ``STAT[6]`` or
 ``STAT[7]`` reads every copy and then writes them, so a port event between the

@@ -43,8 +43,9 @@ module hum_stats
 );
 
   // SOURCES
-  localparam int unsigned SRC_ADM = 0;
-  localparam int unsigned SRC_HOST = 1;  // one per host
+  localparam int unsigned SRC_LOSSY = 0;  // admission, lossy and watchdog drops
+  localparam int unsigned SRC_LOSSLESS = 1;  // admission, lossless drops and marks
+  localparam int unsigned SRC_HOST = 2;  // one per host
   localparam int unsigned SRC_PORT = SRC_HOST + CFG.hosts;  // one per port
   localparam int unsigned SRC_DROP = SRC_PORT + CFG.ports;
   localparam int unsigned SOURCES = SRC_DROP + 1;
@@ -57,7 +58,9 @@ module hum_stats
   localparam int unsigned HOLD_AFTER = 8;  // cycles an access waits before it holds a source
   localparam int unsigned AGE_W = $clog2(HOLD_AFTER);
 
-  localparam stat_rmw_cfg_t RMW_ADM = '{depth: CFG.queues, lanes: 4};
+  // Admission counters are split over two RAMs by event kind, because one entry
+  // of all four is too wide for the fanout of its read address at 360 MHz.
+  localparam stat_rmw_cfg_t RMW_ADM = '{depth: CFG.queues, lanes: 2};
   localparam stat_rmw_cfg_t RMW_HOST = '{depth: QUEUES_PER_HOST, lanes: 2};
   localparam stat_rmw_cfg_t RMW_PORT = '{depth: CFG.queues, lanes: 2};
   localparam stat_rmw_cfg_t RMW_DROP = '{depth: CFG.queues, lanes: 1};
@@ -70,11 +73,9 @@ module hum_stats
   localparam int unsigned K_TX_PACKETS = 6;
   localparam int unsigned K_TX_DROPS = 8;
 
-  // Lanes of the admission entry
-  localparam int unsigned LANE_LOSSY = 0;
-  localparam int unsigned LANE_LOSSLESS = 1;
-  localparam int unsigned LANE_WDOG = 2;
-  localparam int unsigned LANE_MARK = 3;
+  // Lanes of the admission entries
+  localparam int unsigned LANE_DROP = 0;  // lossy or lossless drops
+  localparam int unsigned LANE_MORE = 1;  // watchdog drops or marks
 
   function automatic logic [QUEUE_W-1:0] host_base(input logic [HOST_W-1:0] host);
     return QUEUE_W'(32'(host) * QUEUES_PER_HOST);
@@ -110,13 +111,17 @@ module hum_stats
     ev_valid = '0;
     ev_op = '0;
 
-    ev_valid[SRC_ADM] = adm_counted;
-    ev_op[SRC_ADM].kind = STAT_OP_ADD;
-    ev_op[SRC_ADM].addr = queue_of(CFG, rx_ev.func, rx_ev.tclass);
-    ev_op[SRC_ADM].add[LANE_LOSSY] = STAT_ADD_W'(rx_ev.kind inside {EV_DROP_LOSSY, EV_DROP_WDOG});
-    ev_op[SRC_ADM].add[LANE_LOSSLESS] = STAT_ADD_W'(rx_ev.kind == EV_DROP_LOSSLESS);
-    ev_op[SRC_ADM].add[LANE_WDOG] = STAT_ADD_W'(rx_ev.kind == EV_DROP_WDOG);
-    ev_op[SRC_ADM].add[LANE_MARK] = STAT_ADD_W'(rx_ev.kind == EV_MARK);
+    ev_valid[SRC_LOSSY] = adm_counted && (rx_ev.kind inside {EV_DROP_LOSSY, EV_DROP_WDOG});
+    ev_op[SRC_LOSSY].kind = STAT_OP_ADD;
+    ev_op[SRC_LOSSY].addr = queue_of(CFG, rx_ev.func, rx_ev.tclass);
+    ev_op[SRC_LOSSY].add[LANE_DROP] = STAT_ADD_W'(1);
+    ev_op[SRC_LOSSY].add[LANE_MORE] = STAT_ADD_W'(rx_ev.kind == EV_DROP_WDOG);
+
+    ev_valid[SRC_LOSSLESS] = adm_counted && (rx_ev.kind inside {EV_DROP_LOSSLESS, EV_MARK});
+    ev_op[SRC_LOSSLESS].kind = STAT_OP_ADD;
+    ev_op[SRC_LOSSLESS].addr = queue_of(CFG, rx_ev.func, rx_ev.tclass);
+    ev_op[SRC_LOSSLESS].add[LANE_DROP] = STAT_ADD_W'(rx_ev.kind == EV_DROP_LOSSLESS);
+    ev_op[SRC_LOSSLESS].add[LANE_MORE] = STAT_ADD_W'(rx_ev.kind == EV_MARK);
 
     for (int unsigned h = 0; h < CFG.hosts; h++) begin
       ev_valid[SRC_HOST+h] = host_frame_valid[h];
@@ -314,8 +319,9 @@ module hum_stats
       stat_sources[SRC_HOST+32'(stat_host)] = 1'b1;
       stat_lane = STAT_LANE_W'(32'(counter) - K_RX_PACKETS);
     end else if (32'(counter) < K_TX_PACKETS) begin
-      stat_sources[SRC_ADM] = 1'b1;
-      stat_lane = STAT_LANE_W'(32'(counter) - K_ADM_FIRST);
+      // STAT[2] and STAT[4] are lossy, STAT[3] and STAT[5] lossless.
+      stat_sources[SRC_LOSSY+32'(counter[0])] = 1'b1;
+      stat_lane = STAT_LANE_W'(32'(counter) >= K_ADM_FIRST + 2);
     end else if (32'(counter) < K_TX_DROPS) begin
       stat_sources[SRC_PORT+:CFG.ports] = '1;
       stat_lane = STAT_LANE_W'(32'(counter) - K_TX_PACKETS);
@@ -503,13 +509,13 @@ module hum_stats
       hold_q <= '0;
     end else begin
       hold_q <= acc_pend & ~op_take & {SOURCES{acc_age == AGE_W'(HOLD_AFTER - 1)}};
-      for (int unsigned s = 1; s < SOURCES; s++) begin
+      for (int unsigned s = SRC_HOST; s < SOURCES; s++) begin
         if (acc_pend[s] && !op_take[s] && hold_q[s]) hold_q[s] <= 1'b1;
       end
     end
   end
 
-  assign adm_hold  = hold_q[SRC_ADM];
+  assign adm_hold  = hold_q[SRC_LOSSY] || hold_q[SRC_LOSSLESS];
   assign host_hold = hold_q[SRC_HOST+:CFG.hosts];
   assign port_hold = hold_q[SRC_PORT+:CFG.ports];
   assign drop_hold = hold_q[SRC_DROP];
@@ -517,17 +523,19 @@ module hum_stats
   // ===========================================================================
   // COUNTER RAMS
   // ===========================================================================
-  hum_stats_rmw #(
-      .RMW(RMW_ADM)
-  ) u_adm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init_done(rmw_init_done[SRC_ADM]),
-      .op_valid (op_valid[SRC_ADM]),
-      .op       (op[SRC_ADM]),
-      .rsp_valid(rmw_rsp_valid[SRC_ADM]),
-      .rsp_value(rmw_rsp_value[SRC_ADM])
-  );
+  for (genvar a = SRC_LOSSY; a <= SRC_LOSSLESS; a++) begin : g_adm
+    hum_stats_rmw #(
+        .RMW(RMW_ADM)
+    ) u_adm (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .init_done(rmw_init_done[a]),
+        .op_valid (op_valid[a]),
+        .op       (op[a]),
+        .rsp_valid(rmw_rsp_valid[a]),
+        .rsp_value(rmw_rsp_value[a])
+    );
+  end
 
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
     hum_stats_rmw #(

@@ -461,7 +461,7 @@ COUNTED_KINDS = [EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_DROP_WDOG]
 
 
 def traffic(tb, queues, rate=1.0, sources=("adm", "host", "port", "drop", "time"),
-            time_rate=0.5, counted_only=False):
+            time_rate=0.5, counted_only=False, kinds=None):
     """Events on the given queues from every listed source, each valid with the rate.
     Admission events include kinds and replicated drops that no queue counts, unless
     counted_only is set."""
@@ -476,7 +476,7 @@ def traffic(tb, queues, rate=1.0, sources=("adm", "host", "port", "drop", "time"
         ev = {}
         if "adm" in sources and rng.random() < rate:
             f, c = tb.split(rng.choice(queues))
-            kind = rng.choice(COUNTED_KINDS if counted_only else ALL_KINDS)
+            kind = rng.choice(kinds or (COUNTED_KINDS if counted_only else ALL_KINDS))
             count = 1 if counted_only or rng.random() < 0.9 else rng.randrange(2, 261)
             ev["adm"] = (kind, count, f, c)
         if "host" in sources:
@@ -670,11 +670,16 @@ async def test_access_wait(dut):
     b = tb.b
     q = 5
     await tb.set_index(q)
-    cases = ((K_LOSSY, ("adm",)), (K_MARK, ("adm",)), (K_RX_BYTES, ("host",)),
+    cases = ((K_LOSSY, ("adm",)), (K_MARK, ("adm",)), (K_WDOG, ("adm",)),
+             (K_LOSSLESS, ("adm",)), (K_RX_BYTES, ("host",)),
              (K_TX_PACKETS, ("port",)), (K_TX_BYTES, ("port",)), (K_TX_DROPS, ("drop",)))
     for k, sources in cases:
         # The counter's own source counts in every cycle, on this queue and another.
-        own = traffic(tb, [q, 7], rate=1.0, sources=sources, counted_only=True)
+        # Admission keeps lossy and watchdog drops in one RAM and lossless drops and
+        # marks in another, so each admission counter is kept busy by its own kinds.
+        kinds = ([EV_DROP_LOSSY, EV_DROP_WDOG] if k in (K_LOSSY, K_WDOG)
+                 else [EV_DROP_LOSSLESS, EV_MARK])
+        own = traffic(tb, [q, 7], rate=1.0, sources=sources, counted_only=True, kinds=kinds)
         rest = traffic(tb, [q], rate=0.5, sources=[s for s in ("adm", "host", "port", "drop")
                                                    if s not in sources])
         tb.gen = lambda cycle, own=own, rest=rest: {**rest(cycle), **own(cycle)}
