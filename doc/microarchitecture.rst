@@ -320,17 +320,19 @@ timing by 259 ps after buffering.
      - ``STAT[8]``
 
 The events are registered once at the input. The pipeline then reads the
-entry (stage 0), adds the event in the cycle the data returns (stage 1) and
-writes it back (stage 2). Stage 1 takes its base from the entry in stage 2,
-which is written at the end of that cycle, or else from the entry written in
-the cycle before, whose write met the read at the same edge and so was not
-seen. The ASAP7 register file does not say what a read returns at such an
-edge, so nothing relies on it. A source can therefore count on one entry in
-every cycle. Two ports counting one queue in the same cycle use two RAMs.
+entry (stage 0), registers the data that returns (stage 1), adds the event
+(stage 2) and writes the entry back (stage 3). The read data is registered
+first because the select among the register file tiles of a 2,080-entry RAM
+drives every bit of the entry. Stage 2 takes its base from the newest of the
+entries in stage 3 (written at the end of that cycle), stage 4 and stage 5
+(written at the edge that took the read) that has its address. The ASAP7
+register file does not say what a read returns at such an edge, so nothing
+relies on it. A source can therefore count on one entry in every cycle. Two
+ports counting one queue in the same cycle use two RAMs.
 
 A window access becomes one operation in the slot of its source, taken in a
 cycle with no event of that source. The operation adds nothing, returns the
-counter from stage 2, and for a write replaces the bytes of the counter before
+counter from stage 3, and for a write replaces the bytes of the counter before
 the write-back. The window's own registers, the latch and the pause-time
 counters answer in the cycle after the request. A TX counter is read on every
 port and summed, and a TX write then writes port 0's copy with the new total
@@ -344,7 +346,7 @@ costs admission at most one slot in 8 while software reads. The output
 adapters keep a last beat that is not yet offered off the link while the hold
 is high, and never lower ``tvalid`` once raised. TX ingress keeps the last
 beat of a frame in its skid buffer. The worst case we measured in the unit
-testbench with every source counting in every cycle is 29 cycles from the
+testbench with every source counting in every cycle is 31 cycles from the
 first access cycle to the response, for a TX write.
 
 ``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,

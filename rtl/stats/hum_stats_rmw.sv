@@ -40,33 +40,42 @@ module hum_stats_rmw
   assign init_done = !init_busy;
 
   // PIPELINE STATE
-  // Stage 1 holds the operation whose RAM read is returning, stage 2 the new
-  // entry being written, and stage 3 the entry written in the cycle before.
+  // Stage 1 holds the operation whose RAM read is returning, stage 2 the entry
+  // read and its operation, stage 3 the new entry being written, and stages 4
+  // and 5 the entries written in the two cycles before. The read data is
+  // registered before the add, because the tile select of a wide RAM has a
+  // large fanout.
   logic                     s1_valid;
   op_t                      s1_op;
   logic                     s2_valid;
-  logic                     s2_access;
-  logic   [     ADDR_W-1:0] s2_addr;
-  logic   [STAT_LANE_W-1:0] s2_lane;
-  entry_t                   s2_value;
+  op_t                      s2_op;
+  entry_t                   s2_read;
   logic                     s3_valid;
+  logic                     s3_access;
   logic   [     ADDR_W-1:0] s3_addr;
+  logic   [STAT_LANE_W-1:0] s3_lane;
   entry_t                   s3_value;
+  logic                     s4_valid;
+  logic   [     ADDR_W-1:0] s4_addr;
+  entry_t                   s4_value;
+  logic                     s5_valid;
+  logic   [     ADDR_W-1:0] s5_addr;
+  entry_t                   s5_value;
   entry_t                   ram_rdata;
-  logic   [     ADDR_W-1:0] s1_addr;
+  logic   [     ADDR_W-1:0] s2_addr;
   entry_t                   base;
   entry_t                   next;
 
-  assign s1_addr = ADDR_W'(s1_op.addr);
+  assign s2_addr = ADDR_W'(s2_op.addr);
 
   // COUNTER RAM
   logic                ram_we;
   logic   [ADDR_W-1:0] ram_waddr;
   entry_t              ram_wdata;
 
-  assign ram_we    = init_busy || s2_valid;
-  assign ram_waddr = init_busy ? init_addr : s2_addr;
-  assign ram_wdata = init_busy ? '0 : s2_value;
+  assign ram_we    = init_busy || s3_valid;
+  assign ram_waddr = init_busy ? init_addr : s3_addr;
+  assign ram_wdata = init_busy ? '0 : s3_value;
 
   hum_ram_1r1w #(
       .DEPTH(RMW.depth),
@@ -81,18 +90,19 @@ module hum_stats_rmw
       .rdata(ram_rdata)
   );
 
-  // STAGE 1: FORWARD AND ADD
-  // The entry in stage 2 is written at the end of this cycle, and the one in
-  // stage 3 was written at the edge that returned the read, which gives old data.
+  // STAGE 2: FORWARD AND ADD
+  // The read missed the writes of stage 3 (at the end of this cycle), stage 4
+  // and stage 5 (at the edge that took the read, which gives old data).
   always_comb begin
-    base = ram_rdata;
-    if (s3_valid && s3_addr == s1_addr) base = s3_value;
-    if (s2_valid && s2_addr == s1_addr) base = s2_value;
+    base = s2_read;
+    if (s5_valid && s5_addr == s2_addr) base = s5_value;
+    if (s4_valid && s4_addr == s2_addr) base = s4_value;
+    if (s3_valid && s3_addr == s2_addr) base = s3_value;
     for (int unsigned l = 0; l < RMW.lanes; l++) begin
-      next[l] = base[l] + STAT_COUNT_W'(s1_op.add[l]);
-      if (s1_op.kind == STAT_OP_WRITE && 32'(s1_op.lane) == l) begin
+      next[l] = base[l] + STAT_COUNT_W'(s2_op.add[l]);
+      if (s2_op.kind == STAT_OP_WRITE && 32'(s2_op.lane) == l) begin
         for (int unsigned b = 0; b < STAT_BYTES; b++) begin
-          if (s1_op.bytes[b]) next[l][b*8+:8] = s1_op.wdata[b*8+:8];
+          if (s2_op.bytes[b]) next[l][b*8+:8] = s2_op.wdata[b*8+:8];
         end
       end
     end
@@ -102,36 +112,48 @@ module hum_stats_rmw
     if (!rst_n) begin
       s1_valid  <= 1'b0;
       s2_valid  <= 1'b0;
-      s2_access <= 1'b0;
       s3_valid  <= 1'b0;
+      s3_access <= 1'b0;
+      s4_valid  <= 1'b0;
+      s5_valid  <= 1'b0;
     end else begin
       s1_valid  <= op_valid;
       s2_valid  <= s1_valid;
-      s2_access <= s1_valid && (s1_op.kind != STAT_OP_ADD);
       s3_valid  <= s2_valid;
+      s3_access <= s2_valid && (s2_op.kind != STAT_OP_ADD);
+      s4_valid  <= s3_valid;
+      s5_valid  <= s4_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (op_valid) s1_op <= op;
     if (s1_valid) begin
-      s2_addr  <= s1_addr;
-      s2_lane  <= s1_op.lane;
-      s2_value <= next;
+      s2_op   <= s1_op;
+      s2_read <= ram_rdata;
     end
     if (s2_valid) begin
       s3_addr  <= s2_addr;
-      s3_value <= s2_value;
+      s3_lane  <= s2_op.lane;
+      s3_value <= next;
+    end
+    if (s3_valid) begin
+      s4_addr  <= s3_addr;
+      s4_value <= s3_value;
+    end
+    if (s4_valid) begin
+      s5_addr  <= s4_addr;
+      s5_value <= s4_value;
     end
   end
 
   // ACCESS RESULT
-  assign rsp_valid = s2_access;
+  assign rsp_valid = s3_access;
 
   always_comb begin
-    rsp_value = s2_value[0];
+    rsp_value = s3_value[0];
     for (int unsigned l = 1; l < RMW.lanes; l++) begin
-      if (32'(s2_lane) == l) rsp_value = s2_value[l];
+      if (32'(s3_lane) == l) rsp_value = s3_value[l];
     end
   end
 
