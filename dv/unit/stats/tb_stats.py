@@ -15,7 +15,7 @@ BUILDS = {
 INIT_LIMIT = 4096
 ACCESS_LIMIT = INIT_LIMIT + 200  # cycles, an access made during the sweep included
 HOLD_AFTER = 8  # cycles an access waits before it holds its source
-ACCESS_BOUND = 48  # cycles from the first access cycle to the response, the specification's
+ACCESS_BOUND = 31  # to the response, the specification's 32 cycles to pready less one
 ADM_HOLD_DELAY = 7  # cycles from an admission hold to the event slot it empties
 MASK64 = (1 << 64) - 1
 
