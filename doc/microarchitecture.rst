@@ -344,7 +344,9 @@ entry (stage 0), registers the data that returns (stage 1), adds the event
 first because the select among the register file tiles of a 2,080-entry RAM
 drives every bit of the entry. Stage 2 takes its base from the newest of the
 entries in stage 3 (written at the end of that cycle), stage 4 and stage 5
-(written at the edge that took the read) that has its address. The ASAP7
+(written at the edge that took the read) that has its address. The addresses
+are compared in stage 1, so that stage 2 is a three-way select and the add. The
+ASAP7
 register file does not say what a read returns at such an edge, so nothing
 relies on it. A source can therefore count on one entry in every cycle. Two
 ports counting one queue in the same cycle use two RAMs.

@@ -58,14 +58,15 @@ module hum_stats_rmw
   logic                     s4_valid;
   logic   [     ADDR_W-1:0] s4_addr;
   entry_t                   s4_value;
-  logic                     s5_valid;
-  logic   [     ADDR_W-1:0] s5_addr;
   entry_t                   s5_value;
   entry_t                   ram_rdata;
+  logic   [     ADDR_W-1:0] s1_addr;
   logic   [     ADDR_W-1:0] s2_addr;
+  logic   [            2:0] s2_match;  // stages 3 to 5 hold this entry
   entry_t                   base;
   entry_t                   next;
 
+  assign s1_addr = ADDR_W'(s1_op.addr);
   assign s2_addr = ADDR_W'(s2_op.addr);
 
   // COUNTER RAM
@@ -92,12 +93,14 @@ module hum_stats_rmw
 
   // STAGE 2: FORWARD AND ADD
   // The read missed the writes of stage 3 (at the end of this cycle), stage 4
-  // and stage 5 (at the edge that took the read, which gives old data).
+  // and stage 5 (at the edge that took the read, which gives old data). The
+  // address matches are found a cycle early, against the stages these entries
+  // occupy in stage 1's cycle, to keep the compare out of the 64-bit add.
   always_comb begin
     base = s2_read;
-    if (s5_valid && s5_addr == s2_addr) base = s5_value;
-    if (s4_valid && s4_addr == s2_addr) base = s4_value;
-    if (s3_valid && s3_addr == s2_addr) base = s3_value;
+    if (s2_match[2]) base = s5_value;
+    if (s2_match[1]) base = s4_value;
+    if (s2_match[0]) base = s3_value;
     for (int unsigned l = 0; l < RMW.lanes; l++) begin
       next[l] = base[l] + STAT_COUNT_W'(s2_op.add[l]);
       if (s2_op.kind == STAT_OP_WRITE && 32'(s2_op.lane) == l) begin
@@ -115,22 +118,25 @@ module hum_stats_rmw
       s3_valid  <= 1'b0;
       s3_access <= 1'b0;
       s4_valid  <= 1'b0;
-      s5_valid  <= 1'b0;
     end else begin
       s1_valid  <= op_valid;
       s2_valid  <= s1_valid;
       s3_valid  <= s2_valid;
       s3_access <= s2_valid && (s2_op.kind != STAT_OP_ADD);
       s4_valid  <= s3_valid;
-      s5_valid  <= s4_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (op_valid) s1_op <= op;
     if (s1_valid) begin
-      s2_op   <= s1_op;
+      s2_op <= s1_op;
       s2_read <= ram_rdata;
+      s2_match <= {
+        s4_valid && s4_addr == s1_addr,
+        s3_valid && s3_addr == s1_addr,
+        s2_valid && s2_addr == s1_addr
+      };
     end
     if (s2_valid) begin
       s3_addr  <= s2_addr;
@@ -142,7 +148,6 @@ module hum_stats_rmw
       s4_value <= s3_value;
     end
     if (s4_valid) begin
-      s5_addr  <= s4_addr;
       s5_value <= s4_value;
     end
   end
