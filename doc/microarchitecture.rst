@@ -313,8 +313,7 @@ read-modify-write pipeline (``hum_stats_rmw``). An entry holds the 64-bit
 counters that one event moves together, so one event is one read and one write
 of one entry. Admission has two RAMs, split by event kind, because one entry of
 all four counters (256 bits) put too large a fanout on the registered read
-address that selects among the register file tiles, and the large build missed
-timing by 259 ps after buffering.
+address that selects among the register file tiles.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +368,12 @@ is high, and never lower ``tvalid`` once raised. TX ingress keeps the last
 beat of a frame in its skid buffer. The worst case we measured in the unit
 testbench with every source counting in every cycle is 31 cycles from the
 first access cycle to the response, for a TX write.
+
+Synthesized on its own onto the ASAP7 cells of the slow corner and timed
+register to register at 2,780 ps (``make synth``), ``hum_stats`` has 100 ps of
+slack after fanout buffering in the large build and 336 ps in the small one.
+Before the admission split, the registered read data and the early address
+compare, the large build missed by 259 ps.
 
 ``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,
 because every pair can count in every cycle and software reads them at any
