@@ -30,6 +30,7 @@ module hum_rx_admission
     input  logic                     flr_sweep_valid,
     input  logic [       FUNC_W-1:0] flr_sweep_func,
     output logic                     flr_sweep_done,
+    input  logic                     stat_hold,        // skip one decision slot
 
     // INGRESS
     input  logic frm_valid,
@@ -415,7 +416,7 @@ module hum_rx_admission
   assign frame_multi = (remaining_next != '0);
   assign credit_ok   = (32'(credits_used) < PEND_DEPTH);
   assign frame_can   = frame_bad || (frame_multi ? !accept_held : credit_ok);
-  assign issue_frame = busy && frame_can && !release_req && !commit_req;
+  assign issue_frame = busy && frame_can && !release_req && !commit_req && !stat_hold;
   assign issue_copy  = issue_frame && !frame_bad && !frame_multi;
   assign frm_ready   = (!busy || issue_frame) && (32'(frames_open) < FRAMES);
   assign load        = frm_valid && frm_ready;
@@ -465,7 +466,7 @@ module hum_rx_admission
 
   // Copies sent back by a wait at stage 3 are issued again before the queue head
   // moves on. They keep the credits they took at their first issue.
-  assign rep_free = !issue_frame && !release_req && !commit_req;
+  assign rep_free = !issue_frame && !release_req && !commit_req && !stat_hold;
   assign replay_take = rep_free && replay_valid &&
       ((replay_slot.op == OP_FINISH) || replay_slot.swept || rep_pd_ok);
 
@@ -783,6 +784,7 @@ module hum_rx_admission
   end
 
   always_ff @(posedge clk) begin
+    rx_ev.whole  <= (s6.op == OP_ACCEPT);
     rx_ev.count  <= (s6.op == OP_ACCEPT) ? s6.copies : COPY_W'(1);
     rx_ev.func   <= s6.func;
     rx_ev.tclass <= s6.tclass;

@@ -111,6 +111,7 @@ module hum_top
   logic                      cb_init_done;
   logic                      qm_init_done;
   logic                      acct_init_done;
+  logic                      stats_init_done;
   logic                      init_done;
 
   logic                      tx_init_done;
@@ -118,7 +119,7 @@ module hum_top
   logic                      port_commit_ack;
   logic                      db_ovf;
 
-  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done;
+  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done & stats_init_done;
 
   // INGRESS AND ADMISSION
   logic                                                           frm_valid;
@@ -240,6 +241,21 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             pcie_overflow;
   logic           [      MAX_HOSTS:0]                             credit_ovf;
 
+  // STATISTICS
+  logic                                                           stat_req_valid;
+  stat_req_t                                                      stat_req;
+  logic                                                           stat_rsp_valid;
+  stat_rsp_t                                                      stat_rsp;
+  logic           [    CFG.hosts-1:0]                             host_frame_valid;
+  stat_frame_t    [    CFG.hosts-1:0]                             host_frame;
+  logic           [    CFG.ports-1:0]                             port_frame_valid;
+  stat_frame_t    [    CFG.ports-1:0]                             port_frame;
+  stat_frame_t                                                    tx_drop;
+  logic                                                           adm_hold;
+  logic           [    CFG.hosts-1:0]                             host_hold;
+  logic           [    CFG.ports-1:0]                             port_hold;
+  logic                                                           drop_hold;
+
   // REGISTERS
   always_comb begin
     commit_ack = '1;
@@ -277,6 +293,10 @@ module hum_top
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
+      .stat_req_valid(stat_req_valid),
+      .stat_req(stat_req),
+      .stat_rsp_valid(stat_rsp_valid),
+      .stat_rsp(stat_rsp),
       .cfg(cfg),
       .tx_cfg(tx_cfg),
       .cfg_shadow(cfg_shadow),
@@ -349,6 +369,7 @@ module hum_top
       .flr_sweep_valid(1'b0),
       .flr_sweep_func('0),
       .flr_sweep_done(flr_sweep_done),
+      .stat_hold(adm_hold),
       .frm_valid(frm_valid),
       .frm_ready(frm_ready),
       .frm(frm),
@@ -581,6 +602,7 @@ module hum_top
         .beat(egress_beat),
         .beat_pop(egress_pop[h]),
         .frame_end(egress_frame_end[h]),
+        .hold(host_hold[h]),
         .m_tdata(m_host_tdata[h]),
         .m_tkeep(m_host_tkeep[h]),
         .m_tlast(m_host_tlast[h]),
@@ -677,8 +699,56 @@ module hum_top
       .m_port_class(m_port_class),
       .m_port_len(m_port_len),
       .pause_rx(pause_rx),
+      .port_hold(port_hold),
+      .drop_hold(drop_hold),
       .err_valid(tx_err_valid),
+      .drop_func(tx_drop.func),
+      .drop_class(tx_drop.tclass),
+      .drop_len(tx_drop.len),
       .db_ovf(db_ovf)
+  );
+
+  // STATISTICS
+  // Frames are counted at the last-beat handshake of each output link.
+  always_comb begin
+    for (int h = 0; h < CFG.hosts; h++) begin
+      host_frame_valid[h]  = m_host_tvalid[h] && m_host_tready[h] && m_host_tlast[h];
+      host_frame[h].func   = m_host_func[h];
+      host_frame[h].tclass = m_host_class[h];
+      host_frame[h].len    = m_host_len[h];
+    end
+    for (int p = 0; p < CFG.ports; p++) begin
+      port_frame_valid[p]  = m_port_tvalid[p] && m_port_tready[p] && m_port_tlast[p];
+      port_frame[p].func   = m_port_func[p];
+      port_frame[p].tclass = m_port_class[p];
+      port_frame[p].len    = m_port_len[p];
+    end
+  end
+
+  hum_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(stats_init_done),
+      .stat_req_valid(stat_req_valid),
+      .stat_req(stat_req),
+      .stat_rsp_valid(stat_rsp_valid),
+      .stat_rsp(stat_rsp),
+      .rx_ev_valid(rx_ev_valid),
+      .rx_ev(rx_ev),
+      .host_frame_valid(host_frame_valid),
+      .host_frame(host_frame),
+      .port_frame_valid(port_frame_valid),
+      .port_frame(port_frame),
+      .tx_drop_valid(tx_err_valid[1]),
+      .tx_drop(tx_drop),
+      .xoff_req(xoff_req),
+      .pause_rx(pause_rx),
+      .adm_hold(adm_hold),
+      .host_hold(host_hold),
+      .port_hold(port_hold),
+      .drop_hold(drop_hold)
   );
 
   // Status that only later units read

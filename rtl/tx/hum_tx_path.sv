@@ -50,10 +50,15 @@ module hum_tx_path
     output logic [CFG.ports-1:0][CLASS_W-1:0] m_port_class,
     output logic [CFG.ports-1:0][  LEN_W-1:0] m_port_len,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
+    input  logic [CFG.ports-1:0]              port_hold,   // statistics holds
+    input  logic                              drop_hold,
 
     // EVENTS
-    output logic [1:0] err_valid,  // doorbell error, fetched frame error
-    output logic       db_ovf
+    output logic [        1:0] err_valid,   // doorbell error, fetched frame error
+    output logic [ FUNC_W-1:0] drop_func,   // fetched frame of err_valid[1]
+    output logic [CLASS_W-1:0] drop_class,
+    output logic [  LEN_W-1:0] drop_len,
+    output logic               db_ovf
 );
 
   localparam hum_cfg_t RE = cfg_tx_view(CFG);
@@ -252,6 +257,7 @@ module hum_tx_path
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
+      .hold          (drop_hold),
       .ofs_valid     (ofs_valid),
       .ofs_ready     (ofs_ready),
       .ofs           (ofs),
@@ -283,7 +289,10 @@ module hum_tx_path
       .err_class     (ingress_err_class)
   );
 
-  assign err_valid = {ingress_err_valid, fetch_err_valid};
+  assign err_valid  = {ingress_err_valid, fetch_err_valid};
+  assign drop_func  = ingress_err_func;
+  assign drop_class = ingress_err_class;
+  assign drop_len   = tok_drop_len;
 
   // TOKEN BUCKETS
   always_comb begin
@@ -521,6 +530,7 @@ module hum_tx_path
         .beat      (egress_beat),
         .beat_pop  (egress_pop[p]),
         .frame_end (egress_frame_end[p]),
+        .hold      (port_hold[p]),
         .m_tdata   (m_port_tdata[p]),
         .m_tkeep   (m_port_tkeep[p]),
         .m_tlast   (m_port_tlast[p]),
@@ -542,7 +552,7 @@ module hum_tx_path
 
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
                     flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
-                    fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
+                    fetch_err_func, fetch_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 
   // ASSERTIONS
