@@ -414,7 +414,7 @@ package hum_pkg;
 
   // STATISTICS WINDOW
   // The register block forwards accesses in 0x0600 to 0x07FF to the statistics unit.
-  localparam int unsigned STAT_BASE = 16'h0600;
+  localparam int unsigned STAT_BASE = 32'h0000_0600;
   localparam int unsigned STAT_ADDR_W = 9;  // byte offset inside the window
 
   typedef struct packed {
