@@ -123,7 +123,7 @@ clean:
 SYN_UNITS    := hum_wfq_selector hum_rx_host_sched hum_queue_mgr hum_cell_buffer \
                 hum_rx_ingress hum_rx_admission hum_acct hum_read_engine \
                 hum_egress hum_csr hum_pfc_wdog hum_tx_fetch_sched hum_tx_acct hum_tx_ingress \
-                hum_tx_port_sched hum_tx_tokens
+                hum_tx_port_sched hum_tx_tokens hum_flr
 SYN_BUILDS   ?= small large
 SYNTH_JOBS   ?= 4
 SYNTH_LIMIT  ?= 600

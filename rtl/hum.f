@@ -45,5 +45,6 @@ rtl/tx/hum_tx_port_sched_div.sv
 rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/tx/hum_tx_path.sv
+rtl/core/hum_flr.sv
 rtl/csr/hum_csr.sv
 rtl/top/hum_top.sv

@@ -1,0 +1,399 @@
+"""Function-level reset sequencer against models of the queue managers, the
+replication sweep and the watchdog, with the accounts driven by the testbench."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+FUNCTIONS = 34
+CLASSES = 4
+QUEUES = FUNCTIONS * CLASSES
+CNT_W = 16
+REP_ENTRIES = 512
+SWEEP_CYCLES = 2 * REP_ENTRIES + 16  # bound given for one admission sweep
+RETRY = 256  # cycles between flush passes of a function whose accounts are not zero
+PASS_BOUND = 128  # one flush pass and the check, with the watchdog taking turns
+ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used")
+
+
+class QueueManager:
+    """Flush port of a queue manager: one flush at a time, done one or more cycles
+    after it was taken, and a new flush can be taken in the cycle of the done."""
+
+    def __init__(self, rng, ready_p, max_delay):
+        self.rng = rng
+        self.ready_p = ready_p
+        self.max_delay = max_delay
+        self.busy = False
+        self.qid = 0
+        self.done_at = 0
+        self.done_now = False
+        self.owner_wd = False
+
+    def drive(self, cycle):
+        self.done_now = self.busy and cycle == self.done_at
+        free = not self.busy or self.done_now
+        ready = free and self.rng.random() < self.ready_p
+        return ready, self.done_now, self.qid
+
+    def taken(self, cycle, qid):
+        self.busy = True
+        self.qid = qid
+        self.done_at = cycle + self.rng.randint(1, self.max_delay)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.rx = QueueManager(self.rng, 0.7, 6)
+        self.tx = QueueManager(self.rng, 0.7, 6)
+        self.sweep_cycles = SWEEP_CYCLES
+        self.wd_p = 0.0
+        self.reset_state()
+
+    def reset_state(self):
+        self.accounts = [[0] * FUNCTIONS for _ in ACCOUNTS]
+        self.zero_since = [0] * FUNCTIONS  # first cycle of the current run of zero accounts
+        self.active = set()
+        self.starts = {}  # function -> start cycle of the FLR that runs
+        self.sweep_end = {}  # function -> cycle of its sweep done
+        self.rx_flushed = {}  # function -> set of its RX queues flushed and done
+        self.tx_flushed = {}
+        self.rx_passes = {}
+        self.requests = []  # functions to start, one per cycle
+        self.completed = []  # (function, start, done cycle)
+        self.sweep_busy = False
+        self.sweep_func = 0
+        self.sweep_done_at = 0
+        self.sweeps = []
+        self.wd_valid = False
+        self.wd_qid = 0
+        self.wd_outstanding = False
+        self.wd_taken = 0
+        self.wd_dones = 0
+        self.rx.busy = False
+        self.tx.busy = False
+        self.errors = []
+
+    async def reset(self, first=False):
+        dut = self.dut
+        if first:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for name in ("start_valid", "start_func", "sweep_done", "wd_flush_valid", "wd_flush_qid",
+                     "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_qid",
+                     "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid") + ACCOUNTS:
+            getattr(dut, name).value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.flr_active.value) == 0, "flr_active during reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.reset_state()
+
+    def set_account(self, kind, func, value):
+        self.accounts[kind][func] = value
+
+    def accounts_zero(self, func):
+        return all(self.accounts[k][func] == 0 for k in range(len(ACCOUNTS)))
+
+    async def step(self):
+        dut = self.dut
+        rng = self.rng
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        cycle = self.cycle
+
+        # Inputs of this cycle
+        start = None
+        if self.requests and self.requests[0] not in self.active:
+            start = self.requests.pop(0)
+        dut.start_valid.value = int(start is not None)
+        dut.start_func.value = start if start is not None else 0
+        sweep_done = self.sweep_busy and cycle == self.sweep_done_at
+        dut.sweep_done.value = int(sweep_done)
+        rx_ready, rx_done, rx_done_qid = self.rx.drive(cycle)
+        tx_ready, tx_done, tx_done_qid = self.tx.drive(cycle)
+        dut.rx_flush_ready.value = int(rx_ready)
+        dut.rx_flush_done_valid.value = int(rx_done)
+        dut.rx_flush_done_qid.value = rx_done_qid
+        dut.tx_flush_ready.value = int(tx_ready)
+        dut.tx_flush_done_valid.value = int(tx_done)
+        dut.tx_flush_done_qid.value = tx_done_qid
+        if not self.wd_valid and not self.wd_outstanding and rng.random() < self.wd_p:
+            self.wd_valid = True
+            self.wd_qid = rng.randrange(QUEUES)
+        dut.wd_flush_valid.value = int(self.wd_valid)
+        dut.wd_flush_qid.value = self.wd_qid
+        for k, name in enumerate(ACCOUNTS):
+            word = 0
+            for f in range(FUNCTIONS):
+                word |= self.accounts[k][f] << (CNT_W * f)
+            getattr(dut, name).value = word
+        for f in range(FUNCTIONS):
+            if not self.accounts_zero(f):
+                self.zero_since[f] = cycle + 1
+
+        await ReadOnly()
+        active = int(dut.flr_active.value)
+        active_set = {f for f in range(FUNCTIONS) if active >> f & 1}
+
+        # Completion, in the cycle its active bit falls
+        if int(dut.done_valid.value):
+            func = int(dut.done_func.value)
+            self.check_done(func, cycle, active_set)
+        if active_set != self.active:
+            self.errors.append(f"cycle {cycle}: flr_active {sorted(active_set)}, "
+                               f"expected {sorted(self.active)}")
+
+        # Sweeps, one at a time, of functions in FLR
+        if sweep_done:
+            self.sweep_busy = False
+            self.sweep_end[self.sweep_func] = cycle
+        if int(dut.sweep_valid.value):
+            func = int(dut.sweep_func.value)
+            if self.sweep_busy:
+                self.errors.append(f"cycle {cycle}: sweep of {func} while {self.sweep_func} runs")
+            if func not in self.active:
+                self.errors.append(f"cycle {cycle}: sweep of {func}, which is not in FLR")
+            self.sweep_busy = True
+            self.sweep_func = func
+            self.sweep_done_at = cycle + self.sweep_cycles
+            self.sweeps.append(func)
+
+        # RX flush port shared with the watchdog
+        wd_ready = int(dut.wd_flush_ready.value)
+        rx_valid = int(dut.rx_flush_valid.value)
+        rx_qid = int(dut.rx_flush_qid.value)
+        if rx_done:
+            owner_wd = self.rx.owner_wd
+            if owner_wd:
+                if not (int(dut.wd_flush_done_valid.value)
+                        and int(dut.wd_flush_done_qid.value) == rx_done_qid):
+                    self.errors.append(f"cycle {cycle}: watchdog done {rx_done_qid} not passed on")
+            else:
+                if int(dut.wd_flush_done_valid.value):
+                    self.errors.append(f"cycle {cycle}: done of an FLR flush sent to the watchdog")
+                self.flush_done(self.rx_flushed, rx_done_qid, self.rx_passes)
+            self.rx.busy = False
+        elif int(dut.wd_flush_done_valid.value):
+            self.errors.append(f"cycle {cycle}: watchdog done with no flush done")
+        if int(dut.wd_flush_done_valid.value):
+            if not self.wd_outstanding or int(dut.wd_flush_done_qid.value) != self.wd_qid:
+                self.errors.append(f"cycle {cycle}: unexpected watchdog done")
+            self.wd_outstanding = False
+            self.wd_dones += 1
+        if wd_ready and not (rx_valid and rx_ready and rx_qid == self.wd_qid and self.wd_valid):
+            self.errors.append(f"cycle {cycle}: watchdog ready without its flush taken")
+        if rx_valid and rx_ready:
+            self.rx.taken(cycle, rx_qid)
+            self.rx.owner_wd = bool(wd_ready)
+            if wd_ready:
+                self.wd_valid = False
+                self.wd_outstanding = True
+                self.wd_taken += 1
+            elif rx_qid // CLASSES not in self.active:
+                self.errors.append(f"cycle {cycle}: RX flush of queue {rx_qid} outside FLR")
+
+        # TX flush port
+        if tx_done:
+            self.flush_done(self.tx_flushed, tx_done_qid, None)
+            self.tx.busy = False
+        if int(dut.tx_flush_valid.value) and tx_ready:
+            qid = int(dut.tx_flush_qid.value)
+            if qid // CLASSES not in self.active:
+                self.errors.append(f"cycle {cycle}: TX flush of queue {qid} outside FLR")
+            self.tx.taken(cycle, qid)
+
+        # The start takes effect at this edge
+        if start is not None:
+            self.active.add(start)
+            self.starts[start] = cycle
+            self.sweep_end.pop(start, None)
+            self.rx_flushed[start] = set()
+            self.tx_flushed[start] = set()
+            self.rx_passes[start] = 0
+
+    def flush_done(self, flushed, qid, passes):
+        func = qid // CLASSES
+        if func in flushed:
+            flushed[func].add(qid)
+            if passes is not None and qid % CLASSES == CLASSES - 1:
+                passes[func] += 1
+
+    def check_done(self, func, cycle, active_set):
+        if func not in self.active:
+            self.errors.append(f"cycle {cycle}: done of {func}, which is not in FLR")
+            return
+        if func in active_set:
+            self.errors.append(f"cycle {cycle}: done of {func} with its active bit high")
+        if self.sweep_end.get(func) is None:
+            self.errors.append(f"cycle {cycle}: {func} done before its sweep ended")
+        # The accounts are read two cycles before the done
+        if self.zero_since[func] > cycle - 2:
+            self.errors.append(f"cycle {cycle}: {func} done with accounts not zero")
+        want = set(range(func * CLASSES, (func + 1) * CLASSES))
+        if self.rx_flushed[func] != want or self.tx_flushed[func] != want:
+            self.errors.append(f"cycle {cycle}: {func} done before every queue was flushed")
+        ready_at = max(self.sweep_end.get(func, cycle), self.zero_since[func])
+        self.completed.append((func, self.starts[func], cycle, ready_at))
+        self.active.discard(func)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+        assert not self.errors, "\n".join(self.errors[:10])
+
+    async def run_until_idle(self, limit):
+        for _ in range(limit):
+            await self.step()
+            if not self.active and not self.requests:
+                break
+        assert not self.errors, "\n".join(self.errors[:10])
+        assert not self.active, f"FLRs of {sorted(self.active)} never completed"
+
+    def check_latency(self, bound):
+        """Every FLR completed within bound cycles of the later of its sweep end and
+        the first cycle from which its accounts stayed zero."""
+        for func, start, done, ready_at in self.completed:
+            assert done - ready_at <= bound, (
+                f"FLR of {func} done {done - ready_at} cycles after it could complete")
+
+
+@cocotb.test()
+async def test_idle_flr(dut):
+    """One FLR with no traffic: sweep, one flush pass, completion."""
+    bench = Bench(dut, 1)
+    await bench.reset(first=True)
+    bench.requests = [3]
+    await bench.run_until_idle(3 * SWEEP_CYCLES)
+    func, start, done, _ = bench.completed[0]
+    assert func == 3 and bench.sweeps == [3]
+    # One pass at the start and one after the sweep
+    assert bench.rx_passes[3] == 2, f"{bench.rx_passes[3]} flush passes with nothing held"
+    dut._log.info("idle FLR took %d cycles with a sweep of %d", done - start, SWEEP_CYCLES)
+    assert done - start <= SWEEP_CYCLES + PASS_BOUND
+    bench.check_latency(PASS_BOUND)
+
+
+@cocotb.test()
+async def test_two_flrs(dut):
+    """Three FLRs at once, sweeps serialized and each function flushed and completed."""
+    bench = Bench(dut, 2)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 300
+    bench.requests = [1, FUNCTIONS - 1]
+    await bench.run(40)
+    bench.requests = [20]
+    await bench.run_until_idle(10 * SWEEP_CYCLES)
+    assert sorted(bench.sweeps) == [1, 20, FUNCTIONS - 1]
+    assert sorted(f for f, *_ in bench.completed) == [1, 20, FUNCTIONS - 1]
+    bench.check_latency(PASS_BOUND)
+
+
+@cocotb.test()
+async def test_watchdog_turns(dut):
+    """The watchdog asks for a flush whenever it can while FLRs run, and both get
+    their flushes and only their own dones."""
+    bench = Bench(dut, 3)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 200
+    bench.wd_p = 1.0
+    bench.requests = [0, 7, 15, 33]
+    await bench.run_until_idle(20 * SWEEP_CYCLES)
+    taken_before = bench.wd_taken
+    assert taken_before > 50, f"the watchdog got only {taken_before} flushes"
+    bench.check_latency(PASS_BOUND)
+    await bench.run(200)
+    assert bench.wd_dones >= taken_before
+    dut._log.info("watchdog flushes %d, FLRs %d", bench.wd_taken, len(bench.completed))
+
+
+@cocotb.test()
+async def test_accounts_gate(dut):
+    """Completion waits for every RX and TX account of the function, and its queues
+    are flushed again at intervals until then."""
+    bench = Bench(dut, 4)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 100
+    func = 9
+    bench.set_account(0, func, 2)
+    bench.set_account(3, func, 5)
+    bench.set_account(2, func + 1, 7)  # another function's account is not looked at
+    bench.requests = [func]
+    await bench.run(3000)
+    assert not bench.completed, "FLR completed with accounts not zero"
+    passes = bench.rx_passes[func]
+    assert passes >= 3000 // (RETRY + PASS_BOUND), f"only {passes} flush passes in 3,000 cycles"
+    for kind in range(len(ACCOUNTS)):
+        bench.set_account(kind, func, 0)
+        bench.set_account(kind, func, 1)
+        await bench.run(RETRY + PASS_BOUND)
+        assert not bench.completed, f"FLR completed with {ACCOUNTS[kind]} not zero"
+        bench.set_account(kind, func, 0)
+    await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
+    bench.check_latency(RETRY + PASS_BOUND)
+
+
+@cocotb.test()
+async def test_sweep_gate(dut):
+    """With its accounts zero, an FLR still waits for its replication sweep."""
+    bench = Bench(dut, 5)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 4000
+    bench.requests = [12]
+    await bench.run(3900)
+    assert not bench.completed, "FLR completed before its sweep"
+    await bench.run_until_idle(1000)
+    bench.check_latency(PASS_BOUND)
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random FLRs, accounts, watchdog flushes and flush port timing."""
+    bench = Bench(dut, 6)
+    await bench.reset(first=True)
+    rng = bench.rng
+    bench.sweep_cycles = 150
+    bench.wd_p = 0.3
+    for block in range(60):
+        if rng.random() < 0.6:
+            bench.requests.append(rng.randrange(FUNCTIONS))
+        for _ in range(rng.randint(0, 3)):
+            bench.set_account(rng.randrange(len(ACCOUNTS)), rng.randrange(FUNCTIONS),
+                              rng.choice([0, 0, 1, 100, 0xFFFF]))
+        await bench.run(rng.randint(20, 400))
+    for kind in range(len(ACCOUNTS)):
+        for f in range(FUNCTIONS):
+            bench.set_account(kind, f, 0)
+    await bench.run_until_idle(40 * SWEEP_CYCLES)
+    assert len(bench.completed) > 20, f"only {len(bench.completed)} FLRs completed"
+    bench.check_latency(RETRY + FUNCTIONS * PASS_BOUND)
+    dut._log.info("%d FLRs, %d watchdog flushes", len(bench.completed), bench.wd_taken)
+
+
+@cocotb.test()
+async def test_reset_mid_flr(dut):
+    """A reset with FLRs, a sweep and flushes in progress clears every function,
+    and an FLR started in the first cycle after the reset completes."""
+    bench = Bench(dut, 7)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 300
+    bench.wd_p = 0.5
+    bench.requests = [2, 4, 6]
+    bench.set_account(3, 4, 10)
+    await bench.run(150)
+    assert len(bench.active) == 3
+    await bench.reset()
+    bench.sweep_cycles = 300
+    bench.requests = [4]
+    await bench.run_until_idle(2000)
+    assert [f for f, *_ in bench.completed] == [4]
+    bench.check_latency(PASS_BOUND)

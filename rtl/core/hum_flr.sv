@@ -1,0 +1,424 @@
+// Function-level reset: function masks, queue flushes, replication sweeps and completion.
+module hum_flr
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    localparam int unsigned FUNCS = CFG.functions
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // START AND COMPLETION
+    input  logic              start_valid,
+    input  logic [FUNC_W-1:0] start_func,
+    output logic [ FUNCS-1:0] flr_active,
+    output logic              done_valid,
+    output logic [FUNC_W-1:0] done_func,
+
+    // REPLICATION SWEEP
+    output logic              sweep_valid,
+    output logic [FUNC_W-1:0] sweep_func,
+    input  logic              sweep_done,
+
+    // WATCHDOG FLUSHES, PASSED THROUGH
+    input  logic               wd_flush_valid,
+    output logic               wd_flush_ready,
+    input  logic [QUEUE_W-1:0] wd_flush_qid,
+    output logic               wd_flush_done_valid,
+    output logic [QUEUE_W-1:0] wd_flush_done_qid,
+
+    // RX QUEUE MANAGER FLUSH PORT
+    output logic               rx_flush_valid,
+    input  logic               rx_flush_ready,
+    output logic [QUEUE_W-1:0] rx_flush_qid,
+    input  logic               rx_flush_done_valid,
+    input  logic [QUEUE_W-1:0] rx_flush_done_qid,
+
+    // TX QUEUE MANAGER FLUSH PORT
+    output logic               tx_flush_valid,
+    input  logic               tx_flush_ready,
+    output logic [QUEUE_W-1:0] tx_flush_qid,
+    input  logic               tx_flush_done_valid,
+    input  logic [QUEUE_W-1:0] tx_flush_done_qid,
+
+    // ACCOUNTS OF EVERY FUNCTION
+    input logic [FUNCS-1:0][CNT_W-1:0] func_min_used,
+    input logic [FUNCS-1:0][CNT_W-1:0] func_shared_used,
+    input logic [FUNCS-1:0][CNT_W-1:0] func_headroom_used,
+    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used
+);
+
+  localparam int unsigned IDX_W = $clog2(FUNCS);
+  localparam int unsigned CLASS_CNT_W = $clog2(CFG.classes + 1);
+  localparam logic [CLASS_CNT_W-1:0] CLASSES = CLASS_CNT_W'(CFG.classes);
+  localparam int unsigned RETRY_W = 8;  // a failed check is retried every 256 cycles
+
+  typedef enum logic [1:0] {
+    PASS_IDLE,
+    PASS_FLUSH,  // flushes of the function's RX and TX queues
+    PASS_READ,   // account read
+    PASS_CHECK   // completion test
+  } pass_state_e;
+
+  // FUNCTION STATE
+  logic [FUNCS-1:0] active_q;
+  logic [FUNCS-1:0] swept_q;  // replication sweep ended since the start
+  logic [FUNCS-1:0] todo_q;  // a flush pass is due
+  logic [FUNCS-1:0] waiting_q;  // a check failed, retried at the next tick
+
+  // SWEEP ENGINE
+  logic             sweep_busy_q;
+  logic [IDX_W-1:0] sweep_idx_q;
+  logic [IDX_W-1:0] sweep_ptr_q;
+  logic [FUNCS-1:0] sweep_need;
+  logic             sweep_found;
+  logic [IDX_W-1:0] sweep_pick;
+  logic             sweep_issue;
+
+  assign sweep_need  = active_q & ~swept_q;
+  assign sweep_issue = !sweep_busy_q && sweep_found;
+
+  hum_ffs #(
+      .N(FUNCS)
+  ) u_sweep_pick (
+      .vec  (sweep_need),
+      .ptr  (sweep_ptr_q),
+      .found(sweep_found),
+      .index(sweep_pick)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_busy_q <= 1'b0;
+      sweep_idx_q  <= '0;
+      sweep_ptr_q  <= '0;
+      sweep_valid  <= 1'b0;
+    end else begin
+      sweep_valid <= sweep_issue;
+      if (sweep_issue) begin
+        sweep_busy_q <= 1'b1;
+        sweep_idx_q  <= sweep_pick;
+        sweep_ptr_q  <= (32'(sweep_pick) == FUNCS - 1) ? '0 : sweep_pick + 1'b1;
+      end else if (sweep_done) begin
+        sweep_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sweep_func = FUNC_W'(sweep_idx_q);
+
+  // PASS ENGINE
+  pass_state_e                   pass_state;
+  logic        [      IDX_W-1:0] pass_idx_q;
+  logic        [      IDX_W-1:0] pass_ptr_q;
+  logic        [    QUEUE_W-1:0] pass_base_q;
+  logic        [CLASS_CNT_W-1:0] rx_issued_q;
+  logic        [CLASS_CNT_W-1:0] rx_done_q;
+  logic        [CLASS_CNT_W-1:0] tx_issued_q;
+  logic        [CLASS_CNT_W-1:0] tx_done_q;
+  logic        [      CNT_W-1:0] read_min_q;
+  logic        [      CNT_W-1:0] read_shared_q;
+  logic        [      CNT_W-1:0] read_headroom_q;
+  logic        [      CNT_W-1:0] read_tx_q;
+  logic                          pass_found;
+  logic        [      IDX_W-1:0] pass_pick;
+  logic                          pass_start;
+  logic                          flushes_done;
+  logic                          accounts_zero;
+  logic                          complete;
+  logic                          retry;
+  logic                          rx_req_valid;
+  logic                          rx_req_ready;
+  logic                          rx_req_done;
+  logic                          tx_fire;
+
+  hum_ffs #(
+      .N(FUNCS)
+  ) u_pass_pick (
+      .vec  (todo_q),
+      .ptr  (pass_ptr_q),
+      .found(pass_found),
+      .index(pass_pick)
+  );
+
+  assign pass_start = (pass_state == PASS_IDLE) && pass_found;
+  assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
+  assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
+      && (read_headroom_q == '0) && (read_tx_q == '0);
+  assign complete = (pass_state == PASS_CHECK) && accounts_zero && swept_q[pass_idx_q];
+
+  assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
+  assign tx_flush_valid = (pass_state == PASS_FLUSH) && (tx_issued_q != CLASSES);
+  assign tx_flush_qid = pass_base_q + QUEUE_W'(tx_issued_q);
+  assign tx_fire = tx_flush_valid && tx_flush_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_state  <= PASS_IDLE;
+      pass_idx_q  <= '0;
+      pass_ptr_q  <= '0;
+      pass_base_q <= '0;
+      rx_issued_q <= '0;
+      rx_done_q   <= '0;
+      tx_issued_q <= '0;
+      tx_done_q   <= '0;
+    end else begin
+      unique case (pass_state)
+        PASS_IDLE: begin
+          if (pass_start) begin
+            pass_state  <= PASS_FLUSH;
+            pass_idx_q  <= pass_pick;
+            pass_ptr_q  <= (32'(pass_pick) == FUNCS - 1) ? '0 : pass_pick + 1'b1;
+            pass_base_q <= queue_of(CFG, FUNC_W'(pass_pick), '0);
+            rx_issued_q <= '0;
+            rx_done_q   <= '0;
+            tx_issued_q <= '0;
+            tx_done_q   <= '0;
+          end
+        end
+        PASS_FLUSH: begin
+          if (rx_req_valid && rx_req_ready) rx_issued_q <= rx_issued_q + 1'b1;
+          if (rx_req_done) rx_done_q <= rx_done_q + 1'b1;
+          if (tx_fire) tx_issued_q <= tx_issued_q + 1'b1;
+          if (tx_flush_done_valid) tx_done_q <= tx_done_q + 1'b1;
+          if (flushes_done) pass_state <= PASS_READ;
+        end
+        PASS_READ:  pass_state <= PASS_CHECK;
+        PASS_CHECK: pass_state <= PASS_IDLE;
+        default:    pass_state <= PASS_IDLE;
+      endcase
+    end
+  end
+
+  // The account mux is registered on its own, because it spans every function.
+  always_ff @(posedge clk) begin
+    if (pass_state == PASS_READ) begin
+      read_min_q      <= func_min_used[pass_idx_q];
+      read_shared_q   <= func_shared_used[pass_idx_q];
+      read_headroom_q <= func_headroom_used[pass_idx_q];
+      read_tx_q       <= tx_func_used[pass_idx_q];
+    end
+  end
+
+  // RETRY TICK
+  // Functions whose accounts were not zero are flushed and checked again together,
+  // so a frame enqueued behind a flush, or still streaming, cannot hold an FLR
+  // open. A function that waits only for its sweep is passed again at the sweep end.
+  logic [RETRY_W-1:0] retry_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_count_q <= '0;
+    end else if (waiting_q != '0) begin
+      retry_count_q <= retry_count_q + 1'b1;
+    end
+  end
+
+  assign retry = (waiting_q != '0) && (retry_count_q == '1);
+
+  // FUNCTION STATE UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q  <= '0;
+      swept_q   <= '0;
+      todo_q    <= '0;
+      waiting_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < FUNCS; f++) begin
+        logic starting;
+        logic picked;
+        logic checked;
+        logic sweep_end;
+        starting  = start_valid && (32'(start_func) == f);
+        picked    = pass_start && (32'(pass_pick) == f);
+        checked   = (pass_state == PASS_CHECK) && (32'(pass_idx_q) == f);
+        sweep_end = sweep_done && sweep_busy_q && (32'(sweep_idx_q) == f);
+
+        if (starting) begin
+          active_q[f]  <= 1'b1;
+          swept_q[f]   <= 1'b0;
+          todo_q[f]    <= 1'b1;
+          waiting_q[f] <= 1'b0;
+        end else if (checked && complete) begin
+          active_q[f]  <= 1'b0;
+          swept_q[f]   <= 1'b0;
+          todo_q[f]    <= 1'b0;
+          waiting_q[f] <= 1'b0;
+        end else begin
+          if (sweep_end) swept_q[f] <= 1'b1;
+          if (sweep_end || (retry && waiting_q[f])) todo_q[f] <= 1'b1;
+          else if (picked) todo_q[f] <= 1'b0;
+          if (checked && !accounts_zero) waiting_q[f] <= 1'b1;
+          else if (retry) waiting_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign flr_active = active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      done_func  <= '0;
+    end else begin
+      done_valid <= complete;
+      if (complete) done_func <= FUNC_W'(pass_idx_q);
+    end
+  end
+
+  // RX FLUSH ARBITER
+  // The queue manager runs one flush at a time. The watchdog and the passes take
+  // turns, and an offer that was not taken keeps the port until it is.
+  logic rx_outstanding_q;  // a flush was taken and its done has not come
+  logic rx_owner_wd_q;  // the outstanding flush is the watchdog's
+  logic rx_locked_q;  // an offer is waiting for ready
+  logic rx_lock_wd_q;
+  logic rx_prefer_wd_q;
+  logic rx_free;
+  logic offer_wd;
+  logic offer_pass;
+  logic rx_fire;
+
+  assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
+
+  always_comb begin
+    offer_wd   = 1'b0;
+    offer_pass = 1'b0;
+    if (rx_free) begin
+      if (rx_locked_q) begin
+        offer_wd   = rx_lock_wd_q;
+        offer_pass = !rx_lock_wd_q;
+      end else if (wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q)) begin
+        offer_wd = 1'b1;
+      end else if (rx_req_valid) begin
+        offer_pass = 1'b1;
+      end
+    end
+  end
+
+  assign rx_flush_valid = offer_wd || offer_pass;
+  assign rx_flush_qid = offer_wd ? wd_flush_qid : (pass_base_q + QUEUE_W'(rx_issued_q));
+  assign rx_fire = rx_flush_valid && rx_flush_ready;
+  assign wd_flush_ready = offer_wd && rx_flush_ready;
+  assign rx_req_ready = offer_pass && rx_flush_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_outstanding_q <= 1'b0;
+      rx_owner_wd_q    <= 1'b0;
+      rx_locked_q      <= 1'b0;
+      rx_lock_wd_q     <= 1'b0;
+      rx_prefer_wd_q   <= 1'b0;
+    end else begin
+      rx_locked_q  <= rx_flush_valid && !rx_flush_ready;
+      rx_lock_wd_q <= offer_wd;
+      if (rx_fire) begin
+        rx_outstanding_q <= 1'b1;
+        rx_owner_wd_q    <= offer_wd;
+        rx_prefer_wd_q   <= !offer_wd;
+      end else if (rx_flush_done_valid) begin
+        rx_outstanding_q <= 1'b0;
+      end
+    end
+  end
+
+  assign wd_flush_done_valid = rx_flush_done_valid && rx_owner_wd_q;
+  assign wd_flush_done_qid = rx_flush_done_qid;
+  assign rx_req_done = rx_flush_done_valid && !rx_owner_wd_q;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [QUEUE_W-1:0] rx_taken_qid;
+  logic [QUEUE_W-1:0] tx_taken_qid;
+  logic               tx_outstanding;
+  logic [  FUNCS-1:0] active_before;
+  logic [  FUNCS-1:0] swept_before;
+
+  always_ff @(posedge clk) begin
+    active_before <= active_q;
+    swept_before  <= swept_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_taken_qid   <= '0;
+      tx_taken_qid   <= '0;
+      tx_outstanding <= 1'b0;
+    end else begin
+      if (rx_fire) rx_taken_qid <= rx_flush_qid;
+      if (tx_fire) begin
+        tx_taken_qid   <= tx_flush_qid;
+        tx_outstanding <= 1'b1;
+      end else if (tx_flush_done_valid) begin
+        tx_outstanding <= 1'b0;
+      end
+    end
+  end
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> ((32'(start_func) < FUNCS) && !active_q[IDX_W'(start_func)]));
+
+  a_rx_flush_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_flush_valid && !rx_flush_ready) |=> (rx_flush_valid && $stable(
+      rx_flush_qid
+  )));
+
+  a_tx_flush_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_flush_valid && !tx_flush_ready) |=> (tx_flush_valid && $stable(
+      tx_flush_qid
+  )));
+
+  a_wd_flush_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wd_flush_valid && !wd_flush_ready) |=> (wd_flush_valid && $stable(
+      wd_flush_qid
+  )));
+
+  a_rx_one_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_fire |-> (!rx_outstanding_q || rx_flush_done_valid));
+
+  a_rx_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_flush_done_valid |-> (rx_outstanding_q && (rx_flush_done_qid == rx_taken_qid)));
+
+  a_tx_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_flush_done_valid |-> (tx_outstanding && (tx_flush_done_qid == tx_taken_qid)));
+
+  a_sweep_one :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_valid |-> $past(!sweep_busy_q));
+
+  a_sweep_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_done |-> sweep_busy_q);
+
+  a_sweep_of_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy_q |-> active_q[sweep_idx_q]);
+
+  a_pass_of_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pass_state != PASS_IDLE) |-> active_q[pass_idx_q]);
+
+  a_done_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> (active_before[IDX_W'(done_func)] && !active_q[IDX_W'(done_func)]));
+
+  a_done_swept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> swept_before[IDX_W'(done_func)]);
+
+  a_flags_of_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((swept_q | todo_q | waiting_q) & ~active_q) == '0);
+
+  a_rise_on_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (active_q & ~active_before) == '0 || $past(
+      start_valid
+  ));
+`endif
+
+endmodule
