@@ -45,6 +45,9 @@ module hum_tx_ingress
     input  logic enq_ready,
     output enq_t enq,
 
+    // FUNCTIONS IN FLR
+    input logic [CFG.functions-1:0] flr,
+
     // DROPS
     output logic                drop_valid,      // accounts
     output copy_t               drop,
@@ -57,6 +60,7 @@ module hum_tx_ingress
 );
 
   localparam int unsigned SKID = 4;
+  localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
   localparam int unsigned SKID_CNT_W = $clog2(SKID + 1);
 
   // Frame fields carried with every beat
@@ -202,6 +206,7 @@ module hum_tx_ingress
   logic [NCELL_W-1:0] written;
   logic [NCELL_W-1:0] written_now;
   logic               frame_end;
+  logic               flr_end;
   logic               good_end;
   logic               bad_end;
 
@@ -210,8 +215,9 @@ module hum_tx_ingress
   assign wr_valid = skid_valid && !blocked && head.write;
   assign skid_pop = skid_valid && !blocked && (!head.write || wr_ready);
   assign frame_end = skid_pop && head.last;
-  assign good_end = frame_end && !head.drop;
-  assign bad_end = frame_end && head.drop;
+  assign flr_end = frame_end && flr[FUNC_IDX_W'(head.frame.func)];
+  assign good_end = frame_end && !head.drop && !flr_end;
+  assign bad_end = frame_end && (head.drop || flr_end);
 
   assign wr.data = head.data;
   assign wr.sop = head.sop;
@@ -234,8 +240,9 @@ module hum_tx_ingress
   // ===========================================================================
   // FRAME END
   // ===========================================================================
-  // Good frames go to their queue. A failed frame returns its chain and unused
-  // cells, and its reservation is released.
+  // Good frames go to their queue. A failed frame, or a frame of a function in
+  // FLR, returns its chain and unused cells, and its reservation is released.
+  // Only a failed frame counts as an error.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enq_valid      <= 1'b0;
@@ -250,7 +257,7 @@ module hum_tx_ingress
       else if (rcl_in_ready) rcl_in_valid <= 1'b0;
       drop_valid     <= bad_end;
       tok_drop_valid <= bad_end;
-      err_valid      <= bad_end;
+      err_valid      <= frame_end && head.drop;
     end
   end
 

@@ -273,6 +273,7 @@ module hum_tx_path
       .enq_valid     (enq_valid),
       .enq_ready     (enq_ready),
       .enq           (enq),
+      .flr           (func_stop),
       .drop_valid    (drop_valid),
       .drop          (drop),
       .tok_drop_valid(tok_drop_valid),

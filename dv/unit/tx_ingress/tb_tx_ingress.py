@@ -68,6 +68,7 @@ class Bench:
         self.dut = dut
         self.rng = rng
         self.next_cell = 0
+        self.flr = set()
         self.reset_seen()
 
     def reset_seen(self):
@@ -83,7 +84,7 @@ class Bench:
         for name in ("init_done", "ofs_valid", "ofs_func", "ofs_class", "ofs_port", "ofs_len",
                      "s_txd_tdata", "s_txd_tkeep", "s_txd_tlast", "s_txd_tuser", "s_txd_tvalid",
                      "wr_ready", "wr_ptr", "rcl_in_ready", "enq_ready", "fc_beat_valid", "fc_sop",
-                     "fc_last", "fc_keep", "fc_user", "fc_ncells", "fc_last_keep"):
+                     "fc_last", "fc_keep", "fc_user", "fc_ncells", "fc_last_keep", "flr"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -97,6 +98,7 @@ class Bench:
             assert int(dut.s_txd_tready.value) == 0, "tready before init_done"
         await FallingEdge(dut.clk)
         dut.init_done.value = 1
+        dut.flr.value = sum(1 << f for f in self.flr)
 
     async def run(self, cases, stop_after=None, ofs_p=0.9, beat_p=0.9, ready_p=0.8):
         """Send the cases, and stop early after stop_after cycles (for a reset)."""
@@ -176,13 +178,14 @@ class Bench:
             for i in range(c.written):
                 want_writes.append((cell, int(i == 0), (c.fid << 8) | i))
                 cell = (cell + 1) % 2048
-            if c.fault:
+            if c.fault or c.func in self.flr:
                 want_rcls.append((head, c.written))
                 if c.n > c.written:
                     want_rets.append(c.n - c.written)
                 want_drops.append((c.func, c.tclass, c.port, c.n))
                 want_toks.append((c.func, c.length))
-                want_errs.append((c.func, c.tclass))
+                if c.fault:
+                    want_errs.append((c.func, c.tclass))
             else:
                 want_enqs.append((c.func * CLASSES + c.tclass, head, c.length, c.port, 1))
         assert self.writes == want_writes, "cell writes differ"
@@ -266,3 +269,19 @@ async def test_frame_check_after_reset(dut):
     assert await beat(0, 1, last_keep(200), 2, 200) == (1, 0)
     assert await beat(1, 0, ALL_KEEP >> 3, 2, 200) == (1, 1)
     assert await beat(0, 1, last_keep(200), 2, 200) == (1, 1)
+
+
+@cocotb.test()
+async def test_flr_drop(dut):
+    """Frames of functions in FLR are taken, written and dropped with their reservation
+    released, and only faulty frames count as errors."""
+    rng = random.Random(35)
+    cases = [make_case(rng, i) for i in range(300)]
+    bench = Bench(dut, rng)
+    bench.flr = set(rng.sample(range(FUNCTIONS), FUNCTIONS // 3))
+    await bench.reset(first=True)
+    await bench.run(cases)
+    bench.check(cases)
+    hit = sum(1 for c in cases if c.func in bench.flr and not c.fault)
+    assert hit > 0, "no good frame of a function in FLR was sent"
+    dut._log.info("%d good frames of functions in FLR dropped", hit)
