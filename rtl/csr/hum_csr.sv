@@ -49,7 +49,14 @@ module hum_csr
     input  logic   [QUEUE_W-1:0] wdog_drop_count,
     input  logic                 init_done,
     input  logic   [  OVF_W-1:0] credit_ovf,
-    output logic                 irq
+    output logic                 irq,
+
+    // FUNCTION-LEVEL RESET
+    output logic                     flr_start_valid,
+    output logic [       FUNC_W-1:0] flr_start_func,
+    input  logic [CFG.functions-1:0] flr_active,
+    input  logic                     flr_done_valid,
+    input  logic [       FUNC_W-1:0] flr_done_func
 );
 
   // CONSTANTS
@@ -107,6 +114,8 @@ module hum_csr
     REG_WDOG_LIMIT,
     REG_WDOG_RECOVERY,
     REG_WDOG_STATUS,
+    REG_FLR_CTRL,
+    REG_FLR_STATUS,
     REG_REP_LIMIT,
     REG_REP_CELLS,
     REG_TOKEN_PERIOD,
@@ -255,6 +264,8 @@ module hum_csr
               6'h11:   sel = REG_WDOG_LIMIT;
               6'h12:   sel = REG_WDOG_RECOVERY;
               6'h13:   sel = REG_WDOG_STATUS;
+              6'h14:   sel = REG_FLR_CTRL;
+              6'h15:   sel = REG_FLR_STATUS;
               6'h16:   sel = REG_REP_LIMIT;
               6'h17:   sel = REG_REP_CELLS;
               6'h18:   sel = REG_TOKEN_PERIOD;
@@ -303,10 +314,27 @@ module hum_csr
   logic value_bad;
   logic error;
   logic write_ok;
+  logic [FUNC_W-1:0] flr_func_next;  // FLR_CTRL.FUNC after the byte strobes
+  logic flr_start_bit;
+  logic flr_func_bad;
 
   assign access = psel && penable && !pready_q;
   assign write  = access && pwrite;
   assign read   = access && !pwrite;
+
+  localparam int unsigned FLR_IDX_W = $clog2(CFG.functions);
+
+  logic [       FUNC_W-1:0] flr_func_q;
+  logic [CFG.functions-1:0] flr_done_q;  // completed since the last start
+  logic [       FUNC_W-1:0] flr_last_q;
+
+  always_comb begin
+    flr_func_next = flr_func_q;
+    if (pstrb[0]) flr_func_next[7:0] = pwdata[7:0];
+    if (pstrb[1]) flr_func_next[8] = pwdata[8];
+    flr_start_bit = pstrb[3] && pwdata[31];
+    flr_func_bad  = 32'(flr_func_next) >= CFG.functions;
+  end
 
   always_comb begin
     value_bad = 1'b0;
@@ -316,6 +344,9 @@ module hum_csr
       end
       REG_CLASS: value_bad = pstrb[2] && pwdata[23:16] == 8'd0;
       REG_TX_CLASS: value_bad = pstrb[0] && pwdata[7:0] == 8'd0;
+      REG_FLR_CTRL: begin
+        value_bad = flr_func_bad || (flr_start_bit && flr_active[FLR_IDX_W'(flr_func_next)]);
+      end
       REG_TX_FUNC: begin
         value_bad = (pstrb[2] && pwdata[23:16] == 8'd0) || (pstrb[3] && 32'(pwdata[24]) >= CFG.ports);
       end
@@ -326,7 +357,8 @@ module hum_csr
   always_comb begin
     unique case (sel)
       REG_NONE: error = 1'b1;
-      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_WDOG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH:
+      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_WDOG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH,
+          REG_FLR_STATUS:
       error = pwrite;
       default: error = pwrite && value_bad;
     endcase
@@ -396,6 +428,17 @@ module hum_csr
       REG_WDOG_RECOVERY: read_word = WORD_W'(shadow_q.wdog_recovery);
       REG_WDOG_STATUS: begin
         read_word = {4'd0, wdog_drop_count, 4'd0, wdog_last_qid};
+      end
+      REG_FLR_CTRL:      read_word = WORD_W'(flr_func_q);
+      REG_FLR_STATUS: begin
+        read_word = {
+          7'd0,
+          flr_last_q,
+          13'd0,
+          |flr_active,
+          flr_done_q[FLR_IDX_W'(flr_func_q)],
+          flr_active[FLR_IDX_W'(flr_func_q)]
+        };
       end
       REG_REP_LIMIT:     read_word = {shadow_q.rep_xoff, shadow_q.rep_lossy};
       REG_REP_CELLS:     read_word = WORD_W'(shadow_q.rep_cells);
@@ -580,14 +623,35 @@ module hum_csr
     end
   end
 
-  assign cfg           = active_q;
-  assign tx_cfg        = tx_active_q;
-  assign commit_req    = commit_req_q;
-  assign cfg_commit    = cfg_commit_q;
+  assign cfg             = active_q;
+  assign tx_cfg          = tx_active_q;
+  assign commit_req      = commit_req_q;
+  assign cfg_commit      = cfg_commit_q;
 
   // Shadow copies, for consumers that prepare a commit ahead of it
-  assign cfg_shadow    = shadow_q;
-  assign tx_cfg_shadow = tx_shadow_q;
+  assign cfg_shadow      = shadow_q;
+  assign tx_cfg_shadow   = tx_shadow_q;
+
+  // FUNCTION-LEVEL RESET
+  // A start in the cycle of the same function's done clears DONE, because the
+  // done belongs to the FLR before.
+  assign flr_start_valid = write_ok && (sel == REG_FLR_CTRL) && flr_start_bit;
+  assign flr_start_func  = flr_func_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_func_q <= '0;
+      flr_done_q <= '0;
+      flr_last_q <= '0;
+    end else begin
+      if (write_ok && sel == REG_FLR_CTRL) flr_func_q <= flr_func_next;
+      if (flr_done_valid) begin
+        flr_done_q[FLR_IDX_W'(flr_done_func)] <= 1'b1;
+        flr_last_q                            <= flr_done_func;
+      end
+      if (flr_start_valid) flr_done_q[FLR_IDX_W'(flr_start_func)] <= 1'b0;
+    end
+  end
 
   // INTERRUPTS
   // A new event wins over a write-1-to-clear of the same bit.
@@ -600,6 +664,7 @@ module hum_csr
     int_set[INT_DB_OVF]              = db_ovf;
     int_set[INT_WDOG]                = wdog_enter;
     int_set[INT_WDOG_END]            = wdog_end;
+    int_set[INT_FLR]                 = flr_done_valid;
     int_set[INT_DESC_OVF]            = credit_ovf[0];
     int_set[INT_PCIE_OVF+:MAX_HOSTS] = credit_ovf[OVF_W-1:1];
     int_clear                        = '0;
@@ -718,6 +783,14 @@ module hum_csr
         tx_shadow_q.func_weight[f] != '0 && tx_active_q.func_weight[f] != '0
         && 32'(tx_shadow_q.func_port[f]) < CFG.ports && 32'(tx_active_q.func_port[f]) < CFG.ports);
   end
+
+  a_flr_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flr_start_valid |-> (32'(flr_start_func) < CFG.functions && !flr_active[FLR_IDX_W'(flr_start_func)]));
+
+  a_flr_done_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flr_done_valid |-> 32'(flr_done_func) < CFG.functions);
 
   a_wdog_status_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -35,7 +35,13 @@ module hum_csr_small
     input  logic      [QUEUE_W-1:0] wdog_drop_count,
     input  logic                    init_done,
     input  logic      [MAX_HOSTS:0] credit_ovf,
-    output logic                    irq
+    output logic                    irq,
+
+    output logic                               flr_start_valid,
+    output logic [                 FUNC_W-1:0] flr_start_func,
+    input  logic [HUM_CFG_SMALL.functions-1:0] flr_active,
+    input  logic                               flr_done_valid,
+    input  logic [                 FUNC_W-1:0] flr_done_func
 );
 
   hum_csr #(
@@ -71,7 +77,12 @@ module hum_csr_small
       .wdog_drop_count(wdog_drop_count),
       .init_done      (init_done),
       .credit_ovf     (credit_ovf),
-      .irq            (irq)
+      .irq            (irq),
+      .flr_start_valid(flr_start_valid),
+      .flr_start_func (flr_start_func),
+      .flr_active     (flr_active),
+      .flr_done_valid (flr_done_valid),
+      .flr_done_func  (flr_done_func)
   );
 
 endmodule

@@ -35,6 +35,8 @@ WDOG_TICK = 0x0040
 WDOG_LIMIT = 0x0044
 WDOG_RECOVERY = 0x0048
 WDOG_STATUS = 0x004C
+FLR_CTRL = 0x0050
+FLR_STATUS = 0x0054
 REP_LIMIT = 0x0058
 REP_CELLS = 0x005C
 TX_TOKEN_PERIOD = 0x0060
@@ -84,7 +86,7 @@ def cnt_low(k):
 
 # Addresses that the specification lists but the current build leaves out, and
 # holes in the map. All of them must fail.
-NOT_BUILT = [0x0050, 0x0054, 0x0600, 0x0640, 0x0700, 0x0708]
+NOT_BUILT = [0x0600, 0x0640, 0x0700, 0x0708]
 HOLES = [0x000C, 0x0024, 0x0028, 0x004C + 0x04, 0x0064, 0x0080, 0x00FC, 0x0138, 0x0220,
          0x0320, 0x04C0, 0x0500, 0x0800, 0x0F00, 0x3000, 0x8000, 0xFFFC]
 
@@ -146,6 +148,16 @@ class RegModel:
         self.counts = [0] * len(COUNTERS)
         self.count_high = [0] * len(COUNTERS)
         self.wdog_status = 0
+        self.flr_func = 0
+        self.flr_active = set()  # driven by the testbench
+        self.flr_done = set()
+        self.flr_last = 0
+        self.flr_starts = []
+
+    def flr_status(self):
+        f = self.flr_func
+        return ((self.flr_last << 16) | (int(bool(self.flr_active)) << 2)
+                | (int(f in self.flr_done) << 1) | int(f in self.flr_active))
 
     def build_word(self):
         b = self.b
@@ -188,6 +200,10 @@ class RegModel:
             return self.commit_req, False
         if addr == WDOG_STATUS:
             return self.wdog_status, False
+        if addr == FLR_CTRL:
+            return self.flr_func, False
+        if addr == FLR_STATUS:
+            return self.flr_status(), False
         if CNT_BASE <= addr < CNT_BASE + 8 * len(COUNTERS):
             k = (addr - CNT_BASE) // 8
             if addr & 4:
@@ -216,6 +232,16 @@ class RegModel:
             if strb & 1 and data & 1 and not self.commit_req:
                 self.commit_req = 1
                 self.commit_done = 0
+            return False
+        if addr == FLR_CTRL:
+            func = self.merge(self.flr_func, data, strb & 0x3) & 0x1FF
+            start = bool(strb & 0x8 and data >> 31 & 1)
+            if func >= self.b["functions"] or (start and func in self.flr_active):
+                return True
+            self.flr_func = func
+            if start:
+                self.flr_starts.append(func)
+                self.flr_done.discard(func)
             return False
         return True
 
@@ -372,6 +398,9 @@ class Tb:
         dut.wdog_drop_count.value = 0
         dut.init_done.value = self.init_done
         dut.credit_ovf.value = 0
+        dut.flr_active.value = 0
+        dut.flr_done_valid.value = 0
+        dut.flr_done_func.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -521,8 +550,8 @@ async def test_errors(dut):
     if b["ports"] < MAX_PORTS:
         undefined.append(tx_pc_cap(b["ports"], 0))
     undefined += [tx_func(b["functions"]), tx_rate(b["functions"]), tx_func(511)]
-    for addr in [ID, VERSION, BUILD, STATUS, WDOG_STATUS, cnt_low(0), cnt_low(2) + 4,
-                 cnt_low(6)]:
+    for addr in [ID, VERSION, BUILD, STATUS, WDOG_STATUS, FLR_STATUS, cnt_low(0),
+                 cnt_low(2) + 4, cnt_low(6)]:
         await tb.check_write(addr, 0x12345678)
         await tb.check_write(addr, 0, strb=0)
 
@@ -906,4 +935,89 @@ async def test_wdog_status(dut):
         tb.model.wdog_status = count << 16 | last
         await tb.check_read(WDOG_STATUS)
     await tb.check_write(WDOG_STATUS, 0)
+    tb.check_protocol()
+
+
+async def watch_flr_starts(dut, seen):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.rst_n.value) and int(dut.flr_start_valid.value):
+            seen.append(int(dut.flr_start_func.value))
+
+
+@cocotb.test()
+async def test_flr_registers(dut):
+    """FLR_CTRL starts, refusals, FLR_STATUS per function, LAST and INT_STATUS.FLR."""
+    tb = Tb(dut)
+    await tb.start()
+    m = tb.model
+    nf = tb.build["functions"]
+    seen = []
+    cocotb.start_soon(watch_flr_starts(dut, seen))
+
+    async def set_active():
+        dut.flr_active.value = sum(1 << f for f in m.flr_active)
+        await RisingEdge(dut.clk)
+
+    async def done(func):
+        m.flr_active.discard(func)
+        dut.flr_active.value = sum(1 << f for f in m.flr_active)
+        dut.flr_done_valid.value = 1
+        dut.flr_done_func.value = func
+        await RisingEdge(dut.clk)
+        dut.flr_done_valid.value = 0
+        m.flr_done.add(func)
+        m.flr_last = func
+        m.int_status |= 1 << 4
+
+    await tb.check_read(FLR_CTRL)
+    await tb.check_read(FLR_STATUS)
+
+    # Start two functions, one of them with the function byte left as it was
+    first, second = 5, nf - 1
+    await tb.check_write(FLR_CTRL, (1 << 31) | first)
+    m.flr_active.add(first)
+    await set_active()
+    await tb.check_write(FLR_CTRL, second, strb=0x3)
+    await tb.check_write(FLR_CTRL, 1 << 31, strb=0x8)
+    m.flr_active.add(second)
+    await set_active()
+    await tb.check_read(FLR_STATUS)
+
+    # Refusals: a function in FLR, and numbers that name no function
+    await tb.check_write(FLR_CTRL, (1 << 31) | first)
+    await tb.check_write(FLR_CTRL, (1 << 31) | nf)
+    await tb.check_write(FLR_CTRL, 0x1FF)
+    await tb.check_write(FLR_CTRL, 0x100, strb=0x2)
+    await tb.check_read(FLR_CTRL)
+    await tb.check_write(FLR_STATUS, 0xFFFFFFFF)
+
+    # Completion of the first: DONE for it, LAST and the interrupt
+    await done(first)
+    await tb.check_read(FLR_STATUS)
+    await tb.check_write(FLR_CTRL, first)
+    await tb.check_read(FLR_STATUS)
+    await tb.check_read(INT_STATUS)
+    await tb.check_write(INT_ENABLE, 1 << 4)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1, "FLR completion raised no interrupt"
+    await RisingEdge(dut.clk)
+
+    # A new start clears DONE, and the other function still shows BUSY
+    await tb.check_write(FLR_CTRL, (1 << 31) | first)
+    m.flr_active.add(first)
+    await set_active()
+    await tb.check_read(FLR_STATUS)
+    await tb.check_write(FLR_CTRL, second)
+    await tb.check_read(FLR_STATUS)
+    await done(second)
+    await done(first)
+    await tb.check_read(FLR_STATUS)
+    await tb.check_write(INT_STATUS, 1 << 4)
+    await tb.check_read(INT_STATUS)
+
+    await RisingEdge(dut.clk)
+    assert seen == m.flr_starts, f"start pulses {seen}, expected {m.flr_starts}"
     tb.check_protocol()
