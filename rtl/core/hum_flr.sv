@@ -45,7 +45,8 @@ module hum_flr
     input logic [FUNCS-1:0][CNT_W-1:0] func_min_used,
     input logic [FUNCS-1:0][CNT_W-1:0] func_shared_used,
     input logic [FUNCS-1:0][CNT_W-1:0] func_headroom_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used
+    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used,
+    input logic [FUNCS-1:0]            tx_db_pending        // doorbells still in the FIFOs
 );
 
   localparam int unsigned IDX_W = $clog2(FUNCS);
@@ -120,6 +121,7 @@ module hum_flr
   logic        [      CNT_W-1:0] read_shared_q;
   logic        [      CNT_W-1:0] read_headroom_q;
   logic        [      CNT_W-1:0] read_tx_q;
+  logic                          read_db_q;
   logic                          pass_found;
   logic        [      IDX_W-1:0] pass_pick;
   logic                          pass_start;
@@ -144,7 +146,7 @@ module hum_flr
   assign pass_start = (pass_state == PASS_IDLE) && pass_found;
   assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
   assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
-      && (read_headroom_q == '0) && (read_tx_q == '0);
+      && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q;
   assign complete = (pass_state == PASS_CHECK) && accounts_zero && swept_q[pass_idx_q];
 
   assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
@@ -197,6 +199,7 @@ module hum_flr
       read_shared_q   <= func_shared_used[pass_idx_q];
       read_headroom_q <= func_headroom_used[pass_idx_q];
       read_tx_q       <= tx_func_used[pass_idx_q];
+      read_db_q       <= tx_db_pending[pass_idx_q];
     end
   end
 

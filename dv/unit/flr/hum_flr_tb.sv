@@ -39,7 +39,8 @@ module hum_flr_tb
     input logic [FUNCS-1:0][CNT_W-1:0] func_min_used,
     input logic [FUNCS-1:0][CNT_W-1:0] func_shared_used,
     input logic [FUNCS-1:0][CNT_W-1:0] func_headroom_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used
+    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used,
+    input logic [FUNCS-1:0]            tx_db_pending
 );
 
   hum_flr #(
@@ -73,7 +74,8 @@ module hum_flr_tb
       .func_min_used      (func_min_used),
       .func_shared_used   (func_shared_used),
       .func_headroom_used (func_headroom_used),
-      .tx_func_used       (tx_func_used)
+      .tx_func_used       (tx_func_used),
+      .tx_db_pending      (tx_db_pending)
   );
 
 endmodule

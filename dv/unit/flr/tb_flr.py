@@ -15,7 +15,9 @@ REP_ENTRIES = 512
 SWEEP_CYCLES = 2 * REP_ENTRIES + 16  # bound given for one admission sweep
 RETRY = 256  # cycles between flush passes of a function whose accounts are not zero
 PASS_BOUND = 128  # one flush pass and the check, with the watchdog taking turns
-ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used")
+ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used",
+            "tx_db_pending")
+WIDTHS = (CNT_W, CNT_W, CNT_W, CNT_W, 1)
 
 
 class QueueManager:
@@ -135,7 +137,7 @@ class Bench:
         for k, name in enumerate(ACCOUNTS):
             word = 0
             for f in range(FUNCTIONS):
-                word |= self.accounts[k][f] << (CNT_W * f)
+                word |= self.accounts[k][f] << (WIDTHS[k] * f)
             getattr(dut, name).value = word
         for f in range(FUNCTIONS):
             if not self.accounts_zero(f):
@@ -336,6 +338,7 @@ async def test_accounts_gate(dut):
         bench.set_account(kind, func, 0)
         bench.set_account(kind, func, 1)
         await bench.run(RETRY + PASS_BOUND)
+        assert bench.zero_since[func] > bench.cycle, "the account was not driven"
         assert not bench.completed, f"FLR completed with {ACCOUNTS[kind]} not zero"
         bench.set_account(kind, func, 0)
     await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
@@ -367,8 +370,9 @@ async def test_random(dut):
         if rng.random() < 0.6:
             bench.requests.append(rng.randrange(FUNCTIONS))
         for _ in range(rng.randint(0, 3)):
-            bench.set_account(rng.randrange(len(ACCOUNTS)), rng.randrange(FUNCTIONS),
-                              rng.choice([0, 0, 1, 100, 0xFFFF]))
+            kind = rng.randrange(len(ACCOUNTS))
+            value = rng.choice([0, 0, 1, 100, 0xFFFF]) & ((1 << WIDTHS[kind]) - 1)
+            bench.set_account(kind, rng.randrange(FUNCTIONS), value)
         await bench.run(rng.randint(20, 400))
     for kind in range(len(ACCOUNTS)):
         for f in range(FUNCTIONS):
