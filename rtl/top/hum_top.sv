@@ -136,6 +136,8 @@ module hum_top
   logic                                                           adm_end_ready;
   cb_copy_t                                                       adm_end;
   acct_hr_t                                                       adm_end_hr;
+  logic                                                           flr_sweep_valid;
+  logic           [       FUNC_W-1:0]                             flr_sweep_func;
   logic                                                           flr_sweep_done;
 
   // CELL BUFFER
@@ -198,6 +200,25 @@ module hum_top
   logic           [      QUEUE_W-1:0]                             flush_qid;
   logic                                                           flush_done_valid;
   logic           [      QUEUE_W-1:0]                             flush_done_qid;
+
+  // FUNCTION-LEVEL RESET
+  logic           [CFG.functions-1:0]                             flr_active;
+  logic                                                           flr_start_valid;
+  logic           [       FUNC_W-1:0]                             flr_start_func;
+  logic                                                           flr_done_valid;
+  logic           [       FUNC_W-1:0]                             flr_done_func;
+  logic                                                           wd_flush_valid;
+  logic                                                           wd_flush_ready;
+  logic           [      QUEUE_W-1:0]                             wd_flush_qid;
+  logic                                                           wd_flush_done_valid;
+  logic           [      QUEUE_W-1:0]                             wd_flush_done_qid;
+  logic                                                           tx_flush_valid;
+  logic                                                           tx_flush_ready;
+  logic           [      QUEUE_W-1:0]                             tx_flush_qid;
+  logic                                                           tx_flush_done_valid;
+  logic           [      QUEUE_W-1:0]                             tx_flush_done_qid;
+  logic           [CFG.functions-1:0][      CNT_W-1:0]            tx_func_used;
+  logic           [CFG.functions-1:0]                             tx_db_pending;
 
   // PFC AND WATCHDOG
   logic           [    QM.queues-1:0]                             wd_drop;
@@ -295,7 +316,48 @@ module hum_top
       .wdog_drop_count(wdog_drop_count),
       .init_done(init_done),
       .credit_ovf(credit_ovf),
-      .irq(irq)
+      .irq(irq),
+      .flr_start_valid(flr_start_valid),
+      .flr_start_func(flr_start_func),
+      .flr_active(flr_active),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_func(flr_done_func)
+  );
+
+  // FUNCTION-LEVEL RESET
+  hum_flr #(
+      .CFG(CFG)
+  ) u_flr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(flr_start_valid),
+      .start_func(flr_start_func),
+      .flr_active(flr_active),
+      .done_valid(flr_done_valid),
+      .done_func(flr_done_func),
+      .sweep_valid(flr_sweep_valid),
+      .sweep_func(flr_sweep_func),
+      .sweep_done(flr_sweep_done),
+      .wd_flush_valid(wd_flush_valid),
+      .wd_flush_ready(wd_flush_ready),
+      .wd_flush_qid(wd_flush_qid),
+      .wd_flush_done_valid(wd_flush_done_valid),
+      .wd_flush_done_qid(wd_flush_done_qid),
+      .rx_flush_valid(flush_valid),
+      .rx_flush_ready(flush_ready),
+      .rx_flush_qid(flush_qid),
+      .rx_flush_done_valid(flush_done_valid),
+      .rx_flush_done_qid(flush_done_qid),
+      .tx_flush_valid(tx_flush_valid),
+      .tx_flush_ready(tx_flush_ready),
+      .tx_flush_qid(tx_flush_qid),
+      .tx_flush_done_valid(tx_flush_done_valid),
+      .tx_flush_done_qid(tx_flush_done_qid),
+      .func_min_used(func_min_used),
+      .func_shared_used(func_shared_used),
+      .func_headroom_used(func_headroom_used),
+      .tx_func_used(tx_func_used),
+      .tx_db_pending(tx_db_pending)
   );
 
   // RX INGRESS
@@ -344,10 +406,10 @@ module hum_top
       .cfg(cfg),
       .commit_req(admission_commit_req),
       .commit_ack(admission_commit_ack),
-      .flr('0),
+      .flr(flr_active),
       .wd_drop(wd_drop),
-      .flr_sweep_valid(1'b0),
-      .flr_sweep_func('0),
+      .flr_sweep_valid(flr_sweep_valid),
+      .flr_sweep_func(flr_sweep_func),
       .flr_sweep_done(flr_sweep_done),
       .frm_valid(frm_valid),
       .frm_ready(frm_ready),
@@ -475,7 +537,7 @@ module hum_top
       .done(done),
       .withdraw('0),
       .pause('0),
-      .func_stop('0),
+      .func_stop(flr_active),
       .pcie_credit(pcie_credit),
       .pcie_take_valid(pcie_take_valid),
       .pcie_take_cells(pcie_take_cells),
@@ -500,7 +562,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
-      .flr('0),
+      .flr(flr_active),
       .walk_valid(walk_valid),
       .walk_ready(walk_ready),
       .walk(walk),
@@ -553,7 +615,7 @@ module hum_top
         .commit_req(commit_req),
         .commit_ack(host_commit_ack[h]),
         .q_nonempty(q_nonempty[h*QUEUES_PER_HOST+:QUEUES_PER_HOST]),
-        .flr('0),
+        .flr(flr_active[h*CFG.funcs_per_host+:CFG.funcs_per_host]),
         .desc_valid(rx_desc_valid),
         .desc_func(rx_desc_func),
         .desc_count(rx_desc_count),
@@ -611,11 +673,11 @@ module hum_top
       .deq_valid(deq_valid),
       .deq_ready(deq_ready),
       .deq(deq),
-      .flush_valid(flush_valid),
-      .flush_ready(flush_ready),
-      .flush_qid(flush_qid),
-      .flush_done_valid(flush_done_valid),
-      .flush_done_qid(flush_done_qid),
+      .flush_valid(wd_flush_valid),
+      .flush_ready(wd_flush_ready),
+      .flush_qid(wd_flush_qid),
+      .flush_done_valid(wd_flush_done_valid),
+      .flush_done_qid(wd_flush_done_qid),
       .wd_drop(wd_drop),
       .wd_enter(wdog_enter),
       .wd_end(wdog_end),
@@ -653,7 +715,7 @@ module hum_top
       .fetch_commit_ack(fetch_commit_ack),
       .port_commit_ack(port_commit_ack),
       .func_enable(cfg.func_enable[CFG.functions-1:0]),
-      .func_stop('0),
+      .func_stop(flr_active),
       .s_db_valid(s_db_valid),
       .s_db_ready(s_db_ready),
       .s_db(s_db),
@@ -677,6 +739,13 @@ module hum_top
       .m_port_class(m_port_class),
       .m_port_len(m_port_len),
       .pause_rx(pause_rx),
+      .flush_valid(tx_flush_valid),
+      .flush_ready(tx_flush_ready),
+      .flush_qid(tx_flush_qid),
+      .flush_done_valid(tx_flush_done_valid),
+      .flush_done_qid(tx_flush_done_qid),
+      .func_used(tx_func_used),
+      .db_pending(tx_db_pending),
       .err_valid(tx_err_valid),
       .db_ovf(db_ovf)
   );
@@ -685,6 +754,6 @@ module hum_top
   logic unused;
 
   assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
-                    cb_reclaim_backlog, func_headroom_used, class_used, port_used, flr_sweep_done};
+                    cb_reclaim_backlog, class_used, port_used};
 
 endmodule

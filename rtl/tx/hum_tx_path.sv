@@ -51,6 +51,15 @@ module hum_tx_path
     output logic [CFG.ports-1:0][  LEN_W-1:0] m_port_len,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
 
+    // FUNCTION-LEVEL RESET
+    input  logic                                 flush_valid,
+    output logic                                 flush_ready,
+    input  logic [              QUEUE_W-1:0]     flush_qid,
+    output logic                                 flush_done_valid,
+    output logic [              QUEUE_W-1:0]     flush_done_qid,
+    output logic [CFG.functions-1:0][CNT_W-1:0] func_used,
+    output logic [CFG.functions-1:0]             db_pending,
+
     // EVENTS
     output logic [1:0] err_valid,  // doorbell error, fetched frame error
     output logic       db_ovf
@@ -79,7 +88,6 @@ module hum_tx_path
   fetch_t                               fetched;
   logic                                 rsv_valid;
   acct_copy_t                           rsv;
-  logic [CFG.functions-1:0][CNT_W-1:0]  func_used;
   logic [CFG.queues-1:0][CNT_W-1:0]     queue_used;
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used;
   logic [CNT_W-1:0]                     pool_used;
@@ -88,7 +96,6 @@ module hum_tx_path
   logic [CFG.functions-1:0]             fetch_ok;
   logic [CFG.functions-1:0]             send_ok;
   logic [CFG.functions-1:0]             send_full;
-  logic [CFG.functions-1:0]             db_pending;
   logic                                 fetch_err_valid;
   logic [FUNC_W-1:0]                    fetch_err_func;
   logic [CLASS_W-1:0]                   fetch_err_class;
@@ -154,9 +161,6 @@ module hum_tx_path
   logic                                 deq_ready;
   qm_deq_t                              deq;
   logic [CFG.ports-1:0]                 slot_free;
-  logic                                 flush_ready;
-  logic                                 flush_done_valid;
-  logic [QUEUE_W-1:0]                   flush_done_qid;
 
   // READ SIDE
   logic                                 rel_valid;
@@ -435,9 +439,9 @@ module hum_tx_path
       .deq_ready       (deq_ready),
       .deq             (deq),
       .slot_free       (slot_free),
-      .flush_valid     (1'b0),
+      .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
-      .flush_qid       ('0),
+      .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
       .flush_done_qid  (flush_done_qid)
   );
@@ -538,11 +542,10 @@ module hum_tx_path
 
   // UNUSED
   // Frames on TX are never replicated and never use headroom, so admission reports no
-  // copy ends, and flushes come with function-level reset.
+  // copy ends.
   logic unused;
 
-  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
-                    flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
+  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn,
                     fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 
