@@ -232,19 +232,22 @@ module hum_flr
         logic picked;
         logic checked;
         logic sweep_end;
+        logic closing;
         starting  = start_valid && (32'(start_func) == f);
         picked    = pass_start && (32'(pass_pick) == f);
         checked   = (pass_state == PASS_CHECK) && (32'(pass_idx_q) == f);
         sweep_end = sweep_done && sweep_busy_q && (32'(sweep_idx_q) == f);
+        closing   = done_valid && (32'(done_func) == f);
 
         if (starting) begin
           active_q[f]  <= 1'b1;
           swept_q[f]   <= 1'b0;
           todo_q[f]    <= 1'b1;
           waiting_q[f] <= 1'b0;
+        end else if (closing) begin
+          active_q[f] <= 1'b0;
+          swept_q[f]  <= 1'b0;
         end else if (checked && complete) begin
-          active_q[f]  <= 1'b0;
-          swept_q[f]   <= 1'b0;
           todo_q[f]    <= 1'b0;
           waiting_q[f] <= 1'b0;
         end else begin
@@ -408,7 +411,7 @@ module hum_flr
 
   a_done_falls :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> (active_before[IDX_W'(done_func)] && !active_q[IDX_W'(done_func)]));
+      done_valid |=> (active_before[IDX_W'(done_func)] && !active_q[IDX_W'(done_func)]));
 
   a_done_swept :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -147,10 +147,11 @@ class Bench:
         active = int(dut.flr_active.value)
         active_set = {f for f in range(FUNCTIONS) if active >> f & 1}
 
-        # Completion, in the cycle its active bit falls
+        # Completion, in the cycle before its active bit falls
+        closing = None
         if int(dut.done_valid.value):
-            func = int(dut.done_func.value)
-            self.check_done(func, cycle, active_set)
+            closing = int(dut.done_func.value)
+            self.check_done(closing, cycle, active_set)
         if active_set != self.active:
             self.errors.append(f"cycle {cycle}: flr_active {sorted(active_set)}, "
                                f"expected {sorted(self.active)}")
@@ -214,7 +215,9 @@ class Bench:
                 self.errors.append(f"cycle {cycle}: TX flush of queue {qid} outside FLR")
             self.tx.taken(cycle, qid)
 
-        # The start takes effect at this edge
+        # The start and the end of a completed FLR take effect at this edge
+        if closing is not None:
+            self.active.discard(closing)
         if start is not None:
             self.active.add(start)
             self.starts[start] = cycle
@@ -234,8 +237,8 @@ class Bench:
         if func not in self.active:
             self.errors.append(f"cycle {cycle}: done of {func}, which is not in FLR")
             return
-        if func in active_set:
-            self.errors.append(f"cycle {cycle}: done of {func} with its active bit high")
+        if func not in active_set:
+            self.errors.append(f"cycle {cycle}: done of {func} with its active bit low")
         if self.sweep_end.get(func) is None:
             self.errors.append(f"cycle {cycle}: {func} done before its sweep ended")
         # The accounts are read two cycles before the done
@@ -246,7 +249,6 @@ class Bench:
             self.errors.append(f"cycle {cycle}: {func} done before every queue was flushed")
         ready_at = max(self.sweep_end.get(func, cycle), self.zero_since[func])
         self.completed.append((func, self.starts[func], cycle, ready_at))
-        self.active.discard(func)
 
     async def run(self, cycles):
         for _ in range(cycles):
