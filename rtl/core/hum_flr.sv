@@ -42,11 +42,12 @@ module hum_flr
     input  logic [QUEUE_W-1:0] tx_flush_done_qid,
 
     // ACCOUNTS OF EVERY FUNCTION
-    input logic [FUNCS-1:0][CNT_W-1:0] func_min_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] func_shared_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] func_headroom_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used,
-    input logic [FUNCS-1:0]            tx_db_pending        // doorbells still in the FIFOs
+    input logic [     FUNCS-1:0][CNT_W-1:0] func_min_used,
+    input logic [     FUNCS-1:0][CNT_W-1:0] func_shared_used,
+    input logic [     FUNCS-1:0][CNT_W-1:0] func_headroom_used,
+    input logic [     FUNCS-1:0][CNT_W-1:0] tx_func_used,
+    input logic [     FUNCS-1:0]            tx_db_pending,       // doorbells still in the FIFOs
+    input logic [CFG.queues-1:0]            wd_drop              // RX queues in watchdog drop mode
 );
 
   localparam int unsigned IDX_W = $clog2(FUNCS);
@@ -122,6 +123,8 @@ module hum_flr
   logic        [      CNT_W-1:0] read_headroom_q;
   logic        [      CNT_W-1:0] read_tx_q;
   logic                          read_db_q;
+  logic                          read_drop_q;
+  logic        [      FUNCS-1:0] func_drop;
   logic                          pass_found;
   logic        [      IDX_W-1:0] pass_pick;
   logic                          pass_start;
@@ -146,7 +149,7 @@ module hum_flr
   assign pass_start = (pass_state == PASS_IDLE) && pass_found;
   assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
   assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
-      && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q;
+      && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q && !read_drop_q;
   assign complete = (pass_state == PASS_CHECK) && accounts_zero && swept_q[pass_idx_q];
 
   assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
@@ -192,6 +195,12 @@ module hum_flr
     end
   end
 
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      func_drop[f] = |wd_drop[f*CFG.classes+:CFG.classes];
+    end
+  end
+
   // The account mux is registered on its own, because it spans every function.
   always_ff @(posedge clk) begin
     if (pass_state == PASS_READ) begin
@@ -200,6 +209,7 @@ module hum_flr
       read_headroom_q <= func_headroom_used[pass_idx_q];
       read_tx_q       <= tx_func_used[pass_idx_q];
       read_db_q       <= tx_db_pending[pass_idx_q];
+      read_drop_q     <= func_drop[pass_idx_q];
     end
   end
 

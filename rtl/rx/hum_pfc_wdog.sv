@@ -32,6 +32,9 @@ module hum_pfc_wdog
     input deq_t                  deq,         // queue and discard flag only
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // FUNCTIONS IN FLR
+    input logic [CFG.functions-1:0] flr,
+
     // FLUSH
     output logic               flush_valid,
     input  logic               flush_ready,
@@ -166,6 +169,25 @@ module hum_pfc_wdog
   logic [QUEUES-1:0] deq_seen;
   logic [QUEUES-1:0] empty_seen;
   logic [QUEUES-1:0] drop_q;
+  logic [QUEUES-1:0] flr_seen;  // the function was in FLR since the last visit
+  logic [QUEUES-1:0] queue_flr;
+
+  always_comb begin
+    for (int unsigned q = 0; q < QUEUES; q++) begin
+      queue_flr[q] = flr[q/CLASSES];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_seen <= '0;
+    end else begin
+      for (int unsigned q = 0; q < QUEUES; q++) begin
+        if (queue_flr[q]) flr_seen[q] <= 1'b1;
+        else if (visit && visit_qid == QID_W'(q)) flr_seen[q] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,6 +234,7 @@ module hum_pfc_wdog
   logic                              s1_deq;
   logic                              s1_empty;
   logic                              s1_drop;
+  logic                              s1_flr;
   logic [PORTS-1:0]                  s1_xoff;
   logic [PORTS-1:0][WDOG_TICK_W-1:0] s1_run;
 
@@ -228,6 +251,7 @@ module hum_pfc_wdog
     s1_deq      <= deq_seen[visit_qid] || (deq_event && (deq_qid == visit_qid));
     s1_empty    <= empty_seen[visit_qid] || !q_nonempty[visit_qid];
     s1_drop     <= drop_q[visit_qid];
+    s1_flr      <= flr_seen[visit_qid] || queue_flr[visit_qid];
     for (int unsigned p = 0; p < PORTS; p++) begin
       s1_xoff[p] <= hyst_q[p][visit_class];
       s1_run[p]  <= run_q[p][visit_class];
@@ -281,11 +305,14 @@ module hum_pfc_wdog
   // so that a flush never discards a frame admitted after the queue left.
   assign flush_owned = (flush_valid || flush_busy) && (QID_W'(flush_qid) == s1_qid);
 
+  // A queue whose function was in FLR at any time since its last visit is not
+  // judged, and its count starts again from zero. Its drop mode is ended by the
+  // scan below instead, so the FLR need not wait for a visit.
   always_comb begin
     enter       = 1'b0;
     leave       = 1'b0;
     count_wdata = '0;
-    if (s1_swept) begin
+    if (s1_swept && !s1_flr) begin
       if (s1_drop) begin
         if (ticks >= recovery && !s1_nonempty && !flush_owned) leave = 1'b1;
         else count_wdata = ticks;
@@ -301,6 +328,7 @@ module hum_pfc_wdog
   // DROP MODE
   logic               enter_q;
   logic               end_q;
+  logic               scan_leave;
   logic [QUEUE_W-1:0] last_qid_q;
   logic [QUEUE_W-1:0] drop_count_q;
 
@@ -313,15 +341,16 @@ module hum_pfc_wdog
       drop_count_q <= '0;
     end else begin
       enter_q <= s1_valid && enter;
-      end_q   <= s1_valid && leave;
+      end_q   <= (s1_valid && leave) || scan_leave;
       if (s1_valid && enter) begin
         drop_q[s1_qid] <= 1'b1;
         last_qid_q     <= QUEUE_W'(s1_qid);
-        drop_count_q   <= drop_count_q + 1'b1;
       end else if (s1_valid && leave) begin
         drop_q[s1_qid] <= 1'b0;
-        drop_count_q   <= drop_count_q - 1'b1;
       end
+      if (scan_leave) drop_q[scan_hit_qid] <= 1'b0;
+      drop_count_q <= drop_count_q + QUEUE_W'(s1_valid && enter)
+          - QUEUE_W'(s1_valid && leave) - QUEUE_W'(scan_leave);
     end
   end
 
@@ -334,16 +363,27 @@ module hum_pfc_wdog
   // FLUSH SCAN
   // A second pointer walks the queues one per cycle and flushes each queue in
   // drop mode that holds frames. This also catches copies decided before the
-  // queue entered drop mode and enqueued after its first flush.
+  // queue entered drop mode and enqueued after its first flush. A queue in drop
+  // mode whose function is in FLR returns to lossless operation here once it is
+  // empty and its flush has ended.
+  logic scan_flr;
+  logic scan_owned;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_qid <= '0;
       scan_hit <= 1'b0;
+      scan_flr <= 1'b0;
     end else begin
       scan_qid <= (scan_qid == LAST_QID) ? '0 : scan_qid + 1'b1;
       scan_hit <= drop_q[scan_qid] && q_nonempty[scan_qid];
+      scan_flr <= drop_q[scan_qid] && queue_flr[scan_qid];
     end
   end
+
+  assign scan_owned = (flush_valid || flush_busy) && (flush_qid_q == scan_hit_qid);
+  assign scan_leave = scan_flr && drop_q[scan_hit_qid] && queue_flr[scan_hit_qid]
+      && !q_nonempty[scan_hit_qid] && !scan_owned && !(s1_valid && (s1_qid == scan_hit_qid));
 
   always_ff @(posedge clk) begin
     scan_hit_qid <= scan_qid;
@@ -393,6 +433,12 @@ module hum_pfc_wdog
 
   a_enter_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) enter_q |-> $past(cfg.wdog_limit != '0));
+
+  a_not_judged_in_flr :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && s1_flr) |-> !enter && !leave);
+
+  a_scan_leave_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_leave |-> drop_q[scan_hit_qid]);
 
   a_enter_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && enter) |-> (s1_lossless && !s1_drop));

@@ -357,7 +357,8 @@ module hum_top
       .func_shared_used(func_shared_used),
       .func_headroom_used(func_headroom_used),
       .tx_func_used(tx_func_used),
-      .tx_db_pending(tx_db_pending)
+      .tx_db_pending(tx_db_pending),
+      .wd_drop(wd_drop)
   );
 
   // RX INGRESS
@@ -673,6 +674,7 @@ module hum_top
       .deq_valid(deq_valid),
       .deq_ready(deq_ready),
       .deq(deq),
+      .flr(flr_active),
       .flush_valid(wd_flush_valid),
       .flush_ready(wd_flush_ready),
       .flush_qid(wd_flush_qid),

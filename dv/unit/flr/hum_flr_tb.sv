@@ -36,11 +36,12 @@ module hum_flr_tb
     input  logic               tx_flush_done_valid,
     input  logic [QUEUE_W-1:0] tx_flush_done_qid,
 
-    input logic [FUNCS-1:0][CNT_W-1:0] func_min_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] func_shared_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] func_headroom_used,
-    input logic [FUNCS-1:0][CNT_W-1:0] tx_func_used,
-    input logic [FUNCS-1:0]            tx_db_pending
+    input logic [     FUNCS-1:0][CNT_W-1:0] func_min_used,
+    input logic [     FUNCS-1:0][CNT_W-1:0] func_shared_used,
+    input logic [     FUNCS-1:0][CNT_W-1:0] func_headroom_used,
+    input logic [     FUNCS-1:0][CNT_W-1:0] tx_func_used,
+    input logic [     FUNCS-1:0]            tx_db_pending,
+    input logic [CFG.queues-1:0]            wd_drop
 );
 
   hum_flr #(
@@ -75,7 +76,8 @@ module hum_flr_tb
       .func_shared_used   (func_shared_used),
       .func_headroom_used (func_headroom_used),
       .tx_func_used       (tx_func_used),
-      .tx_db_pending      (tx_db_pending)
+      .tx_db_pending      (tx_db_pending),
+      .wd_drop            (wd_drop)
   );
 
 endmodule

@@ -16,8 +16,8 @@ SWEEP_CYCLES = 2 * REP_ENTRIES + 16  # bound given for one admission sweep
 RETRY = 256  # cycles between flush passes of a function whose accounts are not zero
 PASS_BOUND = 128  # one flush pass and the check, with the watchdog taking turns
 ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used",
-            "tx_db_pending")
-WIDTHS = (CNT_W, CNT_W, CNT_W, CNT_W, 1)
+            "tx_db_pending", "wd_drop")
+WIDTHS = (CNT_W, CNT_W, CNT_W, CNT_W, 1, CLASSES)  # wd_drop: the function's queues
 
 
 class QueueManager:

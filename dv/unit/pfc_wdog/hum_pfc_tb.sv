@@ -61,11 +61,12 @@ module hum_pfc_tb
     output logic [P-1:0][C-1:0] xoff_req,
 
     // QUEUES
-    input logic [      Q-1:0] q_nonempty,
-    input logic               deq_valid,
-    input logic               deq_ready,
-    input logic [QUEUE_W-1:0] deq_qid,
-    input logic               deq_discard,
+    input logic [            Q-1:0] q_nonempty,
+    input logic                     deq_valid,
+    input logic                     deq_ready,
+    input logic [      QUEUE_W-1:0] deq_qid,
+    input logic                     deq_discard,
+    input logic [CFG.functions-1:0] flr,
 
     // FLUSH
     output logic               flush_valid,
@@ -174,6 +175,7 @@ module hum_pfc_tb
       .deq_valid       (deq_valid),
       .deq_ready       (deq_ready),
       .deq             (deq),
+      .flr             (flr),
       .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),

@@ -86,6 +86,7 @@ class Tb:
         self.xoff_model_log = {}  # (p, c) -> [(cycle, value)]
         self.xoff_dut_log = {}
         self.model_started = False
+        self.flr = 0  # functions in FLR, one bit each
 
     # SETUP
     async def start(self, tick, limit, recovery):
@@ -97,7 +98,7 @@ class Tb:
                      "adm_cells", "rel_valid", "rel_port", "rel_class", "rel_pool", "rel_cells",
                      "hr_valid", "hr_port", "hr_class", "hr_cells", "rep_xoff", "q_nonempty",
                      "deq_valid", "deq_qid", "deq_discard", "flush_ready", "flush_done_valid",
-                     "flush_done_qid", "commit_req"]:
+                     "flush_done_qid", "commit_req", "flr"]:
             getattr(dut, name).value = 0
         dut.deq_ready.value = 1
         self.drive_settings()
@@ -252,6 +253,7 @@ class Tb:
             if self.frames[q]:
                 nonempty |= 1 << q
         dut.q_nonempty.value = nonempty
+        dut.flr.value = self.flr
 
         await RisingEdge(dut.clk)
         self.k += 1
@@ -678,3 +680,43 @@ async def test_reset_in_drop_mode(dut):
     tb.check_watchdog()
     enters = [e for e in tb.events if e[2] == "enter"]
     assert [e[1] for e in enters] == [q], enters
+
+
+@cocotb.test()
+async def test_wdog_flr(dut):
+    """Queues of a function in FLR are not judged. One in drop mode returns to lossless
+    operation once its flush has emptied it, without waiting for its visit, and after the
+    FLR the function's queues need the full limit of stalled ticks again."""
+    tb = Tb(dut, seed=36)
+    tick = 400
+    limit = 2
+    tb.pfc.lossless[0][1] = True
+    tb.pfc.lossless[0][2] = True
+    await tb.start(tick=tick, limit=limit, recovery=200)
+    func = 5
+    held = func * CLASSES + 1  # enters drop mode before the FLR
+    later = func * CLASSES + 2  # stalled only from the FLR on
+    tb.add_frames(held, 3)
+    await tb.run(tick * (limit + 2))
+    assert tb.drop_seen[held], "the stalled queue never entered drop mode"
+    tb.add_frames(later, 3)
+
+    start = tb.k
+    tb.flr = 1 << func
+    await tb.run(QUEUES + tb.flush_delay[1] + 40)
+    leaves = [e for e in tb.events if e[1] == held and e[2] == "leave"]
+    assert leaves, f"queue {held} still in drop mode {tb.k - start} cycles into the FLR"
+    tb.add_frames(held, 2)  # frames of the next tenant wait, unserved
+    await tb.run(tick * (limit + 3))
+    enters = [e for e in tb.events if e[2] == "enter" and e[0] > start]
+    assert not enters, f"queues of a function in FLR were judged: {enters}"
+
+    fall = tb.k
+    tb.flr = 0
+    await tb.run(tick * (limit + 3))
+    enters = [e for e in tb.events if e[2] == "enter" and e[0] > fall]
+    assert sorted(e[1] for e in enters) == [held, later], enters
+    for k, q, _ in enters:
+        assert k - fall >= limit * tick, f"queue {q} entered drop mode {k - fall} cycles after FLR"
+        assert k - fall <= (limit + 1) * tick + 8, f"queue {q} entered {k - fall} cycles after FLR"
+    assert not tb.errors, tb.errors[:5]
