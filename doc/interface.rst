@@ -745,7 +745,10 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts is refused as a lossy drop. Every frame accepted while ``f`` is in FLR,
+starts is refused as a lossy drop. The sweep starts as soon as no other FLR's
+sweep runs, in parallel with the flushes, and a copy of ``f`` decided before
+the sweep reaches its entry is refused and counted as a lossy drop. Every
+frame accepted while ``f`` is in FLR,
 from the start of the FLR until it completes, loses its copy for ``f`` at
 acceptance. Such a copy is never decided, is not counted as an event and ends
 with its entry like a swept copy, so no frame accepted during the FLR can
@@ -859,7 +862,9 @@ Credit returns
   in ``INT_STATUS``.
 * Returns are taken from the first cycle after ``rst_n`` rises, including the
   initialization sweep. A descriptor return for a function in FLR is counted
-  and then cleared when the FLR completes.
+  and then cleared when the FLR completes. A return in the cycle in which
+  the FLR's ``flr_active`` bit falls, the cycle after its completion, is
+  kept.
 
 PFC and watchdog
 ~~~~~~~~~~~~~~~~
@@ -1123,14 +1128,42 @@ FLR of ``f`` runs:
   frame, and its other copies proceed. Cells shared with other functions stay
   until their last copy is done.
 * Outstanding fetches of ``f`` are answered by the DMA engine as usual and
-  dropped.
+  dropped. A fetched frame of ``f`` without a data error is not counted
+  anywhere. One with a data error is counted as a TX error.
+* The watchdog does not judge the queues of ``f``. A queue of ``f`` in drop
+  mode returns to lossless operation once it has been flushed, which sets
+  ``WDOG_END`` and lowers ``WDOG_STATUS.COUNT``.
 
-The FLR completes when every account of ``f`` is zero, frames in flight
-included, and after the replication sweep for ``f`` has ended. Its tags are
-then set to ``V``, its byte credits, deficits, descriptor count and tokens are
-cleared, ``FLR_STATUS.BUSY`` falls for ``f``, ``DONE`` rises for ``f`` and
-``FLR`` is set in ``INT_STATUS``. Its statistics are left as they were. The function then takes traffic
-again if ``FUNC.ENABLE`` is set.
+The FLR completes after the replication sweep for ``f`` has ended, once all
+of these are zero at one check:
+
+* the RX cells charged to the copies of ``f`` in the MIN, SHARED and
+  HEADROOM pools, frames in flight included (a headroom charge belongs to the
+  copy that made it and is released when that copy ends, so another
+  function's copy of the same frame never holds the FLR),
+* the TX cells reserved or held by ``f``,
+* the doorbells of ``f`` in the doorbell FIFOs,
+* the queues of ``f`` in watchdog drop mode.
+
+The queues are flushed again every 256 cycles while a check fails. At
+completion the tags of ``f`` are at ``V`` of the host and port it is bound to
+at that time, and its byte credits, deficits, descriptor count, tokens and
+unsent bytes are zero. The stall counts of its queues start again from zero,
+so a queue needs ``WDOG_LIMIT`` full stalled ticks after the FLR to enter drop
+mode. ``FLR_STATUS.BUSY`` falls for ``f``, ``DONE`` rises for ``f``, ``LAST``
+takes ``f`` and ``FLR`` is set in ``INT_STATUS``. The function's statistics are
+left as they were. It takes traffic again if ``FUNC.ENABLE`` is set.
+
+**Duration.** An FLR of a function that holds nothing completes within
+``2 * rep_entries + 80`` cycles of the ``FLR_CTRL`` write (2,128 in the large
+build, 1,104 in the small), because the replication sweep dominates. While no
+frame of ``f`` has started on a link, no other FLR runs and the watchdog
+flushes nothing, it completes within ``2 * rep_entries + 16 * n + 600``
+cycles, where ``n`` is the larger of the numbers of RX and TX frames of ``f``
+queued at the start. FLRs of several functions share one flush port per
+direction and one sweep at a time, so each further FLR running at once can add
+its own time. A frame of ``f`` that has started on a stalled link holds the
+FLR open, with no timeout, until its last beat has left.
 
 Configuration commit
 --------------------
@@ -1209,6 +1242,12 @@ Requests that meet
      - The copy is refused as a lossy drop.
    * - Descriptor return for a function in FLR
      - Counted, then cleared at FLR completion.
+   * - ``FLR_CTRL`` write with ``START`` for ``f`` in the cycle of ``f``'s
+       completion
+     - PSLVERR. ``f`` is still in FLR in that cycle, and the write changes
+       nothing.
+   * - Flushes of one queue asked for by an FLR and by the watchdog
+     - The queue is flushed twice, which is harmless.
 
 Errors
 ------
@@ -1310,6 +1349,10 @@ Known issues
   one per cycle. Sustained lossless broadcast that fills the replication queue
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too.
+* Frames of a function that enters FLR and that already wait in the frame
+  FIFO of an egress adapter (up to 8 per host link and port) are still sent,
+  after the FLR has started. A TX frame of ``f`` waiting there behind a paused
+  class holds the FLR open until the pause ends.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could
@@ -1320,6 +1363,5 @@ Known issues
 Current build
 -------------
 
-The function-level reset and the statistics window are being built. Until
-they are, ``FLR_CTRL``, ``FLR_STATUS``, ``STAT_INDEX``, ``STAT[k]``,
+The statistics window is being built. Until it is, ``STAT_INDEX``, ``STAT[k]``,
 ``XOFF_TIME`` and ``PAUSE_TIME`` end with PSLVERR.

@@ -321,8 +321,15 @@ address.
   and those enqueued until it reaches the tail, and sends them to the release
   path with ``discard``. A frame already committed to an output is sent whole.
 
-``wd_drop[q]`` (level, to admission)
+``wd_drop[q]`` (level, to admission and ``hum_flr``)
   Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
+
+``flr[f]`` (level, from ``hum_flr``)
+  A flag per queue in flops records that the queue's function has been in FLR
+  since the queue's last visit. Such a visit writes a count of zero and
+  neither enters nor leaves drop mode. The flush scan ends drop mode of a
+  queue whose function is in FLR once the queue is empty and no flush of it is
+  outstanding, so the FLR does not wait for a visit, which can be a tick away.
 
 ``wd_enter``, ``wd_end`` (pulses), ``wd_last_qid``, ``wd_drop_count``
   Drop mode entries and exits for ``INT_STATUS``, and the fields of
@@ -578,7 +585,9 @@ shares with RX ingress. Beats pass a 4-entry skid FIFO and are written one
 cell each while they fall within the reservation. At a good end the frame is
 enqueued with ``copies`` of 1. At a bad end the written chain goes to the
 reclaim walker, the unwritten cells go back to the cell buffer, and the drop
-is reported to the accounts, the token unit and the error count.
+is reported to the accounts, the token unit and the error count. A frame whose
+function is in FLR at its last beat (``flr`` input) is dropped the same way,
+and it is counted as an error only if it also failed a check.
 
 Transmit contracts
 ~~~~~~~~~~~~~~~~~~
@@ -941,15 +950,91 @@ eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
 engine's eight slots filled and avoid class grants that cannot send, which it
 can tell from ``q_nonempty`` and from the dones of its turn.
 
+Function-level reset unit
+-------------------------
+
+``hum_flr`` sequences every FLR of the block. It keeps four flags per
+function in flops: in FLR (``flr_active``), swept, a flush pass due, and
+waiting for the retry tick. A start sets the first and third and clears the
+others. Two engines work from these flags, each picking its next function
+with a rotating find-first, so several FLRs share them without starving.
+
+* The sweep engine runs one replication sweep at a time, as admission
+  requires. It starts the sweep of the next function in FLR that is not swept,
+  waits for ``flr_sweep_done``, then marks the function swept and its pass
+  due. The first sweep starts two cycles after the ``FLR_CTRL`` write.
+* The pass engine takes the next function with a pass due. It flushes the
+  function's RX and TX queues, class 0 first, with the two directions in
+  parallel, and waits for every done. It then registers the function's four
+  accounts, its ``db_pending`` bit and the OR of its queues' ``wd_drop`` bits
+  (the mux over every function has a cycle of its own) and checks them in the
+  next cycle.
+* A check with everything zero on a swept function completes the FLR. The
+  done pulse follows the check, and ``flr_active`` falls one cycle later, so
+  nothing restarts the function in between. A check with anything not zero
+  marks the function waiting, and a free-running tick moves every waiting
+  function back to a due pass every 256 cycles. A function that only waits
+  for its sweep gets its next pass from the sweep's end instead.
+
+The RX flush port of the queue manager is shared with the watchdog. One flush
+is outstanding at a time, an offer that was not taken keeps the port, and
+when both ask the port alternates between them. A new flush can be taken in
+the cycle of the previous done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``start_valid``, ``start_func``
+     - in
+     - A START write of ``FLR_CTRL``, for a function not in FLR.
+   * - ``flr_active``
+     - out
+     - Functions in FLR, to every unit with an FLR input.
+   * - ``done_valid``, ``done_func``
+     - out
+     - Completion pulse, to the register block.
+   * - ``sweep_valid``, ``sweep_func``, ``sweep_done``
+     - out, in
+     - Replication sweep of one function in admission.
+   * - ``wd_flush_*``
+     - in, out
+     - The watchdog's flush requests and dones, passed through.
+   * - ``rx_flush_*``, ``tx_flush_*``
+     - out, in
+     - Flush ports of the RX and TX queue managers.
+   * - ``func_min_used``, ``func_shared_used``, ``func_headroom_used``, ``tx_func_used``
+     - in
+     - Accounts of every function.
+   * - ``tx_db_pending``, ``wd_drop``
+     - in
+     - Functions with doorbells in the FIFOs, and queues in drop mode.
+
+**Rates.** A flush of an empty queue takes two cycles, and the next flush
+is taken in the cycle of its done, so a pass over a function that holds
+nothing takes ``2 * classes + 3`` cycles (19 in the large build). A flush
+walks one PD in every dequeue cycle that no grant wants, which is one PD per
+cycle on an idle link and at least one PD every 16 cycles under full load.
+The watchdog can take every other flush. An FLR of a function that holds
+nothing is bounded by its sweep: ``rep_entries`` cycles and a few more when no
+replicated frame arrives, and ``2 * rep_entries + 16`` at most, then one pass
+and the check. We measured 531 cycles from the ``FLR_CTRL`` write to
+``DONE`` read back in the small build, with APB polling, and 1,064 cycles in
+the unit testbench against a sweep held for its full 1,040-cycle bound.
+
 Contracts added with FLR and statistics
 ---------------------------------------
 
 ``flr_active[f]`` (``hum_flr`` output, level)
-  High from the cycle after software starts an FLR of ``f`` until the cycle
-  in which it completes. Several functions can be in FLR at once. It drives
-  every existing FLR input: admission ``flr``, the host schedulers' ``flr``,
-  the read engines' ``flr``, the queue managers' ``func_stop``, and the TX
-  path's ``func_stop``. A unit that clears per-function state (tags, byte
+  High from the cycle after software starts an FLR of ``f`` up to and
+  including the cycle of its ``flr_done_valid`` pulse. It falls in the next
+  cycle. Several functions can be in FLR at once. It drives every FLR input:
+  admission ``flr``, the host schedulers' ``flr``, the read engines' ``flr``,
+  the queue managers' ``func_stop``, the TX path's ``func_stop`` and the
+  watchdog's ``flr``. A unit that clears per-function state (tags, byte
   credits, deficits, descriptor counts, tokens) holds it cleared while the bit
   is high, so the function starts from zero when the bit falls.
 
@@ -959,23 +1044,31 @@ Contracts added with FLR and statistics
   ``flr_active[FUNC]`` is already high.
 
 ``flr_done_valid``, ``flr_done_func`` (``hum_flr`` to ``hum_csr``, pulse)
-  An FLR completed, in the cycle in which its ``flr_active`` bit falls. The
-  register block sets ``FLR_STATUS.DONE`` for the function and ``INT_STATUS.FLR``.
+  An FLR completed, in the last cycle of its ``flr_active`` bit. The register
+  block sets ``FLR_STATUS.DONE`` for the function, ``FLR_STATUS.LAST`` and
+  ``INT_STATUS.FLR``. A START for the function in that cycle fails.
 
 RX flush port
   ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
   flush requests through to it, taking turns with its own. ``flush_done`` goes
-  to both, and each takes the dones of the queues it asked for. The TX queue
-  manager's flush port is brought out of ``hum_tx_path`` to ``hum_flr``.
+  to both, and each takes the dones of the queues it asked for. ``hum_flr``
+  keeps at most one flush outstanding on each queue manager and routes the
+  done to the requester of that flush, so a queue asked for by both is
+  flushed twice. The TX queue manager's flush port is brought out of
+  ``hum_tx_path`` to ``hum_flr``.
 
 FLR completion
   ``hum_flr`` flushes the function's RX and TX queues, runs the replication
   sweep (``flr_sweep_valid``, ``flr_sweep_func``, ``flr_sweep_done``), and
   then waits until the function's RX accounts (``func_min_used``,
-  ``func_shared_used``, ``func_headroom_used``) and TX account
-  (``func_used``) read zero. While they do not, it flushes the queues again at
-  intervals, so a frame enqueued while the first flush ran cannot keep the FLR
-  open. A frame held by a stalled read context keeps it open until it is sent.
+  ``func_shared_used``, ``func_headroom_used``, each charged and released per
+  copy) and TX account (``func_used``) read zero, its doorbell FIFOs are empty
+  (``db_pending``) and none of its queues is in drop mode (``wd_drop``).
+  While they do not, it flushes the queues again every 256 cycles, so a frame
+  enqueued while the first flush ran cannot keep the FLR open. A frame of the
+  function that has started on its link keeps it open until its last beat has
+  left. Frames already in an egress adapter's frame FIFO are not discarded
+  yet, and they keep a TX FLR open until they are sent.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB
