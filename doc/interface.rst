@@ -1349,10 +1349,11 @@ Known issues
   one per cycle. Sustained lossless broadcast that fills the replication queue
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too.
-* Frames of a function that enters FLR and that already wait in the frame
-  FIFO of an egress adapter (up to 8 per host link and port) are still sent,
-  after the FLR has started. A TX frame of ``f`` waiting there behind a paused
-  class holds the FLR open until the pause ends.
+* A frame of a function that enters FLR is sent whole if a read context has
+  already begun to read it, even when its first beat has not yet left on the
+  link. These are the frame being read on each host link and port and the
+  frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
+  FLR open until it has left, for as long as its link is stalled.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

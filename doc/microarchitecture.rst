@@ -1066,9 +1066,9 @@ FLR completion
   (``db_pending``) and none of its queues is in drop mode (``wd_drop``).
   While they do not, it flushes the queues again every 256 cycles, so a frame
   enqueued while the first flush ran cannot keep the FLR open. A frame of the
-  function that has started on its link keeps it open until its last beat has
-  left. Frames already in an egress adapter's frame FIFO are not discarded
-  yet, and they keep a TX FLR open until they are sent.
+  function that a read context has begun to read keeps it open until its last
+  beat has left, even if its first beat is still in the egress FIFO. Only
+  frames waiting in the read context's PD queue are discarded.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB
