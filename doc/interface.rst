@@ -1354,6 +1354,10 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
+* Frames of a function in FLR that wait in a read context are discarded in
+  order, once every frame ahead of them in that context has been read. A
+  frame of another function that has started on a stalled host link or port
+  therefore holds the FLR open until the link moves again.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could
