@@ -66,7 +66,7 @@ module hum_flr
   logic [FUNCS-1:0] active_q;
   logic [FUNCS-1:0] swept_q;  // replication sweep ended since the start
   logic [FUNCS-1:0] todo_q;  // a flush pass is due
-  logic [FUNCS-1:0] waiting_q;  // a check failed, retried at the next tick
+  logic [FUNCS-1:0] waiting_q;  // accounts not zero at the last check
 
   // SWEEP ENGINE
   logic             sweep_busy_q;
