@@ -1354,6 +1354,10 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
+* Fetch commands of a function that were decided before it entered FLR are
+  still offered on ``m_fetch`` after the start, up to the 4 that wait for
+  ``m_fetch_ready`` and those in the 3 decision stages behind them. They are
+  answered and dropped like any outstanding fetch.
 * Frames of a function in FLR that wait in a read context are discarded in
   order, once every frame ahead of them in that context has been read. A
   frame of another function that has started on a stalled host link or port
