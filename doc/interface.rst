@@ -1129,7 +1129,9 @@ FLR of ``f`` runs:
   until their last copy is done.
 * Outstanding fetches of ``f`` are answered by the DMA engine as usual and
   dropped. A fetched frame of ``f`` without a data error is not counted
-  anywhere. One with a data error is counted as a TX error.
+  anywhere. One with a data error is counted as a TX error. A fetch command
+  of ``f`` that is on offer on ``m_fetch`` when the FLR starts stays on offer
+  until it is taken. No other fetch of ``f`` is offered after the start.
 * The watchdog does not judge the queues of ``f``. A queue of ``f`` in drop
   mode returns to lossless operation once it has been flushed, which sets
   ``WDOG_END`` and lowers ``WDOG_STATUS.COUNT``.
@@ -1354,10 +1356,6 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* Fetch commands of a function that were decided before it entered FLR are
-  still offered on ``m_fetch`` after the start, up to the 4 that wait for
-  ``m_fetch_ready`` and those in the 3 decision stages behind them. They are
-  answered and dropped like any outstanding fetch.
 * Frames of a function in FLR that wait in a read context are discarded in
   order, once every frame ahead of them in that context has been read. A
   frame of another function that has started on a stalled host link or port

@@ -592,9 +592,15 @@ and it is counted as an error only if it also failed a check.
 Transmit contracts
 ~~~~~~~~~~~~~~~~~~
 
-``ofs`` (handshake, ``tx_fetch_t``)
+``ofs`` (handshake, ``tx_fetch_t``) and ``ofs_void`` (level, with ``ofs``)
   From the fetch scheduler to TX ingress, one per fetch in fetch order. TX
-  ingress takes one with the first beat of each frame.
+  ingress takes one with the first beat of each frame. A fetch command of a
+  stopped function that is waiting for ``m_fetch_ready`` and not yet on offer
+  is dropped at the head of the command FIFO and its entry is marked void. TX
+  ingress takes a void entry without data once its skid FIFO is empty, and
+  reports it as a drop of the whole reservation to the accounts, the token
+  unit and the cell buffer, with no error. Only an entry still in the queue is
+  marked, by its position, so a mark never outlives its entry.
 
 ``fetched`` (pulse, ``tx_fetch_t``)
   From the fetch scheduler to the token unit, one per fetch, in the cycle the

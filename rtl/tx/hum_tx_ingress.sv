@@ -20,6 +20,7 @@ module hum_tx_ingress
     /* verilator lint_off UNUSEDSIGNAL */
     input  fetch_t ofs,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   ofs_void,   // never sent, so released without data
 
     // FETCHED DATA
     input  logic [DATA_W-1:0] s_txd_tdata,
@@ -99,10 +100,16 @@ module hum_tx_ingress
   logic   [    KEEP_W-1:0] last_keep;
 
   // A first beat needs the fetch it answers, and ready comes from registers only.
+  // A void fetch is released once the frames ahead of it have left the skid FIFO,
+  // so its release never meets a frame end.
+  logic                    void_take;
+
   assign s_txd_tready = init_done && ((32'(skid_count) + 32'(in_valid)) < SKID) &&
-      (in_frame || ofs_valid);
+      (in_frame || (ofs_valid && !ofs_void));
   assign accept = s_txd_tvalid && s_txd_tready;
-  assign ofs_ready = accept && !in_frame;
+  assign void_take = init_done && ofs_valid && ofs_void && !in_frame && !in_valid
+      && (skid_count == '0);
+  assign ofs_ready = (accept && !in_frame) || void_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,8 +262,8 @@ module hum_tx_ingress
       else if (enq_ready) enq_valid <= 1'b0;
       if (bad_end) rcl_in_valid <= 1'b1;
       else if (rcl_in_ready) rcl_in_valid <= 1'b0;
-      drop_valid     <= bad_end;
-      tok_drop_valid <= bad_end;
+      drop_valid     <= bad_end || void_take;
+      tok_drop_valid <= bad_end || void_take;
       err_valid      <= frame_end && head.drop;
     end
   end
@@ -285,11 +292,19 @@ module hum_tx_ingress
       tok_drop_len  <= head.frame.len;
       err_func      <= head.frame.func;
       err_class     <= head.frame.tclass;
+    end else if (void_take) begin
+      drop.func     <= ofs.func;
+      drop.tclass   <= ofs.tclass;
+      drop.port     <= ofs.port;
+      drop.pool     <= POOL_MIN;
+      drop.ncells   <= cells_of_len(ofs.len);
+      tok_drop_func <= ofs.func;
+      tok_drop_len  <= ofs.len;
     end
   end
 
-  assign rsv_ret_valid = bad_end && (written_now != head.frame.ncells);
-  assign rsv_ret_cells = head.frame.ncells - written_now;
+  assign rsv_ret_valid = (bad_end && (written_now != head.frame.ncells)) || void_take;
+  assign rsv_ret_cells = void_take ? cells_of_len(ofs.len) : (head.frame.ncells - written_now);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -332,6 +347,9 @@ module hum_tx_ingress
   a_good_frame_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       good_end |-> (written_now == head.frame.ncells));
+
+  a_void_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) void_take |-> !frame_end && !accept);
 
   a_chain_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bad_end |-> (written_now != '0));

@@ -84,6 +84,7 @@ module hum_tx_path
   logic                                 ofs_valid;
   logic                                 ofs_ready;
   fetch_t                               ofs;
+  logic                                 ofs_void;
   logic                                 fetched_valid;
   fetch_t                               fetched;
   logic                                 rsv_valid;
@@ -207,6 +208,7 @@ module hum_tx_path
       .ofs_valid    (ofs_valid),
       .ofs_ready    (ofs_ready),
       .ofs          (ofs),
+      .ofs_void     (ofs_void),
       .fetched_valid(fetched_valid),
       .fetched      (fetched),
       .rsv_valid    (rsv_valid),
@@ -259,6 +261,7 @@ module hum_tx_path
       .ofs_valid     (ofs_valid),
       .ofs_ready     (ofs_ready),
       .ofs           (ofs),
+      .ofs_void      (ofs_void),
       .s_txd_tdata   (s_txd_tdata),
       .s_txd_tkeep   (s_txd_tkeep),
       .s_txd_tlast   (s_txd_tlast),

@@ -306,3 +306,34 @@ async def test_reset_mid_traffic(dut):
     await bench.drain()
     assert bench.doorbells_taken[0] == bench.t_init + 1, "no doorbell taken in the first cycle after reset"
     bench.finish()
+
+
+@cocotb.test()
+async def test_void_on_stop(dut):
+    """Commands of a function that is stopped while they wait for m_fetch_ready are not
+    offered, except one already on offer, and their outstanding entries come out void."""
+    bench = Bench(dut, 18)
+    bench.default_config()
+    await bench.start()
+    bench.fetch_ready_p = 0.0
+    bench.ofs_ready_p = 0.0  # no data comes before its fetch has left
+    items = [(12, c, 64 + 100 * k, True) for k in range(2) for c in range(CLASSES)]
+    items += [(13, 0, 64 + k, True) for k in range(3)]
+    bench.source = lambda b: items.pop(0) if items else None
+    for _ in range(80):
+        await bench.cycle()
+    bench.stop_function(12)
+    for _ in range(4):
+        await bench.cycle()
+    bench.fetch_ready_p = 1.0
+    for _ in range(20):
+        await bench.cycle()
+    bench.ofs_ready_p = 1.0
+    for _ in range(200):
+        await bench.cycle()
+    bench.stop &= ~(1 << 12)
+    await bench.drain()
+    assert bench.void_seen > 0, "no outstanding fetch came out void"
+    late = [f for f in bench.fetch_funcs if f == 12]
+    assert len(late) <= 1, f"{len(late)} fetches of the stopped function left"
+    bench.finish()

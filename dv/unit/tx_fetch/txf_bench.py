@@ -53,6 +53,10 @@ class Bench:
         self.handle = 0
         self.expect_fetch = deque()
         self.expect_ofs = deque()
+        self.voided = set()  # handles of commands dropped before they were offered
+        self.offered = None  # command offered and not taken in the last cycle
+        self.void_seen = 0
+        self.fetch_funcs = []
         self.releases = deque()  # (due, func, class, port, n)
         self.next_release = 0
         self.pending_apply = deque()  # (cycle, func, class, port, delta) for view and lagged
@@ -310,13 +314,27 @@ class Bench:
             self._check(int(dut.cb_rsv_valid.value) == 0, "cell buffer reservation without issue")
 
         # FETCH COMMAND
+        offer = None
+        if int(dut.m_fetch_valid.value):
+            offer = (int(dut.m_fetch_func.value), int(dut.m_fetch_class.value),
+                     int(dut.m_fetch_port.value), int(dut.m_fetch_len.value),
+                     int(dut.m_fetch_handle.value))
+        offered_before = self.offered
+        self.offered = offer if offer and not int(dut.m_fetch_ready.value) else None
         if int(dut.m_fetch_valid.value) and int(dut.m_fetch_ready.value):
             seen = (int(dut.m_fetch_func.value), int(dut.m_fetch_class.value),
                     int(dut.m_fetch_port.value), int(dut.m_fetch_len.value),
                     int(dut.m_fetch_handle.value))
+            self._check(not (self.stop >> seen[0]) & 1 or offered_before == seen,
+                        f"cycle {t}: fetch {seen} of a stopped function was not on offer")
+            # Commands of stopped functions that were not on offer are void
+            while (self.expect_fetch and self.expect_fetch[0] != seen
+                   and (self.stop >> self.expect_fetch[0][0]) & 1):
+                self.voided.add(self.expect_fetch.popleft()[4])
             want = self.expect_fetch.popleft() if self.expect_fetch else None
             self._check(seen == want, f"cycle {t}: fetch {seen}, expected {want}")
             self.fetches.append(t)
+            self.fetch_funcs.append(seen[0])
 
         if int(dut.fetched_valid.value):
             self.pulsed[int(dut.fetched_func.value)] += int(dut.fetched_len.value)
@@ -327,6 +345,19 @@ class Bench:
             want = self.expect_ofs.popleft() if self.expect_ofs else None
             self._check(want is not None and handle == want[0],
                         f"outstanding fetch {handle}, expected {want}")
+            if int(dut.ofs_void.value):
+                self.void_seen += 1
+                if handle not in self.voided:
+                    head = self.expect_fetch[0] if self.expect_fetch else None
+                    self._check(head is not None and head[4] == handle
+                                and (self.stop >> head[0]) & 1,
+                                f"cycle {t}: outstanding fetch {handle} void but not stopped")
+                    if head is not None and head[4] == handle:
+                        self.expect_fetch.popleft()
+                self.voided.discard(handle)
+            else:
+                self._check(handle not in self.voided,
+                            f"cycle {t}: void outstanding fetch {handle} not marked")
             if want is not None:
                 _, func, tclass, port, n = want
                 due = t + self.release_delay()

@@ -42,6 +42,7 @@ class Case:
                 fault = True
         self.fault = fault
         self.written = min(beats, self.n)
+        self.void = False  # never sent to the DMA engine, so no beats come
 
 
 def make_case(rng, fid):
@@ -84,7 +85,8 @@ class Bench:
         for name in ("init_done", "ofs_valid", "ofs_func", "ofs_class", "ofs_port", "ofs_len",
                      "s_txd_tdata", "s_txd_tkeep", "s_txd_tlast", "s_txd_tuser", "s_txd_tvalid",
                      "wr_ready", "wr_ptr", "rcl_in_ready", "enq_ready", "fc_beat_valid", "fc_sop",
-                     "fc_last", "fc_keep", "fc_user", "fc_ncells", "fc_last_keep", "flr"):
+                     "fc_last", "fc_keep", "fc_user", "fc_ncells", "fc_last_keep", "flr",
+                     "ofs_void"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -104,7 +106,7 @@ class Bench:
         """Send the cases, and stop early after stop_after cycles (for a reset)."""
         dut = self.dut
         rng = self.rng
-        beats = deque((c, i) for c in cases for i in range(c.beats))
+        beats = deque((c, i) for c in cases if not c.void for i in range(c.beats))
         fetches = deque(cases)
         presenting = False
         offering = False
@@ -133,6 +135,7 @@ class Bench:
                 dut.ofs_class.value = fetch.tclass
                 dut.ofs_port.value = fetch.port
                 dut.ofs_len.value = fetch.length
+            dut.ofs_void.value = int(fetch is not None and fetch.void)
             dut.wr_ready.value = int(rng.random() < ready_p)
             dut.wr_ptr.value = self.next_cell
             dut.rcl_in_ready.value = int(rng.random() < 0.5)
@@ -174,6 +177,11 @@ class Bench:
         want_drops, want_toks, want_errs = [], [], []
         cell = first_cell
         for c in cases:
+            if c.void:
+                want_rets.append(c.n)
+                want_drops.append((c.func, c.tclass, c.port, c.n))
+                want_toks.append((c.func, c.length))
+                continue
             head = cell
             for i in range(c.written):
                 want_writes.append((cell, int(i == 0), (c.fid << 8) | i))
@@ -285,3 +293,18 @@ async def test_flr_drop(dut):
     hit = sum(1 for c in cases if c.func in bench.flr and not c.fault)
     assert hit > 0, "no good frame of a function in FLR was sent"
     dut._log.info("%d good frames of functions in FLR dropped", hit)
+
+
+@cocotb.test()
+async def test_void_fetches(dut):
+    """Fetches marked void take no data and release their whole reservation, in order
+    with the frames around them."""
+    rng = random.Random(36)
+    cases = [make_case(rng, i) for i in range(300)]
+    for c in cases:
+        c.void = rng.random() < 0.25
+    bench = Bench(dut, rng)
+    await bench.reset(first=True)
+    await bench.run(cases)
+    bench.check(cases)
+    assert sum(c.void for c in cases) > 20
