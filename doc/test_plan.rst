@@ -51,7 +51,11 @@ Testbench
   headroom cell of each lossless port and priority, for single-copy frames
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
-  admits it. Copies refused in watchdog drop mode count as lossy and as
+  admits it. Replicated copies in HEADROOM are counted apart, against their
+  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. A lossless
+  replicated copy that no pool takes waits at the head until the read side
+  returns room, which the model cannot time, so the model flags it and the
+  tests leave such frames out of model runs and check the wait by its rules. Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
@@ -426,6 +430,15 @@ A few figures are derived from the specification rather than stated in it.
        and one of host 1 is put in headroom. XOFF stays up after host 1's copy
        is read and falls within 20 cycles of the read of host 0's copy, not
        before it.
+   * - ``rep_wait_headroom``
+     - small
+     - Port 0 sends 64-byte lossless frames replicated to function 5 of
+       stalled host 0 and to 15 functions of host 1, honoring XOFF, with
+       ``REP_CELLS`` at 2,048. Copies are decided more slowly than frames
+       arrive, and the replication queue raises XOFF. Function 5 has a MIN of
+       40 cells and no host quota, so more of its copies need headroom than
+       the 416 cells hold. The head waits with frames queued, no copy is
+       dropped, and every copy arrives once host 0 reads.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
