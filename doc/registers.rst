@@ -46,9 +46,6 @@ Access types
 Register map
 ~~~~~~~~~~~~
 
-Registers marked *not built* are part of the specification, but in the
-current build an access to them ends with PSLVERR.
-
 .. list-table::
    :header-rows: 1
    :widths: 16 22 10 52

@@ -53,6 +53,15 @@ module hum_tx_path
     input  logic [CFG.ports-1:0]              port_hold,   // statistics holds
     input  logic                              drop_hold,
 
+    // FUNCTION-LEVEL RESET
+    input  logic                                 flush_valid,
+    output logic                                 flush_ready,
+    input  logic [              QUEUE_W-1:0]     flush_qid,
+    output logic                                 flush_done_valid,
+    output logic [              QUEUE_W-1:0]     flush_done_qid,
+    output logic [CFG.functions-1:0][CNT_W-1:0] func_used,
+    output logic [CFG.functions-1:0]             db_pending,
+
     // EVENTS
     output logic [        1:0] err_valid,   // doorbell error, fetched frame error
     output logic [ FUNC_W-1:0] drop_func,   // fetched frame of err_valid[1]
@@ -80,11 +89,11 @@ module hum_tx_path
   logic                                 ofs_valid;
   logic                                 ofs_ready;
   fetch_t                               ofs;
+  logic                                 ofs_void;
   logic                                 fetched_valid;
   fetch_t                               fetched;
   logic                                 rsv_valid;
   acct_copy_t                           rsv;
-  logic [CFG.functions-1:0][CNT_W-1:0]  func_used;
   logic [CFG.queues-1:0][CNT_W-1:0]     queue_used;
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used;
   logic [CNT_W-1:0]                     pool_used;
@@ -93,7 +102,6 @@ module hum_tx_path
   logic [CFG.functions-1:0]             fetch_ok;
   logic [CFG.functions-1:0]             send_ok;
   logic [CFG.functions-1:0]             send_full;
-  logic [CFG.functions-1:0]             db_pending;
   logic                                 fetch_err_valid;
   logic [FUNC_W-1:0]                    fetch_err_func;
   logic [CLASS_W-1:0]                   fetch_err_class;
@@ -159,9 +167,6 @@ module hum_tx_path
   logic                                 deq_ready;
   qm_deq_t                              deq;
   logic [CFG.ports-1:0]                 slot_free;
-  logic                                 flush_ready;
-  logic                                 flush_done_valid;
-  logic [QUEUE_W-1:0]                   flush_done_qid;
 
   // READ SIDE
   logic                                 rel_valid;
@@ -208,6 +213,7 @@ module hum_tx_path
       .ofs_valid    (ofs_valid),
       .ofs_ready    (ofs_ready),
       .ofs          (ofs),
+      .ofs_void     (ofs_void),
       .fetched_valid(fetched_valid),
       .fetched      (fetched),
       .rsv_valid    (rsv_valid),
@@ -261,6 +267,7 @@ module hum_tx_path
       .ofs_valid     (ofs_valid),
       .ofs_ready     (ofs_ready),
       .ofs           (ofs),
+      .ofs_void      (ofs_void),
       .s_txd_tdata   (s_txd_tdata),
       .s_txd_tkeep   (s_txd_tkeep),
       .s_txd_tlast   (s_txd_tlast),
@@ -279,6 +286,7 @@ module hum_tx_path
       .enq_valid     (enq_valid),
       .enq_ready     (enq_ready),
       .enq           (enq),
+      .flr           (func_stop),
       .drop_valid    (drop_valid),
       .drop          (drop),
       .tok_drop_valid(tok_drop_valid),
@@ -443,9 +451,9 @@ module hum_tx_path
       .deq_ready       (deq_ready),
       .deq             (deq),
       .slot_free       (slot_free),
-      .flush_valid     (1'b0),
+      .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
-      .flush_qid       ('0),
+      .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
       .flush_done_qid  (flush_done_qid)
   );
@@ -547,12 +555,11 @@ module hum_tx_path
 
   // UNUSED
   // Frames on TX are never replicated and never use headroom, so admission reports no
-  // copy ends, and flushes come with function-level reset.
+  // copy ends.
   logic unused;
 
-  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
-                    flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
-                    fetch_err_func, fetch_err_class,
+  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, hr_rel_valid, hr_rel, adm_end_ready,
+                    sched_init_done, port_ecn, fetch_err_func, fetch_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 
   // ASSERTIONS
