@@ -523,6 +523,160 @@ Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
 Design review cases.
 
+Function-level reset, reset and commit tests
+--------------------------------------------
+
+``dv/top/tests_flr.py`` is run by ``dv/top/test_flr.py``, each build in one
+simulation. The testbench is the transmit one, with the function-level reset
+added in ``dv/top/hum_flr.py``, so the receive and transmit end-of-test checks
+both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
+its completion is the first ``FLR_STATUS`` read that shows ``DONE``, or the
+rise of ``irq`` with only ``INT_ENABLE.FLR`` set if that came first.
+
+The specification leaves open whether a frame of ``f`` that is held in a host
+or port output when the FLR starts is sent or discarded. The testbench
+therefore treats what ``f`` holds as follows.
+
+* From the start of the FLR, every copy and frame of ``f`` not yet delivered
+  may arrive or be missing, but one that arrives must be whole and in queue
+  order. The model refuses new copies of ``f`` as lossy drops, and the DMA
+  engine model discards its doorbells, expecting their credits back.
+* The model releases ``f``'s TX reservations at the start, which is no later
+  than the block, so every fetch must still fit the model's accounts. A fetch
+  of ``f`` more than 4 cycles after the ``FLR_CTRL`` write fails the test.
+  Fetches of ``f`` that are answered in the FLR are expected to be dropped.
+* At completion the model releases every copy of ``f`` still held. A frame of
+  ``f`` whose last beat is taken at or after the completion fails the test, and
+  so does any later arrival of a frame from before the FLR.
+* The DMA engine model stops returning ``f``'s descriptors at the start and
+  counts ``f``'s descriptors as zero at completion. A function that is then
+  given more frames than descriptors fails the test.
+* A copy that the FLR sweep clears from the replication queue is not an event,
+  so the model takes back the decision it made for it at arrival.
+
+After each FLR the tests check that the function's accounts are empty and that
+no cell was lost.
+
+* **RX cells.** With the hosts held, MIN pools that add up to the buffer less
+  two cells are filled exactly, two more one-cell frames take the last two
+  cells, and a third is refused. A leaked cell or account refuses a frame
+  that the model admits, and the scoreboard then fails.
+* **TX account.** With the function's port paused, one-cell doorbells are
+  fetched exactly up to the smallest of its quota, class cap and (port, class)
+  cap, and no further.
+* **Order and counters.** The scoreboards check queue order on every
+  delivery, and the counters must equal the model at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``flr_smoke``
+     - both
+     - F holds RX frames on held host 1, and TX frames and doorbells behind a
+       paused port, beside G. ``FLR_STATUS`` is zero before, ``BUSY`` and
+       ``ANY`` right after the start, and ``DONE`` with ``LAST`` equal to F
+       after. A start with ``FUNC`` naming no function, and a second start of
+       F in its FLR, end with PSLVERR. Frames and doorbells for F during the
+       FLR are refused. After it, F gets 2 descriptors and 4 frames, and
+       exactly 2 arrive. Then the TX and RX checks above.
+   * - ``flr_replicated_arrival``
+     - small
+     - The MAC at 0.2 beats per cycle. FLR of A after 8 beats of a unicast
+       jumbo frame for A, then after 8 beats of a jumbo frame replicated to A
+       and B. A receives neither, B's copy arrives whole, the sweep leaves no
+       event for A's copy, and A takes traffic again.
+   * - ``flr_replicated_read``
+     - small
+     - A jumbo frame replicated to A (host 0) and B (host 1). FLR of A while
+       A's copy is on the link of host 0 at 5% ``tready`` with host 1 held.
+       Then, with new A and B, while B's copy is on host 1 at 5% ``tready``
+       and A's copy is queued without descriptors. Each time 40 jumbo frames
+       of other functions pass through the buffer before B's copy is read,
+       and B's copy must arrive intact.
+   * - ``flr_stalled_host``
+     - small
+     - A's jumbo frame in A's MIN pool of 72 cells, with ``SHARED_SIZE`` 0, is
+       held by host 0 at ``tready`` low. ``FLR_STATUS`` must read ``BUSY`` for
+       5,000 cycles. The host is then released and the FLR completes. A's MIN
+       pool then takes exactly 72 cells and refuses one more.
+   * - ``flr_doorbells_fetches``
+     - small
+     - F and G ring 10 doorbells per class, the DMA engine answers fetches
+       after 300 cycles and takes half of them, and the port is paused. F is
+       reset with fetches outstanding and doorbells queued. F's credits all
+       return, no frame of F leaves after ``DONE``, G loses nothing, and F's
+       TX account is empty.
+   * - ``flr_xoff``
+     - small
+     - Class 3 lossless, ``SHARED_SIZE`` 40. F, without descriptors, holds 17
+       frames in headroom with XOFF up, and G holds 10 in its MIN. After the
+       FLR of F, ``xoff_req`` is low within 12 cycles of ``DONE``, and G's
+       frames arrive with no lossless drop.
+   * - ``flr_watchdog``
+     - small
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. Queue (F, 3)
+       stalls behind held host 0 and enters drop mode, and F is reset in drop
+       mode while G's traffic runs. The host is released 2,000 cycles later.
+       The FLR completes, ``WDOG_END`` follows, and F admits and delivers
+       again.
+   * - ``flr_two_functions``
+     - small
+     - FLRs of F1 (host 0) and F2 (host 1) started back to back, both holding
+       RX frames without descriptors and TX frames behind a paused port, while
+       G's traffic runs. Both show ``BUSY`` and ``ANY``, both complete, ``ANY``
+       then reads 0, and both TX accounts are empty.
+   * - ``flr_replication_queue``
+     - small
+     - ``REP_CELLS`` 64, no lossy limit. 80 one-cell frames replicated to F and
+       G among back-to-back one-beat unicast frames, which take every admission
+       cycle, so the replication queue fills and its copies wait. F, without
+       descriptors, is reset with copies pending. No copy of those frames
+       reaches F, G receives copies that were pending at the start, the
+       counters account for between one and two events per replicated frame,
+       and F's new frames arrive.
+   * - ``flr_shares``
+     - small
+     - Functions of host 1 with weights 2, 3 and 4 backlogged at 85% ``tready``,
+       and X, weight 5, backlogged too. X is reset at the start of a window of
+       20,000 cycles. Each of the others gets at least 98% of its weighted
+       share of the beats host 1 accepted, less X's beats in the window, and
+       host 0's traffic loses nothing.
+   * - ``reset_both_directions``
+     - both
+     - Reset asserted in mid-cycle with frames on the ingress, the host links,
+       the fetched-data port and the network port, and fetches outstanding. In
+       the first cycle after it an APB write, an ingress beat, a descriptor
+       return and one cell of PCIe credit, a doorbell and the fetched data for
+       it are offered. The write and the credit returns are taken. The beat
+       and the doorbell wait for the initialization sweep, and the data waits
+       for the fetch. Then the fetch carries the doorbell's handle, its credit
+       returns, the frame leaves the port whole, the ingress frame arrives on
+       the descriptor and credit of the first cycle, nothing from before the
+       reset appears, and later traffic checks exactly.
+   * - ``commit_under_load``
+     - small
+     - Eight functions of host 0 and six functions of port 0 class 0 stay
+       backlogged, the link always ready and the port at 100 Gb/s. One commit
+       replaces every weight of both. No gap on either output around the
+       commit is longer than the longest before it, and the pair bound holds
+       with the old weights before the request and with the new ones after
+       ``COMMIT_DONE`` (the port's first 16 frames after it left out, since
+       they were already in its output).
+   * - ``alpha_lowered_traffic``
+     - small
+     - F holds 300 SHARED cells at alpha 8 on held host 0 while G and H run on
+       host 1. A commit in mid-traffic lowers F's alpha to 1/64. F's next ten
+       copies are refused and G and H lose nothing. Once F has drained it
+       admits again. ``admission_alpha_lowered`` covers the same rule with
+       the hosts held.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_flr.py`` in the way described under Design review cases.
+
 Cover points
 ------------
 
@@ -565,7 +719,9 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* FLR is not built, and there are no tests for it here.
+* The FLR tests of ``test_flr.py`` need the function-level reset in the
+  build. Until it is, each of them stops as a known issue at its first check,
+  which reads ``FLR_STATUS`` and finds PSLVERR.
 * The transmit tests marked as known issues in ``test_tx.py`` fail on the
   TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
   simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
@@ -702,33 +858,13 @@ The number of PDs is not given in the interface specification. The model
 assumes one per cell, so ``review_lossless_pds`` compares its decisions
 exactly only while PDs are plentiful.
 
-Cases for parts not built
-~~~~~~~~~~~~~~~~~~~~~~~~~
+FLR cases
+~~~~~~~~~
 
-These cases are written for FLR and will become tests when it is in the
-build. The lossless and watchdog cases of rows 1, 5 and 13 are tests in
-``tests_lossless.py``. The transmit rows are tests now: ``tx_data_errors``
-(row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8), ``tx_paused_class``
-(row 9), ``tx_token_bucket`` and ``tx_token_many`` (row 14) and
-``tx_cap_claim`` (row 15), listed under Transmit path.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 6 40 36
-
-   * - Case
-     - Row
-     - Stimulus
-     - Expected result
-   * - Replicated frame and FLR
-     - 2
-     - A frame replicated to A and B. An FLR of A is started while the frame
-       is still arriving, and again while B's copy is being read.
-     - B's copy is delivered whole, A's is not, the FLR completes, and a fill
-       of the buffer afterwards admits every cell exactly once.
-   * - FLR with a stalled host
-     - 3
-     - A's jumbo frame is held in the output of a host with ``tready`` low.
-       An FLR of A is started.
-     - The FLR does not complete while the frame is held. The frame is
-       finished or discarded, never delivered after ``DONE``.
+The FLR cases of rows 2 and 3 are tests of ``test_flr.py``:
+``flr_replicated_arrival`` and ``flr_replicated_read`` (row 2) and
+``flr_stalled_host`` (row 3). The lossless and watchdog cases of rows 1, 5 and
+13 are tests in ``tests_lossless.py``. The transmit rows are tests too:
+``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
+``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
+14) and ``tx_cap_claim`` (row 15), listed under Transmit path.

@@ -24,6 +24,7 @@ FLR_DONE = 1 << 1
 FLR_ANY = 1 << 2
 # A fetch decided in the cycle the FLR write completes can still leave the block.
 FETCH_SLACK = 4
+FLR_WRITE = 8  # cycles an APB write of FLR_CTRL can take from its request
 
 
 def flr_last(word):
@@ -216,10 +217,16 @@ class FlrTb(TxTb):
 
     # TRANSMIT HOOKS
     def _doorbell_taken(self, db):
-        if db.outcome == txm.QUEUED and db.func in self.tx_flr:
-            db.outcome = txm.DISABLED
-            db.ncells = 0
+        if db.outcome != txm.QUEUED or db.func not in self.tx_flr:
+            super()._doorbell_taken(db)
+            return
+        db.outcome = txm.DISABLED
+        db.ncells = 0
         super()._doorbell_taken(db)
+        # Taken while the FLR write is still in progress, it may be queued and fetched.
+        run = self.flr_runs.get(db.func)
+        db.extra["flr"] = run.edge if run else self.now + FLR_WRITE
+        self.by_handle[db.handle] = db
 
     def _fetch(self, func, tclass, length, handle):
         db = self.by_handle.get(handle)

@@ -929,6 +929,13 @@ async def commit_under_load(dut):
         tb.cfg.alpha[f] = ALPHA_MAX
     for f in tx_funcs:
         tb.tx.weight[f] = tx_old[f]
+        tb.tx.quota[f] = 250
+    # room for every function's quota at once, so that no function waits for fetches
+    caps = tb.tx.pc_cap
+    for p in range(b.ports):
+        for c in range(b.classes):
+            caps[p][c] = 72
+    caps[0][0] = b.tx_cells - 72 * (b.ports * b.classes - 1)
     await tb.tx_apply()
     for f in rx_funcs:
         tb.dma.grant_desc(f, 4000)
