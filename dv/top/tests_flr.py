@@ -629,8 +629,17 @@ async def flr_replication_queue(dut):
     await tb.drain(100000)
     expect(delivered_to(tb, f) == [fr.fid for fr in new], f"function {f} received "
            f"{delivered_to(tb, f)}, expected only its new frames")
+    # the wire MAC and the frame source must not both drive the ingress
+    tb.wire_task.cancel()
+    await rx_fill_check(tb)
+    await tb.drain(100000)
     tb.check()
     tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    expect(got["admit"] - want["admit"] == extra_admit
+           and got["drop_lossy"] - want["drop_lossy"] == extra - extra_admit,
+           f"counters {got} after the fill, model {want}")
     await tb.tx_check()
 
 
@@ -704,6 +713,7 @@ async def flr_shares(dut):
     tb.log.info("shares over %d cycles from the FLR start, %d ready cycles, %d beats of X: %s",
                 window, capacity, after[x] - before[x], "; ".join(report))
     expect(not short, "; ".join(short))
+    await rx_fill_check(tb)
     await finish(tb)
 
 
@@ -857,6 +867,10 @@ async def reset_both_directions(dut):
     await tb.apb.wait()
     st = await tb.regs.read(R.STATUS)
     expect(st & R.STATUS_INIT_DONE, "INIT_DONE low once the ingress is ready")
+    expect(not st & (R.STATUS_COMMIT_DONE | R.STATUS_COMMIT_PENDING),
+           f"STATUS {st:#x} after reset shows a commit")
+    status = await tb.regs.read(R.INT_STATUS)
+    expect(status == 0, f"INT_STATUS {status:#x} after reset")
     expect(await tb.regs.read(R.FUNC(3)) == 0x80070002, "write in the first cycle after reset lost")
     expect(await tb.regs.read(R.SHARED_SIZE) == b.rx_cells, "SHARED_SIZE not back at reset value")
     await tb.wait_for(lambda: tb.sb.per_func_frames[func] == 1, 4000,
