@@ -526,7 +526,7 @@ Design review cases.
 Function-level reset, reset and commit tests
 --------------------------------------------
 
-``dv/top/tests_flr.py`` is run by ``dv/top/test_flr.py``, each build in one
+``dv/top/tests_flr.py`` is run by ``dv/top/test_flr_top.py``, each build in one
 simulation. The testbench is the transmit one, with the function-level reset
 added in ``dv/top/hum_flr.py``, so the receive and transmit end-of-test checks
 both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
@@ -675,7 +675,7 @@ no cell was lost.
        the hosts held.
 
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
-``test_flr.py`` in the way described under Design review cases.
+``test_flr_top.py`` in the way described under Design review cases.
 
 Cover points
 ------------
@@ -719,7 +719,7 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* The FLR tests of ``test_flr.py`` need the function-level reset in the
+* The FLR tests of ``test_flr_top.py`` need the function-level reset in the
   build. Until it is, each of them stops as a known issue at its first check,
   which reads ``FLR_STATUS`` and finds PSLVERR.
 * The transmit tests marked as known issues in ``test_tx.py`` fail on the
@@ -861,7 +861,7 @@ exactly only while PDs are plentiful.
 FLR cases
 ~~~~~~~~~
 
-The FLR cases of rows 2 and 3 are tests of ``test_flr.py``:
+The FLR cases of rows 2 and 3 are tests of ``test_flr_top.py``:
 ``flr_replicated_arrival`` and ``flr_replicated_read`` (row 2) and
 ``flr_stalled_host`` (row 3). The lossless and watchdog cases of rows 1, 5 and
 13 are tests in ``tests_lossless.py``. The transmit rows are tests too:

@@ -1,5 +1,5 @@
 """Top-level tests of the function-level reset, the block reset and configuration commits,
-run through test_flr.py."""
+run through test_flr_top.py."""
 
 import os
 import sys
