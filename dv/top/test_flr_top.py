@@ -16,7 +16,7 @@ sys.path.insert(0, str(HERE))
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
-LARGE = ["flr_smoke", "flr_shares", "reset_both_directions", "commit_under_load"]
+LARGE = ["flr_smoke", "reset_both_directions"]
 SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stalled_host",
          "flr_doorbells_fetches", "flr_xoff", "flr_watchdog", "flr_two_functions",
          "flr_replication_queue", "flr_shares", "reset_both_directions",
@@ -43,7 +43,8 @@ def outcomes(build, names):
     if build not in _outcomes:
         name = f"verif_flr/top_{build}"
         args = ["-GSMALL=1"] if build == "small" else []
-        args += ["-j", os.environ.get("HUM_SIM_JOBS", "2")]
+        jobs = os.environ.get("HUM_SIM_JOBS", "2")
+        args += ["-j", jobs, "--build-jobs", jobs]
         try:
             run(name, "hum_tb_top", sources(), "tests_flr", HERE, testcase=selected(names),
                 seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
