@@ -6,7 +6,7 @@ from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -66,26 +66,26 @@ class FlrTb(TxTb):
 
     # REGISTERS
     async def apb_probe(self, addr):
-        """One APB read driven directly, so that a PSLVERR does not stop the APB host.
-        Returns (prdata, pslverr)."""
+        """One APB read driven directly, with the APB host's timing, so that a PSLVERR does
+        not stop the APB host. Returns (prdata, pslverr)."""
         await self.apb.wait()
         dut = self.dut
-        await FallingEdge(dut.clk)
+        await RisingEdge(dut.clk)
         dut.paddr.value = addr
         dut.pwrite.value = 0
         dut.psel.value = 1
         dut.penable.value = 0
-        await FallingEdge(dut.clk)
+        await RisingEdge(dut.clk)
         dut.penable.value = 1
+        await FallingEdge(dut.clk)
         for _ in range(2000):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
             if int(dut.pready.value):
                 break
+            await FallingEdge(dut.clk)
         else:
             raise TestFailure(f"pready never rose for a read of {addr:#06x}")
         result = (int(dut.prdata.value), int(dut.pslverr.value))
-        await FallingEdge(dut.clk)
+        await RisingEdge(dut.clk)
         dut.psel.value = 0
         dut.penable.value = 0
         dut.paddr.value = 0
