@@ -22,7 +22,7 @@ FLR_START = 1 << 31
 FLR_BUSY = 1 << 0
 FLR_DONE = 1 << 1
 FLR_ANY = 1 << 2
-# A fetch decided in the cycle the FLR write completes can still leave the block.
+# A fetch decided in the cycle the FLR write completes can still be offered.
 FETCH_SLACK = 4
 FLR_WRITE = 8  # cycles an APB write of FLR_CTRL can take from its request
 
@@ -51,6 +51,7 @@ class FlrTb(TxTb):
         self.flr_runs = {}  # func -> FlrRun of the FLR in progress
         self.flr_done_runs = []
         self.tx_flr = set()  # functions whose doorbells the TX model discards
+        self.flr_offered = set()  # fetch handles on offer as an FLR took effect
         self.irq_rises = []
         self._status_lock = cocotb.triggers.Lock()
         cocotb.start_soon(self._watch_irq())
@@ -125,7 +126,17 @@ class FlrTb(TxTb):
         run = FlrRun(func, self.cycle, self.now)
         self.flr_runs[func] = run
         self._tx_flr_start(func)
+        cocotb.start_soon(self._record_offers())
         return run
+
+    async def _record_offers(self):
+        """A fetch already offered when the FLR takes effect must be held until it is taken,
+        so the handles on m_fetch until then are allowed."""
+        dut = self.dut
+        for _ in range(FETCH_SLACK + 1):
+            if int(dut.m_fetch_valid.value):
+                self.flr_offered.add(int(dut.m_fetch_handle.value))
+            await RisingEdge(dut.clk)
 
     def _tx_flr_start(self, func):
         """Doorbells not yet fetched are discarded, fetched frames may still be sent, and the
@@ -234,9 +245,11 @@ class FlrTb(TxTb):
             super()._fetch(func, tclass, length, handle)
             return
         self.by_handle.pop(handle)
-        if self.now > db.extra["flr"] + FETCH_SLACK:
+        if self.now > db.extra["flr"] + FETCH_SLACK and handle not in self.flr_offered:
             self.tx_fail(f"fetch of function {func} (handle {handle}) at edge {self.now}, "
-                         f"{self.now - db.extra['flr']} edges into its FLR")
+                         f"{self.now - db.extra['flr']} edges into its FLR, and not on offer "
+                         "when the FLR took effect")
+        self.flr_offered.discard(handle)
         db.t_fetch = self.now
         db.port = self.tx.port[db.func]
         db.extra["released"] = True

@@ -31,6 +31,10 @@ FETCH_QUIET = 2000  # cycles without a fetch before a fill counts as complete
 HOLD_CHECK = 5000  # cycles an FLR must stay open while a stalled host holds its frame
 XOFF_FALL = 4 + 8  # cycles from the release that empties headroom to xoff_req low, and a read
 ENQUEUE_MARGIN = 64  # cycles from a frame's last beat until it is surely queued
+# The pair bound lets a function of weight 2 beside weights 3 and 4 start a window up to
+# about 146 beats behind its share, which is under 2% of the share only past about 7,300
+# beats, so the window runs 60,000 cycles.
+SHARE_WINDOW = 60000
 
 
 def expect(cond, text):
@@ -109,13 +113,23 @@ async def flr_done(tb, func, limit=FLR_LIMIT, last=True, clear=True):
     """Wait for the FLR of FUNC and check the status and interrupt it leaves. CLEAR leaves
     INT_STATUS.FLR set for another FLR that may complete first."""
     run = await tb.flr_wait(func, limit)
+    # irq is registered, so it can follow the status read that first shows DONE
+    await cycles(tb, 4)
+    rises = [c for c in tb.irq_rises if c > run.start]
+    run.irq = rises[0] if rises else None
     word = await tb.flr_status(func)
     expect(word & FLR_DONE and not word & FLR_BUSY, f"FLR_STATUS {word:#x} after the FLR of "
            f"function {func} completed")
     if last:
         expect(flr_last(word) == func, f"FLR_STATUS.LAST {flr_last(word)}, the FLR of {func} "
                "completed last")
-    expect(run.irq is not None, "irq did not rise for the completed FLR with INT_ENABLE.FLR set")
+    if run.irq is None:
+        status = await tb.regs.read(R.INT_STATUS)
+        enable = await tb.regs.read(R.INT_ENABLE)
+        raise TestFailure(f"irq did not rise for the FLR of function {func} done at cycle "
+                          f"{run.done - run.start} of it, with INT_STATUS {status:#x}, "
+                          f"INT_ENABLE {enable:#x}, irq {int(tb.dut.irq.value)} now and rising "
+                          f"at cycles {tb.irq_rises[-3:]} (FLR start {run.start})")
     if clear:
         status = await tb.regs.read(R.INT_STATUS)
         expect(status & R.INT_FLR, f"INT_STATUS {status:#x} lacks FLR after an FLR completed")
@@ -678,7 +692,7 @@ async def flr_shares(dut):
     ready = 0.85
     tb.set_host_ready(1, ready)
     await cycles(tb, 2000)
-    window = 20000
+    window = SHARE_WINDOW
     total_w = sum(weights[f] for f in active)
     stream = []
     for _ in range(int(window * 0.97 / beats)):
