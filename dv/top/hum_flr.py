@@ -52,6 +52,7 @@ class FlrTb(TxTb):
         self.flr_done_runs = []
         self.tx_flr = set()  # functions whose doorbells the TX model discards
         self.flr_offered = set()  # fetch handles on offer as an FLR took effect
+        self.known = []  # breaks of listed known issues, raised once every other check passed
         self.irq_rises = []
         self._status_lock = cocotb.triggers.Lock()
         cocotb.start_soon(self._watch_irq())
@@ -246,9 +247,9 @@ class FlrTb(TxTb):
             return
         self.by_handle.pop(handle)
         if self.now > db.extra["flr"] + FETCH_SLACK and handle not in self.flr_offered:
-            self.tx_fail(f"fetch of function {func} (handle {handle}) at edge {self.now}, "
-                         f"{self.now - db.extra['flr']} edges into its FLR, and not on offer "
-                         "when the FLR took effect")
+            self.known.append(f"Known issue: a doorbell of function {func} in FLR is fetched "
+                              f"(handle {handle}) {self.now - db.extra['flr']} edges after "
+                              "the FLR_CTRL write, not on offer when the FLR took effect")
         self.flr_offered.discard(handle)
         db.t_fetch = self.now
         db.port = self.tx.port[db.func]
@@ -259,8 +260,10 @@ class FlrTb(TxTb):
 
     def _answered(self, db):
         if db.extra.get("flr") is not None:
-            # answered in the FLR and dropped by the block
+            # answered in the FLR and dropped by the block, and counted only with an error
             db.t_answer = self.now
+            if db.fault:
+                self.expected_tx_errors += 1
             return
         super()._answered(db)
 

@@ -18,8 +18,8 @@ from test_top import sources  # noqa: E402
 
 LARGE = ["flr_smoke", "reset_both_directions"]
 SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stalled_host",
-         "flr_doorbells_fetches", "flr_xoff", "flr_watchdog", "flr_two_functions",
-         "flr_replication_queue", "flr_shares", "reset_both_directions",
+         "flr_doorbells_fetches", "flr_token_debt", "flr_xoff", "flr_watchdog",
+         "flr_two_functions", "flr_replication_queue", "flr_shares", "reset_both_directions",
          "commit_under_load", "alpha_lowered_traffic"]
 
 # Tests that fail on a listed known issue, with the issue.
