@@ -533,9 +533,10 @@ both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
 its completion is the first ``FLR_STATUS`` read that shows ``DONE``, or the
 rise of ``irq`` with only ``INT_ENABLE.FLR`` set if that came first.
 
-The specification leaves open whether a frame of ``f`` that is held in a host
-or port output when the FLR starts is sent or discarded. The testbench
-therefore treats what ``f`` holds as follows.
+The specification lists as a known issue that a frame of ``f`` which a read
+context has begun to read is still sent, although only a frame already started
+on its link should be. ``flr_stalled_host`` checks that rule on its own. The
+other tests treat what ``f`` holds as follows.
 
 * From the start of the FLR, every copy and frame of ``f`` not yet delivered
   may arrive or be missing, but one that arrives must be whole and in queue
@@ -543,8 +544,10 @@ therefore treats what ``f`` holds as follows.
   engine model discards its doorbells, expecting their credits back.
 * The model releases ``f``'s TX reservations at the start, which is no later
   than the block, so every fetch must still fit the model's accounts. A fetch
-  of ``f`` more than 4 cycles after the ``FLR_CTRL`` write fails the test.
-  Fetches of ``f`` that are answered in the FLR are expected to be dropped.
+  of ``f`` that was not on offer in the 4 cycles after the ``FLR_CTRL`` write
+  returned breaks the rule that a function in FLR is not fetched. Fetches of
+  ``f`` that are answered in the FLR are expected to be dropped, and counted
+  only if they carry a data error.
 * At completion the model releases every copy of ``f`` still held. A frame of
   ``f`` whose last beat is taken at or after the completion fails the test, and
   so does any later arrival of a frame from before the FLR.
@@ -552,7 +555,14 @@ therefore treats what ``f`` holds as follows.
   counts ``f``'s descriptors as zero at completion. A function that is then
   given more frames than descriptors fails the test.
 * A copy that the FLR sweep clears from the replication queue is not an event,
-  so the model takes back the decision it made for it at arrival.
+  so the model takes back the decision it made for it at arrival. Where the
+  copy may instead be decided before the sweep reaches it, a lossy drop is
+  accepted in its place.
+* Where the specification's duration rule applies, the time from the
+  ``FLR_CTRL`` write to the rise of ``irq`` must be within it: ``2 *
+  rep_entries + 80`` cycles for a function holding nothing, and ``2 *
+  rep_entries + 16 * n + 600`` cycles with ``n`` frames queued and none
+  started.
 
 After each FLR the tests check that the function's accounts are empty and that
 no cell was lost.
@@ -580,15 +590,17 @@ no cell was lost.
        paused port, beside G. ``FLR_STATUS`` is zero before, ``BUSY`` and
        ``ANY`` right after the start, and ``DONE`` with ``LAST`` equal to F
        after. A start with ``FUNC`` naming no function, and a second start of
-       F in its FLR, end with PSLVERR. Frames and doorbells for F during the
+       F in its FLR, end with PSLVERR. An FLR of an idle function first must
+       meet the idle duration bound. Frames and doorbells for F during the
        FLR are refused. After it, F gets 2 descriptors and 4 frames, and
        exactly 2 arrive. Then the TX and RX checks above.
    * - ``flr_replicated_arrival``
      - small
      - The MAC at 0.2 beats per cycle. FLR of A after 8 beats of a unicast
        jumbo frame for A, then after 8 beats of a jumbo frame replicated to A
-       and B. A receives neither, B's copy arrives whole, the sweep leaves no
-       event for A's copy, and A takes traffic again.
+       and B. A receives neither, B's copy arrives whole, A's copy is swept
+       without an event or refused as a lossy drop, and A takes traffic
+       again.
    * - ``flr_replicated_read``
      - small
      - A jumbo frame replicated to A (host 0) and B (host 1). FLR of A while
@@ -599,10 +611,13 @@ no cell was lost.
        and B's copy must arrive intact.
    * - ``flr_stalled_host``
      - small
-     - A's jumbo frame in A's MIN pool of 72 cells, with ``SHARED_SIZE`` 0, is
-       held by host 0 at ``tready`` low. ``FLR_STATUS`` must read ``BUSY`` for
-       5,000 cycles. The host is then released and the FLR completes. A's MIN
-       pool then takes exactly 72 cells and refuses one more.
+     - A's jumbo frame in A's MIN pool of 72 cells, with ``SHARED_SIZE`` 0,
+       has started on host 0 when the host stalls. ``FLR_STATUS`` must read
+       ``BUSY`` for 5,000 cycles, the frame is finished once the host is
+       released, and A's MIN pool then takes exactly 72 cells and refuses one
+       more. Then G's jumbo frame has started on stalled host 0 with a frame
+       of A queued behind it. The FLR of A must complete within the duration
+       bound with the host still stalled, and A's frame must never be sent.
    * - ``flr_doorbells_fetches``
      - small
      - F and G ring 10 doorbells per class, the DMA engine answers fetches
@@ -610,18 +625,26 @@ no cell was lost.
        reset with fetches outstanding and doorbells queued. F's credits all
        return, no frame of F leaves after ``DONE``, G loses nothing, and F's
        TX account is empty.
+   * - ``flr_token_debt``
+     - small
+     - F is limited to 2,048 bytes per refill with a burst of 9,216. Two
+       9,216-byte frames of F are fetched behind a paused class, so its unsent
+       bytes are twice its burst. After the FLR a doorbell of F must be
+       fetched within one refill period.
    * - ``flr_xoff``
      - small
      - Class 3 lossless, ``SHARED_SIZE`` 40. F, without descriptors, holds 17
        frames in headroom with XOFF up, and G holds 10 in its MIN. After the
-       FLR of F, ``xoff_req`` is low within 12 cycles of ``DONE``, and G's
-       frames arrive with no lossless drop.
+       FLR of F, ``xoff_req`` is low within 12 cycles of ``DONE``, the FLR
+       meets the duration bound for 20 queued frames, and G's frames arrive
+       with no lossless drop.
    * - ``flr_watchdog``
      - small
      - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. Queue (F, 3)
        stalls behind held host 0 and enters drop mode, and F is reset in drop
        mode while G's traffic runs. The host is released 2,000 cycles later.
-       The FLR completes, ``WDOG_END`` follows, and F admits and delivers
+       When the FLR completes, ``WDOG_END`` is set and ``WDOG_STATUS.COUNT``
+       is 0, well before the 8 ticks of recovery, and F admits and delivers
        again.
    * - ``flr_two_functions``
      - small
@@ -641,10 +664,13 @@ no cell was lost.
    * - ``flr_shares``
      - small
      - Functions of host 1 with weights 2, 3 and 4 backlogged at 85% ``tready``,
-       and X, weight 5, backlogged too. X is reset at the start of a window of
-       20,000 cycles. Each of the others gets at least 98% of its weighted
-       share of the beats host 1 accepted, less X's beats in the window, and
-       host 0's traffic loses nothing.
+       offered 0.87 beats per cycle, and X, weight 5, backlogged too. X is
+       reset at the start of a window of 60,000 cycles. Each of the others
+       gets at least 98% of its weighted share of the beats host 1 accepted,
+       less X's beats in the window, and host 0's traffic loses nothing. The
+       pair bound lets the weight-2 function start a window up to about 146
+       beats behind its share, which is under 2% only past about 7,300 beats,
+       so a window of 20,000 cycles would be too short.
    * - ``reset_both_directions``
      - both
      - Reset asserted in mid-cycle with frames on the ingress, the host links,
