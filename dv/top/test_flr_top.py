@@ -13,12 +13,13 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 sys.path.insert(0, str(HERE))
 
+import cocotb_tools.runner as cocotb_runner  # noqa: E402
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 LARGE = ["flr_smoke", "reset_both_directions"]
 SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stalled_host",
-         "flr_doorbells_fetches", "flr_token_debt", "flr_xoff", "flr_watchdog",
+         "flr_first_cycle", "flr_doorbells_fetches", "flr_token_debt", "flr_xoff", "flr_watchdog",
          "flr_two_functions", "flr_replication_queue", "flr_shares", "reset_both_directions",
          "commit_under_load", "alpha_lowered_traffic"]
 
@@ -43,8 +44,9 @@ def outcomes(build, names):
     if build not in _outcomes:
         name = f"verif_flr/top_{build}"
         args = ["-GSMALL=1"] if build == "small" else []
+        # the machine is shared, so the C++ build runs two jobs, as make is given them
         jobs = os.environ.get("HUM_SIM_JOBS", "2")
-        args += ["-j", jobs, "--build-jobs", jobs]
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
         try:
             run(name, "hum_tb_top", sources(), "tests_flr", HERE, testcase=selected(names),
                 seed=1, extra_args=args, extra_env={"HUM_BUILD": build},

@@ -475,6 +475,52 @@ async def flr_stalled_host(dut):
     await finish(tb)
 
 
+# FIRST CYCLE AFTER AN FLR
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def flr_first_cycle(dut):
+    """F holds RX frames without descriptors and TX frames behind a paused port. In the cycle
+    after irq rises for its completion, a descriptor return of 2, three frames and a doorbell
+    for F are offered. The descriptors are kept, so exactly two frames arrive until more are
+    returned, the frames are admitted and the doorbell is fetched and sent."""
+    tb = await start(dut, 455)
+    b = tb.b
+    f = b.funcs_of(1)[6]
+    tb.dma.desc_auto[f] = False
+    pause_port(tb, 0, 1)
+    await tb.feed([tb.make_frame([f], c, 700) for c in range(b.classes)])
+    tb.ring([tb.doorbell(f, c, 700) for c in range(b.classes)])
+    await tb.ingress_idle(20000)
+    await settle_fetches(tb, quiet=500)
+    run = await tb.flr_start(f)
+    await tb.wait_for(lambda: any(c > run.start for c in tb.irq_rises), FLR_LIMIT,
+                      "irq for the FLR")
+    # the first cycle that the ports show the FLR complete in
+    run.done = tb.cycle
+    tb.flr_complete(f)
+    tb.dma.grant_desc(f, 2)
+    frames = [tb.make_frame([f], 0, 300) for _ in range(3)]
+    for fr in frames:
+        await tb.send(fr)
+    db = tb.doorbell(f, 0, 200)
+    tb.ring([db])
+    pause_port(tb, 0, 0)
+    word = await tb.flr_status(f)
+    expect(word & FLR_DONE and not word & FLR_BUSY and flr_last(word) == f,
+           f"FLR_STATUS {word:#x} after irq rose for the FLR of {f}")
+    await cycles(tb, 3000)
+    got = [fr.fid for fr in frames if fr.fid in delivered_to(tb, f)]
+    expect(len(got) == 2, f"function {f} received {len(got)} frames on the 2 descriptors "
+           "returned in the first cycle after its FLR")
+    tb.dma.grant_desc(f, 10)
+    tb.dma.desc_auto[f] = True
+    await tb.drain(100000)
+    await tb.tx_drain(100000)
+    expect(db.t_start is not None, "the doorbell rung in the first cycle after the FLR was "
+           "not sent")
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
 # TRANSMIT
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def flr_doorbells_fetches(dut):
