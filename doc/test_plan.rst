@@ -618,6 +618,13 @@ no cell was lost.
        more. Then G's jumbo frame has started on stalled host 0 with a frame
        of A queued behind it. The FLR of A must complete within the duration
        bound with the host still stalled, and A's frame must never be sent.
+   * - ``flr_first_cycle``
+     - small
+     - F holds RX frames without descriptors and TX frames behind a paused
+       port. In the cycle after ``irq`` rises for its completion, a return of
+       2 descriptors, three frames and a doorbell for F are offered. The
+       descriptors are kept, so exactly two frames arrive until more are
+       returned, and the doorbell is fetched and sent.
    * - ``flr_doorbells_fetches``
      - small
      - F and G ring 10 doorbells per class, the DMA engine answers fetches
@@ -745,9 +752,22 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* The FLR tests of ``test_flr_top.py`` need the function-level reset in the
-  build. Until it is, each of them stops as a known issue at its first check,
-  which reads ``FLR_STATUS`` and finds PSLVERR.
+* Two FLR tests fail on known issues and are marked in ``KNOWN`` of
+  ``test_flr_top.py``. In ``flr_stalled_host`` a frame of another function
+  that has started on a stalled host link holds the FLR open until the link
+  moves, which the specification lists. In ``flr_doorbells_fetches`` a
+  doorbell of F is fetched 8 cycles after the ``FLR_CTRL`` write returned,
+  with no fetch of it on offer when the FLR took effect.
+* ``flr_first_cycle`` offers its accesses in the cycle after ``irq`` rises,
+  which is the first cycle in which the ports show the completion. That is
+  one cycle after ``flr_active`` falls, so the cycle of the fall itself is not
+  driven.
+* A ``START`` in the cycle of completion, and the watchdog's full count of
+  stalled ticks after an FLR, are not tested at the top level. The FLR's
+  effect on the statistics window is not tested, because the window is not
+  built.
+* If the block has no FLR, every FLR test stops as a known issue at its first
+  check, which reads ``FLR_STATUS`` and finds PSLVERR.
 * The transmit tests marked as known issues in ``test_tx.py`` fail on the
   TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
   simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
