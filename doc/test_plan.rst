@@ -664,7 +664,8 @@ no cell was lost.
      - ``REP_CELLS`` 64, no lossy limit. 80 one-cell frames replicated to F and
        G among back-to-back one-beat unicast frames, which take every admission
        cycle, so the replication queue fills and its copies wait. F, without
-       descriptors, is reset with copies pending. No copy of those frames
+       descriptors, is disabled by a commit, reset with copies pending and
+       enabled again while the stream still runs. No copy of those frames
        reaches F, G receives copies that were pending at the start, the
        counters account for between one and two events per replicated frame,
        and F's new frames arrive.

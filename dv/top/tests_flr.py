@@ -486,6 +486,7 @@ async def flr_first_cycle(dut):
     b = tb.b
     f = b.funcs_of(1)[6]
     tb.dma.desc_auto[f] = False
+    tb.dma.grant_pcie(b.host_of(f), 4096)
     pause_port(tb, 0, 1)
     await tb.feed([tb.make_frame([f], c, 700) for c in range(b.classes)])
     tb.ring([tb.doorbell(f, c, 700) for c in range(b.classes)])
@@ -738,9 +739,9 @@ async def flr_two_functions(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def flr_replication_queue(dut):
     """Frames replicated to F and G fill the replication queue while back-to-back one-beat
-    unicast frames take every admission cycle, so their copies wait. F is reset with copies
-    pending. Once the unicast stream ends G receives its copies, F none of the old ones, and
-    F's new frames arrive."""
+    unicast frames take every admission cycle, so their copies wait. F is disabled, reset
+    with copies pending and enabled again. Once the unicast stream ends G receives its
+    copies, F none of the old ones, and F's new frames arrive."""
     def setup(tb):
         b = tb.b
         tb.f, tb.g = b.funcs_of(0)[8], b.funcs_of(1)[8]
@@ -771,9 +772,14 @@ async def flr_replication_queue(dut):
     unicast(3000)
     await tb.wait_for(lambda: reps[-1].fid in mac.accepted, 20000, "the replicated frames")
     early = [fid for fid in delivered_to(tb, g) if fid in {fr.fid for fr in reps}]
+    # software disables the function, resets it, and enables it for the next tenant
+    tb.cfg.enable[f] = False
+    await tb.regs.apply(tb.cfg, funcs=[f])
     await tb.flr_start(f)
     await flr_done(tb, f)
-    expect(mac.queued() > 0, "setup: the unicast stream ended before the FLR completed")
+    tb.cfg.enable[f] = True
+    await tb.regs.apply(tb.cfg, funcs=[f])
+    expect(mac.queued() > 0, "setup: the unicast stream ended before F was enabled again")
     await tb.wait_for(mac.idle, 40000, "the unicast stream")
     await tb.drain(100000)
     await cycles(tb, 2000)
