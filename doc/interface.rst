@@ -1129,7 +1129,9 @@ FLR of ``f`` runs:
   until their last copy is done.
 * Outstanding fetches of ``f`` are answered by the DMA engine as usual and
   dropped. A fetched frame of ``f`` without a data error is not counted
-  anywhere. One with a data error is counted as a TX error.
+  anywhere. One with a data error is counted as a TX error. A fetch command
+  of ``f`` that is on offer on ``m_fetch`` when the FLR starts stays on offer
+  until it is taken. No other fetch of ``f`` is offered after the start.
 * The watchdog does not judge the queues of ``f``. A queue of ``f`` in drop
   mode returns to lossless operation once it has been flushed, which sets
   ``WDOG_END`` and lowers ``WDOG_STATUS.COUNT``.
