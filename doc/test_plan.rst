@@ -652,7 +652,8 @@ no cell was lost.
        mode while G's traffic runs. The host is released 2,000 cycles later.
        When the FLR completes, ``WDOG_END`` is set and ``WDOG_STATUS.COUNT``
        is 0, well before the 8 ticks of recovery, and F admits and delivers
-       again.
+       again. Host 0 is then held again, and drop mode must not come back
+       before 4 full ticks after the queue began to fill.
    * - ``flr_two_functions``
      - small
      - FLRs of F1 (host 0) and F2 (host 1) started back to back, both holding
@@ -763,8 +764,7 @@ Not covered yet
   which is the first cycle in which the ports show the completion. That is
   one cycle after ``flr_active`` falls, so the cycle of the fall itself is not
   driven.
-* A ``START`` in the cycle of completion, and the watchdog's full count of
-  stalled ticks after an FLR, are not tested at the top level. The FLR's
+* A ``START`` in the cycle of completion is not tested at the top level. The FLR's
   effect on the statistics window is not tested, because the window is not
   built.
 * If the block has no FLR, every FLR test stops as a known issue at its first

@@ -32,6 +32,8 @@ FETCH_QUIET = 2000  # cycles without a fetch before a fill counts as complete
 HOLD_CHECK = 5000  # cycles an FLR must stay open while a stalled host holds its frame
 XOFF_FALL = 4 + 8  # cycles from the release that empties headroom to xoff_req low, and a read
 ENQUEUE_MARGIN = 64  # cycles from a frame's last beat until it is surely queued
+WDOG_TICK = 1024
+WDOG_LIMIT = 4
 # The pair bound lets a function of weight 2 beside weights 3 and 4 start a window up to
 # about 146 beats behind its share, which is under 2% of the share only past about 7,300
 # beats, so the window runs 60,000 cycles.
@@ -658,8 +660,8 @@ async def flr_watchdog(dut):
     tb = await start(dut, 461, setup)
     b = tb.b
     f, g = tb.f, tb.g
-    await tb.regs.write(R.WDOG_TICK, 1024)
-    await tb.regs.write(R.WDOG_LIMIT, 4)
+    await tb.regs.write(R.WDOG_TICK, WDOG_TICK)
+    await tb.regs.write(R.WDOG_LIMIT, WDOG_LIMIT)
     await tb.regs.write(R.WDOG_RECOVERY, 8)
     await tb.regs.commit()
     await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
@@ -689,6 +691,26 @@ async def flr_watchdog(dut):
     tb.dma.desc_auto[f] = True
     await tb.feed([tb.make_frame([f], LOSSLESS, 512) for _ in range(5)])
     await tb.drain(100000)
+
+    # the stall count starts again from zero, so drop mode needs the full limit again
+    status = await tb.regs.read(R.INT_STATUS)
+    expect(not status & R.INT_WDOG, f"INT_STATUS {status:#x}: drop mode entered again after "
+           "the FLR without a new stall")
+    tb.set_host_ready(0, 0)
+    stall = tb.cycle
+    await tb.feed([tb.make_frame([f], LOSSLESS, 512) for _ in range(20)])
+    fired = await int_seen(tb, R.INT_WDOG, 8000, "WDOG with queue (F, 3) stalled again")
+    tb.log.info("watchdog: drop mode again %d cycles after the new stall", fired - stall)
+    expect(fired >= stall + WDOG_LIMIT * WDOG_TICK, f"drop mode again {fired - stall} cycles "
+           f"after the queue began to fill, before {WDOG_LIMIT} ticks of {WDOG_TICK}")
+    tb.cfg.wdog_drop.add(q)
+    tb.sb.make_optional([q])
+    tb.set_host_ready(0, 1)
+    await int_seen(tb, R.INT_WDOG_END, 8000, "WDOG_END after the second stall")
+    tb.cfg.wdog_drop.discard(q)
+    await tb.drain(100000)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(q)
     await rx_fill_check(tb)
     await finish(tb)
 
