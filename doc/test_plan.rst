@@ -754,12 +754,10 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* Two FLR tests fail on known issues and are marked in ``KNOWN`` of
-  ``test_flr_top.py``. In ``flr_stalled_host`` a frame of another function
-  that has started on a stalled host link holds the FLR open until the link
-  moves, which the specification lists. In ``flr_doorbells_fetches`` a
-  doorbell of F is fetched 8 cycles after the ``FLR_CTRL`` write returned,
-  with no fetch of it on offer when the FLR took effect.
+* ``flr_stalled_host`` fails on a known issue and is marked in ``KNOWN`` of
+  ``test_flr_top.py``. A frame of another function that has started on a
+  stalled host link holds the FLR open until the link moves, which the
+  specification lists.
 * ``flr_first_cycle`` offers its accesses in the cycle after ``irq`` rises,
   which is the first cycle in which the ports show the completion. That is
   one cycle after ``flr_active`` falls, so the cycle of the fall itself is not

@@ -26,10 +26,7 @@ SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stal
 # Tests that fail on a listed known issue, with the issue, by (build, test).
 STALLED = ("Known issue: a frame of another function that has started on a stalled host link "
            "holds an FLR open until the link moves again")
-LATE_FETCH = ("Known issue: a doorbell of a function in FLR can still be fetched a few cycles "
-              "after the FLR has taken effect")
-KNOWN = {("small", "flr_stalled_host"): STALLED,
-         ("small", "flr_doorbells_fetches"): LATE_FETCH}
+KNOWN = {("small", "flr_stalled_host"): STALLED}
 
 _outcomes = {}
 
