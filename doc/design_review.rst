@@ -46,7 +46,8 @@ specification.
        end of a copy counts on it, and only the last copy frees the chain.
      - ``review_replicated_stalled``, 1,200 replicated frames held by a
        stalled host: passes. ``replication`` for delivery and freeing. FLR
-       mid-arrival and mid-read: not yet run (FLR not built).
+       mid-arrival and mid-read, ``flr_replicated_arrival`` and
+       ``flr_replicated_read``: pass.
    * - 3
      - Accounts released at dequeue let an FLR complete while the function's
        jumbo frame still sits in a stalled host's read context, and the old
@@ -57,8 +58,10 @@ specification.
        discarded. FLR discards frames not yet started and waits for every
        account of the function to reach zero.
      - ``review_release_at_read``: passes. Counters equal to cells held:
-       checked in every top-level test. FLR with a stalled host: not yet run
-       (FLR not built).
+       checked in every top-level test. FLR with a stalled host,
+       ``flr_stalled_host``: the function's own started frame holds the FLR
+       and is finished, but a frame of another function started on the
+       stalled link also holds it, a listed known issue.
    * - 4
      - A descriptor of 60 bytes reserves one cell and 72 beats arrive.
        Ingress takes 71 cells that belong to other frames' reservations, and
@@ -252,8 +255,9 @@ specification.
      - The FLR clears the function's bit in every replication entry by a sweep
        and completes only after it (row 25 adds the mask at acceptance).
      - Admission unit tests ``test_flr_sweep`` and
-       ``test_flr_sweep_under_arrivals``: pass. The FLR itself is not built, so
-       no top-level run.
+       ``test_flr_sweep_under_arrivals``: pass. Top-level
+       ``flr_replication_queue``, an FLR with 64 copies pending in a full
+       replication queue and the function enabled again: passes.
    * - 21
      - A lossless jumbo broadcast charges 72 headroom cells through one copy.
        Its copy for function 70 waits behind 500 frames, and function 70 posts
