@@ -546,10 +546,12 @@ both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
 its completion is the first ``FLR_STATUS`` read that shows ``DONE``, or the
 rise of ``irq`` with only ``INT_ENABLE.FLR`` set if that came first.
 
-The specification lists as a known issue that a frame of ``f`` which a read
-context has begun to read is still sent, although only a frame already started
-on its link should be. ``flr_stalled_host`` checks that rule on its own. The
-other tests treat what ``f`` holds as follows.
+The specification lists as known issues that a frame of ``f`` which a read
+context has begun to read is still sent, and that a frame of another function
+started on a stalled link holds the FLR open. Only a frame of ``f`` already
+started on its link should be sent or hold the FLR. ``flr_stalled_host``
+checks that rule on its own. The other tests treat what ``f`` holds as
+follows.
 
 * From the start of the FLR, every copy and frame of ``f`` not yet delivered
   may arrive or be missing, but one that arrives must be whole and in queue
