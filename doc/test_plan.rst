@@ -704,6 +704,197 @@ What the proofs leave out:
 * Progress within a bound is not proved. The grant engine's and the reclaim
   walker's progress rest on the simulation tests.
 
+Function-level reset, reset and commit tests
+--------------------------------------------
+
+``dv/top/tests_flr.py`` is run by ``dv/top/test_flr_top.py``, each build in one
+simulation. The testbench is the transmit one, with the function-level reset
+added in ``dv/top/hum_flr.py``, so the receive and transmit end-of-test checks
+both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
+its completion is the first ``FLR_STATUS`` read that shows ``DONE``, or the
+rise of ``irq`` with only ``INT_ENABLE.FLR`` set if that came first.
+
+The specification lists as known issues that a frame of ``f`` which a read
+context has begun to read is still sent, and that a frame of another function
+started on a stalled link holds the FLR open. Only a frame of ``f`` already
+started on its link should be sent or hold the FLR. ``flr_stalled_host``
+checks that rule on its own. The other tests treat what ``f`` holds as
+follows.
+
+* From the start of the FLR, every copy and frame of ``f`` not yet delivered
+  may arrive or be missing, but one that arrives must be whole and in queue
+  order. The model refuses new copies of ``f`` as lossy drops, and the DMA
+  engine model discards its doorbells, expecting their credits back.
+* The model releases ``f``'s TX reservations at the start, which is no later
+  than the block, so every fetch must still fit the model's accounts. A fetch
+  of ``f`` that was not on offer in the 4 cycles after the ``FLR_CTRL`` write
+  returned breaks the rule that a function in FLR is not fetched. Fetches of
+  ``f`` that are answered in the FLR are expected to be dropped, and counted
+  only if they carry a data error.
+* At completion the model releases every copy of ``f`` still held. A frame of
+  ``f`` whose last beat is taken at or after the completion fails the test, and
+  so does any later arrival of a frame from before the FLR.
+* The DMA engine model stops returning ``f``'s descriptors at the start and
+  counts ``f``'s descriptors as zero at completion. A function that is then
+  given more frames than descriptors fails the test.
+* A copy that the FLR sweep clears from the replication queue is not an event,
+  so the model takes back the decision it made for it at arrival. Where the
+  copy may instead be decided before the sweep reaches it, a lossy drop is
+  accepted in its place.
+* Where the specification's duration rule applies, the time from the
+  ``FLR_CTRL`` write to the rise of ``irq`` must be within it: ``2 *
+  rep_entries + 80`` cycles for a function holding nothing, and ``2 *
+  rep_entries + 16 * n + 600`` cycles with ``n`` frames queued and none
+  started.
+
+After each FLR the tests check that the function's accounts are empty and that
+no cell was lost.
+
+* **RX cells.** With the hosts held, MIN pools that add up to the buffer less
+  two cells are filled exactly, two more one-cell frames take the last two
+  cells, and a third is refused. A leaked cell or account refuses a frame
+  that the model admits, and the scoreboard then fails.
+* **TX account.** With the function's port paused, one-cell doorbells are
+  fetched exactly up to the smallest of its quota, class cap and (port, class)
+  cap, and no further.
+* **Order and counters.** The scoreboards check queue order on every
+  delivery, and the counters must equal the model at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``flr_smoke``
+     - both
+     - F holds RX frames on held host 1, and TX frames and doorbells behind a
+       paused port, beside G. ``FLR_STATUS`` is zero before, ``BUSY`` and
+       ``ANY`` right after the start, and ``DONE`` with ``LAST`` equal to F
+       after. A start with ``FUNC`` naming no function, and a second start of
+       F in its FLR, end with PSLVERR. An FLR of an idle function first must
+       meet the idle duration bound. Frames and doorbells for F during the
+       FLR are refused. After it, F gets 2 descriptors and 4 frames, and
+       exactly 2 arrive. Then the TX and RX checks above.
+   * - ``flr_replicated_arrival``
+     - small
+     - The MAC at 0.2 beats per cycle. FLR of A after 8 beats of a unicast
+       jumbo frame for A, then after 8 beats of a jumbo frame replicated to A
+       and B. A receives neither, B's copy arrives whole, A's copy is swept
+       without an event or refused as a lossy drop, and A takes traffic
+       again.
+   * - ``flr_replicated_read``
+     - small
+     - A jumbo frame replicated to A (host 0) and B (host 1). FLR of A while
+       A's copy is on the link of host 0 at 5% ``tready`` with host 1 held.
+       Then, with new A and B, while B's copy is on host 1 at 5% ``tready``
+       and A's copy is queued without descriptors. Each time 40 jumbo frames
+       of other functions pass through the buffer before B's copy is read,
+       and B's copy must arrive intact.
+   * - ``flr_stalled_host``
+     - small
+     - A's jumbo frame in A's MIN pool of 72 cells, with ``SHARED_SIZE`` 0,
+       has started on host 0 when the host stalls. ``FLR_STATUS`` must read
+       ``BUSY`` for 5,000 cycles, the frame is finished once the host is
+       released, and A's MIN pool then takes exactly 72 cells and refuses one
+       more. Then G's jumbo frame has started on stalled host 0 with a frame
+       of A queued behind it. The FLR of A must complete within the duration
+       bound with the host still stalled, and A's frame must never be sent.
+   * - ``flr_first_cycle``
+     - small
+     - F holds RX frames without descriptors and TX frames behind a paused
+       port. In the cycle after ``irq`` rises for its completion, a return of
+       2 descriptors, three frames and a doorbell for F are offered. The
+       descriptors are kept, so exactly two frames arrive until more are
+       returned, and the doorbell is fetched and sent.
+   * - ``flr_doorbells_fetches``
+     - small
+     - F and G ring 10 doorbells per class, the DMA engine answers fetches
+       after 300 cycles and takes half of them, and the port is paused. F is
+       reset with fetches outstanding and doorbells queued. F's credits all
+       return, no frame of F leaves after ``DONE``, G loses nothing, and F's
+       TX account is empty.
+   * - ``flr_token_debt``
+     - small
+     - F is limited to 2,048 bytes per refill with a burst of 9,216. Two
+       9,216-byte frames of F are fetched behind a paused class, so its unsent
+       bytes are twice its burst. After the FLR a doorbell of F must be
+       fetched within one refill period.
+   * - ``flr_xoff``
+     - small
+     - Class 3 lossless, ``SHARED_SIZE`` 40. F, without descriptors, holds 17
+       frames in headroom with XOFF up, and G holds 10 in its MIN. After the
+       FLR of F, ``xoff_req`` is low within 12 cycles of ``DONE``, the FLR
+       meets the duration bound for 20 queued frames, and G's frames arrive
+       with no lossless drop.
+   * - ``flr_watchdog``
+     - small
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. Queue (F, 3)
+       stalls behind held host 0 and enters drop mode, and F is reset in drop
+       mode while G's traffic runs. The host is released 2,000 cycles later.
+       When the FLR completes, ``WDOG_END`` is set and ``WDOG_STATUS.COUNT``
+       is 0, well before the 8 ticks of recovery, and F admits and delivers
+       again. Host 0 is then held again, and drop mode must not come back
+       before 4 full ticks after the queue began to fill.
+   * - ``flr_two_functions``
+     - small
+     - FLRs of F1 (host 0) and F2 (host 1) started back to back, both holding
+       RX frames without descriptors and TX frames behind a paused port, while
+       G's traffic runs. Both show ``BUSY`` and ``ANY``, both complete, ``ANY``
+       then reads 0, and both TX accounts are empty.
+   * - ``flr_replication_queue``
+     - small
+     - ``REP_CELLS`` 64, no lossy limit. 80 one-cell frames replicated to F and
+       G among back-to-back one-beat unicast frames, which take every admission
+       cycle, so the replication queue fills and its copies wait. F, without
+       descriptors, is disabled by a commit, reset with copies pending and
+       enabled again while the stream still runs. No copy of those frames
+       reaches F, G receives copies that were pending at the start, the
+       counters account for between one and two events per replicated frame,
+       and F's new frames arrive.
+   * - ``flr_shares``
+     - small
+     - Functions of host 1 with weights 2, 3 and 4 backlogged at 85% ``tready``,
+       offered 0.87 beats per cycle, and X, weight 5, backlogged too. X is
+       reset at the start of a window of 60,000 cycles. Each of the others
+       gets at least 98% of its weighted share of the beats host 1 accepted,
+       less X's beats in the window, and host 0's traffic loses nothing. The
+       pair bound lets the weight-2 function start a window up to about 146
+       beats behind its share, which is under 2% only past about 7,300 beats,
+       so a window of 20,000 cycles would be too short.
+   * - ``reset_both_directions``
+     - both
+     - Reset asserted in mid-cycle with frames on the ingress, the host links,
+       the fetched-data port and the network port, and fetches outstanding. In
+       the first cycle after it an APB write, an ingress beat, a descriptor
+       return and one cell of PCIe credit, a doorbell and the fetched data for
+       it are offered. The write and the credit returns are taken. The beat
+       and the doorbell wait for the initialization sweep, and the data waits
+       for the fetch. Then the fetch carries the doorbell's handle, its credit
+       returns, the frame leaves the port whole, the ingress frame arrives on
+       the descriptor and credit of the first cycle, nothing from before the
+       reset appears, and later traffic checks exactly.
+   * - ``commit_under_load``
+     - small
+     - Eight functions of host 0 and six functions of port 0 class 0 stay
+       backlogged, the link always ready and the port at 100 Gb/s. One commit
+       replaces every weight of both. No gap on either output around the
+       commit is longer than the longest before it, and the pair bound holds
+       with the old weights before the request and with the new ones after
+       ``COMMIT_DONE`` (the port's first 16 frames after it left out, since
+       they were already in its output).
+   * - ``alpha_lowered_traffic``
+     - small
+     - F holds 300 SHARED cells at alpha 8 on held host 0 while G and H run on
+       host 1. A commit in mid-traffic lowers F's alpha to 1/64. F's next ten
+       copies are refused and G and H lose nothing. Once F has drained it
+       admits again. ``admission_alpha_lowered`` covers the same rule with
+       the hosts held.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_flr_top.py`` in the way described under Design review cases.
+
 Cover points
 ------------
 
@@ -746,7 +937,19 @@ The cover points are sampled with cocotb-coverage and exported per test to
 Not covered yet
 ---------------
 
-* FLR is not built, and there are no tests for it here.
+* ``flr_stalled_host`` fails on a known issue and is marked in ``KNOWN`` of
+  ``test_flr_top.py``. A frame of another function that has started on a
+  stalled host link holds the FLR open until the link moves, which the
+  specification lists.
+* ``flr_first_cycle`` offers its accesses in the cycle after ``irq`` rises,
+  which is the first cycle in which the ports show the completion. That is
+  one cycle after ``flr_active`` falls, so the cycle of the fall itself is not
+  driven.
+* A ``START`` in the cycle of completion is not tested at the top level. The FLR's
+  effect on the statistics window is not tested, because the window is not
+  built.
+* If the block has no FLR, every FLR test stops as a known issue at its first
+  check, which reads ``FLR_STATUS`` and finds PSLVERR.
 * The transmit tests marked as known issues in ``test_tx.py`` fail on the
   TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
   simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
@@ -883,33 +1086,13 @@ The number of PDs is not given in the interface specification. The model
 assumes one per cell, so ``review_lossless_pds`` compares its decisions
 exactly only while PDs are plentiful.
 
-Cases for parts not built
-~~~~~~~~~~~~~~~~~~~~~~~~~
+FLR cases
+~~~~~~~~~
 
-These cases are written for FLR and will become tests when it is in the
-build. The lossless and watchdog cases of rows 1, 5 and 13 are tests in
-``tests_lossless.py``. The transmit rows are tests now: ``tx_data_errors``
-(row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8), ``tx_paused_class``
-(row 9), ``tx_token_bucket`` and ``tx_token_many`` (row 14) and
-``tx_cap_claim`` (row 15), listed under Transmit path.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 6 40 36
-
-   * - Case
-     - Row
-     - Stimulus
-     - Expected result
-   * - Replicated frame and FLR
-     - 2
-     - A frame replicated to A and B. An FLR of A is started while the frame
-       is still arriving, and again while B's copy is being read.
-     - B's copy is delivered whole, A's is not, the FLR completes, and a fill
-       of the buffer afterwards admits every cell exactly once.
-   * - FLR with a stalled host
-     - 3
-     - A's jumbo frame is held in the output of a host with ``tready`` low.
-       An FLR of A is started.
-     - The FLR does not complete while the frame is held. The frame is
-       finished or discarded, never delivered after ``DONE``.
+The FLR cases of rows 2 and 3 are tests of ``test_flr_top.py``:
+``flr_replicated_arrival`` and ``flr_replicated_read`` (row 2) and
+``flr_stalled_host`` (row 3). The lossless and watchdog cases of rows 1, 5 and
+13 are tests in ``tests_lossless.py``. The transmit rows are tests too:
+``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
+``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
+14) and ``tx_cap_claim`` (row 15), listed under Transmit path.
