@@ -7,6 +7,8 @@ MIN = "min"
 SHARED = "shared"
 HEADROOM = "headroom"
 
+QUEUE_EVENTS = ("drop_lossy", "drop_lossless", "wdog_drop", "mark")
+
 ALPHA_ONE = 6  # code of alpha = 1
 
 
@@ -148,6 +150,9 @@ class RxAdmission:
         self.rep_waits = 0  # replicated copies that the design would hold back
         self.stats = {k: [0] * b.functions for k in
                       ("admit", "bytes", "drop_lossy", "drop_lossless", "mark", "wdog_drop")}
+        # per-queue admission events of the statistics window; a replicated frame dropped
+        # whole has no queue and counts only in the global counters
+        self.qstats = {k: [0] * b.queues for k in QUEUE_EVENTS}
 
     # DECISION
     def hr_reserve(self):
@@ -221,11 +226,14 @@ class RxAdmission:
             if not cfg.enable[f] or f in cfg.flr:
                 cp.reason = "disabled"
                 self.stats["drop_lossy"][f] += 1
+                self.qstats["drop_lossy"][q] += 1
                 continue
             if q in cfg.wdog_drop:
                 cp.reason = "wdog"
                 self.stats["drop_lossy"][f] += 1
                 self.stats["wdog_drop"][f] += 1
+                self.qstats["drop_lossy"][q] += 1
+                self.qstats["wdog_drop"][q] += 1
                 continue
             need_cells = 0 if replicated else n
             if replicated and self.free_pds <= self.hr_reserve():
@@ -262,6 +270,7 @@ class RxAdmission:
             if not cp.lossless and cfg.ecn_enable[c] and self.depth[q] > cfg.ecn_thr[c]:
                 cp.ecn = True
                 self.stats["mark"][f] += 1
+                self.qstats["mark"][q] += 1
             self.stats["admit"][f] += 1
             self.stats["bytes"][f] += frame.length
         if replicated:
@@ -283,6 +292,8 @@ class RxAdmission:
     def _count_drop(self, cp):
         key = "drop_lossless" if cp.lossless else "drop_lossy"
         self.stats[key][cp.func] += 1
+        if cp.reason != "rep_full":
+            self.qstats[key][self.b.queue(cp.func, cp.tclass)] += 1
 
     def totals(self, watchdog=False):
         """Global event counts as the counter registers show them. CNT_WDOG_DROP is left

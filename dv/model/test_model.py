@@ -193,3 +193,35 @@ def test_watchdog_drop_counted():
     totals = model.totals(watchdog=True)
     assert totals["drop_lossy"] == 1 and totals["wdog_drop"] == 1 and totals["drop_lossless"] == 0
     assert "wdog_drop" not in model.totals()
+
+
+def test_queue_events_match_function_events():
+    """Per-queue drops and marks add up to the per-function ones, less the copies of
+    replicated frames dropped whole, which belong to no queue."""
+    rng = random.Random(7)
+    cfg = one_function_config(SMALL, shared_size=300)
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 40
+    cfg.ecn_enable[1] = True
+    cfg.ecn_thr[1] = 5
+    cfg.enable[9] = False
+    cfg.wdog_drop.add(SMALL.queue(4, 3))
+    cfg.rep_cells = 20
+    model = RxAdmission(cfg)
+    whole = {"drop_lossy": 0, "drop_lossless": 0}
+    for fid in range(600):
+        funcs = rng.sample(range(SMALL.functions), rng.choice((1, 1, 1, 2, 5)))
+        bitmap = sum(1 << f for f in funcs)
+        copies = model.admit(Frame(fid, 0, bitmap, rng.randrange(SMALL.classes),
+                                   rng.randint(60, 3000)))
+        if copies and copies[0].whole:
+            whole["drop_lossless" if copies[0].lossless else "drop_lossy"] += copies[0].whole
+    assert sum(whole.values()) > 0
+    for key in ("drop_lossy", "drop_lossless", "wdog_drop", "mark"):
+        per_queue = sum(model.qstats[key])
+        assert per_queue + whole.get(key, 0) == sum(model.stats[key]), key
+        assert per_queue > 0, key
+    for f in range(SMALL.functions):
+        for key in model.qstats:
+            total = sum(model.qstats[key][SMALL.queue(f, c)] for c in range(SMALL.classes))
+            assert total <= model.stats[key][f]
