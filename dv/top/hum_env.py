@@ -23,6 +23,7 @@ from model import Copy, Frame, RxAdmission, RxConfig, load  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 from hum_regs import Regs, reset_config  # noqa: E402
 from hum_scoreboard import HEADER, RxScoreboard  # noqa: E402
+from hum_stats import StatsChecker  # noqa: E402
 
 INIT_LIMIT = 4096  # cycles, the specification's hang limit for the initialization sweep
 
@@ -256,6 +257,7 @@ class Tb:
         self.sb = RxScoreboard(self.b, self.model, self.log, exact=exact)
         self.dma = DmaModel(self)
         self.regs = Regs(self)
+        self.stats = StatsChecker(self)
         self.expected_errors = 0
         self.ready_cycles = [0] * self.b.hosts
         self.port_faults = []
@@ -544,6 +546,7 @@ class Tb:
                 self.sb.fail(f"host {host}: frame with a broken tkeep at cycle {self.cycle}")
             if any(u != user for u in axis.user_beats):
                 self.sb.fail(f"host {host}: sideband changed inside a frame at cycle {self.cycle}")
+            self.stats.host_frame(func, tclass, length)
             self.dma.delivered(host, func, len(axis.tdata))
             cover.sample_delivery(host, self.sinks[host]._pause_generator is not None)
             self.sb.receive(self.cycle, host, axis.tdata, (func, tclass, length, ecn))
@@ -626,15 +629,23 @@ class Tb:
         if problems:
             raise TestFailure("; ".join(problems))
 
-    async def check_counters(self):
-        """Event counters against the model, in exact mode only."""
+    async def check_counters(self, stats=True):
+        """Event counters against the model, in exact mode only, and then the statistics
+        window unless STATS is false."""
         got = await self.regs.counters()
         want = self.model.totals()
         want["error"] = self.expected_errors
         bad = [f"{k} {got[k]} (model {want[k]})" for k in want if got[k] != want[k]]
         if bad:
             raise TestFailure("counters differ: " + ", ".join(bad))
+        if stats:
+            await self.check_stats()
         return got
+
+    async def check_stats(self):
+        """Every counter of the statistics window and every pause time against what the
+        testbench drove and saw."""
+        await self.stats.check()
 
     def check_model_idle(self):
         if not self.model.idle():

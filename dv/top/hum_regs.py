@@ -50,6 +50,22 @@ def PC_THRESH(p, c):
     return 0x0404 + 0x40 * p + 8 * c
 
 
+STAT_INDEX = 0x0600
+STAT_WINDOW = (0x0600, 0x07FF)  # byte addresses served by the statistics block
+
+
+def STAT(k):
+    return 0x0640 + 8 * k
+
+
+def XOFF_TIME(p, c):
+    return 0x0700 + 0x80 * p + 0x10 * c
+
+
+def PAUSE_TIME(p, c):
+    return 0x0708 + 0x80 * p + 0x10 * c
+
+
 def FUNC(f):
     return 0x1000 + 4 * f
 

@@ -40,6 +40,8 @@ class RxScoreboard:
         self.dropped = []  # optional copies that never arrived
         self.last = {}  # queue -> the last few (cycle, fid) delivered
         self.offered = {}  # fid -> (port, class, first functions) of frames sent
+        self.by_queue = {}  # queue -> every copy offered to it, for the statistics window
+        self.undecided_queues = set()  # queues whose admission outcomes the model cannot time
 
     def offer(self, frame, copies, optional=False):
         """Record the model's decision for FRAME. OPTIONAL copies may be dropped."""
@@ -47,6 +49,10 @@ class RxScoreboard:
         self.offered[frame.fid] = (frame.port, frame.tclass, [cp.func for cp in copies][:4])
         for cp in copies:
             q = self.b.queue(cp.func, cp.tclass)
+            cp.undecided = optional or not self.exact or q in self.undecided_queues
+            cp.seen = False
+            cp.seen_ecn = False
+            self.by_queue.setdefault(q, []).append(cp)
             loose = optional or not self.exact
             if not (cp.admitted or loose):
                 self.refused[(frame.fid, cp.func)] = cp
@@ -111,6 +117,8 @@ class RxScoreboard:
             self.log.debug("queue (%d,%d): frame %d dropped", func, tclass, e.fid)
             self._forget(e)
         cp = entry.copy
+        cp.seen = True
+        cp.seen_ecn = bool(ecn)
         if data != entry.data:
             diff = next((i for i in range(min(len(data), len(entry.data)))
                          if data[i] != entry.data[i]), min(len(data), len(entry.data)))
@@ -143,6 +151,13 @@ class RxScoreboard:
             self.loose_queues.add(q)
             for e in self.expect.get(q, ()):
                 e.optional = True
+
+    def make_undecided(self, queues):
+        """The admission outcomes of QUEUES, past and later, are not known to the model."""
+        for q in queues:
+            self.undecided_queues.add(q)
+            for cp in self.by_queue.get(q, ()):
+                cp.undecided = True
 
     def forget_optional(self):
         """Give up on every optional copy still expected. Returns how many there were."""

@@ -389,6 +389,7 @@ class TxTb(Tb):
         db.t_answer = self.now
         if db.fault:
             self.expected_tx_errors += 1
+            self.stats.tx_drop(db.func, db.tclass)
             return
         self.expect_port[self.b.queue(db.func, db.tclass)].append(db)
 
@@ -423,6 +424,7 @@ class TxTb(Tb):
         func = mac.user & ((1 << w["FUNC_W"]) - 1)
         tclass = (mac.user >> w["FUNC_W"]) & ((1 << w["CLASS_W"]) - 1)
         length = (mac.user >> (w["FUNC_W"] + w["CLASS_W"])) & ((1 << w["LEN_W"]) - 1)
+        self.stats.port_frame(func, tclass, length)
         self._port_frame(mac.port, bytes(mac.data), func, tclass, length, mac.t_start, mac.fault)
 
     def _port_frame(self, port, data, func, tclass, length, t_start, fault):
@@ -703,6 +705,7 @@ class TxTb(Tb):
         problems += self.port_faults[:4]
         if problems:
             raise TestFailure("; ".join(problems))
+        await self.check_stats()
 
     # MEASURES
     def sent(self, port, start=0, end=None, tclass=None, func=None):

@@ -553,6 +553,7 @@ async def rep_broadcast_lossless(dut):
     copies = sum(len(fr.funcs()) for fr, _ in tb.frames.values() if len(fr.funcs()) > 1)
     expect(got == dict(want, admit=want["admit"] + copies, error=0),
            f"counters {got}, model {want} and {copies} broadcast copies")
+    await tb.check_stats()
     unicast_lag = max((mac.accepted[fid][1] - mac.ideal_start[fid] for fid, (fr, _) in
                        tb.frames.items() if fr.port == 1 and fid in mac.accepted), default=0)
     tb.log.info("lossless broadcast: %d broadcast and %d unicast frames sent, XOFF raised %d "
@@ -638,6 +639,7 @@ async def rep_stalled_pds(dut):
         # which copies were refused is not visible, so host 0's lossless queues are checked
         # for order only, and the counters for the sum
         tb.sb.make_optional([b.queue(f, LOSSLESS) for f in host0])
+        tb.sb.make_undecided([b.queue(f, LOSSLESS) for f in host0])
     for h in range(b.hosts):
         tb.set_host_ready(h, 1)
     copies = broadcasts * len(host0)
@@ -652,6 +654,7 @@ async def rep_stalled_pds(dut):
         want = tb.model.totals()
         expect(got == dict(want, admit=want["admit"] + copies, error=0),
                f"counters {got}, model {want} and {copies} broadcast copies")
+        await tb.check_stats()
         return
     await tb.drain(200000)
     tb.sb.forget_optional()
@@ -664,6 +667,7 @@ async def rep_stalled_pds(dut):
            and got["drop_lossy"] == 0, f"counters {got}, model {want}")
     expect(len(tb.sb.dropped) == dropped, f"{len(tb.sb.dropped)} copies missing, "
            f"{dropped} counted as lossless drops")
+    await tb.check_stats()
     raise KnownIssue(f"{dropped} lossless copies dropped with every PD outside the headroom in "
                      f"use and {HEADROOM - 1 - broadcasts - 216} headroom cells left")
 

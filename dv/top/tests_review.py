@@ -650,6 +650,7 @@ async def review_broadcast(dut):
     expect(got["drop_lossy"] == want["drop_lossy"] + dropped,
            f"CNT_DROP_LOSSY {got['drop_lossy']}, {dropped} broadcast copies not delivered")
     expect(got["drop_lossless"] == 0 and got["mark"] == want["mark"], f"counters {got}")
+    await tb.check_stats()
     expect(mac.partners[1].sent * wire_cycles(64) >= run - 2 * wire_cycles(64),
            "setup: port 1 did not send at line rate")
     if mac.lost[1] or lag > INGRESS_LAG:
@@ -712,6 +713,7 @@ async def review_lossless_pds(dut):
     expect(counted == decided, f"{counted} copy decisions counted, {decided} copies offered")
     expect(len(tb.sb.delivered) == got["admit"],
            f"{len(tb.sb.delivered)} copies delivered, CNT_ADMIT {got['admit']}")
+    await tb.check_stats()
     # every burst frame is one cell, so at most one headroom cell per frame is in use
     tb.log.info("lossless PDs: %d of %d burst copies admitted, %d lossless copies dropped with "
                 "at most %d of %d headroom cells in use", got["admit"] - fill_admitted,

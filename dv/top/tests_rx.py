@@ -38,6 +38,8 @@ async def finish(tb, limit, counters=True):
         tb.check_model_idle()
         if counters:
             await tb.check_counters()
+            return
+    await tb.check_stats()
 
 
 def lengths(rng, mix):
