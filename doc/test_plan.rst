@@ -92,6 +92,8 @@ End-of-test checks
 * While ``rst_n`` is low and in the first cycle after it rises, no ``tready``
   or ``s_db_ready`` is high and no output is valid. ``pready``, ``irq`` and
   ``xoff_req`` are low in reset.
+* The statistics window and every ``XOFF_TIME`` and ``PAUSE_TIME`` equal the
+  expected values (see `Statistics window`_).
 
 The specification exposes no free-cell or occupancy register, so cell
 conservation is checked through the ports. The ``errors`` test fills the whole
@@ -303,6 +305,7 @@ Every test ends with these checks.
 * ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
   ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
 * The model's TX accounts are empty.
+* The statistics window and the pause times, as on the receive side.
 
 Every fetch must fit the model's accounts. The model releases a sent frame at
 its last beat on the port, which is no later than the block, and a faulty frame
@@ -522,6 +525,93 @@ A few figures are derived from the specification rather than stated in it.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
 Design review cases.
+
+Statistics window
+-----------------
+
+Every top-level test ends by reading the statistics window over APB and
+comparing it with counts the testbench keeps itself. The check runs from the
+common teardown (``check_counters`` on the receive side and ``tx_check`` on the
+transmit side), and the few tests that end without either call it directly.
+Every count is cleared when ``rst_n`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Counter
+     - Expected value
+   * - RX packets, bytes
+     - Frames whose last beat the host sinks took, by the function, class and
+       length of their sideband.
+   * - RX lossy, lossless and watchdog drops, ECN marks
+     - The admission model's events per queue. A replicated frame dropped whole
+       counts in no queue.
+   * - TX packets, bytes
+     - Frames whose last beat a port MAC took, by their sideband.
+   * - TX drops
+     - Fetched frames the DMA model answered with a data fault.
+   * - ``XOFF_TIME``, ``PAUSE_TIME``
+     - Edges at which the monitor sampled ``xoff_req`` or ``pause_rx`` high.
+
+Some copies are not decided by the model: the replicated copies that a test
+counts apart from it, and every copy offered while the scoreboard is loose.
+For a queue that has any, its drop counters must lie between the model's count
+for its other copies and that count plus the undecided copies that never
+arrived. Its marks must be at least the undecided copies that arrived with
+their ECN bit set, and at most that plus the ones that never arrived.
+
+A read returns every event before the setup cycle of its access, and events in
+the setup and access cycles may fall on either side. The pause times are
+therefore compared with a range that the monitor derives from the APB edges of
+the access. The specification does not say whether cycles of the
+initialization sweep count, so the range also spans the sweep (from the first
+cycle after reset to the first with ``s_rx_tready`` high).
+
+The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
+write and 18 reads, so the large build reads every queue that the test touched
+(a frame or doorbell offered to it, or any event counted) and a fixed random
+sample of 64 others, seeded by the test's seed.
+
+The directed tests live in ``dv/top/tests_stats.py`` and run through
+``dv/top/test_stats.py``, each build in one simulation. Every one of them runs
+on both builds and ends with the checks above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and pass condition
+   * - ``stats_latch``
+     - RX and TX traffic runs on other queues throughout. A queue's RX byte
+       counter is written to 4,095 below ``2^32`` and takes two 1,500-byte
+       frames. Its low word is read, a third frame carries it past ``2^32``,
+       and the high word must still read 0. Pairs read while 40 more frames
+       arrive must lie between the counts before and after the access. The
+       same is done with a ``PAUSE_TIME`` written to 255 below ``2^32`` and
+       ``pause_rx`` held high for 400 cycles between the two words.
+   * - ``stats_carry``
+     - ``0xFFFFFFFF`` is written to the low word of all nine counters of five
+       queues and of every pause time. Two frames, a lossy drop of a disabled
+       function, two ECN-marked frames, a lossless frame held in the buffer
+       (with an XOFF threshold of one cell), two TX frames, a faulty fetched
+       frame and 300 cycles of ``pause_rx`` must each carry into the high word,
+       and counters without events must still read ``0xFFFFFFFF``. A high
+       word written alone leaves the low word.
+   * - ``stats_clear``
+     - After traffic, two reads without events agree. Writing zero to both
+       words clears every counter of three queues and two pause times, they
+       stay zero for 500 cycles and then count one new frame from zero.
+   * - ``stats_errors``
+     - ``STAT_INDEX`` written with the number of queues, one more and 0xFFF
+       fails and keeps its value. Every unlisted word of 0x0600 to 0x07FF
+       fails on read (returning zero) and on write.
+   * - ``reg_map_sweep``
+     - Every listed address of the build reads without PSLVERR. Every unlisted
+       word below 0x3000, and 512 words drawn with a fixed seed above it, read
+       with PSLVERR and zero. ``FLR_CTRL`` and ``FLR_STATUS`` are expected to
+       fail while the specification lists them as not built.
 
 Cover points
 ------------
