@@ -16,16 +16,17 @@ sys.path.insert(0, str(HERE))
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
-TESTS = ["stats_latch", "stats_carry", "stats_clear", "stats_errors", "reg_map_sweep"]
-BUILDS = ["small", "large"]
+BOTH = ["stats_latch", "stats_carry", "stats_clear", "stats_latch_rules", "stats_whole_drop",
+        "stats_errors", "reg_map_sweep"]
+TESTS = {"small": BOTH, "large": BOTH + ["stats_tx_rebind"]}
 
 _outcomes = {}
 
 
-def selected():
+def selected(build):
     """STATS_ONLY narrows a run to some tests while debugging."""
     only = os.environ.get("STATS_ONLY")
-    return [n for n in TESTS if not only or n in only.split(",")]
+    return [n for n in TESTS[build] if not only or n in only.split(",")]
 
 
 def outcomes(build):
@@ -34,7 +35,7 @@ def outcomes(build):
         name = f"verif_stats/top_{build}"
         args = ["-GSMALL=1"] if build == "small" else []
         try:
-            run(name, "hum_tb_top", sources(), "tests_stats", HERE, testcase=selected(), seed=1,
+            run(name, "hum_tb_top", sources(), "tests_stats", HERE, testcase=selected(build), seed=1,
                 extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):
@@ -52,12 +53,20 @@ def outcomes(build):
     return _outcomes[build]
 
 
-@pytest.mark.parametrize("build", BUILDS)
-@pytest.mark.parametrize("testcase", TESTS)
-def test_stats(build, testcase):
-    if testcase not in selected():
+def check(build, testcase):
+    if testcase not in selected(build):
         pytest.skip("not in STATS_ONLY")
     outcome = outcomes(build).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     assert kind == "passed", f"{testcase}: {kind}: {message}"
+
+
+@pytest.mark.parametrize("testcase", TESTS["small"])
+def test_small(testcase):
+    check("small", testcase)
+
+
+@pytest.mark.parametrize("testcase", TESTS["large"])
+def test_large(testcase):
+    check("large", testcase)

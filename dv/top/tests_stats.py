@@ -341,6 +341,125 @@ async def stats_clear(dut):
     got = [await read_stat(tb, qt, k) for k in (TX_PACKETS, TX_BYTES, TX_DROP)]
     expect(got == [1, 256, 0], f"queue {queue_name(tb, qt)} TX packets, bytes and drops {got} "
            "after one frame, expected [1, 256, 0]")
+
+    # a carry between the two writes of a clear stays when the high word goes first
+    qo = b.queue(f, 0)
+    await write_stat(tb, qo, RX_PACKETS, 0, WORD)
+    await write_stat(tb, qo, RX_PACKETS, 1, 0)
+    await send_rx(tb, f, 0, 64)
+    await tb.drain(20000)
+    await write_stat(tb, qo, RX_PACKETS, 0, 0)
+    value = await read_stat(tb, qo, RX_PACKETS)
+    expect(value == 1 << 32, f"RX packets {value:#x} after a high-first clear around a carry, "
+           "expected 0x100000000")
+    await write_stat(tb, qo, RX_PACKETS, 0, WORD)
+    await write_stat(tb, qo, RX_PACKETS, 0, 0)
+    await send_rx(tb, f, 0, 64)
+    await tb.drain(20000)
+    await write_stat(tb, qo, RX_PACKETS, 1, 0)
+    value = await read_stat(tb, qo, RX_PACKETS)
+    expect(value == 1, f"RX packets {value:#x} after a low-first clear and one frame, "
+           "expected 1")
+    await finish(tb)
+
+
+# ONE LATCH
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def stats_latch_rules(dut):
+    """One latch serves the window. It reads zero after reset, a low-word read of a counter
+    or a pause time loads it, and high-word reads return it whatever was accessed since:
+    STAT_INDEX writes, counter writes and reads of other high words leave it."""
+    tb = await start(dut, 406)
+    b = tb.b
+    qa, qb = b.queue(b.funcs_of(0)[1], 0), b.queue(b.funcs_of(b.hosts - 1)[2], 1)
+    value = await tb.regs.read(R.STAT(RX_PACKETS) + 4)
+    expect(value == 0, f"a high word reads {value:#x} before any low word since reset")
+    await write_stat(tb, qa, RX_BYTES, 1, 0x55)
+    await write_stat(tb, qb, TX_BYTES, 1, 0x66)
+
+    await tb.regs.write(R.STAT_INDEX, qa)
+    await tb.regs.read(R.STAT(RX_BYTES))
+    await tb.regs.write(R.STAT_INDEX, qb)
+    value = await tb.regs.read(R.STAT(TX_BYTES) + 4)
+    expect(value == 0x55, f"TX bytes high word of another queue reads {value:#x}, the latch "
+           "holds 0x55")
+    await write_stat(tb, qb, RX_LOSSY, 0, 7)
+    for name, addr in (("RX packets high word", R.STAT(RX_PACKETS) + 4),
+                       ("XOFF_TIME[0][0] high word", R.XOFF_TIME(0, 0) + 4),
+                       ("PAUSE_TIME[0][0] high word", R.PAUSE_TIME(0, 0) + 4)):
+        value = await tb.regs.read(addr)
+        expect(value == 0x55, f"{name} reads {value:#x} after a counter write, the latch "
+               "holds 0x55")
+
+    await write_time(tb, "pause", 0, 0, 1, 0x77)
+    await tb.regs.read(R.PAUSE_TIME(0, 0))
+    await write_stat(tb, qa, RX_PACKETS, 1, 0x99)
+    value = await tb.regs.read(R.STAT(RX_PACKETS) + 4)
+    expect(value == 0x77, f"RX packets high word reads {value:#x} after it was written 0x99, "
+           "the latch holds 0x77 from a PAUSE_TIME low-word read")
+    value = await read_stat(tb, qa, RX_PACKETS)
+    expect(value == 0x99 << 32, f"RX packets {value:#x}, expected 0x9900000000")
+    await finish(tb)
+
+
+# REPLICATED FRAMES DROPPED WHOLE
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def stats_whole_drop(dut):
+    """A lossy replicated frame dropped whole at the replication queue and a replicated frame
+    with a data error count in no queue. Their copies' queues keep their counters, and the
+    global lossy drops rise by the copies."""
+    tb = await start(dut, 408)
+    b = tb.b
+    await tb.regs.write(R.REP_LIMIT, (b.rep_entries // 2) << 16)
+    await tb.regs.commit()
+    tb.cfg.rep_lossy = 0
+    fa, fb = b.funcs_of(0)[3], b.funcs_of(b.hosts - 1)[7]
+    await tb.feed([tb.make_frame([fa, fb], 0, 300), tb.make_frame([fa, fb], 2, 9000)])
+    await tb.send_fault(tb.make_frame([fa, fb], 1, 1000), "error")
+    await tb.send_fault(tb.make_frame([fa, fb], LOSSLESS, 1000), "error")
+    await tb.feed([tb.make_frame([fa, fb], LOSSLESS, 500)])
+    await tb.drain(20000)
+    got = await tb.regs.counters()
+    expect(got["drop_lossy"] == 6, f"CNT_DROP_LOSSY {got['drop_lossy']}, expected 6 for three "
+           "lossy frames of two copies dropped whole")
+    for f in (fa, fb):
+        for c in range(3):
+            values = [await read_stat(tb, b.queue(f, c), k) for k in range(6)]
+            expect(not any(values), f"queue ({f},{c}) counts {values} for frames dropped whole")
+    await finish(tb)
+
+
+# TWO PORTS ON ONE QUEUE
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def stats_tx_rebind(dut):
+    """Frames of one TX queue wait in port 0's output when a commit binds the function to
+    port 1. Both ports are then released together, so both count frames of the queue in the
+    same cycles, and the window shows the sum."""
+    tb = await start(dut, 409)
+    b = tb.b
+    f, c = b.funcs_of(1)[4], 2
+    q = b.queue(f, c)
+    tb.port_mode(0, "hold")
+    tb.port_mode(1, "hold")
+
+    def answered():
+        return sum(1 for db in tb.fetch_log if db.func == f and db.t_answer is not None)
+
+    tb.ring([tb.doorbell(f, c, 64) for _ in range(8)])
+    await tb.until(lambda: answered() == 8, 20000, "the first eight frames fetched")
+    await cycles(tb, 300)
+    tb.tx.port[f] = 1
+    await tb.tx_apply(rx=False)
+    tb.ring([tb.doorbell(f, c, 64) for _ in range(8)])
+    await tb.until(lambda: answered() == 16, 20000, "the next eight frames fetched")
+    await cycles(tb, 100)
+    tb.port_mode(0, "always")
+    tb.port_mode(1, "always")
+    await tb.tx_drain(20000)
+    sent = [len(tb.sent(p, func=f)) for p in range(b.ports)]
+    expect(sent == [8, 8], f"setup: ports sent {sent} frames of the queue, expected 8 each")
+    got = [await read_stat(tb, q, k) for k in (TX_PACKETS, TX_BYTES)]
+    expect(got == [16, 1024], f"TX packets and bytes {got} over both ports, expected [16, 1024]")
     await finish(tb)
 
 
