@@ -564,9 +564,8 @@ their ECN bit set, and at most that plus the ones that never arrived.
 A read returns every event before the setup cycle of its access, and events in
 the setup and access cycles may fall on either side. The pause times are
 therefore compared with a range that the monitor derives from the APB edges of
-the access. The specification does not say whether cycles of the
-initialization sweep count, so the range also spans the sweep (from the first
-cycle after reset to the first with ``s_rx_tready`` high).
+the access. They count from the first cycle after ``rst_n`` rises, the
+initialization sweep included.
 
 The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
 write and 18 reads, so the large build reads every queue that the test touched
@@ -574,8 +573,9 @@ write and 18 reads, so the large build reads every queue that the test touched
 sample of 64 others, seeded by the test's seed.
 
 The directed tests live in ``dv/top/tests_stats.py`` and run through
-``dv/top/test_stats.py``, each build in one simulation. Every one of them runs
-on both builds and ends with the checks above.
+``dv/top/test_stats.py``, each build in one simulation. All but
+``stats_tx_rebind``, which needs two ports, run on both builds, and each ends
+with the checks above.
 
 .. list-table::
    :header-rows: 1
@@ -602,7 +602,27 @@ on both builds and ends with the checks above.
    * - ``stats_clear``
      - After traffic, two reads without events agree. Writing zero to both
        words clears every counter of three queues and two pause times, they
-       stay zero for 500 cycles and then count one new frame from zero.
+       stay zero for 500 cycles and then count one new frame from zero. With
+       the low word at ``0xFFFFFFFF``, a clear that writes the high word first
+       keeps the carry of a frame between the two writes (``2^32``), and one
+       that writes the low word first keeps only that frame.
+   * - ``stats_latch_rules``
+     - A high word read before any low word reads zero. After a low-word read,
+       high words of other queues and of the pause times return the latched
+       word across ``STAT_INDEX`` writes and counter writes. A ``PAUSE_TIME``
+       low-word read loads the latch too, and a high word written since
+       does not change what its read returns.
+   * - ``stats_whole_drop``
+     - ``REP_LIMIT.LOSSY`` of zero. Two lossy replicated frames, one of them
+       with a data error, are dropped whole, and so is a lossless replicated
+       frame with a data error. ``CNT_DROP_LOSSY`` rises by their copies, and
+       the queues of the copies count nothing but the lossless frame sent
+       after them.
+   * - ``stats_tx_rebind``
+     - Large build. Eight 64-byte frames of one queue wait in held port 0
+       when a commit binds the function to port 1, and eight more wait in held
+       port 1. Both ports are released together. The window shows 16 frames
+       and 1,024 bytes.
    * - ``stats_errors``
      - ``STAT_INDEX`` written with the number of queues, one more and 0xFFF
        fails and keeps its value. Every unlisted word of 0x0600 to 0x07FF

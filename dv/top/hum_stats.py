@@ -63,7 +63,6 @@ class StatsChecker:
         self.level = {kind: 0 for kind in TIME_KINDS}
         self.touched = set()
         self.released = None  # first edge sampled with rst_n high
-        self.ready = None  # first edge after it sampled with s_rx_tready high
 
     # MONITOR
     async def _monitor(self):
@@ -83,8 +82,6 @@ class StatsChecker:
                 in_reset = False
                 self._clear()
                 self.released = self.edge
-            if self.ready is None and int(dut.s_rx_tready.value):
-                self.ready = self.edge
             for kind, sig in signals:
                 value = int(sig.value)
                 old = self.level[kind]
@@ -181,9 +178,9 @@ class StatsChecker:
         return out
 
     def time_expect(self, kind, p, c, setup, end):
-        """(low, high) of XOFF_TIME or PAUSE_TIME read by an access from SETUP to END. The
-        setup and access cycles can fall on either side, and so can the initialization
-        sweep, because the specification does not say whether its cycles are counted."""
+        """(low, high) of XOFF_TIME or PAUSE_TIME read by an access from SETUP to END. Every
+        cycle after rst_n rises counts, the initialization sweep included, and the setup and
+        access cycles can fall on either side."""
         bit = p * self.stride + c
         base = self.time_base.get((kind, bit))
         if base is not None:
@@ -191,8 +188,7 @@ class StatsChecker:
             low = value + self.high_edges(kind, bit, wend, setup - 1)
             high = value + self.high_edges(kind, bit, wsetup - 1, end)
         else:
-            start = self.ready if self.ready is not None else end
-            low = self.high_edges(kind, bit, start, setup - 1)
+            low = self.high_edges(kind, bit, self.released - 1, setup - 1)
             high = self.high_edges(kind, bit, self.released - 1, end)
         return low & MASK, high & MASK
 
