@@ -572,8 +572,8 @@ write and 18 reads, so the large build reads every queue that the test touched
 (a frame or doorbell offered to it, or any event counted) and a fixed random
 sample of 64 others, seeded by the test's seed.
 
-The directed tests live in ``dv/top/tests_stats.py`` and run through
-``dv/top/test_stats.py``, each build in one simulation. All but
+The directed tests live in ``dv/top/tests_window.py`` and run through
+``dv/top/test_window.py``, each build in one simulation. All but
 ``stats_tx_rebind``, which needs two ports, run on both builds, and each ends
 with the checks above.
 

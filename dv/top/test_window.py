@@ -32,10 +32,10 @@ def selected(build):
 def outcomes(build):
     """Outcome of each test by name, as (kind, message), from one simulation of the build."""
     if build not in _outcomes:
-        name = f"verif_stats/top_{build}"
+        name = f"verif_window/top_{build}"
         args = ["-GSMALL=1"] if build == "small" else []
         try:
-            run(name, "hum_tb_top", sources(), "tests_stats", HERE, testcase=selected(build), seed=1,
+            run(name, "hum_tb_top", sources(), "tests_window", HERE, testcase=selected(build), seed=1,
                 extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):

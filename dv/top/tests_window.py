@@ -1,5 +1,5 @@
 """Directed top-level tests of the statistics window and the register map, run through
-test_stats.py."""
+test_window.py."""
 
 import os
 import random
@@ -546,3 +546,4 @@ async def reg_map_sweep(dut):
                 len(probes) - failed, failed)
     expect(all(a in probes for a in listed), "setup: the sweep misses listed words")
     await finish(tb)
+
