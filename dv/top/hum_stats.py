@@ -212,8 +212,14 @@ class StatsChecker:
         else:
             await regs.write(addr, write, error=error)
             value = None
+        # the host returns at the falling edge before the access ends, so the monitor
+        # records the window at the next rising edge
+        for _ in range(4):
+            window = next(((s, e) for a, s, e in self.windows if a == addr & ~3), None)
+            if window is not None:
+                break
+            await RisingEdge(self.tb.dut.clk)
         self.apb_watch = False
-        window = next(((s, e) for a, s, e in self.windows if a == addr & ~3), None)
         if window is None:
             raise StatsError(f"APB access to {addr:#06x} not seen on the bus")
         return value, window[0], window[1]

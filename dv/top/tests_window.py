@@ -162,16 +162,21 @@ async def stats_latch(dut):
     tasks = background(tb, others, stop)
 
     # byte counter just below 2^32
+    async def arrived(count):
+        await tb.wait_for(lambda: tb.stats.events[q][RX_PACKETS] >= count, 20000,
+                          f"{count} frames of queue {queue_name(tb, q)}")
+        await cycles(tb, 8)
+
     await write_stat(tb, q, RX_BYTES, 0, WORD - 4095)
     await send_rx(tb, f, 0, 1500, count=2)
-    await tb.drain(20000)
+    await arrived(2)
     base = tb.stats.expect(q)[RX_BYTES][0]
     expect(base < 1 << 32, "setup: the byte counter passed 2^32 too early")
     await tb.regs.write(R.STAT_INDEX, q)
     low = await tb.regs.read(R.STAT(RX_BYTES))
     expect(low == base & WORD, f"RX bytes low word {low:#x}, expected {base & WORD:#x}")
     await send_rx(tb, f, 0, 1500)
-    await tb.drain(20000)
+    await arrived(3)
     now = tb.stats.expect(q)[RX_BYTES][0]
     expect(now >> 32 == 1, "setup: the byte counter did not pass 2^32")
     high = await tb.regs.read(R.STAT(RX_BYTES) + 4)
