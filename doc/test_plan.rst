@@ -561,11 +561,13 @@ for its other copies and that count plus the undecided copies that never
 arrived. Its marks must be at least the undecided copies that arrived with
 their ECN bit set, and at most that plus the ones that never arrived.
 
-A read returns every event before the setup cycle of its access, and events in
-the setup and access cycles may fall on either side. The pause times are
-therefore compared with a range that the monitor derives from the APB edges of
-the access. They count from the first cycle after ``rst_n`` rises, the
-initialization sweep included.
+The pause times are read and written in the first cycle of the access phase,
+so the monitor takes the APB edges of each access and expects exactly the
+cycles up to its setup cycle. They count from the first cycle after ``rst_n``
+rises, the initialization sweep included. A per-queue counter is served in a
+cycle that its sources leave free, which the ports do not show, so a read while
+its queue takes events must lie between the counts before and after the
+access.
 
 The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
 write and 18 reads, so the large build reads every queue that the test touched
@@ -623,6 +625,13 @@ with the checks above.
        when a commit binds the function to port 1, and eight more wait in held
        port 1. Both ports are released together. The window shows 16 frames
        and 1,024 bytes.
+   * - ``stats_access_flood``
+     - Every source counts in every cycle: 1,500 one-beat frames for a
+       disabled function back to back, a host link draining 300 one-beat
+       frames, back-to-back faulty fetched frames, and ``pause_rx`` held high.
+       Every window access read meanwhile ends within the specification's 32
+       cycles of access phase, and the host link's packet count lies between
+       the counts before and after its access.
    * - ``stats_errors``
      - ``STAT_INDEX`` written with the number of queues, one more and 0xFFF
        fails and keeps its value. Every unlisted word of 0x0600 to 0x07FF

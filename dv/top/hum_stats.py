@@ -178,19 +178,18 @@ class StatsChecker:
         return out
 
     def time_expect(self, kind, p, c, setup, end):
-        """(low, high) of XOFF_TIME or PAUSE_TIME read by an access from SETUP to END. Every
-        cycle after rst_n rises counts, the initialization sweep included, and the setup and
-        access cycles can fall on either side."""
+        """(low, high) of XOFF_TIME or PAUSE_TIME read by an access whose setup cycle ends at
+        edge SETUP. Both are read and written in the first cycle of the access phase, so a
+        read holds every cycle up to the setup cycle, and a write is followed by the count
+        of its own first access cycle. Every cycle after rst_n rises counts."""
         bit = p * self.stride + c
         base = self.time_base.get((kind, bit))
         if base is not None:
-            value, wsetup, wend = base
-            low = value + self.high_edges(kind, bit, wend, setup - 1)
-            high = value + self.high_edges(kind, bit, wsetup - 1, end)
+            value, wsetup, _ = base
+            count = value + self.high_edges(kind, bit, wsetup, setup)
         else:
-            low = self.high_edges(kind, bit, self.released - 1, setup - 1)
-            high = self.high_edges(kind, bit, self.released - 1, end)
-        return low & MASK, high & MASK
+            count = self.high_edges(kind, bit, self.released - 1, setup)
+        return count & MASK, count & MASK
 
     def written(self, q, k, value):
         """A test wrote VALUE to counter K of queue Q while it had no event."""

@@ -17,7 +17,7 @@ from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 BOTH = ["stats_latch", "stats_carry", "stats_clear", "stats_latch_rules", "stats_whole_drop",
-        "stats_errors", "reg_map_sweep"]
+        "stats_access_flood", "stats_errors", "reg_map_sweep"]
 TESTS = {"small": BOTH, "large": BOTH + ["stats_tx_rebind"]}
 
 _outcomes = {}

@@ -24,6 +24,7 @@ LOSSLESS = 3
 MARKED = 1
 SWEEP_DENSE = 0x3000  # every word below this address is probed, and a sample above it
 SWEEP_SAMPLE = 512
+ACCESS_BOUND = 32  # access-phase cycles of a window access with every output ready
 
 FLR_STATUS = 0x0054
 
@@ -552,3 +553,76 @@ async def reg_map_sweep(dut):
     expect(all(a in probes for a in listed), "setup: the sweep misses listed words")
     await finish(tb)
 
+
+
+# ACCESSES UNDER A FLOOD OF EVENTS
+async def timed_read(tb, addr, pairs):
+    """Read ADDR and record the cycles of its access phase."""
+    value, setup, end = await tb.stats.access(addr)
+    pairs.append((addr, end - setup))
+    return value
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def stats_access_flood(dut):
+    """Every source records an event in every cycle: one-beat frames for a disabled function
+    back to back, a host link draining a backlog of one-beat frames, back-to-back faulty
+    fetched frames and pause_rx held high. Every window access ends within the
+    specification's bound, and a host counter read in the flood lies between the counts
+    before and after its access."""
+    disabled = None
+
+    def setup(tb):
+        nonlocal disabled
+        disabled = tb.b.funcs_of(0)[5]
+        tb.cfg.enable[disabled] = False
+
+    tb = await start(dut, 410, setup)
+    b = tb.b
+    fh = b.funcs_of(1)[2]
+    qh, qd = b.queue(fh, 0), b.queue(disabled, 0)
+    tx_funcs = [f for f in range(b.functions) if b.host_of(f) != 1 and f != disabled][:40]
+
+    tb.set_host_ready(1, 0)
+    await tb.feed([tb.make_frame([fh], 0, 64) for _ in range(300)], depth=8)
+    await tb.ingress_idle(20000)
+    for p in range(b.ports):
+        tb.set_pause(p, 0, 1)
+    tb.ring([tb.doorbell(f, c, 64, fault="error") for f in tx_funcs for c in range(b.classes)
+             for _ in range(2)])
+    for _ in range(1500):
+        await tb.send(tb.make_frame([disabled], 0, 64))
+    tb.set_host_ready(1, 1)
+
+    durations = []
+    reads = 0
+    while tb.mac.count() or tb.sb.outstanding():
+        await tb.regs.write(R.STAT_INDEX, qd)
+        await timed_read(tb, R.STAT(RX_LOSSY), durations)
+        await tb.regs.read(R.STAT(RX_LOSSY) + 4)
+        await timed_read(tb, R.PAUSE_TIME(0, 0), durations)
+        await tb.regs.read(R.PAUSE_TIME(0, 0) + 4)
+        await tb.regs.write(R.STAT_INDEX, qh)
+        await settled(tb)
+        before = tb.stats.expect(qh)[RX_PACKETS][0]
+        low = await timed_read(tb, R.STAT(RX_PACKETS), durations)
+        await settled(tb)
+        after = tb.stats.expect(qh)[RX_PACKETS][0]
+        high = await tb.regs.read(R.STAT(RX_PACKETS) + 4)
+        value = high << 32 | low
+        expect(before <= value <= after, f"RX packets read {value} in the flood, expected "
+               f"{before} to {after}")
+        await tb.regs.write(R.STAT_INDEX, b.queue(tx_funcs[reads % len(tx_funcs)], 0))
+        await timed_read(tb, R.STAT(TX_DROP), durations)
+        await tb.regs.read(R.STAT(TX_DROP) + 4)
+        reads += 1
+    for p in range(b.ports):
+        tb.set_pause(p, 0, 0)
+    await tb.tx_drain(100000)
+    worst = max(durations, key=lambda pair: pair[1])
+    tb.log.info("flood: %d accesses, longest %d cycles at %#06x", len(durations), worst[1],
+                worst[0])
+    expect(reads >= 4, f"setup: only {reads} rounds of reads in the flood")
+    expect(worst[1] <= ACCESS_BOUND, f"an access to {worst[0]:#06x} took {worst[1]} cycles, "
+           f"the bound is {ACCESS_BOUND}")
+    await finish(tb)
