@@ -179,14 +179,14 @@ class StatsChecker:
 
     def time_expect(self, kind, p, c, setup, end):
         """(low, high) of XOFF_TIME or PAUSE_TIME read by an access whose setup cycle ends at
-        edge SETUP. Both are read and written in the first cycle of the access phase, so a
-        read holds every cycle up to the setup cycle, and a write is followed by the count
-        of its own first access cycle. Every cycle after rst_n rises counts."""
+        edge SETUP. A read holds every cycle before the first cycle of its access phase. A
+        write replaces the count up to and including that cycle, and later cycles count on
+        top of it. Every cycle after rst_n rises counts."""
         bit = p * self.stride + c
         base = self.time_base.get((kind, bit))
         if base is not None:
             value, wsetup, _ = base
-            count = value + self.high_edges(kind, bit, wsetup, setup)
+            count = value + self.high_edges(kind, bit, wsetup + 1, setup)
         else:
             count = self.high_edges(kind, bit, self.released - 1, setup)
         return count & MASK, count & MASK
