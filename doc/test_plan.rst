@@ -604,7 +604,9 @@ with the checks above.
    * - ``stats_clear``
      - After traffic, two reads without events agree. Writing zero to both
        words clears every counter of three queues and two pause times, they
-       stay zero for 500 cycles and then count one new frame from zero. With
+       stay zero for 500 cycles and then count one new frame from zero. A
+       ``PAUSE_TIME`` cleared while ``pause_rx`` is high counts exactly the
+       cycles after the first access cycle of its low-word write. With
        the low word at ``0xFFFFFFFF``, a clear that writes the high word first
        keeps the carry of a frame between the two writes (``2^32``), and one
        that writes the low word first keeps only that frame.

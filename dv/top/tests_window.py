@@ -104,12 +104,12 @@ def time_addr(kind, p, c):
 
 
 async def write_time(tb, kind, p, c, word, value):
-    """Write one word of XOFF_TIME or PAUSE_TIME while its level is steady low."""
+    """Write one word of XOFF_TIME or PAUSE_TIME. The word replaces that word of the count
+    up to and including the first cycle of the access phase."""
     _, setup, end = await tb.stats.access(time_addr(kind, p, c) + 4 * word, write=value)
-    low, high = tb.stats.time_expect(kind, p, c, setup, end)
-    expect(low == high, f"setup: {kind} time [{p}][{c}] moved during its write")
+    current, _ = tb.stats.time_expect(kind, p, c, setup + 1, end)
     shift = 32 * word
-    new = (low & ~(WORD << shift) & MASK) | ((value & WORD) << shift)
+    new = (current & ~(WORD << shift) & MASK) | ((value & WORD) << shift)
     tb.stats.time_written(kind, p, c, new, setup, end)
     return new
 
@@ -347,6 +347,17 @@ async def stats_clear(dut):
     got = [await read_stat(tb, qt, k) for k in (TX_PACKETS, TX_BYTES, TX_DROP)]
     expect(got == [1, 256, 0], f"queue {queue_name(tb, qt)} TX packets, bytes and drops {got} "
            "after one frame, expected [1, 256, 0]")
+
+    # a pause time cleared while its level is high counts the cycles after the writes
+    tb.set_pause(0, 1, 1)
+    await cycles(tb, 50)
+    await write_time(tb, "pause", 0, 1, 0, 0)
+    await write_time(tb, "pause", 0, 1, 1, 0)
+    await cycles(tb, 100)
+    value = await check_time(tb, "pause", 0, 1)
+    expect(100 <= value < 200, f"PAUSE_TIME[0][1] {value} about 100 cycles after a clear with "
+           "pause_rx high")
+    tb.set_pause(0, 1, 0)
 
     # a carry between the two writes of a clear stays when the high word goes first
     qo = b.queue(f, 0)
