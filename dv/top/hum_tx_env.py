@@ -148,6 +148,7 @@ class TxTb(Tb):
         self._pause_request = None
         self.sig = {}
         self.tx_errors = []
+        self.order_per_port = set()  # queues rebound to another port with frames in flight
         self._tx_state()
         self._tx_handles()
         cocotb.start_soon(self._tx_loop())
@@ -448,9 +449,12 @@ class TxTb(Tb):
         if db not in fifo:
             self.tx_fail(f"{where}: frame {fid} of queue ({db.func},{db.tclass}) sent twice")
             return
-        if fifo[0] is not db:
+        older = list(fifo)[:fifo.index(db)]
+        if q in self.order_per_port:
+            older = [d for d in older if d.port == db.port]
+        if older:
             self.tx_fail(f"{where}: frame {fid} of queue ({db.func},{db.tclass}) overtook "
-                         f"{[d.fid for d in list(fifo)[:fifo.index(db)]][:4]}")
+                         f"{[d.fid for d in older][:4]}")
         fifo.remove(db)
         if port != db.port:
             self.tx_fail(f"{where}: frame {fid} of function {db.func} bound to port {db.port}")
