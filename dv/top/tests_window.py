@@ -465,6 +465,8 @@ async def stats_tx_rebind(dut):
     tb.ring([tb.doorbell(f, c, 64) for _ in range(8)])
     await tb.until(lambda: answered() == 8, 20000, "the first eight frames fetched")
     await cycles(tb, 300)
+    # the specification gives no order between frames of one queue sent on two ports
+    tb.order_per_port.add(q)
     tb.tx.port[f] = 1
     await tb.tx_apply(rx=False)
     tb.ring([tb.doorbell(f, c, 64) for _ in range(8)])
