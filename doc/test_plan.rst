@@ -626,7 +626,9 @@ with the checks above.
      - Large build. Eight 64-byte frames of one queue wait in held port 0
        when a commit binds the function to port 1, and eight more wait in held
        port 1. Both ports are released together. The window shows 16 frames
-       and 1,024 bytes.
+       and 1,024 bytes. The specification gives no order between the frames
+       left on port 0 and the new ones on port 1, so the queue's order is
+       checked on each port alone.
    * - ``stats_access_flood``
      - Every source counts in every cycle: 1,500 one-beat frames for a
        disabled function back to back, a host link draining 300 one-beat
