@@ -87,11 +87,30 @@ the cycle that this costs.
   not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
   one more slot. The test is registered, and the extra slot covers the copy
   that stage 0 may issue in the cycle the test is made. The reserve keeps a
-  count of headroom PDs per lossless pair, raised by a HEADROOM copy at stage
-  4 and lowered by its release at stage 3 or by the queue manager's dequeue
-  handshake (``pd_deq``), which the top connects to admission. The unused
+  count of unicast headroom PDs per lossless pair, raised by a HEADROOM copy at
+  stage 4 and lowered by its release at stage 3 or by the queue manager's
+  dequeue handshake (``pd_deq``), which the top connects to admission. The unused
   headroom is summed over three registered steps, and the takes and returns
   of the last three cycles are applied to the sum.
+* Every slot that the head issues is also written into a replay window of
+  four slots (``hum_rx_rep_replay``), which covers stages 0 to 3. A slot
+  leaves the window when stage 3 decides it. A lossless copy that no pool
+  takes raises ``rewind`` at stage 3 instead. The replicated slots in stages
+  0 to 2 are then cleared as they move on, the copy itself goes no further,
+  and stage 0 issues the window's slots again from the waiting copy before
+  the head moves on. Replayed slots keep the enqueue and end credits of their
+  first issue. The rewind reaches only the valid bits of stages 1 to 4, the
+  entry state of stage 3 and the window pointers, so stage 0 still issues
+  from registered state.
+* The start of an FLR sweep marks the window's slots of its function, and a
+  marked slot is refused whenever it is decided again, because the sweep
+  cannot reach copies that have left the queue.
+* The reserve unit also counts the PDs of replicated copies in the HEADROOM
+  pool per lossless pair (``rep_held``), raised at stage 4 and lowered by
+  ``pd_deq`` for a PD with more than one copy. These PDs are not in the
+  reserve. Stage 1 reads the count against ``rep_cells`` shifted right by
+  ``log2(ports * classes)``, and stages 2 and 3 forward the replicated
+  headroom copies ahead, as for the headroom charge.
 * Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
   that unicast copies leave free. An offer that was not taken keeps the port.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when
@@ -289,10 +308,12 @@ can divide new weights before they acknowledge.
 Statistics
 ~~~~~~~~~~
 
-``hum_stats`` keeps the per-queue counters in one 1R1W RAM per event source,
-each behind its own read-modify-write pipeline (``hum_stats_rmw``). An entry
-holds the 64-bit counters that its source moves together, so one event is one
-read and one write of one entry.
+``hum_stats`` keeps the per-queue counters in 1R1W RAMs, each behind its own
+read-modify-write pipeline (``hum_stats_rmw``). An entry holds the 64-bit
+counters that one event moves together, so one event is one read and one write
+of one entry. Admission has two RAMs, split by event kind, because one entry of
+all four counters (256 bits) put too large a fanout on the registered read
+address that selects among the register file tiles.
 
 .. list-table::
    :header-rows: 1
@@ -300,9 +321,12 @@ read and one write of one entry.
    * - Source
      - Entries (large, small)
      - Counters in an entry
-   * - Admission (``rx_ev``)
+   * - Admission (``rx_ev``), lossy and watchdog drops
      - 2,080, 136
-     - ``STAT[2]`` to ``STAT[5]``
+     - ``STAT[2]``, ``STAT[4]``
+   * - Admission, lossless drops and marks
+     - 2,080, 136
+     - ``STAT[3]``, ``STAT[5]``
    * - Host link ``h``
      - 520, 68 (the host's queues)
      - ``STAT[0]``, ``STAT[1]``
@@ -314,17 +338,21 @@ read and one write of one entry.
      - ``STAT[8]``
 
 The events are registered once at the input. The pipeline then reads the
-entry (stage 0), adds the event in the cycle the data returns (stage 1) and
-writes it back (stage 2). Stage 1 takes its base from the entry in stage 2,
-which is written at the end of that cycle, or else from the entry written in
-the cycle before, whose write met the read at the same edge and so was not
-seen. The ASAP7 register file does not say what a read returns at such an
-edge, so nothing relies on it. A source can therefore count on one entry in
-every cycle. Two ports counting one queue in the same cycle use two RAMs.
+entry (stage 0), registers the data that returns (stage 1), adds the event
+(stage 2) and writes the entry back (stage 3). The read data is registered
+first because the select among the register file tiles of a 2,080-entry RAM
+drives every bit of the entry. Stage 2 takes its base from the newest of the
+entries in stage 3 (written at the end of that cycle), stage 4 and stage 5
+(written at the edge that took the read) that has its address. The addresses
+are compared in stage 1, so that stage 2 is a three-way select and the add. The
+ASAP7
+register file does not say what a read returns at such an edge, so nothing
+relies on it. A source can therefore count on one entry in every cycle. Two
+ports counting one queue in the same cycle use two RAMs.
 
 A window access becomes one operation in the slot of its source, taken in a
 cycle with no event of that source. The operation adds nothing, returns the
-counter from stage 2, and for a write replaces the bytes of the counter before
+counter from stage 3, and for a write replaces the bytes of the counter before
 the write-back. The window's own registers, the latch and the pause-time
 counters answer in the cycle after the request. A TX counter is read on every
 port and summed, and a TX write then writes port 0's copy with the new total
@@ -338,8 +366,14 @@ costs admission at most one slot in 8 while software reads. The output
 adapters keep a last beat that is not yet offered off the link while the hold
 is high, and never lower ``tvalid`` once raised. TX ingress keeps the last
 beat of a frame in its skid buffer. The worst case we measured in the unit
-testbench with every source counting in every cycle is 29 cycles from the
+testbench with every source counting in every cycle is 31 cycles from the
 first access cycle to the response, for a TX write.
+
+Synthesized on its own onto the ASAP7 cells of the slow corner and timed
+register to register at 2,780 ps (``make synth``), ``hum_stats`` has 100 ps of
+slack after fanout buffering in the large build and 336 ps in the small one.
+Before the admission split, the registered read data and the early address
+compare, the large build missed by 259 ps.
 
 ``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,
 because every pair can count in every cycle and software reads them at any

@@ -51,7 +51,11 @@ Testbench
   headroom cell of each lossless port and priority, for single-copy frames
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
-  admits it. Copies refused in watchdog drop mode count as lossy and as
+  admits it. Replicated copies in HEADROOM are counted apart, against their
+  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. A lossless
+  replicated copy that no pool takes waits at the head until the read side
+  returns room, which the model cannot time, so the model flags it and the
+  tests leave such frames out of model runs and check the wait by its rules. Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
@@ -429,6 +433,15 @@ A few figures are derived from the specification rather than stated in it.
        and one of host 1 is put in headroom. XOFF stays up after host 1's copy
        is read and falls within 20 cycles of the read of host 0's copy, not
        before it.
+   * - ``rep_wait_headroom``
+     - small
+     - Port 0 sends 64-byte lossless frames replicated to function 5 of
+       stalled host 0 and to 15 functions of host 1, honoring XOFF, with
+       ``REP_CELLS`` at 2,048. Copies are decided more slowly than frames
+       arrive, and the replication queue raises XOFF. Function 5 has a MIN of
+       40 cells and no host quota, so more of its copies need headroom than
+       the 416 cells hold. The head waits with frames queued, no copy is
+       dropped, and every copy arrives once host 0 reads.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
@@ -645,6 +658,174 @@ with the checks above.
        word below 0x3000, and 512 words drawn with a fixed seed above it, read
        with PSLVERR and zero. ``FLR_CTRL`` and ``FLR_STATUS`` are expected to
        fail while the specification lists them as not built.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per unit from ``formal/``, two at a
+time, and fails on any result but PASS (FAIL, ERROR, UNKNOWN or a timeout). The
+solver is Boolector through ``yosys-smtbmc``. Each proof reads the RTL with
+``SYNTHESIS`` and ``FORMAL`` defined, instantiates the unit at a small size
+with free inputs, and binds a check module (``hum_*_check``) that holds the
+auxiliary state: a pipeline shadow, an ownership bitmap, a shadow queue or
+shadow sums. The configurations are in ``formal/hum_formal_pkg.sv``, not in
+the product package. The first cycle is reset and reset stays released after
+it.
+
+Every check module is written twice in one file. Under ``FORMAL`` its
+properties are immediate assertions in a clocked block, the form that ``sby``
+reads. Otherwise they are concurrent SVA, and the same module is instantiated
+in the unit testbench, so every property also runs in Verilator on the unit
+tests' traffic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Check module
+     - Unit testbench
+     - Properties
+   * - ``hum_sel_check``
+     - ``hum_sel_tb`` (all six sizes)
+     - ``a_latency``, ``a_found``, ``a_minimum``, ``a_first_after_pointer``
+   * - ``hum_acct_check``
+     - ``hum_adm_tb`` (small build)
+     - ``a_func_counters``, ``a_pool_counters``, ``a_port_counters``,
+       ``a_pair_counters``, ``a_depth``
+   * - ``hum_cb_check``
+     - ``hum_cb_tb_top`` (every size)
+     - ``a_alloc_free``, ``a_read_release_owned``, ``a_walker_release_owned``,
+       ``a_conservation``, ``a_read_release_handed``,
+       ``a_walker_release_handed``
+   * - ``hum_qm_check``
+     - ``hum_qm_tb`` (one instance for each of the first 16 queues)
+     - ``a_fifo_order``, ``a_shadow_room``, ``a_pd_conservation``
+
+Only the accounts proof's four lemmas (``a_charged_read``,
+``a_released_read``, ``a_charged_written``, ``a_released_kept``) sit in the
+proof top and do not run in simulation. They read internal signals and only
+help the solver to the depth check.
+
+In simulation the accounts check compares a different function, host, port
+and class in every cycle, so a run visits every counter. The proof takes the
+compared indices as free inputs held from the first cycle, which covers every
+choice.
+
+The proofs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 22 22
+
+   * - Proof (task)
+     - Properties
+     - Configuration
+     - Mode and depth
+   * - ``selector`` (``three``, ``two``, ``wide``)
+     - The result is a candidate with the lowest key, no candidate with that
+       key lies between the pointer and it, found is set exactly when a
+       candidate was offered, and each search answers after the latency.
+       A pointer at or past N counts as 0.
+     - N = 5 with 6-bit keys and 3 slices per stage, N = 5 with 7-bit keys
+       and 2 slices per stage (short last stage), N = 9 with 8-bit keys and
+       3 slices per stage
+     - k-induction, depth 8
+   * - ``acct`` (``funcs``, ``pools``, ``ports``, ``pairs``)
+     - Each counter equals the sum of its charges less its returns and
+       releases, with a charge and a release of any counter in the same cycle
+       allowed.
+     - ``FORMAL_CFG``: 2 hosts of 1 function, 2 ports, 2 classes, 4 queues
+     - k-induction, depth 3
+   * - ``acct`` (``depth``)
+     - The depth returned for a charge equals the queue's charges up to and
+       including it less the releases offered two or more cycles earlier.
+       Four lemmas tie the RAM reads and writes to the shadow sums.
+     - as above
+     - BMC, depth 16 (reset, the 4-cycle sweep, then 11 cycles of traffic)
+   * - ``cell_buffer`` (``bmc``)
+     - A written cell was free and is not released in the same cycle, every
+       released cell was owned, a read and the walker never release one cell
+       together, the free count equals the cells less those owned, and every
+       cell released belongs to a frame whose release was handed over. The
+       check links the cells in write order itself and counts the copy ends
+       of each head cell, so it knows every chain without the unit.
+     - 16 cells in 2 banks of 8 rows, free caches of 4. The environment
+       reserves and writes frames of 1 to 4 cells into 4 slots, and releases
+       each by data reads, by a chain on either reclaim port, or by two copy
+       ends (one at a time or both at once), with link walks on held frames.
+     - BMC, depth 19 (reset, the 8-cycle sweep, then 10 cycles of traffic)
+   * - ``queue_mgr`` (``bmc``)
+     - The watched queue (any one, chosen freely) delivers its PDs in enqueue
+       order, flushed PDs included, with nothing lost or repeated, and the
+       free PD count equals the spare PDs less those taken and not freed.
+     - ``FORMAL_QM``: 4 queues of 2 functions and 2 classes, 16 PDs, 1 output,
+       2 egress frames. Grants carry 8,192 bytes of credit and 1 to 3 frames,
+       frames are 64 bytes, PCIe credit never runs out.
+     - BMC, depth 13 (reset, the 4-cycle sweep, then 8 cycles of traffic,
+       with the first dequeue possible at cycle 10)
+
+Each BMC proof has a ``cover`` task of the same depth, which fails unless it
+reaches every cover statement, so the depth is shown to hold these events:
+
+* accounts: a charge and a release of one queue in the same cycle, and a
+  charge that takes both of its counts from forwarding;
+* cell buffer: a cell freed by a read, one freed by the reclaim walker, the
+  last copy of a replicated frame ending, and a release in the cycle of a
+  write (all by cycle 15);
+* queue manager: a dequeue, a dequeue with a second PD of the queue behind it,
+  and a flushed PD (all at cycle 10).
+
+We ran the target on a machine shared with other builds (load about 25 on 8
+cores), so the times below are upper figures and vary by a factor of two or
+more from run to run. The whole target took 4 minutes 4 seconds with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Wall-clock time of its tasks
+   * - ``selector``
+     - 5 s (``three``), 8 s (``two``) and 125 s (``wide``)
+   * - ``acct``
+     - 10 s, 5 s, 11 s and 15 s for the four counter groups, 115 s for the
+       depth, 1 s for the cover
+   * - ``cell_buffer``
+     - 22 s for the BMC, 6 s for the cover
+   * - ``queue_mgr``
+     - 51 s for the BMC, 30 s for the cover
+
+To see that the proofs can fail, each was run once against a fault planted by
+hand in a scratch copy of the RTL, and each reported FAIL: the selector with
+the slice test not complemented (``a_minimum``) and with the find-first
+window starting one past the pointer (``a_first_after_pointer``), the cell
+buffer with the reclaim walker releasing its stale pointer
+(``a_walker_release_owned``) and walking one cell past the chain
+(``a_walker_release_handed``), and the queue manager with a flush that does not
+advance its pointer (``a_fifo_order``).
+
+What the proofs leave out:
+
+* Reset in mid-operation. Reset is applied once, in the first cycle.
+* The BMC depths are short. The cell buffer proof does not reach a full
+  buffer (16 writes after the sweep), so the last free cell released and
+  claimed in one cycle is checked only in simulation, by the unit test
+  ``last_free_cell`` with ``hum_cb_check`` bound in. Deeper free-list states (the list refilling the
+  cache after many pushes) are likewise beyond the depth.
+* The queue manager depth holds the first two or three dequeues only. An
+  enqueue in the cycle that the dequeue empties the same queue is not
+  reached in it, and rests on ``test_same_cycle_enqueue`` with the queue
+  check bound in.
+* The cell buffer proof returns no reservation (``rsv_ret_valid`` is low) and
+  does not read cells without freeing them.
+* The queue manager proof ties withdraw, pause and the function stops low and
+  gives unlimited PCIe credit, so grants end only on their frame budget or an
+  empty queue. It has one output, so two outputs never meet on one queue.
+* The accounts proofs of the counters are unbounded, but they say nothing
+  about admission choosing the right pool. That is the model's job in the
+  admission tests.
+* Progress within a bound is not proved. The grant engine's and the reclaim
+  walker's progress rest on the simulation tests.
 
 Cover points
 ------------

@@ -142,4 +142,28 @@ module hum_cb_tb_top
       .reclaim_backlog(reclaim_backlog)
   );
 
+  // OWNERSHIP CHECK
+  hum_cb_check #(
+      .CELLS(CELLS)
+  ) u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (wr_valid && wr_ready),
+      .alloc_sop       (wr_sop),
+      .alloc_cell      ($clog2(CELLS)'(wr_ptr)),
+      .rd_free_fire    (rd_valid && rd_ready && rd_free),
+      .rd_free_cell    ($clog2(CELLS)'(rd_ptr)),
+      .chain_in_fire   (rcl_in_valid && rcl_in_ready),
+      .chain_in        (rcl_in),
+      .chain_rd_fire   (rcl_rd_valid && rcl_rd_ready),
+      .chain_rd        (rcl_rd),
+      .copy_fire       (copy_valid && copy_ready),
+      .copy            (copy),
+      .read_rel_valid  (u_dut.read_rel),
+      .read_rel_cell   (u_dut.bank_read_ptr),
+      .walker_rel_valid(u_dut.walker_rel),
+      .walker_rel_cell (u_dut.walker_cell),
+      .free_cells      (free_cells)
+  );
+
 endmodule
