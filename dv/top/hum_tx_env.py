@@ -148,6 +148,7 @@ class TxTb(Tb):
         self._pause_request = None
         self.sig = {}
         self.tx_errors = []
+        self.order_per_port = set()  # queues rebound to another port with frames in flight
         self._tx_state()
         self._tx_handles()
         cocotb.start_soon(self._tx_loop())
@@ -389,6 +390,7 @@ class TxTb(Tb):
         db.t_answer = self.now
         if db.fault:
             self.expected_tx_errors += 1
+            self.stats.tx_drop(db.func, db.tclass)
             return
         self.expect_port[self.b.queue(db.func, db.tclass)].append(db)
 
@@ -423,6 +425,7 @@ class TxTb(Tb):
         func = mac.user & ((1 << w["FUNC_W"]) - 1)
         tclass = (mac.user >> w["FUNC_W"]) & ((1 << w["CLASS_W"]) - 1)
         length = (mac.user >> (w["FUNC_W"] + w["CLASS_W"])) & ((1 << w["LEN_W"]) - 1)
+        self.stats.port_frame(func, tclass, length)
         self._port_frame(mac.port, bytes(mac.data), func, tclass, length, mac.t_start, mac.fault)
 
     def _port_frame(self, port, data, func, tclass, length, t_start, fault):
@@ -446,9 +449,12 @@ class TxTb(Tb):
         if db not in fifo:
             self.tx_fail(f"{where}: frame {fid} of queue ({db.func},{db.tclass}) sent twice")
             return
-        if fifo[0] is not db:
+        older = list(fifo)[:fifo.index(db)]
+        if q in self.order_per_port:
+            older = [d for d in older if d.port == db.port]
+        if older:
             self.tx_fail(f"{where}: frame {fid} of queue ({db.func},{db.tclass}) overtook "
-                         f"{[d.fid for d in list(fifo)[:fifo.index(db)]][:4]}")
+                         f"{[d.fid for d in older][:4]}")
         fifo.remove(db)
         if port != db.port:
             self.tx_fail(f"{where}: frame {fid} of function {db.func} bound to port {db.port}")
@@ -703,6 +709,7 @@ class TxTb(Tb):
         problems += self.port_faults[:4]
         if problems:
             raise TestFailure("; ".join(problems))
+        await self.check_stats()
 
     # MEASURES
     def sent(self, port, start=0, end=None, tclass=None, func=None):
