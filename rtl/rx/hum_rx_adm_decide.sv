@@ -290,7 +290,12 @@ module hum_rx_adm_decide
   logic              host_ok;
   logic              hr_ok;
   logic              ride_ok;
+  logic              no_room;  // lossless replicated copy that no pool takes
   logic              wait_head;
+  logic              wait_refuse;  // refused at step 5 once the wait is over
+  logic              waiting;  // a copy went back to the head and is not yet decided
+  logic              wait_expired;  // it has waited a whole tick
+  logic              no_wait;  // copies that no pool takes are refused at once
   logic              min_take;
   logic              shared_take;
   logic              hr_take;
@@ -332,8 +337,10 @@ module hum_rx_adm_decide
 
   // A lossless replicated copy that no pool takes goes back to the head instead of
   // being refused at step 5, because its frame was never covered by XOFF.
-  assign wait_head = s3.valid && (s3.op == OP_COPY) && s3.rep && !refused && c_lossless &&
+  assign no_room = s3.valid && (s3.op == OP_COPY) && s3.rep && !refused && c_lossless &&
       !(min_take || shared_take || hr_take);
+  assign wait_refuse = no_room && (wait_expired || no_wait);
+  assign wait_head = no_room && !wait_refuse;
   assign rewind = wait_head;
 
   // Acceptance sees the entries and cells of the acceptance one ahead.
@@ -404,6 +411,56 @@ module hum_rx_adm_decide
   end
 
   // ===========================================================================
+  // WAIT BOUND
+  // ===========================================================================
+  // The timer runs from the first rewind of a waiting copy until that copy is
+  // decided, and the copy is refused at its first decision after one tick. After
+  // such a refusal no copy waits until a whole tick has passed without another,
+  // so a stalled host costs the other functions one tick and not one per frame.
+  localparam logic [WDOG_TICK_W-1:0] MIN_TICK = WDOG_TICK_W'(CFG.queues);
+
+  logic [WDOG_TICK_W-1:0] tick_len;
+  logic [WDOG_TICK_W-1:0] wait_timer;
+  logic                   wait_decided;
+  logic                   timer_end;
+
+  assign tick_len = (cfg.wdog_tick < MIN_TICK) ? MIN_TICK : cfg.wdog_tick;
+  assign timer_end = (wait_timer >= (tick_len - 1'b1));
+
+  // After a rewind the next replicated slot at stage 3 is the waiting copy again.
+  assign wait_decided = waiting && s3.valid && s3.rep && !rewind;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting      <= 1'b0;
+      wait_expired <= 1'b0;
+      no_wait      <= 1'b0;
+      wait_timer   <= '0;
+    end else if (wait_refuse) begin
+      waiting      <= 1'b0;
+      wait_expired <= 1'b0;
+      no_wait      <= 1'b1;
+      wait_timer   <= '0;
+    end else if (wait_decided) begin
+      waiting      <= 1'b0;
+      wait_expired <= 1'b0;
+      wait_timer   <= '0;
+    end else if (rewind && !waiting) begin
+      waiting    <= 1'b1;
+      wait_timer <= '0;
+    end else if (waiting || no_wait) begin
+      if (!timer_end) begin
+        wait_timer <= wait_timer + 1'b1;
+      end else if (no_wait) begin
+        no_wait    <= 1'b0;
+        wait_timer <= '0;
+      end else begin
+        wait_expired <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // STAGE 4 AND 5 REGISTERS
   // ===========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
@@ -435,6 +492,14 @@ module hum_rx_adm_decide
   // Only lossless copies wait, and never for a PD or cells
   a_wait_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) wait_head |-> (c_lossless && pd_ok));
+
+  // The copy refused at the bound is the one that waited, or the head is past a bound
+  a_bound_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_refuse |-> ((waiting && wait_expired) || (no_wait && !waiting)));
+
+  a_wait_modes :
+  assert property (@(posedge clk) disable iff (!rst_n) !(no_wait && waiting));
 `endif
 
 endmodule
