@@ -313,13 +313,20 @@ module hum_rx_rep_queue
   end
 
   // ENTRY ACCOUNTS
+  // An entry whose last copy has left the head but may still go back to it is
+  // held, so the frame count falls at the close and not at the pop.
+  logic [COUNT_W-1:0] held;  // entries accepted and not yet closed
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cells_used <= '0;
+      held       <= '0;
     end else if (alloc_valid) begin
       cells_used <= cells_used + CNT_W'(alloc_rec.ncells);
+      held       <= held + 1'b1;
     end else if (close_valid) begin
       cells_used <= cells_used - CNT_W'(close_rec.ncells);
+      held       <= held - 1'b1;
     end
   end
 
@@ -336,7 +343,7 @@ module hum_rx_rep_queue
   logic over_entries;
   logic over_cells;
 
-  assign over_entries = ((CNT_W + 1)'(count) >= (CNT_W + 1)'(xoff_level));
+  assign over_entries = ((CNT_W + 1)'(held) >= (CNT_W + 1)'(xoff_level));
   assign over_cells = (cells_used != '0) &&
       (((CNT_W + 1)'(cells_used) + (CNT_W + 1)'(ROOM_CELLS)) >= (CNT_W + 1)'(cells_limit));
 
@@ -387,6 +394,12 @@ module hum_rx_rep_queue
   a_cells_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid |-> (cells_used >= CNT_W'(close_rec.ncells)));
+
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) held >= count);
+
+  a_close_held :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> (held != '0));
 
   a_write_ports :
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_write && hold_valid));
