@@ -14,26 +14,27 @@ module hum_adm_tb
     output logic init_done,
 
     // CONFIGURATION
-    input  logic [     F-1:0]                         func_enable,
-    input  logic [     F-1:0][  CNT_W-1:0]            func_min,
-    input  logic [     F-1:0][ALPHA_W-1:0]            func_alpha,
-    input  logic [ CNT_W-1:0]                         shared_size,
-    input  logic [     H-1:0][  CNT_W-1:0]            host_quota,
-    input  logic [     P-1:0][      C-1:0]            lossless,
-    input  logic [     P-1:0][      C-1:0][CNT_W-1:0] headroom,
-    input  logic [     C-1:0]                         ecn_enable,
-    input  logic [     C-1:0][  CNT_W-1:0]            ecn_thr,
-    input  logic [     F-1:0]                         flr,
-    input  logic [     Q-1:0]                         wd_drop,
-    input  logic [ CNT_W-1:0]                         rep_lossy,
-    input  logic [ CNT_W-1:0]                         rep_xoff_level,
-    input  logic [ CNT_W-1:0]                         rep_cells,
-    input  logic                                      flr_sweep_valid,
-    input  logic [FUNC_W-1:0]                         flr_sweep_func,
-    output logic                                      flr_sweep_done,
-    output logic [     P-1:0][      C-1:0]            rep_xoff,
-    input  logic                                      commit_req,
-    output logic                                      commit_ack,
+    input  logic [          F-1:0]                         func_enable,
+    input  logic [          F-1:0][  CNT_W-1:0]            func_min,
+    input  logic [          F-1:0][ALPHA_W-1:0]            func_alpha,
+    input  logic [      CNT_W-1:0]                         shared_size,
+    input  logic [          H-1:0][  CNT_W-1:0]            host_quota,
+    input  logic [          P-1:0][      C-1:0]            lossless,
+    input  logic [          P-1:0][      C-1:0][CNT_W-1:0] headroom,
+    input  logic [          C-1:0]                         ecn_enable,
+    input  logic [          C-1:0][  CNT_W-1:0]            ecn_thr,
+    input  logic [          F-1:0]                         flr,
+    input  logic [          Q-1:0]                         wd_drop,
+    input  logic [      CNT_W-1:0]                         rep_lossy,
+    input  logic [      CNT_W-1:0]                         rep_xoff_level,
+    input  logic [      CNT_W-1:0]                         rep_cells,
+    input  logic [WDOG_TICK_W-1:0]                         wdog_tick,
+    input  logic                                           flr_sweep_valid,
+    input  logic [     FUNC_W-1:0]                         flr_sweep_func,
+    output logic                                           flr_sweep_done,
+    output logic [          P-1:0][      C-1:0]            rep_xoff,
+    input  logic                                           commit_req,
+    output logic                                           commit_ack,
 
     // INGRESS SIDE
     input  logic               frm_valid,
@@ -147,6 +148,7 @@ module hum_adm_tb
     cfg.rep_lossy = rep_lossy;
     cfg.rep_xoff  = rep_xoff_level;
     cfg.rep_cells = rep_cells;
+    cfg.wdog_tick = wdog_tick;
   end
 
   // RECORDS

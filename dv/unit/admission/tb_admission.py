@@ -21,6 +21,7 @@ POOL_CODE = {MIN: 0, SHARED: 1, HEADROOM: 2}
 EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK = 0, 1, 2, 3
 EV_DROP_WDOG = 6
 TIMEOUT = 5000
+WDOG_TICK = 0x10000  # reset value of the register
 
 
 def pack(values, width=CNT_W):
@@ -76,6 +77,7 @@ class AdmEnv:
         self.enq_ready_prob = 1.0
         self.decs = []
         self.events = []
+        self.event_cycles = []
         self.enqs = []
         self.ends = []
         self.dec_cycles = []
@@ -109,6 +111,7 @@ class AdmEnv:
         d.rep_lossy.value = cfg.rep_lossy
         d.rep_xoff_level.value = cfg.rep_xoff
         d.rep_cells.value = cfg.rep_cells
+        d.wdog_tick.value = getattr(cfg, "wdog_tick", WDOG_TICK)
 
     async def start(self):
         d = self.dut
@@ -197,6 +200,7 @@ class AdmEnv:
         if int(d.ev_valid.value):
             self.events.append((int(d.ev_func.value), int(d.ev_kind.value),
                                 int(d.ev_count.value)))
+            self.event_cycles.append(self.cycle)
         if int(d.end_valid.value) and int(d.end_ready.value):
             end = {"head": int(d.end_head.value), "ncells": int(d.end_ncells.value),
                    "copies": int(d.end_copies.value), "count": int(d.end_count.value),
@@ -1396,6 +1400,108 @@ async def test_rep_wait_for_headroom(dut):
         assert order[b.queue(f, lossless)] == every, f"queue of function {f} out of order"
     for name, count in (("port_hr_used", b.ports * b.classes), ("host_used", b.hosts)):
         assert not any(account(env, name, count)), f"{name} not back at zero"
+
+
+@cocotb.test()
+async def test_rep_wait_bound(dut):
+    """A waiting head whose headroom never returns. Host 1 has no quota and never reads,
+    and the watchdog is off. Twelve lossless 64-byte frames go to functions 5 and 20, so
+    the copy for function 20 is each entry's last. Four copies fill its four headroom
+    cells, and the fifth frame's copy waits with eight entries held, which is the XOFF
+    level. It is refused as a lossless drop one tick after it first waited, later copies
+    for function 20 are refused at once, and every entry is decided. Once host 1 has read
+    and a tick has passed without a refusal, a copy waits and is admitted again."""
+    env = AdmEnv(dut, 38, 4096, 4000)
+    b = env.b
+    port, lossless = 0, 3
+    other, victim = 5, 20  # hosts 0 and 1
+    frames, filled = 12, 4
+    tick = 1000
+    cfg = RxConfig(b)
+    cfg.shared_size = 2000
+    cfg.host_quota = [4000, 0]
+    cfg.alpha = [9] * b.functions
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = filled
+    cfg.rep_xoff = frames - filled
+    cfg.rep_cells = 2048
+    cfg.wdog_tick = tick
+    env.configure(cfg)
+    await env.start()
+    adm = dut.u_adm
+    pair_bit = 1 << (port * b.classes + lossless)
+
+    def frame():
+        return env.frame([other, victim], lossless, 64, port)
+
+    heads = iter(range(1, 4096))
+    first_wait = None
+    base = len(env.decs)
+    env.frm_queue.extend(frame() for _ in range(frames))
+    ended = 0
+    xoff_seen = []
+    for _ in range(tick + TIMEOUT):
+        await env.step()
+        if first_wait is None and int(adm.rewind.value):
+            first_wait = env.cycle
+        for i in range(ended, len(env.decs) - base):
+            if env.decs[base + i]:
+                env.eop_queue.append((next(heads), 0))
+        ended = len(env.decs) - base
+        if first_wait is not None and env.cycle == first_wait + tick // 2:
+            xoff_seen.append(rep_xoff_bits(env))
+        if len(env.events) == 2 * frames:
+            break
+    else:
+        raise AssertionError(f"{len(env.events)} copies decided of {2 * frames}")
+    await env.run(20)
+    assert env.decs[base:] == [1] * frames, "a frame was not accepted"
+    assert first_wait is not None, "setup: no copy waited"
+
+    # the wait, the refusal at the bound and the copies refused at once after it
+    drop_cycles = [c for c, e in zip(env.event_cycles, env.events) if e[1] != EV_ADMIT]
+    dut._log.info("first wait at cycle %d, lossless drops at cycles %s, rep_xoff %s mid-wait",
+                  first_wait, drop_cycles, xoff_seen)
+    want = []
+    for i in range(frames):
+        want.append((other, EV_ADMIT, 1))
+        want.append((victim, EV_ADMIT if i < filled else EV_DROP_LOSSLESS, 1))
+    assert env.events == want, f"events {env.events}, expected {want}"
+    assert first_wait + tick <= drop_cycles[0] <= first_wait + tick + 16, \
+        f"first refusal {drop_cycles[0] - first_wait} cycles after the wait began, tick {tick}"
+    assert drop_cycles[-1] - drop_cycles[0] < 200, "later copies waited after the bound"
+    assert xoff_seen == [pair_bit], \
+        f"rep_xoff {xoff_seen} with {frames - filled} frames held at a level of {cfg.rep_xoff}"
+    assert int(adm.rep_count.value) == 0 and rep_xoff_bits(env) == 0, \
+        "entries left after every copy was decided"
+    order = fifo_per_queue(env.enqs)
+    assert order[b.queue(other, lossless)] == list(range(1, frames + 1)), "queue out of order"
+    assert order[b.queue(victim, lossless)] == list(range(1, filled + 1)), \
+        "victim queue holds the wrong copies"
+    ends = [(e["copies"], e["count"]) for e in env.ends]
+    assert ends == [(2, 1)] * (frames - filled), f"refused-copy reports {ends}"
+
+    # host 1 reads, and after a quiet tick a copy waits again instead of being refused
+    await release_enqueued(env, list(env.enqs), {})
+    await env.run(tick + 20)
+    assert not any(account(env, "port_hr_used", b.ports * b.classes)), "headroom not returned"
+    env.enqs.clear()
+    hr_used = account(env, "func_headroom_used", b.functions)
+    assert not any(hr_used), f"headroom accounts {hr_used}"
+    events = len(env.events)
+    assert await present(env, [frame() for _ in range(filled + 1)], heads) == [1] * (filled + 1)
+    await env.wait_for(lambda: int(adm.u_replay.replay_valid.value) == 1
+                       or len(env.events) - events == 2 * (filled + 1), "a wait")
+    await env.run(tick // 2)
+    assert len(env.events) - events == 2 * filled + 1, \
+        f"{len(env.events) - events} copies decided half a tick into the second wait"
+    firsts = sorted({e["head"] for e in env.enqs})[:filled]
+    await release_enqueued(env, [e for e in env.enqs if e["head"] in firsts], {})
+    await env.wait_for(lambda: len(env.events) - events == 2 * (filled + 1), "the waiting copy")
+    await env.run(20)
+    assert env.events[events:] == [(f, EV_ADMIT, 1) for _ in range(filled + 1)
+                                   for f in (other, victim)], \
+        f"events after the quiet tick {env.events[events:]}"
 
 
 @cocotb.test()
