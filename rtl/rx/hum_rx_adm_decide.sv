@@ -290,12 +290,7 @@ module hum_rx_adm_decide
   logic              host_ok;
   logic              hr_ok;
   logic              ride_ok;
-  logic              no_room;  // lossless replicated copy that no pool takes
   logic              wait_head;
-  logic              wait_refuse;  // refused at step 5 once the wait is over
-  logic              waiting;  // a copy went back to the head and is not yet decided
-  logic              wait_expired;  // it has waited a whole tick
-  logic              no_wait;  // copies that no pool takes are refused at once
   logic              min_take;
   logic              shared_take;
   logic              hr_take;
@@ -334,6 +329,13 @@ module hum_rx_adm_decide
   assign refused = c_refuse || c_wdog || swept;
   assign admit = s3.valid && (s3.op == OP_COPY) && !refused && (s3.rep || cb_ok) &&
       (min_take || shared_take || hr_take);
+
+  // WAITING HEAD
+  logic no_room;  // lossless replicated copy that no pool takes
+  logic wait_refuse;  // refused at step 5 once the wait is over
+  logic waiting;  // a copy went back to the head and is not yet decided
+  logic wait_expired;  // it has waited a whole tick
+  logic no_wait;  // copies that no pool takes are refused at once
 
   // A lossless replicated copy that no pool takes goes back to the head instead of
   // being refused at step 5, because its frame was never covered by XOFF.
