@@ -275,7 +275,13 @@ specification.
        the replication queue through a four-slot replay window, with the
        copies decided after it, and is decided again until a pool takes it or
        step 1 refuses it. Later replicated frames wait behind it, unicast never
-       does, and ``rep_xoff`` covers the wait.
+       does, and ``rep_xoff`` covers the wait. A stalled host would then stop
+       all replication and hold ``rep_xoff`` for good with the watchdog off, so
+       the wait is bounded by one watchdog tick ``T``. The copy is then refused
+       as a lossless drop, and copies that find no room are refused at once
+       until ``T`` cycles pass without such a refusal. An entry counts for
+       ``rep_xoff`` until its last copy is decided, not until it leaves the
+       head.
      - Admission unit test ``test_rep_wait_for_headroom``, the case at the
        small build's levels (255 frames below ``REP_LIMIT.XOFF`` of 256, then
        227 frames at line rate up to 540 cycles after XOFF): passes. 416
@@ -285,6 +291,13 @@ specification.
        Top-level ``rep_wait_headroom`` (small, 16 copies per frame, 509 frames
        sent before XOFF stops the partner): passes, 53 frames wait and none is
        dropped, where the design before the fix dropped 53 copies.
+       Admission unit test ``test_rep_wait_bound`` (host of the last copy
+       never reads, ``T`` of 1,000 cycles, eight frames held at the XOFF
+       level of 8): passes. The waiting copy is refused 1,008 cycles after
+       its first wait, the seven later copies for that host at once, every
+       entry is decided, ``rep_xoff`` is high during the wait, and a copy
+       waits and is admitted again after a quiet tick. The frame count before
+       the fix left ``rep_xoff`` low in the same test.
    * - 23
      - The replication queue reaches its XOFF level with frames of port 0
        class 3 only, so only that pair is paused. Port 1 class 3 and class 4 of

@@ -524,8 +524,8 @@ applies.
    ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a replicated frame
    also needs ``rep_hr_pds[p][c] < REP_CELLS / (ports * classes)``.
 5. **Refused** otherwise. A copy of a lossless replicated frame is not refused
-   here. It waits at the head of the replication queue instead (see
-   `Replication and queues`_).
+   here at first. It waits at the head of the replication queue instead, for
+   at most one watchdog tick (see `Replication and queues`_).
 
 **Free PDs.** The queue manager holds ``rx_cells + queues`` PDs (34,848 in
 the large build and 4,232 in the small one). A PD counts as free for admission
@@ -701,9 +701,33 @@ partner, so the copy must not be dropped. We use these rules:
 * Unicast frames never wait behind it. They are decided on arrival as before,
   and they can pass the waiting copy in its own queue, as other unicast frames
   can.
-* A waiting head retries only in cycles that unicast leaves free, so it costs
-  unicast nothing. Headroom held by stalled lossless queues is returned by
-  the watchdog, which is what ends a wait behind a stalled host.
+* A waiting head retries only in cycles that unicast leaves free.
+
+**Wait bound.** A host that stops reading would otherwise hold the head, and
+with it every replicated frame of every function, for as long as it stays
+stalled. The watchdog is off at reset, so the wait has a bound of its own. It
+uses the watchdog tick ``T = max(WDOG_TICK, queues)`` whatever ``WDOG_LIMIT``
+is:
+
+* The wait timer starts when a copy first goes back to the head. It stops
+  when that copy is decided, whether admitted or refused.
+* A waiting copy decided again ``T`` cycles or more after it first went back
+  is refused at step 5 and counted as a lossless drop. The head then moves on
+  as after any refusal, and the copy ends with its entry as other refused
+  copies do.
+* After such a refusal the head does not wait until ``T`` cycles have passed
+  with no copy refused this way. Until then a lossless replicated copy that no
+  pool takes is refused at once as a lossless drop, and each such refusal
+  starts the ``T`` cycles again.
+
+The copy is refused within ``T + 8`` cycles of its first wait when unicast
+and the PD test leave the slot free. A stalled host therefore costs the other
+functions one wait of ``T`` cycles (182 us at the reset value), not one for
+each frame, and ``rep_xoff`` rises only if ``REP_LIMIT.XOFF`` frames arrive in
+that time. Note that the refusals after a bound apply to every function, so
+in the tick after a stalled host is found, a copy whose host would return
+room a little later is refused too. Outside that tick a host that returns
+room within a tick loses no copy.
 
 **Replicated headroom PDs.** Copies of replicated frames in the HEADROOM pool
 of pair ``(p, c)``, the one that charged the frame's headroom and those that
@@ -733,10 +757,11 @@ another lossless class within its response. ``ROOM`` is ``ports * (252 +
 72) + 87`` cells, 735 in the large build and 411 in the small one. The PFC unit
 ORs ``rep_xoff`` into ``xoff_req[p][c]``. It follows the counts two cycles
 late, so it rises in cycle ``t + 9`` for a frame whose first beat was taken in
-cycle ``t`` and whose acceptance crosses a level. The frame count falls when
-an entry leaves the head of the queue, and the cell count falls when its last
-copy is decided. An entry dropped at its end still counts until it reaches
-the head.
+cycle ``t`` and whose acceptance crosses a level. Both counts fall when the
+entry's last copy is decided, so an entry whose last copy waits at the head
+still counts. An entry dropped at its end counts until it reaches the head.
+The entry limits of acceptance (``rep_entries`` and ``REP_LIMIT.LOSSY``)
+count an entry only until its last copy leaves the head.
 
 The reset values are ``rep_entries / 4`` for ``REP_LIMIT.LOSSY``,
 ``rep_entries / 2`` for ``REP_LIMIT.XOFF`` and ``rx_cells / 8`` for
