@@ -439,6 +439,13 @@ A few figures are derived from the specification rather than stated in it.
        40 cells and no host quota, so more of its copies need headroom than
        the 416 cells hold. The head waits with frames queued, no copy is
        dropped, and every copy arrives once host 0 reads.
+   * - ``rep_wait_stalled_host``
+     - small
+     - As ``rep_wait_headroom`` with host 0 not reading until the end,
+       ``WDOG_LIMIT`` at reset and ``WDOG_TICK`` at 8,192. The waiting copy is
+       refused within ``T + 8`` cycles of its first wait, the queue then
+       empties with later copies for function 5 refused as lossless drops, and
+       lossy unicast frames for host 1 sent during the wait are delivered.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with

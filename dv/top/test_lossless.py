@@ -17,7 +17,7 @@ from test_top import sources  # noqa: E402
 LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_broadcast_lossless"]
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy",
-         "rep_wait_headroom"]
+         "rep_wait_headroom", "rep_wait_stalled_host"]
 KNOWN = {}
 
 _outcomes = {}

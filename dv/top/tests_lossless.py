@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -769,3 +769,102 @@ async def rep_wait_headroom(dut):
     copies = partner.sent * (1 + len(others))
     expect(got == dict(want, admit=want["admit"] + copies, error=0),
            f"counters {got}, model {want} and {copies} replicated copies")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def rep_wait_stalled_host(dut):
+    """rep_wait_headroom with host 0 never reading, the watchdog off (WDOG_LIMIT at reset)
+    and a tick of 8,192 cycles. The copy for function 5 that finds the headroom full waits
+    at most one tick and is refused as a lossless drop. The queue then empties, with every
+    later copy for function 5 refused at once, and lossy unicast frames for host 1 sent
+    during the wait are delivered."""
+    tb = Tb(dut, BUILD, seed=325)
+    b = tb.b
+    victim = b.funcs_of(0)[5]
+    others = b.funcs_of(1)[:15]
+    tick = 8192
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.host_quota[0] = 0
+    tb.cfg.min[victim] = 40
+    for f in others:
+        tb.cfg.alpha[f] = ALPHA_MAX
+    tb.cfg.rep_cells = 2048
+    await tb.start()
+    await tb.regs.write(R.REP_CELLS, tb.cfg.rep_cells)
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.commit()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    tb.set_host_ready(0, 0)
+    mac = start_mac(tb, probe=False)
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    ends = {"now": False}
+
+    def frames():
+        while not ends["now"]:
+            yield tb.make_frame([victim] + others, LOSSLESS, 64, port=0)
+
+    partner = LinkPartner(0, b.classes, start=mac.now + 2, source=frames(), depth=1)
+    mac.partners = [partner]
+
+    # first wait and first refusal at the bound, at stage 3 of admission
+    adm = dut.dut.u_rx_admission
+    marks = {"wait": None, "refuse": None}
+
+    async def watch():
+        while marks["refuse"] is None:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if marks["wait"] is None and int(adm.rewind.value):
+                marks["wait"] = tb.cycle
+            if int(adm.u_decide.wait_refuse.value):
+                marks["refuse"] = tb.cycle
+
+    cocotb.start_soon(watch())
+    await tb.wait_for(lambda: marks["wait"] is not None, 40000, "a copy to wait at the head")
+    # lossy unicast frames for host 1 arrive while the head waits
+    unicast = [tb.make_frame([others[k % len(others)]], 0, 64, port=0) for k in range(64)]
+    for fr in unicast:
+        mac.arrive(fr)
+    await tb.wait_for(lambda: marks["refuse"] is not None, 2 * tick, "a refusal at the bound")
+    waited = marks["refuse"] - marks["wait"]
+    tb.log.info("stalled host: first wait at cycle %d, refused %d cycles later, tick %d",
+                marks["wait"], waited, tick)
+    expect(tick <= waited <= tick + 8, f"copy refused {waited} cycles after its first wait")
+
+    # the backlog behind the head is decided
+    ends["now"] = True
+    await tb.wait_for(lambda: int(adm.rep_count.value) == 0, tick, "the replication queue")
+    await cycles(tb, 200)
+    held = await tb.regs.counters()
+    tb.log.info("stalled host: %d frames sent, counters with host 0 held %s", partner.sent, held)
+    expect(held["drop_lossless"] > 0 and held["drop_lossy"] == 0,
+           f"counters {held} after the bound")
+    expect(int(adm.rep_xoff.value) == 0, "rep_xoff high with the queue empty")
+
+    # host 0 reads, and only function 5's copies may be missing. The partner's next frame
+    # is dropped with it, because the model cannot follow copies refused at the bound.
+    mac.partners = []
+    tb.sb.make_optional([b.queue(victim, LOSSLESS)])
+    tb.set_host_ready(0, 1)
+
+    def missing():
+        left = sum(1 for d in tb.sb.expect.values() for e in d if e.optional)
+        return left + len(tb.sb.dropped)
+
+    # every admitted copy has arrived once only the refused ones are missing
+    await tb.wait_for(lambda: missing() == held["drop_lossless"], 200000,
+                      "every admitted copy for host 0")
+    await tb.drain(200000)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / "rep_wait_stalled_host.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    copies = partner.sent * (1 + len(others))
+    expect(got["admit"] + got["drop_lossless"] == want["admit"] + copies
+           and got["drop_lossy"] == want["drop_lossy"] and got["error"] == 0,
+           f"counters {got}, model {want} and {copies} replicated copies")
+    expect(len(tb.sb.dropped) == got["drop_lossless"],
+           f"{len(tb.sb.dropped)} copies missing, {got['drop_lossless']} counted as lossless drops")
