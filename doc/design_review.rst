@@ -297,7 +297,11 @@ specification.
        its first wait, the seven later copies for that host at once, every
        entry is decided, ``rep_xoff`` is high during the wait, and a copy
        waits and is admitted again after a quiet tick. The frame count before
-       the fix left ``rep_xoff`` low in the same test.
+       the fix left ``rep_xoff`` low in the same test. Top-level
+       ``rep_wait_stalled_host`` (small, host 0 reads only at the end, ``T``
+       of 8,192 cycles, watchdog off): passes. The copy is refused 8,195
+       cycles after its first wait, the queue empties with 53 copies for
+       function 5 counted as lossless drops, and host 1 receives its frames.
    * - 23
      - The replication queue reaches its XOFF level with frames of port 0
        class 3 only, so only that pair is paused. Port 1 class 3 and class 4 of
