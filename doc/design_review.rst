@@ -8,9 +8,10 @@ shown, its severity, the fix taken into the design or the reason for none, and
 the test or run that covers it. Rows 11 to 16 came from a later pass over the
 fixed plan, rows 17 to 21 from a pass over the revisions made after the
 receive path was built, rows 22 to 30 from a review of the replication queue
-as built, and rows 31 to 35 from a review of the reworked receive scheduling.
-The last two passes read only the specification and the changed
-microarchitecture. The rules the rows led to are stated in the interface
+as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 36 to
+45 from a review of the function-level reset and statistics contracts, and rows
+46 to 49 from a review of the waiting replication head. The last four passes
+read only the specification and the change. The rules the rows led to are stated in the interface
 specification.
 
 .. list-table::
@@ -423,6 +424,144 @@ specification.
        consumer has, so it stops for a few cycles.
      - Host scheduler unit test ``commit_under_load``. Top-level
        ``weight_commit_load``: passes.
+   * - 36
+     - Admission records an event in every cycle (one-beat frames to a
+       disabled function, or line-rate unicast beside a replication backlog),
+       and a statistics access that waits for a cycle with no event of its
+       source holds ``pready`` low for 1 ms or for ever.
+     - Critical
+     - After an access has waited 8 cycles, the statistics unit holds its
+       source: admission skips a decision slot, an output link offers no new
+       last beat, and TX ingress ends no frame. An access completes within 32
+       cycles. Pause times are in flops and readable in any cycle.
+     - Statistics unit test ``test_access_wait`` (every source counting in
+       every cycle, worst 31 cycles to the response). Top-level
+       ``stats_access_flood``.
+   * - 37
+     - A commit moves a function to the other port while frames of its queue
+       wait in the first port's output, and both ports end a frame of one
+       queue in the same cycle. With one counter per source, one event is
+       lost or the count is split.
+     - Major
+     - TX packets and bytes keep one copy per port over every queue, and a
+       read returns the sum. A write sets port 0's copy and clears the others.
+     - Statistics unit test ``test_random_sources``. Top-level
+       ``stats_tx_rebind``.
+   * - 38
+     - A rate-limited function with two 9,216-byte frames fetched and paused
+       is reset. The flushed frames never leave its unsent bytes, so with a
+       burst of 9,216 the next tenant's doorbells are never fetched.
+     - Critical
+     - Every fetched frame of the function is dequeued, flushed or dropped
+       before the FLR completes, and each takes its length off the unsent
+       bytes, so they are zero at completion, as the specification states.
+     - Top-level ``flr_token_debt``: a doorbell after the FLR is fetched 8
+       cycles after it is rung.
+   * - 39
+     - A lossless queue of the function in drop mode, or with stalled ticks
+       counted, keeps that state across the FLR, so the next tenant's frames
+       are refused for up to ``WDOG_RECOVERY`` ticks or its queue enters drop
+       mode within one tick of its own.
+     - Major
+     - The watchdog does not judge a function's queues during its FLR. Drop
+       mode ends once the queue is flushed, the FLR waits for that, and stall
+       counts start again from zero.
+     - Watchdog unit test ``test_wdog_flr``. Top-level ``flr_watchdog``: drop
+       mode again 4,835 cycles after a new stall with a limit of 4,096.
+   * - 40
+     - Host 0 is stalled inside another function's frame, with frames of
+       ``f`` waiting behind it, and ``f`` is reset. The specification
+       discarded them and the contract waited for them.
+     - Major
+     - Frames of ``f`` not yet started are discarded, and only a started frame
+       of ``f`` holds the FLR open. A frame of ``f`` that a read context has
+       begun to read, or that waits behind another function's started frame
+       on the stalled link, still holds the FLR until the link moves. Listed
+       as a known issue.
+     - Top-level ``flr_stalled_host``: the function's own started frame holds
+       the FLR and is finished; the second part fails as a listed known
+       issue.
+   * - 41
+     - A ``START`` for ``f`` is written in the cycle in which the FLR of ``f``
+       completes, so the new FLR can be lost or ``DONE`` reported falsely.
+     - Major
+     - ``flr_active`` falls in the cycle after the done, so such a ``START``
+       fails with PSLVERR.
+     - FLR unit bench (checks that the done comes with the active bit still
+       high and that it falls in the next cycle) and register block unit test
+       ``test_flr_registers`` (a start of a function in FLR fails). A start in
+       the done cycle itself is not run at the top level.
+   * - 42
+     - A lossy replicated frame dropped whole at the replication queue is one
+       event for the lowest function of its bitmap, so that queue's
+       statistics would count every copy.
+     - Minor
+     - The event carries a whole-frame flag, and the statistics ignore it.
+     - Top-level ``stats_whole_drop``.
+   * - 43
+     - Software clears a busy byte counter high word first, and a carry from
+       the old low word lands between the two writes, leaving ``2^32``.
+     - Minor
+     - The specification orders 64-bit writes low word first.
+     - Top-level ``stats_clear`` and ``stats_carry``.
+   * - 44
+     - A replicated entry with a copy for ``f`` reaches the head before the
+       FLR's sweep reaches it, and the specification did not say when the
+       sweep starts or how that copy is counted.
+     - Minor
+     - The sweep starts as soon as the sweep engine is free, beside the
+       flushes. A copy decided before the sweep reaches its entry is refused
+       and counted as a lossy drop.
+     - Top-level ``flr_replication_queue`` (either outcome per copy).
+   * - 45
+     - Outcomes left open: whether a headroom charge made through ``f``'s copy
+       holds ``f``'s FLR while another function's copy waits, which request a
+       flush done answers when the watchdog and the FLR flush one queue, the
+       latch rules, the cycle from which an access includes events, and a
+       bound on FLR duration.
+     - Minor
+     - Each is now specified. A function's headroom account is released when
+       its own copy ends, one flush is outstanding per queue manager and its
+       done goes to the requester, one latch serves the window, and the
+       duration bounds are stated.
+     - FLR unit tests ``test_watchdog_turns`` and ``test_accounts_gate``.
+       Top-level ``stats_latch_rules`` and ``flr_smoke`` (idle FLR within its
+       bound).
+   * - 46
+     - Ten lossless two-copy jumbo frames wait in the replication queue below
+       both XOFF levels. When they are decided, five charge 360 of the 416
+       headroom cells, and the unicast frames the partner sends before it
+       stops find no headroom: 98 lossless drops.
+     - Critical
+     - Proposed: replicated frames are charged to the replication queue's
+       cells rather than to the pair's headroom. Not done. Listed as a known
+       issue.
+     - None yet.
+   * - 47
+     - A waiting replication head behind a stalled host, with the watchdog
+       off at reset, never moves, so replication stops for every tenant and
+       the queue's XOFF holds every lossless pair.
+     - Critical
+     - A waiting copy is refused as a lossless drop once it has waited one
+       watchdog tick, and the head then does not wait again until a tick
+       passes with no such refusal.
+     - Admission unit test ``test_rep_wait_bound`` (refused 1,008 cycles
+       after its first wait at a tick of 1,000). Top-level
+       ``rep_wait_stalled_host``.
+   * - 48
+     - The admission unit's random runs and the model leave out exactly the
+       replicated frames whose copies wait, so the rewind is never checked
+       against the model, nor combined with FLR, drop mode, a commit or reset.
+     - Major
+     - Not done. Listed as a known issue.
+     - Directed cases only (``test_rep_wait_for_headroom``,
+       ``test_wait_random`` without the model).
+   * - 49
+     - The replication queue's XOFF frame count fell when an entry's last copy
+       was rewound, so it read up to two frames low.
+     - Minor
+     - The count falls when the entry closes.
+     - Admission unit test ``test_rep_wait_bound``.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
