@@ -656,8 +656,7 @@ with the checks above.
    * - ``reg_map_sweep``
      - Every listed address of the build reads without PSLVERR. Every unlisted
        word below 0x3000, and 512 words drawn with a fixed seed above it, read
-       with PSLVERR and zero. ``FLR_CTRL`` and ``FLR_STATUS`` are expected to
-       fail while the specification lists them as not built.
+       with PSLVERR and zero.
 
 Formal proofs
 -------------

@@ -28,10 +28,6 @@ ACCESS_BOUND = 32  # access-phase cycles of a window access with every output re
 
 FLR_STATUS = 0x0054
 
-# Registers that the interface specification's Current build section lists as not built,
-# which end with PSLVERR.
-NOT_BUILT = {R.FLR_CTRL, FLR_STATUS}
-
 
 def expect(cond, text):
     if not cond:
@@ -555,7 +551,7 @@ async def reg_map_sweep(dut):
     probes += sorted(rng.sample(range(SWEEP_DENSE, 0x10000, 4), SWEEP_SAMPLE))
     failed = 0
     for addr in probes:
-        if addr in listed and addr not in NOT_BUILT:
+        if addr in listed:
             await tb.regs.read(addr)
         else:
             value = await tb.regs.read(addr, error=True)
