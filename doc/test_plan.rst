@@ -590,9 +590,10 @@ its queue takes events must lie between the counts before and after the
 access.
 
 The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
-write and 18 reads, so the large build reads every queue that the test touched
-(a frame or doorbell offered to it, or any event counted) and a fixed random
-sample of 64 others, seeded by the test's seed.
+write and 18 reads (about 60 cycles), so the large build reads the queues that
+the test touched (a frame or doorbell offered to it, or any event counted), a
+fixed random sample of 192 of them when there are more, and a fixed random
+sample of 64 others, both seeded by the test's seed.
 
 The directed tests live in ``dv/top/tests_window.py`` and run through
 ``dv/top/test_window.py``, each build in one simulation. All but

@@ -15,6 +15,7 @@ RX_PACKETS, RX_BYTES, RX_LOSSY, RX_LOSSLESS, RX_WDOG, RX_MARK, TX_PACKETS, TX_BY
 MODEL_KEYS = {RX_LOSSY: "drop_lossy", RX_LOSSLESS: "drop_lossless", RX_WDOG: "wdog_drop",
               RX_MARK: "mark"}
 SAMPLE = 64  # queues a large-build test did not touch that are read as well
+TOUCHED_MAX = 192  # touched queues read on the large build, a fixed sample when more
 MASK = (1 << 64) - 1
 TIME_KINDS = ("xoff", "pause")
 
@@ -252,8 +253,8 @@ class StatsChecker:
         return found
 
     def plan(self):
-        """Every queue on the small build. On the large build, every queue the test touched
-        and a fixed random sample of the others."""
+        """Every queue on the small build. On the large build, the queues the test touched
+        (a fixed sample of 192 when there are more) and a fixed sample of 64 others."""
         b = self.tb.b
         if b.name == "small":
             return list(range(b.queues))
@@ -261,6 +262,10 @@ class StatsChecker:
         others = sorted(set(range(b.queues)) - touched)
         rng = random.Random(0x57A7 + self.tb.seed)
         sample = rng.sample(others, min(SAMPLE, len(others)))
+        # Each queue costs about 60 cycles of APB reads, so a test that touched every
+        # queue reads a fixed sample of them.
+        if len(touched) > TOUCHED_MAX:
+            touched = set(rng.sample(sorted(touched), TOUCHED_MAX))
         return sorted(touched | set(sample))
 
     async def check(self, queues=None):
