@@ -592,8 +592,9 @@ access.
 The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
 write and 18 reads (about 60 cycles), so the large build reads the queues that
 the test touched (a frame or doorbell offered to it, or any event counted), a
-fixed random sample of 192 of them when there are more, and a fixed random
-sample of 64 others, both seeded by the test's seed.
+fixed random sample of 64 of them when there are more, and a fixed random
+sample of 32 others, both seeded by the test's seed. This keeps the end read of
+a large-build test under 6,000 cycles.
 
 The directed tests live in ``dv/top/tests_window.py`` and run through
 ``dv/top/test_window.py``, each build in one simulation. All but

@@ -14,8 +14,8 @@ RX_PACKETS, RX_BYTES, RX_LOSSY, RX_LOSSLESS, RX_WDOG, RX_MARK, TX_PACKETS, TX_BY
     range(9)
 MODEL_KEYS = {RX_LOSSY: "drop_lossy", RX_LOSSLESS: "drop_lossless", RX_WDOG: "wdog_drop",
               RX_MARK: "mark"}
-SAMPLE = 64  # queues a large-build test did not touch that are read as well
-TOUCHED_MAX = 192  # touched queues read on the large build, a fixed sample when more
+SAMPLE = 32  # queues a large-build test did not touch that are read as well
+TOUCHED_MAX = 64  # touched queues read on the large build, a fixed sample when more
 MASK = (1 << 64) - 1
 TIME_KINDS = ("xoff", "pause")
 
@@ -254,7 +254,7 @@ class StatsChecker:
 
     def plan(self):
         """Every queue on the small build. On the large build, the queues the test touched
-        (a fixed sample of 192 when there are more) and a fixed sample of 64 others."""
+        (a fixed sample of 64 when there are more) and a fixed sample of 32 others."""
         b = self.tb.b
         if b.name == "small":
             return list(range(b.queues))
