@@ -28,9 +28,9 @@ SRC_small   := syn/hum_top_small.sv
 
 need = @command -v $(1) >/dev/null 2>&1 || { echo "make: $(1) not found on PATH, so $@ cannot run" >&2; exit 127; }
 
-.PHONY: all venv lint lint-% test elab elab-% elab-macros-% mutants clean
+.PHONY: all venv lint lint-% test coverage elab elab-% elab-macros-% mutants clean
 
-all: lint test elab
+all: lint test elab coverage
 
 # PYTHON ENVIRONMENT
 venv: $(VENV)/.pins
@@ -52,11 +52,26 @@ lint-%:
 	slang -q -Werror -f $(FILELIST) $(SRC_$*) --top $(TOP_$*)
 
 # TESTS
-# pytest exits non-zero when a test fails and when none was collected.
+# pytest exits non-zero when a test fails and when none was collected. The suite is
+# built with line, branch and cover property counts unless COVERAGE=0, and the data of
+# an earlier run is removed first so that make coverage reports this run alone.
+COVERAGE ?= 1
+
 test:
 	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
 	$(call need,verilator)
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile -rfE dv
+	rm -rf $(BUILD)/coverage
+	HUM_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile -rfE dv
+
+# COVERAGE
+# Reports the data of the last make test and fails below the floors, on a missing
+# section and on a cover point bin never hit that is not listed as not yet reached.
+COVER_MIN ?= 90
+
+coverage:
+	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
+	$(call need,verilator_coverage)
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --min $(COVER_MIN)
 
 # ELABORATION
 # No latch is intended anywhere, so any latch from proc fails, and check -assert

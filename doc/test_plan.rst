@@ -528,7 +528,11 @@ Cover points
 
 The cover points are sampled with cocotb-coverage and exported per test to
 ``build/verif/coverage``, and those of the transmit tests per build to
-``build/verif_tx/coverage``.
+``build/verif_tx/coverage``. Each export also replaces one file per simulation
+in ``build/coverage/functional``, and ``make coverage`` adds these up and
+reports the hits of every bin. It fails when a cover point in the table below
+was never sampled, or when a bin was never hit and is not listed in
+``dv/coverage/not_reached.csv`` with its reason.
 
 .. list-table::
    :header-rows: 1

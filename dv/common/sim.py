@@ -1,7 +1,9 @@
 """Verilator build and cocotb run shared by every test."""
 
 import fcntl
+import hashlib
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -21,6 +23,20 @@ COMPILE_ARGS = [
     "-Wno-UNUSEDPARAM",
     "-O2",
 ]
+
+# Line, branch and SVA cover point counts, on when HUM_COVERAGE is 1 (make test sets it).
+# Toggle coverage is not collected.
+COVERAGE = os.environ.get("HUM_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DATA = BUILD / "coverage" / "data"
+
+
+def coverage_file(name, testcase, seed, plusargs):
+    """One data file per run. Runs that share a name but differ in tests, seed or plusargs
+    keep their own file, and a repeated run replaces its own."""
+    key = repr((testcase, seed, list(plusargs))).encode()
+    stem = re.sub(r"[^A-Za-z0-9_.-]", "_", name)
+    return COVERAGE_DATA / f"{stem}-{hashlib.sha1(key).hexdigest()[:10]}.dat"
 
 
 def rtl(*names):
@@ -44,14 +60,22 @@ def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
     result_dir = BUILD / name
     result_dir.mkdir(parents=True, exist_ok=True)
     build_dir.mkdir(parents=True, exist_ok=True)
-    jobs = str(max(1, min(4, os.cpu_count() or 1)))
+    jobs = os.environ.get("HUM_BUILD_JOBS") or str(max(1, min(4, os.cpu_count() or 1)))
+    build_args = COMPILE_ARGS + ["-j", jobs] + list(extra_args)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs)
+    if COVERAGE:
+        build_args += COVERAGE_ARGS
+        data = coverage_file(name, testcase, seed, plusargs)
+        data.parent.mkdir(parents=True, exist_ok=True)
+        data.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data}")
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
             sources=[str(s) for s in sources],
             hdl_toplevel=toplevel,
             build_dir=build_dir,
-            build_args=COMPILE_ARGS + ["-j", jobs] + list(extra_args),
+            build_args=build_args,
         )
     xml = runner.test(
         test_module=test_module,
@@ -60,7 +84,7 @@ def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
         test_dir=test_dir,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs),
+        plusargs=plusargs,
         extra_env=extra_env or {},
         results_xml=str(result_dir / "results.xml"),
     )

@@ -1,6 +1,15 @@
 """Cover points of the test plan, sampled by the testbench."""
 
+import os
+import uuid
+from pathlib import Path
+
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db, coverage_section
+
+# The database of a simulation grows from test to test, so each export also replaces one
+# file per simulation, which make coverage adds up without counting a hit twice.
+PROCESS_FILE = (Path(__file__).resolve().parents[2] / "build" / "coverage" / "functional"
+                / f"{os.getpid()}-{uuid.uuid4().hex[:8]}.yml")
 
 POOLS = ["min", "shared", "headroom", "lossy_drop", "lossless_drop"]
 SIZES = [(60, 64), (65, 128), (129, 129), (130, 1518), (1519, 9215), (9216, 9216)]
@@ -59,5 +68,6 @@ def sample_delivery(host, backpressure):
 
 
 def export(path):
-    path.parent.mkdir(parents=True, exist_ok=True)
-    coverage_db.export_to_yaml(filename=str(path))
+    for target in (path, PROCESS_FILE):
+        target.parent.mkdir(parents=True, exist_ok=True)
+        coverage_db.export_to_yaml(filename=str(target))

@@ -9,13 +9,14 @@ from pathlib import Path
 
 import cocotb
 from cocotb.triggers import RisingEdge
-from cocotb_coverage.coverage import CoverPoint, coverage_db, coverage_section
+from cocotb_coverage.coverage import CoverPoint, coverage_section
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from model import tx as txm  # noqa: E402
 
+import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import INIT_LIMIT, Tb, TestFailure  # noqa: E402
 
@@ -74,8 +75,7 @@ def _cover_pause(busy):
 
 
 def export_coverage(path):
-    path.parent.mkdir(parents=True, exist_ok=True)
-    coverage_db.export_to_yaml(filename=str(path))
+    cover.export(path)
 HANDLES = 1 << 16
 
 

@@ -89,15 +89,16 @@ libraries. The Python environment is made in `.venv` by `make venv`. The test
 command, which CI runs through `bash .ci/run` on a clean clone, is
 
 ```sh
-make lint test elab
+make lint test elab coverage
 make mutants
 ```
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the large and small builds |
-| `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents |
+| `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents, with line, branch and cover property counts (`COVERAGE=0` turns them off) |
 | `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches and undriven variables in both builds, and on combinational loops, undriven or multiply driven nets in the flattened small build |
+| `make coverage` | report of the last `make test`: line and branch coverage per RTL file and in total, failing below 90% or on missing data, and the hits of every cover point of the test plan, failing on a bin never hit that is not listed as not yet reached |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
