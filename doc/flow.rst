@@ -34,11 +34,15 @@ Targets
        fails.
    * - ``make test``
      - pytest over ``dv/`` in parallel, one worker per test file. It fails on a
-       failing test and when no test was collected.
+       failing test and when no test was collected. Coverage is collected
+       unless ``COVERAGE=0`` is given.
    * - ``make elab``
      - Yosys ``read_slang``, then ``hierarchy``, ``proc``, ``flatten`` and
        ``check -assert`` on each build, with the behavioural and the macro RAM
        views.
+   * - ``make coverage``
+     - ``scripts/coverage.py`` on the data of the last ``make test``, as
+       described under Coverage below.
    * - ``make mutants``
      - ``scripts/mutants.py run`` on the mutant table, as described in *Mutants*.
 
@@ -86,3 +90,51 @@ because the macro output is not held after a write or an idle cycle.
        read and a write of one address in one cycle return the old data.
 
 Addresses are ``$clog2(DEPTH)`` bits wide, and at least one bit.
+
+Coverage
+--------
+
+We collect coverage inside the suite's own run, so CI runs the suite once.
+``make test`` removes ``build/coverage`` and sets ``HUM_COVERAGE=1``, and
+``dv/common/sim.py`` then builds every simulation with ``--coverage-line`` and
+``--coverage-user`` and gives each run its own data file in
+``build/coverage/data``. Toggle coverage is not collected. ``make coverage``
+only reports. It merges the data files with ``verilator_coverage``, writes
+annotated sources to ``build/coverage/annotated`` and the report to
+``build/coverage/report.txt``.
+
+* **Lines** are the statement lines that Verilator's line and branch points
+  list, merged over instances, builds and tests. A line counts as hit when
+  any point that runs it was hit.
+* **Branches** are Verilator's branch points (``if`` and ``else``, case
+  items and both arms of each ``?:``), each merged over instances.
+* Only files under ``rtl/`` count. The harnesses and testbench modules are
+  left out.
+* Every file of ``rtl/hum.f`` that holds a module must have data, and every
+  other file under ``rtl/`` must be excluded whole with a reason.
+
+The target fails below 90% of lines or of branches over the design, when there
+is no data, when a module file of ``rtl/hum.f`` has no data, and when an
+exclusion matches nothing. The floor is ``COVER_MIN`` and is never lowered to
+pass.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.csv`` lists what cannot be reached by design, one row
+per line text with the file and the reason. A row removes every line and
+branch point on each line of that file whose text, without indentation, equals
+the row's text. The text ``*`` excludes a whole file. Only assertion-only
+code, default branches of full cases and simulation-only checks are excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are sampled by the top-level testbench with
+cocotb-coverage. Each export writes one file per simulation into
+``build/coverage/functional``, replaced at every export because the
+database of a simulation grows from test to test. ``make coverage`` adds the
+files up, prints the hits of every bin, and fails when a point named in the
+test plan's table was never sampled, or when a bin was never hit and is not
+in ``dv/coverage/not_reached.csv`` with its reason. A listed bin that is hit
+fails as well, so the list stays current.
