@@ -106,8 +106,9 @@ annotated sources to ``build/coverage/annotated`` and the report to
 * **Lines** are the statement lines that Verilator's line and branch points
   list, merged over instances, builds and tests. A line counts as hit when
   any point that runs it was hit.
-* **Branches** are Verilator's branch points (``if`` and ``else``, case
-  items and both arms of each ``?:``), each merged over instances.
+* **Branches** are Verilator's branch points, which are both arms of each
+  ``if`` and of each ``?:``, each merged over instances. Case items and
+  ``else if`` arms are line points, so they count under lines.
 * Only files under ``rtl/`` count. The harnesses and testbench modules are
   left out.
 * Every file of ``rtl/hum.f`` that holds a module must have data, and every
@@ -124,8 +125,15 @@ Exclusions
 ``dv/coverage/exclusions.csv`` lists what cannot be reached by design, one row
 per line text with the file and the reason. A row removes every line and
 branch point on each line of that file whose text, without indentation, equals
-the row's text. The text ``*`` excludes a whole file. Only assertion-only
-code, default branches of full cases and simulation-only checks are excluded.
+the row's text. The text ``function:NAME`` excludes the function ``NAME``
+from its header to ``endfunction``, and ``*`` excludes a whole file. We
+exclude only these kinds of code:
+
+* assertion-only code and simulation-only checks,
+* defaults of cases that list every value the state can take,
+* constant functions that are evaluated at elaboration for a parameter and
+  never called at run time,
+* the macro RAM views, which only synthesis reads.
 
 Cover points
 ~~~~~~~~~~~~

@@ -17,6 +17,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.csv"
 NOT_REACHED = ROOT / "dv" / "coverage" / "not_reached.csv"
 TEST_PLAN = ROOT / "doc" / "test_plan.rst"
 WHOLE_FILE = "*"
+FUNCTION = "function:"
 
 
 class Report:
@@ -96,6 +97,20 @@ def read_points(merged):
     return points
 
 
+def function_lines(source, name):
+    """Line numbers from the header of function NAME to its endfunction."""
+    found = set()
+    inside = False
+    for number, text in enumerate(source, 1):
+        if re.match(rf"\s*function\b.*\b{re.escape(name)}\s*\(", text):
+            inside = True
+        if inside:
+            found.add(number)
+            if re.match(r"\s*endfunction\b", text):
+                inside = False
+    return found
+
+
 def design_files():
     files = []
     for text in FILELIST.read_text().splitlines():
@@ -129,7 +144,13 @@ def code_coverage(report, build, floor):
             sources[path] = (ROOT / path).read_text().splitlines()
         text = sources[path][line - 1].strip() if line <= len(sources[path]) else ""
         for index, row in enumerate(exclusions):
-            if row["file"] == path and row["text"] != WHOLE_FILE and row["text"].strip() == text:
+            if row["file"] != path or row["text"] == WHOLE_FILE:
+                continue
+            if row["text"].startswith(FUNCTION):
+                hit = line in function_lines(sources[path], row["text"][len(FUNCTION):])
+            else:
+                hit = row["text"].strip() == text
+            if hit:
                 used[index] += 1
                 return True
         return False
