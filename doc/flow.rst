@@ -119,6 +119,32 @@ is no data, when a module file of ``rtl/hum.f`` has no data, and when an
 exclusion matches nothing. The floor is ``COVER_MIN`` and is never lowered to
 pass.
 
+Cost
+~~~~
+
+The instrumentation costs build time and almost no simulation time. We
+measured user and system CPU time on four builds, each built and run with and
+without coverage on the shared 8-core machine (the selector with 65
+candidates, the small cell buffer, the TX fetch scheduler unit and the small
+top level with ``review_byte_credit``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Without coverage
+     - With coverage
+   * - Verilator and C++ build, four builds
+     - 414 s
+     - 520 s (+26%, from +3% to +38% per build)
+   * - Simulation, four runs
+     - 62 s
+     - 54 s (within the noise of the loaded machine)
+
+The suite builds about 35 models, and the two top-level builds take most of
+that time, so coverage adds about a quarter to the build part of ``make test``
+and nothing we could measure to the simulations.
+
 Exclusions
 ~~~~~~~~~~
 

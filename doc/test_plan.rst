@@ -584,6 +584,9 @@ Not covered yet
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
+* No test gives a function both a ``MIN`` pool and an alpha code other than
+  6 or 9, so eight ``min`` bins of ``rx.admission.alpha_x_pool`` are not
+  reached. They are listed in ``dv/coverage/not_reached.csv``.
 * Physical PD exhaustion is driven only by ``review_lossless_pds`` and
   ``rep_stalled_pds``, because elsewhere the register rules keep the
   accounts below it.

@@ -183,8 +183,12 @@ missed, or a part that is not built yet.
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
 - The large builds of several units have no timing figure (see Measured
-  results), and `make pnr` has not been run. Coverage and formal targets of
-  the sign-off are not built.
+  results), and `make pnr` has not been run. The formal target of the
+  sign-off is not built.
+- The macro RAM views (`hum_ram_1rw_tiles.sv`, `hum_ram_1r1w_tiles.sv`) are
+  not simulated, so `make coverage` excludes them whole. Eight bins of the
+  alpha and pool cross (MIN under alpha codes other than 6 and 9) are not
+  reached and are listed in `dv/coverage/not_reached.csv`.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
