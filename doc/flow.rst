@@ -43,6 +43,11 @@ Targets
    * - ``make coverage``
      - ``scripts/coverage.py`` on the data of the last ``make test``, as
        described under Coverage below.
+   * - ``make formal``
+     - ``sby`` on each file in ``formal/``, two at a time (``FORMAL_JOBS``),
+       each under a limit of ``FORMAL_LIMIT`` seconds. It fails unless every
+       task ends in PASS. The proofs are described in the test plan under
+       *Formal proofs*.
    * - ``make mutants``
      - ``scripts/mutants.py run`` on the mutant table, as described in *Mutants*.
 

@@ -521,8 +521,11 @@ applies.
    host_quota[h]`` hold and a PD outside the headroom reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
    frame already holds a headroom charge from an earlier copy or
-   ``headroom_used[p][c] + n <= headroom[p][c]``.
-5. **Refused** otherwise.
+   ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a replicated frame
+   also needs ``rep_hr_pds[p][c] < REP_CELLS / (ports * classes)``.
+5. **Refused** otherwise. A copy of a lossless replicated frame is not refused
+   here. It waits at the head of the replication queue instead (see
+   `Replication and queues`_).
 
 **Free PDs.** The queue manager holds ``rx_cells + queues`` PDs (34,848 in
 the large build and 4,232 in the small one). A PD counts as free for admission
@@ -532,10 +535,10 @@ free PD, so every admitted copy finds a PD at enqueue.
 
 **Headroom reserve.** The reserve is ``R = sum(max(0, headroom[p][c] -
 hr_pds[p][c]))`` over the lossless pairs, where ``hr_pds[p][c]`` counts the
-PDs held by copies of port ``p`` and class ``c`` in the HEADROOM pool. A copy
-adds its PD when it is admitted to the HEADROOM pool, and removes it when the
-queue manager dequeues or flushes it or when it is dropped at the end of its
-frame. A frame that fits its headroom needs at least one cell of it, so ``R``
+PDs held by unicast copies of port ``p`` and class ``c`` in the HEADROOM pool.
+A copy adds its PD when it is admitted to the HEADROOM pool, and removes it
+when the queue manager dequeues or flushes it or when it is dropped at the end
+of its frame. A frame that fits its headroom needs at least one cell of it, so ``R``
 covers every lossless frame that still fits. A PD outside the reserve is free
 when more than ``R`` PDs are free. A unicast copy of a lossless class that
 finds no such PD goes on to step 4 as if MIN and SHARED had failed, and a
@@ -545,9 +548,8 @@ therefore moves the free PDs and ``R`` together, so the PDs outside the
 reserve never leak to headroom frames that have been read. The reserve sees
 each take and return in the cycle it happens. Copies of replicated frames
 never take reserved PDs (see `Replication and queues`_), so the check in steps
-2 and 3 always passes for them. Their own headroom PDs count in
-``hr_pds[p][c]``, so copies that ride on a frame's charge can use up the
-reserve of their pair.
+2 and 3 always passes for them. Their PDs in the HEADROOM pool are counted
+apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
@@ -609,8 +611,9 @@ or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
 waiting in a host's output and frames being streamed therefore count.
 
 A copy is refused as a **lossless drop** when its class is lossless on its
-port and it was refused at step 1 for lack of a PD or of cells, or at step 5,
-or when its replicated frame was dropped whole on arrival. Every other refused
+port and it was refused at step 1 for lack of a PD or of cells, or when it is
+a unicast copy refused at step 5, or when its replicated frame was dropped
+whole on arrival. Every other refused
 copy is a **lossy drop**, including copies refused because the function is
 disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
 events, which the registers count as lossy drops and as watchdog drops.
@@ -624,7 +627,8 @@ where ``t`` is the cycle in which the frame's first beat is accepted, and the
 accounts hold the charge from ``t + 8``. This holds for back-to-back frames.
 The charge comes one cycle later for each frame ahead of it that ended with a
 data error, waits for the few cycles in which admission acknowledges a
-configuration commit, and waits while the
+configuration commit, waits one cycle for each slot that a statistics access
+holds (see `Statistics`_), and waits while the
 queue manager holds off enqueues for long enough to fill admission's queue of
 decided copies. The copies of a replicated frame are charged when they are
 decided, in cycles that unicast frames leave free, so their charge time has no
@@ -678,6 +682,41 @@ A copy leaves the queue only while the free PDs outside the headroom reserve
 cover it and every copy already being decided. Otherwise the head of the queue
 waits. Its copies are never refused for lack of a PD, and unicast frames keep
 taking the reserve meanwhile.
+
+**Waiting head.** A copy of a lossless replicated frame that no pool takes at
+step 4 is not refused. It goes back to the head of the queue with every copy
+decided after it, and the head waits. The frame's charge comes only when its
+copies are decided, which can be long after XOFF would have stopped the link
+partner, so the copy must not be dropped. We use these rules:
+
+* The waiting copy is decided again, with the accounts of that later cycle,
+  in every free admission cycle in which the PD test above passes. It is
+  admitted once MIN, SHARED or headroom room returns, or, for a copy that
+  would ride, once the pair's replicated headroom PDs fall below their limit.
+* It is refused as step 1 says once its function is disabled or in FLR or
+  its queue is in watchdog drop mode. Once its class is no longer lossless on
+  its port, a refusal at step 5 is a lossy drop.
+* Later copies of the same frame and every later replicated frame wait behind
+  it, so the copies of each queue stay in arrival order. The queue keeps
+  accepting frames up to its limits, and ``rep_xoff`` covers the wait.
+* Unicast frames never wait behind it. They are decided on arrival as before,
+  and they can pass the waiting copy in its own queue, as other unicast frames
+  can.
+* A waiting head retries only in cycles that unicast leaves free, so it costs
+  unicast nothing. Headroom held by stalled lossless queues is returned by
+  the watchdog, which is what ends a wait behind a stalled host.
+
+**Replicated headroom PDs.** Copies of replicated frames in the HEADROOM pool
+of pair ``(p, c)``, the one that charged the frame's headroom and those that
+ride on it, hold ``rep_hr_pds[p][c]`` PDs, all taken from outside the reserve.
+A copy adds its PD when it is admitted and removes it when the queue manager
+dequeues or flushes it. At ``REP_CELLS / (ports * classes)`` PDs (256 in the
+large build and 128 in the small one at reset) a further copy for the
+HEADROOM pool of the pair waits as above. The cells that ``REP_CELLS`` keeps
+out of the pools hold no PD, so within the register rule these PDs never
+take one that the pools need. A copy that fits its MIN pool, and a unicast
+copy that fits its headroom, then always find a PD, whatever broadcasts other
+functions receive.
 
 The first copy of a replicated frame placed in the HEADROOM pool charges the
 frame's headroom, and later copies ride on it. The charge is returned when the
@@ -745,7 +784,11 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts is refused as a lossy drop. Every frame accepted while ``f`` is in FLR,
+starts, or waiting to be decided again, is refused as a lossy drop, even if
+it is decided after the sweep has ended. The sweep starts as soon as no other
+FLR's sweep runs, in parallel with the flushes, and a copy of ``f`` decided
+before the sweep reaches its entry is refused and counted as a lossy drop.
+Every frame accepted while ``f`` is in FLR,
 from the start of the FLR until it completes, loses its copy for ``f`` at
 acceptance. Such a copy is never decided, is not counted as an event and ends
 with its entry like a swept copy, so no frame accepted during the FLR can
@@ -859,7 +902,9 @@ Credit returns
   in ``INT_STATUS``.
 * Returns are taken from the first cycle after ``rst_n`` rises, including the
   initialization sweep. A descriptor return for a function in FLR is counted
-  and then cleared when the FLR completes.
+  and then cleared when the FLR completes. A return in the cycle in which
+  the FLR's ``flr_active`` bit falls, the cycle after its completion, is
+  kept.
 
 PFC and watchdog
 ~~~~~~~~~~~~~~~~
@@ -1123,14 +1168,44 @@ FLR of ``f`` runs:
   frame, and its other copies proceed. Cells shared with other functions stay
   until their last copy is done.
 * Outstanding fetches of ``f`` are answered by the DMA engine as usual and
-  dropped.
+  dropped. A fetched frame of ``f`` without a data error is not counted
+  anywhere. One with a data error is counted as a TX error. A fetch command
+  of ``f`` that is on offer on ``m_fetch`` when the FLR starts stays on offer
+  until it is taken. No other fetch of ``f`` is offered after the start.
+* The watchdog does not judge the queues of ``f``. A queue of ``f`` in drop
+  mode returns to lossless operation once it has been flushed, which sets
+  ``WDOG_END`` and lowers ``WDOG_STATUS.COUNT``.
 
-The FLR completes when every account of ``f`` is zero, frames in flight
-included, and after the replication sweep for ``f`` has ended. Its tags are
-then set to ``V``, its byte credits, deficits, descriptor count and tokens are
-cleared, ``FLR_STATUS.BUSY`` falls for ``f``, ``DONE`` rises for ``f`` and
-``FLR`` is set in ``INT_STATUS``. Its statistics are left as they were. The function then takes traffic
-again if ``FUNC.ENABLE`` is set.
+The FLR completes after the replication sweep for ``f`` has ended, once all
+of these are zero at one check:
+
+* the RX cells charged to the copies of ``f`` in the MIN, SHARED and
+  HEADROOM pools, frames in flight included (a headroom charge belongs to the
+  copy that made it and is released when that copy ends, so another
+  function's copy of the same frame never holds the FLR),
+* the TX cells reserved or held by ``f``,
+* the doorbells of ``f`` in the doorbell FIFOs,
+* the queues of ``f`` in watchdog drop mode.
+
+The queues are flushed again every 256 cycles while a check fails. At
+completion the tags of ``f`` are at ``V`` of the host and port it is bound to
+at that time, and its byte credits, deficits, descriptor count, tokens and
+unsent bytes are zero. The stall counts of its queues start again from zero,
+so a queue needs ``WDOG_LIMIT`` full stalled ticks after the FLR to enter drop
+mode. ``FLR_STATUS.BUSY`` falls for ``f``, ``DONE`` rises for ``f``, ``LAST``
+takes ``f`` and ``FLR`` is set in ``INT_STATUS``. The function's statistics are
+left as they were. It takes traffic again if ``FUNC.ENABLE`` is set.
+
+**Duration.** An FLR of a function that holds nothing completes within
+``2 * rep_entries + 80`` cycles of the ``FLR_CTRL`` write (2,128 in the large
+build, 1,104 in the small), because the replication sweep dominates. While no
+frame of ``f`` has started on a link, no other FLR runs and the watchdog
+flushes nothing, it completes within ``2 * rep_entries + 16 * n + 600``
+cycles, where ``n`` is the larger of the numbers of RX and TX frames of ``f``
+queued at the start. FLRs of several functions share one flush port per
+direction and one sweep at a time, so each further FLR running at once can add
+its own time. A frame of ``f`` that has started on a stalled link holds the
+FLR open, with no timeout, until its last beat has left.
 
 Configuration commit
 --------------------
@@ -1199,6 +1274,9 @@ Requests that meet
    * - Counter event in the first access cycle of a counter read
      - The value read does not include it. Events in earlier cycles, the setup
        cycle included, are included.
+   * - Statistics event and a window access to its counter
+     - The access is served in a cycle in which no source records an event
+       for the counter. Earlier events are included and later ones are not.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
    * - Replicated frame and a later unicast frame for one queue
@@ -1209,6 +1287,12 @@ Requests that meet
      - The copy is refused as a lossy drop.
    * - Descriptor return for a function in FLR
      - Counted, then cleared at FLR completion.
+   * - ``FLR_CTRL`` write with ``START`` for ``f`` in the cycle of ``f``'s
+       completion
+     - PSLVERR. ``f`` is still in FLR in that cycle, and the write changes
+       nothing.
+   * - Flushes of one queue asked for by an FLR and by the watchdog
+     - The queue is flushed twice, which is harmless.
 
 Errors
 ------
@@ -1298,28 +1382,22 @@ Registers
 Known issues
 ------------
 
-* A lossless copy of a replicated frame that is refused at step 5 is dropped
-  as a lossless drop. It should make the head of the replication queue wait
-  instead, because a replicated frame is charged only when its copies are
-  decided, which can be long after XOFF would have stopped the link partner.
-* Copies of a replicated frame that ride on the frame's headroom charge take
-  one PD each and are not limited. With the shared pool full, a lossless
-  broadcast flood can take every PD outside the headroom reserve, and a copy
-  of another function within its ``min`` is then refused.
 * Replicated copies are decided in admission slots that unicast leaves free,
   one per cycle. Sustained lossless broadcast that fills the replication queue
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too.
+* A frame of a function that enters FLR is sent whole if a read context has
+  already begun to read it, even when its first beat has not yet left on the
+  link. These are the frame being read on each host link and port and the
+  frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
+  FLR open until it has left, for as long as its link is stalled.
+* Frames of a function in FLR that wait in a read context are discarded in
+  order, once every frame ahead of them in that context has been read. A
+  frame of another function that has started on a stalled host link or port
+  therefore holds the FLR open until the link moves again.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could
   refund a turn that is being sent. A function that becomes backlogged can
   therefore wait behind turns already granted, and the fairness bound can be
   exceeded for it.
-
-Current build
--------------
-
-The function-level reset and the statistics window are being built. Until
-they are, ``FLR_CTRL``, ``FLR_STATUS``, ``STAT_INDEX``, ``STAT[k]``,
-``XOFF_TIME`` and ``PAUSE_TIME`` end with PSLVERR.

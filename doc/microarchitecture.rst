@@ -87,11 +87,30 @@ the cycle that this costs.
   not yet enqueued, the headroom reserve, the copy slots in stages 1 to 4 and
   one more slot. The test is registered, and the extra slot covers the copy
   that stage 0 may issue in the cycle the test is made. The reserve keeps a
-  count of headroom PDs per lossless pair, raised by a HEADROOM copy at stage
-  4 and lowered by its release at stage 3 or by the queue manager's dequeue
-  handshake (``pd_deq``), which the top connects to admission. The unused
+  count of unicast headroom PDs per lossless pair, raised by a HEADROOM copy at
+  stage 4 and lowered by its release at stage 3 or by the queue manager's
+  dequeue handshake (``pd_deq``), which the top connects to admission. The unused
   headroom is summed over three registered steps, and the takes and returns
   of the last three cycles are applied to the sum.
+* Every slot that the head issues is also written into a replay window of
+  four slots (``hum_rx_rep_replay``), which covers stages 0 to 3. A slot
+  leaves the window when stage 3 decides it. A lossless copy that no pool
+  takes raises ``rewind`` at stage 3 instead. The replicated slots in stages
+  0 to 2 are then cleared as they move on, the copy itself goes no further,
+  and stage 0 issues the window's slots again from the waiting copy before
+  the head moves on. Replayed slots keep the enqueue and end credits of their
+  first issue. The rewind reaches only the valid bits of stages 1 to 4, the
+  entry state of stage 3 and the window pointers, so stage 0 still issues
+  from registered state.
+* The start of an FLR sweep marks the window's slots of its function, and a
+  marked slot is refused whenever it is decided again, because the sweep
+  cannot reach copies that have left the queue.
+* The reserve unit also counts the PDs of replicated copies in the HEADROOM
+  pool per lossless pair (``rep_held``), raised at stage 4 and lowered by
+  ``pd_deq`` for a PD with more than one copy. These PDs are not in the
+  reserve. Stage 1 reads the count against ``rep_cells`` shifted right by
+  ``log2(ports * classes)``, and stages 2 and 3 forward the replicated
+  headroom copies ahead, as for the headroom charge.
 * Decided copies wait in an 8-entry FIFO and take the enqueue port in cycles
   that unicast copies leave free. An offer that was not taken keeps the port.
 * Stage 4 closes an entry with its last copy, or with a slot of its own when
@@ -282,7 +301,84 @@ can divide new weights before they acknowledge.
 
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
-  ``CNT_TX_ERROR``. Both can come in one cycle.
+  ``CNT_TX_ERROR``. Both can come in one cycle. ``hum_tx_path`` gives the
+  function, class and length of the bad fetched frame with bit 1
+  (``drop_func``, ``drop_class``, ``drop_len``) for the statistics.
+
+Statistics
+~~~~~~~~~~
+
+``hum_stats`` keeps the per-queue counters in 1R1W RAMs, each behind its own
+read-modify-write pipeline (``hum_stats_rmw``). An entry holds the 64-bit
+counters that one event moves together, so one event is one read and one write
+of one entry. Admission has two RAMs, split by event kind, because one entry of
+all four counters (256 bits) put too large a fanout on the registered read
+address that selects among the register file tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Entries (large, small)
+     - Counters in an entry
+   * - Admission (``rx_ev``), lossy and watchdog drops
+     - 2,080, 136
+     - ``STAT[2]``, ``STAT[4]``
+   * - Admission, lossless drops and marks
+     - 2,080, 136
+     - ``STAT[3]``, ``STAT[5]``
+   * - Host link ``h``
+     - 520, 68 (the host's queues)
+     - ``STAT[0]``, ``STAT[1]``
+   * - Port ``p``
+     - 2,080, 136
+     - port ``p``'s copies of ``STAT[6]``, ``STAT[7]``
+   * - TX ingress
+     - 2,080, 136
+     - ``STAT[8]``
+
+The events are registered once at the input. The pipeline then reads the
+entry (stage 0), registers the data that returns (stage 1), adds the event
+(stage 2) and writes the entry back (stage 3). The read data is registered
+first because the select among the register file tiles of a 2,080-entry RAM
+drives every bit of the entry. Stage 2 takes its base from the newest of the
+entries in stage 3 (written at the end of that cycle), stage 4 and stage 5
+(written at the edge that took the read) that has its address. The addresses
+are compared in stage 1, so that stage 2 is a three-way select and the add. The
+ASAP7
+register file does not say what a read returns at such an edge, so nothing
+relies on it. A source can therefore count on one entry in every cycle. Two
+ports counting one queue in the same cycle use two RAMs.
+
+A window access becomes one operation in the slot of its source, taken in a
+cycle with no event of that source. The operation adds nothing, returns the
+counter from stage 3, and for a write replaces the bytes of the counter before
+the write-back. The window's own registers, the latch and the pause-time
+counters answer in the cycle after the request. A TX counter is read on every
+port and summed, and a TX write then writes port 0's copy with the new total
+and clears the others in a second pass.
+
+After 8 cycles of waiting the access raises a hold to its source (``adm_hold``,
+``host_hold``, ``port_hold``, ``drop_hold``). Admission treats a hold like a
+commit request and issues no decision in that cycle, which empties its event
+slot eight cycles later. The hold pulses once per 8 cycles of waiting, so it
+costs admission at most one slot in 8 while software reads. The output
+adapters keep a last beat that is not yet offered off the link while the hold
+is high, and never lower ``tvalid`` once raised. TX ingress keeps the last
+beat of a frame in its skid buffer. The worst case we measured in the unit
+testbench with every source counting in every cycle is 31 cycles from the
+first access cycle to the response, for a TX write.
+
+Synthesized on its own onto the ASAP7 cells of the slow corner and timed
+register to register at 2,780 ps (``make synth``), ``hum_stats`` has 100 ps of
+slack after fanout buffering in the large build and 336 ps in the small one.
+Before the admission split, the registered read data and the early address
+compare, the large build missed by 259 ps.
+
+``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,
+because every pair can count in every cycle and software reads them at any
+time. Each RAM has its own clearing sweep of one entry per cycle after
+``rst_n``, 2,080 cycles in the large build, and ``init_done`` is their AND.
 
 PFC and watchdog
 ~~~~~~~~~~~~~~~~
@@ -321,8 +417,15 @@ address.
   and those enqueued until it reaches the tail, and sends them to the release
   path with ``discard``. A frame already committed to an output is sent whole.
 
-``wd_drop[q]`` (level, to admission)
+``wd_drop[q]`` (level, to admission and ``hum_flr``)
   Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
+
+``flr[f]`` (level, from ``hum_flr``)
+  A flag per queue in flops records that the queue's function has been in FLR
+  since the queue's last visit. Such a visit writes a count of zero and
+  neither enters nor leaves drop mode. The flush scan ends drop mode of a
+  queue whose function is in FLR once the queue is empty and no flush of it is
+  outstanding, so the FLR does not wait for a visit, which can be a tick away.
 
 ``wd_enter``, ``wd_end`` (pulses), ``wd_last_qid``, ``wd_drop_count``
   Drop mode entries and exits for ``INT_STATUS``, and the fields of
@@ -578,14 +681,22 @@ shares with RX ingress. Beats pass a 4-entry skid FIFO and are written one
 cell each while they fall within the reservation. At a good end the frame is
 enqueued with ``copies`` of 1. At a bad end the written chain goes to the
 reclaim walker, the unwritten cells go back to the cell buffer, and the drop
-is reported to the accounts, the token unit and the error count.
+is reported to the accounts, the token unit and the error count. A frame whose
+function is in FLR at its last beat (``flr`` input) is dropped the same way,
+and it is counted as an error only if it also failed a check.
 
 Transmit contracts
 ~~~~~~~~~~~~~~~~~~
 
-``ofs`` (handshake, ``tx_fetch_t``)
+``ofs`` (handshake, ``tx_fetch_t``) and ``ofs_void`` (level, with ``ofs``)
   From the fetch scheduler to TX ingress, one per fetch in fetch order. TX
-  ingress takes one with the first beat of each frame.
+  ingress takes one with the first beat of each frame. A fetch command of a
+  stopped function that is waiting for ``m_fetch_ready`` and not yet on offer
+  is dropped at the head of the command FIFO and its entry is marked void. TX
+  ingress takes a void entry without data once its skid FIFO is empty, and
+  reports it as a drop of the whole reservation to the accounts, the token
+  unit and the cell buffer, with no error. Only an entry still in the queue is
+  marked, by its position, so a mark never outlives its entry.
 
 ``fetched`` (pulse, ``tx_fetch_t``)
   From the fetch scheduler to the token unit, one per fetch, in the cycle the
@@ -941,15 +1052,91 @@ eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
 engine's eight slots filled and avoid class grants that cannot send, which it
 can tell from ``q_nonempty`` and from the dones of its turn.
 
+Function-level reset unit
+-------------------------
+
+``hum_flr`` sequences every FLR of the block. It keeps four flags per
+function in flops: in FLR (``flr_active``), swept, a flush pass due, and
+waiting for the retry tick. A start sets the first and third and clears the
+others. Two engines work from these flags, each picking its next function
+with a rotating find-first, so several FLRs share them without starving.
+
+* The sweep engine runs one replication sweep at a time, as admission
+  requires. It starts the sweep of the next function in FLR that is not swept,
+  waits for ``flr_sweep_done``, then marks the function swept and its pass
+  due. The first sweep starts two cycles after the ``FLR_CTRL`` write.
+* The pass engine takes the next function with a pass due. It flushes the
+  function's RX and TX queues, class 0 first, with the two directions in
+  parallel, and waits for every done. It then registers the function's four
+  accounts, its ``db_pending`` bit and the OR of its queues' ``wd_drop`` bits
+  (the mux over every function has a cycle of its own) and checks them in the
+  next cycle.
+* A check with everything zero on a swept function completes the FLR. The
+  done pulse follows the check, and ``flr_active`` falls one cycle later, so
+  nothing restarts the function in between. A check with anything not zero
+  marks the function waiting, and a free-running tick moves every waiting
+  function back to a due pass every 256 cycles. A function that only waits
+  for its sweep gets its next pass from the sweep's end instead.
+
+The RX flush port of the queue manager is shared with the watchdog. One flush
+is outstanding at a time, an offer that was not taken keeps the port, and
+when both ask the port alternates between them. A new flush can be taken in
+the cycle of the previous done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``start_valid``, ``start_func``
+     - in
+     - A START write of ``FLR_CTRL``, for a function not in FLR.
+   * - ``flr_active``
+     - out
+     - Functions in FLR, to every unit with an FLR input.
+   * - ``done_valid``, ``done_func``
+     - out
+     - Completion pulse, to the register block.
+   * - ``sweep_valid``, ``sweep_func``, ``sweep_done``
+     - out, in
+     - Replication sweep of one function in admission.
+   * - ``wd_flush_*``
+     - in, out
+     - The watchdog's flush requests and dones, passed through.
+   * - ``rx_flush_*``, ``tx_flush_*``
+     - out, in
+     - Flush ports of the RX and TX queue managers.
+   * - ``func_min_used``, ``func_shared_used``, ``func_headroom_used``, ``tx_func_used``
+     - in
+     - Accounts of every function.
+   * - ``tx_db_pending``, ``wd_drop``
+     - in
+     - Functions with doorbells in the FIFOs, and queues in drop mode.
+
+**Rates.** A flush of an empty queue takes two cycles, and the next flush
+is taken in the cycle of its done, so a pass over a function that holds
+nothing takes ``2 * classes + 3`` cycles (19 in the large build). A flush
+walks one PD in every dequeue cycle that no grant wants, which is one PD per
+cycle on an idle link and at least one PD every 16 cycles under full load.
+The watchdog can take every other flush. An FLR of a function that holds
+nothing is bounded by its sweep: ``rep_entries`` cycles and a few more when no
+replicated frame arrives, and ``2 * rep_entries + 16`` at most, then one pass
+and the check. We measured 531 cycles from the ``FLR_CTRL`` write to
+``DONE`` read back in the small build, with APB polling, and 1,064 cycles in
+the unit testbench against a sweep held for its full 1,040-cycle bound.
+
 Contracts added with FLR and statistics
 ---------------------------------------
 
 ``flr_active[f]`` (``hum_flr`` output, level)
-  High from the cycle after software starts an FLR of ``f`` until the cycle
-  in which it completes. Several functions can be in FLR at once. It drives
-  every existing FLR input: admission ``flr``, the host schedulers' ``flr``,
-  the read engines' ``flr``, the queue managers' ``func_stop``, and the TX
-  path's ``func_stop``. A unit that clears per-function state (tags, byte
+  High from the cycle after software starts an FLR of ``f`` up to and
+  including the cycle of its ``flr_done_valid`` pulse. It falls in the next
+  cycle. Several functions can be in FLR at once. It drives every FLR input:
+  admission ``flr``, the host schedulers' ``flr``, the read engines' ``flr``,
+  the queue managers' ``func_stop``, the TX path's ``func_stop`` and the
+  watchdog's ``flr``. A unit that clears per-function state (tags, byte
   credits, deficits, descriptor counts, tokens) holds it cleared while the bit
   is high, so the function starts from zero when the bit falls.
 
@@ -959,23 +1146,31 @@ Contracts added with FLR and statistics
   ``flr_active[FUNC]`` is already high.
 
 ``flr_done_valid``, ``flr_done_func`` (``hum_flr`` to ``hum_csr``, pulse)
-  An FLR completed, in the cycle in which its ``flr_active`` bit falls. The
-  register block sets ``FLR_STATUS.DONE`` for the function and ``INT_STATUS.FLR``.
+  An FLR completed, in the last cycle of its ``flr_active`` bit. The register
+  block sets ``FLR_STATUS.DONE`` for the function, ``FLR_STATUS.LAST`` and
+  ``INT_STATUS.FLR``. A START for the function in that cycle fails.
 
 RX flush port
   ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
   flush requests through to it, taking turns with its own. ``flush_done`` goes
-  to both, and each takes the dones of the queues it asked for. The TX queue
-  manager's flush port is brought out of ``hum_tx_path`` to ``hum_flr``.
+  to both, and each takes the dones of the queues it asked for. ``hum_flr``
+  keeps at most one flush outstanding on each queue manager and routes the
+  done to the requester of that flush, so a queue asked for by both is
+  flushed twice. The TX queue manager's flush port is brought out of
+  ``hum_tx_path`` to ``hum_flr``.
 
 FLR completion
   ``hum_flr`` flushes the function's RX and TX queues, runs the replication
   sweep (``flr_sweep_valid``, ``flr_sweep_func``, ``flr_sweep_done``), and
   then waits until the function's RX accounts (``func_min_used``,
-  ``func_shared_used``, ``func_headroom_used``) and TX account
-  (``func_used``) read zero. While they do not, it flushes the queues again at
-  intervals, so a frame enqueued while the first flush ran cannot keep the FLR
-  open. A frame held by a stalled read context keeps it open until it is sent.
+  ``func_shared_used``, ``func_headroom_used``, each charged and released per
+  copy) and TX account (``func_used``) read zero, its doorbell FIFOs are empty
+  (``db_pending``) and none of its queues is in drop mode (``wd_drop``).
+  While they do not, it flushes the queues again every 256 cycles, so a frame
+  enqueued while the first flush ran cannot keep the FLR open. A frame of the
+  function that a read context has begun to read keeps it open until its last
+  beat has left, even if its first beat is still in the egress FIFO. Only
+  frames waiting in the read context's PD queue are discarded.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB
@@ -998,3 +1193,11 @@ Statistics events (inputs of ``hum_stats``)
   Each source has its own read-modify-write pipeline over its own RAM, with
   forwarding, so every source can count in every cycle. ``hum_stats`` has its
   own initialization sweep, and its ``init_done`` joins the block's.
+  ``rx_ev.whole`` marks a replicated frame dropped whole, which the statistics
+  leave out.
+
+Statistics holds (outputs of ``hum_stats``)
+  * ``adm_hold`` (pulse): admission issues no decision in that cycle.
+  * ``host_hold[h]``, ``port_hold[p]`` (level): the output adapter offers no
+    new last beat. A beat already offered stays offered.
+  * ``drop_hold`` (level): TX ingress ends no frame.

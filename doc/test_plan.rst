@@ -51,7 +51,11 @@ Testbench
   headroom cell of each lossless port and priority, for single-copy frames
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
-  admits it. Copies refused in watchdog drop mode count as lossy and as
+  admits it. Replicated copies in HEADROOM are counted apart, against their
+  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. A lossless
+  replicated copy that no pool takes waits at the head until the read side
+  returns room, which the model cannot time, so the model flags it and the
+  tests leave such frames out of model runs and check the wait by its rules. Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
@@ -92,6 +96,8 @@ End-of-test checks
 * While ``rst_n`` is low and in the first cycle after it rises, no ``tready``
   or ``s_db_ready`` is high and no output is valid. ``pready``, ``irq`` and
   ``xoff_req`` are low in reset.
+* The statistics window and every ``XOFF_TIME`` and ``PAUSE_TIME`` equal the
+  expected values (see `Statistics window`_).
 
 The specification exposes no free-cell or occupancy register, so cell
 conservation is checked through the ports. The ``errors`` test fills the whole
@@ -303,6 +309,7 @@ Every test ends with these checks.
 * ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
   ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
 * The model's TX accounts are empty.
+* The statistics window and the pause times, as on the receive side.
 
 Every fetch must fit the model's accounts. The model releases a sent frame at
 its last beat on the port, which is no later than the block, and a faulty frame
@@ -426,6 +433,15 @@ A few figures are derived from the specification rather than stated in it.
        and one of host 1 is put in headroom. XOFF stays up after host 1's copy
        is read and falls within 20 cycles of the read of host 0's copy, not
        before it.
+   * - ``rep_wait_headroom``
+     - small
+     - Port 0 sends 64-byte lossless frames replicated to function 5 of
+       stalled host 0 and to 15 functions of host 1, honoring XOFF, with
+       ``REP_CELLS`` at 2,048. Copies are decided more slowly than frames
+       arrive, and the replication queue raises XOFF. Function 5 has a MIN of
+       40 cells and no host quota, so more of its copies need headroom than
+       the 416 cells hold. The head waits with frames queued, no copy is
+       dropped, and every copy arrives once host 0 reads.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
@@ -523,6 +539,485 @@ Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_tx.py`` with the strict ``KnownIssue`` mechanism described under
 Design review cases.
 
+Statistics window
+-----------------
+
+Every top-level test ends by reading the statistics window over APB and
+comparing it with counts the testbench keeps itself. The check runs from the
+common teardown (``check_counters`` on the receive side and ``tx_check`` on the
+transmit side), and the few tests that end without either call it directly.
+Every count is cleared when ``rst_n`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Counter
+     - Expected value
+   * - RX packets, bytes
+     - Frames whose last beat the host sinks took, by the function, class and
+       length of their sideband.
+   * - RX lossy, lossless and watchdog drops, ECN marks
+     - The admission model's events per queue. A replicated frame dropped whole
+       counts in no queue.
+   * - TX packets, bytes
+     - Frames whose last beat a port MAC took, by their sideband.
+   * - TX drops
+     - Fetched frames the DMA model answered with a data fault.
+   * - ``XOFF_TIME``, ``PAUSE_TIME``
+     - Edges at which the monitor sampled ``xoff_req`` or ``pause_rx`` high.
+
+Some copies are not decided by the model: the replicated copies that a test
+counts apart from it, and every copy offered while the scoreboard is loose.
+For a queue that has any, its drop counters must lie between the model's count
+for its other copies and that count plus the undecided copies that never
+arrived. Its marks must be at least the undecided copies that arrived with
+their ECN bit set, and at most that plus the ones that never arrived.
+
+The pause times are read and written in the first cycle of the access phase,
+so the monitor takes the APB edges of each access and expects exactly the
+cycles up to its setup cycle. They count from the first cycle after ``rst_n``
+rises, the initialization sweep included. A per-queue counter is served in a
+cycle that its sources leave free, which the ports do not show, so a read while
+its queue takes events must lie between the counts before and after the
+access.
+
+The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
+write and 18 reads, so the large build reads every queue that the test touched
+(a frame or doorbell offered to it, or any event counted) and a fixed random
+sample of 64 others, seeded by the test's seed.
+
+The directed tests live in ``dv/top/tests_window.py`` and run through
+``dv/top/test_window.py``, each build in one simulation. All but
+``stats_tx_rebind``, which needs two ports, run on both builds, and each ends
+with the checks above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and pass condition
+   * - ``stats_latch``
+     - RX and TX traffic runs on other queues throughout. A queue's RX byte
+       counter is written to 4,095 below ``2^32`` and takes two 1,500-byte
+       frames. Its low word is read, a third frame carries it past ``2^32``,
+       and the high word must still read 0. Pairs read while 40 more frames
+       arrive must lie between the counts before and after the access. The
+       same is done with a ``PAUSE_TIME`` written to 255 below ``2^32`` and
+       ``pause_rx`` held high for 400 cycles between the two words.
+   * - ``stats_carry``
+     - ``0xFFFFFFFF`` is written to the low word of all nine counters of five
+       queues and of every pause time. Two frames, a lossy drop of a disabled
+       function, two ECN-marked frames, a lossless frame held in the buffer
+       (with an XOFF threshold of one cell), two TX frames, a faulty fetched
+       frame and 300 cycles of ``pause_rx`` must each carry into the high word,
+       and counters without events must still read ``0xFFFFFFFF``. A high
+       word written alone leaves the low word.
+   * - ``stats_clear``
+     - After traffic, two reads without events agree. Writing zero to both
+       words clears every counter of three queues and two pause times, they
+       stay zero for 500 cycles and then count one new frame from zero. A
+       ``PAUSE_TIME`` cleared while ``pause_rx`` is high counts exactly the
+       cycles after the first access cycle of its low-word write. With
+       the low word at ``0xFFFFFFFF``, a clear that writes the high word first
+       keeps the carry of a frame between the two writes (``2^32``), and one
+       that writes the low word first keeps only that frame.
+   * - ``stats_latch_rules``
+     - A high word read before any low word reads zero. After a low-word read,
+       high words of other queues and of the pause times return the latched
+       word across ``STAT_INDEX`` writes and counter writes. A ``PAUSE_TIME``
+       low-word read loads the latch too, and a high word written since
+       does not change what its read returns.
+   * - ``stats_whole_drop``
+     - ``REP_LIMIT.LOSSY`` of zero. Two lossy replicated frames, one of them
+       with a data error, are dropped whole, and so is a lossless replicated
+       frame with a data error. ``CNT_DROP_LOSSY`` rises by their copies, and
+       the queues of the copies count nothing but the lossless frame sent
+       after them.
+   * - ``stats_tx_rebind``
+     - Large build. Eight 64-byte frames of one queue wait in held port 0
+       when a commit binds the function to port 1, and eight more wait in held
+       port 1. Both ports are released together. The window shows 16 frames
+       and 1,024 bytes. The specification gives no order between the frames
+       left on port 0 and the new ones on port 1, so the queue's order is
+       checked on each port alone.
+   * - ``stats_access_flood``
+     - Every source counts in every cycle: 1,500 one-beat frames for a
+       disabled function back to back, a host link draining 300 one-beat
+       frames, back-to-back faulty fetched frames, and ``pause_rx`` held high.
+       Every window access read meanwhile ends within the specification's 32
+       cycles of access phase, and the host link's packet count lies between
+       the counts before and after its access.
+   * - ``stats_errors``
+     - ``STAT_INDEX`` written with the number of queues, one more and 0xFFF
+       fails and keeps its value. Every unlisted word of 0x0600 to 0x07FF
+       fails on read (returning zero) and on write.
+   * - ``reg_map_sweep``
+     - Every listed address of the build reads without PSLVERR. Every unlisted
+       word below 0x3000, and 512 words drawn with a fixed seed above it, read
+       with PSLVERR and zero. ``FLR_CTRL`` and ``FLR_STATUS`` are expected to
+       fail while the specification lists them as not built.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per unit from ``formal/``, two at a
+time, and fails on any result but PASS (FAIL, ERROR, UNKNOWN or a timeout). The
+solver is Boolector through ``yosys-smtbmc``. Each proof reads the RTL with
+``SYNTHESIS`` and ``FORMAL`` defined, instantiates the unit at a small size
+with free inputs, and binds a check module (``hum_*_check``) that holds the
+auxiliary state: a pipeline shadow, an ownership bitmap, a shadow queue or
+shadow sums. The configurations are in ``formal/hum_formal_pkg.sv``, not in
+the product package. The first cycle is reset and reset stays released after
+it.
+
+Every check module is written twice in one file. Under ``FORMAL`` its
+properties are immediate assertions in a clocked block, the form that ``sby``
+reads. Otherwise they are concurrent SVA, and the same module is instantiated
+in the unit testbench, so every property also runs in Verilator on the unit
+tests' traffic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Check module
+     - Unit testbench
+     - Properties
+   * - ``hum_sel_check``
+     - ``hum_sel_tb`` (all six sizes)
+     - ``a_latency``, ``a_found``, ``a_minimum``, ``a_first_after_pointer``
+   * - ``hum_acct_check``
+     - ``hum_adm_tb`` (small build)
+     - ``a_func_counters``, ``a_pool_counters``, ``a_port_counters``,
+       ``a_pair_counters``, ``a_depth``
+   * - ``hum_cb_check``
+     - ``hum_cb_tb_top`` (every size)
+     - ``a_alloc_free``, ``a_read_release_owned``, ``a_walker_release_owned``,
+       ``a_conservation``, ``a_read_release_handed``,
+       ``a_walker_release_handed``
+   * - ``hum_qm_check``
+     - ``hum_qm_tb`` (one instance for each of the first 16 queues)
+     - ``a_fifo_order``, ``a_shadow_room``, ``a_pd_conservation``
+
+Only the accounts proof's four lemmas (``a_charged_read``,
+``a_released_read``, ``a_charged_written``, ``a_released_kept``) sit in the
+proof top and do not run in simulation. They read internal signals and only
+help the solver to the depth check.
+
+In simulation the accounts check compares a different function, host, port
+and class in every cycle, so a run visits every counter. The proof takes the
+compared indices as free inputs held from the first cycle, which covers every
+choice.
+
+The proofs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 22 22
+
+   * - Proof (task)
+     - Properties
+     - Configuration
+     - Mode and depth
+   * - ``selector`` (``three``, ``two``, ``wide``)
+     - The result is a candidate with the lowest key, no candidate with that
+       key lies between the pointer and it, found is set exactly when a
+       candidate was offered, and each search answers after the latency.
+       A pointer at or past N counts as 0.
+     - N = 5 with 6-bit keys and 3 slices per stage, N = 5 with 7-bit keys
+       and 2 slices per stage (short last stage), N = 9 with 8-bit keys and
+       3 slices per stage
+     - k-induction, depth 8
+   * - ``acct`` (``funcs``, ``pools``, ``ports``, ``pairs``)
+     - Each counter equals the sum of its charges less its returns and
+       releases, with a charge and a release of any counter in the same cycle
+       allowed.
+     - ``FORMAL_CFG``: 2 hosts of 1 function, 2 ports, 2 classes, 4 queues
+     - k-induction, depth 3
+   * - ``acct`` (``depth``)
+     - The depth returned for a charge equals the queue's charges up to and
+       including it less the releases offered two or more cycles earlier.
+       Four lemmas tie the RAM reads and writes to the shadow sums.
+     - as above
+     - BMC, depth 16 (reset, the 4-cycle sweep, then 11 cycles of traffic)
+   * - ``cell_buffer`` (``bmc``)
+     - A written cell was free and is not released in the same cycle, every
+       released cell was owned, a read and the walker never release one cell
+       together, the free count equals the cells less those owned, and every
+       cell released belongs to a frame whose release was handed over. The
+       check links the cells in write order itself and counts the copy ends
+       of each head cell, so it knows every chain without the unit.
+     - 16 cells in 2 banks of 8 rows, free caches of 4. The environment
+       reserves and writes frames of 1 to 4 cells into 4 slots, and releases
+       each by data reads, by a chain on either reclaim port, or by two copy
+       ends (one at a time or both at once), with link walks on held frames.
+     - BMC, depth 19 (reset, the 8-cycle sweep, then 10 cycles of traffic)
+   * - ``queue_mgr`` (``bmc``)
+     - The watched queue (any one, chosen freely) delivers its PDs in enqueue
+       order, flushed PDs included, with nothing lost or repeated, and the
+       free PD count equals the spare PDs less those taken and not freed.
+     - ``FORMAL_QM``: 4 queues of 2 functions and 2 classes, 16 PDs, 1 output,
+       2 egress frames. Grants carry 8,192 bytes of credit and 1 to 3 frames,
+       frames are 64 bytes, PCIe credit never runs out.
+     - BMC, depth 13 (reset, the 4-cycle sweep, then 8 cycles of traffic,
+       with the first dequeue possible at cycle 10)
+
+Each BMC proof has a ``cover`` task of the same depth, which fails unless it
+reaches every cover statement, so the depth is shown to hold these events:
+
+* accounts: a charge and a release of one queue in the same cycle, and a
+  charge that takes both of its counts from forwarding;
+* cell buffer: a cell freed by a read, one freed by the reclaim walker, the
+  last copy of a replicated frame ending, and a release in the cycle of a
+  write (all by cycle 15);
+* queue manager: a dequeue, a dequeue with a second PD of the queue behind it,
+  and a flushed PD (all at cycle 10).
+
+We ran the target on a machine shared with other builds (load about 25 on 8
+cores), so the times below are upper figures and vary by a factor of two or
+more from run to run. The whole target took 4 minutes 4 seconds with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - Wall-clock time of its tasks
+   * - ``selector``
+     - 5 s (``three``), 8 s (``two``) and 125 s (``wide``)
+   * - ``acct``
+     - 10 s, 5 s, 11 s and 15 s for the four counter groups, 115 s for the
+       depth, 1 s for the cover
+   * - ``cell_buffer``
+     - 22 s for the BMC, 6 s for the cover
+   * - ``queue_mgr``
+     - 51 s for the BMC, 30 s for the cover
+
+To see that the proofs can fail, each was run once against a fault planted by
+hand in a scratch copy of the RTL, and each reported FAIL: the selector with
+the slice test not complemented (``a_minimum``) and with the find-first
+window starting one past the pointer (``a_first_after_pointer``), the cell
+buffer with the reclaim walker releasing its stale pointer
+(``a_walker_release_owned``) and walking one cell past the chain
+(``a_walker_release_handed``), and the queue manager with a flush that does not
+advance its pointer (``a_fifo_order``).
+
+What the proofs leave out:
+
+* Reset in mid-operation. Reset is applied once, in the first cycle.
+* The BMC depths are short. The cell buffer proof does not reach a full
+  buffer (16 writes after the sweep), so the last free cell released and
+  claimed in one cycle is checked only in simulation, by the unit test
+  ``last_free_cell`` with ``hum_cb_check`` bound in. Deeper free-list states (the list refilling the
+  cache after many pushes) are likewise beyond the depth.
+* The queue manager depth holds the first two or three dequeues only. An
+  enqueue in the cycle that the dequeue empties the same queue is not
+  reached in it, and rests on ``test_same_cycle_enqueue`` with the queue
+  check bound in.
+* The cell buffer proof returns no reservation (``rsv_ret_valid`` is low) and
+  does not read cells without freeing them.
+* The queue manager proof ties withdraw, pause and the function stops low and
+  gives unlimited PCIe credit, so grants end only on their frame budget or an
+  empty queue. It has one output, so two outputs never meet on one queue.
+* The accounts proofs of the counters are unbounded, but they say nothing
+  about admission choosing the right pool. That is the model's job in the
+  admission tests.
+* Progress within a bound is not proved. The grant engine's and the reclaim
+  walker's progress rest on the simulation tests.
+
+Function-level reset, reset and commit tests
+--------------------------------------------
+
+``dv/top/tests_flr.py`` is run by ``dv/top/test_flr_top.py``, each build in one
+simulation. The testbench is the transmit one, with the function-level reset
+added in ``dv/top/hum_flr.py``, so the receive and transmit end-of-test checks
+both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
+its completion is the first ``FLR_STATUS`` read that shows ``DONE``, or the
+rise of ``irq`` with only ``INT_ENABLE.FLR`` set if that came first.
+
+The specification lists as known issues that a frame of ``f`` which a read
+context has begun to read is still sent, and that a frame of another function
+started on a stalled link holds the FLR open. Only a frame of ``f`` already
+started on its link should be sent or hold the FLR. ``flr_stalled_host``
+checks that rule on its own. The other tests treat what ``f`` holds as
+follows.
+
+* From the start of the FLR, every copy and frame of ``f`` not yet delivered
+  may arrive or be missing, but one that arrives must be whole and in queue
+  order. The model refuses new copies of ``f`` as lossy drops, and the DMA
+  engine model discards its doorbells, expecting their credits back.
+* The model releases ``f``'s TX reservations at the start, which is no later
+  than the block, so every fetch must still fit the model's accounts. A fetch
+  of ``f`` that was not on offer in the 4 cycles after the ``FLR_CTRL`` write
+  returned breaks the rule that a function in FLR is not fetched. Fetches of
+  ``f`` that are answered in the FLR are expected to be dropped, and counted
+  only if they carry a data error.
+* At completion the model releases every copy of ``f`` still held. A frame of
+  ``f`` whose last beat is taken at or after the completion fails the test, and
+  so does any later arrival of a frame from before the FLR.
+* The DMA engine model stops returning ``f``'s descriptors at the start and
+  counts ``f``'s descriptors as zero at completion. A function that is then
+  given more frames than descriptors fails the test.
+* A copy that the FLR sweep clears from the replication queue is not an event,
+  so the model takes back the decision it made for it at arrival. Where the
+  copy may instead be decided before the sweep reaches it, a lossy drop is
+  accepted in its place.
+* Where the specification's duration rule applies, the time from the
+  ``FLR_CTRL`` write to the rise of ``irq`` must be within it: ``2 *
+  rep_entries + 80`` cycles for a function holding nothing, and ``2 *
+  rep_entries + 16 * n + 600`` cycles with ``n`` frames queued and none
+  started.
+
+After each FLR the tests check that the function's accounts are empty and that
+no cell was lost.
+
+* **RX cells.** With the hosts held, MIN pools that add up to the buffer less
+  two cells are filled exactly, two more one-cell frames take the last two
+  cells, and a third is refused. A leaked cell or account refuses a frame
+  that the model admits, and the scoreboard then fails.
+* **TX account.** With the function's port paused, one-cell doorbells are
+  fetched exactly up to the smallest of its quota, class cap and (port, class)
+  cap, and no further.
+* **Order and counters.** The scoreboards check queue order on every
+  delivery, and the counters must equal the model at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``flr_smoke``
+     - both
+     - F holds RX frames on held host 1, and TX frames and doorbells behind a
+       paused port, beside G. ``FLR_STATUS`` is zero before, ``BUSY`` and
+       ``ANY`` right after the start, and ``DONE`` with ``LAST`` equal to F
+       after. A start with ``FUNC`` naming no function, and a second start of
+       F in its FLR, end with PSLVERR. An FLR of an idle function first must
+       meet the idle duration bound. Frames and doorbells for F during the
+       FLR are refused. After it, F gets 2 descriptors and 4 frames, and
+       exactly 2 arrive. Then the TX and RX checks above.
+   * - ``flr_replicated_arrival``
+     - small
+     - The MAC at 0.2 beats per cycle. FLR of A after 8 beats of a unicast
+       jumbo frame for A, then after 8 beats of a jumbo frame replicated to A
+       and B. A receives neither, B's copy arrives whole, A's copy is swept
+       without an event or refused as a lossy drop, and A takes traffic
+       again.
+   * - ``flr_replicated_read``
+     - small
+     - A jumbo frame replicated to A (host 0) and B (host 1). FLR of A while
+       A's copy is on the link of host 0 at 5% ``tready`` with host 1 held.
+       Then, with new A and B, while B's copy is on host 1 at 5% ``tready``
+       and A's copy is queued without descriptors. Each time 40 jumbo frames
+       of other functions pass through the buffer before B's copy is read,
+       and B's copy must arrive intact.
+   * - ``flr_stalled_host``
+     - small
+     - A's jumbo frame in A's MIN pool of 72 cells, with ``SHARED_SIZE`` 0,
+       has started on host 0 when the host stalls. ``FLR_STATUS`` must read
+       ``BUSY`` for 5,000 cycles, the frame is finished once the host is
+       released, and A's MIN pool then takes exactly 72 cells and refuses one
+       more. Then G's jumbo frame has started on stalled host 0 with a frame
+       of A queued behind it. The FLR of A must complete within the duration
+       bound with the host still stalled, and A's frame must never be sent.
+   * - ``flr_first_cycle``
+     - small
+     - F holds RX frames without descriptors and TX frames behind a paused
+       port. In the cycle after ``irq`` rises for its completion, a return of
+       2 descriptors, three frames and a doorbell for F are offered. The
+       descriptors are kept, so exactly two frames arrive until more are
+       returned, and the doorbell is fetched and sent.
+   * - ``flr_doorbells_fetches``
+     - small
+     - F and G ring 10 doorbells per class, the DMA engine answers fetches
+       after 300 cycles and takes half of them, and the port is paused. F is
+       reset with fetches outstanding and doorbells queued. F's credits all
+       return, no frame of F leaves after ``DONE``, G loses nothing, and F's
+       TX account is empty.
+   * - ``flr_token_debt``
+     - small
+     - F is limited to 2,048 bytes per refill with a burst of 9,216. Two
+       9,216-byte frames of F are fetched behind a paused class, so its unsent
+       bytes are twice its burst. After the FLR a doorbell of F must be
+       fetched within one refill period.
+   * - ``flr_xoff``
+     - small
+     - Class 3 lossless, ``SHARED_SIZE`` 40. F, without descriptors, holds 17
+       frames in headroom with XOFF up, and G holds 10 in its MIN. After the
+       FLR of F, ``xoff_req`` is low within 12 cycles of ``DONE``, the FLR
+       meets the duration bound for 20 queued frames, and G's frames arrive
+       with no lossless drop.
+   * - ``flr_watchdog``
+     - small
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 4, ``WDOG_RECOVERY`` 8. Queue (F, 3)
+       stalls behind held host 0 and enters drop mode, and F is reset in drop
+       mode while G's traffic runs. The host is released 2,000 cycles later.
+       When the FLR completes, ``WDOG_END`` is set and ``WDOG_STATUS.COUNT``
+       is 0, well before the 8 ticks of recovery, and F admits and delivers
+       again. Host 0 is then held again, and drop mode must not come back
+       before 4 full ticks after the queue began to fill.
+   * - ``flr_two_functions``
+     - small
+     - FLRs of F1 (host 0) and F2 (host 1) started back to back, both holding
+       RX frames without descriptors and TX frames behind a paused port, while
+       G's traffic runs. Both show ``BUSY`` and ``ANY``, both complete, ``ANY``
+       then reads 0, and both TX accounts are empty.
+   * - ``flr_replication_queue``
+     - small
+     - ``REP_CELLS`` 64, no lossy limit. 80 one-cell frames replicated to F and
+       G among back-to-back one-beat unicast frames, which take every admission
+       cycle, so the replication queue fills and its copies wait. F, without
+       descriptors, is disabled by a commit, reset with copies pending and
+       enabled again while the stream still runs. No copy of those frames
+       reaches F, G receives copies that were pending at the start, the
+       counters account for between one and two events per replicated frame,
+       and F's new frames arrive.
+   * - ``flr_shares``
+     - small
+     - Functions of host 1 with weights 2, 3 and 4 backlogged at 85% ``tready``,
+       offered 0.87 beats per cycle, and X, weight 5, backlogged too. X is
+       reset at the start of a window of 60,000 cycles. Each of the others
+       gets at least 98% of its weighted share of the beats host 1 accepted,
+       less X's beats in the window, and host 0's traffic loses nothing. The
+       pair bound lets the weight-2 function start a window up to about 146
+       beats behind its share, which is under 2% only past about 7,300 beats,
+       so a window of 20,000 cycles would be too short.
+   * - ``reset_both_directions``
+     - both
+     - Reset asserted in mid-cycle with frames on the ingress, the host links,
+       the fetched-data port and the network port, and fetches outstanding. In
+       the first cycle after it an APB write, an ingress beat, a descriptor
+       return and one cell of PCIe credit, a doorbell and the fetched data for
+       it are offered. The write and the credit returns are taken. The beat
+       and the doorbell wait for the initialization sweep, and the data waits
+       for the fetch. Then the fetch carries the doorbell's handle, its credit
+       returns, the frame leaves the port whole, the ingress frame arrives on
+       the descriptor and credit of the first cycle, nothing from before the
+       reset appears, and later traffic checks exactly.
+   * - ``commit_under_load``
+     - small
+     - Eight functions of host 0 and six functions of port 0 class 0 stay
+       backlogged, the link always ready and the port at 100 Gb/s. One commit
+       replaces every weight of both. No gap on either output around the
+       commit is longer than the longest before it, and the pair bound holds
+       with the old weights before the request and with the new ones after
+       ``COMMIT_DONE`` (the port's first 16 frames after it left out, since
+       they were already in its output).
+   * - ``alpha_lowered_traffic``
+     - small
+     - F holds 300 SHARED cells at alpha 8 on held host 0 while G and H run on
+       host 1. A commit in mid-traffic lowers F's alpha to 1/64. F's next ten
+       copies are refused and G and H lose nothing. Once F has drained it
+       admits again. ``admission_alpha_lowered`` covers the same rule with
+       the hosts held.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_flr_top.py`` in the way described under Design review cases.
+
 Cover points
 ------------
 
@@ -569,7 +1064,19 @@ was never sampled, or when a bin was never hit and is not listed in
 Not covered yet
 ---------------
 
-* FLR is not built, and there are no tests for it here.
+* ``flr_stalled_host`` fails on a known issue and is marked in ``KNOWN`` of
+  ``test_flr_top.py``. A frame of another function that has started on a
+  stalled host link holds the FLR open until the link moves, which the
+  specification lists.
+* ``flr_first_cycle`` offers its accesses in the cycle after ``irq`` rises,
+  which is the first cycle in which the ports show the completion. That is
+  one cycle after ``flr_active`` falls, so the cycle of the fall itself is not
+  driven.
+* A ``START`` in the cycle of completion is not tested at the top level. The FLR's
+  effect on the statistics window is not tested, because the window is not
+  built.
+* If the block has no FLR, every FLR test stops as a known issue at its first
+  check, which reads ``FLR_STATUS`` and finds PSLVERR.
 * The transmit tests marked as known issues in ``test_tx.py`` fail on the
   TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
   simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
@@ -709,33 +1216,13 @@ The number of PDs is not given in the interface specification. The model
 assumes one per cell, so ``review_lossless_pds`` compares its decisions
 exactly only while PDs are plentiful.
 
-Cases for parts not built
-~~~~~~~~~~~~~~~~~~~~~~~~~
+FLR cases
+~~~~~~~~~
 
-These cases are written for FLR and will become tests when it is in the
-build. The lossless and watchdog cases of rows 1, 5 and 13 are tests in
-``tests_lossless.py``. The transmit rows are tests now: ``tx_data_errors``
-(row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8), ``tx_paused_class``
-(row 9), ``tx_token_bucket`` and ``tx_token_many`` (row 14) and
-``tx_cap_claim`` (row 15), listed under Transmit path.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 6 40 36
-
-   * - Case
-     - Row
-     - Stimulus
-     - Expected result
-   * - Replicated frame and FLR
-     - 2
-     - A frame replicated to A and B. An FLR of A is started while the frame
-       is still arriving, and again while B's copy is being read.
-     - B's copy is delivered whole, A's is not, the FLR completes, and a fill
-       of the buffer afterwards admits every cell exactly once.
-   * - FLR with a stalled host
-     - 3
-     - A's jumbo frame is held in the output of a host with ``tready`` low.
-       An FLR of A is started.
-     - The FLR does not complete while the frame is held. The frame is
-       finished or discarded, never delivered after ``DONE``.
+The FLR cases of rows 2 and 3 are tests of ``test_flr_top.py``:
+``flr_replicated_arrival`` and ``flr_replicated_read`` (row 2) and
+``flr_stalled_host`` (row 3). The lossless and watchdog cases of rows 1, 5 and
+13 are tests in ``tests_lossless.py``. The transmit rows are tests too:
+``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
+``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
+14) and ``tx_cap_claim`` (row 15), listed under Transmit path.

@@ -27,6 +27,7 @@ rtl/rx/hum_rx_adm_copyq.sv
 rtl/rx/hum_rx_rep_queue.sv
 rtl/rx/hum_rx_rep_enq.sv
 rtl/rx/hum_rx_rep_reserve.sv
+rtl/rx/hum_rx_rep_replay.sv
 rtl/rx/hum_rx_adm_decide.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_pkg.sv
@@ -45,5 +46,9 @@ rtl/tx/hum_tx_port_sched_div.sv
 rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/tx/hum_tx_path.sv
+rtl/core/hum_flr.sv
 rtl/csr/hum_csr.sv
+rtl/stats/hum_stats_pkg.sv
+rtl/stats/hum_stats_rmw.sv
+rtl/stats/hum_stats.sv
 rtl/top/hum_top.sv

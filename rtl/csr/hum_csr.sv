@@ -6,6 +6,8 @@ module hum_csr
     parameter type cfg_t = hum_pkg::rx_cfg_t,
     parameter type tx_config_t = hum_pkg::tx_cfg_t,
     parameter type event_t = hum_pkg::rx_event_t,
+    parameter type req_t = hum_pkg::stat_req_t,
+    parameter type rsp_t = hum_pkg::stat_rsp_t,
     localparam int unsigned COMMIT_ACKS = 8,  // consumers, unused ones tied high
     localparam int unsigned OVF_W = MAX_HOSTS + 1  // descriptors, then PCIe per host
 ) (
@@ -25,6 +27,12 @@ module hum_csr
     output logic [          31:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
+
+    // STATISTICS WINDOW
+    output logic stat_req_valid,
+    output req_t stat_req,
+    input  logic stat_rsp_valid,
+    input  rsp_t stat_rsp,
 
     // CONFIGURATION
     output cfg_t                         cfg,
@@ -49,7 +57,14 @@ module hum_csr
     input  logic   [QUEUE_W-1:0] wdog_drop_count,
     input  logic                 init_done,
     input  logic   [  OVF_W-1:0] credit_ovf,
-    output logic                 irq
+    output logic                 irq,
+
+    // FUNCTION-LEVEL RESET
+    output logic                     flr_start_valid,
+    output logic [       FUNC_W-1:0] flr_start_func,
+    input  logic [CFG.functions-1:0] flr_active,
+    input  logic                     flr_done_valid,
+    input  logic [       FUNC_W-1:0] flr_done_func
 );
 
   // CONSTANTS
@@ -107,13 +122,16 @@ module hum_csr
     REG_WDOG_LIMIT,
     REG_WDOG_RECOVERY,
     REG_WDOG_STATUS,
+    REG_FLR_CTRL,
+    REG_FLR_STATUS,
     REG_REP_LIMIT,
     REG_REP_CELLS,
     REG_TOKEN_PERIOD,
     REG_TX_CLASS,
     REG_TX_PC_CAP,
     REG_TX_FUNC,
-    REG_TX_RATE
+    REG_TX_RATE,
+    REG_STAT
   } reg_e;
 
   typedef enum logic [2:0] {
@@ -255,6 +273,8 @@ module hum_csr
               6'h11:   sel = REG_WDOG_LIMIT;
               6'h12:   sel = REG_WDOG_RECOVERY;
               6'h13:   sel = REG_WDOG_STATUS;
+              6'h14:   sel = REG_FLR_CTRL;
+              6'h15:   sel = REG_FLR_STATUS;
               6'h16:   sel = REG_REP_LIMIT;
               6'h17:   sel = REG_REP_CELLS;
               6'h18:   sel = REG_TOKEN_PERIOD;
@@ -270,6 +290,7 @@ module hum_csr
           4'h3: begin
             if (paddr[7:5] == 3'd0 && 32'(paddr[4:2]) < CFG.classes) sel = REG_TX_CLASS;
           end
+          4'h6, 4'h7: sel = REG_STAT;
           4'h4: begin
             if (!paddr[7]) begin
               class_index = paddr[5:3];
@@ -303,10 +324,27 @@ module hum_csr
   logic value_bad;
   logic error;
   logic write_ok;
+  logic [FUNC_W-1:0] flr_func_next;  // FLR_CTRL.FUNC after the byte strobes
+  logic flr_start_bit;
+  logic flr_func_bad;
 
   assign access = psel && penable && !pready_q;
   assign write  = access && pwrite;
   assign read   = access && !pwrite;
+
+  localparam int unsigned FLR_IDX_W = $clog2(CFG.functions);
+
+  logic [       FUNC_W-1:0] flr_func_q;
+  logic [CFG.functions-1:0] flr_done_q;  // completed since the last start
+  logic [       FUNC_W-1:0] flr_last_q;
+
+  always_comb begin
+    flr_func_next = flr_func_q;
+    if (pstrb[0]) flr_func_next[7:0] = pwdata[7:0];
+    if (pstrb[1]) flr_func_next[8] = pwdata[8];
+    flr_start_bit = pstrb[3] && pwdata[31];
+    flr_func_bad  = 32'(flr_func_next) >= CFG.functions;
+  end
 
   always_comb begin
     value_bad = 1'b0;
@@ -316,6 +354,9 @@ module hum_csr
       end
       REG_CLASS: value_bad = pstrb[2] && pwdata[23:16] == 8'd0;
       REG_TX_CLASS: value_bad = pstrb[0] && pwdata[7:0] == 8'd0;
+      REG_FLR_CTRL: begin
+        value_bad = flr_func_bad || (flr_start_bit && flr_active[FLR_IDX_W'(flr_func_next)]);
+      end
       REG_TX_FUNC: begin
         value_bad = (pstrb[2] && pwdata[23:16] == 8'd0) || (pstrb[3] && 32'(pwdata[24]) >= CFG.ports);
       end
@@ -326,7 +367,9 @@ module hum_csr
   always_comb begin
     unique case (sel)
       REG_NONE: error = 1'b1;
-      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_WDOG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH:
+      REG_STAT: error = stat_rsp.err;
+      REG_ID, REG_VERSION, REG_BUILD, REG_STATUS, REG_WDOG_STATUS, REG_COUNT_LOW, REG_COUNT_HIGH,
+          REG_FLR_STATUS:
       error = pwrite;
       default: error = pwrite && value_bad;
     endcase
@@ -397,6 +440,17 @@ module hum_csr
       REG_WDOG_STATUS: begin
         read_word = {4'd0, wdog_drop_count, 4'd0, wdog_last_qid};
       end
+      REG_FLR_CTRL:      read_word = WORD_W'(flr_func_q);
+      REG_FLR_STATUS: begin
+        read_word = {
+          7'd0,
+          flr_last_q,
+          13'd0,
+          |flr_active,
+          flr_done_q[FLR_IDX_W'(flr_func_q)],
+          flr_active[FLR_IDX_W'(flr_func_q)]
+        };
+      end
       REG_REP_LIMIT:     read_word = {shadow_q.rep_xoff, shadow_q.rep_lossy};
       REG_REP_CELLS:     read_word = WORD_W'(shadow_q.rep_cells);
       REG_TOKEN_PERIOD:  read_word = WORD_W'(tx_shadow_q.token_period);
@@ -421,21 +475,38 @@ module hum_csr
       REG_TX_RATE: begin
         read_word = {tx_shadow_q.func_burst[tx_func_index], tx_shadow_q.func_rate[tx_func_index]};
       end
+      REG_STAT:          read_word = stat_rsp.rdata;
       default:           read_word = '0;
     endcase
   end
 
   // APB RESPONSE
+  // Window accesses complete in the cycle after the statistics unit answers.
+  logic done;
+
+  assign done = access && (sel != REG_STAT || stat_rsp_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
     end else begin
-      pready_q  <= access;
-      pslverr_q <= access && error;
+      pready_q  <= done;
+      pslverr_q <= done && error;
       prdata_q  <= (read && !error) ? read_word : '0;
     end
+  end
+
+  // STATISTICS WINDOW
+  assign stat_req_valid = access && (sel == REG_STAT);
+
+  always_comb begin
+    stat_req        = '0;
+    stat_req.write  = pwrite;
+    stat_req.addr   = paddr[STAT_ADDR_W-1:0];
+    stat_req.wdata  = pwdata;
+    stat_req.strobe = pstrb;
   end
 
   assign pready  = pready_q;
@@ -580,14 +651,35 @@ module hum_csr
     end
   end
 
-  assign cfg           = active_q;
-  assign tx_cfg        = tx_active_q;
-  assign commit_req    = commit_req_q;
-  assign cfg_commit    = cfg_commit_q;
+  assign cfg             = active_q;
+  assign tx_cfg          = tx_active_q;
+  assign commit_req      = commit_req_q;
+  assign cfg_commit      = cfg_commit_q;
 
   // Shadow copies, for consumers that prepare a commit ahead of it
-  assign cfg_shadow    = shadow_q;
-  assign tx_cfg_shadow = tx_shadow_q;
+  assign cfg_shadow      = shadow_q;
+  assign tx_cfg_shadow   = tx_shadow_q;
+
+  // FUNCTION-LEVEL RESET
+  // A start in the cycle of the same function's done clears DONE, because the
+  // done belongs to the FLR before.
+  assign flr_start_valid = write_ok && (sel == REG_FLR_CTRL) && flr_start_bit;
+  assign flr_start_func  = flr_func_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_func_q <= '0;
+      flr_done_q <= '0;
+      flr_last_q <= '0;
+    end else begin
+      if (write_ok && sel == REG_FLR_CTRL) flr_func_q <= flr_func_next;
+      if (flr_done_valid) begin
+        flr_done_q[FLR_IDX_W'(flr_done_func)] <= 1'b1;
+        flr_last_q                            <= flr_done_func;
+      end
+      if (flr_start_valid) flr_done_q[FLR_IDX_W'(flr_start_func)] <= 1'b0;
+    end
+  end
 
   // INTERRUPTS
   // A new event wins over a write-1-to-clear of the same bit.
@@ -600,6 +692,7 @@ module hum_csr
     int_set[INT_DB_OVF]              = db_ovf;
     int_set[INT_WDOG]                = wdog_enter;
     int_set[INT_WDOG_END]            = wdog_end;
+    int_set[INT_FLR]                 = flr_done_valid;
     int_set[INT_DESC_OVF]            = credit_ovf[0];
     int_set[INT_PCIE_OVF+:MAX_HOSTS] = credit_ovf[OVF_W-1:1];
     int_clear                        = '0;
@@ -666,6 +759,9 @@ module hum_csr
   a_pready_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
 
+  a_stat_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rsp_valid |-> stat_req_valid);
+
   a_pready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(psel && penable));
 
@@ -718,6 +814,14 @@ module hum_csr
         tx_shadow_q.func_weight[f] != '0 && tx_active_q.func_weight[f] != '0
         && 32'(tx_shadow_q.func_port[f]) < CFG.ports && 32'(tx_active_q.func_port[f]) < CFG.ports);
   end
+
+  a_flr_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flr_start_valid |-> (32'(flr_start_func) < CFG.functions && !flr_active[FLR_IDX_W'(flr_start_func)]));
+
+  a_flr_done_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flr_done_valid |-> 32'(flr_done_func) < CFG.functions);
 
   a_wdog_status_range :
   assert property (@(posedge clk) disable iff (!rst_n)

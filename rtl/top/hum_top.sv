@@ -111,6 +111,7 @@ module hum_top
   logic                      cb_init_done;
   logic                      qm_init_done;
   logic                      acct_init_done;
+  logic                      stats_init_done;
   logic                      init_done;
 
   logic                      tx_init_done;
@@ -118,7 +119,7 @@ module hum_top
   logic                      port_commit_ack;
   logic                      db_ovf;
 
-  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done;
+  assign init_done = cb_init_done & qm_init_done & acct_init_done & tx_init_done & stats_init_done;
 
   // INGRESS AND ADMISSION
   logic                                                           frm_valid;
@@ -136,6 +137,8 @@ module hum_top
   logic                                                           adm_end_ready;
   cb_copy_t                                                       adm_end;
   acct_hr_t                                                       adm_end_hr;
+  logic                                                           flr_sweep_valid;
+  logic           [       FUNC_W-1:0]                             flr_sweep_func;
   logic                                                           flr_sweep_done;
 
   // CELL BUFFER
@@ -199,6 +202,25 @@ module hum_top
   logic                                                           flush_done_valid;
   logic           [      QUEUE_W-1:0]                             flush_done_qid;
 
+  // FUNCTION-LEVEL RESET
+  logic           [CFG.functions-1:0]                             flr_active;
+  logic                                                           flr_start_valid;
+  logic           [       FUNC_W-1:0]                             flr_start_func;
+  logic                                                           flr_done_valid;
+  logic           [       FUNC_W-1:0]                             flr_done_func;
+  logic                                                           wd_flush_valid;
+  logic                                                           wd_flush_ready;
+  logic           [      QUEUE_W-1:0]                             wd_flush_qid;
+  logic                                                           wd_flush_done_valid;
+  logic           [      QUEUE_W-1:0]                             wd_flush_done_qid;
+  logic                                                           tx_flush_valid;
+  logic                                                           tx_flush_ready;
+  logic           [      QUEUE_W-1:0]                             tx_flush_qid;
+  logic                                                           tx_flush_done_valid;
+  logic           [      QUEUE_W-1:0]                             tx_flush_done_qid;
+  logic           [CFG.functions-1:0][      CNT_W-1:0]            tx_func_used;
+  logic           [CFG.functions-1:0]                             tx_db_pending;
+
   // PFC AND WATCHDOG
   logic           [    QM.queues-1:0]                             wd_drop;
   logic                                                           wdog_enter;
@@ -240,6 +262,21 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             pcie_overflow;
   logic           [      MAX_HOSTS:0]                             credit_ovf;
 
+  // STATISTICS
+  logic                                                           stat_req_valid;
+  stat_req_t                                                      stat_req;
+  logic                                                           stat_rsp_valid;
+  stat_rsp_t                                                      stat_rsp;
+  logic           [    CFG.hosts-1:0]                             host_frame_valid;
+  stat_frame_t    [    CFG.hosts-1:0]                             host_frame;
+  logic           [    CFG.ports-1:0]                             port_frame_valid;
+  stat_frame_t    [    CFG.ports-1:0]                             port_frame;
+  stat_frame_t                                                    tx_drop;
+  logic                                                           adm_hold;
+  logic           [    CFG.hosts-1:0]                             host_hold;
+  logic           [    CFG.ports-1:0]                             port_hold;
+  logic                                                           drop_hold;
+
   // REGISTERS
   always_comb begin
     commit_ack = '1;
@@ -277,6 +314,10 @@ module hum_top
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
+      .stat_req_valid(stat_req_valid),
+      .stat_req(stat_req),
+      .stat_rsp_valid(stat_rsp_valid),
+      .stat_rsp(stat_rsp),
       .cfg(cfg),
       .tx_cfg(tx_cfg),
       .cfg_shadow(cfg_shadow),
@@ -295,7 +336,49 @@ module hum_top
       .wdog_drop_count(wdog_drop_count),
       .init_done(init_done),
       .credit_ovf(credit_ovf),
-      .irq(irq)
+      .irq(irq),
+      .flr_start_valid(flr_start_valid),
+      .flr_start_func(flr_start_func),
+      .flr_active(flr_active),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_func(flr_done_func)
+  );
+
+  // FUNCTION-LEVEL RESET
+  hum_flr #(
+      .CFG(CFG)
+  ) u_flr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(flr_start_valid),
+      .start_func(flr_start_func),
+      .flr_active(flr_active),
+      .done_valid(flr_done_valid),
+      .done_func(flr_done_func),
+      .sweep_valid(flr_sweep_valid),
+      .sweep_func(flr_sweep_func),
+      .sweep_done(flr_sweep_done),
+      .wd_flush_valid(wd_flush_valid),
+      .wd_flush_ready(wd_flush_ready),
+      .wd_flush_qid(wd_flush_qid),
+      .wd_flush_done_valid(wd_flush_done_valid),
+      .wd_flush_done_qid(wd_flush_done_qid),
+      .rx_flush_valid(flush_valid),
+      .rx_flush_ready(flush_ready),
+      .rx_flush_qid(flush_qid),
+      .rx_flush_done_valid(flush_done_valid),
+      .rx_flush_done_qid(flush_done_qid),
+      .tx_flush_valid(tx_flush_valid),
+      .tx_flush_ready(tx_flush_ready),
+      .tx_flush_qid(tx_flush_qid),
+      .tx_flush_done_valid(tx_flush_done_valid),
+      .tx_flush_done_qid(tx_flush_done_qid),
+      .func_min_used(func_min_used),
+      .func_shared_used(func_shared_used),
+      .func_headroom_used(func_headroom_used),
+      .tx_func_used(tx_func_used),
+      .tx_db_pending(tx_db_pending),
+      .wd_drop(wd_drop)
   );
 
   // RX INGRESS
@@ -344,11 +427,12 @@ module hum_top
       .cfg(cfg),
       .commit_req(admission_commit_req),
       .commit_ack(admission_commit_ack),
-      .flr('0),
+      .flr(flr_active),
       .wd_drop(wd_drop),
-      .flr_sweep_valid(1'b0),
-      .flr_sweep_func('0),
+      .flr_sweep_valid(flr_sweep_valid),
+      .flr_sweep_func(flr_sweep_func),
       .flr_sweep_done(flr_sweep_done),
+      .stat_hold(adm_hold),
       .frm_valid(frm_valid),
       .frm_ready(frm_ready),
       .frm(frm),
@@ -475,7 +559,7 @@ module hum_top
       .done(done),
       .withdraw('0),
       .pause('0),
-      .func_stop('0),
+      .func_stop(flr_active),
       .pcie_credit(pcie_credit),
       .pcie_take_valid(pcie_take_valid),
       .pcie_take_cells(pcie_take_cells),
@@ -500,7 +584,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
-      .flr('0),
+      .flr(flr_active),
       .walk_valid(walk_valid),
       .walk_ready(walk_ready),
       .walk(walk),
@@ -553,7 +637,7 @@ module hum_top
         .commit_req(commit_req),
         .commit_ack(host_commit_ack[h]),
         .q_nonempty(q_nonempty[h*QUEUES_PER_HOST+:QUEUES_PER_HOST]),
-        .flr('0),
+        .flr(flr_active[h*CFG.funcs_per_host+:CFG.funcs_per_host]),
         .desc_valid(rx_desc_valid),
         .desc_func(rx_desc_func),
         .desc_count(rx_desc_count),
@@ -581,6 +665,7 @@ module hum_top
         .beat(egress_beat),
         .beat_pop(egress_pop[h]),
         .frame_end(egress_frame_end[h]),
+        .hold(host_hold[h]),
         .m_tdata(m_host_tdata[h]),
         .m_tkeep(m_host_tkeep[h]),
         .m_tlast(m_host_tlast[h]),
@@ -611,11 +696,12 @@ module hum_top
       .deq_valid(deq_valid),
       .deq_ready(deq_ready),
       .deq(deq),
-      .flush_valid(flush_valid),
-      .flush_ready(flush_ready),
-      .flush_qid(flush_qid),
-      .flush_done_valid(flush_done_valid),
-      .flush_done_qid(flush_done_qid),
+      .flr(flr_active),
+      .flush_valid(wd_flush_valid),
+      .flush_ready(wd_flush_ready),
+      .flush_qid(wd_flush_qid),
+      .flush_done_valid(wd_flush_done_valid),
+      .flush_done_qid(wd_flush_done_qid),
       .wd_drop(wd_drop),
       .wd_enter(wdog_enter),
       .wd_end(wdog_end),
@@ -653,7 +739,7 @@ module hum_top
       .fetch_commit_ack(fetch_commit_ack),
       .port_commit_ack(port_commit_ack),
       .func_enable(cfg.func_enable[CFG.functions-1:0]),
-      .func_stop('0),
+      .func_stop(flr_active),
       .s_db_valid(s_db_valid),
       .s_db_ready(s_db_ready),
       .s_db(s_db),
@@ -677,14 +763,69 @@ module hum_top
       .m_port_class(m_port_class),
       .m_port_len(m_port_len),
       .pause_rx(pause_rx),
+      .port_hold(port_hold),
+      .drop_hold(drop_hold),
+      .flush_valid(tx_flush_valid),
+      .flush_ready(tx_flush_ready),
+      .flush_qid(tx_flush_qid),
+      .flush_done_valid(tx_flush_done_valid),
+      .flush_done_qid(tx_flush_done_qid),
+      .func_used(tx_func_used),
+      .db_pending(tx_db_pending),
       .err_valid(tx_err_valid),
+      .drop_func(tx_drop.func),
+      .drop_class(tx_drop.tclass),
+      .drop_len(tx_drop.len),
       .db_ovf(db_ovf)
+  );
+
+  // STATISTICS
+  // Frames are counted at the last-beat handshake of each output link.
+  always_comb begin
+    for (int h = 0; h < CFG.hosts; h++) begin
+      host_frame_valid[h]  = m_host_tvalid[h] && m_host_tready[h] && m_host_tlast[h];
+      host_frame[h].func   = m_host_func[h];
+      host_frame[h].tclass = m_host_class[h];
+      host_frame[h].len    = m_host_len[h];
+    end
+    for (int p = 0; p < CFG.ports; p++) begin
+      port_frame_valid[p]  = m_port_tvalid[p] && m_port_tready[p] && m_port_tlast[p];
+      port_frame[p].func   = m_port_func[p];
+      port_frame[p].tclass = m_port_class[p];
+      port_frame[p].len    = m_port_len[p];
+    end
+  end
+
+  hum_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(stats_init_done),
+      .stat_req_valid(stat_req_valid),
+      .stat_req(stat_req),
+      .stat_rsp_valid(stat_rsp_valid),
+      .stat_rsp(stat_rsp),
+      .rx_ev_valid(rx_ev_valid),
+      .rx_ev(rx_ev),
+      .host_frame_valid(host_frame_valid),
+      .host_frame(host_frame),
+      .port_frame_valid(port_frame_valid),
+      .port_frame(port_frame),
+      .tx_drop_valid(tx_err_valid[1]),
+      .tx_drop(tx_drop),
+      .xoff_req(xoff_req),
+      .pause_rx(pause_rx),
+      .adm_hold(adm_hold),
+      .host_hold(host_hold),
+      .port_hold(port_hold),
+      .drop_hold(drop_hold)
   );
 
   // Status that only later units read
   logic unused;
 
   assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
-                    cb_reclaim_backlog, func_headroom_used, class_used, port_used, flr_sweep_done};
+                    cb_reclaim_backlog, class_used, port_used};
 
 endmodule

@@ -50,10 +50,24 @@ module hum_tx_path
     output logic [CFG.ports-1:0][CLASS_W-1:0] m_port_class,
     output logic [CFG.ports-1:0][  LEN_W-1:0] m_port_len,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
+    input  logic [CFG.ports-1:0]              port_hold,   // statistics holds
+    input  logic                              drop_hold,
+
+    // FUNCTION-LEVEL RESET
+    input  logic                                 flush_valid,
+    output logic                                 flush_ready,
+    input  logic [              QUEUE_W-1:0]     flush_qid,
+    output logic                                 flush_done_valid,
+    output logic [              QUEUE_W-1:0]     flush_done_qid,
+    output logic [CFG.functions-1:0][CNT_W-1:0] func_used,
+    output logic [CFG.functions-1:0]             db_pending,
 
     // EVENTS
-    output logic [1:0] err_valid,  // doorbell error, fetched frame error
-    output logic       db_ovf
+    output logic [        1:0] err_valid,   // doorbell error, fetched frame error
+    output logic [ FUNC_W-1:0] drop_func,   // fetched frame of err_valid[1]
+    output logic [CLASS_W-1:0] drop_class,
+    output logic [  LEN_W-1:0] drop_len,
+    output logic               db_ovf
 );
 
   localparam hum_cfg_t RE = cfg_tx_view(CFG);
@@ -75,11 +89,11 @@ module hum_tx_path
   logic                                 ofs_valid;
   logic                                 ofs_ready;
   fetch_t                               ofs;
+  logic                                 ofs_void;
   logic                                 fetched_valid;
   fetch_t                               fetched;
   logic                                 rsv_valid;
   acct_copy_t                           rsv;
-  logic [CFG.functions-1:0][CNT_W-1:0]  func_used;
   logic [CFG.queues-1:0][CNT_W-1:0]     queue_used;
   logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used;
   logic [CNT_W-1:0]                     pool_used;
@@ -88,7 +102,6 @@ module hum_tx_path
   logic [CFG.functions-1:0]             fetch_ok;
   logic [CFG.functions-1:0]             send_ok;
   logic [CFG.functions-1:0]             send_full;
-  logic [CFG.functions-1:0]             db_pending;
   logic                                 fetch_err_valid;
   logic [FUNC_W-1:0]                    fetch_err_func;
   logic [CLASS_W-1:0]                   fetch_err_class;
@@ -154,9 +167,6 @@ module hum_tx_path
   logic                                 deq_ready;
   qm_deq_t                              deq;
   logic [CFG.ports-1:0]                 slot_free;
-  logic                                 flush_ready;
-  logic                                 flush_done_valid;
-  logic [QUEUE_W-1:0]                   flush_done_qid;
 
   // READ SIDE
   logic                                 rel_valid;
@@ -203,6 +213,7 @@ module hum_tx_path
       .ofs_valid    (ofs_valid),
       .ofs_ready    (ofs_ready),
       .ofs          (ofs),
+      .ofs_void     (ofs_void),
       .fetched_valid(fetched_valid),
       .fetched      (fetched),
       .rsv_valid    (rsv_valid),
@@ -252,9 +263,11 @@ module hum_tx_path
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (init_done),
+      .hold          (drop_hold),
       .ofs_valid     (ofs_valid),
       .ofs_ready     (ofs_ready),
       .ofs           (ofs),
+      .ofs_void      (ofs_void),
       .s_txd_tdata   (s_txd_tdata),
       .s_txd_tkeep   (s_txd_tkeep),
       .s_txd_tlast   (s_txd_tlast),
@@ -273,6 +286,7 @@ module hum_tx_path
       .enq_valid     (enq_valid),
       .enq_ready     (enq_ready),
       .enq           (enq),
+      .flr           (func_stop),
       .drop_valid    (drop_valid),
       .drop          (drop),
       .tok_drop_valid(tok_drop_valid),
@@ -283,7 +297,10 @@ module hum_tx_path
       .err_class     (ingress_err_class)
   );
 
-  assign err_valid = {ingress_err_valid, fetch_err_valid};
+  assign err_valid  = {ingress_err_valid, fetch_err_valid};
+  assign drop_func  = ingress_err_func;
+  assign drop_class = ingress_err_class;
+  assign drop_len   = tok_drop_len;
 
   // TOKEN BUCKETS
   always_comb begin
@@ -434,9 +451,9 @@ module hum_tx_path
       .deq_ready       (deq_ready),
       .deq             (deq),
       .slot_free       (slot_free),
-      .flush_valid     (1'b0),
+      .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
-      .flush_qid       ('0),
+      .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
       .flush_done_qid  (flush_done_qid)
   );
@@ -521,6 +538,7 @@ module hum_tx_path
         .beat      (egress_beat),
         .beat_pop  (egress_pop[p]),
         .frame_end (egress_frame_end[p]),
+        .hold      (port_hold[p]),
         .m_tdata   (m_port_tdata[p]),
         .m_tkeep   (m_port_tkeep[p]),
         .m_tlast   (m_port_tlast[p]),
@@ -537,12 +555,11 @@ module hum_tx_path
 
   // UNUSED
   // Frames on TX are never replicated and never use headroom, so admission reports no
-  // copy ends, and flushes come with function-level reset.
+  // copy ends.
   logic unused;
 
-  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, flush_ready, flush_done_valid,
-                    flush_done_qid, hr_rel_valid, hr_rel, adm_end_ready, sched_init_done, port_ecn, db_pending,
-                    fetch_err_func, fetch_err_class, ingress_err_func, ingress_err_class,
+  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, hr_rel_valid, hr_rel, adm_end_ready,
+                    sched_init_done, port_ecn, fetch_err_func, fetch_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 
   // ASSERTIONS

@@ -16,6 +16,11 @@ module hum_csr_small
     output logic                  pready,
     output logic                  pslverr,
 
+    output logic      stat_req_valid,
+    output stat_req_t stat_req,
+    input  logic      stat_rsp_valid,
+    input  stat_rsp_t stat_rsp,
+
     output rx_cfg_t       cfg,
     output tx_cfg_t       tx_cfg,
     output rx_cfg_t       cfg_shadow,
@@ -35,7 +40,13 @@ module hum_csr_small
     input  logic      [QUEUE_W-1:0] wdog_drop_count,
     input  logic                    init_done,
     input  logic      [MAX_HOSTS:0] credit_ovf,
-    output logic                    irq
+    output logic                    irq,
+
+    output logic                               flr_start_valid,
+    output logic [                 FUNC_W-1:0] flr_start_func,
+    input  logic [HUM_CFG_SMALL.functions-1:0] flr_active,
+    input  logic                               flr_done_valid,
+    input  logic [                 FUNC_W-1:0] flr_done_func
 );
 
   hum_csr #(
@@ -53,6 +64,10 @@ module hum_csr_small
       .prdata         (prdata),
       .pready         (pready),
       .pslverr        (pslverr),
+      .stat_req_valid (stat_req_valid),
+      .stat_req       (stat_req),
+      .stat_rsp_valid (stat_rsp_valid),
+      .stat_rsp       (stat_rsp),
       .cfg            (cfg),
       .tx_cfg         (tx_cfg),
       .cfg_shadow     (cfg_shadow),
@@ -71,7 +86,12 @@ module hum_csr_small
       .wdog_drop_count(wdog_drop_count),
       .init_done      (init_done),
       .credit_ovf     (credit_ovf),
-      .irq            (irq)
+      .irq            (irq),
+      .flr_start_valid(flr_start_valid),
+      .flr_start_func (flr_start_func),
+      .flr_active     (flr_active),
+      .flr_done_valid (flr_done_valid),
+      .flr_done_func  (flr_done_func)
   );
 
 endmodule

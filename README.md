@@ -46,7 +46,9 @@ built yet (see Known issues).
 - Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
-  for headroom copies counted in PDs, and an FLR sweep.
+  for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
+  replicated headroom copies, a head that waits, through a replay window, for
+  a lossless copy that no pool takes, and an FLR sweep.
 - PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
   sweep over the lossless queues, a programmable tick, limit and recovery,
@@ -89,7 +91,7 @@ libraries. The Python environment is made in `.venv` by `make venv`. The test
 command, which CI runs through `bash .ci/run` on a clean clone, is
 
 ```sh
-make lint test elab coverage
+make lint test elab coverage formal
 make mutants
 ```
 
@@ -99,6 +101,7 @@ make mutants
 | `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents, with line, branch and cover property counts (`COVERAGE=0` turns them off) |
 | `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches and undriven variables in both builds, and on combinational loops, undriven or multiply driven nets in the flattened small build |
 | `make coverage` | report of the last `make test`: line and branch coverage per RTL file and in total, failing below 90% or on missing data, and the hits of every cover point of the test plan, failing on a bin never hit that is not listed as not yet reached |
+| `make formal` | SymbiYosys proofs of the selector, accounts, cell buffer and queue manager at small sizes (k-induction, or BMC of a stated depth), failing on any result but PASS |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
@@ -168,24 +171,21 @@ missed, or a part that is not built yet.
   while the randomized `fairness_join_leave` passes. Rows 32 and 34 (the
   trigger and tag of a withdraw, a residue across a commit) are not fixed
   either. This is the second attempt at this target.
-- A lossless replicated copy refused at step 5 is dropped rather than making
-  the replication queue's head wait (row 22), and copies riding on a frame's
-  headroom charge take PDs without limit (row 26). Sustained lossless
-  broadcast pauses unicast tenants of the same classes (row 29). No test
-  covers rows 22 and 26 yet.
+- Sustained lossless broadcast pauses unicast tenants of the same classes
+  (row 29).
 - TX cap claim at the top level: a 72-cell doorbell against a (port, class)
   cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
   issue), although the fetch scheduler's unit case of the same review row
   passes.
 - `hum_tx_port_sched.sv`, `hum_rx_admission.sv`, `hum_tx_fetch_sched.sv` and
-  `hum_csr.sv` are past the size at which a module is split (818, 703, 653 and
+  `hum_csr.sv` are past the size at which a module is split (818, 744, 653 and
   642 lines of code, declarations and assertions included).
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
 - The large builds of several units have no timing figure (see Measured
-  results), and `make pnr` has not been run. The formal target of the
-  sign-off is not built.
+  results), and `make pnr` has not been run. The cell buffer and queue
+  manager proofs are bounded at 19 and 13 cycles (Test plan, Formal proofs).
 - The macro RAM views (`hum_ram_1rw_tiles.sv`, `hum_ram_1r1w_tiles.sv`) are
   not simulated, so `make coverage` excludes them whole. Eight bins of the
   alpha and pool cross (MIN under alpha codes other than 6 and 9) are not
