@@ -146,9 +146,9 @@ top level with ``review_byte_credit``).
      - 62 s
      - 54 s (within the noise of the loaded machine)
 
-The suite builds about 35 models, and the two top-level builds take most of
-that time, so coverage adds about a quarter to the build part of ``make test``
-and nothing we could measure to the simulations.
+The suite builds about 40 models, so coverage adds about a quarter to the
+build part of ``make test`` and nothing we could measure to the simulations.
+The whole suite was not timed with and without coverage.
 
 Exclusions
 ~~~~~~~~~~
