@@ -1031,7 +1031,11 @@ Cover points
 
 The cover points are sampled with cocotb-coverage and exported per test to
 ``build/verif/coverage``, and those of the transmit tests per build to
-``build/verif_tx/coverage``.
+``build/verif_tx/coverage``. Each export also replaces one file per simulation
+in ``build/coverage/functional``, and ``make coverage`` adds these up and
+reports the hits of every bin. It fails when a cover point in the table below
+was never sampled, or when a bin was never hit and is not listed in
+``dv/coverage/not_reached.csv`` with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1099,9 @@ Not covered yet
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.
+* No test gives a function both a ``MIN`` pool and an alpha code other than
+  6 or 9, so eight ``min`` bins of ``rx.admission.alpha_x_pool`` are not
+  reached. They are listed in ``dv/coverage/not_reached.csv``.
 * Physical PD exhaustion is driven only by ``review_lossless_pds`` and
   ``rep_stalled_pds``, because elsewhere the register rules keep the
   accounts below it.

@@ -91,15 +91,16 @@ libraries. The Python environment is made in `.venv` by `make venv`. The test
 command, which CI runs through `bash .ci/run` on a clean clone, is
 
 ```sh
-make lint test elab
+make lint test elab coverage formal
 make mutants
 ```
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Werror` on the large and small builds |
-| `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents |
+| `make test` | pytest over `dv/`: unit tests and top-level tests on Verilator, assertions on, random RAM contents, with line, branch and cover property counts (`COVERAGE=0` turns them off) |
 | `make elab` | Yosys `read_slang` of each build, with behavioural and ASAP7 macro RAM views, failing on latches and undriven variables in both builds, and on combinational loops, undriven or multiply driven nets in the flattened small build |
+| `make coverage` | report of the last `make test`: line and branch coverage per RTL file and in total, failing below 90% or on missing data, and the hits of every cover point of the test plan, failing on a bin never hit that is not listed as not yet reached |
 | `make formal` | SymbiYosys proofs of the selector, accounts, cell buffer and queue manager at small sizes (k-induction, or BMC of a stated depth), failing on any result but PASS |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
@@ -131,6 +132,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
+| `make test` and `make coverage`, 57 of the suite's simulations, both builds, unit and top level (the large host scheduler unit run had not finished) | 99.2% of lines (3,544 of 3,572) and 98.4% of branches (1,428 of 1,452) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered), small build | every unit timed meets 2,780 ps; least slack 153 ps (`hum_tx_tokens`) | 360 MHz |
 
 Synthesis figures per unit and build, with the runs that did not finish, are
@@ -182,9 +184,12 @@ missed, or a part that is not built yet.
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
 - The large builds of several units have no timing figure (see Measured
-  results), and `make pnr` has not been run. The coverage target of the
-  sign-off is not built, and the cell buffer and queue manager proofs are
-  bounded at 19 and 13 cycles (Test plan, Formal proofs).
+  results), and `make pnr` has not been run. The cell buffer and queue
+  manager proofs are bounded at 19 and 13 cycles (Test plan, Formal proofs).
+- The macro RAM views (`hum_ram_1rw_tiles.sv`, `hum_ram_1r1w_tiles.sv`) are
+  not simulated, so `make coverage` excludes them whole. Eight bins of the
+  alpha and pool cross (MIN under alpha codes other than 6 and 9) are not
+  reached and are listed in `dv/coverage/not_reached.csv`.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
