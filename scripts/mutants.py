@@ -161,7 +161,7 @@ def cmd_draw(args):
     order = [n for n in shuffled(found, args.seed) if (relative, str(n)) not in taken]
     if len(order) < args.count:
         sys.exit(f"mutants: only {len(order)} candidate lines left in {relative}")
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = 1 + max((int(row["id"][1:]) for row in rows + removed()), default=0)
     for number in order[:args.count]:
         old = lines[number - 1]
         _, new = mutate(old)
