@@ -115,15 +115,16 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS AND TIMING
-# Every receive-path unit is synthesized on its own onto the ASAP7 RVT cells of
-# the slow corner and timed register to register at 2,780 ps, with RAMs over
-# 4,096 bits as macros, before and after fanout buffering. A unit fails when a
-# tool step fails or times out, and the table fails on negative slack after
-# buffering.
-SYN_UNITS    := hum_wfq_selector hum_rx_host_sched hum_queue_mgr hum_cell_buffer \
-                hum_rx_ingress hum_rx_admission hum_acct hum_read_engine \
-                hum_egress hum_csr hum_pfc_wdog hum_tx_fetch_sched hum_tx_acct hum_tx_ingress \
-                hum_tx_port_sched hum_tx_tokens
+# Every unit is synthesized on its own onto the ASAP7 RVT cells of the slow
+# corner and timed register to register at 2,777 ps (360 MHz), with RAMs over
+# 4,096 bits as macros, before and after fanout buffering. A unit with a .tx
+# suffix is the TX instance of a unit both directions share. The small build
+# is also run whole. A unit fails when a tool step fails or times out, and the
+# table fails on negative slack after buffering. The longest runs come first.
+SYN_UNITS    := hum_tx_fetch_sched hum_tx_port_sched hum_queue_mgr hum_rx_host_sched \
+                hum_tx_acct hum_tx_tokens hum_cell_buffer hum_csr hum_acct hum_pfc_wdog \
+                hum_queue_mgr.tx hum_cell_buffer.tx hum_rx_ingress hum_rx_admission \
+                hum_tx_ingress hum_read_engine hum_read_engine.tx hum_egress hum_wfq_selector
 SYN_BUILDS   ?= small large
 SYNTH_JOBS   ?= 4
 SYNTH_LIMIT  ?= 600
@@ -136,7 +137,8 @@ SYN_MACROS    = $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_
 ASAP7_LEF    := $(FLOW_HOME)/platforms/asap7/lef
 SYN_LEFS      = $(ASAP7_LEF)/asap7_tech_1x_201209.lef $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
                 $(wildcard $(ASAP7_LEF)/fakeram7_*.lef $(ASAP7_LEF)/fakeregfile_*.lef)
-SYN_RUNS     := $(foreach build,$(SYN_BUILDS),$(addprefix synth-$(build)-,$(SYN_UNITS)))
+SYN_RUNS     := $(if $(filter small,$(SYN_BUILDS)),synth-small-hum_top) \
+                $(foreach build,$(SYN_BUILDS),$(addprefix synth-$(build)-,$(SYN_UNITS)))
 
 .PHONY: synth synth-libs $(SYN_RUNS)
 
@@ -146,7 +148,7 @@ synth: synth-libs
 	$(call need,openroad)
 	$(call need,timeout)
 	@status=0; $(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYN_RUNS) || status=$$?; \
-	  $(PYTHON3) syn/timing_table.py $(SYN_DIR) --builds $(SYN_BUILDS) --units $(SYN_UNITS) && exit $$status
+	  $(PYTHON3) syn/timing_table.py $(SYN_DIR) $(subst -,/,$(SYN_RUNS:synth-%=%)) && exit $$status
 
 # abc reads plain Liberty, so the compressed cell libraries are unpacked once.
 synth-libs: $(SYN_LIBS)

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Synthesize and time one unit: run_unit.sh UNIT BUILD OUT_DIR TIMEOUT_SECONDS
+# UNIT is a module name, with a .tx suffix for the TX instance of a shared unit.
 # Environment: HUM_LIBS, HUM_MACRO_LIBS and HUM_LEFS, as for syn/synth.tcl and syn/sta.tcl.
 set -euo pipefail
 
 export HUM_UNIT=$1
+export HUM_TOP=${1%.tx}
 export HUM_BUILD=$2
 export HUM_OUT=$3
 limit=$4

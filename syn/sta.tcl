@@ -1,9 +1,9 @@
 # Register-to-register setup timing of one synthesized unit at the slow corner,
 # before and after fanout buffering.
 # Run from the repository root as: openroad -no_init -no_splash -exit syn/sta.tcl
-# Environment: HUM_UNIT, HUM_OUT, HUM_LIBS, HUM_MACRO_LIBS, HUM_LEFS.
+# Environment: HUM_TOP, HUM_OUT, HUM_LIBS, HUM_MACRO_LIBS, HUM_LEFS.
 
-set unit $::env(HUM_UNIT)
+set unit $::env(HUM_TOP)
 set out $::env(HUM_OUT)
 
 # LIBRARIES AND NETLIST

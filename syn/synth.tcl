@@ -1,16 +1,17 @@
 # Synthesis of one unit onto the ASAP7 RVT cells of the slow corner.
 # Run from the repository root as: yosys -c syn/synth.tcl
-# Environment: HUM_UNIT, HUM_BUILD (small or large), HUM_OUT, HUM_LIBS (cell
+# Environment: HUM_UNIT (module, with .tx for the TX instance), HUM_TOP (module), HUM_BUILD (small or large), HUM_OUT, HUM_LIBS (cell
 # libraries, uncompressed), HUM_MACRO_LIBS.
 
 yosys -import
 
 set unit $::env(HUM_UNIT)
+set top $::env(HUM_TOP)
 set build $::env(HUM_BUILD)
 set out $::env(HUM_OUT)
 set libs $::env(HUM_LIBS)
 set macro_libs $::env(HUM_MACRO_LIBS)
-set period_ps 2780
+set period_ps 2777
 
 # BUILD CONFIGURATION
 # slang sets the struct parameter from the command line, so no wrapper is needed.
@@ -22,7 +23,10 @@ switch $build {
 switch $unit {
   hum_wfq_selector {set override "SEL=hum_pkg::sel_cfg_rx($cfg)"}
   hum_cell_buffer {set override "CB=hum_pkg::cb_cfg_rx($cfg)"}
+  hum_cell_buffer.tx {set override "CB=hum_pkg::cb_cfg_tx($cfg)"}
   hum_queue_mgr {set override "QM=hum_pkg::qm_cfg_rx($cfg)"}
+  hum_queue_mgr.tx {set override "QM=hum_pkg::qm_cfg_tx($cfg)"}
+  hum_read_engine.tx {set override "CFG=hum_pkg::cfg_tx_view($cfg)"}
   default {set override "CFG=$cfg"}
 }
 
@@ -31,11 +35,11 @@ foreach lib $macro_libs {
   yosys read_liberty -lib $lib
 }
 yosys read_slang -D HUM_RAM_MACROS -f rtl/hum.f -f syn/hum_macros.f \
-  --top $unit -G $override
-yosys hierarchy -check -top $unit
+  --top $top -G $override
+yosys hierarchy -check -top $top
 
 # GENERIC SYNTHESIS
-yosys synth -flatten -booth -noabc -top $unit
+yosys synth -flatten -booth -noabc -top $top
 yosys opt_clean -purge
 yosys check -assert
 

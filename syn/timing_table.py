@@ -1,6 +1,6 @@
 """Collect the unit timing results into one table and fail on any gap or violation.
 
-Usage: timing_table.py RESULT_DIR --builds small large --units hum_csr ...
+Usage: timing_table.py RESULT_DIR small/hum_csr large/hum_csr ...
 """
 
 import argparse
@@ -46,58 +46,57 @@ def worst_path(unit_dir):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("result_dir", type=Path)
-    parser.add_argument("--builds", nargs="+", required=True)
-    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("runs", nargs="+", help="build/unit")
     args = parser.parse_args()
 
     rows = []
     problems = []
-    for build in args.builds:
-        for unit in args.units:
-            unit_dir = args.result_dir / build / unit
-            synth = read_status(unit_dir, "synth")
-            sta = read_status(unit_dir, "sta")
-            if synth is None:
-                problems.append(f"{build} {unit}: synthesis did not run")
-                continue
-            if synth[0] != 0:
-                reason = "timed out" if synth[0] == 124 else f"failed with exit {synth[0]}"
-                problems.append(f"{build} {unit}: synthesis {reason} after {synth[1]} s")
-                continue
-            if sta is None or sta[0] != 0:
-                reason = "did not run" if sta is None else f"exited with {sta[0]}"
-                problems.append(f"{build} {unit}: timing {reason}")
-                continue
-            try:
-                summary = read_summary(unit_dir)
-                start, end, levels = worst_path(unit_dir)
-            except (OSError, KeyError, IndexError, ValueError) as error:
-                problems.append(f"{build} {unit}: timing results unreadable ({error})")
-                continue
-            wns = float(summary["wns_buffered_ps"])
-            rows.append(
-                [
-                    build,
-                    unit,
-                    summary["cells"],
-                    summary["macros"],
-                    summary["cells_buffered"],
-                    f"{float(summary['wns_raw_ps']):.0f}",
-                    f"{wns:.0f}",
-                    f"{float(summary['tns_buffered_ps']):.0f}",
-                    summary["failing_buffered"],
-                    str(levels),
-                    start,
-                    end,
-                    str(synth[1]),
-                    str(sta[1]),
-                ]
+    for run in args.runs:
+        build, unit = run.split("/")
+        unit_dir = args.result_dir / build / unit
+        synth = read_status(unit_dir, "synth")
+        sta = read_status(unit_dir, "sta")
+        if synth is None:
+            problems.append(f"{build} {unit}: synthesis did not run")
+            continue
+        if synth[0] != 0:
+            reason = "timed out" if synth[0] == 124 else f"failed with exit {synth[0]}"
+            problems.append(f"{build} {unit}: synthesis {reason} after {synth[1]} s")
+            continue
+        if sta is None or sta[0] != 0:
+            reason = "did not run" if sta is None else f"exited with {sta[0]}"
+            problems.append(f"{build} {unit}: timing {reason}")
+            continue
+        try:
+            summary = read_summary(unit_dir)
+            start, end, levels = worst_path(unit_dir)
+        except (OSError, KeyError, IndexError, ValueError) as error:
+            problems.append(f"{build} {unit}: timing results unreadable ({error})")
+            continue
+        wns = float(summary["wns_buffered_ps"])
+        rows.append(
+            [
+                build,
+                unit,
+                summary["cells"],
+                summary["macros"],
+                summary["cells_buffered"],
+                f"{float(summary['wns_raw_ps']):.0f}",
+                f"{wns:.0f}",
+                f"{float(summary['tns_buffered_ps']):.0f}",
+                summary["failing_buffered"],
+                str(levels),
+                start,
+                end,
+                str(synth[1]),
+                str(sta[1]),
+            ]
+        )
+        if wns < 0:
+            problems.append(
+                f"{build} {unit}: negative slack {wns:.0f} ps on "
+                f"{summary['failing_buffered']} endpoints, worst {start} to {end}"
             )
-            if wns < 0:
-                problems.append(
-                    f"{build} {unit}: negative slack {wns:.0f} ps on "
-                    f"{summary['failing_buffered']} endpoints, worst {start} to {end}"
-                )
 
     # Slack is given before (raw) and after fanout buffering, and only the
     # buffered figure decides the result.
@@ -115,7 +114,7 @@ def main():
         for problem in problems:
             print(f"  {problem}", file=sys.stderr)
         return 1
-    print("synth: every unit meets 2780 ps")
+    print("synth: every unit meets 2777 ps")
     return 0
 
 
