@@ -39,7 +39,27 @@ yosys read_slang -D HUM_RAM_MACROS -f rtl/hum.f -f syn/hum_macros.f \
 yosys hierarchy -check -top $top
 
 # GENERIC SYNTHESIS
-yosys synth -flatten -booth -noabc -top $top
+# These are the steps of synth -flatten -booth -noabc without its two early
+# check passes. On the unflattened port scheduler of the large build those
+# checks alone ran for over 20 minutes, so the design is checked once, after
+# mapping.
+yosys proc
+yosys flatten
+yosys opt_expr
+yosys opt_clean
+yosys opt -nodffe -nosdff
+yosys fsm
+yosys opt
+yosys wreduce
+yosys peepopt
+yosys opt_clean
+yosys booth
+yosys alumacc
+yosys share
+yosys opt
+yosys memory -nomap
+yosys opt_clean
+yosys synth -top $top -noabc -run fine:check
 yosys opt_clean -purge
 yosys check -assert
 
