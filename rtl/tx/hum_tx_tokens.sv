@@ -90,6 +90,7 @@ module hum_tx_tokens
   end
 
   // EVENTS, REGISTERED
+  logic [SLOTS-1:0][FIDX_W-1:0] in_func;
   logic [SLOTS-1:0]             ev_valid;
   logic [SLOTS-1:0][FIDX_W-1:0] ev_func;
   logic [SLOTS-1:0][ LEN_W-1:0] ev_len;
@@ -108,18 +109,20 @@ module hum_tx_tokens
     end
   end
 
+  assign in_func[REFILL]  = sweep_func;
+  assign in_func[DEQUEUE] = FIDX_W'(queue_func(CFG, deq.qid));
+  assign in_func[FETCH]   = FIDX_W'(fetch.func);
+  assign in_func[DROP]    = FIDX_W'(drop.func);
+
   always_ff @(posedge clk) begin
-    ev_func[REFILL]  <= sweep_func;
-    ev_len[REFILL]   <= '0;
-    ev_rate          <= cfg.func_rate[sweep_func];
-    ev_burst         <= cfg.func_burst[sweep_func];
-    ev_func[DEQUEUE] <= FIDX_W'(queue_func(CFG, deq.qid));
-    ev_len[DEQUEUE]  <= deq.pd.len;
-    ev_debit         <= !deq.discard;
-    ev_func[FETCH]   <= FIDX_W'(fetch.func);
-    ev_len[FETCH]    <= fetch.len;
-    ev_func[DROP]    <= FIDX_W'(drop.func);
-    ev_len[DROP]     <= drop.len;
+    ev_func         <= in_func;
+    ev_len[REFILL]  <= '0;
+    ev_rate         <= cfg.func_rate[sweep_func];
+    ev_burst        <= cfg.func_burst[sweep_func];
+    ev_len[DEQUEUE] <= deq.pd.len;
+    ev_debit        <= !deq.discard;
+    ev_len[FETCH]   <= fetch.len;
+    ev_len[DROP]    <= drop.len;
   end
 
   // COUNTS
@@ -134,30 +137,56 @@ module hum_tx_tokens
   logic   [SLOTS-1:0]               slot_fits;
   logic   [SLOTS-1:0]               slot_under;  // more bytes left than were fetched
 
+  // OPERAND READ
+  // The counts of each event's function are read in the cycle the event is
+  // registered, with the counts written in that cycle forwarded. This keeps the
+  // function-wide read mux off the update, which misses the clock with it.
+  token_t [SLOTS-1:0]               op_tokens;
+  logic   [SLOTS-1:0][UNSENT_W-1:0] op_unsent;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      op_tokens[k] <= flr[in_func[k]] ? '0 : tokens[in_func[k]];
+      op_unsent[k] <= unsent[in_func[k]];
+      for (int unsigned j = 0; j < SLOTS; j++) begin
+        if (ev_valid[j] && (ev_func[j] == in_func[k])) begin
+          op_tokens[k] <= slot_tokens[j];
+          op_unsent[k] <= slot_unsent[j];
+        end
+      end
+    end
+  end
+
+  // UPDATE
+  // FLR and the unlimited flag select among results computed without them, so
+  // their read muxes run beside the arithmetic.
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
       logic [FIDX_W-1:0] func;
-      sum_t              tok;
+      sum_t              tok_refill;
+      sum_t              tok_debit;
       sum_t              uns;
+      logic              fits_refill;
+      logic              fits_debit;
       func = ev_func[k];
-      tok  = flr[func] ? '0 : sum_t'(tokens[func]);
-      uns  = sum_t'({1'b0, unsent[func]});
 
       // Tokens: refill up to the burst, then the dequeue's debit
-      if (ev_valid[REFILL] && (ev_func[REFILL] == func) && !flr[func]) begin
-        if (ev_rate == '0) tok = '0;
+      tok_refill = sum_t'(op_tokens[k]);
+      if (ev_valid[REFILL] && (ev_func[REFILL] == func)) begin
+        if (ev_rate == '0) tok_refill = '0;
         else begin
-          tok = tok + sum_t'({1'b0, ev_rate});
-          if (tok > sum_t'({1'b0, ev_burst})) tok = sum_t'({1'b0, ev_burst});
+          tok_refill = tok_refill + sum_t'({1'b0, ev_rate});
+          if (tok_refill > sum_t'({1'b0, ev_burst})) tok_refill = sum_t'({1'b0, ev_burst});
         end
       end
-      if (ev_valid[DEQUEUE] && (ev_func[DEQUEUE] == func) && ev_debit && !unlimited[func]
-          && !flr[func]) begin
-        tok = tok - sum_t'({1'b0, ev_len[DEQUEUE]});
-        if (tok < sum_t'(TOKEN_MIN)) tok = sum_t'(TOKEN_MIN);
+      tok_debit = tok_refill;
+      if (ev_valid[DEQUEUE] && (ev_func[DEQUEUE] == func) && ev_debit) begin
+        tok_debit = tok_debit - sum_t'({1'b0, ev_len[DEQUEUE]});
+        if (tok_debit < sum_t'(TOKEN_MIN)) tok_debit = sum_t'(TOKEN_MIN);
       end
 
       // Unsent bytes
+      uns = sum_t'({1'b0, op_unsent[k]});
       if (ev_valid[FETCH] && (ev_func[FETCH] == func)) uns = uns + sum_t'({1'b0, ev_len[FETCH]});
       if (ev_valid[DEQUEUE] && (ev_func[DEQUEUE] == func)) begin
         uns = uns - sum_t'({1'b0, ev_len[DEQUEUE]});
@@ -165,10 +194,21 @@ module hum_tx_tokens
       if (ev_valid[DROP] && (ev_func[DROP] == func)) uns = uns - sum_t'({1'b0, ev_len[DROP]});
       slot_under[k] = (uns < 0);
       if (uns < 0) uns = '0;
+      fits_refill = (tok_refill >= uns);
+      fits_debit  = (tok_debit >= uns);
 
-      slot_tokens[k] = TOKEN_W'(tok);
+      // A function in FLR ends with no tokens, and an unlimited one is not debited
+      if (flr[func]) begin
+        slot_tokens[k] = '0;
+        slot_fits[k]   = (uns == '0);
+      end else if (unlimited[func]) begin
+        slot_tokens[k] = TOKEN_W'(tok_refill);
+        slot_fits[k]   = fits_refill;
+      end else begin
+        slot_tokens[k] = TOKEN_W'(tok_debit);
+        slot_fits[k]   = fits_debit;
+      end
       slot_unsent[k] = UNSENT_W'(uns);
-      slot_fits[k]   = (tok >= uns);
     end
   end
 
