@@ -1,11 +1,15 @@
 Timing probe
 ============
 
-We synthesize every receive-path unit on its own onto ASAP7 and time it
-register to register at 360 MHz (2,780 ps). The probe shows which paths need
-another pipeline stage long before a layout exists. There are no wires and no
-clock skew in these figures, so the slack left here is the margin that wire
+We synthesize every unit of the block on its own onto ASAP7 and time it
+register to register at the requirement's 360 MHz. The probe shows which paths
+need another pipeline stage long before a layout exists. There are no wires and
+no clock skew in these figures, so the slack left here is the margin that wire
 delay and skew will take.
+
+The clock period is 2,777 ps. 360 MHz is 2,777.8 ps, and the ASAP7 libraries
+and the SDC work in whole picoseconds, so the period is rounded down and never
+up. No tolerance is added anywhere.
 
 What is run
 -----------
@@ -18,19 +22,33 @@ goes through the same steps.
   ``-G``, for example ``-G CFG=hum_pkg::HUM_CFG_SMALL``, so no wrapper is
   needed. RAMs over 4,096 bits become ``fakeram7_*`` and ``fakeregfile_*``
   macros, read as black boxes from their Liberty files.
-* ``synth -flatten -booth -noabc``, then ``dfflibmap`` and ``abc -D 2780`` on
-  the ASAP7 7.5-track RVT libraries of the slow corner (SS, 0.63 V, 100 C,
-  NLDM): ``AO``, ``OA`` and ``SIMPLE`` of 2021-11-20, ``INVBUF`` of 2022-01-22
-  and ``SEQ`` of 2022-01-23. These are the files the ASAP7 platform uses at
-  its WC corner. The cells the platform never places (``*x1p*``, ``*xp*``,
-  ``SDF*``, ``ICG*``) are kept out. abc sees a ``BUFx2`` driver and a 3.9 fF
-  load on every output.
-* OpenSTA, inside OpenROAD 26Q2, times the netlist with an ideal 2,780 ps
+* The steps of ``synth -flatten -booth -noabc``, then ``dfflibmap`` and
+  ``abc -D 2777`` on the ASAP7 7.5-track RVT libraries of the slow corner (SS,
+  0.63 V, 100 C, NLDM): ``AO``, ``OA`` and ``SIMPLE`` of 2021-11-20, ``INVBUF``
+  of 2022-01-22 and ``SEQ`` of 2022-01-23. These are the files the ASAP7
+  platform uses at its WC corner. The cells the platform never places
+  (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are kept out. abc sees a ``BUFx2``
+  driver and a 3.9 fF load on every output.
+* OpenSTA, inside OpenROAD 26Q2, times the netlist with an ideal 2,777 ps
   clock and no input or output delays, so only paths from a register or a
   macro to a register or a macro are checked. The reset port is a false path.
 * The netlist is timed twice. The raw figure is the Yosys netlist as it
   stands. The buffered figure follows ``repair_design -pre_placement``, which
   adds gain-based buffer trees with no wire load, because nothing is placed.
+
+The two early ``check`` passes of Yosys's ``synth`` script are left out, and
+the mapped netlist is checked once with ``check -assert``. On the unflattened
+TX port scheduler of the large build those early checks ran for over 20
+minutes without finishing.
+
+The units that both directions share are run once per direction. A unit name
+with a ``.tx`` suffix is its TX instance: ``hum_cell_buffer.tx`` with
+``cb_cfg_tx``, ``hum_queue_mgr.tx`` with ``qm_cfg_tx`` and
+``hum_read_engine.tx`` with ``cfg_tx_view``. ``hum_egress`` is run once,
+because only an assertion reads the host count, so both sides map to the same
+netlist. The TX port scheduler holds its own selectors, so ``hum_wfq_selector``
+is run alone only at the RX size. The small build is also run whole as
+``hum_top``, which times the paths between units.
 
 The buffered figure decides the result. abc sees each output net as a single
 light load, so a net that feeds the same pin of 256 macros (the write data of
@@ -51,15 +69,24 @@ What is not run
   parasitics or clock skew.
 * No hold, recovery or removal checks. The reset is unbuffered before
   placement.
-* No paths through unit ports, so paths between units are not seen.
+* No paths through unit ports, except in the whole-top run, so paths between
+  units are seen only there.
 * No timing-driven resizing (``repair_timing``) and no other corner.
 
 Results
 -------
 
-Cells counts the mapped cells and macros before gain buffering. Slack is in
-picoseconds, raw and after buffering. The worst path after buffering is given
-by its start and end registers, or by the RAM wrapper that holds the macro.
+The figures below come from ``make synth-<build>-<unit> SYNTH_LIMIT=3000``,
+with at most three units at once on a shared 8-core machine, collected by
+``syn/timing_table.py``. This is what ``make synth SYN_BUILDS="small large"
+SYNTH_JOBS=3 SYNTH_LIMIT=3000`` runs. Cells counts the mapped cells and macros
+before gain buffering. Slack is in picoseconds, raw and after buffering. The
+worst path after buffering is given by its start and end registers, or by the
+RAM wrapper that holds the macro.
+
+``hum_flr`` and ``hum_stats`` were timed on their own RTL before it joined the
+rest of the block, with the same scripts. The other rows and the whole-top run
+are of the block without them.
 
 Small build
 ~~~~~~~~~~~
@@ -73,91 +100,132 @@ Small build
      - Raw slack
      - Slack
      - Worst path
-     - Cause
    * - ``hum_wfq_selector``
      - 4,821
      - 0
-     - 1,838
-     - 1,803
-     - ``g_stage[1].g_keys.key_q`` to ``g_stage[2].mask_q``
-     - One three-slice stage of the minimum search over 17 keys
-   * - ``hum_rx_host_sched``
-     - 31,172
-     - 0
-     - 1,117
-     - 796
-     - ``turn_func`` to ``credit``
-     - 17:1 credit mux on the turn function, 18-bit subtract and clamp,
-       written back
-   * - ``hum_queue_mgr``
-     - 62,597
-     - 72
-     - 374
-     - 520
-     - ``g_out[0].u_engine.a`` to ``u_tables.u_pd_store.fwd_data_q``
-     - Active slot selects the grant's credit and tail, the PD read data is
-       compared with them, and the next read address goes into the PD store's
-       forwarding compare
-   * - ``hum_cell_buffer``
-     - 65,250
-     - 112
-     - 844
-     - 772
-     - Link RAM of bank 2 to ``g_bank[7].u_link_bank.buf_next``
-     - Link read data through the row and bank muxes into another bank's
-       next-pointer buffer
+     - 1,835
+     - 1,800
+     - ``g_stage[1].g_keys.key_q[181]`` to ``g_stage[2].mask_q[14]``
    * - ``hum_rx_ingress``
-     - 85,055
+     - 85,030
      - 0
-     - 1,920
-     - 1,862
-     - ``u_skid.rd_ptr`` to ``skid_count``
-     - Skid FIFO occupancy update
+     - 1,826
+     - 1,776
+     - ``in_last`` to ``u_skid.slots[4][8]``
    * - ``hum_rx_admission``
-     - 36,165
+     - 38,155
      - 12
-     - 496
-     - 325
-     - ``acct`` to ``u_decide.rep_admitted``
-     - Admitted-copy count of the replication entry in decision, updated
-       from the stage 4 slot
+     - 522
+     - 340
+     - ``u_reserve.return_flight[0]`` to ``u_decide.rep_admitted[7]``
    * - ``hum_acct``
      - 42,753
      - 0
-     - 1,583
-     - 1,467
-     - ``rel_q`` to ``func_headroom_used``
-     - Function decode of the release record, 16-bit subtract in every
-       function counter
+     - 1,580
+     - 1,464
+     - ``rel_q[19]`` to ``func_headroom_used[127]``
+   * - ``hum_cell_buffer``
+     - 65,291
+     - 112
+     - 746
+     - 726
+     - ``g_bank[1].u_link_bank.u_link.macro`` to ``g_bank[3].u_link_bank.buf_next[15]``
+   * - ``hum_queue_mgr``
+     - 62,635
+     - 72
+     - 433
+     - 252
+     - ``u_tables.u_pd_store.g_bank[0].u_ram.macro`` to ``u_tables.u_pd_store.g_bank[1].u_ram.macro``
    * - ``hum_read_engine``
-     - 18,470
+     - 18,320
      - 0
-     - 1,810
-     - 1,712
-     - ``g_context[1].u_context.ptrq_rd_idx`` to
-       ``u_release.u_read_ends.wr_ptr``
-     - Pointer queue read select into the read-end FIFO
+     - 1,838
+     - 1,769
+     - ``g_context[0].u_context.ptrq_rd_idx[0]`` to ``u_release.u_read_ends.slots[2][57]``
+   * - ``hum_rx_host_sched``
+     - 58,121
+     - 0
+     - 943
+     - 689
+     - ``u_turn.turn_func[2]`` to ``u_wfq.turn_q[61]``
    * - ``hum_egress``
      - 40,914
      - 0
-     - 2,218
-     - 2,127
-     - ``count`` to ``u_beats.slots``
-     - Slot write enables fanned out to 1,024 data bits
-   * - ``hum_csr``
-     - 184,680
-     - 0
-     - 794
-     - 469
-     - ``count_q`` to ``count_q``
-     - 64-bit counter plus the copies of one event
+     - 2,215
+     - 2,124
+     - ``count[0]`` to ``u_beats.slots[2][1000]``
    * - ``hum_pfc_wdog``
-     - 9,250
+     - 9,162
      - 0
-     - 1,421
-     - 1,416
-     - ``count_rdata`` to ``wd_drop_count``
-     - Stalled count read, limit compare, drop-mode count update
+     - 1,480
+     - 1,417
+     - ``count_rdata[1]`` to ``wd_drop_count[10]``
+   * - ``hum_tx_fetch_sched``
+     - 41,620
+     - 7
+     - 682
+     - 467
+     - ``fetched[38]`` to ``u_db.head_slot[91]``
+   * - ``hum_tx_acct``
+     - 30,323
+     - 0
+     - 1,339
+     - 1,168
+     - ``rsv_func[1]`` to ``queue_used[1087]``
+   * - ``hum_tx_ingress``
+     - 25,600
+     - 0
+     - 2,018
+     - 1,988
+     - ``in_last`` to ``u_skid.slots[1][34]``
+   * - ``hum_tx_tokens``
+     - 25,855
+     - 0
+     - 713
+     - 555
+     - ``ev_rate[0]`` to ``fetch_fits[30]``
+   * - ``hum_tx_port_sched``
+     - 80,785
+     - 0
+     - 676
+     - 505
+     - ``u_class.class_vtime[15]`` to ``u_class.class_tag[59]``
+   * - ``hum_cell_buffer.tx``
+     - 261,019
+     - 32
+     - 1,002
+     - 916
+     - ``g_bank[5].u_link_bank.fwd_hit`` to ``g_bank[1].u_link_bank.buf_next[3]``
+   * - ``hum_queue_mgr.tx``
+     - 49,328
+     - 40
+     - 664
+     - 450
+     - ``u_tables.u_pd_store.g_bank[3].u_ram.macro`` to ``u_tables.u_pd_store.fwd_data_q[0]``
+   * - ``hum_read_engine.tx``
+     - 10,764
+     - 0
+     - 1,854
+     - 1,744
+     - ``g_context[0].u_context.pdq_load_idx[0]`` to ``g_context[0].u_context.ptrq_count[2]``
+   * - ``hum_csr``
+     - 208,650
+     - 0
+     - 799
+     - 466
+     - ``count_q[0]`` to ``count_q[63]``
+   * - ``hum_flr``
+     - 4,522
+     - 0
+     - 1,553
+     - 1,470
+     - ``pass_ptr_q[5]`` to ``todo_q[0]``
+   * - ``hum_stats``
+     - 21,809
+     - 18
+     - 390
+     - -82
+     - ``u_adm.init_busy`` to ``time_count[63]``
 
 Large build
 ~~~~~~~~~~~
@@ -171,217 +239,167 @@ Large build
      - Raw slack
      - Slack
      - Worst path
-     - Cause
    * - ``hum_wfq_selector``
      - 16,349
      - 0
-     - 1,119
-     - 957
-     - ``g_stage[6].ptr_q`` to ``out_index``
-     - Tie break from the pointer over 65 candidates, then the index encode
-   * - ``hum_rx_host_sched``
-     - 162,196
-     - 0
-     - 760
-     - 422
-     - ``turn_func`` to ``deficit``
-     - Class deficit of the turn function picked from 65 x 8, subtract,
-       written back. Synthesis takes 704 s, over the limit.
-   * - ``hum_queue_mgr``
-     - 114,889
-     - 587
-     - -7,766
-     - 92
-     - Row register of PD bank 4 to the RAM of PD bank 3
-     - PD read data decides the grant engine's commit and next read address,
-       which enables one row of macros in another bank. Synthesis takes
-       1,383 s, over the limit.
-   * - ``hum_cell_buffer``
-     - 307,055
-     - 784
-     - -6,433
-     - 724
-     - Link RAM of bank 0 to ``g_bank[10].u_link_bank.buf_next``
-     - Link read data (2048x39 macro) through the 16-bank mux into another
-       bank's next-pointer buffer
-   * - ``hum_rx_ingress``
-     - 103,350
-     - 0
-     - 1,848
-     - 1,821
-     - ``in_last`` to ``u_skid.slots``
-     - Input beat fanned out to the 16 skid slots
+     - 1,116
+     - 954
+     - ``g_stage[6].ptr_q[6]`` to ``out_index[3]``
    * - ``hum_rx_admission``
-     - 68,253
+     - 71,593
      - 60
-     - 336
-     - 231
-     - ``remaining`` to ``rep_count``
-     - Lowest function of the loaded frame's 260-bit bitmap, slot choice at
-       stage 0, head pop and the entry count of the replication queue
-   * - ``hum_acct``
-     - 146,902
-     - 51
-     - 612
-     - 1,301
-     - ``rel_q`` to ``func_shared_used``
-     - 260-way function decode of the release record, 16-bit subtract in
-       every function counter
+     - 171
+     - -237
+     - ``u_rep_queue.first_bit[0]`` to ``head_slot[12]``
    * - ``hum_read_engine``
-     - 35,917
+     - 35,577
      - 0
-     - 1,588
-     - 1,477
-     - ``g_context[0].u_context.ptrq_rd_idx`` to
-       ``u_release.u_read_ends.wr_ptr``
-     - Pointer queue read select into the read-end FIFO
+     - 1,586
+     - 1,481
+     - ``g_context[2].u_context.ptrq_rd_idx[1]`` to ``u_release.u_read_ends.wr_ptr[1]``
    * - ``hum_egress``
      - 40,914
      - 0
-     - 2,218
-     - 2,127
-     - ``count`` to ``u_beats.slots``
-     - Slot write enables fanned out to 1,024 data bits
-   * - ``hum_csr``
-     - 209,651
+     - 2,215
+     - 2,124
+     - ``count[0]`` to ``u_beats.slots[2][1000]``
+   * - ``hum_tx_ingress``
+     - 25,595
      - 0
-     - 807
-     - 473
-     - ``count_q`` to ``count_q``
-     - 64-bit counter plus the copies of one event
-   * - ``hum_pfc_wdog``
-     - 44,757
-     - 17
-     - 1,002
-     - 1,258
-     - ``u_counts`` to ``wd_drop_count``
-     - Stalled count read from the tiled RAM, limit compare, drop-mode count
-       update
+     - 2,042
+     - 2,050
+     - ``in_last`` to ``u_skid.slots[1][34]``
+   * - ``hum_tx_tokens``
+     - 163,225
+     - 0
+     - 571
+     - 416
+     - ``ev_func[26]`` to ``fetch_fits[103]``
+   * - ``hum_cell_buffer.tx``
+     - 98,927
+     - 224
+     - -369
+     - 751
+     - ``g_bank[0].u_link_bank.u_link.macro`` to ``g_bank[4].u_link_bank.buf_next[16]``
+   * - ``hum_read_engine.tx``
+     - 19,657
+     - 0
+     - 1,669
+     - 1,502
+     - ``g_context[1].u_context.pdq_load_idx[0]`` to ``g_context[1].u_context.pdq_waiting[4]``
+   * - ``hum_csr``
+     - 234,564
+     - 0
+     - 802
+     - 474
+     - ``count_q[0]`` to ``count_q[63]``
+   * - ``hum_flr``
+     - 32,465
+     - 0
+     - 462
+     - 187
+     - ``sweep_ptr_q[8]`` to ``sweep_ptr_q[5]``
+   * - ``hum_stats``
+     - 58,971
+     - 193
+     - 202
+     - -377
+     - ``u_adm.s1_addr[7]`` to ``u_adm.s2_value[127]``
 
-Critical paths
---------------
+Misses and runs that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No unit misses 2,780 ps after buffering, in either build. The tightest paths
-are these.
-
-* Queue manager, large build (92 ps). A PD read from one bank passes the row
-  and bank muxes, the grant engine compares its length and next pointer with
-  the grant's credit, tail and PCIe room, and the result picks the next read
-  address, which selects a bank and enables one of its macro rows. This is
-  the one-cycle turnaround that lets a queue stream at one frame per cycle and
-  lets the next grant start in the cycle its predecessor ends, so it is not
-  pipelined. About a fifth of the path is buffering of the row select at its
-  start and of the macro enables at its end. This leaves little for wire delay,
-  so the layout of this unit must keep the PD banks close to the grant
-  engines. The small build has 520 ps on the matching path. The write
-  data of the PD banks no longer depends on the read address, which removed
-  the previous worst path of this unit.
-* Host scheduler, large build (422 ps). ``turn_func`` selects one of 65
-  functions and then one of eight class deficits, the charge is subtracted and
-  the result is written back, all in one cycle. The small build has 796 ps on
-  the matching credit path.
-* Cell buffer, large build (724 ps). A link word read from a 2048x39 macro
-  (218 ps clock to data) passes the row mux and the 16-bank mux into the
-  next-pointer buffer of another bank.
-* Registers (469 ps). Each 64-bit event counter adds the copies of one event
-  (up to 10 bits) in one cycle. The counter width does not change with the
-  build. The TX tables roughly tripled the cell count, all of it flops and read
-  muxes of the shadow and active copies.
-
-In the raw netlists of the large queue manager and cell buffer, 8,460 and
-6,144 endpoints fail by up to 7.8 ns. Each of these paths passes a net that
-feeds the same pin of up to 256 macros from one small cell, such as the write
-address of the free list (which also loops back to its own pointer register)
-or the write data of the copy counts. Gain buffering clears all of them. The
-accounts unit shows the same effect, because its worst raw path is the
-read-add-write of the released counts RAM at 612 ps, which buffering lifts
-above 1.3 ns.
-
-The worst register and signal names come from the netlist, in which every
-register keeps the name of the signal it holds and a RAM macro is shown by the
-wrapper around it. The logic between them is renamed by abc, so the cause
-column is taken from the RTL on either side.
-
-Run times
----------
-
-Wall-clock times are from an 8-core machine shared with simulations, so they
-vary by a factor of two from run to run. The small build takes about 7 minutes
-with four units side by side, and the large build about 19 minutes with
-three. A unit takes under 1 GB in Yosys and under 2 GB in OpenROAD.
+Each of these counts as a failure of ``make synth``, never as a pass.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Small synthesis (s)
-     - Small timing (s)
-     - Large synthesis (s)
-     - Large timing (s)
-   * - ``hum_wfq_selector``
-     - 8
-     - 13
-     - 52
-     - 34
-   * - ``hum_rx_host_sched``
-     - 126
-     - 59
-     - 704
-     - 187
-   * - ``hum_queue_mgr``
-     - 203
-     - 119
-     - 1,383
-     - 131
-   * - ``hum_cell_buffer``
-     - 140
-     - 123
-     - 416
-     - 428
-   * - ``hum_rx_ingress``
-     - 120
-     - 132
-     - 64
-     - 119
-   * - ``hum_rx_admission``
-     - 31
-     - 34
-     - 89
-     - 70
-   * - ``hum_acct``
-     - 56
-     - 62
-     - 210
-     - 152
-   * - ``hum_read_engine``
-     - 25
-     - 24
-     - 33
-     - 43
-   * - ``hum_egress``
-     - 24
-     - 48
-     - 22
-     - 42
-   * - ``hum_csr``
-     - 225
-     - 347
-     - 110
-     - 292
-   * - ``hum_pfc_wdog``
-     - 22
-     - 36
-     - 49
-     - 248
+   * - Build
+     - Unit
+     - Result
+   * - small
+     - ``hum_stats``
+     - -82 ps on 3 endpoints (see Critical paths)
+   * - large
+     - ``hum_stats``
+     - -377 ps on 57 endpoints, ``u_adm.s1_addr`` to ``u_adm.s2_value``, the
+       read select of the admission source's pipeline
+   * - large
+     - ``hum_rx_admission``
+     - -237 ps on 605 endpoints (see Critical paths)
+   * - small
+     - ``hum_top``
+     - Synthesis timed out after 3,000 s, in abc. There is no whole-top
+       figure, so paths between units are still untimed.
+   * - large
+     - ``hum_tx_fetch_sched``
+     - Synthesis timed out after 3,000 s, in abc
+   * - large
+     - ``hum_tx_acct``
+     - Synthesis timed out after 3,000 s, in abc
+   * - large
+     - ``hum_tx_port_sched``
+     - Stopped after 1,216 s in the early check pass that the script no
+       longer runs, and not run again
+   * - large
+     - ``hum_queue_mgr``
+     - Stopped after 1,250 s, in ``share``, to free a slot, and not run again
+   * - large
+     - ``hum_rx_host_sched``, ``hum_cell_buffer``, ``hum_acct``,
+       ``hum_pfc_wdog``, ``hum_rx_ingress``, ``hum_queue_mgr.tx``
+     - Not run
 
-The large host scheduler spends almost all of its time in abc and does not
-finish within the 600 s limit, so ``make synth`` reports it as timed out.
-Its figures above come from one run with a 1,800 s limit. The large queue
-manager also runs past the limit since its grant engines were rebuilt (about
-500 s in ``share`` and 300 s in abc), and its figures come from a run with a
-2,400 s limit. The timing of the
-large cell buffer takes between 200 s and 600 s depending on the load, most of
-it in gain buffering.
+The units that did not finish or were not run have no figure at 2,777 ps. An
+earlier probe at 2,780 ps, on RTL from before the latest admission, FLR and
+statistics changes, gave 92 ps for the large ``hum_queue_mgr`` (with a
+2,400 s limit), 422 ps for the large ``hum_rx_host_sched`` (with a 1,800 s
+limit), 724 ps for the large ``hum_cell_buffer``, 1,301 ps for the large
+``hum_acct``, 1,258 ps for the large ``hum_pfc_wdog`` and 1,821 ps for the
+large ``hum_rx_ingress``. These are not results of this run.
+
+Critical paths
+--------------
+
+Every unit of the small build meets 2,777 ps after buffering except
+``hum_stats``. Of the eleven large units that finished, ``hum_stats`` and
+``hum_rx_admission`` miss and the rest meet it. The misses and the tightest
+paths are these.
+
+* Statistics, small build (-82 ps, three endpoints). A register write of a
+  pause-time counter picks the counter, merges the written bytes into it and
+  then adds the cycle's pause level across all 64 bits, which abc maps as a
+  ripple incrementer behind the merge mux. This is a miss. It is left to the
+  statistics unit, where the merge can be moved off the carry chain.
+* Admission, large build (-237 ps, 605 endpoints). The lowest function of
+  the replication head's 260-bit remaining bitmap is found with a prefix OR,
+  encoded, tested for a single copy and turned into the head slot's function,
+  host and queue, which then passes the stage 0 slot mux. This is a miss. The
+  find-first can be registered beside the bitmap, computed from the value
+  being loaded and from the bits left after each copy. The small build has
+  340 ps, on the return of a replication reservation in flight into the
+  admitted-copy count of the entry in decision.
+* TX token buckets. Each event read its function's tokens and unsent bytes
+  through a mux over every function, then refilled, debited, clamped and
+  compared in the same cycle, which left 85 ps in the small build with 34
+  functions. The large build was not timed in that form. The counts are now read in the
+  cycle the event is registered, with the counts written in that cycle
+  forwarded, and FLR and the unlimited flag select among results computed
+  without them. The outputs keep their cycle. This gives 555 ps in the small
+  build and 416 ps in the large build.
+* Queue manager, small build (252 ps). A PD read from one bank decides the
+  grant engine's commit and next read address, which addresses another PD
+  bank. This is the one-cycle turnaround that lets a queue stream one frame
+  per cycle, so it is not pipelined. The layout must keep the PD banks close
+  to the grant engines.
+* Registers, small build (466 ps). Each 64-bit event counter adds the copies
+  of one event in one cycle.
+* FLR, large build (187 ps). The sweep pointer picks the next function with a
+  find-first over 260 functions from the pointer and writes it back.
+
+The worst register and signal names come from the netlist, in which every
+register keeps the name of the signal it holds and a RAM macro is shown by the
+wrapper around it. The logic between them is renamed by abc, so the causes
+above are taken from the RTL on either side.
 
 Running the probe
 -----------------
@@ -394,15 +412,18 @@ Running the probe
      - Meaning
    * - ``SYN_BUILDS``
      - ``small large``
-     - Builds to run.
+     - Builds to run. The whole-top run is added when the small build is
+       among them.
    * - ``SYNTH_JOBS``
      - 4
-     - Units run side by side. One unit needs up to 2 GB.
+     - Units run side by side. One unit needs up to 2 GB, the whole small
+       build about 3 GB.
    * - ``SYNTH_LIMIT``
      - 600
      - Seconds allowed for each of synthesis and timing of one unit.
 
-A single unit runs with ``make synth-small-hum_acct``. Its netlist, cell
+A single unit runs with ``make synth-small-hum_acct``, or
+``make synth-large-hum_queue_mgr.tx`` for a TX instance. Its netlist, cell
 statistics and reports are placed in ``build/synth/<build>/<unit>/``:
 ``timing_raw.rpt`` and ``timing_buffered.rpt`` hold the worst slack, the ten
 worst endpoints and the three worst paths in full.

@@ -130,15 +130,16 @@ accepted at it.
 | `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
-| `make synth` (ASAP7 slow corner, no placement, fanout buffered), small build | every unit timed meets 2,780 ps; least slack 153 ps (`hum_tx_tokens`) | 360 MHz |
+| `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 
-Synthesis figures per unit and build, with the runs that did not finish, are
-in the timing note. The large builds of `hum_queue_mgr` (92 ps, with a longer
-step limit), `hum_rx_admission` (231 ps) and `hum_pfc_wdog` (1,258 ps) were
-timed after this session's rework. The large host scheduler with eight grants
-held, the large TX fetch scheduler, TX accounts, port scheduler and token
-buckets did not finish within the probe's step limit on a loaded machine, so
-they have no large-build figure. `make pnr` has not been run.
+`make synth` times every unit on its own register to register at 2,777 ps,
+and the small build also whole. The per-unit figures, the worst paths and the
+runs that did not finish are in the timing note. `make pnr` has not been run.
+
+| `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
+|---|---|---|---|---|---|
+| small | 21 units | 20 | 252 ps (`hum_queue_mgr`) | `hum_stats` (-82 ps) | whole `hum_top` (synthesis timed out at 3,000 s) |
+| large | 11 units | 9 | 187 ps (`hum_flr`) | `hum_rx_admission` (-237 ps), `hum_stats` (-377 ps) | `hum_tx_fetch_sched` and `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched`, `hum_queue_mgr` (stopped), `hum_rx_host_sched`, `hum_cell_buffer`, `hum_acct`, `hum_pfc_wdog`, `hum_rx_ingress`, `hum_queue_mgr.tx` (not run) |
 
 ## Known issues
 
@@ -180,8 +181,10 @@ missed, or a part that is not built yet.
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
-- The large builds of several units have no timing figure (see Measured
-  results), and `make pnr` has not been run. Coverage and formal targets of
+- `make synth` misses 2,777 ps in `hum_stats` (both builds) and in the
+  large `hum_rx_admission`, and ten large units and the whole small
+  `hum_top` have no figure (see Measured results). `make pnr` has not been
+  run. Coverage and formal targets of
   the sign-off are not built.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
