@@ -7,10 +7,10 @@ per-function buffer quotas, lossless classes and weighted fair queuing onto
 every host link and network port. A small build serves a single-port adapter
 with 2 hosts, 32 VFs, 2 PFs and 4 classes.
 
-The receive path, with PFC, the stall watchdog and the replication queue, and
-the transmit path are built end to end and wired into `hum_top` for both
-builds. Function-level reset and the statistics block are specified but not
-built yet (see Known issues).
+Every unit is built and wired into `hum_top` for both builds: the receive
+path with PFC, the stall watchdog and the replication queue, the transmit
+path, function-level reset and the statistics block. What is missed or not
+yet done is listed under Known issues.
 
 ## Block diagram
 
@@ -26,12 +26,16 @@ built yet (see Known issues).
                  |                        v                                                     |
                  |                   pfc_wdog: XOFF/XON, watchdog -> flush                      |--> xoff_req
                  |                                                                              |
+                 |  flr: FLR masks to every unit, flushes (RX shared with the watchdog, TX),    |
+                 |       replication sweep, completion on zero accounts                         |
  s_db, s_txd --> | tx_fetch_sched -> m_fetch   tx_ingress --enq--> queue_mgr --> read_engine    |--> m_port[p]
  m_fetch,   <--  |  doorbell FIFOs, caps,      checks,            (TX)          egress per port |
  m_dbc           |  cap claim, token debt      cell_buffer (TX)     ^ grants                    |
                  |  tx_acct, tx_tokens                  tx_port_sched per port                  |<-- pause_rx
                  |                                      ETS, WFQ, token buckets                 |
- APB4 -------->  | csr: shadowed configuration, commit, event counters, interrupt               |--> irq
+ APB4 -------->  | csr: shadowed configuration, commit, event counters, FLR registers, irq      |--> irq
+                 |  stats: per-queue 64-bit counters in RAM, one read-modify-write pipeline     |
+                 |         per source (admission, each host, each port, TX drops), pause times  |
                  +------------------------------------------------------------------------------+
 ```
 
@@ -74,6 +78,17 @@ built yet (see Known issues).
 - One TX port scheduler per port: strict classes, then WFQ on class tags,
   then WFQ among the port's functions with a byte credit per queue, token
   buckets per function, and received PFC.
+- Function-level reset of any number of functions at once: the function is
+  disabled at once, its RX and TX queues are flushed under traffic, its
+  doorbells are discarded with their credits returned, outstanding fetches are
+  answered and dropped, its copies are swept out of the replication queue, and
+  the FLR completes when every account of the function is zero. Tags, byte
+  credits, deficits, descriptor counts, tokens and watchdog state are cleared.
+- Statistics in 1R1W RAM: per queue, 64-bit RX packets, bytes, lossy,
+  lossless and watchdog drops and ECN marks, TX packets, bytes and drops, and
+  per port and priority the cycles with XOFF requested and with pause
+  received. Every source counts in every cycle, a 64-bit read latches the
+  high word, words can be written, and an access completes within 32 cycles.
 - APB4 registers with wait states and PSLVERR, shadowed configuration applied
   by a commit at decision boundaries, 64-bit event counters and a C register
   header (`sw/hum_regs.h`).
@@ -149,11 +164,15 @@ runs that did not finish are in the timing note. `make pnr` has not been run.
 Each line is a test that fails as a listed known issue, a target that is
 missed, or a part that is not built yet.
 
-- Function-level reset (`FLR_CTRL`, `FLR_STATUS`) and the statistics block
-  (`STAT_INDEX`, `STAT[k]`, `XOFF_TIME`, `PAUSE_TIME`) are not built; their
-  registers answer with PSLVERR. The units already take FLR inputs (admission
-  with its replication sweep and acceptance mask, the read engines, the
-  schedulers, the queue managers' function stop), tied off in the top.
+- FLR with a stalled link (`flr_stalled_host`, known issue): a frame of the
+  function that a read context has begun to read, or that waits behind
+  another function's frame started on a stalled link, holds the FLR open until
+  the link moves (design review row 40). The frame is not sent.
+- Replicated lossless frames decided after XOFF can take headroom that the
+  partner's unicast frames need, so a unicast lossless frame can be dropped
+  although the partner honours XOFF (design review row 46, no test yet). The
+  admission unit's random runs leave out replicated frames whose copies wait
+  at the head (row 48).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
