@@ -1426,3 +1426,8 @@ Known issues
   refund a turn that is being sent. A function that becomes backlogged can
   therefore wait behind turns already granted, and the fairness bound can be
   exceeded for it.
+* A lossless replicated frame is charged to its pair's headroom when its first
+  copy there is decided, which can be long after XOFF rose. Frames that waited
+  in the replication queue below both of its XOFF levels can then take the
+  headroom that the partner's unicast frames need in the response time, and a
+  lossless unicast frame is dropped although the partner honours XOFF.
