@@ -52,16 +52,21 @@ Testbench
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
   admits it. Replicated copies in HEADROOM are counted apart, against their
-  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. A lossless
-  replicated copy that no pool takes waits at the head until the read side
-  returns room, which the model cannot time, so the model flags it and the
-  tests leave such frames out of model runs and check the wait by its rules. Copies refused in watchdog drop mode count as lossy and as
+  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. The model keeps a
+  replication queue. A lossless replicated copy that no pool takes waits at its
+  head with every later replicated copy behind it, and unicast frames pass it.
+  The testbench decides one waiting copy per cycle against the accounts of that
+  cycle, so a copy that waits while the hosts are held is admitted once a read
+  returns room. The wait bound of one watchdog tick runs from the cycle the copy
+  first waited. A copy decided while the hosts read may be decided a few cycles
+  apart from the design, so tests check its outcome by the rules only (see
+  ``admission_credit_hold``). Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
-  headroom per frame, ECN, the PD reserve, watchdog drop counts and the
-  fairness bound on the model's own sequences.
+  headroom per frame, ECN, the PD reserve, watchdog drop counts, the waiting
+  head and its bound, and the fairness bound on the model's own sequences.
 * **Scoreboard.** Every delivered frame is matched by the identifier in its
   first bytes. Data, length, function, class and ECN must equal the model's
   copy, and the frame must be the oldest expected copy of its queue. In exact

@@ -1,5 +1,6 @@
 """Receive admission and buffer accounting, one copy at a time."""
 
+from collections import deque
 from dataclasses import dataclass, field
 from fractions import Fraction
 
@@ -40,6 +41,7 @@ class RxConfig:
     rep_lossy: int = None  # replication entries from which lossy frames drop
     rep_xoff: int = None  # replication entries from which lossless XOFF rises
     rep_cells: int = None  # cells the replication queue may hold
+    wdog_tick: int = 0x10000  # cycles, also the wait bound of the replication queue head
 
     def __post_init__(self):
         b = self.build
@@ -126,9 +128,10 @@ class Copy:
 class RxAdmission:
     """Accounts of the receive buffer. admit() decides one frame's copies in bitmap order.
 
-    A replicated frame is modelled as if the replication queue were empty when it
-    arrives and its copies were decided before the next frame, which is what the
-    design does when no unicast frame competes for the slots."""
+    The copies of a replicated frame that finds the replication queue empty are decided
+    before the next frame, which is what the design does when no unicast frame competes
+    for the slots. Copies behind a waiting head are decided by step(), which the testbench
+    calls once per cycle."""
 
     def __init__(self, cfg, free_cells=None, free_pds=None):
         b = cfg.build
@@ -150,6 +153,11 @@ class RxAdmission:
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
         self.rep_full_waits = 0  # of which lossless copies that no pool takes
+        self.rep_queue = deque()  # [copies, next copy to decide, frame record]
+        self.rep_held = 0  # cells of the frames in the replication queue
+        self.waiting_copy = None  # head copy that went back to the head
+        self.wait_start = None  # cycle it first went back
+        self.bound_until = None  # lossless copies that no pool takes are refused until then
         self.stats = {k: [0] * b.functions for k in
                       ("admit", "bytes", "drop_lossy", "drop_lossless", "mark", "wdog_drop")}
         # per-queue admission events of the statistics window; a replicated frame dropped
@@ -190,120 +198,180 @@ class RxAdmission:
                 return HEADROOM
         return None
 
-    def admit(self, frame, data_error=False):
-        """Decide every copy of FRAME. Returns the copies, admitted or not, in bitmap order.
+    def admit(self, frame, data_error=False, now=None):
+        """Decide every copy of FRAME that can be decided now. Returns the copies, admitted
+        or not, in bitmap order.
+
+        A replicated frame joins the replication queue. Its copies are decided at once
+        when the queue was empty, up to a lossless copy that no pool takes, which waits at
+        the head with every copy behind it (reason "wait" and "queued"). step() decides
+        those later. NOW is the cycle, for the wait bound, and None leaves it out.
 
         DATA_ERROR is for a replicated frame that ends with a data error, whose copies are
         then never decided. A single-copy frame is decided first and dropped with
         drop_frame()."""
         b = self.b
-        cfg = self.cfg
         funcs = frame.funcs()
         if (not funcs or frame.tclass >= b.classes or frame.port >= b.ports
                 or any(f >= b.functions for f in funcs)
                 or not b.min_frame <= frame.length <= b.max_frame):
             return []
         n = b.cells(frame.length)
-        c = frame.tclass
-        p = frame.port
-        replicated = len(funcs) > 1
-        lossless = bool(cfg.lossless[p][c])
-        record = [0, None, 0]
-        copies = []
-        self.rep_end = None
-        if replicated:
-            # acceptance into the replication queue, which is empty here
-            if self.free_cells < n or n > cfg.rep_cells or (not lossless and cfg.rep_lossy == 0):
-                for f in funcs:
-                    cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
-                              replicated=True, reason="rep_full")
-                    self._count_drop(cp)
-                    copies.append(cp)
-                copies[0].whole = len(funcs)
-                return copies
-            self.free_cells -= n
-            if data_error:
-                self.free_cells += n
-                return [Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
-                             replicated=True, reason="error") for f in funcs]
-        for f in funcs:
-            cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
-                      replicated=replicated)
-            copies.append(cp)
-            q = b.queue(f, c)
-            if not cfg.enable[f] or f in cfg.flr:
-                cp.reason = "disabled"
-                self.stats["drop_lossy"][f] += 1
-                self.qstats["drop_lossy"][q] += 1
-                continue
-            if q in cfg.wdog_drop:
-                cp.reason = "wdog"
-                self.stats["drop_lossy"][f] += 1
-                self.stats["wdog_drop"][f] += 1
-                self.qstats["drop_lossy"][q] += 1
-                self.qstats["wdog_drop"][q] += 1
-                continue
-            need_cells = 0 if replicated else n
-            if replicated and self.free_pds <= self.hr_reserve():
-                # The design waits here for a PD outside the reserve. The model decides
-                # at once with the accounts of now, so it is no longer exact.
-                self.rep_waits += 1
-            if self.free_pds < 1 or self.free_cells < need_cells:
-                cp.reason = "resources"
-                self._count_drop(cp)
-                continue
-            cp.state = (f"min_used={self.min_used[f]} shared_used={self.shared_used[f]} "
-                        f"shared_total={self.shared_total} host_used={self.host_used[b.host_of(f)]} "
-                        f"depth={self.depth[q]} headroom_used={self.port_hr[p][c]} n={n}")
-            pool = self._pool(f, c, p, n, record[1] is not None, replicated)
-            if pool is None and replicated and lossless:
-                # The design sends the copy back to the head of the queue, which waits
-                # until a pool takes it. The model cannot tell when, so it stops being exact.
-                cp.reason = "wait"
-                self.rep_waits += 1
-                self.rep_full_waits += 1
-                continue
-            if pool is None:
-                cp.reason = "limit"
-                self._count_drop(cp)
-                continue
-            cp.pool = pool
-            cp.admitted = True
-            self._charge(cp, +1)
-            if pool == HEADROOM:
-                cp.hr_frame = True
-                pds = self.rep_hr_pds if replicated else self.hr_pds
-                pds[p][c] += 1
-                if record[1] is None:
-                    record[1] = (p, c, n)
-                    self.port_hr[p][c] += n
-            if record[1] is not None:
-                cp.hr_frame = True
-            self.free_pds -= 1
-            self.free_cells -= need_cells
-            record[2] += need_cells
-            record[0] += 1
-            if not cp.lossless and cfg.ecn_enable[c] and self.depth[q] > cfg.ecn_thr[c]:
-                cp.ecn = True
-                self.stats["mark"][f] += 1
-                self.qstats["mark"][q] += 1
-            self.stats["admit"][f] += 1
-            self.stats["bytes"][f] += frame.length
-        if replicated:
-            # refused copies end in one report, which frees the cells when nothing
-            # was admitted
-            refused = len(funcs) - record[0]
-            self.rep_end = (refused, record[1] is not None)
-            record[2] = n
-            if record[0] == 0:
-                self.free_cells += n
-        elif record[1] is not None:
-            for cp in copies:
-                if cp.admitted:
-                    cp.hr_frame = True
+        lossless = bool(self.cfg.lossless[frame.port][frame.tclass])
+        if len(funcs) > 1:
+            return self._accept(frame, funcs, n, lossless, data_error, now)
+        cp = Copy(frame.fid, funcs[0], frame.tclass, frame.port, frame.length, n,
+                  lossless=lossless)
+        record = [0, None, 0, 0]
+        self._decide(cp, record, now)
         if record[0]:
             self.frames[frame.fid] = record
+        return [cp]
+
+    def _accept(self, frame, funcs, n, lossless, data_error, now):
+        """Acceptance of a replicated frame into the replication queue."""
+        cfg = self.cfg
+        c = frame.tclass
+        p = frame.port
+        held = len(self.rep_queue)
+        if (held >= self.b.rep_entries or self.rep_held + n > cfg.rep_cells
+                or self.free_cells < n or (not lossless and held >= cfg.rep_lossy)):
+            copies = []
+            for f in funcs:
+                cp = Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
+                          replicated=True, reason="rep_full")
+                self._count_drop(cp)
+                copies.append(cp)
+            copies[0].whole = len(funcs)
+            return copies
+        if data_error:
+            return [Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
+                         replicated=True, reason="error") for f in funcs]
+        copies = [Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
+                       replicated=True, reason="queued") for f in funcs]
+        # live copies, headroom charge, cells held, copies still to decide
+        record = [0, None, n, len(funcs)]
+        self.frames[frame.fid] = record
+        self.free_cells -= n
+        self.rep_queue.append([copies, 0, record])
+        self.rep_held += n
+        if held == 0:
+            self.step(now, limit=None)
         return copies
+
+    def step(self, now=None, limit=1):
+        """Decide up to LIMIT copies at the head of the replication queue (every one that
+        can be when LIMIT is None). Returns the copies decided, admitted or refused."""
+        decided = []
+        while self.rep_queue and (limit is None or len(decided) < limit):
+            entry = self.rep_queue[0]
+            copies, index, record = entry
+            cp = copies[index]
+            if self._decide(cp, record, now) == "wait":
+                break
+            if cp is self.waiting_copy:
+                self.waiting_copy = None
+                self.wait_start = None
+            decided.append(cp)
+            record[3] -= 1
+            entry[1] += 1
+            if entry[1] == len(copies):
+                self.rep_queue.popleft()
+                self.rep_held -= record[2]
+                if record[0] == 0:
+                    self._end(cp.fid)
+        return decided
+
+    def waiting(self):
+        """Copies of replicated frames not decided yet."""
+        return sum(len(copies) - index for copies, index, _ in self.rep_queue)
+
+    def wait_bound(self):
+        return max(self.cfg.wdog_tick, self.b.queues)
+
+    def _refuse_waiting(self, cp, now):
+        """Wait bound of a lossless replicated copy that no pool takes. Returns True when the
+        copy is refused instead of waiting."""
+        if now is None:
+            return False
+        bound = self.wait_bound()
+        if self.bound_until is not None and now < self.bound_until:
+            self.bound_until = now + bound
+            return True
+        if self.wait_start is not None and now - self.wait_start >= bound:
+            self.bound_until = now + bound
+            return True
+        return False
+
+    def _decide(self, cp, record, now=None):
+        """Steps 1 to 5 for one copy. Returns "wait" when a lossless replicated copy waits."""
+        b = self.b
+        cfg = self.cfg
+        f, c, p, n = cp.func, cp.tclass, cp.port, cp.ncells
+        replicated = cp.replicated
+        q = b.queue(f, c)
+        cp.reason = ""
+        if not cfg.enable[f] or f in cfg.flr:
+            cp.reason = "disabled"
+            self.stats["drop_lossy"][f] += 1
+            self.qstats["drop_lossy"][q] += 1
+            return None
+        if q in cfg.wdog_drop:
+            cp.reason = "wdog"
+            self.stats["drop_lossy"][f] += 1
+            self.stats["wdog_drop"][f] += 1
+            self.qstats["drop_lossy"][q] += 1
+            self.qstats["wdog_drop"][q] += 1
+            return None
+        need_cells = 0 if replicated else n
+        if replicated and self.free_pds <= self.hr_reserve():
+            # The design waits here for a PD outside the reserve. The model decides
+            # at once with the accounts of now, so it is no longer exact.
+            self.rep_waits += 1
+        if self.free_pds < 1 or self.free_cells < need_cells:
+            cp.reason = "resources"
+            self._count_drop(cp)
+            return None
+        cp.state = (f"min_used={self.min_used[f]} shared_used={self.shared_used[f]} "
+                    f"shared_total={self.shared_total} host_used={self.host_used[b.host_of(f)]} "
+                    f"depth={self.depth[q]} headroom_used={self.port_hr[p][c]} n={n}")
+        pool = self._pool(f, c, p, n, record[1] is not None, replicated)
+        if pool is None and replicated and cp.lossless:
+            if not self._refuse_waiting(cp, now):
+                # back to the head of the queue until a pool takes it
+                if self.waiting_copy is not cp:
+                    self.waiting_copy = cp
+                    self.wait_start = now
+                    self.rep_waits += 1
+                    self.rep_full_waits += 1
+                cp.reason = "wait"
+                return "wait"
+        if pool is None:
+            cp.reason = "limit"
+            self._count_drop(cp)
+            return None
+        cp.pool = pool
+        cp.admitted = True
+        self._charge(cp, +1)
+        if pool == HEADROOM:
+            pds = self.rep_hr_pds if replicated else self.hr_pds
+            pds[p][c] += 1
+            if record[1] is None:
+                record[1] = (p, c, n)
+                self.port_hr[p][c] += n
+        if record[1] is not None:
+            cp.hr_frame = True
+        self.free_pds -= 1
+        self.free_cells -= need_cells
+        record[2] += need_cells
+        record[0] += 1
+        if not cp.lossless and cfg.ecn_enable[c] and self.depth[q] > cfg.ecn_thr[c]:
+            cp.ecn = True
+            self.stats["mark"][f] += 1
+            self.qstats["mark"][q] += 1
+        self.stats["admit"][f] += 1
+        self.stats["bytes"][f] += cp.length
+        return None
 
     def _count_drop(self, cp):
         key = "drop_lossless" if cp.lossless else "drop_lossy"
@@ -343,12 +411,16 @@ class RxAdmission:
             pds[cp.port][cp.tclass] -= 1
         record = self.frames[cp.fid]
         record[0] -= 1
-        if record[0] == 0:
-            if record[1] is not None:
-                p, c, n = record[1]
-                self.port_hr[p][c] -= n
-            self.free_cells += record[2]
-            del self.frames[cp.fid]
+        if record[0] == 0 and record[3] == 0:
+            self._end(cp.fid)
+
+    def _end(self, fid):
+        """The frame's last copy is decided and its last admitted copy released."""
+        record = self.frames.pop(fid)
+        if record[1] is not None:
+            p, c, n = record[1]
+            self.port_hr[p][c] -= n
+        self.free_cells += record[2]
 
     def drop_frame(self, copies):
         """The frame ended with a data error after its copies were decided. The copies stay
@@ -365,7 +437,8 @@ class RxAdmission:
         return (not any(self.min_used) and not any(self.shared_used) and not any(self.hr_used)
                 and not any(self.depth) and not any(self.class_used) and not any(self.port_used)
                 and not any(self.host_used) and self.shared_total == 0
-                and not any(any(row) for row in self.port_hr) and not self.frames)
+                and not any(any(row) for row in self.port_hr) and not self.frames
+                and not self.rep_queue)
 
     def func_cells(self, f):
         return self.min_used[f] + self.shared_used[f] + self.hr_used[f]

@@ -225,3 +225,59 @@ def test_queue_events_match_function_events():
         for key in model.qstats:
             total = sum(model.qstats[key][SMALL.queue(f, c)] for c in range(SMALL.classes))
             assert total <= model.stats[key][f]
+
+
+def test_replicated_lossless_copy_waits_at_head():
+    """A lossless replicated copy that no pool takes waits with every copy behind it, unicast
+    frames pass it, and it is admitted once its frame's headroom returns."""
+    cfg = RxConfig(SMALL, shared_size=0)
+    cfg.host_quota = [0, 0]
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 4
+    model = RxAdmission(cfg)
+    first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
+    assert [c.pool for c in first] == [HEADROOM] * 2
+    held = model.admit(Frame(2, 0, 0b1100, 3, 2 * 128), now=0)
+    assert [c.reason for c in held] == ["wait", "queued"]
+    behind = model.admit(Frame(3, 0, 0b110000, 0, 128), now=1)
+    assert [c.reason for c in behind] == ["queued"] * 2
+    unicast = model.admit(Frame(4, 0, 1 << 6, 0, 128), now=2)
+    assert unicast[0].reason == "limit" and model.waiting() == 4
+    assert model.step(now=3) == [] and model.totals()["drop_lossless"] == 0
+    model.release(first[0])
+    assert model.step(now=4) == []
+    model.release(first[1])
+    decided = model.step(now=5, limit=None)
+    assert decided == held + behind
+    assert [c.pool for c in held] == [HEADROOM] * 2
+    assert [c.reason for c in behind] == ["limit"] * 2
+    for cp in held:
+        model.release(cp)
+    assert model.idle()
+
+
+def test_wait_bound_refuses_the_head():
+    """The head copy is refused as a lossless drop once it has waited the watchdog tick, and
+    for one tick after that a lossless copy that no pool takes is refused at once."""
+    cfg = RxConfig(SMALL, shared_size=0, wdog_tick=1000)
+    cfg.host_quota = [0, 0]
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 4
+    model = RxAdmission(cfg)
+    first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
+    held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=100)
+    assert held[0].reason == "wait"
+    assert model.step(now=1099) == []
+    assert model.step(now=1100, limit=None) == held
+    assert [c.reason for c in held] == ["limit"] * 2
+    assert model.totals()["drop_lossless"] == 2
+    later = model.admit(Frame(3, 0, 0b110000, 3, 128), now=2000)
+    assert [c.reason for c in later] == ["limit"] * 2
+    after = model.admit(Frame(4, 0, 0b11000000, 3, 128), now=3001)
+    assert after[0].reason == "wait"
+    for cp in first:
+        model.release(cp)
+    assert model.step(now=3002, limit=None) == after
+    for cp in after:
+        model.release(cp)
+    assert model.idle()
