@@ -266,6 +266,7 @@ class Tb:
         cocotb.start_soon(self._watch_ports())
         cocotb.start_soon(self._count_ready())
         cocotb.start_soon(self._watch_ingress())
+        cocotb.start_soon(self._replicate())
         for h in range(self.b.hosts):
             cocotb.start_soon(self._collect(h))
 
@@ -296,6 +297,15 @@ class Tb:
                 self.ingress_last = self.cycle
                 if dut.s_rx_tlast.value:
                     self.ingress_frames += 1
+
+    async def _replicate(self):
+        """Decide one waiting replicated copy per cycle, as admission does in free cycles."""
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.model.rep_queue and not self.in_reset:
+                for cp in self.model.step(self.cycle):
+                    cover.sample_copy(cp, self.cfg.alpha[cp.func])
+                    self.sb.decided(cp)
 
     async def _count_ready(self):
         dut = self.dut
@@ -429,7 +439,7 @@ class Tb:
         data, tkeep, error = self.faulty(frame, fault)
         replicated = len(frame.funcs()) > 1
         # a replicated frame with a data error is dropped whole at its end, undecided
-        copies = self.model.admit(frame, data_error=replicated)
+        copies = self.model.admit(frame, data_error=replicated, now=self.cycle)
         self._sample(frame, copies)
         cover.sample_fault(fault if self._descriptor_ok(frame) else "descriptor")
         if self._descriptor_ok(frame):
@@ -453,7 +463,8 @@ class Tb:
     def _sample(self, frame, copies):
         cover.sample_frame(frame.length, len(copies))
         for cp in copies:
-            cover.sample_copy(cp, self.cfg.alpha[cp.func])
+            if cp.reason not in ("wait", "queued"):
+                cover.sample_copy(cp, self.cfg.alpha[cp.func])
 
     def _descriptor_ok(self, frame):
         b = self.b
@@ -474,7 +485,7 @@ class Tb:
     async def send(self, frame):
         """Queue a well-formed FRAME on the MAC. The model decides its copies now, in send
         order, which is the order the design admits them."""
-        copies = self.model.admit(frame)
+        copies = self.model.admit(frame, now=self.cycle)
         self._sample(frame, copies)
         if not self._descriptor_ok(frame):
             self.expected_errors += 1
@@ -875,7 +886,7 @@ class WireMac:
                         p, c = frame.port, frame.tclass
                         charged = p < b.ports and c < b.classes
                         before = tb.model.port_hr[p][c] if charged else 0
-                        copies = tb.model.admit(frame)
+                        copies = tb.model.admit(frame, now=tb.cycle)
                         if charged and before == 0 and tb.model.port_hr[p][c] > 0:
                             self.crossings.append((frame.fid, p, c, frame.length))
                         tb._sample(frame, copies)

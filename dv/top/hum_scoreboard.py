@@ -42,6 +42,8 @@ class RxScoreboard:
         self.offered = {}  # fid -> (port, class, first functions) of frames sent
         self.by_queue = {}  # queue -> every copy offered to it, for the statistics window
         self.undecided_queues = set()  # queues whose admission outcomes the model cannot time
+        self.waiting = {}  # (fid, func) -> (frame, copy) of replicated copies not decided yet
+        self.timed = set()  # waiting copies whose outcome depends on when they are decided
 
     def offer(self, frame, copies, optional=False):
         """Record the model's decision for FRAME. OPTIONAL copies may be dropped."""
@@ -54,12 +56,40 @@ class RxScoreboard:
             cp.seen_ecn = False
             self.by_queue.setdefault(q, []).append(cp)
             loose = optional or not self.exact
+            if cp.reason in ("wait", "queued") and not loose:
+                self.waiting[(frame.fid, cp.func)] = (frame, cp)
+                continue
             if not (cp.admitted or loose):
                 self.refused[(frame.fid, cp.func)] = cp
                 continue
             loose = loose or q in self.loose_queues
             self.expect.setdefault(q, deque()).append(
                 Expect(frame.fid, cp, frame.data, optional=loose, replicated=replicated))
+
+    def decided(self, cp):
+        """The model decided a copy that waited in the replication queue. An admitted one is
+        enqueued now, behind every copy of its queue already enqueued."""
+        found = self.waiting.pop((cp.fid, cp.func), None)
+        if found is None:
+            return
+        frame = found[0]
+        q = self.b.queue(cp.func, cp.tclass)
+        if (cp.fid, cp.func) in self.timed:
+            cp.undecided = True
+            self.expect.setdefault(q, deque()).append(
+                Expect(frame.fid, cp, frame.data, optional=True, replicated=True))
+            return
+        if not cp.admitted:
+            self.refused[(cp.fid, cp.func)] = cp
+            return
+        self.expect.setdefault(q, deque()).append(
+            Expect(frame.fid, cp, frame.data, optional=q in self.loose_queues, replicated=True))
+
+    def make_timed(self):
+        """Copies still waiting will be decided while hosts read, in cycles the model cannot
+        tell, so each may be admitted or refused. Returns their model copies."""
+        self.timed.update(self.waiting)
+        return [cp for _, cp in self.waiting.values()]
 
     def fail(self, text):
         self.errors.append(text)
@@ -126,7 +156,10 @@ class RxScoreboard:
                       f"({len(data)} bytes, expected {len(entry.data)})")
         if length != len(entry.data):
             self.fail(f"host {host}: frame {fid}: sideband length {length}, sent {len(entry.data)}")
-        if self.exact and bool(ecn) != cp.ecn:
+        if ecn and cp.lossless:
+            self.fail(f"host {host}: frame {fid} to function {func}: lossless copy ECN-marked")
+        # a copy decided at a time the model cannot tell may see another queue depth
+        if self.exact and not cp.undecided and bool(ecn) != cp.ecn:
             self.fail(f"host {host}: frame {fid} to function {func}: ECN {ecn}, model {int(cp.ecn)}")
         self.delivered.append((cycle, host, func, tclass, len(data), fid, ecn))
         self.last.setdefault(q, deque(maxlen=4)).append((cycle, fid))
