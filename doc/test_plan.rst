@@ -223,15 +223,21 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
    * - ``admission_headroom``
      - small
      - Class 3 lossless with 40 cells of headroom and ``S`` of 50. Replicated
-       lossless frames charge headroom once. Lossy and lossless drops counted
-       apart.
+       lossless frames charge headroom once. A replicated lossless copy that
+       finds the headroom full waits at the head of the replication queue while
+       the hosts are held, and it and the copies behind it are admitted once the
+       hosts read. Lossy and lossless drops counted apart.
    * - ``admission_credit_hold``
      - small
      - Every rule above at once (MIN, each alpha code on two functions, a
        host quota, ECN, lossless headroom, 15% replicated frames), with the
        hosts held by withholding PCIe credit, so that nothing is dequeued
-       while the accounts fill. The counters must equal the model before the
-       drain as well as after.
+       while the accounts fill. A lossless replicated copy waits at the head
+       with the later replicated frames behind it. The counters must equal the
+       model before the drain. The copies still waiting are decided while the
+       hosts read, so every lossless one must be delivered and each lossy one
+       may be admitted or refused. After the drain the counters must equal the
+       model for every other copy and the deliveries for the waiting ones.
    * - ``errors``
      - small
      - 240 frames, one in three with a data error (error flag, long,

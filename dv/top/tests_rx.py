@@ -303,6 +303,23 @@ async def release_hosts(tb, limit=100000):
         tb.set_host_ready(h, 0)
 
 
+def event(cp):
+    """Counter and mark of the model's decision for one copy."""
+    if cp.admitted:
+        return "admit", int(cp.ecn)
+    return ("drop_lossless" if cp.lossless else "drop_lossy"), 0
+
+
+async def quiet(tb, cycles):
+    """Wait until no frame has reached a host for CYCLES cycles."""
+    seen = len(tb.sb.delivered)
+    still = 0
+    while still < cycles:
+        await RisingEdge(tb.dut.clk)
+        still = still + 1 if len(tb.sb.delivered) == seen else 0
+        seen = len(tb.sb.delivered)
+
+
 def count_admitted(copies_list):
     return sum(c.admitted for copies in copies_list for c in copies)
 
@@ -492,9 +509,34 @@ async def admission_credit_hold(dut):
     got = await tb.regs.counters()
     want = dict(t, error=tb.expected_errors)
     expect(got == want, f"counters with the hosts held {got}, model {want}")
+
+    # A lossless replicated copy that no pool took waits at the head with every later
+    # replicated frame behind it. Those copies are decided while the hosts read, so each
+    # lossy one may be admitted or refused, and every lossless one must be admitted.
+    timed = tb.sb.make_timed()
+    expect(any(cp.reason == "wait" for cp in timed), "setup: no replicated copy waits")
     for h in range(b.hosts):
         tb.dma.grant_pcie(h, 4096)
-    await finish(tb, 50000)
+    await tb.wait_for(lambda: not tb.model.rep_queue, 50000, "the waiting replicated copies")
+    await tb.drain(50000)
+    await quiet(tb, 4000)
+    events = [event(cp) for cp in timed]
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / f"{BUILD}_seed{tb.seed}.yml")
+    tb.check()
+    tb.check_model_idle()
+    lost = [(cp.fid, cp.func) for cp in timed if cp.lossless and not cp.seen]
+    expect(not lost, f"lossless replicated copies lost after waiting at the head: {lost[:6]}")
+    want = tb.model.totals()
+    for cp, (key, mark) in zip(timed, events):
+        want[key] -= 1
+        want["mark"] += int(cp.seen_ecn) - mark
+        want["admit" if cp.seen else "drop_lossy"] += 1
+    want["error"] = tb.expected_errors
+    got = await tb.regs.counters()
+    expect(got == want, f"counters after the drain {got}, expected {want} with "
+           f"{sum(cp.seen for cp in timed)} of {len(timed)} waiting copies delivered")
+    await tb.check_stats()
 
 
 # ERRORS
