@@ -1138,8 +1138,11 @@ any other way.
      - ``PC_HEADROOM`` reads 416 after reset. With ``S`` of 0, class 3 lossless
        frames of 9,216, 129 and 64 bytes, ten of them replicated to six
        functions, fill the headroom to exactly 416 cells with the hosts held.
-       The next four frames are refused as seven lossless drops, and after a
-       drain the headroom takes exactly 416 cells again.
+       Of the next four frames, the three unicast ones are refused as
+       lossless drops and the four copies of the replicated one wait at the
+       head of the replication queue. They are admitted and delivered once the
+       hosts read, and after a drain the headroom takes exactly 416 cells
+       again.
    * - ``review_replicated_stalled``
      - small
      - 2

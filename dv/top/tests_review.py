@@ -151,13 +151,21 @@ async def review_headroom_cells(dut):
     full = tb.model.port_hr[port][lossless]
     expect(full == 144 + 252 + 10 + 10,
            f"setup: the model holds {full} headroom cells, 416 expected")
-    refused = sum(not a for fr in over for a in admitted(tb, fr))
-    expect(refused == 7 and tb.model.totals()["drop_lossless"] == 7,
-           f"setup: {refused} lossless copies refused at a full headroom, 7 expected")
+    # the three unicast copies are refused, and the four copies of the replicated frame
+    # wait at the head of the replication queue until the headroom returns
+    refused = sum(not a for fr in over[:3] for a in admitted(tb, fr))
+    waiting = tb.frames[over[3].fid][1]
+    expect(refused == 3 and tb.model.totals()["drop_lossless"] == 3,
+           f"setup: {refused} unicast lossless copies refused at a full headroom, 3 expected")
+    expect(tb.model.waiting() == 4 and not any(cp.admitted for cp in waiting),
+           f"setup: {tb.model.waiting()} replicated copies waiting at a full headroom, 4 expected")
     replicated = [fr for fr in frames if len(fr.funcs()) > 1]
     expect(all(all(admitted(tb, fr)) for fr in replicated),
            "setup: a replicated lossless frame lost a copy with headroom left")
     await release_hosts(tb)
+    expect(all(cp.admitted and cp.seen for cp in waiting),
+           "the waiting replicated copies were not admitted and delivered once the headroom "
+           "returned")
 
     # the charge is returned when the cells are freed, so the headroom fills again;
     # function 1 is left out because its MIN pool is free again and is tried first
