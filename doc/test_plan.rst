@@ -52,16 +52,21 @@ Testbench
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
   admits it. Replicated copies in HEADROOM are counted apart, against their
-  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. A lossless
-  replicated copy that no pool takes waits at the head until the read side
-  returns room, which the model cannot time, so the model flags it and the
-  tests leave such frames out of model runs and check the wait by its rules. Copies refused in watchdog drop mode count as lossy and as
+  limit of ``REP_CELLS / (ports * classes)`` PDs per pair. The model keeps a
+  replication queue. A lossless replicated copy that no pool takes waits at its
+  head with every later replicated copy behind it, and unicast frames pass it.
+  The testbench decides one waiting copy per cycle against the accounts of that
+  cycle, so a copy that waits while the hosts are held is admitted once a read
+  returns room. The wait bound of one watchdog tick runs from the cycle the copy
+  first waited. A copy decided while the hosts read may be decided a few cycles
+  apart from the design, so tests check its outcome by the rules only (see
+  ``admission_credit_hold``). Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
-  headroom per frame, ECN, the PD reserve, watchdog drop counts and the
-  fairness bound on the model's own sequences.
+  headroom per frame, ECN, the PD reserve, watchdog drop counts, the waiting
+  head and its bound, and the fairness bound on the model's own sequences.
 * **Scoreboard.** Every delivered frame is matched by the identifier in its
   first bytes. Data, length, function, class and ECN must equal the model's
   copy, and the frame must be the oldest expected copy of its queue. In exact
@@ -218,15 +223,21 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
    * - ``admission_headroom``
      - small
      - Class 3 lossless with 40 cells of headroom and ``S`` of 50. Replicated
-       lossless frames charge headroom once. Lossy and lossless drops counted
-       apart.
+       lossless frames charge headroom once. A replicated lossless copy that
+       finds the headroom full waits at the head of the replication queue while
+       the hosts are held, and it and the copies behind it are admitted once the
+       hosts read. Lossy and lossless drops counted apart.
    * - ``admission_credit_hold``
      - small
      - Every rule above at once (MIN, each alpha code on two functions, a
        host quota, ECN, lossless headroom, 15% replicated frames), with the
        hosts held by withholding PCIe credit, so that nothing is dequeued
-       while the accounts fill. The counters must equal the model before the
-       drain as well as after.
+       while the accounts fill. A lossless replicated copy waits at the head
+       with the later replicated frames behind it. The counters must equal the
+       model before the drain. The copies still waiting are decided while the
+       hosts read, so every lossless one must be delivered and each lossy one
+       may be admitted or refused. After the drain the counters must equal the
+       model for every other copy and the deliveries for the waiting ones.
    * - ``errors``
      - small
      - 240 frames, one in three with a data error (error flag, long,
@@ -1135,8 +1146,11 @@ any other way.
      - ``PC_HEADROOM`` reads 416 after reset. With ``S`` of 0, class 3 lossless
        frames of 9,216, 129 and 64 bytes, ten of them replicated to six
        functions, fill the headroom to exactly 416 cells with the hosts held.
-       The next four frames are refused as seven lossless drops, and after a
-       drain the headroom takes exactly 416 cells again.
+       Of the next four frames, the three unicast ones are refused as
+       lossless drops and the four copies of the replicated one wait at the
+       head of the replication queue. They are admitted and delivered once the
+       hosts read, and after a drain the headroom takes exactly 416 cells
+       again.
    * - ``review_replicated_stalled``
      - small
      - 2
