@@ -84,9 +84,11 @@ before gain buffering. Slack is in picoseconds, raw and after buffering. The
 worst path after buffering is given by its start and end registers, or by the
 RAM wrapper that holds the macro.
 
-``hum_flr`` and ``hum_stats`` were timed on their own RTL before it joined the
-rest of the block, with the same scripts. The other rows and the whole-top run
-are of the block without them.
+``hum_flr`` was timed on its own RTL before it joined the rest of the block,
+with the same scripts. ``hum_stats`` was timed again after the merge, with its
+timing fixes, by ``make synth-small-hum_stats synth-large-hum_stats
+SYNTH_LIMIT=3000``. The other rows and the whole-top run are of the block
+without the two units.
 
 Small build
 ~~~~~~~~~~~
@@ -221,11 +223,11 @@ Small build
      - 1,470
      - ``pass_ptr_q[5]`` to ``todo_q[0]``
    * - ``hum_stats``
-     - 21,809
+     - 29,851
      - 18
-     - 390
-     - -82
-     - ``u_adm.init_busy`` to ``time_count[63]``
+     - 651
+     - 333
+     - ``timer_q[0]`` to ``time_count[191]``
 
 Large build
 ~~~~~~~~~~~
@@ -300,11 +302,11 @@ Large build
      - 187
      - ``sweep_ptr_q[8]`` to ``sweep_ptr_q[5]``
    * - ``hum_stats``
-     - 58,971
+     - 72,890
      - 193
-     - 202
-     - -377
-     - ``u_adm.s1_addr[7]`` to ``u_adm.s2_value[127]``
+     - 376
+     - 97
+     - ``timer_q[3]`` to ``time_count[383]``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -317,13 +319,6 @@ Each of these counts as a failure of ``make synth``, never as a pass.
    * - Build
      - Unit
      - Result
-   * - small
-     - ``hum_stats``
-     - -82 ps on 3 endpoints (see Critical paths)
-   * - large
-     - ``hum_stats``
-     - -377 ps on 57 endpoints, ``u_adm.s1_addr`` to ``u_adm.s2_value``, the
-       read select of the admission source's pipeline
    * - large
      - ``hum_rx_admission``
      - -237 ps on 605 endpoints (see Critical paths)
@@ -360,16 +355,16 @@ large ``hum_rx_ingress``. These are not results of this run.
 Critical paths
 --------------
 
-Every unit of the small build meets 2,777 ps after buffering except
-``hum_stats``. Of the eleven large units that finished, ``hum_stats`` and
-``hum_rx_admission`` miss and the rest meet it. The misses and the tightest
+Every unit of the small build meets 2,777 ps after buffering. Of the eleven
+large units that finished, ``hum_rx_admission`` misses and the rest meet it. The misses and the tightest
 paths are these.
 
-* Statistics, small build (-82 ps, three endpoints). A register write of a
-  pause-time counter picks the counter, merges the written bytes into it and
-  then adds the cycle's pause level across all 64 bits, which abc maps as a
-  ripple incrementer behind the merge mux. This is a miss. It is left to the
-  statistics unit, where the merge can be moved off the carry chain.
+* Statistics, both builds. The first run missed by 82 ps (small, a pause-time
+  write merged in front of the 64-bit increment) and 377 ps (large, the read
+  select of the admission source's pipeline). The write is now registered
+  before it lands, the admission source is split over two RAMs and its read
+  data is registered, and the re-run meets 2,777 ps with 333 ps (small) and
+  97 ps (large).
 * Admission, large build (-237 ps, 605 endpoints). The lowest function of
   the replication head's 260-bit remaining bitmap is found with a prefix OR,
   encoded, tested for a single copy and turned into the head slot's function,
