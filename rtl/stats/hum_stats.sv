@@ -222,7 +222,6 @@ module hum_stats
   typedef enum logic [1:0] {
     ACC_IDLE,
     ACC_RUN,   // operations issued, results awaited
-    ACC_SUM,   // port results being added
     ACC_MERGE  // TX total ready
   } acc_state_e;
 
@@ -415,7 +414,7 @@ module hum_stats
         ACC_RUN: begin
           if (results_in) begin
             if (acc_tx && !acc_second) begin
-              acc_state <= ACC_SUM;
+              acc_state <= ACC_MERGE;
             end else begin
               acc_state   <= ACC_IDLE;
               rsp_valid_q <= 1'b1;
@@ -427,8 +426,6 @@ module hum_stats
             end
           end
         end
-
-        ACC_SUM: acc_state <= ACC_MERGE;
 
         ACC_MERGE: begin
           if (!acc_write) begin
@@ -468,7 +465,7 @@ module hum_stats
         else acc_value <= rmw_rsp_value[s];
       end
     end
-    if (acc_state == ACC_SUM) tx_total <= port_sum;
+    if (results_in) tx_total <= port_sum;
   end
 
   assign stat_rsp_valid = rsp_valid_q;
