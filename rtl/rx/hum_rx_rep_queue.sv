@@ -200,26 +200,62 @@ module hum_rx_rep_queue
   end
 
   // HEAD
-  bitmap_t remaining;
-  bitmap_t prefix;
-  bitmap_t first_bit;
-  bitmap_t rest;
+  // The lowest function left, the count flags and the rest of the bitmap are
+  // registered, each computed from the value the bitmap takes next, so the
+  // decision reads flops only. The find-first runs on the entry being loaded and
+  // on the rest, and the take and pop just select between them.
+  bitmap_t rest;  // bits left above head_func
+  bitmap_t load_bitmap;
+  bitmap_t load_first;
+  bitmap_t load_rest;
+  bitmap_t take_bitmap;
+  bitmap_t take_first;
+  bitmap_t take_rest;
+  logic    head_kept;  // sweep leaves head_func set
+  logic    first_kept;
 
-  always_comb begin
-    prefix = remaining;
+  function automatic bitmap_t lowest(bitmap_t bits);
+    bitmap_t prefix;
+    prefix = bits;
     for (int unsigned span = 1; span < F; span = span * 2) begin
       prefix = prefix | (prefix << span);
     end
-    first_bit = remaining & ~(prefix << 1);
-    rest = remaining & ~first_bit;
-    head_func = '0;
+    return bits & ~(prefix << 1);
+  endfunction
+
+  function automatic logic [FUNC_W-1:0] encode(bitmap_t one_hot);
+    logic [FUNC_W-1:0] func;
+    func = '0;
     for (int unsigned f = 0; f < F; f++) begin
-      if (first_bit[f]) head_func = head_func | FUNC_W'(f);
+      if (one_hot[f]) func = func | FUNC_W'(f);
     end
+    return func;
+  endfunction
+
+  function automatic logic holds(bitmap_t bits, logic [FUNC_W-1:0] func);
+    logic found;
+    found = 1'b0;
+    for (int unsigned f = 0; f < F; f++) begin
+      if (func == FUNC_W'(f)) found = bits[f];
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    load_bitmap = next_bitmap[next_read] & mask_now;
+    load_first  = lowest(load_bitmap);
+    load_rest   = load_bitmap & ~load_first;
+    take_bitmap = rest & mask_now;
+    take_first  = lowest(take_bitmap);
+    take_rest   = take_bitmap & ~take_first;
   end
 
-  assign head_any    = (remaining != '0);
-  assign head_single = head_any && (rest == '0);
+  // The swept function is compared with head_func directly, which keeps the
+  // sweep's start off a 260-input select.
+  assign head_kept = sweep_active ? holds(
+      sweep_mask, head_func
+  ) : !(sweep_valid && (sweep_func == head_func));
+  assign first_kept = head_any && head_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,14 +269,21 @@ module hum_rx_rep_queue
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_rec  <= next_rec[next_read];
-      head_cell <= next_cell[next_read];
-      head_dead <= next_dead[next_read];
-      remaining <= next_bitmap[next_read] & mask_now;
-    end else if (head_take) begin
-      remaining <= rest & mask_now;
+      head_rec    <= next_rec[next_read];
+      head_cell   <= next_cell[next_read];
+      head_dead   <= next_dead[next_read];
+      rest        <= load_rest;
+      head_func   <= encode(load_first);
+      head_any    <= (load_bitmap != '0);
+      head_single <= (load_bitmap != '0) && (load_rest == '0);
+    end else if (head_take || !first_kept) begin
+      rest        <= take_rest;
+      head_func   <= encode(take_first);
+      head_any    <= (take_bitmap != '0);
+      head_single <= (take_bitmap != '0) && (take_rest == '0);
     end else begin
-      remaining <= remaining & mask_now;
+      rest        <= take_bitmap;
+      head_single <= (take_bitmap == '0);
     end
   end
 
@@ -386,7 +429,35 @@ module hum_rx_rep_queue
 
   a_swept_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sweep_active && head_valid) |-> ((remaining & ~sweep_mask) == '0));
+      (sweep_active && head_valid) |-> (((rest & ~sweep_mask) == '0) &&
+      (!head_any || holds(
+      sweep_mask, head_func
+  ))));
+
+  // Registered head against a find-first of the whole bitmap
+  bitmap_t check_bitmap;
+  bitmap_t check_first;
+  logic    check_lowest;
+  logic    check_flags;
+
+  always_comb begin
+    for (int unsigned f = 0; f < F; f++) begin
+      check_bitmap[f] = rest[f] || (head_any && (head_func == FUNC_W'(f)));
+    end
+    check_first = lowest(check_bitmap);
+    check_lowest = (encode(check_first) == head_func) && (check_first == (check_bitmap & ~rest));
+    check_flags = (head_any == (check_bitmap != '0)) && (head_single == (head_any && (rest == '0)));
+  end
+
+  a_head_func_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid && head_any) |-> (32'(head_func) < F));
+
+  a_head_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> check_lowest);
+
+  a_head_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> check_flags);
 
   a_one_account_op :
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && close_valid));
