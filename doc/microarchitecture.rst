@@ -75,10 +75,17 @@ Replication queue
 acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
 ``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
 the head cell with a drop flag. Up to two entries are read ahead of the head,
-and the head keeps its remaining bitmap in flops with a prefix-OR find-first,
-so a copy can leave every cycle. A read is issued from registered counts, so
-the head pop does not reach the RAM read enables, and the second entry covers
-the cycle that this costs.
+and the head keeps its remaining bitmap in flops, so a copy can leave every
+cycle. A read is issued from registered counts, so the head pop does not reach
+the RAM read enables, and the second entry covers the cycle that this costs.
+
+The head's lowest function, its any and single flags and the bits above that
+function are registered together. A prefix-OR find-first runs on the entry
+being loaded and on the bits left after the head function, both masked by any
+FLR sweep, and the load, take and pop only select the result. The decision
+therefore starts from flops. A sweep that starts in the same cycle is tested
+against the head function by comparing function numbers, so the sweep request
+does not pass through a mask select.
 
 * Stage 0 gives the slot to a release at end of frame first, then to the
   loaded frame, then to the head of the queue. Acceptance costs a frame one
