@@ -252,9 +252,11 @@ module hum_rx_rep_queue
 
   // The swept function is compared with head_func directly, which keeps the
   // sweep's start off a 260-input select.
-  assign head_kept = sweep_active ? holds(
-      sweep_mask, head_func
-  ) : !(sweep_valid && (sweep_func == head_func));
+  always_comb begin
+    if (sweep_active) head_kept = holds(sweep_mask, head_func);
+    else head_kept = !(sweep_valid && (sweep_func == head_func));
+  end
+
   assign first_kept = head_any && head_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
