@@ -202,34 +202,56 @@ module hum_rx_rep_queue
   // HEAD
   // The lowest function left, the count flags and the rest of the bitmap are
   // registered, each computed from the value the bitmap takes next, so the
-  // decision reads flops only. The find-first runs on the entry being loaded and
-  // on the rest, and the take and pop just select between them.
+  // decision reads flops only. The lowest function is picked on the entry being
+  // loaded and on the rest, and the take and pop just select between them.
+  localparam int unsigned LEVELS = $clog2(F);
+  localparam int unsigned LEAVES = 2 ** LEVELS;
+
+  typedef struct packed {
+    logic              any;
+    logic              many;  // two or more bits set
+    logic [FUNC_W-1:0] func;  // lowest bit set
+  } pick_t;
+
   bitmap_t rest;  // bits left above head_func
   bitmap_t load_bitmap;
-  bitmap_t load_first;
   bitmap_t load_rest;
+  pick_t   load_pick;
   bitmap_t take_bitmap;
-  bitmap_t take_first;
   bitmap_t take_rest;
+  pick_t   take_pick;
   logic    head_kept;  // sweep leaves head_func set
   logic    first_kept;
 
-  function automatic bitmap_t lowest(bitmap_t bits);
-    bitmap_t prefix;
-    prefix = bits;
-    for (int unsigned span = 1; span < F; span = span * 2) begin
-      prefix = prefix | (prefix << span);
+  // A balanced tree keeps the pick at LEVELS mux stages. A prefix OR over the
+  // bitmap was mapped by abc as an OR chain about 40 gates deep.
+  function automatic pick_t pick_lowest(bitmap_t bits);
+    logic  [LEAVES-1:0] padded;
+    pick_t              node   [LEAVES];
+    pick_t              low;
+    pick_t              high;
+    padded = LEAVES'(bits);
+    for (int unsigned i = 0; i < LEAVES; i++) begin
+      node[i] = '{any: padded[i], many: 1'b0, func: '0};
     end
-    return bits & ~(prefix << 1);
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned i = 0; i < (LEAVES >> (level + 1)); i++) begin
+        low          = node[2*i];
+        high         = node[2*i+1];
+        node[i].any  = low.any || high.any;
+        node[i].many = low.many || high.many || (low.any && high.any);
+        node[i].func = (low.any || !high.any) ? low.func : (high.func | FUNC_W'(1 << level));
+      end
+    end
+    return node[0];
   endfunction
 
-  function automatic logic [FUNC_W-1:0] encode(bitmap_t one_hot);
-    logic [FUNC_W-1:0] func;
-    func = '0;
+  function automatic bitmap_t clear_bit(bitmap_t bits, logic [FUNC_W-1:0] func);
+    bitmap_t cleared;
     for (int unsigned f = 0; f < F; f++) begin
-      if (one_hot[f]) func = func | FUNC_W'(f);
+      cleared[f] = bits[f] && (func != FUNC_W'(f));
     end
-    return func;
+    return cleared;
   endfunction
 
   function automatic logic holds(bitmap_t bits, logic [FUNC_W-1:0] func);
@@ -243,11 +265,11 @@ module hum_rx_rep_queue
 
   always_comb begin
     load_bitmap = next_bitmap[next_read] & mask_now;
-    load_first  = lowest(load_bitmap);
-    load_rest   = load_bitmap & ~load_first;
+    load_pick   = pick_lowest(load_bitmap);
+    load_rest   = clear_bit(load_bitmap, load_pick.func);
     take_bitmap = rest & mask_now;
-    take_first  = lowest(take_bitmap);
-    take_rest   = take_bitmap & ~take_first;
+    take_pick   = pick_lowest(take_bitmap);
+    take_rest   = clear_bit(take_bitmap, take_pick.func);
   end
 
   // The swept function is compared with head_func directly, which keeps the
@@ -275,17 +297,17 @@ module hum_rx_rep_queue
       head_cell   <= next_cell[next_read];
       head_dead   <= next_dead[next_read];
       rest        <= load_rest;
-      head_func   <= encode(load_first);
-      head_any    <= (load_bitmap != '0);
-      head_single <= (load_bitmap != '0) && (load_rest == '0);
+      head_func   <= load_pick.func;
+      head_any    <= load_pick.any;
+      head_single <= load_pick.any && !load_pick.many;
     end else if (head_take || !first_kept) begin
       rest        <= take_rest;
-      head_func   <= encode(take_first);
-      head_any    <= (take_bitmap != '0);
-      head_single <= (take_bitmap != '0) && (take_rest == '0);
+      head_func   <= take_pick.func;
+      head_any    <= take_pick.any;
+      head_single <= take_pick.any && !take_pick.many;
     end else begin
       rest        <= take_bitmap;
-      head_single <= (take_bitmap == '0);
+      head_single <= !take_pick.any;
     end
   end
 
@@ -436,7 +458,25 @@ module hum_rx_rep_queue
       sweep_mask, head_func
   ))));
 
-  // Registered head against a find-first of the whole bitmap
+  // Registered head against a prefix-OR find-first of the whole bitmap
+  function automatic bitmap_t lowest(bitmap_t bits);
+    bitmap_t prefix;
+    prefix = bits;
+    for (int unsigned span = 1; span < F; span = span * 2) begin
+      prefix = prefix | (prefix << span);
+    end
+    return bits & ~(prefix << 1);
+  endfunction
+
+  function automatic logic [FUNC_W-1:0] encode(bitmap_t one_hot);
+    logic [FUNC_W-1:0] func;
+    func = '0;
+    for (int unsigned f = 0; f < F; f++) begin
+      if (one_hot[f]) func = func | FUNC_W'(f);
+    end
+    return func;
+  endfunction
+
   bitmap_t check_bitmap;
   bitmap_t check_first;
   logic    check_lowest;
