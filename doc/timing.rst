@@ -113,11 +113,11 @@ Small build
      - 1,776
      - ``in_last`` to ``u_skid.slots[4][8]``
    * - ``hum_rx_admission``
-     - 38,155
+     - 38,798
      - 12
-     - 522
-     - 340
-     - ``u_reserve.return_flight[0]`` to ``u_decide.rep_admitted[7]``
+     - 569
+     - 389
+     - ``u_reserve.return_flight[0]`` to ``u_decide.wait_timer[10]``
    * - ``hum_acct``
      - 42,753
      - 0
@@ -246,11 +246,11 @@ Large build
      - 954
      - ``g_stage[6].ptr_q[6]`` to ``out_index[3]``
    * - ``hum_rx_admission``
-     - 71,593
+     - 73,850
      - 60
-     - 171
-     - -237
-     - ``u_rep_queue.first_bit[0]`` to ``head_slot[12]``
+     - 160
+     - 26
+     - ``remaining[2]`` to ``head_slot[60]``
    * - ``hum_read_engine``
      - 35,577
      - 0
@@ -324,9 +324,6 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - ``hum_stats``
      - -377 ps on 57 endpoints, ``u_adm.s1_addr`` to ``u_adm.s2_value``, the
        read select of the admission source's pipeline
-   * - large
-     - ``hum_rx_admission``
-     - -237 ps on 605 endpoints (see Critical paths)
    * - small
      - ``hum_top``
      - Synthesis timed out after 3,000 s, in abc. There is no whole-top
@@ -361,23 +358,25 @@ Critical paths
 --------------
 
 Every unit of the small build meets 2,777 ps after buffering except
-``hum_stats``. Of the eleven large units that finished, ``hum_stats`` and
-``hum_rx_admission`` miss and the rest meet it. The misses and the tightest
-paths are these.
+``hum_stats``. Of the eleven large units that finished, ``hum_stats`` misses
+and the rest meet it. The misses and the tightest paths are these.
 
 * Statistics, small build (-82 ps, three endpoints). A register write of a
   pause-time counter picks the counter, merges the written bytes into it and
   then adds the cycle's pause level across all 64 bits, which abc maps as a
   ripple incrementer behind the merge mux. This is a miss. It is left to the
   statistics unit, where the merge can be moved off the carry chain.
-* Admission, large build (-237 ps, 605 endpoints). The lowest function of
-  the replication head's 260-bit remaining bitmap is found with a prefix OR,
-  encoded, tested for a single copy and turned into the head slot's function,
-  host and queue, which then passes the stage 0 slot mux. This is a miss. The
-  find-first can be registered beside the bitmap, computed from the value
-  being loaded and from the bits left after each copy. The small build has
-  340 ps, on the return of a replication reservation in flight into the
-  admitted-copy count of the entry in decision.
+* Admission, large build (26 ps). The replication head used to find its
+  lowest function with a prefix OR over the 260-bit remaining bitmap in the
+  decision cycle, which missed by 237 ps over 605 endpoints. The function and
+  the any and single flags are now registered beside the bitmap, picked by a
+  balanced tree from the entry being loaded and from the bits left after the
+  head function. abc had mapped the prefix OR as an OR chain about 40 gates
+  deep, so the tree is written out in the RTL. The worst path is now the
+  loaded frame's own find-first over its bitmap, through the unicast or
+  multicast choice and the stage 0 slot mux. The small build has 389 ps, on
+  the return of a replication reservation in flight into the wait timer of
+  the entry in decision.
 * TX token buckets. Each event read its function's tokens and unsent bytes
   through a mux over every function, then refilled, debited, clamped and
   compared in the same cycle, which left 85 ps in the small build with 34

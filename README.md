@@ -157,7 +157,7 @@ runs that did not finish are in the timing note. `make pnr` has not been run.
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
 | small | 21 units | 20 | 252 ps (`hum_queue_mgr`) | `hum_stats` (-82 ps) | whole `hum_top` (synthesis timed out at 3,000 s) |
-| large | 11 units | 9 | 187 ps (`hum_flr`) | `hum_rx_admission` (-237 ps), `hum_stats` (-377 ps) | `hum_tx_fetch_sched` and `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched`, `hum_queue_mgr` (stopped), `hum_rx_host_sched`, `hum_cell_buffer`, `hum_acct`, `hum_pfc_wdog`, `hum_rx_ingress`, `hum_queue_mgr.tx` (not run) |
+| large | 11 units | 10 | 26 ps (`hum_rx_admission`) | `hum_stats` (-377 ps) | `hum_tx_fetch_sched` and `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched`, `hum_queue_mgr` (stopped), `hum_rx_host_sched`, `hum_cell_buffer`, `hum_acct`, `hum_pfc_wdog`, `hum_rx_ingress`, `hum_queue_mgr.tx` (not run) |
 
 ## Known issues
 
@@ -204,11 +204,10 @@ missed, or a part that is not built yet.
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
 - The large builds of several units have no timing figure (see Measured
-- `make synth` misses 2,777 ps in `hum_stats` (both builds) and in the
-  large `hum_rx_admission`, and ten large units and the whole small
-  `hum_top` have no figure (see Measured results). `make pnr` has not been
-  run. Coverage and formal targets of
-  the sign-off are not built.
+- `make synth` misses 2,777 ps in `hum_stats` (both builds), and ten large
+  units and the whole small `hum_top` have no figure (see Measured results).
+  `make pnr` has not been run. Coverage and formal targets of the sign-off are
+  not built.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
