@@ -80,9 +80,10 @@ cycle. A read is issued from registered counts, so the head pop does not reach
 the RAM read enables, and the second entry covers the cycle that this costs.
 
 The head's lowest function, its any and single flags and the bits above that
-function are registered together. A prefix-OR find-first runs on the entry
-being loaded and on the bits left after the head function, both masked by any
-FLR sweep, and the load, take and pop only select the result. The decision
+function are registered together. A balanced priority tree picks the lowest
+function and both flags from the entry being loaded and from the bits left
+after the head function, both masked by any FLR sweep, and the load, take and
+pop only select the result. The decision
 therefore starts from flops. A sweep that starts in the same cycle is tested
 against the head function by comparing function numbers, so the sweep request
 does not pass through a mask select.
