@@ -83,10 +83,9 @@ The head's lowest function, its any and single flags and the bits above that
 function are registered together. A balanced priority tree picks the lowest
 function and both flags from the entry being loaded and from the bits left
 after the head function, both masked by any FLR sweep, and the load, take and
-pop only select the result. The decision
-therefore starts from flops. A sweep that starts in the same cycle is tested
-against the head function by comparing function numbers, so the sweep request
-does not pass through a mask select.
+pop only select the result. The decision therefore starts from flops. A sweep
+that starts in the same cycle is tested against the head function by comparing
+function numbers, so the sweep request does not pass through a mask select.
 
 * Stage 0 gives the slot to a release at end of frame first, then to the
   loaded frame, then to the head of the queue. Acceptance costs a frame one
