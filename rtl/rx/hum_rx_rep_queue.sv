@@ -200,26 +200,86 @@ module hum_rx_rep_queue
   end
 
   // HEAD
-  bitmap_t remaining;
-  bitmap_t prefix;
-  bitmap_t first_bit;
-  bitmap_t rest;
+  // The lowest function left, the count flags and the rest of the bitmap are
+  // registered, each computed from the value the bitmap takes next, so the
+  // decision reads flops only. The lowest function is picked on the entry being
+  // loaded and on the rest, and the take and pop just select between them.
+  localparam int unsigned LEVELS = $clog2(F);
+  localparam int unsigned LEAVES = 2 ** LEVELS;
+
+  typedef struct packed {
+    logic              any;
+    logic              many;  // two or more bits set
+    logic [FUNC_W-1:0] func;  // lowest bit set
+  } pick_t;
+
+  bitmap_t rest;  // bits left above head_func
+  bitmap_t load_bitmap;
+  bitmap_t load_rest;
+  pick_t   load_pick;
+  bitmap_t take_bitmap;
+  bitmap_t take_rest;
+  pick_t   take_pick;
+  logic    head_kept;  // sweep leaves head_func set
+  logic    first_kept;
+
+  // A balanced tree keeps the pick at LEVELS mux stages. A prefix OR over the
+  // bitmap was mapped by abc as an OR chain about 40 gates deep.
+  function automatic pick_t pick_lowest(bitmap_t bits);
+    logic  [LEAVES-1:0] padded;
+    pick_t              node   [LEAVES];
+    pick_t              low;
+    pick_t              high;
+    padded = LEAVES'(bits);
+    for (int unsigned i = 0; i < LEAVES; i++) begin
+      node[i] = '{any: padded[i], many: 1'b0, func: '0};
+    end
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned i = 0; i < (LEAVES >> (level + 1)); i++) begin
+        low          = node[2*i];
+        high         = node[2*i+1];
+        node[i].any  = low.any || high.any;
+        node[i].many = low.many || high.many || (low.any && high.any);
+        node[i].func = (low.any || !high.any) ? low.func : (high.func | FUNC_W'(1 << level));
+      end
+    end
+    return node[0];
+  endfunction
+
+  function automatic bitmap_t clear_bit(bitmap_t bits, logic [FUNC_W-1:0] func);
+    bitmap_t cleared;
+    for (int unsigned f = 0; f < F; f++) begin
+      cleared[f] = bits[f] && (func != FUNC_W'(f));
+    end
+    return cleared;
+  endfunction
+
+  function automatic logic holds(bitmap_t bits, logic [FUNC_W-1:0] func);
+    logic found;
+    found = 1'b0;
+    for (int unsigned f = 0; f < F; f++) begin
+      if (func == FUNC_W'(f)) found = bits[f];
+    end
+    return found;
+  endfunction
 
   always_comb begin
-    prefix = remaining;
-    for (int unsigned span = 1; span < F; span = span * 2) begin
-      prefix = prefix | (prefix << span);
-    end
-    first_bit = remaining & ~(prefix << 1);
-    rest = remaining & ~first_bit;
-    head_func = '0;
-    for (int unsigned f = 0; f < F; f++) begin
-      if (first_bit[f]) head_func = head_func | FUNC_W'(f);
-    end
+    load_bitmap = next_bitmap[next_read] & mask_now;
+    load_pick   = pick_lowest(load_bitmap);
+    load_rest   = clear_bit(load_bitmap, load_pick.func);
+    take_bitmap = rest & mask_now;
+    take_pick   = pick_lowest(take_bitmap);
+    take_rest   = clear_bit(take_bitmap, take_pick.func);
   end
 
-  assign head_any    = (remaining != '0);
-  assign head_single = head_any && (rest == '0);
+  // The swept function is compared with head_func directly, which keeps the
+  // sweep's start off a 260-input select.
+  always_comb begin
+    if (sweep_active) head_kept = holds(sweep_mask, head_func);
+    else head_kept = !(sweep_valid && (sweep_func == head_func));
+  end
+
+  assign first_kept = head_any && head_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,14 +293,21 @@ module hum_rx_rep_queue
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      head_rec  <= next_rec[next_read];
-      head_cell <= next_cell[next_read];
-      head_dead <= next_dead[next_read];
-      remaining <= next_bitmap[next_read] & mask_now;
-    end else if (head_take) begin
-      remaining <= rest & mask_now;
+      head_rec    <= next_rec[next_read];
+      head_cell   <= next_cell[next_read];
+      head_dead   <= next_dead[next_read];
+      rest        <= load_rest;
+      head_func   <= load_pick.func;
+      head_any    <= load_pick.any;
+      head_single <= load_pick.any && !load_pick.many;
+    end else if (head_take || !first_kept) begin
+      rest        <= take_rest;
+      head_func   <= take_pick.func;
+      head_any    <= take_pick.any;
+      head_single <= take_pick.any && !take_pick.many;
     end else begin
-      remaining <= remaining & mask_now;
+      rest        <= take_bitmap;
+      head_single <= !take_pick.any;
     end
   end
 
@@ -386,7 +453,53 @@ module hum_rx_rep_queue
 
   a_swept_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sweep_active && head_valid) |-> ((remaining & ~sweep_mask) == '0));
+      (sweep_active && head_valid) |-> (((rest & ~sweep_mask) == '0) &&
+      (!head_any || holds(
+      sweep_mask, head_func
+  ))));
+
+  // Registered head against a prefix-OR find-first of the whole bitmap
+  function automatic bitmap_t lowest(bitmap_t bits);
+    bitmap_t prefix;
+    prefix = bits;
+    for (int unsigned span = 1; span < F; span = span * 2) begin
+      prefix = prefix | (prefix << span);
+    end
+    return bits & ~(prefix << 1);
+  endfunction
+
+  function automatic logic [FUNC_W-1:0] encode(bitmap_t one_hot);
+    logic [FUNC_W-1:0] func;
+    func = '0;
+    for (int unsigned f = 0; f < F; f++) begin
+      if (one_hot[f]) func = func | FUNC_W'(f);
+    end
+    return func;
+  endfunction
+
+  bitmap_t check_bitmap;
+  bitmap_t check_first;
+  logic    check_lowest;
+  logic    check_flags;
+
+  always_comb begin
+    for (int unsigned f = 0; f < F; f++) begin
+      check_bitmap[f] = rest[f] || (head_any && (head_func == FUNC_W'(f)));
+    end
+    check_first = lowest(check_bitmap);
+    check_lowest = (encode(check_first) == head_func) && (check_first == (check_bitmap & ~rest));
+    check_flags = (head_any == (check_bitmap != '0)) && (head_single == (head_any && (rest == '0)));
+  end
+
+  a_head_func_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid && head_any) |-> (32'(head_func) < F));
+
+  a_head_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> check_lowest);
+
+  a_head_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> check_flags);
 
   a_one_account_op :
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && close_valid));
