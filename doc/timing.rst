@@ -86,8 +86,8 @@ RAM wrapper that holds the macro.
 
 ``hum_flr`` was timed on its own RTL before it joined the rest of the block,
 with the same scripts. ``hum_stats`` was timed again after the merge, with its
-timing fixes, by ``make synth-small-hum_stats synth-large-hum_stats
-SYNTH_LIMIT=3000``. The other rows and the whole-top run are of the block
+timing fixes and with the TX total taken when the port results are in, by
+``make synth-small-hum_stats synth-large-hum_stats SYNTH_LIMIT=3000``. The other rows and the whole-top run are of the block
 without the two units.
 
 Small build
@@ -223,11 +223,11 @@ Small build
      - 1,470
      - ``pass_ptr_q[5]`` to ``todo_q[0]``
    * - ``hum_stats``
-     - 29,851
+     - 29,952
      - 18
-     - 651
-     - 333
-     - ``timer_q[0]`` to ``time_count[191]``
+     - 701
+     - 365
+     - ``timer_q[2]`` to ``time_count[319]``
 
 Large build
 ~~~~~~~~~~~
@@ -302,11 +302,11 @@ Large build
      - 187
      - ``sweep_ptr_q[8]`` to ``sweep_ptr_q[5]``
    * - ``hum_stats``
-     - 72,890
+     - 73,147
      - 193
-     - 376
-     - 97
-     - ``timer_q[3]`` to ``time_count[383]``
+     - 419
+     - 156
+     - ``timer_q[4]`` to ``time_count[255]``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,8 +359,8 @@ finished meets 2,777 ps after buffering. The tightest paths are these.
   write merged in front of the 64-bit increment) and 377 ps (large, the read
   select of the admission source's pipeline). The write is now registered
   before it lands, the admission source is split over two RAMs and its read
-  data is registered, and the re-run meets 2,777 ps with 333 ps (small) and
-  97 ps (large).
+  data is registered, and the re-run meets 2,777 ps with 365 ps (small) and
+  156 ps (large).
 * Admission, large build (26 ps). The replication head used to find its
   lowest function with a prefix OR over the 260-bit remaining bitmap in the
   decision cycle, which missed by 237 ps over 605 endpoints. The function and
