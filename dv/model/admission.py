@@ -152,6 +152,7 @@ class RxAdmission:
         self.rep_hr_pds = [[0] * b.classes for _ in range(b.ports)]  # and of replicated ones
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
+        self.rep_end = None  # (refused copies, headroom charged) of the last entry decided
         self.rep_full_waits = 0  # of which lossless copies that no pool takes
         self.rep_queue = deque()  # [copies, next copy to decide, frame record]
         self.rep_held = 0  # cells of the frames in the replication queue
@@ -233,6 +234,7 @@ class RxAdmission:
         cfg = self.cfg
         c = frame.tclass
         p = frame.port
+        self.rep_end = None
         held = len(self.rep_queue)
         if (held >= self.b.rep_entries or self.rep_held + n > cfg.rep_cells
                 or self.free_cells < n or (not lossless and held >= cfg.rep_lossy)):
@@ -278,6 +280,9 @@ class RxAdmission:
             if entry[1] == len(copies):
                 self.rep_queue.popleft()
                 self.rep_held -= record[2]
+                # refused copies end in one report, which frees the cells when nothing
+                # was admitted
+                self.rep_end = (len(copies) - record[0], record[1] is not None)
                 if record[0] == 0:
                     self._end(cp.fid)
         return decided
