@@ -147,7 +147,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
-| `make test` and `make coverage`, 57 of the suite's simulations, both builds, unit and top level (the large host scheduler unit run had not finished) | 99.2% of lines (3,544 of 3,572) and 98.4% of branches (1,428 of 1,452) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
+| `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (67 data files, both builds, unit and top level), on the tree before the last test fixes | 99.35% of lines (4,142 of 4,169) and 98.61% of branches (1,629 of 1,652) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
