@@ -227,5 +227,6 @@ missed, or a part that is not built yet.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- `make test` and `make mutants` together take well over the ten minutes
-  aimed at for CI.
+- CI takes far more than the half hour aimed at once coverage, formal and
+  mutants joined: in the last rehearsal of `.ci/run` on a loaded machine,
+  `make test` alone took 38 minutes.
