@@ -81,17 +81,6 @@ module hum_stats
     return QUEUE_W'(32'(host) * QUEUES_PER_HOST);
   endfunction
 
-  function automatic logic [STAT_COUNT_W-1:0] merge_bytes(input logic [STAT_COUNT_W-1:0] old,
-                                                          input logic [STAT_COUNT_W-1:0] data,
-                                                          input logic [STAT_BYTES-1:0] bytes);
-    logic [STAT_COUNT_W-1:0] merged;
-    merged = old;
-    for (int unsigned b = 0; b < STAT_BYTES; b++) begin
-      if (bytes[b]) merged[b*8+:8] = data[b*8+:8];
-    end
-    return merged;
-  endfunction
-
   // ===========================================================================
   // EVENT STAGE
   // ===========================================================================

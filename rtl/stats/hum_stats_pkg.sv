@@ -32,4 +32,16 @@ package hum_stats_pkg;
     int unsigned lanes;  // 64-bit counters per entry
   } stat_rmw_cfg_t;
 
+  // A counter with the written bytes of DATA put in place of its own
+  function automatic logic [STAT_COUNT_W-1:0] merge_bytes(input logic [STAT_COUNT_W-1:0] old,
+                                                          input logic [STAT_COUNT_W-1:0] data,
+                                                          input logic [STAT_BYTES-1:0] bytes);
+    logic [STAT_COUNT_W-1:0] merged;
+    merged = old;
+    for (int unsigned b = 0; b < STAT_BYTES; b++) begin
+      if (bytes[b]) merged[b*8+:8] = data[b*8+:8];
+    end
+    return merged;
+  endfunction
+
 endpackage

@@ -104,9 +104,7 @@ module hum_stats_rmw
     for (int unsigned l = 0; l < RMW.lanes; l++) begin
       next[l] = base[l] + STAT_COUNT_W'(s2_op.add[l]);
       if (s2_op.kind == STAT_OP_WRITE && 32'(s2_op.lane) == l) begin
-        for (int unsigned b = 0; b < STAT_BYTES; b++) begin
-          if (s2_op.bytes[b]) next[l][b*8+:8] = s2_op.wdata[b*8+:8];
-        end
+        next[l] = merge_bytes(next[l], s2_op.wdata, s2_op.bytes);
       end
     end
   end
