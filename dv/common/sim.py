@@ -60,8 +60,9 @@ def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
     result_dir = BUILD / name
     result_dir.mkdir(parents=True, exist_ok=True)
     build_dir.mkdir(parents=True, exist_ok=True)
-    jobs = os.environ.get("HUM_BUILD_JOBS") or str(max(1, min(4, os.cpu_count() or 1)))
-    build_args = COMPILE_ARGS + ["-j", jobs] + list(extra_args)
+    # Verilation on several threads crashed now and then (Verilator 5.052, internal
+    # fault), so it runs on one; the runner's make still compiles in parallel.
+    build_args = COMPILE_ARGS + ["--verilate-jobs", "1"] + list(extra_args)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs)
     if COVERAGE:
         build_args += COVERAGE_ARGS
