@@ -537,7 +537,9 @@ specification.
      - Proposed: replicated frames are charged to the replication queue's
        cells rather than to the pair's headroom. Not done. Listed as a known
        issue.
-     - None yet.
+     - Top-level ``lossless_rep_headroom`` (small build): expected failure,
+       98 of the 126 unicast frames that the partner sends after XOFF are
+       dropped.
    * - 47
      - A waiting replication head behind a stalled host, with the watchdog
        off at reset, never moves, so replication stops for every tenant and

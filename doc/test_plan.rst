@@ -460,6 +460,20 @@ A few figures are derived from the specification rather than stated in it.
        refused within ``T + 8`` cycles of its first wait, the queue then
        empties with later copies for function 5 refused as lossless drops, and
        lossy unicast frames for host 1 sent during the wait are delivered.
+   * - ``lossless_rep_headroom``
+     - small
+     - Expected failure (design review row 46). Classes 2 and 3 are lossless
+       on port 0, ``SHARED_SIZE`` is 0 and ``REP_CELLS`` 2,048, and class 2
+       has 72 cells of headroom. Two class 2 jumbo frames replicated to two
+       functions of stalled host 0 fill that headroom, so the second waits at
+       the head of the replication queue. Ten class 3 jumbo frames replicated
+       to two functions of stalled host 1 queue behind it, and XOFF of
+       priority 3 must stay low. Host 0 then reads, the jumbo frames' copies
+       charge the priority 3 headroom, and from that XOFF edge the partner
+       sends 129-byte unicast frames to host 1 until it has honored XOFF for
+       1.5 us. No lossless drop is allowed, and every copy must arrive once
+       host 1 reads. It fails as the known issue with 98 of the 126 unicast
+       frames dropped, every other check passing.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with

@@ -1,5 +1,6 @@
 """Lossless receive, watchdog and replication tests. Each build runs its tests in one simulation."""
 
+import os
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -11,14 +12,19 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 sys.path.insert(0, str(HERE))
 
+import cocotb_tools.runner as cocotb_runner  # noqa: E402
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_broadcast_lossless"]
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy",
-         "rep_wait_headroom", "rep_wait_stalled_host"]
-KNOWN = {}
+         "rep_wait_headroom", "rep_wait_stalled_host", "lossless_rep_headroom"]
+# Tests that fail on a listed known issue, with the issue.
+REP_HEADROOM = ("Known issue: replicated lossless frames that waited in the replication queue "
+                "below both of its XOFF levels take the headroom when their copies are decided, "
+                "so the partner's unicast frames within its response time are dropped")
+KNOWN = {"lossless_rep_headroom": REP_HEADROOM}
 
 _outcomes = {}
 
@@ -27,14 +33,22 @@ class KnownIssue(AssertionError):
     """The test failed on the check that a listed known issue breaks, and on nothing else."""
 
 
+def selected(names):
+    """LOSSLESS_ONLY narrows a run to some tests while debugging."""
+    only = os.environ.get("LOSSLESS_ONLY")
+    return [n for n in names if not only or n in only.split(",")]
+
+
 def outcomes(build, names):
     """Outcome of each test by name, as (kind, message), from one simulation of the build."""
     if build not in _outcomes:
         name = f"verif_lossless/top_{build}"
         args = ["-GSMALL=1"] if build == "small" else []
+        # the machine is shared, so the C++ build runs two jobs, as make is given them
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("HUM_SIM_JOBS", "2"))
         try:
-            run(name, "hum_tb_top", sources(), "tests_lossless", HERE, testcase=names, seed=1,
-                extra_args=args, extra_env={"HUM_BUILD": build},
+            run(name, "hum_tb_top", sources(), "tests_lossless", HERE, testcase=selected(names),
+                seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):
             pass  # each test reports its own outcome below
@@ -52,6 +66,8 @@ def outcomes(build, names):
 
 
 def check(build, names, testcase):
+    if testcase not in selected(names):
+        pytest.fail(f"{testcase} left out by LOSSLESS_ONLY, so it did not run")
     outcome = outcomes(build, names).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome

@@ -13,7 +13,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
-from hum_env import PFC_RESPONSE, LinkPartner, Tb, TestFailure, wire_cycles  # noqa: E402
+from hum_env import (PFC_RESPONSE, XOFF_STRIDE, LinkPartner, Tb, TestFailure,  # noqa: E402
+                     wire_cycles)
 from hum_rate import INGRESS_LAG, start_mac  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "small")
@@ -872,3 +873,118 @@ async def rep_wait_stalled_host(dut):
            f"counters {got}, model {want} and {copies} replicated copies")
     expect(len(tb.sb.dropped) == got["drop_lossless"],
            f"{len(tb.sb.dropped)} copies missing, {got['drop_lossless']} counted as lossless drops")
+
+
+# REPLICATED HEADROOM
+def xoff_up(mac, port, tclass):
+    return bool((mac.xoff_now >> (port * XOFF_STRIDE + tclass)) & 1)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def lossless_rep_headroom(dut):
+    """Ten lossless jumbo frames, each replicated to two functions of stalled host 1, wait in
+    the replication queue below both of its XOFF levels, behind a class 2 frame whose copies
+    wait for the class 2 headroom that stalled host 0 holds. Host 0 then reads, the jumbo
+    frames' copies are decided and charge the headroom of port 0 priority 3, and XOFF rises.
+    From that edge the partner sends 129-byte unicast frames of priority 3 to host 1 until
+    it has honored XOFF for 1.5 us. No lossless frame may be dropped, and every copy must
+    arrive once both hosts read."""
+    tb = Tb(dut, BUILD, seed=326)
+    b = tb.b
+    port, held_class = 0, 2
+    holders = b.funcs_of(0)[:2]
+    pair = b.funcs_of(1)[:2]
+    targets = b.funcs_of(1)[2:6]
+    jumbo = b.max_frame
+    jumbo_cells = b.cells(jumbo)
+    tb.cfg.lossless[port][LOSSLESS] = True
+    tb.cfg.lossless[port][held_class] = True
+    # class 2 holds one jumbo frame in headroom, so a second one waits at the head
+    tb.cfg.headroom[port][held_class] = jumbo_cells
+    tb.cfg.shared_size = 0
+    # the small build's reset REP_CELLS holds fewer than ten jumbo frames
+    tb.cfg.rep_cells = 2048
+    await tb.start()
+    await tb.regs.write(R.REP_CELLS, tb.cfg.rep_cells)
+    await tb.regs.commit()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    tb.set_host_ready(0, 0)
+    tb.set_host_ready(1, 0)
+    mac = start_mac(tb, probe=False)
+    # replicated copies are decided in cycles the model cannot tell, so they charge nothing
+    # in the model and are counted apart, and the partner's queues are checked by count
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    unicast_queues = [b.queue(f, LOSSLESS) for f in targets]
+    tb.sb.make_optional(unicast_queues)
+    tb.sb.make_undecided(unicast_queues)
+
+    # class 2 headroom full, then the head waits
+    for _ in range(2):
+        mac.arrive(tb.make_frame(holders, held_class, jumbo, port=port))
+    await tb.wait_for(lambda: xoff_up(mac, port, held_class), 4000,
+                      "XOFF of priority 2 for the first class 2 frame")
+
+    # jumbo frames queued behind it
+    jumbos = [tb.make_frame(pair, LOSSLESS, jumbo, port=port) for _ in range(10)]
+    for fr in jumbos:
+        mac.arrive(fr)
+    await tb.wait_for(mac.idle, 4000, "the jumbo frames to be taken")
+    await cycles(tb, 500)
+    expect(not xoff_up(mac, port, LOSSLESS) and xoff_up(mac, port, held_class),
+           f"setup: xoff_req {mac.xoff_now:#x} with the jumbo frames queued, only priority 2 "
+           f"may be up")
+
+    # host 0 reads, the head moves, and the partner sends from the XOFF edge on
+    gate = Gate()
+
+    def one():
+        return tb.make_frame([tb.rng.choice(targets)], LOSSLESS, 129, port=port)
+
+    partner = LinkPartner(port, b.classes, start=mac.now + 2, source=gate.source(one), depth=1)
+    mac.partners = [partner]
+    tb.set_host_ready(0, 1)
+    released = tb.cycle
+    await tb.wait_for(lambda: partner.xoff_since[LOSSLESS] is not None, 20000,
+                      "XOFF of priority 3 once the jumbo frames are decided")
+    rise = partner.xoff_since[LOSSLESS]
+    gate.open(1 << 30)
+    await tb.wait_for(lambda: partner.paused(LOSSLESS, mac.now), 2 * PFC_RESPONSE,
+                      "the partner to honor XOFF")
+    gate.ended = True
+    await tb.wait_for(lambda: not mac.busy and not any(mac.fifos), 4000,
+                      "the partner's frames to be taken")
+    await cycles(tb, 500)
+    held = await tb.regs.counters()
+    sent = partner.sent
+    tb.log.info("replicated headroom: XOFF of priority 3 %d cycles after host 0 was released, "
+                "%d unicast frames of %d cells sent from that edge, counters with host 1 held "
+                "%s", rise - released, sent, b.cells(129), held)
+
+    # host 1 reads, and every frame must come out
+    tb.set_host_ready(1, 1)
+    await tb.wait_for(mac.idle, 40000, "the partner's last frame")
+    await tb.drain(200000)
+    await tb.wait_for(lambda: not any(e.optional and e.replicated
+                                      for d in tb.sb.expect.values() for e in d),
+                      200000, "every replicated copy")
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / "lossless_rep_headroom.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    copies = sum(len(fr.funcs()) for fr, _ in tb.frames.values() if len(fr.funcs()) > 1)
+    expect(got["admit"] + got["drop_lossless"] == want["admit"] + copies
+           and got["drop_lossy"] == want["drop_lossy"] and got["mark"] == want["mark"]
+           and got["error"] == 0, f"counters {got}, model {want} and {copies} replicated copies")
+    lost = [e for e in tb.sb.dropped if not e.replicated]
+    expect(len(lost) == len(tb.sb.dropped) == got["drop_lossless"],
+           f"{len(tb.sb.dropped)} copies missing, {len(lost)} of them unicast, "
+           f"{got['drop_lossless']} counted as lossless drops")
+    await tb.check_stats()
+    if got["drop_lossless"]:
+        raise KnownIssue(f"{got['drop_lossless']} of the {sent} lossless unicast frames that the "
+                         f"partner sent within its response time after XOFF dropped, with the "
+                         f"headroom taken by replicated jumbo frames decided after waiting below "
+                         f"the replication XOFF levels")
