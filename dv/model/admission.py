@@ -153,6 +153,7 @@ class RxAdmission:
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
         self.rep_end = None  # (refused copies, headroom charged) of the last entry decided
+        self.entry_ends = []  # (fid, refused copies, headroom charged) of every entry decided
         self.rep_full_waits = 0  # of which lossless copies that no pool takes
         self.rep_queue = deque()  # [copies, next copy to decide, frame record]
         self.rep_held = 0  # cells of the frames in the replication queue
@@ -251,6 +252,10 @@ class RxAdmission:
                          replicated=True, reason="error") for f in funcs]
         copies = [Copy(frame.fid, f, c, p, frame.length, n, lossless=lossless,
                        replicated=True, reason="queued") for f in funcs]
+        # a function in FLR loses its copy at acceptance, with no event
+        for cp in copies:
+            if cp.func in cfg.flr:
+                cp.reason = "cleared"
         # live copies, headroom charge, cells held, copies still to decide
         record = [0, None, n, len(funcs)]
         self.frames[frame.fid] = record
@@ -269,12 +274,15 @@ class RxAdmission:
             entry = self.rep_queue[0]
             copies, index, record = entry
             cp = copies[index]
-            if self._decide(cp, record, now) == "wait":
+            if cp.reason == "cleared":
+                pass
+            elif self._decide(cp, record, now) == "wait":
                 break
+            else:
+                decided.append(cp)
             if cp is self.waiting_copy:
                 self.waiting_copy = None
                 self.wait_start = None
-            decided.append(cp)
             record[3] -= 1
             entry[1] += 1
             if entry[1] == len(copies):
@@ -283,6 +291,7 @@ class RxAdmission:
                 # refused copies end in one report, which frees the cells when nothing
                 # was admitted
                 self.rep_end = (len(copies) - record[0], record[1] is not None)
+                self.entry_ends.append((cp.fid,) + self.rep_end)
                 if record[0] == 0:
                     self._end(cp.fid)
         return decided
@@ -290,6 +299,21 @@ class RxAdmission:
     def waiting(self):
         """Copies of replicated frames not decided yet."""
         return sum(len(copies) - index for copies, index, _ in self.rep_queue)
+
+    def flr_sweep(self, func):
+        """The FLR sweep clears FUNC from every entry behind the head. The copies of the entry
+        at the head, which has a copy waiting to be decided again, are leaving the queue, so
+        they are not cleared and are refused when they are decided with FUNC in FLR. Returns
+        the copies cleared, which are never decided and are not events."""
+        cleared = []
+        for k, (copies, index, _) in enumerate(self.rep_queue):
+            if k == 0 and self.waiting_copy is not None:
+                continue
+            for cp in copies[index:]:
+                if cp.func == func and cp.reason == "queued":
+                    cp.reason = "cleared"
+                    cleared.append(cp)
+        return cleared
 
     def wait_bound(self):
         return max(self.cfg.wdog_tick, self.b.queues)
@@ -316,6 +340,9 @@ class RxAdmission:
         replicated = cp.replicated
         q = b.queue(f, c)
         cp.reason = ""
+        if replicated:
+            # a commit can change the class between acceptance and decision
+            cp.lossless = bool(cfg.lossless[p][c])
         if not cfg.enable[f] or f in cfg.flr:
             cp.reason = "disabled"
             self.stats["drop_lossy"][f] += 1

@@ -281,3 +281,60 @@ def test_wait_bound_refuses_the_head():
     for cp in after:
         model.release(cp)
     assert model.idle()
+
+
+def test_flr_clears_waiting_copies():
+    """A frame accepted while a function is in FLR loses its copy at acceptance, and the sweep
+    clears the function from the entries behind a waiting head. Neither is an event, and the
+    waiting copy of a function in FLR is refused as a lossy drop when it is decided again."""
+    cfg = RxConfig(SMALL, shared_size=0)
+    cfg.host_quota = [0, 0]
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 4
+    model = RxAdmission(cfg)
+    first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
+    held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=0)
+    behind = model.admit(Frame(3, 0, 0b111000, 3, 128), now=1)
+    assert [c.reason for c in held] == ["wait", "queued"]
+    cfg.flr.update((3, 4))
+    # the head entry is leaving the queue, so its copy for function 3 stays to be refused
+    assert model.flr_sweep(3) == [behind[0]] and model.flr_sweep(4) == [behind[1]]
+    masked = model.admit(Frame(4, 0, 0b11000, 3, 128), now=2)
+    assert [c.reason for c in masked] == ["cleared"] * 2
+    assert model.step(now=3, limit=None) == [] and model.waiting_copy is held[0]
+    cfg.flr.add(2)
+    assert model.step(now=4, limit=None) == held
+    assert [c.reason for c in held] == ["disabled"] * 2 and model.waiting_copy is behind[2]
+    assert model.totals()["drop_lossy"] == 2 and model.totals()["drop_lossless"] == 0
+    assert model.entry_ends[-1] == (2, 2, False)
+    for cp in first:
+        model.release(cp)
+    assert model.step(now=5, limit=None) == [behind[2]] and behind[2].admitted
+    assert model.entry_ends[-2:] == [(3, 2, True), (4, 2, False)]
+    model.release(behind[2])
+    assert model.idle()
+
+
+def test_waiting_copy_after_commit():
+    """A commit that raises the headroom admits the waiting copy, and one that makes its class
+    lossy turns its refusal into a lossy drop."""
+    cfg = RxConfig(SMALL, shared_size=0)
+    cfg.host_quota = [0, 0]
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 4
+    model = RxAdmission(cfg)
+    first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
+    held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=0)
+    assert model.step(now=1, limit=None) == []
+    cfg.headroom[0][3] = 5
+    decided = model.step(now=2, limit=None)
+    assert decided == held and [c.pool for c in held] == [HEADROOM] * 2
+    later = model.admit(Frame(3, 0, 0b110000, 3, 128), now=3)
+    assert later[0].reason == "wait"
+    cfg.lossless[0][3] = False
+    decided = model.step(now=4, limit=None)
+    assert [c.reason for c in decided] == ["limit"] * 2
+    assert model.totals()["drop_lossy"] == 2 and model.totals()["drop_lossless"] == 0
+    for cp in first + held:
+        model.release(cp)
+    assert model.idle()
