@@ -50,7 +50,8 @@ def expected_events(copies):
     dropped whole, and none for a replicated frame that ended with a data error."""
     if copies and copies[0].whole:
         return [(copies[0].func, expected_kind(copies[0]), copies[0].whole)]
-    return [(cp.func, expected_kind(cp), 1) for cp in copies if cp.reason != "error"]
+    return [(cp.func, expected_kind(cp), 1) for cp in copies
+            if cp.reason not in ("error", "cleared")]
 
 
 def kept(copies):
@@ -86,15 +87,20 @@ class AdmEnv:
         self.next_fid = 0
         self.live = []  # admitted copies enqueued and not yet released
         self.left_out = 0  # replicated frames not sent because a copy would wait
+        self.fixed_cells = None  # free cells held at this count, for runs that never run short
         self.cfg = None
         self.model = None
 
     # CONFIGURATION
     def configure(self, cfg):
-        b = self.b
-        d = self.dut
         self.cfg = cfg
         self.model = RxAdmission(cfg, free_cells=self.cells, free_pds=self.pds)
+        self.drive(cfg)
+
+    def drive(self, cfg):
+        """The active configuration onto the ports."""
+        b = self.b
+        d = self.dut
         d.func_enable.value = sum(1 << f for f in range(b.functions) if cfg.enable[f])
         d.func_min.value = pack(cfg.min)
         d.func_alpha.value = pack(cfg.alpha, 4)
@@ -143,6 +149,8 @@ class AdmEnv:
         d = self.dut
         await FallingEdge(d.clk)
         self.cycle += 1
+        if self.fixed_cells is not None:
+            self.cb = self.fixed_cells
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
 
@@ -1684,3 +1692,386 @@ def release_enqueued_now(env, enq, frames):
         env.cb += held.ncells
         if left[1]:
             env.hr_queue.append((held.port, held.tclass, held.ncells))
+
+
+# RANDOM RUNS OF A WAITING HEAD AGAINST THE MODEL
+# The bench takes one action at a time (a frame, a release, an FLR, a drop mode change or a
+# commit) and lets the design settle before the next. The model's head is stepped in every
+# cycle, as the design retries its head in every free cycle, so each waiting copy is decided
+# against the same accounts and configuration. Actions keep clear of the edges of the wait
+# bound, where the design may decide a few cycles apart from the model.
+WAIT_TICK = 3000  # wait bound T, a few FLR sweeps of the small build long
+EDGE_MARGIN = 64  # cycles kept free of actions around a bound edge
+
+
+class WaitRun:
+    def __init__(self, env):
+        self.env = env
+        self.b = env.b
+        self.model = env.model
+        self.cfg = env.model.cfg
+        self.want_events = []
+        self.want_decs = []
+        self.want_enqs = []
+        self.want_ends = []
+        self.checked = {"events": 0, "enqs": 0, "ends": 0, "decs": 0}
+        self.frames = {}
+        self.dec_fids = []  # frames in arrival order, as the design decides them
+        self.decs_ended = 0
+        self.ends_seen = 0
+        self.live = []  # admitted copies not yet released, oldest first
+        self.hr_at_end = {}  # head -> headroom charge the design's end report returns
+        self.waited = set()  # (fid, func) of copies that went back to the head
+        self.history = []  # recent actions, for a failure message
+        self.tally = {}
+
+    def count(self, what, n=1):
+        self.tally[what] = self.tally.get(what, 0) + n
+
+    # MODEL DECISIONS
+    def record(self, copies):
+        b = self.b
+        for cp in copies:
+            if cp.reason in ("queued", "wait", "cleared", "error"):
+                continue
+            self.want_events.append((cp.func, expected_kind(cp), 1))
+            if cp.replicated:
+                self.count("replicated " + ("admitted" if cp.admitted else cp.reason))
+                if cp.admitted and (cp.fid, cp.func) in self.waited:
+                    self.count("admitted after waiting")
+                if cp.reason == "limit" and cp.lossless:
+                    self.count("refused at the bound")
+            if cp.admitted:
+                fr = self.frames[cp.fid]
+                self.want_enqs.append({
+                    "qid": b.queue(cp.func, cp.tclass), "head": cp.fid + 1, "len": fr.length,
+                    "port": fr.port, "pool": POOL_CODE[cp.pool], "hr": int(cp.hr_frame),
+                    "ecn": int(cp.ecn), "copies": len(fr.funcs())})
+                self.live.append(cp)
+        for fid, refused, charged in self.model.entry_ends:
+            fr = self.frames[fid]
+            if refused:
+                self.want_ends.append({"head": fid + 1, "ncells": b.cells(fr.length),
+                                       "copies": len(fr.funcs()), "count": refused,
+                                       "hr": int(charged)})
+                # an entry whose admitted copies have all been read ends the frame itself
+                if charged and fid not in self.model.frames:
+                    self.hr_at_end[fid + 1] = (fr.port, fr.tclass, b.cells(fr.length))
+        self.model.entry_ends.clear()
+
+    # ONE CYCLE
+    async def cycle(self):
+        env = self.env
+        await env.step()
+        for i in range(self.decs_ended, len(env.decs)):
+            if env.decs[i]:
+                env.eop_queue.append((self.dec_fids[i] + 1, 0))
+        self.decs_ended = len(env.decs)
+        self.record(self.model.step(now=env.cycle, limit=None))
+        waiting = self.model.waiting_copy
+        if waiting is not None:
+            self.waited.add((waiting.fid, waiting.func))
+        for end in env.ends[self.ends_seen:]:
+            hr = self.hr_at_end.pop(end["head"], None)
+            if hr is not None:
+                env.hr_queue.append(hr)
+        self.ends_seen = len(env.ends)
+        self.compare()
+
+    def compare(self):
+        env = self.env
+        for name, got, want in (("events", env.events, self.want_events),
+                                ("enqs", env.enqs, self.want_enqs),
+                                ("ends", env.ends, self.want_ends),
+                                ("decs", env.decs, self.want_decs)):
+            start = self.checked[name]
+            for i in range(start, min(len(got), len(want))):
+                assert got[i] == want[i], \
+                    (f"cycle {env.cycle}, {name} {i}: design {got[i]}, model {want[i]}, "
+                     f"after {'; '.join(self.history[-4:])}; design {got[i - 6:i + 3]}, "
+                     f"model {want[i - 6:i + 3]}")
+            self.checked[name] = min(len(got), len(want))
+            assert len(got) <= len(want), \
+                f"cycle {env.cycle}: design {name} {got[len(want):][:3]} beyond the model's"
+
+    def settled(self):
+        env = self.env
+        return (len(env.events) == len(self.want_events) and len(env.enqs) == len(self.want_enqs)
+                and len(env.ends) == len(self.want_ends) and len(env.decs) == len(self.want_decs)
+                and not env.frm_queue and not env.eop_queue and not env.rel_queue
+                and not env.hr_queue)
+
+    async def settle(self, what):
+        self.history.append(f"{what} at cycle {self.env.cycle}")
+        quiet = 0
+        for _ in range(TIMEOUT):
+            await self.cycle()
+            quiet = quiet + 1 if self.settled() else 0
+            if quiet >= 16:
+                self.env.check_counters()
+                return
+        env = self.env
+        raise AssertionError(
+            f"{what}: design {len(env.events)} events, {len(env.enqs)} enqueues, "
+            f"{len(env.ends)} reports, model {len(self.want_events)}, {len(self.want_enqs)}, "
+            f"{len(self.want_ends)}; last model events {self.want_events[-3:]}")
+
+    # BOUND EDGES
+    def edges(self):
+        m = self.model
+        out = []
+        if m.waiting_copy is not None and m.wait_start is not None:
+            out.append(m.wait_start + m.wait_bound())
+        if m.bound_until is not None:
+            out.append(m.bound_until)
+        return out
+
+    async def clear_of_edges(self, span):
+        """Idle until no bound edge falls near the next SPAN cycles."""
+        while True:
+            now = self.env.cycle
+            span_now = span + 2 * self.model.waiting()
+            near = [e for e in self.edges()
+                    if now - EDGE_MARGIN <= e <= now + span_now + EDGE_MARGIN]
+            if not near:
+                return
+            while self.env.cycle < max(near) + EDGE_MARGIN:
+                await self.cycle()
+            await self.settle("the wait bound")
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+        await self.settle("idle cycles")
+
+    # ACTIONS
+    async def frame(self, fr):
+        await self.clear_of_edges(40)
+        self.frames[fr.fid] = fr
+        self.dec_fids.append(fr.fid)
+        copies = self.model.admit(fr, now=self.env.cycle)
+        self.want_decs.append(kept(copies))
+        if copies and copies[0].whole:
+            self.want_events.append((copies[0].func, expected_kind(copies[0]),
+                                     copies[0].whole))
+            self.count("dropped whole")
+        else:
+            self.record(copies)
+        if any(cp.reason == "cleared" for cp in copies):
+            self.count("masked at acceptance")
+        self.env.frm_queue.append(fr)
+        await self.settle(f"frame {fr.fid} to {fr.funcs()}")
+
+    async def release(self, cp):
+        await self.clear_of_edges(40)
+        env = self.env
+        self.live.remove(cp)
+        charge = self.model.frames[cp.fid][1]
+        self.model.release(cp)
+        env.rel_queue.append(cp)
+        env.pd += 1
+        if cp.fid not in self.model.frames and charge is not None:
+            env.hr_queue.append(charge)
+        await self.settle(f"release of frame {cp.fid} for function {cp.func}")
+
+    async def inputs(self):
+        """Leave the read-only phase of the last step, so that inputs can be driven."""
+        await Timer(1, unit="ns")
+
+    async def flr_start(self, func, sweep):
+        """FLR of FUNC. A sweep runs only while no copy can be decided until it ends: the
+        queue is empty, or its head waits for another function far from a bound edge.
+        Otherwise the FLR starts without one, as when another FLR's sweep holds the engine."""
+        b = self.b
+        d = self.env.dut
+        now = self.env.cycle
+        waiting = self.model.waiting_copy
+        if (any(e >= now - EDGE_MARGIN for e in self.edges()
+                if e <= now + 2 * b.rep_entries + 40 + EDGE_MARGIN)
+                or (waiting is not None and waiting.func == func)):
+            sweep = False
+        await self.inputs()
+        self.cfg.flr.add(func)
+        d.flr.value = sum(1 << f for f in self.cfg.flr)
+        if sweep:
+            self.count("sweeps")
+            self.count("cleared by a sweep", len(self.model.flr_sweep(func)))
+            d.flr_sweep_func.value = func
+            d.flr_sweep_valid.value = 1
+            await self.cycle()
+            await self.inputs()
+            d.flr_sweep_valid.value = 0
+            for _ in range(4 * b.rep_entries):
+                await self.cycle()
+                if int(d.flr_sweep_done.value):
+                    break
+            else:
+                raise AssertionError(f"the sweep of function {func} never ended")
+        await self.settle(f"FLR of function {func}")
+
+    async def flr_end(self, func):
+        await self.inputs()
+        self.cfg.flr.discard(func)
+        self.env.dut.flr.value = sum(1 << f for f in self.cfg.flr)
+        await self.settle(f"end of the FLR of function {func}")
+
+    async def drop_mode(self, q, on):
+        await self.inputs()
+        if on:
+            self.cfg.wdog_drop.add(q)
+        else:
+            self.cfg.wdog_drop.discard(q)
+        self.env.dut.wd_drop.value = sum(1 << x for x in self.cfg.wdog_drop)
+        await self.settle(f"drop mode {int(on)} of queue {q}")
+
+    async def commit(self, change):
+        """Commit handshake. CHANGE edits the configuration in the cycle admission
+        acknowledges, which is when the shadow reaches the active copy."""
+        d = self.env.dut
+        await self.inputs()
+        d.commit_req.value = 1
+        for _ in range(TIMEOUT):
+            await self.cycle()
+            if int(d.commit_ack.value):
+                break
+        else:
+            raise AssertionError("admission never acknowledged the commit")
+        await self.inputs()
+        change(self.cfg)
+        self.env.drive(self.cfg)
+        d.commit_req.value = 0
+        self.count("commits")
+        await self.settle("a commit")
+
+
+def wait_config(b, rng):
+    cfg = RxConfig(b)
+    cfg.shared_size = 24
+    cfg.host_quota = [24, 60]
+    cfg.alpha = [rng.choice([4, 6, 9]) for _ in range(b.functions)]
+    cfg.min = [rng.choice([0, 0, 2]) for _ in range(b.functions)]
+    cfg.lossless[0][2] = cfg.lossless[0][3] = True
+    cfg.headroom[0][2], cfg.headroom[0][3] = 6, 12
+    cfg.ecn_enable[1] = True
+    cfg.ecn_thr[1] = 5
+    cfg.rep_lossy = 32
+    cfg.rep_cells = 400  # 100 replicated headroom PDs per pair
+    cfg.wdog_tick = WAIT_TICK
+    return cfg
+
+
+def random_change(b, rng, run):
+    """One configuration change of a commit, often aimed at the waiting copy."""
+    waiting = run.model.waiting_copy
+    kind = rng.choice(["headroom", "headroom", "min", "lossless", "shared", "enable"])
+    func = waiting.func if waiting is not None and rng.random() < 0.6 \
+        else rng.randrange(b.functions)
+    tclass = rng.choice([2, 3]) if waiting is None else waiting.tclass
+
+    def change(cfg):
+        if kind == "headroom":
+            cfg.headroom[0][tclass] = rng.randint(2, 24)
+        elif kind == "min":
+            cfg.min[func] = rng.choice([0, 4, 12])
+        elif kind == "lossless":
+            cfg.lossless[0][tclass] = not cfg.lossless[0][tclass]
+        elif kind == "shared":
+            cfg.shared_size = rng.choice([0, 12, 24, 48])
+        else:
+            disabled = [f for f in range(b.functions) if not cfg.enable[f]]
+            if disabled and rng.random() < 0.7:
+                cfg.enable[rng.choice(disabled)] = True
+            else:
+                cfg.enable[func] = False
+    run.count("commit " + kind)
+    return change
+
+
+@cocotb.test()
+async def test_wait_model_random(dut):
+    """Unicast and replicated frames of two lossy and two lossless classes with a small
+    headroom and a wait bound of 3,000 cycles, so that the head waits, replays, is admitted
+    once room returns, and is refused at the bound. FLRs with and without a sweep, watchdog
+    drop mode and commits fall on waiting copies. Every decision, enqueue, refused-copy
+    report and account is checked against the model."""
+    env = AdmEnv(dut, 39, 4096, 4000)
+    env.fixed_cells = 4096
+    env.enq_ready_prob = 0.8
+    b = env.b
+    rng = env.rng
+    env.configure(wait_config(b, rng))
+    await env.start()
+    run = WaitRun(env)
+    actions = ["frame"] * 50 + ["release"] * 22 + ["idle"] * 6 + ["flr"] * 6 \
+        + ["wdog"] * 6 + ["commit"] * 6
+    for _ in range(1200):
+        action = rng.choice(actions)
+        if len(run.live) > 60:
+            action = "release"
+        if action == "frame":
+            # frames queue up behind a waiting head
+            unicast = 0.3 if run.model.waiting_copy is not None else 0.5
+            copies = 1 if rng.random() < unicast else rng.randint(2, 5)
+            funcs = sorted(rng.sample(range(b.functions), copies))
+            await run.frame(env.frame(funcs, rng.randrange(b.classes),
+                                      rng.choice([64, 64, 129, 300, 600])))
+        elif action == "release" and run.live:
+            for _ in range(rng.randint(1, 3)):
+                if run.live:
+                    await run.release(run.live[rng.randrange(min(len(run.live), 6))])
+        elif action == "idle":
+            await run.idle(rng.choice([50, 300, WAIT_TICK]))
+        elif action == "flr":
+            ending = [f for f in run.cfg.flr if rng.random() < 0.7]
+            if ending:
+                await run.flr_end(ending[0])
+                run.count("FLR ends")
+                continue
+            waiting = run.model.waiting_copy
+            if waiting is not None and rng.random() < 0.5:
+                # the waiting copy's own function, which the head then refuses
+                await run.flr_start(waiting.func, sweep=False)
+                run.count("FLR of a waiting copy")
+            else:
+                # mostly a function with copies queued behind the head
+                queued = sorted({cp.func for copies, index, _ in list(run.model.rep_queue)[1:]
+                                 for cp in copies[index:] if cp.reason == "queued"})
+                others = [f for f in (queued if queued and rng.random() < 0.8
+                                      else range(b.functions))
+                          if waiting is None or f != waiting.func]
+                await run.flr_start(rng.choice(others), sweep=True)
+        elif action == "wdog":
+            waiting = run.model.waiting_copy
+            if run.cfg.wdog_drop and rng.random() < 0.5:
+                await run.drop_mode(rng.choice(sorted(run.cfg.wdog_drop)), False)
+            elif waiting is not None:
+                await run.drop_mode(b.queue(waiting.func, waiting.tclass), True)
+                run.count("drop mode of a waiting copy")
+            else:
+                await run.drop_mode(rng.randrange(b.queues), True)
+        elif action == "commit":
+            await run.commit(random_change(b, rng, run))
+
+    # the read side drains, every function comes back, and the queue empties
+    for f in sorted(run.cfg.flr):
+        await run.flr_end(f)
+    for q in sorted(run.cfg.wdog_drop):
+        await run.drop_mode(q, False)
+    for _ in range(50):
+        while run.live:
+            await run.release(run.live[0])
+        if not run.model.rep_queue:
+            break
+        await run.idle(WAIT_TICK // 4)
+    assert not run.model.rep_queue and not run.live, \
+        f"{run.model.waiting()} copies still queued after the drain"
+    assert run.model.idle(), "model still holds charges after every copy was released"
+    env.check_counters()
+    dut._log.info("%d frames, %d events, %d enqueues, %d refused-copy reports; %s",
+                  len(run.frames), len(env.events), len(env.enqs), len(env.ends),
+                  ", ".join(f"{k} {v}" for k, v in sorted(run.tally.items())))
+    waits = run.model.rep_full_waits
+    assert waits >= 20, f"setup: the head waited {waits} times"
+    for what in ("admitted after waiting", "refused at the bound", "cleared by a sweep", "commits", "FLR of a waiting copy",
+                 "drop mode of a waiting copy", "masked at acceptance"):
+        assert run.tally.get(what, 0) > 0, f"setup: no {what}"
