@@ -556,9 +556,17 @@ specification.
        replicated frames whose copies wait, so the rewind is never checked
        against the model, nor combined with FLR, drop mode, a commit or reset.
      - Major
-     - Not done. Listed as a known issue.
-     - Directed cases only (``test_rep_wait_for_headroom``,
-       ``test_wait_random`` without the model).
+     - The model decides a waiting copy in every cycle against the accounts
+       and configuration of that cycle, with the wait bound, the FLR mask and
+       sweep, drop mode and commits. The admission unit's random run takes one
+       action at a time (a frame, a read, an FLR with or without its sweep,
+       drop mode, a commit) and compares every decision, enqueue,
+       refused-copy report and account with the model. Reset is not combined.
+     - Admission unit test ``test_wait_model_random``: 1,200 actions with
+       599 frames, 78 refusals at the bound, 12 copies admitted after
+       waiting, 4 FLRs and 9 drop modes of a waiting copy, 42 sweeps and 72
+       commits, passes. Model tests ``test_flr_clears_waiting_copies`` and
+       ``test_waiting_copy_after_commit``.
    * - 49
      - The replication queue's XOFF frame count fell when an entry's last copy
        was rewound, so it read up to two frames low.

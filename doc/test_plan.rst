@@ -58,15 +58,22 @@ Testbench
   The testbench decides one waiting copy per cycle against the accounts of that
   cycle, so a copy that waits while the hosts are held is admitted once a read
   returns room. The wait bound of one watchdog tick runs from the cycle the copy
-  first waited. A copy decided while the hosts read may be decided a few cycles
-  apart from the design, so tests check its outcome by the rules only (see
-  ``admission_credit_hold``). Copies refused in watchdog drop mode count as lossy and as
+  first waited. A waiting copy is decided with the class lossless or lossy as
+  the active configuration has it at that time. A replicated frame accepted
+  while a function is in FLR loses that function's copy with no event, and the
+  sweep clears the function from every entry behind a waiting head, while the
+  copies of the head entry are refused as lossy drops. A copy decided while
+  the hosts read may be decided a few cycles apart from the design, so tests
+  check its outcome by the rules only (see ``admission_credit_hold``). Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
   when a queue enters drop mode, depend on timing, so the tests tell the
   model. The model has its own unit tests (``dv/model/test_model.py``), which
   check the alpha closed form at every code, the pool order, host quota,
   headroom per frame, ECN, the PD reserve, watchdog drop counts, the waiting
-  head and its bound, and the fairness bound on the model's own sequences.
+  head and its bound, FLR and commits at a waiting head, and the fairness bound
+  on the model's own sequences. The admission unit's random run
+  ``test_wait_model_random`` checks the waiting head against the model (see
+  the design review, row 48).
 * **Scoreboard.** Every delivered frame is matched by the identifier in its
   first bytes. Data, length, function, class and ECN must equal the model's
   copy, and the frame must be the oldest expected copy of its queue. In exact
