@@ -168,14 +168,17 @@ missed, or a part that is not built yet.
   function that a read context has begun to read, or that waits behind
   another function's frame started on a stalled link, holds the FLR open until
   the link moves (design review row 40). The frame is not sent.
-- `reset_both_directions` fails its end-of-test statistics check as a listed
-  known issue, not yet explained: port statistics hold one 100-byte frame more
-  than the testbench saw leave after the block reset. It stops at that
+- Two FLR tests fail their end-of-test statistics check as listed known
+  issues, not yet explained: in `flr_replicated_arrival` the check expects a
+  lossy drop for the function's refused copy that the block does not count, and
+  in `reset_both_directions` port statistics hold one 100-byte frame more than
+  the testbench saw leave after the block reset. Each stops at that
   comparison, so the checks after it in the test did not run.
 - Replicated lossless frames decided after XOFF can take headroom that the
   partner's unicast frames need, so a unicast lossless frame can be dropped
-  although the partner honours XOFF (design review row 46). The expected
-  failure `lossless_rep_headroom` shows 98 of 126 unicast frames dropped.
+  although the partner honours XOFF (design review row 46, no test yet). The
+  admission unit's random runs leave out replicated frames whose copies wait
+  at the head (row 48).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
