@@ -48,8 +48,7 @@ specification.
      - ``review_replicated_stalled``, 1,200 replicated frames held by a
        stalled host: passes. ``replication`` for delivery and freeing. FLR
        mid-read, ``flr_replicated_read``: passes. FLR mid-arrival,
-       ``flr_replicated_arrival``: its FLR checks pass, and its end-of-test
-       statistics check differs in one drop count, a listed known issue.
+       ``flr_replicated_arrival``: passes.
    * - 3
      - Accounts released at dequeue let an FLR complete while the function's
        jumbo frame still sits in a stalled host's read context, and the old

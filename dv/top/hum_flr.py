@@ -215,7 +215,9 @@ class FlrTb(TxTb):
         """A copy cleared from the replication queue by an FLR sweep is never decided and is
         not an event, so the model takes back the decision it made at arrival."""
         stats = self.model.stats
+        qstats = self.model.qstats
         f = cp.func
+        q = self.b.queue(f, cp.tclass)
         if cp.admitted:
             self.model.release(cp)
             cp.admitted = False
@@ -223,8 +225,10 @@ class FlrTb(TxTb):
             stats["bytes"][f] -= cp.length
             if cp.ecn:
                 stats["mark"][f] -= 1
+                qstats["mark"][q] -= 1
         elif cp.reason == "disabled":
             stats["drop_lossy"][f] -= 1
+            qstats["drop_lossy"][q] -= 1
         cp.reason = "swept"
 
     # TRANSMIT HOOKS

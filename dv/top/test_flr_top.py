@@ -26,23 +26,7 @@ SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stal
 # Tests that fail on a listed known issue, with the issue, by (build, test).
 STALLED = ("Known issue: a frame of another function that has started on a stalled host link "
            "holds an FLR open until the link moves again")
-COPY_COUNT = ("Known issue: the statistics check counts the replicated copy of the function in FLR "
-              "as a lossy drop of queue (1,2), and the block counts no drop for it")
-RESET_TX = ("Known issue: after the block reset in mid-traffic, port statistics of queue (2,0) "
-            "hold one 100-byte frame more than the testbench saw leave after the reset")
-KNOWN = {("small", "flr_stalled_host"): STALLED,
-         ("small", "flr_replicated_arrival"): COPY_COUNT,
-         ("small", "reset_both_directions"): RESET_TX}
-
-# Statistics mismatches that the known issues above produce, exactly as the check words them.
-# Any other failure of these tests fails.
-KNOWN_FAILURES = {
-    ("small", "flr_replicated_arrival"):
-        "statistics differ in 1 counters: queue (1,2) RX lossy drops 0, expected 1",
-    ("small", "reset_both_directions"):
-        "statistics differ in 2 counters: queue (2,0) TX packets 4, expected 3; "
-        "queue (2,0) TX bytes 11270, expected 11170",
-}
+KNOWN = {("small", "flr_stalled_host"): STALLED}
 
 _outcomes = {}
 
@@ -91,9 +75,6 @@ def check(build, names, testcase):
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     if kind.endswith("KnownIssue"):
-        raise KnownIssue(message)
-    known = KNOWN_FAILURES.get((build, testcase))
-    if known and message.strip() == known:
         raise KnownIssue(message)
     assert kind == "passed", f"{testcase}: {kind}: {message}"
 

@@ -328,6 +328,7 @@ async def flr_replicated_arrival(dut):
     swept = got["drop_lossy"] == want["drop_lossy"]
     if got["drop_lossy"] == want["drop_lossy"] + 1:
         tb.model.stats["drop_lossy"][a] += 1
+        tb.model.qstats["drop_lossy"][b.queue(a, rep.tclass)] += 1
     tb.log.info("replicated arrival: A's copy %s", "swept" if swept else "refused as lossy")
     tb.offer_rate(1)
     await tb.drain(20000)
@@ -1052,6 +1053,8 @@ async def reset_both_directions(dut):
                 early.append(f"fetched data taken at cycle {now - tb.reset_end} before a fetch")
         if int(dut.m_port0_tvalid.value) and int(dut.m_port0_tlast.value):
             frame_out = int(dut.m_port0_tdata.value).to_bytes(128, "little")[:len(db.data)]
+            # the TX monitor is frozen, so the statistics plan takes the frame here
+            tb.stats.port_frame(db.func, db.tclass, db.length)
         # withdraw each offer once it has been taken, after the edge that took it
         await Timer(1, unit="ns")
         if "rx" in taken:

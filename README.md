@@ -168,12 +168,6 @@ missed, or a part that is not built yet.
   function that a read context has begun to read, or that waits behind
   another function's frame started on a stalled link, holds the FLR open until
   the link moves (design review row 40). The frame is not sent.
-- Two FLR tests fail their end-of-test statistics check as listed known
-  issues, not yet explained: in `flr_replicated_arrival` the check expects a
-  lossy drop for the function's refused copy that the block does not count, and
-  in `reset_both_directions` port statistics hold one 100-byte frame more than
-  the testbench saw leave after the block reset. Each stops at that
-  comparison, so the checks after it in the test did not run.
 - Replicated lossless frames decided after XOFF can take headroom that the
   partner's unicast frames need, so a unicast lossless frame can be dropped
   although the partner honours XOFF (design review row 46, no test yet). The
