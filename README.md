@@ -170,9 +170,8 @@ missed, or a part that is not built yet.
   the link moves (design review row 40). The frame is not sent.
 - Replicated lossless frames decided after XOFF can take headroom that the
   partner's unicast frames need, so a unicast lossless frame can be dropped
-  although the partner honours XOFF (design review row 46, no test yet). The
-  admission unit's random runs leave out replicated frames whose copies wait
-  at the head (row 48).
+  although the partner honours XOFF (design review row 46). The expected
+  failure `lossless_rep_headroom` shows 98 of 126 unicast frames dropped.
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
