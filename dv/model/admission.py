@@ -289,8 +289,10 @@ class RxAdmission:
                 self.rep_queue.popleft()
                 self.rep_held -= record[2]
                 # refused copies end in one report, which frees the cells when nothing
-                # was admitted
-                self.rep_end = (len(copies) - record[0], record[1] is not None)
+                # was admitted. Admitted copies may have been read already, so the others
+                # are counted.
+                refused = sum(1 for c in copies if not c.admitted)
+                self.rep_end = (refused, record[1] is not None)
                 self.entry_ends.append((cp.fid,) + self.rep_end)
                 if record[0] == 0:
                     self._end(cp.fid)
