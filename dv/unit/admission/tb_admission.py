@@ -1702,6 +1702,7 @@ def release_enqueued_now(env, enq, frames):
 # bound, where the design may decide a few cycles apart from the model.
 WAIT_TICK = 3000  # wait bound T, a few FLR sweeps of the small build long
 EDGE_MARGIN = 64  # cycles kept free of actions around a bound edge
+REWIND_COPIES = 4  # copies after a head entry that a sweep leaves alone
 
 
 class WaitRun:
@@ -1723,6 +1724,7 @@ class WaitRun:
         self.hr_at_end = {}  # head -> headroom charge the design's end report returns
         self.waited = set()  # (fid, func) of copies that went back to the head
         self.history = []  # recent actions, for a failure message
+        self.copies = {}  # fid -> the model's copies
         self.tally = {}
 
     def count(self, what, n=1):
@@ -1769,8 +1771,9 @@ class WaitRun:
         self.decs_ended = len(env.decs)
         self.record(self.model.step(now=env.cycle, limit=None))
         waiting = self.model.waiting_copy
-        if waiting is not None:
+        if waiting is not None and (waiting.fid, waiting.func) not in self.waited:
             self.waited.add((waiting.fid, waiting.func))
+            self.count("waits")
         for end in env.ends[self.ends_seen:]:
             hr = self.hr_at_end.pop(end["head"], None)
             if hr is not None:
@@ -1786,9 +1789,19 @@ class WaitRun:
                                 ("decs", env.decs, self.want_decs)):
             start = self.checked[name]
             for i in range(start, min(len(got), len(want))):
+                if got[i] != want[i]:
+                    self.history.append(
+                        f"FLR {sorted(self.cfg.flr)}, drop mode {sorted(self.cfg.wdog_drop)}, "
+                        "frames " + "; ".join(
+                            f"{fid}: " + " ".join(f"{cp.func}{cp.reason[:2]}" for cp in copies)
+                            for fid, copies in list(self.copies.items())[-8:]))
+                if got[i] != want[i] and name == "ends":
+                    fid = want[i]["head"] - 1
+                    self.history.append(f"copies of frame {fid}: " + ", ".join(
+                        f"{cp.func} {cp.reason or cp.pool}" for cp in self.copies[fid]))
                 assert got[i] == want[i], \
                     (f"cycle {env.cycle}, {name} {i}: design {got[i]}, model {want[i]}, "
-                     f"after {'; '.join(self.history[-4:])}; design {got[i - 6:i + 3]}, "
+                     f"after {'; '.join(self.history[-6:])}; design {got[i - 6:i + 3]}, "
                      f"model {want[i - 6:i + 3]}")
             self.checked[name] = min(len(got), len(want))
             assert len(got) <= len(want), \
@@ -1850,6 +1863,7 @@ class WaitRun:
         self.frames[fr.fid] = fr
         self.dec_fids.append(fr.fid)
         copies = self.model.admit(fr, now=self.env.cycle)
+        self.copies[fr.fid] = copies
         self.want_decs.append(kept(copies))
         if copies and copies[0].whole:
             self.want_events.append((copies[0].func, expected_kind(copies[0]),
@@ -1878,6 +1892,19 @@ class WaitRun:
         """Leave the read-only phase of the last step, so that inputs can be driven."""
         await Timer(1, unit="ns")
 
+    def rewound(self):
+        """Functions of the copies that go back to the head with a waiting copy. Which copies
+        decided after the waiting one are rewound with it, and so refused rather than swept,
+        depends on the pipeline and is not specified, so sweeps leave these functions out:
+        the rest of the head entry and the next REWIND_COPIES copies."""
+        if self.model.waiting_copy is None:
+            return set()
+        entries = list(self.model.rep_queue)
+        out = {cp.func for cp in entries[0][0][entries[0][1]:]}
+        later = [cp.func for copies, index, _ in entries[1:] for cp in copies[index:]
+                 if cp.reason == "queued"]
+        return out | set(later[:REWIND_COPIES])
+
     async def flr_start(self, func, sweep):
         """FLR of FUNC. A sweep runs only while no copy can be decided until it ends: the
         queue is empty, or its head waits for another function far from a bound edge.
@@ -1888,8 +1915,13 @@ class WaitRun:
         waiting = self.model.waiting_copy
         if (any(e >= now - EDGE_MARGIN for e in self.edges()
                 if e <= now + 2 * b.rep_entries + 40 + EDGE_MARGIN)
-                or (waiting is not None and waiting.func == func)):
+                or func in self.rewound()):
             sweep = False
+        queue = "; ".join(f"{copies[0].fid}: " + " ".join(f"{cp.func}{cp.reason[:1]}"
+                                                          for cp in copies[index:])
+                          for copies, index, _ in self.model.rep_queue)
+        self.history.append(f"start of FLR of {func} (sweep {int(sweep)}) at cycle {now} with "
+                            f"queue {queue}")
         await self.inputs()
         self.cfg.flr.add(func)
         d.flr.value = sum(1 << f for f in self.cfg.flr)
@@ -1923,6 +1955,32 @@ class WaitRun:
             self.cfg.wdog_drop.discard(q)
         self.env.dut.wd_drop.value = sum(1 << x for x in self.cfg.wdog_drop)
         await self.settle(f"drop mode {int(on)} of queue {q}")
+
+    async def reset(self):
+        """Reset at a quiet point. Every account, entry and wait starts again, the read side
+        forgets what it held, and FLR and drop mode end with the block reset. A frame can
+        follow in the first cycle after the initialization sweep."""
+        env = self.env
+        d = env.dut
+        await self.inputs()
+        d.rst_n.value = 0
+        for _ in range(3):
+            await env.step()
+        await self.inputs()
+        self.cfg.flr.clear()
+        self.cfg.wdog_drop.clear()
+        env.drive(self.cfg)
+        d.rst_n.value = 1
+        env.pd = env.pds
+        self.model = env.model = RxAdmission(self.cfg, free_cells=env.cells, free_pds=env.pds)
+        self.live = []
+        self.hr_at_end = {}
+        for _ in range(self.b.queues + 10):
+            await env.step()
+        assert int(d.init_done.value) == 1, "accounts never finished their sweep after reset"
+        self.count("resets")
+        self.history.append(f"reset at cycle {env.cycle}")
+        env.check_counters()
 
     async def commit(self, change):
         """Commit handshake. CHANGE edits the configuration in the cycle admission
@@ -1969,6 +2027,10 @@ def random_change(b, rng, run):
     tclass = rng.choice([2, 3]) if waiting is None else waiting.tclass
 
     def change(cfg):
+        # a class made lossy by an earlier commit is mostly lossless again
+        for c in (2, 3):
+            if not cfg.lossless[0][c] and rng.random() < 0.7:
+                cfg.lossless[0][c] = True
         if kind == "headroom":
             cfg.headroom[0][tclass] = rng.randint(2, 24)
         elif kind == "min":
@@ -1992,8 +2054,8 @@ async def test_wait_model_random(dut):
     """Unicast and replicated frames of two lossy and two lossless classes with a small
     headroom and a wait bound of 3,000 cycles, so that the head waits, replays, is admitted
     once room returns, and is refused at the bound. FLRs with and without a sweep, watchdog
-    drop mode and commits fall on waiting copies. Every decision, enqueue, refused-copy
-    report and account is checked against the model."""
+    drop mode, commits and resets fall on waiting copies. Every decision, enqueue,
+    refused-copy report and account is checked against the model."""
     env = AdmEnv(dut, 39, 4096, 4000)
     env.fixed_cells = 4096
     env.enq_ready_prob = 0.8
@@ -2003,7 +2065,8 @@ async def test_wait_model_random(dut):
     await env.start()
     run = WaitRun(env)
     actions = ["frame"] * 50 + ["release"] * 22 + ["idle"] * 6 + ["flr"] * 6 \
-        + ["wdog"] * 6 + ["commit"] * 6
+        + ["wdog"] * 6 + ["commit"] * 6 + ["reset"]
+    swept_wait = None
     for _ in range(1200):
         action = rng.choice(actions)
         if len(run.live) > 60:
@@ -2020,24 +2083,26 @@ async def test_wait_model_random(dut):
                 if run.live:
                     await run.release(run.live[rng.randrange(min(len(run.live), 6))])
         elif action == "idle":
+            run.count("idles")
             await run.idle(rng.choice([50, 300, WAIT_TICK]))
         elif action == "flr":
+            waiting = run.model.waiting_copy
+            # functions with copies queued behind a waiting head
+            behind = sorted({cp.func for copies, index, _ in list(run.model.rep_queue)[1:]
+                             for cp in copies[index:] if cp.reason == "queued"}
+                            - run.rewound())
             ending = [f for f in run.cfg.flr if rng.random() < 0.7]
-            if ending:
+            if waiting is not None and behind and rng.random() < 0.6:
+                await run.flr_start(rng.choice(behind), sweep=True)
+            elif ending:
                 await run.flr_end(ending[0])
                 run.count("FLR ends")
-                continue
-            waiting = run.model.waiting_copy
-            if waiting is not None and rng.random() < 0.5:
+            elif waiting is not None and rng.random() < 0.5:
                 # the waiting copy's own function, which the head then refuses
                 await run.flr_start(waiting.func, sweep=False)
                 run.count("FLR of a waiting copy")
             else:
-                # mostly a function with copies queued behind the head
-                queued = sorted({cp.func for copies, index, _ in list(run.model.rep_queue)[1:]
-                                 for cp in copies[index:] if cp.reason == "queued"})
-                others = [f for f in (queued if queued and rng.random() < 0.8
-                                      else range(b.functions))
+                others = [f for f in range(b.functions)
                           if waiting is None or f != waiting.func]
                 await run.flr_start(rng.choice(others), sweep=True)
         elif action == "wdog":
@@ -2051,6 +2116,21 @@ async def test_wait_model_random(dut):
                 await run.drop_mode(rng.randrange(b.queues), True)
         elif action == "commit":
             await run.commit(random_change(b, rng, run))
+        elif action == "reset":
+            await run.reset()
+        # now and then a new wait gets frames queued behind it and a sweep through them
+        waiting = run.model.waiting_copy
+        if waiting is not None and waiting is not swept_wait and rng.random() < 0.4:
+            swept_wait = waiting
+            for _ in range(3):
+                funcs = sorted(rng.sample(range(b.functions), rng.randint(2, 5)))
+                await run.frame(env.frame(funcs, rng.randrange(b.classes), 64))
+            waiting = run.model.waiting_copy
+            behind = sorted({cp.func for copies, index, _ in list(run.model.rep_queue)[1:]
+                             for cp in copies[index:] if cp.reason == "queued"}
+                            - run.rewound())
+            if waiting is not None and behind:
+                await run.flr_start(rng.choice(behind), sweep=True)
 
     # the read side drains, every function comes back, and the queue empties
     for f in sorted(run.cfg.flr):
@@ -2070,8 +2150,7 @@ async def test_wait_model_random(dut):
     dut._log.info("%d frames, %d events, %d enqueues, %d refused-copy reports; %s",
                   len(run.frames), len(env.events), len(env.enqs), len(env.ends),
                   ", ".join(f"{k} {v}" for k, v in sorted(run.tally.items())))
-    waits = run.model.rep_full_waits
-    assert waits >= 20, f"setup: the head waited {waits} times"
-    for what in ("admitted after waiting", "refused at the bound", "cleared by a sweep", "commits", "FLR of a waiting copy",
+    assert run.tally.get("waits", 0) >= 20, f"setup: the head waited {run.tally.get('waits')} times"
+    for what in ("resets", "admitted after waiting", "refused at the bound", "cleared by a sweep", "commits", "FLR of a waiting copy",
                  "drop mode of a waiting copy", "masked at acceptance"):
         assert run.tally.get(what, 0) > 0, f"setup: no {what}"
