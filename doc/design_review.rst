@@ -559,12 +559,15 @@ specification.
        and configuration of that cycle, with the wait bound, the FLR mask and
        sweep, drop mode and commits. The admission unit's random run takes one
        action at a time (a frame, a read, an FLR with or without its sweep,
-       drop mode, a commit) and compares every decision, enqueue,
-       refused-copy report and account with the model. Reset is not combined.
+       drop mode, a commit, a reset) and compares every decision, enqueue,
+       refused-copy report and account with the model. Which copies decided
+       after a waiting copy are rewound with it, and so refused rather than
+       swept, is not specified, so sweeps leave them out.
      - Admission unit test ``test_wait_model_random``: 1,200 actions with
-       599 frames, 78 refusals at the bound, 12 copies admitted after
-       waiting, 4 FLRs and 9 drop modes of a waiting copy, 42 sweeps and 72
-       commits, passes. Model tests ``test_flr_clears_waiting_copies`` and
+       704 frames, 81 refusals at the bound, 17 copies admitted after
+       waiting, 47 copies cleared by 68 sweeps, 2 FLRs and 8 drop modes of a
+       waiting copy, 69 commits and 12 resets, passes. Model tests
+       ``test_flr_clears_waiting_copies`` and
        ``test_waiting_copy_after_commit``.
    * - 49
      - The replication queue's XOFF frame count fell when an entry's last copy

@@ -62,7 +62,9 @@ Testbench
   the active configuration has it at that time. A replicated frame accepted
   while a function is in FLR loses that function's copy with no event, and the
   sweep clears the function from every entry behind a waiting head, while the
-  copies of the head entry are refused as lossy drops. A copy decided while
+  copies of the head entry are refused as lossy drops. Which later copies go
+  back to the head with a waiting copy is not specified, so tests do not sweep
+  their functions. A copy decided while
   the hosts read may be decided a few cycles apart from the design, so tests
   check its outcome by the rules only (see ``admission_credit_hold``). Copies refused in watchdog drop mode count as lossy and as
   watchdog drops. Which replicated frames the replication queue drops, and
