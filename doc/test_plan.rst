@@ -472,10 +472,11 @@ A few figures are derived from the specification rather than stated in it.
    * - ``lossless_rep_headroom``
      - small
      - Expected failure (design review row 46). Classes 2 and 3 are lossless
-       on port 0, ``SHARED_SIZE`` is 0 and ``REP_CELLS`` 2,048, and class 2
-       has 72 cells of headroom. Two class 2 jumbo frames replicated to two
-       functions of stalled host 0 fill that headroom, so the second waits at
-       the head of the replication queue. Ten class 3 jumbo frames replicated
+       on port 0, ``SHARED_SIZE`` is 0 and ``REP_CELLS`` 1,200. Class 2
+       64-byte broadcasts to 15 functions of stalled host 0 take all 300
+       PDs that replicated copies of the pair may hold in HEADROOM, so the
+       next copy waits at the head of the replication queue. Ten class 3
+       jumbo frames replicated
        to two functions of stalled host 1 queue behind it, and XOFF of
        priority 3 must stay low. Host 0 then reads, the jumbo frames' copies
        charge the priority 3 headroom, and from that XOFF edge the partner

@@ -883,8 +883,9 @@ def xoff_up(mac, port, tclass):
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def lossless_rep_headroom(dut):
     """Ten lossless jumbo frames, each replicated to two functions of stalled host 1, wait in
-    the replication queue below both of its XOFF levels, behind a class 2 frame whose copies
-    wait for the class 2 headroom that stalled host 0 holds. Host 0 then reads, the jumbo
+    the replication queue below both of its XOFF levels, behind a class 2 broadcast whose
+    copies wait because stalled host 0 holds every PD that replicated class 2 copies may
+    take in the HEADROOM pool. Host 0 then reads, the jumbo
     frames' copies are decided and charge the headroom of port 0 priority 3, and XOFF rises.
     From that edge the partner sends 129-byte unicast frames of priority 3 to host 1 until
     it has honored XOFF for 1.5 us. No lossless frame may be dropped, and every copy must
@@ -892,18 +893,16 @@ async def lossless_rep_headroom(dut):
     tb = Tb(dut, BUILD, seed=326)
     b = tb.b
     port, held_class = 0, 2
-    holders = b.funcs_of(0)[:2]
+    holders = b.funcs_of(0)[:15]
     pair = b.funcs_of(1)[:2]
     targets = b.funcs_of(1)[2:6]
     jumbo = b.max_frame
-    jumbo_cells = b.cells(jumbo)
     tb.cfg.lossless[port][LOSSLESS] = True
     tb.cfg.lossless[port][held_class] = True
-    # class 2 holds one jumbo frame in headroom, so a second one waits at the head
-    tb.cfg.headroom[port][held_class] = jumbo_cells
     tb.cfg.shared_size = 0
-    # the small build's reset REP_CELLS holds fewer than ten jumbo frames
-    tb.cfg.rep_cells = 2048
+    # the small build's reset REP_CELLS holds fewer than ten jumbo frames below its cell level
+    tb.cfg.rep_cells = max(b.rx_cells // 8, 1200)
+    ride_limit = tb.cfg.rep_cells // (b.ports * b.classes)
     await tb.start()
     await tb.regs.write(R.REP_CELLS, tb.cfg.rep_cells)
     await tb.regs.commit()
@@ -919,11 +918,14 @@ async def lossless_rep_headroom(dut):
     tb.sb.make_optional(unicast_queues)
     tb.sb.make_undecided(unicast_queues)
 
-    # class 2 headroom full, then the head waits
-    for _ in range(2):
-        mac.arrive(tb.make_frame(holders, held_class, jumbo, port=port))
+    # class 2 copies take every replicated headroom PD of the pair, then the head waits.
+    # Host 0's output takes a few copies, whose PDs return at dequeue, so two more
+    # broadcasts than the limit needs are sent.
+    for _ in range(ride_limit // len(holders) + 3):
+        mac.arrive(tb.make_frame(holders, held_class, 64, port=port))
+    await tb.wait_for(mac.idle, 4000, "the class 2 broadcasts to be taken")
     await tb.wait_for(lambda: xoff_up(mac, port, held_class), 4000,
-                      "XOFF of priority 2 for the first class 2 frame")
+                      "XOFF of priority 2 for the class 2 broadcasts")
 
     # jumbo frames queued behind it
     jumbos = [tb.make_frame(pair, LOSSLESS, jumbo, port=port) for _ in range(10)]
