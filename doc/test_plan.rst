@@ -457,10 +457,11 @@ A few figures are derived from the specification rather than stated in it.
      - small
      - Port 0 sends 64-byte lossless frames replicated to function 5 of
        stalled host 0 and to 15 functions of host 1, honoring XOFF, with
-       ``REP_CELLS`` at 2,048. Copies are decided more slowly than frames
+       ``REP_CELLS`` at 1,664, so that the pair's share of replicated PDs is
+       416 like its headroom. Copies are decided more slowly than frames
        arrive, and the replication queue raises XOFF. Function 5 has a MIN of
-       40 cells and no host quota, so more of its copies need headroom than
-       the 416 cells hold. The head waits with frames queued, no copy is
+       40 cells and no host quota, so more of its copies need the HEADROOM
+       pool than the 416 hold. The head waits with frames queued, no copy is
        dropped, and every copy arrives once host 0 reads.
    * - ``rep_wait_stalled_host``
      - small

@@ -711,9 +711,10 @@ async def rep_wait_headroom(dut):
     """Port 0 sends 64-byte lossless frames replicated to function 5 of stalled host 0 and
     to 15 functions of host 1, honoring XOFF. Copies are decided more slowly than frames
     arrive, so the replication queue raises XOFF with a few hundred frames waiting.
-    Function 5 has a MIN of 40 cells and no host quota, so its later copies go to
-    headroom, and more of them are waiting than its 416 cells hold. Those copies wait at
-    the head of the replication queue until host 0 reads, and none is dropped."""
+    Function 5 has a MIN of 40 cells and no host quota, so its later copies go to the
+    HEADROOM pool, and more of them are waiting than its pair's 416 cells of headroom and
+    share of 416 replicated PDs hold. Those copies wait at the head of the replication
+    queue until host 0 reads, and none is dropped."""
     tb = Tb(dut, BUILD, seed=324)
     b = tb.b
     victim = b.funcs_of(0)[5]
@@ -723,8 +724,9 @@ async def rep_wait_headroom(dut):
     tb.cfg.min[victim] = 40
     for f in others:
         tb.cfg.alpha[f] = ALPHA_MAX
-    # the cell level of the replication XOFF must not come before the frame level
-    tb.cfg.rep_cells = 2048
+    # the cell level of the replication XOFF must not come before the frame level, and the
+    # pair's replicated share (a quarter of REP_CELLS) equals the headroom
+    tb.cfg.rep_cells = 1664
     await tb.start()
     await tb.regs.write(R.REP_CELLS, tb.cfg.rep_cells)
     await tb.regs.commit()
@@ -779,8 +781,8 @@ async def rep_wait_headroom(dut):
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def rep_wait_stalled_host(dut):
     """rep_wait_headroom with host 0 never reading, the watchdog off (WDOG_LIMIT at reset)
-    and a tick of 8,192 cycles. The copy for function 5 that finds the headroom full waits
-    at most one tick and is refused as a lossless drop. The queue then empties, with every
+    and a tick of 8,192 cycles. The copy for function 5 that finds the headroom and the
+    replicated share full waits at most one tick and is refused as a lossless drop. The queue then empties, with every
     later copy for function 5 refused at once, and lossy unicast frames for host 1 sent
     during the wait are delivered."""
     tb = Tb(dut, BUILD, seed=325)
@@ -793,7 +795,7 @@ async def rep_wait_stalled_host(dut):
     tb.cfg.min[victim] = 40
     for f in others:
         tb.cfg.alpha[f] = ALPHA_MAX
-    tb.cfg.rep_cells = 2048
+    tb.cfg.rep_cells = 1664
     await tb.start()
     await tb.regs.write(R.REP_CELLS, tb.cfg.rep_cells)
     await tb.regs.write(R.WDOG_TICK, tick)
