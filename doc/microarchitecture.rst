@@ -306,6 +306,16 @@ TX port schedulers (7). The top ties unused bits high. The shadow tables are
 driven out too (``cfg_shadow``, ``tx_cfg_shadow``), so that the host schedulers
 can divide new weights before they acknowledge.
 
+The register block is built from four parts, which share the register selects
+of ``hum_csr_pkg``:
+
+* ``hum_csr_decode`` decodes the address, checks the access, muxes the read
+  data, drives the APB response and forwards the statistics window.
+* ``hum_csr_shadow`` holds the shadow and active tables and runs the commit.
+* ``hum_csr_events`` holds the interrupt status and enable and the global event
+  counters.
+* ``hum_csr_flr`` holds the FLR control and status registers.
+
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
   ``CNT_TX_ERROR``. Both can come in one cycle. ``hum_tx_path`` gives the

@@ -47,6 +47,11 @@ rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/tx/hum_tx_path.sv
 rtl/core/hum_flr.sv
+rtl/csr/hum_csr_pkg.sv
+rtl/csr/hum_csr_decode.sv
+rtl/csr/hum_csr_shadow.sv
+rtl/csr/hum_csr_events.sv
+rtl/csr/hum_csr_flr.sv
 rtl/csr/hum_csr.sv
 rtl/stats/hum_stats_pkg.sv
 rtl/stats/hum_stats_rmw.sv

@@ -890,7 +890,7 @@ async def test_counters(dut):
     for k in range(len(COUNTERS)):
         start = (0xFFFFFFFF_FFFFFFC0 if k == len(COUNTERS) - 1
                  else ((k + 1) << 32) | 0xFFFFFFC0)
-        tb.core.count_q[k].value = start
+        tb.core.u_events.count_q[k].value = start
         m.counts[k] = start
     await drive_events(dut, m, 300, rng)
     await RisingEdge(dut.clk)
@@ -901,7 +901,7 @@ async def test_counters(dut):
     # The high word stays latched while the count moves on, and an event in the
     # first access cycle of a low word read is not in the value read.
     await tb.check_read(cnt_low(0))
-    tb.core.count_q[0].value = 0x00000005_FFFFFFFF
+    tb.core.u_events.count_q[0].value = 0x00000005_FFFFFFFF
     m.counts[0] = 0x00000005_FFFFFFFF
     await RisingEdge(dut.clk)
     dut.rx_ev_valid.value = 1

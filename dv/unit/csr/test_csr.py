@@ -13,7 +13,8 @@ from sim import BUILD, rtl, run  # noqa: E402
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_csr(build):
-    sources = rtl("hum_pkg.sv", "hum_csr.sv")
+    sources = rtl("hum_pkg.sv", "hum_csr_pkg.sv", "hum_csr_decode.sv", "hum_csr_shadow.sv",
+                  "hum_csr_events.sv", "hum_csr_flr.sv", "hum_csr.sv")
     toplevel = "hum_csr"
     if build == "small":
         sources.append(HERE / "hum_csr_small.sv")
