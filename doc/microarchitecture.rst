@@ -808,6 +808,19 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
      - out, in
      - Grant handshake and done pulse of the port's queue manager output.
 
+The scheduler is built from these parts:
+
+* ``hum_tx_port_sched`` keeps the eligibility, tags, virtual times and class
+  states, the residue RAM and the write stage, and checks each result against
+  the live flags.
+* ``hum_tx_port_sched_class`` makes the class picks.
+* ``hum_tx_port_sched_search`` registers the function keys of a class, runs the
+  function selector and holds the result of each class.
+* ``hum_tx_port_sched_grant`` holds the byte credit RAM, the grant FIFO, the
+  dones and the busy flags.
+* ``hum_tx_port_sched_charge`` runs the divider ``hum_tx_port_sched_div`` and
+  holds the function charge RAM, the bank swap and the commit handshake.
+
 Decisions run in stages that overlap, and the function searches of different
 classes overlap as well:
 

@@ -44,6 +44,9 @@ rtl/tx/hum_tx_ingress.sv
 rtl/tx/hum_tx_tokens.sv
 rtl/tx/hum_tx_port_sched_div.sv
 rtl/tx/hum_tx_port_sched_class.sv
+rtl/tx/hum_tx_port_sched_search.sv
+rtl/tx/hum_tx_port_sched_charge.sv
+rtl/tx/hum_tx_port_sched_grant.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/tx/hum_tx_path.sv
 rtl/core/hum_flr.sv

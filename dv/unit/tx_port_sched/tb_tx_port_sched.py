@@ -202,7 +202,7 @@ class Env:
             self.snapshot = (read_tags(dut), len(self.decisions))
             self.snapshot_wanted = False
         if self.state_counts is not None:
-            key = (int(dut.u_sched.flight_count.value), state)
+            key = (int(dut.u_sched.u_search.flight_count.value), state)
             self.state_counts[key] = self.state_counts.get(key, 0) + 1
         if self.token_model is not None:
             self.check_tokens()

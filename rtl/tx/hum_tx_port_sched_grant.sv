@@ -1,0 +1,282 @@
+// Grants, dones and per-queue byte credits of one port scheduler.
+module hum_tx_port_sched_grant
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    parameter type grant_t = hum_pkg::qm_grant_t,
+    parameter type done_t = hum_pkg::qm_grant_done_t,
+    localparam int unsigned NQ = CFG.queues,
+    localparam int unsigned QIDX_W = $clog2(NQ)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // RAM clear after reset
+    input logic              clear_on,
+    input logic [QIDX_W-1:0] clear_qid,
+
+    // Credit read at a pick, returned with the quantum added
+    input  logic                       pick_take,
+    input  logic        [  QIDX_W-1:0] pick_qid,
+    input  logic                       flr_clear,    // the credit reads as zero
+    output logic signed [CREDIT_W-1:0] credit_next,
+    input  logic                       read_valid,
+    input  logic        [  QIDX_W-1:0] read_qid,
+
+    // Decision write
+    output logic                       dec_ready,  // room for the decision's write
+    input  logic                       dec_write,
+    input  logic                       dec_grant,  // the decision issues a grant
+    input  logic        [  QIDX_W-1:0] dec_qid,
+    input  logic signed [CREDIT_W-1:0] dec_credit,
+
+    // Grants to the queue manager output of this port
+    output logic   grant_valid,
+    input  logic   grant_ready,
+    output grant_t grant,
+
+    input logic  done_valid,
+    input done_t done,
+
+    // Grants in flight
+    output logic              done_apply,  // a registered done is applied now
+    output logic [QIDX_W-1:0] done_qid,
+    output logic [    NQ-1:0] busy
+);
+
+  localparam int unsigned GRANT_DEPTH = 8;  // grants the queue manager holds per output
+  localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
+  localparam logic signed [CREDIT_W-1:0] CREDIT_MIN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
+  localparam logic signed [CREDIT_W+1:0] QUANTUM_WIDE = (CREDIT_W + 2)'(QUANTUM_BYTES);
+
+  typedef logic signed [CREDIT_W-1:0] credit_t;
+
+  typedef struct packed {
+    logic [QIDX_W-1:0] qid;
+    credit_t           credit;
+  } pend_t;
+
+  // Saturate a wide signed sum into a byte credit
+  function automatic credit_t credit_clamp(input logic signed [CREDIT_W+1:0] value);
+    if (value > (CREDIT_W + 2)'(CREDIT_MAX)) return CREDIT_MAX;
+    if (value < (CREDIT_W + 2)'(CREDIT_MIN)) return CREDIT_MIN;
+    return CREDIT_W'(value);
+  endfunction
+
+  // BYTE CREDIT RAM
+  // Byte credits are written by dones and by decisions that issue no grant, and
+  // read at a pick.
+  logic                 credit_we;
+  logic    [QIDX_W-1:0] credit_waddr;
+  credit_t              credit_wdata;
+  credit_t              credit_rdata;
+  logic                 credit_fwd;
+  credit_t              credit_fwd_data;
+  credit_t              credit_rd;
+  logic                 hold_valid;  // decision credit write waiting for the port
+  logic    [QIDX_W-1:0] hold_qid;
+  credit_t              hold_credit;
+
+  hum_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH(CREDIT_W)
+  ) u_credit (
+      .clk  (clk),
+      .we   (credit_we),
+      .waddr(credit_waddr),
+      .wdata(credit_wdata),
+      .re   (pick_take),
+      .raddr(pick_qid),
+      .rdata(credit_rdata)
+  );
+
+  // A credit write in the cycle of the read is forwarded, because the RAM returns
+  // the old value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_fwd <= 1'b0;
+    else if (pick_take) begin
+      credit_fwd <= (credit_we && (credit_waddr == pick_qid)) || (hold_valid && (hold_qid == pick_qid));
+    end
+  end
+
+  // A held credit write is newer than one written by a done in the same cycle.
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      credit_fwd_data <= (hold_valid && (hold_qid == pick_qid)) ? hold_credit : credit_wdata;
+    end
+  end
+
+  always_comb begin
+    if (flr_clear) credit_rd = '0;
+    else if (credit_fwd) credit_rd = credit_fwd_data;
+    else credit_rd = credit_rdata;
+  end
+
+  assign credit_next = credit_clamp((CREDIT_W + 2)'(credit_rd) + QUANTUM_WIDE);
+
+  // GRANT
+  pend_t pend_in;
+  logic [$clog2(GRANT_DEPTH+3)-1:0] pend_count;
+  logic [1:0] grant_count;
+  pend_t pend_head;
+  logic pend_avail;
+  logic pend_ready;
+  logic grant_room;
+  logic done_q_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  done_t done_q;  // frame count not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The write waits while the grant FIFO or the credit hold is full.
+  assign dec_ready = dec_grant ? grant_room : !hold_valid;
+
+  // A small FIFO keeps the queue manager's ready off the decision's write path.
+  grant_t grant_in;
+
+  always_comb begin
+    grant_in        = grant_t'('0);
+    grant_in.qid    = QUEUE_W'(dec_qid);
+    grant_in.credit = dec_credit;
+    grant_in.desc   = '1;
+    grant_in.cont   = 1'b0;
+  end
+
+  hum_fifo #(
+      .DEPTH (2),
+      .data_t(grant_t)
+  ) u_grants (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dec_write && dec_grant),
+      .in_ready (grant_room),
+      .in_data  (grant_in),
+      .out_valid(grant_valid),
+      .out_ready(grant_ready),
+      .out_data (grant),
+      .count    (grant_count)
+  );
+
+  assign pend_in = '{qid: QIDX_W'(grant.qid), credit: grant.credit};
+
+  // The queue manager can take a grant in the cycle of a done, and the done is
+  // applied a cycle later, so two entries more than it holds are kept.
+  hum_fifo #(
+      .DEPTH (GRANT_DEPTH + 2),
+      .data_t(pend_t)
+  ) u_pend (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_valid && grant_ready),
+      .in_ready (pend_ready),
+      .in_data  (pend_in),
+      .out_valid(pend_avail),
+      .out_ready(done_q_valid),
+      .out_data (pend_head),
+      .count    (pend_count)
+  );
+
+  // DONES AND BYTE CREDIT
+  // A done is registered before it is applied. The spent credit is written back,
+  // and a positive credit is cleared unless the grant stopped for lack of it.
+  logic signed [CREDIT_W+1:0] done_left;
+  credit_t                    done_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) done_q_valid <= 1'b0;
+    else done_q_valid <= done_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) done_q <= done;
+  end
+
+  assign done_left = (CREDIT_W + 2)'(pend_head.credit) - (CREDIT_W + 2)'({1'b0, done_q.bytes});
+  assign done_credit = ((done_q.reason != GRANT_CREDIT) && (done_left > 0)) ? '0 : credit_clamp(
+      done_left
+  );
+
+  // A decision's credit write waits for a cycle without a done.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (dec_write && !dec_grant) begin
+      hold_valid <= 1'b1;
+    end else if (!done_q_valid) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_write && !dec_grant) begin
+      hold_qid    <= dec_qid;
+      hold_credit <= dec_credit;
+    end
+  end
+
+  assign credit_we = clear_on || done_q_valid || hold_valid;
+  assign credit_waddr = clear_on ? clear_qid : (done_q_valid ? pend_head.qid : hold_qid);
+  assign credit_wdata = clear_on ? '0 : (done_q_valid ? done_credit : hold_credit);
+
+  // GRANTS IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (dec_write && dec_grant && (dec_qid == QIDX_W'(q))) busy[q] <= 1'b1;
+        else if (done_q_valid && (pend_head.qid == QIDX_W'(q))) busy[q] <= 1'b0;
+      end
+    end
+  end
+
+  assign done_apply = done_q_valid;
+  assign done_qid   = pend_head.qid;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_grant_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
+
+  a_grant_credit_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> (grant.credit > 0));
+
+  a_grant_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !grant.cont);
+
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_valid && grant_ready) |-> pend_ready && (32'(pend_count) <= GRANT_DEPTH + 1));
+
+  // Every queue marked busy has its grant in the grant FIFO or at the queue manager.
+  a_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      busy
+  ) == (32'(pend_count) + 32'(grant_count)));
+
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> pend_avail);
+
+  a_done_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_q_valid |-> (QIDX_W'(done_q.qid) == pend_head.qid));
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q_valid |-> busy[pend_head.qid]);
+
+  a_grant_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_write && dec_grant) |-> !busy[dec_qid]);
+
+  a_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_write |-> dec_ready);
+
+  // No credit write meets the read of its own queue while the decision is open.
+  a_credit_no_meet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && credit_we |-> (credit_waddr != read_qid));
+`endif
+
+endmodule

@@ -203,9 +203,9 @@ missed, or a part that is not built yet.
   cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
   issue), although the fetch scheduler's unit case of the same review row
   passes.
-- `hum_tx_port_sched.sv`, `hum_rx_admission.sv` and `hum_tx_fetch_sched.sv`
-  are past the size at which a module is split (818, 744 and 653 lines of code,
-  declarations and assertions included).
+- `hum_rx_admission.sv` and `hum_tx_fetch_sched.sv` are past the size at which
+  a module is split (744 and 653 lines of code, declarations and assertions
+  included).
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
