@@ -306,6 +306,16 @@ TX port schedulers (7). The top ties unused bits high. The shadow tables are
 driven out too (``cfg_shadow``, ``tx_cfg_shadow``), so that the host schedulers
 can divide new weights before they acknowledge.
 
+The register block is built from four parts, which share the register selects
+of ``hum_csr_pkg``:
+
+* ``hum_csr_decode`` decodes the address, checks the access, muxes the read
+  data, drives the APB response and forwards the statistics window.
+* ``hum_csr_shadow`` holds the shadow and active tables and runs the commit.
+* ``hum_csr_events`` holds the interrupt status and enable and the global event
+  counters.
+* ``hum_csr_flr`` holds the FLR control and status registers.
+
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
   ``CNT_TX_ERROR``. Both can come in one cycle. ``hum_tx_path`` gives the
@@ -797,6 +807,19 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
    * - ``grant``, ``done``
      - out, in
      - Grant handshake and done pulse of the port's queue manager output.
+
+The scheduler is built from these parts:
+
+* ``hum_tx_port_sched`` keeps the eligibility, tags, virtual times and class
+  states, the residue RAM and the write stage, and checks each result against
+  the live flags.
+* ``hum_tx_port_sched_class`` makes the class picks.
+* ``hum_tx_port_sched_search`` registers the function keys of a class, runs the
+  function selector and holds the result of each class.
+* ``hum_tx_port_sched_grant`` holds the byte credit RAM, the grant FIFO, the
+  dones and the busy flags.
+* ``hum_tx_port_sched_charge`` runs the divider ``hum_tx_port_sched_div`` and
+  holds the function charge RAM, the bank swap and the commit handshake.
 
 Decisions run in stages that overlap, and the function searches of different
 classes overlap as well:
