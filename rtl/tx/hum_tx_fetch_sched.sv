@@ -72,7 +72,6 @@ module hum_tx_fetch_sched
   localparam int unsigned QUEUES = CFG.queues;
   localparam int unsigned FUNC_IDX_W = $clog2(FUNCS);
   localparam int unsigned CLASS_IDX_W = $clog2(CLASSES);
-  localparam int unsigned QUEUE_IDX_W = $clog2(QUEUES);
   localparam int unsigned PORT_IDX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned SUM_W = CNT_W + 2;  // use plus charges, against a limit
   localparam int unsigned FETCH_FIFO = 4;  // fetch commands waiting for the DMA engine
@@ -189,54 +188,22 @@ module hum_tx_fetch_sched
   // A queue is a candidate while its head is known, it was not found over its
   // function quota or class cap since the last release of its function, and no
   // other queue holds the claim on its (port, class) cap. A claimant waits until
-  // its claim fits. The claim terms are registered here, because the evaluation
-  // checks them again.
-  logic [ PORTS-1:0][CLASSES-1:0]              claim_valid;
-  logic [ PORTS-1:0][CLASSES-1:0][ FUNC_W-1:0] claim_func;
-  logic [ PORTS-1:0][CLASSES-1:0][NCELL_W-1:0] claim_cells;
-  logic [ PORTS-1:0][CLASSES-1:0]              claim_active;
-  logic [ PORTS-1:0][CLASSES-1:0]              claim_active_q;
-  logic [ PORTS-1:0][CLASSES-1:0]              claim_fits_q;
-  logic [QUEUES-1:0]                           claimant;
-  logic [QUEUES-1:0]                           over_cap;
-  logic [QUEUES-1:0]                           ready_queue;
-  logic [ FUNCS-1:0]                           live;
-  logic [ FUNCS-1:0]                           func_cand;
+  // its claim fits.
+  logic [QUEUES-1:0]              claimant;
+  logic [QUEUES-1:0]              cap_open;
+  logic [ PORTS-1:0][CLASSES-1:0] claim_active;
+  logic [QUEUES-1:0]              over_cap;
+  logic [QUEUES-1:0]              ready_queue;
+  logic [ FUNCS-1:0]              live;
+  logic [ FUNCS-1:0]              func_cand;
 
   assign live = func_enable & ~func_stop;
-
-  // A claim stands only while its function can fetch, so a function held by its
-  // tokens or by an FLR never blocks the others.
-  always_comb begin
-    for (int unsigned p = 0; p < PORTS; p++) begin
-      for (int unsigned c = 0; c < CLASSES; c++) begin
-        claim_active[p][c] = claim_valid[p][c] && fetch_ok[FUNC_IDX_W'(claim_func[p][c])] &&
-            live[FUNC_IDX_W'(claim_func[p][c])];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      claim_active_q <= '0;
-      claim_fits_q   <= '0;
-    end else begin
-      claim_active_q <= claim_active;
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        for (int unsigned c = 0; c < CLASSES; c++) begin
-          claim_fits_q[p][c] <= (sum_t'(pc_used[p][c]) + sum_t'(claim_cells[p][c])) <=
-              sum_t'(cfg.pc_cap[p][c]);
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned f = 0; f < FUNCS; f++) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
         ready_queue[f*CLASSES+c] = head_valid[f*CLASSES+c] && !over_cap[f*CLASSES+c] &&
-            (claimant[f*CLASSES+c] ? claim_fits_q[PORT_IDX_W'(cfg.func_port[f])][c] :
-                                      !claim_active_q[PORT_IDX_W'(cfg.func_port[f])][c]);
+            cap_open[f*CLASSES+c];
       end
       // Functions that may not fetch still drain their doorbells.
       func_cand[f] = live[f] ? (fetch_ok[f] && (|ready_queue[f*CLASSES+:CLASSES])) :
@@ -392,7 +359,8 @@ module hum_tx_fetch_sched
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
   logic       [    CLASSES-1:0]              choice_vec;
-  logic       [    CLASSES-1:0]              set_claim;
+  logic       [    CLASSES-1:0]              claim_take;
+  logic       [    CLASSES-1:0]              claim_end;
   logic       [    CLASSES-1:0]              set_over;
   logic                                      choice_found;
   logic       [    NCELL_W-1:0]              choice_cells;
@@ -490,9 +458,18 @@ module hum_tx_fetch_sched
       fit_pc[c] = !eff_room_pc[c][SUM_W-1];
       eligible[c] = eff_head[c] && fit_local[c] && fit_pc[c] &&
           (row_claimant[c] || !claim_active[eval_port_idx][c]);
-      set_claim[c] = eval_go && eval_live && eval_ok && eff_head[c] && fit_local[c] &&
-          !fit_pc[c] && !claim_valid[eval_port_idx][c];
+      claim_take[c] = eval_go && eval_live && eval_ok && eff_head[c] && fit_local[c] && !fit_pc[c];
       set_over[c] = eval_go && eval_live && eval_ok && row_clean && eff_head[c] && !fit_local[c];
+    end
+  end
+
+  // A claim ends when its queue issues, when its function stops or when its head
+  // no longer fits the function, so a claimant whose quota is held by a paused
+  // class never blocks the cap.
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      claim_end[c] = eval_go && row_claimant[c] &&
+          (!eval_live || (issue && (choice == class_idx_t'(c))) || set_over[c]);
     end
   end
 
@@ -553,29 +530,32 @@ module hum_tx_fetch_sched
   // ===========================================================================
   // CLAIMS AND CAP STATE
   // ===========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      claim_valid <= '0;
-      claim_func  <= '0;
-      claim_cells <= '0;
-    end else if (cfg_commit) begin
-      claim_valid <= '0;
-    end else begin
-      for (int unsigned c = 0; c < CLASSES; c++) begin
-        if (set_claim[c]) begin
-          claim_valid[eval_port_idx][c] <= 1'b1;
-          claim_func[eval_port_idx][c]  <= FUNC_W'(eval_func);
-          claim_cells[eval_port_idx][c] <= row_cells[c];
-        end else if (eval_go && row_claimant[c] && claim_valid[eval_port_idx][c] &&
-                     (!eval_live || (issue && (choice == class_idx_t'(c))))) begin
-          claim_valid[eval_port_idx][c] <= 1'b0;
-        end
-      end
-    end
-  end
+  hum_tx_fetch_sched_claim #(
+      .CFG  (CFG),
+      .cfg_t(cfg_t)
+  ) u_claim (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .cfg_commit  (cfg_commit),
+      .live        (live),
+      .fetch_ok    (fetch_ok),
+      .head_valid  (head_valid),
+      .head_cells  (head_cells),
+      .over_cap    (over_cap),
+      .pc_used     (pc_used),
+      .eval_func   (FUNC_W'(eval_func)),
+      .eval_port   (row_port),
+      .eval_cells  (row_cells),
+      .claim_take  (claim_take),
+      .claim_end   (claim_end),
+      .claimant    (claimant),
+      .cap_open    (cap_open),
+      .claim_active(claim_active)
+  );
 
-  // Claimant flags follow the claims, and over-cap flags clear once a release of
-  // the function has reached the accounts or the queue's head changes.
+  // Over-cap flags clear once a release of the function has reached the accounts
+  // or the queue's head changes.
   always_comb begin
     freed = '0;
     for (int unsigned k = 0; k < 2; k++) begin
@@ -585,22 +565,13 @@ module hum_tx_fetch_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      claimant <= '0;
       over_cap <= '0;
     end else begin
       for (int unsigned f = 0; f < FUNCS; f++) begin
         for (int unsigned c = 0; c < CLASSES; c++) begin
-          automatic logic [QUEUE_IDX_W-1:0] q = QUEUE_IDX_W'(f * CLASSES + c);
           automatic logic here = eval_go && (eval_func == func_idx_t'(f));
-          if (cfg_commit || !claim_valid[PORT_IDX_W'(cfg.func_port[f])][c]) begin
-            claimant[q] <= 1'b0;
-          end
-          if (here && set_claim[c]) claimant[q] <= 1'b1;
-          if (here && claimant[q] && (!eval_live || (issue && (choice == class_idx_t'(c))))) begin
-            claimant[q] <= 1'b0;
-          end
-          over_cap[q] <= head_valid[q] && !freed[f] && !cfg_commit &&
-              (over_cap[q] || (here && set_over[c]));
+          over_cap[f*CLASSES+c] <= head_valid[f*CLASSES+c] && !freed[f] && !cfg_commit &&
+              (over_cap[f*CLASSES+c] || (here && set_over[c]));
         end
       end
     end

@@ -161,6 +161,77 @@ async def test_cap_claim(dut):
 
 
 @cocotb.test()
+async def test_cap_claim_standing(dut):
+    """The top-level cap claim case. Port 0 class 0 is capped at 144 cells and filled by
+    four functions' 64-byte frames while nothing is released, so one of them holds the claim.
+    J then rings 9,216-byte doorbells and the cap is let out 16 cells at a time. Once the
+    standing claim is met, J's head fits its quota and class cap but not the cap, so J
+    claims it and no other fetch against the cap comes before J's. J is never starved."""
+    bench = Bench(dut, 21)
+    j_func = 1
+    small = [3, 7, 9, 12]
+    bench.default_config(quota=144, pc_cap=200)
+    for f in [j_func] + small:
+        bench.set_port(f, 0)
+    bench.set_pc_cap(0, 0, 144)
+    bench.fetch_ready_p = 0.5
+    bench.release_budget = 0
+    await bench.start()
+    flood = sweep_source([(f, 0) for f in small], 64)
+    state = {"rung": 0, "ring": False}
+
+    def source(b):
+        if state["ring"] and state["rung"] < 12 and b.credited(j_func, 0):
+            state["rung"] += 1
+            return (j_func, 0, 9216, True)
+        return flood(b)
+
+    bench.source = source
+
+    def cap_fetches(after, before=None):
+        return [(t, f) for t, f, c, p, n in bench.issues
+                if p == 0 and c == 0 and t > after and (before is None or t < before)]
+
+    async def settle(quiet):
+        last = len(bench.issues)
+        still = 0
+        while still < quiet:
+            await bench.cycle()
+            still = still + 1 if len(bench.issues) == last else 0
+            last = len(bench.issues)
+
+    await settle(300)
+    held = bench.view.pc[0][0]
+    assert held == 144, f"port 0 class 0 filled to {held} of its 144 cells"
+
+    state["ring"] = True
+    await settle(300)
+    t_claim = bench.t
+    j_fetches = [t for t, f, *_ in bench.issues if f == j_func]
+    assert not j_fetches, "J fetched into a full cap"
+
+    for _ in range(200):
+        bench.release_budget = 16
+        while bench.release_budget:
+            await bench.cycle()
+        await settle(40)
+        j_fetches = [t for t, f, *_ in bench.issues if f == j_func]
+        if len(j_fetches) == 12:
+            break
+    assert j_fetches, "J's doorbell was never fetched"
+    before = cap_fetches(t_claim, j_fetches[0])
+    dut._log.info("J fetched at cycles %s, %d fetches against the cap before its first",
+                  j_fetches, len(before))
+    assert len(before) <= 1, (f"{len(before)} fetches against the cap before J's first, "
+                              f"functions {[f for _, f in before]}, only the standing claim "
+                              "may go first")
+    assert len(j_fetches) == 12, f"J fetched {len(j_fetches)} of its 12 doorbells"
+    bench.release_budget = None
+    await bench.drain(limit=40000)
+    bench.finish()
+
+
+@cocotb.test()
 async def test_token_debt(dut):
     """No fetch while fetch_ok is low, and a rate-limited function fetches no more than
     its tokens and one frame when fetch_ok follows the fetched pulses a cycle late."""

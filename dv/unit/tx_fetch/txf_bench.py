@@ -44,6 +44,7 @@ class Bench:
         self.ofs_ready_p = 1.0
         self.release_delay = lambda: 20
         self.release_gap = 0  # cycles between releases on the read side
+        self.release_budget = None  # read-side releases still allowed, None for no limit
         self.drop_p = 0.0
         self.cb_total = TX_CELLS
         self.cb_free = TX_CELLS
@@ -222,10 +223,13 @@ class Bench:
             if via_drop and not used_drop:
                 prefix = "drop"
                 used_drop = True
-            elif not via_drop and not used_rel and t >= self.next_release:
+            elif (not via_drop and not used_rel and t >= self.next_release
+                  and self.release_budget != 0):
                 prefix = "rel"
                 used_rel = True
                 self.next_release = t + self.release_gap
+                if self.release_budget is not None:
+                    self.release_budget -= 1
             else:
                 break
             self.releases.popleft()
