@@ -39,6 +39,7 @@ rtl/rx/hum_pfc_wdog.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
 rtl/tx/hum_tx_fetch_sched_claim.sv
+rtl/tx/hum_tx_fetch_sched_out.sv
 rtl/tx/hum_tx_fetch_sched.sv
 rtl/tx/hum_tx_acct.sv
 rtl/tx/hum_tx_ingress.sv

@@ -78,7 +78,6 @@ module hum_tx_fetch_sched
   localparam int unsigned FETCH_CNT_W = $clog2(FETCH_FIFO + 1);
   localparam int unsigned OUTSTANDING = 256;  // fetches not yet answered on s_txd
   localparam int unsigned OUT_CNT_W = $clog2(OUTSTANDING + 1);
-  localparam int unsigned SEQ_W = $clog2(OUTSTANDING);
   localparam int unsigned DBC_FIFO = 2;  // credit returns of each source
   localparam int unsigned DBC_CNT_W = $clog2(DBC_FIFO + 1);
 
@@ -616,23 +615,7 @@ module hum_tx_fetch_sched
     fwd2_func <= fwd_func;
   end
 
-  typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    fetch_t           fetch;
-  } command_t;
-
-  fetch_t                     record;
-  logic                       fetch_in_ready;
-  logic     [      SEQ_W-1:0] issue_seq;  // outstanding queue entry of the next fetch
-  logic     [      SEQ_W-1:0] ofs_seq;  // outstanding queue entry at its head
-  command_t                   command_in;
-  command_t                   command;
-  logic                       command_valid;
-  logic                       command_pop;
-  logic                       command_void;
-  logic                       offer_held;
-  logic                       void_outstanding;  // its entry has not left the queue
-  logic     [OUTSTANDING-1:0] void_q;
+  fetch_t record;
 
   always_comb begin
     record        = '0;
@@ -646,66 +629,26 @@ module hum_tx_fetch_sched
   assign fetched_valid = issue_q;
   assign fetched = record;
 
-  assign command_in.seq = issue_seq;
-  assign command_in.fetch = record;
-
-  hum_fifo #(
-      .DEPTH (FETCH_FIFO),
-      .data_t(command_t)
-  ) u_fetch_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_q),
-      .in_ready (fetch_in_ready),
-      .in_data  (command_in),
-      .out_valid(command_valid),
-      .out_ready(command_pop),
-      .out_data (command),
-      .count    (fetch_count)
-  );
-
-  // VOID FETCHES
-  // A waiting command of a function that is stopped is dropped here unless it is
-  // already on offer, so no fetch of the function leaves once it is stopped. Its
-  // outstanding entry stays in order and is marked, and TX ingress releases it
-  // without data.
-  assign command_void  = command_valid && !offer_held && func_stop[FUNC_IDX_W'(command.fetch.func)];
-  assign m_fetch_valid = command_valid && !command_void;
-  assign m_fetch       = command.fetch;
-  assign command_pop   = (m_fetch_valid && m_fetch_ready) || command_void;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_held <= 1'b0;
-      issue_seq  <= '0;
-      ofs_seq    <= '0;
-      void_q     <= '0;
-    end else begin
-      offer_held <= m_fetch_valid && !m_fetch_ready;
-      if (issue_q) issue_seq <= issue_seq + 1'b1;
-      if (ofs_valid && ofs_ready) begin
-        ofs_seq         <= ofs_seq + 1'b1;
-        void_q[ofs_seq] <= 1'b0;
-      end
-      if (command_void && void_outstanding) void_q[command.seq] <= 1'b1;
-    end
-  end
-
-  assign void_outstanding = OUT_CNT_W'(SEQ_W'(command.seq - ofs_seq)) < out_count;
-  assign ofs_void = void_q[ofs_seq];
-
-  hum_tx_fetch_sched_ofq #(
-      .DEPTH (OUTSTANDING),
-      .data_t(fetch_t)
-  ) u_outstanding (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_q),
-      .in_data  (record),
-      .out_valid(ofs_valid),
-      .out_ready(ofs_ready),
-      .out_data (ofs),
-      .count    (out_count)
+  hum_tx_fetch_sched_out #(
+      .CFG        (CFG),
+      .fetch_t    (fetch_t),
+      .COMMANDS   (FETCH_FIFO),
+      .OUTSTANDING(OUTSTANDING)
+  ) u_out (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       (issue_q),
+      .push             (record),
+      .func_stop        (func_stop),
+      .m_fetch_valid    (m_fetch_valid),
+      .m_fetch_ready    (m_fetch_ready),
+      .m_fetch          (m_fetch),
+      .ofs_valid        (ofs_valid),
+      .ofs_ready        (ofs_ready),
+      .ofs              (ofs),
+      .ofs_void         (ofs_void),
+      .command_count    (fetch_count),
+      .outstanding_count(out_count)
   );
 
   // ===========================================================================
@@ -797,9 +740,6 @@ module hum_tx_fetch_sched
   a_pop_ret_room :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_ret_in_ready);
 
-  a_fetch_room :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_q |-> fetch_in_ready);
-
   a_issue_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && eff_head[choice]));
@@ -819,26 +759,6 @@ module hum_tx_fetch_sched
   a_one_claim_per_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       (eval_valid && issue) |-> (row_claimant[choice] || !claim_active[eval_port_idx][choice]));
-
-  a_fetch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (m_fetch_valid && !m_fetch_ready) |=> (m_fetch_valid && $stable(
-      m_fetch
-  )));
-
-  a_ofs_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ofs_valid && !ofs_ready) |=> (ofs_valid && $stable(
-      ofs
-  )));
-
-  a_void_not_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      command_void |-> !(ofs_valid && ofs_ready && (ofs_seq == command.seq)));
-
-  a_void_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ofs_valid && ofs_void && !ofs_ready) |=> (ofs_valid && ofs_void));
 
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot));
