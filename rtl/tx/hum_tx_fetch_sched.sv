@@ -358,6 +358,7 @@ module hum_tx_fetch_sched
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
   logic       [    CLASSES-1:0]              choice_vec;
+  logic       [    CLASSES-1:0]              claim_seen;
   logic       [    CLASSES-1:0]              claim_take;
   logic       [    CLASSES-1:0]              claim_end;
   logic       [    CLASSES-1:0]              set_over;
@@ -467,6 +468,7 @@ module hum_tx_fetch_sched
   // class never blocks the cap.
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
+      claim_seen[c] = eval_go && row_claimant[c];
       claim_end[c] = eval_go && row_claimant[c] &&
           (!eval_live || (issue && (choice == class_idx_t'(c))) || set_over[c]);
     end
@@ -546,6 +548,7 @@ module hum_tx_fetch_sched
       .eval_func   (FUNC_W'(eval_func)),
       .eval_port   (row_port),
       .eval_cells  (row_cells),
+      .claim_seen  (claim_seen),
       .claim_take  (claim_take),
       .claim_end   (claim_end),
       .claimant    (claimant),

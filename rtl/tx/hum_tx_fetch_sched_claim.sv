@@ -27,6 +27,7 @@ module hum_tx_fetch_sched_claim
     input logic [     FUNC_W-1:0]              eval_func,
     input logic [     PORT_W-1:0]              eval_port,
     input logic [CFG.classes-1:0][NCELL_W-1:0] eval_cells,
+    input logic [CFG.classes-1:0]              claim_seen,  // the claimant's row is evaluated
     input logic [CFG.classes-1:0]              claim_take,  // head fits its function, not the cap
     input logic [CFG.classes-1:0]              claim_end,   // the claimant is done with the cap
 
@@ -57,6 +58,7 @@ module hum_tx_fetch_sched_claim
   logic [PORTS-1:0][CLASSES-1:0] claim_pass;  // held with no owner while handed on
   logic [PORTS-1:0][CLASSES-1:0][FUNC_W-1:0] claim_func;
   logic [PORTS-1:0][CLASSES-1:0][NCELL_W-1:0] claim_cells;
+  logic [PORTS-1:0][CLASSES-1:0] claim_fresh;  // handed on, its owner not yet evaluated
   logic [PORTS-1:0][CLASSES-1:0] claim_active_q;
   logic [PORTS-1:0][CLASSES-1:0] claim_fits_q;
 
@@ -101,7 +103,8 @@ module hum_tx_fetch_sched_claim
     for (int unsigned f = 0; f < FUNCS; f++) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
         cap_open[f*CLASSES+c] = claimant[f*CLASSES+c] ?
-            claim_fits_q[port_idx_t'(cfg.func_port[f])][c] :
+            (claim_fits_q[port_idx_t'(cfg.func_port[f])][c] ||
+             claim_fresh[port_idx_t'(cfg.func_port[f])][c]) :
             !claim_active_q[port_idx_t'(cfg.func_port[f])][c];
       end
     end
@@ -126,9 +129,11 @@ module hum_tx_fetch_sched_claim
   // When a claim ends, the cap stays blocked while the next owner is searched for,
   // so queues that fit cannot take the cells freed under the claim. The search
   // picks one cap in one cycle, and in the next cycle the first function after the
-  // last owner whose head on that cap fits its function (not known over its quota
-  // or class cap) but not the cap. The last owner's own head waits for the next
-  // claim that it takes itself, so claimants of one cap take turns.
+  // last owner whose head on that cap does not fit the cap and is not known over
+  // its quota or class cap. The last owner's own head waits for the next claim
+  // that it takes itself, so claimants of one cap take turns. A new owner is
+  // evaluated once before its claim fits, and passes the claim on if its head is
+  // over its quota or class cap.
   logic                                    search_valid;
   port_idx_t                               search_port;
   class_idx_t                              search_class;
@@ -228,13 +233,18 @@ module hum_tx_fetch_sched_claim
     if (!rst_n) begin
       claim_valid <= '0;
       claim_pass  <= '0;
+      claim_fresh <= '0;
       claim_func  <= '0;
       claim_cells <= '0;
     end else if (cfg_commit) begin
       claim_valid <= '0;
       claim_pass  <= '0;
+      claim_fresh <= '0;
     end else begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
+        if (claim_seen[c] && (claim_func[eval_port_idx][c] == eval_func)) begin
+          claim_fresh[eval_port_idx][c] <= 1'b0;
+        end
         if (take[c]) begin
           claim_valid[eval_port_idx][c] <= 1'b1;
           claim_func[eval_port_idx][c]  <= eval_func;
@@ -245,6 +255,7 @@ module hum_tx_fetch_sched_claim
       if (search_done) begin
         claim_pass[search_port][search_class]  <= 1'b0;
         claim_valid[search_port][search_class] <= next_found;
+        claim_fresh[search_port][search_class] <= next_found;
         claim_func[search_port][search_class]  <= FUNC_W'(next_func);
         claim_cells[search_port][search_class] <= next_cells;
       end
