@@ -1061,13 +1061,24 @@ Two rules keep rate-limited and large frames from being starved:
   non-zero ``TX_RATE.RATE`` can therefore fetch at most one frame beyond its
   tokens.
 * **Cap claim.** When the head doorbell of a queue fits its function's quota
-  and class cap but not its (port, class) cap, that queue claims the cap. Other
-  fetches against the same (port, class) cap are held until the claiming fetch
-  fits and is issued. The (port, class) caps must sum to no more than the TX
-  buffer, so a claim is always met once enough frames have left. A queue held
-  by token debt does not claim. A claim has no effect while its function is
-  held by token debt, disabled or in FLR, and it lapses when that function's
-  doorbells are discarded.
+  and class cap but not its (port, class) cap, that queue claims the cap. A cap
+  has at most one claim. Other fetches against the same (port, class) cap are
+  held until the claiming fetch fits and is issued. The (port, class) caps must
+  sum to no more than the TX buffer, so a claim is always met once enough
+  frames have left. A queue held by token debt does not claim. A claim has no
+  effect while its function is held by token debt, disabled or in FLR. It
+  lapses when that function's doorbells are discarded, and when the claiming
+  head no longer fits its function's quota or class cap.
+
+  When a claim is met or lapses, it passes to the next queue on the same cap,
+  in function order after the claimant, whose head fits its function's quota
+  and class cap but not the cap. Fetches against the cap stay held until the
+  claim has passed, so cells freed under a claim never go to a head that
+  fits. The queue whose claim ended is left out of the pass, and its next head
+  can claim only once the cap has no claim. A claim that finds no such queue
+  is released. A queue that is waiting in this way at every pass
+  therefore gets the claim after at most one claim of each other function
+  bound to the port.
 
 Fetched data
 ~~~~~~~~~~~~

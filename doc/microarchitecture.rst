@@ -629,14 +629,41 @@ queues that cannot go. A class that fails its quota or class cap sets the
 queue's over-cap flag, which clears when a release of the function reaches the
 accounts (the ``freed`` pulse), when the head changes or at a commit. A class
 that fits its function but not its (port, class) cap claims that cap if it is
-free. The claim clears when the claimant issues, when its function is
-stopped, or at a commit. No search runs over a RAM: the candidate bits are
-flops, and each cycle needs one find-first over functions and one over
-classes.
+free. The claim ends when the claimant issues, when its function is stopped
+and when the claimant is found over its quota or class cap. A commit clears
+every claim. No search runs over a RAM: the candidate bits are flops, and each
+cycle needs one find-first over functions and one over classes.
+
+The claims sit in ``hum_tx_fetch_sched_claim``, one per (port, class) cap with
+its owner and the owner's head cells. An ended claim is not cleared. It stays
+set with no owner, which keeps every fetch against the cap held, and it is
+handed on in two cycles:
+
+* A find-first over the caps with a claim to hand on picks one, at most every
+  second cycle.
+* A find-first over functions, from the one after the last owner, picks the
+  first function bound to the port whose head on that class is valid, is not
+  flagged over cap, does not fit the room left under the cap, and whose
+  function may fetch. The last owner itself is left out. The new owner's flag
+  and head cells are written, or the claim is cleared when no function
+  qualifies.
+
+No fetch against the cap issues while the claim is handed on, so the room read
+from the accounts in the second cycle already holds the last owner's
+reservation. A queue that waits behind a standing claim is never picked and
+never evaluated, and the hand-on is what lets it claim before queues whose
+heads fit take the cells freed under the claim. Over-cap flags are only set by
+an evaluation, so a new owner is a candidate once before its claim fits. If
+its evaluation finds the head over its quota or class cap, the claim is handed
+on at once instead of blocking the cap until the room for that head is free.
 
 A function that is disabled or in FLR drains one doorbell per evaluation
 without a fetch and returns its credit. Issued fetches and discards return
-credits through two small FIFOs that alternate onto ``m_dbc``.
+credits through two small FIFOs that alternate onto ``m_dbc``. Each issued
+fetch is pushed, one cycle after its decision, into the fetch command FIFO
+towards ``m_fetch`` and into the outstanding-fetch queue towards TX ingress.
+Both sit in ``hum_tx_fetch_sched_out`` with the void marks of the ``ofs``
+contract.
 
 A commit is taken at any cycle, so ``commit_ack`` follows ``commit_req`` by one
 cycle. The row read uses the configuration of its cycle, so the evaluation in
@@ -663,6 +690,10 @@ function overshoots its tokens by one frame at most.
      - 4 entries
    * - Per-queue flops
      - count, head slot, head cells, head valid, over-cap, claimant
+   * - Per-cap claim flops
+     - valid, handed on, new owner not yet evaluated, owner, owner's head cells
+   * - Claim hand-on
+     - 2 cycles, one cap at a time
    * - Decision latency
      - doorbell handshake to the earliest decision 4 cycles, decision to
        ``m_fetch_valid`` 2 cycles
