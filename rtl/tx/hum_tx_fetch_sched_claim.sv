@@ -128,29 +128,37 @@ module hum_tx_fetch_sched_claim
   // ===========================================================================
   // When a claim ends, the cap stays blocked while the next owner is searched for,
   // so queues that fit cannot take the cells freed under the claim. The search
-  // picks one cap in one cycle, and in the next cycle the first function after the
-  // last owner whose head on that cap does not fit the cap and is not known over
-  // its quota or class cap. The last owner's own head waits for the next claim
-  // that it takes itself, so claimants of one cap take turns. A new owner is
-  // evaluated once before its claim fits, and passes the claim on if its head is
-  // over its quota or class cap.
-  logic                                    search_valid;
-  port_idx_t                               search_port;
-  class_idx_t                              search_class;
-  func_idx_t                               search_from;
-  logic       [     CAPS-1:0]              pass_vec;
-  logic                                    pass_found;
-  logic       [CAP_IDX_W-1:0]              pass_index;
-  port_idx_t                               pass_port;
-  class_idx_t                              pass_class;
-  sum_t                                    search_room;
-  logic       [    FUNCS-1:0]              waiting;
-  logic       [    FUNCS-1:0][NCELL_W-1:0] waiting_cells;
-  sum_t                                    waiting_left  [FUNCS];  // room left, negative when over
-  logic                                    next_found;
-  func_idx_t                               next_func;
-  logic       [  NCELL_W-1:0]              next_cells;
-  logic                                    search_done;
+  // picks one cap, then reads the room left under it, then finds the first
+  // function after the last owner whose head on that cap does not fit the room
+  // and is not known over its quota or class cap. The last owner's own head waits
+  // for the next claim that it takes itself, so claimants of one cap take turns.
+  // A new owner is evaluated once before its claim fits, and passes the claim on
+  // if its head is over its quota or class cap.
+  typedef enum logic [1:0] {
+    SEARCH_IDLE,
+    SEARCH_ROOM,
+    SEARCH_FIND
+  } search_state_t;
+
+  search_state_t                              search_state;
+  port_idx_t                                  search_port;
+  class_idx_t                                 search_class;
+  func_idx_t                                  search_from;
+  logic                                       room_none;  // the cap is full or over
+  logic                                       room_wide;  // room for any frame
+  logic          [  NCELL_W-1:0]              room_cells;
+  logic          [     CAPS-1:0]              pass_vec;
+  logic                                       pass_found;
+  logic          [CAP_IDX_W-1:0]              pass_index;
+  port_idx_t                                  pass_port;
+  class_idx_t                                 pass_class;
+  sum_t                                       search_room;
+  logic          [    FUNCS-1:0]              waiting;
+  logic          [    FUNCS-1:0][NCELL_W-1:0] waiting_cells;
+  logic                                       next_found;
+  func_idx_t                                  next_func;
+  logic          [  NCELL_W-1:0]              next_cells;
+  logic                                       search_done;
 
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
@@ -180,37 +188,52 @@ module hum_tx_fetch_sched_claim
     end
   end
 
+  // No fetch against a cap issues while its claim is handed on, so the accounts
+  // already show every reservation made against it one cycle after the pick. The
+  // room is registered in three parts to keep the find short. Releases landing
+  // after it is read only make it smaller than it is.
+  assign search_room = sum_t'(cfg.pc_cap[search_port][search_class]) -
+      sum_t'(pc_used[search_port][search_class]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_valid <= 1'b0;
+      search_state <= SEARCH_IDLE;
       search_port  <= '0;
       search_class <= '0;
       search_from  <= '0;
+      room_none    <= 1'b0;
+      room_wide    <= 1'b0;
+      room_cells   <= '0;
     end else if (cfg_commit) begin
-      search_valid <= 1'b0;
+      search_state <= SEARCH_IDLE;
     end else begin
-      search_valid <= pass_found && !search_valid;
-      if (pass_found && !search_valid) begin
-        search_port  <= pass_port;
-        search_class <= pass_class;
-        search_from  <= func_idx_t'(claim_func[pass_port][pass_class]);
-      end
+      case (search_state)
+        SEARCH_IDLE: begin
+          if (pass_found) begin
+            search_state <= SEARCH_ROOM;
+            search_port  <= pass_port;
+            search_class <= pass_class;
+            search_from  <= func_idx_t'(claim_func[pass_port][pass_class]);
+          end
+        end
+        SEARCH_ROOM: begin
+          search_state <= SEARCH_FIND;
+          room_none    <= search_room[SUM_W-1] || (search_room == '0);
+          room_wide    <= !search_room[SUM_W-1] && (search_room > sum_t'(MAX_FRAME_CELLS));
+          room_cells   <= NCELL_W'(search_room);
+        end
+        default: search_state <= SEARCH_IDLE;
+      endcase
     end
   end
-
-  // No fetch against a cap issues while its claim is handed on, so the accounts
-  // already show every reservation made against it.
-  assign search_room = sum_t'(cfg.pc_cap[search_port][search_class]) -
-      sum_t'(pc_used[search_port][search_class]);
 
   always_comb begin
     for (int unsigned f = 0; f < FUNCS; f++) begin
       waiting_cells[f] = head_cells[f*CLASSES+32'(search_class)];
-      waiting_left[f] = search_room - sum_t'(waiting_cells[f]);
       waiting[f] = (port_idx_t'(cfg.func_port[f]) == search_port) &&
           (func_idx_t'(f) != search_from) && live[f] && fetch_ok[f] &&
           head_valid[f*CLASSES+32'(search_class)] && !over_cap[f*CLASSES+32'(search_class)] &&
-          waiting_left[f][SUM_W-1];
+          (room_none || (!room_wide && (waiting_cells[f] > room_cells)));
     end
   end
 
@@ -224,7 +247,7 @@ module hum_tx_fetch_sched_claim
   );
 
   assign next_cells  = waiting_cells[next_func];
-  assign search_done = search_valid && !cfg_commit;
+  assign search_done = (search_state == SEARCH_FIND) && !cfg_commit;
 
   // ===========================================================================
   // CLAIM STATE
@@ -287,7 +310,7 @@ module hum_tx_fetch_sched_claim
   // ASSERTIONS
   a_search_of_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      search_valid |-> claim_pass[search_port][search_class]);
+      (search_state != SEARCH_IDLE) |-> claim_pass[search_port][search_class]);
 
   a_pass_held :
   assert property (@(posedge clk) disable iff (!rst_n)
