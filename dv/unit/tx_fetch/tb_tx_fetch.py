@@ -232,6 +232,57 @@ async def test_cap_claim_standing(dut):
 
 
 @cocotb.test()
+async def test_cap_claim_over_quota(dut):
+    """A queue over its quota does not hold a cap claim. Port 0 class 1 is capped at 72
+    cells and kept full by A and B's 64-byte frames. X's quota is held by its class 0 frames,
+    and X rings a 9,216-byte class 1 doorbell while A or B holds the claim. Every cell then
+    released is fetched again by A or B, and X is fetched only once its quota is free."""
+    bench = Bench(dut, 22)
+    a_func, x_func, b_func = 2, 4, 6
+    bench.default_config(quota=1024, pc_cap=200)
+    for f in (a_func, x_func, b_func):
+        bench.set_port(f, 0)
+    bench.set_quota(x_func, 144)
+    bench.set_pc_cap(0, 1, 72)
+    bench.release_budget = 0
+    bench.release_hold = {(x_func, 0)}
+    await bench.start()
+    items = [(x_func, 0, 9216, True), (x_func, 0, 9216, True)]
+    flood = sweep_source([(a_func, 1), (b_func, 1)], 64)
+    bench.source = lambda b: items.pop(0) if items else flood(b)
+
+    async def settle(quiet):
+        last = len(bench.issues)
+        still = 0
+        while still < quiet:
+            await bench.cycle()
+            still = still + 1 if len(bench.issues) == last else 0
+            last = len(bench.issues)
+
+    await settle(200)
+    assert bench.view.func[x_func] == 144, f"X holds {bench.view.func[x_func]} of 144 cells"
+    assert bench.view.pc[0][1] == 72, f"port 0 class 1 filled to {bench.view.pc[0][1]} of 72"
+    items.append((x_func, 1, 9216, True))
+    await settle(200)
+
+    short = []
+    for step in range(24):
+        bench.release_budget = 1
+        await settle(40)
+        if bench.view.pc[0][1] != 72:
+            short.append((step, bench.view.pc[0][1]))
+    x_class1 = [t for t, f, c, *_ in bench.issues if f == x_func and c == 1]
+    dut._log.info("%d of 24 single releases not fetched again", len(short))
+    assert not x_class1, "X's class 1 was fetched over its quota"
+    assert not short, (f"cells released under the claim were not fetched again: "
+                       f"(step, cells held) {short[:4]}")
+    bench.release_budget = None
+    bench.release_hold = set()
+    await bench.drain(limit=40000)
+    bench.finish()
+
+
+@cocotb.test()
 async def test_token_debt(dut):
     """No fetch while fetch_ok is low, and a rate-limited function fetches no more than
     its tokens and one frame when fetch_ok follows the fetched pulses a cycle late."""

@@ -45,6 +45,7 @@ class Bench:
         self.release_delay = lambda: 20
         self.release_gap = 0  # cycles between releases on the read side
         self.release_budget = None  # read-side releases still allowed, None for no limit
+        self.release_hold = set()  # (function, class) whose frames are not released
         self.drop_p = 0.0
         self.cb_total = TX_CELLS
         self.cb_free = TX_CELLS
@@ -218,8 +219,11 @@ class Bench:
         dut.rel_valid.value = 0
         dut.drop_valid.value = 0
         used_rel = used_drop = False
-        while self.releases and self.releases[0][0] <= t and not (used_rel and used_drop):
-            _, func, tclass, port, n, via_drop = self.releases[0]
+        while not (used_rel and used_drop):
+            k = self._next_release(t)
+            if k is None:
+                break
+            _, func, tclass, port, n, via_drop = self.releases[k]
             if via_drop and not used_drop:
                 prefix = "drop"
                 used_drop = True
@@ -232,7 +236,7 @@ class Bench:
                     self.release_budget -= 1
             else:
                 break
-            self.releases.popleft()
+            del self.releases[k]
             getattr(dut, prefix + "_valid").value = 1
             getattr(dut, prefix + "_func").value = func
             getattr(dut, prefix + "_class").value = tclass
@@ -244,6 +248,15 @@ class Bench:
 
         await ReadOnly()
         self._sample()
+
+    def _next_release(self, t):
+        """Index of the first release that is due and whose queue is not held."""
+        for k, (due, func, tclass, *_) in enumerate(self.releases):
+            if due > t:
+                return None
+            if (func, tclass) not in self.release_hold:
+                return k
+        return None
 
     def _sample(self):
         dut = self.dut
