@@ -637,20 +637,20 @@ cycle needs one find-first over functions and one over classes.
 The claims sit in ``hum_tx_fetch_sched_claim``, one per (port, class) cap with
 its owner and the owner's head cells. An ended claim is not cleared. It stays
 set with no owner, which keeps every fetch against the cap held, and it is
-handed on in two cycles:
+handed on in three cycles, one cap at a time:
 
-* A find-first over the caps with a claim to hand on picks one, at most every
-  second cycle.
-* A find-first over functions, from the one after the last owner, picks the
-  first function bound to the port whose head on that class is valid, is not
-  flagged over cap, does not fit the room left under the cap, and whose
-  function may fetch. The last owner itself is left out. The new owner's flag
-  and head cells are written, or the claim is cleared when no function
-  qualifies.
+#. A find-first over the caps with a claim to hand on picks one.
+#. The room left under that cap is read from the accounts and registered as a
+   full flag, a flag for room beyond any frame, and a 7-bit cell count.
+#. A find-first over functions, from the one after the last owner, picks the
+   first function bound to the port whose head on that class is valid, is not
+   flagged over cap, does not fit the room, and whose function may fetch. The
+   last owner itself is left out. The new owner's flag and head cells are
+   written, or the claim is cleared when no function qualifies.
 
 No fetch against the cap issues while the claim is handed on, so the room read
-from the accounts in the second cycle already holds the last owner's
-reservation. A queue that waits behind a standing claim is never picked and
+in the second cycle already holds the last owner's reservation. A release that
+lands later only leaves more room than was read. A queue that waits behind a standing claim is never picked and
 never evaluated, and the hand-on is what lets it claim before queues whose
 heads fit take the cells freed under the claim. Over-cap flags are only set by
 an evaluation, so a new owner is a candidate once before its claim fits. If
@@ -693,7 +693,7 @@ function overshoots its tokens by one frame at most.
    * - Per-cap claim flops
      - valid, handed on, new owner not yet evaluated, owner, owner's head cells
    * - Claim hand-on
-     - 2 cycles, one cap at a time
+     - 3 cycles, one cap at a time
    * - Decision latency
      - doorbell handshake to the earliest decision 4 cycles, decision to
        ``m_fetch_valid`` 2 cycles
