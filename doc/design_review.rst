@@ -196,10 +196,14 @@ specification.
      - Major
      - A head doorbell that fits its function's caps but not the (port,
        class) cap claims it, and other fetches against that cap wait until
-       it fits. The caps must sum to no more than the pool.
-     - Fetch scheduler unit test of the cap claim: passes. Top-level
-       ``tx_cap_claim``: fails as a listed known issue (the 72-cell doorbell is
-       never fetched while 64-byte fetches take the freed cells).
+       it fits. An ended claim passes to the next waiting queue in
+       round-robin order before a queue that fits can take the freed cells.
+       The caps must sum to no more than the pool.
+     - Fetch scheduler unit tests ``test_cap_claim``,
+       ``test_cap_claim_standing`` (a standing claim of a 64-byte queue,
+       9,216-byte doorbells rung behind it) and ``test_cap_claim_over_quota``:
+       pass. Top-level ``tx_cap_claim``: fails as a listed known issue,
+       because its testbench never rings the 9,216-byte doorbells.
    * - 16
      - Replicated lossless frames use one PD per copy but charge headroom
        once per frame, so PDs run out before headroom does and lossless
