@@ -313,8 +313,7 @@ module hum_tx_fetch_sched_claim
       (search_state != SEARCH_IDLE) |-> claim_pass[search_port][search_class]);
 
   a_pass_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (claim_pass != '0) |-> ((claim_pass & ~claim_valid) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (claim_pass & ~claim_valid) == '0);
 
   // Every claimant flag belongs to the owner of a claim that is not being handed on.
   logic [QUEUES-1:0] stray;
