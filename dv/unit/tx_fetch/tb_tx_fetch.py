@@ -161,6 +161,128 @@ async def test_cap_claim(dut):
 
 
 @cocotb.test()
+async def test_cap_claim_standing(dut):
+    """The top-level cap claim case. Port 0 class 0 is capped at 144 cells and filled by
+    four functions' 64-byte frames while nothing is released, so one of them holds the claim.
+    J then rings 9,216-byte doorbells and the cap is let out 16 cells at a time. Once the
+    standing claim is met, J's head fits its quota and class cap but not the cap, so J
+    claims it and no other fetch against the cap comes before J's. J is never starved."""
+    bench = Bench(dut, 21)
+    j_func = 1
+    small = [3, 7, 9, 12]
+    bench.default_config(quota=144, pc_cap=200)
+    for f in [j_func] + small:
+        bench.set_port(f, 0)
+    bench.set_pc_cap(0, 0, 144)
+    bench.fetch_ready_p = 0.5
+    bench.release_budget = 0
+    await bench.start()
+    flood = sweep_source([(f, 0) for f in small], 64)
+    state = {"rung": 0, "ring": False}
+
+    def source(b):
+        if state["ring"] and state["rung"] < 12 and b.credited(j_func, 0):
+            state["rung"] += 1
+            return (j_func, 0, 9216, True)
+        return flood(b)
+
+    bench.source = source
+
+    def cap_fetches(after, before=None):
+        return [(t, f) for t, f, c, p, n in bench.issues
+                if p == 0 and c == 0 and t > after and (before is None or t < before)]
+
+    async def settle(quiet):
+        last = len(bench.issues)
+        still = 0
+        while still < quiet:
+            await bench.cycle()
+            still = still + 1 if len(bench.issues) == last else 0
+            last = len(bench.issues)
+
+    await settle(300)
+    held = bench.view.pc[0][0]
+    assert held == 144, f"port 0 class 0 filled to {held} of its 144 cells"
+
+    state["ring"] = True
+    await settle(300)
+    t_claim = bench.t
+    j_fetches = [t for t, f, *_ in bench.issues if f == j_func]
+    assert not j_fetches, "J fetched into a full cap"
+
+    for _ in range(200):
+        bench.release_budget = 16
+        while bench.release_budget:
+            await bench.cycle()
+        await settle(40)
+        j_fetches = [t for t, f, *_ in bench.issues if f == j_func]
+        if len(j_fetches) == 12:
+            break
+    assert j_fetches, "J's doorbell was never fetched"
+    before = cap_fetches(t_claim, j_fetches[0])
+    dut._log.info("J fetched at cycles %s, %d fetches against the cap before its first",
+                  j_fetches, len(before))
+    assert len(before) <= 1, (f"{len(before)} fetches against the cap before J's first, "
+                              f"functions {[f for _, f in before]}, only the standing claim "
+                              "may go first")
+    assert len(j_fetches) == 12, f"J fetched {len(j_fetches)} of its 12 doorbells"
+    bench.release_budget = None
+    await bench.drain(limit=40000)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_cap_claim_over_quota(dut):
+    """A queue over its quota does not hold a cap claim. Port 0 class 1 is capped at 72
+    cells and kept full by A and B's 64-byte frames. X's quota is held by its class 0 frames,
+    and X rings a 9,216-byte class 1 doorbell while A or B holds the claim. Every cell then
+    released is fetched again by A or B, and X is fetched only once its quota is free."""
+    bench = Bench(dut, 22)
+    a_func, x_func, b_func = 2, 4, 6
+    bench.default_config(quota=1024, pc_cap=200)
+    for f in (a_func, x_func, b_func):
+        bench.set_port(f, 0)
+    bench.set_quota(x_func, 144)
+    bench.set_pc_cap(0, 1, 72)
+    bench.release_budget = 0
+    bench.release_hold = {(x_func, 0)}
+    await bench.start()
+    items = [(x_func, 0, 9216, True), (x_func, 0, 9216, True)]
+    flood = sweep_source([(a_func, 1), (b_func, 1)], 64)
+    bench.source = lambda b: items.pop(0) if items else flood(b)
+
+    async def settle(quiet):
+        last = len(bench.issues)
+        still = 0
+        while still < quiet:
+            await bench.cycle()
+            still = still + 1 if len(bench.issues) == last else 0
+            last = len(bench.issues)
+
+    await settle(200)
+    assert bench.view.func[x_func] == 144, f"X holds {bench.view.func[x_func]} of 144 cells"
+    assert bench.view.pc[0][1] == 72, f"port 0 class 1 filled to {bench.view.pc[0][1]} of 72"
+    items.append((x_func, 1, 9216, True))
+    await settle(200)
+
+    short = []
+    for step in range(24):
+        bench.release_budget = 1
+        await settle(40)
+        if bench.view.pc[0][1] != 72:
+            short.append((step, bench.view.pc[0][1]))
+    x_class1 = [t for t, f, c, *_ in bench.issues if f == x_func and c == 1]
+    dut._log.info("%d of 24 single releases not fetched again", len(short))
+    assert not x_class1, "X's class 1 was fetched over its quota"
+    assert not short, (f"cells released under the claim were not fetched again: "
+                       f"(step, cells held) {short[:4]}")
+    bench.release_budget = None
+    bench.release_hold = set()
+    await bench.drain(limit=40000)
+    bench.finish()
+
+
+@cocotb.test()
 async def test_token_debt(dut):
     """No fetch while fetch_ok is low, and a rate-limited function fetches no more than
     its tokens and one frame when fetch_ok follows the fetched pulses a cycle late."""
