@@ -278,7 +278,8 @@ class TxTb(Tb):
         self.to_ring.extend(doorbells)
 
     def _next_doorbell(self):
-        for k, db in enumerate(self.to_ring[:256]):
+        # Each queue rings on its own credits, so a queue without credit holds back no other.
+        for k, db in enumerate(self.to_ring):
             q = self.queue_of(db)
             if not db.credit:
                 if q is None or self.credits[q] == 0:

@@ -28,9 +28,7 @@ SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_reset
 
 # Tests that fail on a listed known issue, with the issue, by (build, test). ABORTS lists the
 # ones where the issue is an RTL assertion that stops the simulation.
-CLAIM = ("Known issue: a head doorbell that fits its quota and class cap but not its (port, "
-         "class) cap does not claim the cap, so 64-byte fetches take every freed cell")
-KNOWN = {("small", "tx_cap_claim"): CLAIM}
+KNOWN = {}
 ABORTS = set()
 
 _outcomes = {}

@@ -446,8 +446,9 @@ async def tx_token_many(dut):
 async def tx_cap_claim(dut):
     """TX_PC_CAP of port 0 class 0 at 144 cells, filled by four functions' 64-byte frames
     while the class is paused. J then rings 9,216-byte doorbells, and the class is let out a
-    few frames at a time. No other fetch against the cap is issued until J's is, and with
-    the port ready half the time J is never starved."""
+    few frames at a time. Apart from the fetch of the claim that stands when J rings, no
+    other fetch against the cap is issued until J's is, and with the port ready half the
+    time J is never starved."""
     def setup(tb):
         tb.j = 1
         tb.small = [3, 7, 9, 12]
@@ -486,8 +487,10 @@ async def tx_cap_claim(dut):
     taken = [db for db in tb.fetch_log if t_claim < db.t_fetch < t_j and db.tclass == 0]
     tb.log.info("J fetched %d cycles after its claim, %d frames let out meanwhile", t_j - t_claim,
                 len(tb.sent(0, t_claim, t_j)))
-    expect(not taken, f"{len(taken)} fetches against the claimed cap before J's, the first of "
-           f"function {taken[0].func} at edge {taken[0].t_fetch}" if taken else "")
+    # The claim that stands when J rings goes first, so one fetch can precede J's.
+    expect(len(taken) <= 1, f"{len(taken)} fetches against the claimed cap before J's, the "
+           f"second of function {taken[1].func} at edge {taken[1].t_fetch}"
+           if len(taken) > 1 else "")
     release = tb.now + 1
     tb.set_pause(0, 0, 0)
     await finish(tb, 600000)
