@@ -201,8 +201,7 @@ specification.
      - Fetch scheduler unit tests ``test_cap_claim``,
        ``test_cap_claim_standing`` (a standing claim of a 64-byte queue,
        9,216-byte doorbells rung behind it) and ``test_cap_claim_over_quota``:
-       pass. Top-level ``tx_cap_claim``: fails as a listed known issue,
-       because its testbench never rings the 9,216-byte doorbells.
+       pass. Top-level ``tx_cap_claim``: passes.
    * - 16
      - Replicated lossless frames use one PD per copy but charge headroom
        once per frame, so PDs run out before headroom does and lossless

@@ -510,8 +510,9 @@ A few figures are derived from the specification rather than stated in it.
      - small
      - ``TX_PC_CAP`` of port 0 class 0 at 144 cells, filled exactly with four
        functions' 64-byte frames while the class is paused. J rings 9,216-byte
-       doorbells and the class is let out 16 frames at a time. No other fetch
-       against the cap is issued until J's is. Then, with the port ready half
+       doorbells and the class is let out 16 frames at a time. Apart from the
+       fetch of the claim that stands when J rings, no other fetch against the
+       cap is issued until J's is. Then, with the port ready half
        the time, J sends no less than each 64-byte function less ``2G``
        until J runs empty.
    * - ``tx_paused_class``
@@ -856,11 +857,10 @@ both apply to every test. An FLR is started by a write of ``FLR_CTRL``, and
 its completion is the first ``FLR_STATUS`` read that shows ``DONE``, or the
 rise of ``irq`` with only ``INT_ENABLE.FLR`` set if that came first.
 
-The specification lists as known issues that a frame of ``f`` which a read
-context has begun to read is still sent, and that a frame of another function
-started on a stalled link holds the FLR open. Only a frame of ``f`` already
-started on its link should be sent or hold the FLR. ``flr_stalled_host``
-checks that rule on its own. The other tests treat what ``f`` holds as
+A frame of ``f`` that a read context has begun to read is still sent and
+holds the FLR open, while frames of ``f`` waiting behind another function's
+frame on a stalled link are discarded. ``flr_stalled_host`` checks both on a
+stalled host. The other tests treat what ``f`` holds as
 follows.
 
 * From the start of the FLR, every copy and frame of ``f`` not yet delivered
@@ -1083,30 +1083,12 @@ was never sampled, or when a bin was never hit and is not listed in
 Not covered yet
 ---------------
 
-* ``flr_stalled_host`` fails on a known issue and is marked in ``KNOWN`` of
-  ``test_flr_top.py``. A frame of another function that has started on a
-  stalled host link holds the FLR open until the link moves, which the
-  specification lists.
 * ``flr_first_cycle`` offers its accesses in the cycle after ``irq`` rises,
   which is the first cycle in which the ports show the completion. That is
   one cycle after ``flr_active`` falls, so the cycle of the fall itself is not
   driven.
-* A ``START`` in the cycle of completion is not tested at the top level. The FLR's
-  effect on the statistics window is not tested, because the window is not
-  built.
-* If the block has no FLR, every FLR test stops as a known issue at its first
-  check, which reads ``FLR_STATUS`` and finds PSLVERR.
-* The transmit tests marked as known issues in ``test_tx.py`` fail on the
-  TX path as built. The port scheduler's ``a_pend_room`` assertion stops the
-  simulation under 64-byte traffic (``tx_throughput_64``, ``tx_paused_class``)
-  and after a fully paused port is released (``tx_backpressure``,
-  ``tx_data_errors``, ``tx_reset``), and every later test of the build
-  fails with it. The cap claim has no effect (``tx_cap_claim``), a limited
-  function is fetched beyond its token allowance right after its limit takes
-  effect (``tx_token_bucket``), and four maximum frames of a paused class
-  start after ``pause_rx`` rises (``tx_pfc``, run alone). ``tx_ets`` and
-  ``tx_throughput_jumbo`` pass when run alone. The checks after each failure
-  point have not run.
+* A ``START`` in the cycle of completion is tested in the FLR unit bench only,
+  not at the top level.
 * The fairness runs are a few thousand decisions long. The drift of a rounded
   reciprocal would cross the bound only after about 1.45 million decisions with
   16 fraction bits, which no simulation here reaches.

@@ -193,10 +193,6 @@ missed, or a part that is not built yet.
   either. This is the second attempt at this target.
 - Sustained lossless broadcast pauses unicast tenants of the same classes
   (row 29).
-- TX cap claim at the top level: a 72-cell doorbell against a (port, class)
-  cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
-  issue), although the fetch scheduler's unit case of the same review row
-  passes.
 - `hum_rx_admission.sv` and `hum_tx_fetch_sched.sv` are past the size at which
   a module is split (744 and 653 lines of code, declarations and assertions
   included).
