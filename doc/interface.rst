@@ -1187,8 +1187,15 @@ FLR of ``f`` runs:
   mask it, its active grants end at the next frame boundary and its doorbells
   are discarded with their credits returned.
 * Its RX and TX queues are flushed while other traffic runs.
-* A frame of ``f`` already started on a host link or port is finished. Frames
-  of ``f`` waiting behind it are discarded.
+* A frame of ``f`` that has started is finished. A frame has started once
+  the read context of its host link or port has read its first cell, even if
+  that cell still waits in the 8-beat egress FIFO. Every other frame of ``f``
+  that was granted to a link is discarded while the link runs or is stalled,
+  whatever frames of other functions wait ahead of it. A discarded frame never
+  appears on the link. Its cells and accounts are released as a read would
+  release them (a replicated copy ends its count on the head cell like a read
+  copy), and it is counted nowhere. The frames that remain on the link keep
+  their order.
 * An RX frame still arriving loses its copy for ``f`` at the end of the
   frame, and its other copies proceed. Cells shared with other functions stay
   until their last copy is done.
@@ -1227,7 +1234,8 @@ build, 1,104 in the small), because the replication sweep dominates. While no
 frame of ``f`` has started on a link, no other FLR runs and the watchdog
 flushes nothing, it completes within ``2 * rep_entries + 16 * n + 600``
 cycles, where ``n`` is the larger of the numbers of RX and TX frames of ``f``
-queued at the start. FLRs of several functions share one flush port per
+queued at the start, in the queues or granted to a link. This holds when a
+link is stalled inside a frame of another function. FLRs of several functions share one flush port per
 direction and one sweep at a time, so each further FLR running at once can add
 its own time. A frame of ``f`` that has started on a stalled link holds the
 FLR open, with no timeout, until its last beat has left.
@@ -1416,10 +1424,6 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* Frames of a function in FLR that wait in a read context are discarded in
-  order, once every frame ahead of them in that context has been read. A
-  frame of another function that has started on a stalled host link or port
-  therefore holds the FLR open until the link moves again.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

@@ -1134,6 +1134,56 @@ and the check. We measured 531 cycles from the ``FLR_CTRL`` write to
 ``DONE`` read back in the small build, with APB polling, and 1,064 cycles in
 the unit testbench against a sweep held for its full 1,040-cycle bound.
 
+Discards in the read contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each read context holds the PDs granted to its link in a PD queue of
+``egress_frames`` entries, oldest first. The cursor loads a PD when the chain
+before it has been walked, and the read stage reads cells in order from a
+four-entry pointer queue. A PD therefore passes three points: it waits, it is
+loaded (its head is in the pointer queue), and it starts (its first cell is
+read). A stalled link stops the read stage, and with it every PD behind the
+frame being read.
+
+We discard a PD of a function in FLR at any point before it starts, without
+waiting for the PDs ahead of it:
+
+* A scan visits one queue entry per cycle. It looks up the entry's function in
+  ``flr`` in one cycle and checks the entry in the next. A hit is an entry
+  that is held, not yet discarded and not started. A read that starts the
+  entry at the read index in the check cycle cancels the hit.
+* The hit becomes a discard request on the context's read arbiter port, the
+  same port that reads use, so it takes one read arbitration cycle and no cell
+  buffer cycle. While it is pending the context starts no read and loads
+  nothing into that entry, so the entry cannot start before the handshake.
+* At the handshake the PD goes to the release unit as a discard, and the
+  entry is marked. The release unit handles it exactly as a flushed PD: a
+  unicast chain goes to the reclaim walker with its headroom, a replicated copy
+  sends one copy end (count 1) to the head cell's counter, and the copy's
+  accounts are released from the event stage. Nothing is counted in the
+  statistics.
+* The marked entry stays in place. A marked entry that was never loaded passes
+  the load stage in any cycle. One that was loaded leaves its pointers in the
+  pointer queue, and when the read index reaches it they leave one per cycle
+  without a read, egress credit or link entry. The entry then pops and returns
+  its slot to the queue manager. Slots of discarded PDs behind a stalled frame
+  are therefore held until the link moves, which costs only the stalled link.
+* If the discarded PD is the one being walked, the walk stops at the
+  handshake, and the newest pointer queue slot is marked as the PD's last. To
+  keep a held walk offer intact, the cursor offers no new walk while such a
+  discard is pending, and the discard waits while an offer is being repeated.
+  No link of a discarded chain is read after its discard, so the reclaim walker
+  owns the chain.
+
+A hit stays valid until its handshake, because nothing but the discard can
+change the entry meanwhile, even if ``flr`` falls. A scan lap is
+``egress_frames`` cycles, and a context has at most one discard pending, so a
+context with ``k`` PDs of functions in FLR discards them within about
+``k * (egress_frames + 4)`` cycles plus the read arbitration wait. The read
+rate is unchanged while no function is in FLR. Each discard takes one read
+arbitration cycle from the other links, and the context's own reads wait while
+its discard is pending.
+
 Contracts added with FLR and statistics
 ---------------------------------------
 
@@ -1176,8 +1226,9 @@ FLR completion
   While they do not, it flushes the queues again every 256 cycles, so a frame
   enqueued while the first flush ran cannot keep the FLR open. A frame of the
   function that a read context has begun to read keeps it open until its last
-  beat has left, even if its first beat is still in the egress FIFO. Only
-  frames waiting in the read context's PD queue are discarded.
+  beat has left, even if its first beat is still in the egress FIFO. Every
+  other frame of the function in a read context is discarded as described
+  under Discards in the read contexts, whatever waits ahead of it.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB
