@@ -19,16 +19,18 @@ module hum_re_context
     output logic              walk_req,
     output logic [CELL_W-1:0] walk_ptr,
     input  logic              walk_take,      // walk handshake for this context
+    input  logic              walk_held,      // the walk offered last cycle is repeated
     input  logic              walk_rsp_mine,  // walk response for this context
     input  logic [CELL_W-1:0] walk_next,
 
     // CELL READ
-    output logic              rd_req,   // a pointer is ready and the egress has room
-    output logic              rd_drop,  // the request drops a PD instead of a read
+    output logic              rd_req,    // a pointer is ready and the egress has room
+    output logic              rd_drop,   // the request discards a PD instead of a read
     output logic [CELL_W-1:0] rd_ptr,
-    output logic              rd_last,  // last cell of the PD
-    output deq_t              rd_pd,
+    output logic              rd_last,   // last cell of the PD
+    output deq_t              rd_pd,     // PD read, or PD discarded
     input  logic              rd_take,
+    output logic              slot_drop, // a discarded PD left the queue
 
     // EGRESS CREDIT
     input logic egress_pop,
@@ -64,24 +66,49 @@ module hum_re_context
   localparam int unsigned PTRQ_IDX_W = 2;
   localparam int unsigned PTRQ_CNT_W = 3;
 
+  localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
+
   // PD QUEUE
+  // Entries run from the read index (oldest PD not yet fully read) through the load
+  // index (next PD to load into the cursor) to the write index.
   deq_t pdq[PDQ_DEPTH];
   logic [NCELL_W-1:0] pdq_ncells[PDQ_DEPTH];
+  logic [PDQ_DEPTH-1:0] pdq_discarded;  // released already, left in place until it pops
+  logic [PDQ_DEPTH-1:0] pdq_walked_in;  // loaded with its head in the pointer queue
   logic [PDQ_IDX_W-1:0] pdq_wr_idx;
   logic [PDQ_IDX_W-1:0] pdq_load_idx;
   logic [PDQ_IDX_W-1:0] pdq_read_idx;
   logic [PDQ_CNT_W-1:0] pdq_waiting;  // PDs not yet loaded into the cursor
-  logic [PDQ_CNT_W-1:0] pdq_held;  // PDs not yet fully read
+  logic [PDQ_CNT_W-1:0] pdq_held;  // PDs not yet fully read or popped
+  logic load_pop;
+  logic read_pop;
 
   // CURSOR
   logic [NCELL_W-1:0] remaining;  // links still to follow
   logic [CELL_W-1:0] cursor;
-  logic load;
+  logic [PDQ_IDX_W-1:0] cursor_idx;  // entry of the PD loaded last
+  logic [FUNC_IDX_W-1:0] load_func;
   logic load_flr;  // the next PD belongs to a function in FLR
-  logic drop_ready;
-  logic drop_req;
-  logic drop_take;
+  logic load;
+  logic pass;  // a discarded PD passes the load stage
   logic read_take;
+  logic started;  // a cell of the PD at the read index has been read
+
+  // FLR DISCARD
+  logic [PDQ_IDX_W-1:0] scan_idx;
+  logic scan_valid_q;
+  logic [PDQ_IDX_W-1:0] scan_idx_q;
+  logic [FUNC_IDX_W-1:0] scan_func_q;
+  logic [PDQ_IDX_W-1:0] scan_age;  // entries between the read index and the scanned one
+  logic scan_hit;
+  logic drop_req;
+  logic [PDQ_IDX_W-1:0] drop_idx;
+  logic drop_cursor;  // the discarded PD is still being walked
+  logic drop_offer;
+  logic drop_take;
+  logic head_discarded;
+  logic skip;  // a pointer of a discarded PD leaves without a read
+  logic bare_pop;  // a discarded PD that never reached the pointer queue leaves
 
   // POINTER QUEUE
   logic [CELL_W-1:0] ptrq_ptr[PTRQ_DEPTH];
@@ -91,9 +118,11 @@ module hum_re_context
   logic [PTRQ_IDX_W-1:0] ptrq_wr_idx;
   logic [PTRQ_IDX_W-1:0] ptrq_rd_idx;
   logic [PTRQ_IDX_W-1:0] ptrq_fill_idx;  // slot waiting for the walk response
+  logic [PTRQ_IDX_W-1:0] ptrq_newest;
   logic [PTRQ_CNT_W-1:0] ptrq_count;
   logic ptrq_room;
   logic ptrq_push;
+  logic ptrq_pop;
 
   // EGRESS CREDIT
   logic [EGRESS_CNT_W-1:0] egress_used;
@@ -110,27 +139,35 @@ module hum_re_context
   logic read_replicated;
 
   // PD QUEUE
+  assign load_pop = load || pass;
+  assign read_pop = (read_take && rd_last) || bare_pop || (skip && ptrq_last[ptrq_rd_idx]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pdq_wr_idx   <= '0;
-      pdq_load_idx <= '0;
-      pdq_read_idx <= '0;
-      pdq_waiting  <= '0;
-      pdq_held     <= '0;
+      pdq_wr_idx    <= '0;
+      pdq_load_idx  <= '0;
+      pdq_read_idx  <= '0;
+      pdq_waiting   <= '0;
+      pdq_held      <= '0;
+      pdq_discarded <= '0;
+      pdq_walked_in <= '0;
     end else begin
       if (push_valid) pdq_wr_idx <= (pdq_wr_idx == PDQ_LAST) ? '0 : pdq_wr_idx + 1'b1;
-      if (load || drop_take) begin
-        pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
-      end
-      if (rd_take && rd_last) begin
-        pdq_read_idx <= (pdq_read_idx == PDQ_LAST) ? '0 : pdq_read_idx + 1'b1;
-      end
+      if (load_pop) pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
+      if (read_pop) pdq_read_idx <= (pdq_read_idx == PDQ_LAST) ? '0 : pdq_read_idx + 1'b1;
 
-      if (push_valid && !(load || drop_take)) pdq_waiting <= pdq_waiting + 1'b1;
-      else if ((load || drop_take) && !push_valid) pdq_waiting <= pdq_waiting - 1'b1;
+      if (push_valid && !load_pop) pdq_waiting <= pdq_waiting + 1'b1;
+      else if (load_pop && !push_valid) pdq_waiting <= pdq_waiting - 1'b1;
 
-      if (push_valid && !(rd_take && rd_last)) pdq_held <= pdq_held + 1'b1;
-      else if (rd_take && rd_last && !push_valid) pdq_held <= pdq_held - 1'b1;
+      if (push_valid && !read_pop) pdq_held <= pdq_held + 1'b1;
+      else if (read_pop && !push_valid) pdq_held <= pdq_held - 1'b1;
+
+      if (push_valid) begin
+        pdq_discarded[pdq_wr_idx] <= 1'b0;
+        pdq_walked_in[pdq_wr_idx] <= 1'b0;
+      end
+      if (drop_take) pdq_discarded[drop_idx] <= 1'b1;
+      if (load) pdq_walked_in[pdq_load_idx] <= 1'b1;
     end
   end
 
@@ -143,25 +180,31 @@ module hum_re_context
 
   // CURSOR
   // A PD is loaded only once the previous chain is fully walked, and its head goes
-  // straight into the pointer queue.
-  localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
-
-  logic [FUNC_IDX_W-1:0] load_func;
-
+  // straight into the pointer queue. A discarded PD passes the load stage in any
+  // cycle, because it needs neither the cursor nor a slot.
   assign load_func = FUNC_IDX_W'(queue_func(CFG, pdq[pdq_load_idx].qid));
   assign load_flr = flr[load_func];
-  assign load = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr && !drop_req;
-  assign walk_req = (remaining != '0) && ptrq_room;
+  assign pass = (pdq_waiting != '0) && pdq_discarded[pdq_load_idx];
+  assign load = (remaining == '0) && (pdq_waiting != '0) && ptrq_room && !load_flr &&
+      !pdq_discarded[pdq_load_idx] && !(drop_req && (drop_idx == pdq_load_idx));
+
+  // While the PD being walked waits to be discarded, the cursor offers no new walk,
+  // so the walk can stop at the discard without breaking a held offer.
+  assign walk_req = (remaining != '0) && ptrq_room && !(drop_cursor && !walk_held);
   assign walk_ptr = walk_rsp_mine ? walk_next : cursor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      remaining <= '0;
-      cursor    <= '0;
+      remaining  <= '0;
+      cursor     <= '0;
+      cursor_idx <= '0;
     end else begin
       if (load) begin
-        remaining <= pdq_ncells[pdq_load_idx] - 1'b1;
-        cursor    <= pdq[pdq_load_idx].pd.head;
+        remaining  <= pdq_ncells[pdq_load_idx] - 1'b1;
+        cursor     <= pdq[pdq_load_idx].pd.head;
+        cursor_idx <= pdq_load_idx;
+      end else if (drop_take && drop_cursor) begin
+        remaining <= '0;
       end else begin
         if (walk_take) remaining <= remaining - 1'b1;
         if (walk_rsp_mine) cursor <= walk_next;
@@ -176,6 +219,8 @@ module hum_re_context
   // own link has been walked. The cursor always walks the newest slot.
   assign ptrq_room = (ptrq_count != PTRQ_CNT_W'(PTRQ_DEPTH));
   assign ptrq_push = load || walk_take;
+  assign ptrq_pop = read_take || skip;
+  assign ptrq_newest = ptrq_wr_idx - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,13 +233,13 @@ module hum_re_context
       ptrq_last     <= '0;
     end else begin
       if (ptrq_push) ptrq_wr_idx <= ptrq_wr_idx + 1'b1;
-      if (read_take) ptrq_rd_idx <= ptrq_rd_idx + 1'b1;
+      if (ptrq_pop) ptrq_rd_idx <= ptrq_rd_idx + 1'b1;
       if (walk_take) ptrq_fill_idx <= ptrq_wr_idx;
 
-      if (ptrq_push && !read_take) ptrq_count <= ptrq_count + 1'b1;
-      else if (read_take && !ptrq_push) ptrq_count <= ptrq_count - 1'b1;
+      if (ptrq_push && !ptrq_pop) ptrq_count <= ptrq_count + 1'b1;
+      else if (ptrq_pop && !ptrq_push) ptrq_count <= ptrq_count - 1'b1;
 
-      if (read_take) ptrq_filled[ptrq_rd_idx] <= 1'b0;
+      if (ptrq_pop) ptrq_filled[ptrq_rd_idx] <= 1'b0;
       if (walk_rsp_mine) ptrq_filled[ptrq_fill_idx] <= 1'b1;
       if (load) begin
         ptrq_filled[ptrq_wr_idx] <= 1'b1;
@@ -202,10 +247,15 @@ module hum_re_context
         ptrq_last[ptrq_wr_idx]   <= (pdq_ncells[pdq_load_idx] <= NCELL_W'(1));
       end
       if (walk_take) begin
-        ptrq_walked[ptrq_wr_idx-1'b1] <= 1'b1;
-        ptrq_filled[ptrq_wr_idx]      <= 1'b0;
-        ptrq_walked[ptrq_wr_idx]      <= (remaining == NCELL_W'(1));
-        ptrq_last[ptrq_wr_idx]        <= (remaining == NCELL_W'(1));
+        ptrq_walked[ptrq_newest] <= 1'b1;
+        ptrq_filled[ptrq_wr_idx] <= 1'b0;
+        ptrq_walked[ptrq_wr_idx] <= (remaining == NCELL_W'(1));
+        ptrq_last[ptrq_wr_idx]   <= (remaining == NCELL_W'(1));
+      end
+      // A walk stopped by a discard ends its PD at the newest slot.
+      if (drop_take && drop_cursor) begin
+        ptrq_walked[ptrq_newest] <= 1'b1;
+        ptrq_last[ptrq_newest]   <= 1'b1;
       end
     end
   end
@@ -215,30 +265,71 @@ module hum_re_context
     if (walk_rsp_mine) ptrq_ptr[ptrq_fill_idx] <= walk_next;
   end
 
-  // FLR DROP
-  // A PD of a function in FLR that has not been loaded is dropped through the read
-  // port. It waits until every loaded PD ahead of it has been read, because the read
-  // index must pass it. The request is registered to keep the function lookup off the
-  // read arbiter path. Nothing but a push can change the state in between, and a
-  // push leaves the PD at the load index in place.
-  assign drop_ready = (remaining == '0) && (pdq_waiting != '0) && (pdq_held == pdq_waiting) &&
-      load_flr;
+  // FLR DISCARD
+  // A scan visits one entry per cycle. An entry of a function in FLR that has not
+  // started is discarded through the read port, wherever it sits in the queue, so a
+  // stalled frame ahead of it never holds it back. Its accounts and cells go to the
+  // release path at once, and the entry stays in place, marked, until the read
+  // index reaches it. Its pointers then leave without reads, one per cycle.
+  // The function lookup has a cycle of its own, and the state that can move is
+  // checked in the cycle after it. A read that starts the entry at the read index
+  // in that cycle cancels the hit, and while a discard is pending the context
+  // starts no read and loads nothing into that entry, so the hit still holds at the
+  // handshake.
+  assign scan_age = (scan_idx_q >= pdq_read_idx) ? (scan_idx_q - pdq_read_idx) :
+      PDQ_IDX_W'(32'(scan_idx_q) + PDQ_DEPTH - 32'(pdq_read_idx));
+  assign scan_hit = scan_valid_q && flr[scan_func_q] && !pdq_discarded[scan_idx_q] &&
+      (PDQ_CNT_W'(scan_age) < pdq_held) &&
+      !((scan_idx_q == pdq_read_idx) && (started || read_take));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_idx     <= '0;
+      scan_valid_q <= 1'b0;
+      scan_idx_q   <= '0;
+      scan_func_q  <= '0;
+      drop_req     <= 1'b0;
+      drop_idx     <= '0;
+    end else begin
+      if (!drop_req) scan_idx <= (scan_idx == PDQ_LAST) ? '0 : scan_idx + 1'b1;
+      // An entry written in the lookup cycle was looked up with its old content.
+      scan_valid_q <= !drop_req && !(push_valid && (pdq_wr_idx == scan_idx));
+      scan_idx_q   <= scan_idx;
+      scan_func_q  <= FUNC_IDX_W'(queue_func(CFG, pdq[scan_idx].qid));
+      if (drop_take) begin
+        drop_req <= 1'b0;
+      end else if (!drop_req && scan_hit) begin
+        drop_req <= 1'b1;
+        drop_idx <= scan_idx_q;
+      end
+    end
+  end
+
+  assign drop_cursor = drop_req && (drop_idx == cursor_idx) && (remaining != '0);
+  assign drop_offer = drop_req && !(drop_cursor && walk_held);
   assign drop_take = rd_take && rd_drop;
   assign read_take = rd_take && !rd_drop;
 
+  // Discarded PDs at the read index leave in order behind the frames ahead.
+  assign head_discarded = (pdq_held != pdq_waiting) && pdq_discarded[pdq_read_idx];
+  assign bare_pop = head_discarded && !pdq_walked_in[pdq_read_idx];
+  assign skip = head_discarded && pdq_walked_in[pdq_read_idx] && (ptrq_count != '0) &&
+      ptrq_filled[ptrq_rd_idx];
+  assign slot_drop = bare_pop || (skip && ptrq_last[ptrq_rd_idx]);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) drop_req <= 1'b0;
-    else drop_req <= drop_ready && !drop_take;
+    if (!rst_n) started <= 1'b0;
+    else if (read_take) started <= !rd_last;
   end
 
   // CELL READ
-  assign rd_drop = drop_req;
-  assign rd_req = drop_req || ((ptrq_count != '0) && ptrq_filled[ptrq_rd_idx] &&
-      ptrq_walked[ptrq_rd_idx] && (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)) &&
-      (link_room || !ptrq_last[ptrq_rd_idx]));
+  assign rd_drop = drop_offer;
+  assign rd_req = drop_offer || (!drop_req && !head_discarded && (ptrq_count != '0) &&
+      ptrq_filled[ptrq_rd_idx] && ptrq_walked[ptrq_rd_idx] &&
+      (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)) && (link_room || !ptrq_last[ptrq_rd_idx]));
   assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
-  assign rd_last = drop_req || ptrq_last[ptrq_rd_idx];
-  assign rd_pd = pdq[pdq_read_idx];
+  assign rd_last = drop_offer || ptrq_last[ptrq_rd_idx];
+  assign rd_pd = drop_req ? pdq[drop_idx] : pdq[pdq_read_idx];
 
   // EGRESS CREDIT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -348,9 +439,45 @@ module hum_re_context
   assert property (@(posedge clk) disable iff (!rst_n)
       (read_take && cells_read == '0) |-> (rd_ptr == rd_pd.pd.head));
 
+  // A discard takes an entry that is held, not yet discarded and not started.
+  int unsigned drop_age;
+
+  assign drop_age = (drop_idx >= pdq_read_idx) ? 32'(drop_idx - pdq_read_idx) :
+      32'(drop_idx) + PDQ_DEPTH - 32'(pdq_read_idx);
+
   a_drop_unstarted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drop_take |-> (pdq_held == pdq_waiting) && (ptrq_count == '0) && load_flr);
+      drop_take |-> (drop_age < 32'(pdq_held)) && !pdq_discarded[drop_idx] &&
+      !((drop_idx == pdq_read_idx) && started));
+
+  a_drop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drop_req && !drop_take) |=> (drop_req && $stable(
+      drop_idx
+  )));
+
+  a_drop_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_req |-> !(push_valid && (pdq_wr_idx == drop_idx)));
+
+  a_read_not_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) read_take |-> !head_discarded && !drop_req);
+
+  a_load_not_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |-> !pdq_discarded[pdq_load_idx] && !load_flr);
+
+  // A stopped walk leaves nothing to follow, and no walk of a discarded PD is issued.
+  a_walk_not_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_take |-> !pdq_discarded[cursor_idx] && !(drop_take && drop_cursor));
+
+  a_skip_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> (ptrq_count != '0));
+
+  a_started_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started |-> (pdq_held != pdq_waiting) && !head_discarded);
 
   a_egress_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) egress_used <= EGRESS_CNT_W'(EGRESS_BEATS));

@@ -104,6 +104,7 @@ module hum_read_engine
   logic    [     HOSTS-1:0] walk_req;
   logic    [    CELL_W-1:0] walk_ptr                                                    [    HOSTS];
   logic    [     HOSTS-1:0] walk_take;
+  logic    [     HOSTS-1:0] walk_held;
   logic    [     HOSTS-1:0] walk_rsp_mine;
   logic    [     HOSTS-1:0] rd_req;
   logic    [    CELL_W-1:0] rd_ptr                                                      [    HOSTS];
@@ -111,6 +112,7 @@ module hum_read_engine
   logic    [     HOSTS-1:0] rd_drop;
   deq_t                     rd_pd                                                       [    HOSTS];
   logic    [     HOSTS-1:0] rd_take;
+  logic    [     HOSTS-1:0] slot_drop;
   logic    [LINK_IDX_W-1:0] link_idx                                                    [    HOSTS];
   logic    [     HOSTS-1:0] outcome_mine;
   logic    [     HOSTS-1:0] retire_req;
@@ -178,6 +180,7 @@ module hum_read_engine
   for (genvar h = 0; h < HOSTS; h++) begin : g_context
     assign walk_rsp_mine[h] = walk_rsp_valid && (32'(walk_rsp.tag) == h);
     assign walk_take[h] = walk_grant[h] && walk_ready;
+    assign walk_held[h] = walk_hold && walk_hold_mask[h];
     assign rd_take[h] = rd_grant[h] && (rd_ready || rd_drop[h]);
     assign outcome_mine[h] = outcome_valid && (32'(outcome_tag.host) == h);
     assign retire_take[h] = retire_grant[h] && retire_ready;
@@ -196,6 +199,7 @@ module hum_read_engine
         .walk_req        (walk_req[h]),
         .walk_ptr        (walk_ptr[h]),
         .walk_take       (walk_take[h]),
+        .walk_held       (walk_held[h]),
         .walk_rsp_mine   (walk_rsp_mine[h]),
         .walk_next       (walk_rsp.next),
         .rd_req          (rd_req[h]),
@@ -204,6 +208,7 @@ module hum_read_engine
         .rd_last         (rd_last[h]),
         .rd_pd           (rd_pd[h]),
         .rd_take         (rd_take[h]),
+        .slot_drop       (slot_drop[h]),
         .egress_pop      (egress_pop[h]),
         .egress_frame_end(egress_frame_end[h]),
         .link_idx        (link_idx[h]),
@@ -352,8 +357,9 @@ module hum_read_engine
   end
 
   // SLOT RETURNS
-  // A dropped PD owes its slot. The return waits for a cycle without a frame end on
-  // that host, so at most one slot leaves per host and cycle.
+  // A discarded PD owes its slot once it has left its context. The return waits for
+  // a cycle without a frame end on that host, so at most one slot leaves per host and
+  // cycle.
   for (genvar h = 0; h < HOSTS; h++) begin : g_slot
     logic [SLOT_CNT_W-1:0] owed;
 
@@ -362,7 +368,7 @@ module hum_read_engine
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owed <= '0;
-      end else if (rd_take[h] && rd_drop[h]) begin
+      end else if (slot_drop[h]) begin
         if (owed == '0 || egress_frame_end[h]) owed <= owed + 1'b1;
       end else if (owed != '0 && !egress_frame_end[h]) begin
         owed <= owed - 1'b1;
