@@ -51,6 +51,8 @@ class Frame:
         self.hr_seen = False  # an end of the frame carried its headroom flag
         self.freed = False  # chain returned by the copy count
         self.refused = 0  # copies refused at admission, ended in one report
+        self.ends_known = 0  # read engine copy ends explained by reads and flushes
+        self.ends_seen = 0  # read engine copy ends on the copy port
 
 
 class Pd:
@@ -61,6 +63,7 @@ class Pd:
         self.qid = func * CLASSES + frame.tclass
         self.discard = discard
         self.read_end = False  # last cell read
+        self.started = False  # a cell read
         self.left = False  # last beat left the host link
 
     def rel_key(self):
@@ -145,6 +148,8 @@ class Bench:
         self.errors = self.cb.errors
         self.flr = set()  # functions in FLR
         self.dropped = 0
+        self.dropped_replicated = 0
+        self.spread = False  # copies of one frame go to distinct hosts
         self.unicast_pd = {}  # frame -> its one PD
 
     # FRAME SOURCE
@@ -158,7 +163,7 @@ class Bench:
         copies = 1
         refused = 0
         if self.rng.random() < self.copy_prob:
-            copies = self.rng.randint(2, 4)
+            copies = self.rng.randint(2, min(4, len(self.hosts)) if self.spread else 4)
             if self.rng.random() < self.refused_prob:
                 refused = self.rng.randint(1, copies)
         frame = Frame(self.uid, length, self.cb.alloc(n), self.rng.randrange(CLASSES),
@@ -171,8 +176,9 @@ class Bench:
         frame.refused = refused
         if refused:
             self.adm_ends.append(frame)
-        for _ in range(copies - refused):
-            host = self.rng.choice(self.hosts)
+        spread = self.rng.sample(self.hosts, copies - refused) if self.spread else None
+        for i in range(copies - refused):
+            host = spread[i] if spread else self.rng.choice(self.hosts)
             func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
             while func in self.flr:
                 func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
@@ -288,6 +294,7 @@ class Bench:
                 self.expect_host[pd.host].append(pd)
             else:
                 self.copy_gone(pd)
+                pd.frame.ends_known += 1
             self.presented = None
 
         slots = v(dut.slot_free)
@@ -316,6 +323,7 @@ class Bench:
                 data = 0
             else:
                 data = self.cb.data[ptr]
+                self.read_started(tag, frame, v(dut.rd_last))
                 if v(dut.rd_free) != int(frame.copies == 1):
                     self.errors.append(f"cell {ptr}: free flag with {frame.copies} copies")
                 if v(dut.rd_last) != int(ptr == frame.cells[-1]):
@@ -344,6 +352,10 @@ class Bench:
                     self.errors.append(f"copy end for {head} with headroom flag {v(dut.copy_hr)}")
                 frame.count -= v(dut.copy_count)
                 frame.hr_seen = frame.hr_seen or bool(v(dut.copy_hr))
+                if not (v(dut.adm_end_valid) and v(dut.adm_end_ready)):
+                    frame.ends_seen += 1
+                    if frame.ends_seen > frame.ends_known:
+                        self.replicated_drop(frame)
                 last = frame.count == 0
                 if frame.count < 0:
                     self.errors.append(f"frame {frame.uid}: copy counted past zero")
@@ -406,10 +418,38 @@ class Bench:
     def read_ended(self, host, frame):
         """Last cell of a replicated copy read for a host."""
         for pd in self.expect_host[host]:
-            if pd.frame is frame and not pd.read_end:
+            if pd.frame is frame and pd.read_end:
+                continue
+            if pd.frame is frame:
                 pd.read_end = True
+                frame.ends_known += 1
                 return
         self.errors.append(f"frame {frame.uid}: last cell read for host {host} with no copy")
+
+    def read_started(self, host, frame, last):
+        """A cell of FRAME read for HOST. Copies are read in order, so it belongs to the
+        oldest copy of the frame there whose last cell is still to be read."""
+        for pd in self.expect_host[host]:
+            if pd.frame is frame and not pd.read_end:
+                pd.started = True
+                if last and frame.copies == 1:
+                    pd.read_end = True
+                return
+        self.errors.append(f"frame {frame.uid}: cell read for host {host} with no copy")
+
+    def replicated_drop(self, frame):
+        """A copy end that no read or flush explains discards a waiting copy of the frame.
+        Copies of one frame on one host are alike, so the newest one is taken."""
+        for h in range(HOSTS):
+            for pd in reversed(self.expect_host[h]):
+                if pd.frame is frame and not pd.started and pd.func in self.flr:
+                    self.expect_host[h].remove(pd)
+                    frame.ends_known += 1
+                    self.dropped += 1
+                    self.dropped_replicated += 1
+                    self.copy_gone(pd)
+                    return
+        self.errors.append(f"frame {frame.uid}: copy end with no read, flush or waiting copy")
 
     def check_drop(self, pd):
         """A reclaimed PD that was not flushed must be a waiting frame of an FLR."""
@@ -421,8 +461,8 @@ class Bench:
             return
         if pd.func not in self.flr:
             self.errors.append(f"frame {pd.frame.uid}: dropped without an FLR")
-        if queue[0] is pd and self.beat_index[pd.host] != 0:
-            self.errors.append(f"frame {pd.frame.uid}: dropped in mid-stream")
+        if pd.started:
+            self.errors.append(f"frame {pd.frame.uid}: discarded after its first read")
         queue.remove(pd)
         self.dropped += 1
         self.copy_gone(pd)
@@ -606,6 +646,35 @@ async def flr_drops_waiting_frames(dut):
     await run_bench(bench, 300000)
     dut._log.info("FLR dropped %d waiting frames", bench.dropped)
     assert bench.dropped > 0, "the FLR dropped no waiting frame"
+
+
+@cocotb.test()
+async def flr_discards_behind_stalled_frame(dut):
+    """Host 1 stops for good inside a frame. Frames of functions that then enter FLR and
+    wait behind it, unicast and replicated, are discarded with the host still stopped,
+    and only frames already started stay. Releases, cells and slots are checked when
+    the host drains."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, 14, frames=300, copy_prob=0.3, discard_prob=0.02, ready_prob=ready,
+                 lengths=[(300, 3000)])
+    bench.spread = True
+    await step_bench(bench, 600)
+    # Every other waiting frame's function enters FLR, so kept frames sit between them.
+    waiting = [pd for pd in bench.expect_host[1] if not pd.started]
+    assert len(waiting) >= 4, f"setup: {len(waiting)} frames wait in host 1"
+    bench.flr = {pd.func for pd in waiting[::2]}
+    await step_bench(bench, 200)
+    left = [pd.frame.uid for pd in bench.expect_host[1]
+            if not pd.started and pd.func in bench.flr]
+    dut._log.info("%d frames of host 1 discarded behind its stalled frame, %d of them "
+                  "replicated copies", bench.dropped, bench.dropped_replicated)
+    assert not left, f"frames {left} of functions in FLR still wait behind a stalled frame"
+    assert bench.dropped_replicated > 0, "setup: no replicated copy was discarded"
+    assert bench.beats[1] == 0, "host 1 took a beat while stopped"
+    bench.ready_prob[1] = 0.6
+    await run_bench(bench, 300000)
 
 
 @cocotb.test()
