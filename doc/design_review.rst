@@ -61,9 +61,9 @@ specification.
        account of the function to reach zero.
      - ``review_release_at_read``: passes. Counters equal to cells held:
        checked in every top-level test. FLR with a stalled host,
-       ``flr_stalled_host``: the function's own started frame holds the FLR
-       and is finished, but a frame of another function started on the
-       stalled link also holds it, a listed known issue.
+       ``flr_stalled_host``: passes. The function's own started frame holds
+       the FLR and is finished, and a frame of another function started on
+       the stalled link no longer holds it (row 40).
    * - 4
      - A descriptor of 60 bytes reserves one cell and 72 beats arrive.
        Ingress takes 71 cells that belong to other frames' reservations, and
@@ -475,13 +475,17 @@ specification.
        discarded them and the contract waited for them.
      - Major
      - Frames of ``f`` not yet started are discarded, and only a started frame
-       of ``f`` holds the FLR open. A frame of ``f`` that a read context has
-       begun to read, or that waits behind another function's started frame
-       on the stalled link, still holds the FLR until the link moves. Listed
-       as a known issue.
-     - Top-level ``flr_stalled_host``: the function's own started frame holds
-       the FLR and is finished; the second part fails as a listed known
-       issue.
+       of ``f`` holds the FLR open. A read context now discards a frame of
+       ``f`` wherever it waits, loaded or not, without waiting for the frames
+       ahead of it. The entry is released at once and leaves the context in
+       order later. A frame of ``f`` that a read context has begun to read
+       still holds the FLR until its last beat has left.
+     - Top-level ``flr_stalled_host``: passes. The function's own started
+       frame holds the FLR and is finished, and with host 0 stalled inside
+       G's frame the FLR completes 540 cycles after its start (bound 1,642)
+       and A's frame is never sent. Read engine unit test
+       ``flr_discards_behind_stalled_frame`` (unicast and replicated copies
+       behind a stopped host).
    * - 41
      - A ``START`` for ``f`` is written in the cycle in which the FLR of ``f``
        completes, so the new FLR can be lost or ``DONE`` reported falsely.

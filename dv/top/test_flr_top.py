@@ -30,8 +30,7 @@ COPY_COUNT = ("Known issue: the statistics check counts the replicated copy of t
               "as a lossy drop of queue (1,2), and the block counts no drop for it")
 RESET_TX = ("Known issue: after the block reset in mid-traffic, port statistics of queue (2,0) "
             "hold one 100-byte frame more than the testbench saw leave after the reset")
-KNOWN = {("small", "flr_stalled_host"): STALLED,
-         ("small", "flr_replicated_arrival"): COPY_COUNT,
+KNOWN = {("small", "flr_replicated_arrival"): COPY_COUNT,
          ("small", "reset_both_directions"): RESET_TX}
 
 # Statistics mismatches that the known issues above produce, exactly as the check words them.

@@ -164,10 +164,6 @@ runs that did not finish are in the timing note. `make pnr` has not been run.
 Each line is a test that fails as a listed known issue, a target that is
 missed, or a part that is not built yet.
 
-- FLR with a stalled link (`flr_stalled_host`, known issue): a frame of the
-  function that a read context has begun to read, or that waits behind
-  another function's frame started on a stalled link, holds the FLR open until
-  the link moves (design review row 40). The frame is not sent.
 - Two FLR tests fail their end-of-test statistics check as listed known
   issues, not yet explained: in `flr_replicated_arrival` the check expects a
   lossy drop for the function's refused copy that the block does not count, and
