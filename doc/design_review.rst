@@ -10,7 +10,8 @@ fixed plan, rows 17 to 21 from a pass over the revisions made after the
 receive path was built, rows 22 to 30 from a review of the replication queue
 as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 36 to
 45 from a review of the function-level reset and statistics contracts, and rows
-46 to 49 from a review of the waiting replication head. The last four passes
+46 to 49 from a review of the waiting replication head, and rows 56 to 61 from
+a review of the read-context discards. The last four passes
 read only the specification and the change. The rules the rows led to are stated in the interface
 specification.
 
@@ -567,6 +568,62 @@ specification.
      - Minor
      - The count falls when the entry closes.
      - Admission unit test ``test_rep_wait_bound``.
+   * - 56
+     - A grant of ``f`` is held in the grant engine behind another
+       function's grant that waits on a stalled host. The held grant keeps its
+       queue, so the FLR's flush of that queue is never taken, and the untaken
+       offer keeps the shared RX flush port. Watchdog flushes and the flushes
+       of other FLRs then wait as long as the host is stalled.
+     - Critical
+     - Proposed: a held grant stopped by ``func_stop`` or a flush releases its
+       queue at once, and an untaken flush offer does not lock the shared
+       port. Not done. Listed as a known issue.
+     - None yet.
+   * - 57
+     - A frame discarded from a read context keeps the PCIe credit that the
+       grant engine took at commit, and no DMA return follows, so every such
+       FLR shrinks the host's credit for good until large frames never fit.
+     - Critical
+     - The read engine sends the discarded frame's cells on ``pcie_refund``
+       to the host scheduler, which adds them like a DMA return, in the same
+       cycle as one if both come.
+     - Read engine unit tests check that the refunds equal the cells of the
+       frames discarded in the contexts, in every case
+       (``flr_discards_behind_stalled_frame``: 35 and 58 cells). No top-level
+       test checks the host's credit after an FLR.
+   * - 58
+     - A PD pushed into an entry in the cycle the discard scan looks the entry
+       up is checked against the old PD's function, so another function's
+       frame can be discarded.
+     - Major
+     - Such an entry is not checked in that lap (the RTL had the guard, and
+       the note now states it).
+     - Read engine unit test ``flr_push_in_lookup_cycle``.
+   * - 59
+     - A unicast discard that waits for room in the reclaim walker holds the
+       release unit's event stage, and retires of every context wait behind
+       it, so other hosts stop for hundreds of cycles per FLR of a function
+       with jumbo frames. Flushes had the same effect before.
+     - Major
+     - Proposed: release the accounts when the discard leaves the event stage
+       and queue the chain for the walker separately. Not done. The cost is
+       stated in the microarchitecture and listed as a known issue.
+     - None yet.
+   * - 60
+     - The FLR duration bound leaves out the reclaim walker, which frees one
+       cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.
+     - Minor
+     - The bound adds the cells of the frames of ``f``.
+     - Specification only. ``flr_stalled_host`` checks the bound for one
+       frame (540 cycles).
+   * - 61
+     - Which frames of ``f`` are still sent depends on the internal first-cell
+       read, so a testbench cannot check it at the ports.
+     - Minor
+     - The specification gives a window of ``egress_frames + 8`` cycles after
+       the ``FLR_CTRL`` write in which the outcome per frame is free, and the
+       rule for a link stalled through the FLR.
+     - Specification only. ``flr_stalled_host`` checks the stalled-link rule.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -925,6 +925,11 @@ Credit returns
 * A count that would pass 65,535 saturates at 65,535 and sets the overflow
   flag of its kind (``DESC_OVF`` for any function, ``PCIE_OVF[h]`` per host)
   in ``INT_STATUS``.
+* A frame of a function in FLR that is discarded after it was granted to
+  host ``h`` returns its ``ceil(len/128)`` cells of PCIe credit to ``h``. The
+  return is added like a return pulse, one to four cycles after the discard,
+  and a return pulse in the same cycle is added as well. A flushed frame took
+  no credit and returns none.
 * Returns are taken from the first cycle after ``rst_n`` rises, including the
   initialization sweep. A descriptor return for a function in FLR is counted
   and then cleared when the FLR completes. A return in the cycle in which
@@ -1194,8 +1199,20 @@ FLR of ``f`` runs:
   whatever frames of other functions wait ahead of it. A discarded frame never
   appears on the link. Its cells and accounts are released as a read would
   release them (a replicated copy ends its count on the head cell like a read
-  copy), and it is counted nowhere. The frames that remain on the link keep
-  their order.
+  copy), and it is counted nowhere. A discarded RX frame also returns the
+  ``ceil(len/128)`` cells of PCIe credit that its host gave it, as if the DMA
+  engine had returned them (see Credit returns). The frames that remain on the
+  link keep their order.
+* At the ports, each frame of ``f`` that has not begun on its link at the
+  ``FLR_CTRL`` write is either sent whole or not sent, and which is free for
+  a frame whose first beat leaves within ``egress_frames + 8`` cycles of the
+  write (24 cycles in both builds). Later frames of ``f`` are not sent. The
+  frames of ``f`` that are sent need not be the first ones granted. On a link
+  whose ``tready`` stays low from the write until the FLR completes, the
+  frames of ``f`` sent after that are at most the frame in progress on the
+  link and the frames with a beat in its 8-beat egress FIFO. A discard that
+  waits for the reclaim walker (see Duration) can stretch the window, but a
+  frame whose first cell has not been read by then is discarded anyway.
 * An RX frame still arriving loses its copy for ``f`` at the end of the
   frame, and its other copies proceed. Cells shared with other functions stay
   until their last copy is done.
@@ -1232,10 +1249,14 @@ left as they were. It takes traffic again if ``FUNC.ENABLE`` is set.
 ``2 * rep_entries + 80`` cycles of the ``FLR_CTRL`` write (2,128 in the large
 build, 1,104 in the small), because the replication sweep dominates. While no
 frame of ``f`` has started on a link, no other FLR runs and the watchdog
-flushes nothing, it completes within ``2 * rep_entries + 16 * n + 600``
-cycles, where ``n`` is the larger of the numbers of RX and TX frames of ``f``
-queued at the start, in the queues or granted to a link. This holds when a
-link is stalled inside a frame of another function. FLRs of several functions share one flush port per
+flushes nothing, it completes within ``2 * rep_entries + 16 * n + c + 600``
+cycles. Here ``n`` is the larger of the numbers of RX and TX frames of ``f``
+queued at the start, in the queues or granted to a link, and ``c`` is the
+number of cells of those frames, because the reclaim walker returns one cell
+per cycle and a unicast copy's accounts are released when its chain is handed
+to the walker. This holds when a link is stalled inside a frame of another
+function, except in the case listed under Known issues (a grant of ``f`` held
+behind another function's grant on a stalled host). FLRs of several functions share one flush port per
 direction and one sweep at a time, so each further FLR running at once can add
 its own time. A frame of ``f`` that has started on a stalled link holds the
 FLR open, with no timeout, until its last beat has left.
@@ -1424,6 +1445,15 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
+* A unicast frame discarded by an FLR or a flush releases its accounts only
+  when the reclaim walker takes its chain, and account releases of frames that
+  have left every link wait behind it. While an FLR or flush returns jumbo
+  frames, the other links can stop for up to a few hundred cycles.
+* A grant of a function in FLR that the queue manager holds behind another
+  function's grant on a stalled host keeps its queue until the grant ahead
+  ends, so the FLR's flush of that queue is not taken. The flush offer then
+  keeps the shared RX flush port, so watchdog flushes and the flushes of
+  other FLRs wait too, for as long as the host stays stalled.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

@@ -280,6 +280,16 @@ Schedulers and queue manager
   credit, of which there are ``egress_frames`` per output. A slot returns when
   the frame's last beat leaves the host link. PDs with ``discard`` need no slot.
 
+Read engine and host schedulers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pcie_refund`` (pulse, ``pcie_refund_host``, ``pcie_refund_cells``)
+  The cells of a PD that a read context discarded, registered one cycle after
+  the discard handshake, at most one per cycle over all outputs. The top level
+  routes it to the host scheduler of ``pcie_refund_host``, which adds it to its
+  PCIe credit together with a return from the DMA engine in the same cycle. On
+  TX it is left open, because the port budget returns with the slot.
+
 Read engine and accounts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1151,7 +1161,9 @@ waiting for the PDs ahead of it:
 * A scan visits one queue entry per cycle. It looks up the entry's function in
   ``flr`` in one cycle and checks the entry in the next. A hit is an entry
   that is held, not yet discarded and not started. A read that starts the
-  entry at the read index in the check cycle cancels the hit.
+  entry at the read index in the check cycle cancels the hit. An entry that a
+  push writes in its lookup cycle was looked up with its old PD, so it is not
+  checked in that lap, and the scan takes it up again in the next one.
 * The hit becomes a discard request on the context's read arbiter port, the
   same port that reads use, so it takes one read arbitration cycle and no cell
   buffer cycle. While it is pending the context starts no read and loads
@@ -1161,7 +1173,9 @@ waiting for the PDs ahead of it:
   unicast chain goes to the reclaim walker with its headroom, a replicated copy
   sends one copy end (count 1) to the head cell's counter, and the copy's
   accounts are released from the event stage. Nothing is counted in the
-  statistics.
+  statistics. The read engine also sends the PD's cells on ``pcie_refund``
+  to the host scheduler of its output, because the grant engine took them
+  from the host's PCIe credit when it committed the frame.
 * The marked entry stays in place. A marked entry that was never loaded passes
   the load stage in any cycle. One that was loaded leaves its pointers in the
   pointer queue, and when the read index reaches it they leave one per cycle
@@ -1179,7 +1193,13 @@ A hit stays valid until its handshake, because nothing but the discard can
 change the entry meanwhile, even if ``flr`` falls. A scan lap is
 ``egress_frames`` cycles, and a context has at most one discard pending, so a
 context with ``k`` PDs of functions in FLR discards them within about
-``k * (egress_frames + 4)`` cycles plus the read arbitration wait. The read
+``k * (egress_frames + 4)`` cycles plus the read arbitration wait. A discard
+waits for room in the four-entry read-end queue, which the release unit's
+event stage drains, and a unicast discard leaves that stage only when the
+reclaim walker takes its chain. While the walker is busy, retires of every
+context wait behind the discard in the event stage, so the other links can
+stop for as long as the walker needs for the chains ahead (up to four jumbo
+chains, 288 cycles, plus the chain being walked). The read
 rate is unchanged while no function is in FLR. Each discard takes one read
 arbitration cycle from the other links, and the context's own reads wait while
 its discard is pending.
