@@ -66,6 +66,11 @@ module hum_read_engine
     output logic hr_rel_valid,
     output hr_t  hr_rel,
 
+    // PCIE CREDIT OF DISCARDED FRAMES
+    output logic               pcie_refund_valid,
+    output logic [ HOST_W-1:0] pcie_refund_host,
+    output logic [NCELL_W-1:0] pcie_refund_cells,
+
     // HOST EGRESS
     output logic  [CFG.hosts-1:0] egress_valid,
     output beat_t                 egress_beat,      // shared by every host
@@ -379,6 +384,23 @@ module hum_read_engine
     a_owed_range :
     assert property (@(posedge clk) disable iff (!rst_n) owed <= SLOT_CNT_W'(CFG.egress_frames));
 `endif
+  end
+
+  // PCIE REFUND
+  // The grant engine took a discarded frame's cells from its host's credit at
+  // commit, and no DMA return will follow for a frame that never leaves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcie_refund_valid <= 1'b0;
+      pcie_refund_host  <= '0;
+      pcie_refund_cells <= '0;
+    end else begin
+      pcie_refund_valid <= drop_handshake;
+      if (drop_handshake) begin
+        pcie_refund_host  <= HOST_W'(rd_grant_index);
+        pcie_refund_cells <= cells_of_len(rd_sel_pd.pd.len);
+      end
+    end
   end
 
   // RELEASE PATH

@@ -34,8 +34,10 @@ module hum_rx_host_sched
     input logic [FUNC_W-1:0] desc_func,
     input logic [ RET_W-1:0] desc_count,
 
-    input logic             pcie_ret_valid,
-    input logic [RET_W-1:0] pcie_ret_cells,
+    input logic               pcie_ret_valid,
+    input logic [  RET_W-1:0] pcie_ret_cells,
+    input logic               pcie_refund_valid,  // credit of a frame discarded after commit
+    input logic [NCELL_W-1:0] pcie_refund_cells,
 
     // Grants
     output logic   grant_valid,
@@ -246,6 +248,7 @@ module hum_rx_host_sched
   always_comb begin
     pcie_sum = {2'b00, pcie_credit};
     if (pcie_ret_valid) pcie_sum = pcie_sum + (PCIE_W + 2)'(pcie_ret_cells);
+    if (pcie_refund_valid) pcie_sum = pcie_sum + (PCIE_W + 2)'(pcie_refund_cells);
     if (take_q_valid) pcie_sum = pcie_sum - (PCIE_W + 2)'(take_q_cells);
   end
 

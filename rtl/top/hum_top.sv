@@ -241,6 +241,9 @@ module hum_top
   acct_copy_t                                                     rel;
   logic                                                           hr_rel_valid;
   acct_hr_t                                                       hr_rel;
+  logic                                                           pcie_refund_valid;
+  logic           [       HOST_W-1:0]                             pcie_refund_host;
+  logic           [      NCELL_W-1:0]                             pcie_refund_cells;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_min_used;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_shared_used;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_headroom_used;
@@ -612,6 +615,9 @@ module hum_top
       .rel(rel),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel(hr_rel),
+      .pcie_refund_valid(pcie_refund_valid),
+      .pcie_refund_host(pcie_refund_host),
+      .pcie_refund_cells(pcie_refund_cells),
       .egress_valid(egress_valid),
       .egress_beat(egress_beat),
       .egress_pop(egress_pop),
@@ -643,6 +649,8 @@ module hum_top
         .desc_count(rx_desc_count),
         .pcie_ret_valid(pcie_cred_valid[h]),
         .pcie_ret_cells(pcie_cred_cells[h]),
+        .pcie_refund_valid(pcie_refund_valid && (32'(pcie_refund_host) == h)),
+        .pcie_refund_cells(pcie_refund_cells),
         .grant_valid(grant_valid[h]),
         .grant_ready(grant_ready[h]),
         .grant(grant[h]),

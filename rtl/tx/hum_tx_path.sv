@@ -142,6 +142,9 @@ module hum_tx_path
   logic                                 copy_rsp_last;
   logic                                 copy_rsp_hr;
   logic                                 adm_end_ready;
+  logic                                 pcie_refund_valid;
+  logic [                 HOST_W-1:0]   pcie_refund_host;
+  logic [                NCELL_W-1:0]   pcie_refund_cells;
   logic                                 rcl_rd_valid;
   logic                                 rcl_rd_ready;
   cb_chain_t                            rcl_rd;
@@ -496,6 +499,9 @@ module hum_tx_path
       .rel             (rel),
       .hr_rel_valid    (hr_rel_valid),
       .hr_rel          (hr_rel),
+      .pcie_refund_valid(pcie_refund_valid),
+      .pcie_refund_host(pcie_refund_host),
+      .pcie_refund_cells(pcie_refund_cells),
       .egress_valid    (egress_valid),
       .egress_beat     (egress_beat),
       .egress_pop      (egress_pop),
@@ -555,10 +561,11 @@ module hum_tx_path
 
   // UNUSED
   // Frames on TX are never replicated and never use headroom, so admission reports no
-  // copy ends.
+  // copy ends. The port budget returns with the slot, so discards need no refund.
   logic unused;
 
   assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, hr_rel_valid, hr_rel, adm_end_ready,
+                    pcie_refund_valid, pcie_refund_host, pcie_refund_cells,
                     sched_init_done, port_ecn, fetch_err_func, fetch_err_class,
                     cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
 

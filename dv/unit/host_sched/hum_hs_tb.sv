@@ -95,6 +95,8 @@ module hum_hs_tb #(
       .desc_count     (desc_count),
       .pcie_ret_valid (pcie_ret_valid),
       .pcie_ret_cells (pcie_ret_cells),
+      .pcie_refund_valid(1'b0),
+      .pcie_refund_cells('0),
       .grant_valid    (grant_valid),
       .grant_ready    (grant_ready),
       .grant          (grant),
