@@ -149,7 +149,11 @@ class Bench:
         self.flr = set()  # functions in FLR
         self.dropped = 0
         self.dropped_replicated = 0
+        # PCIe credit the grant engine took for frames discarded in a context
+        self.expect_refund = [0] * HOSTS
+        self.got_refund = [0] * HOSTS
         self.spread = False  # copies of one frame go to distinct hosts
+        self.only_func = None  # every new copy goes to this function
         self.unicast_pd = {}  # frame -> its one PD
 
     # FRAME SOURCE
@@ -182,6 +186,8 @@ class Bench:
             func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
             while func in self.flr:
                 func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
+            if self.only_func is not None:
+                func = self.only_func
             # A flushed PD names any output, and the read engine must ignore it.
             discard = self.rng.random() < self.discard_prob
             pd = Pd(frame, self.rng.randrange(HOSTS) if discard else host, func, discard)
@@ -388,6 +394,12 @@ class Bench:
             self.got_rel[key] += 1
             if self.got_rel[key] > self.due_rel[key]:
                 self.errors.append(f"cycle {self.cycle}: release {key} before its copy left")
+        if v(dut.refund_valid):
+            host = v(dut.refund_host)
+            if host >= HOSTS:
+                self.errors.append(f"PCIe refund for host {host}")
+            else:
+                self.got_refund[host] += v(dut.refund_cells)
         if v(dut.hr_valid):
             key = (v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))
             self.got_hr[key] += 1
@@ -447,6 +459,7 @@ class Bench:
                     frame.ends_known += 1
                     self.dropped += 1
                     self.dropped_replicated += 1
+                    self.expect_refund[h] += len(frame.cells)
                     self.copy_gone(pd)
                     return
         self.errors.append(f"frame {frame.uid}: copy end with no read, flush or waiting copy")
@@ -465,6 +478,7 @@ class Bench:
             self.errors.append(f"frame {pd.frame.uid}: discarded after its first read")
         queue.remove(pd)
         self.dropped += 1
+        self.expect_refund[pd.host] += len(pd.frame.cells)
         self.copy_gone(pd)
 
     def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
@@ -546,6 +560,8 @@ async def run_bench(bench, limit, window=None):
     assert bench.got_hr == bench.expect_hr, "headroom releases differ from the model"
     assert len(bench.cb.free) == CELLS, f"{CELLS - len(bench.cb.free)} cells not returned"
     assert bench.credit == [EGRESS_FRAMES] * HOSTS, f"slot credits {bench.credit}"
+    assert bench.got_refund == bench.expect_refund, \
+        f"PCIe refunds {bench.got_refund}, cells of discarded frames {bench.expect_refund}"
     return bench.cycle
 
 
@@ -669,12 +685,46 @@ async def flr_discards_behind_stalled_frame(dut):
     left = [pd.frame.uid for pd in bench.expect_host[1]
             if not pd.started and pd.func in bench.flr]
     dut._log.info("%d frames of host 1 discarded behind its stalled frame, %d of them "
-                  "replicated copies", bench.dropped, bench.dropped_replicated)
+                  "replicated copies, %d cells of PCIe credit refunded", bench.dropped,
+                  bench.dropped_replicated, bench.got_refund[1])
     assert not left, f"frames {left} of functions in FLR still wait behind a stalled frame"
     assert bench.dropped_replicated > 0, "setup: no replicated copy was discarded"
     assert bench.beats[1] == 0, "host 1 took a beat while stopped"
     bench.ready_prob[1] = 0.6
     await run_bench(bench, 300000)
+
+
+@cocotb.test()
+async def flr_push_in_lookup_cycle(dut):
+    """Every PD queue entry of host 0 last held a frame of A, and A is in FLR. A frame of G
+    is pushed into the entry that the discard scan looks up in that very cycle. The lookup
+    saw A's old PD, so G's frame must not be discarded."""
+    await reset(dut)
+    a, g = 3, 5
+    bench = make(dut, 15, frames=16, lengths=[64], hosts=[0])
+    bench.only_func = a
+    await run_bench(bench, 20000)
+    assert bench.delivered == 16, f"setup: {bench.delivered} frames of A delivered"
+
+    bench.flr = {a}
+    bench.deq_prob = 0.0
+    await step_bench(bench, 4)
+    bench.only_func = g
+    bench.frames_left = 1
+    context = dut.u_read_engine.g_context[0].u_context
+    for _ in range(64):
+        if int(context.scan_idx.value) == int(context.pdq_wr_idx.value):
+            break
+        await step_bench(bench, 1)
+    else:
+        raise AssertionError("setup: the scan never reached the write index")
+    bench.presented = bench.choose_pd()
+    assert bench.presented.func == g, "setup: the frame pushed is not G's"
+    await step_bench(bench, 1)
+    assert bench.presented is None, "setup: G's frame was not pushed in the lookup cycle"
+    await run_bench(bench, 20000)
+    assert bench.dropped == 0, f"{bench.dropped} frames discarded"
+    assert bench.delivered == 17, "G's frame was not delivered"
 
 
 @cocotb.test()
