@@ -620,9 +620,9 @@ specification.
      - Which frames of ``f`` are still sent depends on the internal first-cell
        read, so a testbench cannot check it at the ports.
      - Minor
-     - The specification gives a window of ``egress_frames + 8`` cycles after
-       the ``FLR_CTRL`` write in which the outcome per frame is free, and the
-       rule for a link stalled through the FLR.
+     - The specification makes the outcome free per frame, bounds the frames
+       of ``f`` that can still begin on a link after the ``FLR_CTRL`` write
+       (12), and gives the rule for a link stalled through the FLR.
      - Specification only. ``flr_stalled_host`` checks the stalled-link rule.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except

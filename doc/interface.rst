@@ -1204,15 +1204,14 @@ FLR of ``f`` runs:
   engine had returned them (see Credit returns). The frames that remain on the
   link keep their order.
 * At the ports, each frame of ``f`` that has not begun on its link at the
-  ``FLR_CTRL`` write is either sent whole or not sent, and which is free for
-  a frame whose first beat leaves within ``egress_frames + 8`` cycles of the
-  write (24 cycles in both builds). Later frames of ``f`` are not sent. The
-  frames of ``f`` that are sent need not be the first ones granted. On a link
-  whose ``tready`` stays low from the write until the FLR completes, the
-  frames of ``f`` sent after that are at most the frame in progress on the
-  link and the frames with a beat in its 8-beat egress FIFO. A discard that
-  waits for the reclaim walker (see Duration) can stretch the window, but a
-  frame whose first cell has not been read by then is discarded anyway.
+  ``FLR_CTRL`` write is either sent whole or not sent, and which is free. At
+  most 12 of them begin on each link after the write: up to 8 whose beats
+  are already in the egress FIFO, and up to 4 whose cells the read context
+  had begun to fetch. The frames of ``f`` that are sent need not be the first
+  ones granted. On a link whose ``tready`` stays low from the write until the
+  FLR completes, the frames of ``f`` sent after the FLR are at most the frame
+  in progress on the link and the frames whose beats are held in its 8-beat
+  egress FIFO.
 * An RX frame still arriving loses its copy for ``f`` at the end of the
   frame, and its other copies proceed. Cells shared with other functions stay
   until their last copy is done.
