@@ -925,6 +925,11 @@ Credit returns
 * A count that would pass 65,535 saturates at 65,535 and sets the overflow
   flag of its kind (``DESC_OVF`` for any function, ``PCIE_OVF[h]`` per host)
   in ``INT_STATUS``.
+* A frame of a function in FLR that is discarded after it was granted to
+  host ``h`` returns its ``ceil(len/128)`` cells of PCIe credit to ``h``. The
+  return is added like a return pulse, one to four cycles after the discard,
+  and a return pulse in the same cycle is added as well. A flushed frame took
+  no credit and returns none.
 * Returns are taken from the first cycle after ``rst_n`` rises, including the
   initialization sweep. A descriptor return for a function in FLR is counted
   and then cleared when the FLR completes. A return in the cycle in which
@@ -1198,8 +1203,26 @@ FLR of ``f`` runs:
   mask it, its active grants end at the next frame boundary and its doorbells
   are discarded with their credits returned.
 * Its RX and TX queues are flushed while other traffic runs.
-* A frame of ``f`` already started on a host link or port is finished. Frames
-  of ``f`` waiting behind it are discarded.
+* A frame of ``f`` that has started is finished. A frame has started once
+  the read context of its host link or port has read its first cell, even if
+  that cell still waits in the 8-beat egress FIFO. Every other frame of ``f``
+  that was granted to a link is discarded while the link runs or is stalled,
+  whatever frames of other functions wait ahead of it. A discarded frame never
+  appears on the link. Its cells and accounts are released as a read would
+  release them (a replicated copy ends its count on the head cell like a read
+  copy), and it is counted nowhere. A discarded RX frame also returns the
+  ``ceil(len/128)`` cells of PCIe credit that its host gave it, as if the DMA
+  engine had returned them (see Credit returns). The frames that remain on the
+  link keep their order.
+* At the ports, each frame of ``f`` that has not begun on its link at the
+  ``FLR_CTRL`` write is either sent whole or not sent, and which is free. At
+  most 12 of them begin on each link after the write: up to 8 whose beats
+  are already in the egress FIFO, and up to 4 whose cells the read context
+  had begun to fetch. The frames of ``f`` that are sent need not be the first
+  ones granted. On a link whose ``tready`` stays low from the write until the
+  FLR completes, the frames of ``f`` sent after the FLR are at most the frame
+  in progress on the link and the frames whose beats are held in its 8-beat
+  egress FIFO.
 * An RX frame still arriving loses its copy for ``f`` at the end of the
   frame, and its other copies proceed. Cells shared with other functions stay
   until their last copy is done.
@@ -1236,9 +1259,14 @@ left as they were. It takes traffic again if ``FUNC.ENABLE`` is set.
 ``2 * rep_entries + 80`` cycles of the ``FLR_CTRL`` write (2,128 in the large
 build, 1,104 in the small), because the replication sweep dominates. While no
 frame of ``f`` has started on a link, no other FLR runs and the watchdog
-flushes nothing, it completes within ``2 * rep_entries + 16 * n + 600``
-cycles, where ``n`` is the larger of the numbers of RX and TX frames of ``f``
-queued at the start. FLRs of several functions share one flush port per
+flushes nothing, it completes within ``2 * rep_entries + 16 * n + c + 600``
+cycles. Here ``n`` is the larger of the numbers of RX and TX frames of ``f``
+queued at the start, in the queues or granted to a link, and ``c`` is the
+number of cells of those frames, because the reclaim walker returns one cell
+per cycle and a unicast copy's accounts are released when its chain is handed
+to the walker. This holds when a link is stalled inside a frame of another
+function, except in the case listed under Known issues (a grant of ``f`` held
+behind another function's grant on a stalled host). FLRs of several functions share one flush port per
 direction and one sweep at a time, so each further FLR running at once can add
 its own time. A frame of ``f`` that has started on a stalled link holds the
 FLR open, with no timeout, until its last beat has left.
@@ -1427,10 +1455,15 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* Frames of a function in FLR that wait in a read context are discarded in
-  order, once every frame ahead of them in that context has been read. A
-  frame of another function that has started on a stalled host link or port
-  therefore holds the FLR open until the link moves again.
+* A unicast frame discarded by an FLR or a flush releases its accounts only
+  when the reclaim walker takes its chain, and account releases of frames that
+  have left every link wait behind it. While an FLR or flush returns jumbo
+  frames, the other links can stop for up to a few hundred cycles.
+* A grant of a function in FLR that the queue manager holds behind another
+  function's grant on a stalled host keeps its queue until the grant ahead
+  ends, so the FLR's flush of that queue is not taken. The flush offer then
+  keeps the shared RX flush port, so watchdog flushes and the flushes of
+  other FLRs wait too, for as long as the host stays stalled.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

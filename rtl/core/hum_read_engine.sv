@@ -66,6 +66,11 @@ module hum_read_engine
     output logic hr_rel_valid,
     output hr_t  hr_rel,
 
+    // PCIE CREDIT OF DISCARDED FRAMES
+    output logic               pcie_refund_valid,
+    output logic [ HOST_W-1:0] pcie_refund_host,
+    output logic [NCELL_W-1:0] pcie_refund_cells,
+
     // HOST EGRESS
     output logic  [CFG.hosts-1:0] egress_valid,
     output beat_t                 egress_beat,      // shared by every host
@@ -104,6 +109,7 @@ module hum_read_engine
   logic    [     HOSTS-1:0] walk_req;
   logic    [    CELL_W-1:0] walk_ptr                                                    [    HOSTS];
   logic    [     HOSTS-1:0] walk_take;
+  logic    [     HOSTS-1:0] walk_held;
   logic    [     HOSTS-1:0] walk_rsp_mine;
   logic    [     HOSTS-1:0] rd_req;
   logic    [    CELL_W-1:0] rd_ptr                                                      [    HOSTS];
@@ -111,6 +117,7 @@ module hum_read_engine
   logic    [     HOSTS-1:0] rd_drop;
   deq_t                     rd_pd                                                       [    HOSTS];
   logic    [     HOSTS-1:0] rd_take;
+  logic    [     HOSTS-1:0] slot_drop;
   logic    [LINK_IDX_W-1:0] link_idx                                                    [    HOSTS];
   logic    [     HOSTS-1:0] outcome_mine;
   logic    [     HOSTS-1:0] retire_req;
@@ -178,6 +185,7 @@ module hum_read_engine
   for (genvar h = 0; h < HOSTS; h++) begin : g_context
     assign walk_rsp_mine[h] = walk_rsp_valid && (32'(walk_rsp.tag) == h);
     assign walk_take[h] = walk_grant[h] && walk_ready;
+    assign walk_held[h] = walk_hold && walk_hold_mask[h];
     assign rd_take[h] = rd_grant[h] && (rd_ready || rd_drop[h]);
     assign outcome_mine[h] = outcome_valid && (32'(outcome_tag.host) == h);
     assign retire_take[h] = retire_grant[h] && retire_ready;
@@ -196,6 +204,7 @@ module hum_read_engine
         .walk_req        (walk_req[h]),
         .walk_ptr        (walk_ptr[h]),
         .walk_take       (walk_take[h]),
+        .walk_held       (walk_held[h]),
         .walk_rsp_mine   (walk_rsp_mine[h]),
         .walk_next       (walk_rsp.next),
         .rd_req          (rd_req[h]),
@@ -204,6 +213,7 @@ module hum_read_engine
         .rd_last         (rd_last[h]),
         .rd_pd           (rd_pd[h]),
         .rd_take         (rd_take[h]),
+        .slot_drop       (slot_drop[h]),
         .egress_pop      (egress_pop[h]),
         .egress_frame_end(egress_frame_end[h]),
         .link_idx        (link_idx[h]),
@@ -352,8 +362,9 @@ module hum_read_engine
   end
 
   // SLOT RETURNS
-  // A dropped PD owes its slot. The return waits for a cycle without a frame end on
-  // that host, so at most one slot leaves per host and cycle.
+  // A discarded PD owes its slot once it has left its context. The return waits for
+  // a cycle without a frame end on that host, so at most one slot leaves per host and
+  // cycle.
   for (genvar h = 0; h < HOSTS; h++) begin : g_slot
     logic [SLOT_CNT_W-1:0] owed;
 
@@ -362,7 +373,7 @@ module hum_read_engine
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owed <= '0;
-      end else if (rd_take[h] && rd_drop[h]) begin
+      end else if (slot_drop[h]) begin
         if (owed == '0 || egress_frame_end[h]) owed <= owed + 1'b1;
       end else if (owed != '0 && !egress_frame_end[h]) begin
         owed <= owed - 1'b1;
@@ -373,6 +384,23 @@ module hum_read_engine
     a_owed_range :
     assert property (@(posedge clk) disable iff (!rst_n) owed <= SLOT_CNT_W'(CFG.egress_frames));
 `endif
+  end
+
+  // PCIE REFUND
+  // The grant engine took a discarded frame's cells from its host's credit at
+  // commit, and no DMA return will follow for a frame that never leaves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcie_refund_valid <= 1'b0;
+      pcie_refund_host  <= '0;
+      pcie_refund_cells <= '0;
+    end else begin
+      pcie_refund_valid <= drop_handshake;
+      if (drop_handshake) begin
+        pcie_refund_host  <= HOST_W'(rd_grant_index);
+        pcie_refund_cells <= cells_of_len(rd_sel_pd.pd.len);
+      end
+    end
   end
 
   // RELEASE PATH

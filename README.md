@@ -164,10 +164,13 @@ runs that did not finish are in the timing note. `make pnr` has not been run.
 Each line is a test that fails as a listed known issue, a target that is
 missed, or a part that is not built yet.
 
-- FLR with a stalled link (`flr_stalled_host`, known issue): a frame of the
-  function that a read context has begun to read, or that waits behind
-  another function's frame started on a stalled link, holds the FLR open until
-  the link moves (design review row 40). The frame is not sent.
+- FLR on a stalled host: a grant of the function held behind another
+  function's grant on a stalled host keeps its queue, so the FLR's flush of
+  that queue is not taken, and the waiting flush holds the RX flush port that
+  the watchdog and other FLRs share until the host moves (design review row
+  56). A discarded unicast frame that waits for room in the reclaim walker
+  holds every context's releases, so other hosts pause for hundreds of
+  cycles in an FLR of a function with jumbo frames (row 59).
 - Replicated lossless frames decided after XOFF can take headroom that the
   partner's unicast frames need, so a unicast lossless frame can be dropped
   although the partner honours XOFF (design review row 46, no test yet). The
