@@ -519,10 +519,12 @@ applies.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
    shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
    host_quota[h]`` hold and a PD outside the headroom reserve is free.
-4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
-   frame already holds a headroom charge from an earlier copy or
-   ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a replicated frame
-   also needs ``rep_hr_pds[p][c] < REP_CELLS / (ports * classes)``.
+4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
+   unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``, or, for a copy
+   of a replicated frame, ``rep_hr_pds[p][c] < REP_CELLS / (ports *
+   classes)``. A replicated copy needs no headroom, because its frame's cells
+   are already counted in the replication queue (see `Replication and
+   queues`_).
 5. **Refused** otherwise. A copy of a lossless replicated frame is not refused
    here at first. It waits at the head of the replication queue instead, for
    at most one watchdog tick (see `Replication and queues`_).
@@ -597,14 +599,27 @@ port and priority, which is charged per frame.
      - Cells of the copies of class ``c`` from port ``p`` in the MIN and SHARED
        pools. PFC uses it only while ``c`` is lossless on ``p``.
    * - ``headroom_used[p][c]``
-     - ``n`` for each frame from port ``p`` with class ``c`` that holds a
-       headroom charge.
+     - ``n`` for each unicast frame from port ``p`` with class ``c`` in the
+       HEADROOM pool.
+   * - ``rep_hr_cells[p][c]``
+     - ``n`` for each replicated frame from port ``p`` with class ``c`` that
+       holds a replicated headroom charge.
 
-The first copy of a frame placed in the HEADROOM pool charges ``n`` to
-``headroom_used[p][c]``. Later copies of that frame that reach step 4 are
-admitted without a new charge, whatever the headroom left. The charge is
-returned when the frame's cells are freed, which is after its last copy has
-been read or discarded.
+A unicast copy placed in the HEADROOM pool charges ``n`` to
+``headroom_used[p][c]``. The first copy of a replicated frame placed in the
+HEADROOM pool gives the frame a *replicated headroom charge* instead: ``n``
+goes to ``rep_hr_cells[p][c]``, and the frame's ``n`` cells stay counted in
+the replication queue after its last copy is decided. Later copies of that
+frame that reach step 4 ride on the charge. Either charge is returned when the
+frame's cells are freed, which is after its last copy has been read or
+discarded.
+
+The headroom of a pair therefore serves unicast frames only. A replicated
+frame can wait in the replication queue long after XOFF stopped the partner,
+and if its copies took headroom when they were decided, the partner's last
+unicast frames would find none. Its cells were counted against ``REP_CELLS``
+when the queue accepted it, and the replication XOFF levels cover that count,
+so keeping them counted there until they are freed needs no room of its own.
 
 A copy holds its charges until its last cell has been read onto the host link,
 or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
@@ -675,8 +690,9 @@ entry keeps the frame and the functions whose copies are still to be decided.
 The copies of the entry at the head of the queue are decided one per free
 cycle, lowest function first, once the frame's last beat has arrived. The
 cells held by the queue are those of the frames whose copies are not all
-decided. They belong to no account, so ``REP_CELLS`` keeps them out of the
-MIN guarantees and the headroom.
+decided, and those of the frames that hold a replicated headroom charge, until
+their cells are freed. They are counted apart from the pools, so ``REP_CELLS``
+keeps them out of the MIN guarantees and the headroom.
 
 A copy leaves the queue only while the free PDs outside the headroom reserve
 cover it and every copy already being decided. Otherwise the head of the queue
@@ -691,8 +707,9 @@ partner, so the copy must not be dropped. We use these rules:
 
 * The waiting copy is decided again, with the accounts of that later cycle,
   in every free admission cycle in which the PD test above passes. It is
-  admitted once MIN, SHARED or headroom room returns, or, for a copy that
-  would ride, once the pair's replicated headroom PDs fall below their limit.
+  admitted once MIN or SHARED room returns, or once the pair's replicated
+  headroom PDs fall below their limit, which is the only reason a lossless
+  copy finds no pool at step 4.
 * It is refused as step 1 says once its function is disabled or in FLR or
   its queue is in watchdog drop mode. Once its class is no longer lossless on
   its port, a refusal at step 5 is a lossy drop.
@@ -742,9 +759,10 @@ take one that the pools need. A copy that fits its MIN pool, and a unicast
 copy that fits its headroom, then always find a PD, whatever broadcasts other
 functions receive.
 
-The first copy of a replicated frame placed in the HEADROOM pool charges the
-frame's headroom, and later copies ride on it. The charge is returned when the
-frame's cells are freed. Copies that are refused, or cleared by an FLR, end
+The first copy of a replicated frame placed in the HEADROOM pool gives the
+frame its replicated headroom charge, and later copies ride on it (see
+`Admission`_). The charge is returned when the frame's cells are freed. Copies
+that are refused, or cleared by an FLR, end
 together when the entry's last copy is decided, and the cells are freed by the
 copy that ends last, whether it was read, discarded or refused. A replicated
 frame that ends with a data error is dropped whole at its end. None of its
@@ -760,7 +778,9 @@ ORs ``rep_xoff`` into ``xoff_req[p][c]``. It follows the counts two cycles
 late, so it rises in cycle ``t + 9`` for a frame whose first beat was taken in
 cycle ``t`` and whose acceptance crosses a level. Both counts fall when the
 entry's last copy is decided, so an entry whose last copy waits at the head
-still counts. An entry dropped at its end counts until it reaches the head.
+still counts. The cells of a frame with a replicated headroom charge count on
+until they are freed, and fall in the cycle in which ``rep_hr_cells`` falls. An
+entry dropped at its end counts until it reaches the head.
 The entry limits of acceptance (``rep_entries`` and ``REP_LIMIT.LOSSY``)
 count an entry only until its last copy leaves the head.
 
@@ -938,19 +958,30 @@ Only a (port, priority) pair whose class is lossless on that port takes part.
 For every other pair ``xoff_req`` is low.
 
 **XOFF.** ``xoff_req[p][c]`` rises when ``lossless_used[p][c] >=
-xoff_thr[p][c]`` or ``headroom_used[p][c] > 0``. It falls when
-``lossless_used[p][c] <= xon_thr[p][c]`` and ``headroom_used[p][c] == 0``. When
-both conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of
-the charge or release that crossed the threshold. The defaults (both
-thresholds 0xFFFF) raise XOFF on headroom alone. The replication queue also
-raises XOFF for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or
-more (see Admission), independently of the thresholds.
+xoff_thr[p][c]``, ``headroom_used[p][c] > 0`` or ``rep_hr_cells[p][c] > 0``.
+It falls when ``lossless_used[p][c] <= xon_thr[p][c]`` and both
+``headroom_used[p][c]`` and ``rep_hr_cells[p][c]`` are zero. When both
+conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of the
+charge or release that crossed the threshold. The defaults (both thresholds
+0xFFFF) raise XOFF on headroom alone. The replication queue also raises XOFF
+for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or more, or
+cells at its cell level (see `Replication and queues`_), independently of the
+thresholds.
+
+A replicated headroom charge takes no headroom, but it holds XOFF like one, so
+that the watchdog's second rule still finds a queue that reads such a copy
+slowly. Without it, slowly read frames would keep their cells in the
+replication queue until its cell level paused every lossless pair, and the
+watchdog would not see it.
 
 **Headroom.** The default headroom of 416 cells per lossless port and priority
 covers two 9,216-byte frames (144 cells), 1.5 us at 100 Gb/s of 129-byte
-frames (252 cells) and 20 cells of skid FIFO and XOFF latency. Lossless
-operation is guaranteed when the link partner stops within 1.5 us of the XOFF
-request leaving the block.
+frames (252 cells) and 20 cells of skid FIFO and XOFF latency. Only unicast
+frames use it. XOFF falls only when ``headroom_used`` is zero, so the headroom
+is empty whenever XOFF rises, and every unicast frame that it takes before XOFF
+falls again arrived at most 20 cells before XOFF rose or within the response.
+Lossless operation is guaranteed when the link partner stops within 1.5 us of
+the XOFF request leaving the block.
 
 **Watchdog.** A lossless queue is a queue whose class is lossless on at least
 one port. The watchdog divides time into ticks of ``T = max(WDOG_TICK,
@@ -962,13 +993,14 @@ lengthen the tick in progress. A tick is *stalled* for a lossless queue when the
 is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
-* XOFF was held by occupancy or headroom for its class ``c`` on some port
-  ``p`` through the whole tick and the queue was never empty during the tick.
+* XOFF was held by occupancy, headroom or a replicated headroom charge for
+  its class ``c`` on some port ``p`` through the whole tick and the queue was
+  never empty during the tick.
 
 The second case catches a queue that drains slowly while XOFF is held, by
-occupancy or by headroom. XOFF raised by the replication queue alone does not
-count, because it can last several ticks while every queue still drains.
-Flushed frames are not dequeues. After
+occupancy or by headroom. XOFF raised by the replication queue's levels alone
+does not count, because it can last several ticks while every queue still
+drains. Flushed frames are not dequeues. After
 ``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
 does so before the end of the next tick. A tick that is not stalled, or a
 queue that is not lossless, starts the count again. A limit of zero turns the
@@ -1426,8 +1458,3 @@ Known issues
   refund a turn that is being sent. A function that becomes backlogged can
   therefore wait behind turns already granted, and the fairness bound can be
   exceeded for it.
-* A lossless replicated frame is charged to its pair's headroom when its first
-  copy there is decided, which can be long after XOFF rose. Frames that waited
-  in the replication queue below both of its XOFF levels can then take the
-  headroom that the partner's unicast frames need in the response time, and a
-  lossless unicast frame is dropped although the partner honours XOFF.

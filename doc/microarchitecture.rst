@@ -131,15 +131,55 @@ function numbers, so the sweep request does not pass through a mask select.
   applies to the flop copies of the bitmap from the start cycle to the done
   pulse.
 * The entry counts rise at acceptance. The frame count falls when the entry
-  leaves the head, and the cell count falls when stage 4 closes the entry.
-  ``rep_xoff`` is registered from them.
+  leaves the head, and the cell count falls when stage 4 closes the entry,
+  unless the frame holds a replicated headroom charge (``close_hold``). Such a
+  frame's cells leave the count when the read side frees them. ``rep_xoff`` is
+  registered from the counts.
+* ``hum_rx_rep_hold`` keeps ``rep_hr_cells`` per lossless pair. Stage 4 adds
+  ``n`` for the first HEADROOM copy of a replicated frame (``rep_hr_charge``
+  in the decision), and an ``hr_rel`` with ``rep`` set takes it off again. The
+  return is registered once, as in the accounts, and the same registered
+  return lowers the queue's cell count, so the two counts fall in the same
+  cycle. ``rep_hr_charged[p][c]`` is high while the pair's count is not zero.
+* Stage 3 checks ``port_hr_used`` against the headroom for unicast copies
+  only. A replicated copy that fails MIN and SHARED is placed in HEADROOM when
+  its class is lossless and the pair's replicated PDs are below their limit.
+  ``hr_charge`` and its forwarding to later slots are for unicast copies only,
+  so a replicated frame never moves ``port_hr_used``.
+
+We moved the per-frame charge of replicated frames off the headroom because of
+design review row 46. Ten two-copy lossless jumbo frames wait in the
+replication queue (720 cells, below the levels of 512 frames and 3,361
+cells), and XOFF of their pair is already up for unicast. When their copies
+are decided they fail MIN and SHARED. Before the change five of them charged
+360 of the 416 headroom cells, and the unicast frames that the partner sent in
+its response found 56 cells: 98 lossless drops. Now each frame's first
+HEADROOM copy adds 72 to the pair's ``rep_hr_cells``, the frames keep their
+720 cells in the queue's count after their entries close, ``port_hr_used``
+does not move, and the partner's unicast frames find the whole 416 cells. The
+20 copies hold 20 of the pair's 256 replicated PDs.
+
+The budgets stay as they were, because the charge adds no cells to any count:
+
+* Headroom is 144 + 252 + 20 = 416 cells per pair for unicast frames alone.
+  XOFF falls only with ``port_hr_used`` at zero, so each XOFF starts with
+  empty headroom.
+* The queue's cell count rises only at acceptance and never passes
+  ``rep_cells`` (4,096, or 512 in the small build). The levels keep their
+  room of 735 cells (411), and the frame level (512 of 1,024 entries) is not
+  affected, because a held frame holds no entry.
+* Replicated HEADROOM copies hold at most ``rep_cells / (ports * classes)``
+  PDs per pair (256, or 128), all outside the reserve of design review row
+  19. Every PD in use is then either a pool copy with its cells in a pool
+  account or one of ``rep_cells`` replicated PDs, which within the register
+  rule is at most ``rx_cells`` of the 34,848 PDs (4,232).
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
   end with ``count`` set to their number and ``hr`` set when the frame holds a
-  headroom charge. Sent when the entry's last copy is decided and at least one
-  copy was not admitted. The read engine's release unit passes it to the
-  copy counters.
+  replicated headroom charge. Sent when the entry's last copy is decided and at
+  least one copy was not admitted. The read engine's release unit passes it to
+  the copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
   High for every lossless pair while the queue holds at least ``rep_xoff``
@@ -289,10 +329,12 @@ Read engine and accounts
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released when its cells are freed: for a
-  unicast frame when its last cell is read or its chain is discarded, and for a
-  replicated frame at the copy count response that completes the count. A
-  frame waiting in a host's output no longer holds headroom.
+  A frame's headroom charge, released when its cells are freed: for a unicast
+  frame when its last cell is read or its chain is discarded, and for a
+  replicated frame at the copy count response that completes the count, with
+  ``rep`` set. A frame waiting in a host's output no longer holds headroom.
+  The top passes returns with ``rep`` clear to the accounts and every return
+  to admission, which takes those with ``rep`` set.
 
 Registers
 ~~~~~~~~~
@@ -391,8 +433,9 @@ PFC and watchdog
 ~~~~~~~~~~~~~~~~
 
 ``hum_pfc_wdog`` compares ``lossless_used`` and ``port_hr_used`` from the RX
-accounts with the thresholds every cycle and registers ``xoff_req``, so a
-charge shows one cycle and a release two cycles after the edge that takes it.
+accounts with the thresholds every cycle, treats ``rep_hr_charged`` from
+admission like headroom, and registers ``xoff_req``, so a charge shows one
+cycle and a release two cycles after the edge that takes it.
 ``rep_xoff[p][c]`` from the replication queue is ORed in for lossless pairs.
 It acknowledges a commit in the cycle after the request.
 
