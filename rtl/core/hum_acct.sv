@@ -47,7 +47,11 @@ module hum_acct
   logic  rel_q_valid;
   copy_t rel_q;
   logic  hr_rel_q_valid;
+  // Replicated headroom charges are returned to admission, and the top passes
+  // only port headroom returns here.
+  /* verilator lint_off UNUSEDSIGNAL */
   hr_t   hr_rel_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -335,6 +335,7 @@ module hum_re_release
       hr_rel.port   <= pend_out.port;
       hr_rel.tclass <= pend_out.tclass;
       hr_rel.ncells <= pend_out.ncells;
+      hr_rel.rep    <= 1'b1;
     end else if (hr_out_valid) begin
       hr_rel <= hr_out;
     end

@@ -9,3 +9,7 @@ lint_off -rule SYNCASYNCNET
 // A build that uses only part of the package is not a fault.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hum_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hum_pkg.sv"
+
+// Copies refused at admission all belong to replicated frames, so the release unit
+// sets the replicated flag of their headroom return itself.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hum_re_release.sv" -match "*adm_end_hr*"

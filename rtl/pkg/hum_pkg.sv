@@ -318,6 +318,7 @@ package hum_pkg;
     logic [PORT_W-1:0]  port;
     logic [CLASS_W-1:0] tclass;
     logic [NCELL_W-1:0] ncells;
+    logic               rep;     // replicated headroom charge, held by admission
   } acct_hr_t;
 
   // RX EGRESS

@@ -170,7 +170,7 @@ module hum_adm_tb
         pool: pool_e'(rel_pool),
         ncells: rel_ncells
     };
-    hr_rel = '{port: hr_rel_port, tclass: hr_rel_class, ncells: hr_rel_ncells};
+    hr_rel = '{port: hr_rel_port, tclass: hr_rel_class, ncells: hr_rel_ncells, rep: 1'b0};
     // The read side stand-in dequeues each copy's PD as it releases the copy
     pd_deq = '0;
     pd_deq.qid = queue_of(CFG, rel_func, rel_class);

@@ -126,7 +126,7 @@ module hum_pfc_tb
     rel.tclass  = rel_class;
     rel.pool    = pool_e'(rel_pool);
     rel.ncells  = rel_cells;
-    hr_rel      = '{port: hr_port, tclass: hr_class, ncells: hr_cells};
+    hr_rel      = '{port: hr_port, tclass: hr_class, ncells: hr_cells, rep: 1'b0};
     deq         = '0;
     deq.qid     = deq_qid;
     deq.discard = deq_discard;
@@ -170,6 +170,7 @@ module hum_pfc_tb
       .lossless_used   (lossless_used),
       .headroom_used   (port_hr_used),
       .rep_xoff        (rep_xoff),
+      .rep_hr_charged  ('0),
       .xoff_req        (xoff_req),
       .q_nonempty      (q_nonempty),
       .deq_valid       (deq_valid),
