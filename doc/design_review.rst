@@ -534,10 +534,18 @@ specification.
        headroom cells, and the unicast frames the partner sends before it
        stops find no headroom: 98 lossless drops.
      - Critical
-     - Proposed: replicated frames are charged to the replication queue's
-       cells rather than to the pair's headroom. Not done. Listed as a known
-       issue.
-     - None yet.
+     - Headroom serves unicast frames only. The first HEADROOM copy of a
+       replicated frame gives it a replicated headroom charge instead: the
+       frame's cells stay in the replication queue's count, which its levels
+       already cover, until they are freed, and the charge holds XOFF of the
+       pair as headroom does. The ten frames keep their 720 cells in the
+       queue, and the unicast frames find all 416 cells. A replicated copy
+       waits at the head only for the pair's replicated PD limit.
+     - Admission unit test ``test_rep_headroom_unicast`` (a unicast frame,
+       the ten jumbo frames, then 147 unicast frames of 415 cells): passes
+       with zero lossless drops. Run against the design before the change, it
+       saw 10 of the 20 copies decided, 361 headroom cells taken and 119 of
+       the 147 unicast frames dropped.
    * - 47
      - A waiting replication head behind a stalled host, with the watchdog
        off at reset, never moves, so replication stops for every tenant and

@@ -20,6 +20,7 @@ module hum_pfc_wdog
     input logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] lossless_used,
     input logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] headroom_used,
     input logic [CFG.ports-1:0][CFG.classes-1:0] rep_xoff,  // replication queue level
+    input logic [CFG.ports-1:0][CFG.classes-1:0] rep_hr_charged,  // replicated headroom charge
 
     // PFC REQUESTS
     output logic [CFG.ports-1:0][CFG.classes-1:0] xoff_req,
@@ -74,8 +75,10 @@ module hum_pfc_wdog
       for (int unsigned c = 0; c < CLASSES; c++) begin
         logic rise;
         logic fall;
-        rise = (lossless_used[p][c] >= cfg.xoff_thr[p][c]) || (headroom_used[p][c] != '0);
-        fall = (lossless_used[p][c] <= cfg.xon_thr[p][c]) && (headroom_used[p][c] == '0);
+        rise = (lossless_used[p][c] >= cfg.xoff_thr[p][c]) || (headroom_used[p][c] != '0) ||
+            rep_hr_charged[p][c];
+        fall = (lossless_used[p][c] <= cfg.xon_thr[p][c]) && (headroom_used[p][c] == '0) &&
+            !rep_hr_charged[p][c];
         hyst_d[p][c] = cfg.lossless[p][c] && (rise || (hyst_q[p][c] && !fall));
         xoff_d[p][c] = cfg.lossless[p][c] && (hyst_d[p][c] || rep_xoff[p][c]);
       end

@@ -315,8 +315,10 @@ module hum_rx_adm_decide
   assign host_ok = (d4.admit && c_match_a.host) ? c_host_ok_after : c_host_ok;
   assign shared_ok = host_ok &&
       (ahead_shared ? (c_match_a.func ? c_shared_ok_same : c_shared_ok_other) : c_shared_ok);
+  // A replicated copy needs no port headroom, because its frame's cells are
+  // already counted in the replication queue and stay there.
   assign hr_ok = c_lossless &&
-      (hr_now || ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
+      (s3.rep || ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
   assign ride_ok = (rep_headroom(s4, d4) && c_match_a.port_class) ? c_ride_ok_after : c_ride_ok;
 
   // Replicated copies passed the reserve when they left the queue, so they need
@@ -359,11 +361,12 @@ module hum_rx_adm_decide
     d3.admit = admit;
     d3.pool = min_take ? POOL_MIN : (shared_take ? POOL_SHARED : POOL_HEADROOM);
     if (s3.op == OP_RELEASE) d3.pool = s3.pool;
-    d3.hr_charge = admit && !min_take && !shared_take && !hr_now;
+    d3.hr_charge = admit && !min_take && !shared_take && !s3.rep;
+    d3.rep_hr_charge = admit && !min_take && !shared_take && s3.rep && !hr_now;
     d3.lossless = c_lossless;
     d3.refused = (s3.op == OP_COPY) && refused;
     d3.wdog = (s3.op == OP_COPY) && c_wdog && !c_refuse && !swept;
-    d3.frame_hr = hr_now || d3.hr_charge;
+    d3.frame_hr = hr_now || d3.hr_charge || d3.rep_hr_charge;
     d3.frame_copies = copies_now + COPY_W'(admit);
     if (s3.valid) begin
       case (s3.op)

@@ -37,7 +37,8 @@ package hum_rx_adm_pkg;
   typedef struct packed {
     logic              admit;
     pool_e             pool;
-    logic              hr_charge;       // first headroom copy of the frame
+    logic              hr_charge;       // unicast copy charging port headroom
+    logic              rep_hr_charge;   // first headroom copy of a replicated frame
     logic              rsv;             // cells reserved for the frame
     logic              lossless;
     logic              refused;         // disabled, in FLR or in watchdog drop mode

@@ -75,9 +75,12 @@ module hum_rx_admission
     input  logic  [    CFG.hosts-1:0][      CNT_W-1:0]            host_used,
     input  logic  [        CNT_W-1:0]                             shared_total,
     input  logic  [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
+    input  logic                                                  hr_rel_valid,
+    input  hr_t                                                   hr_rel,
 
-    // LOSSLESS REPLICATED FRAMES WAITING
+    // LOSSLESS REPLICATED FRAMES WAITING OR HELD
     output logic [CFG.ports-1:0][CFG.classes-1:0] rep_xoff,
+    output logic [CFG.ports-1:0][CFG.classes-1:0] rep_hr_charged,
 
     // EVENTS
     output logic rx_ev_valid,
@@ -215,6 +218,8 @@ module hum_rx_admission
   logic                                      sweep_active;
   logic                                      rep_closing;  // an entry completes at stage 4
   rep_rec_t                                  rep_close_rec;
+  logic                                      rep_free_valid;
+  logic     [  NCELL_W-1:0]                  rep_free_cells;
   logic     [    CNT_W-1:0]                  rep_cells_used;  // cells of entries not yet complete
   logic     [    REP_W-1:0]                  rep_count;
 
@@ -253,12 +258,38 @@ module hum_rx_admission
       .sweep_active(sweep_active),
       .close_valid (rep_closing),
       .close_rec   (rep_close_rec),
+      .close_hold  (d4.frame_hr),
+      .free_valid  (rep_free_valid),
+      .free_cells  (rep_free_cells),
       .xoff_level  (cfg.rep_xoff),
       .cells_limit (cfg.rep_cells),
       .lossless    (lossless_pairs),
       .xoff        (rep_xoff),
       .cells_used  (rep_cells_used),
       .count       (rep_count)
+  );
+
+  // Replicated headroom charges, which hold the frame's cells in the queue count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_cells;  // seen by tests only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hum_rx_rep_hold #(
+      .CFG (CFG),
+      .hr_t(hr_t)
+  ) u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .charge_valid(s4.valid && d4.rep_hr_charge),
+      .charge_port (s4.port),
+      .charge_class(s4.tclass),
+      .charge_cells(s4.ncells),
+      .hr_rel_valid(hr_rel_valid),
+      .hr_rel      (hr_rel),
+      .free_valid  (rep_free_valid),
+      .free_cells  (rep_free_cells),
+      .held        (rep_hr_charged),
+      .held_cells  (rep_hr_cells)
   );
 
   // Function of the running sweep, for copies already past the queue

@@ -228,6 +228,7 @@ module hum_top
   logic           [      QUEUE_W-1:0]                             wdog_last_qid;
   logic           [      QUEUE_W-1:0]                             wdog_drop_count;
   logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_xoff;
+  logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_hr_charged;
   logic           [              1:0]                             tx_err_valid;
 
   // ACCOUNTS
@@ -464,7 +465,10 @@ module hum_top
       .host_used(host_used),
       .shared_total(shared_total),
       .port_hr_used(port_hr_used),
+      .hr_rel_valid(hr_rel_valid),
+      .hr_rel(hr_rel),
       .rep_xoff(rep_xoff),
+      .rep_hr_charged(rep_hr_charged),
       .rx_ev_valid(rx_ev_valid),
       .rx_ev(rx_ev)
   );
@@ -484,7 +488,7 @@ module hum_top
       .adm_depth(acct_depth),
       .rel_valid(rel_valid),
       .rel(rel),
-      .hr_rel_valid(hr_rel_valid),
+      .hr_rel_valid(hr_rel_valid && !hr_rel.rep),
       .hr_rel(hr_rel),
       .func_min_used(func_min_used),
       .func_shared_used(func_shared_used),
@@ -691,6 +695,7 @@ module hum_top
       .lossless_used(lossless_used),
       .headroom_used(port_hr_used),
       .rep_xoff(rep_xoff),
+      .rep_hr_charged(rep_hr_charged),
       .xoff_req(xoff_req),
       .q_nonempty(q_nonempty),
       .deq_valid(deq_valid),

@@ -33,6 +33,7 @@ module hum_adm_tb
     input  logic [     FUNC_W-1:0]                         flr_sweep_func,
     output logic                                           flr_sweep_done,
     output logic [          P-1:0][      C-1:0]            rep_xoff,
+    output logic [          P-1:0][      C-1:0]            rep_hr_charged,
     input  logic                                           commit_req,
     output logic                                           commit_ack,
 
@@ -84,11 +85,12 @@ module hum_adm_tb
     input logic [ PORT_W-1:0] rel_port,
     input logic [        1:0] rel_pool,
     input logic [NCELL_W-1:0] rel_ncells,
-    input logic               rel_rep,       // copy of a replicated frame
+    input logic               rel_rep,        // copy of a replicated frame
     input logic               hr_rel_valid,
     input logic [ PORT_W-1:0] hr_rel_port,
     input logic [CLASS_W-1:0] hr_rel_class,
     input logic [NCELL_W-1:0] hr_rel_ncells,
+    input logic               hr_rel_rep,     // frame with a replicated headroom charge
 
     // EVENTS
     output logic              ev_valid,
@@ -170,7 +172,7 @@ module hum_adm_tb
         pool: pool_e'(rel_pool),
         ncells: rel_ncells
     };
-    hr_rel = '{port: hr_rel_port, tclass: hr_rel_class, ncells: hr_rel_ncells, rep: 1'b0};
+    hr_rel = '{port: hr_rel_port, tclass: hr_rel_class, ncells: hr_rel_ncells, rep: hr_rel_rep};
     // The read side stand-in dequeues each copy's PD as it releases the copy
     pd_deq = '0;
     pd_deq.qid = queue_of(CFG, rel_func, rel_class);
@@ -245,7 +247,10 @@ module hum_adm_tb
       .host_used       (host_used),
       .shared_total    (shared_total),
       .port_hr_used    (port_hr_used),
+      .hr_rel_valid    (hr_rel_valid),
+      .hr_rel          (hr_rel),
       .rep_xoff        (rep_xoff),
+      .rep_hr_charged  (rep_hr_charged),
       .rx_ev_valid     (rx_ev_valid),
       .rx_ev           (rx_ev)
   );
@@ -264,7 +269,7 @@ module hum_adm_tb
       .adm_depth         (acct_depth),
       .rel_valid         (rel_valid),
       .rel               (rel),
-      .hr_rel_valid      (hr_rel_valid),
+      .hr_rel_valid      (hr_rel_valid && !hr_rel_rep),
       .hr_rel            (hr_rel),
       .func_min_used     (func_min_used),
       .func_shared_used  (func_shared_used),
@@ -320,7 +325,7 @@ module hum_adm_tb
       .adm_depth         (acct_depth),
       .rel_valid         (rel_valid),
       .rel               (rel),
-      .hr_rel_valid      (hr_rel_valid),
+      .hr_rel_valid      (hr_rel_valid && !hr_rel_rep),
       .hr_rel            (hr_rel),
       .func_min_used     (func_min_used),
       .func_shared_used  (func_shared_used),

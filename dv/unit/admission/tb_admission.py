@@ -124,7 +124,7 @@ class AdmEnv:
             getattr(d, name).value = 0
         for name in ("frm_bitmap", "frm_port", "frm_class", "frm_len", "eop_head", "eop_drop",
                      "rel_func", "rel_class", "rel_port", "rel_pool", "rel_ncells", "rel_rep",
-                     "hr_rel_port", "hr_rel_class", "hr_rel_ncells"):
+                     "hr_rel_port", "hr_rel_class", "hr_rel_ncells", "hr_rel_rep"):
             getattr(d, name).value = 0
         d.enq_ready.value = 1
         d.end_ready.value = 1
@@ -174,7 +174,9 @@ class AdmEnv:
         hr = self.hr_queue.popleft() if self.hr_queue else None
         d.hr_rel_valid.value = 1 if hr else 0
         if hr:
-            d.hr_rel_port.value, d.hr_rel_class.value, d.hr_rel_ncells.value = hr
+            # a fourth field marks the replicated headroom charge of a replicated frame
+            d.hr_rel_port.value, d.hr_rel_class.value, d.hr_rel_ncells.value = hr[:3]
+            d.hr_rel_rep.value = hr[3] if len(hr) > 3 else 0
 
         d.enq_ready.value = 1 if self.rng.random() < self.enq_ready_prob else 0
         d.end_ready.value = 1 if self.rng.random() < self.end_ready_prob else 0
@@ -355,7 +357,7 @@ class AdmEnv:
             if cp.fid not in self.model.frames:
                 self.cb += cells
                 if hr is not None:
-                    self.hr_queue.append(hr)
+                    self.hr_queue.append(tuple(hr) + (int(cp.replicated),))
             if self.rng.random() < 0.3:
                 self.rel_queue.append(None)
         await self.wait_for(lambda: not self.rel_queue and not self.hr_queue, "releases")
@@ -531,15 +533,16 @@ async def headroom_fill(dut, seed, headroom):
     await env.burst([env.frame([1], lossy, 128 * 5) for _ in range(2)]
                     + [env.frame([rng.choice(funcs)], lossy, 64) for _ in range(3)])
 
-    # fill with jumbo, 129-byte and replicated 64-byte frames, back to back
+    # fill with jumbo, 129-byte and 64-byte frames, back to back, with replicated 64-byte
+    # frames among them that take no headroom
     fill = [lossless_frame([2], 9216), lossless_frame([b.funcs_per_host + 2], 9216)]
     fill += [lossless_frame([rng.choice(funcs)], 129) for _ in range(126)]
     fill += [lossless_frame(rng.sample(funcs, 6), 64) for _ in range(10)]
-    fill += [lossless_frame([rng.choice(funcs)], 64) for _ in range(10)]
+    fill += [lossless_frame([rng.choice(funcs)], 64) for _ in range(20)]
     charged = 0
     kept = []
     for fr in fill:
-        n = b.cells(fr.length)
+        n = b.cells(fr.length) if len(fr.funcs()) == 1 else 0
         if charged + n <= headroom:
             charged += n
             kept.append(fr)
@@ -574,25 +577,26 @@ async def headroom_fill(dut, seed, headroom):
         f"refill to {headroom} cells: {kinds}"
     assert hr_used() == headroom, f"headroom {hr_used()} cells after the refill"
 
-    # a replicated frame past the limit waits at the head of the replication queue, and
-    # its copies are admitted once the read side returns the headroom
+    # a replicated frame with the headroom full takes none: its copies are admitted to
+    # the HEADROOM pool at once, and its cell stays in the replication queue
     late = lossless_frame(rng.sample(funcs, 4), 64)
     events = len(env.events)
     enqs = len(env.enqs)
     assert await present(env, [late], iter([4000])) == [1], "the replicated frame was refused"
-    await env.run(200)
-    assert env.events[events:] == [], f"copies decided with the headroom full: {env.events[events:]}"
-    assert int(dut.u_adm.rep_count.value) + int(dut.u_adm.u_replay.replay_valid.value) > 0
-    await env.release(1.0, check=False)
-    await env.wait_for(lambda: len(env.events) - events >= 4, "copies after the release")
+    await env.wait_for(lambda: len(env.events) - events >= 4, "copies of the late frame")
     await env.run(20)
     assert env.events[events:] == [(f, EV_ADMIT, 1) for f in late.funcs()], \
-        f"waiting copies decided as {env.events[events:]}"
+        f"copies of the late frame decided as {env.events[events:]}"
     assert [e["pool"] for e in env.enqs[enqs:]] == [POOL_CODE[HEADROOM]] * 4
-    assert hr_used() == 1, f"headroom {hr_used()} cells with the late frame held"
+    assert hr_used() == headroom, f"headroom {hr_used()} cells with the late frame held"
+    assert rep_hr_cells(env, port, lossless) == 1, "late frame holds no replicated charge"
+    assert int(dut.u_adm.rep_cells_used.value) == 1, "late frame's cell left the queue count"
+    await env.release(1.0, check=False)
     await release_enqueued(env, env.enqs[enqs:], {})
     await env.run(10)
-    assert hr_used() == 0, "headroom of the late frame not returned"
+    assert hr_used() == 0, "headroom not returned"
+    assert rep_hr_cells(env, port, lossless) == 0, "replicated charge of late frame not returned"
+    assert int(dut.u_adm.rep_cells_used.value) == 0, "late frame's cell still in the queue count"
     assert env.model.idle(), "model still holds charges after every copy was released"
 
 
@@ -634,6 +638,17 @@ def rep_xoff_bits(env):
     return int(env.dut.rep_xoff.value)
 
 
+def rep_hr_cells(env, port, tclass):
+    """Cells of the pair's replicated frames that hold a replicated headroom charge."""
+    b = env.b
+    return unpack(int(env.dut.u_adm.rep_hr_cells.value), b.ports * b.classes)[
+        port * b.classes + tclass]
+
+
+def rep_hr_charged(env, port, tclass):
+    return bool(int(env.dut.rep_hr_charged.value) >> (port * env.b.classes + tclass) & 1)
+
+
 class Held:
     """A copy as the design enqueued it, for the read side stand-in."""
 
@@ -661,7 +676,7 @@ async def release_enqueued(env, enqs, frames):
         if left[0] == 0:
             env.cb += held.ncells
             if left[1]:
-                env.hr_queue.append((held.port, held.tclass, held.ncells))
+                env.hr_queue.append((held.port, held.tclass, held.ncells, int(held.replicated)))
     await env.wait_for(lambda: not env.rel_queue and not env.hr_queue, "releases")
 
 
@@ -1285,11 +1300,12 @@ async def test_reserve_after_drop(dut):
 
 # COPIES THAT WAIT AT THE HEAD
 def pause_now(env, port, tclass):
-    """XOFF of the pair as the PFC unit raises it with the reset thresholds: headroom held
-    or the replication queue at a level."""
+    """XOFF of the pair as the PFC unit raises it with the reset thresholds: headroom or a
+    replicated headroom charge held, or the replication queue at a level."""
     b = env.b
     hr = account(env, "port_hr_used", b.ports * b.classes)[port * b.classes + tclass]
-    return hr > 0 or bool(rep_xoff_bits(env) & (1 << (port * b.classes + tclass)))
+    return hr > 0 or rep_hr_charged(env, port, tclass) or \
+        bool(rep_xoff_bits(env) & (1 << (port * b.classes + tclass)))
 
 
 async def drain_waiting(env, frames, copies, what):
@@ -1313,10 +1329,11 @@ async def drain_waiting(env, frames, copies, what):
 async def test_rep_wait_for_headroom(dut):
     """A lossless replicated copy that no pool takes waits at the head. 255 lossless
     64-byte frames, each with a copy for function 5, wait below REP_LIMIT.XOFF (256) for
-    PDs. Function 5 fails SHARED (its host quota is zero), so its copies charge headroom
-    and XOFF rises, and the partner goes on sending 64-byte frames at line rate for 540
-    cycles. The copies that find the 416 cells of headroom full wait, no copy is dropped,
-    and every queue is in order once the host reads."""
+    PDs. Function 5 fails SHARED (its host quota is zero), so its copies go to HEADROOM
+    with a replicated headroom charge each, XOFF rises, and the partner goes on sending
+    64-byte frames at line rate for 540 cycles. REP_CELLS of 1,664 gives the pair 416
+    replicated PDs. The copies that find them all taken wait, no copy is dropped, and
+    every queue is in order once the host reads."""
     env = AdmEnv(dut, 35, 4096, 0)
     b = env.b
     port, lossless = 0, 3
@@ -1328,9 +1345,9 @@ async def test_rep_wait_for_headroom(dut):
     cfg.lossless[port][lossless] = True
     cfg.headroom[port][lossless] = 416
     cfg.rep_xoff = b.rep_entries // 2
-    # the cell level must stay above the frames queued, and the 416 headroom copies of the
-    # pair must fit the replicated share of PDs (REP_CELLS / 4)
-    cfg.rep_cells = 2048
+    # the cell level must stay above the frames queued and held, and the replicated share
+    # of PDs (REP_CELLS / 4) is 416
+    cfg.rep_cells = 1664
     env.configure(cfg)
     await env.start()
     adm = dut.u_adm
@@ -1384,8 +1401,10 @@ async def test_rep_wait_for_headroom(dut):
                   int(adm.rep_count.value))
     assert env.decs[dec_base:] == [1] * sent, "a frame from the partner was not kept"
     drops = [e for e in env.events if e[1] != EV_ADMIT]
-    assert not drops, f"{len(drops)} copies refused with the headroom full: {drops[:4]}"
-    assert hr == 416, f"headroom {hr} cells when the head waits"
+    assert not drops, f"{len(drops)} copies refused with the replicated PDs taken: {drops[:4]}"
+    assert hr == 0, f"headroom {hr} cells taken by replicated copies"
+    held = rep_hr_cells(env, port, lossless)
+    assert held == 416, f"{held} cells under replicated headroom charges when the head waits"
     assert admitted == 416 and waiting, \
         f"{admitted} copies admitted and {waiting} frames waiting with the headroom full"
 
@@ -1400,17 +1419,19 @@ async def test_rep_wait_for_headroom(dut):
         assert order[b.queue(f, lossless)] == every, f"queue of function {f} out of order"
     for name, count in (("port_hr_used", b.ports * b.classes), ("host_used", b.hosts)):
         assert not any(account(env, name, count)), f"{name} not back at zero"
+    assert rep_hr_cells(env, port, lossless) == 0, "replicated headroom charges not returned"
 
 
 @cocotb.test()
 async def test_rep_wait_bound(dut):
-    """A waiting head whose headroom never returns. Host 1 has no quota and never reads,
-    and the watchdog is off. Twelve lossless 64-byte frames go to functions 5 and 20, so
-    the copy for function 20 is each entry's last. Four copies fill its four headroom
-    cells, and the fifth frame's copy waits with eight entries held, which is the XOFF
-    level. It is refused as a lossless drop one tick after it first waited, later copies
-    for function 20 are refused at once, and every entry is decided. Once host 1 has read
-    and a tick has passed without a refusal, a copy waits and is admitted again."""
+    """A waiting head whose PDs never return. Host 1 has no quota and never reads, and the
+    watchdog is off. Twelve lossless 64-byte frames go to functions 5 and 20, so the
+    copy for function 20 is each entry's last. Four copies take the pair's four
+    replicated PDs (REP_CELLS of 16), and the fifth frame's copy waits with eight
+    entries held, which is the XOFF level. It is refused as a lossless drop one tick
+    after it first waited, later copies for function 20 are refused at once, and every
+    entry is decided. Once host 1 has read and a tick has passed without a refusal, a
+    copy waits and is admitted again."""
     env = AdmEnv(dut, 38, 4096, 4000)
     b = env.b
     port, lossless = 0, 3
@@ -1424,7 +1445,7 @@ async def test_rep_wait_bound(dut):
     cfg.lossless[port][lossless] = True
     cfg.headroom[port][lossless] = filled
     cfg.rep_xoff = frames - filled
-    cfg.rep_cells = 2048
+    cfg.rep_cells = 4 * filled
     cfg.wdog_tick = tick
     env.configure(cfg)
     await env.start()
@@ -1472,8 +1493,7 @@ async def test_rep_wait_bound(dut):
     assert drop_cycles[-1] - drop_cycles[0] < 200, "later copies waited after the bound"
     assert xoff_seen == [pair_bit], \
         f"rep_xoff {xoff_seen} with {frames - filled} frames held at a level of {cfg.rep_xoff}"
-    assert int(adm.rep_count.value) == 0 and rep_xoff_bits(env) == 0, \
-        "entries left after every copy was decided"
+    assert int(adm.rep_count.value) == 0, "entries left after every copy was decided"
     order = fifo_per_queue(env.enqs)
     assert order[b.queue(other, lossless)] == list(range(1, frames + 1)), "queue out of order"
     assert order[b.queue(victim, lossless)] == list(range(1, filled + 1)), \
@@ -1485,6 +1505,8 @@ async def test_rep_wait_bound(dut):
     await release_enqueued(env, list(env.enqs), {})
     await env.run(tick + 20)
     assert not any(account(env, "port_hr_used", b.ports * b.classes)), "headroom not returned"
+    assert rep_hr_cells(env, port, lossless) == 0 and rep_xoff_bits(env) == 0, \
+        "replicated charges or rep_xoff left after host 1 read"
     env.enqs.clear()
     hr_used = account(env, "func_headroom_used", b.functions)
     assert not any(hr_used), f"headroom accounts {hr_used}"
@@ -1633,7 +1655,7 @@ async def test_wait_random(dut):
                 env.cb += end["ncells"]
                 if left[1]:
                     env.hr_queue.append((frames[end["head"] - 1].port,
-                                         frames[end["head"] - 1].tclass, end["ncells"]))
+                                         frames[end["head"] - 1].tclass, end["ncells"], 1))
         ends_seen = len(env.ends)
         if held and rng.random() < 0.25:
             pick = rng.randrange(min(len(held), 4))
@@ -1683,4 +1705,96 @@ def release_enqueued_now(env, enq, frames):
     if left[0] == 0:
         env.cb += held.ncells
         if left[1]:
-            env.hr_queue.append((held.port, held.tclass, held.ncells))
+            env.hr_queue.append((held.port, held.tclass, held.ncells, int(held.replicated)))
+
+
+@cocotb.test()
+async def test_rep_headroom_unicast(dut):
+    """Design review row 46. A lossless unicast frame takes headroom and raises XOFF, then
+    ten two-copy lossless jumbo frames are accepted below both replication XOFF levels
+    and their copies are decided with MIN and SHARED empty. They take no headroom: each
+    frame holds a replicated headroom charge and its 72 cells stay in the queue's count.
+    The partner's unicast frames within its response (two jumbo frames, 126 129-byte
+    frames and 19 64-byte frames, 415 cells) then all fit the 416 cells of headroom, and
+    the next copy finds it full."""
+    env = AdmEnv(dut, 46, 4096, 4000)
+    b = env.b
+    port, lossless = 0, 3
+    first, second = 1, b.funcs_per_host + 1  # hosts 0 and 1
+    headroom = 416
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = headroom
+    cfg.rep_xoff = b.rep_entries // 2
+    # the register rule holds with 416 + 2,048 of 4,096 cells, and ten jumbo frames (720
+    # cells) stay below the cell level of 2,048 - 411
+    cfg.rep_cells = 2048
+    env.configure(cfg)
+    await env.start()
+    adm = dut.u_adm
+    heads = iter(range(1, 4096))
+
+    def hr_used():
+        return account(env, "port_hr_used", b.ports * b.classes)[port * b.classes + lossless]
+
+    def unicast(length, func=first):
+        return env.frame([func], lossless, length, port)
+
+    # the first unicast frame takes headroom and XOFF rises for the pair
+    assert await present(env, [unicast(64)], heads) == [1]
+    await env.run(10)
+    assert hr_used() == 1 and pause_now(env, port, lossless), "setup: XOFF not raised"
+
+    # ten replicated jumbo frames, decided after XOFF rose
+    events = len(env.events)
+    enqs = len(env.enqs)
+    rep_frames = [env.frame([first, second], lossless, 9216, port) for _ in range(10)]
+    assert await present(env, rep_frames, heads) == [1] * len(rep_frames)
+    for _ in range(500):
+        if len(env.events) - events == 2 * len(rep_frames):
+            break
+        await env.step()
+    await env.run(20)
+    got = env.events[events:]
+    assert got == [(f, EV_ADMIT, 1) for _ in rep_frames for f in (first, second)], \
+        f"replicated copies decided as {got}"
+    pools = [e["pool"] for e in env.enqs[enqs:]]
+    assert pools == [POOL_CODE[HEADROOM]] * (2 * len(rep_frames)), f"pools {pools}"
+    assert hr_used() == 1, f"headroom {hr_used()} cells after the replicated copies, not 1"
+    held = rep_hr_cells(env, port, lossless)
+    assert held == 72 * len(rep_frames), f"{held} cells under replicated headroom charges"
+    assert int(adm.rep_cells_used.value) == 72 * len(rep_frames), \
+        f"replication queue counts {int(adm.rep_cells_used.value)} cells"
+    assert rep_hr_charged(env, port, lossless), "replicated charge does not hold XOFF"
+
+    # the partner's unicast frames within its response fill the headroom exactly
+    burst = [unicast(9216), unicast(9216, second)]
+    burst += [unicast(129, (first, second)[i % 2]) for i in range(126)]
+    burst += [unicast(64) for _ in range(19)]
+    assert 1 + sum(b.cells(fr.length) for fr in burst) == headroom
+    events = len(env.events)
+    assert await present(env, burst, heads) == [1] * len(burst), "a unicast frame was refused"
+    await env.wait_for(lambda: len(env.events) - events >= len(burst), "unicast decisions")
+    await env.run(10)
+    kinds = [kind for _, kind, _ in env.events[events:]]
+    assert kinds == [EV_ADMIT] * len(burst), \
+        f"{kinds.count(EV_DROP_LOSSLESS)} lossless drops of {len(burst)} unicast frames"
+    assert hr_used() == headroom, f"headroom {hr_used()} cells after the response"
+
+    # one cell more is a lossless drop
+    events = len(env.events)
+    assert await present(env, [unicast(64)], heads) == [0]
+    await env.wait_for(lambda: len(env.events) > events, "the last decision")
+    assert env.events[events:] == [(first, EV_DROP_LOSSLESS, 1)]
+
+    # the hosts read every copy, and every count returns to zero
+    await release_enqueued(env, list(env.enqs), {})
+    await env.run(20)
+    assert hr_used() == 0, "headroom not returned"
+    assert rep_hr_cells(env, port, lossless) == 0, "replicated charges not returned"
+    assert int(adm.rep_cells_used.value) == 0, "cells left in the replication queue count"
+    assert not rep_hr_charged(env, port, lossless) and not pause_now(env, port, lossless)
+    for name, count in (("func_headroom_used", b.functions), ("host_used", b.hosts)):
+        assert not any(account(env, name, count)), f"{name} not back at zero"

@@ -51,7 +51,8 @@ yet done is listed under Known issues.
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
   for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
-  replicated headroom copies, a head that waits, through a replay window, for
+  replicated headroom copies, whose frames stay in the queue's cell count
+  instead of taking headroom, a head that waits, through a replay window, for
   a lossless copy that no pool takes, and an FLR sweep.
 - PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
@@ -174,11 +175,8 @@ missed, or a part that is not built yet.
   in `reset_both_directions` port statistics hold one 100-byte frame more than
   the testbench saw leave after the block reset. Each stops at that
   comparison, so the checks after it in the test did not run.
-- Replicated lossless frames decided after XOFF can take headroom that the
-  partner's unicast frames need, so a unicast lossless frame can be dropped
-  although the partner honours XOFF (design review row 46, no test yet). The
-  admission unit's random runs leave out replicated frames whose copies wait
-  at the head (row 48).
+- The admission unit's random runs leave out replicated frames whose copies
+  wait at the head (design review row 48).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
