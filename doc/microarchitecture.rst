@@ -67,6 +67,8 @@ keeps the end-of-frame queues and does the account operation, enqueue and
 events of stages 4 to 6. ``hum_rx_adm_decide`` holds stages 1 to 3 (account
 reads, limit checks with forwarding, decision) and the slot registers of
 stages 4 and 5. The slot and decision types are in ``hum_rx_adm_pkg``.
+``hum_rx_rep_close`` opens and closes replication entries at stage 4 and
+queues the report of their refused copies.
 
 Replication queue
 ~~~~~~~~~~~~~~~~~

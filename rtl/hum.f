@@ -28,6 +28,7 @@ rtl/rx/hum_rx_rep_queue.sv
 rtl/rx/hum_rx_rep_enq.sv
 rtl/rx/hum_rx_rep_reserve.sv
 rtl/rx/hum_rx_rep_hold.sv
+rtl/rx/hum_rx_rep_close.sv
 rtl/rx/hum_rx_rep_replay.sv
 rtl/rx/hum_rx_adm_decide.sv
 rtl/rx/hum_rx_admission.sv

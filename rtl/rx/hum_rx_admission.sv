@@ -596,11 +596,11 @@ module hum_rx_admission
   logic rep_dropped;
   logic frame_closed;
   logic end_push;
+  logic [END_W-1:0] end_count;
 
   assign uni_dropped  = s4.valid && (s4.op == OP_COPY) && !s4.rep && !d4.admit;
   assign rep_dropped  = s4.valid && (s4.op == OP_COPY) && s4.rep && !d4.admit;
   assign frame_closed = s4.valid && d4.frame_end_drop;
-  assign rep_closing  = s4.valid && s4.rep && s4.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -664,8 +664,6 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 4: ACCOUNT OPERATION, RESERVATION AND DECISION TO INGRESS
   // ===========================================================================
-  logic [COPY_W-1:0] refused_copies;
-
   assign acct_valid = s4.valid && (d4.admit || (s4.op == OP_RELEASE));
   assign acct_release = (s4.op == OP_RELEASE);
   assign acct_hr = (s4.op == OP_RELEASE) ? s4.hr : d4.hr_charge;
@@ -693,73 +691,34 @@ module hum_rx_admission
     end
   end
 
-  // Replication entries
-  assign rep_alloc = s4.valid && (s4.op == OP_ACCEPT) && d4.rsv;
-  // Functions in FLR lose their copies at acceptance, so that no frame accepted
-  // after the sweep can reach the function's next tenant.
-  assign rep_alloc_bitmap = bitmap_4 & ~flr;
-  assign rep_close_rec = '{
-          port: s4.port,
-          tclass: s4.tclass,
-          len: s4.len,
-          ncells: s4.ncells,
-          copies: s4.copies,
-          lossless: s4.lossless
-      };
-
-  assign rep_alloc_rec = '{
-          port: s4.port,
-          tclass: s4.tclass,
-          len: s4.len,
-          ncells: s4.ncells,
-          copies: s4.copies,
-          lossless: d4.lossless
-      };
-
-  // Copies that were refused or swept end in one report when the entry completes.
-  logic end_in_ready;
-  logic [END_W-1:0] end_count;
-
-  typedef struct packed {
-    end_t copy;
-    hr_t  hr;
-  } end_rec_t;
-
-  end_rec_t end_in;
-  end_rec_t end_out;
-
-  assign refused_copies = s4.copies - d4.frame_copies;
-  assign end_push = rep_closing && !s4.dead && (refused_copies != '0);
-
-  always_comb begin
-    end_in             = '0;
-    end_in.copy.head   = s4.chain;
-    end_in.copy.ncells = s4.ncells;
-    end_in.copy.copies = s4.copies;
-    end_in.copy.count  = refused_copies;
-    end_in.copy.hr     = d4.frame_hr;
-    end_in.hr.port     = s4.port;
-    end_in.hr.tclass   = s4.tclass;
-    end_in.hr.ncells   = s4.ncells;
-  end
-
-  hum_fifo #(
-      .DEPTH (END_DEPTH),
-      .data_t(end_rec_t)
-  ) u_end_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (end_push),
-      .in_ready (end_in_ready),
-      .in_data  (end_in),
-      .out_valid(end_valid),
-      .out_ready(end_ready),
-      .out_data (end_out),
-      .count    (end_count)
+  // Replication entries and the report of their refused copies
+  hum_rx_rep_close #(
+      .CFG   (CFG),
+      .slot_t(slot_t),
+      .dcsn_t(dcsn_t),
+      .rec_t (rep_rec_t),
+      .end_t (end_t),
+      .hr_t  (hr_t),
+      .DEPTH (END_DEPTH)
+  ) u_close (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s4          (s4),
+      .d4          (d4),
+      .bitmap_4    (bitmap_4),
+      .flr         (flr),
+      .alloc_valid (rep_alloc),
+      .alloc_bitmap(rep_alloc_bitmap),
+      .alloc_rec   (rep_alloc_rec),
+      .close_valid (rep_closing),
+      .close_rec   (rep_close_rec),
+      .end_push    (end_push),
+      .end_valid   (end_valid),
+      .end_ready   (end_ready),
+      .end_copy    (end_copy),
+      .end_hr      (end_hr),
+      .end_count   (end_count)
   );
-
-  assign end_copy = end_out.copy;
-  assign end_hr   = end_out.hr;
 
   // ===========================================================================
   // STAGE 6: MARKING, PENDING COPIES AND EVENTS
@@ -851,12 +810,6 @@ module hum_rx_admission
       enq
   )));
 
-  a_end_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (end_valid && !end_ready) |=> (end_valid && $stable(
-      end_copy
-  )));
-
   a_eop_room :
   assert property (@(posedge clk) disable iff (!rst_n) eop_valid |-> eop_in_ready);
 
@@ -865,9 +818,6 @@ module hum_rx_admission
 
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> (32'(pend_count) < PEND_DEPTH));
-
-  a_end_room :
-  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_in_ready);
 
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -897,10 +847,6 @@ module hum_rx_admission
   a_charge_is_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       (acct_valid && !acct_release) |-> (s4.op == OP_COPY));
-
-  a_refused_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rep_closing |-> (d4.frame_copies <= s4.copies));
 
   // Per-entry checks at stage 4: copies in strictly rising function order, so no
   // copy is decided twice, and every entry opens and closes once.
