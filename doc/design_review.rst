@@ -9,8 +9,9 @@ the test or run that covers it. Rows 11 to 16 came from a later pass over the
 fixed plan, rows 17 to 21 from a pass over the revisions made after the
 receive path was built, rows 22 to 30 from a review of the replication queue
 as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 36 to
-45 from a review of the function-level reset and statistics contracts, and rows
-46 to 49 from a review of the waiting replication head. The last four passes
+45 from a review of the function-level reset and statistics contracts, rows
+46 to 49 from a review of the waiting replication head, and rows 50 to 53 from
+a review of the fix of row 46. The last five passes
 read only the specification and the change. The rules the rows led to are stated in the interface
 specification.
 
@@ -535,12 +536,11 @@ specification.
        stops find no headroom: 98 lossless drops.
      - Critical
      - Headroom serves unicast frames only. The first HEADROOM copy of a
-       replicated frame gives it a replicated headroom charge instead: the
-       frame's cells stay in the replication queue's count, which its levels
-       already cover, until they are freed, and the charge holds XOFF of the
-       pair as headroom does. The ten frames keep their 720 cells in the
-       queue, and the unicast frames find all 416 cells. A replicated copy
-       waits at the head only for the pair's replicated PD limit.
+       replicated frame charges the pair's replicated share instead
+       (``REP_CELLS / (ports * classes)`` cells, reserved by the register
+       rule), and the charge holds XOFF of the pair as headroom does. A first
+       copy that finds the share full waits at the head under the bound of
+       row 47. The unicast frames find all 416 cells.
      - Admission unit test ``test_rep_headroom_unicast`` (a unicast frame,
        the ten jumbo frames, then 147 unicast frames of 415 cells): passes
        with zero lossless drops. Run against the design before the change, it
@@ -570,6 +570,42 @@ specification.
        was rewound, so it read up to two frames low.
      - Minor
      - The count falls when the entry closes.
+     - Admission unit test ``test_rep_wait_bound``.
+   * - 50
+     - The first form of the row 46 fix kept a charged frame's cells in the
+       replication queue's count until they were freed. A host reading one
+       beat in 100 held four class 3 jumbo frames there, and the queue's cell
+       level paused class 2 of every tenant for 73% of the time. A host that
+       stopped paused every lossless pair for good.
+     - Critical
+     - Replicated charges have a share per pair outside the queue's count,
+       and a held frame's cells leave the count when its entry closes, as
+       before. A slow reader holds at most its pair's share and pauses only
+       its pair.
+     - Admission unit tests ``test_rep_headroom_unicast`` (the eleventh
+       jumbo frame waits for the share, and the queue count falls at each
+       close) and ``test_rep_wait_bound`` (a full share).
+   * - 51
+     - A stopped host takes a frame with a headroom charge into its output,
+       so its queue is empty. The watchdog judges only non-empty queues, and
+       XOFF of the pair stays up until the host reads.
+     - Critical
+     - Not changed yet. Proposed: move a frame's pair charges to a per-host
+       output account at dequeue, or let the watchdog judge an output that
+       takes no beat for a tick. Listed as a known issue.
+     - None yet.
+   * - 52
+     - Statements left stale by the first form of the row 46 fix: the
+       ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and
+       the first known issue.
+     - Minor
+     - Reworded for the share.
+     - None (text).
+   * - 53
+     - Admission called only unicast refusals at step 5 lossless drops, while
+       the wait bound counted replicated refusals at step 5 as lossless.
+     - Minor
+     - The lossless-drop list names both.
      - Admission unit test ``test_rep_wait_bound``.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except

@@ -520,11 +520,12 @@ applies.
    shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
    host_quota[h]`` hold and a PD outside the headroom reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
-   unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``, or, for a copy
-   of a replicated frame, ``rep_hr_pds[p][c] < REP_CELLS / (ports *
-   classes)``. A replicated copy needs no headroom, because its frame's cells
-   are already counted in the replication queue (see `Replication and
-   queues`_).
+   unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
+   replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
+   share``, and either the frame already holds a replicated headroom charge
+   from an earlier copy or ``rep_hr_cells[p][c] + n <= share``, where the
+   *replicated share* is ``share = REP_CELLS / (ports * classes)`` (256 in the
+   large build and 128 in the small one at reset).
 5. **Refused** otherwise. A copy of a lossless replicated frame is not refused
    here at first. It waits at the head of the replication queue instead, for
    at most one watchdog tick (see `Replication and queues`_).
@@ -607,28 +608,31 @@ port and priority, which is charged per frame.
 
 A unicast copy placed in the HEADROOM pool charges ``n`` to
 ``headroom_used[p][c]``. The first copy of a replicated frame placed in the
-HEADROOM pool gives the frame a *replicated headroom charge* instead: ``n``
-goes to ``rep_hr_cells[p][c]``, and the frame's ``n`` cells stay counted in
-the replication queue after its last copy is decided. Later copies of that
-frame that reach step 4 ride on the charge. Either charge is returned when the
+HEADROOM pool gives the frame a *replicated headroom charge* instead, of ``n``
+to ``rep_hr_cells[p][c]``. Later copies of that frame that reach step 4 ride
+on the charge, whatever the share left. Either charge is returned when the
 frame's cells are freed, which is after its last copy has been read or
 discarded.
 
 The headroom of a pair therefore serves unicast frames only. A replicated
 frame can wait in the replication queue long after XOFF stopped the partner,
 and if its copies took headroom when they were decided, the partner's last
-unicast frames would find none. Its cells were counted against ``REP_CELLS``
-when the queue accepted it, and the replication XOFF levels cover that count,
-so keeping them counted there until they are freed needs no room of its own.
+unicast frames would find none. Replicated charges have their own room of one
+share per lossless pair, which the register rule keeps out of the pools. A
+host that reads slowly or not at all therefore holds at most one share of its
+pair, and its charges pause only that pair (see `PFC and watchdog`_). A first
+copy that finds the share full waits at the head like any lossless copy that
+no pool takes.
 
 A copy holds its charges until its last cell has been read onto the host link,
 or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
 waiting in a host's output and frames being streamed therefore count.
 
 A copy is refused as a **lossless drop** when its class is lossless on its
-port and it was refused at step 1 for lack of a PD or of cells, or when it is
-a unicast copy refused at step 5, or when its replicated frame was dropped
-whole on arrival. Every other refused
+port and it was refused at step 1 for lack of a PD or of cells, when it is
+refused at step 5 (a unicast copy at once, a replicated copy at its wait
+bound), or when its replicated frame was dropped whole on arrival. Every other
+refused
 copy is a **lossy drop**, including copies refused because the function is
 disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
 events, which the registers count as lossy drops and as watchdog drops.
@@ -665,8 +669,8 @@ as admitted.
 
 Software keeps the pools within the buffer (see `Register rules`_), and with
 the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
-sum(HEADROOM of lossless pairs) + REP_CELLS <= rx_cells``. The physical check
-in step 1 stops an overrun when the rule is broken.
+sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. The
+physical check in step 1 stops an overrun when the rule is broken.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -690,9 +694,8 @@ entry keeps the frame and the functions whose copies are still to be decided.
 The copies of the entry at the head of the queue are decided one per free
 cycle, lowest function first, once the frame's last beat has arrived. The
 cells held by the queue are those of the frames whose copies are not all
-decided, and those of the frames that hold a replicated headroom charge, until
-their cells are freed. They are counted apart from the pools, so ``REP_CELLS``
-keeps them out of the MIN guarantees and the headroom.
+decided. They belong to no account, so ``REP_CELLS`` keeps them out of the
+MIN guarantees and the headroom.
 
 A copy leaves the queue only while the free PDs outside the headroom reserve
 cover it and every copy already being decided. Otherwise the head of the queue
@@ -708,8 +711,7 @@ partner, so the copy must not be dropped. We use these rules:
 * The waiting copy is decided again, with the accounts of that later cycle,
   in every free admission cycle in which the PD test above passes. It is
   admitted once MIN or SHARED room returns, or once the pair's replicated
-  headroom PDs fall below their limit, which is the only reason a lossless
-  copy finds no pool at step 4.
+  headroom charges and PDs leave room within the share.
 * It is refused as step 1 says once its function is disabled or in FLR or
   its queue is in watchdog drop mode. Once its class is no longer lossless on
   its port, a refusal at step 5 is a lossy drop.
@@ -741,8 +743,8 @@ is:
 The copy is refused within ``T + 8`` cycles of its first wait when unicast
 and the PD test leave the slot free. A stalled host therefore costs the other
 functions one wait of ``T`` cycles (182 us at the reset value), not one for
-each frame, and ``rep_xoff`` rises only if ``REP_LIMIT.XOFF`` frames arrive in
-that time. Note that the refusals after a bound apply to every function, so
+each frame, and ``rep_xoff`` rises only if the frames that arrive in that
+time reach a level. Note that the refusals after a bound apply to every function, so
 in the tick after a stalled host is found, a copy whose host would return
 room a little later is refused too. Outside that tick a host that returns
 room within a tick loses no copy.
@@ -778,9 +780,7 @@ ORs ``rep_xoff`` into ``xoff_req[p][c]``. It follows the counts two cycles
 late, so it rises in cycle ``t + 9`` for a frame whose first beat was taken in
 cycle ``t`` and whose acceptance crosses a level. Both counts fall when the
 entry's last copy is decided, so an entry whose last copy waits at the head
-still counts. The cells of a frame with a replicated headroom charge count on
-until they are freed, and fall in the cycle in which ``rep_hr_cells`` falls. An
-entry dropped at its end counts until it reaches the head.
+still counts. An entry dropped at its end counts until it reaches the head.
 The entry limits of acceptance (``rep_entries`` and ``REP_LIMIT.LOSSY``)
 count an entry only until its last copy leaves the head.
 
@@ -968,11 +968,9 @@ for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or more, or
 cells at its cell level (see `Replication and queues`_), independently of the
 thresholds.
 
-A replicated headroom charge takes no headroom, but it holds XOFF like one, so
-that the watchdog's second rule still finds a queue that reads such a copy
-slowly. Without it, slowly read frames would keep their cells in the
-replication queue until its cell level paused every lossless pair, and the
-watchdog would not see it.
+A replicated headroom charge takes no headroom, but it holds XOFF of its pair
+like headroom, so that the watchdog's second rule finds a queue that reads such
+a copy slowly, as it did when these copies took headroom.
 
 **Headroom.** The default headroom of 416 cells per lossless port and priority
 covers two 9,216-byte frames (144 cells), 1.5 us at 100 Gb/s of 129-byte
@@ -1442,7 +1440,12 @@ Known issues
 * Replicated copies are decided in admission slots that unicast leaves free,
   one per cycle. Sustained lossless broadcast that fills the replication queue
   raises XOFF for every lossless pair, which pauses unicast tenants of those
-  classes too.
+  classes too. A head that waits for a full replicated share or for PDs holds
+  every replicated frame behind it for up to one watchdog tick.
+* A headroom charge, unicast or replicated, is returned only when the frame's
+  last beat leaves its host link. A frame already taken into a stopped host's
+  output has left its queue, which is then empty and never judged by the
+  watchdog, so the charge holds XOFF of its pair until the host reads again.
 * A frame of a function that enters FLR is sent whole if a read context has
   already begun to read it, even when its first beat has not yet left on the
   link. These are the frame being read on each host link and port and the

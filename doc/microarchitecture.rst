@@ -133,21 +133,22 @@ function numbers, so the sweep request does not pass through a mask select.
   applies to the flop copies of the bitmap from the start cycle to the done
   pulse.
 * The entry counts rise at acceptance. The frame count falls when the entry
-  leaves the head, and the cell count falls when stage 4 closes the entry,
-  unless the frame holds a replicated headroom charge (``close_hold``). Such a
-  frame's cells leave the count when the read side frees them. ``rep_xoff`` is
-  registered from the counts.
-* ``hum_rx_rep_hold`` keeps ``rep_hr_cells`` per lossless pair. Stage 4 adds
-  ``n`` for the first HEADROOM copy of a replicated frame (``rep_hr_charge``
-  in the decision), and an ``hr_rel`` with ``rep`` set takes it off again. The
-  return is registered once, as in the accounts, and the same registered
-  return lowers the queue's cell count, so the two counts fall in the same
-  cycle. ``rep_hr_charged[p][c]`` is high while the pair's count is not zero.
+  leaves the head, and the cell count falls when stage 4 closes the entry.
+  ``rep_xoff`` is registered from them.
+* ``hum_rx_rep_hold`` keeps ``rep_hr_cells`` per lossless pair in flops.
+  Stage 4 adds ``n`` for the first HEADROOM copy of a replicated frame
+  (``rep_hr_charge`` in the decision), and an ``hr_rel`` with ``rep`` set
+  takes it off again one registered cycle later, as the accounts do with
+  their returns. ``rep_hr_charged[p][c]`` is high while the pair's count is
+  not zero.
 * Stage 3 checks ``port_hr_used`` against the headroom for unicast copies
   only. A replicated copy that fails MIN and SHARED is placed in HEADROOM when
-  its class is lossless and the pair's replicated PDs are below their limit.
-  ``hr_charge`` and its forwarding to later slots are for unicast copies only,
-  so a replicated frame never moves ``port_hr_used``.
+  its class is lossless, the pair's replicated PDs are below the share, and
+  the frame already holds a charge or ``rep_hr_cells`` has room for it within
+  the share. Stage 1 reads the count against ``rep_cells`` shifted right by
+  ``log2(ports * classes)``, and stages 2 and 3 forward the replicated charges
+  ahead as for the headroom charge. ``hr_charge`` and its forwarding are for
+  unicast copies only, so a replicated frame never moves ``port_hr_used``.
 
 We moved the per-frame charge of replicated frames off the headroom because of
 design review row 46. Ten two-copy lossless jumbo frames wait in the
@@ -155,25 +156,26 @@ replication queue (720 cells, below the levels of 512 frames and 3,361
 cells), and XOFF of their pair is already up for unicast. When their copies
 are decided they fail MIN and SHARED. Before the change five of them charged
 360 of the 416 headroom cells, and the unicast frames that the partner sent in
-its response found 56 cells: 98 lossless drops. Now each frame's first
-HEADROOM copy adds 72 to the pair's ``rep_hr_cells``, the frames keep their
-720 cells in the queue's count after their entries close, ``port_hr_used``
-does not move, and the partner's unicast frames find the whole 416 cells. The
-20 copies hold 20 of the pair's 256 replicated PDs.
+its response found 56 cells: 98 lossless drops. Now the first three frames
+charge 216 cells of the pair's share of 256, ``port_hr_used`` does not move,
+and the fourth frame's first copy waits at the head, under the wait bound,
+until the host reads. The partner's unicast frames find the whole 416 cells.
 
-The budgets stay as they were, because the charge adds no cells to any count:
+The budgets after the change:
 
 * Headroom is 144 + 252 + 20 = 416 cells per pair for unicast frames alone.
   XOFF falls only with ``port_hr_used`` at zero, so each XOFF starts with
   empty headroom.
-* The queue's cell count rises only at acceptance and never passes
-  ``rep_cells`` (4,096, or 512 in the small build). The levels keep their
-  room of 735 cells (411), and the frame level (512 of 1,024 entries) is not
-  affected, because a held frame holds no entry.
-* Replicated HEADROOM copies hold at most ``rep_cells / (ports * classes)``
-  PDs per pair (256, or 128), all outside the reserve of design review row
-  19. Every PD in use is then either a pool copy with its cells in a pool
-  account or one of ``rep_cells`` replicated PDs, which within the register
+* The queue counts only undecided frames, as before, so its levels keep
+  their room of 735 cells (411) and 512 frames.
+* Replicated charges and PDs are each held to one share per pair, 256 cells
+  and 256 PDs (128 in the small build). The register rule reserves a share
+  for each lossless pair, at most ``rep_cells`` in all. A reader that stops
+  holds at most its pair's share, and its charges raise XOFF of that pair
+  only, as when they took headroom.
+* The replicated PDs, at most ``rep_cells`` in all, are outside the reserve
+  of design review row 19. Every PD in use is then either a pool copy with
+  its cells in a pool account or a replicated PD, which within the register
   rule is at most ``rx_cells`` of the 34,848 PDs (4,232).
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)

@@ -381,7 +381,7 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
        XOFF for every lossless port and priority from this value less 735
        cells (411 in the small build). Replicated copies in the HEADROOM pool
        of one port and priority hold at most this value divided by
-       ``ports * classes`` PDs.
+       ``ports * classes`` PDs, and their frames at most as many cells.
    * - ``FLR_CTRL``
      - 8:0
      - 0
@@ -568,8 +568,9 @@ Register rules
 
 Software must keep these rules. The block does not check them.
 
-* ``sum(FUNC.MIN) + SHARED_SIZE + sum(HEADROOM of lossless pairs) +
-  REP_CELLS <= rx_cells``. A lossless class needs its headroom taken out of
+* ``sum(FUNC.MIN) + SHARED_SIZE + sum(HEADROOM + REP_CELLS / (ports *
+  classes) of lossless pairs) + REP_CELLS <= rx_cells``. A lossless class needs
+  its headroom and its share of replicated frames taken out of
   ``SHARED_SIZE``, and so does the replication queue.
 * ``XON < XOFF`` for hysteresis. With ``XON >= XOFF`` the pair still works,
   but XOFF is kept while both conditions hold.

@@ -51,8 +51,8 @@ yet done is listed under Known issues.
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
   for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
-  replicated headroom copies, whose frames stay in the queue's cell count
-  instead of taking headroom, a head that waits, through a replay window, for
+  replicated headroom copies and a per-pair share that their frames charge
+  instead of the headroom, a head that waits, through a replay window, for
   a lossless copy that no pool takes, and an FLR sweep.
 - PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
@@ -177,6 +177,9 @@ missed, or a part that is not built yet.
   comparison, so the checks after it in the test did not run.
 - The admission unit's random runs leave out replicated frames whose copies
   wait at the head (design review row 48).
+- A headroom charge of a frame already taken into a stopped host's output
+  holds XOFF of its pair until the host reads, because the frame's queue is
+  empty and the watchdog judges only non-empty queues (design review row 51).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
