@@ -32,6 +32,7 @@ module hum_rx_adm_decide
     input logic [       CNT_W-1:0]                             pd_pending,
     input logic [ADM_PD_SUM_W-1:0]                             hr_reserve,
     input logic [   CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_held,
+    input logic [   CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_cells,
 
     // REPLICATION QUEUE
     input logic [ REP_W-1:0] rep_count,
@@ -102,6 +103,7 @@ module hum_rx_adm_decide
   bitmap_t                            bitmap_3;
   logic    [ CHUNKS-1:0][CHUNK_W-1:0] r_chunks;  // popcount by chunk
   slack_t                             r_ride_slack;  // replicated headroom PDs left
+  slack_t                             r_share_slack;  // replicated headroom cells left
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic match_t match_of(input slot_t young, input slot_t old);
@@ -141,6 +143,8 @@ module hum_rx_adm_decide
     r_lossless <= cfg.lossless[s1.port][s1.tclass] && (!s1.rep || s1.lossless);
     r_ride_slack <= slack_t'(CNT_W'(cfg.rep_cells >> PAIR_SHIFT)) -
         slack_t'(rep_hr_held[s1.port][s1.tclass]);
+    r_share_slack <= slack_t'(CNT_W'(cfg.rep_cells >> PAIR_SHIFT)) -
+        slack_t'(rep_hr_cells[s1.port][s1.tclass]);
     r_refuse <= !cfg.func_enable[s1.func] || flr[FUNC_IDX_W'(s1.func)];
     r_wdog <= wd_drop[QUEUE_IDX_W'(s1.qid)];
     r_match_a <= match_of(s1, s2);
@@ -167,6 +171,7 @@ module hum_rx_adm_decide
   slack_t              fwd_shared_total;
   slack_t              fwd_host;
   slack_t              fwd_hr;
+  slack_t              fwd_share;
   slack_t              own_cells;
   slack_t              ahead_cells;
   slack_t              free_now;
@@ -185,6 +190,8 @@ module hum_rx_adm_decide
   logic                c_host_ok_after;
   logic                c_hr_ok;
   logic                c_hr_ok_after;
+  logic                c_share_ok;  // a replicated charge fits the pair's share
+  logic                c_share_ok_after;
   slack_t              fwd_ride;
   logic                c_ride_ok;  // a replicated copy may enter the HEADROOM pool
   logic                c_ride_ok_after;
@@ -222,6 +229,8 @@ module hum_rx_adm_decide
         charge_of(d5.admit && r_match_c.host, s5);
     fwd_hr = charge_of(d4.hr_charge && r_match_b.port_class, s4) +
         charge_of(d5.hr_charge && r_match_c.port_class, s5);
+    fwd_share = charge_of(d4.rep_hr_charge && r_match_b.port_class, s4) +
+        charge_of(d5.rep_hr_charge && r_match_c.port_class, s5);
     fwd_ride = slack_t'(rep_headroom(s4, d4) && r_match_b.port_class) +
         slack_t'(rep_headroom(s5, d5) && r_match_c.port_class);
     own_cells = slack_t'(s2.ncells);
@@ -259,6 +268,8 @@ module hum_rx_adm_decide
     c_host_ok_after <= (r_host_slack - fwd_host - own_cells - ahead_cells) >= 0;
     c_hr_ok <= (r_hr_slack - fwd_hr - own_cells) >= 0;
     c_hr_ok_after <= (r_hr_slack - fwd_hr - own_cells - ahead_cells) >= 0;
+    c_share_ok <= (r_share_slack - fwd_share - own_cells) >= 0;
+    c_share_ok_after <= (r_share_slack - fwd_share - own_cells - ahead_cells) >= 0;
     c_ride_ok <= (r_ride_slack - fwd_ride) >= 1;
     c_ride_ok_after <= (r_ride_slack - fwd_ride) >= 2;
     c_need <= CNT_W'(s2.ncells);
@@ -290,6 +301,7 @@ module hum_rx_adm_decide
   logic              host_ok;
   logic              hr_ok;
   logic              ride_ok;
+  logic              share_ok;
   logic              wait_head;
   logic              min_take;
   logic              shared_take;
@@ -315,10 +327,11 @@ module hum_rx_adm_decide
   assign host_ok = (d4.admit && c_match_a.host) ? c_host_ok_after : c_host_ok;
   assign shared_ok = host_ok &&
       (ahead_shared ? (c_match_a.func ? c_shared_ok_same : c_shared_ok_other) : c_shared_ok);
-  // A replicated copy needs no port headroom, because its frame's cells are
-  // already counted in the replication queue and stay there.
-  assign hr_ok = c_lossless &&
-      (s3.rep || ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
+  // A replicated copy takes no port headroom. Its frame charges the pair's
+  // replicated share once, and later copies ride on that charge.
+  assign share_ok = (d4.rep_hr_charge && c_match_a.port_class) ? c_share_ok_after : c_share_ok;
+  assign hr_ok = c_lossless && (s3.rep ? (hr_now || share_ok) :
+      ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
   assign ride_ok = (rep_headroom(s4, d4) && c_match_a.port_class) ? c_ride_ok_after : c_ride_ok;
 
   // Replicated copies passed the reserve when they left the queue, so they need

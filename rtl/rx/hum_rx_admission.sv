@@ -218,8 +218,6 @@ module hum_rx_admission
   logic                                      sweep_active;
   logic                                      rep_closing;  // an entry completes at stage 4
   rep_rec_t                                  rep_close_rec;
-  logic                                      rep_free_valid;
-  logic     [  NCELL_W-1:0]                  rep_free_cells;
   logic     [    CNT_W-1:0]                  rep_cells_used;  // cells of entries not yet complete
   logic     [    REP_W-1:0]                  rep_count;
 
@@ -258,9 +256,6 @@ module hum_rx_admission
       .sweep_active(sweep_active),
       .close_valid (rep_closing),
       .close_rec   (rep_close_rec),
-      .close_hold  (d4.frame_hr),
-      .free_valid  (rep_free_valid),
-      .free_cells  (rep_free_cells),
       .xoff_level  (cfg.rep_xoff),
       .cells_limit (cfg.rep_cells),
       .lossless    (lossless_pairs),
@@ -269,10 +264,8 @@ module hum_rx_admission
       .count       (rep_count)
   );
 
-  // Replicated headroom charges, which hold the frame's cells in the queue count
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_cells;  // seen by tests only
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Replicated headroom charges, each pair within its share
+  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] rep_hr_cells;
 
   hum_rx_rep_hold #(
       .CFG (CFG),
@@ -286,8 +279,6 @@ module hum_rx_admission
       .charge_cells(s4.ncells),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel      (hr_rel),
-      .free_valid  (rep_free_valid),
-      .free_cells  (rep_free_cells),
       .held        (rep_hr_charged),
       .held_cells  (rep_hr_cells)
   );
@@ -658,6 +649,7 @@ module hum_rx_admission
       .d5              (d5),
       .bitmap_4        (bitmap_4),
       .rep_hr_held     (rep_hr_held),
+      .rep_hr_cells    (rep_hr_cells),
       .rewind          (rewind)
   );
 

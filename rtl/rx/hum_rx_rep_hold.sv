@@ -18,10 +18,6 @@ module hum_rx_rep_hold
     input logic hr_rel_valid,
     input hr_t  hr_rel,
 
-    // REGISTERED RETURN, TO THE REPLICATION QUEUE CELL COUNT
-    output logic               free_valid,
-    output logic [NCELL_W-1:0] free_cells,
-
     output logic [CFG.ports-1:0][CFG.classes-1:0]            held,       // to PFC
     output logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] held_cells
 );
@@ -33,8 +29,9 @@ module hum_rx_rep_hold
   // RETURN INPUT REGISTER
   // Registered as the accounts register it, so a replicated charge and a port
   // headroom charge return in the same cycle after the read side frees them.
+  logic free_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  hr_t ret_q;  // flag used before the register
+  hr_t  ret_q;  // flag used before the register
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,8 +45,6 @@ module hum_rx_rep_hold
   always_ff @(posedge clk) begin
     ret_q <= hr_rel;
   end
-
-  assign free_cells = ret_q.ncells;
 
   // COUNTS PER PAIR
   always_ff @(posedge clk or negedge rst_n) begin

@@ -45,9 +45,6 @@ module hum_rx_rep_queue
     /* verilator lint_off UNUSEDSIGNAL */
     input  rec_t                                  close_rec,    // length and copies unused
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  close_hold,   // cells stay until freed
-    input  logic                                  free_valid,   // a held frame was freed
-    input  logic [  NCELL_W-1:0]                  free_cells,
     input  logic [    CNT_W-1:0]                  xoff_level,
     input  logic [    CNT_W-1:0]                  cells_limit,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] lossless,
@@ -384,25 +381,19 @@ module hum_rx_rep_queue
 
   // ENTRY ACCOUNTS
   // An entry whose last copy has left the head but may still go back to it is
-  // held, so the frame count falls at the close and not at the pop. A frame with
-  // a replicated headroom charge keeps its cells counted until the read side
-  // frees them, which can meet an acceptance or a close.
+  // held, so the frame count falls at the close and not at the pop.
   logic [COUNT_W-1:0] held;  // entries accepted and not yet closed
-  logic [  CNT_W-1:0] cells_in;
-  logic [  CNT_W-1:0] cells_out;
-
-  assign cells_in = alloc_valid ? CNT_W'(alloc_rec.ncells) : '0;
-  assign cells_out = ((close_valid && !close_hold) ? CNT_W'(close_rec.ncells) : '0) +
-      (free_valid ? CNT_W'(free_cells) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cells_used <= '0;
       held       <= '0;
-    end else begin
-      cells_used <= cells_used + cells_in - cells_out;
-      if (alloc_valid) held <= held + 1'b1;
-      else if (close_valid) held <= held - 1'b1;
+    end else if (alloc_valid) begin
+      cells_used <= cells_used + CNT_W'(alloc_rec.ncells);
+      held       <= held + 1'b1;
+    end else if (close_valid) begin
+      cells_used <= cells_used - CNT_W'(close_rec.ncells);
+      held       <= held - 1'b1;
     end
   end
 
@@ -515,7 +506,7 @@ module hum_rx_rep_queue
 
   a_cells_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(cells_used) + 32'(cells_in)) >= 32'(cells_out));
+      close_valid |-> (cells_used >= CNT_W'(close_rec.ncells)));
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n) held >= count);

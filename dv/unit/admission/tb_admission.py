@@ -578,7 +578,7 @@ async def headroom_fill(dut, seed, headroom):
     assert hr_used() == headroom, f"headroom {hr_used()} cells after the refill"
 
     # a replicated frame with the headroom full takes none: its copies are admitted to
-    # the HEADROOM pool at once, and its cell stays in the replication queue
+    # the HEADROOM pool at once, on a replicated headroom charge
     late = lossless_frame(rng.sample(funcs, 4), 64)
     events = len(env.events)
     enqs = len(env.enqs)
@@ -590,13 +590,11 @@ async def headroom_fill(dut, seed, headroom):
     assert [e["pool"] for e in env.enqs[enqs:]] == [POOL_CODE[HEADROOM]] * 4
     assert hr_used() == headroom, f"headroom {hr_used()} cells with the late frame held"
     assert rep_hr_cells(env, port, lossless) == 1, "late frame holds no replicated charge"
-    assert int(dut.u_adm.rep_cells_used.value) == 1, "late frame's cell left the queue count"
     await env.release(1.0, check=False)
     await release_enqueued(env, env.enqs[enqs:], {})
     await env.run(10)
     assert hr_used() == 0, "headroom not returned"
     assert rep_hr_cells(env, port, lossless) == 0, "replicated charge of late frame not returned"
-    assert int(dut.u_adm.rep_cells_used.value) == 0, "late frame's cell still in the queue count"
     assert env.model.idle(), "model still holds charges after every copy was released"
 
 
@@ -1331,9 +1329,9 @@ async def test_rep_wait_for_headroom(dut):
     64-byte frames, each with a copy for function 5, wait below REP_LIMIT.XOFF (256) for
     PDs. Function 5 fails SHARED (its host quota is zero), so its copies go to HEADROOM
     with a replicated headroom charge each, XOFF rises, and the partner goes on sending
-    64-byte frames at line rate for 540 cycles. REP_CELLS of 1,664 gives the pair 416
-    replicated PDs. The copies that find them all taken wait, no copy is dropped, and
-    every queue is in order once the host reads."""
+    64-byte frames at line rate for 540 cycles. REP_CELLS of 1,664 gives the pair a
+    replicated share of 416 cells and PDs. The copies that find it full wait, no copy
+    is dropped, and every queue is in order once the host reads."""
     env = AdmEnv(dut, 35, 4096, 0)
     b = env.b
     port, lossless = 0, 3
@@ -1345,8 +1343,8 @@ async def test_rep_wait_for_headroom(dut):
     cfg.lossless[port][lossless] = True
     cfg.headroom[port][lossless] = 416
     cfg.rep_xoff = b.rep_entries // 2
-    # the cell level must stay above the frames queued and held, and the replicated share
-    # of PDs (REP_CELLS / 4) is 416
+    # the cell level must stay above the frames queued, and the replicated share
+    # (REP_CELLS / 4) is 416
     cfg.rep_cells = 1664
     env.configure(cfg)
     await env.start()
@@ -1401,7 +1399,7 @@ async def test_rep_wait_for_headroom(dut):
                   int(adm.rep_count.value))
     assert env.decs[dec_base:] == [1] * sent, "a frame from the partner was not kept"
     drops = [e for e in env.events if e[1] != EV_ADMIT]
-    assert not drops, f"{len(drops)} copies refused with the replicated PDs taken: {drops[:4]}"
+    assert not drops, f"{len(drops)} copies refused with the share full: {drops[:4]}"
     assert hr == 0, f"headroom {hr} cells taken by replicated copies"
     held = rep_hr_cells(env, port, lossless)
     assert held == 416, f"{held} cells under replicated headroom charges when the head waits"
@@ -1426,8 +1424,8 @@ async def test_rep_wait_for_headroom(dut):
 async def test_rep_wait_bound(dut):
     """A waiting head whose PDs never return. Host 1 has no quota and never reads, and the
     watchdog is off. Twelve lossless 64-byte frames go to functions 5 and 20, so the
-    copy for function 20 is each entry's last. Four copies take the pair's four
-    replicated PDs (REP_CELLS of 16), and the fifth frame's copy waits with eight
+    copy for function 20 is each entry's last. Four copies fill the pair's replicated
+    share of four cells and PDs (REP_CELLS of 16), and the fifth frame's copy waits with eight
     entries held, which is the XOFF level. It is refused as a lossless drop one tick
     after it first waited, later copies for function 20 are refused at once, and every
     entry is decided. Once host 1 has read and a tick has passed without a refusal, a
@@ -1710,13 +1708,15 @@ def release_enqueued_now(env, enq, frames):
 
 @cocotb.test()
 async def test_rep_headroom_unicast(dut):
-    """Design review row 46. A lossless unicast frame takes headroom and raises XOFF, then
-    ten two-copy lossless jumbo frames are accepted below both replication XOFF levels
-    and their copies are decided with MIN and SHARED empty. They take no headroom: each
-    frame holds a replicated headroom charge and its 72 cells stay in the queue's count.
-    The partner's unicast frames within its response (two jumbo frames, 126 129-byte
-    frames and 19 64-byte frames, 415 cells) then all fit the 416 cells of headroom, and
-    the next copy finds it full."""
+    """Design review rows 46 and 50. A lossless unicast frame takes headroom and raises
+    XOFF, then ten two-copy lossless jumbo frames are accepted below both replication
+    XOFF levels and their copies are decided with MIN and SHARED empty. They take no
+    headroom: each frame charges 72 cells of the pair's replicated share (720 with
+    REP_CELLS of 2,880), and the queue's count falls as each entry closes. An eleventh
+    frame finds the share full and waits at the head. The partner's unicast frames
+    within its response (two jumbo frames, 126 129-byte frames and 19 64-byte frames,
+    415 cells) all fit the 416 cells of headroom meanwhile, and the next copy finds it
+    full. Once the hosts read, the eleventh frame's copies are admitted."""
     env = AdmEnv(dut, 46, 4096, 4000)
     b = env.b
     port, lossless = 0, 3
@@ -1728,9 +1728,8 @@ async def test_rep_headroom_unicast(dut):
     cfg.lossless[port][lossless] = True
     cfg.headroom[port][lossless] = headroom
     cfg.rep_xoff = b.rep_entries // 2
-    # the register rule holds with 416 + 2,048 of 4,096 cells, and ten jumbo frames (720
-    # cells) stay below the cell level of 2,048 - 411
-    cfg.rep_cells = 2048
+    # a share of 720 cells, and the register rule holds with 416 + 720 + 2,880 of 4,096
+    cfg.rep_cells = 2880
     env.configure(cfg)
     await env.start()
     adm = dut.u_adm
@@ -1765,9 +1764,18 @@ async def test_rep_headroom_unicast(dut):
     assert hr_used() == 1, f"headroom {hr_used()} cells after the replicated copies, not 1"
     held = rep_hr_cells(env, port, lossless)
     assert held == 72 * len(rep_frames), f"{held} cells under replicated headroom charges"
-    assert int(adm.rep_cells_used.value) == 72 * len(rep_frames), \
-        f"replication queue counts {int(adm.rep_cells_used.value)} cells"
+    assert int(adm.rep_cells_used.value) == 0, \
+        f"replication queue counts {int(adm.rep_cells_used.value)} cells with every entry closed"
     assert rep_hr_charged(env, port, lossless), "replicated charge does not hold XOFF"
+
+    # an eleventh frame finds the share full and waits
+    events = len(env.events)
+    eleventh = env.frame([first, second], lossless, 9216, port)
+    assert await present(env, [eleventh], heads) == [1]
+    await env.run(200)
+    assert env.events[events:] == [], f"copies decided with the share full: {env.events[events:]}"
+    assert int(adm.rep_count.value) + int(adm.u_replay.replay_valid.value) > 0, \
+        "the eleventh frame is not waiting"
 
     # the partner's unicast frames within its response fill the headroom exactly
     burst = [unicast(9216), unicast(9216, second)]
@@ -1789,8 +1797,17 @@ async def test_rep_headroom_unicast(dut):
     await env.wait_for(lambda: len(env.events) > events, "the last decision")
     assert env.events[events:] == [(first, EV_DROP_LOSSLESS, 1)]
 
-    # the hosts read every copy, and every count returns to zero
+    # the hosts read every copy, the eleventh frame's copies follow, and every count
+    # returns to zero
+    events = len(env.events)
+    enqs = len(env.enqs)
     await release_enqueued(env, list(env.enqs), {})
+    await env.wait_for(lambda: len(env.enqs) - enqs >= 2, "the eleventh frame's copies")
+    await env.run(20)
+    assert env.events[events:] == [(first, EV_ADMIT, 1), (second, EV_ADMIT, 1)], \
+        f"the eleventh frame's copies decided as {env.events[events:]}"
+    assert rep_hr_cells(env, port, lossless) == 72, "the eleventh frame holds no charge"
+    await release_enqueued(env, env.enqs[enqs:], {})
     await env.run(20)
     assert hr_used() == 0, "headroom not returned"
     assert rep_hr_cells(env, port, lossless) == 0, "replicated charges not returned"
