@@ -632,10 +632,10 @@ A copy is refused as a **lossless drop** when its class is lossless on its
 port and it was refused at step 1 for lack of a PD or of cells, when it is
 refused at step 5 (a unicast copy at once, a replicated copy at its wait
 bound), or when its replicated frame was dropped whole on arrival. Every other
-refused
-copy is a **lossy drop**, including copies refused because the function is
-disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
-events, which the registers count as lossy drops and as watchdog drops.
+refused copy is a **lossy drop**, including copies refused because the
+function is disabled or in FLR. Copies refused in watchdog drop mode are
+watchdog drop events, which the registers count as lossy drops and as watchdog
+drops.
 
 An admitted copy of a lossy class is **ECN-marked** if ECN is enabled for its
 class and ``depth[q]`` after the copy's charge is greater than the class mark
@@ -740,14 +740,14 @@ is:
   pool takes is refused at once as a lossless drop, and each such refusal
   starts the ``T`` cycles again.
 
-The copy is refused within ``T + 8`` cycles of its first wait when unicast
-and the PD test leave the slot free. A stalled host therefore costs the other
+The copy is refused within ``T + 8`` cycles of its first wait when unicast and
+the PD test leave the slot free. A stalled host therefore costs the other
 functions one wait of ``T`` cycles (182 us at the reset value), not one for
-each frame, and ``rep_xoff`` rises only if the frames that arrive in that
-time reach a level. Note that the refusals after a bound apply to every function, so
-in the tick after a stalled host is found, a copy whose host would return
-room a little later is refused too. Outside that tick a host that returns
-room within a tick loses no copy.
+each frame, and ``rep_xoff`` rises only if the frames that arrive in that time
+reach a level. Note that the refusals after a bound apply to every function,
+so in the tick after a stalled host is found, a copy whose host would return
+room a little later is refused too. Outside that tick a host that returns room
+within a tick loses no copy.
 
 **Replicated headroom PDs.** Copies of replicated frames in the HEADROOM pool
 of pair ``(p, c)``, the one that charged the frame's headroom and those that
@@ -764,9 +764,9 @@ functions receive.
 The first copy of a replicated frame placed in the HEADROOM pool gives the
 frame its replicated headroom charge, and later copies ride on it (see
 `Admission`_). The charge is returned when the frame's cells are freed. Copies
-that are refused, or cleared by an FLR, end
-together when the entry's last copy is decided, and the cells are freed by the
-copy that ends last, whether it was read, discarded or refused. A replicated
+that are refused, or cleared by an FLR, end together when the entry's last
+copy is decided, and the cells are freed by the copy that ends last, whether
+it was read, discarded or refused. A replicated
 frame that ends with a data error is dropped whole at its end. None of its
 copies is decided or counted, and it adds only the ingress error.
 
