@@ -750,15 +750,15 @@ room a little later is refused too. Outside that tick a host that returns room
 within a tick loses no copy.
 
 **Replicated headroom PDs.** Copies of replicated frames in the HEADROOM pool
-of pair ``(p, c)``, the one that charged the frame's headroom and those that
-ride on it, hold ``rep_hr_pds[p][c]`` PDs, all taken from outside the reserve.
-A copy adds its PD when it is admitted and removes it when the queue manager
-dequeues or flushes it. At ``REP_CELLS / (ports * classes)`` PDs (256 in the
-large build and 128 in the small one at reset) a further copy for the
+of pair ``(p, c)``, the one that made the frame's replicated charge and those
+that ride on it, hold ``rep_hr_pds[p][c]`` PDs, all taken from outside the
+reserve. A copy adds its PD when it is admitted and removes it when the queue
+manager dequeues or flushes it. At ``REP_CELLS / (ports * classes)`` PDs (256
+in the large build and 128 in the small one at reset) a further copy for the
 HEADROOM pool of the pair waits as above. The cells that ``REP_CELLS`` keeps
-out of the pools hold no PD, so within the register rule these PDs never
-take one that the pools need. A copy that fits its MIN pool, and a unicast
-copy that fits its headroom, then always find a PD, whatever broadcasts other
+out of the pools hold no PD, so within the register rule these PDs never take
+one that the pools need. A copy that fits its MIN pool, and a unicast copy
+that fits its headroom, then always find a PD, whatever broadcasts other
 functions receive.
 
 The first copy of a replicated frame placed in the HEADROOM pool gives the
