@@ -829,15 +829,19 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts, or waiting to be decided again, is refused as a lossy drop, even if
-it is decided after the sweep has ended. The sweep starts as soon as no other
-FLR's sweep runs, in parallel with the flushes, and a copy of ``f`` decided
-before the sweep reaches its entry is refused and counted as a lossy drop.
-Every frame accepted while ``f`` is in FLR,
-from the start of the FLR until it completes, loses its copy for ``f`` at
-acceptance. Such a copy is never decided, is not counted as an event and ends
-with its entry like a swept copy, so no frame accepted during the FLR can
-reach the function's next tenant.
+starts, or waiting to be decided again, is refused as a lossy drop, even if it
+is decided after the sweep has ended. A copy leaves the queue when the head
+issues it, three cycles before it is decided. When a copy waits, the copies
+issued after it go back with it, at most three and possibly of later entries,
+and they are issued again after it. The waiting copy and these copies count as
+leaving the queue until they are decided, and the sweep clears only copies
+that the head has not issued. The sweep starts as soon as no other FLR's sweep
+runs, in parallel with the flushes, and a copy of ``f`` decided before the
+sweep reaches its entry is refused and counted as a lossy drop. Every frame
+accepted while ``f`` is in FLR, from the start of the FLR until it completes,
+loses its copy for ``f`` at acceptance. Such a copy is never decided, is not
+counted as an event and ends with its entry like a swept copy, so no frame
+accepted during the FLR can reach the function's next tenant.
 
 Order:
 
