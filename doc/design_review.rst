@@ -9,9 +9,10 @@ the test or run that covers it. Rows 11 to 16 came from a later pass over the
 fixed plan, rows 17 to 21 from a pass over the revisions made after the
 receive path was built, rows 22 to 30 from a review of the replication queue
 as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 36 to
-45 from a review of the function-level reset and statistics contracts, and rows
-46 to 49 from a review of the waiting replication head, and rows 56 to 61 from
-a review of the read-context discards. The last four passes
+45 from a review of the function-level reset and statistics contracts, rows
+46 to 49 from a review of the waiting replication head, rows 50 to 53 from a
+review of the fix of row 46, and rows 54 to 59 from a review of the
+read-context discards. The last six passes
 read only the specification and the change. The rules the rows led to are stated in the interface
 specification.
 
@@ -541,10 +542,17 @@ specification.
        headroom cells, and the unicast frames the partner sends before it
        stops find no headroom: 98 lossless drops.
      - Critical
-     - Proposed: replicated frames are charged to the replication queue's
-       cells rather than to the pair's headroom. Not done. Listed as a known
-       issue.
-     - None yet.
+     - Headroom serves unicast frames only. The first HEADROOM copy of a
+       replicated frame charges the pair's replicated share instead
+       (``REP_CELLS / (ports * classes)`` cells, reserved by the register
+       rule), and the charge holds XOFF of the pair as headroom does. A first
+       copy that finds the share full waits at the head under the bound of
+       row 47. The unicast frames find all 416 cells.
+     - Admission unit test ``test_rep_headroom_unicast`` (a unicast frame,
+       the ten jumbo frames, then 147 unicast frames of 415 cells): passes
+       with zero lossless drops. Run against the design before the change, it
+       saw 10 of the 20 copies decided, 361 headroom cells taken and 119 of
+       the 147 unicast frames dropped.
    * - 47
      - A waiting replication head behind a stalled host, with the watchdog
        off at reset, never moves, so replication stops for every tenant and
@@ -570,7 +578,43 @@ specification.
      - Minor
      - The count falls when the entry closes.
      - Admission unit test ``test_rep_wait_bound``.
-   * - 56
+   * - 50
+     - The first form of the row 46 fix kept a charged frame's cells in the
+       replication queue's count until they were freed. A host reading one
+       beat in 100 held four class 3 jumbo frames there, and the queue's cell
+       level paused class 2 of every tenant for 73% of the time. A host that
+       stopped paused every lossless pair for good.
+     - Critical
+     - Replicated charges have a share per pair outside the queue's count,
+       and a held frame's cells leave the count when its entry closes, as
+       before. A slow reader holds at most its pair's share and pauses only
+       its pair.
+     - Admission unit tests ``test_rep_headroom_unicast`` (the eleventh
+       jumbo frame waits for the share, and the queue count falls at each
+       close) and ``test_rep_wait_bound`` (a full share).
+   * - 51
+     - A stopped host takes a frame with a headroom charge into its output,
+       so its queue is empty. The watchdog judges only non-empty queues, and
+       XOFF of the pair stays up until the host reads.
+     - Critical
+     - Not changed yet. Proposed: move a frame's pair charges to a per-host
+       output account at dequeue, or let the watchdog judge an output that
+       takes no beat for a tick. Listed as a known issue.
+     - None yet.
+   * - 52
+     - Statements left stale by the first form of the row 46 fix: the
+       ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and
+       the first known issue.
+     - Minor
+     - Reworded for the share.
+     - None (text).
+   * - 53
+     - Admission called only unicast refusals at step 5 lossless drops, while
+       the wait bound counted replicated refusals at step 5 as lossless.
+     - Minor
+     - The lossless-drop list names both.
+     - Admission unit test ``test_rep_wait_bound``.
+   * - 54
      - A grant of ``f`` is held in the grant engine behind another
        function's grant that waits on a stalled host. The held grant keeps its
        queue, so the FLR's flush of that queue is never taken, and the untaken
@@ -581,7 +625,7 @@ specification.
        queue at once, and an untaken flush offer does not lock the shared
        port. Not done. Listed as a known issue.
      - None yet.
-   * - 57
+   * - 55
      - A frame discarded from a read context keeps the PCIe credit that the
        grant engine took at commit, and no DMA return follows, so every such
        FLR shrinks the host's credit for good until large frames never fit.
@@ -593,7 +637,7 @@ specification.
        frames discarded in the contexts, in every case
        (``flr_discards_behind_stalled_frame``: 35 and 58 cells). No top-level
        test checks the host's credit after an FLR.
-   * - 58
+   * - 56
      - A PD pushed into an entry in the cycle the discard scan looks the entry
        up is checked against the old PD's function, so another function's
        frame can be discarded.
@@ -601,7 +645,7 @@ specification.
      - Such an entry is not checked in that lap (the RTL had the guard, and
        the note now states it).
      - Read engine unit test ``flr_push_in_lookup_cycle``.
-   * - 59
+   * - 57
      - A unicast discard that waits for room in the reclaim walker holds the
        release unit's event stage, and retires of every context wait behind
        it, so other hosts stop for hundreds of cycles per FLR of a function
@@ -611,14 +655,14 @@ specification.
        and queue the chain for the walker separately. Not done. The cost is
        stated in the microarchitecture and listed as a known issue.
      - None yet.
-   * - 60
+   * - 58
      - The FLR duration bound leaves out the reclaim walker, which frees one
        cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.
      - Minor
      - The bound adds the cells of the frames of ``f``.
      - Specification only. ``flr_stalled_host`` checks the bound for one
        frame (540 cycles).
-   * - 61
+   * - 59
      - Which frames of ``f`` are still sent depends on the internal first-cell
        read, so a testbench cannot check it at the ports.
      - Minor

@@ -519,10 +519,13 @@ applies.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
    shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
    host_quota[h]`` hold and a PD outside the headroom reserve is free.
-4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and either the
-   frame already holds a headroom charge from an earlier copy or
-   ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a replicated frame
-   also needs ``rep_hr_pds[p][c] < REP_CELLS / (ports * classes)``.
+4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
+   unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
+   replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
+   share``, and either the frame already holds a replicated headroom charge
+   from an earlier copy or ``rep_hr_cells[p][c] + n <= share``, where the
+   *replicated share* is ``share = REP_CELLS / (ports * classes)`` (256 in the
+   large build and 128 in the small one at reset).
 5. **Refused** otherwise. A copy of a lossless replicated frame is not refused
    here at first. It waits at the head of the replication queue instead, for
    at most one watchdog tick (see `Replication and queues`_).
@@ -597,26 +600,42 @@ port and priority, which is charged per frame.
      - Cells of the copies of class ``c`` from port ``p`` in the MIN and SHARED
        pools. PFC uses it only while ``c`` is lossless on ``p``.
    * - ``headroom_used[p][c]``
-     - ``n`` for each frame from port ``p`` with class ``c`` that holds a
-       headroom charge.
+     - ``n`` for each unicast frame from port ``p`` with class ``c`` in the
+       HEADROOM pool.
+   * - ``rep_hr_cells[p][c]``
+     - ``n`` for each replicated frame from port ``p`` with class ``c`` that
+       holds a replicated headroom charge.
 
-The first copy of a frame placed in the HEADROOM pool charges ``n`` to
-``headroom_used[p][c]``. Later copies of that frame that reach step 4 are
-admitted without a new charge, whatever the headroom left. The charge is
-returned when the frame's cells are freed, which is after its last copy has
-been read or discarded.
+A unicast copy placed in the HEADROOM pool charges ``n`` to
+``headroom_used[p][c]``. The first copy of a replicated frame placed in the
+HEADROOM pool gives the frame a *replicated headroom charge* instead, of ``n``
+to ``rep_hr_cells[p][c]``. Later copies of that frame that reach step 4 ride
+on the charge, whatever the share left. Either charge is returned when the
+frame's cells are freed, which is after its last copy has been read or
+discarded.
+
+The headroom of a pair therefore serves unicast frames only. A replicated
+frame can wait in the replication queue long after XOFF stopped the partner,
+and if its copies took headroom when they were decided, the partner's last
+unicast frames would find none. Replicated charges have their own room of one
+share per lossless pair, which the register rule keeps out of the pools. A
+host that reads slowly or not at all therefore holds at most one share of its
+pair, and its charges pause only that pair (see `PFC and watchdog`_). A first
+copy that finds the share full waits at the head like any lossless copy that
+no pool takes.
 
 A copy holds its charges until its last cell has been read onto the host link,
 or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
 waiting in a host's output and frames being streamed therefore count.
 
 A copy is refused as a **lossless drop** when its class is lossless on its
-port and it was refused at step 1 for lack of a PD or of cells, or when it is
-a unicast copy refused at step 5, or when its replicated frame was dropped
-whole on arrival. Every other refused
-copy is a **lossy drop**, including copies refused because the function is
-disabled or in FLR. Copies refused in watchdog drop mode are watchdog drop
-events, which the registers count as lossy drops and as watchdog drops.
+port and it was refused at step 1 for lack of a PD or of cells, when it is
+refused at step 5 (a unicast copy at once, a replicated copy at its wait
+bound), or when its replicated frame was dropped whole on arrival. Every other
+refused copy is a **lossy drop**, including copies refused because the
+function is disabled or in FLR. Copies refused in watchdog drop mode are
+watchdog drop events, which the registers count as lossy drops and as watchdog
+drops.
 
 An admitted copy of a lossy class is **ECN-marked** if ECN is enabled for its
 class and ``depth[q]`` after the copy's charge is greater than the class mark
@@ -650,8 +669,8 @@ as admitted.
 
 Software keeps the pools within the buffer (see `Register rules`_), and with
 the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
-sum(HEADROOM of lossless pairs) + REP_CELLS <= rx_cells``. The physical check
-in step 1 stops an overrun when the rule is broken.
+sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. The
+physical check in step 1 stops an overrun when the rule is broken.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -691,8 +710,8 @@ partner, so the copy must not be dropped. We use these rules:
 
 * The waiting copy is decided again, with the accounts of that later cycle,
   in every free admission cycle in which the PD test above passes. It is
-  admitted once MIN, SHARED or headroom room returns, or, for a copy that
-  would ride, once the pair's replicated headroom PDs fall below their limit.
+  admitted once MIN or SHARED room returns, or once the pair's replicated
+  headroom charges and PDs leave room within the share.
 * It is refused as step 1 says once its function is disabled or in FLR or
   its queue is in watchdog drop mode. Once its class is no longer lossless on
   its port, a refusal at step 5 is a lossy drop.
@@ -721,32 +740,33 @@ is:
   pool takes is refused at once as a lossless drop, and each such refusal
   starts the ``T`` cycles again.
 
-The copy is refused within ``T + 8`` cycles of its first wait when unicast
-and the PD test leave the slot free. A stalled host therefore costs the other
+The copy is refused within ``T + 8`` cycles of its first wait when unicast and
+the PD test leave the slot free. A stalled host therefore costs the other
 functions one wait of ``T`` cycles (182 us at the reset value), not one for
-each frame, and ``rep_xoff`` rises only if ``REP_LIMIT.XOFF`` frames arrive in
-that time. Note that the refusals after a bound apply to every function, so
-in the tick after a stalled host is found, a copy whose host would return
-room a little later is refused too. Outside that tick a host that returns
-room within a tick loses no copy.
+each frame, and ``rep_xoff`` rises only if the frames that arrive in that time
+reach a level. Note that the refusals after a bound apply to every function,
+so in the tick after a stalled host is found, a copy whose host would return
+room a little later is refused too. Outside that tick a host that returns room
+within a tick loses no copy.
 
 **Replicated headroom PDs.** Copies of replicated frames in the HEADROOM pool
-of pair ``(p, c)``, the one that charged the frame's headroom and those that
-ride on it, hold ``rep_hr_pds[p][c]`` PDs, all taken from outside the reserve.
-A copy adds its PD when it is admitted and removes it when the queue manager
-dequeues or flushes it. At ``REP_CELLS / (ports * classes)`` PDs (256 in the
-large build and 128 in the small one at reset) a further copy for the
+of pair ``(p, c)``, the one that made the frame's replicated charge and those
+that ride on it, hold ``rep_hr_pds[p][c]`` PDs, all taken from outside the
+reserve. A copy adds its PD when it is admitted and removes it when the queue
+manager dequeues or flushes it. At ``REP_CELLS / (ports * classes)`` PDs (256
+in the large build and 128 in the small one at reset) a further copy for the
 HEADROOM pool of the pair waits as above. The cells that ``REP_CELLS`` keeps
-out of the pools hold no PD, so within the register rule these PDs never
-take one that the pools need. A copy that fits its MIN pool, and a unicast
-copy that fits its headroom, then always find a PD, whatever broadcasts other
+out of the pools hold no PD, so within the register rule these PDs never take
+one that the pools need. A copy that fits its MIN pool, and a unicast copy
+that fits its headroom, then always find a PD, whatever broadcasts other
 functions receive.
 
-The first copy of a replicated frame placed in the HEADROOM pool charges the
-frame's headroom, and later copies ride on it. The charge is returned when the
-frame's cells are freed. Copies that are refused, or cleared by an FLR, end
-together when the entry's last copy is decided, and the cells are freed by the
-copy that ends last, whether it was read, discarded or refused. A replicated
+The first copy of a replicated frame placed in the HEADROOM pool gives the
+frame its replicated headroom charge, and later copies ride on it (see
+`Admission`_). The charge is returned when the frame's cells are freed. Copies
+that are refused, or cleared by an FLR, end together when the entry's last
+copy is decided, and the cells are freed by the copy that ends last, whether
+it was read, discarded or refused. A replicated
 frame that ends with a data error is dropped whole at its end. None of its
 copies is decided or counted, and it adds only the ingress error.
 
@@ -809,15 +829,19 @@ no replicated frame arrives, and at most ``2 * rep_entries + 16`` cycles in
 any case, because replicated frames are accepted at most every other cycle
 while it runs. A copy of ``f`` that is cleared is never decided and is not
 counted as an event. A copy of ``f`` already leaving the queue when the sweep
-starts, or waiting to be decided again, is refused as a lossy drop, even if
-it is decided after the sweep has ended. The sweep starts as soon as no other
-FLR's sweep runs, in parallel with the flushes, and a copy of ``f`` decided
-before the sweep reaches its entry is refused and counted as a lossy drop.
-Every frame accepted while ``f`` is in FLR,
-from the start of the FLR until it completes, loses its copy for ``f`` at
-acceptance. Such a copy is never decided, is not counted as an event and ends
-with its entry like a swept copy, so no frame accepted during the FLR can
-reach the function's next tenant.
+starts, or waiting to be decided again, is refused as a lossy drop, even if it
+is decided after the sweep has ended. A copy leaves the queue when the head
+issues it, three cycles before it is decided. When a copy waits, the copies
+issued after it go back with it, at most three and possibly of later entries,
+and they are issued again after it. The waiting copy and these copies count as
+leaving the queue until they are decided, and the sweep clears only copies
+that the head has not issued. The sweep starts as soon as no other FLR's sweep
+runs, in parallel with the flushes, and a copy of ``f`` decided before the
+sweep reaches its entry is refused and counted as a lossy drop. Every frame
+accepted while ``f`` is in FLR, from the start of the FLR until it completes,
+loses its copy for ``f`` at acceptance. Such a copy is never decided, is not
+counted as an event and ends with its entry like a swept copy, so no frame
+accepted during the FLR can reach the function's next tenant.
 
 Order:
 
@@ -943,19 +967,28 @@ Only a (port, priority) pair whose class is lossless on that port takes part.
 For every other pair ``xoff_req`` is low.
 
 **XOFF.** ``xoff_req[p][c]`` rises when ``lossless_used[p][c] >=
-xoff_thr[p][c]`` or ``headroom_used[p][c] > 0``. It falls when
-``lossless_used[p][c] <= xon_thr[p][c]`` and ``headroom_used[p][c] == 0``. When
-both conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of
-the charge or release that crossed the threshold. The defaults (both
-thresholds 0xFFFF) raise XOFF on headroom alone. The replication queue also
-raises XOFF for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or
-more (see Admission), independently of the thresholds.
+xoff_thr[p][c]``, ``headroom_used[p][c] > 0`` or ``rep_hr_cells[p][c] > 0``.
+It falls when ``lossless_used[p][c] <= xon_thr[p][c]`` and both
+``headroom_used[p][c]`` and ``rep_hr_cells[p][c]`` are zero. When both
+conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of the
+charge or release that crossed the threshold. The defaults (both thresholds
+0xFFFF) raise XOFF on headroom alone. The replication queue also raises XOFF
+for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or more, or
+cells at its cell level (see `Replication and queues`_), independently of the
+thresholds.
+
+A replicated headroom charge takes no headroom, but it holds XOFF of its pair
+like headroom, so that the watchdog's second rule finds a queue that reads such
+a copy slowly, as it did when these copies took headroom.
 
 **Headroom.** The default headroom of 416 cells per lossless port and priority
 covers two 9,216-byte frames (144 cells), 1.5 us at 100 Gb/s of 129-byte
-frames (252 cells) and 20 cells of skid FIFO and XOFF latency. Lossless
-operation is guaranteed when the link partner stops within 1.5 us of the XOFF
-request leaving the block.
+frames (252 cells) and 20 cells of skid FIFO and XOFF latency. Only unicast
+frames use it. XOFF falls only when ``headroom_used`` is zero, so the headroom
+is empty whenever XOFF rises, and every unicast frame that it takes before XOFF
+falls again arrived at most 20 cells before XOFF rose or within the response.
+Lossless operation is guaranteed when the link partner stops within 1.5 us of
+the XOFF request leaving the block.
 
 **Watchdog.** A lossless queue is a queue whose class is lossless on at least
 one port. The watchdog divides time into ticks of ``T = max(WDOG_TICK,
@@ -967,13 +1000,14 @@ lengthen the tick in progress. A tick is *stalled* for a lossless queue when the
 is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
-* XOFF was held by occupancy or headroom for its class ``c`` on some port
-  ``p`` through the whole tick and the queue was never empty during the tick.
+* XOFF was held by occupancy, headroom or a replicated headroom charge for
+  its class ``c`` on some port ``p`` through the whole tick and the queue was
+  never empty during the tick.
 
 The second case catches a queue that drains slowly while XOFF is held, by
-occupancy or by headroom. XOFF raised by the replication queue alone does not
-count, because it can last several ticks while every queue still drains.
-Flushed frames are not dequeues. After
+occupancy or by headroom. XOFF raised by the replication queue's levels alone
+does not count, because it can last several ticks while every queue still
+drains. Flushed frames are not dequeues. After
 ``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
 does so before the end of the next tick. A tick that is not stalled, or a
 queue that is not lossless, starts the count again. A limit of zero turns the
@@ -1449,7 +1483,12 @@ Known issues
 * Replicated copies are decided in admission slots that unicast leaves free,
   one per cycle. Sustained lossless broadcast that fills the replication queue
   raises XOFF for every lossless pair, which pauses unicast tenants of those
-  classes too.
+  classes too. A head that waits for a full replicated share or for PDs holds
+  every replicated frame behind it for up to one watchdog tick.
+* A headroom charge, unicast or replicated, is returned only when the frame's
+  last beat leaves its host link. A frame already taken into a stopped host's
+  output has left its queue, which is then empty and never judged by the
+  watchdog, so the charge holds XOFF of its pair until the host reads again.
 * A frame of a function that enters FLR is sent whole if a read context has
   already begun to read it, even when its first beat has not yet left on the
   link. These are the frame being read on each host link and port and the
@@ -1470,8 +1509,3 @@ Known issues
   refund a turn that is being sent. A function that becomes backlogged can
   therefore wait behind turns already granted, and the fairness bound can be
   exceeded for it.
-* A lossless replicated frame is charged to its pair's headroom when its first
-  copy there is decided, which can be long after XOFF rose. Frames that waited
-  in the replication queue below both of its XOFF levels can then take the
-  headroom that the partner's unicast frames need in the response time, and a
-  lossless unicast frame is dropped although the partner honours XOFF.

@@ -67,6 +67,8 @@ keeps the end-of-frame queues and does the account operation, enqueue and
 events of stages 4 to 6. ``hum_rx_adm_decide`` holds stages 1 to 3 (account
 reads, limit checks with forwarding, decision) and the slot registers of
 stages 4 and 5. The slot and decision types are in ``hum_rx_adm_pkg``.
+``hum_rx_rep_close`` opens and closes replication entries at stage 4 and
+queues the report of their refused copies.
 
 Replication queue
 ~~~~~~~~~~~~~~~~~
@@ -133,13 +135,55 @@ function numbers, so the sweep request does not pass through a mask select.
 * The entry counts rise at acceptance. The frame count falls when the entry
   leaves the head, and the cell count falls when stage 4 closes the entry.
   ``rep_xoff`` is registered from them.
+* ``hum_rx_rep_hold`` keeps ``rep_hr_cells`` per lossless pair in flops.
+  Stage 4 adds ``n`` for the first HEADROOM copy of a replicated frame
+  (``rep_hr_charge`` in the decision), and an ``hr_rel`` with ``rep`` set
+  takes it off again one registered cycle later, as the accounts do with
+  their returns. ``rep_hr_charged[p][c]`` is high while the pair's count is
+  not zero.
+* Stage 3 checks ``port_hr_used`` against the headroom for unicast copies
+  only. A replicated copy that fails MIN and SHARED is placed in HEADROOM when
+  its class is lossless, the pair's replicated PDs are below the share, and
+  the frame already holds a charge or ``rep_hr_cells`` has room for it within
+  the share. Stage 1 reads the count against ``rep_cells`` shifted right by
+  ``log2(ports * classes)``, and stages 2 and 3 forward the replicated charges
+  ahead as for the headroom charge. ``hr_charge`` and its forwarding are for
+  unicast copies only, so a replicated frame never moves ``port_hr_used``.
+
+We moved the per-frame charge of replicated frames off the headroom because of
+design review row 46. Ten two-copy lossless jumbo frames wait in the
+replication queue (720 cells, below the levels of 512 frames and 3,361
+cells), and XOFF of their pair is already up for unicast. When their copies
+are decided they fail MIN and SHARED. Before the change five of them charged
+360 of the 416 headroom cells, and the unicast frames that the partner sent in
+its response found 56 cells: 98 lossless drops. Now the first three frames
+charge 216 cells of the pair's share of 256, ``port_hr_used`` does not move,
+and the fourth frame's first copy waits at the head, under the wait bound,
+until the host reads. The partner's unicast frames find the whole 416 cells.
+
+The budgets after the change:
+
+* Headroom is 144 + 252 + 20 = 416 cells per pair for unicast frames alone.
+  XOFF falls only with ``port_hr_used`` at zero, so each XOFF starts with
+  empty headroom.
+* The queue counts only undecided frames, as before, so its levels keep
+  their room of 735 cells (411) and 512 frames.
+* Replicated charges and PDs are each held to one share per pair, 256 cells
+  and 256 PDs (128 in the small build). The register rule reserves a share
+  for each lossless pair, at most ``rep_cells`` in all. A reader that stops
+  holds at most its pair's share, and its charges raise XOFF of that pair
+  only, as when they took headroom.
+* The replicated PDs, at most ``rep_cells`` in all, are outside the reserve
+  of design review row 19. Every PD in use is then either a pool copy with
+  its cells in a pool account or a replicated PD, which within the register
+  rule is at most ``rx_cells`` of the 34,848 PDs (4,232).
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
   end with ``count`` set to their number and ``hr`` set when the frame holds a
-  headroom charge. Sent when the entry's last copy is decided and at least one
-  copy was not admitted. The read engine's release unit passes it to the
-  copy counters.
+  replicated headroom charge. Sent when the entry's last copy is decided and at
+  least one copy was not admitted. The read engine's release unit passes it to
+  the copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
   High for every lossless pair while the queue holds at least ``rep_xoff``
@@ -299,10 +343,12 @@ Read engine and accounts
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released when its cells are freed: for a
-  unicast frame when its last cell is read or its chain is discarded, and for a
-  replicated frame at the copy count response that completes the count. A
-  frame waiting in a host's output no longer holds headroom.
+  A frame's headroom charge, released when its cells are freed: for a unicast
+  frame when its last cell is read or its chain is discarded, and for a
+  replicated frame at the copy count response that completes the count, with
+  ``rep`` set. A frame waiting in a host's output no longer holds headroom.
+  The top passes returns with ``rep`` clear to the accounts and every return
+  to admission, which takes those with ``rep`` set.
 
 Registers
 ~~~~~~~~~
@@ -411,8 +457,9 @@ PFC and watchdog
 ~~~~~~~~~~~~~~~~
 
 ``hum_pfc_wdog`` compares ``lossless_used`` and ``port_hr_used`` from the RX
-accounts with the thresholds every cycle and registers ``xoff_req``, so a
-charge shows one cycle and a release two cycles after the edge that takes it.
+accounts with the thresholds every cycle, treats ``rep_hr_charged`` from
+admission like headroom, and registers ``xoff_req``, so a charge shows one
+cycle and a release two cycles after the edge that takes it.
 ``rep_xoff[p][c]`` from the replication queue is ORed in for lossless pairs.
 It acknowledges a commit in the cycle after the request.
 

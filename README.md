@@ -51,7 +51,8 @@ yet done is listed under Known issues.
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
   for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
-  replicated headroom copies, a head that waits, through a replay window, for
+  replicated headroom copies and a per-pair share that their frames charge
+  instead of the headroom, a head that waits, through a replay window, for
   a lossless copy that no pool takes, and an FLR sweep.
 - PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
@@ -168,14 +169,14 @@ missed, or a part that is not built yet.
   function's grant on a stalled host keeps its queue, so the FLR's flush of
   that queue is not taken, and the waiting flush holds the RX flush port that
   the watchdog and other FLRs share until the host moves (design review row
-  56). A discarded unicast frame that waits for room in the reclaim walker
+  54). A discarded unicast frame that waits for room in the reclaim walker
   holds every context's releases, so other hosts pause for hundreds of
-  cycles in an FLR of a function with jumbo frames (row 59).
-- Replicated lossless frames decided after XOFF can take headroom that the
-  partner's unicast frames need, so a unicast lossless frame can be dropped
-  although the partner honours XOFF (design review row 46, no test yet). The
-  admission unit's random runs leave out replicated frames whose copies wait
-  at the head (row 48).
+  cycles in an FLR of a function with jumbo frames (row 57).
+- The admission unit's random runs leave out replicated frames whose copies
+  wait at the head (design review row 48).
+- A headroom charge of a frame already taken into a stopped host's output
+  holds XOFF of its pair until the host reads, because the frame's queue is
+  empty and the watchdog judges only non-empty queues (design review row 51).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
