@@ -9,8 +9,10 @@ the test or run that covers it. Rows 11 to 16 came from a later pass over the
 fixed plan, rows 17 to 21 from a pass over the revisions made after the
 receive path was built, rows 22 to 30 from a review of the replication queue
 as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 36 to
-45 from a review of the function-level reset and statistics contracts, and rows
-46 to 49 from a review of the waiting replication head. The last four passes
+45 from a review of the function-level reset and statistics contracts, rows
+46 to 49 from a review of the waiting replication head, rows 50 to 53 from a
+review of the fix of row 46, and rows 54 to 59 from a review of the
+read-context discards. The last six passes
 read only the specification and the change. The rules the rows led to are stated in the interface
 specification.
 
@@ -60,9 +62,9 @@ specification.
        account of the function to reach zero.
      - ``review_release_at_read``: passes. Counters equal to cells held:
        checked in every top-level test. FLR with a stalled host,
-       ``flr_stalled_host``: the function's own started frame holds the FLR
-       and is finished, but a frame of another function started on the
-       stalled link also holds it, a listed known issue.
+       ``flr_stalled_host``: passes. The function's own started frame holds
+       the FLR and is finished, and a frame of another function started on
+       the stalled link no longer holds it (row 40).
    * - 4
      - A descriptor of 60 bytes reserves one cell and 72 beats arrive.
        Ingress takes 71 cells that belong to other frames' reservations, and
@@ -195,10 +197,13 @@ specification.
      - Major
      - A head doorbell that fits its function's caps but not the (port,
        class) cap claims it, and other fetches against that cap wait until
-       it fits. The caps must sum to no more than the pool.
-     - Fetch scheduler unit test of the cap claim: passes. Top-level
-       ``tx_cap_claim``: fails as a listed known issue (the 72-cell doorbell is
-       never fetched while 64-byte fetches take the freed cells).
+       it fits. An ended claim passes to the next waiting queue in
+       round-robin order before a queue that fits can take the freed cells.
+       The caps must sum to no more than the pool.
+     - Fetch scheduler unit tests ``test_cap_claim``,
+       ``test_cap_claim_standing`` (a standing claim of a 64-byte queue,
+       9,216-byte doorbells rung behind it) and ``test_cap_claim_over_quota``:
+       pass. Top-level ``tx_cap_claim``: passes.
    * - 16
      - Replicated lossless frames use one PD per copy but charge headroom
        once per frame, so PDs run out before headroom does and lossless
@@ -474,13 +479,17 @@ specification.
        discarded them and the contract waited for them.
      - Major
      - Frames of ``f`` not yet started are discarded, and only a started frame
-       of ``f`` holds the FLR open. A frame of ``f`` that a read context has
-       begun to read, or that waits behind another function's started frame
-       on the stalled link, still holds the FLR until the link moves. Listed
-       as a known issue.
-     - Top-level ``flr_stalled_host``: the function's own started frame holds
-       the FLR and is finished; the second part fails as a listed known
-       issue.
+       of ``f`` holds the FLR open. A read context now discards a frame of
+       ``f`` wherever it waits, loaded or not, without waiting for the frames
+       ahead of it. The entry is released at once and leaves the context in
+       order later. A frame of ``f`` that a read context has begun to read
+       still holds the FLR until its last beat has left.
+     - Top-level ``flr_stalled_host``: passes. The function's own started
+       frame holds the FLR and is finished, and with host 0 stalled inside
+       G's frame the FLR completes 540 cycles after its start (bound 1,642)
+       and A's frame is never sent. Read engine unit test
+       ``flr_discards_behind_stalled_frame`` (unicast and replicated copies
+       behind a stopped host).
    * - 41
      - A ``START`` for ``f`` is written in the cycle in which the FLR of ``f``
        completes, so the new FLR can be lost or ``DONE`` reported falsely.
@@ -533,12 +542,19 @@ specification.
        headroom cells, and the unicast frames the partner sends before it
        stops find no headroom: 98 lossless drops.
      - Critical
-     - Proposed: replicated frames are charged to the replication queue's
-       cells rather than to the pair's headroom. Not done. Listed as a known
-       issue.
-     - Top-level ``lossless_rep_headroom`` (small build): expected failure,
-       98 of the 126 unicast frames that the partner sends after XOFF are
-       dropped.
+     - Headroom serves unicast frames only. The first HEADROOM copy of a
+       replicated frame charges the pair's replicated share instead
+       (``REP_CELLS / (ports * classes)`` cells, reserved by the register
+       rule), and the charge holds XOFF of the pair as headroom does. A first
+       copy that finds the share full waits at the head under the bound of
+       row 47. The unicast frames find all 416 cells.
+     - Admission unit test ``test_rep_headroom_unicast`` (a unicast frame,
+       the ten jumbo frames, then 147 unicast frames of 415 cells): passes
+       with zero lossless drops. Run against the design before the change, it
+       saw 10 of the 20 copies decided, 361 headroom cells taken and 119 of
+       the 147 unicast frames dropped. Top-level ``lossless_rep_headroom``
+       (small build, the partner at a 1.5 us response) dropped 98 of 126
+       unicast frames before the change.
    * - 47
      - A waiting replication head behind a stalled host, with the watchdog
        off at reset, never moves, so replication stops for every tenant and
@@ -575,6 +591,98 @@ specification.
      - Minor
      - The count falls when the entry closes.
      - Admission unit test ``test_rep_wait_bound``.
+   * - 50
+     - The first form of the row 46 fix kept a charged frame's cells in the
+       replication queue's count until they were freed. A host reading one
+       beat in 100 held four class 3 jumbo frames there, and the queue's cell
+       level paused class 2 of every tenant for 73% of the time. A host that
+       stopped paused every lossless pair for good.
+     - Critical
+     - Replicated charges have a share per pair outside the queue's count,
+       and a held frame's cells leave the count when its entry closes, as
+       before. A slow reader holds at most its pair's share and pauses only
+       its pair.
+     - Admission unit tests ``test_rep_headroom_unicast`` (the eleventh
+       jumbo frame waits for the share, and the queue count falls at each
+       close) and ``test_rep_wait_bound`` (a full share).
+   * - 51
+     - A stopped host takes a frame with a headroom charge into its output,
+       so its queue is empty. The watchdog judges only non-empty queues, and
+       XOFF of the pair stays up until the host reads.
+     - Critical
+     - Not changed yet. Proposed: move a frame's pair charges to a per-host
+       output account at dequeue, or let the watchdog judge an output that
+       takes no beat for a tick. Listed as a known issue.
+     - None yet.
+   * - 52
+     - Statements left stale by the first form of the row 46 fix: the
+       ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and
+       the first known issue.
+     - Minor
+     - Reworded for the share.
+     - None (text).
+   * - 53
+     - Admission called only unicast refusals at step 5 lossless drops, while
+       the wait bound counted replicated refusals at step 5 as lossless.
+     - Minor
+     - The lossless-drop list names both.
+     - Admission unit test ``test_rep_wait_bound``.
+   * - 54
+     - A grant of ``f`` is held in the grant engine behind another
+       function's grant that waits on a stalled host. The held grant keeps its
+       queue, so the FLR's flush of that queue is never taken, and the untaken
+       offer keeps the shared RX flush port. Watchdog flushes and the flushes
+       of other FLRs then wait as long as the host is stalled.
+     - Critical
+     - Proposed: a held grant stopped by ``func_stop`` or a flush releases its
+       queue at once, and an untaken flush offer does not lock the shared
+       port. Not done. Listed as a known issue.
+     - None yet.
+   * - 55
+     - A frame discarded from a read context keeps the PCIe credit that the
+       grant engine took at commit, and no DMA return follows, so every such
+       FLR shrinks the host's credit for good until large frames never fit.
+     - Critical
+     - The read engine sends the discarded frame's cells on ``pcie_refund``
+       to the host scheduler, which adds them like a DMA return, in the same
+       cycle as one if both come.
+     - Read engine unit tests check that the refunds equal the cells of the
+       frames discarded in the contexts, in every case
+       (``flr_discards_behind_stalled_frame``: 35 and 58 cells). No top-level
+       test checks the host's credit after an FLR.
+   * - 56
+     - A PD pushed into an entry in the cycle the discard scan looks the entry
+       up is checked against the old PD's function, so another function's
+       frame can be discarded.
+     - Major
+     - Such an entry is not checked in that lap (the RTL had the guard, and
+       the note now states it).
+     - Read engine unit test ``flr_push_in_lookup_cycle``.
+   * - 57
+     - A unicast discard that waits for room in the reclaim walker holds the
+       release unit's event stage, and retires of every context wait behind
+       it, so other hosts stop for hundreds of cycles per FLR of a function
+       with jumbo frames. Flushes had the same effect before.
+     - Major
+     - Proposed: release the accounts when the discard leaves the event stage
+       and queue the chain for the walker separately. Not done. The cost is
+       stated in the microarchitecture and listed as a known issue.
+     - None yet.
+   * - 58
+     - The FLR duration bound leaves out the reclaim walker, which frees one
+       cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.
+     - Minor
+     - The bound adds the cells of the frames of ``f``.
+     - Specification only. ``flr_stalled_host`` checks the bound for one
+       frame (540 cycles).
+   * - 59
+     - Which frames of ``f`` are still sent depends on the internal first-cell
+       read, so a testbench cannot check it at the ports.
+     - Minor
+     - The specification makes the outcome free per frame, bounds the frames
+       of ``f`` that can still begin on a link after the ``FLR_CTRL`` write
+       (12), and gives the rule for a link stalled through the FLR.
+     - Specification only. ``flr_stalled_host`` checks the stalled-link rule.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -67,6 +67,8 @@ keeps the end-of-frame queues and does the account operation, enqueue and
 events of stages 4 to 6. ``hum_rx_adm_decide`` holds stages 1 to 3 (account
 reads, limit checks with forwarding, decision) and the slot registers of
 stages 4 and 5. The slot and decision types are in ``hum_rx_adm_pkg``.
+``hum_rx_rep_close`` opens and closes replication entries at stage 4 and
+queues the report of their refused copies.
 
 Replication queue
 ~~~~~~~~~~~~~~~~~
@@ -133,13 +135,55 @@ function numbers, so the sweep request does not pass through a mask select.
 * The entry counts rise at acceptance. The frame count falls when the entry
   leaves the head, and the cell count falls when stage 4 closes the entry.
   ``rep_xoff`` is registered from them.
+* ``hum_rx_rep_hold`` keeps ``rep_hr_cells`` per lossless pair in flops.
+  Stage 4 adds ``n`` for the first HEADROOM copy of a replicated frame
+  (``rep_hr_charge`` in the decision), and an ``hr_rel`` with ``rep`` set
+  takes it off again one registered cycle later, as the accounts do with
+  their returns. ``rep_hr_charged[p][c]`` is high while the pair's count is
+  not zero.
+* Stage 3 checks ``port_hr_used`` against the headroom for unicast copies
+  only. A replicated copy that fails MIN and SHARED is placed in HEADROOM when
+  its class is lossless, the pair's replicated PDs are below the share, and
+  the frame already holds a charge or ``rep_hr_cells`` has room for it within
+  the share. Stage 1 reads the count against ``rep_cells`` shifted right by
+  ``log2(ports * classes)``, and stages 2 and 3 forward the replicated charges
+  ahead as for the headroom charge. ``hr_charge`` and its forwarding are for
+  unicast copies only, so a replicated frame never moves ``port_hr_used``.
+
+We moved the per-frame charge of replicated frames off the headroom because of
+design review row 46. Ten two-copy lossless jumbo frames wait in the
+replication queue (720 cells, below the levels of 512 frames and 3,361
+cells), and XOFF of their pair is already up for unicast. When their copies
+are decided they fail MIN and SHARED. Before the change five of them charged
+360 of the 416 headroom cells, and the unicast frames that the partner sent in
+its response found 56 cells: 98 lossless drops. Now the first three frames
+charge 216 cells of the pair's share of 256, ``port_hr_used`` does not move,
+and the fourth frame's first copy waits at the head, under the wait bound,
+until the host reads. The partner's unicast frames find the whole 416 cells.
+
+The budgets after the change:
+
+* Headroom is 144 + 252 + 20 = 416 cells per pair for unicast frames alone.
+  XOFF falls only with ``port_hr_used`` at zero, so each XOFF starts with
+  empty headroom.
+* The queue counts only undecided frames, as before, so its levels keep
+  their room of 735 cells (411) and 512 frames.
+* Replicated charges and PDs are each held to one share per pair, 256 cells
+  and 256 PDs (128 in the small build). The register rule reserves a share
+  for each lossless pair, at most ``rep_cells`` in all. A reader that stops
+  holds at most its pair's share, and its charges raise XOFF of that pair
+  only, as when they took headroom.
+* The replicated PDs, at most ``rep_cells`` in all, are outside the reserve
+  of design review row 19. Every PD in use is then either a pool copy with
+  its cells in a pool account or a replicated PD, which within the register
+  rule is at most ``rx_cells`` of the 34,848 PDs (4,232).
 
 ``end`` (admission output, handshake, ``cb_copy_t`` and ``acct_hr_t``)
   The copies of one replication entry that were refused or swept, as one copy
   end with ``count`` set to their number and ``hr`` set when the frame holds a
-  headroom charge. Sent when the entry's last copy is decided and at least one
-  copy was not admitted. The read engine's release unit passes it to the
-  copy counters.
+  replicated headroom charge. Sent when the entry's last copy is decided and at
+  least one copy was not admitted. The read engine's release unit passes it to
+  the copy counters.
 
 ``rep_xoff[p][c]`` (admission output, level)
   High for every lossless pair while the queue holds at least ``rep_xoff``
@@ -280,6 +324,16 @@ Schedulers and queue manager
   credit, of which there are ``egress_frames`` per output. A slot returns when
   the frame's last beat leaves the host link. PDs with ``discard`` need no slot.
 
+Read engine and host schedulers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pcie_refund`` (pulse, ``pcie_refund_host``, ``pcie_refund_cells``)
+  The cells of a PD that a read context discarded, registered one cycle after
+  the discard handshake, at most one per cycle over all outputs. The top level
+  routes it to the host scheduler of ``pcie_refund_host``, which adds it to its
+  PCIe credit together with a return from the DMA engine in the same cycle. On
+  TX it is left open, because the port budget returns with the slot.
+
 Read engine and accounts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -289,10 +343,12 @@ Read engine and accounts
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
-  A frame's port headroom charge, released when its cells are freed: for a
-  unicast frame when its last cell is read or its chain is discarded, and for a
-  replicated frame at the copy count response that completes the count. A
-  frame waiting in a host's output no longer holds headroom.
+  A frame's headroom charge, released when its cells are freed: for a unicast
+  frame when its last cell is read or its chain is discarded, and for a
+  replicated frame at the copy count response that completes the count, with
+  ``rep`` set. A frame waiting in a host's output no longer holds headroom.
+  The top passes returns with ``rep`` clear to the accounts and every return
+  to admission, which takes those with ``rep`` set.
 
 Registers
 ~~~~~~~~~
@@ -305,6 +361,16 @@ schedulers (1 to 4), PFC and watchdog (5), the TX fetch scheduler (6) and the
 TX port schedulers (7). The top ties unused bits high. The shadow tables are
 driven out too (``cfg_shadow``, ``tx_cfg_shadow``), so that the host schedulers
 can divide new weights before they acknowledge.
+
+The register block is built from four parts, which share the register selects
+of ``hum_csr_pkg``:
+
+* ``hum_csr_decode`` decodes the address, checks the access, muxes the read
+  data, drives the APB response and forwards the statistics window.
+* ``hum_csr_shadow`` holds the shadow and active tables and runs the commit.
+* ``hum_csr_events`` holds the interrupt status and enable and the global event
+  counters.
+* ``hum_csr_flr`` holds the FLR control and status registers.
 
 ``tx_err_valid[1:0]`` (pulses)
   A bad doorbell (bit 0) and a bad fetched frame (bit 1), counted in
@@ -391,8 +457,9 @@ PFC and watchdog
 ~~~~~~~~~~~~~~~~
 
 ``hum_pfc_wdog`` compares ``lossless_used`` and ``port_hr_used`` from the RX
-accounts with the thresholds every cycle and registers ``xoff_req``, so a
-charge shows one cycle and a release two cycles after the edge that takes it.
+accounts with the thresholds every cycle, treats ``rep_hr_charged`` from
+admission like headroom, and registers ``xoff_req``, so a charge shows one
+cycle and a release two cycles after the edge that takes it.
 ``rep_xoff[p][c]`` from the replication queue is ORed in for lossless pairs.
 It acknowledges a commit in the cycle after the request.
 
@@ -629,14 +696,41 @@ queues that cannot go. A class that fails its quota or class cap sets the
 queue's over-cap flag, which clears when a release of the function reaches the
 accounts (the ``freed`` pulse), when the head changes or at a commit. A class
 that fits its function but not its (port, class) cap claims that cap if it is
-free. The claim clears when the claimant issues, when its function is
-stopped, or at a commit. No search runs over a RAM: the candidate bits are
-flops, and each cycle needs one find-first over functions and one over
-classes.
+free. The claim ends when the claimant issues, when its function is stopped
+and when the claimant is found over its quota or class cap. A commit clears
+every claim. No search runs over a RAM: the candidate bits are flops, and each
+cycle needs one find-first over functions and one over classes.
+
+The claims sit in ``hum_tx_fetch_sched_claim``, one per (port, class) cap with
+its owner and the owner's head cells. An ended claim is not cleared. It stays
+set with no owner, which keeps every fetch against the cap held, and it is
+handed on in three cycles, one cap at a time:
+
+#. A find-first over the caps with a claim to hand on picks one.
+#. The room left under that cap is read from the accounts and registered as a
+   full flag, a flag for room beyond any frame, and a 7-bit cell count.
+#. A find-first over functions, from the one after the last owner, picks the
+   first function bound to the port whose head on that class is valid, is not
+   flagged over cap, does not fit the room, and whose function may fetch. The
+   last owner itself is left out. The new owner's flag and head cells are
+   written, or the claim is cleared when no function qualifies.
+
+No fetch against the cap issues while the claim is handed on, so the room read
+in the second cycle already holds the last owner's reservation. A release that
+lands later only leaves more room than was read. A queue that waits behind a standing claim is never picked and
+never evaluated, and the hand-on is what lets it claim before queues whose
+heads fit take the cells freed under the claim. Over-cap flags are only set by
+an evaluation, so a new owner is a candidate once before its claim fits. If
+its evaluation finds the head over its quota or class cap, the claim is handed
+on at once instead of blocking the cap until the room for that head is free.
 
 A function that is disabled or in FLR drains one doorbell per evaluation
 without a fetch and returns its credit. Issued fetches and discards return
-credits through two small FIFOs that alternate onto ``m_dbc``.
+credits through two small FIFOs that alternate onto ``m_dbc``. Each issued
+fetch is pushed, one cycle after its decision, into the fetch command FIFO
+towards ``m_fetch`` and into the outstanding-fetch queue towards TX ingress.
+Both sit in ``hum_tx_fetch_sched_out`` with the void marks of the ``ofs``
+contract.
 
 A commit is taken at any cycle, so ``commit_ack`` follows ``commit_req`` by one
 cycle. The row read uses the configuration of its cycle, so the evaluation in
@@ -663,6 +757,10 @@ function overshoots its tokens by one frame at most.
      - 4 entries
    * - Per-queue flops
      - count, head slot, head cells, head valid, over-cap, claimant
+   * - Per-cap claim flops
+     - valid, handed on, new owner not yet evaluated, owner, owner's head cells
+   * - Claim hand-on
+     - 3 cycles, one cap at a time
    * - Decision latency
      - doorbell handshake to the earliest decision 4 cycles, decision to
        ``m_fetch_valid`` 2 cycles
@@ -797,6 +895,19 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
    * - ``grant``, ``done``
      - out, in
      - Grant handshake and done pulse of the port's queue manager output.
+
+The scheduler is built from these parts:
+
+* ``hum_tx_port_sched`` keeps the eligibility, tags, virtual times and class
+  states, the residue RAM and the write stage, and checks each result against
+  the live flags.
+* ``hum_tx_port_sched_class`` makes the class picks.
+* ``hum_tx_port_sched_search`` registers the function keys of a class, runs the
+  function selector and holds the result of each class.
+* ``hum_tx_port_sched_grant`` holds the byte credit RAM, the grant FIFO, the
+  dones and the busy flags.
+* ``hum_tx_port_sched_charge`` runs the divider ``hum_tx_port_sched_div`` and
+  holds the function charge RAM, the bank swap and the commit handshake.
 
 Decisions run in stages that overlap, and the function searches of different
 classes overlap as well:
@@ -1134,6 +1245,66 @@ and the check. We measured 531 cycles from the ``FLR_CTRL`` write to
 ``DONE`` read back in the small build, with APB polling, and 1,064 cycles in
 the unit testbench against a sweep held for its full 1,040-cycle bound.
 
+Discards in the read contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each read context holds the PDs granted to its link in a PD queue of
+``egress_frames`` entries, oldest first. The cursor loads a PD when the chain
+before it has been walked, and the read stage reads cells in order from a
+four-entry pointer queue. A PD therefore passes three points: it waits, it is
+loaded (its head is in the pointer queue), and it starts (its first cell is
+read). A stalled link stops the read stage, and with it every PD behind the
+frame being read.
+
+We discard a PD of a function in FLR at any point before it starts, without
+waiting for the PDs ahead of it:
+
+* A scan visits one queue entry per cycle. It looks up the entry's function in
+  ``flr`` in one cycle and checks the entry in the next. A hit is an entry
+  that is held, not yet discarded and not started. A read that starts the
+  entry at the read index in the check cycle cancels the hit. An entry that a
+  push writes in its lookup cycle was looked up with its old PD, so it is not
+  checked in that lap, and the scan takes it up again in the next one.
+* The hit becomes a discard request on the context's read arbiter port, the
+  same port that reads use, so it takes one read arbitration cycle and no cell
+  buffer cycle. While it is pending the context starts no read and loads
+  nothing into that entry, so the entry cannot start before the handshake.
+* At the handshake the PD goes to the release unit as a discard, and the
+  entry is marked. The release unit handles it exactly as a flushed PD: a
+  unicast chain goes to the reclaim walker with its headroom, a replicated copy
+  sends one copy end (count 1) to the head cell's counter, and the copy's
+  accounts are released from the event stage. Nothing is counted in the
+  statistics. The read engine also sends the PD's cells on ``pcie_refund``
+  to the host scheduler of its output, because the grant engine took them
+  from the host's PCIe credit when it committed the frame.
+* The marked entry stays in place. A marked entry that was never loaded passes
+  the load stage in any cycle. One that was loaded leaves its pointers in the
+  pointer queue, and when the read index reaches it they leave one per cycle
+  without a read, egress credit or link entry. The entry then pops and returns
+  its slot to the queue manager. Slots of discarded PDs behind a stalled frame
+  are therefore held until the link moves, which costs only the stalled link.
+* If the discarded PD is the one being walked, the walk stops at the
+  handshake, and the newest pointer queue slot is marked as the PD's last. To
+  keep a held walk offer intact, the cursor offers no new walk while such a
+  discard is pending, and the discard waits while an offer is being repeated.
+  No link of a discarded chain is read after its discard, so the reclaim walker
+  owns the chain.
+
+A hit stays valid until its handshake, because nothing but the discard can
+change the entry meanwhile, even if ``flr`` falls. A scan lap is
+``egress_frames`` cycles, and a context has at most one discard pending, so a
+context with ``k`` PDs of functions in FLR discards them within about
+``k * (egress_frames + 4)`` cycles plus the read arbitration wait. A discard
+waits for room in the four-entry read-end queue, which the release unit's
+event stage drains, and a unicast discard leaves that stage only when the
+reclaim walker takes its chain. While the walker is busy, retires of every
+context wait behind the discard in the event stage, so the other links can
+stop for as long as the walker needs for the chains ahead (up to four jumbo
+chains, 288 cycles, plus the chain being walked). The read
+rate is unchanged while no function is in FLR. Each discard takes one read
+arbitration cycle from the other links, and the context's own reads wait while
+its discard is pending.
+
 Contracts added with FLR and statistics
 ---------------------------------------
 
@@ -1176,8 +1347,9 @@ FLR completion
   While they do not, it flushes the queues again every 256 cycles, so a frame
   enqueued while the first flush ran cannot keep the FLR open. A frame of the
   function that a read context has begun to read keeps it open until its last
-  beat has left, even if its first beat is still in the egress FIFO. Only
-  frames waiting in the read context's PD queue are discarded.
+  beat has left, even if its first beat is still in the egress FIFO. Every
+  other frame of the function in a read context is discarded as described
+  under Discards in the read contexts, whatever waits ahead of it.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB

@@ -27,6 +27,8 @@ rtl/rx/hum_rx_adm_copyq.sv
 rtl/rx/hum_rx_rep_queue.sv
 rtl/rx/hum_rx_rep_enq.sv
 rtl/rx/hum_rx_rep_reserve.sv
+rtl/rx/hum_rx_rep_hold.sv
+rtl/rx/hum_rx_rep_close.sv
 rtl/rx/hum_rx_rep_replay.sv
 rtl/rx/hum_rx_adm_decide.sv
 rtl/rx/hum_rx_admission.sv
@@ -38,15 +40,25 @@ rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_pfc_wdog.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
+rtl/tx/hum_tx_fetch_sched_claim.sv
+rtl/tx/hum_tx_fetch_sched_out.sv
 rtl/tx/hum_tx_fetch_sched.sv
 rtl/tx/hum_tx_acct.sv
 rtl/tx/hum_tx_ingress.sv
 rtl/tx/hum_tx_tokens.sv
 rtl/tx/hum_tx_port_sched_div.sv
 rtl/tx/hum_tx_port_sched_class.sv
+rtl/tx/hum_tx_port_sched_search.sv
+rtl/tx/hum_tx_port_sched_charge.sv
+rtl/tx/hum_tx_port_sched_grant.sv
 rtl/tx/hum_tx_port_sched.sv
 rtl/tx/hum_tx_path.sv
 rtl/core/hum_flr.sv
+rtl/csr/hum_csr_pkg.sv
+rtl/csr/hum_csr_decode.sv
+rtl/csr/hum_csr_shadow.sv
+rtl/csr/hum_csr_events.sv
+rtl/csr/hum_csr_flr.sv
 rtl/csr/hum_csr.sv
 rtl/stats/hum_stats_pkg.sv
 rtl/stats/hum_stats_rmw.sv

@@ -24,9 +24,7 @@ SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stal
          "commit_under_load", "alpha_lowered_traffic"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
-STALLED = ("Known issue: a frame of another function that has started on a stalled host link "
-           "holds an FLR open until the link moves again")
-KNOWN = {("small", "flr_stalled_host"): STALLED}
+KNOWN = {}
 
 _outcomes = {}
 

@@ -228,6 +228,7 @@ module hum_top
   logic           [      QUEUE_W-1:0]                             wdog_last_qid;
   logic           [      QUEUE_W-1:0]                             wdog_drop_count;
   logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_xoff;
+  logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_hr_charged;
   logic           [              1:0]                             tx_err_valid;
 
   // ACCOUNTS
@@ -241,6 +242,9 @@ module hum_top
   acct_copy_t                                                     rel;
   logic                                                           hr_rel_valid;
   acct_hr_t                                                       hr_rel;
+  logic                                                           pcie_refund_valid;
+  logic           [       HOST_W-1:0]                             pcie_refund_host;
+  logic           [      NCELL_W-1:0]                             pcie_refund_cells;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_min_used;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_shared_used;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_headroom_used;
@@ -464,7 +468,10 @@ module hum_top
       .host_used(host_used),
       .shared_total(shared_total),
       .port_hr_used(port_hr_used),
+      .hr_rel_valid(hr_rel_valid),
+      .hr_rel(hr_rel),
       .rep_xoff(rep_xoff),
+      .rep_hr_charged(rep_hr_charged),
       .rx_ev_valid(rx_ev_valid),
       .rx_ev(rx_ev)
   );
@@ -484,7 +491,7 @@ module hum_top
       .adm_depth(acct_depth),
       .rel_valid(rel_valid),
       .rel(rel),
-      .hr_rel_valid(hr_rel_valid),
+      .hr_rel_valid(hr_rel_valid && !hr_rel.rep),
       .hr_rel(hr_rel),
       .func_min_used(func_min_used),
       .func_shared_used(func_shared_used),
@@ -612,6 +619,9 @@ module hum_top
       .rel(rel),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel(hr_rel),
+      .pcie_refund_valid(pcie_refund_valid),
+      .pcie_refund_host(pcie_refund_host),
+      .pcie_refund_cells(pcie_refund_cells),
       .egress_valid(egress_valid),
       .egress_beat(egress_beat),
       .egress_pop(egress_pop),
@@ -643,6 +653,8 @@ module hum_top
         .desc_count(rx_desc_count),
         .pcie_ret_valid(pcie_cred_valid[h]),
         .pcie_ret_cells(pcie_cred_cells[h]),
+        .pcie_refund_valid(pcie_refund_valid && (32'(pcie_refund_host) == h)),
+        .pcie_refund_cells(pcie_refund_cells),
         .grant_valid(grant_valid[h]),
         .grant_ready(grant_ready[h]),
         .grant(grant[h]),
@@ -691,6 +703,7 @@ module hum_top
       .lossless_used(lossless_used),
       .headroom_used(port_hr_used),
       .rep_xoff(rep_xoff),
+      .rep_hr_charged(rep_hr_charged),
       .xoff_req(xoff_req),
       .q_nonempty(q_nonempty),
       .deq_valid(deq_valid),

@@ -51,6 +51,8 @@ class Frame:
         self.hr_seen = False  # an end of the frame carried its headroom flag
         self.freed = False  # chain returned by the copy count
         self.refused = 0  # copies refused at admission, ended in one report
+        self.ends_known = 0  # read engine copy ends explained by reads and flushes
+        self.ends_seen = 0  # read engine copy ends on the copy port
 
 
 class Pd:
@@ -61,6 +63,7 @@ class Pd:
         self.qid = func * CLASSES + frame.tclass
         self.discard = discard
         self.read_end = False  # last cell read
+        self.started = False  # a cell read
         self.left = False  # last beat left the host link
 
     def rel_key(self):
@@ -145,6 +148,12 @@ class Bench:
         self.errors = self.cb.errors
         self.flr = set()  # functions in FLR
         self.dropped = 0
+        self.dropped_replicated = 0
+        # PCIe credit the grant engine took for frames discarded in a context
+        self.expect_refund = [0] * HOSTS
+        self.got_refund = [0] * HOSTS
+        self.spread = False  # copies of one frame go to distinct hosts
+        self.only_func = None  # every new copy goes to this function
         self.unicast_pd = {}  # frame -> its one PD
 
     # FRAME SOURCE
@@ -158,7 +167,7 @@ class Bench:
         copies = 1
         refused = 0
         if self.rng.random() < self.copy_prob:
-            copies = self.rng.randint(2, 4)
+            copies = self.rng.randint(2, min(4, len(self.hosts)) if self.spread else 4)
             if self.rng.random() < self.refused_prob:
                 refused = self.rng.randint(1, copies)
         frame = Frame(self.uid, length, self.cb.alloc(n), self.rng.randrange(CLASSES),
@@ -171,11 +180,14 @@ class Bench:
         frame.refused = refused
         if refused:
             self.adm_ends.append(frame)
-        for _ in range(copies - refused):
-            host = self.rng.choice(self.hosts)
+        spread = self.rng.sample(self.hosts, copies - refused) if self.spread else None
+        for i in range(copies - refused):
+            host = spread[i] if spread else self.rng.choice(self.hosts)
             func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
             while func in self.flr:
                 func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
+            if self.only_func is not None:
+                func = self.only_func
             # A flushed PD names any output, and the read engine must ignore it.
             discard = self.rng.random() < self.discard_prob
             pd = Pd(frame, self.rng.randrange(HOSTS) if discard else host, func, discard)
@@ -288,6 +300,7 @@ class Bench:
                 self.expect_host[pd.host].append(pd)
             else:
                 self.copy_gone(pd)
+                pd.frame.ends_known += 1
             self.presented = None
 
         slots = v(dut.slot_free)
@@ -316,6 +329,7 @@ class Bench:
                 data = 0
             else:
                 data = self.cb.data[ptr]
+                self.read_started(tag, frame, v(dut.rd_last))
                 if v(dut.rd_free) != int(frame.copies == 1):
                     self.errors.append(f"cell {ptr}: free flag with {frame.copies} copies")
                 if v(dut.rd_last) != int(ptr == frame.cells[-1]):
@@ -344,6 +358,10 @@ class Bench:
                     self.errors.append(f"copy end for {head} with headroom flag {v(dut.copy_hr)}")
                 frame.count -= v(dut.copy_count)
                 frame.hr_seen = frame.hr_seen or bool(v(dut.copy_hr))
+                if not (v(dut.adm_end_valid) and v(dut.adm_end_ready)):
+                    frame.ends_seen += 1
+                    if frame.ends_seen > frame.ends_known:
+                        self.replicated_drop(frame)
                 last = frame.count == 0
                 if frame.count < 0:
                     self.errors.append(f"frame {frame.uid}: copy counted past zero")
@@ -376,6 +394,12 @@ class Bench:
             self.got_rel[key] += 1
             if self.got_rel[key] > self.due_rel[key]:
                 self.errors.append(f"cycle {self.cycle}: release {key} before its copy left")
+        if v(dut.refund_valid):
+            host = v(dut.refund_host)
+            if host >= HOSTS:
+                self.errors.append(f"PCIe refund for host {host}")
+            else:
+                self.got_refund[host] += v(dut.refund_cells)
         if v(dut.hr_valid):
             key = (v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))
             self.got_hr[key] += 1
@@ -406,10 +430,39 @@ class Bench:
     def read_ended(self, host, frame):
         """Last cell of a replicated copy read for a host."""
         for pd in self.expect_host[host]:
-            if pd.frame is frame and not pd.read_end:
+            if pd.frame is frame and pd.read_end:
+                continue
+            if pd.frame is frame:
                 pd.read_end = True
+                frame.ends_known += 1
                 return
         self.errors.append(f"frame {frame.uid}: last cell read for host {host} with no copy")
+
+    def read_started(self, host, frame, last):
+        """A cell of FRAME read for HOST. Copies are read in order, so it belongs to the
+        oldest copy of the frame there whose last cell is still to be read."""
+        for pd in self.expect_host[host]:
+            if pd.frame is frame and not pd.read_end:
+                pd.started = True
+                if last and frame.copies == 1:
+                    pd.read_end = True
+                return
+        self.errors.append(f"frame {frame.uid}: cell read for host {host} with no copy")
+
+    def replicated_drop(self, frame):
+        """A copy end that no read or flush explains discards a waiting copy of the frame.
+        Copies of one frame on one host are alike, so the newest one is taken."""
+        for h in range(HOSTS):
+            for pd in reversed(self.expect_host[h]):
+                if pd.frame is frame and not pd.started and pd.func in self.flr:
+                    self.expect_host[h].remove(pd)
+                    frame.ends_known += 1
+                    self.dropped += 1
+                    self.dropped_replicated += 1
+                    self.expect_refund[h] += len(frame.cells)
+                    self.copy_gone(pd)
+                    return
+        self.errors.append(f"frame {frame.uid}: copy end with no read, flush or waiting copy")
 
     def check_drop(self, pd):
         """A reclaimed PD that was not flushed must be a waiting frame of an FLR."""
@@ -421,10 +474,11 @@ class Bench:
             return
         if pd.func not in self.flr:
             self.errors.append(f"frame {pd.frame.uid}: dropped without an FLR")
-        if queue[0] is pd and self.beat_index[pd.host] != 0:
-            self.errors.append(f"frame {pd.frame.uid}: dropped in mid-stream")
+        if pd.started:
+            self.errors.append(f"frame {pd.frame.uid}: discarded after its first read")
         queue.remove(pd)
         self.dropped += 1
+        self.expect_refund[pd.host] += len(pd.frame.cells)
         self.copy_gone(pd)
 
     def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
@@ -506,6 +560,8 @@ async def run_bench(bench, limit, window=None):
     assert bench.got_hr == bench.expect_hr, "headroom releases differ from the model"
     assert len(bench.cb.free) == CELLS, f"{CELLS - len(bench.cb.free)} cells not returned"
     assert bench.credit == [EGRESS_FRAMES] * HOSTS, f"slot credits {bench.credit}"
+    assert bench.got_refund == bench.expect_refund, \
+        f"PCIe refunds {bench.got_refund}, cells of discarded frames {bench.expect_refund}"
     return bench.cycle
 
 
@@ -606,6 +662,69 @@ async def flr_drops_waiting_frames(dut):
     await run_bench(bench, 300000)
     dut._log.info("FLR dropped %d waiting frames", bench.dropped)
     assert bench.dropped > 0, "the FLR dropped no waiting frame"
+
+
+@cocotb.test()
+async def flr_discards_behind_stalled_frame(dut):
+    """Host 1 stops for good inside a frame. Frames of functions that then enter FLR and
+    wait behind it, unicast and replicated, are discarded with the host still stopped,
+    and only frames already started stay. Releases, cells and slots are checked when
+    the host drains."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, 14, frames=300, copy_prob=0.3, discard_prob=0.02, ready_prob=ready,
+                 lengths=[(300, 3000)])
+    bench.spread = True
+    await step_bench(bench, 600)
+    # Every other waiting frame's function enters FLR, so kept frames sit between them.
+    waiting = [pd for pd in bench.expect_host[1] if not pd.started]
+    assert len(waiting) >= 4, f"setup: {len(waiting)} frames wait in host 1"
+    bench.flr = {pd.func for pd in waiting[::2]}
+    await step_bench(bench, 200)
+    left = [pd.frame.uid for pd in bench.expect_host[1]
+            if not pd.started and pd.func in bench.flr]
+    dut._log.info("%d frames of host 1 discarded behind its stalled frame, %d of them "
+                  "replicated copies, %d cells of PCIe credit refunded", bench.dropped,
+                  bench.dropped_replicated, bench.got_refund[1])
+    assert not left, f"frames {left} of functions in FLR still wait behind a stalled frame"
+    assert bench.dropped_replicated > 0, "setup: no replicated copy was discarded"
+    assert bench.beats[1] == 0, "host 1 took a beat while stopped"
+    bench.ready_prob[1] = 0.6
+    await run_bench(bench, 300000)
+
+
+@cocotb.test()
+async def flr_push_in_lookup_cycle(dut):
+    """Every PD queue entry of host 0 last held a frame of A, and A is in FLR. A frame of G
+    is pushed into the entry that the discard scan looks up in that very cycle. The lookup
+    saw A's old PD, so G's frame must not be discarded."""
+    await reset(dut)
+    a, g = 3, 5
+    bench = make(dut, 15, frames=16, lengths=[64], hosts=[0])
+    bench.only_func = a
+    await run_bench(bench, 20000)
+    assert bench.delivered == 16, f"setup: {bench.delivered} frames of A delivered"
+
+    bench.flr = {a}
+    bench.deq_prob = 0.0
+    await step_bench(bench, 4)
+    bench.only_func = g
+    bench.frames_left = 1
+    context = dut.u_read_engine.g_context[0].u_context
+    for _ in range(64):
+        if int(context.scan_idx.value) == int(context.pdq_wr_idx.value):
+            break
+        await step_bench(bench, 1)
+    else:
+        raise AssertionError("setup: the scan never reached the write index")
+    bench.presented = bench.choose_pd()
+    assert bench.presented.func == g, "setup: the frame pushed is not G's"
+    await step_bench(bench, 1)
+    assert bench.presented is None, "setup: G's frame was not pushed in the lookup cycle"
+    await run_bench(bench, 20000)
+    assert bench.dropped == 0, f"{bench.dropped} frames discarded"
+    assert bench.delivered == 17, "G's frame was not delivered"
 
 
 @cocotb.test()

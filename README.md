@@ -51,7 +51,8 @@ yet done is listed under Known issues.
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
   for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
-  replicated headroom copies, a head that waits, through a replay window, for
+  replicated headroom copies and a per-pair share that their frames charge
+  instead of the headroom, a head that waits, through a replay window, for
   a lossless copy that no pool takes, and an FLR sweep.
 - PFC: XOFF/XON hysteresis per port and priority on lossless occupancy and
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
@@ -164,14 +165,16 @@ runs that did not finish are in the timing note. `make pnr` has not been run.
 Each line is a test that fails as a listed known issue, a target that is
 missed, or a part that is not built yet.
 
-- FLR with a stalled link (`flr_stalled_host`, known issue): a frame of the
-  function that a read context has begun to read, or that waits behind
-  another function's frame started on a stalled link, holds the FLR open until
-  the link moves (design review row 40). The frame is not sent.
-- Replicated lossless frames decided after XOFF can take headroom that the
-  partner's unicast frames need, so a unicast lossless frame can be dropped
-  although the partner honours XOFF (design review row 46). The expected
-  failure `lossless_rep_headroom` shows 98 of 126 unicast frames dropped.
+- FLR on a stalled host: a grant of the function held behind another
+  function's grant on a stalled host keeps its queue, so the FLR's flush of
+  that queue is not taken, and the waiting flush holds the RX flush port that
+  the watchdog and other FLRs share until the host moves (design review row
+  54). A discarded unicast frame that waits for room in the reclaim walker
+  holds every context's releases, so other hosts pause for hundreds of
+  cycles in an FLR of a function with jumbo frames (row 57).
+- A headroom charge of a frame already taken into a stopped host's output
+  holds XOFF of its pair until the host reads, because the frame's queue is
+  empty and the watchdog judges only non-empty queues (design review row 51).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
@@ -192,13 +195,9 @@ missed, or a part that is not built yet.
   either. This is the second attempt at this target.
 - Sustained lossless broadcast pauses unicast tenants of the same classes
   (row 29).
-- TX cap claim at the top level: a 72-cell doorbell against a (port, class)
-  cap kept full by 64-byte fetches is not fetched (`tx_cap_claim`, known
-  issue), although the fetch scheduler's unit case of the same review row
-  passes.
-- `hum_tx_port_sched.sv`, `hum_rx_admission.sv`, `hum_tx_fetch_sched.sv` and
-  `hum_csr.sv` are past the size at which a module is split (818, 744, 653 and
-  642 lines of code, declarations and assertions included).
+- `hum_rx_admission.sv` and `hum_tx_fetch_sched.sv` are past the size at which
+  a module is split (744 and 653 lines of code, declarations and assertions
+  included).
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
