@@ -150,6 +150,8 @@ class RxAdmission:
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
         self.hr_pds = [[0] * b.classes for _ in range(b.ports)]  # PDs of unicast headroom copies
         self.rep_hr_pds = [[0] * b.classes for _ in range(b.ports)]  # and of replicated ones
+        self.rep_hr_cells = [[0] * b.classes for _ in range(b.ports)]  # replicated charges
+        self.rep_charged = set()  # frames holding a replicated headroom charge
         self.frames = {}  # fid -> [live copies, headroom charge, cells reserved]
         self.rep_waits = 0  # replicated copies that the design would hold back
         self.rep_end = None  # (refused copies, headroom charged) of the last entry decided
@@ -175,7 +177,8 @@ class RxAdmission:
                    if cfg.lossless[p][c])
 
     def ride_limit(self):
-        """PDs that replicated copies of one port and priority may hold in the HEADROOM pool."""
+        """Share of one port and priority for replicated copies in the HEADROOM pool, in PDs
+        and in cells of replicated headroom charges."""
         return self.cfg.rep_cells // (self.b.ports * self.b.classes)
 
     def _pool(self, f, c, p, n, frame_hr, replicated=False):
@@ -192,10 +195,13 @@ class RxAdmission:
                 and self.host_used[h] + n <= cfg.host_quota[h] and outside):
             return SHARED
         if cfg.lossless[p][c]:
-            if replicated and self.rep_hr_pds[p][c] >= self.ride_limit():
+            # replicated frames take a share of their own and never the headroom
+            if replicated:
+                share = self.ride_limit()
+                if self.rep_hr_pds[p][c] < share and (
+                        frame_hr or self.rep_hr_cells[p][c] + n <= share):
+                    return HEADROOM
                 return None
-            if frame_hr:
-                return HEADROOM
             if self.port_hr[p][c] + n <= cfg.headroom[p][c]:
                 return HEADROOM
         return None
@@ -392,7 +398,11 @@ class RxAdmission:
             pds[p][c] += 1
             if record[1] is None:
                 record[1] = (p, c, n)
-                self.port_hr[p][c] += n
+                if replicated:
+                    self.rep_hr_cells[p][c] += n
+                    self.rep_charged.add(cp.fid)
+                else:
+                    self.port_hr[p][c] += n
         if record[1] is not None:
             cp.hr_frame = True
         self.free_pds -= 1
@@ -453,7 +463,11 @@ class RxAdmission:
         record = self.frames.pop(fid)
         if record[1] is not None:
             p, c, n = record[1]
-            self.port_hr[p][c] -= n
+            if fid in self.rep_charged:
+                self.rep_charged.discard(fid)
+                self.rep_hr_cells[p][c] -= n
+            else:
+                self.port_hr[p][c] -= n
         self.free_cells += record[2]
 
     def drop_frame(self, copies):
@@ -472,6 +486,7 @@ class RxAdmission:
                 and not any(self.depth) and not any(self.class_used) and not any(self.port_used)
                 and not any(self.host_used) and self.shared_total == 0
                 and not any(any(row) for row in self.port_hr) and not self.frames
+                and not any(any(row) for row in self.rep_hr_cells)
                 and not self.rep_queue)
 
     def func_cells(self, f):

@@ -61,14 +61,18 @@ def test_headroom_once_per_frame():
     model = RxAdmission(cfg)
     copies = model.admit(Frame(1, 0, 0b1111, 3, 9 * 128))
     assert [c.pool for c in copies] == [HEADROOM] * 4
-    assert model.port_hr[0][3] == 9
-    second = model.admit(Frame(2, 0, 0b1, 3, 2 * 128))
-    assert not second[0].admitted and model.stats["drop_lossless"][0] == 1
+    # a replicated frame charges its own share once, and never the headroom
+    assert model.rep_hr_cells[0][3] == 9 and model.port_hr[0][3] == 0
+    second = model.admit(Frame(2, 0, 0b1, 3, 9 * 128))
+    assert second[0].pool == HEADROOM and model.port_hr[0][3] == 9
+    third = model.admit(Frame(3, 0, 0b1, 3, 2 * 128))
+    assert not third[0].admitted and model.stats["drop_lossless"][0] == 1
     for cp in copies[:3]:
         model.release(cp)
-    assert model.port_hr[0][3] == 9
+    assert model.rep_hr_cells[0][3] == 9
     model.release(copies[3])
-    assert model.port_hr[0][3] == 0 and model.idle()
+    model.release(second[0])
+    assert model.rep_hr_cells[0][3] == 0 and model.port_hr[0][3] == 0 and model.idle()
 
 
 def test_ecn_after_admission():
@@ -233,7 +237,7 @@ def test_replicated_lossless_copy_waits_at_head():
     cfg = RxConfig(SMALL, shared_size=0)
     cfg.host_quota = [0, 0]
     cfg.lossless[0][3] = True
-    cfg.headroom[0][3] = 4
+    cfg.rep_cells = 16  # a share of 4 cells and PDs per pair
     model = RxAdmission(cfg)
     first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
     assert [c.pool for c in first] == [HEADROOM] * 2
@@ -262,7 +266,7 @@ def test_wait_bound_refuses_the_head():
     cfg = RxConfig(SMALL, shared_size=0, wdog_tick=1000)
     cfg.host_quota = [0, 0]
     cfg.lossless[0][3] = True
-    cfg.headroom[0][3] = 4
+    cfg.rep_cells = 16  # a share of 4 cells and PDs per pair
     model = RxAdmission(cfg)
     first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
     held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=100)
@@ -290,7 +294,7 @@ def test_flr_clears_waiting_copies():
     cfg = RxConfig(SMALL, shared_size=0)
     cfg.host_quota = [0, 0]
     cfg.lossless[0][3] = True
-    cfg.headroom[0][3] = 4
+    cfg.rep_cells = 16  # a share of 4 cells and PDs per pair
     model = RxAdmission(cfg)
     first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
     held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=0)
@@ -321,12 +325,12 @@ def test_waiting_copy_after_commit():
     cfg = RxConfig(SMALL, shared_size=0)
     cfg.host_quota = [0, 0]
     cfg.lossless[0][3] = True
-    cfg.headroom[0][3] = 4
+    cfg.rep_cells = 16  # a share of 4 cells and PDs per pair
     model = RxAdmission(cfg)
     first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
     held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=0)
     assert model.step(now=1, limit=None) == []
-    cfg.headroom[0][3] = 5
+    cfg.rep_cells = 20
     decided = model.step(now=2, limit=None)
     assert decided == held and [c.pool for c in held] == [HEADROOM] * 2
     later = model.admit(Frame(3, 0, 0b110000, 3, 128), now=3)
