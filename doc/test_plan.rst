@@ -472,19 +472,18 @@ A few figures are derived from the specification rather than stated in it.
        lossy unicast frames for host 1 sent during the wait are delivered.
    * - ``lossless_rep_headroom``
      - small
-     - Expected failure (design review row 46). Classes 2 and 3 are lossless
-       on port 0, ``SHARED_SIZE`` is 0 and ``REP_CELLS`` 1,200. Class 2
-       64-byte broadcasts to 15 functions of stalled host 0 take all 300
-       PDs that replicated copies of the pair may hold in HEADROOM, so the
-       next copy waits at the head of the replication queue. Ten class 3
-       jumbo frames replicated
-       to two functions of stalled host 1 queue behind it, and XOFF of
-       priority 3 must stay low. Host 0 then reads, the jumbo frames' copies
-       charge the priority 3 headroom, and from that XOFF edge the partner
-       sends 129-byte unicast frames to host 1 until it has honored XOFF for
-       1.5 us. No lossless drop is allowed, and every copy must arrive once
-       host 1 reads. It fails as the known issue with 98 of the 126 unicast
-       frames dropped, every other check passing.
+     - Design review row 46. Classes 2 and 3 are lossless on port 0,
+       ``SHARED_SIZE`` is 0 and ``REP_CELLS`` 1,200. Class 2 64-byte
+       broadcasts to 15 functions of stalled host 0 take all 300 PDs that
+       replicated copies of the pair may hold in HEADROOM, so the next copy
+       waits at the head of the replication queue. Ten class 3 jumbo frames
+       replicated to two functions of stalled host 1 queue behind it, and
+       XOFF of priority 3 must stay low. Host 0 then reads, the jumbo frames'
+       copies go to the HEADROOM pool of priority 3, and from the XOFF edge
+       that follows the partner sends 129-byte unicast frames to host 1 until
+       it has honored XOFF for 1.5 us. No lossless drop is allowed, and every
+       copy must arrive once host 1 reads. Before replicated frames charged
+       their own share, 98 of the 126 unicast frames were dropped.
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
@@ -1151,13 +1150,13 @@ any other way.
      - small
      - 1
      - ``PC_HEADROOM`` reads 416 after reset. With ``S`` of 0, class 3 lossless
-       frames of 9,216, 129 and 64 bytes, ten of them replicated to six
-       functions, fill the headroom to exactly 416 cells with the hosts held.
-       Of the next four frames, the three unicast ones are refused as
-       lossless drops and the four copies of the replicated one wait at the
-       head of the replication queue. They are admitted and delivered once the
-       hosts read, and after a drain the headroom takes exactly 416 cells
-       again.
+       unicast frames of 9,216, 129 and 64 bytes fill the headroom to exactly
+       416 cells with the hosts held, and ten 64-byte frames replicated to six
+       functions charge the pair's replicated share instead. Of the next four
+       frames, the three unicast ones are refused as lossless drops and the
+       four copies of the replicated one are admitted on the share, which
+       then holds 11 cells. Every admitted copy is delivered once the hosts
+       read, and after a drain the headroom takes exactly 416 cells again.
    * - ``review_replicated_stalled``
      - small
      - 2

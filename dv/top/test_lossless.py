@@ -20,11 +20,7 @@ LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_b
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy",
          "rep_wait_headroom", "rep_wait_stalled_host", "lossless_rep_headroom"]
-# Tests that fail on a listed known issue, with the issue.
-REP_HEADROOM = ("Known issue: replicated lossless frames that waited in the replication queue "
-                "below both of its XOFF levels take the headroom when their copies are decided, "
-                "so the partner's unicast frames within its response time are dropped")
-KNOWN = {"lossless_rep_headroom": REP_HEADROOM}
+KNOWN = {}
 
 _outcomes = {}
 
