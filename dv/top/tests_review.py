@@ -118,8 +118,9 @@ def fill_frames(tb, func, cells, tclass=0):
 # HEADROOM IN CELLS
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def review_headroom_cells(dut):
-    """Headroom is counted in cells at its default of 416, filled by 64-, 129- and
-    9,216-byte lossless frames, and charged once per replicated frame."""
+    """Headroom is counted in cells at its default of 416 and filled by 64-, 129- and
+    9,216-byte lossless unicast frames. Replicated frames charge the pair's replicated
+    share once per frame and never the headroom."""
     tb = Tb(dut, BUILD, seed=101)
     b = tb.b
     port, lossless, lossy = 0, b.classes - 1, 0
@@ -143,29 +144,30 @@ async def review_headroom_cells(dut):
     frames += [lossless_frame([2], 9216), lossless_frame([b.funcs_per_host + 2], 9216)]
     frames += [lossless_frame([rng.choice(funcs)], 129) for _ in range(126)]
     frames += [lossless_frame(rng.sample(funcs, 6), 64) for _ in range(10)]
-    frames += [lossless_frame([rng.choice(funcs)], 64) for _ in range(10)]
+    frames += [lossless_frame([rng.choice(funcs)], 64) for _ in range(20)]
     over = [lossless_frame([rng.choice(funcs)], 64) for _ in range(2)]
     over += [lossless_frame([rng.choice(funcs)], 129), lossless_frame(rng.sample(funcs, 4), 64)]
     await tb.feed(frames + over)
     await tb.ingress_idle(40000)
     full = tb.model.port_hr[port][lossless]
-    expect(full == 144 + 252 + 10 + 10,
+    expect(full == 144 + 252 + 20,
            f"setup: the model holds {full} headroom cells, 416 expected")
     # the three unicast copies are refused, and the four copies of the replicated frame
-    # wait at the head of the replication queue until the headroom returns
+    # are admitted on the replicated share, which the eleven replicated frames charge once
     refused = sum(not a for fr in over[:3] for a in admitted(tb, fr))
     waiting = tb.frames[over[3].fid][1]
     expect(refused == 3 and tb.model.totals()["drop_lossless"] == 3,
            f"setup: {refused} unicast lossless copies refused at a full headroom, 3 expected")
-    expect(tb.model.waiting() == 4 and not any(cp.admitted for cp in waiting),
-           f"setup: {tb.model.waiting()} replicated copies waiting at a full headroom, 4 expected")
+    shared = tb.model.rep_hr_cells[port][lossless]
+    expect(all(cp.admitted for cp in waiting) and shared == 11,
+           f"setup: replicated copies with the headroom full admitted "
+           f"{[cp.admitted for cp in waiting]}, share charged {shared} cells, 11 expected")
     replicated = [fr for fr in frames if len(fr.funcs()) > 1]
     expect(all(all(admitted(tb, fr)) for fr in replicated),
            "setup: a replicated lossless frame lost a copy with headroom left")
     await release_hosts(tb)
     expect(all(cp.admitted and cp.seen for cp in waiting),
-           "the waiting replicated copies were not admitted and delivered once the headroom "
-           "returned")
+           "the replicated copies admitted with the headroom full were not delivered")
 
     # the charge is returned when the cells are freed, so the headroom fills again;
     # function 1 is left out because its MIN pool is free again and is tried first
