@@ -1824,8 +1824,13 @@ class WaitRun:
                      f"after {'; '.join(self.history[-6:])}; design {got[i - 6:i + 3]}, "
                      f"model {want[i - 6:i + 3]}")
             self.checked[name] = min(len(got), len(want))
+            if len(got) > len(want) and name == "ends":
+                fid = got[len(want)]["head"] - 1
+                self.history.append(f"copies of frame {fid}: " + ", ".join(
+                    f"{cp.func} {cp.reason or cp.pool}" for cp in self.copies.get(fid, [])))
             assert len(got) <= len(want), \
-                f"cycle {env.cycle}: design {name} {got[len(want):][:3]} beyond the model's"
+                (f"cycle {env.cycle}: design {name} {got[len(want):][:3]} beyond the model's, "
+                 f"after {'; '.join(self.history[-6:])}")
 
     def settled(self):
         env = self.env
@@ -2033,7 +2038,7 @@ def wait_config(b, rng):
     cfg.ecn_enable[1] = True
     cfg.ecn_thr[1] = 5
     cfg.rep_lossy = 32
-    cfg.rep_cells = 400  # 100 replicated headroom PDs per pair
+    cfg.rep_cells = 64  # a replicated share of 16 cells and PDs per pair
     cfg.wdog_tick = WAIT_TICK
     return cfg
 
@@ -2041,7 +2046,7 @@ def wait_config(b, rng):
 def random_change(b, rng, run):
     """One configuration change of a commit, often aimed at the waiting copy."""
     waiting = run.model.waiting_copy
-    kind = rng.choice(["headroom", "headroom", "min", "lossless", "shared", "enable"])
+    kind = rng.choice(["headroom", "share", "share", "min", "lossless", "shared", "enable"])
     func = waiting.func if waiting is not None and rng.random() < 0.6 \
         else rng.randrange(b.functions)
     tclass = rng.choice([2, 3]) if waiting is None else waiting.tclass
@@ -2053,6 +2058,8 @@ def random_change(b, rng, run):
                 cfg.lossless[0][c] = True
         if kind == "headroom":
             cfg.headroom[0][tclass] = rng.randint(2, 24)
+        elif kind == "share":
+            cfg.rep_cells = rng.choice([32, 64, 120])
         elif kind == "min":
             cfg.min[func] = rng.choice([0, 4, 12])
         elif kind == "lossless":
@@ -2112,15 +2119,15 @@ async def test_wait_model_random(dut):
                              for cp in copies[index:] if cp.reason == "queued"}
                             - run.rewound())
             ending = [f for f in run.cfg.flr if rng.random() < 0.7]
-            if waiting is not None and behind and rng.random() < 0.6:
+            if waiting is not None and rng.random() < 0.3:
+                # the waiting copy's own function, which the head then refuses
+                await run.flr_start(waiting.func, sweep=False)
+                run.count("FLR of a waiting copy")
+            elif waiting is not None and behind and rng.random() < 0.6:
                 await run.flr_start(rng.choice(behind), sweep=True)
             elif ending:
                 await run.flr_end(ending[0])
                 run.count("FLR ends")
-            elif waiting is not None and rng.random() < 0.5:
-                # the waiting copy's own function, which the head then refuses
-                await run.flr_start(waiting.func, sweep=False)
-                run.count("FLR of a waiting copy")
             else:
                 others = [f for f in range(b.functions)
                           if waiting is None or f != waiting.func]
