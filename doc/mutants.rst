@@ -57,10 +57,13 @@ never takes its line again.
 Running
 -------
 
-``scripts/mutants.py run`` first runs each named test on the unchanged tree
-and stops if one fails there. It then applies every row to its own copy and
-runs the named test in it, several copies at a time. A row is killed when the
-test fails. A build error or a timeout is no kill.
+``scripts/mutants.py run`` applies every row to its own copy and runs the
+named test in it, several copies at a time. Each named test also runs once on
+the unchanged tree, in the same pool and ahead of the copies, and the run
+stops if one fails there. These baseline runs take ``HUM_COVERAGE`` from
+``make``, so after ``make test`` they reuse its builds, while the copies build
+without coverage. A row is killed when the test fails. A build error or a
+timeout is no kill.
 
 A mutant builds only if slang elaborates the changed module, as the lint and
 synthesis flows do. Verilator accepts a constant index past the end of an

@@ -8,7 +8,8 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
+from functools import lru_cache
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -181,13 +182,13 @@ def waived():
                 if row.get("reason", "").strip()}
 
 
-def run_pytest(tree, node, python, log):
+def run_pytest(tree, node, python, log, env=None):
     """Run one pytest node in TREE; returns the exit code, or None on a timeout."""
     command = [python, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-q", node]
     try:
         with log.open("w") as handle:
             result = subprocess.run(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=TIMEOUT_S)
+                                    stdin=subprocess.DEVNULL, timeout=TIMEOUT_S, env=env)
     except subprocess.TimeoutExpired:
         return None
     return result.returncode
@@ -235,13 +236,18 @@ def removed():
         return list(csv.DictReader(handle))
 
 
-def elaborates(tree, row):
-    """Slang elaboration of the row's module, the front end of lint and synthesis."""
+def elaborates(tree, top):
+    """Slang elaboration of module TOP, the front end of lint and synthesis."""
     sources = sorted(str(path) for path in (tree / "rtl").rglob("*.sv"))
-    command = ["slang", "-q", "--top", Path(row["file"]).stem] + sources
+    command = ["slang", "-q", "--top", top] + sources
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
                             stdin=subprocess.DEVNULL)
     return result.returncode == 0
+
+
+@lru_cache(maxsize=None)
+def elaborates_unchanged(top):
+    return elaborates(ROOT, top)
 
 
 def run_one(row, python):
@@ -253,10 +259,20 @@ def run_one(row, python):
     # not build in the synthesis flow, so it is no kill either.
     if shutil.which("slang") is None:
         return "no-result"
-    if elaborates(ROOT, row) and not elaborates(tree, row):
+    top = Path(row["file"]).stem
+    if elaborates_unchanged(top) and not elaborates(tree, top):
         return "build-error"
     log = tree / "pytest.log"
-    return classify(run_pytest(tree, row["test"], python, log), log)
+    # Mutants build without coverage, which only adds counters and build time.
+    env = dict(os.environ, HUM_COVERAGE="0")
+    return classify(run_pytest(tree, row["test"], python, log, env), log)
+
+
+def run_baseline(node, python):
+    """Outcome of NODE on the unchanged tree. It inherits HUM_COVERAGE, so that after make
+    test with the same setting it reuses that run's builds and only simulates."""
+    log = WORK / ("baseline_" + re.sub(r"\W+", "_", node) + ".log")
+    return classify(run_pytest(ROOT, node, python, log), log), log
 
 
 # EQUIVALENCE PROOFS
@@ -327,35 +343,36 @@ def cmd_run(args):
         sys.exit("mutants: the table has no rows to run")
     python = str(ROOT / ".venv" / "bin" / "python")
     reasons = waived()
+    listed = proofs()
     WORK.mkdir(parents=True, exist_ok=True)
 
-    # BASELINE
-    # Every named test must pass on the unchanged tree, or a kill means nothing.
-    for node in sorted({row["test"] for row in rows}):
-        log = WORK / ("baseline_" + re.sub(r"\W+", "_", node) + ".log")
-        outcome = classify(run_pytest(ROOT, node, python, log), log)
-        if outcome != "survived":
-            sys.exit(f"mutants: {node} does not pass on the unchanged tree ({outcome}), see {log}")
-
-    # MUTANTS
+    # BASELINE, MUTANTS AND PROOFS
+    # Every named test must pass on the unchanged tree, or a kill means nothing. The
+    # baseline runs share the pool with the mutants and go ahead of them, so no copy waits
+    # for the slowest baseline, and a failing baseline still stops the run. A survivor with
+    # a proof listed is resolved only by that proof passing, which starts as soon as the
+    # row has survived.
     results = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, python): row for row in rows}
-        for future in as_completed(futures):
-            row = futures[future]
-            results[row["id"]] = future.result()
-            print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
-
-    # PROOFS
-    # A survivor with a proof listed is resolved only by that proof passing.
-    listed = proofs()
-    to_prove = [row for row in rows if results[row["id"]] == "survived" and row["id"] in listed]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(prove_one, row, listed[row["id"]]): row for row in to_prove}
-        for future in as_completed(futures):
-            row = futures[future]
-            results[row["id"]] = future.result()
-            print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
+        pending = {pool.submit(run_baseline, node, python): ("baseline", node)
+                   for node in sorted({row["test"] for row in rows})}
+        pending.update({pool.submit(run_one, row, python): ("mutant", row) for row in rows})
+        while pending:
+            done, _ = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                step, item = pending.pop(future)
+                if step == "baseline":
+                    outcome, log = future.result()
+                    if outcome != "survived":
+                        pool.shutdown(wait=False, cancel_futures=True)
+                        sys.exit(f"mutants: {item} does not pass on the unchanged tree "
+                                 f"({outcome}), see {log}")
+                    continue
+                row = item
+                results[row["id"]] = future.result()
+                print(f"{row['id']} {row['file']}:{row['line']} {results[row['id']]}", flush=True)
+                if step == "mutant" and results[row["id"]] == "survived" and row["id"] in listed:
+                    pending[pool.submit(prove_one, row, listed[row["id"]])] = ("proof", row)
 
     counts = {}
     for outcome in results.values():
