@@ -148,9 +148,11 @@ formal-%:
 	done
 
 # MUTANTS
+# The baseline runs take the coverage setting of make test, so that after it they reuse
+# its builds. The mutants themselves build without coverage.
 mutants:
 	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
-	$(PYTHON) scripts/mutants.py run
+	HUM_COVERAGE=$(COVERAGE) $(PYTHON) scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)
