@@ -270,7 +270,7 @@ Scheduler, lossless and replication tests
 -----------------------------------------
 
 ``dv/top/tests_sched.py`` and ``dv/top/tests_lossless.py`` are run by
-``test_sched.py`` and ``test_lossless.py``, each build in one simulation. The
+``test_sched.py`` and ``test_lossless.py``, each test in its own simulation. The
 end-of-test checks above apply to every test. Lossless tests use class 3,
 lossless on every port with the default headroom of 416 cells and the default
 thresholds, so XOFF follows the headroom charge.
@@ -608,7 +608,7 @@ sample of 32 others, both seeded by the test's seed. This keeps the end read of
 a large-build test under 6,000 cycles.
 
 The directed tests live in ``dv/top/tests_window.py`` and run through
-``dv/top/test_window.py``, each build in one simulation. All but
+``dv/top/test_window.py``, each test in its own simulation. All but
 ``stats_tx_rebind``, which needs two ports, run on both builds, and each ends
 with the checks above.
 

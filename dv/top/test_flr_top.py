@@ -1,5 +1,5 @@
-"""Function-level reset, block reset and reconfiguration tests. Each build runs its tests in
-one simulation."""
+"""Function-level reset, block reset and reconfiguration tests. Each test runs in its own
+simulation over the shared build, so that the tests spread over the pytest workers."""
 
 import os
 import sys
@@ -57,16 +57,16 @@ def selected(names):
     return [n for n in names if not only or n in only.split(",")]
 
 
-def outcomes(build, names):
-    """Outcome of each test by name, as (kind, message), from one simulation of the build."""
-    if build not in _outcomes:
-        name = f"verif_flr/top_{build}"
+def outcomes(build, testcase):
+    """Outcome of each test by name, as (kind, message), from the simulation of one test."""
+    if (build, testcase) not in _outcomes:
+        name = f"verif_flr/top_{build}/{testcase}"
         args = ["-GSMALL=1"] if build == "small" else []
         # the machine is shared, so the C++ build runs two jobs, as make is given them
         jobs = os.environ.get("HUM_SIM_JOBS", "2")
         cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
         try:
-            run(name, "hum_tb_top", sources(), "tests_flr", HERE, testcase=selected(names),
+            run(name, "hum_tb_top", sources(), "tests_flr", HERE, testcase=[testcase],
                 seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit, RuntimeError):
@@ -80,14 +80,14 @@ def outcomes(build, names):
                     failure = case.find("error")
                 found[case.get("name")] = ("passed", "") if failure is None else (
                     failure.get("type") or "failed", failure.get("message") or "")
-        _outcomes[build] = found
-    return _outcomes[build]
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
 
 
 def check(build, names, testcase):
     if testcase not in selected(names):
         pytest.fail(f"{testcase} left out by FLR_ONLY, so it did not run")
-    outcome = outcomes(build, names).get(testcase)
+    outcome = outcomes(build, testcase).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     if kind.endswith("KnownIssue"):

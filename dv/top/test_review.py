@@ -28,7 +28,7 @@ def known_failure(build_dir):
 
 
 def top(build, testcase, seed=1):
-    name = f"verif2/top_{build}"
+    name = f"verif2/top_{build}/{testcase}"
     args = ["-GSMALL=1"] if build == "small" else []
     try:
         run(name, "hum_tb_top", sources(), "tests_review", HERE, testcase=testcase, seed=seed,

@@ -1,4 +1,4 @@
-"""Host scheduler tests at line rate. Each build runs its tests in one simulation."""
+"""Host scheduler tests at line rate. Each test runs in its own simulation."""
 
 import sys
 import xml.etree.ElementTree as ET
@@ -28,13 +28,13 @@ class KnownIssue(AssertionError):
     """The test failed on the check that a listed known issue breaks, and on nothing else."""
 
 
-def outcomes(build, names):
-    """Outcome of each test by name, as (kind, message), from one simulation of the build."""
-    if build not in _outcomes:
-        name = f"verif_sched/top_{build}"
+def outcomes(build, testcase):
+    """Outcome of each test by name, as (kind, message), from the simulation of one test."""
+    if (build, testcase) not in _outcomes:
+        name = f"verif_sched/top_{build}/{testcase}"
         args = ["-GSMALL=1"] if build == "small" else []
         try:
-            run(name, "hum_tb_top", sources(), "tests_sched", HERE, testcase=names, seed=1,
+            run(name, "hum_tb_top", sources(), "tests_sched", HERE, testcase=[testcase], seed=1,
                 extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):
@@ -48,12 +48,12 @@ def outcomes(build, names):
                     failure = case.find("error")
                 found[case.get("name")] = ("passed", "") if failure is None else (
                     failure.get("type") or "failed", failure.get("message") or "")
-        _outcomes[build] = found
-    return _outcomes[build]
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
 
 
 def check(build, names, testcase):
-    outcome = outcomes(build, names).get(testcase)
+    outcome = outcomes(build, testcase).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     if kind.endswith("KnownIssue"):

@@ -37,8 +37,8 @@ def sources():
 
 def top(build, testcase, seed):
     args = ["-GSMALL=1"] if build == "small" else []
-    run(f"verif/top_{build}", "hum_tb_top", sources(), "tests_rx", HERE, testcase=testcase,
-        seed=seed, extra_args=args, extra_env={"HUM_BUILD": build},
+    run(f"verif/top_{build}/{testcase}", "hum_tb_top", sources(), "tests_rx", HERE,
+        testcase=testcase, seed=seed, extra_args=args, extra_env={"HUM_BUILD": build},
         build_name=f"top/{build}")
 
 
@@ -51,16 +51,16 @@ SMALL = ["isolation", "admission_min", "admission_alpha", "admission_alpha_lower
 _outcomes = {}
 
 
-def outcomes(build, names):
-    """Run every test of one build in one simulation, because the Verilator runner rebuilds
-    on every call. Returns the outcome of each test by name."""
-    if build not in _outcomes:
+def outcomes(build, testcase):
+    """Run one test in its own simulation over the shared build, so that the tests spread over
+    the pytest workers. Returns the outcome of each test by name."""
+    if (build, testcase) not in _outcomes:
         try:
-            top(build, names, seed=1)
+            top(build, testcase, seed=1)
         except (AssertionError, SystemExit):
             pass  # the runner exits on a failed test, and each test reports its own outcome below
         found = {}
-        xml = BUILD / f"verif/top_{build}" / "results.xml"
+        xml = BUILD / f"verif/top_{build}/{testcase}" / "results.xml"
         if xml.exists():
             for case in ET.parse(xml).getroot().iter("testcase"):
                 failure = case.find("failure")
@@ -68,12 +68,12 @@ def outcomes(build, names):
                     failure = case.find("error")
                 found[case.get("name")] = "passed" if failure is None else (
                     failure.get("message") or "failed")
-        _outcomes[build] = found
-    return _outcomes[build]
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
 
 
 def check(build, names, testcase):
-    outcome = outcomes(build, names).get(testcase)
+    outcome = outcomes(build, testcase).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     assert outcome == "passed", f"{testcase}: {outcome}"
 

@@ -42,16 +42,16 @@ def selected(names):
     return [n for n in names if not only or n in only.split(",")]
 
 
-def outcomes(build, names):
-    """Run every test of one build in one simulation and return each test's outcome as
+def outcomes(build, testcase):
+    """Run one test in its own simulation and return its outcome by name as
     (passed, failure type, message)."""
-    if build not in _outcomes:
-        name = f"verif_tx/top_{build}"
+    if (build, testcase) not in _outcomes:
+        name = f"verif_tx/top_{build}/{testcase}"
         args = ["-GSMALL=1"] if build == "small" else []
         if os.environ.get("HUM_SIM_JOBS"):
             args += ["-j", os.environ["HUM_SIM_JOBS"]]
         try:
-            run(name, "hum_tb_top", sources(), "tests_tx", HERE, testcase=selected(names),
+            run(name, "hum_tb_top", sources(), "tests_tx", HERE, testcase=[testcase],
                 seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit, RuntimeError):
@@ -68,14 +68,14 @@ def outcomes(build, names):
                 else:
                     found[case.get("name")] = (False, failure.get("type") or "",
                                                failure.get("message") or "failed")
-        _outcomes[build] = found
-    return _outcomes[build]
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
 
 
 def check(build, names, testcase):
     if testcase not in selected(names):
         pytest.skip("not in TX_ONLY")
-    outcome = outcomes(build, names).get(testcase)
+    outcome = outcomes(build, testcase).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     passed, kind, message = outcome
     if not passed and (kind.endswith("KnownIssue")

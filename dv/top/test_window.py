@@ -1,5 +1,5 @@
-"""Directed tests of the statistics window and the register map. Each build runs its tests in
-one simulation."""
+"""Directed tests of the statistics window and the register map. Each test runs in its own
+simulation."""
 
 import os
 import sys
@@ -29,13 +29,13 @@ def selected(build):
     return [n for n in TESTS[build] if not only or n in only.split(",")]
 
 
-def outcomes(build):
-    """Outcome of each test by name, as (kind, message), from one simulation of the build."""
-    if build not in _outcomes:
-        name = f"verif_window/top_{build}"
+def outcomes(build, testcase):
+    """Outcome of each test by name, as (kind, message), from the simulation of one test."""
+    if (build, testcase) not in _outcomes:
+        name = f"verif_window/top_{build}/{testcase}"
         args = ["-GSMALL=1"] if build == "small" else []
         try:
-            run(name, "hum_tb_top", sources(), "tests_window", HERE, testcase=selected(build), seed=1,
+            run(name, "hum_tb_top", sources(), "tests_window", HERE, testcase=[testcase], seed=1,
                 extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):
@@ -49,14 +49,14 @@ def outcomes(build):
                     failure = case.find("error")
                 found[case.get("name")] = ("passed", "") if failure is None else (
                     failure.get("type") or "failed", failure.get("message") or "")
-        _outcomes[build] = found
-    return _outcomes[build]
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
 
 
 def check(build, testcase):
     if testcase not in selected(build):
         pytest.skip("not in STATS_ONLY")
-    outcome = outcomes(build).get(testcase)
+    outcome = outcomes(build, testcase).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     assert kind == "passed", f"{testcase}: {kind}: {message}"
