@@ -28,7 +28,8 @@ GROUPS = {
 def test_tx_port_sched(build, group):
     large = int(build == "large")
     run(
-        name=f"sched/tx_port_sched_{build}",
+        name=f"sched/tx_port_sched_{build}/{group}",
+        build_name=f"sched/tx_port_sched_{build}",
         toplevel="hum_txp_tb",
         sources=rtl(*SOURCES) + [HERE / "hum_txp_tb.sv"],
         test_module="tb_tx_port_sched",
