@@ -55,6 +55,7 @@ def bench(build, queues, free_pds, outputs, egress, classes, tests):
     name = f"qm/{build}"
     run(
         name=name,
+        build_name="qm/" + "_".join(str(n) for n in (queues, free_pds, outputs, egress, classes)),
         toplevel="hum_qm_tb",
         sources=rtl(*SOURCES) + [ROOT / "formal" / "hum_qm_check.sv", HERE / "hum_qm_tb.sv"],
         test_module="tb_queue_mgr",
