@@ -54,14 +54,17 @@ lint-%:
 # TESTS
 # pytest exits non-zero when a test fails and when none was collected. The suite is
 # built with line, branch and cover property counts unless COVERAGE=0, and the data of
-# an earlier run is removed first so that make coverage reports this run alone.
+# an earlier run is removed first so that make coverage reports this run alone. Each
+# pytest test runs its own simulation, so the tests are handed out one by one, and a worker
+# that runs out takes tests queued on another.
 COVERAGE ?= 1
 
 test:
 	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
 	$(call need,verilator)
 	rm -rf $(BUILD)/coverage
-	HUM_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile -rfE dv
+	HUM_COVERAGE=$(COVERAGE) $(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist worksteal \
+	  -rfE --durations=20 dv
 
 # COVERAGE
 # Reports the data of the last make test and fails below the floors, on a missing

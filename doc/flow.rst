@@ -33,9 +33,10 @@ Targets
        slang with ``-Werror``, on each build. Any warning that is not waived
        fails.
    * - ``make test``
-     - pytest over ``dv/`` in parallel, one worker per test file. It fails on a
-       failing test and when no test was collected. Coverage is collected
-       unless ``COVERAGE=0`` is given.
+     - pytest over ``dv/`` on ``TEST_JOBS`` workers (four at most). Tests are
+       handed out one at a time, and a worker that runs out takes tests queued
+       on another. It fails on a failing test and when no test was
+       collected. Coverage is collected unless ``COVERAGE=0`` is given.
    * - ``make elab``
      - Yosys ``read_slang``, then ``hierarchy``, ``proc``, ``flatten`` and
        ``check -assert`` on each build, with the behavioural and the macro RAM
