@@ -1,6 +1,5 @@
-"""Lossless receive, watchdog and replication tests. Each build runs its tests in one simulation."""
+"""Lossless receive, watchdog and replication tests. Each test runs in its own simulation."""
 
-import os
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -12,7 +11,6 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 sys.path.insert(0, str(HERE))
 
-import cocotb_tools.runner as cocotb_runner  # noqa: E402
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
@@ -29,22 +27,14 @@ class KnownIssue(AssertionError):
     """The test failed on the check that a listed known issue breaks, and on nothing else."""
 
 
-def selected(names):
-    """LOSSLESS_ONLY narrows a run to some tests while debugging."""
-    only = os.environ.get("LOSSLESS_ONLY")
-    return [n for n in names if not only or n in only.split(",")]
-
-
-def outcomes(build, names):
-    """Outcome of each test by name, as (kind, message), from one simulation of the build."""
-    if build not in _outcomes:
-        name = f"verif_lossless/top_{build}"
+def outcomes(build, testcase):
+    """Outcome of each test by name, as (kind, message), from the simulation of one test."""
+    if (build, testcase) not in _outcomes:
+        name = f"verif_lossless/top_{build}/{testcase}"
         args = ["-GSMALL=1"] if build == "small" else []
-        # the machine is shared, so the C++ build runs two jobs, as make is given them
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("HUM_SIM_JOBS", "2"))
         try:
-            run(name, "hum_tb_top", sources(), "tests_lossless", HERE, testcase=selected(names),
-                seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
+            run(name, "hum_tb_top", sources(), "tests_lossless", HERE, testcase=[testcase], seed=1,
+                extra_args=args, extra_env={"HUM_BUILD": build},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):
             pass  # each test reports its own outcome below
@@ -57,14 +47,12 @@ def outcomes(build, names):
                     failure = case.find("error")
                 found[case.get("name")] = ("passed", "") if failure is None else (
                     failure.get("type") or "failed", failure.get("message") or "")
-        _outcomes[build] = found
-    return _outcomes[build]
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
 
 
 def check(build, names, testcase):
-    if testcase not in selected(names):
-        pytest.fail(f"{testcase} left out by LOSSLESS_ONLY, so it did not run")
-    outcome = outcomes(build, names).get(testcase)
+    outcome = outcomes(build, testcase).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     if kind.endswith("KnownIssue"):

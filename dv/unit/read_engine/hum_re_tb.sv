@@ -135,7 +135,7 @@ module hum_re_tb
         count: adm_end_count,
         hr: adm_end_hr
     };
-    adm_end_rec = '{port: adm_end_port, tclass: adm_end_tclass, ncells: adm_end_ncells};
+    adm_end_rec = '{port: adm_end_port, tclass: adm_end_tclass, ncells: adm_end_ncells, rep: 1'b1};
   end
 
   assign walk_ptr    = walk.ptr;
