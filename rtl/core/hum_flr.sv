@@ -47,7 +47,11 @@ module hum_flr
     input logic [     FUNCS-1:0][CNT_W-1:0] func_headroom_used,
     input logic [     FUNCS-1:0][CNT_W-1:0] tx_func_used,
     input logic [     FUNCS-1:0]            tx_db_pending,       // doorbells still in the FIFOs
-    input logic [CFG.queues-1:0]            wd_drop              // RX queues in watchdog drop mode
+    input logic [CFG.queues-1:0]            wd_drop,             // RX queues in watchdog drop mode
+
+    // RX FRAMES HELD BY THE READ CONTEXTS
+    output logic [   FUNC_W-1:0] inflight_func,
+    input  logic [CFG.hosts-1:0] inflight_hit    // registered by the read contexts
 );
 
   localparam int unsigned IDX_W = $clog2(FUNCS);
@@ -124,12 +128,14 @@ module hum_flr
   logic        [      CNT_W-1:0] read_tx_q;
   logic                          read_db_q;
   logic                          read_drop_q;
+  logic                          read_inflight_q;
   logic        [      FUNCS-1:0] func_drop;
   logic                          pass_found;
   logic        [      IDX_W-1:0] pass_pick;
   logic                          pass_start;
   logic                          flushes_done;
   logic                          accounts_zero;
+  logic                          released;
   logic                          complete;
   logic                          retry;
   logic                          rx_req_valid;
@@ -150,7 +156,8 @@ module hum_flr
   assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
   assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
       && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q && !read_drop_q;
-  assign complete = (pass_state == PASS_CHECK) && accounts_zero && swept_q[pass_idx_q];
+  assign released = accounts_zero && !read_inflight_q;
+  assign complete = (pass_state == PASS_CHECK) && released && swept_q[pass_idx_q];
 
   assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
   assign tx_flush_valid = (pass_state == PASS_FLUSH) && (tx_issued_q != CLASSES);
@@ -210,8 +217,17 @@ module hum_flr
       read_tx_q       <= tx_func_used[pass_idx_q];
       read_db_q       <= tx_db_pending[pass_idx_q];
       read_drop_q     <= func_drop[pass_idx_q];
+      read_inflight_q <= (inflight_hit != '0);
     end
   end
+
+  // FRAMES HELD BY THE READ CONTEXTS
+  // A replicated HEADROOM copy holds no account of its function, so its frame on a
+  // stalled link shows only here. Each context reports the frames of the function it
+  // holds, waiting or started, until they retire or are discarded, one cycle late and
+  // inside the flush state of the pass. Grants of the function stop within a few
+  // cycles of the start, long before its sweep ends, so one sample misses nothing.
+  assign inflight_func = FUNC_W'(pass_idx_q);
 
   // RETRY TICK
   // Functions whose accounts were not zero are flushed and checked again together,
@@ -264,7 +280,7 @@ module hum_flr
           if (sweep_end) swept_q[f] <= 1'b1;
           if (sweep_end || (retry && waiting_q[f])) todo_q[f] <= 1'b1;
           else if (picked) todo_q[f] <= 1'b0;
-          if (checked && !accounts_zero) waiting_q[f] <= 1'b1;
+          if (checked && !released) waiting_q[f] <= 1'b1;
           else if (retry) waiting_q[f] <= 1'b0;
         end
       end

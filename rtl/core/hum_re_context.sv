@@ -42,7 +42,11 @@ module hum_re_context
     input  logic [LINK_IDX_W-1:0] outcome_idx,
     output logic                  retire_valid,
     output rel_t                  retire_rel,
-    input  logic                  retire_take
+    input  logic                  retire_take,
+
+    // FRAMES IN FLIGHT
+    input  logic [FUNC_W-1:0] inflight_func,  // function asked about
+    output logic              inflight_hit    // a frame of it is held or in flight
 );
 
   // The host egress FIFO holds this many beats, and every read in flight takes one.
@@ -137,6 +141,12 @@ module hum_re_context
   logic link_room;
   logic link_push;
   logic read_replicated;
+  logic [LINK_DEPTH-1:0] link_held;  // entries read and not retired
+
+  // FRAMES IN FLIGHT
+  logic [PDQ_DEPTH-1:0] pdq_live;  // pushed and not popped
+  logic [PDQ_DEPTH-1:0] pdq_match;
+  logic [LINK_DEPTH-1:0] link_match;
 
   // PD QUEUE
   assign load_pop = load || pass;
@@ -151,6 +161,7 @@ module hum_re_context
       pdq_held      <= '0;
       pdq_discarded <= '0;
       pdq_walked_in <= '0;
+      pdq_live      <= '0;
     end else begin
       if (push_valid) pdq_wr_idx <= (pdq_wr_idx == PDQ_LAST) ? '0 : pdq_wr_idx + 1'b1;
       if (load_pop) pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
@@ -168,6 +179,9 @@ module hum_re_context
       end
       if (drop_take) pdq_discarded[drop_idx] <= 1'b1;
       if (load) pdq_walked_in[pdq_load_idx] <= 1'b1;
+
+      if (read_pop) pdq_live[pdq_read_idx] <= 1'b0;
+      if (push_valid) pdq_live[pdq_wr_idx] <= 1'b1;
     end
   end
 
@@ -363,6 +377,7 @@ module hum_re_context
       link_count    <= '0;
       link_departed <= '0;
       link_known    <= '0;
+      link_held     <= '0;
     end else begin
       if (link_push) link_wr_idx <= (link_wr_idx == LINK_LAST) ? '0 : link_wr_idx + 1'b1;
       if (retire_take) link_rd_idx <= (link_rd_idx == LINK_LAST) ? '0 : link_rd_idx + 1'b1;
@@ -375,6 +390,9 @@ module hum_re_context
 
       if (outcome_valid) link_known[outcome_idx] <= 1'b1;
       if (link_push) link_known[link_wr_idx] <= !read_replicated;
+
+      if (retire_take) link_held[link_rd_idx] <= 1'b0;
+      if (link_push) link_held[link_wr_idx] <= 1'b1;
     end
   end
 
@@ -387,6 +405,25 @@ module hum_re_context
       link_rel[link_wr_idx].pool   <= rd_pd.pd.pool;
       link_rel[link_wr_idx].ncells <= pdq_ncells[pdq_read_idx];
     end
+  end
+
+  // FRAMES IN FLIGHT
+  // A PD counts from its push until its link entry retires, or until its discard. A
+  // waiting PD counts too, because one of a function in FLR can still start until the
+  // scan reaches it, and a slow scan must not open a gap in what the FLR sees.
+  always_comb begin
+    for (int unsigned i = 0; i < PDQ_DEPTH; i++) begin
+      pdq_match[i] = pdq_live[i] && !pdq_discarded[i] &&
+          (queue_func(CFG, pdq[i].qid) == inflight_func);
+    end
+    for (int unsigned i = 0; i < LINK_DEPTH; i++) begin
+      link_match[i] = link_held[i] && (link_rel[i].func == inflight_func);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inflight_hit <= 1'b0;
+    else inflight_hit <= (pdq_match != '0) || (link_match != '0);
   end
 
 `ifndef SYNTHESIS
@@ -508,6 +545,12 @@ module hum_re_context
 
   a_link_config :
   assert property (@(posedge clk) disable iff (!rst_n) LINK_DEPTH <= (2 ** LINK_IDX_W));
+
+  a_pdq_live :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(pdq_live) == 32'(pdq_held));
+
+  a_link_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(link_held) == 32'(link_count));
 
   a_egress_pop_known :
   assert property (@(posedge clk) disable iff (!rst_n) egress_pop |-> (egress_used != '0));

@@ -24,7 +24,9 @@ module hum_read_engine
     output logic [CFG.hosts-1:0] slot_free,
 
     // FUNCTION-LEVEL RESET
-    input logic [CFG.functions-1:0] flr,  // functions whose waiting frames are dropped
+    input  logic [CFG.functions-1:0] flr,            // functions whose waiting frames are dropped
+    input  logic [       FUNC_W-1:0] inflight_func,  // function asked about
+    output logic [    CFG.hosts-1:0] inflight_hit,   // a frame of it is held or in flight
 
     // CELL BUFFER WALK
     output logic      walk_valid,
@@ -221,7 +223,9 @@ module hum_read_engine
         .outcome_idx     (outcome_tag.idx),
         .retire_valid    (retire_req[h]),
         .retire_rel      (retire_rel[h]),
-        .retire_take     (retire_take[h])
+        .retire_take     (retire_take[h]),
+        .inflight_func   (inflight_func),
+        .inflight_hit    (inflight_hit[h])
     );
   end
 

@@ -208,6 +208,8 @@ module hum_top
   logic           [       FUNC_W-1:0]                             flr_start_func;
   logic                                                           flr_done_valid;
   logic           [       FUNC_W-1:0]                             flr_done_func;
+  logic           [       FUNC_W-1:0]                             flr_inflight_func;
+  logic           [    CFG.hosts-1:0]                             flr_inflight_hit;
   logic                                                           wd_flush_valid;
   logic                                                           wd_flush_ready;
   logic           [      QUEUE_W-1:0]                             wd_flush_qid;
@@ -382,7 +384,9 @@ module hum_top
       .func_headroom_used(func_headroom_used),
       .tx_func_used(tx_func_used),
       .tx_db_pending(tx_db_pending),
-      .wd_drop(wd_drop)
+      .wd_drop(wd_drop),
+      .inflight_func(flr_inflight_func),
+      .inflight_hit(flr_inflight_hit)
   );
 
   // RX INGRESS
@@ -592,6 +596,8 @@ module hum_top
       .deq(deq),
       .slot_free(slot_free),
       .flr(flr_active),
+      .inflight_func(flr_inflight_func),
+      .inflight_hit(flr_inflight_hit),
       .walk_valid(walk_valid),
       .walk_ready(walk_ready),
       .walk(walk),

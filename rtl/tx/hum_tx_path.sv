@@ -472,6 +472,12 @@ module hum_tx_path
       .deq             (deq),
       .slot_free       (slot_free),
       .flr             (func_stop),
+      .inflight_func   ('0),
+      // Every TX frame holds its TX account until it leaves, so the FLR needs no
+      // in-flight answer from the port contexts.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .inflight_hit    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .walk_valid      (walk_valid),
       .walk_ready      (walk_ready),
       .walk            (walk),

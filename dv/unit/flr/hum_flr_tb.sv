@@ -41,7 +41,10 @@ module hum_flr_tb
     input logic [     FUNCS-1:0][CNT_W-1:0] func_headroom_used,
     input logic [     FUNCS-1:0][CNT_W-1:0] tx_func_used,
     input logic [     FUNCS-1:0]            tx_db_pending,
-    input logic [CFG.queues-1:0]            wd_drop
+    input logic [CFG.queues-1:0]            wd_drop,
+
+    output logic [   FUNC_W-1:0] inflight_func,
+    input  logic [CFG.hosts-1:0] inflight_hit
 );
 
   hum_flr #(
@@ -77,7 +80,9 @@ module hum_flr_tb
       .func_headroom_used (func_headroom_used),
       .tx_func_used       (tx_func_used),
       .tx_db_pending      (tx_db_pending),
-      .wd_drop            (wd_drop)
+      .wd_drop            (wd_drop),
+      .inflight_func      (inflight_func),
+      .inflight_hit       (inflight_hit)
   );
 
 endmodule

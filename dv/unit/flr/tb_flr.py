@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 FUNCTIONS = 34
+HOSTS = 2
 CLASSES = 4
 QUEUES = FUNCTIONS * CLASSES
 CNT_W = 16
@@ -60,6 +61,9 @@ class Bench:
     def reset_state(self):
         self.accounts = [[0] * FUNCTIONS for _ in ACCOUNTS]
         self.zero_since = [0] * FUNCTIONS  # first cycle of the current run of zero accounts
+        self.inflight = [[] for _ in range(HOSTS)]  # functions of started frames per host
+        self.inflight_hit = [0] * HOSTS  # answer of each read context, one cycle late
+        self.clear_since = [0] * FUNCTIONS  # first cycle with no started frame in flight
         self.active = set()
         self.starts = {}  # function -> start cycle of the FLR that runs
         self.sweep_end = {}  # function -> cycle of its sweep done
@@ -90,7 +94,8 @@ class Bench:
         dut.rst_n.value = 0
         for name in ("start_valid", "start_func", "sweep_done", "wd_flush_valid", "wd_flush_qid",
                      "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_qid",
-                     "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid") + ACCOUNTS:
+                     "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid",
+                     "inflight_hit") + ACCOUNTS:
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -142,8 +147,14 @@ class Bench:
         for f in range(FUNCTIONS):
             if not self.accounts_zero(f):
                 self.zero_since[f] = cycle + 1
+        dut.inflight_hit.value = sum(bit << h for h, bit in enumerate(self.inflight_hit))
+        for frames in self.inflight:
+            for f in frames:
+                self.clear_since[f] = cycle + 1
 
         await ReadOnly()
+        query = int(dut.inflight_func.value)
+        self.inflight_hit = [int(query in frames) for frames in self.inflight]
         active = int(dut.flr_active.value)
         active_set = {f for f in range(FUNCTIONS) if active >> f & 1}
 
@@ -247,7 +258,12 @@ class Bench:
         want = set(range(func * CLASSES, (func + 1) * CLASSES))
         if self.rx_flushed[func] != want or self.tx_flushed[func] != want:
             self.errors.append(f"cycle {cycle}: {func} done before every queue was flushed")
-        ready_at = max(self.sweep_end.get(func, cycle), self.zero_since[func])
+        # A context answers a cycle after it sees the frame, and the answer is read
+        # with the accounts
+        if self.clear_since[func] > cycle - 3:
+            self.errors.append(f"cycle {cycle}: {func} done with a started frame in flight")
+        ready_at = max(self.sweep_end.get(func, cycle), self.zero_since[func],
+                       self.clear_since[func])
         self.completed.append((func, self.starts[func], cycle, ready_at))
 
     async def run(self, cycles):
@@ -344,6 +360,51 @@ async def test_accounts_gate(dut):
         assert not bench.completed, f"FLR completed with {ACCOUNTS[kind]} not zero"
         bench.set_account(kind, func, 0)
     await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
+    bench.check_latency(RETRY + PASS_BOUND)
+
+
+@cocotb.test()
+async def test_inflight_gate(dut):
+    """A started frame of the function in flight on either host holds completion, also
+    when one frame ends in the cycle another starts, and frames of other functions
+    hold nothing."""
+    bench = Bench(dut, 8)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 100
+    func = 9
+    other = 10
+    bench.inflight[1].append(func)
+    bench.inflight[0].append(other)
+    bench.requests = [func]
+    await bench.run(3000)
+    assert not bench.completed, "FLR completed with a started frame in flight"
+    passes = bench.rx_passes[func]
+    assert passes >= 3000 // (RETRY + PASS_BOUND), f"only {passes} flush passes in 3,000 cycles"
+
+    # A frame ends on host 1 as another starts on host 0, and then a second one
+    # starts on host 0 behind it before the first ends
+    bench.inflight[1].remove(func)
+    bench.inflight[0].append(func)
+    await bench.run(RETRY + PASS_BOUND)
+    bench.inflight[0].append(func)
+    await bench.run(7)
+    bench.inflight[0].remove(func)
+    await bench.run(RETRY + PASS_BOUND)
+    assert not bench.completed, "FLR completed with a started frame in flight"
+
+    # The function's last frame ends while the other function's frame stays
+    bench.inflight[0].remove(func)
+    await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
+    assert [f for f, *_ in bench.completed] == [func]
+    bench.check_latency(RETRY + PASS_BOUND)
+
+    # The other function's own FLR waits for its frame
+    bench.requests = [other]
+    await bench.run(1000)
+    assert len(bench.completed) == 1, "FLR completed with a started frame in flight"
+    bench.inflight[0].remove(other)
+    await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
+    assert [f for f, *_ in bench.completed] == [func, other]
     bench.check_latency(RETRY + PASS_BOUND)
 
 

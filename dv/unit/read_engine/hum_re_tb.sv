@@ -24,6 +24,8 @@ module hum_re_tb
     input  logic                     deq_discard,
     output logic [        HOSTS-1:0] slot_free,
     input  logic [CFG.functions-1:0] flr,
+    input  logic [       FUNC_W-1:0] inflight_func,
+    output logic [        HOSTS-1:0] inflight_hit,
 
     // CELL BUFFER
     output logic               walk_valid,
@@ -135,7 +137,12 @@ module hum_re_tb
         count: adm_end_count,
         hr: adm_end_hr
     };
-    adm_end_rec = '{port: adm_end_port, tclass: adm_end_tclass, ncells: adm_end_ncells};
+    adm_end_rec = '{
+        port: adm_end_port,
+        tclass: adm_end_tclass,
+        ncells: adm_end_ncells,
+        rep: 1'b0
+    };
   end
 
   assign walk_ptr    = walk.ptr;
@@ -171,6 +178,8 @@ module hum_re_tb
       .deq              (deq),
       .slot_free        (slot_free),
       .flr              (flr),
+      .inflight_func    (inflight_func),
+      .inflight_hit     (inflight_hit),
       .walk_valid       (walk_valid),
       .walk_ready       (walk_ready),
       .walk             (walk),

@@ -22,6 +22,7 @@ DATA_W = 1024
 KEEP_W = 128
 RD_LAT = 3
 COPY_LAT = 2
+RETIRE_LAG = 200  # cycles from a frame's last beat until its context entry retires
 POOLS = 3
 
 
@@ -64,6 +65,8 @@ class Pd:
         self.discard = discard
         self.read_end = False  # last cell read
         self.started = False  # a cell read
+        self.start_cycle = None  # cycle of the first cell read
+        self.push_cycle = None  # cycle the context took it
         self.left = False  # last beat left the host link
 
     def rel_key(self):
@@ -155,6 +158,16 @@ class Bench:
         self.spread = False  # copies of one frame go to distinct hosts
         self.only_func = None  # every new copy goes to this function
         self.unicast_pd = {}  # frame -> its one PD
+        self.local_func = None  # every copy goes to this function of its host
+        self.pool = None  # every frame is charged to this pool
+        # In-flight answers: the function asked about moves around the started frames
+        # unless a test holds it, and the answer of each host is checked against them.
+        self.query_rng = random.Random(rng.random())
+        self.query = 0
+        self.query_held = False
+        self.prev_query = 0
+        self.gone = {}  # (host, function) -> cycle its last started frame left the link
+        self.hit_rise = [None] * HOSTS  # first cycle each host answered yes
 
     # FRAME SOURCE
     def new_frame(self):
@@ -171,7 +184,8 @@ class Bench:
             if self.rng.random() < self.refused_prob:
                 refused = self.rng.randint(1, copies)
         frame = Frame(self.uid, length, self.cb.alloc(n), self.rng.randrange(CLASSES),
-                      self.rng.randrange(2 if not SMALL else 1), self.rng.randrange(POOLS),
+                      self.rng.randrange(2 if not SMALL else 1),
+                      self.rng.randrange(POOLS) if self.pool is None else self.pool,
                       self.rng.random() < self.hr_prob, self.rng.random() < 0.2, copies)
         self.uid += 1
         for ptr in frame.cells:
@@ -188,6 +202,8 @@ class Bench:
                 func = host * FUNCS_PER_HOST + self.rng.randrange(FUNCS_PER_HOST)
             if self.only_func is not None:
                 func = self.only_func
+            if self.local_func is not None:
+                func = host * FUNCS_PER_HOST + self.local_func
             # A flushed PD names any output, and the read engine must ignore it.
             discard = self.rng.random() < self.discard_prob
             pd = Pd(frame, self.rng.randrange(HOSTS) if discard else host, func, discard)
@@ -237,6 +253,14 @@ class Bench:
         for func in self.flr:
             mask |= 1 << func
         dut.flr.value = mask
+
+        if not self.query_held and self.cycle % 16 == 0:
+            started = [pd.func for q in self.expect_host for pd in q if pd.started]
+            if started and self.query_rng.random() < 0.8:
+                self.query = self.query_rng.choice(started)
+            else:
+                self.query = self.query_rng.randrange(FUNCTIONS)
+        dut.inflight_func.value = self.query
 
         if self.walk_rsp is not None:
             ptr, tag = self.walk_rsp
@@ -292,10 +316,12 @@ class Bench:
     def sample(self):
         dut = self.dut
         v = lambda s: int(s.value)  # noqa: E731
+        self.check_inflight(v(dut.inflight_hit))
 
         if v(dut.deq_valid) and v(dut.deq_ready):
             pd = self.presented
             if not pd.discard:
+                pd.push_cycle = self.cycle
                 self.credit[pd.host] -= 1
                 self.expect_host[pd.host].append(pd)
             else:
@@ -423,6 +449,28 @@ class Bench:
                                     tclass >> (h * 3) & 7, length >> (h * 14) & 0x3FFF,
                                     ecn >> h & 1)
 
+    def check_inflight(self, hit):
+        """A context answers for the function asked about one cycle earlier. It must
+        answer yes while a frame of that function whose first cell was read two or more
+        cycles ago has not left its link. It may answer yes for a frame of it that was
+        pushed and has not been dropped, and for RETIRE_LAG cycles after one left."""
+        func = self.prev_query
+        for h in range(HOSTS):
+            answer = hit >> h & 1
+            if answer and self.hit_rise[h] is None and func == self.query:
+                self.hit_rise[h] = self.cycle
+            held = [pd for pd in self.expect_host[h] if pd.func == func]
+            must = any(pd.started and pd.start_cycle <= self.cycle - 2 for pd in held)
+            left = self.gone.get((h, func))
+            may = held or (left is not None and self.cycle - left <= RETIRE_LAG)
+            if must and not answer:
+                self.errors.append(f"cycle {self.cycle}: host {h} holds a started frame "
+                                   f"of {func} and answers no")
+            if answer and not may:
+                self.errors.append(f"cycle {self.cycle}: host {h} answers yes for {func} "
+                                   f"with no frame of it")
+        self.prev_query = self.query
+
     def copy_gone(self, pd):
         """A copy left the link or was discarded, so its charges may be returned."""
         self.due_rel[pd.rel_key()] += 1
@@ -443,6 +491,8 @@ class Bench:
         oldest copy of the frame there whose last cell is still to be read."""
         for pd in self.expect_host[host]:
             if pd.frame is frame and not pd.read_end:
+                if not pd.started:
+                    pd.start_cycle = self.cycle
                 pd.started = True
                 if last and frame.copies == 1:
                     pd.read_end = True
@@ -501,6 +551,7 @@ class Bench:
             self.errors.append(f"{where}: sideband {(func, tclass, length, ecn)}")
         if is_last:
             self.copy_gone(pd)
+            self.gone[(h, pd.func)] = self.cycle
             self.expect_host[h].popleft()
             self.beat_index[h] = 0
             self.delivered += 1
@@ -519,7 +570,7 @@ async def reset(dut):
     Clock(dut.clk, 10, unit="ns").start()
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
-                 "copy_rsp_hr", "adm_end_valid", "m_tready", "flr"):
+                 "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "inflight_func"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -831,3 +882,37 @@ async def headroom_at_last_count(dut):
     assert sum(bench.got_hr.values()) >= len(held), "headroom waited for the stalled host"
     bench.ready_prob[0] = 0.7
     await run_bench(bench, 200000)
+
+
+@cocotb.test()
+async def inflight_headroom_copy(dut):
+    """Host 0 is stopped inside a replicated HEADROOM copy of function F, whose other
+    copies go to host 1 under another function. Host 0 reports F from two cycles after
+    the first PD of F is pushed, through the first cell read and for as long as it is
+    stopped, host 1 never does, and the report ends once every copy has left and
+    retired."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[0] = 0.0
+    bench = make(dut, 16, frames=6, lengths=[(1500, 3000)], copy_prob=1.0, hosts=[0, 1],
+                 ready_prob=ready)
+    bench.spread = True
+    bench.hr_prob = 1.0
+    bench.pool = 2  # HEADROOM
+    bench.local_func = 5
+    bench.query = 5
+    bench.query_held = True
+    await step_bench(bench, 600)
+    first = next(pd for pd in bench.expect_host[0] if pd.started)
+    assert first.frame.copies > 1 and first.frame.pool == 2, "setup: not a HEADROOM copy"
+    assert not first.read_end and bench.beats[0] == 0, "setup: host 0 not stopped mid-frame"
+    dut._log.info("first PD pushed in cycle %d, first cell read in cycle %d, reported from "
+                  "cycle %s", first.push_cycle, first.start_cycle, bench.hit_rise[0])
+    assert bench.hit_rise[0] == first.push_cycle + 2, "in-flight report late or early"
+    assert bench.hit_rise[1] is None, "host 1 reported another function's frame"
+    assert int(dut.inflight_hit.value) & 1, "host 0 dropped the report while stopped"
+
+    bench.ready_prob[0] = 0.5
+    await run_bench(bench, 100000)
+    await step_bench(bench, 4)
+    assert int(dut.inflight_hit.value) == 0, "a report stays after every frame retired"
