@@ -13,7 +13,8 @@ as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 3
 46 to 49 from a review of the waiting replication head, rows 50 to 53 from a
 review of the fix of row 46, and rows 54 to 59 from a review of the
 read-context discards. The last six passes
-read only the specification and the change. The rules the rows led to are stated in the interface
+read only the specification and the change. Row 60 was found after replicated
+headroom charges moved to a per-pair share. The rules the rows led to are stated in the interface
 specification.
 
 .. list-table::
@@ -670,6 +671,23 @@ specification.
        of ``f`` that can still begin on a link after the ``FLR_CTRL`` write
        (12), and gives the rule for a link stalled through the FLR.
      - Specification only. ``flr_stalled_host`` checks the stalled-link rule.
+   * - 60
+     - A replicated copy of ``f`` in the HEADROOM pool holds no account of
+       ``f``, since its headroom charge is on the pair's replicated share.
+       Once its first cell is read it is sent whole, so it is not discarded.
+       If its host stalls mid-frame, every account of ``f`` is zero, the FLR
+       completes and the function goes to its next tenant while the rest of
+       the old tenant's frame still goes out to it.
+     - Critical
+     - Each RX read context reports, for the function of the pass, whether it
+       holds a frame of it, waiting or started, until the frame is discarded
+       or its link entry retires. The check needs every report low.
+     - ``test_inflight_gate`` in the FLR unit testbench (completion held by a
+       frame of ``f`` on either host, also across one ending as another
+       starts, and not held by another function's frame).
+       ``inflight_headroom_copy`` in the read engine testbench (a replicated
+       HEADROOM copy on a host stalled mid-frame), and the report is checked
+       against the model in every read engine test.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

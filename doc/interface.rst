@@ -1273,9 +1273,14 @@ The FLR completes after the replication sweep for ``f`` has ended, once all
 of these are zero at one check:
 
 * the RX cells charged to the copies of ``f`` in the MIN, SHARED and
-  HEADROOM pools, frames in flight included (a headroom charge belongs to the
-  copy that made it and is released when that copy ends, so another
-  function's copy of the same frame never holds the FLR),
+  HEADROOM pools, frames in flight included (a unicast copy's headroom charge
+  is released when that copy ends, and a replicated headroom charge belongs
+  to the frame, not to any function, so it never holds an FLR),
+* the RX frames of ``f`` held by the read context of a host link, waiting or
+  started, until they are discarded or their copy ends after the last beat
+  has left the link (beats in the egress FIFO included). A replicated copy in
+  the HEADROOM pool holds no account of ``f``, so for such a copy only this
+  item holds the FLR.
 * the TX cells reserved or held by ``f``,
 * the doorbells of ``f`` in the doorbell FIFOs,
 * the queues of ``f`` in watchdog drop mode.

@@ -1186,9 +1186,21 @@ with a rotating find-first, so several FLRs share them without starving.
 * The pass engine takes the next function with a pass due. It flushes the
   function's RX and TX queues, class 0 first, with the two directions in
   parallel, and waits for every done. It then registers the function's four
-  accounts, its ``db_pending`` bit and the OR of its queues' ``wd_drop`` bits
-  (the mux over every function has a cycle of its own) and checks them in the
-  next cycle.
+  accounts, its ``db_pending`` bit, the OR of its queues' ``wd_drop`` bits
+  (the mux over every function has a cycle of its own) and the OR of the
+  read contexts' ``inflight_hit`` bits, and checks them in the next cycle.
+* The pass engine drives its function on ``inflight_func`` for the whole
+  pass. Each RX read context compares it with the function of every PD it
+  holds that is not discarded and of every link entry not yet retired, and
+  registers the result on ``inflight_hit[h]``. The answer seen at the check
+  is therefore two cycles old, from a cycle in the same pass. We need this
+  because a replicated copy in the HEADROOM pool holds no account of its
+  function, and a started frame of it on a stalled link would otherwise let
+  the FLR complete while the rest of the frame still goes out to the next
+  tenant. Waiting PDs count as well, so a PD that the discard scan has not
+  reached yet cannot start unseen between two checks. The sample misses only
+  a PD granted after it, and grants of the function stop within a few cycles
+  of the start, long before its sweep ends.
 * A check with everything zero on a swept function completes the FLR. The
   done pulse follows the check, and ``flr_active`` falls one cycle later, so
   nothing restarts the function in between. A check with anything not zero
@@ -1232,6 +1244,11 @@ the cycle of the previous done.
    * - ``tx_db_pending``, ``wd_drop``
      - in
      - Functions with doorbells in the FIFOs, and queues in drop mode.
+   * - ``inflight_func``, ``inflight_hit``
+     - out, in
+     - Function of the pass, and per host whether the RX read context holds a
+       frame of it. The TX path's read engine output is left open, because
+       every TX frame holds its TX account until it leaves.
 
 **Rates.** A flush of an empty queue takes two cycles, and the next flush
 is taken in the cycle of its done, so a pass over a function that holds
@@ -1305,6 +1322,15 @@ rate is unchanged while no function is in FLR. Each discard takes one read
 arbitration cycle from the other links, and the context's own reads wait while
 its discard is pending.
 
+Each context also tells ``hum_flr`` whether it holds a frame of one function,
+the one on ``inflight_func``. A bit per PD queue entry marks it pushed and not
+popped, and a bit per link queue entry marks it read and not retired. Every
+marked entry that is not discarded is compared with ``inflight_func`` (8 PD
+entries and 12 link entries, nine bits each), and the OR is registered on
+``inflight_hit``. A PD is therefore reported from its push, through its first
+cell read, until its entry retires after the last beat has left the link, and
+a discard ends the report in the cycle after it.
+
 Contracts added with FLR and statistics
 ---------------------------------------
 
@@ -1350,6 +1376,11 @@ FLR completion
   beat has left, even if its first beat is still in the egress FIFO. Every
   other frame of the function in a read context is discarded as described
   under Discards in the read contexts, whatever waits ahead of it.
+  The RX read engine reports the frames of the function it holds on
+  ``inflight_hit[h]`` for ``inflight_func``, registered, and the check also
+  needs every bit low. A PD counts from its push into the context until it is
+  discarded or its link entry retires, which is after its last beat has left
+  the link and its copy count is known.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB
