@@ -1325,8 +1325,8 @@ its discard is pending.
 Each context also tells ``hum_flr`` whether it holds a frame of one function,
 the one on ``inflight_func``. A bit per PD queue entry marks it pushed and not
 popped, and a bit per link queue entry marks it read and not retired. Every
-marked entry that is not discarded is compared with ``inflight_func`` (8 PD
-entries and 12 link entries, nine bits each), and the OR is registered on
+marked entry that is not discarded is compared with ``inflight_func``
+(``egress_frames`` PD entries and 12 link entries), and the OR is registered on
 ``inflight_hit``. A PD is therefore reported from its push, through its first
 cell read, until its entry retires after the last beat has left the link, and
 a discard ends the report in the cycle after it.
