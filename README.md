@@ -172,6 +172,10 @@ missed, or a part that is not built yet.
   54). A discarded unicast frame that waits for room in the reclaim walker
   holds every context's releases, so other hosts pause for hundreds of
   cycles in an FLR of a function with jumbo frames (row 57).
+- The FLR completion check samples the read contexts once per pass (row 60).
+  A replicated HEADROOM copy of the function that the queue manager has taken
+  from its queue but not yet handed to a context holds no account, and it is
+  argued, not shown, that such a copy reaches its context before the check.
 - A headroom charge of a frame already taken into a stopped host's output
   holds XOFF of its pair until the host reads, because the frame's queue is
   empty and the watchdog judges only non-empty queues (design review row 51).
