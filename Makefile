@@ -207,3 +207,30 @@ $(SYN_RUNS): synth-%: synth-libs
 	@HUM_LIBS="$(SYN_LIBS)" HUM_MACRO_LIBS="$(SYN_MACROS)" HUM_LEFS="$(SYN_LEFS)" \
 	  bash syn/run_unit.sh $(lastword $(subst -, ,$*)) $(firstword $(subst -, ,$*)) \
 	  $(SYN_DIR)/$(subst -,/,$*) $(SYNTH_LIMIT)
+
+# PLACE AND ROUTE
+# The OpenROAD flow scripts take each listed unit at the reduced size of
+# syn/pnr/config.mk through to a routed layout, one unit at a time and smallest
+# first. The check then reads the flow's own reports and fails on any unit
+# that is not fully routed, has router DRC violations or negative setup or
+# hold slack at either corner, and on any report that is missing.
+PNR_UNITS  ?= host_sched port_sched queue_mgr
+PNR_CORES  ?= 2
+PNR_DIR    := $(BUILD)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_RUNS   := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr $(PNR_RUNS)
+
+pnr:
+	$(call need,yosys)
+	$(call need,openroad)
+	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) || status=$$?; \
+	  $(PYTHON3) syn/pnr/check.py $(PNR_DIR) $(PNR_UNITS) && exit $$status
+
+$(PNR_RUNS): pnr-%:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "make: FLOW_HOME does not hold the ASAP7 platform" >&2; exit 127; }
+	mkdir -p $(PNR_DIR)
+	@echo "pnr: $* (log in $(PNR_DIR)/$*.log)"
+	nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$* NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$*.log 2>&1
