@@ -219,13 +219,18 @@ PNR_CORES  ?= 2
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_RUNS   := $(addprefix pnr-,$(PNR_UNITS))
+PNR_GATES  := $(addprefix pnr-gate-,$(PNR_UNITS))
+PNR_TOP_host_sched := hum_pnr_host_sched
+PNR_TOP_port_sched := hum_pnr_port_sched
+PNR_TOP_queue_mgr  := hum_queue_mgr
 
-.PHONY: pnr $(PNR_RUNS)
+.PHONY: pnr $(PNR_RUNS) $(PNR_GATES)
 
 pnr:
 	$(call need,yosys)
 	$(call need,openroad)
-	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) || status=$$?; \
+	$(call need,iverilog)
+	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) $(PNR_GATES) || status=$$?; \
 	  $(PYTHON3) syn/pnr/check.py $(PNR_DIR) $(PNR_UNITS) && exit $$status
 
 $(PNR_RUNS): pnr-%:
@@ -234,3 +239,11 @@ $(PNR_RUNS): pnr-%:
 	@echo "pnr: $* (log in $(PNR_DIR)/$*.log)"
 	nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$* NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$*.log 2>&1
+
+# The routed netlist in Icarus, from X with every input at zero: every output
+# must be known once reset is released, a payload only while its valid is set.
+$(PNR_GATES): pnr-gate-%: pnr-%
+	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
+	@echo "pnr: gate-level reset check of $* (log in $(PNR_DIR)/gate_$*.log)"
+	$(PYTHON) syn/pnr/gate_reset.py $(PNR_DIR)/results/asap7/hum_$*/base/6_final.v \
+	  $(PNR_TOP_$*) $(PNR_DIR)/gate/$* > $(PNR_DIR)/gate_$*.log 2>&1
