@@ -425,3 +425,93 @@ worst endpoints and the three worst paths in full.
 ``make synth`` fails when a tool is missing, when a step of any unit fails or
 runs out of time, when a unit's results are missing and when any unit has
 negative slack after buffering. It lists every such unit on the way out.
+
+Layout
+------
+
+``make pnr`` takes the schedulers and the queue manager through the stock
+OpenROAD flow scripts (ORFS) on the ASAP7 platform, from RTL to a routed
+layout, at the requirement's 360 MHz. The whole block is far past the 40,000
+cells up to which a block is laid out whole, so the units are laid out one at
+a time at reduced sizes. The RTL is the same as in every other build, and only
+the configuration struct is smaller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout top
+     - Configuration
+   * - ``host_sched``
+     - ``hum_pnr_host_sched`` around ``hum_rx_host_sched``
+     - 2 hosts of 8 functions, 2 classes, 32 queues
+   * - ``port_sched``
+     - ``hum_pnr_port_sched`` around ``hum_tx_port_sched``
+     - the same configuration, 16 functions on one port
+   * - ``queue_mgr``
+     - ``hum_queue_mgr``
+     - 32 queues, 2 classes, 1,056 PDs (1,024 cells), 2 outputs
+
+The configuration ports of the two schedulers carry every function of the
+large build, 8,700 bits for RX and 15,196 bits for TX in each of the active
+and shadow copies. Each layout top ties off the fields that its scheduler never
+reads and brings out the rest, so that the die is not sized by thousands of
+unused pins. The queue manager's PD banks pass 4,096 bits at 1,024 cells and
+become 16 ``fakeram7_128x64`` macros as at full size, and its free list
+becomes 8 ``fakeregfile_128x64`` macros.
+
+What is run
+~~~~~~~~~~~
+
+* One ORFS design configuration, ``syn/pnr/config.mk``, serves every unit and
+  is chosen with ``PNR_UNIT``. The reduced configuration is given there and
+  passed to the top with ``-G``. Yosys reads the RTL with the slang frontend,
+  with ``-D HUM_RAM_MACROS`` and the RAM macro view of ``syn/hum_macros.f``.
+  Generic synthesis runs with ``-noabc``, and ORFS maps with its own abc
+  script. The platform's adder map is not used.
+* Synthesis, placement, clock tree and repair use the slow corner (``WC``,
+  SS libraries). Both the slow and the fast corner (``BC``, FF libraries) are
+  timed at every stage. Macros get a 2 um halo.
+  The core is filled to 40% and placed at a density of 0.55.
+* One SDC, ``syn/pnr/hum.sdc``, has the 2,777 ps clock and a maximum and a
+  minimum delay on every port, the reset included. A unit port meets another
+  unit in the same clock domain, so 30% of the period (833 ps) is given to the
+  logic on the far side for both inputs and outputs. The minimum input delay
+  is 20 ps and the minimum output delay is -20 ps, which stand for a flop's
+  clock to output delay and hold time at the fast corner. Inputs are driven
+  by a ``BUFx2`` and every output carries 1 fF.
+* After the final report, ``syn/pnr/corner_slack.tcl`` writes the worst setup
+  and hold slack of each corner and the worst paths at each corner.
+* The routed netlist is simulated in Icarus with the ASAP7 RVT cell models
+  and behavioural views of the macros (``syn/pnr/asap7_macros_sim.v``) whose
+  contents and idle outputs are unknown. Every flop starts at X, every input
+  is held at zero and reset is asserted for 16 cycles. In each of the 200
+  cycles after reset every output must be known, and a payload (``grant``,
+  ``done``, ``deq``, ``flush_done_qid``, ``pcie_take_cells``) may be unknown
+  only while its valid is low.
+
+``make pnr`` fails when a unit's flow fails, when the route or final report
+of a unit is missing, on any router DRC violation, on negative setup or hold
+slack at either corner and when the gate-level check fails. The ORFS detailed
+router stops with an error when a net is left unrouted, so a final report
+means that every net is routed. ``syn/pnr/check.py`` prints one line per
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``PNR_UNITS``
+     - ``host_sched port_sched queue_mgr``
+     - Units to lay out, one after the other
+   * - ``PNR_CORES``
+     - 2
+     - Threads given to each ORFS step
+
+A single unit runs with ``make pnr-host_sched`` and its gate-level check with
+``make pnr-gate-host_sched``. ORFS keeps its results, logs and reports under
+``build/pnr/``, in ``results/asap7/hum_<unit>/base/`` and the matching
+``logs`` and ``reports`` folders. ``6_corner_slack.rpt`` and
+``6_corner_paths.rpt`` are in the reports folder.
