@@ -515,3 +515,57 @@ A single unit runs with ``make pnr-host_sched`` and its gate-level check with
 ``build/pnr/``, in ``results/asap7/hum_<unit>/base/`` and the matching
 ``logs`` and ``reports`` folders. ``6_corner_slack.rpt`` and
 ``6_corner_paths.rpt`` are in the reports folder.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The first ``make pnr`` run had not finished any unit when these figures were
+taken. The host scheduler and the queue manager ran side by side with one
+thread each, under ``nice``, on a shared and heavily loaded 8-core machine.
+The TX port scheduler was not started, so its reduced size has not been
+synthesized either. Slack is the worst over both corners, in picoseconds, from
+the ORFS metrics of the last stage that finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Stage reached
+     - Setup slack
+     - Hold slack
+   * - ``host_sched``
+     - 35,051, no macros
+     - global route done, detailed route running
+     - 109.9
+     - 33.9
+   * - ``queue_mgr``
+     - 45,033 and 24 macros
+     - clock tree done, global route running
+     - 0.4
+     - -281.8
+   * - ``port_sched``
+     - not run
+     - not started
+     -
+     -
+
+* Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
+  clock tree and 110 ps after global route. Hold repair after the clock tree
+  added 959 buffers, nearly all on paths from input ports
+  (``take_q_cells`` from ``pcie_take_cells``, for example), and ended at
+  +0.04 ps. The worst setup path after global route runs from ``rst_n`` to
+  ``pcie_credit[2]``.
+* Queue manager. Setup slack was -16 ps after placement and +0.4 ps after the
+  clock tree. Hold repair found 2,264 failing endpoints, worst -385 ps at a
+  reset pin of the grant engine, and stopped at -281.8 ps at
+  ``u_tables.e1_pd[12]``, the register that takes the ``enq`` port. The clock
+  tree reaches the flops 270 ps after the clock edge and the macros 396 ps
+  after it, while the SDC lets an input change 20 ps after the ideal edge.
+  Each input path therefore needs up to that much added delay, which repair
+  did not reach. This is a result of the port constraints as written, and
+  the run is recorded as failing hold.
+* The gate-level reset check has been run only on the host scheduler's
+  synthesized netlist, where it passed. With reset held high from the start
+  the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and
+  ``withdraw``, so it does see flops left at X.

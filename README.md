@@ -149,15 +149,28 @@ accepted at it.
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (67 data files, both builds, unit and top level), on the tree before the last test fixes | 99.35% of lines (4,142 of 4,169) and 98.61% of branches (1,629 of 1,652) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
+| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has reached a routed design yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
 and the small build also whole. The per-unit figures, the worst paths and the
-runs that did not finish are in the timing note. `make pnr` has not been run.
+runs that did not finish are in the timing note.
 
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
 | small | 21 units | 21 | 252 ps (`hum_queue_mgr`) | none | whole `hum_top` (synthesis timed out at 3,000 s) |
 | large | 11 units | 11 | 26 ps (`hum_rx_admission`) | none | `hum_tx_fetch_sched` and `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched`, `hum_queue_mgr` (stopped), `hum_rx_host_sched`, `hum_cell_buffer`, `hum_acct`, `hum_pfc_wdog`, `hum_rx_ingress`, `hum_queue_mgr.tx` (not run) |
+
+`make pnr` lays out three units one at a time at reduced sizes (timing note,
+Layout): `hum_rx_host_sched` and `hum_tx_port_sched` with 2 hosts of 8
+functions, 2 classes and 32 queues, and `hum_queue_mgr` with 32 queues, 2
+classes, 1,024 cells and 2 outputs. Slack is the worst over both corners at the
+last stage each run reached, in ps.
+
+| `make pnr` unit | cells | macros | last stage reached | setup slack | hold slack | result |
+|---|---|---|---|---|---|---|
+| `host_sched` | 35,051 after synthesis | 0 | detailed route, still running | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
+| `queue_mgr` | 45,033 after synthesis | 24 | global route, still running | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
+| `port_sched` | none | none | not started | none | none | not run |
 
 ## Known issues
 
@@ -211,8 +224,24 @@ missed, or a part that is not built yet.
   port schedulers' tags (2,080 x 20 per port) are in flops.
 - `make synth` gives no figure for ten large units and the whole small
   `hum_top` (see Measured results), so paths between units are not timed.
-  `make pnr` has not been run. The cell buffer and queue manager proofs are
-  bounded at 19 and 13 cycles (Test plan, Formal proofs).
+  The cell buffer and queue manager proofs are bounded at 19 and 13 cycles
+  (Test plan, Formal proofs).
+- `make pnr` has not yet finished for any unit, so no unit has passed the
+  layout sign-off. The host scheduler was still in detailed routing and the
+  queue manager in global routing when these figures were taken. The TX port
+  scheduler was not started, because the units run one at a time on two
+  threads. Both started units are above the 30,000 cells aimed at for a run
+  (35,051 and 45,033). The gate-level reset check has run only on the host
+  scheduler's synthesized netlist, where it passed. No top-level test has
+  been run on a synthesized netlist of the whole block.
+- Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
+  missed hold at the fast corner, and repair stopped at -281.8 ps
+  (`u_tables.e1_pd[12]`, which registers the `enq` port). The SDC takes the
+  20 ps minimum input delay from the ideal clock edge, while the clock tree
+  reaches this unit's flops 270 to 396 ps later, so every input path needs
+  that much added delay. The host scheduler's 959 hold buffers come from the
+  same rule. Whether the minimum port delays should include a neighbouring
+  unit's clock insertion delay is not decided.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
