@@ -554,17 +554,18 @@ the ORFS metrics of the last stage that finished.
   clock tree and 110 ps after global route. Hold repair after the clock tree
   added 959 buffers, nearly all on paths from input ports
   (``take_q_cells`` from ``pcie_take_cells``, for example), and ended at
-  +0.04 ps. The worst setup path after global route runs from ``rst_n`` to
-  ``pcie_credit[2]``.
+  +0.04 ps. The worst setup path after global route runs from the
+  ``host_id`` port to the weight divider (``u_wfq.u_div.divisor[3]``).
 * Queue manager. Setup slack was -16 ps after placement and +0.4 ps after the
   clock tree. Hold repair found 2,264 failing endpoints, worst -385 ps at a
   reset pin of the grant engine, and stopped at -281.8 ps at
-  ``u_tables.e1_pd[12]``, the register that takes the ``enq`` port. The clock
-  tree reaches the flops 270 ps after the clock edge and the macros 396 ps
-  after it, while the SDC lets an input change 20 ps after the ideal edge.
-  Each input path therefore needs up to that much added delay, which repair
-  did not reach. This is a result of the port constraints as written, and
-  the run is recorded as failing hold.
+  ``u_tables.e1_pd[12]``, the register that takes the ``enq`` port. The
+  worst path is at the slow corner. The clock tree reaches that flop 458 ps
+  after the clock edge, while the SDC lets ``enq`` change 20 ps after the
+  ideal edge, and the path arrives at 200 ps with five hold buffers in it.
+  Every input path needs added delay of the order of the clock insertion
+  delay, which repair did not reach. This is a result of the port
+  constraints as written, and the run is recorded as failing hold.
 * The gate-level reset check has been run only on the host scheduler's
   synthesized netlist, where it passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and

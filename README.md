@@ -235,11 +235,11 @@ missed, or a part that is not built yet.
   scheduler's synthesized netlist, where it passed. No top-level test has
   been run on a synthesized netlist of the whole block.
 - Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
-  missed hold at the fast corner, and repair stopped at -281.8 ps
+  missed hold, and repair stopped at -281.8 ps at the slow corner
   (`u_tables.e1_pd[12]`, which registers the `enq` port). The SDC takes the
   20 ps minimum input delay from the ideal clock edge, while the clock tree
-  reaches this unit's flops 270 to 396 ps later, so every input path needs
-  that much added delay. The host scheduler's 959 hold buffers come from the
+  reaches that flop 458 ps later, so every input path needs added delay of
+  the order of the clock insertion delay. The host scheduler's 959 hold buffers come from the
   same rule. Whether the minimum port delays should include a neighbouring
   unit's clock insertion delay is not decided.
 - The TX port budget that bounds frames after a pause can be off by one
