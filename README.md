@@ -228,9 +228,9 @@ missed, or a part that is not built yet.
   (Test plan, Formal proofs).
 - `make pnr` has not yet finished for any unit, so no unit has passed the
   layout sign-off. The host scheduler was still in detailed routing and the
-  queue manager in global routing when these figures were taken. The TX port
-  scheduler was not started, because the units run one at a time on two
-  threads. Both started units are above the 30,000 cells aimed at for a run
+  queue manager in global routing when these figures were taken. The two ran
+  side by side on one thread each, and the TX port scheduler was not started
+  because the run was held to two threads. Both started units are above the 30,000 cells aimed at for a run
   (35,051 and 45,033). The gate-level reset check has run only on the host
   scheduler's synthesized netlist, where it passed. No top-level test has
   been run on a synthesized netlist of the whole block.
