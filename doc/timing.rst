@@ -541,7 +541,7 @@ the ORFS metrics of the last stage that finished.
      - 33.9
    * - ``queue_mgr``
      - 45,033 and 24 macros
-     - clock tree done, global route running
+     - clock tree done, stopped in global route
      - 0.4
      - -281.8
    * - ``port_sched``
@@ -565,7 +565,9 @@ the ORFS metrics of the last stage that finished.
   ideal edge, and the path arrives at 200 ps with five hold buffers in it.
   Every input path needs added delay of the order of the clock insertion
   delay, which repair did not reach. This is a result of the port
-  constraints as written, and the run is recorded as failing hold.
+  constraints as written, and the run is recorded as failing hold. It was
+  stopped in global route to leave memory for the host scheduler's detailed
+  route, which had reached 8 GB at half of its first pass.
 * The gate-level reset check has been run only on the host scheduler's
   synthesized netlist, where it passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and

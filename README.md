@@ -169,7 +169,7 @@ last stage each run reached, in ps.
 | `make pnr` unit | cells | macros | last stage reached | setup slack | hold slack | result |
 |---|---|---|---|---|---|---|
 | `host_sched` | 35,051 after synthesis | 0 | detailed route, still running | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
-| `queue_mgr` | 45,033 after synthesis | 24 | global route, still running | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
+| `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
 | `port_sched` | none | none | not started | none | none | not run |
 
 ## Known issues
@@ -227,10 +227,11 @@ missed, or a part that is not built yet.
   The cell buffer and queue manager proofs are bounded at 19 and 13 cycles
   (Test plan, Formal proofs).
 - `make pnr` has not yet finished for any unit, so no unit has passed the
-  layout sign-off. The host scheduler was still in detailed routing and the
-  queue manager in global routing when these figures were taken. The two ran
-  side by side on one thread each, and the TX port scheduler was not started
-  because the run was held to two threads. Both started units are above the 30,000 cells aimed at for a run
+  layout sign-off. The host scheduler was still in detailed routing when
+  these figures were taken. The queue manager ran beside it on the second
+  thread and was stopped in global routing, failing hold, to leave memory for
+  the router (8 GB at half of its first pass). The TX port scheduler was not
+  started because the run was held to two threads. Both started units are above the 30,000 cells aimed at for a run
   (35,051 and 45,033). The gate-level reset check has run only on the host
   scheduler's synthesized netlist, where it passed. No top-level test has
   been run on a synthesized netlist of the whole block.
