@@ -522,8 +522,8 @@ Layout results
 The first ``make pnr`` run had not finished any unit when these figures were
 taken. The host scheduler and the queue manager ran side by side with one
 thread each, under ``nice``, on a shared and heavily loaded 8-core machine.
-The TX port scheduler was not started, so its reduced size has not been
-synthesized either. Slack is the worst over both corners, in picoseconds, from
+The TX port scheduler was started on the second thread once the queue manager
+had been stopped. Slack is the worst over both corners, in picoseconds, from
 the ORFS metrics of the last stage that finished.
 
 .. list-table::
@@ -545,8 +545,8 @@ the ORFS metrics of the last stage that finished.
      - 0.4
      - -281.8
    * - ``port_sched``
-     - not run
-     - not started
+     - 32,485, no macros
+     - synthesis done, layout running
      -
      -
 

@@ -170,7 +170,7 @@ last stage each run reached, in ps.
 |---|---|---|---|---|---|---|
 | `host_sched` | 35,051 after synthesis | 0 | detailed route, still running | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
 | `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
-| `port_sched` | none | none | not started | none | none | not run |
+| `port_sched` | 32,485 after synthesis | 0 | synthesis, layout started at 03:41 | none | none | not finished |
 
 ## Known issues
 
@@ -230,9 +230,10 @@ missed, or a part that is not built yet.
   layout sign-off. The host scheduler was still in detailed routing when
   these figures were taken. The queue manager ran beside it on the second
   thread and was stopped in global routing, failing hold, to leave memory for
-  the router (8 GB at half of its first pass). The TX port scheduler was not
-  started because the run was held to two threads. Both started units are above the 30,000 cells aimed at for a run
-  (35,051 and 45,033). The gate-level reset check has run only on the host
+  the router (8 GB at half of its first pass). The TX port scheduler was
+  then started on that thread. All three units are above the 30,000 cells
+  aimed at for a run (35,051, 45,033 and 32,485). The gate-level reset check
+  has run only on the host
   scheduler's synthesized netlist, where it passed. No top-level test has
   been run on a synthesized netlist of the whole block.
 - Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
