@@ -233,9 +233,9 @@ missed, or a part that is not built yet.
   the router (8 GB at half of its first pass). The TX port scheduler was
   then started on that thread. All three units are above the 30,000 cells
   aimed at for a run (35,051, 45,033 and 32,485). The gate-level reset check
-  has run only on the host
-  scheduler's synthesized netlist, where it passed. No top-level test has
-  been run on a synthesized netlist of the whole block.
+  has run only on the host scheduler's synthesized netlist, where it passed.
+  No top-level test has been run on a synthesized netlist of the whole
+  block.
 - Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
   missed hold, and repair stopped at -281.8 ps at the slow corner
   (`u_tables.e1_pd[12]`, which registers the `enq` port). The SDC takes the
