@@ -546,9 +546,9 @@ the ORFS metrics of the last stage that finished.
      - -281.8
    * - ``port_sched``
      - 32,485, no macros
-     - synthesis done, layout running
-     -
-     -
+     - placement done, clock tree running
+     - 439.2
+     - 27.1
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree

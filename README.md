@@ -170,7 +170,7 @@ last stage each run reached, in ps.
 |---|---|---|---|---|---|---|
 | `host_sched` | 35,051 after synthesis | 0 | detailed route, still running | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
 | `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
-| `port_sched` | 32,485 after synthesis | 0 | synthesis, layout started at 03:41 | none | none | not finished |
+| `port_sched` | 32,485 after synthesis | 0 | placement, clock tree running | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
 
 ## Known issues
 
