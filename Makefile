@@ -212,3 +212,43 @@ $(SYN_RUNS): synth-%: synth-libs
 	@HUM_LIBS="$(SYN_LIBS)" HUM_MACRO_LIBS="$(SYN_MACROS)" HUM_LEFS="$(SYN_LEFS)" \
 	  bash syn/run_unit.sh $(lastword $(subst -, ,$*)) $(firstword $(subst -, ,$*)) \
 	  $(SYN_DIR)/$(subst -,/,$*) $(SYNTH_LIMIT)
+
+# PLACE AND ROUTE
+# The OpenROAD flow scripts take each listed unit at the reduced size of
+# syn/pnr/config.mk through to a routed layout, one unit at a time and smallest
+# first. The check then reads the flow's own reports and fails on any unit
+# that is not fully routed, has router DRC violations or negative setup or
+# hold slack at either corner, and on any report that is missing.
+PNR_UNITS  ?= host_sched port_sched queue_mgr
+PNR_CORES  ?= 2
+PNR_DIR    := $(BUILD)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_RUNS   := $(addprefix pnr-,$(PNR_UNITS))
+PNR_GATES  := $(addprefix pnr-gate-,$(PNR_UNITS))
+PNR_TOP_host_sched := hum_pnr_host_sched
+PNR_TOP_port_sched := hum_pnr_port_sched
+PNR_TOP_queue_mgr  := hum_queue_mgr
+
+.PHONY: pnr $(PNR_RUNS) $(PNR_GATES)
+
+pnr:
+	$(call need,yosys)
+	$(call need,openroad)
+	$(call need,iverilog)
+	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) $(PNR_GATES) || status=$$?; \
+	  $(PYTHON3) syn/pnr/check.py $(PNR_DIR) $(PNR_UNITS) && exit $$status
+
+$(PNR_RUNS): pnr-%:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "make: FLOW_HOME does not hold the ASAP7 platform" >&2; exit 127; }
+	mkdir -p $(PNR_DIR)
+	@echo "pnr: $* (log in $(PNR_DIR)/$*.log)"
+	nice -n 10 $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) PNR_UNIT=$* NUM_CORES=$(PNR_CORES) finish > $(PNR_DIR)/$*.log 2>&1
+
+# The routed netlist in Icarus, from X with every input at zero: every output
+# must be known once reset is released, a payload only while its valid is set.
+$(PNR_GATES): pnr-gate-%: pnr-%
+	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
+	@echo "pnr: gate-level reset check of $* (log in $(PNR_DIR)/gate_$*.log)"
+	$(PYTHON) syn/pnr/gate_reset.py $(PNR_DIR)/results/asap7/hum_$*/base/6_final.v \
+	  $(PNR_TOP_$*) $(PNR_DIR)/gate/$* > $(PNR_DIR)/gate_$*.log 2>&1
