@@ -140,7 +140,7 @@ module hum_rx_adm_decide
     r_hr_slack    <= slack_t'(cfg.headroom[s1.port][s1.tclass]) -
         slack_t'(port_hr_used[s1.port][s1.tclass]);
     r_alpha <= cfg.func_alpha[s1.func];
-    r_lossless <= cfg.lossless[s1.port][s1.tclass] && (!s1.rep || s1.lossless);
+    r_lossless <= cfg.lossless[s1.port][s1.tclass];
     r_ride_slack <= slack_t'(CNT_W'(cfg.rep_cells >> PAIR_SHIFT)) -
         slack_t'(rep_hr_held[s1.port][s1.tclass]);
     r_share_slack <= slack_t'(CNT_W'(cfg.rep_cells >> PAIR_SHIFT)) -

@@ -2292,3 +2292,59 @@ async def test_rep_headroom_unicast(dut):
     assert not rep_hr_charged(env, port, lossless) and not pause_now(env, port, lossless)
     for name, count in (("func_headroom_used", b.functions), ("host_used", b.hosts)):
         assert not any(account(env, name, count)), f"{name} not back at zero"
+
+
+@cocotb.test()
+async def test_rep_lossless_at_decision(dut):
+    """A replicated frame accepted while its class is lossy on its port, whose class is
+    made lossless by a commit before the frame ends. Its copies are decided after the
+    commit, so step 4 sees a lossless class. MIN and SHARED are empty, the first copy
+    makes the pair's replicated charge and the second rides on it. Both are admitted to
+    HEADROOM and the entry ends with no refused-copy report."""
+    env = AdmEnv(dut, 52, 4096, 4000)
+    b = env.b
+    port, tclass = 0, 2
+    funcs = [0, b.funcs_per_host + 1]
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.headroom[port][tclass] = 6
+    cfg.rep_cells = 64  # a share of 16 cells per pair
+    env.configure(cfg)
+    await env.start()
+
+    # accepted while lossy, its end held back
+    head = 191
+    decs = len(env.decs)
+    env.frm_queue.append(env.frame(funcs, tclass, 64, port))
+    await env.wait_for(lambda: len(env.decs) > decs, "acceptance")
+    assert env.decs[decs:] == [1], "frame not accepted"
+    await env.run(20)
+    assert env.events == [], f"copies decided before the frame ended: {env.events}"
+
+    # the commit makes the class lossless
+    await FallingEdge(dut.clk)
+    dut.commit_req.value = 1
+    for _ in range(TIMEOUT):
+        await env.step()
+        if int(dut.commit_ack.value):
+            break
+    else:
+        raise AssertionError("admission never acknowledged the commit")
+    await Timer(1, unit="ns")
+    cfg.lossless[port][tclass] = True
+    env.drive(cfg)
+    dut.commit_req.value = 0
+    await env.run(10)
+
+    # the end of the frame lets its copies be decided
+    env.eop_queue.append((head, 0))
+    await env.wait_for(lambda: len(env.events) >= len(funcs), "copy decisions")
+    await env.run(20)
+    assert env.events == [(f, EV_ADMIT, 1) for f in funcs], \
+        f"copies decided as {env.events}, not admitted as lossless"
+    pools = [e["pool"] for e in env.enqs]
+    assert pools == [POOL_CODE[HEADROOM]] * len(funcs), f"pools {pools}"
+    assert rep_hr_cells(env, port, tclass) == 1, "the frame holds no replicated charge"
+    assert env.ends == [], f"refused-copy reports {env.ends} for copies that were admitted"
+    assert int(dut.u_adm.rep_count.value) == 0, "entry left in the replication queue"
