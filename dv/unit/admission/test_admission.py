@@ -18,12 +18,13 @@ SOURCES = ["hum_pkg.sv", "hum_rx_adm_pkg.sv", "hum_ram_1r1w.sv", "hum_fifo.sv",
            "hum_rx_rep_replay.sv", "hum_rx_admission.sv", "hum_acct.sv"]
 
 
-# The random waiting-head run against the model fails after the replicated share was
-# merged: the design sends a refused-copy report for an entry whose copies were both admitted
-# and enqueued. It is run on its own and marked until that is explained.
+# The random waiting-head run against the model counts the entries of the replication
+# queue for REP_LIMIT.LOSSY until their last copy is decided, while the specification counts
+# them until it leaves the head. It is run on its own and marked until the run is changed.
 WAIT_MODEL = "test_wait_model_random"
-WAIT_MODEL_ISSUE = ("Unexplained: a refused-copy report (count 1 of 2) for replicated frame "
-                    "190, whose two copies were admitted and enqueued as the model has them")
+WAIT_MODEL_ISSUE = ("The model drops lossy frame 505 whole at REP_LIMIT.LOSSY with 32 entries, "
+                    "two of whose last copies the waiting head had already issued, and the "
+                    "design accepts it with 30")
 
 
 def cases():
