@@ -149,6 +149,10 @@ function numbers, so the sweep request does not pass through a mask select.
   ``log2(ports * classes)``, and stages 2 and 3 forward the replicated charges
   ahead as for the headroom charge. ``hr_charge`` and its forwarding are for
   unicast copies only, so a replicated frame never moves ``port_hr_used``.
+* Stage 1 reads the lossless state of the copy's class from the active
+  configuration, for replicated copies too. A frame accepted while its class
+  was lossy is decided as lossless once a commit has made the class lossless,
+  and the reverse also holds.
 
 We moved the per-frame charge of replicated frames off the headroom because of
 design review row 46. Ten two-copy lossless jumbo frames wait in the
