@@ -582,9 +582,13 @@ specification.
      - Admission unit test ``test_wait_model_random``: before the replicated
        share it passed 1,200 actions (704 frames, 81 refusals at the bound,
        17 copies admitted after waiting, 47 copies cleared by 68 sweeps, 69
-       commits, 12 resets). With the share it fails, marked as an expected
-       failure: a refused-copy report for an entry whose two copies were both
-       admitted. Model tests ``test_flr_clears_waiting_copies`` and
+       commits, 12 resets). With the share it reported a refused copy of a
+       frame accepted while its class was lossy and decided after a commit
+       made it lossless, because stage 1 still took the state of acceptance
+       (fixed, ``test_rep_lossless_at_decision``). It now fails, marked as an
+       expected failure, at ``REP_LIMIT.LOSSY`` while the head waits, because
+       the model still counts entries whose last copies the head has issued.
+       Model tests ``test_flr_clears_waiting_copies`` and
        ``test_waiting_copy_after_commit``.
    * - 49
      - The replication queue's XOFF frame count fell when an entry's last copy
