@@ -579,18 +579,25 @@ specification.
        drop mode, a commit, a reset) and compares every decision, enqueue,
        refused-copy report and account with the model. Which copies decided
        after a waiting copy are rewound with it, and so refused rather than
-       swept, is not specified, so sweeps leave them out.
+       swept, is not specified, so sweeps leave them out. The model counts an
+       entry for the acceptance limits until its last copy leaves the head,
+       as a range while the head waits, and the run sends a frame whose
+       acceptance hangs on that range lossless or to one function.
      - Admission unit test ``test_wait_model_random``: before the replicated
        share it passed 1,200 actions (704 frames, 81 refusals at the bound,
        17 copies admitted after waiting, 47 copies cleared by 68 sweeps, 69
        commits, 12 resets). With the share it reported a refused copy of a
        frame accepted while its class was lossy and decided after a commit
        made it lossless, because stage 1 still took the state of acceptance
-       (fixed, ``test_rep_lossless_at_decision``). It now fails, marked as an
-       expected failure, at ``REP_LIMIT.LOSSY`` while the head waits, because
-       the model still counts entries whose last copies the head has issued.
-       Model tests ``test_flr_clears_waiting_copies`` and
-       ``test_waiting_copy_after_commit``.
+       (fixed, ``test_rep_lossless_at_decision``). It then stopped at
+       ``REP_LIMIT.LOSSY`` while the head waited, because the model counted
+       entries whose last copies the head had issued (fixed in the model).
+       It now passes 1,200 actions (667 frames, 23 waits, 33 refusals at the
+       bound, 9 copies admitted after waiting, 27 copies cleared by 47
+       sweeps, 73 commits, 10 resets, 2 frames moved off an uncertain
+       count). Model tests ``test_flr_clears_waiting_copies``,
+       ``test_waiting_copy_after_commit`` and
+       ``test_entry_count_of_a_waiting_head``.
    * - 49
      - The replication queue's XOFF frame count fell when an entry's last copy
        was rewound, so it read up to two frames low.

@@ -242,7 +242,7 @@ class RxAdmission:
         c = frame.tclass
         p = frame.port
         self.rep_end = None
-        held = len(self.rep_queue)
+        held = self.rep_entries()[1]
         if (held >= self.b.rep_entries or self.rep_held + n > cfg.rep_cells
                 or self.free_cells < n or (not lossless and held >= cfg.rep_lossy)):
             copies = []
@@ -268,7 +268,7 @@ class RxAdmission:
         self.free_cells -= n
         self.rep_queue.append([copies, 0, record])
         self.rep_held += n
-        if held == 0:
+        if len(self.rep_queue) == 1:
             self.step(now, limit=None)
         return copies
 
@@ -303,6 +303,29 @@ class RxAdmission:
                 if record[0] == 0:
                     self._end(cp.fid)
         return decided
+
+    def rep_entries(self, window=3):
+        """Entries that the acceptance limits count, as (fewest, most). An entry counts until
+        its last copy leaves the head. A waiting copy has left it, and so have up to WINDOW
+        issued copies behind it, which the specification leaves open. Cleared copies may be
+        passed over without a slot, so the fewest takes them as gone."""
+        held = len(self.rep_queue)
+        if self.waiting_copy is None or not self.rep_queue:
+            return held, held
+        copies, index, _ = self.rep_queue[0]
+        most = held - 1 if index == len(copies) - 1 else held
+        fewest = held
+        issued = 0
+        for k, (copies, index, _) in enumerate(self.rep_queue):
+            rest = copies[index + 1:] if k == 0 else copies[index:]
+            for cp in rest:
+                if cp.reason == "cleared":
+                    continue
+                issued += 1
+                if issued > window:
+                    return fewest, most
+            fewest -= 1
+        return fewest, most
 
     def waiting(self):
         """Copies of replicated frames not decided yet."""

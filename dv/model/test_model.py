@@ -342,3 +342,40 @@ def test_waiting_copy_after_commit():
     for cp in first + held:
         model.release(cp)
     assert model.idle()
+
+
+def test_entry_count_of_a_waiting_head():
+    """The acceptance limits count an entry until its last copy leaves the head. A waiting copy
+    has left it, and up to three issued copies behind it may have, so the count is a range."""
+    cfg = RxConfig(SMALL, shared_size=0)
+    cfg.host_quota = [0, 0]
+    cfg.lossless[0][3] = True
+    cfg.rep_cells = 16  # a share of 4 cells and PDs per pair
+    cfg.rep_lossy = 3
+    model = RxAdmission(cfg)
+    first = model.admit(Frame(1, 0, 0b11, 3, 4 * 128))
+    assert model.rep_entries() == (0, 0)
+    held = model.admit(Frame(2, 0, 0b1100, 3, 128), now=0)
+    assert held[0].reason == "wait" and model.rep_entries() == (0, 1)
+    model.admit(Frame(3, 0, 0b110000, 3, 128), now=1)
+    assert model.rep_entries() == (0, 2)
+    model.admit(Frame(4, 0, 0b11000000, 3, 128), now=2)
+    assert model.rep_entries() == (1, 3)
+    lossy = model.admit(Frame(5, 0, 0b11, 0, 128), now=3)
+    assert [c.reason for c in lossy] == ["rep_full"] * 2
+    cfg.rep_lossy = 4
+    lossy = model.admit(Frame(6, 0, 0b11, 0, 128), now=4)
+    assert [c.reason for c in lossy] == ["queued"] * 2 and model.rep_entries() == (2, 4)
+    for cp in first:
+        model.release(cp)
+    decided = model.step(now=5, limit=None)
+    assert decided == held + [cp for cp in decided if cp.fid == 3]
+    assert model.rep_entries() == (0, 2)
+    for cp in decided:
+        model.release(cp)
+    last = model.step(now=6, limit=None)
+    assert len(last) == 4 and model.rep_entries() == (0, 0)
+    for cp in last:
+        if cp.admitted:
+            model.release(cp)
+    assert model.idle()

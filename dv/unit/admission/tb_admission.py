@@ -1883,8 +1883,27 @@ class WaitRun:
         await self.settle("idle cycles")
 
     # ACTIONS
+    def uncertain(self, fr):
+        """Whether the acceptance of replicated frame FR hangs on which copies the waiting
+        head has issued, which the specification leaves open."""
+        if len(fr.funcs()) < 2:
+            return False
+        fewest, most = self.model.rep_entries()
+        limits = [self.b.rep_entries]
+        if not self.cfg.lossless[fr.port][fr.tclass]:
+            limits.append(self.cfg.rep_lossy)
+        return any(fewest < limit <= most for limit in limits)
+
     async def frame(self, fr):
         await self.clear_of_edges(40)
+        if self.uncertain(fr):
+            # Send it lossless instead, or to its first function alone, so that the count
+            # of entries does not decide it.
+            lossless = [c for c in range(self.b.classes) if self.cfg.lossless[fr.port][c]]
+            fr = Frame(fr.fid, fr.port, fr.bitmap, lossless[0], fr.length) if lossless else fr
+            if self.uncertain(fr):
+                fr = Frame(fr.fid, fr.port, 1 << fr.funcs()[0], fr.tclass, fr.length)
+            self.count("moved off an uncertain entry count")
         self.frames[fr.fid] = fr
         self.dec_fids.append(fr.fid)
         copies = self.model.admit(fr, now=self.env.cycle)

@@ -4,8 +4,6 @@ import re
 import sys
 from pathlib import Path
 
-import pytest
-
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
@@ -18,13 +16,8 @@ SOURCES = ["hum_pkg.sv", "hum_rx_adm_pkg.sv", "hum_ram_1r1w.sv", "hum_fifo.sv",
            "hum_rx_rep_replay.sv", "hum_rx_admission.sv", "hum_acct.sv"]
 
 
-# The random waiting-head run against the model counts the entries of the replication
-# queue for REP_LIMIT.LOSSY until their last copy is decided, while the specification counts
-# them until it leaves the head. It is run on its own and marked until the run is changed.
+# The random waiting-head run against the model is long, so it runs on its own.
 WAIT_MODEL = "test_wait_model_random"
-WAIT_MODEL_ISSUE = ("The model drops lossy frame 505 whole at REP_LIMIT.LOSSY with 32 entries, "
-                    "two of whose last copies the waiting head had already issued, and the "
-                    "design accepts it with 30")
 
 
 def cases():
@@ -48,7 +41,6 @@ def test_admission():
     admission("admission", [c for c in cases() if c != WAIT_MODEL])
 
 
-@pytest.mark.xfail(strict=True, reason=WAIT_MODEL_ISSUE)
 def test_admission_wait_model():
     admission("admission_wait_model", [WAIT_MODEL])
 

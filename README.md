@@ -192,12 +192,6 @@ missed, or a part that is not built yet.
 - A headroom charge of a frame already taken into a stopped host's output
   holds XOFF of its pair until the host reads, because the frame's queue is
   empty and the watchdog judges only non-empty queues (design review row 51).
-- The admission unit's random run of a waiting replication head against the
-  model (`test_wait_model_random`, expected failure) accepts a lossy
-  replicated frame that the model drops whole at `REP_LIMIT.LOSSY` (design
-  review row 48). The head was waiting, and two entries whose last copies it
-  had already issued no longer count for acceptance, as the specification
-  has it, while the model counts them until those copies are decided.
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
