@@ -492,7 +492,12 @@ async def admission_credit_hold(dut):
     cfg.ecn_thr[1] = 8
     cfg.lossless[0][3] = True
     cfg.headroom[0][3] = 60
+    # Replicated lossless copies take the pair's replicated share, REP_CELLS over the pairs
+    # in cells and in PDs, so a share of 16 is filled by a few frames and a copy waits.
+    cfg.rep_cells = b.ports * b.classes * 16
     await tb.start()
+    await tb.regs.write(R.REP_CELLS, cfg.rep_cells)
+    await tb.regs.commit()
     for f in range(b.functions):
         tb.dma.grant_desc(f, 255)
     frames = []
