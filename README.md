@@ -142,13 +142,14 @@ accepted at it.
 | `make test`, `isolation` (small, one host stalled) | other functions received 99.6% to 100.4% of their weighted share | at least 98% |
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
 | `make test`, `dv/top/test_lossless.py` `lossless_64`, `lossless_129`, `lossless_jumbo`, `lossless_mix` (large) | zero lossless drops with a partner that stops 540 cycles (1.5 us) after XOFF, unicast and replicated | zero lossless drops |
+| `make test`, `dv/top/test_lossless.py` `lossless_rep_headroom` (small) | ten two-copy lossless jumbo frames waiting in the replication queue, then 126 partner unicast frames of 129 bytes until it honours XOFF: zero lossless drops | zero lossless drops |
 | `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks | within one tick of the limit |
 | `make test`, `review_broadcast` (large) | 64-byte broadcast to every VF at line rate on port 0 beside line-rate unicast on port 1: every unicast frame accepted with no lag and delivered, the refused broadcast copies counted | unicast unaffected |
 | `make test`, `dv/unit/admission` `test_rep_xoff_*_line_rate` | one port at line rate of one-cell, two-cell and jumbo lossless broadcasts with a partner stopping 540 cycles after XOFF: zero lossless drops | zero lossless drops |
 | `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
-| `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (67 data files, both builds, unit and top level), on the tree before the last test fixes | 99.35% of lines (4,142 of 4,169) and 98.61% of branches (1,629 of 1,652) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
+| `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (142 data files, both builds, unit and top level), on the tree before the last fix of `admission_credit_hold` and of the coverage exclusions | 99.38% of lines (4,363 of 4,390) and 98.66% of branches (1,691 of 1,714) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has reached a routed design yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
@@ -254,6 +255,6 @@ missed, or a part that is not built yet.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI takes far more than the half hour aimed at once coverage, formal and
-  mutants joined: in the last rehearsal of `.ci/run` on a loaded machine,
-  `make test` alone took 38 minutes.
+- CI takes more than the half hour aimed at once coverage, formal and
+  mutants joined: in the last rehearsal of `.ci/run` on a clean clone,
+  `make test` alone took 35 minutes with 4 workers.
