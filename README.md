@@ -82,8 +82,10 @@ yet done is listed under Known issues.
 - Function-level reset of any number of functions at once: the function is
   disabled at once, its RX and TX queues are flushed under traffic, its
   doorbells are discarded with their credits returned, outstanding fetches are
-  answered and dropped, its copies are swept out of the replication queue, and
-  the FLR completes when every account of the function is zero. Tags, byte
+  answered and dropped, its copies are swept out of the replication queue,
+  its frames not yet started in a read context are discarded with their PCIe
+  credit refunded, and the FLR completes when every account of the function is
+  zero and no read context holds a frame of it. Tags, byte
   credits, deficits, descriptor counts, tokens and watchdog state are cleared.
 - Statistics in 1R1W RAM: per queue, 64-bit RX packets, bytes, lossy,
   lossless and watchdog drops and ECN marks, TX packets, bytes and drops, and
