@@ -536,7 +536,7 @@ the ORFS metrics of the last stage that finished.
      - Hold slack
    * - ``host_sched``
      - 35,051, no macros
-     - global route done, detailed route running
+     - global route done, run stopped in detailed route
      - 109.9
      - 33.9
    * - ``queue_mgr``
@@ -546,7 +546,7 @@ the ORFS metrics of the last stage that finished.
      - -281.8
    * - ``port_sched``
      - 32,485, no macros
-     - placement done, clock tree running
+     - placement done, run stopped in clock tree
      - 439.2
      - 27.1
 

@@ -172,9 +172,9 @@ last stage each run reached, in ps.
 
 | `make pnr` unit | cells | macros | last stage reached | setup slack | hold slack | result |
 |---|---|---|---|---|---|---|
-| `host_sched` | 35,051 after synthesis | 0 | detailed route, still running | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
+| `host_sched` | 35,051 after synthesis | 0 | detailed route (run stopped) | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
 | `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
-| `port_sched` | 32,485 after synthesis | 0 | placement, clock tree running | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
+| `port_sched` | 32,485 after synthesis | 0 | placement (run stopped in clock tree) | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
 
 ## Known issues
 
@@ -225,9 +225,9 @@ missed, or a part that is not built yet.
   `hum_top` (see Measured results), so paths between units are not timed.
   The cell buffer and queue manager proofs are bounded at 19 and 13 cycles
   (Test plan, Formal proofs).
-- `make pnr` has not yet finished for any unit, so no unit has passed the
-  layout sign-off. The host scheduler was still in detailed routing when
-  these figures were taken. The queue manager ran beside it on the second
+- `make pnr` has not finished for any unit, so no unit has passed the
+  layout sign-off. The host scheduler's run stopped in detailed routing and
+  the TX port scheduler's in clock tree synthesis, neither with a report. The queue manager ran beside it on the second
   thread and was stopped in global routing, failing hold, to leave memory for
   the router (8 GB at half of its first pass). The TX port scheduler was
   then started on that thread. All three units are above the 30,000 cells
