@@ -330,7 +330,10 @@ def prove_one(row, proof):
     outcome = run_eqy(row, config)
     if outcome != "PASS":
         return "proof-failed" if outcome == "FAIL" else f"proof-{outcome}"
-    if run_eqy(control, config) != "FAIL":
+    checked = run_eqy(control, config)
+    if checked == "line-gone":
+        return "proof-control-line-gone"
+    if checked != "FAIL":
         return "proof-control-passed"
     return "equivalent"
 
