@@ -208,14 +208,25 @@ def classify(code, log):
     return "no-result"
 
 
+@lru_cache(maxsize=None)
+def source_files():
+    """The files of COPY_DIRS that git tracks. Copying this fixed list, not the folders,
+    keeps a copy from racing with files that a baseline run writes beside the sources."""
+    result = subprocess.run(["git", "ls-files", "-z", "--"] + COPY_DIRS, cwd=ROOT,
+                            capture_output=True, check=True, stdin=subprocess.DEVNULL)
+    names = [name for name in result.stdout.decode().split("\0") if name]
+    if not names:
+        raise RuntimeError("git lists no source files under " + ", ".join(COPY_DIRS))
+    return tuple(names)
+
+
 def mutant_tree(row, tree):
     """Copy the tree to TREE and apply ROW; False when its line is gone."""
     if tree.exists():
         shutil.rmtree(tree)
-    tree.mkdir(parents=True)
-    for name in COPY_DIRS:
-        shutil.copytree(ROOT / name, tree / name,
-                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    for name in source_files():
+        (tree / name).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, tree / name)
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -251,7 +262,21 @@ def elaborates_unchanged(top):
 
 
 def run_one(row, python):
+    """Outcome of ROW. The copy's builds are removed once it is classified and only its
+    log stays, so that the run's disk use is bounded by the jobs, not by the rows."""
     tree = WORK / row["id"]
+    try:
+        return run_in_tree(row, python, tree)
+    except OSError as error:
+        (WORK / f"{row['id']}.error").write_text(f"{error}\n")
+        return "copy-error"
+    finally:
+        build = tree / "build"
+        if build.exists():
+            shutil.rmtree(build, ignore_errors=True)
+
+
+def run_in_tree(row, python, tree):
     if not mutant_tree(row, tree):
         return "line-gone"
     # Verilator accepts some faults that slang rejects, such as a constant index
