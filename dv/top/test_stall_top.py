@@ -1,0 +1,83 @@
+"""Stalled hosts against the function-level reset and the watchdog. Each test runs in its own
+simulation over the shared small build, so that the tests spread over the pytest workers."""
+
+import os
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+sys.path.insert(0, str(HERE))
+
+import cocotb_tools.runner as cocotb_runner  # noqa: E402
+from sim import BUILD, run  # noqa: E402
+from test_top import sources  # noqa: E402
+
+SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_output",
+         "stall_flr_pcie_credit"]
+
+# Tests that fail on a listed known issue, with the issue, by test.
+KNOWN = {
+    "stall_flr_watchdog": "Known issue: a grant of a function in FLR held behind another "
+                          "function's grant on a stalled host keeps its queue, and the untaken "
+                          "flush offer holds the RX flush port, so the FLR and the watchdog "
+                          "flush both wait for the host (Design Review, row 54)",
+    "stall_flr_jumbo_isolation": "Known issue: discards of jumbo frames in an FLR wait for the "
+                                 "reclaim walker and hold the account releases of every host "
+                                 "link, so other hosts stop for hundreds of cycles (Design "
+                                 "Review, row 57)",
+    "stall_headroom_output": "Known issue: a headroom frame in a stopped host's output leaves "
+                             "its queue empty, so the watchdog never judges it and XOFF of the "
+                             "pair stays up until the host reads (Design Review, row 51)",
+}
+
+_outcomes = {}
+
+
+class KnownIssue(AssertionError):
+    """The test failed on the check that a listed known issue breaks, and on nothing else."""
+
+
+def outcomes(testcase):
+    """Outcome of each test by name, as (kind, message), from the simulation of one test."""
+    if testcase not in _outcomes:
+        name = f"verif_stall/top_small/{testcase}"
+        # the machine is shared, so the C++ build runs two jobs, as make is given them
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("HUM_SIM_JOBS", "2"))
+        try:
+            run(name, "hum_tb_top", sources(), "tests_stall", HERE, testcase=[testcase],
+                seed=1, extra_args=["-GSMALL=1"], extra_env={"HUM_BUILD": "small"},
+                build_name="top/small")
+        except (AssertionError, SystemExit, RuntimeError):
+            pass  # each test reports its own outcome below
+        found = {}
+        xml = BUILD / name / "results.xml"
+        if xml.exists():
+            for case in ET.parse(xml).getroot().iter("testcase"):
+                failure = case.find("failure")
+                if failure is None:
+                    failure = case.find("error")
+                found[case.get("name")] = ("passed", "") if failure is None else (
+                    failure.get("type") or "failed", failure.get("message") or "")
+        _outcomes[testcase] = found
+    return _outcomes[testcase]
+
+
+def marked(names):
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=KnownIssue,
+                                                       reason=KNOWN[name]))
+            if name in KNOWN else name for name in names]
+
+
+@pytest.mark.parametrize("testcase", marked(SMALL))
+def test_small(testcase):
+    outcome = outcomes(testcase).get(testcase)
+    assert outcome is not None, f"{testcase} did not run in the small build"
+    kind, message = outcome
+    if kind.endswith("KnownIssue"):
+        raise KnownIssue(message)
+    assert kind == "passed", f"{testcase}: {kind}: {message}"

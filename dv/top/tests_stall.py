@@ -1,0 +1,414 @@
+"""Top-level tests of stalled hosts against the function-level reset and the watchdog, run
+through test_stall_top.py."""
+
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import hum_regs as R  # noqa: E402
+from hum_env import XOFF_STRIDE  # noqa: E402
+from tests_flr import (ALPHA_MAX, ENQUEUE_MARGIN, LOSSLESS, Gaps, cycles, delivered_to,  # noqa: E402
+                       expect, finish, flr_done, rx_fill_check, stall_mid_frame, start)
+from tests_lossless import APB_POLL, EDGE, IntPoll, Ticks, wdog_setup  # noqa: E402
+
+JUMBO = 9216
+SHARE = Fraction(98, 100)  # the requirements' isolation figure
+XOFF_LATENCY = 4  # cycles from the release that empties headroom to xoff_req low
+
+
+def flr_bound(b, frames, cells):
+    """The specification's FLR duration for FRAMES queued or granted with CELLS cells, none
+    started, and 2 cycles for the registered irq."""
+    return 2 * b.rep_entries + 16 * frames + cells + 600 + 2
+
+
+def xoff_bit(port, tclass):
+    return 1 << (port * XOFF_STRIDE + tclass)
+
+
+def first_irq(tb, since):
+    rises = [c for c in tb.irq_rises if c > since]
+    return rises[0] if rises else None
+
+
+async def watchdog_on(tb, tick, limit, recovery):
+    tb.cfg.wdog_tick = tick
+    await wdog_setup(tb, tick, limit, recovery)
+    await tb.irq_on_flr()
+
+
+async def jumbo_rate(tb, func, count):
+    """Beats per cycle of COUNT jumbo frames for FUNC on a ready host, from the last beat of
+    the first to the last beat of the last."""
+    mark = len(tb.sb.delivered)
+    frames = [tb.make_frame([func], 0, JUMBO) for _ in range(count)]
+    await tb.feed(frames)
+    await tb.wait_for(lambda: all(fr.fid in delivered_to(tb, func, mark) for fr in frames),
+                      20000 + 200 * count, f"function {func}'s jumbo frames")
+    ends = [d[0] for d in tb.sb.delivered[mark:] if d[2] == func]
+    return Fraction(tb.b.cells(JUMBO) * (len(ends) - 1), ends[-1] - ends[0])
+
+
+def host_share(weights, got, capacity):
+    """Whether the backlogged functions together took 98% of the CAPACITY beats their host
+    link was ready for, and a report of each function against its weighted share."""
+    total = sum(weights.values())
+    report = [f"function {f}: {got[f]} beats of {float(Fraction(w, total) * capacity):.0f}"
+              for f, w in weights.items()]
+    return sum(got.values()) >= SHARE * capacity, "; ".join(report)
+
+
+# FLR BESIDE A WATCHDOG FLUSH
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_flr_watchdog(dut):
+    """Host 0 is stalled with G's grant waiting for output room and F's frames queued behind
+    it. F is reset just before queue (H, 3) of stopped host 1 reaches its watchdog limit. The
+    queue enters drop mode within one tick of the limit, its flush returns the headroom so
+    XON follows, drop mode ends after the recovery ticks, and the FLR of F meets the duration
+    bound with the watchdog's frames added."""
+    tick, limit, recovery = 256, 4, 8
+
+    def setup(tb):
+        b = tb.b
+        tb.f, tb.g, tb.h = b.funcs_of(0)[2], b.funcs_of(0)[6], b.funcs_of(1)[4]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.shared_size = 40
+        tb.cfg.min[tb.f] = 128
+        tb.cfg.min[tb.g] = 64
+        tb.cfg.min[tb.h] = 64
+    tb = await start(dut, 601, setup)
+    b = tb.b
+    f, g, h = tb.f, tb.g, tb.h
+    await watchdog_on(tb, tick, limit, recovery)
+    tb.set_host_ready(0, 0)
+    tb.set_host_ready(1, 0)
+    tb.open_credits([f, g, h], desc=64, pcie=8192)
+    q = b.queue(h, LOSSLESS)
+    tb.sb.loose_queues.add(q)
+
+    # G fills host 0's output with credit left, then F queues behind it
+    await tb.feed([tb.make_frame([g], 0, 64) for _ in range(40)])
+    await tb.ingress_idle(20000)
+    await cycles(tb, 200)
+    f_frames = [tb.make_frame([f], 1, 1500) for _ in range(10)]
+    await tb.feed(f_frames)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 200)
+
+    # 16 frames of H fill host 1's output in its MIN, 5 go to SHARED and 5 to headroom
+    out_frames, queued = b.egress_frames, 10
+    poll = IntPoll(tb)
+    polling = cocotb.start_soon(poll.run())
+    ticks = Ticks(tb, q, tick)
+    first = tb.cycle
+    await tb.feed([tb.make_frame([h], LOSSLESS, 512) for _ in range(out_frames + queued)],
+                  depth=32)
+    await tb.ingress_idle(20000)
+    last = tb.cycle + ENQUEUE_MARGIN
+    await cycles(tb, ENQUEUE_MARGIN)
+    bit = xoff_bit(0, LOSSLESS)
+    expect(int(dut.xoff_req.value) & bit, "setup: XOFF not up with H's frames in headroom")
+    earliest = ticks.after(first) + limit * ticks.length
+    latest = ticks.after(last) + (limit + 1) * ticks.length
+
+    # the FLR starts just before the queue can reach its limit
+    await tb.wait_for(lambda: tb.cycle >= earliest - 64, earliest, "the FLR start")
+    run = await tb.flr_start(f)
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None,
+                      latest + EDGE + APB_POLL + 64 - tb.cycle, "INT_STATUS.WDOG")
+    fired = poll.seen(R.INT_WDOG)
+    expect(earliest - EDGE <= fired <= latest + EDGE + APB_POLL,
+           f"WDOG seen at cycle {fired}, expected from {earliest} to {latest} for {limit} "
+           f"stalled ticks of {ticks.length} cycles")
+    tb.cfg.wdog_drop.add(q)
+    status = await tb.regs.read(R.WDOG_STATUS)
+    expect(status & 0xFFF == q, f"WDOG_STATUS {status:#x}, queue {q} in drop mode")
+
+    # both flushes run while hosts 0 and 1 stay stalled
+    bound = flr_bound(b, len(f_frames) + queued, b.cells(1500) * len(f_frames) + 4 * queued)
+    end_due = fired + (recovery + 1) * ticks.length + EDGE + APB_POLL
+    flr_due = run.start + bound
+    xon = None
+    while tb.cycle <= max(end_due, flr_due):
+        await RisingEdge(dut.clk)
+        if xon is None and not int(dut.xoff_req.value) & bit:
+            xon = tb.cycle
+    done = first_irq(tb, run.start)
+    ended = poll.seen(R.INT_WDOG_END)
+    tb.log.info("stall_flr_watchdog: WDOG %d cycles after the FLR start, FLR irq %s, XON %s, "
+                "WDOG_END %s cycles after WDOG", fired - run.start,
+                None if done is None else done - run.start,
+                None if xon is None else xon - fired, None if ended is None else ended - fired)
+    if done is None or done > flr_due:
+        tb.known.append(f"Known issue: FLR of function {f} not done {bound} cycles after its "
+                        f"start with host 0 stalled and queue {q} in drop mode")
+    if xon is None:
+        tb.known.append(f"Known issue: XOFF of port 0 class {LOSSLESS} still up "
+                        f"{end_due - fired} cycles after queue {q} entered drop mode")
+    if ended is None or ended > end_due:
+        tb.known.append(f"Known issue: WDOG_END not seen {recovery + 1} ticks after queue {q} "
+                        "entered drop mode, so its flush did not finish")
+
+    # the hosts read again and everything settles
+    tb.set_host_ready(0, 1)
+    tb.set_host_ready(1, 1)
+    await flr_done(tb, f)
+    await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None,
+                      (recovery + 2) * ticks.length, "INT_STATUS.WDOG_END")
+    tb.cfg.wdog_drop.discard(q)
+    poll.stop = True
+    await polling
+    await tb.drain(100000)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(q)
+    expect(not int(dut.xoff_req.value) & bit, "XOFF still up once every host has read")
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+# OTHER HOSTS DURING AN FLR OF JUMBO FRAMES
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_flr_jumbo_isolation(dut):
+    """Host 0 is stalled inside Z's jumbo frame, with 20 jumbo frames of X granted or queued
+    behind it. Host 1's functions, weights 2, 3 and 4, stay backlogged at 85% tready. Over a
+    window from the FLR start of X they take 98% of the cycles host 1 was ready, as over the
+    same window before the FLR, and host 1 has no gap longer than its longest before it."""
+    window = 12000
+
+    def setup(tb):
+        b = tb.b
+        tb.z, tb.x = b.funcs_of(0)[1], b.funcs_of(0)[4]
+        tb.cfg.min[tb.z] = 72
+        tb.cfg.min[tb.x] = 20 * 72
+        tb.cfg.shared_size = b.rx_cells - 72 - 20 * 72 - b.rx_cells // 8
+        tb.active = b.funcs_of(1)[:3]
+        for f, w in zip(tb.active, (2, 3, 4)):
+            tb.cfg.weight[f] = w
+            tb.cfg.alpha[f] = ALPHA_MAX
+    tb = await start(dut, 611, setup)
+    b = tb.b
+    z, x, active = tb.z, tb.x, tb.active
+    weights = {f: tb.cfg.weight[f] for f in active}
+    tb.set_host_ready(0, 0)
+    tb.dma.grant_desc(z, 4)
+    tb.dma.grant_desc(x, 64)
+    tb.dma.grant_pcie(0, 8192)
+    for f in active:
+        tb.dma.grant_desc(f, 4000)
+    tb.dma.grant_pcie(1, 8192)
+
+    await tb.feed([tb.make_frame([z], 0, JUMBO)])
+    await tb.ingress_idle(20000)
+    await cycles(tb, 300)
+    jumbo = [tb.make_frame([x], tb.rng.randrange(b.classes), JUMBO) for _ in range(20)]
+    await tb.feed(jumbo)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 500)
+
+    # host 1 backlogged, offered a little above what it takes
+    length = 1024
+    beats = b.cells(length)
+    total_w = sum(weights.values())
+
+    def frame_for(f):
+        return tb.make_frame([f], tb.rng.randrange(b.classes), length)
+
+    def pick():
+        r = tb.rng.random() * total_w
+        for f in active:
+            r -= weights[f]
+            if r < 0:
+                return f
+        return active[-1]
+
+    tb.set_host_ready(1, 0)
+    pre = [frame_for(f) for f in active for _ in range(4 * weights[f])]
+    tb.rng.shuffle(pre)
+    await tb.feed(pre, depth=16)
+    await tb.ingress_idle(20000)
+    offered = 0.86
+    tb.offer_rate(offered)
+    stream = [frame_for(pick()) for _ in range(int((2 * window + 3000) * offered / beats))]
+    tb.set_host_ready(1, 0.85)
+    gaps = Gaps(tb, dut.m_host1_tvalid, dut.m_host1_tready)
+    cocotb.start_soon(gaps.run())
+    feeder = cocotb.start_soon(tb.feed(stream, depth=8))
+    await cycles(tb, 2000)
+
+    sink = tb.sinks[1]
+
+    async def measure():
+        before = list(sink.func_beats)
+        ready = tb.ready_cycles[1]
+        t0 = tb.cycle
+        await tb.wait_for(lambda: tb.cycle - t0 >= window, window + 10, "the window")
+        got = {f: sink.func_beats[f] - before[f] for f in active}
+        return t0, got, tb.ready_cycles[1] - ready
+
+    base_start, base_got, base_capacity = await measure()
+    base_gap = gaps.longest(base_start, base_start + window)
+    full, report = host_share(weights, base_got, base_capacity)
+    tb.log.info("jumbo isolation: before the FLR, %d ready cycles, %d beats, longest gap %d: "
+                "%s", base_capacity, sum(base_got.values()), base_gap, report)
+    expect(full, f"setup: host 1 took {sum(base_got.values())} beats in {base_capacity} ready "
+           "cycles before the FLR")
+
+    run = await tb.flr_start(x)
+    flr_start, flr_got, flr_capacity = await measure()
+    flr_gap = gaps.longest(flr_start, flr_start + window)
+    full, report = host_share(weights, flr_got, flr_capacity)
+    done = first_irq(tb, run.start)
+    tb.log.info("jumbo isolation: from the FLR start, %d ready cycles, %d beats, longest gap "
+                "%d, FLR irq %s cycles after its start: %s", flr_capacity,
+                sum(flr_got.values()), flr_gap, None if done is None else done - run.start,
+                report)
+    if not full:
+        tb.known.append(f"Known issue: host 1 took {sum(flr_got.values())} beats in "
+                        f"{flr_capacity} ready cycles from the FLR start of function {x}, "
+                        "less than 98%")
+    if flr_gap > base_gap:
+        at = max((w for w, n in gaps.gaps if flr_start <= w < flr_start + window and
+                  n == flr_gap), default=flr_start)
+        tb.known.append(f"Known issue: a gap of {flr_gap} cycles on host 1 at cycle "
+                        f"{at - run.start} of the FLR, at most {base_gap} before it")
+    await feeder
+    tb.offer_rate(1)
+    bound = flr_bound(b, len(jumbo), 72 * len(jumbo))
+    await flr_done(tb, x, bound=bound)
+    expect(not delivered_to(tb, x), f"function {x} received {delivered_to(tb, x)} in its FLR")
+    tb.set_host_ready(0, 1)
+    await tb.drain(200000)
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+# HEADROOM HELD IN A STOPPED OUTPUT
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_headroom_output(dut):
+    """Host 0 stops reading with six lossless frames of H in its output, three of them in
+    headroom, and H's queue empty behind them. XOFF of port 0 class 3 must fall within one
+    tick after the watchdog limit would be reached, and after host 0 reads again."""
+    tick, limit, recovery = 1024, 4, 8
+
+    def setup(tb):
+        b = tb.b
+        tb.h = b.funcs_of(0)[3]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.shared_size = 40
+    tb = await start(dut, 621, setup, flr=False)
+    b = tb.b
+    h = tb.h
+    await wdog_setup(tb, tick, limit, recovery)
+    q = b.queue(h, LOSSLESS)
+    tb.sb.loose_queues.add(q)
+    tb.set_host_ready(0, 0)
+    tb.open_credits([h], desc=64, pcie=8192)
+    frames = [tb.make_frame([h], LOSSLESS, 1024) for _ in range(6)]
+    await tb.feed(frames)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 500)
+    bit = xoff_bit(0, LOSSLESS)
+    expect(int(dut.xoff_req.value) & bit, "setup: XOFF not up with H's frames in headroom")
+    expect(tb.model.port_hr[0][LOSSLESS] > 0, "setup: the model has no headroom charged")
+
+    # the output is judged like a queue: drop mode by the tick after the limit, then XON
+    stopped = tb.cycle
+    ticks = Ticks(tb, q, tick)
+    due = ticks.after(stopped) + (limit + 2) * ticks.length + XOFF_LATENCY
+    xon = None
+    while tb.cycle <= 2 * due - stopped and xon is None:
+        await RisingEdge(dut.clk)
+        if not int(dut.xoff_req.value) & bit:
+            xon = tb.cycle
+    tb.log.info("headroom output: XON %s cycles after host 0 stopped, due by %d",
+                None if xon is None else xon - stopped, due - stopped)
+    if xon is None or xon > due:
+        seen = "not seen" if xon is None else f"seen after {xon - stopped} cycles"
+        tb.known.append(f"Known issue: XOFF of port 0 class {LOSSLESS} held by H's headroom "
+                        f"frames in stopped host 0's output, XON {seen}, due within "
+                        f"{due - stopped} cycles")
+    status = await tb.regs.read(R.INT_STATUS)
+    tb.log.info("headroom output: INT_STATUS %#x", status)
+
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: not int(dut.xoff_req.value) & bit, 20000,
+                      "XON once host 0 reads again")
+    await tb.drain(100000)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(q)
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+# PCIE CREDIT AFTER DISCARDS
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_flr_pcie_credit(dut):
+    """Host 0 has 216 cells of PCIe credit. First 20 jumbo frames of G measure the rate with
+    that credit. Then host 0 stalls inside Z's jumbo frame with twelve 12-cell frames of F
+    behind it, which use the rest of the credit, and F is reset. With DMA returns held,
+    the 144 cells refunded for F's discarded frames must carry exactly two jumbo frames of
+    G. Once returns flow, 20 more jumbo frames run, and both rates are logged."""
+    def setup(tb):
+        b = tb.b
+        tb.z, tb.f, tb.g = b.funcs_of(0)[1], b.funcs_of(0)[3], b.funcs_of(0)[5]
+        for f in (tb.z, tb.f, tb.g):
+            tb.cfg.alpha[f] = ALPHA_MAX
+    tb = await start(dut, 631, setup)
+    b = tb.b
+    z, f, g = tb.z, tb.f, tb.g
+    credit = 72 + 12 * b.cells(1500)
+    dma = tb.dma
+    dma.grant_desc(z, 4)
+    dma.grant_desc(f, 64)
+    dma.grant_desc(g, 255)
+    dma.grant_pcie(0, credit)
+
+    first_rate = await jumbo_rate(tb, g, 20)
+    await tb.wait_for(dma.idle, 2000, "the DMA engine to return every credit")
+    await cycles(tb, 64)
+
+    # Z's frame started, then F's frames take the rest of the credit
+    dma.pcie_hold[0] = True
+    tb.set_host_ready(0, 0)
+    await tb.feed([tb.make_frame([z], 0, JUMBO)])
+    await tb.ingress_idle(20000)
+    await stall_mid_frame(tb, 0)
+    f_frames = [tb.make_frame([f], 1, 1500) for _ in range(12)]
+    await tb.feed(f_frames)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 500)
+    await tb.flr_start(f)
+    await flr_done(tb, f, bound=flr_bound(b, len(f_frames), b.cells(1500) * len(f_frames)))
+
+    # the refund alone carries two jumbo frames
+    tb.set_host_ready(0, 1)
+    mark = len(tb.sb.delivered)
+    held = [tb.make_frame([g], 0, JUMBO) for _ in range(4)]
+    await tb.feed(held)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 3000)
+    sent = [fr.fid for fr in held if fr.fid in delivered_to(tb, g, mark)]
+    tb.log.info("pcie credit: %d of G's jumbo frames sent on the refund of F's discards",
+                len(sent))
+    expect(len(sent) <= 2, f"{len(sent)} jumbo frames sent on 144 cells of refunded credit")
+    if len(sent) < 2:
+        tb.known.append(f"Known issue: only {len(sent)} jumbo frames of G sent after the FLR "
+                        f"of {f} discarded 144 cells of frames on stalled host 0, two fit the "
+                        "refund")
+    dma.pcie_hold[0] = False
+    await tb.wait_for(lambda: all(fr.fid in delivered_to(tb, g, mark) for fr in held), 40000,
+                      "G's frames once credit returns")
+
+    # the rate after the FLR
+    last_rate = await jumbo_rate(tb, g, 20)
+    tb.log.info("pcie credit: G's jumbo frames at %.4f beats per cycle before and %.4f after",
+                float(first_rate), float(last_rate))
+    expect(delivered_to(tb, z), "Z's started frame was not finished")
+    await rx_fill_check(tb)
+    await finish(tb)
