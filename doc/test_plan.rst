@@ -1061,6 +1061,84 @@ no cell was lost.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_flr_top.py`` in the way described under Design review cases.
 
+Stalled-host tests
+------------------
+
+``dv/top/tests_stall.py`` is run by ``dv/top/test_stall_top.py`` on the small
+build, each test in its own simulation. These tests cover the design review
+rows in which a stalled host or an FLR costs other tenants. They use the FLR
+testbench above, so its end-of-test checks apply, and each ends with the RX
+fill check. A check that a listed known issue breaks is recorded and raised
+as ``KnownIssue`` only after every other check has passed.
+
+The specification gives no figure for some of these outcomes, so we take them
+as follows:
+
+* The FLR duration rule leaves out FLRs that run beside a watchdog flush. We
+  count the watchdog queue's frames and cells into ``n`` and ``c``, in the
+  same way as further FLRs add their own time.
+* A watchdog flush has no stated duration. Drop mode ends at the end of the
+  ``WDOG_RECOVERY``-th tick only if the queue is empty and no flush of it
+  runs, so ``WDOG_END`` within ``WDOG_RECOVERY + 1`` ticks of ``WDOG`` shows
+  that the flush has finished, and XON must come before it.
+* A host link has no stated longest gap. We compare the longest run of ready
+  cycles without a beat in the FLR window with the longest one in an equal
+  window before it.
+* The watchdog judges only non-empty queues, so a stopped output that holds
+  the pair's headroom is not covered by any rule. We apply the requirements'
+  rule to it: drop mode within one tick of the limit, and XON one tick later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 70
+
+   * - Test
+     - Row
+     - Stimulus and pass condition
+   * - ``stall_flr_watchdog``
+     - 54
+     - Class 3 lossless on port 0, ``WDOG_TICK`` 256, ``WDOG_LIMIT`` 4,
+       ``WDOG_RECOVERY`` 8. Host 0 is stalled with 40 64-byte frames of G, so
+       G's grant waits for output room with credit left, and ten 1,500-byte
+       frames of F are queued behind it. Host 1 is stalled with 16 frames of
+       H in its output and 10 in queue (H, 3), five of them in headroom. F is
+       reset 64 cycles before the queue can first reach its limit. ``WDOG``
+       must come within one tick of the limit, XON and ``WDOG_END`` within
+       nine ticks of it, and the FLR within the duration bound for 20 frames
+       and 160 cells (2,106 cycles), all with both hosts still stalled.
+   * - ``stall_flr_jumbo_isolation``
+     - 57
+     - Host 0 is stalled inside Z's jumbo frame with 20 jumbo frames of X
+       behind it, 15 of them in its output. Three functions of host 1 with
+       weights 2, 3 and 4 stay backlogged with 1,024-byte frames at 85%
+       ``tready``. Over 12,000 cycles from the FLR start of X, host 1 must
+       take 98% of the beats it was ready for, as it does over 12,000 cycles
+       before, with no gap longer than the longest before. The FLR must meet
+       the duration bound (3,386 cycles). The share of each function is
+       logged but not checked, because over so short a window the fairness
+       bound allows more than 2% (the weight-3 function took 95% of its
+       share before the FLR).
+   * - ``stall_headroom_output``
+     - 51
+     - Class 3 lossless on port 0, ``SHARED_SIZE`` 40, ``WDOG_TICK`` 1,024,
+       ``WDOG_LIMIT`` 4. Host 0 stops reading with six 1,024-byte frames of H
+       in its output, three in headroom, and queue (H, 3) empty. XOFF of port 0
+       class 3 must fall within six ticks of the stop (by the end of the tick
+       after the latest drop mode entry), and within 20,000 cycles of the host
+       reading again.
+   * - ``stall_flr_pcie_credit``
+     - 55
+     - Host 0 has 216 cells of PCIe credit. 20 jumbo frames of G run first.
+       Then host 0 stalls inside Z's jumbo frame with twelve 12-cell frames of
+       F behind it, which take the rest of the credit, and F is reset. The FLR
+       must meet the duration bound. With the DMA engine's returns held, the
+       144 cells refunded for F's discarded frames must carry exactly two of
+       four jumbo frames of G. Then 20 more jumbo frames run, and the rates
+       before and after are logged.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_stall_top.py`` in the way described under Design review cases.
+
 Cover points
 ------------
 
