@@ -1109,7 +1109,7 @@ as follows:
    * - ``stall_flr_jumbo_isolation``
      - 57
      - Host 0 is stalled inside Z's jumbo frame with 20 jumbo frames of X
-       behind it, 15 of them in its output. Three functions of host 1 with
+       behind it, up to 15 of them in its output. Three functions of host 1 with
        weights 2, 3 and 4 stay backlogged with 1,024-byte frames at 85%
        ``tready``. Over 12,000 cycles from the FLR start of X, host 1 must
        take 98% of the beats it was ready for, as it does over 12,000 cycles
