@@ -661,8 +661,10 @@ specification.
        cycle as one if both come.
      - Read engine unit tests check that the refunds equal the cells of the
        frames discarded in the contexts, in every case
-       (``flr_discards_behind_stalled_frame``: 35 and 58 cells). No top-level
-       test checks the host's credit after an FLR.
+       (``flr_discards_behind_stalled_frame``: 35 and 58 cells). At the top
+       level, ``stall_flr_pcie_credit`` passes: after an FLR discards 144
+       cells of frames held on a stalled host with DMA returns held, exactly
+       two of four jumbo frames of another function are sent on the refund.
    * - 56
      - A PD pushed into an entry in the cycle the discard scan looks the entry
        up is checked against the old PD's function, so another function's
