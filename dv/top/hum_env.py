@@ -482,22 +482,24 @@ class Tb:
         axis.tuser = [users[i // 128] for i in range(len(wire))]
         await self.mac.send(axis)
 
-    async def send(self, frame):
+    async def send(self, frame, optional=False):
         """Queue a well-formed FRAME on the MAC. The model decides its copies now, in send
-        order, which is the order the design admits them."""
+        order, which is the order the design admits them. OPTIONAL copies may be admitted or
+        dropped, for a test whose limits the model cannot time."""
         copies = self.model.admit(frame, now=self.cycle)
         self._sample(frame, copies)
         if not self._descriptor_ok(frame):
             self.expected_errors += 1
             cover.sample_fault("descriptor")
         self.frames[frame.fid] = (frame, copies)
-        self.sb.offer(frame, copies)
+        self.sb.offer(frame, copies, optional=optional)
         await self._put(frame, frame.data, None, False, None)
         return copies
 
-    async def feed(self, frames, depth=4, faults=None):
+    async def feed(self, frames, depth=4, faults=None, optional=None):
         """Send FRAMES while keeping at most DEPTH queued in the source, so the model decides
-        each frame close to the cycle the design does."""
+        each frame close to the cycle the design does. Frames for which OPTIONAL returns true
+        are sent as optional."""
         for k, frame in enumerate(frames):
             beats = self.ingress_beats
             since = self.cycle
@@ -512,7 +514,7 @@ class Tb:
             if fault:
                 await self.send_fault(frame, fault)
             else:
-                await self.send(frame)
+                await self.send(frame, optional=bool(optional and optional(frame)))
                 if len(frame.funcs()) > 1:
                     await self.settle_copies(frame)
 
