@@ -1,0 +1,435 @@
+"""Top-level tests of requirement clauses that the other suites leave open, run through
+test_req_top.py."""
+
+import os
+import sys
+import time
+from fractions import Fraction
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import tx as txm  # noqa: E402
+
+import hum_coverage as cover  # noqa: E402
+from hum_env import LinkPartner, Tb, TestFailure, line_rate, wire_cycles  # noqa: E402
+from hum_rate import INGRESS_LAG, RATE_64, start_mac  # noqa: E402
+from hum_tx_env import TxTb, export_coverage  # noqa: E402
+
+BUILD = os.environ.get("HUM_BUILD", "small")
+COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_req" / "coverage"
+
+SHARE = Fraction(98, 100)  # isolation target, share of the weighted share
+ALPHA_MAX = 9
+LOSSLESS = 3
+LENGTH = 1024  # bytes of the isolation tests' frames
+QUIET = 4000  # cycles with no delivery after which a missing optional copy was dropped
+
+
+class KnownIssue(AssertionError):
+    """Raised only by the check that a listed known issue breaks."""
+
+
+def expect(cond, text, kind=TestFailure):
+    if not cond:
+        raise kind(text)
+
+
+async def cycles(tb, n):
+    for _ in range(n):
+        await RisingEdge(tb.dut.clk)
+
+
+def copies_of(tb, func):
+    return sum(func in frame.funcs() for frame, _ in tb.frames.values())
+
+
+async def check_counters_apart(tb, apart):
+    """Counters against the model, except that each copy of a function in APART is decided
+    by the design: it counts as admitted when it was delivered and as a lossy drop
+    otherwise. These functions receive a lossy class with ECN off."""
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    want["error"] = tb.expected_errors
+    stats = tb.model.stats
+    for f in apart:
+        offered = copies_of(tb, f)
+        delivered = tb.sb.per_func_frames[f]
+        want["admit"] += delivered - stats["admit"][f]
+        want["drop_lossy"] += offered - delivered - stats["drop_lossy"][f]
+        want["drop_lossless"] -= stats["drop_lossless"][f]
+        want["mark"] -= stats["mark"][f]
+    bad = [f"{k} {got[k]} (expected {want[k]})" for k in want if got[k] != want[k]]
+    expect(not bad, "counters differ: " + ", ".join(bad))
+    await tb.check_stats()
+
+
+async def settle_optional(tb, quiet=QUIET, limit=200000):
+    """Wait until every optional copy has arrived, or until no copy has arrived for QUIET
+    cycles, after which the missing ones were dropped by the design."""
+    seen = len(tb.sb.delivered)
+    last = tb.cycle
+    start = tb.cycle
+    while any(e.optional for d in tb.sb.expect.values() for e in d):
+        await RisingEdge(tb.dut.clk)
+        if len(tb.sb.delivered) != seen:
+            seen = len(tb.sb.delivered)
+            last = tb.cycle
+        if tb.cycle - last >= quiet:
+            return
+        expect(tb.cycle - start < limit, f"optional copies still arriving after {limit} cycles")
+
+
+async def finish(tb, limit, name, apart=()):
+    await tb.drain(limit)
+    await settle_optional(tb)
+    await tb.drain(limit)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / f"{name}.yml")
+    tb.check()
+    tb.check_model_idle()
+    await check_counters_apart(tb, apart)
+    tb.log.info("%s: %d cycles in %.0f s", name, tb.cycle, time.monotonic() - tb.wall_start)
+
+
+async def stall_inside(tb, host, func, send, limit=20000):
+    """Send a jumbo frame to FUNC of HOST with SEND, and stop the host's tready once the
+    frame's first beat has been taken, so that the host stalls inside a frame."""
+    tb.set_host_ready(host, 1)
+    frame = tb.make_frame([func], 0, tb.b.max_frame)
+    await send(frame)
+    sink = tb.sinks[host]
+    await tb.wait_for(lambda: sink.active, limit, f"host {host} to start a jumbo frame")
+    tb.set_host_ready(host, 0)
+    await cycles(tb, 64)
+    expect(sink.active, f"host {host} finished its jumbo frame after tready fell")
+    return frame
+
+
+def weighted_pick(tb, weights):
+    r = tb.rng.random() * sum(weights.values())
+    for f, w in weights.items():
+        r -= w
+        if r < 0:
+            return f
+    return f
+
+
+# ISOLATION FROM A FLOODING TENANT AND A STALLED HOST
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def req_isolation_flood(dut):
+    """Host 0 stops taking beats in the middle of a jumbo frame and keeps receiving
+    traffic. On host 1, tenant F (weight 1) is offered about eight times its share, and
+    victims of weights 2, 3 and 4 a little more than theirs. Each victim gets at least 98%
+    of its weighted share of the beats host 1 accepts, and no victim copy is lost."""
+    tb = Tb(dut, BUILD, seed=301)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    cfg = tb.cfg
+    stalled = b.funcs_of(0)[:4]
+    victims = b.funcs_of(1)[:3]
+    flooder = b.funcs_of(1)[3]
+    weights = {victims[0]: 2, victims[1]: 3, victims[2]: 4, flooder: 1}
+    for f, w in weights.items():
+        cfg.weight[f] = w
+    for f in victims:
+        cfg.min[f] = 250 * weights[f]
+    for f in stalled:
+        cfg.alpha[f] = ALPHA_MAX
+    cfg.host_quota[0] = 600
+    cfg.shared_size = b.rx_cells - sum(cfg.min) - b.rx_cells // 8  # register rule, REP_CELLS
+    await tb.start()
+    for f in victims + stalled + [flooder]:
+        tb.dma.grant_desc(f, 4000)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 4096)
+
+    def flood(frame):
+        return frame.funcs() == [flooder]
+
+    tb.set_host_ready(1, 0)
+    jumbo = await stall_inside(tb, 0, stalled[0], tb.send)
+    beats = b.cells(LENGTH)
+
+    def frame_for(f):
+        return tb.make_frame([f], tb.rng.randrange(b.classes), LENGTH)
+
+    # backlog on held host 1
+    pre = [frame_for(f) for f in victims for _ in range(16 * weights[f])]
+    pre += [frame_for(flooder) for _ in range(40)]
+    tb.rng.shuffle(pre)
+    await tb.feed(pre, depth=16, optional=flood)
+    await tb.ingress_idle(20000)
+
+    # victims offered 4% above their share, F the rest of the ingress
+    ready = 0.5
+    window = 24000
+    total_w = sum(weights.values())
+    victim_w = {f: weights[f] for f in victims}
+    victim_part = 1.04 * ready * sum(victim_w.values()) / total_w
+    stream = []
+    for _ in range(int(window * 1.1 / beats)):
+        pick = tb.rng.random()
+        if pick < 0.1:
+            stream.append(frame_for(tb.rng.choice(stalled)))
+        elif pick < 0.1 + victim_part:
+            stream.append(frame_for(weighted_pick(tb, victim_w)))
+        else:
+            stream.append(frame_for(flooder))
+    tb.set_host_ready(1, ready)
+    sink = tb.sinks[1]
+    before = list(sink.func_beats)
+    ready_before = tb.ready_cycles[1]
+    host0_before = list(tb.sinks[0].func_beats)
+    t0 = tb.cycle
+    feeder = cocotb.start_soon(tb.feed(stream, depth=8, optional=flood))
+    await tb.wait_for(lambda: tb.cycle - t0 >= window, window + 10, "the window")
+    after = list(sink.func_beats)
+    capacity = tb.ready_cycles[1] - ready_before
+    host0_after = list(tb.sinks[0].func_beats)
+    still_fed = not feeder.done()
+    await feeder
+
+    report = []
+    short = []
+    for f in list(victims) + [flooder]:
+        got = after[f] - before[f]
+        share = Fraction(weights[f], total_w) * capacity
+        report.append(f"function {f} (w {weights[f]}): {got} beats, share {float(share):.0f}")
+        if f in victims and got < SHARE * share:
+            short.append(f"function {f} (weight {weights[f]}) got {got} beats, 98% of its "
+                         f"share is {float(SHARE * share):.0f}")
+    tb.log.info("flood isolation over %d cycles, %d ready cycles: %s", window, capacity,
+                "; ".join(report))
+    expect(still_fed, "setup: the stream ended inside the window")
+    lost = [cp for fid, (frame, copies) in tb.frames.items() for cp in copies
+            if cp.func in victims and not cp.admitted]
+    expect(not lost, f"setup: the model refused {len(lost)} victim copies, so MIN is too small")
+    outside = [cp for _, copies in tb.frames.values() for cp in copies
+               if cp.func in victims and cp.pool != "min"]
+    expect(not outside, f"setup: {len(outside)} victim copies left the MIN pool")
+    sent0 = sum(host0_after) - sum(host0_before)
+    expect(sent0 == 0, f"stalled host 0 took {sent0} beats in the window")
+    expect(not short, "; ".join(short) + f". Window: {'; '.join(report)}")
+
+    tb.set_host_ready(0, 1)
+    tb.set_host_ready(1, 0.9)
+    await finish(tb, 400000, "req_isolation_flood", apart=[flooder])
+    expect(jumbo.fid in {fid for *_, fid, _ in tb.sb.delivered}, "the stalled jumbo frame "
+           "never arrived")
+
+
+# LINE RATE BESIDE A STALLED HOST
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def req_isolation_line_rate(dut):
+    """Host 0 stops taking beats in the middle of a jumbo frame. Both ports then send
+    64-byte frames at line rate, 30% of them to host 0, which holds its 400-cell host quota
+    and drops the rest, and 70% over every queue of the other hosts. The ingress keeps up
+    with the wire, the other hosts' held buffers level off, and every copy of theirs is
+    delivered while host 0 is still stalled."""
+    tb = Tb(dut, BUILD, seed=302)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    tb.cfg.host_quota[0] = 400
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb)
+
+    async def send(frame):
+        mac.arrive(frame)
+
+    jumbo = await stall_inside(tb, 0, b.funcs_of(0)[1], send)
+    others = list(range(1, b.hosts))
+    near = b.funcs_of(0)
+    far = [(f, c) for h in others for f in b.funcs_of(h) for c in range(b.classes)]
+    count = 6000
+    per_port = [count // b.ports + (p < count % b.ports) for p in range(b.ports)]
+    fids = []
+
+    def source(port):
+        for _ in range(per_port[port]):
+            if tb.rng.random() < 0.3:
+                func, tclass = tb.rng.choice(near), tb.rng.randrange(b.classes)
+            else:
+                func, tclass = tb.rng.choice(far)
+            frame = tb.make_frame([func], tclass, 64, port=port)
+            fids.append(frame.fid)
+            yield frame
+
+    period = wire_cycles(64)
+    start = mac.now + 2
+    mac.partners = [LinkPartner(p, b.classes, start=start + period * p / b.ports,
+                                source=source(p), honor=False) for p in range(b.ports)]
+    mac.worst_lag = 0
+    await tb.wait_for(mac.idle, int(count * period) + 40000,
+                      lambda: "the MAC to offer every frame" + tb._progress())
+    arrivals = sorted(mac.accepted[fid][0] for fid in fids)
+    t_3q = arrivals[(3 * count) // 4]
+    t_end = arrivals[-1]
+
+    def far_outstanding():
+        return [(q, fid) for q, fid in tb.sb.outstanding() if b.host_of(q // b.classes) != 0]
+
+    await tb.wait_for(lambda: not far_outstanding(), 40000,
+                      lambda: f"hosts {others} to receive every copy while host 0 is stalled"
+                      f" ({len(far_outstanding())} outstanding)" + tb._progress())
+    sent0 = sum(tb.sinks[0].func_beats)
+    lag = mac.worst_lag
+    problems = []
+    for h in others:
+        held_3q = tb.held.at(t_3q)[h]
+        held_end = tb.held.at(t_end)[h]
+        tb.log.info("host %d held %.1f copies at 3/4 of the run and %.1f at its end", h,
+                    float(held_3q), float(held_end))
+        if held_end - held_3q > b.funcs_per_host:
+            problems.append(f"host {h}: held copies grew from {float(held_3q):.1f} at 3/4 of the "
+                            f"run to {float(held_end):.1f} at its end")
+    drops = tb.model.totals()["drop_lossy"]
+    tb.log.info("stalled host: %d copies refused at its quota, worst lag %d cycles, %d frames",
+                drops, lag, count)
+    expect(line_rate(64, b.ports) >= RATE_64, "setup: the ports do not reach the line rate")
+    expect(drops > 0, "setup: host 0 never reached its quota")
+    expect(lag <= INGRESS_LAG, f"the ingress fell {lag} cycles behind the wire beside a "
+           "stalled host")
+    expect(not problems, "; ".join(problems))
+    expect(sent0 <= b.cells(b.max_frame), f"stalled host 0 took {sent0} beats")
+
+    tb.set_host_ready(0, 1)
+    await finish(tb, 100000, "req_isolation_line_rate")
+    expect(jumbo.fid in {fid for *_, fid, _ in tb.sb.delivered}, "the stalled jumbo frame "
+           "never arrived")
+
+
+# LOSSLESS PAUSE OF ONE PRIORITY
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def req_isolation_lossless(dut):
+    """Classes 2 and 3 are lossless on port 0. Tenant A on host 0 receives class 3 and
+    host 0 stops in the middle of a frame, so A fills its host quota and then headroom,
+    and XOFF of class 3 rises. Tenant B on host 1 receives class 2 and lossy class 0 from
+    the same partner within its MIN pool. XOFF of classes 0, 1 and 2 never rises, no
+    lossless copy is dropped and B loses nothing while A's host is stalled."""
+    tb = Tb(dut, BUILD, seed=304)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    cfg = tb.cfg
+    port = 0
+    other = 2
+    a = b.funcs_of(0)[2]
+    bee = b.funcs_of(1)[4]
+    for c in (other, LOSSLESS):
+        cfg.lossless[port][c] = True
+    cfg.min[bee] = 600
+    cfg.alpha[a] = ALPHA_MAX
+    cfg.host_quota[0] = 300
+    share = (b.rx_cells // 8) // (b.ports * b.classes)
+    headroom = sum(cfg.headroom[p][c] + share for p in range(b.ports) for c in range(b.classes)
+                   if cfg.lossless[p][c])
+    cfg.shared_size = b.rx_cells - sum(cfg.min) - headroom - b.rx_cells // 8
+    await tb.start()
+    tb.dma.grant_desc(a, 4000)
+    tb.dma.grant_desc(bee, 4000)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 4096)
+    mac = start_mac(tb, probe=False)
+
+    async def send(frame):
+        mac.arrive(frame)
+
+    await stall_inside(tb, 0, a, send)
+    count = 1500
+
+    def source():
+        for _ in range(count):
+            pick = tb.rng.random()
+            if pick < 0.4:
+                yield tb.make_frame([a], LOSSLESS, LENGTH, port=port)
+            elif pick < 0.7:
+                yield tb.make_frame([bee], other, LENGTH, port=port)
+            else:
+                yield tb.make_frame([bee], 0, LENGTH, port=port)
+
+    partner = LinkPartner(port, b.classes, start=mac.now + 2, source=source(), depth=count)
+    mac.partners = [partner]
+
+    def others_sent():
+        partner.done()
+        return partner.source is None and not any(
+            partner.queues[c] for c in range(b.classes) if c != LOSSLESS)
+
+    await tb.wait_for(others_sent, int(count * wire_cycles(LENGTH)) + 40000,
+                      lambda: "the partner to send every frame of classes 0 and 2"
+                      + tb._progress())
+    await cycles(tb, 2000)
+    raised = [(when, p, c) for when, p, c, level in mac.xoff_edges if level]
+    wrong = [(when, p, c) for when, p, c in raised if (p, c) != (port, LOSSLESS)]
+    tb.log.info("partner sent %s frames per class, B received %d, XOFF edges %s",
+                partner.sent_class, tb.sb.per_func_frames[bee], mac.xoff_edges[:8])
+    expect(any(c == LOSSLESS for _, _, c in raised), "setup: XOFF of class 3 never rose")
+    expect(not wrong, f"XOFF rose for pairs other than the stalled tenant's: {wrong[:4]}")
+    left = [(q, fid) for q, fid in tb.sb.outstanding() if q // b.classes == bee]
+    expect(not left, f"{len(left)} copies of B still undelivered while A's host is stalled")
+    totals = tb.model.totals()
+    expect(totals["drop_lossless"] == 0, f"setup: the model dropped "
+           f"{totals['drop_lossless']} lossless copies")
+
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(partner.done, int(count * wire_cycles(LENGTH)) * 4 + 40000,
+                      lambda: "the partner to send the rest" + tb._progress())
+    await finish(tb, 100000, "req_isolation_lossless")
+
+
+# TRANSMIT PORT STALLED BY ITS MAC
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def req_tx_port_stall(dut):
+    """Port 0's MAC holds tready low in the middle of a jumbo frame while eight port 0
+    functions keep ringing doorbells. Sixteen port 1 functions ring 64-byte doorbells over
+    every class, and port 1 keeps sending at least 31/75 frames per cycle over the second
+    half of its frames. Everything is sent once port 0 is released."""
+    tb = TxTb(dut, BUILD, seed=303)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    if b.ports < 2:
+        raise TestFailure("req_tx_port_stall needs two ports")
+    near = [20 + k for k in range(8)]
+    far = [100 + k for k in range(16)]
+    for f in range(b.functions):
+        tb.tx.port[f] = 1 if f in far else 0
+    await tb.tx_start()
+    first = tb.doorbell(near[0], 0, b.max_frame)
+    tb.ring([first])
+    await tb.until(lambda: tb.macs[0].busy, 20000, "port 0 to start the jumbo frame")
+    tb.port_mode(0, "hold")
+    await tb.edges(64)
+    expect(first.t_start is None, "port 0 finished the jumbo frame after tready fell")
+    rng = tb.trng
+    dbs_near = [tb.doorbell(near[k % 8], rng.randrange(b.classes), 1500) for k in range(200)]
+    dbs_far = [tb.doorbell(far[k % 16], rng.randrange(b.classes), 64) for k in range(4000)]
+    mixed = []
+    for k in range(len(dbs_far)):
+        mixed.append(dbs_far[k])
+        if k % 25 == 0 and k // 25 < len(dbs_near):
+            mixed.append(dbs_near[k // 25])
+    tb.ring(mixed)
+    await tb.until(lambda: all(db.t_start is not None for db in dbs_far), 60000,
+                   "port 1 to send every frame while port 0 is stalled")
+    sent0 = tb.sent(0)
+    expect(not sent0, f"stalled port 0 sent {len(sent0)} frames")
+    begin = min(db.t_start for db in dbs_far)
+    last = max(db.t_start for db in dbs_far)
+    mid = (begin + last) // 2
+    fpc = Fraction(len([db for db in dbs_far if db.t_start >= mid]), max(1, last - mid))
+    tb.log.info("port 1 sent %.4f 64-byte frames per cycle beside the stalled port", float(fpc))
+    expect(fpc >= txm.REQUIRED_64_PER_PORT, f"port 1 sent {float(fpc):.4f} frames per cycle "
+           f"beside stalled port 0, required {float(txm.REQUIRED_64_PER_PORT):.4f}")
+    tb.port_mode(0, "always")
+    await tb.tx_drain(200000)
+    await tb.tx_check()
+    tb.check()
+    export_coverage(COVERAGE / f"{BUILD}_tx.yml")
+    tb.log.info("req_tx_port_stall: %d cycles in %.0f s", tb.now,
+                time.monotonic() - tb.wall_start)
