@@ -1254,3 +1254,197 @@ The FLR cases of rows 2 and 3 are tests of ``test_flr_top.py``:
 ``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
 ``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
 14) and ``tx_cap_claim`` (row 15), listed under Transmit path.
+
+Requirements traceability
+-------------------------
+
+We went through the requirements clause by clause and read the test that
+covers each one. The last column says whether the test checks the
+requirement's own figure exactly, only approximately (a weaker stimulus, a
+smaller build or an indirect measure), or not at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Requirement clause
+     - Tests
+     - Figure checked
+   * - Sizes of both builds (hosts, functions, classes, queues)
+     - ``smoke``, ``throughput_64`` (every function and class),
+       ``tx_smoke``, ``reg_map_sweep``
+     - Exactly
+   * - Cell buffers of 4 MiB (RX) and 1 MiB (TX)
+     - ``errors``, ``review_length_mismatch`` and the FLR fill checks fill
+       the small RX buffer to its last cell. ``tx_data_errors`` and
+       ``tx_backpressure`` fill the TX caps.
+     - Approximately. Only the small build is filled to the last cell.
+   * - Guaranteed minimum and alpha from 1/64 to 8
+     - ``admission_min``, ``admission_alpha`` (every code),
+       ``admission_host_quota``, ``admission_credit_hold``
+     - Exactly, against the model with the hosts held
+   * - Alpha lowered below a function's occupancy
+     - ``admission_alpha_lowered``, ``alpha_lowered_traffic``
+     - Exactly
+   * - Default headroom of 40 KiB (416 cells)
+     - ``review_headroom_cells``
+     - Exactly
+   * - ECN marking of lossy classes
+     - ``admission_ecn``
+     - Exactly
+   * - Replication copies admitted one by one
+     - ``replication``, ``review_broadcast``, ``rep_*`` tests
+     - Exactly for unicast and delivered copies. Copies that wait at the
+       head are counted apart from the model.
+   * - RX throughput, 64-byte frames at full rate on both ports
+     - ``throughput_64``, ``line_rate_all_hosts``,
+       ``review_same_cycle_enqueue``
+     - Exactly (lag 0, 62/75 frames per cycle). One host alone is
+       ``review_egress_fifo``, an expected failure.
+   * - TX throughput at full rate
+     - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
+     - Exactly (31/75 per port)
+   * - Fairness bound ``G/w_i + G/w_j``
+     - ``fairness_mixed``, ``fairness_pcie_limited``, ``fairness_join_leave``,
+       ``review_fixed_quantum``, ``review_pcie_fairness``,
+       ``review_byte_credit``, ``tx_fairness``, ``tx_ets``
+     - Exactly, in exact fractions over backlogged windows.
+       ``fairness_turn_ahead`` is an expected failure.
+   * - A decision grants up to 2,048 bytes
+     - ``review_byte_credit``
+     - Approximately, through the pair bound. Grant sizes are not seen at
+       the ports.
+   * - Isolation: one host stalled, 98% of the weighted share
+     - ``isolation``, ``flr_shares``, ``req_isolation_flood``,
+       ``req_isolation_line_rate``
+     - Exactly in the new tests. ``isolation`` stalls the host by PCIe
+       credit only, and it offers each function traffic in proportion to
+       its weight, so a scheduler that ignored the weights would pass it.
+   * - Isolation: a tenant that floods one class
+     - ``req_isolation_flood``
+     - Exactly (98%). No earlier test had a flooding tenant.
+   * - Isolation: a pause of one priority leaves the others running
+     - ``req_isolation_lossless``, ``tx_paused_class``, ``req_tx_port_stall``
+     - Exactly for the pairs seen. A stalled co-tenant on the same lossless
+       priority is left to the watchdog, whose reset value is off.
+   * - Lossless: no drop with XOFF honored within the response time
+     - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``,
+       ``lossless_mix``, ``rep_broadcast_lossless``, ``lossless_rep_headroom``
+     - Exactly at the 1.5 us response. Other headroom settings are not
+       tested.
+   * - XOFF crossed while a jumbo frame arrives
+     - ``lossless_jumbo``
+     - Exactly (XOFF within 8 + 4 cycles of the first beat)
+   * - Watchdog within one tick of its limit
+     - ``wdog_stalled_host``, ``wdog_trickle_headroom``,
+       ``wdog_trickle_occupancy``, ``wdog_broadcast_headroom``,
+       ``flr_watchdog``
+     - Exactly, with 4 cycles of doubt at each edge and 8 for the reads
+   * - TX quota reserved before each fetch, hosts held back when full
+     - ``tx_backpressure``, ``tx_data_errors``, ``tx_paused_class``,
+       ``tx_cap_claim``
+     - Exactly (fills end at the caps)
+   * - ETS, token buckets and received PFC on TX
+     - ``tx_ets``, ``tx_token_bucket``, ``tx_token_many``, ``tx_pfc``
+     - Exactly (at most 18,432 bytes after a pause)
+   * - FLR while traffic runs
+     - ``flr_*`` tests
+     - Exactly, with the duration bounds and fill checks
+   * - FLR of a function holding part of a replicated frame
+     - ``flr_replicated_read``, ``flr_replicated_arrival``
+     - Exactly
+   * - Shadowed weights and quotas applied at decision boundaries
+     - ``commit_under_load``, ``weight_commit_load``
+     - Approximately. No gap longer than before the commit, and the bound
+       holds before and after it.
+   * - Packet, byte, drop and mark counters, 64 bits
+     - ``stats_*``, and the window check at the end of every test
+     - Exactly
+   * - Pause-time counters
+     - ``stats_latch``, ``stats_carry``, ``stats_clear``
+     - Exactly per port and class. The requirements ask for them per
+       function, which the specification does not provide.
+   * - APB registers and PSLVERR
+     - ``reg_map_sweep``, ``stats_errors``. Bad values (weight 0, alpha
+       above 9, port) only in the CSR unit test.
+     - Exactly for addresses. Values are checked at unit level only.
+   * - Each reset alone, in mid-traffic, with an access in the first cycle
+     - ``reset_mid_traffic``, ``reset_ports_idle``,
+       ``reset_both_directions``, ``tx_reset``, ``flr_first_cycle``
+     - Exactly, except that the cycle in which ``flr_active`` falls is not
+       driven
+   * - Cells conserved, no cell freed twice
+     - Fills after faults and FLRs, the ``cell_buffer`` proof
+     - Approximately. There is no occupancy register, so a leak shows only
+       at a fill.
+   * - Each queue is FIFO
+     - The scoreboards of every test, the ``queue_mgr`` proof
+     - Exactly
+   * - Counters equal the cells held
+     - The model's accounts at the end of every test, the ``acct`` proofs
+     - Approximately. The ports show the accounts only through admission
+       outcomes.
+   * - Finish-tag wraparound
+     - Every fairness run wraps the 16 integer bits of a tag every 32
+       decisions of weight 1. ``fairness_join_leave`` rejoins functions
+       after idle spans.
+     - Approximately. No test rejoins after a chosen number of wraps.
+   * - Last free cell released and claimed in the same cycle
+     - Unit test ``last_free_cell``
+     - Not at the top level
+
+Requirement tests
+~~~~~~~~~~~~~~~~~
+
+The tests below close the largest of these gaps. They live in
+``dv/top/tests_req.py`` and run through ``dv/top/test_req_top.py``, each in
+its own simulation. A stalled host stops its ``tready`` inside a jumbo frame,
+as a DMA engine that stops accepting would, rather than through withheld PCIe
+credit. The end-of-test checks of the receive or transmit testbench apply to
+each test.
+
+The flooding tenant of ``req_isolation_flood`` meets its buffer limits while
+its host reads, which the model cannot time. Its copies are therefore sent as
+optional, and the counters expect each of them as admitted when it was
+delivered and as a lossy drop otherwise. The victims' copies stay in their MIN
+pools, so the model decides them exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``req_isolation_flood``
+     - small
+     - Host 0 stalls inside a jumbo frame and still receives a tenth of the
+       traffic up to its host quota of 600 cells. On host 1, at 50%
+       ``tready``, victims of weights 2, 3 and 4 with MIN pools of 250 cells
+       per unit of weight are preloaded and offered 4% above their share,
+       and tenant F (weight 1) takes the rest of the ingress, about eight
+       times its share. Over 24,000 cycles each victim gets at least 98% of
+       its weighted share of the beats host 1 accepted, with F counted as
+       backlogged, and no victim copy is lost.
+   * - ``req_isolation_line_rate``
+     - large
+     - Host 0 stalls inside a jumbo frame. Both ports send 6,000 64-byte
+       frames at line rate, 30% to host 0, which reaches its host quota of
+       400 cells and drops the rest, and 70% over every queue of hosts 1 to
+       3. The ingress lag is 0, the held copies of hosts 1 to 3 level off,
+       and every copy of theirs arrives while host 0 is still stalled.
+   * - ``req_isolation_lossless``
+     - small
+     - Classes 2 and 3 lossless. Tenant A on host 0 receives class 3, and
+       host 0 stalls inside a frame, so A fills its host quota of 300 cells
+       and then headroom. Tenant B on host 1 receives class 2 and class 0
+       from the same partner within a MIN pool of 600 cells. XOFF rises for
+       class 3 only, no lossless copy is dropped, and every copy of B
+       arrives while host 0 is stalled.
+   * - ``req_tx_port_stall``
+     - large
+     - Port 0's MAC holds ``tready`` low inside a jumbo frame while eight
+       port 0 functions ring 1,500-byte doorbells. Sixteen port 1 functions
+       ring 4,000 64-byte doorbells over every class. Port 1 sends at least
+       31/75 frames per cycle over the second half, port 0 sends nothing,
+       and everything is sent once port 0 is released.
