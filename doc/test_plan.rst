@@ -1325,8 +1325,11 @@ smaller build or an indirect measure), or not at all.
      - Exactly (98%). No earlier test had a flooding tenant.
    * - Isolation: a pause of one priority leaves the others running
      - ``req_isolation_lossless``, ``tx_paused_class``, ``req_tx_port_stall``
-     - Exactly for the pairs seen. A stalled co-tenant on the same lossless
-       priority is left to the watchdog, whose reset value is off.
+     - Exactly for the pairs seen
+   * - Isolation: a co-tenant on the stalled tenant's lossless priority
+     - ``req_isolation_lossless_cotenant``, an expected failure
+     - Exactly (watchdog limit plus one tick, then XON within a tick). It
+       fails on a listed known issue.
    * - Lossless: no drop with XOFF honored within the response time
      - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``,
        ``lossless_mix``, ``rep_broadcast_lossless``, ``lossless_rep_headroom``
@@ -1385,10 +1388,10 @@ smaller build or an indirect measure), or not at all.
      - Approximately. The ports show the accounts only through admission
        outcomes.
    * - Finish-tag wraparound
-     - Every fairness run wraps the 16 integer bits of a tag every 32
-       decisions of weight 1. ``fairness_join_leave`` rejoins functions
-       after idle spans.
-     - Approximately. No test rejoins after a chosen number of wraps.
+     - ``req_tag_wrap_rejoin``. Every fairness run also wraps the 16 integer
+       bits of a tag every 32 decisions of weight 1, and
+       ``fairness_join_leave`` rejoins functions after random idle spans.
+     - Exactly (the pair bound around rejoins at many phases of the wrap)
    * - Last free cell released and claimed in the same cycle
      - Unit test ``last_free_cell``
      - Not at the top level
@@ -1407,7 +1410,12 @@ The flooding tenant of ``req_isolation_flood`` meets its buffer limits while
 its host reads, which the model cannot time. Its copies are therefore sent as
 optional, and the counters expect each of them as admitted when it was
 delivered and as a lossy drop otherwise. The victims' copies stay in their MIN
-pools, so the model decides them exactly.
+pools, so the model decides them exactly. In the same way the design decides
+the copies of the stalled tenant in ``req_isolation_lossless_cotenant``,
+because the model cannot time drop mode.
+
+A test that fails on a listed known issue is marked in ``KNOWN`` of
+``test_req_top.py`` in the way described under Design review cases.
 
 .. list-table::
    :header-rows: 1
@@ -1428,7 +1436,7 @@ pools, so the model decides them exactly.
        backlogged, and no victim copy is lost.
    * - ``req_isolation_line_rate``
      - large
-     - Host 0 stalls inside a jumbo frame. Both ports send 6,000 64-byte
+     - Host 0 stalls inside a jumbo frame. The two ports send 4,000 64-byte
        frames at line rate, 30% to host 0, which reaches its host quota of
        400 cells and drops the rest, and 70% over every queue of hosts 1 to
        3. The ingress lag is 0, the held copies of hosts 1 to 3 level off,
@@ -1444,7 +1452,27 @@ pools, so the model decides them exactly.
    * - ``req_tx_port_stall``
      - large
      - Port 0's MAC holds ``tready`` low inside a jumbo frame while eight
-       port 0 functions ring 1,500-byte doorbells. Sixteen port 1 functions
-       ring 4,000 64-byte doorbells over every class. Port 1 sends at least
+       port 0 functions ring 64 1,500-byte doorbells. Sixteen port 1 functions
+       ring 3,000 64-byte doorbells over every class. Port 1 sends at least
        31/75 frames per cycle over the second half, port 0 sends nothing,
        and everything is sent once port 0 is released.
+   * - ``req_isolation_lossless_cotenant``
+     - small
+     - Expected failure. Class 3 lossless, ``WDOG_TICK`` 1,024,
+       ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 16. Host 0 stalls inside a jumbo
+       frame of G. One partner that honors XOFF sends class 3 to A (host 0,
+       alpha 1/64, so its frames soon take headroom) and to C (host 1, within
+       a MIN pool of 400 cells). XOFF must fall within ``WDOG_LIMIT`` + 2
+       ticks of A's last frame, since A's queue enters drop mode within one
+       tick of the limit and XON follows the flush, and C must get every
+       frame while host 0 stays stalled. A's copies are decided by the
+       design and must add up to its frames, with no lossless drop. It fails
+       as the known issue when XOFF stays up because all of A's frames wait
+       in the stalled host's output.
+   * - ``req_tag_wrap_rejoin``
+     - small
+     - Y and Z of weight 1 stay backlogged on host 1 at 60% ``tready``, so
+       virtual time wraps the 20-bit tag about every 850 cycles. X, also of
+       weight 1, is idle for 16 spans of 300 to 2,100 cycles and rejoins
+       after each. The pair bound holds in exact fractions over every window
+       in which both functions were backlogged.

@@ -18,10 +18,14 @@ from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 LARGE = ["req_isolation_line_rate", "req_tx_port_stall"]
-SMALL = ["req_isolation_flood", "req_isolation_lossless"]
+SMALL = ["req_isolation_flood", "req_isolation_lossless", "req_tag_wrap_rejoin",
+         "req_isolation_lossless_cotenant"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
-KNOWN = {}
+HEADROOM_IN_OUTPUT = ("Known issue: a headroom charge of frames already in a stopped host's "
+                      "output holds XOFF of its pair, and the watchdog never judges the empty "
+                      "queue, so a co-tenant on that lossless priority stays paused")
+KNOWN = {("small", "req_isolation_lossless_cotenant"): HEADROOM_IN_OUTPUT}
 
 _outcomes = {}
 

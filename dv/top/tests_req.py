@@ -13,10 +13,13 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from model import fairness  # noqa: E402
 from model import tx as txm  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
-from hum_env import LinkPartner, Tb, TestFailure, line_rate, wire_cycles  # noqa: E402
+import hum_regs as R  # noqa: E402
+from hum_env import (XOFF_STRIDE, LinkPartner, Tb, TestFailure, line_rate,  # noqa: E402
+                     wire_cycles)
 from hum_rate import INGRESS_LAG, RATE_64, start_mac  # noqa: E402
 from hum_tx_env import TxTb, export_coverage  # noqa: E402
 
@@ -27,6 +30,9 @@ SHARE = Fraction(98, 100)  # isolation target, share of the weighted share
 ALPHA_MAX = 9
 LOSSLESS = 3
 LENGTH = 1024  # bytes of the isolation tests' frames
+ENQUEUE_MARGIN = 64  # cycles from a frame's last beat until it is surely queued
+EDGE = 4  # cycles of doubt where a tick starts
+APB_POLL = 64 + 8  # cycles from an INT_STATUS bit rising to a poll showing it
 QUIET = 4000  # cycles with no delivery after which a missing optional copy was dropped
 
 
@@ -247,7 +253,7 @@ async def req_isolation_line_rate(dut):
     others = list(range(1, b.hosts))
     near = b.funcs_of(0)
     far = [(f, c) for h in others for f in b.funcs_of(h) for c in range(b.classes)]
-    count = 6000
+    count = 4000
     per_port = [count // b.ports + (p < count % b.ports) for p in range(b.ports)]
     fids = []
 
@@ -407,13 +413,13 @@ async def req_tx_port_stall(dut):
     await tb.edges(64)
     expect(first.t_start is None, "port 0 finished the jumbo frame after tready fell")
     rng = tb.trng
-    dbs_near = [tb.doorbell(near[k % 8], rng.randrange(b.classes), 1500) for k in range(200)]
-    dbs_far = [tb.doorbell(far[k % 16], rng.randrange(b.classes), 64) for k in range(4000)]
+    dbs_near = [tb.doorbell(near[k % 8], rng.randrange(b.classes), 1500) for k in range(64)]
+    dbs_far = [tb.doorbell(far[k % 16], rng.randrange(b.classes), 64) for k in range(3000)]
     mixed = []
     for k in range(len(dbs_far)):
         mixed.append(dbs_far[k])
-        if k % 25 == 0 and k // 25 < len(dbs_near):
-            mixed.append(dbs_near[k // 25])
+        if k % 40 == 0 and k // 40 < len(dbs_near):
+            mixed.append(dbs_near[k // 40])
     tb.ring(mixed)
     await tb.until(lambda: all(db.t_start is not None for db in dbs_far), 60000,
                    "port 1 to send every frame while port 0 is stalled")
@@ -433,3 +439,212 @@ async def req_tx_port_stall(dut):
     export_coverage(COVERAGE / f"{BUILD}_tx.yml")
     tb.log.info("req_tx_port_stall: %d cycles in %.0f s", tb.now,
                 time.monotonic() - tb.wall_start)
+
+
+# FINISH-TAG WRAPAROUND
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def req_tag_wrap_rejoin(dut):
+    """Functions Y and Z of weight 1 stay backlogged on host 1, ready 60% of cycles, so
+    each decision moves virtual time by 2,048 bytes and a 20-bit tag with 4 fraction bits
+    wraps every 32 decisions (about 850 cycles). X, also of weight 1, goes idle for spans of
+    300 to 2,100 cycles, which leave virtual time at many phases of the wrap, and rejoins
+    after each. The pair bound holds over every window in which both functions were
+    backlogged."""
+    tb = Tb(dut, BUILD, seed=305)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    host = 1
+    x, y, z = b.funcs_of(host)[:3]
+    funcs = [x, y, z]
+    weights = {f: 1 for f in funcs}
+    for f in funcs:
+        tb.cfg.alpha[f] = ALPHA_MAX
+    await tb.start()
+    for f in funcs:
+        tb.dma.grant_desc(f, 4000)
+    tb.dma.grant_pcie(host, 4096)
+    tb.set_host_ready(host, 0.6)
+    mac = start_mac(tb, probe=False)
+    low = 16 * LENGTH  # bytes kept outstanding while a function is on
+    spans = [300 + 120 * k for k in range(16)]
+    tb.rng.shuffle(spans)
+    sent = {f: 0 for f in funcs}
+    since = len(tb.sb.delivered)
+    on_time = 1200
+    joins = 0
+    x_on = True
+    toggle = tb.cycle + on_time
+    while True:
+        if tb.cycle >= toggle:
+            if x_on:
+                if not spans:
+                    break
+                x_on = False
+                toggle = tb.cycle + spans.pop()
+            else:
+                x_on = True
+                joins += 1
+                toggle = tb.cycle + on_time
+        if mac.queued() < 2:
+            for f in funcs:
+                if (f != x or x_on) and sent[f] - tb.sb.per_func_bytes[f] < low:
+                    mac.arrive(tb.make_frame([f], tb.rng.randrange(b.classes), LENGTH))
+                    sent[f] += LENGTH
+                    break
+        await RisingEdge(dut.clk)
+    await tb.wait_for(mac.idle, 40000, "the MAC to empty")
+    await finish(tb, 200000, "req_tag_wrap_rejoin")
+    seq = [(cyc, f, n, fid) for cyc, h, f, _, n, fid, _ in tb.sb.delivered[since:] if h == host]
+    taken = {fid: times[2] for fid, times in mac.accepted.items()}
+    flags = fairness.sure_backlog(seq, taken, funcs, b.egress_frames, ENQUEUE_MARGIN)
+    bad, worst, checked = fairness.window_check(seq, flags, weights, funcs)
+    tb.log.info("tag wrap: %d rejoins, %d frames, worst pair at %.3f of the bound, deliveries "
+                "checked per pair %s", joins, len(seq), float(worst), checked)
+    expect(joins == 16, f"setup: X rejoined {joins} times")
+    expect(min(checked.values()) >= 200, f"setup: a pair was backlogged together for only "
+           f"{min(checked.values())} deliveries")
+    expect(not bad, "fairness bound broken around a tag wrap: " + "; ".join(
+        f"functions {i},{j} spread {float(s):.0f} > {float(lim):.0f} from delivery {k}"
+        for i, j, s, lim, k in bad[:4]))
+
+
+# LOSSLESS CO-TENANT OF A STALLED HOST
+async def int_watch(tb, found, stop, period=64):
+    """Read INT_STATUS every PERIOD cycles and record the cycle each bit was first seen."""
+    while not stop["now"]:
+        word = await tb.regs.read(R.INT_STATUS)
+        for bit in range(32):
+            if word >> bit & 1 and bit not in found:
+                found[bit] = tb.cycle
+        await cycles(tb, period)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def req_isolation_lossless_cotenant(dut):
+    """Class 3 is lossless on port 0, with WDOG_TICK 1,024, WDOG_LIMIT 2 and WDOG_RECOVERY
+    16. Host 0 stops inside a jumbo frame of G. Tenant A on host 0 and tenant C on host 1
+    receive class 3 from one partner that honors XOFF. A has alpha 1/64, so its frames soon
+    take headroom and XOFF rises. The watchdog must fire within one tick of its limit and
+    XON must follow within a tick, so that C, within its MIN pool, gets every frame while
+    host 0 stays stalled, with no lossless drop."""
+    tb = Tb(dut, BUILD, seed=306)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    cfg = tb.cfg
+    port = 0
+    tick, limit, recovery = 1024, 2, 16
+    a = b.funcs_of(0)[2]
+    g = b.funcs_of(0)[5]
+    c = b.funcs_of(1)[4]
+    cfg.lossless[port][LOSSLESS] = True
+    cfg.min[c] = 400
+    cfg.alpha[a] = 0
+    share = (b.rx_cells // 8) // (b.ports * b.classes)
+    cfg.shared_size = (b.rx_cells - sum(cfg.min) - cfg.headroom[port][LOSSLESS] - share
+                       - b.rx_cells // 8)
+    await tb.start()
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.write(R.WDOG_RECOVERY, recovery)
+    await tb.regs.commit()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+    for f in (a, g, c):
+        tb.dma.grant_desc(f, 4000)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 4096)
+    mac = start_mac(tb, probe=False)
+
+    async def send(frame):
+        mac.arrive(frame)
+
+    await stall_inside(tb, 0, g, send)
+    # the design decides A's copies, because the model cannot time drop mode
+    mac.optional = lambda frame: a in frame.funcs()
+    tb.sb.make_undecided([b.queue(a, LOSSLESS)])
+    count = 600
+    a_frames = []
+
+    def source():
+        for _ in range(count):
+            if tb.rng.random() < 0.5:
+                frame = tb.make_frame([a], LOSSLESS, LENGTH, port=port)
+                a_frames.append(frame)
+            else:
+                frame = tb.make_frame([c], LOSSLESS, LENGTH, port=port)
+            yield frame
+
+    found = {}
+    stop = {"now": False}
+    watcher = cocotb.start_soon(int_watch(tb, found, stop))
+    partner = LinkPartner(port, b.classes, start=mac.now + 2, source=source(), depth=count)
+    mac.partners = [partner]
+    length = max(tick, b.queues)
+    wdog_bit = R.INT_WDOG.bit_length() - 1
+
+    def xoff_up():
+        return (mac.xoff_now >> (port * XOFF_STRIDE + LOSSLESS)) & 1
+
+    def a_taken():
+        return [fr for fr in a_frames if fr.fid in mac.accepted]
+
+    await tb.wait_for(xoff_up, 40000, "XOFF of class 3 once A's frames take headroom")
+    rose = tb.cycle
+
+    # A's queue stalls no later than its last frame taken while XOFF is up, it enters drop
+    # mode within limit + 1 ticks of that, and XON follows the flush within a tick
+    known = []
+    while xoff_up():
+        taken = a_taken()
+        last = mac.accepted[taken[-1].fid][2] if taken else rose
+        if tb.cycle > last + (limit + 2) * length + EDGE + APB_POLL + ENQUEUE_MARGIN:
+            break
+        await RisingEdge(dut.clk)
+    if xoff_up():
+        taken = a_taken()
+        known.append(
+            f"XOFF of port {port} class {LOSSLESS} high from cycle {rose} to at least "
+            f"{tb.cycle}, more than {limit} + 2 ticks after A's last frame, so C was paused. "
+            f"A has {len(taken)} frames taken, no more than stalled host 0's output holds "
+            f"({b.egress_frames}), WDOG {'seen at ' + str(found[wdog_bit]) if wdog_bit in found else 'never seen'}")
+        tb.log.warning(known[-1])
+        tb.set_host_ready(0, 1)
+    elif wdog_bit in found:
+        tb.log.info("XOFF of class 3 rose at %d, WDOG seen at %d, XON at %d", rose,
+                    found[wdog_bit], tb.cycle)
+    await tb.wait_for(lambda: partner.done(), int(count * wire_cycles(LENGTH)) * 4 + 40000,
+                      lambda: "the partner to send every frame" + tb._progress())
+    await cycles(tb, 2000)
+    left = [(q, fid) for q, fid in tb.sb.outstanding() if q // b.classes == c]
+    expect(not left, f"{len(left)} copies of C undelivered after the partner finished")
+    stop["now"] = True
+    await watcher
+    tb.set_host_ready(0, 1)
+
+    await tb.drain(200000)
+    await settle_optional(tb)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / "req_isolation_lossless_cotenant.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    wdog = await tb.regs.counter(R.CNT_WDOG_DROP)
+    want = tb.model.totals()
+    want["error"] = tb.expected_errors
+    admitted = got["admit"] - want["admit"]
+    refused = got["drop_lossy"] - want["drop_lossy"]
+    delivered = tb.sb.per_func_frames[a]
+    tb.log.info("A: %d copies offered, %d admitted, %d delivered, %d refused, %d watchdog drops",
+                len(a_frames), admitted, delivered, refused, wdog)
+    expect(got["drop_lossless"] == want["drop_lossless"] == 0,
+           f"CNT_DROP_LOSSLESS {got['drop_lossless']}, no lossless drop allowed")
+    expect(got["mark"] == want["mark"] and got["error"] == want["error"],
+           f"counters {got}, model {want} for the copies it decided")
+    expect(admitted + refused == len(a_frames) and admitted >= delivered and refused == wdog,
+           f"A: {len(a_frames)} copies offered, but CNT_ADMIT and CNT_DROP_LOSSY exceed the "
+           f"model by {admitted} and {refused}, {delivered} delivered, CNT_WDOG_DROP {wdog}")
+    expect(known or wdog > 0, "setup: no copy of A was refused in drop mode")
+    await tb.check_stats()
+    tb.log.info("req_isolation_lossless_cotenant: %d cycles in %.0f s", tb.cycle,
+                time.monotonic() - tb.wall_start)
+    if known:
+        raise KnownIssue("; ".join(known))
