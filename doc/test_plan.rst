@@ -1316,12 +1316,12 @@ smaller build or an indirect measure), or not at all.
        the ports.
    * - Isolation: one host stalled, 98% of the weighted share
      - ``isolation``, ``flr_shares``, ``req_isolation_flood``,
-       ``req_isolation_line_rate``
+       ``req_isolation_flood_backlogged``, ``req_isolation_line_rate``
      - Exactly in the new tests. ``isolation`` stalls the host by PCIe
        credit only, and it offers each function traffic in proportion to
-       its weight, so a scheduler that ignored the weights would pass it.
+       its weight, so a scheduler that ignored the weights could pass it.
    * - Isolation: a tenant that floods one class
-     - ``req_isolation_flood``
+     - ``req_isolation_flood``, ``req_isolation_flood_backlogged``
      - Exactly (98%). No earlier test had a flooding tenant.
    * - Isolation: a pause of one priority leaves the others running
      - ``req_isolation_lossless``, ``tx_paused_class``, ``req_tx_port_stall``
@@ -1434,6 +1434,14 @@ A test that fails on a listed known issue is marked in ``KNOWN`` of
        times its share. Over 24,000 cycles each victim gets at least 98% of
        its weighted share of the beats host 1 accepted, with F counted as
        backlogged, and no victim copy is lost.
+   * - ``req_isolation_flood_backlogged``
+     - small
+     - As ``req_isolation_flood``, with host 1 at 40% ``tready``, the victims
+       offered 1.5 times their share and F about nine times its share, over
+       36,000 cycles. The victims reach their buffer limits too, so their
+       service is set by the scheduler and not by what admission lets in.
+       Every copy is decided by the design, and the counters must match the
+       deliveries.
    * - ``req_isolation_line_rate``
      - large
      - Host 0 stalls inside a jumbo frame. The two ports send 4,000 64-byte

@@ -18,8 +18,8 @@ from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 LARGE = ["req_isolation_line_rate", "req_tx_port_stall"]
-SMALL = ["req_isolation_flood", "req_isolation_lossless", "req_tag_wrap_rejoin",
-         "req_isolation_lossless_cotenant"]
+SMALL = ["req_isolation_flood", "req_isolation_flood_backlogged", "req_isolation_lossless",
+         "req_tag_wrap_rejoin", "req_isolation_lossless_cotenant"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
 HEADROOM_IN_OUTPUT = ("Known issue: a headroom charge of frames already in a stopped host's "

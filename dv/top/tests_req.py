@@ -126,13 +126,14 @@ def weighted_pick(tb, weights):
 
 
 # ISOLATION FROM A FLOODING TENANT AND A STALLED HOST
-@cocotb.test(timeout_time=1000, timeout_unit="ms")
-async def req_isolation_flood(dut):
-    """Host 0 stops taking beats in the middle of a jumbo frame and keeps receiving
-    traffic. On host 1, tenant F (weight 1) is offered about eight times its share, and
-    victims of weights 2, 3 and 4 a little more than theirs. Each victim gets at least 98%
-    of its weighted share of the beats host 1 accepts, and no victim copy is lost."""
-    tb = Tb(dut, BUILD, seed=301)
+async def flood_run(dut, seed, name, ready, window, victim_factor, backlogged):
+    """Host 0 stops taking beats in the middle of a jumbo frame and keeps receiving a tenth
+    of the traffic. On host 1, victims of weights 2, 3 and 4 are offered VICTIM_FACTOR
+    times their share, and tenant F (weight 1) the rest of the ingress. Each victim gets at
+    least 98% of its weighted share of the beats host 1 accepts. With BACKLOGGED the
+    victims also reach their buffer limits, so the design decides every copy. Otherwise
+    the victims stay in their MIN pools, and the model decides them and host 0's copies."""
+    tb = Tb(dut, BUILD, seed=seed)
     tb.wall_start = time.monotonic()
     b = tb.b
     cfg = tb.cfg
@@ -155,7 +156,7 @@ async def req_isolation_flood(dut):
         tb.dma.grant_pcie(h, 4096)
 
     def flood(frame):
-        return frame.funcs() == [flooder]
+        return backlogged or frame.funcs() == [flooder]
 
     tb.set_host_ready(1, 0)
     jumbo = await stall_inside(tb, 0, stalled[0], tb.send)
@@ -171,12 +172,9 @@ async def req_isolation_flood(dut):
     await tb.feed(pre, depth=16, optional=flood)
     await tb.ingress_idle(20000)
 
-    # victims offered 4% above their share, F the rest of the ingress
-    ready = 0.5
-    window = 24000
     total_w = sum(weights.values())
     victim_w = {f: weights[f] for f in victims}
-    victim_part = 1.04 * ready * sum(victim_w.values()) / total_w
+    victim_part = victim_factor * ready * sum(victim_w.values()) / total_w
     stream = []
     for _ in range(int(window * 1.1 / beats)):
         pick = tb.rng.random()
@@ -212,21 +210,38 @@ async def req_isolation_flood(dut):
     tb.log.info("flood isolation over %d cycles, %d ready cycles: %s", window, capacity,
                 "; ".join(report))
     expect(still_fed, "setup: the stream ended inside the window")
-    lost = [cp for fid, (frame, copies) in tb.frames.items() for cp in copies
-            if cp.func in victims and not cp.admitted]
-    expect(not lost, f"setup: the model refused {len(lost)} victim copies, so MIN is too small")
-    outside = [cp for _, copies in tb.frames.values() for cp in copies
-               if cp.func in victims and cp.pool != "min"]
-    expect(not outside, f"setup: {len(outside)} victim copies left the MIN pool")
+    if not backlogged:
+        lost = [cp for _, copies in tb.frames.values() for cp in copies
+                if cp.func in victims and not cp.admitted]
+        expect(not lost, f"setup: the model refused {len(lost)} victim copies, so MIN is too "
+               "small")
+        outside = [cp for _, copies in tb.frames.values() for cp in copies
+                   if cp.func in victims and cp.pool != "min"]
+        expect(not outside, f"setup: {len(outside)} victim copies left the MIN pool")
     sent0 = sum(host0_after) - sum(host0_before)
     expect(sent0 == 0, f"stalled host 0 took {sent0} beats in the window")
     expect(not short, "; ".join(short) + f". Window: {'; '.join(report)}")
 
     tb.set_host_ready(0, 1)
     tb.set_host_ready(1, 0.9)
-    await finish(tb, 400000, "req_isolation_flood", apart=[flooder])
+    apart = victims + stalled + [flooder] if backlogged else [flooder]
+    await finish(tb, 400000, name, apart=apart)
     expect(jumbo.fid in {fid for *_, fid, _ in tb.sb.delivered}, "the stalled jumbo frame "
            "never arrived")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def req_isolation_flood(dut):
+    """Victims offered 4% above their share at 50% tready, F about eight times its share."""
+    await flood_run(dut, 301, "req_isolation_flood", 0.5, 24000, 1.04, False)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def req_isolation_flood_backlogged(dut):
+    """Victims offered 1.5 times their share at 40% tready, F about nine times its share,
+    so that the victims reach their buffer limits too and the scheduler alone sets their
+    service."""
+    await flood_run(dut, 307, "req_isolation_flood_backlogged", 0.4, 36000, 1.5, True)
 
 
 # LINE RATE BESIDE A STALLED HOST
