@@ -287,78 +287,6 @@ thresholds, so XOFF follows the headroom charge.
 .. list-table::
    :header-rows: 1
    :widths: 24 8 68
-Transmit path
--------------
-
-The transmit tests live in ``dv/top/tests_tx.py`` and run through
-``dv/top/test_tx.py`` into their own build folders. They reuse the receive
-testbench for reset, APB and the port checks in reset, and add the following.
-
-* **DMA engine.** It holds 4 doorbell credits per TX queue after reset and
-  rings a doorbell only with a credit, unless a test sends one to a full FIFO on
-  purpose. A credit returned to a queue that already holds 4 fails the test.
-  Each fetch must carry the handle, function, class and length of the oldest
-  unfetched doorbell of its queue. Fetches are answered in fetch order on
-  ``s_txd`` a fixed 24 cycles later, with the frame or with one data fault.
-  ``m_fetch_ready``, doorbell spacing and gaps between data beats are random in
-  the backpressure test.
-* **MACs.** Each port is always ready, ready at random, held, or paced at
-  100 Gb/s. The paced MAC keeps a credit of wire bytes (34.72 per cycle, 20
-  bytes of overhead per frame) with one beat of lead. It checks ``tkeep`` and
-  a sideband that stays constant over the frame.
-* **Pause.** ``pause_rx`` changes are applied between edges and logged with the
-  first edge that samples them.
-* **Scoreboard.** A frame on a port is named by the identifier in its first
-  bytes. It must have been fetched and answered good, start after its last data
-  beat, leave on the port its function is bound to, carry the doorbell's
-  function, class and length, equal the answered data, and be the oldest
-  unsent frame of its queue.
-* **Model.** ``dv/model/tx.py`` holds the doorbell checks, the TX accounts with
-  the four caps, the token allowances and a port scheduler (strict classes,
-  WFQ on class tags, WFQ on function tags inside a class, byte credit per
-  queue) with exact fractions. Its own checks run in ``test_tx.py``.
-
-Every test ends with these checks.
-
-* Every doorbell taken was fetched and sent, dropped for a data fault,
-  refused as a bad doorbell, discarded for a disabled function, or counted as
-  an overflow. Nothing else reaches a port.
-* Every queue holds its 4 credits again, and every bad doorbell of a real
-  queue returned its credit. One that names no queue (function or class out
-  of range) returns none.
-* ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
-  ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
-* The model's TX accounts are empty.
-* The statistics window and the pause times, as on the receive side.
-
-Every fetch must fit the model's accounts. The model releases a sent frame at
-its last beat on the port, which is no later than the block, and a faulty frame
-at its first data beat, which is no later than any beat where the block can
-find the fault. The block's accounts therefore never hold less than the
-model's. The TX buffer has no occupancy register, so cell conservation is
-checked by filling it. With every class of a port paused nothing is dequeued,
-so the model's accounts equal the block's, and the fill must reach the caps
-exactly.
-
-A few figures are derived from the specification rather than stated in it.
-
-* The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
-  with one queue per class. Each class decision then works like a function
-  decision of the host scheduler.
-* Before each fetch, a limited function's fetched bytes, not counting drops,
-  stay within its rate times the refills since its limit took effect, because
-  tokens start at zero and a fetch needs tokens less unsent bytes not
-  negative. Its sent bytes may pass that by one maximum frame, because a frame
-  is dequeued while the tokens are not negative. The refills in ``t`` cycles
-  are at most ``t / TX_TOKEN_PERIOD + 1``. A window that starts later gets that
-  allowance less what the function sent before the window.
-* A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
-  that the other traffic kept the port busy, it allows one maximum frame at
-  each end of the window.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 8 70
 
    * - Test
      - Build
@@ -484,6 +412,83 @@ A few figures are derived from the specification rather than stated in it.
        it has honored XOFF for 1.5 us. No lossless drop is allowed, and every
        copy must arrive once host 1 reads. Before replicated frames charged
        their own share, 98 of the 126 unicast frames were dropped.
+
+Transmit path
+-------------
+
+The transmit tests live in ``dv/top/tests_tx.py`` and run through
+``dv/top/test_tx.py`` into their own build folders. They reuse the receive
+testbench for reset, APB and the port checks in reset, and add the following.
+
+* **DMA engine.** It holds 4 doorbell credits per TX queue after reset and
+  rings a doorbell only with a credit, unless a test sends one to a full FIFO on
+  purpose. A credit returned to a queue that already holds 4 fails the test.
+  Each fetch must carry the handle, function, class and length of the oldest
+  unfetched doorbell of its queue. Fetches are answered in fetch order on
+  ``s_txd`` a fixed 24 cycles later, with the frame or with one data fault.
+  ``m_fetch_ready``, doorbell spacing and gaps between data beats are random in
+  the backpressure test.
+* **MACs.** Each port is always ready, ready at random, held, or paced at
+  100 Gb/s. The paced MAC keeps a credit of wire bytes (34.72 per cycle, 20
+  bytes of overhead per frame) with one beat of lead. It checks ``tkeep`` and
+  a sideband that stays constant over the frame.
+* **Pause.** ``pause_rx`` changes are applied between edges and logged with the
+  first edge that samples them.
+* **Scoreboard.** A frame on a port is named by the identifier in its first
+  bytes. It must have been fetched and answered good, start after its last data
+  beat, leave on the port its function is bound to, carry the doorbell's
+  function, class and length, equal the answered data, and be the oldest
+  unsent frame of its queue.
+* **Model.** ``dv/model/tx.py`` holds the doorbell checks, the TX accounts with
+  the four caps, the token allowances and a port scheduler (strict classes,
+  WFQ on class tags, WFQ on function tags inside a class, byte credit per
+  queue) with exact fractions. Its own checks run in ``test_tx.py``.
+
+Every test ends with these checks.
+
+* Every doorbell taken was fetched and sent, dropped for a data fault,
+  refused as a bad doorbell, discarded for a disabled function, or counted as
+  an overflow. Nothing else reaches a port.
+* Every queue holds its 4 credits again, and every bad doorbell of a real
+  queue returned its credit. One that names no queue (function or class out
+  of range) returns none.
+* ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
+  ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
+* The model's TX accounts are empty.
+* The statistics window and the pause times, as on the receive side.
+
+Every fetch must fit the model's accounts. The model releases a sent frame at
+its last beat on the port, which is no later than the block, and a faulty frame
+at its first data beat, which is no later than any beat where the block can
+find the fault. The block's accounts therefore never hold less than the
+model's. The TX buffer has no occupancy register, so cell conservation is
+checked by filling it. With every class of a port paused nothing is dequeued,
+so the model's accounts equal the block's, and the fill must reach the caps
+exactly.
+
+A few figures are derived from the specification rather than stated in it.
+
+* The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
+  with one queue per class. Each class decision then works like a function
+  decision of the host scheduler.
+* Before each fetch, a limited function's fetched bytes, not counting drops,
+  stay within its rate times the refills since its limit took effect, because
+  tokens start at zero and a fetch needs tokens less unsent bytes not
+  negative. Its sent bytes may pass that by one maximum frame, because a frame
+  is dequeued while the tokens are not negative. The refills in ``t`` cycles
+  are at most ``t / TX_TOKEN_PERIOD + 1``. A window that starts later gets that
+  allowance less what the function sent before the window.
+* A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
+  that the other traffic kept the port busy, it allows one maximum frame at
+  each end of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
