@@ -42,6 +42,8 @@ rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
 rtl/tx/hum_tx_fetch_sched_claim.sv
 rtl/tx/hum_tx_fetch_sched_out.sv
+rtl/tx/hum_tx_fetch_sched_doorbell.sv
+rtl/tx/hum_tx_fetch_sched_pick.sv
 rtl/tx/hum_tx_fetch_sched.sv
 rtl/tx/hum_tx_acct.sv
 rtl/tx/hum_tx_ingress.sv

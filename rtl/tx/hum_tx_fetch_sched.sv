@@ -78,8 +78,6 @@ module hum_tx_fetch_sched
   localparam int unsigned FETCH_CNT_W = $clog2(FETCH_FIFO + 1);
   localparam int unsigned OUTSTANDING = 256;  // fetches not yet answered on s_txd
   localparam int unsigned OUT_CNT_W = $clog2(OUTSTANDING + 1);
-  localparam int unsigned DBC_FIFO = 2;  // credit returns of each source
-  localparam int unsigned DBC_CNT_W = $clog2(DBC_FIFO + 1);
 
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [FUNC_IDX_W-1:0] func_idx_t;
@@ -90,70 +88,54 @@ module hum_tx_fetch_sched
   endfunction
 
   // ===========================================================================
-  // DOORBELL INPUT
+  // DOORBELL INPUT AND CREDIT RETURNS
   // ===========================================================================
-  logic                 db_q_valid;
-  db_t                  db_q;
-  logic                 db_bad;
-  logic                 db_no_queue;
-  logic                 db_off;
-  logic                 db_full;
-  logic                 db_push;
-  logic                 db_discard;
-  logic [  QUEUE_W-1:0] db_queue;
-  logic [DBC_CNT_W-1:0] discard_count;
+  logic                      db_push;
+  logic       [ QUEUE_W-1:0] db_queue;
+  logic       [   LEN_W-1:0] db_len;
+  logic       [HANDLE_W-1:0] db_handle;
+  logic                      db_full;
+  logic                      pop_valid;
+  func_idx_t                 eval_func;  // function under evaluation
+  class_idx_t                choice;  // its class that is popped
+  logic                      credit_room;
 
-  // Ready from registers, with room for a discard of the doorbell held now.
-  assign s_db_ready = init_done && ((32'(discard_count) + 32'(db_q_valid)) < DBC_FIFO);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_q_valid <= 1'b0;
-    end else begin
-      db_q_valid <= s_db_valid && s_db_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_db_valid && s_db_ready) db_q <= s_db;
-  end
-
-  // CHECKS
-  // A doorbell that names no queue has no credit to return, because its queue
-  // number could alias a real queue.
-  assign db_no_queue = (32'(db_q.tclass) >= CLASSES) || (32'(db_q.func) >= FUNCS);
-  assign db_bad = db_no_queue || (db_q.len < LEN_W'(MIN_FRAME)) || (db_q.len > LEN_W'(MAX_FRAME));
-  assign db_off = !func_enable[FUNC_IDX_W'(db_q.func)] || func_stop[FUNC_IDX_W'(db_q.func)];
-  assign db_queue = QUEUE_W'(db_q.func) * QUEUE_W'(CLASSES) + QUEUE_W'(db_q.tclass);
-  assign db_push = db_q_valid && !db_bad && !db_off && !db_full;
-  assign db_discard = db_q_valid && !db_no_queue && (db_bad || db_off);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_ovf    <= 1'b0;
-      err_valid <= 1'b0;
-    end else begin
-      db_ovf    <= db_q_valid && !db_bad && !db_off && db_full;
-      err_valid <= db_q_valid && db_bad;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    err_func  <= db_q.func;
-    err_class <= db_q.tclass;
-  end
+  hum_tx_fetch_sched_doorbell #(
+      .CFG (CFG),
+      .db_t(db_t)
+  ) u_doorbell (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (init_done),
+      .func_enable(func_enable),
+      .func_stop  (func_stop),
+      .s_db_valid (s_db_valid),
+      .s_db_ready (s_db_ready),
+      .s_db       (s_db),
+      .m_dbc_valid(m_dbc_valid),
+      .m_dbc_queue(m_dbc_queue),
+      .push_valid (db_push),
+      .push_queue (db_queue),
+      .push_len   (db_len),
+      .push_handle(db_handle),
+      .push_full  (db_full),
+      .pop_valid  (pop_valid),
+      .pop_queue  (queue_id(eval_func, choice)),
+      .credit_room(credit_room),
+      .db_ovf     (db_ovf),
+      .err_valid  (err_valid),
+      .err_func   (err_func),
+      .err_class  (err_class)
+  );
 
   // ===========================================================================
   // DOORBELL FIFOS
   // ===========================================================================
-  logic                                   pop_valid;
-  func_idx_t                              eval_func;  // function under evaluation
-  class_idx_t                             choice;  // its class that is popped
-  logic       [   LEN_W-1:0]              pop_len;
-  logic       [HANDLE_W-1:0]              pop_handle;
-  logic       [  QUEUES-1:0]              head_valid;
-  logic       [  QUEUES-1:0][NCELL_W-1:0] head_cells;
-  logic       [  QUEUES-1:0]              nonempty;
+  logic [   LEN_W-1:0]              pop_len;
+  logic [HANDLE_W-1:0]              pop_handle;
+  logic [  QUEUES-1:0]              head_valid;
+  logic [  QUEUES-1:0][NCELL_W-1:0] head_cells;
+  logic [  QUEUES-1:0]              nonempty;
 
   hum_tx_fetch_sched_db #(
       .CFG(CFG)
@@ -162,8 +144,8 @@ module hum_tx_fetch_sched
       .rst_n      (rst_n),
       .push_valid (db_push),
       .push_queue (db_queue),
-      .push_len   (db_q.len),
-      .push_handle(db_q.handle),
+      .push_len   (db_len),
+      .push_handle(db_handle),
       .push_full  (db_full),
       .pop_valid  (pop_valid),
       .pop_func   (FUNC_W'(eval_func)),
@@ -182,145 +164,72 @@ module hum_tx_fetch_sched
   end
 
   // ===========================================================================
-  // CANDIDATES
+  // FUNCTION PICK AND ROW READ
   // ===========================================================================
-  // A queue is a candidate while its head is known, it was not found over its
-  // function quota or class cap since the last release of its function, and no
-  // other queue holds the claim on its (port, class) cap. A claimant waits until
-  // its claim fits.
-  logic [QUEUES-1:0]              claimant;
-  logic [QUEUES-1:0]              cap_open;
-  logic [ PORTS-1:0][CLASSES-1:0] claim_active;
-  logic [QUEUES-1:0]              over_cap;
-  logic [QUEUES-1:0]              ready_queue;
-  logic [ FUNCS-1:0]              live;
-  logic [ FUNCS-1:0]              func_cand;
+  logic       [ QUEUES-1:0]              claimant;
+  logic       [ QUEUES-1:0]              cap_open;
+  logic       [  PORTS-1:0][CLASSES-1:0] claim_active;
+  logic       [ QUEUES-1:0]              over_cap;
+  logic       [  FUNCS-1:0]              live;
+  logic                                  hold;
+  logic                                  fwd_valid;  // issue of the previous cycle
+  func_idx_t                             fwd_func;
+  class_idx_t                            fwd_class;
+  logic       [ PORT_W-1:0]              fwd_port;
+  logic       [NCELL_W-1:0]              fwd_cells;
+  logic                                  pop_q_valid;  // pop of the previous cycle
+  logic       [  FUNCS-1:0]              freed;
+
+  logic                                  sel_valid;
+  func_idx_t                             sel_func;
+  logic       [CLASSES-1:0]              sel_head;
+  logic       [CLASSES-1:0][NCELL_W-1:0] sel_cells;
+  logic       [CLASSES-1:0]              sel_claimant;
+  class_idx_t                            sel_ptr;
+  logic       [ PORT_W-1:0]              sel_port;
+  logic       [CLASSES-1:0][  SUM_W-1:0] sel_room_func;
+  logic       [CLASSES-1:0][  SUM_W-1:0] sel_room_queue;
+  logic       [CLASSES-1:0][  SUM_W-1:0] sel_room_pc;
 
   assign live = func_enable & ~func_stop;
 
-  always_comb begin
-    for (int unsigned f = 0; f < FUNCS; f++) begin
-      for (int unsigned c = 0; c < CLASSES; c++) begin
-        ready_queue[f*CLASSES+c] = head_valid[f*CLASSES+c] && !over_cap[f*CLASSES+c] &&
-            cap_open[f*CLASSES+c];
-      end
-      // Functions that may not fetch still drain their doorbells.
-      func_cand[f] = live[f] ? (fetch_ok[f] && (|ready_queue[f*CLASSES+:CLASSES])) :
-          (|head_valid[f*CLASSES+:CLASSES]);
-    end
-  end
-
-  // ===========================================================================
-  // FUNCTION PICK
-  // ===========================================================================
-  logic                  pick_valid;
-  logic      [FUNCS-1:0] pick_onehot;
-  func_idx_t             pick_func;
-  logic                  pick_take;
-  logic                  hold;
-  logic                  sel_valid;
-  logic      [FUNCS-1:0] sel_onehot;
-  func_idx_t             sel_func;
-
-  hum_rr_arb #(
-      .N(FUNCS)
-  ) u_func_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (func_cand),
-      .accept     (pick_take),
-      .grant      (pick_onehot),
-      .grant_valid(pick_valid),
-      .grant_index(pick_func)
+  hum_tx_fetch_sched_pick #(
+      .CFG  (CFG),
+      .cfg_t(cfg_t)
+  ) u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .live          (live),
+      .fetch_ok      (fetch_ok),
+      .head_valid    (head_valid),
+      .head_cells    (head_cells),
+      .over_cap      (over_cap),
+      .cap_open      (cap_open),
+      .claimant      (claimant),
+      .hold          (hold),
+      .func_used     (func_used),
+      .queue_used    (queue_used),
+      .pc_used       (pc_used),
+      .fwd_valid     (fwd_valid),
+      .fwd_func      (fwd_func),
+      .fwd_class     (fwd_class),
+      .fwd_port      (fwd_port),
+      .fwd_cells     (fwd_cells),
+      .pop_valid     (pop_valid),
+      .pop_func      (eval_func),
+      .pop_class     (choice),
+      .sel_valid     (sel_valid),
+      .sel_func      (sel_func),
+      .sel_head      (sel_head),
+      .sel_cells     (sel_cells),
+      .sel_claimant  (sel_claimant),
+      .sel_ptr       (sel_ptr),
+      .sel_port      (sel_port),
+      .sel_room_func (sel_room_func),
+      .sel_room_queue(sel_room_queue),
+      .sel_room_pc   (sel_room_pc)
   );
-
-  assign pick_take = pick_valid && !hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_valid  <= 1'b0;
-      sel_onehot <= '0;
-      sel_func   <= '0;
-    end else if (!hold) begin
-      sel_valid  <= pick_valid;
-      sel_onehot <= pick_onehot;
-      sel_func   <= pick_func;
-    end
-  end
-
-  // ===========================================================================
-  // ROW READ
-  // ===========================================================================
-  // The selected function's heads and the room left under each of its caps are
-  // registered for the evaluation. The accounts show a reservation two cycles
-  // after its issue, so the room takes off the issue of the previous cycle here,
-  // and the evaluation takes off the issue of its own previous cycle.
-  logic                                     fwd_valid;  // issue of the previous cycle
-  func_idx_t                                fwd_func;
-  class_idx_t                               fwd_class;
-  logic       [    PORT_W-1:0]              fwd_port;
-  logic       [   NCELL_W-1:0]              fwd_cells;
-  logic                                     pop_q_valid;  // pop of the previous cycle
-  logic       [     FUNCS-1:0]              freed;
-  class_idx_t                               class_pointer                             [FUNCS];
-
-  logic       [     CNT_W-1:0]              sel_func_used;
-  logic       [   CLASSES-1:0][  CNT_W-1:0] sel_queue_used;
-  logic       [   CLASSES-1:0]              sel_head;
-  logic       [   CLASSES-1:0][NCELL_W-1:0] sel_cells;
-  logic       [   CLASSES-1:0]              sel_claimant;
-  class_idx_t                               sel_ptr;
-  logic       [    PORT_W-1:0]              sel_port;
-  logic       [PORT_IDX_W-1:0]              sel_port_idx;
-  logic       [     CNT_W-1:0]              sel_quota;
-  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_func;
-  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_queue;
-  logic       [   CLASSES-1:0][  SUM_W-1:0] sel_room_pc;
-
-  // One-hot selection of the row
-  always_comb begin
-    sel_func_used  = '0;
-    sel_queue_used = '0;
-    sel_head       = '0;
-    sel_cells      = '0;
-    sel_claimant   = '0;
-    sel_ptr        = '0;
-    sel_port       = '0;
-    sel_quota      = '0;
-    for (int unsigned f = 0; f < FUNCS; f++) begin
-      if (sel_onehot[f]) begin
-        sel_func_used = sel_func_used | func_used[f];
-        sel_ptr = sel_ptr | class_pointer[f];
-        sel_port = sel_port | cfg.func_port[f];
-        sel_quota = sel_quota | cfg.func_quota[f];
-        for (int unsigned c = 0; c < CLASSES; c++) begin
-          sel_queue_used[c] = sel_queue_used[c] | queue_used[f*CLASSES+c];
-          sel_head[c] = sel_head[c] | head_valid[f*CLASSES+c];
-          sel_cells[c] = sel_cells[c] | head_cells[f*CLASSES+c];
-          sel_claimant[c] = sel_claimant[c] | claimant[f*CLASSES+c];
-        end
-      end
-    end
-  end
-
-  assign sel_port_idx = PORT_IDX_W'(sel_port);
-
-  // Room left for each class's head, negative when it does not fit
-  always_comb begin
-    for (int unsigned c = 0; c < CLASSES; c++) begin
-      automatic logic func_hit = fwd_valid && (fwd_func == sel_func);
-      automatic logic queue_hit = func_hit && (fwd_class == class_idx_t'(c));
-      automatic
-      logic
-      pc_hit = fwd_valid && (fwd_port == sel_port) && (fwd_class == class_idx_t'(c));
-      sel_room_func[c] = sum_t'(sel_quota) - sum_t'(sel_func_used) - sum_t'(sel_cells[c]) -
-          (func_hit ? sum_t'(fwd_cells) : '0);
-      sel_room_queue[c] = (sum_t'(sel_quota) >> cfg.cap_shift[c]) - sum_t'(sel_queue_used[c]) -
-          sum_t'(sel_cells[c]) - (queue_hit ? sum_t'(fwd_cells) : '0);
-      sel_room_pc[c] = sum_t'(cfg.pc_cap[sel_port_idx][c]) - sum_t'(pc_used[sel_port_idx][c]) -
-          sum_t'(sel_cells[c]) - (pc_hit ? sum_t'(fwd_cells) : '0);
-    end
-  end
 
   // ===========================================================================
   // EVALUATION
@@ -367,12 +276,10 @@ module hum_tx_fetch_sched
   sum_t                                      pool_room;
   logic                                      fit_pool;
   logic                                      out_room;
-  logic                                      credit_room;
   logic                                      issue;
   logic                                      flush;
   logic       [FETCH_CNT_W-1:0]              fetch_count;
   logic       [  OUT_CNT_W-1:0]              out_count;
-  logic       [  DBC_CNT_W-1:0]              pop_ret_count;
   logic                                      issue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,7 +404,6 @@ module hum_tx_fetch_sched
   // cycle counts as taken.
   assign out_room = ((32'(fetch_count) + 32'(issue_q)) < FETCH_FIFO) &&
       ((32'(out_count) + 32'(issue_q)) < OUTSTANDING);
-  assign credit_room = (32'(pop_ret_count) < DBC_FIFO);
 
   // DECISION
   // A live function issues its chosen class when every resource fits, and holds
@@ -516,15 +422,6 @@ module hum_tx_fetch_sched
       pop_q_valid <= 1'b0;
     end else begin
       pop_q_valid <= pop_valid;
-    end
-  end
-
-  // CLASS POINTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned f = 0; f < FUNCS; f++) class_pointer[f] <= '0;
-    end else if (pop_valid) begin
-      class_pointer[eval_func] <= choice + 1'b1;
     end
   end
 
@@ -655,65 +552,6 @@ module hum_tx_fetch_sched
   );
 
   // ===========================================================================
-  // CREDIT RETURNS
-  // ===========================================================================
-  logic [QUEUE_W-1:0] discard_queue;
-  logic [QUEUE_W-1:0] pop_ret_queue;
-  logic               discard_out;
-  logic               pop_ret_out;
-  logic               discard_in_ready;
-  logic               pop_ret_in_ready;
-  logic               take_discard;
-  logic               prefer_discard;
-
-  hum_fifo #(
-      .DEPTH(DBC_FIFO),
-      .WIDTH(QUEUE_W)
-  ) u_discard_ret (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (db_discard),
-      .in_ready (discard_in_ready),
-      .in_data  (db_queue),
-      .out_valid(discard_out),
-      .out_ready(take_discard),
-      .out_data (discard_queue),
-      .count    (discard_count)
-  );
-
-  hum_fifo #(
-      .DEPTH(DBC_FIFO),
-      .WIDTH(QUEUE_W)
-  ) u_pop_ret (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pop_valid),
-      .in_ready (pop_ret_in_ready),
-      .in_data  (queue_id(eval_func, choice)),
-      .out_valid(pop_ret_out),
-      .out_ready(!take_discard),
-      .out_data (pop_ret_queue),
-      .count    (pop_ret_count)
-  );
-
-  // The two sources alternate when both wait.
-  assign take_discard = discard_out && (!pop_ret_out || prefer_discard);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_discard <= 1'b0;
-      m_dbc_valid    <= 1'b0;
-    end else begin
-      if (discard_out && pop_ret_out) prefer_discard <= !take_discard;
-      m_dbc_valid <= discard_out || pop_ret_out;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    m_dbc_queue <= take_discard ? discard_queue : pop_ret_queue;
-  end
-
-  // ===========================================================================
   // CONFIGURATION COMMIT
   // ===========================================================================
   // Every cycle is a decision boundary, because each evaluation reads the active
@@ -728,21 +566,6 @@ module hum_tx_fetch_sched
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_db_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s_db_valid && !s_db_ready) |=> (s_db_valid && $stable(
-      s_db
-  )));
-
-  a_no_db_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s_db_ready);
-
-  a_discard_room :
-  assert property (@(posedge clk) disable iff (!rst_n) db_discard |-> discard_in_ready);
-
-  a_pop_ret_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_ret_in_ready);
-
   a_issue_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> (fit_local[choice] && fit_pc[choice] && fit_pool && eff_head[choice]));
@@ -763,8 +586,6 @@ module hum_tx_fetch_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       (eval_valid && issue) |-> (row_claimant[choice] || !claim_active[eval_port_idx][choice]));
 
-  a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot));
 `endif
 
 endmodule
