@@ -24,7 +24,7 @@ from test_top import sources  # noqa: E402
 LARGE = ["tx_smoke", "tx_throughput_64", "tx_throughput_129", "tx_throughput_jumbo", "tx_ets",
          "tx_token_many", "tx_paused_class", "tx_pfc"]
 SMALL = ["tx_smoke", "tx_fairness", "tx_token_bucket", "tx_cap_claim", "tx_reset",
-         "tx_backpressure", "tx_data_errors"]
+         "tx_backpressure", "tx_data_errors", "tx_budget_discard"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test). ABORTS lists the
 # ones where the issue is an RTL assertion that stops the simulation.

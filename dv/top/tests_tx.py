@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import tx as txm  # noqa: E402
 
 from hum_env import TestFailure  # noqa: E402
+from hum_flr import FlrTb  # noqa: E402
 from hum_tx_env import KnownIssue, TxTb, export_coverage  # noqa: E402, F401
 
 BUILD = os.environ.get("HUM_BUILD", "large")
@@ -842,3 +843,55 @@ async def tx_data_errors(dut):
     await finish(tb, 200000)
 
 
+
+
+# PORT BUDGET
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def tx_budget_discard(dut):
+    """Port 0 is held. Frame A of class 1 (8 cells) fills the port FIFO, and frame B of
+    function G (class 0, one cell) waits behind it in the read context. An FLR of G discards
+    B, whose slot returns before A has left. C (9,216 bytes) and D (9,088 bytes) of class 1
+    follow, then pause_rx[0][1] rises and the port is released. A, C and D together are
+    19,304 bytes, so D must wait for A's cells, and at most 18,432 bytes of class 1 start
+    after the rise."""
+    def setup(tb):
+        tb.f, tb.g = 3, 5
+        tb.tx.port[tb.f] = 0
+        tb.tx.port[tb.g] = 0
+        tb.tx.quota[tb.f] = 400
+    tb = FlrTb(dut, BUILD, seed=191)
+    tb.wall_start = time.monotonic()
+    setup(tb)
+    await tb.tx_start()
+    await tb.flr_check_built()
+    tb.port_mode(0, "hold")
+    a = tb.doorbell(tb.f, 1, 1000)
+    tb.ring([a])
+    await tb.until(lambda: a.t_answer is not None, 20000, "frame A to be fetched")
+    await tb.edges(300)
+    b = tb.doorbell(tb.g, 0, 64)
+    tb.ring([b])
+    await tb.until(lambda: b.t_answer is not None, 20000, "frame B to be fetched")
+    await tb.edges(300)
+    await tb.flr_start(tb.g)
+    await tb.flr_wait(tb.g, 40000)
+    c = tb.doorbell(tb.f, 1, 9216)
+    d = tb.doorbell(tb.f, 1, 9088)
+    tb.ring([c, d])
+    await tb.until(lambda: c.t_answer is not None and d.t_answer is not None, 20000,
+                   "frames C and D to be fetched")
+    await tb.edges(300)
+    tb.set_pause(0, 1, 1)
+    await tb.edges(2)
+    rise = tb.pause_log[-1][0]
+    tb.port_mode(0, "always")
+    await tb.edges(3000)
+    after = tb.sent(0, rise, tclass=1)
+    late = sum(db.length for db in after)
+    tb.log.info("%d bytes of class 1 in %d frames started after pause_rx rose", late, len(after))
+    expect(b.t_start is None, "frame B of the function in FLR was sent")
+    expect(late <= txm.PAUSE_ALLOWANCE,
+           f"{late} bytes of class 1 ({[db.length for db in after]}) started on port 0 after "
+           f"pause_rx rose at edge {rise}, above {txm.PAUSE_ALLOWANCE}")
+    tb.set_pause(0, 1, 0)
+    await finish(tb, 100000)

@@ -378,36 +378,25 @@ module hum_tx_path
 
   // PORT CELL BUDGET
   // Each port takes the queue manager's PCIe credit input as a budget of two
-  // maximum frames. A committed frame's cells stay charged until its slot returns,
-  // so after pause_rx rises at most 18,432 bytes of the class still start. The slot
-  // count alone would let 16 jumbo frames wait behind a pause.
+  // maximum frames. A committed frame's cells stay charged until its last beat leaves
+  // the port, so after pause_rx rises at most 18,432 bytes of the class still start.
+  // The slot count alone would let 16 jumbo frames wait behind a pause.
   localparam int unsigned PORT_BUDGET = 2 * MAX_FRAME_CELLS;
   localparam int unsigned BUDGET_W = $clog2(PORT_BUDGET + 1);
-  localparam int unsigned FRAMES_W = $clog2(CFG.egress_frames + 1);
 
   logic [CFG.ports-1:0][BUDGET_W-1:0] budget_charged;
   logic [CFG.ports-1:0][ NCELL_W-1:0] budget_last_take;
-  logic [CFG.ports-1:0]               budget_push_ready;
-  logic [CFG.ports-1:0]               budget_return_valid;
-  logic [CFG.ports-1:0][FRAMES_W-1:0] budget_frames;
+  logic [CFG.ports-1:0][ NCELL_W-1:0] budget_end_cells;
+  logic [CFG.ports-1:0][ NCELL_W-1:0] budget_refund_cells;
 
+  // Each frame returns its own cells, taken from the length on the port as its last
+  // beat leaves, or from the refund of a frame that the read engine discarded. The
+  // slots cannot be used, because a discarded frame's slot can return before an
+  // earlier frame has left.
   for (genvar p = 0; p < CFG.ports; p++) begin : g_budget
-    logic [NCELL_W-1:0] return_cells;
-
-    hum_fifo #(
-        .DEPTH(CFG.egress_frames),
-        .WIDTH(NCELL_W)
-    ) u_charges (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (pcie_take_valid[p]),
-        .in_ready (budget_push_ready[p]),
-        .in_data  (pcie_take_cells[p]),
-        .out_valid(budget_return_valid[p]),
-        .out_ready(slot_free[p]),
-        .out_data (return_cells),
-        .count    (budget_frames[p])
-    );
+    assign budget_end_cells[p] = egress_frame_end[p] ? cells_of_len(m_port_len[p]) : '0;
+    assign budget_refund_cells[p] =
+        (pcie_refund_valid && (32'(pcie_refund_host) == p)) ? pcie_refund_cells : '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -416,7 +405,7 @@ module hum_tx_path
       end else begin
         budget_charged[p] <= budget_charged[p] +
             (pcie_take_valid[p] ? BUDGET_W'(pcie_take_cells[p]) : '0) -
-            ((slot_free[p] && budget_return_valid[p]) ? BUDGET_W'(return_cells) : '0);
+            BUDGET_W'(budget_end_cells[p]) - BUDGET_W'(budget_refund_cells[p]);
         budget_last_take[p] <= pcie_take_valid[p] ? pcie_take_cells[p] : '0;
       end
     end
@@ -567,13 +556,12 @@ module hum_tx_path
 
   // UNUSED
   // Frames on TX are never replicated and never use headroom, so admission reports no
-  // copy ends. The port budget returns with the slot, so discards need no refund.
+  // copy ends.
   logic unused;
 
-  assign unused = ^{pd_avail, pcie_take_valid, pcie_take_cells, hr_rel_valid, hr_rel, adm_end_ready,
-                    pcie_refund_valid, pcie_refund_host, pcie_refund_cells,
+  assign unused = ^{pd_avail, hr_rel_valid, hr_rel, adm_end_ready,
                     sched_init_done, port_ecn, fetch_err_func, fetch_err_class,
-                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog, budget_frames};
+                    cb_free_cells, cb_reserved_cells, cb_reclaim_backlog};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -581,12 +569,9 @@ module hum_tx_path
   assert property (@(posedge clk) disable iff (!rst_n) !hr_rel_valid);
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_budget_check
-    a_budget_push :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pcie_take_valid[p] |-> budget_push_ready[p]);
-
     a_budget_return :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_free[p] |-> budget_return_valid[p]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (32'(budget_end_cells[p]) + 32'(budget_refund_cells[p])) <= 32'(budget_charged[p]));
 
     a_budget_bound :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(budget_charged[p]) <= PORT_BUDGET);
