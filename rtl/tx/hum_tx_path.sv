@@ -9,7 +9,7 @@ module hum_tx_path
 ) (
     input  logic clk,
     input  logic rst_n,
-    input  logic init_done,       // every unit of the block is initialized
+    input  logic init_done,    // every unit of the block is initialized
     output logic tx_init_done,
 
     // CONFIGURATION
@@ -23,14 +23,14 @@ module hum_tx_path
     input  logic [CFG.functions-1:0] func_stop,
 
     // DOORBELLS AND FETCHES
-    input  logic               s_db_valid,
-    output logic               s_db_ready,
-    input  db_t                s_db,
-    output logic               m_dbc_valid,
-    output logic [QUEUE_W-1:0] m_dbc_queue,
-    output logic               m_fetch_valid,
-    input  logic               m_fetch_ready,
-    output fetch_t             m_fetch,
+    input  logic                 s_db_valid,
+    output logic                 s_db_ready,
+    input  db_t                  s_db,
+    output logic                 m_dbc_valid,
+    output logic   [QUEUE_W-1:0] m_dbc_queue,
+    output logic                 m_fetch_valid,
+    input  logic                 m_fetch_ready,
+    output fetch_t               m_fetch,
 
     // FETCHED DATA
     input  logic [DATA_W-1:0] s_txd_tdata,
@@ -41,26 +41,26 @@ module hum_tx_path
     output logic              s_txd_tready,
 
     // NETWORK PORTS
-    output logic [CFG.ports-1:0][ DATA_W-1:0] m_port_tdata,
-    output logic [CFG.ports-1:0][ KEEP_W-1:0] m_port_tkeep,
-    output logic [CFG.ports-1:0]              m_port_tlast,
-    output logic [CFG.ports-1:0]              m_port_tvalid,
-    input  logic [CFG.ports-1:0]              m_port_tready,
-    output logic [CFG.ports-1:0][ FUNC_W-1:0] m_port_func,
-    output logic [CFG.ports-1:0][CLASS_W-1:0] m_port_class,
-    output logic [CFG.ports-1:0][  LEN_W-1:0] m_port_len,
+    output logic [CFG.ports-1:0][     DATA_W-1:0] m_port_tdata,
+    output logic [CFG.ports-1:0][     KEEP_W-1:0] m_port_tkeep,
+    output logic [CFG.ports-1:0]                  m_port_tlast,
+    output logic [CFG.ports-1:0]                  m_port_tvalid,
+    input  logic [CFG.ports-1:0]                  m_port_tready,
+    output logic [CFG.ports-1:0][     FUNC_W-1:0] m_port_func,
+    output logic [CFG.ports-1:0][    CLASS_W-1:0] m_port_class,
+    output logic [CFG.ports-1:0][      LEN_W-1:0] m_port_len,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
-    input  logic [CFG.ports-1:0]              port_hold,   // statistics holds
-    input  logic                              drop_hold,
+    input  logic [CFG.ports-1:0]                  port_hold,      // statistics holds
+    input  logic                                  drop_hold,
 
     // FUNCTION-LEVEL RESET
-    input  logic                                 flush_valid,
-    output logic                                 flush_ready,
-    input  logic [              QUEUE_W-1:0]     flush_qid,
-    output logic                                 flush_done_valid,
-    output logic [              QUEUE_W-1:0]     flush_done_qid,
+    input  logic                                flush_valid,
+    output logic                                flush_ready,
+    input  logic [      QUEUE_W-1:0]            flush_qid,
+    output logic                                flush_done_valid,
+    output logic [      QUEUE_W-1:0]            flush_done_qid,
     output logic [CFG.functions-1:0][CNT_W-1:0] func_used,
-    output logic [CFG.functions-1:0]             db_pending,
+    output logic [CFG.functions-1:0]            db_pending,
 
     // EVENTS
     output logic [        1:0] err_valid,   // doorbell error, fetched frame error
@@ -76,9 +76,9 @@ module hum_tx_path
   localparam int unsigned CB_COUNT_W = $clog2(CB.cells + 1);
 
   // INITIALIZATION
-  logic                                 cb_init_done;
-  logic                                 qm_init_done;
-  logic [CFG.ports-1:0]                 sched_init_done;
+  logic                 cb_init_done;
+  logic                 qm_init_done;
+  logic [CFG.ports-1:0] sched_init_done;
 
   // The port schedulers fill their charge tables after the sweep ends, which takes
   // longer in the large build. Frames fetched meanwhile wait in their queues, so
@@ -86,106 +86,106 @@ module hum_tx_path
   assign tx_init_done = cb_init_done && qm_init_done;
 
   // FETCH AND ACCOUNTS
-  logic                                 ofs_valid;
-  logic                                 ofs_ready;
-  fetch_t                               ofs;
-  logic                                 ofs_void;
-  logic                                 fetched_valid;
-  fetch_t                               fetched;
-  logic                                 rsv_valid;
-  acct_copy_t                           rsv;
-  logic [CFG.queues-1:0][CNT_W-1:0]     queue_used;
-  logic [CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used;
-  logic [CNT_W-1:0]                     pool_used;
-  logic [1:0]                           freed_valid;
-  logic [1:0][FUNC_W-1:0]               freed_func;
-  logic [CFG.functions-1:0]             fetch_ok;
-  logic [CFG.functions-1:0]             send_ok;
-  logic [CFG.functions-1:0]             send_full;
-  logic                                 fetch_err_valid;
-  logic [FUNC_W-1:0]                    fetch_err_func;
-  logic [CLASS_W-1:0]                   fetch_err_class;
-  logic                                 ingress_err_valid;
-  logic [FUNC_W-1:0]                    ingress_err_func;
-  logic [CLASS_W-1:0]                   ingress_err_class;
-  logic                                 drop_valid;
-  acct_copy_t                           drop;
-  logic [CFG.ports-1:0]                 sched_commit_ack;
+  logic                                                           ofs_valid;
+  logic                                                           ofs_ready;
+  fetch_t                                                         ofs;
+  logic                                                           ofs_void;
+  logic                                                           fetched_valid;
+  fetch_t                                                         fetched;
+  logic                                                           rsv_valid;
+  acct_copy_t                                                     rsv;
+  logic           [   CFG.queues-1:0][      CNT_W-1:0]            queue_used;
+  logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used;
+  logic           [        CNT_W-1:0]                             pool_used;
+  logic           [              1:0]                             freed_valid;
+  logic           [              1:0][     FUNC_W-1:0]            freed_func;
+  logic           [CFG.functions-1:0]                             fetch_ok;
+  logic           [CFG.functions-1:0]                             send_ok;
+  logic           [CFG.functions-1:0]                             send_full;
+  logic                                                           fetch_err_valid;
+  logic           [       FUNC_W-1:0]                             fetch_err_func;
+  logic           [      CLASS_W-1:0]                             fetch_err_class;
+  logic                                                           ingress_err_valid;
+  logic           [       FUNC_W-1:0]                             ingress_err_func;
+  logic           [      CLASS_W-1:0]                             ingress_err_class;
+  logic                                                           drop_valid;
+  acct_copy_t                                                     drop;
+  logic           [    CFG.ports-1:0]                             sched_commit_ack;
 
   // CELL BUFFER
-  logic [CB_COUNT_W-1:0]                cb_avail;
-  logic                                 cb_rsv_valid;
-  logic [NCELL_W-1:0]                   cb_rsv_cells;
-  logic                                 rsv_ret_valid;
-  logic [NCELL_W-1:0]                   rsv_ret_cells;
-  logic                                 wr_valid;
-  logic                                 wr_ready;
-  cb_wr_t                               wr;
-  logic [CELL_W-1:0]                    wr_ptr;
-  logic                                 rcl_in_valid;
-  logic                                 rcl_in_ready;
-  cb_chain_t                            rcl_in;
-  logic                                 walk_valid;
-  logic                                 walk_ready;
-  cb_walk_t                             walk;
-  logic                                 walk_rsp_valid;
-  cb_walk_rsp_t                         walk_rsp;
-  logic                                 rd_valid;
-  logic                                 rd_ready;
-  cb_rd_t                               rd;
-  logic                                 rd_rsp_valid;
-  cb_rd_rsp_t                           rd_rsp;
-  logic                                 copy_valid;
-  logic                                 copy_ready;
-  cb_copy_t                             copy;
-  logic                                 copy_rsp_valid;
-  logic                                 copy_rsp_last;
-  logic                                 copy_rsp_hr;
-  logic                                 adm_end_ready;
-  logic                                 pcie_refund_valid;
-  logic [                 HOST_W-1:0]   pcie_refund_host;
-  logic [                NCELL_W-1:0]   pcie_refund_cells;
-  logic                                 rcl_rd_valid;
-  logic                                 rcl_rd_ready;
-  cb_chain_t                            rcl_rd;
-  logic [CB_COUNT_W-1:0]                cb_free_cells;
-  logic [CB_COUNT_W-1:0]                cb_reserved_cells;
-  logic [CB_COUNT_W-1:0]                cb_reclaim_backlog;
+  logic           [   CB_COUNT_W-1:0]                             cb_avail;
+  logic                                                           cb_rsv_valid;
+  logic           [      NCELL_W-1:0]                             cb_rsv_cells;
+  logic                                                           rsv_ret_valid;
+  logic           [      NCELL_W-1:0]                             rsv_ret_cells;
+  logic                                                           wr_valid;
+  logic                                                           wr_ready;
+  cb_wr_t                                                         wr;
+  logic           [       CELL_W-1:0]                             wr_ptr;
+  logic                                                           rcl_in_valid;
+  logic                                                           rcl_in_ready;
+  cb_chain_t                                                      rcl_in;
+  logic                                                           walk_valid;
+  logic                                                           walk_ready;
+  cb_walk_t                                                       walk;
+  logic                                                           walk_rsp_valid;
+  cb_walk_rsp_t                                                   walk_rsp;
+  logic                                                           rd_valid;
+  logic                                                           rd_ready;
+  cb_rd_t                                                         rd;
+  logic                                                           rd_rsp_valid;
+  cb_rd_rsp_t                                                     rd_rsp;
+  logic                                                           copy_valid;
+  logic                                                           copy_ready;
+  cb_copy_t                                                       copy;
+  logic                                                           copy_rsp_valid;
+  logic                                                           copy_rsp_last;
+  logic                                                           copy_rsp_hr;
+  logic                                                           adm_end_ready;
+  logic                                                           pcie_refund_valid;
+  logic           [       HOST_W-1:0]                             pcie_refund_host;
+  logic           [      NCELL_W-1:0]                             pcie_refund_cells;
+  logic                                                           rcl_rd_valid;
+  logic                                                           rcl_rd_ready;
+  cb_chain_t                                                      rcl_rd;
+  logic           [   CB_COUNT_W-1:0]                             cb_free_cells;
+  logic           [   CB_COUNT_W-1:0]                             cb_reserved_cells;
+  logic           [   CB_COUNT_W-1:0]                             cb_reclaim_backlog;
 
   // QUEUE MANAGER
-  logic [PD_W-1:0]                      pd_avail;
-  logic                                 enq_valid;
-  logic                                 enq_ready;
-  qm_enq_t                              enq;
-  logic [QM.queues-1:0]                 q_nonempty;
-  logic [CFG.ports-1:0]                 grant_valid;
-  logic [CFG.ports-1:0]                 grant_ready;
-  qm_grant_t [CFG.ports-1:0]            grant;
-  logic [CFG.ports-1:0]                 done_valid;
-  qm_grant_done_t [CFG.ports-1:0]       done;
-  logic [CFG.ports-1:0][PCIE_W-1:0]     pcie_credit;
-  logic [CFG.ports-1:0]                 pcie_take_valid;
-  logic [CFG.ports-1:0][NCELL_W-1:0]    pcie_take_cells;
-  logic                                 deq_valid;
-  logic                                 deq_ready;
-  qm_deq_t                              deq;
-  logic [CFG.ports-1:0]                 slot_free;
+  logic           [         PD_W-1:0]                             pd_avail;
+  logic                                                           enq_valid;
+  logic                                                           enq_ready;
+  qm_enq_t                                                        enq;
+  logic           [    QM.queues-1:0]                             q_nonempty;
+  logic           [    CFG.ports-1:0]                             grant_valid;
+  logic           [    CFG.ports-1:0]                             grant_ready;
+  qm_grant_t      [    CFG.ports-1:0]                             grant;
+  logic           [    CFG.ports-1:0]                             done_valid;
+  qm_grant_done_t [    CFG.ports-1:0]                             done;
+  logic           [    CFG.ports-1:0][     PCIE_W-1:0]            pcie_credit;
+  logic           [    CFG.ports-1:0]                             pcie_take_valid;
+  logic           [    CFG.ports-1:0][    NCELL_W-1:0]            pcie_take_cells;
+  logic                                                           deq_valid;
+  logic                                                           deq_ready;
+  qm_deq_t                                                        deq;
+  logic           [    CFG.ports-1:0]                             slot_free;
 
   // READ SIDE
-  logic                                 rel_valid;
-  acct_copy_t                           rel;
-  logic                                 hr_rel_valid;
-  acct_hr_t                             hr_rel;
-  logic [CFG.ports-1:0]                 egress_valid;
-  rx_beat_t                             egress_beat;
-  logic [CFG.ports-1:0]                 egress_pop;
-  logic [CFG.ports-1:0]                 egress_frame_end;
-  logic [CFG.ports-1:0]                 port_ecn;
-  fetch_t                               tok_drop;
-  logic                                 tok_drop_valid;
-  logic [FUNC_W-1:0]                    tok_drop_func;
-  logic [LEN_W-1:0]                     tok_drop_len;
-  logic                                 deq_send;
+  logic                                                           rel_valid;
+  acct_copy_t                                                     rel;
+  logic                                                           hr_rel_valid;
+  acct_hr_t                                                       hr_rel;
+  logic           [    CFG.ports-1:0]                             egress_valid;
+  rx_beat_t                                                       egress_beat;
+  logic           [    CFG.ports-1:0]                             egress_pop;
+  logic           [    CFG.ports-1:0]                             egress_frame_end;
+  logic           [    CFG.ports-1:0]                             port_ecn;
+  fetch_t                                                         tok_drop;
+  logic                                                           tok_drop_valid;
+  logic           [       FUNC_W-1:0]                             tok_drop_func;
+  logic           [        LEN_W-1:0]                             tok_drop_len;
+  logic                                                           deq_send;
 
   // FETCH SCHEDULER
   hum_tx_fetch_sched #(
@@ -454,53 +454,53 @@ module hum_tx_path
   hum_read_engine #(
       .CFG(RE)
   ) u_read_engine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .deq_valid       (deq_valid),
-      .deq_ready       (deq_ready),
-      .deq             (deq),
-      .slot_free       (slot_free),
-      .flr             (func_stop),
-      .inflight_func   ('0),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .deq_valid        (deq_valid),
+      .deq_ready        (deq_ready),
+      .deq              (deq),
+      .slot_free        (slot_free),
+      .flr              (func_stop),
+      .inflight_func    ('0),
       // Every TX frame holds its TX account until it leaves, so the FLR needs no
       // in-flight answer from the port contexts.
       /* verilator lint_off PINCONNECTEMPTY */
-      .inflight_hit    (),
+      .inflight_hit     (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .walk_valid      (walk_valid),
-      .walk_ready      (walk_ready),
-      .walk            (walk),
-      .walk_rsp_valid  (walk_rsp_valid),
-      .walk_rsp        (walk_rsp),
-      .rd_valid        (rd_valid),
-      .rd_ready        (rd_ready),
-      .rd              (rd),
-      .rd_rsp_valid    (rd_rsp_valid),
-      .rd_rsp          (rd_rsp),
-      .copy_valid      (copy_valid),
-      .copy_ready      (copy_ready),
-      .copy            (copy),
-      .copy_rsp_valid  (copy_rsp_valid),
-      .copy_rsp_last   (copy_rsp_last),
-      .copy_rsp_hr     (copy_rsp_hr),
-      .adm_end_valid   (1'b0),
-      .adm_end_ready   (adm_end_ready),
-      .adm_end         ('0),
-      .adm_end_hr      ('0),
-      .rcl_rd_valid    (rcl_rd_valid),
-      .rcl_rd_ready    (rcl_rd_ready),
-      .rcl_rd          (rcl_rd),
-      .rel_valid       (rel_valid),
-      .rel             (rel),
-      .hr_rel_valid    (hr_rel_valid),
-      .hr_rel          (hr_rel),
+      .walk_valid       (walk_valid),
+      .walk_ready       (walk_ready),
+      .walk             (walk),
+      .walk_rsp_valid   (walk_rsp_valid),
+      .walk_rsp         (walk_rsp),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd               (rd),
+      .rd_rsp_valid     (rd_rsp_valid),
+      .rd_rsp           (rd_rsp),
+      .copy_valid       (copy_valid),
+      .copy_ready       (copy_ready),
+      .copy             (copy),
+      .copy_rsp_valid   (copy_rsp_valid),
+      .copy_rsp_last    (copy_rsp_last),
+      .copy_rsp_hr      (copy_rsp_hr),
+      .adm_end_valid    (1'b0),
+      .adm_end_ready    (adm_end_ready),
+      .adm_end          ('0),
+      .adm_end_hr       ('0),
+      .rcl_rd_valid     (rcl_rd_valid),
+      .rcl_rd_ready     (rcl_rd_ready),
+      .rcl_rd           (rcl_rd),
+      .rel_valid        (rel_valid),
+      .rel              (rel),
+      .hr_rel_valid     (hr_rel_valid),
+      .hr_rel           (hr_rel),
       .pcie_refund_valid(pcie_refund_valid),
-      .pcie_refund_host(pcie_refund_host),
+      .pcie_refund_host (pcie_refund_host),
       .pcie_refund_cells(pcie_refund_cells),
-      .egress_valid    (egress_valid),
-      .egress_beat     (egress_beat),
-      .egress_pop      (egress_pop),
-      .egress_frame_end(egress_frame_end)
+      .egress_valid     (egress_valid),
+      .egress_beat      (egress_beat),
+      .egress_pop       (egress_pop),
+      .egress_frame_end (egress_frame_end)
   );
 
   // PORT SCHEDULERS AND LINKS
