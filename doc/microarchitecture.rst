@@ -336,7 +336,8 @@ Read engine and host schedulers
   the discard handshake, at most one per cycle over all outputs. The top level
   routes it to the host scheduler of ``pcie_refund_host``, which adds it to its
   PCIe credit together with a return from the DMA engine in the same cycle. On
-  TX it is left open, because the port budget returns with the slot.
+  TX the same pulse returns the cells to the budget of port
+  ``pcie_refund_host`` (see ``pcie_credit[p]`` under Transmit contracts).
 
 Read engine and accounts
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -705,6 +706,12 @@ and when the claimant is found over its quota or class cap. A commit clears
 every claim. No search runs over a RAM: the candidate bits are flops, and each
 cycle needs one find-first over functions and one over classes.
 
+The doorbell checks and both credit return FIFOs sit in
+``hum_tx_fetch_sched_doorbell``, the doorbell FIFOs in
+``hum_tx_fetch_sched_db``, and the pick and row read stages, with the class
+pointers, in ``hum_tx_fetch_sched_pick``. The evaluation, the over-cap flags
+and the reservation stay in ``hum_tx_fetch_sched``.
+
 The claims sit in ``hum_tx_fetch_sched_claim``, one per (port, class) cap with
 its owner and the owner's head cells. An ended claim is not cleared. It stays
 set with no owner, which keeps every fetch against the cap held, and it is
@@ -847,13 +854,14 @@ Transmit contracts
 
 ``pcie_credit[p]`` (TX queue manager input, cells)
   The port's cell budget of two maximum frames (144 cells). The TX path
-  charges the cells of every committed frame and returns them when the frame's
-  slot returns, in commit order. The grant engine commits a frame only when its
-  cells fit, so frames committed and not yet finished hold at most 144 cells,
-  which is what bounds the class bytes that start after ``pause_rx`` rises. A
-  slot returned for a frame dropped in the read engine can come before an
-  earlier frame ends, and the cells returned are then those of the earlier
-  frame until it ends too.
+  charges the cells of every committed frame. Each frame returns its own
+  cells, computed from ``m_port_len`` in the cycle its last beat leaves the
+  port, or taken from ``pcie_refund`` when a read context discards it. The
+  grant engine commits a frame only when its cells fit, so frames committed
+  and not yet finished hold at most 144 cells, which is what bounds the class
+  bytes that start after ``pause_rx`` rises. The slot returns are not used for
+  the budget, because the slot of a discarded frame returns once the frames
+  ahead of it have been read, which can be before they leave the port.
 
 Transmit port scheduler
 -----------------------

@@ -554,6 +554,15 @@ A few figures are derived from the specification rather than stated in it.
        while a class 2 frame is on the wire. At most 18,432 bytes of class 2
        start after each rise, port 1 keeps sending class 2, and classes 0 and
        1 fill port 0 while class 2 is paused and keep the pair bound.
+   * - ``tx_budget_discard``
+     - small
+     - Port 0 held. Frame A of class 1 (8 cells) fills the port FIFO, and a
+       64-byte frame B of function G waits behind it in the read context. An
+       FLR of G discards B, whose slot returns before A leaves. C (9,216 bytes)
+       and D (9,088 bytes) of class 1 follow, so A, C and D hold 151 cells
+       together, and D must wait for A. Then ``pause_rx[0][1]`` rises and the
+       port is released. At most 18,432 bytes of class 1 start after the
+       rise, and B is never sent.
    * - ``tx_backpressure``
      - small
      - Port 0 paused on every class, caps adding up to the buffer, doorbells
@@ -1251,6 +1260,7 @@ The FLR cases of rows 2 and 3 are tests of ``test_flr_top.py``:
 ``flr_replicated_arrival`` and ``flr_replicated_read`` (row 2) and
 ``flr_stalled_host`` (row 3). The lossless and watchdog cases of rows 1, 5 and
 13 are tests in ``tests_lossless.py``. The transmit rows are tests too:
-``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
+``tx_data_errors`` (row 4), ``tx_throughput_64``, ``tx_pfc`` and
+``tx_budget_discard`` (row 8),
 ``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
 14) and ``tx_cap_claim`` (row 15), listed under Transmit path.
