@@ -128,7 +128,7 @@ specification.
        together: pass. TX: ``tx_throughput_64`` at the line rate of both ports
        and ``tx_pfc`` (at most two maximum frames after pause): pass.
        ``tx_budget_discard`` (a frame discarded in the read engine ahead of
-       an earlier frame's end).
+       an earlier frame's end): pass.
    * - 9
      - Priority 3 is paused on port 0. Held class 3 frames fill the
        function's TX quota and stop its class 0, and with oversubscribed
