@@ -707,7 +707,7 @@ every claim. No search runs over a RAM: the candidate bits are flops, and each
 cycle needs one find-first over functions and one over classes.
 
 The doorbell checks and both credit return FIFOs sit in
-``hum_tx_fetch_sched_doorbell``, the doorbell FIFOs in
+``hum_tx_fetch_sched_check``, the doorbell FIFOs in
 ``hum_tx_fetch_sched_db``, and the pick and row read stages, with the class
 pointers, in ``hum_tx_fetch_sched_pick``. The evaluation, the over-cap flags
 and the reservation stay in ``hum_tx_fetch_sched``.

@@ -42,7 +42,7 @@ rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
 rtl/tx/hum_tx_fetch_sched_claim.sv
 rtl/tx/hum_tx_fetch_sched_out.sv
-rtl/tx/hum_tx_fetch_sched_doorbell.sv
+rtl/tx/hum_tx_fetch_sched_check.sv
 rtl/tx/hum_tx_fetch_sched_pick.sv
 rtl/tx/hum_tx_fetch_sched.sv
 rtl/tx/hum_tx_acct.sv

@@ -100,7 +100,7 @@ module hum_tx_fetch_sched
   class_idx_t                choice;  // its class that is popped
   logic                      credit_room;
 
-  hum_tx_fetch_sched_doorbell #(
+  hum_tx_fetch_sched_check #(
       .CFG (CFG),
       .db_t(db_t)
   ) u_doorbell (

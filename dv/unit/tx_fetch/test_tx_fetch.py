@@ -10,7 +10,7 @@ from sim import rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_ffs.sv", "hum_rr_arb.sv", "hum_fifo.sv", "hum_ram_1r1w.sv",
            "hum_tx_fetch_sched_db.sv", "hum_tx_fetch_sched_ofq.sv", "hum_tx_fetch_sched_claim.sv",
-           "hum_tx_fetch_sched_out.sv", "hum_tx_fetch_sched_doorbell.sv",
+           "hum_tx_fetch_sched_out.sv", "hum_tx_fetch_sched_check.sv",
            "hum_tx_fetch_sched_pick.sv", "hum_tx_fetch_sched.sv", "hum_tx_acct.sv"]
 
 

@@ -1,5 +1,5 @@
 // Doorbell checks and per-queue credit returns of the fetch scheduler.
-module hum_tx_fetch_sched_doorbell
+module hum_tx_fetch_sched_check
   import hum_pkg::*;
 #(
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
