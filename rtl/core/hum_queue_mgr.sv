@@ -44,6 +44,7 @@ module hum_queue_mgr
     input  logic                  deq_ready,
     output deq_t                  deq,
     input  logic [QM.outputs-1:0] slot_free,
+    input  logic                  flush_room, // the release path can take a flushed PD
 
     // FLUSH
     input  logic               flush_valid,
@@ -284,7 +285,7 @@ module hum_queue_mgr
   // wants, or every 16th. Reads are issued only while the dequeue FIFO holds at most
   // one PD, so a commit always finds room.
   assign deq_room = (deq_count <= DEQ_COUNT_W'(1));
-  assign flush_rd_req = deq_room
+  assign flush_rd_req = deq_room && flush_room
       && ((flush_state == FLUSH_READ) || ((flush_state == FLUSH_INFL) && !flush_end));
   assign flush_rd_win = flush_rd_req && (!out_rd_any || (flush_wait == FLUSH_WAIT_MAX));
 

@@ -578,6 +578,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
+      .flush_room(1'b1),
       .flush_valid(flush_valid),
       .flush_ready(flush_ready),
       .flush_qid(flush_qid),
