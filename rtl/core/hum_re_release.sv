@@ -24,6 +24,10 @@ module hum_re_release
     output logic discard_ready,
     input  deq_t discard,
 
+    // ROOM FOR DISCARDED CHAINS
+    output logic discard_room,  // a read context may discard one PD
+    output logic flush_room,    // the queue manager may read one more flushed PD
+
     // COPIES REFUSED AT ADMISSION
     input  logic  adm_end_valid,
     output logic  adm_end_ready,
@@ -63,6 +67,17 @@ module hum_re_release
   localparam int unsigned PEND_CNT_W = $clog2(PEND_DEPTH + 1);
   localparam int unsigned HR_DEPTH = 2;
   localparam int unsigned HR_CNT_W = $clog2(HR_DEPTH + 1);
+  localparam int unsigned DROP_DEPTH = 2;
+  localparam int unsigned DROP_CNT_W = $clog2(DROP_DEPTH + 1);
+
+  // Discarded unicast chains wait here for the reclaim walker. A slot is taken when a
+  // discard enters the unit, so the event stage never waits for the walker. The
+  // queue manager can have read up to FLUSH_AHEAD flushed PDs that have not arrived
+  // yet, and the room tests keep that many slots spare.
+  localparam int unsigned CHAIN_DEPTH = 8;
+  localparam int unsigned FLUSH_AHEAD = 3;
+  localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
+  localparam int unsigned CHAIN_USED_W = $clog2(2 * CHAIN_DEPTH + 1);
 
   // Read end with the link entry it answers to
   typedef struct packed {
@@ -80,54 +95,77 @@ module hum_re_release
   } pend_t;
 
   // EVENT QUEUES
-  end_t                   read_in;
-  logic                   read_out_valid;
-  logic                   read_out_ready;
-  end_t                   read_out;
-  logic  [ END_CNT_W-1:0] read_count;
-  logic                   discard_out_valid;
-  logic                   discard_out_ready;
-  deq_t                   discard_out;
-  logic  [ END_CNT_W-1:0] discard_count;
+  end_t                      read_in;
+  logic                      read_out_valid;
+  logic                      read_out_ready;
+  end_t                      read_out;
+  logic   [   END_CNT_W-1:0] read_count;
+  logic                      discard_out_valid;
+  logic                      discard_out_ready;
+  deq_t                      discard_out;
+  logic   [   END_CNT_W-1:0] discard_count;
 
   // EVENT STAGE
-  logic                   event_valid;
+  logic                      event_valid;
   // The output field of a PD does not matter once it reaches this stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  deq_t                   event_pd;
+  deq_t                      event_pd;
   /* verilator lint_on UNUSEDSIGNAL */
-  tag_t                   event_tag;
-  logic  [   NCELL_W-1:0] event_ncells;
-  logic                   event_load;
-  logic                   event_done;
-  logic                   event_replicated;
-  logic                   event_hr;  // unicast copy whose headroom goes with it
-  logic                   event_copy;  // the event offers its copy end
-  logic                   copy_fire;
-  logic                   copy_pick_adm;
-  logic                   copy_hold;  // an offer was not taken
-  logic                   copy_hold_adm;
-  logic                   adm_copy;
-  logic                   pick_discard;
-  logic                   discard_first;  // alternates between the two queues
-  deq_t                   next_event;
+  tag_t                      event_tag;
+  logic   [     NCELL_W-1:0] event_ncells;
+  logic                      event_load;
+  logic                      event_done;
+  logic                      event_replicated;
+  logic                      event_hr;  // unicast copy whose headroom goes with it
+  logic                      event_copy;  // the event offers its copy end
+  logic                      copy_fire;
+  logic                      copy_pick_adm;
+  logic                      copy_hold;  // an offer was not taken
+  logic                      copy_hold_adm;
+  logic                      adm_copy;
+  logic                      pick_discard;
+  logic                      discard_first;  // alternates between the two queues
+  deq_t                      next_event;
 
   // PENDING COPIES AND HEADROOM
-  logic                   pend_in_ready;
-  pend_t                  pend_in;
-  logic                   pend_out_valid;
-  pend_t                  pend_out;
-  logic  [PEND_CNT_W-1:0] pend_count;
-  logic                   hr_in_ready;
-  hr_t                    hr_in;
-  logic                   hr_out_valid;
-  logic                   hr_out_ready;
-  hr_t                    hr_out;
-  logic  [  HR_CNT_W-1:0] hr_count;
-  logic                   hr_room;
-  logic                   copy_hr;  // an end completed the count of a headroom frame
-  logic                   event_rel;  // a discarded copy releases from this stage
-  logic                   retire_take;
+  logic                      pend_in_ready;
+  pend_t                     pend_in;
+  logic                      pend_out_valid;
+  pend_t                     pend_out;
+  logic   [  PEND_CNT_W-1:0] pend_count;
+  logic                      hr_in_ready;
+  hr_t                       hr_in;
+  logic                      hr_out_valid;
+  logic                      hr_out_ready;
+  hr_t                       hr_out;
+  logic   [    HR_CNT_W-1:0] hr_count;
+  logic                      hr_room;
+  logic                      copy_hr;  // an end completed the count of a headroom frame
+  logic                      event_rel;  // a discarded copy releases from this stage
+  logic                      retire_take;
+
+  // DISCARDED CHAINS
+  logic                      event_drop;  // unicast discard in the event stage
+  logic                      chain_push;
+  logic                      chain_in_ready;
+  chain_t                    chain_in;
+  logic   [ CHAIN_CNT_W-1:0] chain_count;
+  logic   [ CHAIN_CNT_W-1:0] chain_owed;  // unicast discards taken and not yet queued
+  logic   [CHAIN_USED_W-1:0] chain_used;
+  logic                      chain_spare;
+  logic                      flush_in;
+  logic                      context_in;
+
+  // DISCARD RELEASES
+  logic                      drop_in_ready;
+  rel_t                      drop_in;
+  logic                      drop_valid;
+  rel_t                      drop_out;
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [  DROP_CNT_W-1:0] drop_count;  // room is taken from in_ready
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      drop_take;
+  logic                      drop_turn;  // a waiting discard release goes next
 
   // EVENT QUEUES
   assign read_in.pd  = read_end;
@@ -199,7 +237,8 @@ module hum_re_release
   // Valid is raised only with room for the follow-up, and that room can only grow
   // until the handshake. An offer that was not taken keeps its source, so the
   // payload holds.
-  assign event_copy = event_valid && event_replicated && pend_in_ready;
+  assign event_copy = event_valid && event_replicated && pend_in_ready &&
+      (!event_pd.discard || drop_in_ready);
   assign adm_copy = adm_end_valid && pend_in_ready;
   assign copy_pick_adm = copy_hold ? copy_hold_adm : adm_copy;
   assign copy_valid = copy_pick_adm ? adm_copy : event_copy;
@@ -216,10 +255,10 @@ module hum_re_release
     end
   end
 
-  assign rcl_rd_valid = event_valid && !event_replicated && event_pd.discard &&
-      (!event_hr || hr_room);
+  assign event_drop = event_valid && !event_replicated && event_pd.discard;
+  assign chain_push = event_drop && chain_in_ready && drop_in_ready && (!event_hr || hr_room);
   assign event_done = event_replicated ? (copy_fire && !copy_pick_adm) :
-      (event_pd.discard ? (rcl_rd_valid && rcl_rd_ready) : (event_valid && hr_room));
+      (event_pd.discard ? chain_push : (event_valid && hr_room));
 
   always_comb begin
     copy = '0;
@@ -232,10 +271,47 @@ module hum_re_release
       copy.count  = COPY_W'(1);
       copy.hr     = event_pd.pd.hr_frame;
     end
-    rcl_rd        = '0;
-    rcl_rd.head   = event_pd.pd.head;
-    rcl_rd.ncells = event_ncells;
+    chain_in        = '0;
+    chain_in.head   = event_pd.pd.head;
+    chain_in.ncells = event_ncells;
   end
+
+  // DISCARDED CHAINS
+  // Every discard that may be unicast takes a slot as it enters, from the flush port
+  // or from a context through the read-end queue. Both room tests keep FLUSH_AHEAD
+  // slots for flushed PDs already on their way, and the flush test also keeps their
+  // places in the discard queue, so neither entry ever waits.
+  assign flush_in = discard_valid && discard_ready && (discard.pd.copies <= COPY_W'(1));
+  assign context_in = read_end_valid && read_end_room && read_end.discard &&
+      (read_end.pd.copies <= COPY_W'(1));
+  assign chain_used = CHAIN_USED_W'(chain_count) + CHAIN_USED_W'(chain_owed);
+  assign chain_spare = (chain_used <= CHAIN_USED_W'(CHAIN_DEPTH - FLUSH_AHEAD - 1));
+  assign discard_room = chain_spare;
+  assign flush_room = chain_spare && (discard_count <= END_CNT_W'(END_DEPTH - FLUSH_AHEAD));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_owed <= '0;
+    end else begin
+      chain_owed <= chain_owed + CHAIN_CNT_W'(flush_in) + CHAIN_CNT_W'(context_in) -
+          CHAIN_CNT_W'(chain_push);
+    end
+  end
+
+  hum_fifo #(
+      .DEPTH (CHAIN_DEPTH),
+      .data_t(chain_t)
+  ) u_chains (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chain_push),
+      .in_ready (chain_in_ready),
+      .in_data  (chain_in),
+      .out_valid(rcl_rd_valid),
+      .out_ready(rcl_rd_ready),
+      .out_data (rcl_rd),
+      .count    (chain_count)
+  );
 
   // PENDING COPIES
   always_comb begin
@@ -301,20 +377,57 @@ module hum_re_release
   // ACCOUNT OUTPUTS
   // Headroom goes back when the frame's cells are freed, at the count that
   // completes a replicated frame. That count cannot wait, so it goes ahead of the
-  // queued headroom of unicast frames. A discard in the event stage owns the
-  // account output while it is there, so a retire waits for it.
+  // queued headroom of unicast frames.
   assign copy_hr = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
   assign hr_out_ready = !copy_hr;
   assign event_rel = event_done && event_pd.discard;
-  assign retire_ready = !(event_valid && event_pd.discard);
+
+  always_comb begin
+    drop_in        = '0;
+    drop_in.func   = queue_func(CFG, event_pd.qid);
+    drop_in.tclass = queue_class(CFG, event_pd.qid);
+    drop_in.port   = event_pd.pd.port;
+    drop_in.pool   = event_pd.pd.pool;
+    drop_in.ncells = event_ncells;
+  end
+
+  hum_fifo #(
+      .DEPTH (DROP_DEPTH),
+      .data_t(rel_t)
+  ) u_drop_rels (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_rel),
+      .in_ready (drop_in_ready),
+      .in_data  (drop_in),
+      .out_valid(drop_valid),
+      .out_ready(drop_take),
+      .out_data (drop_out),
+      .count    (drop_count)
+  );
+
+  // Discard releases and retires share the account port. When both wait they take
+  // turns, so a retire is never held for more than one cycle by discards.
+  assign drop_take = drop_valid && (drop_turn || !retire_valid);
+  assign retire_ready = !(drop_valid && drop_turn);
   assign retire_take = retire_valid && retire_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_turn <= 1'b0;
+    end else if (drop_take) begin
+      drop_turn <= 1'b0;
+    end else if (retire_take && drop_valid) begin
+      drop_turn <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid    <= 1'b0;
       hr_rel_valid <= 1'b0;
     end else begin
-      rel_valid    <= event_rel || retire_take;
+      rel_valid    <= drop_take || retire_take;
       hr_rel_valid <= copy_hr || hr_out_valid;
     end
   end
@@ -322,13 +435,8 @@ module hum_re_release
   always_ff @(posedge clk) begin
     if (retire_take) begin
       rel <= retire;
-    end else if (event_rel) begin
-      rel        <= '0;
-      rel.func   <= queue_func(CFG, event_pd.qid);
-      rel.tclass <= queue_class(CFG, event_pd.qid);
-      rel.port   <= event_pd.pd.port;
-      rel.pool   <= event_pd.pd.pool;
-      rel.ncells <= event_ncells;
+    end else if (drop_take) begin
+      rel <= drop_out;
     end
     if (copy_hr) begin
       hr_rel        <= '0;
@@ -371,7 +479,7 @@ module hum_re_release
       read_end.pd.hr_frame);
 
   a_one_rel :
-  assert property (@(posedge clk) disable iff (!rst_n) !(event_rel && retire_take));
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop_take && retire_take));
 
   a_one_hr :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -411,6 +519,49 @@ module hum_re_release
   a_pending_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_fire |-> (pend_count != PEND_CNT_W'(PEND_DEPTH)));
+
+  // Discarded chains. A unicast discard never waits for a chain slot, the queue
+  // never holds more than its slots, and every unicast discard taken leaves as
+  // exactly one chain of its own cells.
+  logic [15:0] chains_taken;
+  logic [23:0] cells_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chains_taken <= '0;
+      cells_taken  <= '0;
+    end else begin
+      chains_taken <= chains_taken + 16'(flush_in) + 16'(context_in) -
+          16'(rcl_rd_valid && rcl_rd_ready);
+      cells_taken <= cells_taken + (flush_in ? 24'(cells_of_len(
+          discard.pd.len
+      )) : '0) + (context_in ? 24'(cells_of_len(
+          read_end.pd.len
+      )) : '0) - ((rcl_rd_valid && rcl_rd_ready) ? 24'(rcl_rd.ncells) : '0);
+    end
+  end
+
+  a_chain_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) event_drop |-> chain_in_ready);
+
+  a_chain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_used <= CHAIN_USED_W'(CHAIN_DEPTH));
+
+  a_chain_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(chains_taken) == 32'(chain_owed) + 32'(chain_count)) &&
+      ((chains_taken == '0) == (cells_taken == '0)));
+
+  a_flush_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_ready);
+
+  a_drop_rel_room :
+  assert property (@(posedge clk) disable iff (!rst_n) event_rel |-> drop_in_ready);
+
+  // A retire waits at most one cycle for discard releases.
+  a_retire_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (retire_valid && !retire_ready) |=> (retire_valid -> retire_ready));
 `endif
 
 endmodule

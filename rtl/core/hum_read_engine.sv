@@ -22,6 +22,7 @@ module hum_read_engine
     output logic                 deq_ready,
     input  deq_t                 deq,
     output logic [CFG.hosts-1:0] slot_free,
+    output logic                 flush_room, // room for one more flushed PD
 
     // FUNCTION-LEVEL RESET
     input  logic [CFG.functions-1:0] flr,            // functions whose waiting frames are dropped
@@ -144,6 +145,7 @@ module hum_read_engine
 
   // READ ARBITER
   logic                     read_end_room;
+  logic                     discard_room;
   logic    [     HOSTS-1:0] rd_cand;
   logic    [     HOSTS-1:0] rd_arb_req;
   logic    [     HOSTS-1:0] rd_grant;
@@ -171,9 +173,9 @@ module hum_read_engine
     else live <= 1'b1;
   end
 
-  // Ready follows the discard queue alone. Slot credits held by the queue manager
-  // guarantee room in the PD queue of every context.
-  assign deq_ready = live && discard_ready;
+  // Slot credits held by the queue manager guarantee room in the PD queue of every
+  // context, and a flushed PD is read only against room in the discard queue.
+  assign deq_ready = live && (discard_ready || !deq.discard);
   assign deq_take = deq_valid && deq_ready;
   assign discard_valid = deq_valid && deq.discard && live;
 
@@ -280,8 +282,10 @@ module hum_read_engine
   end
 
   // READ ARBITER
-  // A context with a last cell ready waits while the read-end queue is full.
-  assign rd_cand = rd_req & ~(rd_last &{HOSTS{!read_end_room}});
+  // A context with a last cell ready waits while the read-end queue is full, and a
+  // discard also waits for a chain slot in the release unit.
+  assign rd_cand = rd_req & ~(rd_last &{HOSTS{!read_end_room}}) &
+      ~(rd_drop &{HOSTS{!discard_room}});
   assign rd_arb_req = rd_hold ? (rd_cand & rd_hold_mask) : rd_cand;
 
   hum_rr_arb #(
@@ -439,6 +443,8 @@ module hum_read_engine
       .discard_valid (discard_valid),
       .discard_ready (discard_ready),
       .discard       (deq),
+      .discard_room  (discard_room),
+      .flush_room    (flush_room),
       .copy_valid    (copy_valid),
       .copy_ready    (copy_ready),
       .copy          (copy),

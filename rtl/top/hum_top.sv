@@ -196,6 +196,7 @@ module hum_top
   logic                                                           deq_ready;
   qm_deq_t                                                        deq;
   logic           [    CFG.hosts-1:0]                             slot_free;
+  logic                                                           flush_room;
   logic                                                           flush_valid;
   logic                                                           flush_ready;
   logic           [      QUEUE_W-1:0]                             flush_qid;
@@ -578,7 +579,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
-      .flush_room(1'b1),
+      .flush_room(flush_room),
       .flush_valid(flush_valid),
       .flush_ready(flush_ready),
       .flush_qid(flush_qid),
@@ -596,6 +597,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
+      .flush_room(flush_room),
       .flr(flr_active),
       .inflight_func(flr_inflight_func),
       .inflight_hit(flr_inflight_hit),

@@ -170,6 +170,7 @@ module hum_tx_path
   logic                                 deq_ready;
   qm_deq_t                              deq;
   logic [CFG.ports-1:0]                 slot_free;
+  logic                                 flush_room;
 
   // READ SIDE
   logic                                 rel_valid;
@@ -454,7 +455,7 @@ module hum_tx_path
       .deq_ready       (deq_ready),
       .deq             (deq),
       .slot_free       (slot_free),
-      .flush_room      (1'b1),
+      .flush_room      (flush_room),
       .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
@@ -472,6 +473,7 @@ module hum_tx_path
       .deq_ready       (deq_ready),
       .deq             (deq),
       .slot_free       (slot_free),
+      .flush_room      (flush_room),
       .flr             (func_stop),
       .inflight_func   ('0),
       // Every TX frame holds its TX account until it leaves, so the FLR needs no

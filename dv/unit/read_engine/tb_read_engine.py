@@ -24,6 +24,10 @@ RD_LAT = 3
 COPY_LAT = 2
 RETIRE_LAG = 200  # cycles from a frame's last beat until its context entry retires
 POOLS = 3
+WALKER_QUEUE = 4  # chains the reclaim walker queues ahead of the one it walks
+# A retire waits at most one cycle for discard releases, after each of the other
+# hosts' retires that the round-robin puts ahead of it.
+RETIRE_WAIT_BOUND = 2 * HOSTS - 1
 
 
 def cells_of(length):
@@ -159,6 +163,21 @@ class Bench:
         self.only_func = None  # every new copy goes to this function
         self.unicast_pd = {}  # frame -> its one PD
         self.local_func = None  # every copy goes to this function of its host
+        self.host_func = {}  # host -> the function that every copy to it goes to
+        self.flushes = deque()  # flushed PDs, offered in cycles no frame wants
+        # Unicast discards of each (host, release key) whose accounts came back ahead of
+        # their chains, which wait in the release unit for the reclaim walker.
+        self.early = Counter()
+        # Headroom of unicast discards returned ahead of their chains, per headroom key,
+        # and the headroom keys of flushed unicast frames whose chains are still out.
+        self.early_hr = Counter()
+        self.open_flush_hr = Counter()
+        self.flush_wait = 0  # offers a flush has waited behind frames
+        self.walker = None  # chains queued in the reclaim walker model, None for random
+        self.walker_left = 0  # cells of the chain being walked
+        self.watch_retire = False
+        self.retire_run = [0] * HOSTS
+        self.retire_wait = [0] * HOSTS  # longest wait of an offered retire per host
         self.pool = None  # every frame is charged to this pool
         # In-flight answers: the function asked about moves around the started frames
         # unless a test holds it, and the answer of each host is checked against them.
@@ -204,6 +223,8 @@ class Bench:
                 func = self.only_func
             if self.local_func is not None:
                 func = host * FUNCS_PER_HOST + self.local_func
+            if host in self.host_func:
+                func = self.host_func[host]
             # A flushed PD names any output, and the read engine must ignore it.
             discard = self.rng.random() < self.discard_prob
             pd = Pd(frame, self.rng.randrange(HOSTS) if discard else host, func, discard)
@@ -218,22 +239,52 @@ class Bench:
         self.frames_left -= 1
         return True
 
-    def choose_pd(self):
+    def add_flushes(self, count, length, func):
+        """Unicast frames of one queue that a flush returns, offered behind the frames
+        granted to the hosts."""
+        for _ in range(count):
+            frame = Frame(self.uid, length, self.cb.alloc(cells_of(length)),
+                          self.rng.randrange(CLASSES), 0, 0, False, False, 1)
+            self.uid += 1
+            for ptr in frame.cells:
+                self.cb.owner[ptr] = frame
+            frame.data = [self.cb.data[ptr] for ptr in frame.cells]
+            pd = Pd(frame, self.rng.randrange(HOSTS), func, True)
+            self.unicast_pd[frame] = pd
+            self.expect_rel[pd.rel_key()] += 1
+            self.flushes.append(pd)
+
+    def choose_pd(self, flush_ok):
+        """The queue manager reads a flushed PD only while the read engine has room."""
         while self.frames_left > 0 and len(self.pending) < 16:
             if not self.new_frame():
                 break
         for i, pd in enumerate(self.pending[:8]):
             if pd.func in self.flr:
                 pd.discard = True  # the queue manager flushes the function's queues
-            if pd.discard or self.credit[pd.host] > 0:
+            if (pd.discard and flush_ok) or (not pd.discard and self.credit[pd.host] > 0):
                 return self.pending.pop(i)
+        if self.flushes and flush_ok:
+            return self.flushes.popleft()
+        return None
+
+    def offer_flush(self, flush_ok):
+        """A flush takes a dequeue cycle that no frame wants, or one after waiting 15."""
+        if not self.flushes or not flush_ok:
+            self.flush_wait = 0
+            return None
+        if self.flush_wait == 15:
+            self.flush_wait = 0
+            return self.flushes.popleft()
+        self.flush_wait += 1
         return None
 
     # DRIVE ONE CYCLE
     def drive(self):
         dut = self.dut
         if self.presented is None and self.rng.random() < self.deq_prob:
-            self.presented = self.choose_pd()
+            flush_ok = int(dut.flush_room.value)
+            self.presented = self.offer_flush(flush_ok) or self.choose_pd(flush_ok)
         pd = self.presented
         dut.deq_valid.value = int(pd is not None)
         if pd is not None:
@@ -305,7 +356,10 @@ class Bench:
         dut.walk_ready.value = int(self.rng.random() < self.walk_ready_prob)
         dut.rd_ready.value = int(self.rng.random() < self.rd_ready_prob)
         dut.copy_ready.value = int(self.rng.random() < self.side_ready_prob)
-        dut.rcl_ready.value = int(self.rng.random() < self.side_ready_prob)
+        if self.walker is None:
+            dut.rcl_ready.value = int(self.rng.random() < self.side_ready_prob)
+        else:
+            dut.rcl_ready.value = int(len(self.walker) < WALKER_QUEUE)
         ready = 0
         for h in range(HOSTS):
             if self.rng.random() < self.ready_prob[h]:
@@ -327,6 +381,9 @@ class Bench:
             else:
                 self.copy_gone(pd)
                 pd.frame.ends_known += 1
+                f = pd.frame
+                if f.copies <= 1 and f.hr_frame:
+                    self.open_flush_hr[(f.port, f.tclass, len(f.cells))] += 1
             self.presented = None
 
         slots = v(dut.slot_free)
@@ -411,14 +468,39 @@ class Bench:
                     self.errors.append(f"reclaim of {head} with wrong ncells")
                 self.cb.release_chain(frame, "reclaim")
                 if frame.hr_frame:
-                    self.due_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
+                    hr_key = (frame.port, frame.tclass, len(frame.cells))
+                    if self.unicast_pd[frame].discard:
+                        self.open_flush_hr[hr_key] -= 1
+                    if self.early_hr[hr_key]:
+                        self.early_hr[hr_key] -= 1
+                    else:
+                        self.due_hr[hr_key] += 1
                 self.check_drop(self.unicast_pd[frame])
+                if self.walker is not None:
+                    self.walker.append(len(frame.cells))
+
+        # The walker returns one cell per cycle.
+        if self.walker is not None:
+            if self.walker_left > 0:
+                self.walker_left -= 1
+            elif self.walker:
+                self.walker_left = self.walker.popleft() - 1
+
+        if self.watch_retire:
+            req = v(dut.u_read_engine.retire_req)
+            take = v(dut.u_read_engine.retire_take)
+            for h in range(HOSTS):
+                if req >> h & 1 and not take >> h & 1:
+                    self.retire_run[h] += 1
+                    self.retire_wait[h] = max(self.retire_wait[h], self.retire_run[h])
+                else:
+                    self.retire_run[h] = 0
 
         if v(dut.rel_valid):
             key = (v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port), v(dut.rel_pool),
                    v(dut.rel_ncells))
             self.got_rel[key] += 1
-            if self.got_rel[key] > self.due_rel[key]:
+            if self.got_rel[key] > self.due_rel[key] and not self.early_release(key):
                 self.errors.append(f"cycle {self.cycle}: release {key} before its copy left")
         if v(dut.refund_valid):
             host = v(dut.refund_host)
@@ -429,7 +511,7 @@ class Bench:
         if v(dut.hr_valid):
             key = (v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))
             self.got_hr[key] += 1
-            if self.got_hr[key] > self.due_hr[key]:
+            if self.got_hr[key] > self.due_hr[key] and not self.early_headroom(key):
                 self.errors.append(f"cycle {self.cycle}: headroom {key} released early")
 
         taken = v(dut.m_tvalid) & v(dut.m_tready)
@@ -514,10 +596,39 @@ class Bench:
                     return
         self.errors.append(f"frame {frame.uid}: copy end with no read, flush or waiting copy")
 
+    def early_release(self, key):
+        """A context discard releases its accounts as it leaves the release unit's
+        event stage, before its chain reaches the walker. The release must then match a
+        waiting unicast frame of a function in FLR that is not yet accounted for."""
+        host = key[0] // FUNCS_PER_HOST
+        waiting = sum(1 for pd in self.expect_host[host]
+                      if pd.rel_key() == key and not pd.started and pd.func in self.flr
+                      and pd.frame.copies == 1)
+        if waiting <= self.early[(host, key)]:
+            return False
+        self.early[(host, key)] += 1
+        self.due_rel[key] += 1
+        return True
+
+    def early_headroom(self, key):
+        """A unicast discard returns its headroom with its accounts, ahead of its chain.
+        The return must match a flushed frame or a waiting frame of a function in FLR
+        whose chain is still out and whose headroom is not yet accounted for."""
+        waiting = sum(1 for q in self.expect_host for pd in q
+                      if not pd.started and pd.func in self.flr and pd.frame.copies == 1
+                      and pd.frame.hr_frame
+                      and (pd.frame.port, pd.frame.tclass, len(pd.frame.cells)) == key)
+        if waiting + self.open_flush_hr[key] <= self.early_hr[key]:
+            return False
+        self.early_hr[key] += 1
+        self.due_hr[key] += 1
+        return True
+
     def check_drop(self, pd):
         """A reclaimed PD that was not flushed must be a waiting frame of an FLR."""
         if pd.discard:
             return
+        early = (pd.host, pd.rel_key())
         queue = self.expect_host[pd.host]
         if pd not in queue:
             self.errors.append(f"frame {pd.frame.uid}: dropped after delivery")
@@ -529,7 +640,10 @@ class Bench:
         queue.remove(pd)
         self.dropped += 1
         self.expect_refund[pd.host] += len(pd.frame.cells)
-        self.copy_gone(pd)
+        if self.early[early]:
+            self.early[early] -= 1
+        else:
+            self.copy_gone(pd)
 
     def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
         self.beats[h] += 1
@@ -560,6 +674,7 @@ class Bench:
 
     def busy(self):
         return (self.frames_left > 0 or self.pending or self.presented is not None
+                or self.flushes
                 or self.adm_ends or self.adm_end_offered is not None
                 or any(self.expect_host) or self.copy_rsp or self.rd_rsp
                 or sum(self.got_rel.values()) < sum(self.expect_rel.values())
@@ -613,6 +728,8 @@ async def run_bench(bench, limit, window=None):
     assert bench.credit == [EGRESS_FRAMES] * HOSTS, f"slot credits {bench.credit}"
     assert bench.got_refund == bench.expect_refund, \
         f"PCIe refunds {bench.got_refund}, cells of discarded frames {bench.expect_refund}"
+    assert not +bench.early, f"accounts released for chains never returned: {+bench.early}"
+    assert not +bench.early_hr, f"headroom returned for chains never returned: {+bench.early_hr}"
     return bench.cycle
 
 
@@ -769,7 +886,7 @@ async def flr_push_in_lookup_cycle(dut):
         await step_bench(bench, 1)
     else:
         raise AssertionError("setup: the scan never reached the write index")
-    bench.presented = bench.choose_pd()
+    bench.presented = bench.choose_pd(1)
     assert bench.presented.func == g, "setup: the frame pushed is not G's"
     await step_bench(bench, 1)
     assert bench.presented is None, "setup: G's frame was not pushed in the lookup cycle"
@@ -916,3 +1033,74 @@ async def inflight_headroom_copy(dut):
     await run_bench(bench, 100000)
     await step_bench(bench, 4)
     assert int(dut.inflight_hit.value) == 0, "a report stays after every frame retired"
+
+
+async def host0_steady(dut, seed):
+    """Host 1 stops inside a jumbo frame of function F with its context full of F's
+    jumbo frames, and host 0 then streams 64-byte frames back to back."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, seed, frames=EGRESS_FRAMES, lengths=[9216], hosts=[1],
+                 ready_prob=ready)
+    f = FUNCS_PER_HOST + 3
+    bench.host_func = {1: f}
+    bench.walker = deque()
+    await step_bench(bench, 150)
+    assert not bench.pending and len(bench.expect_host[1]) == EGRESS_FRAMES, \
+        "setup: host 1 does not hold a full context"
+    bench.hosts = [0]
+    bench.lengths = [64]
+    bench.frames_left = 4000
+    await step_bench(bench, 300)
+    return bench, f
+
+
+async def measure_host0(bench, cycles):
+    """Frames per cycle that host 0 delivers over CYCLES, with its retires watched."""
+    start = bench.delivered
+    bench.watch_retire = True
+    await step_bench(bench, cycles)
+    bench.watch_retire = False
+    return (bench.delivered - start) / cycles
+
+
+@cocotb.test()
+async def flr_jumbo_discards_retire_wait(dut):
+    """Host 1 is stopped with seven jumbo frames of F waiting behind its stalled frame
+    when F enters FLR. The read context discards them while the reclaim walker frees
+    one cell per cycle, and host 0's retires of back-to-back 64-byte frames wait no
+    longer than the bound, at the 64-byte frame rate."""
+    bench, f = await host0_steady(dut, 17)
+    bench.flr = {f}
+    rate = await measure_host0(bench, 1200)
+    waiting = [pd for pd in bench.expect_host[1] if not pd.started]
+    dut._log.info("%d jumbo frames discarded, host 0 at %.3f frames per cycle, longest "
+                  "retire wait %d cycles (bound %d)", bench.dropped, rate,
+                  bench.retire_wait[0], RETIRE_WAIT_BOUND)
+    assert not waiting, f"{len(waiting)} frames of F still wait in host 1"
+    assert bench.dropped == EGRESS_FRAMES - 1, f"setup: {bench.dropped} frames discarded"
+    assert bench.retire_wait[0] <= RETIRE_WAIT_BOUND, \
+        f"host 0 retire waited {bench.retire_wait[0]} cycles"
+    assert rate >= 0.83, f"host 0 at {rate:.3f} frames per cycle"
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 100000)
+
+
+@cocotb.test()
+async def flush_jumbo_retire_wait(dut):
+    """A flush returns 40 jumbo frames of a queue of F while host 0 streams 64-byte
+    frames back to back and the reclaim walker frees one cell per cycle. The flush
+    waits for room, and host 0's retires wait no longer than the bound."""
+    bench, f = await host0_steady(dut, 18)
+    bench.add_flushes(40, 9216, f)
+    rate = await measure_host0(bench, 1500)
+    dut._log.info("%d of 40 flushed PDs taken, host 0 at %.3f frames per cycle, "
+                  "longest retire wait %d cycles (bound %d)", 40 - len(bench.flushes),
+                  rate, bench.retire_wait[0], RETIRE_WAIT_BOUND)
+    assert len(bench.flushes) < 40, "setup: the flush never started"
+    assert bench.retire_wait[0] <= RETIRE_WAIT_BOUND, \
+        f"host 0 retire waited {bench.retire_wait[0]} cycles"
+    assert rate >= 0.83, f"host 0 at {rate:.3f} frames per cycle"
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 200000)
