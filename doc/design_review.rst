@@ -677,10 +677,22 @@ specification.
        it, so other hosts stop for hundreds of cycles per FLR of a function
        with jumbo frames. Flushes had the same effect before.
      - Major
-     - Proposed: release the accounts when the discard leaves the event stage
-       and queue the chain for the walker separately. Not done. The cost is
-       stated in the microarchitecture and listed as a known issue.
-     - None yet.
+     - A discard releases its accounts as it leaves the event stage, and its
+       chain waits for the walker in an eight-entry chain queue in the release
+       unit. A slot is taken when a discard enters the unit, and three stay
+       spare for flushed PDs already read, so a discard never waits in the
+       event stage and a flushed PD never holds the dequeue port. Only the
+       context discards and the flush reads wait for slots. Discard releases
+       and retires take turns on the account port, so a retire waits at most
+       ``2 * hosts - 1`` cycles.
+     - Read engine unit tests ``flr_jumbo_discards_retire_wait`` (seven jumbo
+       frames discarded on a stalled host) and ``flush_jumbo_retire_wait``
+       (40 jumbo frames flushed), both against a walker model that frees one
+       cell per cycle, with 64-byte frames back to back on host 0: longest
+       retire wait 1 cycle and at least 0.83 frames per cycle. Before the fix
+       the first waited 71 cycles. Assertions ``a_chain_slot``,
+       ``a_chain_bound``, ``a_chain_conservation``, ``a_flush_taken`` and
+       ``a_retire_turn`` in every read engine test.
    * - 58
      - The FLR duration bound leaves out the reclaim walker, which frees one
        cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.

@@ -1247,7 +1247,10 @@ FLR of ``f`` runs:
   copy), and it is counted nowhere. A discarded RX frame also returns the
   ``ceil(len/128)`` cells of PCIe credit that its host gave it, as if the DMA
   engine had returned them (see Credit returns). The frames that remain on the
-  link keep their order.
+  link keep their order. While the cells of discarded and flushed frames wait
+  for the reclaim walker, only further flushes and discards wait. Frames of
+  other functions on the other links lose at most one cell read cycle for each
+  frame that a read context discards.
 * At the ports, each frame of ``f`` that has not begun on its link at the
   ``FLR_CTRL`` write is either sent whole or not sent, and which is free. At
   most 12 of them begin on each link after the write: up to 8 whose beats
@@ -1302,8 +1305,8 @@ flushes nothing, it completes within ``2 * rep_entries + 16 * n + c + 600``
 cycles. Here ``n`` is the larger of the numbers of RX and TX frames of ``f``
 queued at the start, in the queues or granted to a link, and ``c`` is the
 number of cells of those frames, because the reclaim walker returns one cell
-per cycle and a unicast copy's accounts are released when its chain is handed
-to the walker. This holds when a link is stalled inside a frame of another
+per cycle and a unicast copy's accounts are released only when its chain can
+be queued for the walker. This holds when a link is stalled inside a frame of another
 function, except in the case listed under Known issues (a grant of ``f`` held
 behind another function's grant on a stalled host). FLRs of several functions share one flush port per
 direction and one sweep at a time, so each further FLR running at once can add
@@ -1499,10 +1502,6 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* A unicast frame discarded by an FLR or a flush releases its accounts only
-  when the reclaim walker takes its chain, and account releases of frames that
-  have left every link wait behind it. While an FLR or flush returns jumbo
-  frames, the other links can stop for up to a few hundred cycles.
 * A grant of a function in FLR that the queue manager holds behind another
   function's grant on a stalled host keeps its queue until the grant ahead
   ends, so the FLR's flush of that queue is not taken. The flush offer then

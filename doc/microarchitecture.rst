@@ -255,7 +255,7 @@ Read engine and cell buffer
   carry it.
 
 ``rcl_rd`` (handshake, ``cb_chain_t``)
-  A discarded unicast chain to return.
+  A discarded unicast chain to return, from the release unit's chain queue.
 
 Schedulers and queue manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -328,6 +328,12 @@ Schedulers and queue manager
   credit, of which there are ``egress_frames`` per output. A slot returns when
   the frame's last beat leaves the host link. PDs with ``discard`` need no slot.
 
+``flush_room`` (read engine output, level)
+  The queue manager reads a flushed PD only while it is high, and it never has
+  more than three flushed PDs read and not yet handed over. A flushed PD is
+  then always taken in the cycle it is offered, so it never holds the ``deq``
+  port against the frames of other outputs.
+
 Read engine and host schedulers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -343,7 +349,8 @@ Read engine and accounts
 
 ``rel`` (pulse, ``acct_copy_t``)
   A copy's charges, released when its last beat has left the host link, or
-  when it has been discarded. Cells are still freed as they are read, so the
+  when it has been discarded. A discarded unicast copy is released before the
+  walker has freed its chain. Cells are still freed as they are read, so the
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
@@ -1288,13 +1295,15 @@ waiting for the PDs ahead of it:
   checked in that lap, and the scan takes it up again in the next one.
 * The hit becomes a discard request on the context's read arbiter port, the
   same port that reads use, so it takes one read arbitration cycle and no cell
-  buffer cycle. While it is pending the context starts no read and loads
-  nothing into that entry, so the entry cannot start before the handshake.
+  buffer cycle. It is granted only while the release unit has a chain slot to
+  spare (``discard_room``). While it is pending the context starts no read and
+  loads nothing into that entry, so the entry cannot start before the
+  handshake.
 * At the handshake the PD goes to the release unit as a discard, and the
   entry is marked. The release unit handles it exactly as a flushed PD: a
-  unicast chain goes to the reclaim walker with its headroom, a replicated copy
-  sends one copy end (count 1) to the head cell's counter, and the copy's
-  accounts are released from the event stage. Nothing is counted in the
+  unicast chain is queued for the reclaim walker and its headroom returned, a
+  replicated copy sends one copy end (count 1) to the head cell's counter, and
+  the copy's accounts are released as it leaves the event stage. Nothing is counted in the
   statistics. The read engine also sends the PD's cells on ``pcie_refund``
   to the host scheduler of its output, because the grant engine took them
   from the host's PCIe credit when it committed the frame.
@@ -1315,16 +1324,12 @@ A hit stays valid until its handshake, because nothing but the discard can
 change the entry meanwhile, even if ``flr`` falls. A scan lap is
 ``egress_frames`` cycles, and a context has at most one discard pending, so a
 context with ``k`` PDs of functions in FLR discards them within about
-``k * (egress_frames + 4)`` cycles plus the read arbitration wait. A discard
-waits for room in the four-entry read-end queue, which the release unit's
-event stage drains, and a unicast discard leaves that stage only when the
-reclaim walker takes its chain. While the walker is busy, retires of every
-context wait behind the discard in the event stage, so the other links can
-stop for as long as the walker needs for the chains ahead (up to four jumbo
-chains, 288 cycles, plus the chain being walked). The read
-rate is unchanged while no function is in FLR. Each discard takes one read
-arbitration cycle from the other links, and the context's own reads wait while
-its discard is pending.
+``k * (egress_frames + 4)`` cycles plus the read arbitration wait, and the
+wait for chain slots while the reclaim walker is behind. The read rate is
+unchanged while no function is in FLR. Each discard takes one read arbitration
+cycle from the other links, and the context's own reads wait while its
+discard is pending. Retires of the other contexts are not held (see the
+release unit below).
 
 Each context also tells ``hum_flr`` whether it holds a frame of one function,
 the one on ``inflight_func``. A bit per PD queue entry marks it pushed and not
@@ -1334,6 +1339,70 @@ marked entry that is not discarded is compared with ``inflight_func``
 ``inflight_hit``. A PD is therefore reported from its push, through its first
 cell read, until its entry retires after the last beat has left the link, and
 a discard ends the report in the cycle after it.
+
+Release unit and reclaim walker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hum_re_release`` takes every end of a copy on the read side and turns it
+into copy counts, chains to free and account releases. It has four inputs:
+
+* read ends, in a four-entry queue: the last cell read of a replicated or
+  headroom copy, and the discards of the read contexts,
+* flushed PDs from the queue manager, in a four-entry discard queue,
+* copies that admission refused, sent straight to the copy counter,
+* retires from the contexts' link queues, one per cycle through a
+  round-robin over the contexts.
+
+An event stage holds one read end or discard at a time and alternates between
+the two queues. A replicated event sends one copy end to the head cell's
+counter and waits in a pending queue for its response. A unicast read returns
+the frame's headroom. A unicast discard pushes its chain (head and cells) into
+the chain queue and its headroom into the headroom queue in one cycle. A
+discard of either kind puts its account release into a two-entry release
+queue as it leaves the stage.
+
+**Chain queue.** Eight entries of head and cell count sit in front of the
+walker's ``rcl_rd`` port. A slot is taken when a PD with at most one copy
+enters the unit as a discard, at the flush port or at a context's discard
+handshake, and it is given back when the walker takes the chain. A unicast
+discard therefore always finds its slot, and the event stage never waits for
+the walker. The queue manager can have read three flushed PDs that have not
+reached the read engine: one in its commit stage and two in its dequeue FIFO,
+because a flush reads only while that FIFO holds at most one PD. Both room
+signals therefore keep three slots spare:
+
+* ``discard_room`` is high while at most four slots are taken, and gates the
+  discard requests of the contexts,
+* ``flush_room`` is high while at most four slots are taken and the discard
+  queue holds at most one PD, and gates the flush reads in the queue manager.
+
+A flush read or a context discard takes a slot only when four are free and at
+most two flushed PDs are on their way, so the free slots never fall below the
+flushed PDs still to arrive. The queue needs at least four entries for a flush
+to run at all. A full queue holds only the flushes and the discards of the
+contexts, and only for as long as the walker needs for the chains ahead.
+
+**Account port.** Discard releases and retires share ``rel``. When both wait
+they take turns, and a retire that lost its turn goes first in the next cycle.
+A retire therefore waits at most one cycle for discards. The retire arbiter
+puts at most ``hosts - 1`` retires of other contexts ahead of it, so an
+offered retire is taken within ``2 * hosts - 1`` cycles (7 in the large build,
+3 in the small), against ``hosts - 1`` with no discard. Discards get at least
+every other cycle of the port, and every dequeued PD ends in exactly one
+release, so neither side is starved at one dequeue per cycle.
+
+Replicated discards still wait in the event stage for the copy counter, whose
+room depends on the walker's queue of last chains, as replicated read ends
+always have.
+
+**Walker.** ``hum_cb_reclaim`` queues chains from outside (ingress drops and
+``rcl_rd``) in one four-entry queue and the chains of replicated frames whose
+last copy ended in another, and walks one of them at a time, alternating
+between the queues. It frees one cell per cycle and gives way to a data read
+that frees a cell in the same bank. A chain in the release unit's chain queue
+holds cells but no account, so it counts as cells in flight, like the walker's
+own backlog. The ``reclaim_backlog`` output counts only the chains inside the
+walker.
 
 Contracts added with FLR and statistics
 ---------------------------------------

@@ -185,9 +185,7 @@ missed, or a part that is not built yet.
   function's grant on a stalled host keeps its queue, so the FLR's flush of
   that queue is not taken, and the waiting flush holds the RX flush port that
   the watchdog and other FLRs share until the host moves (design review row
-  54). A discarded unicast frame that waits for room in the reclaim walker
-  holds every context's releases, so other hosts pause for hundreds of
-  cycles in an FLR of a function with jumbo frames (row 57).
+  54).
 - The FLR completion check samples the read contexts once per pass (row 60).
   A replicated HEADROOM copy of the function that the queue manager has taken
   from its queue but not yet handed to a context holds no account, and it is
