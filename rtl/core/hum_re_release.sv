@@ -277,10 +277,8 @@ module hum_re_release
   end
 
   // DISCARDED CHAINS
-  // Every discard that may be unicast takes a slot as it enters, from the flush port
-  // or from a context through the read-end queue. Both room tests keep FLUSH_AHEAD
-  // slots for flushed PDs already on their way, and the flush test also keeps their
-  // places in the discard queue, so neither entry ever waits.
+  // The flush test also keeps places in the discard queue for the flushed PDs on
+  // their way, so a flushed PD is taken in the cycle it is offered.
   assign flush_in = discard_valid && discard_ready && (discard.pd.copies <= COPY_W'(1));
   assign context_in = read_end_valid && read_end_room && read_end.discard &&
       (read_end.pd.copies <= COPY_W'(1));
