@@ -689,10 +689,12 @@ specification.
        frames discarded on a stalled host) and ``flush_jumbo_retire_wait``
        (40 jumbo frames flushed), both against a walker model that frees one
        cell per cycle, with 64-byte frames back to back on host 0: longest
-       retire wait 1 cycle and at least 0.83 frames per cycle. Before the fix
-       the first waited 71 cycles. Assertions ``a_chain_slot``,
-       ``a_chain_bound``, ``a_chain_conservation``, ``a_flush_taken`` and
-       ``a_retire_turn`` in every read engine test.
+       retire wait 1 cycle and 0.98 frames per cycle or more in both builds.
+       Before the fix (small build) a retire waited 71 cycles in the first,
+       and 1,048 in the second with host 0 at 0.081 frames per cycle.
+       Assertions ``a_chain_slot``, ``a_chain_bound``,
+       ``a_chain_conservation``, ``a_flush_taken`` and ``a_retire_turn`` in
+       every read engine test.
    * - 58
      - The FLR duration bound leaves out the reclaim walker, which frees one
        cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.
