@@ -287,78 +287,6 @@ thresholds, so XOFF follows the headroom charge.
 .. list-table::
    :header-rows: 1
    :widths: 24 8 68
-Transmit path
--------------
-
-The transmit tests live in ``dv/top/tests_tx.py`` and run through
-``dv/top/test_tx.py`` into their own build folders. They reuse the receive
-testbench for reset, APB and the port checks in reset, and add the following.
-
-* **DMA engine.** It holds 4 doorbell credits per TX queue after reset and
-  rings a doorbell only with a credit, unless a test sends one to a full FIFO on
-  purpose. A credit returned to a queue that already holds 4 fails the test.
-  Each fetch must carry the handle, function, class and length of the oldest
-  unfetched doorbell of its queue. Fetches are answered in fetch order on
-  ``s_txd`` a fixed 24 cycles later, with the frame or with one data fault.
-  ``m_fetch_ready``, doorbell spacing and gaps between data beats are random in
-  the backpressure test.
-* **MACs.** Each port is always ready, ready at random, held, or paced at
-  100 Gb/s. The paced MAC keeps a credit of wire bytes (34.72 per cycle, 20
-  bytes of overhead per frame) with one beat of lead. It checks ``tkeep`` and
-  a sideband that stays constant over the frame.
-* **Pause.** ``pause_rx`` changes are applied between edges and logged with the
-  first edge that samples them.
-* **Scoreboard.** A frame on a port is named by the identifier in its first
-  bytes. It must have been fetched and answered good, start after its last data
-  beat, leave on the port its function is bound to, carry the doorbell's
-  function, class and length, equal the answered data, and be the oldest
-  unsent frame of its queue.
-* **Model.** ``dv/model/tx.py`` holds the doorbell checks, the TX accounts with
-  the four caps, the token allowances and a port scheduler (strict classes,
-  WFQ on class tags, WFQ on function tags inside a class, byte credit per
-  queue) with exact fractions. Its own checks run in ``test_tx.py``.
-
-Every test ends with these checks.
-
-* Every doorbell taken was fetched and sent, dropped for a data fault,
-  refused as a bad doorbell, discarded for a disabled function, or counted as
-  an overflow. Nothing else reaches a port.
-* Every queue holds its 4 credits again, and every bad doorbell of a real
-  queue returned its credit. One that names no queue (function or class out
-  of range) returns none.
-* ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
-  ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
-* The model's TX accounts are empty.
-* The statistics window and the pause times, as on the receive side.
-
-Every fetch must fit the model's accounts. The model releases a sent frame at
-its last beat on the port, which is no later than the block, and a faulty frame
-at its first data beat, which is no later than any beat where the block can
-find the fault. The block's accounts therefore never hold less than the
-model's. The TX buffer has no occupancy register, so cell conservation is
-checked by filling it. With every class of a port paused nothing is dequeued,
-so the model's accounts equal the block's, and the fill must reach the caps
-exactly.
-
-A few figures are derived from the specification rather than stated in it.
-
-* The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
-  with one queue per class. Each class decision then works like a function
-  decision of the host scheduler.
-* Before each fetch, a limited function's fetched bytes, not counting drops,
-  stay within its rate times the refills since its limit took effect, because
-  tokens start at zero and a fetch needs tokens less unsent bytes not
-  negative. Its sent bytes may pass that by one maximum frame, because a frame
-  is dequeued while the tokens are not negative. The refills in ``t`` cycles
-  are at most ``t / TX_TOKEN_PERIOD + 1``. A window that starts later gets that
-  allowance less what the function sent before the window.
-* A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
-  that the other traffic kept the port busy, it allows one maximum frame at
-  each end of the window.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 8 70
 
    * - Test
      - Build
@@ -484,6 +412,83 @@ A few figures are derived from the specification rather than stated in it.
        it has honored XOFF for 1.5 us. No lossless drop is allowed, and every
        copy must arrive once host 1 reads. Before replicated frames charged
        their own share, 98 of the 126 unicast frames were dropped.
+
+Transmit path
+-------------
+
+The transmit tests live in ``dv/top/tests_tx.py`` and run through
+``dv/top/test_tx.py`` into their own build folders. They reuse the receive
+testbench for reset, APB and the port checks in reset, and add the following.
+
+* **DMA engine.** It holds 4 doorbell credits per TX queue after reset and
+  rings a doorbell only with a credit, unless a test sends one to a full FIFO on
+  purpose. A credit returned to a queue that already holds 4 fails the test.
+  Each fetch must carry the handle, function, class and length of the oldest
+  unfetched doorbell of its queue. Fetches are answered in fetch order on
+  ``s_txd`` a fixed 24 cycles later, with the frame or with one data fault.
+  ``m_fetch_ready``, doorbell spacing and gaps between data beats are random in
+  the backpressure test.
+* **MACs.** Each port is always ready, ready at random, held, or paced at
+  100 Gb/s. The paced MAC keeps a credit of wire bytes (34.72 per cycle, 20
+  bytes of overhead per frame) with one beat of lead. It checks ``tkeep`` and
+  a sideband that stays constant over the frame.
+* **Pause.** ``pause_rx`` changes are applied between edges and logged with the
+  first edge that samples them.
+* **Scoreboard.** A frame on a port is named by the identifier in its first
+  bytes. It must have been fetched and answered good, start after its last data
+  beat, leave on the port its function is bound to, carry the doorbell's
+  function, class and length, equal the answered data, and be the oldest
+  unsent frame of its queue.
+* **Model.** ``dv/model/tx.py`` holds the doorbell checks, the TX accounts with
+  the four caps, the token allowances and a port scheduler (strict classes,
+  WFQ on class tags, WFQ on function tags inside a class, byte credit per
+  queue) with exact fractions. Its own checks run in ``test_tx.py``.
+
+Every test ends with these checks.
+
+* Every doorbell taken was fetched and sent, dropped for a data fault,
+  refused as a bad doorbell, discarded for a disabled function, or counted as
+  an overflow. Nothing else reaches a port.
+* Every queue holds its 4 credits again, and every bad doorbell of a real
+  queue returned its credit. One that names no queue (function or class out
+  of range) returns none.
+* ``CNT_TX_ERROR`` equals the bad doorbells plus the faulty fetched frames, and
+  ``INT_STATUS.DB_OVF`` is set exactly when a doorbell went to a full FIFO.
+* The model's TX accounts are empty.
+* The statistics window and the pause times, as on the receive side.
+
+Every fetch must fit the model's accounts. The model releases a sent frame at
+its last beat on the port, which is no later than the block, and a faulty frame
+at its first data beat, which is no later than any beat where the block can
+find the fault. The block's accounts therefore never hold less than the
+model's. The TX buffer has no occupancy register, so cell conservation is
+checked by filling it. With every class of a port paused nothing is dequeued,
+so the model's accounts equal the block's, and the fill must reach the caps
+exactly.
+
+A few figures are derived from the specification rather than stated in it.
+
+* The ETS check uses the pair bound with class weights and ``G = 2048 + 9216``,
+  with one queue per class. Each class decision then works like a function
+  decision of the host scheduler.
+* Before each fetch, a limited function's fetched bytes, not counting drops,
+  stay within its rate times the refills since its limit took effect, because
+  tokens start at zero and a fetch needs tokens less unsent bytes not
+  negative. Its sent bytes may pass that by one maximum frame, because a frame
+  is dequeued while the tokens are not negative. The refills in ``t`` cycles
+  are at most ``t / TX_TOKEN_PERIOD + 1``. A window that starts later gets that
+  allowance less what the function sent before the window.
+* A port at 100 Gb/s carries 34.72 wire bytes per cycle. Where a test checks
+  that the other traffic kept the port busy, it allows one maximum frame at
+  each end of the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
    * - ``tx_smoke``
      - both
      - Doorbells of 60, 129, 1,500 and 9,216 bytes on every port, with
@@ -1061,6 +1066,84 @@ no cell was lost.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_flr_top.py`` in the way described under Design review cases.
 
+Stalled-host tests
+------------------
+
+``dv/top/tests_stall.py`` is run by ``dv/top/test_stall_top.py`` on the small
+build, each test in its own simulation. These tests cover the design review
+rows in which a stalled host or an FLR costs other tenants. They use the FLR
+testbench above, so its end-of-test checks apply, and each ends with the RX
+fill check. A check that a listed known issue breaks is recorded and raised
+as ``KnownIssue`` only after every other check has passed.
+
+The specification gives no figure for some of these outcomes, so we take them
+as follows:
+
+* The FLR duration rule leaves out FLRs that run beside a watchdog flush. We
+  count the watchdog queue's frames and cells into ``n`` and ``c``, in the
+  same way as further FLRs add their own time.
+* A watchdog flush has no stated duration. Drop mode ends at the end of the
+  ``WDOG_RECOVERY``-th tick only if the queue is empty and no flush of it
+  runs, so ``WDOG_END`` within ``WDOG_RECOVERY + 1`` ticks of ``WDOG`` shows
+  that the flush has finished, and XON must come before it.
+* A host link has no stated longest gap. We compare the longest run of ready
+  cycles without a beat in the FLR window with the longest one in an equal
+  window before it.
+* The watchdog judges only non-empty queues, so a stopped output that holds
+  the pair's headroom is not covered by any rule. We apply the requirements'
+  rule to it: drop mode within one tick of the limit, and XON one tick later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 70
+
+   * - Test
+     - Row
+     - Stimulus and pass condition
+   * - ``stall_flr_watchdog``
+     - 54
+     - Class 3 lossless on port 0, ``WDOG_TICK`` 256, ``WDOG_LIMIT`` 4,
+       ``WDOG_RECOVERY`` 8. Host 0 is stalled with 40 64-byte frames of G, so
+       G's grant waits for output room with credit left, and ten 1,500-byte
+       frames of F are queued behind it. Host 1 is stalled with 16 frames of
+       H in its output and 10 in queue (H, 3), five of them in headroom. F is
+       reset 64 cycles before the queue can first reach its limit. ``WDOG``
+       must come within one tick of the limit, XON and ``WDOG_END`` within
+       nine ticks of it, and the FLR within the duration bound for 20 frames
+       and 160 cells (2,106 cycles), all with both hosts still stalled.
+   * - ``stall_flr_jumbo_isolation``
+     - 57
+     - Host 0 is stalled inside Z's jumbo frame with 20 jumbo frames of X
+       behind it, up to 15 of them in its output. Three functions of host 1 with
+       weights 2, 3 and 4 stay backlogged with 1,024-byte frames at 85%
+       ``tready``. Over 12,000 cycles from the FLR start of X, host 1 must
+       take 98% of the beats it was ready for, as it does over 12,000 cycles
+       before, with no gap longer than the longest before. The FLR must meet
+       the duration bound (3,386 cycles). The share of each function is
+       logged but not checked, because over so short a window the fairness
+       bound allows more than 2% (the weight-3 function took 95% of its
+       share before the FLR).
+   * - ``stall_headroom_output``
+     - 51
+     - Class 3 lossless on port 0, ``SHARED_SIZE`` 40, ``WDOG_TICK`` 1,024,
+       ``WDOG_LIMIT`` 4. Host 0 stops reading with six 1,024-byte frames of H
+       in its output, three in headroom, and queue (H, 3) empty. XOFF of port 0
+       class 3 must fall within six ticks of the stop (by the end of the tick
+       after the latest drop mode entry), and within 20,000 cycles of the host
+       reading again.
+   * - ``stall_flr_pcie_credit``
+     - 55
+     - Host 0 has 216 cells of PCIe credit. 20 jumbo frames of G run first.
+       Then host 0 stalls inside Z's jumbo frame with twelve 12-cell frames of
+       F behind it, which take the rest of the credit, and F is reset. The FLR
+       must meet the duration bound. With the DMA engine's returns held, the
+       144 cells refunded for F's discarded frames must carry exactly two of
+       four jumbo frames of G. Then 20 more jumbo frames run, and the rates
+       before and after are logged.
+
+Tests that fail on a listed known issue are marked in ``KNOWN`` of
+``test_stall_top.py`` in the way described under Design review cases.
+
 Cover points
 ------------
 
@@ -1254,3 +1337,233 @@ The FLR cases of rows 2 and 3 are tests of ``test_flr_top.py``:
 ``tx_data_errors`` (row 4), ``tx_throughput_64`` and ``tx_pfc`` (row 8),
 ``tx_paused_class`` (row 9), ``tx_token_bucket`` and ``tx_token_many`` (row
 14) and ``tx_cap_claim`` (row 15), listed under Transmit path.
+
+Requirements traceability
+-------------------------
+
+We went through the requirements clause by clause and read the test that
+covers each one. The last column says whether the test checks the
+requirement's own figure exactly, only approximately (a weaker stimulus, a
+smaller build or an indirect measure), or not at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Requirement clause
+     - Tests
+     - Figure checked
+   * - Sizes of both builds (hosts, functions, classes, queues)
+     - ``smoke``, ``throughput_64`` (every function and class),
+       ``tx_smoke``, ``reg_map_sweep``
+     - Exactly
+   * - Cell buffers of 4 MiB (RX) and 1 MiB (TX)
+     - ``errors``, ``review_length_mismatch`` and the FLR fill checks fill
+       the small RX buffer to its last cell. ``tx_data_errors`` and
+       ``tx_backpressure`` fill the TX caps.
+     - Approximately. Only the small build is filled to the last cell.
+   * - Guaranteed minimum and alpha from 1/64 to 8
+     - ``admission_min``, ``admission_alpha`` (every code),
+       ``admission_host_quota``, ``admission_credit_hold``
+     - Exactly, against the model with the hosts held
+   * - Alpha lowered below a function's occupancy
+     - ``admission_alpha_lowered``, ``alpha_lowered_traffic``
+     - Exactly
+   * - Default headroom of 40 KiB (416 cells)
+     - ``review_headroom_cells``
+     - Exactly
+   * - ECN marking of lossy classes
+     - ``admission_ecn``
+     - Exactly
+   * - Replication copies admitted one by one
+     - ``replication``, ``review_broadcast``, ``rep_*`` tests
+     - Exactly for unicast and delivered copies. Copies that wait at the
+       head are counted apart from the model.
+   * - RX throughput, 64-byte frames at full rate on both ports
+     - ``throughput_64``, ``line_rate_all_hosts``,
+       ``review_same_cycle_enqueue``
+     - Exactly (lag 0, 62/75 frames per cycle). One host alone is
+       ``review_egress_fifo``, an expected failure.
+   * - TX throughput at full rate
+     - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
+     - Exactly (31/75 per port)
+   * - Fairness bound ``G/w_i + G/w_j``
+     - ``fairness_mixed``, ``fairness_pcie_limited``, ``fairness_join_leave``,
+       ``review_fixed_quantum``, ``review_pcie_fairness``,
+       ``review_byte_credit``, ``tx_fairness``, ``tx_ets``
+     - Exactly, in exact fractions over backlogged windows.
+       ``fairness_turn_ahead`` is an expected failure.
+   * - A decision grants up to 2,048 bytes
+     - ``review_byte_credit``
+     - Approximately, through the pair bound. Grant sizes are not seen at
+       the ports.
+   * - Isolation: one host stalled, 98% of the weighted share
+     - ``isolation``, ``flr_shares``, ``req_isolation_flood``,
+       ``req_isolation_flood_backlogged``, ``req_isolation_line_rate``
+     - Exactly in the new tests. ``isolation`` stalls the host by PCIe
+       credit only, and it offers each function traffic in proportion to
+       its weight, so a scheduler that ignored the weights could pass it.
+   * - Isolation: a tenant that floods one class
+     - ``req_isolation_flood``, ``req_isolation_flood_backlogged``
+     - Exactly (98%). No earlier test had a flooding tenant.
+   * - Isolation: a pause of one priority leaves the others running
+     - ``req_isolation_lossless``, ``tx_paused_class``, ``req_tx_port_stall``
+     - Exactly for the pairs seen
+   * - Isolation: a co-tenant on the stalled tenant's lossless priority
+     - ``req_isolation_lossless_cotenant``, an expected failure
+     - Exactly (watchdog limit plus one tick, then XON within a tick). It
+       fails on a listed known issue.
+   * - Lossless: no drop with XOFF honored within the response time
+     - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``,
+       ``lossless_mix``, ``rep_broadcast_lossless``, ``lossless_rep_headroom``
+     - Exactly at the 1.5 us response. Other headroom settings are not
+       tested.
+   * - XOFF crossed while a jumbo frame arrives
+     - ``lossless_jumbo``
+     - Exactly (XOFF within 8 + 4 cycles of the first beat)
+   * - Watchdog within one tick of its limit
+     - ``wdog_stalled_host``, ``wdog_trickle_headroom``,
+       ``wdog_trickle_occupancy``, ``wdog_broadcast_headroom``,
+       ``flr_watchdog``
+     - Exactly, with 4 cycles of doubt at each edge and 8 for the reads
+   * - TX quota reserved before each fetch, hosts held back when full
+     - ``tx_backpressure``, ``tx_data_errors``, ``tx_paused_class``,
+       ``tx_cap_claim``
+     - Exactly (fills end at the caps)
+   * - ETS, token buckets and received PFC on TX
+     - ``tx_ets``, ``tx_token_bucket``, ``tx_token_many``, ``tx_pfc``
+     - Exactly (at most 18,432 bytes after a pause)
+   * - FLR while traffic runs
+     - ``flr_*`` tests
+     - Exactly, with the duration bounds and fill checks
+   * - FLR of a function holding part of a replicated frame
+     - ``flr_replicated_read``, ``flr_replicated_arrival``
+     - Exactly
+   * - Shadowed weights and quotas applied at decision boundaries
+     - ``commit_under_load``, ``weight_commit_load``
+     - Approximately. No gap longer than before the commit, and the bound
+       holds before and after it.
+   * - Packet, byte, drop and mark counters, 64 bits
+     - ``stats_*``, and the window check at the end of every test
+     - Exactly
+   * - Pause-time counters
+     - ``stats_latch``, ``stats_carry``, ``stats_clear``
+     - Exactly per port and class. The requirements ask for them per
+       function, which the specification does not provide.
+   * - APB registers and PSLVERR
+     - ``reg_map_sweep``, ``stats_errors``. Bad values (weight 0, alpha
+       above 9, port) only in the CSR unit test.
+     - Exactly for addresses. Values are checked at unit level only.
+   * - Each reset alone, in mid-traffic, with an access in the first cycle
+     - ``reset_mid_traffic``, ``reset_ports_idle``,
+       ``reset_both_directions``, ``tx_reset``, ``flr_first_cycle``
+     - Exactly, except that the cycle in which ``flr_active`` falls is not
+       driven
+   * - Cells conserved, no cell freed twice
+     - Fills after faults and FLRs, the ``cell_buffer`` proof
+     - Approximately. There is no occupancy register, so a leak shows only
+       at a fill.
+   * - Each queue is FIFO
+     - The scoreboards of every test, the ``queue_mgr`` proof
+     - Exactly
+   * - Counters equal the cells held
+     - The model's accounts at the end of every test, the ``acct`` proofs
+     - Approximately. The ports show the accounts only through admission
+       outcomes.
+   * - Finish-tag wraparound
+     - ``req_tag_wrap_rejoin``. Every fairness run also wraps the 16 integer
+       bits of a tag every 32 decisions of weight 1, and
+       ``fairness_join_leave`` rejoins functions after random idle spans.
+     - Exactly (the pair bound around rejoins at many phases of the wrap)
+   * - Last free cell released and claimed in the same cycle
+     - Unit test ``last_free_cell``
+     - Not at the top level
+
+Requirement tests
+~~~~~~~~~~~~~~~~~
+
+The tests below close the largest of these gaps. They live in
+``dv/top/tests_req.py`` and run through ``dv/top/test_req_top.py``, each in
+its own simulation. A stalled host stops its ``tready`` inside a jumbo frame,
+as a DMA engine that stops accepting would, rather than through withheld PCIe
+credit. The end-of-test checks of the receive or transmit testbench apply to
+each test.
+
+The flooding tenant of ``req_isolation_flood`` meets its buffer limits while
+its host reads, which the model cannot time. Its copies are therefore sent as
+optional, and the counters expect each of them as admitted when it was
+delivered and as a lossy drop otherwise. The victims' copies stay in their MIN
+pools, so the model decides them exactly. In the same way the design decides
+the copies of the stalled tenant in ``req_isolation_lossless_cotenant``,
+because the model cannot time drop mode.
+
+A test that fails on a listed known issue is marked in ``KNOWN`` of
+``test_req_top.py`` in the way described under Design review cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Build
+     - Stimulus and pass condition
+   * - ``req_isolation_flood``
+     - small
+     - Host 0 stalls inside a jumbo frame and still receives a tenth of the
+       traffic up to its host quota of 600 cells. On host 1, at 50%
+       ``tready``, victims of weights 2, 3 and 4 with MIN pools of 250 cells
+       per unit of weight are preloaded and offered 4% above their share,
+       and tenant F (weight 1) takes the rest of the ingress, about eight
+       times its share. Over 24,000 cycles each victim gets at least 98% of
+       its weighted share of the beats host 1 accepted, with F counted as
+       backlogged, and no victim copy is lost.
+   * - ``req_isolation_flood_backlogged``
+     - small
+     - As ``req_isolation_flood``, with host 1 at 40% ``tready``, the victims
+       offered 1.5 times their share and F about nine times its share, over
+       36,000 cycles. The victims reach their buffer limits too, so their
+       service is set by the scheduler and not by what admission lets in.
+       Every copy is decided by the design, and the counters must match the
+       deliveries.
+   * - ``req_isolation_line_rate``
+     - large
+     - Host 0 stalls inside a jumbo frame. The two ports send 4,000 64-byte
+       frames at line rate, 30% to host 0, which reaches its host quota of
+       400 cells and drops the rest, and 70% over every queue of hosts 1 to
+       3. The ingress lag is 0, the held copies of hosts 1 to 3 level off,
+       and every copy of theirs arrives while host 0 is still stalled.
+   * - ``req_isolation_lossless``
+     - small
+     - Classes 2 and 3 lossless. Tenant A on host 0 receives class 3, and
+       host 0 stalls inside a frame, so A fills its host quota of 300 cells
+       and then headroom. Tenant B on host 1 receives class 2 and class 0
+       from the same partner within a MIN pool of 600 cells. XOFF rises for
+       class 3 only, no lossless copy is dropped, and every copy of B
+       arrives while host 0 is stalled.
+   * - ``req_tx_port_stall``
+     - large
+     - Port 0's MAC holds ``tready`` low inside a jumbo frame while eight
+       port 0 functions ring 64 1,500-byte doorbells. Sixteen port 1 functions
+       ring 3,000 64-byte doorbells over every class. Port 1 sends at least
+       31/75 frames per cycle over the second half, port 0 sends nothing,
+       and everything is sent once port 0 is released.
+   * - ``req_isolation_lossless_cotenant``
+     - small
+     - Expected failure. Class 3 lossless, ``WDOG_TICK`` 1,024,
+       ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 16. Host 0 stalls inside a jumbo
+       frame of G. One partner that honors XOFF sends class 3 to A (host 0,
+       alpha 1/64, so its frames soon take headroom) and to C (host 1, within
+       a MIN pool of 400 cells). XOFF must fall within ``WDOG_LIMIT`` + 2
+       ticks of A's last frame, since A's queue enters drop mode within one
+       tick of the limit and XON follows the flush, and C must get every
+       frame while host 0 stays stalled. A's copies are decided by the
+       design and must add up to its frames, with no lossless drop. It fails
+       as the known issue when XOFF stays up because all of A's frames wait
+       in the stalled host's output.
+   * - ``req_tag_wrap_rejoin``
+     - small
+     - Y and Z of weight 1 stay backlogged on host 1 at 60% ``tready``, so
+       virtual time wraps the 20-bit tag about every 850 cycles. X, also of
+       weight 1, is idle for 16 spans of 300 to 2,100 cycles and rejoins
+       after each. The pair bound holds in exact fractions over every window
+       in which both functions were backlogged.
