@@ -696,7 +696,10 @@ specification.
        and 1,048 in the second with host 0 at 0.081 frames per cycle.
        Assertions ``a_chain_slot``, ``a_chain_bound``,
        ``a_chain_conservation``, ``a_flush_taken`` and ``a_retire_turn`` in
-       every read engine test.
+       every read engine test. At the top, ``stall_flr_jumbo_isolation``:
+       host 1 took 10,177 beats in 10,178 ready cycles from the FLR start,
+       longest gap 0, and the FLR completed in 832 cycles (before the fix
+       91.9%, a 277-cycle gap and 1,100 cycles).
    * - 58
      - The FLR duration bound leaves out the reclaim walker, which frees one
        cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.

@@ -26,10 +26,6 @@ KNOWN = {
                           "function's grant on a stalled host keeps its queue, and the untaken "
                           "flush offer holds the RX flush port, so the FLR and the watchdog "
                           "flush both wait for the host (Design Review, row 54)",
-    "stall_flr_jumbo_isolation": "Known issue: discards of jumbo frames in an FLR wait for the "
-                                 "reclaim walker and hold the account releases of every host "
-                                 "link, so other hosts stop for hundreds of cycles (Design "
-                                 "Review, row 57)",
     "stall_headroom_output": "Known issue: a headroom frame in a stopped host's output leaves "
                              "its queue empty, so the watchdog never judges it and XOFF of the "
                              "pair stays up until the host reads (Design Review, row 51)",
