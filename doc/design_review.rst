@@ -681,10 +681,27 @@ specification.
        it, so other hosts stop for hundreds of cycles per FLR of a function
        with jumbo frames. Flushes had the same effect before.
      - Major
-     - Proposed: release the accounts when the discard leaves the event stage
-       and queue the chain for the walker separately. Not done. The cost is
-       stated in the microarchitecture and listed as a known issue.
-     - None yet.
+     - A discard releases its accounts as it leaves the event stage, and its
+       chain waits for the walker in an eight-entry chain queue in the release
+       unit. A slot is taken when a discard enters the unit, and three stay
+       spare for flushed PDs already read, so a discard never waits in the
+       event stage and a flushed PD never holds the dequeue port. Only the
+       context discards and the flush reads wait for slots. Discard releases
+       and retires take turns on the account port, so a retire waits at most
+       ``2 * hosts - 1`` cycles.
+     - Read engine unit tests ``flr_jumbo_discards_retire_wait`` (seven jumbo
+       frames discarded on a stalled host) and ``flush_jumbo_retire_wait``
+       (40 jumbo frames flushed), both against a walker model that frees one
+       cell per cycle, with 64-byte frames back to back on host 0: longest
+       retire wait 1 cycle and 0.98 frames per cycle or more in both builds.
+       Before the fix (small build) a retire waited 71 cycles in the first,
+       and 1,048 in the second with host 0 at 0.081 frames per cycle.
+       Assertions ``a_chain_slot``, ``a_chain_bound``,
+       ``a_chain_conservation``, ``a_flush_taken`` and ``a_retire_turn`` in
+       every read engine test. At the top, ``stall_flr_jumbo_isolation``:
+       host 1 took 10,177 beats in 10,178 ready cycles from the FLR start,
+       longest gap 0, and the FLR completed in 832 cycles (before the fix
+       91.9%, a 277-cycle gap and 1,100 cycles).
    * - 58
      - The FLR duration bound leaves out the reclaim walker, which frees one
        cell per cycle, so 60 jumbo frames of ``f`` take longer than the bound.
