@@ -49,9 +49,11 @@ module hum_flr
     input logic [     FUNCS-1:0]            tx_db_pending,       // doorbells still in the FIFOs
     input logic [CFG.queues-1:0]            wd_drop,             // RX queues in watchdog drop mode
 
-    // RX FRAMES HELD BY THE READ CONTEXTS
+    // RX FRAMES HELD BY THE READ CONTEXTS, AND GRANTS HELD BY THE QUEUE MANAGERS
     output logic [   FUNC_W-1:0] inflight_func,
-    input  logic [CFG.hosts-1:0] inflight_hit    // registered by the read contexts
+    input  logic [CFG.hosts-1:0] inflight_hit,   // registered by the read contexts
+    input  logic                 rx_held_hit,    // registered by the queue managers
+    input  logic                 tx_held_hit
 );
 
   localparam int unsigned IDX_W = $clog2(FUNCS);
@@ -129,6 +131,7 @@ module hum_flr
   logic                          read_db_q;
   logic                          read_drop_q;
   logic                          read_inflight_q;
+  logic                          read_held_q;
   logic        [      FUNCS-1:0] func_drop;
   logic                          pass_found;
   logic        [      IDX_W-1:0] pass_pick;
@@ -156,7 +159,11 @@ module hum_flr
   assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
   assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
       && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q && !read_drop_q;
-  assign released = accounts_zero && !read_inflight_q;
+  // A grant of the function held behind another function's grant on a stalled link
+  // gives up its queue at once, but its done follows the grant ahead of it, and the
+  // host scheduler closes the turn only at that done. The check therefore also waits
+  // until the queue managers hold no grant of the function, on offer or not reported.
+  assign released = accounts_zero && !read_inflight_q && !read_held_q;
   assign complete = (pass_state == PASS_CHECK) && released && swept_q[pass_idx_q];
 
   assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
@@ -218,6 +225,7 @@ module hum_flr
       read_db_q       <= tx_db_pending[pass_idx_q];
       read_drop_q     <= func_drop[pass_idx_q];
       read_inflight_q <= (inflight_hit != '0);
+      read_held_q     <= rx_held_hit || tx_held_hit;
     end
   end
 
@@ -227,6 +235,7 @@ module hum_flr
   // holds, waiting or started, until they retire or are discarded, one cycle late and
   // inside the flush state of the pass. Grants of the function stop within a few
   // cycles of the start, long before its sweep ends, so one sample misses nothing.
+  // The queue managers answer the same query for the grants they hold.
   assign inflight_func = FUNC_W'(pass_idx_q);
 
   // RETRY TICK
@@ -301,11 +310,11 @@ module hum_flr
 
   // RX FLUSH ARBITER
   // The queue manager runs one flush at a time. The watchdog and the passes take
-  // turns, and an offer that was not taken keeps the port until it is.
+  // turns, and every offer, taken or not, hands the turn to the other one. An offer
+  // that is refused therefore never holds the port, and the other requester is
+  // offered in the next cycle.
   logic rx_outstanding_q;  // a flush was taken and its done has not come
   logic rx_owner_wd_q;  // the outstanding flush is the watchdog's
-  logic rx_locked_q;  // an offer is waiting for ready
-  logic rx_lock_wd_q;
   logic rx_prefer_wd_q;
   logic rx_free;
   logic offer_wd;
@@ -313,21 +322,8 @@ module hum_flr
   logic rx_fire;
 
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
-
-  always_comb begin
-    offer_wd   = 1'b0;
-    offer_pass = 1'b0;
-    if (rx_free) begin
-      if (rx_locked_q) begin
-        offer_wd   = rx_lock_wd_q;
-        offer_pass = !rx_lock_wd_q;
-      end else if (wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q)) begin
-        offer_wd = 1'b1;
-      end else if (rx_req_valid) begin
-        offer_pass = 1'b1;
-      end
-    end
-  end
+  assign offer_wd = rx_free && wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q);
+  assign offer_pass = rx_free && rx_req_valid && !offer_wd;
 
   assign rx_flush_valid = offer_wd || offer_pass;
   assign rx_flush_qid = offer_wd ? wd_flush_qid : (pass_base_q + QUEUE_W'(rx_issued_q));
@@ -339,16 +335,12 @@ module hum_flr
     if (!rst_n) begin
       rx_outstanding_q <= 1'b0;
       rx_owner_wd_q    <= 1'b0;
-      rx_locked_q      <= 1'b0;
-      rx_lock_wd_q     <= 1'b0;
       rx_prefer_wd_q   <= 1'b0;
     end else begin
-      rx_locked_q  <= rx_flush_valid && !rx_flush_ready;
-      rx_lock_wd_q <= offer_wd;
+      if (rx_flush_valid) rx_prefer_wd_q <= !offer_wd;
       if (rx_fire) begin
         rx_outstanding_q <= 1'b1;
         rx_owner_wd_q    <= offer_wd;
-        rx_prefer_wd_q   <= !offer_wd;
       end else if (rx_flush_done_valid) begin
         rx_outstanding_q <= 1'b0;
       end
@@ -392,11 +384,14 @@ module hum_flr
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> ((32'(start_func) < FUNCS) && !active_q[IDX_W'(start_func)]));
 
-  a_rx_flush_hold :
+  // A refused offer steps aside for the other requester
+  a_rx_offer_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_flush_valid && !rx_flush_ready) |=> (rx_flush_valid && $stable(
-      rx_flush_qid
-  )));
+      (offer_pass && !rx_flush_ready) |=> (!(rx_free && wd_flush_valid) || offer_wd));
+
+  a_rx_offer_turns_wd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (offer_wd && !rx_flush_ready) |=> (!(rx_free && rx_req_valid) || offer_pass));
 
   a_tx_flush_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

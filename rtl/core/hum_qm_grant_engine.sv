@@ -27,6 +27,10 @@ module hum_qm_grant_engine
     input  logic                    yield_valid,  // a flush waits for this queue
     input  logic   [     QID_W-1:0] yield_qid,
 
+    // Grants of one function held, on offer or not yet reported
+    input  logic [FUNC_W-1:0] query_func,
+    output logic              query_hit,
+
     // Queues held, for the exclusion of other holders
     output logic [SLOTS-1:0]            hold_valid,
     output logic [SLOTS-1:0][QID_W-1:0] hold_qid,
@@ -94,6 +98,7 @@ module hum_qm_grant_engine
   logic stop[SLOTS];
   grant_end_e stop_reason[SLOTS];
   logic withdrawn[SLOTS];
+  logic aborted[SLOTS];  // stopped by func_stop or a flush, queue given up
   logic [CREDIT_W-1:0] end_bytes[SLOTS];
   logic [DESC_W-1:0] end_frames[SLOTS];
   grant_end_e end_reason[SLOTS];
@@ -123,6 +128,7 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
   logic [SLOTS-1:0] withdraw_now;
+  logic [SLOTS-1:0] abort_hit;
 
   // ACTIVE GRANT
   logic [IDX_W-1:0] a;
@@ -189,8 +195,30 @@ module hum_qm_grant_engine
       tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
       ready[k]      = (state[k] == SLOT_READY);
       occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
-      hold_valid[k] = occupied[k];
+      hold_valid[k] = occupied[k] && !aborted[k];
       hold_qid[k]   = qid[k];
+    end
+  end
+
+  // A grant of a stopped function or of a queue that a flush waits for gives up
+  // its queue in the next cycle, wherever it sits in the ring, and from then on
+  // can only end with no further frame. Its done still goes out in grant order,
+  // so the scheduler sees it as any other stopped grant.
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      logic [FUNC_IDX_W-1:0] func;
+      func = FUNC_IDX_W'(qid[k] >> CLASS_SHIFT);
+      abort_hit[k] = func_stop[func] || (yield_valid && (yield_qid == qid[k]));
+    end
+  end
+
+  // FUNCTION QUERY
+  always_comb begin
+    query_hit = grant_valid && (FUNC_W'(QID_W'(grant.qid) >> CLASS_SHIFT) == query_func);
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      if ((state[k] != SLOT_FREE) && (FUNC_W'(qid[k] >> CLASS_SHIFT) == query_func)) begin
+        query_hit = 1'b1;
+      end
     end
   end
 
@@ -228,7 +256,7 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
-  assign a_stop_end = a_ready && stop[a];
+  assign a_stop_end = (a_ready && stop[a]) || (act_held && aborted[a]);
   assign a_dead = a_ready && !rdq && !started && !stop[a] && (!ne[a] || !eff_ok);
   assign a_live_idle = a_ready && !rdq && !stop[a] && ne[a] && eff_ok && (!wait_known || fits_wait);
 
@@ -281,7 +309,7 @@ module hum_qm_grant_engine
         gone = withdrawn[k] || withdraw_now[k];
         ok = (cont[k] || gone) ? ok_prev : own_ok[k];
         ok_prev = ok;
-        dead = occupied[k] && (gone || (ready[k] && (stop[k] || !ne[k] || !ok)));
+        dead = occupied[k] && (gone || aborted[k] || (ready[k] && (stop[k] || !ne[k] || !ok)));
         live = ready[k] && !gone && !stop[k] && ne[k] && ok;
         if (pass) begin
           if (dead) begin
@@ -357,7 +385,7 @@ module hum_qm_grant_engine
     for (int d = SLOTS - 1; d >= 0; d--) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k]) begin
+      if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k] && !aborted[k]) begin
         has_wait = 1'b1;
         wait_idx = k;
       end
@@ -404,10 +432,12 @@ module hum_qm_grant_engine
       for (int unsigned k = 0; k < SLOTS; k++) begin
         state[k]     <= SLOT_FREE;
         withdrawn[k] <= 1'b0;
+        aborted[k]   <= 1'b0;
       end
     end else begin
       for (int unsigned k = 0; k < SLOTS; k++) begin
         if (withdraw_now[k]) withdrawn[k] <= 1'b1;
+        if (occupied[k] && abort_hit[k]) aborted[k] <= 1'b1;
         if (state[k] == SLOT_HEAD) state[k] <= SLOT_READY;
         if (has_wait && start_gnt && (IDX_W'(k) == wait_idx)) state[k] <= SLOT_HEAD;
       end
@@ -419,6 +449,7 @@ module hum_qm_grant_engine
       if (accept) begin
         state[wr[IDX_W-1:0]]     <= start_new ? SLOT_HEAD : SLOT_WAIT;
         withdrawn[wr[IDX_W-1:0]] <= 1'b0;
+        aborted[wr[IDX_W-1:0]]   <= 1'b0;
       end
     end
   end
@@ -427,12 +458,8 @@ module hum_qm_grant_engine
     for (int unsigned k = 0; k < SLOTS; k++) begin
       // Stops act from the cycle after the input, on every held grant of the
       // function, class or flushed queue.
-      logic [FUNC_IDX_W-1:0] func;
-      logic                  flushed;
-      func = FUNC_IDX_W'(qid[k] >> CLASS_SHIFT);
-      flushed = yield_valid && (yield_qid == qid[k]);
-      stop[k] <= func_stop[func] || flushed || pause[CLASS_SHIFT'(qid[k])];
-      stop_reason[k] <= (func_stop[func] || flushed) ? GRANT_ABORT : GRANT_PAUSED;
+      stop[k] <= abort_hit[k] || aborted[k] || pause[CLASS_SHIFT'(qid[k])];
+      stop_reason[k] <= (abort_hit[k] || aborted[k]) ? GRANT_ABORT : GRANT_PAUSED;
 
       if (e1_hit[k]) begin
         tail[k]   <= e1_dummy;
@@ -596,6 +623,28 @@ module hum_qm_grant_engine
 
   a_ring_size :
   assert property (@(posedge clk) RING == 2 * SLOTS);
+
+  // A grant that gave up its queue reads nothing more and ends with no further frame
+  for (genvar k = 0; k < SLOTS; k++) begin : g_abort_assert
+    a_abort_no_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (aborted[k] && (state[k] == SLOT_WAIT)) |=> (state[k] != SLOT_HEAD));
+
+    a_abort_no_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (aborted[k] && (a == IDX_W'(k)) && act_held) |-> !commit);
+
+    a_abort_released :
+    assert property (@(posedge clk) disable iff (!rst_n) aborted[k] |-> !hold_valid[k]);
+
+    a_abort_stops :
+    assert property (@(posedge clk) disable iff (!rst_n) aborted[k] |-> stop[k]);
+
+    // A stop of a held grant gives up its queue in the next cycle
+    a_stop_releases :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (occupied[k] && abort_hit[k]) |=> !hold_valid[k]);
+  end
 `endif
 
 endmodule

@@ -50,7 +50,11 @@ module hum_queue_mgr
     output logic               flush_ready,
     input  logic [QUEUE_W-1:0] flush_qid,
     output logic               flush_done_valid,
-    output logic [QUEUE_W-1:0] flush_done_qid
+    output logic [QUEUE_W-1:0] flush_done_qid,
+
+    // GRANTS OF ONE FUNCTION
+    input  logic [FUNC_W-1:0] held_func,
+    output logic              held_hit    // registered
 );
 
   localparam int unsigned OUTPUTS = QM.outputs;
@@ -67,6 +71,8 @@ module hum_queue_mgr
   localparam int unsigned DEQ_COUNT_W = $clog2(DEQ_DEPTH + 1);
   localparam int unsigned FLUSH_WAIT_W = 4;  // a flush waits at most 15 cycles for a read
   localparam logic [FLUSH_WAIT_W-1:0] FLUSH_WAIT_MAX = '1;
+  // A flush offer is taken within this many cycles while no other flush runs
+  localparam int unsigned FLUSH_TAKE_MAX = OUTPUTS + 2;
 
   typedef struct packed {
     pd_t              pd;
@@ -107,6 +113,7 @@ module hum_queue_mgr
   logic [QID_W-1:0] out_commit_qid[OUTPUTS];
   logic [PD_AW-1:0] out_commit_addr[OUTPUTS];
   logic [OUTPUTS-1:0] out_commit_empties;
+  logic [OUTPUTS-1:0] out_query_hit;
 
   // START ARBITRATION
   logic [STARTERS-1:0] start_req;
@@ -181,9 +188,10 @@ module hum_queue_mgr
   // QUEUE EXCLUSION
   // A queue is walked by one holder at a time, so a grant or flush of a queue that is
   // already held waits. Grants that meet on one queue in the same cycle go in output
-  // order. A requested flush goes first: new grants of its queue wait, and the grants
-  // that hold it stop at their next frame boundary, so a stalled output never holds
-  // up a flush.
+  // order. A requested flush goes first: new grants of its queue wait, and every
+  // grant of it gives the queue up in the next cycle, the active one at its frame
+  // boundary and held ones with no frame. A stalled output therefore never holds up
+  // a flush, even through a grant waiting behind its active one.
   always_comb begin
     flush_held = 1'b0;
     for (int unsigned o = 0; o < OUTPUTS; o++) begin
@@ -223,6 +231,8 @@ module hum_queue_mgr
         .func_stop      (func_stop),
         .yield_valid    (flush_valid && (flush_state == FLUSH_IDLE)),
         .yield_qid      (QID_W'(flush_qid)),
+        .query_func     (held_func),
+        .query_hit      (out_query_hit[o]),
         .hold_valid     (hold_valid[o]),
         .hold_qid       (hold_qid[o]),
         .start_req      (out_start_req[o]),
@@ -248,6 +258,11 @@ module hum_queue_mgr
         .commit_addr    (out_commit_addr[o]),
         .commit_empties (out_commit_empties[o])
     );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_hit <= 1'b0;
+    else held_hit <= (out_query_hit != '0);
   end
 
   // START ARBITRATION
@@ -412,11 +427,27 @@ module hum_queue_mgr
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_flush_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (flush_valid && !flush_ready) |=> (flush_valid && $stable(
-      flush_qid
-  )));
+  // An offer can change while it is not taken, but one that stays is taken in time.
+  int unsigned               flush_offered;
+  logic        [QUEUE_W-1:0] flush_offered_qid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_offered     <= 0;
+      flush_offered_qid <= '0;
+    end else begin
+      flush_offered_qid <= flush_qid;
+      if (flush_valid && !flush_ready && (flush_state == FLUSH_IDLE) && init_done) begin
+        flush_offered <= (flush_offered != 0 && flush_offered_qid != flush_qid)
+            ? 1 : flush_offered + 1;
+      end else begin
+        flush_offered <= 0;
+      end
+    end
+  end
+
+  a_flush_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_offered < FLUSH_TAKE_MAX);
 
   a_deq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 FUNCTIONS = 34
 HOSTS = 2
@@ -34,6 +34,7 @@ class QueueManager:
         self.done_at = 0
         self.done_now = False
         self.owner_wd = False
+        self.refuse = set()  # queues whose flush is not taken, as behind a held grant
 
     def drive(self, cycle):
         self.done_now = self.busy and cycle == self.done_at
@@ -64,6 +65,9 @@ class Bench:
         self.inflight = [[] for _ in range(HOSTS)]  # functions of started frames per host
         self.inflight_hit = [0] * HOSTS  # answer of each read context, one cycle late
         self.clear_since = [0] * FUNCTIONS  # first cycle with no started frame in flight
+        self.held = {"rx": set(), "tx": set()}  # functions with grants in a queue manager
+        self.held_hit = {"rx": 0, "tx": 0}  # answer of each queue manager, one cycle late
+        self.held_since = [0] * FUNCTIONS  # first cycle with no grant held
         self.active = set()
         self.starts = {}  # function -> start cycle of the FLR that runs
         self.sweep_end = {}  # function -> cycle of its sweep done
@@ -83,6 +87,7 @@ class Bench:
         self.wd_dones = 0
         self.rx.busy = False
         self.tx.busy = False
+        self.rx.refuse = set()
         self.errors = []
 
     async def reset(self, first=False):
@@ -95,7 +100,7 @@ class Bench:
         for name in ("start_valid", "start_func", "sweep_done", "wd_flush_valid", "wd_flush_qid",
                      "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_qid",
                      "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid",
-                     "inflight_hit") + ACCOUNTS:
+                     "inflight_hit", "rx_held_hit", "tx_held_hit") + ACCOUNTS:
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -151,10 +156,21 @@ class Bench:
         for frames in self.inflight:
             for f in frames:
                 self.clear_since[f] = cycle + 1
+        dut.rx_held_hit.value = self.held_hit["rx"]
+        dut.tx_held_hit.value = self.held_hit["tx"]
+        for funcs in self.held.values():
+            for f in funcs:
+                self.held_since[f] = cycle + 1
+        if self.rx.refuse and rx_ready:
+            await Timer(1, unit="ps")
+            if int(dut.rx_flush_valid.value) and int(dut.rx_flush_qid.value) in self.rx.refuse:
+                rx_ready = False
+                dut.rx_flush_ready.value = 0
 
         await ReadOnly()
         query = int(dut.inflight_func.value)
         self.inflight_hit = [int(query in frames) for frames in self.inflight]
+        self.held_hit = {side: int(query in funcs) for side, funcs in self.held.items()}
         active = int(dut.flr_active.value)
         active_set = {f for f in range(FUNCTIONS) if active >> f & 1}
 
@@ -262,8 +278,10 @@ class Bench:
         # with the accounts
         if self.clear_since[func] > cycle - 3:
             self.errors.append(f"cycle {cycle}: {func} done with a started frame in flight")
+        if self.held_since[func] > cycle - 3:
+            self.errors.append(f"cycle {cycle}: {func} done with a grant held")
         ready_at = max(self.sweep_end.get(func, cycle), self.zero_since[func],
-                       self.clear_since[func])
+                       self.clear_since[func], self.held_since[func])
         self.completed.append((func, self.starts[func], cycle, ready_at))
 
     async def run(self, cycles):
@@ -405,6 +423,61 @@ async def test_inflight_gate(dut):
     bench.inflight[0].remove(other)
     await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
     assert [f for f, *_ in bench.completed] == [func, other]
+    bench.check_latency(RETRY + PASS_BOUND)
+
+
+@cocotb.test()
+async def test_stalled_grant_watchdog(dut):
+    """The queue manager refuses the FLR's flush of one queue for as long as a grant
+    of the function waits behind another function's grant on a stalled host. In that
+    interval every watchdog flush of another function's queue is taken within 2
+    cycles of its request and its done passed back within 2 cycles plus the flush
+    time. The FLR completes only once no queue manager holds a grant of it."""
+    bench = Bench(dut, 9)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 100
+    bench.rx.ready_p = 1.0
+    func = 9
+    bench.rx.refuse = {func * CLASSES + 1}
+    bench.held["rx"].add(func)
+    bench.requests = [func]
+    await bench.run(200)
+    assert bench.rx_flushed[func] == {func * CLASSES}, "setup: the refused flush was taken"
+
+    taken_bound = 2
+    done_bound = taken_bound + bench.rx.max_delay
+    for k in range(5):
+        requested = bench.cycle + 1
+        bench.wd_valid = True
+        bench.wd_qid = (20 + k) * CLASSES + 3
+        dones = bench.wd_dones
+        while bench.wd_dones == dones:
+            await bench.run(1)
+            if bench.wd_valid:
+                assert bench.cycle - requested < taken_bound, (
+                    f"watchdog flush of queue {bench.wd_qid} not taken "
+                    f"{bench.cycle - requested + 1} cycles after its request, with the "
+                    "FLR's flush refused")
+            assert bench.cycle - requested < done_bound, (
+                f"watchdog flush of queue {bench.wd_qid} not done within {done_bound} cycles")
+        await bench.run(30)
+    assert not bench.completed
+
+    # The host resumes and the flush is taken, but a grant of the function stays held
+    bench.rx.refuse = set()
+    await bench.run(RETRY + 2 * PASS_BOUND)
+    assert bench.rx_flushed[func] == set(range(func * CLASSES, (func + 1) * CLASSES))
+    assert not bench.completed, "FLR completed with a grant of the function held"
+
+    # A TX grant holds a second FLR in the same way
+    bench.held["tx"].add(func + 1)
+    bench.requests = [func + 1]
+    await bench.run(RETRY + 2 * PASS_BOUND)
+    assert not bench.completed, "FLR completed with a grant of the function held"
+    bench.held["rx"].discard(func)
+    bench.held["tx"].discard(func + 1)
+    await bench.run_until_idle(RETRY + 3 * PASS_BOUND)
+    assert sorted(f for f, *_ in bench.completed) == [func, func + 1]
     bench.check_latency(RETRY + PASS_BOUND)
 
 

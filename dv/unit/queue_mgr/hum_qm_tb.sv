@@ -49,7 +49,10 @@ module hum_qm_tb
     output logic               flush_ready,
     input  logic [QUEUE_W-1:0] flush_qid,
     output logic               flush_done_valid,
-    output logic [QUEUE_W-1:0] flush_done_qid
+    output logic [QUEUE_W-1:0] flush_done_qid,
+
+    input  logic [FUNC_W-1:0] held_func,
+    output logic              held_hit
 );
 
   hum_queue_mgr #(
@@ -82,7 +85,9 @@ module hum_qm_tb
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
-      .flush_done_qid  (flush_done_qid)
+      .flush_done_qid  (flush_done_qid),
+      .held_func       (held_func),
+      .held_hit        (held_hit)
   );
 
   // FIFO CHECK

@@ -781,6 +781,58 @@ async def test_func_stop(dut):
     await env.drain()
 
 
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_held_grant_flush(dut):
+    """On an output stalled for PCIe credit, grants of two other functions wait behind
+    the active grant. A stop of one and a flush of the other's queue make both give
+    up their queues at once, so the flushes of those queues and a flush of another
+    function's queue finish while the output stays stalled. The stopped grants then
+    end with no frame, in grant order, once the credit returns."""
+    env = QmEnv(dut, config_from_env(), seed=29)
+    await env.start()
+    out = 1 % env.outputs
+    other = (out + 1) % env.outputs
+    fg, fa = owned_funcs(env, out)[:2]
+    fc, fd = owned_funcs(env, other)[:2]
+    qg, qa, qd, qc = (queue_of(env, fg, 0), queue_of(env, fa, 1), queue_of(env, fd, 2),
+                      queue_of(env, fc, 3))
+    await preload(env, [(qg, 64)] * 3 + [(qa, 64)] * 3 + [(qd, 64)] * 3 + [(qc, 64)] * 3)
+    await hold_grants(env, out, [(qg, 30000, 10), (qa, 30000, 10), (qd, 30000, 10)])
+    assert not env.done_log and env.deq_idx[qg] == 0, "setup: the stalled grant moved"
+    dut.held_func.value = fa
+    await env.run(2)
+    assert int(dut.held_hit.value), "held grant of the stopped function not reported"
+
+    # FLR stop of fa with its flush, and watchdog-style flushes of qc and qd
+    stopped_at = env.cycle
+    env.func_stop = 1 << fa
+    env.flush_queue.extend([qa, qc, qd])
+    take = env.outputs + 2  # cycles from an offer to its take
+    bound = sum(take + 3 + 4 for _ in range(3))
+    while len(env.flush_done_log) < 3:
+        await env.step()
+        assert env.cycle - stopped_at <= bound, (
+            f"flushes done {[q for _, q in env.flush_done_log]} {bound} cycles after the "
+            f"stop, with the output stalled behind the grant of queue {qg}")
+    spent = env.cycle - stopped_at
+    dut._log.info("three flushes done %d cycles after the stop (bound %d)", spent, bound)
+    assert [q for _, q in env.flush_done_log] == [qa, qc, qd]
+    for q in (qa, qc, qd):
+        assert env.commit_idx[q] == 3, f"flush of queue {q} left PDs"
+    assert not env.done_log, "a stopped grant reported ahead of the active grant"
+    assert int(dut.held_hit.value), "stopped grant no longer reported before its done"
+
+    # Credit returns: the active grant sends, then the stopped ones end with no frame.
+    env.pcie[out] = 4096
+    await env.run(40)
+    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    assert got == [(qg, 3, "EMPTY"), (qa, 0, "ABORT"), (qd, 0, "ABORT")], f"ends {got}"
+    assert not int(dut.held_hit.value), "grant still reported after its done"
+    env.func_stop = 0
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_tx_ports(dut):
     """Transmit configuration: every port takes random traffic with PCIe credit tied to
