@@ -647,10 +647,21 @@ specification.
        offer keeps the shared RX flush port. Watchdog flushes and the flushes
        of other FLRs then wait as long as the host is stalled.
      - Critical
-     - Proposed: a held grant stopped by ``func_stop`` or a flush releases its
-       queue at once, and an untaken flush offer does not lock the shared
-       port. Not done. Listed as a known issue.
-     - None yet.
+     - A grant stopped by ``func_stop`` or by a flush of its queue gives the
+       queue up in the next cycle wherever it waits, and ends with no frame
+       and ``GRANT_ABORT`` when its turn comes, so its done stays in grant
+       order. A flush is therefore taken within ``outputs + 2`` cycles of its
+       offer (``a_flush_taken``). The RX flush arbiter passes the turn at
+       every offer, so a refused offer never holds the port. The FLR
+       completes only once no queue manager holds a grant of the function,
+       because the scheduler closes the turn at that grant's done.
+     - Queue manager unit test ``test_held_grant_flush`` (a stop and two
+       flushes behind a grant waiting for PCIe credit: all three flushes done
+       in 21 cycles against a bound of 39, the stopped grants then end empty
+       in order). FLR unit test ``test_stalled_grant_watchdog`` (the FLR's
+       flush refused: five watchdog flushes each taken within 2 cycles and
+       done within 8, completion held by a held RX or TX grant). Both fail on
+       the design before the fix.
    * - 55
      - A frame discarded from a read context keeps the PCIe credit that the
        grant engine took at commit, and no DMA return follows, so every such

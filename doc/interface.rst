@@ -1234,8 +1234,9 @@ several functions can run at once, and each completes on its own. While the
 FLR of ``f`` runs:
 
 * ``f`` is disabled at once. Admission refuses its copies, the schedulers
-  mask it, its active grants end at the next frame boundary and its doorbells
-  are discarded with their credits returned.
+  mask it, its active grants end at the next frame boundary, its grants that
+  have not started end with no frame, and its doorbells are discarded with
+  their credits returned.
 * Its RX and TX queues are flushed while other traffic runs.
 * A frame of ``f`` that has started is finished. A frame has started once
   the read context of its host link or port has read its first cell, even if
@@ -1283,7 +1284,17 @@ of these are zero at one check:
   item holds the FLR.
 * the TX cells reserved or held by ``f``,
 * the doorbells of ``f`` in the doorbell FIFOs,
-* the queues of ``f`` in watchdog drop mode.
+* the queues of ``f`` in watchdog drop mode,
+* the grants of ``f`` issued by a scheduler whose end has not yet been
+  reported back to it.
+
+Grants end in the order in which they were issued on their link. A grant of
+``f`` that waits behind another function's grant on a stalled link therefore
+gives up its queue at once, so the flush of that queue goes ahead, but its end
+is reported only after the grant ahead of it ends, which on a stalled link
+waits for the link to move, and the FLR completes after that. This keeps the scheduler's byte credit
+and deficits of ``f`` exact, because the turn of ``f`` is closed before its
+state is cleared.
 
 The queues are flushed again every 256 cycles while a check fails. At
 completion the tags of ``f`` are at ``V`` of the host and port it is bound to
@@ -1304,11 +1315,21 @@ queued at the start, in the queues or granted to a link, and ``c`` is the
 number of cells of those frames, because the reclaim walker returns one cell
 per cycle and a unicast copy's accounts are released when its chain is handed
 to the walker. This holds when a link is stalled inside a frame of another
-function, except in the case listed under Known issues (a grant of ``f`` held
-behind another function's grant on a stalled host). FLRs of several functions share one flush port per
-direction and one sweep at a time, so each further FLR running at once can add
-its own time. A frame of ``f`` that has started on a stalled link holds the
-FLR open, with no timeout, until its last beat has left.
+function, except while a grant of ``f`` waits behind another function's grant
+on that link, as described above. FLRs of several functions share one flush
+port per direction and one sweep at a time, so each further FLR running at
+once can add its own time. A frame of ``f`` that has started on a stalled link
+holds the FLR open, with no timeout, until its last beat has left.
+
+**Flushes never wait on a link.** A queue manager takes every flush it is
+offered within ``outputs + 2`` cycles while no other flush of it runs (6 on
+RX and 4 on TX in the large build, 4 and 3 in the small), whatever its links
+are doing, because every grant of the flushed queue gives the queue up in the
+cycle after the offer. The watchdog and the FLR passes offer their flushes on
+the shared RX port in turn, cycle by cycle, and a refused offer never holds
+the port. A watchdog flush therefore waits at
+most for the flush in progress and one flush of an FLR, and an FLR never holds
+up the watchdog or another FLR for as long as a link is stalled.
 
 Configuration commit
 --------------------
@@ -1396,6 +1417,10 @@ Requests that meet
        nothing.
    * - Flushes of one queue asked for by an FLR and by the watchdog
      - The queue is flushed twice, which is harmless.
+   * - FLR of ``f`` or a watchdog flush of a queue of ``f``, while a grant of
+       that queue waits behind another function's grant on a stalled link
+     - The waiting grant ends with no frame and the flush goes ahead at once.
+       The end of the grant is reported after the grant ahead of it.
 
 Errors
 ------
@@ -1503,11 +1528,6 @@ Known issues
   when the reclaim walker takes its chain, and account releases of frames that
   have left every link wait behind it. While an FLR or flush returns jumbo
   frames, the other links can stop for up to a few hundred cycles.
-* A grant of a function in FLR that the queue manager holds behind another
-  function's grant on a stalled host keeps its queue until the grant ahead
-  ends, so the FLR's flush of that queue is not taken. The flush offer then
-  keeps the shared RX flush port, so watchdog flushes and the flushes of
-  other FLRs wait too, for as long as the host stays stalled.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

@@ -272,7 +272,10 @@ Schedulers and queue manager
   cycle. Grants between them that cannot send (empty queue, no credit or
   descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
   change at one frame per cycle. A queue is held by at most one grant, so a
-  grant of a queue that is already held waits for its predecessor to end.
+  grant of a queue that is already held waits for its predecessor to end. A
+  held grant that ``func_stop`` or a flush of its queue stops gives the queue
+  up in the next cycle and only waits for its turn to end with no frame
+  (``GRANT_ABORT``), so it no longer counts as a holder.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
@@ -488,10 +491,12 @@ address.
   and the next is requested after its done.
 
   In the queue manager a requested flush goes ahead of grants. While
-  ``flush_valid`` names a queue, no new grant of it is taken, and every held
-  grant of it stops from the next cycle at its frame boundary with
-  ``GRANT_ABORT``, whether or not its output has a free slot. The flush starts
-  once no grant holds the queue, takes every PD the queue holds at its start
+  ``flush_valid`` names a queue, no new grant of it is taken, and every grant
+  of it gives the queue up in the next cycle with ``GRANT_ABORT``, the active
+  one at its frame boundary and those waiting behind it with no frame, whether
+  or not its output has a free slot or PCIe credit. The flush is therefore
+  taken within ``outputs + 2`` cycles of its offer while no other flush runs
+  (``a_flush_taken``). It takes every PD the queue holds at its start
   and those enqueued until it reaches the tail, and sends them to the release
   path with ``discard``. A frame already committed to an output is sent whole.
 
@@ -1087,6 +1092,21 @@ end in that cycle.
 * ``pause``, ``func_stop`` and a waiting flush of the slot's queue are
   sampled into a per-slot stop flag every cycle, so they act from the cycle
   after they are seen.
+* ``func_stop`` and a waiting flush also set a per-slot abort flag that stays
+  until the slot is reused. An aborted slot drops its hold on the queue at
+  once, wherever it sits in the ring, reads neither its head nor a PD, and
+  ends as dead when the successor search or the active pointer reaches it. Its
+  ``ptr``, ``tail`` and ``filled`` go stale once a flush walks the queue, which
+  is why the flag must stay set. Its result is the one a stopped grant always
+  had (no frame, ``GRANT_ABORT``, the credit passed on as for any grant that
+  ends with no frame), and it still goes out in grant order. Without the flag
+  a grant of a function in FLR, waiting behind a grant that waits for a
+  stalled host's PCIe credit or slots, kept its queue for as long as the host
+  stalled, and the flush of that queue was never taken.
+* Each engine answers whether any slot that is not free, or the grant on
+  offer, belongs to the function on ``held_func``. The queue manager ORs the
+  engines and registers the result on ``held_hit`` for the FLR unit, so a
+  slot counts until the cycle its done is sent.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.
@@ -1213,9 +1233,18 @@ with a rotating find-first, so several FLRs share them without starving.
   for its sweep gets its next pass from the sweep's end instead.
 
 The RX flush port of the queue manager is shared with the watchdog. One flush
-is outstanding at a time, an offer that was not taken keeps the port, and
-when both ask the port alternates between them. A new flush can be taken in
-the cycle of the previous done.
+is outstanding at a time, and when both ask, the offer alternates between them
+every cycle, taken or not. We changed this from an offer that kept the port
+until it was taken, because a flush that the queue manager refused then held
+up every watchdog flush behind it. A new flush can be taken in the cycle of
+the previous done.
+
+The check also registers the queue managers' ``held_hit`` answers for the
+function of the pass. A grant of the function that waits behind another
+function's grant on a stalled link gives up its queue at once, but its done
+follows the grant ahead, and the host scheduler closes the function's turn
+and writes back its byte credit and deficits only at that done. Completing
+before it would let the old turn's done change the row of the next tenant.
 
 .. list-table::
    :header-rows: 1
@@ -1253,6 +1282,10 @@ the cycle of the previous done.
      - Function of the pass, and per host whether the RX read context holds a
        frame of it. The TX path's read engine output is left open, because
        every TX frame holds its TX account until it leaves.
+   * - ``rx_held_hit``, ``tx_held_hit``
+     - in
+     - Whether the RX or TX queue manager holds, has on offer or has not yet
+       reported a grant of the function on ``inflight_func``, registered.
 
 **Rates.** A flush of an empty queue takes two cycles, and the next flush
 is taken in the cycle of its done, so a pass over a function that holds
@@ -1360,7 +1393,10 @@ Contracts added with FLR and statistics
 
 RX flush port
   ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
-  flush requests through to it, taking turns with its own. ``flush_done`` goes
+  flush requests through to it, taking turns with its own. The turn passes at
+  every offer, taken or not, so the queue manager's ``flush_valid`` and
+  ``flush_qid`` can change before they are taken, and the queue manager makes
+  no assumption that they hold. ``flush_done`` goes
   to both, and each takes the dones of the queues it asked for. ``hum_flr``
   keeps at most one flush outstanding on each queue manager and routes the
   done to the requester of that flush, so a queue asked for by both is
@@ -1384,7 +1420,9 @@ FLR completion
   ``inflight_hit[h]`` for ``inflight_func``, registered, and the check also
   needs every bit low. A PD counts from its push into the context until it is
   discarded or its link entry retires, which is after its last beat has left
-  the link and its copy count is known.
+  the link and its copy count is known. Each queue manager answers the same
+  query on ``held_hit`` for the grants it holds, has on offer or has not yet
+  reported, and the check needs both answers low as well.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB

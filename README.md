@@ -64,8 +64,8 @@ yet done is listed under Known issues.
 - Queue manager (RX and TX) with per-queue PD lists, one enqueue and one
   dequeue per cycle, a grant engine that holds eight grants per output and
   takes one frame per cycle across grant boundaries, grant withdraw, received
-  pause and function stop inputs, and flushes that stop the grants holding
-  their queue.
+  pause and function stop inputs, and flushes that every grant of their queue
+  gives way to in the next cycle, even behind a stalled host.
 - One WFQ scheduler per host link: associative minimum search with responder
   resolution, exact fixed-quantum charges (quotient, remainder and residue),
   turns decided ahead and withdrawn when a function joins, a byte credit per
@@ -85,7 +85,9 @@ yet done is listed under Known issues.
   answered and dropped, its copies are swept out of the replication queue,
   its frames not yet started in a read context are discarded with their PCIe
   credit refunded, and the FLR completes when every account of the function is
-  zero and no read context holds a frame of it. Tags, byte
+  zero and no read context or grant engine holds a frame or grant of it. The
+  watchdog and the FLRs take turns on the RX flush port, and no flush waits
+  on a stalled link. Tags, byte
   credits, deficits, descriptor counts, tokens and watchdog state are cleared.
 - Statistics in 1R1W RAM: per queue, 64-bit RX packets, bytes, lossy,
   lossless and watchdog drops and ECN marks, TX packets, bytes and drops, and
@@ -181,13 +183,10 @@ last stage each run reached, in ps.
 Each line is a test that fails as a listed known issue, a target that is
 missed, or a part that is not built yet.
 
-- FLR on a stalled host: a grant of the function held behind another
-  function's grant on a stalled host keeps its queue, so the FLR's flush of
-  that queue is not taken, and the waiting flush holds the RX flush port that
-  the watchdog and other FLRs share until the host moves (design review row
-  54). A discarded unicast frame that waits for room in the reclaim walker
-  holds every context's releases, so other hosts pause for hundreds of
-  cycles in an FLR of a function with jumbo frames (row 57).
+- FLR on a stalled host: a discarded unicast frame that waits for room in
+  the reclaim walker holds every context's releases, so other hosts pause for
+  hundreds of cycles in an FLR of a function with jumbo frames (design review
+  row 57).
 - The FLR completion check samples the read contexts once per pass (row 60).
   A replicated HEADROOM copy of the function that the queue manager has taken
   from its queue but not yet handed to a context holds no account, and it is
