@@ -49,11 +49,9 @@ module hum_flr
     input logic [     FUNCS-1:0]            tx_db_pending,       // doorbells still in the FIFOs
     input logic [CFG.queues-1:0]            wd_drop,             // RX queues in watchdog drop mode
 
-    // RX FRAMES HELD BY THE READ CONTEXTS, AND GRANTS HELD BY THE QUEUE MANAGERS
+    // RX FRAMES HELD BY THE READ CONTEXTS
     output logic [   FUNC_W-1:0] inflight_func,
-    input  logic [CFG.hosts-1:0] inflight_hit,   // registered by the read contexts
-    input  logic                 rx_held_hit,    // registered by the queue managers
-    input  logic                 tx_held_hit
+    input  logic [CFG.hosts-1:0] inflight_hit    // registered by the read contexts
 );
 
   localparam int unsigned IDX_W = $clog2(FUNCS);
@@ -131,7 +129,6 @@ module hum_flr
   logic                          read_db_q;
   logic                          read_drop_q;
   logic                          read_inflight_q;
-  logic                          read_held_q;
   logic        [      FUNCS-1:0] func_drop;
   logic                          pass_found;
   logic        [      IDX_W-1:0] pass_pick;
@@ -159,11 +156,7 @@ module hum_flr
   assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
   assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
       && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q && !read_drop_q;
-  // A grant of the function held behind another function's grant on a stalled link
-  // gives up its queue at once, but its done follows the grant ahead of it, and the
-  // host scheduler closes the turn only at that done. The check therefore also waits
-  // until the queue managers hold no grant of the function, on offer or not reported.
-  assign released = accounts_zero && !read_inflight_q && !read_held_q;
+  assign released = accounts_zero && !read_inflight_q;
   assign complete = (pass_state == PASS_CHECK) && released && swept_q[pass_idx_q];
 
   assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
@@ -225,7 +218,6 @@ module hum_flr
       read_db_q       <= tx_db_pending[pass_idx_q];
       read_drop_q     <= func_drop[pass_idx_q];
       read_inflight_q <= (inflight_hit != '0);
-      read_held_q     <= rx_held_hit || tx_held_hit;
     end
   end
 
@@ -235,7 +227,6 @@ module hum_flr
   // holds, waiting or started, until they retire or are discarded, one cycle late and
   // inside the flush state of the pass. Grants of the function stop within a few
   // cycles of the start, long before its sweep ends, so one sample misses nothing.
-  // The queue managers answer the same query for the grants they hold.
   assign inflight_func = FUNC_W'(pass_idx_q);
 
   // RETRY TICK

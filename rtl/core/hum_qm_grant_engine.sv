@@ -27,10 +27,6 @@ module hum_qm_grant_engine
     input  logic                    yield_valid,  // a flush waits for this queue
     input  logic   [     QID_W-1:0] yield_qid,
 
-    // Grants of one function held, on offer or not yet reported
-    input  logic [FUNC_W-1:0] query_func,
-    output logic              query_hit,
-
     // Queues held, for the exclusion of other holders
     output logic [SLOTS-1:0]            hold_valid,
     output logic [SLOTS-1:0][QID_W-1:0] hold_qid,
@@ -209,16 +205,6 @@ module hum_qm_grant_engine
       logic [FUNC_IDX_W-1:0] func;
       func = FUNC_IDX_W'(qid[k] >> CLASS_SHIFT);
       abort_hit[k] = func_stop[func] || (yield_valid && (yield_qid == qid[k]));
-    end
-  end
-
-  // FUNCTION QUERY
-  always_comb begin
-    query_hit = grant_valid && (FUNC_W'(QID_W'(grant.qid) >> CLASS_SHIFT) == query_func);
-    for (int unsigned k = 0; k < SLOTS; k++) begin
-      if ((state[k] != SLOT_FREE) && (FUNC_W'(qid[k] >> CLASS_SHIFT) == query_func)) begin
-        query_hit = 1'b1;
-      end
     end
   end
 

@@ -50,11 +50,7 @@ module hum_queue_mgr
     output logic               flush_ready,
     input  logic [QUEUE_W-1:0] flush_qid,
     output logic               flush_done_valid,
-    output logic [QUEUE_W-1:0] flush_done_qid,
-
-    // GRANTS OF ONE FUNCTION
-    input  logic [FUNC_W-1:0] held_func,
-    output logic              held_hit    // registered
+    output logic [QUEUE_W-1:0] flush_done_qid
 );
 
   localparam int unsigned OUTPUTS = QM.outputs;
@@ -113,7 +109,6 @@ module hum_queue_mgr
   logic [QID_W-1:0] out_commit_qid[OUTPUTS];
   logic [PD_AW-1:0] out_commit_addr[OUTPUTS];
   logic [OUTPUTS-1:0] out_commit_empties;
-  logic [OUTPUTS-1:0] out_query_hit;
 
   // START ARBITRATION
   logic [STARTERS-1:0] start_req;
@@ -231,8 +226,6 @@ module hum_queue_mgr
         .func_stop      (func_stop),
         .yield_valid    (flush_valid && (flush_state == FLUSH_IDLE)),
         .yield_qid      (QID_W'(flush_qid)),
-        .query_func     (held_func),
-        .query_hit      (out_query_hit[o]),
         .hold_valid     (hold_valid[o]),
         .hold_qid       (hold_qid[o]),
         .start_req      (out_start_req[o]),
@@ -258,11 +251,6 @@ module hum_queue_mgr
         .commit_addr    (out_commit_addr[o]),
         .commit_empties (out_commit_empties[o])
     );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) held_hit <= 1'b0;
-    else held_hit <= (out_query_hit != '0);
   end
 
   // START ARBITRATION

@@ -44,9 +44,7 @@ module hum_flr_tb
     input logic [CFG.queues-1:0]            wd_drop,
 
     output logic [   FUNC_W-1:0] inflight_func,
-    input  logic [CFG.hosts-1:0] inflight_hit,
-    input  logic                 rx_held_hit,
-    input  logic                 tx_held_hit
+    input  logic [CFG.hosts-1:0] inflight_hit
 );
 
   hum_flr #(
@@ -84,9 +82,7 @@ module hum_flr_tb
       .tx_db_pending      (tx_db_pending),
       .wd_drop            (wd_drop),
       .inflight_func      (inflight_func),
-      .inflight_hit       (inflight_hit),
-      .rx_held_hit        (rx_held_hit),
-      .tx_held_hit        (tx_held_hit)
+      .inflight_hit       (inflight_hit)
   );
 
 endmodule

@@ -65,9 +65,6 @@ class Bench:
         self.inflight = [[] for _ in range(HOSTS)]  # functions of started frames per host
         self.inflight_hit = [0] * HOSTS  # answer of each read context, one cycle late
         self.clear_since = [0] * FUNCTIONS  # first cycle with no started frame in flight
-        self.held = {"rx": set(), "tx": set()}  # functions with grants in a queue manager
-        self.held_hit = {"rx": 0, "tx": 0}  # answer of each queue manager, one cycle late
-        self.held_since = [0] * FUNCTIONS  # first cycle with no grant held
         self.active = set()
         self.starts = {}  # function -> start cycle of the FLR that runs
         self.sweep_end = {}  # function -> cycle of its sweep done
@@ -100,7 +97,7 @@ class Bench:
         for name in ("start_valid", "start_func", "sweep_done", "wd_flush_valid", "wd_flush_qid",
                      "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_qid",
                      "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid",
-                     "inflight_hit", "rx_held_hit", "tx_held_hit") + ACCOUNTS:
+                     "inflight_hit") + ACCOUNTS:
             getattr(dut, name).value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
@@ -156,11 +153,6 @@ class Bench:
         for frames in self.inflight:
             for f in frames:
                 self.clear_since[f] = cycle + 1
-        dut.rx_held_hit.value = self.held_hit["rx"]
-        dut.tx_held_hit.value = self.held_hit["tx"]
-        for funcs in self.held.values():
-            for f in funcs:
-                self.held_since[f] = cycle + 1
         if self.rx.refuse and rx_ready:
             await Timer(1, unit="ps")
             if int(dut.rx_flush_valid.value) and int(dut.rx_flush_qid.value) in self.rx.refuse:
@@ -170,7 +162,6 @@ class Bench:
         await ReadOnly()
         query = int(dut.inflight_func.value)
         self.inflight_hit = [int(query in frames) for frames in self.inflight]
-        self.held_hit = {side: int(query in funcs) for side, funcs in self.held.items()}
         active = int(dut.flr_active.value)
         active_set = {f for f in range(FUNCTIONS) if active >> f & 1}
 
@@ -278,10 +269,8 @@ class Bench:
         # with the accounts
         if self.clear_since[func] > cycle - 3:
             self.errors.append(f"cycle {cycle}: {func} done with a started frame in flight")
-        if self.held_since[func] > cycle - 3:
-            self.errors.append(f"cycle {cycle}: {func} done with a grant held")
         ready_at = max(self.sweep_end.get(func, cycle), self.zero_since[func],
-                       self.clear_since[func], self.held_since[func])
+                       self.clear_since[func])
         self.completed.append((func, self.starts[func], cycle, ready_at))
 
     async def run(self, cycles):
@@ -432,14 +421,13 @@ async def test_stalled_grant_watchdog(dut):
     of the function waits behind another function's grant on a stalled host. In that
     interval every watchdog flush of another function's queue is taken within 2
     cycles of its request and its done passed back within 2 cycles plus the flush
-    time. The FLR completes only once no queue manager holds a grant of it."""
+    time, and another function's FLR is not held up either once the refusal ends."""
     bench = Bench(dut, 9)
     await bench.reset(first=True)
     bench.sweep_cycles = 100
     bench.rx.ready_p = 1.0
     func = 9
     bench.rx.refuse = {func * CLASSES + 1}
-    bench.held["rx"].add(func)
     bench.requests = [func]
     await bench.run(200)
     assert bench.rx_flushed[func] == {func * CLASSES}, "setup: the refused flush was taken"
@@ -463,22 +451,15 @@ async def test_stalled_grant_watchdog(dut):
         await bench.run(30)
     assert not bench.completed
 
-    # The host resumes and the flush is taken, but a grant of the function stays held
-    bench.rx.refuse = set()
-    await bench.run(RETRY + 2 * PASS_BOUND)
-    assert bench.rx_flushed[func] == set(range(func * CLASSES, (func + 1) * CLASSES))
-    assert not bench.completed, "FLR completed with a grant of the function held"
-
-    # A TX grant holds a second FLR in the same way
-    bench.held["tx"].add(func + 1)
+    # The refusal ends, and both this FLR and one started meanwhile complete
     bench.requests = [func + 1]
-    await bench.run(RETRY + 2 * PASS_BOUND)
-    assert not bench.completed, "FLR completed with a grant of the function held"
-    bench.held["rx"].discard(func)
-    bench.held["tx"].discard(func + 1)
-    await bench.run_until_idle(RETRY + 3 * PASS_BOUND)
+    await bench.run(50)
+    bench.rx.refuse = set()
+    await bench.run_until_idle(2 * PASS_BOUND)
     assert sorted(f for f, *_ in bench.completed) == [func, func + 1]
-    bench.check_latency(RETRY + PASS_BOUND)
+    for f, _, done, ready_at in bench.completed:
+        assert done - ready_at <= PASS_BOUND or f == func, (
+            f"FLR of {f} done {done - ready_at} cycles after it could complete")
 
 
 @cocotb.test()

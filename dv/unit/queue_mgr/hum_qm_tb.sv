@@ -49,10 +49,7 @@ module hum_qm_tb
     output logic               flush_ready,
     input  logic [QUEUE_W-1:0] flush_qid,
     output logic               flush_done_valid,
-    output logic [QUEUE_W-1:0] flush_done_qid,
-
-    input  logic [FUNC_W-1:0] held_func,
-    output logic              held_hit
+    output logic [QUEUE_W-1:0] flush_done_qid
 );
 
   hum_queue_mgr #(
@@ -85,9 +82,7 @@ module hum_qm_tb
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
-      .flush_done_qid  (flush_done_qid),
-      .held_func       (held_func),
-      .held_hit        (held_hit)
+      .flush_done_qid  (flush_done_qid)
   );
 
   // FIFO CHECK

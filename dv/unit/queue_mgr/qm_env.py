@@ -176,7 +176,6 @@ class QmEnv:
         dut.withdraw.value = 0
         dut.pause.value = 0
         dut.func_stop.value = 0
-        dut.held_func.value = 0
 
     def random_pd(self, length=None):
         values = {name: self.rng.getrandbits(width) for name, width in PD_FIELDS}

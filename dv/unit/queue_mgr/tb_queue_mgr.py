@@ -799,9 +799,6 @@ async def test_held_grant_flush(dut):
     await preload(env, [(qg, 64)] * 3 + [(qa, 64)] * 3 + [(qd, 64)] * 3 + [(qc, 64)] * 3)
     await hold_grants(env, out, [(qg, 30000, 10), (qa, 30000, 10), (qd, 30000, 10)])
     assert not env.done_log and env.deq_idx[qg] == 0, "setup: the stalled grant moved"
-    dut.held_func.value = fa
-    await env.run(2)
-    assert int(dut.held_hit.value), "held grant of the stopped function not reported"
 
     # FLR stop of fa with its flush, and watchdog-style flushes of qc and qd
     stopped_at = env.cycle
@@ -820,14 +817,12 @@ async def test_held_grant_flush(dut):
     for q in (qa, qc, qd):
         assert env.commit_idx[q] == 3, f"flush of queue {q} left PDs"
     assert not env.done_log, "a stopped grant reported ahead of the active grant"
-    assert int(dut.held_hit.value), "stopped grant no longer reported before its done"
 
     # Credit returns: the active grant sends, then the stopped ones end with no frame.
     env.pcie[out] = 4096
     await env.run(40)
     got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
     assert got == [(qg, 3, "EMPTY"), (qa, 0, "ABORT"), (qd, 0, "ABORT")], f"ends {got}"
-    assert not int(dut.held_hit.value), "grant still reported after its done"
     env.func_stop = 0
     env.scheduler = standard_scheduler(env)
     await env.drain()
