@@ -144,11 +144,7 @@ module hum_qm_formal
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
-      .flush_done_qid  (flush_done_qid),
-      .held_func       ('0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .held_hit        ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .flush_done_qid  (flush_done_qid)
   );
 
   hum_qm_check #(

@@ -210,8 +210,6 @@ module hum_top
   logic           [       FUNC_W-1:0]                             flr_done_func;
   logic           [       FUNC_W-1:0]                             flr_inflight_func;
   logic           [    CFG.hosts-1:0]                             flr_inflight_hit;
-  logic                                                           flr_rx_held_hit;
-  logic                                                           flr_tx_held_hit;
   logic                                                           wd_flush_valid;
   logic                                                           wd_flush_ready;
   logic           [      QUEUE_W-1:0]                             wd_flush_qid;
@@ -388,9 +386,7 @@ module hum_top
       .tx_db_pending(tx_db_pending),
       .wd_drop(wd_drop),
       .inflight_func(flr_inflight_func),
-      .inflight_hit(flr_inflight_hit),
-      .rx_held_hit(flr_rx_held_hit),
-      .tx_held_hit(flr_tx_held_hit)
+      .inflight_hit(flr_inflight_hit)
   );
 
   // RX INGRESS
@@ -586,9 +582,7 @@ module hum_top
       .flush_ready(flush_ready),
       .flush_qid(flush_qid),
       .flush_done_valid(flush_done_valid),
-      .flush_done_qid(flush_done_qid),
-      .held_func(flr_inflight_func),
-      .held_hit(flr_rx_held_hit)
+      .flush_done_qid(flush_done_qid)
   );
 
   // RX READ ENGINE
@@ -797,8 +791,6 @@ module hum_top
       .flush_done_qid(tx_flush_done_qid),
       .func_used(tx_func_used),
       .db_pending(tx_db_pending),
-      .held_func(flr_inflight_func),
-      .held_hit(flr_tx_held_hit),
       .err_valid(tx_err_valid),
       .drop_func(tx_drop.func),
       .drop_class(tx_drop.tclass),

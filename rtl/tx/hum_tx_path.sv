@@ -61,8 +61,6 @@ module hum_tx_path
     output logic [              QUEUE_W-1:0]     flush_done_qid,
     output logic [CFG.functions-1:0][CNT_W-1:0] func_used,
     output logic [CFG.functions-1:0]             db_pending,
-    input  logic [               FUNC_W-1:0]     held_func,
-    output logic                                 held_hit,
 
     // EVENTS
     output logic [        1:0] err_valid,   // doorbell error, fetched frame error
@@ -460,9 +458,7 @@ module hum_tx_path
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
       .flush_done_valid(flush_done_valid),
-      .flush_done_qid  (flush_done_qid),
-      .held_func       (held_func),
-      .held_hit        (held_hit)
+      .flush_done_qid  (flush_done_qid)
   );
 
   // READ ENGINE
