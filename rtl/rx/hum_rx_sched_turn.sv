@@ -101,9 +101,10 @@ module hum_rx_sched_turn
   // FUNCTION ROWS
   // The rows live in a 1R1W RAM. A turn copies its function's row into an entry
   // when it starts, and picks and dones work on the entry until the turn has
-  // ended and its last grant is done. The entry is then written back, or
-  // dropped if the turn was withdrawn, since the RAM still holds the row from
-  // before the turn. A turn never starts while its function holds an entry.
+  // ended and its last grant is done. The entry is then written back, or dropped
+  // if the turn was withdrawn or its function entered FLR (the row then reads as
+  // zero), so a done that comes after the FLR ended changes nothing. A turn never
+  // starts while its function holds an entry.
   logic        [    ENTRIES-1:0]             ent_valid;
   logic        [    ENTRIES-1:0]             ent_drop;  // withdrawn, not written back
   logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
@@ -651,7 +652,7 @@ module hum_rx_sched_turn
           ent_drop[e]  <= 1'b0;
         end else if (retire && (retire_slot == SLOT_W'(e))) begin
           ent_valid[e] <= 1'b0;
-        end else if (ent_withdrawn[e]) begin
+        end else if (ent_withdrawn[e] || flr[ent_func[e]]) begin
           ent_drop[e] <= 1'b1;
         end
       end
