@@ -652,16 +652,17 @@ specification.
        and ``GRANT_ABORT`` when its turn comes, so its done stays in grant
        order. A flush is therefore taken within ``outputs + 2`` cycles of its
        offer (``a_flush_taken``). The RX flush arbiter passes the turn at
-       every offer, so a refused offer never holds the port. The FLR
-       completes only once no queue manager holds a grant of the function,
-       because the scheduler closes the turn at that grant's done.
+       every offer, so a refused offer never holds the port. The done can
+       come after the FLR has completed, so the host scheduler drops the row
+       write-back of a turn whose function entered FLR.
      - Queue manager unit test ``test_held_grant_flush`` (a stop and two
        flushes behind a grant waiting for PCIe credit: all three flushes done
        in 21 cycles against a bound of 39, the stopped grants then end empty
        in order). FLR unit test ``test_stalled_grant_watchdog`` (the FLR's
        flush refused: five watchdog flushes each taken within 2 cycles and
-       done within 8, completion held by a held RX or TX grant). Both fail on
-       the design before the fix.
+       done within 8, and another FLR started meanwhile completes in time).
+       Both fail on the design before the fix. Top-level
+       ``stall_flr_watchdog``.
    * - 55
      - A frame discarded from a read context keeps the PCIe credit that the
        grant engine took at commit, and no DMA return follows, so every such

@@ -1284,17 +1284,13 @@ of these are zero at one check:
   item holds the FLR.
 * the TX cells reserved or held by ``f``,
 * the doorbells of ``f`` in the doorbell FIFOs,
-* the queues of ``f`` in watchdog drop mode,
-* the grants of ``f`` issued by a scheduler whose end has not yet been
-  reported back to it.
+* the queues of ``f`` in watchdog drop mode.
 
-Grants end in the order in which they were issued on their link. A grant of
-``f`` that waits behind another function's grant on a stalled link therefore
-gives up its queue at once, so the flush of that queue goes ahead, but its end
-is reported only after the grant ahead of it ends, which on a stalled link
-waits for the link to move, and the FLR completes after that. This keeps the scheduler's byte credit
-and deficits of ``f`` exact, because the turn of ``f`` is closed before its
-state is cleared.
+A grant of ``f`` that waits behind another function's grant on a stalled link
+ends with no frame and gives up its queue at once, so the flush of that queue
+goes ahead. Grants end in the order in which they were issued on a link, so
+the end of such a grant can reach its scheduler after the FLR has completed.
+The scheduler then leaves the state of ``f`` as the FLR cleared it.
 
 The queues are flushed again every 256 cycles while a check fails. At
 completion the tags of ``f`` are at ``V`` of the host and port it is bound to
@@ -1315,8 +1311,8 @@ queued at the start, in the queues or granted to a link, and ``c`` is the
 number of cells of those frames, because the reclaim walker returns one cell
 per cycle and a unicast copy's accounts are released when its chain is handed
 to the walker. This holds when a link is stalled inside a frame of another
-function, except while a grant of ``f`` waits behind another function's grant
-on that link, as described above. FLRs of several functions share one flush
+function, also while grants of ``f`` wait behind that function's grant. FLRs
+of several functions share one flush
 port per direction and one sweep at a time, so each further FLR running at
 once can add its own time. A frame of ``f`` that has started on a stalled link
 holds the FLR open, with no timeout, until its last beat has left.

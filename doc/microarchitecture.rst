@@ -275,7 +275,8 @@ Schedulers and queue manager
   grant of a queue that is already held waits for its predecessor to end. A
   held grant that ``func_stop`` or a flush of its queue stops gives the queue
   up in the next cycle and only waits for its turn to end with no frame
-  (``GRANT_ABORT``), so it no longer counts as a holder.
+  (``GRANT_ABORT``), so it no longer counts as a holder. Its done still comes
+  in grant order, so it can come after the FLR of its function has completed.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
@@ -541,7 +542,9 @@ while its function holds an entry, so a row is never in the RAM and in an
 entry at once. A write-back in the cycle of the head's read is forwarded,
 because the register file's result for a read and write of one address in a
 cycle is not defined. A flag per function makes a row read as zero after reset
-and while an FLR holds the function.
+and while an FLR holds the function. An entry whose function enters FLR is
+dropped at its retirement instead of written back, so the flag stays set and a
+done that reaches the entry after the FLR has completed changes nothing.
 
 A class is granted once per round and nothing else writes its deficit until
 its done, so the grant carries the deficit left by its pick and the done
@@ -1103,10 +1106,6 @@ end in that cycle.
   a grant of a function in FLR, waiting behind a grant that waits for a
   stalled host's PCIe credit or slots, kept its queue for as long as the host
   stalled, and the flush of that queue was never taken.
-* Each engine answers whether any slot that is not free, or the grant on
-  offer, belongs to the function on ``held_func``. The queue manager ORs the
-  engines and registers the result on ``held_hit`` for the FLR unit, so a
-  slot counts until the cycle its done is sent.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.
@@ -1239,12 +1238,13 @@ until it was taken, because a flush that the queue manager refused then held
 up every watchdog flush behind it. A new flush can be taken in the cycle of
 the previous done.
 
-The check also registers the queue managers' ``held_hit`` answers for the
-function of the pass. A grant of the function that waits behind another
-function's grant on a stalled link gives up its queue at once, but its done
-follows the grant ahead, and the host scheduler closes the function's turn
-and writes back its byte credit and deficits only at that done. Completing
-before it would let the old turn's done change the row of the next tenant.
+A grant of the function that waits behind another function's grant on a
+stalled link gives up its queue at once, but its done follows the grant ahead
+and can come after the FLR has completed. The RX host scheduler therefore
+drops the row write-back of any turn whose function entered FLR, so that the
+late done cannot restore a class deficit of the old tenant. The TX port
+scheduler writes a zero byte credit for such a done, because the grant ends
+with credit left and not for lack of it.
 
 .. list-table::
    :header-rows: 1
@@ -1282,10 +1282,6 @@ before it would let the old turn's done change the row of the next tenant.
      - Function of the pass, and per host whether the RX read context holds a
        frame of it. The TX path's read engine output is left open, because
        every TX frame holds its TX account until it leaves.
-   * - ``rx_held_hit``, ``tx_held_hit``
-     - in
-     - Whether the RX or TX queue manager holds, has on offer or has not yet
-       reported a grant of the function on ``inflight_func``, registered.
 
 **Rates.** A flush of an empty queue takes two cycles, and the next flush
 is taken in the cycle of its done, so a pass over a function that holds
@@ -1420,9 +1416,7 @@ FLR completion
   ``inflight_hit[h]`` for ``inflight_func``, registered, and the check also
   needs every bit low. A PD counts from its push into the context until it is
   discarded or its link entry retires, which is after its last beat has left
-  the link and its copy count is known. Each queue manager answers the same
-  query on ``held_hit`` for the grants it holds, has on offer or has not yet
-  reported, and the check needs both answers low as well.
+  the link and its copy count is known.
 
 ``stat_req_valid``, ``stat_req``, ``stat_rsp_valid``, ``stat_rsp`` (``hum_csr`` to ``hum_stats``)
   The register block raises ``stat_req_valid`` in the access phase of an APB

@@ -85,9 +85,9 @@ yet done is listed under Known issues.
   answered and dropped, its copies are swept out of the replication queue,
   its frames not yet started in a read context are discarded with their PCIe
   credit refunded, and the FLR completes when every account of the function is
-  zero and no read context or grant engine holds a frame or grant of it. The
-  watchdog and the FLRs take turns on the RX flush port, and no flush waits
-  on a stalled link. Tags, byte
+  zero and no read context holds a frame of it. The watchdog and the FLRs
+  take turns on the RX flush port, and no flush waits on a stalled link.
+  Tags, byte
   credits, deficits, descriptor counts, tokens and watchdog state are cleared.
 - Statistics in 1R1W RAM: per queue, 64-bit RX packets, bytes, lossy,
   lossless and watchdog drops and ECN marks, TX packets, bytes and drops, and
