@@ -22,10 +22,6 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {
-    "stall_flr_watchdog": "Known issue: a grant of a function in FLR held behind another "
-                          "function's grant on a stalled host keeps its queue, and the untaken "
-                          "flush offer holds the RX flush port, so the FLR and the watchdog "
-                          "flush both wait for the host (Design Review, row 54)",
     "stall_flr_jumbo_isolation": "Known issue: discards of jumbo frames in an FLR wait for the "
                                  "reclaim walker and hold the account releases of every host "
                                  "link, so other hosts stop for hundreds of cycles (Design "
