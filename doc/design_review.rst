@@ -662,7 +662,9 @@ specification.
        flush refused: five watchdog flushes each taken within 2 cycles and
        done within 8, and another FLR started meanwhile completes in time).
        Both fail on the design before the fix. Top-level
-       ``stall_flr_watchdog``.
+       ``stall_flr_watchdog`` (both hosts stalled: FLR done 532 cycles after
+       its start against a bound of 2,106, XON 75 cycles after ``WDOG``,
+       ``WDOG_END`` after 8 ticks).
    * - 55
      - A frame discarded from a read context keeps the PCIe credit that the
        grant engine took at commit, and no DMA return follows, so every such
