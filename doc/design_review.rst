@@ -649,10 +649,24 @@ specification.
        offer keeps the shared RX flush port. Watchdog flushes and the flushes
        of other FLRs then wait as long as the host is stalled.
      - Critical
-     - Proposed: a held grant stopped by ``func_stop`` or a flush releases its
-       queue at once, and an untaken flush offer does not lock the shared
-       port. Not done. Listed as a known issue.
-     - None yet.
+     - A grant stopped by ``func_stop`` or by a flush of its queue gives the
+       queue up in the next cycle wherever it waits, and ends with no frame
+       and ``GRANT_ABORT`` when its turn comes, so its done stays in grant
+       order. A flush is therefore taken within ``outputs + 2`` cycles of its
+       offer (``a_flush_taken``). The RX flush arbiter passes the turn at
+       every offer, so a refused offer never holds the port. The done can
+       come after the FLR has completed, so the host scheduler drops the row
+       write-back of a turn whose function entered FLR.
+     - Queue manager unit test ``test_held_grant_flush`` (a stop and two
+       flushes behind a grant waiting for PCIe credit: all three flushes done
+       in 21 cycles against a bound of 39, the stopped grants then end empty
+       in order). FLR unit test ``test_stalled_grant_watchdog`` (the FLR's
+       flush refused: five watchdog flushes each taken within 2 cycles and
+       done within 8, and another FLR started meanwhile completes in time).
+       Both fail on the design before the fix. Top-level
+       ``stall_flr_watchdog`` (both hosts stalled: FLR done 532 cycles after
+       its start against a bound of 2,106, XON 75 cycles after ``WDOG``,
+       ``WDOG_END`` after 8 ticks).
    * - 55
      - A frame discarded from a read context keeps the PCIe credit that the
        grant engine took at commit, and no DMA return follows, so every such

@@ -1234,8 +1234,9 @@ several functions can run at once, and each completes on its own. While the
 FLR of ``f`` runs:
 
 * ``f`` is disabled at once. Admission refuses its copies, the schedulers
-  mask it, its active grants end at the next frame boundary and its doorbells
-  are discarded with their credits returned.
+  mask it, its active grants end at the next frame boundary, its grants that
+  have not started end with no frame, and its doorbells are discarded with
+  their credits returned.
 * Its RX and TX queues are flushed while other traffic runs.
 * A frame of ``f`` that has started is finished. A frame has started once
   the read context of its host link or port has read its first cell, even if
@@ -1288,6 +1289,12 @@ of these are zero at one check:
 * the doorbells of ``f`` in the doorbell FIFOs,
 * the queues of ``f`` in watchdog drop mode.
 
+A grant of ``f`` that waits behind another function's grant on a stalled link
+ends with no frame and gives up its queue at once, so the flush of that queue
+goes ahead. Grants end in the order in which they were issued on a link, so
+the end of such a grant can reach its scheduler after the FLR has completed.
+The scheduler then leaves the state of ``f`` as the FLR cleared it.
+
 The queues are flushed again every 256 cycles while a check fails. At
 completion the tags of ``f`` are at ``V`` of the host and port it is bound to
 at that time, and its byte credits, deficits, descriptor count, tokens and
@@ -1306,12 +1313,22 @@ cycles. Here ``n`` is the larger of the numbers of RX and TX frames of ``f``
 queued at the start, in the queues or granted to a link, and ``c`` is the
 number of cells of those frames, because the reclaim walker returns one cell
 per cycle and a unicast copy's accounts are released only when its chain can
-be queued for the walker. This holds when a link is stalled inside a frame of another
-function, except in the case listed under Known issues (a grant of ``f`` held
-behind another function's grant on a stalled host). FLRs of several functions share one flush port per
-direction and one sweep at a time, so each further FLR running at once can add
-its own time. A frame of ``f`` that has started on a stalled link holds the
-FLR open, with no timeout, until its last beat has left.
+be queued for the walker. This holds when a link is stalled inside a frame of
+another function, also while grants of ``f`` wait behind that function's grant.
+FLRs of several functions share one flush port per direction and one sweep at
+a time, so each further FLR running at once can add its own time. A frame of
+``f`` that has started on a stalled link holds the FLR open, with no timeout,
+until its last beat has left.
+
+**Flushes never wait on a link.** A queue manager takes every flush it is
+offered within ``outputs + 2`` cycles while no other flush of it runs (6 on
+RX and 4 on TX in the large build, 4 and 3 in the small), whatever its links
+are doing, because every grant of the flushed queue gives the queue up in the
+cycle after the offer. The watchdog and the FLR passes offer their flushes on
+the shared RX port in turn, cycle by cycle, and a refused offer never holds
+the port. A watchdog flush therefore waits at
+most for the flush in progress and one flush of an FLR, and an FLR never holds
+up the watchdog or another FLR for as long as a link is stalled.
 
 Configuration commit
 --------------------
@@ -1399,6 +1416,10 @@ Requests that meet
        nothing.
    * - Flushes of one queue asked for by an FLR and by the watchdog
      - The queue is flushed twice, which is harmless.
+   * - FLR of ``f`` or a watchdog flush of a queue of ``f``, while a grant of
+       that queue waits behind another function's grant on a stalled link
+     - The waiting grant ends with no frame and the flush goes ahead at once.
+       The end of the grant is reported after the grant ahead of it.
 
 Errors
 ------
@@ -1502,11 +1523,6 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* A grant of a function in FLR that the queue manager holds behind another
-  function's grant on a stalled host keeps its queue until the grant ahead
-  ends, so the FLR's flush of that queue is not taken. The flush offer then
-  keeps the shared RX flush port, so watchdog flushes and the flushes of
-  other FLRs wait too, for as long as the host stays stalled.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

@@ -272,7 +272,11 @@ Schedulers and queue manager
   cycle. Grants between them that cannot send (empty queue, no credit or
   descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
   change at one frame per cycle. A queue is held by at most one grant, so a
-  grant of a queue that is already held waits for its predecessor to end.
+  grant of a queue that is already held waits for its predecessor to end. A
+  held grant that ``func_stop`` or a flush of its queue stops gives the queue
+  up in the next cycle and only waits for its turn to end with no frame
+  (``GRANT_ABORT``), so it no longer counts as a holder. Its done still comes
+  in grant order, so it can come after the FLR of its function has completed.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
@@ -496,10 +500,12 @@ address.
   and the next is requested after its done.
 
   In the queue manager a requested flush goes ahead of grants. While
-  ``flush_valid`` names a queue, no new grant of it is taken, and every held
-  grant of it stops from the next cycle at its frame boundary with
-  ``GRANT_ABORT``, whether or not its output has a free slot. The flush starts
-  once no grant holds the queue, takes every PD the queue holds at its start
+  ``flush_valid`` names a queue, no new grant of it is taken, and every grant
+  of it gives the queue up in the next cycle with ``GRANT_ABORT``, the active
+  one at its frame boundary and those waiting behind it with no frame, whether
+  or not its output has a free slot or PCIe credit. The flush is therefore
+  taken within ``outputs + 2`` cycles of its offer while no other flush runs
+  (``a_flush_taken``). It takes every PD the queue holds at its start
   and those enqueued until it reaches the tail, and sends them to the release
   path with ``discard``. A frame already committed to an output is sent whole.
 
@@ -544,7 +550,9 @@ while its function holds an entry, so a row is never in the RAM and in an
 entry at once. A write-back in the cycle of the head's read is forwarded,
 because the register file's result for a read and write of one address in a
 cycle is not defined. A flag per function makes a row read as zero after reset
-and while an FLR holds the function.
+and while an FLR holds the function. An entry whose function enters FLR is
+dropped at its retirement instead of written back, so the flag stays set and a
+done that reaches the entry after the FLR has completed changes nothing.
 
 A class is granted once per round and nothing else writes its deficit until
 its done, so the grant carries the deficit left by its pick and the done
@@ -1102,6 +1110,17 @@ end in that cycle.
 * ``pause``, ``func_stop`` and a waiting flush of the slot's queue are
   sampled into a per-slot stop flag every cycle, so they act from the cycle
   after they are seen.
+* ``func_stop`` and a waiting flush also set a per-slot abort flag that stays
+  until the slot is reused. An aborted slot drops its hold on the queue at
+  once, wherever it sits in the ring, reads neither its head nor a PD, and
+  ends as dead when the successor search or the active pointer reaches it. Its
+  ``ptr``, ``tail`` and ``filled`` go stale once a flush walks the queue, which
+  is why the flag must stay set. Its result is the one a stopped grant always
+  had (no frame, ``GRANT_ABORT``, the credit passed on as for any grant that
+  ends with no frame), and it still goes out in grant order. Without the flag
+  a grant of a function in FLR, waiting behind a grant that waits for a
+  stalled host's PCIe credit or slots, kept its queue for as long as the host
+  stalled, and the flush of that queue was never taken.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.
@@ -1228,9 +1247,19 @@ with a rotating find-first, so several FLRs share them without starving.
   for its sweep gets its next pass from the sweep's end instead.
 
 The RX flush port of the queue manager is shared with the watchdog. One flush
-is outstanding at a time, an offer that was not taken keeps the port, and
-when both ask the port alternates between them. A new flush can be taken in
-the cycle of the previous done.
+is outstanding at a time, and when both ask, the offer alternates between them
+every cycle, taken or not. We changed this from an offer that kept the port
+until it was taken, because a flush that the queue manager refused then held
+up every watchdog flush behind it. A new flush can be taken in the cycle of
+the previous done.
+
+A grant of the function that waits behind another function's grant on a
+stalled link gives up its queue at once, but its done follows the grant ahead
+and can come after the FLR has completed. The RX host scheduler therefore
+drops the row write-back of any turn whose function entered FLR, so that the
+late done cannot restore a class deficit of the old tenant. The TX port
+scheduler writes a zero byte credit for such a done, because the grant ends
+with credit left and not for lack of it.
 
 .. list-table::
    :header-rows: 1
@@ -1437,7 +1466,10 @@ Contracts added with FLR and statistics
 
 RX flush port
   ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
-  flush requests through to it, taking turns with its own. ``flush_done`` goes
+  flush requests through to it, taking turns with its own. The turn passes at
+  every offer, taken or not, so the queue manager's ``flush_valid`` and
+  ``flush_qid`` can change before they are taken, and the queue manager makes
+  no assumption that they hold. ``flush_done`` goes
   to both, and each takes the dones of the queues it asked for. ``hum_flr``
   keeps at most one flush outstanding on each queue manager and routes the
   done to the requester of that flush, so a queue asked for by both is

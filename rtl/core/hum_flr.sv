@@ -301,11 +301,11 @@ module hum_flr
 
   // RX FLUSH ARBITER
   // The queue manager runs one flush at a time. The watchdog and the passes take
-  // turns, and an offer that was not taken keeps the port until it is.
+  // turns, and every offer, taken or not, hands the turn to the other one. An offer
+  // that is refused therefore never holds the port, and the other requester is
+  // offered in the next cycle.
   logic rx_outstanding_q;  // a flush was taken and its done has not come
   logic rx_owner_wd_q;  // the outstanding flush is the watchdog's
-  logic rx_locked_q;  // an offer is waiting for ready
-  logic rx_lock_wd_q;
   logic rx_prefer_wd_q;
   logic rx_free;
   logic offer_wd;
@@ -313,21 +313,8 @@ module hum_flr
   logic rx_fire;
 
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
-
-  always_comb begin
-    offer_wd   = 1'b0;
-    offer_pass = 1'b0;
-    if (rx_free) begin
-      if (rx_locked_q) begin
-        offer_wd   = rx_lock_wd_q;
-        offer_pass = !rx_lock_wd_q;
-      end else if (wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q)) begin
-        offer_wd = 1'b1;
-      end else if (rx_req_valid) begin
-        offer_pass = 1'b1;
-      end
-    end
-  end
+  assign offer_wd = rx_free && wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q);
+  assign offer_pass = rx_free && rx_req_valid && !offer_wd;
 
   assign rx_flush_valid = offer_wd || offer_pass;
   assign rx_flush_qid = offer_wd ? wd_flush_qid : (pass_base_q + QUEUE_W'(rx_issued_q));
@@ -339,16 +326,12 @@ module hum_flr
     if (!rst_n) begin
       rx_outstanding_q <= 1'b0;
       rx_owner_wd_q    <= 1'b0;
-      rx_locked_q      <= 1'b0;
-      rx_lock_wd_q     <= 1'b0;
       rx_prefer_wd_q   <= 1'b0;
     end else begin
-      rx_locked_q  <= rx_flush_valid && !rx_flush_ready;
-      rx_lock_wd_q <= offer_wd;
+      if (rx_flush_valid) rx_prefer_wd_q <= !offer_wd;
       if (rx_fire) begin
         rx_outstanding_q <= 1'b1;
         rx_owner_wd_q    <= offer_wd;
-        rx_prefer_wd_q   <= !offer_wd;
       end else if (rx_flush_done_valid) begin
         rx_outstanding_q <= 1'b0;
       end
@@ -392,11 +375,14 @@ module hum_flr
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> ((32'(start_func) < FUNCS) && !active_q[IDX_W'(start_func)]));
 
-  a_rx_flush_hold :
+  // A refused offer steps aside for the other requester
+  a_rx_offer_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_flush_valid && !rx_flush_ready) |=> (rx_flush_valid && $stable(
-      rx_flush_qid
-  )));
+      (offer_pass && !rx_flush_ready) |=> (!(rx_free && wd_flush_valid) || offer_wd));
+
+  a_rx_offer_turns_wd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (offer_wd && !rx_flush_ready) |=> (!(rx_free && rx_req_valid) || offer_pass));
 
   a_tx_flush_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

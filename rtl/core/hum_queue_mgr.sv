@@ -68,6 +68,8 @@ module hum_queue_mgr
   localparam int unsigned DEQ_COUNT_W = $clog2(DEQ_DEPTH + 1);
   localparam int unsigned FLUSH_WAIT_W = 4;  // a flush waits at most 15 cycles for a read
   localparam logic [FLUSH_WAIT_W-1:0] FLUSH_WAIT_MAX = '1;
+  // A flush offer is taken within this many cycles while no other flush runs
+  localparam int unsigned FLUSH_TAKE_MAX = OUTPUTS + 2;
 
   typedef struct packed {
     pd_t              pd;
@@ -182,9 +184,10 @@ module hum_queue_mgr
   // QUEUE EXCLUSION
   // A queue is walked by one holder at a time, so a grant or flush of a queue that is
   // already held waits. Grants that meet on one queue in the same cycle go in output
-  // order. A requested flush goes first: new grants of its queue wait, and the grants
-  // that hold it stop at their next frame boundary, so a stalled output never holds
-  // up a flush.
+  // order. A requested flush goes first: new grants of its queue wait, and every
+  // grant of it gives the queue up in the next cycle, the active one at its frame
+  // boundary and held ones with no frame. A stalled output therefore never holds up
+  // a flush, even through a grant waiting behind its active one.
   always_comb begin
     flush_held = 1'b0;
     for (int unsigned o = 0; o < OUTPUTS; o++) begin
@@ -413,11 +416,27 @@ module hum_queue_mgr
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  a_flush_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (flush_valid && !flush_ready) |=> (flush_valid && $stable(
-      flush_qid
-  )));
+  // An offer can change while it is not taken, but one that stays is taken in time.
+  int unsigned               flush_offered;
+  logic        [QUEUE_W-1:0] flush_offered_qid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_offered     <= 0;
+      flush_offered_qid <= '0;
+    end else begin
+      flush_offered_qid <= flush_qid;
+      if (flush_valid && !flush_ready && (flush_state == FLUSH_IDLE) && init_done) begin
+        flush_offered <= (flush_offered != 0 && flush_offered_qid != flush_qid)
+            ? 1 : flush_offered + 1;
+      end else begin
+        flush_offered <= 0;
+      end
+    end
+  end
+
+  a_flush_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_offered < FLUSH_TAKE_MAX);
 
   a_deq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

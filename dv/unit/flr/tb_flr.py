@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 FUNCTIONS = 34
 HOSTS = 2
@@ -34,6 +34,7 @@ class QueueManager:
         self.done_at = 0
         self.done_now = False
         self.owner_wd = False
+        self.refuse = set()  # queues whose flush is not taken, as behind a held grant
 
     def drive(self, cycle):
         self.done_now = self.busy and cycle == self.done_at
@@ -83,6 +84,7 @@ class Bench:
         self.wd_dones = 0
         self.rx.busy = False
         self.tx.busy = False
+        self.rx.refuse = set()
         self.errors = []
 
     async def reset(self, first=False):
@@ -151,6 +153,11 @@ class Bench:
         for frames in self.inflight:
             for f in frames:
                 self.clear_since[f] = cycle + 1
+        if self.rx.refuse and rx_ready:
+            await Timer(1, unit="ps")
+            if int(dut.rx_flush_valid.value) and int(dut.rx_flush_qid.value) in self.rx.refuse:
+                rx_ready = False
+                dut.rx_flush_ready.value = 0
 
         await ReadOnly()
         query = int(dut.inflight_func.value)
@@ -406,6 +413,53 @@ async def test_inflight_gate(dut):
     await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
     assert [f for f, *_ in bench.completed] == [func, other]
     bench.check_latency(RETRY + PASS_BOUND)
+
+
+@cocotb.test()
+async def test_stalled_grant_watchdog(dut):
+    """The queue manager refuses the FLR's flush of one queue for as long as a grant
+    of the function waits behind another function's grant on a stalled host. In that
+    interval every watchdog flush of another function's queue is taken within 2
+    cycles of its request and its done passed back within 2 cycles plus the flush
+    time, and another function's FLR is not held up either once the refusal ends."""
+    bench = Bench(dut, 9)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 100
+    bench.rx.ready_p = 1.0
+    func = 9
+    bench.rx.refuse = {func * CLASSES + 1}
+    bench.requests = [func]
+    await bench.run(200)
+    assert bench.rx_flushed[func] == {func * CLASSES}, "setup: the refused flush was taken"
+
+    taken_bound = 2
+    done_bound = taken_bound + bench.rx.max_delay
+    for k in range(5):
+        requested = bench.cycle + 1
+        bench.wd_valid = True
+        bench.wd_qid = (20 + k) * CLASSES + 3
+        dones = bench.wd_dones
+        while bench.wd_dones == dones:
+            await bench.run(1)
+            if bench.wd_valid:
+                assert bench.cycle - requested < taken_bound, (
+                    f"watchdog flush of queue {bench.wd_qid} not taken "
+                    f"{bench.cycle - requested + 1} cycles after its request, with the "
+                    "FLR's flush refused")
+            assert bench.cycle - requested < done_bound, (
+                f"watchdog flush of queue {bench.wd_qid} not done within {done_bound} cycles")
+        await bench.run(30)
+    assert not bench.completed
+
+    # The refusal ends, and both this FLR and one started meanwhile complete
+    bench.requests = [func + 1]
+    await bench.run(50)
+    bench.rx.refuse = set()
+    await bench.run_until_idle(2 * PASS_BOUND)
+    assert sorted(f for f, *_ in bench.completed) == [func, func + 1]
+    for f, _, done, ready_at in bench.completed:
+        assert done - ready_at <= PASS_BOUND or f == func, (
+            f"FLR of {f} done {done - ready_at} cycles after it could complete")
 
 
 @cocotb.test()
