@@ -150,6 +150,7 @@ module hum_rx_sched_wfq
   logic              search_free;
   logic              launch;
   logic [LIDX_W-1:0] rr_ptr;
+  logic [    NF-1:0] rr_upper;  // functions at or after the pointer
   logic              sel_valid;
   logic              sel_found;
   logic [LIDX_W-1:0] sel_index;
@@ -157,28 +158,52 @@ module hum_rx_sched_wfq
   logic [LIDX_W-1:0] zero_index;
   logic              fast_pick;
   logic              fast_q;  // the last decision was taken without a search
+  logic [    NF-1:0] fast_take_q;  // function of that decision, one-hot
   logic [    NF-1:0] fast_mask;
   logic              turn_push;
   logic [LIDX_W-1:0] dec_index;
-  logic [LIDX_W-1:0] dec_index_q;
   logic [TCNT_W-1:0] turn_count;
 
   assign block = hold_q || (cool != '0);
   assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH));
+  assign fast_mask = ~fast_take_q;
+
+  // FAST CANDIDATE
+  // The first zero key from the pointer is found as a one-hot, so the write
+  // enables of the tags and residues need no encode and compare per function.
+  // Both windows are searched side by side and the upper one wins if it holds
+  // any candidate.
+  logic [NF-1:0] zero_all;
+  logic [NF-1:0] zero_upper;
+  logic [NF-1:0] reach_all;  // at or after the first candidate
+  logic [NF-1:0] reach_upper;
+  logic [NF-1:0] reach;
+  logic [NF-1:0] zero_first;
+  logic          zero_wrap;
+
+  assign zero_all   = cand_q & key_zero_q & fast_mask;
+  assign zero_upper = zero_all & rr_upper;
+  assign zero_found = |zero_all;
+  assign zero_wrap  = !(|zero_upper);
 
   always_comb begin
-    fast_mask = '1;
-    if (fast_q) fast_mask[dec_index_q] = 1'b0;
+    reach_all   = zero_all;
+    reach_upper = zero_upper;
+    for (int unsigned span = 1; span < NF; span = span * 2) begin
+      reach_all   = reach_all | (reach_all << span);
+      reach_upper = reach_upper | (reach_upper << span);
+    end
   end
 
-  hum_ffs #(
-      .N(NF)
-  ) u_zero_ffs (
-      .vec  (cand_q & key_zero_q & fast_mask),
-      .ptr  (rr_ptr),
-      .found(zero_found),
-      .index(zero_index)
-  );
+  assign reach      = zero_wrap ? reach_all : reach_upper;
+  assign zero_first = reach & ~{reach[NF-2:0], 1'b0};
+
+  always_comb begin
+    zero_index = '0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (zero_first[l]) zero_index = zero_index | LIDX_W'(l);
+    end
+  end
 
   assign fast_pick = search_free && zero_found;
   assign launch    = search_free && !fast_q && !zero_found && (|cand_q);
@@ -239,27 +264,78 @@ module hum_rx_sched_wfq
     end
   end
 
-  assign dec_index = fast_pick ? zero_index : sel_index;
-  assign turn_push = !block && (fast_pick ? eligible[zero_index]
-      : (sel_valid && sel_found && !search_void && eligible[sel_index]));
-  assign win_start = start_of[dec_index];
+  // A function is taken when its one-hot bit is set and it is still eligible.
+  // A fast pick starts at virtual time, so virtual time holds.
+  logic [      NF-1:0] sel_onehot;
+  logic                sel_take;
+  logic [      NF-1:0] take;  // written this cycle, one-hot
+  logic [      NF-1:0] dec_onehot;
+  logic [      NF-1:0] upper_next;
+  logic [  LIDX_W-1:0] ptr_next;
+  logic [WEIGHT_W-1:0] win_residue;
 
-  always_ff @(posedge clk) begin
-    if (turn_push) dec_index_q <= dec_index;
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      sel_onehot[l] = (sel_index == LIDX_W'(l));
+    end
+  end
+
+  assign sel_take   = !block && sel_valid && sel_found && !search_void;
+  assign dec_onehot = fast_pick ? zero_first : sel_onehot;
+  assign take       = dec_onehot & eligible & {NF{fast_pick ? !block : sel_take}};
+  assign turn_push  = |take;
+  assign dec_index  = fast_pick ? zero_index : sel_index;
+  assign win_start  = fast_pick ? vtime : start_of[sel_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fast_take_q <= '0;
+    else fast_take_q <= fast_pick ? take : '0;
+  end
+
+  always_comb begin
+    win_residue = '0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (dec_onehot[l]) win_residue = win_residue | residue[l];
+    end
+  end
+
+  // NEXT POINTER
+  // The one-hot of the function after the winner is rotated in, and its
+  // window is the prefix OR already built for the search, shifted by one.
+  always_comb begin
+    ptr_next = '0;
+    for (int unsigned l = 0; l + 1 < NF; l++) begin
+      if (zero_first[l]) ptr_next = ptr_next | LIDX_W'(l + 1);
+    end
+    if (!fast_pick) ptr_next = (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
+  end
+
+  always_comb begin
+    if (!fast_pick) begin
+      for (int unsigned l = 0; l < NF; l++) begin
+        upper_next[l] = (32'(sel_index) < l) || (sel_index == LAST_LOCAL);
+      end
+    end else if (zero_first[NF-1]) begin
+      upper_next = '1;
+    end else begin
+      upper_next = {reach[NF-2:0], 1'b0};
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vtime  <= '0;
-      vserve <= '0;
-      rr_ptr <= '0;
+      vtime    <= '0;
+      vserve   <= '0;
+      rr_ptr   <= '0;
+      rr_upper <= '1;
     end else begin
       vserve <= vserve_next;
       if (withdraw) begin
         vtime <= vserve_next;
       end else if (turn_push) begin
-        vtime  <= win_start;
-        rr_ptr <= (dec_index == LAST_LOCAL) ? '0 : dec_index + 1'b1;
+        vtime    <= win_start;
+        rr_ptr   <= ptr_next;
+        rr_upper <= upper_next;
       end
     end
   end
@@ -268,7 +344,7 @@ module hum_rx_sched_wfq
   turn_t [TURN_DEPTH-1:0] turn_q;
   turn_t                  push_rec;
 
-  assign push_rec   = '{func: LOCAL_W'(dec_index), start: win_start, residue: residue[dec_index]};
+  assign push_rec   = '{func: LOCAL_W'(dec_index), start: win_start, residue: win_residue};
   assign turn_valid = (turn_count != '0);
   assign turn_head  = turn_q[0];
 
@@ -331,7 +407,7 @@ module hum_rx_sched_wfq
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
         if (withdraw && refund[l]) tag[l] <= refund_tag[l];
-        else if (turn_push && (dec_index == LIDX_W'(l))) tag[l] <= tag_next_of[l];
+        else if (take[l]) tag[l] <= tag_next_of[l];
         else if (flr[l] || behind_serve[l]) tag[l] <= vserve;
       end
     end
@@ -427,7 +503,7 @@ module hum_rx_sched_wfq
           residue[l] <= '0;
         end else if (withdraw && refund[l]) begin
           residue[l] <= (refund_residue[l] < divisor[l]) ? refund_residue[l] : '0;
-        end else if (turn_push && (dec_index == LIDX_W'(l))) begin
+        end else if (take[l]) begin
           residue[l] <= residue_next_of[l];
         end
       end
@@ -436,6 +512,17 @@ module hum_rx_sched_wfq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  function automatic logic [LIDX_W:0] first_from(input logic [NF-1:0] bits,
+                                                 input logic [LIDX_W-1:0] start);
+    int unsigned position;
+    position = 32'(start);
+    for (int unsigned k = 0; k < NF; k++) begin
+      if (bits[position]) return {1'b1, LIDX_W'(position)};
+      position = (position == NF - 1) ? 0 : position + 1;
+    end
+    return '0;
+  endfunction
+
   a_turn_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       turn_push |-> (turn_count < TCNT_W'(TURN_DEPTH)) || turn_pop);
@@ -466,7 +553,27 @@ module hum_rx_sched_wfq
   // A decision without a search leaves virtual time unchanged.
   a_fast_at_vtime :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fast_pick && turn_push) |-> (win_start == vtime));
+      (fast_pick && turn_push) |-> (start_of[zero_index] == vtime));
+
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+
+  a_take_matches_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_push |-> take[dec_index] && (residue[dec_index] == win_residue));
+
+  a_fast_take_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_q == (|fast_take_q));
+
+  a_window_matches_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(rr_ptr) < NF) && (rr_upper == (~NF'(0) << rr_ptr)));
+
+  a_zero_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_found |-> {1'b1, zero_index} == first_from(
+      zero_all, rr_ptr
+  ));
 
   a_winner_not_behind :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind_serve[$past(
