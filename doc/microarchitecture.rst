@@ -551,6 +551,20 @@ takes enough frames, and the turn queue and the four grant slots cover the
 search time. A grant is issued only into a slot that the queue manager has
 free, so it is accepted in the cycle it is offered.
 
+**Fast pick.** The candidate taken without a search is found as a one-hot
+vector, and the tag and residue of a function are written when its bit and its
+eligibility are both set. The find-first runs over two windows side by side,
+the functions at or after the round-robin pointer and all functions, and the
+upper window's result is taken if it holds any candidate. The pointer is kept
+both as an index, which the selector takes, and as a registered mask of the
+functions at or after it. After a fast pick, that mask is the find-first's
+prefix OR shifted up by one. The winner's index is encoded from the one-hot
+only for the turn record, and its residue is read with an AND-OR over the
+one-hot. A fast pick starts at ``vtime``, so ``vtime`` is left as it is rather
+than read back through a mux. This keeps the encode, the index mux and the
+compare per function out of the cycle in which the pointer selects the tag to
+write.
+
 **Two virtual times.** ``vtime`` is the start tag of the latest decision and
 keys the search. ``vserve`` is the start tag of the latest turn in service,
 which is the turn of the oldest grant the queue manager holds (a turn that
