@@ -145,11 +145,11 @@ Small build
      - 1,769
      - ``g_context[0].u_context.ptrq_rd_idx[0]`` to ``u_release.u_read_ends.slots[2][57]``
    * - ``hum_rx_host_sched``
-     - 58,121
+     - 58,350
      - 0
-     - 943
-     - 689
-     - ``u_turn.turn_func[2]`` to ``u_wfq.turn_q[61]``
+     - 883
+     - 675
+     - ``u_turn.turn_func[2]`` to ``u_turn.ent_row[209]``
    * - ``hum_egress``
      - 40,914
      - 0
@@ -247,6 +247,12 @@ Large build
      - 1,116
      - 954
      - ``g_stage[6].ptr_q[6]`` to ``out_index[3]``
+   * - ``hum_rx_host_sched``
+     - 160,685
+     - 3
+     - 573
+     - 293
+     - ``u_turn.turn_func[2]`` to ``u_wfq.turn_q[131]``
    * - ``hum_rx_admission``
      - 73,850
      - 60
