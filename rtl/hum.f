@@ -30,7 +30,9 @@ rtl/rx/hum_rx_rep_reserve.sv
 rtl/rx/hum_rx_rep_hold.sv
 rtl/rx/hum_rx_rep_close.sv
 rtl/rx/hum_rx_rep_replay.sv
+rtl/rx/hum_rx_adm_issue.sv
 rtl/rx/hum_rx_adm_decide.sv
+rtl/rx/hum_rx_adm_mark.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_pkg.sv
 rtl/rx/hum_rx_sched_div.sv

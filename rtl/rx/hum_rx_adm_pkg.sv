@@ -51,6 +51,23 @@ package hum_rx_adm_pkg;
     logic [COPY_W-1:0] frame_copies;    // admitted copies so far
   } adm_dcsn_t;
 
+  // Unicast copy waiting for the end of its frame
+  typedef struct packed {
+    logic [QUEUE_W-1:0] qid;
+    pool_e              pool;
+    logic               ecn;
+  } adm_pend_t;
+
+  // Kept frame waiting for its end
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   len;
+    logic [NCELL_W-1:0] ncells;
+    logic               hr;
+    logic               rep;
+  } adm_frame_t;
+
   localparam int unsigned ADM_PD_SUM_W = CNT_W + 5;  // PDs with the headroom reserve
 
 endpackage

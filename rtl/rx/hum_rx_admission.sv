@@ -104,30 +104,16 @@ module hum_rx_admission
   typedef logic [F-1:0] bitmap_t;
 
 
-  typedef struct packed {
-    logic [QUEUE_W-1:0] qid;
-    pool_e              pool;
-    logic               ecn;
-  } pend_t;
-
-  typedef struct packed {
-    logic [PORT_W-1:0]  port;
-    logic [CLASS_W-1:0] tclass;
-    logic [LEN_W-1:0]   len;
-    logic [NCELL_W-1:0] ncells;
-    logic               hr;
-    logic               rep;
-  } frame_rec_t;
-
-
   typedef hum_rx_adm_pkg::adm_slot_t slot_t;
   typedef hum_rx_adm_pkg::adm_dcsn_t dcsn_t;
+  typedef hum_rx_adm_pkg::adm_pend_t pend_t;
+  typedef hum_rx_adm_pkg::adm_frame_t frame_rec_t;
   bitmap_t bitmap_4;
 
   // The last stages carry whole slots, of which only some fields are still read.
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t s1, s2, s3, s4, s5, s6;
-  dcsn_t d4, d5, d6;
+  slot_t s1, s2, s3, s4, s5;
+  dcsn_t d4, d5;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -377,209 +363,78 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 0: SLOT SELECTION
   // ===========================================================================
-  logic                    busy;
-  logic                    frame_bad;
-  bitmap_t                 remaining;
-  logic    [   PORT_W-1:0] frame_port;
-  logic    [  CLASS_W-1:0] frame_class;
-  logic    [    LEN_W-1:0] frame_len;
-  logic    [  NCELL_W-1:0] frame_ncells;
-  bitmap_t                 prefix;
-  bitmap_t                 first_bit;
-  bitmap_t                 remaining_next;
-  logic    [   FUNC_W-1:0] next_func;
-  bitmap_t                 load_bitmap;
-  logic                    frame_multi;
-  logic                    frame_can;
-  logic                    accept_held;
+  logic                    load;
   logic                    issue_frame;
   logic                    issue_copy;  // unicast copy
-  logic                    load;
+  bitmap_t                 remaining;
   logic    [   PEND_W-1:0] credits_used;  // copies issued and not yet dropped or popped
-  logic                    credit_ok;
   logic    [ FRAMES_W-1:0] frames_open;
   logic    [REP_ENQ_W-1:0] rep_credits;  // replicated copies issued and not yet enqueued
   logic    [    END_W-1:0] end_credits;  // entry ends issued and not yet sent
   logic    [    CNT_W-1:0] pd_pending;  // admitted copies not yet enqueued or released
-  logic                    rep_started;  // the head entry has issued a copy
-  logic                    rep_slot;
-  logic                    rep_finish;
-  logic                    rep_copy;
-  logic                    rep_last;
-  logic                    rep_pd_ok;
-  logic    [          2:0] copies_ahead;
-  logic                    rep_free;  // stage 0 left to the replication head
-  logic                    replay_valid;
-  slot_t                   replay_slot;
-  logic                    replay_room;
-  logic                    replay_take;
   logic                    rewind;
-  slot_t                   head_slot;
+  slot_t                   release_slot;
   slot_t                   s0;
 
-  // Lowest function of the loaded frame, by prefix OR
   always_comb begin
-    prefix = remaining;
-    for (int unsigned span = 1; span < CFG.functions; span = span * 2) begin
-      prefix = prefix | (prefix << span);
-    end
-    first_bit = remaining & ~(prefix << 1);
-    remaining_next = remaining & ~first_bit;
-    next_func = '0;
-    for (int unsigned f = 0; f < CFG.functions; f++) begin
-      if (first_bit[f]) next_func = next_func | FUNC_W'(f);
-    end
+    release_slot        = '0;
+    release_slot.valid  = 1'b1;
+    release_slot.op     = OP_RELEASE;
+    release_slot.func   = queue_func(CFG, pend_head.qid);
+    release_slot.tclass = queue_class(CFG, pend_head.qid);
+    release_slot.qid    = pend_head.qid;
+    release_slot.port   = rec_head.port;
+    release_slot.ncells = rec_head.ncells;
+    release_slot.len    = rec_head.len;
+    release_slot.pool   = pend_head.pool;
+    release_slot.hr     = rec_head.hr;
+    release_slot.host   = func_host(CFG, release_slot.func);
   end
 
-  // Loaded frames take the slot in one cycle each, after the releases. While an
-  // FLR sweep runs, replicated frames are accepted at most every other cycle, so
-  // that the sweep gets the bitmap RAM's write port at least half the time.
-  assign accept_held = sweep_active && s1.valid && (s1.op == OP_ACCEPT);
-  assign frame_multi = (remaining_next != '0);
-  assign credit_ok   = (32'(credits_used) < PEND_DEPTH);
-  assign frame_can   = frame_bad || (frame_multi ? !accept_held : credit_ok);
-  assign issue_frame = busy && frame_can && !release_req && !commit_req && !stat_hold;
-  assign issue_copy  = issue_frame && !frame_bad && !frame_multi;
-  assign frm_ready   = (!busy || issue_frame) && (32'(frames_open) < FRAMES);
-  assign load        = frm_valid && frm_ready;
-  assign load_bitmap = frm.bitmap[CFG.functions-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy      <= 1'b0;
-      frame_bad <= 1'b0;
-      remaining <= '0;
-    end else if (load) begin
-      busy      <= 1'b1;
-      frame_bad <= frm.bad || (load_bitmap == '0);
-      remaining <= load_bitmap;
-    end else if (issue_frame) begin
-      busy      <= 1'b0;
-      remaining <= '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      frame_port   <= frm.port;
-      frame_class  <= frm.tclass;
-      frame_len    <= frm.len;
-      frame_ncells <= frm.ncells;
-    end
-  end
-
-  // Replication head. A copy goes out only while the free PDs outside the
-  // headroom reserve cover it and every copy ahead of it, so the head waits
-  // instead of being refused. The test is registered for timing, so it counts the
-  // copies in stages 1 to 4 and one more for the slot now at stage 0.
-  always_comb begin
-    copies_ahead = 3'(s1.valid && (s1.op == OP_COPY)) + 3'(s2.valid && (s2.op == OP_COPY)) +
-        3'(s3.valid && (s3.op == OP_COPY)) + 3'(s4.valid && (s4.op == OP_COPY));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rep_pd_ok <= 1'b0;
-    end else begin
-      rep_pd_ok <= pd_sum_t'(pd_avail) >
-          (pd_sum_t'(pd_pending) + hr_reserve + pd_sum_t'(copies_ahead) + pd_sum_t'(1));
-    end
-  end
-
-  // Copies sent back by a wait at stage 3 are issued again before the queue head
-  // moves on. They keep the credits they took at their first issue.
-  assign rep_free = !issue_frame && !release_req && !commit_req && !stat_hold;
-  assign replay_take = rep_free && replay_valid &&
-      ((replay_slot.op == OP_FINISH) || replay_slot.swept || rep_pd_ok);
-
-  assign rep_last = rep_head_dead || rep_head_single || !rep_head_any;
-  assign rep_slot = rep_head_valid && rep_free && !replay_valid && replay_room &&
-      (!rep_last || (32'(end_credits) < END_DEPTH));
-  assign rep_finish = rep_slot && (rep_head_dead || !rep_head_any);
-  assign rep_copy = rep_slot && !rep_head_dead && rep_head_any && rep_pd_ok &&
-      (32'(rep_credits) < REP_ENQ_DEPTH);
-  assign rep_take = rep_copy;
-  assign rep_pop = rep_finish || (rep_copy && rep_head_single);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rep_started <= 1'b0;
-    end else if (rep_pop) begin
-      rep_started <= 1'b0;
-    end else if (rep_copy) begin
-      rep_started <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    s0 = '0;
-    if (release_req) begin
-      s0.valid  = 1'b1;
-      s0.op     = OP_RELEASE;
-      s0.func   = queue_func(CFG, pend_head.qid);
-      s0.tclass = queue_class(CFG, pend_head.qid);
-      s0.qid    = pend_head.qid;
-      s0.port   = rec_head.port;
-      s0.ncells = rec_head.ncells;
-      s0.len    = rec_head.len;
-      s0.pool   = pend_head.pool;
-      s0.hr     = rec_head.hr;
-      s0.host   = func_host(CFG, s0.func);
-    end else if (issue_frame) begin
-      s0.valid  = 1'b1;
-      s0.op     = frame_bad ? OP_NONE : (frame_multi ? OP_ACCEPT : OP_COPY);
-      s0.first  = 1'b1;
-      s0.last   = 1'b1;
-      s0.func   = next_func;
-      s0.tclass = frame_class;
-      s0.qid    = queue_of(CFG, next_func, frame_class);
-      s0.port   = frame_port;
-      s0.ncells = frame_ncells;
-      s0.len    = frame_len;
-      s0.host   = func_host(CFG, next_func);
-    end else if (replay_take) begin
-      s0 = replay_slot;
-    end else begin
-      s0 = head_slot;
-    end
-  end
-
-  always_comb begin
-    head_slot          = '0;
-    head_slot.valid    = rep_finish || rep_copy;
-    head_slot.op       = rep_finish ? OP_FINISH : OP_COPY;
-    head_slot.rep      = 1'b1;
-    head_slot.first    = !rep_started;
-    head_slot.last     = rep_pop;
-    head_slot.func     = rep_head_func;
-    head_slot.host     = func_host(CFG, rep_head_func);
-    head_slot.tclass   = rep_head_rec.tclass;
-    head_slot.qid      = queue_of(CFG, rep_head_func, rep_head_rec.tclass);
-    head_slot.port     = rep_head_rec.port;
-    head_slot.ncells   = rep_head_rec.ncells;
-    head_slot.len      = rep_head_rec.len;
-    head_slot.chain    = rep_head_cell;
-    head_slot.copies   = rep_head_rec.copies;
-    head_slot.dead     = rep_head_dead;
-    head_slot.lossless = rep_head_rec.lossless;
-  end
-
-  hum_rx_rep_replay #(
+  hum_rx_adm_issue #(
+      .CFG   (CFG),
+      .frm_t (frm_t),
       .slot_t(slot_t),
-      .DEPTH (4)
-  ) u_replay (
+      .rec_t (rep_rec_t)
+  ) u_issue (
       .clk         (clk),
       .rst_n       (rst_n),
-      .new_valid   (head_slot.valid),
-      .new_slot    (head_slot),
-      .room        (replay_room),
-      .replay_take (replay_take),
-      .replay_valid(replay_valid),
-      .replay_slot (replay_slot),
-      .retire      (s3.valid && s3.rep && !rewind),
+      .release_req (release_req),
+      .release_slot(release_slot),
+      .commit_req  (commit_req),
+      .stat_hold   (stat_hold),
+      .credit_ok   (32'(credits_used) < PEND_DEPTH),
+      .frame_room  (32'(frames_open) < FRAMES),
+      .enq_room    (32'(rep_credits) < REP_ENQ_DEPTH),
+      .end_room    (32'(end_credits) < END_DEPTH),
+      .frm_valid   (frm_valid),
+      .frm_ready   (frm_ready),
+      .frm         (frm),
+      .load        (load),
+      .issue_frame (issue_frame),
+      .issue_copy  (issue_copy),
+      .remaining   (remaining),
+      .head_valid  (rep_head_valid),
+      .head_rec    (rep_head_rec),
+      .head_cell   (rep_head_cell),
+      .head_dead   (rep_head_dead),
+      .head_any    (rep_head_any),
+      .head_single (rep_head_single),
+      .head_func   (rep_head_func),
+      .sweep_valid (flr_sweep_valid),
+      .sweep_func  (flr_sweep_func),
+      .sweep_active(sweep_active),
+      .head_take   (rep_take),
+      .head_pop    (rep_pop),
+      .pd_avail    (pd_avail),
+      .pd_pending  (pd_pending),
+      .hr_reserve  (hr_reserve),
+      .s1          (s1),
+      .s2          (s2),
+      .s3          (s3),
+      .s4          (s4),
       .rewind      (rewind),
-      .sweep_start (flr_sweep_valid && !sweep_active),
-      .sweep_func  (flr_sweep_func)
+      .s0          (s0)
   );
 
   // Copy credits and open frames
@@ -603,7 +458,7 @@ module hum_rx_admission
       credits_used <= credits_used + PEND_W'(issue_copy) - PEND_W'(uni_dropped) - PEND_W'(pend_pop);
       frames_open <= frames_open + FRAMES_W'(load) - FRAMES_W'(frame_closed) -
           FRAMES_W'(frame_finish);
-      rep_credits <= rep_credits + REP_ENQ_W'(rep_copy) - REP_ENQ_W'(rep_dropped) -
+      rep_credits <= rep_credits + REP_ENQ_W'(rep_take) - REP_ENQ_W'(rep_dropped) -
           REP_ENQ_W'(enq_take_rep);
       end_credits <= end_credits + END_W'(rep_pop) - END_W'(rep_closing && !end_push) -
           END_W'(end_valid && end_ready);
@@ -715,70 +570,34 @@ module hum_rx_admission
   // ===========================================================================
   // STAGE 6: MARKING, PENDING COPIES AND EVENTS
   // ===========================================================================
-  logic ecn;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6 <= '0;
-      d6 <= '0;
-    end else begin
-      s6 <= s5;
-      d6 <= d5;
-    end
-  end
-
-  assign ecn = d6.admit && !d6.lossless && cfg.ecn_enable[s6.tclass] &&
-      (acct_depth > cfg.ecn_thr[s6.tclass]);
-
-  assign pend_push = s6.valid && d6.admit && !s6.rep;
-  assign pend_in = '{qid: s6.qid, pool: d6.pool, ecn: ecn};
-
-  assign rep_enq_push = s6.valid && d6.admit && s6.rep;
-
-  always_comb begin
-    rep_enq_in             = '0;
-    rep_enq_in.qid         = s6.qid;
-    rep_enq_in.pd.head     = s6.chain;
-    rep_enq_in.pd.len      = s6.len;
-    rep_enq_in.pd.port     = s6.port;
-    rep_enq_in.pd.pool     = d6.pool;
-    rep_enq_in.pd.hr_frame = d6.frame_hr;
-    rep_enq_in.pd.ecn      = ecn;
-    rep_enq_in.pd.copies   = s6.copies;
-  end
-
-  assign rec_push = s6.valid && d6.frame_kept;
-  assign rec_in = '{
-          port: s6.port,
-          tclass: s6.tclass,
-          len: s6.len,
-          ncells: s6.ncells,
-          hr: d6.frame_hr,
-          rep: (s6.op == OP_ACCEPT)
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_ev_valid <= 1'b0;
-    end else begin
-      rx_ev_valid <= s6.valid && ((s6.op == OP_COPY) || ((s6.op == OP_ACCEPT) && !d6.keep));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rx_ev.whole  <= (s6.op == OP_ACCEPT);
-    rx_ev.count  <= (s6.op == OP_ACCEPT) ? s6.copies : COPY_W'(1);
-    rx_ev.func   <= s6.func;
-    rx_ev.tclass <= s6.tclass;
-    rx_ev.port   <= s6.port;
-    rx_ev.len    <= s6.len;
-    if (d6.admit) rx_ev.kind <= ecn ? EV_MARK : EV_ADMIT;
-    else if (d6.wdog) rx_ev.kind <= EV_DROP_WDOG;
-    else if (d6.lossless && !d6.refused) rx_ev.kind <= EV_DROP_LOSSLESS;
-    else rx_ev.kind <= EV_DROP_LOSSY;
-  end
+  hum_rx_adm_mark #(
+      .slot_t (slot_t),
+      .dcsn_t (dcsn_t),
+      .pend_t (pend_t),
+      .frame_t(frame_rec_t),
+      .enq_t  (enq_t),
+      .ev_t   (ev_t),
+      .cfg_t  (cfg_t)
+  ) u_mark (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .s5              (s5),
+      .d5              (d5),
+      .acct_depth_valid(acct_depth_valid),
+      .acct_depth      (acct_depth),
+      .pend_push       (pend_push),
+      .pend_in         (pend_in),
+      .rep_enq_push    (rep_enq_push),
+      .rep_enq_in      (rep_enq_in),
+      .rec_push        (rec_push),
+      .rec_in          (rec_in),
+      .rx_ev_valid     (rx_ev_valid),
+      .rx_ev           (rx_ev)
+  );
 
   // ===========================================================================
+  // CONFIGURATION COMMIT  // ===========================================================================
   // CONFIGURATION COMMIT
   // ===========================================================================
   // Slots stop at stage 0 while a commit is requested, and the acknowledge
@@ -827,10 +646,6 @@ module hum_rx_admission
   a_pd_pending_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pend_pop || enq_take) |-> ((pd_pending != '0) || (s4.valid && d4.admit)));
-
-  a_depth_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acct_depth_valid == (s6.valid && (d6.admit || (s6.op == OP_RELEASE))));
 
   a_release_on_drop :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1399,7 +1399,7 @@ async def test_rep_wait_for_headroom(dut):
         raise AssertionError("arrivals never stopped")
     total = len(backlog) + sent
     hr = account(env, "port_hr_used", b.ports * b.classes)[port * b.classes + lossless]
-    waiting = int(adm.rep_count.value) + int(adm.u_replay.replay_valid.value)
+    waiting = int(adm.rep_count.value) + int(adm.u_issue.u_replay.replay_valid.value)
     admitted = sum(1 for e in env.enqs if e["qid"] == b.queue(victim, lossless))
     dut._log.info("%d frames, %d sent from cycle %d after the PDs returned, XOFF at %d; "
                   "headroom %d cells, %d copies for function %d admitted, %d frames waiting",
@@ -1518,7 +1518,7 @@ async def test_rep_wait_bound(dut):
     assert not any(hr_used), f"headroom accounts {hr_used}"
     events = len(env.events)
     assert await present(env, [frame() for _ in range(filled + 1)], heads) == [1] * (filled + 1)
-    await env.wait_for(lambda: int(adm.u_replay.replay_valid.value) == 1
+    await env.wait_for(lambda: int(adm.u_issue.u_replay.replay_valid.value) == 1
                        or len(env.events) - events == 2 * (filled + 1), "a wait")
     await env.run(tick // 2)
     assert len(env.events) - events == 2 * filled + 1, \
@@ -1645,7 +1645,7 @@ async def test_wait_random(dut):
         if fed < len(frames) and not env.frm_queue and rng.random() < 0.3:
             env.frm_queue.append(frames[fed])
             fed += 1
-        was_waiting = int(adm.u_replay.replay_valid.value)
+        was_waiting = int(adm.u_issue.u_replay.replay_valid.value)
         await env.step()
         waits += int(adm.rewind.value)
         for i in range(len(heads), len(env.decs)):
@@ -2270,7 +2270,7 @@ async def test_rep_headroom_unicast(dut):
     assert await present(env, [eleventh], heads) == [1]
     await env.run(200)
     assert env.events[events:] == [], f"copies decided with the share full: {env.events[events:]}"
-    assert int(adm.rep_count.value) + int(adm.u_replay.replay_valid.value) > 0, \
+    assert int(adm.rep_count.value) + int(adm.u_issue.u_replay.replay_valid.value) > 0, \
         "the eleventh frame is not waiting"
 
     # the partner's unicast frames within its response fill the headroom exactly
