@@ -33,6 +33,7 @@ rtl/rx/hum_rx_rep_replay.sv
 rtl/rx/hum_rx_adm_issue.sv
 rtl/rx/hum_rx_adm_decide.sv
 rtl/rx/hum_rx_adm_mark.sv
+rtl/rx/hum_rx_adm_eop.sv
 rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_pkg.sv
 rtl/rx/hum_rx_sched_div.sv

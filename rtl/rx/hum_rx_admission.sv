@@ -117,81 +117,74 @@ module hum_rx_admission
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // END OF FRAME QUEUES
+  // END OF FRAME
   // ===========================================================================
-  logic                      eop_out_valid;
-  logic                      eop_in_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  eop_t                      eop_head;  // written count is for ingress
+  eop_t                       eop_head;  // written count is for ingress
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      rec_push;
-  logic                      rec_in_ready;
-  frame_rec_t                rec_in;
-  logic                      rec_out_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  frame_rec_t                rec_head;  // class is implied by the queue
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      frame_finish;
-  logic                      pend_push;
-  pend_t                     pend_in;
-  logic                      pend_out_valid;
-  logic                      pend_pop;
-  pend_t                     pend_head;
-  logic       [  PEND_W-1:0] pend_count;
-  logic       [FRAMES_W-1:0] eop_count;
-  logic       [FRAMES_W-1:0] rec_count;
+  logic                       rec_push;
+  frame_rec_t                 rec_in;
+  logic                       pend_push;
+  pend_t                      pend_in;
+  logic                       rep_enq_push;
+  enq_t                       rep_enq_in;
+  logic                       rep_end;
+  logic                       release_req;
+  slot_t                      release_slot;
+  logic                       pend_pop;
+  logic                       frame_finish;
+  logic                       enq_take;
+  logic                       enq_take_rep;
+  logic       [   PEND_W-1:0] pend_count;
+  logic       [ FRAMES_W-1:0] eop_count;
+  logic       [ FRAMES_W-1:0] rec_count;
+  logic       [REP_ENQ_W-1:0] rep_enq_count;
 
-  hum_fifo #(
-      .DEPTH (FRAMES),
-      .data_t(eop_t)
-  ) u_eop_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (eop_valid),
-      .in_ready (eop_in_ready),
-      .in_data  (eop),
-      .out_valid(eop_out_valid),
-      .out_ready(frame_finish),
-      .out_data (eop_head),
-      .count    (eop_count)
+  hum_rx_adm_eop #(
+      .CFG          (CFG),
+      .eop_t        (eop_t),
+      .enq_t        (enq_t),
+      .slot_t       (slot_t),
+      .pend_t       (pend_t),
+      .frame_t      (frame_rec_t),
+      .FRAMES       (FRAMES),
+      .PEND_DEPTH   (PEND_DEPTH),
+      .REP_ENQ_DEPTH(REP_ENQ_DEPTH)
+  ) u_eop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eop_valid    (eop_valid),
+      .eop          (eop),
+      .rec_push     (rec_push),
+      .rec_in       (rec_in),
+      .pend_push    (pend_push),
+      .pend_in      (pend_in),
+      .rep_enq_push (rep_enq_push),
+      .rep_enq_in   (rep_enq_in),
+      .eop_head     (eop_head),
+      .rep_end      (rep_end),
+      .release_req  (release_req),
+      .release_slot (release_slot),
+      .pend_pop     (pend_pop),
+      .frame_finish (frame_finish),
+      .enq_valid    (enq_valid),
+      .enq_ready    (enq_ready),
+      .enq          (enq),
+      .enq_take     (enq_take),
+      .enq_take_rep (enq_take_rep),
+      .eop_count    (eop_count),
+      .rec_count    (rec_count),
+      .pend_count   (pend_count),
+      .rep_enq_count(rep_enq_count)
   );
 
-  hum_fifo #(
-      .DEPTH (FRAMES),
-      .data_t(frame_rec_t)
-  ) u_rec_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rec_push),
-      .in_ready (rec_in_ready),
-      .in_data  (rec_in),
-      .out_valid(rec_out_valid),
-      .out_ready(frame_finish),
-      .out_data (rec_head),
-      .count    (rec_count)
-  );
-
-  hum_rx_adm_copyq #(
-      .DEPTH(PEND_DEPTH),
-      .WIDTH($bits(pend_t))
-  ) u_pend (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pend_push),
-      .in_data  (pend_in),
-      .out_valid(pend_out_valid),
-      .out_ready(pend_pop),
-      .out_data (pend_head),
-      .count    (pend_count)
-  );
-
+  // ===========================================================================
   // ===========================================================================
   // REPLICATION QUEUE
   // ===========================================================================
   logic                                      rep_alloc;
   bitmap_t                                   rep_alloc_bitmap;
   rep_rec_t                                  rep_alloc_rec;
-  logic                                      rep_end;
   logic                                      rep_head_valid;
   rep_rec_t                                  rep_head_rec;
   logic     [   CELL_W-1:0]                  rep_head_cell;
@@ -277,61 +270,6 @@ module hum_rx_admission
   end
 
   // ===========================================================================
-  // ENQUEUE AND RELEASE AT END OF FRAME
-  // ===========================================================================
-  logic                 frame_ready;
-  logic                 uni_ready;
-  logic                 uni_enq_valid;
-  logic                 release_req;
-  logic                 enq_take;
-  logic                 uni_enq_take;
-  logic                 enq_take_rep;
-  logic                 rep_enq_push;
-  enq_t                 rep_enq_in;
-  logic [REP_ENQ_W-1:0] rep_enq_count;
-  enq_t                 uni_enq;
-
-  assign frame_ready   = eop_out_valid && rec_out_valid;
-  assign uni_ready     = frame_ready && !rec_head.rep;
-  assign uni_enq_valid = uni_ready && !eop_head.drop && pend_out_valid;
-  assign release_req   = uni_ready && eop_head.drop && pend_out_valid;
-  assign enq_take      = uni_enq_take || enq_take_rep;
-  assign rep_end       = frame_ready && rec_head.rep;
-
-  // Releases always win the issue slot, so a request is taken at once
-  assign pend_pop      = uni_enq_take || release_req;
-  assign frame_finish  = pend_pop || rep_end;
-
-  always_comb begin
-    uni_enq             = '0;
-    uni_enq.qid         = pend_head.qid;
-    uni_enq.pd.head     = eop_head.head;
-    uni_enq.pd.len      = rec_head.len;
-    uni_enq.pd.port     = rec_head.port;
-    uni_enq.pd.pool     = pend_head.pool;
-    uni_enq.pd.hr_frame = rec_head.hr;
-    uni_enq.pd.ecn      = pend_head.ecn;
-    uni_enq.pd.copies   = COPY_W'(1);
-  end
-
-  hum_rx_rep_enq #(
-      .DEPTH(REP_ENQ_DEPTH),
-      .enq_t(enq_t)
-  ) u_enq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .uni_valid(uni_enq_valid),
-      .uni      (uni_enq),
-      .uni_take (uni_enq_take),
-      .rep_push (rep_enq_push),
-      .rep_in   (rep_enq_in),
-      .rep_take (enq_take_rep),
-      .rep_count(rep_enq_count),
-      .enq_valid(enq_valid),
-      .enq_ready(enq_ready),
-      .enq      (enq)
-  );
-
   // ===========================================================================
   // HEADROOM RESERVE OF PDS
   // ===========================================================================
@@ -373,23 +311,7 @@ module hum_rx_admission
   logic    [    END_W-1:0] end_credits;  // entry ends issued and not yet sent
   logic    [    CNT_W-1:0] pd_pending;  // admitted copies not yet enqueued or released
   logic                    rewind;
-  slot_t                   release_slot;
   slot_t                   s0;
-
-  always_comb begin
-    release_slot        = '0;
-    release_slot.valid  = 1'b1;
-    release_slot.op     = OP_RELEASE;
-    release_slot.func   = queue_func(CFG, pend_head.qid);
-    release_slot.tclass = queue_class(CFG, pend_head.qid);
-    release_slot.qid    = pend_head.qid;
-    release_slot.port   = rec_head.port;
-    release_slot.ncells = rec_head.ncells;
-    release_slot.len    = rec_head.len;
-    release_slot.pool   = pend_head.pool;
-    release_slot.hr     = rec_head.hr;
-    release_slot.host   = func_host(CFG, release_slot.func);
-  end
 
   hum_rx_adm_issue #(
       .CFG   (CFG),
@@ -597,7 +519,7 @@ module hum_rx_admission
   );
 
   // ===========================================================================
-  // CONFIGURATION COMMIT  // ===========================================================================
+  // ===========================================================================
   // CONFIGURATION COMMIT
   // ===========================================================================
   // Slots stop at stage 0 while a commit is requested, and the acknowledge
@@ -615,26 +537,11 @@ module hum_rx_admission
       frm
   )));
 
-  a_enq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (enq_valid && !enq_ready) |=> (enq_valid && $stable(
-      enq
-  )));
-
-  a_eop_room :
-  assert property (@(posedge clk) disable iff (!rst_n) eop_valid |-> eop_in_ready);
-
-  a_rec_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_in_ready);
-
-  a_pend_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> (32'(pend_count) < PEND_DEPTH));
-
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(credits_used) <= PEND_DEPTH) && (32'(rep_credits) <= REP_ENQ_DEPTH) &&
       (32'(end_credits) <= END_DEPTH) && (32'(end_count) <= 32'(end_credits)) &&
-      (32'(rep_enq_count) <= 32'(rep_credits)));
+      (32'(rep_enq_count) <= 32'(rep_credits)) && (32'(pend_count) <= 32'(credits_used)));
 
   a_frames_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(frames_open) <= FRAMES);
@@ -649,7 +556,7 @@ module hum_rx_admission
 
   a_release_on_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s0.valid && (s0.op == OP_RELEASE)) |-> (frame_ready && eop_head.drop));
+      (s0.valid && (s0.op == OP_RELEASE)) |-> (release_req && eop_head.drop));
 
   a_charge_is_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
