@@ -229,7 +229,6 @@ package hum_pkg;
     logic [LEN_W-1:0]   len;
     logic [NCELL_W-1:0] ncells;
     logic [COPY_W-1:0]  copies;
-    logic               lossless;
   } rx_rep_rec_t;
 
   // QUEUE MANAGER

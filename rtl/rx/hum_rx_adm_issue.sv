@@ -197,23 +197,22 @@ module hum_rx_adm_issue
   end
 
   always_comb begin
-    head_slot          = '0;
-    head_slot.valid    = rep_finish || rep_copy;
-    head_slot.op       = rep_finish ? OP_FINISH : OP_COPY;
-    head_slot.rep      = 1'b1;
-    head_slot.first    = !rep_started;
-    head_slot.last     = head_pop;
-    head_slot.func     = head_func;
-    head_slot.host     = func_host(CFG, head_func);
-    head_slot.tclass   = head_rec.tclass;
-    head_slot.qid      = queue_of(CFG, head_func, head_rec.tclass);
-    head_slot.port     = head_rec.port;
-    head_slot.ncells   = head_rec.ncells;
-    head_slot.len      = head_rec.len;
-    head_slot.chain    = head_cell;
-    head_slot.copies   = head_rec.copies;
-    head_slot.dead     = head_dead;
-    head_slot.lossless = head_rec.lossless;
+    head_slot        = '0;
+    head_slot.valid  = rep_finish || rep_copy;
+    head_slot.op     = rep_finish ? OP_FINISH : OP_COPY;
+    head_slot.rep    = 1'b1;
+    head_slot.first  = !rep_started;
+    head_slot.last   = head_pop;
+    head_slot.func   = head_func;
+    head_slot.host   = func_host(CFG, head_func);
+    head_slot.tclass = head_rec.tclass;
+    head_slot.qid    = queue_of(CFG, head_func, head_rec.tclass);
+    head_slot.port   = head_rec.port;
+    head_slot.ncells = head_rec.ncells;
+    head_slot.len    = head_rec.len;
+    head_slot.chain  = head_cell;
+    head_slot.copies = head_rec.copies;
+    head_slot.dead   = head_dead;
   end
 
   hum_rx_rep_replay #(

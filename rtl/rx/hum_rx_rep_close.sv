@@ -53,8 +53,7 @@ module hum_rx_rep_close
           tclass: s4.tclass,
           len: s4.len,
           ncells: s4.ncells,
-          copies: s4.copies,
-          lossless: s4.lossless
+          copies: s4.copies
       };
 
   assign alloc_rec = '{
@@ -62,8 +61,7 @@ module hum_rx_rep_close
           tclass: s4.tclass,
           len: s4.len,
           ncells: s4.ncells,
-          copies: s4.copies,
-          lossless: d4.lossless
+          copies: s4.copies
       };
 
   // REFUSED COPIES
