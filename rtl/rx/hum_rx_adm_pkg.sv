@@ -14,9 +14,9 @@ package hum_rx_adm_pkg;
   typedef struct packed {
     logic               valid;
     adm_op_e            op;
-    logic               rep;       // copy of a replicated frame
-    logic               first;     // first slot of its replication entry
-    logic               last;      // last slot of its replication entry
+    logic               rep;     // copy of a replicated frame
+    logic               first;   // first slot of its replication entry
+    logic               last;    // last slot of its replication entry
     logic [FUNC_W-1:0]  func;
     logic [HOST_W-1:0]  host;
     logic [QUEUE_W-1:0] qid;
@@ -24,13 +24,12 @@ package hum_rx_adm_pkg;
     logic [PORT_W-1:0]  port;
     logic [NCELL_W-1:0] ncells;
     logic [LEN_W-1:0]   len;
-    pool_e              pool;      // pool of a released copy
-    logic               hr;        // a released copy returns the frame's headroom
-    logic [CELL_W-1:0]  chain;     // head cell of a replicated frame
-    logic [COPY_W-1:0]  copies;    // copies of a replicated frame
-    logic               dead;      // replicated frame dropped at its end
-    logic               lossless;  // replicated frame counted as lossless
-    logic               swept;     // copy of a function whose FLR sweep has started
+    pool_e              pool;    // pool of a released copy
+    logic               hr;      // a released copy returns the frame's headroom
+    logic [CELL_W-1:0]  chain;   // head cell of a replicated frame
+    logic [COPY_W-1:0]  copies;  // copies of a replicated frame
+    logic               dead;    // replicated frame dropped at its end
+    logic               swept;   // copy of a function whose FLR sweep has started
   } adm_slot_t;
 
   // Outcome of one slot
