@@ -62,23 +62,57 @@ Ingress and admission
   replicated frame the end marks its replication entry ready, or dead when
   ``drop`` is set.
 
-Admission is two modules. ``hum_rx_admission`` issues the slots at stage 0,
-keeps the end-of-frame queues and does the account operation, enqueue and
-events of stages 4 to 6. ``hum_rx_adm_decide`` holds stages 1 to 3 (account
-reads, limit checks with forwarding, decision) and the slot registers of
-stages 4 and 5. The slot and decision types are in ``hum_rx_adm_pkg``.
-``hum_rx_rep_close`` opens and closes replication entries at stage 4 and
-queues the report of their refused copies.
+Admission is split by stage. ``hum_rx_admission`` connects the units below
+and does the account operation and reservation of stage 4, with the copy
+credits that stage 0 reads.
+
+* ``hum_rx_adm_issue`` gives the stage 0 slot to a release, to the loaded
+  frame or to the replication head, and holds the head's PD wait and the
+  replay window.
+* ``hum_rx_adm_decide`` holds stages 1 to 3 (account reads, limit checks with
+  forwarding, decision) and the slot registers of stages 4 and 5.
+* ``hum_rx_adm_mark`` registers stage 6, marks ECN and pushes the admitted
+  copy, the frame record and the event.
+* ``hum_rx_adm_eop`` keeps the end-of-frame queues and the pending unicast
+  copies, enqueues or releases each unicast copy at the end of its frame,
+  and shares the enqueue port with the decided replicated copies.
+* ``hum_rx_rep_close`` opens and closes replication entries at stage 4 and
+  queues the report of their refused copies.
+
+The slot and decision types are in ``hum_rx_adm_pkg``.
 
 Replication queue
 ~~~~~~~~~~~~~~~~~
 
 ``hum_rx_rep_queue`` sits inside admission. Entries are written at
 acceptance, from stage 4 of the decision pipeline, into three 1R1W RAMs of
-``rep_entries`` rows: the bitmap, the frame record and, at the frame's end,
-the head cell with a drop flag. Up to two entries are read ahead of the head,
-and the head keeps its remaining bitmap in flops, so a copy can leave every
-cycle. A read is issued from registered counts, so the head pop does not reach
+``rep_entries`` rows (1,024, or 512 in the small build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Row
+     - Bits (large / small)
+     - Written
+   * - Bitmap
+     - Functions still to get a copy
+     - 260 / 34
+     - At acceptance, and by the FLR sweep
+   * - Frame record (``rx_rep_rec_t``)
+     - Port, class, length, cells and copies
+     - 34 / 34
+     - At acceptance
+   * - End
+     - Head cell and drop flag
+     - 16 / 16
+     - At the frame's end
+
+The record holds no lossless flag, because stage 1 reads a copy's lossless
+state from the active configuration.
+
+Up to two entries are read ahead of the head, and the head keeps its
+remaining bitmap in flops, so a copy can leave every cycle. A read is issued from registered counts, so the head pop does not reach
 the RAM read enables, and the second entry covers the cycle that this costs.
 
 The head's lowest function, its any and single flags and the bits above that

@@ -215,9 +215,8 @@ missed, or a part that is not built yet.
   either. This is the second attempt at this target.
 - Sustained lossless broadcast pauses unicast tenants of the same classes
   (row 29).
-- `hum_rx_admission.sv` and `hum_tx_fetch_sched.sv` are past the size at which
-  a module is split (744 and 653 lines of code, declarations and assertions
-  included).
+- `hum_tx_fetch_sched.sv` is past the size at which a module is split (653
+  lines of code, declarations and assertions included).
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
