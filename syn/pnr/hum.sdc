@@ -1,7 +1,20 @@
 # 360 MHz is 2,777.8 ps, rounded down to the whole picoseconds of the ASAP7
-# libraries.
-set period 2777
-create_clock -name clk -period $period [get_ports clk]
+# libraries. ORFS reads the period for abc from the first line that sets
+# clk_period, so the name must stay.
+set clk_period 2777
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# CLOCK INSERTION DELAY
+# The neighbouring units hang off the same clock tree, so their flops see the
+# clock about as late as ours. Port delays are therefore taken from a virtual
+# clock whose source latency is that insertion delay. Only a source latency
+# survives on a virtual clock once the flow propagates every clock after CTS.
+# Before CTS our own clock gets the same figure as an ideal network latency,
+# which the propagated tree then replaces.
+set insertion 450
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source $insertion [get_clocks clk_io]
+set_clock_latency $insertion [get_clocks clk]
 
 # PORT BUDGETS
 # A unit port meets a neighbouring unit in the same clock domain, so each side
@@ -9,14 +22,14 @@ create_clock -name clk -period $period [get_ports clk]
 # keep the rest. The minimum delays stand for the fastest neighbour, a flop
 # output at the fast corner on the way in and a flop hold on the way out.
 set inputs [all_inputs -no_clocks]
-set io_max [expr {0.3 * $period}]
+set io_max [expr {0.3 * $clk_period}]
 set in_min 20
 set out_min -20
 
-set_input_delay -clock clk -max $io_max $inputs
-set_input_delay -clock clk -min $in_min $inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+set_input_delay -clock clk_io -max $io_max $inputs
+set_input_delay -clock clk_io -min $in_min $inputs
+set_output_delay -clock clk_io -max $io_max [all_outputs]
+set_output_delay -clock clk_io -min $out_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R $inputs
 set_load 1.0 [all_outputs]
