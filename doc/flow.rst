@@ -178,3 +178,38 @@ files up, prints the hits of every bin, and fails when a point named in the
 test plan's table was never sampled, or when a bin was never hit and is not
 in ``dv/coverage/not_reached.csv`` with its reason. A listed bin that is hit
 fails as well, so the list stays current.
+
+Layout constraints
+------------------
+
+``make pnr`` lays out one unit at a time, so each port of a layout meets a
+neighbouring unit that is not there. ``syn/pnr/hum.sdc`` stands in for it with
+a maximum and a minimum delay on every port, as described in the timing note
+under *Layout*. These delays are given against a virtual clock ``clk_io`` of
+the 2,777 ps period, and not against ``clk``.
+
+The rule is that a port delay starts from the neighbour's own clock edge,
+which reaches its flops after the clock insertion delay of its tree, as ours
+does. ``clk_io`` therefore has a source latency equal to that insertion delay,
+and we take it to be the same as the insertion delay of the unit being laid
+out. The value is 450 ps. It is the slow-corner insertion delay of the queue
+manager's tree (458 ps) rounded down, and must follow the trees of the laid-out
+units when they change by more than a few tens of picoseconds.
+
+* Against the ideal edge, an input that changes 20 ps after the edge looks like
+  a hold violation as large as the whole insertion delay. This is what the
+  queue manager showed after its clock tree (-281.8 ps at ``u_tables.e1_pd``).
+* The latency is set with ``set_clock_latency -source``. ORFS propagates every
+  clock once the tree is built, and a virtual clock then keeps only its source
+  latency.
+* Before the tree is built, ``clk`` has the same 450 ps as an ideal network
+  latency, so placement and its repair see the ports as the built tree will.
+  The propagated tree replaces that figure.
+* One SDC serves both corners, while the source latency cannot follow the
+  corner. The fast-corner tree is shorter than 450 ps, so at the fast corner
+  the neighbour's edge is modelled late by the difference. That makes output
+  hold pessimistic and input hold optimistic by the same amount at that corner
+  only.
+
+The period is set as ``clk_period``, because ORFS takes the delay target for
+its abc mapping from the first line of the SDC that sets that name.

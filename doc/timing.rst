@@ -479,7 +479,13 @@ What is run
   logic on the far side for both inputs and outputs. The minimum input delay
   is 20 ps and the minimum output delay is -20 ps, which stand for a flop's
   clock to output delay and hold time at the fast corner. Inputs are driven
-  by a ``BUFx2`` and every output carries 1 fF.
+  by a ``BUFx2`` and every output carries 1 fF. The port delays start from a
+  virtual clock with 450 ps of source latency, which stands for the clock
+  insertion delay of the neighbouring unit, as the build flow note describes
+  under *Layout constraints*. The runs below, except the TX port scheduler's
+  last one, took the port delays from the ideal edge of ``clk``, and their abc
+  mapping had no delay target because the SDC did not name its period
+  ``clk_period``.
 * After the final report, ``syn/pnr/corner_slack.tcl`` writes the worst setup
   and hold slack of each corner and the worst paths at each corner.
 * The routed netlist is simulated in Icarus with the ASAP7 RVT cell models
