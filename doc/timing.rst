@@ -307,6 +307,12 @@ Large build
      - 419
      - 156
      - ``timer_q[4]`` to ``time_count[255]``
+   * - ``hum_queue_mgr``
+     - 115,335
+     - 587
+     - -7,769
+     - 179
+     - ``u_tables.u_pd_store.g_bank[0].u_ram.g_macro.u_tiles.row_q[0]`` to ``u_tables.u_pd_store.fwd_data_q[48]``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -330,15 +336,17 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - ``hum_tx_acct``
      - Synthesis timed out after 3,000 s, in abc
    * - large
+     - ``hum_rx_host_sched``
+     - Misses by 36 ps after buffering (raw slack 265 ps), on 64 endpoints,
+       from ``u_wfq.rr_ptr[2]`` to ``u_wfq.tag[516]``. The unit has 159,128
+       cells and 3 macros.
+   * - large
      - ``hum_tx_port_sched``
      - Stopped after 1,216 s in the early check pass that the script no
        longer runs, and not run again
    * - large
-     - ``hum_queue_mgr``
-     - Stopped after 1,250 s, in ``share``, to free a slot, and not run again
-   * - large
-     - ``hum_rx_host_sched``, ``hum_cell_buffer``, ``hum_acct``,
-       ``hum_pfc_wdog``, ``hum_rx_ingress``, ``hum_queue_mgr.tx``
+     - ``hum_cell_buffer``, ``hum_acct``, ``hum_pfc_wdog``,
+       ``hum_rx_ingress``, ``hum_queue_mgr.tx``
      - Not run
 
 The units that did not finish or were not run have no figure at 2,777 ps. An
