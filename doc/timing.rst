@@ -313,6 +313,24 @@ Large build
      - -7,769
      - 179
      - ``u_tables.u_pd_store.g_bank[0].u_ram.g_macro.u_tiles.row_q[0]`` to ``u_tables.u_pd_store.fwd_data_q[48]``
+   * - ``hum_cell_buffer``
+     - 307,502
+     - 784
+     - -6,500
+     - 625
+     - ``g_bank[0].u_link_bank.u_link.macro`` to ``g_bank[5].u_link_bank.buf_next[29]``
+   * - ``hum_acct``
+     - 146,633
+     - 51
+     - 632
+     - 1,329
+     - ``rel_q[21]`` to ``func_headroom_used[4095]``
+   * - ``hum_pfc_wdog``
+     - 58,403
+     - 17
+     - 1,075
+     - 1,328
+     - ``u_counts.macro`` to ``wd_drop_count[11]``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -345,8 +363,7 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - Stopped after 1,216 s in the early check pass that the script no
        longer runs, and not run again
    * - large
-     - ``hum_cell_buffer``, ``hum_acct``, ``hum_pfc_wdog``,
-       ``hum_rx_ingress``, ``hum_queue_mgr.tx``
+     - ``hum_rx_ingress``, ``hum_queue_mgr.tx``
      - Not run
 
 The units that did not finish or were not run have no figure at 2,777 ps. An
