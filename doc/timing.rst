@@ -90,6 +90,13 @@ timing fixes and with the TX total taken when the port results are in, by
 ``make synth-small-hum_stats synth-large-hum_stats SYNTH_LIMIT=3000``. The other rows and the whole-top run are of the block
 without the two units.
 
+The large ``hum_rx_host_sched``, ``hum_queue_mgr``, ``hum_cell_buffer``,
+``hum_acct``, ``hum_pfc_wdog`` and ``hum_rx_ingress`` were run later, on the
+whole block with both units, one ``make synth-large-<unit>`` at a time with
+``SYNTH_LIMIT=5400`` for the host scheduler, the queue manager and the fetch
+scheduler and ``SYNTH_LIMIT=2400`` for the rest, never more than three heavy
+jobs of ours at once (one of them a layout).
+
 Small build
 ~~~~~~~~~~~
 
@@ -331,6 +338,12 @@ Large build
      - 1,075
      - 1,328
      - ``u_counts.macro`` to ``wd_drop_count[11]``
+   * - ``hum_rx_ingress``
+     - 103,367
+     - 0
+     - 1,842
+     - 1,785
+     - ``u_skid.rd_ptr[0]`` to ``skid_count[4]``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,7 +376,7 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - Stopped after 1,216 s in the early check pass that the script no
        longer runs, and not run again
    * - large
-     - ``hum_rx_ingress``, ``hum_queue_mgr.tx``
+     - ``hum_queue_mgr.tx``
      - Not run
 
 The units that did not finish or were not run have no figure at 2,777 ps. An
