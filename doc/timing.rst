@@ -379,13 +379,56 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - ``hum_queue_mgr.tx``
      - Not run
 
-The units that did not finish or were not run have no figure at 2,777 ps. An
-earlier probe at 2,780 ps, on RTL from before the latest admission, FLR and
-statistics changes, gave 92 ps for the large ``hum_queue_mgr`` (with a
-2,400 s limit), 422 ps for the large ``hum_rx_host_sched`` (with a 1,800 s
-limit), 724 ps for the large ``hum_cell_buffer``, 1,301 ps for the large
-``hum_acct``, 1,258 ps for the large ``hum_pfc_wdog`` and 1,821 ps for the
-large ``hum_rx_ingress``. These are not results of this run.
+The units that did not finish or were not run have no figure at 2,777 ps.
+
+Run time
+~~~~~~~~
+
+The step limit is wall-clock time, and the machine is shared. In the later
+runs a job got about half a core under a load average of 20 to 35, so the
+large queue manager needed 2,226 s for about 1,160 s of processor time. The
+earlier timeouts at 3,000 s came from runs with four units side by side. Most
+of the time goes to two passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (large)
+     - Wall time of synthesis
+     - ``share``
+     - ``abc``
+   * - ``hum_queue_mgr``
+     - 2,226 s
+     - 476 s
+     - 351 s
+   * - ``hum_cell_buffer``
+     - 333 s
+     - below 27 s
+     - 173 s
+   * - ``hum_rx_host_sched``
+     - 251 s
+     - below 28 s
+     - 173 s
+
+The fetch scheduler's flattened netlist gives abc an input of 45 MB, against
+13 MB for the queue manager. Its per-queue doorbell counts and head slots
+(2,080 entries each) are flop tables read at a computed index, which Yosys
+turns into a mux tree per read port.
+
+We kept both passes as they are, because the options that make them faster
+change the netlist that is timed rather than only the run time.
+
+* ``share -fast`` or a lower ``-pattern-limit`` gives the SAT solver smaller
+  problems, but may leave two exclusive reads of one table unmerged.
+* ``abc -fast`` maps with the older ``map`` command in place of ``&nf``, and
+  drops the ``&dch`` choices that give the delay-oriented mapping its quality.
+* The ``upsize`` and ``dnsize`` steps at the end of the abc script run only
+  when the mapped delay is above the 2,777 ps target. In every large unit that
+  finished here, abc reported a delay below it and skipped upsizing, so they
+  cost nothing.
+
+A longer limit with fewer jobs at once was enough for every large unit we
+ran, except as listed above.
 
 Critical paths
 --------------
