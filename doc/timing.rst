@@ -433,8 +433,19 @@ ran, except as listed above.
 Critical paths
 --------------
 
-Every unit of the small build and every one of the eleven large units that
-finished meets 2,777 ps after buffering. The tightest paths are these.
+Every unit of the small build meets 2,777 ps after buffering. Of the
+sixteen large units with a figure, the host scheduler misses by 36 ps and the
+rest meet. The tightest paths are these.
+
+* Host scheduler, large build (-36 ps, raw 265 ps). A function whose key is
+  zero is taken at once without a search. The round-robin pointer
+  (``u_wfq.rr_ptr``) starts a find-first over the 65 functions of a host, the
+  winner's index picks its eligibility and so the push of the turn, and the
+  index then selects which of the 65 tags is written. All of it falls in one
+  cycle. About fifteen of the path's stages are an abc buffer followed by a
+  gain buffer, which is the probe's known pessimism, but by the rule above
+  the buffered figure decides. The earlier probe at 2,780 ps, before the
+  fast pick was added, gave 422 ps. The RTL is left to its owner.
 
 * Statistics, both builds. The first run missed by 82 ps (small, a pause-time
   write merged in front of the 64-bit increment) and 377 ps (large, the read
@@ -466,6 +477,10 @@ finished meets 2,777 ps after buffering. The tightest paths are these.
   bank. This is the one-cycle turnaround that lets a queue stream one frame
   per cycle, so it is not pipelined. The layout must keep the PD banks close
   to the grant engines.
+* Queue manager, large build (179 ps). The registered row index of a tiled
+  PD bank selects the macro row that feeds the forwarding register
+  (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) is the
+  unbuffered write data of the 587 macros.
 * Registers, small build (466 ps). Each 64-bit event counter adds the copies
   of one event in one cycle.
 * FLR, large build (187 ps). The sweep pointer picks the next function with a
