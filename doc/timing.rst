@@ -434,7 +434,7 @@ Critical paths
 --------------
 
 Every unit of the small build meets 2,777 ps after buffering. Of the
-sixteen large units with a figure, the host scheduler misses by 36 ps and the
+seventeen large units with a figure, the host scheduler misses by 36 ps and the
 rest meet. The tightest paths are these.
 
 * Host scheduler, large build (-36 ps, raw 265 ps). A function whose key is
@@ -444,8 +444,8 @@ rest meet. The tightest paths are these.
   index then selects which of the 65 tags is written. All of it falls in one
   cycle. About fifteen of the path's stages are an abc buffer followed by a
   gain buffer, which is the probe's known pessimism, but by the rule above
-  the buffered figure decides. The earlier probe at 2,780 ps, before the
-  fast pick was added, gave 422 ps. The RTL is left to its owner.
+  the buffered figure decides. An earlier probe at 2,780 ps, on older RTL,
+  gave 422 ps. The RTL is left to its owner.
 
 * Statistics, both builds. The first run missed by 82 ps (small, a pause-time
   write merged in front of the 64-bit increment) and 377 ps (large, the read
@@ -479,8 +479,9 @@ rest meet. The tightest paths are these.
   to the grant engines.
 * Queue manager, large build (179 ps). The registered row index of a tiled
   PD bank selects the macro row that feeds the forwarding register
-  (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) is the
-  unbuffered write data of the 587 macros.
+  (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) comes
+  from single inverters that drive the free list's pointer and write address
+  to 257 macro pins each, which gain buffering repairs.
 * Registers, small build (466 ps). Each 64-bit event counter adds the copies
   of one event in one cycle.
 * FLR, large build (187 ps). The sweep pointer picks the next function with a
