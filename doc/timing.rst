@@ -91,7 +91,8 @@ timing fixes and with the TX total taken when the port results are in, by
 without the two units.
 
 The large ``hum_rx_host_sched``, ``hum_queue_mgr``, ``hum_cell_buffer``,
-``hum_acct``, ``hum_pfc_wdog`` and ``hum_rx_ingress`` were run later, on the
+``hum_acct``, ``hum_pfc_wdog``, ``hum_rx_ingress`` and ``hum_queue_mgr.tx``
+were run later, on the
 whole block with both units, one ``make synth-large-<unit>`` at a time with
 ``SYNTH_LIMIT=5400`` for the host scheduler, the queue manager and the fetch
 scheduler and ``SYNTH_LIMIT=2400`` for the rest, never more than three heavy
@@ -344,6 +345,12 @@ Large build
      - 1,842
      - 1,785
      - ``u_skid.rd_ptr[0]`` to ``skid_count[4]``
+   * - ``hum_queue_mgr.tx``
+     - 65,505
+     - 203
+     - -624
+     - 327
+     - ``u_tables.u_pd_store.g_bank[1].u_ram.g_macro.u_tiles.row_q[0]`` to ``u_tables.u_pd_store.g_bank[3].u_ram.macro``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -375,9 +382,6 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - ``hum_tx_port_sched``
      - Stopped after 1,216 s in the early check pass that the script no
        longer runs, and not run again
-   * - large
-     - ``hum_queue_mgr.tx``
-     - Not run
 
 The units that did not finish or were not run have no figure at 2,777 ps.
 
@@ -434,7 +438,7 @@ Critical paths
 --------------
 
 Every unit of the small build meets 2,777 ps after buffering. Of the
-seventeen large units with a figure, the host scheduler misses by 36 ps and the
+eighteen large units with a figure, the host scheduler misses by 36 ps and the
 rest meet. The tightest paths are these.
 
 * Host scheduler, large build (-36 ps, raw 265 ps). A function whose key is

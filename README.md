@@ -162,12 +162,13 @@ runs that did not finish are in the timing note.
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
 | small | 21 units | 21 | 252 ps (`hum_queue_mgr`) | none | whole `hum_top` (synthesis timed out at 3,000 s) |
-| large | 17 units | 16 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched` by 36 ps (`u_wfq.rr_ptr[2]` to `u_wfq.tag[516]`, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (running), `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched` (stopped), `hum_queue_mgr.tx` (running) |
+| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched` by 36 ps (`u_wfq.rr_ptr[2]` to `u_wfq.tag[516]`, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (running), `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched` (stopped) |
 
 The large units added in the last round, each run with `make
 synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
 after buffering: `hum_queue_mgr` 179 ps, `hum_cell_buffer` 625 ps, `hum_acct`
-1,329 ps, `hum_pfc_wdog` 1,328 ps and `hum_rx_ingress` 1,785 ps. Their worst
+1,329 ps, `hum_pfc_wdog` 1,328 ps, `hum_rx_ingress` 1,785 ps and
+`hum_queue_mgr.tx` 327 ps. Their worst
 paths are in the timing note.
 
 `make pnr` lays out three units one at a time at reduced sizes (timing note,
