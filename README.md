@@ -228,8 +228,11 @@ missed, or a part that is not built yet.
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
-- `make synth` gives no figure for ten large units and the whole small
-  `hum_top` (see Measured results), so paths between units are not timed.
+- `make synth` gives no figure for the large `hum_tx_fetch_sched`,
+  `hum_tx_acct` and `hum_tx_port_sched` and for the whole small `hum_top`
+  (see Measured results), so paths between units are not timed. The large
+  `hum_rx_host_sched` misses 2,777 ps by 36 ps after buffering, from
+  `u_wfq.rr_ptr[2]` to `u_wfq.tag[516]` (the fast pick of a zero key).
   The cell buffer and queue manager proofs are bounded at 19 and 13 cycles
   (Test plan, Formal proofs).
 - `make pnr` has not finished for any unit, so no unit has passed the
@@ -244,12 +247,14 @@ missed, or a part that is not built yet.
   block.
 - Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
   missed hold, and repair stopped at -281.8 ps at the slow corner
-  (`u_tables.e1_pd[12]`, which registers the `enq` port). The SDC takes the
-  20 ps minimum input delay from the ideal clock edge, while the clock tree
-  reaches that flop 458 ps later, so every input path needs added delay of
-  the order of the clock insertion delay. The host scheduler's 959 hold buffers come from the
-  same rule. Whether the minimum port delays should include a neighbouring
-  unit's clock insertion delay is not decided.
+  (`u_tables.e1_pd[12]`, which registers the `enq` port), because the SDC
+  took the 20 ps minimum input delay from the ideal clock edge while the tree
+  reaches that flop 458 ps later. The layout SDC now takes every port delay
+  from a virtual clock with 450 ps of source latency, the neighbouring
+  unit's insertion delay (build flow note, Layout constraints). No layout
+  has yet reached the clock tree with it, so the fix is not shown. One SDC
+  serves both corners, so at the fast corner the neighbour's edge is
+  modelled later than it is.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
