@@ -190,11 +190,14 @@ the 2,777 ps period, and not against ``clk``.
 
 The rule is that a port delay starts from the neighbour's own clock edge,
 which reaches its flops after the clock insertion delay of its tree, as ours
-does. ``clk_io`` therefore has a source latency equal to that insertion delay,
-and we take it to be the same as the insertion delay of the unit being laid
-out. The value is 450 ps. It is the slow-corner insertion delay of the queue
-manager's tree (458 ps) rounded down, and must follow the trees of the laid-out
-units when they change by more than a few tens of picoseconds.
+does. ``clk_io`` therefore has a source latency equal to that insertion delay.
+One value serves every unit, 450 ps, which is the slow-corner insertion delay
+of the queue manager's tree (458 ps, the longest we have seen) rounded down.
+The TX port scheduler's own tree is shorter (about 294 ps at the slow corner
+and 179 ps at the fast corner), so for that unit the neighbour's edge is
+modelled later than its own, and hold repair pads its outputs instead of its
+inputs. The value must follow the trees of the laid-out units when they
+change.
 
 * Against the ideal edge, an input that changes 20 ps after the edge looks like
   a hold violation as large as the whole insertion delay. This is what the
