@@ -656,6 +656,11 @@ the ORFS metrics of the last stage that finished.
      - placement done, run stopped in clock tree
      - 439.2
      - 27.1
+   * - ``port_sched``, second run
+     - 33,181, no macros
+     - clock tree done, stopped in global route
+     - 346.6
+     - 0.5
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -675,6 +680,17 @@ the ORFS metrics of the last stage that finished.
   constraints as written, and the run is recorded as failing hold. It was
   stopped in global route to leave memory for the host scheduler's detailed
   route, which had reached 8 GB at half of its first pass.
+* TX port scheduler, second run. It was started again on one thread with
+  the SDC of the build flow note (*Layout constraints*), alone beside the
+  synthesis runs, by ``make pnr-port_sched PNR_CORES=1``. abc now had the
+  2,777 ps target, and synthesis gave 33,181 cells. Setup slack was 490 ps
+  after placement and 347 ps after the clock tree, with no setup repair.
+  After the tree, 24 endpoints failed hold, all of them outputs at the fast
+  corner (worst -220 ps at ``commit_ack``), and no input failed. Repair added
+  446 hold buffers and ended at +0.48 ps (``grant[25]``, fast corner). The
+  tree reaches the flops after about 294 ps at the slow corner and 179 ps at
+  the fast corner. The run was stopped in global route to end the session,
+  so it has no routed result.
 * The gate-level reset check has been run only on the host scheduler's
   synthesized netlist, where it passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and

@@ -182,6 +182,7 @@ last stage each run reached, in ps.
 | `host_sched` | 35,051 after synthesis | 0 | detailed route (run stopped) | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
 | `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
 | `port_sched` | 32,485 after synthesis | 0 | placement (run stopped in clock tree) | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
+| `port_sched`, second run with the virtual-clock SDC | 33,181 after synthesis | 0 | clock tree (stopped in global route) | +346.6 after clock tree | +0.5 after clock tree (446 hold buffers, all on outputs) | not finished |
 
 ## Known issues
 
@@ -251,10 +252,11 @@ missed, or a part that is not built yet.
   took the 20 ps minimum input delay from the ideal clock edge while the tree
   reaches that flop 458 ps later. The layout SDC now takes every port delay
   from a virtual clock with 450 ps of source latency, the neighbouring
-  unit's insertion delay (build flow note, Layout constraints). No layout
-  has yet reached the clock tree with it, so the fix is not shown. One SDC
-  serves both corners, so at the fast corner the neighbour's edge is
-  modelled later than it is.
+  unit's insertion delay (build flow note, Layout constraints). With it the
+  TX port scheduler's inputs met hold after the clock tree with no repair,
+  and its outputs needed 446 hold buffers at the fast corner, because its own
+  tree (179 ps there) is shorter than 450 ps. The queue manager has not been
+  laid out again, so the fix is not shown on the unit that failed.
 - The TX port budget that bounds frames after a pause can be off by one
   frame's size while a dropped frame's slot returns ahead of an earlier frame.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
