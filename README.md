@@ -244,6 +244,8 @@ missed, or a part that is not built yet.
   then started on that thread. All three units are above the 30,000 cells
   aimed at for a run (35,051, 45,033 and 32,485). The gate-level reset check
   has run only on the host scheduler's synthesized netlist, where it passed.
+  A second TX port scheduler run with the virtual-clock SDC passed the clock
+  tree with positive setup and hold slack and was stopped in global routing.
   No top-level test has been run on a synthesized netlist of the whole
   block.
 - Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
