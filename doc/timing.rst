@@ -95,7 +95,8 @@ The large ``hum_rx_host_sched``, ``hum_queue_mgr``, ``hum_cell_buffer``,
 were run later, on the
 whole block with both units, one ``make synth-large-<unit>`` at a time with
 ``SYNTH_LIMIT=5400`` for the host scheduler, the queue manager and the fetch
-scheduler and ``SYNTH_LIMIT=2400`` for the rest, never more than three heavy
+scheduler, ``SYNTH_LIMIT=2400`` for the rest and ``SYNTH_LIMIT=1800`` for a
+last try of ``hum_tx_acct``, never more than three heavy
 jobs of ours at once (one of them a layout).
 
 Small build
@@ -369,10 +370,14 @@ Each of these counts as a failure of ``make synth``, never as a pass.
        figure, so paths between units are still untimed.
    * - large
      - ``hum_tx_fetch_sched``
-     - Synthesis timed out after 3,000 s, in abc
+     - Synthesis timed out after 3,000 s, in abc, and again after 5,400 s.
+       The second time abc had run for 62 minutes (40 minutes of processor
+       time) on a 45 MB input without finishing.
    * - large
      - ``hum_tx_acct``
-     - Synthesis timed out after 3,000 s, in abc
+     - Synthesis timed out after 3,000 s, in abc. A second run reached abc
+       after 6 minutes, with a 43 MB input, and was stopped after 18 minutes
+       in abc to end the session.
    * - large
      - ``hum_rx_host_sched``
      - Misses by 36 ps after buffering (raw slack 265 ps), on 64 endpoints,
@@ -414,10 +419,13 @@ of the time goes to two passes.
      - below 28 s
      - 173 s
 
-The fetch scheduler's flattened netlist gives abc an input of 45 MB, against
-13 MB for the queue manager. Its per-queue doorbell counts and head slots
-(2,080 entries each) are flop tables read at a computed index, which Yosys
-turns into a mux tree per read port.
+The fetch scheduler and the TX accounts did not finish in abc. Their flattened
+netlists give abc inputs of 45 MB and 43 MB, against 13 MB for the queue
+manager, which took 351 s. In both units the per-queue state is a flop table of
+2,080 entries read at a computed index (the doorbell counts and head slots, and
+the queue accounts with three read ports), which Yosys turns into a mux tree
+per read port. We did not find which abc step takes the time, because the
+binary is stripped and abc reports only when it ends.
 
 We kept both passes as they are, because the options that make them faster
 change the netlist that is timed rather than only the run time.

@@ -162,7 +162,7 @@ runs that did not finish are in the timing note.
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
 | small | 21 units | 21 | 252 ps (`hum_queue_mgr`) | none | whole `hum_top` (synthesis timed out at 3,000 s) |
-| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched` by 36 ps (`u_wfq.rr_ptr[2]` to `u_wfq.tag[516]`, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (running), `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched` (stopped) |
+| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched` by 36 ps (`u_wfq.rr_ptr[2]` to `u_wfq.tag[516]`, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
 
 The large units added in the last round, each run with `make
 synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
