@@ -366,8 +366,9 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - Result
    * - small
      - ``hum_top``
-     - Synthesis timed out after 3,000 s, in abc. There is no whole-top
-       figure, so paths between units are still untimed.
+     - Synthesis timed out after 3,000 s, in abc, and was not run again.
+       There is no whole-top figure, so paths between units are still
+       untimed.
    * - large
      - ``hum_tx_fetch_sched``
      - Synthesis timed out after 3,000 s, in abc, and again after 5,400 s.
@@ -376,8 +377,8 @@ Each of these counts as a failure of ``make synth``, never as a pass.
    * - large
      - ``hum_tx_acct``
      - Synthesis timed out after 3,000 s, in abc. A second run reached abc
-       after 6 minutes, with a 43 MB input, and was stopped after 18 minutes
-       in abc to end the session.
+       after about 3 minutes, with a 43 MB input, and was stopped after
+       18 minutes in abc to end the session.
    * - large
      - ``hum_rx_host_sched``
      - Misses by 36 ps after buffering (raw slack 265 ps), on 64 endpoints,
