@@ -90,6 +90,15 @@ timing fixes and with the TX total taken when the port results are in, by
 ``make synth-small-hum_stats synth-large-hum_stats SYNTH_LIMIT=3000``. The other rows and the whole-top run are of the block
 without the two units.
 
+The large ``hum_rx_host_sched``, ``hum_queue_mgr``, ``hum_cell_buffer``,
+``hum_acct``, ``hum_pfc_wdog``, ``hum_rx_ingress`` and ``hum_queue_mgr.tx``
+were run later, on the
+whole block with both units, one ``make synth-large-<unit>`` at a time with
+``SYNTH_LIMIT=5400`` for the host scheduler, the queue manager and the fetch
+scheduler, ``SYNTH_LIMIT=2400`` for the rest and ``SYNTH_LIMIT=1800`` for a
+last try of ``hum_tx_acct``, never more than three heavy
+jobs of ours at once (one of them a layout).
+
 Small build
 ~~~~~~~~~~~
 
@@ -313,6 +322,42 @@ Large build
      - 419
      - 156
      - ``timer_q[4]`` to ``time_count[255]``
+   * - ``hum_queue_mgr``
+     - 115,335
+     - 587
+     - -7,769
+     - 179
+     - ``u_tables.u_pd_store.g_bank[0].u_ram.g_macro.u_tiles.row_q[0]`` to ``u_tables.u_pd_store.fwd_data_q[48]``
+   * - ``hum_cell_buffer``
+     - 307,502
+     - 784
+     - -6,500
+     - 625
+     - ``g_bank[0].u_link_bank.u_link.macro`` to ``g_bank[5].u_link_bank.buf_next[29]``
+   * - ``hum_acct``
+     - 146,633
+     - 51
+     - 632
+     - 1,329
+     - ``rel_q[21]`` to ``func_headroom_used[4095]``
+   * - ``hum_pfc_wdog``
+     - 58,403
+     - 17
+     - 1,075
+     - 1,328
+     - ``u_counts.macro`` to ``wd_drop_count[11]``
+   * - ``hum_rx_ingress``
+     - 103,367
+     - 0
+     - 1,842
+     - 1,785
+     - ``u_skid.rd_ptr[0]`` to ``skid_count[4]``
+   * - ``hum_queue_mgr.tx``
+     - 65,505
+     - 203
+     - -624
+     - 327
+     - ``u_tables.u_pd_store.g_bank[1].u_ram.g_macro.u_tiles.row_q[0]`` to ``u_tables.u_pd_store.g_bank[3].u_ram.macro``
 
 Misses and runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -327,39 +372,104 @@ Each of these counts as a failure of ``make synth``, never as a pass.
      - Result
    * - small
      - ``hum_top``
-     - Synthesis timed out after 3,000 s, in abc. There is no whole-top
-       figure, so paths between units are still untimed.
+     - Synthesis timed out after 3,000 s, in abc, and was not run again.
+       There is no whole-top figure, so paths between units are still
+       untimed.
    * - large
      - ``hum_tx_fetch_sched``
-     - Synthesis timed out after 3,000 s, in abc
+     - Synthesis timed out after 3,000 s, in abc, and again after 5,400 s.
+       The second time abc had run for 62 minutes (40 minutes of processor
+       time) on a 45 MB input without finishing.
    * - large
      - ``hum_tx_acct``
-     - Synthesis timed out after 3,000 s, in abc
+     - Synthesis timed out after 3,000 s, in abc. A second run reached abc
+       after about 3 minutes, with a 43 MB input, and was stopped after
+       18 minutes in abc to end the session.
+   * - large
+     - ``hum_rx_host_sched``
+     - Missed by 36 ps after buffering (raw slack 265 ps), on 64 endpoints,
+       from ``u_wfq.rr_ptr[2]`` to ``u_wfq.tag[516]``, with 159,128 cells and
+       3 macros. After the fast pick was taken as a one-hot it meets with
+       293 ps (the large table above).
    * - large
      - ``hum_tx_port_sched``
      - Stopped after 1,216 s in the early check pass that the script no
        longer runs, and not run again
-   * - large
-     - ``hum_queue_mgr``
-     - Stopped after 1,250 s, in ``share``, to free a slot, and not run again
-   * - large
-     - ``hum_rx_host_sched``, ``hum_cell_buffer``, ``hum_acct``,
-       ``hum_pfc_wdog``, ``hum_rx_ingress``, ``hum_queue_mgr.tx``
-     - Not run
 
-The units that did not finish or were not run have no figure at 2,777 ps. An
-earlier probe at 2,780 ps, on RTL from before the latest admission, FLR and
-statistics changes, gave 92 ps for the large ``hum_queue_mgr`` (with a
-2,400 s limit), 422 ps for the large ``hum_rx_host_sched`` (with a 1,800 s
-limit), 724 ps for the large ``hum_cell_buffer``, 1,301 ps for the large
-``hum_acct``, 1,258 ps for the large ``hum_pfc_wdog`` and 1,821 ps for the
-large ``hum_rx_ingress``. These are not results of this run.
+The units that did not finish or were not run have no figure at 2,777 ps.
+
+Run time
+~~~~~~~~
+
+The step limit is wall-clock time, and the machine is shared. In the later
+runs a job got about half a core under a load average of 20 to 35, so the
+large queue manager needed 2,226 s for about 1,160 s of processor time. The
+earlier timeouts at 3,000 s came from runs with four units side by side. Most
+of the time goes to two passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (large)
+     - Wall time of synthesis
+     - ``share``
+     - ``abc``
+   * - ``hum_queue_mgr``
+     - 2,226 s
+     - 476 s
+     - 351 s
+   * - ``hum_cell_buffer``
+     - 333 s
+     - below 27 s
+     - 173 s
+   * - ``hum_rx_host_sched``
+     - 251 s
+     - below 28 s
+     - 173 s
+
+The fetch scheduler and the TX accounts did not finish in abc. Their flattened
+netlists give abc inputs of 45 MB and 43 MB, against 13 MB for the queue
+manager, which took 351 s. In both units the per-queue state is a flop table of
+2,080 entries read at a computed index (the doorbell counts and head slots, and
+the queue accounts with three read ports), which Yosys turns into a mux tree
+per read port. We did not find which abc step takes the time, because the
+binary is stripped and abc reports only when it ends.
+
+We kept both passes as they are, because the options that make them faster
+change the netlist that is timed rather than only the run time.
+
+* ``share -fast`` or a lower ``-pattern-limit`` gives the SAT solver smaller
+  problems, but may leave two exclusive reads of one table unmerged.
+* ``abc -fast`` maps with the older ``map`` command in place of ``&nf``, and
+  drops the ``&dch`` choices that give the delay-oriented mapping its quality.
+* The ``upsize`` and ``dnsize`` steps at the end of the abc script run only
+  when the mapped delay is above the 2,777 ps target. In every large unit that
+  finished here, abc reported a delay below it and skipped upsizing, so they
+  cost nothing.
+
+A longer limit with fewer jobs at once was enough for every large unit we
+ran, except as listed above.
 
 Critical paths
 --------------
 
-Every unit of the small build and every one of the eleven large units that
-finished meets 2,777 ps after buffering. The tightest paths are these.
+Every unit of the small build meets 2,777 ps after buffering. Of the
+eighteen large units with a figure, every one meets after the host
+scheduler's fast pick was reworked. The tightest paths are these.
+
+* Host scheduler, large build (first -36 ps, raw 265 ps). A function whose key is
+  zero is taken at once without a search. The round-robin pointer
+  (``u_wfq.rr_ptr``) starts a find-first over the 65 functions of a host, the
+  winner's index picks its eligibility and so the push of the turn, and the
+  index then selects which of the 65 tags is written. All of it falls in one
+  cycle. About fifteen of the path's stages are an abc buffer followed by a
+  gain buffer, which is the probe's known pessimism, but by the rule above
+  the buffered figure decides. An earlier probe at 2,780 ps, on older RTL,
+  gave 422 ps. The find-first now gives a one-hot winner, which writes the
+  tag and residue and forms the push directly, with no encode, eligibility
+  mux or index compare on the path. The re-run meets with 293 ps (raw
+  573 ps), and the worst path moved to the turn queue shift
+  (``u_turn.turn_func[2]`` to ``u_wfq.turn_q[131]``).
 
 * Statistics, both builds. The first run missed by 82 ps (small, a pause-time
   write merged in front of the 64-bit increment) and 377 ps (large, the read
@@ -391,6 +501,11 @@ finished meets 2,777 ps after buffering. The tightest paths are these.
   bank. This is the one-cycle turnaround that lets a queue stream one frame
   per cycle, so it is not pipelined. The layout must keep the PD banks close
   to the grant engines.
+* Queue manager, large build (179 ps). The registered row index of a tiled
+  PD bank selects the macro row that feeds the forwarding register
+  (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) comes
+  from single inverters that drive the free list's pointer and write address
+  to 257 macro pins each, which gain buffering repairs.
 * Registers, small build (466 ps). Each 64-bit event counter adds the copies
   of one event in one cycle.
 * FLR, large build (187 ps). The sweep pointer picks the next function with a
@@ -485,7 +600,13 @@ What is run
   logic on the far side for both inputs and outputs. The minimum input delay
   is 20 ps and the minimum output delay is -20 ps, which stand for a flop's
   clock to output delay and hold time at the fast corner. Inputs are driven
-  by a ``BUFx2`` and every output carries 1 fF.
+  by a ``BUFx2`` and every output carries 1 fF. The port delays start from a
+  virtual clock with 450 ps of source latency, which stands for the clock
+  insertion delay of the neighbouring unit, as the build flow note describes
+  under *Layout constraints*. The runs below, except the TX port scheduler's
+  last one, took the port delays from the ideal edge of ``clk``, and their abc
+  mapping had no delay target because the SDC did not name its period
+  ``clk_period``.
 * After the final report, ``syn/pnr/corner_slack.tcl`` writes the worst setup
   and hold slack of each corner and the worst paths at each corner.
 * The routed netlist is simulated in Icarus with the ASAP7 RVT cell models
@@ -555,6 +676,11 @@ the ORFS metrics of the last stage that finished.
      - placement done, run stopped in clock tree
      - 439.2
      - 27.1
+   * - ``port_sched``, second run
+     - 33,181, no macros
+     - clock tree done, stopped in global route
+     - 346.6
+     - 0.5
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -574,6 +700,17 @@ the ORFS metrics of the last stage that finished.
   constraints as written, and the run is recorded as failing hold. It was
   stopped in global route to leave memory for the host scheduler's detailed
   route, which had reached 8 GB at half of its first pass.
+* TX port scheduler, second run. It was started again on one thread with
+  the SDC of the build flow note (*Layout constraints*), alone beside the
+  synthesis runs, by ``make pnr-port_sched PNR_CORES=1``. abc now had the
+  2,777 ps target, and synthesis gave 33,181 cells. Setup slack was 490 ps
+  after placement and 347 ps after the clock tree, with no setup repair.
+  After the tree, 24 endpoints failed hold, all of them outputs at the fast
+  corner (worst -220 ps at ``commit_ack``), and no input failed. Repair added
+  446 hold buffers and ended at +0.48 ps (``grant[25]``, fast corner). The
+  tree reaches the flops after about 294 ps at the slow corner and 179 ps at
+  the fast corner. The run was stopped in global route to end the session,
+  so it has no routed result.
 * The gate-level reset check has been run only on the host scheduler's
   synthesized netlist, where it passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and

@@ -165,7 +165,14 @@ runs that did not finish are in the timing note.
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
 | small | 21 units | 21 | 252 ps (`hum_queue_mgr`) | none | whole `hum_top` (synthesis timed out at 3,000 s) |
-| large | 11 units | 11 | 26 ps (`hum_rx_admission`) | none | `hum_tx_fetch_sched` and `hum_tx_acct` (timed out at 3,000 s), `hum_tx_port_sched`, `hum_queue_mgr` (stopped), `hum_rx_host_sched`, `hum_cell_buffer`, `hum_acct`, `hum_pfc_wdog`, `hum_rx_ingress`, `hum_queue_mgr.tx` (not run) |
+| large | 18 units | 18 | 26 ps (`hum_rx_admission`) | none (`hum_rx_host_sched` missed by 36 ps until its fast pick became one-hot, now 293 ps, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
+
+The large units added in the last round, each run with `make
+synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
+after buffering: `hum_queue_mgr` 179 ps, `hum_cell_buffer` 625 ps, `hum_acct`
+1,329 ps, `hum_pfc_wdog` 1,328 ps, `hum_rx_ingress` 1,785 ps and
+`hum_queue_mgr.tx` 327 ps. Their worst
+paths are in the timing note.
 
 `make pnr` lays out three units one at a time at reduced sizes (timing note,
 Layout): `hum_rx_host_sched` and `hum_tx_port_sched` with 2 hosts of 8
@@ -178,6 +185,7 @@ last stage each run reached, in ps.
 | `host_sched` | 35,051 after synthesis | 0 | detailed route (run stopped) | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
 | `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
 | `port_sched` | 32,485 after synthesis | 0 | placement (run stopped in clock tree) | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
+| `port_sched`, second run with the virtual-clock SDC | 33,181 after synthesis | 0 | clock tree (stopped in global route) | +346.6 after clock tree | +0.5 after clock tree (446 hold buffers, all on outputs) | not finished |
 
 ## Known issues
 
@@ -214,8 +222,9 @@ missed, or a part that is not built yet.
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops.
-- `make synth` gives no figure for ten large units and the whole small
-  `hum_top` (see Measured results), so paths between units are not timed.
+- `make synth` gives no figure for the large `hum_tx_fetch_sched`,
+  `hum_tx_acct` and `hum_tx_port_sched` and for the whole small `hum_top`
+  (see Measured results), so paths between units are not timed.
   The cell buffer and queue manager proofs are bounded at 19 and 13 cycles
   (Test plan, Formal proofs).
 - `make pnr` has not finished for any unit, so no unit has passed the
@@ -226,16 +235,21 @@ missed, or a part that is not built yet.
   then started on that thread. All three units are above the 30,000 cells
   aimed at for a run (35,051, 45,033 and 32,485). The gate-level reset check
   has run only on the host scheduler's synthesized netlist, where it passed.
+  A second TX port scheduler run with the virtual-clock SDC passed the clock
+  tree with positive setup and hold slack and was stopped in global routing.
   No top-level test has been run on a synthesized netlist of the whole
   block.
 - Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
   missed hold, and repair stopped at -281.8 ps at the slow corner
-  (`u_tables.e1_pd[12]`, which registers the `enq` port). The SDC takes the
-  20 ps minimum input delay from the ideal clock edge, while the clock tree
-  reaches that flop 458 ps later, so every input path needs added delay of
-  the order of the clock insertion delay. The host scheduler's 959 hold buffers come from the
-  same rule. Whether the minimum port delays should include a neighbouring
-  unit's clock insertion delay is not decided.
+  (`u_tables.e1_pd[12]`, which registers the `enq` port), because the SDC
+  took the 20 ps minimum input delay from the ideal clock edge while the tree
+  reaches that flop 458 ps later. The layout SDC now takes every port delay
+  from a virtual clock with 450 ps of source latency, the neighbouring
+  unit's insertion delay (build flow note, Layout constraints). With it the
+  TX port scheduler's inputs met hold after the clock tree with no repair,
+  and its outputs needed 446 hold buffers at the fast corner, because its own
+  tree (179 ps there) is shorter than 450 ps. The queue manager has not been
+  laid out again, so the fix is not shown on the unit that failed.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. The
   units read and write one address in one cycle only where they forward in
