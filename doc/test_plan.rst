@@ -1071,6 +1071,21 @@ no cell was lost.
        copies are refused and G and H lose nothing. Once F has drained it
        admits again. ``admission_alpha_lowered`` covers the same rule with
        the hosts held.
+   * - ``txflr_grant_queue_a`` to ``_c`` (``dv/top/tests_txflr.py``, run by
+       ``test_txflr_top.py``)
+     - small
+     - Six functions ring 3 frames on each of classes 1 to 3 of port 0, which
+       is ready in 2% to 40% of cycles, so more grants are decided than the
+       queue manager's eight slots hold. F rings 4 frames on class 0 and is
+       reset 0 to 300 cycles after they are queued, with the port at 2% until
+       ``DONE``. The port is then held and class 0 paused while F, as a new
+       tenant with weight 3 and quota 100, has 2,047 and 9,216 bytes fetched
+       unlimited. A commit then limits F to 256 bytes per refill with a burst
+       of 9,216, and the port runs free. A grant decided before the FLR that
+       sent both frames would break the token bound, so F may send at most
+       ``256 * (4 + 1) + 9,216`` bytes in the 4 periods after the commit. At
+       most 12 frames of the old F begin after the write, none after
+       ``DONE``, and the other functions lose nothing. Three seeds, 17 FLRs.
 
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_flr_top.py`` in the way described under Design review cases.
