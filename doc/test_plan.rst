@@ -1079,11 +1079,11 @@ no cell was lost.
        queue manager's eight slots hold. F rings 4 frames on class 0 and is
        reset 0 to 300 cycles after they are queued, with the port at 2% until
        ``DONE``. The port is then held and class 0 paused while F, as a new
-       tenant with weight 3 and quota 100, has 2,047 and 9,216 bytes fetched
-       unlimited. A commit then limits F to 256 bytes per refill with a burst
-       of 9,216, and the port runs free. A grant decided before the FLR that
-       sent both frames would break the token bound, so F may send at most
-       ``256 * (4 + 1) + 9,216`` bytes in the 4 periods after the commit. At
+       tenant with weight 3 and quota 100, has frames of 400 and 9,216 bytes
+       fetched unlimited. A commit then limits F to 64 bytes per refill with a
+       burst of 9,216, and the port runs free. F may send at most ``64 * (4 +
+       1) + 9,216`` bytes in the 4 refill periods after the commit, which a
+       grant decided before the FLR would break by sending both frames. At
        most 12 frames of the old F begin after the write, none after
        ``DONE``, and the other functions lose nothing. Three seeds, 17 FLRs.
 

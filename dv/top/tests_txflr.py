@@ -25,12 +25,14 @@ SLOW = 0.02  # port ready share while the FLR runs
 LATE_AFTER_WRITE = 12  # frames of F that may still begin on a link after the FLR_CTRL write
 
 # New tenant. Its first two frames are fetched before the rate limit is committed, so that
-# its queue holds more than the one frame that token debt lets through at the fetch.
+# its queue holds more than the one frame that token debt lets through at the fetch. A grant
+# with more than 400 bytes of credit sends both, which is more than the token bound allows in
+# the window, while a grant decided under the limit sends the first alone.
 NEW_WEIGHT = 3
 NEW_QUOTA = 100
-NEW_RATE = 256
+NEW_RATE = 64
 NEW_BURST = 9216
-NEW_LENGTHS = (2047, 9216, 2047)
+NEW_LENGTHS = (400, 9216, 9216)
 WINDOW_PERIODS = 4
 
 
@@ -71,6 +73,7 @@ async def grant_queue_round(tb, victim, delay, fraction):
     # FLR WHILE THE GRANT WAITS
     await tb.edges(delay)
     sent_before = sum(1 for db in filler if db.t_start is not None)
+    old_before = sum(1 for db in old if db.t_start is not None)
     tb.port_mode(port, "random", SLOW)
     run = await tb.flr_start(victim)
     await flr_done(tb, victim)
@@ -104,10 +107,11 @@ async def grant_queue_round(tb, victim, delay, fraction):
     early = [db.fid for db in new if db.t_start is not None and db.t_start < limit_edge]
     sent_bytes = sum(db.length for db in sent)
     allowed = NEW_RATE * (window // period + 1) + b.max_frame
-    tb.log.info("round victim %d delay %d fraction %.2f: %d of %d other frames sent before the "
-                "FLR, FLR took %d cycles, new tenant sent %d bytes in %d cycles after its limit "
-                "(%d allowed)", victim, delay, fraction, sent_before, len(filler),
-                run.done - run.start, sent_bytes, window, allowed)
+    tb.log.info("round victim %d delay %d fraction %.2f: %d of %d other frames and %d of F's "
+                "sent before the FLR, %d of F's after it, FLR took %d cycles, new tenant sent "
+                "%d bytes in %d cycles after its limit (%d allowed)", victim, delay, fraction,
+                sent_before, len(filler), old_before, len(late), run.done - run.start,
+                sent_bytes, window, allowed)
     problems = []
     if early:
         problems.append(f"new tenant frames {early} began while the port was held")
