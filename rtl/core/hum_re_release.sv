@@ -58,7 +58,10 @@ module hum_re_release
     output logic rel_valid,
     output rel_t rel,
     output logic hr_rel_valid,
-    output hr_t  hr_rel
+    output hr_t  hr_rel,
+
+    // CELLS RELEASED FROM THE ACCOUNTS AND NOT YET WITH THE WALKER
+    output logic [CNT_W-1:0] reclaim_cells
 );
 
   localparam int unsigned END_DEPTH = 4;
@@ -88,6 +91,7 @@ module hum_re_release
   // Copy end waiting for its copy count. Only read copies answer to a link entry.
   typedef struct packed {
     logic               discard;
+    logic               reclaim;  // counted in reclaim_cells
     tag_t               tag;
     logic [PORT_W-1:0]  port;
     logic [CLASS_W-1:0] tclass;
@@ -315,12 +319,14 @@ module hum_re_release
   always_comb begin
     if (copy_pick_adm) begin
       pend_in.discard = 1'b1;
+      pend_in.reclaim = 1'b0;
       pend_in.tag     = event_tag;
       pend_in.port    = adm_end_hr.port;
       pend_in.tclass  = adm_end_hr.tclass;
       pend_in.ncells  = adm_end_hr.ncells;
     end else begin
       pend_in.discard = event_pd.discard;
+      pend_in.reclaim = event_pd.discard;
       pend_in.tag     = event_tag;
       pend_in.port    = event_pd.pd.port;
       pend_in.tclass  = queue_class(CFG, event_pd.qid);
@@ -370,7 +376,29 @@ module hum_re_release
   // The count of a read copy goes back to its link entry, which releases when the
   // copy has left the link. Discards and refused copies have no link to wait for.
   assign outcome_valid = copy_rsp_valid && !pend_out.discard;
-  assign outcome_tag = pend_out.tag;
+  assign outcome_tag   = pend_out.tag;
+
+  // RECLAIM COUNT
+  // A discard releases its accounts as it leaves the event stage, long before the
+  // walker frees its cells. Admission counts these cells against the shared pool, so
+  // they are counted here from the cycle the discard leaves until the walker takes
+  // the chain. A replicated discard is counted until its copy count answers, and if
+  // it was the last copy the walker takes the chain in that cycle.
+  logic [CNT_W-1:0] reclaim_add;
+  logic [CNT_W-1:0] reclaim_sub;
+
+  assign reclaim_add = (chain_push ? CNT_W'(event_ncells) : '0) +
+      ((copy_fire && pend_in.reclaim) ? CNT_W'(pend_in.ncells) : '0);
+  assign reclaim_sub = ((rcl_rd_valid && rcl_rd_ready) ? CNT_W'(rcl_rd.ncells) : '0) +
+      ((copy_rsp_valid && pend_out.reclaim) ? CNT_W'(pend_out.ncells) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_cells <= '0;
+    end else begin
+      reclaim_cells <= reclaim_cells + reclaim_add - reclaim_sub;
+    end
+  end
 
   // ACCOUNT OUTPUTS
   // Headroom goes back when the frame's cells are freed, at the count that
@@ -549,6 +577,22 @@ module hum_re_release
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(chains_taken) == 32'(chain_owed) + 32'(chain_count)) &&
       ((chains_taken == '0) == (cells_taken == '0)));
+
+  // The reclaim count covers every queued chain.
+  logic [CNT_W-1:0] queued_cells;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_cells <= '0;
+    end else begin
+      queued_cells <= queued_cells + (chain_push ? CNT_W'(event_ncells) : '0) -
+          ((rcl_rd_valid && rcl_rd_ready) ? CNT_W'(rcl_rd.ncells) : '0);
+    end
+  end
+
+  a_reclaim_covers_chains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queued_cells <= reclaim_cells) && ((chain_count == '0) == (queued_cells == '0)));
 
   a_flush_taken :
   assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_ready);

@@ -69,6 +69,9 @@ module hum_read_engine
     output logic hr_rel_valid,
     output hr_t  hr_rel,
 
+    // CELLS RELEASED FROM THE ACCOUNTS AND NOT YET WITH THE WALKER
+    output logic [CNT_W-1:0] reclaim_cells,
+
     // PCIE CREDIT OF DISCARDED FRAMES
     output logic               pcie_refund_valid,
     output logic [ HOST_W-1:0] pcie_refund_host,
@@ -466,7 +469,8 @@ module hum_read_engine
       .rel_valid     (rel_valid),
       .rel           (rel),
       .hr_rel_valid  (hr_rel_valid),
-      .hr_rel        (hr_rel)
+      .hr_rel        (hr_rel),
+      .reclaim_cells (reclaim_cells)
   );
 
 `ifndef SYNTHESIS

@@ -253,6 +253,7 @@ module hum_top
   logic           [CFG.functions-1:0][      CNT_W-1:0]            func_headroom_used;
   logic           [    CFG.hosts-1:0][      CNT_W-1:0]            host_used;
   logic           [        CNT_W-1:0]                             shared_total;
+  logic           [        CNT_W-1:0]                             re_reclaim_cells;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] lossless_used;
   logic           [  CFG.classes-1:0][      CNT_W-1:0]            class_used;
@@ -628,6 +629,7 @@ module hum_top
       .rel(rel),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel(hr_rel),
+      .reclaim_cells(re_reclaim_cells),
       .pcie_refund_valid(pcie_refund_valid),
       .pcie_refund_host(pcie_refund_host),
       .pcie_refund_cells(pcie_refund_cells),
@@ -848,6 +850,6 @@ module hum_top
   logic unused;
 
   assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
-                    cb_reclaim_backlog, class_used, port_used};
+                    cb_reclaim_backlog, re_reclaim_cells, class_used, port_used};
 
 endmodule

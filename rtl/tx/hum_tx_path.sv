@@ -497,6 +497,10 @@ module hum_tx_path
       .rel              (rel),
       .hr_rel_valid     (hr_rel_valid),
       .hr_rel           (hr_rel),
+      // TX fetches reserve their cells, so nothing waits on the cells in reclaim.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .reclaim_cells    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .pcie_refund_valid(pcie_refund_valid),
       .pcie_refund_host (pcie_refund_host),
       .pcie_refund_cells(pcie_refund_cells),
