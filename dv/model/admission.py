@@ -147,6 +147,7 @@ class RxAdmission:
         self.port_used = [0] * b.ports
         self.host_used = [0] * b.hosts
         self.shared_total = 0
+        self.reclaim = 0  # cells released from the accounts that are not yet free
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
         self.hr_pds = [[0] * b.classes for _ in range(b.ports)]  # PDs of unicast headroom copies
         self.rep_hr_pds = [[0] * b.classes for _ in range(b.ports)]  # and of replicated ones
@@ -189,9 +190,11 @@ class RxAdmission:
         outside = replicated or self.free_pds > self.hr_reserve()
         if self.min_used[f] + n <= cfg.min[f] and outside:
             return MIN
-        free = cfg.shared_size - self.shared_total
+        # cells on their way back to the free lists count as shared until they arrive
+        used = self.shared_total + self.reclaim
+        free = cfg.shared_size - used
         if (self.shared_used[f] + n <= alpha_of(cfg.alpha[f]) * free
-                and self.shared_total + n <= cfg.shared_size
+                and used + n <= cfg.shared_size
                 and self.host_used[h] + n <= cfg.host_quota[h] and outside):
             return SHARED
         if cfg.lossless[p][c]:

@@ -24,6 +24,7 @@ module hum_rx_adm_decide
     input logic [CFG.functions-1:0][      CNT_W-1:0]            func_shared_used,
     input logic [    CFG.hosts-1:0][      CNT_W-1:0]            host_used,
     input logic [        CNT_W-1:0]                             shared_total,
+    input logic [        CNT_W-1:0]                             reclaim_cells,
     input logic [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
 
     // FREE CELLS AND PDS
@@ -135,7 +136,7 @@ module hum_rx_adm_decide
   always_ff @(posedge clk) begin
     r_min_slack <= slack_t'(cfg.func_min[s1.func]) - slack_t'(func_min_used[s1.func]);
     r_shared_used <= func_shared_used[s1.func];
-    r_free <= slack_t'(cfg.shared_size) - slack_t'(shared_total);
+    r_free <= slack_t'(cfg.shared_size) - slack_t'(shared_total) - slack_t'(reclaim_cells);
     r_host_slack <= slack_t'(cfg.host_quota[s1.host]) - slack_t'(host_used[s1.host]);
     r_hr_slack    <= slack_t'(cfg.headroom[s1.port][s1.tclass]) -
         slack_t'(port_hr_used[s1.port][s1.tclass]);

@@ -254,6 +254,7 @@ module hum_top
   logic           [    CFG.hosts-1:0][      CNT_W-1:0]            host_used;
   logic           [        CNT_W-1:0]                             shared_total;
   logic           [        CNT_W-1:0]                             re_reclaim_cells;
+  logic           [        CNT_W-1:0]                             reclaim_cells;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] lossless_used;
   logic           [  CFG.classes-1:0][      CNT_W-1:0]            class_used;
@@ -473,6 +474,7 @@ module hum_top
       .func_shared_used(func_shared_used),
       .host_used(host_used),
       .shared_total(shared_total),
+      .reclaim_cells(reclaim_cells),
       .port_hr_used(port_hr_used),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel(hr_rel),
@@ -552,6 +554,22 @@ module hum_top
       .reserved_cells(cb_reserved_cells),
       .reclaim_backlog(cb_reclaim_backlog)
   );
+
+  // RECLAIM COUNT
+  // Cells whose accounts are released but which the walker has not freed yet:
+  // discarded chains in the read engine, the chain of a dropped frame at the ingress
+  // output and the walker's own backlog. The sum is registered, so it rises and falls
+  // one cycle after its parts. The rise still reaches admission ahead of the account
+  // release, which takes at least three cycles more, and the fall comes after the
+  // freed cell is in cb_avail.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reclaim_cells <= '0;
+    end else begin
+      reclaim_cells <= CNT_W'(cb_reclaim_backlog) + re_reclaim_cells +
+          (rcl_in_valid ? CNT_W'(rcl_in.ncells) : '0);
+    end
+  end
 
   // RX QUEUE MANAGER
   hum_queue_mgr #(
@@ -849,7 +867,7 @@ module hum_top
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells,
-                    cb_reclaim_backlog, re_reclaim_cells, class_used, port_used};
+  assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells, class_used,
+                    port_used};
 
 endmodule

@@ -88,6 +88,7 @@ class AdmEnv:
         self.live = []  # admitted copies enqueued and not yet released
         self.left_out = 0  # replicated frames not sent because a copy would wait
         self.fixed_cells = None  # free cells held at this count, for runs that never run short
+        self.reclaim = 0  # cells released from the accounts and still with the walker
         self.cfg = None
         self.model = None
 
@@ -136,6 +137,7 @@ class AdmEnv:
         d.end_ready.value = 1
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
+        d.reclaim_cells.value = self.reclaim
         d.rst_n.value = 0
         for _ in range(3):
             await FallingEdge(d.clk)
@@ -153,6 +155,7 @@ class AdmEnv:
             self.cb = self.fixed_cells
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
+        d.reclaim_cells.value = self.reclaim
 
         frame = self.frm_queue[0] if self.frm_queue else None
         d.frm_valid.value = 1 if frame else 0
@@ -400,6 +403,80 @@ class AdmEnv:
         }
         for name in want:
             assert got[name] == want[name], f"{name}: design {got[name]}, model {want[name]}"
+
+
+async def discard_to_walker(env, chosen):
+    """The read side discards the unicast copies CHOSEN. Their accounts are released at
+    once and their cells go to the reclaim walker, which has not freed them yet."""
+    for cp in chosen:
+        env.live.remove(cp)
+        cells = env.model.frames[cp.fid][2]
+        env.model.release(cp)
+        env.model.free_cells -= cells
+        env.model.reclaim += cells
+        env.reclaim += cells
+        env.rel_queue.append(cp)
+        env.pd += 1
+    await env.wait_for(lambda: not env.rel_queue, "releases")
+    await env.run(6)
+    env.check_counters()
+
+
+async def walker_frees(env, cells):
+    env.model.reclaim -= cells
+    env.model.free_cells += cells
+    env.reclaim -= cells
+    env.cb += cells
+    await env.run(4)
+
+
+@cocotb.test()
+async def test_reclaim_counts_as_shared(dut):
+    """Cells that a discard has released from the accounts count against the shared pool
+    until the walker frees them. Lossy frames of host 1 fill SHARED, ten of them are
+    discarded, and while their 40 cells wait for the walker lossy frames are refused, a
+    lossless frame still takes its headroom, and as the walker frees the cells the
+    shared pool takes exactly what comes back."""
+    b = load("small")
+    env = AdmEnv(dut, 63, 4096, 4000)
+    port, lossless = 0, 3
+    cfg = plain_config(env)
+    cfg.shared_size = 100
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = 416
+    env.configure(cfg)
+    await env.start()
+    tenants = b.funcs_of(1)
+
+    def lossy(count):
+        return [env.frame([tenants[i % len(tenants)]], 0, 512) for i in range(count)]
+
+    await env.burst(lossy(25))
+    assert env.model.shared_total == cfg.shared_size, "setup: the shared pool is not full"
+
+    await discard_to_walker(env, env.live[:10])
+    assert env.model.shared_total == 60
+
+    # the 40 cells are promised back, so lossy frames find SHARED full
+    events = len(env.events)
+    await env.burst(lossy(6) + [env.frame([b.funcs_of(0)[0]], lossless, 512, port)])
+    got = env.events[events:]
+    assert [k for _, k, _ in got] == [EV_DROP_LOSSY] * 6 + [EV_ADMIT], \
+        f"copies with 40 cells in reclaim: {got}"
+
+    # half of them are freed, and SHARED takes exactly those
+    await walker_frees(env, 20)
+    events = len(env.events)
+    await env.burst(lossy(6))
+    got = [k for _, k, _ in env.events[events:]]
+    assert got == [EV_ADMIT] * 5 + [EV_DROP_LOSSY], f"copies with 20 cells in reclaim: {got}"
+
+    await walker_frees(env, 20)
+    events = len(env.events)
+    await env.burst(lossy(6))
+    got = [k for _, k, _ in env.events[events:]]
+    assert got == [EV_ADMIT] * 5 + [EV_DROP_LOSSY], f"copies with the walker done: {got}"
+    assert env.model.shared_total == cfg.shared_size
 
 
 def random_config(env, rng, tight):
