@@ -14,7 +14,8 @@ as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 3
 review of the fix of row 46, and rows 54 to 59 from a review of the
 read-context discards. The last six passes
 read only the specification and the change. Row 60 was found after replicated
-headroom charges moved to a per-pair share. The rules the rows led to are stated in the interface
+headroom charges moved to a per-pair share. Row 63 came from a review of the
+release unit as changed by row 57. The rules the rows led to are stated in the interface
 specification.
 
 .. list-table::
@@ -748,6 +749,25 @@ specification.
        ``inflight_headroom_copy`` in the read engine testbench (a replicated
        HEADROOM copy on a host stalled mid-frame), and the report is checked
        against the model in every read engine test.
+   * - 63
+     - A discard releases its accounts as it leaves the release unit's event
+       stage, while its chain waits in the 8-entry chain queue and then in the
+       walker, so the accounts run up to 936 cells ahead of the free cells.
+       With the pools at the register rule, lossy tenants of host 1 keep
+       SHARED full and a watchdog flush returns 40 jumbo frames of another
+       queue. Lossy copies pass step 3 and take each cell the walker frees,
+       and the partner's frames for pair (0, 3), at XOFF with an empty
+       headroom, find no physical cell within the 1.5 us response.
+     - Critical
+     - Admission's SHARED test adds ``reclaim`` to ``shared_total``. It counts
+       the cells of chains in the release unit, of replicated discards waiting
+       for their copy count, of the dropped frame at the ingress output and of
+       the walker's backlog. It rises before the accounts fall and falls one
+       cycle after each cell is freed. A discard from MIN or HEADROOM still
+       reopens that room before its cells are free.
+     - ``test_reclaim_counts_as_shared`` in the admission unit testbench
+       (40 cells in reclaim refuse lossy copies, a lossless copy still takes
+       headroom, and SHARED takes exactly the cells freed).
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -517,8 +517,9 @@ applies.
 2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
    headroom reserve is free.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
-   shared_total)``, ``shared_total + n <= S`` and ``host_used[h] + n <=
-   host_quota[h]`` hold and a PD outside the headroom reserve is free.
+   shared_total - reclaim)``, ``shared_total + reclaim + n <= S`` and
+   ``host_used[h] + n <= host_quota[h]`` hold and a PD outside the headroom
+   reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
    unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
    replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
@@ -555,8 +556,26 @@ never take reserved PDs (see `Replication and queues`_), so the check in steps
 apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
-from 1/64 to 8. The product is computed as a shift of ``S - shared_total``,
-and a right shift rounds down. ``S`` is the ``SHARED_SIZE`` register.
+from 1/64 to 8. The product is computed as a shift of ``S - shared_total -
+reclaim``, and a right shift rounds down. A negative difference leaves no
+room. ``S`` is the ``SHARED_SIZE`` register.
+
+**Cells on their way back.** ``reclaim`` counts the cells that have left the
+accounts but are not yet back in the free cells. These are the chains of
+discarded or flushed unicast copies and of replicated frames whose last copy
+ended, from the release of their accounts until the reclaim walker frees each
+cell, and the chains of frames dropped at the end of their arrival. A discard
+releases its accounts as soon as the read engine takes it, while its chain can
+wait behind several maximum frames in the read engine and the walker. Without
+the count, lossy copies in the SHARED pool would take each cell as the walker
+freed it, and a lossless copy that the register rule leaves a cell for would
+be refused at step 1. ``reclaim`` rises no later than the accounts fall, and
+it falls one cycle after the walker frees a cell, so SHARED never counts a
+cell as room while it is still in a chain. Steps 2 and 4 do not read it. A
+discard from the MIN or HEADROOM pool reopens that pool's room before its
+cells are free. The count then holds SHARED back by those cells, but a copy
+in the reopened room can meet the physical check in step 1 until the walker
+has freed them.
 
 The limits in these rules are register fields:
 
@@ -669,8 +688,10 @@ as admitted.
 
 Software keeps the pools within the buffer (see `Register rules`_), and with
 the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
-sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. The
-physical check in step 1 stops an overrun when the rule is broken.
+sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. Cells in
+``reclaim`` count against ``SHARED_SIZE``, so the rule holds with every pool
+full while discarded chains wait for the walker. The physical check in step 1
+stops an overrun when the rule is broken.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1441,6 +1441,36 @@ holds cells but no account, so it counts as cells in flight, like the walker's
 own backlog. The ``reclaim_backlog`` output counts only the chains inside the
 walker.
 
+**Reclaim count.** Admission adds ``reclaim`` to ``shared_total`` in its
+SHARED test (see the interface specification, Admission). It is the
+registered sum of three parts in ``hum_top``:
+
+* ``reclaim_cells`` of the release unit, the cells of the chain queue plus
+  those of replicated discards waiting in the pending queue for their copy
+  count,
+* the chain of a dropped frame at the ingress output (``rcl_in``), until the
+  walker takes it,
+* ``reclaim_backlog`` of the walker, which falls as each cell is freed.
+
+The release unit raises its count in the cycle a unicast discard pushes its
+chain, which is the cycle its release enters the release queue, and a
+replicated discard's count in the cycle its copy end is taken. A chain moves
+from one part to the next at one clock edge, so the sum neither drops nor
+doubles it. A pending replicated discard that was not the frame's last copy
+leaves the count when its copy count answers, and until then it holds SHARED
+back by cells that other copies still account for.
+
+The sum costs one register stage. It reaches admission's stage 1 two cycles
+after the push, while the account release takes the release queue, the
+registered ``rel`` port and the accounts' input register, so ``shared_total``
+falls at least four cycles after the push. On the way down the walker's freed
+cell is in ``cb_avail`` one cycle before the sum falls, so the lag only holds
+SHARED back for a cycle. The SHARED test takes the count in stage 1 of
+``hum_rx_adm_decide`` as a third operand of the subtraction that forms
+``S - shared_total``. Every input of that subtraction comes from a register.
+Synthesis has not been run again with the count, and the worst admission path
+before it was the replication head's find-first in stage 0.
+
 Contracts added with FLR and statistics
 ---------------------------------------
 
