@@ -68,6 +68,7 @@ module hum_re_tb
     input  logic               rcl_ready,
     output logic [ CELL_W-1:0] rcl_head,
     output logic [NCELL_W-1:0] rcl_ncells,
+    output logic [  CNT_W-1:0] reclaim_cells,
 
     // ACCOUNTS
     output logic               rel_valid,
@@ -209,6 +210,7 @@ module hum_re_tb
       .rel              (rel),
       .hr_rel_valid     (hr_valid),
       .hr_rel           (hr),
+      .reclaim_cells    (reclaim_cells),
       .pcie_refund_valid(refund_valid),
       .pcie_refund_host (refund_host),
       .pcie_refund_cells(refund_cells),

@@ -25,6 +25,7 @@ COPY_LAT = 2
 RETIRE_LAG = 200  # cycles from a frame's last beat until its context entry retires
 POOLS = 3
 WALKER_QUEUE = 4  # chains the reclaim walker queues ahead of the one it walks
+RECLAIM_MAX = (8 + 8) * 72  # chain slots and pending copy ends of the release unit, one jumbo each
 # A retire waits at most one cycle for discard releases, after each of the other
 # hosts' retires that the round-robin puts ahead of it.
 RETIRE_WAIT_BOUND = 2 * HOSTS - 1
@@ -458,6 +459,15 @@ class Bench:
                 when = max(when, self.copy_rsp[-1][0] + 1)
             self.copy_rsp.append((when, last, last and frame is not None and frame.hr_seen))
 
+        # Every chain still owed to the walker has left its accounts, so the reclaim
+        # count covers the chain handed over and never exceeds the release unit's slots.
+        reclaim = v(dut.reclaim_cells)
+        if reclaim > RECLAIM_MAX:
+            self.errors.append(f"cycle {self.cycle}: reclaim count {reclaim} past "
+                               f"{RECLAIM_MAX} cells")
+        if v(dut.rcl_valid) and v(dut.rcl_ready) and reclaim < v(dut.rcl_ncells):
+            self.errors.append(f"cycle {self.cycle}: reclaim count {reclaim} below the "
+                               f"{v(dut.rcl_ncells)} cells of the chain handed to the walker")
         if v(dut.rcl_valid) and v(dut.rcl_ready):
             head = v(dut.rcl_head)
             frame = self.cb.owner.get(head)
@@ -730,6 +740,8 @@ async def run_bench(bench, limit, window=None):
         f"PCIe refunds {bench.got_refund}, cells of discarded frames {bench.expect_refund}"
     assert not +bench.early, f"accounts released for chains never returned: {+bench.early}"
     assert not +bench.early_hr, f"headroom returned for chains never returned: {+bench.early_hr}"
+    reclaim = int(bench.dut.reclaim_cells.value)
+    assert reclaim == 0, f"reclaim count {reclaim} with every chain returned"
     return bench.cycle
 
 
