@@ -562,14 +562,14 @@ room. ``S`` is the ``SHARED_SIZE`` register.
 
 **Cells on their way back.** ``reclaim`` counts the cells that have left the
 accounts but are not yet back in the free cells. These are the chains of
-discarded or flushed unicast copies and of replicated frames whose last copy
-ended, from the release of their accounts until the reclaim walker frees each
-cell, and the chains of frames dropped at the end of their arrival. A discard
-releases its accounts as soon as the read engine takes it, while its chain can
-wait behind several maximum frames in the read engine and the walker. Without
-the count, lossy copies in the SHARED pool would take each cell as the walker
-freed it, and a lossless copy that the register rule leaves a cell for would
-be refused at step 1. ``reclaim`` rises no later than the accounts fall, and
+discarded or flushed unicast copies, of replicated frames whose last copy
+ended and of frames dropped at the end of their arrival. Each is counted from
+no later than the release of its accounts until the reclaim walker frees each
+cell. A discard releases its accounts as soon as the read engine takes it,
+while its chain can wait behind several maximum frames in the read engine and
+the walker. Without the count, lossy copies in the SHARED pool could take
+cells that the rule keeps for the other pools whenever arrivals outpace the
+walker, and a lossless copy could then be refused at step 1. ``reclaim`` rises no later than the accounts fall, and
 it falls one cycle after the walker frees a cell, so SHARED never counts a
 cell as room while it is still in a chain. Steps 2 and 4 do not read it. A
 discard from the MIN or HEADROOM pool reopens that pool's room before its
