@@ -5,6 +5,7 @@ module hum_re_context
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
     parameter type deq_t = hum_pkg::qm_deq_t,
     parameter type rel_t = hum_pkg::acct_copy_t,
+    parameter type hr_t = hum_pkg::acct_hr_t,
     parameter int unsigned LINK_IDX_W = 4
 ) (
     input logic clk,
@@ -46,7 +47,11 @@ module hum_re_context
 
     // FRAMES IN FLIGHT
     input  logic [FUNC_W-1:0] inflight_func,  // function asked about
-    output logic              inflight_hit    // a frame of it is held or in flight
+    output logic              inflight_hit,   // a frame of it is held or in flight
+
+    // FRAME BEING READ
+    output logic held_valid,  // started, and its headroom charge not yet returned
+    output hr_t  held_hr
 );
 
   // The host egress FIFO holds this many beats, and every read in flight takes one.
@@ -424,6 +429,19 @@ module hum_re_context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) inflight_hit <= 1'b0;
     else inflight_hit <= (pdq_match != '0) || (link_match != '0);
+  end
+
+  // FRAME BEING READ
+  // A started frame returns its headroom only after its last cell is read, which a
+  // stopped link can put off for good.
+  assign held_valid = started && pdq[pdq_read_idx].pd.hr_frame;
+
+  always_comb begin
+    held_hr        = '0;
+    held_hr.port   = pdq[pdq_read_idx].pd.port;
+    held_hr.tclass = queue_class(CFG, pdq[pdq_read_idx].qid);
+    held_hr.ncells = pdq_ncells[pdq_read_idx];
+    held_hr.rep    = (pdq[pdq_read_idx].pd.copies > COPY_W'(1));
   end
 
 `ifndef SYNTHESIS

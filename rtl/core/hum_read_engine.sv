@@ -28,6 +28,10 @@ module hum_read_engine
     input  logic [       FUNC_W-1:0] inflight_func,  // function asked about
     output logic [    CFG.hosts-1:0] inflight_hit,   // a frame of it is held or in flight
 
+    // FRAMES BEING READ
+    output logic [CFG.hosts-1:0] held_valid,  // started, headroom charge not yet returned
+    output hr_t  [CFG.hosts-1:0] held_hr,
+
     // CELL BUFFER WALK
     output logic      walk_valid,
     input  logic      walk_ready,
@@ -196,6 +200,7 @@ module hum_read_engine
         .CFG       (CFG),
         .deq_t     (deq_t),
         .rel_t     (rel_t),
+        .hr_t      (hr_t),
         .LINK_IDX_W(LINK_IDX_W)
     ) u_context (
         .clk             (clk),
@@ -225,7 +230,9 @@ module hum_read_engine
         .retire_rel      (retire_rel[h]),
         .retire_take     (retire_take[h]),
         .inflight_func   (inflight_func),
-        .inflight_hit    (inflight_hit[h])
+        .inflight_hit    (inflight_hit[h]),
+        .held_valid      (held_valid[h]),
+        .held_hr         (held_hr[h])
     );
   end
 

@@ -631,7 +631,11 @@ module hum_top
       .egress_valid(egress_valid),
       .egress_beat(egress_beat),
       .egress_pop(egress_pop),
-      .egress_frame_end(egress_frame_end)
+      .egress_frame_end(egress_frame_end),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .held_valid(),
+      .held_hr()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // RX HOST SCHEDULERS AND LINKS

@@ -478,6 +478,11 @@ module hum_tx_path
       /* verilator lint_off PINCONNECTEMPTY */
       .inflight_hit    (),
       /* verilator lint_on PINCONNECTEMPTY */
+      // Port frames carry no headroom charge, and no watchdog judges the ports.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .held_valid      (),
+      .held_hr         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .walk_valid      (walk_valid),
       .walk_ready      (walk_ready),
       .walk            (walk),
