@@ -244,6 +244,8 @@ module hum_top
   acct_copy_t                                                     rel;
   logic                                                           hr_rel_valid;
   acct_hr_t                                                       hr_rel;
+  logic                                                           re_hr_rel_valid;
+  acct_hr_t                                                       re_hr_rel;
   logic                                                           pcie_refund_valid;
   logic           [       HOST_W-1:0]                             pcie_refund_host;
   logic           [      NCELL_W-1:0]                             pcie_refund_cells;
@@ -258,6 +260,11 @@ module hum_top
   logic           [    CFG.ports-1:0][      CNT_W-1:0]            port_used;
 
   // READ ENGINE AND EGRESS
+  logic           [CFG.functions-1:0]                             re_discard;
+  logic           [    CFG.hosts-1:0]                             re_held_valid;
+  acct_hr_t       [    CFG.hosts-1:0]                             re_held_hr;
+  logic           [    CFG.hosts-1:0]                             out_stall;
+  logic           [    CFG.hosts-1:0]                             out_drop;
   logic           [    CFG.hosts-1:0]                             egress_valid;
   rx_beat_t                                                       egress_beat;
   logic           [    CFG.hosts-1:0]                             egress_pop;
@@ -595,7 +602,7 @@ module hum_top
       .deq_ready(deq_ready),
       .deq(deq),
       .slot_free(slot_free),
-      .flr(flr_active),
+      .flr(re_discard),
       .inflight_func(flr_inflight_func),
       .inflight_hit(flr_inflight_hit),
       .walk_valid(walk_valid),
@@ -623,8 +630,8 @@ module hum_top
       .adm_end_hr(adm_end_hr),
       .rel_valid(rel_valid),
       .rel(rel),
-      .hr_rel_valid(hr_rel_valid),
-      .hr_rel(hr_rel),
+      .hr_rel_valid(re_hr_rel_valid),
+      .hr_rel(re_hr_rel),
       .pcie_refund_valid(pcie_refund_valid),
       .pcie_refund_host(pcie_refund_host),
       .pcie_refund_cells(pcie_refund_cells),
@@ -632,11 +639,19 @@ module hum_top
       .egress_beat(egress_beat),
       .egress_pop(egress_pop),
       .egress_frame_end(egress_frame_end),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .held_valid(),
-      .held_hr()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .held_valid(re_held_valid),
+      .held_hr(re_held_hr)
   );
+
+  // A host output in watchdog drop mode discards its frames that have not started
+  // through the FLR discard path of its read context.
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_out_discard
+    assign re_discard[h*CFG.funcs_per_host+:CFG.funcs_per_host] =
+        flr_active[h*CFG.funcs_per_host+:CFG.funcs_per_host] |
+        {CFG.funcs_per_host{out_drop[h]}};
+  end
+
+  assign out_stall = m_host_tvalid & ~m_host_tready;
 
   // RX HOST SCHEDULERS AND LINKS
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
@@ -729,7 +744,15 @@ module hum_top
       .wd_enter(wdog_enter),
       .wd_end(wdog_end),
       .wd_last_qid(wdog_last_qid),
-      .wd_drop_count(wdog_drop_count)
+      .wd_drop_count(wdog_drop_count),
+      .out_stall(out_stall),
+      .held_valid(re_held_valid),
+      .held_hr(re_held_hr),
+      .out_drop(out_drop),
+      .hr_in_valid(re_hr_rel_valid),
+      .hr_in(re_hr_rel),
+      .hr_out_valid(hr_rel_valid),
+      .hr_out(hr_rel)
   );
 
   // TRANSMIT PATH

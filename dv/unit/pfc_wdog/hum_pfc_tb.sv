@@ -22,7 +22,8 @@ module hum_pfc_tb
     },
     localparam int unsigned P = CFG.ports,
     localparam int unsigned C = CFG.classes,
-    localparam int unsigned Q = CFG.queues
+    localparam int unsigned Q = CFG.queues,
+    localparam int unsigned H = CFG.hosts
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -55,6 +56,7 @@ module hum_pfc_tb
     input logic [ PORT_W-1:0] hr_port,
     input logic [CLASS_W-1:0] hr_class,
     input logic [NCELL_W-1:0] hr_cells,
+    input logic               hr_rep,
 
     // PFC
     input  logic [P-1:0][C-1:0] rep_xoff,
@@ -80,13 +82,29 @@ module hum_pfc_tb
     output logic               wd_enter,
     output logic               wd_end,
     output logic [QUEUE_W-1:0] wd_last_qid,
-    output logic [QUEUE_W-1:0] wd_drop_count
+    output logic [QUEUE_W-1:0] wd_drop_count,
+
+    // HOST OUTPUTS
+    input  logic [      H-1:0]              out_stall,
+    input  logic [      H-1:0]              held_valid,
+    input  logic [      H-1:0][ PORT_W-1:0] held_port,
+    input  logic [      H-1:0][CLASS_W-1:0] held_class,
+    input  logic [      H-1:0][NCELL_W-1:0] held_cells,
+    input  logic [      H-1:0]              held_rep,
+    output logic [      H-1:0]              out_drop,
+    output logic                            hr_out_valid,
+    output logic [ PORT_W-1:0]              hr_out_port,
+    output logic [CLASS_W-1:0]              hr_out_class,
+    output logic [NCELL_W-1:0]              hr_out_cells,
+    output logic                            hr_out_rep
 );
 
   rx_cfg_t cfg;
   acct_copy_t adm;
   acct_copy_t rel;
   acct_hr_t hr_rel;
+  acct_hr_t hr_out;
+  acct_hr_t [H-1:0] held_hr;
   qm_deq_t deq;
   logic [P-1:0][C-1:0][CNT_W-1:0] lossless_used;
   logic [P-1:0][C-1:0][CNT_W-1:0] port_hr_used;
@@ -126,11 +144,24 @@ module hum_pfc_tb
     rel.tclass  = rel_class;
     rel.pool    = pool_e'(rel_pool);
     rel.ncells  = rel_cells;
-    hr_rel      = '{port: hr_port, tclass: hr_class, ncells: hr_cells, rep: 1'b0};
+    hr_rel      = '{port: hr_port, tclass: hr_class, ncells: hr_cells, rep: hr_rep};
     deq         = '0;
     deq.qid     = deq_qid;
     deq.discard = deq_discard;
+    for (int unsigned h = 0; h < H; h++) begin
+      held_hr[h] = '{
+          port: held_port[h],
+          tclass: held_class[h],
+          ncells: held_cells[h],
+          rep: held_rep[h]
+      };
+    end
   end
+
+  assign hr_out_port  = hr_out.port;
+  assign hr_out_class = hr_out.tclass;
+  assign hr_out_cells = hr_out.ncells;
+  assign hr_out_rep   = hr_out.rep;
 
   hum_acct #(
       .CFG(CFG)
@@ -146,8 +177,8 @@ module hum_pfc_tb
       .adm_depth         (adm_depth),
       .rel_valid         (rel_valid),
       .rel               (rel),
-      .hr_rel_valid      (hr_valid),
-      .hr_rel            (hr_rel),
+      .hr_rel_valid      (hr_out_valid && !hr_out.rep),
+      .hr_rel            (hr_out),
       .func_min_used     (func_min_used),
       .func_shared_used  (func_shared_used),
       .func_headroom_used(func_headroom_used),
@@ -186,7 +217,15 @@ module hum_pfc_tb
       .wd_enter        (wd_enter),
       .wd_end          (wd_end),
       .wd_last_qid     (wd_last_qid),
-      .wd_drop_count   (wd_drop_count)
+      .wd_drop_count   (wd_drop_count),
+      .out_stall       (out_stall),
+      .held_valid      (held_valid),
+      .held_hr         (held_hr),
+      .out_drop        (out_drop),
+      .hr_in_valid     (hr_valid),
+      .hr_in           (hr_rel),
+      .hr_out_valid    (hr_out_valid),
+      .hr_out          (hr_out)
   );
 
 endmodule

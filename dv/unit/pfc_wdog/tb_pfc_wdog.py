@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 PORTS = 2
 CLASSES = 4
 QUEUES = 136
+HOSTS = 2
 POOL_MIN, POOL_SHARED, POOL_HEADROOM = 0, 1, 2
 XOFF_LATENCY = 4  # cycles, the specification's limit
 INIT_LIMIT = 4096
@@ -87,6 +88,14 @@ class Tb:
         self.xoff_dut_log = {}
         self.model_started = False
         self.flr = 0  # functions in FLR, one bit each
+        self.out_stall = [False] * HOSTS
+        self.held = [None] * HOSTS  # (port, class, cells, replicated) of the frame being read
+        self.moved = [False] * HOSTS  # its headroom went back early
+        self.moved_hr = [None] * HOSTS
+        self.owed = [None] * HOSTS  # its own return, still to be dropped
+        self.out_drop_seen = [0] * HOSTS
+        self.out_events = []  # (cycle, host, "enter" or "leave")
+        self.hr_out = []  # (cycle of the edge that takes it, port, class, cells, replicated)
 
     # SETUP
     async def start(self, tick, limit, recovery):
@@ -98,7 +107,8 @@ class Tb:
                      "adm_cells", "rel_valid", "rel_port", "rel_class", "rel_pool", "rel_cells",
                      "hr_valid", "hr_port", "hr_class", "hr_cells", "rep_xoff", "q_nonempty",
                      "deq_valid", "deq_qid", "deq_discard", "flush_ready", "flush_done_valid",
-                     "flush_done_qid", "commit_req", "flr"]:
+                     "flush_done_qid", "commit_req", "flr", "hr_rep", "out_stall", "held_valid",
+                     "held_port", "held_class", "held_cells", "held_rep"]:
             getattr(dut, name).value = 0
         dut.deq_ready.value = 1
         self.drive_settings()
@@ -141,6 +151,9 @@ class Tb:
         self.expect, self.events, self.flushes = [], [], []
         self.xoff_model_log, self.xoff_dut_log = {}, {}
         self.model_started = False
+        self.moved = [False] * HOSTS
+        self.owed = [None] * HOSTS
+        self.out_drop_seen = [0] * HOSTS
         dut.rst_n.value = 1
         self.k = 0
 
@@ -184,8 +197,8 @@ class Tb:
     def release(self, p, c, cells, pool=POOL_MIN):
         self.ops["rel"].append((p, c, cells, pool))
 
-    def release_hr(self, p, c, cells):
-        self.ops["hr"].append((p, c, cells))
+    def release_hr(self, p, c, cells, rep=False):
+        self.ops["hr"].append((p, c, cells, rep))
 
     def add_frames(self, q, n=1):
         self.frames[q] += n
@@ -215,8 +228,10 @@ class Tb:
             dut.rel_pool.value = pool
         dut.hr_valid.value = int(hr is not None)
         if hr:
-            p, c, cells = hr
+            p, c, cells, rep_hr = hr
             dut.hr_port.value, dut.hr_class.value, dut.hr_cells.value = p, c, cells
+            dut.hr_rep.value = int(rep_hr)
+        self.drive_outputs()
 
         deq = self.deq_queue
         self.deq_queue = None
@@ -255,6 +270,11 @@ class Tb:
         dut.q_nonempty.value = nonempty
         dut.flr.value = self.flr
 
+        await Timer(1, unit="ns")
+        if int(dut.hr_out_valid.value):
+            self.hr_out.append((self.k + 1, int(dut.hr_out_port.value),
+                                int(dut.hr_out_class.value), int(dut.hr_out_cells.value),
+                                bool(int(dut.hr_out_rep.value))))
         await RisingEdge(dut.clk)
         self.k += 1
         await ReadOnly()
@@ -271,8 +291,13 @@ class Tb:
             if pool != POOL_HEADROOM:
                 self.pfc.used[p][c] -= cells
         if hr:
-            p, c, cells = hr
-            self.pfc.hr[p][c] -= cells
+            p, c, cells, rep_hr = hr
+            owed = [h for h in range(HOSTS) if self.owed[h] == (p, c, cells, rep_hr)]
+            if owed:
+                self.owed[owed[0]] = None  # the return of a frame whose headroom went early
+            elif not rep_hr:
+                self.pfc.hr[p][c] -= cells
+        self.output_model()
         self.pfc.update()
 
         self.sample(deq)
@@ -323,6 +348,46 @@ class Tb:
             self.errors.append(f"cycle {k}: drop count {count}, {sum(self.drop_seen)} queues")
 
         self.watch_model(deq)
+
+    # HOST OUTPUTS
+    def drive_outputs(self):
+        dut = self.dut
+        stall = held = port = tclass = cells = rep = 0
+        for h in range(HOSTS):
+            stall |= int(self.out_stall[h]) << h
+            if self.held[h]:
+                p, c, n, r = self.held[h]
+                held |= 1 << h
+                port |= p << h
+                tclass |= c << (3 * h)
+                cells |= n << (7 * h)
+                rep |= int(r) << h
+        dut.out_stall.value = stall
+        dut.held_valid.value = held
+        dut.held_port.value = port
+        dut.held_class.value = tclass
+        dut.held_cells.value = cells
+        dut.held_rep.value = rep
+
+    def output_model(self):
+        """An output in drop mode returns the headroom of the frame being read at once, and
+        the first matching return after that frame's last cell is dropped. Entry and exit are
+        taken from the DUT here. The tests check their timing against the tick rules."""
+        drop = int(self.dut.out_drop.value)
+        for h in range(HOSTS):
+            now = drop >> h & 1
+            if now != self.out_drop_seen[h]:
+                self.out_events.append((self.k, h, "enter" if now else "leave"))
+                self.out_drop_seen[h] = now
+            if self.moved[h] and not self.held[h]:
+                self.moved[h] = False
+                self.owed[h] = self.moved_hr[h]
+            if now and self.held[h] and not self.moved[h] and self.owed[h] is None:
+                self.moved[h] = True
+                self.moved_hr[h] = self.held[h]
+                p, c, n, r = self.held[h]
+                if not r:
+                    self.pfc.hr[p][c] -= n
 
     # WATCHDOG MODEL
     # Queue q's ticks end q cycles after every multiple of the tick counted from
@@ -720,3 +785,131 @@ async def test_wdog_flr(dut):
         assert k - fall >= limit * tick, f"queue {q} entered drop mode {k - fall} cycles after FLR"
         assert k - fall <= (limit + 1) * tick + 8, f"queue {q} entered {k - fall} cycles after FLR"
     assert not tb.errors, tb.errors[:5]
+
+
+# HOST OUTPUTS
+def out_entries(tb, host, after=0):
+    return [k for k, h, kind in tb.out_events if h == host and kind == "enter" and k > after]
+
+
+def check_entry(tb, host, stall_start, limit, tick):
+    """Drop mode comes after LIMIT full stalled ticks, the first of which starts at the first
+    tick boundary at or after the stall began."""
+    enters = out_entries(tb, host, stall_start)
+    assert enters, f"output {host} never entered drop mode"
+    delay = enters[0] - stall_start
+    assert limit * tick <= delay <= (limit + 1) * tick + 1, (
+        f"output {host} entered drop mode {delay} cycles after its stall began, "
+        f"limit {limit} ticks of {tick}")
+    return enters[0]
+
+
+@cocotb.test()
+async def test_wdog_stopped_output(dut):
+    """Two stopped host outputs, each reading a frame with a headroom charge and with every
+    queue empty: a unicast frame on port 0, class 1 and a replicated frame on port 1, class 2.
+    Each output enters drop mode within one tick of the limit, the unicast charge goes back
+    and XON follows, and the replicated charge goes back to admission. When the hosts read
+    again, drop mode ends, and each frame's own return after its last cell is dropped."""
+    tb = Tb(dut, seed=41)
+    tick, limit = 300, 3
+    tb.pfc.lossless[0][1] = True
+    tb.pfc.lossless[1][2] = True
+    await tb.start(tick=tick, limit=limit, recovery=2)
+    tb.charge(0, 1, 72, POOL_HEADROOM, hr=True)
+    await tb.run(40 + tb.rng.randrange(tick))
+    assert int(dut.xoff_req.value) >> 1 & 1, "setup: no XOFF on port 0, class 1"
+
+    start = tb.k + 1
+    tb.out_stall = [True, True]
+    tb.held = [(0, 1, 72, False), (1, 2, 40, True)]
+    await tb.run(tick * (limit + 2))
+    entry = [check_entry(tb, h, start, limit, tick) for h in range(HOSTS)]
+    xon = [k for k, v in tb.xoff_dut_log[(0, 1)] if not v and k > entry[0]]
+    assert xon and xon[0] - entry[0] <= XOFF_LATENCY, (
+        f"XON {xon[:1]} after drop mode of output 0 at {entry[0]}")
+    early = [e for e in tb.hr_out if e[0] > start]
+    assert sorted(early) == sorted([(early[0][0], 0, 1, 72, False), (early[1][0], 1, 2, 40, True)]) \
+        and len(early) == 2, f"early returns {early}"
+    tb.check_watchdog()
+    assert not any(tb.out_events[i][2] == "leave" for i in range(len(tb.out_events))), \
+        "drop mode ended while the hosts were stopped"
+
+    # The hosts read again. Each frame's last cell is read later, and its own return follows.
+    resume = tb.k + 1
+    tb.out_stall = [False, False]
+    await tb.run(3)
+    leaves = [k for k, h, kind in tb.out_events if kind == "leave"]
+    assert len(leaves) == 2 and all(k - resume <= 2 for k in leaves), (
+        f"drop mode ended at {leaves}, hosts read from {resume}")
+    await tb.run(20)
+    tb.held = [None, None]
+    await tb.run(6)
+    mark = tb.k
+    tb.release_hr(0, 1, 72)
+    tb.release_hr(1, 2, 40, rep=True)
+    await tb.run(10)
+    late = [e for e in tb.hr_out if e[0] > mark]
+    assert not late, f"the frames' own returns were passed on: {late}"
+
+    # The accounts are whole again: a new charge and its return raise and lower XOFF, and a
+    # further replicated return of the same size passes.
+    tb.charge(0, 1, 5, POOL_HEADROOM, hr=True)
+    await tb.run(10)
+    tb.release_hr(0, 1, 5)
+    tb.release_hr(1, 2, 40, rep=True)
+    await tb.run(10)
+    late = [e[1:] for e in tb.hr_out if e[0] > mark]
+    assert late == [(0, 1, 5, False), (1, 2, 40, True)], f"returns passed on {late}"
+    await settle(tb)
+    tb.xoff_latencies((0, 1))
+    assert not int(dut.xoff_req.value), "XOFF left raised"
+    dut._log.info("stopped outputs: drop mode %d and %d cycles after the stall began, XON %d "
+                  "cycles after drop mode", entry[0] - start, entry[1] - start, xon[0] - entry[0])
+
+
+@cocotb.test()
+async def test_wdog_output_rules(dut):
+    """A limit of zero judges no output. A host that takes one beat a tick is never stalled.
+    A return of the same size from another frame before the stopped frame ends is passed on,
+    and only the stopped frame's own return is dropped."""
+    tb = Tb(dut, seed=42)
+    tick = 200
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=0, recovery=1)
+    tb.charge(0, 3, 30, POOL_HEADROOM, hr=True)  # the stopped frame
+    tb.charge(0, 3, 30, POOL_HEADROOM, hr=True)  # another frame, on a host that reads
+    await tb.run(20)
+    tb.out_stall = [True, True]
+    tb.held = [(0, 3, 30, False), None]
+    await tb.run(tick * 5)
+    assert not tb.out_events, f"output judged with the watchdog off: {tb.out_events}"
+
+    # Host 1 takes one beat every tick minus a few cycles, so no tick of it is stalled.
+    def slow(tb):
+        tb.out_stall[1] = (tb.k % (tick - 7)) != 0
+
+    limit = 2
+    tb.set_limit(limit)
+    start = tb.k + 1
+    await tb.run(tick * (limit + 3), slow)
+    check_entry(tb, 0, start - tick, limit, tick)
+    assert not out_entries(tb, 1), "host 1 took a beat every tick and was judged stalled"
+    # The other frame's return passes, and the pair still holds that frame's cells.
+    mark = tb.k
+    tb.release_hr(0, 3, 30)
+    await tb.run(10)
+    assert [e[1:] for e in tb.hr_out if e[0] > mark] == [(0, 3, 30, False)]
+    assert not int(dut.xoff_req.value) >> 3 & 1, "XOFF held after both charges went back"
+
+    tb.out_stall = [False, False]
+    await tb.run(30)
+    tb.held = [None, None]
+    await tb.run(5)
+    mark = tb.k
+    tb.release_hr(0, 3, 30)
+    await tb.run(10)
+    assert not [e for e in tb.hr_out if e[0] > mark], "the stopped frame's return was passed on"
+    await settle(tb)
+    tb.xoff_latencies((0, 3))
+    tb.check_watchdog()
