@@ -623,10 +623,24 @@ specification.
        so its queue is empty. The watchdog judges only non-empty queues, and
        XOFF of the pair stays up until the host reads.
      - Critical
-     - Not changed yet. Proposed: move a frame's pair charges to a per-host
-       output account at dequeue, or let the watchdog judge an output that
-       takes no beat for a tick. Listed as a known issue.
-     - None yet.
+     - The watchdog also judges each host link, which needs no per-frame
+       account. A tick in which the link offers a beat and takes none in
+       every cycle is stalled, and after ``WDOG_LIMIT`` such ticks the output
+       enters drop mode. Its frames not yet started are discarded through the
+       read context's FLR discard path. The frame being read is sent whole
+       when the host reads again, and its headroom charge goes back at once
+       and not again at its last cell. The output leaves drop mode when the
+       link takes a beat. A replicated copy decided before its frame's charge
+       does not carry it and is left as a known issue.
+     - PFC and watchdog unit tests ``test_wdog_stopped_output`` (a unicast
+       frame of 72 headroom cells and a replicated frame of 40 on two stopped
+       links, every queue empty: drop mode 1,110 cycles after the stall at a
+       limit of 3 ticks of 300, XON 4 cycles later, each frame's own return
+       dropped and the accounts whole afterwards) and
+       ``test_wdog_output_rules`` (limit zero, a link that takes one beat a
+       tick, a return of the same size from another frame): pass. They do
+       not build against the design before the change, which has no link
+       judgement. No top-level test of this case has been run yet.
    * - 52
      - Statements left stale by the first form of the row 46 fix: the
        ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and

@@ -625,8 +625,11 @@ copy that finds the share full waits at the head like any lossless copy that
 no pool takes.
 
 A copy holds its charges until its last cell has been read onto the host link,
-or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
-waiting in a host's output and frames being streamed therefore count.
+or until it is discarded by a drop at end of frame, a flush, an FLR or the
+drop mode of its host link. Frames waiting in a host's output and frames being
+streamed therefore count. The one exception is the headroom charge of a frame
+that a stopped host link has begun to read, which goes back when the link
+enters drop mode (see `PFC and watchdog`_).
 
 A copy is refused as a **lossless drop** when its class is lossless on its
 port and it was refused at step 1 for lack of a PD or of cells, when it is
@@ -1029,6 +1032,49 @@ recovery of zero acts as one), or at the end of the first tick after that in
 which it is empty and no flush of it is running. ``WDOG_END`` is then set in
 ``INT_STATUS``. The stalled count starts from zero.
 
+**Host links.** A frame that a host link has taken from its queue leaves the
+queue empty while the frame still holds its charges, so the watchdog also
+judges every host link. A tick is *stalled* for link ``h`` when
+``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle of
+the tick. The ticks of the links are the ticks of ``T`` cycles counted from the
+first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
+consecutive stalled ticks the link's output enters drop mode in the cycle
+after the last of them, so a link that stops is caught within one tick of the
+limit. A tick that is not stalled starts the count again, and a limit of zero
+judges no link. FLR does not change these rules.
+
+In drop mode of link ``h``:
+
+* every frame granted to the link whose first cell has not been read is
+  discarded as an FLR discards it, and so is every frame granted to the link
+  later while it stays in drop mode. Its charges and cells are returned, its
+  PCIe credit is returned to the host as for an FLR discard, and it is not
+  counted in the statistics,
+* the frame whose cells the link has begun to read is sent whole when the host
+  reads again, because its first beats are already on the link. If it holds a
+  headroom charge (a unicast frame in the HEADROOM pool, or a replicated copy
+  decided at or after its frame's replicated headroom charge), that charge is
+  returned in the first cycles of drop mode, and XON of its pair follows within
+  4 cycles unless another charge holds it. The charge is not returned again
+  when the frame's last cell is read,
+* frames whose cells have all been read hold no headroom and are sent whole
+  when the host reads again.
+
+The cells of the frame being read stay in the buffer, outside every pool,
+until the host reads them, which is at most 72 cells per link. The physical
+check of admission step 1 keeps them from overrunning the buffer. The MIN and
+SHARED charges of the frames left on the link still count in
+``lossless_used`` until they leave, so an XOFF threshold below them (at most
+72 cells and the 8-beat egress FIFO per link) stays crossed. Frames still
+queued for the link are not taken while it is stopped, because the output
+returns no slot, so their queues stop draining and go into drop mode by the
+queue rules above.
+
+The output leaves drop mode in the cycle after its link takes a beat. A frame
+granted while it was in drop mode that has not been discarded by then is sent
+as usual, so each such frame is either discarded or sent whole, and which is
+free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.
+
 Transmit path
 -------------
 
@@ -1396,6 +1442,11 @@ Requests that meet
        nothing.
    * - Flushes of one queue asked for by an FLR and by the watchdog
      - The queue is flushed twice, which is harmless.
+   * - FLR of ``f`` while the host link of ``f`` is in watchdog drop mode
+     - Each waiting frame of ``f`` is discarded once. The frame being read
+       holds the FLR until it has left, as in any FLR.
+   * - A host link takes a beat in the cycle its output would enter drop mode
+     - The tick was not stalled, so the output does not enter.
 
 Errors
 ------
@@ -1490,10 +1541,11 @@ Known issues
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too. A head that waits for a full replicated share or for PDs holds
   every replicated frame behind it for up to one watchdog tick.
-* A headroom charge, unicast or replicated, is returned only when the frame's
-  last beat leaves its host link. A frame already taken into a stopped host's
-  output has left its queue, which is then empty and never judged by the
-  watchdog, so the charge holds XOFF of its pair until the host reads again.
+* A replicated copy decided before its frame's replicated headroom charge
+  does not carry the charge. If a stopped host link is reading such a copy and
+  it is the frame's last, drop mode of the link does not return the charge,
+  and XOFF of its pair stays up until the host reads again.
+* Drop mode of a host link is not visible in the registers.
 * A frame of a function that enters FLR is sent whole if a read context has
   already begun to read it, even when its first beat has not yet left on the
   link. These are the frame being read on each host link and port and the

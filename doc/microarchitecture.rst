@@ -351,7 +351,9 @@ Read engine and accounts
   frame when its last cell is read or its chain is discarded, and for a
   replicated frame at the copy count response that completes the count, with
   ``rep`` set. A frame waiting in a host's output no longer holds headroom.
-  The top passes returns with ``rep`` clear to the accounts and every return
+  The returns pass through ``hum_pfc_wdog``, which sends early the return of
+  a frame held by a stopped link and drops that frame's own return later. The
+  top passes its returns with ``rep`` clear to the accounts and every return
   to admission, which takes those with ``rep`` set.
 
 Registers
@@ -508,6 +510,39 @@ address.
 ``wd_enter``, ``wd_end`` (pulses), ``wd_last_qid``, ``wd_drop_count``
   Drop mode entries and exits for ``INT_STATUS``, and the fields of
   ``WDOG_STATUS``.
+
+``out_stall[h]`` (level, from the top)
+  ``m_host_tvalid & ~m_host_tready`` of each host link. Per host, a flop
+  records that some cycle of the tick was not a stall, and the tick end
+  (``tick_last``, the same cycle for every host) judges the tick, counts the
+  stalled ticks in a row and sets the output's drop flag at the limit. The
+  flag falls in the cycle after a cycle that is not a stall. With the return
+  handling below, each host has five flags, an 8-bit count and one kept
+  return in flops, and no RAM.
+
+``out_drop[h]`` (level, to the top)
+  The top ORs it into the RX read engine's ``flr`` for every function of host
+  ``h``, so the context's FLR scan discards the host's PDs that have not
+  started and its cursor loads none. Slots of the discarded PDs return only
+  when the link moves, so no further PD reaches the context, and the queues
+  behind it are caught by the queue rules.
+
+``held_valid[h]``, ``held_hr[h]`` (from the RX read engine)
+  The PD at the context's read index has started and carries ``hr_frame``, and
+  the headroom return that its last cell will bring (``acct_hr_t``, with
+  ``rep`` set for a replicated copy).
+
+``hr_in`` (pulse, from the read engine) and ``hr_out`` (pulse, to the accounts and admission)
+  Headroom returns pass through the watchdog combinationally, so their timing
+  is unchanged. When an output in drop mode reports a held frame, the
+  watchdog keeps its return, sends it in the next cycle in which ``hr_in`` is
+  idle or dropped (lowest host first), and marks it as moved. When
+  ``held_valid`` falls, which only the last cell read can cause, the moved
+  return becomes owed, and the first ``hr_in`` equal to it (pair, cells and
+  ``rep``) is dropped. A return of equal pair and size from another frame is
+  interchangeable with it, so the accounts end the same whichever is dropped,
+  and a return read before the frame ended is never taken for it. A host
+  takes no new move while its previous one is moved, owed or unsent.
 
 Receive host scheduler
 ~~~~~~~~~~~~~~~~~~~~~~
