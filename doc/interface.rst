@@ -1070,7 +1070,8 @@ queued for the link are not taken while it is stopped, because the output
 returns no slot, so their queues stop draining and go into drop mode by the
 queue rules above.
 
-The output leaves drop mode in the cycle after its link takes a beat. A frame
+The output leaves drop mode in the cycle after a cycle in which its link is
+not stalled, which on a stopped link means that the host takes a beat. A frame
 granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
 free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.

@@ -58,6 +58,8 @@ yet done is listed under Known issues.
   headroom, the request within 4 cycles of the charge. Stall watchdog with a
   sweep over the lossless queues, a programmable tick, limit and recovery,
   drop mode with a flush through the queue manager, status and interrupts.
+  It also judges each host link: a link stopped for the limit discards its
+  frames not yet started and returns the headroom of the frame it is reading.
 - Banked single-port cell buffers of 128-byte cells (RX and TX) with per-bank
   linked free lists and prefetch caches, physical reservation, copy counters
   that count several copy ends at once, and a reclaim walker.
@@ -145,7 +147,7 @@ accepted at it.
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
 | `make test`, `dv/top/test_lossless.py` `lossless_64`, `lossless_129`, `lossless_jumbo`, `lossless_mix` (large) | zero lossless drops with a partner that stops 540 cycles (1.5 us) after XOFF, unicast and replicated | zero lossless drops |
 | `make test`, `dv/top/test_lossless.py` `lossless_rep_headroom` (small) | ten two-copy lossless jumbo frames waiting in the replication queue, then 126 partner unicast frames of 129 bytes until it honours XOFF: zero lossless drops | zero lossless drops |
-| `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks | within one tick of the limit |
+| `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks; a stopped host link in drop mode 1,110 cycles after it stopped at a limit of 3 ticks of 300, XON 4 cycles later | within one tick of the limit |
 | `make test`, `review_broadcast` (large) | 64-byte broadcast to every VF at line rate on port 0 beside line-rate unicast on port 1: every unicast frame accepted with no lag and delivered, the refused broadcast copies counted | unicast unaffected |
 | `make test`, `dv/unit/admission` `test_rep_xoff_*_line_rate` | one port at line rate of one-cell, two-cell and jumbo lossless broadcasts with a partner stopping 540 cycles after XOFF: zero lossless drops | zero lossless drops |
 | `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
@@ -192,9 +194,10 @@ missed, or a part that is not built yet.
   A replicated HEADROOM copy of the function that the queue manager has taken
   from its queue but not yet handed to a context holds no account, and it is
   argued, not shown, that such a copy reaches its context before the check.
-- A headroom charge of a frame already taken into a stopped host's output
-  holds XOFF of its pair until the host reads, because the frame's queue is
-  empty and the watchdog judges only non-empty queues (design review row 51).
+- A replicated copy decided before its frame's replicated headroom charge
+  does not carry the charge, so a stopped host link reading such a copy as the
+  frame's last keeps XOFF of its pair up until the host reads (design review
+  row 51). Drop mode of a host link is not shown in the registers.
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
