@@ -1552,10 +1552,11 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* A unicast frame discarded by an FLR or a flush releases its accounts only
-  when the reclaim walker takes its chain, and account releases of frames that
-  have left every link wait behind it. While an FLR or flush returns jumbo
-  frames, the other links can stop for up to a few hundred cycles.
+* A unicast frame discarded by an FLR, a flush or the drop mode of a host link
+  releases its accounts only when the reclaim walker takes its chain, and
+  account releases of frames that have left every link wait behind it. While
+  such discards return jumbo frames, the other links can stop for up to a few
+  hundred cycles.
 * A grant of a function in FLR that the queue manager holds behind another
   function's grant on a stalled host keeps its queue until the grant ahead
   ends, so the FLR's flush of that queue is not taken. The flush offer then
