@@ -10,22 +10,27 @@ module hum_re_tb
     input logic rst_n,
 
     // QUEUE MANAGER
-    input  logic                     deq_valid,
-    output logic                     deq_ready,
-    input  logic [       HOST_W-1:0] deq_out,
-    input  logic [      QUEUE_W-1:0] deq_qid,
-    input  logic [       CELL_W-1:0] deq_head,
-    input  logic [        LEN_W-1:0] deq_len,
-    input  logic [       PORT_W-1:0] deq_port,
-    input  logic [              1:0] deq_pool,
-    input  logic                     deq_hr_frame,
-    input  logic                     deq_ecn,
-    input  logic [       COPY_W-1:0] deq_copies,
-    input  logic                     deq_discard,
-    output logic [        HOSTS-1:0] slot_free,
-    input  logic [CFG.functions-1:0] flr,
-    input  logic [       FUNC_W-1:0] inflight_func,
-    output logic [        HOSTS-1:0] inflight_hit,
+    input  logic                                  deq_valid,
+    output logic                                  deq_ready,
+    input  logic [       HOST_W-1:0]              deq_out,
+    input  logic [      QUEUE_W-1:0]              deq_qid,
+    input  logic [       CELL_W-1:0]              deq_head,
+    input  logic [        LEN_W-1:0]              deq_len,
+    input  logic [       PORT_W-1:0]              deq_port,
+    input  logic [              1:0]              deq_pool,
+    input  logic                                  deq_hr_frame,
+    input  logic                                  deq_ecn,
+    input  logic [       COPY_W-1:0]              deq_copies,
+    input  logic                                  deq_discard,
+    output logic [        HOSTS-1:0]              slot_free,
+    input  logic [CFG.functions-1:0]              flr,
+    input  logic [       FUNC_W-1:0]              inflight_func,
+    output logic [        HOSTS-1:0]              inflight_hit,
+    output logic [        HOSTS-1:0]              held_valid,
+    output logic [        HOSTS-1:0]              held_port,
+    output logic [        HOSTS-1:0][CLASS_W-1:0] held_tclass,
+    output logic [        HOSTS-1:0][NCELL_W-1:0] held_ncells,
+    output logic [        HOSTS-1:0]              held_rep,
 
     // CELL BUFFER
     output logic               walk_valid,
@@ -108,6 +113,7 @@ module hum_re_tb
   cb_chain_t                rcl;
   acct_copy_t               rel;
   acct_hr_t                 hr;
+  acct_hr_t     [HOSTS-1:0] held_hr;
   rx_beat_t                 beat;
   logic         [HOSTS-1:0] beat_valid;
   logic         [HOSTS-1:0] beat_pop;
@@ -167,6 +173,13 @@ module hum_re_tb
   assign hr_tclass   = hr.tclass;
   assign hr_ncells   = hr.ncells;
 
+  for (genvar h = 0; h < HOSTS; h++) begin : g_held
+    assign held_port[h]   = held_hr[h].port;
+    assign held_tclass[h] = held_hr[h].tclass;
+    assign held_ncells[h] = held_hr[h].ncells;
+    assign held_rep[h]    = held_hr[h].rep;
+  end
+
   // READ ENGINE
   hum_read_engine #(
       .CFG(CFG)
@@ -180,6 +193,8 @@ module hum_re_tb
       .flr              (flr),
       .inflight_func    (inflight_func),
       .inflight_hit     (inflight_hit),
+      .held_valid       (held_valid),
+      .held_hr          (held_hr),
       .walk_valid       (walk_valid),
       .walk_ready       (walk_ready),
       .walk             (walk),

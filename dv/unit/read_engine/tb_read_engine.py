@@ -127,6 +127,7 @@ class Bench:
         self.credit = [EGRESS_FRAMES] * HOSTS
         self.presented = None
         self.expect_host = [deque() for _ in range(HOSTS)]
+        self.held_seen = 0  # cycles in which a context reported a started headroom frame
         self.beat_index = [0] * HOSTS
         self.walk_rsp = None
         self.rd_rsp = {}
@@ -317,6 +318,7 @@ class Bench:
         dut = self.dut
         v = lambda s: int(s.value)  # noqa: E731
         self.check_inflight(v(dut.inflight_hit))
+        self.check_held(dut)
 
         if v(dut.deq_valid) and v(dut.deq_ready):
             pd = self.presented
@@ -470,6 +472,34 @@ class Bench:
                 self.errors.append(f"cycle {self.cycle}: host {h} answers yes for {func} "
                                    f"with no frame of it")
         self.prev_query = self.query
+
+    def check_held(self, dut):
+        """A context reports the frame it is reading while some of its cells are read and its
+        last is not, if the frame holds a headroom charge, with that charge's pair and size."""
+        valid = int(dut.held_valid.value)
+        port = int(dut.held_port.value)
+        tclass = int(dut.held_tclass.value)
+        ncells = int(dut.held_ncells.value)
+        rep = int(dut.held_rep.value)
+        for h in range(HOSTS):
+            reading = [pd for pd in self.expect_host[h] if pd.started and not pd.read_end]
+            if len(reading) > 1:
+                self.errors.append(f"cycle {self.cycle}: host {h} reads {len(reading)} frames")
+            want = [pd for pd in reading if pd.frame.hr_frame]
+            got = valid >> h & 1
+            if got != bool(want):
+                self.errors.append(f"cycle {self.cycle}: host {h} held_valid {got}, the model "
+                                   f"{'has' if want else 'has no'} started headroom frame")
+                continue
+            if want:
+                f = want[0].frame
+                seen = (port >> h & 1, tclass >> (3 * h) & 7, ncells >> (7 * h) & 0x7F,
+                        rep >> h & 1)
+                expect = (f.port, f.tclass, len(f.cells), int(f.copies > 1))
+                if seen != expect:
+                    self.errors.append(f"cycle {self.cycle}: host {h} held charge {seen}, "
+                                       f"frame {f.uid} holds {expect}")
+                self.held_seen += 1
 
     def copy_gone(self, pd):
         """A copy left the link or was discarded, so its charges may be returned."""
@@ -653,6 +683,8 @@ async def stalled_host(dut):
     ready[0] = 0.05
     bench = make(dut, 3, frames=300, copy_prob=0.2, discard_prob=0.1, ready_prob=ready)
     await run_bench(bench, 400000)
+    assert bench.held_seen, "no context ever reported a started headroom frame"
+    dut._log.info("cycles with a started headroom frame reported: %d", bench.held_seen)
 
 
 @cocotb.test()
