@@ -30,9 +30,6 @@ KNOWN = {
                                  "reclaim walker and hold the account releases of every host "
                                  "link, so other hosts stop for hundreds of cycles (Design "
                                  "Review, row 57)",
-    "stall_headroom_output": "Known issue: a headroom frame in a stopped host's output leaves "
-                             "its queue empty, so the watchdog never judges it and XOFF of the "
-                             "pair stays up until the host reads (Design Review, row 51)",
 }
 
 _outcomes = {}
