@@ -640,7 +640,12 @@ specification.
        ``test_wdog_output_rules`` (limit zero, a link that takes one beat a
        tick, a return of the same size from another frame): pass. They do
        not build against the design before the change, which has no link
-       judgement. No top-level test of this case has been run yet.
+       judgement. Read engine unit tests check the report of the started
+       headroom frame against the model. Top-level
+       ``stall_headroom_output`` (host 0 stopped with six 1,024-byte frames in
+       its output, three in headroom): passes, XON 4,597 cycles after the
+       stop against 6,710 allowed. Before the change XOFF was still up after
+       13,420 cycles.
    * - 52
      - Statements left stale by the first form of the row 46 fix: the
        ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and

@@ -147,7 +147,7 @@ accepted at it.
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
 | `make test`, `dv/top/test_lossless.py` `lossless_64`, `lossless_129`, `lossless_jumbo`, `lossless_mix` (large) | zero lossless drops with a partner that stops 540 cycles (1.5 us) after XOFF, unicast and replicated | zero lossless drops |
 | `make test`, `dv/top/test_lossless.py` `lossless_rep_headroom` (small) | ten two-copy lossless jumbo frames waiting in the replication queue, then 126 partner unicast frames of 129 bytes until it honours XOFF: zero lossless drops | zero lossless drops |
-| `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks; a stopped host link in drop mode 1,110 cycles after it stopped at a limit of 3 ticks of 300, XON 4 cycles later | within one tick of the limit |
+| `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks; a stopped host link in drop mode 1,110 cycles after it stopped at a limit of 3 ticks of 300, XON 4 cycles later; `stall_headroom_output` (small): XON 4,597 cycles after host 0 stopped with headroom frames in its output, at a limit of 4 ticks of 1,024 | within one tick of the limit |
 | `make test`, `review_broadcast` (large) | 64-byte broadcast to every VF at line rate on port 0 beside line-rate unicast on port 1: every unicast frame accepted with no lag and delivered, the refused broadcast copies counted | unicast unaffected |
 | `make test`, `dv/unit/admission` `test_rep_xoff_*_line_rate` | one port at line rate of one-cell, two-cell and jumbo lossless broadcasts with a partner stopping 540 cycles after XOFF: zero lossless drops | zero lossless drops |
 | `make test`, `dv/unit/tx_fetch` | one doorbell and one fetch per cycle sustained | 0.8267 fetches per cycle |
