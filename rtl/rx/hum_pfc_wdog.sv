@@ -171,7 +171,7 @@ module hum_pfc_wdog
   // OUTPUT JUDGEMENT
   // A host output is judged on the ticks counted from reset. A tick is stalled when
   // the link offered a beat and took none in every one of its cycles.
-  logic [HOSTS-1:0]                 out_moved_q;  // a cycle of this tick was not a stall
+  logic [HOSTS-1:0]                 out_active_q;  // a cycle of this tick was not a stall
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks_q;
   logic [HOSTS-1:0]                 out_drop_q;
   logic [HOSTS-1:0]                 out_stalled;
@@ -181,7 +181,7 @@ module hum_pfc_wdog
 
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
-      out_stalled[h] = tick_last && !out_moved_q[h] && out_stall[h];
+      out_stalled[h] = tick_last && !out_active_q[h] && out_stall[h];
       out_ticks[h] = (out_ticks_q[h] == TICKS_MAX) ? TICKS_MAX : out_ticks_q[h] + 1'b1;
       out_enter[h] = !out_drop_q[h] && out_stalled[h] && (cfg.wdog_limit != '0) &&
           (out_ticks[h] >= cfg.wdog_limit);
@@ -191,13 +191,13 @@ module hum_pfc_wdog
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_moved_q <= '0;
-      out_ticks_q <= '0;
-      out_drop_q  <= '0;
+      out_active_q <= '0;
+      out_ticks_q  <= '0;
+      out_drop_q   <= '0;
     end else begin
       for (int unsigned h = 0; h < HOSTS; h++) begin
-        if (tick_last) out_moved_q[h] <= 1'b0;
-        else if (!out_stall[h]) out_moved_q[h] <= 1'b1;
+        if (tick_last) out_active_q[h] <= 1'b0;
+        else if (!out_stall[h]) out_active_q[h] <= 1'b1;
 
         if (tick_last) begin
           if (out_stalled[h] && !out_drop_q[h] && !out_enter[h] && (cfg.wdog_limit != '0)) begin
