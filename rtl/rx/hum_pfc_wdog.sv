@@ -52,10 +52,12 @@ module hum_pfc_wdog
     output logic [   QUEUE_W-1:0] wd_drop_count, // queues in drop mode
 
     // HOST OUTPUTS
-    input  logic [CFG.hosts-1:0] out_stall,   // a beat offered and not taken
-    input  logic [CFG.hosts-1:0] held_valid,  // frame being read holds a headroom charge
-    input  hr_t  [CFG.hosts-1:0] held_hr,
+    input logic [CFG.hosts-1:0] out_stall,  // a beat offered and not taken
+    input logic [CFG.hosts-1:0] held_valid,  // frame being read holds a headroom charge
+    input hr_t [CFG.hosts-1:0] held_hr,
     output logic [CFG.hosts-1:0] out_drop,
+    input logic [CFG.hosts-1:0] slot_free_in,  // from the read engine
+    output logic [CFG.hosts-1:0] slot_free_out,  // to the queue manager
 
     // HEADROOM RETURNS
     input  logic hr_in_valid,
@@ -69,6 +71,7 @@ module hum_pfc_wdog
   localparam int unsigned QUEUES = CFG.queues;
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
   localparam int unsigned QID_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int unsigned CLASS_IDX_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
   localparam logic [QID_W-1:0] LAST_QID = QID_W'(QUEUES - 1);
@@ -214,6 +217,33 @@ module hum_pfc_wdog
   end
 
   assign out_drop = out_drop_q;
+
+  // SLOTS OF A STOPPED OUTPUT
+  // Discarded frames at the head of a stopped output pop at once, and their slots
+  // would let the queue manager drain the host's queues into discards that nothing
+  // counts. The slots are kept until drop mode ends, so the queues stall and the
+  // queue rules flush them and refuse their copies. Kept slots go back one per
+  // cycle in cycles with no slot of the read engine.
+  logic [HOSTS-1:0][SLOT_CNT_W-1:0] slots_kept_q;
+  logic [HOSTS-1:0]                 slot_return;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      slot_return[h]   = !out_drop_q[h] && !slot_free_in[h] && (slots_kept_q[h] != '0);
+      slot_free_out[h] = out_drop_q[h] ? 1'b0 : (slot_free_in[h] || slot_return[h]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_kept_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < HOSTS; h++) begin
+        if (out_drop_q[h] && slot_free_in[h]) slots_kept_q[h] <= slots_kept_q[h] + 1'b1;
+        else if (slot_return[h]) slots_kept_q[h] <= slots_kept_q[h] - 1'b1;
+      end
+    end
+  end
 
   // HEADROOM OF A STOPPED FRAME
   // The frame that a stopped output has begun to read can neither be discarded nor
@@ -597,6 +627,9 @@ module hum_pfc_wdog
   assert property (@(posedge clk) disable iff (!rst_n) hr_out_valid |-> (pass != send));
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
+    a_slot_kept_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_kept_q[h]) <= CFG.egress_frames);
+
     a_out_drop_stopped :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         out_drop_q[h]

@@ -261,6 +261,7 @@ module hum_top
 
   // READ ENGINE AND EGRESS
   logic           [CFG.functions-1:0]                             re_discard;
+  logic           [    CFG.hosts-1:0]                             re_slot_free;
   logic           [    CFG.hosts-1:0]                             re_held_valid;
   acct_hr_t       [    CFG.hosts-1:0]                             re_held_hr;
   logic           [    CFG.hosts-1:0]                             out_stall;
@@ -601,7 +602,7 @@ module hum_top
       .deq_valid(deq_valid),
       .deq_ready(deq_ready),
       .deq(deq),
-      .slot_free(slot_free),
+      .slot_free(re_slot_free),
       .flr(re_discard),
       .inflight_func(flr_inflight_func),
       .inflight_hit(flr_inflight_hit),
@@ -749,6 +750,8 @@ module hum_top
       .held_valid(re_held_valid),
       .held_hr(re_held_hr),
       .out_drop(out_drop),
+      .slot_free_in(re_slot_free),
+      .slot_free_out(slot_free),
       .hr_in_valid(re_hr_rel_valid),
       .hr_in(re_hr_rel),
       .hr_out_valid(hr_rel_valid),

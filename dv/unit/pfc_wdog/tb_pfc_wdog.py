@@ -96,6 +96,8 @@ class Tb:
         self.out_drop_seen = [0] * HOSTS
         self.out_events = []  # (cycle, host, "enter" or "leave")
         self.hr_out = []  # (cycle of the edge that takes it, port, class, cells, replicated)
+        self.slot_in = [0] * HOSTS  # slot returns of the read engine, driven this cycle
+        self.slots_out = [[] for _ in range(HOSTS)]  # cycles of the slot returns passed on
 
     # SETUP
     async def start(self, tick, limit, recovery):
@@ -108,7 +110,7 @@ class Tb:
                      "hr_valid", "hr_port", "hr_class", "hr_cells", "rep_xoff", "q_nonempty",
                      "deq_valid", "deq_qid", "deq_discard", "flush_ready", "flush_done_valid",
                      "flush_done_qid", "commit_req", "flr", "hr_rep", "out_stall", "held_valid",
-                     "held_port", "held_class", "held_cells", "held_rep"]:
+                     "held_port", "held_class", "held_cells", "held_rep", "slot_free_in"]:
             getattr(dut, name).value = 0
         dut.deq_ready.value = 1
         self.drive_settings()
@@ -271,6 +273,10 @@ class Tb:
         dut.flr.value = self.flr
 
         await Timer(1, unit="ns")
+        slots = int(dut.slot_free_out.value)
+        for h in range(HOSTS):
+            if slots >> h & 1:
+                self.slots_out[h].append(self.k + 1)
         if int(dut.hr_out_valid.value):
             self.hr_out.append((self.k + 1, int(dut.hr_out_port.value),
                                 int(dut.hr_out_class.value), int(dut.hr_out_cells.value),
@@ -368,6 +374,8 @@ class Tb:
         dut.held_class.value = tclass
         dut.held_cells.value = cells
         dut.held_rep.value = rep
+        dut.slot_free_in.value = sum(v << h for h, v in enumerate(self.slot_in))
+        self.slot_in = [0] * HOSTS
 
     def output_model(self):
         """An output in drop mode returns the headroom of the frame being read at once, and
@@ -835,6 +843,13 @@ async def test_wdog_stopped_output(dut):
     assert not any(tb.out_events[i][2] == "leave" for i in range(len(tb.out_events))), \
         "drop mode ended while the hosts were stopped"
 
+    # Slots of frames discarded in drop mode are kept from the queue manager.
+    mark = tb.k
+    for _ in range(3):
+        tb.slot_in[0] = 1
+        await tb.run(2)
+    assert not [k for k in tb.slots_out[0] if k > mark], "a slot went back in drop mode"
+
     # The hosts read again. Each frame's last cell is read later, and its own return follows.
     resume = tb.k + 1
     tb.out_stall = [False, False]
@@ -842,7 +857,11 @@ async def test_wdog_stopped_output(dut):
     leaves = [k for k, h, kind in tb.out_events if kind == "leave"]
     assert len(leaves) == 2 and all(k - resume <= 2 for k in leaves), (
         f"drop mode ended at {leaves}, hosts read from {resume}")
+    tb.slot_in[0] = 1  # a slot of the read engine goes first, the kept ones follow
     await tb.run(20)
+    back = [k for k in tb.slots_out[0] if k > mark]
+    assert len(back) == 4 and back == list(range(back[0], back[0] + 4)), (
+        f"slots after drop mode {back}, four expected in a row")
     tb.held = [None, None]
     await tb.run(6)
     mark = tb.k
