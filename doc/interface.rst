@@ -1065,10 +1065,11 @@ until the host reads them, which is at most 72 cells per link. The physical
 check of admission step 1 keeps them from overrunning the buffer. The MIN and
 SHARED charges of the frames left on the link still count in
 ``lossless_used`` until they leave, so an XOFF threshold below them (at most
-72 cells and the 8-beat egress FIFO per link) stays crossed. Frames still
-queued for the link are not taken while it is stopped, because the output
-returns no slot, so their queues stop draining and go into drop mode by the
-queue rules above.
+72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
+the slots of its discarded frames until it leaves drop mode, so no further
+frame is taken from the host's queues. They stop draining and go into drop
+mode by the queue rules above, which flush them and count their refused
+copies.
 
 The output leaves drop mode in the cycle after a cycle in which its link is
 not stalled, which on a stopped link means that the host takes a beat. A frame

@@ -516,16 +516,23 @@ address.
   records that some cycle of the tick was not a stall, and the tick end
   (``tick_last``, the same cycle for every host) judges the tick, counts the
   stalled ticks in a row and sets the output's drop flag at the limit. The
-  flag falls in the cycle after a cycle that is not a stall. With the return
-  handling below, each host has five flags, an 8-bit count and one kept
-  return in flops, and no RAM.
+  flag falls in the cycle after a cycle that is not a stall. With the slot
+  and return handling below, each host has five flags, an 8-bit tick count, a
+  slot count and one kept return in flops, and no RAM.
 
 ``out_drop[h]`` (level, to the top)
   The top ORs it into the RX read engine's ``flr`` for every function of host
   ``h``, so the context's FLR scan discards the host's PDs that have not
-  started and its cursor loads none. Slots of the discarded PDs return only
-  when the link moves, so no further PD reaches the context, and the queues
-  behind it are caught by the queue rules.
+  started and its cursor loads none.
+
+``slot_free_in[h]`` (pulse, from the read engine) and ``slot_free_out[h]`` (pulse, to the queue manager)
+  A discarded PD at the head of a stopped context pops at once and returns its
+  slot, which would let the grant engine drain the host's queues into
+  discards that no counter sees. While the output is in drop mode the
+  watchdog keeps these slots in a count per host (at most ``egress_frames``),
+  so the host's queues stall and the queue rules flush them. After drop mode
+  the kept slots go back one per cycle, in cycles with no slot from the read
+  engine.
 
 ``held_valid[h]``, ``held_hr[h]`` (from the RX read engine)
   The PD at the context's read index has started and carries ``hr_frame``, and
