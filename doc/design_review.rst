@@ -627,7 +627,9 @@ specification.
        account. A tick in which the link offers a beat and takes none in
        every cycle is stalled, and after ``WDOG_LIMIT`` such ticks the output
        enters drop mode. Its frames not yet started are discarded through the
-       read context's FLR discard path. The frame being read is sent whole
+       read context's FLR discard path, and their slots are kept until drop
+       mode ends, so the host's queues stall and the queue rules flush them
+       and count their refused copies. The frame being read is sent whole
        when the host reads again, and its headroom charge goes back at once
        and not again at its last cell. The output leaves drop mode when the
        link takes a beat. A replicated copy decided before its frame's charge
