@@ -91,6 +91,9 @@ async def stall_flr_watchdog(dut):
     tb.open_credits([f, g, h], desc=64, pcie=8192)
     q = b.queue(h, LOSSLESS)
     tb.sb.loose_queues.add(q)
+    # Host 0's output reaches the watchdog limit too, and its drop mode discards the
+    # frames of G that have not started, or not, as the specification leaves free.
+    tb.sb.loose_queues.add(b.queue(g, 0))
 
     # G fills host 0's output with credit left, then F queues behind it
     await tb.feed([tb.make_frame([g], 0, 64) for _ in range(40)])
