@@ -1548,6 +1548,10 @@ Known issues
   it is the frame's last, drop mode of the link does not return the charge,
   and XOFF of its pair stays up until the host reads again.
 * Drop mode of a host link is not visible in the registers.
+* A frame discarded by drop mode of a host link keeps the RX descriptor that
+  its grant took, and the DMA engine never returns it, so the function's
+  descriptor count stays one lower for each such frame until the function's
+  next FLR. A function can run out of descriptors this way.
 * A frame of a function that enters FLR is sent whole if a read context has
   already begun to read it, even when its first beat has not yet left on the
   link. These are the frame being read on each host link and port and the

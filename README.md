@@ -197,7 +197,11 @@ missed, or a part that is not built yet.
 - A replicated copy decided before its frame's replicated headroom charge
   does not carry the charge, so a stopped host link reading such a copy as the
   frame's last keeps XOFF of its pair up until the host reads (design review
-  row 51). Drop mode of a host link is not shown in the registers.
+  row 51). Drop mode of a host link is not shown in the registers. A frame
+  that it discards keeps the descriptor its grant took, so the function's
+  descriptor count stays low until its next FLR: `stall_flr_watchdog` now
+  stops with four frames of function 21 never sent, where it failed only
+  on the listed row 54 issue before.
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
