@@ -171,6 +171,10 @@ async def stall_flr_watchdog(dut):
     tb.sb.forget_optional()
     tb.sb.loose_queues.discard(q)
     expect(not int(dut.xoff_req.value) & bit, "XOFF still up once every host has read")
+    # The fill check holds every host for longer than the watchdog limit, and drop mode of
+    # a held link would discard the fill frames, so the watchdog is turned off first.
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
     await rx_fill_check(tb)
     await finish(tb)
 

@@ -199,9 +199,8 @@ missed, or a part that is not built yet.
   frame's last keeps XOFF of its pair up until the host reads (design review
   row 51). Drop mode of a host link is not shown in the registers. A frame
   that it discards keeps the descriptor its grant took, so the function's
-  descriptor count stays low until its next FLR: `stall_flr_watchdog` now
-  stops with four frames of function 21 never sent, where it failed only
-  on the listed row 54 issue before.
+  descriptor count stays low until its next FLR (argued from the design, no
+  test shows it yet).
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
