@@ -633,7 +633,8 @@ specification.
        when the host reads again, and its headroom charge goes back at once
        and not again at its last cell. The output leaves drop mode when the
        link takes a beat. A replicated copy decided before its frame's charge
-       does not carry it and is left as a known issue.
+       does not carry it, and a frame discarded this way keeps the RX
+       descriptor its grant took. Both are left as known issues.
      - PFC and watchdog unit tests ``test_wdog_stopped_output`` (a unicast
        frame of 72 headroom cells and a replicated frame of 40 on two stopped
        links, every queue empty: drop mode 1,110 cycles after the stall at a
@@ -647,7 +648,8 @@ specification.
        ``stall_headroom_output`` (host 0 stopped with six 1,024-byte frames in
        its output, three in headroom): passes, XON 4,597 cycles after the
        stop against 6,710 allowed. Before the change XOFF was still up after
-       13,420 cycles.
+       13,420 cycles. ``stall_flr_watchdog`` still fails only on row 54, now
+       with its fill check run with the watchdog off.
    * - 52
      - Statements left stale by the first form of the row 46 fix: the
        ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and
