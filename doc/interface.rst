@@ -1054,9 +1054,10 @@ In drop mode of link ``h``:
   reads again, because its first beats are already on the link. If it holds a
   headroom charge (a unicast frame in the HEADROOM pool, or a replicated copy
   decided at or after its frame's replicated headroom charge), that charge is
-  returned in the first cycles of drop mode, and XON of its pair follows within
-  4 cycles unless another charge holds it. The charge is not returned again
-  when the frame's last cell is read,
+  returned in the first cycle of drop mode in which no other headroom return
+  is made, and XON of its pair follows within 4 cycles of that unless another
+  charge holds it. The charge is not returned again when the frame's last
+  cell is read,
 * frames whose cells have all been read hold no headroom and are sent whole
   when the host reads again.
 
