@@ -173,10 +173,13 @@ module hum_pfc_wdog
 
   // OUTPUT JUDGEMENT
   // A host output is judged on the ticks counted from reset. A tick is stalled when
-  // the link offered a beat and took none in every one of its cycles.
+  // the link offered a beat and took none in every one of its cycles, or when one
+  // headroom frame was being read through all of it, which catches a host that
+  // takes a beat now and then.
   logic [HOSTS-1:0]                 out_active_q;  // a cycle of this tick was not a stall
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks_q;
   logic [HOSTS-1:0]                 out_drop_q;
+  logic [HOSTS-1:0]                 out_gap_q;  // no headroom frame read in a cycle
   logic [HOSTS-1:0]                 out_stalled;
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks;
   logic [HOSTS-1:0]                 out_enter;
@@ -184,23 +187,28 @@ module hum_pfc_wdog
 
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
-      out_stalled[h] = tick_last && !out_active_q[h] && out_stall[h];
+      out_stalled[h] = tick_last && ((!out_active_q[h] && out_stall[h]) ||
+          (!out_gap_q[h] && held_valid[h]));
       out_ticks[h] = (out_ticks_q[h] == TICKS_MAX) ? TICKS_MAX : out_ticks_q[h] + 1'b1;
       out_enter[h] = !out_drop_q[h] && out_stalled[h] && (cfg.wdog_limit != '0) &&
           (out_ticks[h] >= cfg.wdog_limit);
-      out_leave[h] = out_drop_q[h] && !out_stall[h];
+      out_leave[h] = out_drop_q[h] && tick_last && !out_stalled[h];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_active_q <= '0;
+      out_gap_q    <= '0;
       out_ticks_q  <= '0;
       out_drop_q   <= '0;
     end else begin
       for (int unsigned h = 0; h < HOSTS; h++) begin
         if (tick_last) out_active_q[h] <= 1'b0;
         else if (!out_stall[h]) out_active_q[h] <= 1'b1;
+
+        if (tick_last) out_gap_q[h] <= 1'b0;
+        else if (!held_valid[h]) out_gap_q[h] <= 1'b1;
 
         if (tick_last) begin
           if (out_stalled[h] && !out_drop_q[h] && !out_enter[h] && (cfg.wdog_limit != '0)) begin
@@ -247,7 +255,9 @@ module hum_pfc_wdog
 
   // HEADROOM OF A STOPPED FRAME
   // The frame that a stopped output has begun to read can neither be discarded nor
-  // finish, so its headroom goes back as soon as the output is in drop mode. Its own
+  // finish, so its headroom goes back as soon as the output is in drop mode. A
+  // replicated charge belongs to the frame, whose copies can be held by several
+  // stopped outputs at once, so it is not moved. Its own
   // return comes after its last cell is read, and the first return that matches it
   // from then on is dropped. Returns of equal size for one pair are interchangeable,
   // so the accounts end up the same whichever one is dropped.
@@ -266,7 +276,8 @@ module hum_pfc_wdog
   always_comb begin
     match = '0;
     for (int unsigned h = 0; h < HOSTS; h++) begin
-      move[h]  = out_drop_q[h] && held_valid[h] && !moved_q[h] && !owed_q[h] && !send_q[h];
+      move[h] = out_drop_q[h] && held_valid[h] && !held_hr[h].rep && !moved_q[h] && !owed_q[h] &&
+          !send_q[h];
       match[h] = hr_in_valid && owed_q[h] && (hr_in == moved_hr_q[h]);
     end
     drop_hit = match & (~match + 1'b1);
@@ -630,12 +641,15 @@ module hum_pfc_wdog
     a_slot_kept_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_kept_q[h]) <= CFG.egress_frames);
 
-    a_out_drop_stopped :
+    a_out_drop_stalled :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         out_drop_q[h]
     ) |-> $past(
-        out_stall[h]
+        out_stall[h] || held_valid[h]
     ));
+
+    a_move_unicast :
+    assert property (@(posedge clk) disable iff (!rst_n) move[h] |-> !held_hr[h].rep);
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check

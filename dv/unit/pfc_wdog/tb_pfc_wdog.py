@@ -378,9 +378,10 @@ class Tb:
         self.slot_in = [0] * HOSTS
 
     def output_model(self):
-        """An output in drop mode returns the headroom of the frame being read at once, and
-        the first matching return after that frame's last cell is dropped. Entry and exit are
-        taken from the DUT here. The tests check their timing against the tick rules."""
+        """An output in drop mode returns the headroom of the unicast frame being read at
+        once, and the first matching return after that frame's last cell is dropped. A
+        replicated charge is not moved. Entry and exit are taken from the DUT here. The tests
+        check their timing against the tick rules."""
         drop = int(self.dut.out_drop.value)
         for h in range(HOSTS):
             now = drop >> h & 1
@@ -390,7 +391,8 @@ class Tb:
             if self.moved[h] and not self.held[h]:
                 self.moved[h] = False
                 self.owed[h] = self.moved_hr[h]
-            if now and self.held[h] and not self.moved[h] and self.owed[h] is None:
+            if now and self.held[h] and not self.held[h][3] and not self.moved[h] \
+                    and self.owed[h] is None:
                 self.moved[h] = True
                 self.moved_hr[h] = self.held[h]
                 p, c, n, r = self.held[h]
@@ -817,8 +819,9 @@ async def test_wdog_stopped_output(dut):
     """Two stopped host outputs, each reading a frame with a headroom charge and with every
     queue empty: a unicast frame on port 0, class 1 and a replicated frame on port 1, class 2.
     Each output enters drop mode within one tick of the limit, the unicast charge goes back
-    and XON follows, and the replicated charge goes back to admission. When the hosts read
-    again, drop mode ends, and each frame's own return after its last cell is dropped."""
+    and XON follows, and the replicated charge stays with its frame. When the hosts read
+    again and the frames end, drop mode ends, the unicast frame's own return is dropped and
+    the replicated one is passed on."""
     tb = Tb(dut, seed=41)
     tick, limit = 300, 3
     tb.pfc.lossless[0][1] = True
@@ -836,9 +839,8 @@ async def test_wdog_stopped_output(dut):
     xon = [k for k, v in tb.xoff_dut_log[(0, 1)] if not v and k > entry[0]]
     assert xon and xon[0] - entry[0] <= XOFF_LATENCY, (
         f"XON {xon[:1]} after drop mode of output 0 at {entry[0]}")
-    early = [e for e in tb.hr_out if e[0] > start]
-    assert sorted(early) == sorted([(early[0][0], 0, 1, 72, False), (early[1][0], 1, 2, 40, True)]) \
-        and len(early) == 2, f"early returns {early}"
+    early = [e[1:] for e in tb.hr_out if e[0] > start]
+    assert early == [(0, 1, 72, False)], f"early returns {early}"
     tb.check_watchdog()
     assert not any(tb.out_events[i][2] == "leave" for i in range(len(tb.out_events))), \
         "drop mode ended while the hosts were stopped"
@@ -850,29 +852,30 @@ async def test_wdog_stopped_output(dut):
         await tb.run(2)
     assert not [k for k in tb.slots_out[0] if k > mark], "a slot went back in drop mode"
 
-    # The hosts read again. Each frame's last cell is read later, and its own return follows.
-    resume = tb.k + 1
+    # The hosts read again. The frames being read keep the ticks stalled until their last
+    # cells, and drop mode ends at the first tick end after that.
     tb.out_stall = [False, False]
-    await tb.run(3)
-    leaves = [k for k, h, kind in tb.out_events if kind == "leave"]
-    assert len(leaves) == 2 and all(k - resume <= 2 for k in leaves), (
-        f"drop mode ended at {leaves}, hosts read from {resume}")
-    tb.slot_in[0] = 1  # a slot of the read engine goes first, the kept ones follow
     await tb.run(20)
-    back = [k for k in tb.slots_out[0] if k > mark]
-    assert len(back) == 4 and back == list(range(back[0], back[0] + 4)), (
-        f"slots after drop mode {back}, four expected in a row")
+    assert not [e for e in tb.out_events if e[2] == "leave"], "left while the frames were read"
     tb.held = [None, None]
-    await tb.run(6)
+    cleared = tb.k + 1
+    await tb.run(tick + 5)
+    leaves = [k for k, h, kind in tb.out_events if kind == "leave"]
+    assert len(leaves) == 2 and all(cleared < k <= cleared + tick + 2 for k in leaves), (
+        f"drop mode ended at {leaves}, frames ended at {cleared}")
+    back = [k for k in tb.slots_out[0] if k > mark]
+    assert len(back) == 3 and back == list(range(back[0], back[0] + 3)), (
+        f"slots after drop mode {back}, three expected in a row")
     mark = tb.k
     tb.release_hr(0, 1, 72)
     tb.release_hr(1, 2, 40, rep=True)
     await tb.run(10)
-    late = [e for e in tb.hr_out if e[0] > mark]
-    assert not late, f"the frames' own returns were passed on: {late}"
+    late = [e[1:] for e in tb.hr_out if e[0] > mark]
+    assert late == [(1, 2, 40, True)], f"returns passed on at the frames' ends: {late}"
 
     # The accounts are whole again: a new charge and its return raise and lower XOFF, and a
     # further replicated return of the same size passes.
+    mark = tb.k
     tb.charge(0, 1, 5, POOL_HEADROOM, hr=True)
     await tb.run(10)
     tb.release_hr(0, 1, 5)
@@ -924,7 +927,7 @@ async def test_wdog_output_rules(dut):
     tb.out_stall = [False, False]
     await tb.run(30)
     tb.held = [None, None]
-    await tb.run(5)
+    await tb.run(tick + 5)
     mark = tb.k
     tb.release_hr(0, 3, 30)
     await tb.run(10)
@@ -932,3 +935,67 @@ async def test_wdog_output_rules(dut):
     await settle(tb)
     tb.xoff_latencies((0, 3))
     tb.check_watchdog()
+
+
+@cocotb.test()
+async def test_wdog_shared_replicated(dut):
+    """Two stopped links read copies of one replicated frame that holds a replicated
+    headroom charge. Neither moves the charge, which belongs to the frame, and the frame's
+    one return passes once when its last copy ends."""
+    tb = Tb(dut, seed=43)
+    tick, limit = 200, 2
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    await tb.run(30)
+    start = tb.k + 1
+    tb.out_stall = [True, True]
+    tb.held = [(0, 3, 40, True), (0, 3, 40, True)]
+    await tb.run(tick * (limit + 2))
+    for h in range(HOSTS):
+        check_entry(tb, h, start, limit, tick)
+    assert not [e for e in tb.hr_out if e[0] > start], f"returns moved {tb.hr_out}"
+    tb.out_stall = [False, False]
+    tb.held = [None, None]
+    await tb.run(tick + 5)
+    mark = tb.k
+    tb.release_hr(0, 3, 40, rep=True)
+    await tb.run(10)
+    assert [e[1:] for e in tb.hr_out if e[0] > mark] == [(0, 3, 40, True)]
+    tb.check_watchdog()
+
+
+@cocotb.test()
+async def test_wdog_trickling_output(dut):
+    """A host that takes one beat every tick minus ten cycles while it reads a 72-cell
+    headroom frame. The link ticks are stalled by the frame, so the output enters drop mode
+    within one tick of the limit and XON follows. It stays in drop mode until the frame
+    ends, and the frame's own return is dropped."""
+    tb = Tb(dut, seed=44)
+    tick, limit = 250, 3
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    tb.charge(0, 3, 72, POOL_HEADROOM, hr=True)
+    await tb.run(20 + tb.rng.randrange(tick))
+
+    def trickle(tb):
+        tb.out_stall[0] = (tb.k % (tick - 10)) != 0
+
+    start = tb.k + 1
+    tb.held = [(0, 3, 72, False), None]
+    await tb.run(tick * (limit + 3), trickle)
+    entry = check_entry(tb, 0, start, limit, tick)
+    xon = [k for k, v in tb.xoff_dut_log[(0, 3)] if not v and k > entry]
+    assert xon and xon[0] - entry <= XOFF_LATENCY, f"XON {xon[:1]} after drop mode at {entry}"
+    assert not [e for e in tb.out_events if e[2] == "leave"], "left drop mode while trickling"
+    tb.held = [None, None]
+    await tb.run(tick + 5, trickle)
+    assert [e for e in tb.out_events if e[2] == "leave"], "drop mode kept after the frame"
+    mark = tb.k
+    tb.release_hr(0, 3, 72)
+    await tb.run(10)
+    assert not [e for e in tb.hr_out if e[0] > mark], "the frame's own return was passed on"
+    await settle(tb)
+    tb.xoff_latencies((0, 3))
+    tb.check_watchdog()
+    dut._log.info("trickling output: drop mode %d cycles after the frame began, XON %d later",
+                  entry - start, xon[0] - entry)
