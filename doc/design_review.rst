@@ -625,16 +625,17 @@ specification.
      - Critical
      - The watchdog also judges each host link, which needs no per-frame
        account. A tick in which the link offers a beat and takes none in
-       every cycle is stalled, and after ``WDOG_LIMIT`` such ticks the output
+       every cycle is stalled, and so is one through which a headroom frame
+       is being read, and after ``WDOG_LIMIT`` such ticks the output
        enters drop mode. Its frames not yet started are discarded through the
        read context's FLR discard path, and their slots are kept until drop
        mode ends, so the host's queues stall and the queue rules flush them
        and count their refused copies. The frame being read is sent whole
        when the host reads again, and its headroom charge goes back at once
        and not again at its last cell. The output leaves drop mode when the
-       link takes a beat. A replicated copy decided before its frame's charge
-       does not carry it, and a frame discarded this way keeps the RX
-       descriptor its grant took. Both are left as known issues.
+       link's tick is no longer stalled. A replicated charge is not moved,
+       and a frame discarded this way keeps the RX descriptor its grant took.
+       Both are left as known issues.
      - PFC and watchdog unit tests ``test_wdog_stopped_output`` (a unicast
        frame of 72 headroom cells and a replicated frame of 40 on two stopped
        links, every queue empty: drop mode 1,110 cycles after the stall at a

@@ -1034,9 +1034,16 @@ which it is empty and no flush of it is running. ``WDOG_END`` is then set in
 
 **Host links.** A frame that a host link has taken from its queue leaves the
 queue empty while the frame still holds its charges, so the watchdog also
-judges every host link. A tick is *stalled* for link ``h`` when
-``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle of
-the tick. The ticks of the links are the ticks of ``T`` cycles counted from the
+judges every host link. A tick is *stalled* for link ``h`` when either
+
+* ``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle
+  of the tick, or
+* in every cycle of the tick the link is reading a unicast or replicated frame
+  that holds a headroom charge, of which some but not all cells have been
+  read, so no such frame ends during the tick. This catches a host that takes
+  a beat now and then.
+
+The ticks of the links are the ticks of ``T`` cycles counted from the
 first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
 consecutive stalled ticks the link's output enters drop mode in the cycle
 after the last of them, so a link that stops is caught within one tick of the
@@ -1051,13 +1058,13 @@ In drop mode of link ``h``:
   PCIe credit is returned to the host as for an FLR discard, and it is not
   counted in the statistics,
 * the frame whose cells the link has begun to read is sent whole when the host
-  reads again, because its first beats are already on the link. If it holds a
-  headroom charge (a unicast frame in the HEADROOM pool, or a replicated copy
-  decided at or after its frame's replicated headroom charge), that charge is
-  returned in the first cycle of drop mode in which no other headroom return
-  is made, and XON of its pair follows within 4 cycles of that unless another
-  charge holds it. The charge is not returned again when the frame's last
-  cell is read,
+  reads again, because its first beats are already on the link. If it is a
+  unicast frame in the HEADROOM pool, its headroom charge is returned in the
+  first cycle of drop mode in which no other headroom return is made, and XON
+  of its pair follows within 4 cycles of that unless another charge holds it.
+  The charge is not returned again when the frame's last cell is read. A
+  replicated headroom charge belongs to the frame, whose copies can be read
+  by several stopped links, so it is not returned early,
 * frames whose cells have all been read hold no headroom and are sent whole
   when the host reads again.
 
@@ -1072,8 +1079,8 @@ frame is taken from the host's queues. They stop draining and go into drop
 mode by the queue rules above, which flush them and count their refused
 copies.
 
-The output leaves drop mode in the cycle after a cycle in which its link is
-not stalled, which on a stopped link means that the host takes a beat. A frame
+The output leaves drop mode at the end of the first tick that is not stalled,
+which needs the host to take a beat and the frame being read to end. A frame
 granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
 free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.
@@ -1544,10 +1551,12 @@ Known issues
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too. A head that waits for a full replicated share or for PDs holds
   every replicated frame behind it for up to one watchdog tick.
-* A replicated copy decided before its frame's replicated headroom charge
-  does not carry the charge. If a stopped host link is reading such a copy and
-  it is the frame's last, drop mode of the link does not return the charge,
-  and XOFF of its pair stays up until the host reads again.
+* Drop mode of a host link does not return a replicated headroom charge. If
+  a stopped link is reading the last copy of a replicated frame with such a
+  charge, XOFF of its pair stays up until the host reads again.
+* The cells of a unicast frame whose headroom charge drop mode returned early
+  stay in the buffer outside every pool, up to 72 per stopped link, and only
+  the physical check of admission step 1 covers them.
 * Drop mode of a host link is not visible in the registers.
 * A frame discarded by drop mode of a host link keeps the RX descriptor that
   its grant took, and the DMA engine never returns it, so the function's

@@ -512,11 +512,13 @@ address.
   ``WDOG_STATUS``.
 
 ``out_stall[h]`` (level, from the top)
-  ``m_host_tvalid & ~m_host_tready`` of each host link. Per host, a flop
-  records that some cycle of the tick was not a stall, and the tick end
-  (``tick_last``, the same cycle for every host) judges the tick, counts the
-  stalled ticks in a row and sets the output's drop flag at the limit. The
-  flag falls in the cycle after a cycle that is not a stall. With the slot
+  ``m_host_tvalid & ~m_host_tready`` of each host link. Per host, one flop
+  records that some cycle of the tick was not a stall and another that
+  ``held_valid`` was low in some cycle. The tick end (``tick_last``, the same
+  cycle for every host) judges the tick stalled if either flop is still clear
+  with its condition true in that cycle, counts the stalled ticks in a row and
+  sets the output's drop flag at the limit. The flag falls at the first tick
+  end that is not stalled. With the slot
   and return handling below, each host has five flags, an 8-bit tick count, a
   slot count and one kept return in flops, and no RAM.
 
@@ -541,7 +543,7 @@ address.
 
 ``hr_in`` (pulse, from the read engine) and ``hr_out`` (pulse, to the accounts and admission)
   Headroom returns pass through the watchdog combinationally, so their timing
-  is unchanged. When an output in drop mode reports a held frame, the
+  is unchanged. When an output in drop mode reports a held unicast frame, the
   watchdog keeps its return, sends it in the next cycle in which ``hr_in`` is
   idle or dropped (lowest host first), and marks it as moved. When
   ``held_valid`` falls, which only the last cell read can cause, the moved
@@ -549,7 +551,9 @@ address.
   ``rep``) is dropped. A return of equal pair and size from another frame is
   interchangeable with it, so the accounts end the same whichever is dropped,
   and a return read before the frame ended is never taken for it. A host
-  takes no new move while its previous one is moved, owed or unsent.
+  takes no new move while its previous one is moved, owed or unsent. A held
+  replicated copy is not moved, because copies of one frame on several
+  stopped outputs would each return the frame's one charge.
 
 Receive host scheduler
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -194,10 +194,10 @@ missed, or a part that is not built yet.
   A replicated HEADROOM copy of the function that the queue manager has taken
   from its queue but not yet handed to a context holds no account, and it is
   argued, not shown, that such a copy reaches its context before the check.
-- A replicated copy decided before its frame's replicated headroom charge
-  does not carry the charge, so a stopped host link reading such a copy as the
-  frame's last keeps XOFF of its pair up until the host reads (design review
-  row 51). Drop mode of a host link is not shown in the registers. A frame
+- Drop mode of a host link does not return a replicated headroom charge, so
+  a stopped link reading the last copy of such a frame keeps XOFF of its pair
+  up until the host reads (design review row 51). A unicast frame whose
+  headroom it returns early keeps up to 72 cells outside every pool. Drop mode of a host link is not shown in the registers. A frame
   that it discards keeps the descriptor its grant took, so the function's
   descriptor count stays low until its next FLR (argued from the design, no
   test shows it yet).
