@@ -626,10 +626,34 @@ specification.
        so its queue is empty. The watchdog judges only non-empty queues, and
        XOFF of the pair stays up until the host reads.
      - Critical
-     - Not changed yet. Proposed: move a frame's pair charges to a per-host
-       output account at dequeue, or let the watchdog judge an output that
-       takes no beat for a tick. Listed as a known issue.
-     - None yet.
+     - The watchdog also judges each host link, which needs no per-frame
+       account. A tick in which the link offers a beat and takes none in
+       every cycle is stalled, and so is one through which a headroom frame
+       is being read, and after ``WDOG_LIMIT`` such ticks the output
+       enters drop mode. Its frames not yet started are discarded through the
+       read context's FLR discard path, and their slots are kept until drop
+       mode ends, so the host's queues stall and the queue rules flush them
+       and count their refused copies. The frame being read is sent whole
+       when the host reads again, and its headroom charge goes back at once
+       and not again at its last cell. The output leaves drop mode when the
+       link's tick is no longer stalled. A replicated charge is not moved,
+       and a frame discarded this way keeps the RX descriptor its grant took.
+       Both are left as known issues.
+     - PFC and watchdog unit tests ``test_wdog_stopped_output`` (a unicast
+       frame of 72 headroom cells and a replicated frame of 40 on two stopped
+       links, every queue empty: drop mode 1,110 cycles after the stall at a
+       limit of 3 ticks of 300, XON 4 cycles later, each frame's own return
+       dropped and the accounts whole afterwards) and
+       ``test_wdog_output_rules`` (limit zero, a link that takes one beat a
+       tick, a return of the same size from another frame): pass. They do
+       not build against the design before the change, which has no link
+       judgement. Read engine unit tests check the report of the started
+       headroom frame against the model. Top-level
+       ``stall_headroom_output`` (host 0 stopped with six 1,024-byte frames in
+       its output, three in headroom): passes, XON 4,597 cycles after the
+       stop against 6,710 allowed. Before the change XOFF was still up after
+       13,420 cycles. ``stall_flr_watchdog`` still fails only on row 54, now
+       with its fill check run with the watchdog off.
    * - 52
      - Statements left stale by the first form of the row 46 fix: the
        ``rep_xoff`` sentence of the wait bound, the ``REP_CELLS`` field and

@@ -644,8 +644,11 @@ copy that finds the share full waits at the head like any lossless copy that
 no pool takes.
 
 A copy holds its charges until its last cell has been read onto the host link,
-or until it is discarded by a drop at end of frame, a flush or an FLR. Frames
-waiting in a host's output and frames being streamed therefore count.
+or until it is discarded by a drop at end of frame, a flush, an FLR or the
+drop mode of its host link. Frames waiting in a host's output and frames being
+streamed therefore count. The one exception is the headroom charge of a frame
+that a stopped host link has begun to read, which goes back when the link
+enters drop mode (see `PFC and watchdog`_).
 
 A copy is refused as a **lossless drop** when its class is lossless on its
 port and it was refused at step 1 for lack of a PD or of cells, when it is
@@ -1050,6 +1053,59 @@ recovery of zero acts as one), or at the end of the first tick after that in
 which it is empty and no flush of it is running. ``WDOG_END`` is then set in
 ``INT_STATUS``. The stalled count starts from zero.
 
+**Host links.** A frame that a host link has taken from its queue leaves the
+queue empty while the frame still holds its charges, so the watchdog also
+judges every host link. A tick is *stalled* for link ``h`` when either
+
+* ``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle
+  of the tick, or
+* in every cycle of the tick the link is reading a unicast or replicated frame
+  that holds a headroom charge, of which some but not all cells have been
+  read, so no such frame ends during the tick. This catches a host that takes
+  a beat now and then.
+
+The ticks of the links are the ticks of ``T`` cycles counted from the
+first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
+consecutive stalled ticks the link's output enters drop mode in the cycle
+after the last of them, so a link that stops is caught within one tick of the
+limit. A tick that is not stalled starts the count again, and a limit of zero
+judges no link. FLR does not change these rules.
+
+In drop mode of link ``h``:
+
+* every frame granted to the link whose first cell has not been read is
+  discarded as an FLR discards it, and so is every frame granted to the link
+  later while it stays in drop mode. Its charges and cells are returned, its
+  PCIe credit is returned to the host as for an FLR discard, and it is not
+  counted in the statistics,
+* the frame whose cells the link has begun to read is sent whole when the host
+  reads again, because its first beats are already on the link. If it is a
+  unicast frame in the HEADROOM pool, its headroom charge is returned in the
+  first cycle of drop mode in which no other headroom return is made, and XON
+  of its pair follows within 4 cycles of that unless another charge holds it.
+  The charge is not returned again when the frame's last cell is read. A
+  replicated headroom charge belongs to the frame, whose copies can be read
+  by several stopped links, so it is not returned early,
+* frames whose cells have all been read hold no headroom and are sent whole
+  when the host reads again.
+
+The cells of the frame being read stay in the buffer, outside every pool,
+until the host reads them, which is at most 72 cells per link. The physical
+check of admission step 1 keeps them from overrunning the buffer. The MIN and
+SHARED charges of the frames left on the link still count in
+``lossless_used`` until they leave, so an XOFF threshold below them (at most
+72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
+the slots of its discarded frames until it leaves drop mode, so no further
+frame is taken from the host's queues. They stop draining and go into drop
+mode by the queue rules above, which flush them and count their refused
+copies.
+
+The output leaves drop mode at the end of the first tick that is not stalled,
+which needs the host to take a beat and the frame being read to end. A frame
+granted while it was in drop mode that has not been discarded by then is sent
+as usual, so each such frame is either discarded or sent whole, and which is
+free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.
+
 Transmit path
 -------------
 
@@ -1441,6 +1497,11 @@ Requests that meet
        that queue waits behind another function's grant on a stalled link
      - The waiting grant ends with no frame and the flush goes ahead at once.
        The end of the grant is reported after the grant ahead of it.
+   * - FLR of ``f`` while the host link of ``f`` is in watchdog drop mode
+     - Each waiting frame of ``f`` is discarded once. The frame being read
+       holds the FLR until it has left, as in any FLR.
+   * - A host link takes a beat in the cycle its output would enter drop mode
+     - The tick was not stalled, so the output does not enter.
 
 Errors
 ------
@@ -1535,10 +1596,17 @@ Known issues
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too. A head that waits for a full replicated share or for PDs holds
   every replicated frame behind it for up to one watchdog tick.
-* A headroom charge, unicast or replicated, is returned only when the frame's
-  last beat leaves its host link. A frame already taken into a stopped host's
-  output has left its queue, which is then empty and never judged by the
-  watchdog, so the charge holds XOFF of its pair until the host reads again.
+* Drop mode of a host link does not return a replicated headroom charge. If
+  a stopped link is reading the last copy of a replicated frame with such a
+  charge, XOFF of its pair stays up until the host reads again.
+* The cells of a unicast frame whose headroom charge drop mode returned early
+  stay in the buffer outside every pool, up to 72 per stopped link, and only
+  the physical check of admission step 1 covers them.
+* Drop mode of a host link is not visible in the registers.
+* A frame discarded by drop mode of a host link keeps the RX descriptor that
+  its grant took, and the DMA engine never returns it, so the function's
+  descriptor count stays one lower for each such frame until the function's
+  next FLR. A function can run out of descriptors this way.
 * A frame of a function that enters FLR is sent whole if a read context has
   already begun to read it, even when its first beat has not yet left on the
   link. These are the frame being read on each host link and port and the

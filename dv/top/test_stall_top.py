@@ -22,9 +22,6 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {
-    "stall_headroom_output": "Known issue: a headroom frame in a stopped host's output leaves "
-                             "its queue empty, so the watchdog never judges it and XOFF of the "
-                             "pair stays up until the host reads (Design Review, row 51)",
 }
 
 _outcomes = {}

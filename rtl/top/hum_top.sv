@@ -245,6 +245,8 @@ module hum_top
   acct_copy_t                                                     rel;
   logic                                                           hr_rel_valid;
   acct_hr_t                                                       hr_rel;
+  logic                                                           re_hr_rel_valid;
+  acct_hr_t                                                       re_hr_rel;
   logic                                                           pcie_refund_valid;
   logic           [       HOST_W-1:0]                             pcie_refund_host;
   logic           [      NCELL_W-1:0]                             pcie_refund_cells;
@@ -261,6 +263,12 @@ module hum_top
   logic           [    CFG.ports-1:0][      CNT_W-1:0]            port_used;
 
   // READ ENGINE AND EGRESS
+  logic           [CFG.functions-1:0]                             re_discard;
+  logic           [    CFG.hosts-1:0]                             re_slot_free;
+  logic           [    CFG.hosts-1:0]                             re_held_valid;
+  acct_hr_t       [    CFG.hosts-1:0]                             re_held_hr;
+  logic           [    CFG.hosts-1:0]                             out_stall;
+  logic           [    CFG.hosts-1:0]                             out_drop;
   logic           [    CFG.hosts-1:0]                             egress_valid;
   rx_beat_t                                                       egress_beat;
   logic           [    CFG.hosts-1:0]                             egress_pop;
@@ -615,9 +623,9 @@ module hum_top
       .deq_valid(deq_valid),
       .deq_ready(deq_ready),
       .deq(deq),
-      .slot_free(slot_free),
+      .slot_free(re_slot_free),
       .flush_room(flush_room),
-      .flr(flr_active),
+      .flr(re_discard),
       .inflight_func(flr_inflight_func),
       .inflight_hit(flr_inflight_hit),
       .walk_valid(walk_valid),
@@ -645,8 +653,8 @@ module hum_top
       .adm_end_hr(adm_end_hr),
       .rel_valid(rel_valid),
       .rel(rel),
-      .hr_rel_valid(hr_rel_valid),
-      .hr_rel(hr_rel),
+      .hr_rel_valid(re_hr_rel_valid),
+      .hr_rel(re_hr_rel),
       .reclaim_cells(re_reclaim_cells),
       .pcie_refund_valid(pcie_refund_valid),
       .pcie_refund_host(pcie_refund_host),
@@ -654,8 +662,20 @@ module hum_top
       .egress_valid(egress_valid),
       .egress_beat(egress_beat),
       .egress_pop(egress_pop),
-      .egress_frame_end(egress_frame_end)
+      .egress_frame_end(egress_frame_end),
+      .held_valid(re_held_valid),
+      .held_hr(re_held_hr)
   );
+
+  // A host output in watchdog drop mode discards its frames that have not started
+  // through the FLR discard path of its read context.
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_out_discard
+    assign re_discard[h*CFG.funcs_per_host+:CFG.funcs_per_host] =
+        flr_active[h*CFG.funcs_per_host+:CFG.funcs_per_host] |
+        {CFG.funcs_per_host{out_drop[h]}};
+  end
+
+  assign out_stall = m_host_tvalid & ~m_host_tready;
 
   // RX HOST SCHEDULERS AND LINKS
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
@@ -748,7 +768,17 @@ module hum_top
       .wd_enter(wdog_enter),
       .wd_end(wdog_end),
       .wd_last_qid(wdog_last_qid),
-      .wd_drop_count(wdog_drop_count)
+      .wd_drop_count(wdog_drop_count),
+      .out_stall(out_stall),
+      .held_valid(re_held_valid),
+      .held_hr(re_held_hr),
+      .out_drop(out_drop),
+      .slot_free_in(re_slot_free),
+      .slot_free_out(slot_free),
+      .hr_in_valid(re_hr_rel_valid),
+      .hr_in(re_hr_rel),
+      .hr_out_valid(hr_rel_valid),
+      .hr_out(hr_rel)
   );
 
   // TRANSMIT PATH
