@@ -11,10 +11,11 @@ receive path was built, rows 22 to 30 from a review of the replication queue
 as built, rows 31 to 35 from a review of the reworked receive scheduling, rows 36 to
 45 from a review of the function-level reset and statistics contracts, rows
 46 to 49 from a review of the waiting replication head, rows 50 to 53 from a
-review of the fix of row 46, and rows 54 to 59 from a review of the
-read-context discards. The last six passes
-read only the specification and the change. Row 60 was found after replicated
-headroom charges moved to a per-pair share. Row 63 came from a review of the
+review of the fix of row 46, rows 54 to 59 from a review of the
+read-context discards, and rows 61 to 68 from a review of the fixes of rows
+51, 54 and 57. The last seven passes read only the specification and the
+change. Row 60 was found after replicated headroom charges moved to a per-pair
+share, and rows 69 and 70 while rows 54 and 51 were fixed. Row 63 came from a review of the
 release unit as changed by row 57. The rules the rows led to are stated in the interface
 specification.
 
@@ -773,6 +774,27 @@ specification.
        ``inflight_headroom_copy`` in the read engine testbench (a replicated
        HEADROOM copy on a host stalled mid-frame), and the report is checked
        against the model in every read engine test.
+   * - 61
+     - The first form of the row 51 fix moved the headroom return of a
+       replicated frame on every stopped link that was reading a copy of it.
+       A lossless broadcast with started copies on two stopped hosts returned
+       its one charge twice, the pair's replicated count wrapped, and XOFF of
+       the pair then stayed up.
+     - Critical
+     - A replicated charge is never returned early. A stopped link reading
+       the last copy of such a frame still holds XOFF of its pair until the
+       host reads (Known issues).
+     - Watchdog unit test ``test_wdog_shared_replicated`` (two returns for one
+       frame before the fix).
+   * - 62
+     - A host that takes one beat per tick is never judged by the first link
+       rule, so headroom frames in its output hold XOFF of their pair for
+       hundreds of ticks.
+     - Critical
+     - A link tick is also stalled when one headroom frame was read through
+       all of it.
+     - Watchdog unit test ``test_wdog_trickling_output`` (never entered drop
+       mode before the fix; now 847 cycles, XON 4 cycles later).
    * - 63
      - A discard releases its accounts as it leaves the release unit's event
        stage, while its chain waits in the 8-entry chain queue and then in the
@@ -792,6 +814,70 @@ specification.
      - ``test_reclaim_counts_as_shared`` in the admission unit testbench
        (40 cells in reclaim refuse lossy copies, a lossless copy still takes
        headroom, and SHARED takes exactly the cells freed).
+   * - 64
+     - A stopped link's frame whose headroom charge went back early keeps up
+       to 72 cells outside every pool, four links up to 288, while the
+       partner refills the pair's headroom. With the pools at the register
+       rule only the physical-cell check of step 1 stops an overrun, and it
+       counts a lossless drop.
+     - Critical
+     - Not changed yet. Proposed: move the charge to a per-host account of
+       stopped outputs that the SHARED test counts, instead of returning it.
+       Listed as a known issue.
+     - None yet.
+   * - 65
+     - The flush assertion restarts its count whenever the offered queue
+       changes, which is every cycle while the watchdog and an FLR both ask,
+       so the bound is not checked where the offers alternate. A new grant of
+       the first queue can enter the ring in the cycles the other is offered.
+     - Minor
+     - Not changed yet. Proposed: count per requester from its first offer
+       to its take, and refuse new grants of both pending queues.
+     - None yet.
+   * - 66
+     - Frames discarded by a host link's drop mode, of tenants not in FLR,
+       are counted by no statistics event, and no register shows the link's
+       drop mode.
+     - Minor
+     - Not changed yet. Proposed: count them as watchdog drops of their queue
+       and show the link mode in ``WDOG_STATUS``. Listed as a known issue.
+     - None yet.
+   * - 67
+     - A watchdog flush waits for the FLR flush in progress, which reads at
+       the walker's pace through the chain slots. An FLR flush of 40 jumbo
+       frames holds the port for at least 2,880 cycles, and another tenant's
+       queue in drop mode keeps XOFF of its pair for that long.
+     - Minor
+     - Not changed yet. Proposed: state the bound in cycles, or let the
+       watchdog take the port between the PDs of an FLR flush.
+     - None yet.
+   * - 68
+     - The three fixes of rows 51, 54 and 57 each rewrote the Known issues
+       and the FLR duration text of the others.
+     - Minor
+     - The texts were rewritten once after the three were merged.
+     - None (text).
+   * - 69
+     - Found while fixing row 54 by reading the TX port scheduler: a grant
+       of ``f`` can wait in the port scheduler's grant FIFO while every grant
+       slot of the queue manager is full. If the FLR completes first, the
+       grant could be taken for the next tenant of ``f`` on the old tenant's
+       decision.
+     - Major
+     - Not changed. Not shown at the ports: ``txflr_grant_queue_a``, ``_b``
+       and ``_c`` sweep the FLR write over the window with the grant slots
+       full and check the new tenant's token bound, and pass. They cannot
+       tell where the grant waited. Listed as a known issue.
+     - ``txflr_grant_queue_a``, ``_b``, ``_c`` (pass).
+   * - 70
+     - Found while fixing row 51: a frame discarded by a host link's drop
+       mode keeps the RX descriptor its grant took, so the function's
+       descriptor count stays one low per such frame until its next FLR.
+     - Major
+     - Not changed yet. Proposed: refund the descriptor like the PCIe credit
+       of row 55. Argued from the design, no test shows it. Listed as a known
+       issue.
+     - None yet.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -1602,7 +1602,8 @@ Known issues
 * The cells of a unicast frame whose headroom charge drop mode returned early
   stay in the buffer outside every pool, up to 72 per stopped link, and only
   the physical check of admission step 1 covers them.
-* Drop mode of a host link is not visible in the registers.
+* Drop mode of a host link is not visible in the registers, and the frames it
+  discards of functions not in FLR are counted by no statistics counter.
 * A frame discarded by drop mode of a host link keeps the RX descriptor that
   its grant took, and the DMA engine never returns it, so the function's
   descriptor count stays one lower for each such frame until the function's
@@ -1612,6 +1613,10 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
+* A TX grant of a function in FLR may wait in the port scheduler's grant FIFO
+  while every grant slot of the queue manager is full. Whether the FLR can
+  complete before such a grant is taken, and the grant then serve the next
+  tenant of the function, has not been shown either way.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

@@ -47,6 +47,8 @@ yet done is listed under Known issues.
   dynamic threshold of alpha times the free shared pool (alpha 1/64 to 8 by
   shifting), host quota, lossless headroom charged once per frame, ECN marking
   above a per-class queue depth, lossy, lossless and watchdog drop counting.
+  Cells released to the accounts but not yet freed by the reclaim walker
+  count against the shared pool.
 - Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
   are decided in admission slots that unicast leaves free, with a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
@@ -62,7 +64,9 @@ yet done is listed under Known issues.
   frames not yet started and returns the headroom of the frame it is reading.
 - Banked single-port cell buffers of 128-byte cells (RX and TX) with per-bank
   linked free lists and prefetch caches, physical reservation, copy counters
-  that count several copy ends at once, and a reclaim walker.
+  that count several copy ends at once, and a reclaim walker fed through a
+  chain queue, so that discards and flushes never hold another link's
+  releases.
 - Queue manager (RX and TX) with per-queue PD lists, one enqueue and one
   dequeue per cycle, a grant engine that holds eight grants per output and
   takes one frame per cycle across grant boundaries, grant withdraw, received
@@ -200,11 +204,29 @@ missed, or a part that is not built yet.
   argued, not shown, that such a copy reaches its context before the check.
 - Drop mode of a host link does not return a replicated headroom charge, so
   a stopped link reading the last copy of such a frame keeps XOFF of its pair
-  up until the host reads (design review row 51). A unicast frame whose
-  headroom it returns early keeps up to 72 cells outside every pool. Drop mode of a host link is not shown in the registers. A frame
-  that it discards keeps the descriptor its grant took, so the function's
-  descriptor count stays low until its next FLR (argued from the design, no
-  test shows it yet).
+  up until the host reads (design review row 61). A unicast frame whose
+  headroom it returns early keeps up to 72 cells outside every pool, and only
+  admission's physical-cell check covers them, so with the pools at the
+  register rule a lossless drop is possible (row 64, critical). Drop mode of
+  a host link is not shown in the registers, and the frames it discards are
+  counted by no statistics counter (row 66). A frame that it discards keeps
+  the descriptor its grant took, so the function's descriptor count stays low
+  until its next FLR (row 70, argued from the design, no test shows it yet).
+- A discard from the MIN or HEADROOM pool reopens that room before the
+  reclaim walker has freed its cells (only SHARED counts the cells waiting
+  for the walker, row 63).
+- The flush bound of the queue manager is not asserted where the watchdog and
+  an FLR offer flushes in turn (row 65), and a watchdog flush can wait
+  thousands of cycles behind an FLR flush of jumbo frames (row 67).
+- A TX grant of a function in FLR may wait in the port scheduler's grant FIFO
+  while every grant slot is full, and could then serve the function's next
+  tenant (row 69, found by reading the design). `txflr_grant_queue_a`, `_b`
+  and `_c` sweep that window and pass, but cannot tell where a grant waited.
+- Isolation on a shared lossless priority needs the watchdog, whose reset
+  value `WDOG_LIMIT` 0 turns it off, and the specification does not relate its
+  limit and recovery to the requirements' 98% share. Pause-time counters are
+  kept per port and priority, not per function and class as the requirements
+  list them.
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
