@@ -1103,19 +1103,20 @@ as ``KnownIssue`` only after every other check has passed.
 The specification gives no figure for some of these outcomes, so we take them
 as follows:
 
-* The FLR duration rule leaves out FLRs that run beside a watchdog flush. We
-  count the watchdog queue's frames and cells into ``n`` and ``c``, in the
-  same way as further FLRs add their own time.
-* A watchdog flush has no stated duration. Drop mode ends at the end of the
-  ``WDOG_RECOVERY``-th tick only if the queue is empty and no flush of it
-  runs, so ``WDOG_END`` within ``WDOG_RECOVERY + 1`` ticks of ``WDOG`` shows
-  that the flush has finished, and XON must come before it.
+* An FLR that runs beside a watchdog flush waits for that flush on the shared
+  port. We count the watchdog queue's frames and cells into ``n`` and ``c``
+  of the duration bound, in the same way as further FLRs add their own time.
+* The specification bounds when a flush is taken, not how long a watchdog
+  flush takes. Drop mode ends at the end of the ``WDOG_RECOVERY``-th tick only
+  if the queue is empty and no flush of it runs, so ``WDOG_END`` within
+  ``WDOG_RECOVERY + 1`` ticks of ``WDOG`` shows that the flush has finished,
+  and XON must come before it.
 * A host link has no stated longest gap. We compare the longest run of ready
   cycles without a beat in the FLR window with the longest one in an equal
   window before it.
-* The watchdog judges only non-empty queues, so a stopped output that holds
-  the pair's headroom is not covered by any rule. We apply the requirements'
-  rule to it: drop mode within one tick of the limit, and XON one tick later.
+* A stopped output that holds the pair's headroom falls under the watchdog's
+  host link rule. We check the requirements' rule on it: drop mode within one
+  tick of the limit, and XON one tick later.
 
 .. list-table::
    :header-rows: 1
@@ -1165,6 +1166,8 @@ as follows:
        four jumbo frames of G. Then 20 more jumbo frames run, and the rates
        before and after are logged.
 
+All four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
+``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_stall_top.py`` in the way described under Design review cases.
 
