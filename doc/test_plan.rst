@@ -1438,9 +1438,9 @@ smaller build or an indirect measure), or not at all.
      - ``req_isolation_lossless``, ``tx_paused_class``, ``req_tx_port_stall``
      - Exactly for the pairs seen
    * - Isolation: a co-tenant on the stalled tenant's lossless priority
-     - ``req_isolation_lossless_cotenant``, an expected failure
+     - ``req_isolation_lossless_cotenant``
      - Exactly (watchdog limit plus one tick, then XON within a tick). It
-       fails on a listed known issue.
+       failed before the watchdog judged host links (design review row 51).
    * - Lossless: no drop with XOFF honored within the response time
      - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``,
        ``lossless_mix``, ``rep_broadcast_lossless``, ``lossless_rep_headroom``
@@ -1523,7 +1523,8 @@ optional, and the counters expect each of them as admitted when it was
 delivered and as a lossy drop otherwise. The victims' copies stay in their MIN
 pools, so the model decides them exactly. In the same way the design decides
 the copies of the stalled tenant in ``req_isolation_lossless_cotenant``,
-because the model cannot time drop mode.
+because the model cannot time drop mode. The stalled-host tests wait for
+their optional copies in the same way before giving up the missing ones.
 
 A test that fails on a listed known issue is marked in ``KNOWN`` of
 ``test_req_top.py`` in the way described under Design review cases.
@@ -1577,7 +1578,7 @@ A test that fails on a listed known issue is marked in ``KNOWN`` of
        and everything is sent once port 0 is released.
    * - ``req_isolation_lossless_cotenant``
      - small
-     - Expected failure. Class 3 lossless, ``WDOG_TICK`` 1,024,
+     - Class 3 lossless, ``WDOG_TICK`` 1,024,
        ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 16. Host 0 stalls inside a jumbo
        frame of G. One partner that honors XOFF sends class 3 to A (host 0,
        alpha 1/64, so its frames soon take headroom) and to C (host 1, within
@@ -1585,9 +1586,9 @@ A test that fails on a listed known issue is marked in ``KNOWN`` of
        ticks of A's last frame, since A's queue enters drop mode within one
        tick of the limit and XON follows the flush, and C must get every
        frame while host 0 stays stalled. A's copies are decided by the
-       design and must add up to its frames, with no lossless drop. It fails
-       as the known issue when XOFF stays up because all of A's frames wait
-       in the stalled host's output.
+       design and must add up to its frames, with no lossless drop. Before
+       the watchdog judged host links, XOFF stayed up because all of A's
+       frames waited in the stalled host's output.
    * - ``req_tag_wrap_rejoin``
      - small
      - Y and Z of weight 1 stay backlogged on host 1 at 60% ``tready``, so

@@ -22,10 +22,7 @@ SMALL = ["req_isolation_flood", "req_isolation_flood_backlogged", "req_isolation
          "req_tag_wrap_rejoin", "req_isolation_lossless_cotenant"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
-HEADROOM_IN_OUTPUT = ("Known issue: a headroom charge of frames already in a stopped host's "
-                      "output holds XOFF of its pair, and the watchdog never judges the empty "
-                      "queue, so a co-tenant on that lossless priority stays paused")
-KNOWN = {("small", "req_isolation_lossless_cotenant"): HEADROOM_IN_OUTPUT}
+KNOWN = {}
 
 _outcomes = {}
 

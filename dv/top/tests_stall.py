@@ -16,6 +16,7 @@ from hum_env import XOFF_STRIDE  # noqa: E402
 from tests_flr import (ALPHA_MAX, ENQUEUE_MARGIN, LOSSLESS, Gaps, cycles, delivered_to,  # noqa: E402
                        expect, finish, flr_done, rx_fill_check, stall_mid_frame, start)
 from tests_lossless import APB_POLL, EDGE, IntPoll, Ticks, wdog_setup  # noqa: E402
+from tests_req import settle_optional  # noqa: E402
 
 JUMBO = 9216
 SHARE = Fraction(98, 100)  # the requirements' isolation figure
@@ -167,6 +168,10 @@ async def stall_flr_watchdog(dut):
     tb.cfg.wdog_drop.discard(q)
     poll.stop = True
     await polling
+    # G's frames kept back by host 0's drop mode are sent once it leaves, after the
+    # required copies, so the optional ones are waited for before they are given up.
+    await tb.drain(100000)
+    await settle_optional(tb)
     await tb.drain(100000)
     tb.sb.forget_optional()
     tb.sb.loose_queues.discard(q)
