@@ -160,7 +160,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
-| `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (142 data files, both builds, unit and top level), on the tree before the last fix of `admission_credit_hold` and of the coverage exclusions | 99.38% of lines (4,363 of 4,390) and 98.66% of branches (1,691 of 1,714) over `rtl/`, and every cover point bin hit except the 8 listed as not reached | 90% of lines and of branches |
+| `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (157 data files, both builds, unit and top level) | 99.38% of lines (4,523 of 4,551) and 98.49% of branches (1,761 of 1,788) over `rtl/`, and every cover point bin hit except those listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has reached a routed design yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
@@ -290,6 +290,6 @@ missed, or a part that is not built yet.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI takes more than the half hour aimed at once coverage, formal and
-  mutants joined: in the last rehearsal of `.ci/run` on a clean clone,
-  `make test` alone took 35 minutes with 4 workers.
+- CI takes far more than the ten minutes aimed at: in the last rehearsal of
+  `.ci/run` on a clean clone, `make test` alone (181 passed, 3 expected
+  failures) took 43 minutes with 4 workers, and the whole run about 70.
