@@ -292,4 +292,4 @@ missed, or a part that is not built yet.
   drivers.
 - CI takes far more than the ten minutes aimed at: in the last rehearsal of
   `.ci/run` on a clean clone, `make test` alone (181 passed, 3 expected
-  failures) took 43 minutes with 4 workers, and the whole run about 70.
+  failures) took 43 minutes with 4 workers, and the whole run 77.
