@@ -21,7 +21,7 @@ module hum_qm_grant_engine
     input  logic                    grant_held,   // another holder has the queue
     output logic                    done_valid,
     output done_t                   done,
-    input  logic                    withdraw,
+    input  logic   [     TURNS-1:0] withdraw_turns,
     input  logic   [QM.classes-1:0] pause,
     input  logic   [     FUNCS-1:0] func_stop,
     input  logic                    yield_valid,  // a flush waits for this queue
@@ -209,6 +209,9 @@ module hum_qm_grant_engine
   end
 
   // A withdraw takes every grant behind the active one from the first that starts a turn.
+  logic withdraw;
+  assign withdraw = |withdraw_turns;
+
   always_comb begin
     logic turn_seen;
     turn_seen    = 1'b0;
@@ -400,11 +403,13 @@ module hum_qm_grant_engine
 
   always_ff @(posedge clk) begin
     if (emit_ended) begin
+      done.turn   <= '0;
       done.qid    <= QUEUE_W'(qid[dn[IDX_W-1:0]]);
       done.bytes  <= end_bytes[dn[IDX_W-1:0]];
       done.frames <= end_frames[dn[IDX_W-1:0]];
       done.reason <= end_reason[dn[IDX_W-1:0]];
     end else begin
+      done.turn   <= '0;
       done.qid    <= QUEUE_W'(qid[a]);
       done.bytes  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
       done.frames <= cur_frames + DESC_W'(commit);

@@ -30,7 +30,7 @@ module hum_queue_mgr
     output done_t  [QM.outputs-1:0] done,
 
     // GRANT STOPS
-    input logic [QM.outputs-1:0]                 withdraw,
+    input logic [QM.outputs-1:0][     TURNS-1:0] withdraw_turns,  // turns named by a withdraw
     input logic [QM.outputs-1:0][QM.classes-1:0] pause,
     input logic [     FUNCS-1:0]                 func_stop,
 
@@ -222,7 +222,7 @@ module hum_queue_mgr
         .grant_held     (grant_held[o]),
         .done_valid     (done_valid[o]),
         .done           (done[o]),
-        .withdraw       (withdraw[o]),
+        .withdraw_turns (withdraw_turns[o]),
         .pause          (pause[o]),
         .func_stop      (func_stop),
         .yield_valid    (flush_valid && (flush_state == FLUSH_IDLE)),

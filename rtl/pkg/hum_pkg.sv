@@ -36,6 +36,8 @@ package hum_pkg;
   localparam int unsigned DESC_W = 16;  // RX descriptor credits per function
   localparam int unsigned PCIE_W = 16;  // PCIe posted-write credits per host, in cells
   localparam int unsigned CREDIT_W = 16;  // signed byte credit of a grant
+  localparam int unsigned TURN_W = 4;  // turn numbers, more than the turns in flight per output
+  localparam int unsigned TURNS = 2 ** TURN_W;
   localparam int unsigned HANDLE_W = 16;  // TX doorbell handle
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned WDOG_TICK_W = 24;
@@ -238,6 +240,7 @@ package hum_pkg;
   } qm_enq_t;
 
   typedef struct packed {
+    logic [TURN_W-1:0]          turn;  // scheduler turn the grant belongs to
     logic [QUEUE_W-1:0]         qid;
     logic signed [CREDIT_W-1:0] credit;  // byte credit, positive at grant start
     logic [DESC_W-1:0]          desc;  // frames the grant may take
@@ -245,6 +248,7 @@ package hum_pkg;
   } qm_grant_t;
 
   typedef struct packed {
+    logic [TURN_W-1:0]   turn;  // copied from the grant
     logic [QUEUE_W-1:0]  qid;
     logic [CREDIT_W-1:0] bytes;
     logic [DESC_W-1:0]   frames;

@@ -404,6 +404,7 @@ module hum_rx_sched_turn
 
   always_ff @(posedge clk) begin
     if (pick_issue) begin
+      grant_q.turn <= TURN_W'(cur);
       grant_q.qid <= queue_of(CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_class));
       grant_q.credit <= turn_credit;
       grant_q.desc <= turn_desc;
@@ -428,6 +429,9 @@ module hum_rx_sched_turn
 
   assign grant_valid = grant_valid_q;
   assign grant       = grant_q;
+
+  logic unused_done_turn;
+  assign unused_done_turn = ^done.turn;
 
   // GRANTS IN FLIGHT
   always_ff @(posedge clk or negedge rst_n) begin

@@ -596,7 +596,7 @@ module hum_top
       .grant(grant),
       .done_valid(done_valid),
       .done(done),
-      .withdraw('0),
+      .withdraw_turns('0),
       .pause('0),
       .func_stop(flr_active),
       .pcie_credit(pcie_credit),

@@ -434,7 +434,7 @@ module hum_tx_path
       .grant           (grant),
       .done_valid      (done_valid),
       .done            (done),
-      .withdraw        ('0),
+      .withdraw_turns  ('0),
       .pause           (pause_rx),
       .func_stop       (func_stop),
       .pcie_credit     (pcie_credit),
