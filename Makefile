@@ -13,7 +13,9 @@ VLT       := rtl/lint/verilator.vlt
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PY_PINS   := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 \
              cocotb-coverage==2.0 pytest==9.2.0 pytest-xdist==3.8.0
-TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
+# One test worker per core, as long as each has about 2.5 GB of memory
+TEST_JOBS ?= $(shell n=$$(nproc); m=$$(awk '/MemTotal/ {print int($$2 / 2500000)}' /proc/meminfo); \
+               j=$$(( n < m ? n : m )); echo $$(( j > 0 ? j : 1 )))
 
 export TMPDIR := /tmp
 

@@ -33,7 +33,8 @@ Targets
        slang with ``-Werror``, on each build. Any warning that is not waived
        fails.
    * - ``make test``
-     - pytest over ``dv/`` on ``TEST_JOBS`` workers (four at most). Tests are
+     - pytest over ``dv/`` on ``TEST_JOBS`` workers (one per core, while each
+       has 2.5 GB of memory). Tests are
        handed out one at a time, and a worker that runs out takes tests queued
        on another. It fails on a failing test and when no test was
        collected. Coverage is collected unless ``COVERAGE=0`` is given.
@@ -54,6 +55,13 @@ Targets
 
 Every target stops with a message and a non-zero exit when a tool it needs is
 not on ``PATH``.
+
+CI runs ``.ci/run`` on a clean clone. After the Python environment and lint, it
+runs ``make elab`` and ``make formal`` beside ``make test``, because they read
+only the RTL, and then ``make mutants`` beside ``make coverage``, because the
+mutant baselines reuse the suite's builds and coverage reads its data. Each
+stage prints its log and its time in seconds when it ends, and the run fails
+when any stage fails.
 
 Elaboration checks
 ------------------

@@ -52,7 +52,11 @@ split evenly.
 The table is committed before any run. Later draws only add rows. A row leaves
 the table only when its mutant does not build or its line is gone. It then
 moves to ``dv/mutants/removed.csv`` with a ``reason`` column, and a later draw
-never takes its line again.
+never takes its line again. When an edit only moves a line, ``scripts/mutants.py
+relocate`` follows it: a row (or control) whose text is no longer at its line
+takes the one line of its file with that text, or the one line of ``rtl/`` with
+it when the file was split. It reports, and leaves alone, every row whose text
+is gone or found more than once, for a decision by hand.
 
 Running
 -------

@@ -442,6 +442,46 @@ def cmd_prove(args):
         sys.exit(1)
 
 
+def matches(path, old):
+    lines = path.read_text().splitlines()
+    return [n for n, line in enumerate(lines, 1) if line.strip() == old]
+
+
+def cmd_relocate(args):
+    """Follow rows whose line moved: the same text once in its file, or once in the RTL
+    when the file was split. A row whose text is gone or ambiguous is only reported."""
+    lost = []
+    for table, fields in ((TABLE, FIELDS), (CONTROLS, None)):
+        with table.open(newline="") as handle:
+            reader = csv.DictReader(handle)
+            fields = fields or reader.fieldnames
+            rows = list(reader)
+        for row in rows:
+            path = ROOT / row["file"]
+            if path.exists() and row["line"].isdigit():
+                lines = path.read_text().splitlines()
+                number = int(row["line"])
+                if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+                    continue
+            found = [(row["file"], n) for n in matches(path, row["old"])] if path.exists() else []
+            if not found:
+                found = [(f.relative_to(ROOT).as_posix(), n)
+                         for f in sorted((ROOT / "rtl").rglob("*.sv"))
+                         for n in matches(f, row["old"])]
+            if len(found) == 1:
+                print(f"{row['id']} {row['file']}:{row['line']} -> {found[0][0]}:{found[0][1]}")
+                row["file"], row["line"] = found[0][0], str(found[0][1])
+            else:
+                lost.append(row["id"])
+                print(f"{row['id']} {row['file']}:{row['line']} {len(found)} matches, not moved")
+        with table.open("w", newline="") as handle:
+            writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
+            writer.writeheader()
+            writer.writerows(rows)
+    if lost:
+        sys.exit(f"mutants: {len(lost)} rows need a decision: {' '.join(lost)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -459,6 +499,8 @@ def main():
     prove = sub.add_parser("prove", help="run the equivalence proofs of listed rows")
     prove.add_argument("ids", nargs="*", help="row ids, all listed rows when none")
     prove.set_defaults(func=cmd_prove)
+    relocate = sub.add_parser("relocate", help="follow rows whose line moved")
+    relocate.set_defaults(func=cmd_relocate)
     args = parser.parse_args()
     args.func(args)
 
