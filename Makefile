@@ -131,8 +131,8 @@ elab-macros-%:
 # UNKNOWN and TIMEOUT, and every task must also leave PASS in its status file,
 # so a proof that did not run fails the target. The outer timeout catches a
 # solver that ignores the sby one.
-FORMAL_PROOFS := selector acct cell_buffer queue_mgr
-FORMAL_JOBS   ?= 2
+FORMAL_PROOFS := selector acct cell_buffer cell_buffer_full queue_mgr
+FORMAL_JOBS   ?= 3
 FORMAL_LIMIT  ?= 900
 
 formal:

@@ -812,6 +812,14 @@ The proofs:
        each by data reads, by a chain on either reclaim port, or by two copy
        ends (one at a time or both at once), with link walks on held frames.
      - BMC, depth 19 (reset, the 8-cycle sweep, then 10 cycles of traffic)
+   * - ``cell_buffer_full`` (``bmc``)
+     - The properties of ``cell_buffer``, at a size that traffic fills, so
+       that the last free cell is written in the cycle a read or the walker
+       releases another.
+     - 8 cells in 2 banks of 4 rows (``FULL`` set on the proof top), the same
+       environment.
+     - BMC, depth 16 (reset, the 4-cycle sweep, then 11 cycles of traffic,
+       with the last free cell meeting a release at cycle 15)
    * - ``queue_mgr`` (``bmc``)
      - The watched queue (any one, chosen freely) delivers its PDs in enqueue
        order, flushed PDs included, with nothing lost or repeated, and the
@@ -829,7 +837,8 @@ reaches every cover statement, so the depth is shown to hold these events:
   charge that takes both of its counts from forwarding;
 * cell buffer: a cell freed by a read, one freed by the reclaim walker, the
   last copy of a replicated frame ending, and a release in the cycle of a
-  write (all by cycle 15);
+  write (all by cycle 15); in ``cell_buffer_full`` also the write of the last
+  free cell in the cycle of a release (``c_last_free_meets_release``, cycle 15);
 * queue manager: a dequeue, a dequeue with a second PD of the queue behind it,
   and a flushed PD (all at cycle 10).
 
@@ -850,8 +859,18 @@ more from run to run. The whole target took 4 minutes 4 seconds with two jobs.
        depth, 1 s for the cover
    * - ``cell_buffer``
      - 22 s for the BMC, 6 s for the cover
+   * - ``cell_buffer_full``
+     - 150 s for the BMC and 15 s for the cover, run alone on the same loaded
+       machine (``make formal-cell_buffer_full``)
    * - ``queue_mgr``
      - 51 s for the BMC, 30 s for the cover
+
+We tried k-induction on the full cell buffer (``mode prove``, depth 12). The
+base case passed and the induction step failed on
+``a_walker_release_handed`` from a state that traffic cannot reach, so the
+check module needs invariants that tie the walker's chain to the frames
+handed over before the proof can close. Until then the cell buffer proofs stay
+bounded, and conservation beyond their depth rests on simulation.
 
 To see that the proofs can fail, each was run once against a fault planted by
 hand in a scratch copy of the RTL, and each reported FAIL: the selector with

@@ -2,8 +2,9 @@
 module hum_cb_formal
   import hum_pkg::*;
 #(
+    parameter bit FULL = 1'b0,  // eight cells, so that traffic fills the buffer
     localparam cb_cfg_t CB = '{
-        cells: hum_formal_pkg::FORMAL_CFG.rx_cells,
+        cells: FULL ? 8 : hum_formal_pkg::FORMAL_CFG.rx_cells,
         banks: hum_formal_pkg::FORMAL_CFG.rx_banks,
         outputs: 2
     },
@@ -391,6 +392,8 @@ module hum_cb_formal
       c_walker_release : cover (u_cb.walker_rel);
       c_copy_last : cover (copy_rsp_last);
       c_release_meets_alloc : cover (wr_fire && (u_cb.read_rel || u_cb.walker_rel));
+      c_last_free_meets_release :
+      cover (wr_fire && (u_cb.read_rel || u_cb.walker_rel) && (free_cells == COUNT_W'(1)));
     end
   end
 
