@@ -201,13 +201,13 @@ synth: synth-libs
 
 # abc reads plain Liberty, so the compressed cell libraries are unpacked once.
 # Each unpack writes its own temporary file, because single units started side
-# by side from separate make calls can unpack the same library at once.
+# by side from separate make calls can unpack the same library at once. Unpack
+# and rename share one shell, so that both see the same process number.
 synth-libs: $(SYN_LIBS)
 
 $(SYN_DIR)/lib/%.lib: $(ASAP7_LIB)/%.lib.gz
 	mkdir -p $(@D)
-	gunzip -c $< > $@.$$$$.tmp
-	mv $@.$$$$.tmp $@
+	gunzip -c $< > $@.$$$$.tmp && mv $@.$$$$.tmp $@
 
 $(SYN_RUNS): synth-%: synth-libs
 	@test -n "$(SYN_MACROS)" || { echo "make: ASAP7 macro libraries not found under FLOW_HOME" >&2; exit 127; }

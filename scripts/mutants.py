@@ -303,7 +303,7 @@ def run_baseline(node, python):
 # EQUIVALENCE PROOFS
 # A row listed in equivalent.csv names an eqy configuration whose [gold] section
 # reads the sources through @GOLD@ and whose [gate] section reads them through
-# @GATE@. Gold is the unchanged tree and gate is a copy with the row applied.
+# @GATE@. @GOLD_RTL@ and @GATE_RTL@ stand for every file of rtl/hum.f in that tree. Gold is the unchanged tree and gate is a copy with the row applied.
 # The same configuration must also reject its control, a fault from controls.csv
 # known to change the design, or the proof itself is not trusted.
 def proofs():
@@ -325,7 +325,12 @@ def run_eqy(row, config):
     base = WORK / "eqy" / row["id"]
     if not mutant_tree(row, base / "gate"):
         return "line-gone"
-    text = config.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(base / "gate"))
+    rtl = [line.split("//")[0].strip() for line in (ROOT / "rtl" / "hum.f").read_text().splitlines()]
+    rtl = [name for name in rtl if name]
+    text = config.read_text()
+    for mark, tree in (("@GOLD", ROOT), ("@GATE", base / "gate")):
+        text = text.replace(f"{mark}_RTL@", " ".join(str(tree / name) for name in rtl))
+        text = text.replace(f"{mark}@", str(tree))
     (base / "proof.eqy").write_text(text)
     log = base / "eqy.log"
     env = dict(os.environ, TMPDIR="/tmp")
