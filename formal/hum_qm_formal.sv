@@ -31,7 +31,7 @@ module hum_qm_formal
   logic [OUTPUTS-1:0] done_valid;
   qm_grant_done_t [OUTPUTS-1:0] done;
   logic [OUTPUTS-1:0][PCIE_W-1:0] pcie_credit;
-  logic [OUTPUTS-1:0] withdraw;
+  logic [OUTPUTS-1:0][TURNS-1:0] withdraw_turns;
   logic [OUTPUTS-1:0][QM.classes-1:0] pause;
   logic [FUNCS-1:0] func_stop;
   logic [OUTPUTS-1:0] pcie_take_valid;
@@ -109,10 +109,10 @@ module hum_qm_formal
 
   // Stops end grants early but do not move PDs, so they are left out to keep the
   // proof short.
-  assign pcie_credit = '1;
-  assign withdraw    = '0;
-  assign pause       = '0;
-  assign func_stop   = '0;
+  assign pcie_credit    = '1;
+  assign withdraw_turns = '0;
+  assign pause          = '0;
+  assign func_stop      = '0;
 
   hum_queue_mgr #(
       .QM(QM)
@@ -130,7 +130,7 @@ module hum_qm_formal
       .grant           (grant),
       .done_valid      (done_valid),
       .done            (done),
-      .withdraw        (withdraw),
+      .withdraw_turns  (withdraw_turns),
       .pause           (pause),
       .func_stop       (func_stop),
       .pcie_credit     (pcie_credit),

@@ -13,7 +13,7 @@ timeout 600
 smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL hum_pkg.sv hum_formal_pkg.sv hum_ffs.sv hum_rr_arb.sv hum_fifo.sv hum_ram_1rw.sv hum_ram_1r1w.sv hum_qm_free_list.sv hum_qm_pd_store.sv hum_qm_tables.sv hum_qm_grant_engine.sv hum_queue_mgr.sv hum_qm_check.sv hum_qm_formal.sv --top hum_qm_formal
+read_slang -D SYNTHESIS -D FORMAL hum_pkg.sv hum_formal_pkg.sv hum_ffs.sv hum_rr_arb.sv hum_fifo.sv hum_ram_1rw.sv hum_ram_1r1w.sv hum_qm_free_list.sv hum_qm_pd_store.sv hum_qm_tables.sv hum_qm_grant_search.sv hum_qm_grant_engine.sv hum_queue_mgr.sv hum_qm_check.sv hum_qm_formal.sv --top hum_qm_formal
 prep -top hum_qm_formal
 flatten
 memory_map
@@ -32,6 +32,7 @@ rtl/common/hum_ram_1r1w.sv
 rtl/core/hum_qm_free_list.sv
 rtl/core/hum_qm_pd_store.sv
 rtl/core/hum_qm_tables.sv
+rtl/core/hum_qm_grant_search.sv
 rtl/core/hum_qm_grant_engine.sv
 rtl/core/hum_queue_mgr.sv
 formal/hum_qm_check.sv

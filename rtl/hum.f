@@ -14,6 +14,7 @@ rtl/core/hum_cell_buffer.sv
 rtl/core/hum_qm_free_list.sv
 rtl/core/hum_qm_pd_store.sv
 rtl/core/hum_qm_tables.sv
+rtl/core/hum_qm_grant_search.sv
 rtl/core/hum_qm_grant_engine.sv
 rtl/core/hum_queue_mgr.sv
 rtl/core/hum_re_context.sv

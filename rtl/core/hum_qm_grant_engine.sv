@@ -18,13 +18,13 @@ module hum_qm_grant_engine
     input  logic                    grant_valid,
     output logic                    grant_ready,
     input  grant_t                  grant,
-    input  logic                    grant_held,   // another holder has the queue
+    input  logic                    grant_held,      // another holder has the queue
     output logic                    done_valid,
     output done_t                   done,
     input  logic   [     TURNS-1:0] withdraw_turns,
     input  logic   [QM.classes-1:0] pause,
     input  logic   [     FUNCS-1:0] func_stop,
-    input  logic                    yield_valid,  // a flush waits for this queue
+    input  logic                    yield_valid,     // a flush waits for this queue
     input  logic   [     QID_W-1:0] yield_qid,
 
     // Queues held, for the exclusion of other holders
@@ -82,6 +82,7 @@ module hum_qm_grant_engine
 
   // SLOTS
   slot_state_e state[SLOTS];
+  logic [TURN_W-1:0] turn[SLOTS];
   logic [QID_W-1:0] qid[SLOTS];
   logic cont[SLOTS];
   logic signed [CREDIT_W-1:0] own_credit[SLOTS];
@@ -123,6 +124,7 @@ module hum_qm_grant_engine
   logic [PD_AW-1:0] tail_live[SLOTS];
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
+  logic [SLOTS-1:0] named;  // turn named by the withdraw of this cycle
   logic [SLOTS-1:0] withdraw_now;
   logic [SLOTS-1:0] abort_hit;
 
@@ -142,6 +144,8 @@ module hum_qm_grant_engine
   logic a_live_idle;
   logic a_stop_end;
   logic a_dead;
+  logic a_named;  // active grant named with no frame taken
+  logic a_withdraw;
 
   // COMMIT
   logic [LEN_W-1:0] len;
@@ -156,16 +160,22 @@ module hum_qm_grant_engine
   logic signed [CREDIT_W-1:0] credit_left;
   logic [DESC_W-1:0] desc_left;
 
-  // SUCCESSOR SEARCH, ONE RESULT PER VALUE OF THE CREDIT PASSED ON
-  logic [1:0][SLOTS-1:0] chain_end;  // by ring position
-  logic [1:0][PTR_W-1:0] chain_tgt;
-  logic [1:0] chain_live;
+  // SUCCESSOR SEARCH
+  logic [SLOTS-1:0] cont_vec;
+  logic [SLOTS-1:0] stop_vec;
+  grant_end_e [SLOTS-1:0] stop_reason_vec;
+  logic [SLOTS-1:0] gone_vec;
+  logic [SLOTS-1:0] aborted_vec;
+  logic [SLOTS-1:0] own_ok_vec;
+  logic [SLOTS-1:0] own_desc_zero_vec;
+  logic [1:0] chain_live;  // by value of the credit passed on
   logic chain_sel;
+  logic zero_first;
   logic [SLOTS-1:0] ended_now;  // by ring position, the active one excluded
   logic [PTR_W-1:0] tgt;
   logic tgt_live;
   logic [IDX_W-1:0] tgt_idx;
-  grant_end_e chain_reason[SLOTS];
+  grant_end_e [SLOTS-1:0] chain_reason;
   logic base_found;  // a grant that starts a turn ended in the search
   logic [IDX_W-1:0] base_idx;
 
@@ -191,6 +201,7 @@ module hum_qm_grant_engine
       tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
       ready[k]      = (state[k] == SLOT_READY);
       occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
+      named[k]      = withdraw_turns[turn[k]];
       hold_valid[k] = occupied[k] && !aborted[k];
       hold_qid[k]   = qid[k];
     end
@@ -208,19 +219,15 @@ module hum_qm_grant_engine
     end
   end
 
-  // A withdraw takes every grant behind the active one from the first that starts a turn.
-  logic withdraw;
-  assign withdraw = |withdraw_turns;
-
+  // WITHDRAW
+  // Grants behind the active one have taken no frame, so a named turn takes them all.
+  // The active grant goes only while it has taken none and commits none in this cycle.
   always_comb begin
-    logic turn_seen;
-    turn_seen    = 1'b0;
     withdraw_now = '0;
     for (int unsigned d = 1; d < SLOTS; d++) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      if (occupied[k] && !cont[k]) turn_seen = 1'b1;
-      withdraw_now[k] = withdraw && turn_seen && occupied[k];
+      withdraw_now[k] = occupied[k] && named[k];
     end
   end
 
@@ -245,9 +252,11 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
+  assign a_named = act_held && occupied[a] && named[a] && !started;
   assign a_stop_end = (a_ready && stop[a]) || (act_held && aborted[a]);
   assign a_dead = a_ready && !rdq && !started && !stop[a] && (!ne[a] || !eff_ok);
-  assign a_live_idle = a_ready && !rdq && !stop[a] && ne[a] && eff_ok && (!wait_known || fits_wait);
+  assign a_live_idle = a_ready && !rdq && !stop[a] && !a_named && ne[a] && eff_ok
+      && (!wait_known || fits_wait);
 
   // COMMIT
   // Reads are issued only against a free output slot, so a returning PD waits only
@@ -260,12 +269,14 @@ module hum_qm_grant_engine
   assign empty_after = (rd_next == tail_live[a]);
   assign commit = rdq && !stop[a] && fits;
   assign finish = commit && (empty_after || !left_ok);
-  assign a_end = finish || a_stop_end || a_dead;
+  assign a_withdraw = a_named && !commit;
+  assign a_end = finish || a_stop_end || a_dead || a_withdraw;
   assign credit_left = eff_credit - $signed({2'b00, len});
   assign desc_left = eff_desc - 1'b1;
 
   always_comb begin
-    if (a_stop_end) a_reason = stop_reason[a];
+    if (a_withdraw) a_reason = GRANT_WITHDRAWN;
+    else if (a_stop_end) a_reason = stop_reason[a];
     else if (finish && empty_after) a_reason = GRANT_EMPTY;
     else if (finish && !desc_more) a_reason = GRANT_DESC;
     else if (finish) a_reason = GRANT_CREDIT;
@@ -280,71 +291,47 @@ module hum_qm_grant_engine
   // credit passed on, which for a finishing grant depends on the PD read now, so
   // the search runs for both values and the PD picks one at the end.
   always_comb begin
-    for (int unsigned x = 0; x < 2; x++) begin
-      logic ok_prev;
-      logic pass;
-      ok_prev = (x == 1);
-      pass = 1'b1;
-      chain_end[x] = '0;
-      chain_tgt[x] = act + PTR_W'(SLOTS);
-      chain_live[x] = 1'b0;
-      for (int unsigned d = 1; d < SLOTS; d++) begin
-        logic [IDX_W-1:0] k;
-        logic gone;
-        logic ok;
-        logic dead;
-        logic live;
-        k = IDX_W'(act + PTR_W'(d));
-        gone = withdrawn[k] || withdraw_now[k];
-        ok = (cont[k] || gone) ? ok_prev : own_ok[k];
-        ok_prev = ok;
-        dead = occupied[k] && (gone || aborted[k] || (ready[k] && (stop[k] || !ne[k] || !ok)));
-        live = ready[k] && !gone && !stop[k] && ne[k] && ok;
-        if (pass) begin
-          if (dead) begin
-            chain_end[x][d] = 1'b1;
-          end else begin
-            chain_tgt[x]  = act + PTR_W'(d);
-            chain_live[x] = live;
-          end
-        end
-        pass = pass && dead;
-      end
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      cont_vec[k]          = cont[k];
+      stop_vec[k]          = stop[k];
+      stop_reason_vec[k]   = stop_reason[k];
+      gone_vec[k]          = withdrawn[k] || withdraw_now[k];
+      aborted_vec[k]       = aborted[k];
+      own_ok_vec[k]        = own_ok[k];
+      own_desc_zero_vec[k] = own_desc_zero[k];
     end
   end
 
-  assign chain_sel = finish ? left_ok : eff_ok;
-  assign ended_now = a_end ? chain_end[chain_sel] : '0;
-  assign tgt = chain_tgt[chain_sel];
-  assign tgt_live = chain_live[chain_sel];
+  assign chain_sel  = finish ? left_ok : eff_ok;
+  assign zero_first = finish ? !desc_more : eff_desc_zero;
+
+  hum_qm_grant_search #(
+      .SLOTS(SLOTS)
+  ) u_search (
+      .act          (act),
+      .occupied     (occupied),
+      .ready        (ready),
+      .ne           (ne),
+      .stop         (stop_vec),
+      .stop_reason  (stop_reason_vec),
+      .cont         (cont_vec),
+      .gone         (gone_vec),
+      .aborted      (aborted_vec),
+      .own_ok       (own_ok_vec),
+      .own_desc_zero(own_desc_zero_vec),
+      .a_end        (a_end),
+      .chain_sel    (chain_sel),
+      .zero_first   (zero_first),
+      .chain_live   (chain_live),
+      .ended_now    (ended_now),
+      .tgt          (tgt),
+      .tgt_live     (tgt_live),
+      .chain_reason (chain_reason),
+      .base_found   (base_found),
+      .base_idx     (base_idx)
+  );
+
   assign tgt_idx = tgt[IDX_W-1:0];
-
-  // Reasons of the grants ended by the search, and the last one that started a
-  // turn, whose own credit is then passed on. Withdrawn grants pass nothing, so
-  // the credit before them goes through.
-  always_comb begin
-    logic zero_prev;
-    zero_prev  = finish ? !desc_more : eff_desc_zero;
-    base_found = 1'b0;
-    base_idx   = '0;
-    for (int unsigned k = 0; k < SLOTS; k++) chain_reason[k] = GRANT_EMPTY;
-    for (int unsigned d = 1; d < SLOTS; d++) begin
-      logic [IDX_W-1:0] k;
-      logic zero;
-      k = IDX_W'(act + PTR_W'(d));
-      zero = (cont[k] || withdrawn[k] || withdraw_now[k]) ? zero_prev : own_desc_zero[k];
-      zero_prev = zero;
-      if (withdrawn[k] || withdraw_now[k]) chain_reason[k] = GRANT_WITHDRAWN;
-      else if (stop[k]) chain_reason[k] = stop_reason[k];
-      else if (!ne[k]) chain_reason[k] = GRANT_EMPTY;
-      else if (zero) chain_reason[k] = GRANT_DESC;
-      else chain_reason[k] = GRANT_CREDIT;
-      if (ended_now[d] && !cont[k] && !withdrawn[k] && !withdraw_now[k]) begin
-        base_found = 1'b1;
-        base_idx   = k;
-      end
-    end
-  end
 
   // PD READ
   // The successor of the PD that returns now is read straight from the read data,
@@ -355,7 +342,7 @@ module hum_qm_grant_engine
   assign switch_read = a_end && tgt_live;
   assign idle_read = a_live_idle;
   assign rd_req = init_done && slot_room
-      && (rdq || a_live_idle || ((a_stop_end || a_dead) && chain_live[eff_ok]));
+      && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
   assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
   assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
 
@@ -374,7 +361,8 @@ module hum_qm_grant_engine
     for (int d = SLOTS - 1; d >= 0; d--) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k] && !aborted[k]) begin
+      if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k] && !aborted[k]
+          && !((d == 0) && a_named)) begin
         has_wait = 1'b1;
         wait_idx = k;
       end
@@ -403,13 +391,13 @@ module hum_qm_grant_engine
 
   always_ff @(posedge clk) begin
     if (emit_ended) begin
-      done.turn   <= '0;
+      done.turn   <= turn[dn[IDX_W-1:0]];
       done.qid    <= QUEUE_W'(qid[dn[IDX_W-1:0]]);
       done.bytes  <= end_bytes[dn[IDX_W-1:0]];
       done.frames <= end_frames[dn[IDX_W-1:0]];
       done.reason <= end_reason[dn[IDX_W-1:0]];
     end else begin
-      done.turn   <= '0;
+      done.turn   <= turn[a];
       done.qid    <= QUEUE_W'(qid[a]);
       done.bytes  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
       done.frames <= cur_frames + DESC_W'(commit);
@@ -484,6 +472,7 @@ module hum_qm_grant_engine
     end
 
     if (accept) begin
+      turn[wr[IDX_W-1:0]]          <= grant.turn;
       qid[wr[IDX_W-1:0]]           <= QID_W'(grant.qid);
       cont[wr[IDX_W-1:0]]          <= grant.cont;
       own_credit[wr[IDX_W-1:0]]    <= grant.credit;
@@ -541,7 +530,7 @@ module hum_qm_grant_engine
           run_desc      <= own_desc[base_idx];
           run_ok        <= own_ok[base_idx];
           run_desc_zero <= own_desc_zero[base_idx];
-        end else if (!commit && !a_inherit) begin
+        end else if (!commit && !a_inherit && !a_withdraw) begin
           run_credit    <= own_credit[a];
           run_desc      <= own_desc[a];
           run_ok        <= own_ok[a];
@@ -614,6 +603,72 @@ module hum_qm_grant_engine
 
   a_ring_size :
   assert property (@(posedge clk) RING == 2 * SLOTS);
+
+  // Withdraw
+  a_withdraw_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_valid && withdraw_turns[grant.turn]));
+
+  a_withdrawn_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !withdrawn[a]);
+
+  a_withdrawn_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && (done.reason == GRANT_WITHDRAWN)) |-> ((done.frames == '0) && (done.bytes == '0)));
+
+  a_withdraw_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n) a_withdraw |-> (!started && !commit));
+
+  // The first frame of the active grant against a withdraw naming its turn. A grant
+  // named one cycle before would have read its first frame in the withdraw cycle, as
+  // the active grant or as the grant the read moves to.
+  logic first_deq;
+  logic first_deq_prev;
+  logic next_named;
+  logic read_lost;
+
+  assign first_deq = commit && !started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_deq_prev <= 1'b0;
+    else first_deq_prev <= first_deq && !finish;
+  end
+
+  always_comb begin
+    logic ok_prev;
+    logic found;
+    ok_prev = chain_sel;
+    found = 1'b0;
+    next_named = 1'b0;
+    for (int unsigned d = 1; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      logic ok;
+      k = IDX_W'(act + PTR_W'(d));
+      ok = (cont[k] || withdrawn[k]) ? ok_prev : own_ok[k];
+      ok_prev = ok;
+      if (!found && !(occupied[k] && (withdrawn[k] || aborted[k]
+          || (ready[k] && (stop[k] || !ne[k] || !ok))))) begin
+        found = 1'b1;
+        next_named = ready[k] && named[k];
+      end
+    end
+  end
+
+  assign read_lost = (a_named && a_ready && !rdq && !stop[a] && ne[a] && eff_ok)
+      || (act_held && a_end && !a_withdraw && next_named);
+
+  c_withdraw_first_deq_same :
+  cover property (@(posedge clk) disable iff (!rst_n) first_deq && named[a]);
+
+  c_withdraw_first_deq_before :
+  cover property (@(posedge clk) disable iff (!rst_n) read_lost);
+
+  c_withdraw_first_deq_after :
+  cover property (@(posedge clk) disable iff (!rst_n) first_deq_prev && named[a]);
+
+  // Progress: a ready active grant that can send asks for its read in the same cycle.
+  a_send_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (init_done && slot_room && a_live_idle) |-> rd_req);
 
   // A grant that gave up its queue reads nothing more and ends with no further frame
   for (genvar k = 0; k < SLOTS; k++) begin : g_abort_assert

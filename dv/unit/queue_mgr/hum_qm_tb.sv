@@ -32,7 +32,7 @@ module hum_qm_tb
     output logic           [OUTPUTS-1:0] done_valid,
     output qm_grant_done_t [OUTPUTS-1:0] done,
 
-    input logic [OUTPUTS-1:0]              withdraw,
+    input logic [OUTPUTS-1:0][  TURNS-1:0] withdraw_turns,
     input logic [OUTPUTS-1:0][CLASSES-1:0] pause,
     input logic [  FUNCS-1:0]              func_stop,
 
@@ -68,7 +68,7 @@ module hum_qm_tb
       .grant           (grant),
       .done_valid      (done_valid),
       .done            (done),
-      .withdraw        (withdraw),
+      .withdraw_turns  (withdraw_turns),
       .pause           (pause),
       .func_stop       (func_stop),
       .pcie_credit     (pcie_credit),

@@ -13,9 +13,11 @@ QUEUE_W = 12
 PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1), ("ecn", 1),
              ("copies", 9)]
 PD_BITS = sum(w for _, w in PD_FIELDS)
-GRANT_BITS = QUEUE_W + 16 + 16 + 1
+TURN_W = 4
+TURNS = 1 << TURN_W
+GRANT_BITS = TURN_W + QUEUE_W + 16 + 16 + 1
 GRANT_DEPTH = 8  # grants an output holds, the active one first
-DONE_BITS = QUEUE_W + 16 + 16 + 3
+DONE_BITS = TURN_W + QUEUE_W + 16 + 16 + 3
 PCIE_W = 16
 NCELL_W = 7
 REASON = {0: "CREDIT", 1: "EMPTY", 2: "DESC", 3: "ABORT", 4: "WITHDRAWN", 5: "PAUSED"}
@@ -65,8 +67,9 @@ class Entry:
 
 
 class Grant:
-    def __init__(self, out, qid, credit, desc, cycle, cont=0):
+    def __init__(self, out, qid, credit, desc, cycle, cont=0, turn=0):
         self.out = out
+        self.turn = turn
         self.qid = qid
         self.credit = credit
         self.desc = desc
@@ -90,7 +93,9 @@ class QmEnv:
         self.cycle = 0
 
         # Grant stops: withdraw pulses by cycle, pause and function stop levels
-        self.withdraw_at = {}  # cycle: output bitmap
+        self.withdraw_at = {}  # cycle: {output: turn mask}
+        self.withdraw_log = [[] for _ in range(self.outputs)]  # (cycle, turn mask)
+        self.turn_last = [0] * self.outputs  # turn of the last grant offered
         self.pause = [0] * self.outputs  # class bitmap per output
         self.func_stop = 0
 
@@ -134,6 +139,7 @@ class QmEnv:
         self.enq_cycles = []
         self.deq_cycles = []
         self.done_log = []
+        self.done_turn_log = []
         self.stop_log = []
         self.flush_done_log = []
         self.probe = None  # called once per cycle with the outputs settled
@@ -173,7 +179,7 @@ class QmEnv:
         dut.deq_ready.value = 0
         dut.slot_free.value = 0
         dut.pcie_credit.value = 0
-        dut.withdraw.value = 0
+        dut.withdraw_turns.value = 0
         dut.pause.value = 0
         dut.func_stop.value = 0
 
@@ -232,12 +238,12 @@ class QmEnv:
             if self.grant_cur[o] is None and self.scheduler:
                 pick = self.scheduler(o)
                 if pick is not None:
-                    self.grant_cur[o] = pick if len(pick) == 4 else pick + (0,)
+                    self.grant_cur[o] = self.number_turn(o, pick)
             if self.grant_cur[o] is not None:
-                qid, credit, desc, cont = self.grant_cur[o]
+                qid, credit, desc, cont, turn = self.grant_cur[o]
                 valid |= 1 << o
-                word |= (((qid << 33) | ((credit & 0xFFFF) << 17) | (desc << 1) | cont)
-                         << (o * GRANT_BITS))
+                word |= (((turn << (QUEUE_W + 33)) | (qid << 33) | ((credit & 0xFFFF) << 17)
+                          | (desc << 1) | cont) << (o * GRANT_BITS))
         dut.grant_valid.value = valid
         dut.grant.value = word
 
@@ -262,7 +268,15 @@ class QmEnv:
             word |= self.pcie[o] << (o * PCIE_W)
         dut.pcie_credit.value = word
 
-        dut.withdraw.value = self.withdraw_at.pop(self.cycle, 0)
+        named = self.withdraw_at.pop(self.cycle, {})
+        word = 0
+        for o, mask in named.items():
+            if self.grant_cur[o] is not None:
+                assert not mask >> self.grant_cur[o][4] & 1, "withdraw names the offered turn"
+            word |= mask << (o * TURNS)
+            if mask:
+                self.withdraw_log[o].append((self.cycle, mask))
+        dut.withdraw_turns.value = word
         word = 0
         for o in range(self.outputs):
             word |= self.pause[o] << (o * self.classes)
@@ -281,7 +295,7 @@ class QmEnv:
             done_word = int(dut.done.value)
             for o in range(self.outputs):
                 if done_valid >> o & 1:
-                    rec = unpack([("qid", QUEUE_W), ("bytes", 16), ("frames", 16),
+                    rec = unpack([("turn", TURN_W), ("qid", QUEUE_W), ("bytes", 16), ("frames", 16),
                                   ("reason", 3)], done_word >> (o * DONE_BITS))
                     self.grant_done(o, rec, cyc)
 
@@ -300,8 +314,8 @@ class QmEnv:
         for o in range(self.outputs):
             if (grant_ready & grant_valid) >> o & 1:
                 assert len(self.grant_active[o]) < GRANT_DEPTH, f"too many grants on output {o}"
-                qid, credit, desc, cont = self.grant_cur[o]
-                g = Grant(o, qid, credit, desc, cyc, cont)
+                qid, credit, desc, cont, turn = self.grant_cur[o]
+                g = Grant(o, qid, credit, desc, cyc, cont, turn)
                 self.grant_active[o].append(g)
                 self.grant_hist[o].append(g)
                 self.grant_cur[o] = None
@@ -394,6 +408,7 @@ class QmEnv:
         assert self.grant_active[o], f"done on output {o} without a grant"
         g = self.grant_active[o][0]
         assert rec["qid"] == g.qid, f"done qid {rec['qid']} for a grant of {g.qid}"
+        assert rec["turn"] == g.turn, f"done turn {rec['turn']} for a grant of turn {g.turn}"
         if g.cont:
             g.credit, g.desc = self.left[o]
         qid = g.qid
@@ -428,6 +443,9 @@ class QmEnv:
         spent_credit = g.credit - total <= 0
         if got == "WITHDRAWN":
             assert frames == 0, f"withdrawn grant on {qid} took {frames} frames"
+            assert any(g.cycle < c <= cyc and mask >> g.turn & 1
+                       for c, mask in self.withdraw_log[o]), (
+                f"grant on {qid} withdrawn with its turn {g.turn} never named")
         elif got in ("ABORT", "PAUSED"):
             self.stop_log.append((cyc, o, qid, frames, got))
         elif got == "EMPTY":
@@ -452,6 +470,27 @@ class QmEnv:
         if got != "WITHDRAWN":
             self.left[o] = (g.credit - total, g.desc - frames)
         self.done_log.append((cyc, o, qid, frames, total, got))
+        self.done_turn_log.append(g.turn)
+
+    def done_turns(self, o):
+        """Grant results of output O with the turn of each."""
+        return [d + (t,) for d, t in zip(self.done_log, self.done_turn_log) if d[1] == o]
+
+    def number_turn(self, o, pick):
+        """Completes a scheduler pick to (qid, credit, desc, cont, turn). A pick with no
+        turn takes a new number when it starts a turn and the last one when it continues."""
+        if len(pick) == 5:
+            self.turn_last[o] = pick[4]
+            return tuple(pick)
+        pick = pick if len(pick) == 4 else pick + (0,)
+        if not pick[3]:
+            self.turn_last[o] = (self.turn_last[o] + 1) % TURNS
+        return pick + (self.turn_last[o],)
+
+    def withdraw(self, cycle, o, mask):
+        """Names the turns of MASK on output O in a withdraw at CYCLE."""
+        named = self.withdraw_at.setdefault(cycle, {})
+        named[o] = named.get(o, 0) | mask
 
     def flush_done(self, qid, cyc):
         assert self.flush_active is not None, "flush done without a flush"

@@ -566,12 +566,12 @@ async def hold_grants(env, out, plan):
 
 
 def turn_grants(env, plan):
-    """(qid, credit, desc, cont) tuples as a directed plan for one output."""
+    """(output, qid, credit, desc, cont[, turn]) tuples as a directed plan."""
     todo = list(plan)
 
     def pick(o):
         if todo and o == todo[0][0]:
-            return todo.pop(0)[1:]
+            return tuple(todo.pop(0)[1:])
         return None
 
     return pick
@@ -621,8 +621,8 @@ async def test_dead_grants(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_withdraw(dut):
-    """A withdraw ends every held grant from the first that starts a turn behind the
-    active one, with no frame and in grant order, and leaves the active turn alone."""
+    """A withdraw ends every held grant of the named turns that has taken no frame, the
+    active one too, with no frame and in grant order, and leaves the other turns alone."""
     env = QmEnv(dut, config_from_env(), seed=23)
     await env.start()
     out = 1
@@ -633,43 +633,55 @@ async def test_withdraw(dut):
     await preload(env, [(q, 64) for q in (qa0, qa1, qb0, qb1, qc0) for _ in range(2)])
     log, env.probe = commit_log(env)
     env.pcie[out] = 0
+    ta, tb, tc = 3, 9, 4
     env.scheduler = turn_grants(env, [
-        (out, qa0, 4000, 50, 0), (out, qa1, 0, 0, 1),
-        (out, qb0, 4000, 50, 0), (out, qb1, 0, 0, 1), (out, qc0, 4000, 50, 0)])
+        (out, qa0, 4000, 50, 0, ta), (out, qa1, 0, 0, 1, ta),
+        (out, qb0, 4000, 50, 0, tb), (out, qb1, 0, 0, 1, tb), (out, qc0, 4000, 50, 0, tc)])
     while env.stats["grants"] < 5:
         await env.step()
     await env.run(6)
-    env.withdraw_at[env.cycle] = 1 << out
+    env.withdraw(env.cycle, out, (1 << ta) | (1 << tc))
     await env.run(4)
-    assert not [d for d in env.done_log if d[1] == out], "a withdrawn grant ended early"
     env.pcie[out] = 4096
     await env.run(60)
-    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
+    got = [(t, q, frames, reason) for _, o, q, frames, _, reason, t in env.done_turns(out)]
     dut._log.info("grant ends after a withdraw: %s", got)
-    assert got == [(qa0, 2, "EMPTY"), (qa1, 2, "EMPTY"), (qb0, 0, "WITHDRAWN"),
-                   (qb1, 0, "WITHDRAWN"), (qc0, 0, "WITHDRAWN")]
-    assert sorted({q for _, _, q in log}) == [qa0, qa1]
-    # A withdraw with only the active turn held changes nothing.
-    env.scheduler = turn_grants(env, [(out, qb0, 4000, 50, 0), (out, qb1, 0, 0, 1)])
-    env.withdraw_at[env.cycle + 3] = 1 << out
+    assert got == [(ta, qa0, 0, "WITHDRAWN"), (ta, qa1, 0, "WITHDRAWN"), (tb, qb0, 2, "EMPTY"),
+                   (tb, qb1, 2, "EMPTY"), (tc, qc0, 0, "WITHDRAWN")]
+    assert sorted({q for _, _, q in log}) == [qb0, qb1]
+    # A turn that has sent a frame keeps its grant in service, and its later grants go.
+    await preload(env, [(q, 64) for q in (qa0, qa1) for _ in range(3)])
+    held = env.queued(qa0)
+    env.pcie[out] = 0
+    env.scheduler = turn_grants(env, [(out, qa0, 4000, 50, 0, ta), (out, qa1, 0, 0, 1, ta)])
+    while env.stats["grants"] < 7:
+        await env.step()
+    await env.run(6)
+    env.pcie[out] = 1
+    while not [c for c, o, q in log if q == qa0 and o == out]:
+        await env.step()
+    env.withdraw(env.cycle, out, 1 << ta)
+    await env.run(4)
+    env.pcie[out] = 4096
     await env.run(40)
-    got = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log if o == out]
-    assert got[-2:] == [(qb0, 2, "EMPTY"), (qb1, 2, "EMPTY")]
+    got = [(q, frames, reason) for _, o, q, frames, _, reason, _ in env.done_turns(out)]
+    assert got[-2:] == [(qa0, held, "EMPTY"), (qa1, 0, "WITHDRAWN")], f"{got[-2:]}"
     env.scheduler = standard_scheduler(env)
     await env.drain()
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_withdraw_at_commit(dut):
-    """A withdraw in every cycle around the hand-over from one turn to the next. A turn
-    whose first frame commits in the withdraw cycle is in service and keeps going. In
-    the cycle before, it is still behind the active grant and is withdrawn."""
+    """A withdraw of the second and third turns in every cycle around the hand-over from
+    the first turn. A named grant whose first frame commits in the withdraw cycle or
+    before keeps going, and one whose first frame would commit later is withdrawn."""
     env = QmEnv(dut, config_from_env(), seed=24)
     await env.start()
     out = 2 % env.outputs
     fa, fb = owned_funcs(env, out)[:2]
     qa, qb, qc = queue_of(env, fa, 0), queue_of(env, fb, 0), queue_of(env, fb, 1)
-    seen = {"withdrawn": 0, "kept": 0, "at_handover": 0, "at_first_commit": 0}
+    seen = {"withdrawn": 0, "kept": 0, "at_handover": 0, "at_first_commit": 0,
+            "after_first_commit": 0}
     for offset in range(0, 14):
         await preload(env, [(qa, 64)] * 4 + [(qb, 64)] * 2 + [(qc, 64)])
         log, commit_probe = commit_log(env)
@@ -682,21 +694,28 @@ async def test_withdraw_at_commit(dut):
 
         env.probe = probe
         start = env.cycle
+        ta, tb, tc = 1, 2, 3
         env.scheduler = turn_grants(env, [
-            (out, qa, 4000, 50, 0), (out, qb, 4000, 50, 0), (out, qc, 4000, 50, 0)])
+            (out, qa, 4000, 50, 0, ta), (out, qb, 4000, 50, 0, tb), (out, qc, 4000, 50, 0, tc)])
         w = start + offset
-        env.withdraw_at[w] = 1 << out
-        await env.run(40)
+        mask = 0
+        for _ in range(40):
+            if env.cycle == w:
+                # Only turns already taken may be named.
+                mask = sum(1 << t for i, t in ((1, tb), (2, tc)) if i in accepted)
+                if mask:
+                    env.withdraw(w, out, mask)
+            await env.step()
         ends = [(q, frames, reason) for _, o, q, frames, _, reason in env.done_log[-3:]]
         takes = [(c, q) for c, o, q in log if o == out]
         a_last = max(c for c, q in takes if q == qa)
         dut._log.info("withdraw at %+d of the first turn's last frame: %s", w - a_last, ends)
         assert ends[0] == (qa, 4, "EMPTY")
-        # A grant is withdrawn when it is held behind the active one at the withdraw.
-        expect_b = accepted[1] < w <= a_last
+        # A named grant is withdrawn when its first frame would commit after the withdraw.
+        expect_b = bool(mask >> tb & 1) and w <= a_last
         b_takes = [c for c, q in takes if q == qb]
         ahead_of_c = a_last if expect_b else max(b_takes)
-        expect_c = accepted[2] < w <= ahead_of_c
+        expect_c = bool(mask >> tc & 1) and w <= ahead_of_c
         assert (ends[1][2] == "WITHDRAWN") == expect_b, f"second turn {ends[1]}"
         assert (ends[2][2] == "WITHDRAWN") == expect_c, f"third turn {ends[2]}"
         if expect_b:
@@ -708,10 +727,12 @@ async def test_withdraw_at_commit(dut):
             b_first = min(c for c, q in takes if q == qb)
             assert b_first == a_last + 1, "the hand-over lost a cycle"
             seen["at_first_commit"] += w == b_first
+            seen["after_first_commit"] += w == b_first + 1
         env.scheduler = standard_scheduler(env)
         await env.drain()
     dut._log.info("hand-over cases: %s", seen)
-    assert seen["at_handover"] and seen["at_first_commit"], f"hand-over cycle not hit: {seen}"
+    assert seen["at_handover"] and seen["at_first_commit"] and seen["after_first_commit"], (
+        f"hand-over cycle not hit: {seen}")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -861,7 +882,11 @@ async def test_random_stops(dut):
     for _ in range(6000):
         for o in range(env.outputs):
             if rng.random() < 0.02:
-                env.withdraw_at[env.cycle] = env.withdraw_at.get(env.cycle, 0) | (1 << o)
+                # Turns held and closed, never the one that may still grow
+                turns = {g.turn for g in env.grant_active[o]} - {env.turn_last[o]}
+                mask = sum(1 << t for t in turns if rng.random() < 0.7)
+                if mask:
+                    env.withdraw(env.cycle, o, mask)
             if rng.random() < 0.01:
                 paused[(o, rng.randrange(env.classes))] = env.cycle + rng.randint(2, 60)
         if rng.random() < 0.01:

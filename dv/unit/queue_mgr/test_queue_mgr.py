@@ -12,7 +12,7 @@ from sim import BUILD, ROOT, rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_ram_1rw.sv", "hum_ram_1r1w.sv", "hum_ffs.sv", "hum_rr_arb.sv",
            "hum_fifo.sv", "hum_qm_pd_store.sv", "hum_qm_free_list.sv", "hum_qm_tables.sv",
-           "hum_qm_grant_engine.sv", "hum_queue_mgr.sv"]
+           "hum_qm_grant_search.sv", "hum_qm_grant_engine.sv", "hum_queue_mgr.sv"]
 
 DIRECTED = ["test_random_traffic", "test_same_cycle_enqueue", "test_grant_ends",
             "test_pcie_wait", "test_slot_credits", "test_flush", "test_pd_exhaustion",
