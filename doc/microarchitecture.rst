@@ -329,7 +329,28 @@ Schedulers and queue manager
   ends with no frame passes on the credit and count that it would have used,
   its own when ``cont`` is clear. When several reasons hold for a grant with no
   frame, the first of these is reported: ``GRANT_WITHDRAWN``, ``GRANT_ABORT`` or
-  ``GRANT_PAUSED``, ``GRANT_EMPTY``, ``GRANT_DESC``, ``GRANT_CREDIT``.
+  ``GRANT_PAUSED``, ``GRANT_EMPTY``, ``GRANT_DESC``, ``GRANT_CREDIT``. Every done
+  carries the ``turn`` of its grant.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Done reason
+       - The grant ended because
+     * - ``GRANT_CREDIT``
+       - the credit left was not positive after its last frame, or when it
+         became active
+     * - ``GRANT_EMPTY``
+       - its queue held no frame
+     * - ``GRANT_DESC``
+       - no descriptor was left
+     * - ``GRANT_ABORT``
+       - ``func_stop`` of its function or a flush of its queue
+     * - ``GRANT_WITHDRAWN``
+       - a withdraw named its turn before it had taken a frame (no frame,
+         no bytes)
+     * - ``GRANT_PAUSED``
+       - ``pause`` of its class
 
   The host scheduler keeps up to four grants outstanding and issues the class
   grants of one function turn back to back. The first grant issued while no
@@ -705,23 +726,31 @@ Contracts added with the lossless and transmit paths
 These contracts are shared by units that are built side by side. Each unit's
 own section gives the detail.
 
-``withdraw[o]`` (queue manager input, pulse)
-  Takes back the turns decided ahead of service on output ``o``. A turn is a
-  grant with ``cont`` clear and the grants with ``cont`` set that follow it.
-  The oldest grant that has not ended is the active one, and its turn is in
-  service and is never withdrawn. Every grant held behind it, from the first
-  grant that starts a turn onward, ends with no frame and reason
-  ``GRANT_WITHDRAWN`` when the engine reaches it. Dones of withdrawn grants come
-  in grant order like any other done, so the scheduler refunds exactly the
-  turns that report ``GRANT_WITHDRAWN``. A withdrawn grant passes no credit on.
+``withdraw_turns[o]`` (queue manager input, ``TURNS`` bits, pulse)
+  Names turns of output ``o`` to take back. Every grant carries the number of
+  its turn (``grant.turn``), and numbers are distinct among the turns in flight
+  on one output. The scheduler drives the mask from a flop and never names the
+  turn of the grant it offers in the same cycle, nor issues a further grant of a
+  named turn. A nonzero mask is one withdraw, one cycle long.
 
-  The withdraw applies to the grants held at the start of its cycle, and a grant
-  taken in that cycle is not withdrawn. The first frame of a turn commits in the
-  cycle after the last frame of the turn before it. A withdraw in the cycle of
-  that first frame finds the new turn active, so the frame is sent and the turn
-  goes on. A withdraw one cycle earlier, in the cycle of the last frame before
-  it, finds the new turn still held behind and withdraws it, and its first frame
-  is not sent.
+  In the withdraw cycle the grant engine ends every grant it holds for ``o``
+  whose turn is named and that has committed no frame before that cycle, the
+  active grant included, with reason ``GRANT_WITHDRAWN``, no bytes and no
+  frames. A grant whose first frame commits in the withdraw cycle keeps that
+  frame and is kept, so the withdraw never holds back a commit. Grants of a
+  named turn behind a kept grant of the same turn are still withdrawn, since
+  they have taken no frame. Every other grant ends as usual. Dones come in
+  grant order, withdrawn or not, and a withdrawn grant passes no credit on, so
+  the grant after it sees the credit from before it. After its withdrawn done
+  no frame is committed for a grant.
+
+  The frame committed in cycle ``t`` was read in ``t - 1``. A grant named in
+  the cycle in which it would read its first frame, as the active grant or as
+  the grant the read moves to when the active one ends, is withdrawn, and the
+  read goes to the next grant that can send. The three cases (withdraw in the
+  cycle of the first frame, one cycle before it and one cycle after it) are
+  the cover properties ``c_withdraw_first_deq_same``, ``_before`` and
+  ``_after`` of the grant engine.
 
 ``pause[o][c]`` (queue manager input, level)
   Received PFC on the transmit side, tied low on the receive side. No frame of a
@@ -1215,9 +1244,25 @@ end in that cycle.
   a grant of a function in FLR, waiting behind a grant that waits for a
   stalled host's PCIe credit or slots, kept its queue for as long as the host
   stalled, and the flush of that queue was never taken.
+* Each slot keeps the turn of its grant. A withdraw compares the named mask
+  against every slot's turn. A named slot behind the active one is marked
+  withdrawn and ends, like a dead grant, when the successor search reaches it.
+  The active slot ends at once when it is named, has committed no frame and
+  commits none in that cycle. Its pending PD read, if any, is dropped, and the
+  PD read of that cycle goes to the grant the search finds behind it.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.
+* ``hum_qm_grant_search`` holds the successor search and the end reasons of the
+  grants it skips. The rest of the slot ring, the PD read and the results stay in
+  ``hum_qm_grant_engine``.
+
+A ready active grant that can send (queue not empty, credit and descriptors
+left, a free output slot and the PCIe credit it waited for, if any) requests
+the PD read in the same cycle (``a_send_progress``). The read port is shared
+with the other outputs and the flush. A held grant behind the active one is
+served only after every grant ahead of it has ended, so its wait is bounded by
+the frames those grants may still send, not by a fixed count of cycles.
 
 Memories
 ~~~~~~~~
@@ -1301,6 +1346,17 @@ credits the bound is 0.84 frames per cycle, and the engine reaches 0.71 with
 eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
 engine's eight slots filled and avoid class grants that cannot send, which it
 can tell from ``q_nonempty`` and from the dones of its turn.
+
+The eight-class case was measured again with the withdraw by turn in place, and
+its figures are unchanged: 0.7056 frames per cycle, 5,702 cycles lost to grant
+start and 185 with no grant held. In those 20,000 cycles 16,682 grants ended and
+14,112 frames left, 0.846 frames per grant. All eight slots were held in 3,318
+cycles, and in each of them the stand-in scheduler offered a grant that the
+engine could not take. Because every grant holds its slot until its done and
+dones leave in grant order, the rate is at most the frames per grant times the
+share of cycles that take a grant. Reaching 0.8267 with this stimulus needs a
+grant taken in at least 97.7 % of the cycles, against 83.4 % now. The engine
+still serves its grants in grant order, and the case stays a listed known issue.
 
 Function-level reset unit
 -------------------------

@@ -467,7 +467,7 @@ async def test_turn_rate(dut):
 
     eng = dut.u_dut.g_out[out].u_engine
     ring = 2 * len(eng.state)
-    held = {"sum": 0, "full": 0}
+    held = {"sum": 0, "full": 0, "refused": 0}
 
     def probe():
         cause = qm_read_cause(dut.u_dut, out)
@@ -476,6 +476,8 @@ async def test_turn_rate(dut):
             count = (int(eng.wr.value) - int(eng.dn.value)) % ring
             held["sum"] += count
             held["full"] += count == len(eng.state)
+            offered = int(dut.grant_valid.value) >> out & 1
+            held["refused"] += offered and not int(dut.grant_ready.value) >> out & 1
             if int(dut.pcie_take_valid.value) & (1 << out):
                 cycles["frames"] += 1
             else:
@@ -498,8 +500,9 @@ async def test_turn_rate(dut):
             ends[key] = ends.get(key, 0) + 1
     dut._log.info("turns over %d queues: %.4f frames per cycle, lost cycles %s, grant ends %s",
                   len(queues), rate, lost, ends)
-    dut._log.info("grants held: %.2f on average, all %d slots held in %d cycles",
-                  held["sum"] / cycles["n"], len(eng.state), held["full"])
+    dut._log.info("grants held: %.2f on average, all %d slots held in %d cycles, "
+                  "a grant offered and not taken in %d cycles",
+                  held["sum"] / cycles["n"], len(eng.state), held["full"], held["refused"])
     env.scheduler = standard_scheduler(env)
     await env.drain()
     assert rate >= 0.8267, "one output below 0.8267 frames per cycle"
