@@ -109,10 +109,10 @@ module hum_qm_formal
 
   // Stops end grants early but do not move PDs, so they are left out to keep the
   // proof short.
-  assign pcie_credit    = '1;
+  assign pcie_credit = '1;
   assign withdraw_turns = '0;
-  assign pause          = '0;
-  assign func_stop      = '0;
+  assign pause       = '0;
+  assign func_stop   = '0;
 
   hum_queue_mgr #(
       .QM(QM)
