@@ -142,11 +142,11 @@ Small build
      - 726
      - ``g_bank[1].u_link_bank.u_link.macro`` to ``g_bank[3].u_link_bank.buf_next[15]``
    * - ``hum_queue_mgr``
-     - 62,635
+     - 63,619
      - 72
-     - 433
-     - 252
-     - ``u_tables.u_pd_store.g_bank[0].u_ram.macro`` to ``u_tables.u_pd_store.g_bank[1].u_ram.macro``
+     - 494
+     - 320
+     - ``g_out[1].u_engine.turn[1][2]`` to ``u_tables.u_pd_store.fwd_data_q[25]``
    * - ``hum_read_engine``
      - 18,320
      - 0
@@ -496,11 +496,14 @@ scheduler's fast pick was reworked. The tightest paths are these.
   forwarded, and FLR and the unlimited flag select among results computed
   without them. The outputs keep their cycle. This gives 555 ps in the small
   build and 416 ps in the large build.
-* Queue manager, small build (252 ps). A PD read from one bank decides the
-  grant engine's commit and next read address, which addresses another PD
-  bank. This is the one-cycle turnaround that lets a queue stream one frame
-  per cycle, so it is not pipelined. The layout must keep the PD banks close
-  to the grant engines.
+* Queue manager, small build (320 ps, 252 ps before the withdraw by turn). A
+  PD read from one bank decides the grant engine's commit and next read
+  address, which addresses another PD bank. This is the one-cycle turnaround
+  that lets a queue stream one frame per cycle, so it is not pipelined. The
+  layout must keep the PD banks close to the grant engines. The worst path now
+  starts at the turn register of a grant slot, which selects the slot's bit of
+  ``withdraw_turns``. That bit holds back the idle read of a named active
+  grant, so it reaches the PD read address.
 * Queue manager, large build (179 ps). The registered row index of a tiled
   PD bank selects the macro row that feeds the forwarding register
   (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) comes
