@@ -208,11 +208,11 @@ Small build
      - 916
      - ``g_bank[5].u_link_bank.fwd_hit`` to ``g_bank[1].u_link_bank.buf_next[3]``
    * - ``hum_queue_mgr.tx``
-     - 49,328
+     - 49,679
      - 40
-     - 664
-     - 450
-     - ``u_tables.u_pd_store.g_bank[3].u_ram.macro`` to ``u_tables.u_pd_store.fwd_data_q[0]``
+     - 648
+     - 419
+     - ``g_out[0].u_engine.turn[7][2]`` to ``u_tables.u_pd_store.fwd_data_q[0]``
    * - ``hum_read_engine.tx``
      - 10,764
      - 0
@@ -503,7 +503,9 @@ scheduler's fast pick was reworked. The tightest paths are these.
   layout must keep the PD banks close to the grant engines. The worst path now
   starts at the turn register of a grant slot, which selects the slot's bit of
   ``withdraw_turns``. That bit holds back the idle read of a named active
-  grant, so it reaches the PD read address.
+  grant, so it reaches the PD read address. The TX instance (419 ps, 450 ps
+  before) has the same worst path in the unit run, and the top level ties its
+  mask to zero.
 * Queue manager, large build (179 ps). The registered row index of a tiled
   PD bank selects the macro row that feeds the forwarding register
   (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) comes
