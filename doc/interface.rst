@@ -892,7 +892,8 @@ credit is not part of eligibility.
 255. The host keeps a virtual time ``V``. Among eligible functions the
 scheduler picks the smallest ``max(T[f] - V, 0)``, ties going to the first
 function at or after a round-robin pointer, which then moves past the winner.
-The decision's start tag is ``max(V, T[f])``. ``V`` takes the start tag and
+The decision's start tag is ``T[f]``, or for a function below ``V`` (a joiner,
+see below) ``max(T[f], Vs)``. ``V`` takes the start tag and
 ``T[f]`` grows by the fixed charge ``2048 / w[f]``. Tags have ``tag_frac`` (4)
 fraction bits, and the charge is exact over any run of decisions to within one
 unit of ``2^-4``: the integer part of ``2048 * 16 / w`` is added each time, and
@@ -900,20 +901,38 @@ a residue of the remainders adds one more unit whenever it reaches ``w``.
 
 **Turns decided ahead.** A decision starts a *turn* of its function, which
 is served by one or more grants. Turns can be decided before the grant engine
-reaches them. A turn is *in service* once one of its grants is the oldest that
-the grant engine holds for the host, and it then always runs to its end. The
-tag of a function that is not eligible is raised to the start tag of the
-latest turn in service. When an eligible function has a tag below ``V``, the
-scheduler takes back every turn that is not in service:
+reaches them. A turn *finishes* when the done of its last grant reaches the
+scheduler, or when it ends without a grant. The host keeps a service virtual
+time ``Vs``, the start tag of the oldest turn that has not finished and has
+not been named by a withdraw. The tag of a function that is not eligible is
+raised to ``Vs``.
 
-* their grants end without a frame (done reason ``GRANT_WITHDRAWN``),
-* the tag, residue, byte credit, class deficits and class pointer of each
-  function concerned return to their values before its oldest turn taken
-  back, and
-* ``V`` returns to the start tag of the turn in service.
+**Withdraw.** A function that is eligible with ``T[f] < V`` while ``Vs < V``
+has joined behind turns decided ahead. Its start tag is ``s = max(T[f], Vs)``,
+taken from the state before any decision in the same cycle. When several
+functions join in one cycle, the lowest-numbered is taken, and the others are
+found again once this withdraw is done. The scheduler offers no new grant
+until it has named every turn decided and not finished whose start tag is
+above ``s``, which it does in one cycle. Then:
 
-A function that becomes backlogged therefore waits at most for the turn in
-service. The order of decisions after a withdraw is not specified.
+* a named turn that has issued no grant is refunded at once,
+* ``withdraw_turns`` carries the numbers of the named turns that have issued a
+  grant, for one cycle, and no grant of a named turn is issued afterwards,
+* the grant engine ends each grant of a named turn that has dequeued no frame
+  before that cycle with reason ``GRANT_WITHDRAWN``, bytes 0 and frames 0, and
+  every other grant as usual, with dones in grant order,
+* a named turn whose grants all end ``GRANT_WITHDRAWN`` is refunded: the tag,
+  residue, byte credit, class deficits and class pointer of its function
+  return to their values before the turn,
+* a named turn with any other done is kept and charged in full, and a positive
+  byte credit it leaves is cleared,
+* ``V`` takes ``s``, a function with a named turn not yet refunded or kept is
+  not decided, and a decision whose search started before the naming is
+  dropped uncharged and made again.
+
+A function that becomes backlogged therefore waits for turns that start no
+later than it does, and for named turns that had already sent a frame. The
+order of decisions after a withdraw is not specified.
 
 **Weight commit.** Decisions go on while a commit is pending. Each host
 scheduler divides the charges of the changed shadow weights, one function in
@@ -1617,9 +1636,7 @@ Known issues
   while every grant slot of the queue manager is full. Whether the FLR can
   complete before such a grant is taken, and the grant then serve the next
   tenant of the function, has not been shown either way.
-* The host schedulers withdraw only turns that have issued no grant. The queue
-  manager can start a held turn up to eight cycles before the scheduler sees
-  the done that ends the turn before it, so a withdraw of granted turns could
-  refund a turn that is being sent. A function that becomes backlogged can
-  therefore wait behind turns already granted, and the fairness bound can be
-  exceeded for it.
+* A function that becomes backlogged waits behind every named turn that the
+  queue manager had already started, each up to its credit of 2,048 bytes plus
+  one frame. The fairness bound holds for it only while those turns are within
+  what the bound allows.

@@ -612,18 +612,22 @@ PCIe credit.
 
 * ``hum_rx_sched_wfq`` holds the tags, residues, virtual times and charge
   tables, makes the decisions and keeps up to four decided turns in a queue.
-* ``hum_rx_sched_turn`` takes turns from that queue, issues their class grants
-  and keeps byte credits, DWRR deficits and the grants in flight.
+* ``hum_rx_sched_turn`` takes turns from that queue, issues their class grants,
+  keeps byte credits and DWRR deficits, numbers the turns and names them for
+  a withdraw. Under it, ``hum_rx_sched_class`` chooses the class of each pick,
+  ``hum_rx_sched_pend`` keeps the grants in flight and ``hum_rx_sched_rows``
+  holds the function rows.
 * ``hum_rx_sched_div`` is the shift-subtract divider of the charges.
 
 Each decided turn carries a record (``sched_turn_t``) with its start tag and
-the residue before its charge, and the first grant of the turn carries it on.
+the residue before its charge. The turn engine keeps the record in the turn's
+row entry until the entry retires.
 
 **Function rows.** Byte credit, class deficits and class pointer of each
 function form one row of a 1R1W RAM (``hum_ram_1r1w``). The RAM is read at the
 address of the turn queue's head, and a turn starts only on the row read for
-it in the previous cycle. The turn engine copies the row into one of five
-entries, and picks and dones work on the entry, found through the slot that
+it in the previous cycle. The turn engine copies the row into one of nine
+entries (the turn being picked and one per grant slot), and picks and dones work on the entry, found through the slot that
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A turn does not start
 while its function holds an entry, so a row is never in the RAM and in an
@@ -661,33 +665,60 @@ than read back through a mux. This keeps the encode, the index mux and the
 compare per function out of the cycle in which the pointer selects the tag to
 write.
 
+**Turn numbers.** A turn gets its number when its first grant is issued, from
+a counter modulo 16, and keeps it in its entry. A turn with no grant never
+takes a number. Every entry that has a number is unfinished, and there are at
+most nine, so numbers never repeat in flight. Each grant carries its turn's
+number and each done must return it.
+
 **Two virtual times.** ``vtime`` is the start tag of the latest decision and
-keys the search. ``vserve`` is the start tag of the latest turn in service,
-which is the turn of the oldest grant the queue manager holds (a turn that
-ends without any grant, with nothing in flight, also counts). Tags behind
-``vserve`` are raised to it, so a function that joins starts no earlier than
-the turn in service.
+keys the search. ``vserve`` is the service virtual time, the start tag of the
+oldest turn that has not finished and is not named: the turn of the oldest
+grant in flight, else the turn being picked, else the head of the turn queue.
+It holds while nothing is unfinished and while a withdraw is pending. Tags
+behind ``vserve`` are raised to it, and a winner whose tag is below ``vtime``
+starts at ``max(T, vserve)``, so a function that joins starts no earlier than
+the oldest turn that still runs and no later than its own tag allows.
 
-**Withdraw.** When an eligible function has a tag below ``vtime`` and
-``vtime`` differs from ``vserve``, the scheduler holds grant issue and turn
-starts for a cycle, then raises ``withdraw`` in a cycle with no grant on offer.
-In that cycle:
+**Withdraw.** A *joiner* is an eligible function whose tag is below ``vtime``
+while ``vtime`` is above ``vserve``. The detect uses the tags and virtual
+times before the decision of the same cycle, and takes the lowest-numbered
+joiner. Its start tag ``max(T, vserve)`` is registered as ``join_tag``, grant
+issue and turn starts hold, and once no grant is on offer (normally the next
+cycle) the scheduler names, in one cycle, every turn decided and not finished
+whose start tag is above ``join_tag``. Start tags rise in decision order, so
+the named turns are the youngest. In the naming cycle:
 
-* the turn queue is emptied, and the turn being picked is dropped unless it is
-  in service,
-* grants in flight behind the oldest, from the first one with ``cont`` clear,
-  are marked as withdrawn, and their dones must report ``GRANT_WITHDRAWN``,
-* every function with a turn taken back gets back the tag and residue of its
-  oldest such turn, and the row entry of a started turn is dropped without a
-  write-back, so the RAM keeps the credit, deficits and class pointer from
-  before the turn, and
-* ``vtime`` takes ``vserve``.
+* named turns still in the turn queue are dropped, and each function with one
+  gets back the tag and residue of its oldest,
+* the turn being picked, if named, stops issuing grants,
+* each named entry is flagged, and the numbers of named turns that issued a
+  grant are registered into ``withdraw_turns``, which is high for the next
+  cycle only,
+* ``vtime`` takes ``join_tag``, and ``vserve`` is lowered to it if a turn that
+  is now named had raised it, and
+* a search in flight is marked void.
 
-Decisions resume two cycles later, once the keys follow the refunded tags.
-A search in flight at the withdraw is discarded. Until the queue manager has
-its ``withdraw`` input, the top level builds the scheduler with
-``WITHDRAW_GRANTS`` clear, and a turn then counts as in service from its first
-grant, so only turns that have issued no grant are taken back.
+A named entry retires like any other. If every done of its turn came back
+``GRANT_WITHDRAWN`` (or the turn had issued no grant), the turn is refunded:
+the tag and residue go back to the record, and the entry is dropped, so the row
+RAM keeps the credit, deficits and class pointer from before the turn. Any
+other done keeps the turn, which is then charged in full and written back,
+with a positive credit cleared because the turn was cut short. A function with
+a named entry is masked from the decisions until the entry retires, so no
+decision is charged on a tag that a refund will still rewind. Every search
+that ran in the window (launched before the naming cycle) has its result
+dropped uncharged and is searched again, which covers the decisions of the
+search latency plus the decision pipeline. A decision made in the detect
+cycle itself is either the joiner's own, at ``join_tag``, or has a start tag
+compared in the naming cycle like any queued turn. Decisions resume two
+cycles after the naming cycle, once the keys follow the refunded tags.
+
+``vtime`` goes back to ``join_tag`` rather than to the largest start tag
+still kept. Kept turns that are not named start at or below ``join_tag``, and
+a named turn that is kept is one the queue manager had already started, so
+taking its start tag would put the joiner below ``vtime`` again and repeat the
+withdraw.
 
 **Weight commit.** The charge tables are kept twice, for the active and for
 the shadow weights. The divider works through every function whose shadow

@@ -38,6 +38,9 @@ rtl/rx/hum_rx_admission.sv
 rtl/rx/hum_rx_sched_pkg.sv
 rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_sched_wfq.sv
+rtl/rx/hum_rx_sched_class.sv
+rtl/rx/hum_rx_sched_pend.sv
+rtl/rx/hum_rx_sched_rows.sv
 rtl/rx/hum_rx_sched_turn.sv
 rtl/rx/hum_rx_host_sched.sv
 rtl/rx/hum_pfc_wdog.sv

@@ -6,7 +6,6 @@ module hum_rx_host_sched
     parameter type grant_t = hum_pkg::qm_grant_t,
     parameter type done_t = hum_pkg::qm_grant_done_t,
     parameter type turn_t = hum_rx_sched_pkg::sched_turn_t,
-    parameter bit WITHDRAW_GRANTS = 1'b1,  // the queue manager can withdraw grants it holds
     localparam int unsigned NF = CFG.funcs_per_host,
     localparam int unsigned NC = CFG.classes,
     localparam int unsigned RET_W = 8  // descriptor and PCIe credit returns
@@ -40,10 +39,10 @@ module hum_rx_host_sched
     input logic [NCELL_W-1:0] pcie_refund_cells,
 
     // Grants
-    output logic   grant_valid,
-    input  logic   grant_ready,
+    output logic grant_valid,
+    input logic grant_ready,
     output grant_t grant,
-    output logic   withdraw,
+    output logic [TURNS-1:0] withdraw_turns,
 
     input logic  done_valid,
     input done_t done,
@@ -104,6 +103,7 @@ module hum_rx_host_sched
   // ELIGIBILITY
   logic [NF-1:0]             backlog;
   logic [NF-1:0]             eligible;
+  logic [NF-1:0]             refund_wait;
   logic [NF-1:0][DESC_W-1:0] desc_cnt;
 
   always_comb begin
@@ -114,25 +114,28 @@ module hum_rx_host_sched
   end
 
   // WFQ DECISIONS AND TURN ENGINE
-  logic                    turn_valid;
-  logic                    turn_pop;
-  turn_t                   turn_head;
-  logic                    serve_valid;
-  logic  [      TAG_W-1:0] serve_tag;
-  logic                    issue_busy;
-  logic                    hold;
-  logic  [GRANT_DEPTH-1:0] restore_valid;
-  turn_t [GRANT_DEPTH-1:0] restore;
-  logic  [     LIDX_W-1:0] done_local;
+  logic               turn_valid;
+  logic               turn_pop;
+  turn_t              turn_head;
+  logic               serve_valid;
+  logic  [ TAG_W-1:0] serve_tag;
+  logic               issue_busy;
+  logic               hold;
+  logic               name;
+  logic  [ TAG_W-1:0] join_tag;
+  logic               refund_valid;
+  turn_t              refund_rec;
+  logic  [LIDX_W-1:0] done_local;
 
+  // A function waiting for the outcome of a named turn is not decided again
+  // until the turn is refunded or kept.
   hum_rx_sched_wfq #(
-      .CFG     (CFG),
-      .turn_t  (turn_t),
-      .RESTORES(GRANT_DEPTH)
+      .CFG   (CFG),
+      .turn_t(turn_t)
   ) u_wfq (
       .clk          (clk),
       .rst_n        (rst_n),
-      .eligible     (eligible),
+      .eligible     (eligible & ~refund_wait),
       .flr          (flr),
       .weight       (func_weight),
       .shadow_weight(shadow_weight),
@@ -146,44 +149,47 @@ module hum_rx_host_sched
       .serve_tag    (serve_tag),
       .issue_busy   (issue_busy),
       .hold         (hold),
-      .withdraw     (withdraw),
-      .restore_valid(restore_valid),
-      .restore      (restore)
+      .name         (name),
+      .join_tag     (join_tag),
+      .refund_valid (refund_valid),
+      .refund_rec   (refund_rec)
   );
 
   hum_rx_sched_turn #(
-      .CFG            (CFG),
-      .grant_t        (grant_t),
-      .done_t         (done_t),
-      .turn_t         (turn_t),
-      .GRANT_DEPTH    (GRANT_DEPTH),
-      .WITHDRAW_GRANTS(WITHDRAW_GRANTS)
+      .CFG        (CFG),
+      .grant_t    (grant_t),
+      .done_t     (done_t),
+      .turn_t     (turn_t),
+      .GRANT_DEPTH(GRANT_DEPTH)
   ) u_turn (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .host_base    (host_base),
-      .func_enable  (func_enable),
-      .class_strict (class_strict),
-      .class_quantum(class_quantum),
-      .q_nonempty   (q_nonempty),
-      .flr          (flr),
-      .desc_cnt     (desc_cnt),
-      .turn_valid   (turn_valid),
-      .turn_pop     (turn_pop),
-      .turn_head    (turn_head),
-      .serve_valid  (serve_valid),
-      .serve_tag    (serve_tag),
-      .issue_busy   (issue_busy),
-      .hold         (hold),
-      .withdraw     (withdraw),
-      .restore_valid(restore_valid),
-      .restore      (restore),
-      .grant_valid  (grant_valid),
-      .grant_ready  (grant_ready),
-      .grant        (grant),
-      .done_valid   (done_valid),
-      .done         (done),
-      .done_local   (done_local)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .host_base     (host_base),
+      .func_enable   (func_enable),
+      .class_strict  (class_strict),
+      .class_quantum (class_quantum),
+      .q_nonempty    (q_nonempty),
+      .flr           (flr),
+      .desc_cnt      (desc_cnt),
+      .turn_valid    (turn_valid),
+      .turn_pop      (turn_pop),
+      .turn_head     (turn_head),
+      .serve_valid   (serve_valid),
+      .serve_tag     (serve_tag),
+      .issue_busy    (issue_busy),
+      .hold          (hold),
+      .name          (name),
+      .join_tag      (join_tag),
+      .withdraw_turns(withdraw_turns),
+      .refund_valid  (refund_valid),
+      .refund_rec    (refund_rec),
+      .refund_wait   (refund_wait),
+      .grant_valid   (grant_valid),
+      .grant_ready   (grant_ready),
+      .grant         (grant),
+      .done_valid    (done_valid),
+      .done          (done),
+      .done_local    (done_local)
   );
 
   // DESCRIPTOR COUNTS

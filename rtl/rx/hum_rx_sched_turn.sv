@@ -7,7 +7,6 @@ module hum_rx_sched_turn
     parameter type done_t = hum_pkg::qm_grant_done_t,
     parameter type turn_t = hum_rx_sched_pkg::sched_turn_t,
     parameter int unsigned GRANT_DEPTH = 4,  // grants the queue manager holds per output
-    parameter bit WITHDRAW_GRANTS = 1'b1,  // the queue manager can withdraw grants it holds
     localparam int unsigned NF = CFG.funcs_per_host,
     localparam int unsigned NC = CFG.classes,
     localparam int unsigned LIDX_W = $clog2(NF),
@@ -37,11 +36,14 @@ module hum_rx_sched_turn
     output logic [TAG_W-1:0] serve_tag,
 
     // Withdraw
-    output logic                    issue_busy,
-    input  logic                    hold,
-    input  logic                    withdraw,
-    output logic  [GRANT_DEPTH-1:0] restore_valid,
-    output turn_t [GRANT_DEPTH-1:0] restore,
+    output logic              issue_busy,
+    input  logic              hold,
+    input  logic              name,
+    input  logic  [TAG_W-1:0] join_tag,
+    output logic  [TURNS-1:0] withdraw_turns,
+    output logic              refund_valid,
+    output turn_t             refund_rec,
+    output logic  [   NF-1:0] refund_wait,     // a named turn of the function is open
 
     // Grants
     output logic   grant_valid,
@@ -84,11 +86,7 @@ module hum_rx_sched_turn
     deficit_t added;  // deficit given at the pick, taken back if the grant finds no credit
     deficit_t visit;  // class deficit after the pick
     logic last;  // last grant of a closed turn
-    logic first;  // first grant of its turn, which carries the turn's records
-    logic opens;  // issued with cont clear
-    logic gone;  // withdrawn, its done still to come
-    turn_t rec;
-    logic [SLOT_W-1:0] slot;  // row entry of its function
+    logic [SLOT_W-1:0] slot;  // row entry of its turn
   } issued_t;
 
   // Saturate a wide signed sum into a byte credit
@@ -102,17 +100,22 @@ module hum_rx_sched_turn
   // The rows live in a 1R1W RAM. A turn copies its function's row into an entry
   // when it starts, and picks and dones work on the entry until the turn has
   // ended and its last grant is done. The entry is then written back, or dropped
-  // if the turn was withdrawn or its function entered FLR (the row then reads as
+  // if the turn was refunded or its function entered FLR (the row then reads as
   // zero), so a done that comes after the FLR ended changes nothing. A turn never
   // starts while its function holds an entry.
   logic        [    ENTRIES-1:0]             ent_valid;
-  logic        [    ENTRIES-1:0]             ent_drop;  // withdrawn, not written back
+  logic        [    ENTRIES-1:0]             ent_drop;  // FLR, not written back
+  turn_t       [    ENTRIES-1:0]             ent_rec;
+  logic        [    ENTRIES-1:0][TURN_W-1:0] ent_turn;
+  logic        [    ENTRIES-1:0]             ent_open;  // a grant was issued, so it has a number
+  logic        [    ENTRIES-1:0]             ent_named;
+  logic        [    ENTRIES-1:0]             ent_kept;  // a done came back not withdrawn
+  logic        [     TURN_W-1:0]             next_turn;
   logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
   row_t        [    ENTRIES-1:0]             ent_row;
   logic        [     SLOT_W-1:0]             cur;  // entry of the turn being picked
   row_t                                      cur_row;
   logic        [     CIDX_W-1:0]             turn_ptr;
-  logic        [         NF-1:0]             row_clear;  // row reads as zero after reset or FLR
 
   // TURN ENGINE
   // Class grants of a turn are issued back to back. A grant issued while an
@@ -123,10 +126,7 @@ module hum_rx_sched_turn
   // grants run, and the next turn starts.
   turn_state_e                               turn_state;
   logic        [     LIDX_W-1:0]             turn_func;
-  turn_t                                     turn_rec;
   logic                                      turn_opened;  // its first grant is issued
-  logic                                      turn_served;  // a grant of the turn reached the head
-  logic                                      turn_in_service;
   logic        [         NC-1:0]             issued;  // classes granted in this round of the turn
   logic                                      turn_dead;  // a done of the turn spent its credit
   logic        [   SETTLE_W-1:0]             settle;
@@ -141,15 +141,13 @@ module hum_rx_sched_turn
   issued_t                                   done_info;  // a done reads only the grant's own fields
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      done_withdrawn;
+  logic        [    ENTRIES-1:0]             ent_above;  // unfinished, start above the joiner
+  logic        [    ENTRIES-1:0]             ent_busy;  // picked or a grant in flight
 
-  // Turn closed early: its youngest grant in flight is marked as its last
-  logic                                      mark_reg;
-  logic        [GRANT_DEPTH-1:0]             mark_pend;
+  logic                                      mark_reg;  // the grant on offer closes its turn
 
   logic        [         NC-1:0]             func_ne;
   logic        [         NC-1:0]             cand_ne;
-  logic        [         NC-1:0]             strict_ne;
-  logic        [         NC-1:0]             weighted_ne;
   logic        [     CIDX_W-1:0]             strict_class;
   logic                                      weighted_found;
   logic        [     CIDX_W-1:0]             weighted_class;
@@ -171,7 +169,7 @@ module hum_rx_sched_turn
   logic                                      pick_last;  // the grant issued now is the round's last
   logic                                      turn_close;
   logic                                      turn_end;
-  logic                                      turn_drop;  // withdrawn before service
+  logic                                      turn_drop;  // named while picked
   logic                                      pick_strict;
   logic                                      pick_weighted;
   logic                                      pick_issue;
@@ -187,9 +185,6 @@ module hum_rx_sched_turn
   assign done_local = done_info.func;
   assign done_withdrawn = (done.reason == GRANT_WITHDRAWN);
   assign func_ne = q_nonempty[turn_func*NC+:NC];
-  assign cand_ne = func_ne & ~issued;
-  assign strict_ne = cand_ne & class_strict;
-  assign weighted_ne = cand_ne & ~class_strict;
   assign turn_credit = cur_row.credit;
   assign turn_desc = desc_cnt[turn_func];
   assign turn_can_send  = (|func_ne) && (turn_desc != '0) && !flr[turn_func]
@@ -211,40 +206,27 @@ module hum_rx_sched_turn
   assign issue_free = (!grant_valid_q || grant_ready) && slot_free && !hold;
   assign issue_busy = grant_valid_q;
 
-  // Strict classes go highest first.
-  always_comb begin
-    strict_class = '0;
-    for (int unsigned c = 0; c < NC; c++) begin
-      if (strict_ne[c]) strict_class = CIDX_W'(c);
-    end
-  end
+  // CLASS CHOICE
+  logic strict_found;
 
-  hum_ffs #(
-      .N(NC)
-  ) u_class_rr (
-      .vec  (weighted_ne),
-      .ptr  (turn_ptr),
-      .found(weighted_found),
-      .index(weighted_class)
+  hum_rx_sched_class #(
+      .CFG(CFG)
+  ) u_class (
+      .class_strict  (class_strict),
+      .class_quantum (class_quantum),
+      .func_ne       (func_ne),
+      .issued        (issued),
+      .deficit       (cur_row.deficit),
+      .ptr           (turn_ptr),
+      .cand_ne       (cand_ne),
+      .strict_found  (strict_found),
+      .strict_class  (strict_class),
+      .weighted_found(weighted_found),
+      .weighted_class(weighted_class),
+      .pick_deficit  (pick_deficit),
+      .visit_deficit (visit_deficit),
+      .next_class    (pick_next_class)
   );
-
-  // A weighted class is given its quantum when it is visited with no deficit
-  // left. If that is still not enough to cover an earlier overshoot, the pick
-  // moves on to the next class in the following cycle. A class that is the only
-  // one backlogged is served at once and its debt forgiven, because no other
-  // class can be owed anything then.
-  // Classes already granted in the round still count as backlogged here.
-  logic          weighted_alone;
-  logic [NC-1:0] weighted_all;
-
-  assign weighted_all = func_ne & ~class_strict;
-  assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
-  assign pick_deficit = cur_row.deficit[weighted_class];
-  assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
-                        : (weighted_alone && (pick_deficit + class_quantum[weighted_class] <= 0))
-                        ? class_quantum[weighted_class]
-                        : pick_deficit + class_quantum[weighted_class];
-  assign pick_next_class = (weighted_class == CIDX_W'(NC - 1)) ? '0 : weighted_class + 1'b1;
 
   // PICK DECISIONS
   // The end test needs the final credit, and the nonempty flags two cycles after
@@ -254,14 +236,14 @@ module hum_rx_sched_turn
       && ((turn_credit <= 0) || (turn_settled && !turn_can_send));
   assign pick_revive = pick_active && !pick_end && turn_exact && turn_settled && turn_dead;
   assign pick_round = pick_active && !pick_end && !turn_dead && turn_exact && turn_settled
-      && !(|strict_ne) && !weighted_found && (issued != '0);
+      && !strict_found && !weighted_found && (issued != '0);
   // A turn whose credit ran out closes without waiting for the grants queued
   // behind, which end empty.
   assign pick_close = pick_active && !turn_exact
-      && (turn_dead ? (turn_credit <= 0) : (!(|strict_ne) && !weighted_found));
-  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && (|strict_ne);
+      && (turn_dead ? (turn_credit <= 0) : (!strict_found && !weighted_found));
+  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && strict_found;
   assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
-      && !(|strict_ne) && weighted_found && (turn_exact || (visit_deficit > 0));
+      && !strict_found && weighted_found && (turn_exact || (visit_deficit > 0));
   assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
   assign pick_class = pick_strict ? strict_class : weighted_class;
   assign pick_last = pick_issue && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
@@ -272,37 +254,40 @@ module hum_rx_sched_turn
   assign turn_end = pick_end || turn_close;
 
   // SERVICE
-  // A turn is in service once a grant of it is the oldest the queue manager
-  // holds, and from then on it is never withdrawn. A turn that ends without a
-  // grant while nothing is in flight counts as served too.
-  assign turn_in_service = turn_served || (pend_valid[0] && (pend[0].func == turn_func))
-      || (!WITHDRAW_GRANTS && turn_opened);
-  assign turn_drop = withdraw && pick_active && !turn_in_service;
-
+  // The oldest unfinished turn that is not named gives the service virtual time.
+  // Named turns form the tail in decision order, so when the oldest grant in
+  // flight belongs to one, the turn being picked is younger and unnamed.
   always_comb begin
     serve_valid = 1'b0;
-    serve_tag   = pend[0].rec.start;
-    if (WITHDRAW_GRANTS && pend_valid[0] && pend[0].first && !pend[0].gone) begin
+    serve_tag   = ent_rec[pend[0].slot].start;
+    if (pend_valid[0] && !ent_named[pend[0].slot]) begin
       serve_valid = 1'b1;
-    end else if (!WITHDRAW_GRANTS && pick_issue && !turn_opened) begin
+    end else if (pick_active && !ent_named[cur]) begin
       serve_valid = 1'b1;
-      serve_tag   = turn_rec.start;
-    end else if (pick_end && !turn_opened && !turn_in_service && !(|pend_valid)
-                 && !grant_valid_q && !withdraw) begin
-      serve_valid = 1'b1;
-      serve_tag   = turn_rec.start;
+      serve_tag   = ent_rec[cur].start;
     end
   end
 
-  // Records of the turns a withdraw takes back, oldest first: those whose first
-  // grant waits behind the oldest grant, then the turn being picked.
+  // NAMING
+  // The mask names the turns that have issued a grant. A turn named before its
+  // first grant has nothing in the queue manager and is refunded when it retires.
+  logic [TURNS-1:0] name_mask;
+
   always_comb begin
-    for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) begin
-      restore_valid[k] = WITHDRAW_GRANTS && pend_valid[k+1] && pend[k+1].first && !pend[k+1].gone;
-      restore[k]       = pend[k+1].rec;
+    name_mask = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      logic [TAG_W-1:0] diff;
+      diff         = ent_rec[e].start - join_tag;
+      ent_above[e] = ent_valid[e] && ent_busy[e] && (diff != '0) && !diff[TAG_W-1];
+      if (ent_above[e] && ent_open[e]) name_mask[ent_turn[e]] = 1'b1;
     end
-    restore_valid[GRANT_DEPTH-1] = pick_active && !turn_in_service;
-    restore[GRANT_DEPTH-1]       = turn_rec;
+  end
+
+  assign turn_drop = name && pick_active && ent_above[cur];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) withdraw_turns <= '0;
+    else withdraw_turns <= name ? name_mask : '0;
   end
 
   // A turn waits until its function holds no entry, which covers its grants in
@@ -327,10 +312,6 @@ module hum_rx_sched_turn
   assign turn_pop = turn_valid && !head_busy && !hold && row_free && head_read
       && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
 
-  always_ff @(posedge clk) begin
-    if (turn_pop) turn_rec <= turn_head;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_state  <= TURN_IDLE;
@@ -338,7 +319,6 @@ module hum_rx_sched_turn
       issued      <= '0;
       turn_dead   <= 1'b0;
       turn_opened <= 1'b0;
-      turn_served <= 1'b0;
       settle      <= '0;
     end else begin
       if (done_turn) settle <= SETTLE_W'(SETTLE);
@@ -349,7 +329,6 @@ module hum_rx_sched_turn
         turn_dead <= 1'b1;
       end
       if (pick_issue) turn_opened <= 1'b1;
-      if (turn_in_service) turn_served <= 1'b1;
 
       case (turn_state)
         TURN_IDLE: begin
@@ -358,7 +337,6 @@ module hum_rx_sched_turn
             issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b0;
-            turn_served <= 1'b0;
             settle      <= '0;
             turn_state  <= TURN_PICK;
           end
@@ -372,7 +350,6 @@ module hum_rx_sched_turn
             issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b0;
-            turn_served <= 1'b0;
             settle      <= '0;
           end else if (turn_end) begin
             turn_state <= TURN_IDLE;
@@ -404,7 +381,7 @@ module hum_rx_sched_turn
 
   always_ff @(posedge clk) begin
     if (pick_issue) begin
-      grant_q.turn <= TURN_W'(cur);
+      grant_q.turn <= turn_opened ? ent_turn[cur] : next_turn;
       grant_q.qid <= queue_of(CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_class));
       grant_q.credit <= turn_credit;
       grant_q.desc <= turn_desc;
@@ -416,10 +393,6 @@ module hum_rx_sched_turn
           added: pick_strict ? '0 : visit_deficit - pick_deficit,
           visit: visit_deficit,
           last: pick_last,
-          first: !turn_opened,
-          opens: turn_exact,
-          gone: 1'b0,
-          rec: turn_rec,
           slot: cur
       };
     end else if (mark_reg) begin
@@ -430,138 +403,50 @@ module hum_rx_sched_turn
   assign grant_valid = grant_valid_q;
   assign grant       = grant_q;
 
-  logic unused_done_turn;
-  assign unused_done_turn = ^done.turn;
-
   // GRANTS IN FLIGHT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid <= '0;
-    end else begin
-      logic [GRANT_DEPTH-1:0] valid_next;
-      valid_next = pend_valid;
-      if (done_valid) begin
-        for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) valid_next[k] = pend_valid[k+1];
-        valid_next[GRANT_DEPTH-1] = 1'b0;
-      end
-      if (grant_valid_q && grant_ready) begin
-        for (int unsigned k = GRANT_DEPTH; k > 0; k--) begin
-          if (!valid_next[k-1] && ((k == 1) || valid_next[k-2])) valid_next[k-1] = 1'b1;
-        end
-      end
-      pend_valid <= valid_next;
-    end
-  end
-
-  // A turn closed with no candidate left marks its youngest grant, which is in
-  // the grant register or else the youngest entry in flight.
-  always_comb begin
-    mark_reg  = pick_close && grant_valid_q;
-    mark_pend = '0;
-    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (pick_close && !grant_valid_q && pend_valid[k]
-          && ((k + 1 == GRANT_DEPTH) || !pend_valid[k+1])) begin
-        mark_pend[k] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [GRANT_DEPTH-1:0] valid_next;
-    issued_t [GRANT_DEPTH-1:0] pend_next;
-    issued_t [GRANT_DEPTH-1:0] pend_marked;
-    issued_t push_info;
-    logic opened;
-    pend_marked = pend;
-    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (mark_pend[k]) pend_marked[k].last = 1'b1;
-    end
-    // The queue manager ends every grant behind the oldest from the first one
-    // that opens a turn.
-    opened = 1'b0;
-    for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
-      opened = opened || pend[k].opens;
-      if (WITHDRAW_GRANTS && withdraw && opened) pend_marked[k].gone = 1'b1;
-    end
-    push_info = grant_info_q;
-    if (mark_reg) push_info.last = 1'b1;
-    valid_next = pend_valid;
-    pend_next  = pend_marked;
-    if (done_valid) begin
-      for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) begin
-        valid_next[k] = pend_valid[k+1];
-        pend_next[k]  = pend_marked[k+1];
-      end
-      valid_next[GRANT_DEPTH-1] = 1'b0;
-    end
-    if (grant_valid_q && grant_ready) begin
-      for (int unsigned k = GRANT_DEPTH; k > 0; k--) begin
-        if (!valid_next[k-1] && ((k == 1) || valid_next[k-2])) pend_next[k-1] = push_info;
-      end
-    end
-    pend <= pend_next;
-  end
+  hum_rx_sched_pend #(
+      .info_t     (issued_t),
+      .GRANT_DEPTH(GRANT_DEPTH)
+  ) u_pend (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .offer     (grant_valid_q),
+      .accept    (grant_valid_q && grant_ready),
+      .offer_info(grant_info_q),
+      .done_valid(done_valid),
+      .close     (pick_close),
+      .mark_offer(mark_reg),
+      .pend      (pend),
+      .pend_valid(pend_valid)
+  );
 
   // ROW RAM
-  // The read follows the head of the turn queue, and a turn starts only on a
-  // read issued for its own function in the previous cycle. A write to that
-  // row in the cycle of the read is forwarded, because the RAM's result is
-  // then not defined.
   logic              ram_we;
   logic [LIDX_W-1:0] ram_waddr;
   row_t              ram_wdata;
-  row_t              ram_rdata;
-  logic [LIDX_W-1:0] read_func_q;
-  logic              read_valid_q;
-  logic              write_hit_q;
-  row_t              write_data_q;
   row_t              head_row;
 
-  hum_ram_1r1w #(
-      .DEPTH(NF),
-      .WIDTH($bits(row_t))
+  hum_rx_sched_rows #(
+      .CFG  (CFG),
+      .row_t(row_t)
   ) u_rows (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re   (turn_valid),
-      .raddr(LIDX_W'(turn_head.func)),
-      .rdata(ram_rdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flr       (flr),
+      .read_valid(turn_valid),
+      .read_func (LIDX_W'(turn_head.func)),
+      .head_read (head_read),
+      .head_row  (head_row),
+      .we        (ram_we),
+      .waddr     (ram_waddr),
+      .wdata     (ram_wdata)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_valid_q <= 1'b0;
-    else read_valid_q <= turn_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    read_func_q  <= LIDX_W'(turn_head.func);
-    write_hit_q  <= ram_we && (ram_waddr == LIDX_W'(turn_head.func));
-    write_data_q <= ram_wdata;
-  end
-
-  assign head_read = read_valid_q && (read_func_q == LIDX_W'(turn_head.func));
-  assign head_row  = row_clear[read_func_q] ? '0 : (write_hit_q ? write_data_q : ram_rdata);
-
-  // A write-back clears the flag, unless FLR holds the function.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_clear <= '1;
-    end else begin
-      for (int unsigned l = 0; l < NF; l++) begin
-        if (flr[l]) row_clear[l] <= 1'b1;
-        else if (ram_we && (ram_waddr == LIDX_W'(l))) row_clear[l] <= 1'b0;
-      end
-    end
-  end
 
   // ENTRY RETIREMENT
   // An entry retires once its turn is no longer picked and none of its grants
   // is in flight, one entry per cycle.
-  logic [ENTRIES-1:0] ent_busy;
-  logic               retire;
-  logic [ SLOT_W-1:0] retire_slot;
+  logic              retire;
+  logic [SLOT_W-1:0] retire_slot;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -581,19 +466,30 @@ module hum_rx_sched_turn
     end
   end
 
-  assign ram_we    = retire && !ent_drop[retire_slot];
-  assign ram_waddr = ent_func[retire_slot];
-  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : ent_row[retire_slot];
+  // A named turn with every grant withdrawn is refunded and its row left as it
+  // was. A named turn that is kept gives up the credit it did not spend, because
+  // it was cut short with that credit already charged.
+  logic ent_refund;
+  row_t kept_row;
 
-  // Entries of the turns a withdraw takes back
-  logic [ENTRIES-1:0] ent_withdrawn;
+  assign ent_refund   = ent_named[retire_slot] && !ent_kept[retire_slot];
+  assign refund_valid = retire && ent_refund;
+  assign refund_rec   = ent_rec[retire_slot];
 
   always_comb begin
-    ent_withdrawn = '0;
-    for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
-      if (withdraw && restore_valid[k-1]) ent_withdrawn[pend[k].slot] = 1'b1;
+    kept_row = ent_row[retire_slot];
+    if (ent_named[retire_slot] && (kept_row.credit > 0)) kept_row.credit = '0;
+  end
+
+  assign ram_we    = retire && !ent_drop[retire_slot] && !ent_refund;
+  assign ram_waddr = ent_func[retire_slot];
+  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : kept_row;
+
+  always_comb begin
+    refund_wait = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (ent_valid[e] && ent_named[e]) refund_wait[ent_func[e]] = 1'b1;
     end
-    if (turn_drop) ent_withdrawn[cur] = 1'b1;
   end
 
   // BYTE CREDIT AND CLASS DEFICITS
@@ -631,7 +527,7 @@ module hum_rx_sched_turn
       && !done_withdrawn;
   assign done_spend = (CREDIT_W + 2)'(done_base) - (CREDIT_W + 2)'({1'b0, done.bytes});
   assign done_credit_left = credit_clamp(done_spend);
-  assign done_write = done_valid && !done_withdrawn;
+  assign done_write = done_valid;
   assign credit_done = (((done.reason == GRANT_ABORT) || done_info.last) && (done_credit_left > 0))
       ? '0 : done_credit_left;
 
@@ -648,19 +544,34 @@ module hum_rx_sched_turn
     if (!rst_n) begin
       ent_valid <= '0;
       ent_drop  <= '0;
+      ent_open  <= '0;
+      ent_named <= '0;
+      ent_kept  <= '0;
+      ent_turn  <= '0;
       cur       <= '0;
+      next_turn <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (turn_pop && (alloc == SLOT_W'(e))) begin
           ent_valid[e] <= 1'b1;
           ent_drop[e]  <= 1'b0;
+          ent_open[e]  <= 1'b0;
+          ent_named[e] <= 1'b0;
+          ent_kept[e]  <= 1'b0;
         end else if (retire && (retire_slot == SLOT_W'(e))) begin
           ent_valid[e] <= 1'b0;
-        end else if (ent_withdrawn[e] || flr[ent_func[e]]) begin
-          ent_drop[e] <= 1'b1;
+        end else begin
+          if (flr[ent_func[e]]) ent_drop[e] <= 1'b1;
+          if (name && ent_above[e]) ent_named[e] <= 1'b1;
+          if (done_valid && !done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_kept[e] <= 1'b1;
+          if (pick_issue && !turn_opened && (cur == SLOT_W'(e))) begin
+            ent_open[e] <= 1'b1;
+            ent_turn[e] <= next_turn;
+          end
         end
       end
       if (turn_pop) cur <= alloc;
+      if (pick_issue && !turn_opened) next_turn <= next_turn + 1'b1;
     end
   end
 
@@ -668,6 +579,7 @@ module hum_rx_sched_turn
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (turn_pop && (alloc == SLOT_W'(e))) begin
         ent_func[e]       <= LIDX_W'(turn_head.func);
+        ent_rec[e]        <= turn_head;
         ent_row[e]        <= head_row;
         ent_row[e].credit <= credit_clamp((CREDIT_W + 2)'(head_row.credit) + QUANTUM_WIDE);
       end else if (flr[ent_func[e]]) begin
@@ -695,6 +607,25 @@ module hum_rx_sched_turn
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  logic [ENTRIES-1:0] ent_sent;  // a done of the turn took a frame
+  logic [ENTRIES-1:0] ent_number_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_sent <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (turn_pop && (alloc == SLOT_W'(e))) ent_sent[e] <= 1'b0;
+        else if (done_valid && (done.frames != '0) && (done_info.slot == SLOT_W'(e)))
+          ent_sent[e] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) ent_number_hit[e] = (ent_turn[e] == next_turn);
+  end
+
   a_grant_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_ready |=> grant_valid && $stable(
@@ -717,29 +648,43 @@ module hum_rx_sched_turn
       CFG, host_base + FUNC_W'(done_info.func), CLASS_W'(done_info.tclass)
   )));
 
-  // The queue manager holds at most GRANT_DEPTH grants of the output.
-  a_pend_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_valid && grant_ready) |-> (!pend_valid[GRANT_DEPTH-1] || done_valid));
-
-  a_pend_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_valid[GRANT_DEPTH-1] |-> pend_valid[0]);
-
   a_issue_room :
   assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> issue_free);
 
+  // No turn is named in the cycle one of its grants is on offer, and a named
+  // turn issues no further grant.
   a_withdraw_no_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !grant_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (withdraw_turns != '0) |-> !grant_valid);
 
-  // A withdrawn grant took no frame, and its turn was never in service.
+  a_named_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> !ent_named[cur]);
+
+  // Classes are granted only with their queue not empty.
+  a_grant_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> func_ne[pick_class]);
+
+  a_done_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> ent_open[done_info.slot] && (done.turn == ent_turn[done_info.slot]));
+
+  // Turn numbers of open entries are distinct.
+  a_turn_number_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_issue && !turn_opened) |-> !(|(ent_valid & ent_open & ent_number_hit)));
+
+  // A withdrawn grant took no frame.
   a_withdrawn_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       (done_valid && done_withdrawn) |-> (done.frames == '0) && (done.bytes == '0));
 
-  // Dones report exactly the grants the scheduler counted as withdrawn.
+  // Only grants of named turns come back withdrawn.
   a_withdrawn_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> (done_withdrawn == done_info.gone));
+      (done_valid && done_withdrawn) |-> ent_named[done_info.slot]);
+
+  // A refunded turn sent no frame.
+  a_refund_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n) refund_valid |-> !ent_sent[retire_slot]);
 
   // A turn starts on its own row, never on one its function still holds.
   a_pop_row :
@@ -755,7 +700,7 @@ module hum_rx_sched_turn
       pick_active |-> ent_valid[cur] && (ent_func[cur] == turn_func));
 
   a_pop_with_state :
-  assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> !withdraw);
+  assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> !name);
 `endif
 
 endmodule

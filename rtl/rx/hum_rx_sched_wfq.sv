@@ -4,7 +4,6 @@ module hum_rx_sched_wfq
 #(
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
     parameter type turn_t = hum_rx_sched_pkg::sched_turn_t,
-    parameter int unsigned RESTORES = 4,  // records of started turns from the turn engine
     localparam int unsigned NF = CFG.funcs_per_host,
     localparam int unsigned LIDX_W = $clog2(NF),
     localparam int unsigned TAG_W = CFG.tag_w
@@ -27,16 +26,17 @@ module hum_rx_sched_wfq
     input  logic  turn_pop,
     output turn_t turn_head,
 
-    // Start tag of the turn that entered service
+    // Start tag of the oldest unfinished turn in the turn engine
     input logic             serve_valid,
     input logic [TAG_W-1:0] serve_tag,
 
-    // Withdraw of the turns decided ahead of service
-    input  logic                 issue_busy,     // a grant is on offer
-    output logic                 hold,           // no turn starts, no grant issues
-    output logic                 withdraw,
-    input  logic  [RESTORES-1:0] restore_valid,
-    input  turn_t [RESTORES-1:0] restore         // oldest first
+    // Withdraw of the turns decided above a joiner
+    input  logic              issue_busy,    // a grant is on offer
+    output logic              hold,          // no turn starts, no grant issues
+    output logic              name,          // turns above join_tag are named now
+    output logic  [TAG_W-1:0] join_tag,
+    input  logic              refund_valid,
+    input  turn_t             refund_rec
 );
 
   localparam sel_cfg_t SEL = sel_cfg_rx(CFG);
@@ -62,19 +62,30 @@ module hum_rx_sched_wfq
   end
 
   // PER-FUNCTION STATE
-  logic [   NF-1:0][   TAG_W-1:0] tag;
-  logic [   NF-1:0][WEIGHT_W-1:0] residue;
-  logic [   NF-1:0][   QUO_W-1:0] quo;  // active charge
-  logic [   NF-1:0][WEIGHT_W-1:0] rem;
-  logic [   NF-1:0][WEIGHT_W-1:0] divisor;  // weight behind quo and rem
-  logic [   NF-1:0][   QUO_W-1:0] quo_next;  // charge of the shadow weight
-  logic [   NF-1:0][WEIGHT_W-1:0] rem_next;
-  logic [   NF-1:0][WEIGHT_W-1:0] divisor_next;
-  logic [TAG_W-1:0]               vtime;  // start tag of the latest decision
-  logic [TAG_W-1:0]               vserve;  // start tag of the latest turn in service
-  logic [TAG_W-1:0]               vserve_next;
+  logic  [        NF-1:0][   TAG_W-1:0] tag;
+  logic  [        NF-1:0][WEIGHT_W-1:0] residue;
+  logic  [        NF-1:0][   QUO_W-1:0] quo;  // active charge
+  logic  [        NF-1:0][WEIGHT_W-1:0] rem;
+  logic  [        NF-1:0][WEIGHT_W-1:0] divisor;  // weight behind quo and rem
+  logic  [        NF-1:0][   QUO_W-1:0] quo_next;  // charge of the shadow weight
+  logic  [        NF-1:0][WEIGHT_W-1:0] rem_next;
+  logic  [        NF-1:0][WEIGHT_W-1:0] divisor_next;
+  logic  [     TAG_W-1:0]               vtime;  // start tag of the latest decision
+  logic  [     TAG_W-1:0]               vserve;  // start tag of the oldest unfinished turn
+  logic  [     TAG_W-1:0]               vserve_next;
+  turn_t [TURN_DEPTH-1:0]               turn_q;
+  logic  [    TCNT_W-1:0]               turn_count;
+  logic                                 hold_q;
 
-  assign vserve_next = serve_valid ? serve_tag : vserve;
+  // With nothing unfinished in the turn engine the oldest turn is the head of the
+  // queue. The service virtual time holds while a withdraw is pending, because
+  // the turns about to be named would otherwise raise it past the joiner.
+  always_comb begin
+    vserve_next = vserve;
+    if (hold_q) vserve_next = vserve;
+    else if (serve_valid) vserve_next = serve_tag;
+    else if (turn_count != '0) vserve_next = turn_q[0].start;
+  end
 
   // KEYS
   logic [NF-1:0][TAG_W-1:0] lead;  // tag minus virtual time, modulo 2^W
@@ -108,31 +119,54 @@ module hum_rx_sched_wfq
 
   // WITHDRAW
   // An eligible function below virtual time joined after turns were decided
-  // ahead of it. Every turn not yet in service is then taken back and refunded,
-  // and virtual time returns to the turn in service. The withdraw waits for the
-  // grant on offer to be accepted, so that the queue manager holds every grant
-  // of the turns taken back.
-  logic       ahead;
-  logic       late;
-  logic       detect;
-  logic       hold_q;
-  logic [1:0] cool;  // cycles until the keys follow the refunded tags
+  // ahead of it. Its start tag is taken from the state before this cycle's
+  // decision, which may be its own. Turn starts and grants then hold until the
+  // grant on offer is accepted, so that the queue manager holds every grant of
+  // the turns named, and in that cycle every turn decided and not finished whose
+  // start tag is above the joiner's is named. Named turns still queued here are
+  // refunded at once, and virtual time goes back to the joiner's start tag,
+  // which no kept turn below it exceeds. Every search running in the window
+  // never saw the joiner, so its result is dropped and searched again.
+  logic [   NF-1:0] join_cand;
+  logic [   NF-1:0] join_reach;
+  logic [   NF-1:0] join_first;
+  logic [TAG_W-1:0] join_start;
+  logic [TAG_W-1:0] join_tag_q;
+  logic [TAG_W-1:0] vahead;
+  logic [TAG_W-1:0] serve_over;  // service virtual time above the joiner
+  logic             ahead;
+  logic             detect;
+  logic [      1:0] cool;  // cycles until the keys follow the refunded tags
 
-  assign ahead    = (vtime != vserve);
-  assign late     = |(eligible & behind);
-  assign detect   = ahead && late && !hold_q && (cool == '0);
-  assign withdraw = hold_q && !issue_busy;
-  assign hold     = hold_q;
+  assign vahead     = vtime - vserve;
+  assign ahead      = (vahead != '0) && !vahead[TAG_W-1];
+  assign join_cand  = eligible & behind;
+  assign detect     = ahead && (|join_cand) && !hold_q && (cool == '0);
+  assign name       = hold_q && !issue_busy;
+  assign hold       = hold_q;
+  assign join_tag   = join_tag_q;
+  assign serve_over = join_tag_q - vserve;
+
+  always_comb begin
+    join_reach = join_cand;
+    for (int unsigned span = 1; span < NF; span = span * 2) begin
+      join_reach = join_reach | (join_reach << span);
+    end
+  end
+
+  assign join_first = join_reach & ~{join_reach[NF-2:0], 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b0;
-      cool   <= '0;
+      hold_q     <= 1'b0;
+      cool       <= '0;
+      join_tag_q <= '0;
     end else begin
-      if (withdraw) hold_q <= 1'b0;
+      if (name) hold_q <= 1'b0;
       else if (detect) hold_q <= 1'b1;
-      if (withdraw) cool <= 2'd1;
+      if (name) cool <= 2'd1;
       else if (cool != '0) cool <= cool - 1'b1;
+      if (detect) join_tag_q <= join_start;
     end
   end
 
@@ -162,7 +196,6 @@ module hum_rx_sched_wfq
   logic [    NF-1:0] fast_mask;
   logic              turn_push;
   logic [LIDX_W-1:0] dec_index;
-  logic [TCNT_W-1:0] turn_count;
 
   assign block = hold_q || (cool != '0);
   assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH));
@@ -232,7 +265,7 @@ module hum_rx_sched_wfq
       if (launch) search_busy <= 1'b1;
       else if (sel_valid) search_busy <= 1'b0;
       if (sel_valid) search_void <= 1'b0;
-      else if (withdraw && search_busy) search_void <= 1'b1;
+      else if (name && search_busy) search_void <= 1'b1;
       search_cool <= sel_valid;
       fast_q      <= fast_pick && turn_push;
     end
@@ -240,8 +273,8 @@ module hum_rx_sched_wfq
 
   // DECISION
   // A winner that lost its eligibility during the search is dropped uncharged.
-  // A winner below virtual time starts at virtual time, which only happens in
-  // the cycles before a withdraw refunds every turn decided after it.
+  // A winner below virtual time is a joiner and starts at its own tag, raised to
+  // the service virtual time, which is also the start its withdraw names from.
   //
   // Every function's next tag and residue are computed in parallel from its own
   // state, so the pick only selects which one is written. A mux of the tags
@@ -256,7 +289,7 @@ module hum_rx_sched_wfq
     for (int unsigned l = 0; l < NF; l++) begin
       logic [WEIGHT_W:0] sum;
       logic              carry;
-      start_of[l]        = behind[l] ? vtime : tag[l];
+      start_of[l]        = behind_serve[l] ? vserve : tag[l];
       sum                = {1'b0, residue[l]} + {1'b0, rem[l]};
       carry              = (sum >= {1'b0, divisor[l]});
       residue_next_of[l] = carry ? WEIGHT_W'(sum - {1'b0, divisor[l]}) : WEIGHT_W'(sum);
@@ -290,6 +323,13 @@ module hum_rx_sched_wfq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fast_take_q <= '0;
     else fast_take_q <= fast_pick ? take : '0;
+  end
+
+  always_comb begin
+    join_start = '0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (join_first[l]) join_start = join_start | start_of[l];
+    end
   end
 
   always_comb begin
@@ -329,9 +369,11 @@ module hum_rx_sched_wfq
       rr_ptr   <= '0;
       rr_upper <= '1;
     end else begin
-      vserve <= vserve_next;
-      if (withdraw) begin
-        vtime <= vserve_next;
+      // A turn that entered service in the cycle of the detect can have its start
+      // above the joiner, and it is named.
+      vserve <= (name && serve_over[TAG_W-1]) ? join_tag_q : vserve_next;
+      if (name) begin
+        vtime <= join_tag_q;
       end else if (turn_push) begin
         vtime    <= win_start;
         rr_ptr   <= ptr_next;
@@ -341,8 +383,20 @@ module hum_rx_sched_wfq
   end
 
   // TURN QUEUE
-  turn_t [TURN_DEPTH-1:0] turn_q;
+  // Start tags rise along the queue, so the turns named form its tail.
   turn_t                  push_rec;
+  logic  [TURN_DEPTH-1:0] queue_named;
+  logic  [    TCNT_W-1:0] queue_kept;
+
+  always_comb begin
+    queue_kept = '0;
+    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+      logic [TAG_W-1:0] diff;
+      diff           = turn_q[k].start - join_tag_q;
+      queue_named[k] = (32'(turn_count) > k) && (diff != '0) && !diff[TAG_W-1];
+      if ((32'(turn_count) > k) && !queue_named[k]) queue_kept = queue_kept + 1'b1;
+    end
+  end
 
   assign push_rec   = '{func: LOCAL_W'(dec_index), start: win_start, residue: win_residue};
   assign turn_valid = (turn_count != '0);
@@ -351,8 +405,8 @@ module hum_rx_sched_wfq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_count <= '0;
-    end else if (withdraw) begin
-      turn_count <= '0;
+    end else if (name) begin
+      turn_count <= queue_kept;
     end else begin
       turn_count <= turn_count - TCNT_W'(turn_pop) + TCNT_W'(turn_push);
     end
@@ -369,8 +423,10 @@ module hum_rx_sched_wfq
   end
 
   // REFUNDS
-  // Records go from the youngest to the oldest, so a function with several
-  // turns taken back returns to the state before its oldest.
+  // Named turns of the queue go from the youngest to the oldest, so a function
+  // with several turns taken back returns to the state before its oldest. A
+  // refund from the turn engine comes later and is always the older turn of its
+  // function, whose turns in the queue were refunded with the name.
   logic [NF-1:0]               refund;
   logic [NF-1:0][   TAG_W-1:0] refund_tag;
   logic [NF-1:0][WEIGHT_W-1:0] refund_residue;
@@ -381,18 +437,16 @@ module hum_rx_sched_wfq
     refund_residue = '0;
     for (int unsigned l = 0; l < NF; l++) begin
       for (int unsigned k = TURN_DEPTH; k > 0; k--) begin
-        if ((32'(turn_count) >= k) && (turn_q[k-1].func == LOCAL_W'(l))) begin
+        if (name && queue_named[k-1] && (turn_q[k-1].func == LOCAL_W'(l))) begin
           refund[l]         = 1'b1;
           refund_tag[l]     = turn_q[k-1].start;
           refund_residue[l] = turn_q[k-1].residue;
         end
       end
-      for (int unsigned k = RESTORES; k > 0; k--) begin
-        if (restore_valid[k-1] && (restore[k-1].func == LOCAL_W'(l))) begin
-          refund[l]         = 1'b1;
-          refund_tag[l]     = restore[k-1].start;
-          refund_residue[l] = restore[k-1].residue;
-        end
+      if (refund_valid && (refund_rec.func == LOCAL_W'(l))) begin
+        refund[l]         = 1'b1;
+        refund_tag[l]     = refund_rec.start;
+        refund_residue[l] = refund_rec.residue;
       end
     end
   end
@@ -406,7 +460,7 @@ module hum_rx_sched_wfq
       tag <= '0;
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
-        if (withdraw && refund[l]) tag[l] <= refund_tag[l];
+        if (refund[l]) tag[l] <= refund_tag[l];
         else if (take[l]) tag[l] <= tag_next_of[l];
         else if (flr[l] || behind_serve[l]) tag[l] <= vserve;
       end
@@ -501,7 +555,7 @@ module hum_rx_sched_wfq
         if ((commit_take[l] && (divisor_next[l] != divisor[l]))
             || (div_active && (div_local == LIDX_W'(l)))) begin
           residue[l] <= '0;
-        end else if (withdraw && refund[l]) begin
+        end else if (refund[l]) begin
           residue[l] <= (refund_residue[l] < divisor[l]) ? refund_residue[l] : '0;
         end else if (take[l]) begin
           residue[l] <= residue_next_of[l];
@@ -530,8 +584,13 @@ module hum_rx_sched_wfq
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> turn_valid);
 
-  a_no_push_at_withdraw :
-  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !turn_push && !turn_pop);
+  a_no_push_at_name :
+  assert property (@(posedge clk) disable iff (!rst_n) name |-> !turn_push && !turn_pop);
+
+  // The named turns of the queue are its tail.
+  a_queue_named_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      name |-> ((queue_named << 1) & ~queue_named & ~(~TURN_DEPTH'(0) << turn_count)) == '0);
 
   a_result_latency :
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $past(launch, SEL_LAT));
@@ -580,8 +639,15 @@ module hum_rx_sched_wfq
       dec_index
   )]);
 
+  a_serve_not_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) !vahead[TAG_W-1]);
+
   a_hold_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_q && !issue_busy |-> withdraw);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q && !issue_busy |-> name);
+
+  a_refund_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refund_valid |-> !take[refund_rec.func[LIDX_W-1:0]]);
 `endif
 
 endmodule

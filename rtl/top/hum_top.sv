@@ -186,7 +186,7 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             grant_valid;
   logic           [    CFG.hosts-1:0]                             grant_ready;
   qm_grant_t      [    CFG.hosts-1:0]                             grant;
-  logic           [    CFG.hosts-1:0]                             withdraw;
+  logic           [    CFG.hosts-1:0][      TURNS-1:0]            withdraw_turns;
   logic           [    CFG.hosts-1:0]                             done_valid;
   qm_grant_done_t [    CFG.hosts-1:0]                             done;
   logic           [    CFG.hosts-1:0][     PCIE_W-1:0]            pcie_credit;
@@ -596,7 +596,7 @@ module hum_top
       .grant(grant),
       .done_valid(done_valid),
       .done(done),
-      .withdraw_turns('0),
+      .withdraw_turns(withdraw_turns),
       .pause('0),
       .func_stop(flr_active),
       .pcie_credit(pcie_credit),
@@ -679,13 +679,8 @@ module hum_top
 
   // RX HOST SCHEDULERS AND LINKS
   for (genvar h = 0; h < CFG.hosts; h++) begin : g_host
-    // Turns count as in service from their first grant, and only turns with no grant
-    // issued are withdrawn. The queue manager's view of the turn in service can run
-    // up to eight cycles ahead of the scheduler's, so a withdraw of granted turns
-    // could refund a turn that is being sent.
     hum_rx_host_sched #(
-        .CFG(CFG),
-        .WITHDRAW_GRANTS(1'b0)
+        .CFG(CFG)
     ) u_sched (
         .clk(clk),
         .rst_n(rst_n),
@@ -707,7 +702,7 @@ module hum_top
         .grant_valid(grant_valid[h]),
         .grant_ready(grant_ready[h]),
         .grant(grant[h]),
-        .withdraw(withdraw[h]),
+        .withdraw_turns(withdraw_turns[h]),
         .done_valid(done_valid[h]),
         .done(done[h]),
         .pcie_credit(pcie_credit[h]),
@@ -897,7 +892,7 @@ module hum_top
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, m_fetch.port, withdraw, cb_free_cells, cb_reserved_cells, class_used,
+  assign unused = ^{err, m_fetch.port, cb_free_cells, cb_reserved_cells, class_used,
                     port_used};
 
 endmodule

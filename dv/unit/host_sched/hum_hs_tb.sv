@@ -34,13 +34,15 @@ module hum_hs_tb #(
     output logic [hum_pkg::CREDIT_W-1:0] grant_credit,
     output logic [  hum_pkg::DESC_W-1:0] grant_desc,
     output logic                         grant_cont,
-    output logic                         withdraw,
+    output logic [ hum_pkg::TURN_W-1:0] grant_turn,
+    output logic [  hum_pkg::TURNS-1:0] withdraw_turns,
 
     input logic                         done_valid,
     input logic [ hum_pkg::QUEUE_W-1:0] done_qid,
     input logic [hum_pkg::CREDIT_W-1:0] done_bytes,
     input logic [  hum_pkg::DESC_W-1:0] done_frames,
     input logic [                  2:0] done_reason,
+    input logic [ hum_pkg::TURN_W-1:0] done_turn,
 
     output logic [ hum_pkg::PCIE_W-1:0] pcie_credit,
     input  logic                        pcie_take_valid,
@@ -69,11 +71,13 @@ module hum_hs_tb #(
   assign grant_credit = grant.credit;
   assign grant_desc   = grant.desc;
   assign grant_cont   = grant.cont;
+  assign grant_turn   = grant.turn;
 
   assign done.qid    = done_qid;
   assign done.bytes  = done_bytes;
   assign done.frames = done_frames;
   assign done.reason = hum_pkg::grant_end_e'(done_reason);
+  assign done.turn   = done_turn;
 
   hum_rx_host_sched #(
       .CFG    (CFG),
@@ -100,7 +104,7 @@ module hum_hs_tb #(
       .grant_valid    (grant_valid),
       .grant_ready    (grant_ready),
       .grant          (grant),
-      .withdraw       (withdraw),
+      .withdraw_turns (withdraw_turns),
       .done_valid     (done_valid),
       .done           (done),
       .pcie_credit    (pcie_credit),

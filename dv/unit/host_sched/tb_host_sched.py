@@ -2,9 +2,11 @@
 
 import os
 import random
+import sys
 from collections import deque
 from fractions import Fraction
 from itertools import cycle as repeat
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -12,6 +14,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from hs_model import (G, QUANTUM, ReferenceWfq, fairness_violations, pair_bound, pair_spread,
                       worst_ratio)
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from model.fairness import bound as model_bound  # noqa: E402
 
 LARGE = os.environ.get("HS_LARGE", "0") == "1"
 NF = 65 if LARGE else 17
@@ -93,6 +98,8 @@ class Env:
         self.pcie_grant = 0  # one-off return of this many cells
         self.withdraws = 0
         self.withdrawn = 0  # grants ended by a withdraw
+        self.withdraw_log = []  # (cycle, mask)
+        self.names = []  # cycles in which the scheduler named the turns above a joiner
         self.commits = []  # cycles of cfg_commit
         self.service_cycle = []  # (cycle, func, bytes)
         self.backlog_log = {}  # func -> [(cycle, backlogged)] transitions
@@ -125,7 +132,7 @@ class Env:
         self.drive_cfg()
         for name in ("cfg_commit", "commit_req", "q_nonempty", "flr", "desc_valid", "desc_func",
                      "desc_count", "pcie_ret_valid", "pcie_ret_cells", "grant_ready",
-                     "done_valid", "done_qid", "done_bytes", "done_frames", "done_reason",
+                     "done_valid", "done_qid", "done_bytes", "done_frames", "done_reason", "done_turn",
                      "pcie_take_valid", "pcie_take_cells"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
@@ -216,16 +223,11 @@ class Env:
             self.winners.append(int(wfq.dec_index.value))
         if int(wfq.launch.value):
             self.launches.append(self.cycle)
-        if int(dut.withdraw.value):
-            self.withdraws += 1
-            if int(dut.grant_valid.value):
-                self.errors.append(f"cycle {self.cycle}: withdraw with a grant on offer")
-            opened = False
-            for g in list(self.held)[1:]:
-                opened = opened or not g["cont"]
-                if opened and not g["withdrawn"]:
-                    g["withdrawn"] = True
-                    self.withdrawn += 1
+        if int(wfq.name.value):
+            self.names.append(self.cycle)
+        mask = int(dut.withdraw_turns.value)
+        if mask and int(dut.grant_valid.value):
+            self.errors.append(f"cycle {self.cycle}: withdraw with a grant on offer")
 
         # Host link drain
         budget = LINK_BYTES if self.rng.random() < self.link_share else 0
@@ -243,6 +245,16 @@ class Env:
             self.serve_grant()
         if room and int(dut.grant_valid.value):
             self.accept_grant()
+
+        # Withdraw: every held grant of a named turn that has taken no frame, a
+        # first frame taken in this cycle included, ends withdrawn.
+        if mask:
+            self.withdraws += 1
+            self.withdraw_log.append((self.cycle, mask))
+            for g in self.held:
+                if mask >> g["turn"] & 1 and g["frames"] == 0 and not g["withdrawn"]:
+                    g["withdrawn"] = True
+                    self.withdrawn += 1
 
         # Spread arrivals
         if self.arrival_rate:
@@ -340,7 +352,11 @@ class Env:
         self.last_func = func
         dut.grant_ready.value = 1
         self.grants.append((self.cycle, func, tclass, credit, desc))
-        self.held.append({"qid": qid, "func": func, "class": tclass, "credit": credit,
+        turn = int(dut.grant_turn.value)
+        if any(g["turn"] == turn and g["func"] != func for g in self.held):
+            self.errors.append(f"cycle {self.cycle}: turn {turn} in flight for two functions")
+        self.held.append({"qid": qid, "turn": turn, "func": func, "class": tclass,
+                          "credit": credit,
                           "desc": desc, "cont": cont, "started": False, "bytes": 0,
                           "frames": 0, "withdrawn": False})
 
@@ -354,6 +370,7 @@ class Env:
             dut.done_bytes.value = 0
             dut.done_frames.value = 0
             dut.done_reason.value = WITHDRAWN
+            dut.done_turn.value = g["turn"]
             self.held.popleft()
             return
         if not g["started"]:
@@ -377,6 +394,7 @@ class Env:
                 dut.done_bytes.value = g["bytes"]
                 dut.done_frames.value = g["frames"]
                 dut.done_reason.value = reason
+                dut.done_turn.value = g["turn"]
                 self.desc[g["func"]] -= g["frames"]
                 self.left = (g["credit"], g["desc"] - g["frames"])
                 self.held.popleft()
@@ -819,10 +837,12 @@ async def turn_ahead_join(dut):
     before = sum(b for _, f, b in env.service_cycle[:first_j] if f == f_i)
     bound = pair_bound(1, 8)
     dut._log.info("S_i before j's first byte %d, bound %.0f, %d decisions of i before the join, "
-                  "%d withdraws", before, float(bound), decided, env.withdraws)
+                  "%d names, %d withdraws", before, float(bound), decided, len(env.names),
+                  env.withdraws)
     assert before <= bound, f"S_i reached {before} before j's first byte, bound {float(bound):.0f}"
     pair_checks(env, [f_i, f_j], env.cycle, "turn ahead")
-    assert env.withdraws > 0, "no withdraw was issued"
+    # Turn B waits in the turn queue while A holds i's entry, so it is taken back there.
+    assert env.names, "no turn was named"
     env.check_errors()
 
 
@@ -894,6 +914,103 @@ async def join_leave_random(dut):
     worst = pair_checks(env, funcs, env.cycle, "random joins and leaves")
     dut._log.info("worst spread over bound %.3f, %d withdraws, weights %s", worst, env.withdraws,
                   {f: weights[f] for f in funcs})
+    env.check_errors()
+
+
+def served_before_first(env, f_i, f_j, since):
+    """Bytes of F_I sent after cycle SINCE and before the first byte of F_J."""
+    total = 0
+    for c, f, n in env.service_cycle:
+        if c <= since:
+            continue
+        if f == f_j:
+            return total
+        if f == f_i:
+            total += n
+    raise AssertionError(f"function {f_j} sent nothing after cycle {since}")
+
+
+@cocotb.test()
+async def join_behind_granted_turns(dut):
+    """Functions a (weight 8) and i (weight 1) are backlogged with 2,048, 2,047 and 9,216-byte
+    frames, so that i's turns alternate between one short and one long run. The grant engine
+    stalls with a's turn in service and i's turn granted behind it, and j (weight 8) joins at
+    the service virtual time. Every turn above j's start must be named, the grants of those
+    that sent nothing withdrawn and refunded. Eight stall points, each checked pair by pair
+    against the bound with exact fractions from the project's model."""
+    f_a, f_i, f_j = 0, 1, 3
+    weights = [1] * NF
+    weights[f_a] = 8
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=31)
+    for f in (f_a, f_i, f_j):
+        env.give_desc(f, 60000)
+    env.track = {f_a, f_i, f_j}
+    await env.start()
+    env.feed(f_a, 0, repeat([2048, 2047, 9216]))
+    env.feed(f_i, 1, repeat([2048, 2047, 9216]))
+    worst = 0.0
+    for trial in range(8):
+        await settle(env, 400 + 37 * trial)
+        env.stall = True
+        await settle(env, 40)
+        since = env.cycle
+        env.feed(f_j, 2, repeat([1024]))
+        await settle(env, 20)
+        env.stall = False
+        await settle(env, 1500)
+        before = served_before_first(env, f_i, f_j, since)
+        bound = model_bound(weights[f_i], weights[f_j])
+        assert before <= bound, (f"trial {trial}: i sent {before} bytes before j's first, "
+                                 f"bound {float(bound):.1f}")
+        env.stop(f_j)
+        env.queues[(f_j, 2)].clear()
+        await settle(env, 300)
+    worst = pair_checks(env, [f_a, f_i, f_j], env.cycle, "join behind granted turns")
+    dut._log.info("worst spread over bound %.3f, %d names, %d withdraws, %d grants withdrawn",
+                  worst, len(env.names), env.withdraws, env.withdrawn)
+    assert env.withdrawn > 0, "no granted turn was withdrawn"
+    env.check_errors()
+
+
+@cocotb.test()
+async def join_every_cycle_of_decision(dut):
+    """Function i (weight 1) is backlogged alone with 2,048, 2,047 and 9,216-byte frames on a
+    host link at full rate, so searches for i run all the time. Function j (weight 8) joins
+    once in every cycle of one decision interval, counted from a decision, takes 6 KiB and
+    leaves. A decision made by a search that never saw j must be dropped and searched again,
+    so i never sends more before j's first byte than the bound allows."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=32)
+    env.give_desc(f_i, 60000)
+    env.give_desc(f_j, 60000)
+    env.track = {f_i, f_j}
+    await env.start()
+    env.feed(f_i, 0, repeat([2048, 2047, 9216]))
+    await settle(env, 600)
+    gaps = [b - a for a, b in zip(env.decisions, env.decisions[1:])]
+    interval = max(gaps[-8:])
+    bound = model_bound(weights[f_i], weights[f_j])
+    worst = 0
+    for offset in range(interval + 1):
+        count = len(env.decisions)
+        while len(env.decisions) == count:
+            await FallingEdge(dut.clk)
+        await settle(env, offset)
+        since = env.cycle
+        for _ in range(6):
+            env.push(f_j, 0, 1024)
+        await settle(env, 1200)
+        before = served_before_first(env, f_i, f_j, since)
+        worst = max(worst, before)
+        assert before <= bound, (f"join {offset} cycles after a decision: i sent {before} bytes "
+                                 f"before j's first, bound {float(bound):.1f}")
+        assert not env.backlogged(f_j), "j still backlogged"
+    pair_checks(env, [f_i, f_j], env.cycle, "join in every cycle of a decision interval")
+    dut._log.info("interval %d cycles, at most %d bytes of i before j, bound %.1f, %d names",
+                  interval, worst, float(bound), len(env.names))
     env.check_errors()
 
 

@@ -13,6 +13,7 @@ from sim import rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum_wfq_selector.sv",
            "hum_rx_sched_pkg.sv", "hum_rx_sched_div.sv", "hum_rx_sched_wfq.sv",
+           "hum_rx_sched_class.sv", "hum_rx_sched_pend.sv", "hum_rx_sched_rows.sv",
            "hum_rx_sched_turn.sv", "hum_rx_host_sched.sv"]
 
 

@@ -1,0 +1,76 @@
+// Class choice of one pick of a turn: strict classes first, then weighted classes by DWRR.
+module hum_rx_sched_class
+  import hum_pkg::*;
+#(
+    parameter hum_cfg_t CFG = HUM_CFG_LARGE,
+    localparam int unsigned NC = CFG.classes,
+    localparam int unsigned CIDX_W = (NC > 1) ? $clog2(NC) : 1,
+    localparam int unsigned DEF_W = WEIGHT_W + $clog2(QUANTUM_BYTES) + 2
+) (
+    input logic        [    NC-1:0]            class_strict,
+    input logic        [    NC-1:0][DEF_W-1:0] class_quantum,
+    input logic        [    NC-1:0]            func_ne,        // queues of the turn's function
+    input logic        [    NC-1:0]            issued,         // granted in this round
+    input logic signed [    NC-1:0][DEF_W-1:0] deficit,
+    input logic        [CIDX_W-1:0]            ptr,
+
+    output logic        [    NC-1:0] cand_ne,
+    output logic                     strict_found,
+    output logic        [CIDX_W-1:0] strict_class,
+    output logic                     weighted_found,
+    output logic        [CIDX_W-1:0] weighted_class,
+    output logic signed [ DEF_W-1:0] pick_deficit,
+    output logic signed [ DEF_W-1:0] visit_deficit,
+    output logic        [CIDX_W-1:0] next_class       // the class after the weighted one
+);
+
+  typedef logic signed [DEF_W-1:0] deficit_t;
+
+  logic [NC-1:0] strict_ne;
+  logic [NC-1:0] weighted_ne;
+
+  assign cand_ne      = func_ne & ~issued;
+  assign strict_ne    = cand_ne & class_strict;
+  assign weighted_ne  = cand_ne & ~class_strict;
+  assign strict_found = |strict_ne;
+
+  // STRICT
+  // Strict classes go highest first.
+  always_comb begin
+    strict_class = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (strict_ne[c]) strict_class = CIDX_W'(c);
+    end
+  end
+
+  // WEIGHTED
+  hum_ffs #(
+      .N(NC)
+  ) u_class_rr (
+      .vec  (weighted_ne),
+      .ptr  (ptr),
+      .found(weighted_found),
+      .index(weighted_class)
+  );
+
+  // A weighted class is given its quantum when it is visited with no deficit
+  // left. If that is still not enough to cover an earlier overshoot, the pick
+  // moves on to the next class in the following cycle. A class that is the only
+  // one backlogged is served at once and its debt forgiven, because no other
+  // class can be owed anything then.
+  // Classes already granted in the round still count as backlogged here.
+  logic              weighted_alone;
+  logic     [NC-1:0] weighted_all;
+  deficit_t          quantum;
+
+  assign weighted_all = func_ne & ~class_strict;
+  assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
+  assign quantum = class_quantum[weighted_class];
+  assign pick_deficit = deficit[weighted_class];
+  assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
+                        : (weighted_alone && (pick_deficit + quantum <= 0))
+                        ? quantum
+                        : pick_deficit + quantum;
+  assign next_class = (weighted_class == CIDX_W'(NC - 1)) ? '0 : weighted_class + 1'b1;
+
+endmodule
