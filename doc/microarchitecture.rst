@@ -747,7 +747,12 @@ charge does not match its shadow weight, and ``commit_ack`` is high while a
 commit is requested and none is left. ``cfg_commit`` copies each shadow charge
 whose weight is the new active weight into the active table, in the cycle
 in which the active weights change, and clears the residue of each function
-whose divisor changed. An active entry whose divisor does not match its
+whose divisor changed. A turn record also keeps the divisor its residue counts
+in, and a refund of a record whose divisor a commit has since replaced
+restarts the residue from zero, as the commit did for the live residue. The
+residue is therefore never read in units of an old weight. What is dropped is
+less than one unit of ``2^-4`` per commit, where the plan would scale it to the
+new weight. An active entry whose divisor does not match its
 active weight, as after reset, is divided again and written straight into the
 active table. Decisions never wait on the divider.
 

@@ -306,6 +306,7 @@ module hum_rx_sched_wfq
   logic [      NF-1:0] upper_next;
   logic [  LIDX_W-1:0] ptr_next;
   logic [WEIGHT_W-1:0] win_residue;
+  logic [WEIGHT_W-1:0] win_divisor;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
@@ -334,8 +335,12 @@ module hum_rx_sched_wfq
 
   always_comb begin
     win_residue = '0;
+    win_divisor = '0;
     for (int unsigned l = 0; l < NF; l++) begin
-      if (dec_onehot[l]) win_residue = win_residue | residue[l];
+      if (dec_onehot[l]) begin
+        win_residue = win_residue | residue[l];
+        win_divisor = win_divisor | divisor[l];
+      end
     end
   end
 
@@ -398,9 +403,14 @@ module hum_rx_sched_wfq
     end
   end
 
-  assign push_rec   = '{func: LOCAL_W'(dec_index), start: win_start, residue: win_residue};
+  assign push_rec = '{
+          func: LOCAL_W'(dec_index),
+          start: win_start,
+          residue: win_residue,
+          divisor: win_divisor
+      };
   assign turn_valid = (turn_count != '0);
-  assign turn_head  = turn_q[0];
+  assign turn_head = turn_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,23 +440,27 @@ module hum_rx_sched_wfq
   logic [NF-1:0]               refund;
   logic [NF-1:0][   TAG_W-1:0] refund_tag;
   logic [NF-1:0][WEIGHT_W-1:0] refund_residue;
+  logic [NF-1:0][WEIGHT_W-1:0] refund_divisor;
 
   always_comb begin
     refund         = '0;
     refund_tag     = '0;
     refund_residue = '0;
+    refund_divisor = '0;
     for (int unsigned l = 0; l < NF; l++) begin
       for (int unsigned k = TURN_DEPTH; k > 0; k--) begin
         if (name && queue_named[k-1] && (turn_q[k-1].func == LOCAL_W'(l))) begin
           refund[l]         = 1'b1;
           refund_tag[l]     = turn_q[k-1].start;
           refund_residue[l] = turn_q[k-1].residue;
+          refund_divisor[l] = turn_q[k-1].divisor;
         end
       end
       if (refund_valid && (refund_rec.func == LOCAL_W'(l))) begin
         refund[l]         = 1'b1;
         refund_tag[l]     = refund_rec.start;
         refund_residue[l] = refund_rec.residue;
+        refund_divisor[l] = refund_rec.divisor;
       end
     end
   end
@@ -545,8 +559,10 @@ module hum_rx_sched_wfq
   end
 
   // RESIDUES
-  // A refunded residue computed under a weight that a commit has since replaced
-  // restarts from zero.
+  // A residue counts in units of one over the divisor. A commit that changes
+  // the divisor restarts it from zero, and a refunded residue counted under a
+  // divisor that a commit has since replaced restarts from zero as well, so a
+  // residue in units of an old weight never survives.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       residue <= '0;
@@ -556,7 +572,7 @@ module hum_rx_sched_wfq
             || (div_active && (div_local == LIDX_W'(l)))) begin
           residue[l] <= '0;
         end else if (refund[l]) begin
-          residue[l] <= (refund_residue[l] < divisor[l]) ? refund_residue[l] : '0;
+          residue[l] <= (refund_divisor[l] == divisor[l]) ? refund_residue[l] : '0;
         end else if (take[l]) begin
           residue[l] <= residue_next_of[l];
         end
@@ -638,6 +654,12 @@ module hum_rx_sched_wfq
   assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind_serve[$past(
       dec_index
   )]);
+
+  // A joiner decided in the cycle of its own detect starts at its join tag, so
+  // the withdraw it triggers never names its own turn.
+  a_joiner_decided_at_join_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (detect && turn_push && |(take & join_first)) |-> (win_start == join_start));
 
   a_serve_not_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) !vahead[TAG_W-1]);

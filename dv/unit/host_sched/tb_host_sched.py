@@ -1095,3 +1095,59 @@ async def pcie_pool_fairness(dut):
     dut._log.info("%d frames until the first function ran out, worst pair %s at %.3f of the "
                   "bound, %d withdraws", len(seq), pair, ratio, env.withdraws)
     assert not bad, f"fairness bound exceeded {bad[:4]}"
+
+
+@cocotb.test()
+async def residue_across_commit(dut):
+    """Function f (weight 3, so its charge leaves a remainder of 2) has turns decided ahead
+    while the grant engine stalls. A commit then changes its weight to 200, and j joins, so
+    the turns of f decided under weight 3 are refunded. A residue counted in thirds must not
+    come back as a count of two-hundredths: as at a commit, it restarts from zero. Three trials
+    give the refunded record each residue a weight of 3 can leave."""
+    f, f_j = 2, 5
+    weights = [1] * NF
+    weights[f] = 3
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=34)
+    env.give_desc(f, 60000)
+    env.give_desc(f_j, 60000)
+    await env.start()
+    wfq = dut.u_sched.u_wfq
+    try:
+        pulse = wfq.name
+    except AttributeError:
+        pulse = wfq.withdraw
+    seen = []
+
+    def probe(e):
+        if seen and seen[-1] is None:
+            seen[-1] = (int(wfq.residue.value) >> (8 * f)) & 0xFF
+        if int(pulse.value):
+            seen.append(None)
+    env.probe = probe
+    results = []
+    for trial in range(3):
+        for _ in range(trial + 1):
+            env.push(f, 0, 2048)
+        await settle(env, 300)
+        env.stall = True
+        for _ in range(12):
+            env.push(f, 0, 2048)
+        await settle(env, 200)
+        weights[f] = 200
+        await env.commit(list(weights))
+        await settle(env, 10)
+        seen.clear()
+        for _ in range(4):
+            env.push(f_j, 0, 1024)
+        await settle(env, 40)
+        env.stall = False
+        assert seen and seen[0] is not None, f"trial {trial}: no withdraw after j joined"
+        results.append(seen[0])
+        await settle(env, 2000)
+        weights[f] = 3
+        await env.commit(list(weights))
+        await settle(env, 100)
+    dut._log.info("residue of f after each refund: %s", results)
+    assert results == [0, 0, 0], f"residues in units of the old weight came back: {results}"
+    env.check_errors()
