@@ -903,10 +903,9 @@ a residue of the remainders adds one more unit whenever it reaches ``w``.
 is served by one or more grants. Turns can be decided before the grant engine
 reaches them. A turn *finishes* when the done of its last grant reaches the
 scheduler, or when it ends without a grant. The host keeps a service virtual
-time ``Vs``, the start tag of the latest turn of which a grant result with at
-least one frame has come back, named turns left out. A turn that is granted
-but not yet known to send does not count, because it can still be withdrawn.
-The tag of a function that is not eligible is raised to ``Vs``.
+time ``Vs``, the start tag of the oldest turn that has not finished and has
+not been named by a withdraw. The tag of a function that is not eligible is
+raised to ``Vs``.
 
 **Withdraw.** A function that is eligible with ``T[f] < V`` while ``Vs < V``
 has joined behind turns decided ahead. Its start tag is ``s = max(T[f], Vs)``,

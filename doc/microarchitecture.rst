@@ -694,14 +694,9 @@ number and each done must return it.
 
 **Two virtual times.** ``vtime`` is the start tag of the latest decision and
 keys the search. ``vserve`` is the service virtual time, the start tag of the
-latest turn whose done came back with a frame, named turns left out. It holds
-while a withdraw is pending. The plan takes the oldest unfinished turn
-instead, but a turn whose grant waits in the queue manager with no frame (for
-PCIe credit, say) is then never named, and the function behind it sends that
-turn and the one before it ahead of a joiner (13,311 bytes against 12,672 for
-weights 1 and 8). A turn that is granted and has in fact started is named all
-the same and kept by the queue manager, so the later view costs nothing but
-a withdraw that takes nothing back. Tags
+oldest turn that has not finished and is not named: the turn of the oldest
+grant in flight, else the turn being picked, else the head of the turn queue.
+It holds while nothing is unfinished and while a withdraw is pending. Tags
 behind ``vserve`` are raised to it, and a winner whose tag is below ``vtime``
 starts at ``max(T, vserve)``, so a function that joins starts no earlier than
 the oldest turn that still runs and no later than its own tag allows.

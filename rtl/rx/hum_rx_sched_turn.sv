@@ -254,12 +254,19 @@ module hum_rx_sched_turn
   assign turn_end = pick_end || turn_close;
 
   // SERVICE
-  // A turn is known to be in service once a done of it comes back with a frame.
-  // A turn granted but not yet heard from may still be withdrawn, so it does not
-  // move the service virtual time. Named turns are left out, because a joiner
-  // must never find the service virtual time above its own start tag.
-  assign serve_valid = done_valid && (done.frames != '0) && !ent_named[done_info.slot];
-  assign serve_tag = ent_rec[done_info.slot].start;
+  // The oldest unfinished turn that is not named gives the service virtual time.
+  // Named turns form the tail in decision order, so when the oldest grant in
+  // flight belongs to one, the turn being picked is younger and unnamed.
+  always_comb begin
+    serve_valid = 1'b0;
+    serve_tag   = ent_rec[pend[0].slot].start;
+    if (pend_valid[0] && !ent_named[pend[0].slot]) begin
+      serve_valid = 1'b1;
+    end else if (pick_active && !ent_named[cur]) begin
+      serve_valid = 1'b1;
+      serve_tag   = ent_rec[cur].start;
+    end
+  end
 
   // NAMING
   // The mask names the turns that have issued a grant. A turn named before its

@@ -26,7 +26,7 @@ module hum_rx_sched_wfq
     input  logic  turn_pop,
     output turn_t turn_head,
 
-    // Start tag of a turn that came back with a frame
+    // Start tag of the oldest unfinished turn in the turn engine
     input logic             serve_valid,
     input logic [TAG_W-1:0] serve_tag,
 
@@ -71,17 +71,20 @@ module hum_rx_sched_wfq
   logic  [        NF-1:0][WEIGHT_W-1:0] rem_next;
   logic  [        NF-1:0][WEIGHT_W-1:0] divisor_next;
   logic  [     TAG_W-1:0]               vtime;  // start tag of the latest decision
-  logic  [     TAG_W-1:0]               vserve;  // start tag of the latest turn known to send
+  logic  [     TAG_W-1:0]               vserve;  // start tag of the oldest unfinished turn
   logic  [     TAG_W-1:0]               vserve_next;
   turn_t [TURN_DEPTH-1:0]               turn_q;
   logic  [    TCNT_W-1:0]               turn_count;
   logic                                 hold_q;
 
-  // The service virtual time holds while a withdraw is pending, because the
-  // turns about to be named would otherwise raise it past the joiner.
+  // With nothing unfinished in the turn engine the oldest turn is the head of the
+  // queue. The service virtual time holds while a withdraw is pending, because
+  // the turns about to be named would otherwise raise it past the joiner.
   always_comb begin
     vserve_next = vserve;
-    if (serve_valid && !hold_q) vserve_next = serve_tag;
+    if (hold_q) vserve_next = vserve;
+    else if (serve_valid) vserve_next = serve_tag;
+    else if (turn_count != '0) vserve_next = turn_q[0].start;
   end
 
   // KEYS
