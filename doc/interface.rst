@@ -1636,7 +1636,10 @@ Known issues
   while every grant slot of the queue manager is full. Whether the FLR can
   complete before such a grant is taken, and the grant then serve the next
   tenant of the function, has not been shown either way.
-* A function that becomes backlogged waits behind every named turn that the
-  queue manager had already started, each up to its credit of 2,048 bytes plus
-  one frame. The fairness bound holds for it only while those turns are within
-  what the bound allows.
+* The oldest unfinished turn sets ``Vs`` and is never named, even when its
+  grant waits in the grant engine with no frame sent (for PCIe credit, say).
+  A function that becomes backlogged then waits for that turn as well as for
+  the one whose frames are still on the host link, and the fairness bound can
+  be exceeded for it (weights 1 and 8: 13,311 bytes against 12,672). A
+  function that becomes backlogged also waits behind every named turn that the
+  grant engine had already started.
