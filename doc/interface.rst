@@ -1104,7 +1104,9 @@ The output leaves drop mode at the end of the first tick that is not stalled,
 which needs the host to take a beat and the frame being read to end. A frame
 granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
-free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.
+free. Drop mode of a link is shown in ``WDOG_STATUS.LINK_DROP`` and not in
+``INT_STATUS``, and each frame that it discards counts as a watchdog drop of
+its queue in the statistics.
 
 Transmit path
 -------------
@@ -1477,6 +1479,15 @@ Requests that meet
    * - Statistics event and a window access to its counter
      - The access is served in a cycle in which no source records an event
        for the counter. Earlier events are included and later ones are not.
+   * - Queue turning empty, or non-empty, in the cycle a read of its pause
+       time is accepted
+     - The read returns the cycles before that cycle. Each cycle of the
+       backlog is counted exactly once, before or after the read.
+   * - Queue turning empty and non-empty in consecutive cycles, and several
+       queues changing in one cycle
+     - Each queue counts exactly the cycles in which its bit is set.
+   * - Pair paused or released while a queue is backlogged
+     - Only the cycles with the pair paused count.
    * - FLR of a function holding one copy of a replicated frame
      - The other copies are delivered whole and the cells are freed once.
    * - Replicated frame and a later unicast frame for one queue
@@ -1602,8 +1613,10 @@ Known issues
 * The cells of a unicast frame whose headroom charge drop mode returned early
   stay in the buffer outside every pool, up to 72 per stopped link, and only
   the physical check of admission step 1 covers them.
-* Drop mode of a host link is not visible in the registers, and the frames it
-  discards of functions not in FLR are counted by no statistics counter.
+* ``hum_top`` does not yet connect the watchdog's link drop state and link
+  discards to the register block and the statistics, so
+  ``WDOG_STATUS.LINK_DROP`` reads zero and those discards are not counted in
+  ``STAT[4]``.
 * A frame discarded by drop mode of a host link keeps the RX descriptor that
   its grant took, and the DMA engine never returns it, so the function's
   descriptor count stays one lower for each such frame until the function's

@@ -181,7 +181,7 @@ Register map
    * - 0x0640 + 8k
      - ``STAT[k]``
      - STA
-     - Statistics of the indexed queue, ``k`` = 0 to 8.
+     - Statistics of the indexed queue, ``k`` = 0 to 10.
    * - 0x0700 + 0x80p + 0x10c
      - ``XOFF_TIME[p][c]``
      - STA
@@ -364,6 +364,11 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
      - 27:16
      - 0
      - ``COUNT``: queues in drop mode now.
+   * -
+     - 31:28
+     - 0
+     - ``LINK_DROP``: the output of host link ``h`` (bit ``28 + h``) is in
+       watchdog drop mode.
    * - ``REP_LIMIT``
      - 15:0
      - ``rep_entries / 4``
@@ -459,7 +464,7 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
      - 0
      - ``k`` = 0 RX packets, 1 RX bytes, 2 RX lossy drops, 3 RX lossless
        drops, 4 RX watchdog drops, 5 RX ECN marks, 6 TX packets, 7 TX bytes,
-       8 TX drops.
+       8 TX drops, 9 RX pause time, 10 TX pause time.
 
 Counters
 ~~~~~~~~
@@ -477,7 +482,7 @@ the low word is read first. Writes to counters fail.
 Statistics
 ~~~~~~~~~~
 
-The statistics window shows the nine counters of the queue ``(f, c)`` named
+The statistics window shows the eleven counters of the queue ``(f, c)`` named
 by ``STAT_INDEX`` (``f * classes + c``). An index at or above the build's
 number of queues fails. The counters count these events of the queue:
 
@@ -500,7 +505,8 @@ number of queues fails. The counters count these events of the queue:
      - A copy refused as a lossless drop at admission.
    * - 4
      - RX watchdog drops
-     - A copy refused in watchdog drop mode.
+     - A copy refused in watchdog drop mode, or a frame of the queue that
+       drop mode of its host link discards.
    * - 5
      - RX ECN marks
      - A copy admitted with its ECN mark set.
@@ -512,12 +518,23 @@ number of queues fails. The counters count these events of the queue:
      - A fetched frame dropped by TX ingress for an error, as counted in
        ``CNT_TX_ERROR``. A fetched frame of a function in FLR is counted here
        when it has an error, and is an uncounted FLR discard otherwise.
+   * - 9
+     - RX pause time
+     - A cycle in which the RX queue is not empty and its class is in XOFF,
+       as given under `Pause time`_.
+   * - 10
+     - TX pause time
+     - A cycle in which the TX queue is not empty and its class is paused on
+       its port, as given under `Pause time`_.
 
 A replicated frame dropped whole at the replication queue, or on arrival with
 an error, has no single queue and is counted in the global counters only.
 Admission flags its event as a whole-frame drop, and the statistics leave
 flagged events out.
-Frames that an FLR discards, and doorbells, are not counted here.
+Frames that an FLR discards, and doorbells, are not counted here. A frame
+that drop mode of a host link discards is counted once in ``STAT[4]`` of its
+queue, whether or not its function is in FLR, and in no global counter and no
+other ``STAT[k]``.
 ``XOFF_TIME[p][c]`` and ``PAUSE_TIME[p][c]`` count the cycles in which
 ``xoff_req[p][c]`` and ``pause_rx[p][c]`` are high.
 
@@ -532,19 +549,21 @@ word and then to the high word, and it can write ``0xFFFFFFFF`` to the low word
 to see the carry into the high word at the next event.
 
 The counters of a queue are kept per event source: admission (``k`` = 2 to 5),
-the host link of the queue's function (0 and 1), TX ingress (8) and each port
-(6 and 7). A queue has a copy of ``STAT[6]`` and ``STAT[7]`` on every port,
-because a commit can bind its function to the other port while frames of the
-old binding are still leaving. A read returns the sum of the copies, and a
-write sets port 0's copy to the value that results and clears the others.
+the host link of the queue's function (0 and 1, and the link's discards in 4),
+TX ingress (8) and each port (6 and 7). A queue has a copy of ``STAT[6]`` and
+``STAT[7]`` on every port, because a commit can bind its function to the other
+port while frames of the old binding are still leaving. ``STAT[4]`` has a copy
+at admission and one at the host link. A read returns the sum of the copies,
+and a write sets the first copy (port 0, or admission) to the value that
+results and clears the others.
 
-An access to a per-queue counter is served in a cycle in which none of its
-sources records an event for that counter. Events before that cycle are
-included in what the access reads or overwrites, and later events are not. A copy of ``STAT[6]`` or
-``STAT[7]`` is read in a served cycle of its own port, so the sum lies between
-the totals at the first and the last of them. A write of ``STAT[6]`` or
-``STAT[7]`` reads every copy and then writes them, so a port event between the
-two passes is lost. A read of ``XOFF_TIME`` or ``PAUSE_TIME`` includes the
+An access to a per-queue counter of ``k`` = 0 to 8 is served in a cycle in
+which none of its sources records an event for that counter. Events before
+that cycle are included in what the access reads or overwrites, and later
+events are not. Each copy of a counter kept in two copies is read in a served
+cycle of its own source, so the sum lies between the totals at the first and
+the last of them. A write of such a counter reads every copy and then writes
+them, so an event between the two passes is lost. A read of ``XOFF_TIME`` or ``PAUSE_TIME`` includes the
 cycles before the first cycle of its access phase. A write replaces the count
 of the cycles up to and including that cycle, and later cycles count on top of
 the value written.
@@ -552,16 +571,89 @@ the value written.
 An access that has waited 8 cycles for its source holds it. Admission skips one
 decision slot for every 8 cycles of waiting, a host link or port offers no new
 last beat until the access is served, and TX ingress ends no frame. A frame that
-a hold delays is sent or dropped later and counted then. A window access
-therefore ends with ``pready`` within 32 cycles of the first cycle of its
-access phase, plus the cycles in which a held host link or port keeps an
-offered last beat waiting for ``tready``.
+a hold delays is sent or dropped later and counted then. Discards of a host
+link in drop mode are not held. A window access therefore ends with ``pready``
+within 32 cycles of the first cycle of its access phase, plus the cycles in
+which a held host link or port keeps an offered last beat waiting for
+``tready``, and for ``STAT[4]`` plus the cycles in which the host link
+discards frames back to back.
 
-The initialization sweep clears every per-queue counter and holds window
-accesses off until it ends. ``rst_n`` clears ``XOFF_TIME`` and ``PAUSE_TIME``,
-which count in every cycle after it rises, the sweep included. An FLR leaves
+The initialization sweep clears every per-queue counter, ``STAT[9]`` and
+``STAT[10]`` included, and holds window accesses off until it ends. ``rst_n``
+clears ``XOFF_TIME`` and ``PAUSE_TIME``, which count in every cycle after it
+rises, the sweep included. An FLR leaves
 the function's counters as they are, so that software can read them before it
 clears them.
+
+Pause time
+~~~~~~~~~~
+
+``STAT[9]`` and ``STAT[10]`` give the pause time of each function and class.
+The count of a queue grows by one for every cycle in which the queue is not
+empty and its pair is paused. A queue is not empty in a cycle when its bit in
+the non-empty bitmap of its queue manager (``q_nonempty``, the bitmap the
+schedulers read) is set in that cycle. The bit rises shortly after the
+enqueue that finds the queue empty and falls shortly after the dequeue or
+flush of its last frame, and testbenches take it from the queue manager. The
+pair of a queue and its paused cycles are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Queue
+     - Paused in cycle ``u`` when
+   * - RX queue ``(f, c)``
+     - ``xoff_req[p][c]`` is high in cycle ``u`` for at least one port ``p``.
+       An RX queue holds frames of every port, so it follows class ``c`` on
+       all of them together.
+   * - TX queue ``(f, c)``
+     - ``pause_rx[p][c]`` is high in cycle ``u``, where ``p`` is the port
+       that the active ``TX_FUNC[f].PORT`` names in the first cycle in which
+       the queue is not empty. The queue keeps that port until it is empty
+       again, even if a commit binds ``f`` to the other port meanwhile.
+
+A change of the pair's level in mid-backlog therefore counts exactly the cycles
+in which the level is high, and a queue that is empty in one cycle and not
+empty in the next counts from that next cycle. A cycle counts for a queue only
+through its bit in that cycle, so the order of the queue manager's enqueues,
+dequeues and flushes inside the cycle does not matter, and several queues
+changing in one cycle each count on their own.
+
+The block counts by differences. Each pair keeps a free-running count of its
+paused cycles. When a queue turns non-empty its entry records the pair's
+count, and when it turns empty the difference is added to the queue's counter.
+A read of a queue that is not empty returns the counter plus the running
+difference and writes nothing, so no cycle is counted twice. For example, a
+queue that turns non-empty at a pair count of 1,000, is read at 11,000 and
+turns empty at 21,000 reads 10,000, and then 20,000 once it is empty.
+
+Software sees these rules:
+
+* A read accepted in cycle ``a`` returns the count of the cycles before ``a``.
+  The access is accepted in the first cycle of its access phase, or in the
+  first cycle after the initialization sweep for an access that waited on it.
+  A read in the cycle the queue empties, or in any cycle of a backlog, returns
+  the cycles of the backlog before ``a``, and the cycles from ``a`` on are
+  added later, each exactly once.
+* A write accepted in cycle ``a`` sets the word written of the count of the
+  cycles before ``a``, and the cycles from ``a`` on count on top of the
+  result. This holds for a queue that is empty or not.
+* Reads and writes of ``STAT[9]`` and ``STAT[10]`` wait for no event source
+  and hold none. They end with ``pready`` within 8 cycles of the first cycle
+  of the access phase. The high word is latched as for every counter of the
+  window.
+* The count wraps at ``2^64``. The pairs' counts also wrap at ``2^64`` and
+  the differences are taken modulo ``2^64``, so a backlog shorter than
+  ``2^64`` cycles is counted exactly.
+* ``rst_n`` empties every queue, clears the pairs' counts, and the
+  initialization sweep clears the counters. No queue is non-empty before the
+  sweep ends, so no cycle counts before it.
+* An FLR leaves the counts of its function. Its flushes empty the queues like
+  dequeues, which ends their counting, and the queues count again when they
+  next hold frames.
+* ``XOFF_TIME`` and ``PAUSE_TIME`` are separate counters, and writes to them
+  do not change the per-queue counts.
 
 Register rules
 ~~~~~~~~~~~~~~
