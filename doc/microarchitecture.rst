@@ -430,6 +430,10 @@ of ``hum_csr_pkg``:
   function, class and length of the bad fetched frame with bit 1
   (``drop_func``, ``drop_class``, ``drop_len``) for the statistics.
 
+``wdog_link_drop[h]`` (level)
+  The output of host link ``h`` is in watchdog drop mode, shown in
+  ``WDOG_STATUS.LINK_DROP``.
+
 Statistics
 ~~~~~~~~~~
 
@@ -461,6 +465,9 @@ address that selects among the register file tiles.
    * - TX ingress
      - 2,080, 136
      - ``STAT[8]``
+   * - Host link ``h`` in drop mode (``link_discard``)
+     - 520, 68 (the host's queues)
+     - the link's copy of ``STAT[4]``
 
 The events are registered once at the input. The pipeline then reads the
 entry (stage 0), registers the data that returns (stage 1), adds the event
@@ -479,9 +486,12 @@ A window access becomes one operation in the slot of its source, taken in a
 cycle with no event of that source. The operation adds nothing, returns the
 counter from stage 3, and for a write replaces the bytes of the counter before
 the write-back. The window's own registers, the latch and the pause-time
-counters answer in the cycle after the request. A TX counter is read on every
-port and summed, and a TX write then writes port 0's copy with the new total
-and clears the others in a second pass.
+counters answer in the cycle after the request. A counter kept in two copies
+(a TX counter on every port, and ``STAT[4]`` at admission and at the host
+link) is read from every copy and summed, and a write then writes the first
+copy with the new total and clears the others in a second pass. Link discards
+are not held, because a link in drop mode discards only the frames it already
+holds.
 
 After 8 cycles of waiting the access raises a hold to its source (``adm_hold``,
 ``host_hold``, ``port_hold``, ``drop_hold``). Admission treats a hold like a
@@ -502,8 +512,84 @@ compare, the large build missed by 259 ps.
 
 ``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,
 because every pair can count in every cycle and software reads them at any
-time. Each RAM has its own clearing sweep of one entry per cycle after
+time.
+
+``hum_stats`` takes these inputs besides the event sources:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - From
+     - Use
+   * - ``rx_nonempty``, ``tx_nonempty``
+     - the RX and TX queue managers' non-empty bitmaps
+     - pause time per queue
+   * - ``tx_func_port``
+     - active ``TX_FUNC.PORT`` of every function
+     - the pair a TX queue follows
+   * - ``link_discard_valid[h]``, ``link_discard_qid[h]``, ``link_discard_len[h]``
+     - the unit that discards the frames of a host link in drop mode, at most
+       one per host and cycle
+     - the link's copy of ``STAT[4]`` (the length is not counted)
+
+``hum_stats_pause`` keeps ``STAT[9]`` (RX) and ``STAT[10]`` (TX), one instance
+per direction. Each pair has a free-running 64-bit count in flops. The RX
+instance has one pair per class (``xoff_req`` ORed over the ports), and the TX
+instance one per port and class (``pause_rx``). The unit keeps a copy of the
+queue manager's non-empty bitmap from the cycle before, and the set and cleared
+bits of the difference are the queues that turned non-empty and empty. The
+queue manager sets at most one bit (an enqueue) and clears at most one (a
+dequeue or flush) per cycle, so each vector is one-hot, an assertion checks
+it, and the queue number is an OR tree per bit with no search. Both changes of
+a cycle are taken in the same cycle, each on its own RAM port, so there is no
+transition FIFO and no change is ever dropped or merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM (1R1W, one entry per queue)
+     - Written by
+     - Read by
+   * - start, falls' copy (pair and pair count)
+     - turn non-empty
+     - turn empty
+   * - start, accesses' copy
+     - turn non-empty
+     - window access
+   * - counter, falls' copy
+     - turn empty
+     - turn empty
+   * - counter, accesses' copy
+     - turn empty
+     - window access
+   * - offset
+     - window write
+     - window access
+
+A change seen in cycle ``t`` reads the RAMs in ``t + 1`` (stage E), registers
+the read data (D), takes the difference against the pair counts captured in
+stage E (X) and adds it to the counter and writes both copies (A, ``t + 4``).
+The pair counts run one cycle behind the levels, so stage E sees the count
+of the cycles before ``t``. A counter read in stage E misses the writes of
+that cycle and the two after it, and stage A takes the newest of three
+history registers that has its queue, the addresses compared in stage X. A
+queue can turn empty again two cycles after it did, so all three are needed.
+A start written in ``t + 1`` is read by a change of ``t + 1`` in ``t + 2``, so
+the start needs no forwarding.
+
+A window access enters in the cycle it is accepted, as if it were a change of
+that cycle, with the queue's bit from the cycle before, and runs two stages
+more: A2 adds counter, offset and running difference, and R answers. A write
+never touches the counter. It moves the offset by the difference between the
+value written and the value it replaces (stage R), so the counter keeps a
+single writer and an access never waits for a change or holds a source. The
+offset is read in stage E and written in stage R, and accesses come one at a
+time, so it needs no forwarding. The response leaves ``hum_stats`` seven cycles
+after acceptance. Each RAM has its own clearing sweep of one entry per cycle after
 ``rst_n``, 2,080 cycles in the large build, and ``init_done`` is their AND.
+The pause-time sweep clears the counters and offsets. The starts are written
+before they are read, at the first change of each queue.
 
 PFC and watchdog
 ~~~~~~~~~~~~~~~~

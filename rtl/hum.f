@@ -67,5 +67,6 @@ rtl/csr/hum_csr_flr.sv
 rtl/csr/hum_csr.sv
 rtl/stats/hum_stats_pkg.sv
 rtl/stats/hum_stats_rmw.sv
+rtl/stats/hum_stats_pause.sv
 rtl/stats/hum_stats.sv
 rtl/top/hum_top.sv

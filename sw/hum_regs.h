@@ -125,6 +125,7 @@
 #define HUM_WDOG_STATUS_QUEUE_MASK      0xFFFu
 #define HUM_WDOG_STATUS_COUNT_SHIFT     16u
 #define HUM_WDOG_STATUS_COUNT_MASK      0xFFFu
+#define HUM_WDOG_STATUS_LINK_DROP(h)    (1u << (28u + (uint32_t)(h)))
 
 #define HUM_REP_LIMIT_LOSSY_SHIFT       0u
 #define HUM_REP_LIMIT_LOSSY_MASK        0xFFFFu
@@ -171,5 +172,7 @@
 #define HUM_STAT_TX_PACKETS             6u
 #define HUM_STAT_TX_BYTES               7u
 #define HUM_STAT_TX_DROPS               8u
+#define HUM_STAT_RX_PAUSE_TIME          9u
+#define HUM_STAT_TX_PAUSE_TIME          10u
 
 #endif

@@ -45,18 +45,19 @@ module hum_csr
     output logic                         cfg_commit,
 
     // EVENTS AND STATUS
-    input  logic                 rx_ev_valid,
-    input  event_t               rx_ev,
-    input  logic                 err_valid,
-    input  logic   [        1:0] tx_err_valid,     // doorbell errors, fetched-frame errors
-    input  logic                 db_ovf,
-    input  logic                 wdog_enter,
-    input  logic                 wdog_end,
-    input  logic   [QUEUE_W-1:0] wdog_last_qid,
-    input  logic   [QUEUE_W-1:0] wdog_drop_count,
-    input  logic                 init_done,
-    input  logic   [  OVF_W-1:0] credit_ovf,
-    output logic                 irq,
+    input  logic                   rx_ev_valid,
+    input  event_t                 rx_ev,
+    input  logic                   err_valid,
+    input  logic   [          1:0] tx_err_valid,     // doorbell errors, fetched-frame errors
+    input  logic                   db_ovf,
+    input  logic                   wdog_enter,
+    input  logic                   wdog_end,
+    input  logic   [  QUEUE_W-1:0] wdog_last_qid,
+    input  logic   [  QUEUE_W-1:0] wdog_drop_count,
+    input  logic   [CFG.hosts-1:0] wdog_link_drop,
+    input  logic                   init_done,
+    input  logic   [    OVF_W-1:0] credit_ovf,
+    output logic                   irq,
 
     // FUNCTION-LEVEL RESET
     output logic                     flr_start_valid,
@@ -136,6 +137,7 @@ module hum_csr
       .count_high     (count_high),
       .wdog_last_qid  (wdog_last_qid),
       .wdog_drop_count(wdog_drop_count),
+      .wdog_link_drop (wdog_link_drop),
       .flr_func       (flr_func),
       .flr_done       (flr_done),
       .flr_last       (flr_last),

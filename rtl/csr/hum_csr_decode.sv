@@ -54,6 +54,7 @@ module hum_csr_decode
     input logic       [     COUNTERS-1:0][WORD_W-1:0] count_high,
     input logic       [      QUEUE_W-1:0]             wdog_last_qid,
     input logic       [      QUEUE_W-1:0]             wdog_drop_count,
+    input logic       [    CFG.hosts-1:0]             wdog_link_drop,
     input logic       [       FUNC_W-1:0]             flr_func,
     input logic                                       flr_done,         // FLR_CTRL.FUNC done
     input logic       [       FUNC_W-1:0]             flr_last,
@@ -246,7 +247,7 @@ module hum_csr_decode
       REG_WDOG_LIMIT:    read_word = WORD_W'(shadow.wdog_limit);
       REG_WDOG_RECOVERY: read_word = WORD_W'(shadow.wdog_recovery);
       REG_WDOG_STATUS: begin
-        read_word = {4'd0, wdog_drop_count, 4'd0, wdog_last_qid};
+        read_word = {4'(wdog_link_drop), wdog_drop_count, 4'd0, wdog_last_qid};
       end
       REG_FLR_CTRL:      read_word = WORD_W'(flr_func);
       REG_FLR_STATUS: begin

@@ -22,7 +22,7 @@ module hum_stats
     // EVENTS
     input logic                                    rx_ev_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input event_t                                  rx_ev,             // port and length unused
+    input event_t                                  rx_ev,               // port and length unused
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   [CFG.hosts-1:0]                  host_frame_valid,
     input frame_t [CFG.hosts-1:0]                  host_frame,
@@ -30,10 +30,20 @@ module hum_stats
     input frame_t [CFG.ports-1:0]                  port_frame,
     input logic                                    tx_drop_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input frame_t                                  tx_drop,           // length unused
+    input frame_t                                  tx_drop,             // length unused
     /* verilator lint_on UNUSEDSIGNAL */
     input logic   [CFG.ports-1:0][CFG.classes-1:0] xoff_req,
     input logic   [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
+    input logic   [CFG.hosts-1:0]                  link_discard_valid,  // host link drop mode
+    input logic   [CFG.hosts-1:0][    QUEUE_W-1:0] link_discard_qid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic   [CFG.hosts-1:0][      LEN_W-1:0] link_discard_len,    // drops count packets
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // QUEUE STATE FOR PAUSE TIME
+    input logic [   CFG.queues-1:0]             rx_nonempty,
+    input logic [   CFG.queues-1:0]             tx_nonempty,
+    input logic [CFG.functions-1:0][PORT_W-1:0] tx_func_port, // active binding
 
     // HOLDS FOR AN ACCESS THAT HAS WAITED
     output logic                 adm_hold,   // pulse, admission skips one decision slot
@@ -48,7 +58,9 @@ module hum_stats
   localparam int unsigned SRC_HOST = 2;  // one per host
   localparam int unsigned SRC_PORT = SRC_HOST + CFG.hosts;  // one per port
   localparam int unsigned SRC_DROP = SRC_PORT + CFG.ports;
-  localparam int unsigned SOURCES = SRC_DROP + 1;
+  localparam int unsigned SRC_LINK = SRC_DROP + 1;  // one per host, link drop mode discards
+  localparam int unsigned SOURCES = SRC_LINK + CFG.hosts;
+  localparam int unsigned HELD = SRC_LINK;  // sources below this one can be held
 
   localparam int unsigned QUEUES_PER_HOST = CFG.funcs_per_host * CFG.classes;
   localparam int unsigned CLASS_SHIFT = $clog2(CFG.classes);
@@ -64,14 +76,24 @@ module hum_stats
   localparam stat_rmw_cfg_t RMW_HOST = '{depth: QUEUES_PER_HOST, lanes: 2};
   localparam stat_rmw_cfg_t RMW_PORT = '{depth: CFG.queues, lanes: 2};
   localparam stat_rmw_cfg_t RMW_DROP = '{depth: CFG.queues, lanes: 1};
+  localparam stat_rmw_cfg_t RMW_LINK = '{depth: QUEUES_PER_HOST, lanes: 1};
+  localparam stat_pause_cfg_t PAUSE_RX = '{queues: CFG.queues, classes: CFG.classes, pairs: 1};
+  localparam stat_pause_cfg_t PAUSE_TX = '{
+      queues: CFG.queues,
+      classes: CFG.classes,
+      pairs: CFG.ports
+  };
 
   // Window offsets
   localparam int unsigned STAT_SLOT_FIRST = 8;  // 0x040 in 8-byte slots
-  localparam int unsigned STAT_SLOT_LAST = 16;  // STAT[8] at 0x080
+  localparam int unsigned STAT_SLOT_LAST = 18;  // STAT[10] at 0x090
   localparam int unsigned K_RX_PACKETS = 0;
   localparam int unsigned K_ADM_FIRST = 2;
   localparam int unsigned K_TX_PACKETS = 6;
+  localparam int unsigned K_WDOG = 4;
   localparam int unsigned K_TX_DROPS = 8;
+  localparam int unsigned K_RX_PAUSE = 9;
+  localparam int unsigned K_TX_PAUSE = 10;
 
   // Lanes of the admission entries
   localparam int unsigned LANE_DROP = 0;  // lossy or lossless drops
@@ -133,6 +155,13 @@ module hum_stats
     ev_op[SRC_DROP].kind   = STAT_OP_ADD;
     ev_op[SRC_DROP].addr   = queue_of(CFG, tx_drop.func, tx_drop.tclass);
     ev_op[SRC_DROP].add[0] = STAT_ADD_W'(1);
+
+    for (int unsigned h = 0; h < CFG.hosts; h++) begin
+      ev_valid[SRC_LINK+h]     = link_discard_valid[h];
+      ev_op[SRC_LINK+h].kind   = STAT_OP_ADD;
+      ev_op[SRC_LINK+h].addr   = link_discard_qid[h] - host_base(HOST_W'(h));
+      ev_op[SRC_LINK+h].add[0] = STAT_ADD_W'(1);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,59 +239,69 @@ module hum_stats
   // ===========================================================================
   typedef enum logic [1:0] {
     ACC_IDLE,
-    ACC_RUN,   // operations issued, results awaited
-    ACC_MERGE  // TX total ready
+    ACC_RUN,    // operations issued, results awaited
+    ACC_MERGE,  // total of a counter kept in two copies ready
+    ACC_PAUSE   // pause-time access in its own pipeline
   } acc_state_e;
 
-  acc_state_e                                         acc_state;
-  logic       [        SOURCES-1:0]                   acc_pend;  // operation not yet issued
-  logic       [        SOURCES-1:0]                   acc_wait;  // result not yet returned
-  logic       [          AGE_W-1:0]                   acc_age;  // cycles waited, modulo HOLD_AFTER
-  logic                                               acc_write;
-  logic                                               acc_tx;  // counter split over the port RAMs
-  logic                                               acc_second;  // TX write, second pass
-  stat_op_e                                           acc_kind;
-  logic       [STAT_ADDR_MAX_W-1:0]                   acc_addr;
-  logic       [    STAT_LANE_W-1:0]                   acc_lane;
-  logic       [     STAT_BYTES-1:0]                   acc_bytes;
-  logic       [   STAT_COUNT_W-1:0]                   acc_wdata;
-  logic       [   STAT_COUNT_W-1:0]                   acc_value;
-  logic       [   STAT_COUNT_W-1:0]                   tx_total;
-  logic       [      CFG.ports-1:0][STAT_COUNT_W-1:0] port_value;
-  logic       [    STAT_WORD_W-1:0]                   high_latch;
-  logic       [        INDEX_W-1:0]                   stat_index;
-  logic       [         HOST_W-1:0]                   stat_host;
-  logic       [        QUEUE_W-1:0]                   stat_local;
-  logic                                               rsp_valid_q;
-  rsp_t                                               rsp_q;
-  logic       [        SOURCES-1:0]                   hold_q;
+  acc_state_e acc_state;
+  logic [SOURCES-1:0] acc_pend;  // operation not yet issued
+  logic [SOURCES-1:0] acc_wait;  // result not yet returned
+  logic [SOURCES-1:0] acc_sources;  // every source of the counter
+  logic [SOURCES-1:0] acc_extra;  // copies beyond the first
+  logic [AGE_W-1:0] acc_age;  // cycles waited, modulo HOLD_AFTER
+  logic acc_write;
+  logic acc_split;  // counter kept in two copies
+  logic acc_second;  // write of a split counter, second pass
+  logic acc_tx_pause;
+  stat_op_e acc_kind;
+  logic [STAT_LANE_W-1:0] acc_lane;
+  logic [STAT_BYTES-1:0] acc_bytes;
+  logic [STAT_COUNT_W-1:0] acc_wdata;
+  logic [STAT_COUNT_W-1:0] acc_value;
+  logic [STAT_COUNT_W-1:0] extra_value;
+  logic [STAT_COUNT_W-1:0] split_total;
+  logic [STAT_WORD_W-1:0] high_latch;
+  logic [INDEX_W-1:0] stat_index;
+  logic [HOST_W-1:0] stat_host;
+  logic [QUEUE_W-1:0] stat_local;
+  logic rsp_valid_q;
+  rsp_t rsp_q;
+  logic [SOURCES-1:0] hold_q;
 
   // Operations and results of every source
-  logic       [        SOURCES-1:0]                   op_valid;
-  logic       [        SOURCES-1:0]                   op_take;
-  stat_op_t   [        SOURCES-1:0]                   op;
-  stat_op_t                                           access_op;
-  logic       [        SOURCES-1:0]                   rmw_init_done;
-  logic       [        SOURCES-1:0]                   rmw_rsp_valid;
-  logic       [        SOURCES-1:0][STAT_COUNT_W-1:0] rmw_rsp_value;
+  logic [SOURCES-1:0] op_valid;
+  logic [SOURCES-1:0] op_take;
+  stat_op_t [SOURCES-1:0] op;
+  logic [SOURCES-1:0] rmw_init_done;
+  logic [SOURCES-1:0] rmw_rsp_valid;
+  logic [SOURCES-1:0][STAT_COUNT_W-1:0] rmw_rsp_value;
+
+  // Pause-time pipelines, RX and TX
+  logic [1:0] pause_init_done;
+  logic [1:0] pause_acc_valid;
+  stat_op_t pause_acc;
+  logic [1:0] pause_rsp_valid;
+  logic [1:0][STAT_COUNT_W-1:0] pause_rsp_value;
 
   // DECODE
   // Bits 1:0 of the address are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [    STAT_ADDR_W-1:0]                   offset;
+  logic [STAT_ADDR_W-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [                5:0]                   slot;
-  logic       [                3:0]                   counter;
-  logic                                               is_index;
-  logic                                               is_stat;
-  logic                                               is_time;
-  logic                                               is_high;
-  logic       [         PORT_W-1:0]                   time_port;
-  logic       [        CLASS_W-1:0]                   time_class;
-  logic       [        INDEX_W-1:0]                   index_new;
-  logic                                               index_bad;
-  logic                                               accept;
-  logic       [   STAT_COUNT_W-1:0]                   time_value;
+  logic [5:0] slot;
+  logic [3:0] counter;
+  logic is_index;
+  logic is_stat;
+  logic is_pause;
+  logic is_time;
+  logic is_high;
+  logic [PORT_W-1:0] time_port;
+  logic [CLASS_W-1:0] time_class;
+  logic [INDEX_W-1:0] index_new;
+  logic index_bad;
+  logic accept;
+  logic [STAT_COUNT_W-1:0] time_value;
 
   assign offset = stat_req.addr;
   assign slot = offset[8:3];
@@ -270,6 +309,7 @@ module hum_stats
   assign is_high = offset[2];
   assign is_index = (offset[8:2] == '0);
   assign is_stat = (32'(slot) >= STAT_SLOT_FIRST) && (32'(slot) <= STAT_SLOT_LAST);
+  assign is_pause = is_stat && (32'(counter) >= K_RX_PAUSE);
   assign time_port = offset[7];
   assign time_class = offset[6:4];
   assign is_time = offset[8] && (32'(time_port) < CFG.ports) && (32'(time_class) < CFG.classes);
@@ -289,6 +329,19 @@ module hum_stats
   assign write_data = {stat_req.wdata, stat_req.wdata};
   assign time_write = accept && is_time && stat_req.write;
 
+  // Pause time is read or written in the cycle of acceptance.
+  always_comb begin
+    pause_acc_valid = '0;
+    if (accept && is_pause && !(is_high && !stat_req.write)) begin
+      pause_acc_valid[32'(counter)-K_RX_PAUSE] = 1'b1;
+    end
+    pause_acc       = '0;
+    pause_acc.kind  = stat_req.write ? STAT_OP_WRITE : STAT_OP_READ;
+    pause_acc.addr  = stat_index;
+    pause_acc.bytes = stat_req.write ? write_bytes : '0;
+    pause_acc.wdata = write_data;
+  end
+
   // Host and local queue of a new index, from the function's host
   logic [ HOST_W-1:0] index_host;
   logic [QUEUE_W-1:0] index_local;
@@ -296,12 +349,15 @@ module hum_stats
   assign index_host  = func_host(CFG, queue_func(CFG, index_new));
   assign index_local = index_new - host_base(index_host);
 
-  // Sources of a STAT[k] access
+  // Sources of a STAT[k] access, and the copies beyond the first of a counter
+  // kept in two (TX on every port, watchdog drops at admission and the link).
   logic [    SOURCES-1:0] stat_sources;
+  logic [    SOURCES-1:0] stat_extra;
   logic [STAT_LANE_W-1:0] stat_lane;
 
   always_comb begin
     stat_sources = '0;
+    stat_extra   = '0;
     stat_lane    = '0;
     if (32'(counter) < K_ADM_FIRST) begin
       stat_sources[SRC_HOST+32'(stat_host)] = 1'b1;
@@ -310,9 +366,15 @@ module hum_stats
       // STAT[2] and STAT[4] are lossy, STAT[3] and STAT[5] lossless.
       stat_sources[SRC_LOSSY+32'(counter[0])] = 1'b1;
       stat_lane = STAT_LANE_W'(32'(counter) >= K_ADM_FIRST + 2);
+      if (32'(counter) == K_WDOG) begin
+        stat_sources[SRC_LINK+32'(stat_host)] = 1'b1;
+        stat_extra[SRC_LINK+32'(stat_host)]   = 1'b1;
+      end
     end else if (32'(counter) < K_TX_DROPS) begin
       stat_sources[SRC_PORT+:CFG.ports] = '1;
-      stat_lane = STAT_LANE_W'(32'(counter) - K_TX_PACKETS);
+      stat_extra[SRC_PORT+:CFG.ports]   = '1;
+      stat_extra[SRC_PORT]              = 1'b0;
+      stat_lane                         = STAT_LANE_W'(32'(counter) - K_TX_PACKETS);
     end else begin
       stat_sources[SRC_DROP] = 1'b1;
     end
@@ -325,24 +387,26 @@ module hum_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_state   <= ACC_IDLE;
-      acc_pend    <= '0;
-      acc_wait    <= '0;
-      acc_age     <= '0;
-      acc_write   <= 1'b0;
-      acc_tx      <= 1'b0;
-      acc_second  <= 1'b0;
-      acc_kind    <= STAT_OP_READ;
-      acc_addr    <= '0;
-      acc_lane    <= '0;
-      acc_bytes   <= '0;
-      acc_wdata   <= '0;
-      stat_index  <= '0;
-      stat_host   <= '0;
-      stat_local  <= '0;
-      high_latch  <= '0;
-      rsp_valid_q <= 1'b0;
-      rsp_q       <= '0;
+      acc_state    <= ACC_IDLE;
+      acc_pend     <= '0;
+      acc_wait     <= '0;
+      acc_sources  <= '0;
+      acc_extra    <= '0;
+      acc_age      <= '0;
+      acc_write    <= 1'b0;
+      acc_split    <= 1'b0;
+      acc_second   <= 1'b0;
+      acc_tx_pause <= 1'b0;
+      acc_kind     <= STAT_OP_READ;
+      acc_lane     <= '0;
+      acc_bytes    <= '0;
+      acc_wdata    <= '0;
+      stat_index   <= '0;
+      stat_host    <= '0;
+      stat_local   <= '0;
+      high_latch   <= '0;
+      rsp_valid_q  <= 1'b0;
+      rsp_q        <= '0;
     end else begin
       rsp_valid_q <= 1'b0;
       acc_pend    <= acc_pend & ~op_take;
@@ -353,9 +417,10 @@ module hum_stats
       unique case (acc_state)
         ACC_IDLE: begin
           if (accept) begin
-            acc_write  <= stat_req.write;
-            acc_second <= 1'b0;
-            acc_tx     <= 1'b0;
+            acc_write    <= stat_req.write;
+            acc_second   <= 1'b0;
+            acc_split    <= 1'b0;
+            acc_tx_pause <= 32'(counter) == K_TX_PAUSE;
             if (is_index) begin
               rsp_valid_q <= 1'b1;
               rsp_q       <= '0;
@@ -372,25 +437,27 @@ module hum_stats
               rsp_valid_q <= 1'b1;
               rsp_q       <= '{rdata: high_latch, err: 1'b0};
             end else if (is_time) begin
-              // Pause time is read or written in the cycle of acceptance.
               rsp_valid_q <= 1'b1;
               rsp_q       <= '0;
               if (!stat_req.write) begin
                 rsp_q.rdata <= time_value[STAT_WORD_W-1:0];
                 high_latch  <= time_value[STAT_COUNT_W-1:STAT_WORD_W];
               end
+            end else if (is_pause) begin
+              acc_state <= ACC_PAUSE;
             end else if (is_stat) begin
-              acc_state <= ACC_RUN;
-              acc_kind  <= stat_req.write ? STAT_OP_WRITE : STAT_OP_READ;
-              acc_bytes <= write_bytes;
-              acc_wdata <= write_data;
-              acc_pend  <= stat_sources;
-              acc_wait  <= stat_sources;
-              acc_addr  <= (32'(counter) < K_ADM_FIRST) ? stat_local : stat_index;
-              acc_lane  <= stat_lane;
-              // A TX write first reads every port's share to find the total.
-              if (32'(counter) == K_TX_PACKETS || 32'(counter) == K_TX_PACKETS + 1) begin
-                acc_tx <= 1'b1;
+              acc_state   <= ACC_RUN;
+              acc_kind    <= stat_req.write ? STAT_OP_WRITE : STAT_OP_READ;
+              acc_bytes   <= write_bytes;
+              acc_wdata   <= write_data;
+              acc_pend    <= stat_sources;
+              acc_wait    <= stat_sources;
+              acc_sources <= stat_sources;
+              acc_extra   <= stat_extra;
+              acc_lane    <= stat_lane;
+              // A write of a split counter first reads every copy to find the total.
+              if (32'(counter) inside {K_WDOG, K_TX_PACKETS, K_TX_PACKETS + 1}) begin
+                acc_split <= 1'b1;
                 if (stat_req.write) acc_kind <= STAT_OP_READ;
               end
             end else begin
@@ -402,7 +469,7 @@ module hum_stats
 
         ACC_RUN: begin
           if (results_in) begin
-            if (acc_tx && !acc_second) begin
+            if (acc_split && !acc_second) begin
               acc_state <= ACC_MERGE;
             end else begin
               acc_state   <= ACC_IDLE;
@@ -420,17 +487,29 @@ module hum_stats
           if (!acc_write) begin
             acc_state   <= ACC_IDLE;
             rsp_valid_q <= 1'b1;
-            rsp_q       <= '{rdata: tx_total[STAT_WORD_W-1:0], err: 1'b0};
-            high_latch  <= tx_total[STAT_COUNT_W-1:STAT_WORD_W];
+            rsp_q       <= '{rdata: split_total[STAT_WORD_W-1:0], err: 1'b0};
+            high_latch  <= split_total[STAT_COUNT_W-1:STAT_WORD_W];
           end else begin
-            // Port 0 takes the whole new value and the other ports are cleared.
-            acc_state                     <= ACC_RUN;
-            acc_second                    <= 1'b1;
-            acc_kind                      <= STAT_OP_WRITE;
-            acc_wdata                     <= merge_bytes(tx_total, acc_wdata, acc_bytes);
-            acc_bytes                     <= '1;
-            acc_pend[SRC_PORT+:CFG.ports] <= '1;
-            acc_wait[SRC_PORT+:CFG.ports] <= '1;
+            // The first copy takes the whole new value and the others are cleared.
+            acc_state  <= ACC_RUN;
+            acc_second <= 1'b1;
+            acc_kind   <= STAT_OP_WRITE;
+            acc_wdata  <= merge_bytes(split_total, acc_wdata, acc_bytes);
+            acc_bytes  <= '1;
+            acc_pend   <= acc_sources;
+            acc_wait   <= acc_sources;
+          end
+        end
+
+        ACC_PAUSE: begin
+          if (|pause_rsp_valid) begin
+            acc_state   <= ACC_IDLE;
+            rsp_valid_q <= 1'b1;
+            rsp_q       <= '0;
+            if (!acc_write) begin
+              rsp_q.rdata <= pause_rsp_value[acc_tx_pause][STAT_WORD_W-1:0];
+              high_latch  <= pause_rsp_value[acc_tx_pause][STAT_COUNT_W-1:STAT_WORD_W];
+            end
           end
         end
 
@@ -440,21 +519,15 @@ module hum_stats
   end
 
   // Result capture
-  logic [STAT_COUNT_W-1:0] port_sum;
-
-  always_comb begin
-    port_sum = '0;
-    for (int unsigned p = 0; p < CFG.ports; p++) port_sum = port_sum + port_value[p];
-  end
-
   always_ff @(posedge clk) begin
+    if (accept) extra_value <= '0;
     for (int unsigned s = 0; s < SOURCES; s++) begin
       if (rmw_rsp_valid[s] && acc_wait[s]) begin
-        if (s >= SRC_PORT && s < SRC_PORT + CFG.ports) port_value[s-SRC_PORT] <= rmw_rsp_value[s];
+        if (acc_extra[s]) extra_value <= rmw_rsp_value[s];
         else acc_value <= rmw_rsp_value[s];
       end
     end
-    if (results_in) tx_total <= port_sum;
+    if (results_in) split_total <= acc_value + extra_value;
   end
 
   assign stat_rsp_valid = rsp_valid_q;
@@ -468,16 +541,8 @@ module hum_stats
   // decision slot per pulse, which comes back here as an empty cycle eight cycles
   // later, so the pulse repeats only while the access still waits. The links and
   // TX ingress stop ending frames while the hold is high, which leaves an empty
-  // cycle once a last beat already offered has been taken.
-  always_comb begin
-    access_op       = '0;
-    access_op.kind  = acc_kind;
-    access_op.addr  = acc_addr;
-    access_op.lane  = acc_lane;
-    access_op.bytes = (acc_kind == STAT_OP_WRITE) ? acc_bytes : '0;
-    access_op.wdata = acc_wdata;
-  end
-
+  // cycle once a last beat already offered has been taken. Link discards are not
+  // held.
   always_comb begin
     op_valid = '0;
     op_take  = '0;
@@ -485,8 +550,15 @@ module hum_stats
     for (int unsigned s = 0; s < SOURCES; s++) begin
       op_take[s]  = acc_pend[s] && !ev_valid_q[s];
       op_valid[s] = ev_valid_q[s] || acc_pend[s];
-      op[s]       = ev_valid_q[s] ? ev_op_q[s] : access_op;
-      if (acc_second && s > SRC_PORT && s < SRC_PORT + CFG.ports) op[s].wdata = '0;
+      if (ev_valid_q[s]) begin
+        op[s] = ev_op_q[s];
+      end else begin
+        op[s].kind  = acc_kind;
+        op[s].addr  = ((s >= SRC_HOST && s < SRC_PORT) || s >= SRC_LINK) ? stat_local : stat_index;
+        op[s].lane  = (s >= SRC_LINK) ? '0 : acc_lane;
+        op[s].bytes = (acc_kind == STAT_OP_WRITE) ? acc_bytes : '0;
+        op[s].wdata = (acc_second && acc_extra[s]) ? '0 : acc_wdata;
+      end
     end
   end
 
@@ -498,6 +570,7 @@ module hum_stats
       for (int unsigned s = SRC_HOST; s < SOURCES; s++) begin
         if (acc_pend[s] && !op_take[s] && hold_q[s]) hold_q[s] <= 1'b1;
       end
+      hold_q[SOURCES-1:HELD] <= '0;
     end
   end
 
@@ -563,7 +636,66 @@ module hum_stats
       .rsp_value(rmw_rsp_value[SRC_DROP])
   );
 
-  assign init_done = &rmw_init_done;
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_link
+    hum_stats_rmw #(
+        .RMW(RMW_LINK)
+    ) u_link (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .init_done(rmw_init_done[SRC_LINK+h]),
+        .op_valid (op_valid[SRC_LINK+h]),
+        .op       (op[SRC_LINK+h]),
+        .rsp_valid(rmw_rsp_valid[SRC_LINK+h]),
+        .rsp_value(rmw_rsp_value[SRC_LINK+h])
+    );
+  end
+
+  // ===========================================================================
+  // PAUSE TIME PER QUEUE
+  // ===========================================================================
+  // RX queues follow XOFF of their class on any port, TX queues the received
+  // pause of their class on the port their function is bound to.
+  logic [CFG.classes-1:0] xoff_any;
+  logic [CFG.functions-1:0][0:0] rx_func_pair;
+
+  always_comb begin
+    xoff_any = '0;
+    for (int unsigned p = 0; p < CFG.ports; p++) xoff_any = xoff_any | xoff_req[p];
+  end
+
+  assign rx_func_pair = '0;
+
+  hum_stats_pause #(
+      .PAUSE(PAUSE_RX)
+  ) u_rx_pause (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(pause_init_done[0]),
+      .nonempty (rx_nonempty),
+      .func_pair(rx_func_pair),
+      .paused   (xoff_any),
+      .acc_valid(pause_acc_valid[0]),
+      .acc      (pause_acc),
+      .rsp_valid(pause_rsp_valid[0]),
+      .rsp_value(pause_rsp_value[0])
+  );
+
+  hum_stats_pause #(
+      .PAUSE(PAUSE_TX)
+  ) u_tx_pause (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(pause_init_done[1]),
+      .nonempty (tx_nonempty),
+      .func_pair(tx_func_port),
+      .paused   (pause_rx),
+      .acc_valid(pause_acc_valid[1]),
+      .acc      (pause_acc),
+      .rsp_valid(pause_rsp_valid[1]),
+      .rsp_value(pause_rsp_value[1])
+  );
+
+  assign init_done = &rmw_init_done && &pause_init_done;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -587,7 +719,14 @@ module hum_stats
 
   a_no_event_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !(rx_ev_valid || (|host_frame_valid) || (|port_frame_valid) || tx_drop_valid));
+      !init_done |-> !(rx_ev_valid || (|host_frame_valid) || (|port_frame_valid) || tx_drop_valid
+      || (|link_discard_valid)));
+
+  a_pause_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|pause_rsp_valid) |-> (acc_state == ACC_PAUSE && $onehot(
+      pause_rsp_valid
+  )));
 
   a_single_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -602,6 +741,13 @@ module hum_stats
         CFG, host_frame[h].func
     ) == HOST_W'(h) && 32'(host_frame[h].func) < CFG.functions &&
         32'(host_frame[h].tclass) < CFG.classes));
+  end
+
+  for (genvar h = 0; h < CFG.hosts; h++) begin : g_link_check
+    a_link_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) link_discard_valid[h] |-> (func_host(
+        CFG, queue_func(CFG, link_discard_qid[h])
+    ) == HOST_W'(h) && 32'(link_discard_qid[h]) < CFG.queues));
   end
 
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port_check

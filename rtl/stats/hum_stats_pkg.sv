@@ -32,6 +32,13 @@ package hum_stats_pkg;
     int unsigned lanes;  // 64-bit counters per entry
   } stat_rmw_cfg_t;
 
+  // Pause time of one direction's queues
+  typedef struct packed {
+    int unsigned queues;
+    int unsigned classes;  // queue = function * classes + class
+    int unsigned pairs;    // pause levels per class, one for each port a queue can follow
+  } stat_pause_cfg_t;
+
   // A counter with the written bytes of DATA put in place of its own
   function automatic logic [STAT_COUNT_W-1:0] merge_bytes(input logic [STAT_COUNT_W-1:0] old,
                                                           input logic [STAT_COUNT_W-1:0] data,

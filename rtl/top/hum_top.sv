@@ -183,6 +183,7 @@ module hum_top
   logic                                                           enq_ready;
   qm_enq_t                                                        enq;
   logic           [    QM.queues-1:0]                             q_nonempty;
+  logic           [   CFG.queues-1:0]                             tx_nonempty;
   logic           [    CFG.hosts-1:0]                             grant_valid;
   logic           [    CFG.hosts-1:0]                             grant_ready;
   qm_grant_t      [    CFG.hosts-1:0]                             grant;
@@ -233,6 +234,12 @@ module hum_top
   logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_xoff;
   logic           [    CFG.ports-1:0][CFG.classes-1:0]            rep_hr_charged;
   logic           [              1:0]                             tx_err_valid;
+
+  // HOST LINK DROP MODE, FOR THE REGISTERS AND STATISTICS
+  logic           [    CFG.hosts-1:0]                             link_drop;
+  logic           [    CFG.hosts-1:0]                             link_discard_valid;
+  logic           [    CFG.hosts-1:0][    QUEUE_W-1:0]            link_discard_qid;
+  logic           [    CFG.hosts-1:0][      LEN_W-1:0]            link_discard_len;
 
   // ACCOUNTS
   logic                                                           acct_valid;
@@ -351,6 +358,7 @@ module hum_top
       .wdog_end(wdog_end),
       .wdog_last_qid(wdog_last_qid),
       .wdog_drop_count(wdog_drop_count),
+      .wdog_link_drop(link_drop),
       .init_done(init_done),
       .credit_ovf(credit_ovf),
       .irq(irq),
@@ -848,7 +856,8 @@ module hum_top
       .drop_func(tx_drop.func),
       .drop_class(tx_drop.tclass),
       .drop_len(tx_drop.len),
-      .db_ovf(db_ovf)
+      .db_ovf(db_ovf),
+      .tx_nonempty(tx_nonempty)
   );
 
   // STATISTICS
@@ -867,6 +876,12 @@ module hum_top
       port_frame[p].len    = m_port_len[p];
     end
   end
+
+  // The watchdog does not drive the link drop state and discards yet.
+  assign link_drop          = '0;
+  assign link_discard_valid = '0;
+  assign link_discard_qid   = '0;
+  assign link_discard_len   = '0;
 
   hum_stats #(
       .CFG(CFG)
@@ -888,6 +903,12 @@ module hum_top
       .tx_drop(tx_drop),
       .xoff_req(xoff_req),
       .pause_rx(pause_rx),
+      .link_discard_valid(link_discard_valid),
+      .link_discard_qid(link_discard_qid),
+      .link_discard_len(link_discard_len),
+      .rx_nonempty(q_nonempty),
+      .tx_nonempty(tx_nonempty),
+      .tx_func_port(tx_cfg.func_port[CFG.functions-1:0]),
       .adm_hold(adm_hold),
       .host_hold(host_hold),
       .port_hold(port_hold),

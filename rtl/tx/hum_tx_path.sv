@@ -67,7 +67,10 @@ module hum_tx_path
     output logic [ FUNC_W-1:0] drop_func,   // fetched frame of err_valid[1]
     output logic [CLASS_W-1:0] drop_class,
     output logic [  LEN_W-1:0] drop_len,
-    output logic               db_ovf
+    output logic               db_ovf,
+
+    // QUEUE STATE FOR THE STATISTICS
+    output logic [CFG.queues-1:0] tx_nonempty
 );
 
   localparam hum_cfg_t RE = cfg_tx_view(CFG);
@@ -417,6 +420,7 @@ module hum_tx_path
   end
 
   // QUEUE MANAGER
+  assign tx_nonempty = q_nonempty;
 
   hum_queue_mgr #(
       .QM(QM)

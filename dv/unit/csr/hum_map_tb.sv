@@ -21,21 +21,21 @@ module hum_map_tb
     output logic                  init_done
 );
 
-  logic                   stat_req_valid;
-  stat_req_t              stat_req;
-  logic                   stat_rsp_valid;
-  stat_rsp_t              stat_rsp;
-  rx_cfg_t                cfg;
-  tx_cfg_t                tx_cfg;
-  rx_cfg_t                cfg_shadow;
-  tx_cfg_t                tx_cfg_shadow;
-  logic                   commit_req;
-  logic                   cfg_commit;
-  logic                   irq;
-  logic                   adm_hold;
-  logic [CFG.hosts-1:0]   host_hold;
-  logic [CFG.ports-1:0]   port_hold;
-  logic                   drop_hold;
+  logic                      stat_req_valid;
+  stat_req_t                 stat_req;
+  logic                      stat_rsp_valid;
+  stat_rsp_t                 stat_rsp;
+  rx_cfg_t                   cfg;
+  tx_cfg_t                   tx_cfg;
+  rx_cfg_t                   cfg_shadow;
+  tx_cfg_t                   tx_cfg_shadow;
+  logic                      commit_req;
+  logic                      cfg_commit;
+  logic                      irq;
+  logic                      adm_hold;
+  logic      [CFG.hosts-1:0] host_hold;
+  logic      [CFG.ports-1:0] port_hold;
+  logic                      drop_hold;
 
   hum_csr #(
       .CFG(CFG)
@@ -77,6 +77,7 @@ module hum_map_tb
       .wdog_end       (1'b0),
       .wdog_last_qid  ('0),
       .wdog_drop_count('0),
+      .wdog_link_drop ('0),
       .init_done      (init_done),
       .credit_ovf     ('0),
       .irq            (irq)
@@ -85,27 +86,33 @@ module hum_map_tb
   hum_stats #(
       .CFG(CFG)
   ) u_stats (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (init_done),
-      .stat_req_valid  (stat_req_valid),
-      .stat_req        (stat_req),
-      .stat_rsp_valid  (stat_rsp_valid),
-      .stat_rsp        (stat_rsp),
-      .rx_ev_valid     (1'b0),
-      .rx_ev           ('0),
-      .host_frame_valid('0),
-      .host_frame      ('0),
-      .port_frame_valid('0),
-      .port_frame      ('0),
-      .tx_drop_valid   (1'b0),
-      .tx_drop         ('0),
-      .xoff_req        ('0),
-      .pause_rx        ('0),
-      .adm_hold        (adm_hold),
-      .host_hold       (host_hold),
-      .port_hold       (port_hold),
-      .drop_hold       (drop_hold)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .stat_req_valid    (stat_req_valid),
+      .stat_req          (stat_req),
+      .stat_rsp_valid    (stat_rsp_valid),
+      .stat_rsp          (stat_rsp),
+      .rx_ev_valid       (1'b0),
+      .rx_ev             ('0),
+      .host_frame_valid  ('0),
+      .host_frame        ('0),
+      .port_frame_valid  ('0),
+      .port_frame        ('0),
+      .tx_drop_valid     (1'b0),
+      .tx_drop           ('0),
+      .xoff_req          ('0),
+      .pause_rx          ('0),
+      .link_discard_valid('0),
+      .link_discard_qid  ('0),
+      .link_discard_len  ('0),
+      .rx_nonempty       ('0),
+      .tx_nonempty       ('0),
+      .tx_func_port      ('0),
+      .adm_hold          (adm_hold),
+      .host_hold         (host_hold),
+      .port_hold         (port_hold),
+      .drop_hold         (drop_hold)
   );
 
 endmodule

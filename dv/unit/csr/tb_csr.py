@@ -86,7 +86,8 @@ def cnt_low(k):
 
 STAT_INDEX = 0x0600
 STAT_COUNTERS = ["rx_packets", "rx_bytes", "rx_lossy_drops", "rx_lossless_drops", "rx_wdog_drops",
-                 "rx_marks", "tx_packets", "tx_bytes", "tx_drops"]
+                 "rx_marks", "tx_packets", "tx_bytes", "tx_drops", "rx_pause_time",
+                 "tx_pause_time"]
 
 
 def stat(k):
@@ -435,6 +436,7 @@ class Tb:
         dut.wdog_end.value = 0
         dut.wdog_last_qid.value = 0
         dut.wdog_drop_count.value = 0
+        dut.wdog_link_drop.value = 0
         dut.init_done.value = self.init_done
         dut.credit_ovf.value = 0
         dut.stat_rsp_valid.value = 0
@@ -1002,7 +1004,8 @@ async def test_init_done(dut):
 
 @cocotb.test()
 async def test_wdog_status(dut):
-    """WDOG_STATUS shows the watchdog's last queue and drop-mode count as they stand."""
+    """WDOG_STATUS shows the watchdog's last queue, drop-mode count and host links in drop
+    mode as they stand."""
     tb = Tb(dut)
     await tb.start()
     rng = random.Random(13)
@@ -1010,9 +1013,11 @@ async def test_wdog_status(dut):
     for _ in range(20):
         last = rng.randrange(queues)
         count = rng.randrange(queues + 1)
+        links = rng.getrandbits(tb.build["hosts"])
         dut.wdog_last_qid.value = last
         dut.wdog_drop_count.value = count
-        tb.model.wdog_status = count << 16 | last
+        dut.wdog_link_drop.value = links
+        tb.model.wdog_status = links << 28 | count << 16 | last
         await tb.check_read(WDOG_STATUS)
     await tb.check_write(WDOG_STATUS, 0)
     tb.check_protocol()

@@ -13,7 +13,7 @@ BUILDS = {
     "large": dict(h=4, p=2, c=8, f=260),
     "small": dict(h=2, p=1, c=4, f=34),
 }
-STAT_COUNTERS = 9
+STAT_COUNTERS = 11
 WIDE_TYPES = ("CNT", "STA")  # 64-bit registers in two words
 
 

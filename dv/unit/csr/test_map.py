@@ -14,7 +14,7 @@ from sim import BUILD, rtl, run  # noqa: E402
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_map(build):
     sources = rtl("hum_pkg.sv", "hum_ram_1r1w.sv", "hum_stats_pkg.sv", "hum_stats_rmw.sv",
-                  "hum_stats.sv", "hum_csr_pkg.sv", "hum_csr_decode.sv", "hum_csr_shadow.sv",
+                  "hum_stats_pause.sv", "hum_stats.sv", "hum_csr_pkg.sv", "hum_csr_decode.sv", "hum_csr_shadow.sv",
                   "hum_csr_events.sv", "hum_csr_flr.sv", "hum_csr.sv") + [HERE / "hum_map_tb.sv"]
     run(
         name=f"spec/map_{build}",

@@ -24,6 +24,10 @@ FRAME_W = 9 + 3 + 14
 EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSLESS, EV_MARK, EV_ERROR, EV_DELIVER, EV_DROP_WDOG = range(7)
 K_RX_PACKETS, K_RX_BYTES, K_LOSSY, K_LOSSLESS, K_WDOG, K_MARK = range(6)
 K_TX_PACKETS, K_TX_BYTES, K_TX_DROPS = 6, 7, 8
+K_RX_PAUSE, K_TX_PAUSE = 9, 10
+SPLIT = (K_WDOG, K_TX_PACKETS, K_TX_BYTES)  # counters kept in two copies
+COUNTERS = 11
+PAUSE_BOUND = 7  # to the response, the specification's 8 cycles to pready less one
 
 # WINDOW OFFSETS
 STAT_INDEX = 0x000
@@ -56,6 +60,10 @@ def req_word(write, addr, wdata, strobe):
     return (int(write) << 45) | ((addr & 0x1FF) << 36) | ((wdata & 0xFFFFFFFF) << 4) | strobe
 
 
+def is_pause(target):
+    return target[0] == "q" and target[2] in (K_RX_PAUSE, K_TX_PAUSE)
+
+
 def merge_bytes(old, data, bytemask):
     for b in range(8):
         if bytemask >> b & 1:
@@ -75,9 +83,27 @@ class StatsModel:
         self.time = [0] * (2 * self.b["ports"] * self.b["classes"])
         self.index = 0
         self.latch = 0
+        self.busy = {"rx": set(), "tx": set()}  # queues not empty in the last cycle
+        self.tx_port = {}  # port a TX queue follows through its backlog
 
     def counters(self, q):
-        return self.queue.setdefault(q, [0] * 9)
+        return self.queue.setdefault(q, [0] * COUNTERS)
+
+    def pause_cycle(self, rx_busy, tx_busy, func_port, xoff, pause):
+        """One cycle of pause time: every queue not empty in the cycle counts one if its pair is
+        paused in the cycle. A TX queue takes its function's port in its first busy cycle."""
+        b = self.b
+        classes = b["classes"]
+        for q in tx_busy - self.busy["tx"]:
+            self.tx_port[q] = func_port[q // classes]
+        for q in rx_busy:
+            c = q % classes
+            if any(xoff >> (p * classes + c) & 1 for p in range(b["ports"])):
+                self.counters(q)[K_RX_PAUSE] += 1
+        for q in tx_busy:
+            if pause >> (self.tx_port[q] * classes + q % classes) & 1:
+                self.counters(q)[K_TX_PAUSE] += 1
+        self.busy = {"rx": set(rx_busy), "tx": set(tx_busy)}
 
     def qid(self, func, tclass):
         return func * self.b["classes"] + tclass
@@ -96,6 +122,8 @@ class StatsModel:
                     c[K_LOSSLESS] += 1
                 if kind == EV_MARK:
                     c[K_MARK] += 1
+        for q in ev.get("link", {}).values():
+            self.counters(q)[K_WDOG] += 1
         for frame in ev.get("host", {}).values():
             c = self.counters(self.qid(frame[0], frame[1]))
             c[K_RX_PACKETS] += 1
@@ -114,7 +142,7 @@ class StatsModel:
                     self.time[i] += ev.get("xoff", 0) >> (p * b["classes"] + c) & 1
                     self.time[i + 1] += ev.get("pause", 0) >> (p * b["classes"] + c) & 1
         for c in self.queue.values():
-            for k in range(9):
+            for k in range(COUNTERS):
                 c[k] &= MASK64
 
     def target(self, addr):
@@ -124,7 +152,7 @@ class StatsModel:
         if addr == STAT_INDEX:
             return ("index",)
         slot = addr >> 3
-        if not addr & 0x100 and 8 <= slot <= 16:
+        if not addr & 0x100 and 8 <= slot < 8 + COUNTERS:
             return ("q", self.index, slot - 8)
         if addr & 0x100:
             p, c, which = (addr >> 7) & 1, (addr >> 4) & 7, (addr >> 3) & 1
@@ -165,6 +193,8 @@ class Tb:
         self.reset_cycle = 0
         self.in_reset = True
         self.latch_candidates = [0]
+        self.busy = {"rx": set(), "tx": set()}  # queues driven not empty
+        self.func_port = [0] * self.b["functions"]
 
     # STIMULUS HELPERS
     def host_func(self, h):
@@ -206,6 +236,12 @@ class Tb:
         dut.tx_drop.value = 0
         dut.xoff_req.value = 0
         dut.pause_rx.value = 0
+        dut.link_discard_valid.value = 0
+        dut.link_discard_qid.value = 0
+        dut.link_discard_len.value = 0
+        dut.rx_nonempty.value = 0
+        dut.tx_nonempty.value = 0
+        dut.tx_func_port.value = 0
 
     async def reset(self, cycles=3):
         """rst_n in mid-traffic: the generator keeps driving while reset is low."""
@@ -220,6 +256,7 @@ class Tb:
             assert int(dut.init_done.value) == 0
         # Stream inputs are held off during the sweep, so their events stop here.
         self.gen = None
+        self.busy = {"rx": set(), "tx": set()}
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         self.model.reset()
@@ -277,13 +314,15 @@ class Tb:
                 self.gap = max(0, self.gap - 1)
             ev = self.drive_events()
             self.model.apply(ev, True)
+            self.model.pause_cycle(self.busy["rx"], self.busy["tx"], self.func_port,
+                                   ev.get("xoff", 0), ev.get("pause", 0))
             cur = self.current
             if cur is not None and not cur["answered"]:
                 cur["hist"] += self.snapshot(cur)
 
     def snapshot(self, acc):
         t = acc.get("target")
-        if t is None or t[0] == "index" or acc["write"]:
+        if t is None or t[0] == "index" or (acc["write"] and not is_pause(t)):
             return []
         return [self.model.value(t)]
 
@@ -358,6 +397,25 @@ class Tb:
             dut.tx_drop.value = self.rng.getrandbits(FRAME_W)
         dut.xoff_req.value = ev.get("xoff", 0)
         dut.pause_rx.value = ev.get("pause", 0)
+
+        # Link discards, queue state and port binding
+        valid = qid = 0
+        for h, q in ev.get("link", {}).items():
+            valid |= 1 << h
+            qid |= q << (12 * h)
+        dut.link_discard_valid.value = valid
+        dut.link_discard_qid.value = qid if valid else self.rng.getrandbits(12 * b["hosts"])
+        dut.link_discard_len.value = self.rng.getrandbits(14 * b["hosts"])
+        for f, port in ev.get("bind", {}).items():
+            self.func_port[f] = port
+        for side in ("rx", "tx"):
+            for q in ev.get(f"{side}_fall", ()):
+                self.busy[side].discard(q)
+            for q in ev.get(f"{side}_rise", ()):
+                self.busy[side].add(q)
+        dut.rx_nonempty.value = sum(1 << q for q in self.busy["rx"])
+        dut.tx_nonempty.value = sum(1 << q for q in self.busy["tx"])
+        dut.tx_func_port.value = sum(p << f for f, p in enumerate(self.func_port))
         return ev
 
     # ACCESSES
@@ -392,7 +450,19 @@ class Tb:
             return
         assert not acc["err"], f"{tag}: unexpected error"
         high = bool(acc["addr"] & 4)
-        self.durations.append((t, acc["write"], acc["rsp_cycle"] - acc["raise_cycle"]))
+        took = acc["rsp_cycle"] - acc["raise_cycle"]
+        self.durations.append((t, acc["write"], took))
+        if is_pause(t) and acc["raise_cycle"] > self.reset_cycle + self.init_cycle:
+            assert took <= PAUSE_BOUND, f"{tag}: pause time answered after {took} cycles"
+        if acc["write"] and is_pause(t):
+            # The write sets the count of the cycles before the access, and the
+            # cycles since then count on top.
+            before = acc["hist"][0]
+            counted = (m.value(t) - before) & MASK64
+            bytemask = acc["strobe"] << 4 if high else acc["strobe"]
+            data = (acc["wdata"] << 32 | acc["wdata"]) & MASK64
+            m.counters(t[1])[t[2]] = (merge_bytes(before, data, bytemask) + counted) & MASK64
+            return
         if acc["write"]:
             m.write(t, high, acc["wdata"], acc["strobe"])
             return
@@ -401,12 +471,12 @@ class Tb:
             assert acc["rdata"] in lows, f"{tag}: high word 0x{acc['rdata']:x}, expected {lows}"
             return
         values = acc["hist"]
-        if t[0] == "t":
+        if t[0] == "t" or is_pause(t):
             # Pause time is read in the first cycle of the access phase.
             values = values[:1]
-        if t[0] == "q" and t[2] in (K_TX_PACKETS, K_TX_BYTES):
-            # Each port's share is read in its own cycle, so the sum lies between
-            # the totals at the ends of the access.
+        if t[0] == "q" and t[2] in SPLIT:
+            # Each copy is read in its own cycle, so the sum lies between the totals
+            # at the ends of the access.
             base = values[0] & ~0xFFFFFFFF
             got = base | acc["rdata"]
             assert values[0] <= got <= values[-1], (
@@ -439,9 +509,9 @@ class Tb:
         raise AssertionError(f"init_done not raised within {INIT_LIMIT} cycles")
 
     async def check_queue(self, q):
-        """Read all nine counters of a queue, with its sources quiet."""
+        """Read every counter of a queue, with its sources quiet."""
         await self.set_index(q)
-        for k in range(9):
+        for k in range(COUNTERS):
             await self.access(stat_low(k))
             await self.access(stat_low(k) + 4)
 
@@ -689,21 +759,22 @@ async def test_access_wait(dut):
             took = acc["rsp_cycle"] - acc["raise_cycle"]
             assert HOLD_AFTER < took <= ACCESS_BOUND, f"STAT[{k}] took {took} cycles"
             await tb.access(stat_low(k) + 4)
-        # A TX write sets port 0's share and clears the others from the totals it
-        # read, so port events between its two passes are lost, which the
-        # specification allows for events in the access phase. The model cannot
-        # follow that, so TX counters are written here only once they are quiet.
-        for value in (0x1234, 0) if k not in (K_TX_PACKETS, K_TX_BYTES) else ():
+        # A write of a counter kept in two copies sets the first copy and clears
+        # the other from the total it read, so events between its two passes are
+        # lost, which the specification allows for events in the access phase. The
+        # model cannot follow that, so such counters are written here only once
+        # they are quiet.
+        for value in (0x1234, 0) if k not in SPLIT else ():
             acc = await tb.access(stat_low(k) + 4, True, value)
             took = acc["rsp_cycle"] - acc["raise_cycle"]
             assert took <= ACCESS_BOUND, f"STAT[{k}] write took {took} cycles"
-        if k in (K_TX_PACKETS, K_TX_BYTES):
+        if k in SPLIT:
             acc = await tb.access(stat_low(k), True, 0x99)
             took = acc["rsp_cycle"] - acc["raise_cycle"]
             assert took <= ACCESS_BOUND, f"STAT[{k}] write took {took} cycles"
         tb.gen = None
         await tb.wait_cycles(4)
-        if k in (K_TX_PACKETS, K_TX_BYTES):
+        if k in SPLIT:
             await tb.access(stat_low(k), True, 0x77)
             await tb.access(stat_low(k) + 4, True, 0)
         await tb.check_queue(q)
@@ -729,7 +800,7 @@ async def test_errors(dut):
     await tb.start()
     await tb.wait_init()
     b = tb.b
-    holes = [0x004, 0x008, 0x03C, 0x088, 0x08C, 0x0C0, 0x0FC]
+    holes = [0x004, 0x008, 0x03C, 0x098, 0x09C, 0x0C0, 0x0FC]
     if b["ports"] < 2:
         holes += [xoff_time(1, 0), pause_time(1, 3) + 4]
     if b["classes"] < 8:
@@ -742,3 +813,319 @@ async def test_errors(dut):
                           (0xFFFF0003, 0xC), (0x0000, 0x1)):
         await tb.access(STAT_INDEX, True, value, strobe)
         await tb.access(STAT_INDEX)
+
+
+# PAUSE TIME
+def levels(tb, rng, xoff_rate, pause_rate, keep=0.8):
+    """Pause levels that hold for a few cycles at a time, as (xoff, pause) of each cycle."""
+    pairs = tb.b["ports"] * tb.b["classes"]
+    state = {"xoff": 0, "pause": 0}
+
+    def step():
+        for name, rate in (("xoff", xoff_rate), ("pause", pause_rate)):
+            for i in range(pairs):
+                if rng.random() > keep:
+                    bit = int(rng.random() < rate) << i
+                    state[name] = (state[name] & ~(1 << i)) | bit
+        return {"xoff": state["xoff"], "pause": state["pause"]}
+
+    return step
+
+
+def queue_traffic(tb, rx_pool, tx_pool, change, xoff_rate=0.5, pause_rate=0.5, bind_rate=0.0,
+                  seed=None):
+    """Queues turning non-empty and empty, at most one rise and one fall per direction and
+    cycle as the queue manager makes them, under changing pause levels and bindings."""
+    rng = random.Random(tb.rng.getrandbits(32) if seed is None else seed)
+    step = levels(tb, rng, xoff_rate, pause_rate)
+
+    def gen(_cycle):
+        ev = step()
+        for side, pool in (("rx", rx_pool), ("tx", tx_pool)):
+            busy = tb.busy[side]
+            idle = [q for q in pool if q not in busy]
+            if busy and rng.random() < change:
+                ev[f"{side}_fall"] = [rng.choice(sorted(busy))]
+            if idle and rng.random() < change:
+                ev[f"{side}_rise"] = [rng.choice(idle)]
+        if tb.b["ports"] > 1 and rng.random() < bind_rate:
+            f = rng.choice(tx_pool) // tb.b["classes"]
+            ev["bind"] = {f: rng.randrange(tb.b["ports"])}
+        return ev
+
+    return gen
+
+
+def pattern(tb, rx_q, tx_q, bits, xoff, pause):
+    """Each queue follows BITS (1 for not empty), one cycle per bit, under fixed levels."""
+    start = tb.cycle + 1
+
+    def gen(cycle):
+        ev = {"xoff": xoff, "pause": pause}
+        i = cycle - start
+        if 0 <= i < len(bits):
+            for side, q in (("rx", rx_q), ("tx", tx_q)):
+                was = q in tb.busy[side]
+                if bits[i] and not was:
+                    ev[f"{side}_rise"] = [q]
+                if not bits[i] and was:
+                    ev[f"{side}_fall"] = [q]
+        return ev
+
+    return gen
+
+
+async def read_pause(tb, q):
+    await tb.set_index(q)
+    rx = await tb.read64(stat_low(K_RX_PAUSE))
+    tx = await tb.read64(stat_low(K_TX_PAUSE))
+    return rx, tx
+
+
+@cocotb.test()
+async def test_pause_backlog(dut):
+    """A backlog read in its middle and after it counts each paused cycle once (1,000 at the
+    start, read at 11,000, empty at 21,000 gives 20,000), and a level that changes in
+    mid-backlog counts only its paused cycles."""
+    tb = Tb(dut, seed=21)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    c = b["classes"] - 1
+    rx_q, tx_q = 3 * b["classes"] + c, 5 * b["classes"] + c
+    every = (1 << (b["ports"] * b["classes"])) - 1
+
+    # Paused throughout: 1,000 cycles before the backlog, reads in its middle.
+    tb.gen = lambda cycle: {"xoff": every, "pause": every}
+    await tb.wait_cycles(1000)
+    tb.gen = pattern(tb, rx_q, tx_q, [1] * 20000 + [0], every, every)
+    await tb.wait_cycles(10000)
+    await tb.set_index(rx_q)
+    middle = await tb.read64(stat_low(K_RX_PAUSE))
+    assert 9000 < middle < 11000, f"RX pause time {middle} in mid-backlog"
+    await tb.set_index(tx_q)
+    await tb.read64(stat_low(K_TX_PAUSE))
+    await tb.wait_cycles(10100)
+    tb.gen = None
+    rx, _ = await read_pause(tb, rx_q)
+    _, tx = await read_pause(tb, tx_q)
+    assert rx == 20000 and tx == 20000, f"RX {rx}, TX {tx} after a backlog of 20,000 cycles"
+
+    # Levels that change in mid-backlog, the queue read at random times.
+    rng = random.Random(22)
+    step = levels(tb, rng, 0.5, 0.5, keep=0.9)
+    base = pattern(tb, rx_q, tx_q, [1] * 3000 + [0], 0, 0)
+    tb.gen = lambda cycle: {**base(cycle), **step()}
+    for _ in range(20):
+        await tb.set_index(rng.choice([rx_q, tx_q]))
+        await tb.read64(stat_low(rng.choice([K_RX_PAUSE, K_TX_PAUSE])))
+    await tb.wait_cycles(3100)
+    tb.gen = None
+    for q in (rx_q, tx_q):
+        await tb.check_queue(q)
+
+
+@cocotb.test()
+async def test_pause_transitions(dut):
+    """Queues turning empty and non-empty in consecutive cycles, a rise and a fall of two
+    queues in one cycle on both sides, and gaps of one to four cycles."""
+    tb = Tb(dut, seed=23)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    rng = random.Random(24)
+    qa, qb = 2 * b["classes"] + 1, b["queues"] - 1
+    every = (1 << (b["ports"] * b["classes"])) - 1
+    shapes = [[1, 0] * 30, [1, 1, 0] * 20, [1, 0, 0] * 20, [1, 0, 1, 1, 0, 0, 1, 0, 0, 0] * 6,
+              [rng.randrange(2) for _ in range(300)]]
+    for bits in shapes:
+        # Queue B runs the opposite phase, so that one queue rises while the other falls.
+        ga = pattern(tb, qa, qa, bits + [0], every, every)
+        gb = pattern(tb, qb, qb, [1 - x for x in bits] + [0], every, every)
+        tb.gen = lambda cycle, ga=ga, gb=gb: merge_events(ga(cycle), gb(cycle))
+        await tb.wait_cycles(len(bits) + 4)
+        tb.gen = None
+        for q in (qa, qb):
+            await tb.check_queue(q)
+
+    # The same under random levels, with reads while the queues toggle.
+    step = levels(tb, rng, 0.5, 0.5, keep=0.5)
+    bits = [rng.randrange(2) for _ in range(2000)]
+    ga = pattern(tb, qa, qb, bits + [0], 0, 0)
+    gb = pattern(tb, qb, qa, [1 - x for x in bits] + [0], 0, 0)
+    tb.gen = lambda cycle: {**merge_events(ga(cycle), gb(cycle)), **step()}
+    for _ in range(40):
+        await tb.set_index(rng.choice([qa, qb]))
+        await tb.read64(stat_low(rng.choice([K_RX_PAUSE, K_TX_PAUSE])))
+    await tb.wait_cycles(2100)
+    tb.gen = None
+    for q in (qa, qb):
+        await tb.check_queue(q)
+
+
+def merge_events(first, second):
+    ev = dict(first)
+    for key, value in second.items():
+        if key.endswith("_rise") or key.endswith("_fall"):
+            ev[key] = ev.get(key, []) + value
+        else:
+            ev[key] = value
+    return ev
+
+
+@cocotb.test()
+async def test_pause_read_edges(dut):
+    """Reads and writes accepted in the cycle a queue empties or fills, and a few cycles
+    either side, against the model."""
+    tb = Tb(dut, seed=25)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    q = 4 * b["classes"] + 2
+    every = (1 << (b["ports"] * b["classes"])) - 1
+    for side, k in (("rx", K_RX_PAUSE), ("tx", K_TX_PAUSE)):
+        await tb.set_index(q)
+        for edge in ("fall", "rise"):
+            for offset in range(-1, 5):
+                for write in (False, True):
+                    if edge == "fall":
+                        tb.gen = lambda cycle, side=side: {f"{side}_rise": [q], "xoff": every,
+                                                           "pause": every}
+                        await tb.wait_cycles(2)
+                    state = {"done": False}
+
+                    def gen(cycle, side=side, edge=edge, offset=offset, state=state):
+                        ev = {"xoff": every, "pause": every}
+                        acc = tb.current
+                        if offset < 0:
+                            # Raise the access in the cycle after the edge.
+                            if not state["done"]:
+                                ev[f"{side}_{edge}"] = [q]
+                                state["done"] = True
+                                tb.pending.append(state["acc"])
+                        elif (acc is state["acc"] and not state["done"]
+                              and cycle == acc["raise_cycle"] + offset):
+                            ev[f"{side}_{edge}"] = [q]
+                            state["done"] = True
+                        return ev
+
+                    acc = dict(addr=stat_low(k), write=write, wdata=0x100 if write else 0,
+                               strobe=0xF if write else 0, raised=False, answered=False,
+                               done=Event(), hist=[])
+                    state["acc"] = acc
+                    tb.gen = gen
+                    if offset >= 0:
+                        tb.pending.append(acc)
+                    await with_timeout(acc["done"].wait(), ACCESS_LIMIT * 10, "ns")
+                    assert state["done"]
+                    await tb.wait_cycles(6)
+                    tb.gen = lambda cycle: {"xoff": every, "pause": every}
+                    await tb.read64(stat_low(k))
+                    tb.gen = None
+                    if q in tb.busy[side]:
+                        tb.gen = lambda cycle, side=side: {f"{side}_fall": [q]}
+                        await tb.wait_cycles(1)
+                        tb.gen = None
+                    await tb.wait_cycles(2)
+                    await tb.read64(stat_low(k))
+
+
+@cocotb.test()
+async def test_pause_random(dut):
+    """Many queues filling and emptying every cycle on both sides, changing levels and port
+    bindings, random reads and writes of every counter, then every queue checked."""
+    tb = Tb(dut, seed=27)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    rng = random.Random(28)
+    pool = rng.sample(range(b["queues"]), 12) + [0, b["queues"] - 1]
+    for change, bind_rate in ((1.0, 0.0), (0.7, 0.05), (0.3, 0.2), (1.0, 0.1)):
+        tb.gen = queue_traffic(tb, pool, pool, change, rng.random(), rng.random(), bind_rate)
+        for _ in range(40):
+            choice = rng.random()
+            if choice < 0.3:
+                await tb.set_index(rng.choice(pool))
+            elif choice < 0.85:
+                await tb.read64(stat_low(rng.choice([K_RX_PAUSE, K_TX_PAUSE])))
+            else:
+                k = rng.choice([K_RX_PAUSE, K_TX_PAUSE])
+                await tb.access(stat_low(k) + 4 * rng.randrange(2), True,
+                                rng.getrandbits(32), rng.choice([0xF, 0x1, 0x6]))
+        tb.gen = None
+        await tb.wait_cycles(4)
+        for q in pool:
+            await tb.check_queue(q)
+
+    # Reset with queues not empty, and an access in the first cycle after it.
+    tb.gen = queue_traffic(tb, pool, pool, 1.0)
+    await tb.wait_cycles(100)
+    await tb.reset()
+    first = cocotb.start_soon(tb.access(stat_low(K_TX_PAUSE)))
+    await tb.wait_init()
+    await first
+    tb.gen = queue_traffic(tb, pool, pool, 0.8)
+    await tb.wait_cycles(300)
+    tb.gen = None
+    await tb.wait_cycles(4)
+    for q in pool:
+        await tb.check_queue(q)
+    worst = max(d for t, _, d in tb.durations if is_pause(t))
+    dut._log.info("longest pause-time access: %d cycles to the response", worst)
+
+
+@cocotb.test()
+async def test_link_discards(dut):
+    """Frames discarded by host link drop mode count as watchdog drops of their queues,
+    together with admission's watchdog drops, on every host at once."""
+    tb = Tb(dut, seed=29)
+    await tb.start()
+    await tb.wait_init()
+    b = tb.b
+    rng = random.Random(30)
+    by_host = [[h * b["funcs_per_host"] * b["classes"] + rng.randrange(b["funcs_per_host"]
+                                                                         * b["classes"])
+                for _ in range(3)] for h in range(b["hosts"])]
+    pool = [q for qs in by_host for q in qs]
+
+    def discards(rate):
+        def gen(_cycle):
+            ev = {"link": {h: rng.choice(qs) for h, qs in enumerate(by_host)
+                           if rng.random() < rate}}
+            if rng.random() < rate:
+                f, c = tb.split(rng.choice(pool))
+                ev["adm"] = (EV_DROP_WDOG, 1, f, c)
+            return ev
+        return gen
+
+    # Every host discards in every cycle, and reads wait for the burst to end.
+    tb.gen = discards(1.0)
+    await tb.wait_cycles(50)
+    tb.gen = None
+    await tb.wait_cycles(4)
+    for q in pool:
+        await tb.check_queue(q)
+
+    # Reads and writes while discards come at lower rates.
+    for rate in (0.5, 0.2):
+        tb.gen = discards(rate)
+        for _ in range(30):
+            await tb.set_index(rng.choice(pool))
+            await tb.read64(stat_low(K_WDOG))
+        tb.gen = None
+        await tb.wait_cycles(4)
+        for q in pool:
+            await tb.check_queue(q)
+
+    # A write sets the admission copy and clears the link copy.
+    q = by_host[-1][0]
+    await tb.set_index(q)
+    await tb.access(stat_low(K_WDOG), True, 0xFFFFFFFF)
+    await tb.access(stat_low(K_WDOG) + 4, True, 0x5)
+    h = len(by_host) - 1
+    tb.gen = lambda cycle, start=tb.cycle: {"link": {h: q}} if cycle == start + 2 else {}
+    await tb.wait_cycles(6)
+    tb.gen = None
+    value = await tb.read64(stat_low(K_WDOG))
+    assert value == 6 << 32, f"STAT[4] 0x{value:x} after a carry from a link discard"
+    await tb.check_queue(q)

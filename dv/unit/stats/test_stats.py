@@ -14,7 +14,7 @@ from sim import BUILD, rtl, run  # noqa: E402
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_stats(build):
     sources = rtl("hum_pkg.sv", "hum_ram_1r1w.sv", "hum_stats_pkg.sv", "hum_stats_rmw.sv",
-                  "hum_stats.sv")
+                  "hum_stats_pause.sv", "hum_stats.sv")
     toplevel = "hum_stats"
     if build == "small":
         sources.append(HERE / "hum_stats_small.sv")
