@@ -482,7 +482,7 @@ async def stats_tx_rebind(dut):
 def window_words(b):
     """Word addresses of the statistics window that the build lists."""
     listed = {R.STAT_INDEX}
-    for k in range(9):
+    for k in range(11):
         listed |= {R.STAT(k), R.STAT(k) + 4}
     for p in range(b.ports):
         for c in range(b.classes):
