@@ -569,12 +569,15 @@ transition FIFO and no change is ever dropped or merged.
 
 A change seen in cycle ``t`` reads the RAMs in ``t + 1`` (stage E), registers
 the read data (D), takes the difference against the pair counts captured in
-stage E (X) and adds it to the counter and writes both copies (A, ``t + 4``).
-The pair counts run one cycle behind the levels, so stage E sees the count
-of the cycles before ``t``. A counter read in stage E misses the writes of
-that cycle and the two after it, and stage A takes the newest of three
-history registers that has its queue, the addresses compared in stage X. A
-queue can turn empty again two cycles after it did, so all three are needed.
+stage E (X) and adds it to the counter (A). The sum is registered in a
+three-entry write history and written to both copies from there in
+``t + 5``, so no adder drives the write data of the RAM tiles. The pair counts
+run one cycle behind the levels, so stage E sees the count of the cycles
+before ``t``. A counter read in stage E misses the sums of the four
+operations ahead of it. Stage X takes the older three from the history, and
+stage A takes the newest from the history entry written at its own edge, so
+that stage A is a two-way select and a carry-select add. A queue can turn
+empty again two cycles after it did, so every entry is needed.
 A start written in ``t + 1`` is read by a change of ``t + 1`` in ``t + 2``, so
 the start needs no forwarding.
 
@@ -585,8 +588,9 @@ never touches the counter. It moves the offset by the difference between the
 value written and the value it replaces (stage R), so the counter keeps a
 single writer and an access never waits for a change or holds a source. The
 offset is read in stage E and written in stage R, and accesses come one at a
-time, so it needs no forwarding. The response leaves ``hum_stats`` seven cycles
-after acceptance. Each RAM has its own clearing sweep of one entry per cycle after
+time, so it needs no forwarding. The new offset is registered and written a
+cycle after stage R. The response leaves ``hum_stats`` seven cycles after
+acceptance. Each RAM has its own clearing sweep of one entry per cycle after
 ``rst_n``, 2,080 cycles in the large build, and ``init_done`` is their AND.
 The pause-time sweep clears the counters and offsets. The starts are written
 before they are read, at the first change of each queue.

@@ -29,7 +29,8 @@ module hum_stats_pause
 
   localparam int unsigned CLASS_SHIFT = $clog2(PAUSE.classes);
   localparam int unsigned FUNC_IDX_W = QID_W - CLASS_SHIFT;
-  localparam int unsigned HISTORY = 3;  // counter writes a read can miss
+  localparam int unsigned HISTORY = 3;  // counter writes kept for forwarding
+  localparam int unsigned HALF = STAT_COUNT_W / 2;
 
   typedef logic [STAT_COUNT_W-1:0] count_t;
   typedef count_t [PAUSE.pairs-1:0] pair_counts_t;
@@ -65,14 +66,26 @@ module hum_stats_pause
     return picked;
   endfunction
 
-  function automatic count_t forward(input count_t read, input logic [HISTORY-1:0] match,
+  // The newest of the history entries that has the queue, else the value read
+  function automatic count_t forward(input count_t read, input logic [QID_W-1:0] qid,
                                      input write_t [HISTORY-1:0] writes);
     count_t value;
     value = read;
     for (int i = HISTORY - 1; i >= 0; i--) begin
-      if (match[i]) value = writes[i].value;
+      if (writes[i].valid && writes[i].qid == qid) value = writes[i].value;
     end
     return value;
+  endfunction
+
+  // Carry-select add, to halve the carry chain in front of the RAM write
+  function automatic count_t add_count(input count_t a, input count_t b);
+    logic [  HALF:0] low;
+    logic [HALF-1:0] high;
+    logic [HALF-1:0] high_plus_one;
+    low = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+    high = a[STAT_COUNT_W-1:HALF] + b[STAT_COUNT_W-1:HALF];
+    high_plus_one = HALF'(({a[STAT_COUNT_W-1:HALF], 1'b1} + {b[STAT_COUNT_W-1:HALF], 1'b1}) >> 1);
+    return {low[HALF] ? high_plus_one : high, low[HALF-1:0]};
   endfunction
 
   function automatic count_t pick_pair(input pair_counts_t counts, input logic [PAIR_W-1:0] pair);
@@ -201,8 +214,8 @@ module hum_stats_pause
   count_t                                 a_fall_count;
   count_t                                 a_acc_count;
   count_t                                 a_acc_base;
-  logic         [HISTORY-1:0]             a_fall_match;  // bit 0 newest
-  logic         [HISTORY-1:0]             a_acc_match;
+  logic                                   a_fall_newest;  // stage A of the cycle before has it
+  logic                                   a_acc_newest;
 
   logic                                   a2_acc;
   access_t                                a2_op;
@@ -233,6 +246,9 @@ module hum_stats_pause
   count_t                                 base_wdata;
   count_t                                 new_value;
   count_t                                 new_base;
+  logic                                   w_base_valid;  // offset written a cycle after stage R
+  logic         [  QID_W-1:0]             w_base_qid;
+  count_t                                 w_base_value;
 
   // STAGE E
   logic         [  QID_W-1:0]             e_acc_qid;
@@ -312,19 +328,15 @@ module hum_stats_pause
     end
 
     // STAGE A
-    a_fall_qid   <= x_fall_qid;
-    a_fall_diff  <= pick_pair(x_fall_counts, x_fall_start.pair) - x_fall_start.start;
-    a_fall_count <= x_fall_count;
-    for (int unsigned i = 0; i < HISTORY; i++) begin
-      a_fall_match[i] <= i == 0 ? (a_fall && a_fall_qid == x_fall_qid) :
-          (history[i-1].valid && history[i-1].qid == x_fall_qid);
-      a_acc_match[i] <= i == 0 ? (a_fall && a_fall_qid == x_op.qid) :
-          (history[i-1].valid && history[i-1].qid == x_op.qid);
-    end
+    a_fall_qid <= x_fall_qid;
+    a_fall_diff <= pick_pair(x_fall_counts, x_fall_start.pair) - x_fall_start.start;
+    a_fall_count <= forward(x_fall_count, x_fall_qid, history);
+    a_fall_newest <= a_fall && a_fall_qid == x_fall_qid;
+    a_acc_newest <= a_fall && a_fall_qid == x_op.qid;
     if (x_acc) begin
       a_op        <= x_op;
       a_acc_diff  <= x_ne ? pick_pair(x_acc_counts, x_acc_start.pair) - x_acc_start.start : '0;
-      a_acc_count <= x_acc_count;
+      a_acc_count <= forward(x_acc_count, x_op.qid, history);
       a_acc_base  <= x_acc_base;
     end
 
@@ -333,7 +345,7 @@ module hum_stats_pause
       a2_op      <= a_op;
       a2_partial <= a_acc_base + a_acc_diff;
       a2_diff    <= a_acc_diff;
-      a2_count   <= forward(a_acc_count, a_acc_match, history);
+      a2_count   <= a_acc_newest ? history[0].value : a_acc_count;
     end
 
     // STAGE R
@@ -345,9 +357,11 @@ module hum_stats_pause
   end
 
   // STAGE A: FORWARD AND ADD
-  // A read in stage E misses the counter writes of its own cycle and the two
-  // after it, which are the history entries by the time it reaches stage A.
-  assign fall_sum = forward(a_fall_count, a_fall_match, history) + a_fall_diff;
+  // The sum is registered in the history and written to the RAM from there, in
+  // the cycle after stage A. A read in stage E therefore misses the sums of the
+  // three operations ahead of it, which are the history in stage X, and the sum
+  // of the one just ahead, which is the newest history entry in stage A.
+  assign fall_sum = add_count(a_fall_newest ? history[0].value : a_fall_count, a_fall_diff);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,8 +375,23 @@ module hum_stats_pause
   // STAGE R: ANSWER, AND THE OFFSET OF A WRITE
   // A write keeps the counter and moves the offset by what the write changes, so
   // it never meets a fall on the counter's write port.
-  assign new_value   = merge_bytes(r_value, r_op.wdata, r_op.bytes);
-  assign new_base    = new_value - r_counted;
+  assign new_value = merge_bytes(r_value, r_op.wdata, r_op.bytes);
+  assign new_base  = new_value - r_counted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_base_valid <= 1'b0;
+    end else begin
+      w_base_valid <= r_acc && r_op.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_acc) begin
+      w_base_qid   <= r_op.qid;
+      w_base_value <= new_base;
+    end
+  end
 
   assign rsp_valid   = r_acc;
   assign rsp_value   = r_value;
@@ -372,12 +401,12 @@ module hum_stats_pause
   // ===========================================================================
   // Start and counter are kept in two copies, one read by the falls and one by
   // the accesses, so an access never waits for a transition.
-  assign count_we    = init_busy || a_fall;
-  assign count_waddr = init_busy ? init_addr : a_fall_qid;
-  assign count_wdata = init_busy ? '0 : fall_sum;
-  assign base_we     = init_busy || (r_acc && r_op.write);
-  assign base_waddr  = init_busy ? init_addr : r_op.qid;
-  assign base_wdata  = init_busy ? '0 : new_base;
+  assign count_we    = init_busy || history[0].valid;
+  assign count_waddr = init_busy ? init_addr : history[0].qid;
+  assign count_wdata = init_busy ? '0 : history[0].value;
+  assign base_we     = init_busy || w_base_valid;
+  assign base_waddr  = init_busy ? init_addr : w_base_qid;
+  assign base_wdata  = init_busy ? '0 : w_base_value;
 
   hum_ram_1r1w #(
       .DEPTH(PAUSE.queues),
@@ -448,7 +477,7 @@ module hum_stats_pause
   // ASSERTIONS
   logic acc_busy;
 
-  assign acc_busy = e_acc || d_acc || x_acc || a_acc || a2_acc || r_acc;
+  assign acc_busy = e_acc || d_acc || x_acc || a_acc || a2_acc || r_acc || w_base_valid;
 
   a_one_rise :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rise));
@@ -462,7 +491,7 @@ module hum_stats_pause
   a_no_access_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !init_busy);
 
-  // The offset is written in stage R and read in stage E, so one access at a time.
+  // The offset is written after stage R and read in stage E, so one access at a time.
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !acc_busy);
 
