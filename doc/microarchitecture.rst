@@ -588,8 +588,9 @@ never touches the counter. It moves the offset by the difference between the
 value written and the value it replaces (stage R), so the counter keeps a
 single writer and an access never waits for a change or holds a source. The
 offset is read in stage E and written in stage R, and accesses come one at a
-time, so it needs no forwarding. The new offset is registered and written a
-cycle after stage R. The response leaves ``hum_stats`` seven cycles after
+time, so it needs no forwarding. The merged value of a write is registered
+after stage R, and the new offset is computed from it and written two cycles
+after stage R. The response leaves ``hum_stats`` seven cycles after
 acceptance. Each RAM has its own clearing sweep of one entry per cycle after
 ``rst_n``, 2,080 cycles in the large build, and ``init_done`` is their AND.
 The pause-time sweep clears the counters and offsets. The starts are written

@@ -246,7 +246,11 @@ module hum_stats_pause
   count_t                                 base_wdata;
   count_t                                 new_value;
   count_t                                 new_base;
-  logic                                   w_base_valid;  // offset written a cycle after stage R
+  logic                                   m_valid;  // write merged a cycle after stage R
+  logic         [  QID_W-1:0]             m_qid;
+  count_t                                 m_value;
+  count_t                                 m_counted;
+  logic                                   w_base_valid;  // offset written two cycles after stage R
   logic         [  QID_W-1:0]             w_base_qid;
   count_t                                 w_base_value;
 
@@ -376,19 +380,26 @@ module hum_stats_pause
   // A write keeps the counter and moves the offset by what the write changes, so
   // it never meets a fall on the counter's write port.
   assign new_value = merge_bytes(r_value, r_op.wdata, r_op.bytes);
-  assign new_base  = new_value - r_counted;
+  assign new_base  = m_value - m_counted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      m_valid      <= 1'b0;
       w_base_valid <= 1'b0;
     end else begin
-      w_base_valid <= r_acc && r_op.write;
+      m_valid      <= r_acc && r_op.write;
+      w_base_valid <= m_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_acc) begin
-      w_base_qid   <= r_op.qid;
+      m_qid     <= r_op.qid;
+      m_value   <= new_value;
+      m_counted <= r_counted;
+    end
+    if (m_valid) begin
+      w_base_qid   <= m_qid;
       w_base_value <= new_base;
     end
   end
@@ -477,7 +488,7 @@ module hum_stats_pause
   // ASSERTIONS
   logic acc_busy;
 
-  assign acc_busy = e_acc || d_acc || x_acc || a_acc || a2_acc || r_acc || w_base_valid;
+  assign acc_busy = e_acc || d_acc || x_acc || a_acc || a2_acc || r_acc || m_valid || w_base_valid;
 
   a_one_rise :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rise));
@@ -491,7 +502,8 @@ module hum_stats_pause
   a_no_access_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !init_busy);
 
-  // The offset is written after stage R and read in stage E, so one access at a time.
+  // The offset is written two cycles after stage R and read in stage E, so one
+  // access at a time.
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !acc_busy);
 
