@@ -508,7 +508,10 @@ Synthesized on its own onto the ASAP7 cells of the slow corner and timed
 register to register at 2,780 ps (``make synth``), ``hum_stats`` has 100 ps of
 slack after fanout buffering in the large build and 336 ps in the small one.
 Before the admission split, the registered read data and the early address
-compare, the large build missed by 259 ps.
+compare, the large build missed by 259 ps. With the pause-time pipelines and the link
+copies of ``STAT[4]``, the small build has 107 ps of slack after buffering
+(457 ps before), on the pair counters' increment. The large build has not been
+run again with them.
 
 ``XOFF_TIME`` and ``PAUSE_TIME`` are 32 flop counters in the large build,
 because every pair can count in every cycle and software reads them at any
