@@ -47,6 +47,7 @@ module hum_flr
     input logic [     FUNCS-1:0][CNT_W-1:0] func_headroom_used,
     input logic [     FUNCS-1:0][CNT_W-1:0] tx_func_used,
     input logic [     FUNCS-1:0]            tx_db_pending,       // doorbells still in the FIFOs
+    input logic [     FUNCS-1:0]            tx_grant_unsent,     // TX decisions not yet taken
     input logic [CFG.queues-1:0]            wd_drop,             // RX queues in watchdog drop mode
 
     // RX FRAMES HELD BY THE READ CONTEXTS
@@ -129,6 +130,7 @@ module hum_flr
   logic                          read_db_q;
   logic                          read_drop_q;
   logic                          read_inflight_q;
+  logic                          read_unsent_q;
   logic        [      FUNCS-1:0] func_drop;
   logic                          pass_found;
   logic        [      IDX_W-1:0] pass_pick;
@@ -156,7 +158,7 @@ module hum_flr
   assign flushes_done = (rx_done_q == CLASSES) && (tx_done_q == CLASSES);
   assign accounts_zero = (read_min_q == '0) && (read_shared_q == '0)
       && (read_headroom_q == '0) && (read_tx_q == '0) && !read_db_q && !read_drop_q;
-  assign released = accounts_zero && !read_inflight_q;
+  assign released = accounts_zero && !read_inflight_q && !read_unsent_q;
   assign complete = (pass_state == PASS_CHECK) && released && swept_q[pass_idx_q];
 
   assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
@@ -218,6 +220,7 @@ module hum_flr
       read_db_q       <= tx_db_pending[pass_idx_q];
       read_drop_q     <= func_drop[pass_idx_q];
       read_inflight_q <= (inflight_hit != '0);
+      read_unsent_q   <= tx_grant_unsent[pass_idx_q];
     end
   end
 

@@ -223,6 +223,7 @@ module hum_top
   logic           [      QUEUE_W-1:0]                             tx_flush_done_qid;
   logic           [CFG.functions-1:0][      CNT_W-1:0]            tx_func_used;
   logic           [CFG.functions-1:0]                             tx_db_pending;
+  logic           [CFG.functions-1:0]                             tx_grant_unsent;
 
   // PFC AND WATCHDOG
   logic           [    QM.queues-1:0]                             wd_drop;
@@ -395,6 +396,7 @@ module hum_top
       .func_headroom_used(func_headroom_used),
       .tx_func_used(tx_func_used),
       .tx_db_pending(tx_db_pending),
+      .tx_grant_unsent(tx_grant_unsent),
       .wd_drop(wd_drop),
       .inflight_func(flr_inflight_func),
       .inflight_hit(flr_inflight_hit)
@@ -844,6 +846,7 @@ module hum_top
       .flush_done_qid(tx_flush_done_qid),
       .func_used(tx_func_used),
       .db_pending(tx_db_pending),
+      .grant_unsent(tx_grant_unsent),
       .err_valid(tx_err_valid),
       .drop_func(tx_drop.func),
       .drop_class(tx_drop.tclass),

@@ -54,13 +54,14 @@ module hum_tx_path
     input  logic                                  drop_hold,
 
     // FUNCTION-LEVEL RESET
-    input  logic                                flush_valid,
-    output logic                                flush_ready,
-    input  logic [      QUEUE_W-1:0]            flush_qid,
-    output logic                                flush_done_valid,
-    output logic [      QUEUE_W-1:0]            flush_done_qid,
+    input logic flush_valid,
+    output logic flush_ready,
+    input logic [QUEUE_W-1:0] flush_qid,
+    output logic flush_done_valid,
+    output logic [QUEUE_W-1:0] flush_done_qid,
     output logic [CFG.functions-1:0][CNT_W-1:0] func_used,
-    output logic [CFG.functions-1:0]            db_pending,
+    output logic [CFG.functions-1:0] db_pending,
+    output logic [CFG.functions-1:0] grant_unsent,  // port scheduler decisions not yet taken
 
     // EVENTS
     output logic [        1:0] err_valid,   // doorbell error, fetched frame error
@@ -516,6 +517,8 @@ module hum_tx_path
   );
 
   // PORT SCHEDULERS AND LINKS
+  logic [CFG.ports-1:0][CFG.functions-1:0] port_unsent;
+
   for (genvar p = 0; p < CFG.ports; p++) begin : g_port
     hum_tx_port_sched #(
         .CFG(CFG)
@@ -539,7 +542,8 @@ module hum_tx_path
         .grant_ready(grant_ready[p]),
         .grant      (grant[p]),
         .done_valid (done_valid[p]),
-        .done       (done[p])
+        .done       (done[p]),
+        .unsent     (port_unsent[p])
     );
 
     hum_egress #(
@@ -565,6 +569,11 @@ module hum_tx_path
   end
 
   assign port_commit_ack = &sched_commit_ack;
+
+  always_comb begin
+    grant_unsent = '0;
+    for (int unsigned p = 0; p < CFG.ports; p++) grant_unsent = grant_unsent | port_unsent[p];
+  end
 
   // UNUSED
   // Frames on TX are never replicated and never use headroom, so admission reports no

@@ -38,7 +38,9 @@ module hum_tx_port_sched
     output grant_t grant,
 
     input logic  done_valid,
-    input done_t done
+    input done_t done,
+
+    output logic [NF-1:0] unsent  // a decision of the function is not yet taken
 );
 
   localparam int unsigned FIDX_W = $clog2(NF);
@@ -438,6 +440,7 @@ module hum_tx_port_sched
       .dec_ready  (dec_ready),
       .dec_write  (dec_write),
       .dec_grant  (w.grant),
+      .dec_drop   (dec_repair),
       .dec_qid    (w_qid),
       .dec_credit (w.credit),
       .grant_valid(grant_valid),
@@ -447,7 +450,9 @@ module hum_tx_port_sched
       .done       (done),
       .done_apply (done_apply),
       .done_qid   (done_qid),
-      .busy       (busy)
+      .busy       (busy),
+      .flr        (flr),
+      .unsent     (unsent)
   );
 
   // CLASS STATE TRANSITIONS

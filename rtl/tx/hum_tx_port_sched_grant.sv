@@ -6,7 +6,10 @@ module hum_tx_port_sched_grant
     parameter type grant_t = hum_pkg::qm_grant_t,
     parameter type done_t = hum_pkg::qm_grant_done_t,
     localparam int unsigned NQ = CFG.queues,
-    localparam int unsigned QIDX_W = $clog2(NQ)
+    localparam int unsigned NF = CFG.functions,
+    localparam int unsigned NC = CFG.classes,
+    localparam int unsigned QIDX_W = $clog2(NQ),
+    localparam int unsigned CLASS_SHIFT = $clog2(NC)  // queue = function * classes + class
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +30,7 @@ module hum_tx_port_sched_grant
     output logic                       dec_ready,  // room for the decision's write
     input  logic                       dec_write,
     input  logic                       dec_grant,  // the decision issues a grant
+    input  logic                       dec_drop,   // the decision is dropped unwritten
     input  logic        [  QIDX_W-1:0] dec_qid,
     input  logic signed [CREDIT_W-1:0] dec_credit,
 
@@ -41,7 +45,11 @@ module hum_tx_port_sched_grant
     // Grants in flight
     output logic              done_apply,  // a registered done is applied now
     output logic [QIDX_W-1:0] done_qid,
-    output logic [    NQ-1:0] busy
+    output logic [    NQ-1:0] busy,
+
+    // Decisions not yet taken by the queue manager, for the FLR
+    input  logic [NF-1:0] flr,
+    output logic [NF-1:0] unsent
 );
 
   localparam int unsigned GRANT_DEPTH = 8;  // grants the queue manager holds per output
@@ -233,6 +241,36 @@ module hum_tx_port_sched_grant
   assign done_apply = done_q_valid;
   assign done_qid   = pend_head.qid;
 
+  // DECISIONS NOT YET TAKEN
+  // A queue is marked from its pick until the queue manager takes its grant, or
+  // until its decision is written without one. The FLR completes only once no
+  // queue of the function is marked, because a grant that waits here behind full
+  // grant slots would otherwise reach the queue manager for the next tenant.
+  logic [    NQ-1:0] decided;
+  logic              grant_take;
+  logic [QIDX_W-1:0] grant_take_qid;
+
+  assign grant_take     = grant_valid && grant_ready;
+  assign grant_take_qid = QIDX_W'(grant.qid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (pick_take && (pick_qid == QIDX_W'(q))) decided[q] <= 1'b1;
+        else if (grant_take && (grant_take_qid == QIDX_W'(q))) decided[q] <= 1'b0;
+        else if (((dec_write && !dec_grant) || dec_drop) && (dec_qid == QIDX_W'(q))) begin
+          decided[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) unsent[f] = |decided[f*NC+:NC];
+  end
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_grant_hold :
@@ -272,6 +310,49 @@ module hum_tx_port_sched_grant
 
   a_write_ready :
   assert property (@(posedge clk) disable iff (!rst_n) dec_write |-> dec_ready);
+
+  // A queue is picked again only after its decision has left.
+  a_pick_not_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> !decided[pick_qid]);
+
+  a_grant_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> decided[grant_take_qid]);
+
+  // A grant decided before an FLR of its function ends, and still unsent while the
+  // FLR runs, reaches the queue manager before the FLR completes.
+  logic [NQ-1:0] seen_in_flr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_in_flr <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NQ; q++) begin
+        if (!decided[q] || (grant_take && (grant_take_qid == QIDX_W'(q)))) seen_in_flr[q] <= 1'b0;
+        else if (flr[q/NC]) seen_in_flr[q] <= 1'b1;
+      end
+    end
+  end
+
+  logic [NF-1:0] grant_flr;  // the function of the offered grant is in FLR
+  logic          flr_grant_waiting;  // and the grant waits for a free slot
+
+  always_comb begin
+    grant_flr = '0;
+    for (int unsigned f = 0; f < NF; f++)
+    grant_flr[f] = flr[f] && ((grant_take_qid >> CLASS_SHIFT) == QIDX_W'(f));
+  end
+
+  assign flr_grant_waiting = grant_valid && !grant_ready && (grant_flr != '0);
+
+  a_flr_grant_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_take && seen_in_flr[grant_take_qid]) |-> (grant_flr != '0));
+
+  a_classes_power_of_two :
+  assert property (@(posedge clk) (1 << CLASS_SHIFT) == NC);
+
+  c_flr_grant_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) flr_grant_waiting);
 
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :

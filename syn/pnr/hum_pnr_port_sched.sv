@@ -33,11 +33,12 @@ module hum_pnr_port_sched
     input logic [NC-1:0] pause_rx,
 
     // GRANTS
-    output logic           grant_valid,
-    input  logic           grant_ready,
-    output qm_grant_t      grant,
-    input  logic           done_valid,
-    input  qm_grant_done_t done
+    output logic                    grant_valid,
+    input  logic                    grant_ready,
+    output qm_grant_t               grant,
+    input  logic                    done_valid,
+    input  qm_grant_done_t          done,
+    output logic           [NF-1:0] unsent
 );
 
   // Fields the scheduler does not read are tied off, so they get no pins.
@@ -81,7 +82,8 @@ module hum_pnr_port_sched
       .grant_ready(grant_ready),
       .grant      (grant),
       .done_valid (done_valid),
-      .done       (done)
+      .done       (done),
+      .unsent     (unsent)
   );
 
 endmodule

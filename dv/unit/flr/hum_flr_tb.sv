@@ -41,6 +41,7 @@ module hum_flr_tb
     input logic [     FUNCS-1:0][CNT_W-1:0] func_headroom_used,
     input logic [     FUNCS-1:0][CNT_W-1:0] tx_func_used,
     input logic [     FUNCS-1:0]            tx_db_pending,
+    input logic [     FUNCS-1:0]            tx_grant_unsent,
     input logic [CFG.queues-1:0]            wd_drop,
 
     output logic [   FUNC_W-1:0] inflight_func,
@@ -80,6 +81,7 @@ module hum_flr_tb
       .func_headroom_used (func_headroom_used),
       .tx_func_used       (tx_func_used),
       .tx_db_pending      (tx_db_pending),
+      .tx_grant_unsent    (tx_grant_unsent),
       .wd_drop            (wd_drop),
       .inflight_func      (inflight_func),
       .inflight_hit       (inflight_hit)

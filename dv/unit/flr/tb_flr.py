@@ -16,9 +16,12 @@ REP_ENTRIES = 512
 SWEEP_CYCLES = 2 * REP_ENTRIES + 16  # bound given for one admission sweep
 RETRY = 256  # cycles between flush passes of a function whose accounts are not zero
 PASS_BOUND = 128  # one flush pass and the check, with the watchdog taking turns
+# tx_grant_unsent: a TX port scheduler decision of the function not yet taken by the queue
+# manager. It holds completion like an account.
 ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used",
-            "tx_db_pending", "wd_drop")
-WIDTHS = (CNT_W, CNT_W, CNT_W, CNT_W, 1, CLASSES)  # wd_drop: the function's queues
+            "tx_db_pending", "wd_drop", "tx_grant_unsent")
+WIDTHS = (CNT_W, CNT_W, CNT_W, CNT_W, 1, CLASSES, 1)  # wd_drop: the function's queues
+UNSENT = ACCOUNTS.index("tx_grant_unsent")
 
 
 class QueueManager:
@@ -367,6 +370,27 @@ async def test_accounts_gate(dut):
         assert not bench.completed, f"FLR completed with {ACCOUNTS[kind]} not zero"
         bench.set_account(kind, func, 0)
     await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
+    bench.check_latency(RETRY + PASS_BOUND)
+
+
+@cocotb.test()
+async def test_unsent_grant_gate(dut):
+    """A TX grant of the function decided before its FLR and still waiting at a port
+    scheduler for a grant slot holds completion until the queue manager takes it, and
+    such a grant of another function holds nothing."""
+    bench = Bench(dut, 10)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 100
+    func = 17
+    other = 18
+    bench.set_account(UNSENT, func, 1)
+    bench.set_account(UNSENT, other, 1)
+    bench.requests = [func]
+    await bench.run(3000)
+    assert not bench.completed, "FLR completed with a TX grant of the function unsent"
+    bench.set_account(UNSENT, func, 0)
+    await bench.run_until_idle(RETRY + 2 * PASS_BOUND)
+    assert [f for f, *_ in bench.completed] == [func]
     bench.check_latency(RETRY + PASS_BOUND)
 
 

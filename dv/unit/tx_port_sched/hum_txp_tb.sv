@@ -40,11 +40,12 @@ module hum_txp_tb #(
     output logic [  hum_pkg::DESC_W-1:0] grant_desc,
     output logic                         grant_cont,
 
-    input logic                         done_valid,
-    input logic [ hum_pkg::QUEUE_W-1:0] done_qid,
-    input logic [hum_pkg::CREDIT_W-1:0] done_bytes,
-    input logic [  hum_pkg::DESC_W-1:0] done_frames,
-    input logic [                  2:0] done_reason,
+    input  logic                         done_valid,
+    input  logic [ hum_pkg::QUEUE_W-1:0] done_qid,
+    input  logic [hum_pkg::CREDIT_W-1:0] done_bytes,
+    input  logic [  hum_pkg::DESC_W-1:0] done_frames,
+    input  logic [                  2:0] done_reason,
+    output logic [               NF-1:0] unsent,
 
     input logic                        deq_valid,
     input logic [hum_pkg::QUEUE_W-1:0] deq_qid,
@@ -134,7 +135,8 @@ module hum_txp_tb #(
       .grant_ready(grant_ready),
       .grant      (grant),
       .done_valid (done_valid),
-      .done       (done)
+      .done       (done),
+      .unsent     (unsent)
   );
 
   hum_tx_tokens #(

@@ -96,6 +96,7 @@ class Env:
         self.state_counts = None
         self.idle_cycles = []  # cycles the port idled with frames queued
         self.model_flags = None
+        self.slots_full = False  # the queue manager takes no grant, as with every slot held
 
     # CONFIGURATION
     def drive_cfg(self):
@@ -209,7 +210,7 @@ class Env:
 
         self.drain_port()
 
-        room = len(self.held) < GRANT_DEPTH
+        room = len(self.held) < GRANT_DEPTH and not self.slots_full
         deq = None
         if self.held:
             deq = self.serve_grant()
@@ -861,3 +862,55 @@ async def flr_clear(dut):
     env.check_errors()
     dut._log.info("after FLR: grant %d, other queue's grant %d after its debt, tag moved %d",
                   first[2], kept[2], moved)
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def flr_grant_wait(dut):
+    """A grant of a function decided before its FLR waits at the port scheduler while the
+    queue manager takes no grant. The function shows a decision not yet taken for as long
+    as the grant waits, and not once the queue manager has taken it."""
+    env = Env(dut, seed=29)
+    func, other = 3, 4
+    q_func, q_other = env.qid(func, 1), env.qid(other, 2)
+    await env.start()
+    await settle(env, 50)
+    env.slots_full = True
+    for _ in range(4):
+        env.push(q_func, 300)
+    waited = 0
+    while not int(dut.grant_valid.value) or int(dut.grant_qid.value) != q_func:
+        await FallingEdge(dut.clk)
+        waited += 1
+        assert waited < 400, "no grant of the function offered"
+    for _ in range(4):
+        env.push(q_other, 300)
+    env.flr[func] = 1
+    env.drive_cfg()
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    held_cycles = 300
+    for _ in range(held_cycles):
+        await FallingEdge(dut.clk)
+        assert int(dut.u_sched.u_grant.flr_grant_waiting.value), (
+            "the grant of the function in FLR is not shown waiting at the port scheduler")
+        assert int(dut.unsent.value) >> func & 1, "decision of the function not shown unsent"
+    assert not any(q == q_func for _, q, _ in env.grants), "grant taken with the slots full"
+
+    # The slots free, the grant is taken, and the function then shows nothing unsent
+    env.slots_full = False
+    waited = 0
+    while not any(q == q_func for _, q, _ in env.grants):
+        await FallingEdge(dut.clk)
+        waited += 1
+        assert waited < 50, "the waiting grant was not taken"
+    await FallingEdge(dut.clk)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        assert not int(dut.unsent.value) >> func & 1, "decision of the function still unsent"
+        assert not int(dut.u_sched.u_grant.flr_grant_waiting.value)
+    env.flr[func] = 0
+    env.drive_cfg()
+    await settle(env, 200)
+    env.check_errors()
+    dut._log.info("grant of queue %d waited %d cycles in FLR with the slots full", q_func,
+                  held_cycles)

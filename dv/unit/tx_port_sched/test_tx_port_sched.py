@@ -18,7 +18,7 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
 
 GROUPS = {
     "sched": ["fairness_in_class", "ets_classes", "pause_class", "weight_commit",
-              "other_port_and_stop", "flr_clear"],
+              "other_port_and_stop", "flr_clear", "flr_grant_wait"],
     "tokens": ["token_buckets", "token_events", "token_fetch_spacing"],
     "rate": ["decision_rate"],
 }
