@@ -304,16 +304,22 @@ module hum_flr
 
   // RX FLUSH ARBITER
   // The queue manager runs one flush at a time. The watchdog and the passes take
-  // turns, and every offer, taken or not, hands the turn to the other one. An offer
-  // that is refused therefore never holds the port, and the other requester is
-  // offered in the next cycle.
-  logic rx_outstanding_q;  // a flush was taken and its done has not come
-  logic rx_owner_wd_q;  // the outstanding flush is the watchdog's
-  logic rx_prefer_wd_q;
-  logic rx_free;
-  logic offer_wd;
-  logic offer_pass;
-  logic rx_fire;
+  // turns. An offer stays for a window of RX_OFFER_WINDOW cycles, the longest the
+  // queue manager takes to accept a steady offer while no other flush runs, and
+  // then the turn passes even if it was refused. A take also passes the turn, so
+  // each requester waits for at most one flush of the other one and two windows.
+  localparam int unsigned RX_OFFER_WINDOW = CFG.hosts + 2;
+  localparam int unsigned WINDOW_W = $clog2(RX_OFFER_WINDOW);
+
+  logic                rx_outstanding_q;  // a flush was taken and its done has not come
+  logic                rx_owner_wd_q;  // the outstanding flush is the watchdog's
+  logic                rx_prefer_wd_q;
+  logic [WINDOW_W-1:0] rx_window_q;  // refused offers in the current window
+  logic                rx_free;
+  logic                offer_wd;
+  logic                offer_pass;
+  logic                rx_fire;
+  logic                window_end;
 
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
   assign offer_wd = rx_free && wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q);
@@ -324,14 +330,23 @@ module hum_flr
   assign rx_fire = rx_flush_valid && rx_flush_ready;
   assign wd_flush_ready = offer_wd && rx_flush_ready;
   assign rx_req_ready = offer_pass && rx_flush_ready;
+  assign window_end = rx_flush_valid && !rx_flush_ready
+      && (32'(rx_window_q) == RX_OFFER_WINDOW - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_outstanding_q <= 1'b0;
       rx_owner_wd_q    <= 1'b0;
       rx_prefer_wd_q   <= 1'b0;
+      rx_window_q      <= '0;
     end else begin
-      if (rx_flush_valid) rx_prefer_wd_q <= !offer_wd;
+      // The requester on offer keeps the turn through its window.
+      if (rx_fire || window_end) rx_prefer_wd_q <= !offer_wd;
+      else if (rx_flush_valid) rx_prefer_wd_q <= offer_wd;
+
+      if (rx_fire || window_end || !rx_flush_valid) rx_window_q <= '0;
+      else rx_window_q <= rx_window_q + 1'b1;
+
       if (rx_fire) begin
         rx_outstanding_q <= 1'b1;
         rx_owner_wd_q    <= offer_wd;
@@ -378,14 +393,64 @@ module hum_flr
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> ((32'(start_func) < FUNCS) && !active_q[IDX_W'(start_func)]));
 
-  // A refused offer steps aside for the other requester
+  // Each RX requester is taken within two offer windows of free port and one
+  // flush of the other requester, counted from its first offer to its take.
+  localparam int unsigned RX_FREE_WAIT_MAX = 2 * RX_OFFER_WINDOW;
+
+  logic [WINDOW_W+1:0] wd_free_wait;  // free-port cycles since the watchdog's first offer
+  logic [WINDOW_W+1:0] pass_free_wait;
+  logic [         1:0] wd_other_takes;  // FLR flushes taken since then
+  logic [         1:0] pass_other_takes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_free_wait     <= '0;
+      pass_free_wait   <= '0;
+      wd_other_takes   <= '0;
+      pass_other_takes <= '0;
+    end else begin
+      if (!wd_flush_valid || wd_flush_ready) begin
+        wd_free_wait   <= '0;
+        wd_other_takes <= '0;
+      end else begin
+        if (rx_free && (wd_free_wait != '1)) wd_free_wait <= wd_free_wait + 1'b1;
+        if (rx_req_ready && (wd_other_takes != '1)) wd_other_takes <= wd_other_takes + 1'b1;
+      end
+      if (!rx_req_valid || rx_req_ready) begin
+        pass_free_wait   <= '0;
+        pass_other_takes <= '0;
+      end else begin
+        if (rx_free && (pass_free_wait != '1)) pass_free_wait <= pass_free_wait + 1'b1;
+        if (wd_flush_ready && (pass_other_takes != '1)) begin
+          pass_other_takes <= pass_other_takes + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_wd_flush_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(wd_free_wait) < RX_FREE_WAIT_MAX) && (wd_other_takes <= 2'd1));
+
+  a_pass_flush_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(pass_free_wait) < RX_FREE_WAIT_MAX) && (pass_other_takes <= 2'd1));
+
+  // A refused offer keeps its window, and then steps aside for the other requester
+  a_rx_offer_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (offer_pass && !rx_flush_ready && !window_end) |=> (!rx_free || offer_pass));
+
   a_rx_offer_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (offer_pass && !rx_flush_ready) |=> (!(rx_free && wd_flush_valid) || offer_wd));
+      (offer_pass && window_end) |=> (!(rx_free && wd_flush_valid) || offer_wd));
 
   a_rx_offer_turns_wd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (offer_wd && !rx_flush_ready) |=> (!(rx_free && rx_req_valid) || offer_pass));
+      (offer_wd && window_end) |=> (!(rx_free && rx_req_valid) || offer_pass));
+
+  c_rx_window_end :
+  cover property (@(posedge clk) disable iff (!rst_n) window_end && wd_flush_valid && rx_req_valid);
 
   a_tx_flush_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.triggers import FallingEdge, ReadOnly
 
 FUNCTIONS = 34
 HOSTS = 2
@@ -16,6 +16,7 @@ REP_ENTRIES = 512
 SWEEP_CYCLES = 2 * REP_ENTRIES + 16  # bound given for one admission sweep
 RETRY = 256  # cycles between flush passes of a function whose accounts are not zero
 PASS_BOUND = 128  # one flush pass and the check, with the watchdog taking turns
+OFFER_WINDOW = HOSTS + 2  # the RX queue manager takes a steady offer within this many cycles
 # tx_grant_unsent: a TX port scheduler decision of the function not yet taken by the queue
 # manager. It holds completion like an account.
 ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used",
@@ -37,13 +38,25 @@ class QueueManager:
         self.done_at = 0
         self.done_now = False
         self.owner_wd = False
-        self.refuse = set()  # queues whose flush is not taken, as behind a held grant
+        self.take_limit = None  # offers of one queue refused at most this often in a row
+        self.refused = 0
+        self.refused_qid = None
 
     def drive(self, cycle):
         self.done_now = self.busy and cycle == self.done_at
         free = not self.busy or self.done_now
-        ready = free and self.rng.random() < self.ready_p
+        ready = free and (self.rng.random() < self.ready_p
+                          or (self.take_limit is not None and self.refused >= self.take_limit))
         return ready, self.done_now, self.qid
+
+    def offered(self, valid, ready, qid):
+        """Count the offers of one queue refused in a row, for the take limit."""
+        if valid and not ready:
+            self.refused = self.refused + 1 if qid == self.refused_qid else 1
+            self.refused_qid = qid
+        else:
+            self.refused = 0
+            self.refused_qid = None
 
     def taken(self, cycle, qid):
         self.busy = True
@@ -57,6 +70,7 @@ class Bench:
         self.rng = random.Random(seed)
         self.cycle = 0
         self.rx = QueueManager(self.rng, 0.7, 6)
+        self.rx.take_limit = OFFER_WINDOW - 1
         self.tx = QueueManager(self.rng, 0.7, 6)
         self.sweep_cycles = SWEEP_CYCLES
         self.wd_p = 0.0
@@ -87,7 +101,11 @@ class Bench:
         self.wd_dones = 0
         self.rx.busy = False
         self.tx.busy = False
-        self.rx.refuse = set()
+        self.rx.refused = 0
+        self.rx.refused_qid = None
+        self.wd_free_wait = 0  # free-port cycles since the watchdog's first offer
+        self.wd_other_takes = 0  # FLR flushes taken since then
+        self.wd_worst = (0, 0)
         self.errors = []
 
     async def reset(self, first=False):
@@ -156,11 +174,7 @@ class Bench:
         for frames in self.inflight:
             for f in frames:
                 self.clear_since[f] = cycle + 1
-        if self.rx.refuse and rx_ready:
-            await Timer(1, unit="ps")
-            if int(dut.rx_flush_valid.value) and int(dut.rx_flush_qid.value) in self.rx.refuse:
-                rx_ready = False
-                dut.rx_flush_ready.value = 0
+        rx_free = not self.rx.busy or rx_done
 
         await ReadOnly()
         query = int(dut.inflight_func.value)
@@ -196,6 +210,21 @@ class Bench:
         wd_ready = int(dut.wd_flush_ready.value)
         rx_valid = int(dut.rx_flush_valid.value)
         rx_qid = int(dut.rx_flush_qid.value)
+        self.rx.offered(rx_valid, rx_ready, rx_qid)
+
+        # Watchdog wait from its first offer to its take: two offer windows of free port
+        # and at most one FLR flush taken in between
+        if self.wd_valid:
+            self.wd_free_wait += int(rx_free)
+            self.wd_other_takes += int(rx_valid and rx_ready and not wd_ready)
+            self.wd_worst = max(self.wd_worst, (self.wd_free_wait, self.wd_other_takes))
+            if self.wd_free_wait > 2 * OFFER_WINDOW or self.wd_other_takes > 1:
+                self.errors.append(f"cycle {cycle}: watchdog flush of {self.wd_qid} waited "
+                                   f"{self.wd_free_wait} free cycles and "
+                                   f"{self.wd_other_takes} FLR flushes")
+        if wd_ready or not self.wd_valid:
+            self.wd_free_wait = 0
+            self.wd_other_takes = 0
         if rx_done:
             owner_wd = self.rx.owner_wd
             if owner_wd:
@@ -440,50 +469,45 @@ async def test_inflight_gate(dut):
 
 
 @cocotb.test()
-async def test_stalled_grant_watchdog(dut):
-    """The queue manager refuses the FLR's flush of one queue for as long as a grant
-    of the function waits behind another function's grant on a stalled host. In that
-    interval every watchdog flush of another function's queue is taken within 2
-    cycles of its request and its done passed back within 2 cycles plus the flush
-    time, and another function's FLR is not held up either once the refusal ends."""
+async def test_flush_windows(dut):
+    """The watchdog asks for a flush in every cycle it can while three FLRs run, the queue
+    manager refuses each offer as often in a row as it may and holds each flush up to 40
+    cycles. Each watchdog flush is taken within two offer windows of free port and one FLR
+    flush after its first offer, a refused offer keeps its window, and the FLRs complete."""
     bench = Bench(dut, 9)
     await bench.reset(first=True)
-    bench.sweep_cycles = 100
-    bench.rx.ready_p = 1.0
-    func = 9
-    bench.rx.refuse = {func * CLASSES + 1}
-    bench.requests = [func]
-    await bench.run(200)
-    assert bench.rx_flushed[func] == {func * CLASSES}, "setup: the refused flush was taken"
-
-    taken_bound = 2
-    done_bound = taken_bound + bench.rx.max_delay
-    for k in range(5):
-        requested = bench.cycle + 1
-        bench.wd_valid = True
-        bench.wd_qid = (20 + k) * CLASSES + 3
-        dones = bench.wd_dones
-        while bench.wd_dones == dones:
-            await bench.run(1)
-            if bench.wd_valid:
-                assert bench.cycle - requested < taken_bound, (
-                    f"watchdog flush of queue {bench.wd_qid} not taken "
-                    f"{bench.cycle - requested + 1} cycles after its request, with the "
-                    "FLR's flush refused")
-            assert bench.cycle - requested < done_bound, (
-                f"watchdog flush of queue {bench.wd_qid} not done within {done_bound} cycles")
-        await bench.run(30)
-    assert not bench.completed
-
-    # The refusal ends, and both this FLR and one started meanwhile complete
-    bench.requests = [func + 1]
-    await bench.run(50)
-    bench.rx.refuse = set()
-    await bench.run_until_idle(2 * PASS_BOUND)
-    assert sorted(f for f, *_ in bench.completed) == [func, func + 1]
-    for f, _, done, ready_at in bench.completed:
-        assert done - ready_at <= PASS_BOUND or f == func, (
-            f"FLR of {f} done {done - ready_at} cycles after it could complete")
+    bench.sweep_cycles = 200
+    bench.rx.ready_p = 0.0
+    bench.rx.max_delay = 40
+    bench.wd_p = 1.0
+    bench.requests = [9, 10, 11]
+    windows = []
+    offered = None
+    for _ in range(20 * SWEEP_CYCLES):
+        await bench.step()
+        valid = int(dut.rx_flush_valid.value)
+        qid = int(dut.rx_flush_qid.value)
+        if not valid:
+            offered = None
+        elif offered is not None and offered[0] == qid:
+            offered[1] += 1
+        else:
+            offered = [qid, 1]
+        if valid and int(dut.rx_flush_ready.value):
+            windows.append(offered)
+            offered = None
+        if not bench.active and not bench.requests:
+            break
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert not bench.active, f"FLRs of {sorted(bench.active)} never completed"
+    assert bench.wd_taken > 20, f"the watchdog got only {bench.wd_taken} flushes"
+    # Each offer is taken after the refusals the queue manager may make, so no offer
+    # is broken off before its take
+    short = [w for w in windows if w[1] != OFFER_WINDOW]
+    assert len(windows) > 40, f"only {len(windows)} RX flushes taken"
+    assert not short, f"offers broken off before the queue manager took them: {short[:5]}"
+    dut._log.info("watchdog flushes %d, worst wait %d free cycles and %d FLR flushes",
+                  bench.wd_taken, *bench.wd_worst)
 
 
 @cocotb.test()
