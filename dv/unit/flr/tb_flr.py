@@ -511,6 +511,46 @@ async def test_flush_windows(dut):
 
 
 @cocotb.test()
+async def test_copy_dequeue_window(dut):
+    """A replicated HEADROOM copy of the function holds no account, so between the queue
+    manager's dequeue and its push into a read context nothing shows it. The copy is
+    dequeued in the cycle of the FLR start, the latest a grant of the function can still
+    take one, and reaches its context W cycles later, with every account zero and the
+    replication sweep as short as it can be (rep_entries cycles). For every W up to
+    rep_entries the FLR completes only after the copy has reached its context and been
+    discarded, so the window would have to outlast the sweep to open a hole."""
+    func = 5
+    host = 1
+    bench = Bench(dut, 11)
+    await bench.reset(first=True)
+    bench.sweep_cycles = REP_ENTRIES
+    bench.requests = [func]
+    await bench.run_until_idle(4 * SWEEP_CYCLES)
+    _, start, done, _ = bench.completed[0]
+    earliest = done - start
+    dut._log.info("with no copy the FLR completes %d cycles after its start", earliest)
+    assert earliest > REP_ENTRIES, f"FLR done {earliest} cycles after its start"
+    for window in (1, 3, 40, REP_ENTRIES // 2, REP_ENTRIES - 1, REP_ENTRIES):
+        await bench.reset()
+        bench.sweep_cycles = REP_ENTRIES
+        bench.requests = [func]
+        while func not in bench.starts:
+            await bench.run(1)
+        start = bench.starts[func]
+        await bench.run(window)
+        bench.inflight[host].append(func)
+        handed = bench.cycle
+        await bench.run(20)
+        bench.inflight[host].remove(func)
+        await bench.run_until_idle(4 * SWEEP_CYCLES)
+        done = bench.completed[0][2]
+        assert handed - start == window
+        assert done > handed + 20, (
+            f"FLR done at {done}, {done - start} cycles after its start, and the copy dequeued "
+            f"at the start reached its context at {handed} and was discarded 20 cycles later")
+
+
+@cocotb.test()
 async def test_sweep_gate(dut):
     """With its accounts zero, an FLR still waits for its replication sweep."""
     bench = Bench(dut, 5)
