@@ -1364,7 +1364,13 @@ of these are zero at one check:
   item holds the FLR.
 * the TX cells reserved or held by ``f``,
 * the doorbells of ``f`` in the doorbell FIFOs,
+* the TX grants of ``f`` that a port scheduler decided and the queue manager
+  has not taken yet, also when every grant slot of the port is full and the
+  grant waits in the port scheduler,
 * the queues of ``f`` in watchdog drop mode.
+
+No TX grant of ``f`` decided before the completion of its FLR reaches the
+queue manager after it.
 
 A grant of ``f`` that waits behind another function's grant on a stalled link
 ends with no frame and gives up its queue at once, so the flush of that queue
@@ -1401,11 +1407,26 @@ until its last beat has left.
 offered within ``outputs + 2`` cycles while no other flush of it runs (6 on
 RX and 4 on TX in the large build, 4 and 3 in the small), whatever its links
 are doing, because every grant of the flushed queue gives the queue up in the
-cycle after the offer. The watchdog and the FLR passes offer their flushes on
-the shared RX port in turn, cycle by cycle, and a refused offer never holds
-the port. A watchdog flush therefore waits at
-most for the flush in progress and one flush of an FLR, and an FLR never holds
-up the watchdog or another FLR for as long as a link is stalled.
+cycle after the offer.
+
+The watchdog and the FLR passes take turns on the shared RX flush port. An
+offer stays on the port for ``hosts + 2`` cycles (the RX queue manager's
+take bound) or until it is taken, and the turn then passes to the other
+requester. Counted from a requester's first offer to its take, each requester
+waits for at most:
+
+* ``2 * (hosts + 2) - 1`` cycles in which no flush runs (11 in the large
+  build, 7 in the small), and
+* one flush of the other requester, the one in progress at the first offer or
+  one taken during the wait.
+
+An FLR flush reads the PDs of its queue as fast as the release path takes
+them, and the release path frees the queue's cells at the reclaim walker's
+pace of one cell per cycle, so the flush of a queue of ``c`` cells keeps the
+port for at least ``c`` cycles. A watchdog flush behind an FLR flush of a
+queue of 40 jumbo frames therefore waits at least 2,880 cycles, and the XOFF
+of its pair stays up for that long (Known issues). No flush waits for a
+stalled link.
 
 Configuration commit
 --------------------
@@ -1613,10 +1634,9 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* A TX grant of a function in FLR may wait in the port scheduler's grant FIFO
-  while every grant slot of the queue manager is full. Whether the FLR can
-  complete before such a grant is taken, and the grant then serve the next
-  tenant of the function, has not been shown either way.
+* A watchdog flush waits for an FLR flush that is in progress, which returns
+  one cell per cycle, so behind an FLR flush of a queue of jumbo frames it
+  waits thousands of cycles.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

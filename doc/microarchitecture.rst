@@ -1016,6 +1016,10 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
    * - ``grant``, ``done``
      - out, in
      - Grant handshake and done pulse of the port's queue manager output.
+   * - ``unsent``
+     - out
+     - Per function, a decision picked and not yet taken by the queue manager
+       (in the write stage, the write queue or the grant FIFO), to the FLR.
 
 The scheduler is built from these parts:
 
@@ -1026,7 +1030,7 @@ The scheduler is built from these parts:
 * ``hum_tx_port_sched_search`` registers the function keys of a class, runs the
   function selector and holds the result of each class.
 * ``hum_tx_port_sched_grant`` holds the byte credit RAM, the grant FIFO, the
-  dones and the busy flags.
+  dones, the busy flags and the per-queue flags of decisions not yet taken.
 * ``hum_tx_port_sched_charge`` runs the divider ``hum_tx_port_sched_div`` and
   holds the function charge RAM, the bank swap and the commit handshake.
 
@@ -1065,6 +1069,11 @@ classes overlap as well:
   changes what a later decision read, and the next search of the class always
   sees the new tag. The queue is marked busy until its done, so up to ten
   grants (eight at the queue manager and two in the FIFO) are outstanding.
+  A second flag marks the queue from its pick until the queue manager takes
+  the grant, and the OR of a function's flags goes to the FLR on ``unsent``.
+  ``a_flr_grant_before_done`` checks that a grant still unsent while its
+  function is in FLR is taken before the FLR ends, and
+  ``c_flr_grant_waiting`` covers such a grant on offer with no slot free.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
@@ -1318,9 +1327,10 @@ with a rotating find-first, so several FLRs share them without starving.
 * The pass engine takes the next function with a pass due. It flushes the
   function's RX and TX queues, class 0 first, with the two directions in
   parallel, and waits for every done. It then registers the function's four
-  accounts, its ``db_pending`` bit, the OR of its queues' ``wd_drop`` bits
-  (the mux over every function has a cycle of its own) and the OR of the
-  read contexts' ``inflight_hit`` bits, and checks them in the next cycle.
+  accounts, its ``db_pending`` bit, the OR of its queues' ``wd_drop`` bits,
+  its ``tx_grant_unsent`` bit (the mux over every function has a cycle of its
+  own) and the OR of the read contexts' ``inflight_hit`` bits, and checks them
+  in the next cycle.
 * The pass engine drives its function on ``inflight_func`` for the whole
   pass. Each RX read context compares it with the function of every PD it
   holds that is not discarded and of every link entry not yet retired, and
@@ -1332,7 +1342,14 @@ with a rotating find-first, so several FLRs share them without starving.
   tenant. Waiting PDs count as well, so a PD that the discard scan has not
   reached yet cannot start unseen between two checks. The sample misses only
   a PD granted after it, and grants of the function stop within a few cycles
-  of the start, long before its sweep ends.
+  of the start, long before its sweep ends. A replicated HEADROOM copy that
+  the queue manager dequeued just before the start can still wait in the
+  queue manager's dequeue FIFO behind flushed PDs, where nothing shows it,
+  until the release path takes them. The first check that can complete
+  follows the sweep, at least ``rep_entries`` cycles after the start, so the
+  copy is seen if it reaches its context by then. The unit testbench holds
+  such a copy out of its context for up to ``rep_entries`` cycles, with the
+  sweep at its shortest, and the FLR waits for it every time.
 * A check with everything zero on a swept function completes the FLR. The
   done pulse follows the check, and ``flr_active`` falls one cycle later, so
   nothing restarts the function in between. A check with anything not zero
@@ -1340,12 +1357,34 @@ with a rotating find-first, so several FLRs share them without starving.
   function back to a due pass every 256 cycles. A function that only waits
   for its sweep gets its next pass from the sweep's end instead.
 
+A TX grant of the function can be decided just before the start and then wait
+in the port scheduler's two-entry grant FIFO, or in its write queue, while the
+queue manager holds eight grants of that port. The queue manager stops only
+the grants it holds, so such a grant would reach it after the FLR and serve
+the next tenant on the old tenant's decision. Each port scheduler therefore
+marks a queue from its pick until the queue manager takes its grant, or until
+the decision leaves without one, and reports per function whether any queue
+is marked (``tx_grant_unsent``, the OR over the ports). No grant of a function
+in FLR is picked, so once the bit is seen low at a check it stays low, and the
+grant that left reaches a queue manager that still stops the function. We
+chose to wait rather than to purge the FIFO, because the grant at its head is
+on offer and the grant handshake does not let an offer be taken back.
+
 The RX flush port of the queue manager is shared with the watchdog. One flush
-is outstanding at a time, and when both ask, the offer alternates between them
-every cycle, taken or not. We changed this from an offer that kept the port
-until it was taken, because a flush that the queue manager refused then held
-up every watchdog flush behind it. A new flush can be taken in the cycle of
-the previous done.
+is outstanding at a time. An offer stays for a window of ``hosts + 2``
+cycles, the longest the queue manager takes to accept a steady offer while no
+other flush runs, and the turn then passes to the other requester even if the
+offer was refused. A take passes the turn as well. The requester on offer
+keeps the turn through its window, so a request that rises meanwhile waits for
+the window to end. Each requester is therefore taken within two windows of
+free port (at most ``2 * (hosts + 2) - 1`` cycles) and one flush of the other,
+counted from its first offer. The offer used to alternate every cycle, which
+kept a refused flush from holding the port, but a grant of the first queue
+could start in the cycles the other queue was offered, so the queue manager's
+take bound did not hold and its assertion restarted at every change of the
+offer. ``a_wd_flush_bound`` and ``a_pass_flush_bound`` check the bound per
+requester, each as one clocked expression. A new flush can be taken in the
+cycle of the previous done.
 
 A grant of the function that waits behind another function's grant on a
 stalled link gives up its queue at once, but its done follows the grant ahead
@@ -1386,6 +1425,10 @@ with credit left and not for lack of it.
    * - ``tx_db_pending``, ``wd_drop``
      - in
      - Functions with doorbells in the FIFOs, and queues in drop mode.
+   * - ``tx_grant_unsent``
+     - in
+     - Functions with a TX port scheduler decision whose grant the queue
+       manager has not taken yet.
    * - ``inflight_func``, ``inflight_hit``
      - out, in
      - Function of the pass, and per host whether the RX read context holds a
@@ -1397,7 +1440,7 @@ is taken in the cycle of its done, so a pass over a function that holds
 nothing takes ``2 * classes + 3`` cycles (19 in the large build). A flush
 walks one PD in every dequeue cycle that no grant wants, which is one PD per
 cycle on an idle link and at least one PD every 16 cycles under full load.
-The watchdog can take every other flush. An FLR of a function that holds
+The watchdog and the passes take turns flush by flush. An FLR of a function that holds
 nothing is bounded by its sweep: ``rep_entries`` cycles and a few more when no
 replicated frame arrives, and ``2 * rep_entries + 16`` at most, then one pass
 and the check. We measured 531 cycles from the ``FLR_CTRL`` write to
