@@ -122,3 +122,12 @@ def window_check(deliveries, flags, weight, funcs, granule=GRANULE):
             if spread > limit:
                 bad.append((f_i, f_j, spread, limit, first))
     return bad, worst, checked
+
+
+def turns_allowed(w_i, w_j, granule=GRANULE):
+    """Turns of function i that may stay decided ahead, after the one in service, when j
+    joins: the k-th is kept while (2,048k - 1) w_j <= G w_i."""
+    k = 0
+    while (FIXED_CHARGE * (k + 1) - 1) * w_j <= granule * w_i:
+        k += 1
+    return k

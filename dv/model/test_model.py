@@ -5,7 +5,8 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import HEADROOM, MIN, SHARED, Frame, HostWfq, RxAdmission, RxConfig, alpha_of, load  # noqa: E402
+from model import (HEADROOM, MIN, SHARED, Frame, HostWfq, RxAdmission, RxConfig,  # noqa: E402
+                   TurnsAhead, alpha_of, load)
 from model import fairness  # noqa: E402
 
 SMALL = load("small")
@@ -379,3 +380,79 @@ def test_entry_count_of_a_waiting_head():
         if cp.admitted:
             model.release(cp)
     assert model.idle()
+
+
+def turn_ahead_case(withdraw):
+    """Weights 1 and 8. Turn A of i has sent the first of two 1,024-byte frames and turn B
+    (2,047 and 9,216 bytes) is decided when j, idle at virtual time, joins."""
+    i, j = 1, 3
+    sched = TurnsAhead({i: 1, j: 8}, withdraw=withdraw)
+    sched.push(j, 0, 64)
+    sched.decide()
+    sched.serve()
+    sched.serve()
+    for fid, length in enumerate((1024, 1024, 2047, 9216, 2048, 2048, 2048), 1):
+        sched.push(i, fid, length)
+    sched.decide()
+    sched.decide()
+    sched.serve()
+    sched.idle_sweep()
+    for fid in range(100, 124):
+        sched.push(j, fid, 1024)
+    while sched.decide() is not None or sched.turns:
+        sched.serve()
+    seq = sched.sent[1:]
+    first_j = next(k for k, (f, _, _) in enumerate(seq) if f == j)
+    return sum(n for f, n, _ in seq[:first_j] if f == i), sched
+
+
+def test_turn_ahead_without_withdraw_breaks_bound():
+    sent_i, _ = turn_ahead_case(withdraw=False)
+    assert sent_i == 13311
+    assert sent_i > fairness.bound(1, 8) == 12672
+
+
+def test_service_virtual_time_withdraws_turn_ahead():
+    sent_i, sched = turn_ahead_case(withdraw=True)
+    assert sched.withdrawn == 1
+    assert sent_i == 2048
+    assert sent_i <= fairness.bound(1, 8)
+
+
+def test_turns_ahead_bound_with_joins():
+    rng = random.Random(11)
+    funcs = list(range(6))
+    weights = {f: rng.randint(1, 255) for f in funcs}
+    weights[0], weights[1] = 1, 255
+    sched = TurnsAhead(weights)
+    on = {f: True for f in funcs}
+    deliveries = []
+    flags = {f: [] for f in funcs}
+    fid = 0
+    for step in range(40000):
+        if step % 500 == 0:
+            on = {f: rng.random() < 0.6 for f in funcs}
+        for f in funcs:
+            if on[f] and len(sched.queue[f]) < 3:
+                fid += 1
+                sched.push(f, fid, rng.choice((60, rng.randint(60, 9216), 9216)))
+        if step % 64 == 0:
+            sched.idle_sweep()
+        while len(sched.turns) < 2 and sched.decide() is not None:
+            pass
+        before = {f: bool(sched.queue[f]) for f in funcs}
+        frame = sched.serve()
+        if frame is not None:
+            deliveries.append((step, frame[0], frame[1], frame[2]))
+            for f in funcs:
+                flags[f].append(before[f] and bool(sched.queue[f]))
+    assert sched.withdrawn > 0
+    bad, worst, checked = fairness.window_check(deliveries, flags, weights, funcs)
+    assert bad == []
+    assert min(checked.values()) > 100
+
+
+def test_turns_the_bound_allows():
+    assert fairness.turns_allowed(1, 1) == 5
+    assert fairness.turns_allowed(1, 8) == 0
+    assert fairness.turns_allowed(8, 1) == 44

@@ -125,3 +125,97 @@ class HostWfq:
                 break
             order.extend(sent)
         return order
+
+
+class TurnsAhead:
+    """One host link whose decisions run ahead of service, for one class per function.
+    decide() adds a turn, serve() sends the next frame of the oldest turn. With WITHDRAW,
+    a function that becomes backlogged starts at the service virtual time and takes back
+    every turn above its start tag that has sent no frame, refunding its charge and
+    quantum."""
+
+    def __init__(self, weight, withdraw=True):
+        self.weight = dict(weight)
+        self.withdraw = withdraw
+        self.queue = {f: deque() for f in weight}
+        self.tag = {f: Fraction(0) for f in weight}
+        self.credit = {f: 0 for f in weight}
+        self.vtime = Fraction(0)  # start tag of the latest decision
+        self.turns = deque()  # decided and not finished, oldest first
+        self.order = list(weight)
+        self.pointer = 0
+        self.sent = []  # (func, bytes, fid)
+        self.withdrawn = 0
+
+    # SERVICE VIRTUAL TIME
+    def service_vtime(self):
+        return self.turns[0]["start"] if self.turns else self.vtime
+
+    def idle_sweep(self):
+        """Raise the tag of every function with nothing queued."""
+        floor = self.service_vtime() if self.withdraw else self.vtime
+        for f, q in self.queue.items():
+            if not q:
+                self.tag[f] = max(self.tag[f], floor)
+
+    def push(self, func, fid, length):
+        if not self.queue[func]:
+            self._join(func)
+        self.queue[func].append((fid, length))
+
+    def _join(self, func):
+        if not self.withdraw:
+            self.tag[func] = max(self.tag[func], self.vtime)
+            return
+        start = max(self.tag[func], self.service_vtime())
+        self.tag[func] = start
+        named = [t for t in self.turns if t["start"] > start and not t["frames"]]
+        for turn in reversed(named):
+            f = turn["func"]
+            self.tag[f] = turn["tag_before"]
+            self.credit[f] -= 2048
+            self.turns.remove(turn)
+            self.withdrawn += 1
+        if named:
+            self.vtime = max((t["start"] for t in self.turns), default=self.service_vtime())
+
+    # DECISIONS
+    def decide(self):
+        best = None
+        best_key = None
+        count = len(self.order)
+        for k in range(count):
+            f = self.order[(self.pointer + k) % count]
+            if not self.queue[f]:
+                continue
+            key = max(self.tag[f] - self.vtime, Fraction(0))
+            if best is None or key < best_key:
+                best, best_key = f, key
+        if best is None:
+            return None
+        self.pointer = (self.order.index(best) + 1) % count
+        start = max(self.vtime, self.tag[best])
+        self.turns.append({"func": best, "start": start, "tag_before": self.tag[best],
+                           "frames": 0})
+        self.vtime = start
+        self.tag[best] = start + Fraction(2048, self.weight[best])
+        self.credit[best] += 2048
+        return best
+
+    # SERVICE
+    def serve(self):
+        """Send the next frame of the oldest turn, ending turns that can send nothing.
+        Returns the frame, or None when no turn has one."""
+        while self.turns:
+            turn = self.turns[0]
+            f = turn["func"]
+            if self.credit[f] > 0 and self.queue[f]:
+                fid, length = self.queue[f].popleft()
+                self.credit[f] -= length
+                turn["frames"] += 1
+                self.sent.append((f, length, fid))
+                if not self.queue[f] and self.credit[f] > 0:
+                    self.credit[f] = 0
+                return (f, length, fid)
+            self.turns.popleft()
+        return None
