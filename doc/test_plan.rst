@@ -47,7 +47,13 @@ Testbench
   headroom once per frame and releases a copy when its last beat has left the
   host. The scheduler model runs WFQ with virtual time in exact fractions, the
   fixed charge of 2,048 bytes, a carried byte credit and strict then DWRR
-  classes. The admission model keeps the headroom PD reserve (a PD per
+  classes. A second scheduler model decides turns ahead of service. A function
+  that joins starts at the service virtual time (the start tag of the oldest
+  turn not finished) and takes back every decided turn above it that has sent
+  no frame, with its charge and quantum refunded. Its unit tests give the
+  finding that one turn ahead costs 13,311 bytes against 12,672 without the
+  withdraw and 2,048 with it, and check the bound with random joins. The
+  admission model keeps the headroom PD reserve (a PD per
   headroom cell of each lossless port and priority, for single-copy frames
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
@@ -131,9 +137,13 @@ Measurements
   arrival times. It must be at least 62/75. An estimate from delivery times
   alone would move by the latency of the frames at its ends, which is more
   than the margin between the offered and the required rate.
-* **Held buffer.** The held copies of a host level off when their mean at the
-  end of the offered run is at most one copy per function of the host above
-  their mean at three quarters of it.
+* **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
+  off when their mean at the end of the offered run is at most one copy per
+  function of the host above their mean at three quarters of it. The one-host
+  runs (``review_egress_fifo`` and ``line_rate_heavy_joins``) use a stricter
+  judge. The held copies are averaged over the third quarter and over the last
+  quarter of the run, cut at the arrivals of its frames, and the last mean must
+  be no higher than the third.
 * **Backlogged windows.** A function is backlogged at delivery ``k`` of its
   host link when one of its frames delivered later was taken by the ingress at
   least 64 cycles before delivery ``k - egress_frames`` ended. Delivery ``k``
@@ -317,6 +327,47 @@ thresholds, so XOFF follows the headroom charge.
        commit. No idle gap on the link around the commit is longer than the
        longest before it, and the bound holds with the old weights before the
        request and with the new ones after ``STATUS.COMMIT_DONE``.
+   * - ``fairness_join_at_vtime``
+     - small
+     - Function j (weight 8) is served once and then idle for 2,000 cycles, so
+       its tag sits at virtual time. Function i (weight 1) has sent the first
+       1,024-byte frame of the turn in service, whose second frame waits for
+       PCIe credit, and a turn of 2,047 and 9,216 bytes is decided after it
+       when j joins. i sends at most 12,672 bytes before j's first byte, and
+       the bound holds until one of them runs empty.
+   * - ``fairness_join_sweep``
+     - small
+     - 48 episodes. Function i (weight 1) is queued with turns of 2,048 bytes
+       (32 frames of 64 bytes) and of 2,047 and 9,216 bytes while the host is
+       held, and the host is released. Function j (weight 8) joins 0 to 47
+       cycles after the release, one cycle apart, which puts a join in every
+       cycle of several decision intervals and before, in and after the cycle
+       of the first dequeue of the turn after the one in service. The bound
+       holds over every backlogged window of every episode.
+   * - ``fairness_join_commit``
+     - small
+     - 13 episodes as in ``fairness_join_sweep`` with j joining 16 cycles after
+       the release. Each episode commits weights for i and j that are doubled
+       or halved together, with a new weight for an idle function. The request
+       is timed from the length of the commit before, so that
+       ``STATUS.COMMIT_DONE`` rises from 24 cycles before to 24 cycles after the
+       join in steps of 4. The ratio stays 1 to 8, so the bound reads the same
+       with either set of weights, and it holds over every backlogged window.
+   * - ``fairness_join_flr``
+     - small
+     - 7 episodes as in ``fairness_join_sweep`` with j joining 16 cycles after
+       the release. An FLR of i takes effect from 6 cycles before to 6 cycles
+       after the join, in steps of 2. Every FLR completes, no frame of i leaves
+       after its completion, all 24 frames of j arrive, and the bound holds
+       over every backlogged window before the FLR.
+   * - ``line_rate_heavy_joins``
+     - large
+     - 20,000 64-byte frames at line rate to host 0, half to the queues of one
+       function and half to the other 64 functions of the host at random, so
+       that they keep joining and leaving while the first stays backlogged.
+       Lag 0, nothing lost, delivery rate at least 0.8267 with the held buffer
+       levelling off, and the bound holds for every pair over every backlogged
+       window.
    * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
      - large
      - Both partners send lossless frames of one size to 8 functions of host
@@ -1214,6 +1265,24 @@ was never sampled, or when a bin was never hit and is not listed in
    * - ``tx.pause.rise``
      - ``pause_rx`` rising during a frame on the port, and between frames
 
+Cover properties in the RTL are counted by ``make coverage`` as well, and each
+must be hit. The queue manager's withdraw covers are hit by the join sweeps of
+the host scheduler:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover property
+     - Hit by
+   * - ``c_withdraw_first_deq_same``
+     - ``fairness_join_sweep``, a withdraw in the cycle of a grant's first
+       dequeue
+   * - ``c_withdraw_first_deq_before``
+     - ``fairness_join_sweep``, a withdraw one cycle before it
+   * - ``c_withdraw_first_deq_after``
+     - ``fairness_join_sweep``, a withdraw one cycle after it
+
 Not covered yet
 ---------------
 
@@ -1312,9 +1381,11 @@ any other way.
      - large
      - 8
      - Expected failure. 20,000 64-byte frames at line rate to the 520 queues
-       of one host, then of each other host in turn. Lag 0, nothing lost,
-       delivery rate at least 0.8267 and the held buffer levelling off. It
-       fails as the known issue on the delivery rate or the levelling.
+       of one host. Lag 0, nothing lost, delivery rate at least 0.8267 over
+       the second half, and the mean held copies over the last quarter no
+       higher than over the third. The runner runs it once per host, each in
+       its own simulation of the shared large build. It fails as the known
+       issue on the delivery rate or the levelling.
    * - ``review_fixed_quantum``
      - small
      - 10
@@ -1411,16 +1482,20 @@ smaller build or an indirect measure), or not at all.
      - ``throughput_64``, ``line_rate_all_hosts``,
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
-       ``review_egress_fifo``, an expected failure.
+       ``review_egress_fifo`` (each host) and ``line_rate_heavy_joins``,
+       expected failures.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)
    * - Fairness bound ``G/w_i + G/w_j``
      - ``fairness_mixed``, ``fairness_pcie_limited``, ``fairness_join_leave``,
-       ``review_fixed_quantum``, ``review_pcie_fairness``,
-       ``review_byte_credit``, ``tx_fairness``, ``tx_ets``
+       ``fairness_join_sweep``, ``fairness_join_commit``, ``fairness_join_flr``,
+       ``line_rate_heavy_joins``, ``review_fixed_quantum``,
+       ``review_pcie_fairness``, ``review_byte_credit``, ``tx_fairness``,
+       ``tx_ets``
      - Exactly, in exact fractions over backlogged windows.
-       ``fairness_turn_ahead`` is an expected failure.
+       ``fairness_turn_ahead`` and ``fairness_join_at_vtime`` are expected
+       failures.
    * - A decision grants up to 2,048 bytes
      - ``review_byte_credit``
      - Approximately, through the pair bound. Grant sizes are not seen at

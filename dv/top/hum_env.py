@@ -954,3 +954,33 @@ class HeldProbe:
             return None
         hosts = len(picked[0])
         return [sum(held[h] for held in picked) / len(picked) for h in range(hosts)]
+
+
+# HELD BUFFER BY QUARTERS
+def held_quarters(tb, fids, hosts):
+    """Mean held copies per host over the third and over the last quarter of an offered run,
+    the quarters cut at the arrivals of the frames FIDS. Needs the running HeldProbe."""
+    arrivals = sorted(tb.wire_mac.accepted[fid][0] for fid in fids)
+    count = len(arrivals)
+    cuts = (arrivals[count // 2], arrivals[(3 * count) // 4], arrivals[-1])
+    out = {}
+    for h in hosts:
+        means = []
+        for low, high in zip(cuts, cuts[1:]):
+            picked = [held[h] for when, held in tb.held.samples if low < when <= high]
+            means.append(sum(picked) / len(picked) if picked else None)
+        out[h] = tuple(means)
+    return out
+
+
+def levelling_problems(quarters):
+    """The held copies level off when their mean over the last quarter is no higher than
+    over the third quarter."""
+    out = []
+    for h, (third, last) in sorted(quarters.items()):
+        if third is None or last is None:
+            out.append(f"host {h}: no held-copy samples in a quarter of the run")
+        elif last > third:
+            out.append(f"host {h}: held copies averaged {float(third):.2f} over the third "
+                       f"quarter and {float(last):.2f} over the last")
+    return out

@@ -27,12 +27,12 @@ def known_failure(build_dir):
     return known, "; ".join(message for message, _ in failures)
 
 
-def top(build, testcase, seed=1):
-    name = f"verif2/top_{build}/{testcase}"
+def top(build, testcase, seed=1, env=None, suffix=""):
+    name = f"verif2/top_{build}/{testcase}{suffix}"
     args = ["-GSMALL=1"] if build == "small" else []
     try:
         run(name, "hum_tb_top", sources(), "tests_review", HERE, testcase=testcase, seed=seed,
-            extra_args=args, extra_env={"HUM_BUILD": build},
+            extra_args=args, extra_env={"HUM_BUILD": build, **(env or {})},
             build_name=f"top/{build}")
     except (AssertionError, SystemExit):
         known, message = known_failure(BUILD / name)
@@ -55,8 +55,9 @@ def test_small(testcase):
 
 
 @pytest.mark.xfail(strict=True, raises=KnownIssue, reason=ONE_HOST_RATE)
-def test_review_egress_fifo():
-    top("large", "review_egress_fifo")
+@pytest.mark.parametrize("host", range(4))
+def test_review_egress_fifo(host):
+    top("large", "review_egress_fifo", env={"HUM_RATE_HOST": str(host)}, suffix=f"_host{host}")
 
 
 def test_review_broadcast():

@@ -14,8 +14,10 @@ sys.path.insert(0, str(HERE))
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
-LARGE = ["line_rate_all_hosts"]
-SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load"]
+LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins"]
+SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load",
+         "fairness_join_at_vtime", "fairness_join_sweep", "fairness_join_commit",
+         "fairness_join_flr"]
 TURN_AHEAD = ("Known issue: a turn already granted is not withdrawn when another function "
               "becomes backlogged, so a weight-1 function can send 13,311 bytes against a "
               "bound of 12,672")
@@ -61,15 +63,15 @@ def check(build, names, testcase):
     assert kind == "passed", f"{testcase}: {kind}: {message}"
 
 
-@pytest.mark.parametrize("testcase", LARGE)
-def test_large(testcase):
-    check("large", LARGE, testcase)
-
-
 def marked(names):
     return [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=KnownIssue,
                                                        reason=KNOWN[name]))
             if name in KNOWN else name for name in names]
+
+
+@pytest.mark.parametrize("testcase", marked(LARGE))
+def test_large(testcase):
+    check("large", LARGE, testcase)
 
 
 @pytest.mark.parametrize("testcase", marked(SMALL))

@@ -15,9 +15,9 @@ from model import HostWfq, fairness  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
-from hum_env import LinkPartner, Tb, TestFailure, WireMac, wire_cycles  # noqa: E402
-from hum_rate import (INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems,  # noqa: E402
-                      start_mac, wire_run)
+from hum_env import (LinkPartner, Tb, TestFailure, WireMac, held_quarters,  # noqa: E402
+                     levelling_problems, wire_cycles)
+from hum_rate import INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, start_mac, wire_run  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "small")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif2" / "coverage"
@@ -532,30 +532,38 @@ async def review_fixed_quantum(dut):
 
 
 # EGRESS FIFO LINE RATE PER HOST
+RATE_HOST = int(os.environ.get("HUM_RATE_HOST", "0"))
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def review_egress_fifo(dut):
-    """64-byte frames of both ports at line rate, 20,000 to the queues of one host at a time.
-    The ingress must keep up with the wire, and the host must deliver at the line rate with
-    its held buffer levelling off."""
-    tb = Tb(dut, BUILD, seed=107)
+    """64-byte frames of both ports at line rate, 20,000 to the queues of one host (host 0,
+    or the host HUM_RATE_HOST names). The ingress must keep up with the wire, and the host
+    must take at least 0.8267 frames per cycle over the second half, with the mean of its
+    held copies over the last quarter no higher than over the third."""
+    tb = Tb(dut, BUILD, seed=107 + RATE_HOST)
     b = tb.b
+    host = RATE_HOST
     await tb.start()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
-    start_mac(tb)
-    short = []
-    for host in range(b.hosts):
-        queues = [(f, c) for f in b.funcs_of(host) for c in range(b.classes)]
-        run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, lambda: tb.rng.choice(queues))
-        tb.log.info("host %d: %s", host, run.text())
-        expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
-        expect(run.worst_lag <= INGRESS_LAG,
-               f"host {host}: the ingress fell {run.worst_lag} cycles behind the wire")
-        if run.delivered < RATE_64:
-            short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
-                         f"over the second half, line rate {float(RATE_64):.5f}")
-        short += level_problems(tb, run)
+    mac = start_mac(tb)
+    before = set(mac.accepted)
+    queues = [(f, c) for f in b.funcs_of(host) for c in range(b.classes)]
+    run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, lambda: tb.rng.choice(queues))
+    quarters = held_quarters(tb, [fid for fid in mac.accepted if fid not in before], [host])
+    third, last = quarters[host]
+    tb.log.info("host %d: %s, mean held %.2f over the third quarter and %.2f over the last",
+                host, run.text(), float(third or 0), float(last or 0))
     await finish(tb, 20000, "review_egress_fifo")
+    expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+    expect(run.worst_lag <= INGRESS_LAG,
+           f"host {host}: the ingress fell {run.worst_lag} cycles behind the wire")
+    short = []
+    if run.delivered < RATE_64:
+        short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
+                     f"over the second half, line rate {float(RATE_64):.5f}")
+    short += levelling_problems(quarters)
     if short:
         raise KnownIssue("; ".join(short))
 

@@ -15,7 +15,8 @@ from model import fairness  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
-from hum_env import Tb, TestFailure  # noqa: E402
+from hum_env import Tb, TestFailure, held_quarters, levelling_problems  # noqa: E402
+from hum_flr import FlrTb  # noqa: E402
 from hum_rate import (INGRESS_LAG, LINE_RATE_FRAMES, RATE_64, level_problems,  # noqa: E402
                       start_mac, wire_run)
 
@@ -314,3 +315,319 @@ async def weight_commit_load(dut):
     expect(not bad_new, "bound with the new weights broken: " + report_pairs(bad_new))
     expect(during <= steady, f"a gap of {during} cycles on the link around the commit, at most "
            f"{steady} in the steady state")
+
+
+# JOINS BEHIND TURNS DECIDED AHEAD
+WEIGHT_I = 1
+WEIGHT_J = 8
+JOIN_FRAMES = 12  # 1,024-byte frames of the joining function
+# A turn of exactly 2,048 bytes, then a turn of 2,047 and 9,216 bytes, so the turn after the
+# one in service at the join can send 11,263 bytes.
+BACKLOG_I = [64] * 32 + [2047, 9216] + [64] * 32
+SETTLE = 120  # cycles for the held host's output to fill and turns to be decided ahead
+
+
+def join_setup(tb, host):
+    b = tb.b
+    i, j = b.funcs_of(host)[1], b.funcs_of(host)[3]
+    for f, w in ((i, WEIGHT_I), (j, WEIGHT_J)):
+        tb.cfg.weight[f] = w
+        tb.cfg.alpha[f] = ALPHA_MAX
+    return i, j
+
+
+async def join_episode(tb, mac, host, i, j, offset, hook=None):
+    """Function i is backlogged with BACKLOG_I while the host is held, so its turns are
+    decided ahead. The host is released, and function j becomes backlogged OFFSET cycles
+    later. HOOK(join cycle) runs alongside. Returns the link's deliveries of the episode and
+    the backlog flags."""
+    since = len(tb.sb.delivered)
+    tb.set_host_ready(host, 0)
+    for n in BACKLOG_I:
+        mac.arrive(tb.make_frame([i], 0, n))
+    await tb.wait_for(mac.idle, 40000, "the backlog of function i to enter")
+    await cycles(tb, SETTLE)
+    release = mac.now + 8
+    join = release + offset
+    for _ in range(JOIN_FRAMES):
+        mac.arrive(tb.make_frame([j], 0, 1024), when=join)
+    task = cocotb.start_soon(hook(join)) if hook else None
+    while mac.now < release:
+        await RisingEdge(tb.dut.clk)
+    tb.set_host_ready(host, 1)
+    await tb.wait_for(mac.idle, 40000, "the joining frames to enter")
+    if task:
+        await task
+    await tb.drain(100000)
+    seq = link_sequence(tb, host, since)
+    flags = fairness.sure_backlog(seq, taken_cycles(mac), [i, j], tb.b.egress_frames,
+                                  ENQUEUE_MARGIN)
+    return seq, flags
+
+
+def bytes_before_first(seq, i, j):
+    first = next((k for k, d in enumerate(seq) if d[1] == j), len(seq))
+    return sum(n for _, f, n, _ in seq[:first] if f == i)
+
+
+def judge_episodes(tb, results, weights, i, j):
+    """Bound of the pair over the backlogged windows of every episode, as (bad, text)."""
+    bad = []
+    worst = Fraction(0)
+    for offset, (seq, flags) in results:
+        found, ratio, checked = fairness.window_check(seq, flags, weights, [i, j])
+        expect(checked[(min(i, j), max(i, j))] > 0,
+               f"setup: at offset {offset} the pair was never backlogged together")
+        worst = max(worst, ratio)
+        bad += [(offset, s, lim) for _, _, s, lim, _ in found]
+    tb.log.info("worst pair at %.3f of the bound over %d episodes", float(worst), len(results))
+    return bad, "; ".join(f"join at offset {o}: spread {float(s):.0f} > {float(lim):.0f}"
+                          for o, s, lim in bad[:6])
+
+
+# JOIN AT VIRTUAL TIME
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def fairness_join_at_vtime(dut):
+    """Function j (weight 8) was served once and has been idle since, so the idle sweep has
+    raised its tag. Function i (weight 1) has sent the first of two 1,024-byte frames of the
+    turn in service, whose second frame waits for PCIe credit, and a turn of 2,047 and 9,216
+    bytes decided after it when j becomes backlogged. Before j's first byte, i may send no
+    more than the bound of 12,672 bytes."""
+    tb = Tb(dut, BUILD, seed=205)
+    b = tb.b
+    host = 0
+    i, j = join_setup(tb, host)
+    weights = {i: WEIGHT_I, j: WEIGHT_J}
+    await tb.start()
+    for f in weights:
+        tb.dma.grant_desc(f, 200)
+    await tb.wait_for(tb.dma.idle, 400, "descriptor pulses to go out")
+
+    # one turn of j and four of i, then idle, with PCIe credit for one more 1,024-byte frame
+    warm = [tb.make_frame([j], 0, 64)] + [tb.make_frame([i], 0, 2048) for _ in range(4)]
+    tb.dma.grant_pcie(host, sum(b.cells(fr.length) for fr in warm) + b.cells(1024))
+    await tb.wait_for(tb.dma.idle, 400, "PCIe credit pulses to go out")
+    tb.dma.pcie_hold[host] = True
+    await tb.feed(warm)
+    await tb.drain(20000)
+    await cycles(tb, 2000)
+
+    since = len(tb.sb.delivered)
+    first = [tb.make_frame([i], 0, n) for n in (1024, 1024, 2047, 9216, 2048, 2048, 2048, 2048)]
+    await tb.feed(first)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 400)
+    expect(len(tb.sb.delivered) - since == 1, f"{len(tb.sb.delivered) - since} frames of i "
+           "left before the join, the PCIe credit allows exactly one")
+    joined = tb.cycle
+    later = [tb.make_frame([j], 0, 1024) for _ in range(24)]
+    await tb.feed(later)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 400)
+    tb.dma.pcie_hold[host] = False
+    tb.dma.grant_pcie(host, 4096)
+    await finish(tb, 40000, "fairness_join_at_vtime")
+
+    seq = [(f, n, fid) for _, h, f, _, n, fid, _ in tb.sb.delivered[since:] if h == host]
+    first_j = next(k for k, (f, _, _) in enumerate(seq) if f == j)
+    sent_i = sum(n for f, n, _ in seq[:first_j] if f == i)
+    limit = fairness.bound(WEIGHT_I, WEIGHT_J)
+    tb.log.info("join at virtual time: function %d sent %d bytes before function %d's first "
+                "byte, bound %d, j joined at cycle %d", i, sent_i, j, int(limit), joined)
+    window = fairness.backlogged_prefix(seq, [i, j], {i: first[-1].fid, j: later[-1].fid})
+    bad = fairness.violations(window, weights, [i, j])
+    expect(sent_i <= limit, f"function {i} (weight 1) sent {sent_i} bytes before the first byte "
+           f"of function {j} (weight 8), which joined at virtual time, bound {int(limit)}: "
+           f"order {[(f, n) for f, n, _ in seq[:first_j + 1]]}", KnownIssue)
+    expect(not bad, "fairness bound broken after j joined: " + "; ".join(
+        f"spread {float(s):.0f} > {float(lim):.0f}" for _, _, s, lim in bad), KnownIssue)
+
+
+# JOIN IN EVERY CYCLE OF A DECISION INTERVAL
+JOIN_SWEEP = range(0, 32)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def fairness_join_sweep(dut):
+    """Function i (weight 1) is backlogged with turns of 2,048 bytes and of 2,047 and 9,216
+    bytes decided ahead. Function j (weight 8) joins 0 to 31 cycles after the host is
+    released, one episode per cycle, which crosses several decision intervals and the first
+    dequeue of the turn after the one in service. Each episode logs the bytes i sent before
+    j's first byte. The bound holds over every backlogged
+    window of every episode."""
+    tb = Tb(dut, BUILD, seed=206)
+    host = 0
+    i, j = join_setup(tb, host)
+    weights = {i: WEIGHT_I, j: WEIGHT_J}
+    await tb.start()
+    for f in weights:
+        tb.dma.grant_desc(f, 4000)
+    tb.dma.grant_pcie(host, 4096)
+    mac = start_mac(tb, probe=False)
+    results = []
+    for offset in JOIN_SWEEP:
+        seq, flags = await join_episode(tb, mac, host, i, j, offset)
+        results.append((offset, (seq, flags)))
+        tb.log.info("offset %d: i sent %d bytes before j's first byte", offset,
+                    bytes_before_first(seq, i, j))
+    await finish(tb, 40000, "fairness_join_sweep")
+    bad, text = judge_episodes(tb, results, weights, i, j)
+    expect(not bad, "fairness bound broken: " + text, KnownIssue)
+
+
+# JOIN AT A WEIGHT COMMIT
+COMMIT_SWEEP = range(-24, 25, 4)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def fairness_join_commit(dut):
+    """As fairness_join_sweep, with a commit in every episode that doubles or halves the
+    weights of i and j together and changes the weight of an idle function. The request is
+    timed from the commit before so that the new weights take effect near the join, at
+    offsets of -24 to 24 cycles. With the ratio of the weights kept at 1 to 8 the bound
+    reads the same with either set, and it holds over every backlogged window."""
+    tb = Tb(dut, BUILD, seed=207)
+    b = tb.b
+    host = 0
+    i, j = join_setup(tb, host)
+    idle = b.funcs_of(host)[5]
+    weights = {i: WEIGHT_I, j: WEIGHT_J}
+    await tb.start()
+    for f in weights:
+        tb.dma.grant_desc(f, 4000)
+    tb.dma.grant_pcie(host, 4096)
+    mac = start_mac(tb, probe=False)
+    state = {"scale": 1, "took": None}
+    spans = []
+
+    async def commit(when):
+        scale = 3 - state["scale"]
+        tb.cfg.weight[i] = WEIGHT_I * scale
+        tb.cfg.weight[j] = WEIGHT_J * scale
+        tb.cfg.weight[idle] = 3 if scale == 2 else 5
+        await tb.regs.apply(tb.cfg, funcs=[i, j, idle], commit=False)
+        while mac.now < when:
+            await RisingEdge(dut.clk)
+        asked = mac.now
+        await tb.regs.commit()
+        state["scale"] = scale
+        state["took"] = mac.now - asked
+        spans.append((asked, mac.now))
+
+    results = []
+    # the first commit measures its length, and each later one is timed from the last
+    for offset in COMMIT_SWEEP:
+        took = state["took"]
+
+        async def hook(join, took=took, offset=offset):
+            when = join + offset - (took if took is not None else 0)
+            await commit(max(when, mac.now))
+
+        seq, flags = await join_episode(tb, mac, host, i, j, 16, hook)
+        results.append((offset, (seq, flags)))
+        tb.log.info("commit offset %d: requested %d cycles before done, i sent %d bytes before "
+                    "j's first byte", offset, state["took"], bytes_before_first(seq, i, j))
+    await finish(tb, 40000, "fairness_join_commit")
+    bad, text = judge_episodes(tb, results, weights, i, j)
+    expect(not bad, "fairness bound broken: " + text, KnownIssue)
+
+
+# JOIN AT AN FLR OF THE WITHDRAWN FUNCTION
+FLR_SWEEP = range(-6, 7, 2)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def fairness_join_flr(dut):
+    """As fairness_join_sweep, with an FLR of function i started near the cycle j joins, at
+    offsets of -6 to 6 cycles, so that the withdraw of i's turn meets the end of its grants
+    by the FLR. The FLR completes, no frame of i leaves after it, every frame of j arrives,
+    and the bound holds over every backlogged window before the FLR."""
+    tb = FlrTb(dut, BUILD, seed=208)
+    host = 0
+    i, j = join_setup(tb, host)
+    weights = {i: WEIGHT_I, j: WEIGHT_J}
+    await tb.tx_start()
+    await tb.flr_check_built()
+    for f in weights:
+        tb.dma.grant_desc(f, 4000)
+    tb.dma.grant_pcie(host, 4096)
+    mac = start_mac(tb, probe=False)
+    results = []
+    for offset in FLR_SWEEP:
+        async def hook(join, offset=offset):
+            while mac.now < join + offset - 4:  # the FLR_CTRL write takes effect when done
+                await RisingEdge(dut.clk)
+            await tb.flr_start(i)
+
+        seq, flags = await join_episode(tb, mac, host, i, j, 16, hook)
+        await tb.flr_wait(i, 20000)
+        tb.dma.desc_auto[i] = True
+        tb.dma.grant_desc(i, 4000)
+        arrived = sum(1 for d in seq if d[1] == j)
+        expect(arrived == JOIN_FRAMES, f"offset {offset}: {arrived} frames of j arrived, "
+               f"{JOIN_FRAMES} sent")
+        run = tb.flr_done_runs[-1]
+        seq = [d for d in seq if d[0] < run.start]
+        flags = {f: v[:len(seq)] for f, v in flags.items()}
+        results.append((offset, (seq, flags)))
+    await tb.drain(40000)
+    await tb.tx_drain(40000)
+    cover.export(COVERAGE / "fairness_join_flr.yml")
+    tb.check()
+    tb.check_model_idle()
+    await tb.check_counters()
+    await tb.tx_check()
+    bad, text = judge_episodes(tb, results, weights, i, j)
+    expect(not bad, "fairness bound broken: " + text, KnownIssue)
+    if tb.known:
+        raise KnownIssue("; ".join(tb.known[:3]))
+
+
+# LINE RATE WITH LIGHT FUNCTIONS JOINING
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def line_rate_heavy_joins(dut):
+    """64-byte frames at line rate to host 0, 20,000 of them: half to the queues of one heavy
+    function, which stays backlogged, and half to the other functions of the host at
+    random, which keep joining and leaving. Delivered at the line rate with the held
+    buffer levelling off, and the bound holds for every pair over every backlogged
+    window."""
+    tb = Tb(dut, BUILD, seed=209)
+    b = tb.b
+    host = 0
+    funcs = b.funcs_of(host)
+    heavy = funcs[0]
+    await tb.start()
+    tb.open_credits(range(b.functions), desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb)
+    before = set(mac.accepted)
+    since = len(tb.sb.delivered)
+    light = funcs[1:]
+
+    def pick():
+        if tb.rng.random() < 0.5:
+            return heavy, tb.rng.randrange(b.classes)
+        return tb.rng.choice(light), tb.rng.randrange(b.classes)
+
+    run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, pick)
+    tb.log.info("heavy and joining: %s", run.text())
+    await finish(tb, 20000, "line_rate_heavy_joins")
+    fids = [fid for fid in mac.accepted if fid not in before]
+    quarters = held_quarters(tb, fids, [host])
+    seq = link_sequence(tb, host, since)
+    flags = fairness.sure_backlog(seq, taken_cycles(mac), funcs, b.egress_frames, ENQUEUE_MARGIN)
+    weights = {f: tb.cfg.weight[f] for f in funcs}
+    bad, worst, checked = fairness.window_check(seq, flags, weights, funcs)
+    paired = sum(1 for f in light if checked[(heavy, f)] > 0)
+    tb.log.info("heavy and joining: held %s, worst pair at %.3f of the bound, %d light "
+                "functions backlogged with the heavy one", quarters, float(worst), paired)
+    expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+    expect(paired > 0, "setup: no light function was backlogged together with the heavy one")
+    expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
+    expect(not bad, "fairness bound broken: " + report_pairs(bad))
+    short = []
+    if run.delivered < RATE_64:
+        short.append(f"delivered at {float(run.delivered):.5f} frames per cycle over the second "
+                     f"half, line rate {float(RATE_64):.5f}")
+    short += levelling_problems(quarters)
+    expect(not short, "; ".join(short), KnownIssue)
