@@ -337,17 +337,21 @@ thresholds, so XOFF follows the headroom charge.
        the bound holds until one of them runs empty.
    * - ``fairness_join_sweep``
      - small
-     - 48 episodes. Function i (weight 1) is queued with turns of 2,048 bytes
-       (32 frames of 64 bytes) and of 2,047 and 9,216 bytes while the host is
-       held, and the host is released. Function j (weight 8) joins 0 to 47
-       cycles after the release, one cycle apart, which puts a join in every
-       cycle of several decision intervals and before, in and after the cycle
-       of the first dequeue of the turn after the one in service. The bound
-       holds over every backlogged window of every episode.
+     - 20 episodes. Function i (weight 1) is queued with a turn of 2,048 bytes
+       (32 frames of 64 bytes), a turn of 2,047 and 9,216 bytes and 32 more
+       small frames while the host is held. The host is then released to
+       every other cycle, so that queues build, and 32 frames of 1,024 bytes
+       of function j (weight 8) arrive 18 to 37 cycles after the release, one
+       cycle apart. This puts a join in 20 consecutive cycles, more than one
+       decision interval, and before, in and after the cycle of the first
+       dequeue of i's second turn, which falls between arrivals 20 and 21 cycles after the release
+       in the design as built. The bound holds over every backlogged window,
+       and over the span from the cycle j was surely queued to its first
+       frame, in which i may receive no more than 12,672 bytes.
    * - ``fairness_join_commit``
      - small
-     - 13 episodes as in ``fairness_join_sweep`` with j joining 16 cycles after
-       the release. Each episode commits weights for i and j that are doubled
+     - 13 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles
+       after the release. Each episode commits weights for i and j that are doubled
        or halved together, with a new weight for an idle function. The request
        is timed from the length of the commit before, so that
        ``STATUS.COMMIT_DONE`` rises from 24 cycles before to 24 cycles after the
@@ -355,11 +359,12 @@ thresholds, so XOFF follows the headroom charge.
        with either set of weights, and it holds over every backlogged window.
    * - ``fairness_join_flr``
      - small
-     - 7 episodes as in ``fairness_join_sweep`` with j joining 16 cycles after
-       the release. An FLR of i takes effect from 6 cycles before to 6 cycles
-       after the join, in steps of 2. Every FLR completes, no frame of i leaves
-       after its completion, all 24 frames of j arrive, and the bound holds
-       over every backlogged window before the FLR.
+     - 8 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles
+       after the release. An FLR of i takes effect 4 to 32 cycles after j's
+       first frame arrives, in steps of 4, so that it meets the withdraw of
+       i's turn. Every FLR completes, no frame of i leaves after its
+       completion, all 32 frames of j arrive, and the bound holds over every
+       backlogged window before the FLR.
    * - ``line_rate_heavy_joins``
      - large
      - 20,000 64-byte frames at line rate to host 0, half to the queues of one
@@ -1383,9 +1388,11 @@ any other way.
      - Expected failure. 20,000 64-byte frames at line rate to the 520 queues
        of one host. Lag 0, nothing lost, delivery rate at least 0.8267 over
        the second half, and the mean held copies over the last quarter no
-       higher than over the third. The runner runs it once per host, each in
-       its own simulation of the shared large build. It fails as the known
-       issue on the delivery rate or the levelling.
+       higher than over the third. The runner measures host 0 and one other
+       host, chosen by ``HUM_RATE_SEED`` (host 1 by default), each in its own
+       simulation of the shared large build. A simulation for every host would
+       add about half an hour of CI time. It fails as the known issue on the
+       delivery rate or the levelling.
    * - ``review_fixed_quantum``
      - small
      - 10
@@ -1482,8 +1489,8 @@ smaller build or an indirect measure), or not at all.
      - ``throughput_64``, ``line_rate_all_hosts``,
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
-       ``review_egress_fifo`` (each host) and ``line_rate_heavy_joins``,
-       expected failures.
+       ``review_egress_fifo`` (host 0 and one other) and
+       ``line_rate_heavy_joins``, expected failures.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)

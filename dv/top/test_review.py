@@ -1,5 +1,6 @@
 """Top-level tests of the design review cases. The long runs use the small build."""
 
+import os
 import re
 import sys
 from pathlib import Path
@@ -54,8 +55,14 @@ def test_small(testcase):
     top("small", testcase)
 
 
+# Host 0 every run, and one other host chosen by HUM_RATE_SEED, because a run of the large
+# build per host would add about half an hour of CI time.
+RATE_SEED = int(os.environ.get("HUM_RATE_SEED", "1"))
+RATE_HOSTS = [0, 1 + (RATE_SEED - 1) % 3]
+
+
 @pytest.mark.xfail(strict=True, raises=KnownIssue, reason=ONE_HOST_RATE)
-@pytest.mark.parametrize("host", range(4))
+@pytest.mark.parametrize("host", RATE_HOSTS)
 def test_review_egress_fifo(host):
     top("large", "review_egress_fifo", env={"HUM_RATE_HOST": str(host)}, suffix=f"_host{host}")
 

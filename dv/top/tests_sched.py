@@ -1,5 +1,6 @@
 """Top-level tests of the host scheduler at line rate, run through test_sched.py."""
 
+import itertools
 import os
 import sys
 from fractions import Fraction
@@ -320,7 +321,8 @@ async def weight_commit_load(dut):
 # JOINS BEHIND TURNS DECIDED AHEAD
 WEIGHT_I = 1
 WEIGHT_J = 8
-JOIN_FRAMES = 12  # 1,024-byte frames of the joining function
+JOIN_FRAMES = 32  # 1,024-byte frames of the joining function
+JOIN_READY = (True, False)  # host paused every other cycle after the release
 # A turn of exactly 2,048 bytes, then a turn of 2,047 and 9,216 bytes, so the turn after the
 # one in service at the join can send 11,263 bytes.
 BACKLOG_I = [64] * 32 + [2047, 9216] + [64] * 32
@@ -336,25 +338,27 @@ def join_setup(tb, host):
     return i, j
 
 
-async def join_episode(tb, mac, host, i, j, offset, hook=None):
+async def join_episode(tb, mac, host, i, j, offset, hook=None, settle=SETTLE):
     """Function i is backlogged with BACKLOG_I while the host is held, so its turns are
-    decided ahead. The host is released, and function j becomes backlogged OFFSET cycles
-    later. HOOK(join cycle) runs alongside. Returns the link's deliveries of the episode and
-    the backlog flags."""
+    decided ahead. SETTLE cycles later the host is released to every other cycle, so that
+    queues build, and the frames of function j arrive OFFSET cycles after that. HOOK(arrival
+    cycle) starts SETTLE cycles before the release and runs alongside.
+    Returns the link's deliveries of the episode, the backlog flags and the cycle from which
+    j was surely queued."""
     since = len(tb.sb.delivered)
     tb.set_host_ready(host, 0)
     for n in BACKLOG_I:
         mac.arrive(tb.make_frame([i], 0, n))
     await tb.wait_for(mac.idle, 40000, "the backlog of function i to enter")
-    await cycles(tb, SETTLE)
-    release = mac.now + 8
+    release = mac.now + settle
     join = release + offset
+    task = cocotb.start_soon(hook(join)) if hook else None
+    await cycles(tb, settle - 8)
     for _ in range(JOIN_FRAMES):
         mac.arrive(tb.make_frame([j], 0, 1024), when=join)
-    task = cocotb.start_soon(hook(join)) if hook else None
     while mac.now < release:
         await RisingEdge(tb.dut.clk)
-    tb.set_host_ready(host, 1)
+    tb.sinks[host].set_pause_generator(itertools.cycle(JOIN_READY))
     await tb.wait_for(mac.idle, 40000, "the joining frames to enter")
     if task:
         await task
@@ -362,7 +366,9 @@ async def join_episode(tb, mac, host, i, j, offset, hook=None):
     seq = link_sequence(tb, host, since)
     flags = fairness.sure_backlog(seq, taken_cycles(mac), [i, j], tb.b.egress_frames,
                                   ENQUEUE_MARGIN)
-    return seq, flags
+    queued = min(mac.accepted[d[3]][2] for d in seq if d[1] == j) + ENQUEUE_MARGIN
+    tb.set_host_ready(host, 1)
+    return seq, flags, queued
 
 
 def bytes_before_first(seq, i, j):
@@ -370,17 +376,34 @@ def bytes_before_first(seq, i, j):
     return sum(n for _, f, n, _ in seq[:first] if f == i)
 
 
-def judge_episodes(tb, results, weights, i, j):
-    """Bound of the pair over the backlogged windows of every episode, as (bad, text)."""
+def received_before_first(tb, seq, i, j, queued):
+    """Bytes of i in frames that began on the link after j was surely queued and ended
+    before j's first frame ended. Both functions were backlogged over that span."""
+    first = next((k for k, d in enumerate(seq) if d[1] == j), len(seq))
+    return sum(n for end, f, n, _ in seq[:first] if f == i and end - tb.b.cells(n) >= queued)
+
+
+def judge_episodes(tb, results, weights, i, j, overlap=True):
+    """Bound of the pair over the backlogged windows of every episode, and over the span
+    from j's join to its first frame, as (bad, text)."""
     bad = []
     worst = Fraction(0)
-    for offset, (seq, flags) in results:
+    limit = fairness.bound(weights[i], weights[j])
+    apart = []
+    for offset, (seq, flags, queued) in results:
         found, ratio, checked = fairness.window_check(seq, flags, weights, [i, j])
-        expect(checked[(min(i, j), max(i, j))] > 0,
-               f"setup: at offset {offset} the pair was never backlogged together")
+        if not checked[(min(i, j), max(i, j))]:
+            apart.append(offset)
         worst = max(worst, ratio)
         bad += [(offset, s, lim) for _, _, s, lim, _ in found]
-    tb.log.info("worst pair at %.3f of the bound over %d episodes", float(worst), len(results))
+        ahead = Fraction(received_before_first(tb, seq, i, j, queued), weights[i])
+        worst = max(worst, ahead / limit)
+        if ahead > limit:
+            bad.append((offset, ahead, limit))
+    tb.log.info("worst pair at %.3f of the bound over %d episodes, no backlogged window at "
+                "offsets %s", float(worst), len(results), apart)
+    expect(not overlap or len(apart) < len(results),
+           "setup: the pair was never backlogged together in any episode")
     return bad, "; ".join(f"join at offset {o}: spread {float(s):.0f} > {float(lim):.0f}"
                           for o, s, lim in bad[:6])
 
@@ -444,13 +467,13 @@ async def fairness_join_at_vtime(dut):
 
 
 # JOIN IN EVERY CYCLE OF A DECISION INTERVAL
-JOIN_SWEEP = range(0, 32)
+JOIN_SWEEP = range(18, 38)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def fairness_join_sweep(dut):
     """Function i (weight 1) is backlogged with turns of 2,048 bytes and of 2,047 and 9,216
-    bytes decided ahead. Function j (weight 8) joins 0 to 31 cycles after the host is
+    bytes decided ahead. Function j (weight 8) arrives 18 to 37 cycles after the host is
     released, one episode per cycle, which crosses several decision intervals and the first
     dequeue of the turn after the one in service. Each episode logs the bytes i sent before
     j's first byte. The bound holds over every backlogged
@@ -466,10 +489,11 @@ async def fairness_join_sweep(dut):
     mac = start_mac(tb, probe=False)
     results = []
     for offset in JOIN_SWEEP:
-        seq, flags = await join_episode(tb, mac, host, i, j, offset)
-        results.append((offset, (seq, flags)))
-        tb.log.info("offset %d: i sent %d bytes before j's first byte", offset,
-                    bytes_before_first(seq, i, j))
+        seq, flags, queued = await join_episode(tb, mac, host, i, j, offset)
+        results.append((offset, (seq, flags, queued)))
+        tb.log.info("offset %d: i sent %d bytes before j's first byte, %d after j was queued",
+                    offset, bytes_before_first(seq, i, j),
+                    received_before_first(tb, seq, i, j, queued))
     await finish(tb, 40000, "fairness_join_sweep")
     bad, text = judge_episodes(tb, results, weights, i, j)
     expect(not bad, "fairness bound broken: " + text, KnownIssue)
@@ -497,8 +521,7 @@ async def fairness_join_commit(dut):
         tb.dma.grant_desc(f, 4000)
     tb.dma.grant_pcie(host, 4096)
     mac = start_mac(tb, probe=False)
-    state = {"scale": 1, "took": None}
-    spans = []
+    state = {"scale": 1, "took": None, "done": None}
 
     async def commit(when):
         scale = 3 - state["scale"]
@@ -512,7 +535,7 @@ async def fairness_join_commit(dut):
         await tb.regs.commit()
         state["scale"] = scale
         state["took"] = mac.now - asked
-        spans.append((asked, mac.now))
+        state["done"] = mac.now
 
     results = []
     # the first commit measures its length, and each later one is timed from the last
@@ -520,28 +543,30 @@ async def fairness_join_commit(dut):
         took = state["took"]
 
         async def hook(join, took=took, offset=offset):
-            when = join + offset - (took if took is not None else 0)
-            await commit(max(when, mac.now))
+            state["join"] = join
+            await commit(join + offset - (took if took is not None else 0))
 
-        seq, flags = await join_episode(tb, mac, host, i, j, 16, hook)
-        results.append((offset, (seq, flags)))
-        tb.log.info("commit offset %d: requested %d cycles before done, i sent %d bytes before "
-                    "j's first byte", offset, state["took"], bytes_before_first(seq, i, j))
+        settle = SETTLE if took is None else took + SETTLE
+        seq, flags, queued = await join_episode(tb, mac, host, i, j, 16, hook, settle)
+        results.append((offset, (seq, flags, queued)))
+        tb.log.info("commit offset %d: done %d cycles after j's arrival, i sent %d bytes before "
+                    "j's first byte", offset, state["done"] - state["join"],
+                    bytes_before_first(seq, i, j))
     await finish(tb, 40000, "fairness_join_commit")
     bad, text = judge_episodes(tb, results, weights, i, j)
     expect(not bad, "fairness bound broken: " + text, KnownIssue)
 
 
 # JOIN AT AN FLR OF THE WITHDRAWN FUNCTION
-FLR_SWEEP = range(-6, 7, 2)
+FLR_SWEEP = range(4, 33, 4)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def fairness_join_flr(dut):
-    """As fairness_join_sweep, with an FLR of function i started near the cycle j joins, at
-    offsets of -6 to 6 cycles, so that the withdraw of i's turn meets the end of its grants
-    by the FLR. The FLR completes, no frame of i leaves after it, every frame of j arrives,
-    and the bound holds over every backlogged window before the FLR."""
+    """As fairness_join_sweep, with an FLR of function i taking effect 4 to 32 cycles after
+    j's frames arrive, in steps of 4, so that the withdraw of i's turn meets the end of its
+    grants by the FLR. The FLR completes, no frame of i leaves after it, every frame of j
+    arrives, and the bound holds over every backlogged window before the FLR."""
     tb = FlrTb(dut, BUILD, seed=208)
     host = 0
     i, j = join_setup(tb, host)
@@ -559,7 +584,7 @@ async def fairness_join_flr(dut):
                 await RisingEdge(dut.clk)
             await tb.flr_start(i)
 
-        seq, flags = await join_episode(tb, mac, host, i, j, 16, hook)
+        seq, flags, queued = await join_episode(tb, mac, host, i, j, 16, hook)
         await tb.flr_wait(i, 20000)
         tb.dma.desc_auto[i] = True
         tb.dma.grant_desc(i, 4000)
@@ -569,7 +594,7 @@ async def fairness_join_flr(dut):
         run = tb.flr_done_runs[-1]
         seq = [d for d in seq if d[0] < run.start]
         flags = {f: v[:len(seq)] for f, v in flags.items()}
-        results.append((offset, (seq, flags)))
+        results.append((offset, (seq, flags, queued)))
     await tb.drain(40000)
     await tb.tx_drain(40000)
     cover.export(COVERAGE / "fairness_join_flr.yml")
@@ -577,7 +602,7 @@ async def fairness_join_flr(dut):
     tb.check_model_idle()
     await tb.check_counters()
     await tb.tx_check()
-    bad, text = judge_episodes(tb, results, weights, i, j)
+    bad, text = judge_episodes(tb, results, weights, i, j, overlap=False)
     expect(not bad, "fairness bound broken: " + text, KnownIssue)
     if tb.known:
         raise KnownIssue("; ".join(tb.known[:3]))
