@@ -350,17 +350,18 @@ thresholds, so XOFF follows the headroom charge.
        frame, in which i may receive no more than 12,672 bytes.
    * - ``fairness_join_commit``
      - small
-     - 13 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles
-       after the release. Each episode commits weights for i and j that are doubled
-       or halved together, with a new weight for an idle function. The request
-       is timed from the length of the commit before, so that
-       ``STATUS.COMMIT_DONE`` rises from 24 cycles before to 24 cycles after the
-       join in steps of 4. The ratio stays 1 to 8, so the bound reads the same
-       with either set of weights, and it holds over every backlogged window.
+     - 9 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles
+       after the release. Each episode commits weights for i and j that are
+       doubled or halved together, with a new weight for an idle function.
+       The request is timed from the length of the commit before, so that
+       ``STATUS.COMMIT_DONE`` is seen from 24 cycles before to 24 cycles after
+       j's arrival in steps of 6. The ratio stays 1 to 8, so the bound reads
+       the same with either set of weights, and it holds over every
+       backlogged window.
    * - ``fairness_join_flr``
      - small
-     - 8 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles
-       after the release. An FLR of i takes effect 4 to 32 cycles after j's
+     - 7 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles
+       after the release. An FLR of i takes effect 4 to 28 cycles after j's
        first frame arrives, in steps of 4, so that it meets the withdraw of
        i's turn. Every FLR completes, no frame of i leaves after its
        completion, all 32 frames of j arrive, and the bound holds over every

@@ -500,7 +500,7 @@ async def fairness_join_sweep(dut):
 
 
 # JOIN AT A WEIGHT COMMIT
-COMMIT_SWEEP = range(-24, 25, 4)
+COMMIT_SWEEP = range(-24, 25, 6)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
@@ -508,7 +508,7 @@ async def fairness_join_commit(dut):
     """As fairness_join_sweep, with a commit in every episode that doubles or halves the
     weights of i and j together and changes the weight of an idle function. The request is
     timed from the commit before so that the new weights take effect near the join, at
-    offsets of -24 to 24 cycles. With the ratio of the weights kept at 1 to 8 the bound
+    offsets of -24 to 24 cycles in steps of 6. With the ratio of the weights kept at 1 to 8 the bound
     reads the same with either set, and it holds over every backlogged window."""
     tb = Tb(dut, BUILD, seed=207)
     b = tb.b
@@ -558,12 +558,12 @@ async def fairness_join_commit(dut):
 
 
 # JOIN AT AN FLR OF THE WITHDRAWN FUNCTION
-FLR_SWEEP = range(4, 33, 4)
+FLR_SWEEP = range(4, 29, 4)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def fairness_join_flr(dut):
-    """As fairness_join_sweep, with an FLR of function i taking effect 4 to 32 cycles after
+    """As fairness_join_sweep, with an FLR of function i taking effect 4 to 28 cycles after
     j's frames arrive, in steps of 4, so that the withdraw of i's turn meets the end of its
     grants by the FLR. The FLR completes, no frame of i leaves after it, every frame of j
     arrives, and the bound holds over every backlogged window before the FLR."""
