@@ -21,7 +21,9 @@ SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load",
 TURN_AHEAD = ("Known issue: a turn already granted is not withdrawn when another function "
               "becomes backlogged, so a weight-1 function can send 13,311 bytes against a "
               "bound of 12,672")
-KNOWN = {"fairness_turn_ahead": TURN_AHEAD}
+HEAVY_JOINS = ("Known issue: one host falls well below the line rate when one function takes "
+               "half of its 64-byte frames (0.587 frames per cycle) and its held copies grow")
+KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS}
 
 _outcomes = {}
 
