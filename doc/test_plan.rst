@@ -373,7 +373,7 @@ thresholds, so XOFF follows the headroom charge.
        that they keep joining and leaving while the first stays backlogged.
        Lag 0, nothing lost, delivery rate at least 0.8267 with the held buffer
        levelling off, and the bound holds for every pair over every backlogged
-       window.
+       window. Expected failure on the delivery rate and the levelling.
    * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
      - large
      - Both partners send lossless frames of one size to 8 functions of host
@@ -1497,13 +1497,13 @@ smaller build or an indirect measure), or not at all.
      - Exactly (31/75 per port)
    * - Fairness bound ``G/w_i + G/w_j``
      - ``fairness_mixed``, ``fairness_pcie_limited``, ``fairness_join_leave``,
-       ``fairness_join_sweep``, ``fairness_join_commit``, ``fairness_join_flr``,
+       ``fairness_join_at_vtime``, ``fairness_join_sweep``,
+       ``fairness_join_commit``, ``fairness_join_flr``,
        ``line_rate_heavy_joins``, ``review_fixed_quantum``,
        ``review_pcie_fairness``, ``review_byte_credit``, ``tx_fairness``,
        ``tx_ets``
      - Exactly, in exact fractions over backlogged windows.
-       ``fairness_turn_ahead`` and ``fairness_join_at_vtime`` are expected
-       failures.
+       ``fairness_turn_ahead`` is an expected failure.
    * - A decision grants up to 2,048 bytes
      - ``review_byte_credit``
      - Approximately, through the pair bound. Grant sizes are not seen at
