@@ -341,13 +341,14 @@ thresholds, so XOFF follows the headroom charge.
        (32 frames of 64 bytes), a turn of 2,047 and 9,216 bytes and 32 more
        small frames while the host is held. The host is then released to
        every other cycle, so that queues build, and 32 frames of 1,024 bytes
-       of function j (weight 8) arrive 18 to 37 cycles after the release, one
+       of function j (weight 8) arrive 12 to 31 cycles after the release, one
        cycle apart. This puts a join in 20 consecutive cycles, more than one
        decision interval, and before, in and after the cycle of the first
-       dequeue of i's second turn, which falls between arrivals 20 and 21 cycles after the release
-       in the design as built. The bound holds over every backlogged window,
-       and over the span from the cycle j was surely queued to its first
-       frame, in which i may receive no more than 12,672 bytes.
+       dequeue of i's second turn. That dequeue falls between arrivals 20 and
+       21 cycles after the release in the design as built. The bound holds
+       over every backlogged window, and over the span from the cycle j was
+       surely queued to its first frame, in which i may receive no more than
+       12,672 bytes.
    * - ``fairness_join_commit``
      - small
      - 9 episodes as in ``fairness_join_sweep`` with j arriving 16 cycles

@@ -467,13 +467,13 @@ async def fairness_join_at_vtime(dut):
 
 
 # JOIN IN EVERY CYCLE OF A DECISION INTERVAL
-JOIN_SWEEP = range(18, 38)
+JOIN_SWEEP = range(12, 32)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def fairness_join_sweep(dut):
     """Function i (weight 1) is backlogged with turns of 2,048 bytes and of 2,047 and 9,216
-    bytes decided ahead. Function j (weight 8) arrives 18 to 37 cycles after the host is
+    bytes decided ahead. Function j (weight 8) arrives 12 to 31 cycles after the host is
     released, one episode per cycle, which crosses several decision intervals and the first
     dequeue of the turn after the one in service. Each episode logs the bytes i sent before
     j's first byte. The bound holds over every backlogged
