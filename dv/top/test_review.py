@@ -1,5 +1,6 @@
 """Top-level tests of the design review cases. The long runs use the small build."""
 
+import os
 import re
 import sys
 from pathlib import Path
@@ -27,12 +28,12 @@ def known_failure(build_dir):
     return known, "; ".join(message for message, _ in failures)
 
 
-def top(build, testcase, seed=1):
-    name = f"verif2/top_{build}/{testcase}"
+def top(build, testcase, seed=1, env=None, suffix=""):
+    name = f"verif2/top_{build}/{testcase}{suffix}"
     args = ["-GSMALL=1"] if build == "small" else []
     try:
         run(name, "hum_tb_top", sources(), "tests_review", HERE, testcase=testcase, seed=seed,
-            extra_args=args, extra_env={"HUM_BUILD": build},
+            extra_args=args, extra_env={"HUM_BUILD": build, **(env or {})},
             build_name=f"top/{build}")
     except (AssertionError, SystemExit):
         known, message = known_failure(BUILD / name)
@@ -54,9 +55,16 @@ def test_small(testcase):
     top("small", testcase)
 
 
+# Host 0 every run, and one other host chosen by HUM_RATE_SEED, because a run of the large
+# build per host would add about half an hour of CI time.
+RATE_SEED = int(os.environ.get("HUM_RATE_SEED", "1"))
+RATE_HOSTS = [0, 1 + (RATE_SEED - 1) % 3]
+
+
 @pytest.mark.xfail(strict=True, raises=KnownIssue, reason=ONE_HOST_RATE)
-def test_review_egress_fifo():
-    top("large", "review_egress_fifo")
+@pytest.mark.parametrize("host", RATE_HOSTS)
+def test_review_egress_fifo(host):
+    top("large", "review_egress_fifo", env={"HUM_RATE_HOST": str(host)}, suffix=f"_host{host}")
 
 
 def test_review_broadcast():
