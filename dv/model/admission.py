@@ -449,6 +449,12 @@ class RxAdmission:
         if cp.reason != "rep_full":
             self.qstats[key][self.b.queue(cp.func, cp.tclass)] += 1
 
+    def link_discarded(self, cp, sign=1):
+        """An admitted copy discarded by drop mode of its host link is a watchdog drop of its
+        queue in the statistics, and in no global counter. It stays counted as admitted.
+        SIGN -1 takes the count back."""
+        self.qstats["wdog_drop"][self.b.queue(cp.func, cp.tclass)] += sign
+
     def totals(self, watchdog=False):
         """Global event counts as the counter registers show them. CNT_WDOG_DROP is left
         out unless WATCHDOG is set."""

@@ -221,3 +221,8 @@ class Regs:
 async def cycles(tb, n):
     for _ in range(n):
         await RisingEdge(tb.dut.clk)
+
+
+def wdog_link_mode(word, host):
+    """Whether a WDOG_STATUS word shows host link HOST in drop mode."""
+    return bool((word >> (28 + host)) & 1)

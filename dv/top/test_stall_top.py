@@ -18,10 +18,17 @@ from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_output",
-         "stall_flr_pcie_credit"]
+         "stall_flr_pcie_credit", "stall_link_drop_descriptor", "stall_link_drop_status",
+         "stall_link_replicated_headroom"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {
+    "stall_link_drop_descriptor": "a frame discarded by host link drop mode keeps its RX "
+                                  "descriptor, and its discard is not counted",
+    "stall_link_drop_status": "host link drop mode is not shown in WDOG_STATUS, and its "
+                              "discards are not counted as watchdog drops",
+    "stall_link_replicated_headroom": "a stopped link reading the last copy of a replicated "
+                                      "headroom frame holds XOFF of its pair",
 }
 
 _outcomes = {}
