@@ -4,7 +4,7 @@ import random
 from collections import defaultdict
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import hum_regs as R
 
@@ -18,6 +18,8 @@ SAMPLE = 32  # queues a large-build test did not touch that are read as well
 TOUCHED_MAX = 64  # touched queues read on the large build, a fixed sample when more
 MASK = (1 << 64) - 1
 TIME_KINDS = ("xoff", "pause")
+RX_PAUSE, TX_PAUSE = 9, 10  # per-queue pause times, kept apart from the nine event counters
+PAUSE_NAMES = {RX_PAUSE: "RX pause time", TX_PAUSE: "TX pause time"}
 
 
 class StatsError(AssertionError):
@@ -51,9 +53,23 @@ class StatsChecker:
         self.apb_watch = False
         self.windows = []  # (address, setup edge, last access edge) of APB transfers
         self._setup = None
+        self.snapshots = {}  # setup edge -> per-queue pause times up to it
         self.checks = 0
+        self.pause_regs = None  # whether the block has STAT[9] and STAT[10], probed once
+        b = tb.b
+        self.class_masks = [sum(1 << q for q in range(c, b.queues, b.classes))
+                            for c in range(b.classes)]
         self._clear()
         cocotb.start_soon(self._monitor())
+
+    def _queue_bitmaps(self):
+        """The non-empty bitmaps of the RX and TX queue managers, which the specification
+        names as the source of every queue's pause time."""
+        top = self.tb.dut.dut
+        try:
+            return top.u_rx_queue_mgr.q_nonempty, top.u_tx_path.u_queue_mgr.q_nonempty
+        except AttributeError:
+            return None
 
     def _clear(self):
         b = self.tb.b
@@ -64,12 +80,23 @@ class StatsChecker:
         self.level = {kind: 0 for kind in TIME_KINDS}
         self.touched = set()
         self.released = None  # first edge sampled with rst_n high
+        queues = self.tb.b.queues
+        self.queue_pause = {RX_PAUSE: [0] * queues, TX_PAUSE: [0] * queues}
+        self.pause_base = {}  # (queue, k) -> (value written, count up to the write's setup)
+        self.tx_port = {}  # TX queue -> port it follows while not empty
+        self.nonempty = {RX_PAUSE: 0, TX_PAUSE: 0}
+        self.fell = {}  # RX queue -> first edge of its last empty span
+        self.toggles = {}  # RX queue -> changes of its bit
+        self.one_cycle_gaps = 0  # RX queues empty for exactly one cycle between backlogs
+        self.backlogs = 0  # cycles in which some queue was not empty and its pair paused
 
     # MONITOR
     async def _monitor(self):
         dut = self.tb.dut
         edge = RisingEdge(dut.clk)
         signals = (("xoff", dut.xoff_req), ("pause", dut.pause_rx))
+        bitmaps = self._queue_bitmaps()
+        self.bitmaps_found = bitmaps is not None
         in_reset = True
         while True:
             await edge
@@ -83,6 +110,9 @@ class StatsChecker:
                 in_reset = False
                 self._clear()
                 self.released = self.edge
+            if bitmaps is not None:
+                self._count_pause(int(bitmaps[0].value), int(bitmaps[1].value),
+                                  int(dut.xoff_req.value), int(dut.pause_rx.value))
             for kind, sig in signals:
                 value = int(sig.value)
                 old = self.level[kind]
@@ -100,10 +130,117 @@ class StatsChecker:
             if self.apb_watch and int(dut.psel.value):
                 if not int(dut.penable.value):
                     self._setup = (int(dut.paddr.value) & ~3, self.edge)
+                    if R.STAT(RX_PAUSE) <= self._setup[0] <= R.STAT(TX_PAUSE) + 4:
+                        self.snapshots[self.edge] = {k: list(v) for k, v in
+                                                     self.queue_pause.items()}
                 elif int(dut.pready.value) and self._setup is not None:
                     addr, setup = self._setup
                     self.windows.append((addr, setup, self.edge))
                     self._setup = None
+
+    def _count_pause(self, rx_bits, tx_bits, xoff, pause):
+        """One cycle of every queue's pause time: an RX queue counts while it is not empty
+        and its class is in XOFF on some port, a TX queue while it is not empty and its
+        class is paused on the port it took when it turned non-empty."""
+        b = self.tb.b
+        tx_rose = tx_bits & ~self.nonempty[TX_PAUSE]
+        changed = rx_bits ^ self.nonempty[RX_PAUSE]
+        while changed:
+            low = changed & -changed
+            q = low.bit_length() - 1
+            changed ^= low
+            self.toggles[q] = self.toggles.get(q, 0) + 1
+            if rx_bits & low:
+                if self.fell.get(q) == self.edge - 1:
+                    self.one_cycle_gaps += 1
+            else:
+                self.fell[q] = self.edge
+        self.nonempty[RX_PAUSE] = rx_bits
+        self.nonempty[TX_PAUSE] = tx_bits
+        if tx_rose:
+            ports = getattr(self.tb, "tx", None)
+            while tx_rose:
+                low = tx_rose & -tx_rose
+                q = low.bit_length() - 1
+                self.tx_port[q] = ports.port[q // b.classes] if ports is not None else 0
+                tx_rose ^= low
+        if not (xoff or pause):
+            return
+        rx_mask = 0
+        for c in range(b.classes):
+            if any((xoff >> (p * self.stride + c)) & 1 for p in range(b.ports)):
+                rx_mask |= self.class_masks[c]
+        counts = self.queue_pause[RX_PAUSE]
+        bits = rx_bits & rx_mask
+        while bits:
+            low = bits & -bits
+            counts[low.bit_length() - 1] += 1
+            bits ^= low
+        counts = self.queue_pause[TX_PAUSE]
+        bits = tx_bits if pause else 0
+        while bits:
+            low = bits & -bits
+            q = low.bit_length() - 1
+            bits ^= low
+            if (pause >> (self.tx_port.get(q, 0) * self.stride + q % b.classes)) & 1:
+                counts[q] += 1
+
+    def pause_expect(self, q, k, setup):
+        """RX or TX pause time of queue Q read by an access whose setup cycle ends at edge
+        SETUP: the cycles before the access phase, on top of a value written."""
+        snap = self.snapshots.get(setup)
+        count = (snap[k] if snap is not None else self.queue_pause[k])[q]
+        base = self.pause_base.get((q, k))
+        if base is not None:
+            value, at = base
+            count = value + count - at
+        return count & MASK
+
+    def pause_written(self, q, k, value, setup):
+        """A write of VALUE whose setup cycle ended at edge SETUP replaced the count of the
+        cycles before its access phase."""
+        snap = self.snapshots.get(setup)
+        self.pause_base[(q, k)] = (value & MASK, (snap[k] if snap else self.queue_pause[k])[q])
+
+    async def probe_pause_regs(self):
+        """Whether STAT[9] and STAT[10] are listed: one read driven directly, so that a
+        PSLVERR does not stop the APB host."""
+        if self.pause_regs is None:
+            tb = self.tb
+            dut = tb.dut
+            await tb.apb.wait()
+            await RisingEdge(dut.clk)
+            dut.paddr.value = R.STAT(RX_PAUSE)
+            dut.pwrite.value = 0
+            dut.psel.value = 1
+            dut.penable.value = 0
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+            await FallingEdge(dut.clk)
+            for _ in range(2000):
+                if int(dut.pready.value):
+                    break
+                await FallingEdge(dut.clk)
+            else:
+                raise StatsError("pready never rose for a read of STAT[9]")
+            error = int(dut.pslverr.value)
+            await RisingEdge(dut.clk)
+            dut.psel.value = 0
+            dut.penable.value = 0
+            dut.paddr.value = 0
+            self.pause_regs = not error
+            if error:
+                tb.log.warning("STAT[9] ends with PSLVERR, so the block has no per-queue "
+                               "pause times and they are not checked")
+        return self.pause_regs
+
+    async def read_pause(self, q, k):
+        """STAT[K] of queue Q, low word first, with its expected value."""
+        await self.tb.regs.write(R.STAT_INDEX, q)
+        value, setup, _ = await self.read64(R.STAT(k))
+        want = self.pause_expect(q, k, setup)
+        self.snapshots.pop(setup, None)
+        return value, want
 
     def high_edges(self, kind, bit, after, upto):
         """Edges in (AFTER, UPTO] at which the bit was sampled high."""
@@ -153,9 +290,14 @@ class StatsChecker:
         qstats = tb.model.qstats
         known = {k: qstats[name][q] for k, name in MODEL_KEYS.items()}
         undecided = [cp for cp in tb.sb.by_queue.get(q, ()) if cp.undecided]
+        # An admitted copy given up by the scoreboard may have been discarded by drop mode
+        # of its host link, which counts it as a watchdog drop of its queue.
+        vanished = sum(1 for e in tb.sb.dropped if not e.copy.undecided and e.copy.pool
+                       and self.tb.b.queue(e.copy.func, e.copy.tclass) == q)
         if not undecided:
             for k, v in known.items():
                 bounds[k] = (v, v)
+            bounds[RX_WDOG] = (known[RX_WDOG], known[RX_WDOG] + vanished)
             return bounds
         for cp in undecided:
             for k, v in model_events(cp).items():
@@ -164,6 +306,7 @@ class StatsChecker:
         marked = sum(cp.seen and cp.seen_ecn for cp in undecided)
         for k in (RX_LOSSY, RX_LOSSLESS, RX_WDOG):
             bounds[k] = (known[k], known[k] + missing)
+        bounds[RX_WDOG] = (known[RX_WDOG], known[RX_WDOG] + missing + vanished)
         bounds[RX_MARK] = (known[RX_MARK] + marked, known[RX_MARK] + marked + missing)
         return bounds
 
@@ -284,6 +427,10 @@ class StatsChecker:
                         problems.append(f"{name}[{p}][{c}] {value}, expected "
                                         + (f"{low}" if low == high else f"{low} to {high}"))
         order = self.plan() if queues is None else list(queues)
+        pauses = await self.probe_pause_regs()
+        if pauses and not self.bitmaps_found:
+            raise StatsError("the queue managers' non-empty bitmaps are not found, so the "
+                             "per-queue pause times cannot be checked")
         for q in order:
             got = await self.read_queue(q)
             want = self.expect(q)
@@ -293,6 +440,11 @@ class StatsChecker:
                     problems.append(f"queue ({q // b.classes},{q % b.classes}) {NAMES[k]} "
                                     f"{value}, expected "
                                     + (f"{low}" if low == high else f"{low} to {high}"))
+            for k in PAUSE_NAMES if pauses else ():
+                value, expected = await self.read_pause(q, k)
+                if value != expected:
+                    problems.append(f"queue ({q // b.classes},{q % b.classes}) "
+                                    f"{PAUSE_NAMES[k]} {value}, expected {expected}")
         self.checks += 1
         tb.log.info("statistics: %d queues and %d pause times read, %d differences", len(order),
                     2 * b.ports * b.classes, len(problems))

@@ -17,8 +17,16 @@ from test_top import sources  # noqa: E402
 LARGE = ["lossless_64", "lossless_129", "lossless_jumbo", "lossless_mix", "rep_broadcast_lossless"]
 SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy",
-         "rep_wait_headroom", "rep_wait_stalled_host", "lossless_rep_headroom"]
-KNOWN = {}
+         "rep_wait_headroom", "rep_wait_stalled_host", "lossless_rep_headroom",
+         "rep_limit_over", "rep_limit_under", "rep_limit_lossless", "stats_pause_time"]
+KNOWN = {
+    "rep_limit_over": "replicated copies are not held to the spare cell reads, so unicast "
+                      "tenants lose frames above the replication limit",
+    "rep_limit_lossless": "replicated copies are not held to the spare cell reads, so "
+                          "unicast tenants lose frames beside lossless broadcast",
+    "stats_pause_time": "the per-queue pause times STAT[9] and STAT[10] are not in the "
+                        "register map",
+}
 
 _outcomes = {}
 

@@ -3,6 +3,7 @@ test_lossless.py."""
 
 import os
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import cocotb
@@ -16,6 +17,9 @@ import hum_regs as R  # noqa: E402
 from hum_env import (PFC_RESPONSE, XOFF_STRIDE, LinkPartner, Tb, TestFailure,  # noqa: E402
                      wire_cycles)
 from hum_rate import INGRESS_LAG, start_mac  # noqa: E402
+from hum_stats import RX_PAUSE, TX_PAUSE  # noqa: E402
+from hum_tx_env import TxTb  # noqa: E402
+from tests_req import settle_optional  # noqa: E402
 
 BUILD = os.environ.get("HUM_BUILD", "small")
 COVERAGE = Path(__file__).resolve().parents[2] / "build" / "verif_lossless" / "coverage"
@@ -995,3 +999,326 @@ async def lossless_rep_headroom(dut):
                          f"partner sent within its response time after XOFF dropped, with the "
                          f"headroom taken by replicated jumbo frames decided after waiting below "
                          f"the replication XOFF levels")
+
+
+# REPLICATION LIMIT
+REP_LENGTH = 129  # bytes, two cells
+REP_EVERY = 10  # one frame in ten is replicated
+REP_RUN = 20000  # cycles of wire traffic
+
+
+def rep_allowance(b):
+    """Spare cell reads per cycle at REP_LENGTH line rate with one frame in REP_EVERY
+    replicated, the specification's limit for the cells of replicated copies: one cell per
+    cycle less the unicast cells admitted."""
+    frames = b.ports / wire_cycles(REP_LENGTH)
+    return 1 - frames * (REP_EVERY - 1) / REP_EVERY * b.cells(REP_LENGTH)
+
+
+def rep_demand(b, fanout):
+    """Cells per cycle that the copies of the replicated frames need."""
+    frames = b.ports / wire_cycles(REP_LENGTH)
+    return frames / REP_EVERY * fanout * b.cells(REP_LENGTH)
+
+
+async def rep_limit_run(dut, seed, name, fanout, tclass):
+    """Every port sends REP_LENGTH frames at line rate for REP_RUN cycles. Every tenth frame
+    is copied to FANOUT functions, half on each host, and the others go to unicast tenants
+    of lossy classes 0 and 1 within their MIN pools. The partners honor XOFF. Every unicast
+    frame is taken as it arrives and delivered, as the model decides it. Each replicated
+    frame is delivered to all its functions or dropped whole, and the counters count each
+    copy of a dropped frame as a drop of its class. Returns the testbench, the MAC, the
+    replicated frames, those dropped whole and the known issues met."""
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    cfg = tb.cfg
+    per_host = fanout // b.hosts
+    targets = [f for h in range(b.hosts) for f in b.funcs_of(h)[:per_host]]
+    tenants = [f for h in range(b.hosts) for f in b.funcs_of(h)[per_host:per_host + 4]]
+    expect(len(targets) == fanout and not set(targets) & set(tenants),
+           f"setup: {fanout} copies do not fit the build's hosts")
+    for p in range(b.ports):
+        cfg.lossless[p][LOSSLESS] = True
+    for f in targets:
+        cfg.min[f] = 64
+    for f in tenants:
+        cfg.min[f] = 200
+    share = (b.rx_cells // 8) // (b.ports * b.classes)
+    cfg.shared_size = (b.rx_cells - sum(cfg.min) - b.ports * (HEADROOM + share)
+                       - b.rx_cells // 8)
+    await tb.start()
+    tb.open_credits(targets + tenants, desc=255, pcie=4096)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    mac.optional = lambda fr: len(fr.funcs()) > 1
+    # the model decides the tenants' frames, and a frame the design refuses is counted below
+    tenant_queues = [b.queue(f, c) for f in tenants for c in range(2)]
+    tb.sb.make_optional(tenant_queues)
+    replicated = []
+    ends = {"now": False}
+
+    def source(port):
+        k = port
+        while not ends["now"]:
+            k += 1
+            if k % REP_EVERY == 0:
+                frame = tb.make_frame(targets, tclass, REP_LENGTH, port=port)
+                replicated.append(frame)
+            else:
+                frame = tb.make_frame([tb.rng.choice(tenants)], tb.rng.randrange(2),
+                                      REP_LENGTH, port=port)
+            yield frame
+
+    period = wire_cycles(REP_LENGTH)
+    mac.partners = [LinkPartner(p, b.classes, start=mac.now + 2 + period * p / b.ports,
+                                source=source(p), depth=1) for p in range(b.ports)]
+    mac.worst_lag = 0
+    begin = tb.cycle
+    await cycles(tb, REP_RUN)
+    ends["now"] = True
+    await tb.wait_for(mac.idle, 400000, "the partners to stop")
+    span = tb.cycle - begin
+    await tb.drain(200000)
+    await settle_optional(tb)
+    await tb.drain(200000)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / f"{name}.yml")
+    tb.check()
+    tb.check_model_idle()
+
+    # unicast tenants
+    unicast = [fid for fid, (fr, _) in tb.frames.items() if len(fr.funcs()) == 1]
+    lag = max((mac.accepted[fid][1] - mac.ideal_start[fid] for fid in unicast
+               if fid in mac.accepted), default=0)
+    lost = [e.copy for e in tb.sb.dropped
+            if b.queue(e.copy.func, e.copy.tclass) in tenant_queues]
+    for cp in lost:
+        cp.undecided = True
+    sent = sum(partner.sent for partner in mac.partners)
+    expect(sent * period >= b.ports * (REP_RUN - 2 * period) or tclass == LOSSLESS,
+           f"setup: {sent} frames sent in {REP_RUN} cycles, below line rate")
+
+    # each replicated frame whole or not at all
+    got = {fr.fid: sum((fr.fid, f) in tb.sb.seen for f in fr.funcs()) for fr in replicated}
+    partial = [fid for fid, n in got.items() if 0 < n < fanout]
+    dropped = [fid for fid, n in got.items() if n == 0]
+    counters = await tb.regs.counters()
+    want = tb.model.totals()
+    delivered = sum(got.values())
+    refused = sum(fanout - got[fid] for fid in partial)
+    drop_key = "drop_lossless" if tclass == LOSSLESS else "drop_lossy"
+    want = dict(want, error=tb.expected_errors)
+    want["admit"] += delivered - len(lost)
+    want[drop_key] += fanout * len(dropped) + refused
+    want["drop_lossy"] += len(lost)
+    tb.log.info("%s: %d frames in %d cycles, %d replicated to %d functions, %d of them dropped "
+                "whole, %d unicast frames lost, unicast lag %d cycles, copies need %.3f cells "
+                "per cycle against an allowance of %.3f, counters %s", name, sent, span,
+                len(replicated), fanout, len(dropped), len(lost), lag,
+                float(rep_demand(b, fanout)), float(rep_allowance(b)), counters)
+    expect(counters == want, f"counters {counters}, expected {want} with {len(dropped)} "
+           f"replicated frames of {fanout} copies dropped whole, {refused} copies of "
+           f"{len(partial)} frames refused one by one and {len(lost)} unicast frames refused")
+    await tb.check_stats()
+    known = []
+    if lost or partial or lag > INGRESS_LAG:
+        known.append(f"Known issue: replicated copies took the cell reads of unicast tenants, "
+                     f"{len(lost)} of {len(unicast)} unicast frames were refused, the worst "
+                     f"unicast lag was {lag} cycles, and {len(partial)} replicated frames "
+                     f"reached only some of their functions, first {partial[:4]}")
+    return tb, mac, replicated, dropped, known
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def rep_limit_over(dut):
+    """The copies need more cell reads than unicast leaves (16 copies per tenth frame, a
+    read demand of 1.16 cells per cycle with the unicast cells, as 1.21 for one function on
+    each of four hosts with both ports of the large build). Unicast tenants lose nothing
+    and are never held up, and the copies that do not fit are dropped whole as lossy."""
+    tb, mac, replicated, dropped, known = await rep_limit_run(dut, 331, "rep_limit_over", 16, 0)
+    expect(rep_demand(tb.b, 16) > rep_allowance(tb.b), "setup: the copies fit the allowance")
+    expect(dropped or known, "setup: no replicated frame was dropped above the limit")
+    expect(not known, "; ".join(known), kind=KnownIssue)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def rep_limit_under(dut):
+    """Just below the limit (12 copies per tenth frame, 96% of the spare cell reads), every
+    copy is delivered."""
+    tb, mac, replicated, dropped, known = await rep_limit_run(dut, 332, "rep_limit_under", 12, 0)
+    demand, allowance = rep_demand(tb.b, 12), rep_allowance(tb.b)
+    expect(Fraction(9, 10) * allowance < demand < allowance, f"setup: the copies need "
+           f"{float(demand):.3f} cells per cycle against {float(allowance):.3f}")
+    expect(not dropped, f"{len(dropped)} replicated frames dropped below the limit")
+    expect(not known, "; ".join(known))
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def rep_limit_lossless(dut):
+    """Lossless broadcast above the limit (16 copies per tenth frame of class 3). The
+    replication queue pauses the partner instead, so no lossless copy is dropped and every
+    copy is delivered."""
+    tb, mac, replicated, dropped, known = await rep_limit_run(dut, 333, "rep_limit_lossless",
+                                                              16, LOSSLESS)
+    xoff = sum(partner.xoff_events[LOSSLESS] for partner in mac.partners)
+    tb.log.info("rep_limit_lossless: XOFF of class 3 raised %d times", xoff)
+    expect(not dropped, f"{len(dropped)} lossless replicated frames dropped whole")
+    expect(xoff > 0, "setup: the replication queue never paused the partner")
+    expect(not known, "; ".join(known), kind=KnownIssue)
+
+
+# PAUSE TIME PER QUEUE
+async def pause_read(tb, q, k, reads, what):
+    """Read STAT[K] of queue Q and compare it with the monitor's count of the cycles before
+    the access phase."""
+    value, want = await tb.stats.read_pause(q, k)
+    reads.append((tb.cycle, q, k, value, want, what))
+    expect(value == want, f"{'RX' if k == RX_PAUSE else 'TX'} pause time of queue "
+           f"({q // tb.b.classes},{q % tb.b.classes}) {value} {what}, expected {want}")
+    return value
+
+
+async def reads_across_empty(tb, q, bit_of, offset, reads, limit=4000):
+    """Read the RX pause time of Q back to back, after OFFSET idle cycles, until the queue
+    has been empty for 16 cycles. Returns whether a read was accepted in the first cycle in
+    which the queue was empty."""
+    await cycles(tb, offset)
+    hit = False
+    fell = None
+    start = tb.cycle
+    await tb.regs.write(R.STAT_INDEX, q)
+    while fell is None or tb.cycle < fell + 16:
+        value, setup, _ = await tb.stats.access(R.STAT(RX_PAUSE))
+        want = tb.stats.pause_expect(q, RX_PAUSE, setup) & 0xFFFFFFFF
+        tb.stats.snapshots.pop(setup, None)
+        reads.append((tb.cycle, q, RX_PAUSE, value, want, "around the cycle it emptied"))
+        expect(value == want, f"RX pause time of queue {q} {value} read around the cycle it "
+               f"emptied, expected {want}")
+        if fell is None and not bit_of(q):
+            fell = tb.stats.fell[q]
+        if fell is not None and setup + 1 == fell:
+            hit = True
+        expect(tb.cycle - start < limit, f"queue {q} never emptied")
+    return hit
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def stats_pause_time(dut):
+    """Per-queue pause times against the queue managers' non-empty bitmaps and the pairs'
+    levels. Class 3 is lossless with XOFF at 16 cells and XON at 8, raised and lowered by
+    frames that function H holds in its MIN pool. The RX queues of A and B (class 3) are
+    read while XOFF rises and falls in mid-backlog, in the cycle each empties, and while
+    frames stream through them so that they empty and refill in consecutive cycles, both in
+    the same cycles. TX queue (T, 1) holds doorbells while pause_rx of class 1 is toggled,
+    and is read in mid-backlog and after it drains. Every read is exact."""
+    tb = TxTb(dut, BUILD, seed=341)
+    b = tb.b
+    cfg = tb.cfg
+    port = 0
+    a, bee, h = b.funcs_of(0)[2], b.funcs_of(1)[2], b.funcs_of(1)[6]
+    t = b.funcs_of(0)[7]
+    cfg.lossless[port][LOSSLESS] = True
+    cfg.xoff_thr[port][LOSSLESS] = 16
+    cfg.xon_thr[port][LOSSLESS] = 8
+    for f in (a, bee, h):
+        cfg.min[f] = 300
+    await tb.tx_start()
+    expect(await tb.stats.probe_pause_regs(), "Known issue: STAT[9] and STAT[10] are not in "
+           "the register map", kind=KnownIssue)
+    expect(tb.stats.bitmaps_found, "the queue managers' non-empty bitmaps are not found")
+    tb.dma.desc_auto[a] = False
+    tb.dma.desc_auto[bee] = False
+    tb.dma.desc_auto[h] = False
+    for hh in range(b.hosts):
+        tb.dma.grant_pcie(hh, 8192)
+    rx = tb.stats.nonempty
+    qa, qb = b.queue(a, LOSSLESS), b.queue(bee, LOSSLESS)
+    reads = []
+
+    def bit_of(q):
+        return (rx[RX_PAUSE] >> q) & 1
+
+    def xoff_up():
+        return (int(dut.xoff_req.value) >> (port * XOFF_STRIDE + LOSSLESS)) & 1
+
+    # backlog of A and B, then XOFF raised and lowered in mid-backlog
+    await tb.feed([tb.make_frame([f], LOSSLESS, 128) for f in (a, bee) for _ in range(3)])
+    await tb.ingress_idle(20000)
+    await cycles(tb, 64)
+    expect(bit_of(qa) and bit_of(qb) and not xoff_up(), "setup: A and B backlogged, XOFF low")
+    await pause_read(tb, qa, RX_PAUSE, reads, "in mid-backlog before any XOFF")
+    for rounds in range(3):
+        await tb.feed([tb.make_frame([h], LOSSLESS, 1024) for _ in range(3)])
+        await tb.wait_for(xoff_up, 20000, "XOFF of class 3 from H's frames")
+        for _ in range(4):
+            await cycles(tb, 50 + 37 * rounds)
+            await pause_read(tb, qa, RX_PAUSE, reads, "in mid-backlog with XOFF high")
+            await pause_read(tb, qb, RX_PAUSE, reads, "in mid-backlog with XOFF high")
+        tb.dma.grant_desc(h, 3)
+        await tb.wait_for(lambda: not xoff_up(), 20000, "XON once H's frames are read")
+        await cycles(tb, 40)
+        await pause_read(tb, qa, RX_PAUSE, reads, "in mid-backlog after XON")
+
+    # XOFF held, then each queue emptied one frame at a time with reads around the cycle
+    await tb.feed([tb.make_frame([h], LOSSLESS, 1024) for _ in range(3)])
+    await tb.wait_for(xoff_up, 20000, "XOFF of class 3 from H's frames")
+    tb.dma.grant_desc(a, 2)
+    await cycles(tb, 400)
+    expect(bit_of(qa), "setup: A's last frame left with its other two")
+    hits = 0
+    for offset in range(9):
+        tb.dma.grant_desc(a, 1)
+        hits += await reads_across_empty(tb, qa, bit_of, offset % 3, reads)
+        await tb.feed([tb.make_frame([a], LOSSLESS, 128)])
+        await tb.ingress_idle(20000)
+        await cycles(tb, 64)
+    expect(xoff_up(), "setup: XOFF fell while the emptying reads ran")
+
+    # streams through A and B together, so that both queues empty and refill often
+    tb.dma.grant_desc(a, 255)
+    tb.dma.grant_desc(bee, 255)
+    tb.dma.desc_auto[a] = True
+    tb.dma.desc_auto[bee] = True
+    stream = [tb.make_frame([tb.rng.choice((a, bee))], LOSSLESS, tb.rng.choice((60, 200, 400)))
+              for _ in range(240)]
+    feeder = cocotb.start_soon(tb.feed(stream, depth=2))
+    while not feeder.done():
+        await pause_read(tb, qa if tb.rng.random() < 0.5 else qb, RX_PAUSE, reads,
+                         "while frames stream through")
+        await cycles(tb, tb.rng.randrange(20))
+    await feeder
+    toggles = tb.stats.toggles.get(qa, 0) + tb.stats.toggles.get(qb, 0)
+    singles = tb.stats.one_cycle_gaps
+    tb.dma.grant_desc(h, 3)
+    await tb.wait_for(lambda: not xoff_up(), 20000, "XON at the end of the RX part")
+
+    # TX queue held by pause_rx of class 1, toggled in mid-backlog
+    tq = b.queue(t, 1)
+    tb.port_mode(port, "hold")
+    tb.set_pause(port, 1, 1)
+    await tb.edges(8)
+    tb.ring([tb.doorbell(t, 1, 512) for _ in range(30)])
+    await tb.until(lambda: (tb.stats.nonempty[TX_PAUSE] >> tq) & 1, 20000,
+                   "TX queue (T, 1) to hold frames")
+    await cycles(tb, 400)
+    for k in range(8):
+        await cycles(tb, 60 + 11 * k)
+        await pause_read(tb, tq, TX_PAUSE, reads, "in mid-backlog")
+        tb.set_pause(port, 1, k % 2)
+    expect((tb.stats.nonempty[TX_PAUSE] >> tq) & 1, "setup: TX queue (T, 1) drained early")
+    tb.set_pause(port, 1, 0)
+    tb.port_mode(port, "always")
+    await tb.tx_drain(100000)
+    await cycles(tb, 64)
+    await pause_read(tb, tq, TX_PAUSE, reads, "after the queue drained")
+
+    tb.log.info("stats_pause_time: %d exact reads, %d reads in the cycle a queue emptied, "
+                "%d empty and non-empty changes on A and B while streaming, %d one-cycle gaps",
+                len(reads), hits, toggles, singles)
+    expect(hits > 0, "setup: no read was accepted in the cycle its queue emptied")
+    expect(singles > 0, "setup: no queue was empty for a single cycle between frames")
+    await tb.drain(100000)
+    tb.check()
+    tb.check_model_idle()
+    await tb.check_counters()
+    await tb.tx_check()
