@@ -412,6 +412,27 @@ thresholds, so XOFF follows the headroom charge.
        it has honored XOFF for 1.5 us. No lossless drop is allowed, and every
        copy must arrive once host 1 reads. Before replicated frames charged
        their own share, 98 of the 126 unicast frames were dropped.
+   * - ``rep_limit_over``
+     - small
+     - Design review finding on the broadcast limit, scaled to the small
+       build. Port 0 sends 129-byte frames at line rate for 20,000 cycles,
+       every tenth copied to 16 functions (8 on each host) and the others to
+       8 unicast tenants of lossy classes 0 and 1 within their MIN pools. The
+       copies need 0.745 cells per cycle against the 0.581 that unicast
+       leaves, so reads run at 1.16 cells per cycle, as the 1.21 of the large
+       build with one copy on each of four hosts. Unicast is taken with lag 0
+       and delivered as the model decides. Each replicated frame reaches all
+       its functions or none, and the counters add the copies of every frame
+       dropped whole as lossy drops.
+   * - ``rep_limit_under``
+     - small
+     - As above with 12 copies, 0.559 cells per cycle or 96% of the
+       allowance. Every copy is delivered.
+   * - ``rep_limit_lossless``
+     - small
+     - As ``rep_limit_over`` with the broadcast in lossless class 3 and a
+       partner that honors XOFF. The replication queue pauses the partner, no
+       replicated frame is dropped and no lossless drop is counted.
 
 Transmit path
 -------------
@@ -623,6 +644,11 @@ Every count is cleared when ``rst_n`` is low.
      - Fetched frames the DMA model answered with a data fault.
    * - ``XOFF_TIME``, ``PAUSE_TIME``
      - Edges at which the monitor sampled ``xoff_req`` or ``pause_rx`` high.
+   * - RX and TX pause time (``STAT[9]``, ``STAT[10]``)
+     - Edges at which the queue's bit in the non-empty bitmap of its queue
+       manager was set and its pair was paused: ``xoff_req`` of its class on
+       any port for an RX queue, and ``pause_rx`` of its class on the port
+       its function was bound to when the bit rose for a TX queue.
 
 Some copies are not decided by the model: the replicated copies that a test
 counts apart from it, and every copy offered while the scoreboard is loose.
@@ -638,6 +664,20 @@ rises, the initialization sweep included. A per-queue counter is served in a
 cycle that its sources leave free, which the ports do not show, so a read while
 its queue takes events must lie between the counts before and after the
 access.
+
+The specification takes a queue's state from the non-empty bitmaps of the RX
+and TX queue managers, so the monitor samples both bitmaps at every edge
+beside ``xoff_req`` and ``pause_rx`` and counts each queue's paused edges. It
+keeps the counts of every queue at the setup edge of each pause-time read,
+and a read must return exactly the count up to that edge, in mid-backlog as
+after it. A block whose ``STAT[9]`` ends with PSLVERR has no per-queue pause
+times, and the end-of-test read then leaves them out with a warning. Only the
+directed test below fails on that.
+
+Drop mode of a host link discards frames that the scoreboard then gives up.
+Each admitted copy that a test gives up can be such a discard, so the upper
+bound of ``STAT[4]`` of its queue grows by one for it. A test that knows its
+discards counts them in the model, which gives the exact value.
 
 The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
 write and 18 reads (about 60 cycles), so the large build reads the queues that
@@ -712,6 +752,19 @@ with the checks above.
      - ``STAT_INDEX`` written with the number of queues, one more and 0xFFF
        fails and keeps its value. Every unlisted word of 0x0600 to 0x07FF
        fails on read (returning zero) and on write.
+   * - ``stats_pause_time``
+     - Runs from ``dv/top/tests_lossless.py``, small build. Class 3 lossless
+       with ``XOFF`` 16 and ``XON`` 8 cells, raised and lowered three times by
+       jumbo frames that H holds in its MIN pool, while queues (A, 3) and
+       (B, 3) hold frames with no descriptors. Both are read in mid-backlog
+       before, during and after each XOFF. A's queue is then emptied nine
+       times with reads back to back from 0, 1 and 2 idle cycles, and at least
+       one read must be accepted in the first cycle the queue is empty. 240
+       frames then stream through both queues, so that they empty and refill
+       in consecutive cycles and in the same cycles, with reads in between.
+       TX queue (T, 1) holds 30 doorbells on a held port while ``pause_rx``
+       of class 1 is toggled, and is read in mid-backlog and after it has
+       drained. Every read must equal the monitor's count.
    * - ``reg_map_sweep``
      - Every listed address of the build reads without PSLVERR. Every unlisted
        word below 0x3000, and 512 words drawn with a fixed seed above it, read
@@ -1166,8 +1219,37 @@ as follows:
        four jumbo frames of G. Then 20 more jumbo frames run, and the rates
        before and after are logged.
 
-All four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
-``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
+   * - ``stall_link_drop_descriptor``
+     - 70
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2. Host 0 stops inside G's jumbo
+       frame with six 512-byte frames of F (lossy, in its MIN pool) granted
+       behind it, and F holds exactly 12 descriptors with none returned. The
+       link enters drop mode and discards F's frames. Once the host reads
+       again and the link has left drop mode, F's descriptor count is read
+       back at the ports: with 12 less the frames of F sent, exactly that many
+       new frames are sent and one more waits for the next descriptor.
+   * - ``stall_link_drop_status``
+     - 66
+     - As above. ``WDOG_STATUS.LINK_DROP`` shows host 0 64 cycles into drop
+       mode and not after the host has read again, and each discarded frame of
+       F counts once in ``STAT[4]`` of its queue and in no global counter.
+   * - ``stall_link_replicated_headroom``
+     - 61
+     - Class 3 lossless on port 0, ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2. A
+       lossless jumbo frame copied to A (host 0) and B (host 1), both with
+       alpha 1/64, takes the pair's replicated share. Host 1 reads B's copy
+       and host 0 stops inside A's, the last copy. XOFF must fall within
+       the specification's bound for a stopped host, ``(L + 2) T`` plus the
+       72 cells of A's copy, after which co-tenant C (host 1, class 3, MIN
+       400 cells) takes at least 98% of the beats its partner sends at wire
+       rate over 12,000 cycles, with host 0 still stopped.
+
+The first four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
+``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51. The
+three link drop tests fail on their listed known issues, and their checks of
+the discards in ``STAT[4]`` raise ``KnownIssue`` only when the design counts
+none of them, as before the fix of row 66. The last three skip the RX fill
+check to stay under three minutes each.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_stall_top.py`` in the way described under Design review cases.
 
@@ -1589,6 +1671,27 @@ A test that fails on a listed known issue is marked in ``KNOWN`` of
        design and must add up to its frames, with no lossless drop. Before
        the watchdog judged host links, XOFF stayed up because all of A's
        frames waited in the stalled host's output.
+   * - ``req_isolation_lossless_mixed``
+     - small
+     - Class 3 lossless and strict on port 0, classes 0 and 1 lossy, and the
+       watchdog set by the specification's rule for isolation with
+       ``WDOG_TICK`` 256, ``WDOG_LIMIT`` 2 and ``WDOG_RECOVERY`` 255, so the
+       window ``P`` is 66,048 cycles. The headroom of class 3 is 64 cells,
+       host 0 has no host quota and its tenants get 256-byte frames, which
+       keeps ``F`` at 238 cycles and ``D`` at 1,262, under 2% of ``P``. Host
+       0 stops inside G's frame while A (class 3, alpha 1/64) and D (lossy)
+       keep receiving a tenth of the traffic. On host 1 at 20% ``tready``,
+       victims of weights 3 and 4 are offered 4% above their share over
+       classes 0, 1 and 3 within their MIN pools, and F (weight 2, lossy) the
+       rest of the wire. Over ``P`` cycles from the stop, XOFF of class 3 is
+       high for at most ``D`` cycles and never rises for another pair, each
+       function of host 1 takes 98% of its weighted share of the cycles host
+       1 was ready, and no lossless copy is dropped. Every copy is decided by
+       the design and counted as in ``req_isolation_lossless_cotenant``. The
+       test fails as a listed known issue: XOFF is high for 1,074 cycles, but
+       the watchdog's second rule puts the victims' backlogged class 3 queues
+       in drop mode while it is held, and the weight-3 victim gets 66% of its
+       share.
    * - ``req_tag_wrap_rejoin``
      - small
      - Y and Z of weight 1 stay backlogged on host 1 at 60% ``tready``, so

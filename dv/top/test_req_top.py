@@ -19,10 +19,14 @@ from test_top import sources  # noqa: E402
 
 LARGE = ["req_isolation_line_rate", "req_tx_port_stall"]
 SMALL = ["req_isolation_flood", "req_isolation_flood_backlogged", "req_isolation_lossless",
-         "req_tag_wrap_rejoin", "req_isolation_lossless_cotenant"]
+         "req_tag_wrap_rejoin", "req_isolation_lossless_cotenant", "req_isolation_lossless_mixed"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
-KNOWN = {}
+KNOWN = {
+    ("small", "req_isolation_lossless_mixed"): "the watchdog puts a backlogged co-tenant's "
+    "queue of the stalled tenant's lossless class in drop mode while XOFF is held, so the "
+    "co-tenant falls below its share",
+}
 
 _outcomes = {}
 

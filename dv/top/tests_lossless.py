@@ -1102,6 +1102,11 @@ async def rep_limit_run(dut, seed, name, fanout, tclass):
     got = {fr.fid: sum((fr.fid, f) in tb.sb.seen for f in fr.funcs()) for fr in replicated}
     partial = [fid for fid, n in got.items() if 0 < n < fanout]
     dropped = [fid for fid, n in got.items() if n == 0]
+    # a frame delivered whole counts no drop, and one dropped whole counts in no queue
+    for fr in replicated:
+        if fr.fid not in partial:
+            for cp in tb.frames[fr.fid][1]:
+                cp.undecided = False
     counters = await tb.regs.counters()
     want = tb.model.totals()
     delivered = sum(got.values())

@@ -663,3 +663,239 @@ async def req_isolation_lossless_cotenant(dut):
                 time.monotonic() - tb.wall_start)
     if known:
         raise KnownIssue("; ".join(known))
+
+
+# ISOLATION WITH LOSSLESS CLASSES
+# Watchdog settings of the small build under the specification's rule for isolation on a
+# lossless priority: T = max(WDOG_TICK, queues), a stall is caught within (L + 2) T, its
+# flushes take F cycles, and episodes of XOFF start at least P = (R + L + 1) T apart. The
+# tick is the shortest at which the co-tenants' lossless queues, strict and served at 20%
+# tready, still dequeue within every two ticks.
+ISO_TICK = 256
+ISO_LIMIT = 2
+ISO_RECOVERY = 255
+ISO_HEADROOM = 64  # cells, the stalled tenant's pair
+ISO_SHORT = 256  # bytes of the stalled host's frames
+
+
+def iso_window(b):
+    return (max(ISO_RECOVERY, 1) + ISO_LIMIT + 1) * max(ISO_TICK, b.queues)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def req_isolation_lossless_mixed(dut):
+    """Class 3 is lossless and strict on port 0 and classes 0 and 1 lossy, and the watchdog
+    follows the specification's settings for isolation with a small-build tick. Host 0
+    stops inside G's frame, and its tenants A (class 3, alpha 1/64) and D (lossy) keep
+    receiving a tenth of the traffic, so A's frames take the pair's headroom and XOFF of
+    class 3 rises. On host 1, victims of weights 3 and 4 are offered 4% above their share
+    over classes 0, 1 and 3 within their MIN pools, and tenant F (weight 2, lossy) the rest
+    of the wire. The partner honors XOFF. Over the window P from the stop, XOFF of class 3
+    is high for at most D cycles, every function on host 1 receives 98% of its weighted
+    share of the cycles the host was ready, and no lossless copy is dropped."""
+    tb = Tb(dut, BUILD, seed=308)
+    tb.wall_start = time.monotonic()
+    b = tb.b
+    cfg = tb.cfg
+    port = 0
+    ready = 0.2
+    g, a, d = b.funcs_of(0)[5], b.funcs_of(0)[2], b.funcs_of(0)[3]
+    victims = b.funcs_of(1)[:2]
+    flooder = b.funcs_of(1)[3]
+    weights = {victims[0]: 3, victims[1]: 4, flooder: 2}
+    cfg.lossless[port][LOSSLESS] = True
+    cfg.class_strict[LOSSLESS] = True
+    cfg.headroom[port][LOSSLESS] = ISO_HEADROOM
+    for f, w in weights.items():
+        cfg.weight[f] = w
+    for f in victims:
+        cfg.min[f] = 250 * weights[f]
+    cfg.min[g] = 8
+    cfg.alpha[a] = 0
+    cfg.host_quota[0] = 0  # A's first frame takes headroom, before the watchdog can act
+    cfg.wdog_tick = ISO_TICK
+    share = (b.rx_cells // 8) // (b.ports * b.classes)
+    headroom = sum(cfg.headroom[p][c] + share for p in range(b.ports) for c in range(b.classes)
+                   if cfg.lossless[p][c])
+    cfg.shared_size = b.rx_cells - sum(cfg.min) - headroom - b.rx_cells // 8
+    tick = max(ISO_TICK, b.queues)
+    window = iso_window(b)
+    # A's queue holds at most its headroom when it is flushed, and the link at most G's
+    # frame and 15 short frames, with one scan for A's queue
+    flush = (ISO_HEADROOM + b.cells(LENGTH) + (b.egress_frames - 1) * b.cells(ISO_SHORT)
+             + b.queues)
+    episode = (ISO_LIMIT + 2) * tick + flush
+    expect(episode <= Fraction(2, 100) * window, f"setup: an episode of {episode} cycles is "
+           f"more than 2% of the window of {window}")
+    await tb.start()
+    for f in victims + [flooder, g, a, d]:
+        tb.dma.grant_desc(f, 4000)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 8192)
+    mac = start_mac(tb, probe=False)
+    apart = [a, d, g, flooder] + victims
+    # The design decides every copy, because the model cannot time drop mode, F's drops or
+    # a victim's queue that the watchdog catches. The victims' deliveries are checked below.
+    mac.optional = lambda frame: frame.funcs()[0] in apart
+    tb.sb.make_undecided([b.queue(f, c) for f in apart for c in range(b.classes)])
+    beats = b.cells(LENGTH)
+
+    def frame_for(f):
+        if f == a:
+            return tb.make_frame([f], LOSSLESS, ISO_SHORT, port=port)
+        if f == d:
+            return tb.make_frame([f], tb.rng.randrange(2), ISO_SHORT, port=port)
+        if f == flooder:
+            return tb.make_frame([f], tb.rng.randrange(2), LENGTH, port=port)
+        return tb.make_frame([f], tb.rng.choice((0, 1, LOSSLESS)), LENGTH, port=port)
+
+    # backlog on held host 1, with the watchdog off so that the held link is not judged
+    tb.set_host_ready(1, 0)
+    for f in victims:
+        for _ in range(8 * weights[f]):
+            mac.arrive(frame_for(f))
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 40000, "the victims' backlog")
+    tb.set_host_ready(1, ready)
+    await tb.regs.write(R.WDOG_TICK, ISO_TICK)
+    await tb.regs.write(R.WDOG_LIMIT, ISO_LIMIT)
+    await tb.regs.write(R.WDOG_RECOVERY, ISO_RECOVERY)
+    await tb.regs.commit()
+
+    total_w = sum(weights.values())
+    wire = Fraction(beats) / wire_cycles(LENGTH)  # beats per cycle of the port
+    victim_w = {f: weights[f] for f in victims}
+    # frames are picked by count, so the victims' part of the frames is set by the mean wire
+    # time of a frame: a tenth are short frames of the stalled host's tenants
+    victim_beats = (Fraction(104, 100) * Fraction(ready).limit_denominator(100)
+                    * sum(victim_w.values()) / total_w)
+    mean = Fraction(1, 10) * wire_cycles(ISO_SHORT) + Fraction(9, 10) * wire_cycles(LENGTH)
+    victim_part = victim_beats * mean / beats
+    expect(victim_part + Fraction(1, 10) < 1, "setup: the victims' load exceeds the wire")
+
+    def source():
+        while True:
+            pick = tb.rng.random()
+            if pick < 0.1:
+                yield frame_for(a if pick < 0.06 else d)
+            elif pick < 0.1 + victim_part:
+                yield frame_for(weighted_pick(tb, victim_w))
+            else:
+                yield frame_for(flooder)
+
+    # G's frame started, then host 0 stops and the window begins
+    tb.set_host_ready(0, 1)
+    mac.arrive(tb.make_frame([g], 0, LENGTH, port=port))
+    await tb.wait_for(lambda: tb.sinks[0].active, 20000, "G's frame on host 0")
+    tb.set_host_ready(0, 0)
+    await cycles(tb, 4)  # tready falls a cycle or two after the pause is set
+    partner = LinkPartner(port, b.classes, start=mac.now + 2, source=source(), depth=256)
+    mac.partners = [partner]
+    sink = tb.sinks[1]
+    before = list(sink.func_beats)
+    ready_before = tb.ready_cycles[1]
+    host0_before = sum(tb.sinks[0].func_beats)
+    t0 = tb.cycle
+    edges_before = len(mac.xoff_edges)
+    step = window // 8
+    for k in range(8):
+        await cycles(tb, step if k < 7 else window - 7 * step)
+        tb.log.info("lossless isolation: %d cycles into the window, beats %s, ready cycles %d, "
+                    "XOFF edges %d", tb.cycle - t0,
+                    {f: sink.func_beats[f] - before[f] for f in weights},
+                    tb.ready_cycles[1] - ready_before, len(mac.xoff_edges) - edges_before)
+    after = list(sink.func_beats)
+    capacity = tb.ready_cycles[1] - ready_before
+    sent0 = sum(tb.sinks[0].func_beats) - host0_before
+    status = await tb.regs.read(R.WDOG_STATUS)
+    by_class = {}
+    for when, host, func, tclass, length, fid, _ in tb.sb.delivered:
+        if host == 1 and when >= t0:
+            by_class[(func, tclass)] = by_class.get((func, tclass), 0) + b.cells(length)
+    tb.log.info("lossless isolation: WDOG_STATUS %#x after the window, beats per queue %s",
+                status, dict(sorted(by_class.items())))
+    edges = mac.xoff_edges[edges_before:]
+    level = next((up for _, p, c, up in reversed(mac.xoff_edges[:edges_before])
+                  if (p, c) == (port, LOSSLESS)), 0)
+    mac.partners = []
+
+    # cycles of XOFF of the stalled tenant's pair in the window
+    held = 0
+    since = t0 if level else None
+    for when, p, c, up in edges:
+        if (p, c) != (port, LOSSLESS):
+            continue
+        if up and since is None:
+            since = when
+        elif not up and since is not None:
+            held += when - since
+            since = None
+    if since is not None:
+        held += t0 + window - since
+    wrong = [(when, p, c) for when, p, c, up in edges if up and (p, c) != (port, LOSSLESS)]
+
+    report = []
+    short = []
+    for f, w in weights.items():
+        got = after[f] - before[f]
+        fair = Fraction(w, total_w) * capacity
+        report.append(f"function {f} (w {w}): {got} beats, share {float(fair):.0f}")
+        if got < SHARE * fair:
+            short.append(f"function {f} (weight {w}) got {got} beats, 98% of its share is "
+                         f"{float(SHARE * fair):.0f}")
+    tb.log.info("lossless isolation over %d cycles from the stop at %d, %d ready cycles, XOFF "
+                "of class 3 high %d cycles (bound %d): %s", window, t0, capacity, held,
+                episode, "; ".join(report))
+    expect(any(up for _, p, c, up in edges if (p, c) == (port, LOSSLESS)),
+           "setup: XOFF of class 3 never rose in the window")
+    expect(sent0 == 0, f"stalled host 0 took {sent0} beats in the window")
+    expect(not wrong, f"XOFF rose for pairs other than the stalled tenant's: {wrong[:4]}")
+    expect(held <= episode, f"XOFF of port {port} class {LOSSLESS} high for {held} cycles of "
+           f"the window of {window} from the stop, the specification allows {episode}")
+    # a victim's lossless queue caught by the watchdog loses its copies
+    caught = []
+    for f in victims:
+        q = b.queue(f, LOSSLESS)
+        if status & 0xFFF == q or by_class.get((f, LOSSLESS), 0) * 20 < by_class.get((f, 0), 1):
+            caught.append(q)
+    known = []
+    if short and caught:
+        known.append(f"Known issue: the watchdog put the victims' lossless queues {caught} in "
+                     f"drop mode while XOFF of the stalled tenant's pair was held (WDOG_STATUS "
+                     f"{status:#x}), so " + "; ".join(short))
+    else:
+        expect(not short, "; ".join(short) + f". Window: {'; '.join(report)}")
+
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 40000, "the MAC to empty")
+    tb.set_host_ready(0, 1)
+    tb.set_host_ready(1, 1)
+    await tb.drain(400000)
+    await settle_optional(tb)
+    await tb.drain(400000)
+    tb.sb.forget_optional()
+    cover.export(COVERAGE / "req_isolation_lossless_mixed.yml")
+    tb.check()
+    tb.check_model_idle()
+    got = await tb.regs.counters()
+    want = tb.model.totals()
+    # the victims stayed within their pools: every copy of their lossy classes arrived
+    lost_lossy = [fid for fid, (fr, _) in tb.frames.items() if fr.funcs()[0] in victims
+                  and fr.tclass != LOSSLESS and (fid, fr.funcs()[0]) not in tb.sb.seen]
+    expect(not lost_lossy, f"setup: {len(lost_lossy)} lossy copies of the victims were "
+           "refused, so they left their MIN pools")
+    offered = sum(copies_of(tb, f) for f in apart)
+    delivered = sum(tb.sb.per_func_frames[f] for f in apart)
+    admitted = got["admit"] - want["admit"]
+    refused = got["drop_lossy"] - want["drop_lossy"]
+    tb.log.info("apart: %d copies offered, %d admitted, %d refused, %d delivered", offered,
+                admitted, refused, delivered)
+    expect(got["drop_lossless"] == 0, f"CNT_DROP_LOSSLESS {got['drop_lossless']} with a "
+           "partner that honors XOFF")
+    expect(admitted + refused == offered and admitted >= delivered,
+           f"{offered} copies of A, D, G and F offered, CNT_ADMIT and CNT_DROP_LOSSY exceed "
+           f"the model by {admitted} and {refused}, {delivered} delivered")
+    expect(got["mark"] == want["mark"], f"CNT_MARK {got['mark']}, model {want['mark']}")
+    await tb.check_stats()
+    tb.log.info("req_isolation_lossless_mixed: %d cycles in %.0f s", tb.cycle,
+                time.monotonic() - tb.wall_start)
+    if known:
+        raise KnownIssue("; ".join(known))
