@@ -434,6 +434,12 @@ thresholds, so XOFF follows the headroom charge.
        partner that honors XOFF. The replication queue pauses the partner, no
        replicated frame is dropped and no lossless drop is counted.
 
+``rep_limit_under`` passes. ``rep_limit_over`` and ``rep_limit_lossless`` are
+listed in ``KNOWN`` of ``test_lossless.py`` until copies are held to the read
+limit: above it, 79 of 4,195 unicast frames are refused and 89 replicated
+frames reach only some of their functions, and beside lossless broadcast one
+unicast frame is refused.
+
 Transmit path
 -------------
 
@@ -764,7 +770,8 @@ with the checks above.
        in consecutive cycles and in the same cycles, with reads in between.
        TX queue (T, 1) holds 30 doorbells on a held port while ``pause_rx``
        of class 1 is toggled, and is read in mid-backlog and after it has
-       drained. Every read must equal the monitor's count.
+       drained. Every read must equal the monitor's count. Listed in
+       ``KNOWN`` of ``test_lossless.py`` while ``STAT[9]`` ends with PSLVERR.
    * - ``reg_map_sweep``
      - Every listed address of the build reads without PSLVERR. Every unlisted
        word below 0x3000, and 512 words drawn with a fixed seed above it, read
