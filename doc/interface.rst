@@ -1106,6 +1106,67 @@ granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
 free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.
 
+**Settings for isolation.** Isolation on a lossless priority needs the
+watchdog. With ``WDOG_LIMIT`` at zero a stalled host keeps its headroom
+frames, and so XOFF of their pairs, for as long as it stays stalled. A host
+that stops holds XOFF of a pair only while frames of its queues hold headroom
+of that pair, and we bound that time as follows, in cycles of the 360 MHz
+clock, with ``T = max(WDOG_TICK, queues)``, ``L = WDOG_LIMIT`` and ``R =
+max(WDOG_RECOVERY, 1)``:
+
+* Its link and its queues stop taking frames within one tick of the stall, so
+  both enter drop mode within ``(L + 2) T`` cycles of the cycle the host
+  stopped.
+* The flushes and the link's discards then return every headroom charge
+  within ``F`` cycles. ``F`` is the number of cells in the host's queues in
+  drop mode and in the frames its link had taken (at most 16 frames, so 1,152
+  cells), plus ``queues`` cycles of scan for each such queue that holds
+  frames. The reclaim walker frees one cell per cycle and sets this pace.
+* An episode of XOFF caused by the stall therefore lasts at most ``D = (L + 2)
+  T + F`` cycles.
+* A queue leaves drop mode after ``R`` ticks. If its host is still stopped, it
+  fills again, and the next episode cannot begin before that. Episodes
+  therefore start at least ``P = (R + L + 1) T`` cycles apart, and any window
+  of ``P`` cycles holds at most ``D`` cycles of XOFF caused by the stall.
+
+A function on another host that shares the pair loses at most the fraction
+``D / P`` of its weighted share over every window of ``P`` cycles that begins
+at or after the stall, so its 98% holds when ``D <= 0.02 P``. This assumes that
+its own backlog on the pair stays within its MIN pool and the SHARED room
+left after the stalled host's share, and that no FLR flush holds the flush
+port. We recommend the following values for the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Time at 360 MHz
+   * - ``WDOG_TICK``
+     - 65,536 cycles (the reset value)
+     - 182 us
+   * - ``WDOG_LIMIT``
+     - 2
+     - stop detected within 728 us
+   * - ``WDOG_RECOVERY``
+     - 255
+     - 46.4 ms in drop mode
+   * - Window ``P``
+     - 16,908,288 cycles
+     - 47.0 ms
+
+With these, ``0.02 P - (L + 2) T`` leaves ``F`` up to 76,021 cycles, which
+covers a stopped host holding the whole buffer (32,768 cells) in up to 19
+queues. A testbench on the small build can use the same rule with its own
+values. For example ``WDOG_TICK`` 2,048, ``WDOG_LIMIT`` 2 and
+``WDOG_RECOVERY`` 255 give ``P = 528,384`` cycles and allow ``F`` up to 2,375
+cycles, which is one stopped queue whose cells and link frames add up to at
+most 2,239 cells once the scan (136 cycles) is counted. A test keeps the
+co-tenants within their MIN pools, so that they raise no XOFF themselves,
+counts from the cycle the host stops the cycles in which ``xoff_req`` of the
+pair is high, and checks that no window of ``P`` cycles holds more than ``D``
+of them.
+
 Transmit path
 -------------
 

@@ -351,7 +351,9 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
    * - ``WDOG_LIMIT``
      - 7:0
      - 0
-     - Stalled ticks before drop mode. Zero turns the watchdog off.
+     - Stalled ticks before drop mode. Zero turns the watchdog off. Isolation
+       on a lossless priority needs the watchdog on (see the settings for
+       isolation in `PFC and watchdog`_).
    * - ``WDOG_RECOVERY``
      - 7:0
      - 16
