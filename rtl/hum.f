@@ -40,6 +40,7 @@ rtl/rx/hum_rx_sched_div.sv
 rtl/rx/hum_rx_sched_wfq.sv
 rtl/rx/hum_rx_sched_turn.sv
 rtl/rx/hum_rx_host_sched.sv
+rtl/rx/hum_pfc_link.sv
 rtl/rx/hum_pfc_wdog.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv

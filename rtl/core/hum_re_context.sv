@@ -50,8 +50,10 @@ module hum_re_context
     output logic              inflight_hit,   // a frame of it is held or in flight
 
     // FRAME BEING READ
-    output logic held_valid,  // started, and its headroom charge not yet returned
-    output hr_t  held_hr
+    output logic               held_valid,  // started, and its headroom charge not yet returned
+    output hr_t                held_hr,
+    output logic [NCELL_W-1:0] held_left,   // cells of the started frame not yet read
+    output logic [ CELL_W-1:0] held_head
 );
 
   // The host egress FIFO holds this many beats, and every read in flight takes one.
@@ -444,19 +446,24 @@ module hum_re_context
     held_hr.rep    = (pdq[pdq_read_idx].pd.copies > COPY_W'(1));
   end
 
-`ifndef SYNTHESIS
-  // ASSERTIONS
-  logic               walk_take_q;
-  logic [NCELL_W-1:0] cells_read;  // cells of the PD at the read index already read
+  // Cells read of the PD at the read index
+  logic [NCELL_W-1:0] cells_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_take_q <= 1'b0;
-      cells_read  <= '0;
-    end else begin
-      walk_take_q <= walk_take;
-      if (read_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
-    end
+    if (!rst_n) cells_read <= '0;
+    else if (read_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
+  end
+
+  assign held_left = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
+  assign held_head = pdq[pdq_read_idx].pd.head;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic walk_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_take_q <= 1'b0;
+    else walk_take_q <= walk_take;
   end
 
   a_pdq_overflow :

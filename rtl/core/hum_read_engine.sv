@@ -26,12 +26,15 @@ module hum_read_engine
 
     // FUNCTION-LEVEL RESET
     input  logic [CFG.functions-1:0] flr,            // functions whose waiting frames are dropped
+    input  logic [    CFG.hosts-1:0] link_drop,      // hosts whose waiting frames are dropped
     input  logic [       FUNC_W-1:0] inflight_func,  // function asked about
     output logic [    CFG.hosts-1:0] inflight_hit,   // a frame of it is held or in flight
 
     // FRAMES BEING READ
     output logic [CFG.hosts-1:0] held_valid,  // started, headroom charge not yet returned
-    output hr_t  [CFG.hosts-1:0] held_hr,
+    output hr_t [CFG.hosts-1:0] held_hr,
+    output logic [CFG.hosts-1:0][NCELL_W-1:0] held_left,  // cells not yet read
+    output logic [CFG.hosts-1:0][CELL_W-1:0] held_head,
 
     // CELL BUFFER WALK
     output logic      walk_valid,
@@ -81,6 +84,11 @@ module hum_read_engine
     output logic [ HOST_W-1:0] pcie_refund_host,
     output logic [NCELL_W-1:0] pcie_refund_cells,
 
+    // DISCARDS OF LINK DROP MODE
+    output logic [CFG.hosts-1:0]              link_discard_valid,
+    output logic [CFG.hosts-1:0][QUEUE_W-1:0] link_discard_qid,
+    output logic [CFG.hosts-1:0][  LEN_W-1:0] link_discard_len,
+
     // HOST EGRESS
     output logic  [CFG.hosts-1:0] egress_valid,
     output beat_t                 egress_beat,      // shared by every host
@@ -91,6 +99,7 @@ module hum_read_engine
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
+  localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
 
   // Must cover the link queue depth of the contexts.
   localparam int unsigned LINK_IDX_W = $clog2(CB_RD_LAT + 5 + 4);
@@ -193,7 +202,18 @@ module hum_read_engine
   end
 
   // CONTEXTS
+  // A host link in drop mode discards its waiting frames as an FLR of each of its
+  // functions would.
   for (genvar h = 0; h < HOSTS; h++) begin : g_context
+    logic [CFG.functions-1:0] context_drop;
+
+    always_comb begin
+      context_drop = flr;
+      for (int unsigned l = 0; l < CFG.funcs_per_host; l++) begin
+        if (link_drop[h]) context_drop[h*CFG.funcs_per_host+l] = 1'b1;
+      end
+    end
+
     assign walk_rsp_mine[h] = walk_rsp_valid && (32'(walk_rsp.tag) == h);
     assign walk_take[h] = walk_grant[h] && walk_ready;
     assign walk_held[h] = walk_hold && walk_hold_mask[h];
@@ -212,7 +232,7 @@ module hum_read_engine
         .rst_n           (rst_n),
         .push_valid      (push_valid[h]),
         .push_pd         (deq),
-        .flr             (flr),
+        .flr             (context_drop),
         .walk_req        (walk_req[h]),
         .walk_ptr        (walk_ptr[h]),
         .walk_take       (walk_take[h]),
@@ -237,7 +257,9 @@ module hum_read_engine
         .inflight_func   (inflight_func),
         .inflight_hit    (inflight_hit[h]),
         .held_valid      (held_valid[h]),
-        .held_hr         (held_hr[h])
+        .held_hr         (held_hr[h]),
+        .held_left       (held_left[h]),
+        .held_head       (held_head[h])
     );
   end
 
@@ -418,6 +440,30 @@ module hum_read_engine
         pcie_refund_host  <= HOST_W'(rd_grant_index);
         pcie_refund_cells <= cells_of_len(rd_sel_pd.pd.len);
       end
+    end
+  end
+
+  // DISCARDS OF LINK DROP MODE
+  // A discard of a function not in FLR was made by link drop mode. Its grant took
+  // an RX descriptor that no DMA will use, so the event also returns it.
+  logic link_event;
+
+  assign link_event = drop_handshake && !flr[FUNC_IDX_W'(queue_func(CFG, rd_sel_pd.qid))];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_discard_valid <= '0;
+    end else begin
+      for (int unsigned h = 0; h < HOSTS; h++) begin
+        link_discard_valid[h] <= link_event && (rd_grant_index == HOST_IDX_W'(h));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      link_discard_qid[h] <= rd_sel_pd.qid;
+      link_discard_len[h] <= rd_sel_pd.pd.len;
     end
   end
 

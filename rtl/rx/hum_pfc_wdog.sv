@@ -55,7 +55,10 @@ module hum_pfc_wdog
     input logic [CFG.hosts-1:0] out_stall,  // a beat offered and not taken
     input logic [CFG.hosts-1:0] held_valid,  // frame being read holds a headroom charge
     input hr_t [CFG.hosts-1:0] held_hr,
+    input logic [CFG.hosts-1:0][NCELL_W-1:0] held_left,  // its cells not yet read
+    input logic [CFG.hosts-1:0][CELL_W-1:0] held_head,
     output logic [CFG.hosts-1:0] out_drop,
+    output logic [CFG.hosts-1:0] link_drop,  // the host link is in drop mode
     input logic [CFG.hosts-1:0] slot_free_in,  // from the read engine
     output logic [CFG.hosts-1:0] slot_free_out,  // to the queue manager
 
@@ -63,15 +66,15 @@ module hum_pfc_wdog
     input  logic hr_in_valid,
     input  hr_t  hr_in,
     output logic hr_out_valid,
-    output hr_t  hr_out
+    output hr_t  hr_out,
+
+    // CELLS OF FRAMES WHOSE HEADROOM A STOPPED LINK RETURNED EARLY
+    output logic [CELL_W:0] hr_early_cells
 );
 
   localparam int unsigned PORTS = CFG.ports;
   localparam int unsigned CLASSES = CFG.classes;
   localparam int unsigned QUEUES = CFG.queues;
-  localparam int unsigned HOSTS = CFG.hosts;
-  localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
-  localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
   localparam int unsigned QID_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int unsigned CLASS_IDX_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
   localparam logic [QID_W-1:0] LAST_QID = QID_W'(QUEUES - 1);
@@ -171,159 +174,32 @@ module hum_pfc_wdog
     end
   end
 
-  // OUTPUT JUDGEMENT
-  // A host output is judged on the ticks counted from reset. A tick is stalled when
-  // the link offered a beat and took none in every one of its cycles, or when one
-  // headroom frame was being read through all of it, which catches a host that
-  // takes a beat now and then.
-  logic [HOSTS-1:0]                 out_active_q;  // a cycle of this tick was not a stall
-  logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks_q;
-  logic [HOSTS-1:0]                 out_drop_q;
-  logic [HOSTS-1:0]                 out_gap_q;  // no headroom frame read in a cycle
-  logic [HOSTS-1:0]                 out_stalled;
-  logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks;
-  logic [HOSTS-1:0]                 out_enter;
-  logic [HOSTS-1:0]                 out_leave;
+  // HOST LINKS
+  hum_pfc_link #(
+      .CFG  (CFG),
+      .cfg_t(cfg_t),
+      .hr_t (hr_t)
+  ) u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .tick_last     (tick_last),
+      .out_stall     (out_stall),
+      .held_valid    (held_valid),
+      .held_hr       (held_hr),
+      .held_left     (held_left),
+      .held_head     (held_head),
+      .out_drop      (out_drop),
+      .slot_free_in  (slot_free_in),
+      .slot_free_out (slot_free_out),
+      .hr_in_valid   (hr_in_valid),
+      .hr_in         (hr_in),
+      .hr_out_valid  (hr_out_valid),
+      .hr_out        (hr_out),
+      .hr_early_cells(hr_early_cells)
+  );
 
-  always_comb begin
-    for (int unsigned h = 0; h < HOSTS; h++) begin
-      out_stalled[h] = tick_last && ((!out_active_q[h] && out_stall[h]) ||
-          (!out_gap_q[h] && held_valid[h]));
-      out_ticks[h] = (out_ticks_q[h] == TICKS_MAX) ? TICKS_MAX : out_ticks_q[h] + 1'b1;
-      out_enter[h] = !out_drop_q[h] && out_stalled[h] && (cfg.wdog_limit != '0) &&
-          (out_ticks[h] >= cfg.wdog_limit);
-      out_leave[h] = out_drop_q[h] && tick_last && !out_stalled[h];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_active_q <= '0;
-      out_gap_q    <= '0;
-      out_ticks_q  <= '0;
-      out_drop_q   <= '0;
-    end else begin
-      for (int unsigned h = 0; h < HOSTS; h++) begin
-        if (tick_last) out_active_q[h] <= 1'b0;
-        else if (!out_stall[h]) out_active_q[h] <= 1'b1;
-
-        if (tick_last) out_gap_q[h] <= 1'b0;
-        else if (!held_valid[h]) out_gap_q[h] <= 1'b1;
-
-        if (tick_last) begin
-          if (out_stalled[h] && !out_drop_q[h] && !out_enter[h] && (cfg.wdog_limit != '0)) begin
-            out_ticks_q[h] <= out_ticks[h];
-          end else begin
-            out_ticks_q[h] <= '0;
-          end
-        end
-
-        if (out_enter[h]) out_drop_q[h] <= 1'b1;
-        else if (out_leave[h]) out_drop_q[h] <= 1'b0;
-      end
-    end
-  end
-
-  assign out_drop = out_drop_q;
-
-  // SLOTS OF A STOPPED OUTPUT
-  // Discarded frames at the head of a stopped output pop at once, and their slots
-  // would let the queue manager drain the host's queues into discards that nothing
-  // counts. The slots are kept until drop mode ends, so the queues stall and the
-  // queue rules flush them and refuse their copies. Kept slots go back one per
-  // cycle in cycles with no slot of the read engine.
-  logic [HOSTS-1:0][SLOT_CNT_W-1:0] slots_kept_q;
-  logic [HOSTS-1:0]                 slot_return;
-
-  always_comb begin
-    for (int unsigned h = 0; h < HOSTS; h++) begin
-      slot_return[h]   = !out_drop_q[h] && !slot_free_in[h] && (slots_kept_q[h] != '0);
-      slot_free_out[h] = out_drop_q[h] ? 1'b0 : (slot_free_in[h] || slot_return[h]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots_kept_q <= '0;
-    end else begin
-      for (int unsigned h = 0; h < HOSTS; h++) begin
-        if (out_drop_q[h] && slot_free_in[h]) slots_kept_q[h] <= slots_kept_q[h] + 1'b1;
-        else if (slot_return[h]) slots_kept_q[h] <= slots_kept_q[h] - 1'b1;
-      end
-    end
-  end
-
-  // HEADROOM OF A STOPPED FRAME
-  // The frame that a stopped output has begun to read can neither be discarded nor
-  // finish, so its headroom goes back as soon as the output is in drop mode. A
-  // replicated charge belongs to the frame, whose copies can be held by several
-  // stopped outputs at once, so it is not moved. Its own
-  // return comes after its last cell is read, and the first return that matches it
-  // from then on is dropped. Returns of equal size for one pair are interchangeable,
-  // so the accounts end up the same whichever one is dropped.
-  logic [     HOSTS-1:0] move;
-  logic [     HOSTS-1:0] moved_q;  // returned early, last cell not read yet
-  logic [     HOSTS-1:0] owed_q;  // last cell read, its own return still to drop
-  logic [     HOSTS-1:0] send_q;  // early return still to send
-  hr_t  [     HOSTS-1:0] moved_hr_q;
-  logic [     HOSTS-1:0] match;
-  logic                  drop_in;
-  logic [     HOSTS-1:0] drop_hit;  // the owed return taken by this input
-  logic                  pass;
-  logic                  send;
-  logic [HOST_IDX_W-1:0] send_host;
-
-  always_comb begin
-    match = '0;
-    for (int unsigned h = 0; h < HOSTS; h++) begin
-      move[h] = out_drop_q[h] && held_valid[h] && !held_hr[h].rep && !moved_q[h] && !owed_q[h] &&
-          !send_q[h];
-      match[h] = hr_in_valid && owed_q[h] && (hr_in == moved_hr_q[h]);
-    end
-    drop_hit = match & (~match + 1'b1);
-    drop_in  = (match != '0);
-  end
-
-  assign pass = hr_in_valid && !drop_in;
-
-  always_comb begin
-    send      = 1'b0;
-    send_host = '0;
-    for (int h = HOSTS - 1; h >= 0; h--) begin
-      if (send_q[h]) begin
-        send      = !pass;
-        send_host = HOST_IDX_W'(h);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      moved_q <= '0;
-      owed_q  <= '0;
-      send_q  <= '0;
-    end else begin
-      for (int unsigned h = 0; h < HOSTS; h++) begin
-        if (move[h]) moved_q[h] <= 1'b1;
-        else if (moved_q[h] && !held_valid[h]) moved_q[h] <= 1'b0;
-
-        if (moved_q[h] && !held_valid[h]) owed_q[h] <= 1'b1;
-        else if (drop_hit[h]) owed_q[h] <= 1'b0;
-
-        if (move[h]) send_q[h] <= 1'b1;
-        else if (send && (send_host == HOST_IDX_W'(h))) send_q[h] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned h = 0; h < HOSTS; h++) begin
-      if (move[h]) moved_hr_q[h] <= held_hr[h];
-    end
-  end
-
-  assign hr_out_valid = pass || send;
-  assign hr_out = pass ? hr_in : moved_hr_q[send_host];
+  assign link_drop = out_drop;
 
   // DEQUEUE EVENTS
   logic             deq_event;
@@ -617,40 +493,6 @@ module hum_pfc_wdog
 
   a_enter_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && enter) |-> (s1_lossless && !s1_drop));
-
-  a_out_enter_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (out_enter != '0) |-> (cfg.wdog_limit != '0));
-
-  a_out_enter_leave :
-  assert property (@(posedge clk) disable iff (!rst_n) (out_enter & out_leave) == '0);
-
-  a_move_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (move & (moved_q | owed_q | send_q)) == '0);
-
-  a_owed_after_send :
-  assert property (@(posedge clk) disable iff (!rst_n) (owed_q & moved_q) == '0);
-
-  a_drop_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) (drop_hit & ~owed_q) == '0);
-
-  a_hr_out_source :
-  assert property (@(posedge clk) disable iff (!rst_n) hr_out_valid |-> (pass != send));
-
-  for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
-    a_slot_kept_range :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_kept_q[h]) <= CFG.egress_frames);
-
-    a_out_drop_stalled :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
-        out_drop_q[h]
-    ) |-> $past(
-        out_stall[h] || held_valid[h]
-    ));
-
-    a_move_unicast :
-    assert property (@(posedge clk) disable iff (!rst_n) move[h] |-> !held_hr[h].rep);
-  end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     for (genvar c = 0; c < CLASSES; c++) begin : g_class

@@ -38,6 +38,8 @@ module hum_rx_host_sched
     input logic [  RET_W-1:0] pcie_ret_cells,
     input logic               pcie_refund_valid,  // credit of a frame discarded after commit
     input logic [NCELL_W-1:0] pcie_refund_cells,
+    input logic               desc_refund_valid,  // descriptor of a frame link drop mode discarded
+    input logic [ FUNC_W-1:0] desc_refund_func,
 
     // Grants
     output logic   grant_valid,
@@ -189,16 +191,21 @@ module hum_rx_host_sched
   // DESCRIPTOR COUNTS
   logic                          desc_mine;
   logic [LIDX_W-1:0]             desc_local;
+  logic [LIDX_W-1:0]             refund_local;
   logic [    NF-1:0][DESC_W+1:0] desc_sum;
 
-  assign desc_mine  = desc_valid && (func_host(CFG, desc_func) == host_id);
-  assign desc_local = LIDX_W'(desc_func - host_base);
+  assign desc_mine    = desc_valid && (func_host(CFG, desc_func) == host_id);
+  assign desc_local   = LIDX_W'(desc_func - host_base);
+  assign refund_local = LIDX_W'(desc_refund_func - host_base);
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
       desc_sum[l] = {2'b00, desc_cnt[l]};
       if (desc_mine && (desc_local == LIDX_W'(l))) begin
         desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(desc_count);
+      end
+      if (desc_refund_valid && (refund_local == LIDX_W'(l))) begin
+        desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(1);
       end
       if (done_valid && (done_local == LIDX_W'(l))) begin
         desc_sum[l] = desc_sum[l] - (DESC_W + 2)'(done.frames);
@@ -271,6 +278,11 @@ module hum_rx_host_sched
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_desc_refund_mine :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_refund_valid |-> (func_host(
+      CFG, desc_refund_func
+  ) == host_id));
+
   a_desc_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> (!desc_sum[done_local][DESC_W+1] || flr[done_local]));

@@ -263,7 +263,13 @@ module hum_top
   logic           [    CFG.ports-1:0][      CNT_W-1:0]            port_used;
 
   // READ ENGINE AND EGRESS
-  logic           [CFG.functions-1:0]                             re_discard;
+  logic           [    CFG.hosts-1:0][    NCELL_W-1:0]            re_held_left;
+  logic           [    CFG.hosts-1:0][     CELL_W-1:0]            re_held_head;
+  logic           [    CFG.hosts-1:0]                             link_drop;
+  logic           [    CFG.hosts-1:0]                             link_discard_valid;
+  logic           [    CFG.hosts-1:0][    QUEUE_W-1:0]            link_discard_qid;
+  logic           [    CFG.hosts-1:0][      LEN_W-1:0]            link_discard_len;
+  logic           [         CELL_W:0]                             hr_early_cells;
   logic           [    CFG.hosts-1:0]                             re_slot_free;
   logic           [    CFG.hosts-1:0]                             re_held_valid;
   acct_hr_t       [    CFG.hosts-1:0]                             re_held_hr;
@@ -625,7 +631,8 @@ module hum_top
       .deq(deq),
       .slot_free(re_slot_free),
       .flush_room(flush_room),
-      .flr(re_discard),
+      .flr(flr_active),
+      .link_drop(out_drop),
       .inflight_func(flr_inflight_func),
       .inflight_hit(flr_inflight_hit),
       .walk_valid(walk_valid),
@@ -659,21 +666,18 @@ module hum_top
       .pcie_refund_valid(pcie_refund_valid),
       .pcie_refund_host(pcie_refund_host),
       .pcie_refund_cells(pcie_refund_cells),
+      .link_discard_valid(link_discard_valid),
+      .link_discard_qid(link_discard_qid),
+      .link_discard_len(link_discard_len),
       .egress_valid(egress_valid),
       .egress_beat(egress_beat),
       .egress_pop(egress_pop),
       .egress_frame_end(egress_frame_end),
       .held_valid(re_held_valid),
-      .held_hr(re_held_hr)
+      .held_hr(re_held_hr),
+      .held_left(re_held_left),
+      .held_head(re_held_head)
   );
-
-  // A host output in watchdog drop mode discards its frames that have not started
-  // through the FLR discard path of its read context.
-  for (genvar h = 0; h < CFG.hosts; h++) begin : g_out_discard
-    assign re_discard[h*CFG.funcs_per_host+:CFG.funcs_per_host] =
-        flr_active[h*CFG.funcs_per_host+:CFG.funcs_per_host] |
-        {CFG.funcs_per_host{out_drop[h]}};
-  end
 
   assign out_stall = m_host_tvalid & ~m_host_tready;
 
@@ -704,6 +708,8 @@ module hum_top
         .pcie_ret_cells(pcie_cred_cells[h]),
         .pcie_refund_valid(pcie_refund_valid && (32'(pcie_refund_host) == h)),
         .pcie_refund_cells(pcie_refund_cells),
+        .desc_refund_valid(link_discard_valid[h]),
+        .desc_refund_func(queue_func(CFG, link_discard_qid[h])),
         .grant_valid(grant_valid[h]),
         .grant_ready(grant_ready[h]),
         .grant(grant[h]),
@@ -772,13 +778,17 @@ module hum_top
       .out_stall(out_stall),
       .held_valid(re_held_valid),
       .held_hr(re_held_hr),
+      .held_left(re_held_left),
+      .held_head(re_held_head),
       .out_drop(out_drop),
+      .link_drop(link_drop),
       .slot_free_in(re_slot_free),
       .slot_free_out(slot_free),
       .hr_in_valid(re_hr_rel_valid),
       .hr_in(re_hr_rel),
       .hr_out_valid(hr_rel_valid),
-      .hr_out(hr_rel)
+      .hr_out(hr_rel),
+      .hr_early_cells(hr_early_cells)
   );
 
   // TRANSMIT PATH
@@ -893,6 +903,11 @@ module hum_top
       .port_hold(port_hold),
       .drop_hold(drop_hold)
   );
+
+  // Link drop mode and early headroom cells, read by admission and the statistics
+  logic unused_link;
+
+  assign unused_link = ^{hr_early_cells, link_drop, link_discard_len};
 
   // Status that only later units read
   logic unused;

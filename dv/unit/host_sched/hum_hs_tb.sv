@@ -56,11 +56,11 @@ module hum_hs_tb #(
   hum_pkg::qm_grant_done_t done;
 
   always_comb begin
-    cfg              = '0;
-    cfg.func_enable  = func_enable;
-    cfg.func_weight  = func_weight;
-    cfg.class_strict = class_strict;
-    cfg.class_weight = class_weight;
+    cfg                    = '0;
+    cfg.func_enable        = func_enable;
+    cfg.func_weight        = func_weight;
+    cfg.class_strict       = class_strict;
+    cfg.class_weight       = class_weight;
     cfg_shadow             = cfg;
     cfg_shadow.func_weight = shadow_weight;
   end
@@ -80,34 +80,36 @@ module hum_hs_tb #(
       .grant_t(hum_pkg::qm_grant_t),
       .done_t (hum_pkg::qm_grant_done_t)
   ) u_sched (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .host_id        (host_id),
-      .cfg            (cfg),
-      .cfg_shadow     (cfg_shadow),
-      .cfg_commit     (cfg_commit),
-      .commit_req     (commit_req),
-      .commit_ack     (commit_ack),
-      .q_nonempty     (q_nonempty),
-      .flr            (flr),
-      .desc_valid     (desc_valid),
-      .desc_func      (desc_func),
-      .desc_count     (desc_count),
-      .pcie_ret_valid (pcie_ret_valid),
-      .pcie_ret_cells (pcie_ret_cells),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .host_id          (host_id),
+      .cfg              (cfg),
+      .cfg_shadow       (cfg_shadow),
+      .cfg_commit       (cfg_commit),
+      .commit_req       (commit_req),
+      .commit_ack       (commit_ack),
+      .q_nonempty       (q_nonempty),
+      .flr              (flr),
+      .desc_valid       (desc_valid),
+      .desc_func        (desc_func),
+      .desc_count       (desc_count),
+      .pcie_ret_valid   (pcie_ret_valid),
+      .pcie_ret_cells   (pcie_ret_cells),
       .pcie_refund_valid(1'b0),
       .pcie_refund_cells('0),
-      .grant_valid    (grant_valid),
-      .grant_ready    (grant_ready),
-      .grant          (grant),
-      .withdraw       (withdraw),
-      .done_valid     (done_valid),
-      .done           (done),
-      .pcie_credit    (pcie_credit),
-      .pcie_take_valid(pcie_take_valid),
-      .pcie_take_cells(pcie_take_cells),
-      .desc_overflow  (desc_overflow),
-      .pcie_overflow  (pcie_overflow)
+      .desc_refund_valid(1'b0),
+      .desc_refund_func ('0),
+      .grant_valid      (grant_valid),
+      .grant_ready      (grant_ready),
+      .grant            (grant),
+      .withdraw         (withdraw),
+      .done_valid       (done_valid),
+      .done             (done),
+      .pcie_credit      (pcie_credit),
+      .pcie_take_valid  (pcie_take_valid),
+      .pcie_take_cells  (pcie_take_cells),
+      .desc_overflow    (desc_overflow),
+      .pcie_overflow    (pcie_overflow)
   );
 
 endmodule

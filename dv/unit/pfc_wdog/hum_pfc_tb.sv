@@ -91,14 +91,26 @@ module hum_pfc_tb
     input  logic [      H-1:0][CLASS_W-1:0] held_class,
     input  logic [      H-1:0][NCELL_W-1:0] held_cells,
     input  logic [      H-1:0]              held_rep,
+    input  logic [      H-1:0][NCELL_W-1:0] held_left,
+    input  logic [      H-1:0][ CELL_W-1:0] held_head,
     output logic [      H-1:0]              out_drop,
+    output logic [      H-1:0]              link_drop,
+    output logic [   CELL_W:0]              hr_early_cells,
     input  logic [      H-1:0]              slot_free_in,
     output logic [      H-1:0]              slot_free_out,
     output logic                            hr_out_valid,
     output logic [ PORT_W-1:0]              hr_out_port,
     output logic [CLASS_W-1:0]              hr_out_class,
     output logic [NCELL_W-1:0]              hr_out_cells,
-    output logic                            hr_out_rep
+    output logic                            hr_out_rep,
+
+    // REPLICATED HEADROOM CHARGES, AS ADMISSION HOLDS THEM
+    input  logic                                 rep_charge_valid,
+    input  logic [ PORT_W-1:0]                   rep_charge_port,
+    input  logic [CLASS_W-1:0]                   rep_charge_class,
+    input  logic [NCELL_W-1:0]                   rep_charge_cells,
+    output logic [      P-1:0][C-1:0][CNT_W-1:0] rep_cells,
+    output logic                                 rep_wrap
 );
 
   rx_cfg_t cfg;
@@ -160,6 +172,58 @@ module hum_pfc_tb
     end
   end
 
+  // Replicated headroom charges per pair, charged by the testbench and returned by
+  // the watchdog's replicated returns, which are registered once as admission does.
+  // A return beyond the charges is flagged.
+  logic     [P-1:0][C-1:0] rep_hr_charged;
+  logic                    rep_ret_valid;
+  acct_hr_t                rep_ret;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_ret_valid <= 1'b0;
+      rep_ret       <= '0;
+    end else begin
+      rep_ret_valid <= hr_out_valid && hr_out.rep;
+      rep_ret       <= hr_out;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_cells <= '0;
+      rep_wrap  <= 1'b0;
+    end else begin
+      for (int unsigned p = 0; p < P; p++) begin
+        for (int unsigned c = 0; c < C; c++) begin
+          logic [CNT_W:0] next;
+          next = {1'b0, rep_cells[p][c]};
+          if (rep_charge_valid && rep_charge_port == PORT_W'(p) &&
+              rep_charge_class == CLASS_W'(c)) begin
+            next = next + (CNT_W + 1)'(rep_charge_cells);
+          end
+          if (rep_ret_valid && rep_ret.port == PORT_W'(p) && rep_ret.tclass == CLASS_W'(c)) begin
+            if (next < (CNT_W + 1)'(rep_ret.ncells)) begin
+              rep_wrap <= 1'b1;
+              next = '0;
+            end else begin
+              next = next - (CNT_W + 1)'(rep_ret.ncells);
+            end
+          end
+          rep_cells[p][c] <= CNT_W'(next);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      for (int unsigned c = 0; c < C; c++) begin
+        rep_hr_charged[p][c] = (rep_cells[p][c] != '0);
+      end
+    end
+  end
+
   assign hr_out_port  = hr_out.port;
   assign hr_out_class = hr_out.tclass;
   assign hr_out_cells = hr_out.ncells;
@@ -203,7 +267,7 @@ module hum_pfc_tb
       .lossless_used   (lossless_used),
       .headroom_used   (port_hr_used),
       .rep_xoff        (rep_xoff),
-      .rep_hr_charged  ('0),
+      .rep_hr_charged  (rep_hr_charged),
       .xoff_req        (xoff_req),
       .q_nonempty      (q_nonempty),
       .deq_valid       (deq_valid),
@@ -223,13 +287,17 @@ module hum_pfc_tb
       .out_stall       (out_stall),
       .held_valid      (held_valid),
       .held_hr         (held_hr),
+      .held_left       (held_left),
+      .held_head       (held_head),
       .out_drop        (out_drop),
+      .link_drop       (link_drop),
       .slot_free_in    (slot_free_in),
       .slot_free_out   (slot_free_out),
       .hr_in_valid     (hr_valid),
       .hr_in           (hr_rel),
       .hr_out_valid    (hr_out_valid),
-      .hr_out          (hr_out)
+      .hr_out          (hr_out),
+      .hr_early_cells  (hr_early_cells)
   );
 
 endmodule

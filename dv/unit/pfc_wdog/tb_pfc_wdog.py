@@ -30,13 +30,15 @@ class PfcModel:
         self.used = [[0] * CLASSES for _ in range(PORTS)]
         self.hr = [[0] * CLASSES for _ in range(PORTS)]
         self.rep = [[0] * CLASSES for _ in range(PORTS)]
+        self.rep_hr = [[0] * CLASSES for _ in range(PORTS)]  # replicated headroom charges
         self.hyst = [[False] * CLASSES for _ in range(PORTS)]
 
     def update(self):
         for p in range(PORTS):
             for c in range(CLASSES):
-                rise = self.used[p][c] >= self.xoff_thr[p][c] or self.hr[p][c] > 0
-                fall = self.used[p][c] <= self.xon_thr[p][c] and self.hr[p][c] == 0
+                held = self.hr[p][c] > 0 or self.rep_hr[p][c] > 0
+                rise = self.used[p][c] >= self.xoff_thr[p][c] or held
+                fall = self.used[p][c] <= self.xon_thr[p][c] and not held
                 if not self.lossless[p][c]:
                     self.hyst[p][c] = False
                 elif rise:
@@ -71,7 +73,7 @@ class Tb:
         self.recovery = 16
         self.frames = [0] * QUEUES
         self.watch = [QueueWatch() for _ in range(QUEUES)]
-        self.ops = {"adm": [], "rel": [], "hr": []}
+        self.ops = {"adm": [], "rel": [], "hr": [], "rep": []}
         self.deq_queue = None
         self.flush_ready_rate = 0.5
         self.flush_delay = (3, 12)
@@ -90,8 +92,11 @@ class Tb:
         self.flr = 0  # functions in FLR, one bit each
         self.out_stall = [False] * HOSTS
         self.held = [None] * HOSTS  # (port, class, cells, replicated) of the frame being read
+        self.held_left = [None] * HOSTS  # its cells not yet read, all of them when None
+        self.held_head = [0] * HOSTS  # its head cell, which names a replicated frame
         self.moved = [False] * HOSTS  # its headroom went back early
         self.moved_hr = [None] * HOSTS
+        self.moved_head = [None] * HOSTS
         self.owed = [None] * HOSTS  # its own return, still to be dropped
         self.out_drop_seen = [0] * HOSTS
         self.out_events = []  # (cycle, host, "enter" or "leave")
@@ -110,7 +115,9 @@ class Tb:
                      "hr_valid", "hr_port", "hr_class", "hr_cells", "rep_xoff", "q_nonempty",
                      "deq_valid", "deq_qid", "deq_discard", "flush_ready", "flush_done_valid",
                      "flush_done_qid", "commit_req", "flr", "hr_rep", "out_stall", "held_valid",
-                     "held_port", "held_class", "held_cells", "held_rep", "slot_free_in"]:
+                     "held_port", "held_class", "held_cells", "held_rep", "slot_free_in",
+                     "held_left", "held_head", "rep_charge_valid", "rep_charge_port",
+                     "rep_charge_class", "rep_charge_cells"]:
             getattr(dut, name).value = 0
         dut.deq_ready.value = 1
         self.drive_settings()
@@ -142,10 +149,11 @@ class Tb:
         await FallingEdge(dut.clk)
         self.pfc.used = [[0] * CLASSES for _ in range(PORTS)]
         self.pfc.hr = [[0] * CLASSES for _ in range(PORTS)]
+        self.pfc.rep_hr = [[0] * CLASSES for _ in range(PORTS)]
         self.pfc.hyst = [[False] * CLASSES for _ in range(PORTS)]
         self.frames = [0] * QUEUES
         self.watch = [QueueWatch() for _ in range(QUEUES)]
-        self.ops = {"adm": [], "rel": [], "hr": []}
+        self.ops = {"adm": [], "rel": [], "hr": [], "rep": []}
         self.charges = {q: [] for q in range(QUEUES)}
         self.flush_active = None
         self.flush_valid_prev = 0
@@ -199,6 +207,10 @@ class Tb:
     def release(self, p, c, cells, pool=POOL_MIN):
         self.ops["rel"].append((p, c, cells, pool))
 
+    def charge_rep(self, p, c, cells):
+        """A replicated headroom charge, as admission gives it to a frame."""
+        self.ops["rep"].append((p, c, cells))
+
     def release_hr(self, p, c, cells, rep=False):
         self.ops["hr"].append((p, c, cells, rep))
 
@@ -218,6 +230,12 @@ class Tb:
         adm = self.ops["adm"].pop(0) if self.ops["adm"] else None
         rel = self.ops["rel"].pop(0) if self.ops["rel"] else None
         hr = self.ops["hr"].pop(0) if self.ops["hr"] else None
+        rep_charge = self.ops["rep"].pop(0) if self.ops["rep"] else None
+        dut.rep_charge_valid.value = int(rep_charge is not None)
+        if rep_charge:
+            p, c, cells = rep_charge
+            dut.rep_charge_port.value, dut.rep_charge_class.value = p, c
+            dut.rep_charge_cells.value = cells
         dut.adm_valid.value = int(adm is not None)
         if adm:
             p, c, cells, pool, with_hr, _ = adm
@@ -296,12 +314,17 @@ class Tb:
             p, c, cells, pool = rel
             if pool != POOL_HEADROOM:
                 self.pfc.used[p][c] -= cells
+        if rep_charge:
+            p, c, cells = rep_charge
+            self.pfc.rep_hr[p][c] += cells
         if hr:
             p, c, cells, rep_hr = hr
             owed = [h for h in range(HOSTS) if self.owed[h] == (p, c, cells, rep_hr)]
             if owed:
                 self.owed[owed[0]] = None  # the return of a frame whose headroom went early
-            elif not rep_hr:
+            elif rep_hr:
+                self.pfc.rep_hr[p][c] -= cells
+            else:
                 self.pfc.hr[p][c] -= cells
         self.output_model()
         self.pfc.update()
@@ -358,9 +381,10 @@ class Tb:
     # HOST OUTPUTS
     def drive_outputs(self):
         dut = self.dut
-        stall = held = port = tclass = cells = rep = 0
+        stall = held = port = tclass = cells = rep = left = head = 0
         for h in range(HOSTS):
             stall |= int(self.out_stall[h]) << h
+            head |= self.held_head[h] << (15 * h)
             if self.held[h]:
                 p, c, n, r = self.held[h]
                 held |= 1 << h
@@ -368,20 +392,24 @@ class Tb:
                 tclass |= c << (3 * h)
                 cells |= n << (7 * h)
                 rep |= int(r) << h
+                left |= (n if self.held_left[h] is None else self.held_left[h]) << (7 * h)
         dut.out_stall.value = stall
         dut.held_valid.value = held
         dut.held_port.value = port
         dut.held_class.value = tclass
         dut.held_cells.value = cells
         dut.held_rep.value = rep
+        dut.held_left.value = left
+        dut.held_head.value = head
         dut.slot_free_in.value = sum(v << h for h, v in enumerate(self.slot_in))
         self.slot_in = [0] * HOSTS
 
     def output_model(self):
-        """An output in drop mode returns the headroom of the unicast frame being read at
-        once, and the first matching return after that frame's last cell is dropped. A
-        replicated charge is not moved. Entry and exit are taken from the DUT here. The tests
-        check their timing against the tick rules."""
+        """An output in drop mode returns the headroom of the frame being read at once, and
+        the first matching return after that frame's last cell is dropped. A replicated
+        frame's charge goes back from one output only, and no other output reading the same
+        frame returns it again while that output's return is owed. Entry and exit are taken
+        from the DUT here. The tests check their timing against the tick rules."""
         drop = int(self.dut.out_drop.value)
         for h in range(HOSTS):
             now = drop >> h & 1
@@ -391,12 +419,18 @@ class Tb:
             if self.moved[h] and not self.held[h]:
                 self.moved[h] = False
                 self.owed[h] = self.moved_hr[h]
-            if now and self.held[h] and not self.held[h][3] and not self.moved[h] \
-                    and self.owed[h] is None:
+            taken = any(k != h and (self.moved[k] or self.owed[k] is not None)
+                        and self.moved_hr[k][3] and self.moved_head[k] == self.held_head[h]
+                        for k in range(HOSTS))
+            if now and self.held[h] and not self.moved[h] and self.owed[h] is None \
+                    and not (self.held[h][3] and taken):
                 self.moved[h] = True
                 self.moved_hr[h] = self.held[h]
+                self.moved_head[h] = self.held_head[h]
                 p, c, n, r = self.held[h]
-                if not r:
+                if r:
+                    self.pfc.rep_hr[p][c] -= n
+                else:
                     self.pfc.hr[p][c] -= n
 
     # WATCHDOG MODEL
@@ -818,18 +852,19 @@ def check_entry(tb, host, stall_start, limit, tick):
 async def test_wdog_stopped_output(dut):
     """Two stopped host outputs, each reading a frame with a headroom charge and with every
     queue empty: a unicast frame on port 0, class 1 and a replicated frame on port 1, class 2.
-    Each output enters drop mode within one tick of the limit, the unicast charge goes back
-    and XON follows, and the replicated charge stays with its frame. When the hosts read
-    again and the frames end, drop mode ends, the unicast frame's own return is dropped and
-    the replicated one is passed on."""
+    Each output enters drop mode within one tick of the limit, both charges go back and XON
+    follows on both pairs. When the hosts read again and the frames end, drop mode ends and
+    both frames' own returns are dropped."""
     tb = Tb(dut, seed=41)
     tick, limit = 300, 3
     tb.pfc.lossless[0][1] = True
     tb.pfc.lossless[1][2] = True
     await tb.start(tick=tick, limit=limit, recovery=2)
     tb.charge(0, 1, 72, POOL_HEADROOM, hr=True)
+    tb.charge_rep(1, 2, 40)
     await tb.run(40 + tb.rng.randrange(tick))
     assert int(dut.xoff_req.value) >> 1 & 1, "setup: no XOFF on port 0, class 1"
+    assert int(dut.xoff_req.value) >> 6 & 1, "setup: no XOFF on port 1, class 2"
 
     start = tb.k + 1
     tb.out_stall = [True, True]
@@ -839,8 +874,11 @@ async def test_wdog_stopped_output(dut):
     xon = [k for k, v in tb.xoff_dut_log[(0, 1)] if not v and k > entry[0]]
     assert xon and xon[0] - entry[0] <= XOFF_LATENCY, (
         f"XON {xon[:1]} after drop mode of output 0 at {entry[0]}")
+    xon_rep = [k for k, v in tb.xoff_dut_log[(1, 2)] if not v and k > entry[1]]
+    assert xon_rep and xon_rep[0] - entry[1] <= XOFF_LATENCY + 1, (
+        f"XON {xon_rep[:1]} after drop mode of output 1 at {entry[1]}")
     early = [e[1:] for e in tb.hr_out if e[0] > start]
-    assert early == [(0, 1, 72, False)], f"early returns {early}"
+    assert sorted(early) == [(0, 1, 72, False), (1, 2, 40, True)], f"early returns {early}"
     tb.check_watchdog()
     assert not any(tb.out_events[i][2] == "leave" for i in range(len(tb.out_events))), \
         "drop mode ended while the hosts were stopped"
@@ -871,12 +909,12 @@ async def test_wdog_stopped_output(dut):
     tb.release_hr(1, 2, 40, rep=True)
     await tb.run(10)
     late = [e[1:] for e in tb.hr_out if e[0] > mark]
-    assert late == [(1, 2, 40, True)], f"returns passed on at the frames' ends: {late}"
+    assert late == [], f"returns passed on at the frames' ends: {late}"
 
-    # The accounts are whole again: a new charge and its return raise and lower XOFF, and a
-    # further replicated return of the same size passes.
+    # The accounts are whole again: new charges and their returns raise and lower XOFF.
     mark = tb.k
     tb.charge(0, 1, 5, POOL_HEADROOM, hr=True)
+    tb.charge_rep(1, 2, 40)
     await tb.run(10)
     tb.release_hr(0, 1, 5)
     tb.release_hr(1, 2, 40, rep=True)
@@ -886,6 +924,7 @@ async def test_wdog_stopped_output(dut):
     await settle(tb)
     tb.xoff_latencies((0, 1))
     assert not int(dut.xoff_req.value), "XOFF left raised"
+    assert not int(dut.rep_wrap.value), "a replicated charge was returned twice"
     dut._log.info("stopped outputs: drop mode %d and %d cycles after the stall began, XON %d "
                   "cycles after drop mode", entry[0] - start, entry[1] - start, xon[0] - entry[0])
 
@@ -940,27 +979,192 @@ async def test_wdog_output_rules(dut):
 @cocotb.test()
 async def test_wdog_shared_replicated(dut):
     """Two stopped links read copies of one replicated frame that holds a replicated
-    headroom charge. Neither moves the charge, which belongs to the frame, and the frame's
-    one return passes once when its last copy ends."""
+    headroom charge. Only one of them returns the charge early, so the pair's count never
+    wraps, XON follows, and the frame's one own return is dropped when its last copy ends.
+    A second frame of the same size read by one of the links afterwards is returned early
+    in turn."""
     tb = Tb(dut, seed=43)
     tick, limit = 200, 2
     tb.pfc.lossless[0][3] = True
     await tb.start(tick=tick, limit=limit, recovery=1)
+    tb.charge_rep(0, 3, 40)
     await tb.run(30)
+    assert int(dut.xoff_req.value) >> 3 & 1, "setup: no XOFF on port 0, class 3"
     start = tb.k + 1
     tb.out_stall = [True, True]
     tb.held = [(0, 3, 40, True), (0, 3, 40, True)]
+    tb.held_head = [1234, 1234]
     await tb.run(tick * (limit + 2))
-    for h in range(HOSTS):
-        check_entry(tb, h, start, limit, tick)
-    assert not [e for e in tb.hr_out if e[0] > start], f"returns moved {tb.hr_out}"
+    entry = [check_entry(tb, h, start, limit, tick) for h in range(HOSTS)]
+    early = [e[1:] for e in tb.hr_out if e[0] > start]
+    assert early == [(0, 3, 40, True)], f"early returns {early}"
+    xon = [k for k, v in tb.xoff_dut_log[(0, 3)] if not v and k > start]
+    assert xon and xon[0] - max(entry) <= XOFF_LATENCY + 1, (
+        f"XON {xon[:1]} after drop mode at {entry}")
+    assert not int(dut.rep_wrap.value), "the replicated charge was returned twice"
+
+    # Host 0 ends its copy first. The frame's return comes only when host 1 ends the last
+    # copy, and it is dropped.
+    tb.out_stall = [False, True]
+    tb.held = [None, (0, 3, 40, True)]
+    await tb.run(50)
+    assert len([e for e in tb.hr_out if e[0] > start]) == 1, "host 1 returned the charge again"
     tb.out_stall = [False, False]
     tb.held = [None, None]
     await tb.run(tick + 5)
     mark = tb.k
     tb.release_hr(0, 3, 40, rep=True)
     await tb.run(10)
+    assert [e[1:] for e in tb.hr_out if e[0] > mark] == [], "the frame's own return passed"
+
+    # A new frame on a stopped link returns its charge early, and its own return is dropped.
+    tb.charge_rep(0, 3, 40)
+    await tb.run(10)
+    mark = tb.k
+    tb.out_stall = [False, True]
+    tb.held = [None, (0, 3, 40, True)]
+    tb.held_head = [0, 2001]
+    await tb.run(tick * (limit + 2))
     assert [e[1:] for e in tb.hr_out if e[0] > mark] == [(0, 3, 40, True)]
+    tb.out_stall = [False, False]
+    tb.held = [None, None]
+    await tb.run(tick + 5)
+    mark = tb.k
+    tb.release_hr(0, 3, 40, rep=True)
+    await tb.run(10)
+    assert [e[1:] for e in tb.hr_out if e[0] > mark] == [], "the second frame's return passed"
+    await settle(tb)
+    assert int(dut.rep_cells.value) == 0, "replicated charges left in the pair's count"
+    assert not int(dut.rep_wrap.value), "a replicated charge was returned twice"
+    tb.xoff_latencies((0, 3))
+    tb.check_watchdog()
+
+
+@cocotb.test()
+async def test_wdog_replicated_last_copy(dut):
+    """A stopped link reads the last copy of a replicated frame that holds the replicated
+    headroom charge of pair (0, 3), while a co-tenant's queue of class 3 drains a frame every
+    few cycles. Once the link is in drop mode, XOFF of the pair must fall within the PFC
+    latency, so the partner sends the co-tenant's frames again, and the co-tenant's queue
+    never enters drop mode."""
+    tb = Tb(dut, seed=45)
+    tick, limit = 200, 2
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    cotenant = 5 * CLASSES + 3
+    tb.charge_rep(0, 3, 72)
+    tb.add_frames(cotenant, 10000)
+    await tb.run(30)
+
+    def drain(tb):
+        if tb.k % 5 == 0:
+            tb.dequeue(cotenant)
+
+    start = tb.k + 1
+    tb.out_stall = [True, False]
+    tb.held = [(0, 3, 72, True), None]
+    tb.held_head = [777, 0]
+    await tb.run(tick * (limit + 2), drain)
+    entry = check_entry(tb, 0, start, limit, tick)
+    xon = [k for k, v in tb.xoff_dut_log[(0, 3)] if not v and k > start]
+    assert xon and xon[0] - entry <= XOFF_LATENCY + 1, (
+        f"XOFF of pair (0, 3) held by the stopped link's last copy: XON {xon[:1]}, "
+        f"drop mode at {entry}")
+    await tb.run(tick * 4, drain)
+    assert not tb.drop_seen[cotenant], "the co-tenant's queue entered drop mode"
+    assert not int(dut.xoff_req.value) >> 3 & 1, "XOFF of pair (0, 3) raised again"
+    tb.out_stall = [False, False]
+    tb.held = [None, None]
+    await tb.run(tick + 5, drain)
+    mark = tb.k
+    tb.release_hr(0, 3, 72, rep=True)
+    await tb.run(10, drain)
+    assert [e[1:] for e in tb.hr_out if e[0] > mark] == [], "the frame's own return passed"
+    assert not int(dut.rep_wrap.value), "the replicated charge was returned twice"
+    tb.frames[cotenant] = 0
+    await settle(tb)
+    tb.check_watchdog()
+    dut._log.info("last replicated copy on a stopped link: drop mode %d cycles after the "
+                  "stall, XON %d cycles later", entry - start, xon[0] - entry)
+
+
+@cocotb.test()
+async def test_wdog_early_cells(dut):
+    """Host 0 stops inside a unicast headroom frame of 72 cells with 50 left to read, and
+    host 1 inside the last copy of a replicated frame of 30 cells. From the cycle each early
+    return leaves the pools, hr_early_cells must count the frame's cells that are not free,
+    a unicast cell being free three cycles after its read, a replicated frame's cells until
+    its own return is dropped. No cell may be in a pool and in the count at once, and no cell
+    may be out of both before it is free."""
+    tb = Tb(dut, seed=46)
+    tick, limit = 200, 2
+    tb.pfc.lossless[0][1] = True
+    tb.pfc.lossless[1][2] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    tb.charge(0, 1, 72, POOL_HEADROOM, hr=True)
+    tb.charge_rep(1, 2, 30)
+    await tb.run(20)
+    tb.out_stall = [True, True]
+    tb.held = [(0, 1, 72, False), (1, 2, 30, True)]
+    tb.held_left = [50, 30]
+    tb.held_head = [100, 200]
+    left_log = []  # host 0's cells left to read, by cycle
+    rep_done = {"at": None}  # cycle the replicated frame's own return was dropped
+    failures = []
+
+    def check(tb):
+        left_log.append(tb.held_left[0] if tb.held[0] else 0)
+        pool = int(dut.port_hr_used.value) >> (16 * 1) & 0xFFFF
+        rep_pool = int(dut.rep_cells.value) >> (16 * (CLASSES + 2)) & 0xFFFF
+        early = int(dut.hr_early_cells.value)
+        # Host 0's cells not free: those left to read three cycles ago or later.
+        unfree0 = left_log[-3] if len(left_log) >= 3 else 72
+        unfree1 = 30 if rep_done["at"] is None else 0
+        if pool and rep_pool:
+            want = 0
+        elif pool:
+            want = unfree1
+        elif rep_pool:
+            want = unfree0
+        else:
+            want = unfree0 + unfree1
+        if early != want and len(failures) < 5:
+            failures.append(f"cycle {tb.k}: hr_early_cells {early}, pools hold "
+                            f"{pool} + {rep_pool}, cells not free {unfree0} + {unfree1}")
+
+    await tb.run(tick * (limit + 2), check)
+    assert not failures, "\n".join(failures)
+    assert int(dut.hr_early_cells.value) == 50 + 30, (
+        f"hr_early_cells {int(dut.hr_early_cells.value)} with 50 + 30 cells held")
+
+    # Host 0 reads a cell every other cycle to its end, and host 1 ends its copy.
+    tb.out_stall = [False, False]
+    tb.held[1] = None
+
+    def read(tb):
+        if tb.held[0] and tb.k % 2 == 0:
+            tb.held_left[0] -= 1
+            if tb.held_left[0] == 0:
+                tb.held[0] = None
+                tb.held_left[0] = None
+        check(tb)
+
+    await tb.run(120, read)
+    assert tb.held[0] is None, "setup: host 0 did not finish"
+    assert not failures, "\n".join(failures)
+    assert int(dut.hr_early_cells.value) == 30, "the replicated frame left the count early"
+
+    # The frames' own returns come back and are dropped. The replicated frame's cells then
+    # belong to the walker's reclaim count.
+    tb.release_hr(0, 1, 72)
+    tb.release_hr(1, 2, 30, rep=True)
+    await tb.run(3, check)
+    rep_done["at"] = tb.k
+    await tb.run(20, check)
+    assert not failures, "\n".join(failures)
+    assert int(dut.hr_early_cells.value) == 0, "cells left in hr_early_cells"
+    assert not [e for e in tb.hr_out if e[0] > rep_done["at"] - 3], "an own return passed"
+    await tb.run(tick * 2)
     tb.check_watchdog()
 
 

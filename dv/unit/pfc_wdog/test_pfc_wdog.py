@@ -13,7 +13,8 @@ def test_pfc_wdog():
     run(
         name="pfc/pfc_wdog",
         toplevel="hum_pfc_tb",
-        sources=rtl("hum_pkg.sv", "hum_ram_1r1w.sv", "hum_acct.sv", "hum_pfc_wdog.sv")
+        sources=rtl("hum_pkg.sv", "hum_ram_1r1w.sv", "hum_acct.sv", "hum_pfc_link.sv",
+                 "hum_pfc_wdog.sv")
         + [HERE / "hum_pfc_tb.sv"],
         test_module="tb_pfc_wdog",
         test_dir=BUILD / "pfc" / "pfc_wdog",

@@ -20,6 +20,8 @@ EGRESS_FRAMES = 8
 CELL_BYTES = 128
 DATA_W = 1024
 KEEP_W = 128
+QUEUE_W = 12
+CELL_W = 15
 RD_LAT = 3
 COPY_LAT = 2
 RETIRE_LAG = 200  # cycles from a frame's last beat until its context entry retires
@@ -155,7 +157,18 @@ class Bench:
         self.rd_count = 0
         self.beats = [0] * HOSTS
         self.errors = self.cb.errors
-        self.flr = set()  # functions in FLR
+        self.flr = set()  # functions whose waiting frames are discarded
+        # Hosts in link drop mode, and the functions really in FLR when a test sets
+        # them apart. Discards of other functions are link discards, each reported with
+        # its queue and length.
+        self.link_hosts = set()
+        self.flr_real = None
+        self.expect_link = Counter()
+        self.got_link = Counter()
+        self.held_left_seen = 0
+        # Cells read on each host since its last read of a last cell, and their frame
+        self.host_read = [0] * HOSTS
+        self.host_frame = [None] * HOSTS
         self.dropped = 0
         self.dropped_replicated = 0
         # PCIe credit the grant engine took for frames discarded in a context
@@ -303,9 +316,10 @@ class Bench:
             dut.deq_discard.value = int(pd.discard)
 
         mask = 0
-        for func in self.flr:
+        for func in (self.flr if self.flr_real is None else self.flr_real):
             mask |= 1 << func
         dut.flr.value = mask
+        dut.link_drop.value = sum(1 << h for h in self.link_hosts)
 
         if not self.query_held and self.cycle % 16 == 0:
             started = [pd.func for q in self.expect_host for pd in q if pd.started]
@@ -416,6 +430,8 @@ class Bench:
             else:
                 data = self.cb.data[ptr]
                 self.read_started(tag, frame, v(dut.rd_last))
+                self.host_read[tag] = 0 if v(dut.rd_last) else self.host_read[tag] + 1
+                self.host_frame[tag] = frame
                 if v(dut.rd_free) != int(frame.copies == 1):
                     self.errors.append(f"cell {ptr}: free flag with {frame.copies} copies")
                 if v(dut.rd_last) != int(ptr == frame.cells[-1]):
@@ -514,6 +530,12 @@ class Bench:
             self.got_rel[key] += 1
             if self.got_rel[key] > self.due_rel[key] and not self.early_release(key):
                 self.errors.append(f"cycle {self.cycle}: release {key} before its copy left")
+        events = v(dut.link_discard_valid)
+        for h in range(HOSTS):
+            if events >> h & 1:
+                qid = v(dut.link_discard_qid) >> (h * QUEUE_W) & ((1 << QUEUE_W) - 1)
+                length = v(dut.link_discard_len) >> (h * 14) & 0x3FFF
+                self.got_link[(h, qid, length)] += 1
         if v(dut.refund_valid):
             host = v(dut.refund_host)
             if host >= HOSTS:
@@ -573,6 +595,8 @@ class Bench:
         tclass = int(dut.held_tclass.value)
         ncells = int(dut.held_ncells.value)
         rep = int(dut.held_rep.value)
+        left = int(dut.held_left.value)
+        head = int(dut.held_head.value)
         for h in range(HOSTS):
             reading = [pd for pd in self.expect_host[h] if pd.started and not pd.read_end]
             if len(reading) > 1:
@@ -583,6 +607,19 @@ class Bench:
                 self.errors.append(f"cycle {self.cycle}: host {h} held_valid {got}, the model "
                                    f"{'has' if want else 'has no'} started headroom frame")
                 continue
+            # A frame is being read from its first read to the read of its last cell.
+            got_left = left >> (7 * h) & 0x7F
+            frame = self.host_frame[h]
+            want_left = len(frame.cells) - self.host_read[h] if self.host_read[h] else 0
+            if got_left != want_left:
+                self.errors.append(f"cycle {self.cycle}: host {h} held_left {got_left}, "
+                                   f"{want_left} cells left to read")
+            elif want_left:
+                got_head = head >> (CELL_W * h) & ((1 << CELL_W) - 1)
+                if got_head != frame.cells[0]:
+                    self.errors.append(f"cycle {self.cycle}: host {h} held_head {got_head}, "
+                                       f"frame {frame.uid} begins at {frame.cells[0]}")
+                self.held_left_seen += 1
             if want:
                 f = want[0].frame
                 seen = (port >> h & 1, tclass >> (3 * h) & 7, ncells >> (7 * h) & 0x7F,
@@ -616,6 +653,7 @@ class Bench:
                 if not pd.started:
                     pd.start_cycle = self.cycle
                 pd.started = True
+
                 if last and frame.copies == 1:
                     pd.read_end = True
                 return
@@ -632,6 +670,7 @@ class Bench:
                     self.dropped += 1
                     self.dropped_replicated += 1
                     self.expect_refund[h] += len(frame.cells)
+                    self.link_discard(pd)
                     self.copy_gone(pd)
                     return
         self.errors.append(f"frame {frame.uid}: copy end with no read, flush or waiting copy")
@@ -680,10 +719,17 @@ class Bench:
         queue.remove(pd)
         self.dropped += 1
         self.expect_refund[pd.host] += len(pd.frame.cells)
+        self.link_discard(pd)
         if self.early[early]:
             self.early[early] -= 1
         else:
             self.copy_gone(pd)
+
+    def link_discard(self, pd):
+        """A context discard of a function not in FLR is reported as a link discard."""
+        real = self.flr if self.flr_real is None else self.flr_real
+        if pd.func not in real:
+            self.expect_link[(pd.host, pd.qid, pd.frame.length)] += 1
 
     def check_beat(self, h, data, keep, last, func, tclass, length, ecn):
         self.beats[h] += 1
@@ -725,7 +771,8 @@ async def reset(dut):
     Clock(dut.clk, 10, unit="ns").start()
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
-                 "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "inflight_func"):
+                 "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "link_drop",
+                 "inflight_func"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -768,6 +815,8 @@ async def run_bench(bench, limit, window=None):
     assert bench.credit == [EGRESS_FRAMES] * HOSTS, f"slot credits {bench.credit}"
     assert bench.got_refund == bench.expect_refund, \
         f"PCIe refunds {bench.got_refund}, cells of discarded frames {bench.expect_refund}"
+    assert bench.got_link == bench.expect_link, \
+        f"link discard events {dict(+bench.got_link)}, model {dict(+bench.expect_link)}"
     assert not +bench.early, f"accounts released for chains never returned: {+bench.early}"
     assert not +bench.early_hr, f"headroom returned for chains never returned: {+bench.early_hr}"
     reclaim = int(bench.dut.reclaim_cells.value)
@@ -1148,3 +1197,44 @@ async def flush_jumbo_retire_wait(dut):
     assert rate >= 0.83, f"host 0 at {rate:.3f} frames per cycle"
     bench.ready_prob[1] = 1.0
     await run_bench(bench, 200000)
+
+
+@cocotb.test()
+async def link_drop_discards(dut):
+    """Host 1 stops inside a frame and its link enters drop mode, with no function in
+    FLR. Its waiting frames, unicast and replicated, are discarded, and each discard is
+    reported once on host 1 with its queue and length, which also returns its RX
+    descriptor. Frames of host 0 are never reported. The link then leaves drop mode and
+    the host drains."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, 23, frames=300, copy_prob=0.3, discard_prob=0.02, ready_prob=ready,
+                 lengths=[(300, 3000)])
+    bench.spread = True
+    bench.flr_real = set()
+    await step_bench(bench, 600)
+    waiting = [pd for pd in bench.expect_host[1] if not pd.started]
+    assert len(waiting) >= 4, f"setup: {len(waiting)} frames wait in host 1"
+    # New frames go to host 0 only while host 1 is in drop mode.
+    bench.hosts = [0]
+    bench.copy_prob = 0.0
+    bench.link_hosts = {1}
+    bench.flr = set(range(FUNCS_PER_HOST, 2 * FUNCS_PER_HOST))
+    await step_bench(bench, 200)
+    left = [pd.frame.uid for pd in bench.expect_host[1] if not pd.started]
+    dut._log.info("%d frames of host 1 discarded in link drop mode, %d of them replicated "
+                  "copies, %d link discard events", bench.dropped, bench.dropped_replicated,
+                  sum(bench.got_link.values()))
+    assert not left, f"frames {left} still wait behind the stopped frame in drop mode"
+    assert bench.dropped_replicated > 0, "setup: no replicated copy was discarded"
+    assert sum(bench.got_link.values()) == bench.dropped > 0, \
+        f"{sum(bench.got_link.values())} link discard events for {bench.dropped} discards"
+    assert all(h == 1 for h, _, _ in bench.got_link), "a link discard reported on host 0"
+    bench.link_hosts = set()
+    bench.flr = set()
+    bench.hosts = list(range(HOSTS))
+    bench.copy_prob = 0.3
+    bench.ready_prob[1] = 0.6
+    await run_bench(bench, 300000)
+    assert bench.held_left_seen > 0, "setup: no frame was read"
