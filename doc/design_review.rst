@@ -781,11 +781,18 @@ specification.
        its one charge twice, the pair's replicated count wrapped, and XOFF of
        the pair then stayed up.
      - Critical
-     - A replicated charge is never returned early. A stopped link reading
-       the last copy of such a frame still holds XOFF of its pair until the
-       host reads (Known issues).
-     - Watchdog unit test ``test_wdog_shared_replicated`` (two returns for one
-       frame before the fix).
+     - A replicated charge is returned early by one stopped link only. A link
+       does not move a replicated frame while another link holds a moved,
+       owed or unsent return of the same head cell, and the lower link wins in
+       one cycle. The frame's one own return is dropped later, after which
+       the frame is back in its pair's count and may be moved again.
+     - Watchdog unit tests ``test_wdog_shared_replicated`` (two returns for
+       one frame in the first form of the fix, none before this one),
+       ``test_wdog_replicated_last_copy`` (a co-tenant queue of the pair
+       drains while a stopped link reads the last copy: XON must follow drop
+       mode within the PFC latency and the co-tenant never enters drop mode)
+       and ``test_wdog_stopped_output``. Before this fix XOFF of the pair
+       stayed up for the whole stall in the second test.
    * - 62
      - A host that takes one beat per tick is never judged by the first link
        rule, so headroom frames in its output hold XOFF of their pair for
@@ -821,10 +828,16 @@ specification.
        rule only the physical-cell check of step 1 stops an overrun, and it
        counts a lossless drop.
      - Critical
-     - Not changed yet. Proposed: move the charge to a per-host account of
-       stopped outputs that the SHARED test counts, instead of returning it.
-       Listed as a known issue.
-     - None yet.
+     - The watchdog counts the cells of frames whose headroom it returned
+       early in ``hr_early_cells``, from the cycle the charge leaves the pool
+       until each cell is back in the free count (a replicated frame until its
+       own return), and admission's SHARED test adds it like ``reclaim``.
+     - Watchdog unit test ``test_wdog_early_cells`` checks in every cycle that
+       no cell is in a pool and in the count at once and that none is out of
+       both before it is free, for a unicast frame read cell by cell and a
+       replicated last copy. With the count held at zero, as before the fix,
+       it fails at the first cycle after the early return (0 counted, 50 +
+       30 cells held).
    * - 65
      - The flush assertion restarts its count whenever the offered queue
        changes, which is every cycle while the watchdog and an FLR both ask,
@@ -839,9 +852,13 @@ specification.
        are counted by no statistics event, and no register shows the link's
        drop mode.
      - Minor
-     - Not changed yet. Proposed: count them as watchdog drops of their queue
-       and show the link mode in ``WDOG_STATUS``. Listed as a known issue.
-     - None yet.
+     - The watchdog brings out ``link_drop`` per host, and the read engine
+       reports each such discard with its queue and length
+       (``link_discard``), for the statistics to count as a watchdog drop and
+       for ``WDOG_STATUS`` to show.
+     - Read engine unit test ``link_drop_discards`` (every discard of a
+       stopped link in drop mode reported once, on its host, with its queue
+       and length, against the model; none before the fix).
    * - 67
      - A watchdog flush waits for the FLR flush in progress, which reads at
        the walker's pace through the chain slots. An FLR flush of 40 jumbo
@@ -874,10 +891,11 @@ specification.
        mode keeps the RX descriptor its grant took, so the function's
        descriptor count stays one low per such frame until its next FLR.
      - Major
-     - Not changed yet. Proposed: refund the descriptor like the PCIe credit
-       of row 55. Argued from the design, no test shows it. Listed as a known
-       issue.
-     - None yet.
+     - The ``link_discard`` event of a function not in FLR returns one
+       descriptor to that function's count in its host scheduler
+       (``desc_refund``), like a return pulse of one.
+     - Read engine unit test ``link_drop_discards`` (one event per discard,
+       which carries the refund). Not shown at the top level.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

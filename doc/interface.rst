@@ -977,7 +977,20 @@ Credit returns
   host ``h`` returns its ``ceil(len/128)`` cells of PCIe credit to ``h``. The
   return is added like a return pulse, one to four cycles after the discard,
   and a return pulse in the same cycle is added as well. A flushed frame took
-  no credit and returns none.
+  no credit and returns none. A frame that a link's drop mode discards
+  returns its PCIe credit in the same way.
+* A frame that a link's drop mode discards, of a function not in FLR, also
+  returns the one RX descriptor its grant took. The descriptor is added to
+  the function's count two cycles after the discard, in the cycle after its
+  ``link_discard_valid`` event, like a return pulse of one, and a return pulse
+  or a grant's dequeues in the same cycle also take effect. A frame of a
+  function in FLR returns no descriptor, because the FLR clears the count.
+  No register shows the count. A testbench reads it back at the ports as the
+  frames the function can still be sent: after the link leaves drop mode, a
+  function that has posted ``n`` descriptors receives ``n`` frames less those
+  delivered to its host, the discarded ones not counted. In simulation the
+  count is ``g_host[h].u_sched.desc_cnt[l]`` in ``hum_top``, for local
+  function ``l`` of host ``h``.
 * Returns are taken from the first cycle after ``rst_n`` rises, including the
   initialization sweep. A descriptor return for a function in FLR is counted
   and then cleared when the FLR completes. A return in the cycle in which
@@ -1075,23 +1088,39 @@ In drop mode of link ``h``:
 
 * every frame granted to the link whose first cell has not been read is
   discarded as an FLR discards it, and so is every frame granted to the link
-  later while it stays in drop mode. Its charges and cells are returned, its
-  PCIe credit is returned to the host as for an FLR discard, and it is not
-  counted in the statistics,
+  later while it stays in drop mode. Its charges and cells are returned, and
+  its PCIe credit is returned to the host as for an FLR discard. If its
+  function is not in FLR, the discard is reported (see below) and its RX
+  descriptor is returned,
 * the frame whose cells the link has begun to read is sent whole when the host
-  reads again, because its first beats are already on the link. If it is a
-  unicast frame in the HEADROOM pool, its headroom charge is returned in the
-  first cycle of drop mode in which no other headroom return is made, and XON
-  of its pair follows within 4 cycles of that unless another charge holds it.
-  The charge is not returned again when the frame's last cell is read. A
-  replicated headroom charge belongs to the frame, whose copies can be read
-  by several stopped links, so it is not returned early,
+  reads again, because its first beats are already on the link. If it holds a
+  headroom charge, unicast or replicated, the charge is returned in the first
+  cycle of drop mode in which no other headroom return is made, and XON of
+  its pair follows within 4 cycles of that unless another charge holds it.
+  The frame's own return, when its last cell is read (unicast) or its last
+  copy ends (replicated), is then dropped. Returns of equal size for one pair
+  are interchangeable, so the first such return after the frame's end is the
+  one dropped,
+* a replicated frame can be read by several stopped links at once. Only one
+  of them returns its charge, and no other link returns it again until that
+  link's dropped return has put the frame back in its pair's count, so a
+  charge never goes back twice,
 * frames whose cells have all been read hold no headroom and are sent whole
   when the host reads again.
 
-The cells of the frame being read stay in the buffer, outside every pool,
-until the host reads them, which is at most 72 cells per link. The physical
-check of admission step 1 keeps them from overrunning the buffer. The MIN and
+**Early cells.** The cells of a frame whose headroom charge went back early
+stay in the buffer, outside every pool, until the host reads them, at most 72
+cells per link. The watchdog counts them in ``hr_early_cells``, which
+admission's SHARED test adds as it adds ``reclaim``. A frame enters the count
+in the cycle its charge leaves ``headroom_used`` or ``rep_hr_cells``, two
+cycles after the return. A unicast cell leaves the count in the cycle it is
+back in the cell buffer's free count, three cycles after its read, so no cell
+is counted in a pool and in ``hr_early_cells`` at once, and none is out of
+both before it is free. A replicated frame's cells are freed only when its
+last copy ends, and they leave the count two cycles after the frame's own
+return reaches the watchdog. The reclaim walker takes the chain a few cycles
+before that return, and the cells are counted twice in those cycles, which
+errs on the safe side. The MIN and
 SHARED charges of the frames left on the link still count in
 ``lossless_used`` until they leave, so an XOFF threshold below them (at most
 72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
@@ -1104,7 +1133,28 @@ The output leaves drop mode at the end of the first tick that is not stalled,
 which needs the host to take a beat and the frame being read to end. A frame
 granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
-free. Drop mode of a link is not shown in ``WDOG_STATUS`` or ``INT_STATUS``.
+free.
+
+**Link drop mode and its discards.** ``link_drop[h]`` is high while link ``h``
+is in drop mode. Each frame that the link's drop mode discards, of a function
+not in FLR, is reported once, one cycle after its discard, with its queue and
+length (``link_discard_valid[h]``, ``link_discard_qid[h]``,
+``link_discard_len[h]``), at most one in any cycle. The statistics count it as
+a watchdog drop of its queue. A frame of a function in FLR is discarded as
+the FLR discards it and is not reported. The same event returns the frame's
+RX descriptor to its function, as described in `Credit returns`_.
+
+**Early returns under load.** An early return waits for a cycle in which no
+other headroom return is made. Headroom returns come one per frame that holds
+a charge, and frames arrive at most at the line rate of both ports, 0.8267
+frames per cycle at 360 MHz. Returns can therefore be back to back only while
+charges taken earlier are returned. With ``H`` headroom cells and ``S``
+replicated share cells over all lossless pairs, each charge holding at least
+one cell, a run of back-to-back returns lasts at most ``(H + S) / (1 -
+0.8267)`` cycles, and the early returns of all stopped links are made within
+that many cycles plus one per link. At the defaults with every pair lossless
+(16 pairs of 416 headroom cells and 256 share cells) the bound is 62,043
+cycles, 172 us, which is within one tick of 65,536 cycles.
 
 **Settings for isolation.** Isolation on a lossless priority needs the
 watchdog. With ``WDOG_LIMIT`` at zero a stalled host keeps its headroom
@@ -1657,18 +1707,8 @@ Known issues
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too. A head that waits for a full replicated share or for PDs holds
   every replicated frame behind it for up to one watchdog tick.
-* Drop mode of a host link does not return a replicated headroom charge. If
-  a stopped link is reading the last copy of a replicated frame with such a
-  charge, XOFF of its pair stays up until the host reads again.
-* The cells of a unicast frame whose headroom charge drop mode returned early
-  stay in the buffer outside every pool, up to 72 per stopped link, and only
-  the physical check of admission step 1 covers them.
 * Drop mode of a host link is not visible in the registers, and the frames it
   discards of functions not in FLR are counted by no statistics counter.
-* A frame discarded by drop mode of a host link keeps the RX descriptor that
-  its grant took, and the DMA engine never returns it, so the function's
-  descriptor count stays one lower for each such frame until the function's
-  next FLR. A function can run out of descriptors this way.
 * A frame of a function that enters FLR is sent whole if a read context has
   already begun to read it, even when its first beat has not yet left on the
   link. These are the frame being read on each host link and port and the

@@ -383,6 +383,15 @@ Read engine and host schedulers
   TX the same pulse returns the cells to the budget of port
   ``pcie_refund_host`` (see ``pcie_credit[p]`` under Transmit contracts).
 
+``link_discard[h]`` (pulse, ``link_discard_qid[h]``, ``link_discard_len[h]``)
+  The queue and length of a PD that a read context discarded while its host
+  link was in drop mode, registered like ``pcie_refund``, when the PD's
+  function is not in the read engine's ``flr``. The top routes it to the host
+  scheduler of ``h`` as ``desc_refund`` with the queue's function, which adds
+  one descriptor to that function's count in the cycle after, and to the
+  statistics as a watchdog drop of the queue. The TX read engine ties
+  ``link_drop`` low and leaves these outputs open.
+
 Read engine and accounts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -570,10 +579,13 @@ address.
   and return handling below, each host has five flags, an 8-bit tick count, a
   slot count and one kept return in flops, and no RAM.
 
-``out_drop[h]`` (level, to the top)
-  The top ORs it into the RX read engine's ``flr`` for every function of host
-  ``h``, so the context's FLR scan discards the host's PDs that have not
-  started and its cursor loads none.
+``out_drop[h]``, ``link_drop[h]`` (levels, to the top)
+  The same flag. ``out_drop`` goes to the RX read engine's ``link_drop``,
+  which ORs it into the ``flr`` of every context ``h`` sees for the functions
+  of host ``h``, so the context's FLR scan discards the host's PDs that have
+  not started and its cursor loads none. The read engine keeps the real
+  ``flr`` apart to tell link discards from FLR discards. ``link_drop`` goes to
+  the statistics for ``WDOG_STATUS``.
 
 ``slot_free_in[h]`` (pulse, from the read engine) and ``slot_free_out[h]`` (pulse, to the queue manager)
   A discarded PD at the head of a stopped context pops at once and returns its
@@ -584,10 +596,11 @@ address.
   the kept slots go back one per cycle, in cycles with no slot from the read
   engine.
 
-``held_valid[h]``, ``held_hr[h]`` (from the RX read engine)
-  The PD at the context's read index has started and carries ``hr_frame``, and
-  the headroom return that its last cell will bring (``acct_hr_t``, with
-  ``rep`` set for a replicated copy).
+``held_valid[h]``, ``held_hr[h]``, ``held_left[h]``, ``held_head[h]`` (from the RX read engine)
+  The PD at the context's read index has started and carries ``hr_frame``, the
+  headroom return that its last cell will bring (``acct_hr_t``, with ``rep``
+  set for a replicated copy), its cells not yet read (zero when no PD has
+  started) and its head cell, which names a replicated frame across contexts.
 
 ``hr_in`` (pulse, from the read engine) and ``hr_out`` (pulse, to the accounts and admission)
   Headroom returns pass through the watchdog combinationally, so their timing
@@ -599,9 +612,31 @@ address.
   ``rep``) is dropped. A return of equal pair and size from another frame is
   interchangeable with it, so the accounts end the same whichever is dropped,
   and a return read before the frame ended is never taken for it. A host
-  takes no new move while its previous one is moved, owed or unsent. A held
-  replicated copy is not moved, because copies of one frame on several
-  stopped outputs would each return the frame's one charge.
+  takes no new move while its previous one is moved, owed or unsent.
+
+  A held replicated copy is moved like a unicast frame, except when another
+  host holds a moved, owed or unsent return with ``rep`` set and the same head
+  cell, or when a lower host moves the same frame in the same cycle. Copies of
+  one frame on several stopped outputs therefore return its one charge once.
+  Once the owed return is dropped, the frame's charge is back in its pair's
+  count by the interchange argument, and another output still holding a copy
+  may move it again. A head cell reused by a later frame while such a return
+  is owed only delays that frame's move.
+
+  The host links, the slots and the early returns are in ``hum_pfc_link``,
+  which ``hum_pfc_wdog`` instantiates with its ``tick_last``.
+
+``hr_early_cells`` (registered count, to admission)
+  The cells of frames whose return went early and that are not yet free. Per
+  host a flag is set when the early return is sent, if the frame is still
+  being read (unicast) or its return is still held (replicated). A unicast
+  frame counts ``held_left`` registered once, so with the sum's register a
+  cell read in cycle ``t`` leaves the count in cycle ``t + 3``, when the cell
+  buffer's free count has it. The flag falls when ``held_valid`` falls. A
+  replicated frame counts its ``ncells`` until its owed return is dropped.
+  The count rises two cycles after the send, in the cycle the accounts and
+  admission's replicated count show the return. Returns that wait for an
+  idle ``hr_in`` are bounded in the specification.
 
 Receive host scheduler
 ~~~~~~~~~~~~~~~~~~~~~~

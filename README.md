@@ -202,16 +202,10 @@ missed, or a part that is not built yet.
   A replicated HEADROOM copy of the function that the queue manager has taken
   from its queue but not yet handed to a context holds no account, and it is
   argued, not shown, that such a copy reaches its context before the check.
-- Drop mode of a host link does not return a replicated headroom charge, so
-  a stopped link reading the last copy of such a frame keeps XOFF of its pair
-  up until the host reads (design review row 61). A unicast frame whose
-  headroom it returns early keeps up to 72 cells outside every pool, and only
-  admission's physical-cell check covers them, so with the pools at the
-  register rule a lossless drop is possible (row 64, critical). Drop mode of
-  a host link is not shown in the registers, and the frames it discards are
-  counted by no statistics counter (row 66). A frame that it discards keeps
-  the descriptor its grant took, so the function's descriptor count stays low
-  until its next FLR (row 70, argued from the design, no test shows it yet).
+- Drop mode of a host link is not shown in the registers, and the frames it
+  discards are counted by no statistics counter (row 66). The watchdog and the
+  read engine bring out the level and the discards, and the statistics do not
+  take them yet.
 - A discard from the MIN or HEADROOM pool reopens that room before the
   reclaim walker has freed its cells (only SHARED counts the cells waiting
   for the walker, row 63).
