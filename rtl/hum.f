@@ -17,6 +17,7 @@ rtl/core/hum_qm_tables.sv
 rtl/core/hum_qm_grant_engine.sv
 rtl/core/hum_queue_mgr.sv
 rtl/core/hum_re_context.sv
+rtl/core/hum_re_accounts.sv
 rtl/core/hum_re_release.sv
 rtl/core/hum_read_engine.sv
 rtl/core/hum_acct.sv

@@ -18,7 +18,7 @@ from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
 SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_output",
-         "stall_flr_pcie_credit"]
+         "stall_flr_pcie_credit", "stall_link_descriptors"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {

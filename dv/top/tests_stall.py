@@ -424,3 +424,71 @@ async def stall_flr_pcie_credit(dut):
     expect(delivered_to(tb, z), "Z's started frame was not finished")
     await rx_fill_check(tb)
     await finish(tb)
+
+
+# DESCRIPTORS OF FRAMES THAT LINK DROP MODE DISCARDS
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_link_descriptors(dut):
+    """F has posted 10 RX descriptors and the DMA engine returns none. Host 0 stops inside
+    Z's jumbo frame with six frames of F granted behind it, which take six descriptors. The
+    host link enters drop mode and discards them, so each returns its descriptor. Once the
+    host reads again and the link has left drop mode, 12 frames of F are sent: exactly 10
+    must reach the host, and the other two only after two more descriptors are posted."""
+    tick, limit, recovery = 1024, 2, 8
+
+    def setup(tb):
+        b = tb.b
+        tb.z, tb.f = b.funcs_of(0)[1], b.funcs_of(0)[3]
+    tb = await start(dut, 641, setup, flr=False)
+    b = tb.b
+    z, f = tb.z, tb.f
+    await wdog_setup(tb, tick, limit, recovery)
+    dma = tb.dma
+    dma.desc_auto[f] = False
+    dma.grant_desc(z, 4)
+    dma.grant_desc(f, 10)
+    for h in range(b.hosts):
+        dma.grant_pcie(h, 8192)
+    q = b.queue(f, 0)
+
+    # Z's frame started and stopped, then F's frames are granted behind it
+    tb.set_host_ready(0, 0)
+    await tb.feed([tb.make_frame([z], 0, JUMBO)])
+    await tb.ingress_idle(20000)
+    await stall_mid_frame(tb, 0)
+    tb.sb.make_optional([q])
+    await tb.feed([tb.make_frame([f], 0, 1500) for _ in range(6)])
+    await tb.ingress_idle(20000)
+    stopped = tb.cycle
+    await cycles(tb, (limit + 2) * tick + 200)
+    expect(not delivered_to(tb, f), "a frame of F reached stopped host 0")
+
+    # the host reads again, Z's frame ends and the link leaves drop mode
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: delivered_to(tb, z), 20000, "Z's frame once host 0 reads")
+    await cycles(tb, 2 * tick + 200)
+    dropped = tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(q)
+    tb.log.info("link descriptors: %d frames of F given up after drop mode of host 0, "
+                "which began to stall at cycle %d", dropped, stopped)
+    expect(dropped == 6, f"{dropped} of F's 6 frames were discarded by drop mode")
+
+    # the ten descriptors carry ten frames, and the last two wait for more
+    mark = len(tb.sb.delivered)
+    frames = [tb.make_frame([f], 0, 1500) for _ in range(12)]
+    await tb.feed(frames)
+    await tb.ingress_idle(20000)
+    await cycles(tb, 3000)
+    sent = delivered_to(tb, f, mark)
+    tb.log.info("link descriptors: %d of F's 12 frames sent on 10 descriptors", len(sent))
+    expect(len(sent) == 10, f"{len(sent)} frames of F sent after drop mode, its 10 "
+                            "descriptors are all free again")
+    dma.grant_desc(f, 2)
+    await tb.wait_for(lambda: len(delivered_to(tb, f, mark)) == 12, 20000,
+                      "F's last two frames after two more descriptors")
+    dma.desc_auto[f] = True
+    dma.grant_desc(f, 12)
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)

@@ -70,8 +70,6 @@ module hum_re_release
   localparam int unsigned PEND_CNT_W = $clog2(PEND_DEPTH + 1);
   localparam int unsigned HR_DEPTH = 2;
   localparam int unsigned HR_CNT_W = $clog2(HR_DEPTH + 1);
-  localparam int unsigned DROP_DEPTH = 2;
-  localparam int unsigned DROP_CNT_W = $clog2(DROP_DEPTH + 1);
 
   // Discarded unicast chains wait here for the reclaim walker. A slot is taken when a
   // discard enters the unit, so the event stage never waits for the walker. The
@@ -146,7 +144,7 @@ module hum_re_release
   logic                      hr_room;
   logic                      copy_hr;  // an end completed the count of a headroom frame
   logic                      event_rel;  // a discarded copy releases from this stage
-  logic                      retire_take;
+  hr_t                       rep_hr;
 
   // DISCARDED CHAINS
   logic                      event_drop;  // unicast discard in the event stage
@@ -163,13 +161,6 @@ module hum_re_release
   // DISCARD RELEASES
   logic                      drop_in_ready;
   rel_t                      drop_in;
-  logic                      drop_valid;
-  rel_t                      drop_out;
-  // verilator lint_off UNUSEDSIGNAL
-  logic   [  DROP_CNT_W-1:0] drop_count;  // room is taken from in_ready
-  // verilator lint_on UNUSEDSIGNAL
-  logic                      drop_take;
-  logic                      drop_turn;  // a waiting discard release goes next
 
   // EVENT QUEUES
   assign read_in.pd  = read_end;
@@ -401,11 +392,7 @@ module hum_re_release
   end
 
   // ACCOUNT OUTPUTS
-  // Headroom goes back when the frame's cells are freed, at the count that
-  // completes a replicated frame. That count cannot wait, so it goes ahead of the
-  // queued headroom of unicast frames.
-  assign copy_hr = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
-  assign hr_out_ready = !copy_hr;
+  assign copy_hr   = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
   assign event_rel = event_done && event_pd.discard;
 
   always_comb begin
@@ -415,65 +402,35 @@ module hum_re_release
     drop_in.port   = event_pd.pd.port;
     drop_in.pool   = event_pd.pd.pool;
     drop_in.ncells = event_ncells;
+    rep_hr         = '0;
+    rep_hr.port    = pend_out.port;
+    rep_hr.tclass  = pend_out.tclass;
+    rep_hr.ncells  = pend_out.ncells;
+    rep_hr.rep     = 1'b1;
   end
 
-  hum_fifo #(
-      .DEPTH (DROP_DEPTH),
-      .data_t(rel_t)
-  ) u_drop_rels (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (event_rel),
-      .in_ready (drop_in_ready),
-      .in_data  (drop_in),
-      .out_valid(drop_valid),
-      .out_ready(drop_take),
-      .out_data (drop_out),
-      .count    (drop_count)
+  hum_re_accounts #(
+      .rel_t(rel_t),
+      .hr_t (hr_t)
+  ) u_accounts (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .drop_in_valid(event_rel),
+      .drop_in_ready(drop_in_ready),
+      .drop_in      (drop_in),
+      .retire_valid (retire_valid),
+      .retire_ready (retire_ready),
+      .retire       (retire),
+      .rep_hr_valid (copy_hr),
+      .rep_hr       (rep_hr),
+      .uni_hr_valid (hr_out_valid),
+      .uni_hr_ready (hr_out_ready),
+      .uni_hr       (hr_out),
+      .rel_valid    (rel_valid),
+      .rel          (rel),
+      .hr_rel_valid (hr_rel_valid),
+      .hr_rel       (hr_rel)
   );
-
-  // Discard releases and retires share the account port. When both wait they take
-  // turns, so a retire is never held for more than one cycle by discards.
-  assign drop_take = drop_valid && (drop_turn || !retire_valid);
-  assign retire_ready = !(drop_valid && drop_turn);
-  assign retire_take = retire_valid && retire_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_turn <= 1'b0;
-    end else if (drop_take) begin
-      drop_turn <= 1'b0;
-    end else if (retire_take && drop_valid) begin
-      drop_turn <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_valid    <= 1'b0;
-      hr_rel_valid <= 1'b0;
-    end else begin
-      rel_valid    <= drop_take || retire_take;
-      hr_rel_valid <= copy_hr || hr_out_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_take) begin
-      rel <= retire;
-    end else if (drop_take) begin
-      rel <= drop_out;
-    end
-    if (copy_hr) begin
-      hr_rel        <= '0;
-      hr_rel.port   <= pend_out.port;
-      hr_rel.tclass <= pend_out.tclass;
-      hr_rel.ncells <= pend_out.ncells;
-      hr_rel.rep    <= 1'b1;
-    end else if (hr_out_valid) begin
-      hr_rel <= hr_out;
-    end
-  end
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -503,13 +460,6 @@ module hum_re_release
   assert property (@(posedge clk) disable iff (!rst_n)
       read_end_valid |-> read_end.discard || (read_end.pd.copies > COPY_W'(1)) ||
       read_end.pd.hr_frame);
-
-  a_one_rel :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drop_take && retire_take));
-
-  a_one_hr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(copy_hr) + 32'(hr_out_valid && hr_out_ready) <= 1);
 
   a_adm_end_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -597,13 +547,6 @@ module hum_re_release
   a_flush_taken :
   assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_ready);
 
-  a_drop_rel_room :
-  assert property (@(posedge clk) disable iff (!rst_n) event_rel |-> drop_in_ready);
-
-  // A retire waits at most one cycle for discard releases.
-  a_retire_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (retire_valid && !retire_ready) |=> (retire_valid -> retire_ready));
 `endif
 
 endmodule

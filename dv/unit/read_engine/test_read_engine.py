@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 from sim import BUILD, rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_ffs.sv", "hum_rr_arb.sv", "hum_fifo.sv", "hum_re_context.sv",
-           "hum_re_release.sv", "hum_read_engine.sv", "hum_egress.sv"]
+           "hum_re_accounts.sv", "hum_re_release.sv", "hum_read_engine.sv", "hum_egress.sv"]
 
 
 @pytest.mark.parametrize("small", [0, 1])
