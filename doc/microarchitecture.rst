@@ -1548,8 +1548,9 @@ flushed PDs still to arrive. The queue needs at least four entries for a flush
 to run at all. A full queue holds only the flushes and the discards of the
 contexts, and only for as long as the walker needs for the chains ahead.
 
-**Account port.** Discard releases and retires share ``rel``. When both wait
-they take turns, and a retire that lost its turn goes first in the next cycle.
+**Account port.** The release queue, the turn between discards and retires
+and the output registers of ``rel`` and ``hr_rel`` are in ``hum_re_accounts``.
+Discard releases and retires share ``rel``. When both wait they take turns, and a retire that lost its turn goes first in the next cycle.
 A retire therefore waits at most one cycle for discards. The retire arbiter
 puts at most ``hosts - 1`` retires of other contexts ahead of it, so an
 offered retire is taken within ``2 * hosts - 1`` cycles (7 in the large build,

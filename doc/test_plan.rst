@@ -1165,8 +1165,16 @@ as follows:
        144 cells refunded for F's discarded frames must carry exactly two of
        four jumbo frames of G. Then 20 more jumbo frames run, and the rates
        before and after are logged.
+   * - ``stall_link_descriptors``
+     - 70
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2. F has posted 10 descriptors and
+       the DMA engine returns none. Host 0 stops inside Z's jumbo frame with
+       six 1,500-byte frames of F granted behind it, and its link enters drop
+       mode, which must discard all six. After the host reads again and the
+       link has left drop mode, exactly 10 of 12 new frames of F must reach
+       the host, and the last two only after two more descriptors.
 
-All four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
+The first four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_stall_top.py`` in the way described under Design review cases.
