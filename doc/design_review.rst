@@ -836,8 +836,8 @@ specification.
        no cell is in a pool and in the count at once and that none is out of
        both before it is free, for a unicast frame read cell by cell and a
        replicated last copy. With the count held at zero, as before the fix,
-       it fails at the first cycle after the early return (0 counted, 50 +
-       30 cells held).
+       it fails in the first cycle after the unicast return leaves its pool
+       (0 counted, 50 cells of the frame in no pool and not free).
    * - 65
      - The flush assertion restarts its count whenever the offered queue
        changes, which is every cycle while the watchdog and an FLR both ask,
@@ -895,7 +895,10 @@ specification.
        descriptor to that function's count in its host scheduler
        (``desc_refund``), like a return pulse of one.
      - Read engine unit test ``link_drop_discards`` (one event per discard,
-       which carries the refund). Not shown at the top level.
+       which carries the refund). At the top, ``stall_link_descriptors``
+       passes: drop mode discards six frames of F granted behind a stopped
+       frame, and afterwards exactly 10 of 12 frames of F are sent on its 10
+       descriptors. It was not run on the design before the fix.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -1174,8 +1174,10 @@ as follows:
        link has left drop mode, exactly 10 of 12 new frames of F must reach
        the host, and the last two only after two more descriptors.
 
-The first four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
+All five pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
+``stall_link_descriptors`` was added with the fix of row 70 and has not been
+run on the design before it.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_stall_top.py`` in the way described under Design review cases.
 
