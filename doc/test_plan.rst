@@ -1302,6 +1302,14 @@ as follows:
        144 cells refunded for F's discarded frames must carry exactly two of
        four jumbo frames of G. Then 20 more jumbo frames run, and the rates
        before and after are logged.
+   * - ``stall_link_descriptors``
+     - 70
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2. F has posted 10 descriptors and
+       the DMA engine returns none. Host 0 stops inside Z's jumbo frame with
+       six 1,500-byte frames of F granted behind it, and its link enters drop
+       mode, which must discard all six. After the host reads again and the
+       link has left drop mode, exactly 10 of 12 new frames of F must reach
+       the host, and the last two only after two more descriptors.
 
    * - ``stall_link_drop_descriptor``
      - 70
@@ -1328,12 +1336,12 @@ as follows:
        400 cells) takes at least 98% of the beats its partner sends at wire
        rate over 12,000 cycles, with host 0 still stopped.
 
-The first four pass. ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
-``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51. The
-three link drop tests fail on their listed known issues, and their checks of
-the discards in ``STAT[4]`` raise ``KnownIssue`` only when the design counts
-none of them, as before the fix of row 66. The last three skip the RX fill
-check to stay under three minutes each.
+``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
+``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
+``stall_link_descriptors`` was added with the fix of row 70 and has not been
+run on the design before it. The last three link drop tests were written
+before the fixes of rows 61, 66 and 70 and failed on them. They skip the RX
+fill check to stay under three minutes each.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_stall_top.py`` in the way described under Design review cases.
 

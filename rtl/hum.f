@@ -18,6 +18,7 @@ rtl/core/hum_qm_grant_search.sv
 rtl/core/hum_qm_grant_engine.sv
 rtl/core/hum_queue_mgr.sv
 rtl/core/hum_re_context.sv
+rtl/core/hum_re_accounts.sv
 rtl/core/hum_re_release.sv
 rtl/core/hum_read_engine.sv
 rtl/core/hum_acct.sv
@@ -44,6 +45,7 @@ rtl/rx/hum_rx_sched_pend.sv
 rtl/rx/hum_rx_sched_rows.sv
 rtl/rx/hum_rx_sched_turn.sv
 rtl/rx/hum_rx_host_sched.sv
+rtl/rx/hum_pfc_link.sv
 rtl/rx/hum_pfc_wdog.sv
 rtl/tx/hum_tx_fetch_sched_db.sv
 rtl/tx/hum_tx_fetch_sched_ofq.sv
