@@ -148,6 +148,7 @@ class RxAdmission:
         self.host_used = [0] * b.hosts
         self.shared_total = 0
         self.reclaim = 0  # cells released from the accounts that are not yet free
+        self.hr_early = 0  # cells of frames whose headroom charge went back early
         self.port_hr = [[0] * b.classes for _ in range(b.ports)]  # once per frame
         self.hr_pds = [[0] * b.classes for _ in range(b.ports)]  # PDs of unicast headroom copies
         self.rep_hr_pds = [[0] * b.classes for _ in range(b.ports)]  # and of replicated ones
@@ -188,11 +189,14 @@ class RxAdmission:
         # MIN and SHARED copies of single-copy frames leave the reserve alone.
         # Replicated copies passed the reserve before they were decided.
         outside = replicated or self.free_pds > self.hr_reserve()
-        if self.min_used[f] + n <= cfg.min[f] and outside:
-            return MIN
-        # cells on their way back to the free lists count as shared until they arrive
-        used = self.shared_total + self.reclaim
+        # cells on their way back to the free lists, and cells that left the headroom
+        # early, count as shared until they arrive, and what SHARED cannot cover counts
+        # against MIN and the replication queue's cells too
+        used = self.shared_total + self.reclaim + self.hr_early
         free = cfg.shared_size - used
+        over = max(0, -free)
+        if self.min_used[f] + n + over <= cfg.min[f] and outside:
+            return MIN
         if (self.shared_used[f] + n <= alpha_of(cfg.alpha[f]) * free
                 and used + n <= cfg.shared_size
                 and self.host_used[h] + n <= cfg.host_quota[h] and outside):
@@ -246,7 +250,8 @@ class RxAdmission:
         p = frame.port
         self.rep_end = None
         held = self.rep_entries()[1]
-        if (held >= self.b.rep_entries or self.rep_held + n > cfg.rep_cells
+        over = max(0, self.shared_total + self.reclaim + self.hr_early - cfg.shared_size)
+        if (held >= self.b.rep_entries or self.rep_held + n + over > cfg.rep_cells
                 or self.free_cells < n or (not lossless and held >= cfg.rep_lossy)):
             copies = []
             for f in funcs:

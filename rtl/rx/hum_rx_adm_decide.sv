@@ -25,6 +25,7 @@ module hum_rx_adm_decide
     input logic [    CFG.hosts-1:0][      CNT_W-1:0]            host_used,
     input logic [        CNT_W-1:0]                             shared_total,
     input logic [        CNT_W-1:0]                             reclaim_cells,
+    input logic [        CNT_W-1:0]                             hr_early_cells,
     input logic [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
 
     // FREE CELLS AND PDS
@@ -136,7 +137,8 @@ module hum_rx_adm_decide
   always_ff @(posedge clk) begin
     r_min_slack <= slack_t'(cfg.func_min[s1.func]) - slack_t'(func_min_used[s1.func]);
     r_shared_used <= func_shared_used[s1.func];
-    r_free <= slack_t'(cfg.shared_size) - slack_t'(shared_total) - slack_t'(reclaim_cells);
+    r_free <= slack_t'(cfg.shared_size) - slack_t'(shared_total) - slack_t'(reclaim_cells) -
+        slack_t'(hr_early_cells);
     r_host_slack <= slack_t'(cfg.host_quota[s1.host]) - slack_t'(host_used[s1.host]);
     r_hr_slack    <= slack_t'(cfg.headroom[s1.port][s1.tclass]) -
         slack_t'(port_hr_used[s1.port][s1.tclass]);
@@ -177,6 +179,7 @@ module hum_rx_adm_decide
   slack_t              ahead_cells;
   slack_t              free_now;
   slack_t              free_after;
+  slack_t              over_now;  // returning cells beyond the shared room
   scale_t              used_now;
   scale_t              used_after;
   scale_t              limit_now;
@@ -198,6 +201,7 @@ module hum_rx_adm_decide
   logic                c_ride_ok_after;
   logic   [ CNT_W-1:0] c_need;  // cells to reserve
   logic   [ CNT_W-1:0] c_need_after;  // plus the reservation one ahead
+  logic   [   CNT_W:0] c_rep_need;  // queue cells an acceptance needs
   logic                c_lossless;
   logic                c_refuse;
   logic                c_wdog;
@@ -239,6 +243,7 @@ module hum_rx_adm_decide
 
     free_now = r_free - fwd_shared_total;
     free_after = free_now - ahead_cells;
+    over_now = (free_now < 0) ? -free_now : '0;
     used_now = scale_t'(r_shared_used) + scale_t'(fwd_shared_func) + scale_t'(s2.ncells);
     used_after = used_now + scale_t'(s3.ncells);
     limit_now = alpha_scale(r_alpha, clamp_free(free_now));
@@ -260,8 +265,8 @@ module hum_rx_adm_decide
   end
 
   always_ff @(posedge clk) begin
-    c_min_ok <= (r_min_slack - fwd_min - own_cells) >= 0;
-    c_min_ok_after <= (r_min_slack - fwd_min - own_cells - ahead_cells) >= 0;
+    c_min_ok <= (r_min_slack - fwd_min - own_cells - over_now) >= 0;
+    c_min_ok_after <= (r_min_slack - fwd_min - own_cells - ahead_cells - over_now) >= 0;
     c_shared_ok <= (used_now <= limit_now) && ((free_now - own_cells) >= 0);
     c_shared_ok_other <= (used_now <= limit_after) && ((free_after - own_cells) >= 0);
     c_shared_ok_same <= (used_after <= limit_after) && ((free_after - own_cells) >= 0);
@@ -275,6 +280,7 @@ module hum_rx_adm_decide
     c_ride_ok_after <= (r_ride_slack - fwd_ride) >= 2;
     c_need <= CNT_W'(s2.ncells);
     c_need_after <= CNT_W'(s2.ncells) + CNT_W'(s3.ncells);
+    c_rep_need <= (CNT_W + 1)'(s2.ncells) + (CNT_W + 1)'(over_now);
     c_lossless <= r_lossless;
     c_refuse <= r_refuse;
     c_wdog <= r_wdog;
@@ -363,7 +369,7 @@ module hum_rx_adm_decide
 
   // Acceptance sees the entries and cells of the acceptance one ahead.
   assign rep_entries_now = rep_count + REP_W'(s4.valid && (s4.op == OP_ACCEPT) && d4.rsv);
-  assign rep_cells_now = (CNT_W + 1)'(rep_cells_used) + (CNT_W + 1)'(s3.ncells) +
+  assign rep_cells_now = (CNT_W + 1)'(rep_cells_used) + c_rep_need +
       ((s4.valid && (s4.op == OP_ACCEPT) && d4.rsv) ? (CNT_W + 1)'(s4.ncells) : '0);
   assign entry_room = (32'(rep_entries_now) < CFG.rep_entries) &&
       (rep_cells_now <= (CNT_W + 1)'(cfg.rep_cells)) &&

@@ -22,6 +22,7 @@ module hum_rx_adm_issue
     input logic frame_room,  // room for one more open frame
     input logic enq_room,    // room for one more replicated copy
     input logic end_room,    // room for one more entry end
+    input logic read_room,   // cell reads left for one more replicated copy
 
     // INGRESS
     input  logic                     frm_valid,
@@ -182,7 +183,7 @@ module hum_rx_adm_issue
   assign rep_slot = head_valid && rep_free && !replay_valid && replay_room &&
       (!rep_last || end_room);
   assign rep_finish = rep_slot && (head_dead || !head_any);
-  assign rep_copy = rep_slot && !head_dead && head_any && rep_pd_ok && enq_room;
+  assign rep_copy = rep_slot && !head_dead && head_any && rep_pd_ok && enq_room && read_room;
   assign head_take = rep_copy;
   assign head_pop = rep_finish || (rep_copy && head_single);
 

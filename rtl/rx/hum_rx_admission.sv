@@ -75,6 +75,7 @@ module hum_rx_admission
     input  logic  [    CFG.hosts-1:0][      CNT_W-1:0]            host_used,
     input  logic  [        CNT_W-1:0]                             shared_total,
     input  logic  [        CNT_W-1:0]                             reclaim_cells,
+    input  logic  [        CNT_W-1:0]                             hr_early_cells,
     input  logic  [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
     input  logic                                                  hr_rel_valid,
     input  hr_t                                                   hr_rel,
@@ -300,6 +301,22 @@ module hum_rx_admission
   );
 
   // ===========================================================================
+  // READ ALLOWANCE OF REPLICATED COPIES
+  // ===========================================================================
+  logic read_room;
+
+  hum_rx_adm_credit u_credit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .unicast_valid(s4.valid && (s4.op == OP_COPY) && !s4.rep && d4.admit),
+      .unicast_cells(s4.ncells),
+      .flush_valid  (pd_deq_valid && pd_deq.discard),
+      .copy_valid   (rep_take),
+      .copy_cells   (rep_head_rec.ncells),
+      .copy_ok      (read_room)
+  );
+
+  // ===========================================================================
   // STAGE 0: SLOT SELECTION
   // ===========================================================================
   logic                    load;
@@ -330,6 +347,7 @@ module hum_rx_admission
       .frame_room  (32'(frames_open) < FRAMES),
       .enq_room    (32'(rep_credits) < REP_ENQ_DEPTH),
       .end_room    (32'(end_credits) < END_DEPTH),
+      .read_room   (read_room),
       .frm_valid   (frm_valid),
       .frm_ready   (frm_ready),
       .frm         (frm),
@@ -407,6 +425,7 @@ module hum_rx_admission
       .host_used       (host_used),
       .shared_total    (shared_total),
       .reclaim_cells   (reclaim_cells),
+      .hr_early_cells  (hr_early_cells),
       .port_hr_used    (port_hr_used),
       .cb_avail        (cb_avail),
       .pd_avail        (pd_avail),

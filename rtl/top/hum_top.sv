@@ -257,6 +257,7 @@ module hum_top
   logic           [        CNT_W-1:0]                             shared_total;
   logic           [        CNT_W-1:0]                             re_reclaim_cells;
   logic           [        CNT_W-1:0]                             reclaim_cells;
+  logic           [        CNT_W-1:0]                             hr_early_cells;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] lossless_used;
   logic           [  CFG.classes-1:0][      CNT_W-1:0]            class_used;
@@ -483,6 +484,7 @@ module hum_top
       .host_used(host_used),
       .shared_total(shared_total),
       .reclaim_cells(reclaim_cells),
+      .hr_early_cells(hr_early_cells),
       .port_hr_used(port_hr_used),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel(hr_rel),
@@ -578,6 +580,11 @@ module hum_top
           (rcl_in_valid ? CNT_W'(rcl_in.ncells) : '0);
     end
   end
+
+  // EARLY HEADROOM RETURNS
+  // Held at zero until the watchdog counts the cells of frames whose headroom a
+  // host link in drop mode returned early.
+  assign hr_early_cells = '0;
 
   // RX QUEUE MANAGER
   hum_queue_mgr #(

@@ -54,6 +54,7 @@ module hum_adm_tb
     // CELL BUFFER AND QUEUE MANAGER STAND-INS
     input  logic [  CNT_W-1:0] cb_avail,
     input  logic [  CNT_W-1:0] reclaim_cells,
+    input  logic [  CNT_W-1:0] hr_early_cells,
     output logic               rsv_valid,
     output logic [NCELL_W-1:0] rsv_cells,
     input  logic [  CNT_W-1:0] pd_avail,
@@ -248,6 +249,7 @@ module hum_adm_tb
       .host_used       (host_used),
       .shared_total    (shared_total),
       .reclaim_cells   (reclaim_cells),
+      .hr_early_cells  (hr_early_cells),
       .port_hr_used    (port_hr_used),
       .hr_rel_valid    (hr_rel_valid),
       .hr_rel          (hr_rel),

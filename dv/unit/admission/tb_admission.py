@@ -89,6 +89,7 @@ class AdmEnv:
         self.left_out = 0  # replicated frames not sent because a copy would wait
         self.fixed_cells = None  # free cells held at this count, for runs that never run short
         self.reclaim = 0  # cells released from the accounts and still with the walker
+        self.hr_early = 0  # cells of frames whose headroom a stopped link returned early
         self.cfg = None
         self.model = None
 
@@ -138,6 +139,7 @@ class AdmEnv:
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
         d.reclaim_cells.value = self.reclaim
+        d.hr_early_cells.value = self.hr_early
         d.rst_n.value = 0
         for _ in range(3):
             await FallingEdge(d.clk)
@@ -156,6 +158,7 @@ class AdmEnv:
         d.cb_avail.value = self.cb
         d.pd_avail.value = self.pd
         d.reclaim_cells.value = self.reclaim
+        d.hr_early_cells.value = self.hr_early
 
         frame = self.frm_queue[0] if self.frm_queue else None
         d.frm_valid.value = 1 if frame else 0
@@ -1196,7 +1199,8 @@ async def line_rate_broadcasts(dut, seed, length, drain):
 
     env.pd = 4000
     total = sent * b.functions
-    for _ in range(total + TIMEOUT):
+    # every copy is read on its own, at one cell per cycle in all
+    for _ in range(total * b.cells(length) + TIMEOUT):
         if len(env.events) - ev_base >= total and int(adm.rep_count.value) == 0:
             break
         await env.step()
@@ -1682,6 +1686,11 @@ async def test_ride_limit_keeps_min(dut):
         assert flood == sorted(flood), f"queue {qid}: broadcast copies out of order"
 
 
+# Copies the read side ends per cycle, slower than admission's cell reads, so that the
+# pools fill and the head waits
+READ_SIDE_RATE = 0.1
+
+
 @cocotb.test()
 async def test_wait_random(dut):
     """Unicast and replicated frames of two lossless and two lossy classes arrive at random
@@ -1740,7 +1749,7 @@ async def test_wait_random(dut):
                     env.hr_queue.append((frames[end["head"] - 1].port,
                                          frames[end["head"] - 1].tclass, end["ncells"], 1))
         ends_seen = len(env.ends)
-        if held and rng.random() < 0.25:
+        if held and rng.random() < READ_SIDE_RATE:
             pick = rng.randrange(min(len(held), 4))
             release_enqueued_now(env, held.pop(pick), ended)
             released += 1
@@ -2324,7 +2333,7 @@ async def test_rep_headroom_unicast(dut):
     enqs = len(env.enqs)
     rep_frames = [env.frame([first, second], lossless, 9216, port) for _ in range(10)]
     assert await present(env, rep_frames, heads) == [1] * len(rep_frames)
-    for _ in range(500):
+    for _ in range(2 * len(rep_frames) * b.cells(9216) + 500):
         if len(env.events) - events == 2 * len(rep_frames):
             break
         await env.step()
@@ -2444,3 +2453,242 @@ async def test_rep_lossless_at_decision(dut):
     assert rep_hr_cells(env, port, tclass) == 1, "the frame holds no replicated charge"
     assert env.ends == [], f"refused-copy reports {env.ends} for copies that were admitted"
     assert int(dut.u_adm.rep_count.value) == 0, "entry left in the replication queue"
+
+
+# CELLS OUTSIDE THE SHARED POOL'S ROOM
+# In these cases the pools are sized to the register rule, with the free cells of the
+# bench equal to the sum of the pools, so a copy that passes a pool test but finds no
+# physical cell shows a pool that opened before its cells were back.
+def rule_config(b, mins, lossless_pair, headroom):
+    """Pools at the register rule: SHARED of 100 cells for host 1 only, MINS per function,
+    HEADROOM on LOSSLESS_PAIR and a replication queue of 8 cells (a share of 2). Returns
+    the configuration and the cells the rule allows."""
+    cfg = RxConfig(b)
+    cfg.min = list(mins)
+    cfg.shared_size = 100
+    cfg.host_quota = [0, 4000]
+    cfg.alpha = [9] * b.functions
+    port, tclass = lossless_pair
+    cfg.lossless[port][tclass] = True
+    cfg.headroom[port][tclass] = headroom
+    cfg.rep_cells = 8
+    share = cfg.rep_cells // (b.ports * b.classes)
+    return cfg, sum(cfg.min) + cfg.shared_size + headroom + share + cfg.rep_cells
+
+
+@cocotb.test()
+async def test_early_headroom_counts_as_shared(dut):
+    """Design review row 64. A host link in drop mode returns the headroom charge of the
+    jumbo frame it was reading, and the frame's 72 cells stay held until its chain is
+    freed. Lossy frames of host 1 then offer 72 cells to a SHARED pool with that much room,
+    and a 40-cell lossless frame follows into the reopened headroom. Counted against
+    SHARED, the early cells keep the lossy frames out and the lossless frame is admitted.
+    Without the count the lossy frames take the cells and the lossless frame finds none."""
+    b = load("small")
+    pair = (0, 3)
+    cfg, cells = rule_config(b, [0] * b.functions, pair, 80)
+    env = AdmEnv(dut, 64, cells, 4000)
+    env.configure(cfg)
+    await env.start()
+    host0, host1 = b.funcs_of(0), b.funcs_of(1)
+
+    def lossy(count):
+        return [env.frame([host1[i % len(host1)]], 0, 512) for i in range(count)]
+
+    # 28 cells of SHARED, then the jumbo frame in the headroom of its pair
+    await env.burst(lossy(7))
+    await env.burst([env.frame([host0[0]], pair[1], 9216, pair[0])])
+    assert env.model.port_hr[pair[0]][pair[1]] == 72, "setup: the jumbo frame took no headroom"
+    assert env.cb == cells - 28 - 72
+
+    # the link enters drop mode: the count rises, then the charge goes back
+    env.hr_early = env.model.hr_early = 72
+    await env.run(2)
+    env.model.port_hr[pair[0]][pair[1]] -= 72
+    env.model.frames[env.live[-1].fid][1] = None
+    env.hr_queue.append((pair[0], pair[1], 72, 0))
+    await env.wait_for(lambda: not env.hr_queue, "the headroom return")
+    await env.run(6)
+    env.check_counters()
+
+    events = len(env.events)
+    await env.burst(lossy(18) + [env.frame([host0[1]], pair[1], 40 * 128, pair[0])])
+    got = [k for _, k, _ in env.events[events:]]
+    assert got == [EV_DROP_LOSSY] * 18 + [EV_ADMIT], \
+        f"lossy copies and the lossless frame with 72 early cells: {got}"
+    assert not [k for _, k, _ in env.events if k == EV_DROP_LOSSLESS], "a lossless drop"
+
+
+@cocotb.test()
+async def test_reclaim_counts_against_min(dut):
+    """A discard from the MIN pool reopens the function's room while its 72 cells wait for
+    the walker, with SHARED full. The cells beyond SHARED's room count against MIN, so the
+    function's next jumbo frame is refused and a 40-cell lossless frame still finds its
+    cells in the headroom. Without that count the jumbo frame takes them and the lossless
+    frame is dropped at the physical check. Once the walker frees the cells the function
+    has its MIN room again."""
+    b = load("small")
+    pair = (0, 3)
+    host0, host1 = b.funcs_of(0), b.funcs_of(1)
+    mins = [0] * b.functions
+    mins[host0[0]] = 72
+    cfg, cells = rule_config(b, mins, pair, 80)
+    env = AdmEnv(dut, 65, cells, 4000)
+    env.configure(cfg)
+    await env.start()
+
+    def jumbo():
+        return env.frame([host0[0]], 0, 9216)
+
+    await env.burst([jumbo()])
+    await env.burst([env.frame([host1[i % len(host1)]], 0, 512) for i in range(25)])
+    assert env.model.min_used[host0[0]] == 72 and env.model.shared_total == 100, "setup"
+
+    await discard_to_walker(env, [env.live[0]])
+    events = len(env.events)
+    await env.burst([jumbo(), env.frame([host0[1]], pair[1], 40 * 128, pair[0])])
+    got = [k for _, k, _ in env.events[events:]]
+    assert got == [EV_DROP_LOSSY, EV_ADMIT], \
+        f"the reopened MIN room and the lossless frame with 72 cells in reclaim: {got}"
+
+    await walker_frees(env, 72)
+    events = len(env.events)
+    await env.burst([jumbo()])
+    got = [k for _, k, _ in env.events[events:]]
+    assert got == [EV_ADMIT] and env.model.min_used[host0[0]] == 72, \
+        f"the jumbo frame with the walker done: {got}"
+    assert not [k for _, k, _ in env.events if k == EV_DROP_LOSSLESS], "a lossless drop"
+
+
+# READ LIMIT OF REPLICATED COPIES
+READ_CEILING = 2 * 72  # allowance of cell reads at reset and at most
+
+
+class ReadSide:
+    """Ends every frame once it is decided and ends every enqueued copy at once."""
+
+    def __init__(self, env):
+        self.env = env
+        self.heads = iter(range(1, 1 << 15))
+        self.ended = {}
+        self.seen = len(env.decs)
+        self.enqs = len(env.enqs)
+        self.peak = 0
+
+    async def step(self):
+        env = self.env
+        await env.step()
+        for i in range(self.seen, len(env.decs)):
+            if env.decs[i]:
+                env.eop_queue.append((next(self.heads), 0))
+        self.seen = len(env.decs)
+        for e in env.enqs[self.enqs:]:
+            release_enqueued_now(env, e, self.ended)
+        self.enqs = len(env.enqs)
+        self.peak = max(self.peak, int(env.dut.u_adm.rep_count.value))
+
+    async def until(self, cond, what):
+        for _ in range(TIMEOUT):
+            if cond():
+                return
+            await self.step()
+        raise AssertionError(f"timeout waiting for {what}")
+
+
+async def unicast_and_copies(dut, seed, uni_every, rep_every, rep_length, cycles):
+    """Unicast 129-byte frames (2 cells) every UNI_EVERY cycles and lossy two-copy frames
+    of REP_LENGTH bytes every REP_EVERY cycles for CYCLES, with a read side that ends every
+    copy at once. Returns the environment, the arrivals in order and the read side."""
+    env = AdmEnv(dut, seed, 4096, 4000)
+    b = env.b
+    env.configure(plain_config(env))
+    env.fixed_cells = 4096
+    await env.start()
+    rep_funcs = rep_functions(b)
+    targets = [f for f in b.funcs_of(0) if f not in rep_funcs]
+    frames = []
+    read = ReadSide(env)
+    for k in range(cycles):
+        if k % uni_every == 0:
+            frames.append(env.frame([targets[(k // uni_every) % len(targets)]], 0, 129))
+            env.frm_queue.append(frames[-1])
+        if k % rep_every == 1:
+            frames.append(env.frame(list(rep_funcs), 1, rep_length))
+            env.frm_queue.append(frames[-1])
+        await read.step()
+    await read.until(lambda: not env.frm_queue, "the last arrivals")
+    for _ in range(20):
+        await read.step()
+    return env, frames, read
+
+
+def rep_functions(b):
+    """Functions that receive only copies of replicated frames in these cases."""
+    return (b.funcs_of(0)[1], b.funcs_of(1)[2])
+
+
+def copy_events(env, base):
+    """Decision events of replicated copies and of unicast frames, from event BASE on,
+    with their cycles."""
+    rep, uni = [], []
+    for (func, kind, count), cycle in zip(env.events[base:], env.event_cycles[base:]):
+        (rep if func in rep_functions(env.b) else uni).append((func, kind, count, cycle))
+    return rep, uni
+
+
+@cocotb.test()
+async def test_rep_read_limit_overload(dut):
+    """Finding on the broadcast limit. Unicast takes two cells every three cycles, so a
+    third of the cell reads are left, and two-copy broadcasts of two cells each offer one
+    cell per cycle. Copies are decided within the reads left, the rest stay in the
+    replication queue until its lossy limit drops whole frames, each counted as one lossy
+    drop of two copies, and every unicast frame is admitted."""
+    env, frames, read = await unicast_and_copies(dut, 20, 3, 4, 129, 3000)
+    adm = dut.u_adm
+    await read.until(lambda: int(adm.rep_count.value) == 0, "the queue to drain")
+    for _ in range(20):
+        await read.step()
+    rep, uni = copy_events(env, 0)
+    unicast = [fr for fr in frames if len(fr.funcs()) == 1]
+    assert len(uni) == len(unicast) and all(k == EV_ADMIT for _, k, _, _ in uni), \
+        f"{sum(k != EV_ADMIT for _, k, _, _ in uni)} unicast frames refused"
+
+    # cell reads of every admitted copy, unicast and replicated, at one per cycle
+    first, last = uni[0][3], max(uni[-1][3], rep[-1][3] if rep else 0)
+    admitted = [c for c in rep if c[1] == EV_ADMIT]
+    cells = 2 * (len(admitted) + len(uni))
+    # the allowance's ceiling, and the few slots between a copy's issue and its event
+    slack = READ_CEILING + 2 * 7
+    assert cells <= last - first + 1 + slack, \
+        f"{cells} cells admitted in {last - first + 1} cycles"
+    dut._log.info("%d unicast and %d replicated copies admitted in %d cycles", len(uni),
+                  len(admitted), last - first + 1)
+
+    # the queue filled, and every copy is either decided or counted in a whole drop
+    drops = [c for c in rep if c[1] == EV_DROP_LOSSY]
+    assert drops and all(c[2] == 2 for c in drops), f"whole-frame drops {drops[:4]}"
+    assert read.peak >= env.cfg.rep_lossy - 1, \
+        f"the replication queue held {read.peak} entries, below its lossy limit"
+    offered = 2 * (len(frames) - len(unicast))
+    decided = len([c for c in rep if c[1] != EV_DROP_LOSSY])
+    assert decided + sum(c[2] for c in drops) == offered, \
+        f"{offered} copies offered, {decided} decided and {sum(c[2] for c in drops)} dropped"
+    assert all(c[1] == EV_ADMIT for c in rep if c[1] != EV_DROP_LOSSY), "a copy refused"
+
+
+@cocotb.test()
+async def test_rep_read_limit_below(dut):
+    """Just below the broadcast limit: unicast takes two cells every three cycles and
+    two-copy one-cell broadcasts come every seven cycles, 0.29 of the 0.33 cells per cycle
+    left. No copy is refused and the replication queue stays short."""
+    env, frames, read = await unicast_and_copies(dut, 21, 3, 7, 64, 4200)
+    adm = dut.u_adm
+    sent = sum(len(fr.funcs()) for fr in frames)
+    await read.until(lambda: int(adm.rep_count.value) == 0 and len(env.events) >= sent,
+                     "the last copies")
+    for _ in range(20):
+        await read.step()
+    kinds = [k for _, k, _ in env.events]
+    dut._log.info("peak of %d replication entries, %d decisions", read.peak, len(kinds))
+    assert kinds == [EV_ADMIT] * sent, f"{sent - kinds.count(EV_ADMIT)} copies refused"
+    assert read.peak <= 4, f"the replication queue grew to {read.peak} entries below the limit"

@@ -14,7 +14,7 @@ SOURCES = ["hum_pkg.sv", "hum_rx_adm_pkg.sv", "hum_ram_1r1w.sv", "hum_fifo.sv",
            "hum_rx_adm_mark.sv", "hum_rx_adm_eop.sv",
            "hum_rx_rep_queue.sv", "hum_rx_rep_enq.sv",
            "hum_rx_rep_reserve.sv", "hum_rx_rep_hold.sv", "hum_rx_rep_close.sv",
-           "hum_rx_rep_replay.sv", "hum_rx_admission.sv", "hum_acct.sv"]
+           "hum_rx_rep_replay.sv", "hum_rx_adm_credit.sv", "hum_rx_admission.sv", "hum_acct.sv"]
 
 
 # The random waiting-head run against the model is long, so it runs on its own.
