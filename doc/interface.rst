@@ -505,7 +505,8 @@ its bitmap is a *unicast* frame, and its one copy is decided when the frame
 arrives, in arrival order. A frame with more bits set is a *replicated* frame.
 It is accepted into the replication queue or dropped whole in one cycle, and
 its copies are decided later, one per cycle, in cycles that no unicast frame
-needs (see `Replication and queues`_). Unicast frames never wait for copies.
+needs and within the cell reads that unicast leaves (see `Replication and
+queues`_). Unicast frames never wait for copies.
 
 A copy for function ``f`` (host ``h``), class ``c``, arrival port ``p`` and
 ``n`` cells goes through these steps in order and stops at the first that
@@ -514,12 +515,12 @@ applies.
 1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
    watchdog drop mode, if no packet descriptor (PD) is free, or if the frame is
    unicast and fewer than ``n`` physical cells are free and unreserved.
-2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
+2. **MIN pool** if ``min_used[f] + n + over <= min[f]`` and a PD outside the
    headroom reserve is free.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
-   shared_total - reclaim)``, ``shared_total + reclaim + n <= S`` and
-   ``host_used[h] + n <= host_quota[h]`` hold and a PD outside the headroom
-   reserve is free.
+   shared_total - reclaim - hr_early)``, ``shared_total + reclaim + hr_early +
+   n <= S`` and ``host_used[h] + n <= host_quota[h]`` hold and a PD outside the
+   headroom reserve is free.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
    unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
    replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
@@ -557,7 +558,7 @@ apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total -
-reclaim``, and a right shift rounds down. A negative difference leaves no
+reclaim - hr_early``, and a right shift rounds down. A negative difference leaves no
 room. ``S`` is the ``SHARED_SIZE`` register.
 
 **Cells on their way back.** ``reclaim`` counts the cells that have left the
@@ -571,11 +572,30 @@ the walker. Without the count, lossy copies in the SHARED pool could take
 cells that the rule keeps for the other pools whenever arrivals outpace the
 walker, and a lossless copy could then be refused at step 1. ``reclaim`` rises no later than the accounts fall, and
 it falls one cycle after the walker frees a cell, so SHARED never counts a
-cell as room while it is still in a chain. Steps 2 and 4 do not read it. A
-discard from the MIN or HEADROOM pool reopens that pool's room before its
-cells are free. The count then holds SHARED back by those cells, but a copy
-in the reopened room can meet the physical check in step 1 until the walker
-has freed them.
+cell as room while it is still in a chain.
+
+``hr_early`` counts the cells of unicast frames whose headroom charge a host
+link in drop mode returned early and that are not yet freed (see `PFC and
+watchdog`_). A cell is never in both counts. It is counted in SHARED exactly
+as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
+chain is freed.
+
+A discard from the MIN or HEADROOM pool, and an early headroom return, reopen
+that room before the cells are free. Where SHARED has room left, the counts
+take it from SHARED and the rule holds. What SHARED cannot cover is
+
+``over = max(0, shared_total + reclaim + hr_early - S)``
+
+and it counts against MIN in step 2 and against ``REP_CELLS`` at acceptance
+(see `Replication and queues`_). A copy that MIN refuses for it goes on to
+steps 3 and 4 as usual, so a lossless copy can still take headroom. With the
+pools at the register rule a MIN or REP_CELLS room therefore always has
+physical cells behind it. The HEADROOM test of step 4 does not read ``over``.
+The count is not kept per pool, and a headroom that lost it would refuse the
+partner's frames within its response although other pools' free cells could
+hold them. A discard from HEADROOM, or an early return, therefore still
+reopens that pair's headroom before its cells are free, and a copy there can
+meet the physical check of step 1 until the walker has freed them.
 
 The limits in these rules are register fields:
 
@@ -692,9 +712,11 @@ as admitted.
 Software keeps the pools within the buffer (see `Register rules`_), and with
 the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
 sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. Cells in
-``reclaim`` count against ``SHARED_SIZE``, so the rule holds with every pool
-full while discarded chains wait for the walker. The physical check in step 1
-stops an overrun when the rule is broken.
+``reclaim`` and ``hr_early`` count against ``SHARED_SIZE``, and ``over`` against
+the MIN pools and ``REP_CELLS``, so the rule holds for those pools with every
+pool full while discarded chains wait for the walker. The physical check in
+step 1 stops an overrun when the rule is broken, and in the headroom case
+above.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -708,7 +730,8 @@ these holds, and accepted otherwise:
 
 * the replication queue holds ``rep_entries`` frames (1,024 in the large build
   and 512 in the small one),
-* the cells held by the queue plus ``n`` would pass ``REP_CELLS``,
+* the cells held by the queue plus ``n`` plus ``over`` (see `Admission`_)
+  would pass ``REP_CELLS``,
 * fewer than ``n`` physical cells are free and unreserved,
 * the class is lossy on the arrival port and the queue holds
   ``REP_LIMIT.LOSSY`` frames or more.
@@ -725,6 +748,44 @@ A copy leaves the queue only while the free PDs outside the headroom reserve
 cover it and every copy already being decided. Otherwise the head of the queue
 waits. Its copies are never refused for lack of a PD, and unicast frames keep
 taking the reserve meanwhile.
+
+**Read limit.** Every copy is dequeued and read on its own, and the RX buffer
+reads one cell per cycle in all. Copies therefore compete with unicast frames
+for cell reads as well as for admission slots, and a copy also leaves the
+queue only while a read allowance covers it. The allowance gains one cell in
+every cycle and loses
+
+* the cells of every unicast copy admitted,
+* one cell for every PD that the queue manager flushes, for the dequeue cycle
+  it takes,
+* the cells of every copy that the head issues, whether the copy is then
+  admitted or refused.
+
+A copy issues while the allowance holds at least 72 cells, whatever its own
+length. The allowance is 144 cells at reset and never rises above 144, and it
+stops falling at -512. A copy that goes back to the head in a wait keeps what
+it spent and issues again at no cost.
+
+The block's broadcast limit is therefore given in cells per cycle. Copies of
+replicated frames take on average at most ``1 - u - d`` cells per cycle, where
+``u`` is the unicast cells admitted per cycle and ``d`` the PDs flushed per
+cycle. Over any span of ``t`` cycles in which the allowance does not reach
+-512, the cells of the copies issued are at most ``t + 144`` less the unicast
+cells admitted and the PDs flushed. At 64-byte line rate on both ports
+unicast takes 0.83 cells per cycle, which leaves about 0.17 one-cell copies
+per cycle. At 129-byte line rate it takes 0.93, which leaves about 0.03
+two-cell copies per cycle.
+
+Replicated frames above the limit stay in the replication queue. Lossy frames
+that arrive while it holds ``REP_LIMIT.LOSSY`` entries are dropped whole, and
+lossless frames raise ``rep_xoff`` at ``REP_LIMIT.XOFF`` entries or at the
+cell level. Sustained lossless broadcast above the limit therefore pauses the
+unicast tenants of its pairs, and of every other lossless pair, for as long
+as it lasts. A copy held back by the allowance is not refused and is not
+counted. The copies of a frame dropped whole are counted as one lossy or
+lossless drop event whose count is the frame's number of copies, reported
+for the lowest function of its bitmap (see `Admission`_). Unicast frames are
+never held back by the allowance.
 
 **Waiting head.** A copy of a lossless replicated frame that no pool takes at
 step 4 is not refused. It goes back to the head of the queue with every copy
@@ -1591,8 +1652,9 @@ Registers
 Known issues
 ------------
 
-* Replicated copies are decided in admission slots that unicast leaves free,
-  one per cycle. Sustained lossless broadcast that fills the replication queue
+* Replicated copies are decided in admission slots and cell reads that
+  unicast leaves free, within the read limit of `Replication and queues`_.
+  Sustained lossless broadcast above it fills the replication queue and
   raises XOFF for every lossless pair, which pauses unicast tenants of those
   classes too. A head that waits for a full replicated share or for PDs holds
   every replicated frame behind it for up to one watchdog tick.
