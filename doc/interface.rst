@@ -769,12 +769,12 @@ it spent and issues again at no cost.
 The block's broadcast limit is therefore given in cells per cycle. Copies of
 replicated frames take on average at most ``1 - u - d`` cells per cycle, where
 ``u`` is the unicast cells admitted per cycle and ``d`` the PDs flushed per
-cycle. Over any span of ``t`` cycles in which the allowance does not reach
--512, the cells of the copies issued are at most ``t + 144`` less the unicast
-cells admitted and the PDs flushed. At 64-byte line rate on both ports
-unicast takes 0.83 cells per cycle, which leaves about 0.17 one-cell copies
-per cycle. At 129-byte line rate it takes 0.93, which leaves about 0.03
-two-cell copies per cycle.
+cycle. Over any span of ``t`` cycles that ends with the issue of a copy, and
+in which the allowance does not reach -512, the cells of the copies issued,
+the unicast cells admitted and the PDs flushed add up to at most ``t + 144``.
+At 64-byte line rate on both ports unicast takes 0.83 cells per cycle, which
+leaves about 0.17 one-cell copies per cycle. At 129-byte line rate it takes
+0.93, which leaves about 0.03 two-cell copies per cycle.
 
 Replicated frames above the limit stay in the replication queue. Lossy frames
 that arrive while it holds ``REP_LIMIT.LOSSY`` entries are dropped whole, and
