@@ -135,6 +135,16 @@ function numbers, so the sweep request does not pass through a mask select.
   dequeue handshake (``pd_deq``), which the top connects to admission. The unused
   headroom is summed over three registered steps, and the takes and returns
   of the last three cycles are applied to the sum.
+* A copy also leaves the head only while the read allowance of
+  ``hum_rx_adm_credit`` allows it. The allowance is an 11-bit signed count
+  that gains one cell per cycle and is kept between -512 and 144. It loses
+  the cells of the unicast copy admitted at stage 4, one cell for each flushed
+  PD (``pd_deq`` with ``discard``) and the cells of the copy that stage 0
+  issued. The flush and the issue are registered before they are spent, so
+  the adder hangs off no slot choice and no dequeue handshake, and the issue
+  of the last cycle is subtracted in the test so that it counts at once. The
+  test compares with 72 cells whatever the copy's length, so the copy's own
+  length stays off the path. A replayed slot spends nothing.
 * Every slot that the head issues is also written into a replay window of
   four slots (``hum_rx_rep_replay``), which covers stages 0 to 3. A slot
   leaves the window when stage 3 decides it. A lossless copy that no pool
@@ -1535,9 +1545,9 @@ holds cells but no account, so it counts as cells in flight, like the walker's
 own backlog. The ``reclaim_backlog`` output counts only the chains inside the
 walker.
 
-**Reclaim count.** Admission adds ``reclaim`` to ``shared_total`` in its
-SHARED test (see the interface specification, Admission). It is the
-registered sum of three parts in ``hum_top``:
+**Reclaim count.** Admission adds ``reclaim`` and ``hr_early`` to
+``shared_total`` in its SHARED test (see the interface specification,
+Admission). ``reclaim`` is the registered sum of three parts in ``hum_top``:
 
 * ``reclaim_cells`` of the release unit, the cells of the chain queue plus
   those of replicated discards waiting in the pending queue for their copy
@@ -1561,9 +1571,12 @@ falls at least four cycles after the push. On the way down the walker's freed
 cell is in ``cb_avail`` one cycle before the sum falls, so the lag only holds
 SHARED back for a cycle. The SHARED test takes the count in stage 1 of
 ``hum_rx_adm_decide`` as a third operand of the subtraction that forms
-``S - shared_total``. Every input of that subtraction comes from a register.
-Synthesis has not been run again with the count, and the worst admission path
-before it was the replication head's find-first in stage 0.
+``S - shared_total``, and ``hr_early`` as a fourth. Every input of that
+subtraction comes from a register. Stage 2 negates the part of the
+difference that is below zero, after the charges of the slots ahead are
+forwarded, and takes it off the MIN slack and, for an acceptance, adds it to
+the cells that the replication queue must hold. The HEADROOM slack does not
+take it.
 
 Contracts added with FLR and statistics
 ---------------------------------------

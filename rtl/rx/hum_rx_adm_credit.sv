@@ -27,12 +27,34 @@ module hum_rx_adm_credit
   allow_t allowance;
   allow_t spent;
   allow_t allowance_next;
+  allow_t pending;  // copy issued last cycle, not yet spent
+  logic flush_q;
+  logic copy_q;
+  logic [NCELL_W-1:0] copy_cells_q;
+
+  // Issues and flushes are registered before they are spent, to keep the add off
+  // the slot choice and the queue manager's dequeue. The copy issued last cycle is
+  // taken off the test at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+      copy_q  <= 1'b0;
+    end else begin
+      flush_q <= flush_valid;
+      copy_q  <= copy_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    copy_cells_q <= copy_cells;
+  end
+
+  assign pending = copy_q ? allow_t'(copy_cells_q) : '0;
 
   // ONE CELL PER CYCLE, LESS WHAT WAS SPENT
   // A flushed PD takes one dequeue cycle, which is counted as one cell.
   always_comb begin
-    spent = (unicast_valid ? allow_t'(unicast_cells) : '0) + allow_t'(flush_valid) +
-        (copy_valid ? allow_t'(copy_cells) : '0);
+    spent = (unicast_valid ? allow_t'(unicast_cells) : '0) + allow_t'(flush_q) + pending;
     allowance_next = allowance + allow_t'(1) - spent;
     if (allowance_next > allow_t'(CEILING)) allowance_next = allow_t'(CEILING);
     if (allowance_next < allow_t'(FLOOR)) allowance_next = allow_t'(FLOOR);
@@ -48,7 +70,7 @@ module hum_rx_adm_credit
 
   // Testing against a whole frame keeps the copy's own length off this path. Its
   // cells are spent when it issues, so the rate over a run is exact.
-  assign copy_ok = (allowance >= allow_t'(FRAME_CELLS));
+  assign copy_ok = ((allowance - pending) >= allow_t'(FRAME_CELLS));
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -2199,7 +2199,8 @@ async def test_wait_model_random(dut):
     actions = ["frame"] * 50 + ["release"] * 22 + ["idle"] * 6 + ["flr"] * 6 \
         + ["wdog"] * 6 + ["commit"] * 6 + ["reset"]
     swept_wait = None
-    for _ in range(1200):
+    # copies leave the head within the read limit, which leaves fewer waits per action
+    for _ in range(2000):
         action = rng.choice(actions)
         if len(run.live) > 60:
             action = "release"

@@ -48,9 +48,11 @@ yet done is listed under Known issues.
   shifting), host quota, lossless headroom charged once per frame, ECN marking
   above a per-class queue depth, lossy, lossless and watchdog drop counting.
   Cells released to the accounts but not yet freed by the reclaim walker
-  count against the shared pool.
+  count against the shared pool, and what it cannot hold against the MIN
+  pools and the replication queue.
 - Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
-  are decided in admission slots that unicast leaves free, with a lossy limit,
+  are decided in admission slots and cell reads that unicast leaves free, with
+  a lossy limit,
   an XOFF level on frames and on cells for every lossless pair, a PD reserve
   for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
   replicated headroom copies and a per-pair share that their frames charge
@@ -212,9 +214,10 @@ missed, or a part that is not built yet.
   counted by no statistics counter (row 66). A frame that it discards keeps
   the descriptor its grant took, so the function's descriptor count stays low
   until its next FLR (row 70, argued from the design, no test shows it yet).
-- A discard from the MIN or HEADROOM pool reopens that room before the
-  reclaim walker has freed its cells (only SHARED counts the cells waiting
-  for the walker, row 63).
+- A discard from the HEADROOM pool reopens the pair's headroom before the
+  reclaim walker has freed its cells. The cells beyond SHARED's room count
+  against MIN and the replication queue, but not against the headroom (row
+  63).
 - The flush bound of the queue manager is not asserted where the watchdog and
   an FLR offer flushes in turn (row 65), and a watchdog flush can wait
   thousands of cycles behind an FLR flush of jumbo frames (row 67).
