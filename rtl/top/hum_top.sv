@@ -259,6 +259,7 @@ module hum_top
   logic           [        CNT_W-1:0]                             shared_total;
   logic           [        CNT_W-1:0]                             re_reclaim_cells;
   logic           [        CNT_W-1:0]                             reclaim_cells;
+  logic           [        CNT_W-1:0]                             hr_early_cells;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used;
   logic           [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] lossless_used;
   logic           [  CFG.classes-1:0][      CNT_W-1:0]            class_used;
@@ -271,7 +272,6 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             link_discard_valid;
   logic           [    CFG.hosts-1:0][    QUEUE_W-1:0]            link_discard_qid;
   logic           [    CFG.hosts-1:0][      LEN_W-1:0]            link_discard_len;
-  logic           [         CELL_W:0]                             hr_early_cells;
   logic           [    CFG.hosts-1:0]                             re_slot_free;
   logic           [    CFG.hosts-1:0]                             re_held_valid;
   acct_hr_t       [    CFG.hosts-1:0]                             re_held_hr;
@@ -493,6 +493,7 @@ module hum_top
       .host_used(host_used),
       .shared_total(shared_total),
       .reclaim_cells(reclaim_cells),
+      .hr_early_cells(hr_early_cells),
       .port_hr_used(port_hr_used),
       .hr_rel_valid(hr_rel_valid),
       .hr_rel(hr_rel),
@@ -910,11 +911,6 @@ module hum_top
       .port_hold(port_hold),
       .drop_hold(drop_hold)
   );
-
-  // Early headroom cells, read by admission
-  logic unused_link;
-
-  assign unused_link = ^hr_early_cells;
 
   // Status that only later units read
   logic unused;
