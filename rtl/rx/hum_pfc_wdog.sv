@@ -4,6 +4,7 @@ module hum_pfc_wdog
 #(
     parameter hum_cfg_t CFG = HUM_CFG_LARGE,
     parameter type cfg_t = hum_pkg::rx_cfg_t,
+    parameter type enq_t = hum_pkg::qm_enq_t,
     parameter type deq_t = hum_pkg::qm_deq_t,
     parameter type hr_t = hum_pkg::acct_hr_t
 ) (
@@ -26,12 +27,17 @@ module hum_pfc_wdog
     // PFC REQUESTS
     output logic [CFG.ports-1:0][CFG.classes-1:0] xoff_req,
 
-    // QUEUE STATE AND DEQUEUES
+    // QUEUE STATE, ENQUEUES AND DEQUEUES
     input logic [CFG.queues-1:0] q_nonempty,
+    input logic                  enq_valid,
+    input logic                  enq_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input enq_t                  enq,         // queue, pool and headroom mark only
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                  deq_valid,
     input logic                  deq_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input deq_t                  deq,         // queue and discard flag only
+    input deq_t                  deq,         // queue, pool, headroom mark and discard only
     /* verilator lint_on UNUSEDSIGNAL */
 
     // FUNCTIONS IN FLR
@@ -82,6 +88,8 @@ module hum_pfc_wdog
   localparam logic [WDOG_TICK_W-1:0] RUN_MAX = '1;
   localparam logic [WDOG_CNT_W-1:0] TICKS_MAX = '1;
   localparam logic [WDOG_CNT_W-1:0] ONE_TICK = WDOG_CNT_W'(1);
+  localparam int unsigned CHARGED_W = 2;
+  localparam logic [CHARGED_W-1:0] CHARGED_MANY = '1;
 
   // XOFF HYSTERESIS
   // Rise has priority, so a pair whose set and clear conditions both hold keeps
@@ -214,6 +222,54 @@ module hum_pfc_wdog
     deq_qid <= QID_W'(deq.qid);
   end
 
+  // CHARGED FRAMES
+  // Frames in each queue that hold SHARED or headroom cells of their own, or
+  // carry the headroom mark of a replicated charge. Flushed frames leave with
+  // the dequeues. The count sticks at CHARGED_MANY until the queue is empty,
+  // so that a queue needs two bits only. An enqueue wins over the empty flag,
+  // which rises two cycles after it.
+  logic                             charged_in;
+  logic [ QID_W-1:0]                charged_in_qid;
+  logic                             charged_out;
+  logic [ QID_W-1:0]                charged_out_qid;
+  logic [QUEUES-1:0][CHARGED_W-1:0] charged_q;
+  logic [QUEUES-1:0][CHARGED_W-1:0] charged_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged_in  <= 1'b0;
+      charged_out <= 1'b0;
+    end else begin
+      charged_in  <= enq_valid && enq_ready && (enq.pd.hr_frame || enq.pd.pool != POOL_MIN);
+      charged_out <= deq_valid && deq_ready && (deq.pd.hr_frame || deq.pd.pool != POOL_MIN);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    charged_in_qid  <= QID_W'(enq.qid);
+    charged_out_qid <= QID_W'(deq.qid);
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < QUEUES; q++) begin
+      logic up;
+      logic down;
+      up = charged_in && (charged_in_qid == QID_W'(q));
+      down = charged_out && (charged_out_qid == QID_W'(q));
+      charged_d[q] = charged_q[q];
+      if (up && !down && charged_q[q] != CHARGED_MANY) charged_d[q] = charged_q[q] + 1'b1;
+      if (down && !up && charged_q[q] != CHARGED_MANY && charged_q[q] != '0) begin
+        charged_d[q] = charged_q[q] - 1'b1;
+      end
+      if (!q_nonempty[q] && !up) charged_d[q] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) charged_q <= '0;
+    else charged_q <= charged_d;
+  end
+
   // PER-QUEUE FLAGS
   // Set by events in any cycle, so they are flops. A visit samples a flag with
   // the event of its own cycle and clears it.
@@ -284,6 +340,7 @@ module hum_pfc_wdog
   logic                              s1_nonempty;
   logic                              s1_deq;
   logic                              s1_empty;
+  logic                              s1_charged;
   logic                              s1_drop;
   logic                              s1_flr;
   logic [PORTS-1:0]                  s1_xoff;
@@ -301,6 +358,7 @@ module hum_pfc_wdog
     s1_nonempty <= q_nonempty[visit_qid];
     s1_deq      <= deq_seen[visit_qid] || (deq_event && (deq_qid == visit_qid));
     s1_empty    <= empty_seen[visit_qid] || !q_nonempty[visit_qid];
+    s1_charged  <= (charged_d[visit_qid] != '0);
     s1_drop     <= drop_q[visit_qid];
     s1_flr      <= flr_seen[visit_qid] || queue_flr[visit_qid];
     for (int unsigned p = 0; p < PORTS; p++) begin
@@ -348,7 +406,10 @@ module hum_pfc_wdog
     end
   end
 
-  assign stalled = s1_nonempty && (!s1_deq || (held && !s1_empty));
+  // A queue that was served is judged by held XOFF only while it holds a charged
+  // frame. A co-tenant backlogged within its MIN pool holds none, and it must
+  // keep its share while another tenant's stall holds XOFF.
+  assign stalled = s1_nonempty && (!s1_deq || (held && !s1_empty && s1_charged));
   assign ticks = (count_rdata == TICKS_MAX) ? TICKS_MAX : count_rdata + 1'b1;
   assign recovery = (cfg.wdog_recovery == '0) ? ONE_TICK : cfg.wdog_recovery;
 

@@ -68,6 +68,10 @@ module hum_pfc_tb
     input logic                     deq_ready,
     input logic [      QUEUE_W-1:0] deq_qid,
     input logic                     deq_discard,
+    input logic                     deq_charged,
+    input logic                     enq_valid,
+    input logic [      QUEUE_W-1:0] enq_qid,
+    input logic                     enq_charged,
     input logic [CFG.functions-1:0] flr,
 
     // FLUSH
@@ -120,6 +124,7 @@ module hum_pfc_tb
   acct_hr_t hr_out;
   acct_hr_t [H-1:0] held_hr;
   qm_deq_t deq;
+  qm_enq_t enq;
   logic [P-1:0][C-1:0][CNT_W-1:0] lossless_used;
   logic [P-1:0][C-1:0][CNT_W-1:0] port_hr_used;
   logic adm_depth_valid;
@@ -148,20 +153,24 @@ module hum_pfc_tb
 
   // Accounts of function 0, so only the port and class fields matter here.
   always_comb begin
-    adm         = '0;
-    adm.port    = adm_port;
-    adm.tclass  = adm_class;
-    adm.pool    = pool_e'(adm_pool);
-    adm.ncells  = adm_cells;
-    rel         = '0;
-    rel.port    = rel_port;
-    rel.tclass  = rel_class;
-    rel.pool    = pool_e'(rel_pool);
-    rel.ncells  = rel_cells;
-    hr_rel      = '{port: hr_port, tclass: hr_class, ncells: hr_cells, rep: hr_rep};
-    deq         = '0;
-    deq.qid     = deq_qid;
-    deq.discard = deq_discard;
+    adm             = '0;
+    adm.port        = adm_port;
+    adm.tclass      = adm_class;
+    adm.pool        = pool_e'(adm_pool);
+    adm.ncells      = adm_cells;
+    rel             = '0;
+    rel.port        = rel_port;
+    rel.tclass      = rel_class;
+    rel.pool        = pool_e'(rel_pool);
+    rel.ncells      = rel_cells;
+    hr_rel          = '{port: hr_port, tclass: hr_class, ncells: hr_cells, rep: hr_rep};
+    deq             = '0;
+    deq.qid         = deq_qid;
+    deq.discard     = deq_discard;
+    deq.pd.hr_frame = deq_charged;
+    enq             = '0;
+    enq.qid         = enq_qid;
+    enq.pd.hr_frame = enq_charged;
     for (int unsigned h = 0; h < H; h++) begin
       held_hr[h] = '{
           port: held_port[h],
@@ -270,6 +279,9 @@ module hum_pfc_tb
       .rep_hr_charged  (rep_hr_charged),
       .xoff_req        (xoff_req),
       .q_nonempty      (q_nonempty),
+      .enq_valid       (enq_valid),
+      .enq_ready       (1'b1),
+      .enq             (enq),
       .deq_valid       (deq_valid),
       .deq_ready       (deq_ready),
       .deq             (deq),

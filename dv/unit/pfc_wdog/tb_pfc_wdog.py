@@ -1,6 +1,7 @@
 """PFC hysteresis and stall watchdog, checked against a model of the interface specification."""
 
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -14,6 +15,7 @@ HOSTS = 2
 POOL_MIN, POOL_SHARED, POOL_HEADROOM = 0, 1, 2
 XOFF_LATENCY = 4  # cycles, the specification's limit
 INIT_LIMIT = 4096
+CHARGED_MANY = 3  # the count of charged frames sticks here until the queue is empty
 
 
 def queue_class(q):
@@ -57,6 +59,7 @@ class QueueWatch:
         self.deq = False
         self.empty = False
         self.xoff_gap = [False] * PORTS
+        self.charged = 0  # frames with SHARED, headroom or a headroom mark, as counted
         self.stalled_run = 0
         self.drop = False
         self.drop_ticks = 0
@@ -72,8 +75,9 @@ class Tb:
         self.limit = 0
         self.recovery = 16
         self.frames = [0] * QUEUES
+        self.charged = [deque() for _ in range(QUEUES)]  # per frame, from the head
         self.watch = [QueueWatch() for _ in range(QUEUES)]
-        self.ops = {"adm": [], "rel": [], "hr": [], "rep": []}
+        self.ops = {"adm": [], "rel": [], "hr": [], "rep": [], "enq": []}
         self.deq_queue = None
         self.flush_ready_rate = 0.5
         self.flush_delay = (3, 12)
@@ -117,7 +121,8 @@ class Tb:
                      "flush_done_qid", "commit_req", "flr", "hr_rep", "out_stall", "held_valid",
                      "held_port", "held_class", "held_cells", "held_rep", "slot_free_in",
                      "held_left", "held_head", "rep_charge_valid", "rep_charge_port",
-                     "rep_charge_class", "rep_charge_cells"]:
+                     "rep_charge_class", "rep_charge_cells", "deq_charged", "enq_valid",
+                     "enq_qid", "enq_charged"]:
             getattr(dut, name).value = 0
         dut.deq_ready.value = 1
         self.drive_settings()
@@ -152,8 +157,9 @@ class Tb:
         self.pfc.rep_hr = [[0] * CLASSES for _ in range(PORTS)]
         self.pfc.hyst = [[False] * CLASSES for _ in range(PORTS)]
         self.frames = [0] * QUEUES
+        self.charged = [deque() for _ in range(QUEUES)]
         self.watch = [QueueWatch() for _ in range(QUEUES)]
-        self.ops = {"adm": [], "rel": [], "hr": [], "rep": []}
+        self.ops = {"adm": [], "rel": [], "hr": [], "rep": [], "enq": []}
         self.charges = {q: [] for q in range(QUEUES)}
         self.flush_active = None
         self.flush_valid_prev = 0
@@ -214,8 +220,13 @@ class Tb:
     def release_hr(self, p, c, cells, rep=False):
         self.ops["hr"].append((p, c, cells, rep))
 
-    def add_frames(self, q, n=1):
+    def add_frames(self, q, n=1, charged=False):
+        """Frames that are in Q at once. A charged frame (SHARED or headroom cells, or the
+        headroom mark) is also enqueued on the DUT's enqueue port, one a cycle."""
         self.frames[q] += n
+        self.charged[q].extend([charged] * n)
+        if charged:
+            self.ops["enq"].extend([q] * n)
 
     def dequeue(self, q):
         """Dequeue one frame of Q in the next cycle, if it holds one."""
@@ -231,6 +242,10 @@ class Tb:
         rel = self.ops["rel"].pop(0) if self.ops["rel"] else None
         hr = self.ops["hr"].pop(0) if self.ops["hr"] else None
         rep_charge = self.ops["rep"].pop(0) if self.ops["rep"] else None
+        enq = self.ops["enq"].pop(0) if self.ops["enq"] else None
+        dut.enq_valid.value = int(enq is not None)
+        dut.enq_qid.value = enq if enq is not None else 0
+        dut.enq_charged.value = int(enq is not None)
         dut.rep_charge_valid.value = int(rep_charge is not None)
         if rep_charge:
             p, c, cells = rep_charge
@@ -255,11 +270,15 @@ class Tb:
 
         deq = self.deq_queue
         self.deq_queue = None
+        deq_charged = False
         if deq is not None:
             assert self.frames[deq] > 0, "testbench dequeued an empty queue"
             self.frames[deq] -= 1
+            if self.charged[deq]:
+                deq_charged = self.charged[deq].popleft()
         dut.deq_valid.value = int(deq is not None)
         dut.deq_qid.value = deq if deq is not None else 0
+        dut.deq_charged.value = int(deq_charged)
 
         done = None
         if self.flush_active and self.flush_active[1] == self.k + 1:
@@ -269,6 +288,7 @@ class Tb:
         dut.flush_done_qid.value = done if done is not None else 0
         if done is not None:
             self.frames[done] = 0
+            self.charged[done].clear()
             for p, c, cells, pool, with_hr in self.charges[done]:
                 if with_hr:
                     self.release_hr(p, c, cells)
@@ -329,10 +349,10 @@ class Tb:
         self.output_model()
         self.pfc.update()
 
-        self.sample(deq)
+        self.sample(deq, enq, deq_charged)
         await FallingEdge(dut.clk)
 
-    def sample(self, deq):
+    def sample(self, deq, enq=None, deq_charged=False):
         dut = self.dut
         k = self.k
         xoff = int(dut.xoff_req.value)
@@ -376,7 +396,7 @@ class Tb:
         if count != sum(self.drop_seen):
             self.errors.append(f"cycle {k}: drop count {count}, {sum(self.drop_seen)} queues")
 
-        self.watch_model(deq)
+        self.watch_model(deq, enq, deq_charged)
 
     # HOST OUTPUTS
     def drive_outputs(self):
@@ -436,7 +456,7 @@ class Tb:
     # WATCHDOG MODEL
     # Queue q's ticks end q cycles after every multiple of the tick counted from
     # the release of reset. The first, partial tick is not judged.
-    def watch_model(self, deq):
+    def watch_model(self, deq, enq=None, deq_charged=False):
         k = self.k
         t = max(self.tick, QUEUES)
         xoff_now = [[self.pfc.xoff(p, c) for c in range(CLASSES)] for p in range(PORTS)]
@@ -444,8 +464,16 @@ class Tb:
             w = self.watch[q]
             if deq == q:
                 w.deq = True
+            up = enq == q
+            down = deq == q and deq_charged
+            if up and not down:
+                w.charged = min(w.charged + 1, CHARGED_MANY)
+            elif down and not up and 0 < w.charged < CHARGED_MANY:
+                w.charged -= 1
             if not self.frames[q]:
                 w.empty = True
+                if not up:
+                    w.charged = 0
             for p in range(PORTS):
                 if not xoff_now[p][queue_class(q)]:
                     w.xoff_gap[p] = True
@@ -461,7 +489,8 @@ class Tb:
             c = queue_class(q)
             lossless = any(self.pfc.lossless[p][c] for p in range(PORTS))
             held = any(not w.xoff_gap[p] for p in range(PORTS))
-            stalled = bool(self.frames[q]) and (not w.deq or (held and not w.empty))
+            stalled = bool(self.frames[q]) and (not w.deq or (held and not w.empty
+                                                                and w.charged > 0))
             if w.drop:
                 w.drop_ticks += 1
                 if w.drop_ticks >= max(self.recovery, 1) and not self.frames[q]:
@@ -650,9 +679,10 @@ async def test_wdog_trickle_under_xoff(dut):
     await tb.start(tick=tick, limit=limit, recovery=3)
     trickle = 12 * CLASSES + 1
     free = 13 * CLASSES + 2
-    # A jumbo frame of the trickling queue holds headroom on port 0, class 1.
+    # A jumbo frame at the back of the trickling queue holds headroom on port 0, class 1.
     tb.charge(0, 1, 72, POOL_HEADROOM, hr=True, owner=trickle)
-    tb.add_frames(trickle, 200)
+    tb.add_frames(trickle, 199)
+    tb.add_frames(trickle, 1, charged=True)
     tb.add_frames(free, 200)
 
     def trickle_traffic(tb):
@@ -690,7 +720,7 @@ async def test_wdog_occupancy_only(dut):
     trickle = 20 * CLASSES + 2
     gaps = 21 * CLASSES + 2
     tb.charge(1, 2, 120, POOL_SHARED)
-    tb.add_frames(trickle, 100)
+    tb.add_frames(trickle, 100, charged=True)
     tb.add_frames(gaps, 1)
 
     def traffic(tb):
@@ -708,6 +738,53 @@ async def test_wdog_occupancy_only(dut):
     assert [e[1] for e in enters] == [trickle], enters
     assert all(v for _, v in tb.xoff_dut_log[(1, 2)][1:]) and not tb.xoff_dut_log.get(
         (0, 2), [(0, False)])[1:], "XOFF should be held on port 1 only"
+
+
+@cocotb.test()
+async def test_wdog_cotenant_min(dut):
+    """XOFF of pair (0, 3) is held for many ticks by a stalled tenant's headroom frame. A
+    co-tenant's queue of class 3 holds MIN frames only and is served every 50 cycles, and a
+    second one is served the same way once the SHARED frame at its head has left. Neither
+    may enter drop mode. A queue whose copy of a replicated frame holds the pair's
+    replicated charge at its back, served one frame per tick, must still enter drop mode
+    within one tick of the limit."""
+    tb = Tb(dut, seed=37)
+    tick, limit = 256, 2
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=limit, recovery=255)
+    stalled = 2 * CLASSES + 3    # host 0, never served
+    cotenant = 17 * CLASSES + 3  # host 1, MIN frames only
+    shared = 18 * CLASSES + 3    # host 1, one SHARED frame at its head
+    slow = 30 * CLASSES + 3      # host 1, behind a replicated charge of its own copy
+    tb.charge(0, 3, 64, POOL_HEADROOM, hr=True)
+    tb.add_frames(stalled, 1, charged=True)
+    tb.add_frames(cotenant, 1000)
+    tb.add_frames(shared, 1, charged=True)
+    tb.add_frames(shared, 1000)
+    tb.add_frames(slow, 40)
+    tb.charge_rep(0, 3, 72)
+    tb.add_frames(slow, 1, charged=True)
+    start = tb.k + 1
+
+    def traffic(tb):
+        if tb.k % 50 == 7:
+            tb.dequeue(cotenant)
+        elif tb.k % 50 == 23:
+            tb.dequeue(shared)
+        elif (tb.k - 1) % tick == 100:
+            tb.dequeue(slow)
+
+    await tb.run(tick * 12, traffic)
+    assert all(v for _, v in tb.xoff_dut_log[(0, 3)][1:]), "XOFF of pair (0, 3) fell"
+    tb.check_watchdog()
+    caught = [e for e in tb.events if e[1] in (cotenant, shared)]
+    assert not caught, f"a co-tenant's queue entered drop mode: {caught}"
+    begin = max(tb.xoff_dut_log[(0, 3)][1][0], start + 3)  # XOFF up, charged frames in
+    for q in (stalled, slow):
+        enter = [e[0] for e in tb.events if e[1] == q and e[2] == "enter"]
+        assert enter, f"queue {q} never entered drop mode"
+        assert enter[0] - begin <= (limit + 1) * tick, (
+            f"queue {q} entered drop mode {enter[0] - begin} cycles after its stall began")
 
 
 @cocotb.test()
@@ -758,6 +835,7 @@ async def test_wdog_fires_within_one_tick(dut):
         await tb.run(tick * 3)
         for q in queues:
             tb.frames[q] = 0
+            tb.charged[q].clear()
         await tb.run(tick * 2)
     tb.check_watchdog()
     dut._log.info("entry after the stall began, in ticks beyond the limit: min %.2f max %.2f",
@@ -1082,6 +1160,7 @@ async def test_wdog_replicated_last_copy(dut):
     assert [e[1:] for e in tb.hr_out if e[0] > mark] == [], "the frame's own return passed"
     assert not int(dut.rep_wrap.value), "the replicated charge was returned twice"
     tb.frames[cotenant] = 0
+    tb.charged[cotenant].clear()
     await settle(tb)
     tb.check_watchdog()
     dut._log.info("last replicated copy on a stopped link: drop mode %d cycles after the "
