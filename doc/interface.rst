@@ -1057,13 +1057,28 @@ is non-empty at the end of the tick and either
 
 * no frame was dequeued from it during the tick, or
 * XOFF was held by occupancy, headroom or a replicated headroom charge for
-  its class ``c`` on some port ``p`` through the whole tick and the queue was
-  never empty during the tick.
+  its class ``c`` on some port ``p`` through the whole tick, the queue was
+  never empty during the tick, and its count of charged frames is not zero at
+  the end of the tick.
+
+A frame is *charged* when its PD takes cells from the SHARED or the headroom
+pool (``pool`` is not MIN) or carries ``hr_frame``. Admission sets
+``hr_frame`` on a unicast frame with a headroom charge and on every copy of a
+replicated frame decided at or after the copy that took its replicated
+charge. The watchdog counts the charged frames of each queue from the
+enqueues and dequeues it sees, flush discards included. The count stops at 3,
+a count of 3 is not lowered by dequeues, and the count returns to zero
+whenever the queue is empty. It is therefore exact while a queue holds at most
+two charged frames, and otherwise errs towards judging the queue.
 
 The second case catches a queue that drains slowly while XOFF is held, by
-occupancy or by headroom. XOFF raised by the replication queue's levels alone
-does not count, because it can last several ticks while every queue still
-drains. Flushed frames are not dequeues. After
+occupancy or by headroom, and that holds SHARED cells, headroom or a copy of
+a frame with a replicated charge. A queue that is served and holds only MIN
+frames keeps neither kind of XOFF up by itself, and a co-tenant backlogged
+within its MIN pool must keep its share while another tenant's stall holds
+XOFF, so it is not judged by this case. XOFF raised by the replication queue's
+levels alone does not count, because it can last several ticks while every
+queue still drains. Flushed frames are not dequeues. After
 ``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
 does so before the end of the next tick. A tick that is not stalled, or a
 queue that is not lossless, starts the count again. A limit of zero turns the
@@ -1203,9 +1218,9 @@ max(WDOG_RECOVERY, 1)``:
 A function on another host that shares the pair loses at most the fraction
 ``D / P`` of its weighted share over every window of ``P`` cycles that begins
 at or after the stall, so its 98% holds when ``D <= 0.02 P``. This assumes that
-its own backlog on the pair stays within its MIN pool and the SHARED room
-left after the stalled host's share, and that no FLR flush holds the flush
-port. We recommend the following values for the large build.
+its own backlog on the pair stays within its MIN pool, and that no FLR flush
+holds the flush port. A queue of the function that holds a charged frame
+while the stall holds XOFF is judged by the second case of the queue rules. We recommend the following values for the large build.
 
 .. list-table::
    :header-rows: 1
@@ -1229,10 +1244,10 @@ port. We recommend the following values for the large build.
 With these, ``0.02 P - (L + 2) T`` leaves ``F`` up to 76,021 cycles, which
 covers a stopped host holding the whole buffer (32,768 cells) in up to 19
 queues. A testbench on the small build can use the same rule with its own
-values. For example ``WDOG_TICK`` 2,048, ``WDOG_LIMIT`` 2 and
-``WDOG_RECOVERY`` 255 give ``P = 528,384`` cycles and allow ``F`` up to 2,375
+values. For example ``WDOG_TICK`` 256, ``WDOG_LIMIT`` 2 and
+``WDOG_RECOVERY`` 255 give ``P = 66,048`` cycles and allow ``F`` up to 296
 cycles, which is one stopped queue whose cells and link frames add up to at
-most 2,239 cells once the scan (136 cycles) is counted. A test keeps the
+most 160 cells once the scan (136 cycles) is counted. A test keeps the
 co-tenants within their MIN pools, so that they raise no XOFF themselves,
 counts from the cycle the host stops the cycles in which ``xoff_req`` of the
 pair is high, and checks that no window of ``P`` cycles holds more than ``D``

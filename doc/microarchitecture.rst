@@ -640,7 +640,8 @@ cycle and a release two cycles after the edge that takes it.
 It acknowledges a commit in the cycle after the request.
 
 The watchdog keeps three flags per queue in flops (dequeued, seen empty, in
-drop mode), because events set them in any cycle. A run counter per port and
+drop mode), because events set them in any cycle, and a 2-bit count of the
+queue's charged frames for the same reason. A run counter per port and
 priority gives the cycles for which XOFF has been held. The stalled-tick or
 drop-mode count of each queue (8 bits) is in a 1R1W RAM that only the sweep
 reads and writes. The sweep reads queue ``q`` when the tick count equals ``q``
@@ -650,6 +651,15 @@ address.
 ``deq`` (observed, ``qm_deq_t``)
   A handshake of the queue manager's dequeue port whose PD is not a discard is
   a dequeue of ``qid``.
+
+``enq`` (observed, ``qm_enq_t``)
+  A handshake of the queue manager's enqueue port whose PD has ``pool`` other
+  than MIN or ``hr_frame`` set adds a charged frame to ``qid``. Such a PD
+  leaving on ``deq``, as a dequeue or a flush discard, takes one away. The
+  count sticks at 3 and is cleared in every cycle in which ``q_nonempty[q]``
+  is low, unless a charged enqueue of ``q`` is registered in that cycle.
+  ``q_nonempty`` rises two cycles after the enqueue handshake, so the
+  enqueue is counted first. The sweep samples whether the count is non-zero.
 
 ``q_nonempty`` (queue manager output)
   Sampled by the sweep and by the flush scan.
