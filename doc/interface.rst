@@ -1220,7 +1220,17 @@ A function on another host that shares the pair loses at most the fraction
 at or after the stall, so its 98% holds when ``D <= 0.02 P``. This assumes that
 its own backlog on the pair stays within its MIN pool, and that no FLR flush
 holds the flush port. A queue of the function that holds a charged frame
-while the stall holds XOFF is judged by the second case of the queue rules. We recommend the following values for the large build.
+while the stall holds XOFF is judged by the second case of the queue rules.
+
+The first case of the queue rules judges a queue by its dequeues alone, so
+``T`` must also be longer than the longest interval between two dequeues of a
+backlogged lossless queue of a co-tenant that receives its weighted share.
+Otherwise such a queue enters drop mode after ``L`` ticks without a dequeue,
+and loses its copies for ``R`` ticks. A host link that is ready in a fraction
+``r`` of its cycles serves a function of weight ``w``, out of the total weight
+``W`` of the backlogged functions on the link, one frame of ``B`` beats every
+``W B / (w r)`` cycles on average. The longest interval is longer by the
+frames that the scheduler serves for the other functions in one round. We recommend the following values for the large build.
 
 .. list-table::
    :header-rows: 1
@@ -1244,10 +1254,13 @@ while the stall holds XOFF is judged by the second case of the queue rules. We r
 With these, ``0.02 P - (L + 2) T`` leaves ``F`` up to 76,021 cycles, which
 covers a stopped host holding the whole buffer (32,768 cells) in up to 19
 queues. A testbench on the small build can use the same rule with its own
-values. For example ``WDOG_TICK`` 256, ``WDOG_LIMIT`` 2 and
-``WDOG_RECOVERY`` 255 give ``P = 66,048`` cycles and allow ``F`` up to 296
+values. For example ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2 and
+``WDOG_RECOVERY`` 255 give ``P = 264,192`` cycles and allow ``F`` up to 1,187
 cycles, which is one stopped queue whose cells and link frames add up to at
-most 160 cells once the scan (136 cycles) is counted. A test keeps the
+most 1,051 cells once the scan (136 cycles) is counted. A co-tenant of weight
+3 out of 9 on a host link that is ready in a fifth of its cycles, with frames
+of 16 beats, is then served every 240 cycles on average, about four times a
+tick. A tick of 256 cycles would catch it by the first case. A test keeps the
 co-tenants within their MIN pools, so that they raise no XOFF themselves,
 counts from the cycle the host stops the cycles in which ``xoff_req`` of the
 pair is high, and checks that no window of ``P`` cycles holds more than ``D``
