@@ -1074,9 +1074,9 @@ two charged frames, and otherwise errs towards judging the queue.
 The second case catches a queue that drains slowly while XOFF is held, by
 occupancy or by headroom, and that holds SHARED cells, headroom or a copy of
 a frame with a replicated charge. A queue that is served and holds only MIN
-frames keeps neither kind of XOFF up by itself, and a co-tenant backlogged
-within its MIN pool must keep its share while another tenant's stall holds
-XOFF, so it is not judged by this case. XOFF raised by the replication queue's
+frames holds no headroom and stays within the guarantee of its function, so
+it is not judged by this case. A co-tenant backlogged within its MIN pool
+therefore keeps its share while another tenant's stall holds XOFF. XOFF raised by the replication queue's
 levels alone does not count, because it can last several ticks while every
 queue still drains. Flushed frames are not dequeues. After
 ``WDOG_LIMIT`` consecutive stalled ticks the queue enters drop mode, and it
