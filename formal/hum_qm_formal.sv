@@ -20,7 +20,8 @@ module hum_qm_formal
     input logic                    deq_ready,
     input logic      [OUTPUTS-1:0] slot_free,
     input logic                    flush_valid,
-    input logic      [QUEUE_W-1:0] flush_qid
+    input logic      [QUEUE_W-1:0] flush_qid,
+    input logic                    flush_yield
 );
 
   logic init_done;
@@ -144,7 +145,11 @@ module hum_qm_formal
       .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
+      .flush_yield     (flush_yield),
       .flush_done_valid(flush_done_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .flush_done_more (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .flush_done_qid  (flush_done_qid)
   );
 

@@ -50,7 +50,9 @@ module hum_queue_mgr
     input  logic               flush_valid,
     output logic               flush_ready,
     input  logic [QUEUE_W-1:0] flush_qid,
+    input  logic               flush_yield,       // end the flush after its next PD
     output logic               flush_done_valid,
+    output logic               flush_done_more,   // the flush yielded with PDs left
     output logic [QUEUE_W-1:0] flush_done_qid
 );
 
@@ -135,6 +137,9 @@ module hum_queue_mgr
   logic flush_commit;
   logic flush_end;
   logic flush_fire;
+  logic flush_progress;  // a PD of this flush has been committed
+  logic flush_yielding;
+  logic flush_pause;
 
   // COMMIT
   logic commit_any;
@@ -288,7 +293,7 @@ module hum_queue_mgr
   // wants, or every 16th. Reads are issued only while the dequeue FIFO holds at most
   // one PD, so a commit always finds room.
   assign deq_room = (deq_count <= DEQ_COUNT_W'(1));
-  assign flush_rd_req = deq_room && flush_room
+  assign flush_rd_req = deq_room && flush_room && !flush_yielding
       && ((flush_state == FLUSH_READ) || ((flush_state == FLUSH_INFL) && !flush_end));
   assign flush_rd_win = flush_rd_req && (!out_rd_any || (flush_wait == FLUSH_WAIT_MAX));
 
@@ -336,6 +341,14 @@ module hum_queue_mgr
   assign flush_commit = (flush_state == FLUSH_INFL);
   assign flush_end = flush_commit && (pd_rd_data.next == flush_tail_live);
 
+  // Yield to the watchdog
+  // A yielding flush reads no further PD once one has been committed, and gives the
+  // queue back with its head at the next PD. A later flush of the queue goes on from
+  // there. The first PD is still read, so a flush asked to yield in every turn ends.
+  assign flush_yielding = flush_yield && (flush_commit || flush_progress);
+  assign flush_pause = flush_yielding
+      && ((flush_state == FLUSH_READ) || ((flush_state == FLUSH_INFL) && !flush_end));
+
   always_comb begin
     flush_tail_live = flush_tail;
     if (flush_state == FLUSH_HEAD) flush_tail_live = start_tail;
@@ -346,14 +359,22 @@ module hum_queue_mgr
     if (!rst_n) begin
       flush_state      <= FLUSH_IDLE;
       flush_done_valid <= 1'b0;
+      flush_done_more  <= 1'b0;
+      flush_progress   <= 1'b0;
     end else begin
-      flush_done_valid <= flush_empty_start || flush_end;
+      flush_done_valid <= flush_empty_start || flush_end || flush_pause;
+      flush_done_more  <= flush_pause;
+      if (flush_state == FLUSH_HEAD) flush_progress <= 1'b0;
+      else if (flush_commit) flush_progress <= 1'b1;
       unique case (flush_state)
         FLUSH_IDLE: if (start_gnt[FLUSH]) flush_state <= FLUSH_HEAD;
         FLUSH_HEAD: flush_state <= flush_empty_start ? FLUSH_IDLE : FLUSH_READ;
-        FLUSH_READ: if (flush_fire) flush_state <= FLUSH_INFL;
+        FLUSH_READ: begin
+          if (flush_pause) flush_state <= FLUSH_IDLE;
+          else if (flush_fire) flush_state <= FLUSH_INFL;
+        end
         FLUSH_INFL: begin
-          if (flush_end) flush_state <= FLUSH_IDLE;
+          if (flush_end || flush_pause) flush_state <= FLUSH_IDLE;
           else if (!flush_fire) flush_state <= FLUSH_READ;
         end
         default: flush_state <= FLUSH_IDLE;
@@ -437,6 +458,17 @@ module hum_queue_mgr
 
   a_flush_taken :
   assert property (@(posedge clk) disable iff (!rst_n) flush_offered < FLUSH_TAKE_MAX);
+
+  // A yielded flush committed a PD and leaves the queue not empty
+  a_flush_yield_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_pause |-> ((flush_commit || flush_progress) && !flush_end && !flush_fire));
+
+  a_flush_more_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done_more |-> flush_done_valid);
+
+  c_flush_yield :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_done_valid && flush_done_more);
 
   a_deq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

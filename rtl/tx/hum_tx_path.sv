@@ -449,7 +449,11 @@ module hum_tx_path
       .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
+      .flush_yield     (1'b0),
       .flush_done_valid(flush_done_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .flush_done_more (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .flush_done_qid  (flush_done_qid)
   );
 
