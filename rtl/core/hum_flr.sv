@@ -31,7 +31,9 @@ module hum_flr
     output logic               rx_flush_valid,
     input  logic               rx_flush_ready,
     output logic [QUEUE_W-1:0] rx_flush_qid,
+    output logic               rx_flush_yield,
     input  logic               rx_flush_done_valid,
+    input  logic               rx_flush_done_more,
     input  logic [QUEUE_W-1:0] rx_flush_done_qid,
 
     // TX QUEUE MANAGER FLUSH PORT
@@ -143,6 +145,8 @@ module hum_flr
   logic                          rx_req_valid;
   logic                          rx_req_ready;
   logic                          rx_req_done;
+  logic                          rx_req_yielded;  // the pass's flush gave the port up
+  logic                          rx_resume_q;  // its queue waits for the watchdog's take
   logic                          tx_fire;
 
   hum_ffs #(
@@ -161,7 +165,8 @@ module hum_flr
   assign released = accounts_zero && !read_inflight_q && !read_unsent_q;
   assign complete = (pass_state == PASS_CHECK) && released && swept_q[pass_idx_q];
 
-  assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES);
+  assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES)
+      && !rx_resume_q && !rx_req_yielded;
   assign tx_flush_valid = (pass_state == PASS_FLUSH) && (tx_issued_q != CLASSES);
   assign tx_flush_qid = pass_base_q + QUEUE_W'(tx_issued_q);
   assign tx_fire = tx_flush_valid && tx_flush_ready;
@@ -192,6 +197,7 @@ module hum_flr
         end
         PASS_FLUSH: begin
           if (rx_req_valid && rx_req_ready) rx_issued_q <= rx_issued_q + 1'b1;
+          else if (rx_req_yielded) rx_issued_q <= rx_issued_q - 1'b1;
           if (rx_req_done) rx_done_q <= rx_done_q + 1'b1;
           if (tx_fire) tx_issued_q <= tx_issued_q + 1'b1;
           if (tx_flush_done_valid) tx_done_q <= tx_done_q + 1'b1;
@@ -308,6 +314,8 @@ module hum_flr
   // queue manager takes to accept a steady offer while no other flush runs, and
   // then the turn passes even if it was refused. A take also passes the turn, so
   // each requester waits for at most one flush of the other one and two windows.
+  // A pass flush yields to a waiting watchdog flush after its next PD, and its
+  // queue is offered again once the watchdog's flush has been taken.
   localparam int unsigned RX_OFFER_WINDOW = CFG.hosts + 2;
   localparam int unsigned WINDOW_W = $clog2(RX_OFFER_WINDOW);
 
@@ -322,6 +330,8 @@ module hum_flr
   logic                window_end;
 
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
+  assign rx_flush_yield = wd_flush_valid && rx_outstanding_q && !rx_owner_wd_q;
+  assign rx_req_yielded = rx_flush_done_valid && rx_flush_done_more && !rx_owner_wd_q;
   assign offer_wd = rx_free && wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q);
   assign offer_pass = rx_free && rx_req_valid && !offer_wd;
 
@@ -339,7 +349,11 @@ module hum_flr
       rx_owner_wd_q    <= 1'b0;
       rx_prefer_wd_q   <= 1'b0;
       rx_window_q      <= '0;
+      rx_resume_q      <= 1'b0;
     end else begin
+      if (wd_flush_ready || !wd_flush_valid) rx_resume_q <= 1'b0;
+      else if (rx_req_yielded) rx_resume_q <= 1'b1;
+
       // The requester on offer keeps the turn through its window.
       if (rx_fire || window_end) rx_prefer_wd_q <= !offer_wd;
       else if (rx_flush_valid) rx_prefer_wd_q <= offer_wd;
@@ -358,7 +372,7 @@ module hum_flr
 
   assign wd_flush_done_valid = rx_flush_done_valid && rx_owner_wd_q;
   assign wd_flush_done_qid = rx_flush_done_qid;
-  assign rx_req_done = rx_flush_done_valid && !rx_owner_wd_q;
+  assign rx_req_done = rx_flush_done_valid && !rx_owner_wd_q && !rx_flush_done_more;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -394,11 +408,18 @@ module hum_flr
       start_valid |-> ((32'(start_func) < FUNCS) && !active_q[IDX_W'(start_func)]));
 
   // Each RX requester is taken within two offer windows of free port and one
-  // flush of the other requester, counted from its first offer to its take.
+  // flush of the other requester, counted from its first offer to its take. The
+  // watchdog waits for a pass flush only until that flush yields, which takes the
+  // queue manager one PD read. The first PD of a flush waits for the release path's
+  // room, which returns once the reclaim walker has freed at most four maximum
+  // chains, and then for at most 16 cycles of the PD read port.
   localparam int unsigned RX_FREE_WAIT_MAX = 2 * RX_OFFER_WINDOW;
+  localparam int unsigned RX_YIELD_MAX = 4 * MAX_FRAME_CELLS + 24;
+  localparam int unsigned YIELD_W = $clog2(RX_YIELD_MAX + 1);
 
   logic [WINDOW_W+1:0] wd_free_wait;  // free-port cycles since the watchdog's first offer
   logic [WINDOW_W+1:0] pass_free_wait;
+  logic [ YIELD_W-1:0] wd_busy_wait;  // cycles behind a pass flush since then
   logic [         1:0] wd_other_takes;  // FLR flushes taken since then
   logic [         1:0] pass_other_takes;
 
@@ -406,14 +427,17 @@ module hum_flr
     if (!rst_n) begin
       wd_free_wait     <= '0;
       pass_free_wait   <= '0;
+      wd_busy_wait     <= '0;
       wd_other_takes   <= '0;
       pass_other_takes <= '0;
     end else begin
       if (!wd_flush_valid || wd_flush_ready) begin
         wd_free_wait   <= '0;
+        wd_busy_wait   <= '0;
         wd_other_takes <= '0;
       end else begin
         if (rx_free && (wd_free_wait != '1)) wd_free_wait <= wd_free_wait + 1'b1;
+        if (!rx_free && (wd_busy_wait != '1)) wd_busy_wait <= wd_busy_wait + 1'b1;
         if (rx_req_ready && (wd_other_takes != '1)) wd_other_takes <= wd_other_takes + 1'b1;
       end
       if (!rx_req_valid || rx_req_ready) begin
@@ -430,7 +454,8 @@ module hum_flr
 
   a_wd_flush_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(wd_free_wait) < RX_FREE_WAIT_MAX) && (wd_other_takes <= 2'd1));
+      (32'(wd_free_wait) < RX_FREE_WAIT_MAX) && (32'(wd_busy_wait) <= RX_YIELD_MAX)
+      && (wd_other_takes <= 2'd1));
 
   a_pass_flush_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,6 +473,17 @@ module hum_flr
   a_rx_offer_turns_wd :
   assert property (@(posedge clk) disable iff (!rst_n)
       (offer_wd && window_end) |=> (!(rx_free && rx_req_valid) || offer_pass));
+
+  // A yielded pass flush hands the port to the watchdog, and its queue comes back
+  a_rx_yield_to_wd :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_req_yielded |-> offer_wd);
+
+  a_rx_resume_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_req_yielded |-> (pass_base_q + QUEUE_W'(rx_issued_q - 1'b1) == rx_flush_done_qid));
+
+  c_rx_yield :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_req_yielded && wd_flush_ready);
 
   c_rx_window_end :
   cover property (@(posedge clk) disable iff (!rst_n) window_end && wd_flush_valid && rx_req_valid);

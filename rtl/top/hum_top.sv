@@ -200,7 +200,9 @@ module hum_top
   logic                                                           flush_valid;
   logic                                                           flush_ready;
   logic           [      QUEUE_W-1:0]                             flush_qid;
+  logic                                                           flush_yield;
   logic                                                           flush_done_valid;
+  logic                                                           flush_done_more;
   logic           [      QUEUE_W-1:0]                             flush_done_qid;
 
   // FUNCTION-LEVEL RESET
@@ -384,7 +386,9 @@ module hum_top
       .rx_flush_valid(flush_valid),
       .rx_flush_ready(flush_ready),
       .rx_flush_qid(flush_qid),
+      .rx_flush_yield(flush_yield),
       .rx_flush_done_valid(flush_done_valid),
+      .rx_flush_done_more(flush_done_more),
       .rx_flush_done_qid(flush_done_qid),
       .tx_flush_valid(tx_flush_valid),
       .tx_flush_ready(tx_flush_ready),
@@ -612,7 +616,9 @@ module hum_top
       .flush_valid(flush_valid),
       .flush_ready(flush_ready),
       .flush_qid(flush_qid),
+      .flush_yield(flush_yield),
       .flush_done_valid(flush_done_valid),
+      .flush_done_more(flush_done_more),
       .flush_done_qid(flush_done_qid)
   );
 

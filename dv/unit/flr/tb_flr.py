@@ -17,6 +17,10 @@ SWEEP_CYCLES = 2 * REP_ENTRIES + 16  # bound given for one admission sweep
 RETRY = 256  # cycles between flush passes of a function whose accounts are not zero
 PASS_BOUND = 128  # one flush pass and the check, with the watchdog taking turns
 OFFER_WINDOW = HOSTS + 2  # the RX queue manager takes a steady offer within this many cycles
+MAX_FRAME_CELLS = 72
+# A pass flush asked to yield ends within one PD read: the release path's room after four
+# maximum chains at one cell per cycle, and 16 cycles of the PD read port
+YIELD_MAX = 4 * MAX_FRAME_CELLS + 24
 # tx_grant_unsent: a TX port scheduler decision of the function not yet taken by the queue
 # manager. It holds completion like an account.
 ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_used",
@@ -27,7 +31,12 @@ UNSENT = ACCOUNTS.index("tx_grant_unsent")
 
 class QueueManager:
     """Flush port of a queue manager: one flush at a time, done one or more cycles
-    after it was taken, and a new flush can be taken in the cycle of the done."""
+    after it was taken, and a new flush can be taken in the cycle of the done.
+
+    Queues listed in pds hold that many PDs, each committed pd_cycles after the one
+    before (the release path's pace), the first one after the head read. Such a flush
+    asked to yield ends after its first commit, with PDs left, and the next flush of
+    the queue goes on from there. Other queues take a random delay and never yield."""
 
     def __init__(self, rng, ready_p, max_delay):
         self.rng = rng
@@ -37,13 +46,32 @@ class QueueManager:
         self.qid = 0
         self.done_at = 0
         self.done_now = False
+        self.pds = {}
+        self.pd_cycles = MAX_FRAME_CELLS
+        self.next_commit = None
+        self.committed = False
+        self.more = False
+        self.more_now = False
+        self.yield_seen = False  # the yield sampled in the cycle before
         self.owner_wd = False
         self.take_limit = None  # offers of one queue refused at most this often in a row
         self.refused = 0
         self.refused_qid = None
 
     def drive(self, cycle):
+        if self.busy and self.next_commit is not None and self.done_at is None:
+            if cycle == self.next_commit:
+                self.pds[self.qid] -= 1
+                self.committed = True
+                self.next_commit = cycle + self.pd_cycles
+                if self.pds[self.qid] == 0:
+                    self.done_at, self.more = cycle + 1, False
+                elif self.yield_seen:
+                    self.done_at, self.more = cycle + 1, True
+            elif self.committed and self.yield_seen:
+                self.done_at, self.more = cycle + 1, True
         self.done_now = self.busy and cycle == self.done_at
+        self.more_now = self.done_now and self.more
         free = not self.busy or self.done_now
         ready = free and (self.rng.random() < self.ready_p
                           or (self.take_limit is not None and self.refused >= self.take_limit))
@@ -61,7 +89,16 @@ class QueueManager:
     def taken(self, cycle, qid):
         self.busy = True
         self.qid = qid
-        self.done_at = cycle + self.rng.randint(1, self.max_delay)
+        self.more = False
+        self.next_commit = None
+        if self.pds.get(qid, 0) > 0:
+            self.done_at = None
+            self.committed = False
+            self.next_commit = cycle + 2 + self.pd_cycles
+        elif qid in self.pds:
+            self.done_at = cycle + 2
+        else:
+            self.done_at = cycle + self.rng.randint(1, self.max_delay)
 
 
 class Bench:
@@ -104,8 +141,14 @@ class Bench:
         self.rx.refused = 0
         self.rx.refused_qid = None
         self.wd_free_wait = 0  # free-port cycles since the watchdog's first offer
+        self.wd_busy_wait = 0  # cycles behind a flush since then
         self.wd_other_takes = 0  # FLR flushes taken since then
         self.wd_worst = (0, 0)
+        self.wd_waits = []  # (free, busy) cycles of each watchdog flush taken
+        self.rx.pds = {}
+        self.rx.yield_seen = False
+        self.yields = []  # (queue, cycle) of each pass flush that yielded
+        self.resume = None  # queue of a yielded pass flush and the watchdog takes then
         self.errors = []
 
     async def reset(self, first=False):
@@ -116,7 +159,8 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for name in ("start_valid", "start_func", "sweep_done", "wd_flush_valid", "wd_flush_qid",
-                     "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_qid",
+                     "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_more",
+                     "rx_flush_done_qid",
                      "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid",
                      "inflight_hit") + ACCOUNTS:
             getattr(dut, name).value = 0
@@ -153,6 +197,7 @@ class Bench:
         tx_ready, tx_done, tx_done_qid = self.tx.drive(cycle)
         dut.rx_flush_ready.value = int(rx_ready)
         dut.rx_flush_done_valid.value = int(rx_done)
+        dut.rx_flush_done_more.value = int(self.rx.more_now)
         dut.rx_flush_done_qid.value = rx_done_qid
         dut.tx_flush_ready.value = int(tx_ready)
         dut.tx_flush_done_valid.value = int(tx_done)
@@ -211,19 +256,26 @@ class Bench:
         rx_valid = int(dut.rx_flush_valid.value)
         rx_qid = int(dut.rx_flush_qid.value)
         self.rx.offered(rx_valid, rx_ready, rx_qid)
+        self.rx.yield_seen = bool(int(dut.rx_flush_yield.value))
 
         # Watchdog wait from its first offer to its take: two offer windows of free port
         # and at most one FLR flush taken in between
+        # and at most YIELD_MAX cycles behind it
         if self.wd_valid:
             self.wd_free_wait += int(rx_free)
+            self.wd_busy_wait += int(not rx_free)
             self.wd_other_takes += int(rx_valid and rx_ready and not wd_ready)
             self.wd_worst = max(self.wd_worst, (self.wd_free_wait, self.wd_other_takes))
-            if self.wd_free_wait > 2 * OFFER_WINDOW or self.wd_other_takes > 1:
+            if (self.wd_free_wait > 2 * OFFER_WINDOW or self.wd_other_takes > 1
+                    or self.wd_busy_wait > YIELD_MAX):
                 self.errors.append(f"cycle {cycle}: watchdog flush of {self.wd_qid} waited "
-                                   f"{self.wd_free_wait} free cycles and "
-                                   f"{self.wd_other_takes} FLR flushes")
+                                   f"{self.wd_free_wait} free cycles, {self.wd_busy_wait} "
+                                   f"behind a flush and {self.wd_other_takes} FLR flushes")
+        if wd_ready:
+            self.wd_waits.append((self.wd_free_wait, self.wd_busy_wait))
         if wd_ready or not self.wd_valid:
             self.wd_free_wait = 0
+            self.wd_busy_wait = 0
             self.wd_other_takes = 0
         if rx_done:
             owner_wd = self.rx.owner_wd
@@ -234,7 +286,11 @@ class Bench:
             else:
                 if int(dut.wd_flush_done_valid.value):
                     self.errors.append(f"cycle {cycle}: done of an FLR flush sent to the watchdog")
-                self.flush_done(self.rx_flushed, rx_done_qid, self.rx_passes)
+                if self.rx.more_now:
+                    self.yields.append((rx_done_qid, cycle))
+                    self.resume = (rx_done_qid, self.wd_taken)
+                else:
+                    self.flush_done(self.rx_flushed, rx_done_qid, self.rx_passes)
             self.rx.busy = False
         elif int(dut.wd_flush_done_valid.value):
             self.errors.append(f"cycle {cycle}: watchdog done with no flush done")
@@ -254,6 +310,12 @@ class Bench:
                 self.wd_taken += 1
             elif rx_qid // CLASSES not in self.active:
                 self.errors.append(f"cycle {cycle}: RX flush of queue {rx_qid} outside FLR")
+            elif self.resume is not None:
+                # A yielded queue comes back first, after the watchdog's flush was taken
+                if rx_qid != self.resume[0] or self.wd_taken <= self.resume[1]:
+                    self.errors.append(f"cycle {cycle}: FLR flush of {rx_qid} taken after "
+                                       f"queue {self.resume[0]} yielded")
+                self.resume = None
 
         # TX flush port
         if tx_done:
@@ -508,6 +570,47 @@ async def test_flush_windows(dut):
     assert not short, f"offers broken off before the queue manager took them: {short[:5]}"
     dut._log.info("watchdog flushes %d, worst wait %d free cycles and %d FLR flushes",
                   bench.wd_taken, *bench.wd_worst)
+
+
+@cocotb.test()
+async def test_watchdog_behind_jumbo_flush(dut):
+    """An FLR pass flushes a queue of 40 jumbo frames, one PD every 72 cycles, when the
+    watchdog asks for a flush of another function's queue. The watchdog is taken within
+    two offer windows of free port and YIELD_MAX cycles behind the FLR flush, the FLR
+    queue is offered again after the watchdog's take and goes on from where it stopped,
+    and the FLR completes with every PD of the queue flushed."""
+    func = 6
+    jumbo_qid = func * CLASSES + 1
+    frames = 40
+    bench = Bench(dut, 12)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 200
+    bench.rx.ready_p = 1.0
+    bench.rx.pds = {q: 0 for q in range(QUEUES)}
+    bench.rx.pds[jumbo_qid] = frames
+    bench.requests = [func]
+    while not (bench.rx.busy and bench.rx.qid == jumbo_qid):
+        await bench.run(1)
+    await bench.run(500)
+    assert bench.rx.pds[jumbo_qid] < frames, "the FLR flush committed no PD"
+    waits = []
+    for wd_qid in (3, 50, 77):
+        taken = bench.wd_taken
+        bench.wd_valid = True
+        bench.wd_qid = wd_qid
+        while bench.wd_taken == taken:
+            await bench.run(1)
+        waits.append(bench.wd_waits[-1])
+        await bench.run(300)
+    await bench.run_until_idle(frames * MAX_FRAME_CELLS + 4 * SWEEP_CYCLES)
+    dut._log.info("watchdog waits behind a 40-frame jumbo flush (free, busy cycles): %s, "
+                  "yields %d", waits, len(bench.yields))
+    for free, busy in waits:
+        assert free <= 2 * OFFER_WINDOW - 1 and busy <= YIELD_MAX, (
+            f"watchdog waited {free} free cycles and {busy} behind the FLR flush")
+    assert len(bench.yields) == 3 and all(q == jumbo_qid for q, _ in bench.yields)
+    assert bench.rx.pds[jumbo_qid] == 0, f"{bench.rx.pds[jumbo_qid]} PDs left unflushed"
+    assert [f for f, *_ in bench.completed] == [func]
 
 
 @cocotb.test()
