@@ -48,7 +48,9 @@ module hum_qm_tb
     input  logic               flush_valid,
     output logic               flush_ready,
     input  logic [QUEUE_W-1:0] flush_qid,
+    input  logic               flush_yield,
     output logic               flush_done_valid,
+    output logic               flush_done_more,
     output logic [QUEUE_W-1:0] flush_done_qid
 );
 
@@ -82,11 +84,9 @@ module hum_qm_tb
       .flush_valid     (flush_valid),
       .flush_ready     (flush_ready),
       .flush_qid       (flush_qid),
-      .flush_yield     (1'b0),
+      .flush_yield     (flush_yield),
       .flush_done_valid(flush_done_valid),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .flush_done_more (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .flush_done_more (flush_done_more),
       .flush_done_qid  (flush_done_qid)
   );
 

@@ -116,6 +116,10 @@ class QmEnv:
         self.flush_active = None
         self.flush_queue = deque()
         self.flush_exclude = None  # queue the scheduler leaves alone
+        self.flush_yield = False
+        self.flush_yield_seen = False  # the yield was driven while the flush ran
+        self.flush_commits = 0  # PDs the active flush has committed
+        self.flush_more_log = []
         self.deq_ready_prob = 1.0
 
         # Read-engine stand-in: a frame holds its slot for a few cycles
@@ -176,6 +180,7 @@ class QmEnv:
         dut.grant.value = 0
         dut.flush_valid.value = 0
         dut.flush_qid.value = 0
+        dut.flush_yield.value = 0
         dut.deq_ready.value = 0
         dut.slot_free.value = 0
         dut.pcie_credit.value = 0
@@ -251,6 +256,9 @@ class QmEnv:
             self.flush_cur = self.flush_queue.popleft()
         dut.flush_valid.value = int(self.flush_cur is not None)
         dut.flush_qid.value = self.flush_cur if self.flush_cur is not None else 0
+        dut.flush_yield.value = int(self.flush_yield)
+        if self.flush_yield and self.flush_active is not None:
+            self.flush_yield_seen = True
 
         dut.deq_ready.value = int(rng.random() < self.deq_ready_prob)
 
@@ -300,7 +308,11 @@ class QmEnv:
                     self.grant_done(o, rec, cyc)
 
         if int(dut.flush_done_valid.value):
-            self.flush_done(int(dut.flush_done_qid.value), cyc)
+            self.flush_done(int(dut.flush_done_qid.value), cyc, int(dut.flush_done_more.value))
+        else:
+            assert not int(dut.flush_done_more.value), "flush_done_more without a done"
+        if self.flush_active is not None and int(dut.u_dut.flush_commit.value):
+            self.flush_commits += 1
 
         if int(dut.enq_valid.value) and int(dut.enq_ready.value):
             qid, pd = self.enq_cur
@@ -325,6 +337,8 @@ class QmEnv:
             assert self.flush_active is None, "second flush active"
             self.flush_active = (self.flush_cur, cyc)
             self.flush_cur = None
+            self.flush_commits = 0
+            self.flush_yield_seen = bool(self.flush_yield)
             self.stats["flushes"] += 1
 
         if int(dut.deq_valid.value) and dut.deq_ready.value == 1:
@@ -492,14 +506,25 @@ class QmEnv:
         named = self.withdraw_at.setdefault(cycle, {})
         named[o] = named.get(o, 0) | mask
 
-    def flush_done(self, qid, cyc):
+    def flush_done(self, qid, cyc, more=0):
         assert self.flush_active is not None, "flush done without a flush"
         fq, _ = self.flush_active
         assert qid == fq, f"flush done for {qid}, active flush {fq}"
-        horizon = cyc - 2
         idx = self.commit_idx[qid]
         entries = self.entries[qid]
-        while idx < len(entries) and entries[idx].accepted <= horizon:
+        if more:
+            # A yielded flush took the PDs it committed and left at least one
+            assert self.flush_yield_seen, f"flush of {qid} yielded with no yield asked"
+            assert self.flush_commits >= 1, f"flush of {qid} yielded before its first PD"
+            end = idx + self.flush_commits
+            assert end < len(entries), f"flush of {qid} yielded with no PD left"
+            self.flush_more_log.append((cyc, qid, self.flush_commits))
+        else:
+            horizon = cyc - 2
+            end = idx
+            while end < len(entries) and entries[end].accepted <= horizon:
+                end += 1
+        while idx < end:
             entries[idx].expect = (0, 1)
             if entries[idx].seen is not None:
                 self.check_route(qid, idx, entries[idx])

@@ -906,3 +906,50 @@ async def test_random_stops(dut):
     assert s["deq"] == s["enq"]
     for reason in ("WITHDRAWN", "PAUSED", "ABORT", "EMPTY", "CREDIT"):
         assert s[reason] > 0, f"no grant ended by {reason}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_flush_yield(dut):
+    """A flush of 40 jumbo frames asked to yield after a few PDs ends within two cycles
+    with PDs left. Flushes asked to yield from their offer still take one PD each, and a
+    last flush with no yield takes the rest, so the queue is emptied in order."""
+    env = QmEnv(dut, config_from_env(), seed=31)
+    await env.start()
+    q = owned(env, 0)[1]
+    frames = 40
+    await preload(env, [(q, 9216)] * frames)
+
+    env.flush_queue.append(q)
+    while env.flush_commits < 5:
+        await env.step()
+        assert env.cycle < 5000, "the flush committed no PD"
+    env.flush_yield = True
+    asked = env.cycle
+    while not env.flush_done_log:
+        await env.step()
+        assert env.cycle - asked <= 3, "the flush did not yield after its PD"
+    assert len(env.flush_more_log) == 1, "the yielded flush ended without PDs left"
+    first = env.commit_idx[q]
+    dut._log.info("flush yielded after %d PDs, %d cycles after the ask", first,
+                  env.flush_done_log[-1][0] - asked)
+    assert 5 <= first < frames
+
+    for k in range(3):
+        env.flush_queue.append(q)
+        while len(env.flush_done_log) < k + 2:
+            await env.step()
+            assert env.cycle - asked < 200, "a yielding flush did not end"
+        assert env.commit_idx[q] == first + k + 1, "a yielding flush took other than one PD"
+    assert len(env.flush_more_log) == 4
+
+    env.flush_yield = False
+    env.flush_queue.append(q)
+    while len(env.flush_done_log) < 5:
+        await env.step()
+        assert env.cycle - asked < 400, "the last flush did not end"
+    assert len(env.flush_more_log) == 4, "a flush with no yield asked ended with PDs left"
+    assert env.commit_idx[q] == frames, f"{frames - env.commit_idx[q]} PDs left"
+    await env.run(8)
+    assert not int(dut.q_nonempty.value) >> q & 1, "queue not empty after the last flush"
+    await env.drain()
+    assert env.deq_idx[q] == frames and env.stats["discard"] == frames
