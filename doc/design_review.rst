@@ -848,9 +848,11 @@ specification.
        frames holds the port for at least 2,880 cycles, and another tenant's
        queue in drop mode keeps XOFF of its pair for that long.
      - Minor
-     - Not changed yet. Proposed: state the bound in cycles, or let the
-       watchdog take the port between the PDs of an FLR flush.
-     - None yet.
+     - An FLR flush yields to a waiting watchdog flush after its next PD and
+       its queue is offered again after the watchdog's take. The watchdog's
+       wait is stated in cycles and asserted in ``a_wd_flush_bound``.
+     - ``test_watchdog_behind_jumbo_flush`` (FLR unit, 2,383 cycles before,
+       3 after) and ``test_flush_yield`` (queue manager unit).
    * - 68
      - The three fixes of rows 51, 54 and 57 each rewrote the Known issues
        and the FLR duration text of the others.

@@ -1422,11 +1422,27 @@ waits for at most:
 
 An FLR flush reads the PDs of its queue as fast as the release path takes
 them, and the release path frees the queue's cells at the reclaim walker's
-pace of one cell per cycle, so the flush of a queue of ``c`` cells keeps the
-port for at least ``c`` cycles. A watchdog flush behind an FLR flush of a
-queue of 40 jumbo frames therefore waits at least 2,880 cycles, and the XOFF
-of its pair stays up for that long (Known issues). No flush waits for a
-stalled link.
+pace of one cell per cycle, so the whole flush of a queue of ``c`` cells
+would keep the port for at least ``c`` cycles. An FLR flush therefore yields
+to a waiting watchdog flush. It stops after its next PD, or at once when it
+has already committed one, and gives the port to the watchdog. Its queue is
+offered again once the watchdog's flush has been taken, and the flush goes on
+from the PD where it stopped. Every turn of an FLR flush commits at least one
+PD, so an FLR still completes while the watchdog asks without pause.
+
+The wait of a watchdog flush behind an FLR flush is therefore at most one PD
+of that flush. With a PD committed, the FLR flush ends within two cycles.
+Otherwise its first PD waits for room in the release path, which the walker
+makes by freeing at most four maximum chains at one cell per cycle (288
+cycles), and then for at most 16 cycles of the PD read port. Counted from its first offer to its take,
+a watchdog flush thus waits for at most:
+
+* ``2 * (hosts + 2) - 1`` cycles in which no flush runs, as above, and
+* 312 cycles (``4 * 72 + 24``) behind an FLR flush.
+
+Behind an FLR flush of 40 jumbo frames the XOFF of the watchdog's pair no
+longer waits for the 2,880 cycles of that flush. No flush waits for a stalled
+link.
 
 Configuration commit
 --------------------
@@ -1634,9 +1650,6 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
-* A watchdog flush waits for an FLR flush that is in progress, which returns
-  one cell per cycle, so behind an FLR flush of a queue of jumbo frames it
-  waits thousands of cycles.
 * The host schedulers withdraw only turns that have issued no grant. The queue
   manager can start a held turn up to eight cycles before the scheduler sees
   the done that ends the turn before it, so a withdraw of granted turns could

@@ -1442,6 +1442,30 @@ offer. ``a_wd_flush_bound`` and ``a_pass_flush_bound`` check the bound per
 requester, each as one clocked expression. A new flush can be taken in the
 cycle of the previous done.
 
+A pass flush yields to the watchdog. While the watchdog offers a flush and a
+pass flush is outstanding, ``hum_flr`` raises ``flush_yield`` to the queue
+manager. The queue manager then reads no further PD once the flush has
+committed one, returns to idle and sends the done with ``flush_done_more``
+set. The queue's head already follows each commit, so the next flush of the
+queue starts at the PD after the last one flushed. ``hum_flr`` steps its
+queue count back, counts no done for the queue and holds its own offers until
+the watchdog's flush has been taken, and it then offers the same queue again.
+The first PD of a flush is always read, so that a watchdog asking without
+pause cannot stall an FLR. The watchdog's wait behind a pass flush is counted
+in ``a_wd_flush_bound`` as well, against 312 cycles: the release path's room
+for a flushed PD after four maximum chains at one cell per cycle, and 24
+cycles for the PD read port and the done. The formal harness of the queue
+manager drives ``flush_yield`` as a free input, and its unit test
+``test_flush_yield`` yields a flush of 40 jumbo frames part way and then at
+every PD before the rest is flushed.
+
+In the unit testbench an FLR pass flushes a queue of 40 jumbo frames, one PD
+every 72 cycles, when the watchdog asks for a flush of another function's
+queue. Without the yield the first watchdog flush waited 2,383 cycles (one of
+free port and 2,382 behind the FLR flush). With it each of three watchdog
+flushes waited three cycles (one of free port and two behind the FLR flush),
+the queue yielded three times and was flushed whole, and the FLR completed.
+
 A grant of the function that waits behind another function's grant on a
 stalled link gives up its queue at once, but its done follows the grant ahead
 and can come after the FLR has completed. The RX host scheduler therefore
@@ -1696,8 +1720,10 @@ RX flush port
   to both, and each takes the dones of the queues it asked for. ``hum_flr``
   keeps at most one flush outstanding on each queue manager and routes the
   done to the requester of that flush, so a queue asked for by both is
-  flushed twice. The TX queue manager's flush port is brought out of
-  ``hum_tx_path`` to ``hum_flr``.
+  flushed twice. ``flush_yield`` and ``flush_done_more`` connect only the RX
+  queue manager and ``hum_flr``. The TX queue manager's flush port is brought
+  out of ``hum_tx_path`` to ``hum_flr`` with ``flush_yield`` tied low, because
+  no watchdog shares it.
 
 FLR completion
   ``hum_flr`` flushes the function's RX and TX queues, runs the replication

@@ -216,8 +216,7 @@ missed, or a part that is not built yet.
   reclaim walker has freed its cells (only SHARED counts the cells waiting
   for the walker, row 63).
 - The flush bound of the queue manager is not asserted where the watchdog and
-  an FLR offer flushes in turn (row 65), and a watchdog flush can wait
-  thousands of cycles behind an FLR flush of jumbo frames (row 67).
+  an FLR offer flushes in turn (row 65).
 - A TX grant of a function in FLR may wait in the port scheduler's grant FIFO
   while every grant slot is full, and could then serve the function's next
   tenant (row 69, found by reading the design). `txflr_grant_queue_a`, `_b`
