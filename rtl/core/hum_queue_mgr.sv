@@ -341,10 +341,11 @@ module hum_queue_mgr
   assign flush_commit = (flush_state == FLUSH_INFL);
   assign flush_end = flush_commit && (pd_rd_data.next == flush_tail_live);
 
-  // Yield to the watchdog
+  // Yield
   // A yielding flush reads no further PD once one has been committed, and gives the
-  // queue back with its head at the next PD. A later flush of the queue goes on from
-  // there. The first PD is still read, so a flush asked to yield in every turn ends.
+  // queue back with its head at the next PD, where a later flush of the queue goes
+  // on. The first PD is still read, so that a flush asked to yield in every turn
+  // still reaches the tail.
   assign flush_yielding = flush_yield && (flush_commit || flush_progress);
   assign flush_pause = flush_yielding
       && ((flush_state == FLUSH_READ) || ((flush_state == FLUSH_INFL) && !flush_end));
