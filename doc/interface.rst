@@ -908,12 +908,14 @@ not been named by a withdraw. The tag of a function that is not eligible is
 raised to ``Vs``.
 
 **Withdraw.** A function that is eligible with ``T[f] < V`` while ``Vs < V``
-has joined behind turns decided ahead. Its start tag is ``s = max(T[f], Vs)``,
-taken from the state before any decision in the same cycle. When several
-functions join in one cycle, the lowest-numbered is taken, and the others are
-found again once this withdraw is done. The scheduler offers no new grant
-until it has named every turn decided and not finished whose start tag is
-above ``s``, which it does in one cycle. Then:
+has joined behind turns decided ahead. Its start tag is ``s = max(T[f], Vs)``
+and its finish tag ``e`` is ``s`` plus the charge its next decision would add,
+both taken from the state before any decision in the same cycle. When several functions join in one cycle, the lowest-numbered is taken,
+and the others are found again once this withdraw is done. The scheduler
+offers no new grant until it has named every turn decided and not finished
+that comes after the joiner, which it does in one cycle. A turn comes after
+the joiner when its start tag is above ``s``, or equal to ``s`` with a finish
+tag (its start tag plus its charge) above ``e``. Then:
 
 * a named turn that has issued no grant is refunded at once,
 * ``withdraw_turns`` carries the numbers of the named turns that have issued a
@@ -930,9 +932,12 @@ above ``s``, which it does in one cycle. Then:
   not decided, and a decision whose search started before the naming is
   dropped uncharged and made again.
 
-A function that becomes backlogged therefore waits for turns that start no
-later than it does, and for named turns that had already sent a frame. The
-order of decisions after a withdraw is not specified.
+A function that becomes backlogged therefore waits for turns that start
+before it does, for turns at its start tag that finish no later than its own
+would, and for named turns that had already sent a frame. A turn at the same
+start tag with a larger charge, such as the next turn of a function of lower
+weight that has issued grants but sent nothing yet, is named. The order of
+decisions after a withdraw is not specified.
 
 **Weight commit.** Decisions go on while a commit is pending. Each host
 scheduler divides the charges of the changed shadow weights, one function in
@@ -1636,10 +1641,13 @@ Known issues
   while every grant slot of the queue manager is full. Whether the FLR can
   complete before such a grant is taken, and the grant then serve the next
   tenant of the function, has not been shown either way.
-* The oldest unfinished turn sets ``Vs`` and is never named, even when its
-  grant waits in the grant engine with no frame sent (for PCIe credit, say).
-  A function that becomes backlogged then waits for that turn as well as for
-  the one whose frames are still on the host link, and the fairness bound can
-  be exceeded for it (weights 1 and 8: 13,311 bytes against 12,672). A
-  function that becomes backlogged also waits behind every named turn that the
-  grant engine had already started.
+* A turn is finished for the scheduler once its last done has returned, even
+  while its frames still wait in the host output. A function that becomes
+  backlogged then starts at the start tag of the next turn of the function in
+  service. That turn is named if it finishes later and has sent nothing, but
+  after its refund it is decided again right after the joiner's first turn. In
+  the order the host receives frames, the turn that had finished then counts
+  against the joiner, and the fairness bound can be exceeded (weights 1 and 8:
+  a spread of 13,055 bytes against 12,672, with 2,048 bytes before the
+  joiner's first byte). A function that becomes backlogged also waits behind
+  every named turn that the grant engine had already started.

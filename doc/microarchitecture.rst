@@ -640,8 +640,8 @@ PCIe credit.
   holds the function rows.
 * ``hum_rx_sched_div`` is the shift-subtract divider of the charges.
 
-Each decided turn carries a record (``sched_turn_t``) with its start tag and
-the residue before its charge. The turn engine keeps the record in the turn's
+Each decided turn carries a record (``sched_turn_t``) with its start and
+finish tags and the residue before its charge. The turn engine keeps the record in the turn's
 row entry until the entry retires.
 
 **Function rows.** Byte credit, class deficits and class pointer of each
@@ -704,14 +704,17 @@ the oldest turn that still runs and no later than its own tag allows.
 **Withdraw.** A *joiner* is an eligible function whose tag is below ``vtime``
 while ``vtime`` is above ``vserve``. The detect uses the tags and virtual
 times before the decision of the same cycle, and takes the lowest-numbered
-joiner. Its start tag ``max(T, vserve)`` is registered as ``join_tag``, grant
-issue and turn starts hold, and once no grant is on offer (normally the next
-cycle) the scheduler names, in one cycle, every turn decided and not finished
-whose start tag is above ``join_tag``. Start tags rise in decision order, so
-the named turns are the youngest. In the naming cycle:
+joiner. Its start tag ``max(T, vserve)`` is registered as ``join_tag`` and
+its finish tag, the start plus the charge it would be given, as
+``join_finish``. Grant issue and turn starts hold, and once no grant is on
+offer (normally the next cycle) the scheduler names, in one cycle, every turn
+decided and not finished that comes after the joiner: its start tag is above
+``join_tag``, or equal to it with a finish tag above ``join_finish``. In the
+naming cycle:
 
-* named turns still in the turn queue are dropped, and each function with one
-  gets back the tag and residue of its oldest,
+* named turns still in the turn queue are dropped and the kept ones packed to
+  its head, and each function with one gets back the tag and residue of its
+  oldest,
 * the turn being picked, if named, stops issuing grants,
 * each named entry is flagged, and the numbers of named turns that issued a
   grant are registered into ``withdraw_turns``, which is high for the next
@@ -734,6 +737,24 @@ search latency plus the decision pipeline. A decision made in the detect
 cycle itself is either the joiner's own, at ``join_tag``, or has a start tag
 compared in the naming cycle like any queued turn. Decisions resume two
 cycles after the naming cycle, once the keys follow the refunded tags.
+
+The finish tag settles the turns at the joiner's own start tag. The oldest
+unfinished turn gives ``vserve``, so a joiner that starts at ``vserve`` ties
+with it and with any turn decided at the same tag. With start tags alone such a
+turn is kept, and the next turn of a weight-1 function, granted but waiting for
+PCIe credit, sends a credit of 2,048 bytes plus a jumbo frame before a weight-8
+joiner. Naming it when its finish tag is above the joiner's lets the joiner go
+first, while the joiner's own turn, decided in the detect cycle at
+``join_tag`` and ``join_finish``, is never named. Start tags rise in decision
+order, so a named turn is never older than a kept one except at ``join_tag``,
+where the two start together and ``vserve`` is the same whichever is taken.
+
+We name by start tag first and by finish tag only at a tie, rather than by
+finish tag alone. The search keys are the functions' tags, which are the start
+tags of their next turns, so a turn that starts below the joiner would win
+again at once after a refund. Naming by finish tag alone would also keep turns
+of heavier functions that start above the joiner, leaving ``vserve`` above
+``vtime`` after the refund.
 
 ``vtime`` goes back to ``join_tag`` rather than to the largest start tag
 still kept. Kept turns that are not named start at or below ``join_tag``, and

@@ -123,6 +123,7 @@ module hum_rx_host_sched
   logic               hold;
   logic               name;
   logic  [ TAG_W-1:0] join_tag;
+  logic  [ TAG_W-1:0] join_finish;
   logic               refund_valid;
   turn_t              refund_rec;
   logic  [LIDX_W-1:0] done_local;
@@ -151,6 +152,7 @@ module hum_rx_host_sched
       .hold         (hold),
       .name         (name),
       .join_tag     (join_tag),
+      .join_finish  (join_finish),
       .refund_valid (refund_valid),
       .refund_rec   (refund_rec)
   );
@@ -180,6 +182,7 @@ module hum_rx_host_sched
       .hold          (hold),
       .name          (name),
       .join_tag      (join_tag),
+      .join_finish   (join_finish),
       .withdraw_turns(withdraw_turns),
       .refund_valid  (refund_valid),
       .refund_rec    (refund_rec),

@@ -9,6 +9,7 @@ package hum_rx_sched_pkg;
   typedef struct packed {
     logic [LOCAL_W-1:0]     func;
     logic [SCHED_TAG_W-1:0] start;    // tag before the charge
+    logic [SCHED_TAG_W-1:0] finish;   // tag after the charge
     logic [WEIGHT_W-1:0]    residue;  // residue before the charge
     logic [WEIGHT_W-1:0]    divisor;  // weight the residue counts in
   } sched_turn_t;

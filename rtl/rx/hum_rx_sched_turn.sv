@@ -40,6 +40,7 @@ module hum_rx_sched_turn
     input  logic              hold,
     input  logic              name,
     input  logic  [TAG_W-1:0] join_tag,
+    input  logic  [TAG_W-1:0] join_finish,
     output logic  [TURNS-1:0] withdraw_turns,
     output logic              refund_valid,
     output turn_t             refund_rec,
@@ -141,7 +142,7 @@ module hum_rx_sched_turn
   issued_t                                   done_info;  // a done reads only the grant's own fields
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      done_withdrawn;
-  logic        [    ENTRIES-1:0]             ent_above;  // unfinished, start above the joiner
+  logic        [    ENTRIES-1:0]             ent_above;  // unfinished, after the joiner
   logic        [    ENTRIES-1:0]             ent_busy;  // picked or a grant in flight
 
   logic                                      mark_reg;  // the grant on offer closes its turn
@@ -255,8 +256,10 @@ module hum_rx_sched_turn
 
   // SERVICE
   // The oldest unfinished turn that is not named gives the service virtual time.
-  // Named turns form the tail in decision order, so when the oldest grant in
-  // flight belongs to one, the turn being picked is younger and unnamed.
+  // Named turns start at or above the joiner, kept turns at or below it, and
+  // start tags rise in decision order. So when the oldest grant in flight
+  // belongs to a named turn, every kept turn after it starts at the joiner's
+  // tag, the turn being picked included.
   always_comb begin
     serve_valid = 1'b0;
     serve_tag   = ent_rec[pend[0].slot].start;
@@ -277,8 +280,11 @@ module hum_rx_sched_turn
     name_mask = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       logic [TAG_W-1:0] diff;
-      diff         = ent_rec[e].start - join_tag;
-      ent_above[e] = ent_valid[e] && ent_busy[e] && (diff != '0) && !diff[TAG_W-1];
+      logic [TAG_W-1:0] diff_finish;
+      diff = ent_rec[e].start - join_tag;
+      diff_finish = ent_rec[e].finish - join_finish;
+      ent_above[e] = ent_valid[e] && ent_busy[e] && !diff[TAG_W-1]
+          && ((diff != '0) || ((diff_finish != '0) && !diff_finish[TAG_W-1]));
       if (ent_above[e] && ent_open[e]) name_mask[ent_turn[e]] = 1'b1;
     end
   end

@@ -30,11 +30,12 @@ module hum_rx_sched_wfq
     input logic             serve_valid,
     input logic [TAG_W-1:0] serve_tag,
 
-    // Withdraw of the turns decided above a joiner
+    // Withdraw of the turns decided after a joiner
     input  logic              issue_busy,    // a grant is on offer
     output logic              hold,          // no turn starts, no grant issues
-    output logic              name,          // turns above join_tag are named now
+    output logic              name,          // turns after the joiner are named now
     output logic  [TAG_W-1:0] join_tag,
+    output logic  [TAG_W-1:0] join_finish,
     input  logic              refund_valid,
     input  turn_t             refund_rec
 );
@@ -119,33 +120,37 @@ module hum_rx_sched_wfq
 
   // WITHDRAW
   // An eligible function below virtual time joined after turns were decided
-  // ahead of it. Its start tag is taken from the state before this cycle's
-  // decision, which may be its own. Turn starts and grants then hold until the
-  // grant on offer is accepted, so that the queue manager holds every grant of
-  // the turns named, and in that cycle every turn decided and not finished whose
-  // start tag is above the joiner's is named. Named turns still queued here are
-  // refunded at once, and virtual time goes back to the joiner's start tag,
-  // which no kept turn below it exceeds. Every search running in the window
+  // ahead of it. Its start and finish tags are taken from the state before this
+  // cycle's decision, which may be its own. Turn starts and grants then hold
+  // until the grant on offer is accepted, so that the queue manager holds every
+  // grant of the turns named, and in that cycle every turn decided and not
+  // finished that comes after the joiner is named: its start tag is above the
+  // joiner's, or equal with a finish tag above the joiner's. Named turns still
+  // queued here are refunded at once, and virtual time goes back to the joiner's
+  // start tag, which no kept turn exceeds. Every search running in the window
   // never saw the joiner, so its result is dropped and searched again.
   logic [   NF-1:0] join_cand;
   logic [   NF-1:0] join_reach;
   logic [   NF-1:0] join_first;
   logic [TAG_W-1:0] join_start;
+  logic [TAG_W-1:0] join_end;
   logic [TAG_W-1:0] join_tag_q;
+  logic [TAG_W-1:0] join_finish_q;
   logic [TAG_W-1:0] vahead;
   logic [TAG_W-1:0] serve_over;  // service virtual time above the joiner
   logic             ahead;
   logic             detect;
   logic [      1:0] cool;  // cycles until the keys follow the refunded tags
 
-  assign vahead     = vtime - vserve;
-  assign ahead      = (vahead != '0) && !vahead[TAG_W-1];
-  assign join_cand  = eligible & behind;
-  assign detect     = ahead && (|join_cand) && !hold_q && (cool == '0);
-  assign name       = hold_q && !issue_busy;
-  assign hold       = hold_q;
-  assign join_tag   = join_tag_q;
-  assign serve_over = join_tag_q - vserve;
+  assign vahead      = vtime - vserve;
+  assign ahead       = (vahead != '0) && !vahead[TAG_W-1];
+  assign join_cand   = eligible & behind;
+  assign detect      = ahead && (|join_cand) && !hold_q && (cool == '0);
+  assign name        = hold_q && !issue_busy;
+  assign hold        = hold_q;
+  assign join_tag    = join_tag_q;
+  assign join_finish = join_finish_q;
+  assign serve_over  = join_tag_q - vserve;
 
   always_comb begin
     join_reach = join_cand;
@@ -158,15 +163,19 @@ module hum_rx_sched_wfq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q     <= 1'b0;
-      cool       <= '0;
-      join_tag_q <= '0;
+      hold_q        <= 1'b0;
+      cool          <= '0;
+      join_tag_q    <= '0;
+      join_finish_q <= '0;
     end else begin
       if (name) hold_q <= 1'b0;
       else if (detect) hold_q <= 1'b1;
       if (name) cool <= 2'd1;
       else if (cool != '0) cool <= cool - 1'b1;
-      if (detect) join_tag_q <= join_start;
+      if (detect) begin
+        join_tag_q    <= join_start;
+        join_finish_q <= join_end;
+      end
     end
   end
 
@@ -284,6 +293,7 @@ module hum_rx_sched_wfq
   logic [   NF-1:0][   TAG_W-1:0] tag_next_of;
   logic [   NF-1:0][WEIGHT_W-1:0] residue_next_of;
   logic [TAG_W-1:0]               win_start;
+  logic [TAG_W-1:0]               win_finish;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
@@ -328,18 +338,24 @@ module hum_rx_sched_wfq
 
   always_comb begin
     join_start = '0;
+    join_end   = '0;
     for (int unsigned l = 0; l < NF; l++) begin
-      if (join_first[l]) join_start = join_start | start_of[l];
+      if (join_first[l]) begin
+        join_start = join_start | start_of[l];
+        join_end   = join_end | tag_next_of[l];
+      end
     end
   end
 
   always_comb begin
     win_residue = '0;
     win_divisor = '0;
+    win_finish  = '0;
     for (int unsigned l = 0; l < NF; l++) begin
       if (dec_onehot[l]) begin
         win_residue = win_residue | residue[l];
         win_divisor = win_divisor | divisor[l];
+        win_finish  = win_finish | tag_next_of[l];
       end
     end
   end
@@ -388,7 +404,9 @@ module hum_rx_sched_wfq
   end
 
   // TURN QUEUE
-  // Start tags rise along the queue, so the turns named form its tail.
+  // Start tags rise along the queue, but a turn at the joiner's start tag is
+  // named by its finish tag, so a kept turn can follow a named one. The turns
+  // kept at a name are packed to the head in their order.
   turn_t                  push_rec;
   logic  [TURN_DEPTH-1:0] queue_named;
   logic  [    TCNT_W-1:0] queue_kept;
@@ -397,8 +415,11 @@ module hum_rx_sched_wfq
     queue_kept = '0;
     for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
       logic [TAG_W-1:0] diff;
-      diff           = turn_q[k].start - join_tag_q;
-      queue_named[k] = (32'(turn_count) > k) && (diff != '0) && !diff[TAG_W-1];
+      logic [TAG_W-1:0] diff_finish;
+      diff = turn_q[k].start - join_tag_q;
+      diff_finish = turn_q[k].finish - join_finish_q;
+      queue_named[k] = (32'(turn_count) > k) && !diff[TAG_W-1]
+          && ((diff != '0) || ((diff_finish != '0) && !diff_finish[TAG_W-1]));
       if ((32'(turn_count) > k) && !queue_named[k]) queue_kept = queue_kept + 1'b1;
     end
   end
@@ -406,6 +427,7 @@ module hum_rx_sched_wfq
   assign push_rec = '{
           func: LOCAL_W'(dec_index),
           start: win_start,
+          finish: win_finish,
           residue: win_residue,
           divisor: win_divisor
       };
@@ -424,7 +446,17 @@ module hum_rx_sched_wfq
 
   always_ff @(posedge clk) begin
     turn_t [TURN_DEPTH-1:0] shifted;
+    logic  [    TCNT_W-1:0] fill;
     shifted = turn_q;
+    fill    = '0;
+    if (name) begin
+      for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+        if ((32'(turn_count) > k) && !queue_named[k]) begin
+          shifted[fill[TCNT_W-2:0]] = turn_q[k];
+          fill = fill + 1'b1;
+        end
+      end
+    end
     if (turn_pop) begin
       for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = turn_q[k+1];
     end
@@ -433,9 +465,10 @@ module hum_rx_sched_wfq
   end
 
   // REFUNDS
-  // Named turns of the queue go from the youngest to the oldest, so a function
-  // with several turns taken back returns to the state before its oldest. A
-  // refund from the turn engine comes later and is always the older turn of its
+  // Tags rise along the turns of one function, so its named turns are its
+  // youngest. They go from the youngest to the oldest, and a function with
+  // several turns taken back returns to the state before its oldest. A refund
+  // from the turn engine comes later and is always the older turn of its
   // function, whose turns in the queue were refunded with the name.
   logic [NF-1:0]               refund;
   logic [NF-1:0][   TAG_W-1:0] refund_tag;
@@ -603,10 +636,10 @@ module hum_rx_sched_wfq
   a_no_push_at_name :
   assert property (@(posedge clk) disable iff (!rst_n) name |-> !turn_push && !turn_pop);
 
-  // The named turns of the queue are its tail.
-  a_queue_named_tail :
+  // A turn finishes one charge after its start.
+  a_push_finish :
   assert property (@(posedge clk) disable iff (!rst_n)
-      name |-> ((queue_named << 1) & ~queue_named & ~(~TURN_DEPTH'(0) << turn_count)) == '0);
+      turn_push |-> ((win_finish - win_start - TAG_W'(quo[dec_index])) <= TAG_W'(1)));
 
   a_result_latency :
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $past(launch, SEL_LAT));
@@ -666,6 +699,11 @@ module hum_rx_sched_wfq
 
   a_hold_ends :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q && !issue_busy |-> name);
+
+  // A refunded turn from the turn engine was charged, so its finish is past its start.
+  a_refund_charged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refund_valid |-> (refund_rec.finish != refund_rec.start));
 
   a_refund_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)

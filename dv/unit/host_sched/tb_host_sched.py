@@ -847,6 +847,50 @@ async def turn_ahead_join(dut):
 
 
 @cocotb.test()
+async def turn_ahead_granted_join(dut):
+    """As turn_ahead_join, but turn A of i has sent its frame and finished, and turn B of i
+    is granted and held by the grant engine with no frame taken when j (weight 8) becomes
+    backlogged. B is then the oldest unfinished turn and j starts at B's start tag. B finishes
+    later than j would, so it must be named and its grant withdrawn, and S_i before j's first
+    byte stays within the bound."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=22)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    env.track = {f_i, f_j}
+
+    def stall_after_first(env):
+        if env.service:
+            env.stall = True
+
+    env.probe = stall_after_first
+    await env.start()
+    for length in [2048, 2047, 9216] + [2048] * 4:
+        env.push(f_i, 0, length)
+    await settle(env, 200)
+    assert env.service == [(f_i, 2048)], f"turn A sent {env.service}"
+    assert env.held and env.held[0]["func"] == f_i and env.held[0]["frames"] == 0, (
+        "turn B is not held by the grant engine")
+    env.probe = None
+    for _ in range(24):
+        env.push(f_j, 0, 1024)
+    await settle(env, 30)
+    env.stall = False
+    await settle(env, 2000)
+    first_j = next(n for n, (_, f, _) in enumerate(env.service_cycle) if f == f_j)
+    before = sum(b for _, f, b in env.service_cycle[:first_j] if f == f_i)
+    bound = pair_bound(1, 8)
+    dut._log.info("S_i before j's first byte %d, bound %.0f, %d names, %d grants withdrawn",
+                  before, float(bound), len(env.names), env.withdrawn)
+    assert before <= bound, f"S_i reached {before} before j's first byte, bound {float(bound):.0f}"
+    pair_checks(env, [f_i, f_j], env.cycle, "granted turn ahead")
+    assert env.withdrawn > 0, "turn B's grant was not withdrawn"
+    env.check_errors()
+
+
+@cocotb.test()
 async def join_leave_slow_link(dut):
     """Six functions of weights 1, 255, 216, 126, 154 and 237 go on and off every 2,000 to
     9,000 cycles with frames of 60 to 9,216 bytes, while the host link takes a beat in 60% of
