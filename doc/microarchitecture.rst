@@ -745,7 +745,10 @@ turn is kept, and the next turn of a weight-1 function, granted but waiting for
 PCIe credit, sends a credit of 2,048 bytes plus a jumbo frame before a weight-8
 joiner. Naming it when its finish tag is above the joiner's lets the joiner go
 first, while the joiner's own turn, decided in the detect cycle at
-``join_tag`` and ``join_finish``, is never named. Start tags rise in decision
+``join_tag`` and ``join_finish``, is never named. The refunded turn ties with
+the joiner at ``vtime``, and the round-robin pointer, which passed its function
+when it was first decided, takes the joiner first. The refunded turn is then
+decided again right after the joiner's first turn. Start tags rise in decision
 order, so a named turn is never older than a kept one except at ``join_tag``,
 where the two start together and ``vserve`` is the same whichever is taken.
 
