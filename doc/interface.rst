@@ -910,8 +910,9 @@ raised to ``Vs``.
 **Withdraw.** A function that is eligible with ``T[f] < V`` while ``Vs < V``
 has joined behind turns decided ahead. Its start tag is ``s = max(T[f], Vs)``
 and its finish tag ``e`` is ``s`` plus the charge its next decision would add,
-both taken from the state before any decision in the same cycle. When several functions join in one cycle, the lowest-numbered is taken,
-and the others are found again once this withdraw is done. The scheduler
+both taken from the state before any decision in the same cycle. When several
+functions join in one cycle, the lowest-numbered is taken, and the others are
+found again once this withdraw is done. The scheduler
 offers no new grant until it has named every turn decided and not finished
 that comes after the joiner, which it does in one cycle. A turn comes after
 the joiner when its start tag is above ``s``, or equal to ``s`` with a finish
