@@ -1330,6 +1330,11 @@ cycles after 2,000 cycles of warm-up, on the 34 queues of one output out of
      - 0
      - 1,384
      - 0
+   * - Eight grants, head and tail forwarded
+     - 0.9511
+     - 0
+     - 978 (all with no grant held)
+     - 0
    * - Sixteen grants held
      - 0.9858
      - 0

@@ -208,11 +208,11 @@ Small build
      - 916
      - ``g_bank[5].u_link_bank.fwd_hit`` to ``g_bank[1].u_link_bank.buf_next[3]``
    * - ``hum_queue_mgr.tx``
-     - 49,679
+     - 50,287
      - 40
-     - 648
-     - 419
-     - ``g_out[0].u_engine.turn[7][2]`` to ``u_tables.u_pd_store.fwd_data_q[0]``
+     - 491
+     - 273
+     - ``u_tables.last_tail_qid[6]`` to ``u_tables.u_pd_store.fwd_data_q[14]``
    * - ``hum_read_engine.tx``
      - 10,764
      - 0
@@ -505,10 +505,8 @@ scheduler's fast pick was reworked. The tightest paths are these.
   starts at the tail forwarding register of the head and tail tables. The
   forwarded tail decides whether a grant whose head and tail return in this
   cycle finds its queue empty, which feeds the successor search, the PD read
-  request and the PD store's forwarding check. The TX instance was last timed
-  before that change (419 ps, 450 ps before the withdraw by turn), with the
-  worst path at the turn register of a grant slot, and the top level ties its
-  mask to zero.
+  request and the PD store's forwarding check. The TX instance (273 ps, 419 ps
+  before) has the same worst path in the unit run.
 * Queue manager, large build (179 ps). The registered row index of a tiled
   PD bank selects the macro row that feeds the forwarding register
   (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) comes
