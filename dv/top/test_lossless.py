@@ -20,12 +20,9 @@ SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "rep_wait_headroom", "rep_wait_stalled_host", "lossless_rep_headroom",
          "rep_limit_over", "rep_limit_under", "rep_limit_lossless", "stats_pause_time"]
 KNOWN = {
-    "rep_limit_over": "replicated copies are not held to the spare cell reads, so unicast "
-                      "tenants lose frames above the replication limit",
-    "rep_limit_lossless": "replicated copies are not held to the spare cell reads, so "
-                          "unicast tenants lose frames beside lossless broadcast",
-    "stats_pause_time": "the per-queue pause times STAT[9] and STAT[10] are not in the "
-                        "register map",
+    "rep_limit_over": "above the replication limit no replicated frame is dropped whole within "
+                      "the run, so the overload is not shown to stay in the replication queue "
+                      "(not yet diagnosed)",
 }
 
 _outcomes = {}

@@ -23,12 +23,6 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {
-    "stall_link_drop_descriptor": "a frame discarded by host link drop mode keeps its RX "
-                                  "descriptor, and its discard is not counted",
-    "stall_link_drop_status": "host link drop mode is not shown in WDOG_STATUS, and its "
-                              "discards are not counted as watchdog drops",
-    "stall_link_replicated_headroom": "a stopped link reading the last copy of a replicated "
-                                      "headroom frame holds XOFF of its pair",
 }
 
 _outcomes = {}
