@@ -515,7 +515,7 @@ applies.
 1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
    watchdog drop mode, if no packet descriptor (PD) is free, or if the frame is
    unicast and fewer than ``n`` physical cells are free and unreserved.
-2. **MIN pool** if ``min_used[f] + n + over <= min[f]`` and a PD outside the
+2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
    headroom reserve is free.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
    shared_total - reclaim - hr_early)``, ``shared_total + reclaim + hr_early +
@@ -561,18 +561,25 @@ from 1/64 to 8. The product is computed as a shift of ``S - shared_total -
 reclaim - hr_early``, and a right shift rounds down. A negative difference leaves no
 room. ``S`` is the ``SHARED_SIZE`` register.
 
-**Cells on their way back.** ``reclaim`` counts the cells that have left the
-accounts but are not yet back in the free cells. These are the chains of
-discarded or flushed unicast copies, of replicated frames whose last copy
-ended and of frames dropped at the end of their arrival. Each is counted from
-no later than the release of its accounts until the reclaim walker frees each
-cell. A discard releases its accounts as soon as the read engine takes it,
-while its chain can wait behind several maximum frames in the read engine and
-the walker. Without the count, lossy copies in the SHARED pool could take
-cells that the rule keeps for the other pools whenever arrivals outpace the
-walker, and a lossless copy could then be refused at step 1. ``reclaim`` rises no later than the accounts fall, and
-it falls one cycle after the walker frees a cell, so SHARED never counts a
-cell as room while it is still in a chain.
+**Cells on their way back.** A discarded or flushed unicast copy from the MIN
+pool, or one that holds a headroom charge, keeps its accounts and its headroom
+charge until the reclaim walker has freed the last cell of its chain. Its room
+therefore never reopens ahead of its cells, and XOFF of its pair stays up
+meanwhile. Other discards release their accounts as soon as the read engine
+takes them, while their chains can wait behind several maximum frames in the
+read engine and the walker.
+
+``reclaim`` counts the cells that have left the accounts but are not yet back
+in the free cells. These are the chains of discarded or flushed unicast copies
+from the SHARED pool, of replicated frames whose last copy ended and of frames
+dropped at the end of their arrival. Each is counted from no later than the
+release of its accounts until the walker frees each cell. Without the count,
+lossy copies in the SHARED pool could take cells that the rule keeps for the
+other pools whenever arrivals outpace the walker, and a lossless copy could
+then be refused at step 1. ``reclaim`` rises no later than the accounts fall,
+and it falls one cycle after the walker frees a cell, so SHARED never counts a
+cell as room while it is still in a chain. A cell still in its accounts is not
+in ``reclaim``.
 
 ``hr_early`` counts the cells of unicast frames whose headroom charge a host
 link in drop mode returned early and that are not yet freed (see `PFC and
@@ -580,22 +587,14 @@ watchdog`_). A cell is never in both counts. It is counted in SHARED exactly
 as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
 chain is freed.
 
-A discard from the MIN or HEADROOM pool, and an early headroom return, reopen
-that room before the cells are free. Where SHARED has room left, the counts
-take it from SHARED and the rule holds. What SHARED cannot cover is
-
-``over = max(0, shared_total + reclaim + hr_early - S)``
-
-and it counts against MIN in step 2 and against ``REP_CELLS`` at acceptance
-(see `Replication and queues`_). A copy that MIN refuses for it goes on to
-steps 3 and 4 as usual, so a lossless copy can still take headroom. With the
-pools at the register rule a MIN or REP_CELLS room therefore always has
-physical cells behind it. The HEADROOM test of step 4 does not read ``over``.
-The count is not kept per pool, and a headroom that lost it would refuse the
-partner's frames within its response although other pools' free cells could
-hold them. A discard from HEADROOM, or an early return, therefore still
-reopens that pair's headroom before its cells are free, and a copy there can
-meet the physical check of step 1 until the walker has freed them.
+An early headroom return reopens the pair's headroom before the cells are
+free, and a replicated copy discarded from the MIN pool releases it when the
+copy is taken, even if it is the last copy. Where SHARED has room left, the
+counts take it from SHARED and the rule holds. Cells beyond SHARED's room are
+not counted against any other pool, so a function is never refused within its
+MIN, and a lossless replicated frame never at ``REP_CELLS``, because another
+function's cells are on their way back. Such cells can still meet a headroom
+copy at the physical check of step 1 until the walker has freed them.
 
 The limits in these rules are register fields:
 
@@ -665,7 +664,9 @@ no pool takes.
 
 A copy holds its charges until its last cell has been read onto the host link,
 or until it is discarded by a drop at end of frame, a flush, an FLR or the
-drop mode of its host link. Frames waiting in a host's output and frames being
+drop mode of its host link. A unicast copy discarded from the MIN pool or
+with a headroom charge holds them until its cells are free (see
+`Admission`_). Frames waiting in a host's output and frames being
 streamed therefore count. The one exception is the headroom charge of a frame
 that a stopped host link has begun to read, which goes back when the link
 enters drop mode (see `PFC and watchdog`_).
@@ -712,11 +713,11 @@ as admitted.
 Software keeps the pools within the buffer (see `Register rules`_), and with
 the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
 sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. Cells in
-``reclaim`` and ``hr_early`` count against ``SHARED_SIZE``, and ``over`` against
-the MIN pools and ``REP_CELLS``, so the rule holds for those pools with every
-pool full while discarded chains wait for the walker. The physical check in
-step 1 stops an overrun when the rule is broken, and in the headroom case
-above.
+``reclaim`` and ``hr_early`` count against ``SHARED_SIZE``, and the chains of
+MIN and headroom discards stay in their own pools, so the rule holds with
+every pool full while discarded chains wait for the walker, except for the
+early returns and replicated MIN discards above. The physical check in step 1
+stops an overrun when the rule is broken, and in those cases.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -730,8 +731,7 @@ these holds, and accepted otherwise:
 
 * the replication queue holds ``rep_entries`` frames (1,024 in the large build
   and 512 in the small one),
-* the cells held by the queue plus ``n`` plus ``over`` (see `Admission`_)
-  would pass ``REP_CELLS``,
+* the cells held by the queue plus ``n`` would pass ``REP_CELLS``,
 * fewer than ``n`` physical cells are free and unreserved,
 * the class is lossy on the arrival port and the queue holds
   ``REP_LIMIT.LOSSY`` frames or more.
@@ -1589,7 +1589,8 @@ cycles. Here ``n`` is the larger of the numbers of RX and TX frames of ``f``
 queued at the start, in the queues or granted to a link, and ``c`` is the
 number of cells of those frames, because the reclaim walker returns one cell
 per cycle and a unicast copy's accounts are released only when its chain can
-be queued for the walker. This holds when a link is stalled inside a frame of
+be queued for the walker, or once the walker has freed it for a copy from the
+MIN pool or with a headroom charge. This holds when a link is stalled inside a frame of
 another function, also while grants of ``f`` wait behind that function's grant.
 FLRs of several functions share one flush port per direction and one sweep at
 a time, so each further FLR running at once can add its own time. A frame of

@@ -298,8 +298,18 @@ Read engine and cell buffer
   the count, so copies enqueued before the frame's headroom charge need not
   carry it.
 
-``rcl_rd`` (handshake, ``cb_chain_t``)
+``rcl_rd`` (handshake, ``cb_chain_t``, ``rcl_rd_held``)
   A discarded unicast chain to return, from the release unit's chain queue.
+  ``rcl_rd_held`` is set for a chain whose accounts wait for its cells (a copy
+  from the MIN pool or with a headroom charge).
+
+``rcl_held_done`` (pulse, cell buffer to release unit)
+  The walker freed the last cell of a held chain. Held chains are freed in the
+  order they were handed over.
+
+``reclaim_held`` (registered count, cell buffer output)
+  Cells of held chains in the walker's backlog, queued or being walked. It
+  falls with each freed cell of a held chain.
 
 Schedulers and queue manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,13 +438,15 @@ Read engine and accounts
 
 ``rel`` (pulse, ``acct_copy_t``)
   A copy's charges, released when its last beat has left the host link, or
-  when it has been discarded. A discarded unicast copy is released before the
-  walker has freed its chain. Cells are still freed as they are read, so the
+  when it has been discarded. A discarded unicast copy from the SHARED pool is
+  released before the walker has freed its chain, and one from the MIN pool or
+  with a headroom charge after the walker reports its chain freed. Cells are still freed as they are read, so the
   accounts also cover frames waiting in a host's output.
 
 ``hr_rel`` (pulse, ``acct_hr_t``)
   A frame's headroom charge, released when its cells are freed: for a unicast
-  frame when its last cell is read or its chain is discarded, and for a
+  frame when its last cell is read or the walker has freed its discarded
+  chain, and for a
   replicated frame at the copy count response that completes the count, with
   ``rep`` set. A frame waiting in a host's output no longer holds headroom.
   The returns pass through ``hum_pfc_wdog``, which sends early the return of
@@ -1801,14 +1813,32 @@ Replicated discards still wait in the event stage for the copy counter, whose
 room depends on the walker's queue of last chains, as replicated read ends
 always have.
 
+**Held releases.** A unicast discard from the MIN pool or with a headroom
+charge pushes its chain with ``held`` set and its account and headroom
+releases into a 16-entry held queue, and sends nothing to the account port.
+The walker carries the flag with the chain and pulses ``rcl_held_done`` when it
+frees the chain's last cell. Chains reach the walker in queue order and leave
+it in that order, so each pulse completes the oldest held entry, and a count
+of completed entries lets the head go. A completed entry takes the release
+queue ahead of the event stage, with its headroom in the headroom queue in the
+same cycle, except while a replicated discard is in the event stage, because
+its copy end may already be offered against the room in the release queue.
+The chain queue and the walker hold at most 13 chains, so three entries are
+left for releases waiting for the account port. The held queue sits beside the
+chain queue and adds no stage to the event path. The pool's room therefore
+reopens only after its cells are in the free count, and XOFF of the pair stays
+up meanwhile. Replicated discards are not held. A replicated copy discarded
+from the MIN pool releases at the event stage even when it is the frame's last
+copy.
+
 **Walker.** ``hum_cb_reclaim`` queues chains from outside (ingress drops and
 ``rcl_rd``) in one four-entry queue and the chains of replicated frames whose
 last copy ended in another, and walks one of them at a time, alternating
 between the queues. It frees one cell per cycle and gives way to a data read
 that frees a cell in the same bank. A chain in the release unit's chain queue
 holds cells but no account, so it counts as cells in flight, like the walker's
-own backlog. The ``reclaim_backlog`` output counts only the chains inside the
-walker.
+own backlog, unless it is held. The ``reclaim_backlog`` output counts only the
+chains inside the walker, and ``reclaim_held`` the held part of it.
 
 **Reclaim count.** Admission adds ``reclaim`` and ``hr_early`` to
 ``shared_total`` in its SHARED test (see the interface specification,
@@ -1819,9 +1849,11 @@ Admission). ``reclaim`` is the registered sum of three parts in ``hum_top``:
   count,
 * the chain of a dropped frame at the ingress output (``rcl_in``), until the
   walker takes it,
-* ``reclaim_backlog`` of the walker, which falls as each cell is freed.
+* ``reclaim_backlog - reclaim_held`` of the walker, which falls as each cell
+  of a chain that is not held is freed.
 
-The release unit raises its count in the cycle a unicast discard pushes its
+Held chains stay in their accounts and are counted in no part. The release unit
+raises its count in the cycle a unicast discard that is not held pushes its
 chain, which is the cycle its release enters the release queue, and a
 replicated discard's count in the cycle its copy end is taken. A chain moves
 from one part to the next at one clock edge, so the sum neither drops nor
@@ -1837,11 +1869,10 @@ cell is in ``cb_avail`` one cycle before the sum falls, so the lag only holds
 SHARED back for a cycle. The SHARED test takes the count in stage 1 of
 ``hum_rx_adm_decide`` as a third operand of the subtraction that forms
 ``S - shared_total``, and ``hr_early`` as a fourth. Every input of that
-subtraction comes from a register. Stage 2 negates the part of the
-difference that is below zero, after the charges of the slots ahead are
-forwarded, and takes it off the MIN slack and, for an acceptance, adds it to
-the cells that the replication queue must hold. The HEADROOM slack does not
-take it.
+subtraction comes from a register. Only the SHARED test reads the difference.
+The MIN slack, the replication queue's acceptance and the HEADROOM slack do
+not take a part of it that is below zero, so cells on their way back never
+refuse a function within its MIN.
 
 Contracts added with FLR and statistics
 ---------------------------------------

@@ -190,12 +190,10 @@ class RxAdmission:
         # Replicated copies passed the reserve before they were decided.
         outside = replicated or self.free_pds > self.hr_reserve()
         # cells on their way back to the free lists, and cells that left the headroom
-        # early, count as shared until they arrive, and what SHARED cannot cover counts
-        # against MIN and the replication queue's cells too
+        # early, count as shared until they arrive
         used = self.shared_total + self.reclaim + self.hr_early
         free = cfg.shared_size - used
-        over = max(0, -free)
-        if self.min_used[f] + n + over <= cfg.min[f] and outside:
+        if self.min_used[f] + n <= cfg.min[f] and outside:
             return MIN
         if (self.shared_used[f] + n <= alpha_of(cfg.alpha[f]) * free
                 and used + n <= cfg.shared_size
@@ -250,8 +248,7 @@ class RxAdmission:
         p = frame.port
         self.rep_end = None
         held = self.rep_entries()[1]
-        over = max(0, self.shared_total + self.reclaim + self.hr_early - cfg.shared_size)
-        if (held >= self.b.rep_entries or self.rep_held + n + over > cfg.rep_cells
+        if (held >= self.b.rep_entries or self.rep_held + n > cfg.rep_cells
                 or self.free_cells < n or (not lossless and held >= cfg.rep_lossy)):
             copies = []
             for f in funcs:

@@ -21,6 +21,8 @@ module hum_cb_reclaim
     input  logic   rcl_rd_valid,
     output logic   rcl_rd_ready,
     input  chain_t rcl_rd,
+    input  logic   rcl_rd_held,   // the chain's cells are still in the accounts
+    output logic   rcl_held_done, // last cell of a held chain released
 
     // chains of replicated frames whose last copy ended
     input  logic   last_valid,
@@ -41,21 +43,28 @@ module hum_cb_reclaim
     output logic             rel_valid,
     output logic [PTR_W-1:0] rel_cell,
 
-    output logic [COUNT_W-1:0] backlog
+    output logic [COUNT_W-1:0] backlog,
+    output logic [COUNT_W-1:0] held_backlog  // cells of held chains in the backlog
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
+  // Outside chain with its account state
+  typedef struct packed {
+    logic   held;
+    chain_t chain;
+  } outer_t;
+
   // CHAIN QUEUES
   logic                       outer_valid;
   logic                       outer_ready;
-  chain_t                     outer_data;
+  outer_t                     outer_data;
   // verilator lint_off UNUSEDSIGNAL
   logic   [QUEUE_COUNT_W-1:0] outer_count;  // room is taken from in_ready
   logic                       outer_out_valid;
   logic                       outer_out_ready;
-  chain_t                     outer_out;
+  outer_t                     outer_out;
   logic   [              1:0] outer_req;
   logic   [              1:0] outer_grant;
   logic                       outer_grant_valid;
@@ -72,7 +81,8 @@ module hum_cb_reclaim
   // while it has room, so the granted payload never changes under backpressure.
   assign outer_req = init_done ? {rcl_in_valid, rcl_rd_valid} : 2'b00;
   assign outer_valid = outer_grant_valid && outer_ready;
-  assign outer_data = outer_grant[0] ? rcl_rd : rcl_in;
+  assign outer_data.held = outer_grant[0] && rcl_rd_held;
+  assign outer_data.chain = outer_grant[0] ? rcl_rd : rcl_in;
   assign rcl_rd_ready = init_done && outer_ready && outer_grant[0];
   assign rcl_in_ready = init_done && outer_ready && outer_grant[1];
 
@@ -90,7 +100,7 @@ module hum_cb_reclaim
 
   hum_fifo #(
       .DEPTH (QUEUE_DEPTH),
-      .data_t(chain_t)
+      .data_t(outer_t)
   ) u_outer_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -122,6 +132,7 @@ module hum_cb_reclaim
 
   // WALKER
   logic                 active;
+  logic                 active_held;
   logic   [  PTR_W-1:0] current;
   logic   [NCELL_W-1:0] left;  // cells of the chain not yet released
   logic                 link_pending;  // current arrives on the link read of link_bank
@@ -137,6 +148,7 @@ module hum_cb_reclaim
   logic   [        1:0] pick_req;
   logic   [        1:0] pick_grant;
   logic                 pick_valid;
+  logic                 pick_held;
   // verilator lint_off UNUSEDSIGNAL
   logic   [        0:0] pick_index;  // the one-hot grant is used
   // verilator lint_on UNUSEDSIGNAL
@@ -165,7 +177,9 @@ module hum_cb_reclaim
   // NEXT CHAIN
   assign pick_req = {outer_out_valid, last_out_valid};
   assign load = (!active || finish) && pick_valid;
-  assign pick = pick_grant[0] ? last_out : outer_out;
+  assign pick = pick_grant[0] ? last_out : outer_out.chain;
+  assign pick_held = !pick_grant[0] && outer_out.held;
+  assign rcl_held_done = finish && active_held;
   assign last_out_ready = load && pick_grant[0];
   assign outer_out_ready = load && pick_grant[1];
 
@@ -184,6 +198,7 @@ module hum_cb_reclaim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active       <= 1'b0;
+      active_held  <= 1'b0;
       current      <= '0;
       left         <= '0;
       link_pending <= 1'b0;
@@ -191,11 +206,13 @@ module hum_cb_reclaim
     end else begin
       if (load) begin
         active       <= 1'b1;
+        active_held  <= pick_held;
         current      <= PTR_W'(pick.head);
         left         <= pick.ncells;
         link_pending <= 1'b0;
       end else if (finish) begin
         active       <= 1'b0;
+        active_held  <= 1'b0;
         link_pending <= 1'b0;
       end else if (step) begin
         left         <= left - 1'b1;
@@ -211,7 +228,7 @@ module hum_cb_reclaim
   // BACKLOG
   logic [COUNT_W-1:0] backlog_in;
 
-  assign backlog_in = (outer_valid ? COUNT_W'(outer_data.ncells) : '0) +
+  assign backlog_in = (outer_valid ? COUNT_W'(outer_data.chain.ncells) : '0) +
       (last_valid ? COUNT_W'(last_chain.ncells) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,6 +239,18 @@ module hum_cb_reclaim
     end
   end
 
+  // A held chain's cells are counted in its accounts until the walker has freed them,
+  // so they are kept apart from the cells that admission must count as returning.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_backlog <= '0;
+    end else begin
+      held_backlog <= held_backlog +
+          ((outer_valid && outer_data.held) ? COUNT_W'(outer_data.chain.ncells) : '0) -
+          COUNT_W'(step && active_held);
+    end
+  end
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_last_room :
@@ -229,10 +258,14 @@ module hum_cb_reclaim
 
   a_chain_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (outer_valid |-> (outer_data.ncells != '0)) and (last_valid |-> (last_chain.ncells != '0)));
+      (outer_valid |-> (outer_data.chain.ncells != '0)) and
+      (last_valid |-> (last_chain.ncells != '0)));
 
   a_active_left :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> (left != '0));
+
+  a_held_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) held_backlog <= backlog);
 
   a_backlog_covers_walker :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(left) <= backlog || !active);

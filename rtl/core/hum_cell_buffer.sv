@@ -58,11 +58,14 @@ module hum_cell_buffer
     input  logic   rcl_rd_valid,
     output logic   rcl_rd_ready,
     input  chain_t rcl_rd,
+    input  logic   rcl_rd_held,    // the chain's cells are still in the accounts
+    output logic   rcl_held_done,  // last cell of a held chain freed
 
     // status
     output logic [COUNT_W-1:0] free_cells,
     output logic [COUNT_W-1:0] reserved_cells,
-    output logic [COUNT_W-1:0] reclaim_backlog
+    output logic [COUNT_W-1:0] reclaim_backlog,
+    output logic [COUNT_W-1:0] reclaim_held  // cells of held chains in the backlog
 );
 
   localparam int unsigned BANKS = CB.banks;
@@ -273,6 +276,8 @@ module hum_cell_buffer
       .rcl_rd_valid  (rcl_rd_valid),
       .rcl_rd_ready  (rcl_rd_ready),
       .rcl_rd        (rcl_rd),
+      .rcl_rd_held   (rcl_rd_held),
+      .rcl_held_done (rcl_held_done),
       .last_valid    (last_valid),
       .last_chain    (last_chain),
       .last_room     (last_room),
@@ -284,7 +289,8 @@ module hum_cell_buffer
       .read_rel_bank (bank_of(bank_read_ptr)),
       .rel_valid     (walker_rel),
       .rel_cell      (walker_cell),
-      .backlog       (reclaim_backlog)
+      .backlog       (reclaim_backlog),
+      .held_backlog  (reclaim_held)
   );
 
   // COPY COUNTERS

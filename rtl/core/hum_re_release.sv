@@ -44,6 +44,8 @@ module hum_re_release
     output logic   rcl_rd_valid,
     input  logic   rcl_rd_ready,
     output chain_t rcl_rd,
+    output logic   rcl_rd_held,    // the chain's cells are still in the accounts
+    input  logic   rcl_held_done,  // the walker freed the last cell of a held chain
 
     // COPY COUNTS OF READ COPIES
     output logic outcome_valid,
@@ -80,11 +82,32 @@ module hum_re_release
   localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_DEPTH + 1);
   localparam int unsigned CHAIN_USED_W = $clog2(2 * CHAIN_DEPTH + 1);
 
+  // A unicast discard from the MIN or HEADROOM pool keeps its accounts until the walker
+  // has freed its chain, because that room has no other cells behind it. Its releases
+  // wait here, one entry per chain in the chain queue, the walker or done. The chain
+  // queue and the walker hold 13 chains at most, so three entries are left for
+  // releases that wait for the account port.
+  localparam int unsigned HELD_DEPTH = 16;
+  localparam int unsigned HELD_CNT_W = $clog2(HELD_DEPTH + 1);
+
   // Read end with the link entry it answers to
   typedef struct packed {
     deq_t pd;
     tag_t tag;
   } end_t;
+
+  // Discarded chain for the walker
+  typedef struct packed {
+    logic   held;  // released when the walker has freed it
+    chain_t chain;
+  } chain_entry_t;
+
+  // Releases of a held chain
+  typedef struct packed {
+    rel_t rel;
+    logic hr;
+    hr_t  hr_rel;
+  } held_t;
 
   // Copy end waiting for its copy count. Only read copies answer to a link entry.
   typedef struct packed {
@@ -150,7 +173,8 @@ module hum_re_release
   logic                      event_drop;  // unicast discard in the event stage
   logic                      chain_push;
   logic                      chain_in_ready;
-  chain_t                    chain_in;
+  chain_entry_t              chain_in;
+  chain_entry_t              chain_out;
   logic   [ CHAIN_CNT_W-1:0] chain_count;
   logic   [ CHAIN_CNT_W-1:0] chain_owed;  // unicast discards taken and not yet queued
   logic   [CHAIN_USED_W-1:0] chain_used;
@@ -159,8 +183,24 @@ module hum_re_release
   logic                      context_in;
 
   // DISCARD RELEASES
+  logic                      drop_in_valid;
   logic                      drop_in_ready;
   rel_t                      drop_in;
+  rel_t                      drop_event;
+  logic                      hr_in_valid;
+  hr_t                       hr_in_data;
+
+  // HELD RELEASES
+  logic                      event_held;  // unicast discard from MIN or with headroom
+  logic                      rep_drop_event;  // replicated discard in the event stage
+  logic                      held_in_ready;
+  held_t                     held_in;
+  logic                      held_out_valid;
+  held_t                     held_out;
+  logic   [  HELD_CNT_W-1:0] held_count;
+  logic   [  HELD_CNT_W-1:0] held_freed;  // entries at the head whose chains are free
+  logic                      held_take;
+  logic                      held_hr;
 
   // EVENT QUEUES
   assign read_in.pd  = read_end;
@@ -250,10 +290,18 @@ module hum_re_release
     end
   end
 
+  // A held release takes the account port ahead of the event stage, except from a
+  // replicated discard, whose copy end may already be offered against that room.
   assign event_drop = event_valid && !event_replicated && event_pd.discard;
-  assign chain_push = event_drop && chain_in_ready && drop_in_ready && (!event_hr || hr_room);
+  assign event_held = event_drop && ((event_pd.pd.pool != POOL_SHARED) || event_hr);
+  assign rep_drop_event = event_valid && event_replicated && event_pd.discard;
+  assign held_take = held_out_valid && (held_freed != '0) && drop_in_ready &&
+      (!held_out.hr || hr_room) && !rep_drop_event;
+  assign held_hr = held_take && held_out.hr;
+  assign chain_push = event_drop && chain_in_ready &&
+      (event_held ? held_in_ready : (drop_in_ready && !held_take));
   assign event_done = event_replicated ? (copy_fire && !copy_pick_adm) :
-      (event_pd.discard ? chain_push : (event_valid && hr_room));
+      (event_pd.discard ? chain_push : (event_valid && hr_room && !held_hr));
 
   always_comb begin
     copy = '0;
@@ -266,9 +314,10 @@ module hum_re_release
       copy.count  = COPY_W'(1);
       copy.hr     = event_pd.pd.hr_frame;
     end
-    chain_in        = '0;
-    chain_in.head   = event_pd.pd.head;
-    chain_in.ncells = event_ncells;
+    chain_in              = '0;
+    chain_in.held         = event_held;
+    chain_in.chain.head   = event_pd.pd.head;
+    chain_in.chain.ncells = event_ncells;
   end
 
   // DISCARDED CHAINS
@@ -293,7 +342,7 @@ module hum_re_release
 
   hum_fifo #(
       .DEPTH (CHAIN_DEPTH),
-      .data_t(chain_t)
+      .data_t(chain_entry_t)
   ) u_chains (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -302,9 +351,45 @@ module hum_re_release
       .in_data  (chain_in),
       .out_valid(rcl_rd_valid),
       .out_ready(rcl_rd_ready),
-      .out_data (rcl_rd),
+      .out_data (chain_out),
       .count    (chain_count)
   );
+
+  assign rcl_rd      = chain_out.chain;
+  assign rcl_rd_held = chain_out.held;
+
+  // HELD RELEASES
+  // Chains reach the walker in queue order and the walker frees them in that order, so
+  // each freed held chain completes the oldest entry.
+  always_comb begin
+    held_in        = '0;
+    held_in.rel    = drop_event;
+    held_in.hr     = event_hr;
+    held_in.hr_rel = hr_in;
+  end
+
+  hum_fifo #(
+      .DEPTH (HELD_DEPTH),
+      .data_t(held_t)
+  ) u_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chain_push && event_held),
+      .in_ready (held_in_ready),
+      .in_data  (held_in),
+      .out_valid(held_out_valid),
+      .out_ready(held_take),
+      .out_data (held_out),
+      .count    (held_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_freed <= '0;
+    end else begin
+      held_freed <= held_freed + HELD_CNT_W'(rcl_held_done) - HELD_CNT_W'(held_take);
+    end
+  end
 
   // PENDING COPIES
   always_comb begin
@@ -348,15 +433,18 @@ module hum_re_release
     hr_in.ncells = event_ncells;
   end
 
+  assign hr_in_valid = (event_done && event_hr && !event_pd.discard) || held_hr;
+  assign hr_in_data  = held_hr ? held_out.hr_rel : hr_in;
+
   hum_fifo #(
       .DEPTH (HR_DEPTH),
       .data_t(hr_t)
   ) u_headroom (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (event_done && event_hr),
+      .in_valid (hr_in_valid),
       .in_ready (hr_in_ready),
-      .in_data  (hr_in),
+      .in_data  (hr_in_data),
       .out_valid(hr_out_valid),
       .out_ready(hr_out_ready),
       .out_data (hr_out),
@@ -370,17 +458,19 @@ module hum_re_release
   assign outcome_tag   = pend_out.tag;
 
   // RECLAIM COUNT
-  // A discard releases its accounts as it leaves the event stage, long before the
-  // walker frees its cells. Admission counts these cells against the shared pool, so
-  // they are counted here from the cycle the discard leaves until the walker takes
+  // A SHARED discard releases its accounts as it leaves the event stage, long before
+  // the walker frees its cells. Admission counts these cells against the shared pool,
+  // so they are counted here from the cycle the discard leaves until the walker takes
   // the chain. A replicated discard is counted until its copy count answers, and if
-  // it was the last copy the walker takes the chain in that cycle.
+  // it was the last copy the walker takes the chain in that cycle. Held chains stay in
+  // their accounts and are not counted.
   logic [CNT_W-1:0] reclaim_add;
   logic [CNT_W-1:0] reclaim_sub;
 
-  assign reclaim_add = (chain_push ? CNT_W'(event_ncells) : '0) +
+  assign reclaim_add = ((chain_push && !event_held) ? CNT_W'(event_ncells) : '0) +
       ((copy_fire && pend_in.reclaim) ? CNT_W'(pend_in.ncells) : '0);
-  assign reclaim_sub = ((rcl_rd_valid && rcl_rd_ready) ? CNT_W'(rcl_rd.ncells) : '0) +
+  assign reclaim_sub = ((rcl_rd_valid && rcl_rd_ready && !rcl_rd_held) ?
+      CNT_W'(rcl_rd.ncells) : '0) +
       ((copy_rsp_valid && pend_out.reclaim) ? CNT_W'(pend_out.ncells) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -393,15 +483,17 @@ module hum_re_release
 
   // ACCOUNT OUTPUTS
   assign copy_hr   = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
-  assign event_rel = event_done && event_pd.discard;
+  assign event_rel = event_done && event_pd.discard && !event_held;
+  assign drop_in_valid = event_rel || held_take;
+  assign drop_in = held_take ? held_out.rel : drop_event;
 
   always_comb begin
-    drop_in        = '0;
-    drop_in.func   = queue_func(CFG, event_pd.qid);
-    drop_in.tclass = queue_class(CFG, event_pd.qid);
-    drop_in.port   = event_pd.pd.port;
-    drop_in.pool   = event_pd.pd.pool;
-    drop_in.ncells = event_ncells;
+    drop_event        = '0;
+    drop_event.func   = queue_func(CFG, event_pd.qid);
+    drop_event.tclass = queue_class(CFG, event_pd.qid);
+    drop_event.port   = event_pd.pd.port;
+    drop_event.pool   = event_pd.pd.pool;
+    drop_event.ncells = event_ncells;
     rep_hr         = '0;
     rep_hr.port    = pend_out.port;
     rep_hr.tclass  = pend_out.tclass;
@@ -415,7 +507,7 @@ module hum_re_release
   ) u_accounts (
       .clk          (clk),
       .rst_n        (rst_n),
-      .drop_in_valid(event_rel),
+      .drop_in_valid(drop_in_valid),
       .drop_in_ready(drop_in_ready),
       .drop_in      (drop_in),
       .retire_valid (retire_valid),
@@ -445,7 +537,8 @@ module hum_re_release
       pend_reads  <= '0;
     end else begin
       outstanding <= outstanding + 8'(read_end_valid && read_end_room) +
-          8'(discard_valid && discard_ready) - 8'(event_rel) - 8'(outcome_valid) -
+          8'(discard_valid && discard_ready) - 8'(event_done && event_pd.discard) -
+          8'(outcome_valid) -
           8'(event_done && !event_replicated && !event_pd.discard);
       pend_reads <= pend_reads + 8'(copy_fire && !copy_pick_adm && !event_pd.discard) -
           8'(outcome_valid);
@@ -490,7 +583,31 @@ module hum_re_release
   assert property (@(posedge clk) disable iff (!rst_n) copy_rsp_valid |-> pend_out_valid);
 
   a_headroom_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (event_done && event_hr) |-> hr_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) hr_in_valid |-> hr_in_ready);
+
+  a_one_drop_rel :
+  assert property (@(posedge clk) disable iff (!rst_n) !(event_rel && held_take));
+
+  a_one_hr_in :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(event_done && event_hr && !event_pd.discard && held_hr));
+
+  // Every held entry has its chain in the queue, in the walker or freed, and is
+  // released only once its chain is free.
+  logic [HELD_CNT_W-1:0] held_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_queued <= '0;
+    end else begin
+      held_queued <= held_queued + HELD_CNT_W'(chain_push && event_held) -
+          HELD_CNT_W'(rcl_rd_valid && rcl_rd_ready && rcl_rd_held);
+    end
+  end
+
+  a_held_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_freed <= held_count) && (held_queued <= held_count - held_freed));
 
   a_pending_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -528,21 +645,21 @@ module hum_re_release
       (32'(chains_taken) == 32'(chain_owed) + 32'(chain_count)) &&
       ((chains_taken == '0) == (cells_taken == '0)));
 
-  // The reclaim count covers every queued chain.
+  // The reclaim count covers every queued chain that left its accounts.
   logic [CNT_W-1:0] queued_cells;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_cells <= '0;
     end else begin
-      queued_cells <= queued_cells + (chain_push ? CNT_W'(event_ncells) : '0) -
-          ((rcl_rd_valid && rcl_rd_ready) ? CNT_W'(rcl_rd.ncells) : '0);
+      queued_cells <= queued_cells + ((chain_push && !event_held) ? CNT_W'(event_ncells) : '0) -
+          ((rcl_rd_valid && rcl_rd_ready && !rcl_rd_held) ? CNT_W'(rcl_rd.ncells) : '0);
     end
   end
 
   a_reclaim_covers_chains :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queued_cells <= reclaim_cells) && ((chain_count == '0) == (queued_cells == '0)));
+      (queued_cells <= reclaim_cells) && ((chain_count == '0) -> (queued_cells == '0)));
 
   a_flush_taken :
   assert property (@(posedge clk) disable iff (!rst_n) discard_valid |-> discard_ready);

@@ -63,6 +63,8 @@ module hum_read_engine
     output logic   rcl_rd_valid,
     input  logic   rcl_rd_ready,
     output chain_t rcl_rd,
+    output logic   rcl_rd_held,    // the chain's cells are still in the accounts
+    input  logic   rcl_held_done,  // the walker freed the last cell of a held chain
 
     // COPIES REFUSED AT ADMISSION
     input  logic  adm_end_valid,
@@ -514,6 +516,8 @@ module hum_read_engine
       .rcl_rd_valid  (rcl_rd_valid),
       .rcl_rd_ready  (rcl_rd_ready),
       .rcl_rd        (rcl_rd),
+      .rcl_rd_held   (rcl_rd_held),
+      .rcl_held_done (rcl_held_done),
       .outcome_valid (outcome_valid),
       .outcome_tag   (outcome_tag),
       .retire_valid  (retire_grant_valid),

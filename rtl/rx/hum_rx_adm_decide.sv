@@ -179,7 +179,6 @@ module hum_rx_adm_decide
   slack_t              ahead_cells;
   slack_t              free_now;
   slack_t              free_after;
-  slack_t              over_now;  // returning cells beyond the shared room
   scale_t              used_now;
   scale_t              used_after;
   scale_t              limit_now;
@@ -243,7 +242,6 @@ module hum_rx_adm_decide
 
     free_now = r_free - fwd_shared_total;
     free_after = free_now - ahead_cells;
-    over_now = (free_now < 0) ? -free_now : '0;
     used_now = scale_t'(r_shared_used) + scale_t'(fwd_shared_func) + scale_t'(s2.ncells);
     used_after = used_now + scale_t'(s3.ncells);
     limit_now = alpha_scale(r_alpha, clamp_free(free_now));
@@ -265,8 +263,8 @@ module hum_rx_adm_decide
   end
 
   always_ff @(posedge clk) begin
-    c_min_ok <= (r_min_slack - fwd_min - own_cells - over_now) >= 0;
-    c_min_ok_after <= (r_min_slack - fwd_min - own_cells - ahead_cells - over_now) >= 0;
+    c_min_ok <= (r_min_slack - fwd_min - own_cells) >= 0;
+    c_min_ok_after <= (r_min_slack - fwd_min - own_cells - ahead_cells) >= 0;
     c_shared_ok <= (used_now <= limit_now) && ((free_now - own_cells) >= 0);
     c_shared_ok_other <= (used_now <= limit_after) && ((free_after - own_cells) >= 0);
     c_shared_ok_same <= (used_after <= limit_after) && ((free_after - own_cells) >= 0);
@@ -280,7 +278,7 @@ module hum_rx_adm_decide
     c_ride_ok_after <= (r_ride_slack - fwd_ride) >= 2;
     c_need <= CNT_W'(s2.ncells);
     c_need_after <= CNT_W'(s2.ncells) + CNT_W'(s3.ncells);
-    c_rep_need <= (CNT_W + 1)'(s2.ncells) + (CNT_W + 1)'(over_now);
+    c_rep_need <= (CNT_W + 1)'(s2.ncells);
     c_lossless <= r_lossless;
     c_refuse <= r_refuse;
     c_wdog <= r_wdog;

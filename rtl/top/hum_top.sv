@@ -173,9 +173,12 @@ module hum_top
   logic                                                           rcl_rd_valid;
   logic                                                           rcl_rd_ready;
   cb_chain_t                                                      rcl_rd;
+  logic                                                           rcl_rd_held;
+  logic                                                           rcl_held_done;
   logic           [   CB_COUNT_W-1:0]                             cb_free_cells;
   logic           [   CB_COUNT_W-1:0]                             cb_reserved_cells;
   logic           [   CB_COUNT_W-1:0]                             cb_reclaim_backlog;
+  logic           [   CB_COUNT_W-1:0]                             cb_reclaim_held;
 
   // QUEUE MANAGER
   logic           [         PD_W-1:0]                             pd_avail;
@@ -569,15 +572,19 @@ module hum_top
       .rcl_rd_valid(rcl_rd_valid),
       .rcl_rd_ready(rcl_rd_ready),
       .rcl_rd(rcl_rd),
+      .rcl_rd_held(rcl_rd_held),
+      .rcl_held_done(rcl_held_done),
       .free_cells(cb_free_cells),
       .reserved_cells(cb_reserved_cells),
-      .reclaim_backlog(cb_reclaim_backlog)
+      .reclaim_backlog(cb_reclaim_backlog),
+      .reclaim_held(cb_reclaim_held)
   );
 
   // RECLAIM COUNT
   // Cells whose accounts are released but which the walker has not freed yet:
   // discarded chains in the read engine, the chain of a dropped frame at the ingress
-  // output and the walker's own backlog. The sum is registered, so it rises and falls
+  // output and the walker's own backlog less its held chains, which are still in their
+  // accounts. The sum is registered, so it rises and falls
   // one cycle after its parts. The rise still reaches admission ahead of the account
   // release, which takes at least three cycles more, and the fall comes after the
   // freed cell is in cb_avail.
@@ -585,7 +592,7 @@ module hum_top
     if (!rst_n) begin
       reclaim_cells <= '0;
     end else begin
-      reclaim_cells <= CNT_W'(cb_reclaim_backlog) + re_reclaim_cells +
+      reclaim_cells <= CNT_W'(cb_reclaim_backlog) - CNT_W'(cb_reclaim_held) + re_reclaim_cells +
           (rcl_in_valid ? CNT_W'(rcl_in.ncells) : '0);
     end
   end
@@ -659,6 +666,8 @@ module hum_top
       .rcl_rd_valid(rcl_rd_valid),
       .rcl_rd_ready(rcl_rd_ready),
       .rcl_rd(rcl_rd),
+      .rcl_rd_held(rcl_rd_held),
+      .rcl_held_done(rcl_held_done),
       .adm_end_valid(adm_end_valid),
       .adm_end_ready(adm_end_ready),
       .adm_end(adm_end),

@@ -152,6 +152,8 @@ module hum_tx_path
   logic                                                           rcl_rd_valid;
   logic                                                           rcl_rd_ready;
   cb_chain_t                                                      rcl_rd;
+  logic                                                           rcl_rd_held;
+  logic                                                           rcl_held_done;
   logic           [   CB_COUNT_W-1:0]                             cb_free_cells;
   logic           [   CB_COUNT_W-1:0]                             cb_reserved_cells;
   logic           [   CB_COUNT_W-1:0]                             cb_reclaim_backlog;
@@ -376,9 +378,14 @@ module hum_tx_path
       .rcl_rd_valid   (rcl_rd_valid),
       .rcl_rd_ready   (rcl_rd_ready),
       .rcl_rd         (rcl_rd),
+      .rcl_rd_held    (rcl_rd_held),
+      .rcl_held_done  (rcl_held_done),
       .free_cells     (cb_free_cells),
       .reserved_cells (cb_reserved_cells),
-      .reclaim_backlog(cb_reclaim_backlog)
+      .reclaim_backlog(cb_reclaim_backlog),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .reclaim_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // PORT CELL BUDGET
@@ -506,6 +513,8 @@ module hum_tx_path
       .rcl_rd_valid      (rcl_rd_valid),
       .rcl_rd_ready      (rcl_rd_ready),
       .rcl_rd            (rcl_rd),
+      .rcl_rd_held       (rcl_rd_held),
+      .rcl_held_done     (rcl_held_done),
       .rel_valid         (rel_valid),
       .rel               (rel),
       .hr_rel_valid      (hr_rel_valid),

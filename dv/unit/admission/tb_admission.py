@@ -2521,44 +2521,49 @@ async def test_early_headroom_counts_as_shared(dut):
 
 
 @cocotb.test()
-async def test_reclaim_counts_against_min(dut):
-    """A discard from the MIN pool reopens the function's room while its 72 cells wait for
-    the walker, with SHARED full. The cells beyond SHARED's room count against MIN, so the
-    function's next jumbo frame is refused and a 40-cell lossless frame still finds its
-    cells in the headroom. Without that count the jumbo frame takes them and the lossless
-    frame is dropped at the physical check. Once the walker frees the cells the function
-    has its MIN room again."""
+async def test_returning_cells_spare_min(dut):
+    """Cells on their way back beyond SHARED's room never refuse a function within its MIN.
+    SHARED is full with host 1's lossy frames, co-tenant G holds 16 of its 40 MIN cells,
+    and a stopped link returns the headroom of a 72-cell frame early, so 72 cells wait
+    past SHARED's room. G's next 16-cell lossy frame is admitted to its MIN pool, and
+    lossy frames of host 1 are still refused."""
     b = load("small")
     pair = (0, 3)
     host0, host1 = b.funcs_of(0), b.funcs_of(1)
+    g = host0[1]
     mins = [0] * b.functions
-    mins[host0[0]] = 72
+    mins[g] = 40
     cfg, cells = rule_config(b, mins, pair, 80)
-    env = AdmEnv(dut, 65, cells, 4000)
+    env = AdmEnv(dut, 66, cells, 4000)
     env.configure(cfg)
     await env.start()
 
-    def jumbo():
-        return env.frame([host0[0]], 0, 9216)
+    def lossy(count):
+        return [env.frame([host1[i % len(host1)]], 0, 512) for i in range(count)]
 
-    await env.burst([jumbo()])
-    await env.burst([env.frame([host1[i % len(host1)]], 0, 512) for i in range(25)])
-    assert env.model.min_used[host0[0]] == 72 and env.model.shared_total == 100, "setup"
+    await env.burst([env.frame([g], 0, 16 * 128)])
+    await env.burst([env.frame([host0[0]], pair[1], 9216, pair[0])])
+    jumbo = env.live[-1]
+    await env.burst(lossy(25))
+    assert env.model.min_used[g] == 16 and env.model.shared_total == 100, "setup"
+    assert env.model.port_hr[pair[0]][pair[1]] == 72, "setup: the jumbo frame took no headroom"
 
-    await discard_to_walker(env, [env.live[0]])
+    # the link enters drop mode: the count rises, then the charge goes back
+    env.hr_early = env.model.hr_early = 72
+    await env.run(2)
+    env.model.port_hr[pair[0]][pair[1]] -= 72
+    env.model.frames[jumbo.fid][1] = None
+    env.hr_queue.append((pair[0], pair[1], 72, 0))
+    await env.wait_for(lambda: not env.hr_queue, "the headroom return")
+    await env.run(6)
+    env.check_counters()
+
     events = len(env.events)
-    await env.burst([jumbo(), env.frame([host0[1]], pair[1], 40 * 128, pair[0])])
+    await env.burst([env.frame([g], 0, 16 * 128)] + lossy(2))
     got = [k for _, k, _ in env.events[events:]]
-    assert got == [EV_DROP_LOSSY, EV_ADMIT], \
-        f"the reopened MIN room and the lossless frame with 72 cells in reclaim: {got}"
-
-    await walker_frees(env, 72)
-    events = len(env.events)
-    await env.burst([jumbo()])
-    got = [k for _, k, _ in env.events[events:]]
-    assert got == [EV_ADMIT] and env.model.min_used[host0[0]] == 72, \
-        f"the jumbo frame with the walker done: {got}"
-    assert not [k for _, k, _ in env.events if k == EV_DROP_LOSSLESS], "a lossless drop"
+    assert got == [EV_ADMIT, EV_DROP_LOSSY, EV_DROP_LOSSY], \
+        f"G within its MIN and host 1's lossy frames with 72 cells past SHARED: {got}"
+    assert env.model.min_used[g] == 32, f"G holds {env.model.min_used[g]} MIN cells"
 
 
 # READ LIMIT OF REPLICATED COPIES

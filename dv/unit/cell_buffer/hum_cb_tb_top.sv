@@ -137,9 +137,16 @@ module hum_cb_tb_top
       .rcl_rd_valid   (rcl_rd_valid),
       .rcl_rd_ready   (rcl_rd_ready),
       .rcl_rd         (rcl_rd),
+      .rcl_rd_held    (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rcl_held_done  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .free_cells     (free_cells),
       .reserved_cells (reserved_cells),
-      .reclaim_backlog(reclaim_backlog)
+      .reclaim_backlog(reclaim_backlog),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .reclaim_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // OWNERSHIP CHECK

@@ -79,6 +79,8 @@ module hum_re_tb
     input  logic               rcl_ready,
     output logic [ CELL_W-1:0] rcl_head,
     output logic [NCELL_W-1:0] rcl_ncells,
+    output logic               rcl_held,
+    input  logic               rcl_held_done,
     output logic [  CNT_W-1:0] reclaim_cells,
 
     // ACCOUNTS
@@ -230,6 +232,8 @@ module hum_re_tb
       .rcl_rd_valid      (rcl_valid),
       .rcl_rd_ready      (rcl_ready),
       .rcl_rd            (rcl),
+      .rcl_rd_held       (rcl_held),
+      .rcl_held_done     (rcl_held_done),
       .rel_valid         (rel_valid),
       .rel               (rel),
       .hr_rel_valid      (hr_valid),

@@ -26,6 +26,7 @@ RD_LAT = 3
 COPY_LAT = 2
 RETIRE_LAG = 200  # cycles from a frame's last beat until its context entry retires
 POOLS = 3
+POOL_SHARED = 1
 WALKER_QUEUE = 4  # chains the reclaim walker queues ahead of the one it walks
 RECLAIM_MAX = (8 + 8) * 72  # chain slots and pending copy ends of the release unit, one jumbo each
 # A retire waits at most one cycle for discard releases, after each of the other
@@ -79,6 +80,12 @@ class Pd:
     def rel_key(self):
         f = self.frame
         return (self.func, f.tclass, f.port, f.pool, len(f.cells))
+
+
+def held(frame):
+    """A unicast discard from MIN or with headroom keeps its charges until its chain
+    is freed."""
+    return frame.copies <= 1 and (frame.pool != POOL_SHARED or frame.hr_frame)
 
 
 class CellBuffer:
@@ -180,16 +187,18 @@ class Bench:
         self.local_func = None  # every copy goes to this function of its host
         self.host_func = {}  # host -> the function that every copy to it goes to
         self.flushes = deque()  # flushed PDs, offered in cycles no frame wants
-        # Unicast discards of each (host, release key) whose accounts came back ahead of
-        # their chains, which wait in the release unit for the reclaim walker.
+        # SHARED unicast discards of each (host, release key) whose accounts came back
+        # ahead of their chains, which wait in the release unit for the reclaim walker.
         self.early = Counter()
-        # Headroom of unicast discards returned ahead of their chains, per headroom key,
-        # and the headroom keys of flushed unicast frames whose chains are still out.
-        self.early_hr = Counter()
-        self.open_flush_hr = Counter()
+        # Held chains the walker has taken and not yet reported freed, oldest first.
+        self.held_walk = deque()
+        self.done_pending = 0  # freed held chains not yet reported
+        self.held_done_cycles = []  # cycles the walker reported a held chain freed
         self.flush_wait = 0  # offers a flush has waited behind frames
         self.walker = None  # chains queued in the reclaim walker model, None for random
         self.walker_left = 0  # cells of the chain being walked
+        self.walker_held = False  # the chain being walked is held
+        self.walker_stop = False  # the walker model frees nothing
         self.watch_retire = False
         self.retire_run = [0] * HOSTS
         self.retire_wait = [0] * HOSTS  # longest wait of an offered retire per host
@@ -254,12 +263,12 @@ class Bench:
         self.frames_left -= 1
         return True
 
-    def add_flushes(self, count, length, func):
+    def add_flushes(self, count, length, func, pool=0, hr_frame=False):
         """Unicast frames of one queue that a flush returns, offered behind the frames
         granted to the hosts."""
         for _ in range(count):
             frame = Frame(self.uid, length, self.cb.alloc(cells_of(length)),
-                          self.rng.randrange(CLASSES), 0, 0, False, False, 1)
+                          self.rng.randrange(CLASSES), 0, pool, hr_frame, False, 1)
             self.uid += 1
             for ptr in frame.cells:
                 self.cb.owner[ptr] = frame
@@ -267,6 +276,8 @@ class Bench:
             pd = Pd(frame, self.rng.randrange(HOSTS), func, True)
             self.unicast_pd[frame] = pd
             self.expect_rel[pd.rel_key()] += 1
+            if hr_frame:
+                self.expect_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
             self.flushes.append(pd)
 
     def choose_pd(self, flush_ok):
@@ -376,6 +387,10 @@ class Bench:
             dut.rcl_ready.value = int(self.rng.random() < self.side_ready_prob)
         else:
             dut.rcl_ready.value = int(len(self.walker) < WALKER_QUEUE)
+        if (self.walker is None and self.held_walk and not self.done_pending
+                and self.rng.random() < self.side_ready_prob):
+            self.done_pending = 1
+        dut.rcl_held_done.value = int(self.done_pending > 0)
         ready = 0
         for h in range(HOSTS):
             if self.rng.random() < self.ready_prob[h]:
@@ -396,11 +411,9 @@ class Bench:
                 self.credit[pd.host] -= 1
                 self.expect_host[pd.host].append(pd)
             else:
-                self.copy_gone(pd)
+                if not held(pd.frame):
+                    self.copy_gone(pd)
                 pd.frame.ends_known += 1
-                f = pd.frame
-                if f.copies <= 1 and f.hr_frame:
-                    self.open_flush_hr[(f.port, f.tclass, len(f.cells))] += 1
             self.presented = None
 
         slots = v(dut.slot_free)
@@ -483,7 +496,8 @@ class Bench:
         if reclaim > RECLAIM_MAX:
             self.errors.append(f"cycle {self.cycle}: reclaim count {reclaim} past "
                                f"{RECLAIM_MAX} cells")
-        if v(dut.rcl_valid) and v(dut.rcl_ready) and reclaim < v(dut.rcl_ncells):
+        if (v(dut.rcl_valid) and v(dut.rcl_ready) and not v(dut.rcl_held)
+                and reclaim < v(dut.rcl_ncells)):
             self.errors.append(f"cycle {self.cycle}: reclaim count {reclaim} below the "
                                f"{v(dut.rcl_ncells)} cells of the chain handed to the walker")
         if v(dut.rcl_valid) and v(dut.rcl_ready):
@@ -494,25 +508,36 @@ class Bench:
             else:
                 if v(dut.rcl_ncells) != len(frame.cells):
                     self.errors.append(f"reclaim of {head} with wrong ncells")
+                if v(dut.rcl_held) != int(held(frame)):
+                    self.errors.append(f"reclaim of {head} with held flag {v(dut.rcl_held)}")
                 self.cb.release_chain(frame, "reclaim")
-                if frame.hr_frame:
-                    hr_key = (frame.port, frame.tclass, len(frame.cells))
-                    if self.unicast_pd[frame].discard:
-                        self.open_flush_hr[hr_key] -= 1
-                    if self.early_hr[hr_key]:
-                        self.early_hr[hr_key] -= 1
-                    else:
-                        self.due_hr[hr_key] += 1
                 self.check_drop(self.unicast_pd[frame])
+                if held(frame):
+                    self.held_walk.append(frame)
                 if self.walker is not None:
-                    self.walker.append(len(frame.cells))
+                    self.walker.append((len(frame.cells), held(frame)))
+
+        # The walker reports each held chain once its cells are free, and its charges
+        # may then go back.
+        if v(dut.rcl_held_done):
+            self.done_pending -= 1
+            self.held_done_cycles.append(self.cycle)
+            if not self.held_walk:
+                self.errors.append(f"cycle {self.cycle}: held chain freed with none out")
+            else:
+                frame = self.held_walk.popleft()
+                self.copy_gone(self.unicast_pd[frame])
+                if frame.hr_frame:
+                    self.due_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
 
         # The walker returns one cell per cycle.
-        if self.walker is not None:
+        if self.walker is not None and not self.walker_stop:
+            if self.walker_left == 0 and self.walker:
+                self.walker_left, self.walker_held = self.walker.popleft()
             if self.walker_left > 0:
                 self.walker_left -= 1
-            elif self.walker:
-                self.walker_left = self.walker.popleft() - 1
+                if self.walker_left == 0 and self.walker_held:
+                    self.done_pending += 1
 
         if self.watch_retire:
             req = v(dut.u_read_engine.retire_req)
@@ -545,7 +570,7 @@ class Bench:
         if v(dut.hr_valid):
             key = (v(dut.hr_port), v(dut.hr_tclass), v(dut.hr_ncells))
             self.got_hr[key] += 1
-            if self.got_hr[key] > self.due_hr[key] and not self.early_headroom(key):
+            if self.got_hr[key] > self.due_hr[key]:
                 self.errors.append(f"cycle {self.cycle}: headroom {key} released early")
 
         taken = v(dut.m_tvalid) & v(dut.m_tready)
@@ -676,31 +701,18 @@ class Bench:
         self.errors.append(f"frame {frame.uid}: copy end with no read, flush or waiting copy")
 
     def early_release(self, key):
-        """A context discard releases its accounts as it leaves the release unit's
-        event stage, before its chain reaches the walker. The release must then match a
-        waiting unicast frame of a function in FLR that is not yet accounted for."""
+        """A SHARED context discard releases its accounts as it leaves the release
+        unit's event stage, before its chain reaches the walker. The release must then
+        match a waiting SHARED unicast frame of a function in FLR that is not yet
+        accounted for."""
         host = key[0] // FUNCS_PER_HOST
         waiting = sum(1 for pd in self.expect_host[host]
                       if pd.rel_key() == key and not pd.started and pd.func in self.flr
-                      and pd.frame.copies == 1)
+                      and pd.frame.copies == 1 and not held(pd.frame))
         if waiting <= self.early[(host, key)]:
             return False
         self.early[(host, key)] += 1
         self.due_rel[key] += 1
-        return True
-
-    def early_headroom(self, key):
-        """A unicast discard returns its headroom with its accounts, ahead of its chain.
-        The return must match a flushed frame or a waiting frame of a function in FLR
-        whose chain is still out and whose headroom is not yet accounted for."""
-        waiting = sum(1 for q in self.expect_host for pd in q
-                      if not pd.started and pd.func in self.flr and pd.frame.copies == 1
-                      and pd.frame.hr_frame
-                      and (pd.frame.port, pd.frame.tclass, len(pd.frame.cells)) == key)
-        if waiting + self.open_flush_hr[key] <= self.early_hr[key]:
-            return False
-        self.early_hr[key] += 1
-        self.due_hr[key] += 1
         return True
 
     def check_drop(self, pd):
@@ -722,7 +734,7 @@ class Bench:
         self.link_discard(pd)
         if self.early[early]:
             self.early[early] -= 1
-        else:
+        elif not held(pd.frame):
             self.copy_gone(pd)
 
     def link_discard(self, pd):
@@ -772,7 +784,7 @@ async def reset(dut):
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
                  "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "link_drop",
-                 "inflight_func"):
+                 "inflight_func", "rcl_held_done"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -818,7 +830,7 @@ async def run_bench(bench, limit, window=None):
     assert bench.got_link == bench.expect_link, \
         f"link discard events {dict(+bench.got_link)}, model {dict(+bench.expect_link)}"
     assert not +bench.early, f"accounts released for chains never returned: {+bench.early}"
-    assert not +bench.early_hr, f"headroom returned for chains never returned: {+bench.early_hr}"
+    assert not bench.held_walk, f"{len(bench.held_walk)} held chains never reported freed"
     reclaim = int(bench.dut.reclaim_cells.value)
     assert reclaim == 0, f"reclaim count {reclaim} with every chain returned"
     return bench.cycle
@@ -891,7 +903,7 @@ async def reset_mid_traffic(dut):
             assert int(getattr(dut, name).value) == 0, f"{name} active in reset"
         await FallingEdge(dut.clk)
     for name in ("deq_valid", "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid",
-                 "adm_end_valid"):
+                 "adm_end_valid", "rcl_held_done"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 1
 
@@ -1238,3 +1250,34 @@ async def link_drop_discards(dut):
     bench.ready_prob[1] = 0.6
     await run_bench(bench, 300000)
     assert bench.held_left_seen > 0, "setup: no frame was read"
+
+
+@cocotb.test()
+async def held_discards_wait_for_walker(dut):
+    """Flushed unicast frames from the MIN pool and with headroom keep their charges
+    while the walker holds their chains, which it does not free, and the SHARED frames
+    flushed ahead of them release at once. Each held charge goes back only after the
+    walker reports its chain freed, and none of the held cells is counted as returning."""
+    await reset(dut)
+    bench = make(dut, 31, frames=0)
+    bench.walker = deque()
+    bench.walker_stop = True
+    f = 2
+    bench.add_flushes(2, 1000, f, pool=POOL_SHARED)
+    bench.add_flushes(2, 9216, f, pool=0)
+    bench.add_flushes(1, 3000, f, pool=2, hr_frame=True)
+    await step_bench(bench, 400)
+    shared = sum(n for k, n in bench.got_rel.items() if k[3] == POOL_SHARED)
+    held_rel = sum(n for k, n in bench.got_rel.items() if k[3] != POOL_SHARED)
+    reclaim = int(dut.reclaim_cells.value)
+    dut._log.info("walker stopped: %d SHARED and %d held releases, %d headroom returns, "
+                  "%d held chains out, reclaim count %d", shared, held_rel,
+                  sum(bench.got_hr.values()), len(bench.held_walk), reclaim)
+    assert not bench.flushes and len(bench.walker) == WALKER_QUEUE, "setup: flushes not taken"
+    assert shared == 2, f"{shared} SHARED releases with their chains at the walker"
+    assert held_rel == 0, f"{held_rel} MIN or HEADROOM releases before their cells are free"
+    assert not bench.got_hr, f"headroom returned before the cells are free: {dict(bench.got_hr)}"
+    assert reclaim == 0, f"reclaim count {reclaim} with only held chains left"
+    bench.walker_stop = False
+    await run_bench(bench, 20000)
+    assert len(bench.held_done_cycles) == 3, f"{len(bench.held_done_cycles)} held chains freed"
