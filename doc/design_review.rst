@@ -16,8 +16,12 @@ read-context discards, and rows 61 to 68 from a review of the fixes of rows
 51, 54 and 57. The last seven passes read only the specification and the
 change. Row 60 was found after replicated headroom charges moved to a per-pair
 share, and rows 69 and 70 while rows 54 and 51 were fixed. Row 63 came from a review of the
-release unit as changed by row 57. The rules the rows led to are stated in the interface
-specification.
+release unit as changed by row 57. Rows 71 to 76 came from a review of the plan's revisions
+for closure, rows 77 to 83 from tests and fixes of the closure work, rows 84 to 93 from a
+review of the changed isolation contracts (watchdog, admission, statistics and FLR), rows 94
+to 102 from a review of the reworked receive scheduling, and row 103 from the fix of row 83.
+The last two passes read only the specification and the change. The rules the rows led to are
+stated in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -123,14 +127,12 @@ specification.
      - Port and host frame FIFOs hold at least 8 frames, port FIFOs at most
        144 cells. Received pause is applied at each dequeue, so at most two
        maximum frames leave after pause rises.
-     - ``review_egress_fifo``: fails as a listed known issue. 64-byte frames
-       at the line rate of both ports to the 520 queues of host 0 are
-       delivered at 0.82630 frames per cycle against 0.8267 (0.807 before this
-       rework). ``line_rate_all_hosts`` and ``throughput_64`` for the hosts
-       together: pass. TX: ``tx_throughput_64`` at the line rate of both ports
-       and ``tx_pfc`` (at most two maximum frames after pause): pass.
-       ``tx_budget_discard`` (a frame discarded in the read engine ahead of
-       an earlier frame's end): pass.
+     - ``review_egress_fifo``: fails as a listed known issue at 0.82630 frames
+       per cycle (0.807 before the grant rework). ``line_rate_all_hosts`` and
+       ``throughput_64`` for the hosts together: pass. TX: ``tx_throughput_64``
+       at the line rate of both ports and ``tx_pfc`` (at most two maximum
+       frames after pause): pass. ``tx_budget_discard`` (a frame discarded in
+       the read engine ahead of an earlier frame's end): pass.
    * - 9
      - Priority 3 is paused on port 0. Held class 3 frames fill the
        function's TX quota and stop its class 0, and with oversubscribed
@@ -231,9 +233,10 @@ specification.
        that send nothing.
      - ``review_egress_fifo`` (20,000 frames to one host): fails as a listed
        known issue at 0.82630 frames per cycle. ``line_rate_all_hosts``:
-       passes. Host scheduler unit test ``host_line_rate``: 0.8271 frames per
-       cycle. Queue manager unit test ``test_turn_rate`` with
-       eight classes: 0.7056, listed as a known issue.
+       passes. Queue manager unit test ``test_turn_rate`` with eight classes:
+       0.7269 since a grant reads its first frame one cycle after it is taken
+       (0.7056 before), listed as a known issue. The cause is measured in row
+       81.
    * - 18
      - Weights 1 and 8. Turn A of function i is in service and turn B of i is
        already decided when j becomes backlogged. A sends 2,048 bytes, B sends
@@ -384,9 +387,13 @@ specification.
        pair. 300 kpps of broadcast to 260 functions pauses them about 20% of
        the time.
      - Major
-     - None in the design. A second copy decision and enqueue per cycle would
-       be needed. Stated as a known issue in the interface specification.
-     - None.
+     - Replicated copies are admitted within the cell reads that unicast and
+       flushes leave (row 75), so overload stays in the replication queue.
+       Sustained lossless broadcast above that limit still pauses the unicast
+       tenants of its pairs, which the interface specification states as the
+       block's limit in cells per cycle.
+     - ``rep_limit_lossless`` (lossless broadcast above the limit, no lossless
+       drop): passes.
    * - 30
      - The specification counted the copies of a replicated frame with a data
        error in two different ways.
@@ -399,18 +406,28 @@ specification.
        come up to eight cycles later. A withdraw in that window refunds a turn
        that the queue manager sends, and 11,196 bytes go uncharged.
      - Critical
-     - At the top level the schedulers withdraw only turns that have issued no
-       grant. Proposed: the withdraw names the first grant to take back and the
-       queue manager answers taken or refused. Not done.
-     - Top-level ``fairness_turn_ahead``: fails as a listed known issue.
+     - Grants carry their turn number. The scheduler names turns in a
+       registered mask, the queue manager takes back in the same cycle every
+       held grant of a named turn that has dequeued no frame, and a turn is
+       refunded only when every grant came back withdrawn. The top wires the
+       withdraw.
+     - Queue manager unit tests ``test_withdraw``, ``test_withdraw_at_commit``
+       and ``test_random_stops`` (fail on the old engine). Top-level
+       ``fairness_join_sweep`` sweeps a join across the first dequeue of a
+       turn, and the covers ``c_withdraw_first_deq_same``, ``_before`` and
+       ``_after`` are hit in the queue manager unit tests.
+       ``fairness_turn_ahead`` still fails, now on row 80.
    * - 32
      - A newly eligible function can be decided in the cycle that should
        trigger its own withdraw, and the refund then restores the decision's
        start tag rather than the one before it.
      - Major
-     - Not changed yet. The trigger and the tag carried by a turn need to be
-       taken before the decision.
-     - Not tested on its own.
+     - The trigger and the start tag of a withdraw are taken from the state
+       before the decision of the same cycle, asserted in
+       ``a_joiner_decided_at_join_tag``.
+     - No case was found that fails on the old design: a joiner decided in its
+       own detect cycle looked unreachable there. Covered by the assertion
+       only.
    * - 33
      - The scheduler was specified for four outstanding grants while the grant
        engine needs eight to take a frame per cycle with short queues.
@@ -423,8 +440,12 @@ specification.
      - A residue in units of the old weight survives a commit through a
        withdraw or a pending write-back, and adds up to 254 extra units.
      - Minor
-     - Not changed yet.
-     - Not tested on its own.
+     - Each turn record keeps its divisor, and a refunded residue restarts from
+       zero when a commit changed the divisor, instead of being scaled to the
+       new weight. This loses less than one unit of 2^-4 per commit, which the
+       microarchitecture note states.
+     - Host scheduler unit test ``residue_across_commit``: residues [1, 0, 2]
+       before the fix, [0, 0, 0] after.
    * - 35
      - Admission held its charges while a commit waited for the schedulers to
        divide the new weights, about 1,170 cycles per host, so ingress held off
@@ -768,12 +789,12 @@ specification.
      - Each RX read context reports, for the function of the pass, whether it
        holds a frame of it, waiting or started, until the frame is discarded
        or its link entry retires. The check needs every report low.
-     - ``test_inflight_gate`` in the FLR unit testbench (completion held by a
-       frame of ``f`` on either host, also across one ending as another
-       starts, and not held by another function's frame).
-       ``inflight_headroom_copy`` in the read engine testbench (a replicated
-       HEADROOM copy on a host stalled mid-frame), and the report is checked
-       against the model in every read engine test.
+     - ``test_inflight_gate`` in the FLR unit testbench, and
+       ``test_copy_dequeue_window``, which holds a copy dequeued in the cycle
+       the FLR starts out of its context for 1 to ``rep_entries`` cycles, and
+       the FLR waits for its discard every time. ``inflight_headroom_copy`` in
+       the read engine testbench. That the real window is shorter than
+       ``rep_entries`` cycles is argued, not shown at the top.
    * - 61
      - The first form of the row 51 fix moved the headroom return of a
        replicated frame on every stopped link that was reading a copy of it.
@@ -816,8 +837,7 @@ specification.
        the cells of chains in the release unit, of replicated discards waiting
        for their copy count, of the dropped frame at the ingress output and of
        the walker's backlog. It rises before the accounts fall and falls one
-       cycle after each cell is freed. A discard from MIN or HEADROOM still
-       reopens that room before its cells are free.
+       cycle after each cell is freed. MIN and HEADROOM are handled in row 83.
      - ``test_reclaim_counts_as_shared`` in the admission unit testbench
        (40 cells in reclaim refuse lossy copies, a lossless copy still takes
        headroom, and SHARED takes exactly the cells freed).
@@ -844,9 +864,13 @@ specification.
        so the bound is not checked where the offers alternate. A new grant of
        the first queue can enter the ring in the cycles the other is offered.
      - Minor
-     - Not changed yet. Proposed: count per requester from its first offer
-       to its take, and refuse new grants of both pending queues.
-     - None yet.
+     - An RX flush offer stays on the port for ``hosts + 2`` cycles or until it
+       is taken, then the turn passes. Each requester is taken within ``2 *
+       (hosts + 2) - 1`` free cycles and one flush of the other, counted from
+       its first offer (``a_wd_flush_bound``, ``a_pass_flush_bound``).
+     - FLR unit test ``test_flush_windows`` (worst wait 7 free cycles and one
+       FLR flush). With the old alternation the watchdog flush was never taken
+       and the test fails at cycle 9.
    * - 66
      - Frames discarded by a host link's drop mode, of tenants not in FLR,
        are counted by no statistics event, and no register shows the link's
@@ -883,11 +907,14 @@ specification.
        grant could be taken for the next tenant of ``f`` on the old tenant's
        decision.
      - Major
-     - Not changed. Not shown at the ports: ``txflr_grant_queue_a``, ``_b``
-       and ``_c`` sweep the FLR write over the window with the grant slots
-       full and check the new tenant's token bound, and pass. They cannot
-       tell where the grant waited. Listed as a known issue.
-     - ``txflr_grant_queue_a``, ``_b``, ``_c`` (pass).
+     - Each TX port scheduler reports the functions with a decision the queue
+       manager has not taken (``unsent``), and the FLR completion check needs
+       it low. Asserted in ``a_flr_grant_before_done``, with the cover
+       ``c_flr_grant_waiting``.
+     - Top-level ``txflr_grant_fifo``: the grant waited 4,000 cycles in the
+       FIFO behind full grant slots and was taken 36 cycles before the FLR
+       completed. FLR unit ``test_unsent_grant_gate`` (fails without the gate)
+       and TX port scheduler unit ``flr_grant_wait``.
    * - 70
      - Found while fixing row 51: a frame discarded by a host link's drop
        mode keeps the RX descriptor its grant took, so the function's
@@ -901,6 +928,358 @@ specification.
        passes: drop mode discards six frames of F granted behind a stopped
        frame, and afterwards exactly 10 of 12 frames of F are sent on its 10
        descriptors. It was not run on the design before the fix.
+   * - 71
+     - A function joining at the decision virtual time withdraws nothing,
+       because that time is the start tag of the latest turn decided ahead.
+       Weights 1 and 8: turn k of i in service, turn k+1 decided, j joins and i
+       sends 13,311 bytes first against a bound of 12,672.
+     - Critical
+     - The host keeps a service virtual time, the start tag of the oldest
+       unfinished turn. A joiner starts at the larger of its tag and that time,
+       and the idle sweep raises idle tags to it. After refunds the decision
+       virtual time goes back to the largest start tag kept.
+     - Host scheduler unit test ``join_behind_granted_turns`` (worst pair 0.889
+       of the bound). Top-level ``fairness_join_at_vtime``: passes, 2,048 bytes
+       of i before j. The case where the turn in service has already finished
+       is row 80.
+   * - 72
+     - A search already running escapes the withdraw. Decisions at 100, 109 and
+       118, the search for 118 issued at 112, j joins at 115 and withdraws i's
+       turn of 109, and the decision at 118, which never saw j, gives i another
+       turn above j.
+     - Major
+     - The joiner's start tag is held for the search latency plus the decision
+       pipeline, and a decision of that window whose start tag is above it is
+       dropped before its grants are issued and searched again.
+     - Host scheduler unit test ``join_every_cycle_of_decision`` (a join in
+       each of the 37 cycles of a 36-cycle interval, at most 9,216 bytes of i
+       before j). Top-level ``fairness_join_sweep``: passes, worst pair 0.727
+       of the bound.
+   * - 73
+     - TX per-queue accounts are updated by the fetch, the read side and TX
+       ingress, and doorbell state by push and pop. In one 1R1W RAM each,
+       64-byte line rate needs 1.65 reads and 1.65 writes per cycle on one
+       port, which caps TX near 0.5 frames per cycle.
+     - Major
+     - Proposed with the move of these tables into RAM: one writer per RAM
+       (reserved and released counts with a read copy for the cap test,
+       doorbell tail and head tables). The tables are still in flops, so the
+       fault cannot occur yet.
+     - None yet. ``tx_throughput_64`` must pass after the move.
+   * - 74
+     - Two bank copies of a configuration table. Commit 1 changes the weight of
+       function 5 from 1 to 4 into bank B and flips. Commit 2 changes only
+       function 9, and bank A gets weight 4 for function 5 with the charge of
+       weight 1, so function 5 gets a fifth of the service instead of half
+       against a weight-4 peer. Both banks also start as RAM contents at
+       random.
+     - Major
+     - Proposed with the move of the configuration tables into RAM: every
+       commit recomputes every charge into the inactive bank and flips only
+       when the copy and the divider are done, and the initialization sweep
+       writes defaults and their charges into both banks and the shadow. The
+       tables are still in flops.
+     - None yet. Two commits in a row, the second not touching the first's
+       function, then fairness against the model.
+   * - 75
+     - The replication limit is set by cell reads, not admission slots. Both
+       ports at 129-byte line rate with 10% of frames copied to one function on
+       each of 4 hosts need 0.605 admission slots but 1.21 cell reads per
+       cycle, so the buffer fills in about 0.43 ms and every tenant is hit.
+     - Major
+     - A read allowance gains one cell per cycle and loses the unicast cells
+       admitted, one cell per flushed PD and the cells of each copy issued. A
+       copy issues only while it holds at least 72 cells, so overload stays in
+       the replication queue. The limit is stated in cells per cycle.
+     - Admission unit tests ``test_rep_read_limit_overload`` (5,000 cells
+       admitted in 3,256 cycles before, 3,580 in 3,514 after, every unicast
+       frame admitted) and ``test_rep_read_limit_below``. Top-level
+       ``rep_limit_under`` and ``rep_limit_lossless`` pass. ``rep_limit_over``
+       fails as a listed known issue: no replicated frame is dropped whole
+       within its run, which is not yet diagnosed.
+   * - 76
+     - A pause-time read that adds the running difference counts it twice.
+       Queue non-empty at pair count 1,000, read at 11,000, empty at 21,000:
+       30,000 against 20,000.
+     - Minor
+     - A read of a non-empty queue's counter returns the counter plus the
+       running difference and writes nothing.
+     - Statistics unit tests ``test_pause_backlog`` (the case above gives
+       20,000), ``test_pause_read_edges`` and ``test_pause_random``. Top-level
+       ``stats_pause_time``: passes.
+   * - 77
+     - Found by ``req_isolation_lossless_mixed``: host 0 stalls with XOFF of
+       (0, 3) held, and the held-XOFF rule of the watchdog also puts the co-
+       tenant queue (17, 3) on host 1, backlogged within its MIN pool and
+       served, into drop mode for 255 ticks. The weight-3 victim received 72%
+       of its weighted share.
+     - Critical
+     - The held-XOFF rule judges a served queue only while it holds a charged
+       frame (a frame not in MIN, or holding a headroom charge), counted by the
+       watchdog from the enqueue port with a saturating count per queue.
+     - Watchdog unit test ``test_wdog_cotenant_min`` (two co-tenant queues
+       entered drop mode before the fix and never after, and a slowly served
+       queue behind a replicated charge still fires within one tick of the
+       limit).
+   * - 78
+     - The no-dequeue rule of the watchdog catches a co-tenant served less
+       often than once a tick. At 20% tready and a tick of 256 cycles a
+       weight-3 victim was served about every 240 cycles and was caught.
+     - Major
+     - The settings for isolation state that the tick must be longer than the
+       longest interval between dequeues of a backlogged co-tenant queue, and
+       the small-build example uses a tick of 1,024.
+     - ``req_isolation_lossless_mixed`` at a tick of 1,024: every host-1
+       function receives its 98% (98.4% for the weight-3 victim in the
+       designer's run).
+   * - 79
+     - The episode bound ``D = (L + 2) T + F`` of the settings for isolation is
+       too low. A queue starts to stall only once its link is in drop mode and
+       takes no more frames, so XOFF can last about ``(2L + 3) T + F``: 4,834
+       cycles against 4,334 at a tick of 1,024. With ``WDOG_RECOVERY`` at most
+       255, a limit of 2 cannot then meet ``D <= 0.02 P``.
+     - Critical
+     - Not changed. Proposed: judge a host's queues as soon as its link enters
+       drop mode, or widen the recovery field, and restate the bound.
+     - ``req_isolation_lossless_mixed``: fails as a listed known issue on this
+       check.
+   * - 80
+     - A turn is finished for the scheduler once its last done returns, while
+       its frame still waits in the host output. Weights 1 and 8: A finished, B
+       granted and waiting for PCIe credit, then j joins. B ties with j at the
+       service virtual time and is withdrawn, but after its refund it is
+       decided again right after j's first turn, and in the host's receive
+       order A still counts: a spread of 13,055 bytes against 12,672.
+     - Major
+     - A turn at the joiner's start tag is named when its finish tag is above
+       the joiner's, which brought i's bytes before j from 13,311 to 2,048. The
+       rest is not fixed. Proposed: count a turn as unfinished until its frames
+       leave the host output, or select by finish tag.
+     - Top-level ``fairness_turn_ahead``: fails as a listed known issue. Host
+       scheduler unit test ``turn_ahead_granted_join`` (13,311 bytes before the
+       fix, 2,048 after).
+   * - 81
+     - One output with eight classes, turns of eight class grants and queues of
+       0 to 3 frames (``test_turn_rate``): 0.7269 frames per cycle against
+       0.8267. In every cycle a grant was refused, all eight slots held grants
+       not yet ended and the oldest was sending, and six or seven of the seven
+       waiting grants were continuing grants.
+     - Major
+     - Not changed beyond the earlier first read. Proposed: hold a grant's
+       queue apart from its place in done order and hold more grants, or have
+       the scheduler issue no class grant for an empty queue (it already does
+       at the top, which the unit stimulus does not).
+     - Queue manager unit test ``test_turn_rate`` with eight classes: fails as
+       a listed known issue.
+   * - 82
+     - One host at line rate with half of 20,000 64-byte frames to one function
+       and light functions joining: 0.587 frames per cycle, with the held
+       copies growing from 3,637 to 5,080.
+     - Major
+     - Not diagnosed.
+     - Top-level ``line_rate_heavy_joins``: fails as a listed known issue.
+   * - 83
+     - The first fix of the MIN hole counted the cells beyond SHARED's room
+       against every function's MIN test and REP_CELLS. A flush of a stalled
+       host's 3,120 MIN cells then closed MIN to every co-tenant for about
+       3,000 cycles, and a lossless replicated frame could fail REP_CELLS below
+       the queue's XOFF level and be dropped.
+     - Critical
+     - Discards from MIN and HEADROOM keep their account and headroom charges
+       until the walker reports their chain freed, those chains leave the
+       reclaim count, and the excess term is gone from the MIN and REP_CELLS
+       tests. A replicated copy discarded from MIN still releases at once (row
+       103).
+     - Admission unit test ``test_returning_cells_spare_min`` (the co-tenant's
+       frame within its MIN refused before, admitted after) and read engine
+       unit test ``held_discards_wait_for_walker`` (MIN and HEADROOM releases
+       before any cell was freed before the fix, after the walker's reports
+       with it).
+   * - 84
+     - A stalled host with several queues on one pair. Queue a of host 0 fills,
+       enters drop mode and XOFF ends. Queue b of the same host then gets its
+       first frame on the pair, was never judged, and holds XOFF for about
+       another 4 ticks, so the window P holds about 8T of XOFF (524,000 cycles
+       against 0.02 P = 338,166 at the recommended values). A queue that stalls
+       again after recovery does the same.
+     - Critical
+     - Not changed. Proposed: while a host link is in drop mode, admission
+       refuses every copy for a function of that host as a watchdog drop, so
+       one stall makes one episode.
+     - None yet. Listed as a known issue.
+   * - 85
+     - The early headroom return reopens a pair's headroom with no cells behind
+       it. With every pool full, a stopped link's 72-cell frame of (0, 3) has
+       64 cells unread, its charge goes back, XOFF falls, and the partner
+       refills 416 headroom cells of which only 352 are free. A HEADROOM flush
+       did the same while the walker lagged.
+     - Critical
+     - The flush path is fixed with row 83: a HEADROOM discard keeps the pair's
+       charge until its chain is freed. The early return of a stopped link's
+       frame (row 64) is not changed. Proposed: reserve hosts x 72 cells in the
+       register rule for early returns and count them there.
+     - Read engine unit test ``held_discards_wait_for_walker`` for the flush
+       path. None for the early return, listed as a known issue.
+   * - 86
+     - A stopped link holds XOFF through ``lossless_used``. With an XOFF
+       threshold of 64 cells and XON of 32, a host that stops while reading a
+       72-cell SHARED frame of (0, 3) keeps that frame and its egress FIFO
+       frames charged, XOFF cannot fall, and co-tenants of the pair get
+       nothing.
+     - Critical
+     - Not changed. Proposed: remove the frame being read and its FIFO frames
+       from ``lossless_used`` when the link enters drop mode, or state a
+       minimum XON level.
+     - None yet. Listed as a known issue.
+   * - 87
+     - A commit lowers a function's MIN below its use and raises SHARED_SIZE by
+       the same amount. The rule holds for the new values, SHARED fills, and
+       the function's old MIN cells belong to no pool, so a lossless copy that
+       fits another function's MIN fails the physical check.
+     - Major
+     - Not changed. Proposed: count the use above MIN against SHARED, or forbid
+       lowering MIN below use.
+     - None yet.
+   * - 88
+     - A TX grant of a function in FLR waits in the port scheduler while the
+       MAC holds that port mid-frame and the grant slots are full, so the FLR
+       holds open for as long as the port is stalled, against the FLR duration
+       rule for a link stalled inside another function's frame.
+     - Major
+     - Not changed. Proposed: end a function's grants still in the port
+       scheduler with no frame when it enters FLR.
+     - None yet.
+   * - 89
+     - The flush port's wait bound is not a bound. FLR flush F1 runs when the
+       watchdog first offers, the watchdog's window is refused, the FLR offers
+       F2 and F2 is taken once F1 ends, so the watchdog waits for F1 and F2,
+       and the same can repeat.
+     - Major
+     - Not changed. Proposed: give the next take to the requester that did not
+       own the last flush.
+     - None yet. The unit test ``test_flush_windows`` does not build this
+       sequence.
+   * - 90
+     - The early-headroom count is specified two ways: admission says it counts
+       unicast frames and never a cell in both counts, the watchdog that it
+       also counts replicated frames and counts them twice for a few cycles.
+       Whether a frame enters with all its cells or only the unread ones is not
+       stated.
+     - Major
+     - Not changed. Proposed: one rule in both places, with the unread cells
+       and the overlap in exact cycles.
+     - None (text).
+   * - 91
+     - A frame of a function in FLR discarded by link drop mode is counted in
+       ``STAT[4]`` by the register description and not reported by the watchdog
+       section.
+     - Major
+     - Not changed. Proposed: state one rule in both places.
+     - None (text).
+   * - 92
+     - The 62,043-cycle bound on early returns leaves out the replication
+       queue's frames and the skid FIFO, which add charges during a run of
+       returns (68,078 cycles, more than a tick), and the small-build example
+       uses the rate of both ports.
+     - Major
+     - Not changed. Proposed: add them, use each build's line rate, and take
+       the longer of the two paths in ``D``.
+     - None (text).
+   * - 93
+     - Minor points of the same review: whether a later copy of a frame whose
+       replicated charge went back early makes a new charge, whether an early
+       return still owed when its frame ends is cancelled, 19 queues where 20
+       fit the stated figure, and an 8-cycle answer for STAT[9] and STAT[10]
+       that the initialization sweep contradicts.
+     - Minor
+     - Not changed.
+     - None (text).
+   * - 94
+     - A refund that lands after an FLR has completed puts the old tenant's tag
+       back. A named turn of f waits withdrawn behind another function's grant
+       stalled for PCIe credit, the FLR of f completes and sets its tags to V,
+       and the withdrawn done then restores the turn's start tag, so the next
+       tenant of f starts far above V (about 456,960 bytes of a weight-255 peer
+       first).
+     - Critical
+     - Not changed.
+     - None yet. Listed as a known issue.
+   * - 95
+     - A kept named turn's positive byte credit is cleared. A weight-1
+       function's class 0 sends one 64-byte frame and its continuing grant is
+       withdrawn while waiting for PCIe credit, the turn is charged 2,048 bytes
+       in full and the 1,984 bytes left are cleared. A weight-255 function that
+       joins at will repeats this, and the drift exceeds the bound after 12
+       joins.
+     - Critical
+     - Not changed.
+     - None yet. Listed as a known issue.
+   * - 96
+     - The spread of row 80 grows with the frames waiting in the host output:
+       with E of a weight-1 function's jumbo frames waiting, a joiner of weight
+       8 can see (E + 1) x 9,216 - 1,152 bytes, 17,280 with one frame waiting,
+       against 12,672.
+     - Critical
+     - Not changed. Proposed as in row 80: a turn counts as finished for the
+       service virtual time only once its last frame has left the host link.
+     - None yet. ``fairness_turn_ahead`` (row 80) covers one waiting frame.
+   * - 97
+     - After a refund the round-robin pointer need not favour the joiner. Two
+       turns decided at s and s' move the pointer past the joiner, both are
+       refunded, and the weight-1 function wins the tie at key 0 and sends
+       2,047 + 9,216 bytes first.
+     - Major
+     - Not changed.
+     - None yet. Listed as a known issue.
+   * - 98
+     - The interface ended every named grant that had dequeued no frame before
+       the withdraw cycle, while the contract keeps a grant whose first frame
+       commits in that cycle. Followed literally, the frame is sent with a done
+       of 0 bytes and its turn refunded.
+     - Major
+     - Not changed.
+     - None (text).
+   * - 99
+     - No withdraw happens when the service virtual time equals the decision
+       virtual time: a weight-1 function's only unfinished turn is granted and
+       waiting, a weight-8 function returns at that time, is not a joiner, and
+       is decided behind it (13,311 bytes first).
+     - Major
+     - Not changed. Proposed: treat a function that becomes eligible with its
+       tag at or below the decision virtual time while any turn is unfinished
+       as a joiner.
+     - None yet.
+   * - 100
+     - The number of grants the scheduler keeps outstanding is stated as four,
+       as nine row entries and as eight slots in three places.
+     - Major
+     - Not changed. Proposed: state one figure.
+     - None (text).
+   * - 101
+     - Whether a named grant that already ended with no frame, its done still
+       waiting, is reported withdrawn, and two outcomes of a withdrawn grant's
+       done (the class quantum given at pick, a refund in the cycle of a
+       commit), are not stated.
+     - Minor
+     - Not changed.
+     - None (text).
+   * - 102
+     - Tag wrap in the withdraw comparisons, when a withdraw is done for the
+       joiners found after it, whether a function with a pending named entry
+       can be detected on its old tag, and whether a dropped search's pointer
+       move is undone, are too vague to verify from.
+     - Minor
+     - Not changed.
+     - None (text).
+
+   * - 103
+     - A replicated copy discarded from MIN releases its account at once,
+       even when it is the frame's last copy, so that MIN room reopens
+       before the walker frees its cells.
+     - Major
+     - Not changed. Proposed: a held flag through the copy count and a
+       report of the chain's end from the walker, as for unicast discards.
+     - None yet. Listed as a known issue.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
