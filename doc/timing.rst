@@ -99,6 +99,65 @@ scheduler, ``SYNTH_LIMIT=2400`` for the rest and ``SYNTH_LIMIT=1800`` for a
 last try of ``hum_tx_acct``, never more than three heavy
 jobs of ours at once (one of them a layout).
 
+Units changed by the closure work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below changed after the tables that follow were made. Each was run
+again with ``make synth-small-<unit>`` on the commit of its own change, before
+the changes were merged, and the whole small top was not run again. The
+tables keep the older rows of these units for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (small build)
+     - Slack after buffering (ps)
+     - Cells
+     - Change timed
+   * - ``hum_rx_host_sched``
+     - 562
+     - 59,636
+     - turn numbers, service virtual time, withdraw naming
+   * - ``hum_queue_mgr``
+     - 203
+     - not noted
+     - withdraw by turn, first read one cycle after the grant
+   * - ``hum_queue_mgr.tx``
+     - 273
+     - not noted
+     - as above
+   * - ``hum_stats``
+     - 108
+     - not noted
+     - per-queue pause time (it missed by 303 ps and then 234 ps before two
+       pipeline fixes)
+   * - ``hum_csr``
+     - 522
+     - not noted
+     - link drop mode in ``WDOG_STATUS``
+   * - ``hum_pfc_wdog``
+     - 1,606
+     - 13,764
+     - held-XOFF rule with the charged count
+   * - ``hum_flr``
+     - 1,344
+     - 4,968
+     - unsent TX grants, offer windows, flush yield
+   * - ``hum_tx_port_sched``
+     - 535
+     - 87,993
+     - unsent decisions per function
+   * - ``hum_read_engine``
+     - 1,486
+     - 25,931
+     - held releases of MIN and HEADROOM discards (18,320 cells before, not
+       yet explained)
+
+The large ``hum_rx_admission`` with the read allowance met with 339 ps after
+buffering (``make synth-large-hum_rx_admission SYNTH_LIMIT=2400``). The large
+``hum_queue_mgr`` with the withdraw by turn finished synthesis in 4,808 s and
+its timing after buffering was stopped, so it has no new figure.
+
 Small build
 ~~~~~~~~~~~
 

@@ -47,13 +47,13 @@ yet done is listed under Known issues.
   dynamic threshold of alpha times the free shared pool (alpha 1/64 to 8 by
   shifting), host quota, lossless headroom charged once per frame, ECN marking
   above a per-class queue depth, lossy, lossless and watchdog drop counting.
-  Cells released to the accounts but not yet freed by the reclaim walker
-  count against the shared pool, and what it cannot hold against the MIN
-  pools and the replication queue.
+  Cells of SHARED discards not yet freed by the reclaim walker, and the
+  cells of frames whose headroom a stopped host link returned early, count
+  against the shared pool. Discards from MIN and HEADROOM keep their charges
+  until the walker has freed their cells.
 - Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
-  are decided in admission slots and cell reads that unicast leaves free, with
-  a lossy limit,
-  an XOFF level on frames and on cells for every lossless pair, a PD reserve
+  are decided in admission slots and cell reads that unicast and flushes leave
+  free, with a lossy limit, an XOFF level on frames and on cells for every lossless pair, a PD reserve
   for unicast headroom copies counted in PDs, a per-pair limit on the PDs of
   replicated headroom copies and a per-pair share that their frames charge
   instead of the headroom, a head that waits, through a replay window, for
@@ -63,7 +63,11 @@ yet done is listed under Known issues.
   sweep over the lossless queues, a programmable tick, limit and recovery,
   drop mode with a flush through the queue manager, status and interrupts.
   It also judges each host link: a link stopped for the limit discards its
-  frames not yet started and returns the headroom of the frame it is reading.
+  frames not yet started, returning their RX descriptors, and returns the
+  headroom of the frame it is reading, replicated or not. Link drop mode is
+  shown in `WDOG_STATUS`, and its discards count as watchdog drops. The
+  held-XOFF rule judges a served queue only while it holds a charged frame,
+  so co-tenants within MIN on a paused pair keep their service.
 - Banked single-port cell buffers of 128-byte cells (RX and TX) with per-bank
   linked free lists and prefetch caches, physical reservation, copy counters
   that count several copy ends at once, and a reclaim walker fed through a
@@ -71,12 +75,15 @@ yet done is listed under Known issues.
   releases.
 - Queue manager (RX and TX) with per-queue PD lists, one enqueue and one
   dequeue per cycle, a grant engine that holds eight grants per output and
-  takes one frame per cycle across grant boundaries, grant withdraw, received
-  pause and function stop inputs, and flushes that every grant of their queue
-  gives way to in the next cycle, even behind a stalled host.
+  takes one frame per cycle across grant boundaries, a withdraw that names
+  the scheduler's turns and takes back every held grant of them that has sent
+  nothing, received pause and function stop inputs, and flushes that every
+  grant of their queue gives way to in the next cycle, even behind a stalled
+  host. An FLR flush yields to a waiting watchdog flush after each PD.
 - One WFQ scheduler per host link: associative minimum search with responder
   resolution, exact fixed-quantum charges (quotient, remainder and residue),
-  turns decided ahead and withdrawn when a function joins, a byte credit per
+  turns decided ahead and numbered, a service virtual time for functions that
+  join, withdraw of the turns above a joiner, a byte credit per
   function, strict then DWRR classes, weight commits divided in the background
   without stopping decisions, and per-function state in 1R1W RAM.
 - TX fetch scheduler: doorbell FIFOs of 4 per queue in RAM with per-queue
@@ -93,14 +100,15 @@ yet done is listed under Known issues.
   answered and dropped, its copies are swept out of the replication queue,
   its frames not yet started in a read context are discarded with their PCIe
   credit refunded, and the FLR completes when every account of the function is
-  zero and no read context holds a frame of it. The watchdog and the FLRs
-  take turns on the RX flush port, and no flush waits on a stalled link.
-  Tags, byte
-  credits, deficits, descriptor counts, tokens and watchdog state are cleared.
+  zero, no read context holds a frame of it and no TX port scheduler holds a
+  decision of it that the queue manager has not taken. The watchdog and the
+  FLRs take turns on the RX flush port, each within a stated bound, and no
+  flush waits on a stalled link. Tags, byte credits, deficits, descriptor
+  counts, tokens and watchdog state are cleared.
 - Statistics in 1R1W RAM: per queue, 64-bit RX packets, bytes, lossy,
   lossless and watchdog drops and ECN marks, TX packets, bytes and drops, and
-  per port and priority the cycles with XOFF requested and with pause
-  received. Every source counts in every cycle, a 64-bit read latches the
+  RX and TX pause time, and per port and priority the cycles with XOFF
+  requested and with pause received. Every source counts in every cycle, a 64-bit read latches the
   high word, words can be written, and an access completes within 32 cycles.
 - APB4 registers with wait states and PSLVERR, shadowed configuration applied
   by a commit at decision boundaries, 64-bit event counters and a C register
@@ -147,11 +155,16 @@ accepted at it.
 | `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82669 frames per cycle delivered over the second half, about 7 copies held per host | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
-| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held | one enqueue and one dequeue per cycle |
-| `make test`, `dv/unit/host_sched` `turn_ahead_join`, `join_leave_random`, `join_leave_slow_link` | weights 1 and 8: 2,048 bytes of i before j's first byte; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pair at 0.948 of the bound | 12,672 bytes; at most 1.0 of the bound |
+| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9511 frames per cycle with eight grants held; eight classes with short turns (`rx_large_turn`): 0.7269 (Known issues) | one enqueue and one dequeue per cycle |
+| `make test`, `dv/unit/host_sched` `turn_ahead_join`, `turn_ahead_granted_join`, `join_behind_granted_turns`, `join_every_cycle_of_decision`, `join_leave_random`, `join_leave_slow_link` (small) | weights 1 and 8: 0 and 2,048 bytes of i before j's first byte; a join in every cycle of a decision interval: at most 9,216 bytes; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.951, 0.889 and 0.872 of the bound | 12,672 bytes; at most 1.0 of the bound |
+| `make test`, `dv/top/test_sched.py` `fairness_join_at_vtime`, `fairness_join_sweep`, `fairness_join_commit`, `fairness_join_flr`, `fairness_join_leave` (small) | joins behind turns decided ahead, swept across the first dequeue of a turn, against a weight commit and an FLR: within the bound (worst pair 0.727 of it in the sweep); `fairness_turn_ahead` fails (Known issues) | at most 1.0 of the bound |
 | `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with decisions going on, longest gap 24 cycles as in steady state | no decision stops |
 | `make test`, `fairness_mixed`, `fairness_pcie_limited` (large), `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pairs at or below 0.94 of the bound | at most 1.0 of the bound |
 | `make test`, `isolation` (small, one host stalled) | other functions received 99.6% to 100.4% of their weighted share | at least 98% |
+| `make test`, `dv/top/test_req_top.py` `req_isolation_lossless_mixed` (small, lossless and lossy classes, host 0 stalled, watchdog at the specification's small-build settings) | every host-1 function at or above 98% of its weighted share in the designer's run; XOFF of the stalled pair high longer than the specification's episode bound (Known issues) | at least 98%, zero lossless drops |
+| `make test`, `dv/top/test_lossless.py` `rep_limit_under`, `rep_limit_lossless` (small) | replicated copies just below the read limit all delivered; lossless broadcast above it: zero lossless drops, the partner paused | unicast unaffected, zero lossless drops |
+| `make test`, `dv/unit/stats` pause-time cases and `dv/top/test_lossless.py` `stats_pause_time` | per-queue RX and TX pause time equal to the model's count, with transitions in consecutive cycles, pause changing mid-backlog and reads in the cycle a queue empties | pause time per function and class |
+| `make test`, `dv/top/test_stall_top.py` link drop cases (small) | a stopped link's discards return their descriptors and count in `STAT[4]`, `WDOG_STATUS` shows link drop mode, and a stopped link reading the last copy of a replicated headroom frame lets XOFF fall within the bound (XON 2,962 cycles after the stop against 4,172) | as specified |
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
 | `make test`, `dv/top/test_lossless.py` `lossless_64`, `lossless_129`, `lossless_jumbo`, `lossless_mix` (large) | zero lossless drops with a partner that stops 540 cycles (1.5 us) after XOFF, unicast and replicated | zero lossless drops |
 | `make test`, `dv/top/test_lossless.py` `lossless_rep_headroom` (small) | ten two-copy lossless jumbo frames waiting in the replication queue, then 126 partner unicast frames of 129 bytes until it honours XOFF: zero lossless drops | zero lossless drops |
@@ -164,7 +177,7 @@ accepted at it.
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
 | `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (157 data files, both builds, unit and top level) | 99.38% of lines (4,523 of 4,551) and 98.49% of branches (1,761 of 1,788) over `rtl/`, and every cover point bin hit except those listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
-| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has reached a routed design yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
+| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has finished yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
 and the small build also whole. The per-unit figures, the worst paths and the
@@ -172,7 +185,7 @@ runs that did not finish are in the timing note.
 
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
-| small | 21 units | 21 | 252 ps (`hum_queue_mgr`) | none | whole `hum_top` (synthesis timed out at 3,000 s) |
+| small | 21 units | 21 | 108 ps (`hum_stats`, run on its own change before the merge, timing note) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
 | large | 18 units | 18 | 26 ps (`hum_rx_admission`) | none (`hum_rx_host_sched` missed by 36 ps until its fast pick became one-hot, now 293 ps, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
 
 The large units added in the last round, each run with `make
