@@ -211,90 +211,95 @@ last stage each run reached, in ps.
 ## Known issues
 
 Each line is a test that fails as a listed known issue, a target that is
-missed, or a part that is not built yet.
+missed, a fault found by review and not yet fixed, or a part that is not built
+yet. Rows refer to the design review table.
 
-- The FLR completion check samples the read contexts once per pass (row 60).
-  A replicated HEADROOM copy of the function that the queue manager has taken
-  from its queue but not yet handed to a context holds no account, and it is
-  argued, not shown, that such a copy reaches its context before the check.
-- A discard from the HEADROOM pool reopens the pair's headroom before the
-  reclaim walker has freed its cells. The cells beyond SHARED's room count
-  against MIN and the replication queue, but not against the headroom (row
-  63).
-- The flush bound of the queue manager is not asserted where the watchdog and
-  an FLR offer flushes in turn (row 65).
-- A TX grant of a function in FLR may wait in the port scheduler's grant FIFO
-  while every grant slot is full, and could then serve the function's next
-  tenant (row 69, found by reading the design). `txflr_grant_queue_a`, `_b`
-  and `_c` sweep that window and pass, but cannot tell where a grant waited.
-- Isolation on a shared lossless priority needs the watchdog, whose reset
-  value `WDOG_LIMIT` 0 turns it off, and the specification does not relate its
-  limit and recovery to the requirements' 98% share. Pause-time counters are
-  kept per port and priority, not per function and class as the requirements
-  list them.
 - One host at line rate (`review_egress_fifo`, large build, known issue):
   64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
-  frames per cycle over the second half of 20,000 frames, and the copies held
-  for the host still grow (85 to 95). The required figure is 0.8267. The
-  queue manager's unit case with eight classes, short turns and many grants
-  that send nothing (`test_queue_mgr_known[rx_large_turn]`) reaches 0.7056.
-  This is the second attempt at this target. All hosts at once
-  (`line_rate_all_hosts`) pass.
-- The host schedulers withdraw only turns that have issued no grant
-  (`WITHDRAW_GRANTS` clear in the top), because the queue manager can start a
-  held turn up to eight cycles before the scheduler sees the done that ends
-  the one before it (design review row 31). A function that becomes
-  backlogged can then wait behind turns already granted:
-  `fairness_turn_ahead` (13,311 bytes against 12,672) fails as a known issue,
-  while the randomized `fairness_join_leave` passes. Rows 32 and 34 (the
-  trigger and tag of a withdraw, a residue across a commit) are not fixed
-  either. This is the second attempt at this target.
-- Sustained lossless broadcast pauses unicast tenants of the same classes
-  (row 29).
+  frames per cycle over the second half of 20,000 frames, and the held copies
+  do not level off. The required figure is 0.8267. The queue manager's unit
+  case with eight classes and short turns (`rx_large_turn`) reaches 0.7269,
+  because every refused grant met eight held grants not yet ended (row 81),
+  and one host with one heavy function (`line_rate_heavy_joins`) reaches 0.587
+  (row 82, not diagnosed). This is the third attempt at this target. All hosts
+  at once (`line_rate_all_hosts`) pass.
+- Fairness with turns decided ahead (`fairness_turn_ahead`, known issue): a
+  turn that has finished for the scheduler while its frame waits in the host
+  output still counts against a function that joins, so weights 1 and 8 give
+  a spread of 13,055 bytes against 12,672 (2,048 bytes before the joiner's
+  first byte, 13,311 before this work). With more frames waiting in the
+  output the spread grows (row 96). This is the third attempt at this target.
+- The review of the reworked scheduling found faults not yet fixed: a refund
+  that lands after an FLR has completed restores the old tenant's tag (row
+  94, critical), a kept named turn's positive credit is cleared (row 95,
+  critical), the round-robin pointer need not favour the joiner after a
+  refund (row 97), no withdraw happens when the two virtual times are equal
+  (row 99), and the interface text on the withdraw cycle and the grant count
+  is inconsistent (rows 98, 100, 101, 102).
+- Isolation with lossless classes (`req_isolation_lossless_mixed`, known
+  issue): the specification's bound on an episode of XOFF caused by a stalled
+  host leaves out the ticks its queues need to stall once the link is in drop
+  mode (row 79). A stalled host with several queues on a pair can also start
+  several episodes in one window (row 84). Both are critical and not fixed.
+- Faults found by the review of the changed isolation contracts and not yet
+  fixed: the early headroom return of a stopped link reopens the pair's
+  headroom with no cells behind it (row 85, critical), a stopped link holds
+  XOFF through the lossless occupancy of the frames it holds (row 86,
+  critical), lowering MIN below use by a commit leaves cells in no pool (row
+  87), a TX grant waiting behind a stalled port holds an FLR open (row 88),
+  the flush port's wait bound can be exceeded by consecutive FLR flushes (row
+  89), and the specification is inconsistent on the early-headroom count, on
+  link discards of a function in FLR and on the early-return bound (rows 90
+  to 93).
+- A replicated copy discarded from MIN releases its account at once, so that
+  MIN room reopens before its cells are freed (row 103).
+- Above the replication limit (`rep_limit_over`, known issue) no replicated
+  frame is dropped whole within the run, so the test cannot show that the
+  overload stays in the replication queue. Not yet diagnosed.
+- Sustained lossless broadcast above the replication limit pauses unicast
+  tenants of its pairs (row 29, the block's stated limit).
+- The FLR completion with a replicated HEADROOM copy between the queue
+  manager and its read context is shown at unit level for windows up to
+  `rep_entries` cycles (row 60). That the real window is shorter is argued,
+  not shown at the top level.
+- No top-level test makes an FLR flush yield to a watchdog flush. The yield
+  and its 312-cycle bound are checked in the FLR and queue manager unit tests.
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
-  port schedulers' tags (2,080 x 20 per port) are in flops.
+  port schedulers' tags (2,080 x 20 per port) are in flops (rows 73 and 74
+  give the rules for the move). Several RTL files are still past the split
+  size (`hum_top.sv`, `hum_rx_sched_turn.sv`, `hum_stats.sv`,
+  `hum_tx_port_sched.sv`), and the top-level runners in `dv/top` repeat one
+  runner.
 - `make synth` gives no figure for the large `hum_tx_fetch_sched`,
-  `hum_tx_acct` and `hum_tx_port_sched` and for the whole small `hum_top`
-  (see Measured results), so paths between units are not timed.
-  The cell buffer and queue manager proofs are bounded at 19 and 13 cycles
-  (Test plan, Formal proofs).
-- `make pnr` has not finished for any unit, so no unit has passed the
-  layout sign-off. The host scheduler's run stopped in detailed routing and
-  the TX port scheduler's in clock tree synthesis, neither with a report. The queue manager ran beside it on the second
-  thread and was stopped in global routing, failing hold, to leave memory for
-  the router (8 GB at half of its first pass). The TX port scheduler was
-  then started on that thread. All three units are above the 30,000 cells
-  aimed at for a run (35,051, 45,033 and 32,485). The gate-level reset check
-  has run only on the host scheduler's synthesized netlist, where it passed.
-  A second TX port scheduler run with the virtual-clock SDC passed the clock
-  tree with positive setup and hold slack and was stopped in global routing.
-  No top-level test has been run on a synthesized netlist of the whole
-  block.
-- Queue manager hold in `make pnr`: after the clock tree, 2,264 endpoints
-  missed hold, and repair stopped at -281.8 ps at the slow corner
-  (`u_tables.e1_pd[12]`, which registers the `enq` port), because the SDC
-  took the 20 ps minimum input delay from the ideal clock edge while the tree
-  reaches that flop 458 ps later. The layout SDC now takes every port delay
-  from a virtual clock with 450 ps of source latency, the neighbouring
-  unit's insertion delay (build flow note, Layout constraints). With it the
-  TX port scheduler's inputs met hold after the clock tree with no repair,
-  and its outputs needed 446 hold buffers at the fast corner, because its own
-  tree (179 ps there) is shorter than 450 ps. The queue manager has not been
-  laid out again, so the fix is not shown on the unit that failed.
+  `hum_tx_acct` and `hum_tx_port_sched` and for the whole `hum_top` of either
+  build, so paths between units are not timed. The units changed by the
+  closure work were timed on their own changes before the merge, and on the
+  small build only, except admission.
+- Proofs: the cell buffer is proved by BMC at 16 cells to depth 19 and at 8
+  cells to depth 16, where the last free cell meets a release. k-induction on
+  it did not close. The queue manager proof is bounded at 13 cycles and does
+  not yet show an enqueue in the cycle that a dequeue empties the queue.
+- `make pnr` has not finished for any unit, so no unit has passed the layout
+  sign-off. The queue manager at one output (35,545 cells) passed the clock
+  tree with +3.6 ps of setup slack and no hold violation (1,464 hold buffers)
+  with the virtual-clock SDC, which fixes the earlier -281.8 ps hold failure,
+  and was in global routing when this was written. The host scheduler and the
+  TX port scheduler have not been laid out again. The gate-level reset check
+  has run only on the host scheduler's synthesized netlist, where it passed,
+  and no top-level test has run on a synthesized netlist of the whole block.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. The
   units read and write one address in one cycle only where they forward in
   logic or assert that it cannot happen.
 - One planted fault (M019, a reset value in the accounts) is waived as
   equivalent at every valid output; eqy cannot prove it because the
-  difference is visible on unqualified internal nets for one cycle.
+  difference is visible on unqualified internal nets for one cycle. No mutant
+  rows were drawn for the lines added by the closure work.
 - Yosys's check pass (combinational loops, undriven and multiply driven nets)
   runs on the small build only. On the large build it ran for over an hour in
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI takes far more than the ten minutes aimed at: in the last rehearsal of
-  `.ci/run` on a clean clone, `make test` alone (181 passed, 3 expected
-  failures) took 43 minutes with 4 workers, and the whole run 77.
+- CI takes far more than the half hour aimed at (see Build and test).
