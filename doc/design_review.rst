@@ -1202,7 +1202,11 @@ stated in the interface specification.
        tenant of f starts far above V (about 456,960 bytes of a weight-255 peer
        first).
      - Critical
-     - Not changed.
+     - Not changed. Proposed: mark a turn record whose function enters FLR, and
+       give back no tag or residue of such a turn when it is refunded. A change
+       of this form passed the host scheduler's unit tests with a case that
+       fails without it, but it was not run at the top level and is not in the
+       design.
      - None yet. Listed as a known issue.
    * - 95
      - A kept named turn's positive byte credit is cleared. A weight-1
@@ -1212,7 +1216,13 @@ stated in the interface specification.
        joins at will repeats this, and the drift exceeds the bound after 12
        joins.
      - Critical
-     - Not changed.
+     - Not changed. Proposed: leave a withdrawn grant's credit as it found it
+       and carry a kept turn's positive credit into the function's next turn,
+       cleared only when the function has no backlog or no descriptors. A
+       function can then be granted more than 2,048 bytes in one turn (5,632
+       were seen in a unit run), which the requirements' 2,048 bytes per
+       decision does not allow, so the rule needs a bound before it is taken
+       in.
      - None yet. Listed as a known issue.
    * - 96
      - The spread of row 80 grows with the frames waiting in the host output:
