@@ -636,7 +636,8 @@ the configuration struct is smaller.
      - the same configuration, 16 functions on one port
    * - ``queue_mgr``
      - ``hum_queue_mgr``
-     - 32 queues, 2 classes, 1,056 PDs (1,024 cells), 2 outputs
+     - 32 queues, 2 classes, 1,056 PDs (1,024 cells), 1 output (2 in the
+       first run, 45,033 cells)
 
 The configuration ports of the two schedulers carry every function of the
 large build, 8,700 bits for RX and 15,196 bits for TX in each of the active

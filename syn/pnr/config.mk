@@ -7,9 +7,10 @@ PNR_UNIT ?= host_sched
 # Two hosts of 8 functions each, 2 classes and 32 queues, one network port.
 # The buffer figures are read by none of the units below.
 PNR_CFG := '{hosts:2,ports:1,funcs_per_host:8,functions:16,classes:2,queues:32,rx_cells:512,rx_banks:8,tx_cells:512,tx_banks:8,tag_w:20,tag_frac:4,skid_beats:16,egress_frames:16,default_headroom:416,rep_entries:512}
-# Queue manager of the same 32 queues with 1,024 cells and two outputs. Its PD
+# Queue manager of the same 32 queues with 1,024 cells and one output, which keeps
+# it near 30,000 cells. Its PD
 # banks then pass 4,096 bits and become macros, as at full size.
-PNR_QM  := '{queues:32,classes:2,pds:1056,outputs:2,egress_frames:16}
+PNR_QM  := '{queues:32,classes:2,pds:1056,outputs:1,egress_frames:16}
 
 ifeq ($(PNR_UNIT),host_sched)
   export DESIGN_NAME        = hum_pnr_host_sched

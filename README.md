@@ -198,8 +198,8 @@ paths are in the timing note.
 `make pnr` lays out three units one at a time at reduced sizes (timing note,
 Layout): `hum_rx_host_sched` and `hum_tx_port_sched` with 2 hosts of 8
 functions, 2 classes and 32 queues, and `hum_queue_mgr` with 32 queues, 2
-classes, 1,024 cells and 2 outputs. Slack is the worst over both corners at the
-last stage each run reached, in ps.
+classes, 1,024 cells and 1 output (2 in the first run). Slack is the worst
+over both corners at the last stage each run reached, in ps.
 
 | `make pnr` unit | cells | macros | last stage reached | setup slack | hold slack | result |
 |---|---|---|---|---|---|---|
@@ -207,6 +207,7 @@ last stage each run reached, in ps.
 | `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
 | `port_sched` | 32,485 after synthesis | 0 | placement (run stopped in clock tree) | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
 | `port_sched`, second run with the virtual-clock SDC | 33,181 after synthesis | 0 | clock tree (stopped in global route) | +346.6 after clock tree | +0.5 after clock tree (446 hold buffers, all on outputs) | not finished |
+| `queue_mgr`, one output, with the virtual-clock SDC | 35,545 after synthesis | 24 | global route (running) | +3.6 after clock tree | no violation after clock tree (1,464 hold buffers) | not finished |
 
 ## Known issues
 
