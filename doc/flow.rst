@@ -57,8 +57,8 @@ Every target stops with a message and a non-zero exit when a tool it needs is
 not on ``PATH``.
 
 CI runs ``.ci/run`` on a clean clone. After the Python environment and lint, it
-runs ``make elab`` and ``make formal`` beside ``make test``, because they read
-only the RTL, and then ``make mutants`` beside ``make coverage``, because the
+runs ``make elab``, ``make formal`` and the mutant table's equivalence proofs
+beside ``make test``, because they read only the RTL, and then ``make mutants`` beside ``make coverage``, because the
 mutant baselines reuse the suite's builds and coverage reads its data. Each
 stage prints its log and its time in seconds when it ends, and the run fails
 when any stage fails.

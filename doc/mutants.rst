@@ -114,7 +114,15 @@ because the ``sat`` strategy, whose gold flops start undefined, passed a fault
 the tests kill, so the proofs use the ``sby`` strategy.
 
 When ``run`` sees a listed row survive its test, it runs the row's proof, and
-the row counts as resolved only if eqy passes it and fails its control. A proof
+the row counts as resolved only if eqy passes it and fails its control. Each
+proof leaves its outcome in ``build/mutants/proofs/`` with a digest of the
+tracked sources, its configuration, the row and the control, and an
+``equivalent`` with the same digest is reused, so that CI can run
+``scripts/mutants.py prove`` beside the test suite and ``make mutants`` later
+takes its results. The host scheduler's row M006 has over 6,000 partitions and
+takes most of an hour, which is why its proof starts first. Row M007 is proved
+on ``hum_rx_sched_rows`` alone, where its line moved when the turn engine was
+split, against the control C006 in the same file. A proof
 that fails, times out or cannot start (eqy missing, configuration missing, line
 gone) is no result, so ``make mutants`` fails. ``scripts/mutants.py prove
 [ids]`` runs the listed proofs alone.

@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import hashlib
 import os
 import re
 import shutil
@@ -349,14 +350,37 @@ def run_eqy(row, config):
     return "error"
 
 
+def proof_key(row, proof, control):
+    """Digest of everything a proof reads: the tracked sources, its configuration, the row
+    and its control. A result is reused only for the same digest."""
+    digest = hashlib.sha256()
+    for name in source_files():
+        digest.update(name.encode() + b"\0" + (ROOT / name).read_bytes())
+    digest.update((ROOT / proof["proof"]).read_bytes())
+    digest.update(repr(sorted(row.items())).encode() + repr(sorted(control.items())).encode())
+    return digest.hexdigest()
+
+
 def prove_one(row, proof):
-    """'equivalent' only when eqy passes the row and fails its control."""
+    """'equivalent' only when eqy passes the row and fails its control. An 'equivalent' of a
+    proof run earlier on the same sources (by the prove command) is reused."""
     if shutil.which("eqy") is None:
         return "proof-error"
     config = ROOT / proof["proof"]
     control = controls().get(proof.get("control", ""))
     if not config.exists() or control is None:
         return "proof-error"
+    key = proof_key(row, proof, control)
+    record = WORK / "proofs" / f"{row['id']}.txt"
+    if record.exists() and record.read_text().split() == [key, "equivalent"]:
+        return "equivalent"
+    outcome = check_proof(row, config, control)
+    record.parent.mkdir(parents=True, exist_ok=True)
+    record.write_text(f"{key} {outcome}\n")
+    return outcome
+
+
+def check_proof(row, config, control):
     outcome = run_eqy(row, config)
     if outcome != "PASS":
         return "proof-failed" if outcome == "FAIL" else f"proof-{outcome}"
@@ -437,11 +461,14 @@ def cmd_prove(args):
         sys.exit("mutants: no listed proof to run")
     WORK.mkdir(parents=True, exist_ok=True)
     failed = []
-    for row in rows:
-        outcome = prove_one(row, listed[row["id"]])
-        print(f"{row['id']} {row['file']}:{row['line']} {outcome}", flush=True)
-        if outcome != "equivalent":
-            failed.append(row["id"])
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        futures = {pool.submit(prove_one, row, listed[row["id"]]): row for row in rows}
+        for future in futures:
+            row = futures[future]
+            outcome = future.result()
+            print(f"{row['id']} {row['file']}:{row['line']} {outcome}", flush=True)
+            if outcome != "equivalent":
+                failed.append(row["id"])
     print(f"mutants: {len(rows)} proofs, {len(rows) - len(failed)} equivalent")
     if failed:
         sys.exit(1)
