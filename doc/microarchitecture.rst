@@ -1441,12 +1441,9 @@ Grant engine
 Each engine keeps its eight grants in a ring of slots with three pointers: the
 oldest done not yet sent, the active grant and the next free slot. A grant is
 taken into a free slot and reads its head and tail (in the same cycle when no
-older grant waits for the port). They return in the next cycle, in which the
-slot already counts as ready. Its emptiness and its first PD address are taken
-straight from the returned head and tail, so a grant taken in cycle ``t`` can
-read its first PD in ``t + 1`` and commit it in ``t + 2``. From then on its slot
-tracks the queue's tail through every enqueue, and so knows at all times
-whether the queue holds a frame.
+older grant waits for the port), so it is ready two cycles after it was taken.
+From then on its slot tracks the queue's tail through every enqueue, and so
+knows at all times whether the queue holds a frame.
 
 The output streams one PD read at a time. The read issued in cycle ``t``
 returns in ``t + 1``, where the frame is committed if the PCIe credit covers
@@ -1465,9 +1462,7 @@ end in that cycle.
   PD is read again once the credit covers it.
 * ``pause``, ``func_stop`` and a waiting flush of the slot's queue are
   sampled into a per-slot stop flag every cycle, so they act from the cycle
-  after they are seen. In the cycle a grant is taken, its flag is sampled for
-  the grant's own queue, because the grant can read in the next cycle
-  (``a_read_unpaused``).
+  after they are seen.
 * ``func_stop`` and a waiting flush also set a per-slot abort flag that stays
   until the slot is reused. An aborted slot drops its hold on the queue at
   once, wherever it sits in the ring, reads neither its head nor a PD, and
@@ -1560,11 +1555,6 @@ cycles after 2,000 cycles of warm-up, on the 34 queues of one output out of
      - 0
      - 1,384
      - 0
-   * - Eight grants, head and tail forwarded
-     - 0.9511
-     - 0
-     - 978 (all with no grant held)
-     - 0
    * - Sixteen grants held
      - 0.9858
      - 0
@@ -1574,11 +1564,6 @@ cycles after 2,000 cycles of warm-up, on the 34 queues of one output out of
      - 0.7056
      - 0
      - 5,887 (185 with no grant held)
-     - 0
-   * - Same, head and tail forwarded to the first PD read
-     - 0.7269
-     - 0
-     - 5,462 (5,382 with no grant held)
      - 0
 
 Grants that send nothing no longer cost a cycle. What is left is the supply of
@@ -1600,30 +1585,8 @@ cycles, and in each of them the stand-in scheduler offered a grant that the
 engine could not take. Because every grant holds its slot until its done and
 dones leave in grant order, the rate is at most the frames per grant times the
 share of cycles that take a grant. Reaching 0.8267 with this stimulus needs a
-grant taken in at least 97.7 % of the cycles, against 83.4 % now.
-
-With the returned head and tail forwarded to the first PD read, a grant can
-read one cycle after it was taken instead of two. The rate rose to 0.7269
-frames per cycle. Of the 5,462 cycles with no frame, 80 waited for a grant
-start and 5,382 had no grant left to serve. In the same 20,000 cycles 16,983
-grants ended (0.856 frames per grant). All eight slots were held in 3,017
-cycles, and in each of them a grant was offered and refused. A grant was taken
-in the other 16,983 cycles (84.9 %), and 0.856 times 0.849 is the rate
-measured, so the engine now loses no cycle on its own. A count per cycle
-of the held grants and the waiting results showed that in every refused cycle
-all eight slots held grants that had not ended, with the oldest one active and
-sending. No refusal was caused by results waiting for their turn on ``done``.
-The refusals come from a long turn, whose grant sends a frame in every cycle
-while the grants behind it fill the slots. When it ends, the continuing grants
-left with no credit and the grants of empty queues behind it end in the same
-cycle, and the engine then waits for the scheduler's next grants. Serving
-grants out of order gains nothing in those cycles, because the output already
-sends in each of them. Only a grant that ends early could free a slot, and it
-would need its hold on the queue kept apart from its place in done order. In
-the refused cycles, six or seven of the seven grants behind the active one
-were continuing grants, whose credit is known only when the grant ahead ends,
-and 1.35 on average had an empty queue. The engine still serves its grants in grant order, and the case
-stays a listed known issue.
+grant taken in at least 97.7 % of the cycles, against 83.4 % now. The engine
+still serves its grants in grant order, and the case stays a listed known issue.
 
 Function-level reset unit
 -------------------------

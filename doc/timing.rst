@@ -201,11 +201,11 @@ Small build
      - 726
      - ``g_bank[1].u_link_bank.u_link.macro`` to ``g_bank[3].u_link_bank.buf_next[15]``
    * - ``hum_queue_mgr``
-     - 63,702
+     - 63,619
      - 72
-     - 341
-     - 203
-     - ``u_tables.last_tail_qid[2]`` to ``u_tables.u_pd_store.fwd_hit_q``
+     - 494
+     - 320
+     - ``g_out[1].u_engine.turn[1][2]`` to ``u_tables.u_pd_store.fwd_data_q[25]``
    * - ``hum_read_engine``
      - 18,320
      - 0
@@ -267,11 +267,11 @@ Small build
      - 916
      - ``g_bank[5].u_link_bank.fwd_hit`` to ``g_bank[1].u_link_bank.buf_next[3]``
    * - ``hum_queue_mgr.tx``
-     - 50,287
+     - 49,679
      - 40
-     - 491
-     - 273
-     - ``u_tables.last_tail_qid[6]`` to ``u_tables.u_pd_store.fwd_data_q[14]``
+     - 648
+     - 419
+     - ``g_out[0].u_engine.turn[7][2]`` to ``u_tables.u_pd_store.fwd_data_q[0]``
    * - ``hum_read_engine.tx``
      - 10,764
      - 0
@@ -555,17 +555,16 @@ scheduler's fast pick was reworked. The tightest paths are these.
   forwarded, and FLR and the unlimited flag select among results computed
   without them. The outputs keep their cycle. This gives 555 ps in the small
   build and 416 ps in the large build.
-* Queue manager, small build (203 ps, 320 ps before the first PD read was
-  taken from the returned head and tail, 252 ps before the withdraw by turn).
-  A PD read from one bank decides the grant engine's commit and next read
+* Queue manager, small build (320 ps, 252 ps before the withdraw by turn). A
+  PD read from one bank decides the grant engine's commit and next read
   address, which addresses another PD bank. This is the one-cycle turnaround
   that lets a queue stream one frame per cycle, so it is not pipelined. The
   layout must keep the PD banks close to the grant engines. The worst path now
-  starts at the tail forwarding register of the head and tail tables. The
-  forwarded tail decides whether a grant whose head and tail return in this
-  cycle finds its queue empty, which feeds the successor search, the PD read
-  request and the PD store's forwarding check. The TX instance (273 ps, 419 ps
-  before) has the same worst path in the unit run.
+  starts at the turn register of a grant slot, which selects the slot's bit of
+  ``withdraw_turns``. That bit holds back the idle read of a named active
+  grant, so it reaches the PD read address. The TX instance (419 ps, 450 ps
+  before) has the same worst path in the unit run, and the top level ties its
+  mask to zero.
 * Queue manager, large build (179 ps). The registered row index of a tiled
   PD bank selects the macro row that feeds the forwarding register
   (``u_tables.u_pd_store.fwd_data_q``). The raw figure (-7,769 ps) comes

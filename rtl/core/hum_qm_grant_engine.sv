@@ -122,14 +122,11 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] e1_hit;
   logic [SLOTS-1:0] ne;
   logic [PD_AW-1:0] tail_live[SLOTS];
-  logic [PD_AW-1:0] ptr_live[SLOTS];
-  logic [SLOTS-1:0] head;  // head and tail return now
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
   logic [SLOTS-1:0] named;  // turn named by the withdraw of this cycle
   logic [SLOTS-1:0] withdraw_now;
   logic [SLOTS-1:0] abort_hit;
-  logic grant_abort;  // the grant on offer hits a stop or a flush
 
   // ACTIVE GRANT
   logic [IDX_W-1:0] a;
@@ -200,12 +197,10 @@ module hum_qm_grant_engine
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
       e1_hit[k]     = e1_valid && (e1_qid == qid[k]);
-      head[k]       = (state[k] == SLOT_HEAD);
-      ne[k]         = (head[k] ? (start_head != start_tail) : filled[k]) || e1_hit[k];
-      tail_live[k]  = e1_hit[k] ? e1_dummy : (head[k] ? start_tail : tail[k]);
-      ptr_live[k]   = head[k] ? start_head : ptr[k];
-      ready[k]      = (state[k] == SLOT_READY) || head[k];
-      occupied[k]   = (state[k] == SLOT_WAIT) || ready[k];
+      ne[k]         = filled[k] || e1_hit[k];
+      tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
+      ready[k]      = (state[k] == SLOT_READY);
+      occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
       named[k]      = withdraw_turns[turn[k]];
       hold_valid[k] = occupied[k] && !aborted[k];
       hold_qid[k]   = qid[k];
@@ -223,9 +218,6 @@ module hum_qm_grant_engine
       abort_hit[k] = func_stop[func] || (yield_valid && (yield_qid == qid[k]));
     end
   end
-
-  assign grant_abort = func_stop[FUNC_IDX_W'(QID_W'(grant.qid) >> CLASS_SHIFT)]
-      || (yield_valid && (yield_qid == QID_W'(grant.qid)));
 
   // WITHDRAW
   // Grants behind the active one have taken no frame, so a named turn takes them all.
@@ -352,7 +344,7 @@ module hum_qm_grant_engine
   assign rd_req = init_done && slot_room
       && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
   assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
-  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr_live[tgt_idx] : ptr_live[a]);
+  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
 
   assign commit_qid = qid[a];
   assign commit_addr = rdq_addr;
@@ -479,11 +471,7 @@ module hum_qm_grant_engine
       end_reason[a] <= a_reason;
     end
 
-    // A grant may read in the cycle after it is taken, so its stop is sampled from
-    // the grant on offer rather than from the slot's previous queue.
     if (accept) begin
-      stop[wr[IDX_W-1:0]]          <= grant_abort || pause[CLASS_SHIFT'(grant.qid)];
-      stop_reason[wr[IDX_W-1:0]]   <= grant_abort ? GRANT_ABORT : GRANT_PAUSED;
       turn[wr[IDX_W-1:0]]          <= grant.turn;
       qid[wr[IDX_W-1:0]]           <= QID_W'(grant.qid);
       cont[wr[IDX_W-1:0]]          <= grant.cont;
@@ -604,24 +592,6 @@ module hum_qm_grant_engine
   a_pcie_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (32'(pcie_take_cells) + 32'(take_prev) <= 32'(pcie_credit)));
-
-  // A read never goes to a queue whose class was paused in the cycle before
-  logic [QM.classes-1:0] pause_q;
-  logic [IDX_W-1:0] rd_slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pause_q <= '0;
-    else pause_q <= pause;
-  end
-
-  assign rd_slot = (switch_read && !cont_read) ? tgt_idx : a;
-
-  a_read_unpaused :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_fire |-> !pause_q[CLASS_SHIFT'(qid[rd_slot])]);
-
-  c_read_at_head :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_fire && !cont_read && head[rd_slot]);
 
   a_fire_granted :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> (rd_gnt && rd_req));

@@ -301,13 +301,6 @@ async def test_pd_exhaustion(dut):
     env.scheduler = standard_scheduler(env, credit=(200, 200), desc=(1, 1))
     await env.run(60)
     env.scheduler = None
-
-    # Held grants share one head read port, so they may still dequeue for a while
-    spent = 0
-    while not (all(not g for g in env.grant_active) and all(g is None for g in env.grant_cur)):
-        await env.step()
-        spent += 1
-        assert spent < 1000, "held grants did not end"
     await env.run(20)
     held = sum(len(e) - env.deq_idx[q] for q, e in enumerate(env.entries))
     assert held == env.free_pds, "enqueues should refill the PDs given back"
