@@ -234,9 +234,7 @@ stated in the interface specification.
      - ``review_egress_fifo`` (20,000 frames to one host): fails as a listed
        known issue at 0.82630 frames per cycle. ``line_rate_all_hosts``:
        passes. Queue manager unit test ``test_turn_rate`` with eight classes:
-       0.7269 since a grant reads its first frame one cycle after it is taken
-       (0.7056 before), listed as a known issue. The cause is measured in row
-       81.
+       0.7056, listed as a known issue. The cause is measured in row 81.
    * - 18
      - Weights 1 and 8. Turn A of function i is in service and turn B of i is
        already decided when j becomes backlogged. A sends 2,048 bytes, B sends
@@ -1060,15 +1058,19 @@ stated in the interface specification.
        fix, 2,048 after).
    * - 81
      - One output with eight classes, turns of eight class grants and queues of
-       0 to 3 frames (``test_turn_rate``): 0.7269 frames per cycle against
-       0.8267. In every cycle a grant was refused, all eight slots held grants
-       not yet ended and the oldest was sending, and six or seven of the seven
-       waiting grants were continuing grants.
+       0 to 3 frames (``test_turn_rate``): 0.7056 frames per cycle against
+       0.8267. Of 20,000 cycles, 5,702 are lost to grant start and 185 to no
+       grant held, with 0.846 frames per grant, and in 3,318 cycles all eight
+       slots are held and the offered grant is refused. A change that let a
+       grant read its first frame one cycle after it is taken raised the case
+       to 0.7269 (then every refused grant met eight held grants not yet ended,
+       the oldest sending), but it reordered a queue in the top-level
+       ``reset_both_directions`` and was taken out.
      - Major
-     - Not changed beyond the earlier first read. Proposed: hold a grant's
-       queue apart from its place in done order and hold more grants, or have
-       the scheduler issue no class grant for an empty queue (it already does
-       at the top, which the unit stimulus does not).
+     - Not changed. Proposed: hold a grant's queue apart from its place in done
+       order and hold more grants, or have the scheduler issue no class grant
+       for an empty queue (it already does at the top, which the unit stimulus
+       does not).
      - Queue manager unit test ``test_turn_rate`` with eight classes: fails as
        a listed known issue.
    * - 82

@@ -119,11 +119,11 @@ tables keep the older rows of these units for comparison.
      - 59,636
      - turn numbers, service virtual time, withdraw naming
    * - ``hum_queue_mgr``
-     - 203
+     - 320
      - not noted
-     - withdraw by turn, first read one cycle after the grant
+     - withdraw by turn
    * - ``hum_queue_mgr.tx``
-     - 273
+     - 419
      - not noted
      - as above
    * - ``hum_stats``

@@ -155,7 +155,7 @@ accepted at it.
 | `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82669 frames per cycle delivered over the second half, about 7 copies held per host | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
-| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9511 frames per cycle with eight grants held; eight classes with short turns (`rx_large_turn`): 0.7269 (Known issues) | one enqueue and one dequeue per cycle |
+| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held; eight classes with short turns (`rx_large_turn`): 0.7056 (Known issues) | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/host_sched` `turn_ahead_join`, `turn_ahead_granted_join`, `join_behind_granted_turns`, `join_every_cycle_of_decision`, `join_leave_random`, `join_leave_slow_link` (small) | weights 1 and 8: 0 and 2,048 bytes of i before j's first byte; a join in every cycle of a decision interval: at most 9,216 bytes; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.951, 0.889 and 0.872 of the bound | 12,672 bytes; at most 1.0 of the bound |
 | `make test`, `dv/top/test_sched.py` `fairness_join_at_vtime`, `fairness_join_sweep`, `fairness_join_commit`, `fairness_join_flr`, `fairness_join_leave` (small) | joins behind turns decided ahead, swept across the first dequeue of a turn, against a weight commit and an FLR: within the bound (worst pair 0.727 of it in the sweep); `fairness_turn_ahead` fails (Known issues) | at most 1.0 of the bound |
 | `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with decisions going on, longest gap 24 cycles as in steady state | no decision stops |
@@ -220,8 +220,8 @@ yet. Rows refer to the design review table.
   queues of host 0 are all accepted with no lag, but delivered at 0.82630
   frames per cycle over the second half of 20,000 frames, and the held copies
   do not level off. The required figure is 0.8267. The queue manager's unit
-  case with eight classes and short turns (`rx_large_turn`) reaches 0.7269,
-  because every refused grant met eight held grants not yet ended (row 81),
+  case with eight classes and short turns (`rx_large_turn`) reaches 0.7056,
+  with 5,702 of 20,000 cycles lost to grant start (row 81),
   and one host with one heavy function (`line_rate_heavy_joins`) reaches 0.587
   (row 82, not diagnosed). This is the third attempt at this target. All hosts
   at once (`line_rate_all_hosts`) pass.
