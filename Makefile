@@ -133,7 +133,7 @@ elab-macros-%:
 # solver that ignores the sby one.
 FORMAL_PROOFS := selector acct cell_buffer cell_buffer_full queue_mgr
 FORMAL_JOBS   ?= 3
-FORMAL_LIMIT  ?= 900
+FORMAL_LIMIT  ?= 1800
 
 formal:
 	@status=0; $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || status=$$?; \

@@ -119,8 +119,11 @@ proof leaves its outcome in ``build/mutants/proofs/`` with a digest of the
 tracked sources, its configuration, the row and the control, and an
 ``equivalent`` with the same digest is reused, so that CI can run
 ``scripts/mutants.py prove`` beside the test suite and ``make mutants`` later
-takes its results. The host scheduler's row M006 has over 6,000 partitions and
-takes most of an hour, which is why its proof starts first. Row M007 is proved
+takes its results. The host scheduler's row M006 is proved on ``hum_rx_host_sched`` at two
+functions of two classes per host (``MUTANT_CFG`` of the formal package),
+because at the small build it has over 6,000 partitions. Its fault writes one
+past the last class, which does not depend on the size. It still has about
+3,000 partitions, which is why the proofs start first. Row M007 is proved
 on ``hum_rx_sched_rows`` alone, where its line moved when the turn engine was
 split, against the control C006 in the same file. A proof
 that fails, times out or cannot start (eqy missing, configuration missing, line

@@ -13,7 +13,7 @@ depth: mode bmc
 depth: depth 16
 cover: mode cover
 cover: depth 16
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc boolector

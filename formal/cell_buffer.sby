@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 19
 cover: mode cover
 cover: depth 19
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc boolector

@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 16
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc boolector

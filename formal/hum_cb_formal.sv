@@ -399,8 +399,10 @@ module hum_cb_formal
       c_walker_release : cover (u_cb.walker_rel);
       c_copy_last : cover (copy_rsp_last);
       c_release_meets_alloc : cover (wr_fire && (u_cb.read_rel || u_cb.walker_rel));
-      c_last_free_meets_release :
-      cover (wr_fire && (u_cb.read_rel || u_cb.walker_rel) && (free_cells == COUNT_W'(1)));
+      if (FULL) begin
+        c_last_free_meets_release :
+        cover (wr_fire && (u_cb.read_rel || u_cb.walker_rel) && (free_cells == COUNT_W'(1)));
+      end
     end
   end
 

@@ -34,4 +34,25 @@ package hum_formal_pkg;
       egress_frames: 2
   };
 
+  // Host scheduler of two functions of two classes per host, for the equivalence proof
+  // of a planted fault whose effect does not depend on the size.
+  localparam hum_cfg_t MUTANT_CFG = '{
+      hosts: 2,
+      ports: 1,
+      funcs_per_host: 2,
+      functions: 4,
+      classes: 2,
+      queues: 8,
+      rx_cells: 512,
+      rx_banks: 8,
+      tx_cells: 512,
+      tx_banks: 8,
+      tag_w: 20,
+      tag_frac: 4,
+      skid_beats: 16,
+      egress_frames: 16,
+      default_headroom: 416,
+      rep_entries: 512
+  };
+
 endpackage

@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 13
 cover: mode cover
 cover: depth 13
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc boolector

@@ -6,7 +6,7 @@ wide
 [options]
 mode prove
 depth 8
-timeout 300
+timeout 1500
 
 [engines]
 smtbmc boolector

@@ -232,12 +232,25 @@ def code_coverage(report, build, floor):
         if not count:
             report.fail(f"exclusion matches no point: {row['file']}: {row['text']}")
 
+    # A cover property not yet reached is listed in the not-reached table with the point
+    # "cover property" and its file and name as the bin.
+    waived = {row["bin"]: row["reason"] for row in read_csv(NOT_REACHED, ["point", "bin", "reason"])
+              if row["point"] == "cover property"}
     report.say(f"Cover properties: {len(user_hits)}, "
                f"{sum(1 for hits in user_hits.values() if hits)} hit")
     for (path, line, name), hits in sorted(user_hits.items()):
+        key = f"{path} {name}"
+        if not hits and key in waived:
+            report.say(f"  {path}:{line} {name} {hits}  not yet reached: {waived[key]}")
+            continue
         report.say(f"  {path}:{line} {name} {hits}")
         if not hits:
             report.fail(f"cover property never hit: {path}:{line} {name}")
+        elif key in waived:
+            report.fail(f"cover property {path} {name} is hit but listed as not reached")
+    for key in waived:
+        if key not in {f"{path} {name}" for path, _, name in user_hits}:
+            report.fail(f"not-reached row names no cover property: {key}")
     report.say()
 
 
@@ -266,7 +279,8 @@ def functional_coverage(report, build):
                 merged[str(key)] = merged.get(str(key), 0) + count
 
     waived = {(row["point"], row["bin"]): row["reason"]
-              for row in read_csv(NOT_REACHED, ["point", "bin", "reason"])}
+              for row in read_csv(NOT_REACHED, ["point", "bin", "reason"])
+              if row["point"] != "cover property"}
     planned = planned_points()
     if planned is None:
         report.fail(f"no Cover points section in {TEST_PLAN.name}")

@@ -1,11 +1,11 @@
 [gold]
-read_slang -D SYNTHESIS @GOLD_RTL@ @GOLD@/dv/unit/host_sched/hum_hs_tb.sv --top hum_hs_tb
+read_slang -D SYNTHESIS @GOLD_RTL@ @GOLD@/formal/hum_formal_pkg.sv --top hum_rx_host_sched -G CFG=hum_formal_pkg::MUTANT_CFG
 prep -auto-top -flatten
 opt -full
 opt_clean -purge
 
 [gate]
-read_slang -D SYNTHESIS @GATE_RTL@ @GATE@/dv/unit/host_sched/hum_hs_tb.sv --top hum_hs_tb
+read_slang -D SYNTHESIS @GATE_RTL@ @GATE@/formal/hum_formal_pkg.sv --top hum_rx_host_sched -G CFG=hum_formal_pkg::MUTANT_CFG
 prep -auto-top -flatten
 opt -full
 opt_clean -purge
