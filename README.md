@@ -141,6 +141,22 @@ make mutants
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
+`.ci/run` runs lint, then `make test` beside `make elab`, `make formal` and the
+mutant table's equivalence proofs, then `make mutants` beside `make coverage`,
+and prints each stage's time. The last rehearsal on a clean clone with an
+empty HOME ran on an 8-core machine shared with other builds, at the commit
+before the last fixes below. Lint took 48 s and `make test` 81 minutes with 8
+workers (196 passed, 7 expected failures, 1 failed). It failed on
+`reset_both_directions` (a queue reordered by a grant engine change, which was
+then taken out), on the cell buffer's 16-cell cover task (a cover meant for the
+8-cell proof, now guarded) and on the selector's `wide` proof, which timed out
+at 300 s beside the tests (the proofs' limits are now 1,500 s). Coverage
+passed at 99.34% of lines and 98.68% of branches except one cover property,
+now listed as not reached. The mutant stage did not run there, because the
+host scheduler's equivalence proof at the small build had grown past an hour.
+The whole run was not repeated after these fixes, so the CI time of the
+current tree is not measured, and it is above the half hour aimed at.
+
 ## Measured results
 
 Figures come from the runs named in the first column. Cycle figures are at
@@ -175,7 +191,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
-| `make test` and `make coverage` in a rehearsal of `.ci/run` on a clean clone (157 data files, both builds, unit and top level) | 99.38% of lines (4,523 of 4,551) and 98.49% of branches (1,761 of 1,788) over `rtl/`, and every cover point bin hit except those listed as not reached | 90% of lines and of branches |
+| `make test` and `make coverage` in the last rehearsal of `.ci/run` on a clean clone (173 data files, both builds, unit and top level) | 99.34% of lines (4,982 of 5,015) and 98.68% of branches (1,946 of 1,972) over `rtl/`, and every cover point bin and cover property hit except those listed as not reached | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has finished yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
@@ -303,4 +319,6 @@ yet. Rows refer to the design review table.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI takes far more than the half hour aimed at (see Build and test).
+- CI takes far more than the half hour aimed at: `make test` alone took 81
+  minutes with 8 workers in the last rehearsal (see Build and test), and the
+  current tree's whole run is not measured.
