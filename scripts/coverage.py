@@ -248,9 +248,9 @@ def code_coverage(report, build, floor):
             report.fail(f"cover property never hit: {path}:{line} {name}")
         elif key in waived:
             report.fail(f"cover property {path} {name} is hit but listed as not reached")
-    for key in waived:
-        if key not in {f"{path} {name}" for path, _, name in user_hits}:
-            report.fail(f"not-reached row names no cover property: {key}")
+    named = {f"{path} {name}" for path, _, name in user_hits}
+    for key in sorted(set(waived) - named):
+        report.fail(f"not-reached row names no cover property: {key}")
     report.say()
 
 

@@ -304,7 +304,8 @@ def run_baseline(node, python):
 # EQUIVALENCE PROOFS
 # A row listed in equivalent.csv names an eqy configuration whose [gold] section
 # reads the sources through @GOLD@ and whose [gate] section reads them through
-# @GATE@. @GOLD_RTL@ and @GATE_RTL@ stand for every file of rtl/hum.f in that tree. Gold is the unchanged tree and gate is a copy with the row applied.
+# @GATE@. @GOLD_RTL@ and @GATE_RTL@ stand for every file of rtl/hum.f in that tree.
+# Gold is the unchanged tree and gate is a copy with the row applied.
 # The same configuration must also reject its control, a fault from controls.csv
 # known to change the design, or the proof itself is not trusted.
 def proofs():
