@@ -9,6 +9,8 @@ GRANULE = FIXED_CHARGE + MAX_FRAME  # G
 
 
 def bound(w_i, w_j, granule=GRANULE):
+    """The bound of self-clocked fair queuing, L_i/w_i + L_j/w_j, where a turn of either
+    function sends at most L = G bytes, in exact fractions."""
     return Fraction(granule, w_i) + Fraction(granule, w_j)
 
 

@@ -382,11 +382,11 @@ def test_entry_count_of_a_waiting_head():
     assert model.idle()
 
 
-def turn_ahead_case(withdraw):
+def turn_ahead_case(withdraw, **rules):
     """Weights 1 and 8. Turn A of i has sent the first of two 1,024-byte frames and turn B
     (2,047 and 9,216 bytes) is decided when j, idle at virtual time, joins."""
     i, j = 1, 3
-    sched = TurnsAhead({i: 1, j: 8}, withdraw=withdraw)
+    sched = TurnsAhead({i: 1, j: 8}, withdraw=withdraw, **rules)
     sched.push(j, 0, 64)
     sched.decide()
     sched.serve()
@@ -399,11 +399,17 @@ def turn_ahead_case(withdraw):
     sched.idle_sweep()
     for fid in range(100, 124):
         sched.push(j, fid, 1024)
-    while sched.decide() is not None or sched.turns:
-        sched.serve()
+    drain(sched)
     seq = sched.sent[1:]
     first_j = next(k for k, (f, _, _) in enumerate(seq) if f == j)
     return sum(n for f, n, _ in seq[:first_j] if f == i), sched
+
+
+def drain(sched, limit=None):
+    while sched.decide() is not None or sched.turns:
+        sched.serve()
+        if limit is not None and len(sched.sent) >= limit:
+            break
 
 
 def test_turn_ahead_without_withdraw_breaks_bound():
@@ -413,23 +419,153 @@ def test_turn_ahead_without_withdraw_breaks_bound():
 
 
 def test_service_virtual_time_withdraws_turn_ahead():
-    sent_i, sched = turn_ahead_case(withdraw=True)
+    for key in ("start", "finish"):
+        sent_i, sched = turn_ahead_case(withdraw=True, key=key)
+        assert sched.withdrawn == 1
+        assert sent_i == 2048
+        assert sent_i <= fairness.bound(1, 8)
+
+
+def search_window_case(key, tag_j, **rules):
+    """Weights 1 and 8. Turn A of i [0, 2,048] has sent 64 of its 2,048 bytes and turn B
+    [2,048, 4,096] (2,047 and 9,216 bytes) has been decided when j, idle at tag TAG_J, joins.
+    Returns i's bytes from the join to j's first byte, the turns of j decided before B's
+    decision again, and the scheduler."""
+    i, j = 1, 3
+    sched = TurnsAhead({i: 1, j: 8}, key=key, **rules)
+    sched.tag[j] = Fraction(tag_j)
+    for fid, length in enumerate((64, 1984, 2047, 9216, 2048, 2048), 1):
+        sched.push(i, fid, length)
+    assert sched.decide() == i and sched.decide() == i
+    sched.serve()
+    for fid in range(100, 132):
+        sched.push(j, fid, 1024)
+    drain(sched)
+    seq = sched.sent[1:]
+    first_j = next(k for k, (f, _, _) in enumerate(seq) if f == j)
+    before = sum(n for f, n, _ in seq[:first_j] if f == i)
+    b_first = next(k for k, (f, _, fid) in enumerate(seq) if fid == 3)
+    j_ahead = sum(n for f, n, _ in seq[:b_first] if f == j)
+    return before, j_ahead // 2048, sched
+
+
+def test_search_window_start_tags_break_bound():
+    """A search running when j joins at 2,148 decides B, whose start is below j's, so the
+    start-tag rule keeps it."""
+    before, _, sched = search_window_case("start", 2148)
+    assert sched.withdrawn == 0
+    assert before == 1984 + 2047 + 9216 > fairness.bound(1, 8)
+
+
+def test_search_window_finish_tags():
+    """B's finish tag is above j's, so B is named and decided again after every turn of j
+    that finishes before it. From 2,148 that is seven turns. From the start tag of A, j
+    also takes the eight turns that A's own tag span covers. From A's finish tag j's eighth
+    turn ties with B and the pointer, past j, gives it to B."""
+    for tag_j, rules, turns in ((2148, {}, 7), (0, {}, 15), (0, {"service": "finish"}, 7)):
+        before, j_ahead, sched = search_window_case("finish", tag_j, **rules)
+        assert sched.withdrawn == 1
+        assert before == 1984 <= fairness.bound(1, 8)
+        assert j_ahead == turns, (tag_j, rules)
+
+
+def test_started_turn_is_kept():
+    """A turn named after it has sent a frame is kept whole, with its credit, and the
+    joiner waits for it."""
+    i, j = 1, 3
+    sched = TurnsAhead({i: 1, j: 8})
+    for fid, length in enumerate((64, 1984, 64, 9216, 2048), 1):
+        sched.push(i, fid, length)
+    sched.decide()
+    sched.decide()
+    sched.serve()
+    sched.serve()
+    sched.serve()
+    assert sched.turns[0]["frames"] == 1
+    for fid in range(100, 108):
+        sched.push(j, fid, 1024)
+    assert sched.kept == 1 and sched.withdrawn == 0
+    drain(sched)
+    seq = [(f, n) for f, n, _ in sched.sent]
+    first_j = seq.index((j, 1024))
+    assert seq[:first_j] == [(i, 64), (i, 1984), (i, 64), (i, 9216)]
+
+
+def test_refund_after_flr_gives_nothing():
+    """A turn of i named while its grant waits comes back withdrawn only after the FLR of i
+    has completed. The next tenant of i starts at V, and a weight-255 peer and the new
+    tenant share the link within the bound."""
+    i, j, k = 1, 2, 3
+    sched = TurnsAhead({i: 1, j: 255, k: 8})
+    sched.hold_dones = True
+    for fid in range(1, 5):
+        sched.push(i, fid, 2048)
+    sched.decide()
+    sched.decide()
+    sched.serve()
+    for fid in range(100, 104):
+        sched.push(k, fid, 1024)
+    assert len(sched.pending) == 1
+    sched.flr(i)
+    vtime = sched.vtime
+    sched.release_dones()
     assert sched.withdrawn == 1
-    assert sent_i == 2048
-    assert sent_i <= fairness.bound(1, 8)
+    assert sched.tag[i] == vtime and sched.credit[i] == 0
+    drain(sched)
+    start = len(sched.sent)
+    fid = 1000
+    for _ in range(40):
+        sched.push(i, fid, 2048)
+        sched.push(j, fid + 1, 2048)
+        fid += 2
+    drain(sched)
+    window = fairness.backlogged_prefix(sched.sent[start:], [i, j], {i: fid - 2, j: fid - 1})
+    assert fairness.violations(window, {i: 1, j: 255}, [i, j]) == []
 
 
-def test_turns_ahead_bound_with_joins():
-    rng = random.Random(11)
-    funcs = list(range(6))
-    weights = {f: rng.randint(1, 255) for f in funcs}
-    weights[0], weights[1] = 1, 255
-    sched = TurnsAhead(weights)
+def test_service_start_tag_breaks_bound():
+    """Turn [0, 2,048] of a weight-1 function is in service while a weight-255 function
+    stays backlogged with finish tags near 2,048. A weight-8 function that joins at the
+    start tag of that turn is served seven turns before the weight-255 function's next
+    frame. With the finish tag of the turn in service as Vs it is not."""
+    def case(service):
+        a, b, c = 1, 2, 3
+        sched = TurnsAhead({a: 1, b: 255, c: 8}, service=service)
+        for fid in range(700):
+            sched.push(b, fid, 1024)
+        sched.push(a, 1000, 2048)
+        while sched.decide() != a:
+            while sched.turns:
+                sched.serve()
+        sched.serve()
+        sched.idle_sweep()
+        for fid in range(2000, 2032):
+            sched.push(c, fid, 1024)
+        mark = len(sched.sent)
+        drain(sched, limit=mark + 64)
+        ahead = 0
+        for f, n, _ in sched.sent[mark:]:
+            if f == b:
+                break
+            ahead += n if f == c else 0
+        return Fraction(ahead, 8)
+    limit = fairness.bound(8, 255)
+    assert case("start") == Fraction(14336, 8) > limit
+    assert case("finish") <= limit
+
+
+def random_joins(weights, ahead, seed, steps=20000, **rules):
+    """Functions join and leave at random with up to three frames queued each and AHEAD
+    turns decided ahead of service. Returns the bound's violations over every window in
+    which a pair was backlogged, and the deliveries checked per pair."""
+    rng = random.Random(seed)
+    funcs = list(weights)
+    sched = TurnsAhead(weights, **rules)
     on = {f: True for f in funcs}
     deliveries = []
     flags = {f: [] for f in funcs}
     fid = 0
-    for step in range(40000):
+    for step in range(steps):
         if step % 500 == 0:
             on = {f: rng.random() < 0.6 for f in funcs}
         for f in funcs:
@@ -438,7 +574,7 @@ def test_turns_ahead_bound_with_joins():
                 sched.push(f, fid, rng.choice((60, rng.randint(60, 9216), 9216)))
         if step % 64 == 0:
             sched.idle_sweep()
-        while len(sched.turns) < 2 and sched.decide() is not None:
+        while len(sched.turns) < ahead and sched.decide() is not None:
             pass
         before = {f: bool(sched.queue[f]) for f in funcs}
         frame = sched.serve()
@@ -446,10 +582,36 @@ def test_turns_ahead_bound_with_joins():
             deliveries.append((step, frame[0], frame[1], frame[2]))
             for f in funcs:
                 flags[f].append(before[f] and bool(sched.queue[f]))
-    assert sched.withdrawn > 0
-    bad, worst, checked = fairness.window_check(deliveries, flags, weights, funcs)
-    assert bad == []
-    assert min(checked.values()) > 100
+    bad, _, checked = fairness.window_check(deliveries, flags, weights, funcs)
+    return bad, checked, sched
+
+
+BOUND_RULES = {"service": "finish", "empty_refund": True}
+
+
+def test_turns_ahead_bound_with_joins():
+    """The finish-tag rules with the finish tag of the oldest unfinished turn as Vs and
+    empty turns refunded keep every pair within the bound at one to six turns ahead, for
+    weights 255 and 144 alone and among others."""
+    mixed = {0: 1, 1: 255, 2: 144, 3: 8, 4: 37, 5: 200}
+    for weights in ({0: 255, 1: 144}, mixed):
+        for ahead in (1, 3, 6):
+            bad, checked, sched = random_joins(weights, ahead, 11, **BOUND_RULES)
+            assert bad == [], (weights, ahead, bad[:2])
+            assert min(checked.values()) > 100
+            assert ahead == 1 or sched.withdrawn > 0
+
+
+def test_turns_ahead_rules_as_specified_break_bound():
+    """With the finish-tag key alone, three turns ahead and weights 255 and 144 still exceed
+    the bound, and so do five functions with no turn ahead. Either rule of BOUND_RULES
+    alone leaves one of the two."""
+    assert random_joins({0: 255, 1: 144}, 3, 11, steps=40000)[0]
+    mixed = {0: 1, 1: 255, 2: 144, 3: 8, 4: 37}
+    assert random_joins(mixed, 1, 11, steps=40000)[0]
+    assert random_joins(mixed, 1, 11, steps=40000, service="finish")[0] == []
+    assert random_joins(mixed, 3, 12, steps=40000, service="finish")[0]
+    assert random_joins(mixed, 1, 11, steps=40000, empty_refund=True)[0]
 
 
 def test_turns_the_bound_allows():

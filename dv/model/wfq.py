@@ -8,7 +8,7 @@ FIXED_CHARGE = 2048  # bytes charged to a tag per decision
 
 class HostWfq:
     """One host link. Frames are pushed per queue, and decide() returns the frames one
-    decision sends."""
+    decision sends. The selection key is the finish tag of each function's next turn."""
 
     def __init__(self, build, host, weight, class_strict=None, class_weight=None):
         self.b = build
@@ -48,10 +48,13 @@ class HostWfq:
             f = self.funcs[local]
             if not self.eligible(f):
                 continue
-            key = max(self.tag[f] - self.vtime, Fraction(0))
+            key = max(self.tag[f] + self.charge(f) - self.vtime, Fraction(0))
             if best is None or key < best_key:
                 best, best_key = local, key
         return best
+
+    def charge(self, f):
+        return Fraction(FIXED_CHARGE, self.weight[f])
 
     def decide(self):
         local = self._select()
@@ -60,7 +63,7 @@ class HostWfq:
         f = self.funcs[local]
         self.pointer = (local + 1) % len(self.funcs)
         self.vtime = max(self.vtime, self.tag[f])
-        self.tag[f] += Fraction(FIXED_CHARGE, self.weight[f])
+        self.tag[f] += self.charge(f)
         self.credit[f] += FIXED_CHARGE
         self.decisions += 1
         sent = self._serve(f)
@@ -129,14 +132,31 @@ class HostWfq:
 
 class TurnsAhead:
     """One host link whose decisions run ahead of service, for one class per function.
-    decide() adds a turn, serve() sends the next frame of the oldest turn. With WITHDRAW,
-    a function that becomes backlogged starts at the service virtual time and takes back
-    every turn above its start tag that has sent no frame, refunding its charge and
-    quantum."""
+    decide() adds a turn and serve() sends the next frame of the oldest turn.
 
-    def __init__(self, weight, withdraw=True):
+    The selection key is the finish tag of each function's next turn. A function that
+    becomes backlogged joins at start tag max(T, Vs), where Vs is the start tag of the
+    oldest unfinished turn, and every decided turn whose finish tag is above the joiner's is
+    named. A named turn that has sent a frame is kept and goes on as if never named. The
+    others are withdrawn and refunded, unless an FLR of their function marked them, in which
+    case nothing is given back. A turn that ends with no frame keeps its charge.
+
+    Options give the rules that the bound needs besides these. With SERVICE "finish", Vs is
+    the finish tag of the oldest unfinished turn, as the virtual time of self-clocked fair
+    queuing is, instead of its start tag. With EMPTY_REFUND, a turn that ends with no frame
+    because its function had nothing queued gives its charge back. With KEY "start",
+    selection is on start tags and a joiner names the turns whose start tag is above its
+    own, or equal with a larger finish tag, which is the rule the finish tags replace. With
+    WITHDRAW false nothing is named and joiners start at V."""
+
+    def __init__(self, weight, withdraw=True, key="finish", service="start",
+                 empty_refund=False):
         self.weight = dict(weight)
         self.withdraw = withdraw
+        self.key = key
+        self.service = service
+        self.empty_refund = empty_refund
+        self.last_finish = Fraction(0)
         self.queue = {f: deque() for f in weight}
         self.tag = {f: Fraction(0) for f in weight}
         self.credit = {f: 0 for f in weight}
@@ -146,9 +166,17 @@ class TurnsAhead:
         self.pointer = 0
         self.sent = []  # (func, bytes, fid)
         self.withdrawn = 0
+        self.kept = 0
+        self.hold_dones = False
+        self.pending = []  # named turns whose dones have not come back
+
+    def charge(self, f):
+        return Fraction(2048, self.weight[f])
 
     # SERVICE VIRTUAL TIME
     def service_vtime(self):
+        if self.service == "finish":
+            return self.turns[0]["finish"] if self.turns else self.last_finish
         return self.turns[0]["start"] if self.turns else self.vtime
 
     def idle_sweep(self):
@@ -158,10 +186,16 @@ class TurnsAhead:
             if not q:
                 self.tag[f] = max(self.tag[f], floor)
 
+    # JOINS
     def push(self, func, fid, length):
         if not self.queue[func]:
             self._join(func)
         self.queue[func].append((fid, length))
+
+    def _after(self, turn, start, finish):
+        if self.key == "finish":
+            return turn["finish"] > finish
+        return turn["start"] > start or (turn["start"] == start and turn["finish"] > finish)
 
     def _join(self, func):
         if not self.withdraw:
@@ -169,46 +203,83 @@ class TurnsAhead:
             return
         start = max(self.tag[func], self.service_vtime())
         self.tag[func] = start
-        named = [t for t in self.turns if t["start"] > start and not t["frames"]]
-        for turn in reversed(named):
-            f = turn["func"]
-            self.tag[f] = turn["tag_before"]
-            self.credit[f] -= 2048
+        finish = start + self.charge(func)
+        named = [t for t in self.turns if t["func"] != func and self._after(t, start, finish)]
+        if not named:
+            return
+        for turn in named:
+            if turn["frames"]:
+                self.kept += 1
+                continue
             self.turns.remove(turn)
+            self.pending.append(turn)
+        self.vtime = start
+        if not self.hold_dones:
+            self.release_dones()
+
+    def release_dones(self):
+        """The dones of the withdrawn turns come back: each is refunded, newest first, and a
+        turn that an FLR marked gives nothing back."""
+        for turn in reversed(self.pending):
             self.withdrawn += 1
-        if named:
-            self.vtime = max((t["start"] for t in self.turns), default=self.service_vtime())
+            if turn["flr"]:
+                continue
+            self.tag[turn["func"]] = turn["tag_before"]
+        self.pending = []
+
+    # FUNCTION-LEVEL RESET
+    def flr(self, func):
+        """FUNC is reset and its FLR completes: its frames are gone, every turn record of it
+        is marked, and its tag is at V with no credit."""
+        self.queue[func].clear()
+        for turn in list(self.turns) + self.pending:
+            if turn["func"] == func:
+                turn["flr"] = True
+        self.tag[func] = self.vtime
+        self.credit[func] = 0
 
     # DECISIONS
     def decide(self):
+        waiting = {t["func"] for t in self.pending}
         best = None
         best_key = None
         count = len(self.order)
         for k in range(count):
             f = self.order[(self.pointer + k) % count]
-            if not self.queue[f]:
+            if not self.queue[f] or f in waiting:
                 continue
-            key = max(self.tag[f] - self.vtime, Fraction(0))
+            if self.key == "finish" and self.withdraw:
+                key = max(self.tag[f] + self.charge(f) - self.vtime, Fraction(0))
+            else:
+                key = max(self.tag[f] - self.vtime, Fraction(0))
             if best is None or key < best_key:
                 best, best_key = f, key
         if best is None:
             return None
         self.pointer = (self.order.index(best) + 1) % count
-        start = max(self.vtime, self.tag[best])
-        self.turns.append({"func": best, "start": start, "tag_before": self.tag[best],
-                           "frames": 0})
+        start = self.tag[best] if self.key == "finish" and self.withdraw else max(
+            self.vtime, self.tag[best])
+        finish = start + self.charge(best)
+        self.turns.append({"func": best, "start": start, "finish": finish,
+                           "tag_before": self.tag[best], "frames": 0, "flr": False,
+                           "granted": False})
         self.vtime = start
-        self.tag[best] = start + Fraction(2048, self.weight[best])
-        self.credit[best] += 2048
+        self.last_finish = finish
+        self.tag[best] = finish
         return best
 
     # SERVICE
     def serve(self):
         """Send the next frame of the oldest turn, ending turns that can send nothing.
-        Returns the frame, or None when no turn has one."""
+        A turn adds its 2,048 bytes to the credit when its service begins, so each
+        decision grants at most that much whatever is decided behind it. Returns the
+        frame, or None when no turn has one."""
         while self.turns:
             turn = self.turns[0]
             f = turn["func"]
+            if not turn["granted"]:
+                turn["granted"] = True
+                self.credit[f] += 2048
             if self.credit[f] > 0 and self.queue[f]:
                 fid, length = self.queue[f].popleft()
                 self.credit[f] -= length
@@ -218,4 +289,7 @@ class TurnsAhead:
                     self.credit[f] = 0
                 return (f, length, fid)
             self.turns.popleft()
+            if self.empty_refund and not turn["frames"] and not self.queue[f]:
+                self.tag[f] -= turn["finish"] - turn["start"]
+                self.credit[f] -= 2048
         return None
