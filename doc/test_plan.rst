@@ -47,13 +47,19 @@ Testbench
   headroom once per frame and releases a copy when its last beat has left the
   host. The scheduler model runs WFQ with virtual time in exact fractions, the
   fixed charge of 2,048 bytes, a carried byte credit and strict then DWRR
-  classes. A second scheduler model decides turns ahead of service. A function
-  that joins starts at the service virtual time (the start tag of the oldest
-  turn not finished) and takes back every decided turn above it that has sent
-  no frame, with its charge and quantum refunded. Its unit tests give the
-  finding that one turn ahead costs 13,311 bytes against 12,672 without the
-  withdraw and 2,048 with it, and check the bound with random joins. The
-  admission model keeps the headroom PD reserve (a PD per
+  classes. It selects the function whose next turn has the smallest finish tag
+  (its tag plus the charge of the next decision). A second scheduler model
+  decides turns ahead of service, and a turn adds its 2,048 bytes to the credit
+  when its service begins, so no decision grants more. A function that joins
+  starts at ``max(T, Vs)``, and every decided turn whose finish tag is above
+  the joiner's is named. A named turn that has sent a frame is kept whole, the
+  others are withdrawn and refunded, and a turn of a function whose FLR has
+  marked it gives nothing back. Its unit tests give the findings of the design
+  review in the model: one turn ahead costs 13,311 bytes against 12,672 without
+  the withdraw and 2,048 with it, and in the search-window case i sends 13,247
+  bytes before j with start tags and 1,984 with finish tags. They also show two
+  cases in which the specification's rules still exceed the bound, described
+  under Closure review tests. The admission model keeps the headroom PD reserve (a PD per
   headroom cell of each lossless port and priority, for single-copy frames
   only). A single-copy lossless frame that finds no unreserved PD goes on to
   HEADROOM, a lossy one is refused, and a replicated copy waits, so the model
@@ -1344,6 +1350,133 @@ before the fixes of rows 61, 66 and 70 and failed on them. They skip the RX
 fill check to stay under three minutes each.
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_stall_top.py`` in the way described under Design review cases.
+
+Closure review tests
+--------------------
+
+``dv/top/tests_closure.py`` is run by ``dv/top/test_closure_top.py`` on the
+small build, each test in its own simulation. These tests cover the rules
+that the architecture decided after the closure review: selection on finish
+tags, withdraws of whole turns, refunds across an FLR, one XOFF episode per
+stalled host, the free-cell test of MIN and SHARED copies, replicated MIN
+discards and the turns of the RX flush port. They were written from those
+rules before the RTL took them in, so several fail on the design as it is and
+are listed in ``KNOWN`` of the runner with the rule each waits for.
+
+Fairness is judged on the deliveries of one host link. A pair is checked over
+every window in which both functions were surely backlogged
+(``fairness.sure_backlog``, which allows for the frames held in the host
+output), against the requirements' bound ``G / w_i + G / w_j`` in exact
+fractions. The window of each test below is its simulated length in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 9 57
+
+   * - Test
+     - Case
+     - Window
+     - Stimulus and pass condition
+   * - ``closure_search_window``
+     - Finding 23
+     - 110,700
+     - Weights 1 (i), 8 (j) and 3 (k, jumbo frames, whose turns put j's tags
+       off the grid of i's). First j, idle since reset, joins beside i's
+       turns of one 2,048-byte frame, and 16 frames of 1,024 bytes (eight
+       turns) must reach the link before i's next frame. Then, in 24 episodes,
+       i (turns of 64 and 1,984 bytes and of 2,047 and 9,216 bytes), k and a
+       first burst of one to twelve turns of j are loaded while the host is
+       held, the host then takes half of its cycles, and j's second burst
+       arrives as the first leaves the link. The bound holds for every pair in
+       every window, and i and j share a window in most episodes.
+   * - ``closure_flr_refund``
+     - Row 94
+     - 50,100
+     - f (weight 1) has a turn of one-cell frames in service at a host ready
+       5% of cycles, and its next turn of jumbo frames waits behind g's jumbo
+       frame for PCIe credit. p (weight 255) joins and names f's turn. f is
+       reset, and its FLR must complete with the credit still held. Its next
+       tenant, committed to weight 255, is then backlogged beside p, and the
+       credit returns. f and p keep the bound over their backlogged window.
+   * - ``closure_heavy_joins``
+     - Row 95
+     - 45,500
+     - i (weight 1) stays backlogged with jumbo frames in class 1 and gets one
+       64-byte frame at a time in class 0, so that a turn sends the small
+       frame and its class 1 grant waits for PCIe credit. m (weight 1,
+       1,024-byte frames) stays backlogged beside it, and the host has 96
+       cells of credit returned 300 cycles after use. k (weight 255) joins 24
+       times with two 64-byte frames. The bound holds for every pair in every
+       window.
+   * - ``closure_stall_episodes``
+     - Row 84
+     - 28,700
+     - Class 3 lossless on port 0 with the default headroom, ``WDOG_TICK``
+       1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 4. A partner that honors
+       XOFF sends class 3 frames to one of three functions of host 0 (MIN 40
+       cells each) at a time and moves to the next each time XOFF falls. Host
+       0 stops inside a frame, reads again and stops again once its queues
+       have recovered. Each stop makes exactly one episode within the window
+       ``P = (R + L + 1) T`` from the stop, no longer than ``(L + 2) T + F``,
+       with ``F`` taken as the headroom, the tenants' MIN pools, the link's
+       frames and one scan per tenant queue. No lossless copy is dropped.
+   * - ``closure_min_commit``
+     - Finding 26
+     - 10,600
+     - Classes 2 and 3 lossless with the default headroom, ``REP_CELLS`` 0 and
+       the pools adding up to the buffer. With the hosts held every MIN pool
+       is filled, f holding 200 cells, and SHARED is filled. A commit moves
+       160 cells of MIN from f to g, g is offered 160 cells, and each
+       lossless pair then receives exactly its 416 headroom cells. XOFF of
+       each pair rises once and no lossless copy is dropped.
+   * - ``closure_replicated_min_flr``
+     - Finding 25
+     - 2,200
+     - A jumbo frame is copied to f (host 0, no descriptors, MIN) and g (host
+       1). Host 1 stops inside g's copy and f is reset. The FLR must complete
+       within the specification's duration for one frame of 72 cells with
+       host 1 still stopped, and g's copy arrives whole afterwards.
+   * - ``closure_flush_turns``
+     - Row 89
+     - 38,900
+     - Class 3 lossless on port 0. Queue (W, 3) holds four frames in headroom
+       and W has no descriptors, so the watchdog puts it in drop mode. The
+       cycles from ``WDOG`` to XON are measured alone and then while the FLR
+       of F flushes three queues of eight jumbo frames. The second may exceed
+       the first by at most ``2 (hosts + 2) - 1 + 312`` cycles, the
+       specification's wait of a watchdog flush behind an FLR flush.
+
+On the design as it is, ``closure_stall_episodes`` fails as its known issue
+with three episodes after each stop (3,270, 1,769 and at least 1,372 cycles
+against a bound of 5,078), one for each tenant that the partner moved to, and
+``closure_min_commit`` with two lossless jumbo frames dropped once g's 160
+cells were admitted into its raised MIN. The other five pass. The fairness
+tests pass with the worst pair at 0.75 (``closure_search_window``), 0.09
+(``closure_flr_refund``) and 0.85 (``closure_heavy_joins``) of the bound, so
+their stimulus did not reach the faults of finding 23 and rows 94 and 95 on
+this design. Those cases are reproduced exactly in the model's tests, and the
+host scheduler's unit testbench, which can time a join against a search, is
+the place to show them in RTL.
+
+The model's own tests show two further cases in which the rules as decided
+still exceed the bound, so a design that follows them exactly can fail
+``closure_search_window`` and ``closure_heavy_joins``:
+
+* With finish-tag selection, ``Vs`` as the start tag of the oldest unfinished
+  turn lets a joiner start below the finish tags of the functions that stay
+  backlogged. A weight-1 turn [0, 2,048] is in service beside a backlogged
+  weight-255 function whose finish tags are near 2,048, and a weight-8
+  function that joins at 0 receives 14,336 bytes before the weight-255
+  function's next frame: a spread of 1,792 against 1,452. With the finish tag
+  of the oldest unfinished turn as ``Vs``, as in self-clocked fair queuing,
+  the case stays within the bound.
+* A turn that ends with no frame because its function's queues ran empty
+  keeps its charge. With several turns decided ahead, a function that runs
+  empty and joins again starts above ``Vs`` by those charges. Weights 255 and
+  144 with three turns ahead reach 1.10 of the bound in random joins. With
+  such turns refunded, and ``Vs`` as above, no window exceeds 0.99 of the
+  bound at one to six turns ahead.
+
 
 Cover points
 ------------

@@ -1,0 +1,95 @@
+"""Top-level tests of the rules revised after the closure review. Each test runs in its own
+simulation over the shared build, so that the tests spread over the pytest workers."""
+
+import os
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+sys.path.insert(0, str(HERE))
+
+import cocotb_tools.runner as cocotb_runner  # noqa: E402
+from sim import BUILD, run  # noqa: E402
+from test_top import sources  # noqa: E402
+
+SMALL = ["closure_search_window", "closure_flr_refund", "closure_heavy_joins",
+         "closure_stall_episodes", "closure_min_commit", "closure_replicated_min_flr",
+         "closure_flush_turns"]
+
+# Tests that fail on a listed known issue, with the issue, by (build, test).
+KNOWN = {
+    ("small", "closure_stall_episodes"): "waits for the rule that a stalled host is judged as "
+    "one: while its link is in drop mode, admission refuses every copy for its functions, so "
+    "a stall makes one XOFF episode per pair. Each further queue of the host now makes one "
+    "more",
+    ("small", "closure_min_commit"): "waits for the rule that a MIN or SHARED copy is admitted "
+    "only while the free cells stay above the unused headroom and stall reserve. A commit "
+    "that moves MIN between functions with every pool full now lets the new guarantee take "
+    "headroom cells, and lossless copies are dropped",
+}
+
+_outcomes = {}
+
+
+class KnownIssue(AssertionError):
+    """The test failed on the check that a listed known issue breaks, and on nothing else."""
+
+
+def selected(names):
+    """CLOSURE_ONLY narrows a run to some tests while debugging."""
+    only = os.environ.get("CLOSURE_ONLY")
+    return [n for n in names if not only or n in only.split(",")]
+
+
+def outcomes(build, testcase):
+    """Outcome of each test by name, as (kind, message), from the simulation of one test."""
+    if (build, testcase) not in _outcomes:
+        name = f"verif_closure/top_{build}/{testcase}"
+        args = ["-GSMALL=1"] if build == "small" else []
+        # the machine is shared, so the C++ build runs two jobs, as make is given them
+        jobs = os.environ.get("HUM_SIM_JOBS", "2")
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
+        try:
+            run(name, "hum_tb_top", sources(), "tests_closure", HERE, testcase=[testcase],
+                seed=1, extra_args=args, extra_env={"HUM_BUILD": build},
+                build_name=f"top/{build}")
+        except (AssertionError, SystemExit, RuntimeError):
+            pass  # each test reports its own outcome below
+        found = {}
+        xml = BUILD / name / "results.xml"
+        if xml.exists():
+            for case in ET.parse(xml).getroot().iter("testcase"):
+                failure = case.find("failure")
+                if failure is None:
+                    failure = case.find("error")
+                found[case.get("name")] = ("passed", "") if failure is None else (
+                    failure.get("type") or "failed", failure.get("message") or "")
+        _outcomes[(build, testcase)] = found
+    return _outcomes[(build, testcase)]
+
+
+def check(build, names, testcase):
+    if testcase not in selected(names):
+        pytest.fail(f"{testcase} left out by CLOSURE_ONLY, so it did not run")
+    outcome = outcomes(build, testcase).get(testcase)
+    assert outcome is not None, f"{testcase} did not run in the {build} build"
+    kind, message = outcome
+    if kind.endswith("KnownIssue"):
+        raise KnownIssue(message)
+    assert kind == "passed", f"{testcase}: {kind}: {message}"
+
+
+def marked(build, names):
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=True, raises=KnownIssue,
+                                                       reason=KNOWN[(build, name)]))
+            if (build, name) in KNOWN else name for name in names]
+
+
+@pytest.mark.parametrize("testcase", marked("small", SMALL))
+def test_small(testcase):
+    check("small", SMALL, testcase)
