@@ -1379,7 +1379,7 @@ fractions. The window of each test below is its simulated length in cycles.
      - Stimulus and pass condition
    * - ``closure_search_window``
      - Finding 23
-     - 110,700
+     - 88,600
      - Weights 1 (i), 8 (j) and 3 (k, jumbo frames, whose turns put j's tags
        off the grid of i's). First j, idle since reset, joins beside i's
        turns of one 2,048-byte frame, and 16 frames of 1,024 bytes (eight
@@ -1391,7 +1391,7 @@ fractions. The window of each test below is its simulated length in cycles.
        every window, and i and j share a window in most episodes.
    * - ``closure_flr_refund``
      - Row 94
-     - 50,100
+     - 5,900
      - f (weight 1) has a turn of one-cell frames in service at a host ready
        5% of cycles, and its next turn of jumbo frames waits behind g's jumbo
        frame for PCIe credit. p (weight 255) joins and names f's turn. f is
@@ -1400,7 +1400,7 @@ fractions. The window of each test below is its simulated length in cycles.
        credit returns. f and p keep the bound over their backlogged window.
    * - ``closure_heavy_joins``
      - Row 95
-     - 45,500
+     - 23,400
      - i (weight 1) stays backlogged with jumbo frames in class 1 and gets one
        64-byte frame at a time in class 0, so that a turn sends the small
        frame and its class 1 grant waits for PCIe credit. m (weight 1,
@@ -1438,7 +1438,7 @@ fractions. The window of each test below is its simulated length in cycles.
        host 1 still stopped, and g's copy arrives whole afterwards.
    * - ``closure_flush_turns``
      - Row 89
-     - 38,900
+     - 16,900
      - Class 3 lossless on port 0. Queue (W, 3) holds four frames in headroom
        and W has no descriptors, so the watchdog puts it in drop mode. The
        cycles from ``WDOG`` to XON are measured alone and then while the FLR

@@ -13,6 +13,7 @@ from hum_env import TestFailure  # noqa: E402
 
 ALPHA_MAX = 9
 LOSSLESS = 3
+XOFF_BIT = 1 << LOSSLESS  # port 0 of the harness's xoff_req
 ENQUEUE_MARGIN = 64  # cycles from a frame's last beat until it is surely queued
 
 

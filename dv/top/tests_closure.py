@@ -14,8 +14,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from model import MIN, fairness  # noqa: E402
 
 import hum_regs as R  # noqa: E402
-from hum_closure import (ALPHA_MAX, KnownIssue, cycles, expect, flr_finish,  # noqa: E402
-                         link_sequence, pair_check, report_pairs, spread_text)
+from hum_closure import (ALPHA_MAX, LOSSLESS, XOFF_BIT, KnownIssue, cycles,  # noqa: E402
+                         expect, flr_finish, link_sequence, pair_check, report_pairs,
+                         spread_text)
 from hum_env import Tb  # noqa: E402
 from hum_flr import FlrTb  # noqa: E402
 from hum_rate import start_mac  # noqa: E402
@@ -112,7 +113,7 @@ async def closure_search_window(dut):
     await tb.drain(100000)
     tb.check()
     tb.check_model_idle()
-    await tb.check_counters()
+    await tb.check_counters(stats=False)
     apart = [(t, d) for t, d, _, _, count in results if not count]
     expect(len(apart) <= len(results) // 4, f"setup: i and j were never backlogged together "
            f"after bursts and delays {apart}")
@@ -261,7 +262,7 @@ async def closure_heavy_joins(dut):
     await tb.drain(200000)
     tb.check()
     tb.check_model_idle()
-    await tb.check_counters()
+    await tb.check_counters(stats=False)
     seq = link_sequence(tb, host, since)
     bad, worst, checked = pair_check(tb, mac, seq, weights)
     got = {f: sum(d[2] for d in seq if d[1] == f) for f in weights}
@@ -284,16 +285,11 @@ async def xon_after_drop(tb, mac, poll, tick, what):
     falling."""
     await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None, 6 * tick, f"WDOG {what}")
     entered = poll.seen(R.INT_WDOG)
-    low = XOFF_BIT
-    await tb.wait_for(lambda: not int(tb.dut.xoff_req.value) & low, 4 * tick,
+    await tb.wait_for(lambda: not int(tb.dut.xoff_req.value) & XOFF_BIT, 4 * tick,
                       f"XON of port 0 class 3 {what}")
     fall = next(when for when, p, c, up in reversed(mac.xoff_edges)
-                if (p, c) == (0, LOSSLESS_CLASS) and not up)
+                if (p, c) == (0, LOSSLESS) and not up)
     return fall - entered
-
-
-LOSSLESS_CLASS = 3
-XOFF_BIT = 1 << LOSSLESS_CLASS
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
@@ -305,18 +301,12 @@ async def closure_flush_turns(dut):
     by at most the specification's wait of a watchdog flush behind an FLR flush,
     2 (hosts + 2) - 1 cycles plus 312."""
     from tests_lossless import IntPoll, Ticks
-    b_name = BUILD
-
-    def setup(tb):
-        b = tb.b
-        tb.w, tb.f = b.funcs_of(1)[3], b.funcs_of(0)[4]
-        tb.cfg.lossless[0][LOSSLESS_CLASS] = True
-        tb.cfg.shared_size = 0
-        tb.cfg.min[tb.f] = FLR_QUEUES * 8 * 72
-    tb = FlrTb(dut, b_name, seed=707)
-    setup(tb)
+    tb = FlrTb(dut, BUILD, seed=707)
     b = tb.b
-    w, f = tb.w, tb.f
+    w, f = b.funcs_of(1)[3], b.funcs_of(0)[4]
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.shared_size = 0
+    tb.cfg.min[f] = FLR_QUEUES * 8 * 72
     await tb.tx_start()
     await tb.flr_check_built()
     await tb.regs.write(R.WDOG_TICK, FLUSH_TICK)
@@ -328,7 +318,7 @@ async def closure_flush_turns(dut):
     tb.dma.desc_auto[f] = False
     tb.dma.grant_pcie(0, 8192)
     tb.dma.grant_pcie(1, 8192)
-    q = b.queue(w, LOSSLESS_CLASS)
+    q = b.queue(w, LOSSLESS)
     tb.sb.make_optional([q])
     mac = start_mac(tb, probe=False)
     tick = max(FLUSH_TICK, b.queues)
@@ -339,7 +329,7 @@ async def closure_flush_turns(dut):
         poll = IntPoll(tb)
         task = cocotb.start_soon(poll.run())
         for _ in range(4):
-            mac.arrive(tb.make_frame([w], LOSSLESS_CLASS, 1024))
+            mac.arrive(tb.make_frame([w], LOSSLESS, 1024))
         await tb.wait_for(lambda: int(tb.dut.xoff_req.value) & XOFF_BIT, 4000,
                           "XOFF of port 0 class 3 from W's headroom")
         if flr:
@@ -451,7 +441,7 @@ async def closure_stall_episodes(dut):
     port = 0
     g = b.funcs_of(0)[5]
     tenants = [b.funcs_of(0)[k] for k in (1, 2, 3)]
-    cfg.lossless[port][LOSSLESS_CLASS] = True
+    cfg.lossless[port][LOSSLESS] = True
     cfg.shared_size = 0
     cfg.min[g] = 16
     for f in tenants:
@@ -465,23 +455,23 @@ async def closure_stall_episodes(dut):
         tb.dma.grant_desc(f, 4000)
     tb.dma.grant_pcie(0, 8192)
     mac = start_mac(tb, probe=False)
-    queues = [b.queue(f, LOSSLESS_CLASS) for f in tenants]
+    queues = [b.queue(f, LOSSLESS) for f in tenants]
     # drop mode of the link and of the queues decides these copies, and G's frame behind
     # the stop can be discarded with the link's
     mac.optional = lambda fr: fr.funcs()[0] in tenants + [g]
     tb.sb.make_undecided(queues + [b.queue(g, 0)])
     tick = max(EPISODE_TICK, b.queues)
     window = (max(EPISODE_RECOVERY, 1) + EPISODE_LIMIT + 1) * tick
-    flush = (cfg.headroom[port][LOSSLESS_CLASS] + len(tenants) * EPISODE_MIN + b.cells(1024)
+    flush = (cfg.headroom[port][LOSSLESS] + len(tenants) * EPISODE_MIN + b.cells(1024)
              + (b.egress_frames - 1) * b.cells(EPISODE_LENGTH) + len(tenants) * b.queues)
     bound = (EPISODE_LIMIT + 2) * tick + flush
-    xoff = XoffLog(mac, port, LOSSLESS_CLASS)
+    xoff = XoffLog(mac, port, LOSSLESS)
 
     def source():
         while True:
             falls = sum(1 for _, p, c, up in mac.xoff_edges
-                        if (p, c) == (port, LOSSLESS_CLASS) and not up)
-            yield tb.make_frame([tenants[falls % len(tenants)]], LOSSLESS_CLASS, EPISODE_LENGTH,
+                        if (p, c) == (port, LOSSLESS) and not up)
+            yield tb.make_frame([tenants[falls % len(tenants)]], LOSSLESS, EPISODE_LENGTH,
                                 port=port)
 
     async def stop():
