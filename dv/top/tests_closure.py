@@ -157,7 +157,8 @@ async def closure_flr_refund(dut):
     for _ in range(8):
         mac.arrive(tb.make_frame([f], 0, 9216))
     await tb.wait_for(lambda: tb.sb.per_func_frames[f] >= 1, 20000, "f's first frame")
-    mac.arrive(tb.make_frame([g], 0, 9216))
+    jumbo = tb.make_frame([g], 0, 9216)
+    mac.arrive(jumbo)
     await cycles(tb, 200)
     old = [tb.make_frame([p], 0, 1024) for _ in range(64)]
     for fr in old:
@@ -169,6 +170,7 @@ async def closure_flr_refund(dut):
     await tb.flr_start(f)
     await tb.flr_wait(f, 40000, "with g's grant waiting for PCIe credit")
     busy = tb.dma.pcie_hold[host]
+    waited = tb.sb.per_func_frames[g] == 0 and tb.sb.per_func_frames[p] == 0
     tb.cfg.weight[f] = 255
     await tb.regs.apply(tb.cfg, funcs=[f])
     tb.dma.desc_auto[f] = True
@@ -184,6 +186,8 @@ async def closure_flr_refund(dut):
     tb.dma.grant_pcie(host, 8192)
     await flr_finish(tb)
     expect(busy, "setup: PCIe credit was returned before the FLR completed")
+    expect(waited, "setup: g's jumbo frame or a frame of p left before the credit returned, "
+           "so nothing waited behind g's grant")
     seq = link_sequence(tb, host, since)
     pair = {f: 255, p: 255}
     bad, worst, checked = pair_check(tb, mac, seq, pair)
