@@ -478,7 +478,11 @@ thresholds, so XOFF follows the headroom charge.
        8 unicast tenants of lossy classes 0 and 1 within their MIN pools. The
        copies need 0.745 cells per cycle against the 0.581 that unicast
        leaves, so reads run at 1.16 cells per cycle, as the 1.21 of the large
-       build with one copy on each of four hosts. Unicast is taken with lag 0
+       build with one copy on each of four hosts. ``REP_LIMIT.LOSSY`` is set
+       to 32 entries, because the backlog grows by about one entry every 190
+       cycles and would reach the reset value of 128 only after about 25,000
+       cycles. The replication queue must reach the limit, and at least one
+       replicated frame must be dropped whole. Unicast is taken with lag 0
        and delivered as the model decides. Each replicated frame reaches all
        its functions or none, and the counters add the copies of every frame
        dropped whole as lossy drops.
@@ -492,11 +496,8 @@ thresholds, so XOFF follows the headroom charge.
        partner that honors XOFF. The replication queue pauses the partner, no
        replicated frame is dropped and no lossless drop is counted.
 
-``rep_limit_under`` passes. ``rep_limit_over`` and ``rep_limit_lossless`` are
-listed in ``KNOWN`` of ``test_lossless.py`` until copies are held to the read
-limit: above it, 79 of 4,195 unicast frames are refused and 89 replicated
-frames reach only some of their functions, and beside lossless broadcast one
-unicast frame is refused.
+``rep_limit_over`` reaches 32 entries and drops 70 of its 466 replicated
+frames whole, with no unicast frame refused and a unicast lag of 0.
 
 Transmit path
 -------------

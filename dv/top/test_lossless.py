@@ -19,11 +19,7 @@ SMALL = ["wdog_stalled_host", "wdog_trickle_headroom", "wdog_trickle_occupancy",
          "wdog_broadcast_headroom", "rep_stalled_pds", "rep_headroom_last_copy",
          "rep_wait_headroom", "rep_wait_stalled_host", "lossless_rep_headroom",
          "rep_limit_over", "rep_limit_under", "rep_limit_lossless", "stats_pause_time"]
-KNOWN = {
-    "rep_limit_over": "above the replication limit no replicated frame is dropped whole within "
-                      "the run, so the overload is not shown to stay in the replication queue "
-                      "(not yet diagnosed)",
-}
+KNOWN = {}
 
 _outcomes = {}
 

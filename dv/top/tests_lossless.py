@@ -1005,6 +1005,11 @@ async def lossless_rep_headroom(dut):
 REP_LENGTH = 129  # bytes, two cells
 REP_EVERY = 10  # one frame in ten is replicated
 REP_RUN = 20000  # cycles of wire traffic
+# REP_LIMIT.LOSSY of the overload run. The overload of rep_limit_over adds one entry about
+# every 190 cycles, so the reset limit (rep_entries / 4, 128 entries in the small build) is
+# reached only after about 25,000 cycles, past the run. At 32 entries the queue reaches
+# the limit after about 7,000 cycles and drops frames for the rest of the run.
+REP_OVER_LOSSY = 32
 
 
 def rep_allowance(b):
@@ -1021,14 +1026,15 @@ def rep_demand(b, fanout):
     return frames / REP_EVERY * fanout * b.cells(REP_LENGTH)
 
 
-async def rep_limit_run(dut, seed, name, fanout, tclass):
+async def rep_limit_run(dut, seed, name, fanout, tclass, lossy=None):
     """Every port sends REP_LENGTH frames at line rate for REP_RUN cycles. Every tenth frame
     is copied to FANOUT functions, half on each host, and the others go to unicast tenants
     of lossy classes 0 and 1 within their MIN pools. The partners honor XOFF. Every unicast
     frame is taken as it arrives and delivered, as the model decides it. Each replicated
     frame is delivered to all its functions or dropped whole, and the counters count each
-    copy of a dropped frame as a drop of its class. Returns the testbench, the MAC, the
-    replicated frames, those dropped whole and the known issues met."""
+    copy of a dropped frame as a drop of its class. LOSSY sets REP_LIMIT.LOSSY. Returns the
+    testbench, the MAC, the replicated frames, those dropped whole and the known issues
+    met."""
     tb = Tb(dut, BUILD, seed=seed)
     b = tb.b
     cfg = tb.cfg
@@ -1047,10 +1053,22 @@ async def rep_limit_run(dut, seed, name, fanout, tclass):
     cfg.shared_size = (b.rx_cells - sum(cfg.min) - b.ports * (HEADROOM + share)
                        - b.rx_cells // 8)
     await tb.start()
+    if lossy is not None:
+        cfg.rep_lossy = lossy
+        await rep_limits(tb, lossy, b.rep_entries // 2)
     tb.open_credits(targets + tenants, desc=255, pcie=4096)
     await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
     mac = start_mac(tb, probe=False)
     mac.optional = lambda fr: len(fr.funcs()) > 1
+    peak = {"entries": 0}
+
+    async def watch_entries():
+        adm = dut.dut.u_rx_admission
+        while True:
+            await cycles(tb, 64)
+            peak["entries"] = max(peak["entries"], int(adm.rep_count.value))
+
+    watcher = cocotb.start_soon(watch_entries())
     # the model decides the tenants' frames, and a frame the design refuses is counted below
     tenant_queues = [b.queue(f, c) for f in tenants for c in range(2)]
     tb.sb.make_optional(tenant_queues)
@@ -1078,6 +1096,8 @@ async def rep_limit_run(dut, seed, name, fanout, tclass):
     ends["now"] = True
     await tb.wait_for(mac.idle, 400000, "the partners to stop")
     span = tb.cycle - begin
+    watcher.cancel()
+    tb.rep_peak = peak["entries"]
     await tb.drain(200000)
     await settle_optional(tb)
     await tb.drain(200000)
@@ -1118,9 +1138,10 @@ async def rep_limit_run(dut, seed, name, fanout, tclass):
     want["drop_lossy"] += len(lost)
     tb.log.info("%s: %d frames in %d cycles, %d replicated to %d functions, %d of them dropped "
                 "whole, %d unicast frames lost, unicast lag %d cycles, copies need %.3f cells "
-                "per cycle against an allowance of %.3f, counters %s", name, sent, span,
-                len(replicated), fanout, len(dropped), len(lost), lag,
-                float(rep_demand(b, fanout)), float(rep_allowance(b)), counters)
+                "per cycle against an allowance of %.3f, at most %d replication entries, "
+                "counters %s", name, sent, span, len(replicated), fanout, len(dropped), len(lost),
+                lag, float(rep_demand(b, fanout)), float(rep_allowance(b)), peak["entries"],
+                counters)
     expect(counters == want, f"counters {counters}, expected {want} with {len(dropped)} "
            f"replicated frames of {fanout} copies dropped whole, {refused} copies of "
            f"{len(partial)} frames refused one by one and {len(lost)} unicast frames refused")
@@ -1138,13 +1159,18 @@ async def rep_limit_run(dut, seed, name, fanout, tclass):
 async def rep_limit_over(dut):
     """The copies need more cell reads than unicast leaves (16 copies per tenth frame, a
     read demand of 1.16 cells per cycle with the unicast cells, as 1.21 for one function on
-    each of four hosts with both ports of the large build). Unicast tenants lose nothing
-    and are never held up, and the copies that do not fit are dropped whole as lossy."""
-    tb, mac, replicated, dropped, known = await rep_limit_run(dut, 331, "rep_limit_over", 16, 0)
+    each of four hosts with both ports of the large build). The backlog stays in the
+    replication queue until it reaches REP_LIMIT.LOSSY (REP_OVER_LOSSY entries, so that it
+    does within the run), and the frames that arrive from then on are dropped whole as lossy.
+    Unicast tenants lose nothing and are never held up."""
+    tb, mac, replicated, dropped, known = await rep_limit_run(dut, 331, "rep_limit_over", 16, 0,
+                                                              lossy=REP_OVER_LOSSY)
     expect(rep_demand(tb.b, 16) > rep_allowance(tb.b), "setup: the copies fit the allowance")
     expect(not known, "; ".join(known), kind=KnownIssue)
-    expect(dropped, "Known issue: no replicated frame was dropped whole above the limit, so "
-           "the overload is not shown to stay in the replication queue", kind=KnownIssue)
+    expect(tb.rep_peak >= REP_OVER_LOSSY, f"the replication queue held at most {tb.rep_peak} "
+           f"entries, so REP_LIMIT.LOSSY ({REP_OVER_LOSSY}) was never reached")
+    expect(dropped, "no replicated frame was dropped whole above the limit, so the overload is "
+           "not shown to stay in the replication queue")
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
