@@ -196,6 +196,7 @@ module hum_cb_formal
   assign copy.copies = COPY_W'(2);
   assign copy.count = copy_both ? COPY_W'(2) : COPY_W'(1);
   assign copy.hr = 1'b0;
+  assign copy.held = 1'b0;
 
   assign walk_valid = walk_active;
   assign walk.ptr = CELL_W'(slot_cell[walk_slot][walk_index]);
@@ -359,6 +360,7 @@ module hum_cb_formal
       .rcl_rd_held    (1'b0),
       /* verilator lint_off PINCONNECTEMPTY */
       .rcl_held_done  (),
+      .rcl_last_held_done(),
       /* verilator lint_on PINCONNECTEMPTY */
       .free_cells     (free_cells),
       .reserved_cells (reserved_cells),

@@ -25,6 +25,7 @@ module hum_cb_copy_count
     output logic   rsp_valid,
     output logic   rsp_last,
     output logic   rsp_hr,     // some end of the frame held headroom
+    output logic   rsp_held,   // the end is a discard whose charge waits for the chain
     output chain_t rsp_chain
 );
 
@@ -53,6 +54,7 @@ module hum_cb_copy_count
   count_t                update_copies;
   count_t                update_count;
   logic                  update_hr;
+  logic                  update_held;
 
   // LAST WRITE FOR FORWARDING
   logic                  fwd_valid;
@@ -74,6 +76,7 @@ module hum_cb_copy_count
       update_copies <= '0;
       update_count  <= '0;
       update_hr     <= 1'b0;
+      update_held   <= 1'b0;
     end else begin
       update_valid <= req_valid;
       if (req_valid) begin
@@ -82,6 +85,7 @@ module hum_cb_copy_count
         update_copies <= req.copies;
         update_count  <= req.count;
         update_hr     <= req.hr;
+        update_held   <= req.held;
       end
     end
   end
@@ -131,6 +135,7 @@ module hum_cb_copy_count
   assign rsp_valid        = update_valid;
   assign rsp_last         = update_valid && last;
   assign rsp_hr           = stored.hr || update_hr;
+  assign rsp_held         = update_held;
   assign rsp_chain.head   = CELL_W'(update_head);
   assign rsp_chain.ncells = update_ncells;
 

@@ -27,7 +27,9 @@ module hum_cb_reclaim
     // chains of replicated frames whose last copy ended
     input  logic   last_valid,
     input  chain_t last_chain,
-    output logic   last_room,   // room for two more last chains
+    input  logic   last_held,      // the last end was a discard that keeps its charge
+    output logic   last_room,      // room for two more last chains
+    output logic   last_held_done, // last cell of a held last chain released
 
     // link memory
     output logic [CB.banks-1:0] walker_req,
@@ -71,11 +73,12 @@ module hum_cb_reclaim
   logic   [              0:0] outer_grant_index;  // the one-hot grant is used
   // verilator lint_on UNUSEDSIGNAL
 
+  outer_t                     last_in;
   logic                       last_in_ready;
   logic   [QUEUE_COUNT_W-1:0] last_count;
   logic                       last_out_valid;
   logic                       last_out_ready;
-  chain_t                     last_out;
+  outer_t                     last_out;
 
   // Both outside ports share one queue. A request is offered to the queue only
   // while it has room, so the granted payload never changes under backpressure.
@@ -113,15 +116,18 @@ module hum_cb_reclaim
       .count    (outer_count)
   );
 
+  assign last_in.held  = last_held;
+  assign last_in.chain = last_chain;
+
   hum_fifo #(
       .DEPTH (QUEUE_DEPTH),
-      .data_t(chain_t)
+      .data_t(outer_t)
   ) u_last_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (last_valid),
       .in_ready (last_in_ready),
-      .in_data  (last_chain),
+      .in_data  (last_in),
       .out_valid(last_out_valid),
       .out_ready(last_out_ready),
       .out_data (last_out),
@@ -133,6 +139,7 @@ module hum_cb_reclaim
   // WALKER
   logic                 active;
   logic                 active_held;
+  logic                 active_last;  // the chain came from the last queue
   logic   [  PTR_W-1:0] current;
   logic   [NCELL_W-1:0] left;  // cells of the chain not yet released
   logic                 link_pending;  // current arrives on the link read of link_bank
@@ -177,9 +184,10 @@ module hum_cb_reclaim
   // NEXT CHAIN
   assign pick_req = {outer_out_valid, last_out_valid};
   assign load = (!active || finish) && pick_valid;
-  assign pick = pick_grant[0] ? last_out : outer_out.chain;
-  assign pick_held = !pick_grant[0] && outer_out.held;
-  assign rcl_held_done = finish && active_held;
+  assign pick = pick_grant[0] ? last_out.chain : outer_out.chain;
+  assign pick_held = pick_grant[0] ? last_out.held : outer_out.held;
+  assign rcl_held_done = finish && active_held && !active_last;
+  assign last_held_done = finish && active_held && active_last;
   assign last_out_ready = load && pick_grant[0];
   assign outer_out_ready = load && pick_grant[1];
 
@@ -199,6 +207,7 @@ module hum_cb_reclaim
     if (!rst_n) begin
       active       <= 1'b0;
       active_held  <= 1'b0;
+      active_last  <= 1'b0;
       current      <= '0;
       left         <= '0;
       link_pending <= 1'b0;
@@ -207,12 +216,14 @@ module hum_cb_reclaim
       if (load) begin
         active       <= 1'b1;
         active_held  <= pick_held;
+        active_last  <= pick_grant[0];
         current      <= PTR_W'(pick.head);
         left         <= pick.ncells;
         link_pending <= 1'b0;
       end else if (finish) begin
         active       <= 1'b0;
         active_held  <= 1'b0;
+        active_last  <= 1'b0;
         link_pending <= 1'b0;
       end else if (step) begin
         left         <= left - 1'b1;
@@ -246,7 +257,8 @@ module hum_cb_reclaim
       held_backlog <= '0;
     end else begin
       held_backlog <= held_backlog +
-          ((outer_valid && outer_data.held) ? COUNT_W'(outer_data.chain.ncells) : '0) -
+          ((outer_valid && outer_data.held) ? COUNT_W'(outer_data.chain.ncells) : '0) +
+          ((last_valid && last_held) ? COUNT_W'(last_chain.ncells) : '0) -
           COUNT_W'(step && active_held);
     end
   end

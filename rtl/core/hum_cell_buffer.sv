@@ -60,6 +60,7 @@ module hum_cell_buffer
     input  chain_t rcl_rd,
     input  logic   rcl_rd_held,    // the chain's cells are still in the accounts
     output logic   rcl_held_done,  // last cell of a held chain freed
+    output logic   rcl_last_held_done,  // the same for a held chain of a last copy end
 
     // status
     output logic [COUNT_W-1:0] free_cells,
@@ -259,6 +260,7 @@ module hum_cell_buffer
   // RECLAIM
   logic   last_valid;
   chain_t last_chain;
+  logic   last_held;
   logic   last_room;
   logic   walker_rel;
   ptr_t   walker_cell;
@@ -280,7 +282,9 @@ module hum_cell_buffer
       .rcl_held_done (rcl_held_done),
       .last_valid    (last_valid),
       .last_chain    (last_chain),
+      .last_held     (last_held),
       .last_room     (last_room),
+      .last_held_done(rcl_last_held_done),
       .walker_req    (walker_req),
       .walker_row    (walker_row),
       .walker_gnt    (walker_gnt),
@@ -313,6 +317,7 @@ module hum_cell_buffer
       .rsp_valid(copy_rsp_valid),
       .rsp_last (last_valid),
       .rsp_hr   (copy_rsp_hr),
+      .rsp_held (last_held),
       .rsp_chain(last_chain)
   );
 

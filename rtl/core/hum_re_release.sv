@@ -46,6 +46,7 @@ module hum_re_release
     output chain_t rcl_rd,
     output logic   rcl_rd_held,    // the chain's cells are still in the accounts
     input  logic   rcl_held_done,  // the walker freed the last cell of a held chain
+    input  logic   rcl_last_held_done,  // the same for the chain of a held last copy end
 
     // COPY COUNTS OF READ COPIES
     output logic outcome_valid,
@@ -90,6 +91,13 @@ module hum_re_release
   localparam int unsigned HELD_DEPTH = 16;
   localparam int unsigned HELD_CNT_W = $clog2(HELD_DEPTH + 1);
 
+  // A replicated discard keeps its charge until its copy count answers. If other
+  // copies still hold the frame the charge goes back then, and if it was the last
+  // hold on a MIN or HEADROOM frame it waits for the walker to free the chain. A
+  // discard offers its copy end only with room in both queues below.
+  localparam int unsigned REP_DEPTH = 4;
+  localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1);
+
   // Read end with the link entry it answers to
   typedef struct packed {
     deq_t pd;
@@ -111,12 +119,10 @@ module hum_re_release
 
   // Copy end waiting for its copy count. Only read copies answer to a link entry.
   typedef struct packed {
-    logic               discard;
-    logic               reclaim;  // counted in reclaim_cells
-    tag_t               tag;
-    logic [PORT_W-1:0]  port;
-    logic [CLASS_W-1:0] tclass;
-    logic [NCELL_W-1:0] ncells;
+    logic discard;
+    logic release_charge;  // a discarded copy whose charge waits for the count
+    tag_t tag;
+    rel_t rel;
   } pend_t;
 
   // EVENT QUEUES
@@ -166,7 +172,7 @@ module hum_re_release
   logic   [    HR_CNT_W-1:0] hr_count;
   logic                      hr_room;
   logic                      copy_hr;  // an end completed the count of a headroom frame
-  logic                      event_rel;  // a discarded copy releases from this stage
+  logic                      event_rel;  // a unicast discard releases from this stage
   hr_t                       rep_hr;
 
   // DISCARDED CHAINS
@@ -192,7 +198,6 @@ module hum_re_release
 
   // HELD RELEASES
   logic                      event_held;  // unicast discard from MIN or with headroom
-  logic                      rep_drop_event;  // replicated discard in the event stage
   logic                      held_in_ready;
   held_t                     held_in;
   logic                      held_out_valid;
@@ -201,6 +206,24 @@ module hum_re_release
   logic   [  HELD_CNT_W-1:0] held_freed;  // entries at the head whose chains are free
   logic                      held_take;
   logic                      held_hr;
+
+  // REPLICATED DISCARD RELEASES
+  logic                      rep_room;
+  logic   [   REP_CNT_W-1:0] rep_pend;  // discards waiting for their copy count
+  logic                      rep_answer;
+  logic                      rep_keep;  // the count dropped the last hold of a held pool
+  logic                      rep_now_in_ready;
+  logic                      rep_now_valid;
+  rel_t                      rep_now_out;
+  logic   [   REP_CNT_W-1:0] rep_now_count;
+  logic                      rep_now_take;
+  logic                      rep_held_in_ready;
+  logic                      rep_held_valid;
+  rel_t                      rep_held_out;
+  logic   [   REP_CNT_W-1:0] rep_held_count;
+  logic   [   REP_CNT_W-1:0] rep_freed;  // entries at the head whose chains are free
+  logic                      rep_held_take;
+  logic                      rel_busy;  // a queued release takes the account port
 
   // EVENT QUEUES
   assign read_in.pd  = read_end;
@@ -273,7 +296,7 @@ module hum_re_release
   // until the handshake. An offer that was not taken keeps its source, so the
   // payload holds.
   assign event_copy = event_valid && event_replicated && pend_in_ready &&
-      (!event_pd.discard || drop_in_ready);
+      (!event_pd.discard || rep_room);
   assign adm_copy = adm_end_valid && pend_in_ready;
   assign copy_pick_adm = copy_hold ? copy_hold_adm : adm_copy;
   assign copy_valid = copy_pick_adm ? adm_copy : event_copy;
@@ -290,16 +313,17 @@ module hum_re_release
     end
   end
 
-  // A held release takes the account port ahead of the event stage, except from a
-  // replicated discard, whose copy end may already be offered against that room.
+  // Queued releases take the account port ahead of the event stage.
   assign event_drop = event_valid && !event_replicated && event_pd.discard;
   assign event_held = event_drop && ((event_pd.pd.pool != POOL_SHARED) || event_hr);
-  assign rep_drop_event = event_valid && event_replicated && event_pd.discard;
   assign held_take = held_out_valid && (held_freed != '0) && drop_in_ready &&
-      (!held_out.hr || hr_room) && !rep_drop_event;
+      (!held_out.hr || hr_room);
   assign held_hr = held_take && held_out.hr;
+  assign rep_held_take = rep_held_valid && (rep_freed != '0) && drop_in_ready && !held_take;
+  assign rep_now_take = rep_now_valid && drop_in_ready && !held_take && !rep_held_take;
+  assign rel_busy = held_take || rep_held_take || rep_now_take;
   assign chain_push = event_drop && chain_in_ready &&
-      (event_held ? held_in_ready : (drop_in_ready && !held_take));
+      (event_held ? held_in_ready : (drop_in_ready && !rel_busy));
   assign event_done = event_replicated ? (copy_fire && !copy_pick_adm) :
       (event_pd.discard ? chain_push : (event_valid && hr_room && !held_hr));
 
@@ -313,6 +337,7 @@ module hum_re_release
       copy.copies = event_pd.pd.copies;
       copy.count  = COPY_W'(1);
       copy.hr     = event_pd.pd.hr_frame;
+      copy.held   = event_pd.discard && (event_pd.pd.pool != POOL_SHARED);
     end
     chain_in              = '0;
     chain_in.held         = event_held;
@@ -393,20 +418,17 @@ module hum_re_release
 
   // PENDING COPIES
   always_comb begin
+    pend_in     = '0;
+    pend_in.tag = event_tag;
     if (copy_pick_adm) begin
-      pend_in.discard = 1'b1;
-      pend_in.reclaim = 1'b0;
-      pend_in.tag     = event_tag;
-      pend_in.port    = adm_end_hr.port;
-      pend_in.tclass  = adm_end_hr.tclass;
-      pend_in.ncells  = adm_end_hr.ncells;
+      pend_in.discard    = 1'b1;
+      pend_in.rel.port   = adm_end_hr.port;
+      pend_in.rel.tclass = adm_end_hr.tclass;
+      pend_in.rel.ncells = adm_end_hr.ncells;
     end else begin
-      pend_in.discard = event_pd.discard;
-      pend_in.reclaim = event_pd.discard;
-      pend_in.tag     = event_tag;
-      pend_in.port    = event_pd.pd.port;
-      pend_in.tclass  = queue_class(CFG, event_pd.qid);
-      pend_in.ncells  = event_ncells;
+      pend_in.discard        = event_pd.discard;
+      pend_in.release_charge = event_pd.discard;
+      pend_in.rel            = drop_event;
     end
   end
 
@@ -458,20 +480,18 @@ module hum_re_release
   assign outcome_tag   = pend_out.tag;
 
   // RECLAIM COUNT
-  // A SHARED discard releases its accounts as it leaves the event stage, long before
-  // the walker frees its cells. Admission counts these cells against the shared pool,
-  // so they are counted here from the cycle the discard leaves until the walker takes
-  // the chain. A replicated discard is counted until its copy count answers, and if
-  // it was the last copy the walker takes the chain in that cycle. Held chains stay in
-  // their accounts and are not counted.
+  // A unicast SHARED discard releases its accounts as it leaves the event stage, long
+  // before the walker frees its cells. Admission counts these cells against the shared
+  // pool, so they are counted here from the cycle the discard leaves until the walker
+  // takes the chain. Held chains stay in their accounts and are not counted. A
+  // replicated discard releases only once its count has answered, and a last chain
+  // is then already in the walker's own count.
   logic [CNT_W-1:0] reclaim_add;
   logic [CNT_W-1:0] reclaim_sub;
 
-  assign reclaim_add = ((chain_push && !event_held) ? CNT_W'(event_ncells) : '0) +
-      ((copy_fire && pend_in.reclaim) ? CNT_W'(pend_in.ncells) : '0);
-  assign reclaim_sub = ((rcl_rd_valid && rcl_rd_ready && !rcl_rd_held) ?
-      CNT_W'(rcl_rd.ncells) : '0) +
-      ((copy_rsp_valid && pend_out.reclaim) ? CNT_W'(pend_out.ncells) : '0);
+  assign reclaim_add = (chain_push && !event_held) ? CNT_W'(event_ncells) : '0;
+  assign reclaim_sub = (rcl_rd_valid && rcl_rd_ready && !rcl_rd_held) ?
+      CNT_W'(rcl_rd.ncells) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -481,11 +501,67 @@ module hum_re_release
     end
   end
 
+  // REPLICATED DISCARD RELEASES
+  assign rep_room = ((REP_CNT_W + 1)'(rep_pend) + (REP_CNT_W + 1)'(rep_now_count) <
+      (REP_CNT_W + 1)'(REP_DEPTH)) && ((REP_CNT_W + 1)'(rep_pend) +
+      (REP_CNT_W + 1)'(rep_held_count) < (REP_CNT_W + 1)'(REP_DEPTH));
+  assign rep_answer = copy_rsp_valid && pend_out.release_charge;
+  assign rep_keep = copy_rsp_last && (pend_out.rel.pool != POOL_SHARED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_pend  <= '0;
+      rep_freed <= '0;
+    end else begin
+      rep_pend <= rep_pend + REP_CNT_W'(copy_fire && pend_in.release_charge) -
+          REP_CNT_W'(rep_answer);
+      rep_freed <= rep_freed + REP_CNT_W'(rcl_last_held_done) - REP_CNT_W'(rep_held_take);
+    end
+  end
+
+  hum_fifo #(
+      .DEPTH (REP_DEPTH),
+      .data_t(rel_t)
+  ) u_rep_now (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rep_answer && !rep_keep),
+      .in_ready (rep_now_in_ready),
+      .in_data  (pend_out.rel),
+      .out_valid(rep_now_valid),
+      .out_ready(rep_now_take),
+      .out_data (rep_now_out),
+      .count    (rep_now_count)
+  );
+
+  // Last chains reach the walker in count order and are freed in that order, so each
+  // freed held chain completes the oldest entry.
+  hum_fifo #(
+      .DEPTH (REP_DEPTH),
+      .data_t(rel_t)
+  ) u_rep_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rep_answer && rep_keep),
+      .in_ready (rep_held_in_ready),
+      .in_data  (pend_out.rel),
+      .out_valid(rep_held_valid),
+      .out_ready(rep_held_take),
+      .out_data (rep_held_out),
+      .count    (rep_held_count)
+  );
+
   // ACCOUNT OUTPUTS
-  assign copy_hr   = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
-  assign event_rel = event_done && event_pd.discard && !event_held;
-  assign drop_in_valid = event_rel || held_take;
-  assign drop_in = held_take ? held_out.rel : drop_event;
+  assign copy_hr = copy_rsp_valid && copy_rsp_last && copy_rsp_hr;
+  assign event_rel = event_done && event_pd.discard && !event_replicated && !event_held;
+  assign drop_in_valid = event_rel || rel_busy;
+
+  always_comb begin
+    if (held_take) drop_in = held_out.rel;
+    else if (rep_held_take) drop_in = rep_held_out;
+    else if (rep_now_take) drop_in = rep_now_out;
+    else drop_in = drop_event;
+  end
 
   always_comb begin
     drop_event        = '0;
@@ -495,9 +571,9 @@ module hum_re_release
     drop_event.pool   = event_pd.pd.pool;
     drop_event.ncells = event_ncells;
     rep_hr         = '0;
-    rep_hr.port    = pend_out.port;
-    rep_hr.tclass  = pend_out.tclass;
-    rep_hr.ncells  = pend_out.ncells;
+    rep_hr.port    = pend_out.rel.port;
+    rep_hr.tclass  = pend_out.rel.tclass;
+    rep_hr.ncells  = pend_out.rel.ncells;
     rep_hr.rep     = 1'b1;
   end
 
@@ -586,7 +662,24 @@ module hum_re_release
   assert property (@(posedge clk) disable iff (!rst_n) hr_in_valid |-> hr_in_ready);
 
   a_one_drop_rel :
-  assert property (@(posedge clk) disable iff (!rst_n) !(event_rel && held_take));
+  assert property (@(posedge clk) disable iff (!rst_n) !(event_rel && rel_busy));
+
+  // Replicated discard releases never wait for room, and a held one goes back only
+  // once the walker has freed its chain.
+  a_rep_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_answer |-> (rep_keep ? rep_held_in_ready : rep_now_in_ready));
+
+  a_rep_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(rep_pend) + 32'(rep_now_count) <= REP_DEPTH) &&
+      (32'(rep_pend) + 32'(rep_held_count) <= REP_DEPTH));
+
+  a_rep_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_freed <= rep_held_count);
+
+  a_rep_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rep_pend) <= 32'(pend_count));
 
   a_one_hr_in :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -65,6 +65,7 @@ module hum_read_engine
     output chain_t rcl_rd,
     output logic   rcl_rd_held,    // the chain's cells are still in the accounts
     input  logic   rcl_held_done,  // the walker freed the last cell of a held chain
+    input  logic   rcl_last_held_done,  // the same for the chain of a held last copy end
 
     // COPIES REFUSED AT ADMISSION
     input  logic  adm_end_valid,
@@ -518,6 +519,7 @@ module hum_read_engine
       .rcl_rd        (rcl_rd),
       .rcl_rd_held   (rcl_rd_held),
       .rcl_held_done (rcl_held_done),
+      .rcl_last_held_done(rcl_last_held_done),
       .outcome_valid (outcome_valid),
       .outcome_tag   (outcome_tag),
       .retire_valid  (retire_grant_valid),

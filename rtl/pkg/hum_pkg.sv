@@ -300,7 +300,8 @@ package hum_pkg;
     logic [NCELL_W-1:0] ncells;
     logic [COPY_W-1:0]  copies;
     logic [COPY_W-1:0]  count;
-    logic               hr;  // the frame holds a port headroom charge
+    logic               hr;    // the frame holds a port headroom charge
+    logic               held;  // a discard whose charge waits for its chain to be freed
   } cb_copy_t;
 
   typedef struct packed {

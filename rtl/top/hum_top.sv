@@ -175,6 +175,7 @@ module hum_top
   cb_chain_t                                                      rcl_rd;
   logic                                                           rcl_rd_held;
   logic                                                           rcl_held_done;
+  logic                                                           rcl_last_held_done;
   logic           [   CB_COUNT_W-1:0]                             cb_free_cells;
   logic           [   CB_COUNT_W-1:0]                             cb_reserved_cells;
   logic           [   CB_COUNT_W-1:0]                             cb_reclaim_backlog;
@@ -578,6 +579,7 @@ module hum_top
       .rcl_rd(rcl_rd),
       .rcl_rd_held(rcl_rd_held),
       .rcl_held_done(rcl_held_done),
+      .rcl_last_held_done(rcl_last_held_done),
       .free_cells(cb_free_cells),
       .reserved_cells(cb_reserved_cells),
       .reclaim_backlog(cb_reclaim_backlog),
@@ -674,6 +676,7 @@ module hum_top
       .rcl_rd(rcl_rd),
       .rcl_rd_held(rcl_rd_held),
       .rcl_held_done(rcl_held_done),
+      .rcl_last_held_done(rcl_last_held_done),
       .adm_end_valid(adm_end_valid),
       .adm_end_ready(adm_end_ready),
       .adm_end(adm_end),

@@ -384,7 +384,8 @@ module hum_tx_path
       .reserved_cells (cb_reserved_cells),
       .reclaim_backlog(cb_reclaim_backlog),
       /* verilator lint_off PINCONNECTEMPTY */
-      .reclaim_held   ()
+      .rcl_last_held_done(),
+      .reclaim_held      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -519,6 +520,7 @@ module hum_tx_path
       .rcl_rd            (rcl_rd),
       .rcl_rd_held       (rcl_rd_held),
       .rcl_held_done     (rcl_held_done),
+      .rcl_last_held_done(1'b0),
       .rel_valid         (rel_valid),
       .rel               (rel),
       .hr_rel_valid      (hr_rel_valid),

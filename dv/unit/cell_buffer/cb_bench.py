@@ -93,11 +93,12 @@ class Bench:
         self.wr = Port(self, "wr", ["data", "sop"])
         self.walk = Port(self, "walk", ["ptr", "tag"])
         self.rd = Port(self, "rd", ["ptr", "tag", "last", "free"])
-        self.copy = Port(self, "copy", ["head", "ncells", "copies", "count", "hr"])
+        self.copy = Port(self, "copy", ["head", "ncells", "copies", "count", "hr", "held"])
         self.rcl_in = Port(self, "rcl_in", ["head", "ncells"])
         self.rcl_rd = Port(self, "rcl_rd", ["head", "ncells"])
         self.ports = [self.wr, self.walk, self.rd, self.copy, self.rcl_in, self.rcl_rd]
         self.agents = []
+        self.held_last = []  # frames whose last copy end was held, in count order
 
     # SIGNALS
     def set(self, name, val):
@@ -121,7 +122,7 @@ class Bench:
             self.set(name, 0)
         for name in ["rsv_cells", "rsv_ret_cells", "wr_data", "wr_sop", "walk_ptr", "walk_tag",
                      "rd_ptr", "rd_tag", "rd_last", "rd_free", "copy_head", "copy_ncells",
-                     "copy_copies", "copy_count", "copy_hr", "rcl_in_head", "rcl_in_ncells", "rcl_rd_head",
+                     "copy_copies", "copy_count", "copy_hr", "copy_held", "rcl_in_head", "rcl_in_ncells", "rcl_rd_head",
                      "rcl_rd_ncells"]:
             self.set(name, 0)
         self.dut.rst_n.value = 0
@@ -298,13 +299,15 @@ class Bench:
                 after()
         return Item([cell, tag, last, free], fired, ready_when)
 
-    def copy_item(self, frame, ready_when=None, count=1, hr=0):
+    def copy_item(self, frame, ready_when=None, count=1, hr=0, held=0):
         def fired(item):
             last, hr_any = self.model.copy_end(frame.cells[0], frame.copies, count, hr)
             self.expect_copy[self.cycle + 1] = (int(last), int(hr_any))
             if last:
                 self.model.reclaim(frame.cells)
-        return Item([frame.cells[0], len(frame.cells), frame.copies, count, hr], fired,
+                if held:
+                    self.held_last.append(frame)
+        return Item([frame.cells[0], len(frame.cells), frame.copies, count, hr, held], fired,
                     ready_when)
 
     def chain_item(self, frame):

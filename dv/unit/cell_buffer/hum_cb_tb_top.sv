@@ -49,6 +49,7 @@ module hum_cb_tb_top
     input  logic [ COPY_W-1:0] copy_copies,
     input  logic [ COPY_W-1:0] copy_count,
     input  logic               copy_hr,
+    input  logic               copy_held,
     output logic               copy_rsp_valid,
     output logic               copy_rsp_last,
     output logic               copy_rsp_hr,
@@ -64,7 +65,9 @@ module hum_cb_tb_top
 
     output logic [COUNT_W-1:0] free_cells,
     output logic [COUNT_W-1:0] reserved_cells,
-    output logic [COUNT_W-1:0] reclaim_backlog
+    output logic [COUNT_W-1:0] reclaim_backlog,
+    output logic [COUNT_W-1:0] reclaim_held,
+    output logic               rcl_last_held_done
 );
 
   cb_wr_t       wr;
@@ -89,6 +92,7 @@ module hum_cb_tb_top
   assign copy.copies   = copy_copies;
   assign copy.count    = copy_count;
   assign copy.hr       = copy_hr;
+  assign copy.held     = copy_held;
   assign rcl_in.head   = rcl_in_head;
   assign rcl_in.ncells = rcl_in_ncells;
   assign rcl_rd.head   = rcl_rd_head;
@@ -141,12 +145,11 @@ module hum_cb_tb_top
       /* verilator lint_off PINCONNECTEMPTY */
       .rcl_held_done  (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .rcl_last_held_done(rcl_last_held_done),
       .free_cells     (free_cells),
       .reserved_cells (reserved_cells),
       .reclaim_backlog(reclaim_backlog),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .reclaim_held   ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .reclaim_held   (reclaim_held)
   );
 
   // OWNERSHIP CHECK

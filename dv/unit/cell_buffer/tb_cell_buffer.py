@@ -316,6 +316,53 @@ async def copy_groups(dut):
 
 
 @cocotb.test()
+async def held_last_chains(dut):
+    """A copy end marked held that completes its frame's count sends the chain to the walker
+    as held: its cells count in reclaim_held, and rcl_last_held_done pulses as the walker
+    frees the last cell, once per such frame and in count order. A held end that does not
+    complete the count, and a last end that is not held, report nothing."""
+    bench = Bench(dut, CELLS, BANKS, seed_of(8))
+    await bench.start()
+    reader = Reader(bench)
+    bench.agents = [reader]
+    # (copies, [(count, held)]) in the order the ends are counted
+    cases = [(2, [(1, 0), (1, 1)]), (2, [(1, 1), (1, 0)]), (3, [(1, 1), (2, 1)]),
+             (3, [(3, 1)]), (2, [(1, 1), (1, 1)]), (4, [(1, 0), (1, 0), (1, 0), (1, 0)])]
+    want = 0
+    for copies, ends in cases:
+        frame = (await write_frames(bench, [bench.rng.randint(2, MAX_CELLS)]))[0]
+        frame.copies = copies
+        for count, held in ends:
+            bench.copy.push(bench.copy_item(frame, count=count, held=held))
+        want += ends[-1][1]
+        pulses = 0
+        idle = 0
+        for _ in range(200):
+            await bench.step()
+            held_cells = bench.get("reclaim_held")
+            if held_cells > bench.get("reclaim_backlog"):
+                bench.fail(f"reclaim_held {held_cells} above the backlog")
+            if not ends[-1][1] and held_cells:
+                bench.fail(f"reclaim_held {held_cells} with no held chain")
+            if bench.get("rcl_last_held_done"):
+                pulses += 1
+                if bench.get("reclaim_backlog") != 1 or held_cells != 1:
+                    bench.fail(f"rcl_last_held_done with {bench.get('reclaim_backlog')} cells "
+                               f"of the chain left, {held_cells} of them held")
+            busy = bench.copy.busy() or bench.expect_copy or bench.get("reclaim_backlog")
+            idle = 0 if busy else idle + 1
+            if idle == 4:
+                break
+        if pulses != ends[-1][1]:
+            bench.fail(f"{pulses} held last chains reported for ends {ends}")
+        bench.quiet_check()
+    if bench.get("free_cells") != CELLS:
+        bench.fail("cells lost")
+    dut._log.info("held last chains: %d cases, %d reported", len(cases), want)
+    raise_errors(bench)
+
+
+@cocotb.test()
 async def throughput(dut):
     """Writes and reads offered every cycle with unicast frames."""
     bench = Bench(dut, CELLS, BANKS, seed_of(5))

@@ -63,6 +63,7 @@ module hum_re_tb
     output logic [ COPY_W-1:0] copy_copies,
     output logic [ COPY_W-1:0] copy_count,
     output logic               copy_hr,
+    output logic               copy_held,
     input  logic               copy_rsp_valid,
     input  logic               copy_rsp_last,
     input  logic               copy_rsp_hr,
@@ -81,6 +82,7 @@ module hum_re_tb
     output logic [NCELL_W-1:0] rcl_ncells,
     output logic               rcl_held,
     input  logic               rcl_held_done,
+    input  logic               rcl_last_held_done,
     output logic [  CNT_W-1:0] reclaim_cells,
 
     // ACCOUNTS
@@ -151,7 +153,8 @@ module hum_re_tb
         ncells: adm_end_ncells,
         copies: adm_end_copies,
         count: adm_end_count,
-        hr: adm_end_hr
+        hr: adm_end_hr,
+        held: 1'b0
     };
     adm_end_rec = '{
         port: adm_end_port,
@@ -172,6 +175,7 @@ module hum_re_tb
   assign copy_copies = copy.copies;
   assign copy_count  = copy.count;
   assign copy_hr     = copy.hr;
+  assign copy_held   = copy.held;
   assign rcl_head    = rcl.head;
   assign rcl_ncells  = rcl.ncells;
   assign rel_func    = rel.func;
@@ -234,6 +238,7 @@ module hum_re_tb
       .rcl_rd            (rcl),
       .rcl_rd_held       (rcl_held),
       .rcl_held_done     (rcl_held_done),
+      .rcl_last_held_done(rcl_last_held_done),
       .rel_valid         (rel_valid),
       .rel               (rel),
       .hr_rel_valid      (hr_valid),

@@ -194,6 +194,12 @@ class Bench:
         self.held_walk = deque()
         self.done_pending = 0  # freed held chains not yet reported
         self.held_done_cycles = []  # cycles the walker reported a held chain freed
+        # Replicated frames whose last copy end was a discard that keeps its charge, with
+        # their chains at the walker and not yet reported freed, oldest first
+        self.last_held = deque()
+        self.last_stop = False  # the walker frees no such chain
+        self.last_done_cycles = []
+        self.rel_cycles = {}  # release key -> cycles of its releases
         self.flush_wait = 0  # offers a flush has waited behind frames
         self.walker = None  # chains queued in the reclaim walker model, None for random
         self.walker_left = 0  # cells of the chain being walked
@@ -263,22 +269,29 @@ class Bench:
         self.frames_left -= 1
         return True
 
-    def add_flushes(self, count, length, func, pool=0, hr_frame=False):
-        """Unicast frames of one queue that a flush returns, offered behind the frames
-        granted to the hosts."""
+    def add_flushes(self, count, length, func, pool=0, hr_frame=False, copies=1):
+        """Frames of one queue that a flush returns, offered behind the frames granted to
+        the hosts. Every copy of a replicated frame is flushed from that queue."""
         for _ in range(count):
-            frame = Frame(self.uid, length, self.cb.alloc(cells_of(length)),
-                          self.rng.randrange(CLASSES), 0, pool, hr_frame, False, 1)
-            self.uid += 1
-            for ptr in frame.cells:
-                self.cb.owner[ptr] = frame
-            frame.data = [self.cb.data[ptr] for ptr in frame.cells]
-            pd = Pd(frame, self.rng.randrange(HOSTS), func, True)
-            self.unicast_pd[frame] = pd
-            self.expect_rel[pd.rel_key()] += 1
+            frame = self.add_frame(length, pool, hr_frame, copies)
+            for _ in range(copies):
+                pd = Pd(frame, self.rng.randrange(HOSTS), func, True)
+                if copies == 1:
+                    self.unicast_pd[frame] = pd
+                self.expect_rel[pd.rel_key()] += 1
+                self.flushes.append(pd)
             if hr_frame:
                 self.expect_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
-            self.flushes.append(pd)
+
+    def add_frame(self, length, pool, hr_frame, copies, tclass=None):
+        frame = Frame(self.uid, length, self.cb.alloc(cells_of(length)),
+                      self.rng.randrange(CLASSES) if tclass is None else tclass, 0, pool,
+                      hr_frame, False, copies)
+        self.uid += 1
+        for ptr in frame.cells:
+            self.cb.owner[ptr] = frame
+        frame.data = [self.cb.data[ptr] for ptr in frame.cells]
+        return frame
 
     def choose_pd(self, flush_ok):
         """The queue manager reads a flushed PD only while the read engine has room."""
@@ -391,6 +404,13 @@ class Bench:
                 and self.rng.random() < self.side_ready_prob):
             self.done_pending = 1
         dut.rcl_held_done.value = int(self.done_pending > 0)
+        # the walker takes a chain of a last end no earlier than the cycle after its count
+        last_done = (self.last_held and self.last_held[0][0] < self.cycle and not self.last_stop
+                     and self.rng.random() < self.side_ready_prob)
+        dut.rcl_last_held_done.value = int(bool(last_done))
+        if last_done:
+            self.last_held.popleft()
+            self.last_done_cycles.append(self.cycle)
         ready = 0
         for h in range(HOSTS):
             if self.rng.random() < self.ready_prob[h]:
@@ -464,6 +484,7 @@ class Bench:
             head = v(dut.copy_head)
             frame = self.cb.owner.get(head)
             last = False
+            held_end = False
             if frame is None or frame.cells[0] != head:
                 self.errors.append(f"copy end for {head}, not an allocated head")
             else:
@@ -480,6 +501,9 @@ class Bench:
                 last = frame.count == 0
                 if frame.count < 0:
                     self.errors.append(f"frame {frame.uid}: copy counted past zero")
+                if v(dut.copy_held) and frame.pool == POOL_SHARED:
+                    self.errors.append(f"copy end for {head} keeps a SHARED charge")
+                held_end = last and v(dut.copy_held)
                 if last:
                     self.cb.release_chain(frame, "copy count")
                     frame.freed = True
@@ -488,6 +512,8 @@ class Bench:
             when = self.cycle + COPY_LAT
             if self.copy_rsp:
                 when = max(when, self.copy_rsp[-1][0] + 1)
+            if frame is not None and held_end:
+                self.last_held.append((when, frame))
             self.copy_rsp.append((when, last, last and frame is not None and frame.hr_seen))
 
         # Every chain still owed to the walker has left its accounts, so the reclaim
@@ -553,6 +579,7 @@ class Bench:
             key = (v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port), v(dut.rel_pool),
                    v(dut.rel_ncells))
             self.got_rel[key] += 1
+            self.rel_cycles.setdefault(key, []).append(self.cycle)
             if self.got_rel[key] > self.due_rel[key] and not self.early_release(key):
                 self.errors.append(f"cycle {self.cycle}: release {key} before its copy left")
         events = v(dut.link_discard_valid)
@@ -784,7 +811,7 @@ async def reset(dut):
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
                  "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "link_drop",
-                 "inflight_func", "rcl_held_done"):
+                 "inflight_func", "rcl_held_done", "rcl_last_held_done"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -831,6 +858,7 @@ async def run_bench(bench, limit, window=None):
         f"link discard events {dict(+bench.got_link)}, model {dict(+bench.expect_link)}"
     assert not +bench.early, f"accounts released for chains never returned: {+bench.early}"
     assert not bench.held_walk, f"{len(bench.held_walk)} held chains never reported freed"
+    assert not bench.last_held, f"{len(bench.last_held)} held last chains never reported freed"
     reclaim = int(bench.dut.reclaim_cells.value)
     assert reclaim == 0, f"reclaim count {reclaim} with every chain returned"
     return bench.cycle
@@ -1281,3 +1309,66 @@ async def held_discards_wait_for_walker(dut):
     bench.walker_stop = False
     await run_bench(bench, 20000)
     assert len(bench.held_done_cycles) == 3, f"{len(bench.held_done_cycles)} held chains freed"
+
+
+@cocotb.test()
+async def replicated_last_discard_waits_for_walker(dut):
+    """Both copies of a replicated MIN frame and of a replicated SHARED frame are flushed,
+    with the walker holding every chain of a last copy end. The first MIN discard releases
+    its charge once its count answers, because the other copy still covers the cells. The
+    second one drops the last hold, so its charge goes back only after the walker reports
+    the chain freed. Both SHARED discards release at once."""
+    await reset(dut)
+    bench = make(dut, 41, frames=0)
+    bench.last_stop = True
+    f = 3
+    bench.add_flushes(1, 9216, f, pool=0, copies=2)
+    bench.add_flushes(1, 2000, f, pool=POOL_SHARED, copies=2)
+    await step_bench(bench, 400)
+    shared = sum(n for k, n in bench.got_rel.items() if k[3] == POOL_SHARED)
+    held_rel = sum(n for k, n in bench.got_rel.items() if k[3] != POOL_SHARED)
+    dut._log.info("walker stopped: %d SHARED and %d MIN releases, %d held last chains out",
+                  shared, held_rel, len(bench.last_held))
+    assert not bench.flushes, "setup: flushes not taken"
+    assert shared == 2, f"{shared} SHARED releases of two discarded copies"
+    assert held_rel == 1, (f"{held_rel} MIN releases with the frame's last chain at the walker, "
+                           "one expected")
+    assert len(bench.last_held) == 1, f"{len(bench.last_held)} held last chains at the walker"
+    bench.last_stop = False
+    await run_bench(bench, 20000)
+    key = next(k for k in bench.got_rel if k[3] != POOL_SHARED)
+    assert len(bench.last_done_cycles) == 1
+    assert bench.rel_cycles[key][1] > bench.last_done_cycles[0], (
+        f"last MIN release at cycle {bench.rel_cycles[key][1]}, chain freed at "
+        f"{bench.last_done_cycles[0]}")
+
+
+@cocotb.test()
+async def replicated_discard_behind_stalled_copy(dut):
+    """A 72-cell MIN frame is copied to a function on host 1 and to F. Host 1 stops while
+    it reads its copy, and F's copy is then flushed. F's charge goes back while host 1
+    stays stopped, because host 1's copy still holds the frame, so an FLR of F never waits
+    for another host's stall."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, 42, frames=0, ready_prob=ready)
+    f = 2
+    g = FUNCS_PER_HOST + 2
+    frame = bench.add_frame(9216, 0, False, 2)
+    read = Pd(frame, 1, g, False)
+    bench.pending.append(read)
+    bench.expect_rel[read.rel_key()] += 1
+    await step_bench(bench, 200)
+    assert read.started and not read.read_end, "setup: host 1 is not stopped mid-frame"
+    flushed = Pd(frame, 0, f, True)
+    bench.expect_rel[flushed.rel_key()] += 1
+    bench.flushes.append(flushed)
+    await step_bench(bench, 300)
+    assert not bench.flushes, "setup: the flush was not taken"
+    got = bench.got_rel[flushed.rel_key()]
+    dut._log.info("F's copy flushed behind a stopped copy on host 1: %d releases of F", got)
+    assert bench.beats[1] == 0 and not read.read_end, "setup: host 1 went on"
+    assert got == 1, "F's charge waits for host 1, whose copy still holds the frame"
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
