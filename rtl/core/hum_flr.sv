@@ -309,30 +309,28 @@ module hum_flr
   end
 
   // RX FLUSH ARBITER
-  // The queue manager runs one flush at a time. The watchdog and the passes take
-  // turns. An offer stays for a window of RX_OFFER_WINDOW cycles, the longest the
-  // queue manager takes to accept a steady offer while no other flush runs, and
-  // then the turn passes even if it was refused. A take also passes the turn, so
-  // each requester waits for at most one flush of the other one and two windows.
-  // A pass flush yields to a waiting watchdog flush after its next PD, and its
-  // queue is offered again once the watchdog's flush has been taken.
-  localparam int unsigned RX_OFFER_WINDOW = CFG.hosts + 2;
-  localparam int unsigned WINDOW_W = $clog2(RX_OFFER_WINDOW);
+  // The queue manager runs one flush at a time. When both requesters wait, the one
+  // that did not own the last flush is offered, and an offer stays on the port until
+  // it is taken, so each requester waits for at most one flush of the other. A pass
+  // flush yields to a waiting watchdog flush after its next PD, and its queue is
+  // offered again once the watchdog's flush has been taken.
+  localparam int unsigned RX_OFFER_WINDOW = CFG.hosts + 2;  // queue manager take bound
 
-  logic                rx_outstanding_q;  // a flush was taken and its done has not come
-  logic                rx_owner_wd_q;  // the outstanding flush is the watchdog's
-  logic                rx_prefer_wd_q;
-  logic [WINDOW_W-1:0] rx_window_q;  // refused offers in the current window
-  logic                rx_free;
-  logic                offer_wd;
-  logic                offer_pass;
-  logic                rx_fire;
-  logic                window_end;
+  logic rx_outstanding_q;  // a flush was taken and its done has not come
+  logic rx_owner_wd_q;  // the outstanding or last flush is the watchdog's
+  logic rx_hold_q;  // an offer is on the port and not yet taken
+  logic rx_hold_wd_q;  // the held offer is the watchdog's
+  logic rx_free;
+  logic turn_wd;
+  logic offer_wd;
+  logic offer_pass;
+  logic rx_fire;
 
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
   assign rx_flush_yield = wd_flush_valid && rx_outstanding_q && !rx_owner_wd_q;
   assign rx_req_yielded = rx_flush_done_valid && rx_flush_done_more && !rx_owner_wd_q;
-  assign offer_wd = rx_free && wd_flush_valid && (!rx_req_valid || rx_prefer_wd_q);
+  assign turn_wd = rx_hold_q ? rx_hold_wd_q : (!rx_req_valid || !rx_owner_wd_q);
+  assign offer_wd = rx_free && wd_flush_valid && turn_wd;
   assign offer_pass = rx_free && rx_req_valid && !offer_wd;
 
   assign rx_flush_valid = offer_wd || offer_pass;
@@ -340,26 +338,20 @@ module hum_flr
   assign rx_fire = rx_flush_valid && rx_flush_ready;
   assign wd_flush_ready = offer_wd && rx_flush_ready;
   assign rx_req_ready = offer_pass && rx_flush_ready;
-  assign window_end = rx_flush_valid && !rx_flush_ready
-      && (32'(rx_window_q) == RX_OFFER_WINDOW - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_outstanding_q <= 1'b0;
       rx_owner_wd_q    <= 1'b0;
-      rx_prefer_wd_q   <= 1'b0;
-      rx_window_q      <= '0;
+      rx_hold_q        <= 1'b0;
+      rx_hold_wd_q     <= 1'b0;
       rx_resume_q      <= 1'b0;
     end else begin
       if (wd_flush_ready || !wd_flush_valid) rx_resume_q <= 1'b0;
       else if (rx_req_yielded) rx_resume_q <= 1'b1;
 
-      // The requester on offer keeps the turn through its window.
-      if (rx_fire || window_end) rx_prefer_wd_q <= !offer_wd;
-      else if (rx_flush_valid) rx_prefer_wd_q <= offer_wd;
-
-      if (rx_fire || window_end || !rx_flush_valid) rx_window_q <= '0;
-      else rx_window_q <= rx_window_q + 1'b1;
+      rx_hold_q <= rx_flush_valid && !rx_flush_ready;
+      if (rx_flush_valid) rx_hold_wd_q <= offer_wd;
 
       if (rx_fire) begin
         rx_outstanding_q <= 1'b1;
@@ -407,47 +399,61 @@ module hum_flr
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> ((32'(start_func) < FUNCS) && !active_q[IDX_W'(start_func)]));
 
-  // Each RX requester is taken within two offer windows of free port and one
-  // flush of the other requester, counted from its first offer to its take. The
-  // watchdog waits for a pass flush only until that flush yields, which takes the
-  // queue manager one PD read. The first PD of a flush waits for the release path's
-  // room, which returns once the reclaim walker has freed at most four maximum
-  // chains, and then for at most 16 cycles of the PD read port.
+  // Each RX requester is taken after at most one flush of the other requester, the one
+  // running at its first offer or one taken during the wait, and two take bounds of free
+  // port. The watchdog waits for a pass flush only until that flush yields, which takes
+  // the queue manager one PD read. The first PD of a flush waits for the release path's
+  // room, which returns once the reclaim walker has freed at most four maximum chains,
+  // and then for at most 16 cycles of the PD read port.
   localparam int unsigned RX_FREE_WAIT_MAX = 2 * RX_OFFER_WINDOW;
   localparam int unsigned RX_YIELD_MAX = 4 * MAX_FRAME_CELLS + 24;
   localparam int unsigned YIELD_W = $clog2(RX_YIELD_MAX + 1);
+  localparam int unsigned WINDOW_W = $clog2(RX_FREE_WAIT_MAX + 1);
 
-  logic [WINDOW_W+1:0] wd_free_wait;  // free-port cycles since the watchdog's first offer
-  logic [WINDOW_W+1:0] pass_free_wait;
+  logic [WINDOW_W-1:0] wd_free_wait;  // free-port cycles since the watchdog's first offer
+  logic [WINDOW_W-1:0] pass_free_wait;
   logic [ YIELD_W-1:0] wd_busy_wait;  // cycles behind a pass flush since then
-  logic [         1:0] wd_other_takes;  // FLR flushes taken since then
-  logic [         1:0] pass_other_takes;
+  logic [         1:0] wd_other;  // pass flushes running at the first offer or taken since
+  logic [         1:0] pass_other;
+  logic                wd_waiting;
+  logic                pass_waiting;
+  logic [         1:0] wd_other_next;
+  logic [         1:0] pass_other_next;
+
+  // A requester that rises behind a running flush of the other one counts it
+  assign wd_other_next = wd_waiting ? wd_other :
+      2'(rx_outstanding_q && !rx_owner_wd_q && !rx_flush_done_valid);
+  assign pass_other_next = pass_waiting ? pass_other :
+      2'(rx_outstanding_q && rx_owner_wd_q && !rx_flush_done_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wd_free_wait     <= '0;
-      pass_free_wait   <= '0;
-      wd_busy_wait     <= '0;
-      wd_other_takes   <= '0;
-      pass_other_takes <= '0;
+      wd_waiting     <= 1'b0;
+      pass_waiting   <= 1'b0;
+      wd_free_wait   <= '0;
+      pass_free_wait <= '0;
+      wd_busy_wait   <= '0;
+      wd_other       <= '0;
+      pass_other     <= '0;
     end else begin
+      wd_waiting <= wd_flush_valid && !wd_flush_ready;
       if (!wd_flush_valid || wd_flush_ready) begin
-        wd_free_wait   <= '0;
-        wd_busy_wait   <= '0;
-        wd_other_takes <= '0;
+        wd_free_wait <= '0;
+        wd_busy_wait <= '0;
+        wd_other     <= '0;
       end else begin
         if (rx_free && (wd_free_wait != '1)) wd_free_wait <= wd_free_wait + 1'b1;
         if (!rx_free && (wd_busy_wait != '1)) wd_busy_wait <= wd_busy_wait + 1'b1;
-        if (rx_req_ready && (wd_other_takes != '1)) wd_other_takes <= wd_other_takes + 1'b1;
+        wd_other <= (wd_other_next != '1) ? wd_other_next + 2'(rx_req_ready) : wd_other_next;
       end
+      pass_waiting <= rx_req_valid && !rx_req_ready;
       if (!rx_req_valid || rx_req_ready) begin
-        pass_free_wait   <= '0;
-        pass_other_takes <= '0;
+        pass_free_wait <= '0;
+        pass_other     <= '0;
       end else begin
         if (rx_free && (pass_free_wait != '1)) pass_free_wait <= pass_free_wait + 1'b1;
-        if (wd_flush_ready && (pass_other_takes != '1)) begin
-          pass_other_takes <= pass_other_takes + 1'b1;
-        end
+        pass_other <= (pass_other_next != '1) ? pass_other_next + 2'(wd_flush_ready) :
+            pass_other_next;
       end
     end
   end
@@ -455,24 +461,25 @@ module hum_flr
   a_wd_flush_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       (32'(wd_free_wait) < RX_FREE_WAIT_MAX) && (32'(wd_busy_wait) <= RX_YIELD_MAX)
-      && (wd_other_takes <= 2'd1));
+      && (wd_other <= 2'd1));
 
   a_pass_flush_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(pass_free_wait) < RX_FREE_WAIT_MAX) && (pass_other_takes <= 2'd1));
+      (32'(pass_free_wait) < RX_FREE_WAIT_MAX) && (pass_other <= 2'd1));
 
-  // A refused offer keeps its window, and then steps aside for the other requester
-  a_rx_offer_window :
+  // An offer stays on the port until it is taken
+  a_rx_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (offer_pass && !rx_flush_ready && !window_end) |=> (!rx_free || offer_pass));
+      (rx_flush_valid && !rx_flush_ready) |=> (rx_flush_valid && $stable(
+      rx_flush_qid
+  ) && (offer_wd == $past(
+      offer_wd
+  ))));
 
-  a_rx_offer_turns :
+  // With both waiting, the requester that did not own the last flush is taken next
+  a_rx_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (offer_pass && window_end) |=> (!(rx_free && wd_flush_valid) || offer_wd));
-
-  a_rx_offer_turns_wd :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (offer_wd && window_end) |=> (!(rx_free && rx_req_valid) || offer_pass));
+      (rx_fire && wd_flush_valid && rx_req_valid && !rx_hold_q) |-> (offer_wd == !rx_owner_wd_q));
 
   // A yielded pass flush hands the port to the watchdog, and its queue comes back
   a_rx_yield_to_wd :
@@ -485,8 +492,9 @@ module hum_flr
   c_rx_yield :
   cover property (@(posedge clk) disable iff (!rst_n) rx_req_yielded && wd_flush_ready);
 
-  c_rx_window_end :
-  cover property (@(posedge clk) disable iff (!rst_n) window_end && wd_flush_valid && rx_req_valid);
+  c_rx_turn_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rx_hold_q && wd_flush_valid && rx_req_valid && !rx_flush_ready);
 
   a_tx_flush_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

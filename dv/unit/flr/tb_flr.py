@@ -57,6 +57,7 @@ class QueueManager:
         self.take_limit = None  # offers of one queue refused at most this often in a row
         self.refused = 0
         self.refused_qid = None
+        self.refuse = None  # (first, last) cycle in which every offer is refused
 
     def drive(self, cycle):
         if self.busy and self.next_commit is not None and self.done_at is None:
@@ -75,6 +76,8 @@ class QueueManager:
         free = not self.busy or self.done_now
         ready = free and (self.rng.random() < self.ready_p
                           or (self.take_limit is not None and self.refused >= self.take_limit))
+        if self.refuse is not None and self.refuse[0] <= cycle <= self.refuse[1]:
+            ready = False
         return ready, self.done_now, self.qid
 
     def offered(self, valid, ready, qid):
@@ -142,7 +145,9 @@ class Bench:
         self.rx.refused_qid = None
         self.wd_free_wait = 0  # free-port cycles since the watchdog's first offer
         self.wd_busy_wait = 0  # cycles behind a flush since then
-        self.wd_other_takes = 0  # FLR flushes taken since then
+        self.wd_other_takes = 0  # FLR flushes running at the first offer or taken since then
+        self.wd_waiting = False
+        self.takes = []  # (cycle, queue, watchdog's) of every RX flush taken
         self.wd_worst = (0, 0)
         self.wd_waits = []  # (free, busy) cycles of each watchdog flush taken
         self.rx.pds = {}
@@ -262,6 +267,10 @@ class Bench:
         # and at most one FLR flush taken in between
         # and at most YIELD_MAX cycles behind it
         if self.wd_valid:
+            if not self.wd_waiting:
+                # an FLR flush running when the watchdog asks counts as one it waits for
+                self.wd_waiting = True
+                self.wd_other_takes = int(self.rx.busy and not self.rx.owner_wd and not rx_done)
             self.wd_free_wait += int(rx_free)
             self.wd_busy_wait += int(not rx_free)
             self.wd_other_takes += int(rx_valid and rx_ready and not wd_ready)
@@ -277,6 +286,7 @@ class Bench:
             self.wd_free_wait = 0
             self.wd_busy_wait = 0
             self.wd_other_takes = 0
+            self.wd_waiting = False
         if rx_done:
             owner_wd = self.rx.owner_wd
             if owner_wd:
@@ -304,6 +314,7 @@ class Bench:
         if rx_valid and rx_ready:
             self.rx.taken(cycle, rx_qid)
             self.rx.owner_wd = bool(wd_ready)
+            self.takes.append((cycle, rx_qid, bool(wd_ready)))
             if wd_ready:
                 self.wd_valid = False
                 self.wd_outstanding = True
@@ -570,6 +581,50 @@ async def test_flush_windows(dut):
     assert not short, f"offers broken off before the queue manager took them: {short[:5]}"
     dut._log.info("watchdog flushes %d, worst wait %d free cycles and %d FLR flushes",
                   bench.wd_taken, *bench.wd_worst)
+
+
+@cocotb.test()
+async def test_flush_turns(dut):
+    """An FLR flush F1 runs when the watchdog asks for a flush. F1 ends without yielding, the
+    queue manager refuses every offer for a whole take bound (OFFER_WINDOW cycles) from the
+    cycle of F1's done, and the FLR's next queue F2 is ready behind. The watchdog owned no
+    flush since F1, so it is taken next, and it waits for F1 only."""
+    func = 8
+    bench = Bench(dut, 13)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 200
+    bench.rx.ready_p = 1.0
+    bench.rx.max_delay = 30
+    bench.requests = [func]
+    for _ in range(2):
+        # an FLR flush with another queue of the pass behind it and some cycles left
+        for _ in range(2 * SWEEP_CYCLES):
+            rx = bench.rx
+            if (rx.busy and not rx.owner_wd and rx.done_at is not None
+                    and rx.done_at > bench.cycle + 4 and rx.qid % CLASSES < CLASSES - 1):
+                break
+            await bench.run(1)
+        else:
+            raise AssertionError("setup: no FLR flush with a queue behind it")
+        # F1 runs: the watchdog asks, and every offer from F1's done is refused for a window
+        f1 = bench.rx.qid
+        done_at = bench.rx.done_at
+        bench.rx.refuse = (done_at, done_at + OFFER_WINDOW - 1)
+        taken = bench.wd_taken
+        bench.wd_valid = True
+        bench.wd_qid = (func + 1) * CLASSES
+        mark = len(bench.takes)
+        while bench.wd_taken == taken:
+            await bench.run(1)
+        between = [q for _, q, wd in bench.takes[mark:] if not wd]
+        assert not between, (f"FLR flush of queue {between[0]} taken after F1 of queue {f1} "
+                             "while the watchdog waited")
+        dut._log.info("watchdog taken %d cycles after F1's done, behind F1 only",
+                      bench.cycle - done_at)
+        bench.rx.refuse = None
+        await bench.run(60)
+    await bench.run_until_idle(4 * SWEEP_CYCLES)
+    assert [f for f, *_ in bench.completed] == [func]
 
 
 @cocotb.test()
