@@ -565,14 +565,21 @@ room. ``S`` is the ``SHARED_SIZE`` register.
 pool, or one that holds a headroom charge, keeps its accounts and its headroom
 charge until the reclaim walker has freed the last cell of its chain. Its room
 therefore never reopens ahead of its cells, and XOFF of its pair stays up
-meanwhile. Other discards release their accounts as soon as the read engine
-takes them, while their chains can wait behind several maximum frames in the
-read engine and the walker.
+meanwhile. A discarded or flushed copy of a replicated frame releases its
+accounts once the cell buffer has counted its end, if another copy still
+holds the frame, because that copy covers the cells. The discard that drops
+the frame's last hold keeps its accounts until the walker has freed the chain
+if it is in the MIN or HEADROOM pool, as a unicast MIN discard does. An FLR
+therefore never waits for a copy of its frame on another host. Other discards
+release their accounts as soon as the read engine takes them, while their
+chains can wait behind several maximum frames in the read engine and the
+walker.
 
 ``reclaim`` counts the cells that have left the accounts but are not yet back
 in the free cells. These are the chains of discarded or flushed unicast copies
-from the SHARED pool, of replicated frames whose last copy ended and of frames
-dropped at the end of their arrival. Each is counted from no later than the
+from the SHARED pool, of replicated frames whose last copy was read, refused or
+discarded from the SHARED pool, and of frames dropped at the end of their
+arrival. Each is counted from no later than the
 release of its accounts until the walker frees each cell. Without the count,
 lossy copies in the SHARED pool could take cells that the rule keeps for the
 other pools whenever arrivals outpace the walker, and a lossless copy could
@@ -588,8 +595,7 @@ as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
 chain is freed.
 
 An early headroom return reopens the pair's headroom before the cells are
-free, and a replicated copy discarded from the MIN pool releases it when the
-copy is taken, even if it is the last copy. Where SHARED has room left, the
+free. Where SHARED has room left, the
 counts take it from SHARED and the rule holds. Cells beyond SHARED's room are
 not counted against any other pool, so a function is never refused within its
 MIN, and a lossless replicated frame never at ``REP_CELLS``, because another
@@ -1637,10 +1643,11 @@ RX and 4 on TX in the large build, 4 and 3 in the small), whatever its links
 are doing, because every grant of the flushed queue gives the queue up in the
 cycle after the offer.
 
-The watchdog and the FLR passes take turns on the shared RX flush port. An
-offer stays on the port for ``hosts + 2`` cycles (the RX queue manager's
-take bound) or until it is taken, and the turn then passes to the other
-requester. Counted from a requester's first offer to its take, each requester
+The watchdog and the FLR passes take turns on the shared RX flush port. When
+both wait, the port is offered to the requester that did not own the last
+flush, and an offer stays on the port, with its queue unchanged, until it is
+taken. The turns therefore alternate after every flush for as long as both
+wait. Counted from a requester's first offer to its take, each requester
 waits for at most:
 
 * ``2 * (hosts + 2) - 1`` cycles in which no flush runs (11 in the large

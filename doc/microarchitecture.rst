@@ -304,12 +304,19 @@ Read engine and cell buffer
   from the MIN pool or with a headroom charge).
 
 ``rcl_held_done`` (pulse, cell buffer to release unit)
-  The walker freed the last cell of a held chain. Held chains are freed in the
-  order they were handed over.
+  The walker freed the last cell of a held chain from ``rcl_rd``. Held chains
+  are freed in the order they were handed over.
+
+``copy.held`` and ``rcl_last_held_done`` (pulse, cell buffer to release unit)
+  ``held`` is set on the copy end of a discarded replicated copy from the MIN
+  or HEADROOM pool. If that end completes the count, the chain enters the
+  walker's queue of last chains marked held, and the walker pulses
+  ``rcl_last_held_done`` when it frees its last cell. These chains are freed in
+  count order.
 
 ``reclaim_held`` (registered count, cell buffer output)
-  Cells of held chains in the walker's backlog, queued or being walked. It
-  falls with each freed cell of a held chain.
+  Cells of held chains in the walker's backlog, queued or being walked, from
+  both queues. It falls with each freed cell of a held chain.
 
 Schedulers and queue manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1648,20 +1655,21 @@ chose to wait rather than to purge the FIFO, because the grant at its head is
 on offer and the grant handshake does not let an offer be taken back.
 
 The RX flush port of the queue manager is shared with the watchdog. One flush
-is outstanding at a time. An offer stays for a window of ``hosts + 2``
-cycles, the longest the queue manager takes to accept a steady offer while no
-other flush runs, and the turn then passes to the other requester even if the
-offer was refused. A take passes the turn as well. The requester on offer
-keeps the turn through its window, so a request that rises meanwhile waits for
-the window to end. Each requester is therefore taken within two windows of
-free port (at most ``2 * (hosts + 2) - 1`` cycles) and one flush of the other,
-counted from its first offer. The offer used to alternate every cycle, which
-kept a refused flush from holding the port, but a grant of the first queue
-could start in the cycles the other queue was offered, so the queue manager's
-take bound did not hold and its assertion restarted at every change of the
-offer. ``a_wd_flush_bound`` and ``a_pass_flush_bound`` check the bound per
-requester, each as one clocked expression. A new flush can be taken in the
-cycle of the previous done.
+is outstanding at a time. When both requesters wait, the port is offered to
+the one that did not own the last flush, and an offer is held until the queue
+manager takes it, which it does within ``hosts + 2`` cycles while no other
+flush runs. A request that rises while the other one is on offer waits for
+that take. Each requester is therefore taken within two take bounds of free
+port (at most ``2 * (hosts + 2) - 1`` cycles) and one flush of the other,
+counted from its first offer, where a flush of the other that is running at
+the first offer counts as that one. An earlier form passed the turn at the end
+of a refused offer window. A watchdog flush then waited for the FLR flush
+running at its first offer and for the next FLR flush, which was taken after
+the watchdog's window was refused, and the same could repeat.
+``a_wd_flush_bound`` and ``a_pass_flush_bound`` check the bound per
+requester, each as one clocked expression, ``a_rx_offer_held`` that an offer
+is held and ``a_rx_turns`` the turn. A new flush can be taken in the cycle of
+the previous done.
 
 A pass flush yields to the watchdog. While the watchdog offers a flush and a
 pass flush is outstanding, ``hum_flr`` raises ``flush_yield`` to the queue
@@ -1832,9 +1840,10 @@ An event stage holds one read end or discard at a time and alternates between
 the two queues. A replicated event sends one copy end to the head cell's
 counter and waits in a pending queue for its response. A unicast read returns
 the frame's headroom. A unicast discard pushes its chain (head and cells) into
-the chain queue and its headroom into the headroom queue in one cycle. A
-discard of either kind puts its account release into a two-entry release
-queue as it leaves the stage.
+the chain queue and its headroom into the headroom queue in one cycle, and
+puts its account release into a two-entry release queue as it leaves the
+stage. A replicated discard carries its release in the pending queue to its
+copy count.
 
 **Chain queue.** Eight entries of head and cell count sit in front of the
 walker's ``rcl_rd`` port. A slot is taken when a PD with at most one copy
@@ -1871,6 +1880,20 @@ Replicated discards still wait in the event stage for the copy counter, whose
 room depends on the walker's queue of last chains, as replicated read ends
 always have.
 
+**Replicated discards.** A discarded replicated copy keeps its charge until
+its copy count answers. If the count is not complete, other copies still hold
+the frame and cover its cells, so the release goes to a four-entry queue and
+takes the release queue at once. A discard that completes the count from the
+MIN or HEADROOM pool has dropped the frame's last hold. Its copy end carries
+``held``, and its release waits in a second four-entry queue until
+``rcl_last_held_done`` reports the chain freed, as a held unicast discard does.
+A SHARED discard that completes the count releases at once, and its chain is
+then in the walker's backlog and counted in ``reclaim``. A discard offers its
+copy end only while the pending replicated discards and either queue together
+stay within four entries, so a count never waits for room. An FLR therefore
+never waits for another host's copy. Only the last hold waits, and only for
+the walker.
+
 **Held releases.** A unicast discard from the MIN pool or with a headroom
 charge pushes its chain with ``held`` set and its account and headroom
 releases into a 16-entry held queue, and sends nothing to the account port.
@@ -1879,15 +1902,12 @@ frees the chain's last cell. Chains reach the walker in queue order and leave
 it in that order, so each pulse completes the oldest held entry, and a count
 of completed entries lets the head go. A completed entry takes the release
 queue ahead of the event stage, with its headroom in the headroom queue in the
-same cycle, except while a replicated discard is in the event stage, because
-its copy end may already be offered against the room in the release queue.
-The chain queue and the walker hold at most 13 chains, so three entries are
+same cycle. Completed replicated releases come next, and the event stage
+last. The chain queue and the walker hold at most 13 chains, so three entries are
 left for releases waiting for the account port. The held queue sits beside the
 chain queue and adds no stage to the event path. The pool's room therefore
 reopens only after its cells are in the free count, and XOFF of the pair stays
-up meanwhile. Replicated discards are not held. A replicated copy discarded
-from the MIN pool releases at the event stage even when it is the frame's last
-copy.
+up meanwhile.
 
 **Walker.** ``hum_cb_reclaim`` queues chains from outside (ingress drops and
 ``rcl_rd``) in one four-entry queue and the chains of replicated frames whose
@@ -1902,9 +1922,7 @@ chains inside the walker, and ``reclaim_held`` the held part of it.
 ``shared_total`` in its SHARED test (see the interface specification,
 Admission). ``reclaim`` is the registered sum of three parts in ``hum_top``:
 
-* ``reclaim_cells`` of the release unit, the cells of the chain queue plus
-  those of replicated discards waiting in the pending queue for their copy
-  count,
+* ``reclaim_cells`` of the release unit, the cells of the chain queue,
 * the chain of a dropped frame at the ingress output (``rcl_in``), until the
   walker takes it,
 * ``reclaim_backlog - reclaim_held`` of the walker, which falls as each cell
@@ -1912,12 +1930,11 @@ Admission). ``reclaim`` is the registered sum of three parts in ``hum_top``:
 
 Held chains stay in their accounts and are counted in no part. The release unit
 raises its count in the cycle a unicast discard that is not held pushes its
-chain, which is the cycle its release enters the release queue, and a
-replicated discard's count in the cycle its copy end is taken. A chain moves
+chain, which is the cycle its release enters the release queue. A chain moves
 from one part to the next at one clock edge, so the sum neither drops nor
-doubles it. A pending replicated discard that was not the frame's last copy
-leaves the count when its copy count answers, and until then it holds SHARED
-back by cells that other copies still account for.
+doubles it. A replicated discard stays in its accounts until its count has
+answered, and a SHARED one that completed the count is by then in the walker's
+backlog.
 
 The sum costs one register stage. It reaches admission's stage 1 two cycles
 after the push, while the account release takes the release queue, the
@@ -1957,10 +1974,8 @@ Contracts added with FLR and statistics
 
 RX flush port
   ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
-  flush requests through to it, taking turns with its own. The turn passes at
-  every offer, taken or not, so the queue manager's ``flush_valid`` and
-  ``flush_qid`` can change before they are taken, and the queue manager makes
-  no assumption that they hold. ``flush_done`` goes
+  flush requests through to it, taking turns with its own. An offer holds
+  ``flush_valid`` and ``flush_qid`` until it is taken. ``flush_done`` goes
   to both, and each takes the dones of the queues it asked for. ``hum_flr``
   keeps at most one flush outstanding on each queue manager and routes the
   done to the requester of that flush, so a queue asked for by both is
