@@ -1155,6 +1155,31 @@ no cell was lost.
        is 0, well before the 8 ticks of recovery, and F admits and delivers
        again. Host 0 is then held again, and drop mode must not come back
        before 4 full ticks after the queue began to fill.
+   * - ``flr_flush_yields``
+     - small
+     - ``WDOG_TICK`` 512, ``WDOG_LIMIT`` 4. F holds 40 queued jumbo frames in
+       class 0, and its FLR starts 1,200 cycles after queue (W, 3) stalls
+       behind held host 0, so the FLR flush of (F, 0), which holds the port
+       until the release path holds the last 13 frames (about 1,940 cycles at
+       the walker's pace), is running when W's queue enters drop mode. The FLR
+       flush must yield, the watchdog's flush must be taken within one take
+       bound of the yield, the FLR must complete, and ``WDOG_END`` must follow
+       once host 0 reads.
+   * - ``flr_replicated_min_stalled``
+     - small
+     - A jumbo frame copied to F (host 0, MIN pool, no descriptors) and G
+       (host 1). Host 1 stops inside G's copy and F is reset. The FLR must be
+       done within the duration bound for one queued frame while host 1 stays
+       stopped, and G's copy then arrives whole.
+   * - ``flr_copy_in_flight``
+     - small
+     - A one-beat frame of lossless class 3 copied to F and G, where F's copy
+       takes the HEADROOM pool and so holds no account of F. F gets one
+       descriptor, and its FLR starts 2 cycles earlier in each of 10 rounds,
+       which moves the push of the copy into F's read context from before the
+       FLR start to after it, and then out (the copy flushed). Some round must
+       push the copy at or after the start, every FLR must complete, and no
+       copy may reach F after its FLR completed.
    * - ``flr_two_functions``
      - small
      - FLRs of F1 (host 0) and F2 (host 1) started back to back, both holding

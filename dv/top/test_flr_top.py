@@ -21,6 +21,7 @@ LARGE = ["flr_smoke", "reset_both_directions"]
 SMALL = ["flr_smoke", "flr_replicated_arrival", "flr_replicated_read", "flr_stalled_host",
          "flr_first_cycle", "flr_doorbells_fetches", "flr_token_debt", "flr_xoff", "flr_watchdog",
          "flr_two_functions", "flr_replication_queue", "flr_shares", "reset_both_directions",
+         "flr_replicated_min_stalled", "flr_flush_yields", "flr_copy_in_flight",
          "commit_under_load", "alpha_lowered_traffic"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).

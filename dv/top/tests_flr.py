@@ -478,6 +478,127 @@ async def flr_stalled_host(dut):
     await finish(tb)
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def flr_replicated_min_stalled(dut):
+    """A 72-cell frame is copied to F on host 0, in its MIN pool, and to G on host 1. Host 1
+    stops while it reads G's copy, with F's copy still queued for lack of descriptors, and F
+    is reset. G's copy still holds the frame, so F's flushed copy returns its MIN charge at
+    once, and the FLR completes within the duration rule while host 1 stays stopped. G's
+    copy then arrives whole, and every cell is free after."""
+    def setup(tb):
+        b = tb.b
+        tb.f, tb.g = b.funcs_of(0)[4], b.funcs_of(1)[4]
+        tb.cfg.min[tb.f] = 72
+        tb.cfg.min[tb.g] = 72
+    tb = await start(dut, 485, setup)
+    b = tb.b
+    f, g = tb.f, tb.g
+    tb.dma.desc_auto[f] = False
+    tb.open_credits([g], desc=64, pcie=8192)
+    tb.set_host_ready(1, 0)
+    rep = tb.make_frame([f, g], 0, 9216)
+    await tb.feed([rep])
+    await tb.ingress_idle(20000)
+    await tb.settle_copies(rep)
+    pools = {cp.func: cp.pool for cp in tb.frames[rep.fid][1] if cp.admitted}
+    expect(pools.get(f) == "min" and g in pools, f"setup: the model decides pools {pools}")
+    await stall_mid_frame(tb, 1)
+    run = await tb.flr_start(f)
+    bound = queued_bound(b, 1)
+    while tb.cycle - run.start <= bound + 16:
+        word = await tb.flr_status(f)
+        if word & FLR_DONE:
+            break
+    expect(word & FLR_DONE, f"FLR of function {f} still open {tb.cycle - run.start} cycles "
+           f"after its start, with only G's copy of its frame on stopped host 1")
+    expect(tb.sinks[1].active, "setup: host 1 finished G's copy during the FLR")
+    await flr_done(tb, f, bound=bound)
+    tb.set_host_ready(1, 1)
+    await tb.drain(100000)
+    expect(rep.fid in delivered_to(tb, g), "G's copy never arrived")
+    expect(not delivered_to(tb, f), f"function {f} in FLR received {delivered_to(tb, f)}")
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+async def watch_copy_push(tb, host, pushes, starts):
+    """Record the cycles in which the RX read engine pushes a PD into HOST's context and
+    those in which the FLR sequencer takes a start."""
+    engine = tb.dut.dut.u_rx_read_engine
+    flr = tb.dut.dut.u_flr
+    while True:
+        await RisingEdge(tb.dut.clk)
+        await ReadOnly()
+        if int(engine.push_valid.value) >> host & 1:
+            pushes.append(tb.cycle)
+        if int(flr.start_valid.value):
+            starts.append(tb.cycle)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def flr_copy_in_flight(dut):
+    """A one-cell frame of lossless class 3 is copied to F on host 0 and to G on host 1, and
+    F's copy takes the HEADROOM pool, so it holds no account of F. F then gets one
+    descriptor, and its FLR starts a little earlier in each round, which moves the queue
+    manager's dequeue of the copy across the FLR start and the copy across the window
+    between the queue manager and F's read context. Every FLR completes, F's copy is
+    delivered before the completion or discarded, and nothing of it reaches F after."""
+    def setup(tb):
+        b = tb.b
+        tb.f, tb.g = b.funcs_of(0)[3], b.funcs_of(1)[3]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.min[tb.f] = 0
+        tb.cfg.min[tb.g] = 0
+        tb.cfg.shared_size = 0
+    tb = await start(dut, 497, setup)
+    f, g = tb.f, tb.g
+    tb.dma.desc_auto[f] = False
+    tb.open_credits([g], desc=64, pcie=8192)
+    pushes, starts = [], []
+    watcher = cocotb.start_soon(watch_copy_push(tb, 0, pushes, starts))
+
+    async def copy_queued():
+        rep = tb.make_frame([f, g], LOSSLESS, 64)
+        await tb.feed([rep])
+        await tb.ingress_idle(20000)
+        await tb.settle_copies(rep)
+        await tb.wait_for(lambda: rep.fid in delivered_to(tb, g), 20000, "G's copy")
+        pools = {cp.func: cp.pool for cp in tb.frames[rep.fid][1] if cp.admitted}
+        expect(pools.get(f) == "headroom", f"setup: the model decides pools {pools}")
+        return rep
+
+    # latency from a descriptor to the push of the copy
+    rep = await copy_queued()
+    mark = len(pushes)
+    granted = tb.cycle
+    tb.dma.grant_desc(f, 1)
+    await tb.wait_for(lambda: len(pushes) > mark, 20000, "F's copy pushed")
+    latency = pushes[mark] - granted
+    await tb.drain(20000)
+    expect(rep.fid in delivered_to(tb, f), "setup: F's copy was not delivered")
+
+    rounds = []
+    for lead in range(latency + 4, max(latency - 16, 0), -2):
+        rep = await copy_queued()
+        mark, start_mark = len(pushes), len(starts)
+        tb.dma.grant_desc(f, 1)
+        await cycles(tb, lead)
+        await tb.flr_start(f)
+        await flr_done(tb, f)
+        expect(len(starts) == start_mark + 1, "setup: the FLR start was not seen")
+        pushed = pushes[mark] - starts[start_mark] if len(pushes) > mark else None
+        rounds.append((lead, pushed, rep.fid in delivered_to(tb, f)))
+        await tb.drain(20000)
+    watcher.cancel()
+    tb.log.info("descriptor to push %d cycles, rounds (wait, push after the FLR start, "
+                "delivered): %s", latency, rounds)
+    expect(any(p is not None and p >= 0 for _, p, _ in rounds),
+           "setup: no copy was pushed into its context at or after the FLR start")
+    expect(any(p is None for _, p, _ in rounds), "setup: every copy was pushed")
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
 # FIRST CYCLE AFTER AN FLR
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def flr_first_cycle(dut):
@@ -712,6 +833,85 @@ async def flr_watchdog(dut):
     await tb.drain(100000)
     tb.sb.forget_optional()
     tb.sb.loose_queues.discard(q)
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+async def count_yields(tb, seen, asks, takes):
+    """Record the cycles in which an FLR flush yields the RX flush port, those in which the
+    watchdog starts to ask for a flush and those in which its flush is taken."""
+    flr = tb.dut.dut.u_flr
+    asking = False
+    while True:
+        await RisingEdge(tb.dut.clk)
+        await ReadOnly()
+        if int(flr.rx_req_yielded.value):
+            seen.append(tb.cycle)
+        if int(flr.wd_flush_valid.value) and not asking:
+            asks.append(tb.cycle)
+        if int(flr.wd_flush_ready.value):
+            takes.append(tb.cycle)
+        asking = bool(int(flr.wd_flush_valid.value))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def flr_flush_yields(dut):
+    """F holds 40 queued jumbo frames in class 0. Its FLR flush keeps the RX flush port until
+    the release path holds the last 13 of them, about 1,940 cycles at the walker's pace.
+    Queue (W, 3) stalls behind held host 0 and enters watchdog drop mode while that flush
+    runs. The FLR flush yields after its next PD, the watchdog's flush is taken, and the FLR
+    then goes on and completes. The window is the FLR flush, started 1,200 cycles after W's
+    stall so that drop mode, 4 to 5 ticks of 512 cycles after the stall, falls inside it."""
+    def setup(tb):
+        b = tb.b
+        tb.f, tb.w = b.funcs_of(1)[6], b.funcs_of(0)[5]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.min[tb.f] = 40 * 72
+        tb.cfg.min[tb.w] = 200
+        tb.cfg.shared_size = 0
+    tb = await start(dut, 495, setup)
+    b = tb.b
+    f, w = tb.f, tb.w
+    tick = 512
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, WDOG_LIMIT)
+    await tb.regs.write(R.WDOG_RECOVERY, 8)
+    await tb.regs.commit()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+    tb.dma.desc_auto[f] = False
+    tb.open_credits([w], desc=64, pcie=8192)
+    await tb.feed([tb.make_frame([f], 0, 9216) for _ in range(40)])
+    await tb.ingress_idle(40000)
+    tb.set_host_ready(0, 0)
+    q = b.queue(w, LOSSLESS)
+    tb.sb.make_optional([q])
+    await tb.feed([tb.make_frame([w], LOSSLESS, 512) for _ in range(40)])
+    await tb.ingress_idle(20000)
+    stall = tb.cycle
+    yields, asks, takes = [], [], []
+    watcher = cocotb.start_soon(count_yields(tb, yields, asks, takes))
+    await cycles(tb, 1200)
+    run = await tb.flr_start(f)
+    fired = await int_seen(tb, R.INT_WDOG, 8 * tick, "WDOG with queue (W, 3) stalled")
+    tb.cfg.wdog_drop.add(q)
+    await flr_done(tb, f)
+    watcher.cancel()
+    tb.log.info("W stalled from cycle %d, FLR start at %d, watchdog asks at %s, FLR flush "
+                "yields at %s, watchdog flushes taken at %s, drop mode seen at %d", stall,
+                run.start, asks, yields, takes, fired)
+    expect(yields, "the FLR flush never yielded to the watchdog's flush")
+    expect(any(y <= t <= y + 2 * (b.hosts + 2) for y in yields for t in takes),
+           "no watchdog flush was taken right after a yield of the FLR flush")
+    tb.set_host_ready(0, 1)
+    await int_seen(tb, R.INT_WDOG_END, 20 * tick, "WDOG_END after the stall")
+    tb.cfg.wdog_drop.discard(q)
+    await tb.drain(100000)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(q)
+    expect(not delivered_to(tb, f), f"function {f} in FLR received {delivered_to(tb, f)}")
+    # the fill check holds every host for longer than the watchdog's limit
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
     await rx_fill_check(tb)
     await finish(tb)
 

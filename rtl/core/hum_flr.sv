@@ -314,8 +314,6 @@ module hum_flr
   // it is taken, so each requester waits for at most one flush of the other. A pass
   // flush yields to a waiting watchdog flush after its next PD, and its queue is
   // offered again once the watchdog's flush has been taken.
-  localparam int unsigned RX_OFFER_WINDOW = CFG.hosts + 2;  // queue manager take bound
-
   logic rx_outstanding_q;  // a flush was taken and its done has not come
   logic rx_owner_wd_q;  // the outstanding or last flush is the watchdog's
   logic rx_hold_q;  // an offer is on the port and not yet taken
@@ -405,7 +403,8 @@ module hum_flr
   // the queue manager one PD read. The first PD of a flush waits for the release path's
   // room, which returns once the reclaim walker has freed at most four maximum chains,
   // and then for at most 16 cycles of the PD read port.
-  localparam int unsigned RX_FREE_WAIT_MAX = 2 * RX_OFFER_WINDOW;
+  localparam int unsigned RX_TAKE_MAX = CFG.hosts + 2;  // queue manager take bound
+  localparam int unsigned RX_FREE_WAIT_MAX = 2 * RX_TAKE_MAX;
   localparam int unsigned RX_YIELD_MAX = 4 * MAX_FRAME_CELLS + 24;
   localparam int unsigned YIELD_W = $clog2(RX_YIELD_MAX + 1);
   localparam int unsigned WINDOW_W = $clog2(RX_FREE_WAIT_MAX + 1);
