@@ -579,8 +579,8 @@ walker.
 in the free cells. These are the chains of discarded or flushed unicast copies
 from the SHARED pool, of replicated frames whose last copy was read, refused or
 discarded from the SHARED pool, and of frames dropped at the end of their
-arrival. Each is counted from no later than the
-release of its accounts until the walker frees each cell. Without the count,
+arrival. Each is counted from no later than the release of its accounts until
+the walker frees each cell. Without the count,
 lossy copies in the SHARED pool could take cells that the rule keeps for the
 other pools whenever arrivals outpace the walker, and a lossless copy could
 then be refused at step 1. ``reclaim`` rises no later than the accounts fall,
@@ -595,8 +595,8 @@ as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
 chain is freed.
 
 An early headroom return reopens the pair's headroom before the cells are
-free. Where SHARED has room left, the
-counts take it from SHARED and the rule holds. Cells beyond SHARED's room are
+free. Where SHARED has room left, the counts take it from SHARED and the rule
+holds. Cells beyond SHARED's room are
 not counted against any other pool, so a function is never refused within its
 MIN, and a lossless replicated frame never at ``REP_CELLS``, because another
 function's cells are on their way back. Such cells can still meet a headroom
