@@ -484,7 +484,11 @@ thresholds, so XOFF follows the headroom charge.
        8 unicast tenants of lossy classes 0 and 1 within their MIN pools. The
        copies need 0.745 cells per cycle against the 0.581 that unicast
        leaves, so reads run at 1.16 cells per cycle, as the 1.21 of the large
-       build with one copy on each of four hosts. Unicast is taken with lag 0
+       build with one copy on each of four hosts. ``REP_LIMIT.LOSSY`` is set
+       to 32 entries, because the backlog grows by about one entry every 190
+       cycles and would reach the reset value of 128 only after about 25,000
+       cycles. The replication queue must reach the limit, and at least one
+       replicated frame must be dropped whole. Unicast is taken with lag 0
        and delivered as the model decides. Each replicated frame reaches all
        its functions or none, and the counters add the copies of every frame
        dropped whole as lossy drops.
@@ -498,11 +502,8 @@ thresholds, so XOFF follows the headroom charge.
        partner that honors XOFF. The replication queue pauses the partner, no
        replicated frame is dropped and no lossless drop is counted.
 
-``rep_limit_under`` passes. ``rep_limit_over`` and ``rep_limit_lossless`` are
-listed in ``KNOWN`` of ``test_lossless.py`` until copies are held to the read
-limit: above it, 79 of 4,195 unicast frames are refused and 89 replicated
-frames reach only some of their functions, and beside lossless broadcast one
-unicast frame is refused.
+``rep_limit_over`` reaches 32 entries and drops 70 of its 466 replicated
+frames whole, with no unicast frame refused and a unicast lag of 0.
 
 Transmit path
 -------------
@@ -1160,6 +1161,31 @@ no cell was lost.
        is 0, well before the 8 ticks of recovery, and F admits and delivers
        again. Host 0 is then held again, and drop mode must not come back
        before 4 full ticks after the queue began to fill.
+   * - ``flr_flush_yields``
+     - small
+     - ``WDOG_TICK`` 512, ``WDOG_LIMIT`` 4. F holds 40 queued jumbo frames in
+       class 0, and its FLR starts 1,200 cycles after queue (W, 3) stalls
+       behind held host 0, so the FLR flush of (F, 0), which holds the port
+       until the release path holds the last 13 frames (about 1,940 cycles at
+       the walker's pace), is running when W's queue enters drop mode. The FLR
+       flush must yield, the watchdog's flush must be taken within one take
+       bound of the yield, the FLR must complete, and ``WDOG_END`` must follow
+       once host 0 reads.
+   * - ``flr_replicated_min_stalled``
+     - small
+     - A jumbo frame copied to F (host 0, MIN pool, no descriptors) and G
+       (host 1). Host 1 stops inside G's copy and F is reset. The FLR must be
+       done within the duration bound for one queued frame while host 1 stays
+       stopped, and G's copy then arrives whole.
+   * - ``flr_copy_in_flight``
+     - small
+     - A one-beat frame of lossless class 3 copied to F and G, where F's copy
+       takes the HEADROOM pool and so holds no account of F. F gets one
+       descriptor, and its FLR starts 2 cycles earlier in each of 10 rounds,
+       which moves the push of the copy into F's read context from before the
+       FLR start to after it, and then out (the copy flushed). Some round must
+       push the copy at or after the start, every FLR must complete, and no
+       copy may reach F after its FLR completed.
    * - ``flr_two_functions``
      - small
      - FLRs of F1 (host 0) and F2 (host 1) started back to back, both holding
