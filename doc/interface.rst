@@ -1462,21 +1462,27 @@ meanwhile.
 
 **Classes.** Strict classes (``TX_CLASS.STRICT``) are served first, the highest
 class first. The weighted classes are then served by WFQ on class tags, with
-one tag per port and class and a class virtual time per port. A decision
-charges the class it picks ``2048 / TX_CLASS.WEIGHT``, whichever queue it
-grants. Ties go to the first class at or after a round-robin pointer.
+one tag per port and class and a class virtual time per port, by the same
+rules as the queues below. A decision charges the class it picks ``2048 /
+TX_CLASS.WEIGHT``, whichever queue it grants. Ties go to the first class at or
+after a round-robin pointer.
 
 **Queues.** Within the class, WFQ runs over the class's queues on the port with
 a tag per queue and a virtual time per port and class. The charge of a decision
 is ``2048 / TX_FUNC.WEIGHT``. Tags have 4 fraction bits, and both charges are
 exact over any run of decisions to within one unit of ``2^-4`` (quotient,
-remainder and residue as in the host scheduler). The queue with the smallest
-tag wins, ties going to the first function at or after the class's round-robin
-pointer, which then moves past the winner. The winner's tag grows from
-``max(T, V)`` by the charge, and ``V`` takes ``max(V, T)``. A tag stays put
-while its queue is backlogged. The tag of a queue that is empty or not eligible
-is raised to ``V`` once it falls behind, so a queue that returns from idle
-starts at ``V``.
+remainder and residue as in the host scheduler). A queue's tag ``T`` is the
+start tag of its next decision. The scheduler selects on finish tags: the queue
+with the smallest ``T + charge`` wins, where the charge is the one its next
+decision adds (the residue's extra unit included), taken relative to ``V``.
+Ties go to the first function at or after the class's round-robin pointer,
+which then moves past the winner. The winner's tag grows by the charge, and
+``V`` takes ``max(V, T)`` of the winner's start tag. A tag stays put while its
+queue is backlogged, also when it is behind ``V``. The tag of a queue that is
+empty or not eligible is raised to ``V`` once it falls behind, so a queue that
+returns from idle starts at ``max(T, V)``. After a commit, the first key of a
+queue can be one unit below its finish tag, because the residue's extra unit
+is taken again from the new weight at that decision.
 
 **Byte credit.** Each queue has a signed byte credit, zero after reset. Each
 decision adds 2,048 bytes, and the queue is granted the result when it is
@@ -1489,7 +1495,9 @@ queue a credit of zero.
 
 **Fairness.** Two queues ``i`` and ``j`` of one class on one port that stay
 backlogged receive bytes ``S_i`` and ``S_j`` with ``|S_i / w_i - S_j / w_j| <=
-G / w_i + G / w_j``, where ``G = 2048 + 9216`` and ``w`` is ``TX_FUNC.WEIGHT``.
+L_i / w_i + L_j / w_j``, the bound of self-clocked fair queuing, where ``L_i =
+L_j = G = 2048 + 9216`` is the most one decision sends and ``w`` is
+``TX_FUNC.WEIGHT``.
 Two weighted classes with one backlogged queue each meet the same bound with
 ``TX_CLASS.WEIGHT``. The exact grant sequence depends on pipeline timing and
 is not specified.
@@ -1540,7 +1548,10 @@ FLR of ``f`` runs:
 * ``f`` is disabled at once. Admission refuses its copies, the schedulers
   mask it, its active grants end at the next frame boundary, its grants that
   have not started end with no frame, and its doorbells are discarded with
-  their credits returned.
+  their credits returned. Its TX grants that a port scheduler has decided and
+  the queue manager has not taken end with no frame as the FLR starts, also
+  while one is on offer and every grant slot of the port is full, so a stalled
+  port never holds the FLR open through them.
 * Its RX and TX queues are flushed while other traffic runs.
 * A frame of ``f`` that has started is finished. A frame has started once
   the read context of its host link or port has read its first cell, even if
@@ -1592,8 +1603,7 @@ of these are zero at one check:
 * the TX cells reserved or held by ``f``,
 * the doorbells of ``f`` in the doorbell FIFOs,
 * the TX grants of ``f`` that a port scheduler decided and the queue manager
-  has not taken yet, also when every grant slot of the port is full and the
-  grant waits in the port scheduler,
+  has not taken yet (they end as the FLR starts, see above),
 * the queues of ``f`` in watchdog drop mode.
 
 No TX grant of ``f`` decided before the completion of its FLR reaches the
@@ -1625,7 +1635,9 @@ number of cells of those frames, because the reclaim walker returns one cell
 per cycle and a unicast copy's accounts are released only when its chain can
 be queued for the walker, or once the walker has freed it for a copy from the
 MIN pool or with a headroom charge. This holds when a link is stalled inside a frame of
-another function, also while grants of ``f`` wait behind that function's grant.
+another function, also while grants of ``f`` wait behind that function's grant
+and while a TX grant of ``f`` waits in the port scheduler with every grant slot
+of the port full.
 FLRs of several functions share one flush port per direction and one sweep at
 a time, so each further FLR running at once can add its own time. A frame of
 ``f`` that has started on a stalled link holds the FLR open, with no timeout,

@@ -1258,8 +1258,9 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
        quantum.
    * - ``flr``
      - in
-     - Function in FLR. Its tags are raised to virtual time, and the byte
-       credits and residues of its queues read as zero at their next decision.
+     - Function in FLR. Its tags are raised to virtual time, the byte
+       credits and residues of its queues read as zero at their next decision,
+       and its decisions and grants not yet taken by the queue manager end.
    * - ``pause_rx``
      - in
      - Received pause of the port's classes.
@@ -1269,7 +1270,7 @@ its port, with ``desc`` all ones and ``cont`` clear, and takes the dones back.
    * - ``unsent``
      - out
      - Per function, a decision picked and not yet taken by the queue manager
-       (in the write stage, the write queue or the grant FIFO), to the FLR.
+       (in the write stage, the write queue or the grant queue), to the FLR.
 
 The scheduler is built from these parts:
 
@@ -1279,30 +1280,53 @@ The scheduler is built from these parts:
 * ``hum_tx_port_sched_class`` makes the class picks.
 * ``hum_tx_port_sched_search`` registers the function keys of a class, runs the
   function selector and holds the result of each class.
-* ``hum_tx_port_sched_grant`` holds the byte credit RAM, the grant FIFO, the
+* ``hum_tx_port_sched_grant`` holds the byte credit RAM, the grant queue, the
   dones, the busy flags and the per-queue flags of decisions not yet taken.
 * ``hum_tx_port_sched_charge`` runs the divider ``hum_tx_port_sched_div`` and
-  holds the function charge RAM, the bank swap and the commit handshake.
+  holds the function charge RAM and the flop copy of its quotients, the bank
+  swap and the commit handshake.
 
 Decisions run in stages that overlap, and the function searches of different
 classes overlap as well:
 
 * **Class picks.** ``hum_tx_port_sched_class`` picks the highest backlogged
-  strict class, or runs the class selector (``sel_cfg_tx_class``) over the
-  weighted classes. A lone weighted class, or one at class virtual time with
-  none behind it, is taken without a search, and such picks can follow each
-  other every cycle because the test at virtual time reads the live tags. A
-  weighted class is charged at its pick, so the next class search can start
-  once its keys follow the charge. Up to two picks wait
-  in a FIFO. A pick whose function search finds no live queue keeps its
+  strict class, or the weighted class with the smallest finish key. The key
+  of a class is its tag less the class virtual time plus the charge of its
+  next pick, residue unit included, moved up a quarter of the tag range. The
+  keys of at most eight classes are registered every cycle and every pair is
+  compared in the next, so the pick needs no selector search. With start tags
+  a class at virtual time could be taken at once, but with finish keys it is
+  not the minimum when weights differ, and one 8-cycle class search at a time
+  would cap the picks near one in ten cycles. A weighted class is charged at
+  its pick, and the next pick waits one cycle for the keys to follow, unless
+  it is the only weighted class. Every class's charged tag and residue are
+  formed beside the compare, so the pick only selects them. Up to two picks
+  wait in a FIFO. A pick whose function search finds no live queue keeps its
   charge, which only a class that stopped being backlogged can meet.
+* **One pick per class ahead.** A weighted class that wins while a pick of it
+  waits in the FIFO or is open at the function side is not picked until that
+  pick's write leaves, and nothing is picked meanwhile. Otherwise the charges
+  of a class that wins several times in a row run ahead of its grants, which
+  wait for each other's dones, while later picks of other classes are granted
+  first. In the unit test ``ets_classes`` that put classes of weights 3 and 7
+  at 1.031 of their bound with finish keys (0.994 with start keys and the same
+  picks), and 0.978 with the wait.
 * **Function search.** Each class has at most one pick open at a time, which
   is taken from the FIFO once the class's last pick is closed. An open class
-  has its keys (``T - V`` plus a quarter of the tag range, so that tags a
-  little behind ``V`` keep their order) registered in one cycle, and the
-  function selector (``sel_cfg_tx_func``) runs over the backlogged queues of
-  the class in the next. A queue at ``V`` with none behind it is taken without
-  a search. The selector takes a new search every cycle, so up to ``classes``
+  has its keys registered in one cycle, and the function selector
+  (``sel_cfg_tx_func``) runs over the backlogged queues of the class in the
+  next. The key is the finish tag of the queue's next decision relative to
+  ``V``: ``T - V`` plus the function's charge quotient, plus one when the
+  queue's residue adds a unit at that decision, plus a quarter of the tag
+  range, so that tags a little behind ``V`` keep their order. A tag more than
+  a quarter behind counts as ``V``. The quotients of the active bank are kept
+  in flops beside the charge RAM, because every search reads them all, and
+  the residue's unit is a flag per queue, set by each decision's write from
+  its new residue and the charge. An FLR clears the flag with the residue,
+  and a commit clears every flag, so after a commit a queue's first key can
+  be one unit below its finish tag. A lone queue is taken without a search.
+  A queue at ``V`` is not, because its finish key depends on its weight.
+  The selector takes a new search every cycle, so up to ``classes``
   searches are in flight, each over its own class. Each result waits in a
   register of its class, and one result per cycle is checked against the live
   flags. A winner whose grant is still in flight holds its class until the
@@ -1318,12 +1342,26 @@ classes overlap as well:
   classes, because a class stays open until its write. A write therefore never
   changes what a later decision read, and the next search of the class always
   sees the new tag. The queue is marked busy until its done, so up to ten
-  grants (eight at the queue manager and two in the FIFO) are outstanding.
-  A second flag marks the queue from its pick until the queue manager takes
-  the grant, and the OR of a function's flags goes to the FLR on ``unsent``.
-  ``a_flr_grant_before_done`` checks that a grant still unsent while its
-  function is in FLR is taken before the FLR ends, and
-  ``c_flr_grant_waiting`` covers such a grant on offer with no slot free.
+  grants (eight at the queue manager and two in the grant queue) are
+  outstanding. A second flag marks the queue from its pick until the queue
+  manager takes the grant, and the OR of a function's flags goes to the FLR
+  on ``unsent``.
+* **FLR.** A decision at the head of the write queue whose function is in
+  FLR leaves it unwritten. A grant in the two-entry grant queue whose
+  function is in FLR leaves it in the next cycle with no frame, also when it
+  is on offer and the queue manager has no slot for it, and the grants behind
+  it move up. Its queue's busy and decision flags clear at once, and a class
+  waiting for that grant is searched again. Such a grant never reaches the
+  queue manager, so it has no done, and its credit and residue are cleared by
+  the FLR flag below. The function's flags on ``unsent`` therefore clear
+  within 4 cycles of ``flr`` (unit test ``flr_grant_end``), however long the
+  port is stalled. A grant taken in the cycle ``flr`` rises goes to the
+  queue manager, which ends it as a grant of a stopped function. The queue
+  manager's ``a_grant_hold`` allows a grant on offer to be taken back only
+  when its function is stopped. ``a_no_grant_in_flr`` checks that no grant of
+  a function already in FLR the cycle before is on offer, and
+  ``c_flr_grant_end_offered`` and ``c_flr_grant_end_behind`` cover a grant
+  ended on offer with no slot free and one ended behind another.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
@@ -1339,7 +1377,8 @@ eligible, and any tag more than a quarter of the range behind, so tags never
 wrap.
 
 The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
-banks of ``functions`` entries, and the class charges in flops. The divider
+banks of ``functions`` entries, with the quotients of both banks also in flops
+for the keys, and the class charges in flops. The divider
 ``hum_tx_port_sched_div`` takes 17 cycles per entry. After reset it fills the
 active bank from the active weights. A commit request fills the other bank from
 ``cfg_shadow``, ``commit_ack`` rises when it is done, and the banks swap at

@@ -181,7 +181,9 @@ def send_allowance(rate, period, cycles):
 class PortScheduler:
     """One network port: strict classes in descending order, then weighted classes by WFQ on
     class tags, then WFQ among the functions of the chosen class, with a byte credit per
-    queue. Virtual times and tags are exact fractions."""
+    queue. Both WFQ levels select on finish tags: a tag is the start tag of the next
+    decision, raised to virtual time when its queue or class becomes backlogged, and the
+    smallest tag plus charge wins. Virtual times and tags are exact fractions."""
 
     def __init__(self, cfg, port):
         b = cfg.build
@@ -226,7 +228,7 @@ class PortScheduler:
             c = (self.class_pointer + k) % n
             if c not in weighted:
                 continue
-            key = max(self.class_tag[c] - self.class_vtime, Fraction(0))
+            key = self.class_tag[c] + Fraction(FIXED_CHARGE, self.cfg.class_weight[c])
             if best is None or key < best[0]:
                 best = (key, c)
         c = best[1]
@@ -243,7 +245,7 @@ class PortScheduler:
             f = self.funcs[local]
             if not self.queues[(f, c)]:
                 continue
-            key = max(self.tag[(f, c)] - self.vtime[c], Fraction(0))
+            key = self.tag[(f, c)] + Fraction(FIXED_CHARGE, self.cfg.weight[f])
             if best is None or key < best[0]:
                 best = (key, local)
         local = best[1]

@@ -17,7 +17,7 @@ import cocotb_tools.runner as cocotb_runner  # noqa: E402
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
-SMALL = ["txflr_grant_queue_a", "txflr_grant_queue_b", "txflr_grant_queue_c", "txflr_grant_fifo"]
+SMALL = ["txflr_grant_queue_a", "txflr_grant_queue_b", "txflr_grant_queue_c", "txflr_grant_stall"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
 KNOWN = {}

@@ -168,9 +168,9 @@ async def txflr_grant_queue_c(dut):
                             fractions=(0.03, 0.3))
 
 
-FIFO_HOLD = 4000  # cycles the port stays held after the FLR_CTRL write
-FIFO_FILLER_FRAMES = 8  # doorbells per queue of the other functions
-FIFO_VICTIM_FRAMES = 12
+STALL_FILLER_FRAMES = 8  # doorbells per queue of the other functions
+STALL_VICTIM_FRAMES = 12
+STALL_MARGIN = 1000  # cycles past the duration bound before an FLR that has not completed fails
 
 
 def victim_waiting(grant, victim, classes):
@@ -180,18 +180,21 @@ def victim_waiting(grant, victim, classes):
             and int(grant.grant_take_qid.value) // classes == victim)
 
 
+def other_frame_open(tb, port, victim):
+    """The port is inside a frame of a function other than VICTIM."""
+    mac = tb.macs[port]
+    return mac.busy and (mac.user & ((1 << tb.b.widths["FUNC_W"]) - 1)) != victim
+
+
 async def watch_grant(tb, port, victim, seen):
-    """Count the cycles in which a grant of VICTIM waits at the port scheduler for a grant
-    slot while VICTIM is in FLR, and note the cycles in which the queue manager takes a grant
-    of VICTIM and the cycle of the FLR done pulse."""
+    """Note the cycles in which the queue manager takes a grant of VICTIM and the cycle of the
+    FLR done pulse."""
     grant = tb.dut.dut.u_tx_path.g_port[port].u_sched.u_grant
     flr = tb.dut.dut.u_flr
     classes = tb.b.classes
     while not seen.get("stop"):
         await FallingEdge(tb.dut.clk)
         await ReadOnly()
-        if int(grant.flr_grant_waiting.value) and victim_waiting(grant, victim, classes):
-            seen["waiting"] = seen.get("waiting", 0) + 1
         if (int(grant.grant_valid.value) and int(grant.grant_ready.value)
                 and int(grant.grant_take_qid.value) // classes == victim):
             seen.setdefault("taken", []).append(tb.cycle)
@@ -200,12 +203,12 @@ async def watch_grant(tb, port, victim, seen):
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="ms")
-async def txflr_grant_fifo(dut):
+async def txflr_grant_stall(dut):
     """The other functions keep every grant slot of port 0 busy on a slow port. Once a grant
-    of F waits in the port scheduler's grant FIFO for a slot, the port is held and F is reset,
-    and the port stays held for 4,000 cycles. The grant waits in the FIFO throughout, shown by
-    the scheduler's FLR grant status, and it reaches the queue manager before the FLR
-    completes."""
+    of F is on offer at the port scheduler with no slot free, the MAC holds the port inside
+    another function's frame and F is reset. The port stays held until the FLR completes,
+    which it must do within the specification's duration for F's queued frames, and no grant
+    of F reaches the queue manager after that."""
     tb = await start(dut, 631)
     b = tb.b
     port = 0
@@ -219,53 +222,52 @@ async def txflr_grant_fifo(dut):
     # FILL THE GRANT SLOTS
     tb.port_mode(port, "random", 0.05)
     filler = [tb.doorbell(x, c, tb.trng.randint(1000, 2000)) for x in others for c in classes
-              for _ in range(FIFO_FILLER_FRAMES)]
+              for _ in range(STALL_FILLER_FRAMES)]
     tb.trng.shuffle(filler)
     tb.ring(filler)
     await tb.edges(3000)
     old = [tb.doorbell(victim, VICTIM_CLASS, tb.trng.randint(60, 2000))
-           for _ in range(FIFO_VICTIM_FRAMES)]
+           for _ in range(STALL_VICTIM_FRAMES)]
     tb.ring(old)
 
-    # HOLD THE PORT ONCE A GRANT OF F WAITS IN THE FIFO
+    # HOLD THE PORT INSIDE ANOTHER FRAME WHILE A GRANT OF F WAITS
     held = False
     for _ in range(40000):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        if victim_waiting(grant, victim, b.classes):
+        if victim_waiting(grant, victim, b.classes) and other_frame_open(tb, port, victim):
             await RisingEdge(dut.clk)
             tb.port_mode(port, "hold")
             await tb.edges(40)
             await ReadOnly()
-            if victim_waiting(grant, victim, b.classes):
+            if victim_waiting(grant, victim, b.classes) and other_frame_open(tb, port, victim):
                 held = True
                 break
             await RisingEdge(dut.clk)
             tb.port_mode(port, "random", 0.05)
-    expect(held, "no grant of F stayed in the port scheduler's FIFO with the slots full")
+    expect(held, "no grant of F stayed on offer with the slots full and the port inside a frame")
 
-    # FLR WHILE THE GRANT WAITS IN THE FIFO
+    # FLR WITH THE PORT HELD
     await RisingEdge(dut.clk)
-    waiting_before = seen.get("waiting", 0)
+    queued = [db for db in old if db.t_answer is not None and db.t_start is None]
+    cells = sum(-(-db.length // 128) for db in queued)
+    bound = 2 * b.rep_entries + 16 * len(queued) + cells + 600 + 2
     run = await tb.flr_start(victim)
-    await tb.edges(FIFO_HOLD)
-    waited = seen.get("waiting", 0) - waiting_before
-    done_in_hold = list(seen.get("done", []))
+    run = await flr_done(tb, victim, limit=bound + STALL_MARGIN, bound=bound)
+    still_held = other_frame_open(tb, port, victim)
     tb.port_mode(port, "always")
-    await flr_done(tb, victim)
     await tb.edges(100)
     seen["stop"] = True
     taken = [c for c in seen.get("taken", []) if c > run.start]
     done = seen.get("done", [])
-    tb.log.info("grant of F waited %d cycles in the FIFO during the FLR, taken at %s, FLR "
-                "written at %d and done at %s", waited, taken, run.start, done)
-    expect(waited >= FIFO_HOLD - 100, f"the grant of F waited in the port scheduler's FIFO in "
-           f"only {waited} of the {FIFO_HOLD} cycles the port was held after the FLR write")
+    tb.log.info("FLR of F with %d frames (%d cells) queued and the port held: done after %d "
+                "cycles, bound %d, grants of F taken at %s", len(queued), cells,
+                run.irq - run.start, bound, taken)
+    expect(still_held, "the port left the held frame before the FLR completed")
     expect(len(done) == 1, f"FLR done pulses of F at {done}")
     late = [c for c in taken if c >= done[0]]
     expect(not late, f"a grant of F decided before its FLR reached the queue manager at "
-           f"cycles {late}, after the FLR completed at {done[0]} (done pulses while the port "
-           f"was held: {done_in_hold})")
+           f"cycles {late}, after the FLR completed at {done[0]}")
     await tb.tx_drain(400000)
     await cycles(tb, 16)
     await finish(tb)

@@ -549,9 +549,11 @@ module hum_qm_grant_engine
   // ASSERTIONS
   localparam int unsigned RING = 2 ** PTR_W;
 
+  // A scheduler may take back a grant on offer once its function is stopped.
   a_grant_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_valid && !grant_ready) |=> (grant_valid && $stable(
+      (grant_valid && !grant_ready && !func_stop[FUNC_IDX_W'(grant.qid >> CLASS_SHIFT)])
+      |=> (grant_valid && $stable(
       grant
   )));
 

@@ -71,6 +71,7 @@ module hum_tx_port_sched
     logic [TAG_W-1:0]    tag;
     logic [TAG_W-1:0]    vtime;
     logic [WEIGHT_W-1:0] residue;
+    logic                carry;    // the next charge adds a unit
     credit_t             credit;
     logic                grant;
   } dec_t;
@@ -99,6 +100,8 @@ module hum_tx_port_sched
   logic [NC-1:0][FIDX_W-1:0] rr_ptr;
   logic                      bank;  // active bank of the charge tables
   logic [NQ-1:0]             busy;  // grant in flight
+  logic [NQ-1:0]             carry;  // the residue adds a unit at the next charge
+  logic [NF-1:0][ QUO_W-1:0] func_quo;
 
   // ELIGIBILITY
   // A queue with a grant in flight stays a candidate. When it wins, decisions
@@ -152,6 +155,7 @@ module hum_tx_port_sched
   logic [FIDX_W-1:0] read_func;
   logic [QIDX_W-1:0] read_qid;
   logic write_free;  // the read stage takes a winner now
+  logic [NQ-1:0] grant_end;  // a grant of the queue ends in the grant queue in FLR
   logic done_apply;  // a registered done is applied now
   logic [QIDX_W-1:0] done_qid;
 
@@ -182,6 +186,8 @@ module hum_tx_port_sched
       .vtime     (vtime),
       .rr_ptr    (rr_ptr),
       .cand      (cand_q),
+      .func_quo  (func_quo),
+      .carry     (carry),
       .keys_want (keys_want),
       .searching (searching),
       .keys_go   (keys_go),
@@ -289,6 +295,7 @@ module hum_tx_port_sched
   logic                   func_carry;
   logic    [WEIGHT_W-1:0] func_residue_next;
   logic                   func_stale;
+  logic    [  WEIGHT_W:0] next_sum;
 
   // A residue left from another weight is dropped, which costs at most one unit.
   assign read_vtime = vtime[read_class];
@@ -301,6 +308,7 @@ module hum_tx_port_sched
   assign func_residue_next = func_carry ? WEIGHT_W'(func_sum - {1'b0, charge_divisor})
                                        : WEIGHT_W'(func_sum);
   assign func_stale = (charge_divisor != weight_or_one(cfg.func_weight[read_func]));
+  assign next_sum = {1'b0, func_residue_next} + {1'b0, charge_rem};
 
   // WRITE STAGE
   // Every read goes on to a two-entry write queue, so the RAM outputs never
@@ -323,15 +331,17 @@ module hum_tx_port_sched
     read_dec.tag     = func_start + TAG_W'(charge_quo) + TAG_W'(func_carry);
     read_dec.vtime   = func_lead[TAG_W-1] ? read_vtime : func_start;
     read_dec.residue = func_residue_next;
+    read_dec.carry   = (next_sum >= {1'b0, charge_divisor});
     // A function short of a quantum of tokens is granted one frame, so it sends
     // at most one frame past its tokens. Its unused credit is dropped.
     read_dec.credit  = ((credit_next > 0) && !send_full[read_func]) ? credit_t'(1) : credit_next;
     read_dec.grant   = (credit_next > 0);
   end
 
-  logic dec_ready;  // the grant FIFO or the credit hold has room
+  logic dec_ready;  // the grant queue or the credit hold has room
   logic dec_write;
   logic dec_repair;  // a function charge did not match its active weight
+  logic dec_end;  // the function entered FLR, so the decision ends unwritten
   logic write_leave;
 
   hum_fifo #(
@@ -350,9 +360,10 @@ module hum_tx_port_sched
   );
 
   assign w_qid       = w.qid;
-  assign dec_write   = w_valid && !w.stale && dec_ready;
   assign dec_repair  = w_valid && w.stale;
-  assign write_leave = w_valid && (w.stale || dec_ready);
+  assign dec_end     = w_valid && !w.stale && flr[w.func];
+  assign dec_write   = w_valid && !w.stale && !flr[w.func] && dec_ready;
+  assign write_leave = dec_repair || dec_end || dec_write;
   assign write_free  = (3'(read_valid) + 3'(w_count) - 3'(write_leave)) < 3'd2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -407,6 +418,22 @@ module hum_tx_port_sched
     end
   end
 
+  // The carry of the next charge follows each decision. An FLR clears it with the
+  // residue, and a commit clears it for every queue, which can put a queue's next
+  // key one unit below its finish tag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        for (int unsigned c = 0; c < NC; c++) begin
+          if (dec_write && (w_qid == QIDX_W'(f * NC + c))) carry[f*NC+c] <= w.carry;
+          else if (flr[f] || cfg_commit) carry[f*NC+c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vtime  <= '0;
@@ -440,7 +467,7 @@ module hum_tx_port_sched
       .dec_ready  (dec_ready),
       .dec_write  (dec_write),
       .dec_grant  (w.grant),
-      .dec_drop   (dec_repair),
+      .dec_drop   (dec_repair || dec_end),
       .dec_qid    (w_qid),
       .dec_credit (w.credit),
       .grant_valid(grant_valid),
@@ -451,16 +478,27 @@ module hum_tx_port_sched
       .done_apply (done_apply),
       .done_qid   (done_qid),
       .busy       (busy),
+      .end_hit    (grant_end),
       .flr        (flr),
       .unsent     (unsent)
   );
 
   // CLASS STATE TRANSITIONS
+  // A class whose write leaves now may be picked again in the same cycle.
+  logic [NC-1:0] class_open;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      class_open[c] = (class_state[c] != CLASS_IDLE)
+          && !((class_state[c] == CLASS_WRITE) && write_leave && (w.cls == CIDX_W'(c)));
+    end
+  end
+
   logic [NC-1:0] wait_done;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      wait_done[c] = done_apply && (done_qid == wait_qid[c]);
+      wait_done[c] = (done_apply && (done_qid == wait_qid[c])) || grant_end[wait_qid[c]];
     end
   end
 
@@ -550,6 +588,7 @@ module hum_tx_port_sched
       .charge_rem     (charge_rem),
       .charge_divisor (charge_divisor),
       .bank           (bank),
+      .func_quo       (func_quo),
       .class_upd_valid(class_upd_valid),
       .class_upd_bank (div_bank),
       .class_upd_class(class_upd_class),
@@ -565,6 +604,7 @@ module hum_tx_port_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .go          (init_done),
+      .class_open  (class_open),
       .class_elig  (class_elig_q),
       .pause_rx    (pause_rx),
       .class_strict(class_strict),

@@ -32,6 +32,9 @@ module hum_tx_port_sched_charge
     output logic [WEIGHT_W-1:0] charge_divisor,
     output logic                bank,            // active bank
 
+    // Quotients of the active bank, for the finish keys of every search
+    output logic [NF-1:0][QUO_W-1:0] func_quo,
+
     // Class charges to the class picks
     output logic                class_upd_valid,
     output logic                class_upd_bank,
@@ -160,6 +163,23 @@ module hum_tx_port_sched_charge
   assign charge_we = upd_valid && (upd_entry < ENTRY_W'(NF));
   assign charge_waddr = div_bank ? CHARGE_AW'(upd_entry) + CHARGE_AW'(NF) : CHARGE_AW'(upd_entry);
   assign charge_wdata = '{quo: upd_quo, rem: upd_rem, divisor: upd_divisor};
+
+  // Every search adds each function's charge to its tag, so the quotients are
+  // also kept in flops, in both banks.
+  logic [1:0][NF-1:0][QUO_W-1:0] quo_table;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NF; f++) begin
+        quo_table[0][f] <= '0;
+        quo_table[1][f] <= '0;
+      end
+    end else if (charge_we) begin
+      quo_table[div_bank][FIDX_W'(upd_entry)] <= upd_quo;
+    end
+  end
+
+  assign func_quo = quo_table[bank];
 
   assign charge_quo = charge_rdata.quo;
   assign charge_rem = charge_rdata.rem;

@@ -28,12 +28,12 @@ module hum_tx_port_sched_class
     // Picks for the function search
     output logic              pick_ready,
     input  logic              pick_used,
+    input  logic [    NC-1:0] class_open,  // a pick of the class is open at the function side
     output logic [CIDX_W-1:0] pick_class,
     output logic              repair       // a class charge did not match its weight
 );
 
   localparam int unsigned TAG_W = CFG.tag_w;
-  localparam sel_cfg_t SEL_CLASS = sel_cfg_tx_class(CFG);
   localparam logic [TAG_W-1:0] KEY_BASE = TAG_W'(1) << (TAG_W - 2);  // key of a tag at virtual time
   localparam logic [CIDX_W-1:0] LAST_CLASS = CIDX_W'(NC - 1);
 
@@ -42,11 +42,6 @@ module hum_tx_port_sched_class
     logic [WEIGHT_W-1:0] rem;
     logic [WEIGHT_W-1:0] divisor;
   } charge_t;
-
-  typedef enum logic {
-    CLASS_IDLE,
-    CLASS_SEARCH
-  } class_state_e;
 
   // Highest set bit of a class vector
   function automatic logic [CIDX_W-1:0] highest_class(input logic [NC-1:0] vec);
@@ -66,14 +61,23 @@ module hum_tx_port_sched_class
   charge_t [       1:0][      NC-1:0] class_charge;  // per bank
 
   // CLASS KEYS
+  // The key is the finish tag of the class's next charge relative to virtual time,
+  // as for the functions.
   logic    [    NC-1:0][   TAG_W-1:0] class_lead;
   logic    [    NC-1:0]               class_behind;
   logic    [    NC-1:0]               class_far;  // more than a quarter of the range behind
+  logic    [    NC-1:0][   TAG_W-1:0] class_next;  // next charge, plus a quarter of the range
   logic    [    NC-1:0][   TAG_W-1:0] class_key_q;
-  logic    [    NC-1:0]               class_behind_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
+      charge_t                next;
+      logic    [WEIGHT_W-1:0] left;
+      logic    [  WEIGHT_W:0] total;
+      next            = class_charge[bank][c];
+      left            = (class_residue[c] < next.divisor) ? class_residue[c] : '0;
+      total           = {1'b0, left} + {1'b0, next.rem};
+      class_next[c]   = KEY_BASE + TAG_W'(next.quo) + TAG_W'(total >= {1'b0, next.divisor});
       class_lead[c]   = class_tag[c] - class_vtime;
       class_behind[c] = class_lead[c][TAG_W-1];
       class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
@@ -82,124 +86,112 @@ module hum_tx_port_sched_class
 
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < NC; c++) begin
-      class_key_q[c]    <= class_far[c] ? '0 : class_lead[c] + KEY_BASE;
-      class_behind_q[c] <= class_behind[c];
+      class_key_q[c] <= class_far[c] ? class_next[c] : class_lead[c] + class_next[c];
     end
   end
 
   // PICK
   // Classes are picked up to two decisions ahead of the function search, and a
-  // weighted class is charged at its pick, so class searches run while function
-  // searches do. A pick whose function search finds no queue keeps its charge,
-  // which only a class that stopped being backlogged can meet.
-  class_state_e              state;
-  logic                      pick_room;
-  logic         [       1:0] pick_count;
-  logic                      push;
-  logic         [CIDX_W-1:0] push_class;
-  logic                      cool;  // class keys do not yet follow the last charge
-  logic         [    NC-1:0] class_zero;
-  logic                      pick_go;
-  logic         [    NC-1:0] strict_avail;
-  logic         [    NC-1:0] weighted_avail;
-  logic                      weighted_single;
-  logic         [    NC-1:0] fast_vec;
-  logic                      fast_found;
-  logic         [CIDX_W-1:0] fast_index;
-  logic                      launch;
-  logic                      sel_valid;
-  logic                      sel_found;
-  logic         [CIDX_W-1:0] sel_index;
-  logic                      found;
-  logic                      stale;
-  logic                      take;  // a weighted class is picked and charged now
-  logic         [CIDX_W-1:0] index;
+  // weighted class is charged at its pick. A pick whose function search finds no
+  // queue keeps its charge, which only a class that stopped being backlogged can
+  // meet. With finish keys a class at virtual time is not the minimum, so every
+  // pick compares the keys of all pairs of weighted classes in one cycle. The keys
+  // are registered, so a pick waits a cycle after a charge unless the class is
+  // the only weighted one.
+  //
+  // A weighted class that wins while a pick of it is still queued or open is not
+  // picked again until that pick has been written. Its charges otherwise run
+  // ahead of its grants, which wait for each other's dones, while later picks of
+  // other classes are granted first, and that pushed two classes past their
+  // fairness bound.
+  logic                            pick_room;
+  logic [       1:0]               pick_count;
+  logic                            push;
+  logic [CIDX_W-1:0]               push_class;
+  logic                            cool;  // class keys do not yet follow the last charge
+  logic                            pick_go;
+  logic [    NC-1:0]               strict_avail;
+  logic [    NC-1:0]               weighted_avail;
+  logic                            weighted_single;
+  logic [    NC-1:0]               win;  // smallest key, ties to the first at the pointer
+  logic [    NC-1:0]               class_stale;
+  logic [    NC-1:0][   TAG_W-1:0] class_start;
+  logic [    NC-1:0][   TAG_W-1:0] class_tag_next;
+  logic [    NC-1:0][WEIGHT_W-1:0] class_residue_next;
+  logic                            found;
+  logic                            take;  // a weighted class is picked and charged now
+  logic [CIDX_W-1:0]               index;
 
-  assign pick_go = go && pick_room && (state == CLASS_IDLE);
+  assign pick_go = go && pick_room;
   assign strict_avail = class_elig & class_strict;
-  assign weighted_avail = class_elig & ~class_strict;
+  assign weighted_avail = class_elig & ~class_strict & ~pause_rx;
   assign weighted_single = ((weighted_avail & (weighted_avail - 1'b1)) == '0);
 
-  // A class at virtual time is the minimum only while no candidate is behind it.
-  // The test at virtual time is taken from the live tags, so that a class can be
-  // taken at virtual time in the cycle after a charge. The behind flags may lag
-  // a cycle, because a charge never moves a candidate behind virtual time.
   always_comb begin
-    for (int unsigned c = 0; c < NC; c++) class_zero[c] = (class_tag[c] == class_vtime);
-    if (weighted_single) fast_vec = weighted_avail;
-    else if ((weighted_avail & class_behind_q) != '0) fast_vec = '0;
-    else fast_vec = weighted_avail & class_zero;
+    for (int unsigned c = 0; c < NC; c++) begin
+      logic [CIDX_W-1:0] place_c;
+      place_c = CIDX_W'(c) - class_rr_ptr;
+      win[c]  = weighted_avail[c];
+      for (int unsigned d = 0; d < NC; d++) begin
+        logic [CIDX_W-1:0] place_d;
+        place_d = CIDX_W'(d) - class_rr_ptr;
+        if ((d != c) && weighted_avail[d]) begin
+          win[c] = win[c] && ((class_key_q[c] < class_key_q[d])
+              || ((class_key_q[c] == class_key_q[d]) && (place_c < place_d)));
+        end
+      end
+    end
   end
 
-  assign launch = pick_go && !cool && !(|strict_avail) && (|weighted_avail) && !fast_found;
-
-  // A lone weighted class, or one at virtual time, is taken without a search.
-  hum_ffs #(
-      .N(NC)
-  ) u_fast (
-      .vec  (fast_vec),
-      .ptr  (class_rr_ptr),
-      .found(fast_found),
-      .index(fast_index)
-  );
-
-  hum_wfq_selector #(
-      .SEL(SEL_CLASS)
-  ) u_sel (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (launch),
-      .in_cand  (weighted_avail),
-      .in_key   (class_key_q),
-      .in_ptr   (class_rr_ptr),
-      .out_valid(sel_valid),
-      .out_found(sel_found),
-      .out_index(sel_index)
-  );
+  always_comb begin
+    index = '0;
+    for (int unsigned c = 0; c < NC; c++) begin
+      if (win[c]) index = CIDX_W'(c);
+    end
+  end
 
   // CHARGE
-  charge_t                charge;
-  logic    [   TAG_W-1:0] start;
-  logic    [WEIGHT_W-1:0] residue;
-  logic    [  WEIGHT_W:0] sum;
-  logic                   carry;
-  logic    [WEIGHT_W-1:0] weight;
+  // Every class's charged tag is formed beside the pick, which only selects it.
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      charge_t                next;
+      logic    [WEIGHT_W-1:0] left;
+      logic    [  WEIGHT_W:0] total;
+      logic                   extra;
+      next = class_charge[bank][c];
+      left = (class_residue[c] < next.divisor) ? class_residue[c] : '0;
+      total = {1'b0, left} + {1'b0, next.rem};
+      extra = (total >= {1'b0, next.divisor});
+      class_stale[c] = (next.divisor != ((class_weight[c] == '0) ? WEIGHT_W'(1) : class_weight[c]));
+      class_start[c] = class_far[c] ? class_vtime : class_tag[c];
+      class_tag_next[c] = class_start[c] + TAG_W'(next.quo) + TAG_W'(extra);
+      class_residue_next[c] = extra ? WEIGHT_W'(total - {1'b0, next.divisor}) : WEIGHT_W'(total);
+    end
+  end
 
-  assign found = (pick_go && !(|strict_avail) && fast_found)
-      || ((state == CLASS_SEARCH) && sel_valid && sel_found && class_elig[sel_index]
-          && !pause_rx[sel_index] && !class_strict[sel_index]);
-  assign index = (state == CLASS_SEARCH) ? sel_index : fast_index;
-  assign charge = class_charge[bank][index];
-  assign weight = (class_weight[index] == '0) ? WEIGHT_W'(1) : class_weight[index];
-  assign stale = (charge.divisor != weight);
-  assign take = found && !stale;
-  assign repair = found && stale;
-  assign start = class_far[index] ? class_vtime : class_tag[index];
-  assign residue = (class_residue[index] < charge.divisor) ? class_residue[index] : '0;
-  assign sum = {1'b0, residue} + {1'b0, charge.rem};
-  assign carry = (sum >= {1'b0, charge.divisor});
+  logic [NC-1:0] queued;  // a pick of the class waits in the FIFO
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queued <= '0;
+    else begin
+      for (int unsigned c = 0; c < NC; c++) begin
+        if (push && (push_class == CIDX_W'(c))) queued[c] <= 1'b1;
+        else if (pick_used && (pick_class == CIDX_W'(c))) queued[c] <= 1'b0;
+      end
+    end
+  end
+
+  assign found  = pick_go && !(|strict_avail) && (|(win & ~queued & ~class_open))
+      && (!cool || weighted_single);
+  assign take = found && !class_stale[index];
+  assign repair = found && class_stale[index];
 
   assign push = (pick_go && (|strict_avail)) || take;
   assign push_class = (pick_go && (|strict_avail)) ? highest_class(strict_avail) : index;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= CLASS_IDLE;
-      cool  <= 1'b0;
-    end else begin
-      cool <= push;
-      case (state)
-        CLASS_IDLE: begin
-          if (launch) state <= CLASS_SEARCH;
-        end
-
-        CLASS_SEARCH: begin
-          if (sel_valid) state <= CLASS_IDLE;
-        end
-
-        default: state <= CLASS_IDLE;
-      endcase
-    end
+    if (!rst_n) cool <= 1'b0;
+    else cool <= push;
   end
 
   hum_fifo #(
@@ -228,15 +220,15 @@ module hum_tx_port_sched_class
       class_rr_ptr  <= '0;
     end else begin
       for (int unsigned c = 0; c < NC; c++) begin
-        if (take && (index == CIDX_W'(c))) begin
-          class_tag[c] <= start + TAG_W'(charge.quo) + TAG_W'(carry);
-          class_residue[c] <= carry ? WEIGHT_W'(sum - {1'b0, charge.divisor}) : WEIGHT_W'(sum);
+        if (take && win[c]) begin
+          class_tag[c]     <= class_tag_next[c];
+          class_residue[c] <= class_residue_next[c];
         end else if (class_far[c] || (class_behind[c] && !class_elig[c])) begin
           class_tag[c] <= class_vtime;
         end
       end
       if (take) begin
-        class_vtime  <= class_behind[index] ? class_vtime : start;
+        class_vtime  <= class_behind[index] ? class_vtime : class_start[index];
         class_rr_ptr <= (index == LAST_CLASS) ? '0 : index + 1'b1;
       end
     end
@@ -271,7 +263,13 @@ module hum_tx_port_sched_class
 
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> ((carry ? WEIGHT_W'(sum - {1'b0, charge.divisor}) : WEIGHT_W'(sum)) < charge.divisor));
+      take |-> (class_residue_next[index] < class_charge[bank][index].divisor));
+
+  a_one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win));
+
+  a_winner_found :
+  assert property (@(posedge clk) disable iff (!rst_n) (|weighted_avail) |-> (|win));
 `endif
 
 endmodule

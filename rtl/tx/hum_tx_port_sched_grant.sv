@@ -9,6 +9,7 @@ module hum_tx_port_sched_grant
     localparam int unsigned NF = CFG.functions,
     localparam int unsigned NC = CFG.classes,
     localparam int unsigned QIDX_W = $clog2(NQ),
+    localparam int unsigned FIDX_W = $clog2(NF),
     localparam int unsigned CLASS_SHIFT = $clog2(NC)  // queue = function * classes + class
 ) (
     input logic clk,
@@ -46,6 +47,7 @@ module hum_tx_port_sched_grant
     output logic              done_apply,  // a registered done is applied now
     output logic [QIDX_W-1:0] done_qid,
     output logic [    NQ-1:0] busy,
+    output logic [    NQ-1:0] end_hit,     // a grant of the queue ends here in FLR now
 
     // Decisions not yet taken by the queue manager, for the FLR
     input  logic [NF-1:0] flr,
@@ -138,8 +140,19 @@ module hum_tx_port_sched_grant
   // The write waits while the grant FIFO or the credit hold is full.
   assign dec_ready = dec_grant ? grant_room : !hold_valid;
 
-  // A small FIFO keeps the queue manager's ready off the decision's write path.
-  grant_t grant_in;
+  // GRANT QUEUE
+  // Two grants wait for the queue manager, so its ready stays off the decision's
+  // write path. A grant of a function in FLR leaves the queue in the next cycle
+  // with no frame, also while it is on offer, so a port that takes no grant never
+  // holds an FLR open.
+  localparam int unsigned GQ_DEPTH = 2;
+
+  grant_t                grant_in;
+  logic   [GQ_DEPTH-1:0] gq_valid;
+  grant_t [GQ_DEPTH-1:0] gq_data;
+  logic   [GQ_DEPTH-1:0] gq_end;  // function in FLR, ends with no frame now
+  logic   [GQ_DEPTH-1:0] gq_keep;
+  logic                  gq_push;
 
   always_comb begin
     grant_in        = grant_t'('0);
@@ -149,20 +162,38 @@ module hum_tx_port_sched_grant
     grant_in.cont   = 1'b0;
   end
 
-  hum_fifo #(
-      .DEPTH (2),
-      .data_t(grant_t)
-  ) u_grants (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dec_write && dec_grant),
-      .in_ready (grant_room),
-      .in_data  (grant_in),
-      .out_valid(grant_valid),
-      .out_ready(grant_ready),
-      .out_data (grant),
-      .count    (grant_count)
-  );
+  always_comb begin
+    for (int unsigned k = 0; k < GQ_DEPTH; k++) begin
+      logic taken;
+      taken      = (k == 0) && grant_valid && grant_ready;
+      gq_end[k]  = gq_valid[k] && !taken && flr[FIDX_W'(QIDX_W'(gq_data[k].qid)>>CLASS_SHIFT)];
+      gq_keep[k] = gq_valid[k] && !taken && !gq_end[k];
+    end
+  end
+
+  assign grant_room  = !gq_valid[GQ_DEPTH-1];
+  assign gq_push     = dec_write && dec_grant;
+  assign grant_valid = gq_valid[0];
+  assign grant       = gq_data[0];
+  assign grant_count = 2'(gq_valid[0]) + 2'(gq_valid[1]);
+
+  // The grants kept move to the front in order, and a new one goes behind them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gq_valid <= '0;
+    end else begin
+      gq_valid[0] <= gq_keep[0] || gq_keep[1] || gq_push;
+      gq_valid[1] <= (gq_keep[0] && gq_keep[1]) || ((gq_keep[0] || gq_keep[1]) && gq_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gq_keep[0]) gq_data[0] <= gq_data[0];
+    else if (gq_keep[1]) gq_data[0] <= gq_data[1];
+    else gq_data[0] <= grant_in;
+    if (gq_keep[0] && gq_keep[1]) gq_data[1] <= gq_data[1];
+    else gq_data[1] <= grant_in;
+  end
 
   assign pend_in = '{qid: QIDX_W'(grant.qid), credit: grant.credit};
 
@@ -234,6 +265,7 @@ module hum_tx_port_sched_grant
       for (int unsigned q = 0; q < NQ; q++) begin
         if (dec_write && dec_grant && (dec_qid == QIDX_W'(q))) busy[q] <= 1'b1;
         else if (done_q_valid && (pend_head.qid == QIDX_W'(q))) busy[q] <= 1'b0;
+        else if (end_hit[q]) busy[q] <= 1'b0;
       end
     end
   end
@@ -241,11 +273,18 @@ module hum_tx_port_sched_grant
   assign done_apply = done_q_valid;
   assign done_qid   = pend_head.qid;
 
+  // Queues whose grant ends in the grant queue now
+  always_comb begin
+    end_hit = '0;
+    for (int unsigned k = 0; k < GQ_DEPTH; k++) begin
+      if (gq_end[k]) end_hit[QIDX_W'(gq_data[k].qid)] = 1'b1;
+    end
+  end
+
   // DECISIONS NOT YET TAKEN
-  // A queue is marked from its pick until the queue manager takes its grant, or
-  // until its decision is written without one. The FLR completes only once no
-  // queue of the function is marked, because a grant that waits here behind full
-  // grant slots would otherwise reach the queue manager for the next tenant.
+  // A queue is marked from its pick until the queue manager takes its grant, until
+  // its decision is written without one, or until it ends here in FLR. The FLR
+  // completes only once no queue of the function is marked.
   logic [    NQ-1:0] decided;
   logic              grant_take;
   logic [QIDX_W-1:0] grant_take_qid;
@@ -260,6 +299,7 @@ module hum_tx_port_sched_grant
       for (int unsigned q = 0; q < NQ; q++) begin
         if (pick_take && (pick_qid == QIDX_W'(q))) decided[q] <= 1'b1;
         else if (grant_take && (grant_take_qid == QIDX_W'(q))) decided[q] <= 1'b0;
+        else if (end_hit[q]) decided[q] <= 1'b0;
         else if (((dec_write && !dec_grant) || dec_drop) && (dec_qid == QIDX_W'(q))) begin
           decided[q] <= 1'b0;
         end
@@ -273,9 +313,10 @@ module hum_tx_port_sched_grant
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // A grant on offer stays until it is taken, unless its function is in FLR.
   a_grant_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant_valid && !grant_ready && !gq_end[0] |=> grant_valid && $stable(
       grant
   ));
 
@@ -318,41 +359,26 @@ module hum_tx_port_sched_grant
   a_grant_decided :
   assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> decided[grant_take_qid]);
 
-  // A grant decided before an FLR of its function ends, and still unsent while the
-  // FLR runs, reaches the queue manager before the FLR completes.
-  logic [NQ-1:0] seen_in_flr;
+  // A grant of a function already in FLR in the previous cycle is never offered.
+  logic [NF-1:0] flr_past;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_in_flr <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NQ; q++) begin
-        if (!decided[q] || (grant_take && (grant_take_qid == QIDX_W'(q)))) seen_in_flr[q] <= 1'b0;
-        else if (flr[q/NC]) seen_in_flr[q] <= 1'b1;
-      end
-    end
+    if (!rst_n) flr_past <= '0;
+    else flr_past <= flr;
   end
 
-  logic [NF-1:0] grant_flr;  // the function of the offered grant is in FLR
-  logic          flr_grant_waiting;  // and the grant waits for a free slot
-
-  always_comb begin
-    grant_flr = '0;
-    for (int unsigned f = 0; f < NF; f++)
-    grant_flr[f] = flr[f] && ((grant_take_qid >> CLASS_SHIFT) == QIDX_W'(f));
-  end
-
-  assign flr_grant_waiting = grant_valid && !grant_ready && (grant_flr != '0);
-
-  a_flr_grant_before_done :
+  a_no_grant_in_flr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_take && seen_in_flr[grant_take_qid]) |-> (grant_flr != '0));
+      grant_valid |-> !flr_past[FIDX_W'(grant_take_qid >> CLASS_SHIFT)]);
 
   a_classes_power_of_two :
   assert property (@(posedge clk) (1 << CLASS_SHIFT) == NC);
 
-  c_flr_grant_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) flr_grant_waiting);
+  c_flr_grant_end_offered :
+  cover property (@(posedge clk) disable iff (!rst_n) gq_end[0] && !grant_ready);
+
+  c_flr_grant_end_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) gq_end[1] && !gq_end[0]);
 
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :

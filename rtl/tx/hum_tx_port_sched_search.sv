@@ -8,7 +8,8 @@ module hum_tx_port_sched_search
     localparam int unsigned NQ = CFG.queues,
     localparam int unsigned FIDX_W = $clog2(NF),
     localparam int unsigned CIDX_W = (NC > 1) ? $clog2(NC) : 1,
-    localparam int unsigned TAG_W = CFG.tag_w
+    localparam int unsigned TAG_W = CFG.tag_w,
+    localparam int unsigned QUO_W = $clog2(QUANTUM_BYTES) + CFG.tag_frac + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,8 @@ module hum_tx_port_sched_search
     input logic [NC-1:0][ TAG_W-1:0] vtime,
     input logic [NC-1:0][FIDX_W-1:0] rr_ptr,
     input logic [NQ-1:0]             cand,       // registered candidates per queue
+    input logic [NF-1:0][ QUO_W-1:0] func_quo,   // charge quotients of the active bank
+    input logic [NQ-1:0]             carry,      // the residue adds a unit at the next charge
     input logic [NC-1:0]             keys_want,  // classes ready for a search
     input logic [NC-1:0]             searching,  // classes with a search open
 
@@ -57,11 +60,36 @@ module hum_tx_port_sched_search
     else if (keys_go) keys_ptr <= (keys_class == LAST_CLASS) ? '0 : keys_class + 1'b1;
   end
 
+  // More than one bit set, by a tree of (any, many) pairs
+  function automatic logic many_set(input logic [NF-1:0] vec);
+    logic [NF-1:0] any;
+    logic [NF-1:0] many;
+    int unsigned width;
+    any   = vec;
+    many  = '0;
+    width = NF;
+    for (int unsigned level = 0; level < FIDX_W; level++) begin
+      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
+        logic any_pair;
+        logic many_pair;
+        any_pair = any[2*i] | (((2 * i + 1) < width) ? any[2*i+1] : 1'b0);
+        many_pair = many[2*i] | (((2 * i + 1) < width) ? (many[2*i+1] | (any[2*i] & any[2*i+1])) : 1'b0);
+        any[i] = any_pair;
+        many[i] = many_pair;
+      end
+      width = (width + 1) / 2;
+    end
+    return many[0];
+  endfunction
+
   // FUNCTION KEYS OF ONE CLASS
+  // The key is the finish tag of the queue's next decision, its start tag plus the
+  // charge, taken relative to virtual time and moved up a quarter of the range, so
+  // that a start tag up to a quarter behind still orders below virtual time. A tag
+  // further behind starts at virtual time.
   logic [NF-1:0][TAG_W-1:0] func_key_q;
-  logic [NF-1:0] func_behind_q;
-  logic [NF-1:0] func_zero_q;
   logic [NF-1:0] func_cand_q;
+  logic func_lone_q;  // one candidate at most
   logic launch_valid;
   logic [CIDX_W-1:0] launch_class;
 
@@ -69,10 +97,10 @@ module hum_tx_port_sched_search
     if (keys_go) begin
       for (int unsigned f = 0; f < NF; f++) begin
         logic [TAG_W-1:0] lead;
-        lead = tag[f*NC+32'(keys_class)] - keys_vtime;
-        func_key_q[f]    <= (lead[TAG_W-1] && !lead[TAG_W-2]) ? '0 : lead + KEY_BASE;
-        func_behind_q[f] <= lead[TAG_W-1];
-        func_zero_q[f]   <= (lead == '0);
+        logic [TAG_W-1:0] charge;
+        lead   = tag[f*NC+32'(keys_class)] - keys_vtime;
+        charge = KEY_BASE + TAG_W'(func_quo[f]) + TAG_W'(carry[f*NC+32'(keys_class)]);
+        func_key_q[f] <= (lead[TAG_W-1] && !lead[TAG_W-2]) ? charge : lead + charge;
       end
     end
   end
@@ -80,15 +108,17 @@ module hum_tx_port_sched_search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       func_cand_q  <= '0;
+      func_lone_q  <= 1'b0;
       launch_valid <= 1'b0;
       launch_class <= '0;
     end else begin
       launch_valid <= keys_go;
       if (keys_go) begin
+        logic [NF-1:0] class_cand;
+        for (int unsigned f = 0; f < NF; f++) class_cand[f] = cand[f*NC+32'(keys_class)];
         launch_class <= keys_class;
-        for (int unsigned f = 0; f < NF; f++) begin
-          func_cand_q[f] <= cand[f*NC+32'(keys_class)];
-        end
+        func_cand_q  <= class_cand;
+        func_lone_q  <= !many_set(class_cand);
       end
     end
   end
@@ -105,10 +135,11 @@ module hum_tx_port_sched_search
   logic                    flight_valid;
   logic [$clog2(NC+1)-1:0] flight_count;
 
+  // A lone candidate is taken without a search.
   hum_ffs #(
       .N(NF)
   ) u_func_fast (
-      .vec  (((func_cand_q & func_behind_q) != '0) ? '0 : (func_cand_q & func_zero_q)),
+      .vec  (func_lone_q ? func_cand_q : '0),
       .ptr  (rr_ptr[launch_class]),
       .found(func_fast_found),
       .index(func_fast_index)
@@ -147,8 +178,7 @@ module hum_tx_port_sched_search
   );
 
   // RESULTS
-  // A class taken at virtual time, or with no candidate, has its result at
-  // launch. The selector's result of another class can land in the same cycle.
+  // A class with one candidate or none has its result at launch. The selector's result of another class can land in the same cycle.
   logic [    NC-1:0]             res_valid;
   logic [    NC-1:0]             res_found_q;
   logic [    NC-1:0][FIDX_W-1:0] res_func_q;

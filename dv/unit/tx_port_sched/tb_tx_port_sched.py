@@ -10,7 +10,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from txp_model import (G, LINK_BYTES_PER_CYCLE, MAX_FRAME, PAUSE_LIMIT, QUANTUM, TAG_FRAC,
-                       WIRE_OVERHEAD, TokenModel, charge_units, refill_limit, worst_pair)
+                       WIRE_OVERHEAD, FinishTagWfq, TokenModel, charge_units, refill_limit,
+                       worst_pair)
 
 LARGE = os.environ.get("TXP_LARGE", "0") == "1"
 NF = 260 if LARGE else 34
@@ -26,6 +27,9 @@ EGRESS_FRAMES = 16  # port frame FIFO, in-flight frames included
 EGRESS_CELLS = 144
 GRANT_DEPTH = 8  # grants the queue manager holds per output
 DECISION_MAX = 2 * (-(-TAG_W // 3) + 1) + 8  # two searches and the decision stages
+FLR_END = 4  # cycles from an FLR until its grants in the port scheduler have ended
+FINISH_TAG_CYCLES = 2500  # about 40 decisions of one quantum at the port's line rate
+FINISH_TAG_DECISIONS = 33  # three rounds of the weights 1, 2 and 8
 
 CREDIT, EMPTY, DESC, ABORT, WITHDRAWN, PAUSED = range(6)
 SIM_LIMIT_MS = 4  # every test ends well within this, so a hang fails
@@ -455,6 +459,38 @@ async def fairness_in_class(dut):
 
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def finish_tag_order(dut):
+    """Functions of weights 1, 2 and 8 join one class in the same cycle and stay
+    backlogged. Every decision sends exactly one quantum and the charges are exact, so
+    the order of decisions is the model's order on finish tags, decision for decision:
+    the weight-8 function takes the first eight turns and the weight-1 function the
+    ninth. Start tags would give the weight-1 function the first turn."""
+    weights = [1] * NF
+    funcs = {1: 1, 2: 2, 3: 8}
+    for f, w in funcs.items():
+        weights[f] = w
+    env = Env(dut, weights=weights, seed=31)
+    await env.start()
+    await settle(env, 50)
+    for f in funcs:
+        env.feed(f, 0, repeat(512))
+    decided = len(env.decisions)
+    await settle(env, FINISH_TAG_CYCLES)
+    model = FinishTagWfq(weights)
+    for f in funcs:
+        model.join(f)
+    seen = [q // NC for _, q in env.decisions[decided:]]
+    expected = [model.decide(list(funcs)) for _ in seen]
+    assert len(seen) >= FINISH_TAG_DECISIONS, f"only {len(seen)} decisions in the run"
+    first = next((k for k, (a, b) in enumerate(zip(seen, expected)) if a != b), None)
+    assert first is None, (f"decision {first} went to function {seen[first]}, the model gives "
+                           f"{expected[first]} (decided {seen[:first + 4]}, model "
+                           f"{expected[:first + 4]})")
+    env.check_errors()
+    dut._log.info("%d decisions in the model's order, starting %s", len(seen), seen[:12])
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def ets_classes(dut):
     """A strict class first, then weighted classes by WFQ on class tags."""
     strict_class = NC - 1
@@ -865,52 +901,68 @@ async def flr_clear(dut):
 
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
-async def flr_grant_wait(dut):
-    """A grant of a function decided before its FLR waits at the port scheduler while the
-    queue manager takes no grant. The function shows a decision not yet taken for as long
-    as the grant waits, and not once the queue manager has taken it."""
+async def flr_grant_end(dut):
+    """The queue manager takes no grant, as with every slot held on a stalled port, while a
+    grant of a function is on offer and more of its decisions wait behind it. When the
+    function enters FLR, every grant of it still in the port scheduler ends with no frame:
+    the function shows no decision unsent within FLR_END cycles, none of those grants is
+    offered or taken later, and its queues are decided again once the FLR is over."""
     env = Env(dut, seed=29)
     func, other = 3, 4
-    q_func, q_other = env.qid(func, 1), env.qid(other, 2)
+    classes = list(range(min(NC, 3)))
     await env.start()
     await settle(env, 50)
     env.slots_full = True
-    for _ in range(4):
-        env.push(q_func, 300)
+    for c in classes:
+        for _ in range(4):
+            env.push(env.qid(func, c), 300)
     waited = 0
-    while not int(dut.grant_valid.value) or int(dut.grant_qid.value) != q_func:
+    while not (int(dut.grant_valid.value) and int(dut.grant_qid.value) // NC == func):
         await FallingEdge(dut.clk)
         waited += 1
         assert waited < 400, "no grant of the function offered"
     for _ in range(4):
-        env.push(q_other, 300)
+        env.push(env.qid(other, 0), 300)
+    await settle(env, 40)
+    assert int(dut.grant_valid.value) and int(dut.grant_qid.value) // NC == func, (
+        "the grant of the function is no longer on offer with the slots full")
+    queued = int(dut.u_sched.u_grant.grant_count.value) + int(dut.u_sched.w_count.value)
     env.flr[func] = 1
     env.drive_cfg()
-    await FallingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    held_cycles = 300
-    for _ in range(held_cycles):
+    flr_cycle = env.cycle
+    ended = None
+    for _ in range(300):
         await FallingEdge(dut.clk)
-        assert int(dut.u_sched.u_grant.flr_grant_waiting.value), (
-            "the grant of the function in FLR is not shown waiting at the port scheduler")
-        assert int(dut.unsent.value) >> func & 1, "decision of the function not shown unsent"
-    assert not any(q == q_func for _, q, _ in env.grants), "grant taken with the slots full"
+        offered = int(dut.grant_valid.value) and int(dut.grant_qid.value) // NC == func
+        unsent = int(dut.unsent.value) >> func & 1
+        if ended is None and not offered and not unsent:
+            ended = env.cycle - flr_cycle
+        if ended is not None:
+            assert not offered and not unsent, (
+                f"cycle {env.cycle - flr_cycle} of the FLR: a grant of the function is "
+                f"{'offered' if offered else 'unsent'} again")
+    assert ended is not None and ended <= FLR_END, (
+        f"grants and decisions of the function in FLR still in the port scheduler "
+        f"{'after 300 cycles' if ended is None else f'for {ended} cycles'}, at most {FLR_END} "
+        f"may pass ({queued} decisions were queued for the grant port)")
 
-    # The slots free, the grant is taken, and the function then shows nothing unsent
+    # The slots free. Only the other function's grant reaches the queue manager.
     env.slots_full = False
-    waited = 0
-    while not any(q == q_func for _, q, _ in env.grants):
-        await FallingEdge(dut.clk)
-        waited += 1
-        assert waited < 50, "the waiting grant was not taken"
-    await FallingEdge(dut.clk)
-    for _ in range(200):
-        await FallingEdge(dut.clk)
-        assert not int(dut.unsent.value) >> func & 1, "decision of the function still unsent"
-        assert not int(dut.u_sched.u_grant.flr_grant_waiting.value)
+    await settle(env, 200)
+    late = [(c, q) for c, q, _ in env.grants if c > flr_cycle and q // NC == func]
+    assert not late, f"grants of the function in FLR taken at {late}"
+    assert any(q == env.qid(other, 0) for c, q, _ in env.grants if c > flr_cycle), (
+        "the other function's grant was not taken once the slots freed")
+
+    # After the FLR the function's queues are granted again.
     env.flr[func] = 0
     env.drive_cfg()
-    await settle(env, 200)
+    for c in classes:
+        env.push(env.qid(func, c), 300)
+    await settle(env, 400)
+    back = {q for c, q, _ in env.grants if c > flr_cycle and q // NC == func}
+    assert back == {env.qid(func, c) for c in classes}, (
+        f"after the FLR only queues {sorted(back)} of the function were granted")
     env.check_errors()
-    dut._log.info("grant of queue %d waited %d cycles in FLR with the slots full", q_func,
-                  held_cycles)
+    dut._log.info("grants of the function in FLR ended %d cycles after it began, with %d "
+                  "decisions queued for the grant port", ended, queued)

@@ -5,7 +5,7 @@ from itertools import combinations
 
 QUANTUM = 2048
 MAX_FRAME = 9216
-G = QUANTUM + MAX_FRAME
+G = QUANTUM + MAX_FRAME  # most bytes one decision sends: its quantum and one frame past it
 TAG_FRAC = 4
 PAUSE_LIMIT = 2 * MAX_FRAME  # bytes of a class that may still start after pause
 
@@ -23,7 +23,43 @@ def charge_units(weight):
 
 
 def pair_bound(w_i, w_j, g=G):
+    """Bound L_i/w_i + L_j/w_j of self-clocked fair queuing, with L = G for both."""
     return Fraction(g, w_i) + Fraction(g, w_j)
+
+
+class FinishTagWfq:
+    """WFQ among the functions of one class on a port, selecting on finish tags.
+
+    Tags and virtual time are exact fractions of a byte. A function that becomes
+    eligible starts at max(T, V). The candidate whose next decision finishes first,
+    T + 2048 / w, wins, and ties go to the first function at or after the pointer,
+    which then moves past the winner. The winner's tag grows by the charge from
+    its start, and V takes the larger of V and that start.
+    """
+
+    def __init__(self, weights):
+        self.weights = list(weights)
+        self.tag = [Fraction(0)] * len(weights)
+        self.vtime = Fraction(0)
+        self.pointer = 0
+
+    def charge(self, func):
+        return Fraction(QUANTUM, self.weights[func] or 1)
+
+    def join(self, func):
+        self.tag[func] = max(self.tag[func], self.vtime)
+
+    def finish(self, func):
+        return self.tag[func] + self.charge(func)
+
+    def decide(self, candidates):
+        count = len(self.weights)
+        best = min(candidates, key=lambda f: (self.finish(f), (f - self.pointer) % count))
+        start = self.tag[best]
+        self.vtime = max(self.vtime, start)
+        self.tag[best] = start + self.charge(best)
+        self.pointer = (best + 1) % count
+        return best
 
 
 def pair_spread(sequence, weight, a, b):
