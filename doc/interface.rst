@@ -1465,7 +1465,9 @@ class first. The weighted classes are then served by WFQ on class tags, with
 one tag per port and class and a class virtual time per port, by the same
 rules as the queues below. A decision charges the class it picks ``2048 /
 TX_CLASS.WEIGHT``, whichever queue it grants. Ties go to the first class at or
-after a round-robin pointer.
+after a round-robin pointer. A weighted class that wins while its previous
+decision has not yet chosen and charged its queue is taken only once it has,
+and no other weighted class is taken meanwhile.
 
 **Queues.** Within the class, WFQ runs over the class's queues on the port with
 a tag per queue and a virtual time per port and class. The charge of a decision
@@ -1477,12 +1479,13 @@ with the smallest ``T + charge`` wins, where the charge is the one its next
 decision adds (the residue's extra unit included), taken relative to ``V``.
 Ties go to the first function at or after the class's round-robin pointer,
 which then moves past the winner. The winner's tag grows by the charge, and
-``V`` takes ``max(V, T)`` of the winner's start tag. A tag stays put while its
-queue is backlogged, also when it is behind ``V``. The tag of a queue that is
-empty or not eligible is raised to ``V`` once it falls behind, so a queue that
-returns from idle starts at ``max(T, V)``. After a commit, the first key of a
-queue can be one unit below its finish tag, because the residue's extra unit
-is taken again from the new weight at that decision.
+``V`` takes ``max(V, T)`` with the winner's start tag ``T``. A tag stays put
+while its queue is backlogged, also when it is behind ``V``. The tag of a queue
+that is empty or not eligible is raised to ``V`` once it falls behind, so a
+queue that returns from idle starts at ``max(T, V)``. A tag more than a quarter
+of the tag range behind ``V`` counts as ``V``. After a commit, a queue's first
+key can be one unit below its finish tag, because whether the residue adds a
+unit at the new weight is known only at that decision.
 
 **Byte credit.** Each queue has a signed byte credit, zero after reset. Each
 decision adds 2,048 bytes, and the queue is granted the result when it is

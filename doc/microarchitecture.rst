@@ -1405,25 +1405,29 @@ cycle at the end of each grant.
    * - small
      - 136
      - 0.4134
-     - 0.273
-     - 1.51
-     - 72, 73, 73, 73
+     - 0.245
+     - 1.69
+     - 90, 99, 99, 99
      - 0
    * - large
      - 2,080
      - 0.4134
-     - 0.394
+     - 0.395
      - 1.05
-     - 62, 113, 114, 114
+     - 59, 104, 103, 107
      - 0
 
-Before the searches of different classes overlapped, one decision at a time
+The figures are with finish keys, where a queue at ``V`` is no longer taken
+without a search. With start keys and that shortcut the small build made 0.273
+decisions per cycle at 1.51 frames per decision and levelled off at 73 queued
+frames, and the large build made 0.394 at 1.05 with 114. Before the searches
+of different classes overlapped, one decision at a time
 went through keys, launch, the 8-cycle search and a two-cycle write, and the
 large build reached only 0.195 decisions per cycle. The queued frames then
 kept growing and the port idled 941 cycles of the second half. The large
-build's queued frames still step up once, from about 60 to 113, between 50,000
-and 80,000 cycles, and the port idles about 150 cycles in that step. A
-100,000-cycle run therefore fails, so the large run is kept at 160,000 cycles.
+build's queued frames still step up once, from about 60 to about 105, between
+40,000 and 80,000 cycles, so the large run is kept at 160,000 cycles and its
+second half starts after the step.
 
 Token bucket unit
 -----------------

@@ -1223,6 +1223,16 @@ no cell was lost.
        grant decided before the FLR would break by sending both frames. At
        most 12 frames of the old F begin after the write, none after
        ``DONE``, and the other functions lose nothing. Three seeds, 17 FLRs.
+   * - ``txflr_grant_stall`` (``dv/top/tests_txflr.py``)
+     - small
+     - Six functions ring 8 frames of 1,000 to 2,000 bytes on each of classes
+       1 to 3 of port 0, which is ready in 5% of cycles, and F rings 12 frames
+       on class 0. Once a grant of F is on offer with every grant slot full
+       and the port is inside another function's frame, the port is held and
+       F is reset. The port stays held until ``DONE``, which must come within
+       ``2 * rep_entries + 16 * n + c + 600`` cycles for F's ``n`` queued
+       frames of ``c`` cells, and no grant of F reaches the queue manager
+       after it.
 
 Tests that fail on a listed known issue are marked in ``KNOWN`` of
 ``test_flr_top.py`` in the way described under Design review cases.

@@ -66,6 +66,8 @@ module hum_tx_port_sched_class
   logic    [    NC-1:0][   TAG_W-1:0] class_lead;
   logic    [    NC-1:0]               class_behind;
   logic    [    NC-1:0]               class_far;  // more than a quarter of the range behind
+  logic    [    NC-1:0][  WEIGHT_W:0] class_sum;  // residue and remainder of the next charge
+  logic    [    NC-1:0]               class_extra;  // the next charge adds a unit
   logic    [    NC-1:0][   TAG_W-1:0] class_next;  // next charge, plus a quarter of the range
   logic    [    NC-1:0][   TAG_W-1:0] class_key_q;
 
@@ -73,11 +75,11 @@ module hum_tx_port_sched_class
     for (int unsigned c = 0; c < NC; c++) begin
       charge_t                next;
       logic    [WEIGHT_W-1:0] left;
-      logic    [  WEIGHT_W:0] total;
       next            = class_charge[bank][c];
       left            = (class_residue[c] < next.divisor) ? class_residue[c] : '0;
-      total           = {1'b0, left} + {1'b0, next.rem};
-      class_next[c]   = KEY_BASE + TAG_W'(next.quo) + TAG_W'(total >= {1'b0, next.divisor});
+      class_sum[c]    = {1'b0, left} + {1'b0, next.rem};
+      class_extra[c]  = (class_sum[c] >= {1'b0, next.divisor});
+      class_next[c]   = KEY_BASE + TAG_W'(next.quo) + TAG_W'(class_extra[c]);
       class_lead[c]   = class_tag[c] - class_vtime;
       class_behind[c] = class_lead[c][TAG_W-1];
       class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
@@ -91,19 +93,17 @@ module hum_tx_port_sched_class
   end
 
   // PICK
-  // Classes are picked up to two decisions ahead of the function search, and a
-  // weighted class is charged at its pick. A pick whose function search finds no
-  // queue keeps its charge, which only a class that stopped being backlogged can
-  // meet. With finish keys a class at virtual time is not the minimum, so every
-  // pick compares the keys of all pairs of weighted classes in one cycle. The keys
-  // are registered, so a pick waits a cycle after a charge unless the class is
-  // the only weighted one.
+  // A weighted class is charged at its pick, up to two picks ahead of the function
+  // search. A class at virtual time is not the minimum under finish keys, so the
+  // keys of every pair of weighted classes are compared in one cycle. The keys are
+  // registered, so a pick waits a cycle after a charge unless the class is the
+  // only weighted one.
   //
-  // A weighted class that wins while a pick of it is still queued or open is not
-  // picked again until that pick has been written. Its charges otherwise run
-  // ahead of its grants, which wait for each other's dones, while later picks of
-  // other classes are granted first, and that pushed two classes past their
-  // fairness bound.
+  // A class that wins while a pick of it is still queued or open is not picked
+  // until that pick has been written, and no other weighted class meanwhile. Its
+  // charges otherwise run ahead of its grants, which wait for each other's dones,
+  // while later picks of other classes are granted first, and that took two
+  // classes past their fairness bound.
   logic                            pick_room;
   logic [       1:0]               pick_count;
   logic                            push;
@@ -154,18 +154,13 @@ module hum_tx_port_sched_class
   // Every class's charged tag is formed beside the pick, which only selects it.
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      charge_t                next;
-      logic    [WEIGHT_W-1:0] left;
-      logic    [  WEIGHT_W:0] total;
-      logic                   extra;
-      next = class_charge[bank][c];
-      left = (class_residue[c] < next.divisor) ? class_residue[c] : '0;
-      total = {1'b0, left} + {1'b0, next.rem};
-      extra = (total >= {1'b0, next.divisor});
-      class_stale[c] = (next.divisor != ((class_weight[c] == '0) ? WEIGHT_W'(1) : class_weight[c]));
+      logic [WEIGHT_W-1:0] divisor;
+      divisor = class_charge[bank][c].divisor;
+      class_stale[c] = (divisor != ((class_weight[c] == '0) ? WEIGHT_W'(1) : class_weight[c]));
       class_start[c] = class_far[c] ? class_vtime : class_tag[c];
-      class_tag_next[c] = class_start[c] + TAG_W'(next.quo) + TAG_W'(extra);
-      class_residue_next[c] = extra ? WEIGHT_W'(total - {1'b0, next.divisor}) : WEIGHT_W'(total);
+      class_tag_next[c] = class_start[c] + TAG_W'(class_charge[bank][c].quo) + TAG_W'(class_extra[c]);
+      class_residue_next[c] = class_extra[c] ? WEIGHT_W'(class_sum[c] - {1'b0, divisor})
+                                             : WEIGHT_W'(class_sum[c]);
     end
   end
 

@@ -137,7 +137,7 @@ module hum_tx_port_sched_grant
   done_t done_q;  // frame count not needed
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The write waits while the grant FIFO or the credit hold is full.
+  // The write waits while the grant queue or the credit hold is full.
   assign dec_ready = dec_grant ? grant_room : !hold_valid;
 
   // GRANT QUEUE
