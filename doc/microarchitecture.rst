@@ -1361,7 +1361,8 @@ classes overlap as well:
   when its function is stopped. ``a_no_grant_in_flr`` checks that no grant of
   a function already in FLR the cycle before is on offer, and
   ``c_flr_grant_end_offered`` and ``c_flr_grant_end_behind`` cover a grant
-  ended on offer with no slot free and one ended behind another.
+  ended on offer with no slot free while the grant behind it moves up, and one
+  ended behind a grant that stays on offer.
 
 Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is

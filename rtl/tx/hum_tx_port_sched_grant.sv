@@ -375,10 +375,10 @@ module hum_tx_port_sched_grant
   assert property (@(posedge clk) (1 << CLASS_SHIFT) == NC);
 
   c_flr_grant_end_offered :
-  cover property (@(posedge clk) disable iff (!rst_n) gq_end[0] && !grant_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) gq_end[0] && !grant_ready && gq_keep[1]);
 
   c_flr_grant_end_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) gq_end[1] && !gq_end[0]);
+  cover property (@(posedge clk) disable iff (!rst_n) gq_end[1] && gq_keep[0]);
 
   // No credit write meets the read of its own queue while the decision is open.
   a_credit_no_meet :

@@ -900,69 +900,96 @@ async def flr_clear(dut):
                   first[2], kept[2], moved)
 
 
-@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
-async def flr_grant_end(dut):
-    """The queue manager takes no grant, as with every slot held on a stalled port, while a
-    grant of a function is on offer and more of its decisions wait behind it. When the
-    function enters FLR, every grant of it still in the port scheduler ends with no frame:
-    the function shows no decision unsent within FLR_END cycles, none of those grants is
-    offered or taken later, and its queues are decided again once the FLR is over."""
-    env = Env(dut, seed=29)
-    func, other = 3, 4
-    classes = list(range(min(NC, 3)))
-    await env.start()
-    await settle(env, 50)
-    env.slots_full = True
-    for c in classes:
-        for _ in range(4):
-            env.push(env.qid(func, c), 300)
+async def offered(env, func, what):
+    """Wait until a grant of FUNC is on offer."""
+    dut = env.dut
     waited = 0
     while not (int(dut.grant_valid.value) and int(dut.grant_qid.value) // NC == func):
         await FallingEdge(dut.clk)
         waited += 1
-        assert waited < 400, "no grant of the function offered"
-    for _ in range(4):
-        env.push(env.qid(other, 0), 300)
-    await settle(env, 40)
-    assert int(dut.grant_valid.value) and int(dut.grant_qid.value) // NC == func, (
-        "the grant of the function is no longer on offer with the slots full")
+        assert waited < 400, f"no grant of {what} function {func} offered"
+
+
+async def flr_ends(env, func, offer):
+    """Start an FLR of FUNC and check that its grants and decisions still in the port
+    scheduler end within FLR_END cycles and stay ended for 300, while the grant on offer
+    is then OFFER's."""
+    dut = env.dut
     queued = int(dut.u_sched.u_grant.grant_count.value) + int(dut.u_sched.w_count.value)
     env.flr[func] = 1
     env.drive_cfg()
-    flr_cycle = env.cycle
+    start = env.cycle
     ended = None
     for _ in range(300):
         await FallingEdge(dut.clk)
-        offered = int(dut.grant_valid.value) and int(dut.grant_qid.value) // NC == func
+        head = int(dut.grant_qid.value) // NC if int(dut.grant_valid.value) else None
         unsent = int(dut.unsent.value) >> func & 1
-        if ended is None and not offered and not unsent:
-            ended = env.cycle - flr_cycle
+        if ended is None and head != func and not unsent:
+            ended = env.cycle - start
         if ended is not None:
-            assert not offered and not unsent, (
-                f"cycle {env.cycle - flr_cycle} of the FLR: a grant of the function is "
-                f"{'offered' if offered else 'unsent'} again")
+            assert head == offer and not unsent, (
+                f"cycle {env.cycle - start} of the FLR of function {func}: grant of function "
+                f"{head} on offer, unsent {unsent}, function {offer} expected on offer")
     assert ended is not None and ended <= FLR_END, (
-        f"grants and decisions of the function in FLR still in the port scheduler "
+        f"grants and decisions of function {func} in FLR still in the port scheduler "
         f"{'after 300 cycles' if ended is None else f'for {ended} cycles'}, at most {FLR_END} "
         f"may pass ({queued} decisions were queued for the grant port)")
+    return start, ended, queued
 
-    # The slots free. Only the other function's grant reaches the queue manager.
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def flr_grant_end(dut):
+    """The queue manager takes no grant, as with every slot held on a stalled port. When a
+    function enters FLR, each of its grants and decisions still in the port scheduler ends
+    with no frame within FLR_END cycles: first a grant on offer with another function's
+    grant behind it, which moves up, and a decision waiting for the grant queue, then a
+    grant behind another function's grant on offer, which stays. None of them is taken
+    later, and the functions' queues are decided again once the FLRs are over."""
+    env = Env(dut, seed=29)
+    first, behind, ahead, second = 3, 4, 6, 5
+    await env.start()
+    await settle(env, 50)
+    env.slots_full = True
+    push = lambda func, tclass: [env.push(env.qid(func, tclass), 300) for _ in range(4)]  # noqa: E731
+
+    # ON OFFER
+    push(first, 0)
+    await offered(env, first, "the first")
+    push(behind, 1)
+    await settle(env, 40)
+    push(first, 2 % NC)
+    await settle(env, 40)
+    start_a, ended_a, queued_a = await flr_ends(env, first, behind)
+
+    # BEHIND
     env.slots_full = False
-    await settle(env, 200)
-    late = [(c, q) for c, q, _ in env.grants if c > flr_cycle and q // NC == func]
-    assert not late, f"grants of the function in FLR taken at {late}"
-    assert any(q == env.qid(other, 0) for c, q, _ in env.grants if c > flr_cycle), (
-        "the other function's grant was not taken once the slots freed")
+    await settle(env, 2)
+    env.slots_full = True
+    push(ahead, 0)
+    await offered(env, ahead, "the ahead")
+    push(second, 1)
+    await settle(env, 40)
+    start_b, ended_b, queued_b = await flr_ends(env, second, ahead)
 
-    # After the FLR the function's queues are granted again.
-    env.flr[func] = 0
+    # The slots free. Only the other functions' grants reach the queue manager.
+    env.slots_full = False
+    await settle(env, 300)
+    late = [(c, q) for c, q, _ in env.grants
+            if (q // NC == first and c > start_a) or (q // NC == second and c > start_b)]
+    assert not late, f"grants of functions in FLR taken at {late}"
+    taken = {q // NC for c, q, _ in env.grants if c > start_a}
+    assert {behind, ahead} <= taken, f"only functions {sorted(taken)} granted after the FLRs"
+
+    # After the FLRs the functions' queues are granted again.
+    env.flr[first] = env.flr[second] = 0
     env.drive_cfg()
-    for c in classes:
-        env.push(env.qid(func, c), 300)
+    push(first, 0)
+    push(second, 1)
     await settle(env, 400)
-    back = {q for c, q, _ in env.grants if c > flr_cycle and q // NC == func}
-    assert back == {env.qid(func, c) for c in classes}, (
-        f"after the FLR only queues {sorted(back)} of the function were granted")
+    back = {q for c, q, _ in env.grants if c > start_b and q // NC in (first, second)}
+    assert {env.qid(first, 0), env.qid(second, 1)} <= back, (
+        f"after the FLRs only queues {sorted(back)} of the two functions were granted")
     env.check_errors()
-    dut._log.info("grants of the function in FLR ended %d cycles after it began, with %d "
-                  "decisions queued for the grant port", ended, queued)
+    dut._log.info("grants of a function in FLR ended %d cycles after it began on offer with %d "
+                  "decisions queued, and %d cycles after it began behind another grant with %d",
+                  ended_a, queued_a, ended_b, queued_b)
