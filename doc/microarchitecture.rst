@@ -1335,8 +1335,8 @@ classes overlap as well:
 * **Write.** The winner's charge, residue and byte credit are read from RAM,
   and the new tag, residue, virtual time and credit are computed in the next
   cycle into a two-entry write queue. The head of the queue writes them and
-  sends the grant to a two-entry FIFO, which keeps the queue manager's ready
-  off the write path. A winner is taken only while the write queue has room
+  sends the grant to a two-entry grant queue, which keeps the queue manager's
+  ready off the write path. A winner is taken only while the write queue has room
   for it, so the RAM outputs never have to be held, and a decision can be
   written every cycle. Decisions in the write queue belong to different
   classes, because a class stays open until its write. A write therefore never
