@@ -120,11 +120,11 @@ module hum_rx_host_sched
   logic               turn_pop;
   turn_t              turn_head;
   logic               serve_valid;
-  logic  [ TAG_W-1:0] serve_tag;
+  logic  [ TAG_W-1:0] serve_start;
+  logic  [ TAG_W-1:0] serve_finish;
   logic               issue_busy;
   logic               hold;
   logic               name;
-  logic  [ TAG_W-1:0] join_tag;
   logic  [ TAG_W-1:0] join_finish;
   logic               refund_valid;
   turn_t              refund_rec;
@@ -139,6 +139,7 @@ module hum_rx_host_sched
       .clk          (clk),
       .rst_n        (rst_n),
       .eligible     (eligible & ~refund_wait),
+      .present      (eligible),
       .flr          (flr),
       .weight       (func_weight),
       .shadow_weight(shadow_weight),
@@ -149,11 +150,11 @@ module hum_rx_host_sched
       .turn_pop     (turn_pop),
       .turn_head    (turn_head),
       .serve_valid  (serve_valid),
-      .serve_tag    (serve_tag),
+      .serve_start  (serve_start),
+      .serve_finish (serve_finish),
       .issue_busy   (issue_busy),
       .hold         (hold),
       .name         (name),
-      .join_tag     (join_tag),
       .join_finish  (join_finish),
       .refund_valid (refund_valid),
       .refund_rec   (refund_rec)
@@ -179,11 +180,11 @@ module hum_rx_host_sched
       .turn_pop      (turn_pop),
       .turn_head     (turn_head),
       .serve_valid   (serve_valid),
-      .serve_tag     (serve_tag),
+      .serve_start   (serve_start),
+      .serve_finish  (serve_finish),
       .issue_busy    (issue_busy),
       .hold          (hold),
       .name          (name),
-      .join_tag      (join_tag),
       .join_finish   (join_finish),
       .withdraw_turns(withdraw_turns),
       .refund_valid  (refund_valid),

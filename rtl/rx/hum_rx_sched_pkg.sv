@@ -12,6 +12,7 @@ package hum_rx_sched_pkg;
     logic [SCHED_TAG_W-1:0] finish;   // tag after the charge
     logic [WEIGHT_W-1:0]    residue;  // residue before the charge
     logic [WEIGHT_W-1:0]    divisor;  // weight the residue counts in
+    logic                   flr;      // its function entered FLR, so a refund gives nothing back
   } sched_turn_t;
 
 endpackage

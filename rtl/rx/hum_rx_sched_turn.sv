@@ -33,13 +33,13 @@ module hum_rx_sched_turn
     input  turn_t turn_head,
 
     output logic             serve_valid,
-    output logic [TAG_W-1:0] serve_tag,
+    output logic [TAG_W-1:0] serve_start,
+    output logic [TAG_W-1:0] serve_finish,
 
     // Withdraw
     output logic              issue_busy,
     input  logic              hold,
     input  logic              name,
-    input  logic  [TAG_W-1:0] join_tag,
     input  logic  [TAG_W-1:0] join_finish,
     output logic  [TURNS-1:0] withdraw_turns,
     output logic              refund_valid,
@@ -103,7 +103,8 @@ module hum_rx_sched_turn
   // ended and its last grant is done. The entry is then written back, or dropped
   // if the turn was refunded or its function entered FLR (the row then reads as
   // zero), so a done that comes after the FLR ended changes nothing. A turn never
-  // starts while its function holds an entry.
+  // starts while its function holds an entry. An entry marked by an FLR, or
+  // started from a record the FLR marked, is refunded with nothing given back.
   logic        [    ENTRIES-1:0]             ent_valid;
   logic        [    ENTRIES-1:0]             ent_drop;  // FLR, not written back
   turn_t       [    ENTRIES-1:0]             ent_rec;
@@ -111,6 +112,7 @@ module hum_rx_sched_turn
   logic        [    ENTRIES-1:0]             ent_open;  // a grant was issued, so it has a number
   logic        [    ENTRIES-1:0]             ent_named;
   logic        [    ENTRIES-1:0]             ent_kept;  // a done came back not withdrawn
+  logic        [    ENTRIES-1:0]             ent_wait;  // named, and no done has kept it
   logic        [     TURN_W-1:0]             next_turn;
   logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
   row_t        [    ENTRIES-1:0]             ent_row;
@@ -170,7 +172,8 @@ module hum_rx_sched_turn
   logic                                      pick_last;  // the grant issued now is the round's last
   logic                                      turn_close;
   logic                                      turn_end;
-  logic                                      turn_drop;  // named while picked
+  logic                                      turn_drop;  // named and taken back while picked
+  logic                                      turn_frozen;  // named, its dones not all back
   logic                                      pick_strict;
   logic                                      pick_weighted;
   logic                                      pick_issue;
@@ -232,7 +235,7 @@ module hum_rx_sched_turn
   // PICK DECISIONS
   // The end test needs the final credit, and the nonempty flags two cycles after
   // the last done of the function.
-  assign pick_active = (turn_state == TURN_PICK);
+  assign pick_active = (turn_state == TURN_PICK) && !turn_frozen;
   assign pick_end = pick_active && turn_exact
       && ((turn_credit <= 0) || (turn_settled && !turn_can_send));
   assign pick_revive = pick_active && !pick_end && turn_exact && turn_settled && turn_dead;
@@ -255,19 +258,18 @@ module hum_rx_sched_turn
   assign turn_end = pick_end || turn_close;
 
   // SERVICE
-  // The oldest unfinished turn that is not named gives the service virtual time.
-  // Named turns start at or above the joiner, kept turns at or below it, and
-  // start tags rise in decision order. So when the oldest grant in flight
-  // belongs to a named turn, every kept turn after it starts at the joiner's
-  // tag, the turn being picked included.
+  // The oldest unfinished turn that is not waiting as a named turn gives the
+  // service virtual times.
   always_comb begin
-    serve_valid = 1'b0;
-    serve_tag   = ent_rec[pend[0].slot].start;
-    if (pend_valid[0] && !ent_named[pend[0].slot]) begin
+    serve_valid  = 1'b0;
+    serve_start  = ent_rec[pend[0].slot].start;
+    serve_finish = ent_rec[pend[0].slot].finish;
+    if (pend_valid[0] && !ent_wait[pend[0].slot]) begin
       serve_valid = 1'b1;
-    end else if (pick_active && !ent_named[cur]) begin
-      serve_valid = 1'b1;
-      serve_tag   = ent_rec[cur].start;
+    end else if ((turn_state == TURN_PICK) && !ent_wait[cur]) begin
+      serve_valid  = 1'b1;
+      serve_start  = ent_rec[cur].start;
+      serve_finish = ent_rec[cur].finish;
     end
   end
 
@@ -279,17 +281,20 @@ module hum_rx_sched_turn
   always_comb begin
     name_mask = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      logic [TAG_W-1:0] diff;
       logic [TAG_W-1:0] diff_finish;
-      diff = ent_rec[e].start - join_tag;
       diff_finish = ent_rec[e].finish - join_finish;
-      ent_above[e] = ent_valid[e] && ent_busy[e] && !diff[TAG_W-1]
-          && ((diff != '0) || ((diff_finish != '0) && !diff_finish[TAG_W-1]));
+      ent_above[e] = ent_valid[e] && ent_busy[e] && (diff_finish != '0) && !diff_finish[TAG_W-1];
       if (ent_above[e] && ent_open[e]) name_mask[ent_turn[e]] = 1'b1;
     end
   end
 
-  assign turn_drop = name && pick_active && ent_above[cur];
+  // A named turn with no grant issued is dropped at once. One with grants issued
+  // stops picking until its grants in flight are all done. A done that is not
+  // withdrawn keeps the turn, which then goes on as if never named, and a turn
+  // whose dones all came back withdrawn is dropped and refunded.
+  assign turn_frozen = (turn_state == TURN_PICK) && ent_wait[cur];
+  assign turn_drop = (turn_state == TURN_PICK)
+      && ((name && ent_above[cur] && !turn_opened) || (turn_frozen && turn_exact));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) withdraw_turns <= '0;
@@ -456,7 +461,7 @@ module hum_rx_sched_turn
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      ent_busy[e] = pick_active && (cur == SLOT_W'(e));
+      ent_busy[e] = (turn_state == TURN_PICK) && (cur == SLOT_W'(e));
       if (grant_valid_q && (grant_info_q.slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
       for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
         if (pend_valid[k] && (pend[k].slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
@@ -473,28 +478,27 @@ module hum_rx_sched_turn
   end
 
   // A named turn with every grant withdrawn is refunded and its row left as it
-  // was. A named turn that is kept gives up the credit it did not spend, because
-  // it was cut short with that credit already charged.
+  // was. A named turn that is kept is written back as any other.
   logic ent_refund;
-  row_t kept_row;
 
-  assign ent_refund   = ent_named[retire_slot] && !ent_kept[retire_slot];
+  assign ent_wait     = ent_named & ~ent_kept;
+  assign ent_refund   = ent_wait[retire_slot];
   assign refund_valid = retire && ent_refund;
-  assign refund_rec   = ent_rec[retire_slot];
 
   always_comb begin
-    kept_row = ent_row[retire_slot];
-    if (ent_named[retire_slot] && (kept_row.credit > 0)) kept_row.credit = '0;
+    refund_rec     = ent_rec[retire_slot];
+    refund_rec.flr = ent_drop[retire_slot];
   end
+
 
   assign ram_we    = retire && !ent_drop[retire_slot] && !ent_refund;
   assign ram_waddr = ent_func[retire_slot];
-  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : kept_row;
+  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : ent_row[retire_slot];
 
   always_comb begin
     refund_wait = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (ent_valid[e] && ent_named[e]) refund_wait[ent_func[e]] = 1'b1;
+      if (ent_valid[e] && ent_wait[e]) refund_wait[ent_func[e]] = 1'b1;
     end
   end
 
@@ -560,7 +564,7 @@ module hum_rx_sched_turn
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (turn_pop && (alloc == SLOT_W'(e))) begin
           ent_valid[e] <= 1'b1;
-          ent_drop[e]  <= 1'b0;
+          ent_drop[e]  <= turn_head.flr || flr[turn_head.func[LIDX_W-1:0]];
           ent_open[e]  <= 1'b0;
           ent_named[e] <= 1'b0;
           ent_kept[e]  <= 1'b0;
@@ -614,16 +618,21 @@ module hum_rx_sched_turn
 `ifndef SYNTHESIS
   // ASSERTIONS
   logic [ENTRIES-1:0] ent_sent;  // a done of the turn took a frame
+  logic [ENTRIES-1:0] ent_done_kept;  // a done of the turn was not withdrawn
   logic [ENTRIES-1:0] ent_number_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_sent <= '0;
+      ent_sent      <= '0;
+      ent_done_kept <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (turn_pop && (alloc == SLOT_W'(e))) ent_sent[e] <= 1'b0;
         else if (done_valid && (done.frames != '0) && (done_info.slot == SLOT_W'(e)))
           ent_sent[e] <= 1'b1;
+        if (turn_pop && (alloc == SLOT_W'(e))) ent_done_kept[e] <= 1'b0;
+        else if (done_valid && (done.reason != GRANT_WITHDRAWN) && (done_info.slot == SLOT_W'(e)))
+          ent_done_kept[e] <= 1'b1;
       end
     end
   end
@@ -658,12 +667,24 @@ module hum_rx_sched_turn
   assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> issue_free);
 
   // No turn is named in the cycle one of its grants is on offer, and a named
-  // turn issues no further grant.
+  // turn issues no further grant until a done has kept it.
   a_withdraw_no_offer :
   assert property (@(posedge clk) disable iff (!rst_n) (withdraw_turns != '0) |-> !grant_valid);
 
   a_named_no_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> !ent_named[cur]);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> !ent_wait[cur]);
+
+  a_named_no_issue_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> !ent_wait[grant_info_q.slot]);
+
+  // Every decision grants at most one quantum.
+  a_turn_quantum :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> (head_row.credit <= 0));
+
+  a_grant_quantum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> (grant.credit <= credit_t'(QUANTUM_BYTES)));
 
   // Classes are granted only with their queue not empty.
   a_grant_nonempty :
@@ -688,9 +709,13 @@ module hum_rx_sched_turn
   assert property (@(posedge clk) disable iff (!rst_n)
       (done_valid && done_withdrawn) |-> ent_named[done_info.slot]);
 
-  // A refunded turn sent no frame.
+  // A refunded turn sent no frame, and every done of it came back withdrawn.
   a_refund_unsent :
   assert property (@(posedge clk) disable iff (!rst_n) refund_valid |-> !ent_sent[retire_slot]);
+
+  a_refund_all_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refund_valid |-> !ent_done_kept[retire_slot]);
 
   // A turn starts on its own row, never on one its function still holds.
   a_pop_row :

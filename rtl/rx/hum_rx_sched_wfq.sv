@@ -12,6 +12,7 @@ module hum_rx_sched_wfq
     input logic rst_n,
 
     input logic [NF-1:0] eligible,
+    input logic [NF-1:0] present,   // eligible or waiting for a named turn
     input logic [NF-1:0] flr,
 
     // Weights, zero taken as one
@@ -26,15 +27,15 @@ module hum_rx_sched_wfq
     input  logic  turn_pop,
     output turn_t turn_head,
 
-    // Start tag of the oldest unfinished turn in the turn engine
+    // Oldest unfinished turn in the turn engine
     input logic             serve_valid,
-    input logic [TAG_W-1:0] serve_tag,
+    input logic [TAG_W-1:0] serve_start,
+    input logic [TAG_W-1:0] serve_finish,
 
     // Withdraw of the turns decided after a joiner
     input  logic              issue_busy,    // a grant is on offer
     output logic              hold,          // no turn starts, no grant issues
     output logic              name,          // turns after the joiner are named now
-    output logic  [TAG_W-1:0] join_tag,
     output logic  [TAG_W-1:0] join_finish,
     input  logic              refund_valid,
     input  turn_t             refund_rec
@@ -63,7 +64,7 @@ module hum_rx_sched_wfq
   end
 
   // PER-FUNCTION STATE
-  logic  [        NF-1:0][   TAG_W-1:0] tag;
+  logic  [        NF-1:0][   TAG_W-1:0] tag;  // finish tag of the last turn
   logic  [        NF-1:0][WEIGHT_W-1:0] residue;
   logic  [        NF-1:0][   QUO_W-1:0] quo;  // active charge
   logic  [        NF-1:0][WEIGHT_W-1:0] rem;
@@ -71,86 +72,165 @@ module hum_rx_sched_wfq
   logic  [        NF-1:0][   QUO_W-1:0] quo_next;  // charge of the shadow weight
   logic  [        NF-1:0][WEIGHT_W-1:0] rem_next;
   logic  [        NF-1:0][WEIGHT_W-1:0] divisor_next;
-  logic  [     TAG_W-1:0]               vtime;  // start tag of the latest decision
-  logic  [     TAG_W-1:0]               vserve;  // start tag of the oldest unfinished turn
+  logic  [     TAG_W-1:0]               vfin;  // finish tag of the latest decision
+  logic  [     TAG_W-1:0]               vserve;  // finish tag of the oldest unfinished turn
+  logic  [     TAG_W-1:0]               vname;  // start tag of that turn
+  logic  [     TAG_W-1:0]               vname_next;
   logic  [     TAG_W-1:0]               vserve_next;
   turn_t [TURN_DEPTH-1:0]               turn_q;
   logic  [    TCNT_W-1:0]               turn_count;
   logic                                 hold_q;
 
-  // With nothing unfinished in the turn engine the oldest turn is the head of the
-  // queue. The service virtual time holds while a withdraw is pending, because
-  // the turns about to be named would otherwise raise it past the joiner.
+  // The service virtual time is the finish tag of the oldest unfinished turn, as
+  // self-clocked fair queuing takes the finish tag of the frame in service. A
+  // joiner starts there. Its withdraw names from the start tag of that turn
+  // instead, because the scheduler cannot tell whether the turn has sent a
+  // frame, and one that has not is taken back. With nothing unfinished in the
+  // turn engine the oldest turn is the head of the queue. Both hold while a
+  // withdraw is pending, because the turns about to be named would otherwise
+  // raise them past the joiner.
   always_comb begin
     vserve_next = vserve;
-    if (hold_q) vserve_next = vserve;
-    else if (serve_valid) vserve_next = serve_tag;
-    else if (turn_count != '0) vserve_next = turn_q[0].start;
+    vname_next  = vname;
+    if (hold_q) begin
+      vserve_next = vserve;
+      vname_next  = vname;
+    end else if (serve_valid) begin
+      vserve_next = serve_finish;
+      vname_next  = serve_start;
+    end else if (turn_count != '0) begin
+      vserve_next = turn_q[0].finish;
+      vname_next  = turn_q[0].start;
+    end
+  end
+
+  // NEXT TURN OF EACH FUNCTION
+  // Every function's next start, finish and residue are computed in parallel from
+  // its own state, so a decision only selects which one is written. The finish of
+  // the turn after next is written into the finish array by the winner's own
+  // decision, so that its key is ready for the next search without a second add
+  // behind the first.
+  //
+  // A function that has just become eligible starts no earlier than the service
+  // virtual time. One that stays eligible keeps its own tag even when the service
+  // virtual time passes it, because raising it again would move its finish away
+  // each time a turn is served and starve a light function.
+  logic [NF-1:0]               present_q;
+  logic [NF-1:0]               behind_serve;
+  logic [NF-1:0]               behind_name;
+  logic [NF-1:0][   TAG_W-1:0] start_of;
+  logic [NF-1:0][   TAG_W-1:0] tag_next_of;  // finish of the next turn
+  logic [NF-1:0][   TAG_W-1:0] fin_after_of;  // finish of the turn after it
+  logic [NF-1:0][WEIGHT_W-1:0] residue_next_of;
+  logic [NF-1:0][   QUO_W:0]   charge_of;  // charge of the next turn
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      logic [  TAG_W-1:0] lead_serve;
+      logic [  TAG_W-1:0] lead_name;
+      logic [   WEIGHT_W:0] sum;
+      logic [WEIGHT_W+1:0] twice;
+      logic                 carry;
+      logic [          1:0] extra;
+      lead_serve         = tag[l] - vserve;
+      behind_serve[l]    = lead_serve[TAG_W-1];
+      lead_name          = tag[l] - vname;
+      behind_name[l]     = lead_name[TAG_W-1];
+      start_of[l]        = (behind_serve[l] && !present_q[l]) ? vserve : tag[l];
+      sum                = {1'b0, residue[l]} + {1'b0, rem[l]};
+      carry              = (sum >= {1'b0, divisor[l]});
+      residue_next_of[l] = carry ? WEIGHT_W'(sum - {1'b0, divisor[l]}) : WEIGHT_W'(sum);
+      charge_of[l]       = {1'b0, quo[l]} + (QUO_W + 1)'(carry);
+      tag_next_of[l]     = start_of[l] + TAG_W'(quo[l]) + TAG_W'(carry);
+      // Two charges add the units that the residue and twice the remainder reach.
+      twice              = {2'b00, residue[l]} + {1'b0, rem[l], 1'b0};
+      extra              = 2'(twice >= {2'b00, divisor[l]}) + 2'(twice >= {1'b0, divisor[l], 1'b0});
+      fin_after_of[l]    = start_of[l] + (TAG_W'(quo[l]) << 1) + TAG_W'(extra);
+    end
   end
 
   // KEYS
-  logic [NF-1:0][TAG_W-1:0] lead;  // tag minus virtual time, modulo 2^W
-  logic [NF-1:0][TAG_W-1:0] lead_serve;
-  logic [NF-1:0]            behind;
-  logic [NF-1:0]            behind_serve;
+  // The finish array and the service virtual time it was taken at are registered
+  // together, and the keys are one snapshot of both. A candidate enters the
+  // search two cycles after it becomes eligible, with the key of that cycle.
+  logic [NF-1:0][TAG_W-1:0] fin_q;
+  logic [NF-1:0][TAG_W-1:0] fin_name_q;  // finish from the tag alone, for the withdraw
+  logic [   TAG_W-1:0]      vref;
   logic [NF-1:0][TAG_W-1:0] key_q;
-  logic [NF-1:0]            key_zero_q;  // exactly at virtual time
+  logic [NF-1:0]            cand_d;
   logic [NF-1:0]            cand_q;
-
-  always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      lead[l]         = tag[l] - vtime;
-      lead_serve[l]   = tag[l] - vserve;
-      behind[l]       = lead[l][TAG_W-1];
-      behind_serve[l] = lead_serve[l][TAG_W-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      key_q[l]      <= behind[l] ? '0 : lead[l];
-      key_zero_q[l] <= (lead[l] == '0);
-    end
-  end
+  logic [NF-1:0]            take;  // written this cycle, one-hot
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cand_q <= '0;
-    else cand_q <= eligible;
+    if (!rst_n) begin
+      present_q <= '0;
+      fin_q     <= '0;
+      fin_name_q <= '0;
+      vref      <= '0;
+      key_q     <= '0;
+      cand_d    <= '0;
+      cand_q    <= '0;
+    end else begin
+      present_q <= present;
+      vref      <= vserve;
+      cand_d <= eligible;
+      cand_q <= cand_d & eligible;
+      for (int unsigned l = 0; l < NF; l++) begin
+        logic [TAG_W-1:0] lead;
+        fin_q[l] <= take[l] ? fin_after_of[l] : tag_next_of[l];
+        fin_name_q[l] <= take[l] ? fin_after_of[l] : tag[l] + TAG_W'(charge_of[l]);
+        lead = fin_q[l] - vref;
+        key_q[l] <= lead[TAG_W-1] ? '0 : lead;
+      end
+    end
   end
 
   // WITHDRAW
-  // An eligible function below virtual time joined after turns were decided
-  // ahead of it. Its start and finish tags are taken from the state before this
-  // cycle's decision, which may be its own. Turn starts and grants then hold
-  // until the grant on offer is accepted, so that the queue manager holds every
-  // grant of the turns named, and in that cycle every turn decided and not
-  // finished that comes after the joiner is named: its start tag is above the
-  // joiner's, or equal with a finish tag above the joiner's. Named turns still
-  // queued here are refunded at once, and virtual time goes back to the joiner's
-  // start tag, which no kept turn exceeds. Every search running in the window
-  // never saw the joiner, so its result is dropped and searched again.
-  logic [   NF-1:0] join_cand;
-  logic [   NF-1:0] join_reach;
-  logic [   NF-1:0] join_first;
-  logic [TAG_W-1:0] join_start;
-  logic [TAG_W-1:0] join_end;
-  logic [TAG_W-1:0] join_tag_q;
-  logic [TAG_W-1:0] join_finish_q;
-  logic [TAG_W-1:0] vahead;
-  logic [TAG_W-1:0] serve_over;  // service virtual time above the joiner
-  logic             ahead;
-  logic             detect;
-  logic [      1:0] cool;  // cycles until the keys follow the refunded tags
+  // An eligible function whose next turn finishes below the latest decision
+  // joined after turns were decided ahead of it. Its tag and charge are taken
+  // from the state before this cycle's decision, which may be its own, and its
+  // finish for the naming is formed in the next cycle from the start tag of the
+  // oldest unfinished turn. Turn starts and grants then hold until the grant on
+  // offer is accepted, so that the queue manager holds every grant of the turns
+  // named, and in that cycle every turn decided and not finished whose finish
+  // tag is above the joiner's is named. Named turns still queued here are refunded at once, and
+  // the decision virtual time goes back to the joiner's finish tag, which no
+  // kept turn exceeds. Every search running at the name never saw the joiner,
+  // so its result is dropped and searched again. The round-robin pointer moves
+  // to the joiner, so that it wins a tie with the turns it took back.
+  logic [    NF-1:0] below;  // next finish under the latest decision
+  logic [    NF-1:0] join_cand;
+  logic [    NF-1:0] join_reach;
+  logic [    NF-1:0] join_first;
+  logic [LIDX_W-1:0] join_index;
+  logic [ TAG_W-1:0] join_raw;
+  logic [   QUO_W:0] join_charge;
+  logic [ TAG_W-1:0] join_raw_q;
+  logic [   QUO_W:0] join_charge_q;
+  logic              join_present_q;
+  logic [ TAG_W-1:0] join_lead;
+  logic [ TAG_W-1:0] join_from;  // start the joiner names from
+  logic [ TAG_W-1:0] join_finish_q;
+  logic [LIDX_W-1:0] join_index_q;
+  logic              hold_ready;  // the joiner's finish is registered
+  logic              unfinished;
+  logic              detect;
+  logic [       1:0] cool;  // cycles until the keys follow the refunded tags
 
-  assign vahead      = vtime - vserve;
-  assign ahead       = (vahead != '0) && !vahead[TAG_W-1];
-  assign join_cand   = eligible & behind;
-  assign detect      = ahead && (|join_cand) && !hold_q && (cool == '0);
-  assign name        = hold_q && !issue_busy;
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      logic [TAG_W-1:0] lead_fin;
+      lead_fin = fin_name_q[l] - vfin;
+      below[l] = lead_fin[TAG_W-1];
+    end
+  end
+
+  assign unfinished  = serve_valid || (turn_count != '0);
+  assign join_cand   = eligible & below;
+  assign detect      = unfinished && (|join_cand) && !hold_q && (cool == '0);
+  assign name        = hold_q && hold_ready && !issue_busy;
   assign hold        = hold_q;
-  assign join_tag    = join_tag_q;
   assign join_finish = join_finish_q;
-  assign serve_over  = join_tag_q - vserve;
 
   always_comb begin
     join_reach = join_cand;
@@ -161,31 +241,55 @@ module hum_rx_sched_wfq
 
   assign join_first = join_reach & ~{join_reach[NF-2:0], 1'b0};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q        <= 1'b0;
-      cool          <= '0;
-      join_tag_q    <= '0;
-      join_finish_q <= '0;
-    end else begin
-      if (name) hold_q <= 1'b0;
-      else if (detect) hold_q <= 1'b1;
-      if (name) cool <= 2'd1;
-      else if (cool != '0) cool <= cool - 1'b1;
-      if (detect) begin
-        join_tag_q    <= join_start;
-        join_finish_q <= join_end;
+  always_comb begin
+    join_raw    = '0;
+    join_charge = '0;
+    join_index  = '0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (join_first[l]) begin
+        join_raw    = join_raw | tag[l];
+        join_charge = join_charge | charge_of[l];
+        join_index  = join_index | LIDX_W'(l);
       end
     end
   end
 
+  assign join_lead = join_raw_q - vname;
+
+  assign join_from = (join_lead[TAG_W-1] && !join_present_q) ? vname : join_raw_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q         <= 1'b0;
+      hold_ready     <= 1'b0;
+      cool           <= '0;
+      join_raw_q     <= '0;
+      join_charge_q  <= '0;
+      join_present_q <= 1'b0;
+      join_finish_q  <= '0;
+      join_index_q   <= '0;
+    end else begin
+      if (name) hold_q <= 1'b0;
+      else if (detect) hold_q <= 1'b1;
+      hold_ready <= hold_q && !name;
+      if (name) cool <= 2'd2;
+      else if (cool != '0) cool <= cool - 1'b1;
+      if (detect) begin
+        join_raw_q     <= join_raw;
+        join_charge_q  <= join_charge;
+        join_present_q <= present_q[join_index];
+        join_index_q   <= join_index;
+      end
+      if (hold_q && !hold_ready) join_finish_q <= join_from + TAG_W'(join_charge_q);
+    end
+  end
+
   // SEARCH
-  // One search is in flight at a time. The winner's tag lands in the cycle after
-  // the result and the keys one cycle later, so the next search waits for both.
-  // When some candidate's key is zero, that is the minimum, and the search would
-  // return the first such candidate from the pointer. That candidate is then
-  // taken at once without a search, and since virtual time stays where it was,
-  // decisions can come every cycle while functions sit at virtual time.
+  // One search is in flight at a time. The winner's finish lands in the cycle
+  // after the result and its key one cycle later, so the next search waits for
+  // both. A function that became eligible while a search ran was not seen by
+  // it, so a result whose key is above such a function's key is dropped and
+  // searched again, the same test as naming.
   logic              block;
   logic              search_busy;
   logic              search_cool;
@@ -193,62 +297,21 @@ module hum_rx_sched_wfq
   logic              search_free;
   logic              launch;
   logic [LIDX_W-1:0] rr_ptr;
-  logic [    NF-1:0] rr_upper;  // functions at or after the pointer
   logic              sel_valid;
   logic              sel_found;
   logic [LIDX_W-1:0] sel_index;
-  logic              zero_found;
-  logic [LIDX_W-1:0] zero_index;
-  logic              fast_pick;
-  logic              fast_q;  // the last decision was taken without a search
-  logic [    NF-1:0] fast_take_q;  // function of that decision, one-hot
-  logic [    NF-1:0] fast_mask;
+  logic [    NF-1:0] cand_launch;  // candidates of the search in flight
+  logic [    NF-1:0] joined;  // eligible at some cycle of the search in flight
+  logic [    NF-1:0] fresh;
+  logic [    NF-1:0] late;  // fresh, with a key under the result's
+  logic [ TAG_W-1:0] win_key;
+  logic              drop;
   logic              turn_push;
   logic [LIDX_W-1:0] dec_index;
 
   assign block = hold_q || (cool != '0);
   assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH));
-  assign fast_mask = ~fast_take_q;
-
-  // FAST CANDIDATE
-  // The first zero key from the pointer is found as a one-hot, so the write
-  // enables of the tags and residues need no encode and compare per function.
-  // Both windows are searched side by side and the upper one wins if it holds
-  // any candidate.
-  logic [NF-1:0] zero_all;
-  logic [NF-1:0] zero_upper;
-  logic [NF-1:0] reach_all;  // at or after the first candidate
-  logic [NF-1:0] reach_upper;
-  logic [NF-1:0] reach;
-  logic [NF-1:0] zero_first;
-  logic          zero_wrap;
-
-  assign zero_all   = cand_q & key_zero_q & fast_mask;
-  assign zero_upper = zero_all & rr_upper;
-  assign zero_found = |zero_all;
-  assign zero_wrap  = !(|zero_upper);
-
-  always_comb begin
-    reach_all   = zero_all;
-    reach_upper = zero_upper;
-    for (int unsigned span = 1; span < NF; span = span * 2) begin
-      reach_all   = reach_all | (reach_all << span);
-      reach_upper = reach_upper | (reach_upper << span);
-    end
-  end
-
-  assign reach      = zero_wrap ? reach_all : reach_upper;
-  assign zero_first = reach & ~{reach[NF-2:0], 1'b0};
-
-  always_comb begin
-    zero_index = '0;
-    for (int unsigned l = 0; l < NF; l++) begin
-      if (zero_first[l]) zero_index = zero_index | LIDX_W'(l);
-    end
-  end
-
-  assign fast_pick = search_free && zero_found;
-  assign launch    = search_free && !fast_q && !zero_found && (|cand_q);
+  assign launch = search_free && (|cand_q);
 
   hum_wfq_selector #(
       .SEL(SEL)
@@ -269,52 +332,48 @@ module hum_rx_sched_wfq
       search_busy <= 1'b0;
       search_cool <= 1'b0;
       search_void <= 1'b0;
-      fast_q      <= 1'b0;
+      cand_launch <= '0;
+      joined      <= '0;
     end else begin
       if (launch) search_busy <= 1'b1;
       else if (sel_valid) search_busy <= 1'b0;
       if (sel_valid) search_void <= 1'b0;
       else if (name && search_busy) search_void <= 1'b1;
       search_cool <= sel_valid;
-      fast_q      <= fast_pick && turn_push;
+      if (launch) begin
+        cand_launch <= cand_q;
+        joined      <= '0;
+      end else begin
+        joined <= joined | eligible;
+      end
     end
   end
 
-  // DECISION
-  // A winner that lost its eligibility during the search is dropped uncharged.
-  // A winner below virtual time is a joiner and starts at its own tag, raised to
-  // the service virtual time, which is also the start its withdraw names from.
-  //
-  // Every function's next tag and residue are computed in parallel from its own
-  // state, so the pick only selects which one is written. A mux of the tags
-  // ahead of the adder would put the whole find-first, the 65-to-1 mux and the
-  // adder into one cycle.
-  logic [   NF-1:0][   TAG_W-1:0] start_of;
-  logic [   NF-1:0][   TAG_W-1:0] tag_next_of;
-  logic [   NF-1:0][WEIGHT_W-1:0] residue_next_of;
-  logic [TAG_W-1:0]               win_start;
-  logic [TAG_W-1:0]               win_finish;
+  always_comb begin
+    win_key = '0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (sel_index == LIDX_W'(l)) win_key = win_key | key_q[l];
+    end
+  end
+
+  assign fresh = (joined | eligible) & ~cand_launch;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      logic [WEIGHT_W:0] sum;
-      logic              carry;
-      start_of[l]        = behind_serve[l] ? vserve : tag[l];
-      sum                = {1'b0, residue[l]} + {1'b0, rem[l]};
-      carry              = (sum >= {1'b0, divisor[l]});
-      residue_next_of[l] = carry ? WEIGHT_W'(sum - {1'b0, divisor[l]}) : WEIGHT_W'(sum);
-      tag_next_of[l]     = start_of[l] + TAG_W'(quo[l]) + TAG_W'(carry);
+      late[l] = fresh[l] && (key_q[l] < win_key);
     end
   end
 
-  // A function is taken when its one-hot bit is set and it is still eligible.
-  // A fast pick starts at virtual time, so virtual time holds.
+  assign drop = |late;
+
+  // DECISION
+  // A winner that lost its eligibility during the search is dropped uncharged.
+  // A winner below the service virtual time is a joiner and starts there, which
+  // is also the start its withdraw names from.
   logic [      NF-1:0] sel_onehot;
   logic                sel_take;
-  logic [      NF-1:0] take;  // written this cycle, one-hot
-  logic [      NF-1:0] dec_onehot;
-  logic [      NF-1:0] upper_next;
-  logic [  LIDX_W-1:0] ptr_next;
+  logic [   TAG_W-1:0] win_start;
+  logic [   TAG_W-1:0] win_finish;
   logic [WEIGHT_W-1:0] win_residue;
   logic [WEIGHT_W-1:0] win_divisor;
 
@@ -324,35 +383,19 @@ module hum_rx_sched_wfq
     end
   end
 
-  assign sel_take   = !block && sel_valid && sel_found && !search_void;
-  assign dec_onehot = fast_pick ? zero_first : sel_onehot;
-  assign take       = dec_onehot & eligible & {NF{fast_pick ? !block : sel_take}};
-  assign turn_push  = |take;
-  assign dec_index  = fast_pick ? zero_index : sel_index;
-  assign win_start  = fast_pick ? vtime : start_of[sel_index];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fast_take_q <= '0;
-    else fast_take_q <= fast_pick ? take : '0;
-  end
+  assign sel_take  = !block && sel_valid && sel_found && !search_void && !drop;
+  assign take      = sel_onehot & eligible & {NF{sel_take}};
+  assign turn_push = |take;
+  assign dec_index = sel_index;
 
   always_comb begin
-    join_start = '0;
-    join_end   = '0;
-    for (int unsigned l = 0; l < NF; l++) begin
-      if (join_first[l]) begin
-        join_start = join_start | start_of[l];
-        join_end   = join_end | tag_next_of[l];
-      end
-    end
-  end
-
-  always_comb begin
+    win_start   = '0;
     win_residue = '0;
     win_divisor = '0;
     win_finish  = '0;
     for (int unsigned l = 0; l < NF; l++) begin
-      if (dec_onehot[l]) begin
+      if (sel_onehot[l]) begin
+        win_start   = win_start | start_of[l];
         win_residue = win_residue | residue[l];
         win_divisor = win_divisor | divisor[l];
         win_finish  = win_finish | tag_next_of[l];
@@ -360,53 +403,28 @@ module hum_rx_sched_wfq
     end
   end
 
-  // NEXT POINTER
-  // The one-hot of the function after the winner is rotated in, and its
-  // window is the prefix OR already built for the search, shifted by one.
-  always_comb begin
-    ptr_next = '0;
-    for (int unsigned l = 0; l + 1 < NF; l++) begin
-      if (zero_first[l]) ptr_next = ptr_next | LIDX_W'(l + 1);
-    end
-    if (!fast_pick) ptr_next = (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
-  end
-
-  always_comb begin
-    if (!fast_pick) begin
-      for (int unsigned l = 0; l < NF; l++) begin
-        upper_next[l] = (32'(sel_index) < l) || (sel_index == LAST_LOCAL);
-      end
-    end else if (zero_first[NF-1]) begin
-      upper_next = '1;
-    end else begin
-      upper_next = {reach[NF-2:0], 1'b0};
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vtime    <= '0;
-      vserve   <= '0;
-      rr_ptr   <= '0;
-      rr_upper <= '1;
+      vfin   <= '0;
+      vserve <= '0;
+      vname  <= '0;
+      rr_ptr <= '0;
     end else begin
-      // A turn that entered service in the cycle of the detect can have its start
-      // above the joiner, and it is named.
-      vserve <= (name && serve_over[TAG_W-1]) ? join_tag_q : vserve_next;
+      vserve <= vserve_next;
+      vname  <= vname_next;
       if (name) begin
-        vtime <= join_tag_q;
+        vfin   <= join_finish_q;
+        rr_ptr <= join_index_q;
       end else if (turn_push) begin
-        vtime    <= win_start;
-        rr_ptr   <= ptr_next;
-        rr_upper <= upper_next;
+        vfin   <= win_finish;
+        rr_ptr <= (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
       end
     end
   end
 
   // TURN QUEUE
-  // Start tags rise along the queue, but a turn at the joiner's start tag is
-  // named by its finish tag, so a kept turn can follow a named one. The turns
-  // kept at a name are packed to the head in their order.
+  // Finish tags rise along the queue between withdraws, and the turns kept at a
+  // name are packed to the head in their order.
   turn_t                  push_rec;
   logic  [TURN_DEPTH-1:0] queue_named;
   logic  [    TCNT_W-1:0] queue_kept;
@@ -414,12 +432,9 @@ module hum_rx_sched_wfq
   always_comb begin
     queue_kept = '0;
     for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
-      logic [TAG_W-1:0] diff;
       logic [TAG_W-1:0] diff_finish;
-      diff = turn_q[k].start - join_tag_q;
       diff_finish = turn_q[k].finish - join_finish_q;
-      queue_named[k] = (32'(turn_count) > k) && !diff[TAG_W-1]
-          && ((diff != '0) || ((diff_finish != '0) && !diff_finish[TAG_W-1]));
+      queue_named[k] = (32'(turn_count) > k) && !diff_finish[TAG_W-1] && (diff_finish != '0);
       if ((32'(turn_count) > k) && !queue_named[k]) queue_kept = queue_kept + 1'b1;
     end
   end
@@ -429,7 +444,8 @@ module hum_rx_sched_wfq
           start: win_start,
           finish: win_finish,
           residue: win_residue,
-          divisor: win_divisor
+          divisor: win_divisor,
+          flr: 1'b0
       };
   assign turn_valid = (turn_count != '0);
   assign turn_head = turn_q[0];
@@ -444,6 +460,8 @@ module hum_rx_sched_wfq
     end
   end
 
+  // The FLR of a function marks its records here, as the turn engine marks its
+  // entries.
   always_ff @(posedge clk) begin
     turn_t [TURN_DEPTH-1:0] shifted;
     logic  [    TCNT_W-1:0] fill;
@@ -461,6 +479,9 @@ module hum_rx_sched_wfq
       for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = turn_q[k+1];
     end
     if (turn_push) shifted[turn_count-TCNT_W'(turn_pop)] = push_rec;
+    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+      if (flr[shifted[k].func[LIDX_W-1:0]]) shifted[k].flr = 1'b1;
+    end
     turn_q <= shifted;
   end
 
@@ -469,7 +490,9 @@ module hum_rx_sched_wfq
   // youngest. They go from the youngest to the oldest, and a function with
   // several turns taken back returns to the state before its oldest. A refund
   // from the turn engine comes later and is always the older turn of its
-  // function, whose turns in the queue were refunded with the name.
+  // function, whose turns in the queue were refunded with the name. A turn
+  // marked by an FLR gives nothing back, so the tag and residue stay as the FLR
+  // left them.
   logic [NF-1:0]               refund;
   logic [NF-1:0][   TAG_W-1:0] refund_tag;
   logic [NF-1:0][WEIGHT_W-1:0] refund_residue;
@@ -498,18 +521,38 @@ module hum_rx_sched_wfq
     end
   end
 
+  // A named record marked in the cycle it is refunded is marked here too.
+  logic [NF-1:0] refund_marked;
+
+  always_comb begin
+    refund_marked = flr;
+    for (int unsigned l = 0; l < NF; l++) begin
+      for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+        if (name && queue_named[k] && turn_q[k].flr && (turn_q[k].func == LOCAL_W'(l))) begin
+          refund_marked[l] = 1'b1;
+        end
+      end
+      if (refund_valid && refund_rec.flr && (refund_rec.func == LOCAL_W'(l))) begin
+        refund_marked[l] = 1'b1;
+      end
+    end
+  end
+
   // TAGS
-  // Tags behind the turn in service are raised to it, so they never wrap, and a
-  // function that joins starts no earlier than the turn in service. FLR holds a
-  // function's tag there.
+  // Tags of idle functions behind the start of the turn in service are raised
+  // to it, so they never wrap, and a function that joins names no turn that
+  // starts below it. In the cycle after it becomes eligible its tag is raised
+  // to the finish of the turn in service, where it starts. FLR holds a
+  // function's tag at the start of the turn in service.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag <= '0;
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
-        if (refund[l]) tag[l] <= refund_tag[l];
+        if (refund[l] && !refund_marked[l]) tag[l] <= refund_tag[l];
         else if (take[l]) tag[l] <= tag_next_of[l];
-        else if (flr[l] || behind_serve[l]) tag[l] <= vserve;
+        else if (flr[l] || (behind_name[l] && !present[l])) tag[l] <= vname;
+        else if (present[l] && !present_q[l] && behind_serve[l]) tag[l] <= vserve;
       end
     end
   end
@@ -604,7 +647,7 @@ module hum_rx_sched_wfq
         if ((commit_take[l] && (divisor_next[l] != divisor[l]))
             || (div_active && (div_local == LIDX_W'(l)))) begin
           residue[l] <= '0;
-        end else if (refund[l]) begin
+        end else if (refund[l] && !refund_marked[l]) begin
           residue[l] <= (refund_divisor[l] == divisor[l]) ? refund_residue[l] : '0;
         end else if (take[l]) begin
           residue[l] <= residue_next_of[l];
@@ -615,17 +658,6 @@ module hum_rx_sched_wfq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  function automatic logic [LIDX_W:0] first_from(input logic [NF-1:0] bits,
-                                                 input logic [LIDX_W-1:0] start);
-    int unsigned position;
-    position = 32'(start);
-    for (int unsigned k = 0; k < NF; k++) begin
-      if (bits[position]) return {1'b1, LIDX_W'(position)};
-      position = (position == NF - 1) ? 0 : position + 1;
-    end
-    return '0;
-  endfunction
-
   a_turn_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       turn_push |-> (turn_count < TCNT_W'(TURN_DEPTH)) || turn_pop);
@@ -658,11 +690,6 @@ module hum_rx_sched_wfq
   assert property (@(posedge clk) disable iff (!rst_n)
       (residue[dec_index] < divisor[dec_index]) || !turn_push);
 
-  // A decision without a search leaves virtual time unchanged.
-  a_fast_at_vtime :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (fast_pick && turn_push) |-> (start_of[zero_index] == vtime));
-
   a_take_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
 
@@ -670,35 +697,21 @@ module hum_rx_sched_wfq
   assert property (@(posedge clk) disable iff (!rst_n)
       turn_push |-> take[dec_index] && (residue[dec_index] == win_residue));
 
-  a_fast_take_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) fast_q == (|fast_take_q));
-
-  a_window_matches_pointer :
+  // The finish written by a decision is the winner's next finish after its charge.
+  a_finish_after :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(rr_ptr) < NF) && (rr_upper == (~NF'(0) << rr_ptr)));
+      turn_push && !cfg_commit && !div_valid && !flr[dec_index] && !refund[dec_index]
+      |=> (fin_q[$past(dec_index)] == tag_next_of[$past(dec_index)]));
 
-  a_zero_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      zero_found |-> {1'b1, zero_index} == first_from(
-      zero_all, rr_ptr
-  ));
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rr_ptr) < NF);
 
-  a_winner_not_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) turn_push |=> !behind_serve[$past(
-      dec_index
-  )]);
+  // A decision is never made on a search that a joiner's key undercuts.
+  a_no_late_joiner :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> !drop);
 
-  // A joiner decided in the cycle of its own detect starts at its join tag, so
-  // the withdraw it triggers never names its own turn.
-  a_joiner_decided_at_join_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (detect && turn_push && |(take & join_first)) |-> (win_start == join_start));
-
-  a_serve_not_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) !vahead[TAG_W-1]);
-
-  a_hold_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_q && !issue_busy |-> name);
+  a_hold_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q && !hold_ready |=> hold_q && hold_ready);
 
   // A refunded turn from the turn engine was charged, so its finish is past its start.
   a_refund_charged :
