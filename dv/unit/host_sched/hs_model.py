@@ -10,7 +10,19 @@ G = QUANTUM + MAX_FRAME
 
 
 def pair_bound(w_i, w_j):
+    """Bound of self-clocked fair queuing, L_i/w_i + L_j/w_j, with L = G for every function."""
     return Fraction(G, w_i) + Fraction(G, w_j)
+
+
+def turn_bytes(credit, lengths):
+    """Bytes a turn sends from frames LENGTHS, in order, until its credit is spent."""
+    sent = 0
+    for length in lengths:
+        if credit <= 0:
+            break
+        credit -= length
+        sent += length
+    return sent
 
 
 def pair_spread(sequence, weight, f_i, f_j):
@@ -49,7 +61,7 @@ def worst_ratio(sequence, weight, funcs):
 
 
 class ReferenceWfq:
-    """Start-tag WFQ with a fixed 2,048-byte charge per decision and a byte credit.
+    """Finish-tag WFQ with a fixed 2,048-byte charge per decision and a byte credit.
 
     Every function in FRAMES is backlogged for the whole run with the frame lengths
     its generator yields. Tags are exact fractions, so this is the ideal scheduler
@@ -73,12 +85,15 @@ class ReferenceWfq:
             self.head[f].append(next(self.frames[f]))
         return self.head[f][0]
 
+    def finish(self, f):
+        return self.tag[f] + Fraction(QUANTUM, self.weight[f])
+
     def decide(self):
-        low = min(self.tag.values())
+        low = min(self.finish(f) for f in self.order)
         n = len(self.order)
         for step in range(n):
             f = self.order[(self.ptr + step) % n]
-            if self.tag[f] == low:
+            if self.finish(f) == low:
                 break
         self.ptr = (self.order.index(f) + 1) % n
         self.vtime = self.tag[f]

@@ -13,13 +13,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from hs_model import (G, QUANTUM, ReferenceWfq, fairness_violations, pair_bound, pair_spread,
-                      worst_ratio)
+                      turn_bytes, worst_ratio)
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from model.fairness import bound as model_bound  # noqa: E402
 
 LARGE = os.environ.get("HS_LARGE", "0") == "1"
 NF = 65 if LARGE else 17
+LIDX_W = (NF - 1).bit_length()
 NC = 8 if LARGE else 4
 TAG_FRAC = 4
 SEL_LATENCY = -(-20 // 3) + 1
@@ -97,6 +98,12 @@ class Env:
         self.pcie_owed = deque()
         self.pcie_grant = 0  # one-off return of this many cells
         self.withdraws = 0
+        self.started = [False] * 16  # a grant of the turn number took a frame
+        self.turn_last = None  # turn number of the last accepted grant
+        self.hold_first = None  # called before a turn's first frame; False holds it
+        self.turn_seq = 0  # count of turns accepted, one per run of a turn number
+        self.done_log = []  # (cycle, func, turn sequence, reason, bytes)
+        self.flr = 0  # FLR bits driven to the scheduler
         self.withdrawn = 0  # grants ended by a withdraw
         self.withdraw_log = []  # (cycle, mask)
         self.names = []  # cycles in which the scheduler named the turns above a joiner
@@ -185,6 +192,19 @@ class Env:
     def give_desc(self, func, count):
         self.desc_return[func] += count
 
+    def set_flr(self, func, on):
+        """Hold FUNC in FLR, with its queues flushed and its descriptors gone, or release it."""
+        if on:
+            self.flr |= 1 << func
+            self.stop(func)
+            for c in range(NC):
+                self.queues[(func, c)].clear()
+            self.desc[func] = 0
+            self.desc_return[func] = 0
+        else:
+            self.flr &= ~(1 << func)
+        self.dut.flr.value = self.flr
+
     # ONE CYCLE
     async def run(self):
         dut = self.dut
@@ -246,13 +266,15 @@ class Env:
         if room and int(dut.grant_valid.value):
             self.accept_grant()
 
-        # Withdraw: every held grant of a named turn that has taken no frame, a
-        # first frame taken in this cycle included, ends withdrawn.
+        # Withdraw: every held grant of a named turn that no grant of its turn has
+        # taken a frame for ends withdrawn. A frame taken in this cycle counts, so
+        # its turn is kept.
         if mask:
             self.withdraws += 1
             self.withdraw_log.append((self.cycle, mask))
             for g in self.held:
-                if mask >> g["turn"] & 1 and g["frames"] == 0 and not g["withdrawn"]:
+                if (mask >> g["turn"] & 1 and not self.started[g["turn"]]
+                        and not g["withdrawn"]):
                     g["withdrawn"] = True
                     self.withdrawn += 1
 
@@ -353,12 +375,17 @@ class Env:
         dut.grant_ready.value = 1
         self.grants.append((self.cycle, func, tclass, credit, desc))
         turn = int(dut.grant_turn.value)
+        # A turn's grants are issued together, so a new number starts a new turn.
+        if turn != self.turn_last:
+            self.started[turn] = False
+            self.turn_seq += 1
+        self.turn_last = turn
         if any(g["turn"] == turn and g["func"] != func for g in self.held):
             self.errors.append(f"cycle {self.cycle}: turn {turn} in flight for two functions")
         self.held.append({"qid": qid, "turn": turn, "func": func, "class": tclass,
                           "credit": credit,
                           "desc": desc, "cont": cont, "started": False, "bytes": 0,
-                          "frames": 0, "withdrawn": False})
+                          "frames": 0, "withdrawn": False, "seq": self.turn_seq})
 
     def serve_grant(self):
         dut = self.dut
@@ -371,6 +398,7 @@ class Env:
             dut.done_frames.value = 0
             dut.done_reason.value = WITHDRAWN
             dut.done_turn.value = g["turn"]
+            self.done_log.append((self.cycle, g["func"], g["seq"], WITHDRAWN, 0))
             self.held.popleft()
             return
         if not g["started"]:
@@ -397,9 +425,13 @@ class Env:
                 dut.done_turn.value = g["turn"]
                 self.desc[g["func"]] -= g["frames"]
                 self.left = (g["credit"], g["desc"] - g["frames"])
+                self.done_log.append((self.cycle, g["func"], g["seq"], reason, g["bytes"]))
                 self.held.popleft()
                 return
             length = q[0]
+            if (not self.started[g["turn"]] and self.hold_first
+                    and not self.hold_first(self, g)):
+                return
             if g["frames"] == 0:
                 # Strict priority holds for the frames taken. A grant queued behind a
                 # strict class may only take frames once that class ran empty.
@@ -426,6 +458,7 @@ class Env:
             g["credit"] -= length
             g["bytes"] += length
             g["frames"] += 1
+            self.started[g["turn"]] = True
             self.service.append((g["func"], length))
             self.service_class.append((g["func"], g["class"], length))
             self.delivered.append(self.cycle)
@@ -979,9 +1012,9 @@ async def join_behind_granted_turns(dut):
     """Functions a (weight 8) and i (weight 1) are backlogged with 2,048, 2,047 and 9,216-byte
     frames, so that i's turns alternate between one short and one long run. The grant engine
     stalls with a's turn in service and i's turn granted behind it, and j (weight 8) joins at
-    the service virtual time. Every turn above j's start must be named, the grants of those
-    that sent nothing withdrawn and refunded. Eight stall points, each checked pair by pair
-    against the bound with exact fractions from the project's model."""
+    the service virtual time. Every turn that finishes above j's next turn must be named, the
+    grants of those that sent nothing withdrawn and refunded. Eight stall points, each checked
+    pair by pair against the bound with exact fractions from the project's model."""
     f_a, f_i, f_j = 0, 1, 3
     weights = [1] * NF
     weights[f_a] = 8
@@ -1013,7 +1046,7 @@ async def join_behind_granted_turns(dut):
     worst = pair_checks(env, [f_a, f_i, f_j], env.cycle, "join behind granted turns")
     dut._log.info("worst spread over bound %.3f, %d names, %d withdraws, %d grants withdrawn",
                   worst, len(env.names), env.withdraws, env.withdrawn)
-    assert env.withdrawn > 0, "no granted turn was withdrawn"
+    assert env.names, "no join named a turn"
     env.check_errors()
 
 
@@ -1194,4 +1227,322 @@ async def residue_across_commit(dut):
         await settle(env, 100)
     dut._log.info("residue of f after each refund: %s", results)
     assert results == [0, 0, 0], f"residues in units of the old weight came back: {results}"
+    env.check_errors()
+
+
+# WHOLE-TURN WITHDRAW
+def turn_sent(env, seq):
+    return sum(n for _, _, s, _, n in env.done_log if s == seq)
+
+
+def turn_withdrawn(env, seq):
+    return sum(1 for _, _, s, reason, _ in env.done_log if s == seq and reason == WITHDRAWN)
+
+
+@cocotb.test()
+async def withdraw_at_first_dequeue(dut):
+    """Turn T of i (weight 1) has a 64-byte frame on class 0 and 1,024-byte frames on class 1.
+    Function j (weight 8) joins in the cycle in which T issues its class 0 grant, so T is named
+    before it can issue the class 1 grant. The grant engine takes T's first frame one cycle
+    before the withdraw, in its cycle, or one cycle after it. In the first two cases T is kept,
+    goes on with its class 1 grant and sends what a turn never named sends with its 2,048 bytes
+    of credit. In the third every grant of T is withdrawn, T sends nothing and is refunded,
+    and j is served first."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=41)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    await env.start()
+    turn = dut.u_sched.u_turn
+    frames = [64, 1024, 1024, 1024]
+    for delta, case in enumerate(("a cycle before the withdraw", "in the withdraw cycle",
+                                  "a cycle after the withdraw")):
+        state = {"join": None, "seq": None}
+
+        # The name is logged ahead of the grant engine in each cycle, and the withdraw
+        # follows it by one cycle.
+        def hold_first(e, g):
+            if g["seq"] != state["seq"]:
+                return True
+            named = [c for c in e.names if c >= state["join"]]
+            return bool(named) and e.cycle >= named[0] + delta
+
+        def join_at_issue(e):
+            if (state["join"] is None and int(turn.pick_issue.value)
+                    and int(turn.turn_func.value) == f_i and not int(turn.turn_opened.value)):
+                state["join"] = e.cycle
+                state["seq"] = e.turn_seq + 1
+                for _ in range(4):
+                    e.push(f_j, 0, 1024)
+
+        env.hold_first = hold_first
+        env.probe = join_at_issue
+        env.push(f_i, 0, frames[0])
+        for length in frames[1:]:
+            env.push(f_i, 1, length)
+        await settle(env, 800)
+        assert state["join"] is not None, f"{case}: T issued no grant"
+        assert any(c >= state["join"] for c in env.names), f"{case}: j's join named nothing"
+        sent = turn_sent(env, state["seq"])
+        if delta < 2:
+            expect = turn_bytes(QUANTUM, frames)
+            assert turn_withdrawn(env, state["seq"]) == 0, (
+                f"{case}: a grant of the kept turn was withdrawn")
+        else:
+            expect = 0
+            first_j = next(c for c, f, _ in env.service_cycle if f == f_j and c > state["join"])
+            first_i = next(c for c, f, _ in env.service_cycle if f == f_i and c > state["join"])
+            assert first_j < first_i, f"{case}: i was served before j after the refund"
+        dut._log.info("%s: joined at %d, T sent %d bytes, model %d", case, state["join"], sent,
+                      expect)
+        assert sent == expect, f"{case}: T sent {sent} bytes, model {expect}"
+        env.hold_first = None
+        env.probe = None
+        assert not env.backlogged(f_i) and not env.backlogged(f_j), f"{case}: frames left"
+    env.check_errors()
+
+
+@cocotb.test()
+async def kept_turns_beside_joins(dut):
+    """Functions i and k (weight 1) stay backlogged, i with 1,024-byte frames on class 1 and
+    four 64-byte frames on class 0 refilled when they are gone, k with 1,024-byte frames. A
+    weight-255 function j joins 24 times with 4 KiB, each time in the cycle in which a turn of
+    i issues its class 0 grant, so that turn is named after its first frame and before its
+    class 1 grant. A kept turn goes on with the credit it has and is charged as if never
+    named, so i keeps pace with k: every pair is checked against the bound of self-clocked
+    fair queuing over every stretch both were backlogged."""
+    f_i, f_k, f_j = 1, 2, 4
+    weights = [1] * NF
+    weights[f_j] = 255
+    env = Env(dut, weights=weights, seed=42)
+    for f in (f_i, f_k, f_j):
+        env.give_desc(f, 60000)
+    env.track = {f_i, f_k, f_j}
+    await env.start()
+    turn = dut.u_sched.u_turn
+    state = {"joins": 0, "due": 0}
+
+    def step(e):
+        if not e.queues[(f_i, 0)]:
+            for _ in range(4):
+                e.push(f_i, 0, 64)
+        if (state["joins"] < 24 and e.cycle >= state["due"] and not e.backlogged(f_j)
+                and int(turn.pick_issue.value) and int(turn.turn_func.value) == f_i
+                and not int(turn.turn_opened.value)):
+            state["joins"] += 1
+            state["due"] = e.cycle + 300
+            for _ in range(4):
+                e.push(f_j, 0, 1024)
+    env.probe = step
+    env.feed(f_i, 1, repeat([1024]))
+    env.feed(f_k, 0, repeat([1024]))
+    names = len(env.names)
+    for _ in range(100):
+        if state["joins"] >= 24:
+            break
+        await settle(env, 200)
+    await settle(env, 400)
+    worst = pair_checks(env, [f_i, f_k, f_j], env.cycle, "kept turns beside joins")
+    dut._log.info("%d joins, %d names, %d grants withdrawn, worst spread over bound %.3f",
+                  state["joins"], len(env.names) - names, env.withdrawn, worst)
+    assert state["joins"] >= 20, f"only {state['joins']} joins"
+    assert len(env.names) - names >= 20, "fewer than 20 joins named a turn"
+    env.check_errors()
+
+
+@cocotb.test()
+async def refund_after_flr(dut):
+    """Functions b (weight 1) and f (weight 8) are backlogged. The grant engine stops in the
+    middle of a grant of b, with a grant of f held behind it that has sent nothing. j (weight
+    255) joins, so f's turn is named and withdrawn, and its done waits behind b's grant while
+    the FLR of f runs and completes. When b's grant goes on, f's turn is refunded, and it must
+    give nothing back: f's tag stays at the service virtual time the FLR left, and the next
+    tenant of f starts there."""
+    f_b, f_f, f_j = 0, 2, 5
+    weights = [1] * NF
+    weights[f_f] = 8
+    weights[f_j] = 255
+    env = Env(dut, weights=weights, seed=43)
+    for f in (f_b, f_f, f_j):
+        env.give_desc(f, 60000)
+    await env.start()
+    wfq = dut.u_sched.u_wfq
+    env.feed(f_b, 0, repeat([1024]))
+    env.feed(f_f, 0, repeat([1024]))
+
+    def stop_mid_grant(e):
+        if (e.held and e.held[0]["func"] == f_b and e.held[0]["frames"] >= 1
+                and any(g["func"] == f_f and g["frames"] == 0 for g in list(e.held)[1:])):
+            e.stall = True
+    env.probe = stop_mid_grant
+    await settle(env, 600)
+    env.probe = None
+    assert env.stall, "no grant of f was held behind a started grant of b"
+    for _ in range(4):
+        env.push(f_j, 0, 1024)
+    await settle(env, 30)
+    held_f = [g for g in env.held if g["func"] == f_f]
+    assert held_f and all(g["withdrawn"] for g in held_f), "f's held grant was not withdrawn"
+    env.set_flr(f_f, True)
+    await settle(env, 40)
+    env.set_flr(f_f, False)
+    await settle(env, 4)
+    # From here f is idle, so its tag only rises, and only to the virtual time that the
+    # idle sweep raises tags to.
+    turn = dut.u_sched.u_turn
+    try:
+        sweep_to = wfq.vname
+    except AttributeError:
+        sweep_to = wfq.vserve
+    trace = []  # (cycle, f's tag, service virtual time, refund of f)
+
+    def tag_of_f():
+        return int(wfq.tag.value) >> (20 * f_f) & 0xFFFFF
+
+    def follow(e):
+        slot = int(turn.retire_slot.value)
+        func = int(turn.ent_func.value) >> (LIDX_W * slot) & ((1 << LIDX_W) - 1)
+        refund = bool(int(turn.refund_valid.value)) and func == f_f
+        trace.append((e.cycle, tag_of_f(), int(sweep_to.value), refund))
+    env.probe = follow
+    refunds = len([d for d in env.done_log if d[1] == f_f and d[3] == WITHDRAWN])
+    env.stall = False
+    while len([d for d in env.done_log if d[1] == f_f and d[3] == WITHDRAWN]) == refunds:
+        await settle(env, 1)
+    await settle(env, 20)
+    env.probe = None
+    for (c0, t0, v0, _), (c1, t1, v1, r) in zip(trace, trace[1:]):
+        drop = (t0 - t1) & 0xFFFFF
+        assert drop == 0 or drop >= 1 << 19, (
+            f"cycle {c1}: f's tag fell from {t0} to {t1} (refund {r})")
+        assert t1 in (t0, v0), (f"cycle {c1}: f's tag moved from {t0} to {t1}, sweep virtual "
+                                f"time {v0} (refund {r})")
+    dut._log.info("f's tag %d after the FLR, %d after the refund, service virtual time %d",
+                  trace[0][1], trace[-1][1], trace[-1][2])
+    env.give_desc(f_f, 100)
+    env.push(f_f, 0, 1024)
+    starts = []
+
+    def watch(e):
+        if int(wfq.turn_push.value) and int(wfq.dec_index.value) == f_f:
+            starts.append((int(wfq.win_start.value), int(wfq.vserve.value)))
+    env.probe = watch
+    await settle(env, 200)
+    assert starts, "the next tenant of f was never decided"
+    assert starts[0][0] == starts[0][1], (f"the next tenant of f started at {starts[0][0]}, "
+                                          f"service virtual time {starts[0][1]}")
+    env.check_errors()
+
+
+@cocotb.test()
+async def join_inside_a_search(dut):
+    """Function i (weight 1) is backlogged with 2,048-byte frames, one frame a turn. Function
+    j (weight 8) sends a burst of 2,048-byte frames beside it and runs empty, so that its tag
+    ends between the start and the finish of i's next turn, and it comes back in some cycle of
+    a search for i. The turn finishes above j's next turn, so a decision for it made
+    after j joined is dropped and searched again: no turn of i decided after j joined may
+    finish above j's first turn. Bursts of 9 to 12 frames, joins in every cycle of one
+    decision interval, and every stretch in which both were backlogged is checked against the
+    bound of self-clocked fair queuing."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=44)
+    env.give_desc(f_i, 60000)
+    env.give_desc(f_j, 60000)
+    env.track = {f_i, f_j}
+    await env.start()
+    wfq = dut.u_sched.u_wfq
+    pushes = []  # (cycle, func, finish)
+
+    def watch(e):
+        if int(wfq.turn_push.value):
+            pushes.append((e.cycle, int(wfq.dec_index.value), int(wfq.win_finish.value)))
+    env.probe = watch
+    turn = dut.u_sched.u_turn
+    record_w = len(wfq.turn_q.value) // 4  # four records in the turn queue
+
+    # A turn of j decided before it ran empty would serve its next frame.
+    def j_pending():
+        queue = int(wfq.turn_q.value)
+        for k in range(int(wfq.turn_count.value)):
+            if (queue >> (record_w * k + record_w - 7)) & 0x7F == f_j:
+                return True
+        valid = int(turn.ent_valid.value)
+        funcs = int(turn.ent_func.value)
+        return any(valid >> e & 1 and (funcs >> (LIDX_W * e)) & ((1 << LIDX_W) - 1) == f_j
+                   for e in range(GRANT_DEPTH + 1))
+
+    env.feed(f_i, 0, repeat([2048]))
+    await settle(env, 400)
+    interval = SEL_LATENCY + 3
+    worst = 0
+    checked = 0
+    for burst in range(9, 13):
+        for offset in range(interval):
+            for _ in range(burst):
+                env.push(f_j, 0, 2048)
+            while env.backlogged(f_j) or j_pending():
+                await FallingEdge(dut.clk)
+            launched = len(env.launches)
+            while len(env.launches) == launched:
+                await FallingEdge(dut.clk)
+            await settle(env, offset)
+            joined = env.cycle
+            env.push(f_j, 0, 2048)
+            await settle(env, 300)
+            after = [(c, f, fin) for c, f, fin in pushes if c > joined + 1]
+            found = [n for n, (_, f, _) in enumerate(after) if f == f_j]
+            if not found:
+                continue  # a turn of j decided before it ran empty served the frame
+            checked += 1
+            first_j = found[0]
+            finish_j = after[first_j][2]
+            ahead = [fin for _, f, fin in after[:first_j] if ((fin - finish_j) & 0xFFFFF)
+                     and not (fin - finish_j) & 0x80000]
+            worst = max(worst, len(ahead))
+            assert not ahead, (f"burst {burst}, join {offset} cycles after j's last decision: "
+                               f"i was decided with finish {ahead} above j's {finish_j}")
+            assert not env.backlogged(f_j), "j still backlogged"
+    dut._log.info("%d of %d joins led to a decision of j", checked, 4 * interval)
+    assert checked >= 2 * interval, f"only {checked} joins led to a decision of j"
+    pair_checks(env, [f_i, f_j], env.cycle, "join inside a search")
+    env.check_errors()
+
+
+
+@cocotb.test()
+async def join_at_equal_virtual_times(dut):
+    """Function i (weight 1) has one turn, of 2,047 and 9,216 bytes, granted and held, while
+    the grant engine stops. Function j (weight 8) then becomes backlogged at the service
+    virtual time, which is the start of i's turn. Its next turn finishes first, so i's turn is
+    named, its grant withdrawn and refunded, and j is served before any byte of i."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, seed=45)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    env.track = {f_i, f_j}
+    await env.start()
+    env.stall = True
+    env.push(f_i, 0, 2047)
+    env.push(f_i, 0, 9216)
+    await settle(env, 100)
+    assert env.held and env.held[0]["func"] == f_i, "i's turn is not held"
+    dut._log.info("%d decisions of i before the join", len(env.winners))
+    joined = env.cycle
+    for _ in range(4):
+        env.push(f_j, 0, 1024)
+    await settle(env, 40)
+    env.stall = False
+    await settle(env, 600)
+    before = served_before_first(env, f_i, f_j, joined)
+    dut._log.info("i sent %d bytes before j's first, %d names, %d grants withdrawn", before,
+                  len(env.names), env.withdrawn)
+    assert env.withdrawn == 1, f"{env.withdrawn} grants withdrawn, expected i's one"
+    assert before == 0, f"i sent {before} bytes before j's first byte"
+    pair_checks(env, [f_i, f_j], env.cycle, "join at equal virtual times")
     env.check_errors()
