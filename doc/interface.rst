@@ -950,56 +950,80 @@ has at least one non-empty queue and has a non-zero descriptor count. PCIe
 credit is not part of eligibility.
 
 **WFQ.** Each function has a finish tag ``T[f]`` and a weight ``w[f]`` of 1 to
-255. The host keeps a virtual time ``V``. Among eligible functions the
-scheduler picks the smallest ``max(T[f] - V, 0)``, ties going to the first
-function at or after a round-robin pointer, which then moves past the winner.
-The decision's start tag is ``T[f]``, or for a function below ``V`` (a joiner,
-see below) ``max(T[f], Vs)``. ``V`` takes the start tag and
-``T[f]`` grows by the fixed charge ``2048 / w[f]``. Tags have ``tag_frac`` (4)
-fraction bits, and the charge is exact over any run of decisions to within one
-unit of ``2^-4``: the integer part of ``2048 * 16 / w`` is added each time, and
-a residue of the remainders adds one more unit whenever it reaches ``w``.
+255. Tags have ``tag_frac`` (4) fraction bits. The charge of a decision is the
+integer part of ``2048 * 16 / w[f]``, plus one unit when a residue of the
+remainders reaches ``w[f]``, so the charge is exact over any run of decisions to
+within one unit of ``2^-4``. The next turn of ``f`` starts at ``T[f]``, or at
+``max(T[f], Vs)`` when ``f`` has just become eligible (``Vs`` is defined
+below), and finishes one charge later, its residue unit included. Among eligible functions the scheduler picks the smallest finish tag
+of the next turn, taken relative to ``Vs``. Ties go to the first function at or
+after a round-robin pointer, which then moves past the winner. ``T[f]`` takes
+the winner's finish tag, and the decision virtual time ``V`` takes it too.
 
 **Turns decided ahead.** A decision starts a *turn* of its function, which
 is served by one or more grants. Turns can be decided before the grant engine
 reaches them. A turn *finishes* when the done of its last grant reaches the
-scheduler, or when it ends without a grant. The host keeps a service virtual
-time ``Vs``, the start tag of the oldest turn that has not finished and has
-not been named by a withdraw. The tag of a function that is not eligible is
-raised to ``Vs``.
+scheduler, or when it ends without a grant. The oldest turn that has not
+finished and is not waiting as a named turn (below) is the turn in service.
+The host keeps a service virtual time ``Vs``, the finish tag of the turn in
+service, as self-clocked fair queuing takes the finish tag of the frame in
+service, and ``Vn``, the start tag of the turn in service. With no turn
+unfinished both hold. The tag of a function that is not eligible is raised to
+``Vn``. The tag of an eligible function is not, so a function that stays
+eligible keeps its place when ``Vs`` passes its tag.
 
-**Withdraw.** A function that is eligible with ``T[f] < V`` while ``Vs < V``
-has joined behind turns decided ahead. Its start tag is ``s = max(T[f], Vs)``
-and its finish tag ``e`` is ``s`` plus the charge its next decision would add,
-both taken from the state before any decision in the same cycle. When several
-functions join in one cycle, the lowest-numbered is taken, and the others are
-found again once this withdraw is done. The scheduler
-offers no new grant until it has named every turn decided and not finished
-that comes after the joiner, which it does in one cycle. A turn comes after
-the joiner when its start tag is above ``s``, or equal to ``s`` with a finish
-tag (its start tag plus its charge) above ``e``. Then:
+**Withdraw.** A function that is eligible while some turn is unfinished, and
+whose next turn would finish below ``V``, has joined behind turns decided
+ahead. Its finish tag for the withdraw is ``e = max(T[f], Vn)`` plus its next
+charge, or ``T[f]`` plus its next charge for a function that was already
+eligible, with ``T[f]`` and the charge taken before any decision in the same
+cycle. ``Vn`` is used rather than ``Vs`` because the scheduler cannot tell
+whether the turn in service has sent a frame, and one that has not is taken
+back. When several functions join in
+one cycle, the lowest-numbered is taken, and the others are found again once
+this withdraw is done. The scheduler offers no new grant until it has named
+every turn decided and not finished whose finish tag is above ``e``, which it
+does in one cycle. Tags are compared modulo ``2^20``, as differences whose top
+bit gives the sign. Then:
 
 * a named turn that has issued no grant is refunded at once,
 * ``withdraw_turns`` carries the numbers of the named turns that have issued a
-  grant, for one cycle, and no grant of a named turn is issued afterwards,
-* the grant engine ends each grant of a named turn that has dequeued no frame
-  before that cycle with reason ``GRANT_WITHDRAWN``, bytes 0 and frames 0, and
-  every other grant as usual, with dones in grant order,
+  grant, for one cycle (the withdraw cycle),
+* the grant engine ends every grant it still holds of a named turn with reason
+  ``GRANT_WITHDRAWN``, bytes 0 and frames 0, if no grant of that turn has
+  dequeued a frame before or in the withdraw cycle. A turn with such a frame is
+  kept whole, and every grant of it ends as usual. Dones come in grant order,
+* a named turn issues no further grant until its dones decide it. A turn with
+  a done other than ``GRANT_WITHDRAWN`` is kept. It goes on, and is charged
+  and credited, exactly as a turn never named, so the withdraw clears no
+  credit. A grant that had already ended before the withdraw cycle counts as
+  such a done, whatever its frames,
 * a named turn whose grants all end ``GRANT_WITHDRAWN`` is refunded: the tag,
   residue, byte credit, class deficits and class pointer of its function
-  return to their values before the turn,
-* a named turn with any other done is kept and charged in full, and a positive
-  byte credit it leaves is cleared,
-* ``V`` takes ``s``, a function with a named turn not yet refunded or kept is
-  not decided, and a decision whose search started before the naming is
-  dropped uncharged and made again.
+  return to their values before the turn. A withdrawn done gives back the class
+  quantum its pick added,
+* ``V`` takes ``e``, which no kept turn exceeds, the round-robin pointer moves
+  to the joiner, and a function with a named turn not yet refunded or kept is
+  not decided. The joiner keeps its start at ``Vs`` even when the turn in
+  service is among those refunded, so that turn can be decided again ahead of
+  it.
 
-A function that becomes backlogged therefore waits for turns that start
-before it does, for turns at its start tag that finish no later than its own
-would, and for named turns that had already sent a frame. A turn at the same
-start tag with a larger charge, such as the next turn of a function of lower
-weight that has issued grants but sent nothing yet, is named. The order of
-decisions after a withdraw is not specified.
+A search that was running when a function became eligible did not see it. A
+decision from such a search is dropped uncharged and made again when its finish
+tag is above the finish tag of a function that became eligible during the
+search, the same test as naming. A search running in the naming cycle is always
+dropped and made again.
+
+A refund from an FLR'd function gives nothing back. The FLR of ``f`` marks every
+turn of ``f`` that is decided and not finished, and a marked turn that is
+refunded leaves the tag, residue, credit, deficits and class pointer as the FLR
+set them, so the next tenant of ``f`` starts at ``Vs``.
+
+A function that becomes backlogged therefore waits only for turns that finish
+no later than its own next turn would, and for named turns that had already sent
+a frame. A refund in the cycle of a weight commit gives back the tag, and the
+residue restarts from zero if the commit changes the function's weight. The
+order of decisions after a withdraw is not specified.
 
 **Weight commit.** Decisions go on while a commit is pending. Each host
 scheduler divides the charges of the changed shadow weights, one function in
@@ -1017,7 +1041,8 @@ function's descriptor count is not zero. The bytes taken are subtracted, so
 ``C[f]`` can go negative by up to one frame less one byte, and a negative
 credit is carried into the next decision, which may then issue no grant.
 A positive credit is cleared to zero when all of the function's queues have
-run empty or its descriptor count reaches zero.
+run empty or its descriptor count reaches zero, so a decision never grants more
+than 2,048 bytes.
 
 **Classes.** While ``C[f] > 0``, the highest backlogged strict class of ``f``
 is served first, with a grant of ``C[f]``. When no strict class is
@@ -1038,11 +1063,12 @@ quantum of ``2048 * class_weight[c]`` bytes:
   that the pointer passes because it is no longer backlogged. Otherwise a
   negative deficit is carried.
 
-The fairness target is that two continuously backlogged functions ``i`` and
-``j`` on one host link receive bytes ``S_i`` and ``S_j`` with ``|S_i / w_i -
-S_j / w_j| <= G / w_i + G / w_j``, where ``G = 2048 + 9216``. The exact grant
-sequence depends on pipeline timing and is not specified. Tests check the
-bound.
+The fairness target is the bound of self-clocked fair queuing: two
+continuously backlogged functions ``i`` and ``j`` on one host link receive
+bytes ``S_i`` and ``S_j`` with ``|S_i / w_i - S_j / w_j| <= L_i / w_i + L_j /
+w_j``, where ``L_i = L_j = 2048 + 9216`` (one decision's grant plus one maximum
+frame). The exact grant sequence depends on pipeline timing and is not
+specified. Tests check the bound with exact fractions.
 
 **PCIe credit.** One frame takes ``n`` cells of its host's PCIe credit and one
 descriptor of its function. A grant whose next frame needs more credit than

@@ -372,8 +372,8 @@ Schedulers and queue manager
      * - ``GRANT_PAUSED``
        - ``pause`` of its class
 
-  The host scheduler keeps up to four grants outstanding and issues the class
-  grants of one function turn back to back. The first grant issued while no
+  The host scheduler keeps up to eight grants outstanding, one per slot of the
+  grant engine, and issues the class grants of one function turn back to back. The first grant issued while no
   grant of the turn is in flight carries the function's credit and descriptor
   count, and every later one continues. Each class that is backlogged at a pick
   is granted once per round, and a new round starts only when every grant of the
@@ -390,12 +390,10 @@ Schedulers and queue manager
   positive after its quantum is passed over only while no grant of the turn is in
   flight.
 
-  A WFQ decision needs no search when some candidate's key is zero (its tag at or
-  behind virtual time), because zero is then the minimum and the search would
-  return the first such candidate from the round-robin pointer. The scheduler
-  takes that candidate directly. Such a decision leaves virtual time unchanged,
-  so in the next cycle the registered keys still hold for every function except
-  the winner, which is masked, and decisions can come every cycle.
+  A class is granted only while its queue is not empty at the pick, and the
+  turn engine waits two cycles after a done of the turn before it reads
+  ``q_nonempty`` again, so a class that a grant in flight may empty is not
+  granted twice.
 
 ``pcie_credit[o]`` (scheduler output) and ``pcie_take[o]`` (pulse)
   Host credit in cells, registered. The grant engine commits a frame only when
@@ -792,8 +790,9 @@ The scheduler of one host link is three units under ``hum_rx_host_sched``,
 which itself keeps the configuration view, eligibility, descriptor counts and
 PCIe credit.
 
-* ``hum_rx_sched_wfq`` holds the tags, residues, virtual times and charge
-  tables, makes the decisions and keeps up to four decided turns in a queue.
+* ``hum_rx_sched_wfq`` holds the tags, the finish array, residues, virtual
+  times and charge tables, makes the decisions and keeps up to four decided
+  turns in a queue.
 * ``hum_rx_sched_turn`` takes turns from that queue, issues their class grants,
   keeps byte credits and DWRR deficits, numbers the turns and names them for
   a withdraw. Under it, ``hum_rx_sched_class`` chooses the class of each pick,
@@ -809,7 +808,7 @@ row entry until the entry retires.
 function form one row of a 1R1W RAM (``hum_ram_1r1w``). The RAM is read at the
 address of the turn queue's head, and a turn starts only on the row read for
 it in the previous cycle. The turn engine copies the row into one of nine
-entries (the turn being picked and one per grant slot), and picks and dones work on the entry, found through the slot that
+entries (the turn being picked and one for each of the eight grant slots), and picks and dones work on the entry, found through the slot that
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A turn does not start
 while its function holds an entry, so a row is never in the RAM and in an
@@ -826,26 +825,27 @@ starts from it.
 
 **Decision rate.** We keep one search in flight, because a search issued
 before the previous winner is known returns the same winner. A search takes
-the selector latency plus two cycles, and a candidate exactly at virtual time
-is taken without a search, one per cycle. Under load the rate comes from the
+the selector latency plus two cycles. Under load the rate comes from the
 frames per turn instead: lightly loaded functions' queues deepen until a turn
-takes enough frames, and the turn queue and the four grant slots cover the
+takes enough frames, and the turn queue and the eight grant slots cover the
 search time. A grant is issued only into a slot that the queue manager has
 free, so it is accepted in the cycle it is offered.
 
-**Fast pick.** The candidate taken without a search is found as a one-hot
-vector, and the tag and residue of a function are written when its bit and its
-eligibility are both set. The find-first runs over two windows side by side,
-the functions at or after the round-robin pointer and all functions, and the
-upper window's result is taken if it holds any candidate. The pointer is kept
-both as an index, which the selector takes, and as a registered mask of the
-functions at or after it. After a fast pick, that mask is the find-first's
-prefix OR shifted up by one. The winner's index is encoded from the one-hot
-only for the turn record, and its residue is read with an AND-OR over the
-one-hot. A fast pick starts at ``vtime``, so ``vtime`` is left as it is rather
-than read back through a mux. This keeps the encode, the index mux and the
-compare per function out of the cycle in which the pointer selects the tag to
-write.
+**Keys.** The selector's key is the finish tag of each function's next turn,
+``max(T, vserve)`` plus its charge and residue unit, less ``vserve``. Adding
+the charge in the key path would put a subtract, a mux, an add and a second
+subtract in one cycle, so the finish tags are kept in a register array
+(``fin_q``) next to the tags. Each cycle ``fin_q`` takes every function's next
+finish, computed in parallel from its own state, and ``vref`` takes ``vserve``.
+The keys are ``fin_q - vref``, registered, so they are one snapshot of both.
+A winner's own entry is written in its decision cycle with the finish of the
+turn after next, the start plus twice the quotient plus the units that the
+residue and twice the remainder reach (``floor((r + 2 rem) / w)``, at most
+two). Its key is then ready when the next search is launched, two cycles after
+the result. A function enters the search two cycles after it becomes
+eligible, with the key of that cycle. Keys are never below zero, because every
+start is at or above ``vserve``, and a difference that reads negative is
+clamped to zero.
 
 **Turn numbers.** A turn gets its number when its first grant is issued, from
 a counter modulo 16, and keeps it in its entry. A turn with no grant never
@@ -853,78 +853,97 @@ takes a number. Every entry that has a number is unfinished, and there are at
 most nine, so numbers never repeat in flight. Each grant carries its turn's
 number and each done must return it.
 
-**Two virtual times.** ``vtime`` is the start tag of the latest decision and
-keys the search. ``vserve`` is the service virtual time, the start tag of the
-oldest turn that has not finished and is not named: the turn of the oldest
-grant in flight, else the turn being picked, else the head of the turn queue.
-It holds while nothing is unfinished and while a withdraw is pending. Tags
-behind ``vserve`` are raised to it, and a winner whose tag is below ``vtime``
-starts at ``max(T, vserve)``, so a function that joins starts no earlier than
-the oldest turn that still runs and no later than its own tag allows.
+**Virtual times.** ``vfin`` is the finish tag of the latest decision and is
+the decision virtual time of the specification. ``vserve`` is the service
+virtual time, the finish tag of the oldest turn that has not finished and is
+not waiting as a named turn: the turn of the oldest grant in flight, else the
+turn being picked, else the head of the turn queue. ``vname`` is the start tag
+of the same turn. Both hold while nothing is unfinished and while a withdraw is
+pending. Tags of functions that are not eligible and are behind ``vname`` are
+raised to it, and a function that has just become eligible has its tag raised
+to ``vserve`` in the next cycle, so it starts at ``max(T, vserve)``. A second
+finish array, ``fin_name_q``, holds each
+function's tag plus its next charge without the raise to ``vserve``, which is
+the finish a joiner names from. A function that stays eligible keeps its tag, because
+raising it each time a turn finishes would move its finish away and starve a
+light function beside heavy ones. Tags of functions that are not
+eligible and are behind ``vserve`` are raised to it, and a function that has
+just become eligible starts at ``max(T, vserve)``. A function that stays
+eligible keeps its tag, because raising it each time a turn finishes would
+move its finish away and starve a light function beside heavy ones.
 
-**Withdraw.** A *joiner* is an eligible function whose tag is below ``vtime``
-while ``vtime`` is above ``vserve``. The detect uses the tags and virtual
-times before the decision of the same cycle, and takes the lowest-numbered
-joiner. Its start tag ``max(T, vserve)`` is registered as ``join_tag`` and
-its finish tag, the start plus the charge it would be given, as
-``join_finish``. Grant issue and turn starts hold, and once no grant is on
-offer (normally the next cycle) the scheduler names, in one cycle, every turn
-decided and not finished that comes after the joiner: its start tag is above
-``join_tag``, or equal to it with a finish tag above ``join_finish``. In the
+A joiner starts at the finish tag of the turn in service but names from its
+start tag. Turns are served in finish order, so a weight-1 turn in service has
+a start up to 2,048 bytes (in the units of weight 1) below the tags of heavier
+functions that run beside it. A heavy function that joined at that start tag
+began that far below a heavy peer that had left with its tag ahead, and the
+pair missed the bound by a factor of four in ``join_leave_random``. Naming from
+the finish tag instead would leave a turn that is granted and has not sent a
+frame (one that waits for PCIe credit) out of the naming, and
+``turn_ahead_granted_join`` then shows the weight-1 function sending 13,311
+bytes before a weight-8 joiner. A joiner's own turn decided in its detect cycle
+finishes above its naming finish and is taken back and decided again.
+
+**Withdraw.** A *joiner* is an eligible function whose ``fin_name_q`` is below
+``vfin`` while some turn is unfinished. The detect takes the lowest-numbered
+joiner and registers its tag and next charge. In the next cycle its naming
+finish, ``max(T, vname)`` plus the charge (``T`` plus the charge if it was
+already eligible), is registered as ``join_finish``. Grant issue and turn
+starts hold from the cycle after the detect, and once ``join_finish`` is
+registered and no grant is on offer the scheduler names, in one cycle, every
+turn decided and not finished whose finish tag is above ``join_finish``. In the
 naming cycle:
 
 * named turns still in the turn queue are dropped and the kept ones packed to
   its head, and each function with one gets back the tag and residue of its
-  oldest,
-* the turn being picked, if named, stops issuing grants,
+  oldest, unless the record is marked by an FLR,
+* the turn being picked stops issuing grants, and if it has issued none it is
+  dropped,
 * each named entry is flagged, and the numbers of named turns that issued a
   grant are registered into ``withdraw_turns``, which is high for the next
   cycle only,
-* ``vtime`` takes ``join_tag``, and ``vserve`` is lowered to it if a turn that
-  is now named had raised it, and
+* ``vfin`` takes ``join_finish``, and the round-robin pointer moves to the
+  joiner, and
 * a search in flight is marked void.
 
-A named entry retires like any other. If every done of its turn came back
-``GRANT_WITHDRAWN`` (or the turn had issued no grant), the turn is refunded:
-the tag and residue go back to the record, and the entry is dropped, so the row
-RAM keeps the credit, deficits and class pointer from before the turn. Any
-other done keeps the turn, which is then charged in full and written back,
-with a positive credit cleared because the turn was cut short. A function with
-a named entry is masked from the decisions until the entry retires, so no
-decision is charged on a tag that a refund will still rewind. Every search
-that ran in the window (launched before the naming cycle) has its result
-dropped uncharged and is searched again, which covers the decisions of the
-search latency plus the decision pipeline. A decision made in the detect
-cycle itself is either the joiner's own, at ``join_tag``, or has a start tag
-compared in the naming cycle like any queued turn. Decisions resume two
-cycles after the naming cycle, once the keys follow the refunded tags.
+A named entry stays flagged until a done of its turn comes back other than
+``GRANT_WITHDRAWN``. That done keeps the turn: the flag clears, a turn being
+picked picks again from where it stopped, and the entry is later written back
+like any other, positive credit included. While the flag is set the function
+is masked from the decisions, the entry does not give ``vserve``, and the turn
+being picked issues nothing and does not end. Once a flagged turn being picked
+has no grant in flight, every done of it came back withdrawn, and it is
+dropped. A flagged entry that retires is refunded: the tag and residue go back
+to the record, and the entry is dropped, so the row RAM keeps the credit,
+deficits and class pointer from before the turn. No decision is charged on a
+tag that a refund will still rewind. Decisions resume three cycles after the
+naming cycle, once ``fin_q`` and the keys follow the refunded tags.
 
-The finish tag settles the turns at the joiner's own start tag. The oldest
-unfinished turn gives ``vserve``, so a joiner that starts at ``vserve`` ties
-with it and with any turn decided at the same tag. With start tags alone such a
-turn is kept, and the next turn of a weight-1 function, granted but waiting for
-PCIe credit, sends a credit of 2,048 bytes plus a jumbo frame before a weight-8
-joiner. Naming it when its finish tag is above the joiner's lets the joiner go
-first, while the joiner's own turn, decided in the detect cycle at
-``join_tag`` and ``join_finish``, is never named. The refunded turn ties with
-the joiner at ``vtime``, and the round-robin pointer, which passed its function
-when it was first decided, takes the joiner first. The refunded turn is then
-decided again right after the joiner's first turn. Start tags rise in decision
-order, so a named turn is never older than a kept one except at ``join_tag``,
-where the two start together and ``vserve`` is the same whichever is taken.
+**Search window.** A function that becomes eligible while a search runs is
+not among its candidates. The scheduler keeps the candidates of the search in
+flight and ORs every eligible vector into a second register until the result.
+A result is dropped uncharged, and searched again, when any function that is
+eligible now or was during the search, and was not a candidate, has a key
+below the winner's key. Both keys are read in the result cycle from the same
+snapshot. A joiner whose next turn finishes below a decision pushed just
+before it became eligible is found by the detect in the next cycle, before the
+turn engine can issue that turn's first grant.
 
-We name by start tag first and by finish tag only at a tie, rather than by
-finish tag alone. The search keys are the functions' tags, which are the start
-tags of their next turns, so a turn that starts below the joiner would win
-again at once after a refund. Naming by finish tag alone would also keep turns
-of heavier functions that start above the joiner, leaving ``vserve`` above
-``vtime`` after the refund.
+**FLR mark.** Each turn record in the queue and each entry of the turn engine
+carries a flag set while its function is in FLR, and a turn popped from a
+marked record, or popped while its function is in FLR, starts marked. A marked
+turn that is refunded gives back no tag or residue, and its entry is never
+written back, so the function's next tenant starts from ``vserve`` and a zero
+row, as the FLR left them. The refund of a record in the cycle its function
+enters FLR gives nothing back either.
 
-``vtime`` goes back to ``join_tag`` rather than to the largest start tag
-still kept. Kept turns that are not named start at or below ``join_tag``, and
-a named turn that is kept is one the queue manager had already started, so
-taking its start tag would put the joiner below ``vtime`` again and repeat the
-withdraw.
+We name by finish tag alone. With start-tag keys, a refunded turn of a
+weight-1 function that started at the joiner's tag won again right after the
+joiner's first turn. With finish-tag keys, a weight-8 joiner's eight turns go
+first, and the same rule decides naming, the search window and selection, so a
+refund never leaves a turn that the next search would pick ahead of the joiner.
+A named turn can start below the joiner, which is why a kept one stays in the
+``vserve`` computation once its done has kept it.
 
 **Weight commit.** The charge tables are kept twice, for the active and for
 the shadow weights. The divider works through every function whose shadow

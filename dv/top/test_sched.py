@@ -18,12 +18,9 @@ LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins"]
 SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load",
          "fairness_join_at_vtime", "fairness_join_sweep", "fairness_join_commit",
          "fairness_join_flr"]
-TURN_AHEAD = ("Known issue: a turn that has finished for the scheduler while its frame waits "
-              "in the host output still counts against a function that joins, so the pair's "
-              "spread reaches 13,055 bytes against a bound of 12,672")
 HEAVY_JOINS = ("Known issue: one host falls well below the line rate when one function takes "
                "half of its 64-byte frames (0.587 frames per cycle) and its held copies grow")
-KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS}
+KNOWN = {"line_rate_heavy_joins": HEAVY_JOINS}
 
 _outcomes = {}
 
