@@ -160,27 +160,30 @@ module hum_rx_sched_wfq
   logic [NF-1:0]            cand_d;
   logic [NF-1:0]            cand_q;
   logic [NF-1:0]            take;  // written this cycle, one-hot
+  logic [NF-1:0][TAG_W-1:0] key_lead;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) key_lead[l] = fin_q[l] - vref;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      present_q <= '0;
-      fin_q     <= '0;
+      present_q  <= '0;
+      fin_q      <= '0;
       fin_name_q <= '0;
-      vref      <= '0;
-      key_q     <= '0;
-      cand_d    <= '0;
-      cand_q    <= '0;
+      vref       <= '0;
+      key_q      <= '0;
+      cand_d     <= '0;
+      cand_q     <= '0;
     end else begin
       present_q <= present;
       vref      <= vserve;
-      cand_d <= eligible;
-      cand_q <= cand_d & eligible;
+      cand_d    <= eligible;
+      cand_q    <= cand_d & eligible;
       for (int unsigned l = 0; l < NF; l++) begin
-        logic [TAG_W-1:0] lead;
-        fin_q[l] <= take[l] ? fin_after_of[l] : tag_next_of[l];
+        fin_q[l]      <= take[l] ? fin_after_of[l] : tag_next_of[l];
         fin_name_q[l] <= take[l] ? fin_after_of[l] : tag[l] + TAG_W'(charge_of[l]);
-        lead = fin_q[l] - vref;
-        key_q[l] <= lead[TAG_W-1] ? '0 : lead;
+        key_q[l]      <= key_lead[l][TAG_W-1] ? '0 : key_lead[l];
       end
     end
   end
@@ -193,11 +196,12 @@ module hum_rx_sched_wfq
   // oldest unfinished turn. Turn starts and grants then hold until the grant on
   // offer is accepted, so that the queue manager holds every grant of the turns
   // named, and in that cycle every turn decided and not finished whose finish
-  // tag is above the joiner's is named. Named turns still queued here are refunded at once, and
-  // the decision virtual time goes back to the joiner's finish tag, which no
-  // kept turn exceeds. Every search running at the name never saw the joiner,
-  // so its result is dropped and searched again. The round-robin pointer moves
-  // to the joiner, so that it wins a tie with the turns it took back.
+  // tag is above the joiner's is named. Named turns still queued here are
+  // refunded at once, and the decision virtual time goes back to the joiner's
+  // finish tag, which no kept turn exceeds. Every search running at the name
+  // never saw the joiner, so its result is dropped and searched again. The
+  // round-robin pointer moves to the joiner, so that it wins a tie with the
+  // turns it took back.
   logic [    NF-1:0] below;  // next finish under the latest decision
   logic [    NF-1:0] join_cand;
   logic [    NF-1:0] join_reach;
