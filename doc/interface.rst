@@ -955,10 +955,11 @@ integer part of ``2048 * 16 / w[f]``, plus one unit when a residue of the
 remainders reaches ``w[f]``, so the charge is exact over any run of decisions to
 within one unit of ``2^-4``. The next turn of ``f`` starts at ``T[f]``, or at
 ``max(T[f], Vs)`` when ``f`` has just become eligible (``Vs`` is defined
-below), and finishes one charge later, its residue unit included. Among eligible functions the scheduler picks the smallest finish tag
-of the next turn, taken relative to ``Vs``. Ties go to the first function at or
-after a round-robin pointer, which then moves past the winner. ``T[f]`` takes
-the winner's finish tag, and the decision virtual time ``V`` takes it too.
+below), and finishes one charge later, its residue unit included. Among
+eligible functions the scheduler picks the smallest finish tag of the next
+turn, taken relative to ``Vs``. Ties go to the first function at or after a
+round-robin pointer, which then moves past the winner. ``T[f]`` takes the
+winner's finish tag, and the decision virtual time ``V`` takes it too.
 
 **Turns decided ahead.** A decision starts a *turn* of its function, which
 is served by one or more grants. Turns can be decided before the grant engine
@@ -979,7 +980,8 @@ charge, or ``T[f]`` plus its next charge for a function that was already
 eligible, with ``T[f]`` and the charge taken before any decision in the same
 cycle. ``Vn`` is used rather than ``Vs`` because the scheduler cannot tell
 whether the turn in service has sent a frame, and one that has not is taken
-back. When several functions join in
+back. A joiner found after the cycle in which it became eligible names from
+``Vs``, because its tag has been raised there. When several functions join in
 one cycle, the lowest-numbered is taken, and the others are found again once
 this withdraw is done. The scheduler offers no new grant until it has named
 every turn decided and not finished whose finish tag is above ``e``, which it
@@ -1014,7 +1016,7 @@ tag is above the finish tag of a function that became eligible during the
 search, the same test as naming. A search running in the naming cycle is always
 dropped and made again.
 
-A refund from an FLR'd function gives nothing back. The FLR of ``f`` marks every
+A refund never crosses an FLR. The FLR of ``f`` marks every
 turn of ``f`` that is decided and not finished, and a marked turn that is
 refunded leaves the tag, residue, credit, deficits and class pointer as the FLR
 set them, so the next tenant of ``f`` starts at ``Vs``.
