@@ -1014,7 +1014,9 @@ A search that was running when a function became eligible did not see it. A
 decision from such a search is dropped uncharged and made again when its finish
 tag is above the finish tag of a function that became eligible during the
 search, the same test as naming. A search running in the naming cycle is always
-dropped and made again.
+dropped and made again. A dropped decision charges nothing and moves no
+pointer. A function with a named turn not yet refunded or kept is neither
+decided nor found as a joiner.
 
 A refund never crosses an FLR. The FLR of ``f`` marks every
 turn of ``f`` that is decided and not finished, and a marked turn that is
