@@ -120,10 +120,18 @@ tracked sources, its configuration, the row and the control, and an
 ``equivalent`` with the same digest is reused, so that CI can run
 ``scripts/mutants.py prove`` beside the test suite and ``make mutants`` later
 takes its results. The host scheduler's row M006 is proved on ``hum_rx_host_sched`` at two
-functions of two classes per host (``MUTANT_CFG`` of the formal package),
-because at the small build it has over 6,000 partitions. Its fault writes one
-past the last class, which does not depend on the size. It still has about
-3,000 partitions, which is why the proofs start first. Row M007 is proved
+functions of two classes per host (``MUTANT_CFG`` of the formal package), with
+its WFQ decision engine (``hum_rx_sched_wfq``) and turn engine
+(``hum_rx_sched_turn``) read as black boxes. Its fault is in the scheduler's own
+class table and writes one past the last class, which does not depend on the
+size. Both instances are the same in gold and gate, so their inputs are proved
+equal and their outputs are taken as equal inputs, which proves the whole
+scheduler. The boxes are made with ``--best-effort-hierarchy`` and the Yosys
+``blackbox`` command, because the slang front end cannot box a module with a
+type parameter. This leaves about 50 partitions and takes under a minute of CPU
+time each for the row and its control C001 (the descriptor count's function
+reset in the same file), where the whole scheduler had over 3,000 partitions
+and ran for more than an hour. Row M007 is proved
 on ``hum_rx_sched_rows`` alone, where its line moved when the turn engine was
 split, against the control C006 in the same file. A proof
 that fails, times out or cannot start (eqy missing, configuration missing, line
