@@ -13,8 +13,10 @@ VLT       := rtl/lint/verilator.vlt
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PY_PINS   := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 \
              cocotb-coverage==2.0 pytest==9.2.0 pytest-xdist==3.8.0
-# One test worker per core, as long as each has about 2.5 GB of memory
-TEST_JOBS ?= $(shell n=$$(nproc); m=$$(awk '/MemTotal/ {print int($$2 / 2500000)}' /proc/meminfo); \
+# Job counts follow the cores this run may use (nproc honours taskset). One test
+# worker per core, as long as each has about 2.5 GB of memory.
+CORES     := $(shell nproc)
+TEST_JOBS ?= $(shell n=$(CORES); m=$$(awk '/MemTotal/ {print int($$2 / 2500000)}' /proc/meminfo); \
                j=$$(( n < m ? n : m )); echo $$(( j > 0 ? j : 1 )))
 
 export TMPDIR := /tmp
@@ -104,8 +106,10 @@ define elab_undriven
 endef
 
 # The four elaborations are independent, so they run side by side.
+ELAB_JOBS ?= $(shell echo $$(( $(CORES) < 4 ? $(CORES) : 4 )))
+
 elab:
-	@$(MAKE) --no-print-directory -j4 $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
+	@$(MAKE) --no-print-directory -j$(ELAB_JOBS) $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
 	@echo "elab: passed for $(BUILDS), behavioural and macro RAM views (check pass on the small build only)"
 
 elab-%:
@@ -132,7 +136,7 @@ elab-macros-%:
 # so a proof that did not run fails the target. The outer timeout catches a
 # solver that ignores the sby one.
 FORMAL_PROOFS := selector acct cell_buffer cell_buffer_full queue_mgr
-FORMAL_JOBS   ?= 3
+FORMAL_JOBS   ?= $(CORES)
 FORMAL_LIMIT  ?= 1800
 
 formal:
@@ -175,7 +179,7 @@ SYN_UNITS    := hum_tx_fetch_sched hum_tx_port_sched hum_queue_mgr hum_rx_host_s
                 hum_tx_ingress hum_read_engine hum_read_engine.tx hum_egress hum_wfq_selector \
                 hum_stats hum_flr
 SYN_BUILDS   ?= small large
-SYNTH_JOBS   ?= 4
+SYNTH_JOBS   ?= $(shell echo $$(( $(CORES) < 4 ? $(CORES) : 4 )))
 SYNTH_LIMIT  ?= 600
 SYN_DIR      := $(BUILD)/synth
 SYN_GZ_LIBS  := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
