@@ -4,8 +4,10 @@ import fcntl
 import hashlib
 import os
 import re
+import shutil
 from pathlib import Path
 
+from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -23,6 +25,18 @@ COMPILE_ARGS = [
     "-Wno-UNUSEDPARAM",
     "-O2",
 ]
+
+# The C++ compile of a build takes as many jobs as the cores this process may use
+# (taskset included), at most four, unless HUM_SIM_JOBS says otherwise.
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(
+    os.environ.get("HUM_SIM_JOBS") or min(4, len(os.sched_getaffinity(0))))
+
+# With ccache on the path, the compiler's objects are cached in build/ccache, so
+# that a build that changes one module (a mutant, or a build with other
+# parameters) recompiles only the C++ files whose text changed.
+if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
 
 # Line, branch and SVA cover point counts, on when HUM_COVERAGE is 1 (make test sets it).
 # Toggle coverage is not collected.
