@@ -24,7 +24,13 @@ FIELDS = ["id", "file", "line", "old", "new", "kind", "test"]
 COPY_DIRS = ["rtl", "dv", "syn", "formal"]
 TIMEOUT_S = int(os.environ.get("HUM_MUTANT_TIMEOUT", "900"))
 PROOF_TIMEOUT_S = int(os.environ.get("HUM_PROOF_TIMEOUT", "1800"))
-PROOF_JOBS = os.environ.get("HUM_PROOF_JOBS", "4")
+CORES = len(os.sched_getaffinity(0))  # taskset included
+# The prove command runs two proofs side by side, which share HUM_PROOF_JOBS jobs
+# for their partitions (every core by default).
+PROOF_TOTAL = int(os.environ.get("HUM_PROOF_JOBS", CORES))
+PROOF_POOL = min(2, PROOF_TOTAL)
+PROOF_JOBS = str(max(1, PROOF_TOTAL // PROOF_POOL))
+CCACHE_DIR = os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 # OPERATORS
 # Tried in this order on a drawn line; the first that changes it is the fault.
@@ -262,12 +268,12 @@ def elaborates_unchanged(top):
     return elaborates(ROOT, top)
 
 
-def run_one(row, python):
+def run_one(row, python, build_jobs=1):
     """Outcome of ROW. The copy's builds are removed once it is classified and only its
     log stays, so that the run's disk use is bounded by the jobs, not by the rows."""
     tree = WORK / row["id"]
     try:
-        return run_in_tree(row, python, tree)
+        return run_in_tree(row, python, tree, build_jobs)
     except OSError as error:
         (WORK / f"{row['id']}.error").write_text(f"{error}\n")
         return "copy-error"
@@ -277,7 +283,7 @@ def run_one(row, python):
             shutil.rmtree(build, ignore_errors=True)
 
 
-def run_in_tree(row, python, tree):
+def run_in_tree(row, python, tree, build_jobs):
     if not mutant_tree(row, tree):
         return "line-gone"
     # Verilator accepts some faults that slang rejects, such as a constant index
@@ -289,8 +295,12 @@ def run_in_tree(row, python, tree):
     if elaborates_unchanged(top) and not elaborates(tree, top):
         return "build-error"
     log = tree / "pytest.log"
-    # Mutants build without coverage, which only adds counters and build time.
-    env = dict(os.environ, HUM_COVERAGE="0")
+    # Mutants build without coverage, which only adds counters and build time. The
+    # copies share one compiler cache, so a mutant recompiles only the C++ files that
+    # its change touched, and the simulation stops at the first failing test, which
+    # already kills the mutant.
+    env = dict(os.environ, HUM_COVERAGE="0", HUM_SIM_JOBS=str(build_jobs),
+               CCACHE_DIR=CCACHE_DIR, COCOTB_MAX_FAILURES="1")
     return classify(run_pytest(tree, row["test"], python, log, env), log)
 
 
@@ -414,7 +424,9 @@ def cmd_run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {pool.submit(run_baseline, node, python): ("baseline", node)
                    for node in sorted({row["test"] for row in rows})}
-        pending.update({pool.submit(run_one, row, python): ("mutant", row) for row in rows})
+        build_jobs = max(1, CORES // args.jobs)
+        pending.update({pool.submit(run_one, row, python, build_jobs): ("mutant", row)
+                        for row in rows})
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
@@ -462,7 +474,7 @@ def cmd_prove(args):
         sys.exit("mutants: no listed proof to run")
     WORK.mkdir(parents=True, exist_ok=True)
     failed = []
-    with ThreadPoolExecutor(max_workers=2) as pool:
+    with ThreadPoolExecutor(max_workers=PROOF_POOL) as pool:
         futures = {pool.submit(prove_one, row, listed[row["id"]]): row for row in rows}
         for future in futures:
             row = futures[future]
@@ -527,7 +539,7 @@ def main():
     draw.set_defaults(func=cmd_draw)
     run = sub.add_parser("run", help="apply each row to a copy and run its test")
     run.add_argument("ids", nargs="*", help="row ids, all rows when none")
-    run.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
+    run.add_argument("--jobs", type=int, default=int(os.environ.get("HUM_MUTANT_JOBS", CORES)))
     run.set_defaults(func=cmd_run)
     prove = sub.add_parser("prove", help="run the equivalence proofs of listed rows")
     prove.add_argument("ids", nargs="*", help="row ids, all listed rows when none")
