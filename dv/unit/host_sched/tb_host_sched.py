@@ -57,6 +57,8 @@ class Env:
         self.pcie_every = pcie_every
         self.pcie_cells = pcie_cells
         self.queues = {(f, c): deque() for f in range(NF) for c in range(NC)}
+        self.queue_bits = [(1 << (f * NC + c), q) for (f, c), q in self.queues.items()]
+        self.nonempty = 0  # q_nonempty as last driven
         self.desc = [0] * NF
         self.desc_return = [0] * NF  # pending returns the DMA model still has to send
         self.pcie = 0  # model of the scheduler's PCIe credit
@@ -309,11 +311,10 @@ class Env:
             self.ret_now = self.pcie_cells
 
         # Queue state after this cycle's dequeues and arrivals
-        bits = 0
-        for (f, c), q in self.queues.items():
-            if q:
-                bits |= 1 << (f * NC + c)
-        dut.q_nonempty.value = bits
+        bits = sum(bit for bit, q in self.queue_bits if q)
+        if bits != self.nonempty:
+            self.nonempty = bits
+            dut.q_nonempty.value = bits
         for f in self.watch:
             if not self.backlogged(f):
                 self.empty_seen.add(f)
