@@ -46,7 +46,7 @@ Targets
      - ``scripts/coverage.py`` on the data of the last ``make test``, as
        described under Coverage below.
    * - ``make formal``
-     - ``sby`` on each file in ``formal/``, two at a time (``FORMAL_JOBS``),
+     - ``sby`` on each file in ``formal/``, one per core (``FORMAL_JOBS``),
        each under a limit of ``FORMAL_LIMIT`` seconds. It fails unless every
        task ends in PASS. The proofs are described in the test plan under
        *Formal proofs*.
@@ -56,12 +56,32 @@ Targets
 Every target stops with a message and a non-zero exit when a tool it needs is
 not on ``PATH``.
 
-CI runs ``.ci/run`` on a clean clone. After the Python environment and lint, it
-runs ``make elab``, ``make formal`` and the mutant table's equivalence proofs
-beside ``make test``, because they read only the RTL, and then ``make mutants`` beside ``make coverage``, because the
-mutant baselines reuse the suite's builds and coverage reads its data. Each
-stage prints its log and its time in seconds when it ends, and the run fails
-when any stage fails.
+CI runs ``.ci/run`` on a clean clone. Every job count follows the cores the
+run may use, as ``nproc`` reports them with ``taskset`` applied: the test
+workers (``TEST_JOBS``, also capped at one per 2.5 GB of memory), ``FORMAL_JOBS``,
+``ELAB_JOBS`` and ``SYNTH_JOBS`` (at most four), the proof jobs
+(``HUM_PROOF_JOBS``), the mutant jobs (``HUM_MUTANT_JOBS``) and the C++ compile
+jobs of each Verilator build (``HUM_SIM_JOBS``, at most four). After the Python
+environment and lint, the run goes as follows.
+
+#. ``make elab``, ``make formal`` and the mutant table's equivalence proofs run
+   one after another in the background on a quarter of the cores, at least one,
+   because they read only the RTL. Elaboration runs one build at a time,
+   because the large build's peaks at about 7 GB.
+#. ``make test`` runs at the same time on every core under ``nice``, so the
+   stages beside it, which have wall-clock limits, are never starved, and no
+   core is idle while they run.
+#. ``make coverage`` reads the suite's data once both are done.
+#. ``make mutants`` runs last on every core. Its baselines reuse the suite's
+   builds, and it reuses the proofs' results.
+
+``.ci/run`` installs ``ccache`` with apt when it is missing, and
+``dv/common/sim.py`` then compiles every Verilator build through it, with the
+cache in ``build/ccache``. The Verilator runtime is compiled once per set of
+flags instead of once per build, and a mutant recompiles only the C++ files
+that its change touched (3 of 20 for an admission mutant). Each stage prints
+its log, exit code and time in seconds when it ends, and the run fails when
+any stage fails.
 
 Elaboration checks
 ------------------

@@ -62,12 +62,16 @@ Running
 -------
 
 ``scripts/mutants.py run`` applies every row to its own copy and runs the
-named test in it, several copies at a time. Each named test also runs once on
-the unchanged tree, in the same pool and ahead of the copies, and the run
-stops if one fails there. These baseline runs take ``HUM_COVERAGE`` from
-``make``, so after ``make test`` they reuse its builds, while the copies build
-without coverage. A row is killed when the test fails. A build error or a
-timeout is no kill.
+named test in it, one copy per core (``HUM_MUTANT_JOBS`` or ``--jobs``). Each
+named test also runs once on the unchanged tree, in the same pool and ahead of
+the copies, and the run stops if one fails there. These baseline runs take
+``HUM_COVERAGE`` from ``make``, so after ``make test`` they reuse its builds,
+while the copies build without coverage. The copies share one ccache
+directory (``build/ccache``), so a copy recompiles only the C++ files its
+change touched. A copy's simulation stops at its first failing cocotb test
+(``COCOTB_MAX_FAILURES=1``), since that failure already kills the row. A row
+is killed when the test fails. A build error or a wall-clock timeout
+(``HUM_MUTANT_TIMEOUT``, 900 s) is no kill.
 
 A mutant builds only if slang elaborates the changed module, as the lint and
 synthesis flows do. Verilator accepts a constant index past the end of an
