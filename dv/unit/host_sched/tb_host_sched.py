@@ -59,6 +59,7 @@ class Env:
         self.queues = {(f, c): deque() for f in range(NF) for c in range(NC)}
         self.queue_bits = [(1 << (f * NC + c), q) for (f, c), q in self.queues.items()]
         self.nonempty = 0  # q_nonempty as last driven
+        self.raised = []  # strobes driven to 1 in the last cycle
         self.desc = [0] * NF
         self.desc_return = [0] * NF  # pending returns the DMA model still has to send
         self.pcie = 0  # model of the scheduler's PCIe credit
@@ -187,6 +188,10 @@ class Env:
     def give_desc(self, func, count):
         self.desc_return[func] += count
 
+    def strobe(self, signal):
+        signal.value = 1
+        self.raised.append(signal)
+
     # ONE CYCLE
     async def run(self):
         dut = self.dut
@@ -199,11 +204,10 @@ class Env:
     def step(self):
         dut = self.dut
         self.cycle += 1
-        dut.done_valid.value = 0
-        dut.pcie_take_valid.value = 0
-        dut.grant_ready.value = 0
-        dut.desc_valid.value = 0
-        dut.pcie_ret_valid.value = 0
+        # One-cycle strobes: only those raised last cycle are written back to 0.
+        for strobe in self.raised:
+            strobe.value = 0
+        self.raised = []
 
         # Overflow flags are one-cycle event pulses.
         self.desc_ovf_seen |= bool(int(dut.desc_overflow.value))
@@ -283,7 +287,7 @@ class Env:
             f = pending[self.cycle % len(pending)]
             n = min(255, self.desc_return[f])
             self.desc_return[f] -= n
-            dut.desc_valid.value = 1
+            self.strobe(dut.desc_valid)
             dut.desc_func.value = self.host * NF + f
             dut.desc_count.value = n
             self.desc[f] = min(DESC_MAX, self.desc[f] + n)
@@ -291,7 +295,7 @@ class Env:
             # A return for another host's function must not be counted here.
             self.other_host_desc -= 1
             other = (self.host + 1) % 2
-            dut.desc_valid.value = 1
+            self.strobe(dut.desc_valid)
             dut.desc_func.value = other * NF + self.rng.randrange(NF)
             dut.desc_count.value = 200
 
@@ -302,11 +306,11 @@ class Env:
             back += self.pcie_grant
             self.pcie_grant = 0
             if back:
-                dut.pcie_ret_valid.value = 1
+                self.strobe(dut.pcie_ret_valid)
                 dut.pcie_ret_cells.value = back
                 self.ret_now = back
         elif self.pcie_every and self.cycle % self.pcie_every == 0:
-            dut.pcie_ret_valid.value = 1
+            self.strobe(dut.pcie_ret_valid)
             dut.pcie_ret_cells.value = self.pcie_cells
             self.ret_now = self.pcie_cells
 
@@ -351,7 +355,7 @@ class Env:
         elif self.last_func != func:
             self.errors.append(f"cycle {self.cycle}: continuing grant without its turn")
         self.last_func = func
-        dut.grant_ready.value = 1
+        self.strobe(dut.grant_ready)
         self.grants.append((self.cycle, func, tclass, credit, desc))
         turn = int(dut.grant_turn.value)
         if any(g["turn"] == turn and g["func"] != func for g in self.held):
@@ -366,7 +370,7 @@ class Env:
         g = self.held[0]
         q = self.queues[(g["func"], g["class"])]
         if g["withdrawn"]:
-            dut.done_valid.value = 1
+            self.strobe(dut.done_valid)
             dut.done_qid.value = g["qid"]
             dut.done_bytes.value = 0
             dut.done_frames.value = 0
@@ -390,7 +394,7 @@ class Env:
             elif g["frames"] >= g["desc"]:
                 reason = DESC
             if reason is not None:
-                dut.done_valid.value = 1
+                self.strobe(dut.done_valid)
                 dut.done_qid.value = g["qid"]
                 dut.done_bytes.value = g["bytes"]
                 dut.done_frames.value = g["frames"]
@@ -419,7 +423,7 @@ class Env:
                 if len(self.egress) >= EGRESS_FRAMES or need > self.pcie:
                     return
                 q.popleft()
-                dut.pcie_take_valid.value = 1
+                self.strobe(dut.pcie_take_valid)
                 dut.pcie_take_cells.value = need
                 self.pcie -= need
                 self.take_last = need
