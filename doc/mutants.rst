@@ -135,9 +135,12 @@ scheduler. The boxes are made with ``--best-effort-hierarchy`` and the Yosys
 type parameter. This leaves about 50 partitions and takes under a minute of CPU
 time each for the row and its control C001 (the descriptor count's function
 reset in the same file), where the whole scheduler had over 3,000 partitions
-and ran for more than an hour. Row M007 is proved
-on ``hum_rx_sched_rows`` alone, where its line moved when the turn engine was
-split, against the control C006 in the same file. A proof
+and ran for more than an hour. Row M061, which writes one past the last class of
+the TX doorbell table's class rows, is proved on ``hum_tx_fetch_sched_db`` at
+``MUTANT_CFG`` as well, with 92 partitions instead of the small build's 608
+(about 100 s of CPU time for the row and its control C004 instead of 620 s).
+Row M007 is proved on ``hum_rx_sched_rows`` alone, where its line moved when
+the turn engine was split, against the control C006 in the same file. A proof
 that fails, times out or cannot start (eqy missing, configuration missing, line
 gone) is no result, so ``make mutants`` fails. ``scripts/mutants.py prove
 [ids]`` runs the listed proofs alone.

@@ -34,8 +34,8 @@ package hum_formal_pkg;
       egress_frames: 2
   };
 
-  // Host scheduler of two functions of two classes per host, for the equivalence proof
-  // of a planted fault whose effect does not depend on the size.
+  // Two functions of two classes per host, for the equivalence proofs of planted faults
+  // whose effect does not depend on the size.
   localparam hum_cfg_t MUTANT_CFG = '{
       hosts: 2,
       ports: 1,
