@@ -107,9 +107,11 @@ listed in ``dv/mutants/equivalent.csv``.
 The ``[gold]`` section of a configuration reads the sources through ``@GOLD@``
 and the ``[gate]`` section through ``@GATE@``. The script puts the unchanged
 tree in place of ``@GOLD@`` and a copy with the row applied in place of
-``@GATE@``, under ``build/mutants/eqy/``. A proof reads the unit at the small
-build through its testbench's wrapper, or alone at its default configuration
-when that is small (the reclaim walker). The design is flattened first.
+``@GATE@``, under ``build/mutants/eqy/``. A proof reads the unit alone, at the
+small build, or at a configuration of the formal package when the fault does
+not depend on the size: ``FORMAL_CFG`` for the reclaim walker (M027) and the PD
+reserve (M048), and ``MUTANT_CFG`` for the host scheduler (M006) and the TX
+doorbell table (M061). The design is flattened first.
 
 Every proof names a control from ``dv/mutants/controls.csv``, a fault in the
 same file known to change the design, in the columns of the table. The proof
