@@ -83,6 +83,109 @@ that its change touched (3 of 20 for an admission mutant). Each stage prints
 its log, exit code and time in seconds when it ends, and the run fails when
 any stage fails.
 
+CI time
+-------
+
+We measured each stage's CPU time (user and system) in a worktree, one target
+at a time, on the shared 8-core machine while other builds held its load at 25
+to 37. Wall times under that load were two to four times the CPU times, so the
+table gives CPU time, which the load changes far less. Each proof was run
+alone with one job and then all five with two, and the mutant sample with two
+jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 27 28
+
+   * - Stage
+     - Before
+     - After
+     - Parts
+   * - lint
+     - 29 s
+     - 29 s
+     - Verilator and slang on both builds
+   * - elab
+     - 495 s
+     - 495 s
+     - small 51 s, large 230 s, macro views 37 s and 177 s; the large
+       elaborations peak at 6.9 and 7.0 GB
+   * - formal
+     - 335 s
+     - 335 s
+     - selector 78 s (``wide`` 68 s), accounts 96 s (``depth`` 68 s), cell
+       buffer 27 s, full cell buffer 51 s, queue manager 83 s
+   * - proofs
+     - over an hour for M006 alone, plus 905 s
+     - 290 s (290 s wall with two jobs)
+     - alone: M006 70 s, M007 13 s, M027 81 s (was 134 s), M048 67 s (was
+       140 s), M061 97 s (was 618 s), each with its control
+   * - ``test_host_sched[1]``
+     - 195 s (620 s wall)
+     - 78 s (163 s wall)
+     - 19 cocotb tests before, the 10 that depend on the large sizes after
+   * - mutant sample
+     - not run
+     - 360 s (651 s wall)
+     - 20 rows of 6 units with their 7 baselines, no build reused; a killed
+       row takes 10 to 53 s of wall time, its build included
+
+The suite's time was read from a full ``make test`` with six workers and
+``--durations=0`` in a separate clone on the same loaded machine, with
+coverage on, and from the cocotb times in each ``results.xml``. It had run
+112 of its 204 tests after 70 minutes, so the table below holds the slowest
+simulations of that part, in wall time. Top-level runs take most of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Simulation (results folder)
+     - Wall time
+     - Cycles of 10 ns
+   * - ``verif_flr/top_large/flr_smoke``
+     - 2,361 s
+     - 121,272
+   * - ``verif2/top_large/review_egress_fifo_host1``
+     - 1,226 s
+     - 49,713
+   * - ``sched/host_sched_small`` (19 tests)
+     - 1,111 s
+     - 928,130
+   * - ``verif_lossless/top_large/lossless_129``
+     - 1,039 s
+     - 35,220
+   * - ``verif_flr/top_small/flr_shares``
+     - 903 s
+     - 121,069
+   * - ``verif_tx/top_large/tx_throughput_129``
+     - 817 s
+     - 31,162
+   * - ``sched/host_sched_large`` (19 tests, now 10)
+     - 811 s
+     - 579,946
+   * - ``qm/rx_large``
+     - 271 s
+     - 21,330
+   * - ``read_engine/large`` and ``read_engine/small``
+     - 270 s and 196 s
+     - 100,931 and 113,994
+
+Every formal task checks its own property set or depth, and none runs twice.
+In the host scheduler's bench, driving the queue state only when it changes
+and writing back only the strobes raised in the last cycle cut
+``weight_commit`` (45,688 cycles) from 6.9 s to 4.7 s of CPU time. Every
+test we reran kept its cycle count exactly (the ten large tests after the
+first change, four small tests after the second). With ccache, a mutant of the admission unit
+builds in 8.8 s of CPU time against 22.2 s without, because 17 of its 20
+compiles hit the cache.
+
+We kept the C++ optimization at Verilator's ``-Os``. On the small host
+scheduler build with ``weight_commit`` and ``decision_rate``, ``-O0`` built
+in 28 s and ran in 16 s, ``-Os`` built in 28 to 30 s and ran in 5 to 6 s,
+and ``-O1`` and ``-O2`` built in 36 to 40 s and ran in 5 to 7 s, because the
+Python bench sets the pace.
+
 Elaboration checks
 ------------------
 
