@@ -62,11 +62,11 @@ workers (``TEST_JOBS``, also capped at one per 2.5 GB of memory), ``FORMAL_JOBS`
 ``ELAB_JOBS`` and ``SYNTH_JOBS`` (at most four), the proof jobs
 (``HUM_PROOF_JOBS``), the mutant jobs (``HUM_MUTANT_JOBS``) and the C++ compile
 jobs of each Verilator build (``HUM_SIM_JOBS``, at most four). After the Python
-environment and lint, the run goes as follows.
+environment, the run goes as follows.
 
-#. ``make elab``, ``make formal`` and the mutant table's equivalence proofs run
-   one after another in the background on a quarter of the cores, at least one,
-   because they read only the RTL. Elaboration runs one build at a time,
+#. ``make lint``, ``make elab``, ``make formal`` and the mutant table's
+   equivalence proofs run one after another in the background on a quarter of
+   the cores, at least one, because they read only the RTL. Elaboration runs one build at a time,
    because the large build's peaks at about 7 GB.
 #. ``make test`` runs at the same time on every core under ``nice``, so the
    stages beside it, which have wall-clock limits, are never starved, and no

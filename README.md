@@ -141,8 +141,8 @@ make mutants
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
-`.ci/run` installs `ccache` when it is missing and runs lint, then `make test`
-niced on every core beside `make elab`, `make formal` and the mutant table's
+`.ci/run` installs `ccache` when it is missing and runs `make test` niced on
+every core beside `make lint`, `make elab`, `make formal` and the mutant table's
 equivalence proofs, which run one after another on a quarter of the cores, then
 `make coverage` and `make mutants`, and prints each stage's time. Every job
 count follows the cores the run may use (`nproc`, which honours `taskset`). The last rehearsal on a clean clone with an
