@@ -120,9 +120,13 @@ jobs.
      - 290 s (290 s wall with two jobs)
      - alone: M006 70 s, M007 13 s, M027 81 s (was 134 s), M048 67 s (was
        140 s), M061 97 s (was 618 s), each with its control
+   * - ``test_host_sched[0]``
+     - 105 s
+     - 99 s
+     - the same 19 cocotb tests, model built, no coverage
    * - ``test_host_sched[1]``
-     - 195 s (620 s wall)
-     - 78 s (163 s wall)
+     - 118 s
+     - 71 s
      - 19 cocotb tests before, the 10 that depend on the large sizes after
    * - mutant sample
      - not run
@@ -173,10 +177,9 @@ simulations of that part, in wall time. Top-level runs take most of it.
 
 Every formal task checks its own property set or depth, and none runs twice.
 In the host scheduler's bench, driving the queue state only when it changes
-and writing back only the strobes raised in the last cycle cut
-``weight_commit`` (45,688 cycles) from 6.9 s to 4.7 s of CPU time. Every
-test we reran kept its cycle count exactly (the ten large tests after the
-first change, four small tests after the second). With ccache, a mutant of the admission unit
+and writing back only the strobes raised in the last cycle saved 6% on the
+small build, and every test kept its cycle count exactly. The rest of its time
+is the bench's own model, cycle by cycle in Python. With ccache, a mutant of the admission unit
 builds in 8.8 s of CPU time against 22.2 s without, because 17 of its 20
 compiles hit the cache.
 
