@@ -128,11 +128,13 @@ jobs.
      - 118 s
      - 71 s
      - 19 cocotb tests before, the 10 that depend on the large sizes after
-   * - mutant sample
+   * - mutants
      - not run
-     - 360 s (651 s wall)
-     - 20 rows of 6 units with their 7 baselines, no build reused; a killed
-       row takes 10 to 53 s of wall time, its build included
+     - 1,346 s (1,325 s wall with two jobs)
+     - all 57 rows in two runs with their 15 baselines, which built their own
+       models without coverage, and the proofs' results reused; a killed row
+       takes 10 to 53 s of wall time with its build, a survivor its whole test
+       (M006 and M007 118 s, M061 153 s)
 
 The suite's time was read from a full ``make test`` with six workers and
 ``--durations=0`` in a separate clone on the same loaded machine, with
