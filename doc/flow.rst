@@ -90,7 +90,7 @@ We measured each stage's CPU time (user and system) in a worktree, one target
 at a time, on the shared 8-core machine while other builds held its load at 25
 to 37. Wall times under that load were two to four times the CPU times, so the
 table gives CPU time, which the load changes far less. Each proof was run
-alone with one job and then all five with two, and the mutant sample with two
+alone with one job and then all five with two, and the mutant table with two
 jobs.
 
 .. list-table::
