@@ -62,12 +62,16 @@ Running
 -------
 
 ``scripts/mutants.py run`` applies every row to its own copy and runs the
-named test in it, several copies at a time. Each named test also runs once on
-the unchanged tree, in the same pool and ahead of the copies, and the run
-stops if one fails there. These baseline runs take ``HUM_COVERAGE`` from
-``make``, so after ``make test`` they reuse its builds, while the copies build
-without coverage. A row is killed when the test fails. A build error or a
-timeout is no kill.
+named test in it, one copy per core (``HUM_MUTANT_JOBS`` or ``--jobs``). Each
+named test also runs once on the unchanged tree, in the same pool and ahead of
+the copies, and the run stops if one fails there. These baseline runs take
+``HUM_COVERAGE`` from ``make``, so after ``make test`` they reuse its builds,
+while the copies build without coverage. The copies share one ccache
+directory (``build/ccache``), so a copy recompiles only the C++ files its
+change touched. A copy's simulation stops at its first failing cocotb test
+(``COCOTB_MAX_FAILURES=1``), since that failure already kills the row. A row
+is killed when the test fails. A build error or a wall-clock timeout
+(``HUM_MUTANT_TIMEOUT``, 900 s) is no kill.
 
 A mutant builds only if slang elaborates the changed module, as the lint and
 synthesis flows do. Verilator accepts a constant index past the end of an
@@ -103,9 +107,11 @@ listed in ``dv/mutants/equivalent.csv``.
 The ``[gold]`` section of a configuration reads the sources through ``@GOLD@``
 and the ``[gate]`` section through ``@GATE@``. The script puts the unchanged
 tree in place of ``@GOLD@`` and a copy with the row applied in place of
-``@GATE@``, under ``build/mutants/eqy/``. A proof reads the unit at the small
-build through its testbench's wrapper, or alone at its default configuration
-when that is small (the reclaim walker). The design is flattened first.
+``@GATE@``, under ``build/mutants/eqy/``. A proof reads the unit alone, at the
+small build, or at a configuration of the formal package when the fault does
+not depend on the size: ``FORMAL_CFG`` for the reclaim walker (M027) and the PD
+reserve (M048), and ``MUTANT_CFG`` for the host scheduler (M006) and the TX
+doorbell table (M061). The design is flattened first.
 
 Every proof names a control from ``dv/mutants/controls.csv``, a fault in the
 same file known to change the design, in the columns of the table. The proof
@@ -120,12 +126,23 @@ tracked sources, its configuration, the row and the control, and an
 ``equivalent`` with the same digest is reused, so that CI can run
 ``scripts/mutants.py prove`` beside the test suite and ``make mutants`` later
 takes its results. The host scheduler's row M006 is proved on ``hum_rx_host_sched`` at two
-functions of two classes per host (``MUTANT_CFG`` of the formal package),
-because at the small build it has over 6,000 partitions. Its fault writes one
-past the last class, which does not depend on the size. It still has about
-3,000 partitions, which is why the proofs start first. Row M007 is proved
-on ``hum_rx_sched_rows`` alone, where its line moved when the turn engine was
-split, against the control C006 in the same file. A proof
+functions of two classes per host (``MUTANT_CFG`` of the formal package), with
+its WFQ decision engine (``hum_rx_sched_wfq``) and turn engine
+(``hum_rx_sched_turn``) read as black boxes. Its fault is in the scheduler's own
+class table and writes one past the last class, which does not depend on the
+size. Both instances are the same in gold and gate, so their inputs are proved
+equal and their outputs are taken as equal inputs, which proves the whole
+scheduler. The boxes are made with ``--best-effort-hierarchy`` and the Yosys
+``blackbox`` command, because the slang front end cannot box a module with a
+type parameter. This leaves about 50 partitions and takes under a minute of CPU
+time each for the row and its control C001 (the descriptor count's function
+reset in the same file), where the whole scheduler had over 3,000 partitions
+and ran for more than an hour. Row M061, which writes one past the last class of
+the TX doorbell table's class rows, is proved on ``hum_tx_fetch_sched_db`` at
+``MUTANT_CFG`` as well, with 92 partitions instead of the small build's 608
+(about 100 s of CPU time for the row and its control C004 instead of 620 s).
+Row M007 is proved on ``hum_rx_sched_rows`` alone, where its line moved when
+the turn engine was split, against the control C006 in the same file. A proof
 that fails, times out or cannot start (eqy missing, configuration missing, line
 gone) is no result, so ``make mutants`` fails. ``scripts/mutants.py prove
 [ids]`` runs the listed proofs alone.

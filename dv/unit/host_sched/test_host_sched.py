@@ -24,6 +24,14 @@ KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_
 
 TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched.py").read_text())
 
+# Checks that depend on the large build's sizes (65 functions and eight classes per
+# host, two ports, functions past 63, the selector's decision interval) run on both
+# builds. Every other check runs on the small build only.
+LARGE_TESTS = ["charge_table", "decision_rate", "classes_strict_and_weighted",
+               "weight_commit_charge", "host_line_rate", "join_leave_slow_link",
+               "join_leave_random", "join_every_cycle_of_decision", "commit_under_load",
+               "pcie_pool_fairness"]
+
 
 def bench(large, name, tests):
     run(
@@ -44,7 +52,7 @@ def test_host_sched(large):
     if os.environ.get("HS_TESTS"):
         tests = os.environ["HS_TESTS"].split(",")
     else:
-        tests = [t for t in TESTS if t not in KNOWN]
+        tests = [t for t in (LARGE_TESTS if large else TESTS) if t not in KNOWN]
     bench(large, f"sched/host_sched_{'large' if large else 'small'}", tests)
 
 
