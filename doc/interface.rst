@@ -513,14 +513,16 @@ A copy for function ``f`` (host ``h``), class ``c``, arrival port ``p`` and
 applies.
 
 1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
-   watchdog drop mode, if no packet descriptor (PD) is free, or if the frame is
-   unicast and fewer than ``n`` physical cells are free and unreserved.
-2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
-   headroom reserve is free.
+   watchdog drop mode, if the link of host ``h`` is in drop mode, if no packet
+   descriptor (PD) is free, or if the frame is unicast and fewer than ``n``
+   physical cells are free and unreserved.
+2. **MIN pool** if ``min_used[f] + n <= min[f]``, a PD outside the headroom
+   reserve is free and the cell reserve test below passes.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
-   shared_total - reclaim - hr_early)``, ``shared_total + reclaim + hr_early +
-   n <= S`` and ``host_used[h] + n <= host_quota[h]`` hold and a PD outside the
-   headroom reserve is free.
+   shared_total - reclaim - hr_early - min_excess)``, ``shared_total + reclaim
+   + hr_early + min_excess + n <= S`` and ``host_used[h] + n <= host_quota[h]``
+   hold, a PD outside the headroom reserve is free and the cell reserve test
+   below passes.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
    unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
    replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
@@ -558,7 +560,7 @@ apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total -
-reclaim - hr_early``, and a right shift rounds down. A negative difference leaves no
+reclaim - hr_early - min_excess``, and a right shift rounds down. A negative difference leaves no
 room. ``S`` is the ``SHARED_SIZE`` register.
 
 **Cells on their way back.** A discarded or flushed unicast copy from the MIN
@@ -586,6 +588,28 @@ link in drop mode returned early and that are not yet freed (see `PFC and
 watchdog`_). A cell is never in both counts. It is counted in SHARED exactly
 as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
 chain is freed.
+
+**MIN lowered below use.** A commit can lower ``min[f]`` below
+``min_used[f]``. The cells above the new guarantee then count against SHARED
+until they are released, as ``min_excess = sum(max(0, min_used[f] -
+min[f]))`` over the functions, so no held cell belongs to no pool. A copy of
+``f`` goes to the MIN pool again only once ``min_used[f] + n <= min[f]``.
+The sum is taken from the accounts and the MIN values of 4 cycles before the
+copy's charge. Admission holds the acknowledge of a commit for 4 cycles after
+its slots have drained, so that no copy is decided against a MIN value of the
+commit before ``min_excess`` includes it.
+
+**Cell reserve test.** A copy placed in the MIN or SHARED pool also needs
+``free_cells >= n + hr_unused``, where ``free_cells`` is the count of
+physical cells free and unreserved that step 1 reads and ``hr_unused =
+sum(max(0, headroom[p][c] - headroom_used[p][c]))`` over the lossless pairs.
+A short overcommit of the pools, after a commit that lowered a MIN or while
+discarded chains wait for the walker, therefore delays a MIN or SHARED copy
+instead of costing a later headroom copy its cell. ``hr_unused`` is summed
+from the accounts of 3 cycles before the copy's charge. A charge in those
+cycles only lowers it, and a return of headroom in them comes no earlier than
+its cells, so the test errs towards refusing. A copy that fails the test
+goes on to step 4 as if MIN and SHARED had failed.
 
 An early headroom return reopens the pair's headroom before the cells are
 free, and a replicated copy discarded from the MIN pool releases it when the
@@ -1187,6 +1211,14 @@ judges no link. FLR does not change these rules.
 
 In drop mode of link ``h``:
 
+* the host is judged as one. Every copy for a function of ``h`` is refused
+  as a watchdog drop, whatever the mode of its queue. No queue of ``h`` is
+  judged on its own, and the stalled count of each starts again from zero
+  when the link leaves drop mode. The flush scan flushes every queue of
+  ``h`` that holds frames, as it flushes a queue in drop mode, so the host's
+  lossless occupancy and headroom are returned within ``F`` cycles (see the
+  settings for isolation below). A queue of ``h`` already in drop mode keeps
+  counting its ticks and leaves by the queue rules,
 * every frame granted to the link whose first cell has not been read is
   discarded as an FLR discards it, and so is every frame granted to the link
   later while it stays in drop mode. Its charges and cells are returned, and
@@ -1226,9 +1258,7 @@ SHARED charges of the frames left on the link still count in
 ``lossless_used`` until they leave, so an XOFF threshold below them (at most
 72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
 the slots of its discarded frames until it leaves drop mode, so no further
-frame is taken from the host's queues. They stop draining and go into drop
-mode by the queue rules above, which flush them and count their refused
-copies.
+frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
 which needs the host to take a beat and the frame being read to end. A frame
@@ -1262,42 +1292,48 @@ cycles, 172 us, which is within one tick of 65,536 cycles.
 **Settings for isolation.** Isolation on a lossless priority needs the
 watchdog. With ``WDOG_LIMIT`` at zero a stalled host keeps its headroom
 frames, and so XOFF of their pairs, for as long as it stays stalled. A host
-that stops holds XOFF of a pair only while frames of its queues hold headroom
-of that pair, and we bound that time as follows, in cycles of the 360 MHz
-clock, with ``T = max(WDOG_TICK, queues)``, ``L = WDOG_LIMIT`` and ``R =
-max(WDOG_RECOVERY, 1)``:
+*stops* when its link takes no beat. From then on the link offers a beat in
+every cycle (the frame it had begun, or one granted later), so the link is
+judged stalled on every tick. We bound the XOFF that a stop causes as follows,
+in cycles of the 360 MHz clock, with ``T = max(WDOG_TICK, queues)`` and ``L =
+WDOG_LIMIT``:
 
-* Its link and its queues stop taking frames within one tick of the stall, so
-  both enter drop mode within ``(L + 2) T`` cycles of the cycle the host
-  stopped.
-* The flushes and the link's discards then return every headroom charge
-  within ``F`` cycles. ``F`` is the number of cells in the host's queues in
-  drop mode and in the frames its link had taken (at most 16 frames, so 1,152
-  cells), plus ``queues`` cycles of scan for each such queue that holds
-  frames. The reclaim walker frees one cell per cycle and sets this pace.
-* An episode of XOFF caused by the stall therefore lasts at most ``D = (L + 2)
-  T + F`` cycles.
-* A queue leaves drop mode after ``R`` ticks. If its host is still stopped, it
-  fills again, and the next episode cannot begin before that. Episodes
-  therefore start at least ``P = (R + L + 1) T`` cycles apart, and any window
-  of ``P`` cycles holds at most ``D`` cycles of XOFF caused by the stall.
+* The link enters drop mode within ``(L + 1) T`` cycles of the stop. A queue
+  of the host can enter drop mode by the queue rules up to one tick earlier,
+  and no later than ``(L + 2) T`` after the stop.
+* The link's drop mode then refuses every copy for the host, and the flush
+  scan and the link's discards return every charge of the host's queues
+  within ``F`` cycles. ``F`` is the number of cells in the host's queues and
+  in the frames its link had taken (at most ``egress_frames`` = 16 frames, so
+  1,152 cells), plus ``queues`` cycles of scan for each of the host's queues
+  that holds frames. The reclaim walker frees one cell per cycle and sets
+  this pace.
+* XOFF caused by the stop is therefore high for at most ``D = (L + 2) T + F``
+  cycles in all. The link stays in drop mode until the host reads again, and
+  none of the host's queues is judged meanwhile, so a stop makes one XOFF
+  episode on each pair, however long it lasts and however many queues of the
+  host hold frames of the pair. A host that reads again and stops a second
+  time makes one more.
 
-A function on another host that shares the pair loses at most the fraction
-``D / P`` of its weighted share over every window of ``P`` cycles that begins
-at or after the stall, so its 98% holds when ``D <= 0.02 P``. This assumes that
-its own backlog on the pair stays within its MIN pool, and that no FLR flush
-holds the flush port. A queue of the function that holds a charged frame
-while the stall holds XOFF is judged by the second case of the queue rules.
+A function on another host that shares the pair loses at most ``D`` cycles
+of its weighted share for each stop, so its 98% holds over every window of at
+least ``50 D`` cycles that begins at or after the stop. This assumes that its
+own backlog on the pair stays within its MIN pool, and that no FLR flush holds
+the flush port. A queue of the function that holds a charged frame while the
+stop holds XOFF is judged by the second case of the queue rules. A host whose
+link offers nothing (its functions are out of descriptors or PCIe credit) is
+not stopped in this sense, and its queues are judged one by one.
 
 The first case of the queue rules judges a queue by its dequeues alone, so
 ``T`` must also be longer than the longest interval between two dequeues of a
 backlogged lossless queue of a co-tenant that receives its weighted share.
 Otherwise such a queue enters drop mode after ``L`` ticks without a dequeue,
-and loses its copies for ``R`` ticks. A host link that is ready in a fraction
-``r`` of its cycles serves a function of weight ``w``, out of the total weight
-``W`` of the backlogged functions on the link, one frame of ``B`` beats every
-``W B / (w r)`` cycles on average. The longest interval is longer by the
-frames that the scheduler serves for the other functions in one round. We recommend the following values for the large build.
+and loses its copies for ``WDOG_RECOVERY`` ticks. A host link that is ready
+in a fraction ``r`` of its cycles serves a function of weight ``w``, out of
+the total weight ``W`` of the backlogged functions on the link, one frame of
+``B`` beats every ``W B / (w r)`` cycles on average. The longest interval is
+longer by the frames that the scheduler serves for the other functions in one
+round. We recommend the following values.
 
 .. list-table::
    :header-rows: 1
@@ -1310,28 +1346,45 @@ frames that the scheduler serves for the other functions in one round. We recomm
      - 182 us
    * - ``WDOG_LIMIT``
      - 2
-     - stop detected within 728 us
+     - stop detected within 546 us
    * - ``WDOG_RECOVERY``
      - 255
-     - 46.4 ms in drop mode
-   * - Window ``P``
-     - 16,908,288 cycles
-     - 47.0 ms
+     - 46.4 ms in drop mode for a queue
 
-With these, ``0.02 P - (L + 2) T`` leaves ``F`` up to 76,021 cycles, which
-covers a stopped host holding the whole buffer (32,768 cells) in up to 19
-queues. A testbench on the small build can use the same rule with its own
-values. For example ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2 and
-``WDOG_RECOVERY`` 255 give ``P = 264,192`` cycles and allow ``F`` up to 1,187
-cycles, which is one stopped queue whose cells and link frames add up to at
-most 1,051 cells once the scan (136 cycles) is counted. A co-tenant of weight
-3 out of 9 on a host link that is ready in a fifth of its cycles, with frames
-of 16 beats, is then served every 240 cycles on average, about four times a
-tick. A tick of 256 cycles would catch it by the first case. A test keeps the
-co-tenants within their MIN pools, so that they raise no XOFF themselves,
-counts from the cycle the host stops the cycles in which ``xoff_req`` of the
-pair is high, and checks that no window of ``P`` cycles holds more than ``D``
-of them.
+The figures of ``D`` and of the window ``50 D`` at these values are below for
+a stopped host with one queue holding frames of the pair, filled to its
+headroom at the reset value (416 cells), and with its link holding
+``egress_frames`` maximum frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``T``
+     - ``F``
+     - ``D``
+     - Window ``50 D``
+   * - Large
+     - 65,536
+     - 416 + 1,152 + 2,080 = 3,648
+     - 265,792 (738 us)
+     - 13,289,600 (36.9 ms)
+   * - Small
+     - 65,536
+     - 416 + 1,152 + 136 = 1,704
+     - 263,848 (733 us)
+     - 13,192,400 (36.6 ms)
+
+A stopped host that holds the whole buffer (32,768 cells in the large build)
+in ``k`` queues adds those cells and ``2,080 k`` cycles to ``F``. A testbench
+on the small build can use the same rule with a shorter tick. For example
+``WDOG_TICK`` 1,024 and ``WDOG_LIMIT`` 2 give ``(L + 2) T = 4,096`` cycles. A
+co-tenant of weight 3 out of 9 on a host link that is ready in a fifth of its
+cycles, with frames of 16 beats, is then served every 240 cycles on average,
+about four times a tick. A tick of 256 cycles would catch it by the first
+case. A test keeps the co-tenants within their MIN pools, so that they raise
+no XOFF themselves, counts from the cycle the host stops the cycles in which
+``xoff_req`` of the pair is high, and checks that they are at most ``D``.
 
 Transmit path
 -------------
