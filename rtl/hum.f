@@ -34,6 +34,7 @@ rtl/rx/hum_rx_rep_close.sv
 rtl/rx/hum_rx_rep_replay.sv
 rtl/rx/hum_rx_adm_credit.sv
 rtl/rx/hum_rx_adm_issue.sv
+rtl/rx/hum_rx_adm_reserve.sv
 rtl/rx/hum_rx_adm_decide.sv
 rtl/rx/hum_rx_adm_mark.sv
 rtl/rx/hum_rx_adm_eop.sv

@@ -25,6 +25,7 @@ class RxConfig:
     enable: list = None
     flr: set = field(default_factory=set)
     wdog_drop: set = field(default_factory=set)  # queues in watchdog drop mode
+    link_drop: set = field(default_factory=set)  # hosts whose link is in drop mode
     weight: list = None
     min: list = None
     alpha: list = None  # codes 0 to 9
@@ -183,6 +184,22 @@ class RxAdmission:
         and in cells of replicated headroom charges."""
         return self.cfg.rep_cells // (self.b.ports * self.b.classes)
 
+    def min_excess(self):
+        """MIN use above a MIN that a commit lowered, which counts against SHARED."""
+        return sum(max(0, used - m) for used, m in zip(self.min_used, self.cfg.min))
+
+    def hr_unused(self):
+        """Headroom of the lossless pairs that no unicast frame has charged."""
+        cfg = self.cfg
+        return sum(max(0, cfg.headroom[p][c] - self.port_hr[p][c])
+                   for p in range(self.b.ports) for c in range(self.b.classes)
+                   if cfg.lossless[p][c])
+
+    def stall_unused(self):
+        """The stall reserve, one maximum frame per host, less the cells of frames whose
+        headroom charge a stopped link returned early."""
+        return max(0, self.b.hosts * self.b.cells(self.b.max_frame) - self.hr_early)
+
     def _pool(self, f, c, p, n, frame_hr, replicated=False):
         cfg = self.cfg
         h = self.b.host_of(f)
@@ -191,13 +208,15 @@ class RxAdmission:
         outside = replicated or self.free_pds > self.hr_reserve()
         # cells on their way back to the free lists, and cells that left the headroom
         # early, count as shared until they arrive
-        used = self.shared_total + self.reclaim + self.hr_early
+        used = self.shared_total + self.reclaim + self.min_excess()
         free = cfg.shared_size - used
-        if self.min_used[f] + n <= cfg.min[f] and outside:
+        # unicast MIN and SHARED copies leave the unused headroom and stall reserve free
+        keep = replicated or self.free_cells >= n + self.hr_unused() + self.stall_unused()
+        if self.min_used[f] + n <= cfg.min[f] and outside and keep:
             return MIN
         if (self.shared_used[f] + n <= alpha_of(cfg.alpha[f]) * free
                 and used + n <= cfg.shared_size
-                and self.host_used[h] + n <= cfg.host_quota[h] and outside):
+                and self.host_used[h] + n <= cfg.host_quota[h] and outside and keep):
             return SHARED
         if cfg.lossless[p][c]:
             # replicated frames take a share of their own and never the headroom
@@ -384,7 +403,7 @@ class RxAdmission:
             self.stats["drop_lossy"][f] += 1
             self.qstats["drop_lossy"][q] += 1
             return None
-        if q in cfg.wdog_drop:
+        if q in cfg.wdog_drop or b.host_of(f) in cfg.link_drop:
             cp.reason = "wdog"
             self.stats["drop_lossy"][f] += 1
             self.stats["wdog_drop"][f] += 1

@@ -23,9 +23,6 @@ SMALL = ["req_isolation_flood", "req_isolation_flood_backlogged", "req_isolation
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
 KNOWN = {
-    ("small", "req_isolation_lossless_mixed"): "the specification's bound on an episode of "
-    "XOFF caused by a stalled host leaves out the ticks its queues need to stall once its "
-    "link is in drop mode, so XOFF stays high longer than it allows",
 }
 
 _outcomes = {}

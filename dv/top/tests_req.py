@@ -667,10 +667,12 @@ async def req_isolation_lossless_cotenant(dut):
 
 # ISOLATION WITH LOSSLESS CLASSES
 # Watchdog settings of the small build under the specification's rule for isolation on a
-# lossless priority: T = max(WDOG_TICK, queues), a stall is caught within (L + 2) T, its
-# flushes take F cycles, and episodes of XOFF start at least P = (R + L + 1) T apart. The
-# tick is the shortest at which the co-tenants' lossless queues, strict and served at 20%
-# tready, still dequeue within every two ticks.
+# lossless priority: T = max(WDOG_TICK, queues), a stopped host is caught within (L + 2) T
+# and judged as one, its flushes take F cycles, so the stop holds XOFF for at most
+# D = (L + 2) T + F cycles, and the 98% share holds over any window of at least 50 D from
+# the stop. The tick is the shortest at which the co-tenants' lossless queues, strict and
+# served at 20% tready, still dequeue within every two ticks. The window is the one of the
+# earlier rule, (R + L + 1) T, which is longer than 50 D here.
 ISO_TICK = 1024
 ISO_LIMIT = 2
 ISO_RECOVERY = 255
@@ -692,7 +694,8 @@ async def req_isolation_lossless_mixed(dut):
     over classes 0, 1 and 3 within their MIN pools, and tenant F (weight 2, lossy) the rest
     of the wire. The partner honors XOFF. Over the window P from the stop, XOFF of class 3
     is high for at most D cycles, every function on host 1 receives 98% of its weighted
-    share of the cycles the host was ready, and no lossless copy is dropped."""
+    share of the cycles the host was ready, and no lossless copy is dropped. Window: 264,192
+    cycles from the stop, about 1.6 s of wall time."""
     tb = Tb(dut, BUILD, seed=308)
     tb.wall_start = time.monotonic()
     b = tb.b
@@ -717,7 +720,8 @@ async def req_isolation_lossless_mixed(dut):
     share = (b.rx_cells // 8) // (b.ports * b.classes)
     headroom = sum(cfg.headroom[p][c] + share for p in range(b.ports) for c in range(b.classes)
                    if cfg.lossless[p][c])
-    cfg.shared_size = b.rx_cells - sum(cfg.min) - headroom - b.rx_cells // 8
+    stall = b.hosts * b.cells(b.max_frame)  # the stall reserve
+    cfg.shared_size = b.rx_cells - sum(cfg.min) - headroom - b.rx_cells // 8 - stall
     tick = max(ISO_TICK, b.queues)
     window = iso_window(b)
     # A's queue holds at most its headroom when it is flushed, and the link at most G's
@@ -725,8 +729,8 @@ async def req_isolation_lossless_mixed(dut):
     flush = (ISO_HEADROOM + b.cells(LENGTH) + (b.egress_frames - 1) * b.cells(ISO_SHORT)
              + b.queues)
     episode = (ISO_LIMIT + 2) * tick + flush
-    expect(episode <= Fraction(2, 100) * window, f"setup: an episode of {episode} cycles is "
-           f"more than 2% of the window of {window}")
+    expect(50 * episode <= window, f"setup: the window of {window} cycles is shorter than 50 "
+           f"times the episode bound of {episode}")
     await tb.start()
     for f in victims + [flooder, g, a, d]:
         tb.dma.grant_desc(f, 4000)
@@ -856,11 +860,8 @@ async def req_isolation_lossless_mixed(dut):
         if status & 0xFFF == q or by_class.get((f, LOSSLESS), 0) * 20 < by_class.get((f, 0), 1):
             caught.append(q)
     known = []
-    if held > episode:
-        known.append(f"Known issue: XOFF of port {port} class {LOSSLESS} was high for {held} "
-                     f"cycles of the window of {window} from the stop, more than the episode "
-                     f"bound {episode} of the specification, which leaves out the ticks a "
-                     f"queue needs to stall once its link is in drop mode")
+    expect(held <= episode, f"XOFF of port {port} class {LOSSLESS} was high for {held} cycles "
+           f"of the window of {window} from the stop, more than the bound D = {episode}")
     if short and caught:
         known.append(f"Known issue: the watchdog put the victims' lossless queues {caught} in "
                      f"drop mode while XOFF of the stalled tenant's pair was held (WDOG_STATUS "

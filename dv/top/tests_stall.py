@@ -737,3 +737,104 @@ async def stall_link_descriptors(dut):
     await tb.regs.commit()
     await rx_fill_check(tb)
     await finish(tb)
+
+
+# A STOPPED HOST JUDGED AS ONE
+class XoffLog:
+    """Cycles at which xoff_req of one pair changed."""
+
+    def __init__(self, tb, bit):
+        self.changes = []
+        self.level = bool(int(tb.dut.xoff_req.value) & bit)
+        cocotb.start_soon(self._watch(tb, bit))
+
+    async def _watch(self, tb, bit):
+        while True:
+            await RisingEdge(tb.dut.clk)
+            now = bool(int(tb.dut.xoff_req.value) & bit)
+            if now != self.level:
+                self.level = now
+                self.changes.append((tb.cycle, now))
+
+    def since(self, cycle):
+        return [(when, up) for when, up in self.changes if when >= cycle]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_host_one_episode(dut):
+    """Design review row 84. Class 3 is lossless on port 0 with 64 cells of headroom. Host 0
+    stops inside G's jumbo frame while A of host 0, with no descriptor, holds four frames of
+    the pair in headroom, so XOFF rises. Once A's frames are flushed, B and C of host 0 get
+    their first frames of the pair while the link is in drop mode. They are refused as
+    watchdog drops, so every change of XOFF comes within D = (L + 2) T + F cycles of the
+    stop. The host reads again, the link leaves drop mode, and a second stop makes one more
+    episode within the same bound. No lossless copy is dropped. Window: about 40,000
+    cycles."""
+    tick, limit, recovery = 1024, 2, 2
+    length = 1024
+
+    def setup(tb):
+        b = tb.b
+        tb.a, tb.bee, tb.c, tb.g = (b.funcs_of(0)[k] for k in (2, 3, 4, 5))
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.headroom[0][LOSSLESS] = 64
+        tb.cfg.shared_size = 0
+        tb.cfg.min[tb.g] = 2 * b.cells(JUMBO)
+    tb = await start(dut, 661, setup, flr=False)
+    b = tb.b
+    a, bee, c, g = tb.a, tb.bee, tb.c, tb.g
+    await wdog_setup(tb, tick, limit, recovery)
+    qa = b.queue(a, LOSSLESS)
+    tb.sb.make_optional([qa])
+    tb.dma.grant_desc(g, 8)
+    tb.dma.grant_desc(bee, 8)
+    tb.dma.grant_desc(c, 8)
+    tb.dma.grant_pcie(0, 8192)
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+    t = max(tick, b.queues)
+    # F: A's cells, G's frame on the link and one scan for A's queue
+    bound = (limit + 2) * t + 4 * b.cells(length) + b.cells(JUMBO) + b.queues + XOFF_LATENCY
+    report = []
+    for stop in range(2):
+        tb.set_host_ready(0, 0)
+        await tb.feed([tb.make_frame([g], 0, JUMBO)])
+        await tb.ingress_idle(20000)
+        await stall_mid_frame(tb, 0)
+        stopped = tb.cycle - 8
+        await tb.feed([tb.make_frame([a], LOSSLESS, length) for _ in range(4)])
+        await tb.ingress_idle(20000)
+        expect(log.level, "setup: XOFF not up with A's frames in headroom")
+
+        # B's and C's first frames of the pair, once the link is in drop mode
+        await cycles(tb, stopped + bound + 500 - tb.cycle)
+        status = await tb.regs.read(R.WDOG_STATUS)
+        expect(R.wdog_link_mode(status, 0), f"host 0's link not in drop mode {tb.cycle - stopped} "
+               f"cycles after the stop (WDOG_STATUS {status:#x})")
+        tb.cfg.link_drop = {0}
+        late = [tb.make_frame([f], LOSSLESS, length) for f in (bee, c, bee, c)]
+        await tb.feed(late)
+        await tb.ingress_idle(20000)
+        await cycles(tb, 2 * t)
+        changes = log.since(stopped)
+        report.append((tb.cycle - stopped, [(when - stopped, up) for when, up in changes]))
+        expect(changes and not changes[-1][1], f"XOFF still high after stop {stop}: {changes}")
+        expect(changes[-1][0] - stopped <= bound, f"XOFF changed at {[w - stopped for w, _ in changes]} "
+               f"cycles after stop {stop}, more than D = {bound}")
+
+        # the host reads again and the link leaves drop mode
+        tb.set_host_ready(0, 1)
+        await cycles(tb, 2 * t + 64)
+        status = await tb.regs.read(R.WDOG_STATUS)
+        expect(not R.wdog_link_mode(status, 0), f"host 0's link still in drop mode after the "
+               f"host read again (WDOG_STATUS {status:#x})")
+        tb.cfg.link_drop = set()
+        await cycles(tb, (recovery + 1) * t)
+    tb.log.info("one episode per stop: %s", report)
+    got = await tb.regs.counters()
+    expect(got["drop_lossless"] == 0, f"CNT_DROP_LOSSLESS {got['drop_lossless']}")
+    await tb.drain(100000)
+    await settle_optional(tb)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(qa)
+    await finish(tb)

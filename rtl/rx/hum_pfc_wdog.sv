@@ -83,6 +83,7 @@ module hum_pfc_wdog
   localparam int unsigned QUEUES = CFG.queues;
   localparam int unsigned QID_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int unsigned CLASS_IDX_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
+  localparam int unsigned HOST_IDX_W = (CFG.hosts > 1) ? $clog2(CFG.hosts) : 1;
   localparam logic [QID_W-1:0] LAST_QID = QID_W'(QUEUES - 1);
   localparam logic [WDOG_TICK_W-1:0] MIN_TICK = WDOG_TICK_W'(QUEUES);
   localparam logic [WDOG_TICK_W-1:0] RUN_MAX = '1;
@@ -278,10 +279,12 @@ module hum_pfc_wdog
   logic [QUEUES-1:0] drop_q;
   logic [QUEUES-1:0] flr_seen;  // the function was in FLR since the last visit
   logic [QUEUES-1:0] queue_flr;
+  logic [QUEUES-1:0] queue_link;  // the host link of the queue is in drop mode
 
   always_comb begin
     for (int unsigned q = 0; q < QUEUES; q++) begin
-      queue_flr[q] = flr[q/CLASSES];
+      queue_flr[q]  = flr[q/CLASSES];
+      queue_link[q] = out_drop[HOST_IDX_W'(func_host(CFG, FUNC_W'(q / CLASSES)))];
     end
   end
 
@@ -343,6 +346,7 @@ module hum_pfc_wdog
   logic                              s1_charged;
   logic                              s1_drop;
   logic                              s1_flr;
+  logic                              s1_link;
   logic [PORTS-1:0]                  s1_xoff;
   logic [PORTS-1:0][WDOG_TICK_W-1:0] s1_run;
 
@@ -361,6 +365,7 @@ module hum_pfc_wdog
     s1_charged  <= (charged_d[visit_qid] != '0);
     s1_drop     <= drop_q[visit_qid];
     s1_flr      <= flr_seen[visit_qid] || queue_flr[visit_qid];
+    s1_link     <= queue_link[visit_qid];
     for (int unsigned p = 0; p < PORTS; p++) begin
       s1_xoff[p] <= hyst_q[p][visit_class];
       s1_run[p]  <= run_q[p][visit_class];
@@ -419,7 +424,8 @@ module hum_pfc_wdog
 
   // A queue whose function was in FLR at any time since its last visit is not
   // judged, and its count starts again from zero. Its drop mode is ended by the
-  // scan below instead, so the FLR need not wait for a visit.
+  // scan below instead, so the FLR need not wait for a visit. A queue whose host
+  // link is in drop mode is judged with its host, and its count also restarts.
   always_comb begin
     enter       = 1'b0;
     leave       = 1'b0;
@@ -428,7 +434,7 @@ module hum_pfc_wdog
       if (s1_drop) begin
         if (ticks >= recovery && !s1_nonempty && !flush_owned) leave = 1'b1;
         else count_wdata = ticks;
-      end else if (cfg.wdog_limit != '0 && s1_lossless && stalled) begin
+      end else if (cfg.wdog_limit != '0 && s1_lossless && stalled && !s1_link) begin
         if (ticks >= cfg.wdog_limit) enter = 1'b1;
         else count_wdata = ticks;
       end
@@ -473,8 +479,8 @@ module hum_pfc_wdog
   assign wd_drop_count = drop_count_q;
 
   // FLUSH SCAN
-  // A second pointer walks the queues one per cycle and flushes each queue in
-  // drop mode that holds frames. This also catches copies decided before the
+  // A second pointer walks the queues one per cycle and flushes each queue that
+  // holds frames and is in drop mode or belongs to a host whose link is. This also catches copies decided before the
   // queue entered drop mode and enqueued after its first flush. A queue in drop
   // mode whose function is in FLR returns to lossless operation here once it is
   // empty and its flush has ended.
@@ -488,7 +494,7 @@ module hum_pfc_wdog
       scan_flr <= 1'b0;
     end else begin
       scan_qid <= (scan_qid == LAST_QID) ? '0 : scan_qid + 1'b1;
-      scan_hit <= drop_q[scan_qid] && q_nonempty[scan_qid];
+      scan_hit <= (drop_q[scan_qid] || queue_link[scan_qid]) && q_nonempty[scan_qid];
       scan_flr <= drop_q[scan_qid] && queue_flr[scan_qid];
     end
   end
@@ -554,6 +560,9 @@ module hum_pfc_wdog
 
   a_enter_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && enter) |-> (s1_lossless && !s1_drop));
+
+  a_enter_not_link :
+  assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && enter) |-> !s1_link);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     for (genvar c = 0; c < CLASSES; c++) begin : g_class

@@ -18,6 +18,7 @@ module hum_rx_adm_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CFG.functions-1:0] flr,
     input logic [   CFG.queues-1:0] wd_drop,
+    input logic [    CFG.hosts-1:0] link_drop,
 
     // ACCOUNTS
     input logic [CFG.functions-1:0][      CNT_W-1:0]            func_min_used,
@@ -27,6 +28,8 @@ module hum_rx_adm_decide
     input logic [        CNT_W-1:0]                             reclaim_cells,
     input logic [        CNT_W-1:0]                             hr_early_cells,
     input logic [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] port_hr_used,
+    input logic signed [        CNT_W+2:0]                      shared_room,  // less MIN excess
+    input logic [        CNT_W+4:0]                             keep_cells,
 
     // FREE CELLS AND PDS
     input logic [       CNT_W-1:0]                             cb_avail,
@@ -64,6 +67,7 @@ module hum_rx_adm_decide
   localparam int unsigned F = CFG.functions;
   localparam int unsigned FUNC_IDX_W = $clog2(CFG.functions);
   localparam int unsigned QUEUE_IDX_W = $clog2(CFG.queues);
+  localparam int unsigned HOST_IDX_W = (CFG.hosts > 1) ? $clog2(CFG.hosts) : 1;
   localparam int unsigned SLACK_W = CNT_W + 3;  // signed room left in a limit
   localparam int unsigned SCALE_W = CNT_W + 4;  // alpha_scale result
   localparam int unsigned CHUNK = 32;  // popcount chunk
@@ -137,8 +141,7 @@ module hum_rx_adm_decide
   always_ff @(posedge clk) begin
     r_min_slack <= slack_t'(cfg.func_min[s1.func]) - slack_t'(func_min_used[s1.func]);
     r_shared_used <= func_shared_used[s1.func];
-    r_free <= slack_t'(cfg.shared_size) - slack_t'(shared_total) - slack_t'(reclaim_cells) -
-        slack_t'(hr_early_cells);
+    r_free <= slack_t'(shared_room) - slack_t'(shared_total) - slack_t'(reclaim_cells);
     r_host_slack <= slack_t'(cfg.host_quota[s1.host]) - slack_t'(host_used[s1.host]);
     r_hr_slack    <= slack_t'(cfg.headroom[s1.port][s1.tclass]) -
         slack_t'(port_hr_used[s1.port][s1.tclass]);
@@ -149,7 +152,7 @@ module hum_rx_adm_decide
     r_share_slack <= slack_t'(CNT_W'(cfg.rep_cells >> PAIR_SHIFT)) -
         slack_t'(rep_hr_cells[s1.port][s1.tclass]);
     r_refuse <= !cfg.func_enable[s1.func] || flr[FUNC_IDX_W'(s1.func)];
-    r_wdog <= wd_drop[QUEUE_IDX_W'(s1.qid)];
+    r_wdog <= wd_drop[QUEUE_IDX_W'(s1.qid)] || link_drop[HOST_IDX_W'(s1.host)];
     r_match_a <= match_of(s1, s2);
     r_match_b <= match_of(s1, s3);
     r_match_c <= match_of(s1, s4);
@@ -200,6 +203,8 @@ module hum_rx_adm_decide
   logic                c_ride_ok_after;
   logic   [ CNT_W-1:0] c_need;  // cells to reserve
   logic   [ CNT_W-1:0] c_need_after;  // plus the reservation one ahead
+  logic   [CNT_W+5:0]  c_keep;  // cells to reserve plus the cells kept free
+  logic   [CNT_W+5:0]  c_keep_after;
   logic   [   CNT_W:0] c_rep_need;  // queue cells an acceptance needs
   logic                c_lossless;
   logic                c_refuse;
@@ -278,6 +283,8 @@ module hum_rx_adm_decide
     c_ride_ok_after <= (r_ride_slack - fwd_ride) >= 2;
     c_need <= CNT_W'(s2.ncells);
     c_need_after <= CNT_W'(s2.ncells) + CNT_W'(s3.ncells);
+    c_keep <= (CNT_W + 6)'(s2.ncells) + (CNT_W + 6)'(keep_cells);
+    c_keep_after <= (CNT_W + 6)'(s2.ncells) + (CNT_W + 6)'(s3.ncells) + (CNT_W + 6)'(keep_cells);
     c_rep_need <= (CNT_W + 1)'(s2.ncells);
     c_lossless <= r_lossless;
     c_refuse <= r_refuse;
@@ -301,6 +308,8 @@ module hum_rx_adm_decide
   logic              pd_ok;
   logic              pd_free_ok;  // outside the headroom reserve
   logic              cb_ok;
+  logic              keep_ok;  // MIN and SHARED leave the unused reserves free
+  logic [CNT_W+5:0]  keep_free;
   logic              min_ok;
   logic              shared_ok;
   logic              host_ok;
@@ -327,6 +336,10 @@ module hum_rx_adm_decide
   assign pd_free_ok = pd_sum_t'(pd_avail) >
       (pd_sum_t'(pd_pending) + hr_reserve + pd_sum_t'(d4.admit));
   assign cb_ok = d4.rsv ? (cb_avail >= c_need_after) : (cb_avail >= c_need);
+  // Cells held by stopped links count in the free cells here, because the stall
+  // reserve in the keep count already stands for them.
+  assign keep_free = (CNT_W + 6)'(cb_avail) + (CNT_W + 6)'(hr_early_cells);
+  assign keep_ok = d4.rsv ? (keep_free >= c_keep_after) : (keep_free >= c_keep);
 
   assign min_ok = (ahead_min && c_match_a.func) ? c_min_ok_after : c_min_ok;
   assign host_ok = (d4.admit && c_match_a.host) ? c_host_ok_after : c_host_ok;
@@ -341,8 +354,10 @@ module hum_rx_adm_decide
 
   // Replicated copies passed the reserve when they left the queue, so they need
   // only a free PD here.
-  assign min_take = min_ok && (s3.rep ? pd_ok : pd_free_ok);
-  assign shared_take = shared_ok && (s3.rep ? pd_ok : pd_free_ok);
+  // Replicated copies hold cells reserved at acceptance within REP_CELLS, so the
+  // cell reserve test is for unicast copies only.
+  assign min_take = min_ok && (s3.rep ? pd_ok : (pd_free_ok && keep_ok));
+  assign shared_take = shared_ok && (s3.rep ? pd_ok : (pd_free_ok && keep_ok));
   assign hr_take = hr_ok && pd_ok && (!s3.rep || ride_ok);
 
   assign swept = s3.rep && (s3.swept || (sweep_active && (s3.func == sweep_func_q)));

@@ -27,6 +27,7 @@ module hum_rx_admission
     output logic                     commit_ack,
     input  logic [CFG.functions-1:0] flr,
     input  logic [   CFG.queues-1:0] wd_drop,
+    input  logic [    CFG.hosts-1:0] link_drop,        // host links in drop mode
     input  logic                     flr_sweep_valid,
     input  logic [       FUNC_W-1:0] flr_sweep_func,
     output logic                     flr_sweep_done,
@@ -331,6 +332,8 @@ module hum_rx_admission
   logic                    rewind;
   slot_t                   s0;
 
+  logic issue_hold;  // a commit is asked for or settling
+
   hum_rx_adm_issue #(
       .CFG   (CFG),
       .frm_t (frm_t),
@@ -341,7 +344,7 @@ module hum_rx_admission
       .rst_n       (rst_n),
       .release_req (release_req),
       .release_slot(release_slot),
-      .commit_req  (commit_req),
+      .commit_req  (issue_hold),
       .stat_hold   (stat_hold),
       .credit_ok   (32'(credits_used) < PEND_DEPTH),
       .frame_room  (32'(frames_open) < FRAMES),
@@ -407,6 +410,30 @@ module hum_rx_admission
   end
 
   // ===========================================================================
+  // POOL SUMS
+  // ===========================================================================
+  logic signed [CNT_W+2:0] shared_room;
+  logic        [CNT_W+4:0] keep_cells;
+
+  hum_rx_adm_reserve #(
+      .CFG  (CFG),
+      .cfg_t(cfg_t),
+      .hr_t (hr_t)
+  ) u_sums (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .func_min_used(func_min_used),
+      .port_hr_used (port_hr_used),
+      .hr_rel_valid (hr_rel_valid),
+      .hr_rel       (hr_rel),
+      .drop_hr_valid(acct_valid && acct_release && acct_hr),
+      .drop_hr_cells(acct.ncells),
+      .shared_room  (shared_room),
+      .keep_cells   (keep_cells)
+  );
+
+  // ===========================================================================
   // STAGES 1 TO 3: READS, LIMIT CHECKS AND DECISION
   // ===========================================================================
   hum_rx_adm_decide #(
@@ -420,6 +447,7 @@ module hum_rx_admission
       .cfg             (cfg),
       .flr             (flr),
       .wd_drop         (wd_drop),
+      .link_drop       (link_drop),
       .func_min_used   (func_min_used),
       .func_shared_used(func_shared_used),
       .host_used       (host_used),
@@ -427,6 +455,8 @@ module hum_rx_admission
       .reclaim_cells   (reclaim_cells),
       .hr_early_cells  (hr_early_cells),
       .port_hr_used    (port_hr_used),
+      .shared_room     (shared_room),
+      .keep_cells      (keep_cells),
       .cb_avail        (cb_avail),
       .pd_avail        (pd_avail),
       .pd_pending      (pd_pending),
@@ -544,11 +574,26 @@ module hum_rx_admission
   // CONFIGURATION COMMIT
   // ===========================================================================
   // Slots stop at stage 0 while a commit is requested, and the acknowledge
-  // waits until no slot is between its reads and its decision.
-  assign commit_ack = commit_req &&
+  // waits until no slot is between its reads and its decision. They stay stopped
+  // for a few cycles after it, until the MIN excess has been summed with the new
+  // MIN values.
+  localparam int unsigned SETTLE = 6;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  logic [SETTLE_W-1:0] settle_q;
+
+  assign commit_ack = commit_req && (settle_q == '0) &&
       !(s1.valid && (s1.op != OP_RELEASE)) &&
       !(s2.valid && (s2.op != OP_RELEASE)) &&
       !(s3.valid && (s3.op != OP_RELEASE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else if (commit_ack) settle_q <= SETTLE_W'(SETTLE);
+    else if (settle_q != '0) settle_q <= settle_q - 1'b1;
+  end
+
+  assign issue_hold = commit_req || (settle_q != '0);
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -465,6 +465,7 @@ module hum_top
       .commit_ack(admission_commit_ack),
       .flr(flr_active),
       .wd_drop(wd_drop),
+      .link_drop(link_drop),
       .flr_sweep_valid(flr_sweep_valid),
       .flr_sweep_func(flr_sweep_func),
       .flr_sweep_done(flr_sweep_done),

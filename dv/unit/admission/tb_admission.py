@@ -116,6 +116,7 @@ class AdmEnv:
         d.ecn_thr.value = pack(cfg.ecn_thr)
         d.flr.value = sum(1 << f for f in cfg.flr)
         d.wd_drop.value = sum(1 << q for q in cfg.wdog_drop)
+        d.link_drop.value = sum(1 << h for h in getattr(cfg, "link_drop", ()))
         d.rep_lossy.value = cfg.rep_lossy
         d.rep_xoff_level.value = cfg.rep_xoff
         d.rep_cells.value = cfg.rep_cells
@@ -2462,8 +2463,9 @@ async def test_rep_lossless_at_decision(dut):
 # physical cell shows a pool that opened before its cells were back.
 def rule_config(b, mins, lossless_pair, headroom):
     """Pools at the register rule: SHARED of 100 cells for host 1 only, MINS per function,
-    HEADROOM on LOSSLESS_PAIR and a replication queue of 8 cells (a share of 2). Returns
-    the configuration and the cells the rule allows."""
+    HEADROOM on LOSSLESS_PAIR, a replication queue of 8 cells (a share of 2) and the stall
+    reserve of one maximum frame per host. Returns the configuration and the cells the rule
+    allows."""
     cfg = RxConfig(b)
     cfg.min = list(mins)
     cfg.shared_size = 100
@@ -2474,17 +2476,18 @@ def rule_config(b, mins, lossless_pair, headroom):
     cfg.headroom[port][tclass] = headroom
     cfg.rep_cells = 8
     share = cfg.rep_cells // (b.ports * b.classes)
-    return cfg, sum(cfg.min) + cfg.shared_size + headroom + share + cfg.rep_cells
+    stall = b.hosts * b.cells(b.max_frame)
+    return cfg, sum(cfg.min) + cfg.shared_size + headroom + share + cfg.rep_cells + stall
 
 
 @cocotb.test()
-async def test_early_headroom_counts_as_shared(dut):
-    """Design review row 64. A host link in drop mode returns the headroom charge of the
-    jumbo frame it was reading, and the frame's 72 cells stay held until its chain is
-    freed. Lossy frames of host 1 then offer 72 cells to a SHARED pool with that much room,
-    and a 40-cell lossless frame follows into the reopened headroom. Counted against
-    SHARED, the early cells keep the lossy frames out and the lossless frame is admitted.
-    Without the count the lossy frames take the cells and the lossless frame finds none."""
+async def test_early_headroom_in_stall_reserve(dut):
+    """Design review rows 64 and 85. A host link in drop mode returns the headroom charge of
+    the jumbo frame it was reading, and the frame's 72 cells stay held until its chain is
+    freed. Lossy frames of host 1 then fill the 72 cells left in SHARED, and a 40-cell
+    lossless frame follows into the reopened headroom. The early cells are held in the stall
+    reserve, which the register rule sets aside, so SHARED keeps its room and the lossless
+    frame still finds its cells."""
     b = load("small")
     pair = (0, 3)
     cfg, cells = rule_config(b, [0] * b.functions, pair, 80)
@@ -2515,18 +2518,18 @@ async def test_early_headroom_counts_as_shared(dut):
     events = len(env.events)
     await env.burst(lossy(18) + [env.frame([host0[1]], pair[1], 40 * 128, pair[0])])
     got = [k for _, k, _ in env.events[events:]]
-    assert got == [EV_DROP_LOSSY] * 18 + [EV_ADMIT], \
+    assert got == [EV_ADMIT] * 18 + [EV_ADMIT], \
         f"lossy copies and the lossless frame with 72 early cells: {got}"
     assert not [k for _, k, _ in env.events if k == EV_DROP_LOSSLESS], "a lossless drop"
 
 
 @cocotb.test()
 async def test_returning_cells_spare_min(dut):
-    """Cells on their way back beyond SHARED's room never refuse a function within its MIN.
-    SHARED is full with host 1's lossy frames, co-tenant G holds 16 of its 40 MIN cells,
-    and a stopped link returns the headroom of a 72-cell frame early, so 72 cells wait
-    past SHARED's room. G's next 16-cell lossy frame is admitted to its MIN pool, and
-    lossy frames of host 1 are still refused."""
+    """Cells held by a stopped link never refuse a function within its MIN. SHARED is full
+    with host 1's lossy frames, co-tenant G holds 16 of its 40 MIN cells, and a stopped link
+    returns the headroom of a 72-cell frame early, so its 72 cells are held in the stall
+    reserve. G's next 16-cell lossy frame is admitted to its MIN pool, and lossy frames of
+    host 1 are still refused."""
     b = load("small")
     pair = (0, 3)
     host0, host1 = b.funcs_of(0), b.funcs_of(1)
@@ -2698,3 +2701,114 @@ async def test_rep_read_limit_below(dut):
     dut._log.info("peak of %d replication entries, %d decisions", read.peak, len(kinds))
     assert kinds == [EV_ADMIT] * sent, f"{sent - kinds.count(EV_ADMIT)} copies refused"
     assert read.peak <= 4, f"the replication queue grew to {read.peak} entries below the limit"
+
+
+@cocotb.test()
+async def test_link_drop_events(dut):
+    """While the link of host 0 is in drop mode, every copy for a function of host 0 is a
+    watchdog drop event, unicast or replicated, whatever the mode of its queue, and copies
+    for host 1 go on. When the link leaves drop mode, host 0's copies are admitted again."""
+    env = AdmEnv(dut, 29, 4096, 4000)
+    b = env.b
+    cfg = plain_config(env)
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 416
+    env.configure(cfg)
+    await env.start()
+    host0 = b.funcs_of(0)
+    host1 = b.funcs_of(1)
+    f, g, k = host0[3], host0[9], host1[2]
+    await FallingEdge(dut.clk)
+    cfg.link_drop = {0}
+    env.drive(cfg)
+    await env.run(4)
+    frames = [env.frame([f], 0, 64), env.frame([f], 3, 1500), env.frame([k], 3, 64),
+              env.frame([f, g, k], 1, 300), env.frame([g], 2, 9000)]
+    events = len(env.events)
+    await env.burst(frames)
+    got = env.events[events:]
+    want = [(f, EV_DROP_WDOG, 1), (f, EV_DROP_WDOG, 1), (k, EV_ADMIT, 1), (f, EV_DROP_WDOG, 1),
+            (g, EV_DROP_WDOG, 1), (k, EV_ADMIT, 1), (g, EV_DROP_WDOG, 1)]
+    assert got == want, f"events in link drop mode {got}, expected {want}"
+    await FallingEdge(dut.clk)
+    cfg.link_drop = set()
+    env.drive(cfg)
+    await env.run(4)
+    events = len(env.events)
+    await env.burst([env.frame([f], 3, 64), env.frame([g], 0, 64)])
+    got = env.events[events:]
+    assert got == [(f, EV_ADMIT, 1), (g, EV_ADMIT, 1)], f"events after drop mode {got}"
+    await env.release(1.0)
+    assert env.model.idle()
+
+
+@cocotb.test()
+async def test_min_lowered_below_use(dut):
+    """Every pool full, function F holds 200 cells in MIN, and a commit moves 160 cells of
+    guarantee from F to G. F's excess counts against SHARED, and G's MIN copies are admitted
+    only while the free cells stay above the unused headroom, so the lossless pairs then fill
+    their whole headroom in one episode with no lossless drop."""
+    cells = 4096
+    env = AdmEnv(dut, 31, cells, 4000)
+    b = env.b
+    cfg = RxConfig(b)
+    f, g, big, spill, tenant = 1, 2, 4, 5, 7
+    headroom = {2: 208, 3: 208}
+    for c, room in headroom.items():
+        cfg.lossless[0][c] = True
+        cfg.headroom[0][c] = room
+    cfg.rep_cells = 0
+    cfg.min[f], cfg.min[g], cfg.min[big] = 200, 40, 3240
+    # the register rule with every pool full, the stall reserve included
+    stall = b.hosts * b.cells(b.max_frame)
+    cfg.shared_size = cells - sum(cfg.min) - sum(headroom.values()) - stall
+    cfg.host_quota = [cells] * b.hosts
+    cfg.alpha = [9] * b.functions
+    env.configure(cfg)
+    await env.start()
+    length = 1024  # 8 cells
+    fill = ([env.frame([f], 0, length) for _ in range(25)]
+            + [env.frame([g], 0, length) for _ in range(5)]
+            + [env.frame([big], 1, length) for _ in range(405)]
+            + [env.frame([spill], 1, length) for _ in range(cfg.shared_size // 8)])
+    await env.burst(fill)
+    assert env.model.min_used[f] == 200 and env.model.min_used[g] == 40, "setup: MIN not full"
+    free_before = env.cb
+
+    # the commit moves 160 cells of guarantee from F to G
+    d = dut
+    await FallingEdge(dut.clk)
+    d.commit_req.value = 1
+    for _ in range(TIMEOUT):
+        await env.step()
+        if int(d.commit_ack.value):
+            break
+    else:
+        raise AssertionError("admission never acknowledged the commit")
+    await FallingEdge(dut.clk)
+    cfg.min[f], cfg.min[g] = 40, 200
+    env.drive(cfg)
+    d.commit_req.value = 0
+    await env.run(12)
+    assert env.model.min_excess() == 160, "setup: F's excess is not 160 cells"
+
+    events = len(env.events)
+    await env.burst([env.frame([g], 0, length) for _ in range(20)])
+    taken = sum(1 for _, kind, _ in env.events[events:] if kind == EV_ADMIT)
+    assert taken * 8 <= free_before - sum(headroom.values()) - stall, (
+        f"G took {taken * 8} cells of {free_before} free, into the headroom of "
+        f"{sum(headroom.values())} cells or the stall reserve of {stall}")
+
+    events = len(env.events)
+    lossless = [env.frame([tenant], c, length) for c in headroom for _ in range(26)]
+    await env.burst(lossless)
+    got = env.events[events:]
+    dropped = [e for e in got if e[1] == EV_DROP_LOSSLESS]
+    assert not dropped and len(got) == len(lossless), (
+        f"{len(dropped)} lossless drops of {len(lossless)} frames filling the headroom")
+    hr_used = [env.model.port_hr[0][c] for c in headroom]
+    assert hr_used == list(headroom.values()), f"headroom used {hr_used}"
+    dut._log.info("MIN lowered below use: G took %d of 20 frames, headroom %s filled", taken,
+                  hr_used)
+    await env.release(1.0)
+    assert env.model.idle()

@@ -10,7 +10,7 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 from sim import ROOT, rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_rx_adm_pkg.sv", "hum_ram_1r1w.sv", "hum_fifo.sv",
-           "hum_rx_adm_copyq.sv", "hum_rx_adm_issue.sv", "hum_rx_adm_decide.sv",
+           "hum_rx_adm_copyq.sv", "hum_rx_adm_issue.sv", "hum_rx_adm_reserve.sv", "hum_rx_adm_decide.sv",
            "hum_rx_adm_mark.sv", "hum_rx_adm_eop.sv",
            "hum_rx_rep_queue.sv", "hum_rx_rep_enq.sv",
            "hum_rx_rep_reserve.sv", "hum_rx_rep_hold.sv", "hum_rx_rep_close.sv",

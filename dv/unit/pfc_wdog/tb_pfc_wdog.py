@@ -18,8 +18,15 @@ INIT_LIMIT = 4096
 CHARGED_MANY = 3  # the count of charged frames sticks here until the queue is empty
 
 
+FUNCS_PER_HOST = 17
+
+
 def queue_class(q):
     return q % CLASSES
+
+
+def queue_host(q):
+    return min(q // CLASSES // FUNCS_PER_HOST, HOSTS - 1)
 
 
 class PfcModel:
@@ -103,6 +110,7 @@ class Tb:
         self.moved_head = [None] * HOSTS
         self.owed = [None] * HOSTS  # its own return, still to be dropped
         self.out_drop_seen = [0] * HOSTS
+        self.link_high = [None] * HOSTS  # last cycle each link was seen in drop mode
         self.out_events = []  # (cycle, host, "enter" or "leave")
         self.hr_out = []  # (cycle of the edge that takes it, port, class, cells, replicated)
         self.slot_in = [0] * HOSTS  # slot returns of the read engine, driven this cycle
@@ -375,8 +383,12 @@ class Tb:
         # Flush handshake at this edge
         if self.flush_valid_prev and self.flush_ready_driven:
             qid = self.flush_qid_prev
-            if not self.drop_seen[qid]:
-                self.errors.append(f"cycle {k}: flush of queue {qid}, which is not in drop mode")
+            # a flush asked for while the queue's link was in drop mode can be taken a
+            # little after the link leaves
+            high = self.link_high[queue_host(qid)]
+            if not self.drop_seen[qid] and (high is None or k - high > 64):
+                self.errors.append(f"cycle {k}: flush of queue {qid}, which is not in drop mode "
+                                   "and whose link is not")
             self.flushes.append((k, qid))
             self.flush_active = (qid, k + self.rng.randint(*self.flush_delay))
         self.flush_valid_prev = int(dut.flush_valid.value)
@@ -436,6 +448,8 @@ class Tb:
             if now != self.out_drop_seen[h]:
                 self.out_events.append((self.k, h, "enter" if now else "leave"))
                 self.out_drop_seen[h] = now
+            if now:
+                self.link_high[h] = self.k
             if self.moved[h] and not self.held[h]:
                 self.moved[h] = False
                 self.owed[h] = self.moved_hr[h]
@@ -497,6 +511,9 @@ class Tb:
                     w.drop = False
                     w.drop_ticks = 0
                     self.expect.append((q, "leave", k, k + t))
+            elif self.out_drop_seen[queue_host(q)]:
+                # judged with its host while the link is in drop mode
+                w.stalled_run = 0
             elif self.limit and lossless and stalled:
                 w.stalled_run += 1
                 if w.stalled_run >= self.limit:
@@ -1282,3 +1299,66 @@ async def test_wdog_trickling_output(dut):
     tb.check_watchdog()
     dut._log.info("trickling output: drop mode %d cycles after the frame began, XON %d later",
                   entry - start, xon[0] - entry)
+
+
+@cocotb.test()
+async def test_wdog_host_judged_as_one(dut):
+    """Design review row 84. Host 0 stops with a frame offered while three of its queues on
+    port 0, class 1 hold headroom frames. A queue can reach drop mode by the queue rules up to
+    a tick before the link, but once the link is in drop mode the flush scan empties every
+    queue of the host and none is judged on its own. A frame enqueued for a fourth queue of
+    the host after the link entered drop mode, as a copy decided just before it, is flushed
+    at once. XOFF of the pair is high only within (L + 2) T + F cycles of the stop and stays
+    low after that while the host is stopped. The host reads again, the link leaves drop
+    mode, and a second stop makes one more episode within the same bound."""
+    tb = Tb(dut, seed=46)
+    tick, limit = 300, 2
+    pair = (0, 1)
+    tb.pfc.lossless[0][1] = True
+    tb.flush_ready_rate = 1.0
+    await tb.start(tick=tick, limit=limit, recovery=4)
+    queues = [f * CLASSES + 1 for f in (2, 5, 9)]
+    late = 11 * CLASSES + 1
+    assert all(queue_host(q) == 0 for q in queues + [late])
+    episodes = []
+    for stop in range(2):
+        await tb.run(20 + tb.rng.randrange(tick))
+        start = tb.k + 1
+        for q in queues:
+            for _ in range(3):
+                tb.charge(0, 1, 8, POOL_HEADROOM, hr=True, owner=q)
+            tb.add_frames(q, 3, charged=True)
+        tb.out_stall[0] = True
+        await tb.run(12)
+        assert tb.pfc.xoff(*pair), "setup: no XOFF on port 0, class 1"
+        entry = None
+        mark = len(tb.out_events)
+        while entry is None and tb.k < start + (limit + 2) * tick:
+            await tb.step()
+            if tb.out_drop_seen[0]:
+                entry = tb.k
+        assert entry is not None, "the stopped link never entered drop mode"
+        tb.charge(0, 1, 8, POOL_HEADROOM, hr=True, owner=late)
+        tb.add_frames(late, 1, charged=True)
+        # F: the cells of the host's queues (no link frames here) and one scan for each
+        flush = 4 * 3 * 8 + len(queues + [late]) * QUEUES + 4 * tb.flush_delay[1]
+        bound = (limit + 2) * tick + flush
+        await tb.run(start + bound + 2 * tick - tb.k)
+        assert not any(tb.frames[q] for q in queues + [late]), (
+            f"queues of the stopped host still hold frames {[tb.frames[q] for q in queues]}")
+        assert not tb.pfc.xoff(*pair), "XOFF still high after the host's queues were flushed"
+        changes = [k for k, v in tb.xoff_dut_log[pair] if k >= start]
+        assert changes and changes[-1] - start <= bound, (
+            f"XOFF changed at {changes} after stop {stop} at {start}, bound {bound}")
+        judged = [e for e in tb.events if e[0] > entry + 1 and e[2] == "enter"]
+        assert not judged, f"queues judged on their own in link drop mode: {judged}"
+        episodes.append((start, entry - start, changes[-1] - start))
+        # the host reads again and the link leaves drop mode at a tick end
+        tb.out_stall[0] = False
+        await tb.run(tick + 5)
+        assert [e for e in tb.out_events[mark:] if e[1] == 0 and e[2] == "leave"], (
+            "the link stayed in drop mode after the host read again")
+        await tb.run(4 * tick)  # queues in drop mode leave it
+    await settle(tb)
+    assert not tb.errors, tb.errors[:5]
+    dut._log.info("host judged as one: (stop, link entry, last XOFF change) %s", episodes)
