@@ -519,10 +519,10 @@ applies.
 2. **MIN pool** if ``min_used[f] + n <= min[f]``, a PD outside the headroom
    reserve is free and the cell reserve test below passes.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
-   shared_total - reclaim - hr_early - min_excess)``, ``shared_total + reclaim
-   + hr_early + min_excess + n <= S`` and ``host_used[h] + n <= host_quota[h]``
-   hold, a PD outside the headroom reserve is free and the cell reserve test
-   below passes.
+   shared_total - reclaim - min_excess)``, ``shared_total + reclaim +
+   min_excess + n <= S`` and ``host_used[h] + n <= host_quota[h]`` hold, a PD
+   outside the headroom reserve is free and the cell reserve test below
+   passes.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
    unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
    replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
@@ -560,7 +560,7 @@ apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total -
-reclaim - hr_early - min_excess``, and a right shift rounds down. A negative difference leaves no
+reclaim - min_excess``, and a right shift rounds down. A negative difference leaves no
 room. ``S`` is the ``SHARED_SIZE`` register.
 
 **Cells on their way back.** A discarded or flushed unicast copy from the MIN
@@ -583,42 +583,54 @@ and it falls one cycle after the walker frees a cell, so SHARED never counts a
 cell as room while it is still in a chain. A cell still in its accounts is not
 in ``reclaim``.
 
-``hr_early`` counts the cells of unicast frames whose headroom charge a host
+**Stall reserve.** The register rule sets aside ``hosts * 72`` cells, one
+maximum frame for each host link (144 in the small build and 288 in the large
+one). ``hr_early`` counts the cells of frames whose headroom charge a host
 link in drop mode returned early and that are not yet freed (see `PFC and
-watchdog`_). A cell is never in both counts. It is counted in SHARED exactly
-as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
-chain is freed.
+watchdog`_). These cells have left every pool and are held in the stall
+reserve, so a stopped link's frame reopens its pair's headroom with free
+cells behind it. A stopped link holds at most one such frame, so
+``hr_early`` never passes the reserve. When the frame ends, its own return is
+dropped and its cells leave ``hr_early`` as they are freed, so nothing is
+returned twice.
 
 **MIN lowered below use.** A commit can lower ``min[f]`` below
 ``min_used[f]``. The cells above the new guarantee then count against SHARED
 until they are released, as ``min_excess = sum(max(0, min_used[f] -
 min[f]))`` over the functions, so no held cell belongs to no pool. A copy of
 ``f`` goes to the MIN pool again only once ``min_used[f] + n <= min[f]``.
-The sum is taken from the accounts and the MIN values of 4 cycles before the
-copy's charge. Admission holds the acknowledge of a commit for 4 cycles after
-its slots have drained, so that no copy is decided against a MIN value of the
-commit before ``min_excess`` includes it.
+The sum is taken from the accounts and the MIN values of 6 cycles before the
+decision. Between commits it can only fall, because a MIN charge never passes
+``min[f]``, so the lag errs towards refusing. Admission issues no slot for 6
+cycles after it acknowledges a commit, so that no copy is decided against
+the new values before ``min_excess`` includes them.
 
-**Cell reserve test.** A copy placed in the MIN or SHARED pool also needs
-``free_cells >= n + hr_unused``, where ``free_cells`` is the count of
-physical cells free and unreserved that step 1 reads and ``hr_unused =
-sum(max(0, headroom[p][c] - headroom_used[p][c]))`` over the lossless pairs.
-A short overcommit of the pools, after a commit that lowered a MIN or while
-discarded chains wait for the walker, therefore delays a MIN or SHARED copy
-instead of costing a later headroom copy its cell. ``hr_unused`` is summed
-from the accounts of 3 cycles before the copy's charge. A charge in those
-cycles only lowers it, and a return of headroom in them comes no earlier than
-its cells, so the test errs towards refusing. A copy that fails the test
-goes on to step 4 as if MIN and SHARED had failed.
+**Cell reserve test.** A unicast copy placed in the MIN or SHARED pool also
+needs ``free_cells + hr_early >= n + hr_unused + hosts * 72``, where
+``free_cells`` is the count of physical cells free and unreserved that step 1
+reads and ``hr_unused = sum(max(0, headroom[p][c] - headroom_used[p][c]))``
+over the lossless pairs. The right side less ``n`` is the unused headroom
+plus the unused stall reserve. A short overcommit of the pools, after a
+commit that lowered a MIN or while discarded chains wait for the walker,
+therefore delays a MIN or SHARED copy instead of costing a later headroom
+copy its cell. A copy that fails the test goes on to step 4 as if MIN and
+SHARED had failed. Copies of replicated frames hold cells reserved within
+``REP_CELLS`` and do not take the test.
 
-An early headroom return reopens the pair's headroom before the cells are
-free, and a replicated copy discarded from the MIN pool releases it when the
+``hr_unused`` is summed from the accounts of 4 cycles before the decision. A
+charge in those cycles only lowers the true sum. A headroom return raises it
+as its cells come back, so the cells of every headroom return that reached
+admission in the 7 cycles before the decision are added to the right side,
+and a return can count twice for a cycle or two. ``free_cells`` and
+``hr_early`` are taken in the cycle of the decision. The test therefore errs
+towards refusing.
+
+A replicated copy discarded from the MIN pool releases its charge when the
 copy is taken, even if it is the last copy. Where SHARED has room left, the
 counts take it from SHARED and the rule holds. Cells beyond SHARED's room are
-not counted against any other pool, so a function is never refused within its
-MIN, and a lossless replicated frame never at ``REP_CELLS``, because another
-function's cells are on their way back. Such cells can still meet a headroom
-copy at the physical check of step 1 until the walker has freed them.
+not counted against any other pool, so a lossless replicated frame is never
+refused at ``REP_CELLS`` because another function's cells are on their way
+back, and the cell reserve test delays MIN and SHARED copies meanwhile.
 
 The limits in these rules are register fields:
 
@@ -693,7 +705,8 @@ with a headroom charge holds them until its cells are free (see
 `Admission`_). Frames waiting in a host's output and frames being
 streamed therefore count. The one exception is the headroom charge of a frame
 that a stopped host link has begun to read, which goes back when the link
-enters drop mode (see `PFC and watchdog`_).
+enters drop mode while the frame's cells move to the stall reserve (see `PFC
+and watchdog`_).
 
 A copy is refused as a **lossless drop** when its class is lossless on its
 port and it was refused at step 1 for lack of a PD or of cells, when it is
@@ -722,8 +735,9 @@ bound. Tests check the outcome of such a copy only where no unicast charge can
 fall between the frame's arrival and the copy's decision, or against the
 rules with the accounts at either end of that span.
 
-A copy sees the watchdog drop mode of its queue, the FLR state and the enable
-of its function as they are three cycles before its charge (cycle ``t + 4``
+A copy sees the watchdog drop mode of its queue and of its host link, the FLR
+state and the enable of its function as they are three cycles before its
+charge (cycle ``t + 4``
 for a unicast copy). A copy decided in the cycle its queue enters or leaves
 drop mode therefore follows the mode of that earlier cycle.
 
@@ -735,13 +749,14 @@ bitmap. An admitted unicast copy later dropped for a data error stays counted
 as admitted.
 
 Software keeps the pools within the buffer (see `Register rules`_), and with
-the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
-sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. Cells in
-``reclaim`` and ``hr_early`` count against ``SHARED_SIZE``, and the chains of
-MIN and headroom discards stay in their own pools, so the rule holds with
-every pool full while discarded chains wait for the walker, except for the
-early returns and replicated MIN discards above. The physical check in step 1
-stops an overrun when the rule is broken, and in those cases.
+the replication queue and the stall reserve the rule reads ``sum(FUNC.MIN) +
+SHARED_SIZE + sum(HEADROOM + share of lossless pairs) + REP_CELLS + hosts *
+72 <= rx_cells``. Cells in ``reclaim`` and ``min_excess`` count against
+``SHARED_SIZE``, cells in ``hr_early`` against the stall reserve, and the
+chains of MIN and headroom discards stay in their own pools, so the rule
+holds with every pool full while discarded chains wait for the walker,
+except for the replicated MIN discards above. The physical check in step 1
+stops an overrun when the rule is broken, and in that case.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1243,8 +1258,9 @@ In drop mode of link ``h``:
 
 **Early cells.** The cells of a frame whose headroom charge went back early
 stay in the buffer, outside every pool, until the host reads them, at most 72
-cells per link. The watchdog counts them in ``hr_early_cells``, which
-admission's SHARED test adds as it adds ``reclaim``. A frame enters the count
+cells per link. The watchdog counts them in ``hr_early_cells``, and
+admission holds them in the stall reserve (see `Admission`_). Unicast and
+replicated frames both enter the count. A frame enters the count
 in the cycle its charge leaves ``headroom_used`` or ``rep_hr_cells``, two
 cycles after the return. A unicast cell leaves the count in the cycle it is
 back in the cell buffer's free count, three cycles after its read, so no cell
@@ -1252,8 +1268,9 @@ is counted in a pool and in ``hr_early_cells`` at once, and none is out of
 both before it is free. A replicated frame's cells are freed only when its
 last copy ends, and they leave the count two cycles after the frame's own
 return reaches the watchdog. The reclaim walker takes the chain a few cycles
-before that return, and the cells are counted twice in those cycles, which
-errs on the safe side. The MIN and
+before that return and frees one cell per cycle, so the few cells freed in
+those cycles count both as free and in ``hr_early_cells``, and admission's
+cell reserve test can pass with that many cells too few. The MIN and
 SHARED charges of the frames left on the link still count in
 ``lossless_used`` until they leave, so an XOFF threshold below them (at most
 72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
@@ -1279,15 +1296,24 @@ RX descriptor to its function, as described in `Credit returns`_.
 
 **Early returns under load.** An early return waits for a cycle in which no
 other headroom return is made. Headroom returns come one per frame that holds
-a charge, and frames arrive at most at the line rate of both ports, 0.8267
-frames per cycle at 360 MHz. Returns can therefore be back to back only while
-charges taken earlier are returned. With ``H`` headroom cells and ``S``
-replicated share cells over all lossless pairs, each charge holding at least
-one cell, a run of back-to-back returns lasts at most ``(H + S) / (1 -
-0.8267)`` cycles, and the early returns of all stopped links are made within
-that many cycles plus one per link. At the defaults with every pair lossless
-(16 pairs of 416 headroom cells and 256 share cells) the bound is 62,043
-cycles, 172 us, which is within one tick of 65,536 cycles.
+a charge, and frames arrive at most at the build's frame rate ``r``, 0.8267
+frames per cycle for both ports of the large build and 0.4133 for the one
+port of the small build. Returns can therefore be back to back only while
+charges taken earlier are returned. These are at most the ``H`` headroom
+cells and ``S`` replicated share cells over all lossless pairs, each charge
+holding at least one cell, one charge for each of the ``rep_entries`` frames
+of the replication queue, and 22 frames in the skid FIFO and the admission
+pipeline. A run of back-to-back returns therefore lasts at most ``E = (H + S
++ rep_entries + 22) / (1 - r)`` cycles, and the early returns of all stopped
+links are made within ``E`` cycles plus one per link. At the defaults with
+every pair lossless, ``E`` is 68,079 cycles (189 us) in the large build (16
+pairs of 416 and 256 cells, 1,024 entries) and 4,620 cycles in the small
+build (4 pairs of 416 and 128 cells, 512 entries).
+
+An early return still waiting when its frame ends is sent, and the frame's
+own return is then dropped. A copy of a replicated frame decided after the
+frame's charge went back early rides on that charge, as every later copy of
+the frame does, and makes no new one.
 
 **Settings for isolation.** Isolation on a lossless priority needs the
 watchdog. With ``WDOG_LIMIT`` at zero a stalled host keeps its headroom
@@ -1306,14 +1332,18 @@ WDOG_LIMIT``:
   within ``F`` cycles. ``F`` is the number of cells in the host's queues and
   in the frames its link had taken (at most ``egress_frames`` = 16 frames, so
   1,152 cells), plus ``queues`` cycles of scan for each of the host's queues
-  that holds frames. The reclaim walker frees one cell per cycle and sets
-  this pace.
-* XOFF caused by the stop is therefore high for at most ``D = (L + 2) T + F``
-  cycles in all. The link stays in drop mode until the host reads again, and
-  none of the host's queues is judged meanwhile, so a stop makes one XOFF
-  episode on each pair, however long it lasts and however many queues of the
-  host hold frames of the pair. A host that reads again and stops a second
-  time makes one more.
+  that holds frames, plus ``max(0, E - T)`` for the early return of the frame
+  the link is reading (see above). The reclaim walker frees one cell per
+  cycle and sets this pace.
+* XOFF caused by the stop therefore changes for the last time within ``D =
+  (L + 2) T + F`` cycles of the stop. The link stays in drop mode until the
+  host reads again, and none of the host's queues is judged meanwhile, so a
+  stop makes one XOFF episode on each pair, however long it lasts and however
+  many queues of the host hold frames of the pair. A queue caught by the queue
+  rules before the link can end XOFF briefly, and a copy admitted before the
+  link entered drop mode can raise it again, but both fall within the same
+  ``D`` cycles. A host that reads again and stops a second time makes one
+  more episode.
 
 A function on another host that shares the pair loses at most ``D`` cycles
 of its weighted share for each stop, so its 98% holds over every window of at
@@ -1353,8 +1383,10 @@ round. We recommend the following values.
 
 The figures of ``D`` and of the window ``50 D`` at these values are below for
 a stopped host with one queue holding frames of the pair, filled to its
-headroom at the reset value (416 cells), and with its link holding
-``egress_frames`` maximum frames.
+headroom at the reset value (416 cells), with its link holding
+``egress_frames`` maximum frames, and every pair lossless at the default
+headroom. The large build's ``F`` includes the 2,543 cycles by which ``E``
+passes a tick.
 
 .. list-table::
    :header-rows: 1
@@ -1366,9 +1398,9 @@ headroom at the reset value (416 cells), and with its link holding
      - Window ``50 D``
    * - Large
      - 65,536
-     - 416 + 1,152 + 2,080 = 3,648
-     - 265,792 (738 us)
-     - 13,289,600 (36.9 ms)
+     - 416 + 1,152 + 2,080 + 2,543 = 6,191
+     - 268,335 (745 us)
+     - 13,416,750 (37.3 ms)
    * - Small
      - 65,536
      - 416 + 1,152 + 136 = 1,704
@@ -1917,6 +1949,15 @@ Registers
 
 Known issues
 ------------
+
+* The stall reserve holds only the cells of the frame that a stopped host link
+  is reading, and only once its headroom charge has gone back early. The MIN
+  and SHARED charges of that frame and of the frames in the link's egress
+  FIFO stay in ``lossless_used`` until they leave. With ``XOFF`` below them
+  (for example 64 cells against a 72-cell SHARED frame), XOFF of the pair
+  stays high for as long as the host is stopped, and the pair's co-tenants
+  get nothing. The reset thresholds (0xFFFF) raise XOFF on headroom alone and
+  are not affected.
 
 * Replicated copies are decided in admission slots and cell reads that
   unicast leaves free, within the read limit of `Replication and queues`_.

@@ -69,8 +69,22 @@ credits that stage 0 reads.
 * ``hum_rx_adm_issue`` gives the stage 0 slot to a release, to the loaded
   frame or to the replication head, and holds the head's PD wait and the
   replay window.
+* ``hum_rx_adm_reserve`` keeps two running sums outside the slot pipeline.
+  The MIN excess (use above a lowered MIN) is summed in four stages, over
+  pairs of functions, groups of eight twice, and the subtraction from
+  ``SHARED_SIZE`` that stage 1 reads as ``shared_room``. The unused headroom
+  of the lossless pairs is summed in three stages (each pair, groups of four,
+  total), and the headroom returns of the last seven cycles and the stall
+  reserve (``hosts * MAX_FRAME_CELLS``) are added to it as ``keep_cells``.
+  The lags and why each errs towards refusing are given in the
+  specification. Admission issues no slot for six cycles after a commit
+  acknowledge, so the MIN excess sees the new MIN values first.
 * ``hum_rx_adm_decide`` holds stages 1 to 3 (account reads, limit checks with
-  forwarding, decision) and the slot registers of stages 4 and 5.
+  forwarding, decision) and the slot registers of stages 4 and 5. Stage 2
+  adds the copy's cells, and the cells of the copy one ahead, to
+  ``keep_cells``. Stage 3 compares that with ``cb_avail + hr_early_cells``,
+  one add and one compare, and a unicast MIN or SHARED take needs it to
+  pass.
 * ``hum_rx_adm_mark`` registers stage 6, marks ECN and pushes the admitted
   copy, the frame record and the event.
 * ``hum_rx_adm_eop`` keeps the end-of-frame queues and the pending unicast
@@ -688,7 +702,8 @@ address.
 
 ``flush`` (handshake, ``flush_qid``) and ``flush_done`` (pulse, ``flush_done_qid``)
   A scan pointer walks the queues one per cycle and requests a flush of any
-  queue in drop mode that holds frames. One flush is outstanding at a time,
+  queue that holds frames and is in drop mode or belongs to a host whose
+  link is in drop mode. One flush is outstanding at a time,
   and the next is requested after its done.
 
   In the queue manager a requested flush goes ahead of grants. While
@@ -703,6 +718,9 @@ address.
 
 ``wd_drop[q]`` (level, to admission and ``hum_flr``)
   Queue ``q`` is in drop mode. Admission refuses its copies as ``EV_DROP_WDOG``.
+  A visit of a queue whose host link is in drop mode (sampled with the visit)
+  writes a count of zero and does not enter drop mode, so the host is judged
+  as one. A queue already in drop mode counts its recovery as usual.
 
 ``flr[f]`` (level, from ``hum_flr``)
   A flag per queue in flops records that the queue's function has been in FLR
@@ -727,7 +745,9 @@ address.
   slot count and one kept return in flops, and no RAM.
 
 ``out_drop[h]``, ``link_drop[h]`` (levels, to the top)
-  The same flag. ``out_drop`` goes to the RX read engine's ``link_drop``,
+  The same flag. Admission refuses every copy for a function of host ``h``
+  while it is set, as ``EV_DROP_WDOG``, reading it at stage 1 with the queue's
+  ``wd_drop``. ``out_drop`` goes to the RX read engine's ``link_drop``,
   which ORs it into the ``flr`` of every context ``h`` sees for the functions
   of host ``h``, so the context's FLR scan discards the host's PDs that have
   not started and its cursor loads none. The read engine keeps the real
@@ -739,7 +759,7 @@ address.
   slot, which would let the grant engine drain the host's queues into
   discards that no counter sees. While the output is in drop mode the
   watchdog keeps these slots in a count per host (at most ``egress_frames``),
-  so the host's queues stall and the queue rules flush them. After drop mode
+  so the host's queues stall and the flush scan empties them. After drop mode
   the kept slots go back one per cycle, in cycles with no slot from the read
   engine.
 
@@ -774,7 +794,8 @@ address.
   which ``hum_pfc_wdog`` instantiates with its ``tick_last``.
 
 ``hr_early_cells`` (registered count, to admission)
-  The cells of frames whose return went early and that are not yet free. Per
+  The cells of frames whose return went early and that are not yet free,
+  which admission holds in the stall reserve. Per
   host a flag is set when the early return is sent, if the frame is still
   being read (unicast) or its return is still held (replicated). A unicast
   frame counts ``held_left`` registered once, so with the sum's register a

@@ -534,9 +534,11 @@ an error, has no single queue and is counted in the global counters only.
 Admission flags its event as a whole-frame drop, and the statistics leave
 flagged events out.
 Frames that an FLR discards, and doorbells, are not counted here. A frame
-that drop mode of a host link discards is counted once in ``STAT[4]`` of its
-queue, whether or not its function is in FLR, and in no global counter and no
-other ``STAT[k]``.
+of a function not in FLR that drop mode of a host link discards is counted
+once in ``STAT[4]`` of its queue, and in no global counter and no other
+``STAT[k]``. A frame of a function in FLR is discarded as the FLR discards it
+and is not counted. Frames flushed from a queue, by its own drop mode or by
+the drop mode of its host link, are not counted.
 ``XOFF_TIME[p][c]`` and ``PAUSE_TIME[p][c]`` count the cycles in which
 ``xoff_req[p][c]`` and ``pause_rx[p][c]`` are high.
 
@@ -642,8 +644,9 @@ Software sees these rules:
   cycles before ``a``, and the cycles from ``a`` on count on top of the
   result. This holds for a queue that is empty or not.
 * Reads and writes of ``STAT[9]`` and ``STAT[10]`` wait for no event source
-  and hold none. They end with ``pready`` within 8 cycles of the first cycle
-  of the access phase. The high word is latched as for every counter of the
+  and hold none. Once the initialization sweep has ended, they end with
+  ``pready`` within 8 cycles of the first cycle of the access phase. During
+  the sweep they are held off with every window access. The high word is latched as for every counter of the
   window.
 * The count wraps at ``2^64``. The pairs' counts also wrap at ``2^64`` and
   the differences are taken modulo ``2^64``, so a backlog shorter than
@@ -663,9 +666,12 @@ Register rules
 Software must keep these rules. The block does not check them.
 
 * ``sum(FUNC.MIN) + SHARED_SIZE + sum(HEADROOM + REP_CELLS / (ports *
-  classes) of lossless pairs) + REP_CELLS <= rx_cells``. A lossless class needs
-  its headroom and its share of replicated frames taken out of
-  ``SHARED_SIZE``, and so does the replication queue.
+  classes) of lossless pairs) + REP_CELLS + hosts * 72 <= rx_cells``. A
+  lossless class needs its headroom and its share of replicated frames taken
+  out of ``SHARED_SIZE``, and so does the replication queue. The last term is
+  the stall reserve, one maximum frame per host link (144 cells in the small
+  build and 288 in the large one), which holds the frame that a stopped link
+  was reading once its headroom charge has gone back.
 * ``XON < XOFF`` for hysteresis. With ``XON >= XOFF`` the pair still works,
   but XOFF is kept while both conditions hold.
 * ``sum(TX_PC_CAP) <= tx_cells``.
