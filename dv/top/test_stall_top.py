@@ -19,10 +19,14 @@ from test_top import sources  # noqa: E402
 
 SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_output",
          "stall_flr_pcie_credit", "stall_link_drop_descriptor", "stall_link_drop_status",
-         "stall_link_replicated_headroom", "stall_link_descriptors", "stall_host_one_episode"]
+         "stall_link_replicated_headroom", "stall_link_descriptors", "stall_host_one_episode",
+         "stall_link_shared_frame"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {
+    "stall_link_shared_frame": "the stall reserve holds only the headroom frame that a "
+    "stopped link is reading, so the MIN and SHARED charges of its frames keep "
+    "lossless_used above a low XON threshold for the whole stall",
 }
 
 _outcomes = {}

@@ -163,13 +163,17 @@ async def flr_done(tb, func, limit=FLR_LIMIT, last=True, clear=True, bound=None)
 # CONSERVATION CHECKS
 async def rx_fill_check(tb):
     """Every RX cell is free again: with the hosts held, MIN pools that add up to the buffer
-    less two cells are filled exactly, and the last two cells go to two more frames and no
-    third. A leaked cell or account refuses a frame that the model admits."""
+    less two cells, the headroom of the lossless pairs and the stall reserve are filled
+    exactly, and the last two cells go to two more frames and no third. A leaked cell or
+    account refuses a frame that the model admits, because MIN and SHARED copies leave the
+    unused headroom and stall reserve free."""
     b = tb.b
     await tb.drain(200000)
     funcs = [f for f in range(b.functions)]
     spare, fillers = funcs[-3:], funcs[:-3]
-    total = b.rx_cells - 2
+    headroom = sum(tb.cfg.headroom[p][c] for p in range(b.ports) for c in range(b.classes)
+                   if tb.cfg.lossless[p][c])
+    total = b.rx_cells - 2 - headroom - b.hosts * b.cells(b.max_frame)
     per = total // len(fillers)
     for f in funcs:
         tb.cfg.min[f] = 0

@@ -363,8 +363,10 @@ def direct_sender(tb, mac, func, length, tclass=LOSSLESS, port=0):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def wdog_stalled_host(dut):
-    """A lossless queue of a host with tready low. The watchdog fires within one tick of
-    its limit, new copies are refused and counted, and the queue recovers."""
+    """A lossless queue whose function runs out of RX descriptors, so that its host link
+    offers nothing and the queue is judged on its own. A host with tready low is judged as
+    one by its link instead, which the stall tests cover. The watchdog fires within one tick
+    of its limit, new copies are refused and counted, and the queue recovers."""
     tick, limit, recovery = 1024, 4, 8
 
     def setup(cfg, b):
@@ -374,8 +376,9 @@ async def wdog_stalled_host(dut):
     b = tb.b
     f = b.funcs_of(0)[2]
     q = b.queue(f, LOSSLESS)
-    tb.open_credits(range(b.functions), desc=255, pcie=4096)
-    tb.set_host_ready(0, 0)
+    tb.open_credits([g for g in range(b.functions) if g != f], desc=255, pcie=4096)
+    tb.dma.desc_auto[f] = False
+    tb.dma.grant_desc(f, b.egress_frames)
     tb.sb.loose_queues.add(q)
     send = direct_sender(tb, mac, f, 256)
     frames = await send(b.egress_frames + 6)
@@ -387,8 +390,9 @@ async def wdog_stalled_host(dut):
                             "the queue stopped draining")
     known = []
     await wdog_after(tb, poll, mac, q, fired, ticks.length, recovery, 0, LOSSLESS, False, send,
-                     known, stalled_host=0)
-    tb.set_host_ready(0, 1)
+                     known)
+    tb.dma.desc_auto[f] = True
+    tb.dma.grant_desc(f, 255)
     await send(5)
     poll.stop = True
     await task
@@ -605,10 +609,11 @@ async def rep_stalled_pds(dut):
     port = 0
     vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
     shared = 64
-    per_vf = (b.rx_cells - HEADROOM - shared) // len(vfs)
+    stall = b.hosts * b.cells(b.max_frame)  # the stall reserve of the register rule
+    per_vf = (b.rx_cells - HEADROOM - shared - stall) // len(vfs)
     for f in vfs:
         tb.cfg.min[f] = per_vf
-    tb.cfg.min[vfs[0]] += b.rx_cells - HEADROOM - shared - per_vf * len(vfs)
+    tb.cfg.min[vfs[0]] += b.rx_cells - HEADROOM - shared - stall - per_vf * len(vfs)
     tb.cfg.shared_size = shared
     for f in vfs:
         tb.cfg.alpha[f] = ALPHA_MAX

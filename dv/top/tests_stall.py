@@ -70,10 +70,11 @@ def host_share(weights, got, capacity):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def stall_flr_watchdog(dut):
     """Host 0 is stalled with G's grant waiting for output room and F's frames queued behind
-    it. F is reset just before queue (H, 3) of stopped host 1 reaches its watchdog limit. The
-    queue enters drop mode within one tick of the limit, its flush returns the headroom so
-    XON follows, drop mode ends after the recovery ticks, and the FLR of F meets the duration
-    bound with the watchdog's frames added."""
+    it. F is reset just before stopped host 1, whose output holds frames of H, reaches its
+    watchdog limit. Host 1 is judged as one: its link enters drop mode within one tick of the
+    limit, the flush scan empties queue (H, 3) and returns its headroom so XON follows, no
+    queue of host 1 enters drop mode on its own, and the FLR of F meets the duration bound
+    with the watchdog's frames added."""
     tick, limit, recovery = 256, 4, 8
 
     def setup(tb):
@@ -119,54 +120,54 @@ async def stall_flr_watchdog(dut):
     await cycles(tb, ENQUEUE_MARGIN)
     bit = xoff_bit(0, LOSSLESS)
     expect(int(dut.xoff_req.value) & bit, "setup: XOFF not up with H's frames in headroom")
-    earliest = ticks.after(first) + limit * ticks.length
-    latest = ticks.after(last) + (limit + 1) * ticks.length
+    # host 1's link offers H's first frame from the start of the fill
+    stopped = first
+    earliest = link_drop_due(tb, stopped, tick, limit) - 1
+    latest = link_drop_due(tb, last, tick, limit) + ticks.length
 
-    # the FLR starts just before the queue can reach its limit
+    # the FLR starts just before the link can reach its limit
     await tb.wait_for(lambda: tb.cycle >= earliest - 64, earliest, "the FLR start")
     run = await tb.flr_start(f)
-    await tb.wait_for(lambda: poll.seen(R.INT_WDOG) is not None,
-                      latest + EDGE + APB_POLL + 64 - tb.cycle, "INT_STATUS.WDOG")
-    fired = poll.seen(R.INT_WDOG)
-    expect(earliest - EDGE <= fired <= latest + EDGE + APB_POLL,
-           f"WDOG seen at cycle {fired}, expected from {earliest} to {latest} for {limit} "
-           f"stalled ticks of {ticks.length} cycles")
-    tb.cfg.wdog_drop.add(q)
-    status = await tb.regs.read(R.WDOG_STATUS)
-    expect(status & 0xFFF == q, f"WDOG_STATUS {status:#x}, queue {q} in drop mode")
+    fired = None
+    while fired is None and tb.cycle <= latest + 2 * APB_POLL:
+        status = await tb.regs.read(R.WDOG_STATUS)
+        if R.wdog_link_mode(status, 1):
+            fired = tb.cycle
+    expect(fired is not None and earliest - EDGE <= fired <= latest + EDGE + 2 * APB_POLL,
+           f"host 1's link in drop mode at cycle {fired}, expected from {earliest} to {latest} "
+           f"for {limit} stalled ticks of {ticks.length} cycles")
+    tb.cfg.link_drop = {1}
 
     # both flushes run while hosts 0 and 1 stay stalled
     bound = flr_bound(b, len(f_frames) + queued, b.cells(1500) * len(f_frames) + 4 * queued)
-    end_due = fired + (recovery + 1) * ticks.length + EDGE + APB_POLL
+    xon_due = fired + 4 * queued + b.queues + 2 * APB_POLL
     flr_due = run.start + bound
     xon = None
-    while tb.cycle <= max(end_due, flr_due):
+    while tb.cycle <= max(xon_due, flr_due):
         await RisingEdge(dut.clk)
         if xon is None and not int(dut.xoff_req.value) & bit:
             xon = tb.cycle
     done = first_irq(tb, run.start)
-    ended = poll.seen(R.INT_WDOG_END)
-    tb.log.info("stall_flr_watchdog: WDOG %d cycles after the FLR start, FLR irq %s, XON %s, "
-                "WDOG_END %s cycles after WDOG", fired - run.start,
-                None if done is None else done - run.start,
-                None if xon is None else xon - fired, None if ended is None else ended - fired)
+    tb.log.info("stall_flr_watchdog: link drop mode %d cycles after the FLR start, FLR irq "
+                "%s, XON %s", fired - run.start, None if done is None else done - run.start,
+                None if xon is None else xon - fired)
+    expect(poll.seen(R.INT_WDOG) is None, "a queue of stopped host 1 entered drop mode on its "
+           "own while its link was in drop mode")
     if done is None or done > flr_due:
         tb.known.append(f"Known issue: FLR of function {f} not done {bound} cycles after its "
-                        f"start with host 0 stalled and queue {q} in drop mode")
-    if xon is None:
-        tb.known.append(f"Known issue: XOFF of port 0 class {LOSSLESS} still up "
-                        f"{end_due - fired} cycles after queue {q} entered drop mode")
-    if ended is None or ended > end_due:
-        tb.known.append(f"Known issue: WDOG_END not seen {recovery + 1} ticks after queue {q} "
-                        "entered drop mode, so its flush did not finish")
+                        f"start with host 0 stalled and host 1's link in drop mode")
+    expect(xon is not None and xon <= xon_due, f"XOFF of port 0 class {LOSSLESS} fell at {xon}, "
+           f"due by {xon_due} once host 1's queues were flushed")
 
     # the hosts read again and everything settles
     tb.set_host_ready(0, 1)
     tb.set_host_ready(1, 1)
     await flr_done(tb, f)
-    await tb.wait_for(lambda: poll.seen(R.INT_WDOG_END) is not None,
-                      (recovery + 2) * ticks.length, "INT_STATUS.WDOG_END")
-    tb.cfg.wdog_drop.discard(q)
+    await cycles(tb, 2 * ticks.length + 64)
+    status = await tb.regs.read(R.WDOG_STATUS)
+    expect(not R.wdog_link_mode(status, 1), f"host 1's link still in drop mode after it read "
+           f"again (WDOG_STATUS {status:#x})")
+    tb.cfg.link_drop = set()
     poll.stop = True
     await polling
     # G's frames kept back by host 0's drop mode are sent once it leaves, after the
@@ -355,6 +356,10 @@ async def stall_headroom_output(dut):
     await tb.drain(100000)
     tb.sb.forget_optional()
     tb.sb.loose_queues.discard(q)
+    # The fill check holds every host for longer than the watchdog limit, and drop mode of
+    # a held link would refuse the fill frames, so the watchdog is turned off first.
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
     await rx_fill_check(tb)
     await finish(tb)
 
@@ -837,4 +842,87 @@ async def stall_host_one_episode(dut):
     await settle_optional(tb)
     tb.sb.forget_optional()
     tb.sb.loose_queues.discard(qa)
+    await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_link_shared_frame(dut):
+    """Design review row 86. Class 3 is lossless on port 0 with XOFF at 64 cells and XON at
+    32. A's 72-cell lossless frame takes the SHARED pool, so XOFF rises on occupancy, and
+    host 0 stops while reading it. XOFF must fall within the bound for a stopped host,
+    (L + 2) T and the 72 cells of A's frame, and co-tenant C on host 1, class 3 within its
+    MIN pool, must then get 98% of the frames its partner sends at wire rate. Window: about
+    20,000 cycles."""
+    tick, limit, recovery = 1024, 2, 8
+    window = 12000
+    length = 1024
+
+    def setup(tb):
+        b = tb.b
+        tb.a, tb.c = b.funcs_of(0)[2], b.funcs_of(1)[4]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.xoff_thr[0][LOSSLESS] = 64
+        tb.cfg.xon_thr[0][LOSSLESS] = 32
+        tb.cfg.alpha[tb.a] = ALPHA_MAX
+        tb.cfg.min[tb.c] = 400
+        share = (b.rx_cells // 8) // (b.ports * b.classes)
+        stall = b.hosts * b.cells(JUMBO)
+        tb.cfg.shared_size = (b.rx_cells - sum(tb.cfg.min) - tb.cfg.headroom[0][LOSSLESS]
+                              - share - b.rx_cells // 8 - stall)
+    tb = await start(dut, 671, setup, flr=False)
+    b = tb.b
+    a, c = tb.a, tb.c
+    await wdog_setup(tb, tick, limit, recovery)
+    tb.dma.grant_desc(a, 4)
+    tb.dma.grant_desc(c, 4000)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 8192)
+    mac = start_mac(tb, probe=False)
+    bit = xoff_bit(0, LOSSLESS)
+
+    tb.set_host_ready(0, 0)
+    frame = tb.make_frame([a], LOSSLESS, JUMBO)
+    mac.arrive(frame)
+    await tb.wait_for(lambda: int(dut.xoff_req.value) & bit, 20000, "XOFF on A's frame")
+    copies = tb.frames[frame.fid][1]
+    expect(copies[0].pool == "shared", f"setup: the model puts A's frame in {copies[0].pool}")
+    await stall_mid_frame(tb, 0)
+    stopped = tb.cycle - 8
+
+    def source():
+        while True:
+            yield tb.make_frame([c], LOSSLESS, length, port=0)
+
+    partner = LinkPartner(0, b.classes, start=mac.now + 2, source=source(), depth=8)
+    mac.partners = [partner]
+    due = stopped + (limit + 2) * max(tick, b.queues) + b.cells(JUMBO) + XOFF_LATENCY
+    xon = None
+    while tb.cycle <= due + max(tick, b.queues) and xon is None:
+        await RisingEdge(dut.clk)
+        if not int(dut.xoff_req.value) & bit:
+            xon = tb.cycle
+    tb.log.info("shared frame: XON %s cycles after host 0 stopped, due by %d",
+                None if xon is None else xon - stopped, due - stopped)
+    if xon is None or xon > due:
+        seen = "never seen" if xon is None else f"seen {xon - stopped} cycles after the stop"
+        tb.known.append(f"Known issue: XOFF of port 0 class {LOSSLESS} held by the SHARED "
+                        f"charge of the frame stopped host 0 is reading, XON {seen}, due within "
+                        f"{due - stopped} cycles")
+    else:
+        await cycles(tb, PFC_RESPONSE + 200)
+        mark = tb.sinks[1].func_beats[c]
+        await cycles(tb, window)
+        got = tb.sinks[1].func_beats[c] - mark
+        share = Fraction(b.cells(length)) / wire_cycles(length) * window
+        tb.log.info("shared frame: C took %d beats in %d cycles, wire rate %.0f", got, window,
+                    float(share))
+        expect(got >= SHARE * share, f"C took {got} beats over {window} cycles with host 0 "
+               f"stopped, 98% of its partner's wire rate is {float(SHARE * share):.0f}")
+    mac.partners = []
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "the MAC to empty")
+
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: frame.fid in delivered_to(tb, a), 20000,
+                      "A's frame once host 0 reads again")
+    await tb.drain(100000)
     await finish(tb)

@@ -352,10 +352,9 @@ module hum_rx_adm_decide
       ((d4.hr_charge && c_match_a.port_class) ? c_hr_ok_after : c_hr_ok));
   assign ride_ok = (rep_headroom(s4, d4) && c_match_a.port_class) ? c_ride_ok_after : c_ride_ok;
 
-  // Replicated copies passed the reserve when they left the queue, so they need
-  // only a free PD here.
-  // Replicated copies hold cells reserved at acceptance within REP_CELLS, so the
-  // cell reserve test is for unicast copies only.
+  // Replicated copies passed the PD reserve when they left the queue, and their
+  // cells were reserved at acceptance within REP_CELLS, so they need only a free PD
+  // here and skip the cell reserve test.
   assign min_take = min_ok && (s3.rep ? pd_ok : (pd_free_ok && keep_ok));
   assign shared_take = shared_ok && (s3.rep ? pd_ok : (pd_free_ok && keep_ok));
   assign hr_take = hr_ok && pd_ok && (!s3.rep || ride_ok);

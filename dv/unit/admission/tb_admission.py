@@ -2484,10 +2484,10 @@ def rule_config(b, mins, lossless_pair, headroom):
 async def test_early_headroom_in_stall_reserve(dut):
     """Design review rows 64 and 85. A host link in drop mode returns the headroom charge of
     the jumbo frame it was reading, and the frame's 72 cells stay held until its chain is
-    freed. Lossy frames of host 1 then fill the 72 cells left in SHARED, and a 40-cell
-    lossless frame follows into the reopened headroom. The early cells are held in the stall
-    reserve, which the register rule sets aside, so SHARED keeps its room and the lossless
-    frame still finds its cells."""
+    freed. Lossy frames of host 1 then fill the 72 cells left in SHARED, so every pool is
+    full, and the partner refills the pair's reopened headroom of 80 cells with two 40-cell
+    lossless frames. The early cells are held in the stall reserve, which the register rule
+    sets aside, so SHARED keeps its room and the lossless frames find their cells."""
     b = load("small")
     pair = (0, 3)
     cfg, cells = rule_config(b, [0] * b.functions, pair, 80)
@@ -2516,10 +2516,12 @@ async def test_early_headroom_in_stall_reserve(dut):
     env.check_counters()
 
     events = len(env.events)
-    await env.burst(lossy(18) + [env.frame([host0[1]], pair[1], 40 * 128, pair[0])])
+    refill = [env.frame([host0[1]], pair[1], 40 * 128, pair[0]) for _ in range(2)]
+    await env.burst(lossy(18) + refill)
     got = [k for _, k, _ in env.events[events:]]
-    assert got == [EV_ADMIT] * 18 + [EV_ADMIT], \
-        f"lossy copies and the lossless frame with 72 early cells: {got}"
+    assert got == [EV_ADMIT] * 20, \
+        f"lossy copies and the lossless frames with 72 early cells: {got}"
+    assert env.model.port_hr[pair[0]][pair[1]] == 80, "setup: the headroom is not full"
     assert not [k for _, k, _ in env.events if k == EV_DROP_LOSSLESS], "a lossless drop"
 
 
