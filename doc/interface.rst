@@ -1325,8 +1325,9 @@ in cycles of the 360 MHz clock, with ``T = max(WDOG_TICK, queues)`` and ``L =
 WDOG_LIMIT``:
 
 * The link enters drop mode within ``(L + 1) T`` cycles of the stop. A queue
-  of the host can enter drop mode by the queue rules up to one tick earlier,
-  and no later than ``(L + 2) T`` after the stop.
+  of the host that holds frames from the stop on can enter drop mode by the
+  queue rules up to one tick earlier, because its first stalled tick may be
+  a partial one.
 * The link's drop mode then refuses every copy for the host, and the flush
   scan and the link's discards return every charge of the host's queues
   within ``F`` cycles. ``F`` is the number of cells in the host's queues and

@@ -926,3 +926,83 @@ async def stall_link_shared_frame(dut):
                       "A's frame once host 0 reads again")
     await tb.drain(100000)
     await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_reserve_refill(dut):
+    """Design review row 85. Class 3 is lossless on port 0 with the default headroom, and the
+    pools are set by the register rule with the stall reserve and no replication queue.
+    Z's MIN pool fills every cell the rule gives it, host 0 stops inside A's 72-cell
+    lossless frame, which holds the pair's headroom, and its link's drop mode returns that
+    charge early. The partner then refills the whole headroom of 416 cells with C's frames.
+    The stall reserve holds A's cells, so every one of C's frames is admitted and no
+    lossless copy is dropped. Window: about 8,000 cycles."""
+    tick, limit, recovery = 1024, 2, 8
+    length = 1024  # 8 cells
+
+    def setup(tb):
+        b = tb.b
+        tb.a, tb.c, tb.z = b.funcs_of(0)[2], b.funcs_of(1)[4], b.funcs_of(1)[5]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.rep_cells = 0
+        tb.cfg.shared_size = 0
+        stall = b.hosts * b.cells(JUMBO)
+        tb.cfg.min[tb.z] = b.rx_cells - tb.cfg.headroom[0][LOSSLESS] - stall
+    tb = await start(dut, 681, setup, flr=False)
+    b = tb.b
+    a, c, z = tb.a, tb.c, tb.z
+    headroom = tb.cfg.headroom[0][LOSSLESS]
+    await wdog_setup(tb, tick, limit, recovery)
+    tb.dma.grant_desc(a, 2)
+    tb.dma.grant_pcie(0, 8192)
+
+    # Z's MIN pool full, with no descriptor so that host 1's link offers nothing
+    fill = b.cells(length)
+    await tb.feed([tb.make_frame([z], 0, length) for _ in range(tb.cfg.min[z] // fill)],
+                  depth=8)
+    await tb.ingress_idle(40000)
+    expect(tb.model.min_used[z] == tb.cfg.min[z], f"setup: Z holds {tb.model.min_used[z]} of "
+           f"its {tb.cfg.min[z]} MIN cells")
+
+    # A's frame takes 72 headroom cells, and host 0 stops inside it
+    tb.set_host_ready(0, 0)
+    frame = tb.make_frame([a], LOSSLESS, JUMBO)
+    await tb.feed([frame])
+    await tb.ingress_idle(20000)
+    expect(tb.model.port_hr[0][LOSSLESS] == b.cells(JUMBO), "setup: A's frame took no headroom")
+    await stall_mid_frame(tb, 0)
+    bit = xoff_bit(0, LOSSLESS)
+    await tb.wait_for(lambda: not int(dut.xoff_req.value) & bit,
+                      (limit + 3) * max(tick, b.queues), "XON after the early return")
+    # the model is told of the early return, as the specification gives it
+    tb.model.port_hr[0][LOSSLESS] -= b.cells(JUMBO)
+    tb.model.frames[frame.fid][1] = None
+    tb.model.hr_early = b.cells(JUMBO)
+    await cycles(tb, 16)
+
+    # the partner refills the whole headroom. C has no descriptor yet, so its queue may
+    # reach drop mode by the queue rules before it is served, and its frames are optional.
+    qc = b.queue(c, LOSSLESS)
+    tb.sb.make_optional([qc])
+    drops = (await tb.regs.counters())["drop_lossless"]
+    refill = [tb.make_frame([c], LOSSLESS, length) for _ in range(headroom // fill)]
+    await tb.feed(refill)
+    await tb.ingress_idle(20000)
+    got = (await tb.regs.counters())["drop_lossless"] - drops
+    admitted = [fr for fr in refill if tb.frames[fr.fid][1][0].admitted]
+    tb.log.info("stall reserve: %d of C's %d frames admitted, %d lossless drops, %d cells "
+                "free in the model", len(admitted), len(refill), got, tb.model.free_cells)
+    expect(got == 0 and len(admitted) == len(refill), f"{got} lossless drops and "
+           f"{len(admitted)} of {len(refill)} frames admitted refilling the headroom of "
+           f"{headroom} cells with A's cells in the stall reserve")
+
+    # every host reads again
+    tb.open_credits([c, z], desc=1000, pcie=8192)
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: frame.fid in delivered_to(tb, a), 20000, "A's frame")
+    tb.model.hr_early = 0
+    await tb.drain(100000)
+    await settle_optional(tb)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(qc)
+    await finish(tb)
