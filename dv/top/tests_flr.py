@@ -655,9 +655,11 @@ async def int_seen(tb, mask, limit, what):
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def flr_watchdog(dut):
-    """Queue (F, 3) stalled behind held host 0 enters watchdog drop mode, and F is reset in
-    drop mode. The FLR completes once the host takes the frames in its output, the queue
-    returns to lossless operation, and F then admits and delivers again."""
+    """Queue (F, 3) stalls because F has no RX descriptor, so host 0's link offers nothing
+    and the queue is judged on its own (a host with tready low is judged as one by its
+    link). The queue enters watchdog drop mode, and F is reset in drop mode. The FLR
+    completes, the queue returns to lossless operation, and F then admits and delivers
+    again."""
     def setup(tb):
         b = tb.b
         tb.f, tb.g = b.funcs_of(0)[5], b.funcs_of(1)[5]
@@ -670,8 +672,8 @@ async def flr_watchdog(dut):
     await tb.regs.write(R.WDOG_RECOVERY, 8)
     await tb.regs.commit()
     await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
-    tb.open_credits([f, g], desc=64, pcie=8192)
-    tb.set_host_ready(0, 0)
+    tb.open_credits([g], desc=64, pcie=8192)
+    tb.dma.desc_auto[f] = False
     q = b.queue(f, LOSSLESS)
     await tb.feed([tb.make_frame([f], LOSSLESS, 512) for _ in range(20)])
     await tb.ingress_idle(20000)
@@ -683,7 +685,6 @@ async def flr_watchdog(dut):
     expect(status & 0xFFF == q, f"WDOG_STATUS {status:#x}, queue {q} stalled")
     await tb.flr_start(f)
     await cycles(tb, 2000)
-    tb.set_host_ready(0, 1)
     await flr_done(tb, f)
     status = await tb.regs.read(R.INT_STATUS)
     count = (await tb.regs.read(R.WDOG_STATUS) >> 16) & 0xFFF
@@ -701,16 +702,18 @@ async def flr_watchdog(dut):
     status = await tb.regs.read(R.INT_STATUS)
     expect(not status & R.INT_WDOG, f"INT_STATUS {status:#x}: drop mode entered again after "
            "the FLR without a new stall")
-    tb.set_host_ready(0, 0)
+    tb.dma.desc_auto[f] = False
     stall = tb.cycle
-    await tb.feed([tb.make_frame([f], LOSSLESS, 512) for _ in range(20)])
+    await tb.feed([tb.make_frame([f], LOSSLESS, 512)
+                   for _ in range(tb.dma.desc_balance[f] + 20)])
     fired = await int_seen(tb, R.INT_WDOG, 8000, "WDOG with queue (F, 3) stalled again")
     tb.log.info("watchdog: drop mode again %d cycles after the new stall", fired - stall)
     expect(fired >= stall + WDOG_LIMIT * WDOG_TICK, f"drop mode again {fired - stall} cycles "
            f"after the queue began to fill, before {WDOG_LIMIT} ticks of {WDOG_TICK}")
     tb.cfg.wdog_drop.add(q)
     tb.sb.make_optional([q])
-    tb.set_host_ready(0, 1)
+    tb.dma.desc_auto[f] = True
+    tb.dma.grant_desc(f, 20)
     await int_seen(tb, R.INT_WDOG_END, 8000, "WDOG_END after the second stall")
     tb.cfg.wdog_drop.discard(q)
     await tb.drain(100000)
