@@ -513,14 +513,16 @@ A copy for function ``f`` (host ``h``), class ``c``, arrival port ``p`` and
 applies.
 
 1. **Refused** if ``f`` is disabled or in FLR, if queue ``(f, c)`` is in
-   watchdog drop mode, if no packet descriptor (PD) is free, or if the frame is
-   unicast and fewer than ``n`` physical cells are free and unreserved.
-2. **MIN pool** if ``min_used[f] + n <= min[f]`` and a PD outside the
-   headroom reserve is free.
+   watchdog drop mode, if the link of host ``h`` is in drop mode, if no packet
+   descriptor (PD) is free, or if the frame is unicast and fewer than ``n``
+   physical cells are free and unreserved.
+2. **MIN pool** if ``min_used[f] + n <= min[f]``, a PD outside the headroom
+   reserve is free and the cell reserve test below passes.
 3. **SHARED pool** if all of ``shared_used[f] + n <= alpha(f) * (S -
-   shared_total - reclaim - hr_early)``, ``shared_total + reclaim + hr_early +
-   n <= S`` and ``host_used[h] + n <= host_quota[h]`` hold and a PD outside the
-   headroom reserve is free.
+   shared_total - reclaim - min_excess)``, ``shared_total + reclaim +
+   min_excess + n <= S`` and ``host_used[h] + n <= host_quota[h]`` hold, a PD
+   outside the headroom reserve is free and the cell reserve test below
+   passes.
 4. **HEADROOM pool** if class ``c`` is lossless on port ``p`` and, for a
    unicast copy, ``headroom_used[p][c] + n <= headroom[p][c]``. A copy of a
    replicated frame takes no headroom. It needs ``rep_hr_pds[p][c] <
@@ -558,7 +560,7 @@ apart, in ``rep_hr_pds[p][c]``, and never lower the reserve.
 
 ``alpha(f) = 2^(code - 6)`` for the function's alpha code 0 to 9, so alpha runs
 from 1/64 to 8. The product is computed as a shift of ``S - shared_total -
-reclaim - hr_early``, and a right shift rounds down. A negative difference leaves no
+reclaim - min_excess``, and a right shift rounds down. A negative difference leaves no
 room. ``S`` is the ``SHARED_SIZE`` register.
 
 **Cells on their way back.** A discarded or flushed unicast copy from the MIN
@@ -588,19 +590,47 @@ and it falls one cycle after the walker frees a cell, so SHARED never counts a
 cell as room while it is still in a chain. A cell still in its accounts is not
 in ``reclaim``.
 
-``hr_early`` counts the cells of unicast frames whose headroom charge a host
+**Stall reserve.** The register rule sets aside ``hosts * 72`` cells, one
+maximum frame for each host link (144 in the small build and 288 in the large
+one). ``hr_early`` counts the cells of frames whose headroom charge a host
 link in drop mode returned early and that are not yet freed (see `PFC and
-watchdog`_). A cell is never in both counts. It is counted in SHARED exactly
-as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
-chain is freed.
+watchdog`_). These cells have left every pool and are held in the stall
+reserve, so a stopped link's frame reopens its pair's headroom with free
+cells behind it. A stopped link holds at most one such frame, so
+``hr_early`` never passes the reserve. When the frame ends, its own return is
+dropped and its cells leave ``hr_early`` as they are freed, so nothing is
+returned twice.
 
-An early headroom return reopens the pair's headroom before the cells are
-free. Where SHARED has room left, the counts take it from SHARED and the rule
-holds. Cells beyond SHARED's room are
-not counted against any other pool, so a function is never refused within its
-MIN, and a lossless replicated frame never at ``REP_CELLS``, because another
-function's cells are on their way back. Such cells can still meet a headroom
-copy at the physical check of step 1 until the walker has freed them.
+**MIN lowered below use.** A commit can lower ``min[f]`` below
+``min_used[f]``. The cells above the new guarantee then count against SHARED
+until they are released, as ``min_excess = sum(max(0, min_used[f] -
+min[f]))`` over the functions, so no held cell belongs to no pool. A copy of
+``f`` goes to the MIN pool again only once ``min_used[f] + n <= min[f]``.
+The sum is taken from the accounts and the MIN values of 6 cycles before the
+decision. Between commits it can only fall, because a MIN charge never passes
+``min[f]``, so the lag errs towards refusing. Admission issues no slot for 6
+cycles after it acknowledges a commit, so that no copy is decided against
+the new values before ``min_excess`` includes them.
+
+**Cell reserve test.** A unicast copy placed in the MIN or SHARED pool also
+needs ``free_cells + hr_early >= n + hr_unused + hosts * 72``, where
+``free_cells`` is the count of physical cells free and unreserved that step 1
+reads and ``hr_unused = sum(max(0, headroom[p][c] - headroom_used[p][c]))``
+over the lossless pairs. The right side less ``n`` is the unused headroom
+plus the unused stall reserve. A short overcommit of the pools, after a
+commit that lowered a MIN or while discarded chains wait for the walker,
+therefore delays a MIN or SHARED copy instead of costing a later headroom
+copy its cell. A copy that fails the test goes on to step 4 as if MIN and
+SHARED had failed. Copies of replicated frames hold cells reserved within
+``REP_CELLS`` and do not take the test.
+
+``hr_unused`` is summed from the accounts of 4 cycles before the decision. A
+charge in those cycles only lowers the true sum. A headroom return raises it
+as its cells come back, so the cells of every headroom return that reached
+admission in the 7 cycles before the decision are added to the right side,
+and a return can count twice for a cycle or two. ``free_cells`` and
+``hr_early`` are taken in the cycle of the decision. The test therefore errs
+towards refusing.
 
 The limits in these rules are register fields:
 
@@ -675,7 +705,8 @@ with a headroom charge holds them until its cells are free (see
 `Admission`_). Frames waiting in a host's output and frames being
 streamed therefore count. The one exception is the headroom charge of a frame
 that a stopped host link has begun to read, which goes back when the link
-enters drop mode (see `PFC and watchdog`_).
+enters drop mode while the frame's cells move to the stall reserve (see `PFC
+and watchdog`_).
 
 A copy is refused as a **lossless drop** when its class is lossless on its
 port and it was refused at step 1 for lack of a PD or of cells, when it is
@@ -704,8 +735,9 @@ bound. Tests check the outcome of such a copy only where no unicast charge can
 fall between the frame's arrival and the copy's decision, or against the
 rules with the accounts at either end of that span.
 
-A copy sees the watchdog drop mode of its queue, the FLR state and the enable
-of its function as they are three cycles before its charge (cycle ``t + 4``
+A copy sees the watchdog drop mode of its queue and of its host link, the FLR
+state and the enable of its function as they are three cycles before its
+charge (cycle ``t + 4``
 for a unicast copy). A copy decided in the cycle its queue enters or leaves
 drop mode therefore follows the mode of that earlier cycle.
 
@@ -717,13 +749,14 @@ bitmap. An admitted unicast copy later dropped for a data error stays counted
 as admitted.
 
 Software keeps the pools within the buffer (see `Register rules`_), and with
-the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
-sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. Cells in
-``reclaim`` and ``hr_early`` count against ``SHARED_SIZE``, and the chains of
-MIN and headroom discards stay in their own pools, so the rule holds with
-every pool full while discarded chains wait for the walker, except for the
-early returns and replicated MIN discards above. The physical check in step 1
-stops an overrun when the rule is broken, and in those cases.
+the replication queue and the stall reserve the rule reads ``sum(FUNC.MIN) +
+SHARED_SIZE + sum(HEADROOM + share of lossless pairs) + REP_CELLS + hosts *
+72 <= rx_cells``. Cells in ``reclaim`` and ``min_excess`` count against
+``SHARED_SIZE``, cells in ``hr_early`` against the stall reserve, and the
+chains of MIN and headroom discards stay in their own pools, so the rule
+holds with every pool full while discarded chains wait for the walker,
+except for the replicated MIN discards above. The physical check in step 1
+stops an overrun when the rule is broken, and in that case.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1223,6 +1256,14 @@ judges no link. FLR does not change these rules.
 
 In drop mode of link ``h``:
 
+* the host is judged as one. Every copy for a function of ``h`` is refused
+  as a watchdog drop, whatever the mode of its queue. No queue of ``h`` is
+  judged on its own, and the stalled count of each starts again from zero
+  when the link leaves drop mode. The flush scan flushes every queue of
+  ``h`` that holds frames, as it flushes a queue in drop mode, so the host's
+  lossless occupancy and headroom are returned within ``F`` cycles (see the
+  settings for isolation below). A queue of ``h`` already in drop mode keeps
+  counting its ticks and leaves by the queue rules,
 * every frame granted to the link whose first cell has not been read is
   discarded as an FLR discards it, and so is every frame granted to the link
   later while it stays in drop mode. Its charges and cells are returned, and
@@ -1247,8 +1288,9 @@ In drop mode of link ``h``:
 
 **Early cells.** The cells of a frame whose headroom charge went back early
 stay in the buffer, outside every pool, until the host reads them, at most 72
-cells per link. The watchdog counts them in ``hr_early_cells``, which
-admission's SHARED test adds as it adds ``reclaim``. A frame enters the count
+cells per link. The watchdog counts them in ``hr_early_cells``, and
+admission holds them in the stall reserve (see `Admission`_). Unicast and
+replicated frames both enter the count. A frame enters the count
 in the cycle its charge leaves ``headroom_used`` or ``rep_hr_cells``, two
 cycles after the return. A unicast cell leaves the count in the cycle it is
 back in the cell buffer's free count, three cycles after its read, so no cell
@@ -1256,15 +1298,14 @@ is counted in a pool and in ``hr_early_cells`` at once, and none is out of
 both before it is free. A replicated frame's cells are freed only when its
 last copy ends, and they leave the count two cycles after the frame's own
 return reaches the watchdog. The reclaim walker takes the chain a few cycles
-before that return, and the cells are counted twice in those cycles, which
-errs on the safe side. The MIN and
+before that return and frees one cell per cycle, so the few cells freed in
+those cycles count both as free and in ``hr_early_cells``, and admission's
+cell reserve test can pass with that many cells too few. The MIN and
 SHARED charges of the frames left on the link still count in
 ``lossless_used`` until they leave, so an XOFF threshold below them (at most
 72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
 the slots of its discarded frames until it leaves drop mode, so no further
-frame is taken from the host's queues. They stop draining and go into drop
-mode by the queue rules above, which flush them and count their refused
-copies.
+frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
 which needs the host to take a beat and the frame being read to end. A frame
@@ -1285,55 +1326,75 @@ RX descriptor to its function, as described in `Credit returns`_.
 
 **Early returns under load.** An early return waits for a cycle in which no
 other headroom return is made. Headroom returns come one per frame that holds
-a charge, and frames arrive at most at the line rate of both ports, 0.8267
-frames per cycle at 360 MHz. Returns can therefore be back to back only while
-charges taken earlier are returned. With ``H`` headroom cells and ``S``
-replicated share cells over all lossless pairs, each charge holding at least
-one cell, a run of back-to-back returns lasts at most ``(H + S) / (1 -
-0.8267)`` cycles, and the early returns of all stopped links are made within
-that many cycles plus one per link. At the defaults with every pair lossless
-(16 pairs of 416 headroom cells and 256 share cells) the bound is 62,043
-cycles, 172 us, which is within one tick of 65,536 cycles.
+a charge, and frames arrive at most at the build's frame rate ``r``, 0.8267
+frames per cycle for both ports of the large build and 0.4133 for the one
+port of the small build. Returns can therefore be back to back only while
+charges taken earlier are returned. These are at most the ``H`` headroom
+cells and ``S`` replicated share cells over all lossless pairs, each charge
+holding at least one cell, one charge for each of the ``rep_entries`` frames
+of the replication queue, and 22 frames in the skid FIFO and the admission
+pipeline. A run of back-to-back returns therefore lasts at most ``E = (H + S
++ rep_entries + 22) / (1 - r)`` cycles, and the early returns of all stopped
+links are made within ``E`` cycles plus one per link. At the defaults with
+every pair lossless, ``E`` is 68,079 cycles (189 us) in the large build (16
+pairs of 416 and 256 cells, 1,024 entries) and 4,620 cycles in the small
+build (4 pairs of 416 and 128 cells, 512 entries).
+
+An early return still waiting when its frame ends is sent, and the frame's
+own return is then dropped. A copy of a replicated frame decided after the
+frame's charge went back early rides on that charge, as every later copy of
+the frame does, and makes no new one.
 
 **Settings for isolation.** Isolation on a lossless priority needs the
 watchdog. With ``WDOG_LIMIT`` at zero a stalled host keeps its headroom
 frames, and so XOFF of their pairs, for as long as it stays stalled. A host
-that stops holds XOFF of a pair only while frames of its queues hold headroom
-of that pair, and we bound that time as follows, in cycles of the 360 MHz
-clock, with ``T = max(WDOG_TICK, queues)``, ``L = WDOG_LIMIT`` and ``R =
-max(WDOG_RECOVERY, 1)``:
+*stops* when its link takes no beat. From then on the link offers a beat in
+every cycle (the frame it had begun, or one granted later), so the link is
+judged stalled on every tick. We bound the XOFF that a stop causes as follows,
+in cycles of the 360 MHz clock, with ``T = max(WDOG_TICK, queues)`` and ``L =
+WDOG_LIMIT``:
 
-* Its link and its queues stop taking frames within one tick of the stall, so
-  both enter drop mode within ``(L + 2) T`` cycles of the cycle the host
-  stopped.
-* The flushes and the link's discards then return every headroom charge
-  within ``F`` cycles. ``F`` is the number of cells in the host's queues in
-  drop mode and in the frames its link had taken (at most 16 frames, so 1,152
-  cells), plus ``queues`` cycles of scan for each such queue that holds
-  frames. The reclaim walker frees one cell per cycle and sets this pace.
-* An episode of XOFF caused by the stall therefore lasts at most ``D = (L + 2)
-  T + F`` cycles.
-* A queue leaves drop mode after ``R`` ticks. If its host is still stopped, it
-  fills again, and the next episode cannot begin before that. Episodes
-  therefore start at least ``P = (R + L + 1) T`` cycles apart, and any window
-  of ``P`` cycles holds at most ``D`` cycles of XOFF caused by the stall.
+* The link enters drop mode within ``(L + 1) T`` cycles of the stop. A queue
+  of the host that holds frames from the stop on can enter drop mode by the
+  queue rules up to one tick earlier, because its first stalled tick may be
+  a partial one.
+* The link's drop mode then refuses every copy for the host, and the flush
+  scan and the link's discards return every charge of the host's queues
+  within ``F`` cycles. ``F`` is the number of cells in the host's queues and
+  in the frames its link had taken (at most ``egress_frames`` = 16 frames, so
+  1,152 cells), plus ``queues`` cycles of scan for each of the host's queues
+  that holds frames, plus ``max(0, E - T)`` for the early return of the frame
+  the link is reading (see above). The reclaim walker frees one cell per
+  cycle and sets this pace.
+* XOFF caused by the stop therefore changes for the last time within ``D =
+  (L + 2) T + F`` cycles of the stop. The link stays in drop mode until the
+  host reads again, and none of the host's queues is judged meanwhile, so a
+  stop makes one XOFF episode on each pair, however long it lasts and however
+  many queues of the host hold frames of the pair. A queue caught by the queue
+  rules before the link can end XOFF briefly, and a copy admitted before the
+  link entered drop mode can raise it again, but both fall within the same
+  ``D`` cycles. A host that reads again and stops a second time makes one
+  more episode.
 
-A function on another host that shares the pair loses at most the fraction
-``D / P`` of its weighted share over every window of ``P`` cycles that begins
-at or after the stall, so its 98% holds when ``D <= 0.02 P``. This assumes that
-its own backlog on the pair stays within its MIN pool, and that no FLR flush
-holds the flush port. A queue of the function that holds a charged frame
-while the stall holds XOFF is judged by the second case of the queue rules.
+A function on another host that shares the pair loses at most ``D`` cycles
+of its weighted share for each stop, so its 98% holds over every window of at
+least ``50 D`` cycles that begins at or after the stop. This assumes that its
+own backlog on the pair stays within its MIN pool, and that no FLR flush holds
+the flush port. A queue of the function that holds a charged frame while the
+stop holds XOFF is judged by the second case of the queue rules. A host whose
+link offers nothing (its functions are out of descriptors or PCIe credit) is
+not stopped in this sense, and its queues are judged one by one.
 
 The first case of the queue rules judges a queue by its dequeues alone, so
 ``T`` must also be longer than the longest interval between two dequeues of a
 backlogged lossless queue of a co-tenant that receives its weighted share.
 Otherwise such a queue enters drop mode after ``L`` ticks without a dequeue,
-and loses its copies for ``R`` ticks. A host link that is ready in a fraction
-``r`` of its cycles serves a function of weight ``w``, out of the total weight
-``W`` of the backlogged functions on the link, one frame of ``B`` beats every
-``W B / (w r)`` cycles on average. The longest interval is longer by the
-frames that the scheduler serves for the other functions in one round. We recommend the following values for the large build.
+and loses its copies for ``WDOG_RECOVERY`` ticks. A host link that is ready
+in a fraction ``r`` of its cycles serves a function of weight ``w``, out of
+the total weight ``W`` of the backlogged functions on the link, one frame of
+``B`` beats every ``W B / (w r)`` cycles on average. The longest interval is
+longer by the frames that the scheduler serves for the other functions in one
+round. We recommend the following values.
 
 .. list-table::
    :header-rows: 1
@@ -1346,28 +1407,47 @@ frames that the scheduler serves for the other functions in one round. We recomm
      - 182 us
    * - ``WDOG_LIMIT``
      - 2
-     - stop detected within 728 us
+     - stop detected within 546 us
    * - ``WDOG_RECOVERY``
      - 255
-     - 46.4 ms in drop mode
-   * - Window ``P``
-     - 16,908,288 cycles
-     - 47.0 ms
+     - 46.4 ms in drop mode for a queue
 
-With these, ``0.02 P - (L + 2) T`` leaves ``F`` up to 76,021 cycles, which
-covers a stopped host holding the whole buffer (32,768 cells) in up to 19
-queues. A testbench on the small build can use the same rule with its own
-values. For example ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2 and
-``WDOG_RECOVERY`` 255 give ``P = 264,192`` cycles and allow ``F`` up to 1,187
-cycles, which is one stopped queue whose cells and link frames add up to at
-most 1,051 cells once the scan (136 cycles) is counted. A co-tenant of weight
-3 out of 9 on a host link that is ready in a fifth of its cycles, with frames
-of 16 beats, is then served every 240 cycles on average, about four times a
-tick. A tick of 256 cycles would catch it by the first case. A test keeps the
-co-tenants within their MIN pools, so that they raise no XOFF themselves,
-counts from the cycle the host stops the cycles in which ``xoff_req`` of the
-pair is high, and checks that no window of ``P`` cycles holds more than ``D``
-of them.
+The figures of ``D`` and of the window ``50 D`` at these values are below for
+a stopped host with one queue holding frames of the pair, filled to its
+headroom at the reset value (416 cells), with its link holding
+``egress_frames`` maximum frames, and every pair lossless at the default
+headroom. The large build's ``F`` includes the 2,543 cycles by which ``E``
+passes a tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``T``
+     - ``F``
+     - ``D``
+     - Window ``50 D``
+   * - Large
+     - 65,536
+     - 416 + 1,152 + 2,080 + 2,543 = 6,191
+     - 268,335 (745 us)
+     - 13,416,750 (37.3 ms)
+   * - Small
+     - 65,536
+     - 416 + 1,152 + 136 = 1,704
+     - 263,848 (733 us)
+     - 13,192,400 (36.6 ms)
+
+A stopped host that holds the whole buffer (32,768 cells in the large build)
+in ``k`` queues adds those cells and ``2,080 k`` cycles to ``F``. A testbench
+on the small build can use the same rule with a shorter tick. For example
+``WDOG_TICK`` 1,024 and ``WDOG_LIMIT`` 2 give ``(L + 2) T = 4,096`` cycles. A
+co-tenant of weight 3 out of 9 on a host link that is ready in a fifth of its
+cycles, with frames of 16 beats, is then served every 240 cycles on average,
+about four times a tick. A tick of 256 cycles would catch it by the first
+case. A test keeps the co-tenants within their MIN pools, so that they raise
+no XOFF themselves, counts from the cycle the host stops the cycles in which
+``xoff_req`` of the pair is high, and checks that they are at most ``D``.
 
 Transmit path
 -------------
@@ -1916,6 +1996,15 @@ Registers
 
 Known issues
 ------------
+
+* The stall reserve holds only the cells of the frame that a stopped host link
+  is reading, and only once its headroom charge has gone back early. The MIN
+  and SHARED charges of that frame and of the frames in the link's egress
+  FIFO stay in ``lossless_used`` until they leave. With ``XOFF`` below them
+  (for example 64 cells against a 72-cell SHARED frame), XOFF of the pair
+  stays high for as long as the host is stopped, and the pair's co-tenants
+  get nothing. The reset thresholds (0xFFFF) raise XOFF on headroom alone and
+  are not affected.
 
 * Replicated copies are decided in admission slots and cell reads that
   unicast leaves free, within the read limit of `Replication and queues`_.
