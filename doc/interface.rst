@@ -982,9 +982,12 @@ tag (its start tag plus its charge) above ``e``. Then:
 * a named turn that has issued no grant is refunded at once,
 * ``withdraw_turns`` carries the numbers of the named turns that have issued a
   grant, for one cycle, and no grant of a named turn is issued afterwards,
-* the grant engine ends each grant of a named turn that has dequeued no frame
-  before that cycle with reason ``GRANT_WITHDRAWN``, bytes 0 and frames 0, and
-  every other grant as usual, with dones in grant order,
+* the grant engine takes back whole turns only. A named turn that has
+  dequeued a frame in or before the withdraw cycle is kept, a frame dequeued in
+  the withdraw cycle included, and each of its grants ends as usual. Each grant
+  of a named turn with no frame dequeued by then ends with reason
+  ``GRANT_WITHDRAWN``, bytes 0 and frames 0, and no frame of that turn is
+  dequeued afterwards. Dones stay in grant order,
 * a named turn whose grants all end ``GRANT_WITHDRAWN`` is refunded: the tag,
   residue, byte credit, class deficits and class pointer of its function
   return to their values before the turn,

@@ -954,24 +954,29 @@ own section gives the detail.
   turn of the grant it offers in the same cycle, nor issues a further grant of a
   named turn. A nonzero mask is one withdraw, one cycle long.
 
-  In the withdraw cycle the grant engine ends every grant it holds for ``o``
-  whose turn is named and that has committed no frame before that cycle, the
-  active grant included, with reason ``GRANT_WITHDRAWN``, no bytes and no
-  frames. A grant whose first frame commits in the withdraw cycle keeps that
-  frame and is kept, so the withdraw never holds back a commit. Grants of a
-  named turn behind a kept grant of the same turn are still withdrawn, since
-  they have taken no frame. Every other grant ends as usual. Dones come in
-  grant order, withdrawn or not, and a withdrawn grant passes no credit on, so
-  the grant after it sees the credit from before it. After its withdrawn done
-  no frame is committed for a grant.
+  The grant engine keeps a started bit per turn number, set when a frame of
+  the turn commits. A grant whose number differs from the grant taken before
+  it starts a new turn and clears its number's bit, so a new turn must take a
+  number other than that of the turn before it. A withdraw takes back whole
+  turns. Each grant of a named turn whose bit is clear at the end of the
+  withdraw cycle ends with reason ``GRANT_WITHDRAWN``, no bytes and no frames,
+  and each grant of a named turn with a frame committed up to that point,
+  the withdraw cycle included, goes on as if the turn had not been named.
 
-  The frame committed in cycle ``t`` was read in ``t - 1``. A grant named in
-  the cycle in which it would read its first frame, as the active grant or as
-  the grant the read moves to when the active one ends, is withdrawn, and the
-  read goes to the next grant that can send. The three cases (withdraw in the
-  cycle of the first frame, one cycle before it and one cycle after it) are
-  the cover properties ``c_withdraw_first_deq_same``, ``_before`` and
-  ``_after`` of the grant engine.
+  The decision is taken in the cycle after the withdraw, from the started bits,
+  which by then hold the frame committed in the withdraw cycle. In the withdraw
+  cycle itself a grant of a named turn whose bit is clear neither reads a PD
+  nor ends, so no frame of a withdrawn turn commits after the withdraw cycle.
+  The frame committed in cycle ``t`` was read in ``t - 1``, so a withdraw in
+  the cycle of a turn's first read withdraws the turn, and one in the cycle of
+  its first commit keeps it. A kept turn whose read was held back loses that
+  cycle. Dones come in grant order, withdrawn or not, and a withdrawn grant
+  passes no credit on, so the grant after it sees the credit from before it.
+  The three cases (withdraw in the cycle of the turn's first commit, one cycle
+  before it and one cycle after it) are the cover properties
+  ``c_withdraw_first_deq_same``, ``_before`` and ``_after`` of the grant
+  engine, and the unit test ``test_withdraw_whole_turn`` checks each against
+  the testbench model.
 
 ``pause[o][c]`` (queue manager input, level)
   Received PFC on the transmit side, tied low on the receive side. No frame of a
@@ -1474,12 +1479,14 @@ end in that cycle.
   a grant of a function in FLR, waiting behind a grant that waits for a
   stalled host's PCIe credit or slots, kept its queue for as long as the host
   stalled, and the flush of that queue was never taken.
-* Each slot keeps the turn of its grant. A withdraw compares the named mask
-  against every slot's turn. A named slot behind the active one is marked
-  withdrawn and ends, like a dead grant, when the successor search reaches it.
-  The active slot ends at once when it is named, has committed no frame and
-  commits none in that cycle. Its pending PD read, if any, is dropped, and the
-  PD read of that cycle goes to the grant the search finds behind it.
+* Each slot keeps the turn of its grant. In the withdraw cycle a slot of a
+  named turn that has not started is held back: the successor search stops at
+  it and it issues no PD read. In the next cycle the registered mask is
+  compared against every slot's turn and the started bits. A named slot of a
+  turn not started behind the active one is marked withdrawn and ends, like a
+  dead grant, when the successor search reaches it, and the active slot ends at
+  once. The PD read of that cycle goes to the grant the search finds behind
+  them.
 * The engine's results go out in grant order from the oldest slot, one per
   cycle. The active grant's result goes straight to ``done`` when nothing older
   waits.

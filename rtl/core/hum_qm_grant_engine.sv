@@ -118,13 +118,19 @@ module hum_qm_grant_engine
   logic [SLOT_W-1:0] slot_count;
   logic [NCELL_W-1:0] take_prev;  // cells taken in the previous cycle
 
+  // TURNS
+  logic [TURNS-1:0] turn_started;  // a frame of the turn has been committed
+  logic [TURN_W-1:0] last_turn;  // turn of the last grant taken
+  logic last_turn_valid;
+  logic [TURNS-1:0] withdraw_q;  // withdraw of the previous cycle
+
   // PER-SLOT VIEW
   logic [SLOTS-1:0] e1_hit;
   logic [SLOTS-1:0] ne;
   logic [PD_AW-1:0] tail_live[SLOTS];
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
-  logic [SLOTS-1:0] named;  // turn named by the withdraw of this cycle
+  logic [SLOTS-1:0] held_back;  // turn named now and not started
   logic [SLOTS-1:0] withdraw_now;
   logic [SLOTS-1:0] abort_hit;
 
@@ -144,7 +150,6 @@ module hum_qm_grant_engine
   logic a_live_idle;
   logic a_stop_end;
   logic a_dead;
-  logic a_named;  // active grant named with no frame taken
   logic a_withdraw;
 
   // COMMIT
@@ -165,6 +170,7 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] stop_vec;
   grant_end_e [SLOTS-1:0] stop_reason_vec;
   logic [SLOTS-1:0] gone_vec;
+  logic [SLOTS-1:0] hold_vec;
   logic [SLOTS-1:0] aborted_vec;
   logic [SLOTS-1:0] own_ok_vec;
   logic [SLOTS-1:0] own_desc_zero_vec;
@@ -201,7 +207,7 @@ module hum_qm_grant_engine
       tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
       ready[k]      = (state[k] == SLOT_READY);
       occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
-      named[k]      = withdraw_turns[turn[k]];
+      held_back[k]  = withdraw_turns[turn[k]] && !turn_started[turn[k]];
       hold_valid[k] = occupied[k] && !aborted[k];
       hold_qid[k]   = qid[k];
     end
@@ -220,14 +226,16 @@ module hum_qm_grant_engine
   end
 
   // WITHDRAW
-  // Grants behind the active one have taken no frame, so a named turn takes them all.
-  // The active grant goes only while it has taken none and commits none in this cycle.
+  // A withdraw takes whole turns. It is decided in the cycle after the naming, from
+  // the started bits, which by then hold the frames committed in the naming cycle. In
+  // the naming cycle a grant of a named turn not yet started reads no PD and does not
+  // end, so no frame of a turn that is withdrawn commits after the naming cycle.
   always_comb begin
     withdraw_now = '0;
     for (int unsigned d = 1; d < SLOTS; d++) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      withdraw_now[k] = occupied[k] && named[k];
+      withdraw_now[k] = occupied[k] && withdraw_q[turn[k]] && !turn_started[turn[k]];
     end
   end
 
@@ -252,11 +260,11 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
-  assign a_named = act_held && occupied[a] && named[a] && !started;
-  assign a_stop_end = (a_ready && stop[a]) || (act_held && aborted[a]);
-  assign a_dead = a_ready && !rdq && !started && !stop[a] && (!ne[a] || !eff_ok);
-  assign a_live_idle = a_ready && !rdq && !stop[a] && !a_named && ne[a] && eff_ok
-      && (!wait_known || fits_wait);
+  assign a_withdraw = act_held && occupied[a] && withdraw_q[turn[a]] && !turn_started[turn[a]];
+  assign a_stop_end = !held_back[a] && ((a_ready && stop[a]) || (act_held && aborted[a]));
+  assign a_dead = a_ready && !rdq && !started && !held_back[a] && !stop[a] && (!ne[a] || !eff_ok);
+  assign a_live_idle = a_ready && !rdq && !stop[a] && !held_back[a] && !a_withdraw && ne[a]
+      && eff_ok && (!wait_known || fits_wait);
 
   // COMMIT
   // Reads are issued only against a free output slot, so a returning PD waits only
@@ -269,7 +277,6 @@ module hum_qm_grant_engine
   assign empty_after = (rd_next == tail_live[a]);
   assign commit = rdq && !stop[a] && fits;
   assign finish = commit && (empty_after || !left_ok);
-  assign a_withdraw = a_named && !commit;
   assign a_end = finish || a_stop_end || a_dead || a_withdraw;
   assign credit_left = eff_credit - $signed({2'b00, len});
   assign desc_left = eff_desc - 1'b1;
@@ -296,6 +303,7 @@ module hum_qm_grant_engine
       stop_vec[k]          = stop[k];
       stop_reason_vec[k]   = stop_reason[k];
       gone_vec[k]          = withdrawn[k] || withdraw_now[k];
+      hold_vec[k]          = held_back[k];
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
       own_desc_zero_vec[k] = own_desc_zero[k];
@@ -316,6 +324,7 @@ module hum_qm_grant_engine
       .stop_reason  (stop_reason_vec),
       .cont         (cont_vec),
       .gone         (gone_vec),
+      .hold         (hold_vec),
       .aborted      (aborted_vec),
       .own_ok       (own_ok_vec),
       .own_desc_zero(own_desc_zero_vec),
@@ -362,7 +371,7 @@ module hum_qm_grant_engine
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
       if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k] && !aborted[k]
-          && !((d == 0) && a_named)) begin
+          && !((d == 0) && a_withdraw)) begin
         has_wait = 1'b1;
         wait_idx = k;
       end
@@ -540,6 +549,26 @@ module hum_qm_grant_engine
     end
   end
 
+  // TURN STATE
+  // A turn number is reused only for a new turn, so its started bit clears when a
+  // grant of that number follows a grant of another.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_started    <= '0;
+      last_turn       <= '0;
+      last_turn_valid <= 1'b0;
+      withdraw_q      <= '0;
+    end else begin
+      withdraw_q <= withdraw_turns;
+      if (accept) begin
+        last_turn       <= grant.turn;
+        last_turn_valid <= 1'b1;
+        if (!last_turn_valid || (grant.turn != last_turn)) turn_started[grant.turn] <= 1'b0;
+      end
+      if (commit) turn_started[turn[a]] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rd_fire) rdq_addr <= rd_addr;
     if (rdq && !commit) wait_len <= len;
@@ -618,52 +647,84 @@ module hum_qm_grant_engine
   a_withdraw_unstarted :
   assert property (@(posedge clk) disable iff (!rst_n) a_withdraw |-> (!started && !commit));
 
-  // The first frame of the active grant against a withdraw naming its turn. A grant
-  // named one cycle before would have read its first frame in the withdraw cycle, as
-  // the active grant or as the grant the read moves to.
-  logic first_deq;
-  logic first_deq_prev;
-  logic next_named;
-  logic read_lost;
+  // No frame of a turn that the previous cycle named unstarted commits now
+  a_withdraw_no_late_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> !(withdraw_q[turn[a]] && !turn_started[turn[a]]));
 
-  assign first_deq = commit && !started;
+  // Shadow of the frames of every turn, kept apart from the started bits. A turn
+  // number starts over when a grant of it follows a grant of another number.
+  logic [TURNS-1:0] sva_turn_deq;  // a frame of the turn committed
+  logic [TURNS-1:0] sva_turn_wd;  // a grant of the turn ended withdrawn
+  logic [TURN_W-1:0] sva_last_turn;
+  logic sva_last_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) first_deq_prev <= 1'b0;
-    else first_deq_prev <= first_deq && !finish;
-  end
-
-  always_comb begin
-    logic ok_prev;
-    logic found;
-    ok_prev = chain_sel;
-    found = 1'b0;
-    next_named = 1'b0;
-    for (int unsigned d = 1; d < SLOTS; d++) begin
-      logic [IDX_W-1:0] k;
-      logic ok;
-      k = IDX_W'(act + PTR_W'(d));
-      ok = (cont[k] || withdrawn[k]) ? ok_prev : own_ok[k];
-      ok_prev = ok;
-      if (!found && !(occupied[k] && (withdrawn[k] || aborted[k]
-          || (ready[k] && (stop[k] || !ne[k] || !ok))))) begin
-        found = 1'b1;
-        next_named = ready[k] && named[k];
+    if (!rst_n) begin
+      sva_turn_deq   <= '0;
+      sva_turn_wd    <= '0;
+      sva_last_turn  <= '0;
+      sva_last_valid <= 1'b0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        sva_last_turn  <= grant.turn;
+        sva_last_valid <= 1'b1;
+        if (!sva_last_valid || (grant.turn != sva_last_turn)) begin
+          sva_turn_deq[grant.turn] <= 1'b0;
+          sva_turn_wd[grant.turn]  <= 1'b0;
+        end
       end
+      if (commit) sva_turn_deq[turn[a]] <= 1'b1;
+      if (done_valid && (done.reason == GRANT_WITHDRAWN)) sva_turn_wd[done.turn] <= 1'b1;
     end
   end
 
-  assign read_lost = (a_named && a_ready && !rdq && !stop[a] && ne[a] && eff_ok)
-      || (act_held && a_end && !a_withdraw && next_named);
+  // A grant ended withdrawn belongs to a turn with no frame, the frame of this cycle
+  // included.
+  a_withdrawn_turn_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (act_held && a_end && (a_reason == GRANT_WITHDRAWN)) |-> !sva_turn_deq[turn[a]]);
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_withdraw_assert
+    a_withdrawn_slot_unsent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        withdraw_now[k] |-> !(sva_turn_deq[turn[k]] || (commit && (turn[a] == turn[k]))));
+  end
+
+  // No frame is committed for a turn after a withdrawn done of it
+  a_no_commit_after_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !sva_turn_wd[turn[a]]);
+
+  // The first frame of a turn against a withdraw naming the turn: in the same cycle
+  // (kept), one cycle before (the read is held back and the turn withdrawn) and one
+  // cycle after (kept).
+  logic first_deq;
+  logic [TURN_W-1:0] first_turn_prev;
+  logic first_deq_prev;
+  logic read_lost;
+
+  assign first_deq = commit && !turn_started[turn[a]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_deq_prev <= 1'b0;
+    else first_deq_prev <= first_deq;
+  end
+
+  always_ff @(posedge clk) first_turn_prev <= turn[a];
+
+  assign read_lost = (a_ready && held_back[a] && !rdq && !stop[a] && ne[a] && eff_ok)
+      || (act_held && a_end && !tgt_live && held_back[tgt_idx] && ready[tgt_idx]
+          && ne[tgt_idx]);
 
   c_withdraw_first_deq_same :
-  cover property (@(posedge clk) disable iff (!rst_n) first_deq && named[a]);
+  cover property (@(posedge clk) disable iff (!rst_n) first_deq && withdraw_turns[turn[a]]);
 
   c_withdraw_first_deq_before :
   cover property (@(posedge clk) disable iff (!rst_n) read_lost);
 
   c_withdraw_first_deq_after :
-  cover property (@(posedge clk) disable iff (!rst_n) first_deq_prev && named[a]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      first_deq_prev && withdraw_turns[first_turn_prev]);
 
   // Progress: a ready active grant that can send asks for its read in the same cycle.
   a_send_progress :

@@ -15,6 +15,7 @@ module hum_qm_grant_search
     input grant_end_e [SLOTS-1:0] stop_reason,
     input logic       [SLOTS-1:0] cont,
     input logic       [SLOTS-1:0] gone,          // withdrawn now or before
+    input logic       [SLOTS-1:0] hold,          // named now and not started, neither reads nor ends
     input logic       [SLOTS-1:0] aborted,
     input logic       [SLOTS-1:0] own_ok,
     input logic       [SLOTS-1:0] own_desc_zero,
@@ -55,8 +56,9 @@ module hum_qm_grant_search
         k = IDX_W'(act + PTR_W'(d));
         ok = (cont[k] || gone[k]) ? ok_prev : own_ok[k];
         ok_prev = ok;
-        dead = occupied[k] && (gone[k] || aborted[k] || (ready[k] && (stop[k] || !ne[k] || !ok)));
-        live = ready[k] && !gone[k] && !stop[k] && ne[k] && ok;
+        dead = occupied[k] && (gone[k]
+            || (!hold[k] && (aborted[k] || (ready[k] && (stop[k] || !ne[k] || !ok)))));
+        live = ready[k] && !gone[k] && !hold[k] && !stop[k] && ne[k] && ok;
         if (pass) begin
           if (dead) begin
             chain_end[x][d] = 1'b1;

@@ -77,6 +77,8 @@ class Grant:
         self.cycle = cycle
         self.frames = None  # from its done record
         self.deqs = 0
+        self.turn_id = None  # serial of its turn on the output
+        self.reason = None
 
 
 class QmEnv:
@@ -96,6 +98,12 @@ class QmEnv:
         self.withdraw_at = {}  # cycle: {output: turn mask}
         self.withdraw_log = [[] for _ in range(self.outputs)]  # (cycle, turn mask)
         self.turn_last = [0] * self.outputs  # turn of the last grant offered
+        self.turn_closed = [False] * self.outputs  # the last turn offered was named
+        # Turns as the queue manager sees them: a grant whose number differs from the
+        # previous grant's starts a new turn.
+        self.turn_taken = [None] * self.outputs  # (number, serial) of the last grant taken
+        self.turn_serial = 0
+        self.turn_by_id = {}  # serial: (output, number, grants, commit cycles)
         self.pause = [0] * self.outputs  # class bitmap per output
         self.func_stop = 0
 
@@ -328,6 +336,12 @@ class QmEnv:
                 assert len(self.grant_active[o]) < GRANT_DEPTH, f"too many grants on output {o}"
                 qid, credit, desc, cont, turn = self.grant_cur[o]
                 g = Grant(o, qid, credit, desc, cyc, cont, turn)
+                if self.turn_taken[o] is None or self.turn_taken[o][0] != turn:
+                    self.turn_serial += 1
+                    self.turn_taken[o] = (turn, self.turn_serial)
+                    self.turn_by_id[self.turn_serial] = (o, turn, [], [])
+                g.turn_id = self.turn_taken[o][1]
+                self.turn_by_id[g.turn_id][2].append(g)
                 self.grant_active[o].append(g)
                 self.grant_hist[o].append(g)
                 self.grant_cur[o] = None
@@ -350,7 +364,7 @@ class QmEnv:
             taken = 0
             if take_valid >> o & 1:
                 taken = (take_cells >> (o * NCELL_W)) & ((1 << NCELL_W) - 1)
-                self.takes[o].append(taken)
+                self.takes[o].append((taken, cyc))
             if self.pcie_return is None:
                 returned = self.pcie_pending[o]  # credit comes straight back
             else:
@@ -388,7 +402,7 @@ class QmEnv:
         lo, hi = self.slot_delay
         self.slot_returns[o].append(cyc + self.rng.randint(lo, hi))
         assert self.takes[o], f"output {o} dequeue without a PCIe take"
-        taken = self.takes[o].popleft()
+        taken, take_cycle = self.takes[o].popleft()
         assert taken == cells_of_len(entry.length), (
             f"output {o} took {taken} cells for a {entry.length}-byte frame")
         hist = self.grant_hist[o]
@@ -406,6 +420,7 @@ class QmEnv:
                 f"output {o} dequeued queue {qid} while grant of {h.qid} owes frames")
         assert g is not None, f"output {o} dequeued queue {qid} outside its grants"
         g.deqs += 1
+        self.turn_by_id[g.turn_id][3].append(take_cycle)
         if g.frames is not None:
             assert g.deqs <= g.frames, f"output {o} queue {qid} beyond its grant"
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
@@ -476,6 +491,7 @@ class QmEnv:
             self.stats["start_empty"] += 1
         self.commit_idx[qid] += frames
         g.frames = frames
+        g.reason = got
         hist = self.grant_hist[o]
         # A grant whose frames all left already is retired at once.
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
@@ -497,6 +513,10 @@ class QmEnv:
             self.turn_last[o] = pick[4]
             return tuple(pick)
         pick = pick if len(pick) == 4 else pick + (0,)
+        if self.turn_closed[o]:
+            # The last turn was named, so no grant of it follows.
+            pick = pick[:3] + (0,)
+            self.turn_closed[o] = False
         if not pick[3]:
             self.turn_last[o] = (self.turn_last[o] + 1) % TURNS
         return pick + (self.turn_last[o],)
@@ -505,6 +525,8 @@ class QmEnv:
         """Names the turns of MASK on output O in a withdraw at CYCLE."""
         named = self.withdraw_at.setdefault(cycle, {})
         named[o] = named.get(o, 0) | mask
+        if mask >> self.turn_last[o] & 1:
+            self.turn_closed[o] = True
 
     def flush_done(self, qid, cyc, more=0):
         assert self.flush_active is not None, "flush done without a flush"
@@ -554,6 +576,37 @@ class QmEnv:
         self.slot_hold = [False] * self.outputs
         await self.run(12)
         await self.check_idle()
+        self.check_withdraws()
+
+    def withdraw_decisions(self):
+        """(output, cycle, serial, kept) for every turn named by a withdraw. A named turn
+        is kept when a frame of it committed in or before the withdraw cycle."""
+        out = []
+        for o in range(self.outputs):
+            for c, mask in self.withdraw_log[o]:
+                for t in range(TURNS):
+                    if not mask >> t & 1:
+                        continue
+                    serials = [i for i, (to, tn, grants, _) in self.turn_by_id.items()
+                               if to == o and tn == t and grants[0].cycle < c]
+                    if not serials:
+                        continue
+                    serial = max(serials)
+                    commits = self.turn_by_id[serial][3]
+                    out.append((o, c, serial, any(x <= c for x in commits)))
+        return out
+
+    def check_withdraws(self):
+        """A withdraw takes back whole turns: a named turn with a frame committed by the
+        withdraw cycle keeps every grant, and one with none sends no frame afterwards."""
+        for o, c, serial, kept in self.withdraw_decisions():
+            _, t, grants, commits = self.turn_by_id[serial]
+            if kept:
+                cut = [g.qid for g in grants if g.reason == "WITHDRAWN"]
+                assert not cut, f"output {o} turn {t} named at {c} after a frame, withdrew {cut}"
+            else:
+                assert not commits, (
+                    f"output {o} turn {t} named at {c} with no frame sent, frames at {commits}")
 
     async def check_idle(self):
         """At rest, the flags, pd_avail and every credit agree with the model."""
@@ -594,5 +647,5 @@ def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3):
     return pick
 
 
-__all__ = ["QmEnv", "config_from_env", "standard_scheduler", "cells_of_len", "cocotb",
+__all__ = ["TURNS", "QmEnv", "config_from_env", "standard_scheduler", "cells_of_len", "cocotb",
            "PD_FIELDS", "pack", "unpack"]

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from qm_env import QmEnv, config_from_env, standard_scheduler
+from qm_env import TURNS, QmEnv, config_from_env, standard_scheduler
 
 
 def random_source(env, prob=1.0, queues=None, length=None):
@@ -568,6 +568,16 @@ async def hold_grants(env, out, plan):
     await env.run(6)
 
 
+def fresh_turns(env, out, *turns):
+    """TURNS moved together so that none repeats the number of the output's last grant,
+    which the queue manager would take as the same turn going on."""
+    last = env.turn_taken[out][0] if env.turn_taken[out] is not None else None
+    shift = 0
+    while last is not None and (last - shift) % TURNS in turns:
+        shift += 1
+    return [(t + shift) % TURNS for t in turns]
+
+
 def turn_grants(env, plan):
     """(output, qid, credit, desc, cont[, turn]) tuples as a directed plan."""
     todo = list(plan)
@@ -624,8 +634,9 @@ async def test_dead_grants(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_withdraw(dut):
-    """A withdraw ends every held grant of the named turns that has taken no frame, the
-    active one too, with no frame and in grant order, and leaves the other turns alone."""
+    """A withdraw ends every held grant of the named turns that have sent no frame, the
+    active one too, with no frame and in grant order, and leaves the other turns alone.
+    A named turn that has sent a frame keeps all of its grants."""
     env = QmEnv(dut, config_from_env(), seed=23)
     await env.start()
     out = 1
@@ -636,7 +647,7 @@ async def test_withdraw(dut):
     await preload(env, [(q, 64) for q in (qa0, qa1, qb0, qb1, qc0) for _ in range(2)])
     log, env.probe = commit_log(env)
     env.pcie[out] = 0
-    ta, tb, tc = 3, 9, 4
+    ta, tb, tc = fresh_turns(env, out, 3, 9, 4)
     env.scheduler = turn_grants(env, [
         (out, qa0, 4000, 50, 0, ta), (out, qa1, 0, 0, 1, ta),
         (out, qb0, 4000, 50, 0, tb), (out, qb1, 0, 0, 1, tb), (out, qc0, 4000, 50, 0, tc)])
@@ -652,9 +663,10 @@ async def test_withdraw(dut):
     assert got == [(ta, qa0, 0, "WITHDRAWN"), (ta, qa1, 0, "WITHDRAWN"), (tb, qb0, 2, "EMPTY"),
                    (tb, qb1, 2, "EMPTY"), (tc, qc0, 0, "WITHDRAWN")]
     assert sorted({q for _, _, q in log}) == [qb0, qb1]
-    # A turn that has sent a frame keeps its grant in service, and its later grants go.
+    # A turn that has sent a frame is kept whole: its grant in service and the grant
+    # behind it both go on.
     await preload(env, [(q, 64) for q in (qa0, qa1) for _ in range(3)])
-    held = env.queued(qa0)
+    held, held_b = env.queued(qa0), env.queued(qa1)
     env.pcie[out] = 0
     env.scheduler = turn_grants(env, [(out, qa0, 4000, 50, 0, ta), (out, qa1, 0, 0, 1, ta)])
     while env.stats["grants"] < 7:
@@ -668,7 +680,7 @@ async def test_withdraw(dut):
     env.pcie[out] = 4096
     await env.run(40)
     got = [(q, frames, reason) for _, o, q, frames, _, reason, _ in env.done_turns(out)]
-    assert got[-2:] == [(qa0, held, "EMPTY"), (qa1, 0, "WITHDRAWN")], f"{got[-2:]}"
+    assert got[-2:] == [(qa0, held, "EMPTY"), (qa1, held_b, "EMPTY")], f"{got[-2:]}"
     env.scheduler = standard_scheduler(env)
     await env.drain()
 
@@ -697,7 +709,7 @@ async def test_withdraw_at_commit(dut):
 
         env.probe = probe
         start = env.cycle
-        ta, tb, tc = 1, 2, 3
+        ta, tb, tc = fresh_turns(env, out, 1, 2, 3)
         env.scheduler = turn_grants(env, [
             (out, qa, 4000, 50, 0, ta), (out, qb, 4000, 50, 0, tb), (out, qc, 4000, 50, 0, tc)])
         w = start + offset
@@ -736,6 +748,73 @@ async def test_withdraw_at_commit(dut):
     dut._log.info("hand-over cases: %s", seen)
     assert seen["at_handover"] and seen["at_first_commit"] and seen["after_first_commit"], (
         f"hand-over cycle not hit: {seen}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_withdraw_whole_turn(dut):
+    """A turn of two class grants is named in each cycle from three before to three after
+    its first frame. The model keeps the turn when a frame of it committed in or before
+    the withdraw cycle, and then every grant of the turn sends its frames. Otherwise both
+    grants end withdrawn and the turn sends nothing. The next turn goes on either way."""
+    env = QmEnv(dut, config_from_env(), seed=32)
+    await env.start()
+    out = 1 % env.outputs
+    env.slot_delay = (1, 1)
+    fa, fb = owned_funcs(env, out)[:2]
+    qa, qc = queue_of(env, fa, 0), queue_of(env, fa, 1)
+    qb0, qb1 = queue_of(env, fb, 0), queue_of(env, fb, 1)
+    frames = {qa: 4, qb0: 2, qb1: 2, qc: 2}
+    seen = {}
+
+    async def one(offset):
+        await preload(env, [(q, 64) for q, n in frames.items() for _ in range(n)])
+        ta, tb, tc = fresh_turns(env, out, 5, 6, 7)
+        plan = [(out, qa, 4000, 50, 0, ta), (out, qb0, 4000, 50, 0, tb),
+                (out, qb1, 0, 0, 1, tb), (out, qc, 4000, 50, 0, tc)]
+        log, env.probe = commit_log(env)
+        env.scheduler = turn_grants(env, plan)
+        start = env.cycle
+        named = None
+        base = len(env.done_log)
+        for _ in range(60):
+            if offset is not None and env.cycle == start + ref + offset:
+                named = env.cycle
+                env.withdraw(named, out, 1 << tb)
+            await env.step()
+        ends = [(q, n, reason) for _, o, q, n, _, reason in env.done_log[base:] if o == out]
+        b_commits = [c for c, o, q in log if o == out and q in (qb0, qb1)]
+        env.probe = None
+        return start, named, ends, b_commits
+
+    # Reference run with no withdraw gives the cycle of the turn's first frame.
+    start, _, ends, b_commits = await one(None)
+    ref = min(b_commits) - start
+    assert ends == [(q, n, "EMPTY") for q, n in frames.items()], f"reference ends {ends}"
+    for offset in range(-3, 4):
+        start, named, ends, b_commits = await one(offset)
+        decision = [d for d in env.withdraw_decisions() if d[1] == named]
+        assert len(decision) == 1, f"withdraw at {named} named {decision}"
+        kept = decision[0][3]
+        # The model's decision: kept when the first frame committed by the withdraw cycle
+        first = min(b_commits) if b_commits else None
+        if first is not None:
+            assert first - start == ref, "the turn's first frame moved"
+        assert kept == (offset >= 0), f"offset {offset}: kept {kept}, first frame {first}"
+        if kept:
+            expect = [(q, n, "EMPTY") for q, n in frames.items()]
+            assert len(b_commits) == 4
+        else:
+            expect = [(qa, 4, "EMPTY"), (qb0, 0, "WITHDRAWN"), (qb1, 0, "WITHDRAWN"),
+                      (qc, 2, "EMPTY")]
+            assert not b_commits, f"withdrawn turn sent frames at {b_commits}"
+        dut._log.info("withdraw %+d cycles from the turn's first frame: %s", offset, ends)
+        assert ends == expect, f"offset {offset}: ends {ends}, model {expect}"
+        seen[offset] = "kept" if kept else "withdrawn"
+        # Drain the frames left by the withdrawn turn.
+        env.scheduler = standard_scheduler(env)
+        await env.drain()
+        env.scheduler = None
+    dut._log.info("decisions by offset: %s", seen)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

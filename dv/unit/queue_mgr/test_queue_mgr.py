@@ -17,7 +17,7 @@ SOURCES = ["hum_pkg.sv", "hum_ram_1rw.sv", "hum_ram_1r1w.sv", "hum_ffs.sv", "hum
 DIRECTED = ["test_random_traffic", "test_same_cycle_enqueue", "test_grant_ends",
             "test_pcie_wait", "test_slot_credits", "test_flush", "test_pd_exhaustion",
             "test_pcie_wide_credit", "test_nonempty_at_rest", "test_withdraw",
-            "test_withdraw_at_commit", "test_pause", "test_func_stop", "test_dead_grants",
+            "test_withdraw_at_commit", "test_withdraw_whole_turn", "test_pause", "test_func_stop", "test_dead_grants",
             "test_random_stops", "test_held_grant_flush", "test_flush_yield"]
 
 # name: (queues, free PDs, outputs, egress slots, classes, tests)
