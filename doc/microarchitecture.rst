@@ -318,27 +318,39 @@ Schedulers and queue manager
   One flop per queue.
 
 ``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
-  The grant engine holds eight grants per output, in grant order, and accepts a
-  grant whenever the next of its eight slots is free. A slot is held from the
-  grant's acceptance until its done has been sent. Held grants read their head
-  and tail while the active one streams, and when the active grant ends, the
-  first held grant behind it that can send takes the next PD read in the same
-  cycle. Grants between them that cannot send (empty queue, no credit or
-  descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
-  change at one frame per cycle. A queue is held by at most one grant, so a
-  grant of a queue that is already held waits for its predecessor to end. A
-  held grant that ``func_stop`` or a flush of its queue stops gives the queue
-  up in the next cycle and only waits for its turn to end with no frame
-  (``GRANT_ABORT``), so it no longer counts as a holder. Its done still comes
-  in grant order, so it can come after the FLR of its function has completed.
+  The grant engine holds eight grants per output, in grant order, in slots that
+  are freed when the grant ends. Results wait in a done FIFO of their own. The
+  engine accepts a grant while a slot is free and fewer than ``GRANTS`` grants
+  are outstanding (taken and not reported), where ``GRANTS`` is a parameter of
+  ``hum_queue_mgr`` (8 by default). A scheduler keeps at most ``GRANTS``
+  grants outstanding. Held grants read their head and tail while the active one
+  streams, and when the active grant ends, the first held grant behind it that
+  can send takes the next PD read in the same cycle. Grants between them that
+  cannot send (empty queue, no credit or descriptors, stopped or withdrawn) end
+  in that cycle with no frame, so queues change at one frame per cycle.
+
+  A queue is walked by one holder at a time. A grant of a queue that another
+  output or a flush holds waits for it. A grant of a queue that its own output
+  holds is taken and *follows* the newest grant of that queue, with no head
+  read. As that grant ends, the follower takes its PD pointer, tail and empty
+  flag, and when it ends on a frame with the follower right behind it, the
+  follower's first PD is read from that frame's next pointer in the same cycle.
+  Back-to-back turns of one queue therefore lose no cycle and never read a
+  stale head. A grant that ends before its head read is known passes nothing,
+  and its follower then reads the head itself. A held grant that ``func_stop``
+  or a flush of its queue stops gives the queue up in the next cycle, together
+  with every grant that follows it, and only waits for its turn to end with no
+  frame (``GRANT_ABORT``), so it no longer counts as a holder. Its done still
+  comes in grant order, so it can come after the FLR of its function has
+  completed.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
   and only while the output has a free slot. It then reports the bytes and
   frames taken and why it stopped. Dones come in grant order, one per grant and
   at most one per cycle. A done follows its grant's end by one cycle unless the
-  dones of earlier grants are still waiting, so several grants that end in one
-  cycle report in the cycles after.
+  dones of earlier grants are still waiting in the done FIFO, so several grants
+  that end in one cycle report in the cycles after.
 
   A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
   the credit and descriptor count that the previous grant of the output left at
@@ -1443,12 +1455,20 @@ commits at most one PD per cycle.
 Grant engine
 ~~~~~~~~~~~~
 
-Each engine keeps its eight grants in a ring of slots with three pointers: the
-oldest done not yet sent, the active grant and the next free slot. A grant is
-taken into a free slot and reads its head and tail (in the same cycle when no
-older grant waits for the port), so it is ready two cycles after it was taken.
-From then on its slot tracks the queue's tail through every enqueue, and so
-knows at all times whether the queue holds a frame.
+Each engine keeps its eight grants in a ring of slots with two pointers, the
+active grant and the next free slot. A grant is taken into a free slot and
+reads its head and tail (in the same cycle when no older grant waits for the
+port), so it is ready two cycles after it was taken. From then on its slot
+tracks the queue's tail through every enqueue, and so knows at all times
+whether the queue holds a frame. A follower keeps the slot of the grant it
+follows, and its state changes to ready, or to waiting for its own head read,
+in the cycle that grant ends.
+
+The grants that end in one cycle are the active one and those right behind it,
+so their results are written into the done FIFO at consecutive places in grant
+order, and the slots are free from the next cycle. The FIFO holds ``GRANTS``
+results, and a grant is taken only while the results already waiting and those
+of every held grant fit. The done port sends the oldest result each cycle.
 
 The output streams one PD read at a time. The read issued in cycle ``t``
 returns in ``t + 1``, where the frame is committed if the PCIe credit covers
@@ -1487,9 +1507,8 @@ end in that cycle.
   dead grant, when the successor search reaches it, and the active slot ends at
   once. The PD read of that cycle goes to the grant the search finds behind
   them.
-* The engine's results go out in grant order from the oldest slot, one per
-  cycle. The active grant's result goes straight to ``done`` when nothing older
-  waits.
+* The engine's results go out in grant order from the done FIFO, one per
+  cycle.
 * ``hum_qm_grant_search`` holds the successor search and the end reasons of the
   grants it skips. The rest of the slot ring, the PD read and the results stay in
   ``hum_qm_grant_engine``.

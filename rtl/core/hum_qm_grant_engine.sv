@@ -4,6 +4,7 @@ module hum_qm_grant_engine
 #(
     parameter qm_cfg_t QM = qm_cfg_rx(HUM_CFG_LARGE),
     parameter int unsigned SLOTS = 8,
+    parameter int unsigned GRANTS = 8,  // grants taken and not reported, a power of two
     parameter type grant_t = hum_pkg::qm_grant_t,
     parameter type done_t = hum_pkg::qm_grant_done_t,
     localparam int unsigned QID_W = $clog2(QM.queues),
@@ -65,6 +66,8 @@ module hum_qm_grant_engine
 );
 
   localparam int unsigned IDX_W = $clog2(SLOTS);
+  localparam int unsigned DONE_IDX_W = $clog2(GRANTS);
+  localparam int unsigned DONE_PTR_W = DONE_IDX_W + 1;
   localparam int unsigned PTR_W = IDX_W + 1;  // slot pointers carry a wrap bit
   localparam int unsigned SLOT_W = $clog2(QM.egress_frames + 1);
   localparam int unsigned CLASS_SHIFT = $clog2(QM.classes);
@@ -77,7 +80,7 @@ module hum_qm_grant_engine
     SLOT_WAIT,   // waits for the head and tail read
     SLOT_HEAD,   // head and tail return
     SLOT_READY,
-    SLOT_ENDED   // result waits for its turn on done
+    SLOT_FOLLOW  // waits for the grant ahead of it on the same queue to end
   } slot_state_e;
 
   // SLOTS
@@ -91,19 +94,16 @@ module hum_qm_grant_engine
   logic own_desc_zero[SLOTS];
   logic [PD_AW-1:0] ptr[SLOTS];  // next PD to read
   logic [PD_AW-1:0] tail[SLOTS];
+  logic [IDX_W-1:0] pred[SLOTS];  // grant ahead on the same queue, for a follower
   logic filled[SLOTS];  // a PD sits at ptr
   logic stop[SLOTS];
   grant_end_e stop_reason[SLOTS];
   logic withdrawn[SLOTS];
   logic aborted[SLOTS];  // stopped by func_stop or a flush, queue given up
-  logic [CREDIT_W-1:0] end_bytes[SLOTS];
-  logic [DESC_W-1:0] end_frames[SLOTS];
-  grant_end_e end_reason[SLOTS];
 
   // OUTPUT STATE
   logic [PTR_W-1:0] act;  // oldest grant not ended
   logic [PTR_W-1:0] wr;  // next slot to fill
-  logic [PTR_W-1:0] dn;  // oldest result not reported
   logic started;  // active grant has taken a frame
   logic signed [CREDIT_W-1:0] run_credit;  // left by the last grant to end or commit
   logic [DESC_W-1:0] run_desc;
@@ -195,9 +195,25 @@ module hum_qm_grant_engine
   logic accept;
   logic start_new;
 
-  // DONE
-  logic emit_ended;
-  logic emit_active;
+  // FOLLOWERS
+  logic acc_follow;
+  logic [IDX_W-1:0] acc_pred;
+  logic [SLOTS-1:0] end_at;  // by slot
+  logic [PD_AW-1:0] pass_ptr[SLOTS];
+  logic [SLOTS-1:0] pass_ne;
+  logic [SLOTS-1:0] follow_take;
+  logic follow_next;
+  logic follow_read;
+
+  // DONE FIFO
+  done_t done_fifo[GRANTS];
+  logic [DONE_PTR_W-1:0] done_rd;
+  logic [DONE_PTR_W-1:0] done_wr;
+  logic [DONE_PTR_W-1:0] done_count;
+  logic [PTR_W-1:0] held_count;
+  logic [SLOTS-1:0] end_vec;  // by ring distance, the active grant first
+  done_t end_rec[SLOTS];
+  logic [IDX_W:0] end_count;
 
   // PER-SLOT VIEW
   always_comb begin
@@ -206,9 +222,9 @@ module hum_qm_grant_engine
       ne[k]         = filled[k] || e1_hit[k];
       tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
       ready[k]      = (state[k] == SLOT_READY);
-      occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
+      occupied[k]   = (state[k] != SLOT_FREE);
       held_back[k]  = withdraw_turns[turn[k]] && !turn_started[turn[k]];
-      hold_valid[k] = occupied[k] && !aborted[k];
+      hold_valid[k] = occupied[k] && !aborted[k] && (state[k] != SLOT_FOLLOW);
       hold_qid[k]   = qid[k];
     end
   end
@@ -352,8 +368,45 @@ module hum_qm_grant_engine
   assign idle_read = a_live_idle;
   assign rd_req = init_done && slot_room
       && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
-  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
-  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read || follow_read);
+  assign rd_addr = (cont_read || follow_read) ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+
+  // FOLLOWERS
+  // A grant of a queue that an earlier grant of this output holds takes no head read.
+  // It follows the newest such grant and takes that grant's PD pointer, tail and
+  // empty flag as it ends, so a stale head is never read. A grant that ends before
+  // its head read is known passes nothing, and its follower then reads the head,
+  // which no grant ahead of it has moved. When the active grant ends on a frame with
+  // its follower right behind, the follower's first PD is read from that frame's next
+  // pointer in the same cycle, so back-to-back grants of one queue lose no cycle.
+  always_comb begin
+    acc_follow = 1'b0;
+    acc_pred   = '0;
+    for (int unsigned d = 0; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      if ((PTR_W'(d) < held_count) && !aborted[k] && (qid[k] == QID_W'(grant.qid))) begin
+        acc_follow = 1'b1;
+        acc_pred   = k;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      end_at[k] = end_vec[IDX_W'(IDX_W'(k) - act[IDX_W-1:0])];
+      pass_ptr[k] = ((IDX_W'(k) == a) && commit) ? rd_next : ptr[k];
+      pass_ne[k] = ((IDX_W'(k) == a) && commit) ? !empty_after : ne[k];
+    end
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      follow_take[k] = (state[k] == SLOT_FOLLOW) && end_at[pred[k]] && !end_at[k];
+    end
+  end
+
+  assign follow_next = (state[tgt_idx] == SLOT_FOLLOW) && (pred[tgt_idx] == a);
+  assign follow_read = finish && !empty_after && follow_next && !stop[tgt_idx]
+      && !held_back[tgt_idx] && !aborted[tgt_idx] && !withdrawn[tgt_idx]
+      && (cont[tgt_idx] ? ((tgt == act + 1'b1) && left_ok) : own_ok[tgt_idx]);
 
   assign commit_qid = qid[a];
   assign commit_addr = rdq_addr;
@@ -378,39 +431,59 @@ module hum_qm_grant_engine
     end
   end
 
-  assign grant_ready = init_done && (state[wr[IDX_W-1:0]] == SLOT_FREE) && !grant_held;
+  // Every grant held will push one result, so a grant is taken only while the done
+  // FIFO has room for the results of all of them.
+  assign held_count = wr - act;
+  assign grant_ready = init_done && (state[wr[IDX_W-1:0]] == SLOT_FREE) && !grant_held
+      && (32'(held_count) + 32'(done_count) < GRANTS);
   assign accept = grant_valid && grant_ready;
-  assign start_req = has_wait || accept;
+  assign start_req = has_wait || (accept && !acc_follow);
   assign start_qid = has_wait ? qid[wait_idx] : QID_W'(grant.qid);
   assign start_new = start_gnt && !has_wait;
 
-  // DONE
-  // Results leave in grant order, one per cycle. The active grant's result goes
-  // straight out when nothing older waits.
-  assign emit_ended = (dn != act);
-  assign emit_active = !emit_ended && act_held && a_end;
+  // DONE FIFO
+  // A grant's slot is freed when it ends, and its result waits here. The grants that
+  // end in one cycle are the active one and those right behind it, so their results
+  // go in at consecutive places in grant order.
+  always_comb begin
+    end_vec = '0;
+    end_vec[0] = act_held && a_end;
+    end_rec[0].turn = turn[a];
+    end_rec[0].qid = QUEUE_W'(qid[a]);
+    end_rec[0].bytes = cur_bytes + (commit ? CREDIT_W'(len) : '0);
+    end_rec[0].frames = cur_frames + DESC_W'(commit);
+    end_rec[0].reason = a_reason;
+    for (int unsigned d = 1; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      end_vec[d] = ended_now[d];
+      end_rec[d].turn = turn[k];
+      end_rec[d].qid = QUEUE_W'(qid[k]);
+      end_rec[d].bytes = '0;
+      end_rec[d].frames = '0;
+      end_rec[d].reason = chain_reason[k];
+    end
+    end_count = '0;
+    for (int unsigned d = 0; d < SLOTS; d++) end_count = end_count + (IDX_W + 1)'(end_vec[d]);
+  end
+
+  assign done_count = done_wr - done_rd;
+  assign done_valid = (done_count != '0);
+  assign done = done_fifo[done_rd[DONE_IDX_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid <= 1'b0;
+      done_rd <= '0;
+      done_wr <= '0;
     end else begin
-      done_valid <= emit_ended || emit_active;
+      done_wr <= done_wr + DONE_PTR_W'(end_count);
+      if (done_valid) done_rd <= done_rd + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit_ended) begin
-      done.turn   <= turn[dn[IDX_W-1:0]];
-      done.qid    <= QUEUE_W'(qid[dn[IDX_W-1:0]]);
-      done.bytes  <= end_bytes[dn[IDX_W-1:0]];
-      done.frames <= end_frames[dn[IDX_W-1:0]];
-      done.reason <= end_reason[dn[IDX_W-1:0]];
-    end else begin
-      done.turn   <= turn[a];
-      done.qid    <= QUEUE_W'(qid[a]);
-      done.bytes  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
-      done.frames <= cur_frames + DESC_W'(commit);
-      done.reason <= a_reason;
+    for (int unsigned d = 0; d < SLOTS; d++) begin
+      if (end_vec[d]) done_fifo[DONE_IDX_W'(done_wr+DONE_PTR_W'(d))] <= end_rec[d];
     end
   end
 
@@ -430,12 +503,19 @@ module hum_qm_grant_engine
         if (has_wait && start_gnt && (IDX_W'(k) == wait_idx)) state[k] <= SLOT_HEAD;
       end
       for (int unsigned d = 1; d < SLOTS; d++) begin
-        if (ended_now[d]) state[IDX_W'(act+PTR_W'(d))] <= SLOT_ENDED;
+        if (ended_now[d]) state[IDX_W'(act+PTR_W'(d))] <= SLOT_FREE;
       end
-      if (act_held && a_end) state[a] <= emit_active ? SLOT_FREE : SLOT_ENDED;
-      if (emit_ended) state[dn[IDX_W-1:0]] <= SLOT_FREE;
-      if (accept) begin
+      if (act_held && a_end) state[a] <= SLOT_FREE;
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (follow_take[k]) state[k] <= ready[pred[k]] ? SLOT_READY : SLOT_WAIT;
+      end
+      if (accept && acc_follow) begin
+        if (!end_at[acc_pred]) state[wr[IDX_W-1:0]] <= SLOT_FOLLOW;
+        else state[wr[IDX_W-1:0]] <= ready[acc_pred] ? SLOT_READY : SLOT_WAIT;
+      end else if (accept) begin
         state[wr[IDX_W-1:0]]     <= start_new ? SLOT_HEAD : SLOT_WAIT;
+      end
+      if (accept) begin
         withdrawn[wr[IDX_W-1:0]] <= 1'b0;
         aborted[wr[IDX_W-1:0]]   <= 1'b0;
       end
@@ -465,19 +545,18 @@ module hum_qm_grant_engine
       filled[a] <= !empty_after;
     end
 
-    for (int unsigned d = 1; d < SLOTS; d++) begin
-      logic [IDX_W-1:0] k;
-      k = IDX_W'(act + PTR_W'(d));
-      if (ended_now[d]) begin
-        end_bytes[k]  <= '0;
-        end_frames[k] <= '0;
-        end_reason[k] <= chain_reason[k];
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      if (follow_take[k] && ready[pred[k]]) begin
+        ptr[k]    <= pass_ptr[pred[k]];
+        tail[k]   <= tail_live[pred[k]];
+        filled[k] <= pass_ne[pred[k]];
       end
     end
-    if (act_held && a_end) begin
-      end_bytes[a]  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
-      end_frames[a] <= cur_frames + DESC_W'(commit);
-      end_reason[a] <= a_reason;
+    if (accept) pred[wr[IDX_W-1:0]] <= acc_pred;
+    if (accept && acc_follow && end_at[acc_pred] && ready[acc_pred]) begin
+      ptr[wr[IDX_W-1:0]]    <= pass_ptr[acc_pred];
+      tail[wr[IDX_W-1:0]]   <= tail_live[acc_pred];
+      filled[wr[IDX_W-1:0]] <= pass_ne[acc_pred];
     end
 
     if (accept) begin
@@ -496,7 +575,6 @@ module hum_qm_grant_engine
     if (!rst_n) begin
       act           <= '0;
       wr            <= '0;
-      dn            <= '0;
       started       <= 1'b0;
       run_credit    <= '0;
       run_desc      <= '0;
@@ -510,7 +588,6 @@ module hum_qm_grant_engine
       take_prev     <= '0;
     end else begin
       if (accept) wr <= wr + 1'b1;
-      if (emit_ended || emit_active) dn <= dn + 1'b1;
       rdq        <= rd_fire;
       slot_count <= slot_count - SLOT_W'(commit) + SLOT_W'(slot_free);
       take_prev  <= commit ? pcie_take_cells : '0;
@@ -584,10 +661,16 @@ module hum_qm_grant_engine
       grant
   )));
 
-  // Pointers keep their order: reported, ended, held
-  a_ring_order :
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) <= SLOTS);
+
+  // Every held grant finds room for its result
+  a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(PTR_W'(act - dn)) <= 32'(PTR_W'(wr - dn))) && (32'(PTR_W'(wr - dn)) <= SLOTS));
+      32'(held_count) + 32'(done_count) <= GRANTS);
+
+  a_done_power :
+  assert property (@(posedge clk) GRANTS == 2 ** DONE_IDX_W);
 
   logic [SLOTS-1:0] head_vec;
 
@@ -598,13 +681,27 @@ module hum_qm_grant_engine
   a_one_head :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_vec));
 
-  // Slots from the reported to the active pointer hold results only
+  // Slots outside the held part of the ring are free
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot_assert
-    a_ended_before_active :
+    a_free_outside :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (32'(IDX_W'(IDX_W'(k) - dn[IDX_W-1:0])) < 32'(PTR_W'(act - dn)))
-        |-> (state[k] == SLOT_ENDED));
+        (32'(IDX_W'(IDX_W'(k) - act[IDX_W-1:0])) >= 32'(held_count)) |-> (state[k] == SLOT_FREE));
   end
+
+  // A follower's grant ahead holds the same queue and is older
+  for (genvar k = 0; k < SLOTS; k++) begin : g_follow_assert
+    a_follow_pred :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state[k] == SLOT_FOLLOW) |-> (occupied[pred[k]] && (qid[pred[k]] == qid[k])
+        && (32'(IDX_W'(pred[k] - act[IDX_W-1:0])) < 32'(IDX_W'(IDX_W'(k) - act[IDX_W-1:0])))));
+  end
+
+  // The active grant never waits for a hand-over
+  a_active_not_following :
+  assert property (@(posedge clk) disable iff (!rst_n) act_held |-> (state[a] != SLOT_FOLLOW));
+
+  c_follow_read :
+  cover property (@(posedge clk) disable iff (!rst_n) follow_read && rd_fire);
 
   a_read_active :
   assert property (@(posedge clk) disable iff (!rst_n) rdq |-> (a_ready && ne[a]));

@@ -3,6 +3,9 @@ module hum_queue_mgr
   import hum_pkg::*;
 #(
     parameter qm_cfg_t QM = qm_cfg_rx(HUM_CFG_LARGE),
+    // Grants per output taken and not yet reported, a power of two from 8 up. The
+    // schedulers keep at most this many outstanding.
+    parameter int unsigned GRANTS = 8,
     parameter type enq_t = hum_pkg::qm_enq_t,
     parameter type grant_t = hum_pkg::qm_grant_t,
     parameter type done_t = hum_pkg::qm_grant_done_t,
@@ -188,8 +191,9 @@ module hum_queue_mgr
 
   // QUEUE EXCLUSION
   // A queue is walked by one holder at a time, so a grant or flush of a queue that is
-  // already held waits. Grants that meet on one queue in the same cycle go in output
-  // order. A requested flush goes first: new grants of its queue wait, and every
+  // already held elsewhere waits. A grant of a queue that its own output holds is
+  // taken and follows the holder in the engine. Grants that meet on one queue in the
+  // same cycle go in output order. A requested flush goes first: new grants of its queue wait, and every
   // grant of it gives the queue up in the next cycle, the active one at its frame
   // boundary and held ones with no frame. A stalled output therefore never holds up
   // a flush, even through a grant waiting behind its active one.
@@ -201,7 +205,7 @@ module hum_queue_mgr
           || (flush_valid && (QID_W'(flush_qid) == QID_W'(grant[o].qid)));
       for (int unsigned p = 0; p < OUTPUTS; p++) begin
         for (int unsigned k = 0; k < GRANT_SLOTS; k++) begin
-          if (hold_valid[p][k] && (hold_qid[p][k] == QID_W'(grant[o].qid))) held = 1'b1;
+          if ((p != o) && hold_valid[p][k] && (hold_qid[p][k] == QID_W'(grant[o].qid))) held = 1'b1;
           if (hold_valid[p][k] && (hold_qid[p][k] == QID_W'(flush_qid))) flush_held = 1'b1;
         end
         if ((p < o) && grant_valid[p] && (grant[p].qid == grant[o].qid)) held = 1'b1;
@@ -215,6 +219,7 @@ module hum_queue_mgr
     hum_qm_grant_engine #(
         .QM     (QM),
         .SLOTS  (GRANT_SLOTS),
+        .GRANTS (GRANTS),
         .grant_t(grant_t),
         .done_t (done_t)
     ) u_engine (

@@ -7,6 +7,7 @@ module hum_qm_tb
     parameter int unsigned OUTPUTS = 4,
     parameter int unsigned EGRESS = 8,
     parameter int unsigned CLASSES = 4,
+    parameter int unsigned GRANTS = 8,
     localparam int unsigned FUNCS = QUEUES / CLASSES,
     localparam qm_cfg_t QM = '{
         queues: QUEUES,
@@ -55,7 +56,8 @@ module hum_qm_tb
 );
 
   hum_queue_mgr #(
-      .QM(QM)
+      .QM    (QM),
+      .GRANTS(GRANTS)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -16,7 +16,6 @@ PD_BITS = sum(w for _, w in PD_FIELDS)
 TURN_W = 4
 TURNS = 1 << TURN_W
 GRANT_BITS = TURN_W + QUEUE_W + 16 + 16 + 1
-GRANT_DEPTH = 8  # grants an output holds, the active one first
 DONE_BITS = TURN_W + QUEUE_W + 16 + 16 + 3
 PCIE_W = 16
 NCELL_W = 7
@@ -51,6 +50,7 @@ def config_from_env():
         "egress": int(os.environ["HUM_QM_EGRESS"]),
         "classes": int(os.environ.get("HUM_QM_CLASSES", "4")),
         "tx": os.environ.get("HUM_QM_TX", "0") == "1",
+        "grants": int(os.environ.get("HUM_QM_GRANTS", "8")),
     }
 
 
@@ -79,6 +79,7 @@ class Grant:
         self.deqs = 0
         self.turn_id = None  # serial of its turn on the output
         self.reason = None
+        self.take_cycles = []  # commit cycle of each frame dequeued for it
 
 
 class QmEnv:
@@ -91,6 +92,7 @@ class QmEnv:
         self.egress = cfg["egress"]
         self.free_pds = cfg["free_pds"]
         self.classes = cfg["classes"]
+        self.grants = cfg["grants"]  # grants an output may have taken and not reported
         self.funcs = self.queues // self.classes
         self.cycle = 0
 
@@ -333,13 +335,13 @@ class QmEnv:
         grant_valid = int(dut.grant_valid.value)
         for o in range(self.outputs):
             if (grant_ready & grant_valid) >> o & 1:
-                assert len(self.grant_active[o]) < GRANT_DEPTH, f"too many grants on output {o}"
+                assert len(self.grant_active[o]) < self.grants, f"too many grants on output {o}"
                 qid, credit, desc, cont, turn = self.grant_cur[o]
                 g = Grant(o, qid, credit, desc, cyc, cont, turn)
                 if self.turn_taken[o] is None or self.turn_taken[o][0] != turn:
                     self.turn_serial += 1
                     self.turn_taken[o] = (turn, self.turn_serial)
-                    self.turn_by_id[self.turn_serial] = (o, turn, [], [])
+                    self.turn_by_id[self.turn_serial] = (o, turn, [])
                 g.turn_id = self.turn_taken[o][1]
                 self.turn_by_id[g.turn_id][2].append(g)
                 self.grant_active[o].append(g)
@@ -409,6 +411,8 @@ class QmEnv:
         assert hist, f"output {o} dequeue outside a grant"
         # Grants stream in order, and a later grant may stream before the dones of
         # the ones ahead are seen, but only once those have taken their last frame.
+        # A later grant of the same queue can follow before the earlier one's done, so
+        # such frames count for the earlier grant until its done moves the excess on.
         g = None
         for h in hist:
             if h.frames is not None and h.deqs == h.frames:
@@ -420,11 +424,30 @@ class QmEnv:
                 f"output {o} dequeued queue {qid} while grant of {h.qid} owes frames")
         assert g is not None, f"output {o} dequeued queue {qid} outside its grants"
         g.deqs += 1
-        self.turn_by_id[g.turn_id][3].append(take_cycle)
+        g.take_cycles.append(take_cycle)
         if g.frames is not None:
             assert g.deqs <= g.frames, f"output {o} queue {qid} beyond its grant"
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
             hist.popleft()
+
+    def pass_excess(self, o, g):
+        """Frames of a queue seen before the done of the grant they were counted for, and
+        beyond its frame count, belong to the next grant of that queue."""
+        excess = g.deqs - g.frames
+        if excess <= 0:
+            return
+        later = [h for h in self.grant_hist[o] if h.cycle > g.cycle and h.qid == g.qid
+                 and h is not g]
+        assert later, f"output {o} queue {g.qid}: {excess} frames beyond its grant"
+        nxt = later[0]
+        moved = g.take_cycles[-excess:]
+        g.take_cycles = g.take_cycles[:-excess]
+        g.deqs = g.frames
+        nxt.take_cycles = moved + nxt.take_cycles
+        nxt.deqs += excess
+        if nxt.frames is not None:
+            assert nxt.deqs <= nxt.frames or nxt.frames is None
+            self.pass_excess(o, nxt)
 
     def check_route(self, qid, idx, entry):
         out, discard = entry.expect
@@ -492,6 +515,7 @@ class QmEnv:
         self.commit_idx[qid] += frames
         g.frames = frames
         g.reason = got
+        self.pass_excess(o, g)
         hist = self.grant_hist[o]
         # A grant whose frames all left already is retired at once.
         while hist and hist[0].frames is not None and hist[0].deqs == hist[0].frames:
@@ -587,12 +611,12 @@ class QmEnv:
                 for t in range(TURNS):
                     if not mask >> t & 1:
                         continue
-                    serials = [i for i, (to, tn, grants, _) in self.turn_by_id.items()
+                    serials = [i for i, (to, tn, grants) in self.turn_by_id.items()
                                if to == o and tn == t and grants[0].cycle < c]
                     if not serials:
                         continue
                     serial = max(serials)
-                    commits = self.turn_by_id[serial][3]
+                    commits = [x for g in self.turn_by_id[serial][2] for x in g.take_cycles]
                     out.append((o, c, serial, any(x <= c for x in commits)))
         return out
 
@@ -600,7 +624,8 @@ class QmEnv:
         """A withdraw takes back whole turns: a named turn with a frame committed by the
         withdraw cycle keeps every grant, and one with none sends no frame afterwards."""
         for o, c, serial, kept in self.withdraw_decisions():
-            _, t, grants, commits = self.turn_by_id[serial]
+            _, t, grants = self.turn_by_id[serial]
+            commits = [x for g in grants for x in g.take_cycles]
             if kept:
                 cut = [g.qid for g in grants if g.reason == "WITHDRAWN"]
                 assert not cut, f"output {o} turn {t} named at {c} after a frame, withdrew {cut}"
@@ -629,12 +654,16 @@ class QmEnv:
         return enq / max(1, hi - lo)
 
 
-def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3):
-    """Grants a random non-empty queue of the output, the way a host scheduler would."""
+def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3, again=0.0):
+    """Grants a random non-empty queue of the output, the way a host scheduler would. A
+    queue that a grant of the same output holds is granted again with probability
+    AGAIN."""
 
     def pick(o):
         busy = {g.qid for a in env.grant_active for g in a}
         busy |= {g[0] for g in env.grant_cur if g is not None}
+        if again and env.rng.random() < again:
+            busy -= {g.qid for g in env.grant_active[o]}
         busy.add(env.flush_exclude)
         cands = [q for q in range(env.queues)
                  if env.owner(q) == o and env.queued(q) > 0 and q not in busy]

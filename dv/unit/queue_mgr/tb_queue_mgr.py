@@ -1,5 +1,7 @@
 """Queue manager tests. The pytest file picks which of them run on each build."""
 
+from collections import deque
+
 import cocotb
 
 from qm_env import TURNS, QmEnv, config_from_env, standard_scheduler
@@ -64,7 +66,7 @@ async def test_random_traffic(dut):
     await env.start()
     dut._log.info("init_done %d cycles after reset", env.init_cycles)
     env.enq_src = random_source(env, prob=0.7)
-    env.scheduler = standard_scheduler(env)
+    env.scheduler = standard_scheduler(env, again=0.2)
     env.deq_ready_prob = 0.8
     env.slot_delay = (1, 12)
     for phase in range(4):
@@ -467,15 +469,16 @@ async def test_turn_rate(dut):
 
     eng = dut.u_dut.g_out[out].u_engine
     ring = 2 * len(eng.state)
-    held = {"sum": 0, "full": 0, "refused": 0}
+    held = {"sum": 0, "full": 0, "refused": 0, "reported": 0}
 
     def probe():
         cause = qm_read_cause(dut.u_dut, out)
         if measuring[0]:
             cycles["n"] += 1
-            count = (int(eng.wr.value) - int(eng.dn.value)) % ring
+            count = (int(eng.wr.value) - int(eng.act.value)) % ring
             held["sum"] += count
             held["full"] += count == len(eng.state)
+            held["reported"] += int(eng.done_count.value)
             offered = int(dut.grant_valid.value) >> out & 1
             held["refused"] += offered and not int(dut.grant_ready.value) >> out & 1
             if int(dut.pcie_take_valid.value) & (1 << out):
@@ -501,8 +504,9 @@ async def test_turn_rate(dut):
     dut._log.info("turns over %d queues: %.4f frames per cycle, lost cycles %s, grant ends %s",
                   len(queues), rate, lost, ends)
     dut._log.info("grants held: %.2f on average, all %d slots held in %d cycles, "
-                  "a grant offered and not taken in %d cycles",
-                  held["sum"] / cycles["n"], len(eng.state), held["full"], held["refused"])
+                  "%.2f results waiting on average, a grant offered and not taken in %d cycles",
+                  held["sum"] / cycles["n"], len(eng.state), held["full"],
+                  held["reported"] / cycles["n"], held["refused"])
     env.scheduler = standard_scheduler(env)
     await env.drain()
     assert rate >= 0.8267, "one output below 0.8267 frames per cycle"
@@ -750,6 +754,144 @@ async def test_withdraw_at_commit(dut):
         f"hand-over cycle not hit: {seen}")
 
 
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_deep_queue_turns(dut):
+    """One function with one deep queue of 64-byte frames on one output, with turns of
+    128 to 2,048 bytes granted back to back while the queue is refilled at one frame
+    per cycle. Each later grant of the queue follows the one ahead of it. The model
+    checks FIFO order and every PD, and the frames per cycle over the window must reach
+    the line rate of 0.8267 (window: 3,000 cycles after 500)."""
+    env = QmEnv(dut, config_from_env(), seed=33)
+    await env.start()
+    out = 0
+    env.slot_delay = (1, 2)
+    q = owned(env, out)[0]
+    await preload(env, [(q, 64)] * 64)
+    env.enq_src = random_source(env, prob=1.0, queues=[q], length=64)
+
+    def pick(o):
+        if o != out:
+            return None
+        return (q, env.rng.choice((128, 256, 2048)), 64, 0)
+
+    env.scheduler = pick
+    deq = []
+
+    def probe():
+        if int(dut.pcie_take_valid.value) >> out & 1:
+            deq.append(env.cycle)
+
+    env.probe = probe
+    await env.run(500)
+    lo = env.cycle
+    await env.run(3000)
+    hi = env.cycle
+    rate = sum(1 for c in deq if lo <= c < hi) / (hi - lo)
+    ends = [d for d in env.done_log if d[1] == out and d[0] >= lo]
+    frames = sum(d[3] for d in ends)
+    dut._log.info("one deep queue, turns back to back: %.4f frames per cycle, %d grants, "
+                  "%.2f frames per grant", rate, len(ends), frames / max(1, len(ends)))
+    env.probe = None
+    env.scheduler = standard_scheduler(env, again=0.5)
+    await env.drain()
+    assert rate >= 0.8267, "one deep queue below 0.8267 frames per cycle"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_flush_waiting_grant(dut):
+    """Two grants of one queue wait for PCIe credit, the first with its PD read and the
+    second following it, behind nothing. A flush of the queue ends both with no frame
+    and takes every PD, the PD read by the first grant included, and once the credit
+    returns no frame of the queue leaves. New frames of the queue then go out in order."""
+    env = QmEnv(dut, config_from_env(), seed=34)
+    await env.start()
+    out = 2 % env.outputs
+    f = owned_funcs(env, out)[0]
+    q, other = queue_of(env, f, 0), queue_of(env, f, 1)
+    await preload(env, [(q, 64)] * 5 + [(other, 64)] * 2)
+    log, env.probe = commit_log(env)
+    await hold_grants(env, out, [(q, 4000, 50), (q, 4000, 50), (other, 4000, 50)])
+    eng = dut.u_dut.g_out[out].u_engine
+    assert int(eng.wait_known.value), "setup: the first grant has not read its PD"
+    env.flush_queue.append(q)
+    while not env.flush_done_log:
+        await env.step()
+        assert env.cycle < 2000, "the flush of a queue with waiting grants was not taken"
+    assert env.commit_idx[q] == 5, f"flush took {env.commit_idx[q]} of 5 PDs"
+    env.pcie[out] = 4096
+    await env.run(40)
+    got = [(qid, frames, reason) for _, o, qid, frames, _, reason in env.done_log if o == out]
+    dut._log.info("grant ends after the flush: %s", got)
+    assert got == [(q, 0, "ABORT"), (q, 0, "ABORT"), (other, 2, "EMPTY")], got
+    assert not [c for c, o, qid in log if qid == q], "a flushed queue sent a frame"
+    await preload(env, [(q, 64)] * 3)
+    env.scheduler = turn_grants(env, [(out, q, 4000, 50, 0), (out, q, 4000, 50, 0)])
+    await env.run(40)
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+    assert env.deq_idx[q] == 8 and env.stats["discard"] == 5
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_one_frame_grants(dut):
+    """One output takes grants of exactly one 64-byte frame each, over its queues, while
+    the queues are kept full and grants are offered every cycle. A cycle in which a
+    grant taken at least three cycles before still owes its frame and nothing commits
+    is a lost dequeue cycle. The count over the window must be zero (window: 4,000
+    cycles after 500)."""
+    env = QmEnv(dut, config_from_env(), seed=35)
+    await env.start()
+    out = 1 % env.outputs
+    env.slot_delay = (1, 1)
+    queues = owned(env, out)
+    env.enq_src = lambda: (env.rng.choice([x for x in queues if env.queued(x) < 4] or queues),
+                           env.random_pd(64))
+
+    def pick(o):
+        if o != out:
+            return None
+        busy = {g.qid for g in env.grant_active[o]}
+        cands = [x for x in queues if env.queued(x) > 1 and x not in busy]
+        if not cands:
+            return None
+        return (env.rng.choice(cands), 64, 1, 0)
+
+    env.scheduler = pick
+    lost = {"n": 0, "cycles": 0, "frames": 0}
+    measuring = [False]
+    taken = deque()  # cycles of grants taken in the last three cycles
+    due = [0]  # grants taken at least three cycles before
+    sent = [0]  # frames committed, the k-th belonging to the k-th grant
+
+    def probe():
+        if (int(dut.grant_valid.value) & int(dut.grant_ready.value)) >> out & 1:
+            taken.append(env.cycle)
+        while taken and taken[0] <= env.cycle - 3:
+            taken.popleft()
+            due[0] += 1
+        commit = int(dut.pcie_take_valid.value) >> out & 1
+        owed = due[0] > sent[0]
+        sent[0] += commit
+        if not measuring[0]:
+            return
+        lost["cycles"] += 1
+        lost["frames"] += commit
+        if owed and not commit:
+            lost["n"] += 1
+
+    env.probe = probe
+    await env.run(500)
+    measuring[0] = True
+    await env.run(4000)
+    measuring[0] = False
+    dut._log.info("one frame per grant: %d frames in %d cycles, %d cycles lost with a grant "
+                  "owing its frame", lost["frames"], lost["cycles"], lost["n"])
+    env.probe = None
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+    assert lost["n"] == 0, f"{lost['n']} dequeue cycles lost with a grant able to send"
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_withdraw_whole_turn(dut):
     """A turn of two class grants is named in each cycle from three before to three after
@@ -955,7 +1097,8 @@ async def test_random_stops(dut):
     env = QmEnv(dut, config_from_env(), seed=28)
     await env.start()
     env.enq_src = random_source(env, prob=0.8, length=64)
-    env.scheduler = standard_scheduler(env, credit=(64, 1024), desc=(1, 6), cont_share=0.6)
+    env.scheduler = standard_scheduler(env, credit=(64, 1024), desc=(1, 6), cont_share=0.6,
+                                       again=0.2)
     env.slot_delay = (1, 4)
     rng = env.rng
     # Each stop holds for a few tens of cycles, so queues keep moving.
