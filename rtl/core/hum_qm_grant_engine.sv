@@ -170,6 +170,10 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] stop_vec;
   grant_end_e [SLOTS-1:0] stop_reason_vec;
   logic [SLOTS-1:0] gone_vec;
+  logic [SLOTS-1:0] via_pred;  // follower seen through the grant ahead of it
+  logic [SLOTS-1:0] search_ready;
+  logic [SLOTS-1:0] search_ne;
+  logic [PD_AW-1:0] tgt_ptr;
   logic [SLOTS-1:0] hold_vec;
   logic [SLOTS-1:0] aborted_vec;
   logic [SLOTS-1:0] own_ok_vec;
@@ -319,6 +323,9 @@ module hum_qm_grant_engine
       stop_vec[k]          = stop[k];
       stop_reason_vec[k]   = stop_reason[k];
       gone_vec[k]          = withdrawn[k] || withdraw_now[k];
+      via_pred[k]          = (state[k] == SLOT_FOLLOW) && ((pred[k] != a) || !rdq);
+      search_ready[k]      = via_pred[k] ? ready[pred[k]] : ready[k];
+      search_ne[k]         = via_pred[k] ? ne[pred[k]] : ne[k];
       hold_vec[k]          = held_back[k];
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
@@ -334,8 +341,8 @@ module hum_qm_grant_engine
   ) u_search (
       .act          (act),
       .occupied     (occupied),
-      .ready        (ready),
-      .ne           (ne),
+      .ready        (search_ready),
+      .ne           (search_ne),
       .stop         (stop_vec),
       .stop_reason  (stop_reason_vec),
       .cont         (cont_vec),
@@ -369,7 +376,8 @@ module hum_qm_grant_engine
   assign rd_req = init_done && slot_room
       && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
   assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read || follow_read);
-  assign rd_addr = (cont_read || follow_read) ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+  assign tgt_ptr = via_pred[tgt_idx] ? ptr[pred[tgt_idx]] : ptr[tgt_idx];
+  assign rd_addr = (cont_read || follow_read) ? rd_next : (switch_read ? tgt_ptr : ptr[a]);
 
   // FOLLOWERS
   // A grant of a queue that an earlier grant of this output holds takes no head read.
@@ -378,7 +386,10 @@ module hum_qm_grant_engine
   // its head read is known passes nothing, and its follower then reads the head,
   // which no grant ahead of it has moved. When the active grant ends on a frame with
   // its follower right behind, the follower's first PD is read from that frame's next
-  // pointer in the same cycle, so back-to-back grants of one queue lose no cycle.
+  // pointer in the same cycle, so back-to-back grants of one queue lose no cycle. The
+  // successor search sees a follower through the grant it follows, because the search
+  // reaches a follower only past that grant's end. The one exception is an active
+  // grant with a PD read returning, whose end may commit a frame.
   always_comb begin
     acc_follow = 1'b0;
     acc_pred   = '0;
@@ -432,10 +443,10 @@ module hum_qm_grant_engine
   end
 
   // Every grant held will push one result, so a grant is taken only while the done
-  // FIFO has room for the results of all of them.
+  // FIFO has room for the results of all of them. The result sent now leaves room.
   assign held_count = wr - act;
   assign grant_ready = init_done && (state[wr[IDX_W-1:0]] == SLOT_FREE) && !grant_held
-      && (32'(held_count) + 32'(done_count) < GRANTS);
+      && (32'(held_count) + 32'(done_count) < GRANTS + 32'(done_valid));
   assign accept = grant_valid && grant_ready;
   assign start_req = has_wait || (accept && !acc_follow);
   assign start_qid = has_wait ? qid[wait_idx] : QID_W'(grant.qid);
