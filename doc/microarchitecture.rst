@@ -1603,16 +1603,34 @@ eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
 engine's eight slots filled and avoid class grants that cannot send, which it
 can tell from ``q_nonempty`` and from the dones of its turn.
 
-The eight-class case was measured again with the withdraw by turn in place, and
-its figures are unchanged: 0.7056 frames per cycle, 5,702 cycles lost to grant
-start and 185 with no grant held. In those 20,000 cycles 16,682 grants ended and
-14,112 frames left, 0.846 frames per grant. All eight slots were held in 3,318
-cycles, and in each of them the stand-in scheduler offered a grant that the
-engine could not take. Because every grant holds its slot until its done and
-dones leave in grant order, the rate is at most the frames per grant times the
-share of cycles that take a grant. Reaching 0.8267 with this stimulus needs a
-grant taken in at least 97.7 % of the cycles, against 83.4 % now. The engine
-still serves its grants in grant order, and the case stays a listed known issue.
+The eight-class case was measured again after the grant slots were freed at
+the end of the grant, with the results in the done FIFO. The figures did not
+move: 0.7056 frames per cycle, 5,702 cycles lost to grant start and 185 with
+no grant held, with ``GRANTS`` at 8 or 16. In the 3,318 cycles in which the
+offered grant was refused, all eight slots held grants that had not ended, so
+the done order was never what held a slot. The refusals come while the active
+grants stream, and they cost supply that the engine misses later, when 58 %
+of the grants end with no frame at one grant per cycle (0.846 frames per
+grant). With sixteen slots the case reaches 0.7931 with 16 grants
+outstanding and 0.8010 with 32. The done port, one result per cycle, is then
+the limit, with about eight results waiting on average. The case stays a listed
+known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test (window)
+     - Figure
+   * - ``test_deep_queue_turns``: one deep queue of one function, turns of 128
+       to 2,048 bytes back to back (3,000 cycles after 500)
+     - 1.0000 frames per cycle, against 0.7930 when a second grant of a held
+       queue had to wait for the first to end
+   * - ``test_one_frame_grants``: every grant sends exactly one frame (4,000
+       cycles after 500)
+     - 3,998 frames, no cycle lost while a grant taken three cycles before
+       still owed its frame
+   * - ``test_turn_rate``, four classes, 34 queues (20,000 cycles after 2,000)
+     - 0.9308 frames per cycle, 1,384 cycles lost to grant start
 
 Function-level reset unit
 -------------------------

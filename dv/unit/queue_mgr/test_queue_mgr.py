@@ -35,7 +35,8 @@ BUILDS = {
 
 
 # Listed known issue: with eight classes, short turns and many grants that send
-# nothing, one output takes 0.71 frames per cycle against 0.8267.
+# nothing, one output takes 0.71 frames per cycle against 0.8267. The offered grant is
+# refused while eight grants that have not ended are held.
 KNOWN = {
     "rx_large_turn": (2080, 32768, 4, 16, 8, ["test_turn_rate"]),
 }
