@@ -123,6 +123,7 @@ module hum_qm_grant_engine
   logic [TURN_W-1:0] last_turn;  // turn of the last grant taken
   logic last_turn_valid;
   logic [TURNS-1:0] withdraw_q;  // withdraw of the previous cycle
+  logic [SLOTS-1:0] slot_started;  // started bit of the slot's turn, kept per slot
 
   // PER-SLOT VIEW
   logic [SLOTS-1:0] e1_hit;
@@ -170,10 +171,6 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] stop_vec;
   grant_end_e [SLOTS-1:0] stop_reason_vec;
   logic [SLOTS-1:0] gone_vec;
-  logic [SLOTS-1:0] via_pred;  // follower seen through the grant ahead of it
-  logic [SLOTS-1:0] search_ready;
-  logic [SLOTS-1:0] search_ne;
-  logic [PD_AW-1:0] tgt_ptr;
   logic [SLOTS-1:0] hold_vec;
   logic [SLOTS-1:0] aborted_vec;
   logic [SLOTS-1:0] own_ok_vec;
@@ -206,6 +203,7 @@ module hum_qm_grant_engine
   logic [PD_AW-1:0] pass_ptr[SLOTS];
   logic [SLOTS-1:0] pass_ne;
   logic [SLOTS-1:0] follow_take;
+  logic [IDX_W-1:0] next_idx;
   logic follow_next;
   logic follow_read;
 
@@ -227,7 +225,7 @@ module hum_qm_grant_engine
       tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
       ready[k]      = (state[k] == SLOT_READY);
       occupied[k]   = (state[k] != SLOT_FREE);
-      held_back[k]  = withdraw_turns[turn[k]] && !turn_started[turn[k]];
+      held_back[k]  = withdraw_turns[turn[k]] && !slot_started[k];
       hold_valid[k] = occupied[k] && !aborted[k] && (state[k] != SLOT_FOLLOW);
       hold_qid[k]   = qid[k];
     end
@@ -255,7 +253,7 @@ module hum_qm_grant_engine
     for (int unsigned d = 1; d < SLOTS; d++) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      withdraw_now[k] = occupied[k] && withdraw_q[turn[k]] && !turn_started[turn[k]];
+      withdraw_now[k] = occupied[k] && withdraw_q[turn[k]] && !slot_started[k];
     end
   end
 
@@ -280,7 +278,7 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
-  assign a_withdraw = act_held && occupied[a] && withdraw_q[turn[a]] && !turn_started[turn[a]];
+  assign a_withdraw = act_held && occupied[a] && withdraw_q[turn[a]] && !slot_started[a];
   assign a_stop_end = !held_back[a] && ((a_ready && stop[a]) || (act_held && aborted[a]));
   assign a_dead = a_ready && !rdq && !started && !held_back[a] && !stop[a] && (!ne[a] || !eff_ok);
   assign a_live_idle = a_ready && !rdq && !stop[a] && !held_back[a] && !a_withdraw && ne[a]
@@ -323,9 +321,6 @@ module hum_qm_grant_engine
       stop_vec[k]          = stop[k];
       stop_reason_vec[k]   = stop_reason[k];
       gone_vec[k]          = withdrawn[k] || withdraw_now[k];
-      via_pred[k]          = (state[k] == SLOT_FOLLOW) && ((pred[k] != a) || !rdq);
-      search_ready[k]      = via_pred[k] ? ready[pred[k]] : ready[k];
-      search_ne[k]         = via_pred[k] ? ne[pred[k]] : ne[k];
       hold_vec[k]          = held_back[k];
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
@@ -341,8 +336,8 @@ module hum_qm_grant_engine
   ) u_search (
       .act          (act),
       .occupied     (occupied),
-      .ready        (search_ready),
-      .ne           (search_ne),
+      .ready        (ready),
+      .ne           (ne),
       .stop         (stop_vec),
       .stop_reason  (stop_reason_vec),
       .cont         (cont_vec),
@@ -376,8 +371,7 @@ module hum_qm_grant_engine
   assign rd_req = init_done && slot_room
       && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
   assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read || follow_read);
-  assign tgt_ptr = via_pred[tgt_idx] ? ptr[pred[tgt_idx]] : ptr[tgt_idx];
-  assign rd_addr = (cont_read || follow_read) ? rd_next : (switch_read ? tgt_ptr : ptr[a]);
+  assign rd_addr = (cont_read || follow_read) ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
 
   // FOLLOWERS
   // A grant of a queue that an earlier grant of this output holds takes no head read.
@@ -386,10 +380,8 @@ module hum_qm_grant_engine
   // its head read is known passes nothing, and its follower then reads the head,
   // which no grant ahead of it has moved. When the active grant ends on a frame with
   // its follower right behind, the follower's first PD is read from that frame's next
-  // pointer in the same cycle, so back-to-back grants of one queue lose no cycle. The
-  // successor search sees a follower through the grant it follows, because the search
-  // reaches a follower only past that grant's end. The one exception is an active
-  // grant with a PD read returning, whose end may commit a frame.
+  // pointer in the same cycle, so back-to-back grants of one queue lose no cycle.
+  // Elsewhere the successor search stops at a follower, which reads one cycle later.
   always_comb begin
     acc_follow = 1'b0;
     acc_pred   = '0;
@@ -414,10 +406,13 @@ module hum_qm_grant_engine
     end
   end
 
-  assign follow_next = (state[tgt_idx] == SLOT_FOLLOW) && (pred[tgt_idx] == a);
-  assign follow_read = finish && !empty_after && follow_next && !stop[tgt_idx]
-      && !held_back[tgt_idx] && !aborted[tgt_idx] && !withdrawn[tgt_idx]
-      && (cont[tgt_idx] ? ((tgt == act + 1'b1) && left_ok) : own_ok[tgt_idx]);
+  // The follower right behind the active grant is tested from registered state, apart
+  // from the successor search. It is the search's target whenever it can read.
+  assign next_idx = IDX_W'(act + 1'b1);
+  assign follow_next = (state[next_idx] == SLOT_FOLLOW) && (pred[next_idx] == a)
+      && !stop[next_idx] && !held_back[next_idx] && !aborted[next_idx] && !gone_vec[next_idx];
+  assign follow_read = finish && !empty_after && follow_next
+      && (cont[next_idx] ? left_ok : own_ok[next_idx]);
 
   assign commit_qid = qid[a];
   assign commit_addr = rdq_addr;
@@ -639,10 +634,16 @@ module hum_qm_grant_engine
 
   // TURN STATE
   // A turn number is reused only for a new turn, so its started bit clears when a
-  // grant of that number follows a grant of another.
+  // grant of that number follows a grant of another. Each slot keeps a copy of its
+  // turn's bit, which keeps the turn lookup off the successor search.
+  logic same_turn;
+
+  assign same_turn = last_turn_valid && (grant.turn == last_turn);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_started    <= '0;
+      slot_started    <= '0;
       last_turn       <= '0;
       last_turn_valid <= 1'b0;
       withdraw_q      <= '0;
@@ -651,9 +652,16 @@ module hum_qm_grant_engine
       if (accept) begin
         last_turn       <= grant.turn;
         last_turn_valid <= 1'b1;
-        if (!last_turn_valid || (grant.turn != last_turn)) turn_started[grant.turn] <= 1'b0;
+        if (!same_turn) turn_started[grant.turn] <= 1'b0;
       end
       if (commit) turn_started[turn[a]] <= 1'b1;
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (commit && (turn[k] == turn[a])) slot_started[k] <= 1'b1;
+      end
+      if (accept) begin
+        slot_started[wr[IDX_W-1:0]] <= same_turn
+            && (turn_started[grant.turn] || (commit && (turn[a] == grant.turn)));
+      end
     end
   end
 
@@ -751,6 +759,12 @@ module hum_qm_grant_engine
   a_withdrawn_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       (done_valid && (done.reason == GRANT_WITHDRAWN)) |-> ((done.frames == '0) && (done.bytes == '0)));
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_started_assert
+    a_slot_started_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        occupied[k] |-> (slot_started[k] == turn_started[turn[k]]));
+  end
 
   a_withdraw_unstarted :
   assert property (@(posedge clk) disable iff (!rst_n) a_withdraw |-> (!started && !commit));
