@@ -203,9 +203,6 @@ module hum_qm_grant_engine
   logic [PD_AW-1:0] pass_ptr[SLOTS];
   logic [SLOTS-1:0] pass_ne;
   logic [SLOTS-1:0] follow_take;
-  logic [IDX_W-1:0] next_idx;
-  logic follow_next;
-  logic follow_read;
 
   // DONE FIFO
   done_t done_fifo[GRANTS];
@@ -370,18 +367,18 @@ module hum_qm_grant_engine
   assign idle_read = a_live_idle;
   assign rd_req = init_done && slot_room
       && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
-  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read || follow_read);
-  assign rd_addr = (cont_read || follow_read) ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
+  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
 
   // FOLLOWERS
   // A grant of a queue that an earlier grant of this output holds takes no head read.
   // It follows the newest such grant and takes that grant's PD pointer, tail and
   // empty flag as it ends, so a stale head is never read. A grant that ends before
   // its head read is known passes nothing, and its follower then reads the head,
-  // which no grant ahead of it has moved. When the active grant ends on a frame with
-  // its follower right behind, the follower's first PD is read from that frame's next
-  // pointer in the same cycle, so back-to-back grants of one queue lose no cycle.
-  // Elsewhere the successor search stops at a follower, which reads one cycle later.
+  // which no grant ahead of it has moved. The successor search stops at a follower,
+  // which reads its first PD in the cycle after its grant ahead ends. Reading it in
+  // the same cycle from the last frame's next pointer put one more select on the PD
+  // read address, which is the engine's critical path.
   always_comb begin
     acc_follow = 1'b0;
     acc_pred   = '0;
@@ -406,13 +403,6 @@ module hum_qm_grant_engine
     end
   end
 
-  // The follower right behind the active grant is tested from registered state, apart
-  // from the successor search. It is the search's target whenever it can read.
-  assign next_idx = IDX_W'(act + 1'b1);
-  assign follow_next = (state[next_idx] == SLOT_FOLLOW) && (pred[next_idx] == a)
-      && !stop[next_idx] && !held_back[next_idx] && !aborted[next_idx] && !gone_vec[next_idx];
-  assign follow_read = finish && !empty_after && follow_next
-      && (cont[next_idx] ? left_ok : own_ok[next_idx]);
 
   assign commit_qid = qid[a];
   assign commit_addr = rdq_addr;
@@ -719,8 +709,8 @@ module hum_qm_grant_engine
   a_active_not_following :
   assert property (@(posedge clk) disable iff (!rst_n) act_held |-> (state[a] != SLOT_FOLLOW));
 
-  c_follow_read :
-  cover property (@(posedge clk) disable iff (!rst_n) follow_read && rd_fire);
+  c_follow_take :
+  cover property (@(posedge clk) disable iff (!rst_n) |follow_take);
 
   a_read_active :
   assert property (@(posedge clk) disable iff (!rst_n) rdq |-> (a_ready && ne[a]));
