@@ -333,11 +333,12 @@ Schedulers and queue manager
   output or a flush holds waits for it. A grant of a queue that its own output
   holds is taken and *follows* the newest grant of that queue, with no head
   read. As that grant ends, the follower takes its PD pointer, tail and empty
-  flag, and when it ends on a frame with the follower right behind it, the
-  follower's first PD is read from that frame's next pointer in the same cycle.
-  Back-to-back turns of one queue therefore lose no cycle and never read a
-  stale head. A grant that ends before its head read is known passes nothing,
-  and its follower then reads the head itself. A held grant that ``func_stop``
+  flag, and it reads its first PD in the next cycle. Back-to-back turns of one
+  queue therefore lose one cycle each and never read a stale head. Reading the
+  follower's first PD in the same cycle, from the last frame's next pointer,
+  lost no cycle but cost about 200 ps on the PD read address, which is the
+  engine's critical path. A grant that ends before its head read is known
+  passes nothing, and its follower then reads the head itself. A held grant that ``func_stop``
   or a flush of its queue stops gives the queue up in the next cycle, together
   with every grant that follows it, and only waits for its turn to end with no
   frame (``GRANT_ABORT``), so it no longer counts as a holder. Its done still
@@ -1623,8 +1624,9 @@ known issue.
      - Figure
    * - ``test_deep_queue_turns``: one deep queue of one function, turns of 128
        to 2,048 bytes back to back (3,000 cycles after 500)
-     - 1.0000 frames per cycle, against 0.7930 when a second grant of a held
-       queue had to wait for the first to end
+     - 0.9237 frames per cycle (229 grants, 12.1 frames each, one cycle lost
+       at each hand-over), against 0.7930 when a second grant of a held queue
+       had to wait for the first to end
    * - ``test_one_frame_grants``: every grant sends exactly one frame (4,000
        cycles after 500)
      - 3,998 frames, no cycle lost while a grant taken three cycles before
