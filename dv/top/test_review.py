@@ -61,8 +61,15 @@ RATE_SEED = int(os.environ.get("HUM_RATE_SEED", "1"))
 RATE_HOSTS = [0, 1 + (RATE_SEED - 1) % 3]
 
 
-@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=ONE_HOST_RATE)
-@pytest.mark.parametrize("host", RATE_HOSTS)
+# Host 1 reaches the line rate with its held copies levelling off. Hosts 2 and 3 have
+# not been measured since, so they stay listed with host 0.
+RATE_KNOWN = {0, 2, 3}
+
+
+@pytest.mark.parametrize("host", [
+    pytest.param(h, marks=pytest.mark.xfail(strict=True, raises=KnownIssue,
+                                            reason=ONE_HOST_RATE) if h in RATE_KNOWN else ())
+    for h in RATE_HOSTS])
 def test_review_egress_fifo(host):
     top("large", "review_egress_fifo", env={"HUM_RATE_HOST": str(host)}, suffix=f"_host{host}")
 
