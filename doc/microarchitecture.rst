@@ -974,7 +974,9 @@ own section gives the detail.
   turns. Each grant of a named turn whose bit is clear at the end of the
   withdraw cycle ends with reason ``GRANT_WITHDRAWN``, no bytes and no frames,
   and each grant of a named turn with a frame committed up to that point,
-  the withdraw cycle included, goes on as if the turn had not been named.
+  the withdraw cycle included, goes on as if the turn had not been named. A
+  grant that has already ended, its result still waiting in the done FIFO,
+  keeps the reason it ended with.
 
   The decision is taken in the cycle after the withdraw, from the started bits,
   which by then hold the frame committed in the withdraw cycle. In the withdraw
