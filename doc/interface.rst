@@ -1030,10 +1030,12 @@ bit gives the sign. Then:
 * a named turn that has issued no grant is refunded at once,
 * ``withdraw_turns`` carries the numbers of the named turns that have issued a
   grant, for one cycle (the withdraw cycle),
-* the grant engine ends every grant it still holds of a named turn with reason
-  ``GRANT_WITHDRAWN``, bytes 0 and frames 0, if no grant of that turn has
-  dequeued a frame before or in the withdraw cycle. A turn with such a frame is
-  kept whole, and every grant of it ends as usual. Dones come in grant order,
+* the grant engine takes back whole turns only. A named turn that has
+  dequeued a frame in or before the withdraw cycle is kept, a frame dequeued in
+  the withdraw cycle included, and each of its grants ends as usual. Each grant
+  of a named turn with no frame dequeued by then ends with reason
+  ``GRANT_WITHDRAWN``, bytes 0 and frames 0, and no frame of that turn is
+  dequeued afterwards. Dones stay in grant order,
 * a named turn issues no further grant until its dones decide it. A turn with
   a done other than ``GRANT_WITHDRAWN`` is kept. It goes on, and is charged
   and credited, exactly as a turn never named, so the withdraw clears no

@@ -339,27 +339,40 @@ Schedulers and queue manager
   One flop per queue.
 
 ``grant[o]`` (handshake, ``qm_grant_t``) and ``done[o]`` (pulse, ``qm_grant_done_t``)
-  The grant engine holds eight grants per output, in grant order, and accepts a
-  grant whenever the next of its eight slots is free. A slot is held from the
-  grant's acceptance until its done has been sent. Held grants read their head
-  and tail while the active one streams, and when the active grant ends, the
-  first held grant behind it that can send takes the next PD read in the same
-  cycle. Grants between them that cannot send (empty queue, no credit or
-  descriptors, stopped or withdrawn) end in that cycle with no frame, so queues
-  change at one frame per cycle. A queue is held by at most one grant, so a
-  grant of a queue that is already held waits for its predecessor to end. A
-  held grant that ``func_stop`` or a flush of its queue stops gives the queue
-  up in the next cycle and only waits for its turn to end with no frame
-  (``GRANT_ABORT``), so it no longer counts as a holder. Its done still comes
-  in grant order, so it can come after the FLR of its function has completed.
+  The grant engine holds eight grants per output, in grant order, in slots that
+  are freed when the grant ends. Results wait in a done FIFO of their own. The
+  engine accepts a grant while a slot is free and fewer than ``GRANTS`` grants
+  are outstanding (taken and not reported), where ``GRANTS`` is a parameter of
+  ``hum_queue_mgr`` (8 by default). A scheduler keeps at most ``GRANTS``
+  grants outstanding. Held grants read their head and tail while the active one
+  streams, and when the active grant ends, the first held grant behind it that
+  can send takes the next PD read in the same cycle. Grants between them that
+  cannot send (empty queue, no credit or descriptors, stopped or withdrawn) end
+  in that cycle with no frame, so queues change at one frame per cycle.
+
+  A queue is walked by one holder at a time. A grant of a queue that another
+  output or a flush holds waits for it. A grant of a queue that its own output
+  holds is taken and *follows* the newest grant of that queue, with no head
+  read. As that grant ends, the follower takes its PD pointer, tail and empty
+  flag, and it reads its first PD in the next cycle. Back-to-back turns of one
+  queue therefore lose one cycle each and never read a stale head. Reading the
+  follower's first PD in the same cycle, from the last frame's next pointer,
+  lost no cycle but cost about 200 ps on the PD read address, which is the
+  engine's critical path. A grant that ends before its head read is known
+  passes nothing, and its follower then reads the head itself. A held grant that ``func_stop``
+  or a flush of its queue stops gives the queue up in the next cycle, together
+  with every grant that follows it, and only waits for its turn to end with no
+  frame (``GRANT_ABORT``), so it no longer counts as a holder. Its done still
+  comes in grant order, so it can come after the FLR of its function has
+  completed.
 
   The active grant dequeues frames of its queue while the remaining credit is
   positive, the queue is not empty and fewer than ``desc`` frames were taken,
   and only while the output has a free slot. It then reports the bytes and
   frames taken and why it stopped. Dones come in grant order, one per grant and
   at most one per cycle. A done follows its grant's end by one cycle unless the
-  dones of earlier grants are still waiting, so several grants that end in one
-  cycle report in the cycles after.
+  dones of earlier grants are still waiting in the done FIFO, so several grants
+  that end in one cycle report in the cycles after.
 
   A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
   the credit and descriptor count that the previous grant of the output left at
@@ -1001,24 +1014,31 @@ own section gives the detail.
   turn of the grant it offers in the same cycle, nor issues a further grant of a
   named turn. A nonzero mask is one withdraw, one cycle long.
 
-  In the withdraw cycle the grant engine ends every grant it holds for ``o``
-  whose turn is named and that has committed no frame before that cycle, the
-  active grant included, with reason ``GRANT_WITHDRAWN``, no bytes and no
-  frames. A grant whose first frame commits in the withdraw cycle keeps that
-  frame and is kept, so the withdraw never holds back a commit. Grants of a
-  named turn behind a kept grant of the same turn are still withdrawn, since
-  they have taken no frame. Every other grant ends as usual. Dones come in
-  grant order, withdrawn or not, and a withdrawn grant passes no credit on, so
-  the grant after it sees the credit from before it. After its withdrawn done
-  no frame is committed for a grant.
+  The grant engine keeps a started bit per turn number, set when a frame of
+  the turn commits. A grant whose number differs from the grant taken before
+  it starts a new turn and clears its number's bit, so a new turn must take a
+  number other than that of the turn before it. A withdraw takes back whole
+  turns. Each grant of a named turn whose bit is clear at the end of the
+  withdraw cycle ends with reason ``GRANT_WITHDRAWN``, no bytes and no frames,
+  and each grant of a named turn with a frame committed up to that point,
+  the withdraw cycle included, goes on as if the turn had not been named. A
+  grant that has already ended, its result still waiting in the done FIFO,
+  keeps the reason it ended with.
 
-  The frame committed in cycle ``t`` was read in ``t - 1``. A grant named in
-  the cycle in which it would read its first frame, as the active grant or as
-  the grant the read moves to when the active one ends, is withdrawn, and the
-  read goes to the next grant that can send. The three cases (withdraw in the
-  cycle of the first frame, one cycle before it and one cycle after it) are
-  the cover properties ``c_withdraw_first_deq_same``, ``_before`` and
-  ``_after`` of the grant engine.
+  The decision is taken in the cycle after the withdraw, from the started bits,
+  which by then hold the frame committed in the withdraw cycle. In the withdraw
+  cycle itself a grant of a named turn whose bit is clear neither reads a PD
+  nor ends, so no frame of a withdrawn turn commits after the withdraw cycle.
+  The frame committed in cycle ``t`` was read in ``t - 1``, so a withdraw in
+  the cycle of a turn's first read withdraws the turn, and one in the cycle of
+  its first commit keeps it. A kept turn whose read was held back loses that
+  cycle. Dones come in grant order, withdrawn or not, and a withdrawn grant
+  passes no credit on, so the grant after it sees the credit from before it.
+  The three cases (withdraw in the cycle of the turn's first commit, one cycle
+  before it and one cycle after it) are the cover properties
+  ``c_withdraw_first_deq_same``, ``_before`` and ``_after`` of the grant
+  engine, and the unit test ``test_withdraw_whole_turn`` checks each against
+  the testbench model.
 
 ``pause[o][c]`` (queue manager input, level)
   Received PFC on the transmit side, tied low on the receive side. No frame of a
@@ -1529,12 +1549,20 @@ commits at most one PD per cycle.
 Grant engine
 ~~~~~~~~~~~~
 
-Each engine keeps its eight grants in a ring of slots with three pointers: the
-oldest done not yet sent, the active grant and the next free slot. A grant is
-taken into a free slot and reads its head and tail (in the same cycle when no
-older grant waits for the port), so it is ready two cycles after it was taken.
-From then on its slot tracks the queue's tail through every enqueue, and so
-knows at all times whether the queue holds a frame.
+Each engine keeps its eight grants in a ring of slots with two pointers, the
+active grant and the next free slot. A grant is taken into a free slot and
+reads its head and tail (in the same cycle when no older grant waits for the
+port), so it is ready two cycles after it was taken. From then on its slot
+tracks the queue's tail through every enqueue, and so knows at all times
+whether the queue holds a frame. A follower keeps the slot of the grant it
+follows, and its state changes to ready, or to waiting for its own head read,
+in the cycle that grant ends.
+
+The grants that end in one cycle are the active one and those right behind it,
+so their results are written into the done FIFO at consecutive places in grant
+order, and the slots are free from the next cycle. The FIFO holds ``GRANTS``
+results, and a grant is taken only while the results already waiting and those
+of every held grant fit. The done port sends the oldest result each cycle.
 
 The output streams one PD read at a time. The read issued in cycle ``t``
 returns in ``t + 1``, where the frame is committed if the PCIe credit covers
@@ -1565,15 +1593,16 @@ end in that cycle.
   a grant of a function in FLR, waiting behind a grant that waits for a
   stalled host's PCIe credit or slots, kept its queue for as long as the host
   stalled, and the flush of that queue was never taken.
-* Each slot keeps the turn of its grant. A withdraw compares the named mask
-  against every slot's turn. A named slot behind the active one is marked
-  withdrawn and ends, like a dead grant, when the successor search reaches it.
-  The active slot ends at once when it is named, has committed no frame and
-  commits none in that cycle. Its pending PD read, if any, is dropped, and the
-  PD read of that cycle goes to the grant the search finds behind it.
-* The engine's results go out in grant order from the oldest slot, one per
-  cycle. The active grant's result goes straight to ``done`` when nothing older
-  waits.
+* Each slot keeps the turn of its grant. In the withdraw cycle a slot of a
+  named turn that has not started is held back: the successor search stops at
+  it and it issues no PD read. In the next cycle the registered mask is
+  compared against every slot's turn and the started bits. A named slot of a
+  turn not started behind the active one is marked withdrawn and ends, like a
+  dead grant, when the successor search reaches it, and the active slot ends at
+  once. The PD read of that cycle goes to the grant the search finds behind
+  them.
+* The engine's results go out in grant order from the done FIFO, one per
+  cycle.
 * ``hum_qm_grant_search`` holds the successor search and the end reasons of the
   grants it skips. The rest of the slot ring, the PD read and the results stay in
   ``hum_qm_grant_engine``.
@@ -1668,16 +1697,35 @@ eight slots and 0.80 with sixteen. The host scheduler must therefore keep the
 engine's eight slots filled and avoid class grants that cannot send, which it
 can tell from ``q_nonempty`` and from the dones of its turn.
 
-The eight-class case was measured again with the withdraw by turn in place, and
-its figures are unchanged: 0.7056 frames per cycle, 5,702 cycles lost to grant
-start and 185 with no grant held. In those 20,000 cycles 16,682 grants ended and
-14,112 frames left, 0.846 frames per grant. All eight slots were held in 3,318
-cycles, and in each of them the stand-in scheduler offered a grant that the
-engine could not take. Because every grant holds its slot until its done and
-dones leave in grant order, the rate is at most the frames per grant times the
-share of cycles that take a grant. Reaching 0.8267 with this stimulus needs a
-grant taken in at least 97.7 % of the cycles, against 83.4 % now. The engine
-still serves its grants in grant order, and the case stays a listed known issue.
+The eight-class case was measured again after the grant slots were freed at
+the end of the grant, with the results in the done FIFO. The figures did not
+move: 0.7056 frames per cycle, 5,702 cycles lost to grant start and 185 with
+no grant held, with ``GRANTS`` at 8 or 16. In the 3,318 cycles in which the
+offered grant was refused, all eight slots held grants that had not ended, so
+the done order was never what held a slot. The refusals come while the active
+grants stream, and they cost supply that the engine misses later, when 58 %
+of the grants end with no frame at one grant per cycle (0.846 frames per
+grant). With sixteen slots the case reaches 0.7931 with 16 grants
+outstanding and 0.8010 with 32. The done port, one result per cycle, is then
+the limit, with about eight results waiting on average. The case stays a listed
+known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test (window)
+     - Figure
+   * - ``test_deep_queue_turns``: one deep queue of one function, turns of 128
+       to 2,048 bytes back to back (3,000 cycles after 500)
+     - 0.9237 frames per cycle (229 grants, 12.1 frames each, one cycle lost
+       at each hand-over), against 0.7930 when a second grant of a held queue
+       had to wait for the first to end
+   * - ``test_one_frame_grants``: every grant sends exactly one frame (4,000
+       cycles after 500)
+     - 3,998 frames, no cycle lost while a grant taken three cycles before
+       still owed its frame
+   * - ``test_turn_rate``, four classes, 34 queues (20,000 cycles after 2,000)
+     - 0.9308 frames per cycle, 1,384 cycles lost to grant start
 
 Function-level reset unit
 -------------------------

@@ -4,6 +4,7 @@ module hum_qm_grant_engine
 #(
     parameter qm_cfg_t QM = qm_cfg_rx(HUM_CFG_LARGE),
     parameter int unsigned SLOTS = 8,
+    parameter int unsigned GRANTS = 8,  // grants taken and not reported, a power of two
     parameter type grant_t = hum_pkg::qm_grant_t,
     parameter type done_t = hum_pkg::qm_grant_done_t,
     localparam int unsigned QID_W = $clog2(QM.queues),
@@ -65,6 +66,8 @@ module hum_qm_grant_engine
 );
 
   localparam int unsigned IDX_W = $clog2(SLOTS);
+  localparam int unsigned DONE_IDX_W = $clog2(GRANTS);
+  localparam int unsigned DONE_PTR_W = DONE_IDX_W + 1;
   localparam int unsigned PTR_W = IDX_W + 1;  // slot pointers carry a wrap bit
   localparam int unsigned SLOT_W = $clog2(QM.egress_frames + 1);
   localparam int unsigned CLASS_SHIFT = $clog2(QM.classes);
@@ -77,7 +80,7 @@ module hum_qm_grant_engine
     SLOT_WAIT,   // waits for the head and tail read
     SLOT_HEAD,   // head and tail return
     SLOT_READY,
-    SLOT_ENDED   // result waits for its turn on done
+    SLOT_FOLLOW  // waits for the grant ahead of it on the same queue to end
   } slot_state_e;
 
   // SLOTS
@@ -91,19 +94,16 @@ module hum_qm_grant_engine
   logic own_desc_zero[SLOTS];
   logic [PD_AW-1:0] ptr[SLOTS];  // next PD to read
   logic [PD_AW-1:0] tail[SLOTS];
+  logic [IDX_W-1:0] pred[SLOTS];  // grant ahead on the same queue, for a follower
   logic filled[SLOTS];  // a PD sits at ptr
   logic stop[SLOTS];
   grant_end_e stop_reason[SLOTS];
   logic withdrawn[SLOTS];
   logic aborted[SLOTS];  // stopped by func_stop or a flush, queue given up
-  logic [CREDIT_W-1:0] end_bytes[SLOTS];
-  logic [DESC_W-1:0] end_frames[SLOTS];
-  grant_end_e end_reason[SLOTS];
 
   // OUTPUT STATE
   logic [PTR_W-1:0] act;  // oldest grant not ended
   logic [PTR_W-1:0] wr;  // next slot to fill
-  logic [PTR_W-1:0] dn;  // oldest result not reported
   logic started;  // active grant has taken a frame
   logic signed [CREDIT_W-1:0] run_credit;  // left by the last grant to end or commit
   logic [DESC_W-1:0] run_desc;
@@ -118,13 +118,20 @@ module hum_qm_grant_engine
   logic [SLOT_W-1:0] slot_count;
   logic [NCELL_W-1:0] take_prev;  // cells taken in the previous cycle
 
+  // TURNS
+  logic [TURNS-1:0] turn_started;  // a frame of the turn has been committed
+  logic [TURN_W-1:0] last_turn;  // turn of the last grant taken
+  logic last_turn_valid;
+  logic [TURNS-1:0] withdraw_q;  // withdraw of the previous cycle
+  logic [SLOTS-1:0] slot_started;  // started bit of the slot's turn, kept per slot
+
   // PER-SLOT VIEW
   logic [SLOTS-1:0] e1_hit;
   logic [SLOTS-1:0] ne;
   logic [PD_AW-1:0] tail_live[SLOTS];
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
-  logic [SLOTS-1:0] named;  // turn named by the withdraw of this cycle
+  logic [SLOTS-1:0] held_back;  // turn named now and not started
   logic [SLOTS-1:0] withdraw_now;
   logic [SLOTS-1:0] abort_hit;
 
@@ -144,7 +151,6 @@ module hum_qm_grant_engine
   logic a_live_idle;
   logic a_stop_end;
   logic a_dead;
-  logic a_named;  // active grant named with no frame taken
   logic a_withdraw;
 
   // COMMIT
@@ -165,6 +171,7 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] stop_vec;
   grant_end_e [SLOTS-1:0] stop_reason_vec;
   logic [SLOTS-1:0] gone_vec;
+  logic [SLOTS-1:0] hold_vec;
   logic [SLOTS-1:0] aborted_vec;
   logic [SLOTS-1:0] own_ok_vec;
   logic [SLOTS-1:0] own_desc_zero_vec;
@@ -189,9 +196,23 @@ module hum_qm_grant_engine
   logic accept;
   logic start_new;
 
-  // DONE
-  logic emit_ended;
-  logic emit_active;
+  // FOLLOWERS
+  logic acc_follow;
+  logic [IDX_W-1:0] acc_pred;
+  logic [SLOTS-1:0] end_at;  // by slot
+  logic [PD_AW-1:0] pass_ptr[SLOTS];
+  logic [SLOTS-1:0] pass_ne;
+  logic [SLOTS-1:0] follow_take;
+
+  // DONE FIFO
+  done_t done_fifo[GRANTS];
+  logic [DONE_PTR_W-1:0] done_rd;
+  logic [DONE_PTR_W-1:0] done_wr;
+  logic [DONE_PTR_W-1:0] done_count;
+  logic [PTR_W-1:0] held_count;
+  logic [SLOTS-1:0] end_vec;  // by ring distance, the active grant first
+  done_t end_rec[SLOTS];
+  logic [IDX_W:0] end_count;
 
   // PER-SLOT VIEW
   always_comb begin
@@ -200,9 +221,9 @@ module hum_qm_grant_engine
       ne[k]         = filled[k] || e1_hit[k];
       tail_live[k]  = e1_hit[k] ? e1_dummy : tail[k];
       ready[k]      = (state[k] == SLOT_READY);
-      occupied[k]   = (state[k] == SLOT_WAIT) || (state[k] == SLOT_HEAD) || ready[k];
-      named[k]      = withdraw_turns[turn[k]];
-      hold_valid[k] = occupied[k] && !aborted[k];
+      occupied[k]   = (state[k] != SLOT_FREE);
+      held_back[k]  = withdraw_turns[turn[k]] && !slot_started[k];
+      hold_valid[k] = occupied[k] && !aborted[k] && (state[k] != SLOT_FOLLOW);
       hold_qid[k]   = qid[k];
     end
   end
@@ -220,14 +241,16 @@ module hum_qm_grant_engine
   end
 
   // WITHDRAW
-  // Grants behind the active one have taken no frame, so a named turn takes them all.
-  // The active grant goes only while it has taken none and commits none in this cycle.
+  // A withdraw takes whole turns. It is decided in the cycle after the naming, from
+  // the started bits, which by then hold the frames committed in the naming cycle. In
+  // the naming cycle a grant of a named turn not yet started reads no PD and does not
+  // end, so no frame of a turn that is withdrawn commits after the naming cycle.
   always_comb begin
     withdraw_now = '0;
     for (int unsigned d = 1; d < SLOTS; d++) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      withdraw_now[k] = occupied[k] && named[k];
+      withdraw_now[k] = occupied[k] && withdraw_q[turn[k]] && !slot_started[k];
     end
   end
 
@@ -252,11 +275,11 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
-  assign a_named = act_held && occupied[a] && named[a] && !started;
-  assign a_stop_end = (a_ready && stop[a]) || (act_held && aborted[a]);
-  assign a_dead = a_ready && !rdq && !started && !stop[a] && (!ne[a] || !eff_ok);
-  assign a_live_idle = a_ready && !rdq && !stop[a] && !a_named && ne[a] && eff_ok
-      && (!wait_known || fits_wait);
+  assign a_withdraw = act_held && occupied[a] && withdraw_q[turn[a]] && !slot_started[a];
+  assign a_stop_end = !held_back[a] && ((a_ready && stop[a]) || (act_held && aborted[a]));
+  assign a_dead = a_ready && !rdq && !started && !held_back[a] && !stop[a] && (!ne[a] || !eff_ok);
+  assign a_live_idle = a_ready && !rdq && !stop[a] && !held_back[a] && !a_withdraw && ne[a]
+      && eff_ok && (!wait_known || fits_wait);
 
   // COMMIT
   // Reads are issued only against a free output slot, so a returning PD waits only
@@ -269,7 +292,6 @@ module hum_qm_grant_engine
   assign empty_after = (rd_next == tail_live[a]);
   assign commit = rdq && !stop[a] && fits;
   assign finish = commit && (empty_after || !left_ok);
-  assign a_withdraw = a_named && !commit;
   assign a_end = finish || a_stop_end || a_dead || a_withdraw;
   assign credit_left = eff_credit - $signed({2'b00, len});
   assign desc_left = eff_desc - 1'b1;
@@ -296,6 +318,7 @@ module hum_qm_grant_engine
       stop_vec[k]          = stop[k];
       stop_reason_vec[k]   = stop_reason[k];
       gone_vec[k]          = withdrawn[k] || withdraw_now[k];
+      hold_vec[k]          = held_back[k];
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
       own_desc_zero_vec[k] = own_desc_zero[k];
@@ -316,6 +339,7 @@ module hum_qm_grant_engine
       .stop_reason  (stop_reason_vec),
       .cont         (cont_vec),
       .gone         (gone_vec),
+      .hold         (hold_vec),
       .aborted      (aborted_vec),
       .own_ok       (own_ok_vec),
       .own_desc_zero(own_desc_zero_vec),
@@ -346,6 +370,40 @@ module hum_qm_grant_engine
   assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
   assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
 
+  // FOLLOWERS
+  // A grant of a queue that an earlier grant of this output holds takes no head read.
+  // It follows the newest such grant and takes that grant's PD pointer, tail and
+  // empty flag as it ends, so a stale head is never read. A grant that ends before
+  // its head read is known passes nothing, and its follower then reads the head,
+  // which no grant ahead of it has moved. The successor search stops at a follower,
+  // which reads its first PD in the cycle after its grant ahead ends. Reading it in
+  // the same cycle from the last frame's next pointer put one more select on the PD
+  // read address, which is the engine's critical path.
+  always_comb begin
+    acc_follow = 1'b0;
+    acc_pred   = '0;
+    for (int unsigned d = 0; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      if ((PTR_W'(d) < held_count) && !aborted[k] && (qid[k] == QID_W'(grant.qid))) begin
+        acc_follow = 1'b1;
+        acc_pred   = k;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      end_at[k] = end_vec[IDX_W'(IDX_W'(k) - act[IDX_W-1:0])];
+      pass_ptr[k] = ((IDX_W'(k) == a) && commit) ? rd_next : ptr[k];
+      pass_ne[k] = ((IDX_W'(k) == a) && commit) ? !empty_after : ne[k];
+    end
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      follow_take[k] = (state[k] == SLOT_FOLLOW) && end_at[pred[k]] && !end_at[k];
+    end
+  end
+
+
   assign commit_qid = qid[a];
   assign commit_addr = rdq_addr;
   assign commit_empties = commit && empty_after;
@@ -362,46 +420,66 @@ module hum_qm_grant_engine
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
       if ((state[k] == SLOT_WAIT) && !withdrawn[k] && !withdraw_now[k] && !aborted[k]
-          && !((d == 0) && a_named)) begin
+          && !((d == 0) && a_withdraw)) begin
         has_wait = 1'b1;
         wait_idx = k;
       end
     end
   end
 
-  assign grant_ready = init_done && (state[wr[IDX_W-1:0]] == SLOT_FREE) && !grant_held;
+  // Every grant held will push one result, so a grant is taken only while the done
+  // FIFO has room for the results of all of them. The result sent now leaves room.
+  assign held_count = wr - act;
+  assign grant_ready = init_done && (state[wr[IDX_W-1:0]] == SLOT_FREE) && !grant_held
+      && (32'(held_count) + 32'(done_count) < GRANTS + 32'(done_valid));
   assign accept = grant_valid && grant_ready;
-  assign start_req = has_wait || accept;
+  assign start_req = has_wait || (accept && !acc_follow);
   assign start_qid = has_wait ? qid[wait_idx] : QID_W'(grant.qid);
   assign start_new = start_gnt && !has_wait;
 
-  // DONE
-  // Results leave in grant order, one per cycle. The active grant's result goes
-  // straight out when nothing older waits.
-  assign emit_ended = (dn != act);
-  assign emit_active = !emit_ended && act_held && a_end;
+  // DONE FIFO
+  // A grant's slot is freed when it ends, and its result waits here. The grants that
+  // end in one cycle are the active one and those right behind it, so their results
+  // go in at consecutive places in grant order.
+  always_comb begin
+    end_vec = '0;
+    end_vec[0] = act_held && a_end;
+    end_rec[0].turn = turn[a];
+    end_rec[0].qid = QUEUE_W'(qid[a]);
+    end_rec[0].bytes = cur_bytes + (commit ? CREDIT_W'(len) : '0);
+    end_rec[0].frames = cur_frames + DESC_W'(commit);
+    end_rec[0].reason = a_reason;
+    for (int unsigned d = 1; d < SLOTS; d++) begin
+      logic [IDX_W-1:0] k;
+      k = IDX_W'(act + PTR_W'(d));
+      end_vec[d] = ended_now[d];
+      end_rec[d].turn = turn[k];
+      end_rec[d].qid = QUEUE_W'(qid[k]);
+      end_rec[d].bytes = '0;
+      end_rec[d].frames = '0;
+      end_rec[d].reason = chain_reason[k];
+    end
+    end_count = '0;
+    for (int unsigned d = 0; d < SLOTS; d++) end_count = end_count + (IDX_W + 1)'(end_vec[d]);
+  end
+
+  assign done_count = done_wr - done_rd;
+  assign done_valid = (done_count != '0);
+  assign done = done_fifo[done_rd[DONE_IDX_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid <= 1'b0;
+      done_rd <= '0;
+      done_wr <= '0;
     end else begin
-      done_valid <= emit_ended || emit_active;
+      done_wr <= done_wr + DONE_PTR_W'(end_count);
+      if (done_valid) done_rd <= done_rd + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (emit_ended) begin
-      done.turn   <= turn[dn[IDX_W-1:0]];
-      done.qid    <= QUEUE_W'(qid[dn[IDX_W-1:0]]);
-      done.bytes  <= end_bytes[dn[IDX_W-1:0]];
-      done.frames <= end_frames[dn[IDX_W-1:0]];
-      done.reason <= end_reason[dn[IDX_W-1:0]];
-    end else begin
-      done.turn   <= turn[a];
-      done.qid    <= QUEUE_W'(qid[a]);
-      done.bytes  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
-      done.frames <= cur_frames + DESC_W'(commit);
-      done.reason <= a_reason;
+    for (int unsigned d = 0; d < SLOTS; d++) begin
+      if (end_vec[d]) done_fifo[DONE_IDX_W'(done_wr+DONE_PTR_W'(d))] <= end_rec[d];
     end
   end
 
@@ -421,12 +499,19 @@ module hum_qm_grant_engine
         if (has_wait && start_gnt && (IDX_W'(k) == wait_idx)) state[k] <= SLOT_HEAD;
       end
       for (int unsigned d = 1; d < SLOTS; d++) begin
-        if (ended_now[d]) state[IDX_W'(act+PTR_W'(d))] <= SLOT_ENDED;
+        if (ended_now[d]) state[IDX_W'(act+PTR_W'(d))] <= SLOT_FREE;
       end
-      if (act_held && a_end) state[a] <= emit_active ? SLOT_FREE : SLOT_ENDED;
-      if (emit_ended) state[dn[IDX_W-1:0]] <= SLOT_FREE;
-      if (accept) begin
+      if (act_held && a_end) state[a] <= SLOT_FREE;
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (follow_take[k]) state[k] <= ready[pred[k]] ? SLOT_READY : SLOT_WAIT;
+      end
+      if (accept && acc_follow) begin
+        if (!end_at[acc_pred]) state[wr[IDX_W-1:0]] <= SLOT_FOLLOW;
+        else state[wr[IDX_W-1:0]] <= ready[acc_pred] ? SLOT_READY : SLOT_WAIT;
+      end else if (accept) begin
         state[wr[IDX_W-1:0]]     <= start_new ? SLOT_HEAD : SLOT_WAIT;
+      end
+      if (accept) begin
         withdrawn[wr[IDX_W-1:0]] <= 1'b0;
         aborted[wr[IDX_W-1:0]]   <= 1'b0;
       end
@@ -456,19 +541,18 @@ module hum_qm_grant_engine
       filled[a] <= !empty_after;
     end
 
-    for (int unsigned d = 1; d < SLOTS; d++) begin
-      logic [IDX_W-1:0] k;
-      k = IDX_W'(act + PTR_W'(d));
-      if (ended_now[d]) begin
-        end_bytes[k]  <= '0;
-        end_frames[k] <= '0;
-        end_reason[k] <= chain_reason[k];
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      if (follow_take[k] && ready[pred[k]]) begin
+        ptr[k]    <= pass_ptr[pred[k]];
+        tail[k]   <= tail_live[pred[k]];
+        filled[k] <= pass_ne[pred[k]];
       end
     end
-    if (act_held && a_end) begin
-      end_bytes[a]  <= cur_bytes + (commit ? CREDIT_W'(len) : '0);
-      end_frames[a] <= cur_frames + DESC_W'(commit);
-      end_reason[a] <= a_reason;
+    if (accept) pred[wr[IDX_W-1:0]] <= acc_pred;
+    if (accept && acc_follow && end_at[acc_pred] && ready[acc_pred]) begin
+      ptr[wr[IDX_W-1:0]]    <= pass_ptr[acc_pred];
+      tail[wr[IDX_W-1:0]]   <= tail_live[acc_pred];
+      filled[wr[IDX_W-1:0]] <= pass_ne[acc_pred];
     end
 
     if (accept) begin
@@ -487,7 +571,6 @@ module hum_qm_grant_engine
     if (!rst_n) begin
       act           <= '0;
       wr            <= '0;
-      dn            <= '0;
       started       <= 1'b0;
       run_credit    <= '0;
       run_desc      <= '0;
@@ -501,7 +584,6 @@ module hum_qm_grant_engine
       take_prev     <= '0;
     end else begin
       if (accept) wr <= wr + 1'b1;
-      if (emit_ended || emit_active) dn <= dn + 1'b1;
       rdq        <= rd_fire;
       slot_count <= slot_count - SLOT_W'(commit) + SLOT_W'(slot_free);
       take_prev  <= commit ? pcie_take_cells : '0;
@@ -540,6 +622,39 @@ module hum_qm_grant_engine
     end
   end
 
+  // TURN STATE
+  // A turn number is reused only for a new turn, so its started bit clears when a
+  // grant of that number follows a grant of another. Each slot keeps a copy of its
+  // turn's bit, which keeps the turn lookup off the successor search.
+  logic same_turn;
+
+  assign same_turn = last_turn_valid && (grant.turn == last_turn);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_started    <= '0;
+      slot_started    <= '0;
+      last_turn       <= '0;
+      last_turn_valid <= 1'b0;
+      withdraw_q      <= '0;
+    end else begin
+      withdraw_q <= withdraw_turns;
+      if (accept) begin
+        last_turn       <= grant.turn;
+        last_turn_valid <= 1'b1;
+        if (!same_turn) turn_started[grant.turn] <= 1'b0;
+      end
+      if (commit) turn_started[turn[a]] <= 1'b1;
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (commit && (turn[k] == turn[a])) slot_started[k] <= 1'b1;
+      end
+      if (accept) begin
+        slot_started[wr[IDX_W-1:0]] <= same_turn
+            && (turn_started[grant.turn] || (commit && (turn[a] == grant.turn)));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rd_fire) rdq_addr <= rd_addr;
     if (rdq && !commit) wait_len <= len;
@@ -557,10 +672,16 @@ module hum_qm_grant_engine
       grant
   )));
 
-  // Pointers keep their order: reported, ended, held
-  a_ring_order :
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) <= SLOTS);
+
+  // Every held grant finds room for its result
+  a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(PTR_W'(act - dn)) <= 32'(PTR_W'(wr - dn))) && (32'(PTR_W'(wr - dn)) <= SLOTS));
+      32'(held_count) + 32'(done_count) <= GRANTS);
+
+  a_done_power :
+  assert property (@(posedge clk) GRANTS == 2 ** DONE_IDX_W);
 
   logic [SLOTS-1:0] head_vec;
 
@@ -571,13 +692,27 @@ module hum_qm_grant_engine
   a_one_head :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_vec));
 
-  // Slots from the reported to the active pointer hold results only
+  // Slots outside the held part of the ring are free
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot_assert
-    a_ended_before_active :
+    a_free_outside :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (32'(IDX_W'(IDX_W'(k) - dn[IDX_W-1:0])) < 32'(PTR_W'(act - dn)))
-        |-> (state[k] == SLOT_ENDED));
+        (32'(IDX_W'(IDX_W'(k) - act[IDX_W-1:0])) >= 32'(held_count)) |-> (state[k] == SLOT_FREE));
   end
+
+  // A follower's grant ahead holds the same queue and is older
+  for (genvar k = 0; k < SLOTS; k++) begin : g_follow_assert
+    a_follow_pred :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state[k] == SLOT_FOLLOW) |-> (occupied[pred[k]] && (qid[pred[k]] == qid[k])
+        && (32'(IDX_W'(pred[k] - act[IDX_W-1:0])) < 32'(IDX_W'(IDX_W'(k) - act[IDX_W-1:0])))));
+  end
+
+  // The active grant never waits for a hand-over
+  a_active_not_following :
+  assert property (@(posedge clk) disable iff (!rst_n) act_held |-> (state[a] != SLOT_FOLLOW));
+
+  c_follow_take :
+  cover property (@(posedge clk) disable iff (!rst_n) |follow_take);
 
   a_read_active :
   assert property (@(posedge clk) disable iff (!rst_n) rdq |-> (a_ready && ne[a]));
@@ -617,55 +752,93 @@ module hum_qm_grant_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       (done_valid && (done.reason == GRANT_WITHDRAWN)) |-> ((done.frames == '0) && (done.bytes == '0)));
 
+  for (genvar k = 0; k < SLOTS; k++) begin : g_started_assert
+    a_slot_started_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        occupied[k] |-> (slot_started[k] == turn_started[turn[k]]));
+  end
+
   a_withdraw_unstarted :
   assert property (@(posedge clk) disable iff (!rst_n) a_withdraw |-> (!started && !commit));
 
-  // The first frame of the active grant against a withdraw naming its turn. A grant
-  // named one cycle before would have read its first frame in the withdraw cycle, as
-  // the active grant or as the grant the read moves to.
-  logic first_deq;
-  logic first_deq_prev;
-  logic next_named;
-  logic read_lost;
+  // No frame of a turn that the previous cycle named unstarted commits now
+  a_withdraw_no_late_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> !(withdraw_q[turn[a]] && !turn_started[turn[a]]));
 
-  assign first_deq = commit && !started;
+  // Shadow of the frames of every turn, kept apart from the started bits. A turn
+  // number starts over when a grant of it follows a grant of another number.
+  logic [TURNS-1:0] sva_turn_deq;  // a frame of the turn committed
+  logic [TURNS-1:0] sva_turn_wd;  // a grant of the turn ended withdrawn
+  logic [TURN_W-1:0] sva_last_turn;
+  logic sva_last_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) first_deq_prev <= 1'b0;
-    else first_deq_prev <= first_deq && !finish;
-  end
-
-  always_comb begin
-    logic ok_prev;
-    logic found;
-    ok_prev = chain_sel;
-    found = 1'b0;
-    next_named = 1'b0;
-    for (int unsigned d = 1; d < SLOTS; d++) begin
-      logic [IDX_W-1:0] k;
-      logic ok;
-      k = IDX_W'(act + PTR_W'(d));
-      ok = (cont[k] || withdrawn[k]) ? ok_prev : own_ok[k];
-      ok_prev = ok;
-      if (!found && !(occupied[k] && (withdrawn[k] || aborted[k]
-          || (ready[k] && (stop[k] || !ne[k] || !ok))))) begin
-        found = 1'b1;
-        next_named = ready[k] && named[k];
+    if (!rst_n) begin
+      sva_turn_deq   <= '0;
+      sva_turn_wd    <= '0;
+      sva_last_turn  <= '0;
+      sva_last_valid <= 1'b0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        sva_last_turn  <= grant.turn;
+        sva_last_valid <= 1'b1;
+        if (!sva_last_valid || (grant.turn != sva_last_turn)) begin
+          sva_turn_deq[grant.turn] <= 1'b0;
+          sva_turn_wd[grant.turn]  <= 1'b0;
+        end
       end
+      if (commit) sva_turn_deq[turn[a]] <= 1'b1;
+      if (done_valid && (done.reason == GRANT_WITHDRAWN)) sva_turn_wd[done.turn] <= 1'b1;
     end
   end
 
-  assign read_lost = (a_named && a_ready && !rdq && !stop[a] && ne[a] && eff_ok)
-      || (act_held && a_end && !a_withdraw && next_named);
+  // A grant ended withdrawn belongs to a turn with no frame, the frame of this cycle
+  // included.
+  a_withdrawn_turn_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (act_held && a_end && (a_reason == GRANT_WITHDRAWN)) |-> !sva_turn_deq[turn[a]]);
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_withdraw_assert
+    a_withdrawn_slot_unsent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        withdraw_now[k] |-> !(sva_turn_deq[turn[k]] || (commit && (turn[a] == turn[k]))));
+  end
+
+  // No frame is committed for a turn after a withdrawn done of it
+  a_no_commit_after_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !sva_turn_wd[turn[a]]);
+
+  // The first frame of a turn against a withdraw naming the turn: in the same cycle
+  // (kept), one cycle before (the read is held back and the turn withdrawn) and one
+  // cycle after (kept).
+  logic first_deq;
+  logic [TURN_W-1:0] first_turn_prev;
+  logic first_deq_prev;
+  logic read_lost;
+
+  assign first_deq = commit && !turn_started[turn[a]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_deq_prev <= 1'b0;
+    else first_deq_prev <= first_deq;
+  end
+
+  always_ff @(posedge clk) first_turn_prev <= turn[a];
+
+  assign read_lost = (a_ready && held_back[a] && !rdq && !stop[a] && ne[a] && eff_ok)
+      || (act_held && a_end && !tgt_live && held_back[tgt_idx] && ready[tgt_idx]
+          && ne[tgt_idx]);
 
   c_withdraw_first_deq_same :
-  cover property (@(posedge clk) disable iff (!rst_n) first_deq && named[a]);
+  cover property (@(posedge clk) disable iff (!rst_n) first_deq && withdraw_turns[turn[a]]);
 
   c_withdraw_first_deq_before :
   cover property (@(posedge clk) disable iff (!rst_n) read_lost);
 
   c_withdraw_first_deq_after :
-  cover property (@(posedge clk) disable iff (!rst_n) first_deq_prev && named[a]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      first_deq_prev && withdraw_turns[first_turn_prev]);
 
   // Progress: a ready active grant that can send asks for its read in the same cycle.
   a_send_progress :
