@@ -309,10 +309,9 @@ Read engine and cell buffer
 
 ``copy.held`` and ``rcl_last_held_done`` (pulse, cell buffer to release unit)
   ``held`` is set on the copy end of a discarded replicated copy from the MIN
-  or HEADROOM pool. If that end completes the count, the chain enters the
-  walker's queue of last chains marked held, and the walker pulses
-  ``rcl_last_held_done`` when it frees its last cell. These chains are freed in
-  count order.
+  pool. If that end completes the count, the chain enters the walker's queue
+  of last chains marked held, and the walker pulses ``rcl_last_held_done`` when
+  it frees its last cell. These chains are freed in count order.
 
 ``reclaim_held`` (registered count, cell buffer output)
   Cells of held chains in the walker's backlog, queued or being walked, from
@@ -1881,18 +1880,20 @@ room depends on the walker's queue of last chains, as replicated read ends
 always have.
 
 **Replicated discards.** A discarded replicated copy keeps its charge until
-its copy count answers. If the count is not complete, other copies still hold
-the frame and cover its cells, so the release goes to a four-entry queue and
-takes the release queue at once. A discard that completes the count from the
-MIN or HEADROOM pool has dropped the frame's last hold. Its copy end carries
-``held``, and its release waits in a second four-entry queue until
-``rcl_last_held_done`` reports the chain freed, as a held unicast discard does.
-A SHARED discard that completes the count releases at once, and its chain is
-then in the walker's backlog and counted in ``reclaim``. A discard offers its
-copy end only while the pending replicated discards and either queue together
-stay within four entries, so a count never waits for room. An FLR therefore
-never waits for another host's copy. Only the last hold waits, and only for
-the walker.
+its copy count answers. If the count is not complete, the cells are not freed
+yet, so the release goes to a four-entry queue and takes the release queue at
+once. A MIN discard that completes the count has dropped the frame's last
+hold. Its copy end carries ``held``, and its release waits in a second
+four-entry queue until ``rcl_last_held_done`` reports the chain freed, as a
+held unicast discard does. A SHARED or HEADROOM discard that completes the
+count releases at once, and its chain is then in the walker's backlog and
+counted in ``reclaim``. A HEADROOM copy holds no pool account of its own, and
+the frame's replicated headroom charge goes back at the count as for a read,
+so holding its chain out of ``reclaim`` would leave the cells in no pool. A
+discard offers its copy end only while the pending replicated discards and
+either queue together stay within four entries, so a count never waits for
+room. An FLR therefore never waits for another host's copy. Only the last hold
+waits, and only for the walker.
 
 **Held releases.** A unicast discard from the MIN pool or with a headroom
 charge pushes its chain with ``held`` set and its account and headroom
@@ -1933,8 +1934,8 @@ raises its count in the cycle a unicast discard that is not held pushes its
 chain, which is the cycle its release enters the release queue. A chain moves
 from one part to the next at one clock edge, so the sum neither drops nor
 doubles it. A replicated discard stays in its accounts until its count has
-answered, and a SHARED one that completed the count is by then in the walker's
-backlog.
+answered, and a SHARED or HEADROOM one that completed the count is by then in
+the walker's backlog.
 
 The sum costs one register stage. It reaches admission's stage 1 two cycles
 after the push, while the account release takes the release queue, the

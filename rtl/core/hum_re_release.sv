@@ -211,7 +211,7 @@ module hum_re_release
   logic                      rep_room;
   logic   [   REP_CNT_W-1:0] rep_pend;  // discards waiting for their copy count
   logic                      rep_answer;
-  logic                      rep_keep;  // the count dropped the last hold of a held pool
+  logic                      rep_keep;  // the count dropped the last hold of a MIN copy
   logic                      rep_now_in_ready;
   logic                      rep_now_valid;
   rel_t                      rep_now_out;
@@ -337,7 +337,7 @@ module hum_re_release
       copy.copies = event_pd.pd.copies;
       copy.count  = COPY_W'(1);
       copy.hr     = event_pd.pd.hr_frame;
-      copy.held   = event_pd.discard && (event_pd.pd.pool != POOL_SHARED);
+      copy.held   = event_pd.discard && (event_pd.pd.pool == POOL_MIN);
     end
     chain_in              = '0;
     chain_in.held         = event_held;
@@ -506,7 +506,9 @@ module hum_re_release
       (REP_CNT_W + 1)'(REP_DEPTH)) && ((REP_CNT_W + 1)'(rep_pend) +
       (REP_CNT_W + 1)'(rep_held_count) < (REP_CNT_W + 1)'(REP_DEPTH));
   assign rep_answer = copy_rsp_valid && pend_out.release_charge;
-  assign rep_keep = copy_rsp_last && (pend_out.rel.pool != POOL_SHARED);
+  // A HEADROOM copy holds only the frame's replicated headroom charge, which goes back at
+  // the count. Its last chain must then stay in reclaim, so only a MIN discard is held.
+  assign rep_keep = copy_rsp_last && (pend_out.rel.pool == POOL_MIN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,6 +27,7 @@ COPY_LAT = 2
 RETIRE_LAG = 200  # cycles from a frame's last beat until its context entry retires
 POOLS = 3
 POOL_SHARED = 1
+POOL_HEADROOM = 2
 WALKER_QUEUE = 4  # chains the reclaim walker queues ahead of the one it walks
 RECLAIM_MAX = (8 + 8) * 72  # chain slots and pending copy ends of the release unit, one jumbo each
 # A retire waits at most one cycle for discard releases, after each of the other
@@ -599,6 +600,16 @@ class Bench:
             self.got_hr[key] += 1
             if self.got_hr[key] > self.due_hr[key]:
                 self.errors.append(f"cycle {self.cycle}: headroom {key} released early")
+            # A held last chain is outside reclaim, so an account of the frame must hold
+            # its cells until the walker frees them. A HEADROOM copy holds only the
+            # replicated headroom charge.
+            for _, frame in self.last_held:
+                if (frame.pool == POOL_HEADROOM
+                        and key == (frame.port, frame.tclass, len(frame.cells))):
+                    self.errors.append(f"cycle {self.cycle}: headroom {key} returned while "
+                                       f"frame {frame.uid} is held out of reclaim, so its "
+                                       "cells are in no pool")
+                    break
 
         taken = v(dut.m_tvalid) & v(dut.m_tready)
         if taken:
@@ -1372,3 +1383,37 @@ async def replicated_discard_behind_stalled_copy(dut):
     assert got == 1, "F's charge waits for host 1, whose copy still holds the frame"
     bench.ready_prob[1] = 1.0
     await run_bench(bench, 20000)
+
+
+@cocotb.test()
+async def replicated_headroom_last_discard(dut):
+    """A 72-cell frame with a replicated headroom charge has HEADROOM copies for G on
+    host 1 and for F. G's copy is read, and F's copy is then flushed, which ends the
+    frame. The charge is the only account that holds the cells, so from the count until
+    the walker frees the chain the cells must stay in reclaim or the charge must stay
+    up. The walker holds every chain of a last end meanwhile."""
+    await reset(dut)
+    bench = make(dut, 43, frames=0)
+    bench.last_stop = True
+    f = 2
+    g = FUNCS_PER_HOST + 2
+    frame = bench.add_frame(9216, POOL_HEADROOM, True, 2)
+    key = (frame.port, frame.tclass, len(frame.cells))
+    bench.expect_hr[key] += 1
+    read = Pd(frame, 1, g, False)
+    bench.pending.append(read)
+    bench.expect_rel[read.rel_key()] += 1
+    await step_bench(bench, 300)
+    assert read.read_end and frame.count == 1, "setup: G's copy not read and counted"
+    flushed = Pd(frame, 0, f, True)
+    bench.expect_rel[flushed.rel_key()] += 1
+    bench.flushes.append(flushed)
+    await step_bench(bench, 300)
+    assert not bench.flushes and frame.count == 0, "setup: F's copy not flushed and counted"
+    held_out = len(bench.last_held)
+    dut._log.info("last end of a HEADROOM frame: chain held out of reclaim %d, headroom "
+                  "returned %d", held_out, bench.got_hr[key])
+    assert not (held_out and bench.got_hr[key]), "the frame's cells are in no pool"
+    bench.last_stop = False
+    await run_bench(bench, 20000)
+    assert bench.got_hr[key] == 1
