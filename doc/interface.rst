@@ -566,27 +566,29 @@ pool, or one that holds a headroom charge, keeps its accounts and its headroom
 charge until the reclaim walker has freed the last cell of its chain. Its room
 therefore never reopens ahead of its cells, and XOFF of its pair stays up
 meanwhile. A discarded or flushed copy of a replicated frame releases its
-accounts once the cell buffer has counted its end, if another copy still
-holds the frame, because that copy covers the cells. The discard that drops
-the frame's last hold keeps its accounts until the walker has freed the chain
-if it is in the MIN or HEADROOM pool, as a unicast MIN discard does. An FLR
-therefore never waits for a copy of its frame on another host. Other discards
-release their accounts as soon as the read engine takes them, while their
-chains can wait behind several maximum frames in the read engine and the
-walker.
+accounts once the cell buffer has counted its end, unless its end completes
+the copy count and the copy is in the MIN pool. An FLR therefore never waits
+for a copy of its frame on another host. A MIN copy whose discard completes
+the count keeps its accounts until the walker has freed the chain, as a
+unicast MIN discard does. A SHARED or HEADROOM copy whose discard completes
+the count releases its accounts at the count, and the frame's replicated
+headroom charge goes back at the count, as after a read of the last copy.
+Its chain is then counted in ``reclaim``. Other discards release their
+accounts as soon as the read engine takes them, while their chains can wait
+behind several maximum frames in the read engine and the walker.
 
 ``reclaim`` counts the cells that have left the accounts but are not yet back
 in the free cells. These are the chains of discarded or flushed unicast copies
-from the SHARED pool, of replicated frames whose last copy was read, refused or
-discarded from the SHARED pool, and of frames dropped at the end of their
-arrival. Each is counted from no later than the release of its accounts until
-the walker frees each cell. Without the count,
-lossy copies in the SHARED pool could take cells that the rule keeps for the
-other pools whenever arrivals outpace the walker, and a lossless copy could
-then be refused at step 1. ``reclaim`` rises no later than the accounts fall,
-and it falls one cycle after the walker frees a cell, so SHARED never counts a
-cell as room while it is still in a chain. A cell still in its accounts is not
-in ``reclaim``.
+from the SHARED pool, of replicated frames whose last copy was read, refused
+or discarded from the SHARED or HEADROOM pool, and of frames dropped at the
+end of their arrival. Each is counted from no later than the release of its
+accounts until the walker frees each cell. Without the count, lossy copies in
+the SHARED pool could take cells that the rule keeps for the other pools
+whenever arrivals outpace the walker, and a lossless copy could then be
+refused at step 1. ``reclaim`` rises no later than the accounts fall, and it
+falls one cycle after the walker frees a cell, so SHARED never counts a cell
+as room while it is still in a chain. A cell still in its accounts is not in
+``reclaim``.
 
 ``hr_early`` counts the cells of unicast frames whose headroom charge a host
 link in drop mode returned early and that are not yet freed (see `PFC and
@@ -595,12 +597,14 @@ as ``reclaim`` is, so the cells of such a frame hold SHARED back until its
 chain is freed.
 
 An early headroom return reopens the pair's headroom before the cells are
-free. Where SHARED has room left, the counts take it from SHARED and the rule
-holds. Cells beyond SHARED's room are
-not counted against any other pool, so a function is never refused within its
-MIN, and a lossless replicated frame never at ``REP_CELLS``, because another
-function's cells are on their way back. Such cells can still meet a headroom
-copy at the physical check of step 1 until the walker has freed them.
+free. The last end of a replicated frame likewise moves its cells from the MIN
+pool, a replicated share or ``REP_CELLS`` into ``reclaim``, except for a MIN
+discard. Where SHARED has room left, the counts take it from SHARED and the
+rule holds. Cells beyond SHARED's room are not counted against any other pool,
+so a function is never refused within its MIN, and a lossless replicated frame
+never at ``REP_CELLS``, because another function's cells are on their way
+back. Such cells can still meet a headroom copy at the physical check of step
+1 until the walker has freed them.
 
 The limits in these rules are register fields:
 
@@ -654,9 +658,13 @@ A unicast copy placed in the HEADROOM pool charges ``n`` to
 ``headroom_used[p][c]``. The first copy of a replicated frame placed in the
 HEADROOM pool gives the frame a *replicated headroom charge* instead, of ``n``
 to ``rep_hr_cells[p][c]``. Later copies of that frame that reach step 4 ride
-on the charge, whatever the share left. Either charge is returned when the
-frame's cells are freed, which is after its last copy has been read or
-discarded.
+on the charge, whatever the share left. A unicast charge is returned when the
+copy's last cell has been read, or when the walker has freed the chain of a
+discarded copy. A replicated charge is returned when the cell buffer counts
+the end of the frame's last copy, whether that copy was read, refused or
+discarded. The frame's cells are then counted in ``reclaim`` until the walker
+has freed them, unless a MIN discard ended the frame and keeps its accounts
+(see `Admission`_).
 
 The headroom of a pair therefore serves unicast frames only. A replicated
 frame can wait in the replication queue long after XOFF stopped the partner,
@@ -720,10 +728,11 @@ Software keeps the pools within the buffer (see `Register rules`_), and with
 the replication queue the rule reads ``sum(FUNC.MIN) + SHARED_SIZE +
 sum(HEADROOM + share of lossless pairs) + REP_CELLS <= rx_cells``. Cells in
 ``reclaim`` and ``hr_early`` count against ``SHARED_SIZE``, and the chains of
-MIN and headroom discards stay in their own pools, so the rule holds with
-every pool full while discarded chains wait for the walker, except for the
-early returns and replicated MIN discards above. The physical check in step 1
-stops an overrun when the rule is broken, and in those cases.
+unicast MIN and headroom discards and of replicated MIN discards that end
+their frame stay in their own pools. The rule therefore holds with every pool
+full while discarded chains wait for the walker, except for the early returns
+and the last ends of replicated frames described above. The physical check in
+step 1 stops an overrun when the rule is broken, and in those cases.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
