@@ -36,7 +36,8 @@ KNOWN = {
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_tx_port_sched(build, group, request):
     if (build, group) in KNOWN:
-        request.applymarker(pytest.mark.xfail(strict=True, raises=AssertionError,
+        # The runner ends a failed simulation with SystemExit.
+        request.applymarker(pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
                                               reason=KNOWN[(build, group)]))
     large = int(build == "large")
     run(
