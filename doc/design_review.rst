@@ -20,7 +20,11 @@ release unit as changed by row 57. Rows 71 to 76 came from a review of the plan'
 for closure, rows 77 to 83 from tests and fixes of the closure work, rows 84 to 93 from a
 review of the changed isolation contracts (watchdog, admission, statistics and FLR), rows 94
 to 102 from a review of the reworked receive scheduling, and row 103 from the fix of row 83.
-The last two passes read only the specification and the change. The rules the rows led to are
+Rows 104 to 108 came from a review of the plan's revisions after the closure review, rows
+109 to 112 from the reference model and the designers' tests of that work, and rows 113 to
+124 from three reviews of the changes it made (TX scheduling and replicated discards,
+isolation and admission, receive scheduling and the queue manager). Row 125 came from a
+unit test of a fix. The last five passes read only the specification and the change. The rules the rows led to are
 stated in the interface specification.
 
 .. list-table::
@@ -784,15 +788,12 @@ stated in the interface specification.
        completes and the function goes to its next tenant while the rest of
        the old tenant's frame still goes out to it.
      - Critical
-     - Each RX read context reports, for the function of the pass, whether it
-       holds a frame of it, waiting or started, until the frame is discarded
-       or its link entry retires. The check needs every report low.
-     - ``test_inflight_gate`` in the FLR unit testbench, and
-       ``test_copy_dequeue_window``, which holds a copy dequeued in the cycle
-       the FLR starts out of its context for 1 to ``rep_entries`` cycles, and
-       the FLR waits for its discard every time. ``inflight_headroom_copy`` in
-       the read engine testbench. That the real window is shorter than
-       ``rep_entries`` cycles is argued, not shown at the top.
+     - Shown at the top level: FLRs started 4 and 2 cycles before and 0 and 2
+       cycles after a replicated HEADROOM copy was pushed into its read context
+       all completed, and nothing reached the function afterwards.
+     - Top-level ``flr_copy_in_flight``, besides the unit tests
+       ``test_inflight_gate``, ``test_copy_dequeue_window`` and
+       ``inflight_headroom_copy``.
    * - 61
      - The first form of the row 51 fix moved the headroom return of a
        replicated frame on every stopped link that was reading a copy of it.
@@ -1037,10 +1038,12 @@ stated in the interface specification.
        cycles against 4,334 at a tick of 1,024. With ``WDOG_RECOVERY`` at most
        255, a limit of 2 cannot then meet ``D <= 0.02 P``.
      - Critical
-     - Not changed. Proposed: judge a host's queues as soon as its link enters
-       drop mode, or widen the recovery field, and restate the bound.
-     - ``req_isolation_lossless_mixed``: fails as a listed known issue on this
-       check.
+     - Fixed. While a host link is in drop mode, admission refuses every copy
+       for a function of that host as a watchdog drop and none of its queues is
+       judged on its own, and the episode bound is restated as D = (L + 2) T +
+       F with each build's figures.
+     - ``req_isolation_lossless_mixed`` passes: XOFF high 2,343 cycles against
+       4,334, shares 99.5% to 100.4%.
    * - 80
      - A turn is finished for the scheduler once its last done returns, while
        its frame still waits in the host output. Weights 1 and 8: A finished, B
@@ -1049,13 +1052,18 @@ stated in the interface specification.
        decided again right after j's first turn, and in the host's receive
        order A still counts: a spread of 13,055 bytes against 12,672.
      - Major
-     - A turn at the joiner's start tag is named when its finish tag is above
-       the joiner's, which brought i's bytes before j from 13,311 to 2,048. The
-       rest is not fixed. Proposed: count a turn as unfinished until its frames
-       leave the host output, or select by finish tag.
-     - Top-level ``fairness_turn_ahead``: fails as a listed known issue. Host
-       scheduler unit test ``turn_ahead_granted_join`` (13,311 bytes before the
-       fix, 2,048 after).
+     - Selection on finish tags is built, and the service virtual time is the
+       finish tag of the turn in service (row 109). Not fixed: when that turn
+       has been granted but has sent nothing, the joiner names it, it is
+       refunded, and it is decided again ahead of the joiner, so i sends 13,311
+       bytes before j. Starting the joiner at the turn's start tag instead
+       breaks the bound between weights 255 and 243 (359 against 90.5).
+       Proposed: take the service virtual time over turns that have sent a
+       frame, which needs the queue manager to report each turn's first
+       dequeue.
+     - Top-level ``fairness_turn_ahead`` and host scheduler unit tests
+       ``turn_ahead_granted_join`` and ``withdraw_at_first_dequeue`` (one cycle
+       after): fail as listed known issues.
    * - 81
      - One output with eight classes, turns of eight class grants and queues of
        0 to 3 frames (``test_turn_rate``): 0.7056 frames per cycle against
@@ -1067,19 +1075,26 @@ stated in the interface specification.
        the oldest sending), but it reordered a queue in the top-level
        ``reset_both_directions`` and was taken out.
      - Major
-     - Not changed. Proposed: hold a grant's queue apart from its place in done
-       order and hold more grants, or have the scheduler issue no class grant
-       for an empty queue (it already does at the top, which the unit stimulus
-       does not).
-     - Queue manager unit test ``test_turn_rate`` with eight classes: fails as
-       a listed known issue.
+     - A grant's slot is now freed when the grant ends and results wait in a
+       done FIFO. The figure does not move, because in every cycle in which a
+       grant is refused all eight slots hold grants that have not ended (3,318
+       cycles). With 16 slots the case reached 0.7931, and the one done per
+       cycle then limits it. Not fixed.
+     - Queue manager unit test ``rx_large_turn``: 0.7056 frames per cycle, a
+       listed known issue. ``test_one_frame_grants``: no dequeue cycle lost
+       (3,998 frames in 4,000 cycles).
    * - 82
      - One host at line rate with half of 20,000 64-byte frames to one function
        and light functions joining: 0.587 frames per cycle, with the held
        copies growing from 3,637 to 5,080.
      - Major
-     - Not diagnosed.
-     - Top-level ``line_rate_heavy_joins``: fails as a listed known issue.
+     - Measured at host 0's grant engine over 31,425 cycles: 20,000 with a
+       frame, 4,936 with no grant held and none offered, 657 with none held and
+       one offered, 4,316 with one grant waiting on its head read. The
+       scheduler does not start a function's next turn while its previous turn
+       has grants in flight, so the queue manager is starved. Not fixed.
+     - Top-level ``line_rate_heavy_joins``: 0.61884 frames per cycle, a listed
+       known issue.
    * - 83
      - The first fix of the MIN hole counted the cells beyond SHARED's room
        against every function's MIN test and REP_CELLS. A flush of a stalled
@@ -1105,10 +1120,11 @@ stated in the interface specification.
        against 0.02 P = 338,166 at the recommended values). A queue that stalls
        again after recovery does the same.
      - Critical
-     - Not changed. Proposed: while a host link is in drop mode, admission
-       refuses every copy for a function of that host as a watchdog drop, so
-       one stall makes one episode.
-     - None yet. Listed as a known issue.
+     - Fixed as proposed. The watchdog also skips every queue of a host whose
+       link is in drop mode and flushes them with the link.
+     - Top-level ``stall_host_one_episode`` (two stops),
+       ``closure_stall_episodes``, pfc_wdog ``test_wdog_host_judged_as_one``,
+       admission ``test_link_drop_events``.
    * - 85
      - The early headroom return reopens a pair's headroom with no cells behind
        it. With every pool full, a stopped link's 72-cell frame of (0, 3) has
@@ -1116,12 +1132,11 @@ stated in the interface specification.
        refills 416 headroom cells of which only 352 are free. A HEADROOM flush
        did the same while the walker lagged.
      - Critical
-     - The flush path is fixed with row 83: a HEADROOM discard keeps the pair's
-       charge until its chain is freed. The early return of a stopped link's
-       frame (row 64) is not changed. Proposed: reserve hosts x 72 cells in the
-       register rule for early returns and count them there.
-     - Read engine unit test ``held_discards_wait_for_walker`` for the flush
-       path. None for the early return, listed as a known issue.
+     - The register rule sets aside hosts x 72 cells, and the cells of a frame
+       whose headroom a stopped link returned early are held in that stall
+       reserve instead of SHARED. The early return itself is kept.
+     - Admission ``test_early_headroom_in_stall_reserve``, top-level
+       ``stall_reserve_refill`` (52 of 52 frames admitted, no lossless drop).
    * - 86
      - A stopped link holds XOFF through ``lossless_used``. With an XOFF
        threshold of 64 cells and XON of 32, a host that stops while reading a
@@ -1129,38 +1144,43 @@ stated in the interface specification.
        frames charged, XOFF cannot fall, and co-tenants of the pair get
        nothing.
      - Critical
-     - Not changed. Proposed: remove the frame being read and its FIFO frames
-       from ``lossless_used`` when the link enters drop mode, or state a
-       minimum XON level.
-     - None yet. Listed as a known issue.
+     - Not fixed. The frames a stopped link still holds in its output are not
+       taken out of ``lossless_used``, because that needs new ports from the
+       read engine.
+     - Top-level ``stall_link_shared_frame``: fails as a listed known issue
+       (XON never seen, due within 4,172 cycles).
    * - 87
      - A commit lowers a function's MIN below its use and raises SHARED_SIZE by
        the same amount. The rule holds for the new values, SHARED fills, and
        the function's old MIN cells belong to no pool, so a lossless copy that
        fits another function's MIN fails the physical check.
      - Major
-     - Not changed. Proposed: count the use above MIN against SHARED, or forbid
-       lowering MIN below use.
-     - None yet.
+     - Fixed. The excess over a lowered MIN counts against SHARED, and a MIN or
+       SHARED copy is admitted only while the free cells stay above the unused
+       headroom plus the unused stall reserve.
+     - Admission ``test_min_lowered_below_use``, top-level
+       ``closure_min_commit``.
    * - 88
      - A TX grant of a function in FLR waits in the port scheduler while the
        MAC holds that port mid-frame and the grant slots are full, so the FLR
        holds open for as long as the port is stalled, against the FLR duration
        rule for a link stalled inside another function's frame.
      - Major
-     - Not changed. Proposed: end a function's grants still in the port
-       scheduler with no frame when it enters FLR.
-     - None yet.
+     - Fixed. A function's grants and decisions still in the port scheduler end
+       with no frame when its FLR starts.
+     - TX port scheduler ``flr_grant_end``, top-level ``txflr_grant_stall``
+       (FLR done in 532 cycles against 1,933).
    * - 89
      - The flush port's wait bound is not a bound. FLR flush F1 runs when the
        watchdog first offers, the watchdog's window is refused, the FLR offers
        F2 and F2 is taken once F1 ends, so the watchdog waits for F1 and F2,
        and the same can repeat.
      - Major
-     - Not changed. Proposed: give the next take to the requester that did not
-       own the last flush.
-     - None yet. The unit test ``test_flush_windows`` does not build this
-       sequence.
+     - Fixed. With both waiting, the requester that did not own the last flush
+       is taken, an offer is held until taken, and the wait bound counts a
+       flush of the other requester already running.
+     - FLR unit ``test_flush_turns``, top-level ``flr_flush_yields`` and
+       ``closure_flush_turns``.
    * - 90
      - The early-headroom count is specified two ways: admission says it counts
        unicast frames and never a cell in both counts, the watchdog that it
@@ -1168,15 +1188,16 @@ stated in the interface specification.
        Whether a frame enters with all its cells or only the unread ones is not
        stated.
      - Major
-     - Not changed. Proposed: one rule in both places, with the unread cells
-       and the overlap in exact cycles.
+     - Text fixed: one rule, unicast and replicated frames both enter
+       ``hr_early``, and the overlap is stated.
      - None (text).
    * - 91
      - A frame of a function in FLR discarded by link drop mode is counted in
        ``STAT[4]`` by the register description and not reported by the watchdog
        section.
      - Major
-     - Not changed. Proposed: state one rule in both places.
+     - Text fixed: a link-drop discard of a function in FLR is not counted in
+       ``STAT[4]``. The statistics RTL was not read against it.
      - None (text).
    * - 92
      - The 62,043-cycle bound on early returns leaves out the replication
@@ -1184,8 +1205,8 @@ stated in the interface specification.
        returns (68,078 cycles, more than a tick), and the small-build example
        uses the rate of both ports.
      - Major
-     - Not changed. Proposed: add them, use each build's line rate, and take
-       the longer of the two paths in ``D``.
+     - Text fixed: the early-return bound per build (68,079 cycles large, 4,620
+       small), and max(0, E - T) added to F.
      - None (text).
    * - 93
      - Minor points of the same review: whether a later copy of a frame whose
@@ -1194,7 +1215,9 @@ stated in the interface specification.
        fit the stated figure, and an 8-cycle answer for STAT[9] and STAT[10]
        that the initialization sweep contradicts.
      - Minor
-     - Not changed.
+     - Text fixed: later copies ride on the charge, an owed early return is
+       still sent, the queue count is gone and STAT[9] and STAT[10] are
+       qualified by the initialization sweep.
      - None (text).
    * - 94
      - A refund that lands after an FLR has completed puts the old tenant's tag
@@ -1204,12 +1227,10 @@ stated in the interface specification.
        tenant of f starts far above V (about 456,960 bytes of a weight-255 peer
        first).
      - Critical
-     - Not changed. Proposed: mark a turn record whose function enters FLR, and
-       give back no tag or residue of such a turn when it is refunded. A change
-       of this form passed the host scheduler's unit tests with a case that
-       fails without it, but it was not run at the top level and is not in the
-       design.
-     - None yet. Listed as a known issue.
+     - Fixed. An FLR marks every turn record of its function, and a marked
+       turn's refund gives back nothing.
+     - Host scheduler ``refund_after_flr`` (fails before: the tag fell from
+       32,896 to 32,768 at the refund), top-level ``closure_flr_refund``.
    * - 95
      - A kept named turn's positive byte credit is cleared. A weight-1
        function's class 0 sends one 64-byte frame and its continuing grant is
@@ -1218,38 +1239,37 @@ stated in the interface specification.
        joins at will repeats this, and the drift exceeds the bound after 12
        joins.
      - Critical
-     - Not changed. Proposed: leave a withdrawn grant's credit as it found it
-       and carry a kept turn's positive credit into the function's next turn,
-       cleared only when the function has no backlog or no descriptors. A
-       function can then be granted more than 2,048 bytes in one turn (5,632
-       were seen in a unit run), which the requirements' 2,048 bytes per
-       decision does not allow, so the rule needs a bound before it is taken
-       in.
-     - None yet. Listed as a known issue.
+     - Fixed. A named turn issues no further grant until its dones decide it, a
+       kept turn goes on charged and credited as never named, and no credit is
+       cleared. Every decision granting at most 2,048 bytes is asserted.
+     - Host scheduler ``kept_turns_beside_joins`` (0.216 of the bound, 24
+       joins), which also passes on the old design, so it does not separate the
+       two. Top-level ``closure_heavy_joins``, queue manager ``test_withdraw``.
    * - 96
      - The spread of row 80 grows with the frames waiting in the host output:
        with E of a weight-1 function's jumbo frames waiting, a joiner of weight
        8 can see (E + 1) x 9,216 - 1,152 bytes, 17,280 with one frame waiting,
        against 12,672.
      - Critical
-     - Not changed. Proposed as in row 80: a turn counts as finished for the
-       service virtual time only once its last frame has left the host link.
-     - None yet. ``fairness_turn_ahead`` (row 80) covers one waiting frame.
+     - As row 80.
+     - As row 80.
    * - 97
      - After a refund the round-robin pointer need not favour the joiner. Two
        turns decided at s and s' move the pointer past the joiner, both are
        refunded, and the weight-1 function wins the tie at key 0 and sends
        2,047 + 9,216 bytes first.
      - Major
-     - Not changed.
-     - None yet. Listed as a known issue.
+     - The round-robin pointer moves to the joiner at a name, and ties at key 0
+       no longer occur with finish keys.
+     - None of its own.
    * - 98
      - The interface ended every named grant that had dequeued no frame before
        the withdraw cycle, while the contract keeps a grant whose first frame
        commits in that cycle. Followed literally, the frame is sent with a done
        of 0 bytes and its turn refunded.
      - Major
-     - Not changed.
+     - Text fixed: whole turns only, and a dequeue in the withdraw cycle keeps
+       the turn.
      - None (text).
    * - 99
      - No withdraw happens when the service virtual time equals the decision
@@ -1257,15 +1277,17 @@ stated in the interface specification.
        waiting, a weight-8 function returns at that time, is not a joiner, and
        is decided behind it (13,311 bytes first).
      - Major
-     - Not changed. Proposed: treat a function that becomes eligible with its
-       tag at or below the decision virtual time while any turn is unfinished
-       as a joiner.
-     - None yet.
+     - The detect no longer needs the decision virtual time above the service
+       virtual time. The case still gives 11,263 bytes of i before j's first
+       byte, for the cause of row 80.
+     - Host scheduler ``join_at_equal_virtual_times``: a listed known issue (it
+       also passes on the old design).
    * - 100
      - The number of grants the scheduler keeps outstanding is stated as four,
        as nine row entries and as eight slots in three places.
      - Major
-     - Not changed. Proposed: state one figure.
+     - Text fixed: eight grant slots, nine row entries and four turn-queue
+       records.
      - None (text).
    * - 101
      - Whether a named grant that already ended with no frame, its done still
@@ -1273,7 +1295,9 @@ stated in the interface specification.
        done (the class quantum given at pick, a refund in the cycle of a
        commit), are not stated.
      - Minor
-     - Not changed.
+     - Text fixed: a grant that ended before the withdraw counts as kept, a
+       withdrawn done gives back the class quantum its pick added, and a refund
+       in a commit cycle is stated.
      - None (text).
    * - 102
      - Tag wrap in the withdraw comparisons, when a withdraw is done for the
@@ -1281,7 +1305,8 @@ stated in the interface specification.
        can be detected on its old tag, and whether a dropped search's pointer
        move is undone, are too vague to verify from.
      - Minor
-     - Not changed.
+     - Text fixed: the modulo 2^20 sign compare, no pointer move for a dropped
+       decision, and a function waiting on a named turn is not a joiner.
      - None (text).
 
    * - 103
@@ -1289,9 +1314,182 @@ stated in the interface specification.
        even when it is the frame's last copy, so that MIN room reopens
        before the walker frees its cells.
      - Major
-     - Not changed. Proposed: a held flag through the copy count and a
-       report of the chain's end from the walker, as for unicast discards.
-     - None yet. Listed as a known issue.
+     - Fixed. A replicated discard whose end leaves other copies holding the
+       frame releases at once, and only the discard that drops the last hold
+       waits for the walker.
+     - Read engine ``replicated_last_discard_waits_for_walker`` (fails before:
+       two MIN releases with the last chain at the walker), cell buffer
+       ``held_last_chains``.
+   * - 104
+     - A grant started ahead reads a stale head. Turn n's grant of one deep
+       queue is at its sixth frame when turn n+1's start reads head h6 of the
+       same queue, so both send from h6, cells are freed twice and FIFO order
+       breaks. A grant waiting for PCIe credit also keeps a first PD that a
+       flush then releases.
+     - Critical
+     - A later grant of a queue its output already holds follows the earlier
+       one and takes its PD pointer, tail and empty flag when it ends. A flush
+       ends the holder and every follower. The follower reads one cycle after
+       the grant ahead ends, because a hand-over in the same cycle missed 2,777
+       ps.
+     - Queue manager ``test_deep_queue_turns`` (0.9237 frames per cycle, order
+       and PD conservation), ``test_flush_waiting_grant``, and the queue
+       manager proof with grants of held queues.
+   * - 105
+     - The search-window drop compares start tags while naming compares finish
+       tags. Weights 1 and 8, i's turn [0, 2,048] in service, j idle at 2,148,
+       the search for i's turn [2,048, 4,096] running when j joins at [2,148,
+       2,404]: the turn is kept and i sends at least 12,971 bytes before j,
+       against 12,672.
+     - Major
+     - Fixed. A decision made in the window is dropped when its key is above
+       the joiner's, the same test as naming.
+     - Host scheduler ``join_inside_a_search`` (fails before), top-level
+       ``closure_search_window``.
+   * - 106
+     - A withdraw meets a turn's first dequeue in the same cycle. The started
+       bit set by that dequeue is still clear when the withdraw reads it, so
+       the turn ends withdrawn with a frame sent and is refunded.
+     - Major
+     - Fixed. The queue manager decides a withdraw one cycle later, so a
+       dequeue chosen in the withdraw cycle keeps its turn, and the order is
+       stated.
+     - Queue manager ``test_withdraw_whole_turn`` (withdraws from 3 cycles
+       before to 3 after the first dequeue, against the model), host scheduler
+       ``withdraw_at_first_dequeue``.
+   * - 107
+     - Replicated MIN discards hold an FLR open behind another host's stall,
+       once row 103's fix holds every last discard. A 72-cell frame copied to f
+       (host 0, MIN) and g (host 1); host 1 stops while reading g's copy and f
+       is reset, and f's discard waits for the walker, which waits for host 1.
+     - Major
+     - Fixed with row 103: a discard that leaves another copy holding the frame
+       releases at once.
+     - Top-level ``flr_replicated_min_stalled`` and
+       ``closure_replicated_min_flr`` (FLR done 540 cycles after its start with
+       host 1 stopped), read engine ``replicated_discard_behind_stalled_copy``.
+   * - 108
+     - MIN excess counted in SHARED still overcommits when SHARED is full.
+       Every MIN full, f holds 200 in MIN, a commit moves 160 cells of
+       guarantee from f to g, and g's 160 cells come out of the headroom and
+       stall reserves.
+     - Major
+     - Fixed with row 87: the cell reserve test.
+     - Admission ``test_min_lowered_below_use``, top-level
+       ``closure_min_commit``.
+   * - 109
+     - A service virtual time taken as the start tag of the oldest unfinished
+       turn breaks the bound once selection uses finish tags. A weight-1 turn
+       [0, 2,048] in service, a weight-255 function backlogged with finish tags
+       near 2,048, and a weight-8 function joining from idle at 0 gets 14,336
+       bytes before the weight-255 function's next frame, a spread of 1,792
+       against 1,452.
+     - Major
+     - Fixed. The service virtual time is the finish tag of the turn in
+       service, as in self-clocked fair queuing. This leaves row 80.
+     - Model ``test_service_start_tag_breaks_bound``, host scheduler
+       ``join_leave_random`` (0.946 of the bound).
+   * - 110
+     - A turn that ends with no frame keeps its charge. Weights 255 and 144
+       with three turns decided ahead and random joins: a function that runs
+       empty with turns decided ahead rejoins above the service virtual time by
+       their charges, 1.10 of the bound in the model.
+     - Major
+     - Not changed in the design. Proposed: refund turns that end empty because
+       the function's queues ran out. With that and row 109 the model stays
+       within 0.99 of the bound at one to six turns ahead.
+     - Model ``test_turns_ahead_rules_as_specified_break_bound`` and
+       ``test_turns_ahead_bound_with_joins``. No RTL test yet.
+   * - 111
+     - A named turn whose earlier grant already ended with no frame (an empty
+       done) is kept under the all-withdrawn rule although it sent nothing, so
+       its charge stands.
+     - Minor
+     - Not changed.
+     - None.
+   * - 112
+     - The class level of the TX port scheduler with finish keys: one 8-cycle
+       selector search per class pick would cap class picks near one per ten
+       cycles, and a class that wins while its previous pick is unwritten gave
+       1.031 of the bound between weights 3 and 7.
+     - Major
+     - The class keys (at most 8) are compared pairwise in one cycle instead of
+       the selector, and a class that wins while its previous pick is unwritten
+       is held until it is written. This departs from the plan's selector for
+       the ETS classes.
+     - TX port scheduler ``ets_classes`` (0.978 of the bound small, 0.925
+       large).
+   * - 113
+     - The TX fairness bound fails when a queue joins, at both WFQ levels,
+       because V took the winner's start tag under finish-tag selection.
+       Weights 8 and 1 in one weighted class, the weight-1 function's credit at
+       -2,047 when it sends a 9,216-byte frame, PFC pausing the class while the
+       other fills: 47 grants of the weight-8 function go before the weight-1
+       function's next, a spread of 13,183.9 against 12,672.
+     - Major
+     - Fixed. V takes the winner's finish tag when it is ahead, at the queue
+       and the class level, as in self-clocked fair queuing. Counted from the
+       join rather than from the light queue's jumbo frame, the class case
+       still reaches 13,055, from grants decided before the join and sent after
+       it (not fixed). The large TX port scheduler unit case ``decision_rate``
+       now idles 27 cycles with frames queued over 160,000 (row 125).
+     - TX port scheduler ``join_with_debt_functions`` (11,135.9 after, 13,183.9
+       before) and ``join_with_debt_classes`` (37 heavy grants against the
+       model's 39; 45 before).
+   * - 114
+     - A replicated HEADROOM discard that ends its frame was held out of
+       ``reclaim`` while its headroom charge went back at the count, so its 72
+       cells were in no pool until the walker freed them, and a lossless frame
+       of another pair could fail the physical check with the rule met.
+     - Major
+     - Fixed. Only a MIN discard that ends its frame waits for the walker. A
+       HEADROOM last discard is counted in ``reclaim`` from the count, as the
+       last read of such a frame is.
+     - Read engine ``replicated_headroom_last_discard`` (fails before: a
+       headroom return while the frame was held out of reclaim), and a check of
+       the same in every read engine test.
+   * - 115
+     - The specification's text on replicated discards no longer matched the
+       design: the register rule's exceptions, when the replicated headroom
+       charge is returned, and which discards release at once.
+     - Minor
+     - Text fixed.
+     - None (text).
+   * - 116
+     - A TX class that wins while its previous pick is unwritten holds the
+       other weighted classes, which the eligibility text said go on.
+     - Minor
+     - Text fixed. The hold is stated, and strict classes and decisions already
+       picked go on.
+     - TX port scheduler ``busy_class_hold`` (weights 255 and 1, no idle cycle
+       with frames queued over 6,000 cycles).
+   * - 117
+     - The live ``pause_rx`` input fed the TX class compare at its front, about
+       1,965 ps from the port before any input delay.
+     - Minor
+     - Fixed. The compare takes the registered eligibility and the live pause
+       gates only the result.
+     - ``pause_class``; port timing of the unit with zero input delay (worst
+       ``pause_rx`` path 506 ps).
+   * - 118
+     - The specification defines the turn in service as the oldest unfinished
+       turn not waiting as a named turn, while the turn engine looks only at
+       the first pending entry and then the current turn. After a second
+       withdraw a kept named turn A waits in the first entry, a one-class turn
+       B closes behind it and the joiner's turn C becomes current: the service
+       virtual time is taken from C (36,864 in 1/16 bytes) instead of B
+       (34,816), and a later joiner starts one charge high.
+     - Minor
+     - Not changed. Proposed: take the service times from the first pending
+       entry that is not waiting.
+     - None yet.
+   * - 119
+     - The specification said that V takes the joiner's finish e, which no kept
+       turn exceeds. A turn is named only when its finish is above e, so every
+       kept named turn exceeds it.
+     - Minor
+     - Text fixed.
+     - None (text).
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -1061,8 +1061,8 @@ bit gives the sign. Then:
   residue, byte credit, class deficits and class pointer of its function
   return to their values before the turn. A withdrawn done gives back the class
   quantum its pick added,
-* ``V`` takes ``e``, which no kept turn exceeds, the round-robin pointer moves
-  to the joiner, and a function with a named turn not yet refunded or kept is
+* ``V`` takes ``e`` (a kept named turn finishes above it), the round-robin
+  pointer moves to the joiner, and a function with a named turn not yet refunded or kept is
   not decided. The joiner keeps its start at ``Vs`` even when the turn in
   service is among those refunded, so that turn can be decided again ahead of
   it.

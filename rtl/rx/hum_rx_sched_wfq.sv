@@ -198,7 +198,7 @@ module hum_rx_sched_wfq
   // named, and in that cycle every turn decided and not finished whose finish
   // tag is above the joiner's is named. Named turns still queued here are
   // refunded at once, and the decision virtual time goes back to the joiner's
-  // finish tag, which no kept turn exceeds. Every search running at the name
+  // finish tag, although a kept named turn finishes above it. Every search running at the name
   // never saw the joiner, so its result is dropped and searched again. The
   // round-robin pointer moves to the joiner, so that it wins a tie with the
   // turns it took back.
