@@ -1396,8 +1396,8 @@ that the architecture decided after the closure review: selection on finish
 tags, withdraws of whole turns, refunds across an FLR, one XOFF episode per
 stalled host, the free-cell test of MIN and SHARED copies, replicated MIN
 discards and the turns of the RX flush port. They were written from those
-rules before the RTL took them in, so several fail on the design as it is and
-are listed in ``KNOWN`` of the runner with the rule each waits for.
+rules before the RTL took them in. A test that fails on a rule the design
+does not yet follow is listed in ``KNOWN`` of the runner with that rule.
 
 Fairness is judged on the deliveries of one host link. A pair is checked over
 every window in which both functions were surely backlogged
@@ -1427,10 +1427,11 @@ fractions. The window of each test below is its simulated length in cycles.
        every window, and i and j share a window in most episodes.
    * - ``closure_flr_refund``
      - Row 94
-     - 5,900
+     - 6,000
      - f (weight 1) has a turn of one-cell frames in service at a host ready
-       5% of cycles, and its next turn of jumbo frames waits behind g's jumbo
-       frame for PCIe credit. p (weight 255) joins and names f's turn. f is
+       5% of cycles. g's jumbo frame arrives next and waits for PCIe credit,
+       and f's jumbo frames arrive 200 cycles later, so that f's next turn
+       comes behind g's grant. p (weight 255) joins and names f's turn. f is
        reset, and its FLR must complete with the credit still held. Its next
        tenant, committed to weight 255, is then backlogged beside p, and the
        credit returns. f and p keep the bound over their backlogged window.
@@ -1446,7 +1447,7 @@ fractions. The window of each test below is its simulated length in cycles.
        window.
    * - ``closure_stall_episodes``
      - Row 84
-     - 28,700
+     - 28,600
      - Class 3 lossless on port 0 with the default headroom, ``WDOG_TICK``
        1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 4. A partner that honors
        XOFF sends class 3 frames to one of three functions of host 0 (MIN 40
@@ -1458,9 +1459,10 @@ fractions. The window of each test below is its simulated length in cycles.
        frames and one scan per tenant queue. No lossless copy is dropped.
    * - ``closure_min_commit``
      - Finding 26
-     - 10,600
+     - 14,300
      - Classes 2 and 3 lossless with the default headroom, ``REP_CELLS`` 0 and
-       the pools adding up to the buffer. With the hosts held every MIN pool
+       the pools adding up to the buffer less the stall reserve (``hosts *
+       72`` cells). With the hosts held every MIN pool
        is filled, f holding 200 cells, and SHARED is filled. A commit moves
        160 cells of MIN from f to g, g is offered 160 cells, and each
        lossless pair then receives exactly its 416 headroom cells. XOFF of
@@ -1482,17 +1484,21 @@ fractions. The window of each test below is its simulated length in cycles.
        the first by at most ``2 (hosts + 2) - 1 + 312`` cycles, the
        specification's wait of a watchdog flush behind an FLR flush.
 
-On the design as it is, ``closure_stall_episodes`` fails as its known issue
-with three episodes after each stop (3,270, 1,769 and at least 1,372 cycles
-against a bound of 5,078), one for each tenant that the partner moved to, and
-``closure_min_commit`` with two lossless jumbo frames dropped once g's 160
-cells were admitted into its raised MIN. The other five pass. The fairness
-tests pass with the worst pair at 0.75 (``closure_search_window``), 0.09
-(``closure_flr_refund``) and 0.85 (``closure_heavy_joins``) of the bound, so
-their stimulus did not reach the faults of finding 23 and rows 94 and 95 on
-this design. Those cases are reproduced exactly in the model's tests, and the
-host scheduler's unit testbench, which can time a join against a search, is
-the place to show them in RTL.
+On the design as it is, ``closure_stall_episodes`` passes with one XOFF
+episode after each stop (2,182 and 2,185 cycles against a bound of 5,078) and
+no lossless drop. ``closure_min_commit`` passes: with every pool full the
+model holds 3,120 cells (the buffer less 832 cells of headroom and 144 of
+stall reserve), XOFF of each pair rises once, and no lossless copy is dropped
+(none of 66 lossless frames lost, 2 of g's 20 frames admitted).
+``closure_flr_refund`` passes with the worst pair at 0.09 of the bound over
+110 deliveries and no byte of p ahead of the new tenant's first frame.
+``closure_search_window`` (0.75 of the bound), ``closure_heavy_joins``
+(0.85), ``closure_replicated_min_flr`` and ``closure_flush_turns`` passed on
+the design before the finish-tag selection, whole-turn withdraw and stall
+reserve were taken in. The fairness tests did not reach the faults of
+finding 23 and rows 94 and 95 on the design. Those cases are reproduced
+exactly in the model's tests, and the host scheduler's unit testbench, which
+can time a join against a search, is the place to show them in RTL.
 
 The model's own tests show two further cases in which the rules as decided
 still exceed the bound, so a design that follows them exactly can fail

@@ -22,16 +22,7 @@ SMALL = ["closure_search_window", "closure_flr_refund", "closure_heavy_joins",
          "closure_flush_turns"]
 
 # Tests that fail on a listed known issue, with the issue, by (build, test).
-KNOWN = {
-    ("small", "closure_stall_episodes"): "waits for the rule that a stalled host is judged as "
-    "one: while its link is in drop mode, admission refuses every copy for its functions, so "
-    "a stall makes one XOFF episode per pair. Each further queue of the host now makes one "
-    "more",
-    ("small", "closure_min_commit"): "waits for the rule that a MIN or SHARED copy is admitted "
-    "only while the free cells stay above the unused headroom and stall reserve. A commit "
-    "that moves MIN between functions with every pool full now lets the new guarantee take "
-    "headroom cells, and lossless copies are dropped",
-}
+KNOWN = {}
 
 _outcomes = {}
 

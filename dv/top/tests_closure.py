@@ -128,9 +128,9 @@ async def closure_search_window(dut):
 # REFUND AFTER AN FLR
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def closure_flr_refund(dut):
-    """Function f (weight 1) has a turn of 16 one-cell frames in service at a slow host, and
-    its next turn, of jumbo frames, is decided behind the jumbo frame of g (weight 255). Both
-    wait for PCIe credit, which covers only f's first turn. Peer p (weight 255)
+    """Function f (weight 1) has a turn of 16 one-cell frames in service at a slow host. The
+    jumbo frame of g (weight 255) arrives next and f's jumbo frames after it, so f's next turn
+    comes behind g's grant. Both wait for PCIe credit, which covers only f's first turn. Peer p (weight 255)
     joins and names f's waiting turn, whose withdrawn done waits behind g's grant. f is reset,
     its FLR completes, and its next tenant (weight 255) is backlogged beside p. Then the
     credit returns. Over the window from then in which both were backlogged, f and p keep
@@ -154,11 +154,13 @@ async def closure_flr_refund(dut):
     tb.set_host_ready(host, 0.05)
     for _ in range(16):
         mac.arrive(tb.make_frame([f], 0, 128))
-    for _ in range(8):
-        mac.arrive(tb.make_frame([f], 0, 9216))
     await tb.wait_for(lambda: tb.sb.per_func_frames[f] >= 1, 20000, "f's first frame")
     jumbo = tb.make_frame([g], 0, 9216)
     mac.arrive(jumbo)
+    await cycles(tb, 200)
+    # f's next turn behind g's grant
+    for _ in range(8):
+        mac.arrive(tb.make_frame([f], 0, 9216))
     await cycles(tb, 200)
     old = [tb.make_frame([p], 0, 1024) for _ in range(64)]
     for fr in old:
@@ -529,9 +531,9 @@ MOVED = 160  # cells of guarantee moved from f to g
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def closure_min_commit(dut):
     """Classes 2 and 3 are lossless on port 0 with their default headroom, REP_CELLS is 0 and
-    the pools add up to the buffer. With the hosts held every MIN pool is filled, f (MIN 200)
-    holds 200 cells, and SHARED is filled. A commit moves 160 cells of guarantee from f to
-    g, and g is then offered 160 cells. Each lossless pair then receives exactly its
+    the pools and the stall reserve add up to the buffer. With the hosts held every MIN pool
+    is filled, f (MIN 200) holds 200 cells, and SHARED is filled. A commit moves 160 cells of
+    guarantee from f to g, and g is then offered 160 cells. Each lossless pair then receives exactly its
     headroom, raising XOFF once, and no lossless copy may be dropped."""
     from tests_flr import fill_frames
     from tests_req import settle_optional
@@ -547,7 +549,8 @@ async def closure_min_commit(dut):
     fillers = [b.funcs_of(h)[k] for h in range(b.hosts) for k in (8, 9)]
     others = [x for x in range(b.functions) if x not in (f, g)]
     headroom = sum(cfg.headroom[p][c] for p, c in pairs)
-    rest = b.rx_cells - headroom - 400
+    stall = b.hosts * b.cells(b.max_frame)  # stall reserve
+    rest = b.rx_cells - headroom - stall - 400
     per = rest // len(others)
     cfg.min[f] = cfg.min[g] = 200
     for x in others:
@@ -570,7 +573,7 @@ async def closure_min_commit(dut):
     await tb.feed([tb.make_frame([fillers[n % len(fillers)]], 0, 100)
                    for n in range(cfg.shared_size + 8)])
     await tb.ingress_idle(100000)
-    held = b.rx_cells - headroom
+    held = b.rx_cells - headroom - stall
     total = sum(cp.ncells for fr, copies in tb.frames.values() for cp in copies if cp.admitted)
     expect(total == held, f"setup: the model holds {total} cells, {held} expected")
 
