@@ -1430,8 +1430,8 @@ fractions. The window of each test below is its simulated length in cycles.
      - 6,000
      - f (weight 1) has a turn of one-cell frames in service at a host ready
        5% of cycles. g's jumbo frame arrives next and waits for PCIe credit,
-       and f's jumbo frames arrive 200 cycles later, so that f's next turn
-       comes behind g's grant. p (weight 255) joins and names f's turn. f is
+       and f's jumbo frames arrive 200 cycles later. p (weight 255) joins, so
+       that f's turn decided behind g's grant is named. f is
        reset, and its FLR must complete with the credit still held. Its next
        tenant, committed to weight 255, is then backlogged beside p, and the
        credit returns. f and p keep the bound over their backlogged window.
@@ -1491,7 +1491,12 @@ model holds 3,120 cells (the buffer less 832 cells of headroom and 144 of
 stall reserve), XOFF of each pair rises once, and no lossless copy is dropped
 (none of 66 lossless frames lost, 2 of g's 20 frames admitted).
 ``closure_flr_refund`` passes with the worst pair at 0.09 of the bound over
-110 deliveries and no byte of p ahead of the new tenant's first frame.
+110 deliveries and no byte of p ahead of the new tenant's first frame, but it
+does not reach the case of row 94. The scheduler decides one turn ahead, and
+g's next turn, on the queue that g's stalled grant holds, waits in that place
+until p's join names it. f's turn is then never decided before the FLR, and
+the only withdraw with a done behind g's grant comes from the new tenant's
+join after the FLR.
 ``closure_search_window`` (0.75 of the bound), ``closure_heavy_joins``
 (0.85), ``closure_replicated_min_flr`` and ``closure_flush_turns`` passed on
 the design before the finish-tag selection, whole-turn withdraw and stall

@@ -129,11 +129,11 @@ async def closure_search_window(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def closure_flr_refund(dut):
     """Function f (weight 1) has a turn of 16 one-cell frames in service at a slow host. The
-    jumbo frame of g (weight 255) arrives next and f's jumbo frames after it, so f's next turn
-    comes behind g's grant. Both wait for PCIe credit, which covers only f's first turn. Peer p (weight 255)
-    joins and names f's waiting turn, whose withdrawn done waits behind g's grant. f is reset,
-    its FLR completes, and its next tenant (weight 255) is backlogged beside p. Then the
-    credit returns. Over the window from then in which both were backlogged, f and p keep
+    jumbo frame of g (weight 255) arrives next and waits for PCIe credit, which covers only
+    f's first turn, and f's jumbo frames arrive after it. Peer p (weight 255) joins, so that
+    a turn of f decided behind g's grant is named and its withdrawn done waits there. f is
+    reset, its FLR completes, and its next tenant (weight 255) is backlogged beside p. Then
+    the credit returns. Over the window from then in which both were backlogged, f and p keep
     the bound, which a tag given back to f by the refund would break."""
     tb = FlrTb(dut, BUILD, seed=702)
     b = tb.b
