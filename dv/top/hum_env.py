@@ -10,8 +10,9 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
-from cocotb.utils import get_sim_time
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.apb import ApbHost
 from cocotbext.apb.apb_bus import Apb4Bus
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -23,7 +24,7 @@ from model import Copy, Frame, RxAdmission, RxConfig, load  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 from hum_regs import Regs, reset_config  # noqa: E402
 from hum_scoreboard import HEADER, RxScoreboard  # noqa: E402
-from hum_stats import StatsChecker  # noqa: E402
+from hum_stats import StatsChecker, int_reader  # noqa: E402
 
 INIT_LIMIT = 4096  # cycles, the specification's hang limit for the initialization sweep
 
@@ -133,6 +134,9 @@ class DmaModel:
         self.b = tb.b
         self.pcie_delay = pcie_delay
         self.desc_delay = desc_delay
+        self._desc_valid = None  # values last written to the credit inputs, None before any
+        self._pcie_valid = None
+        self._pcie_cells = None
         self.reset()
 
     def reset(self):
@@ -179,40 +183,48 @@ class DmaModel:
         return (not self.desc_queue and not any(self.pcie_queue) and not self.pcie_later
                 and not self.desc_later)
 
-    async def run(self):
+    def step(self):
+        """One cycle of the engine, run by the testbench at each rising edge. The credit
+        inputs are written only when they change, because every write costs the simulator
+        another evaluation of the design."""
+        now = self.tb.cycle
+        while self.pcie_later and self.pcie_later[0][0] <= now:
+            _, host, cells = self.pcie_later[0]
+            if self.pcie_hold[host]:
+                break
+            self.pcie_later.popleft()
+            self.grant_pcie(host, cells)
+        while self.desc_later and self.desc_later[0][0] <= now:
+            _, func = self.desc_later.popleft()
+            self.grant_desc(func, 1)
         dut = self.tb.dut
-        while True:
-            await RisingEdge(dut.clk)
-            now = self.tb.cycle
-            while self.pcie_later and self.pcie_later[0][0] <= now:
-                _, host, cells = self.pcie_later[0]
-                if self.pcie_hold[host]:
-                    break
-                self.pcie_later.popleft()
-                self.grant_pcie(host, cells)
-            while self.desc_later and self.desc_later[0][0] <= now:
-                _, func = self.desc_later.popleft()
-                self.grant_desc(func, 1)
-            if self.desc_queue and self.tb.in_reset is False:
-                func, count = self.desc_queue.popleft()
-                dut.rx_desc_valid.value = 1
-                dut.rx_desc_func.value = func
-                dut.rx_desc_count.value = count
-                self.desc_granted[func] += count
-                self.desc_balance[func] = min(COUNT_MAX, self.desc_balance[func] + count)
-            else:
-                dut.rx_desc_valid.value = 0
-            valid = 0
-            cells = 0
+        if self.desc_queue and self.tb.in_reset is False:
+            func, count = self.desc_queue.popleft()
+            dut.rx_desc_valid.value = 1
+            dut.rx_desc_func.value = func
+            dut.rx_desc_count.value = count
+            self._desc_valid = 1
+            self.desc_granted[func] += count
+            self.desc_balance[func] = min(COUNT_MAX, self.desc_balance[func] + count)
+        elif self._desc_valid != 0:
+            dut.rx_desc_valid.value = 0
+            self._desc_valid = 0
+        valid = 0
+        cells = 0
+        if self.tb.in_reset is False and any(self.pcie_queue):
             for h in range(self.b.hosts):
-                if self.pcie_queue[h] and not self.pcie_hold[h] and self.tb.in_reset is False:
+                if self.pcie_queue[h] and not self.pcie_hold[h]:
                     step = self.pcie_queue[h].popleft()
                     valid |= 1 << h
                     cells |= step << (8 * h)
                     self.pcie_granted[h] += step
                     self.pcie_balance[h] = min(COUNT_MAX, self.pcie_balance[h] + step)
+        if valid != self._pcie_valid:
             dut.pcie_cred_valid.value = valid
+            self._pcie_valid = valid
+        if cells != self._pcie_cells:
             dut.pcie_cred_cells.value = cells
+            self._pcie_cells = cells
 
 
 # TESTBENCH
@@ -257,16 +269,17 @@ class Tb:
         self.sb = RxScoreboard(self.b, self.model, self.log, exact=exact)
         self.dma = DmaModel(self)
         self.regs = Regs(self)
+        self.edge_steps = []  # functions that subclasses run at every rising edge
         self.stats = StatsChecker(self)
         self.expected_errors = 0
         self.ready_cycles = [0] * self.b.hosts
         self.port_faults = []
-        cocotb.start_soon(self._count())
-        cocotb.start_soon(self.dma.run())
+        self.ingress_frames = 0
+        self.ingress_beats = 0
+        self.ingress_first = None
+        self.ingress_last = None
+        cocotb.start_soon(self._cycles())
         cocotb.start_soon(self._watch_ports())
-        cocotb.start_soon(self._count_ready())
-        cocotb.start_soon(self._watch_ingress())
-        cocotb.start_soon(self._replicate())
         for h in range(self.b.hosts):
             cocotb.start_soon(self._collect(h))
 
@@ -282,44 +295,44 @@ class Tb:
                             ("rx_desc_count", 0), ("pcie_cred_cells", 0)):
             getattr(dut, name).value = value
 
-    async def _watch_ingress(self):
+    async def _cycles(self):
+        """The testbench's work at every rising edge, in one task rather than a task each,
+        in the order those tasks had: the statistics monitor, the cycle count, the DMA engine,
+        the cycles each host link was ready, the beats and frames the ingress took, one
+        waiting replicated copy decided as admission does in its free cycles, and then the
+        steps that subclasses add to edge_steps. The ingress handshake is read only when
+        tvalid is high, since it cannot fire otherwise."""
         dut = self.dut
-        self.ingress_frames = 0
-        self.ingress_beats = 0
-        self.ingress_first = None
-        self.ingress_last = None
+        edge = RisingEdge(dut.clk)
+        dma = self.dma
+        stats = self.stats
+        ready = [int_reader(getattr(dut, f"m_host{h}_tready")) for h in range(self.b.hosts)]
+        counts = self.ready_cycles
+        tvalid = int_reader(dut.s_rx_tvalid)
+        tready = int_reader(dut.s_rx_tready)
+        tlast = int_reader(dut.s_rx_tlast)
+        steps = self.edge_steps
         while True:
-            await RisingEdge(dut.clk)
-            if dut.s_rx_tvalid.value and dut.s_rx_tready.value:
+            await edge
+            stats.tick()
+            self.cycle += 1
+            dma.step()
+            for h, sig in enumerate(ready):
+                if sig():
+                    counts[h] += 1
+            if tvalid() and tready():
                 self.ingress_beats += 1
                 if self.ingress_first is None:
                     self.ingress_first = self.cycle
                 self.ingress_last = self.cycle
-                if dut.s_rx_tlast.value:
+                if tlast():
                     self.ingress_frames += 1
-
-    async def _replicate(self):
-        """Decide one waiting replicated copy per cycle, as admission does in free cycles."""
-        while True:
-            await RisingEdge(self.dut.clk)
             if self.model.rep_queue and not self.in_reset:
                 for cp in self.model.step(self.cycle):
                     cover.sample_copy(cp, self.cfg.alpha[cp.func])
                     self.sb.decided(cp)
-
-    async def _count_ready(self):
-        dut = self.dut
-        names = [getattr(dut, f"m_host{h}_tready") for h in range(self.b.hosts)]
-        while True:
-            await RisingEdge(dut.clk)
-            for h, sig in enumerate(names):
-                if sig.value:
-                    self.ready_cycles[h] += 1
-
-    async def _count(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+            for step in steps:
+                step()
 
     # RESET AND INITIALIZATION
     async def _power_on(self):
@@ -328,7 +341,14 @@ class Tb:
         await Timer(1, unit="ns")
         self.dut.rst_n.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        # The clock is written at once in its time step, so that the model is evaluated once
+        # per edge: a deposited clock is applied only after a first evaluation of the step,
+        # which changes nothing. The rising edge still wakes the testbench before the
+        # evaluation, so it samples the values the design samples, as before.
+        clock = Clock(self.dut.clk, CLOCK_NS, unit="ns", impl="gpi", set_action=Immediate)
+        self.clock_period = get_sim_steps(CLOCK_NS, "ns")
+        self.clock_start = get_sim_time(unit="step")  # low for half a period, then rising
+        cocotb.start_soon(clock.start(start_high=False))
 
     async def reset(self, cycles=8):
         self.in_reset = True
@@ -354,14 +374,19 @@ class Tb:
 
     async def _watch_ports(self):
         """No port takes a transfer while its logic is in reset or initializing, and no
-        output is valid then."""
+        output is valid then. The ports are read after every rising edge while rst_n is low
+        and in the first cycle after it rises. Between resets the task sleeps until rst_n
+        falls."""
         dut = self.dut
         inputs = ("s_rx_tready", "s_db_ready", "s_txd_tready")
         outputs = ["m_dbc_valid", "m_fetch_valid"] + [f"m_host{h}_tvalid" for h in range(self.b.hosts)]
         outputs += [f"m_port{p}_tvalid" for p in range(self.b.ports)]
+        edge = RisingEdge(dut.clk)
+        settled = ReadOnly()
+        fall = FallingEdge(dut.rst_n)
+        await edge
         while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
+            await settled
             in_reset = int(dut.rst_n.value) == 0
             if in_reset or self.cycle == getattr(self, "reset_end", -1) + 1:
                 names = inputs + tuple(outputs) + (("pready", "irq") if in_reset else ())
@@ -370,6 +395,19 @@ class Tb:
                         self.port_faults.append(f"{name} high at cycle {self.cycle} in reset")
                 if in_reset and int(dut.xoff_req.value):
                     self.port_faults.append(f"xoff_req high at cycle {self.cycle} in reset")
+            if not in_reset and self.cycle > getattr(self, "reset_end", -1):
+                await fall
+                if self._rising_step():
+                    continue  # rst_n fell in the step of a rising edge, which is read now
+            await edge
+
+    def _rising_step(self):
+        """Whether the simulator is in the time step of a rising edge of the clock."""
+        start = getattr(self, "clock_start", None)
+        if start is None:
+            return False
+        phase = (get_sim_time(unit="step") - start) % self.clock_period
+        return phase == self.clock_period // 2
 
     # MAC
     def make_frame(self, funcs, tclass, length, port=0, data=None):

@@ -55,16 +55,16 @@ class FlrTb(TxTb):
         self.known = []  # breaks of listed known issues, raised once every other check passed
         self.irq_rises = []
         self._status_lock = cocotb.triggers.Lock()
-        cocotb.start_soon(self._watch_irq())
+        self._irq_level = 0
+        self._irq = self.dut.irq
+        self.edge_steps.append(self._irq_step)
 
-    async def _watch_irq(self):
-        level = 0
-        while True:
-            await RisingEdge(self.dut.clk)
-            now = int(self.dut.irq.value)
-            if now and not level:
-                self.irq_rises.append(self.cycle)
-            level = now
+    def _irq_step(self):
+        """Note the cycle of each rise of irq, run by the testbench at every rising edge."""
+        now = int(self._irq.value)
+        if now and not self._irq_level:
+            self.irq_rises.append(self.cycle)
+        self._irq_level = now
 
     # REGISTERS
     async def apb_probe(self, addr):

@@ -22,6 +22,18 @@ RX_PAUSE, TX_PAUSE = 9, 10  # per-queue pause times, kept apart from the nine ev
 PAUSE_NAMES = {RX_PAUSE: "RX pause time", TX_PAUSE: "TX pause time"}
 
 
+def int_reader(handle):
+    """A function that returns the value of HANDLE as an integer, read straight from the
+    simulator: a signal of up to 31 bits as a number, a wider one as a string of bits. Both
+    skip the LogicArray that handle.value builds, which costs several times the read. The
+    simulator has two states, so no bit is X or Z."""
+    raw = handle._handle
+    if len(handle) <= 31:
+        return raw.get_signal_val_long
+    get = raw.get_signal_val_binstr
+    return lambda: int(get(), 2)
+
+
 class StatsError(AssertionError):
     pass
 
@@ -60,7 +72,8 @@ class StatsChecker:
         self.class_masks = [sum(1 << q for q in range(c, b.queues, b.classes))
                             for c in range(b.classes)]
         self._clear()
-        cocotb.start_soon(self._monitor())
+        self._in_reset = True
+        self._bind()
 
     def _queue_bitmaps(self):
         """The non-empty bitmaps of the RX and TX queue managers, which the specification
@@ -91,52 +104,63 @@ class StatsChecker:
         self.backlogs = 0  # cycles in which some queue was not empty and its pair paused
 
     # MONITOR
-    async def _monitor(self):
+    def _bind(self):
+        """Readers of the signals sampled at every edge. They read the simulator's value
+        straight into an integer, without building a LogicArray. The APB inputs and pause_rx
+        are read as the harness holds them for the design, because the testbench drives the
+        next value of an input at the same edge."""
         dut = self.tb.dut
-        edge = RisingEdge(dut.clk)
-        signals = (("xoff", dut.xoff_req), ("pause", dut.pause_rx))
+        self._rst_n = int_reader(dut.rst_n)
+        self._xoff = int_reader(dut.xoff_req)
+        self._pause = int_reader(dut.lat_pause_rx)
+        self._psel = int_reader(dut.lat_psel)
+        self._penable = int_reader(dut.lat_penable)
+        self._paddr = int_reader(dut.lat_paddr)
+        self._pready = int_reader(dut.pready)
         bitmaps = self._queue_bitmaps()
         self.bitmaps_found = bitmaps is not None
-        in_reset = True
-        while True:
-            await edge
-            self.edge += 1
-            if not int(dut.rst_n.value):
-                if not in_reset:
-                    in_reset = True
-                    self._clear()
-                continue
-            if in_reset:
-                in_reset = False
+        self._bitmaps = None if bitmaps is None else (int_reader(bitmaps[0]),
+                                                      int_reader(bitmaps[1]))
+
+    def tick(self):
+        """One rising edge, called by the testbench at every edge before its other work."""
+        self.edge += 1
+        if not self._rst_n():
+            if not self._in_reset:
+                self._in_reset = True
                 self._clear()
-                self.released = self.edge
-            if bitmaps is not None:
-                self._count_pause(int(bitmaps[0].value), int(bitmaps[1].value),
-                                  int(dut.xoff_req.value), int(dut.pause_rx.value))
-            for kind, sig in signals:
-                value = int(sig.value)
-                old = self.level[kind]
-                if value != old:
-                    changed = value ^ old
-                    for bit in range(changed.bit_length()):
-                        if not (changed >> bit) & 1:
-                            continue
-                        runs = self.runs.setdefault((kind, bit), [])
-                        if (value >> bit) & 1:
-                            runs.append([self.edge, None])
-                        else:
-                            runs[-1][1] = self.edge - 1
-                    self.level[kind] = value
-            if self.apb_watch and int(dut.psel.value):
-                if not int(dut.penable.value):
-                    self._setup = (int(dut.paddr.value) & ~3, self.edge)
-                    if R.STAT(RX_PAUSE) <= self._setup[0] <= R.STAT(TX_PAUSE) + 4:
-                        self.snapshots[self.edge] = {k: list(v) for k, v in
-                                                     self.queue_pause.items()}
-                elif int(dut.pready.value) and self._setup is not None:
-                    addr, setup = self._setup
-                    self.windows.append((addr, setup, self.edge))
-                    self._setup = None
+            return
+        if self._in_reset:
+            self._in_reset = False
+            self._clear()
+            self.released = self.edge
+        xoff = self._xoff()
+        pause = self._pause()
+        if self._bitmaps is not None:
+            self._count_pause(self._bitmaps[0](), self._bitmaps[1](), xoff, pause)
+        for kind, value in (("xoff", xoff), ("pause", pause)):
+            old = self.level[kind]
+            if value != old:
+                changed = value ^ old
+                for bit in range(changed.bit_length()):
+                    if not (changed >> bit) & 1:
+                        continue
+                    runs = self.runs.setdefault((kind, bit), [])
+                    if (value >> bit) & 1:
+                        runs.append([self.edge, None])
+                    else:
+                        runs[-1][1] = self.edge - 1
+                self.level[kind] = value
+        if self.apb_watch and self._psel():
+            if not self._penable():
+                self._setup = (self._paddr() & ~3, self.edge)
+                if R.STAT(RX_PAUSE) <= self._setup[0] <= R.STAT(TX_PAUSE) + 4:
+                    self.snapshots[self.edge] = {k: list(v) for k, v in
+                                                 self.queue_pause.items()}
+            elif self._pready() and self._setup is not None:
+                addr, setup = self._setup
+                self.windows.append((addr, setup, self.edge))
+                self._setup = None
 
     def _count_pause(self, rx_bits, tx_bits, xoff, pause):
         """One cycle of every queue's pause time: an RX queue counts while it is not empty

@@ -115,6 +115,114 @@ module hum_tb_top
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned PORTS = CFG.ports;
 
+  // INPUTS HELD FROM THE FALLING EDGE
+  // The testbench drives every input just after a rising edge, and the design samples it at
+  // the next one. The harness copies the inputs at the falling edge between, so the design
+  // sees the same value at the same edge. Verilator reevaluates the logic that depends
+  // combinationally on a top-level input at every evaluation of the model, and cocotb asks
+  // for several of those per cycle. Behind these copies that logic runs once per cycle. rst_n
+  // is passed straight through, because it is asserted asynchronously.
+  logic [       DATA_W-1:0] lat_rx_tdata;
+  logic [       KEEP_W-1:0] lat_rx_tkeep;
+  logic                     lat_rx_tlast;
+  logic [    RX_USER_W-1:0] lat_rx_tuser;
+  logic                     lat_rx_tvalid;
+  logic [    MAX_HOSTS-1:0] lat_host_tready;
+  logic                     lat_rx_desc_valid;
+  logic [       FUNC_W-1:0] lat_rx_desc_func;
+  logic [              7:0] lat_rx_desc_count;
+  logic [    MAX_HOSTS-1:0] lat_pcie_cred_valid;
+  logic [MAX_HOSTS-1:0][7:0] lat_pcie_cred_cells;
+  logic                     lat_db_valid;
+  logic [       FUNC_W-1:0] lat_db_func;
+  logic [      CLASS_W-1:0] lat_db_class;
+  logic [        LEN_W-1:0] lat_db_len;
+  logic [     HANDLE_W-1:0] lat_db_handle;
+  logic                     lat_fetch_ready;
+  logic [       DATA_W-1:0] lat_txd_tdata;
+  logic [       KEEP_W-1:0] lat_txd_tkeep;
+  logic                     lat_txd_tlast;
+  logic                     lat_txd_tuser;
+  logic                     lat_txd_tvalid;
+  logic [    MAX_PORTS-1:0] lat_port_tready;
+  logic [MAX_PORTS-1:0][MAX_CLASSES-1:0] lat_pause_rx;
+  logic [   APB_ADDR_W-1:0] lat_paddr;
+  logic                     lat_psel;
+  logic                     lat_penable;
+  logic                     lat_pwrite;
+  logic [             31:0] lat_pwdata;
+  logic [              3:0] lat_pstrb;
+  logic [              2:0] lat_pprot;
+
+  // Zero until the first falling edge, while rst_n holds the design in reset.
+  initial begin
+    lat_rx_tdata = '0;
+    lat_rx_tkeep = '0;
+    lat_rx_tlast = 1'b0;
+    lat_rx_tuser = '0;
+    lat_rx_tvalid = 1'b0;
+    lat_host_tready = '0;
+    lat_rx_desc_valid = 1'b0;
+    lat_rx_desc_func = '0;
+    lat_rx_desc_count = '0;
+    lat_pcie_cred_valid = '0;
+    lat_pcie_cred_cells = '0;
+    lat_db_valid = 1'b0;
+    lat_db_func = '0;
+    lat_db_class = '0;
+    lat_db_len = '0;
+    lat_db_handle = '0;
+    lat_fetch_ready = 1'b0;
+    lat_txd_tdata = '0;
+    lat_txd_tkeep = '0;
+    lat_txd_tlast = 1'b0;
+    lat_txd_tuser = 1'b0;
+    lat_txd_tvalid = 1'b0;
+    lat_port_tready = '0;
+    lat_pause_rx = '0;
+    lat_paddr = '0;
+    lat_psel = 1'b0;
+    lat_penable = 1'b0;
+    lat_pwrite = 1'b0;
+    lat_pwdata = '0;
+    lat_pstrb = '0;
+    lat_pprot = '0;
+  end
+
+  always @(negedge clk) begin
+    lat_rx_tdata <= s_rx_tdata;
+    lat_rx_tkeep <= s_rx_tkeep;
+    lat_rx_tlast <= s_rx_tlast;
+    lat_rx_tuser <= s_rx_tuser;
+    lat_rx_tvalid <= s_rx_tvalid;
+    lat_host_tready <= {m_host3_tready, m_host2_tready, m_host1_tready, m_host0_tready};
+    lat_rx_desc_valid <= rx_desc_valid;
+    lat_rx_desc_func <= rx_desc_func;
+    lat_rx_desc_count <= rx_desc_count;
+    lat_pcie_cred_valid <= pcie_cred_valid;
+    lat_pcie_cred_cells <= pcie_cred_cells;
+    lat_db_valid <= s_db_valid;
+    lat_db_func <= s_db_func;
+    lat_db_class <= s_db_class;
+    lat_db_len <= s_db_len;
+    lat_db_handle <= s_db_handle;
+    lat_fetch_ready <= m_fetch_ready;
+    lat_txd_tdata <= s_txd_tdata;
+    lat_txd_tkeep <= s_txd_tkeep;
+    lat_txd_tlast <= s_txd_tlast;
+    lat_txd_tuser <= s_txd_tuser;
+    lat_txd_tvalid <= s_txd_tvalid;
+    lat_port_tready <= {m_port1_tready, m_port0_tready};
+    lat_pause_rx <= pause_rx;
+    lat_paddr <= paddr;
+    lat_psel <= psel;
+    lat_penable <= penable;
+    lat_pwrite <= pwrite;
+    lat_pwdata <= pwdata;
+    lat_pstrb <= pstrb;
+    lat_pprot <= pprot;
+  end
+
   // SIDEBAND FIELDS
   localparam int unsigned RX_PORT_LSB = 1;
   localparam int unsigned RX_BITMAP_LSB = RX_PORT_LSB + PORT_W;
@@ -150,16 +258,16 @@ module hum_tb_top
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .s_rx_tdata(s_rx_tdata),
-      .s_rx_tkeep(s_rx_tkeep),
-      .s_rx_tlast(s_rx_tlast),
-      .s_rx_tuser(s_rx_tuser[0]),
-      .s_rx_tvalid(s_rx_tvalid),
+      .s_rx_tdata(lat_rx_tdata),
+      .s_rx_tkeep(lat_rx_tkeep),
+      .s_rx_tlast(lat_rx_tlast),
+      .s_rx_tuser(lat_rx_tuser[0]),
+      .s_rx_tvalid(lat_rx_tvalid),
       .s_rx_tready(s_rx_tready),
-      .s_rx_port(s_rx_tuser[RX_PORT_LSB+:PORT_W]),
-      .s_rx_bitmap(s_rx_tuser[RX_BITMAP_LSB+:CFG.functions]),
-      .s_rx_class(s_rx_tuser[RX_CLASS_LSB+:CLASS_W]),
-      .s_rx_len(s_rx_tuser[RX_LEN_LSB+:LEN_W]),
+      .s_rx_port(lat_rx_tuser[RX_PORT_LSB+:PORT_W]),
+      .s_rx_bitmap(lat_rx_tuser[RX_BITMAP_LSB+:CFG.functions]),
+      .s_rx_class(lat_rx_tuser[RX_CLASS_LSB+:CLASS_W]),
+      .s_rx_len(lat_rx_tuser[RX_LEN_LSB+:LEN_W]),
       .m_host_tdata(host_tdata),
       .m_host_tkeep(host_tkeep),
       .m_host_tlast(host_tlast),
@@ -169,30 +277,30 @@ module hum_tb_top
       .m_host_class(host_class),
       .m_host_len(host_len),
       .m_host_ecn(host_ecn),
-      .rx_desc_valid(rx_desc_valid),
-      .rx_desc_func(rx_desc_func),
-      .rx_desc_count(rx_desc_count),
+      .rx_desc_valid(lat_rx_desc_valid),
+      .rx_desc_func(lat_rx_desc_func),
+      .rx_desc_count(lat_rx_desc_count),
       .pcie_cred_valid(dut_pcie_cred_valid),
       .pcie_cred_cells(dut_pcie_cred_cells),
-      .s_db_valid(s_db_valid),
+      .s_db_valid(lat_db_valid),
       .s_db_ready(s_db_ready),
-      .s_db_func(s_db_func),
-      .s_db_class(s_db_class),
-      .s_db_len(s_db_len),
-      .s_db_handle(s_db_handle),
+      .s_db_func(lat_db_func),
+      .s_db_class(lat_db_class),
+      .s_db_len(lat_db_len),
+      .s_db_handle(lat_db_handle),
       .m_dbc_valid(m_dbc_valid),
       .m_dbc_queue(m_dbc_queue),
       .m_fetch_valid(m_fetch_valid),
-      .m_fetch_ready(m_fetch_ready),
+      .m_fetch_ready(lat_fetch_ready),
       .m_fetch_func(m_fetch_func),
       .m_fetch_class(m_fetch_class),
       .m_fetch_len(m_fetch_len),
       .m_fetch_handle(m_fetch_handle),
-      .s_txd_tdata(s_txd_tdata),
-      .s_txd_tkeep(s_txd_tkeep),
-      .s_txd_tlast(s_txd_tlast),
-      .s_txd_tuser(s_txd_tuser),
-      .s_txd_tvalid(s_txd_tvalid),
+      .s_txd_tdata(lat_txd_tdata),
+      .s_txd_tkeep(lat_txd_tkeep),
+      .s_txd_tlast(lat_txd_tlast),
+      .s_txd_tuser(lat_txd_tuser),
+      .s_txd_tvalid(lat_txd_tvalid),
       .s_txd_tready(s_txd_tready),
       .m_port_tdata(port_tdata),
       .m_port_tkeep(port_tkeep),
@@ -204,13 +312,13 @@ module hum_tb_top
       .m_port_len(port_len),
       .xoff_req(dut_xoff_req),
       .pause_rx(dut_pause_rx),
-      .paddr(paddr),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
+      .paddr(lat_paddr),
+      .psel(lat_psel),
+      .penable(lat_penable),
+      .pwrite(lat_pwrite),
+      .pwdata(lat_pwdata),
+      .pstrb(lat_pstrb),
+      .pprot(lat_pprot),
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
@@ -233,8 +341,8 @@ module hum_tb_top
       assign host_tvalid_all[h] = host_tvalid[h];
       assign host_tuser_all[h] = {host_ecn[h], host_len[h], host_class[h], host_func[h]};
       assign host_tready[h] = host_tready_all[h];
-      assign dut_pcie_cred_valid[h] = pcie_cred_valid[h];
-      assign dut_pcie_cred_cells[h] = pcie_cred_cells[h];
+      assign dut_pcie_cred_valid[h] = lat_pcie_cred_valid[h];
+      assign dut_pcie_cred_cells[h] = lat_pcie_cred_cells[h];
     end else begin : g_absent
       assign host_tdata_all[h]  = '0;
       assign host_tkeep_all[h]  = '0;
@@ -244,7 +352,7 @@ module hum_tb_top
     end
   end
 
-  assign host_tready_all = {m_host3_tready, m_host2_tready, m_host1_tready, m_host0_tready};
+  assign host_tready_all = lat_host_tready;
 
   assign m_host0_tdata   = host_tdata_all[0];
   assign m_host0_tkeep   = host_tkeep_all[0];
@@ -283,7 +391,7 @@ module hum_tb_top
       assign port_tvalid_all[p] = port_tvalid[p];
       assign port_tuser_all[p] = {port_len[p], port_class[p], port_func[p]};
       assign port_tready[p] = port_tready_all[p];
-      assign dut_pause_rx[p] = pause_rx[p][CFG.classes-1:0];
+      assign dut_pause_rx[p] = lat_pause_rx[p][CFG.classes-1:0];
     end else begin : g_absent
       assign port_tdata_all[p]  = '0;
       assign port_tkeep_all[p]  = '0;
@@ -293,7 +401,7 @@ module hum_tb_top
     end
   end
 
-  assign port_tready_all = {m_port1_tready, m_port0_tready};
+  assign port_tready_all = lat_port_tready;
 
   assign m_port0_tdata   = port_tdata_all[0];
   assign m_port0_tkeep   = port_tkeep_all[0];

@@ -151,7 +151,7 @@ class TxTb(Tb):
         self.order_per_port = set()  # queues rebound to another port with frames in flight
         self._tx_state()
         self._tx_handles()
-        cocotb.start_soon(self._tx_loop())
+        self.edge_steps.append(self._tx_step)
 
     def _tx_state(self):
         b = self.b
@@ -518,89 +518,85 @@ class TxTb(Tb):
         self.void = void
 
     # MAIN LOOP
-    async def _tx_loop(self):
-        dut = self.dut
-        edge = RisingEdge(dut.clk)
+    def _tx_step(self):
+        """One rising edge of the transmit side, run by the testbench after the receive
+        side's work of the edge."""
         sig = self.sig
-        ports = range(self.b.ports)
-        while True:
-            await edge
-            self.now += 1
-            if self.in_reset:
-                if not self._in_reset_seen:
-                    self._in_reset_seen = True
-                    self._tx_reset()
-                if not self.frozen:
-                    self._idle_tx()
-                continue
-            self._in_reset_seen = False
-            if self.frozen:
-                continue
+        self.now += 1
+        if self.in_reset:
+            if not self._in_reset_seen:
+                self._in_reset_seen = True
+                self._tx_reset()
+            if not self.frozen:
+                self._idle_tx()
+            return
+        self._in_reset_seen = False
+        if self.frozen:
+            return
 
-            # HANDSHAKES AT THIS EDGE
-            if self.db_cur is not None and int(sig["s_db_ready"].value):
-                self._doorbell_taken(self.db_cur)
-                self.db_cur = None
-            if int(sig["m_dbc_valid"].value):
-                self._credit_return(int(sig["m_dbc_queue"].value))
-            if self._fetch_ready_drv and int(sig["m_fetch_valid"].value):
-                self._fetch(int(sig["m_fetch_func"].value), int(sig["m_fetch_class"].value),
-                            int(sig["m_fetch_len"].value), int(sig["m_fetch_handle"].value))
-            if self._txd_valid and int(sig["s_txd_tready"].value):
-                db, beats, index = self.txd_cur
-                if index == 0 and db.fault:
-                    # the block may drop it at any beat, so the model lets go at the first
-                    self.acct.release(db.func, db.tclass, db.port, db.ncells)
-                if index + 1 == len(beats):
-                    self._answered(db)
-                    self.txd_cur = None
-                else:
-                    self.txd_cur = (db, beats, index + 1)
-                self._txd_valid = 0
-            for p in ports:
-                mac = self.macs[p]
-                if mac.ready and int(sig[f"m_port{p}_tvalid"].value):
-                    self._port_beat(mac, int(sig[f"m_port{p}_tdata"].value),
-                                    int(sig[f"m_port{p}_tkeep"].value),
-                                    int(sig[f"m_port{p}_tlast"].value),
-                                    int(sig[f"m_port{p}_tuser"].value))
+        # HANDSHAKES AT THIS EDGE
+        if self.db_cur is not None and int(sig["s_db_ready"].value):
+            self._doorbell_taken(self.db_cur)
+            self.db_cur = None
+        if int(sig["m_dbc_valid"].value):
+            self._credit_return(int(sig["m_dbc_queue"].value))
+        if self._fetch_ready_drv and int(sig["m_fetch_valid"].value):
+            self._fetch(int(sig["m_fetch_func"].value), int(sig["m_fetch_class"].value),
+                        int(sig["m_fetch_len"].value), int(sig["m_fetch_handle"].value))
+        if self._txd_valid and int(sig["s_txd_tready"].value):
+            db, beats, index = self.txd_cur
+            if index == 0 and db.fault:
+                # the block may drop it at any beat, so the model lets go at the first
+                self.acct.release(db.func, db.tclass, db.port, db.ncells)
+            if index + 1 == len(beats):
+                self._answered(db)
+                self.txd_cur = None
+            else:
+                self.txd_cur = (db, beats, index + 1)
+            self._txd_valid = 0
+        for mac in self.macs:
+            p = mac.port
+            if mac.ready and int(sig[f"m_port{p}_tvalid"].value):
+                self._port_beat(mac, int(sig[f"m_port{p}_tdata"].value),
+                                int(sig[f"m_port{p}_tkeep"].value),
+                                int(sig[f"m_port{p}_tlast"].value),
+                                int(sig[f"m_port{p}_tuser"].value))
 
-            # NEXT DRIVES
-            if self._pause_request is not None:
-                self._apply_pause()
-            if self.db_cur is None and (not self.db_gaps or self.trng.random() >= self.db_gaps):
-                self.db_cur = self._next_doorbell()
-                if self.db_cur is not None:
-                    db = self.db_cur
-                    self._drive("s_db_func", db.func)
-                    self._drive("s_db_class", db.tclass)
-                    self._drive("s_db_len", db.length & 0x3FFF)
-                    db.handle = self._handle()
-                    self._drive("s_db_handle", db.handle)
-            self._drive("s_db_valid", int(self.db_cur is not None))
+        # NEXT DRIVES
+        if self._pause_request is not None:
+            self._apply_pause()
+        if self.db_cur is None and (not self.db_gaps or self.trng.random() >= self.db_gaps):
+            self.db_cur = self._next_doorbell()
+            if self.db_cur is not None:
+                db = self.db_cur
+                self._drive("s_db_func", db.func)
+                self._drive("s_db_class", db.tclass)
+                self._drive("s_db_len", db.length & 0x3FFF)
+                db.handle = self._handle()
+                self._drive("s_db_handle", db.handle)
+        self._drive("s_db_valid", int(self.db_cur is not None))
 
-            ready = int(self.fetch_ready >= 1 or self.trng.random() < self.fetch_ready)
-            self._fetch_ready_drv = ready
-            self._drive("m_fetch_ready", ready)
+        ready = int(self.fetch_ready >= 1 or self.trng.random() < self.fetch_ready)
+        self._fetch_ready_drv = ready
+        self._drive("m_fetch_ready", ready)
 
-            if self.txd_cur is None and self.answers and self.answers[0][0] <= self.now:
-                _, db = self.answers.popleft()
-                self.txd_cur = (db, db.extra.pop("beats"), 0)
-            if self.txd_cur is not None and not self._txd_valid:
-                if not self.txd_gaps or self.trng.random() >= self.txd_gaps:
-                    _, beats, index = self.txd_cur
-                    data, keep, last, user = beats[index]
-                    self._drive("s_txd_tdata", data)
-                    self._drive("s_txd_tkeep", keep)
-                    self._drive("s_txd_tlast", last)
-                    self._drive("s_txd_tuser", user)
-                    self._txd_valid = 1
-            self._drive("s_txd_tvalid", self._txd_valid)
+        if self.txd_cur is None and self.answers and self.answers[0][0] <= self.now:
+            _, db = self.answers.popleft()
+            self.txd_cur = (db, db.extra.pop("beats"), 0)
+        if self.txd_cur is not None and not self._txd_valid:
+            if not self.txd_gaps or self.trng.random() >= self.txd_gaps:
+                _, beats, index = self.txd_cur
+                data, keep, last, user = beats[index]
+                self._drive("s_txd_tdata", data)
+                self._drive("s_txd_tkeep", keep)
+                self._drive("s_txd_tlast", last)
+                self._drive("s_txd_tuser", user)
+                self._txd_valid = 1
+        self._drive("s_txd_tvalid", self._txd_valid)
 
-            for p in ports:
-                mac = self.macs[p]
-                mac.ready = self._mac_ready(mac)
-                self._drive(f"m_port{p}_tready", mac.ready)
+        for mac in self.macs:
+            mac.ready = self._mac_ready(mac)
+            self._drive(f"m_port{mac.port}_tready", mac.ready)
 
     def _idle_tx(self):
         self.db_cur = None
