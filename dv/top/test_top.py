@@ -15,7 +15,8 @@ HERE = Path(__file__).resolve().parent
 
 
 def sources():
-    """Package files first, then the rest of rtl/, then the harness."""
+    """Package files first, then the rest of rtl/, then the harness and what of it VPI may
+    reach (hum_tb_top.vlt)."""
     rtl = ROOT / "rtl"
     listed = sorted(rtl.glob("**/*.f"))
     files = []
@@ -32,7 +33,9 @@ def sources():
         files = [p for p in every if p.name.endswith("_pkg.sv")]
         files.sort(key=lambda p: p.name != "hum_pkg.sv")
         files += [p for p in every if not p.name.endswith("_pkg.sv")]
-    return files + [HERE / "hum_tb_top.sv"]
+    # The harness comes last, after its Verilator configuration (the runner takes the last
+    # source as the top's language).
+    return files + [HERE / "hum_tb_top.vlt", HERE / "hum_tb_top.sv"]
 
 
 def top(build, testcase, seed):
