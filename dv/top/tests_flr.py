@@ -68,7 +68,8 @@ async def finish(tb, limit=200000):
     expect(not tb.flr_runs, f"FLRs of functions {sorted(tb.flr_runs)} never completed")
     tb.check()
     tb.check_model_idle()
-    await tb.check_counters()
+    # tx_check reads the statistics window, so it is read once, after the TX checks
+    await tb.check_counters(stats=False)
     await tb.tx_check()
     tb.log.info("%d cycles simulated in %.1f s", tb.cycle, time.monotonic() - tb.wall)
     if tb.known:

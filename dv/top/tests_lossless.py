@@ -1326,5 +1326,6 @@ async def stats_pause_time(dut):
     await tb.drain(100000)
     tb.check()
     tb.check_model_idle()
-    await tb.check_counters()
+    # tx_check reads the statistics window, so it is read once, after the TX checks
+    await tb.check_counters(stats=False)
     await tb.tx_check()

@@ -600,7 +600,8 @@ async def fairness_join_flr(dut):
     cover.export(COVERAGE / "fairness_join_flr.yml")
     tb.check()
     tb.check_model_idle()
-    await tb.check_counters()
+    # tx_check reads the statistics window, so it is read once, after the TX checks
+    await tb.check_counters(stats=False)
     await tb.tx_check()
     bad, text = judge_episodes(tb, results, weights, i, j, overlap=False)
     expect(not bad, "fairness bound broken: " + text, KnownIssue)
