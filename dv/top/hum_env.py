@@ -67,12 +67,16 @@ class HostSink(AxiStreamSink):
         full = (1 << lanes) - 1
         clock_edge_event = RisingEdge(self.clock)
         wake_event = self.wake_event.wait()
+        bus = self.bus
+        tready, tvalid = int_reader(bus.tready), int_reader(bus.tvalid)
+        tdata, tkeep = int_reader(bus.tdata), int_reader(bus.tkeep)
+        tlast, tuser = int_reader(bus.tlast), int_reader(bus.tuser)
 
         while True:
             pause_sample = bool(self.pause)
             await clock_edge_event
-            tready_sample = self.bus.tready.value
-            tvalid_sample = self.bus.tvalid.value
+            tready_sample = tready()
+            tvalid_sample = tvalid()
 
             if tready_sample and tvalid_sample:
                 if not frame:
@@ -82,10 +86,10 @@ class HostSink(AxiStreamSink):
                     frame.keep_fault = False
                     beats = 0
                     self.active = True
-                data = int(self.bus.tdata.value).to_bytes(lanes, "little")
-                keep = int(self.bus.tkeep.value)
-                last = bool(self.bus.tlast.value)
-                user = int(self.bus.tuser.value)
+                data = tdata().to_bytes(lanes, "little")
+                keep = tkeep()
+                last = bool(tlast())
+                user = tuser()
                 count = keep.bit_length()
                 if keep != (1 << count) - 1 or count == 0 or (not last and keep != full):
                     frame.keep_fault = True
@@ -112,6 +116,80 @@ class HostSink(AxiStreamSink):
             if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
                 self.wake_event.clear()
                 await wake_event
+
+
+# MAC SOURCE
+class MacSource(AxiStreamSource):
+    """AxiStreamSource that builds each 1024-bit beat from the frame's bytes at once instead
+    of lane by lane. The beats are the same: tdata, a tkeep bit per byte, tlast on the last
+    beat, and the tuser of the beat's last byte."""
+
+    async def _run(self):
+        frame = None
+        offset = 0
+        self.active = False
+        bus = self.bus
+        lanes = self.byte_lanes
+        tready = int_reader(bus.tready)
+        tvalid = int_reader(bus.tvalid)
+        clock_edge_event = RisingEdge(self.clock)
+
+        while True:
+            await clock_edge_event
+
+            tvalid_sample = tvalid()
+            if not tvalid_sample or tready():
+                if not frame and not self.queue.empty():
+                    frame = self.queue.get_nowait()
+                    self.dequeue_event.set()
+                    self.queue_occupancy_bytes -= len(frame)
+                    self.queue_occupancy_frames -= 1
+                    self.current_frame = frame
+                    frame.sim_time_start = get_sim_time()
+                    frame.sim_time_end = None
+                    self.log.info("TX frame: %s", frame)
+                    frame.normalize()
+                    self.active = True
+                    offset = 0
+                    data = bytes(frame.tdata)
+                    keep = frame.tkeep
+                    user = frame.tuser
+                    size = len(data)
+
+                if frame and not self.pause:
+                    end = min(offset + lanes, size)
+                    tdata_val = int.from_bytes(data[offset:end], "little")
+                    bits = keep[offset:end]
+                    if bits.count(1) == len(bits):
+                        tkeep_val = (1 << len(bits)) - 1
+                    else:
+                        tkeep_val = 0
+                        for k, bit in enumerate(bits):
+                            tkeep_val |= (bit & 1) << k
+                    tuser_val = user[end - 1]
+                    tlast_val = 0
+                    offset = end
+                    if offset >= size:
+                        tlast_val = 1
+                        frame.sim_time_end = get_sim_time()
+                        frame.handle_tx_complete()
+                        frame = None
+                        self.current_frame = None
+
+                    bus.tdata.value = tdata_val
+                    bus.tvalid.value = 1
+                    bus.tlast.value = tlast_val
+                    bus.tkeep.value = tkeep_val
+                    bus.tuser.value = tuser_val
+                else:
+                    bus.tvalid.value = 0
+                    bus.tlast.value = 0
+                    self.active = bool(frame)
+                    if not frame and self.queue.empty():
+                        self.idle_event.set()
+                        self.active_event.clear()
+
+                        await self.active_event.wait()
 
 
 def random_pause(rng, ready_fraction):
@@ -248,7 +326,7 @@ class Tb:
         self._idle_inputs()
         dut.rst_n.value = 1
         cocotb.start_soon(self._power_on())
-        self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_rx"), dut.clk, dut.rst_n,
+        self.mac = MacSource(AxiStreamBus.from_prefix(dut, "s_rx"), dut.clk, dut.rst_n,
                                    reset_active_level=False)
         self.mac.log.setLevel(logging.ERROR)  # a frame cut by reset is expected
         self.sinks = []

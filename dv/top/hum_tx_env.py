@@ -19,6 +19,7 @@ from model import tx as txm  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import INIT_LIMIT, Tb, TestFailure  # noqa: E402
+from hum_stats import int_reader  # noqa: E402
 
 def tx_func_word(cfg, f):
     return (cfg.quota[f] & 0xFFFF) | (cfg.weight[f] & 0xFF) << 16 | (cfg.port[f] & 1) << 24
@@ -190,6 +191,7 @@ class TxTb(Tb):
             names += [f"m_port{p}_{s}" for s in ("tdata", "tkeep", "tlast", "tuser", "tvalid",
                                                     "tready")]
         self.sig = {n: getattr(dut, n) for n in names}
+        self.rd = {n: int_reader(h) for n, h in self.sig.items()}  # read as integers
         self._driven = {}
 
     def _drive(self, name, value):
@@ -521,7 +523,7 @@ class TxTb(Tb):
     def _tx_step(self):
         """One rising edge of the transmit side, run by the testbench after the receive
         side's work of the edge."""
-        sig = self.sig
+        rd = self.rd
         self.now += 1
         if self.in_reset:
             if not self._in_reset_seen:
@@ -535,15 +537,15 @@ class TxTb(Tb):
             return
 
         # HANDSHAKES AT THIS EDGE
-        if self.db_cur is not None and int(sig["s_db_ready"].value):
+        if self.db_cur is not None and rd["s_db_ready"]():
             self._doorbell_taken(self.db_cur)
             self.db_cur = None
-        if int(sig["m_dbc_valid"].value):
-            self._credit_return(int(sig["m_dbc_queue"].value))
-        if self._fetch_ready_drv and int(sig["m_fetch_valid"].value):
-            self._fetch(int(sig["m_fetch_func"].value), int(sig["m_fetch_class"].value),
-                        int(sig["m_fetch_len"].value), int(sig["m_fetch_handle"].value))
-        if self._txd_valid and int(sig["s_txd_tready"].value):
+        if rd["m_dbc_valid"]():
+            self._credit_return(rd["m_dbc_queue"]())
+        if self._fetch_ready_drv and rd["m_fetch_valid"]():
+            self._fetch(rd["m_fetch_func"](), rd["m_fetch_class"](),
+                        rd["m_fetch_len"](), rd["m_fetch_handle"]())
+        if self._txd_valid and rd["s_txd_tready"]():
             db, beats, index = self.txd_cur
             if index == 0 and db.fault:
                 # the block may drop it at any beat, so the model lets go at the first
@@ -556,11 +558,11 @@ class TxTb(Tb):
             self._txd_valid = 0
         for mac in self.macs:
             p = mac.port
-            if mac.ready and int(sig[f"m_port{p}_tvalid"].value):
-                self._port_beat(mac, int(sig[f"m_port{p}_tdata"].value),
-                                int(sig[f"m_port{p}_tkeep"].value),
-                                int(sig[f"m_port{p}_tlast"].value),
-                                int(sig[f"m_port{p}_tuser"].value))
+            if mac.ready and rd[f"m_port{p}_tvalid"]():
+                self._port_beat(mac, rd[f"m_port{p}_tdata"](),
+                                rd[f"m_port{p}_tkeep"](),
+                                rd[f"m_port{p}_tlast"](),
+                                rd[f"m_port{p}_tuser"]())
 
         # NEXT DRIVES
         if self._pause_request is not None:
