@@ -4,7 +4,9 @@
 // which lets VPI write every variable, so Verilator must assume that any of them can change
 // between two evaluations and reevaluates all the combinational logic of the design at each
 // of them, several times a cycle. Built with --no-public-flat-rw as well, this file keeps the
-// same reads and the port writes, and that logic runs only when its inputs change.
+// same reads and the port writes, and that logic runs only when its inputs change. A
+// generate block of a loop is then reached by its full name, getattr(scope, "g_port[0]"):
+// scope.g_port is no longer an array that cocotb can index.
 public_flat_rd -module "*" -var "*"
 public_flat_rw -module "hum_tb_top" -var "clk"
 public_flat_rw -module "hum_tb_top" -var "rst_n"

@@ -125,6 +125,80 @@ class PortMac:
         self.credit = Fraction(0)
 
 
+class Tally:
+    """Items held by a family of CountedDeques."""
+
+    __slots__ = ("count",)
+
+    def __init__(self):
+        self.count = 0
+
+
+class CountedDeque(deque):
+    """A deque that keeps its family's Tally up to date, so that the items of every queue's
+    deque are counted without visiting them all. pending() runs at every edge of a drain,
+    and on the large build summing the lengths of 2 x 2,080 deques there took over half of
+    the testbench's time."""
+
+    def __init__(self, tally):
+        super().__init__()
+        self.tally = tally
+
+    def append(self, item):
+        super().append(item)
+        self.tally.count += 1
+
+    def appendleft(self, item):
+        super().appendleft(item)
+        self.tally.count += 1
+
+    def extend(self, items):
+        before = len(self)
+        super().extend(items)
+        self.tally.count += len(self) - before
+
+    def extendleft(self, items):
+        before = len(self)
+        super().extendleft(items)
+        self.tally.count += len(self) - before
+
+    def insert(self, index, item):
+        super().insert(index, item)
+        self.tally.count += 1
+
+    def pop(self):
+        item = super().pop()
+        self.tally.count -= 1
+        return item
+
+    def popleft(self):
+        item = super().popleft()
+        self.tally.count -= 1
+        return item
+
+    def remove(self, item):
+        super().remove(item)
+        self.tally.count -= 1
+
+    def clear(self):
+        self.tally.count -= len(self)
+        super().clear()
+
+    def __delitem__(self, index):
+        super().__delitem__(index)
+        self.tally.count -= 1
+
+    def __iadd__(self, items):
+        self.extend(items)
+        return self
+
+
+def counted(queues):
+    """A CountedDeque per queue, and their Tally."""
+    tally = Tally()
+    return {q: CountedDeque(tally) for q in range(queues)}, tally
+
+
 # TESTBENCH
 class TxTb(Tb):
     """The receive testbench with a DMA engine model and MACs for the transmit side. Every
@@ -159,11 +233,11 @@ class TxTb(Tb):
         self.credits = [txm.DOORBELL_CREDITS] * b.queues
         self.to_ring = []
         self.db_cur = None
-        self.unfetched = {q: deque() for q in range(b.queues)}
+        self.unfetched, self._unfetched_tally = counted(b.queues)
         self.by_handle = {}
         self.answers = deque()  # fetched, waiting for their data
         self.txd_cur = None  # (doorbell, beats, index)
-        self.expect_port = {q: deque() for q in range(b.queues)}
+        self.expect_port, self._unsent_tally = counted(b.queues)
         self.by_fid = {}
         self.acct = txm.TxAccounts(self.tx)
         self.fetch_log = []  # doorbells in fetch order
@@ -639,8 +713,8 @@ class TxTb(Tb):
     def pending(self):
         """Doorbells not yet resolved: to ring, waiting for a fetch, for data or for a port."""
         return (len(self.to_ring) + int(self.db_cur is not None)
-                + sum(len(d) for d in self.unfetched.values()) + len(self.answers)
-                + int(self.txd_cur is not None) + sum(len(d) for d in self.expect_port.values()))
+                + self._unfetched_tally.count + len(self.answers)
+                + int(self.txd_cur is not None) + self._unsent_tally.count)
 
     def tx_progress(self):
         unfetched = sum(len(d) for d in self.unfetched.values())

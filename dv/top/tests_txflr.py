@@ -184,7 +184,7 @@ async def watch_grant(tb, port, victim, seen):
     """Count the cycles in which a grant of VICTIM waits at the port scheduler for a grant
     slot while VICTIM is in FLR, and note the cycles in which the queue manager takes a grant
     of VICTIM and the cycle of the FLR done pulse."""
-    grant = tb.dut.dut.u_tx_path.g_port[port].u_sched.u_grant
+    grant = getattr(tb.dut.dut.u_tx_path, f"g_port[{port}]").u_sched.u_grant
     flr = tb.dut.dut.u_flr
     classes = tb.b.classes
     while not seen.get("stop"):
@@ -212,7 +212,7 @@ async def txflr_grant_fifo(dut):
     victim = 7
     others = other_functions(b, victim)
     classes = [c for c in range(b.classes) if c != VICTIM_CLASS]
-    grant = dut.dut.u_tx_path.g_port[port].u_sched.u_grant
+    grant = getattr(dut.dut.u_tx_path, f"g_port[{port}]").u_sched.u_grant
     seen = {}
     cocotb.start_soon(watch_grant(tb, port, victim, seen))
 
