@@ -19,6 +19,7 @@ from model import tx as txm  # noqa: E402
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
 from hum_env import INIT_LIMIT, Tb, TestFailure  # noqa: E402
+from hum_stats import int_reader  # noqa: E402
 
 def tx_func_word(cfg, f):
     return (cfg.quota[f] & 0xFFFF) | (cfg.weight[f] & 0xFF) << 16 | (cfg.port[f] & 1) << 24
@@ -124,6 +125,80 @@ class PortMac:
         self.credit = Fraction(0)
 
 
+class Tally:
+    """Items held by a family of CountedDeques."""
+
+    __slots__ = ("count",)
+
+    def __init__(self):
+        self.count = 0
+
+
+class CountedDeque(deque):
+    """A deque that keeps its family's Tally up to date, so that the items of every queue's
+    deque are counted without visiting them all. pending() runs at every edge of a drain,
+    and on the large build summing the lengths of 2 x 2,080 deques there took over half of
+    the testbench's time."""
+
+    def __init__(self, tally):
+        super().__init__()
+        self.tally = tally
+
+    def append(self, item):
+        super().append(item)
+        self.tally.count += 1
+
+    def appendleft(self, item):
+        super().appendleft(item)
+        self.tally.count += 1
+
+    def extend(self, items):
+        before = len(self)
+        super().extend(items)
+        self.tally.count += len(self) - before
+
+    def extendleft(self, items):
+        before = len(self)
+        super().extendleft(items)
+        self.tally.count += len(self) - before
+
+    def insert(self, index, item):
+        super().insert(index, item)
+        self.tally.count += 1
+
+    def pop(self):
+        item = super().pop()
+        self.tally.count -= 1
+        return item
+
+    def popleft(self):
+        item = super().popleft()
+        self.tally.count -= 1
+        return item
+
+    def remove(self, item):
+        super().remove(item)
+        self.tally.count -= 1
+
+    def clear(self):
+        self.tally.count -= len(self)
+        super().clear()
+
+    def __delitem__(self, index):
+        super().__delitem__(index)
+        self.tally.count -= 1
+
+    def __iadd__(self, items):
+        self.extend(items)
+        return self
+
+
+def counted(queues):
+    """A CountedDeque per queue, and their Tally."""
+    tally = Tally()
+    return {q: CountedDeque(tally) for q in range(queues)}, tally
+
+
 # TESTBENCH
 class TxTb(Tb):
     """The receive testbench with a DMA engine model and MACs for the transmit side. Every
@@ -151,18 +226,18 @@ class TxTb(Tb):
         self.order_per_port = set()  # queues rebound to another port with frames in flight
         self._tx_state()
         self._tx_handles()
-        cocotb.start_soon(self._tx_loop())
+        self.edge_steps.append(self._tx_step)
 
     def _tx_state(self):
         b = self.b
         self.credits = [txm.DOORBELL_CREDITS] * b.queues
         self.to_ring = []
         self.db_cur = None
-        self.unfetched = {q: deque() for q in range(b.queues)}
+        self.unfetched, self._unfetched_tally = counted(b.queues)
         self.by_handle = {}
         self.answers = deque()  # fetched, waiting for their data
         self.txd_cur = None  # (doorbell, beats, index)
-        self.expect_port = {q: deque() for q in range(b.queues)}
+        self.expect_port, self._unsent_tally = counted(b.queues)
         self.by_fid = {}
         self.acct = txm.TxAccounts(self.tx)
         self.fetch_log = []  # doorbells in fetch order
@@ -190,6 +265,7 @@ class TxTb(Tb):
             names += [f"m_port{p}_{s}" for s in ("tdata", "tkeep", "tlast", "tuser", "tvalid",
                                                     "tready")]
         self.sig = {n: getattr(dut, n) for n in names}
+        self.rd = {n: int_reader(h) for n, h in self.sig.items()}  # read as integers
         self._driven = {}
 
     def _drive(self, name, value):
@@ -518,89 +594,85 @@ class TxTb(Tb):
         self.void = void
 
     # MAIN LOOP
-    async def _tx_loop(self):
-        dut = self.dut
-        edge = RisingEdge(dut.clk)
-        sig = self.sig
-        ports = range(self.b.ports)
-        while True:
-            await edge
-            self.now += 1
-            if self.in_reset:
-                if not self._in_reset_seen:
-                    self._in_reset_seen = True
-                    self._tx_reset()
-                if not self.frozen:
-                    self._idle_tx()
-                continue
-            self._in_reset_seen = False
-            if self.frozen:
-                continue
+    def _tx_step(self):
+        """One rising edge of the transmit side, run by the testbench after the receive
+        side's work of the edge."""
+        rd = self.rd
+        self.now += 1
+        if self.in_reset:
+            if not self._in_reset_seen:
+                self._in_reset_seen = True
+                self._tx_reset()
+            if not self.frozen:
+                self._idle_tx()
+            return
+        self._in_reset_seen = False
+        if self.frozen:
+            return
 
-            # HANDSHAKES AT THIS EDGE
-            if self.db_cur is not None and int(sig["s_db_ready"].value):
-                self._doorbell_taken(self.db_cur)
-                self.db_cur = None
-            if int(sig["m_dbc_valid"].value):
-                self._credit_return(int(sig["m_dbc_queue"].value))
-            if self._fetch_ready_drv and int(sig["m_fetch_valid"].value):
-                self._fetch(int(sig["m_fetch_func"].value), int(sig["m_fetch_class"].value),
-                            int(sig["m_fetch_len"].value), int(sig["m_fetch_handle"].value))
-            if self._txd_valid and int(sig["s_txd_tready"].value):
-                db, beats, index = self.txd_cur
-                if index == 0 and db.fault:
-                    # the block may drop it at any beat, so the model lets go at the first
-                    self.acct.release(db.func, db.tclass, db.port, db.ncells)
-                if index + 1 == len(beats):
-                    self._answered(db)
-                    self.txd_cur = None
-                else:
-                    self.txd_cur = (db, beats, index + 1)
-                self._txd_valid = 0
-            for p in ports:
-                mac = self.macs[p]
-                if mac.ready and int(sig[f"m_port{p}_tvalid"].value):
-                    self._port_beat(mac, int(sig[f"m_port{p}_tdata"].value),
-                                    int(sig[f"m_port{p}_tkeep"].value),
-                                    int(sig[f"m_port{p}_tlast"].value),
-                                    int(sig[f"m_port{p}_tuser"].value))
+        # HANDSHAKES AT THIS EDGE
+        if self.db_cur is not None and rd["s_db_ready"]():
+            self._doorbell_taken(self.db_cur)
+            self.db_cur = None
+        if rd["m_dbc_valid"]():
+            self._credit_return(rd["m_dbc_queue"]())
+        if self._fetch_ready_drv and rd["m_fetch_valid"]():
+            self._fetch(rd["m_fetch_func"](), rd["m_fetch_class"](),
+                        rd["m_fetch_len"](), rd["m_fetch_handle"]())
+        if self._txd_valid and rd["s_txd_tready"]():
+            db, beats, index = self.txd_cur
+            if index == 0 and db.fault:
+                # the block may drop it at any beat, so the model lets go at the first
+                self.acct.release(db.func, db.tclass, db.port, db.ncells)
+            if index + 1 == len(beats):
+                self._answered(db)
+                self.txd_cur = None
+            else:
+                self.txd_cur = (db, beats, index + 1)
+            self._txd_valid = 0
+        for mac in self.macs:
+            p = mac.port
+            if mac.ready and rd[f"m_port{p}_tvalid"]():
+                self._port_beat(mac, rd[f"m_port{p}_tdata"](),
+                                rd[f"m_port{p}_tkeep"](),
+                                rd[f"m_port{p}_tlast"](),
+                                rd[f"m_port{p}_tuser"]())
 
-            # NEXT DRIVES
-            if self._pause_request is not None:
-                self._apply_pause()
-            if self.db_cur is None and (not self.db_gaps or self.trng.random() >= self.db_gaps):
-                self.db_cur = self._next_doorbell()
-                if self.db_cur is not None:
-                    db = self.db_cur
-                    self._drive("s_db_func", db.func)
-                    self._drive("s_db_class", db.tclass)
-                    self._drive("s_db_len", db.length & 0x3FFF)
-                    db.handle = self._handle()
-                    self._drive("s_db_handle", db.handle)
-            self._drive("s_db_valid", int(self.db_cur is not None))
+        # NEXT DRIVES
+        if self._pause_request is not None:
+            self._apply_pause()
+        if self.db_cur is None and (not self.db_gaps or self.trng.random() >= self.db_gaps):
+            self.db_cur = self._next_doorbell()
+            if self.db_cur is not None:
+                db = self.db_cur
+                self._drive("s_db_func", db.func)
+                self._drive("s_db_class", db.tclass)
+                self._drive("s_db_len", db.length & 0x3FFF)
+                db.handle = self._handle()
+                self._drive("s_db_handle", db.handle)
+        self._drive("s_db_valid", int(self.db_cur is not None))
 
-            ready = int(self.fetch_ready >= 1 or self.trng.random() < self.fetch_ready)
-            self._fetch_ready_drv = ready
-            self._drive("m_fetch_ready", ready)
+        ready = int(self.fetch_ready >= 1 or self.trng.random() < self.fetch_ready)
+        self._fetch_ready_drv = ready
+        self._drive("m_fetch_ready", ready)
 
-            if self.txd_cur is None and self.answers and self.answers[0][0] <= self.now:
-                _, db = self.answers.popleft()
-                self.txd_cur = (db, db.extra.pop("beats"), 0)
-            if self.txd_cur is not None and not self._txd_valid:
-                if not self.txd_gaps or self.trng.random() >= self.txd_gaps:
-                    _, beats, index = self.txd_cur
-                    data, keep, last, user = beats[index]
-                    self._drive("s_txd_tdata", data)
-                    self._drive("s_txd_tkeep", keep)
-                    self._drive("s_txd_tlast", last)
-                    self._drive("s_txd_tuser", user)
-                    self._txd_valid = 1
-            self._drive("s_txd_tvalid", self._txd_valid)
+        if self.txd_cur is None and self.answers and self.answers[0][0] <= self.now:
+            _, db = self.answers.popleft()
+            self.txd_cur = (db, db.extra.pop("beats"), 0)
+        if self.txd_cur is not None and not self._txd_valid:
+            if not self.txd_gaps or self.trng.random() >= self.txd_gaps:
+                _, beats, index = self.txd_cur
+                data, keep, last, user = beats[index]
+                self._drive("s_txd_tdata", data)
+                self._drive("s_txd_tkeep", keep)
+                self._drive("s_txd_tlast", last)
+                self._drive("s_txd_tuser", user)
+                self._txd_valid = 1
+        self._drive("s_txd_tvalid", self._txd_valid)
 
-            for p in ports:
-                mac = self.macs[p]
-                mac.ready = self._mac_ready(mac)
-                self._drive(f"m_port{p}_tready", mac.ready)
+        for mac in self.macs:
+            mac.ready = self._mac_ready(mac)
+            self._drive(f"m_port{mac.port}_tready", mac.ready)
 
     def _idle_tx(self):
         self.db_cur = None
@@ -641,8 +713,8 @@ class TxTb(Tb):
     def pending(self):
         """Doorbells not yet resolved: to ring, waiting for a fetch, for data or for a port."""
         return (len(self.to_ring) + int(self.db_cur is not None)
-                + sum(len(d) for d in self.unfetched.values()) + len(self.answers)
-                + int(self.txd_cur is not None) + sum(len(d) for d in self.expect_port.values()))
+                + self._unfetched_tally.count + len(self.answers)
+                + int(self.txd_cur is not None) + self._unsent_tally.count)
 
     def tx_progress(self):
         unfetched = sum(len(d) for d in self.unfetched.values())
