@@ -77,6 +77,11 @@ def run(name, toplevel, sources, test_module, test_dir, testcase=None, seed=1,
     # Verilation on several threads crashed now and then (Verilator 5.052, internal
     # fault), so it runs on one; the runner's make still compiles in parallel.
     build_args = COMPILE_ARGS + ["--verilate-jobs", "1"] + list(extra_args)
+    # A build that brings a Verilator configuration file lists there what VPI may read and
+    # write, so the runner's --public-flat-rw is turned off. Verilator then evaluates the
+    # design's logic only when its inputs change, which runs the top level about twice as fast.
+    if any(str(s).endswith(".vlt") for s in sources):
+        build_args.append("--no-public-flat-rw")
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + list(plusargs)
     if COVERAGE:
         build_args += COVERAGE_ARGS
