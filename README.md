@@ -47,10 +47,15 @@ yet done is listed under Known issues.
   dynamic threshold of alpha times the free shared pool (alpha 1/64 to 8 by
   shifting), host quota, lossless headroom charged once per frame, ECN marking
   above a per-class queue depth, lossy, lossless and watchdog drop counting.
-  Cells of SHARED discards not yet freed by the reclaim walker, and the
-  cells of frames whose headroom a stopped host link returned early, count
-  against the shared pool. Discards from MIN and HEADROOM keep their charges
-  until the walker has freed their cells.
+  Cells of SHARED discards not yet freed by the reclaim walker, and MIN use
+  above a MIN that a commit lowered, count against the shared pool. The
+  cells of frames whose headroom a stopped host link returned early are held
+  in a stall reserve of one maximum frame per host, and a MIN or SHARED copy
+  is admitted only while the free cells stay above the unused headroom and
+  stall reserve. Discards from MIN and HEADROOM keep their charges until the
+  walker has freed their cells, and of a replicated frame's discards only the
+  MIN discard that ends the frame waits. Every copy for a host whose link is
+  in drop mode is refused as a watchdog drop.
 - Replication queue in RAM (1,024 frames, 512 in the small build) whose copies
   are decided in admission slots and cell reads that unicast and flushes leave
   free, with a lossy limit, an XOFF level on frames and on cells for every lossless pair, a PD reserve
@@ -64,7 +69,9 @@ yet done is listed under Known issues.
   drop mode with a flush through the queue manager, status and interrupts.
   It also judges each host link: a link stopped for the limit discards its
   frames not yet started, returning their RX descriptors, and returns the
-  headroom of the frame it is reading, replicated or not. Link drop mode is
+  headroom of the frame it is reading, replicated or not. While the link is
+  in drop mode its host's queues are judged with it, so one stall makes one
+  XOFF episode per pair. Link drop mode is
   shown in `WDOG_STATUS`, and its discards count as watchdog drops. The
   held-XOFF rule judges a served queue only while it holds a charged frame,
   so co-tenants within MIN on a paused pair keep their service.
@@ -75,15 +82,19 @@ yet done is listed under Known issues.
   releases.
 - Queue manager (RX and TX) with per-queue PD lists, one enqueue and one
   dequeue per cycle, a grant engine that holds eight grants per output and
-  takes one frame per cycle across grant boundaries, a withdraw that names
-  the scheduler's turns and takes back every held grant of them that has sent
-  nothing, received pause and function stop inputs, and flushes that every
+  takes one frame per cycle across grant boundaries, slots freed as grants
+  end with the results in a done FIFO, a later grant of a held queue that
+  follows the earlier one, a withdraw that takes back whole turns only (a turn
+  with a frame dequeued, in the withdraw's own cycle included, is kept),
+  received pause and function stop inputs, and flushes that every
   grant of their queue gives way to in the next cycle, even behind a stalled
-  host. An FLR flush yields to a waiting watchdog flush after each PD.
+  host. The watchdog and the FLRs take the flush port in turn.
 - One WFQ scheduler per host link: associative minimum search with responder
-  resolution, exact fixed-quantum charges (quotient, remainder and residue),
-  turns decided ahead and numbered, a service virtual time for functions that
-  join, withdraw of the turns above a joiner, a byte credit per
+  resolution on finish tags taken relative to the virtual time, exact
+  fixed-quantum charges (quotient, remainder and residue), turns decided
+  ahead and numbered, a service virtual time for functions that join,
+  withdraw of the turns that finish above a joiner, refunds that never cross
+  an FLR, a byte credit per
   function, strict then DWRR classes, weight commits divided in the background
   without stopping decisions, and per-function state in 1R1W RAM.
 - TX fetch scheduler: doorbell FIFOs of 4 per queue in RAM with per-queue
@@ -91,9 +102,10 @@ yet done is listed under Known issues.
   and pool before each fetch, cap claim for large frames, token debt, one
   doorbell and one fetch per cycle. TX ingress checks fetched frames against
   their fetch.
-- One TX port scheduler per port: strict classes, then WFQ on class tags,
-  then WFQ among the port's functions with a byte credit per queue, token
-  buckets per function, and received PFC.
+- One TX port scheduler per port: strict classes, then WFQ on class finish
+  tags, then WFQ on finish tags among the port's functions with a byte credit
+  per queue, token buckets per function, and received PFC. Grants of a
+  function entering FLR end there with no frame.
 - Function-level reset of any number of functions at once: the function is
   disabled at once, its RX and TX queues are flushed under traffic, its
   doorbells are discarded with their credits returned, outstanding fetches are
