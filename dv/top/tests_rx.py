@@ -584,15 +584,18 @@ async def errors(dut):
     got = await tb.regs.counters()
     tb.log.info("errors: %d ingress errors counted", got["error"])
 
-    # buffer still whole after faults: fill it exactly with hosts held
-    tb.cfg.shared_size = b.rx_cells
+    # buffer still whole after faults: fill it exactly with hosts held. The cell reserve
+    # test keeps the stall reserve out of SHARED, so SHARED ends there and its limit, not
+    # the free cells, refuses the last frame. The held links have read cells ahead, which
+    # are free but which the model counts until their frames end.
+    tb.cfg.shared_size = b.rx_cells - b.hosts * b.cells(b.max_frame)
     for f in range(b.functions):
         tb.cfg.alpha[f] = 9
     await tb.regs.apply(tb.cfg)
     for h in range(b.hosts):
         tb.set_host_ready(h, 0)
     fill = []
-    left = b.rx_cells - 2
+    left = tb.cfg.shared_size - 2
     while left > 0:
         n = min(left, tb.rng.randint(1, 72))
         func = tb.rng.choice([f for f in range(b.functions) if f not in (5, 6)])
