@@ -756,7 +756,9 @@ SHARED_SIZE + sum(HEADROOM + share of lossless pairs) + REP_CELLS + hosts *
 chains of MIN and headroom discards stay in their own pools, so the rule
 holds with every pool full while discarded chains wait for the walker,
 except for the replicated MIN discards above. The physical check in step 1
-stops an overrun when the rule is broken, and in that case.
+stops an overrun when the rule is broken. A copy refused there for lack of
+cells is a lossless drop if its class is lossless on its port, so a broken
+rule shows in the lossless drop counter rather than as a corrupted buffer.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
