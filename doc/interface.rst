@@ -1280,7 +1280,13 @@ the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
-which needs the host to take a beat and the frame being read to end. A frame
+which needs the host to take a beat and the frame being read to end. If a
+flush of a queue of the host that is not in drop mode of its own is offered
+or running then, or the scan has not yet made one whole pass with no such
+queue to flush, the output stays in drop mode until both hold. A flush started
+by the link's drop mode takes every frame enqueued until it reaches the tail,
+so it must not outlive the refusal of the host's copies. A flush is offered
+only if its queue or its link is in drop mode in the cycle of the offer. A frame
 granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
 free. Drop mode of a link is shown in ``WDOG_STATUS.LINK_DROP`` and not in

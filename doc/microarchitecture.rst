@@ -704,7 +704,17 @@ address.
   A scan pointer walks the queues one per cycle and requests a flush of any
   queue that holds frames and is in drop mode or belongs to a host whose
   link is in drop mode. One flush is outstanding at a time,
-  and the next is requested after its done.
+  and the next is requested after its done. A hit is offered only if its
+  queue or link is still in drop mode in the cycle of the offer.
+
+  ``link_hold[h]`` (to ``hum_pfc_link``) is high while a flush of a queue of
+  host ``h`` that is not in its own drop mode is offered or running, while the
+  scan hits such a queue, and during the scan pass in which that happened and
+  the whole pass after it (two flops per host, turned over when the pointer
+  wraps). A link due to leave drop mode at a tick end waits while it is high
+  and leaves in the first cycle it is low, unless a stalled tick ends first.
+  The assertion ``a_flush_allowed`` checks that an offered or running flush
+  has its queue or link in drop mode.
 
   In the queue manager a requested flush goes ahead of grants. While
   ``flush_valid`` names a queue, no new grant of it is taken, and every grant

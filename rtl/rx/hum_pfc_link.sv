@@ -11,9 +11,10 @@ module hum_pfc_link
 
     // CONFIGURATION
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg,       // watchdog limit only
+    input cfg_t cfg,  // watchdog limit only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic tick_last, // last cycle of a tick
+    input logic tick_last,  // last cycle of a tick
+    input logic [CFG.hosts-1:0] link_hold,  // flushes of the host's queues keep drop mode
 
     // HOST OUTPUTS
     input logic [CFG.hosts-1:0] out_stall,  // a beat offered and not taken
@@ -44,7 +45,9 @@ module hum_pfc_link
   // A host output is judged on the ticks counted from reset. A tick is stalled when
   // the link offered a beat and took none in every one of its cycles, or when one
   // headroom frame was being read through all of it, which catches a host that
-  // takes a beat now and then.
+  // takes a beat now and then. A link due to leave stays in drop mode while
+  // link_hold is high, because a flush of the host's queues started under the
+  // link's drop mode would discard frames admitted after it left.
   logic [HOSTS-1:0]                 out_active_q;  // a cycle of this tick was not a stall
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks_q;
   logic [HOSTS-1:0]                 out_drop_q;
@@ -53,6 +56,8 @@ module hum_pfc_link
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks;
   logic [HOSTS-1:0]                 out_enter;
   logic [HOSTS-1:0]                 out_leave;
+  logic [HOSTS-1:0]                 out_ready;  // a tick that was not stalled has ended
+  logic [HOSTS-1:0]                 out_pending_q;  // the link may leave once the hold clears
 
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
@@ -61,7 +66,8 @@ module hum_pfc_link
       out_ticks[h] = (out_ticks_q[h] == TICKS_MAX) ? TICKS_MAX : out_ticks_q[h] + 1'b1;
       out_enter[h] = !out_drop_q[h] && out_stalled[h] && (cfg.wdog_limit != '0) &&
           (out_ticks[h] >= cfg.wdog_limit);
-      out_leave[h] = out_drop_q[h] && tick_last && !out_stalled[h];
+      out_ready[h] = tick_last ? !out_stalled[h] : out_pending_q[h];
+      out_leave[h] = out_drop_q[h] && out_ready[h] && !link_hold[h];
     end
   end
 
@@ -71,6 +77,7 @@ module hum_pfc_link
       out_gap_q    <= '0;
       out_ticks_q  <= '0;
       out_drop_q   <= '0;
+      out_pending_q <= '0;
     end else begin
       for (int unsigned h = 0; h < HOSTS; h++) begin
         if (tick_last) out_active_q[h] <= 1'b0;
@@ -89,6 +96,7 @@ module hum_pfc_link
 
         if (out_enter[h]) out_drop_q[h] <= 1'b1;
         else if (out_leave[h]) out_drop_q[h] <= 1'b0;
+        out_pending_q[h] <= out_drop_q[h] && out_ready[h] && link_hold[h];
       end
     end
   end

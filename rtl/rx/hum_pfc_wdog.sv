@@ -184,6 +184,8 @@ module hum_pfc_wdog
   end
 
   // HOST LINKS
+  logic [CFG.hosts-1:0] link_hold;
+
   hum_pfc_link #(
       .CFG  (CFG),
       .cfg_t(cfg_t),
@@ -193,6 +195,7 @@ module hum_pfc_wdog
       .rst_n         (rst_n),
       .cfg           (cfg),
       .tick_last     (tick_last),
+      .link_hold     (link_hold),
       .out_stall     (out_stall),
       .held_valid    (held_valid),
       .held_hr       (held_hr),
@@ -284,7 +287,7 @@ module hum_pfc_wdog
   always_comb begin
     for (int unsigned q = 0; q < QUEUES; q++) begin
       queue_flr[q]  = flr[q/CLASSES];
-      queue_link[q] = out_drop[HOST_IDX_W'(func_host(CFG, FUNC_W'(q / CLASSES)))];
+      queue_link[q] = out_drop[HOST_IDX_W'(func_host(CFG, FUNC_W'(q/CLASSES)))];
     end
   end
 
@@ -480,12 +483,14 @@ module hum_pfc_wdog
 
   // FLUSH SCAN
   // A second pointer walks the queues one per cycle and flushes each queue that
-  // holds frames and is in drop mode or belongs to a host whose link is. This also catches copies decided before the
-  // queue entered drop mode and enqueued after its first flush. A queue in drop
-  // mode whose function is in FLR returns to lossless operation here once it is
-  // empty and its flush has ended.
+  // holds frames and is in drop mode or belongs to a host whose link is. This
+  // also catches copies decided before the queue entered drop mode and enqueued
+  // after its first flush. A queue in drop mode whose function is in FLR returns
+  // to lossless operation here once it is empty and its flush has ended. A hit is
+  // offered only if its queue or link is still in drop mode.
   logic scan_flr;
   logic scan_owned;
+  logic scan_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,6 +505,7 @@ module hum_pfc_wdog
   end
 
   assign scan_owned = (flush_valid || flush_busy) && (flush_qid_q == scan_hit_qid);
+  assign scan_start = scan_hit && (drop_q[scan_hit_qid] || queue_link[scan_hit_qid]);
   assign scan_leave = scan_flr && drop_q[scan_hit_qid] && queue_flr[scan_hit_qid]
       && !q_nonempty[scan_hit_qid] && !scan_owned && !(s1_valid && (s1_qid == scan_hit_qid));
 
@@ -518,7 +524,7 @@ module hum_pfc_wdog
           flush_valid <= 1'b0;
           flush_busy  <= 1'b1;
         end
-      end else if (!flush_busy && scan_hit) begin
+      end else if (!flush_busy && scan_start) begin
         flush_valid <= 1'b1;
         flush_qid_q <= scan_hit_qid;
       end
@@ -527,6 +533,40 @@ module hum_pfc_wdog
   end
 
   assign flush_qid = QUEUE_W'(flush_qid_q);
+
+  // LINK HOLD
+  // A host link stays in drop mode while a flush that only its drop mode allows
+  // is offered or running, and until the scan has made one whole pass with no
+  // such hit. Leaving earlier would let the flush reach frames admitted after.
+  logic [CFG.hosts-1:0] link_busy;
+  logic [CFG.hosts-1:0] pass_dirty_q;  // this pass so far
+  logic [CFG.hosts-1:0] last_dirty_q;  // the last whole pass
+
+  always_comb begin
+    link_busy = '0;
+    for (int unsigned q = 0; q < QUEUES; q++) begin
+      if ((flush_valid || flush_busy) && flush_qid_q == QID_W'(q) && !drop_q[q]) begin
+        link_busy[HOST_IDX_W'(func_host(CFG, FUNC_W'(q/CLASSES)))] = 1'b1;
+      end
+      if (scan_hit && scan_hit_qid == QID_W'(q) && !drop_q[q]) begin
+        link_busy[HOST_IDX_W'(func_host(CFG, FUNC_W'(q/CLASSES)))] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_dirty_q <= '0;
+      last_dirty_q <= '0;
+    end else if (scan_qid == LAST_QID) begin
+      pass_dirty_q <= '0;
+      last_dirty_q <= pass_dirty_q | link_busy;
+    end else begin
+      pass_dirty_q <= pass_dirty_q | link_busy;
+    end
+  end
+
+  assign link_hold = link_busy | pass_dirty_q | last_dirty_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -560,6 +600,10 @@ module hum_pfc_wdog
 
   a_enter_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && enter) |-> (s1_lossless && !s1_drop));
+
+  a_flush_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flush_valid || flush_busy) |-> (drop_q[flush_qid_q] || queue_link[flush_qid_q]));
 
   a_enter_not_link :
   assert property (@(posedge clk) disable iff (!rst_n) (s1_valid && enter) |-> !s1_link);

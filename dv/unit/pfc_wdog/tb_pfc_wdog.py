@@ -383,10 +383,8 @@ class Tb:
         # Flush handshake at this edge
         if self.flush_valid_prev and self.flush_ready_driven:
             qid = self.flush_qid_prev
-            # a flush asked for while the queue's link was in drop mode can be taken a
-            # little after the link leaves
             high = self.link_high[queue_host(qid)]
-            if not self.drop_seen[qid] and (high is None or k - high > 64):
+            if not self.drop_seen[qid] and (high is None or k - high > 1):
                 self.errors.append(f"cycle {k}: flush of queue {qid}, which is not in drop mode "
                                    "and whose link is not")
             self.flushes.append((k, qid))
@@ -1362,3 +1360,51 @@ async def test_wdog_host_judged_as_one(dut):
     await settle(tb)
     assert not tb.errors, tb.errors[:5]
     dut._log.info("host judged as one: (stop, link entry, last XOFF change) %s", episodes)
+
+
+@cocotb.test()
+async def test_wdog_link_flush_ends_first(dut):
+    """A host link leaves drop mode only after the flushes its drop mode started. Queue Q of
+    host 0 (a lossy class, so only the link can flush it) holds frames when host 0 stops. The
+    link enters drop mode, the scan offers Q and the flush runs 700 cycles. The host reads
+    again at once, so the next tick is not stalled, but the link stays in drop mode until the
+    flush has ended and the scan has passed every queue once with no hit. A frame enqueued
+    for Q after the link left is never flushed, and every flush is taken while its queue or
+    its link is in drop mode."""
+    tb = Tb(dut, seed=47)
+    tick, limit = 300, 4
+    tb.pfc.lossless[0][1] = True
+    tb.flush_ready_rate = 1.0
+    tb.flush_delay = (700, 700)
+    await tb.start(tick=tick, limit=limit, recovery=2)
+    q = 2 * CLASSES + 2
+    assert queue_host(q) == 0
+    tb.add_frames(q, 4, charged=False)
+    await tb.run(20 + tb.rng.randrange(tick))
+    tb.out_stall[0] = True
+    start = tb.k + 1
+    entry = None
+    while entry is None and tb.k < start + (limit + 2) * tick:
+        await tb.step()
+        if tb.out_drop_seen[0]:
+            entry = tb.k
+    assert entry is not None, "the stopped link never entered drop mode"
+    await tb.run(QUEUES + 4)
+    taken = [k for k, x in tb.flushes if x == q and k >= entry]
+    assert taken, "the link's drop mode did not flush the queue"
+    tb.out_stall[0] = False
+    while tb.out_drop_seen[0] and tb.k < entry + 4 * tick + 700:
+        await tb.step()
+    leave = tb.k
+    assert not tb.out_drop_seen[0], "the link stayed in drop mode after the host read again"
+    running = tb.flush_active
+    tb.add_frames(q, 1, charged=False)
+    await tb.run(max(taken[0] + 720 - tb.k, 0) + 2 * QUEUES)
+    later = [k for k, x in tb.flushes if x == q and k > leave]
+    assert running is None and tb.frames[q] == 1 and not later, (
+        f"link left at {leave} with flush {running} taken at {taken[0]}, queue {q} holds "
+        f"{tb.frames[q]} frames, flushes after the leave {later}")
+    tb.dequeue(q)
+    await settle(tb)
+    assert not tb.errors, tb.errors[:5]
+    dut._log.info("link flush: entry %d, flush taken %d, link left %d", entry, taken[0], leave)
