@@ -283,6 +283,10 @@ module hum_pfc_link
   a_hr_out_source :
   assert property (@(posedge clk) disable iff (!rst_n) hr_out_valid |-> (pass != send));
 
+  a_early_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(hr_early_cells) <= HOSTS * MAX_FRAME_CELLS);
+
   a_early_holder :
   assert property (@(posedge clk) disable iff (!rst_n) (early_q & ~holder) == '0);
 

@@ -1408,3 +1408,41 @@ async def test_wdog_link_flush_ends_first(dut):
     await settle(tb)
     assert not tb.errors, tb.errors[:5]
     dut._log.info("link flush: entry %d, flush taken %d, link left %d", entry, taken[0], leave)
+
+
+@cocotb.test()
+async def test_wdog_early_bound_restop(dut):
+    """Host 0 stops three times, each time inside a 72-cell replicated frame of port 1,
+    class 2 whose last copy is held elsewhere and never ends. Each stop puts the link in
+    drop mode and each recovery takes it out. The first frame's charge goes back early, and
+    while its own return is owed the link takes no other charge back, so hr_early_cells
+    stays at 72 and never passes the stall reserve of 144 cells."""
+    tb = Tb(dut, seed=48)
+    tick, limit = 200, 2
+    tb.pfc.lossless[1][2] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    peak = {"cells": 0}
+
+    def watch(tb):
+        peak["cells"] = max(peak["cells"], int(dut.hr_early_cells.value))
+
+    for stop, head in enumerate((300, 400, 500)):
+        tb.charge_rep(1, 2, 72)
+        await tb.run(20, watch)
+        tb.out_stall[0] = True
+        tb.held[0] = (1, 2, 72, True)
+        tb.held_left[0] = 72
+        tb.held_head[0] = head
+        mark = tb.k
+        await tb.run(tick * (limit + 2), watch)
+        assert out_entries(tb, 0, mark), f"stop {stop}: the link never entered drop mode"
+        tb.out_stall[0] = False
+        tb.held[0] = None
+        tb.held_left[0] = None
+        await tb.run(tick + 10, watch)
+        assert [e for e in tb.out_events if e[0] > mark and e[2] == "leave"], (
+            f"stop {stop}: the link stayed in drop mode")
+    early = [e[1:] for e in tb.hr_out if e[1:3] == (1, 2)]
+    assert early == [(1, 2, 72, True)], f"early returns {early}"
+    assert peak["cells"] == 72, f"hr_early_cells reached {peak['cells']}, reserve 144"
+    assert not tb.errors, tb.errors[:5]
