@@ -1979,6 +1979,18 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
+* A unicast frame with a headroom charge that is dropped at its end returns
+  the charge at once, while its chain waits for the reclaim walker and counts
+  in ``reclaim`` against ``SHARED_SIZE``. With ``SHARED_SIZE`` full the
+  register rule then does not hold until the walker has freed the chain, and
+  a later headroom copy can be refused at the physical check. Holding the
+  charge as for a headroom discard needs a held mark and a done on the
+  walker's ingress input, which the cell buffer does not have.
+* The cells of a headroom frame being read go back to the free count as they
+  are read, while its charge stays in ``headroom_used`` until its last cell.
+  Up to ``n - 1`` such cells are therefore both free and kept out of
+  ``hr_unused``, and the cell reserve test can pass with that many cells too
+  few.
 * A turn is finished for the scheduler once its last done has returned, even
   while its frames still wait in the host output. A function that becomes
   backlogged then starts at the start tag of the next turn of the function in
