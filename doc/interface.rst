@@ -772,7 +772,10 @@ chains of unicast MIN and headroom discards and of replicated MIN discards
 that end their frame stay in their own pools. The rule therefore holds with
 every pool full while discarded chains wait for the walker, except for the
 last ends of replicated frames described above. The physical check in step 1
-stops an overrun when the rule is broken, and in those cases.
+stops an overrun when the rule is broken, and in those cases. A copy refused
+there for lack of cells is a lossless drop if its class is lossless on its
+port, so a broken rule shows in the lossless drop counter rather than as a
+corrupted buffer.
 
 Replication and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1326,7 +1329,13 @@ the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
-which needs the host to take a beat and the frame being read to end. A frame
+which needs the host to take a beat and the frame being read to end. If a
+flush of a queue of the host that is not in drop mode of its own is offered
+or running then, or the scan has not yet made one whole pass with no such
+queue to flush, the output stays in drop mode until both hold. A flush started
+by the link's drop mode takes every frame enqueued until it reaches the tail,
+so it must not outlive the refusal of the host's copies. A flush is offered
+only if its queue or its link is in drop mode in the cycle of the offer. A frame
 granted while it was in drop mode that has not been discarded by then is sent
 as usual, so each such frame is either discarded or sent whole, and which is
 free. Drop mode of a link is shown in ``WDOG_STATUS.LINK_DROP`` and not in
@@ -2039,6 +2048,18 @@ Known issues
   link. These are the frame being read on each host link and port and the
   frames whose beats wait in its 8-beat egress FIFO. Such a frame holds the
   FLR open until it has left, for as long as its link is stalled.
+* A unicast frame with a headroom charge that is dropped at its end returns
+  the charge at once, while its chain waits for the reclaim walker and counts
+  in ``reclaim`` against ``SHARED_SIZE``. With ``SHARED_SIZE`` full the
+  register rule then does not hold until the walker has freed the chain, and
+  a later headroom copy can be refused at the physical check. Holding the
+  charge as for a headroom discard needs a held mark and a done on the
+  walker's ingress input, which the cell buffer does not have.
+* The cells of a headroom frame being read go back to the free count as they
+  are read, while its charge stays in ``headroom_used`` until its last cell.
+  Up to ``n - 1`` such cells are therefore both free and kept out of
+  ``hr_unused``, and the cell reserve test can pass with that many cells too
+  few.
 * A turn is finished for the scheduler once its last done has returned, even
   while its frames still wait in the host output. A function that becomes
   backlogged then starts at the start tag of the next turn of the function in
