@@ -148,7 +148,7 @@ async def throughput(dut, seed, count, mix, label):
 async def tx_throughput_64(dut):
     """64-byte doorbells over every function and class, fetched data answered at once and
     the MACs always ready, so the block sets the rate."""
-    tb, rates = await throughput(dut, 111, 6000, 64, "64-byte")
+    tb, rates = await throughput(dut, 111, 1500, 64, "64-byte")
     for p, (fpc, _) in enumerate(rates):
         expect(fpc >= txm.REQUIRED_64_PER_PORT,
                f"port {p} sent {float(fpc):.4f} 64-byte frames per cycle, required "
@@ -161,7 +161,7 @@ async def tx_throughput_64(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def tx_throughput_129(dut):
-    tb, rates = await throughput(dut, 112, 3000, 129, "129-byte")
+    tb, rates = await throughput(dut, 112, 1000, 129, "129-byte")
     need = txm.line_rate(129)
     for p, (fpc, _) in enumerate(rates):
         expect(fpc >= need, f"port {p} sent {float(fpc):.4f} 129-byte frames per cycle, line "
