@@ -1490,6 +1490,72 @@ stated in the interface specification.
      - Minor
      - Text fixed.
      - None (text).
+   * - 120
+     - A flush started by a host link's drop mode outlived the drop mode: the
+       link left drop mode at the end of the first tick that was not stalled
+       while a flush it caused was still offered or running, admission stopped
+       refusing the host's copies, and a lossless frame admitted after recovery
+       was enqueued behind the flushed PDs and discarded (small build, tick
+       1,024, limit 2: flush running to about cycle 4,700, link out of drop
+       mode at 4,096, frame at 4,110).
+     - Critical
+     - Fixed. A link stays in drop mode while a flush its drop mode caused is
+       offered or running and until the scan has passed once with no hit, and
+       an offer goes out only while its queue or its link is in drop mode
+       (asserted).
+     - pfc_wdog ``test_wdog_link_flush_ends_first`` (fails before: a frame
+       enqueued after the leave was flushed).
+   * - 121
+     - A frame dropped at the end of its arrival returns its headroom charge at
+       once while its cells wait in ``reclaim``, counted against SHARED. With
+       SHARED full the register rule is broken until the walker frees the
+       chain, and a later headroom copy can fail the physical check.
+     - Major
+     - Not changed. Proposed: hold the charge until the walker has freed the
+       chain, which needs a held flag and a done on the walker's ingress input.
+       Listed as a known issue in the specification.
+     - None yet.
+   * - 122
+     - The stall reserve could be exceeded if a link stopped, recovered and
+       stopped again while an earlier replicated frame whose charge it returned
+       early was still held by a copy on another host.
+     - Major
+     - No change needed: each host link has one early-return slot and makes no
+       second early return while one is owed, so the early cells never pass one
+       frame per host. A side effect is stated: the second frame keeps its
+       headroom charge, so XOFF of its pair can stay high until the first
+       frame's last copy ends.
+     - pfc_wdog ``test_wdog_early_bound_restop`` (three stops inside replicated
+       frames, early cells peak at 72 against 144), assertion
+       ``a_early_bound``.
+   * - 123
+     - The cell reserve test errs towards admitting in normal operation: the
+       cells of a headroom frame being read are freed before its charge
+       returns, so up to n - 1 of them count as free while the unused headroom
+       still leaves them out (a 64-cell MIN copy admitted with the pools 4
+       cells over, 68 over once the charge returns).
+     - Major
+     - Not changed. Proposed: count the cells freed from chains whose headroom
+       charge is still held and add them to the reserve side. Listed as a known
+       issue in the specification.
+     - None yet.
+   * - 124
+     - The sentence on what the physical check does when the register rule is
+       broken was cut off.
+     - Minor
+     - Text fixed: a copy refused there for lack of cells is a lossless drop if
+       its class is lossless on its port.
+     - None (text).
+   * - 125
+     - After V took the winner's finish tag in the TX port scheduler (row 113),
+       the large unit case ``decision_rate`` (64-byte frames over every TX
+       queue at line rate) leaves the port idle for 27 cycles with frames
+       queued over 160,000 cycles, with 1.02 frames per decision (0.405
+       decisions per cycle).
+     - Major
+     - Not diagnosed. With only the queue-level change the port idled 5 cycles.
+     - TX port scheduler ``rate`` group on the large build: a listed known
+       issue.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -283,11 +283,20 @@ module hum_pfc_wdog
   logic [QUEUES-1:0] flr_seen;  // the function was in FLR since the last visit
   logic [QUEUES-1:0] queue_flr;
   logic [QUEUES-1:0] queue_link;  // the host link of the queue is in drop mode
+  logic [CFG.functions-1:0] func_link;
+
+  // Host of each function once, so that the queue loop stays within elaboration's
+  // unroll limit on the large build.
+  always_comb begin
+    for (int unsigned f = 0; f < CFG.functions; f++) begin
+      func_link[f] = out_drop[HOST_IDX_W'(func_host(CFG, FUNC_W'(f)))];
+    end
+  end
 
   always_comb begin
     for (int unsigned q = 0; q < QUEUES; q++) begin
       queue_flr[q]  = flr[q/CLASSES];
-      queue_link[q] = out_drop[HOST_IDX_W'(func_host(CFG, FUNC_W'(q/CLASSES)))];
+      queue_link[q] = func_link[q/CLASSES];
     end
   end
 
@@ -544,13 +553,11 @@ module hum_pfc_wdog
 
   always_comb begin
     link_busy = '0;
-    for (int unsigned q = 0; q < QUEUES; q++) begin
-      if ((flush_valid || flush_busy) && flush_qid_q == QID_W'(q) && !drop_q[q]) begin
-        link_busy[HOST_IDX_W'(func_host(CFG, FUNC_W'(q/CLASSES)))] = 1'b1;
-      end
-      if (scan_hit && scan_hit_qid == QID_W'(q) && !drop_q[q]) begin
-        link_busy[HOST_IDX_W'(func_host(CFG, FUNC_W'(q/CLASSES)))] = 1'b1;
-      end
+    if ((flush_valid || flush_busy) && !drop_q[flush_qid_q]) begin
+      link_busy[HOST_IDX_W'(func_host(CFG, queue_func(CFG, QUEUE_W'(flush_qid_q))))] = 1'b1;
+    end
+    if (scan_hit && !drop_q[scan_hit_qid]) begin
+      link_busy[HOST_IDX_W'(func_host(CFG, queue_func(CFG, QUEUE_W'(scan_hit_qid))))] = 1'b1;
     end
   end
 
