@@ -1525,6 +1525,106 @@ still exceed the bound, so a design that follows them exactly can fail
   bound at one to six turns ahead.
 
 
+Unit and top-level tests of the closure revisions
+-------------------------------------------------
+
+The designers' tests of the same rules are listed here by unit. Each was run
+on the design before its change, and the table says where it did not fail
+there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - What it shows
+     - Before the change
+   * - host_sched ``join_inside_a_search``
+     - a join while a decision's search runs drops that decision when its
+       finish tag is above the joiner's (44 joins checked)
+     - fails
+   * - host_sched ``refund_after_flr``
+     - a refund after an FLR gives back nothing, and the next tenant starts
+       at the service virtual time
+     - fails
+   * - host_sched ``kept_turns_beside_joins``
+     - a weight-255 function joining 24 times beside a backlogged weight-1
+       function, against the bound
+     - passes
+   * - host_sched ``withdraw_at_first_dequeue``
+     - a withdraw before, in and after the cycle of a turn's first dequeue
+     - passes (the case after is a known issue)
+   * - host_sched ``join_at_equal_virtual_times``
+     - a join with the two virtual times equal (row 99)
+     - passes (known issue)
+   * - queue_mgr ``test_withdraw_whole_turn``
+     - withdraws from 3 cycles before to 3 after a turn's first dequeue,
+       withdrawn or kept as the model says
+     - fails
+   * - queue_mgr ``test_deep_queue_turns``
+     - one deep queue with turns back to back: order, PD conservation, 0.9237
+       frames per cycle
+     - fails
+   * - queue_mgr ``test_flush_waiting_grant``
+     - a flush of a queue whose two grants wait for PCIe credit
+     - fails
+   * - queue_mgr ``test_one_frame_grants``
+     - no dequeue cycle lost when every grant sends one frame
+     - passes
+   * - tx_port_sched ``finish_tag_order``
+     - 45 decisions in the finish-tag model's order
+     - fails
+   * - tx_port_sched ``join_with_debt_functions``, ``join_with_debt_classes``
+     - a join beside a queue with byte-credit debt, against the bound and the
+       model's grant count
+     - fails
+   * - tx_port_sched ``flr_grant_end``, top-level ``txflr_grant_stall``
+     - grants of a function entering FLR end with no frame while the port is
+       held mid-frame
+     - fails
+   * - tx_port_sched ``busy_class_hold``
+     - a waiting heavy class with one queue does not idle the port
+     - passes (a measurement)
+   * - pfc_wdog ``test_wdog_host_judged_as_one``, admission
+       ``test_link_drop_events``, top-level ``stall_host_one_episode``
+     - one XOFF episode per stall of a host with several queues on a pair
+     - fail
+   * - pfc_wdog ``test_wdog_link_flush_ends_first``
+     - a link stays in drop mode until the flushes it caused end
+     - fails
+   * - pfc_wdog ``test_wdog_early_bound_restop``
+     - the early cells stay within one frame per host over three stops
+     - passes
+   * - admission ``test_min_lowered_below_use``
+     - MIN lowered below use, then the free-cell test
+     - fails
+   * - admission ``test_early_headroom_in_stall_reserve``, top-level
+       ``stall_reserve_refill``
+     - a stopped link's early return refilled by the partner with every pool
+       full, no lossless drop
+     - the unit test fails
+   * - top-level ``stall_link_shared_frame``
+     - row 86's case
+     - known issue
+   * - read_engine ``replicated_last_discard_waits_for_walker``,
+       cell_buffer ``held_last_chains``
+     - only the discard that ends a replicated frame waits for the walker
+     - fails
+   * - read_engine ``replicated_headroom_last_discard``
+     - a HEADROOM discard that ends a replicated frame stays counted in
+       ``reclaim``
+     - fails
+   * - top-level ``flr_replicated_min_stalled``, read_engine
+       ``replicated_discard_behind_stalled_copy``
+     - an FLR completes while another host holds a copy of a discarded frame
+     - pass
+   * - flr ``test_flush_turns``, top-level ``flr_flush_yields``
+     - the flush port alternates between the watchdog and the FLR
+     - the unit test fails
+   * - top-level ``flr_copy_in_flight``
+     - FLRs around a replicated HEADROOM copy entering its read context
+     - passes
+
 Cover points
 ------------
 
