@@ -99,6 +99,51 @@ scheduler, ``SYNTH_LIMIT=2400`` for the rest and ``SYNTH_LIMIT=1800`` for a
 last try of ``hum_tx_acct``, never more than three heavy
 jobs of ours at once (one of them a layout).
 
+Units changed by the closure revisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below changed again with selection on finish tags, the whole-turn
+withdraw, the stall reserve and the replicated discards. Each was run with
+``make synth-small-<unit>`` on the commit of its own change, before the
+merge. The large builds of these units and the whole top were not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (small build)
+     - Slack after buffering (ps)
+     - Cells
+     - Worst path
+   * - ``hum_rx_host_sched``
+     - 439.3 (run before its last change, which moves the key subtract into
+       logic, and not repeated)
+     - 77,222
+     - ``u_turn.cur[0]`` to ``u_wfq.turn_q[64]``
+   * - ``hum_queue_mgr``
+     - 71.0
+     - not noted
+     - the follower's PD read (a hand-over in the same cycle gave -139)
+   * - ``hum_tx_port_sched``
+     - 427.2
+     - about 90,000
+     - ``read_dec`` to the write queue slots, the read stage that also takes V
+   * - ``hum_rx_admission``
+     - 334
+     - 47,386
+     - ``acct[10]`` to ``u_decide.rep_admitted[8]``
+   * - ``hum_pfc_wdog``
+     - 1,497.8 (before the link hold)
+     - 13,767
+     - ``count_rdata`` to ``wd_drop_count``
+   * - ``hum_flr``
+     - 1,387.4
+     - 4,994
+     - not noted
+   * - ``hum_read_engine``
+     - 1,553.7
+     - 29,997
+     - not noted
+
 Units changed by the closure work
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
