@@ -185,14 +185,14 @@ accepted at it.
 | `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82669 frames per cycle delivered over the second half, about 7 copies held per host | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
-| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held; eight classes with short turns (`rx_large_turn`): 0.7056 (Known issues) | one enqueue and one dequeue per cycle |
-| `make test`, `dv/unit/host_sched` `turn_ahead_join`, `turn_ahead_granted_join`, `join_behind_granted_turns`, `join_every_cycle_of_decision`, `join_leave_random`, `join_leave_slow_link` (small) | weights 1 and 8: 0 and 2,048 bytes of i before j's first byte; a join in every cycle of a decision interval: at most 9,216 bytes; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.951, 0.889 and 0.872 of the bound | 12,672 bytes; at most 1.0 of the bound |
-| `make test`, `dv/top/test_sched.py` `fairness_join_at_vtime`, `fairness_join_sweep`, `fairness_join_commit`, `fairness_join_flr`, `fairness_join_leave` (small) | joins behind turns decided ahead, swept across the first dequeue of a turn, against a weight commit and an FLR: within the bound (worst pair 0.727 of it in the sweep); `fairness_turn_ahead` fails (Known issues) | at most 1.0 of the bound |
+| `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held; one deep queue with turns back to back (`test_deep_queue_turns`): 0.9237 with order and PD conservation; every grant one frame (`test_one_frame_grants`): no dequeue cycle lost; eight classes with short turns (`rx_large_turn`): 0.7056 (Known issues) | one enqueue and one dequeue per cycle |
+| `make test`, `dv/unit/host_sched` `join_inside_a_search`, `kept_turns_beside_joins`, `join_behind_granted_turns`, `join_leave_random`, `join_leave_slow_link`, `fairness_long_mixed` (small) | selection on finish tags: 44 joins inside a search, none decided above the joiner; a weight-255 function joining 24 times beside a weight-1 function: 0.216 of the bound; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.946, 0.889 and 0.890 of the bound, 0.975 in the long mixed run; `turn_ahead_granted_join` fails (Known issues) | at most 1.0 of the bound |
+| `make test`, `dv/top/test_sched.py` `fairness_join_at_vtime`, `fairness_join_sweep`, `fairness_join_commit`, `fairness_join_flr`, `fairness_join_leave` and `dv/top/test_closure_top.py` `closure_search_window`, `closure_heavy_joins` (small) | joins behind turns decided ahead, swept across the first dequeue of a turn, against a weight commit and an FLR, inside a running search and repeated 24 times: within the bound (0.75 and 0.85 of it in the closure cases); `fairness_turn_ahead` fails at 13,311 bytes (Known issues) | at most 1.0 of the bound |
 | `make test`, `dv/unit/host_sched` `commit_under_load` (large) | new weights for all 65 functions acknowledged after 1,089 cycles with decisions going on, longest gap 24 cycles as in steady state | no decision stops |
 | `make test`, `fairness_mixed`, `fairness_pcie_limited` (large), `review_fixed_quantum`, `review_pcie_fairness`, `review_byte_credit` (small) | worst pairs at or below 0.94 of the bound | at most 1.0 of the bound |
 | `make test`, `isolation` (small, one host stalled) | other functions received 99.6% to 100.4% of their weighted share | at least 98% |
-| `make test`, `dv/top/test_req_top.py` `req_isolation_lossless_mixed` (small, lossless and lossy classes, host 0 stalled, watchdog at the specification's small-build settings) | every host-1 function at or above 98% of its weighted share in the designer's run; XOFF of the stalled pair high longer than the specification's episode bound (Known issues) | at least 98%, zero lossless drops |
-| `make test`, `dv/top/test_lossless.py` `rep_limit_under`, `rep_limit_lossless` (small) | replicated copies just below the read limit all delivered; lossless broadcast above it: zero lossless drops, the partner paused | unicast unaffected, zero lossless drops |
+| `make test`, `dv/top/test_req_top.py` `req_isolation_lossless_mixed` (small, lossless and lossy classes, host 0 stalled, watchdog at the specification's small-build settings) | host-1 functions at 99.5% to 100.4% of their weighted share, no lossless drop, XOFF of the stalled pair high 2,343 cycles against the episode bound of 4,334; `stall_host_one_episode` and `closure_stall_episodes`: one XOFF episode per stall | at least 98%, zero lossless drops |
+| `make test`, `dv/top/test_lossless.py` `rep_limit_under`, `rep_limit_over`, `rep_limit_lossless` (small) | replicated copies just below the read limit all delivered; above it with the lossy limit at 32 entries, 70 of 466 replicated frames dropped whole and counted with no unicast frame lost and no lag; lossless broadcast above it: zero lossless drops, the partner paused | unicast unaffected, zero lossless drops |
 | `make test`, `dv/unit/stats` pause-time cases and `dv/top/test_lossless.py` `stats_pause_time` | per-queue RX and TX pause time equal to the model's count, with transitions in consecutive cycles, pause changing mid-backlog and reads in the cycle a queue empties | pause time per function and class |
 | `make test`, `dv/top/test_stall_top.py` link drop cases (small) | a stopped link's discards return their descriptors and count in `STAT[4]`, `WDOG_STATUS` shows link drop mode, and a stopped link reading the last copy of a replicated headroom frame lets XOFF fall within the bound (XON 2,962 cycles after the stop against 4,172) | as specified |
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
@@ -238,6 +238,7 @@ over both corners at the last stage each run reached, in ps.
 | `port_sched` | 32,485 after synthesis | 0 | placement (run stopped in clock tree) | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
 | `port_sched`, second run with the virtual-clock SDC | 33,181 after synthesis | 0 | clock tree (stopped in global route) | +346.6 after clock tree | +0.5 after clock tree (446 hold buffers, all on outputs) | not finished |
 | `queue_mgr`, one output, with the virtual-clock SDC | 35,545 after synthesis | 24 | global route (running) | +3.6 after clock tree | no violation after clock tree (1,464 hold buffers) | not finished |
+| `queue_mgr`, one output, with the virtual-clock SDC, again | 36,012 after synthesis | 24 | detailed route, first pass at 80% with 8,267 violations (stopped) | +4.65 after clock tree, -0.72 after global route | not read | misses setup by 0.72 ps after global route |
 
 ## Known issues
 
