@@ -13,8 +13,8 @@ never reads a design signal that those documents do not name.
 Testbench
 ---------
 
-* **MAC.** An ``AxiStreamSource`` sends each frame with its sideband on the
-  first beat. Later beats carry random sideband bits, and ``tuser`` is random
+* **MAC.** An ``AxiStreamSource`` that builds each 1,024-bit beat at once
+  (``MacSource``) sends each frame with its sideband on the first beat. Later beats carry random sideband bits, and ``tuser`` is random
   on every beat but the last, because the specification samples them only on
   the first and the last beat. A pause pattern sets the offered beat rate.
 * **Hosts.** One ``AxiStreamSink`` per host, with random ``tready``. The sink
@@ -144,6 +144,23 @@ Measurements
   judge. The held copies are averaged over the third quarter and over the last
   quarter of the run, cut at the arrivals of its frames, and the last mean must
   be no higher than the third.
+* **Rate windows.** Each rate is measured over the shortest run that decides
+  it, and the held copies are judged over the same run.
+  ``line_rate_all_hosts`` and ``review_egress_fifo`` send 20,000 frames (about
+  24,300 cycles, the rate over the last 12,100). The first delivered 0.82672
+  frames per cycle and the second 0.82659 and 0.82661 (hosts 0 and 1), each
+  within 0.0001 of 62/75, and one held copy more or less at an end of the half
+  moves the estimate by 0.00008, so a shorter run would not decide either.
+  ``line_rate_heavy_joins`` sends 5,000 frames (about 6,000 cycles): its host
+  falls 0.2 frames a cycle behind, which any run of a few thousand cycles
+  shows. ``tx_throughput_64`` and ``tx_throughput_129`` ring 1,500 and 1,000
+  doorbells, and the rate is taken over the second half of the fetches (about
+  750 cycles), where each port sends 6 to 18% above its figure.
+  ``tx_throughput_jumbo`` keeps 800 doorbells, because with fewer the buffer
+  takes nearly all of them at once and the fetches end within a few hundred
+  cycles. The isolation windows (20,000 cycles in ``isolation``, 60,000 in
+  ``flr_shares``) and those of the requirement tests are set by the pair
+  bound, as their rows say.
 * **Backlogged windows.** A function is backlogged at delivery ``k`` of its
   host link when one of its frames delivered later was taken by the ingress at
   least 64 cycles before delivery ``k - egress_frames`` ended. Delivery ``k``
@@ -164,6 +181,147 @@ Measurements
   ``xoff_req`` must rise within 8 + 4 cycles of the first beat of the unicast
   frame that the model puts first into headroom. Replicated copies have no
   bound on their charge time and are not timed.
+
+Simulation time
+---------------
+
+A test's time is its simulated cycles times the cost of a cycle. We measured
+both per test, before and after the changes below, on the shared 8-core
+machine (load about 30), where a wall time is two to four times the CPU time.
+The "before" runs are the suite at commit ``cd55115`` with 6 workers, the
+"after" runs this branch with 5 workers and ``--no-public-flat-rw`` (see
+below). The times in the table are each simulation's own wall time, as
+cocotb reports it. Cycles do not depend on the load.
+
+* **The model.** ``hum_tb_top.sv`` copies every input but ``clk`` and
+  ``rst_n`` at the falling edge and gives the copies to the design. The
+  testbench drives the inputs just after a rising edge, so the design sees the
+  same values at the same edges. The clock is written at once in its time step
+  instead of deposited, which cost a first evaluation of each step that changed
+  nothing. ``hum_tb_top.vlt`` lists what VPI may read (everything) and write
+  (the harness ports). With the runner's ``--public-flat-rw`` Verilator has to
+  assume any variable may be written between two evaluations and reevaluated
+  the design's combinational logic at each of them, five times a cycle: on the
+  large build that was about 55% of the time. Built with
+  ``--no-public-flat-rw`` (asked of ``dv/common/sim.py``) that logic runs once a
+  cycle.
+* **The testbench.** The statistics monitor, cycle count, DMA engine, ready and
+  ingress counts, replicated copy decisions, TX step and FLR irq watch run as
+  one task at each rising edge, in their old order. The port watch sleeps
+  between resets, the DMA engine writes its inputs only when they change, hot
+  signals are read straight into integers, the MAC builds a 1,024-bit beat at
+  once, and the TX drain counts waiting doorbells as they change instead of
+  summing 4,160 deque lengths a cycle.
+* **The tests.** The FLR tests, ``stats_pause_time`` and ``fairness_join_flr``
+  read the statistics window once at the end, not twice. The end read is now
+  the largest part of most tests: about 22,000 cycles on the small build and
+  15,700 on the large one (see `Statistics window`_). The rate windows are
+  those of `Measurements`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 14 14 14 14
+
+   * - Test
+     - Build
+     - Before, s
+     - Before, cycles
+     - After, s
+     - After, cycles
+   * - ``flr_smoke``
+     - large
+     - 2,361
+     - 121,272
+     - 184
+     - 105,432
+   * - ``tx_token_many``
+     - large
+     - 1,585
+     - 81,660
+     - 112
+     - 81,660
+   * - ``reset_both_directions``
+     - large
+     - 1,248
+     - 54,344
+     - 66
+     - 38,504
+   * - ``review_egress_fifo`` host 1
+     - large
+     - 1,226
+     - 49,713
+     - 43
+     - 49,713
+   * - ``review_broadcast``
+     - large
+     - 1,161
+     - 45,994
+     - 93
+     - 45,994
+   * - ``lossless_129``
+     - large
+     - 1,039
+     - 35,220
+     - 39
+     - 35,220
+   * - ``line_rate_all_hosts``
+     - large
+     - 1,033
+     - 44,466
+     - 113
+     - 44,466
+   * - ``flr_shares``
+     - small
+     - 903
+     - 121,069
+     - 61
+     - 98,965
+   * - ``tx_throughput_64``
+     - large
+     - 615
+     - 31,454
+     - 50
+     - 26,848
+   * - ``stats_latch_rules``
+     - large
+     - 291
+     - 15,488
+     - 11 (alone)
+     - 15,488
+   * - ``line_rate_heavy_joins``
+     - large
+     - -
+     - 56,691
+     - 50
+     - 33,326
+   * - ``fairness_pcie_limited``
+     - large
+     - 983 (8 workers)
+     - 64,286
+     - 56
+     - 64,286
+   * - ``admission_min``
+     - small
+     - 169
+     - 24,571
+     - 7
+     - 24,571
+   * - The 108 simulations both runs had
+     -
+     - 33,470
+     - 4,608,870
+     - 3,060
+     - 4,038,088
+
+A dash is a test the before run had not reached when we took its figures; the
+wall time of ``fairness_pcie_limited`` is the one given for the 8-worker run.
+One test's CPU time, measured alone: ``flr_smoke`` on the large build 334 s
+before and 89 s after, on the small build 44 s and 12 s, ``stats_latch_rules``
+on the large build 39 s and 12.5 s, ``admission_min`` 16.2 s and 6.7 s.
+Without ``--no-public-flat-rw`` the same four took 182, 18, 24 and 10.9 s.
+The whole of ``dv/top`` (135 tests, 128 simulations) took 2,431 CPU seconds
+after, builds aside, against about 7,000 before (its cycles times the CPU per
+cycle measured above).
 
 Tests
 -----
@@ -369,7 +527,7 @@ thresholds, so XOFF follows the headroom charge.
        backlogged window before the FLR.
    * - ``line_rate_heavy_joins``
      - large
-     - 20,000 64-byte frames at line rate to host 0, half to the queues of one
+     - 5,000 64-byte frames at line rate to host 0, half to the queues of one
        function and half to the other 64 functions of the host at random, so
        that they keep joining and leaving while the first stays backlogged.
        Lag 0, nothing lost, delivery rate at least 0.8267 with the held buffer
@@ -580,15 +738,15 @@ A few figures are derived from the specification rather than stated in it.
        functions bound to alternate ports. All sent.
    * - ``tx_throughput_64``
      - large
-     - 6,000 64-byte doorbells over every function and class, alternating
+     - 1,500 64-byte doorbells over every function and class, alternating
        between the ports, MACs always ready. Over the second half of the
-       fetches each port sends at least 31/75 (0.4133) frames per cycle and
-       both together at least 62/75 (0.8267), the requirement's figures
-       exactly. Nothing lost, FIFO order per queue.
+       fetches (about 750 cycles) each port sends at least 31/75 (0.4133)
+       frames per cycle and both together at least 62/75 (0.8267), the
+       requirement's figures exactly. Nothing lost, FIFO order per queue.
    * - ``tx_throughput_129``
      - large
-     - As above with 3,000 129-byte doorbells, at least 0.2330 frames per
-       cycle per port (100 Gb/s).
+     - As above with 1,000 129-byte doorbells (about 760 cycles measured), at
+       least 0.2330 frames per cycle per port (100 Gb/s).
    * - ``tx_throughput_jumbo``
      - large
      - 800 doorbells of 60 to 9,216 bytes, at least 34.72 wire bytes per cycle
@@ -744,11 +902,14 @@ bound of ``STAT[4]`` of its queue grows by one for it. A test that knows its
 discards counts them in the model, which gives the exact value.
 
 The small build reads all 136 queues. Reading one queue takes a ``STAT_INDEX``
-write and 18 reads (about 60 cycles), so the large build reads the queues that
-the test touched (a frame or doorbell offered to it, or any event counted), a
-fixed random sample of 64 of them when there are more, and a fixed random
-sample of 32 others, both seeded by the test's seed. This keeps the end read of
-a large-build test under 6,000 cycles.
+write and 18 reads, and its two pause times another two writes and four reads:
+about 160 cycles, because the low word of a counter takes 9 cycles to read (7
+wait states) and every other access 3 or 4. So the large build reads the queues
+that the test touched (a frame or doorbell offered to it, or any event
+counted), a fixed random sample of 64 of them when there are more, and a fixed
+random sample of 32 others, both seeded by the test's seed. The end read takes
+about 22,000 cycles on the small build and 15,700 on the large one, the largest
+part of most tests (see `Simulation time`_).
 
 The directed tests live in ``dv/top/tests_window.py`` and run through
 ``dv/top/test_window.py``, each test in its own simulation. All but
