@@ -36,8 +36,7 @@ KNOWN = {
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_tx_port_sched(build, group, request):
     if (build, group) in KNOWN:
-        # The runner ends a failed simulation with SystemExit.
-        request.applymarker(pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
+        request.applymarker(pytest.mark.xfail(strict=True, raises=AssertionError,
                                               reason=KNOWN[(build, group)]))
     large = int(build == "large")
     run(
