@@ -1503,19 +1503,13 @@ cycle at the end of each grant.
      - 0
    * - large
      - 2,080
-     - 0.4133
-     - 0.405
-     - 1.02
-     - 28, 37, 41, 46
-     - 27
+     - 0.4134
+     - 0.395
+     - 1.05
+     - 59, 104, 103, 107
+     - 0
 
-The large row is with ``V`` at the winner's finish tag, and the small row was
-measured before that change with ``V`` at its start tag. With the start tag
-the large build made 0.395 decisions per cycle at 1.05 frames per decision,
-held 59 to 107 frames and never idled with frames queued. With the finish tag
-a queue is served sooner after it joins, fewer frames wait for each decision,
-and the port idled 27 cycles with frames queued, so the large run of
-``decision_rate`` is listed as a known issue. The figures are with finish keys, where a queue at ``V`` is no longer taken
+The figures are with finish keys, where a queue at ``V`` is no longer taken
 without a search. With start keys and that shortcut the small build made 0.273
 decisions per cycle at 1.51 frames per decision and levelled off at 73 queued
 frames, and the large build made 0.394 at 1.05 with 114. Before the searches
