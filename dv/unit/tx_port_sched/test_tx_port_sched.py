@@ -24,20 +24,10 @@ GROUPS = {
     "rate": ["decision_rate"],
 }
 
-KNOWN = {
-    ("large", "rate"): "with virtual time at the winner's finish tag the large build made 0.4054 "
-                       "decisions per cycle at 1.02 frames per decision, held 28 to 46 frames "
-                       "and idled 27 cycles with frames queued in the second half (not yet "
-                       "diagnosed)",
-}
-
 
 @pytest.mark.parametrize("group", list(GROUPS))
 @pytest.mark.parametrize("build", ["small", "large"])
-def test_tx_port_sched(build, group, request):
-    if (build, group) in KNOWN:
-        request.applymarker(pytest.mark.xfail(strict=True, raises=AssertionError,
-                                              reason=KNOWN[(build, group)]))
+def test_tx_port_sched(build, group):
     large = int(build == "large")
     run(
         name=f"sched/tx_port_sched_{build}/{group}",
