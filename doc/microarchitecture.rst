@@ -1376,14 +1376,7 @@ classes overlap as well:
   would cap the picks near one in ten cycles. A weighted class is charged at
   its pick, and the next pick waits one cycle for the keys to follow, unless
   it is the only weighted class. Every class's charged tag and residue are
-  formed beside the compare, so the pick only selects them. The class virtual
-  time takes the charged tag of the pick when it is ahead, so that a class
-  joining later starts level with the last charge rather than one charge
-  behind it (unit test ``join_with_debt_classes``). The compare uses the
-  registered eligibility, which holds the pause of the cycle before, and the
-  live ``pause_rx`` only blocks the winner after the compare. That keeps the
-  port input off the compare path, and a class paused in this cycle is still
-  not picked. Up to two picks
+  formed beside the compare, so the pick only selects them. Up to two picks
   wait in a FIFO. A pick whose function search finds no live queue keeps its
   charge, which only a class that stopped being backlogged can meet.
 * **One pick per class ahead.** A weighted class that wins while a pick of it
@@ -1393,11 +1386,7 @@ classes overlap as well:
   wait for each other's dones, while later picks of other classes are granted
   first. In the unit test ``ets_classes`` that put classes of weights 3 and 7
   at 1.031 of their bound with finish keys (0.994 with start keys and the same
-  picks), and 0.978 with the wait. The picks already made and the grants at
-  the queue manager keep the port busy while a class waits. In the unit test
-  ``busy_class_hold`` (class 0 at weight 255 with one queue, class 1 at weight
-  1, both backlogged with 64-byte frames) the port did not idle in any cycle
-  with frames queued over 6,000 cycles of the small build.
+  picks), and 0.978 with the wait.
 * **Function search.** Each class has at most one pick open at a time, which
   is taken from the FIFO once the class's last pick is closed. An open class
   has its keys registered in one cycle, and the function selector
@@ -1425,11 +1414,7 @@ classes overlap as well:
   sends the grant to a two-entry grant queue, which keeps the queue manager's
   ready off the write path. A winner is taken only while the write queue has room
   for it, so the RAM outputs never have to be held, and a decision can be
-  written every cycle. ``V`` takes the new tag when that is ahead of ``V``,
-  which is decided from ``T - V`` plus the charge beside the tag adder. With
-  the start tag instead, a queue that joined behind a queue in debt started
-  one charge early, and in the unit test ``join_with_debt_functions`` the pair
-  reached 13,183.9 against a bound of 12,672 (11,135.9 with the finish tag). Decisions in the write queue belong to different
+  written every cycle. Decisions in the write queue belong to different
   classes, because a class stays open until its write. A write therefore never
   changes what a later decision read, and the next search of the class always
   sees the new tag. The queue is marked busy until its done, so up to ten

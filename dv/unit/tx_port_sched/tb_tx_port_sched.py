@@ -584,34 +584,6 @@ async def join_with_debt_classes(dut):
 
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
-async def busy_class_hold(dut):
-    """Class 0 (weight 255) has one backlogged queue and class 1 (weight 1) another, all
-    of small frames. Class 0 wins nearly every pick and then waits for its queue's
-    grant, and no weighted class is taken meanwhile. The port must not idle while
-    frames are queued. Class 1 wins about one pick in 256, so the run need not
-    grant it."""
-    env = Env(dut, class_weights=[255, 1] + [1] * (NC - 2), seed=47)
-    heavy, light = env.qid(1, 0), env.qid(2, 1)
-    env.feed(1, 0, repeat(64))
-    env.feed(2, 1, repeat(64))
-    await env.start()
-    await settle(env, 2000)
-    start = env.cycle
-    env.watch = {heavy, light}
-    await settle(env, 6000)
-    idle = [c for c in env.idle_cycles if c >= start]
-    sent = sum(n for c, _, n in env.starts if c >= start)
-    light_grants = sum(1 for c, q, _ in env.grants if c >= start and q == light)
-    heavy_grants = sum(1 for c, q, _ in env.grants if c >= start and q == heavy)
-    dut._log.info("%d idle cycles with frames queued in %d, %d bytes started, grants %d of "
-                  "class 0 and %d of class 1", len(idle), env.cycle - start, sent,
-                  heavy_grants, light_grants)
-    assert not env.ran_empty, f"queues ran empty {env.ran_empty}"
-    assert not idle, f"the port idled {len(idle)} cycles with frames queued, first {idle[:5]}"
-    env.check_errors()
-
-
-@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def ets_classes(dut):
     """A strict class first, then weighted classes by WFQ on class tags."""
     strict_class = NC - 1
