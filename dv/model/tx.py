@@ -183,8 +183,7 @@ class PortScheduler:
     class tags, then WFQ among the functions of the chosen class, with a byte credit per
     queue. Both WFQ levels select on finish tags: a tag is the start tag of the next
     decision, raised to virtual time when its queue or class becomes backlogged, and the
-    smallest tag plus charge wins. Virtual time is the finish tag of the last decision
-    (self-clocked fair queuing). Virtual times and tags are exact fractions."""
+    smallest tag plus charge wins. Virtual times and tags are exact fractions."""
 
     def __init__(self, cfg, port):
         b = cfg.build
@@ -234,8 +233,8 @@ class PortScheduler:
                 best = (key, c)
         c = best[1]
         self.class_pointer = (c + 1) % n
-        self.class_tag[c] += Fraction(FIXED_CHARGE, self.cfg.class_weight[c])
         self.class_vtime = max(self.class_vtime, self.class_tag[c])
+        self.class_tag[c] += Fraction(FIXED_CHARGE, self.cfg.class_weight[c])
         return c
 
     def _pick_func(self, c):
@@ -252,8 +251,8 @@ class PortScheduler:
         local = best[1]
         f = self.funcs[local]
         self.func_pointer[c] = (local + 1) % n
-        self.tag[(f, c)] += Fraction(FIXED_CHARGE, self.cfg.weight[f])
         self.vtime[c] = max(self.vtime[c], self.tag[(f, c)])
+        self.tag[(f, c)] += Fraction(FIXED_CHARGE, self.cfg.weight[f])
         return f
 
     def decide(self):

@@ -296,8 +296,6 @@ module hum_tx_port_sched
   logic    [WEIGHT_W-1:0] func_residue_next;
   logic                   func_stale;
   logic    [  WEIGHT_W:0] next_sum;
-  logic    [   TAG_W-1:0] func_finish;
-  logic    [   TAG_W-1:0] finish_lead;  // finish tag relative to virtual time
 
   // A residue left from another weight is dropped, which costs at most one unit.
   assign read_vtime = vtime[read_class];
@@ -311,8 +309,6 @@ module hum_tx_port_sched
                                        : WEIGHT_W'(func_sum);
   assign func_stale = (charge_divisor != weight_or_one(cfg.func_weight[read_func]));
   assign next_sum = {1'b0, func_residue_next} + {1'b0, charge_rem};
-  assign func_finish = func_start + TAG_W'(charge_quo) + TAG_W'(func_carry);
-  assign finish_lead = func_lead + TAG_W'(charge_quo) + TAG_W'(func_carry);
 
   // WRITE STAGE
   // Every read goes on to a two-entry write queue, so the RAM outputs never
@@ -332,11 +328,8 @@ module hum_tx_port_sched
     read_dec.cls     = read_class;
     read_dec.func    = read_func;
     read_dec.qid     = read_qid;
-    read_dec.tag     = func_finish;
-    // Virtual time is the finish tag of the decision, so a queue that joins later
-    // starts behind no charge already decided.
-    read_dec.vtime   = (finish_lead[TAG_W-1] && !(func_lead[TAG_W-1] && !func_lead[TAG_W-2]))
-        ? read_vtime : func_finish;
+    read_dec.tag     = func_start + TAG_W'(charge_quo) + TAG_W'(func_carry);
+    read_dec.vtime   = func_lead[TAG_W-1] ? read_vtime : func_start;
     read_dec.residue = func_residue_next;
     read_dec.carry   = (next_sum >= {1'b0, charge_divisor});
     // A function short of a quantum of tokens is granted one frame, so it sends

@@ -117,7 +117,6 @@ module hum_tx_port_sched_class
   logic [    NC-1:0]               class_stale;
   logic [    NC-1:0][   TAG_W-1:0] class_start;
   logic [    NC-1:0][   TAG_W-1:0] class_tag_next;
-  logic [    NC-1:0]               class_finish_behind;  // finish tag behind virtual time
   logic [    NC-1:0][WEIGHT_W-1:0] class_residue_next;
   logic                            found;
   logic                            take;  // a weighted class is picked and charged now
@@ -125,7 +124,7 @@ module hum_tx_port_sched_class
 
   assign pick_go = go && pick_room;
   assign strict_avail = class_elig & class_strict;
-  assign weighted_avail = class_elig & ~class_strict;
+  assign weighted_avail = class_elig & ~class_strict & ~pause_rx;
   assign weighted_single = ((weighted_avail & (weighted_avail - 1'b1)) == '0);
 
   always_comb begin
@@ -156,13 +155,10 @@ module hum_tx_port_sched_class
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
       logic [WEIGHT_W-1:0] divisor;
-      logic [   TAG_W-1:0] finish_lead;
       divisor = class_charge[bank][c].divisor;
       class_stale[c] = (divisor != ((class_weight[c] == '0) ? WEIGHT_W'(1) : class_weight[c]));
       class_start[c] = class_far[c] ? class_vtime : class_tag[c];
       class_tag_next[c] = class_start[c] + TAG_W'(class_charge[bank][c].quo) + TAG_W'(class_extra[c]);
-      finish_lead = class_lead[c] + TAG_W'(class_charge[bank][c].quo) + TAG_W'(class_extra[c]);
-      class_finish_behind[c] = !class_far[c] && finish_lead[TAG_W-1];
       class_residue_next[c] = class_extra[c] ? WEIGHT_W'(class_sum[c] - {1'b0, divisor})
                                              : WEIGHT_W'(class_sum[c]);
     end
@@ -180,9 +176,7 @@ module hum_tx_port_sched_class
     end
   end
 
-  // The registered eligibility already holds the pause. The live pause is applied
-  // after the compare, so PFC still stops a pick in the same cycle.
-  assign found  = pick_go && !(|strict_avail) && (|(win & ~queued & ~class_open & ~pause_rx))
+  assign found  = pick_go && !(|strict_avail) && (|(win & ~queued & ~class_open))
       && (!cool || weighted_single);
   assign take = found && !class_stale[index];
   assign repair = found && class_stale[index];
@@ -229,7 +223,7 @@ module hum_tx_port_sched_class
         end
       end
       if (take) begin
-        class_vtime  <= class_finish_behind[index] ? class_vtime : class_tag_next[index];
+        class_vtime  <= class_behind[index] ? class_vtime : class_start[index];
         class_rr_ptr <= (index == LAST_CLASS) ? '0 : index + 1'b1;
       end
     end

@@ -17,8 +17,7 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
            "hum_tx_tokens.sv"]
 
 GROUPS = {
-    "sched": ["fairness_in_class", "finish_tag_order", "join_with_debt_functions",
-              "join_with_debt_classes", "ets_classes", "pause_class", "weight_commit",
+    "sched": ["fairness_in_class", "finish_tag_order", "ets_classes", "pause_class", "weight_commit",
               "other_port_and_stop", "flr_clear", "flr_grant_end"],
     "tokens": ["token_buckets", "token_events", "token_fetch_spacing"],
     "rate": ["decision_rate"],

@@ -34,7 +34,7 @@ class FinishTagWfq:
     eligible starts at max(T, V). The candidate whose next decision finishes first,
     T + 2048 / w, wins, and ties go to the first function at or after the pointer,
     which then moves past the winner. The winner's tag grows by the charge from
-    its start, and V takes the larger of V and that finish tag.
+    its start, and V takes the larger of V and that start.
     """
 
     def __init__(self, weights):
@@ -55,8 +55,9 @@ class FinishTagWfq:
     def decide(self, candidates):
         count = len(self.weights)
         best = min(candidates, key=lambda f: (self.finish(f), (f - self.pointer) % count))
-        self.tag[best] += self.charge(best)
-        self.vtime = max(self.vtime, self.tag[best])
+        start = self.tag[best]
+        self.vtime = max(self.vtime, start)
+        self.tag[best] = start + self.charge(best)
         self.pointer = (best + 1) % count
         return best
 
