@@ -1600,8 +1600,9 @@ to ``p``, enabled and not in FLR, the queue is not empty, ``f`` has no negative
 tokens and ``pause_rx[p][c]`` is low. A class takes part when one of its queues
 does. A queue whose grant is still at the queue manager keeps its place. When
 it wins, its class waits for that grant to end and is decided again, so a
-queue never has two grants at once. Decisions of the other classes go on
-meanwhile.
+queue never has two grants at once. While the class waits, the other weighted
+classes are held as described under Classes, and strict classes and decisions
+already picked go on.
 
 **Classes.** Strict classes (``TX_CLASS.STRICT``) are served first, the highest
 class first. The weighted classes are then served by WFQ on class tags, with
@@ -1609,8 +1610,9 @@ one tag per port and class and a class virtual time per port, by the same
 rules as the queues below. A decision charges the class it picks ``2048 /
 TX_CLASS.WEIGHT``, whichever queue it grants. Ties go to the first class at or
 after a round-robin pointer. A weighted class that wins while its previous
-decision has not yet chosen and charged its queue is taken only once it has,
-and no other weighted class is taken meanwhile.
+decision has not yet been written (its queue chosen and charged, which waits
+for the end of that queue's grant still at the queue manager) is taken only
+once it has, and no other weighted class is taken meanwhile.
 
 **Queues.** Within the class, WFQ runs over the class's queues on the port with
 a tag per queue and a virtual time per port and class. The charge of a decision

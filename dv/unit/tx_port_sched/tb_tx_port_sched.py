@@ -4,14 +4,15 @@ import os
 import random
 from collections import deque
 from fractions import Fraction
+from itertools import chain, repeat
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from txp_model import (G, LINK_BYTES_PER_CYCLE, MAX_FRAME, PAUSE_LIMIT, QUANTUM, TAG_FRAC,
-                       WIRE_OVERHEAD, FinishTagWfq, TokenModel, charge_units, refill_limit,
-                       worst_pair)
+                       WIRE_OVERHEAD, FinishTagWfq, TokenModel, charge_units, pair_bound,
+                       pair_spread, refill_limit, worst_pair)
 
 LARGE = os.environ.get("TXP_LARGE", "0") == "1"
 NF = 260 if LARGE else 34
@@ -488,6 +489,92 @@ async def finish_tag_order(dut):
                            f"{expected[:first + 4]})")
     env.check_errors()
     dut._log.info("%d decisions in the model's order, starting %s", len(seen), seen[:12])
+
+
+async def join_with_debt(env, light, heavy, weight, class_level=False):
+    """Queue LIGHT (weight 1) sends 4,095 bytes on its first decision and a 9,216-byte
+    frame on the one credit byte of its second, so it is 9,215 bytes in debt. Queue
+    HEAVY (weight 8) joins while the second decision is the last one charged, and then
+    both stay backlogged. HEAVY sends 46 frames of 2,048 bytes, then 2,047 and 9,216.
+    From the jumbo frame on the pair stays within L_i/w_i + L_j/w_j, in exact fractions.
+
+    At the function level the class is paused once the jumbo frame has left, so the
+    join waits for no decision. A class is picked again as soon as its last pick is
+    written, so at the class level the queue manager takes no grant until HEAVY has
+    joined, and the second pick waits for the first grant to end."""
+    await env.start()
+    await settle(env, 50)
+    paused = {light % NC, heavy % NC}
+    env.slots_full = class_level
+    env.feed(light // NC, light % NC, chain([4095, MAX_FRAME], repeat(QUANTUM)))
+    for _ in range(3000):
+        await settle(env, 1)
+        if class_level and any(q == light for _, q in env.decisions):
+            break
+        if not class_level and any(q == light and n == MAX_FRAME for _, q, n in env.service):
+            break
+    else:
+        assert False, "the light queue was never decided"
+    if not class_level:
+        for c in paused:
+            env.pause[c] = 1
+        env.drive_cfg()
+    await settle(env, 200)
+    env.feed(heavy // NC, heavy % NC,
+             chain([QUANTUM] * 46, [QUANTUM - 1, MAX_FRAME], repeat(QUANTUM)))
+    await settle(env, 200)
+    join = env.cycle
+    env.slots_full = False
+    for c in paused:
+        env.pause[c] = 0
+    env.drive_cfg()
+    await settle(env, 2)
+    env.watch = {light, heavy}
+    await settle(env, 5000)
+    # Bytes of the light queue's decisions taken before the join are not counted.
+    jumbo = next(c for c, q, n in env.service if q == light and n == MAX_FRAME)
+    sequence = [(q, length) for c, q, length in env.service
+                if c > max(join, jumbo) and q in (light, heavy)]
+    weights = {heavy: weight[0], light: weight[1]}
+    spread = pair_spread(sequence, weights, heavy, light)
+    bound = pair_bound(weight[0], weight[1])
+    light_frames = sum(1 for q, _ in sequence if q == light)
+    # Heavy grants between the light queue's jumbo grant and its next grant, against
+    # the model, in which HEAVY joins after the light queue's second decision.
+    model = FinishTagWfq([weight[1], weight[0]])
+    model.decide([0])
+    model.decide([0])
+    model.join(1)
+    expected = 0
+    light_turns = 0
+    while light_turns < 5:
+        won = model.decide([0, 1])
+        light_turns += won == 0
+        expected += won == 1
+    order = [q for _, q, _ in env.grants if q in (light, heavy)]
+    first = next(k for k, (_, q, n) in enumerate(env.grants) if q == light and n == 1)
+    later = [q for _, q, _ in env.grants[first + 1:] if q in (light, heavy)]
+    assert light in later, f"no grant of the light queue after its jumbo grant in {order}"
+    ahead = later.index(light)
+    env.dut._log.info("after the join: %d frames of the heavy queue, %d of the light one, "
+                      "spread %.1f, bound %.1f, %d heavy grants before the light queue's "
+                      "next, model %d", len(sequence) - light_frames, light_frames,
+                      float(spread), float(bound), ahead, expected)
+    assert spread <= bound, f"spread {float(spread)} over the bound {float(bound)}"
+    assert ahead <= expected, f"{ahead} heavy grants before the light queue's next, model {expected}"
+    assert light_frames >= 3, f"the light queue sent only {light_frames} frames after the join"
+    assert not (env.ran_empty & {light, heavy}), f"queues ran empty {env.ran_empty}"
+    env.check_errors()
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def join_with_debt_functions(dut):
+    """Function level: functions of weights 8 and 1 in one class."""
+    weights = [1] * NF
+    weights[2] = 8
+    env = Env(dut, weights=weights, seed=41)
+    await join_with_debt(env, env.qid(1, 0), env.qid(2, 0), (8, 1))
+
 
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")

@@ -39,3 +39,22 @@ def test_tx_port_sched(build, group):
         extra_args=[f"-GLARGE={large}"],
         extra_env={"TXP_LARGE": str(large), "PYTHONPATH": str(HERE)},
     )
+
+
+# A join beside a queue in byte-credit debt exceeds the pair bound while V takes the
+# winner's start tag. Taking the finish tag instead broke the bound of tx_pfc and the
+# large decision rate, so that change is not in the design.
+@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
+                   reason="known issue: a join beside a queue in debt exceeds the bound")
+def test_tx_port_sched_known():
+    run(
+        name="sched/tx_port_sched_small/known",
+        build_name="sched/tx_port_sched_small",
+        toplevel="hum_txp_tb",
+        sources=rtl(*SOURCES) + [HERE / "hum_txp_tb.sv"],
+        test_module="tb_tx_port_sched",
+        test_dir=HERE,
+        testcase=["join_with_debt_functions"],
+        extra_args=["-GLARGE=0"],
+        extra_env={"TXP_LARGE": "0", "PYTHONPATH": str(HERE)},
+    )
