@@ -1612,8 +1612,7 @@ TX_CLASS.WEIGHT``, whichever queue it grants. Ties go to the first class at or
 after a round-robin pointer. A weighted class that wins while its previous
 decision has not yet been written (its queue chosen and charged, which waits
 for the end of that queue's grant still at the queue manager) is taken only
-once it has, and no other weighted class is taken meanwhile. The class virtual
-time follows the same rule as ``V`` below.
+once it has, and no other weighted class is taken meanwhile.
 
 **Queues.** Within the class, WFQ runs over the class's queues on the port with
 a tag per queue and a virtual time per port and class. The charge of a decision
@@ -1625,8 +1624,7 @@ with the smallest ``T + charge`` wins, where the charge is the one its next
 decision adds (the residue's extra unit included), taken relative to ``V``.
 Ties go to the first function at or after the class's round-robin pointer,
 which then moves past the winner. The winner's tag grows by the charge, and
-``V`` takes ``max(V, T + charge)``, the winner's finish tag, as in self-clocked
-fair queuing. A tag stays put
+``V`` takes ``max(V, T)`` with the winner's start tag ``T``. A tag stays put
 while its queue is backlogged, also when it is behind ``V``. The tag of a queue
 that is empty or not eligible is raised to ``V`` once it falls behind, so a
 queue that returns from idle starts at ``max(T, V)``. A tag more than a quarter
