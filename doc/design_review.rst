@@ -1427,15 +1427,14 @@ stated in the interface specification.
        other fills: 47 grants of the weight-8 function go before the weight-1
        function's next, a spread of 13,183.9 against 12,672.
      - Major
-     - Fixed. V takes the winner's finish tag when it is ahead, at the queue
-       and the class level, as in self-clocked fair queuing. Counted from the
-       join rather than from the light queue's jumbo frame, the class case
-       still reaches 13,055, from grants decided before the join and sent after
-       it (not fixed). The large TX port scheduler unit case ``decision_rate``
-       now idles 27 cycles with frames queued over 160,000 (row 125).
-     - TX port scheduler ``join_with_debt_functions`` (11,135.9 after, 13,183.9
-       before) and ``join_with_debt_classes`` (37 heavy grants against the
-       model's 39; 45 before).
+     - Not fixed. A fix was built (V takes the winner's finish tag when it is
+       ahead, at both levels) and made the case pass (11,135.9), but it broke
+       the class bound of the large top-level ``tx_pfc`` (classes 0 and 1 at
+       22,767 against 22,528) and left the port idle 27 cycles with frames
+       queued in the large unit case ``decision_rate`` (row 125), so it was
+       taken back.
+     - TX port scheduler ``join_with_debt_functions``: a listed known issue
+       (13,183.9 against 12,672).
    * - 114
      - A replicated HEADROOM discard that ends its frame was held out of
        ``reclaim`` while its headroom charge went back at the count, so its 72
@@ -1461,16 +1460,16 @@ stated in the interface specification.
      - Minor
      - Text fixed. The hold is stated, and strict classes and decisions already
        picked go on.
-     - TX port scheduler ``busy_class_hold`` (weights 255 and 1, no idle cycle
-       with frames queued over 6,000 cycles).
+     - None (text). A unit measurement with weights 255 and 1 found no idle
+       cycle with frames queued over 6,000 cycles, but it was taken back with
+       row 113's fix.
    * - 117
      - The live ``pause_rx`` input fed the TX class compare at its front, about
        1,965 ps from the port before any input delay.
      - Minor
-     - Fixed. The compare takes the registered eligibility and the live pause
-       gates only the result.
-     - ``pause_class``; port timing of the unit with zero input delay (worst
-       ``pause_rx`` path 506 ps).
+     - A fix (the compare on the registered eligibility, the live pause on the
+       result) was taken back with row 113's. Not changed.
+     - None.
    * - 118
      - The specification defines the turn in service as the oldest unfinished
        turn not waiting as a named turn, while the turn engine looks only at
@@ -1553,9 +1552,8 @@ stated in the interface specification.
        queued over 160,000 cycles, with 1.02 frames per decision (0.405
        decisions per cycle).
      - Major
-     - Not diagnosed. With only the queue-level change the port idled 5 cycles.
-     - TX port scheduler ``rate`` group on the large build: a listed known
-       issue.
+     - The change of row 113 was taken back, and the case passes as before.
+     - TX port scheduler ``rate`` group, large build.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
