@@ -294,16 +294,19 @@ async def review_replicated_stalled(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def review_length_mismatch(dut):
     """Long, short and unterminated frames with 72 cells left in the buffer, then the same
-    with none left. Every cell must still be claimable afterwards, and no more."""
+    with none left. Every cell must still be claimable afterwards, and no more. The MIN
+    pools take the whole buffer but the stall reserve, which MIN copies leave free."""
     tb = Tb(dut, BUILD, seed=103)
     b = tb.b
     victim = b.functions - 1
     spare = 72
+    reserve = b.hosts * b.cells(b.max_frame)
+    pools = b.rx_cells - reserve
     tb.cfg.shared_size = 0
-    per_func = b.rx_cells // b.functions
+    per_func = pools // b.functions
     for f in range(b.functions):
         tb.cfg.min[f] = per_func
-    tb.cfg.min[0] += b.rx_cells - per_func * b.functions
+    tb.cfg.min[0] += pools - per_func * b.functions
     await tb.start()
     tb.open_credits(range(b.functions), desc=255, pcie=4096)
     hold_hosts(tb)
@@ -313,7 +316,8 @@ async def review_length_mismatch(dut):
     tb.rng.shuffle(fill)
     await tb.feed(fill)
     await tb.ingress_idle(60000)
-    expect(tb.model.free_cells == spare, f"setup: {tb.model.free_cells} cells free, {spare} expected")
+    expect(tb.model.free_cells == spare + reserve,
+           f"setup: {tb.model.free_cells} cells free, {spare + reserve} expected")
 
     def bad_frames():
         long = tb.make_frame([victim], 0, 60)
@@ -325,7 +329,7 @@ async def review_length_mismatch(dut):
 
     for frame, wire in bad_frames():
         await send_bad(tb, frame, wire)
-    expect(tb.model.free_cells == spare, "setup: the model lost cells to the bad frames")
+    expect(tb.model.free_cells == spare + reserve, "setup: the model lost cells to the bad frames")
 
     # the last 72 cells, and nothing beyond
     last = tb.make_frame([victim], 0, 9216)
@@ -334,7 +338,7 @@ async def review_length_mismatch(dut):
     await tb.ingress_idle(20000)
     expect(all(admitted(tb, last)) and not any(admitted(tb, p)[0] for p in probes),
            "setup: the model does not fill the buffer exactly")
-    expect(tb.model.free_cells == 0, "setup: the model has free cells left")
+    expect(tb.model.free_cells == reserve, "setup: the model has free cells left")
 
     # a full buffer
     for frame, wire in bad_frames():
