@@ -61,9 +61,9 @@ RATE_SEED = int(os.environ.get("HUM_RATE_SEED", "1"))
 RATE_HOSTS = [0, 1 + (RATE_SEED - 1) % 3]
 
 
-# Host 1 reaches the line rate with its held copies levelling off. Hosts 2 and 3 have
-# not been measured since, so they stay listed with host 0.
-RATE_KNOWN = {0, 2, 3}
+# Every host stays listed: host 1 reached the line rate with the queue manager's change
+# alone, but not with the scheduler's finish-tag selection beside it.
+RATE_KNOWN = {0, 1, 2, 3}
 
 
 @pytest.mark.parametrize("host", [

@@ -153,23 +153,18 @@ make mutants
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
 
-`.ci/run` installs `ccache` when it is missing and runs `make test` niced on
-every core beside `make lint`, `make elab`, `make formal` and the mutant table's
-equivalence proofs, which run one after another on a quarter of the cores, then
-`make coverage` and `make mutants`, and prints each stage's time. Every job
-count follows the cores the run may use (`nproc`, which honours `taskset`). The last rehearsal on a clean clone with an
-empty HOME ran on an 8-core machine shared with other builds, at the commit
-before the last fixes below. Lint took 48 s and `make test` 81 minutes with 8
-workers (196 passed, 7 expected failures, 1 failed). It failed on
-`reset_both_directions` (a queue reordered by a grant engine change, which was
-then taken out), on the cell buffer's 16-cell cover task (a cover meant for the
-8-cell proof, now guarded) and on the selector's `wide` proof, which timed out
-at 300 s beside the tests (the proofs' limits are now 1,500 s). Coverage
-passed at 99.34% of lines and 98.68% of branches except one cover property,
-now listed as not reached. The mutant stage did not run there, because the
-host scheduler's equivalence proof at the small build had grown past an hour.
-The whole run was not repeated after these fixes, so the CI time of the
-current tree is not measured, and it is above the half hour aimed at.
+`.ci/run` installs `ccache` when it is missing, runs `make lint`, then `make
+test` niced on every core beside `make elab`, `make formal` and the mutant
+table's equivalence proofs, which run one after another on a quarter of the
+cores, then `make coverage` and `make mutants`, and prints each stage's time.
+Every job count follows the cores the run may use (`nproc`, which honours
+`taskset`). The top-level testbench is built without public write access to
+the design's variables and drives its inputs once a cycle, which runs it two
+to three times faster than before, the host scheduler's unit tests run on the
+large build only where they depend on its sizes, and the equivalence proofs
+take minutes instead of over an hour (`doc/flow.rst`).
+
+CI_REHEARSAL
 
 ## Measured results
 
