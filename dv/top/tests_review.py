@@ -692,10 +692,11 @@ async def review_lossless_pds(dut):
     vfs = [f for h in range(b.hosts) for f in b.funcs_of(h)[:-1]]
     pfs = [b.pf_of(h) for h in range(b.hosts)]
     shared = 64
-    per_vf = (b.rx_cells - SPEC_HEADROOM - shared) // len(vfs)
+    pools = b.rx_cells - SPEC_HEADROOM - shared - b.hosts * b.cells(b.max_frame)  # stall reserve
+    per_vf = pools // len(vfs)
     for f in vfs:
         tb.cfg.min[f] = per_vf
-    tb.cfg.min[vfs[0]] += b.rx_cells - SPEC_HEADROOM - shared - per_vf * len(vfs)
+    tb.cfg.min[vfs[0]] += pools - per_vf * len(vfs)
     tb.cfg.shared_size = shared
     for f in pfs:
         tb.cfg.alpha[f] = ALPHA_MAX
