@@ -1303,9 +1303,10 @@ async def stats_pause_time(dut):
     await cycles(tb, 400)
     expect(bit_of(qa), "setup: A's last frame left with its other two")
     hits = 0
-    for offset in range(9):
+    # offsets over a whole read period, so that one read meets the cycle A empties
+    for offset in range(16):
         tb.dma.grant_desc(a, 1)
-        hits += await reads_across_empty(tb, qa, bit_of, offset % 3, reads)
+        hits += await reads_across_empty(tb, qa, bit_of, offset % 8, reads)
         await tb.feed([tb.make_frame([a], LOSSLESS, 128)])
         await tb.ingress_idle(20000)
         await cycles(tb, 64)

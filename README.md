@@ -241,94 +241,97 @@ Each line is a test that fails as a listed known issue, a target that is
 missed, a fault found by review and not yet fixed, or a part that is not built
 yet. Rows refer to the design review table.
 
-- One host at line rate (`review_egress_fifo`, large build, known issue):
-  64-byte frames of both ports offered at 0.82672 frames per cycle to the 520
-  queues of host 0 are all accepted with no lag, but delivered at 0.82630
-  frames per cycle over the second half of 20,000 frames, and the held copies
-  do not level off. The required figure is 0.8267. The queue manager's unit
-  case with eight classes and short turns (`rx_large_turn`) reaches 0.7056,
-  with 5,702 of 20,000 cycles lost to grant start (row 81),
-  and one host with one heavy function (`line_rate_heavy_joins`) reaches 0.587
-  (row 82, not diagnosed). This is the third attempt at this target. All hosts
-  at once (`line_rate_all_hosts`) pass.
-- Fairness with turns decided ahead (`fairness_turn_ahead`, known issue): a
-  turn that has finished for the scheduler while its frame waits in the host
-  output still counts against a function that joins, so weights 1 and 8 give
-  a spread of 13,055 bytes against 12,672 (2,048 bytes before the joiner's
-  first byte, 13,311 before this work). With more frames waiting in the
-  output the spread grows (row 96). This is the third attempt at this target.
-- The review of the reworked scheduling found faults not yet fixed: a refund
-  that lands after an FLR has completed restores the old tenant's tag (row
-  94, critical), a kept named turn's positive credit is cleared (row 95,
-  critical), the round-robin pointer need not favour the joiner after a
-  refund (row 97), no withdraw happens when the two virtual times are equal
-  (row 99), and the interface text on the withdraw cycle and the grant count
-  is inconsistent (rows 98, 100, 101, 102).
-- Isolation with lossless classes (`req_isolation_lossless_mixed`, known
-  issue): the specification's bound on an episode of XOFF caused by a stalled
-  host leaves out the ticks its queues need to stall once the link is in drop
-  mode (row 79). A stalled host with several queues on a pair can also start
-  several episodes in one window (row 84). Both are critical and not fixed.
-- Faults found by the review of the changed isolation contracts and not yet
-  fixed: the early headroom return of a stopped link reopens the pair's
-  headroom with no cells behind it (row 85, critical), a stopped link holds
-  XOFF through the lossless occupancy of the frames it holds (row 86,
-  critical), lowering MIN below use by a commit leaves cells in no pool (row
-  87), a TX grant waiting behind a stalled port holds an FLR open (row 88),
-  the flush port's wait bound can be exceeded by consecutive FLR flushes (row
-  89), and the specification is inconsistent on the early-headroom count, on
-  link discards of a function in FLR and on the early-return bound (rows 90
-  to 93).
-- A replicated copy discarded from MIN releases its account at once, so that
-  MIN room reopens before its cells are freed (row 103).
-- Above the replication limit (`rep_limit_over`, known issue) no replicated
-  frame is dropped whole within the run, so the test cannot show that the
-  overload stays in the replication queue. Not yet diagnosed.
+- Fairness with a turn granted ahead (`fairness_turn_ahead` at the top level,
+  host scheduler `turn_ahead_granted_join`, `withdraw_at_first_dequeue` one
+  cycle after and `join_at_equal_virtual_times`, known issues). Selection is
+  on finish tags and the service virtual time is the finish tag of the turn
+  in service. When that turn has been granted but has sent nothing, a joiner
+  names it, it is refunded and decided again ahead of the joiner, so weights 1
+  and 8 give 13,311 bytes of i before j against 12,672 (13,055 with the
+  earlier start-tag selection, the best figure). Starting the joiner at the
+  start tag of that turn breaks the bound between weights 255 and 243 (359
+  against 90.5). The service virtual time should be taken over turns that
+  have sent a frame, which needs the queue manager to report each turn's first
+  dequeue (rows 80, 96, 99). This is the fourth attempt at this target.
+- One host at line rate. The queue manager's unit case with eight classes and
+  short turns (`rx_large_turn`) stays at 0.7056 frames per cycle: slots are
+  now freed as grants end, but in every refused cycle all eight slots hold
+  grants that have not ended (row 81). One host with a heavy function
+  (`line_rate_heavy_joins`) reaches 0.61884, because the scheduler does not
+  start a function's next turn while its previous turn has grants in flight
+  (row 82). `review_egress_fifo` (large build, 64-byte frames of both ports to
+  the 520 queues of one host) is delivered at 0.82650 frames per cycle on
+  host 0 and 0.82630 on host 1 over the second half, against 0.82667, with
+  the held copies still growing. Host 1 reached 0.82745 with the queue
+  manager's change alone, but not beside the scheduler's. All hosts at once
+  (`line_rate_all_hosts`) pass. This is the fourth attempt at this target.
+- A stopped host link's frames in its output are not taken out of the pairs'
+  lossless occupancy, so XOFF can stay up through a stall
+  (`stall_link_shared_frame`, known issue, row 86). The stall reserve holds
+  only the frame being read, and its early headroom return is kept.
+- A frame dropped at the end of its arrival returns its headroom charge
+  before its cells are freed (row 121), and the cell reserve test counts cells
+  of a headroom frame being read as free before its charge returns (row 123).
+  Both are stated in the specification, with no test yet.
+- A turn that ends with no frame keeps its charge, which the model shows
+  breaking the bound (1.10 of it) with three turns ahead and weights 255 and
+  144 (row 110, model only). A named turn whose earlier grant ended empty is
+  kept although it sent nothing (row 111). After a second withdraw the
+  service virtual time can be taken one turn late (row 118).
+- TX port scheduler: V takes the winner's start tag while selection is on
+  finish tags, so a queue joining beside a queue in byte-credit debt gets one
+  charge too many, 13,183.9 bytes against 12,672 (`join_with_debt_functions`,
+  known issue, row 113). Taking the finish tag instead fixed the case but broke
+  the class bound of `tx_pfc` and the large decision rate, so it was taken
+  back. The live `pause_rx` input still feeds the front of the class compare
+  (row 117). The class level compares its keys pairwise instead of using the
+  selector (row 112).
+- `closure_flr_refund` passes but does not reach row 94's case at the top
+  level (no turn of the function is named while its done waits behind the
+  stalled grant). Row 94 is shown by the host scheduler's `refund_after_flr`.
+- A top-level test that holds every host with the watchdog armed sees link
+  drop mode discard frames that the scoreboard does not expect, so
+  `flr_flush_yields` turns the watchdog off before its final fill. The
+  scoreboard does not model link drop mode discards.
 - Sustained lossless broadcast above the replication limit pauses unicast
   tenants of its pairs (row 29, the block's stated limit).
-- The FLR completion with a replicated HEADROOM copy between the queue
-  manager and its read context is shown at unit level for windows up to
-  `rep_entries` cycles (row 60). That the real window is shorter is argued,
-  not shown at the top level.
-- No top-level test makes an FLR flush yield to a watchdog flush. The yield
-  and its 312-cycle bound are checked in the FLR and queue manager unit tests.
 - The configuration tables (about 32,000 flops in the register block with
   the TX tables), the TX per-queue accounts and doorbell state, and the TX
   port schedulers' tags (2,080 x 20 per port) are in flops (rows 73 and 74
   give the rules for the move). Several RTL files are still past the split
-  size (`hum_top.sv`, `hum_rx_sched_turn.sv`, `hum_stats.sv`,
-  `hum_tx_port_sched.sv`), and the top-level runners in `dv/top` repeat one
-  runner.
+  size (`hum_top.sv`, `hum_rx_sched_turn.sv`, `hum_rx_sched_wfq.sv`,
+  `hum_stats.sv`, `hum_tx_port_sched.sv`), and the top-level runners in `dv/top`
+  repeat one runner.
 - `make synth` gives no figure for the large `hum_tx_fetch_sched`,
   `hum_tx_acct` and `hum_tx_port_sched` and for the whole `hum_top` of either
-  build, so paths between units are not timed. The units changed by the
-  closure work were timed on their own changes before the merge, and on the
-  small build only, except admission.
+  build, so paths between units are not timed. The units changed this round
+  were timed on the small build only, each on its own change before the merge.
 - Proofs: the cell buffer is proved by BMC at 16 cells to depth 19 and at 8
   cells to depth 16, where the last free cell meets a release. k-induction on
   it did not close. The queue manager proof is bounded at 13 cycles and does
   not yet show an enqueue in the cycle that a dequeue empties the queue.
-- `make pnr` has not finished for any unit, so no unit has passed the layout
-  sign-off. The queue manager at one output (35,545 cells) passed the clock
-  tree with +3.6 ps of setup slack and no hold violation (1,464 hold buffers)
-  with the virtual-clock SDC, which fixes the earlier -281.8 ps hold failure,
-  and was in global routing when this was written. The host scheduler and the
-  TX port scheduler have not been laid out again. The gate-level reset check
-  has run only on the host scheduler's synthesized netlist, where it passed,
-  and no top-level test has run on a synthesized netlist of the whole block.
+- `make pnr` has not finished for any unit. The queue manager at one output
+  (36,012 cells) was laid out again with the virtual-clock SDC: +4.65 ps of
+  setup slack after the clock tree, -0.72 ps (total -1.57 ps) after global
+  routing, and the detailed router's first pass was at 80% with 8,267
+  violations and 13.9 GB after 34 minutes when it was stopped to free the
+  machine. Hold after global routing was not read. This is the second attempt
+  at this unit. The host scheduler and the TX port scheduler have not been
+  laid out again, the gate-level reset check has run only on the host
+  scheduler's synthesized netlist, and no top-level test has run on a
+  synthesized netlist of the whole block.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. The
   units read and write one address in one cycle only where they forward in
   logic or assert that it cannot happen.
-- One planted fault (M019, a reset value in the accounts) is waived as
-  equivalent at every valid output; eqy cannot prove it because the
-  difference is visible on unqualified internal nets for one cycle. No mutant
-  rows were drawn for the lines added by the closure work.
+- Mutants: M019 (a reset value in the accounts) and M030 (a reset value that
+  only orders two release queues once) survive under their waivers. M048 is listed as proved equivalent, and its proof
+  passes, but its unit test also fails on it (`a_deq_returned`), not yet
+  explained. No mutant rows were drawn for the lines added by the closure
+  work or this round.
 - Yosys's check pass (combinational loops, undriven and multiply driven nets)
   runs on the small build only. On the large build it ran for over an hour in
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI takes far more than the half hour aimed at: `make test` alone took 81
-  minutes with 8 workers in the last rehearsal (see Build and test), and the
-  current tree's whole run is not measured.
+- CI_TIME
