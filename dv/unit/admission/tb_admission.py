@@ -1035,6 +1035,30 @@ async def test_reserve_follows_charges(dut):
 
 
 @cocotb.test()
+async def test_reserve_right_behind_charge(dut):
+    """A MIN copy in the slot right behind a headroom copy finds exactly 100 free PDs
+    against a reserve of 99, so it is admitted. The headroom copy's charge in stage 3 is
+    no return to the reserve."""
+    env = AdmEnv(dut, 27, 4096, 101)
+    b = env.b
+    cfg = RxConfig(b)
+    cfg.shared_size = 0
+    cfg.host_quota = [4000] * b.hosts
+    cfg.min[1] = 10
+    cfg.lossless[0][3] = True
+    cfg.headroom[0][3] = 100
+    env.configure(cfg)
+    await env.start()
+    for _ in range(3):
+        frames = [env.frame([20], 3, 9216), env.frame([1], 0, 64)]
+        events = len(env.events)
+        await env.burst(frames)
+        kinds = [kind for _, kind, _ in env.events[events:]]
+        assert kinds == [EV_ADMIT] * len(frames), f"a copy right behind a headroom charge: {kinds}"
+        await env.release(1.0)
+
+
+@cocotb.test()
 async def test_flr_sweep_under_arrivals(dut):
     """Replicated frames keep arriving while the sweep runs. Every frame accepted up to
     the done pulse loses the function, whether the sweep had passed its row or not, and
