@@ -164,7 +164,20 @@ to three times faster than before, the host scheduler's unit tests run on the
 large build only where they depend on its sizes, and the equivalence proofs
 take minutes instead of over an hour (`doc/flow.rst`).
 
-CI_REHEARSAL
+Two rehearsals of `.ci/run` ran on clean clones with an empty HOME at
+earlier commits of this tree, side by side on one 8-core machine. The first
+was held to two cores (`taskset -c 0,1`, every other process kept off them):
+72 minutes of wall time and 140 CPU minutes in all, with lint 24 s, elab 25 s
+(it failed on the large build's unroll limit, fixed since), formal 249 s and
+the proofs 393 s beside a `make test` of 61 minutes (209 passed, 7 expected
+failures, 8 failed), coverage 7 s (99.41% of lines, 98.67% of branches, one
+cover point not hit) and mutants. The second was held to the other six cores,
+which other test runs shared: 52 minutes, with elab 494 s, formal 308 s, the
+proofs 647 s and `make test` 48 minutes (210 passed, 7 failed). Every failure
+of both runs was fixed or listed afterwards (a test written to the old
+register rule, the TX change taken back, a survivor M071 now killed by a new
+admission test), but the whole run was not repeated on the final tree, so
+its time on 8 cores, against the half hour aimed at, is not measured.
 
 ## Measured results
 
@@ -334,4 +347,6 @@ yet. Rows refer to the design review table.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI_TIME
+- CI time: the run held to two cores took 72 minutes (within the 100
+  aimed at for two cores) at a commit before the last fixes, and the 8-core
+  figure against the half hour is not measured (see Build and test).
