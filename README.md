@@ -213,7 +213,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port, no idle cycle with frames queued in the second half (large build 160,000 cycles) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
-| `make test` and `make coverage` in the last rehearsal of `.ci/run` on a clean clone (173 data files, both builds, unit and top level) | 99.34% of lines (4,982 of 5,015) and 98.68% of branches (1,946 of 1,972) over `rtl/`, and every cover point bin and cover property hit except those listed as not reached | 90% of lines and of branches |
+| `make test` and `make coverage` in the two-core rehearsal of `.ci/run` on a clean clone (187 data files, both builds, unit and top level, at a commit before the last fixes) | 99.41% of lines (5,229 of 5,260) and 98.67% of branches (2,005 of 2,032) over `rtl/`; one cover point bin (`tx.pause.rise` True) not hit because `tx_pfc` failed there, which the TX revert fixed (`tx_pfc` hits it 5 times) | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | no unit has finished yet, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
