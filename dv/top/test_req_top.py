@@ -13,7 +13,6 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 sys.path.insert(0, str(HERE))
 
-import cocotb_tools.runner as cocotb_runner  # noqa: E402
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
@@ -43,9 +42,6 @@ def outcomes(build, testcase):
     if (build, testcase) not in _outcomes:
         name = f"verif_req/top_{build}/{testcase}"
         args = ["-GSMALL=1"] if build == "small" else []
-        # the machine is shared, so the C++ build runs two jobs, as make is given them
-        jobs = os.environ.get("HUM_SIM_JOBS", "2")
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(jobs)
         try:
             run(name, "hum_tb_top", sources(), "tests_req", HERE, testcase=[testcase],
                 seed=1, extra_args=args, extra_env={"HUM_BUILD": build},

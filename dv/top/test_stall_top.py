@@ -1,7 +1,6 @@
 """Stalled hosts against the function-level reset and the watchdog. Each test runs in its own
 simulation over the shared small build, so that the tests spread over the pytest workers."""
 
-import os
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -13,7 +12,6 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 sys.path.insert(0, str(HERE))
 
-import cocotb_tools.runner as cocotb_runner  # noqa: E402
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
@@ -40,8 +38,6 @@ def outcomes(testcase):
     """Outcome of each test by name, as (kind, message), from the simulation of one test."""
     if testcase not in _outcomes:
         name = f"verif_stall/top_small/{testcase}"
-        # the machine is shared, so the C++ build runs two jobs, as make is given them
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("HUM_SIM_JOBS", "2"))
         try:
             run(name, "hum_tb_top", sources(), "tests_stall", HERE, testcase=[testcase],
                 seed=1, extra_args=["-GSMALL=1"], extra_env={"HUM_BUILD": "small"},
