@@ -53,6 +53,13 @@ def check_unit(work, unit):
                 faults.append(f"no {kind} slack at {corner}")
             elif value < 0:
                 faults.append(f"{kind} slack {value} ps at {corner}")
+    early = slack.get(("all", "io_early"))
+    for corner in CORNERS:
+        tree = slack.get((corner, "tree_min"))
+        if early is None or tree is None:
+            faults.append(f"no clock insertion figures for {corner}")
+        elif early > tree:
+            faults.append(f"early I/O latency {early} ps above the {tree} ps tree at {corner}")
     return row, faults
 
 

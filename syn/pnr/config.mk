@@ -28,6 +28,10 @@ else
   $(error PNR_UNIT must be host_sched, port_sched or queue_mgr, not $(PNR_UNIT))
 endif
 
+# Early source latency of the neighbours' clock in ps, at most this unit's own
+# insertion delay at the fast corner (the SDC and the check read it)
+export HUM_IO_EARLY ?= 150
+
 export PLATFORM        = asap7
 export DESIGN_NICKNAME = hum_$(PNR_UNIT)
 

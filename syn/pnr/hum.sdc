@@ -9,12 +9,20 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # clock about as late as ours. Port delays are therefore taken from a virtual
 # clock whose source latency is that insertion delay. Only a source latency
 # survives on a virtual clock once the flow propagates every clock after CTS.
-# Before CTS our own clock gets the same figure as an ideal network latency,
+# Before CTS our own clock gets the late figure as an ideal network latency,
 # which the propagated tree then replaces.
-set insertion 450
+#
+# Setup takes the late figure for a neighbour's launch and the early one for
+# its capture, and hold the other way round. The early figure must not exceed
+# the unit's own insertion delay at the fast corner, where a neighbour on one
+# balanced tree launches soonest. HUM_IO_EARLY sets it per unit, and the check
+# compares it with the tree the run built.
+set insertion_late 450
+set insertion_early $::env(HUM_IO_EARLY)
 create_clock -name clk_io -period $clk_period
-set_clock_latency -source $insertion [get_clocks clk_io]
-set_clock_latency $insertion [get_clocks clk]
+set_clock_latency -source -late $insertion_late [get_clocks clk_io]
+set_clock_latency -source -early $insertion_early [get_clocks clk_io]
+set_clock_latency $insertion_late [get_clocks clk]
 
 # PORT BUDGETS
 # A unit port meets a neighbouring unit in the same clock domain, so each side
