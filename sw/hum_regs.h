@@ -22,8 +22,8 @@
 #define HUM_WDOG_LIMIT          0x0044u
 #define HUM_WDOG_RECOVERY       0x0048u
 #define HUM_WDOG_STATUS         0x004Cu
-#define HUM_FLR_CTRL            0x0050u /* not in the current build */
-#define HUM_FLR_STATUS          0x0054u /* not in the current build */
+#define HUM_FLR_CTRL            0x0050u
+#define HUM_FLR_STATUS          0x0054u
 #define HUM_REP_LIMIT           0x0058u
 #define HUM_REP_CELLS           0x005Cu
 #define HUM_TX_TOKEN_PERIOD     0x0060u
