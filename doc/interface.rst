@@ -626,7 +626,7 @@ copy its cell. A copy that fails the test goes on to step 4 as if MIN and
 SHARED had failed. Copies of replicated frames hold cells reserved within
 ``REP_CELLS`` and do not take the test.
 
-``hr_unused`` is summed from the accounts of 4 cycles before the decision. A
+``hr_unused`` is summed from the accounts of 5 cycles before the decision. A
 charge in those cycles only lowers the true sum. A headroom return raises it
 as its cells come back, so the cells of every headroom return that reached
 admission in the 7 cycles before the decision are added to the right side,
@@ -749,6 +749,13 @@ decided, in cycles that unicast frames leave free, so their charge time has no
 bound. Tests check the outcome of such a copy only where no unicast charge can
 fall between the frame's arrival and the copy's decision, or against the
 rules with the accounts at either end of that span.
+
+A copy read onto its host link releases its accounts, other than a headroom
+charge, in cycle ``b + 3``, where ``b`` is the cycle in which its last beat is
+taken on the link, and a copy charged in cycle ``b + 7`` or later sees the
+room. The release comes one cycle later for each release that takes the
+account port ahead of it, and that of a replicated copy also waits for its
+copy count.
 
 A copy sees the watchdog drop mode of its queue and of its host link, the FLR
 state and the enable of its function as they are three cycles before its
@@ -992,7 +999,8 @@ Order:
 * Unicast frames enter their queues in arrival order. Copies of replicated
   frames enter their queues in the arrival order of their frames and, within a
   frame, in bitmap order. A copy can enter a queue after a unicast frame of
-  the same queue that arrived later.
+  the same queue that arrived later. A copy never enters a queue ahead of a
+  unicast frame of that queue that arrived earlier.
 * A host receives its frames in grant order (see below), and every frame is
   sent whole, with no beats of another frame between its first and last beat.
 * The order of frames on different host links is free.
@@ -1183,7 +1191,7 @@ For every other pair ``xoff_req`` is low.
 xoff_thr[p][c]``, ``headroom_used[p][c] > 0`` or ``rep_hr_cells[p][c] > 0``.
 It falls when ``lossless_used[p][c] <= xon_thr[p][c]`` and both
 ``headroom_used[p][c]`` and ``rep_hr_cells[p][c]`` are zero. When both
-conditions hold, XOFF is kept. ``xoff_req`` changes within 4 cycles of the
+conditions hold, ``xoff_req`` is high. It changes within 4 cycles of the
 charge or release that crossed the threshold. The defaults (both thresholds
 0xFFFF) raise XOFF on headroom alone. The replication queue also raises XOFF
 for a lossless pair while it holds ``REP_LIMIT.XOFF`` entries or more, or
@@ -1486,7 +1494,9 @@ Each TX queue ``(f, c)`` has a doorbell FIFO of 4 entries. The DMA engine
 holds 4 doorbell credits per queue after reset and spends one per doorbell.
 When a doorbell leaves its FIFO (its fetch is issued, or it is discarded), the
 credit is returned on ``m_dbc_valid`` with the queue number, at most one per
-cycle. ``s_db_ready`` is low during reset and the initialization sweep, and
+cycle. A fetch is issued into a queue of 4 commands ahead of ``m_fetch``, so a
+credit can return before its command is offered. ``s_db_ready`` is low during
+reset and the initialization sweep, and
 for short stalls while credit returns of discarded doorbells wait, so one full
 queue never blocks another.
 
@@ -1685,13 +1695,16 @@ decisions after the commit use the new weights. A shadow weight written while
 the commit is pending stalls the port's decisions until its charge is computed
 again after the commit. After reset the first grant is issued once the charges
 of the reset weights are computed, the same number of cycles.
+A commit requested before the reset charges are computed waits for them, so
+the first commit after reset can take up to twice as long.
 
 Function-level reset
 --------------------
 
-Software starts an FLR of function ``f`` by writing ``FLR_CTRL``. FLRs of
-several functions can run at once, and each completes on its own. While the
-FLR of ``f`` runs:
+Software starts an FLR of function ``f`` by writing ``FLR_CTRL``. The FLR
+starts in the cycle in which the ``FLR_CTRL`` write completes (``pready``
+high). FLRs of several functions can run at once, and each completes on its
+own. While the FLR of ``f`` runs:
 
 * ``f`` is disabled at once. Admission refuses its copies, the schedulers
   mask it, its active grants end at the next frame boundary, its grants that
@@ -1829,6 +1842,15 @@ a watchdog flush thus waits for at most:
 * ``2 * (hosts + 2) - 1`` cycles in which no flush runs, as above, and
 * 312 cycles (``4 * 72 + 24``) behind an FLR flush.
 
+From the take, XON of the watchdog's pair follows, unless another charge holds
+it, within ``864 + c + 24 * (k + 1)`` cycles for a flush of ``k`` frames and
+``c`` cells. Its PDs wait behind at most 12 maximum chains that the release
+path and the walker already hold (864 cells), the walker frees those and the
+queue's own chains at one cell per cycle, and each PD adds at most 24 cycles
+of PD read port and release path. Chains that reach the walker meanwhile from
+elsewhere (discards of the read contexts, frames dropped at the end of their
+arrival and replicated frames whose last copy ended) add their cells.
+
 Behind an FLR flush of 40 jumbo frames the XOFF of the watchdog's pair no
 longer waits for the 2,880 cycles of that flush. No flush waits for a stalled
 link.
@@ -1882,7 +1904,7 @@ Requests that meet
      - Each copy is scheduled on its own queue. Their order on the host link
        is free.
    * - XOFF set and clear conditions true together
-     - XOFF is kept.
+     - ``xoff_req`` is high.
    * - XOFF threshold crossed while a jumbo frame is arriving
      - The frame was charged whole at its first beat and is never cut off.
        XOFF follows within 4 cycles of that charge.
@@ -1897,9 +1919,10 @@ Requests that meet
      - The copy takes the value from before the write.
    * - ``INT_STATUS`` write-1-to-clear and a new event on the same bit
      - The bit stays set.
-   * - Counter event in the first access cycle of a counter read
-     - The value read does not include it. Events in earlier cycles, the setup
-       cycle included, are included.
+   * - Counter event in the cycles just before a counter read
+     - The value read includes the events counted before its first access
+       cycle, which lag the events by the delays given under `Counters`_, and
+       no later ones.
    * - Statistics event and a window access to its counter
      - The access is served in a cycle in which no source records an event
        for the counter. Earlier events are included and later ones are not.
@@ -1935,8 +1958,10 @@ Requests that meet
    * - FLR of ``f`` while the host link of ``f`` is in watchdog drop mode
      - Each waiting frame of ``f`` is discarded once. The frame being read
        holds the FLR until it has left, as in any FLR.
-   * - A host link takes a beat in the cycle its output would enter drop mode
-     - The tick was not stalled, so the output does not enter.
+   * - A host link takes a beat at the end of its last stalled tick, or in
+       the cycle its output enters drop mode
+     - A beat in the last cycle of the last stalled tick keeps the output out
+       of drop mode. A beat in the cycle of entry does not.
 
 Errors
 ------
@@ -1992,8 +2017,9 @@ clears the queue tables and statistics. It takes about 2,100 cycles. During
 the sweep every stream input holds ``tready`` low and doorbells are refused.
 Tests wait for ``tready`` and treat more than 4,096 cycles as a hang.
 ``STATUS.INIT_DONE`` rises when the sweep ends. APB accesses work from the
-first cycle after ``rst_n`` rises. An access that needs an initialized RAM
-(the statistics window) holds ``pready`` low until the sweep is done.
+first cycle after ``rst_n`` rises. An access to the statistics block (0x0600
+to 0x07FF) holds ``pready`` low until the statistics RAMs are cleared (see
+`Statistics`_).
 
 Reset leaves the following state.
 

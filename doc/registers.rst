@@ -1,7 +1,8 @@
 The registers sit on the APB4 slave. Every access, read or write, takes one
 wait state: ``pready`` is low in the first cycle of the access phase and high
-in the second. Accesses to the statistics window take longer, as given under
-`Statistics`_. ``pprot`` is
+in the second. Accesses to 0x0600 to 0x07FF take longer. ``STAT_INDEX`` and a
+failing access to an unlisted address there take two wait states, and the
+statistics window takes the time given under `Statistics`_. ``pprot`` is
 ignored and bits 1:0 of ``paddr`` are ignored.
 
 An access ends with ``pslverr`` high, and changes nothing, when:
@@ -283,6 +284,8 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
      - 15:12
      - 0
      - ``PCIE_OVF``: the PCIe credit of host ``h`` (bit ``12 + h``) saturated.
+       Four bits in every build, and the bits of hosts that the build lacks
+       are never set.
    * - ``COMMIT``
      - 0
      - 0
@@ -343,7 +346,8 @@ and to the active copy. ``rx_cells`` is 32,768 (4,096), ``tx_cells`` is 8,192
    * -
      - 31
      - 1
-     - ``ENABLE``: the function takes traffic.
+     - ``ENABLE``: the function takes traffic. Clearing it stops new
+       decisions for the function, and frames already granted are sent.
    * - ``WDOG_TICK``
      - 23:0
      - 0x10000
@@ -477,9 +481,13 @@ Doorbells and Fetched data. A decision counts the copies it stands for, so a
 replicated frame dropped whole at the replication queue adds its number of
 copies. A watchdog drop adds to both ``CNT_DROP_LOSSY`` and
 ``CNT_WDOG_DROP``. A bad doorbell and a bad fetched frame can both be counted
-in one cycle. Several counters can count in one cycle. A read returns every event before the first cycle of
-its access phase, and the low and high words come from the same cycle when
-the low word is read first. Writes to counters fail.
+in one cycle. Several counters can count in one cycle. A read returns every
+count made before the first cycle of its access phase, and the low and high
+words come from the same cycle when the low word is read first. An admission
+decision is counted 3 cycles after its charge and an ingress error 2 cycles
+after its ``tlast`` beat, so a read whose access phase begins 4 (respectively
+3) or more cycles after the event includes it, and an earlier one does not.
+Writes to counters fail.
 
 Statistics
 ~~~~~~~~~~
@@ -583,7 +591,9 @@ which a held host link or port keeps an offered last beat waiting for
 discards frames back to back.
 
 The initialization sweep clears every per-queue counter, ``STAT[9]`` and
-``STAT[10]`` included, and holds window accesses off until it ends. ``rst_n``
+``STAT[10]`` included, in its first ``queues`` cycles (2,080 in the large
+build, 136 in the small). Accesses to 0x0600 to 0x07FF wait for the end of
+this statistics clear, not for the end of the sweep. ``rst_n``
 clears ``XOFF_TIME`` and ``PAUSE_TIME``, which count in every cycle after it
 rises, the sweep included. An FLR leaves
 the function's counters as they are, so that software can read them before it
@@ -636,7 +646,7 @@ Software sees these rules:
 
 * A read accepted in cycle ``a`` returns the count of the cycles before ``a``.
   The access is accepted in the first cycle of its access phase, or in the
-  first cycle after the initialization sweep for an access that waited on it.
+  first cycle after the statistics clear for an access that waited on it.
   A read in the cycle the queue empties, or in any cycle of a backlog, returns
   the cycles of the backlog before ``a``, and the cycles from ``a`` on are
   added later, each exactly once.
@@ -644,9 +654,9 @@ Software sees these rules:
   cycles before ``a``, and the cycles from ``a`` on count on top of the
   result. This holds for a queue that is empty or not.
 * Reads and writes of ``STAT[9]`` and ``STAT[10]`` wait for no event source
-  and hold none. Once the initialization sweep has ended, they end with
+  and hold none. Once the statistics clear has ended, they end with
   ``pready`` within 8 cycles of the first cycle of the access phase. During
-  the sweep they are held off with every window access. The high word is latched as for every counter of the
+  the clear they are held off with every window access. The high word is latched as for every counter of the
   window.
 * The count wraps at ``2^64``. The pairs' counts also wrap at ``2^64`` and
   the differences are taken modulo ``2^64``, so a backlog shorter than
@@ -671,9 +681,11 @@ Software must keep these rules. The block does not check them.
   out of ``SHARED_SIZE``, and so does the replication queue. The last term is
   the stall reserve, one maximum frame per host link (144 cells in the small
   build and 288 in the large one), which holds the frame that a stopped link
-  was reading once its headroom charge has gone back.
+  was reading once its headroom charge has gone back. The reset values break
+  this rule by ``REP_CELLS + hosts * 72`` cells (4,384 in the large build, 656
+  in the small), so software sets ``SHARED_SIZE`` to meet it before traffic.
 * ``XON < XOFF`` for hysteresis. With ``XON >= XOFF`` the pair still works,
-  but XOFF is kept while both conditions hold.
+  but ``xoff_req`` is high while both conditions hold.
 * ``sum(TX_PC_CAP) <= tx_cells``.
 * ``TX_PC_CAP`` and ``TX_FUNC.QUOTA >> TX_CLASS.CAP_SHIFT`` are at least 72,
   so that a maximum frame fits.
