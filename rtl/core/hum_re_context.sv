@@ -53,7 +53,10 @@ module hum_re_context
     output logic               held_valid,  // started, and its headroom charge not yet returned
     output hr_t                held_hr,
     output logic [NCELL_W-1:0] held_left,   // cells of the started frame not yet read
-    output logic [ CELL_W-1:0] held_head
+    output logic [ CELL_W-1:0] held_head,
+
+    // FRAMES WITH A HEADROOM CHARGE
+    output logic [CFG.egress_frames-1:0] hr_entries  // entries that hold a headroom charge
 );
 
   // The host egress FIFO holds this many beats, and every read in flight takes one.
@@ -86,6 +89,7 @@ module hum_re_context
   logic [NCELL_W-1:0] pdq_ncells[PDQ_DEPTH];
   logic [PDQ_DEPTH-1:0] pdq_discarded;  // released already, left in place until it pops
   logic [PDQ_DEPTH-1:0] pdq_walked_in;  // loaded with its head in the pointer queue
+  logic [PDQ_DEPTH-1:0] pdq_hr;  // holds a headroom charge, not fully read or discarded
   logic [PDQ_IDX_W-1:0] pdq_wr_idx;
   logic [PDQ_IDX_W-1:0] pdq_load_idx;
   logic [PDQ_IDX_W-1:0] pdq_read_idx;
@@ -169,6 +173,7 @@ module hum_re_context
       pdq_discarded <= '0;
       pdq_walked_in <= '0;
       pdq_live      <= '0;
+      pdq_hr        <= '0;
     end else begin
       if (push_valid) pdq_wr_idx <= (pdq_wr_idx == PDQ_LAST) ? '0 : pdq_wr_idx + 1'b1;
       if (load_pop) pdq_load_idx <= (pdq_load_idx == PDQ_LAST) ? '0 : pdq_load_idx + 1'b1;
@@ -189,6 +194,10 @@ module hum_re_context
 
       if (read_pop) pdq_live[pdq_read_idx] <= 1'b0;
       if (push_valid) pdq_live[pdq_wr_idx] <= 1'b1;
+
+      if (read_pop) pdq_hr[pdq_read_idx] <= 1'b0;
+      if (drop_take) pdq_hr[drop_idx] <= 1'b0;
+      if (push_valid) pdq_hr[pdq_wr_idx] <= push_pd.pd.hr_frame;
     end
   end
 
@@ -454,8 +463,12 @@ module hum_re_context
     else if (read_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
   end
 
-  assign held_left = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
-  assign held_head = pdq[pdq_read_idx].pd.head;
+  assign held_left  = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
+  assign held_head  = pdq[pdq_read_idx].pd.head;
+
+  // FRAMES WITH A HEADROOM CHARGE
+  // Straight from flops, because the watchdog judges them in the cycle they change.
+  assign hr_entries = pdq_hr;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -576,6 +589,16 @@ module hum_re_context
 
   a_link_held :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(link_held) == 32'(link_count));
+
+  a_hr_entries_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (pdq_hr & ~(pdq_live & ~pdq_discarded)) == '0);
+
+  // An entry is empty in the cycle it is filled, so the watchdog sees every frame apart.
+  a_hr_entry_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !pdq_hr[pdq_wr_idx]);
+
+  a_held_in_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> pdq_hr[pdq_read_idx]);
 
   a_egress_pop_known :
   assert property (@(posedge clk) disable iff (!rst_n) egress_pop |-> (egress_used != '0));

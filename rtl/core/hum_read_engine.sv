@@ -35,6 +35,7 @@ module hum_read_engine
     output hr_t [CFG.hosts-1:0] held_hr,
     output logic [CFG.hosts-1:0][NCELL_W-1:0] held_left,  // cells not yet read
     output logic [CFG.hosts-1:0][CELL_W-1:0] held_head,
+    output logic [CFG.hosts-1:0][CFG.egress_frames-1:0] hr_entries,  // frames with a charge
 
     // CELL BUFFER WALK
     output logic      walk_valid,
@@ -262,7 +263,8 @@ module hum_read_engine
         .held_valid      (held_valid[h]),
         .held_hr         (held_hr[h]),
         .held_left       (held_left[h]),
-        .held_head       (held_head[h])
+        .held_head       (held_head[h]),
+        .hr_entries      (hr_entries[h])
     );
   end
 

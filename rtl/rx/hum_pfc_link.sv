@@ -22,6 +22,7 @@ module hum_pfc_link
     input hr_t [CFG.hosts-1:0] held_hr,
     input logic [CFG.hosts-1:0][NCELL_W-1:0] held_left,  // its cells not yet read
     input logic [CFG.hosts-1:0][CELL_W-1:0] held_head,
+    input logic [CFG.hosts-1:0][CFG.egress_frames-1:0] hr_entries,  // output frames with a charge
     output logic [CFG.hosts-1:0] out_drop,
     input logic [CFG.hosts-1:0] slot_free_in,  // from the read engine
     output logic [CFG.hosts-1:0] slot_free_out,  // to the queue manager
@@ -39,19 +40,24 @@ module hum_pfc_link
   localparam int unsigned HOSTS = CFG.hosts;
   localparam int unsigned HOST_IDX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
+  localparam int unsigned ENTRIES = CFG.egress_frames;
   localparam logic [WDOG_CNT_W-1:0] TICKS_MAX = '1;
 
   // OUTPUT JUDGEMENT
   // A host output is judged on the ticks counted from reset. A tick is stalled when
   // the link offered a beat and took none in every one of its cycles, or when one
-  // headroom frame was being read through all of it, which catches a host that
-  // takes a beat now and then. A link due to leave stays in drop mode while
-  // link_hold is high, because a flush of the host's queues started under the
-  // link's drop mode would discard frames admitted after it left.
+  // frame with a headroom charge stayed in the output through all of it, being read
+  // or waiting behind another frame. The second case catches a host that takes a
+  // beat now and then. An entry cannot leave and be filled again in one cycle, so a
+  // later frame in the same entry never continues a kept bit. A link due to leave
+  // stays in drop mode while link_hold is high, because a flush of the host's
+  // queues started under the link's drop mode would discard frames admitted after
+  // it left.
   logic [HOSTS-1:0]                 out_active_q;  // a cycle of this tick was not a stall
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks_q;
   logic [HOSTS-1:0]                 out_drop_q;
-  logic [HOSTS-1:0]                 out_gap_q;  // no headroom frame read in a cycle
+  logic [HOSTS-1:0][   ENTRIES-1:0] out_kept_q;  // charged in every cycle of this tick so far
+  logic [HOSTS-1:0][   ENTRIES-1:0] out_kept;
   logic [HOSTS-1:0]                 out_stalled;
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks;
   logic [HOSTS-1:0]                 out_enter;
@@ -61,8 +67,8 @@ module hum_pfc_link
 
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
-      out_stalled[h] = tick_last && ((!out_active_q[h] && out_stall[h]) ||
-          (!out_gap_q[h] && held_valid[h]));
+      out_kept[h] = out_kept_q[h] & hr_entries[h];
+      out_stalled[h] = tick_last && ((!out_active_q[h] && out_stall[h]) || (out_kept[h] != '0));
       out_ticks[h] = (out_ticks_q[h] == TICKS_MAX) ? TICKS_MAX : out_ticks_q[h] + 1'b1;
       out_enter[h] = !out_drop_q[h] && out_stalled[h] && (cfg.wdog_limit != '0) &&
           (out_ticks[h] >= cfg.wdog_limit);
@@ -74,17 +80,16 @@ module hum_pfc_link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_active_q <= '0;
-      out_gap_q    <= '0;
-      out_ticks_q  <= '0;
-      out_drop_q   <= '0;
+      out_kept_q <= '1;
+      out_ticks_q <= '0;
+      out_drop_q <= '0;
       out_pending_q <= '0;
     end else begin
       for (int unsigned h = 0; h < HOSTS; h++) begin
         if (tick_last) out_active_q[h] <= 1'b0;
         else if (!out_stall[h]) out_active_q[h] <= 1'b1;
 
-        if (tick_last) out_gap_q[h] <= 1'b0;
-        else if (!held_valid[h]) out_gap_q[h] <= 1'b1;
+        out_kept_q[h] <= tick_last ? '1 : out_kept[h];
 
         if (tick_last) begin
           if (out_stalled[h] && !out_drop_q[h] && !out_enter[h] && (cfg.wdog_limit != '0)) begin
@@ -298,7 +303,7 @@ module hum_pfc_link
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         out_drop_q[h]
     ) |-> $past(
-        out_stall[h] || held_valid[h]
+        out_stall[h] || (hr_entries[h] != '0)
     ));
 
     a_held_left :

@@ -63,6 +63,7 @@ module hum_pfc_wdog
     input hr_t [CFG.hosts-1:0] held_hr,
     input logic [CFG.hosts-1:0][NCELL_W-1:0] held_left,  // its cells not yet read
     input logic [CFG.hosts-1:0][CELL_W-1:0] held_head,
+    input logic [CFG.hosts-1:0][CFG.egress_frames-1:0] hr_entries,  // output frames with a charge
     output logic [CFG.hosts-1:0] out_drop,
     output logic [CFG.hosts-1:0] link_drop,  // the host link is in drop mode
     input logic [CFG.hosts-1:0] slot_free_in,  // from the read engine
@@ -201,6 +202,7 @@ module hum_pfc_wdog
       .held_hr       (held_hr),
       .held_left     (held_left),
       .held_head     (held_head),
+      .hr_entries    (hr_entries),
       .out_drop      (out_drop),
       .slot_free_in  (slot_free_in),
       .slot_free_out (slot_free_out),

@@ -95,6 +95,7 @@ module hum_top
   localparam int unsigned CB_COUNT_W = $clog2(CB.cells + 1);
   localparam int unsigned QUEUES_PER_HOST = CFG.funcs_per_host * CFG.classes;
   localparam int unsigned COMMIT_ACKS = 8;
+  localparam int unsigned OUT_FRAMES = CFG.egress_frames;
 
   // CONFIGURATION AND INITIALIZATION
   rx_cfg_t                   cfg;
@@ -287,6 +288,7 @@ module hum_top
   rx_beat_t                                                       egress_beat;
   logic           [    CFG.hosts-1:0]                             egress_pop;
   logic           [    CFG.hosts-1:0]                             egress_frame_end;
+  logic           [    CFG.hosts-1:0][ OUT_FRAMES-1:0]            re_hr_entries;
 
   // SCHEDULER FLAGS
   logic           [    CFG.hosts-1:0]                             desc_overflow;
@@ -700,7 +702,8 @@ module hum_top
       .held_valid(re_held_valid),
       .held_hr(re_held_hr),
       .held_left(re_held_left),
-      .held_head(re_held_head)
+      .held_head(re_held_head),
+      .hr_entries(re_hr_entries)
   );
 
   assign out_stall = m_host_tvalid & ~m_host_tready;
@@ -802,6 +805,7 @@ module hum_top
       .held_hr(re_held_hr),
       .held_left(re_held_left),
       .held_head(re_held_head),
+      .hr_entries(re_hr_entries),
       .out_drop(out_drop),
       .link_drop(link_drop),
       .slot_free_in(re_slot_free),

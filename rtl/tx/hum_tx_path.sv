@@ -494,6 +494,7 @@ module hum_tx_path
       .held_hr           (),
       .held_left         (),
       .held_head         (),
+      .hr_entries        (),
       /* verilator lint_on PINCONNECTEMPTY */
       .walk_valid        (walk_valid),
       .walk_ready        (walk_ready),

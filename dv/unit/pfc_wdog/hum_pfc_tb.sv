@@ -23,7 +23,8 @@ module hum_pfc_tb
     localparam int unsigned P = CFG.ports,
     localparam int unsigned C = CFG.classes,
     localparam int unsigned Q = CFG.queues,
-    localparam int unsigned H = CFG.hosts
+    localparam int unsigned H = CFG.hosts,
+    localparam int unsigned E = CFG.egress_frames
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -97,6 +98,7 @@ module hum_pfc_tb
     input  logic [      H-1:0]              held_rep,
     input  logic [      H-1:0][NCELL_W-1:0] held_left,
     input  logic [      H-1:0][ CELL_W-1:0] held_head,
+    input  logic [      H-1:0][      E-1:0] hr_entries,
     output logic [      H-1:0]              out_drop,
     output logic [      H-1:0]              link_drop,
     output logic [   CELL_W:0]              hr_early_cells,
@@ -301,6 +303,7 @@ module hum_pfc_tb
       .held_hr         (held_hr),
       .held_left       (held_left),
       .held_head       (held_head),
+      .hr_entries      (hr_entries),
       .out_drop        (out_drop),
       .link_drop       (link_drop),
       .slot_free_in    (slot_free_in),

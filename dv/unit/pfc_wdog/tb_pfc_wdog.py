@@ -16,6 +16,7 @@ POOL_MIN, POOL_SHARED, POOL_HEADROOM = 0, 1, 2
 XOFF_LATENCY = 4  # cycles, the specification's limit
 INIT_LIMIT = 4096
 CHARGED_MANY = 3  # the count of charged frames sticks here until the queue is empty
+OUTPUT_FRAMES = 16  # frames a host output holds (egress_frames)
 
 
 FUNCS_PER_HOST = 17
@@ -105,6 +106,7 @@ class Tb:
         self.held = [None] * HOSTS  # (port, class, cells, replicated) of the frame being read
         self.held_left = [None] * HOSTS  # its cells not yet read, all of them when None
         self.held_head = [0] * HOSTS  # its head cell, which names a replicated frame
+        self.hr_entries = [0] * HOSTS  # output entries whose frame holds a headroom charge
         self.moved = [False] * HOSTS  # its headroom went back early
         self.moved_hr = [None] * HOSTS
         self.moved_head = [None] * HOSTS
@@ -128,7 +130,7 @@ class Tb:
                      "deq_valid", "deq_qid", "deq_discard", "flush_ready", "flush_done_valid",
                      "flush_done_qid", "commit_req", "flr", "hr_rep", "out_stall", "held_valid",
                      "held_port", "held_class", "held_cells", "held_rep", "slot_free_in",
-                     "held_left", "held_head", "rep_charge_valid", "rep_charge_port",
+                     "held_left", "held_head", "hr_entries", "rep_charge_valid", "rep_charge_port",
                      "rep_charge_class", "rep_charge_cells", "deq_charged", "enq_valid",
                      "enq_qid", "enq_charged"]:
             getattr(dut, name).value = 0
@@ -431,6 +433,9 @@ class Tb:
         dut.held_rep.value = rep
         dut.held_left.value = left
         dut.held_head.value = head
+        # A frame being read with a charge sits in entry 0, as it does in the read engine.
+        entries = [v | int(bool(self.held[h])) for h, v in enumerate(self.hr_entries)]
+        dut.hr_entries.value = sum(v << (OUTPUT_FRAMES * h) for h, v in enumerate(entries))
         dut.slot_free_in.value = sum(v << h for h, v in enumerate(self.slot_in))
         self.slot_in = [0] * HOSTS
 
@@ -1446,3 +1451,4 @@ async def test_wdog_early_bound_restop(dut):
     assert early == [(1, 2, 72, True)], f"early returns {early}"
     assert peak["cells"] == 72, f"hr_early_cells reached {peak['cells']}, reserve 144"
     assert not tb.errors, tb.errors[:5]
+

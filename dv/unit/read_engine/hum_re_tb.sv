@@ -213,6 +213,7 @@ module hum_re_tb
       .held_hr           (held_hr),
       .held_left         (held_left),
       .held_head         (held_head),
+      .hr_entries        (),
       .walk_valid        (walk_valid),
       .walk_ready        (walk_ready),
       .walk              (walk),
