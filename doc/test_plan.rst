@@ -1756,6 +1756,9 @@ there.
    * - pfc_wdog ``test_wdog_early_bound_restop``
      - the early cells stay within one frame per host over three stops
      - passes
+   * - pfc_wdog ``test_wdog_slow_link_behind_lossy``
+     - a link read at one beat in 200 cycles is judged while headroom frames wait behind its lossy frame, within ``D``
+     - fails
    * - admission ``test_min_lowered_below_use``
      - MIN lowered below use, then the free-cell test
      - fails

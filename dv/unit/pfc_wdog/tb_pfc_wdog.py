@@ -1452,3 +1452,77 @@ async def test_wdog_early_bound_restop(dut):
     assert peak["cells"] == 72, f"hr_early_cells reached {peak['cells']}, reserve 144"
     assert not tb.errors, tb.errors[:5]
 
+
+@cocotb.test()
+async def test_wdog_slow_link_behind_lossy(dut):
+    """Host 0 reads a lossy frame of 72 cells (entry 0, no charge) at one beat every 200
+    cycles, with four headroom frames of pair (0, 3) waiting behind it in its output
+    (entries 1 to 4). Every tick holds those frames throughout, so the link enters drop
+    mode within one tick of the limit. The read engine then discards them, their returns
+    pass and XON follows. No early return is made, because the frame being read holds no
+    charge, and the link leaves drop mode at the first tick end after the discards. XOFF of
+    the pair is high for at most D = (L + 2) T + F cycles from the start of the slow
+    reading. Host 1 meanwhile keeps headroom frames in its output in every cycle, but each
+    leaves within 150 cycles, so none is held through a tick and host 1 is never judged."""
+    tb = Tb(dut, seed=49)
+    tick, limit, beat = 250, 2, 200
+    pair = (0, 3)
+    frames = [3, 12, 7, 11]  # cells of the headroom frames, 300 to 1,500 bytes
+    lossy = 72
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    for cells in frames:
+        tb.charge(0, 3, cells, POOL_HEADROOM, hr=True)
+    await tb.run(20 + tb.rng.randrange(tick))
+    assert tb.pfc.xoff(*pair), "setup: no XOFF on port 0, class 3"
+
+    start = tb.k + 1
+    tb.held = [None, None]
+    tb.hr_entries[0] = 0b11110
+    discards = []  # cycles of the discards of host 0's waiting frames
+    churn = {}  # host 1: entry -> cycle it leaves
+
+    def slow(tb):
+        tb.out_stall[0] = tb.k % beat != 0
+        tb.out_stall[1] = tb.k % 50 != 0
+        # discards of link drop mode, one every four cycles
+        if tb.out_drop_seen[0] and tb.hr_entries[0] and tb.k % 4 == 0:
+            entry = (tb.hr_entries[0] & -tb.hr_entries[0]).bit_length() - 1
+            tb.hr_entries[0] &= ~(1 << entry)
+            tb.release_hr(0, 3, frames[entry - 1])
+            discards.append(tb.k)
+        # host 1: a headroom frame enters every 100 cycles and leaves 150 cycles later
+        for entry, leave in list(churn.items()):
+            if tb.k >= leave:
+                tb.hr_entries[1] &= ~(1 << entry)
+                del churn[entry]
+        if tb.k % 100 == 0:
+            entry = tb.k // 100 % OUTPUT_FRAMES
+            tb.hr_entries[1] |= 1 << entry
+            churn[entry] = tb.k + 150
+
+    await tb.run(tick * (limit + 4), slow)
+    entry = check_entry(tb, 0, start, limit, tick)
+    assert len(discards) == len(frames), f"discards {discards} after drop mode at {entry}"
+    passed = [e[1:] for e in tb.hr_out if e[0] > start]
+    assert passed == [(0, 3, cells, False) for cells in frames], (
+        f"returns {passed}, only the discards' own returns expected")
+    leaves = [k for k, h, kind in tb.out_events if h == 0 and kind == "leave"]
+    assert leaves and leaves[0] <= discards[-1] + tick + 2, (
+        f"drop mode of host 0 ended at {leaves[:1]}, last discard at {discards[-1]}")
+    assert not out_entries(tb, 1), "host 1 read each headroom frame within a tick and was judged"
+    assert not tb.pfc.xoff(*pair), "XOFF held after the discards"
+    # F: no queue of host 0 holds frames, its link had taken the lossy frame and the four,
+    # and the four wait behind the frame being read
+    F = lossy + sum(frames) + len(frames) * (OUTPUT_FRAMES + HOSTS + 4)
+    D = (limit + 2) * tick + F
+    changes = [k for k, v in tb.xoff_dut_log[pair] if k >= start]
+    assert changes and changes[-1] - start <= D, (
+        f"XOFF of {pair} last changed {changes[-1:]} cycles, {changes[-1] - start if changes else None} "
+        f"after the slow reading began, D {D}")
+    tb.hr_entries = [0, 0]
+    await settle(tb)
+    tb.xoff_latencies(pair)
+    tb.check_watchdog()
+    dut._log.info("slow link behind a lossy frame: drop mode %d cycles after the slow reading "
+                  "began, XON %d cycles after it, D %d", entry - start, changes[-1] - start, D)
