@@ -1263,10 +1263,11 @@ judges every host link. A tick is *stalled* for link ``h`` when either
 
 * ``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle
   of the tick, or
-* in every cycle of the tick the link is reading a unicast or replicated frame
-  that holds a headroom charge, of which some but not all cells have been
-  read, so no such frame ends during the tick. This catches a host that takes
-  a beat now and then.
+* one frame that holds a headroom charge, unicast or replicated, is in the
+  link through the whole tick, being read or waiting behind the frame being
+  read. A frame is in the link from the cycle after its dequeue through the
+  cycle in which its last cell is read or it is discarded. This catches a
+  host that takes a beat now and then, whatever frame it is reading.
 
 The ticks of the links are the ticks of ``T`` cycles counted from the
 first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
@@ -1329,7 +1330,8 @@ the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
-which needs the host to take a beat and the frame being read to end. If a
+which needs the host to take a beat and, if the frame being read holds a
+headroom charge, that frame to end. If a
 flush of a queue of the host that is not in drop mode of its own is offered
 or running then, or the scan has not yet made one whole pass with no such
 queue to flush, the output stays in drop mode until both hold. A flush started
@@ -1389,10 +1391,13 @@ WDOG_LIMIT``:
   scan and the link's discards return every charge of the host's queues
   within ``F`` cycles. ``F`` is the number of cells in the host's queues and
   in the frames its link had taken (at most ``egress_frames`` = 16 frames, so
-  1,152 cells), plus ``queues`` cycles of scan for each of the host's queues
-  that holds frames, plus ``max(0, E - T)`` for the early return of the frame
-  the link is reading (see above). The reclaim walker frees one cell per
-  cycle and sets this pace.
+  1,152 cells), plus ``egress_frames + hosts + 4`` cycles for each frame
+  waiting in the link behind the frame being read, plus ``queues`` cycles of
+  scan for each of the host's queues that holds frames, plus ``max(0, E -
+  T)`` for the early return of the frame the link is reading if it holds a
+  headroom charge (see above). The reclaim walker frees one cell per cycle,
+  and the link's discards find a waiting frame within one pass over the
+  link's frames, so small frames are paced by the discards.
 * XOFF caused by the stop therefore changes for the last time within ``D =
   (L + 2) T + F`` cycles of the stop. The link stays in drop mode until the
   host reads again, and none of the host's queues is judged meanwhile, so a
@@ -1402,6 +1407,15 @@ WDOG_LIMIT``:
   link entered drop mode can raise it again, but both fall within the same
   ``D`` cycles. A host that reads again and stops a second time makes one
   more episode.
+
+A host that reads slowly is held to the same bound. A frame with a headroom
+charge leaves a host link, or the link enters drop mode, within ``(L + 1) T``
+cycles of entering it, whatever frame the link is reading and however few
+beats the host takes. In drop mode the frames waiting behind the frame being
+read are discarded as above, within ``F``. XOFF caused by a host's frames of
+the pair therefore changes for the last time within ``D`` cycles of the cycle
+in which the last of them leaves the host's queues. While they are in the
+queues, the queue rules judge them.
 
 A function on another host that shares the pair loses at most ``D`` cycles
 of its weighted share for each stop, so its 98% holds over every window of at
@@ -1442,9 +1456,9 @@ round. We recommend the following values.
 The figures of ``D`` and of the window ``50 D`` at these values are below for
 a stopped host with one queue holding frames of the pair, filled to its
 headroom at the reset value (416 cells), with its link holding
-``egress_frames`` maximum frames, and every pair lossless at the default
-headroom. The large build's ``F`` includes the 2,543 cycles by which ``E``
-passes a tick.
+``egress_frames`` maximum frames, 15 of them waiting, and every pair lossless
+at the default headroom. The large build's ``F`` includes the 2,543 cycles by
+which ``E`` passes a tick.
 
 .. list-table::
    :header-rows: 1
@@ -1456,14 +1470,14 @@ passes a tick.
      - Window ``50 D``
    * - Large
      - 65,536
-     - 416 + 1,152 + 2,080 + 2,543 = 6,191
-     - 268,335 (745 us)
-     - 13,416,750 (37.3 ms)
+     - 416 + 1,152 + 360 + 2,080 + 2,543 = 6,551
+     - 268,695 (746 us)
+     - 13,434,750 (37.3 ms)
    * - Small
      - 65,536
-     - 416 + 1,152 + 136 = 1,704
-     - 263,848 (733 us)
-     - 13,192,400 (36.6 ms)
+     - 416 + 1,152 + 330 + 136 = 2,034
+     - 264,178 (734 us)
+     - 13,208,900 (36.7 ms)
 
 A stopped host that holds the whole buffer (32,768 cells in the large build)
 in ``k`` queues adds those cells and ``2,080 k`` cycles to ``F``. A testbench

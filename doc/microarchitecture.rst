@@ -762,14 +762,17 @@ address.
 
 ``out_stall[h]`` (level, from the top)
   ``m_host_tvalid & ~m_host_tready`` of each host link. Per host, one flop
-  records that some cycle of the tick was not a stall and another that
-  ``held_valid`` was low in some cycle. The tick end (``tick_last``, the same
-  cycle for every host) judges the tick stalled if either flop is still clear
-  with its condition true in that cycle, counts the stalled ticks in a row and
-  sets the output's drop flag at the limit. The flag falls at the first tick
-  end that is not stalled. With the slot
-  and return handling below, each host has five flags, an 8-bit tick count, a
-  slot count and one kept return in flops, and no RAM.
+  records that some cycle of the tick was not a stall, and a kept mask of
+  ``egress_frames`` flops records the output entries whose ``hr_entries`` bit
+  has been set in every cycle of the tick. The mask is set to all ones at
+  each tick end and ANDed with ``hr_entries`` in every other cycle. The tick
+  end (``tick_last``, the same cycle for every host) judges the tick stalled
+  if the first flop is still clear with a stall in that cycle, or if the mask
+  ANDed with that cycle's ``hr_entries`` is not zero. It counts the stalled
+  ticks in a row and sets the output's drop flag at the limit. The flag falls
+  at the first tick end that is not stalled. With the slot and return
+  handling below, each host has four flags, the kept mask, an 8-bit tick
+  count, a slot count and one kept return in flops, and no RAM.
 
 ``out_drop[h]``, ``link_drop[h]`` (levels, to the top)
   The same flag. Admission refuses every copy for a function of host ``h``
@@ -795,6 +798,15 @@ address.
   headroom return that its last cell will bring (``acct_hr_t``, with ``rep``
   set for a replicated copy), its cells not yet read (zero when no PD has
   started) and its head cell, which names a replicated frame across contexts.
+
+``hr_entries[h]`` (from the RX read engine)
+  One bit per PD queue entry of the context, set from the cycle after the
+  push of a PD that carries ``hr_frame`` until the cycle after its last cell
+  read or its discard. The bits are the context's own flops, so the watchdog
+  judges them with no added cycle. An entry is always clear in the cycle it is
+  filled (``a_hr_entry_filled``), so a frame that follows another in the same
+  entry never continues its bit in the kept mask. The frame being read is
+  among them whenever ``held_valid`` is set (``a_held_in_entries``).
 
 ``hr_in`` (pulse, from the read engine) and ``hr_out`` (pulse, to the accounts and admission)
   Headroom returns pass through the watchdog combinationally, so their timing
@@ -1924,10 +1936,11 @@ waiting for the PDs ahead of it:
   loads nothing into that entry, so the entry cannot start before the
   handshake.
 * At the handshake the PD goes to the release unit as a discard, and the
-  entry is marked. The release unit handles it exactly as a flushed PD: a
-  unicast chain is queued for the reclaim walker and its headroom returned, a
-  replicated copy sends one copy end (count 1) to the head cell's counter, and
-  the copy's accounts are released as it leaves the event stage. Nothing is counted in the
+  entry is marked and its ``hr_entries`` bit cleared. The release unit
+  handles it exactly as a flushed PD: a unicast chain is queued for the
+  reclaim walker and its headroom returned, a replicated copy sends one copy
+  end (count 1) to the head cell's counter, and the copy's accounts are
+  released as it leaves the event stage. Nothing is counted in the
   statistics. The read engine also sends the PD's cells on ``pcie_refund``
   to the host scheduler of its output, because the grant engine took them
   from the host's PCIe credit when it committed the frame.

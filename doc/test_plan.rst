@@ -1757,7 +1757,8 @@ there.
      - the early cells stay within one frame per host over three stops
      - passes
    * - pfc_wdog ``test_wdog_slow_link_behind_lossy``
-     - a link read at one beat in 200 cycles is judged while headroom frames wait behind its lossy frame, within ``D``
+     - a link read at one beat in 200 cycles is judged while headroom frames
+       wait behind its lossy frame, and XOFF ends within ``D``
      - fails
    * - admission ``test_min_lowered_below_use``
      - MIN lowered below use, then the free-cell test
