@@ -435,6 +435,15 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
      - 65,835 descriptors to one function and 70,000 cells of PCIe credit to
        host 1. ``DESC_OVF`` and ``PCIE_OVF[1]`` set, not ``PCIE_OVF[0]``,
        copies in ``STATUS``, cleared by writing 1, and traffic still flows.
+   * - ``credit_return_range``
+     - both
+     - Right after the initialization sweep, descriptor returns of 255 for
+       every value from ``functions`` to 511, one per cycle, starting with
+       260, 511, 472 and 261 (93, 155, 350 and 511 in the small build). Every
+       host is ready and holds PCIe credit, and one 64-byte frame goes to each
+       function. Returns at or above ``functions`` are ignored, so no frame
+       may arrive before 4,000 cycles pass without one. Then each function
+       gets one descriptor and every frame must arrive.
    * - ``reset_mid_traffic``
      - small
      - Reset asserted in mid-cycle under replicated traffic with host

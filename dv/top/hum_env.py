@@ -282,8 +282,10 @@ class DmaModel:
             dut.rx_desc_func.value = func
             dut.rx_desc_count.value = count
             self._desc_valid = 1
-            self.desc_granted[func] += count
-            self.desc_balance[func] = min(COUNT_MAX, self.desc_balance[func] + count)
+            # returns beyond the build credit no function
+            if func < self.b.functions:
+                self.desc_granted[func] += count
+                self.desc_balance[func] = min(COUNT_MAX, self.desc_balance[func] + count)
         elif self._desc_valid != 0:
             dut.rx_desc_valid.value = 0
             self._desc_valid = 0

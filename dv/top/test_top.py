@@ -46,10 +46,11 @@ def top(build, testcase, seed):
 
 
 LARGE = ["smoke", "throughput_64", "throughput_129", "throughput_jumbo", "fairness_mixed",
-         "fairness_pcie_limited", "replication"]
+         "fairness_pcie_limited", "replication", "credit_return_range"]
 SMALL = ["isolation", "admission_min", "admission_alpha", "admission_alpha_lowered",
          "admission_host_quota", "admission_ecn", "admission_headroom", "admission_credit_hold",
-         "errors", "credit_overflow", "reset_mid_traffic", "reset_ports_idle"]
+         "errors", "credit_overflow", "credit_return_range", "reset_mid_traffic",
+         "reset_ports_idle"]
 
 _outcomes = {}
 

@@ -641,6 +641,41 @@ async def credit_overflow(dut):
     await finish(tb, 20000)
 
 
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def credit_return_range(dut):
+    """Descriptor returns of 255 naming every value from FUNCTIONS to 511, one pulse per
+    cycle right after the initialization sweep, with 260, 511, 472 and 261 (93, 155, 350
+    and 511 in the small build) first. They are ignored, so one 64-byte frame to every
+    function stays undelivered with every host ready and holding PCIe credit. Each frame
+    is delivered once its function gets one descriptor."""
+    tb = Tb(dut, BUILD, seed=63)
+    b = tb.b
+    await tb.start()
+    first = [260, 511, 472, 261] if b.functions == 260 else [93, 155, 350, 511]
+    beyond = first + [v for v in range(b.functions, 512) if v not in first]
+    for value in beyond:
+        tb.dma.grant_desc(value, 255)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 4096)
+    await tb.wait_for(tb.dma.idle, 4000, "the credit pulses to go out")
+
+    # no function holds a descriptor
+    frames = [tb.make_frame([f], f % b.classes, 64) for f in range(b.functions)]
+    await tb.feed(frames, depth=16)
+    await tb.ingress_idle(20000)
+    await quiet(tb, 4000)
+    got = sorted(f for _, _, f, _, _, _, _ in tb.sb.delivered)
+    expect(not got, f"{len(got)} frames delivered after descriptor returns for functions "
+           f"{b.functions} to 511 only, to functions {got}")
+
+    # one descriptor each carries every frame
+    for f in range(b.functions):
+        tb.dma.grant_desc(f, 1)
+    await finish(tb, 40000)
+    expect(len(tb.sb.delivered) == b.functions, f"{len(tb.sb.delivered)} of "
+           f"{b.functions} frames delivered with one descriptor per function")
+
+
 # RESET
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def reset_mid_traffic(dut):
