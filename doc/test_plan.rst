@@ -1548,6 +1548,24 @@ as follows:
        400 cells) takes at least 98% of the beats its partner sends at wire
        rate over 12,000 cycles, with host 0 still stopped.
 
+   * - ``stall_slow_host_lossy_ahead_1`` to ``_4``
+     -
+     - ``SHARED_SIZE`` 200, class 3 lossless on port 0 with the default
+       headroom and thresholds, class 1 lossy, ``WDOG_TICK`` 600,
+       ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255, all in one commit, and
+       descriptors and PCIe credit for every function. Host 0 takes the first
+       beats of G's 9,216-byte frame of class 1 and then takes one beat in
+       every 200 cycles. Four frames of 300 to 1,500 bytes of F (MIN 0, alpha
+       1/64) take headroom on class 3 and are granted behind G's frame. Every
+       change of XOFF of port 0 class 3 must come within ``D = (L + 2) T + F``
+       of the start of the slow reading. ``F`` is taken from the settings for
+       isolation: the cells of G's and F's frames, one scan of 136 cycles for
+       F's queue and ``E - T`` (``E`` is 1,838 cycles for this one lossless
+       pair), so ``D`` is 3,846 cycles plus the cells of F's frames. No
+       lossless copy may be dropped. The frames of F that the link discards
+       are counted in ``STAT[4]`` of F's queue. The four tests differ only in
+       their seed, which draws the lengths of F's frames.
+
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
 ``stall_link_descriptors`` was added with the fix of row 70 and has not been

@@ -18,7 +18,9 @@ from test_top import sources  # noqa: E402
 SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_output",
          "stall_flr_pcie_credit", "stall_link_drop_descriptor", "stall_link_drop_status",
          "stall_link_replicated_headroom", "stall_link_descriptors", "stall_host_one_episode",
-         "stall_link_shared_frame", "stall_reserve_refill"]
+         "stall_link_shared_frame", "stall_reserve_refill", "stall_slow_host_lossy_ahead_1",
+         "stall_slow_host_lossy_ahead_2", "stall_slow_host_lossy_ahead_3",
+         "stall_slow_host_lossy_ahead_4"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {

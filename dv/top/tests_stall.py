@@ -1,7 +1,9 @@
 """Top-level tests of stalled hosts against the function-level reset and the watchdog, run
 through test_stall_top.py."""
 
+import math
 import sys
+import time
 from fractions import Fraction
 from pathlib import Path
 
@@ -13,9 +15,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import hum_regs as R  # noqa: E402
 from hum_env import PFC_RESPONSE, XOFF_STRIDE, LinkPartner, TestFailure, wire_cycles  # noqa: E402
+from hum_flr import FlrTb  # noqa: E402
 from hum_rate import start_mac  # noqa: E402
-from tests_flr import (ALPHA_MAX, ENQUEUE_MARGIN, LOSSLESS, Gaps, cycles, delivered_to,  # noqa: E402
-                       expect, finish, flr_done, rx_fill_check, stall_mid_frame, start)
+from tests_flr import (ALPHA_MAX, BUILD, ENQUEUE_MARGIN, LOSSLESS, Gaps, cycles,  # noqa: E402
+                       delivered_to, expect, finish, flr_done, rx_fill_check, stall_mid_frame,
+                       start)
 from tests_lossless import APB_POLL, EDGE, IntPoll, Ticks, wdog_setup  # noqa: E402
 from tests_req import settle_optional  # noqa: E402
 
@@ -1006,3 +1010,168 @@ async def stall_reserve_refill(dut):
     tb.sb.forget_optional()
     tb.sb.loose_queues.discard(qc)
     await finish(tb)
+
+
+# A SLOW HOST WITH A LOSSY FRAME AHEAD
+SLOW_READ = 200  # cycles per beat taken by the slowly reading host
+# frame rate r of the early return bound, by ports
+FRAME_RATE = {1: Fraction("0.4133"), 2: Fraction("0.8267")}
+
+
+def slow_reader(period):
+    """tready high in one cycle of every PERIOD."""
+    while True:
+        for _ in range(period - 1):
+            yield True
+        yield False
+
+
+def early_return_bound(tb):
+    """E of the specification's early returns under load, in cycles, for the lossless pairs
+    of the active configuration."""
+    b = tb.b
+    pairs = [(p, c) for p in range(b.ports) for c in range(b.classes) if tb.cfg.lossless[p][c]]
+    headroom = sum(tb.cfg.headroom[p][c] for p, c in pairs)
+    share = tb.cfg.rep_cells // (b.ports * b.classes) * len(pairs)
+    frames = headroom + share + b.rep_entries + 22
+    return math.ceil(frames / (1 - FRAME_RATE[b.ports]))
+
+
+def episode_bound(tb, tick, limit, cells, queues):
+    """D = (L + 2) T + F of the specification's settings for isolation, with F made of the
+    CELLS in the host's queues and link, one scan for each of the QUEUES of the host that
+    hold frames and max(0, E - T). Returns D, F and E."""
+    t = max(tick, tb.b.queues)
+    early = early_return_bound(tb)
+    flush = cells + queues * tb.b.queues + max(0, early - t)
+    return (limit + 2) * t + flush, flush, early
+
+
+async def link_drop_poll(tb, host, stop):
+    """First cycle at which WDOG_STATUS shows HOST's link in drop mode, and the most queues
+    in drop mode seen, read back to back until STOP() is true."""
+    entered, queues = None, 0
+    while not stop():
+        word = await tb.regs.read(R.WDOG_STATUS)
+        if entered is None and R.wdog_link_mode(word, host):
+            entered = tb.cycle
+        queues = max(queues, R.wdog_status(word)[1])
+    return entered, queues
+
+
+async def slow_host_run(dut, seed):
+    """Host 0 takes the first beats of G's lossy jumbo frame and then reads one beat in 200
+    cycles. Four lossless frames of F take headroom, so XOFF of port 0 class 3 rises, and
+    they are granted behind G's frame. Every change of that XOFF must come within D =
+    (L + 2) T + F cycles of the start of the slow reading, and no lossless copy is
+    dropped. Window: about 20,000 cycles."""
+    tick, limit, recovery = 600, 2, 255
+    lossy = 1
+    tb = FlrTb(dut, BUILD, seed=seed)
+    tb.wall = time.monotonic()
+    b = tb.b
+    f, g = b.funcs_of(0)[3], b.funcs_of(0)[5]
+    tb.cfg.shared_size = 200
+    tb.cfg.lossless[0][LOSSLESS] = True
+    # F's frames of 3 cells or more find no SHARED room at alpha 1/64 and take headroom
+    tb.cfg.alpha[f] = 0
+    tb.cfg.wdog_tick = tick
+
+    # one commit for the whole configuration
+    await tb.tx_start(apply=False)
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.write(R.WDOG_RECOVERY, recovery)
+    await tb.tx_apply()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+    tb.open_credits(range(b.functions), desc=255, pcie=8192)
+    qf = b.queue(f, LOSSLESS)
+    tb.sb.make_optional([qf])
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+
+    # G's frame starts, then the host reads slowly
+    tb.set_host_ready(0, 0)
+    jumbo = tb.make_frame([g], lossy, JUMBO)
+    await tb.feed([jumbo])
+    await tb.ingress_idle(20000)
+    expect(tb.frames[jumbo.fid][1][0].admitted, "setup: the model refuses G's frame")
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: tb.sinks[0].active, 20000, "G's frame to start on host 0")
+    tb.sinks[0].set_pause_generator(slow_reader(SLOW_READ))
+    slow = tb.cycle
+
+    # F's headroom frames behind it
+    frames = [tb.make_frame([f], LOSSLESS, tb.rng.randint(300, 1500)) for _ in range(4)]
+    await tb.feed(frames)
+    pools = [tb.frames[fr.fid][1][0].pool for fr in frames]
+    expect(pools == ["headroom"] * 4, f"setup: the model puts F's frames in {pools}")
+    cells = b.cells(JUMBO) + sum(b.cells(fr.length) for fr in frames)
+    bound, flush, early = episode_bound(tb, tick, limit, cells, 1)
+
+    # the episode, until G's frame has ended and the link has had time to leave drop mode
+    done = []
+    polling = cocotb.start_soon(link_drop_poll(tb, 0, lambda: bool(done)))
+    await tb.wait_for(lambda: jumbo.fid in delivered_to(tb, g),
+                      b.cells(JUMBO) * SLOW_READ + 4000, "G's frame at the slow rate")
+    for _ in range(bound):
+        if not log.level:
+            break
+        await RisingEdge(dut.clk)
+    await cycles(tb, (limit + 2) * max(tick, b.queues))
+    done.append(tb.cycle)
+    entered, queues = await polling
+    changes = [(when - slow, up) for when, up in log.since(slow)]
+    got = await tb.regs.counters()
+    tb.log.info("slow host: F's frames %s bytes, XOFF changes %s cycles after the slow reading "
+                "began, D = %d (F = %d, E = %d), link drop mode from %s, at most %d queues in "
+                "drop mode, %d lossless drops", [fr.length for fr in frames], changes, bound,
+                flush, early, None if entered is None else entered - slow, queues,
+                got["drop_lossless"])
+    expect(changes and changes[0][1], "setup: XOFF did not rise on F's headroom frames")
+    problems = []
+    if changes[-1][1] or changes[-1][0] > bound:
+        problems.append(f"XOFF of port 0 class {LOSSLESS} changed at {[w for w, _ in changes]} "
+                        f"cycles after host 0 began to read one beat in {SLOW_READ}, "
+                        f"{'and is still high, ' if changes[-1][1] else ''}against D = {bound} "
+                        f"(F = {flush}, E = {early})")
+    if got["drop_lossless"]:
+        problems.append(f"{got['drop_lossless']} lossless copies dropped")
+    expect(not problems, "; ".join(problems))
+
+    # the host reads again, and F's frames that the link discarded are counted
+    tb.set_host_ready(0, 1)
+    await tb.drain(100000)
+    await settle_optional(tb)
+    await tb.drain(100000)
+    sent = delivered_to(tb, f)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(qf)
+    discarded = [tb.frames[fr.fid][1][0] for fr in frames if fr.fid not in sent]
+    tb.log.info("slow host: %d of F's frames sent, %d discarded", len(sent), len(discarded))
+    if discarded:
+        await link_discards_counted(tb, discarded)
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_slow_host_lossy_ahead_1(dut):
+    await slow_host_run(dut, 691)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_slow_host_lossy_ahead_2(dut):
+    await slow_host_run(dut, 692)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_slow_host_lossy_ahead_3(dut):
+    await slow_host_run(dut, 693)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_slow_host_lossy_ahead_4(dut):
+    await slow_host_run(dut, 694)
