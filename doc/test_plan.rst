@@ -435,6 +435,15 @@ or exacting ones, because its 4,096-cell buffer fills in a few thousand cycles.
      - 65,835 descriptors to one function and 70,000 cells of PCIe credit to
        host 1. ``DESC_OVF`` and ``PCIE_OVF[1]`` set, not ``PCIE_OVF[0]``,
        copies in ``STATUS``, cleared by writing 1, and traffic still flows.
+   * - ``credit_return_range``
+     - both
+     - Right after the initialization sweep, descriptor returns of 255 for
+       every value from ``functions`` to 511, one per cycle, starting with
+       260, 511, 472 and 261 (93, 155, 350 and 511 in the small build). Every
+       host is ready and holds PCIe credit, and one 64-byte frame goes to each
+       function. Returns at or above ``functions`` are ignored, so no frame
+       may arrive before 4,000 cycles pass without one. Then each function
+       gets one descriptor and every frame must arrive.
    * - ``reset_mid_traffic``
      - small
      - Reset asserted in mid-cycle under replicated traffic with host
@@ -1538,6 +1547,24 @@ as follows:
        72 cells of A's copy, after which co-tenant C (host 1, class 3, MIN
        400 cells) takes at least 98% of the beats its partner sends at wire
        rate over 12,000 cycles, with host 0 still stopped.
+
+   * - ``stall_slow_host_lossy_ahead_1`` to ``_4``
+     -
+     - ``SHARED_SIZE`` 200, class 3 lossless on port 0 with the default
+       headroom and thresholds, class 1 lossy, ``WDOG_TICK`` 600,
+       ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255, all in one commit, and
+       descriptors and PCIe credit for every function. Host 0 takes the first
+       beats of G's 9,216-byte frame of class 1 and then takes one beat in
+       every 200 cycles. Four frames of 300 to 1,500 bytes of F (MIN 0, alpha
+       1/64) take headroom on class 3 and are granted behind G's frame. Every
+       change of XOFF of port 0 class 3 must come within ``D = (L + 2) T + F``
+       of the start of the slow reading. ``F`` is taken from the settings for
+       isolation: the cells of G's and F's frames, one scan of 136 cycles for
+       F's queue and ``E - T`` (``E`` is 1,838 cycles for this one lossless
+       pair), so ``D`` is 3,846 cycles plus the cells of F's frames. No
+       lossless copy may be dropped. The frames of F that the link discards
+       are counted in ``STAT[4]`` of F's queue. The four tests differ only in
+       their seed, which draws the lengths of F's frames.
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
