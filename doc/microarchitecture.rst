@@ -1010,6 +1010,13 @@ new weight. An active entry whose divisor does not match its
 active weight, as after reset, is divided again and written straight into the
 active table. Decisions never wait on the divider.
 
+**Descriptor returns.** A return from ``rx_desc_valid`` is checked against
+the build's ``functions`` and the host's range of functions, decoded to a
+local function and registered before it is added, so the port drives only the
+compares. The count therefore moves one cycle after the pulse. The FLR bits
+are registered beside it, so a return made while its function was in FLR is
+dropped even when the FLR has ended by the time the return is added.
+
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------
 

@@ -198,21 +198,50 @@ module hum_rx_host_sched
       .done_local    (done_local)
   );
 
+  // DESCRIPTOR RETURNS
+  // A return is decoded to a local function and registered before it is added.
+  // The function is compared with the build's range first, because func_host
+  // gives the last host every number from its first function up.
+  logic              desc_in_build;
+  logic              desc_mine;
+  logic [LIDX_W-1:0] desc_local;
+  logic              ret_valid;
+  logic [LIDX_W-1:0] ret_local;
+  logic [ RET_W-1:0] ret_count;
+  logic [    NF-1:0] ret_flr;  // FLR state in the cycle of the return
+
+  assign desc_in_build = 32'(desc_func) < CFG.functions;
+  assign desc_mine     = desc_valid && desc_in_build && (func_host(CFG, desc_func) == host_id);
+  assign desc_local    = LIDX_W'(desc_func - host_base);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid <= 1'b0;
+      ret_flr   <= '0;
+    end else begin
+      ret_valid <= desc_mine;
+      ret_flr   <= flr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ret_local <= desc_local;
+    ret_count <= desc_count;
+  end
+
   // DESCRIPTOR COUNTS
-  logic                          desc_mine;
-  logic [LIDX_W-1:0]             desc_local;
+  // A return made while its function was in FLR is dropped, also when the FLR
+  // has ended by the time the return is added.
   logic [LIDX_W-1:0]             refund_local;
   logic [    NF-1:0][DESC_W+1:0] desc_sum;
 
-  assign desc_mine    = desc_valid && (func_host(CFG, desc_func) == host_id);
-  assign desc_local   = LIDX_W'(desc_func - host_base);
   assign refund_local = LIDX_W'(desc_refund_func - host_base);
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
       desc_sum[l] = {2'b00, desc_cnt[l]};
-      if (desc_mine && (desc_local == LIDX_W'(l))) begin
-        desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(desc_count);
+      if (ret_valid && (ret_local == LIDX_W'(l)) && !ret_flr[l]) begin
+        desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(ret_count);
       end
       if (desc_refund_valid && (refund_local == LIDX_W'(l))) begin
         desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(1);
@@ -292,6 +321,9 @@ module hum_rx_host_sched
   assert property (@(posedge clk) disable iff (!rst_n) desc_refund_valid |-> (func_host(
       CFG, desc_refund_func
   ) == host_id));
+
+  a_return_local :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> (32'(ret_local) < NF));
 
   a_desc_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
