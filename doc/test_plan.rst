@@ -1786,6 +1786,26 @@ there.
      - FLRs around a replicated HEADROOM copy entering its read context
      - passes
 
+Unit tests of out-of-range port values
+--------------------------------------
+
+A value from a port that names no function must change nothing. Each test
+below was run on the design before its change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - What it shows
+     - Before the change
+   * - host_sched ``desc_beyond_functions`` (both builds)
+     - returns of 255 descriptors for every function number from
+       ``functions`` to 511, on the last host, change no count, so no
+       function of the host is granted. Three descriptors for one function
+       then give it exactly three frames.
+     - fails
+
 Cover points
 ------------
 

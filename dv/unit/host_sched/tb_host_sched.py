@@ -20,6 +20,9 @@ from model.fairness import bound as model_bound  # noqa: E402
 
 LARGE = os.environ.get("HS_LARGE", "0") == "1"
 NF = 65 if LARGE else 17
+HOSTS = 4 if LARGE else 2
+FUNCTIONS = HOSTS * NF
+FUNC_LIMIT = 1 << 9  # values of the 9-bit function field
 LIDX_W = (NF - 1).bit_length()
 NC = 8 if LARGE else 4
 TAG_FRAC = 4
@@ -88,6 +91,7 @@ class Env:
         self.top_level = 40
         self.errors = []
         self.other_host_desc = 0
+        self.stray_desc = deque()  # function numbers beyond the build, one return each
         self.eager_done = True  # a grant ends with its last frame, as the grant engine does
         self.arrival_rate = 0.0  # 64-byte frames per cycle spread over every queue
         self.arrival_acc = 0.0
@@ -320,6 +324,10 @@ class Env:
             self.strobe(dut.desc_valid)
             dut.desc_func.value = other * NF + self.rng.randrange(NF)
             dut.desc_count.value = 200
+        elif self.stray_desc:
+            self.strobe(dut.desc_valid)
+            dut.desc_func.value = self.stray_desc.popleft()
+            dut.desc_count.value = 255
 
         # PCIe credit returns
         if self.pcie_delay:
@@ -1550,4 +1558,37 @@ async def join_at_equal_virtual_times(dut):
     assert env.withdrawn == 1, f"{env.withdrawn} grants withdrawn, expected i's one"
     assert before == 0, f"i sent {before} bytes before j's first byte"
     pair_checks(env, [f_i, f_j], env.cycle, "join at equal virtual times")
+    env.check_errors()
+
+
+@cocotb.test()
+async def desc_beyond_functions(dut):
+    """Returns of 255 descriptors for every function number from functions up to 511, one per
+    cycle, on the scheduler of the last host, to which the host decode gives those numbers.
+    They name no function, so with every function of the host backlogged and PCIe credit
+    plentiful no grant may follow. Three descriptors for one function afterwards give it
+    exactly three frames and nobody else any."""
+    host = HOSTS - 1
+    env = Env(dut, host=host, seed=46)
+    env.stray_desc.extend(range(FUNCTIONS, FUNC_LIMIT))
+    await env.start()
+    while env.stray_desc:
+        await FallingEdge(dut.clk)
+    await settle(env, 20)
+    for f in range(NF):
+        env.feed(f, 0, repeat([64]))
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+    granted = sorted({host * NF + g[1] for g in env.grants})
+    assert not granted, (f"returns beyond the build's {FUNCTIONS} functions made functions "
+                         f"{granted} of host {host} eligible")
+    assert not env.desc_ovf_seen, "returns beyond the build raised the descriptor overflow"
+    env.check_errors()
+    chosen = NF // 2
+    env.give_desc(chosen, 3)
+    await settle(env, 300)
+    served = {}
+    for f, _ in env.service:
+        served[f] = served.get(f, 0) + 1
+    assert served == {chosen: 3}, f"frames per local function {served}, expected {{{chosen}: 3}}"
     env.check_errors()

@@ -30,7 +30,7 @@ TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched
 LARGE_TESTS = ["charge_table", "decision_rate", "classes_strict_and_weighted",
                "weight_commit_charge", "host_line_rate", "join_leave_slow_link",
                "join_leave_random", "join_every_cycle_of_decision", "commit_under_load",
-               "pcie_pool_fairness"]
+               "pcie_pool_fairness", "desc_beyond_functions"]
 
 
 def bench(large, name, tests):
