@@ -1144,8 +1144,10 @@ Credit returns
 
 * Descriptor counts are per function and PCIe credits are per host. Both are
   zero after reset and after an FLR of the function (descriptors only).
-* A return pulse adds its count. A frame dequeued in the same cycle subtracts
-  its own at the same time, and both take effect.
+* A PCIe credit return counts from the cycle after its pulse, and a
+  descriptor return from the second cycle after its pulse. A frame dequeued
+  while a return is added subtracts its own at the same time, and both take
+  effect.
 * A count that would pass 65,535 saturates at 65,535 and sets the overflow
   flag of its kind (``DESC_OVF`` for any function, ``PCIE_OVF[h]`` per host)
   in ``INT_STATUS``.
@@ -1158,8 +1160,8 @@ Credit returns
 * A frame that a link's drop mode discards, of a function not in FLR, also
   returns the one RX descriptor its grant took. The descriptor is added to
   the function's count two cycles after the discard, in the cycle after its
-  ``link_discard_valid`` event, like a return pulse of one, and a return pulse
-  or a grant's dequeues in the same cycle also take effect. A frame of a
+  ``link_discard_valid`` event, like a return pulse of one, and a return
+  added or a grant's dequeues in the same cycle also take effect. A frame of a
   function in FLR returns no descriptor, because the FLR clears the count.
   No register shows the count. A testbench reads it back at the ports as the
   frames the function can still be sent: after the link leaves drop mode, a
