@@ -1013,7 +1013,8 @@ integer part of ``2048 * 16 / w[f]``, plus one unit when a residue of the
 remainders reaches ``w[f]``, so the charge is exact over any run of decisions to
 within one unit of ``2^-4``. The next turn of ``f`` starts at ``T[f]``, or at
 ``max(T[f], Vs)`` when ``f`` has just become eligible (``Vs`` is defined
-below), and finishes one charge later, its residue unit included. Among
+below, and taken after any move in the cycle in which ``f`` became eligible),
+and finishes one charge later, its residue unit included. Among
 eligible functions the scheduler picks the smallest finish tag of the next
 turn, taken relative to ``Vs``. Ties go to the first function at or after a
 round-robin pointer, which then moves past the winner. ``T[f]`` takes the
@@ -1062,8 +1063,9 @@ bit gives the sign. Then:
   such a done, whatever its frames,
 * a named turn whose grants all end ``GRANT_WITHDRAWN`` is refunded: the tag,
   residue, byte credit, class deficits and class pointer of its function
-  return to their values before the turn. A withdrawn done gives back the class
-  quantum its pick added,
+  return to their values before the turn, except that a tag is raised as
+  under Weight commit when the function's weight has changed since the turn
+  was decided. A withdrawn done gives back the class quantum its pick added,
 * ``V`` takes ``e`` (a kept named turn finishes above it), the round-robin
   pointer moves to the joiner, and a function with a named turn not yet refunded or kept is
   not decided. The joiner keeps its start at ``Vs`` even when the turn in
@@ -1085,9 +1087,9 @@ set them, so the next tenant of ``f`` starts at ``Vs``.
 
 A function that becomes backlogged therefore waits only for turns that finish
 no later than its own next turn would, and for named turns that had already sent
-a frame. A refund in the cycle of a weight commit gives back the tag, and the
-residue restarts from zero if the commit changes the function's weight. The
-order of decisions after a withdraw is not specified.
+a frame. A refund in the cycle of a weight commit that changes the function's
+weight counts as one after it, so the tag is raised and the residue restarts
+from zero. The order of decisions after a withdraw is not specified.
 
 **Weight commit.** Decisions go on while a commit is pending. Each host
 scheduler divides the charges of the changed shadow weights, one function in
@@ -1096,6 +1098,19 @@ weights and charges take effect together from the cycle after the copy. A
 shadow weight written while a commit is pending can reach the active copy
 before its charge is ready. That function is then charged at its previous
 weight until the scheduler has divided the new one.
+
+A change of charge never leaves the tag of a backlogged function more than one
+charge, at the weight in force, behind ``V``. Such a tag trails ``V`` by up to
+one charge at the old weight, so in the cycle in which its charge changes, an
+eligible function whose next turn finishes at or above ``V`` (one that has not
+joined behind turns decided ahead) has its tag raised to ``V`` less the
+integer part of its new charge, if it is below that. Its next turn then
+finishes no earlier than ``V``. A joiner keeps its tag for the withdraw. A
+refund of a turn decided at another weight raises the tag it gives back in the
+same way, against ``V`` at the refund (``e`` in the naming cycle). The search
+running when a charge changes is dropped and made again, and no decision is
+made in that cycle or the two after it, so every later decision sees the new
+charges and tags.
 
 **Byte credit.** Each decision adds 2,048 bytes to the function's signed byte
 credit ``C[f]``. The function is then served while ``C[f] > 0``. A grant

@@ -1010,6 +1010,20 @@ new weight. An active entry whose divisor does not match its
 active weight, as after reset, is divided again and written straight into the
 active table. Decisions never wait on the divider.
 
+In the cycle in which a function's divisor changes, by ``cfg_commit`` or by
+such a division, its tag is raised to ``vfin`` less its new quotient when it
+is eligible, lies below that, and its ``fin_name_q`` is not below ``vfin``
+(a joiner is left for the withdraw). The refund of a record whose divisor
+differs from the function's new divisor is raised the same way, against
+``join_finish`` in the naming cycle. A change of divisor also voids the search
+in flight, drops a result in that cycle and blocks launches for two more
+cycles, as a naming does, because the keys in flight hold the old tags and
+charges. A commit therefore costs one search, not a stop.
+
+A function that becomes eligible takes ``vserve`` as it will be after that
+cycle (``vserve_next``), so a move of ``vserve`` in the same cycle cannot
+leave its tag up to one charge of another function behind.
+
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------
 

@@ -80,6 +80,8 @@ module hum_rx_sched_wfq
   turn_t [TURN_DEPTH-1:0]               turn_q;
   logic  [    TCNT_W-1:0]               turn_count;
   logic                                 hold_q;
+  logic  [        NF-1:0]               recharge;  // the charge changes this cycle
+  logic                                 rekey;
 
   // The service virtual time is the finish tag of the oldest unfinished turn, as
   // self-clocked fair queuing takes the finish tag of the frame in service. A
@@ -117,6 +119,7 @@ module hum_rx_sched_wfq
   // each time a turn is served and starve a light function.
   logic [NF-1:0]               present_q;
   logic [NF-1:0]               behind_serve;
+  logic [NF-1:0]               behind_serve_next;
   logic [NF-1:0]               behind_name;
   logic [NF-1:0][   TAG_W-1:0] start_of;
   logic [NF-1:0][   TAG_W-1:0] tag_next_of;  // finish of the next turn
@@ -127,6 +130,7 @@ module hum_rx_sched_wfq
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
       logic [  TAG_W-1:0] lead_serve;
+      logic [  TAG_W-1:0] lead_serve_next;
       logic [  TAG_W-1:0] lead_name;
       logic [   WEIGHT_W:0] sum;
       logic [WEIGHT_W+1:0] twice;
@@ -134,6 +138,8 @@ module hum_rx_sched_wfq
       logic [          1:0] extra;
       lead_serve         = tag[l] - vserve;
       behind_serve[l]    = lead_serve[TAG_W-1];
+      lead_serve_next      = tag[l] - vserve_next;
+      behind_serve_next[l] = lead_serve_next[TAG_W-1];
       lead_name          = tag[l] - vname;
       behind_name[l]     = lead_name[TAG_W-1];
       start_of[l]        = (behind_serve[l] && !present_q[l]) ? vserve : tag[l];
@@ -231,7 +237,7 @@ module hum_rx_sched_wfq
 
   assign unfinished  = serve_valid || (turn_count != '0);
   assign join_cand   = eligible & below;
-  assign detect      = unfinished && (|join_cand) && !hold_q && (cool == '0);
+  assign detect      = unfinished && (|join_cand) && !hold_q && (cool == '0) && !rekey;
   assign name        = hold_q && hold_ready && !issue_busy;
   assign hold        = hold_q;
   assign join_finish = join_finish_q;
@@ -276,7 +282,7 @@ module hum_rx_sched_wfq
       if (name) hold_q <= 1'b0;
       else if (detect) hold_q <= 1'b1;
       hold_ready <= hold_q && !name;
-      if (name) cool <= 2'd2;
+      if (name || rekey) cool <= 2'd2;
       else if (cool != '0) cool <= cool - 1'b1;
       if (detect) begin
         join_raw_q     <= join_raw;
@@ -293,7 +299,9 @@ module hum_rx_sched_wfq
   // after the result and its key one cycle later, so the next search waits for
   // both. A function that became eligible while a search ran was not seen by
   // it, so a result whose key is above such a function's key is dropped and
-  // searched again, the same test as naming.
+  // searched again, the same test as naming. A change of charges voids the
+  // search in flight the same way, because its keys hold the old charges and
+  // tags.
   logic              block;
   logic              search_busy;
   logic              search_cool;
@@ -313,7 +321,7 @@ module hum_rx_sched_wfq
   logic              turn_push;
   logic [LIDX_W-1:0] dec_index;
 
-  assign block = hold_q || (cool != '0);
+  assign block = hold_q || (cool != '0) || rekey;
   assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH));
   assign launch = search_free && (|cand_q);
 
@@ -342,7 +350,7 @@ module hum_rx_sched_wfq
       if (launch) search_busy <= 1'b1;
       else if (sel_valid) search_busy <= 1'b0;
       if (sel_valid) search_void <= 1'b0;
-      else if (name && search_busy) search_void <= 1'b1;
+      else if ((name || rekey) && search_busy) search_void <= 1'b1;
       search_cool <= sel_valid;
       if (launch) begin
         cand_launch <= cand_q;
@@ -542,25 +550,6 @@ module hum_rx_sched_wfq
     end
   end
 
-  // TAGS
-  // Tags of idle functions behind the start of the turn in service are raised
-  // to it, so they never wrap, and a function that joins names no turn that
-  // starts below it. In the cycle after it becomes eligible its tag is raised
-  // to the finish of the turn in service, where it starts. FLR holds a
-  // function's tag at the start of the turn in service.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag <= '0;
-    end else begin
-      for (int unsigned l = 0; l < NF; l++) begin
-        if (refund[l] && !refund_marked[l]) tag[l] <= refund_tag[l];
-        else if (take[l]) tag[l] <= tag_next_of[l];
-        else if (flr[l] || (behind_name[l] && !present[l])) tag[l] <= vname;
-        else if (present[l] && !present_q[l] && behind_serve[l]) tag[l] <= vserve;
-      end
-    end
-  end
-
   // CHARGE TABLES
   // The divider keeps a second table at the shadow weights, and a commit copies
   // it into the active table in one cycle. An active entry whose weight changed
@@ -636,6 +625,72 @@ module hum_rx_sched_wfq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) commit_ack <= 1'b0;
     else commit_ack <= commit_req && !(|shadow_stale);
+  end
+
+  // TAG FLOOR
+  // A backlogged tag trails the decision virtual time by up to one charge. When
+  // the charge changes, the tag is raised to one new charge below it, or a
+  // light function that turns heavy would win every decision until its tag
+  // caught up. Joiners, whose next turn finishes below it, keep their tags for
+  // the withdraw. A refund of a turn decided before the function's weight
+  // changed is raised the same way.
+  logic [   NF-1:0][   QUO_W-1:0] quo_new;
+  logic [   NF-1:0][WEIGHT_W-1:0] divisor_new;
+  logic [   NF-1:0][   TAG_W-1:0] floor_tag;
+  logic [   NF-1:0]               raise_commit;
+  logic [   NF-1:0]               raise_refund;
+  logic [TAG_W-1:0]               vfin_next;
+
+  assign vfin_next = name ? join_finish_q : vfin;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      logic [TAG_W-1:0] lead_commit;
+      logic [TAG_W-1:0] lead_refund;
+      quo_new[l]     = quo[l];
+      divisor_new[l] = divisor[l];
+      if (commit_take[l]) begin
+        quo_new[l]     = quo_next[l];
+        divisor_new[l] = divisor_next[l];
+      end else if (div_active && (div_local == LIDX_W'(l))) begin
+        quo_new[l]     = div_quo;
+        divisor_new[l] = div_divisor;
+      end
+      recharge[l]     = (divisor_new[l] != divisor[l]);
+      floor_tag[l]    = vfin_next - TAG_W'(quo_new[l]);
+      lead_commit     = tag[l] - floor_tag[l];
+      lead_refund     = refund_tag[l] - floor_tag[l];
+      raise_commit[l] = recharge[l] && present[l] && !below[l] && lead_commit[TAG_W-1];
+      raise_refund[l] = (refund_divisor[l] != divisor_new[l]) && lead_refund[TAG_W-1];
+    end
+  end
+
+  assign rekey = |recharge;
+
+  // TAGS
+  // Tags of idle functions behind the start of the turn in service are raised
+  // to it, so they never wrap, and a function that joins names no turn that
+  // starts below it. In the cycle after it becomes eligible its tag is raised
+  // to the finish of the turn in service, taken after any move in that cycle.
+  // FLR holds a function's tag at the start of the turn in service.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NF; l++) begin
+        if (refund[l] && !refund_marked[l]) begin
+          tag[l] <= raise_refund[l] ? floor_tag[l] : refund_tag[l];
+        end else if (take[l]) begin
+          tag[l] <= tag_next_of[l];
+        end else if (flr[l] || (behind_name[l] && !present[l])) begin
+          tag[l] <= vname;
+        end else if (present[l] && !present_q[l] && behind_serve_next[l]) begin
+          tag[l] <= vserve_next;
+        end else if (raise_commit[l]) begin
+          tag[l] <= floor_tag[l];
+        end
+      end
+    end
   end
 
   // RESIDUES
@@ -721,6 +776,23 @@ module hum_rx_sched_wfq
   a_refund_charged :
   assert property (@(posedge clk) disable iff (!rst_n)
       refund_valid |-> (refund_rec.finish != refund_rec.start));
+
+  // A backlogged function raised at a change of charge finishes its next turn
+  // exactly at the decision virtual time.
+  logic [NF-1:0] floor_met;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      floor_met[l] = ((tag[l] + TAG_W'(quo[l])) == vfin);
+    end
+  end
+
+  a_commit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|raise_commit) && !(|(refund | take | flr)) |=> &(floor_met | ~$past(raise_commit)));
+
+  a_no_take_at_rekey :
+  assert property (@(posedge clk) disable iff (!rst_n) rekey |-> !turn_push);
 
   a_refund_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
