@@ -408,7 +408,12 @@ Schedulers and queue manager
   The host scheduler keeps up to eight grants outstanding, one per slot of the
   grant engine, and issues the class grants of one function turn back to back. The first grant issued while no
   grant of the turn is in flight carries the function's credit and descriptor
-  count, and every later one continues. Each class that is backlogged at a pick
+  count, and every later one continues. A weighted class whose deficit is
+  below the credit is granted its deficit instead, and only with no grant of
+  the turn in flight. Nothing is issued behind such a capped grant until its
+  done, because a continuing grant would inherit the class limit as the
+  credit. A capped grant that stops on its limit leaves its queue backlogged,
+  so its class can be visited again in the same round. Each class that is backlogged at a pick
   is granted once per round, and a new round starts only when every grant of the
   turn is done and ``q_nonempty`` has settled. When a done reports that the
   credit or the descriptors ran out, no further grant of the turn is issued, and

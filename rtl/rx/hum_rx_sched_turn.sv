@@ -177,6 +177,8 @@ module hum_rx_sched_turn
   logic                                      pick_strict;
   logic                                      pick_weighted;
   logic                                      pick_issue;
+  logic                                      pick_cap;  // the class deficit limits the grant
+  logic                                      turn_capped;  // a capped grant is in flight
   logic        [     CIDX_W-1:0]             pick_class;
   logic        [     CIDX_W-1:0]             pick_next_class;
   logic                                      head_busy;
@@ -243,14 +245,22 @@ module hum_rx_sched_turn
       && !strict_found && !weighted_found && (issued != '0);
   // A turn whose credit ran out closes without waiting for the grants queued
   // behind, which end empty.
-  assign pick_close = pick_active && !turn_exact
+  assign pick_close = pick_active && !turn_exact && !turn_capped
       && (turn_dead ? (turn_credit <= 0) : (!strict_found && !weighted_found));
-  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && strict_found;
+  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && strict_found
+      && (turn_exact || !turn_capped);
+  // A weighted class is granted min(C, D). With grants of the turn in flight the
+  // credit is known only as an upper bound, so a class whose deficit may be the
+  // smaller waits for the exact credit, and nothing continues behind a capped
+  // grant, because the queue manager would pass on the class limit as the credit.
   assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
-      && !strict_found && weighted_found && (turn_exact || (visit_deficit > 0));
+      && !strict_found && weighted_found
+      && (turn_exact || (!turn_capped && (visit_deficit > 0)
+                         && (visit_deficit >= deficit_t'(turn_credit))));
   assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
+  assign pick_cap = pick_weighted && (visit_deficit < deficit_t'(turn_credit));
   assign pick_class = pick_strict ? strict_class : weighted_class;
-  assign pick_last = pick_issue && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
+  assign pick_last = pick_issue && !pick_cap && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
 
   // A turn closes with its last grants in flight, and the next turn of another
   // function can start in the same cycle.
@@ -330,6 +340,7 @@ module hum_rx_sched_turn
       issued      <= '0;
       turn_dead   <= 1'b0;
       turn_opened <= 1'b0;
+      turn_capped <= 1'b0;
       settle      <= '0;
     end else begin
       if (done_turn) settle <= SETTLE_W'(SETTLE);
@@ -340,6 +351,14 @@ module hum_rx_sched_turn
         turn_dead <= 1'b1;
       end
       if (pick_issue) turn_opened <= 1'b1;
+      if (pick_issue && pick_cap) turn_capped <= 1'b1;
+      else if (turn_exact || turn_pop) turn_capped <= 1'b0;
+      // A grant that its class limit stopped leaves the queue backlogged, so the
+      // class can be visited again in the same round.
+      if (done_turn && done_info.weighted && (done.reason == GRANT_CREDIT)
+          && (done_credit_left > 0)) begin
+        issued[done_info.tclass] <= 1'b0;
+      end
 
       case (turn_state)
         TURN_IDLE: begin
@@ -394,7 +413,7 @@ module hum_rx_sched_turn
     if (pick_issue) begin
       grant_q.turn <= turn_opened ? ent_turn[cur] : next_turn;
       grant_q.qid <= queue_of(CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_class));
-      grant_q.credit <= turn_credit;
+      grant_q.credit <= pick_cap ? credit_t'(visit_deficit) : turn_credit;
       grant_q.desc <= turn_desc;
       grant_q.cont <= !turn_exact;
       grant_info_q <= '{
