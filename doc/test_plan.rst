@@ -1786,6 +1786,32 @@ there.
      - FLRs around a replicated HEADROOM copy entering its read context
      - passes
 
+Host scheduler weight changes and class grants
+----------------------------------------------
+
+The host scheduler's testbench checks two more rules of the specification
+against the model. Both tests failed on the design before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - What it shows
+     - Before the change
+   * - host_sched ``commit_behind_tag``
+     - functions of weights 1, 25 and 148 backlogged with frames of 60 to
+       1,500 bytes, the link paced at one PCIe cell every other cycle, and
+       the first weight committed to 255 and 1 in turn, three times each.
+       The bound holds, in exact fractions, over the 6,000 cycles after each
+       commit
+     - fails (11.5 times the bound after the first commit)
+   * - host_sched ``dwrr_grant_size``
+     - one function alone with class weights (3, 1, 6, 2), (1, 2) and
+       (5, 4, 1) and frames of 60 to 4,000 bytes. Every frame is in the class
+       that the model gives, which grants ``min(C[f], D[q])``
+     - fails (185 of 745 frames differ)
+
 Cover points
 ------------
 
@@ -2109,7 +2135,7 @@ smaller build or an indirect measure), or not at all.
      - ``flr_replicated_read``, ``flr_replicated_arrival``
      - Exactly
    * - Shadowed weights and quotas applied at decision boundaries
-     - ``commit_under_load``, ``weight_commit_load``
+     - ``commit_under_load``, ``weight_commit_load``, ``commit_behind_tag``
      - Approximately. No gap longer than before the commit, and the bound
        holds before and after it.
    * - Packet, byte, drop and mark counters, 64 bits

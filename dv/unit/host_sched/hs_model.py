@@ -110,3 +110,38 @@ class ReferenceWfq:
         while self.total < total:
             self.decide()
         return self.service
+
+
+def dwrr_classes(class_weights, frames, count):
+    """Classes of the first COUNT frames of one function alone on its host link, with every
+    weighted class backlogged from FRAMES (class -> iterator of lengths). Each decision adds
+    one quantum to the byte credit C. A visited class with a positive deficit D is granted
+    min(C, D), and its frames come off both. The pointer moves when D is no longer positive
+    and stays when C runs out first."""
+    classes = sorted(frames)
+    head = {c: deque() for c in classes}
+    deficit = {c: 0 for c in classes}
+    credit = 0
+    ptr = 0
+    order = []
+    while len(order) < count:
+        credit += QUANTUM
+        while credit > 0 and len(order) < count:
+            c = classes[ptr]
+            if deficit[c] <= 0:
+                deficit[c] += QUANTUM * class_weights[c]
+            if deficit[c] <= 0:
+                ptr = (ptr + 1) % len(classes)
+                continue
+            allowance = min(credit, deficit[c])
+            while allowance > 0 and len(order) < count:
+                if not head[c]:
+                    head[c].append(next(frames[c]))
+                length = head[c].popleft()
+                allowance -= length
+                credit -= length
+                deficit[c] -= length
+                order.append((c, length))
+            if deficit[c] <= 0:
+                ptr = (ptr + 1) % len(classes)
+    return order

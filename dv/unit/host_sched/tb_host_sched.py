@@ -12,8 +12,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from hs_model import (G, QUANTUM, ReferenceWfq, fairness_violations, pair_bound, pair_spread,
-                      turn_bytes, worst_ratio)
+from hs_model import (G, QUANTUM, ReferenceWfq, dwrr_classes, fairness_violations, pair_bound,
+                      pair_spread, turn_bytes, worst_ratio)
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from model.fairness import bound as model_bound  # noqa: E402
@@ -1550,4 +1550,83 @@ async def join_at_equal_virtual_times(dut):
     assert env.withdrawn == 1, f"{env.withdrawn} grants withdrawn, expected i's one"
     assert before == 0, f"i sent {before} bytes before j's first byte"
     pair_checks(env, [f_i, f_j], env.cycle, "join at equal virtual times")
+    env.check_errors()
+
+
+# WEIGHT COMMITS AND CLASS GRANTS
+def frames_between(rng, low, high):
+    while True:
+        yield rng.randint(low, high)
+
+
+@cocotb.test()
+async def commit_behind_tag(dut):
+    """Functions of weights 1, 25 and 148 stay backlogged with frames of 60 to 1,500 bytes
+    while PCIe credit paces the link at one cell every other cycle. The first one's weight is
+    then committed to 255 and back to 1, three times each. A backlogged tag trails the virtual
+    time by up to one charge at the old weight, and the bound must hold over the 6,000 cycles
+    after each commit, checked with exact fractions."""
+    funcs = [0, 1, 2]
+    weights = [1] * NF
+    weights[1], weights[2] = 25, 148
+    env = Env(dut, weights=weights, pcie_every=2, pcie_cells=1, seed=51)
+    env.top_level = 24
+    backlog_all(env, funcs, lambda f: frames_between(random.Random(510 + f), 60, 1500))
+    await env.start()
+    env.watch = set(funcs)
+    await settle(env, 5000)
+    ratios = []
+    for n in range(6):
+        new = list(env.weights)
+        new[0] = 255 if n % 2 == 0 else 1
+        await env.commit(new)
+        since = env.commits[-1]
+        await settle(env, 6000)
+        seq = [(f, b) for c, f, b in env.service_cycle if since <= c < since + 6000]
+        assert len(seq) > 50, f"commit {n}: only {len(seq)} frames served"
+        weight = {f: env.weights[f] for f in funcs}
+        ratios.append(worst_ratio(seq, weight, funcs))
+        bad = fairness_violations(seq, weight, funcs)
+        dut._log.info("commit %d to weight %d: worst spread/bound %.3f for functions %s", n,
+                      new[0], *ratios[-1])
+        assert not bad, f"commit {n} to weight {new[0]}: fairness bound exceeded {bad}"
+    assert not env.empty_seen, f"functions {sorted(env.empty_seen)} ran empty"
+    env.check_errors()
+
+
+@cocotb.test()
+async def dwrr_grant_size(dut):
+    """One function alone on its host link with two to four weighted classes of weights 1 to
+    6, every class backlogged with frames of 60 to 4,000 bytes, descriptors and PCIe credit
+    never short. A class is granted min(C, D), so the class of every frame follows the rule's
+    order."""
+    cases = [[3, 1, 6, 2], [1, 2], [5, 4, 1]]
+    cases = [w[:NC] for w in cases]
+    f = 4
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=52)
+    await env.start()
+    for n, class_weights in enumerate(cases):
+        env.class_weights = list(class_weights) + [1] * (NC - len(class_weights))
+        env.drive_cfg()
+        await settle(env, 20)
+        func = f + n
+        env.give_desc(func, 60000)
+        seeds = {c: 520 + 10 * n + c for c in range(len(class_weights))}
+        for c in seeds:
+            env.feed(func, c, frames_between(random.Random(seeds[c]), 60, 4000))
+        start = len(env.service_class)
+        await settle(env, 12000)
+        env.stop(func)
+        seen = [(c, b) for g, c, b in env.service_class[start:] if g == func]
+        frames = {c: frames_between(random.Random(seeds[c]), 60, 4000) for c in seeds}
+        expect = dwrr_classes(dict(enumerate(class_weights)), frames, len(seen))
+        wrong = sum(1 for a, b in zip(seen, expect) if a != b)
+        first = next((k for k, (a, b) in enumerate(zip(seen, expect)) if a != b), None)
+        dut._log.info("class weights %s: %d frames, %d in another class than the rule gives",
+                      class_weights, len(seen), wrong)
+        assert len(seen) > 500, f"class weights {class_weights}: only {len(seen)} frames"
+        assert first is None, (f"class weights {class_weights}: frame {first} is {seen[first]}, "
+                               f"the rule gives {expect[first]} ({wrong} of {len(seen)} differ)")
+        while env.backlogged(func):
+            await settle(env, 100)
     env.check_errors()
