@@ -1789,8 +1789,8 @@ there.
 Host scheduler weight changes and class grants
 ----------------------------------------------
 
-The host scheduler's testbench checks two more rules of the specification
-against the model. Both tests failed on the design before the change.
+The host scheduler's testbench checks three more rules of the specification
+against the model. Each test failed on the design before the change.
 
 .. list-table::
    :header-rows: 1
@@ -1811,6 +1811,11 @@ against the model. Both tests failed on the design before the change.
        (5, 4, 1) and frames of 60 to 4,000 bytes. Every frame is in the class
        that the model gives, which grants ``min(C[f], D[q])``
      - fails (185 of 745 frames differ)
+   * - host_sched ``join_as_service_moves``
+     - a weight-255 function becomes backlogged in the cycle in which a turn
+       of a weight-1 function enters service, four times. Its first turn
+       starts at the finish tag of that turn
+     - fails (starts one weight-1 charge, 32,768 units, lower)
 
 Cover points
 ------------

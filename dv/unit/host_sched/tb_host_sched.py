@@ -1630,3 +1630,60 @@ async def dwrr_grant_size(dut):
         while env.backlogged(func):
             await settle(env, 100)
     env.check_errors()
+
+
+@cocotb.test()
+async def join_as_service_moves(dut):
+    """Function a (weight 1) is backlogged alone with 2,048-byte frames, one frame a turn, so
+    its k-th turn finishes at 32,768 k and the service virtual time moves by a whole charge
+    when a turn of a enters service. Function b (weight 255) becomes backlogged in exactly
+    such a cycle. Its first turn must start at the service virtual time after that move, the
+    finish of a's turn that entered service, and the bound of a and b holds over every
+    stretch in which both are backlogged."""
+    f_a, f_b = 1, 3
+    charge_a = QUANTUM << TAG_FRAC
+    weights = [1] * NF
+    weights[f_b] = 255
+    env = Env(dut, weights=weights, seed=53)
+    for f in (f_a, f_b):
+        env.give_desc(f, 60000)
+    env.track = {f_a, f_b}
+    env.feed(f_a, 0, repeat([2048]))
+    await env.start()
+    wfq = dut.u_sched.u_wfq
+    joins = []  # cycles in which b became backlogged
+    starts = []  # start tag of b's first turn after each join
+
+    # The service virtual time moving is only the trigger of the join.
+    def join_at_move(e):
+        decided_b = int(wfq.turn_push.value) and int(wfq.dec_index.value) == f_b
+        if decided_b and len(starts) < len(joins):
+            starts.append(int(wfq.win_start.value))
+        moves = int(wfq.vserve_next.value) != int(wfq.vserve.value)
+        if armed and moves and not e.backlogged(f_b):
+            for _ in range(12):
+                e.push(f_b, 0, 2048)
+            joins.append(e.cycle)
+            armed.clear()
+    armed = []
+    await settle(env, 2000)
+    env.probe = join_at_move
+    for _ in range(4):
+        armed.append(True)
+        while armed:
+            await FallingEdge(dut.clk)
+        while env.backlogged(f_b):
+            await settle(env, 100)
+        await settle(env, 3000)
+    assert len(starts) == len(joins), "b was not decided after every join"
+    for cycle, start in zip(joins, starts):
+        finished = {seq for c, f, seq, reason, _ in env.done_log
+                    if f == f_a and c < cycle and reason != WITHDRAWN}
+        expect = (charge_a * (len(finished) + 1)) % (1 << 20)
+        dut._log.info("b joined in cycle %d after %d turns of a, first start %d, expected %d",
+                      cycle, len(finished), start, expect)
+        assert start == expect, (f"b joined in cycle {cycle} and started at {start}, not at the "
+                                 f"finish {expect} of a's turn in service")
+    worst = pair_checks(env, [f_a, f_b], env.cycle, "join as the service moves")
+    dut._log.info("worst spread over bound %.3f", worst)
+    env.check_errors()
