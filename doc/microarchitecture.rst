@@ -1017,8 +1017,8 @@ active table. Decisions never wait on the divider.
 
 In the cycle in which a function's divisor changes, by ``cfg_commit`` or by
 such a division, its tag is raised to ``vfin`` less its new quotient when it
-is eligible, lies below that, and its ``fin_name_q`` is not below ``vfin``
-(a joiner is left for the withdraw). The refund of a record whose divisor
+is eligible and was in the cycle before, lies below that, and its
+``fin_name_q`` is not below ``vfin`` (a joiner is left for the withdraw). The refund of a record whose divisor
 differs from the function's new divisor is raised the same way, against
 ``join_finish`` in the naming cycle. A change of divisor also voids the search
 in flight, drops a result in that cycle and blocks launches for two more

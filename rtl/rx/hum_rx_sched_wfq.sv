@@ -660,7 +660,8 @@ module hum_rx_sched_wfq
       floor_tag[l]    = vfin_next - TAG_W'(quo_new[l]);
       lead_commit     = tag[l] - floor_tag[l];
       lead_refund     = refund_tag[l] - floor_tag[l];
-      raise_commit[l] = recharge[l] && present[l] && !below[l] && lead_commit[TAG_W-1];
+      raise_commit[l] = recharge[l] && present[l] && present_q[l] && !below[l]
+          && lead_commit[TAG_W-1];
       raise_refund[l] = (refund_divisor[l] != divisor_new[l]) && lead_refund[TAG_W-1];
     end
   end
