@@ -408,7 +408,12 @@ Schedulers and queue manager
   The host scheduler keeps up to eight grants outstanding, one per slot of the
   grant engine, and issues the class grants of one function turn back to back. The first grant issued while no
   grant of the turn is in flight carries the function's credit and descriptor
-  count, and every later one continues. Each class that is backlogged at a pick
+  count, and every later one continues. A weighted class whose deficit is
+  below the credit is granted its deficit instead, and only with no grant of
+  the turn in flight. Nothing is issued behind such a capped grant until its
+  done, because a continuing grant would inherit the class limit as the
+  credit. A capped grant that stops on its limit leaves its queue backlogged,
+  so its class can be visited again in the same round. Each class that is backlogged at a pick
   is granted once per round, and a new round starts only when every grant of the
   turn is done and ``q_nonempty`` has settled. When a done reports that the
   credit or the descriptors ran out, no further grant of the turn is issued, and
@@ -1028,6 +1033,20 @@ local function and registered before it is added, so the port drives only the
 compares. The count therefore moves one cycle after the pulse. The FLR bits
 are registered beside it, so a return made while its function was in FLR is
 dropped even when the FLR has ended by the time the return is added.
+
+In the cycle in which a function's divisor changes, by ``cfg_commit`` or by
+such a division, its tag is raised to ``vfin`` less its new quotient when it
+is eligible and was in the cycle before, lies below that, and its
+``fin_name_q`` is not below ``vfin`` (a joiner is left for the withdraw). The refund of a record whose divisor
+differs from the function's new divisor is raised the same way, against
+``join_finish`` in the naming cycle. A change of divisor also voids the search
+in flight, drops a result in that cycle and blocks launches for two more
+cycles, as a naming does, because the keys in flight hold the old tags and
+charges. A commit therefore costs one search, not a stop.
+
+A function that becomes eligible takes ``vserve`` as it will be after that
+cycle (``vserve_next``), so a move of ``vserve`` in the same cycle cannot
+leave its tag up to one charge of another function behind.
 
 Contracts added with the lossless and transmit paths
 ----------------------------------------------------
