@@ -159,9 +159,13 @@ Measurements
   moves the estimate by 0.00008, so a shorter run would not decide either.
   ``line_rate_heavy_joins`` sends 5,000 frames (about 6,000 cycles): its host
   falls 0.2 frames a cycle behind, which any run of a few thousand cycles
-  shows. ``tx_throughput_64`` and ``tx_throughput_129`` ring 1,500 and 1,000
-  doorbells, and the rate is taken over the second half of the fetches (about
-  750 cycles), where each port sends 6 to 18% above its figure.
+  shows. The commit tests
+  (``fairness_weight_commits`` and its mix) run 5,000 cycles before the first
+  request and 6,000 after each of six commits, which at one cell every
+  other cycle is about 440 deliveries per interval. ``tx_throughput_64`` and
+  ``tx_throughput_129`` ring 1,500 and 1,000 doorbells, and the rate is taken
+  over the second half of the fetches (about 750 cycles), where each port
+  sends 6 to 18% above its figure.
   ``tx_throughput_jumbo`` keeps 800 doorbells, because with fewer the buffer
   takes nearly all of them at once and the fetches end within a few hundred
   cycles. The isolation windows (20,000 cycles in ``isolation``, 60,000 in
@@ -531,6 +535,25 @@ thresholds, so XOFF follows the headroom charge.
        i's turn. Every FLR completes, no frame of i leaves after its
        completion, all 32 frames of j arrive, and the bound holds over every
        backlogged window before the FLR.
+   * - ``fairness_weight_commits``
+     - small
+     - Functions 1, 6 and 11 of host 0 with weights 1, 25 and 148 and a
+       ``MIN`` of 1,200 cells each, so that no copy is refused. Each has 24
+       frames of 60 to 1,500 bytes sent and not yet delivered at all times,
+       the link is paced by one cell of PCIe credit every other cycle and
+       descriptors are plentiful. 5,000 cycles after the release the weight
+       of function 1 is committed to 255, and six commits alternate 255 and 1,
+       6,000 cycles apart. An interval of constant weights starts at the
+       frames surely dequeued after ``STATUS.COMMIT_DONE`` was seen (the
+       first ``egress_frames`` delivered after it are skipped) and ends at the
+       last frame delivered before the next request. The bound holds for
+       every pair over every backlogged window of every interval, and over
+       the interval before the first request, and each pair shares at least
+       100 deliveries in each.
+   * - ``fairness_weight_commits_mix``
+     - small
+     - As ``fairness_weight_commits`` with weights 2, 150 and 173, the weight
+       of function 1 committed to 200 and back to 2.
    * - ``line_rate_heavy_joins``
      - large
      - 5,000 64-byte frames at line rate to host 0, half to the queues of one
@@ -2057,6 +2080,7 @@ smaller build or an indirect measure), or not at all.
      - ``fairness_mixed``, ``fairness_pcie_limited``, ``fairness_join_leave``,
        ``fairness_join_at_vtime``, ``fairness_join_sweep``,
        ``fairness_join_commit``, ``fairness_join_flr``,
+       ``fairness_weight_commits``, ``fairness_weight_commits_mix``,
        ``line_rate_heavy_joins``, ``review_fixed_quantum``,
        ``review_pcie_fairness``, ``review_byte_credit``, ``tx_fairness``,
        ``tx_ets``

@@ -664,3 +664,125 @@ async def line_rate_heavy_joins(dut):
                      f"half, line rate {float(RATE_64):.5f}")
     short += levelling_problems(quarters)
     expect(not short, "; ".join(short), KnownIssue)
+
+
+# WEIGHT COMMITS WITH EVERY FUNCTION BACKLOGGED
+COMMIT_MIN = 1200  # cells of MIN per function, so that no copy is refused
+COMMIT_WAITING = 24  # frames of each function sent and not yet delivered
+COMMIT_FIRST = 5000  # cycles of paced traffic before the first request
+COMMIT_SPACING = 6000  # cycles from each commit until the next request
+COMMIT_COUNT = 6
+
+
+async def weight_commits(dut, seed, name, first, second, others):
+    """Three functions of host 0 with weights FIRST and OTHERS, each kept with frames of 60
+    to 1,500 bytes waiting, on a link paced by one cell of PCIe credit every other cycle.
+    The first function's weight is committed to SECOND and back to FIRST, COMMIT_COUNT
+    times in all. The bound holds for every pair in exact fractions over every backlogged
+    window between the frames surely dequeued after STATUS.COMMIT_DONE was seen and those
+    delivered before the next request, and likewise before the first request."""
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    cfg = tb.cfg
+    host = 0
+    funcs = [b.funcs_of(host)[k] for k in (1, 6, 11)]
+    changed = funcs[0]
+    for f, w in zip(funcs, (first,) + tuple(others)):
+        cfg.weight[f] = w
+        cfg.min[f] = COMMIT_MIN
+
+    # the register rule with every MIN taken and no replication share
+    cfg.rep_cells = 0
+    cfg.shared_size = b.rx_cells - len(funcs) * COMMIT_MIN - b.hosts * b.cells(b.max_frame)
+    await tb.start(configure=False)
+    await tb.regs.write(R.REP_CELLS, 0)
+    await tb.regs.apply(cfg)
+    for f in funcs:
+        tb.dma.grant_desc(f, 4000)
+    await tb.wait_for(tb.dma.idle, 400, "descriptor pulses to go out")
+
+    # PCIe credit only from the pacing, one cell every other cycle once released
+    paced = {"on": False}
+
+    def pace():
+        tb.dma.pcie_later.clear()
+        if paced["on"] and tb.cycle % 2 == 0:
+            tb.dma.grant_pcie(host, 1)
+
+    tb.edge_steps.append(pace)
+    mac = start_mac(tb, probe=False)
+    sent = {f: 0 for f in funcs}
+
+    def top_up():
+        for f in funcs:
+            while sent[f] - tb.sb.per_func_frames[f] < COMMIT_WAITING:
+                mac.arrive(tb.make_frame([f], tb.rng.randrange(b.classes),
+                                         tb.rng.randint(60, 1500)))
+                sent[f] += 1
+
+    top_up()
+    await tb.wait_for(mac.idle, 20000, "the preload")
+    since = len(tb.sb.delivered)
+    paced["on"] = True
+    released = tb.cycle
+    marks = []  # (request cycle, cycle COMMIT_DONE was seen, weights in force after)
+
+    async def commits():
+        await cycles(tb, COMMIT_FIRST)
+        for k in range(COMMIT_COUNT):
+            cfg.weight[changed] = second if k % 2 == 0 else first
+            await tb.regs.apply(cfg, funcs=[changed], commit=False)
+            asked = tb.cycle
+            await tb.regs.commit()
+            marks.append((asked, tb.cycle, {f: cfg.weight[f] for f in funcs}))
+            await cycles(tb, COMMIT_SPACING)
+
+    task = cocotb.start_soon(commits())
+    while not task.done():
+        top_up()
+        await RisingEdge(dut.clk)
+    await task
+    stop = tb.cycle
+    await tb.wait_for(mac.idle, 20000, "the MAC to empty")
+    await finish(tb, 200000, name)
+
+    # intervals of constant weights
+    seq = link_sequence(tb, host, since)
+    flags = fairness.sure_backlog(seq, taken_cycles(mac), funcs, b.egress_frames, ENQUEUE_MARGIN)
+    initial = {f: w for f, w in zip(funcs, (first,) + tuple(others))}
+    spans = [("before the first commit", released, marks[0][0], initial, 0)]
+    for k, (asked, done, weights) in enumerate(marks):
+        end = marks[k + 1][0] if k + 1 < len(marks) else stop
+        spans.append((f"after commit {k + 1} (weight {weights[changed]}, done at cycle {done})",
+                      done, end, weights, b.egress_frames))
+    bad = []
+    fewest = None
+    for label, start, end, weights, skip in spans:
+        picked = [k for k, d in enumerate(seq) if start < d[0] < end][skip:]
+        expect(len(picked) > 100, f"setup: {len(picked)} deliveries {label}")
+        low, high = picked[0], picked[-1] + 1
+        found, worst, checked = fairness.window_check(
+            seq[low:high], {f: v[low:high] for f, v in flags.items()}, weights, funcs)
+        fewest = min(min(checked.values()), fewest or len(seq))
+        tb.log.info("%s: %d deliveries, weights %s, worst pair at %.3f of the bound", label,
+                    high - low, weights, float(worst))
+        bad += [(label, i, j, s, lim) for i, j, s, lim, _ in found]
+    expect(fewest >= 100, f"setup: a pair was backlogged together for only {fewest} deliveries "
+           "in an interval")
+    expect(not bad, "fairness bound broken: " + "; ".join(
+        f"{label}: functions {i},{j} spread {float(s):.1f} > {float(lim):.1f} "
+        f"({float(s / lim):.2f} of the bound)" for label, i, j, s, lim in bad[:6]))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def fairness_weight_commits(dut):
+    """Weights 1, 25 and 148, the first committed to 255 and back to 1 three times while
+    all three functions stay backlogged. The bound holds after every commit."""
+    await weight_commits(dut, 211, "fairness_weight_commits", 1, 255, (25, 148))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def fairness_weight_commits_mix(dut):
+    """As fairness_weight_commits with weights 2, 150 and 173, the first committed to 200
+    and back to 2 three times."""
+    await weight_commits(dut, 212, "fairness_weight_commits_mix", 2, 200, (150, 173))
