@@ -146,10 +146,10 @@ Measurements
 * **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
   off when their mean at the end of the offered run is at most one copy per
   function of the host above their mean at three quarters of it. The one-host
-  runs (``review_egress_fifo`` and ``line_rate_heavy_joins``) use a stricter
-  judge. The held copies are averaged over the third quarter and over the last
-  quarter of the run, cut at the arrivals of its frames, and the last mean must
-  be no higher than the third.
+  runs (``review_egress_fifo``, ``line_rate_heavy_joins`` and
+  ``line_rate_dominant``) use a stricter judge. The held copies are averaged
+  over the third quarter and over the last quarter of the run, cut at the
+  arrivals of its frames, and the last mean must be no higher than the third.
 * **Rate windows.** Each rate is measured over the shortest run that decides
   it, and the held copies are judged over the same run.
   ``line_rate_all_hosts`` and ``review_egress_fifo`` send 20,000 frames (about
@@ -159,7 +159,9 @@ Measurements
   moves the estimate by 0.00008, so a shorter run would not decide either.
   ``line_rate_heavy_joins`` sends 5,000 frames (about 6,000 cycles): its host
   falls 0.2 frames a cycle behind, which any run of a few thousand cycles
-  shows. The commit tests
+  shows. ``line_rate_dominant`` sends 20,000 frames like
+  ``review_egress_fifo``, because a host that keeps up with its dominant
+  function has to be judged to the same 0.0001. The commit tests
   (``fairness_weight_commits`` and its mix) run 5,000 cycles before the first
   request and 6,000 after each of six commits, which at one cell every
   other cycle is about 440 deliveries per interval. ``tx_throughput_64`` and
@@ -562,6 +564,15 @@ thresholds, so XOFF follows the headroom charge.
        Lag 0, nothing lost, delivery rate at least 0.8267 with the held buffer
        levelling off, and the bound holds for every pair over every backlogged
        window. Expected failure on the delivery rate and the levelling.
+   * - ``line_rate_dominant``
+     - large
+     - 20,000 64-byte frames at line rate to host 0 in random classes, 75% to
+       function 3 and the rest to functions of the host at random.
+       Descriptors are returned one pulse a cycle, round robin over the
+       host's functions, each pulse filling the next function below 255 back
+       to 255. PCIe credit stays near 16,000 cells and the link is always
+       ready. Lag 0, no copy dropped, delivery rate at least 0.8267 and the
+       held buffer levelling off as in ``review_egress_fifo``.
    * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
      - large
      - Both partners send lossless frames of one size to 8 functions of host
@@ -2072,7 +2083,8 @@ smaller build or an indirect measure), or not at all.
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
        ``review_egress_fifo`` (host 0 and one other) and
-       ``line_rate_heavy_joins``, expected failures.
+       ``line_rate_heavy_joins``, expected failures. One host with a dominant
+       function is ``line_rate_dominant``.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)

@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE))
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
-LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins"]
+LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins", "line_rate_dominant"]
 SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load",
          "fairness_join_at_vtime", "fairness_join_sweep", "fairness_join_commit",
          "fairness_join_flr", "fairness_weight_commits", "fairness_weight_commits_mix"]

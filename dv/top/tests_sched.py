@@ -666,6 +666,87 @@ async def line_rate_heavy_joins(dut):
     expect(not short, "; ".join(short), KnownIssue)
 
 
+# LINE RATE WITH ONE DOMINANT FUNCTION
+DOMINANT_SHARE = 0.75
+DESC_TOP = 255  # descriptors of a function after its return pulse
+DOMINANT_PCIE = 16000  # cells of PCIe credit kept with host 0
+
+
+class DescriptorRing:
+    """One descriptor return pulse per cycle, round robin over FUNCS, to the next function
+    below DESC_TOP, which it fills back to DESC_TOP. Replaces the return per frame."""
+
+    def __init__(self, tb, funcs, top=DESC_TOP):
+        self.dma = tb.dma
+        self.funcs = list(funcs)
+        self.top = top
+        self.pointer = 0
+        self.lowest = top
+        for f in self.funcs:
+            self.dma.desc_auto[f] = False
+
+    def step(self):
+        dma = self.dma
+        self.lowest = min(self.lowest, min(dma.desc_balance[f] for f in self.funcs))
+        if dma.desc_queue:
+            return
+        count = len(self.funcs)
+        for k in range(count):
+            f = self.funcs[(self.pointer + k) % count]
+            if dma.desc_balance[f] < self.top:
+                dma.grant_desc(f, self.top - dma.desc_balance[f])
+                self.pointer = (self.pointer + k + 1) % count
+                return
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant(dut):
+    """64-byte frames of both ports at line rate, 20,000 to host 0 in random classes: 75% to
+    one function and the rest to functions of the host at random. Descriptors are returned
+    round robin, one pulse a cycle, PCIe credit stays near 16,000 cells and the link is
+    always ready. Nothing lost, and delivered at the line rate with the held copies
+    levelling off."""
+    tb = Tb(dut, BUILD, seed=210)
+    b = tb.b
+    host = 0
+    funcs = b.funcs_of(host)
+    dominant = funcs[3]
+    await tb.start()
+    for f in funcs:
+        tb.dma.grant_desc(f, DESC_TOP)
+    tb.dma.grant_pcie(host, DOMINANT_PCIE)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    ring = DescriptorRing(tb, funcs)
+    tb.edge_steps.append(ring.step)
+    mac = start_mac(tb)
+    before = set(mac.accepted)
+
+    def pick():
+        f = dominant if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
+        return f, tb.rng.randrange(b.classes)
+
+    run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, pick)
+    fids = [fid for fid in mac.accepted if fid not in before]
+    quarters = held_quarters(tb, fids, [host])
+    third, last = quarters[host]
+    share = sum(1 for _, h, f, *_ in tb.sb.delivered if f == dominant) / len(fids)
+    tb.log.info("dominant function %d (%.3f of the frames): %s, mean held %.2f over the third "
+                "quarter and %.2f over the last, fewest descriptors %d", dominant, share,
+                run.text(), float(third or 0), float(last or 0), ring.lowest)
+    got = await finish(tb, 20000, "line_rate_dominant")
+    expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+    expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
+    short = []
+    drops = got["drop_lossy"] + got["drop_lossless"]
+    if drops or got["admit"] != len(fids):
+        short.append(f"{drops} copies dropped, {got['admit']} admitted of {len(fids)}")
+    if run.delivered < RATE_64:
+        short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
+                     f"over the second half, line rate {float(RATE_64):.5f}")
+    short += levelling_problems(quarters)
+    expect(not short, "; ".join(short))
+
+
 # WEIGHT COMMITS WITH EVERY FUNCTION BACKLOGGED
 COMMIT_MIN = 1200  # cells of MIN per function, so that no copy is refused
 COMMIT_WAITING = 24  # frames of each function sent and not yet delivered
