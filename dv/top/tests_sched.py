@@ -664,3 +664,206 @@ async def line_rate_heavy_joins(dut):
                      f"half, line rate {float(RATE_64):.5f}")
     short += levelling_problems(quarters)
     expect(not short, "; ".join(short), KnownIssue)
+
+
+# LINE RATE WITH ONE DOMINANT FUNCTION
+DOMINANT_SHARE = 0.75
+DESC_TOP = 255  # descriptors of a function after its return pulse
+DOMINANT_PCIE = 16000  # cells of PCIe credit kept with host 0
+
+
+class DescriptorRing:
+    """One descriptor return pulse per cycle, round robin over FUNCS, to the next function
+    below DESC_TOP, which it fills back to DESC_TOP. Replaces the return per frame."""
+
+    def __init__(self, tb, funcs, top=DESC_TOP):
+        self.dma = tb.dma
+        self.funcs = list(funcs)
+        self.top = top
+        self.pointer = 0
+        self.lowest = top
+        for f in self.funcs:
+            self.dma.desc_auto[f] = False
+
+    def step(self):
+        dma = self.dma
+        self.lowest = min(self.lowest, min(dma.desc_balance[f] for f in self.funcs))
+        if dma.desc_queue:
+            return
+        count = len(self.funcs)
+        for k in range(count):
+            f = self.funcs[(self.pointer + k) % count]
+            if dma.desc_balance[f] < self.top:
+                dma.grant_desc(f, self.top - dma.desc_balance[f])
+                self.pointer = (self.pointer + k + 1) % count
+                return
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant(dut):
+    """64-byte frames of both ports at line rate, 20,000 to host 0 in random classes: 75% to
+    one function and the rest to functions of the host at random. Descriptors are returned
+    round robin, one pulse a cycle, PCIe credit stays near 16,000 cells and the link is
+    always ready. Nothing lost, and delivered at the line rate with the held copies
+    levelling off."""
+    tb = Tb(dut, BUILD, seed=210)
+    b = tb.b
+    host = 0
+    funcs = b.funcs_of(host)
+    dominant = funcs[3]
+    await tb.start()
+    for f in funcs:
+        tb.dma.grant_desc(f, DESC_TOP)
+    tb.dma.grant_pcie(host, DOMINANT_PCIE)
+    await tb.wait_for(tb.dma.idle, 4 * b.functions + 200, "credit pulses to go out")
+    ring = DescriptorRing(tb, funcs)
+    tb.edge_steps.append(ring.step)
+    mac = start_mac(tb)
+    before = set(mac.accepted)
+
+    def pick():
+        f = dominant if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
+        return f, tb.rng.randrange(b.classes)
+
+    run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, pick)
+    fids = [fid for fid in mac.accepted if fid not in before]
+    quarters = held_quarters(tb, fids, [host])
+    third, last = quarters[host]
+    share = sum(1 for _, h, f, *_ in tb.sb.delivered if f == dominant) / len(fids)
+    tb.log.info("dominant function %d (%.3f of the frames): %s, mean held %.2f over the third "
+                "quarter and %.2f over the last, fewest descriptors %d", dominant, share,
+                run.text(), float(third or 0), float(last or 0), ring.lowest)
+    got = await finish(tb, 20000, "line_rate_dominant")
+    expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+    expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
+    short = []
+    drops = got["drop_lossy"] + got["drop_lossless"]
+    if drops or got["admit"] != len(fids):
+        short.append(f"{drops} copies dropped, {got['admit']} admitted of {len(fids)}")
+    if run.delivered < RATE_64:
+        short.append(f"host {host}: delivered at {float(run.delivered):.5f} frames per cycle "
+                     f"over the second half, line rate {float(RATE_64):.5f}")
+    short += levelling_problems(quarters)
+    expect(not short, "; ".join(short))
+
+
+# WEIGHT COMMITS WITH EVERY FUNCTION BACKLOGGED
+COMMIT_MIN = 1200  # cells of MIN per function, so that no copy is refused
+COMMIT_WAITING = 24  # frames of each function sent and not yet delivered
+COMMIT_FIRST = 5000  # cycles of paced traffic before the first request
+COMMIT_SPACING = 6000  # cycles from each commit until the next request
+COMMIT_COUNT = 6
+
+
+async def weight_commits(dut, seed, name, first, second, others):
+    """Three functions of host 0 with weights FIRST and OTHERS, each kept with frames of 60
+    to 1,500 bytes waiting, on a link paced by one cell of PCIe credit every other cycle.
+    The first function's weight is committed to SECOND and back to FIRST, COMMIT_COUNT
+    times in all. The bound holds for every pair in exact fractions over every backlogged
+    window between the frames surely dequeued after STATUS.COMMIT_DONE was seen and those
+    delivered before the next request, and likewise before the first request."""
+    tb = Tb(dut, BUILD, seed=seed)
+    b = tb.b
+    cfg = tb.cfg
+    host = 0
+    funcs = [b.funcs_of(host)[k] for k in (1, 6, 11)]
+    changed = funcs[0]
+    for f, w in zip(funcs, (first,) + tuple(others)):
+        cfg.weight[f] = w
+        cfg.min[f] = COMMIT_MIN
+
+    # the register rule with every MIN taken and no replication share
+    cfg.rep_cells = 0
+    cfg.shared_size = b.rx_cells - len(funcs) * COMMIT_MIN - b.hosts * b.cells(b.max_frame)
+    await tb.start(configure=False)
+    await tb.regs.write(R.REP_CELLS, 0)
+    await tb.regs.apply(cfg)
+    for f in funcs:
+        tb.dma.grant_desc(f, 4000)
+    await tb.wait_for(tb.dma.idle, 400, "descriptor pulses to go out")
+
+    # PCIe credit only from the pacing, one cell every other cycle once released
+    paced = {"on": False}
+
+    def pace():
+        tb.dma.pcie_later.clear()
+        if paced["on"] and tb.cycle % 2 == 0:
+            tb.dma.grant_pcie(host, 1)
+
+    tb.edge_steps.append(pace)
+    mac = start_mac(tb, probe=False)
+    sent = {f: 0 for f in funcs}
+
+    def top_up():
+        for f in funcs:
+            while sent[f] - tb.sb.per_func_frames[f] < COMMIT_WAITING:
+                mac.arrive(tb.make_frame([f], tb.rng.randrange(b.classes),
+                                         tb.rng.randint(60, 1500)))
+                sent[f] += 1
+
+    top_up()
+    await tb.wait_for(mac.idle, 20000, "the preload")
+    since = len(tb.sb.delivered)
+    paced["on"] = True
+    released = tb.cycle
+    marks = []  # (request cycle, cycle COMMIT_DONE was seen, weights in force after)
+
+    async def commits():
+        await cycles(tb, COMMIT_FIRST)
+        for k in range(COMMIT_COUNT):
+            cfg.weight[changed] = second if k % 2 == 0 else first
+            await tb.regs.apply(cfg, funcs=[changed], commit=False)
+            asked = tb.cycle
+            await tb.regs.commit()
+            marks.append((asked, tb.cycle, {f: cfg.weight[f] for f in funcs}))
+            await cycles(tb, COMMIT_SPACING)
+
+    task = cocotb.start_soon(commits())
+    while not task.done():
+        top_up()
+        await RisingEdge(dut.clk)
+    await task
+    stop = tb.cycle
+    await tb.wait_for(mac.idle, 20000, "the MAC to empty")
+    await finish(tb, 200000, name)
+
+    # intervals of constant weights
+    seq = link_sequence(tb, host, since)
+    flags = fairness.sure_backlog(seq, taken_cycles(mac), funcs, b.egress_frames, ENQUEUE_MARGIN)
+    initial = {f: w for f, w in zip(funcs, (first,) + tuple(others))}
+    spans = [("before the first commit", released, marks[0][0], initial, 0)]
+    for k, (asked, done, weights) in enumerate(marks):
+        end = marks[k + 1][0] if k + 1 < len(marks) else stop
+        spans.append((f"after commit {k + 1} (weight {weights[changed]}, done at cycle {done})",
+                      done, end, weights, b.egress_frames))
+    bad = []
+    fewest = None
+    for label, start, end, weights, skip in spans:
+        picked = [k for k, d in enumerate(seq) if start < d[0] < end][skip:]
+        expect(len(picked) > 100, f"setup: {len(picked)} deliveries {label}")
+        low, high = picked[0], picked[-1] + 1
+        found, worst, checked = fairness.window_check(
+            seq[low:high], {f: v[low:high] for f, v in flags.items()}, weights, funcs)
+        fewest = min(min(checked.values()), fewest or len(seq))
+        tb.log.info("%s: %d deliveries, weights %s, worst pair at %.3f of the bound", label,
+                    high - low, weights, float(worst))
+        bad += [(label, i, j, s, lim) for i, j, s, lim, _ in found]
+    expect(fewest >= 100, f"setup: a pair was backlogged together for only {fewest} deliveries "
+           "in an interval")
+    expect(not bad, "fairness bound broken: " + "; ".join(
+        f"{label}: functions {i},{j} spread {float(s):.1f} > {float(lim):.1f} "
+        f"({float(s / lim):.2f} of the bound)" for label, i, j, s, lim in bad[:6]))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def fairness_weight_commits(dut):
+    """Weights 1, 25 and 148, the first committed to 255 and back to 1 three times while
+    all three functions stay backlogged. The bound holds after every commit."""
+    await weight_commits(dut, 211, "fairness_weight_commits", 1, 255, (25, 148))
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def fairness_weight_commits_mix(dut):
+    """As fairness_weight_commits with weights 2, 150 and 173, the first committed to 200
+    and back to 2 three times."""
+    await weight_commits(dut, 212, "fairness_weight_commits_mix", 2, 200, (150, 173))
