@@ -29,8 +29,10 @@ else
 endif
 
 # Early source latency of the neighbours' clock in ps, at most this unit's own
-# insertion delay at the fast corner (the SDC and the check read it)
-export HUM_IO_EARLY ?= 150
+# insertion delay at the fast corner (the SDC and the check read it). The TX
+# port scheduler's tree reached its first flop after 129 ps there.
+HUM_IO_EARLY_port_sched := 125
+export HUM_IO_EARLY ?= $(or $(HUM_IO_EARLY_$(PNR_UNIT)),150)
 
 export PLATFORM        = asap7
 export DESIGN_NICKNAME = hum_$(PNR_UNIT)
@@ -60,6 +62,10 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold is repaired with a margin, because detailed routing took 40 ps of
+# hold slack from the outputs at the fast corner after repair had met it.
+export HOLD_SLACK_MARGIN = 60
 
 # FLOORPLAN
 export CORE_UTILIZATION = 40
