@@ -1444,7 +1444,12 @@ Tags are flops (``queues x tag_w``), because the keys of a whole class are read
 at once. Per-queue byte credits and residues are ``hum_ram_1r1w``. A credit is
 written by a done (registered first) or by a decision that issues no grant,
 which waits in a hold register for a cycle without a done. The credit read is
-forwarded from a write of the same cycle and from the hold register. A residue
+forwarded from a write of the same cycle and from the hold register. The hold
+can still write in the read cycle of a pick that took its value, which
+``a_credit_no_meet`` allows because the value is the one the pick uses
+(``c_credit_hold_forwarded`` covers it). A done
+of the held queue drops the hold, because that done carries the newer credit.
+A residue
 is written only by the write stage, and the class being written is never
 searched, so its read and write cannot meet. A flag per queue is set while its
 function is in FLR, and the queue's next decision reads its credit and residue

@@ -1739,6 +1739,10 @@ there.
      - a join beside a queue with byte-credit debt, against the bound and the
        model's grant count
      - fails
+   * - tx_port_sched ``credit_hold_repick``
+     - a decision with no grant, dones back to back holding its credit write,
+       and the same queue picked again, against the byte credit rule
+     - fails (``a_credit_no_meet``)
    * - tx_port_sched ``flr_grant_end``, top-level ``txflr_grant_stall``
      - grants of a function entering FLR end with no frame while the port is
        held mid-frame

@@ -102,10 +102,15 @@ module hum_tx_port_sched_grant
 
   // A credit write in the cycle of the read is forwarded, because the RAM returns
   // the old value.
+  logic hold_fwd;  // the read in flight took its value from the hold
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) credit_fwd <= 1'b0;
-    else if (pick_take) begin
+    if (!rst_n) begin
+      credit_fwd <= 1'b0;
+      hold_fwd   <= 1'b0;
+    end else if (pick_take) begin
       credit_fwd <= (credit_we && (credit_waddr == pick_qid)) || (hold_valid && (hold_qid == pick_qid));
+      hold_fwd <= hold_valid && (hold_qid == pick_qid);
     end
   end
 
@@ -234,14 +239,19 @@ module hum_tx_port_sched_grant
       done_left
   );
 
-  // A decision's credit write waits for a cycle without a done.
+  // A decision's credit write waits for a cycle without a done. A done of the held
+  // queue drops the hold, because the queue's later decision took the held value and
+  // the done writes what is left of it.
+  logic hold_overtaken;
+
+  assign hold_overtaken = done_q_valid && (pend_head.qid == hold_qid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
     end else if (dec_write && !dec_grant) begin
       hold_valid <= 1'b1;
-    end else if (!done_q_valid) begin
+    end else if (!done_q_valid || hold_overtaken) begin
       hold_valid <= 1'b0;
     end
   end
@@ -380,10 +390,16 @@ module hum_tx_port_sched_grant
   c_flr_grant_end_behind :
   cover property (@(posedge clk) disable iff (!rst_n) gq_end[1] && gq_keep[0]);
 
-  // No credit write meets the read of its own queue while the decision is open.
+  // No credit write meets the read of its own queue while the decision is open, except
+  // the hold writing the value that the read took from it.
   a_credit_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && credit_we |-> (credit_waddr != read_qid));
+      read_valid && credit_we |-> (credit_waddr != read_qid)
+      || (hold_fwd && !clear_on && !done_q_valid));
+
+  c_credit_hold_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_valid && credit_we && (credit_waddr == read_qid));
 `endif
 
 endmodule

@@ -576,6 +576,108 @@ async def join_with_debt_functions(dut):
     await join_with_debt(env, env.qid(1, 0), env.qid(2, 0), (8, 1))
 
 
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def credit_hold_repick(dut):
+    """A decision of queue Q that issues no grant puts Q's credit into the hold, dones
+    back to back keep the hold from writing, Q is picked again and forwards the held
+    credit, and the hold writes in the read cycle of that pick. Q's credit then follows
+    the byte credit rule: 2,048 bytes granted, a 9,216-byte frame sent, and a grant of
+    1,024 bytes at the fourth decision after it. The testbench acts as the queue
+    manager. Q's class is strict, so Q is picked again at once, and the other queues,
+    of other classes, supply the dones. They are granted while Q is empty, because a
+    strict class that waits for its grant holds the weighted classes."""
+    env = Env(dut, class_strict=1, seed=59)
+    await env.start(run=False)
+    sched = dut.u_sched
+    grant_unit = sched.u_grant
+    q = env.qid(1, 0)
+    others = [env.qid(f, 1 + f % (NC - 1)) for f in range(2, 9)]
+    held = deque()  # (qid, credit) in grant order
+    grants = []
+    state = {"hold_set": False, "forwarded": False, "drained": False, "last_hold": False}
+
+    def nonempty(qids):
+        dut.q_nonempty.value = sum(1 << x for x in qids)
+
+    def drive(end=None):
+        """Take a grant on offer while fewer than GRANT_DEPTH are held, and end the oldest
+        held grant when END gives its (bytes, frames, reason)."""
+        dut.grant_ready.value = 0
+        dut.done_valid.value = 0
+        if end is not None and held:
+            qid, _ = held.popleft()
+            dut.done_valid.value = 1
+            dut.done_qid.value = qid
+            dut.done_bytes.value = end[0]
+            dut.done_frames.value = end[1]
+            dut.done_reason.value = end[2]
+        if int(dut.grant_valid.value) and len(held) < GRANT_DEPTH:
+            qid = int(dut.grant_qid.value)
+            credit = signed16(int(dut.grant_credit.value))
+            dut.grant_ready.value = 1
+            held.append((qid, credit))
+            grants.append((qid, credit))
+
+    async def cycle(end=None):
+        await FallingEdge(dut.clk)
+        drive(end)
+    # Q's first grant, then one grant of each other queue held behind it.
+    nonempty([q])
+    for _ in range(200):
+        await cycle()
+        if any(g == q for g, _ in held):
+            break
+    assert grants and grants[0] == (q, QUANTUM), f"first grants {grants}"
+    nonempty(others)
+    for _ in range(400):
+        await cycle()
+        if len(held) == 1 + len(others):
+            break
+    assert len(held) == 1 + len(others), f"held grants {list(held)}"
+    nonempty([q] + others)
+    for _ in range(10):
+        await cycle()
+
+    # Q sends one jumbo frame on its 2,048 bytes, and its next decision issues no grant.
+    await cycle(end=(MAX_FRAME, 1, CREDIT))
+    # Dones run back to back from the write of that decision until Q is picked again.
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        hold = int(grant_unit.hold_valid.value) and int(grant_unit.hold_qid.value) == q
+        if int(sched.dec_write.value) and int(sched.w_qid.value) == q:
+            state["hold_set"] = True
+        pick = int(sched.pick_take.value) and int(sched.pick_qid.value) == q
+        if pick and hold:
+            state["forwarded"] = True
+        if (state["forwarded"] and int(sched.read_valid.value)
+                and int(sched.read_qid.value) == q):
+            state["drained"] = bool(int(grant_unit.credit_we.value))
+            drive()
+            break
+        if state["last_hold"] and not hold and not state["forwarded"]:
+            break
+        state["last_hold"] = hold
+        wanted = state["hold_set"] and not state["forwarded"]
+        drive((0, 0, EMPTY) if wanted else None)
+    assert state["forwarded"], (
+        "the hold was not forwarded by a pick of its queue "
+        f"(hold set {state['hold_set']}, {len(held)} grants left to end)")
+    assert state["drained"], "the hold did not write in the read cycle of the pick"
+
+    # The held grants end, and Q is decided on until it is granted again.
+    nonempty([q])
+    for _ in range(600):
+        await cycle(end=(0, 0, EMPTY) if held else None)
+        if grants[-1][0] == q and len([g for g in grants if g[0] == q]) == 2:
+            break
+    later = [c for g, c in grants if g == q]
+    expect = QUANTUM - MAX_FRAME
+    while expect <= 0:
+        expect += QUANTUM
+    dut._log.info("hold forwarded to the pick of its queue and written in its read cycle; "
+                  "grants of the queue %s, model %s", later, [QUANTUM, expect])
+    assert later == [QUANTUM, expect], f"grants of the queue {later}, model {[QUANTUM, expect]}"
+
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
 async def ets_classes(dut):

@@ -18,7 +18,7 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
 
 GROUPS = {
     "sched": ["fairness_in_class", "finish_tag_order", "ets_classes", "pause_class", "weight_commit",
-              "other_port_and_stop", "flr_clear", "flr_grant_end"],
+              "other_port_and_stop", "flr_clear", "flr_grant_end", "credit_hold_repick"],
     "tokens": ["token_buckets", "token_events", "token_fetch_spacing"],
     "rate": ["decision_rate"],
 }
