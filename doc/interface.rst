@@ -1620,17 +1620,24 @@ is ``2048 / TX_FUNC.WEIGHT``. Tags have 4 fraction bits, and both charges are
 exact over any run of decisions to within one unit of ``2^-4`` (quotient,
 remainder and residue as in the host scheduler). A queue's tag ``T`` is the
 start tag of its next decision. The scheduler selects on finish tags: the queue
-with the smallest ``T + charge`` wins, where the charge is the one its next
-decision adds (the residue's extra unit included), taken relative to ``V``.
-Ties go to the first function at or after the class's round-robin pointer,
-which then moves past the winner. The winner's tag grows by the charge, and
-``V`` takes ``max(V, T)`` with the winner's start tag ``T``. A tag stays put
-while its queue is backlogged, also when it is behind ``V``. The tag of a queue
-that is empty or not eligible is raised to ``V`` once it falls behind, so a
-queue that returns from idle starts at ``max(T, V)``. A tag more than a quarter
-of the tag range behind ``V`` counts as ``V``. After a commit, a queue's first
-key can be one unit below its finish tag, because whether the residue adds a
-unit at the new weight is known only at that decision.
+with the smallest ``S + charge`` wins, where ``S`` is the start tag below and
+the charge is the one its next decision adds (the residue's extra unit
+included), taken relative to ``V``. Ties go to the first function at or after
+the class's round-robin pointer, which then moves past the winner. The winner's
+tag becomes ``S`` plus the charge, and ``V`` takes ``max(V, S)``.
+
+The start tag is the queue's tag held within one charge of ``V`` at the weight
+in force, ``S = min(max(T, V - c), V + q + 1)`` in units of ``2^-4``, where
+``c`` is the charge of the decision and ``q`` its quotient. A queue that stays
+backlogged at one weight is always within these limits. They act only after a
+commit, and for a queue that refilled between the search of a decision and its
+write, whose move of ``V`` the queue did not see. Otherwise a tag stays put
+while its queue is backlogged. The tag of a queue that is empty or not eligible
+is raised to ``V`` once it falls behind, so a queue that returns from idle
+starts at ``max(T, V)``, and any tag more than a quarter of the tag range
+behind ``V`` is raised to ``V``. After a commit, a queue's first key can be one
+unit below its finish tag, because whether the residue adds a unit at the new
+weight is known only at that decision.
 
 **Byte credit.** Each queue has a signed byte credit, zero after reset. Each
 decision adds 2,048 bytes, and the queue is granted the result when it is

@@ -1394,8 +1394,8 @@ classes overlap as well:
   next. The key is the finish tag of the queue's next decision relative to
   ``V``: ``T - V`` plus the function's charge quotient, plus one when the
   queue's residue adds a unit at that decision, plus a quarter of the tag
-  range, so that tags a little behind ``V`` keep their order. A tag more than
-  a quarter behind counts as ``V``. The quotients of the active bank are kept
+  range, so that tags a little behind ``V`` keep their order. The start tag
+  is held within one charge of ``V`` first, as described below. The quotients of the active bank are kept
   in flops beside the charge RAM, because every search reads them all, and
   the residue's unit is a flag per queue, set by each decision's write from
   its new residue and the charge. An FLR clears the flag with the residue,
@@ -1457,6 +1457,16 @@ as zero and clears the flag. The FLR therefore needs no sweep of the RAMs. The s
 of tags per cycle. It raises a tag behind ``V`` when its queue is empty or not
 eligible, and any tag more than a quarter of the range behind, so tags never
 wrap.
+
+The key and the write stage take the same start tag, the queue's tag held
+within one charge of ``V`` at the active weight. A finish tag below ``V``
+counts as ``V``, and a start tag more than the quotient and one unit ahead
+counts as that far ahead. Each limit is the sign of one adder beside the key
+or the charged tag, so the bounds add a three-way select to both stages. A
+queue that stays backlogged at one weight never reaches either limit. They
+act after a commit, and for a queue that refilled between a search and the
+write that moved ``V``, which the sweep does not raise because the queue is
+no longer empty. The class picks hold the class tags the same way.
 
 The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
 banks of ``functions`` entries, with the quotients of both banks also in flops

@@ -1739,6 +1739,17 @@ there.
      - a join beside a queue with byte-credit debt, against the bound and the
        model's grant count
      - fails
+   * - tx_port_sched ``commit_backlogged_functions``,
+       ``commit_backlogged_classes``
+     - weights 1 and 49, both backlogged on a port ready in 35% of cycles, the
+       first committed to 255, 1, 255 and 1, against the bound on the 8,000
+       cycles after each commit
+     - fails (4.78 and 4.76 times the bound)
+   * - tx_port_sched ``refill_during_decision``
+     - a queue that refills between a decision's search and its write, then
+       pause, FLR of the other queue's function, a commit and the release,
+       against the model's decisions ahead and the bound
+     - fails (222 decisions ahead, the model gives 2)
    * - tx_port_sched ``credit_hold_repick``
      - a decision with no grant, dones back to back holding its credit write,
        and the same queue picked again, against the byte credit rule

@@ -289,7 +289,10 @@ module hum_tx_port_sched
   credit_t                credit_next;
   logic    [   TAG_W-1:0] read_vtime;
   logic    [   TAG_W-1:0] func_lead;
-  logic    [   TAG_W-1:0] func_start;
+  logic    [   TAG_W-1:0] func_finish;  // finish tag less virtual time
+  logic    [   TAG_W-1:0] func_over;  // start tag past the quotient and one unit
+  logic                   func_low;  // start tag over a charge behind
+  logic                   func_high;  // start tag too far ahead
   logic    [WEIGHT_W-1:0] func_residue;
   logic    [  WEIGHT_W:0] func_sum;
   logic                   func_carry;
@@ -301,7 +304,6 @@ module hum_tx_port_sched
   assign read_vtime = vtime[read_class];
   assign read_qid = QIDX_W'(read_func) * QIDX_W'(NC) + QIDX_W'(read_class);
   assign func_lead = tag[read_qid] - read_vtime;
-  assign func_start = (func_lead[TAG_W-1] && !func_lead[TAG_W-2]) ? read_vtime : tag[read_qid];
   assign func_residue = (!flr_clear && (residue_rdata < charge_divisor)) ? residue_rdata : '0;
   assign func_sum = {1'b0, func_residue} + {1'b0, charge_rem};
   assign func_carry = (func_sum >= {1'b0, charge_divisor});
@@ -309,6 +311,16 @@ module hum_tx_port_sched
                                        : WEIGHT_W'(func_sum);
   assign func_stale = (charge_divisor != weight_or_one(cfg.func_weight[read_func]));
   assign next_sum = {1'b0, func_residue_next} + {1'b0, charge_rem};
+
+  // Start tag bounds
+  // The start tag is taken within one charge of virtual time, at the weight in force.
+  // A queue that stays backlogged at one weight is always inside, so the bounds act
+  // only after a commit, or when the queue refilled between the search that took
+  // the candidates and the write that moved virtual time.
+  assign func_finish = func_lead + TAG_W'(charge_quo) + TAG_W'(func_carry);
+  assign func_over = func_lead - TAG_W'(charge_quo) - TAG_W'(2);
+  assign func_low = func_finish[TAG_W-1];
+  assign func_high = !func_low && !func_over[TAG_W-1];
 
   // WRITE STAGE
   // Every read goes on to a two-entry write queue, so the RAM outputs never
@@ -323,13 +335,17 @@ module hum_tx_port_sched
   logic [QIDX_W-1:0] w_qid;
 
   always_comb begin
-    read_dec         = dec_t'('0);
-    read_dec.stale   = func_stale;
-    read_dec.cls     = read_class;
-    read_dec.func    = read_func;
-    read_dec.qid     = read_qid;
-    read_dec.tag     = func_start + TAG_W'(charge_quo) + TAG_W'(func_carry);
-    read_dec.vtime   = func_lead[TAG_W-1] ? read_vtime : func_start;
+    read_dec       = dec_t'('0);
+    read_dec.stale = func_stale;
+    read_dec.cls   = read_class;
+    read_dec.func  = read_func;
+    read_dec.qid   = read_qid;
+    if (func_low) read_dec.tag = read_vtime;
+    else if (func_high) read_dec.tag = read_vtime + TAG_W'({charge_quo, 1'b1}) + TAG_W'(func_carry);
+    else read_dec.tag = tag[read_qid] + TAG_W'(charge_quo) + TAG_W'(func_carry);
+    if (func_high) read_dec.vtime = read_vtime + TAG_W'(charge_quo) + TAG_W'(1);
+    else if (func_lead[TAG_W-1]) read_dec.vtime = read_vtime;
+    else read_dec.vtime = tag[read_qid];
     read_dec.residue = func_residue_next;
     read_dec.carry   = (next_sum >= {1'b0, charge_divisor});
     // A function short of a quantum of tokens is granted one frame, so it sends

@@ -62,13 +62,16 @@ module hum_tx_port_sched_class
 
   // CLASS KEYS
   // The key is the finish tag of the class's next charge relative to virtual time,
-  // as for the functions.
+  // with the start tag held within one charge of virtual time, as for the functions.
   logic    [    NC-1:0][   TAG_W-1:0] class_lead;
   logic    [    NC-1:0]               class_behind;
   logic    [    NC-1:0]               class_far;  // more than a quarter of the range behind
   logic    [    NC-1:0][  WEIGHT_W:0] class_sum;  // residue and remainder of the next charge
   logic    [    NC-1:0]               class_extra;  // the next charge adds a unit
-  logic    [    NC-1:0][   TAG_W-1:0] class_next;  // next charge, plus a quarter of the range
+  logic    [    NC-1:0][   TAG_W-1:0] class_finish;  // finish tag less virtual time
+  logic    [    NC-1:0][   TAG_W-1:0] class_over;  // start tag past the quotient and a unit
+  logic    [    NC-1:0]               class_low;  // start tag over a charge behind
+  logic    [    NC-1:0]               class_high;  // start tag too far ahead
   logic    [    NC-1:0][   TAG_W-1:0] class_key_q;
 
   always_comb begin
@@ -79,16 +82,22 @@ module hum_tx_port_sched_class
       left            = (class_residue[c] < next.divisor) ? class_residue[c] : '0;
       class_sum[c]    = {1'b0, left} + {1'b0, next.rem};
       class_extra[c]  = (class_sum[c] >= {1'b0, next.divisor});
-      class_next[c]   = KEY_BASE + TAG_W'(next.quo) + TAG_W'(class_extra[c]);
       class_lead[c]   = class_tag[c] - class_vtime;
       class_behind[c] = class_lead[c][TAG_W-1];
       class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
+      class_finish[c] = class_lead[c] + TAG_W'(next.quo) + TAG_W'(class_extra[c]);
+      class_over[c]   = class_lead[c] - TAG_W'(next.quo) - TAG_W'(2);
+      class_low[c]    = class_finish[c][TAG_W-1];
+      class_high[c]   = !class_low[c] && !class_over[c][TAG_W-1];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned c = 0; c < NC; c++) begin
-      class_key_q[c] <= class_far[c] ? class_next[c] : class_lead[c] + class_next[c];
+      if (class_low[c]) class_key_q[c] <= KEY_BASE;
+      else if (class_high[c]) begin
+        class_key_q[c] <= KEY_BASE + TAG_W'({class_charge[bank][c].quo, 1'b1}) + TAG_W'(class_extra[c]);
+      end else class_key_q[c] <= KEY_BASE + class_finish[c];
     end
   end
 
@@ -115,7 +124,7 @@ module hum_tx_port_sched_class
   logic                            weighted_single;
   logic [    NC-1:0]               win;  // smallest key, ties to the first at the pointer
   logic [    NC-1:0]               class_stale;
-  logic [    NC-1:0][   TAG_W-1:0] class_start;
+  logic [    NC-1:0][   TAG_W-1:0] class_vtime_next;  // virtual time after the class's pick
   logic [    NC-1:0][   TAG_W-1:0] class_tag_next;
   logic [    NC-1:0][WEIGHT_W-1:0] class_residue_next;
   logic                            found;
@@ -155,10 +164,17 @@ module hum_tx_port_sched_class
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
       logic [WEIGHT_W-1:0] divisor;
+      logic [   QUO_W-1:0] quo;
       divisor = class_charge[bank][c].divisor;
+      quo = class_charge[bank][c].quo;
       class_stale[c] = (divisor != ((class_weight[c] == '0) ? WEIGHT_W'(1) : class_weight[c]));
-      class_start[c] = class_far[c] ? class_vtime : class_tag[c];
-      class_tag_next[c] = class_start[c] + TAG_W'(class_charge[bank][c].quo) + TAG_W'(class_extra[c]);
+      if (class_high[c]) class_vtime_next[c] = class_vtime + TAG_W'(quo) + TAG_W'(1);
+      else if (class_behind[c]) class_vtime_next[c] = class_vtime;
+      else class_vtime_next[c] = class_tag[c];
+      if (class_low[c]) class_tag_next[c] = class_vtime;
+      else if (class_high[c])
+        class_tag_next[c] = class_vtime + TAG_W'({quo, 1'b1}) + TAG_W'(class_extra[c]);
+      else class_tag_next[c] = class_tag[c] + TAG_W'(quo) + TAG_W'(class_extra[c]);
       class_residue_next[c] = class_extra[c] ? WEIGHT_W'(class_sum[c] - {1'b0, divisor})
                                              : WEIGHT_W'(class_sum[c]);
     end
@@ -223,7 +239,7 @@ module hum_tx_port_sched_class
         end
       end
       if (take) begin
-        class_vtime  <= class_behind[index] ? class_vtime : class_start[index];
+        class_vtime  <= class_vtime_next[index];
         class_rr_ptr <= (index == LAST_CLASS) ? '0 : index + 1'b1;
       end
     end

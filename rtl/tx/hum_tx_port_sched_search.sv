@@ -84,9 +84,11 @@ module hum_tx_port_sched_search
 
   // FUNCTION KEYS OF ONE CLASS
   // The key is the finish tag of the queue's next decision, its start tag plus the
-  // charge, taken relative to virtual time and moved up a quarter of the range, so
-  // that a start tag up to a quarter behind still orders below virtual time. A tag
-  // further behind starts at virtual time.
+  // charge, taken relative to virtual time and moved up a quarter of the range. The
+  // start tag is held within one charge of virtual time, as the decision takes it:
+  // a finish tag behind virtual time counts as virtual time, and a start tag more
+  // than the quotient and one unit ahead counts as that far ahead. Both only happen
+  // after a weight commit or to a queue that refilled while its class was decided.
   logic [NF-1:0][TAG_W-1:0] func_key_q;
   logic [NF-1:0] func_cand_q;
   logic func_lone_q;  // one candidate at most
@@ -97,10 +99,17 @@ module hum_tx_port_sched_search
     if (keys_go) begin
       for (int unsigned f = 0; f < NF; f++) begin
         logic [TAG_W-1:0] lead;
-        logic [TAG_W-1:0] charge;
+        logic [TAG_W-1:0] finish;
+        logic [TAG_W-1:0] over;  // start tag past the quotient and one unit
+        logic             extra;
         lead   = tag[f*NC+32'(keys_class)] - keys_vtime;
-        charge = KEY_BASE + TAG_W'(func_quo[f]) + TAG_W'(carry[f*NC+32'(keys_class)]);
-        func_key_q[f] <= (lead[TAG_W-1] && !lead[TAG_W-2]) ? charge : lead + charge;
+        extra  = carry[f*NC+32'(keys_class)];
+        finish = lead + TAG_W'(func_quo[f]) + TAG_W'(extra);
+        over   = lead - TAG_W'(func_quo[f]) - TAG_W'(2);
+        if (finish[TAG_W-1]) func_key_q[f] <= KEY_BASE;
+        else if (!over[TAG_W-1])
+          func_key_q[f] <= KEY_BASE + TAG_W'({func_quo[f], 1'b1}) + TAG_W'(extra);
+        else func_key_q[f] <= KEY_BASE + finish;
       end
     end
   end

@@ -102,6 +102,8 @@ class Env:
         self.idle_cycles = []  # cycles the port idled with frames queued
         self.model_flags = None
         self.slots_full = False  # the queue manager takes no grant, as with every slot held
+        self.port_ready = None  # share of cycles in which the port takes a beat, else line rate
+        self.beats_left = 0
 
     # CONFIGURATION
     def drive_cfg(self):
@@ -246,6 +248,9 @@ class Env:
         dut.q_nonempty.value = self.ne_bits
 
     def drain_port(self):
+        if self.port_ready is not None:
+            self.drain_beats()
+            return
         # A frame is on the wire from its start until link_free and leaves the FIFO
         # then. The next frame starts when the link frees or when it was queued,
         # whichever is later, so back-to-back frames keep the exact line rate.
@@ -262,6 +267,21 @@ class Env:
             self.head_started = True
         if not self.egress and self.ne_bits and self.link_free <= self.cycle:
             self.idle_cycles.append(self.cycle)
+
+    def drain_beats(self):
+        # The port takes one 128-byte beat in each cycle its ready is high.
+        if not self.egress or self.rng.random() >= self.port_ready:
+            return
+        qid, length, _ = self.egress[0]
+        if not self.head_started:
+            self.starts.append((self.cycle, qid, length))
+            self.head_started = True
+            self.beats_left = cells(length)
+        self.beats_left -= 1
+        if self.beats_left == 0:
+            self.egress.popleft()
+            self.egress_cells -= cells(length)
+            self.head_started = False
 
     def accept_grant(self):
         dut = self.dut
@@ -574,6 +594,176 @@ async def join_with_debt_functions(dut):
     weights[2] = 8
     env = Env(dut, weights=weights, seed=41)
     await join_with_debt(env, env.qid(1, 0), env.qid(2, 0), (8, 1))
+
+
+def sized_frames(rng, low, high):
+    while True:
+        yield rng.randrange(low, high + 1)
+
+
+COMMIT_WEIGHTS = [255, 1, 255, 1]
+COMMIT_GAP = 8000
+
+
+async def commit_backlogged(env, keys, weight, class_level=False):
+    """Two backlogged queues of weights 1 and 49, each kept with 20 frames of 1,000 to
+    2,000 bytes, on a port that is ready in 35% of cycles. The first one's weight is
+    committed to 255, 1, 255 and 1, with COMMIT_GAP cycles after each, and the pair must
+    stay within L_i/w_i + L_j/w_j, in exact fractions, on every interval after each
+    commit. Queues are keyed by function, or by class at the class level."""
+    env.port_ready = 0.35
+    env.top_level = 20
+    qids = list(keys.values())
+    for n, qid in enumerate(qids):
+        env.feed(qid // NC, qid % NC, sized_frames(random.Random(900 + n), 1000, 2000))
+    await env.start()
+    await settle(env, 3000)
+    env.watch = set(qids)
+    first = next(iter(keys))
+    ratios = []
+    for new in COMMIT_WEIGHTS:
+        weight[first] = new
+        if class_level:
+            weights = list(env.class_weights)
+            for key, w in weight.items():
+                weights[key] = w
+            await env.commit(class_weights=weights)
+        else:
+            weights = list(env.weights)
+            for key, w in weight.items():
+                weights[key] = w
+            await env.commit(weights=weights)
+        switched = env.cycle
+        await settle(env, COMMIT_GAP)
+        sequence = [(qid, length) for cycle, qid, length in env.service
+                    if switched <= cycle < switched + COMMIT_GAP and qid in qids]
+        by_qid = {keys[key]: w for key, w in weight.items()}
+        spread = pair_spread(sequence, by_qid, qids[0], qids[1])
+        bound = pair_bound(by_qid[qids[0]], by_qid[qids[1]])
+        ratios.append(float(spread / bound))
+        assert len(sequence) > 50, f"only {len(sequence)} frames after the commit to {new}"
+    env.dut._log.info("spread over the bound after the commits to %s: %s", COMMIT_WEIGHTS,
+                      ", ".join(f"{r:.3f}" for r in ratios))
+    assert not (env.ran_empty & set(qids)), f"queues ran empty {env.ran_empty}"
+    assert max(ratios) <= 1, (f"spread over the bound after the commits to {COMMIT_WEIGHTS}: "
+                              + ", ".join(f"{r:.3f}" for r in ratios))
+    env.check_errors()
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def commit_backlogged_functions(dut):
+    """Function level: functions 1 and 2 of one class, weights 1 and 49."""
+    weights = [1] * NF
+    weights[1], weights[2] = 1, 49
+    env = Env(dut, weights=weights, seed=51)
+    await commit_backlogged(env, {1: env.qid(1, 0), 2: env.qid(2, 0)}, {1: 1, 2: 49})
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def commit_backlogged_classes(dut):
+    """Class level: classes 0 and 1 with one queue each, weights 1 and 49."""
+    class_weights = [1, 49] + [1] * (NC - 2)
+    env = Env(dut, class_weights=class_weights, seed=53)
+    await commit_backlogged(env, {0: env.qid(3, 0), 1: env.qid(4, 1)}, {0: 1, 1: 49},
+                            class_level=True)
+
+
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def refill_during_decision(dut):
+    """Queue A (weight 1) and queue B (weight 221) of one class, the port ready in 90% of
+    cycles. B runs empty, A is picked alone, and B refills after the pick and before the
+    decision is written, so the write moves V by A's charge past B's tag. The class is
+    paused as the write is made, A's function is reset, A's weight is committed to 180, both
+    queues refill and the class is released. B then starts within one charge of V, so it
+    takes no more decisions ahead of A's first than the model, and the pair stays within
+    the bound from the release on."""
+    func_a, func_b, weight_b, weight_a = 1, 2, 221, 180
+    weights = [1] * NF
+    weights[func_b] = weight_b
+    env = Env(dut, weights=weights, seed=57)
+    env.port_ready = 0.9
+    qa, qb = env.qid(func_a, 0), env.qid(func_b, 0)
+    sched = dut.u_sched
+    env.feed(func_a, 0, repeat(1500))
+    await env.start()
+    await settle(env, 200)
+
+    # B refills between A's lone pick and its write.
+    reached = False
+    for _ in range(40):
+        for _ in range(3):
+            env.push(qb, 1500)
+        for _ in range(400):
+            await FallingEdge(dut.clk)
+            if (int(sched.pick_take.value) and int(sched.pick_qid.value) == qa
+                    and not env.queues[qb]):
+                break
+        else:
+            continue
+        for _ in range(24):
+            env.push(qb, 1500)
+        dut.q_nonempty.value = env.ne_bits
+        for _ in range(100):
+            await FallingEdge(dut.clk)
+            if int(sched.dec_write.value) and int(sched.w_qid.value) == qa:
+                break
+        env.pause[0] = 1
+        env.drive_cfg()
+        await settle(env, 20)
+        vtime = int(sched.vtime.value) & ((1 << TAG_W) - 1)
+        behind = (vtime - read_tags(dut)[qb]) % (1 << TAG_W)
+        if behind < (1 << (TAG_W - 1)) and behind > charge_units(weight_b)[0] + 1:
+            reached = True
+            break
+        env.pause[0] = 0
+        env.drive_cfg()
+        while env.queues[qb]:
+            await settle(env, 1)
+    assert reached, "B never refilled between A's pick and its write with A's tag ahead of V"
+
+    # FLR of A, commit of A's weight, refill, release.
+    env.generators.pop(qa)
+    env.queues[qa].clear()
+    env.ne_bits &= ~(1 << qa)
+    env.flr[func_a] = 1
+    env.drive_cfg()
+    await settle(env, 40)
+    env.flr[func_a] = 0
+    env.drive_cfg()
+    await settle(env, 10)
+    new = list(env.weights)
+    new[func_a] = weight_a
+    await env.commit(weights=new)
+    env.feed(func_a, 0, repeat(1500))
+    env.feed(func_b, 0, repeat(1500))
+    await settle(env, 10)
+    decided = len(env.decisions)
+    release = env.cycle
+    env.pause[0] = 0
+    env.drive_cfg()
+    env.watch = {qa, qb}
+    await settle(env, 6000)
+
+    # A starts at V after its FLR and B one whole weight-1 charge behind V.
+    model = FinishTagWfq(new)
+    model.tag[func_b] = Fraction(-QUANTUM)  # one weight-1 charge behind V
+    model.pointer = func_b
+    after = [q for _, q in env.decisions[decided:] if q in (qa, qb)]
+    assert qa in after, f"A was not decided after the release: {after[:20]}"
+    run_b = after.index(qa)
+    expected = 0
+    while model.decide([func_a, func_b]) == func_b:
+        expected += 1
+    sequence = [(q, length) for c, q, length in env.service if c > release and q in (qa, qb)]
+    spread = pair_spread(sequence, {qa: weight_a, qb: weight_b}, qa, qb)
+    bound = pair_bound(weight_a, weight_b)
+    dut._log.info("B took %d decisions ahead of A's first, model %d; spread %.1f, bound %.1f "
+                  "(%.3f of it)", run_b, expected, float(spread), float(bound),
+                  float(spread / bound))
+    assert run_b <= expected, f"B took {run_b} decisions ahead of A's first, model {expected}"
+    assert spread <= bound, f"spread {float(spread)} over the bound {float(bound)}"
+    assert not (env.ran_empty & {qa, qb}), f"queues ran empty {env.ran_empty}"
+    env.check_errors()
 
 
 @cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")

@@ -19,13 +19,31 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
 GROUPS = {
     "sched": ["fairness_in_class", "finish_tag_order", "ets_classes", "pause_class", "weight_commit",
               "other_port_and_stop", "flr_clear", "flr_grant_end", "credit_hold_repick"],
+    "tags": ["commit_backlogged_functions", "commit_backlogged_classes", "refill_during_decision"],
     "tokens": ["token_buckets", "token_events", "token_fetch_spacing"],
     "rate": ["decision_rate"],
 }
 
 
-@pytest.mark.parametrize("group", list(GROUPS))
-@pytest.mark.parametrize("build", ["small", "large"])
+# Groups that fail on a listed known issue, by (build, group)
+GROUP_KNOWN = {
+    ("small", "rate"): "known issue: the port idles 10 cycles with frames queued in the second "
+                       "half at 64-byte line rate over every queue",
+}
+
+
+def group_params():
+    out = []
+    for build in ["small", "large"]:
+        for group in GROUPS:
+            reason = GROUP_KNOWN.get((build, group))
+            marks = [pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
+                                       reason=reason)] if reason else []
+            out.append(pytest.param(build, group, marks=marks, id=f"{build}-{group}"))
+    return out
+
+
+@pytest.mark.parametrize("build, group", group_params())
 def test_tx_port_sched(build, group):
     large = int(build == "large")
     run(

@@ -31,10 +31,12 @@ class FinishTagWfq:
     """WFQ among the functions of one class on a port, selecting on finish tags.
 
     Tags and virtual time are exact fractions of a byte. A function that becomes
-    eligible starts at max(T, V). The candidate whose next decision finishes first,
-    T + 2048 / w, wins, and ties go to the first function at or after the pointer,
-    which then moves past the winner. The winner's tag grows by the charge from
-    its start, and V takes the larger of V and that start.
+    eligible starts at max(T, V). A start tag is taken within one charge of V, at
+    the weight in force, which matters only after a weight change or for a tag that
+    V left behind. The candidate whose next decision finishes first, start + 2048 / w,
+    wins, and ties go to the first function at or after the pointer, which then moves
+    past the winner. The winner's tag grows by the charge from its start, and V takes
+    the larger of V and that start.
     """
 
     def __init__(self, weights):
@@ -49,13 +51,17 @@ class FinishTagWfq:
     def join(self, func):
         self.tag[func] = max(self.tag[func], self.vtime)
 
+    def start(self, func):
+        charge = self.charge(func)
+        return min(max(self.tag[func], self.vtime - charge), self.vtime + charge)
+
     def finish(self, func):
-        return self.tag[func] + self.charge(func)
+        return self.start(func) + self.charge(func)
 
     def decide(self, candidates):
         count = len(self.weights)
         best = min(candidates, key=lambda f: (self.finish(f), (f - self.pointer) % count))
-        start = self.tag[best]
+        start = self.start(best)
         self.vtime = max(self.vtime, start)
         self.tag[best] = start + self.charge(best)
         self.pointer = (best + 1) % count
