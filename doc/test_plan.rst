@@ -1738,7 +1738,7 @@ there.
    * - tx_port_sched ``join_with_debt_functions``, ``join_with_debt_classes``
      - a join beside a queue with byte-credit debt, against the bound and the
        model's grant count
-     - fails
+     - fails (the class level passes, 11,647.9 bytes against 12,672)
    * - tx_port_sched ``commit_backlogged_functions``,
        ``commit_backlogged_classes``
      - weights 1 and 49, both backlogged on a port ready in 35% of cycles, the

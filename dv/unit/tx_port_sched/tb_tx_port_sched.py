@@ -596,6 +596,13 @@ async def join_with_debt_functions(dut):
     await join_with_debt(env, env.qid(1, 0), env.qid(2, 0), (8, 1))
 
 
+@cocotb.test(timeout_time=SIM_LIMIT_MS, timeout_unit="ms")
+async def join_with_debt_classes(dut):
+    """Class level: classes of weights 8 and 1 with one queue each."""
+    env = Env(dut, class_weights=[8, 1] + [1] * (NC - 2), seed=43)
+    await join_with_debt(env, env.qid(1, 1), env.qid(2, 0), (8, 1), class_level=True)
+
+
 def sized_frames(rng, low, high):
     while True:
         yield rng.randrange(low, high + 1)

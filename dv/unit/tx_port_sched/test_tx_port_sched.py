@@ -18,7 +18,8 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram
 
 GROUPS = {
     "sched": ["fairness_in_class", "finish_tag_order", "ets_classes", "pause_class", "weight_commit",
-              "other_port_and_stop", "flr_clear", "flr_grant_end", "credit_hold_repick"],
+              "other_port_and_stop", "flr_clear", "flr_grant_end", "credit_hold_repick",
+              "join_with_debt_classes"],
     "tags": ["commit_backlogged_functions", "commit_backlogged_classes", "refill_during_decision"],
     "tokens": ["token_buckets", "token_events", "token_fetch_spacing"],
     "rate": ["decision_rate"],
@@ -59,11 +60,13 @@ def test_tx_port_sched(build, group):
     )
 
 
-# A join beside a queue in byte-credit debt exceeds the pair bound while V takes the
-# winner's start tag. Taking the finish tag instead broke the bound of tx_pfc and the
-# large decision rate, so that change is not in the design.
+# A join beside a queue in byte-credit debt exceeds the pair bound at the function level
+# while V takes the winner's start tag. Taking the finish tag instead broke the bound of
+# tx_pfc and the large decision rate, so that change is not in the design. The class
+# level meets the bound in the same case.
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="known issue: a join beside a queue in debt exceeds the bound")
+                   reason="known issue: a join beside a queue in debt exceeds the bound at the "
+                          "function level, 13,183.9 bytes against 12,672")
 def test_tx_port_sched_known():
     run(
         name="sched/tx_port_sched_small/known",
