@@ -300,11 +300,11 @@ Small build
      - 555
      - ``ev_rate[0]`` to ``fetch_fits[30]``
    * - ``hum_tx_port_sched``
-     - 80,785
+     - 95,587
      - 0
-     - 676
-     - 505
-     - ``u_class.class_vtime[15]`` to ``u_class.class_tag[59]``
+     - 692
+     - 582
+     - ``class_state[11]`` to ``u_search.func_key_q[53]``
    * - ``hum_cell_buffer.tx``
      - 261,019
      - 32
