@@ -1799,7 +1799,22 @@ there.
    * - tx_port_sched ``join_with_debt_functions``, ``join_with_debt_classes``
      - a join beside a queue with byte-credit debt, against the bound and the
        model's grant count
-     - fails
+     - fails (the class level passes, 11,647.9 bytes against 12,672)
+   * - tx_port_sched ``commit_backlogged_functions``,
+       ``commit_backlogged_classes``
+     - weights 1 and 49, both backlogged on a port ready in 35% of cycles, the
+       first committed to 255, 1, 255 and 1, against the bound on the 8,000
+       cycles after each commit
+     - fails (4.78 and 4.76 times the bound)
+   * - tx_port_sched ``refill_during_decision``
+     - a queue that refills between a decision's search and its write, then
+       pause, FLR of the other queue's function, a commit and the release,
+       against the model's decisions ahead and the bound
+     - fails (222 decisions ahead, the model gives 2)
+   * - tx_port_sched ``credit_hold_repick``
+     - a decision with no grant, dones back to back holding its credit write,
+       and the same queue picked again, against the byte credit rule
+     - fails (``a_credit_no_meet``)
    * - tx_port_sched ``flr_grant_end``, top-level ``txflr_grant_stall``
      - grants of a function entering FLR end with no frame while the port is
        held mid-frame
