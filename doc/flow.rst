@@ -326,29 +326,34 @@ the 2,777 ps period, and not against ``clk``.
 
 The rule is that a port delay starts from the neighbour's own clock edge,
 which reaches its flops after the clock insertion delay of its tree, as ours
-does. ``clk_io`` therefore has a source latency equal to that insertion delay.
-One value serves every unit, 450 ps, which is the slow-corner insertion delay
-of the queue manager's tree (458 ps, the longest we have seen) rounded down.
-The TX port scheduler's own tree is shorter (about 294 ps at the slow corner
-and 179 ps at the fast corner), so for that unit the neighbour's edge is
-modelled later than its own, and hold repair pads its outputs instead of its
-inputs. The value must follow the trees of the laid-out units when they
-change.
+does. ``clk_io`` therefore has a source latency standing for that insertion
+delay, with a late and an early value.
 
+* The late value, 450 ps, is the slow-corner insertion delay of the queue
+  manager's tree (458 ps, the longest we have seen) rounded down. Setup takes
+  it for a neighbour's launch and hold for a neighbour's capture.
+* The early value stands for a neighbour on the same balanced tree at the fast
+  corner, where its edge comes soonest. Hold takes it for a neighbour's launch
+  and setup for a neighbour's capture. It must not exceed the unit's own
+  insertion delay at the fast corner, so it is set per unit in
+  ``syn/pnr/config.mk`` (``HUM_IO_EARLY``, 150 ps unless a unit's tree gives
+  a lower figure). ``syn/pnr/corner_slack.tcl`` writes the least insertion
+  delay of the built tree at each corner, and the check fails a unit whose
+  early value is above it.
 * Against the ideal edge, an input that changes 20 ps after the edge looks like
   a hold violation as large as the whole insertion delay. This is what the
   queue manager showed after its clock tree (-281.8 ps at ``u_tables.e1_pd``).
-* The latency is set with ``set_clock_latency -source``. ORFS propagates every
-  clock once the tree is built, and a virtual clock then keeps only its source
-  latency.
-* Before the tree is built, ``clk`` has the same 450 ps as an ideal network
+* The latency is set with ``set_clock_latency -source -late`` and ``-early``.
+  ORFS propagates every clock once the tree is built, and a virtual clock then
+  keeps only its source latency.
+* Before the tree is built, ``clk`` has the late value as an ideal network
   latency, so placement and its repair see the ports as the built tree will.
   The propagated tree replaces that figure.
 * One SDC serves both corners, while the source latency cannot follow the
-  corner. The fast-corner tree is shorter than 450 ps, so at the fast corner
-  the neighbour's edge is modelled late by the difference. That makes output
-  hold pessimistic and input hold optimistic by the same amount at that corner
-  only.
+  corner. Output hold at the fast corner is therefore checked against a
+  neighbour's capture at 450 ps, which is pessimistic by the difference
+  between the trees, and output setup at the slow corner against a
+  neighbour's capture at the early value, which is pessimistic too. Neither check is optimistic.
 
 The period is set as ``clk_period``, because ORFS takes the delay target for
 its abc mapping from the first line of the SDC that sets that name.

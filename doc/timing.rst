@@ -711,14 +711,18 @@ What is run
   is 20 ps and the minimum output delay is -20 ps, which stand for a flop's
   clock to output delay and hold time at the fast corner. Inputs are driven
   by a ``BUFx2`` and every output carries 1 fF. The port delays start from a
-  virtual clock with 450 ps of source latency, which stands for the clock
-  insertion delay of the neighbouring unit, as the build flow note describes
-  under *Layout constraints*. The runs below, except the TX port scheduler's
-  last one, took the port delays from the ideal edge of ``clk``, and their abc
-  mapping had no delay target because the SDC did not name its period
-  ``clk_period``.
+  virtual clock whose source latency stands for the clock insertion delay of
+  the neighbouring unit, 450 ps late and a per-unit early value at most the
+  unit's own fast-corner tree, as the build flow note describes under *Layout
+  constraints*. The first runs below took the port delays from the ideal edge
+  of ``clk``, and their abc mapping had no delay target because the SDC did
+  not name its period ``clk_period``. The TX port scheduler's second run and
+  the queue manager's later runs had the 450 ps latency alone, and the TX port
+  scheduler's third run the late and early values.
 * After the final report, ``syn/pnr/corner_slack.tcl`` writes the worst setup
-  and hold slack of each corner and the worst paths at each corner.
+  and hold slack of each corner, the least insertion delay of the clock tree
+  at each corner with the early latency that the SDC took, and the worst paths
+  at each corner.
 * The routed netlist is simulated in Icarus with the ASAP7 RVT cell models
   and behavioural views of the macros (``syn/pnr/asap7_macros_sim.v``) whose
   contents and idle outputs are unknown. Every flop starts at X, every input
@@ -791,6 +795,11 @@ the ORFS metrics of the last stage that finished.
      - clock tree done, stopped in global route
      - 346.6
      - 0.5
+   * - ``port_sched``, third run
+     - 39,021, no macros
+     - finished, 0 router DRC violations
+     - 508.4
+     - -40.3
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -821,7 +830,22 @@ the ORFS metrics of the last stage that finished.
   tree reaches the flops after about 294 ps at the slow corner and 179 ps at
   the fast corner. The run was stopped in global route to end the session,
   so it has no routed result.
-* The gate-level reset check has been run only on the host scheduler's
-  synthesized netlist, where it passed. With reset held high from the start
+* TX port scheduler, third run, the first unit to finish. It ran at commit
+  ``c828acc`` of the tree (before the start-tag bounds) by ``make
+  pnr-port_sched PNR_CORES=3`` on an 8-core machine shared with simulations,
+  in 59 minutes, with the early I/O latency at 150 ps. Hold repair after the
+  clock tree found 141 failing endpoints and added 1,062 buffers (+0.19 ps),
+  global route ended at +0.95 ps, and detailed routing finished with no
+  violation. The final report gives setup +508.4 ps at the slow corner and
+  +1,069.8 ps at the fast one, and hold +51.2 ps at the slow corner and
+  -40.3 ps at the fast one (total -1,331.6 ps), on outputs (``grant[29]``
+  arrives at 429.7 ps against a neighbour's capture at 450 ps plus the 20 ps
+  hold), so routing took the hold margin that repair had left. The least
+  insertion delay of the tree was 217.3 ps at the slow corner and 129.2 ps at
+  the fast one, below the 150 ps early value, so the check also fails the run
+  on its input hold. The routed netlist passed the gate-level reset check.
+* The gate-level reset check has been run on the host scheduler's
+  synthesized netlist and on the TX port scheduler's routed netlist of its
+  third run, and both passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and
   ``withdraw``, so it does see flops left at X.
