@@ -91,6 +91,7 @@ class Env:
         self.eager_done = True  # a grant ends with its last frame, as the grant engine does
         self.arrival_rate = 0.0  # 64-byte frames per cycle spread over every queue
         self.arrival_acc = 0.0
+        self.arrival_pick = None  # (func, class) of each arrival, uniform when None
         self.arrivals = 0
         self.delivered = []  # cycles of frames taken
         self.held_frames = []  # (cycle, frames queued) samples
@@ -289,8 +290,11 @@ class Env:
             self.arrival_acc += self.arrival_rate
             while self.arrival_acc >= 1.0:
                 self.arrival_acc -= 1.0
-                f = self.rng.randrange(NF)
-                self.queues[(f, self.rng.randrange(NC))].append(64)
+                if self.arrival_pick:
+                    f, c = self.arrival_pick(self.rng)
+                else:
+                    f, c = self.rng.randrange(NF), self.rng.randrange(NC)
+                self.queues[(f, c)].append(64)
                 self.arrivals += 1
             if self.cycle % 16 == 0:
                 self.held_frames.append((self.cycle, sum(len(q) for q in self.queues.values())))
@@ -750,21 +754,18 @@ PORTS = 2 if LARGE else 1
 LINE_RATE = Fraction(PORTS * 100_000, (64 + 20) * 8 * 360)  # 64-byte frames of every port
 
 
-@cocotb.test()
-async def host_line_rate(dut):
-    """64-byte frames of every port at line rate, spread over every queue of one host, with a
-    grant engine that takes one frame per cycle and ends a grant with its last frame. Over the
-    second half of the frames, the frames held for the host must come back to the level they
-    had at its start, during the last quarter of the run, and by then every frame that arrived
-    in between must have been taken. The rate over that stretch is logged."""
-    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 8000))
-    env = Env(dut, weights=[1 + f % 7 for f in range(NF)], seed=19)
-    env.eager_done = os.environ.get("HS_RATE_LAZY", "0") != "1"
+async def line_rate_run(dut, env, total, label, dominant=None):
+    """Feed TOTAL 64-byte frames at the line rate of every port and check, over the second
+    half, that the frames held for the host come back to the level they had at its start
+    during the last quarter of the run, and that by then every frame that arrived in between
+    has been taken. The rate over that stretch and the cycles without a frame are logged."""
     for f in range(NF):
         env.give_desc(f, 60000)
     await env.start()
     stats = {"search": 0, "turns_full": 0, "turns_empty": 0, "engine_idle": 0, "no_grant": 0,
              "hold": 0, "head_blocks": 0}
+    idle = {"grant_held": 0, "head_busy": 0, "picking": 0, "search": 0, "hold": 0, "other": 0}
+    won = {"all": 0, "dominant": 0}
 
     def probe(e):
         wfq = dut.u_sched.u_wfq
@@ -777,6 +778,26 @@ async def host_line_rate(dut):
         stats["hold"] += int(wfq.hold_q.value)
         stats["head_blocks"] += (int(turn.turn_valid.value) and int(turn.head_busy.value)
                                  and int(turn.turn_state.value) == 0)
+        if int(wfq.turn_push.value):
+            won["all"] += 1
+            won["dominant"] += int(wfq.dec_index.value) == dominant
+        # Why no frame was taken in this cycle, while frames wait
+        if e.delivered and e.delivered[-1] == e.cycle:
+            return
+        if not any(e.queues.values()):
+            idle["other"] += 1
+        elif e.held:
+            idle["grant_held"] += 1
+        elif int(wfq.hold_q.value):
+            idle["hold"] += 1
+        elif int(turn.turn_state.value) != 0:
+            idle["picking"] += 1
+        elif int(turn.turn_valid.value):
+            idle["head_busy"] += 1
+        elif int(wfq.search_busy.value):
+            idle["search"] += 1
+        else:
+            idle["other"] += 1
     env.probe = probe
     env.arrival_rate = float(LINE_RATE)
     arrived = []  # cycle of each arrival
@@ -787,17 +808,30 @@ async def host_line_rate(dut):
         arrived += [env.cycle] * (env.arrivals - before)
     env.arrival_rate = 0.0
     cycles = env.cycle - start_cycle
+    taken_all = sum(1 for c in env.delivered if start_cycle < c <= env.cycle)
+    dut._log.info("%s: %.4f frames per cycle taken while frames arrived, cycles without a "
+                  "frame %s", label, taken_all / cycles,
+                  {k: round(v / cycles, 3) for k, v in idle.items()})
+    if dominant is not None:
+        frames = sum(1 for f, _ in env.service if f == dominant)
+        dut._log.info("%s: function %d won %d of %d decisions and took %d frames", label,
+                      dominant, won["dominant"], won["all"], frames)
+    sent = {seq for _, _, seq, _, n in env.done_log if n}
+    dut._log.info("%s: %d turns granted, %d of them sent a frame", label, env.turn_seq, len(sent))
     await settle(env, 4000)
-    assert len(env.delivered) == env.arrivals, "frames left in the queues"
+    dut._log.info("share of cycles %s, %d withdraws, %d decisions, %d searches, %d grants",
+                  {k: round(v / cycles, 3) for k, v in stats.items()}, env.withdraws,
+                  len(env.decisions), len(env.launches), len(env.grants))
 
     half = total // 2
     marks = [(c, n) for c, n in env.held_frames if arrived[half] <= c <= arrived[total - 1]]
     first_cycle, level = marks[0]
     back = [c for c, n in marks[3 * len(marks) // 4:] if n <= level]
     peak = max(n for _, n in marks)
-    dut._log.info("%d frames in %d cycles, %d held at the middle frame, at most %d after",
-                  total, cycles, level, peak)
+    dut._log.info("%s: %d frames in %d cycles, %d held at the middle frame, at most %d after",
+                  label, total, cycles, level, peak)
     assert back, f"held frames never came back to {level} in the last quarter, peak {peak}"
+    assert len(env.delivered) == env.arrivals, "frames left in the queues"
     last_cycle = back[-1]
     taken = sum(1 for c in env.delivered if first_cycle < c <= last_cycle)
     came = sum(1 for c in arrived if first_cycle < c <= last_cycle)
@@ -805,10 +839,32 @@ async def host_line_rate(dut):
     dut._log.info("second half: %d frames taken and %d arrived in %d cycles, %.4f frames per "
                   "cycle (line %.4f)", taken, came, last_cycle - first_cycle, float(rate),
                   float(LINE_RATE))
-    dut._log.info("share of cycles %s, %d withdraws, %d decisions, %d searches, %d grants",
-                  {k: round(v / cycles, 3) for k, v in stats.items()}, env.withdraws,
-                  len(env.decisions), len(env.launches), len(env.grants))
     assert taken >= came, f"{taken} frames taken of {came} that arrived"
+
+
+@cocotb.test()
+async def host_line_rate(dut):
+    """64-byte frames of every port at line rate, spread over every queue of one host, with a
+    grant engine that takes one frame per cycle and ends a grant with its last frame."""
+    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 8000))
+    env = Env(dut, weights=[1 + f % 7 for f in range(NF)], seed=19)
+    env.eager_done = os.environ.get("HS_RATE_LAZY", "0") != "1"
+    await line_rate_run(dut, env, total, "spread")
+
+
+@cocotb.test()
+async def host_line_rate_dominant(dut):
+    """As host_line_rate, at equal weights, with three quarters of the frames to one function
+    and the rest to functions of the host at random, each to a random class."""
+    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 8000))
+    env = Env(dut, weights=[1] * NF, seed=23)
+    dominant = 5
+
+    def pick(rng):
+        func = dominant if rng.random() < 0.75 else rng.randrange(NF)
+        return func, rng.randrange(NC)
+    env.arrival_pick = pick
+    await line_rate_run(dut, env, total, "dominant", dominant)
 
 
 # FAIRNESS WITH TURNS DECIDED AHEAD
