@@ -21,7 +21,8 @@ module hum_wfq_selector
 
     output logic             out_valid,
     output logic             out_found,
-    output logic [IDX_W-1:0] out_index
+    output logic [IDX_W-1:0] out_index,
+    output logic [    N-1:0] out_tied    // every candidate at the minimum
 );
 
   localparam int unsigned SLICES = SEL.slices_per_stage;
@@ -149,7 +150,10 @@ module hum_wfq_selector
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[STAGES]) out_index <= first_index;
+    if (stage_valid[STAGES]) begin
+      out_index <= first_index;
+      out_tied  <= stage_mask[STAGES];
+    end
   end
 
 `ifndef SYNTHESIS

@@ -312,9 +312,20 @@ module hum_rx_sched_wfq
   logic              drop;
   logic              turn_push;
   logic [LIDX_W-1:0] dec_index;
+  logic [    NF-1:0] sel_tied;
+  logic [    NF-1:0] tied_q;  // tied with the search's winner and not decided yet
+  logic [    NF-1:0] tied_onehot;
+  logic [ TAG_W-1:0] tied_finish;
+  logic              tied_found;
+  logic [LIDX_W-1:0] tied_index;
+  logic              tied_ok;
+  logic              tied_late;
+  logic              tied_take;
+  logic              tied_clear;
 
   assign block = hold_q || (cool != '0);
-  assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH));
+  assign search_free = !search_busy && !search_cool && !block && (turn_count < TCNT_W'(TURN_DEPTH))
+      && (tied_q == '0);
   assign launch = search_free && (|cand_q);
 
   hum_wfq_selector #(
@@ -328,7 +339,8 @@ module hum_rx_sched_wfq
       .in_ptr   (rr_ptr),
       .out_valid(sel_valid),
       .out_found(sel_found),
-      .out_index(sel_index)
+      .out_index(sel_index),
+      .out_tied (sel_tied)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -343,7 +355,7 @@ module hum_rx_sched_wfq
       else if (sel_valid) search_busy <= 1'b0;
       if (sel_valid) search_void <= 1'b0;
       else if (name && search_busy) search_void <= 1'b1;
-      search_cool <= sel_valid;
+      search_cool <= sel_valid || tied_take;
       if (launch) begin
         cand_launch <= cand_q;
         joined      <= '0;
@@ -375,6 +387,7 @@ module hum_rx_sched_wfq
   // A winner below the service virtual time is a joiner and starts there, which
   // is also the start its withdraw names from.
   logic [      NF-1:0] sel_onehot;
+  logic [      NF-1:0] dec_onehot;
   logic                sel_take;
   logic [   TAG_W-1:0] win_start;
   logic [   TAG_W-1:0] win_finish;
@@ -383,14 +396,16 @@ module hum_rx_sched_wfq
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      sel_onehot[l] = (sel_index == LIDX_W'(l));
+      sel_onehot[l]  = (sel_index == LIDX_W'(l));
+      tied_onehot[l] = (tied_index == LIDX_W'(l));
     end
   end
 
-  assign sel_take  = !block && sel_valid && sel_found && !search_void && !drop;
-  assign take      = sel_onehot & eligible & {NF{sel_take}};
-  assign turn_push = |take;
-  assign dec_index = sel_index;
+  assign sel_take   = !block && sel_valid && sel_found && !search_void && !drop;
+  assign dec_onehot = sel_valid ? sel_onehot : tied_onehot;
+  assign take       = dec_onehot & eligible & {NF{sel_take || tied_take}};
+  assign turn_push  = |take;
+  assign dec_index  = sel_valid ? sel_index : tied_index;
 
   always_comb begin
     win_start   = '0;
@@ -398,7 +413,7 @@ module hum_rx_sched_wfq
     win_divisor = '0;
     win_finish  = '0;
     for (int unsigned l = 0; l < NF; l++) begin
-      if (sel_onehot[l]) begin
+      if (dec_onehot[l]) begin
         win_start   = win_start | start_of[l];
         win_residue = win_residue | residue[l];
         win_divisor = win_divisor | divisor[l];
@@ -421,7 +436,7 @@ module hum_rx_sched_wfq
         rr_ptr <= join_index_q;
       end else if (turn_push) begin
         vfin   <= win_finish;
-        rr_ptr <= (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
+        rr_ptr <= (dec_index == LAST_LOCAL) ? '0 : dec_index + 1'b1;
       end
     end
   end
@@ -660,6 +675,48 @@ module hum_rx_sched_wfq
     end
   end
 
+  // TIED FUNCTIONS
+  // Every function whose key equals the winner's is decided from the same
+  // search, one per cycle from the round-robin pointer, as the searches that
+  // would follow would decide them. A tied function is decided only while its
+  // next finish is still the winner's and no other eligible function has a
+  // lower key. Otherwise, and after anything that moves a tag other than a
+  // decision, the rest are dropped and searched again.
+  hum_ffs #(
+      .N(NF)
+  ) u_tied (
+      .vec  (tied_q),
+      .ptr  (rr_ptr),
+      .found(tied_found),
+      .index(tied_index)
+  );
+
+  always_comb begin
+    tied_late = 1'b0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (eligible[l] && !tied_q[l] && (key_q[l] < key_q[tied_index])) tied_late = 1'b1;
+    end
+  end
+
+  assign tied_ok = eligible[tied_index] && (tag_next_of[tied_index] == tied_finish) && !tied_late;
+  assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid || (|flr)
+      || (tied_found && !tied_ok);
+  assign tied_take = tied_found && !tied_clear && (turn_count < TCNT_W'(TURN_DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tied_q      <= '0;
+      tied_finish <= '0;
+    end else if (sel_take) begin
+      tied_q      <= sel_tied & ~sel_onehot;
+      tied_finish <= win_finish;
+    end else if (tied_clear) begin
+      tied_q <= '0;
+    end else if (tied_take) begin
+      tied_q <= tied_q & ~tied_onehot;
+    end
+  end
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   a_turn_room :
@@ -712,7 +769,10 @@ module hum_rx_sched_wfq
 
   // A decision is never made on a search that a joiner's key undercuts.
   a_no_late_joiner :
-  assert property (@(posedge clk) disable iff (!rst_n) turn_push |-> !drop);
+  assert property (@(posedge clk) disable iff (!rst_n) sel_take |-> !drop);
+
+  a_tied_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tied_take && sel_valid));
 
   a_hold_ready :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q && !hold_ready |=> hold_q && hold_ready);

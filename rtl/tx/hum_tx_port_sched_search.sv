@@ -158,7 +158,10 @@ module hum_tx_port_sched_search
       .in_ptr   (rr_ptr[launch_class]),
       .out_valid(func_sel_valid),
       .out_found(func_sel_found),
-      .out_index(func_sel_index)
+      .out_index(func_sel_index),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_tied ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Classes of the searches in flight, in launch order
