@@ -1017,7 +1017,11 @@ below), and finishes one charge later, its residue unit included. Among
 eligible functions the scheduler picks the smallest finish tag of the next
 turn, taken relative to ``Vs``. Ties go to the first function at or after a
 round-robin pointer, which then moves past the winner. ``T[f]`` takes the
-winner's finish tag, and the decision virtual time ``V`` takes it too.
+winner's finish tag, and the decision virtual time ``V`` takes it too. One
+search can decide several functions. Each function tied with the winner whose
+next turn finishes at the winner's finish tag is decided after it, one per
+cycle, in round-robin order from the pointer, which is the order in which
+further searches would decide them.
 
 **Turns decided ahead.** A decision starts a *turn* of its function, which
 is served by one or more grants. Turns can be decided before the grant engine
@@ -1074,9 +1078,12 @@ A search that was running when a function became eligible did not see it. A
 decision from such a search is dropped uncharged and made again when its finish
 tag is above the finish tag of a function that became eligible during the
 search, the same test as naming. A search running in the naming cycle is always
-dropped and made again. A dropped decision charges nothing and moves no
-pointer. A function with a named turn not yet refunded or kept is neither
-decided nor found as a joiner.
+dropped and made again. A tied function is decided only while no other
+eligible function has a lower key, and only until a joiner is found or a tag
+moves by anything other than these decisions (a refund, an FLR or a weight
+commit). Otherwise it and the rest of the tie are searched again. A dropped
+decision charges nothing and moves no pointer. A function with a named turn
+not yet refunded or kept is neither decided nor found as a joiner.
 
 A refund never crosses an FLR. The FLR of ``f`` marks every
 turn of ``f`` that is decided and not finished, and a marked turn that is

@@ -881,6 +881,24 @@ takes enough frames, and the turn queue and the eight grant slots cover the
 search time. A grant is issued only into a slot that the queue manager has
 free, so it is accepted in the cycle it is offered.
 
+**Tied functions.** The selector also returns its final mask, every candidate
+at the minimum key. The functions tied with the winner are kept in ``tied_q``
+and decided after it, one per cycle, from the round-robin pointer. Each is
+decided while its next finish still equals the winner's (``tied_finish``) and
+no other eligible function has a lower key in the current snapshot. A tied
+function that fails this clears ``tied_q``, and so do a joiner's detect, a
+withdraw, a refund, an FLR, a commit and a division. The next search is
+launched two cycles after the last tied decision, when its key has landed. At
+equal weights, functions that join at the service virtual time have equal
+finish tags, so one search decides all of them.
+
+Tied decisions are what keeps a host near the line rate when one function
+takes most of its frames. That function wins only its weighted share of the
+decisions, while each of the others' decisions carries a frame or two, so with
+one decision per search the host falls far behind however early each turn
+starts. The functions that join beside it tie at the service virtual time, and
+one search then decides them all.
+
 **Keys.** The selector's key is the finish tag of each function's next turn,
 ``max(T, vserve)`` plus its charge and residue unit, less ``vserve``. Adding
 the charge in the key path would put a subtract, a mux, an add and a second

@@ -143,6 +143,26 @@ Measurements
   arrival times. It must be at least 62/75. An estimate from delivery times
   alone would move by the latency of the frames at its ends, which is more
   than the margin between the offered and the required rate.
+* **Host scheduler line rate.** The host scheduler's unit tests
+  ``host_line_rate`` and ``host_line_rate_dominant`` offer 24,000 64-byte
+  frames of both ports to one host of the large build (8,000 at the small
+  build's one port), against a grant engine model that takes one frame per
+  cycle. The first spreads the frames over every queue of the host. The second
+  sends three quarters of them to one function, at equal weights, and the rest
+  to random functions of the host, each to a random class. Both pass when the
+  frames held for the host come back, in the last quarter, to their level at
+  the middle frame, with every frame that arrived in between taken. Each
+  cycle without a frame while frames arrive is counted by its cause: grants
+  held that send nothing, the head of the turn queue waiting for its
+  function's entry, a turn being picked with no grant out, an empty turn queue
+  while a search runs, or a withdraw. ``host_line_rate_dominant`` is a listed
+  known issue of the large build. There the host takes 0.6613 frames per
+  cycle. The dominant function wins 506 of 6,122 decisions and takes 26.4
+  frames with each, and the cycles without a frame are 18.7% with grants held,
+  7.7% waiting for a search, 3.6% with the head of the turn queue waiting and
+  2.2% picking. The grant engine model spends a cycle on each grant that ends
+  with no frame, which the queue manager does not, so most of the cycles with
+  grants held are the model's.
 * **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
   off when their mean at the end of the offered run is at most one copy per
   function of the host above their mean at three quarters of it. The one-host
@@ -2048,8 +2068,9 @@ smaller build or an indirect measure), or not at all.
      - ``throughput_64``, ``line_rate_all_hosts``,
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
-       ``review_egress_fifo`` (host 0 and one other) and
-       ``line_rate_heavy_joins``, expected failures.
+       ``review_egress_fifo`` (host 0 and one other),
+       ``line_rate_heavy_joins`` and the host scheduler unit test
+       ``host_line_rate_dominant``, expected failures.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)

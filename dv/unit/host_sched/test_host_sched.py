@@ -22,9 +22,9 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum
 # named and refunded, it is decided again ahead of the joiner.
 KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_virtual_times"]
 
-# Listed known issue of the large build. One search decides one turn in about ten cycles,
-# and at equal weights a function that takes three quarters of the frames wins only its
-# share of the decisions, while every other function's decision carries a frame or two.
+# Listed known issue of the large build. With three quarters of the frames to one function
+# the host falls behind the line rate. The grant engine model spends a cycle on each grant
+# that ends with no frame, which the queue manager does not, and that is most of the loss.
 KNOWN_LARGE = ["host_line_rate_dominant"]
 
 TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched.py").read_text())
@@ -70,7 +70,8 @@ def test_host_sched_known():
 
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
                    reason="known issue: one host at 64-byte line rate with one function taking "
-                          "three quarters of the frames falls behind, because that function wins "
-                          "only its weighted share of about one decision in ten cycles")
+                          "three quarters of the frames falls behind at 0.6613 frames per cycle, "
+                          "18.7% of the cycles lost to grants with no frame in the grant engine "
+                          "model")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
