@@ -862,7 +862,16 @@ entries (the turn being picked and one for each of the eight grant slots), and p
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A turn does not start
 while its function holds an entry, so a row is never in the RAM and in an
-entry at once. A write-back in the cycle of the head's read is forwarded,
+entry at once, with one exception. When the head of the turn queue belongs to
+a function whose entry takes the done of its last grant in flight, the turn
+starts in that cycle in the same entry, on the row the done leaves, and that
+row is written back in the same cycle, so a refund of the new turn still finds
+it. The retirement of another entry waits one cycle for the write port. A
+function whose turns follow each other then loses no cycle to the retirement
+and the row read. The new turn cannot end before the nonempty flags have
+followed the done, as after any done of the turn being picked, and issues no
+grant while the function has no descriptor. A write-back in the cycle of the
+head's read is forwarded,
 because the register file's result for a read and write of one address in a
 cycle is not defined. A flag per function makes a row read as zero after reset
 and while an FLR holds the function. An entry whose function enters FLR is
@@ -925,7 +934,8 @@ number and each done must return it.
 the decision virtual time of the specification. ``vserve`` is the service
 virtual time, the finish tag of the oldest turn that has not finished and is
 not waiting as a named turn: the turn of the oldest grant in flight, else the
-turn being picked, else the head of the turn queue. ``vname`` is the start tag
+turn being picked, else the head of the turn queue, else the turn decided in
+that cycle. ``vname`` is the start tag
 of the same turn. Both hold while nothing is unfinished and while a withdraw is
 pending. Tags of functions that are not eligible and are behind ``vname`` are
 raised to it, and a function that has just become eligible has its tag raised

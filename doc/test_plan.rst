@@ -156,10 +156,10 @@ Measurements
   held that send nothing, the head of the turn queue waiting for its
   function's entry, a turn being picked with no grant out, an empty turn queue
   while a search runs, or a withdraw. ``host_line_rate_dominant`` is a listed
-  known issue of the large build. There the host takes 0.6613 frames per
-  cycle. The dominant function wins 506 of 6,122 decisions and takes 26.4
-  frames with each, and the cycles without a frame are 18.7% with grants held,
-  7.7% waiting for a search, 3.6% with the head of the turn queue waiting and
+  known issue of the large build. There the host takes 0.6681 frames per
+  cycle. The dominant function wins 512 of 6,163 decisions and takes 26.5
+  frames with each, and the cycles without a frame are 18.8% with grants held,
+  7.2% waiting for a search, 3.4% with the head of the turn queue waiting and
   2.2% picking. The grant engine model spends a cycle on each grant that ends
   with no frame, which the queue manager does not, so most of the cycles with
   grants held are the model's.
@@ -178,7 +178,7 @@ Measurements
   within 0.0001 of 62/75, and one held copy more or less at an end of the half
   moves the estimate by 0.00008, so a shorter run would not decide either.
   ``line_rate_heavy_joins`` sends 5,000 frames (about 6,000 cycles): its host
-  falls 0.2 frames a cycle behind, which any run of a few thousand cycles
+  falls 0.12 frames a cycle behind, which any run of a few thousand cycles
   shows. ``tx_throughput_64`` and ``tx_throughput_129`` ring 1,500 and 1,000
   doorbells, and the rate is taken over the second half of the fetches (about
   750 cycles), where each port sends 6 to 18% above its figure.

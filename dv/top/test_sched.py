@@ -23,7 +23,7 @@ TURN_AHEAD = ("Known issue: a joiner starts at the finish tag of the turn in ser
               "it, so function 1 (weight 1) sends 13,311 bytes before function 3 (weight 8) "
               "against a bound of 12,672")
 HEAVY_JOINS = ("Known issue: one host falls well below the line rate when one function takes "
-               "half of its 64-byte frames (0.587 frames per cycle) and its held copies grow")
+               "half of its 64-byte frames (0.710 frames per cycle) and its held copies grow")
 KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS}
 
 _outcomes = {}

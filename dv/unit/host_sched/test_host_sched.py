@@ -70,8 +70,8 @@ def test_host_sched_known():
 
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
                    reason="known issue: one host at 64-byte line rate with one function taking "
-                          "three quarters of the frames falls behind at 0.6613 frames per cycle, "
-                          "18.7% of the cycles lost to grants with no frame in the grant engine "
+                          "three quarters of the frames falls behind at 0.6681 frames per cycle, "
+                          "18.8% of the cycles lost to grants with no frame in the grant engine "
                           "model")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
