@@ -901,12 +901,13 @@ launched two cycles after the last tied decision, when its key has landed. At
 equal weights, functions that join at the service virtual time have equal
 finish tags, so one search decides all of them.
 
-Tied decisions are what keeps a host near the line rate when one function
-takes most of its frames. That function wins only its weighted share of the
-decisions, while each of the others' decisions carries a frame or two, so with
-one decision per search the host falls far behind however early each turn
-starts. The functions that join beside it tie at the service virtual time, and
-one search then decides them all.
+Tied decisions matter most when one function takes most of a host's frames.
+That function wins only its weighted share of the decisions, while each of the
+others' decisions carries a frame or two, so with one decision per search the
+host falls far behind however early each turn starts. The functions that join
+beside it tie at the service virtual time, and one search then decides them
+all. Such a host still falls short of the line rate (see the test plan's
+measurements).
 
 **Keys.** The selector's key is the finish tag of each function's next turn,
 ``max(T, vserve)`` plus its charge and residue unit, less ``vserve``. Adding
