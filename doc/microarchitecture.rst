@@ -879,7 +879,16 @@ entries (the turn being picked and one for each of the eight grant slots), and p
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A turn does not start
 while its function holds an entry, so a row is never in the RAM and in an
-entry at once. A write-back in the cycle of the head's read is forwarded,
+entry at once, with one exception. When the head of the turn queue belongs to
+a function whose entry takes the done of its last grant in flight, the turn
+starts in that cycle in the same entry, on the row the done leaves, and that
+row is written back in the same cycle, so a refund of the new turn still finds
+it. The retirement of another entry waits one cycle for the write port. A
+function whose turns follow each other then loses no cycle to the retirement
+and the row read. The new turn cannot end before the nonempty flags have
+followed the done, as after any done of the turn being picked, and issues no
+grant while the function has no descriptor. A write-back in the cycle of the
+head's read is forwarded,
 because the register file's result for a read and write of one address in a
 cycle is not defined. A flag per function makes a row read as zero after reset
 and while an FLR holds the function. An entry whose function enters FLR is
@@ -897,6 +906,25 @@ frames per turn instead: lightly loaded functions' queues deepen until a turn
 takes enough frames, and the turn queue and the eight grant slots cover the
 search time. A grant is issued only into a slot that the queue manager has
 free, so it is accepted in the cycle it is offered.
+
+**Tied functions.** The selector also returns its final mask, every candidate
+at the minimum key. The functions tied with the winner are kept in ``tied_q``
+and decided after it, one per cycle, from the round-robin pointer. Each is
+decided while its next finish still equals the winner's (``tied_finish``) and
+no other eligible function has a lower key in the current snapshot. A tied
+function that fails this clears ``tied_q``, and so do a joiner's detect, a
+withdraw, a refund, an FLR, a commit and a division. The next search is
+launched two cycles after the last tied decision, when its key has landed. At
+equal weights, functions that join at the service virtual time have equal
+finish tags, so one search decides all of them.
+
+Tied decisions matter most when one function takes most of a host's frames.
+That function wins only its weighted share of the decisions, while each of the
+others' decisions carries a frame or two, so with one decision per search the
+host falls far behind however early each turn starts. The functions that join
+beside it tie at the service virtual time, and one search then decides them
+all. Such a host still falls short of the line rate (see the test plan's
+measurements).
 
 **Keys.** The selector's key is the finish tag of each function's next turn,
 ``max(T, vserve)`` plus its charge and residue unit, less ``vserve``. Adding
@@ -924,7 +952,8 @@ number and each done must return it.
 the decision virtual time of the specification. ``vserve`` is the service
 virtual time, the finish tag of the oldest turn that has not finished and is
 not waiting as a named turn: the turn of the oldest grant in flight, else the
-turn being picked, else the head of the turn queue. ``vname`` is the start tag
+turn being picked, else the head of the turn queue, else the turn decided in
+that cycle. ``vname`` is the start tag
 of the same turn. Both hold while nothing is unfinished and while a withdraw is
 pending. Tags of functions that are not eligible and are behind ``vname`` are
 raised to it, and a function that has just become eligible has its tag raised

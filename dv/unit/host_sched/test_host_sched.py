@@ -22,6 +22,11 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum
 # named and refunded, it is decided again ahead of the joiner.
 KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_virtual_times"]
 
+# Listed known issue of the large build. With three quarters of the frames to one function
+# the host falls behind the line rate. The grant engine model spends a cycle on each grant
+# that ends with no frame, which the queue manager does not, and that is most of the loss.
+KNOWN_LARGE = ["host_line_rate_dominant"]
+
 TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched.py").read_text())
 
 # Checks that depend on the large build's sizes (65 functions and eight classes per
@@ -61,3 +66,12 @@ def test_host_sched(large):
                           "the joiner that named it")
 def test_host_sched_known():
     bench(0, "sched/host_sched_known", KNOWN)
+
+
+@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
+                   reason="known issue: one host at 64-byte line rate with one function taking "
+                          "three quarters of the frames falls behind at 0.6681 frames per cycle, "
+                          "18.8% of the cycles lost to grants with no frame in the grant engine "
+                          "model")
+def test_host_sched_large_known():
+    bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
