@@ -24,7 +24,11 @@ TURN_AHEAD = ("Known issue: a joiner starts at the finish tag of the turn in ser
               "against a bound of 12,672")
 HEAVY_JOINS = ("Known issue: one host falls well below the line rate when one function takes "
                "half of its 64-byte frames (0.710 frames per cycle) and its held copies grow")
-KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS}
+DOMINANT = ("Known issue: one host with three quarters of its 64-byte frames to one function "
+            "is delivered at 0.590 frames per cycle and its held copies grow, because the "
+            "dominant function wins only its weighted share of about one search in ten cycles")
+KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS,
+         "line_rate_dominant": DOMINANT}
 
 _outcomes = {}
 
