@@ -1516,6 +1516,20 @@ active bank from the active weights. A commit request fills the other bank from
 is dropped and the active bank is divided again. A residue not below its
 divisor is taken as zero, which costs at most one unit.
 
+A class makes at most one decision every 14 cycles: keys, launch, the 8-cycle
+search, the result register, the pick, the read and the write, with the next
+pick in the cycle of the write. Weighted class picks come at most every other
+cycle. Up to ``classes`` searches overlap, so the small build's four classes
+make at most 0.286 decisions per cycle, and the class picks hold the large
+build's eight to 0.5. The large build made 0.395 in the run below, so both
+builds are below the line rate when each decision sends one frame. Queues
+then deepen until decisions take enough frames. With arrivals at exactly the line rate, the queued frames grow
+only through cycles in which the port idles, so the port keeps idling now and
+then, more rarely as the queued frames grow. Whether the second half of a run
+is free of idle cycles therefore depends on the seed. A shorter class loop
+lowers the level at which the queued frames settle, but it does not remove
+the idle cycles.
+
 We measured the rate in the unit testbench with 64-byte frames arriving at the
 port's line rate (0.4134 frames per cycle), spread at random over every queue
 of the port, over the second half of a 100,000-cycle run (160,000 cycles in
@@ -1534,17 +1548,17 @@ cycle at the end of each grant.
      - Idle cycles with frames queued
    * - small
      - 136
-     - 0.4134
-     - 0.245
-     - 1.69
-     - 90, 99, 99, 99
-     - 0
+     - 0.4133
+     - 0.240
+     - 1.72
+     - 89, 114, 102, 103
+     - 10
    * - large
      - 2,080
      - 0.4134
      - 0.395
      - 1.05
-     - 59, 104, 103, 107
+     - 55, 98, 99, 98
      - 0
 
 The figures are with finish keys, where a queue at ``V`` is no longer taken
@@ -1555,7 +1569,7 @@ of different classes overlapped, one decision at a time
 went through keys, launch, the 8-cycle search and a two-cycle write, and the
 large build reached only 0.195 decisions per cycle. The queued frames then
 kept growing and the port idled 941 cycles of the second half. The large
-build's queued frames still step up once, from about 60 to about 105, between
+build's queued frames still step up once, from about 55 to about 100, between
 40,000 and 80,000 cycles, so the large run is kept at 160,000 cycles and its
 second half starts after the step.
 

@@ -957,8 +957,9 @@ async def pause_class(dut):
 async def decision_rate(dut):
     """64-byte frames at the port's line rate spread over every queue of the port."""
     weights = [1 + f % 5 for f in range(NF)]
-    env = Env(dut, weights=weights, seed=15)
-    rng = random.Random(16)
+    seed = int(os.environ.get("TXP_RATE_SEED", "15"))  # other seeds are run by hand
+    env = Env(dut, weights=weights, seed=seed)
+    rng = random.Random(seed + 1)
     per_frame = Fraction(64 + WIRE_OVERHEAD) / LINK_BYTES_PER_CYCLE
     state = {"next": Fraction(0), "arrived": 0}
 
