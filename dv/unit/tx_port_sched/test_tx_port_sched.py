@@ -29,7 +29,9 @@ GROUPS = {
 # Groups that fail on a listed known issue, by (build, group)
 GROUP_KNOWN = {
     ("small", "rate"): "known issue: the port idles 10 cycles with frames queued in the second "
-                       "half at 64-byte line rate over every queue",
+                       "half at 64-byte line rate over every queue, because each class has one "
+                       "decision in flight, one per 14 cycles, so four classes make at most "
+                       "0.286 decisions per cycle",
 }
 
 
