@@ -16,6 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import hum_regs as R  # noqa: E402
 from hum_env import PFC_RESPONSE, XOFF_STRIDE, LinkPartner, TestFailure, wire_cycles  # noqa: E402
 from hum_flr import FlrTb  # noqa: E402
+from hum_tx_env import KnownIssue  # noqa: E402
 from hum_rate import start_mac  # noqa: E402
 from tests_flr import (ALPHA_MAX, BUILD, ENQUEUE_MARGIN, LOSSLESS, Gaps, cycles,  # noqa: E402
                        delivered_to, expect, finish, flr_done, rx_fill_check, stall_mid_frame,
@@ -1175,3 +1176,125 @@ async def stall_slow_host_lossy_ahead_3(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def stall_slow_host_lossy_ahead_4(dut):
     await slow_host_run(dut, 694)
+
+
+# A REPLICATED COPY DECIDED AHEAD OF ITS FRAME'S CHARGE
+async def rep_copy_start(dut, seed, tick, limit):
+    """R is a lossless jumbo frame replicated to A of host 0 and C of host 1. A's copy is
+    decided first and fits A's MIN pool. C's copy finds MIN and SHARED full and takes the
+    frame's replicated headroom charge, so XOFF of port 0 class 3 rises. Host 1 reads C's
+    copy at once, which leaves A's copy the last holder of the charge."""
+    tb = FlrTb(dut, BUILD, seed=seed)
+    tb.wall = time.monotonic()
+    b = tb.b
+    a, c, g = b.funcs_of(0)[2], b.funcs_of(1)[4], b.funcs_of(0)[6]
+    tb.cfg.shared_size = 200
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.min[a] = b.cells(JUMBO)
+    tb.cfg.min[g] = b.cells(JUMBO)
+    tb.cfg.alpha[c] = 0
+    tb.cfg.wdog_tick = tick
+    await tb.tx_start(apply=False)
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.write(R.WDOG_RECOVERY, 255)
+    await tb.tx_apply()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+    tb.open_credits(range(b.functions), desc=255, pcie=8192)
+    qa = b.queue(a, LOSSLESS)
+    tb.sb.make_optional([qa])
+    tb.set_host_ready(0, 0)
+    return tb, a, c, g, qa
+
+
+async def rep_copy_feed(tb, a, c):
+    frame = tb.make_frame([a, c], LOSSLESS, JUMBO)
+    await tb.feed([frame])
+    await tb.ingress_idle(20000)
+    pools = [cp.pool for cp in tb.frames[frame.fid][1]]
+    expect(pools == ["min", "headroom"], f"setup: the model puts R's copies in {pools}")
+    await tb.wait_for(lambda: frame.fid in delivered_to(tb, c), 20000, "C's copy on host 1")
+    return frame
+
+
+async def rep_copy_end(tb, a, qa, frame, log, since, bound, flush, what, kind=TestFailure):
+    """XOFF of the pair must have changed for the last time, to low, within BOUND cycles of
+    SINCE, or KIND is raised. Then the host reads again and A's copy is either sent or
+    counted as discarded."""
+    changes = [(when - since, up) for when, up in log.since(since)]
+    tb.log.info("replicated copy, %s: XOFF changes %s cycles after cycle %d, D = %d (F = %d)",
+                what, changes, since, bound, flush)
+    expect(not changes or changes[-1][1] == log.level, "XOFF log out of step with xoff_req")
+    if log.level or (changes and changes[-1][0] > bound):
+        raise kind(f"XOFF of port 0 class {LOSSLESS} is "
+                          f"{'still high' if log.level else 'low'} and changed at "
+                          f"{[w for w, _ in changes]} cycles after {what}, against D = {bound} "
+                          f"(F = {flush}), while A's copy of R held the frame's replicated "
+                          f"headroom charge alone")
+    tb.set_host_ready(0, 1)
+    await tb.drain(100000)
+    await settle_optional(tb)
+    await tb.drain(100000)
+    sent = delivered_to(tb, a)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(qa)
+    if frame.fid not in sent:
+        await link_discards_counted(tb, [tb.frames[frame.fid][1][0]])
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_rep_copy_behind_lossy(dut):
+    """Host 0 reads G's lossy jumbo frame at one beat in 200 cycles, and A's copy of R waits
+    behind it holding R's replicated headroom charge alone. A's copy must leave the link, or
+    the link enter drop mode, within (L + 1) T of entering it, and XOFF must change for the
+    last time within D = (L + 2) T + F of that. F counts G's and R's cells and the wait of
+    one frame behind the frame being read. Window: about 5,000 cycles."""
+    tick, limit = 600, 2
+    tb, a, c, g, qa = await rep_copy_start(dut, 695, tick, limit)
+    b = tb.b
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+    jumbo = tb.make_frame([g], 1, JUMBO)
+    await tb.feed([jumbo])
+    await tb.ingress_idle(20000)
+    tb.set_host_ready(0, 1)
+    await tb.wait_for(lambda: tb.sinks[0].active, 20000, "G's frame to start on host 0")
+    tb.sinks[0].set_pause_generator(slow_reader(SLOW_READ))
+    since = tb.cycle
+    frame = await rep_copy_feed(tb, a, c)
+    expect(log.level, "setup: XOFF did not rise on R's replicated charge")
+    flush = 2 * b.cells(JUMBO) + (b.egress_frames + b.hosts + 4)
+    bound = (limit + 2) * max(tick, b.queues) + flush
+    for _ in range(bound - (tb.cycle - since)):
+        if not log.level:
+            break
+        await RisingEdge(dut.clk)
+    await rep_copy_end(tb, a, qa, frame, log, since, bound, flush,
+                       "host 0 began to read one beat in 200 with A's copy behind")
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_rep_copy_stopped(dut):
+    """Host 0 stops while reading A's copy of R, which holds R's replicated headroom charge
+    alone. The link enters drop mode, and the charge of the frame being read must go back
+    early, so XOFF changes for the last time within D = (L + 2) T + F of the stop, with F
+    counting R's cells and max(0, E - T) for the early return. Window: about 7,000 cycles."""
+    tick, limit = 600, 2
+    tb, a, c, g, qa = await rep_copy_start(dut, 696, tick, limit)
+    b = tb.b
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+    frame = await rep_copy_feed(tb, a, c)
+    expect(log.level, "setup: XOFF did not rise on R's replicated charge")
+    await stall_mid_frame(tb, 0)
+    since = tb.cycle - 8
+    t = max(tick, b.queues)
+    flush = b.cells(JUMBO) + max(0, early_return_bound(tb) - t)
+    bound = (limit + 2) * t + flush
+    await cycles(tb, bound - (tb.cycle - since) + 1)
+    await rep_copy_end(tb, a, qa, frame, log, since, bound, flush, "host 0 stopped inside A's copy",
+                       KnownIssue)
