@@ -46,9 +46,9 @@ module hum_pfc_link
   // OUTPUT JUDGEMENT
   // A host output is judged on the ticks counted from reset. A tick is stalled when
   // the link offered a beat and took none in every one of its cycles, or when one
-  // frame with a headroom charge stayed in the output through all of it, being read
-  // or waiting behind another frame. The second case catches a host that takes a
-  // beat now and then. An entry cannot leave and be filled again in one cycle, so a
+  // frame that may hold a headroom charge stayed in the output through all of it,
+  // being read or waiting behind another frame. The second case catches a host that
+  // takes a beat now and then. An entry cannot leave and be filled again in one cycle, so a
   // later frame in the same entry never continues a kept bit. A link due to leave
   // stays in drop mode while link_hold is high, because a flush of the host's
   // queues started under the link's drop mode would discard frames admitted after

@@ -78,6 +78,8 @@ module hum_rx_adm_mark
     rep_enq_in.pd.hr_frame = d6.frame_hr;
     rep_enq_in.pd.ecn      = ecn;
     rep_enq_in.pd.copies   = s6.copies;
+    // A copy decided ahead of the frame's charge can still be its last holder.
+    rep_enq_in.pd.rep_lossless = d6.lossless;
   end
 
   // FRAME RECORDS
