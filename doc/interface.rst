@@ -1288,11 +1288,20 @@ judges every host link. A tick is *stalled* for link ``h`` when either
 
 * ``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle
   of the tick, or
-* one frame that holds a headroom charge, unicast or replicated, is in the
-  link through the whole tick, being read or waiting behind the frame being
-  read. A frame is in the link from the cycle after its dequeue through the
-  cycle in which its last cell is read or it is discarded. This catches a
-  host that takes a beat now and then, whatever frame it is reading.
+* one frame that carries ``hr_frame`` or is a copy of a lossless replicated
+  frame is in the link through the whole tick, being read or waiting behind
+  the frame being read. A frame is in the link from the cycle after its
+  dequeue through the cycle in which its last cell is read or it is
+  discarded, also after an early return of its charge. This catches a host
+  that takes a beat now and then, whatever frame it is reading.
+
+A replicated frame's charge goes back when its last copy ends, so every copy
+of the frame holds the charge until it ends, including the copies decided
+before the copy that took it. These earlier copies do not carry
+``hr_frame``. A *lossless replicated frame* is a replicated frame whose class
+is lossless on its arrival port when its copy is decided, and every copy of
+such a frame counts in the second case whether or not the frame took a
+charge.
 
 The ticks of the links are the ticks of ``T`` cycles counted from the
 first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
@@ -1318,14 +1327,16 @@ In drop mode of link ``h``:
   function is not in FLR, the discard is reported (see below) and its RX
   descriptor is returned,
 * the frame whose cells the link has begun to read is sent whole when the host
-  reads again, because its first beats are already on the link. If it holds a
-  headroom charge, unicast or replicated, the charge is returned in the first
-  cycle of drop mode in which no other headroom return is made, and XON of
+  reads again, because its first beats are already on the link. If it
+  carries ``hr_frame``, unicast or replicated, its charge is returned in the
+  first cycle of drop mode in which no other headroom return is made, and XON of
   its pair follows within 4 cycles of that unless another charge holds it.
   The frame's own return, when its last cell is read (unicast) or its last
   copy ends (replicated), is then dropped. Returns of equal size for one pair
   are interchangeable, so the first such return after the frame's end is the
-  one dropped,
+  one dropped. A copy decided before its frame's charge carries no
+  ``hr_frame`` and makes no early return, even when it is the last copy of
+  its frame (see `Known issues`_),
 * a replicated frame can be read by several stopped links at once. Only one
   of them returns its charge, and no other link returns it again until that
   link's dropped return has put the frame back in its pair's count, so a
@@ -1355,9 +1366,9 @@ the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
-which needs the host to take a beat and, if the frame being read holds a
-headroom charge, that frame to end. If a
-flush of a queue of the host that is not in drop mode of its own is offered
+which needs the host to take a beat and, if the frame being read carries
+``hr_frame`` or is a copy of a lossless replicated frame, that frame to end. If
+a flush of a queue of the host that is not in drop mode of its own is offered
 or running then, or the scan has not yet made one whole pass with no such
 queue to flush, the output stays in drop mode until both hold. A flush started
 by the link's drop mode takes every frame enqueued until it reaches the tail,
@@ -1419,12 +1430,15 @@ WDOG_LIMIT``:
   1,152 cells), plus ``egress_frames + hosts + 4`` cycles for each frame
   waiting in the link behind the frame being read, plus ``queues`` cycles of
   scan for each of the host's queues that holds frames, plus ``max(0, E -
-  T)`` for the early return of the frame the link is reading if it holds a
-  headroom charge (see above). The reclaim walker frees one cell per cycle,
+  T)`` for the early return of the frame the link is reading if it carries
+  ``hr_frame`` (see above). The reclaim walker frees one cell per cycle,
   and the link's discards find a waiting frame within one pass over the
   link's frames, so small frames are paced by the discards.
-* XOFF caused by the stop therefore changes for the last time within ``D =
-  (L + 2) T + F`` cycles of the stop. The link stays in drop mode until the
+* XOFF that the stop holds through headroom and replicated headroom charges
+  therefore changes for the last time within ``D = (L + 2) T + F`` cycles of
+  the stop. This does not hold while the frame being read is a copy decided
+  before its frame's charge and is the frame's last copy, or while XOFF is
+  held by occupancy (see `Known issues`_). The link stays in drop mode until the
   host reads again, and none of the host's queues is judged meanwhile, so a
   stop makes one XOFF episode on each pair, however long it lasts and however
   many queues of the host hold frames of the pair. A queue caught by the queue
@@ -1433,13 +1447,15 @@ WDOG_LIMIT``:
   ``D`` cycles. A host that reads again and stops a second time makes one
   more episode.
 
-A host that reads slowly is held to the same bound. A frame with a headroom
-charge leaves a host link, or the link enters drop mode, within ``(L + 1) T``
-cycles of entering it, whatever frame the link is reading and however few
-beats the host takes. In drop mode the frames waiting behind the frame being
-read are discarded as above, within ``F``. XOFF caused by a host's frames of
-the pair therefore changes for the last time within ``D`` cycles of the cycle
-in which the last of them leaves the host's queues. While they are in the
+A host that reads slowly is held to the same bound. A frame that carries
+``hr_frame`` or is a copy of a lossless replicated frame leaves a host link,
+or the link enters drop mode, within ``(L + 1) T`` cycles of entering it,
+whatever frame the link is reading and however few beats the host takes. In
+drop mode the frames waiting behind the frame being read are discarded as
+above, within ``F``. XOFF that a host's frames of the pair hold through
+headroom and replicated headroom charges therefore changes for the last time
+within ``D`` cycles of the cycle in which the last of them leaves the host's
+queues, with the same two exceptions as for a stop. While they are in the
 queues, the queue rules judge them.
 
 A function on another host that shares the pair loses at most ``D`` cycles
@@ -2097,7 +2113,23 @@ Known issues
   (for example 64 cells against a 72-cell SHARED frame), XOFF of the pair
   stays high for as long as the host is stopped, and the pair's co-tenants
   get nothing. The reset thresholds (0xFFFF) raise XOFF on headroom alone and
-  are not affected.
+  are not affected. A host link that reads slowly has the same limit, and it
+  is not judged at all while it holds no frame that carries ``hr_frame`` or
+  is a copy of a lossless replicated frame. Its frames that hold only MIN and
+  SHARED cells are judged by no rule once they have left their queues, so
+  XOFF held by occupancy lasts until the host has read them. With
+  ``PC_THRESH`` at XOFF 200 and XON 100 and a link holding 16 lossless
+  SHARED jumbo frames of the pair, read at one beat in 4,096 cycles, XOFF
+  stays high for about 4.7 million cycles.
+
+* A copy of a replicated frame decided before the copy that took the frame's
+  replicated headroom charge carries no ``hr_frame``, and it is the last
+  holder of the charge once the later copies have ended. When a stopped or
+  slow host link is reading such a copy, the link enters drop mode but makes
+  no early return for it, so XOFF of the pair stays high until the copy's
+  last cell has been read, for as long as the host is stopped. An early
+  return needs to know that the frame still holds its charge, which only the
+  copy counter of its head cell records.
 
 * Replicated copies are decided in admission slots and cell reads that
   unicast leaves free, within the read limit of `Replication and queues`_.

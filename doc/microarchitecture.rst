@@ -806,8 +806,15 @@ address.
 
 ``hr_entries[h]`` (from the RX read engine)
   One bit per PD queue entry of the context, set from the cycle after the
-  push of a PD that carries ``hr_frame`` until the cycle after its last cell
-  read or its discard. The bits are the context's own flops, so the watchdog
+  push of a PD that carries ``hr_frame`` or ``rep_lossless`` until the cycle
+  after its last cell read or its discard. Admission sets ``rep_lossless`` on
+  every copy of a replicated frame whose class is lossless on its port, at
+  the marking stage from the decision's ``lossless`` flag. A copy decided
+  ahead of the copy that took the frame's replicated charge has no
+  ``hr_frame`` but can be the frame's last copy, and the charge goes back
+  only when that copy ends, so the link must be judged on it too. The early
+  return still follows ``held_valid``, which needs ``hr_frame``, because
+  only the copy counter knows whether such a copy's frame holds a charge. The bits are the context's own flops, so the watchdog
   judges them with no added cycle. An entry is always clear in the cycle it is
   filled (``a_hr_entry_filled``), so a frame that follows another in the same
   entry never continues its bit in the kept mask. The frame being read is

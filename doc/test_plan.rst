@@ -1599,6 +1599,26 @@ as follows:
        lossless copy may be dropped. The frames of F that the link discards
        are counted in ``STAT[4]`` of F's queue. The four tests differ only in
        their seed, which draws the lengths of F's frames.
+   * - ``stall_rep_copy_behind_lossy``
+     -
+     - As above, with MIN 72 cells for A and G (host 0) and alpha 1/64 for C
+       (host 1). R, a 9,216-byte frame of class 3, is copied to A and C.
+       A's copy is decided first and fits A's MIN pool, and C's copy takes
+       R's replicated headroom charge. Host 1 reads C's copy at once. Host 0
+       reads G's lossy jumbo frame at one beat in 200 cycles with A's copy
+       behind it. XOFF of port 0 class 3 must change for the last time, to
+       low, within ``D = (L + 2) T + F`` of the start of the slow reading,
+       with ``F`` the 144 cells of G's and A's frames and 22 cycles for A's
+       wait behind G's frame (2,566 cycles). A's copy, sent or discarded, is
+       counted as above.
+   * - ``stall_rep_copy_stopped``
+     -
+     - The same R with host 0 stopped from the start. After host 1 has read
+       C's copy, host 0 takes the first beats of A's copy and stops. XOFF
+       must change for the last time, to low, within ``D`` of the stop, with
+       ``F`` the 72 cells of R and ``E - T`` for the early return (3,710
+       cycles). A known issue: the copy carries no ``hr_frame``, so no early
+       return is made.
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
@@ -1835,7 +1855,14 @@ there.
    * - pfc_wdog ``test_wdog_slow_link_behind_lossy``
      - a link read at one beat in 200 cycles is judged while headroom frames
        wait behind its lossy frame, and XOFF ends within ``D``
-     - fails
+     - passes
+   * - top-level ``stall_rep_copy_behind_lossy``
+     - a slow link is judged on a replicated copy decided ahead of its
+       frame's charge, waiting behind a lossy frame
+     - passes
+   * - top-level ``stall_rep_copy_stopped``
+     - a stopped link returns the charge of such a copy early
+     - known issue
    * - admission ``test_min_lowered_below_use``
      - MIN lowered below use, then the free-cell test
      - fails
