@@ -10,8 +10,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 QUEUE_W = 12
-PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1), ("ecn", 1),
-             ("copies", 9)]
+PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1),
+             ("rep_lossless", 1), ("ecn", 1), ("copies", 9)]
 PD_BITS = sum(w for _, w in PD_FIELDS)
 TURN_W = 4
 TURNS = 1 << TURN_W
