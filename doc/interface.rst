@@ -1298,10 +1298,10 @@ judges every host link. A tick is *stalled* for link ``h`` when either
 A replicated frame's charge goes back when its last copy ends, so every copy
 of the frame holds the charge until it ends, including the copies decided
 before the copy that took it. These earlier copies do not carry
-``hr_frame``. A *lossless replicated frame* is a replicated frame whose class
-is lossless on its arrival port when its copy is decided, and every copy of
-such a frame counts in the second case whether or not the frame took a
-charge.
+``hr_frame``. A copy of a replicated frame is a *copy of a lossless
+replicated frame* when its class is lossless on the frame's arrival port at
+the copy's decision. Every such copy counts in the second case, whether or
+not its frame took a charge.
 
 The ticks of the links are the ticks of ``T`` cycles counted from the
 first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
