@@ -199,7 +199,11 @@ class QmEnv:
         dut.func_stop.value = 0
 
     def random_pd(self, length=None):
-        values = {name: self.rng.getrandbits(width) for name, width in PD_FIELDS}
+        # The new flag copies a head bit instead of taking a draw, so the traffic of
+        # each seed stays as it was.
+        values = {name: self.rng.getrandbits(width) for name, width in PD_FIELDS
+                  if name != "rep_lossless"}
+        values["rep_lossless"] = (values["head"] >> 1) & 1
         if length is None:
             roll = self.rng.random()
             if roll < 0.5:
