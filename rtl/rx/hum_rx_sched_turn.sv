@@ -179,6 +179,7 @@ module hum_rx_sched_turn
   logic                                      pick_issue;
   logic                                      pick_cap;  // the class deficit limits the grant
   logic                                      turn_capped;  // a capped grant is in flight
+  logic                                      round_due;  // a capped grant stopped with credit left
   logic        [     CIDX_W-1:0]             pick_class;
   logic        [     CIDX_W-1:0]             pick_next_class;
   logic                                      head_busy;
@@ -242,18 +243,18 @@ module hum_rx_sched_turn
       && ((turn_credit <= 0) || (turn_settled && !turn_can_send));
   assign pick_revive = pick_active && !pick_end && turn_exact && turn_settled && turn_dead;
   assign pick_round = pick_active && !pick_end && !turn_dead && turn_exact && turn_settled
-      && !strict_found && !weighted_found && (issued != '0);
+      && (round_due || (!strict_found && !weighted_found && (issued != '0)));
   // A turn whose credit ran out closes without waiting for the grants queued
   // behind, which end empty.
   assign pick_close = pick_active && !turn_exact && !turn_capped
       && (turn_dead ? (turn_credit <= 0) : (!strict_found && !weighted_found));
-  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && strict_found
-      && (turn_exact || !turn_capped);
+  assign pick_strict = pick_active && !pick_end && !turn_dead && !round_due && issue_free
+      && strict_found && (turn_exact || !turn_capped);
   // A weighted class is granted min(C, D). With grants of the turn in flight the
   // credit is known only as an upper bound, so a class whose deficit may be the
   // smaller waits for the exact credit, and nothing continues behind a capped
   // grant, because the queue manager would pass on the class limit as the credit.
-  assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
+  assign pick_weighted = pick_active && !pick_end && !turn_dead && !round_due && issue_free
       && !strict_found && weighted_found
       && (turn_exact || (!turn_capped && (visit_deficit > 0)
                          && (visit_deficit >= deficit_t'(turn_credit))));
@@ -341,6 +342,7 @@ module hum_rx_sched_turn
       turn_dead   <= 1'b0;
       turn_opened <= 1'b0;
       turn_capped <= 1'b0;
+      round_due   <= 1'b0;
       settle      <= '0;
     end else begin
       if (done_turn) settle <= SETTLE_W'(SETTLE);
@@ -353,11 +355,17 @@ module hum_rx_sched_turn
       if (pick_issue) turn_opened <= 1'b1;
       if (pick_issue && pick_cap) turn_capped <= 1'b1;
       else if (turn_exact || turn_pop) turn_capped <= 1'b0;
-      // A grant that its class limit stopped leaves the queue backlogged, so the
-      // class can be visited again in the same round.
-      if (done_turn && done_info.weighted && (done.reason == GRANT_CREDIT)
-          && (done_credit_left > 0)) begin
-        issued[done_info.tclass] <= 1'b0;
+      // A grant that its class limit stopped with credit left, and a class passed
+      // over for lack of deficit, restart the round once the nonempty flags have
+      // settled, so the next pick is the first backlogged class at the pointer.
+      // Otherwise a class already served in the round stays masked and the class
+      // just left is visited again ahead of it. Nothing of the turn is in flight
+      // in either case, so the credit and deficits are final.
+      if ((done_turn && done_info.weighted && (done.reason == GRANT_CREDIT)
+           && (done_credit_left > 0)) || (pick_weighted && (visit_deficit <= 0))) begin
+        round_due <= 1'b1;
+      end else if (turn_pop || turn_end || turn_drop || pick_round) begin
+        round_due <= 1'b0;
       end
 
       case (turn_state)
@@ -704,6 +712,14 @@ module hum_rx_sched_turn
   a_grant_quantum :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> (grant.credit <= credit_t'(QUANTUM_BYTES)));
+
+  // A capped grant is issued only with nothing of its turn in flight, so its done
+  // leaves the turn exact when the round restarts.
+  a_cap_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_issue && pick_cap) |-> turn_exact);
+
+  a_round_due_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) (round_due && pick_active) |-> turn_exact);
 
   // Classes are granted only with their queue not empty.
   a_grant_nonempty :

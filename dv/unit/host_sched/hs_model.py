@@ -112,14 +112,19 @@ class ReferenceWfq:
         return self.service
 
 
-def dwrr_classes(class_weights, frames, count):
+def dwrr_classes(class_weights, frames, count, bursts=None):
     """Classes of the first COUNT frames of one function alone on its host link, with every
     weighted class backlogged from FRAMES (class -> iterator of lengths). Each decision adds
     one quantum to the byte credit C. A visited class with a positive deficit D is granted
     min(C, D), and its frames come off both. The pointer moves when D is no longer positive
-    and stays when C runs out first."""
-    classes = sorted(frames)
-    head = {c: deque() for c in classes}
+    and stays when C runs out first.
+
+    A class of BURSTS (class -> iterator of frame lists) holds one burst at a time instead.
+    When a visit runs it empty with allowance left, its deficit restarts from zero, the
+    pointer moves on, and the next burst arrives before the next visit."""
+    bursts = bursts or {}
+    classes = sorted(set(frames) | set(bursts))
+    head = {c: deque(next(bursts[c])) if c in bursts else deque() for c in classes}
     deficit = {c: 0 for c in classes}
     credit = 0
     ptr = 0
@@ -136,12 +141,19 @@ def dwrr_classes(class_weights, frames, count):
             allowance = min(credit, deficit[c])
             while allowance > 0 and len(order) < count:
                 if not head[c]:
+                    if c in bursts:
+                        break
                     head[c].append(next(frames[c]))
                 length = head[c].popleft()
                 allowance -= length
                 credit -= length
                 deficit[c] -= length
                 order.append((c, length))
-            if deficit[c] <= 0:
+            ran_empty = c in bursts and not head[c] and allowance > 0
+            if ran_empty:
+                deficit[c] = 0
+            if ran_empty or deficit[c] <= 0:
                 ptr = (ptr + 1) % len(classes)
+            if c in bursts and not head[c]:
+                head[c].extend(next(bursts[c]))
     return order

@@ -1672,6 +1672,60 @@ async def dwrr_grant_size(dut):
     env.check_errors()
 
 
+def bursts_of(rng):
+    while True:
+        yield [rng.randint(60, 300) for _ in range(rng.randint(2, 12))]
+
+
+@cocotb.test()
+async def dwrr_class_refills(dut):
+    """One function alone on its host link with two weighted classes. Class 0 stays
+    backlogged with frames of 60 to 4,000 bytes. Class 1 holds one burst of 2 to 12 frames of
+    60 to 300 bytes at a time and gets the next burst in the cycle its grant runs it empty, so
+    it runs empty inside turns and is backlogged again before the next visit. A capped grant of
+    class 0 that ends on its deficit with credit left must be followed by class 1, the next
+    backlogged class at the pointer, and the class of every frame follows the rule's order."""
+    cases = [[1, 1], [1, 3], [2, 1]]
+    f = 8
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=54)
+    await env.start()
+    for n, class_weights in enumerate(cases):
+        env.class_weights = list(class_weights) + [1] * (NC - len(class_weights))
+        env.drive_cfg()
+        await settle(env, 20)
+        func = f + n
+        env.give_desc(func, 60000)
+        seed = 540 + 10 * n
+        source = bursts_of(random.Random(seed + 1))
+        for length in next(source):
+            env.push(func, 1, length)
+
+        def refill(e, func=func, source=source):
+            if not e.queues[(func, 1)]:
+                for length in next(source):
+                    e.push(func, 1, length)
+        env.probe = refill
+        env.feed(func, 0, frames_between(random.Random(seed), 60, 4000))
+        start = len(env.service_class)
+        await settle(env, 12000)
+        env.stop(func)
+        env.probe = None
+        seen = [(c, b) for g, c, b in env.service_class[start:] if g == func]
+        expect = dwrr_classes(dict(enumerate(class_weights)),
+                              {0: frames_between(random.Random(seed), 60, 4000)}, len(seen),
+                              bursts={1: bursts_of(random.Random(seed + 1))})
+        wrong = sum(1 for a, b in zip(seen, expect) if a != b)
+        first = next((k for k, (a, b) in enumerate(zip(seen, expect)) if a != b), None)
+        dut._log.info("class weights %s: %d frames, %d in another class than the rule gives",
+                      class_weights, len(seen), wrong)
+        assert len(seen) > 500, f"class weights {class_weights}: only {len(seen)} frames"
+        assert first is None, (f"class weights {class_weights}: frame {first} is {seen[first]}, "
+                               f"the rule gives {expect[first]} ({wrong} of {len(seen)} differ)")
+        while env.backlogged(func):
+            await settle(env, 100)
+    env.check_errors()
+
+
 @cocotb.test()
 async def join_as_service_moves(dut):
     """Function a (weight 1) is backlogged alone with 2,048-byte frames, one frame a turn, so
