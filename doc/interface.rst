@@ -1113,9 +1113,13 @@ one charge at the old weight, so in the cycle in which its charge changes, an
 eligible function whose next turn finishes at or above ``V`` (one that has not
 joined behind turns decided ahead) has its tag raised to ``V`` less the
 integer part of its new charge, if it is below that. Its next turn then
-finishes no earlier than ``V``. A joiner keeps its tag for the withdraw. A
-refund of a turn decided at another weight raises the tag it gives back in the
-same way, against ``V`` at the refund (``e`` in the naming cycle). The search
+finishes no earlier than ``V``. In the same cycle, the tag of a function
+whose charge changes, eligible or not, is lowered to the later of ``V`` and
+``Vs`` plus the integer part of its new charge plus one unit, if it is above
+that. A joiner keeps its tag
+for the withdraw. A refund of a turn decided at another weight raises or
+lowers the tag it gives back in the same way, against ``V`` at the refund
+(``e`` in the naming cycle). The search
 running when a charge changes is dropped and made again, and no decision is
 made in that cycle or the two after it, so every later decision sees the new
 charges and tags.
@@ -1670,15 +1674,19 @@ tag becomes ``S`` plus the charge, and ``V`` takes ``max(V, S)``.
 The start tag is the queue's tag held within one charge of ``V`` at the weight
 in force, ``S = min(max(T, V - c), V + q + 1)`` in units of ``2^-4``, where
 ``c`` is the charge of the decision and ``q`` its quotient. A queue that stays
-backlogged at one weight is always within these limits. They act only after a
-commit, and for a queue that refilled between the search of a decision and its
-write, whose move of ``V`` the queue did not see. Otherwise a tag stays put
-while its queue is backlogged. The tag of a queue that is empty or not eligible
-is raised to ``V`` once it falls behind, so a queue that returns from idle
-starts at ``max(T, V)``, and any tag more than a quarter of the tag range
-behind ``V`` is raised to ``V``. After a commit, a queue's first key can be one
-unit below its finish tag, because whether the residue adds a unit at the new
-weight is known only at that decision.
+backlogged at one weight is always within these limits, and its tag stays put.
+The upper limit acts only on a tag written at another weight, after a commit.
+The lower limit acts on a tag that has fallen behind ``V`` by more than one
+charge while nothing raised it. The tags of an empty or ineligible queue are
+raised to ``V`` by a sweep that visits one class per cycle, so a queue that
+goes idle and is backlogged again before the sweep reaches its class keeps its
+tag, and so does a queue that refilled between the search of a decision and its
+write. A queue that returns from idle therefore starts at ``max(T, V)`` when the
+sweep has visited its class while it was idle, and otherwise at ``max(T, V -
+c)``, in both cases no higher than ``V + q + 1``. Any tag more than a quarter of
+the tag range behind ``V`` is raised to ``V``. After a commit, a queue's first
+key can be one unit below its finish tag, because whether the residue adds a
+unit at the new weight is known only at that decision.
 
 **Byte credit.** Each queue has a signed byte credit, zero after reset. Each
 decision adds 2,048 bytes, and the queue is granted the result when it is

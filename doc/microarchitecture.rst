@@ -412,10 +412,13 @@ Schedulers and queue manager
   below the credit is granted its deficit instead, and only with no grant of
   the turn in flight. Nothing is issued behind such a capped grant until its
   done, because a continuing grant would inherit the class limit as the
-  credit. A capped grant that stops on its limit leaves its queue backlogged,
-  so its class can be visited again in the same round. Each class that is backlogged at a pick
+  credit. Each class that is backlogged at a pick
   is granted once per round, and a new round starts only when every grant of the
-  turn is done and ``q_nonempty`` has settled. When a done reports that the
+  turn is done and ``q_nonempty`` has settled. It starts then when nothing is
+  left to pick, when a capped grant stops on its limit with credit left, and
+  when a class is passed over for lack of deficit. The last two leave the turn
+  exact, and without the restart a class already served in the round would
+  stay masked while the class just left was visited again ahead of it. When a done reports that the
   credit or the descriptors ran out, no further grant of the turn is issued, and
   those already queued end empty. A turn with nothing left to grant is closed
   while its last grants run, and the next turn, of another function, can start
@@ -1039,7 +1042,13 @@ such a division, its tag is raised to ``vfin`` less its new quotient when it
 is eligible and was in the cycle before, lies below that, and its
 ``fin_name_q`` is not below ``vfin`` (a joiner is left for the withdraw). The refund of a record whose divisor
 differs from the function's new divisor is raised the same way, against
-``join_finish`` in the naming cycle. A change of divisor also voids the search
+``join_finish`` in the naming cycle. In the same cycle, the tag of a function
+whose divisor changes, eligible or not, is lowered to ``vtop`` plus the new
+quotient and one unit when it lies above that, where ``vtop`` is the later of
+``vfin`` and ``vserve`` as they will be after the cycle. Such a refund is
+lowered the same way. A naming sets ``vfin`` back to the joiner's finish, below the
+tags of every function level with a kept turn, so ``vfin`` alone would let a
+function committed in that window run a whole old charge ahead of them. A change of divisor also voids the search
 in flight, drops a result in that cycle and blocks launches for two more
 cycles, as a naming does, because the keys in flight hold the old tags and
 charges. A commit therefore costs one search, not a stop.
@@ -1501,10 +1510,11 @@ within one charge of ``V`` at the active weight. A finish tag below ``V``
 counts as ``V``, and a start tag more than the quotient and one unit ahead
 counts as that far ahead. Each limit is the sign of one adder beside the key
 or the charged tag, so the bounds add a three-way select to both stages. A
-queue that stays backlogged at one weight never reaches either limit. They
-act after a commit, and for a queue that refilled between a search and the
-write that moved ``V``, which the sweep does not raise because the queue is
-no longer empty. The class picks hold the class tags the same way.
+queue that stays backlogged at one weight never reaches either limit. The
+upper one acts only after a commit. The lower one acts for a queue that went
+idle and was backlogged again before the sweep reached its class, and for a
+queue that refilled between a search and the write that moved ``V``, because
+the sweep raises only the tags of queues that are empty or not eligible. The class picks hold the class tags the same way.
 
 The function charges (quotient, remainder and divisor) sit in a 1R1W RAM of two
 banks of ``functions`` entries, with the quotients of both banks also in flops

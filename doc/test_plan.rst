@@ -1889,8 +1889,10 @@ below was run on the design before its change.
 Host scheduler weight changes and class grants
 ----------------------------------------------
 
-The host scheduler's testbench checks three more rules of the specification
-against the model. Each test failed on the design before the change.
+The host scheduler's testbench checks five more rules of the specification
+against the model. Each test failed on the design before the change, except
+``commit_at_name``, which guards the choice of the tag ceiling at a change of
+charge.
 
 .. list-table::
    :header-rows: 1
@@ -1911,11 +1913,38 @@ against the model. Each test failed on the design before the change.
        (5, 4, 1) and frames of 60 to 4,000 bytes. Every frame is in the class
        that the model gives, which grants ``min(C[f], D[q])``
      - fails (185 of 745 frames differ)
+   * - host_sched ``dwrr_class_refills``
+     - one function alone with class weights (1, 1), (1, 3) and (2, 1). Class
+       0 stays backlogged with frames of 60 to 4,000 bytes, and class 1 holds
+       one burst of 2 to 12 frames of 60 to 300 bytes and gets the next in the
+       cycle its grant runs it empty. Every frame is in the class that the
+       model gives, so after a capped grant that stops with credit left, or a
+       class passed over for lack of deficit, the next backlogged class at the
+       pointer is visited
+     - fails (3,176 of 3,299 frames differ, the first at a pass-over. With
+       only the pass-over restarting the round, 2,185 of 3,726 differ, the
+       first at a capped grant)
+   * - host_sched ``commit_at_name``
+     - a weight-1 function's turn is named after its first frame and kept, and
+       its weight is committed to 255 in the naming cycle, while ``V`` sits at
+       the joiner's finish one weight-1 charge below every backlogged tag. The
+       bound holds, in exact fractions, for it and a weight-255 function over
+       the 6,000 cycles after the commit
+     - passes. A ceiling at ``V`` alone instead of the later of ``V`` and
+       ``Vs`` fails it (15 times the bound)
    * - host_sched ``join_as_service_moves``
      - a weight-255 function becomes backlogged in the cycle in which a turn
        of a weight-1 function enters service, four times. Its first turn
        starts at the finish tag of that turn
      - fails (starts one weight-1 charge, 32,768 units, lower)
+
+A tag above both ``V`` and ``Vs`` at a change of charge needs a kept turn that
+has sent frames while an older turn's done is still on its way, because the
+queue manager runs ahead of the dones. The unit bench ends each grant in the
+cycle of its last frame, so it never reaches that case, and no test lowers a
+tag. The assertions ``a_commit_ceiling`` and ``a_ceiling_after_recharge`` of
+the WFQ stage check the lowered value and the ceiling after every change of
+charge in every host scheduler test.
 
 Cover points
 ------------

@@ -1672,6 +1672,83 @@ async def dwrr_grant_size(dut):
     env.check_errors()
 
 
+@cocotb.test()
+async def commit_at_name(dut):
+    """Functions a (weight 1, 64-byte frames) and k (weight 255, 1,024-byte frames) stay
+    backlogged. Function j (weight 255) is held in FLR, so its tag follows the start of the
+    turn in service, and leaves it with 4 KiB when the first frame of a turn of a is sent.
+    That turn is named and kept, so the decision virtual time goes back to j's finish, one
+    charge of weight 255 above the kept turn's start, while a, k and j keep tags at the kept
+    turn's finish. The weight of a is committed to 255 in the naming cycle, before any
+    decision moves the virtual time up again. Every tag is then level, so a and k meet the
+    bound of self-clocked fair queuing over the 6,000 cycles after the commit, checked with
+    exact fractions."""
+    f_a, f_k, f_j = 1, 2, 4
+    weights = [1] * NF
+    weights[f_k] = weights[f_j] = 255
+    env = Env(dut, weights=weights, seed=55)
+    for f in (f_a, f_k):
+        env.give_desc(f, 60000)
+    await env.start()
+    env.set_flr(f_j, True)
+    wfq = dut.u_sched.u_wfq
+    new = list(env.weights)
+    new[f_a] = 255
+    state = {"joined": None, "served": 0, "lead": None}
+
+    def join_then_commit(e):
+        if state["joined"] is None and any(f == f_a for f, _ in e.service[state["served"]:]):
+            state["joined"] = e.cycle
+            e.set_flr(f_j, False)
+            e.give_desc(f_j, 1000)
+            for _ in range(4):
+                e.push(f_j, 0, 1024)
+        elif state["joined"] is not None and not e.commits and int(wfq.name.value):
+            word = int(wfq.tag.value)
+            state["lead"] = ((word >> (20 * f_a) & 0xFFFFF) - int(wfq.join_finish.value)) % (1 << 20)
+            e.weights = list(new)
+            e.drive_cfg()
+            e.strobe(dut.cfg_commit)
+            dut.commit_req.value = 0
+            e.commits.append(e.cycle + 1)
+    env.feed(f_a, 0, repeat([64]))
+    env.feed(f_k, 0, repeat([1024]))
+    env.watch = {f_a, f_k}
+    await settle(env, 2000)
+    # The shadow charge is divided and the commit acknowledged ahead of the naming cycle.
+    env.shadow = list(new)
+    env.drive_cfg()
+    await settle(env, 100)
+    dut.commit_req.value = 1
+    while not int(dut.commit_ack.value):
+        await FallingEdge(dut.clk)
+    state["served"] = len(env.service)
+    env.probe = join_then_commit
+    for _ in range(200):
+        if env.commits:
+            break
+        await settle(env, 100)
+    assert env.commits, "no turn of a was named"
+    since = env.commits[-1]
+    await settle(env, 6000)
+    kept = [c for c, f, _, reason, _ in env.done_log
+            if f == f_a and state["joined"] <= c < since + 200 and reason != WITHDRAWN]
+    seq = [(f, b) for c, f, b in env.service_cycle if since <= c < since + 6000]
+    weight = {f: env.weights[f] for f in (f_a, f_k)}
+    spread = pair_spread(seq, weight, f_a, f_k)
+    bound = pair_bound(weight[f_a], weight[f_k])
+    dut._log.info("a's tag %d units above j's finish at the name, %d dones of a kept; after the "
+                  "commit spread %.1f, bound %.1f (%.2f of it)", state["lead"], len(kept),
+                  float(spread), float(bound), float(spread / bound))
+    assert kept, "a's named turn was not kept"
+    assert (QUANTUM << TAG_FRAC) // 2 < state["lead"] < (1 << 19), (
+        f"a's tag {state['lead']} units above j's finish")
+    assert not env.empty_seen, f"functions {sorted(env.empty_seen)} ran empty"
+    assert spread <= bound, (f"a and k after the commit: spread {float(spread):.1f} over bound "
+                             f"{float(bound):.1f}")
+    env.check_errors()
+
+
 def bursts_of(rng):
     while True:
         yield [rng.randint(60, 300) for _ in range(rng.randint(2, 12))]
