@@ -1729,6 +1729,137 @@ async def dwrr_grant_size(dut):
 
 
 @cocotb.test()
+async def commit_at_name(dut):
+    """Functions a (weight 1, 64-byte frames) and k (weight 255, 1,024-byte frames) stay
+    backlogged. Function j (weight 255) is held in FLR, so its tag follows the start of the
+    turn in service, and leaves it with 4 KiB when the first frame of a turn of a is sent.
+    That turn is named and kept, so the decision virtual time goes back to j's finish, one
+    charge of weight 255 above the kept turn's start, while a, k and j keep tags at the kept
+    turn's finish. The weight of a is committed to 255 in the naming cycle, before any
+    decision moves the virtual time up again. Every tag is then level, so a and k meet the
+    bound of self-clocked fair queuing over the 6,000 cycles after the commit, checked with
+    exact fractions."""
+    f_a, f_k, f_j = 1, 2, 4
+    weights = [1] * NF
+    weights[f_k] = weights[f_j] = 255
+    env = Env(dut, weights=weights, seed=55)
+    for f in (f_a, f_k):
+        env.give_desc(f, 60000)
+    await env.start()
+    env.set_flr(f_j, True)
+    wfq = dut.u_sched.u_wfq
+    new = list(env.weights)
+    new[f_a] = 255
+    state = {"joined": None, "served": 0, "lead": None}
+
+    def join_then_commit(e):
+        if state["joined"] is None and any(f == f_a for f, _ in e.service[state["served"]:]):
+            state["joined"] = e.cycle
+            e.set_flr(f_j, False)
+            e.give_desc(f_j, 1000)
+            for _ in range(4):
+                e.push(f_j, 0, 1024)
+        elif state["joined"] is not None and not e.commits and int(wfq.name.value):
+            word = int(wfq.tag.value)
+            state["lead"] = ((word >> (20 * f_a) & 0xFFFFF) - int(wfq.join_finish.value)) % (1 << 20)
+            e.weights = list(new)
+            e.drive_cfg()
+            e.strobe(dut.cfg_commit)
+            dut.commit_req.value = 0
+            e.commits.append(e.cycle + 1)
+    env.feed(f_a, 0, repeat([64]))
+    env.feed(f_k, 0, repeat([1024]))
+    env.watch = {f_a, f_k}
+    await settle(env, 2000)
+    # The shadow charge is divided and the commit acknowledged ahead of the naming cycle.
+    env.shadow = list(new)
+    env.drive_cfg()
+    await settle(env, 100)
+    dut.commit_req.value = 1
+    while not int(dut.commit_ack.value):
+        await FallingEdge(dut.clk)
+    state["served"] = len(env.service)
+    env.probe = join_then_commit
+    for _ in range(200):
+        if env.commits:
+            break
+        await settle(env, 100)
+    assert env.commits, "no turn of a was named"
+    since = env.commits[-1]
+    await settle(env, 6000)
+    kept = [c for c, f, _, reason, _ in env.done_log
+            if f == f_a and state["joined"] <= c < since + 200 and reason != WITHDRAWN]
+    seq = [(f, b) for c, f, b in env.service_cycle if since <= c < since + 6000]
+    weight = {f: env.weights[f] for f in (f_a, f_k)}
+    spread = pair_spread(seq, weight, f_a, f_k)
+    bound = pair_bound(weight[f_a], weight[f_k])
+    dut._log.info("a's tag %d units above j's finish at the name, %d dones of a kept; after the "
+                  "commit spread %.1f, bound %.1f (%.2f of it)", state["lead"], len(kept),
+                  float(spread), float(bound), float(spread / bound))
+    assert kept, "a's named turn was not kept"
+    assert (QUANTUM << TAG_FRAC) // 2 < state["lead"] < (1 << 19), (
+        f"a's tag {state['lead']} units above j's finish")
+    assert not env.empty_seen, f"functions {sorted(env.empty_seen)} ran empty"
+    assert spread <= bound, (f"a and k after the commit: spread {float(spread):.1f} over bound "
+                             f"{float(bound):.1f}")
+    env.check_errors()
+
+
+def bursts_of(rng):
+    while True:
+        yield [rng.randint(60, 300) for _ in range(rng.randint(2, 12))]
+
+
+@cocotb.test()
+async def dwrr_class_refills(dut):
+    """One function alone on its host link with two weighted classes. Class 0 stays
+    backlogged with frames of 60 to 4,000 bytes. Class 1 holds one burst of 2 to 12 frames of
+    60 to 300 bytes at a time and gets the next burst in the cycle its grant runs it empty, so
+    it runs empty inside turns and is backlogged again before the next visit. A capped grant of
+    class 0 that ends on its deficit with credit left must be followed by class 1, the next
+    backlogged class at the pointer, and the class of every frame follows the rule's order."""
+    cases = [[1, 1], [1, 3], [2, 1]]
+    f = 8
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=54)
+    await env.start()
+    for n, class_weights in enumerate(cases):
+        env.class_weights = list(class_weights) + [1] * (NC - len(class_weights))
+        env.drive_cfg()
+        await settle(env, 20)
+        func = f + n
+        env.give_desc(func, 60000)
+        seed = 540 + 10 * n
+        source = bursts_of(random.Random(seed + 1))
+        for length in next(source):
+            env.push(func, 1, length)
+
+        def refill(e, func=func, source=source):
+            if not e.queues[(func, 1)]:
+                for length in next(source):
+                    e.push(func, 1, length)
+        env.probe = refill
+        env.feed(func, 0, frames_between(random.Random(seed), 60, 4000))
+        start = len(env.service_class)
+        await settle(env, 12000)
+        env.stop(func)
+        env.probe = None
+        seen = [(c, b) for g, c, b in env.service_class[start:] if g == func]
+        expect = dwrr_classes(dict(enumerate(class_weights)),
+                              {0: frames_between(random.Random(seed), 60, 4000)}, len(seen),
+                              bursts={1: bursts_of(random.Random(seed + 1))})
+        wrong = sum(1 for a, b in zip(seen, expect) if a != b)
+        first = next((k for k, (a, b) in enumerate(zip(seen, expect)) if a != b), None)
+        dut._log.info("class weights %s: %d frames, %d in another class than the rule gives",
+                      class_weights, len(seen), wrong)
+        assert len(seen) > 500, f"class weights {class_weights}: only {len(seen)} frames"
+        assert first is None, (f"class weights {class_weights}: frame {first} is {seen[first]}, "
+                               f"the rule gives {expect[first]} ({wrong} of {len(seen)} differ)")
+        while env.backlogged(func):
+            await settle(env, 100)
+    env.check_errors()
+
+
+@cocotb.test()
 async def join_as_service_moves(dut):
     """Function a (weight 1) is backlogged alone with 2,048-byte frames, one frame a turn, so
     its k-th turn finishes at 32,768 k and the service virtual time moves by a whole charge
