@@ -46,8 +46,14 @@ $(VENV)/.pins: Makefile
 	echo "$(PY_PINS)" > $@
 
 # LINT
+# The layout wrappers of make pnr are read too, so that a port change of the
+# units they wrap fails here and not hours into a layout.
+PNR_WRAPPERS := hum_pnr_host_sched hum_pnr_port_sched
+
 lint: $(addprefix lint-,$(BUILDS))
-	@echo "lint: passed for $(BUILDS)"
+	$(call need,slang)
+	$(foreach top,$(PNR_WRAPPERS),slang -q -Werror -f $(FILELIST) syn/pnr/$(top).sv --top $(top) &&) true
+	@echo "lint: passed for $(BUILDS) and the layout wrappers"
 
 lint-%:
 	$(call need,verilator)
