@@ -800,6 +800,11 @@ the ORFS metrics of the last stage that finished.
      - finished, 0 router DRC violations
      - 508.4
      - -40.3
+   * - ``port_sched``, fourth run
+     - 39,021, no macros
+     - finished, 0 router DRC violations
+     - 459.5
+     - 16.0
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -844,8 +849,19 @@ the ORFS metrics of the last stage that finished.
   insertion delay of the tree was 217.3 ps at the slow corner and 129.2 ps at
   the fast one, below the 150 ps early value, so the check also fails the run
   on its input hold. The routed netlist passed the gate-level reset check.
+* TX port scheduler, fourth run, the first to pass the ``make pnr`` check. It
+  ran at commit ``f2a4517`` (still before the start-tag bounds) with the early
+  I/O latency at 125 ps and a hold repair margin of 60 ps
+  (``HOLD_SLACK_MARGIN``), on three threads beside simulations. Repair after
+  the clock tree added 5,188 hold buffers (+60.0 ps), global route ended at
+  +60.0 ps, and detailed routing finished with no violation. The final report
+  gives setup +459.5 ps at the slow corner and +1,044.7 ps at the fast one,
+  and hold +118.7 ps and +16.0 ps. The tree's least insertion delay was
+  218.6 ps at the slow corner and 130.7 ps at the fast one, above the early
+  value at both. The routed netlist passed the gate-level reset check. No
+  top-level test has run on it.
 * The gate-level reset check has been run on the host scheduler's
-  synthesized netlist and on the TX port scheduler's routed netlist of its
-  third run, and both passed. With reset held high from the start
+  synthesized netlist and on the TX port scheduler's routed netlists of its
+  third and fourth runs, and all passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and
   ``withdraw``, so it does see flops left at X.
