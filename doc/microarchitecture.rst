@@ -923,8 +923,12 @@ and decided after it, one per cycle, from the round-robin pointer. Each is
 decided while its next finish still equals the winner's (``tied_finish``) and
 no other eligible function has a lower key in the current snapshot. A tied
 function that fails this clears ``tied_q``, and so do a joiner's detect, a
-withdraw, a refund, an FLR, a commit and a division. The next search is
-launched two cycles after the last tied decision, when its key has landed. At
+withdraw, a refund, an FLR, a commit and a division. The next tied function
+and its key are found in the cycle before its decision and registered, from
+the pointer that the load or the previous tied decision leaves, so the test
+starts from flops and compares every key against one register. The next
+search is launched two cycles after the last tied decision, when its key has
+landed. At
 equal weights, functions that join at the service virtual time have equal
 finish tags, so one search decides all of them.
 

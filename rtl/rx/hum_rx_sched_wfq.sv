@@ -181,9 +181,13 @@ module hum_rx_sched_wfq
   logic [NF-1:0]            cand_q;
   logic [NF-1:0]            take;  // written this cycle, one-hot
   logic [NF-1:0][TAG_W-1:0] key_lead;
+  logic [NF-1:0][TAG_W-1:0] key_d;
 
   always_comb begin
-    for (int unsigned l = 0; l < NF; l++) key_lead[l] = fin_q[l] - vref;
+    for (int unsigned l = 0; l < NF; l++) begin
+      key_lead[l] = fin_q[l] - vref;
+      key_d[l]    = key_lead[l][TAG_W-1] ? '0 : key_lead[l];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,10 +204,10 @@ module hum_rx_sched_wfq
       vref      <= vserve;
       cand_d    <= eligible;
       cand_q    <= cand_d & eligible;
+      key_q     <= key_d;
       for (int unsigned l = 0; l < NF; l++) begin
         fin_q[l]      <= take[l] ? fin_after_of[l] : tag_next_of[l];
         fin_name_q[l] <= take[l] ? fin_after_of[l] : tag[l] + TAG_W'(charge_of[l]);
-        key_q[l]      <= key_lead[l][TAG_W-1] ? '0 : key_lead[l];
       end
     end
   end
@@ -335,10 +339,11 @@ module hum_rx_sched_wfq
   logic [LIDX_W-1:0] dec_index;
   logic [    NF-1:0] sel_tied;
   logic [    NF-1:0] tied_q;  // tied with the search's winner and not decided yet
-  logic [    NF-1:0] tied_onehot;
+  logic [    NF-1:0] tied_onehot;  // next tied function, registered
   logic [ TAG_W-1:0] tied_finish;
   logic              tied_found;
   logic [LIDX_W-1:0] tied_index;
+  logic [ TAG_W-1:0] tied_key;  // key_q of the next tied function
   logic              tied_ok;
   logic              tied_late;
   logic              tied_take;
@@ -414,10 +419,7 @@ module hum_rx_sched_wfq
   logic [WEIGHT_W-1:0] win_divisor;
 
   always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      sel_onehot[l]  = (sel_index == LIDX_W'(l));
-      tied_onehot[l] = (tied_index == LIDX_W'(l));
-    end
+    for (int unsigned l = 0; l < NF; l++) sel_onehot[l] = (sel_index == LIDX_W'(l));
   end
 
   assign sel_take   = !block && sel_valid && sel_found && !search_void && !drop;
@@ -676,10 +678,25 @@ module hum_rx_sched_wfq
   logic [TAG_W-1:0]               vfin_next;
   logic [TAG_W-1:0]               vtop_next;  // later of the two virtual times
   logic [TAG_W-1:0]               serve_ahead;
+  logic                           sel_push;
+  logic [TAG_W-1:0]               vserve_sel;
+
+  // The ceiling counts only at a change of charge, a name or a refund, and none
+  // meets a tied decision, so it reads the service virtual time with the
+  // search's decision alone. This keeps the tied test off the ceiling's adder.
+  assign sel_push = sel_take && eligible[sel_index];
+
+  always_comb begin
+    vserve_sel = vserve;
+    if (hold_q) vserve_sel = vserve;
+    else if (serve_valid) vserve_sel = serve_finish;
+    else if (turn_count != '0) vserve_sel = turn_q[0].finish;
+    else if (sel_push) vserve_sel = win_finish;
+  end
 
   assign vfin_next   = name ? join_finish_q : vfin;
-  assign serve_ahead = vserve_next - vfin_next;
-  assign vtop_next   = serve_ahead[TAG_W-1] ? vfin_next : vserve_next;
+  assign serve_ahead = vserve_sel - vfin_next;
+  assign vtop_next   = serve_ahead[TAG_W-1] ? vfin_next : vserve_sel;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
@@ -780,23 +797,74 @@ module hum_rx_sched_wfq
   // next finish is still the winner's and no other eligible function has a
   // lower key. Otherwise, and after anything that moves a tag other than a
   // decision, the rest are dropped and searched again.
+  //
+  // The next tied function and its key are found a cycle ahead and registered,
+  // so the test starts from flops. The pointer a load or a tied decision leaves
+  // is known in the cycle it is written, and without either the pointer holds.
+  logic [    NF-1:0] tied_rest_sel;
+  logic [    NF-1:0] tied_rest_take;
+  logic              tied_found_sel;
+  logic              tied_found_take;
+  logic [LIDX_W-1:0] tied_index_sel;
+  logic [LIDX_W-1:0] tied_index_take;
+  logic [LIDX_W-1:0] tied_from_sel;  // pointer after a load from the search
+  logic [LIDX_W-1:0] tied_from_take;  // pointer after a tied decision
+  logic [    NF-1:0] tied_onehot_sel;
+  logic [    NF-1:0] tied_onehot_take;
+  logic [ TAG_W-1:0] tied_key_sel;
+  logic [ TAG_W-1:0] tied_key_take;
+  logic [ TAG_W-1:0] tied_key_hold;
+  logic [    NF-1:0] tied_match;  // next finish still the winner's
+  logic [    NF-1:0] tied_under;  // key under the tied function's
+
+  assign tied_rest_sel = sel_tied & ~sel_onehot;
+  assign tied_rest_take = tied_q & ~tied_onehot;
+  assign tied_from_sel  = !eligible[sel_index] ? rr_ptr
+                        : (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
+  assign tied_from_take = (tied_index == LAST_LOCAL) ? '0 : tied_index + 1'b1;
+
   hum_ffs #(
       .N(NF)
-  ) u_tied (
-      .vec  (tied_q),
-      .ptr  (rr_ptr),
-      .found(tied_found),
-      .index(tied_index)
+  ) u_tied_sel (
+      .vec  (tied_rest_sel),
+      .ptr  (tied_from_sel),
+      .found(tied_found_sel),
+      .index(tied_index_sel)
+  );
+
+  hum_ffs #(
+      .N(NF)
+  ) u_tied_take (
+      .vec  (tied_rest_take),
+      .ptr  (tied_from_take),
+      .found(tied_found_take),
+      .index(tied_index_take)
   );
 
   always_comb begin
-    tied_late = 1'b0;
+    tied_key_sel  = '0;
+    tied_key_take = '0;
+    tied_key_hold = '0;
     for (int unsigned l = 0; l < NF; l++) begin
-      if (eligible[l] && !tied_q[l] && (key_q[l] < key_q[tied_index])) tied_late = 1'b1;
+      tied_onehot_sel[l]  = tied_found_sel && (tied_index_sel == LIDX_W'(l));
+      tied_onehot_take[l] = tied_found_take && (tied_index_take == LIDX_W'(l));
+      if (tied_onehot_sel[l]) tied_key_sel = tied_key_sel | key_d[l];
+      if (tied_onehot_take[l]) tied_key_take = tied_key_take | key_d[l];
+      if (tied_onehot[l]) tied_key_hold = tied_key_hold | key_d[l];
     end
   end
 
-  assign tied_ok = eligible[tied_index] && (tag_next_of[tied_index] == tied_finish) && !tied_late;
+  assign tied_found = |tied_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      tied_match[l] = eligible[l] && (tag_next_of[l] == tied_finish);
+      tied_under[l] = eligible[l] && !tied_q[l] && (key_q[l] < tied_key);
+    end
+  end
+
+  assign tied_late = |tied_under;
+  assign tied_ok = |(tied_onehot & tied_match) && !tied_late;
   assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid || (|flr)
       || (tied_found && !tied_ok);
   assign tied_take = tied_found && !tied_clear && (turn_count < TCNT_W'(TURN_DEPTH));
@@ -805,13 +873,25 @@ module hum_rx_sched_wfq
     if (!rst_n) begin
       tied_q      <= '0;
       tied_finish <= '0;
+      tied_onehot <= '0;
+      tied_index  <= '0;
+      tied_key    <= '0;
     end else if (sel_take) begin
-      tied_q      <= sel_tied & ~sel_onehot;
+      tied_q      <= tied_rest_sel;
       tied_finish <= win_finish;
+      tied_onehot <= tied_onehot_sel;
+      tied_index  <= tied_index_sel;
+      tied_key    <= tied_key_sel;
     end else if (tied_clear) begin
-      tied_q <= '0;
+      tied_q      <= '0;
+      tied_onehot <= '0;
     end else if (tied_take) begin
-      tied_q <= tied_q & ~tied_onehot;
+      tied_q      <= tied_rest_take;
+      tied_onehot <= tied_onehot_take;
+      tied_index  <= tied_index_take;
+      tied_key    <= tied_key_take;
+    end else begin
+      tied_key <= tied_key_hold;
     end
   end
 
@@ -871,6 +951,47 @@ module hum_rx_sched_wfq
 
   a_tied_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(tied_take && sel_valid));
+
+  // The registered tied function and its key are what the pointer and the
+  // current keys give, so each tied decision is the one an unregistered test
+  // would make.
+  logic              tied_ref_found;
+  logic [LIDX_W-1:0] tied_ref_index;
+  logic              tied_ref_ok;
+
+  hum_ffs #(
+      .N(NF)
+  ) u_tied_ref (
+      .vec  (tied_q),
+      .ptr  (rr_ptr),
+      .found(tied_ref_found),
+      .index(tied_ref_index)
+  );
+
+  always_comb begin
+    tied_ref_ok = eligible[tied_ref_index] && (tag_next_of[tied_ref_index] == tied_finish);
+    for (int unsigned l = 0; l < NF; l++) begin
+      if (eligible[l] && !tied_q[l] && (key_q[l] < key_q[tied_ref_index])) tied_ref_ok = 1'b0;
+    end
+  end
+
+  a_tied_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tied_onehot));
+
+  a_tied_within :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((tied_onehot == '0) == !tied_found) && ((tied_onehot & ~tied_q) == '0));
+
+  a_tied_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tied_found |-> tied_ref_found && (tied_index == tied_ref_index) && tied_onehot[tied_ref_index]);
+
+  a_tied_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tied_found |-> (tied_key == key_q[tied_ref_index]));
+
+  a_tied_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) tied_found |-> (tied_ok == tied_ref_ok));
 
   a_hold_ready :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q && !hold_ready |=> hold_q && hold_ready);
@@ -934,6 +1055,10 @@ module hum_rx_sched_wfq
 
   a_no_take_at_rekey :
   assert property (@(posedge clk) disable iff (!rst_n) rekey |-> !turn_push);
+
+  a_ceiling_serve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rekey || name || refund_valid |-> (vserve_sel == vserve_next));
 
   a_refund_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
