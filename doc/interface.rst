@@ -1088,10 +1088,11 @@ A search that was running when a function became eligible did not see it. A
 decision from such a search is dropped uncharged and made again when its finish
 tag is above the finish tag of a function that became eligible during the
 search, the same test as naming. A search running in the naming cycle is always
-dropped and made again. A tied function is decided only while no other
-eligible function has a lower key, and only until a joiner is found or a tag
-moves by anything other than these decisions (a refund, an FLR or a weight
-commit). Otherwise it and the rest of the tie are searched again. A dropped
+dropped and made again. A tied function is decided only while it is still
+eligible and no other eligible function has a lower key, and only until a
+joiner is found or a tag moves by a refund or a weight commit. Otherwise it
+and the rest of the tie are searched again. An FLR of another function does
+not end a tie. A dropped
 decision charges nothing and moves no pointer. A function with a named turn
 not yet refunded or kept is neither decided nor found as a joiner.
 

@@ -865,7 +865,7 @@ module hum_rx_sched_wfq
 
   assign tied_late = |tied_under;
   assign tied_ok = |(tied_onehot & tied_match) && !tied_late;
-  assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid || (|flr)
+  assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid
       || (tied_found && !tied_ok);
   assign tied_take = tied_found && !tied_clear && (turn_count < TCNT_W'(TURN_DEPTH));
 
