@@ -249,16 +249,15 @@ module hum_rx_sched_turn
   assign pick_close = pick_active && !turn_exact && !turn_capped
       && (turn_dead ? (turn_credit <= 0) : (!strict_found && !weighted_found));
   assign pick_strict = pick_active && !pick_end && !turn_dead && !round_due && issue_free
-      && strict_found && (turn_exact || !turn_capped) && (!turn_exact || (turn_desc != '0));
+      && strict_found && (turn_exact || !turn_capped);
   // A weighted class is granted min(C, D). With grants of the turn in flight the
   // credit is known only as an upper bound, so a class whose deficit may be the
   // smaller waits for the exact credit, and nothing continues behind a capped
   // grant, because the queue manager would pass on the class limit as the credit.
   assign pick_weighted = pick_active && !pick_end && !turn_dead && !round_due && issue_free
       && !strict_found && weighted_found
-      && (turn_exact ? (turn_desc != '0)
-                     : (!turn_capped && (visit_deficit > 0)
-                        && (visit_deficit >= deficit_t'(turn_credit))));
+      && (turn_exact || (!turn_capped && (visit_deficit > 0)
+                         && (visit_deficit >= deficit_t'(turn_credit))));
   assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
   assign pick_cap = pick_weighted && (visit_deficit < deficit_t'(turn_credit));
   assign pick_class = pick_strict ? strict_class : weighted_class;
@@ -318,26 +317,13 @@ module hum_rx_sched_turn
   logic              row_free;
   logic [SLOT_W-1:0] alloc;
   logic              head_read;
-  logic              head_other;  // the function holds an entry besides the done's
-  logic              engine_free;
-  logic              row_pop;
-  logic              follow;
-  logic              done_alone;  // the done is the last grant in flight of its entry
-  logic [SLOT_W-1:0] pop_slot;
-  row_t              pop_row;
-  row_t              done_row;
-  row_t              head_row;
 
   always_comb begin
-    head_busy  = 1'b0;
-    head_other = 1'b0;
-    row_free   = 1'b0;
-    alloc      = '0;
+    head_busy = 1'b0;
+    row_free  = 1'b0;
+    alloc     = '0;
     for (int unsigned e = ENTRIES; e > 0; e--) begin
-      if (ent_valid[e-1] && (ent_func[e-1] == LIDX_W'(turn_head.func))) begin
-        head_busy = 1'b1;
-        if (done_info.slot != SLOT_W'(e - 1)) head_other = 1'b1;
-      end
+      if (ent_valid[e-1] && (ent_func[e-1] == LIDX_W'(turn_head.func))) head_busy = 1'b1;
       if (!ent_valid[e-1]) begin
         row_free = 1'b1;
         alloc    = SLOT_W'(e - 1);
@@ -345,31 +331,8 @@ module hum_rx_sched_turn
     end
   end
 
-  always_comb begin
-    done_alone = done_valid && !((turn_state == TURN_PICK) && (cur == done_info.slot))
-        && !(grant_valid_q && (grant_info_q.slot == done_info.slot));
-    for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
-      if (pend_valid[k] && (pend[k].slot == done_info.slot)) done_alone = 1'b0;
-    end
-  end
-
-  assign engine_free = (turn_state == TURN_IDLE)
-      || (turn_end && (LIDX_W'(turn_head.func) != turn_func));
-  assign row_pop = turn_valid && !head_busy && !hold && row_free && head_read && engine_free;
-
-  // FOLLOW-ON TURN
-  // The next turn of a function whose only entry takes its last done now starts
-  // in this cycle, on the row that done leaves, and that row is written back at
-  // once. Waiting for the retirement and the RAM read would cost two cycles of
-  // the link for every turn of a function that holds the link alone.
-  assign follow = turn_valid && !hold && engine_free && done_alone && !done_withdrawn
-      && (done_info.func == LIDX_W'(turn_head.func)) && !head_other
-      && !ent_wait[done_info.slot] && !ent_drop[done_info.slot]
-      && !flr[done_info.func] && !turn_head.flr;
-
-  assign turn_pop = row_pop || follow;
-  assign pop_slot = follow ? done_info.slot : alloc;
-  assign pop_row  = follow ? done_row : head_row;
+  assign turn_pop = turn_valid && !head_busy && !hold && row_free && head_read
+      && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,7 +375,7 @@ module hum_rx_sched_turn
             issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b0;
-            settle      <= follow ? SETTLE_W'(SETTLE) : '0;
+            settle      <= '0;
             turn_state  <= TURN_PICK;
           end
         end
@@ -425,7 +388,7 @@ module hum_rx_sched_turn
             issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b0;
-            settle      <= follow ? SETTLE_W'(SETTLE) : '0;
+            settle      <= '0;
           end else if (turn_end) begin
             turn_state <= TURN_IDLE;
           end else if (pick_revive || pick_round) begin
@@ -499,6 +462,7 @@ module hum_rx_sched_turn
   logic              ram_we;
   logic [LIDX_W-1:0] ram_waddr;
   row_t              ram_wdata;
+  row_t              head_row;
 
   hum_rx_sched_rows #(
       .CFG  (CFG),
@@ -534,7 +498,7 @@ module hum_rx_sched_turn
     retire_slot = '0;
     for (int unsigned e = ENTRIES; e > 0; e--) begin
       if (ent_valid[e-1] && !ent_busy[e-1]) begin
-        retire      = !follow;
+        retire      = 1'b1;
         retire_slot = SLOT_W'(e - 1);
       end
     end
@@ -554,10 +518,9 @@ module hum_rx_sched_turn
   end
 
 
-  // A follow-on turn takes the write port, and a retirement waits one cycle.
-  assign ram_we    = follow || (retire && !ent_drop[retire_slot] && !ent_refund);
-  assign ram_waddr = follow ? done_info.func : ent_func[retire_slot];
-  assign ram_wdata = follow ? done_row : (flr[ent_func[retire_slot]] ? '0 : ent_row[retire_slot]);
+  assign ram_we    = retire && !ent_drop[retire_slot] && !ent_refund;
+  assign ram_waddr = ent_func[retire_slot];
+  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : ent_row[retire_slot];
 
   always_comb begin
     refund_wait = '0;
@@ -614,15 +577,6 @@ module hum_rx_sched_turn
       : done_info.tclass;
   assign pick_ptr = (visit_deficit > 0) ? weighted_class : pick_next_class;
 
-  always_comb begin
-    done_row        = ent_row[done_info.slot];
-    done_row.credit = credit_done;
-    if (done_info.weighted) begin
-      done_row.deficit[done_info.tclass] = done_value;
-      if (done_moves) done_row.dwrr_ptr = done_ptr;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid <= '0;
@@ -635,7 +589,7 @@ module hum_rx_sched_turn
       next_turn <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (turn_pop && (pop_slot == SLOT_W'(e))) begin
+        if (turn_pop && (alloc == SLOT_W'(e))) begin
           ent_valid[e] <= 1'b1;
           ent_drop[e]  <= turn_head.flr || flr[turn_head.func[LIDX_W-1:0]];
           ent_open[e]  <= 1'b0;
@@ -653,18 +607,18 @@ module hum_rx_sched_turn
           end
         end
       end
-      if (turn_pop) cur <= pop_slot;
+      if (turn_pop) cur <= alloc;
       if (pick_issue && !turn_opened) next_turn <= next_turn + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (turn_pop && (pop_slot == SLOT_W'(e))) begin
+      if (turn_pop && (alloc == SLOT_W'(e))) begin
         ent_func[e]       <= LIDX_W'(turn_head.func);
         ent_rec[e]        <= turn_head;
-        ent_row[e]        <= pop_row;
-        ent_row[e].credit <= credit_clamp((CREDIT_W + 2)'(pop_row.credit) + QUANTUM_WIDE);
+        ent_row[e]        <= head_row;
+        ent_row[e].credit <= credit_clamp((CREDIT_W + 2)'(head_row.credit) + QUANTUM_WIDE);
       end else if (flr[ent_func[e]]) begin
         ent_row[e] <= '0;
       end else begin
@@ -700,10 +654,10 @@ module hum_rx_sched_turn
       ent_done_kept <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (turn_pop && (pop_slot == SLOT_W'(e))) ent_sent[e] <= 1'b0;
+        if (turn_pop && (alloc == SLOT_W'(e))) ent_sent[e] <= 1'b0;
         else if (done_valid && (done.frames != '0) && (done_info.slot == SLOT_W'(e)))
           ent_sent[e] <= 1'b1;
-        if (turn_pop && (pop_slot == SLOT_W'(e))) ent_done_kept[e] <= 1'b0;
+        if (turn_pop && (alloc == SLOT_W'(e))) ent_done_kept[e] <= 1'b0;
         else if (done_valid && (done.reason != GRANT_WITHDRAWN) && (done_info.slot == SLOT_W'(e)))
           ent_done_kept[e] <= 1'b1;
       end
@@ -753,7 +707,7 @@ module hum_rx_sched_turn
 
   // Every decision grants at most one quantum.
   a_turn_quantum :
-  assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> (pop_row.credit <= 0));
+  assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> (head_row.credit <= 0));
 
   a_grant_quantum :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -801,27 +755,7 @@ module hum_rx_sched_turn
   // A turn starts on its own row, never on one its function still holds.
   a_pop_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_pop |-> row_free && head_read && !head_busy);
-
-  // A follow-on turn replaces the entry of its function, so a function never
-  // holds two entries.
-  logic func_twice;
-
-  always_comb begin
-    func_twice = 1'b0;
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      for (int unsigned x = e + 1; x < ENTRIES; x++) begin
-        if (ent_valid[e] && ent_valid[x] && (ent_func[e] == ent_func[x])) func_twice = 1'b1;
-      end
-    end
-  end
-
-  a_entry_per_function :
-  assert property (@(posedge clk) disable iff (!rst_n) !func_twice);
-
-  a_follow_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow |-> ent_valid[done_info.slot] && (ent_func[done_info.slot] == LIDX_W'(turn_head.func)));
+      turn_pop |-> row_free && head_read && !head_busy);
 
   a_done_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,19 +82,15 @@ module hum_rx_sched_wfq
   logic                                 hold_q;
   logic  [        NF-1:0]               recharge;  // the charge changes this cycle
   logic                                 rekey;
-  logic                                 turn_push;
-  logic  [     TAG_W-1:0]               win_start;
-  logic  [     TAG_W-1:0]               win_finish;
 
   // The service virtual time is the finish tag of the oldest unfinished turn, as
   // self-clocked fair queuing takes the finish tag of the frame in service. A
   // joiner starts there. Its withdraw names from the start tag of that turn
   // instead, because the scheduler cannot tell whether the turn has sent a
   // frame, and one that has not is taken back. With nothing unfinished in the
-  // turn engine the oldest turn is the head of the queue, or with that empty the
-  // turn decided now, so that a function joining in the next cycle starts at
-  // its finish. Both hold while a withdraw is pending, because the turns about
-  // to be named would otherwise raise them past the joiner.
+  // turn engine the oldest turn is the head of the queue. Both hold while a
+  // withdraw is pending, because the turns about to be named would otherwise
+  // raise them past the joiner.
   always_comb begin
     vserve_next = vserve;
     vname_next  = vname;
@@ -107,9 +103,6 @@ module hum_rx_sched_wfq
     end else if (turn_count != '0) begin
       vserve_next = turn_q[0].finish;
       vname_next  = turn_q[0].start;
-    end else if (turn_push) begin
-      vserve_next = win_finish;
-      vname_next  = win_start;
     end
   end
 
@@ -336,6 +329,7 @@ module hum_rx_sched_wfq
   logic [    NF-1:0] late;  // fresh, with a key under the result's
   logic [ TAG_W-1:0] win_key;
   logic              drop;
+  logic              turn_push;
   logic [LIDX_W-1:0] dec_index;
   logic [    NF-1:0] sel_tied;
   logic [    NF-1:0] tied_q;  // tied with the search's winner and not decided yet
@@ -415,6 +409,8 @@ module hum_rx_sched_wfq
   logic [      NF-1:0] sel_onehot;
   logic [      NF-1:0] dec_onehot;
   logic                sel_take;
+  logic [   TAG_W-1:0] win_start;
+  logic [   TAG_W-1:0] win_finish;
   logic [WEIGHT_W-1:0] win_residue;
   logic [WEIGHT_W-1:0] win_divisor;
 
