@@ -1121,12 +1121,9 @@ one charge at the old weight, so in the cycle in which its charge changes, an
 eligible function whose next turn finishes at or above ``V`` (one that has not
 joined behind turns decided ahead) has its tag raised to ``V`` less the
 integer part of its new charge, if it is below that. Its next turn then
-finishes no earlier than ``V``. In the same cycle, the tag of a function
-whose charge changes, eligible or not, is lowered to the later of ``V`` and
-``Vs`` plus the integer part of its new charge plus one unit, if it is above
-that. A joiner keeps its tag
-for the withdraw. A refund of a turn decided at another weight raises or
-lowers the tag it gives back in the same way, against ``V`` at the refund
+finishes no earlier than ``V``. A joiner keeps its tag
+for the withdraw. A refund of a turn decided at another weight raises the
+tag it gives back in the same way, against ``V`` at the refund
 (``e`` in the naming cycle). The search
 running when a charge changes is dropped and made again, and no decision is
 made in that cycle or the two after it, so every later decision sees the new

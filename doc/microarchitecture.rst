@@ -889,15 +889,7 @@ entries (the turn being picked and one for each of the eight grant slots), and p
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A turn does not start
 while its function holds an entry, so a row is never in the RAM and in an
-entry at once, with one exception. When the head of the turn queue belongs to
-a function whose entry takes the done of its last grant in flight, the turn
-starts in that cycle in the same entry, on the row the done leaves, and that
-row is written back in the same cycle, so a refund of the new turn still finds
-it. The retirement of another entry waits one cycle for the write port. A
-function whose turns follow each other then loses no cycle to the retirement
-and the row read. The new turn cannot end before the nonempty flags have
-followed the done, as after any done of the turn being picked, and issues no
-grant while the function has no descriptor. A write-back in the cycle of the
+entry at once. A write-back in the cycle of the
 head's read is forwarded,
 because the register file's result for a read and write of one address in a
 cycle is not defined. A flag per function makes a row read as zero after reset
@@ -1082,13 +1074,7 @@ such a division, its tag is raised to ``vfin`` less its new quotient when it
 is eligible and was in the cycle before, lies below that, and its
 ``fin_name_q`` is not below ``vfin`` (a joiner is left for the withdraw). The refund of a record whose divisor
 differs from the function's new divisor is raised the same way, against
-``join_finish`` in the naming cycle. In the same cycle, the tag of a function
-whose divisor changes, eligible or not, is lowered to ``vtop`` plus the new
-quotient and one unit when it lies above that, where ``vtop`` is the later of
-``vfin`` and ``vserve`` as they will be after the cycle. Such a refund is
-lowered the same way. A naming sets ``vfin`` back to the joiner's finish, below the
-tags of every function level with a kept turn, so ``vfin`` alone would let a
-function committed in that window run a whole old charge ahead of them. A change of divisor also voids the search
+``join_finish`` in the naming cycle. A change of divisor also voids the search
 in flight, drops a result in that cycle and blocks launches for two more
 cycles, as a naming does, because the keys in flight hold the old tags and
 charges. A commit therefore costs one search, not a stop.

@@ -1938,8 +1938,8 @@ Host scheduler weight changes and class grants
 
 The host scheduler's testbench checks five more rules of the specification
 against the model. Each test failed on the design before the change, except
-``commit_at_name``, which guards the choice of the tag ceiling at a change of
-charge.
+``commit_at_name``, a case of the naming cycle that a tag ceiling taken at
+``V`` alone would break.
 
 .. list-table::
    :header-rows: 1
@@ -1977,21 +1977,13 @@ charge.
        the joiner's finish one weight-1 charge below every backlogged tag. The
        bound holds, in exact fractions, for it and a weight-255 function over
        the 6,000 cycles after the commit
-     - passes. A ceiling at ``V`` alone instead of the later of ``V`` and
-       ``Vs`` fails it (15 times the bound)
+     - passes. With a tag ceiling taken at ``V`` alone it fails (15 times
+       the bound)
    * - host_sched ``join_as_service_moves``
      - a weight-255 function becomes backlogged in the cycle in which a turn
        of a weight-1 function enters service, four times. Its first turn
        starts at the finish tag of that turn
      - fails (starts one weight-1 charge, 32,768 units, lower)
-
-A tag above both ``V`` and ``Vs`` at a change of charge needs a kept turn that
-has sent frames while an older turn's done is still on its way, because the
-queue manager runs ahead of the dones. The unit bench ends each grant in the
-cycle of its last frame, so it never reaches that case, and no test lowers a
-tag. The assertions ``a_commit_ceiling`` and ``a_ceiling_after_recharge`` of
-the WFQ stage check the lowered value and the ceiling after every change of
-charge in every host scheduler test.
 
 Cover points
 ------------

@@ -656,43 +656,16 @@ module hum_rx_sched_wfq
   // the charge changes, the tag is raised to one new charge below it, or a
   // light function that turns heavy would win every decision until its tag
   // caught up. Joiners, whose next turn finishes below it, keep their tags for
-  // the withdraw. A tag left above both virtual times by a kept turn of a light
-  // function is lowered to one new charge and the residue unit above the later
-  // of them, or that function would wait for a whole old charge once it turns
-  // heavy. The service virtual time counts because a naming sets the decision
-  // virtual time back below the tags of every function level with the kept
-  // turn. A refund of a turn decided before the function's weight changed is
-  // moved the same way.
+  // the withdraw. A refund of a turn decided before the function's weight
+  // changed is raised the same way.
   logic [   NF-1:0][   QUO_W-1:0] quo_new;
   logic [   NF-1:0][WEIGHT_W-1:0] divisor_new;
   logic [   NF-1:0][   TAG_W-1:0] floor_tag;
-  logic [   NF-1:0][   TAG_W-1:0] ceiling_tag;
   logic [   NF-1:0]               raise_commit;
   logic [   NF-1:0]               raise_refund;
-  logic [   NF-1:0]               lower_commit;
-  logic [   NF-1:0]               lower_refund;
   logic [TAG_W-1:0]               vfin_next;
-  logic [TAG_W-1:0]               vtop_next;  // later of the two virtual times
-  logic [TAG_W-1:0]               serve_ahead;
-  logic                           sel_push;
-  logic [TAG_W-1:0]               vserve_sel;
 
-  // The ceiling counts only at a change of charge, a name or a refund, and none
-  // meets a tied decision, so it reads the service virtual time with the
-  // search's decision alone. This keeps the tied test off the ceiling's adder.
-  assign sel_push = sel_take && eligible[sel_index];
-
-  always_comb begin
-    vserve_sel = vserve;
-    if (hold_q) vserve_sel = vserve;
-    else if (serve_valid) vserve_sel = serve_finish;
-    else if (turn_count != '0) vserve_sel = turn_q[0].finish;
-    else if (sel_push) vserve_sel = win_finish;
-  end
-
-  assign vfin_next   = name ? join_finish_q : vfin;
-  assign serve_ahead = vserve_sel - vfin_next;
-  assign vtop_next   = serve_ahead[TAG_W-1] ? vfin_next : vserve_sel;
+  assign vfin_next = name ? join_finish_q : vfin;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
@@ -717,21 +690,6 @@ module hum_rx_sched_wfq
     end
   end
 
-  // Kept apart from the block above, because the ceiling reads the service
-  // virtual time after a decision that the charges above feed.
-  always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      logic [TAG_W-1:0] over_commit;
-      logic [TAG_W-1:0] over_refund;
-      ceiling_tag[l]  = vtop_next + TAG_W'(quo_new[l]) + TAG_W'(1);
-      over_commit     = tag[l] - ceiling_tag[l];
-      over_refund     = refund_tag[l] - ceiling_tag[l];
-      lower_commit[l] = recharge[l] && !over_commit[TAG_W-1] && (over_commit != '0);
-      lower_refund[l] = (refund_divisor[l] != divisor_new[l]) && !over_refund[TAG_W-1]
-          && (over_refund != '0);
-    end
-  end
-
   assign rekey = |recharge;
 
   // TAGS
@@ -746,9 +704,7 @@ module hum_rx_sched_wfq
     end else begin
       for (int unsigned l = 0; l < NF; l++) begin
         if (refund[l] && !refund_marked[l]) begin
-          if (raise_refund[l]) tag[l] <= floor_tag[l];
-          else if (lower_refund[l]) tag[l] <= ceiling_tag[l];
-          else tag[l] <= refund_tag[l];
+          tag[l] <= raise_refund[l] ? floor_tag[l] : refund_tag[l];
         end else if (take[l]) begin
           tag[l] <= tag_next_of[l];
         end else if (flr[l] || (behind_name[l] && !present[l])) begin
@@ -757,8 +713,6 @@ module hum_rx_sched_wfq
           tag[l] <= vserve_next;
         end else if (raise_commit[l]) begin
           tag[l] <= floor_tag[l];
-        end else if (lower_commit[l]) begin
-          tag[l] <= ceiling_tag[l];
         end
       end
     end
@@ -1011,50 +965,8 @@ module hum_rx_sched_wfq
   assert property (@(posedge clk) disable iff (!rst_n)
       (|raise_commit) && !(|(refund | take | flr)) |=> &(floor_met | ~$past(raise_commit)));
 
-  // A tag lowered at a change of charge starts the next turn one new charge and
-  // the residue unit above the later virtual time.
-  logic [NF-1:0][TAG_W-1:0] ceiling_q;
-  logic [NF-1:0]            ceiling_met;
-
-  always_ff @(posedge clk) ceiling_q <= ceiling_tag;
-
-  always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      ceiling_met[l] = (tag[l] == ceiling_q[l]);
-    end
-  end
-
-  a_commit_ceiling :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|lower_commit) && !(|(refund | take | flr))
-      |=> &(ceiling_met | ~$past(lower_commit)));
-
-  // After a change of charge, no tag of a function that stays eligible lies above
-  // one new charge and the residue unit past the later virtual time.
-  logic [NF-1:0] ceiling_kept;
-  logic [NF-1:0] steady;  // eligible in this cycle and the one before, not in FLR
-
-  always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      logic [TAG_W-1:0] over;
-      over = tag[l] - ceiling_q[l];
-      ceiling_kept[l] = over[TAG_W-1] || (over == '0);
-    end
-  end
-
-  assign steady = present & present_q & ~flr;
-
-  a_ceiling_after_recharge :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rekey && !(|refund)
-      |=> &(ceiling_kept | ~$past(recharge & steady)));
-
   a_no_take_at_rekey :
   assert property (@(posedge clk) disable iff (!rst_n) rekey |-> !turn_push);
-
-  a_ceiling_serve :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rekey || name || refund_valid |-> (vserve_sel == vserve_next));
 
   a_refund_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
