@@ -24,7 +24,10 @@ Rows 104 to 108 came from a review of the plan's revisions after the closure rev
 109 to 112 from the reference model and the designers' tests of that work, and rows 113 to
 124 from three reviews of the changes it made (TX scheduling and replicated discards,
 isolation and admission, receive scheduling and the queue manager). Row 125 came from a
-unit test of a fix. The last five passes read only the specification and the change. The rules the rows led to are
+unit test of a fix. Rows 126 to 140 came from the tests, fixes and layouts of the
+following round, and rows 141 to 149 from three reviews of its changes (the watchdog's
+link rule, the receive and transmit scheduling changes, and tied decisions). The last
+eight passes read only the specification and the change. The rules the rows led to are
 stated in the interface specification.
 
 .. list-table::
@@ -1554,6 +1557,260 @@ stated in the interface specification.
      - Major
      - The change of row 113 was taken back, and the case passes as before.
      - TX port scheduler ``rate`` group, large build.
+   * - 126
+     - An RX descriptor return naming a function at or above ``functions``
+       (472 in the large build, 93 in the small one) was credited to a
+       function of the last host, because the host decode gave the last host
+       every number from its first function up and kept only the low bits as
+       the local index. A tenant then received frames for descriptors it never
+       posted.
+     - Major
+     - Fixed. The host scheduler compares the return with ``functions`` and
+       the host's range, registers the decoded return and adds it one cycle
+       later. The other ports that carry a function or queue number were
+       checked and already range-checked.
+     - host_sched ``desc_beyond_functions`` (both builds) and top-level
+       ``credit_return_range`` (both builds), each failing before.
+   * - 127
+     - A host taking one beat in 200 cycles reads a lossy 9,216-byte frame
+       with four headroom frames of a lossless pair behind it in its link.
+       XOFF stayed high 13,736 to 16,690 cycles against an episode bound near
+       3,900 (small build), because the second link rule judged only the frame
+       being read.
+     - Critical
+     - Fixed. A tick is stalled when a frame admitted with a headroom charge
+       stays in the link through the whole tick, being read or waiting. Each
+       read context keeps one flop per entry of its frame queue
+       (``hr_entries``).
+     - pfc_wdog ``test_wdog_slow_link_behind_lossy`` and top-level
+       ``stall_slow_host_lossy_ahead_1`` to ``_4``, each failing before.
+   * - 128
+     - The episode bound's ``F`` counted one cell per cycle for the frames a
+       link in drop mode discards, but a discard can miss the entry right
+       after it and need another scan pass, so small frames waiting in a link
+       are discarded more slowly than the walker frees cells.
+     - Major
+     - Text fixed. ``F`` adds ``egress_frames + hosts + 4`` cycles per waiting
+       frame, and the early-return term applies only when the frame being read
+       was admitted with a headroom charge. The figures for the recommended
+       settings changed with it.
+     - None (text). The top-level tests that compute ``F`` still use the
+       tighter figure without that term.
+   * - 129
+     - Functions of weights 1, 25 and 148 stay backlogged and the first one's
+       weight is committed to 255. Its tag trails the virtual time by up to one
+       charge at the old weight, so with the small new charge it won every
+       decision until it caught up (11.5 times the bound at unit level, 11.08
+       at the top).
+     - Major
+     - Fixed. In the cycle a function's charge changes, an eligible function
+       that is not a joiner has its tag raised to the decision virtual time
+       less its new quotient if it lies below that, and the search in flight is
+       voided. A refund decided at another weight is raised the same way.
+     - host_sched ``commit_behind_tag``, top-level ``fairness_weight_commits``
+       and ``fairness_weight_commits_mix``, each failing before.
+   * - 130
+     - A function that becomes eligible in the cycle in which the service
+       virtual time moves took the value before the move, so its start could
+       sit one charge of another function (32,768 units at weight 1) too low.
+     - Minor
+     - Fixed. It takes the service virtual time after that cycle.
+     - host_sched ``join_as_service_moves`` (fails before).
+   * - 131
+     - A weighted class with deficit 663 visited with the function's credit at
+       1,007 was granted 1,007 instead of ``min(C[f], D[q])``, so it overdrew
+       its deficit and the next class got nothing (36 to 114 of about 1,240
+       frames in another class than the rule gives).
+     - Major
+     - Fixed. A weighted class whose deficit is below the credit gets a grant
+       of its deficit, issued only when the credit is exact. Nothing is issued
+       behind such a capped grant until its done, and a capped grant is never
+       the last grant of its turn.
+     - host_sched ``dwrr_grant_size`` (fails before: 185 of 745 frames
+       differ).
+   * - 132
+     - Two TX queues of weights 1 and 49 stay backlogged while the first is
+       committed to 255, 1, 255 and 1. A tag left up to one old charge behind
+       or ahead of V broke the bound 4.78 times at the function level and 4.76
+       times at the class level.
+     - Major
+     - Fixed. At both WFQ levels the start tag is held to
+       ``min(max(T, V - c), V + q + 1)``.
+     - tx_port_sched ``commit_backlogged_functions`` and
+       ``commit_backlogged_classes`` (both builds), failing before.
+   * - 133
+     - A TX queue that refills between the search of a decision and its write
+       keeps a tag one winner's charge behind V, and took 222 decisions ahead
+       of a queue at V where the model gives 2 (18.15 times the bound).
+     - Major
+     - Fixed by the start-tag bounds of row 132.
+     - tx_port_sched ``refill_during_decision`` (fails before).
+   * - 134
+     - ``a_credit_no_meet`` fired on legal traffic: a decision with no grant
+       put the credit into the hold, the same queue was picked again, the pick
+       forwarded the held value and the hold wrote that value in the pick's
+       read cycle.
+     - Minor
+     - Fixed. The assertion allows that write and still fires on any other
+       write that meets a read.
+     - tx_port_sched ``credit_hold_repick`` (fails before), cover
+       ``c_credit_hold_forwarded``.
+   * - 135
+     - With dones back to back, the TX credit hold could later overwrite a
+       newer credit written by a done of its own queue (found by reading the
+       hold while fixing row 134).
+     - Minor
+     - Fixed. A done of the held queue drops the hold.
+     - None. No test reaches the case.
+   * - 136
+     - The layout SDC took every port delay from a neighbour's edge 450 ps
+       after the clock at both corners, while the TX port scheduler's own tree
+       reaches its flops after 129 to 179 ps at the fast corner, so input hold
+       there was checked with about 270 ps of margin that two units on one
+       balanced tree do not have.
+     - Major
+     - Fixed. The virtual clock has a late latency (450 ps) and an early one
+       per unit, at most the unit's fast-corner tree. The check reads the
+       built tree's least insertion delay at each corner and fails a unit
+       whose early value is above it.
+     - ``make pnr-port_sched`` (third run): the check failed it for an early
+       value of 150 ps against a 129.2 ps tree.
+   * - 137
+     - In the TX port scheduler's third layout, hold repair met hold after the
+       clock tree (+0.19 ps) and global route (+0.95 ps), and detailed routing
+       then left outputs at -40.3 ps at the fast corner (``grant[29]``).
+     - Major
+     - Hold repair takes a margin of 60 ps, and the unit's early latency is
+       125 ps.
+     - ``make pnr-port_sched`` (fourth run).
+   * - 138
+     - Small build, 64-byte frames over all 136 TX queues of the port at 0.4134
+       frames per cycle. After the start-tag bounds of row 132 the port idles
+       10 cycles with frames queued on the test's seed, where it idled none
+       before (it idled 10 and 29 cycles on two other seeds before the change,
+       2 and 24 after). Each class has one decision in flight, one per 14
+       cycles, so four classes make at most 0.286 decisions per cycle, below
+       the line rate whenever a grant sends one frame.
+     - Major
+     - None yet. A fix needs a second decision of a class in flight or a
+       change of the one-pick-per-class rule, both architecture changes. The
+       large build makes 0.395 decisions per cycle and passes on its seed.
+     - tx_port_sched small ``rate`` group (known issue).
+   * - 139
+     - One host at 64-byte line rate with three quarters of its frames to one
+       function was delivered at 0.288 frames per cycle (0.2945 in the unit
+       bench). Measured: a search every ten cycles or so, of which the
+       dominant function wins only its weighted share, while each decision of
+       a light function carries one or two frames. Starting a function's next
+       turn while its previous turn has grants in flight alone changed
+       nothing.
+     - Major
+     - Improved, target not met. Functions tied with a search's winner are
+       decided from the same search, one per cycle, with the next tied
+       function and its key registered a cycle ahead. A function's next turn
+       started at its last grant's done was also built, and taken back
+       because its path from the done to the tags missed 2,777 ps.
+     - top-level ``line_rate_dominant`` and ``line_rate_heavy_joins``, host
+       scheduler ``host_line_rate_dominant`` (large), all known issues.
+   * - 140
+     - The tied decisions as first built had a find-first from the
+       round-robin pointer, a 65-way key select and 65 compares in series
+       before the tag write: the host scheduler missed 2,777 ps by 525 ps
+       on the small build (``make synth-small-hum_rx_host_sched``).
+     - Major
+     - Fixed. The next tied function, its index and its key are registered
+       a cycle ahead, its finish is tested by a match vector in parallel, and
+       the lower-key test compares every key with the registered one. The
+       unit meets 2,777 ps with 105.8 ps to spare.
+     - ``make synth-small-hum_rx_host_sched``, assertions that the
+       registered function and key equal a find-first over the tie.
+   * - 141
+     - A replicated 72-cell frame goes to VF a on host 0 and VF b on host 1.
+       Copy A fits MIN and carries no headroom mark, copy B takes the
+       replicated headroom charge, and host 1 reads B at once, so A holds the
+       charge alone. A host 0 that reads a lossy frame ahead of A one beat per
+       tick was never judged (XOFF up about 144 ticks), and a host 0 that stops
+       while reading A made no early return (XOFF up for the whole stop).
+     - Critical
+     - Fixed in part. Admission marks every copy of a lossless replicated
+       frame (``rep_lossless`` in the PD), and the link rule counts such a copy
+       as a frame with a headroom charge, so the slow case is judged. The early
+       return of a started copy still looks at its own mark, so the stopped
+       case is a known issue of the specification.
+     - top-level ``stall_rep_copy_behind_lossy`` (fails before, passes),
+       ``stall_rep_copy_stopped`` (known issue).
+   * - 142
+     - The link rule, the leave sentence and the term of ``F`` spoke of a frame
+       that holds a headroom charge, while the design judges frames admitted
+       with one, also after an early return, so a model written from the text
+       disagreed on the cycle a link leaves drop mode.
+     - Minor
+     - Text fixed to the built terms.
+     - None (text).
+   * - 143
+     - The episode bound was stated for every XOFF a host's frames cause, but
+       XOFF held by occupancy on a slowly read link (16 SHARED jumbo frames of
+       the pair in the link, one beat per 4,096 cycles) lasts about 4.7 million
+       cycles, far past it.
+     - Minor
+     - Text fixed. The bound is stated for XOFF held by headroom and
+       replicated headroom charges, and the occupancy case is a stated limit
+       beside the stopped link's frames in its output.
+     - None (text).
+   * - 144
+     - The test plan listed ``test_wdog_slow_link_behind_lossy`` as failing
+       after the fix of row 127 had made it pass.
+     - Minor
+     - Row fixed.
+     - pfc_wdog ``test_wdog_slow_link_behind_lossy``.
+   * - 145
+     - A capped DWRR grant that stopped on its deficit with credit left cleared
+       only its own class from the round, so it was visited again ahead of a
+       backlogged class already served (classes c and B of weight 1: c 3,200
+       and B 256 bytes instead of 1,408 and 2,048). A class passed over for
+       lack of deficit had the same effect.
+     - Major
+     - Fixed. The whole round restarts once the non-empty bits have settled.
+     - host_sched ``dwrr_class_refills`` (fails before: 3,176 of 3,299 frames
+       in another class than the rule gives).
+   * - 146
+     - The floor of row 129 only raised tags. A kept turn of a weight-1
+       function can leave its tag far above V, and a commit to 255 then makes
+       the others take about 255 decisions each first (about 23 times the
+       bound, worked through by hand, not reached by a test).
+     - Minor
+     - Not fixed. A ceiling at the later of V and Vs plus the new quotient and
+       one unit was built and passed the tests, but its path from the
+       decision to the tags missed 2,777 ps beside the tied decisions
+       (-684 ps), so it was taken back. V alone as the ceiling fails the bound
+       when the commit falls in a naming cycle.
+     - host_sched ``commit_at_name`` (passes, guards the choice of ceiling).
+   * - 147
+     - The port scheduler's text said the start-tag limits act only after a
+       commit and on a refill between search and write. They also act when a
+       queue refills before the tag sweep reaches its class.
+     - Minor
+     - Text fixed.
+     - None (text).
+   * - 148
+     - An FLR of any function of a host, held for the whole flush, ended every
+       tie in each of its cycles, so one tenant's reset took the host back to
+       one decision per search for the others.
+     - Major
+     - Fixed. An FLR no longer ends a tie. A function in FLR is not eligible
+       and fails the tied test on its own.
+     - None. No test runs an FLR beside a dominant function.
+   * - 149
+     - A function that becomes eligible in the cycle of a decision keeps a
+       name finish computed from its tag before the raise to the service
+       virtual time, so in the next cycle it can be taken as a joiner whose
+       withdraw names nothing, and decisions wait two cycles for it. With the
+       follow-on turn of row 139 this happened at every start from idle.
+     - Minor
+     - Not fixed. The proposed fix computes the name finish from the raised
+       tag, which puts an adder behind the service virtual time of the same
+       cycle on a path with little slack. No fairness break is shown.
+     - None.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
