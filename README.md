@@ -96,8 +96,7 @@ yet done is listed under Known issues.
   resolution on finish tags taken relative to the virtual time, the
   functions tied with a search's winner decided from the same search, exact
   fixed-quantum charges (quotient, remainder and residue), turns decided
-  ahead and numbered, a function's next turn started at its last grant's
-  done, a service virtual time for functions that join,
+  ahead and numbered, a service virtual time for functions that join,
   withdraw of the turns that finish above a joiner, refunds that never cross
   an FLR, a byte credit per
   function, strict then DWRR classes with grants of `min(C, D)`, weight
@@ -199,7 +198,7 @@ accepted at it.
 | target and test | figure | requirement |
 |---|---|---|
 | `make test`, `dv/top/test_top.py` `throughput_64`, `throughput_129`, `throughput_jumbo` (large) | 64-, 129- and 9,216-byte frames at the wire rate of both ports accepted with no lag and delivered, no loss | 0.8267 frames and 0.932 beats per cycle, no loss |
-| `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82661 frames per cycle delivered over the second half (0.82669 before the tied decisions), held copies levelling off (Known issues) | 0.8267 frames per cycle |
+| `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82661 frames per cycle delivered over the second half (0.82669 before the tied decisions) (Known issues) | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_sched.py` `line_rate_dominant`, `line_rate_heavy_joins` (large) and `dv/unit/host_sched` `host_line_rate_dominant` (large) | one host with three quarters of its 64-byte frames to one function: delivered at 0.62571 frames per cycle (0.288 before tied decisions); half to one function with joins: 0.66201 (0.61884 before); unit bench, three quarters: held frames peak at 5,841 and do not come back (0.2945 frames per cycle before); held copies growing in each (Known issues) | 0.8267 frames per cycle |
