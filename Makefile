@@ -140,7 +140,9 @@ elab-macros-%:
 # One sby file per proof, run side by side. sby exits non-zero on FAIL, ERROR,
 # UNKNOWN and TIMEOUT, and every task must also leave PASS in its status file,
 # so a proof that did not run fails the target. The outer timeout catches a
-# solver that ignores the sby one.
+# solver that ignores the sby one. Task folders are named from the tasks that
+# sby lists, because a glob on one proof's prefix also matches a proof whose
+# name extends it (cell_buffer and cell_buffer_full), which runs beside it.
 FORMAL_PROOFS := selector acct cell_buffer cell_buffer_full queue_mgr
 FORMAL_JOBS   ?= $(CORES)
 FORMAL_LIMIT  ?= 1800
@@ -155,11 +157,13 @@ formal-%:
 	$(call need,boolector)
 	$(call need,timeout)
 	mkdir -p $(BUILD)/formal
-	rm -rf $(BUILD)/formal/$*_*
+	tasks=$$(sby --dumptasks formal/$*.sby) && test -n "$$tasks" && \
+	  for task in $$tasks; do rm -rf $(BUILD)/formal/$*_$$task; done
 	timeout $(FORMAL_LIMIT) sby -f --sequential --prefix $(BUILD)/formal/$* formal/$*.sby \
 	  > $(BUILD)/formal/$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/$*.log >&2; exit 1; }
-	@for task in $(BUILD)/formal/$*_*/; do \
-	  grep -q "^PASS" $$task/status || { echo "formal: $$task did not pass" >&2; exit 1; }; \
+	@tasks=$$(sby --dumptasks formal/$*.sby) && test -n "$$tasks" || { echo "formal: no tasks in formal/$*.sby" >&2; exit 1; }; \
+	for task in $$tasks; do \
+	  grep -q "^PASS" $(BUILD)/formal/$*_$$task/status || { echo "formal: $*_$$task did not pass" >&2; exit 1; }; \
 	done
 
 # MUTANTS
