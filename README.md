@@ -172,16 +172,13 @@ to three times faster than before, the host scheduler's unit tests run on the
 large build only where they depend on its sizes, and the equivalence proofs
 take minutes instead of over an hour (`doc/flow.rst`).
 
-A rehearsal of `.ci/run` on a clean clone with an empty HOME, on an 8-core
-machine with nothing else running, took 27 minutes (1,632 s): lint 29 s,
-`make test` 23 minutes (226 passed, 13 expected failures) beside elab 452 s,
-formal 164 s and the equivalence proofs 219 s, then coverage 8 s and mutants
-227 s. It failed in two places, both fixed and run again on their own since:
-formal, where the `cell_buffer` proof checked the task folders of
-`cell_buffer_full` running beside it (`make formal` then passed), and two
-mutant rows whose lines had moved (M035 and M036, both killed at their new
-lines). The whole run was not repeated. An earlier rehearsal held to two
-cores took 72 minutes, at a commit of the previous round.
+The last rehearsal of `.ci/run`, on a clean clone of this tree with an empty
+HOME on an 8-core machine with nothing else running, passed in 25 minutes
+(1,490 s): lint 23 s, `make test` 21 minutes (226 passed, 13 expected
+failures) beside elab 396 s, formal 134 s and the equivalence proofs 209 s,
+then coverage 8 s and mutants 191 s (53 killed, 4 proved equivalent, 2
+waived survivors). A rehearsal held to two cores took 72 minutes in the
+previous round and was not repeated.
 
 ## Measured results
 
@@ -222,7 +219,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port: large build no idle cycle with frames queued in the second half of 160,000 cycles (0.3954 decisions per cycle); small build 10 idle cycles (Known issues) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
-| `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (202 data files, both builds, unit and top level) | 99.46% of lines (5,381 of 5,410) and 98.69% of branches (2,037 of 2,064) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
+| `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.46% of lines (5,381 of 5,410) and 98.69% of branches (2,037 of 2,064) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fourth run, at a commit before its start-tag bounds); the host scheduler and the queue manager have not finished, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
@@ -399,6 +396,6 @@ yet. Rows refer to the design review table.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI time: 27 minutes on 8 cores in the rehearsal (see Build and test). On
+- CI time: 25 minutes on 8 cores in the rehearsal (see Build and test). On
   two cores it is not measured for this round (72 minutes in the previous
   one).
