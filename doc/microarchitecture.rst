@@ -1434,6 +1434,10 @@ The scheduler is built from these parts:
 * ``hum_tx_port_sched_charge`` runs the divider ``hum_tx_port_sched_div`` and
   holds the function charge RAM and the flop copy of its quotients, the bank
   swap and the commit handshake.
+* ``hum_tx_start_bound`` holds a start tag within one charge of virtual time
+  and gives the finish tag relative to it. The function keys, the class keys
+  and both charged tags take it from this one module, so a key always orders
+  a queue by the tag its decision will charge.
 
 Decisions run in stages that overlap, and the function searches of different
 classes overlap as well:

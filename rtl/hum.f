@@ -60,6 +60,7 @@ rtl/tx/hum_tx_acct.sv
 rtl/tx/hum_tx_ingress.sv
 rtl/tx/hum_tx_tokens.sv
 rtl/tx/hum_tx_port_sched_div.sv
+rtl/tx/hum_tx_start_bound.sv
 rtl/tx/hum_tx_port_sched_class.sv
 rtl/tx/hum_tx_port_sched_search.sv
 rtl/tx/hum_tx_port_sched_charge.sv

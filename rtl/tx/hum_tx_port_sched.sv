@@ -289,10 +289,8 @@ module hum_tx_port_sched
   credit_t                credit_next;
   logic    [   TAG_W-1:0] read_vtime;
   logic    [   TAG_W-1:0] func_lead;
-  logic    [   TAG_W-1:0] func_finish;  // finish tag less virtual time
-  logic    [   TAG_W-1:0] func_over;  // start tag past the quotient and one unit
-  logic                   func_low;  // start tag over a charge behind
-  logic                   func_high;  // start tag too far ahead
+  logic    [   TAG_W-1:0] func_finish;  // held finish tag less virtual time
+  logic                   func_high;  // start tag held ahead
   logic    [WEIGHT_W-1:0] func_residue;
   logic    [  WEIGHT_W:0] func_sum;
   logic                   func_carry;
@@ -317,10 +315,16 @@ module hum_tx_port_sched
   // A queue that stays backlogged at one weight is always inside, so the bounds act
   // only after a commit, or when the queue refilled between the search that took
   // the candidates and the write that moved virtual time.
-  assign func_finish = func_lead + TAG_W'(charge_quo) + TAG_W'(func_carry);
-  assign func_over = func_lead - TAG_W'(charge_quo) - TAG_W'(2);
-  assign func_low = func_finish[TAG_W-1];
-  assign func_high = !func_low && !func_over[TAG_W-1];
+  hum_tx_start_bound #(
+      .TAG_W(TAG_W),
+      .QUO_W(QUO_W)
+  ) u_func_bound (
+      .lead  (func_lead),
+      .quo   (charge_quo),
+      .extra (func_carry),
+      .finish(func_finish),
+      .high  (func_high)
+  );
 
   // WRITE STAGE
   // Every read goes on to a two-entry write queue, so the RAM outputs never
@@ -340,9 +344,7 @@ module hum_tx_port_sched
     read_dec.cls   = read_class;
     read_dec.func  = read_func;
     read_dec.qid   = read_qid;
-    if (func_low) read_dec.tag = read_vtime;
-    else if (func_high) read_dec.tag = read_vtime + TAG_W'({charge_quo, 1'b1}) + TAG_W'(func_carry);
-    else read_dec.tag = tag[read_qid] + TAG_W'(charge_quo) + TAG_W'(func_carry);
+    read_dec.tag   = read_vtime + func_finish;
     if (func_high) read_dec.vtime = read_vtime + TAG_W'(charge_quo) + TAG_W'(1);
     else if (func_lead[TAG_W-1]) read_dec.vtime = read_vtime;
     else read_dec.vtime = tag[read_qid];

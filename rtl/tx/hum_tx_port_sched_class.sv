@@ -68,37 +68,39 @@ module hum_tx_port_sched_class
   logic    [    NC-1:0]               class_far;  // more than a quarter of the range behind
   logic    [    NC-1:0][  WEIGHT_W:0] class_sum;  // residue and remainder of the next charge
   logic    [    NC-1:0]               class_extra;  // the next charge adds a unit
-  logic    [    NC-1:0][   TAG_W-1:0] class_finish;  // finish tag less virtual time
-  logic    [    NC-1:0][   TAG_W-1:0] class_over;  // start tag past the quotient and a unit
-  logic    [    NC-1:0]               class_low;  // start tag over a charge behind
-  logic    [    NC-1:0]               class_high;  // start tag too far ahead
+  logic    [    NC-1:0][   TAG_W-1:0] class_finish;  // held finish tag less virtual time
+  logic    [    NC-1:0]               class_high;  // start tag held ahead
   logic    [    NC-1:0][   TAG_W-1:0] class_key_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NC; c++) begin
-      charge_t                next;
-      logic    [WEIGHT_W-1:0] left;
-      next            = class_charge[bank][c];
-      left            = (class_residue[c] < next.divisor) ? class_residue[c] : '0;
-      class_sum[c]    = {1'b0, left} + {1'b0, next.rem};
-      class_extra[c]  = (class_sum[c] >= {1'b0, next.divisor});
+      logic [WEIGHT_W-1:0] divisor;
+      logic [WEIGHT_W-1:0] left;
+      divisor         = class_charge[bank][c].divisor;
+      left            = (class_residue[c] < divisor) ? class_residue[c] : '0;
+      class_sum[c]    = {1'b0, left} + {1'b0, class_charge[bank][c].rem};
+      class_extra[c]  = (class_sum[c] >= {1'b0, divisor});
       class_lead[c]   = class_tag[c] - class_vtime;
       class_behind[c] = class_lead[c][TAG_W-1];
       class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
-      class_finish[c] = class_lead[c] + TAG_W'(next.quo) + TAG_W'(class_extra[c]);
-      class_over[c]   = class_lead[c] - TAG_W'(next.quo) - TAG_W'(2);
-      class_low[c]    = class_finish[c][TAG_W-1];
-      class_high[c]   = !class_low[c] && !class_over[c][TAG_W-1];
     end
   end
 
+  for (genvar c = 0; c < NC; c++) begin : g_bound
+    hum_tx_start_bound #(
+        .TAG_W(TAG_W),
+        .QUO_W(QUO_W)
+    ) u_bound (
+        .lead  (class_lead[c]),
+        .quo   (class_charge[bank][c].quo),
+        .extra (class_extra[c]),
+        .finish(class_finish[c]),
+        .high  (class_high[c])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    for (int unsigned c = 0; c < NC; c++) begin
-      if (class_low[c]) class_key_q[c] <= KEY_BASE;
-      else if (class_high[c]) begin
-        class_key_q[c] <= KEY_BASE + TAG_W'({class_charge[bank][c].quo, 1'b1}) + TAG_W'(class_extra[c]);
-      end else class_key_q[c] <= KEY_BASE + class_finish[c];
-    end
+    for (int unsigned c = 0; c < NC; c++) class_key_q[c] <= KEY_BASE + class_finish[c];
   end
 
   // PICK
@@ -171,10 +173,7 @@ module hum_tx_port_sched_class
       if (class_high[c]) class_vtime_next[c] = class_vtime + TAG_W'(quo) + TAG_W'(1);
       else if (class_behind[c]) class_vtime_next[c] = class_vtime;
       else class_vtime_next[c] = class_tag[c];
-      if (class_low[c]) class_tag_next[c] = class_vtime;
-      else if (class_high[c])
-        class_tag_next[c] = class_vtime + TAG_W'({quo, 1'b1}) + TAG_W'(class_extra[c]);
-      else class_tag_next[c] = class_tag[c] + TAG_W'(quo) + TAG_W'(class_extra[c]);
+      class_tag_next[c] = class_vtime + class_finish[c];
       class_residue_next[c] = class_extra[c] ? WEIGHT_W'(class_sum[c] - {1'b0, divisor})
                                              : WEIGHT_W'(class_sum[c]);
     end

@@ -89,28 +89,42 @@ module hum_tx_port_sched_search
   // a finish tag behind virtual time counts as virtual time, and a start tag more
   // than the quotient and one unit ahead counts as that far ahead. Both only happen
   // after a weight commit or to a queue that refilled while its class was decided.
-  logic [NF-1:0][TAG_W-1:0] func_key_q;
-  logic [NF-1:0] func_cand_q;
-  logic func_lone_q;  // one candidate at most
-  logic launch_valid;
-  logic [CIDX_W-1:0] launch_class;
+  logic [    NF-1:0][TAG_W-1:0] func_key_q;
+  logic [    NF-1:0]            func_cand_q;
+  logic                         func_lone_q;  // one candidate at most
+  logic                         launch_valid;
+  logic [CIDX_W-1:0]            launch_class;
+
+  logic [    NF-1:0][TAG_W-1:0] func_lead;
+  logic [    NF-1:0]            func_extra;
+  logic [    NF-1:0][TAG_W-1:0] func_finish;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) begin
+      func_lead[f]  = tag[f*NC+32'(keys_class)] - keys_vtime;
+      func_extra[f] = carry[f*NC+32'(keys_class)];
+    end
+  end
+
+  // The key needs the held finish only, not whether the start was held ahead.
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar f = 0; f < NF; f++) begin : g_bound
+    hum_tx_start_bound #(
+        .TAG_W(TAG_W),
+        .QUO_W(QUO_W)
+    ) u_bound (
+        .lead  (func_lead[f]),
+        .quo   (func_quo[f]),
+        .extra (func_extra[f]),
+        .finish(func_finish[f]),
+        .high  ()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (keys_go) begin
-      for (int unsigned f = 0; f < NF; f++) begin
-        logic [TAG_W-1:0] lead;
-        logic [TAG_W-1:0] finish;
-        logic [TAG_W-1:0] over;  // start tag past the quotient and one unit
-        logic             extra;
-        lead   = tag[f*NC+32'(keys_class)] - keys_vtime;
-        extra  = carry[f*NC+32'(keys_class)];
-        finish = lead + TAG_W'(func_quo[f]) + TAG_W'(extra);
-        over   = lead - TAG_W'(func_quo[f]) - TAG_W'(2);
-        if (finish[TAG_W-1]) func_key_q[f] <= KEY_BASE;
-        else if (!over[TAG_W-1])
-          func_key_q[f] <= KEY_BASE + TAG_W'({func_quo[f], 1'b1}) + TAG_W'(extra);
-        else func_key_q[f] <= KEY_BASE + finish;
-      end
+      for (int unsigned f = 0; f < NF; f++) func_key_q[f] <= KEY_BASE + func_finish[f];
     end
   end
 

@@ -11,7 +11,8 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 from sim import rtl, run  # noqa: E402
 
 SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_fifo.sv", "hum_ram_1r1w.sv",
-           "hum_wfq_selector.sv", "hum_tx_port_sched_div.sv", "hum_tx_port_sched_class.sv",
+           "hum_wfq_selector.sv", "hum_tx_start_bound.sv", "hum_tx_port_sched_div.sv",
+           "hum_tx_port_sched_class.sv",
            "hum_tx_port_sched_search.sv", "hum_tx_port_sched_charge.sv",
            "hum_tx_port_sched_grant.sv", "hum_tx_port_sched.sv",
            "hum_tx_tokens.sv"]
