@@ -1758,7 +1758,11 @@ always finished.
 ``TX_CLASS.WEIGHT`` without pausing the port. The port acknowledges a commit
 once the charges of the shadow weights are computed, which takes 17 cycles per
 function and class (4,556 cycles in the large build, 646 in the small), and
-decisions after the commit use the new weights. A shadow weight written while
+decisions after the commit use the new weights. Up to 10 grants of a port (8
+held by the queue manager and 2 in the scheduler's grant queue) are decided
+ahead of its frames, so the grants decided before the commit are still sent
+at the old weights, and the fairness bound at the new weights holds over
+intervals that begin after them. A shadow weight written while
 the commit is pending stalls the port's decisions until its charge is computed
 again after the commit. After reset the first grant is issued once the charges
 of the reset weights are computed, the same number of cycles.
