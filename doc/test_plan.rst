@@ -1639,6 +1639,50 @@ as follows:
        ``F`` the 72 cells of R and ``E - T`` for the early return (3,710
        cycles). A known issue: the copy carries no ``hr_frame``, so no early
        return is made.
+   * - ``stall_rep_copy_slow_then_stopped``
+     -
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255. R is
+       copied to A (host 0, MIN 100 cells) and C (host 1, MIN 0,
+       ``HOST_QUOTA[1]`` 0), so A's copy takes MIN and C's copy takes R's
+       replicated charge. Host 1 reads C's copy at once. Host 0 takes one
+       beat in 16 cycles until it has begun A's copy and then stops. XOFF must
+       change for the last time, to low, within ``D`` of the stop, with ``F``
+       the 72 cells of R and ``E - T`` (4,982 cycles). The same known issue.
+   * - ``stall_full_rate_not_judged_0`` and ``_1``
+     -
+     - ``WDOG_TICK`` 1,024 with ``WDOG_LIMIT`` 0, ``SHARED_SIZE`` 0, class 3
+       lossless on port 0 with the default headroom and thresholds. Eight
+       functions of host 0 (host 1 in ``_1``), MIN 360 cells each, have no
+       descriptors and host 0 is always ready with 8,192 cells of PCIe
+       credit. Five lossless 9,216-byte frames copied to all eight arrive back
+       to back at wire rate, and the model puts all 40 copies in MIN. Once
+       XOFF is low again, each function gets 255 descriptors 300 cycles
+       before a tick start ``B``, and ``WDOG_LIMIT`` 2 is committed at
+       ``B + 156``. The link must never show drop mode in ``WDOG_STATUS``, all
+       40 copies must reach the host, and no copy is a lossless or watchdog
+       drop. A known issue: the link enters drop mode 2,267 cycles after the
+       descriptors and discards 8 copies.
+   * - ``stall_shared_slow_host``
+     -
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255,
+       ``SHARED_SIZE`` 1,500, class 3 lossless on port 0 with ``PC_THRESH``
+       XOFF 200 and XON 100. F (host 0, MIN 0, alpha 8) takes 288 SHARED cells
+       with four 9,216-byte frames while host 0 is held, so XOFF rises on
+       occupancy. Host 0 then reads one beat in 200 cycles, and the partner
+       of co-tenant C (host 1, MIN 600 cells) sends 1,024-byte frames of
+       class 3 at wire rate and honors XOFF. Every change of XOFF must come
+       within ``D`` of the start of the slow reading, the last to low, with
+       ``F`` the 288 cells, 22 cycles for each of the three frames behind the
+       one being read and one scan of F's queue (4,586 cycles). C must then
+       take 98% of its partner's wire rate over 12,000 cycles, and no
+       lossless copy may be dropped. A known issue: a link holding only MIN
+       and SHARED frames is not judged, so XOFF stays up.
+   * - ``stall_shared_stopped_host``
+     -
+     - As above with XON 50, and host 0 stops once F's first frame has begun.
+       The bound is counted from the stop. A known issue: the link enters drop
+       mode and discards the three waiting frames, but the 72 cells of the
+       frame being read stay in ``lossless_used`` above XON.
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.

@@ -21,7 +21,9 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
          "stall_link_shared_frame", "stall_reserve_refill", "stall_slow_host_lossy_ahead_1",
          "stall_slow_host_lossy_ahead_2", "stall_slow_host_lossy_ahead_3",
          "stall_slow_host_lossy_ahead_4", "stall_rep_copy_behind_lossy",
-         "stall_rep_copy_stopped"]
+         "stall_rep_copy_stopped", "stall_full_rate_not_judged_0",
+         "stall_full_rate_not_judged_1", "stall_rep_copy_slow_then_stopped",
+         "stall_shared_slow_host", "stall_shared_stopped_host"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {
@@ -31,6 +33,17 @@ KNOWN = {
     "stall_rep_copy_stopped": "a stopped link makes no early return for the replicated copy "
     "it is reading when the copy was decided ahead of its frame's replicated headroom "
     "charge, so XOFF of the pair stays up while that copy is the charge's last holder",
+    "stall_full_rate_not_judged_0": "a host link is judged stalled on a copy of a lossless "
+    "replicated frame that waits a whole tick behind the frames ahead of it, so a link whose "
+    "host takes every beat enters drop mode and discards copies",
+    "stall_full_rate_not_judged_1": "the same on host 1",
+    "stall_rep_copy_slow_then_stopped": "as stall_rep_copy_stopped, with the host reading one "
+    "beat in 16 cycles before it stops and ticks of 1,024 cycles",
+    "stall_shared_slow_host": "a host link holding only MIN and SHARED frames is not judged, so "
+    "XOFF held by their occupancy lasts until the slow host has read them",
+    "stall_shared_stopped_host": "the stall reserve holds only the headroom frame that a "
+    "stopped link is reading, so the SHARED charge of that frame keeps lossless_used above "
+    "a low XON threshold for the whole stall",
 }
 
 _outcomes = {}

@@ -1038,14 +1038,17 @@ def early_return_bound(tb):
     return math.ceil(frames / (1 - FRAME_RATE[b.ports]))
 
 
-def episode_bound(tb, tick, limit, cells, queues):
+def episode_bound(tb, tick, limit, cells, queues, waiting=0, early=True):
     """D = (L + 2) T + F of the specification's settings for isolation, with F made of the
-    CELLS in the host's queues and link, one scan for each of the QUEUES of the host that
-    hold frames and max(0, E - T). Returns D, F and E."""
-    t = max(tick, tb.b.queues)
-    early = early_return_bound(tb)
-    flush = cells + queues * tb.b.queues + max(0, early - t)
-    return (limit + 2) * t + flush, flush, early
+    CELLS in the host's queues and link, egress_frames + hosts + 4 cycles for each of the
+    WAITING frames behind the frame being read, one scan for each of the QUEUES of the host
+    that hold frames and, when EARLY, max(0, E - T). Returns D, F and E."""
+    b = tb.b
+    t = max(tick, b.queues)
+    bound = early_return_bound(tb)
+    flush = (cells + waiting * (b.egress_frames + b.hosts + 4) + queues * b.queues
+             + (max(0, bound - t) if early else 0))
+    return (limit + 2) * t + flush, flush, bound
 
 
 async def link_drop_poll(tb, host, stop):
@@ -1298,3 +1301,319 @@ async def stall_rep_copy_stopped(dut):
     await cycles(tb, bound - (tb.cycle - since) + 1)
     await rep_copy_end(tb, a, qa, frame, log, since, bound, flush, "host 0 stopped inside A's copy",
                        KnownIssue)
+
+
+# HOST LINKS AT FULL RATE AND SHARED OCCUPANCY
+def rule_cells(tb):
+    """Left side of the register rule on RX cells for the active configuration."""
+    b = tb.b
+    cfg = tb.cfg
+    share = cfg.rep_cells // (b.ports * b.classes)
+    pairs = sum(cfg.headroom[p][c] + share for p in range(b.ports) for c in range(b.classes)
+                if cfg.lossless[p][c])
+    return (sum(cfg.min) + cfg.shared_size + pairs + cfg.rep_cells
+            + b.hosts * b.cells(b.max_frame))
+
+
+async def stop_once_started(tb, host, limit=20000):
+    """Hold HOST's tready low once its link has taken the first beat of a frame. Returns the
+    cycle from which it is held."""
+    await tb.wait_for(lambda: tb.sinks[host].active, limit, f"a frame started on host {host}")
+    tb.set_host_ready(host, 0)
+    return tb.cycle
+
+
+async def full_rate_run(dut, seed, host):
+    """Eight functions of HOST, each with MIN 360 cells and no descriptor, take the 40
+    copies of five lossless jumbo frames sent back to back at wire rate, all in MIN. The
+    watchdog counts ticks of 1,024 cycles with WDOG_LIMIT 0. Once XOFF is low again, the
+    functions get 255 descriptors each 300 cycles before a tick start B, and WDOG_LIMIT 2 is
+    committed at B + 156. The host is always ready, so its link takes a beat in every cycle
+    it offers one. It must never enter drop mode, every copy must reach the host, and no copy
+    is a lossless or watchdog drop. Window: about 9,000 cycles."""
+    tick, limit, recovery = 1024, 2, 255
+    funcs_count, frames_count = 8, 5
+    before, after = 300, 156  # cycles from the descriptors to B, and from B to the commit
+
+    def setup(tb):
+        b = tb.b
+        tb.funcs = b.funcs_of(host)[:funcs_count]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.shared_size = 0
+        for f in tb.funcs:
+            tb.cfg.min[f] = frames_count * b.cells(JUMBO)
+        tb.cfg.wdog_tick = tick
+    tb = await start(dut, seed, setup, flr=False)
+    b = tb.b
+    funcs = tb.funcs
+    expect(rule_cells(tb) <= b.rx_cells, f"setup: the register rule needs {rule_cells(tb)} "
+           f"cells of {b.rx_cells}")
+    await wdog_setup(tb, tick, 0, recovery)
+    tb.dma.grant_pcie(host, 8192)
+    queues = [b.queue(f, LOSSLESS) for f in funcs]
+    # copies discarded by drop mode are counted below
+    tb.sb.make_optional(queues)
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+    mac = start_mac(tb, probe=False)
+
+    # five frames at wire rate, every copy in MIN
+    fids = []
+
+    def source():
+        for _ in range(frames_count):
+            frame = tb.make_frame(funcs, LOSSLESS, JUMBO, port=0)
+            fids.append(frame.fid)
+            yield frame
+
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=source(), honor=False)]
+    await tb.wait_for(mac.idle, 20000, "the five frames at wire rate")
+    mac.partners = []
+    await tb.wait_for(lambda: not tb.model.rep_queue, 20000, "the model to decide every copy")
+    await tb.wait_for(lambda: not int(dut.xoff_req.value) & bit, 40000, "XOFF low again")
+    copies = [cp for fid in fids for cp in tb.frames[fid][1]]
+    pools = sorted({str(cp.pool) for cp in copies})
+    expect(len(copies) == funcs_count * frames_count and all(cp.admitted for cp in copies)
+           and pools == ["min"], f"setup: the model admits {sum(cp.admitted for cp in copies)} "
+           f"of {len(copies)} copies, in {pools}")
+    rose = [when for when, up in log.changes if up]
+
+    # descriptors in cycle B - 300 and the limit in cycle B + 156
+    ticks = Ticks(tb, 0, tick)
+    edge = ticks.after(tb.cycle + before + 64)
+
+    def give():
+        if tb.cycle == edge - before - 1:
+            for f in funcs:
+                tb.dma.grant_desc(f, 255)
+
+    tb.edge_steps.append(give)
+    await cycles(tb, edge + after - 1 - tb.cycle)
+    tb.edge_steps.remove(give)
+    returned = edge - before
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.commit()
+
+    # every copy read at one beat per cycle, and two more ticks
+    done = []
+    polling = cocotb.start_soon(link_drop_poll(tb, host, lambda: bool(done)))
+
+    def read():
+        return [cp for cp in copies if (cp.fid, cp.func) in tb.sb.seen]
+
+    reading = len(copies) * b.cells(JUMBO) + 3 * tick
+    await tb.wait_for(lambda: len(read()) == len(copies) or tb.cycle > returned + reading,
+                      reading + 1000, "the copies on the host")
+    await cycles(tb, 2 * tick)
+    done.append(tb.cycle)
+    entered, _ = await polling
+    got = len(read())
+    tb.log.info("full rate on host %d: XOFF rose at %s, descriptors at %d, B at %d, link drop "
+                "mode %s cycles after the descriptors, %d of %d copies read", host, rose,
+                returned, edge, None if entered is None else entered - returned, got,
+                len(copies))
+    problems = []
+    if entered is not None:
+        problems.append(f"host {host}'s link entered drop mode {entered - returned} cycles "
+                        f"after the descriptors came back while the host took every beat")
+    if got < len(copies):
+        problems.append(f"{got} of the {len(copies)} copies reached host {host}")
+
+    # the copies that drop mode discarded, and no drop counted
+    await tb.drain(100000)
+    await settle_optional(tb)
+    tb.sb.forget_optional()
+    for q in queues:
+        tb.sb.loose_queues.discard(q)
+    discarded = [cp for cp in copies if (cp.fid, cp.func) not in tb.sb.seen]
+    if discarded:
+        await link_discards_counted(tb, discarded)
+    counts = await tb.regs.counters()
+    wdog = await tb.regs.counter(R.CNT_WDOG_DROP)
+    expect(counts["drop_lossless"] == 0 and wdog == 0, f"CNT_DROP_LOSSLESS "
+           f"{counts['drop_lossless']} and CNT_WDOG_DROP {wdog} with host {host} reading at "
+           f"full rate")
+    if problems:
+        tb.known.append("Known issue: " + "; ".join(problems))
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_full_rate_not_judged_0(dut):
+    await full_rate_run(dut, 701, 0)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_full_rate_not_judged_1(dut):
+    await full_rate_run(dut, 702, 1)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_rep_copy_slow_then_stopped(dut):
+    """R, a lossless jumbo frame, is copied to A of host 0 (MIN 100 cells) and C of host 1
+    (MIN 0, HOST_QUOTA[1] 0). A's copy is decided first and takes MIN, and C's copy takes
+    R's replicated headroom charge, so XOFF rises. Host 1 reads C's copy at once. Host 0
+    takes one beat in 16 cycles until it has begun A's copy, and then holds tready low.
+    XOFF must change for the last time, to low, within D = (L + 2) T + F of the stop.
+    Window: about 6,000 cycles."""
+    tick, limit, recovery = 1024, 2, 255
+
+    def setup(tb):
+        b = tb.b
+        tb.a, tb.c = b.funcs_of(0)[2], b.funcs_of(1)[4]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.min[tb.a] = 100
+        tb.cfg.host_quota[1] = 0
+        tb.cfg.shared_size = 0
+        tb.cfg.shared_size = b.rx_cells - rule_cells(tb)
+        tb.cfg.wdog_tick = tick
+    tb = await start(dut, 703, setup, flr=False)
+    b = tb.b
+    a, c = tb.a, tb.c
+    await wdog_setup(tb, tick, limit, recovery)
+    tb.open_credits(range(b.functions), desc=255, pcie=8192)
+    qa = b.queue(a, LOSSLESS)
+    tb.sb.make_optional([qa])
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+
+    tb.sinks[0].set_pause_generator(slow_reader(16))
+    stopping = cocotb.start_soon(stop_once_started(tb, 0))
+    frame = await rep_copy_feed(tb, a, c)
+    since = await stopping
+    expect(log.level, "setup: XOFF did not rise on R's replicated charge")
+    # F: the 72 cells of A's copy on the link and max(0, E - T) for its early return. A's
+    # queue is empty from the copy's dequeue, so no scan is counted, and no frame waits.
+    bound, flush, _ = episode_bound(tb, tick, limit, b.cells(JUMBO), 0)
+    await cycles(tb, bound - (tb.cycle - since) + 1)
+    await rep_copy_end(tb, a, qa, frame, log, since, bound, flush,
+                       "host 0 stopped inside A's copy, read at one beat in 16", KnownIssue)
+
+
+async def shared_host_run(dut, seed, name, xon, stop):
+    """F of host 0 (MIN 0, alpha 8) takes SHARED for four lossless jumbo frames, 288 cells
+    against PC_THRESH XOFF 200, so XOFF rises on occupancy, and co-tenant C of host 1 (MIN
+    600 cells) shares the pair. Host 0 then reads one beat in 200 cycles, or, with STOP,
+    holds tready low once F's first frame has begun. Every change of XOFF must come within
+    D = (L + 2) T + F of the start of the slow reading or of the stop, the last to low. C's
+    partner, honoring XOFF at wire rate, then gets 98% of its wire rate, and no lossless copy
+    is dropped. Window: about 20,000 cycles."""
+    tick, limit, recovery = 1024, 2, 255
+    count, length, window = 4, 1024, 12000
+
+    def setup(tb):
+        b = tb.b
+        tb.f, tb.c = b.funcs_of(0)[3], b.funcs_of(1)[4]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.xoff_thr[0][LOSSLESS] = 200
+        tb.cfg.xon_thr[0][LOSSLESS] = xon
+        tb.cfg.shared_size = 1500
+        tb.cfg.alpha[tb.f] = ALPHA_MAX
+        tb.cfg.min[tb.c] = 600
+        tb.cfg.wdog_tick = tick
+    tb = await start(dut, seed, setup, flr=False)
+    b = tb.b
+    f, c = tb.f, tb.c
+    expect(rule_cells(tb) <= b.rx_cells, f"setup: the register rule needs {rule_cells(tb)} "
+           f"cells of {b.rx_cells}")
+    await wdog_setup(tb, tick, limit, recovery)
+    tb.dma.grant_desc(f, 16)
+    tb.dma.grant_desc(c, 4000)
+    for h in range(b.hosts):
+        tb.dma.grant_pcie(h, 8192)
+    qf = b.queue(f, LOSSLESS)
+    tb.sb.make_optional([qf])
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+    mac = start_mac(tb, probe=False)
+
+    # F's frames in SHARED while host 0 holds them
+    tb.set_host_ready(0, 0)
+    frames = [tb.make_frame([f], LOSSLESS, JUMBO) for _ in range(count)]
+    for frame in frames:
+        mac.arrive(frame)
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "F's frames")
+    await cycles(tb, ENQUEUE_MARGIN)
+    pools = [tb.frames[fr.fid][1][0].pool for fr in frames]
+    expect(pools == ["shared"] * count, f"setup: the model puts F's frames in {pools}")
+    expect(log.level, "setup: XOFF not up on F's SHARED occupancy")
+
+    # the slow reading or the stop, with C's partner sending from then on
+    tb.sinks[0].set_pause_generator(slow_reader(SLOW_READ))
+    since = (await stop_once_started(tb, 0)) if stop else tb.cycle
+
+    def source():
+        while True:
+            yield tb.make_frame([c], LOSSLESS, length, port=0)
+
+    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=source(), depth=8)]
+    done = []
+    polling = cocotb.start_soon(link_drop_poll(tb, 0, lambda: bool(done)))
+    # F: the cells of F's four frames, 22 cycles for each of the three waiting behind the
+    # one being read, and one scan in case F's queue still holds a frame. These frames
+    # carry no hr_frame, so no early return is counted.
+    bound, flush, _ = episode_bound(tb, tick, limit, count * b.cells(JUMBO), 1,
+                                    waiting=count - 1, early=False)
+    await cycles(tb, bound - (tb.cycle - since) + 1)
+    done.append(tb.cycle)
+    entered, _ = await polling
+    changes = [(when - since, up) for when, up in log.since(since)]
+    what = "the stop" if stop else f"the start of reading one beat in {SLOW_READ}"
+    tb.log.info("%s: XOFF changes %s cycles after %s, D = %d (F = %d), link drop mode from %s, "
+                "C took %d beats", name, changes, what, bound, flush,
+                None if entered is None else entered - since, tb.sinks[1].func_beats[c])
+    if log.level or (changes and changes[-1][0] > bound):
+        tb.known.append(f"Known issue: XOFF of port 0 class {LOSSLESS} is "
+                        f"{'still high' if log.level else 'low'} and changed at "
+                        f"{[w for w, _ in changes]} cycles after {what}, against D = {bound} "
+                        f"(F = {flush}), held by the occupancy of F's SHARED frames on host "
+                        f"0's link, link drop mode "
+                        f"{'never seen' if entered is None else f'from {entered - since}'}")
+    else:
+        await cycles(tb, PFC_RESPONSE + 200)
+        mark = tb.sinks[1].func_beats[c]
+        start_window = tb.cycle
+        await cycles(tb, window)
+        got = tb.sinks[1].func_beats[c] - mark
+        share = Fraction(b.cells(length)) / wire_cycles(length) * window
+        tb.log.info("%s: C took %d beats in %d cycles, wire rate %.0f", name, got, window,
+                    float(share))
+        expect(got >= SHARE * share, f"C took {got} beats over {window} cycles after {what}, "
+               f"98% of its partner's wire rate is {float(SHARE * share):.0f}")
+        expect(not log.since(start_window), f"XOFF changed at "
+               f"{[w - since for w, _ in log.since(start_window)]} cycles after {what} while C "
+               f"took its share")
+    mac.partners = []
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "the MAC to empty")
+
+    # host 0 reads again, and F's frames that its link discarded are counted
+    tb.set_host_ready(0, 1)
+    await tb.drain(100000)
+    await settle_optional(tb)
+    await tb.drain(100000)
+    sent = delivered_to(tb, f)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(qf)
+    discarded = [tb.frames[fr.fid][1][0] for fr in frames if fr.fid not in sent]
+    tb.log.info("%s: %d of F's frames sent, %d discarded", name, len(sent), len(discarded))
+    if discarded:
+        await link_discards_counted(tb, discarded)
+    counts = await tb.regs.counters()
+    expect(counts["drop_lossless"] == 0, f"CNT_DROP_LOSSLESS {counts['drop_lossless']}")
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_shared_slow_host(dut):
+    await shared_host_run(dut, 704, "stall_shared_slow_host", 100, stop=False)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_shared_stopped_host(dut):
+    await shared_host_run(dut, 705, "stall_shared_stopped_host", 50, stop=True)
