@@ -602,6 +602,17 @@ thresholds, so XOFF follows the headroom charge.
        to 255. PCIe credit stays near 16,000 cells and the link is always
        ready. Lag 0, no copy dropped, delivery rate at least 0.8267 and the
        held buffer levelling off as in ``review_egress_fifo``.
+   * - ``line_rate_dominant_classes``
+     - large
+     - As ``line_rate_dominant`` with function 0 dominant and another seed.
+       Every class is weighted with its reset weight of 1. Lag 0, no copy
+       dropped, every frame delivered exactly once in the order of its queue,
+       and a delivery rate of at least 0.8267. Expected failure on the
+       delivery rate.
+   * - ``line_rate_one_function_classes``
+     - large
+     - As ``line_rate_dominant_classes`` with every frame to function 3 of
+       host 0, each in a random class. Expected failure on the delivery rate.
    * - ``lossless_64``, ``lossless_129``, ``lossless_jumbo``
      - large
      - Both partners send lossless frames of one size to 8 functions of host
@@ -2248,9 +2259,11 @@ smaller build or an indirect measure), or not at all.
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
        ``review_egress_fifo`` (host 0 and one other),
-       ``line_rate_heavy_joins``, ``line_rate_dominant`` (one host with a
-       dominant function) and the host scheduler unit test
-       ``host_line_rate_dominant``, expected failures.
+       ``line_rate_heavy_joins``, ``line_rate_dominant`` and
+       ``line_rate_dominant_classes`` (one host with a dominant function),
+       ``line_rate_one_function_classes`` (one function of one host) and the
+       host scheduler unit test ``host_line_rate_dominant``, expected
+       failures.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)

@@ -14,7 +14,8 @@ sys.path.insert(0, str(HERE))
 from sim import BUILD, run  # noqa: E402
 from test_top import sources  # noqa: E402
 
-LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins", "line_rate_dominant"]
+LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins", "line_rate_dominant",
+         "line_rate_dominant_classes", "line_rate_one_function_classes"]
 SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load",
          "fairness_join_at_vtime", "fairness_join_sweep", "fairness_join_commit",
          "fairness_join_flr", "fairness_weight_commits", "fairness_weight_commits_mix"]
@@ -30,8 +31,16 @@ DOMINANT = ("Known issue: one host with three quarters of its 64-byte frames to 
 ALL_HOSTS = ("Known issue: every host at 64-byte line rate is delivered at 0.82661 frames per "
              "cycle over the second half against 0.82667, since the tied decisions (0.82669 "
              "before them, and with the follow-on turn that was taken back for timing)")
+DOMINANT_CLASSES = ("Known issue: one host with three quarters of its 64-byte frames to one "
+                    "function, spread over eight weighted classes, is delivered well below the "
+                    "line rate over the second half")
+ONE_FUNCTION = ("Known issue: one host with every 64-byte frame to one function, spread over "
+                "eight weighted classes, is delivered well below the line rate over the second "
+                "half")
 KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS,
-         "line_rate_dominant": DOMINANT, "line_rate_all_hosts": ALL_HOSTS}
+         "line_rate_dominant": DOMINANT, "line_rate_all_hosts": ALL_HOSTS,
+         "line_rate_dominant_classes": DOMINANT_CLASSES,
+         "line_rate_one_function_classes": ONE_FUNCTION}
 
 _outcomes = {}
 

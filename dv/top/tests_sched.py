@@ -3,6 +3,7 @@
 import itertools
 import os
 import sys
+from collections import Counter
 from fractions import Fraction
 from pathlib import Path
 
@@ -699,18 +700,15 @@ class DescriptorRing:
                 return
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def line_rate_dominant(dut):
-    """64-byte frames of both ports at line rate, 20,000 to host 0 in random classes: 75% to
-    one function and the rest to functions of the host at random. Descriptors are returned
-    round robin, one pulse a cycle, PCIe credit stays near 16,000 cells and the link is
-    always ready. Nothing lost, and delivered at the line rate with the held copies
-    levelling off."""
-    tb = Tb(dut, BUILD, seed=210)
+async def host_zero_run(dut, seed, choose):
+    """64-byte frames of both ports at line rate, LINE_RATE_FRAMES of them to host 0, each to
+    the function and class CHOOSE(tb, funcs) returns. Descriptors are returned round robin,
+    one pulse a cycle, PCIe credit stays near DOMINANT_PCIE cells and the link is always
+    ready. Returns the testbench, the run, the ids of its frames and the descriptor ring."""
+    tb = Tb(dut, BUILD, seed=seed)
     b = tb.b
     host = 0
     funcs = b.funcs_of(host)
-    dominant = funcs[3]
     await tb.start()
     for f in funcs:
         tb.dma.grant_desc(f, DESC_TOP)
@@ -720,13 +718,52 @@ async def line_rate_dominant(dut):
     tb.edge_steps.append(ring.step)
     mac = start_mac(tb)
     before = set(mac.accepted)
-
-    def pick():
-        f = dominant if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
-        return f, tb.rng.randrange(b.classes)
-
-    run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, pick)
+    run = await wire_run(tb, [host], LINE_RATE_FRAMES, 64, lambda: choose(tb, funcs))
     fids = [fid for fid in mac.accepted if fid not in before]
+    return tb, run, fids, ring
+
+
+async def host_zero_checks(tb, run, fids, name):
+    """Lag 0, every frame admitted and delivered exactly once in order of its queue, which
+    the scoreboard checks, and the delivery rate of the second half at the line rate."""
+    got = await finish(tb, 20000, name)
+    expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
+    expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
+    drops = got["drop_lossy"] + got["drop_lossless"]
+    expect(not drops and got["admit"] == len(fids),
+           f"{drops} copies dropped, {got['admit']} admitted of {len(fids)}")
+    counts = Counter(fid for *_, fid, _ in tb.sb.delivered)
+    wrong = [fid for fid in fids if counts[fid] != 1]
+    expect(not wrong, f"{len(wrong)} frames not delivered exactly once, first {wrong[:4]}")
+    expect(run.delivered >= RATE_64,
+           f"host 0: delivered at {float(run.delivered):.5f} frames per cycle over the second "
+           f"half, line rate {float(RATE_64):.5f}", KnownIssue)
+
+
+def class_counts(tb, func):
+    """Frames delivered to FUNC per class."""
+    counts = [0] * tb.b.classes
+    for _, _, f, c, *_ in tb.sb.delivered:
+        if f == func:
+            counts[c] += 1
+    return counts
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant(dut):
+    """64-byte frames of both ports at line rate, 20,000 to host 0 in random classes: 75% to
+    one function and the rest to functions of the host at random. Descriptors are returned
+    round robin, one pulse a cycle, PCIe credit stays near 16,000 cells and the link is
+    always ready. Nothing lost, and delivered at the line rate with the held copies
+    levelling off."""
+    host = 0
+
+    def pick(tb, funcs):
+        f = funcs[3] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
+        return f, tb.rng.randrange(tb.b.classes)
+
+    tb, run, fids, ring = await host_zero_run(dut, 210, pick)
+    dominant = tb.b.funcs_of(host)[3]
     quarters = held_quarters(tb, fids, [host])
     third, last = quarters[host]
     share = sum(1 for _, h, f, *_ in tb.sb.delivered if f == dominant) / len(fids)
@@ -745,6 +782,44 @@ async def line_rate_dominant(dut):
                      f"over the second half, line rate {float(RATE_64):.5f}")
     short += levelling_problems(quarters)
     expect(not short, "; ".join(short), KnownIssue)
+
+
+# LINE RATE WITH THE CLASSES OF ONE FUNCTION
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant_classes(dut):
+    """As line_rate_dominant with another seed and function 0 of host 0 dominant, judged on
+    the delivery rate alone. Every class is weighted at its reset weight of 1, so the
+    dominant function's grants are those of DWRR over all its classes."""
+
+    def pick(tb, funcs):
+        f = funcs[0] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
+        return f, tb.rng.randrange(tb.b.classes)
+
+    tb, run, fids, ring = await host_zero_run(dut, 213, pick)
+    dominant = tb.b.funcs_of(0)[0]
+    tb.log.info("dominant function %d, frames per class %s: %s, fewest descriptors %d",
+                dominant, class_counts(tb, dominant), run.text(), ring.lowest)
+    expect(not any(tb.cfg.class_strict) and set(tb.cfg.class_weight) == {1},
+           "setup: a class is strict or not of weight 1")
+    await host_zero_checks(tb, run, fids, "line_rate_dominant_classes")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_one_function_classes(dut):
+    """64-byte frames of both ports at line rate, 20,000 to function 3 of host 0 alone, each
+    in a random class. Every class is weighted at its reset weight of 1. Credits and checks
+    as in line_rate_dominant_classes."""
+
+    def pick(tb, funcs):
+        return funcs[3], tb.rng.randrange(tb.b.classes)
+
+    tb, run, fids, ring = await host_zero_run(dut, 214, pick)
+    only = tb.b.funcs_of(0)[3]
+    tb.log.info("function %d alone, frames per class %s: %s, fewest descriptors %d", only,
+                class_counts(tb, only), run.text(), ring.lowest)
+    expect(not any(tb.cfg.class_strict) and set(tb.cfg.class_weight) == {1},
+           "setup: a class is strict or not of weight 1")
+    await host_zero_checks(tb, run, fids, "line_rate_one_function_classes")
 
 
 # WEIGHT COMMITS WITH EVERY FUNCTION BACKLOGGED
