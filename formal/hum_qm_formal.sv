@@ -92,7 +92,7 @@ module hum_qm_formal
       assume (enq.pd.len == LEN_W'(FRAME));
       // PDs differ in their head cell only, which tells them apart.
       assume ((enq.pd.head >> 4) == '0);
-      assume ({enq.pd.port, enq.pd.pool, enq.pd.hr_frame, enq.pd.rep_lossless, enq.pd.ecn,
+      assume ({enq.pd.port, enq.pd.pool, enq.pd.hr_frame, enq.pd.lossless, enq.pd.ecn,
               enq.pd.copies} == '0);
     end
     if (enq_wait) assume (enq_valid && (enq == enq_held));

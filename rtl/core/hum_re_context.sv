@@ -56,7 +56,7 @@ module hum_re_context
     output logic [ CELL_W-1:0] held_head,
 
     // FRAMES WITH A HEADROOM CHARGE
-    output logic [CFG.egress_frames-1:0] hr_entries  // entries that may hold a headroom charge
+    output logic [CFG.egress_frames-1:0] hr_entries  // entries holding a lossless frame
 );
 
   // The host egress FIFO holds this many beats, and every read in flight takes one.
@@ -89,7 +89,7 @@ module hum_re_context
   logic [NCELL_W-1:0] pdq_ncells[PDQ_DEPTH];
   logic [PDQ_DEPTH-1:0] pdq_discarded;  // released already, left in place until it pops
   logic [PDQ_DEPTH-1:0] pdq_walked_in;  // loaded with its head in the pointer queue
-  logic [PDQ_DEPTH-1:0] pdq_hr;  // may hold a headroom charge, not fully read or discarded
+  logic [PDQ_DEPTH-1:0] pdq_hr;  // lossless or headroom PD, not fully read or discarded
   logic [PDQ_IDX_W-1:0] pdq_wr_idx;
   logic [PDQ_IDX_W-1:0] pdq_load_idx;
   logic [PDQ_IDX_W-1:0] pdq_read_idx;
@@ -197,7 +197,7 @@ module hum_re_context
 
       if (read_pop) pdq_hr[pdq_read_idx] <= 1'b0;
       if (drop_take) pdq_hr[drop_idx] <= 1'b0;
-      if (push_valid) pdq_hr[pdq_wr_idx] <= push_pd.pd.hr_frame || push_pd.pd.rep_lossless;
+      if (push_valid) pdq_hr[pdq_wr_idx] <= push_pd.pd.hr_frame || push_pd.pd.lossless;
     end
   end
 

@@ -204,7 +204,7 @@ package hum_pkg;
     logic [PORT_W-1:0]  port;
     pool_e              pool;
     logic               hr_frame;  // frame holds a port headroom charge
-    logic               rep_lossless;  // replicated copy of a lossless pair
+    logic               lossless;  // class lossless on its port at admission
     logic               ecn;
     logic [COPY_W-1:0]  copies;  // admitted copies of the frame
   } pd_t;

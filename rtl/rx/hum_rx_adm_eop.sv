@@ -138,6 +138,7 @@ module hum_rx_adm_eop
     uni_enq.pd.port     = rec_head.port;
     uni_enq.pd.pool     = pend_head.pool;
     uni_enq.pd.hr_frame = rec_head.hr;
+    uni_enq.pd.lossless = pend_head.lossless;
     uni_enq.pd.ecn      = pend_head.ecn;
     uni_enq.pd.copies   = COPY_W'(1);
   end

@@ -64,22 +64,21 @@ module hum_rx_adm_mark
 
   // PENDING COPIES
   assign pend_push = s6.valid && d6.admit && !s6.rep;
-  assign pend_in = '{qid: s6.qid, pool: d6.pool, ecn: ecn};
+  assign pend_in = '{qid: s6.qid, pool: d6.pool, lossless: d6.lossless, ecn: ecn};
 
   assign rep_enq_push = s6.valid && d6.admit && s6.rep;
 
   always_comb begin
-    rep_enq_in                 = '0;
-    rep_enq_in.qid             = s6.qid;
-    rep_enq_in.pd.head         = s6.chain;
-    rep_enq_in.pd.len          = s6.len;
-    rep_enq_in.pd.port         = s6.port;
-    rep_enq_in.pd.pool         = d6.pool;
-    rep_enq_in.pd.hr_frame     = d6.frame_hr;
-    rep_enq_in.pd.ecn          = ecn;
-    rep_enq_in.pd.copies       = s6.copies;
-    // A copy decided ahead of the frame's charge can still be its last holder.
-    rep_enq_in.pd.rep_lossless = d6.lossless;
+    rep_enq_in             = '0;
+    rep_enq_in.qid         = s6.qid;
+    rep_enq_in.pd.head     = s6.chain;
+    rep_enq_in.pd.len      = s6.len;
+    rep_enq_in.pd.port     = s6.port;
+    rep_enq_in.pd.pool     = d6.pool;
+    rep_enq_in.pd.hr_frame = d6.frame_hr;
+    rep_enq_in.pd.ecn      = ecn;
+    rep_enq_in.pd.lossless = d6.lossless;
+    rep_enq_in.pd.copies   = s6.copies;
   end
 
   // FRAME RECORDS

@@ -54,6 +54,7 @@ package hum_rx_adm_pkg;
   typedef struct packed {
     logic [QUEUE_W-1:0] qid;
     pool_e              pool;
+    logic               lossless;
     logic               ecn;
   } adm_pend_t;
 

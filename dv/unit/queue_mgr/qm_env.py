@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 QUEUE_W = 12
 PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1),
-             ("rep_lossless", 1), ("ecn", 1), ("copies", 9)]
+             ("lossless", 1), ("ecn", 1), ("copies", 9)]
 PD_BITS = sum(w for _, w in PD_FIELDS)
 TURN_W = 4
 TURNS = 1 << TURN_W
@@ -202,8 +202,8 @@ class QmEnv:
         # The new flag copies a head bit instead of taking a draw, so the traffic of
         # each seed stays as it was.
         values = {name: self.rng.getrandbits(width) for name, width in PD_FIELDS
-                  if name != "rep_lossless"}
-        values["rep_lossless"] = (values["head"] >> 1) & 1
+                  if name != "lossless"}
+        values["lossless"] = (values["head"] >> 1) & 1
         if length is None:
             roll = self.rng.random()
             if roll < 0.5:

@@ -140,7 +140,7 @@ module hum_re_tb
     deq.pd.port = deq_port;
     deq.pd.pool = pool_e'(deq_pool);
     deq.pd.hr_frame = deq_hr_frame;
-    deq.pd.rep_lossless = 1'b0;
+    deq.pd.lossless = 1'b0;
     deq.pd.ecn = deq_ecn;
     deq.pd.copies = deq_copies;
     deq.discard = deq_discard;
