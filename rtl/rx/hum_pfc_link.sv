@@ -42,22 +42,29 @@ module hum_pfc_link
   localparam int unsigned SLOT_CNT_W = $clog2(CFG.egress_frames + 1);
   localparam int unsigned ENTRIES = CFG.egress_frames;
   localparam logic [WDOG_CNT_W-1:0] TICKS_MAX = '1;
+  localparam int unsigned REFUSED_W = WDOG_TICK_W + 1;
 
   // OUTPUT JUDGEMENT
   // A host output is judged on the ticks counted from reset. A tick is stalled when
   // the link offered a beat and took none in every one of its cycles, or when one
-  // frame that may hold a headroom charge stayed in the output through all of it,
-  // being read or waiting behind another frame. The second case catches a host that
-  // takes a beat now and then. An entry cannot leave and be filled again in one cycle, so a
-  // later frame in the same entry never continues a kept bit. A link due to leave
-  // stays in drop mode while link_hold is high, because a flush of the host's
-  // queues started under the link's drop mode would discard frames admitted after
-  // it left.
+  // lossless frame stayed in the output through all of it, being read or waiting
+  // behind another frame, while the link refused an offered beat in at least half
+  // of its cycles. The second case catches a host that takes a beat now and then,
+  // and the refusals keep it from judging a host that takes what it is offered. An
+  // entry cannot leave and be filled again in one cycle, so a later frame in the
+  // same entry never continues a kept bit. A link due to leave stays in drop mode
+  // while link_hold is high, because a flush of the host's queues started under the
+  // link's drop mode would discard frames admitted after it left.
+  //
+  // Refused cycles count up and all others down, so the sign at the tick end tells
+  // whether half were refused, with no compare against the tick length.
   logic [HOSTS-1:0]                 out_active_q;  // a cycle of this tick was not a stall
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks_q;
   logic [HOSTS-1:0]                 out_drop_q;
-  logic [HOSTS-1:0][   ENTRIES-1:0] out_kept_q;  // charged in every cycle of this tick so far
+  logic [HOSTS-1:0][   ENTRIES-1:0] out_kept_q;  // lossless in every cycle of this tick so far
   logic [HOSTS-1:0][   ENTRIES-1:0] out_kept;
+  logic [HOSTS-1:0][ REFUSED_W-1:0] out_refused_q;  // refused cycles less the others, so far
+  logic [HOSTS-1:0]                 out_refusing;  // refused in at least half of this tick
   logic [HOSTS-1:0]                 out_stalled;
   logic [HOSTS-1:0][WDOG_CNT_W-1:0] out_ticks;
   logic [HOSTS-1:0]                 out_enter;
@@ -68,7 +75,10 @@ module hum_pfc_link
   always_comb begin
     for (int unsigned h = 0; h < HOSTS; h++) begin
       out_kept[h] = out_kept_q[h] & hr_entries[h];
-      out_stalled[h] = tick_last && ((!out_active_q[h] && out_stall[h]) || (out_kept[h] != '0));
+      out_refusing[h] = out_stall[h] ?
+          ($signed(out_refused_q[h]) >= -1) : ($signed(out_refused_q[h]) >= 1);
+      out_stalled[h] = tick_last && ((!out_active_q[h] && out_stall[h]) ||
+          ((out_kept[h] != '0) && out_refusing[h]));
       out_ticks[h] = (out_ticks_q[h] == TICKS_MAX) ? TICKS_MAX : out_ticks_q[h] + 1'b1;
       out_enter[h] = !out_drop_q[h] && out_stalled[h] && (cfg.wdog_limit != '0) &&
           (out_ticks[h] >= cfg.wdog_limit);
@@ -81,6 +91,7 @@ module hum_pfc_link
     if (!rst_n) begin
       out_active_q <= '0;
       out_kept_q <= '1;
+      out_refused_q <= '0;
       out_ticks_q <= '0;
       out_drop_q <= '0;
       out_pending_q <= '0;
@@ -90,6 +101,10 @@ module hum_pfc_link
         else if (!out_stall[h]) out_active_q[h] <= 1'b1;
 
         out_kept_q[h] <= tick_last ? '1 : out_kept[h];
+
+        if (tick_last) out_refused_q[h] <= '0;
+        else if (out_stall[h]) out_refused_q[h] <= out_refused_q[h] + 1'b1;
+        else out_refused_q[h] <= out_refused_q[h] - 1'b1;
 
         if (tick_last) begin
           if (out_stalled[h] && !out_drop_q[h] && !out_enter[h] && (cfg.wdog_limit != '0)) begin
@@ -303,7 +318,7 @@ module hum_pfc_link
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         out_drop_q[h]
     ) |-> $past(
-        out_stall[h] || (hr_entries[h] != '0)
+        out_stall[h] || ((hr_entries[h] != '0) && ($signed(out_refused_q[h]) >= 1))
     ));
 
     a_held_left :
