@@ -67,6 +67,7 @@ module hum_adm_tb
     output logic [ PORT_W-1:0] enq_port,
     output logic [        1:0] enq_pool,
     output logic               enq_hr_frame,
+    output logic               enq_lossless,
     output logic               enq_ecn,
     output logic [ COPY_W-1:0] enq_copies,
 
@@ -190,6 +191,7 @@ module hum_adm_tb
   assign enq_port     = enq.pd.port;
   assign enq_pool     = enq.pd.pool;
   assign enq_hr_frame = enq.pd.hr_frame;
+  assign enq_lossless = enq.pd.lossless;
   assign enq_ecn      = enq.pd.ecn;
   assign enq_copies   = enq.pd.copies;
   assign ev_valid     = rx_ev_valid;

@@ -213,7 +213,8 @@ class AdmEnv:
                 "qid": int(d.enq_qid.value), "head": int(d.enq_head.value),
                 "len": int(d.enq_len.value), "port": int(d.enq_port.value),
                 "pool": int(d.enq_pool.value), "hr": int(d.enq_hr_frame.value),
-                "ecn": int(d.enq_ecn.value), "copies": int(d.enq_copies.value)})
+                "lossless": int(d.enq_lossless.value), "ecn": int(d.enq_ecn.value),
+                "copies": int(d.enq_copies.value)})
         if int(d.ev_valid.value):
             self.events.append((int(d.ev_func.value), int(d.ev_kind.value),
                                 int(d.ev_count.value)))
@@ -332,7 +333,7 @@ class AdmEnv:
                 expect_enq.append({
                     "qid": self.b.queue(cp.func, cp.tclass), "head": head, "len": fr.length,
                     "port": fr.port, "pool": POOL_CODE[cp.pool], "hr": int(cp.hr_frame),
-                    "ecn": int(cp.ecn), "copies": len(copies)})
+                    "lossless": int(cp.lossless), "ecn": int(cp.ecn), "copies": len(copies)})
                 self.live.append(cp)
         expect_ends = []
         if rep_end and rep_end[0] and expect_keep[0] and not errors[0]:
@@ -1879,7 +1880,8 @@ class WaitRun:
                 self.want_enqs.append({
                     "qid": b.queue(cp.func, cp.tclass), "head": cp.fid + 1, "len": fr.length,
                     "port": fr.port, "pool": POOL_CODE[cp.pool], "hr": int(cp.hr_frame),
-                    "ecn": int(cp.ecn), "copies": len(fr.funcs())})
+                    "lossless": int(cp.lossless), "ecn": int(cp.ecn),
+                    "copies": len(fr.funcs())})
                 self.live.append(cp)
         for fid, refused, charged in self.model.entry_ends:
             fr = self.frames[fid]
@@ -2479,6 +2481,41 @@ async def test_rep_lossless_at_decision(dut):
     assert rep_hr_cells(env, port, tclass) == 1, "the frame holds no replicated charge"
     assert env.ends == [], f"refused-copy reports {env.ends} for copies that were admitted"
     assert int(dut.u_adm.rep_count.value) == 0, "entry left in the replication queue"
+
+
+
+@cocotb.test()
+async def test_lossless_mark(dut):
+    """Every copy admitted while its class is lossless on the frame's port is marked
+    lossless in its PD, whatever its pool: unicast frames in MIN, in SHARED and in
+    HEADROOM, and both copies of a replicated frame. Copies of a lossy class on the same
+    port are not marked. The host link's watchdog judges the marked copies."""
+    env = AdmEnv(dut, 54, 4096, 4000)
+    b = env.b
+    port, lossless, lossy = 0, 1, 2
+    func, other = b.funcs_of(0)[0], b.funcs_of(1)[0]
+    cfg = plain_config(env)
+    cfg.min[func] = 16
+    cfg.shared_size = 40
+    cfg.lossless[port][lossless] = True
+    cfg.headroom[port][lossless] = 416
+    env.configure(cfg)
+    await env.start()
+
+    enqs = len(env.enqs)
+    frames = [env.frame([func, other], tclass, 512, port) for tclass in (lossless, lossy)]
+    frames += [env.frame([func], tclass, 1024, port) for _ in range(10)
+               for tclass in (lossless, lossy)]
+    await env.burst(frames)
+    got = env.enqs[enqs:]
+    pools = {e["pool"] for e in got if e["qid"] % b.classes == lossless}
+    assert pools == {POOL_CODE[MIN], POOL_CODE[SHARED], POOL_CODE[HEADROOM]}, (
+        f"setup: lossless copies in pools {sorted(pools)}, every pool wanted")
+    marks = [(e["qid"] % b.classes, e["copies"], e["lossless"]) for e in got]
+    assert env.left_out == 0 and [m[1] for m in marks].count(2) == 4, (
+        f"setup: replicated copies {marks}, {env.left_out} frames left out")
+    wrong = [m for m in marks if m[2] != int(m[0] == lossless)]
+    assert not wrong, f"(class, copies, lossless mark) of copies marked wrongly: {wrong}"
 
 
 # CELLS OUTSIDE THE SHARED POOL'S ROOM

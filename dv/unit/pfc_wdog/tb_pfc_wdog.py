@@ -1526,3 +1526,44 @@ async def test_wdog_slow_link_behind_lossy(dut):
     tb.check_watchdog()
     dut._log.info("slow link behind a lossy frame: drop mode %d cycles after the slow reading "
                   "began, XON %d cycles after it, D %d", entry - start, changes[-1] - start, D)
+
+
+@cocotb.test()
+async def test_wdog_link_refusals(dut):
+    """A lossless frame stays in host 0's output through every tick, as a frame behind
+    fifteen jumbo frames does at full rate. While the host takes every beat it is offered,
+    or refuses it in one cycle less than half of each tick, the link is never judged. Refused
+    in every other cycle, exactly half of each tick, the link enters drop mode within one
+    tick of the limit, and it leaves at the first tick end after the frame has gone."""
+    tb = Tb(dut, seed=50)
+    tick, limit = 300, 2
+    tb.pfc.lossless[0][1] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    await tb.run(tick - tb.k % tick)
+    tb.hr_entries[0] = 1 << 5
+
+    def refuse(skip):
+        def each(tb):
+            # tb.k % tick is the position in its tick of the cycle driven next
+            at = tb.k % tick
+            tb.out_stall[0] = at % 2 == 0 and at >= skip
+        return each
+
+    await tb.run(tick * (limit + 3))
+    assert not out_entries(tb, 0), "a host that took every beat was judged stalled"
+    await tb.run(tick * (limit + 3), refuse(1))
+    assert not out_entries(tb, 0), (
+        f"a host that refused {tick // 2 - 1} of {tick} cycles in each tick was judged stalled")
+    start = tb.k
+    await tb.run(tick * (limit + 2), refuse(0))
+    check_entry(tb, 0, start, limit, tick)
+
+    tb.hr_entries[0] = 0
+    tb.out_stall[0] = False
+    gone = tb.k + 1
+    await tb.run(tick + 5)
+    leaves = [k for k, h, kind in tb.out_events if h == 0 and kind == "leave"]
+    assert leaves and gone < leaves[0] <= gone + tick + 2, (
+        f"drop mode ended at {leaves[:1]}, the frame left at {gone}")
+    assert not out_entries(tb, 1), "host 1, idle, was judged stalled"
+    tb.check_watchdog()
