@@ -1297,20 +1297,22 @@ judges every host link. A tick is *stalled* for link ``h`` when either
 
 * ``m_host_tvalid[h]`` is high and ``m_host_tready[h]`` is low in every cycle
   of the tick, or
-* one frame that carries ``hr_frame`` or is a copy of a lossless replicated
-  frame is in the link through the whole tick, being read or waiting behind
-  the frame being read. A frame is in the link from the cycle after its
-  dequeue through the cycle in which its last cell is read or it is
-  discarded, also after an early return of its charge. This catches a host
-  that takes a beat now and then, whatever frame it is reading.
+* one lossless copy is in the link through the whole tick, being read or
+  waiting behind the frame being read, and ``m_host_tvalid[h]`` is high and
+  ``m_host_tready[h]`` low in at least half of the tick's ``T`` cycles. A
+  frame is in the link from the cycle after its dequeue through the cycle in
+  which its last cell is read or it is discarded, also after an early return
+  of its charge. This catches a host that takes a beat now and then, whatever
+  frame it is reading.
 
-A replicated frame's charge goes back when its last copy ends, so every copy
-of the frame holds the charge until it ends, including the copies decided
-before the copy that took it. These earlier copies do not carry
-``hr_frame``. A copy of a replicated frame is a *copy of a lossless
-replicated frame* when its class is lossless on the frame's arrival port at
-the copy's decision. Every such copy counts in the second case, whether or
-not its frame took a charge.
+A copy is a *lossless copy* when its class is lossless on the frame's arrival
+port at the copy's decision, whatever pool it took. Until it ends, each such
+copy holds lossless occupancy of its pair, headroom, or a part in its
+replicated frame's charge, which goes back only with the frame's last copy,
+including copies decided before the copy that took it. A link that takes every
+beat it is offered can still hold a copy for longer than a tick, since a copy
+behind 15 maximum frames waits about 1,100 cycles at full rate, so the second
+case also needs the refused beats. Such a link is never judged by it.
 
 The ticks of the links are the ticks of ``T`` cycles counted from the
 first cycle after ``rst_n`` rises, with no offset. After ``WDOG_LIMIT``
@@ -1375,8 +1377,9 @@ the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
-which needs the host to take a beat and, if the frame being read carries
-``hr_frame`` or is a copy of a lossless replicated frame, that frame to end. If
+which needs the host to take a beat and, while a lossless copy stays in the
+link through the tick, to take the offered beat in more than half of the
+tick's cycles or the copy to end. If
 a flush of a queue of the host that is not in drop mode of its own is offered
 or running then, or the scan has not yet made one whole pass with no such
 queue to flush, the output stays in drop mode until both hold. A flush started
@@ -1456,10 +1459,10 @@ WDOG_LIMIT``:
   ``D`` cycles. A host that reads again and stops a second time makes one
   more episode.
 
-A host that reads slowly is held to the same bound. A frame that carries
-``hr_frame`` or is a copy of a lossless replicated frame leaves a host link,
-or the link enters drop mode, within ``(L + 1) T`` cycles of entering it,
-whatever frame the link is reading and however few beats the host takes. In
+A host that reads slowly, and refuses the beat its link offers in at least
+half of the cycles of every tick, is held to the same bound. A lossless copy
+leaves its host link, or the link enters drop mode, within ``(L + 1) T``
+cycles of entering it, whatever frame the link is reading. In
 drop mode the frames waiting behind the frame being read are discarded as
 above, within ``F``. XOFF that a host's frames of the pair hold through
 headroom and replicated headroom charges therefore changes for the last time
@@ -2028,7 +2031,9 @@ Requests that meet
    * - A host link takes a beat at the end of its last stalled tick, or in
        the cycle its output enters drop mode
      - A beat in the last cycle of the last stalled tick keeps the output out
-       of drop mode. A beat in the cycle of entry does not.
+       of drop mode, unless a lossless copy stayed in the link through the
+       tick and half of its cycles were refused. A beat in the cycle of entry
+       does not.
 
 Errors
 ------
@@ -2126,14 +2131,11 @@ Known issues
   (for example 64 cells against a 72-cell SHARED frame), XOFF of the pair
   stays high for as long as the host is stopped, and the pair's co-tenants
   get nothing. The reset thresholds (0xFFFF) raise XOFF on headroom alone and
-  are not affected. A host link that reads slowly has the same limit, and it
-  is not judged at all while it holds no frame that carries ``hr_frame`` or
-  is a copy of a lossless replicated frame. Its frames that hold only MIN and
-  SHARED cells are judged by no rule once they have left their queues, so
-  XOFF held by occupancy lasts until the host has read them. With
-  ``PC_THRESH`` at XOFF 200 and XON 100 and a link holding 16 lossless
-  SHARED jumbo frames of the pair, read at one beat in 4,096 cycles, XOFF
-  stays high for about 4.7 million cycles.
+  are not affected. A host link that reads slowly has the same limit. It
+  enters drop mode and discards its waiting frames, but the frame it is
+  reading and the egress FIFO keep their MIN and SHARED charges until the
+  host has read them, up to 80 beats at the host's rate (about 330,000 cycles
+  at one beat in 4,096).
 
 * A copy of a replicated frame decided before the copy that took the frame's
   replicated headroom charge carries no ``hr_frame``, and it is the last

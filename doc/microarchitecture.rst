@@ -773,14 +773,20 @@ address.
   records that some cycle of the tick was not a stall, and a kept mask of
   ``egress_frames`` flops records the output entries whose ``hr_entries`` bit
   has been set in every cycle of the tick. The mask is set to all ones at
-  each tick end and ANDed with ``hr_entries`` in every other cycle. The tick
-  end (``tick_last``, the same cycle for every host) judges the tick stalled
-  if the first flop is still clear with a stall in that cycle, or if the mask
-  ANDed with that cycle's ``hr_entries`` is not zero. It counts the stalled
-  ticks in a row and sets the output's drop flag at the limit. The flag falls
-  at the first tick end that is not stalled. With the slot and return
-  handling below, each host has four flags, the kept mask, an 8-bit tick
-  count, a slot count and one kept return in flops, and no RAM.
+  each tick end and ANDed with ``hr_entries`` in every other cycle. A 25-bit
+  refusal count goes up in each stall cycle and down in every other cycle,
+  and is cleared at each tick end. The tick end (``tick_last``, the same
+  cycle for every host) judges the tick stalled if the first flop is still
+  clear with a stall in that cycle, or if the mask ANDed with that cycle's
+  ``hr_entries`` is not zero and the count, with that cycle's step, is not
+  negative, which means a stall in at least half of the tick's cycles. The
+  count's step is folded into two compares of the registered count with
+  constants (at least -1 with a stall, at least 1 without), so no adder is
+  on the path to the drop flag. It counts the stalled ticks in a row and sets
+  the output's drop flag at the limit. The flag falls at the first tick end
+  that is not stalled. With the slot and return handling below, each host has
+  four flags, the kept mask, the refusal count, an 8-bit tick count, a slot
+  count and one kept return in flops, and no RAM.
 
 ``out_drop[h]``, ``link_drop[h]`` (levels, to the top)
   The same flag. Admission refuses every copy for a function of host ``h``
@@ -809,13 +815,14 @@ address.
 
 ``hr_entries[h]`` (from the RX read engine)
   One bit per PD queue entry of the context, set from the cycle after the
-  push of a PD that carries ``hr_frame`` or ``rep_lossless`` until the cycle
-  after its last cell read or its discard. Admission sets ``rep_lossless`` on
-  every copy of a replicated frame whose class is lossless on its port, at
-  the marking stage from the decision's ``lossless`` flag. A copy decided
-  ahead of the copy that took the frame's replicated charge has no
-  ``hr_frame`` but can be the frame's last copy, and the charge goes back
-  only when that copy ends, so the link must be judged on it too. The early
+  push of a PD that carries ``hr_frame`` or ``lossless`` until the cycle
+  after its last cell read or its discard. Admission sets ``lossless`` on
+  every copy whose class is lossless on its port, unicast or replicated and
+  in any pool, from the decision's ``lossless`` flag (a unicast copy carries
+  it in its pending copy entry to the end of its frame). A MIN or SHARED copy holds
+  ``lossless_used`` of its pair, and a replicated copy decided ahead of the
+  copy that took the frame's replicated charge has no ``hr_frame`` but can be
+  the frame's last copy, so the link must be judged on both. The early
   return still follows ``held_valid``, which needs ``hr_frame``, because
   only the copy counter knows whether such a copy's frame holds a charge. The bits are the context's own flops, so the watchdog
   judges them with no added cycle. An entry is always clear in the cycle it is

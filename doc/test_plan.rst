@@ -1639,6 +1639,30 @@ as follows:
        ``F`` the 72 cells of R and ``E - T`` for the early return (3,710
        cycles). A known issue: the copy carries no ``hr_frame``, so no early
        return is made.
+   * - ``stall_fast_host_copies``
+     -
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 0, ``WDOG_RECOVERY`` 255,
+       ``SHARED_SIZE`` 0, class 3 lossless on port 0 with the default
+       headroom and thresholds, and eight functions of host 0 with MIN 360.
+       Host 0 is always ready and holds 8,192 cells of PCIe credit, and the
+       functions hold no descriptor. Five lossless 9,216-byte frames, each
+       copied to the eight functions, arrive at wire rate and are admitted to
+       MIN. Once XOFF is low, 255 descriptors are returned to each function
+       300 cycles before a tick start, and ``WDOG_LIMIT`` 2 is committed 156
+       cycles after it, so copies wait in the full link for longer than a
+       tick. The link must never show drop mode in ``WDOG_STATUS``, and all
+       40 copies must be delivered.
+   * - ``stall_slow_host_shared``
+     -
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255,
+       ``SHARED_SIZE`` 1,500, class 3 lossless on port 0 with XOFF 200 and
+       XON 100. F (host 0) has MIN 0 and alpha 8, and C (host 1) MIN 600.
+       Host 0 takes one beat in 200 cycles. Four lossless 9,216-byte frames of
+       F take 288 cells of SHARED, so XOFF rises on occupancy. The link must
+       enter drop mode between ``L T`` and ``(L + 1) T`` after its first beat
+       offered, as ``WDOG_STATUS`` shows it, and discard F's waiting frames,
+       which are counted as above. XOFF is only logged, because the frame
+       being read keeps its SHARED cells until it ends.
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
@@ -1912,6 +1936,16 @@ there.
    * - top-level ``flr_copy_in_flight``
      - FLRs around a replicated HEADROOM copy entering its read context
      - passes
+   * - pfc_wdog ``test_wdog_link_refusals``, top-level
+       ``stall_fast_host_copies``
+     - a link that takes every beat it is offered is not judged while a
+       lossless copy stays in it through a tick, and one that refuses the
+       beat in half of each tick's cycles is
+     - fail
+   * - admission ``test_lossless_mark``, top-level ``stall_slow_host_shared``
+     - every lossless copy is marked in its PD whatever its pool, and a slow
+       link holding only lossless SHARED frames is judged
+     - fail
 
 Unit tests of out-of-range port values
 --------------------------------------

@@ -21,7 +21,7 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
          "stall_link_shared_frame", "stall_reserve_refill", "stall_slow_host_lossy_ahead_1",
          "stall_slow_host_lossy_ahead_2", "stall_slow_host_lossy_ahead_3",
          "stall_slow_host_lossy_ahead_4", "stall_rep_copy_behind_lossy",
-         "stall_rep_copy_stopped"]
+         "stall_rep_copy_stopped", "stall_fast_host_copies", "stall_slow_host_shared"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {

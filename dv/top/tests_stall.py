@@ -1298,3 +1298,164 @@ async def stall_rep_copy_stopped(dut):
     await cycles(tb, bound - (tb.cycle - since) + 1)
     await rep_copy_end(tb, a, qa, frame, log, since, bound, flush, "host 0 stopped inside A's copy",
                        KnownIssue)
+
+
+# LINK JUDGEMENT ON REFUSED BEATS
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_fast_host_copies(dut):
+    """Host 0 is always ready. Five lossless jumbo frames, each copied to eight functions of
+    host 0 with MIN 360, are admitted to MIN while the functions hold no descriptor. The
+    descriptors come 300 cycles before a tick start and a limit of 2 is committed 156 cycles
+    after it, so the link's output fills with copies and the last of them waits behind
+    fifteen jumbo frames for longer than a tick. The host takes every beat it is offered, so
+    the link must never enter drop mode, and all 40 copies must be delivered. Window: about
+    6,000 cycles."""
+    tick, limit, recovery = 1024, 2, 255
+
+    def setup(tb):
+        tb.funcs = tb.b.funcs_of(0)[:8]
+        tb.cfg.lossless[0][LOSSLESS] = True
+        tb.cfg.shared_size = 0
+        for f in tb.funcs:
+            tb.cfg.min[f] = 360
+    tb = await start(dut, 701, setup, flr=False)
+    b = tb.b
+    funcs = tb.funcs
+    await wdog_setup(tb, tick, 0, recovery)
+    tb.dma.grant_pcie(0, 8192)
+    tb.set_host_ready(0, 1)
+    mac = start_mac(tb, probe=False)
+    bit = xoff_bit(0, LOSSLESS)
+
+    frames = [tb.make_frame(funcs, LOSSLESS, JUMBO) for _ in range(5)]
+    for frame in frames:
+        mac.arrive(frame)
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "the five frames")
+    await tb.ingress_idle(20000)
+    pools = {cp.pool for frame in frames for cp in tb.frames[frame.fid][1]}
+    expect(pools == {"min"}, f"setup: the model puts the copies in {sorted(pools)}")
+    await tb.wait_for(lambda: not int(dut.xoff_req.value) & bit, 40000, "XON after the frames")
+
+    # descriptors at B - 300 and the limit at B + 156, B a tick start counted from reset
+    t = max(tick, b.queues)
+    base = tb.reset_end + 1
+    start_b = base + (-((base - tb.cycle - 300 - 8) // t)) * t
+    await cycles(tb, start_b - 300 - tb.cycle)
+    for f in funcs:
+        tb.dma.grant_desc(f, 255)
+    granted = tb.cycle
+    await cycles(tb, start_b + 156 - tb.cycle)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.commit()
+
+    fids = {frame.fid for frame in frames}
+    copies = len(frames) * len(funcs)
+    done = []
+
+    def sent():
+        return len([fid for _, _, f, _, _, fid, _ in tb.sb.delivered if fid in fids])
+
+    polling = cocotb.start_soon(link_drop_poll(tb, 0, lambda: bool(done) or sent() == copies))
+    for _ in range(20000):
+        if sent() == copies:
+            break
+        await RisingEdge(dut.clk)
+    done.append(tb.cycle)
+    entered, _ = await polling
+    entered = None if entered is None else entered - granted
+    tb.log.info("fast host: %d of %d copies delivered in %d cycles after the descriptors, link "
+                "drop mode %s", sent(), copies, tb.cycle - granted, entered)
+    expect(entered is None and sent() == copies, f"host 0's link took every beat it was "
+           f"offered and entered drop mode {entered} cycles after the descriptors, with "
+           f"{sent()} of {copies} copies delivered")
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await finish(tb)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_slow_host_shared(dut):
+    """Host 0 reads one beat in 200 cycles. Class 3 is lossless on port 0 with XOFF at 200
+    cells and XON at 100. F of host 0 has no MIN and alpha 8, so four lossless jumbo frames
+    of F take 288 cells of SHARED and XOFF rises on occupancy, and co-tenant C of host 1 has
+    MIN 600. F's frames hold no headroom, and the link must still be judged: it enters drop
+    mode within (L + 1) T of its first beat offered, and the frames waiting behind the frame
+    being read are discarded. The frame being read keeps its 72 SHARED cells, which is below
+    XON, so XOFF must change for the last time, to low, within D = (L + 2) T + F of the first
+    beat offered. Window: about 20,000 cycles."""
+    tick, limit, recovery = 1024, 2, 255
+    tb = FlrTb(dut, BUILD, seed=711)
+    tb.wall = time.monotonic()
+    b = tb.b
+    f, c = b.funcs_of(0)[3], b.funcs_of(1)[4]
+    tb.cfg.shared_size = 1500
+    tb.cfg.lossless[0][LOSSLESS] = True
+    tb.cfg.xoff_thr[0][LOSSLESS] = 200
+    tb.cfg.xon_thr[0][LOSSLESS] = 100
+    tb.cfg.alpha[f] = ALPHA_MAX
+    tb.cfg.min[c] = 600
+    tb.cfg.wdog_tick = tick
+    await tb.tx_start(apply=False)
+    await tb.regs.write(R.WDOG_TICK, tick)
+    await tb.regs.write(R.WDOG_LIMIT, limit)
+    await tb.regs.write(R.WDOG_RECOVERY, recovery)
+    await tb.tx_apply()
+    await tb.regs.write(R.INT_STATUS, 0xFFFFFFFF)
+    tb.open_credits([f, c], desc=255, pcie=8192)
+    qf = b.queue(f, LOSSLESS)
+    tb.sb.make_optional([qf])
+    bit = xoff_bit(0, LOSSLESS)
+    log = XoffLog(tb, bit)
+    t = max(tick, b.queues)
+
+    tb.sinks[0].set_pause_generator(slow_reader(SLOW_READ))
+    frames = [tb.make_frame([f], LOSSLESS, JUMBO) for _ in range(4)]
+    await tb.feed(frames)
+    pools = [tb.frames[fr.fid][1][0].pool for fr in frames]
+    expect(pools == ["shared"] * 4, f"setup: the model puts F's frames in {pools}")
+    await tb.wait_for(lambda: int(dut.m_host0_tvalid.value), 20000, "F's first frame on host 0")
+    slow = tb.cycle
+    done = []
+    polling = cocotb.start_soon(link_drop_poll(tb, 0, lambda: bool(done)))
+    await tb.wait_for(lambda: log.level, 2000, "XOFF on F's SHARED cells")
+    # F: the cells of F's frames, the wait of the three behind the first and one scan for F's
+    # queue, which can still hold frames when the first is offered. No frame holds headroom,
+    # so no early return is waited for.
+    waits = (len(frames) - 1) * (b.egress_frames + b.hosts + 4)
+    flush = len(frames) * b.cells(JUMBO) + waits + b.queues
+    bound = (limit + 2) * t + flush
+    await cycles(tb, bound - (tb.cycle - slow) + 1)
+    done.append(tb.cycle)
+    entered, _ = await polling
+    changes = [(w - slow, up) for w, up in log.since(slow)]
+    tb.log.info("slow host, SHARED frames: link drop mode %s cycles after the first beat "
+                "offered, bound %d, XOFF changes %s, D = %d (F = %d)",
+                None if entered is None else entered - slow, (limit + 1) * t, changes, bound,
+                flush)
+    expect(entered is not None
+           and limit * t - EDGE <= entered - slow <= (limit + 1) * t + APB_POLL,
+           f"host 0's link reading one beat in {SLOW_READ} with F's SHARED frames entered drop "
+           f"mode {'never' if entered is None else entered - slow} cycles after its first beat "
+           f"offered, due within {limit * t} to {(limit + 1) * t}")
+    expect(not log.level and (not changes or changes[-1][0] <= bound),
+           f"XOFF of port 0 class {LOSSLESS} is {'high' if log.level else 'low'} and changed at "
+           f"{[w for w, _ in changes]} cycles after the first beat offered, against D = {bound} "
+           f"(F = {flush})")
+
+    # the host reads again, and F's frames that the link discarded are counted
+    tb.set_host_ready(0, 1)
+    await tb.drain(100000)
+    await settle_optional(tb)
+    await tb.drain(100000)
+    sent = delivered_to(tb, f)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(qf)
+    discarded = [tb.frames[fr.fid][1][0] for fr in frames if fr.fid not in sent]
+    tb.log.info("slow host, SHARED frames: %d of F's frames sent, %d discarded", len(sent),
+                len(discarded))
+    expect(discarded, "setup: drop mode of host 0 discarded none of F's frames")
+    await link_discards_counted(tb, discarded)
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)
