@@ -1967,6 +1967,16 @@ there.
    * - top-level ``flr_copy_in_flight``
      - FLRs around a replicated HEADROOM copy entering its read context
      - passes
+   * - pfc_wdog ``test_wdog_link_refusals``, top-level
+       ``stall_full_rate_not_judged_0`` and ``_1``
+     - a link that takes every beat it is offered is not judged while a
+       lossless copy stays in it through a tick, and one that refuses the
+       beat in half of each tick's cycles is
+     - fail
+   * - admission ``test_lossless_mark``, top-level ``stall_shared_slow_host``
+     - every lossless copy is marked in its PD whatever its pool, and a slow
+       link holding only lossless SHARED frames is judged
+     - fail
 
 Unit tests of out-of-range port values
 --------------------------------------

@@ -33,14 +33,8 @@ KNOWN = {
     "stall_rep_copy_stopped": "a stopped link makes no early return for the replicated copy "
     "it is reading when the copy was decided ahead of its frame's replicated headroom "
     "charge, so XOFF of the pair stays up while that copy is the charge's last holder",
-    "stall_full_rate_not_judged_0": "a host link is judged stalled on a copy of a lossless "
-    "replicated frame that waits a whole tick behind the frames ahead of it, so a link whose "
-    "host takes every beat enters drop mode and discards copies",
-    "stall_full_rate_not_judged_1": "the same on host 1",
     "stall_rep_copy_slow_then_stopped": "as stall_rep_copy_stopped, with the host reading one "
     "beat in 16 cycles before it stops and ticks of 1,024 cycles",
-    "stall_shared_slow_host": "a host link holding only MIN and SHARED frames is not judged, so "
-    "XOFF held by their occupancy lasts until the slow host has read them",
     "stall_shared_stopped_host": "the stall reserve holds only the headroom frame that a "
     "stopped link is reading, so the SHARED charge of that frame keeps lossless_used above "
     "a low XON threshold for the whole stall",
