@@ -22,8 +22,11 @@ module hum_acct
     // READ SIDE
     input logic  rel_valid,
     input copy_t rel,
+    input logic  rel_stall_out,  // the copy's lossless occupancy has already left
     input logic  hr_rel_valid,
     input hr_t   hr_rel,
+    input logic  stall_valid,   // a stopped link's frame leaves its lossless occupancy
+    input hr_t   stall,
 
     // COUNTERS
     output logic [CFG.functions-1:0][      CNT_W-1:0]            func_min_used,
@@ -46,26 +49,34 @@ module hum_acct
   // RELEASE INPUT REGISTERS
   logic  rel_q_valid;
   copy_t rel_q;
+  logic  rel_q_stall_out;
   logic  hr_rel_q_valid;
   // Replicated headroom charges are returned to admission, and the top passes
   // only port headroom returns here.
   /* verilator lint_off UNUSEDSIGNAL */
   hr_t   hr_rel_q;
+  hr_t   stall_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  stall_q_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_q_valid    <= 1'b0;
-      hr_rel_q_valid <= 1'b0;
+      rel_q_valid     <= 1'b0;
+      rel_q_stall_out <= 1'b0;
+      hr_rel_q_valid  <= 1'b0;
+      stall_q_valid   <= 1'b0;
     end else begin
-      rel_q_valid    <= rel_valid;
+      rel_q_valid     <= rel_valid;
+      rel_q_stall_out <= rel_valid && rel_stall_out;
       hr_rel_q_valid <= hr_rel_valid;
+      stall_q_valid  <= stall_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     rel_q    <= rel;
     hr_rel_q <= hr_rel;
+    stall_q  <= stall;
   end
 
   // OPERATION DECODE
@@ -143,17 +154,21 @@ module hum_acct
         logic adm_hit;
         logic rel_hit;
         logic hr_hit;
+        logic stall_hit;
         adm_hit = (adm.port == PORT_W'(p)) && (adm.tclass == CLASS_W'(c));
         rel_hit = rel_q_valid && (rel_q.port == PORT_W'(p)) && (rel_q.tclass == CLASS_W'(c));
         hr_hit = hr_rel_q_valid && (hr_rel_q.port == PORT_W'(p)) &&
             (hr_rel_q.tclass == CLASS_W'(c));
+        stall_hit = stall_q_valid && (stall_q.port == PORT_W'(p)) &&
+            (stall_q.tclass == CLASS_W'(c));
         port_hr_inc[p][c] = amount(adm_charge && adm_hr && adm_hit, adm_cells);
         port_hr_dec[p][c] = amount(adm_return && adm_hr && adm_hit, adm_cells) +
             amount(hr_hit, hr_rel_cells);
         lossless_inc[p][c] =
             amount(adm_charge && adm_hit && (adm.pool != POOL_HEADROOM), adm_cells);
         lossless_dec[p][c] = amount(adm_return && adm_hit && (adm.pool != POOL_HEADROOM), adm_cells)
-            + amount(rel_hit && (rel_q.pool != POOL_HEADROOM), rel_cells);
+            + amount(rel_hit && (rel_q.pool != POOL_HEADROOM) && !rel_q_stall_out, rel_cells) +
+            amount(stall_hit, WIDE_W'(stall_q.ncells));
       end
     end
 
@@ -424,7 +439,47 @@ module hum_acct
 
   a_no_traffic_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_active |-> !(adm_valid || rel_valid || hr_rel_valid));
+      sweep_active |-> !(adm_valid || rel_valid || hr_rel_valid || stall_valid));
+
+  // Occupancy that a stopped link took out early is not released again. Every marked
+  // release follows its early one, and only MIN and SHARED copies are marked.
+  logic [CFG.ports-1:0][CFG.classes-1:0][31:0] stall_out_cells;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_out_cells <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < CFG.classes; c++) begin
+          stall_out_cells[p][c] <= stall_out_cells[p][c] +
+              ((stall_q_valid && (stall_q.port == PORT_W'(p)) && (stall_q.tclass == CLASS_W'(c))) ?
+              32'(stall_q.ncells) : 32'd0) -
+              ((rel_q_stall_out && (rel_q.port == PORT_W'(p)) &&
+              (rel_q.tclass == CLASS_W'(c))) ? 32'(rel_q.ncells) : 32'd0);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < CFG.ports; p++) begin : g_stall_check
+    for (genvar c = 0; c < CFG.classes; c++) begin : g_class
+      a_stall_released_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (rel_q_stall_out && (rel_q.port == PORT_W'(p)) &&
+          (rel_q.tclass == CLASS_W'(c))) |-> (stall_out_cells[p][c] +
+          ((stall_q_valid && (stall_q.port == PORT_W'(p)) && (stall_q.tclass == CLASS_W'(c))) ?
+          32'(stall_q.ncells) : 32'd0) >= 32'(rel_q.ncells)));
+    end
+  end
+
+  a_stall_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_stall_out |-> rel_valid && (rel.pool != POOL_HEADROOM));
+
+  a_stall_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stall_valid |-> ((32'(stall.port) < CFG.ports) && (32'(stall.tclass) < CFG.classes) &&
+                       (stall.ncells != '0)));
 
   a_adm_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

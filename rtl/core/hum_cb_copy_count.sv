@@ -144,9 +144,10 @@ module hum_cb_copy_count
   a_no_copy_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !(init_we && (req_valid || update_valid)));
 
+  // A count of zero only asks for the headroom flag of a frame that is not done.
   a_copies_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> ((req.copies != '0) && (req.count != '0)));
+      req_valid |-> ((req.copies != '0) && ((req.count != '0) || !req.held)));
 
   a_count_within_total :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,6 +17,7 @@ module hum_re_accounts
     input  logic retire_valid,
     output logic retire_ready,
     input  rel_t retire,
+    input  logic retire_stall_out,  // its lossless occupancy left with drop mode
 
     // HEADROOM
     input  logic rep_hr_valid,  // a copy count completed a replicated headroom frame
@@ -28,6 +29,7 @@ module hum_re_accounts
     // ACCOUNTS
     output logic rel_valid,
     output rel_t rel,
+    output logic rel_stall_out,
     output logic hr_rel_valid,
     output hr_t  hr_rel
 );
@@ -85,10 +87,12 @@ module hum_re_accounts
   // OUTPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_valid    <= 1'b0;
-      hr_rel_valid <= 1'b0;
+      rel_valid     <= 1'b0;
+      rel_stall_out <= 1'b0;
+      hr_rel_valid  <= 1'b0;
     end else begin
-      rel_valid    <= drop_take || retire_take;
+      rel_valid     <= drop_take || retire_take;
+      rel_stall_out <= retire_take && retire_stall_out;
       hr_rel_valid <= rep_hr_valid || uni_hr_valid;
     end
   end

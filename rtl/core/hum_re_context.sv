@@ -15,6 +15,7 @@ module hum_re_context
     input logic                     push_valid,
     input deq_t                     push_pd,
     input logic [CFG.functions-1:0] flr,
+    input logic                     link_drop,   // the host link is in drop mode
 
     // CHAIN WALK
     output logic              walk_req,
@@ -43,6 +44,7 @@ module hum_re_context
     input  logic [LINK_IDX_W-1:0] outcome_idx,
     output logic                  retire_valid,
     output rel_t                  retire_rel,
+    output logic                  retire_stall_out,  // its occupancy left with drop mode
     input  logic                  retire_take,
 
     // FRAMES IN FLIGHT
@@ -54,6 +56,15 @@ module hum_re_context
     output hr_t                held_hr,
     output logic [NCELL_W-1:0] held_left,   // cells of the started frame not yet read
     output logic [ CELL_W-1:0] held_head,
+    output logic [ COPY_W-1:0] held_copies,
+
+    // FRAME OF A STOPPED LINK
+    output logic              query_req,          // ask the copy count for the frame's charge
+    input  logic              query_take,
+    input  logic              charge_seen_valid,  // a copy end found the frame's charge held
+    input  logic [CELL_W-1:0] charge_seen_head,
+    output logic              stall_req,          // the frame leaves its lossless occupancy
+    input  logic              stall_take,
 
     // FRAMES WITH A HEADROOM CHARGE
     output logic [CFG.egress_frames-1:0] hr_entries  // entries that may hold a headroom charge
@@ -153,6 +164,14 @@ module hum_re_context
   logic link_push;
   logic read_replicated;
   logic [LINK_DEPTH-1:0] link_held;  // entries read and not retired
+  logic [LINK_DEPTH-1:0] link_stall_out;  // lossless occupancy already left
+
+  // FRAME OF A STOPPED LINK
+  logic stall_out_q;  // the started frame's occupancy has left
+  logic asked_q;  // the copy count was asked about the started frame
+  logic rep_charged_q;  // the started frame's replicated charge is known to be held
+  logic frame_end;
+  logic charge_hit;
 
   // FRAMES IN FLIGHT
   logic [PDQ_DEPTH-1:0] pdq_live;  // pushed and not popped
@@ -356,7 +375,8 @@ module hum_re_context
   assign rd_drop = drop_offer;
   assign rd_req = drop_offer || (!drop_req && !head_discarded && (ptrq_count != '0) &&
       ptrq_filled[ptrq_rd_idx] && ptrq_walked[ptrq_rd_idx] &&
-      (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)) && (link_room || !ptrq_last[ptrq_rd_idx]));
+      (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)) && (link_room || !ptrq_last[ptrq_rd_idx]) &&
+      !(stall_req && ptrq_last[ptrq_rd_idx]));
   assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
   assign rd_last = drop_offer || ptrq_last[ptrq_rd_idx];
   assign rd_pd = drop_req ? pdq[drop_idx] : pdq[pdq_read_idx];
@@ -385,6 +405,7 @@ module hum_re_context
 
   assign retire_valid = (link_departed != '0) && link_known[link_rd_idx];
   assign retire_rel = link_rel[link_rd_idx];
+  assign retire_stall_out = link_stall_out[link_rd_idx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,6 +415,7 @@ module hum_re_context
       link_departed <= '0;
       link_known    <= '0;
       link_held     <= '0;
+      link_stall_out <= '0;
     end else begin
       if (link_push) link_wr_idx <= (link_wr_idx == LINK_LAST) ? '0 : link_wr_idx + 1'b1;
       if (retire_take) link_rd_idx <= (link_rd_idx == LINK_LAST) ? '0 : link_rd_idx + 1'b1;
@@ -409,6 +431,8 @@ module hum_re_context
 
       if (retire_take) link_held[link_rd_idx] <= 1'b0;
       if (link_push) link_held[link_wr_idx] <= 1'b1;
+
+      if (link_push) link_stall_out[link_wr_idx] <= stall_out_q;
     end
   end
 
@@ -444,8 +468,9 @@ module hum_re_context
 
   // FRAME BEING READ
   // A started frame returns its headroom only after its last cell is read, which a
-  // stopped link can put off for good.
-  assign held_valid = started && pdq[pdq_read_idx].pd.hr_frame;
+  // stopped link can put off for good. A replicated copy decided ahead of its frame's
+  // charge carries no headroom mark, but it holds the charge while the frame does.
+  assign held_valid = started && (pdq[pdq_read_idx].pd.hr_frame || rep_charged_q);
 
   always_comb begin
     held_hr        = '0;
@@ -463,8 +488,46 @@ module hum_re_context
     else if (read_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
   end
 
-  assign held_left  = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
-  assign held_head  = pdq[pdq_read_idx].pd.head;
+  assign held_left   = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
+  assign held_head   = pdq[pdq_read_idx].pd.head;
+  assign held_copies = pdq[pdq_read_idx].pd.copies;
+
+  // FRAME OF A STOPPED LINK
+  // In drop mode the started frame can neither be discarded nor finish. Its MIN or
+  // SHARED cells leave the lossless occupancy of its pair once, and its link entry
+  // is marked so that its retire does not take them out again. Its last cell is not
+  // read while that request waits, so the mark is set before the entry is written.
+  //
+  // A lossless replicated copy without the headroom mark asks the copy count once
+  // whether an end of its frame carried the charge. An answer with the charge, or a
+  // later end that carries it, shows that the frame still holds it until this copy
+  // ends. Ends counted before the question are in its answer, because the count
+  // handles them in order.
+  assign frame_end = read_take && rd_last;
+  assign charge_hit = charge_seen_valid && started && (charge_seen_head == held_head);
+  assign stall_req = started && link_drop && !stall_out_q &&
+      (pdq[pdq_read_idx].pd.pool != POOL_HEADROOM);
+  assign query_req = started && link_drop && !asked_q && !rep_charged_q &&
+      pdq[pdq_read_idx].pd.rep_lossless && !pdq[pdq_read_idx].pd.hr_frame &&
+      (held_copies > COPY_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_out_q   <= 1'b0;
+      asked_q       <= 1'b0;
+      rep_charged_q <= 1'b0;
+    end else if (frame_end) begin
+      stall_out_q   <= 1'b0;
+      asked_q       <= 1'b0;
+      rep_charged_q <= 1'b0;
+    end else begin
+      if (stall_take) stall_out_q <= 1'b1;
+      if (query_take) asked_q <= 1'b1;
+      if (charge_hit && pdq[pdq_read_idx].pd.rep_lossless && (held_copies > COPY_W'(1))) begin
+        rep_charged_q <= 1'b1;
+      end
+    end
+  end
 
   // FRAMES WITH A HEADROOM CHARGE
   // Every copy of a lossless replicated frame counts, because a copy decided ahead
@@ -601,6 +664,20 @@ module hum_re_context
 
   a_held_in_entries :
   assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> pdq_hr[pdq_read_idx]);
+
+  // The occupancy of a stopped frame leaves once, before its link entry is written.
+  a_stall_once :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_take |-> stall_req && !stall_out_q);
+
+  a_stall_before_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) link_push |-> !stall_req);
+
+  a_query_once :
+  assert property (@(posedge clk) disable iff (!rst_n) query_take |-> query_req);
+
+  a_stall_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stall_out_q || asked_q || rep_charged_q) |-> started);
 
   a_egress_pop_known :
   assert property (@(posedge clk) disable iff (!rst_n) egress_pop |-> (egress_used != '0));

@@ -28,6 +28,13 @@ module hum_re_release
     output logic discard_room,  // a read context may discard one PD
     output logic flush_room,    // the queue manager may read one more flushed PD
 
+    // COPY COUNT QUESTIONS OF STOPPED LINKS
+    input  logic              query_valid,
+    output logic              query_ready,
+    input  copy_t             query,              // count of zero
+    output logic              charge_seen_valid,  // an end found its frame's charge held
+    output logic [CELL_W-1:0] charge_seen_head,
+
     // COPIES REFUSED AT ADMISSION
     input  logic  adm_end_valid,
     output logic  adm_end_ready,
@@ -56,10 +63,12 @@ module hum_re_release
     input  logic retire_valid,
     output logic retire_ready,
     input  rel_t retire,
+    input  logic retire_stall_out,  // its lossless occupancy left with drop mode
 
     // ACCOUNTS
     output logic rel_valid,
     output rel_t rel,
+    output logic rel_stall_out,
     output logic hr_rel_valid,
     output hr_t  hr_rel,
 
@@ -119,11 +128,19 @@ module hum_re_release
 
   // Copy end waiting for its copy count. Only read copies answer to a link entry.
   typedef struct packed {
-    logic discard;
-    logic release_charge;  // a discarded copy whose charge waits for the count
-    tag_t tag;
-    rel_t rel;
+    logic              discard;
+    logic              release_charge;  // a discarded copy whose charge waits for the count
+    tag_t              tag;
+    rel_t              rel;
+    logic [CELL_W-1:0] head;
   } pend_t;
+
+  // Sources of the copy port
+  typedef enum logic [1:0] {
+    COPY_EVENT = 2'd0,
+    COPY_ADM   = 2'd1,
+    COPY_QUERY = 2'd2
+  } copy_src_e;
 
   // EVENT QUEUES
   end_t                      read_in;
@@ -150,10 +167,12 @@ module hum_re_release
   logic                      event_hr;  // unicast copy whose headroom goes with it
   logic                      event_copy;  // the event offers its copy end
   logic                      copy_fire;
+  copy_src_e                 copy_src;
   logic                      copy_pick_adm;
   logic                      copy_hold;  // an offer was not taken
-  logic                      copy_hold_adm;
+  copy_src_e                 copy_hold_src;
   logic                      adm_copy;
+  logic                      query_copy;
   logic                      pick_discard;
   logic                      discard_first;  // alternates between the two queues
   deq_t                      next_event;
@@ -298,18 +317,35 @@ module hum_re_release
   assign event_copy = event_valid && event_replicated && pend_in_ready &&
       (!event_pd.discard || rep_room);
   assign adm_copy = adm_end_valid && pend_in_ready;
-  assign copy_pick_adm = copy_hold ? copy_hold_adm : adm_copy;
-  assign copy_valid = copy_pick_adm ? adm_copy : event_copy;
+  assign query_copy = query_valid && pend_in_ready;
+
+  always_comb begin
+    if (copy_hold) copy_src = copy_hold_src;
+    else if (query_copy) copy_src = COPY_QUERY;
+    else if (adm_copy) copy_src = COPY_ADM;
+    else copy_src = COPY_EVENT;
+  end
+
+  always_comb begin
+    unique case (copy_src)
+      COPY_QUERY: copy_valid = query_copy;
+      COPY_ADM:   copy_valid = adm_copy;
+      default:    copy_valid = event_copy;
+    endcase
+  end
+
+  assign copy_pick_adm = (copy_src == COPY_ADM);
   assign copy_fire = copy_valid && copy_ready;
   assign adm_end_ready = copy_fire && copy_pick_adm;
+  assign query_ready = copy_fire && (copy_src == COPY_QUERY);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_hold     <= 1'b0;
-      copy_hold_adm <= 1'b0;
+      copy_hold_src <= COPY_EVENT;
     end else begin
       copy_hold     <= copy_valid && !copy_ready;
-      copy_hold_adm <= copy_pick_adm;
+      copy_hold_src <= copy_src;
     end
   end
 
@@ -324,12 +360,14 @@ module hum_re_release
   assign rel_busy = held_take || rep_held_take || rep_now_take;
   assign chain_push = event_drop && chain_in_ready &&
       (event_held ? held_in_ready : (drop_in_ready && !rel_busy));
-  assign event_done = event_replicated ? (copy_fire && !copy_pick_adm) :
+  assign event_done = event_replicated ? (copy_fire && (copy_src == COPY_EVENT)) :
       (event_pd.discard ? chain_push : (event_valid && hr_room && !held_hr));
 
   always_comb begin
     copy = '0;
-    if (copy_pick_adm) begin
+    if (copy_src == COPY_QUERY) begin
+      copy = query;
+    end else if (copy_pick_adm) begin
       copy = adm_end;
     end else begin
       copy.head   = event_pd.pd.head;
@@ -420,8 +458,12 @@ module hum_re_release
   always_comb begin
     pend_in     = '0;
     pend_in.tag = event_tag;
-    if (copy_pick_adm) begin
+    if (copy_src == COPY_QUERY) begin
+      pend_in.discard = 1'b1;
+      pend_in.head    = query.head;
+    end else if (copy_pick_adm) begin
       pend_in.discard    = 1'b1;
+      pend_in.head       = adm_end.head;
       pend_in.rel.port   = adm_end_hr.port;
       pend_in.rel.tclass = adm_end_hr.tclass;
       pend_in.rel.ncells = adm_end_hr.ncells;
@@ -429,6 +471,7 @@ module hum_re_release
       pend_in.discard        = event_pd.discard;
       pend_in.release_charge = event_pd.discard;
       pend_in.rel            = drop_event;
+      pend_in.head           = event_pd.pd.head;
     end
   end
 
@@ -475,9 +518,21 @@ module hum_re_release
 
   // COPY COUNTS
   // The count of a read copy goes back to its link entry, which releases when the
-  // copy has left the link. Discards and refused copies have no link to wait for.
+  // copy has left the link. Discards, refused copies and questions have no link to
+  // wait for.
   assign outcome_valid = copy_rsp_valid && !pend_out.discard;
   assign outcome_tag   = pend_out.tag;
+
+  // An end that is not the last, or a question, that finds the headroom flag shows
+  // that the frame holds its replicated charge until a later end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) charge_seen_valid <= 1'b0;
+    else charge_seen_valid <= copy_rsp_valid && copy_rsp_hr && !copy_rsp_last;
+  end
+
+  always_ff @(posedge clk) begin
+    charge_seen_head <= pend_out.head;
+  end
 
   // RECLAIM COUNT
   // A unicast SHARED discard releases its accounts as it leaves the event stage, long
@@ -591,6 +646,7 @@ module hum_re_release
       .retire_valid (retire_valid),
       .retire_ready (retire_ready),
       .retire       (retire),
+      .retire_stall_out(retire_stall_out),
       .rep_hr_valid (copy_hr),
       .rep_hr       (rep_hr),
       .uni_hr_valid (hr_out_valid),
@@ -598,6 +654,7 @@ module hum_re_release
       .uni_hr       (hr_out),
       .rel_valid    (rel_valid),
       .rel          (rel),
+      .rel_stall_out(rel_stall_out),
       .hr_rel_valid (hr_rel_valid),
       .hr_rel       (hr_rel)
   );
@@ -618,7 +675,7 @@ module hum_re_release
           8'(discard_valid && discard_ready) - 8'(event_done && event_pd.discard) -
           8'(outcome_valid) -
           8'(event_done && !event_replicated && !event_pd.discard);
-      pend_reads <= pend_reads + 8'(copy_fire && !copy_pick_adm && !event_pd.discard) -
+      pend_reads <= pend_reads + 8'(copy_fire && (copy_src == COPY_EVENT) && !event_pd.discard) -
           8'(outcome_valid);
     end
   end
@@ -631,6 +688,16 @@ module hum_re_release
   assert property (@(posedge clk) disable iff (!rst_n)
       read_end_valid |-> read_end.discard || (read_end.pd.copies > COPY_W'(1)) ||
       read_end.pd.hr_frame);
+
+  a_query_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      query_valid |-> (query.count == '0) && (query.copies > COPY_W'(1)) && !query.held);
+
+  a_query_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (query_valid && !query_ready) |=> (query_valid && $stable(
+      query
+  )));
 
   a_adm_end_count :
   assert property (@(posedge clk) disable iff (!rst_n)

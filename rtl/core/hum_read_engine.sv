@@ -37,6 +37,10 @@ module hum_read_engine
     output logic [CFG.hosts-1:0][CELL_W-1:0] held_head,
     output logic [CFG.hosts-1:0][CFG.egress_frames-1:0] hr_entries,  // frames with a charge
 
+    // LOSSLESS OCCUPANCY OF STOPPED FRAMES
+    output logic stall_valid,
+    output hr_t  stall,
+
     // CELL BUFFER WALK
     output logic      walk_valid,
     input  logic      walk_ready,
@@ -77,6 +81,7 @@ module hum_read_engine
     // ACCOUNTS
     output logic rel_valid,
     output rel_t rel,
+    output logic rel_stall_out,  // the release leaves lossless occupancy alone
     output logic hr_rel_valid,
     output hr_t  hr_rel,
 
@@ -145,7 +150,21 @@ module hum_read_engine
   logic    [     HOSTS-1:0] outcome_mine;
   logic    [     HOSTS-1:0] retire_req;
   rel_t                     retire_rel                                                  [    HOSTS];
+  logic    [     HOSTS-1:0] retire_stall_out;
   logic    [     HOSTS-1:0] retire_take;
+  logic    [    COPY_W-1:0] held_copies                                                 [    HOSTS];
+  logic    [     HOSTS-1:0] query_req;
+  logic    [     HOSTS-1:0] query_take;
+  logic    [     HOSTS-1:0] stall_req;
+  logic    [     HOSTS-1:0] stall_take;
+
+  // STOPPED FRAMES
+  logic                     query_valid;
+  logic                     query_ready;
+  copy_t                    query;
+  logic                     query_load;
+  logic                     charge_seen_valid;
+  logic    [    CELL_W-1:0] charge_seen_head;
 
   // RETIRE ARBITER
   logic    [     HOSTS-1:0] retire_grant;
@@ -237,6 +256,7 @@ module hum_read_engine
         .push_valid      (push_valid[h]),
         .push_pd         (deq),
         .flr             (context_drop),
+        .link_drop       (link_drop[h]),
         .walk_req        (walk_req[h]),
         .walk_ptr        (walk_ptr[h]),
         .walk_take       (walk_take[h]),
@@ -257,6 +277,7 @@ module hum_read_engine
         .outcome_idx     (outcome_tag.idx),
         .retire_valid    (retire_req[h]),
         .retire_rel      (retire_rel[h]),
+        .retire_stall_out(retire_stall_out[h]),
         .retire_take     (retire_take[h]),
         .inflight_func   (inflight_func),
         .inflight_hit    (inflight_hit[h]),
@@ -264,8 +285,72 @@ module hum_read_engine
         .held_hr         (held_hr[h]),
         .held_left       (held_left[h]),
         .held_head       (held_head[h]),
+        .held_copies     (held_copies[h]),
+        .query_req       (query_req[h]),
+        .query_take      (query_take[h]),
+        .charge_seen_valid(charge_seen_valid),
+        .charge_seen_head(charge_seen_head),
+        .stall_req       (stall_req[h]),
+        .stall_take      (stall_take[h]),
         .hr_entries      (hr_entries[h])
     );
+  end
+
+  // STOPPED FRAMES
+  // Requests of stopped links are rare and each is made once per frame, so the lowest
+  // host goes first. A copy count question is registered before the release unit takes
+  // it, and an occupancy release goes straight to the accounts.
+  logic                  query_any;
+  logic [HOST_IDX_W-1:0] query_host;
+  logic                  stall_any;
+  logic [HOST_IDX_W-1:0] stall_host;
+
+  always_comb begin
+    query_any  = 1'b0;
+    query_host = '0;
+    stall_any  = 1'b0;
+    stall_host = '0;
+    for (int h = HOSTS - 1; h >= 0; h--) begin
+      if (query_req[h]) begin
+        query_any  = 1'b1;
+        query_host = HOST_IDX_W'(h);
+      end
+      if (stall_req[h]) begin
+        stall_any  = 1'b1;
+        stall_host = HOST_IDX_W'(h);
+      end
+    end
+  end
+
+  assign query_load = !query_valid || query_ready;
+
+  always_comb begin
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      query_take[h] = query_load && query_any && (query_host == HOST_IDX_W'(h));
+      stall_take[h] = stall_any && (stall_host == HOST_IDX_W'(h));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_valid <= 1'b0;
+      stall_valid <= 1'b0;
+    end else begin
+      if (query_load) query_valid <= query_any;
+      stall_valid <= stall_any;
+    end
+  end
+
+  // A question counts no end, so the count and its flags stay as they are.
+  always_ff @(posedge clk) begin
+    if (query_load) begin
+      query        <= '0;
+      query.head   <= held_head[query_host];
+      query.ncells <= held_hr[query_host].ncells;
+      query.copies <= held_copies[query_host];
+    end
+    stall     <= held_hr[stall_host];
+    stall.rep <= 1'b0;
   end
 
   // RETIRE ARBITER
@@ -512,6 +597,11 @@ module hum_read_engine
       .copy_rsp_valid(copy_rsp_valid),
       .copy_rsp_last (copy_rsp_last),
       .copy_rsp_hr   (copy_rsp_hr),
+      .query_valid   (query_valid),
+      .query_ready   (query_ready),
+      .query         (query),
+      .charge_seen_valid(charge_seen_valid),
+      .charge_seen_head(charge_seen_head),
       .adm_end_valid (adm_end_valid),
       .adm_end_ready (adm_end_ready),
       .adm_end       (adm_end),
@@ -527,8 +617,10 @@ module hum_read_engine
       .retire_valid  (retire_grant_valid),
       .retire_ready  (retire_ready),
       .retire        (retire_rel[retire_grant_index]),
+      .retire_stall_out(retire_stall_out[retire_grant_index]),
       .rel_valid     (rel_valid),
       .rel           (rel),
+      .rel_stall_out (rel_stall_out),
       .hr_rel_valid  (hr_rel_valid),
       .hr_rel        (hr_rel),
       .reclaim_cells (reclaim_cells)

@@ -289,6 +289,9 @@ module hum_top
   logic           [    CFG.hosts-1:0]                             egress_pop;
   logic           [    CFG.hosts-1:0]                             egress_frame_end;
   logic           [    CFG.hosts-1:0][ OUT_FRAMES-1:0]            re_hr_entries;
+  logic                                                           stall_valid;
+  logic                                                           rel_stall_out;
+  acct_hr_t                                                       stall;
 
   // SCHEDULER FLAGS
   logic           [    CFG.hosts-1:0]                             desc_overflow;
@@ -529,8 +532,11 @@ module hum_top
       .adm_depth(acct_depth),
       .rel_valid(rel_valid),
       .rel(rel),
+      .rel_stall_out(rel_stall_out),
       .hr_rel_valid(hr_rel_valid && !hr_rel.rep),
       .hr_rel(hr_rel),
+      .stall_valid(stall_valid),
+      .stall(stall),
       .func_min_used(func_min_used),
       .func_shared_used(func_shared_used),
       .func_headroom_used(func_headroom_used),
@@ -686,6 +692,7 @@ module hum_top
       .adm_end_hr(adm_end_hr),
       .rel_valid(rel_valid),
       .rel(rel),
+      .rel_stall_out(rel_stall_out),
       .hr_rel_valid(re_hr_rel_valid),
       .hr_rel(re_hr_rel),
       .reclaim_cells(re_reclaim_cells),
@@ -703,7 +710,9 @@ module hum_top
       .held_hr(re_held_hr),
       .held_left(re_held_left),
       .held_head(re_held_head),
-      .hr_entries(re_hr_entries)
+      .hr_entries(re_hr_entries),
+      .stall_valid(stall_valid),
+      .stall(stall)
   );
 
   assign out_stall = m_host_tvalid & ~m_host_tready;

@@ -495,6 +495,9 @@ module hum_tx_path
       .held_left         (),
       .held_head         (),
       .hr_entries        (),
+      .stall_valid       (),
+      .stall             (),
+      .rel_stall_out     (),
       /* verilator lint_on PINCONNECTEMPTY */
       .walk_valid        (walk_valid),
       .walk_ready        (walk_ready),

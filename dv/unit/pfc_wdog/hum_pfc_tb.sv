@@ -53,6 +53,11 @@ module hum_pfc_tb
     input logic [CLASS_W-1:0] rel_class,
     input logic [        1:0] rel_pool,
     input logic [NCELL_W-1:0] rel_cells,
+    input logic               rel_stall_out,
+    input logic               stall_valid,
+    input logic [ PORT_W-1:0] stall_port,
+    input logic [CLASS_W-1:0] stall_class,
+    input logic [NCELL_W-1:0] stall_cells,
     input logic               hr_valid,
     input logic [ PORT_W-1:0] hr_port,
     input logic [CLASS_W-1:0] hr_class,
@@ -122,6 +127,7 @@ module hum_pfc_tb
   rx_cfg_t cfg;
   acct_copy_t adm;
   acct_copy_t rel;
+  acct_hr_t stall;
   acct_hr_t hr_rel;
   acct_hr_t hr_out;
   acct_hr_t [H-1:0] held_hr;
@@ -165,6 +171,7 @@ module hum_pfc_tb
     rel.tclass      = rel_class;
     rel.pool        = pool_e'(rel_pool);
     rel.ncells      = rel_cells;
+    stall           = '{port: stall_port, tclass: stall_class, ncells: stall_cells, rep: 1'b0};
     hr_rel          = '{port: hr_port, tclass: hr_class, ncells: hr_cells, rep: hr_rep};
     deq             = '0;
     deq.qid         = deq_qid;
@@ -254,8 +261,11 @@ module hum_pfc_tb
       .adm_depth         (adm_depth),
       .rel_valid         (rel_valid),
       .rel               (rel),
+      .rel_stall_out     (rel_stall_out),
       .hr_rel_valid      (hr_out_valid && !hr_out.rep),
       .hr_rel            (hr_out),
+      .stall_valid       (stall_valid),
+      .stall             (stall),
       .func_min_used     (func_min_used),
       .func_shared_used  (func_shared_used),
       .func_headroom_used(func_headroom_used),

@@ -85,7 +85,7 @@ class Tb:
         self.frames = [0] * QUEUES
         self.charged = [deque() for _ in range(QUEUES)]  # per frame, from the head
         self.watch = [QueueWatch() for _ in range(QUEUES)]
-        self.ops = {"adm": [], "rel": [], "hr": [], "rep": [], "enq": []}
+        self.ops = {"adm": [], "rel": [], "hr": [], "rep": [], "enq": [], "stall": []}
         self.deq_queue = None
         self.flush_ready_rate = 0.5
         self.flush_delay = (3, 12)
@@ -132,7 +132,8 @@ class Tb:
                      "held_port", "held_class", "held_cells", "held_rep", "slot_free_in",
                      "held_left", "held_head", "hr_entries", "rep_charge_valid", "rep_charge_port",
                      "rep_charge_class", "rep_charge_cells", "deq_charged", "enq_valid",
-                     "enq_qid", "enq_charged"]:
+                     "enq_qid", "enq_charged", "rel_stall_out", "stall_valid", "stall_port",
+                     "stall_class", "stall_cells"]:
             getattr(dut, name).value = 0
         dut.deq_ready.value = 1
         self.drive_settings()
@@ -169,7 +170,7 @@ class Tb:
         self.frames = [0] * QUEUES
         self.charged = [deque() for _ in range(QUEUES)]
         self.watch = [QueueWatch() for _ in range(QUEUES)]
-        self.ops = {"adm": [], "rel": [], "hr": [], "rep": [], "enq": []}
+        self.ops = {"adm": [], "rel": [], "hr": [], "rep": [], "enq": [], "stall": []}
         self.charges = {q: [] for q in range(QUEUES)}
         self.flush_active = None
         self.flush_valid_prev = 0
@@ -220,8 +221,13 @@ class Tb:
         if owner is not None:
             self.charges[owner].append((p, c, cells, pool, hr))
 
-    def release(self, p, c, cells, pool=POOL_MIN):
-        self.ops["rel"].append((p, c, cells, pool))
+    def release(self, p, c, cells, pool=POOL_MIN, stall_out=False):
+        """STALL_OUT marks a copy whose lossless occupancy a stopped link took out early."""
+        self.ops["rel"].append((p, c, cells, pool, stall_out))
+
+    def stall_release(self, p, c, cells):
+        """The lossless occupancy of a stopped link's frame, taken out ahead of its release."""
+        self.ops["stall"].append((p, c, cells))
 
     def charge_rep(self, p, c, cells):
         """A replicated headroom charge, as admission gives it to a frame."""
@@ -253,6 +259,11 @@ class Tb:
         hr = self.ops["hr"].pop(0) if self.ops["hr"] else None
         rep_charge = self.ops["rep"].pop(0) if self.ops["rep"] else None
         enq = self.ops["enq"].pop(0) if self.ops["enq"] else None
+        stall = self.ops["stall"].pop(0) if self.ops["stall"] else None
+        dut.stall_valid.value = int(stall is not None)
+        if stall:
+            p, c, cells = stall
+            dut.stall_port.value, dut.stall_class.value, dut.stall_cells.value = p, c, cells
         dut.enq_valid.value = int(enq is not None)
         dut.enq_qid.value = enq if enq is not None else 0
         dut.enq_charged.value = int(enq is not None)
@@ -268,9 +279,10 @@ class Tb:
             dut.adm_pool.value, dut.adm_hr.value = pool, int(with_hr)
         dut.rel_valid.value = int(rel is not None)
         if rel:
-            p, c, cells, pool = rel
+            p, c, cells, pool, stall_out = rel
             dut.rel_port.value, dut.rel_class.value, dut.rel_cells.value = p, c, cells
             dut.rel_pool.value = pool
+        dut.rel_stall_out.value = int(bool(rel) and rel[4])
         dut.hr_valid.value = int(hr is not None)
         if hr:
             p, c, cells, rep_hr = hr
@@ -341,9 +353,12 @@ class Tb:
             if with_hr:
                 self.pfc.hr[p][c] += cells
         if rel:
-            p, c, cells, pool = rel
-            if pool != POOL_HEADROOM:
+            p, c, cells, pool, stall_out = rel
+            if pool != POOL_HEADROOM and not stall_out:
                 self.pfc.used[p][c] -= cells
+        if stall:
+            p, c, cells = stall
+            self.pfc.used[p][c] -= cells
         if rep_charge:
             p, c, cells = rep_charge
             self.pfc.rep_hr[p][c] += cells
@@ -656,6 +671,46 @@ async def test_xoff_latency_by_source(dut):
         assert results[name] <= XOFF_LATENCY, f"{name}: {results[name]} cycles"
     tb.xoff_latencies((0, 3))
     dut._log.info("xoff_req latency in cycles after the operation's edge: %s", results)
+
+
+@cocotb.test()
+async def test_stall_occupancy(dut):
+    """Four lossless SHARED jumbo frames raise XOFF on occupancy, three are discarded and the
+    fourth is stopped on its link. Its occupancy taken out early drops XOFF, and its own
+    marked release later leaves the count alone while other releases still count."""
+    tb = Tb(dut, seed=23)
+    tb.pfc.lossless[0][3] = True
+    tb.pfc.xoff_thr[0][3] = 200
+    tb.pfc.xon_thr[0][3] = 50
+    await tb.start(tick=QUEUES, limit=0, recovery=1)
+    for _ in range(4):
+        tb.charge(0, 3, 72, POOL_SHARED)
+    await tb.run(10)
+    assert int(dut.xoff_req.value) >> 3 & 1, "XOFF did not rise on 288 cells"
+    for _ in range(3):
+        tb.release(0, 3, 72, POOL_SHARED)
+    await tb.run(20)
+    assert int(dut.xoff_req.value) >> 3 & 1, "XOFF fell with 72 cells above XON"
+    tb.stall_release(0, 3, 72)
+    start = tb.k + 1
+    await tb.run(10)
+    log = tb.xoff_dut_log[(0, 3)]
+    assert not log[-1][1] and log[-1][0] - start <= XOFF_LATENCY, \
+        f"XOFF did not fall within {XOFF_LATENCY} cycles of the early release ({log})"
+    tb.charge(0, 3, 40, POOL_MIN)
+    tb.release(0, 3, 72, POOL_SHARED, stall_out=True)
+    await tb.run(10)
+    tb.release(0, 3, 40, POOL_MIN)
+    await tb.run(10)
+    for _ in range(3):
+        tb.charge(0, 3, 72, POOL_SHARED)
+    await tb.run(10)
+    assert int(dut.xoff_req.value) >> 3 & 1, "XOFF did not rise on 216 cells after the stall"
+    for _ in range(3):
+        tb.release(0, 3, 72, POOL_SHARED)
+    await tb.run(10)
+    tb.xoff_latencies((0, 3))
+    assert not tb.errors, tb.errors[:5]
 
 
 @cocotb.test()

@@ -19,6 +19,7 @@ module hum_re_tb
     input  logic [       PORT_W-1:0]              deq_port,
     input  logic [              1:0]              deq_pool,
     input  logic                                  deq_hr_frame,
+    input  logic                                  deq_rep_lossless,
     input  logic                                  deq_ecn,
     input  logic [       COPY_W-1:0]              deq_copies,
     input  logic                                  deq_discard,
@@ -92,6 +93,11 @@ module hum_re_tb
     output logic [ PORT_W-1:0] rel_port,
     output logic [        1:0] rel_pool,
     output logic [NCELL_W-1:0] rel_ncells,
+    output logic               rel_stall_out,
+    output logic               stall_valid,
+    output logic [ PORT_W-1:0] stall_port,
+    output logic [CLASS_W-1:0] stall_tclass,
+    output logic [NCELL_W-1:0] stall_ncells,
     output logic               hr_valid,
     output logic [ PORT_W-1:0] hr_port,
     output logic [CLASS_W-1:0] hr_tclass,
@@ -125,6 +131,7 @@ module hum_re_tb
   cb_chain_t                rcl;
   acct_copy_t               rel;
   acct_hr_t                 hr;
+  acct_hr_t                 stall;
   acct_hr_t     [HOSTS-1:0] held_hr;
   rx_beat_t                 beat;
   logic         [HOSTS-1:0] beat_valid;
@@ -140,7 +147,7 @@ module hum_re_tb
     deq.pd.port = deq_port;
     deq.pd.pool = pool_e'(deq_pool);
     deq.pd.hr_frame = deq_hr_frame;
-    deq.pd.rep_lossless = 1'b0;
+    deq.pd.rep_lossless = deq_rep_lossless;
     deq.pd.ecn = deq_ecn;
     deq.pd.copies = deq_copies;
     deq.discard = deq_discard;
@@ -187,6 +194,9 @@ module hum_re_tb
   assign hr_port     = hr.port;
   assign hr_tclass   = hr.tclass;
   assign hr_ncells   = hr.ncells;
+  assign stall_port  = stall.port;
+  assign stall_tclass = stall.tclass;
+  assign stall_ncells = stall.ncells;
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_held
     assign held_port[h]   = held_hr[h].port;
@@ -215,6 +225,8 @@ module hum_re_tb
       .held_left         (held_left),
       .held_head         (held_head),
       .hr_entries        (),
+      .stall_valid       (stall_valid),
+      .stall             (stall),
       .walk_valid        (walk_valid),
       .walk_ready        (walk_ready),
       .walk              (walk),
@@ -243,6 +255,7 @@ module hum_re_tb
       .rcl_last_held_done(rcl_last_held_done),
       .rel_valid         (rel_valid),
       .rel               (rel),
+      .rel_stall_out     (rel_stall_out),
       .hr_rel_valid      (hr_valid),
       .hr_rel            (hr),
       .reclaim_cells     (reclaim_cells),

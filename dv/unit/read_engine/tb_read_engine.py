@@ -63,6 +63,9 @@ class Frame:
         self.refused = 0  # copies refused at admission, ended in one report
         self.ends_known = 0  # read engine copy ends explained by reads and flushes
         self.ends_seen = 0  # read engine copy ends on the copy port
+        self.rep_lossless = False  # every copy is of a lossless pair
+        self.queries = 0  # copy count questions about the frame
+        self.hr_cycle = None  # cycle of the first end that carried the headroom flag
 
 
 class Pd:
@@ -77,6 +80,11 @@ class Pd:
         self.start_cycle = None  # cycle of the first cell read
         self.push_cycle = None  # cycle the context took it
         self.left = False  # last beat left the host link
+        self.hr_frame = None  # headroom mark of this copy when it differs from the frame's
+        self.stalled = False  # its lossless occupancy left with its link's drop mode
+
+    def hr(self):
+        return self.frame.hr_frame if self.hr_frame is None else self.hr_frame
 
     def rel_key(self):
         f = self.frame
@@ -198,6 +206,12 @@ class Bench:
         # Replicated frames whose last copy end was a discard that keeps its charge, with
         # their chains at the walker and not yet reported freed, oldest first
         self.last_held = deque()
+        # Lossless occupancy taken out for frames of links in drop mode, and the marked
+        # releases of those frames
+        self.stalls = []  # (cycle, host, PD)
+        self.due_stall_rel = Counter()
+        self.got_stall_rel = Counter()
+        self.rep_held = [None] * HOSTS  # first cycle a host held an unmarked copy's charge
         self.last_stop = False  # the walker frees no such chain
         self.last_done_cycles = []
         self.rel_cycles = {}  # release key -> cycles of its releases
@@ -335,7 +349,8 @@ class Bench:
             dut.deq_len.value = f.length
             dut.deq_port.value = f.port
             dut.deq_pool.value = f.pool
-            dut.deq_hr_frame.value = int(f.hr_frame)
+            dut.deq_hr_frame.value = int(pd.hr())
+            dut.deq_rep_lossless.value = int(f.rep_lossless)
             dut.deq_ecn.value = int(f.ecn)
             dut.deq_copies.value = f.copies
             dut.deq_discard.value = int(pd.discard)
@@ -424,6 +439,9 @@ class Bench:
         v = lambda s: int(s.value)  # noqa: E731
         self.check_inflight(v(dut.inflight_hit))
         self.check_held(dut)
+        # A take in the cycle before lets the last cell be read in this one.
+        if v(dut.stall_valid):
+            self.stall_seen((v(dut.stall_port), v(dut.stall_tclass), v(dut.stall_ncells)))
 
         if v(dut.deq_valid) and v(dut.deq_ready):
             pd = self.presented
@@ -488,12 +506,24 @@ class Bench:
             held_end = False
             if frame is None or frame.cells[0] != head:
                 self.errors.append(f"copy end for {head}, not an allocated head")
+            elif v(dut.copy_count) == 0:
+                # A question counts nothing and only reads the headroom flag.
+                frame.queries += 1
+                if (v(dut.copy_ncells), v(dut.copy_copies), v(dut.copy_hr), v(dut.copy_held)) \
+                        != (len(frame.cells), frame.copies, 0, 0):
+                    self.errors.append(f"question for {head} with wrong fields")
+                if not frame.rep_lossless or frame.count <= 1:
+                    self.errors.append(f"question for {head}, frame {frame.uid} is not a "
+                                       "lossless replicated frame with another copy out")
             else:
                 if v(dut.copy_ncells) != len(frame.cells) or v(dut.copy_copies) != frame.copies:
                     self.errors.append(f"copy end for {head} with wrong ncells or copies")
-                if v(dut.copy_hr) != int(frame.hr_frame):
+                mixed = frame.copies > 1 and frame.rep_lossless
+                if v(dut.copy_hr) != int(frame.hr_frame) and not mixed:
                     self.errors.append(f"copy end for {head} with headroom flag {v(dut.copy_hr)}")
                 frame.count -= v(dut.copy_count)
+                if v(dut.copy_hr) and not frame.hr_seen:
+                    frame.hr_cycle = self.cycle
                 frame.hr_seen = frame.hr_seen or bool(v(dut.copy_hr))
                 if not (v(dut.adm_end_valid) and v(dut.adm_end_ready)):
                     frame.ends_seen += 1
@@ -515,7 +545,7 @@ class Bench:
                 when = max(when, self.copy_rsp[-1][0] + 1)
             if frame is not None and held_end:
                 self.last_held.append((when, frame))
-            self.copy_rsp.append((when, last, last and frame is not None and frame.hr_seen))
+            self.copy_rsp.append((when, last, frame is not None and frame.hr_seen))
 
         # Every chain still owed to the walker has left its accounts, so the reclaim
         # count covers the chain handed over and never exceeds the release unit's slots.
@@ -579,6 +609,11 @@ class Bench:
         if v(dut.rel_valid):
             key = (v(dut.rel_func), v(dut.rel_tclass), v(dut.rel_port), v(dut.rel_pool),
                    v(dut.rel_ncells))
+            if v(dut.rel_stall_out):
+                self.got_stall_rel[key] += 1
+                if self.got_stall_rel[key] > self.due_stall_rel[key]:
+                    self.errors.append(f"cycle {self.cycle}: release {key} marked as taken "
+                                       "out early with no such copy gone")
             self.got_rel[key] += 1
             self.rel_cycles.setdefault(key, []).append(self.cycle)
             if self.got_rel[key] > self.due_rel[key] and not self.early_release(key):
@@ -664,8 +699,15 @@ class Bench:
             reading = [pd for pd in self.expect_host[h] if pd.started and not pd.read_end]
             if len(reading) > 1:
                 self.errors.append(f"cycle {self.cycle}: host {h} reads {len(reading)} frames")
-            want = [pd for pd in reading if pd.frame.hr_frame]
+            want = [pd for pd in reading if pd.hr()]
+            # A lossless replicated copy without the mark holds its frame's charge once
+            # the context knows that the frame has one, which directed tests time.
+            may = [pd for pd in reading if not pd.hr() and pd.frame.rep_lossless
+                   and pd.frame.copies > 1 and pd.frame.hr_seen]
             got = valid >> h & 1
+            if got and may:
+                want = may
+                self.rep_held[h] = self.rep_held[h] or self.cycle
             if got != bool(want):
                 self.errors.append(f"cycle {self.cycle}: host {h} held_valid {got}, the model "
                                    f"{'has' if want else 'has no'} started headroom frame")
@@ -696,6 +738,22 @@ class Bench:
     def copy_gone(self, pd):
         """A copy left the link or was discarded, so its charges may be returned."""
         self.due_rel[pd.rel_key()] += 1
+        if pd.stalled:
+            self.due_stall_rel[pd.rel_key()] += 1
+
+    def stall_seen(self, key):
+        """Lossless occupancy of a frame being read on a link in drop mode, taken out once
+        and only for a MIN or SHARED copy."""
+        for h in sorted(self.link_hosts):
+            for pd in self.expect_host[h]:
+                f = pd.frame
+                if (pd.started and not pd.read_end and not pd.stalled and f.pool != POOL_HEADROOM
+                        and (f.port, f.tclass, len(f.cells)) == key):
+                    pd.stalled = True
+                    self.stalls.append((self.cycle, h, pd))
+                    return
+        self.errors.append(f"cycle {self.cycle}: occupancy {key} taken out with no frame of a "
+                           "link in drop mode being read")
 
     def read_ended(self, host, frame):
         """Last cell of a replicated copy read for a host."""
@@ -800,6 +858,7 @@ class Bench:
         if (func, tclass, length, ecn) != (pd.func, f.tclass, f.length, int(f.ecn)):
             self.errors.append(f"{where}: sideband {(func, tclass, length, ecn)}")
         if is_last:
+            pd.left = True
             self.copy_gone(pd)
             self.gone[(h, pd.func)] = self.cycle
             self.expect_host[h].popleft()
@@ -822,7 +881,7 @@ async def reset(dut):
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
                  "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "link_drop",
-                 "inflight_func", "rcl_held_done", "rcl_last_held_done"):
+                 "inflight_func", "rcl_held_done", "rcl_last_held_done", "deq_rep_lossless"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -870,6 +929,8 @@ async def run_bench(bench, limit, window=None):
     assert not +bench.early, f"accounts released for chains never returned: {+bench.early}"
     assert not bench.held_walk, f"{len(bench.held_walk)} held chains never reported freed"
     assert not bench.last_held, f"{len(bench.last_held)} held last chains never reported freed"
+    assert bench.got_stall_rel == bench.due_stall_rel, \
+        f"marked releases {dict(+bench.got_stall_rel)}, stalled copies {dict(+bench.due_stall_rel)}"
     reclaim = int(bench.dut.reclaim_cells.value)
     assert reclaim == 0, f"reclaim count {reclaim} with every chain returned"
     return bench.cycle
@@ -1417,3 +1478,99 @@ async def replicated_headroom_last_discard(dut):
     bench.last_stop = False
     await run_bench(bench, 20000)
     assert bench.got_hr[key] == 1
+
+
+async def stopped_copy(dut, seed, g_first, charged):
+    """Frame R has a MIN copy for F on host 0, decided ahead of the frame's replicated
+    charge and so without the headroom mark, and a copy for G on host 1 that carries the
+    mark when CHARGED. Host 0 stops inside F's copy and its link enters drop mode, after
+    G's copy was counted when G_FIRST, and before it otherwise."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[0] = 0.0
+    ready[1] = 1.0 if g_first else 0.0
+    bench = make(dut, seed, frames=0, ready_prob=ready)
+    bench.flr_real = set()
+    frame = bench.add_frame(9216, 0, charged, 2, tclass=3)
+    frame.rep_lossless = True
+    if charged:
+        bench.expect_hr[(frame.port, frame.tclass, len(frame.cells))] += 1
+    g = Pd(frame, 1, FUNCS_PER_HOST + 4, False)
+    f = Pd(frame, 0, 2, False)
+    f.hr_frame = False
+    for pd in (g, f):
+        bench.pending.append(pd)
+        bench.expect_rel[pd.rel_key()] += 1
+    if g_first:
+        bench.pending.remove(f)
+        await step_bench(bench, 300)
+        assert g.left and frame.count == 1, "setup: G's copy not read and counted"
+        bench.pending.append(f)
+    await step_bench(bench, 200)
+    assert f.started and not f.read_end, "setup: host 0 not stopped inside F's copy"
+    assert bench.rep_held[0] is None, "F's copy reported holding the charge before drop mode"
+    bench.link_hosts = {0}
+    bench.flr = set(range(FUNCS_PER_HOST))
+    drop = bench.cycle
+    await step_bench(bench, 200)
+    return bench, frame, f, g, drop
+
+
+async def stopped_copy_end(bench, f):
+    """Host 0 reads again, and the totals are checked."""
+    bench.link_hosts = set()
+    bench.flr = set()
+    bench.ready_prob = [1.0] * HOSTS
+    await run_bench(bench, 20000)
+    assert f.stalled and bench.got_stall_rel[f.rel_key()] == 1, \
+        "F's release was not marked as taken out early"
+
+
+@cocotb.test()
+async def stopped_copy_charge_counted(dut):
+    """G's copy with the mark is counted before host 0 stops inside F's copy. In drop mode
+    host 0 asks the copy count once, learns that R still holds its charge and reports F's
+    copy as holding it, and F's MIN occupancy leaves once."""
+    bench, frame, f, _, drop = await stopped_copy(dut, 51, g_first=True, charged=True)
+    dut._log.info("drop mode in cycle %d, question count %d, charge reported from %s, "
+                  "occupancy out %s", drop, frame.queries, bench.rep_held[0],
+                  [c for c, _, _ in bench.stalls])
+    assert frame.queries == 1, f"{frame.queries} questions about R"
+    assert bench.rep_held[0] is not None and bench.rep_held[0] - drop <= 12, \
+        "F's copy not reported holding R's charge within 12 cycles of drop mode"
+    assert [(h, pd) for _, h, pd in bench.stalls] == [(0, f)], "F's occupancy not out once"
+    assert bench.stalls[0][0] - drop <= 4, "F's occupancy left late"
+    await stopped_copy_end(bench, f)
+
+
+@cocotb.test()
+async def stopped_copy_charge_later(dut):
+    """Host 0 stops inside F's copy and enters drop mode while G's copy waits on host 1.
+    The copy count answers that no end carried the charge, so F's copy is not reported.
+    G's copy then ends with the mark, and F's copy is reported from that count on."""
+    bench, frame, f, g, _ = await stopped_copy(dut, 52, g_first=False, charged=True)
+    assert frame.queries == 1 and bench.rep_held[0] is None, \
+        "F's copy reported holding a charge that no end has shown"
+    bench.ready_prob[1] = 1.0
+    await step_bench(bench, 300)
+    assert g.left and frame.hr_cycle is not None, "setup: G's copy not counted"
+    dut._log.info("G's end counted in cycle %d, F's copy reported from %s", frame.hr_cycle,
+                  bench.rep_held[0])
+    assert bench.rep_held[0] is not None and bench.rep_held[0] - frame.hr_cycle <= 8, \
+        "F's copy not reported within 8 cycles of the end that carried the charge"
+    assert frame.queries == 1, f"{frame.queries} questions about R"
+    await stopped_copy_end(bench, f)
+
+
+@cocotb.test()
+async def stopped_copy_without_charge(dut):
+    """R took no replicated charge. Host 0 stops inside F's copy, asks once and never
+    reports a charge, also after G's copy has ended, while F's occupancy leaves once."""
+    bench, frame, f, g, _ = await stopped_copy(dut, 53, g_first=False, charged=False)
+    bench.ready_prob[1] = 1.0
+    await step_bench(bench, 300)
+    assert g.left, "setup: G's copy not read"
+    assert frame.queries == 1 and bench.rep_held[0] is None, \
+        f"{frame.queries} questions, charge reported from {bench.rep_held[0]}"
+    assert [(h, pd) for _, h, pd in bench.stalls] == [(0, f)], "F's occupancy not out once"
+    await stopped_copy_end(bench, f)
