@@ -718,9 +718,10 @@ or until it is discarded by a drop at end of frame, a flush, an FLR or the
 drop mode of its host link. A unicast copy discarded from the MIN pool or
 with a headroom charge holds them until its cells are free (see
 `Admission`_). Frames waiting in a host's output and frames being
-streamed therefore count. The one exception is the headroom charge of a frame
-that a stopped host link has begun to read, which goes back when the link
-enters drop mode while the frame's cells move to the stall reserve (see `PFC
+streamed therefore count. The one exception is the frame that a stopped host
+link has begun to read. When the link enters drop mode, the frame's headroom
+charge goes back while its cells move to the stall reserve, and its MIN or
+SHARED cells leave ``lossless_used`` while they stay in their pool (see `PFC
 and watchdog`_).
 
 A copy is refused as a **lossless drop** when its class is lossless on its
@@ -1336,16 +1337,22 @@ In drop mode of link ``h``:
   function is not in FLR, the discard is reported (see below) and its RX
   descriptor is returned,
 * the frame whose cells the link has begun to read is sent whole when the host
-  reads again, because its first beats are already on the link. If it
-  carries ``hr_frame``, unicast or replicated, its charge is returned in the
-  first cycle of drop mode in which no other headroom return is made, and XON of
-  its pair follows within 4 cycles of that unless another charge holds it.
-  The frame's own return, when its last cell is read (unicast) or its last
-  copy ends (replicated), is then dropped. Returns of equal size for one pair
-  are interchangeable, so the first such return after the frame's end is the
-  one dropped. A copy decided before its frame's charge carries no
-  ``hr_frame`` and makes no early return, even when it is the last copy of
-  its frame (see `Known issues`_),
+  reads again, because its first beats are already on the link. If it is
+  charged to MIN or SHARED, its cells leave ``lossless_used`` of its pair
+  within ``hosts + 2`` cycles of the entry, once, and its own release when it leaves the
+  link does not take them out again. If it holds a headroom charge, its
+  charge is returned in the first cycle of drop mode in which no other
+  headroom return is made, and XON of its pair follows within 4 cycles of
+  that unless another charge holds it. A unicast frame holds a charge when it
+  carries ``hr_frame``. A copy of a lossless replicated frame holds its
+  frame's charge when it carries ``hr_frame``, or, decided before the copy
+  that took the charge, once an end of another copy that carries it has been
+  counted, because the frame keeps its charge until its last copy ends. Such
+  an end counted after the entry makes the return then. The frame's own
+  return, when its last cell is read (unicast) or its last copy ends
+  (replicated), is then dropped. Returns of equal size for one pair are
+  interchangeable, so the first such return after the frame's end is the
+  one dropped,
 * a replicated frame can be read by several stopped links at once. Only one
   of them returns its charge, and no other link returns it again until that
   link's dropped return has put the frame back in its pair's count, so a
@@ -1368,9 +1375,9 @@ return reaches the watchdog. The reclaim walker takes the chain a few cycles
 before that return and frees one cell per cycle, so the few cells freed in
 those cycles count both as free and in ``hr_early_cells``, and admission's
 cell reserve test can pass with that many cells too few. The MIN and
-SHARED charges of the frames left on the link still count in
-``lossless_used`` until they leave, so an XOFF threshold below them (at most
-72 cells and the 8-beat egress FIFO per link) stays crossed. The output keeps
+SHARED charges of frames whose cells have all been read and whose beats wait
+in the 8-beat egress FIFO still count in ``lossless_used`` until they leave
+(see `Known issues`_). The output keeps
 the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
@@ -1439,15 +1446,16 @@ WDOG_LIMIT``:
   1,152 cells), plus ``egress_frames + hosts + 4`` cycles for each frame
   waiting in the link behind the frame being read, plus ``queues`` cycles of
   scan for each of the host's queues that holds frames, plus ``max(0, E -
-  T)`` for the early return of the frame the link is reading if it carries
-  ``hr_frame`` (see above). The reclaim walker frees one cell per cycle,
+  T)`` for the early return of the frame the link is reading if it holds a
+  headroom charge (see above). The reclaim walker frees one cell per cycle,
   and the link's discards find a waiting frame within one pass over the
   link's frames, so small frames are paced by the discards.
-* XOFF that the stop holds through headroom and replicated headroom charges
-  therefore changes for the last time within ``D = (L + 2) T + F`` cycles of
-  the stop. This does not hold while the frame being read is a copy decided
-  before its frame's charge and is the frame's last copy, or while XOFF is
-  held by occupancy (see `Known issues`_). The link stays in drop mode until the
+* XOFF that the stop holds through headroom charges, replicated headroom
+  charges or the lossless occupancy of the host's frames therefore changes
+  for the last time within ``D = (L + 2) T + F`` cycles of the stop. This
+  does not hold while a frame whose cells have all been read waits in the
+  link's egress FIFO and its occupancy holds XOFF (see `Known issues`_). The
+  link stays in drop mode until the
   host reads again, and none of the host's queues is judged meanwhile, so a
   stop makes one XOFF episode on each pair, however long it lasts and however
   many queues of the host hold frames of the pair. A queue caught by the queue
@@ -1464,8 +1472,9 @@ drop mode the frames waiting behind the frame being read are discarded as
 above, within ``F``. XOFF that a host's frames of the pair hold through
 headroom and replicated headroom charges therefore changes for the last time
 within ``D`` cycles of the cycle in which the last of them leaves the host's
-queues, with the same two exceptions as for a stop. While they are in the
-queues, the queue rules judge them.
+queues. Their occupancy leaves with drop mode only, so XOFF that it holds is
+bound only once the link enters drop mode (see `Known issues`_). While they
+are in the queues, the queue rules judge them.
 
 A function on another host that shares the pair loses at most ``D`` cycles
 of its weighted share for each stop, so its 98% holds over every window of at
@@ -2119,30 +2128,21 @@ Registers
 Known issues
 ------------
 
-* The stall reserve holds only the cells of the frame that a stopped host link
-  is reading, and only once its headroom charge has gone back early. The MIN
-  and SHARED charges of that frame and of the frames in the link's egress
-  FIFO stay in ``lossless_used`` until they leave. With ``XOFF`` below them
-  (for example 64 cells against a 72-cell SHARED frame), XOFF of the pair
-  stays high for as long as the host is stopped, and the pair's co-tenants
-  get nothing. The reset thresholds (0xFFFF) raise XOFF on headroom alone and
-  are not affected. A host link that reads slowly has the same limit, and it
-  is not judged at all while it holds no frame that carries ``hr_frame`` or
-  is a copy of a lossless replicated frame. Its frames that hold only MIN and
+* A stopped host link takes out of ``lossless_used`` only the frame it is
+  reading. A frame whose cells have all been read and whose beats wait in the
+  link's 8-beat egress FIFO keeps its MIN or SHARED cells there until it
+  leaves, which is when the host stops inside the last 8 beats of a frame.
+  With ``XOFF`` below them (for example 64 cells against a 72-cell SHARED
+  frame), XOFF of the pair stays high for as long as the host is stopped, and
+  the pair's co-tenants get nothing. The reset thresholds (0xFFFF) raise XOFF
+  on headroom alone and are not affected. A host link that reads slowly is
+  not judged at all while it holds no frame that carries ``hr_frame`` or is a
+  copy of a lossless replicated frame. Its frames that hold only MIN and
   SHARED cells are judged by no rule once they have left their queues, so
   XOFF held by occupancy lasts until the host has read them. With
   ``PC_THRESH`` at XOFF 200 and XON 100 and a link holding 16 lossless
   SHARED jumbo frames of the pair, read at one beat in 4,096 cycles, XOFF
   stays high for about 4.7 million cycles.
-
-* A copy of a replicated frame decided before the copy that took the frame's
-  replicated headroom charge carries no ``hr_frame``, and it is the last
-  holder of the charge once the later copies have ended. When a stopped or
-  slow host link is reading such a copy, the link enters drop mode but makes
-  no early return for it, so XOFF of the pair stays high until the copy's
-  last cell has been read, for as long as the host is stopped. An early
-  return needs to know that the frame still holds its charge, which only the
-  copy counter of its head cell records.
 
 * Replicated copies are decided in admission slots and cell reads that
   unicast leaves free, within the read limit of `Replication and queues`_.

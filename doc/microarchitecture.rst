@@ -493,6 +493,16 @@ Read engine and accounts
   top passes its returns with ``rep`` clear to the accounts and every return
   to admission, which takes those with ``rep`` set.
 
+``stall`` (pulse, ``acct_hr_t``) and ``rel_stall_out`` (level with ``rel``)
+  While its link is in drop mode, a context takes the lossless occupancy of
+  the MIN or SHARED frame it has begun to read out once. The requests of the
+  contexts go out one per cycle, lowest host first, registered, and the
+  accounts lower ``lossless_used`` of the pair by the frame's cells and touch
+  no pool count. The context reads no last cell while its request waits, so
+  the frame's link entry is always written with the mark, and the release at
+  its retire carries ``rel_stall_out``, which keeps it out of
+  ``lossless_used``.
+
 Registers
 ~~~~~~~~~
 
@@ -802,10 +812,24 @@ address.
   engine.
 
 ``held_valid[h]``, ``held_hr[h]``, ``held_left[h]``, ``held_head[h]`` (from the RX read engine)
-  The PD at the context's read index has started and carries ``hr_frame``, the
-  headroom return that its last cell will bring (``acct_hr_t``, with ``rep``
-  set for a replicated copy), its cells not yet read (zero when no PD has
-  started) and its head cell, which names a replicated frame across contexts.
+  The PD at the context's read index has started and holds a headroom charge,
+  the headroom return that its last cell will bring (``acct_hr_t``, with
+  ``rep`` set for a replicated copy), its cells not yet read (zero when no PD
+  has started) and its head cell, which names a replicated frame across
+  contexts. A PD holds a charge when it carries ``hr_frame``, or when it
+  carries ``rep_lossless`` and its frame is known to hold its replicated
+  charge.
+
+  Only the copy counter knows the latter. A context in link drop mode asks it
+  once about a started copy with ``rep_lossless`` and no ``hr_frame``. The
+  release unit sends the question as a copy end with a count of zero, ahead
+  of other ends, and the counter writes the entry back unchanged and answers
+  with its headroom flag. Every answer with the flag that does not complete
+  a count, a question's or an end's, is registered and broadcast with its
+  head cell (``charge_valid``, ``charge_head``), and the started copy with
+  that head holds the charge from then until its last cell is read. The
+  counter handles ends in order, so the ends counted before the question are
+  in its answer, and later ones reach the broadcast.
 
 ``hr_entries[h]`` (from the RX read engine)
   One bit per PD queue entry of the context, set from the cycle after the
@@ -816,8 +840,8 @@ address.
   ahead of the copy that took the frame's replicated charge has no
   ``hr_frame`` but can be the frame's last copy, and the charge goes back
   only when that copy ends, so the link must be judged on it too. The early
-  return still follows ``held_valid``, which needs ``hr_frame``, because
-  only the copy counter knows whether such a copy's frame holds a charge. The bits are the context's own flops, so the watchdog
+  return follows ``held_valid``, which such a copy raises once the copy
+  counter shows that its frame holds the charge. The bits are the context's own flops, so the watchdog
   judges them with no added cycle. An entry is always clear in the cycle it is
   filled (``a_hr_entry_filled``), so a frame that follows another in the same
   entry never continues its bit in the kept mask. The frame being read is

@@ -16,7 +16,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import hum_regs as R  # noqa: E402
 from hum_env import PFC_RESPONSE, XOFF_STRIDE, LinkPartner, TestFailure, wire_cycles  # noqa: E402
 from hum_flr import FlrTb  # noqa: E402
-from hum_tx_env import KnownIssue  # noqa: E402
 from hum_rate import start_mac  # noqa: E402
 from tests_flr import (ALPHA_MAX, BUILD, ENQUEUE_MARGIN, LOSSLESS, Gaps, cycles,  # noqa: E402
                        delivered_to, expect, finish, flr_done, rx_fill_check, stall_mid_frame,
@@ -908,21 +907,19 @@ async def stall_link_shared_frame(dut):
             xon = tb.cycle
     tb.log.info("shared frame: XON %s cycles after host 0 stopped, due by %d",
                 None if xon is None else xon - stopped, due - stopped)
-    if xon is None or xon > due:
-        seen = "never seen" if xon is None else f"seen {xon - stopped} cycles after the stop"
-        tb.known.append(f"Known issue: XOFF of port 0 class {LOSSLESS} held by the SHARED "
-                        f"charge of the frame stopped host 0 is reading, XON {seen}, due within "
-                        f"{due - stopped} cycles")
-    else:
-        await cycles(tb, PFC_RESPONSE + 200)
-        mark = tb.sinks[1].func_beats[c]
-        await cycles(tb, window)
-        got = tb.sinks[1].func_beats[c] - mark
-        share = Fraction(b.cells(length)) / wire_cycles(length) * window
-        tb.log.info("shared frame: C took %d beats in %d cycles, wire rate %.0f", got, window,
-                    float(share))
-        expect(got >= SHARE * share, f"C took {got} beats over {window} cycles with host 0 "
-               f"stopped, 98% of its partner's wire rate is {float(SHARE * share):.0f}")
+    seen = "never seen" if xon is None else f"seen {xon - stopped} cycles after the stop"
+    expect(xon is not None and xon <= due, f"XOFF of port 0 class {LOSSLESS} held by the "
+           f"SHARED charge of the frame stopped host 0 is reading, XON {seen}, due within "
+           f"{due - stopped} cycles")
+    await cycles(tb, PFC_RESPONSE + 200)
+    mark = tb.sinks[1].func_beats[c]
+    await cycles(tb, window)
+    got = tb.sinks[1].func_beats[c] - mark
+    share = Fraction(b.cells(length)) / wire_cycles(length) * window
+    tb.log.info("shared frame: C took %d beats in %d cycles, wire rate %.0f", got, window,
+                float(share))
+    expect(got >= SHARE * share, f"C took {got} beats over {window} cycles with host 0 "
+           f"stopped, 98% of its partner's wire rate is {float(SHARE * share):.0f}")
     mac.partners = []
     await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "the MAC to empty")
 
@@ -1296,5 +1293,4 @@ async def stall_rep_copy_stopped(dut):
     flush = b.cells(JUMBO) + max(0, early_return_bound(tb) - t)
     bound = (limit + 2) * t + flush
     await cycles(tb, bound - (tb.cycle - since) + 1)
-    await rep_copy_end(tb, a, qa, frame, log, since, bound, flush, "host 0 stopped inside A's copy",
-                       KnownIssue)
+    await rep_copy_end(tb, a, qa, frame, log, since, bound, flush, "host 0 stopped inside A's copy")

@@ -25,7 +25,7 @@ module hum_acct
     input logic  rel_stall_out,  // the copy's lossless occupancy has already left
     input logic  hr_rel_valid,
     input hr_t   hr_rel,
-    input logic  stall_valid,   // a stopped link's frame leaves its lossless occupancy
+    input logic  stall_valid,    // a stopped link's frame leaves its lossless occupancy
     input hr_t   stall,
 
     // COUNTERS
@@ -68,8 +68,8 @@ module hum_acct
     end else begin
       rel_q_valid     <= rel_valid;
       rel_q_stall_out <= rel_valid && rel_stall_out;
-      hr_rel_q_valid <= hr_rel_valid;
-      stall_q_valid  <= stall_valid;
+      hr_rel_q_valid  <= hr_rel_valid;
+      stall_q_valid   <= stall_valid;
     end
   end
 

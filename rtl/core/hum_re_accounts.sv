@@ -17,7 +17,7 @@ module hum_re_accounts
     input  logic retire_valid,
     output logic retire_ready,
     input  rel_t retire,
-    input  logic retire_stall_out,  // its lossless occupancy left with drop mode
+    input  logic retire_stall_out, // its lossless occupancy left with drop mode
 
     // HEADROOM
     input  logic rep_hr_valid,  // a copy count completed a replicated headroom frame
@@ -93,7 +93,7 @@ module hum_re_accounts
     end else begin
       rel_valid     <= drop_take || retire_take;
       rel_stall_out <= retire_take && retire_stall_out;
-      hr_rel_valid <= rep_hr_valid || uni_hr_valid;
+      hr_rel_valid  <= rep_hr_valid || uni_hr_valid;
     end
   end
 

@@ -61,8 +61,8 @@ module hum_re_context
     // FRAME OF A STOPPED LINK
     output logic              query_req,          // ask the copy count for the frame's charge
     input  logic              query_take,
-    input  logic              charge_seen_valid,  // a copy end found the frame's charge held
-    input  logic [CELL_W-1:0] charge_seen_head,
+    input  logic              charge_valid,  // a copy end found the frame's charge held
+    input  logic [CELL_W-1:0] charge_head,
     output logic              stall_req,          // the frame leaves its lossless occupancy
     input  logic              stall_take,
 
@@ -409,12 +409,12 @@ module hum_re_context
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_wr_idx   <= '0;
-      link_rd_idx   <= '0;
-      link_count    <= '0;
-      link_departed <= '0;
-      link_known    <= '0;
-      link_held     <= '0;
+      link_wr_idx    <= '0;
+      link_rd_idx    <= '0;
+      link_count     <= '0;
+      link_departed  <= '0;
+      link_known     <= '0;
+      link_held      <= '0;
       link_stall_out <= '0;
     end else begin
       if (link_push) link_wr_idx <= (link_wr_idx == LINK_LAST) ? '0 : link_wr_idx + 1'b1;
@@ -488,8 +488,8 @@ module hum_re_context
     else if (read_take) cells_read <= rd_last ? '0 : cells_read + 1'b1;
   end
 
-  assign held_left   = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
-  assign held_head   = pdq[pdq_read_idx].pd.head;
+  assign held_left = started ? (pdq_ncells[pdq_read_idx] - cells_read) : '0;
+  assign held_head = pdq[pdq_read_idx].pd.head;
   assign held_copies = pdq[pdq_read_idx].pd.copies;
 
   // FRAME OF A STOPPED LINK
@@ -504,7 +504,7 @@ module hum_re_context
   // ends. Ends counted before the question are in its answer, because the count
   // handles them in order.
   assign frame_end = read_take && rd_last;
-  assign charge_hit = charge_seen_valid && started && (charge_seen_head == held_head);
+  assign charge_hit = charge_valid && started && (charge_head == held_head);
   assign stall_req = started && link_drop && !stall_out_q &&
       (pdq[pdq_read_idx].pd.pool != POOL_HEADROOM);
   assign query_req = started && link_drop && !asked_q && !rep_charged_q &&

@@ -29,11 +29,11 @@ module hum_re_release
     output logic flush_room,    // the queue manager may read one more flushed PD
 
     // COPY COUNT QUESTIONS OF STOPPED LINKS
-    input  logic              query_valid,
-    output logic              query_ready,
-    input  copy_t             query,              // count of zero
-    output logic              charge_seen_valid,  // an end found its frame's charge held
-    output logic [CELL_W-1:0] charge_seen_head,
+    input  logic               query_valid,
+    output logic               query_ready,
+    input  copy_t              query,         // count of zero
+    output logic               charge_valid,  // an end found its frame's charge held
+    output logic  [CELL_W-1:0] charge_head,
 
     // COPIES REFUSED AT ADMISSION
     input  logic  adm_end_valid,
@@ -63,7 +63,7 @@ module hum_re_release
     input  logic retire_valid,
     output logic retire_ready,
     input  rel_t retire,
-    input  logic retire_stall_out,  // its lossless occupancy left with drop mode
+    input  logic retire_stall_out, // its lossless occupancy left with drop mode
 
     // ACCOUNTS
     output logic rel_valid,
@@ -159,23 +159,23 @@ module hum_re_release
   /* verilator lint_off UNUSEDSIGNAL */
   deq_t                      event_pd;
   /* verilator lint_on UNUSEDSIGNAL */
-  tag_t                      event_tag;
-  logic   [     NCELL_W-1:0] event_ncells;
-  logic                      event_load;
-  logic                      event_done;
-  logic                      event_replicated;
-  logic                      event_hr;  // unicast copy whose headroom goes with it
-  logic                      event_copy;  // the event offers its copy end
-  logic                      copy_fire;
-  copy_src_e                 copy_src;
-  logic                      copy_pick_adm;
-  logic                      copy_hold;  // an offer was not taken
-  copy_src_e                 copy_hold_src;
-  logic                      adm_copy;
-  logic                      query_copy;
-  logic                      pick_discard;
-  logic                      discard_first;  // alternates between the two queues
-  deq_t                      next_event;
+  tag_t                            event_tag;
+  logic         [     NCELL_W-1:0] event_ncells;
+  logic                            event_load;
+  logic                            event_done;
+  logic                            event_replicated;
+  logic                            event_hr;  // unicast copy whose headroom goes with it
+  logic                            event_copy;  // the event offers its copy end
+  logic                            copy_fire;
+  copy_src_e                       copy_src;
+  logic                            copy_pick_adm;
+  logic                            copy_hold;  // an offer was not taken
+  copy_src_e                       copy_hold_src;
+  logic                            adm_copy;
+  logic                            query_copy;
+  logic                            pick_discard;
+  logic                            discard_first;  // alternates between the two queues
+  deq_t                            next_event;
 
   // PENDING COPIES AND HEADROOM
   logic                      pend_in_ready;
@@ -526,12 +526,12 @@ module hum_re_release
   // An end that is not the last, or a question, that finds the headroom flag shows
   // that the frame holds its replicated charge until a later end.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) charge_seen_valid <= 1'b0;
-    else charge_seen_valid <= copy_rsp_valid && copy_rsp_hr && !copy_rsp_last;
+    if (!rst_n) charge_valid <= 1'b0;
+    else charge_valid <= copy_rsp_valid && copy_rsp_hr && !copy_rsp_last;
   end
 
   always_ff @(posedge clk) begin
-    charge_seen_head <= pend_out.head;
+    charge_head <= pend_out.head;
   end
 
   // RECLAIM COUNT
@@ -638,25 +638,25 @@ module hum_re_release
       .rel_t(rel_t),
       .hr_t (hr_t)
   ) u_accounts (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .drop_in_valid(drop_in_valid),
-      .drop_in_ready(drop_in_ready),
-      .drop_in      (drop_in),
-      .retire_valid (retire_valid),
-      .retire_ready (retire_ready),
-      .retire       (retire),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .drop_in_valid   (drop_in_valid),
+      .drop_in_ready   (drop_in_ready),
+      .drop_in         (drop_in),
+      .retire_valid    (retire_valid),
+      .retire_ready    (retire_ready),
+      .retire          (retire),
       .retire_stall_out(retire_stall_out),
-      .rep_hr_valid (copy_hr),
-      .rep_hr       (rep_hr),
-      .uni_hr_valid (hr_out_valid),
-      .uni_hr_ready (hr_out_ready),
-      .uni_hr       (hr_out),
-      .rel_valid    (rel_valid),
-      .rel          (rel),
-      .rel_stall_out(rel_stall_out),
-      .hr_rel_valid (hr_rel_valid),
-      .hr_rel       (hr_rel)
+      .rep_hr_valid    (copy_hr),
+      .rep_hr          (rep_hr),
+      .uni_hr_valid    (hr_out_valid),
+      .uni_hr_ready    (hr_out_ready),
+      .uni_hr          (hr_out),
+      .rel_valid       (rel_valid),
+      .rel             (rel),
+      .rel_stall_out   (rel_stall_out),
+      .hr_rel_valid    (hr_rel_valid),
+      .hr_rel          (hr_rel)
   );
 
 `ifndef SYNTHESIS

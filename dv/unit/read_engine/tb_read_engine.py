@@ -512,9 +512,9 @@ class Bench:
                 if (v(dut.copy_ncells), v(dut.copy_copies), v(dut.copy_hr), v(dut.copy_held)) \
                         != (len(frame.cells), frame.copies, 0, 0):
                     self.errors.append(f"question for {head} with wrong fields")
-                if not frame.rep_lossless or frame.count <= 1:
+                if not frame.rep_lossless or frame.copies < 2 or frame.count < 1:
                     self.errors.append(f"question for {head}, frame {frame.uid} is not a "
-                                       "lossless replicated frame with another copy out")
+                                       "lossless replicated frame with a copy out")
             else:
                 if v(dut.copy_ncells) != len(frame.cells) or v(dut.copy_copies) != frame.copies:
                     self.errors.append(f"copy end for {head} with wrong ncells or copies")
