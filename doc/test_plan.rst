@@ -1637,8 +1637,7 @@ as follows:
        C's copy, host 0 takes the first beats of A's copy and stops. XOFF
        must change for the last time, to low, within ``D`` of the stop, with
        ``F`` the 72 cells of R and ``E - T`` for the early return (3,710
-       cycles). A known issue: the copy carries no ``hr_frame``, so no early
-       return is made.
+       cycles).
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
@@ -1880,9 +1879,12 @@ there.
      - a slow link is judged on a replicated copy decided ahead of its
        frame's charge, waiting behind a lossy frame
      - passes
-   * - top-level ``stall_rep_copy_stopped``
-     - a stopped link returns the charge of such a copy early
-     - known issue
+   * - top-level ``stall_rep_copy_stopped``, read_engine
+       ``stopped_copy_charge_counted``, ``stopped_copy_charge_later`` and
+       ``stopped_copy_without_charge``
+     - a stopped link returns the charge of such a copy early once the copy
+       count shows that its frame holds it, and never for a frame without one
+     - fail (the unit tests do not build)
    * - admission ``test_min_lowered_below_use``
      - MIN lowered below use, then the free-cell test
      - fails
@@ -1891,9 +1893,10 @@ there.
      - a stopped link's early return refilled by the partner with every pool
        full, no lossless drop
      - the unit test fails
-   * - top-level ``stall_link_shared_frame``
-     - row 86's case
-     - known issue
+   * - top-level ``stall_link_shared_frame``, pfc_wdog ``test_stall_occupancy``
+     - row 86's case, and the accounts take a stopped frame's occupancy out
+       once
+     - fail (the unit test does not build)
    * - read_engine ``replicated_last_discard_waits_for_walker``,
        cell_buffer ``held_last_chains``
      - only the discard that ends a replicated frame waits for the walker

@@ -59,11 +59,11 @@ module hum_re_context
     output logic [ COPY_W-1:0] held_copies,
 
     // FRAME OF A STOPPED LINK
-    output logic              query_req,          // ask the copy count for the frame's charge
+    output logic              query_req,     // ask the copy count for the frame's charge
     input  logic              query_take,
     input  logic              charge_valid,  // a copy end found the frame's charge held
     input  logic [CELL_W-1:0] charge_head,
-    output logic              stall_req,          // the frame leaves its lossless occupancy
+    output logic              stall_req,     // the frame leaves its lossless occupancy
     input  logic              stall_take,
 
     // FRAMES WITH A HEADROOM CHARGE
