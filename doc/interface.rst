@@ -1339,17 +1339,18 @@ In drop mode of link ``h``:
 * the frame whose cells the link has begun to read is sent whole when the host
   reads again, because its first beats are already on the link. If it is
   charged to MIN or SHARED, its cells leave ``lossless_used`` of its pair
-  within ``hosts + 2`` cycles of the entry, once, and its own release when it leaves the
-  link does not take them out again. If it holds a headroom charge, its
-  charge is returned in the first cycle of drop mode in which no other
-  headroom return is made, and XON of its pair follows within 4 cycles of
-  that unless another charge holds it. A unicast frame holds a charge when it
-  carries ``hr_frame``. A copy of a lossless replicated frame holds its
-  frame's charge when it carries ``hr_frame``, or, decided before the copy
-  that took the charge, once an end of another copy that carries it has been
-  counted, because the frame keeps its charge until its last copy ends. Such
-  an end counted after the entry makes the return then. The frame's own
-  return, when its last cell is read (unicast) or its last copy ends
+  once, within ``hosts + 2`` cycles of the entry, and its own release when
+  it leaves the link does not take them out again. If it holds a headroom
+  charge, the charge is returned in the first cycle of drop mode in which no
+  other headroom return is made, and XON of its pair follows within 4 cycles
+  of that unless another charge holds it. A unicast frame holds a charge when
+  it carries ``hr_frame``. A copy of a lossless replicated frame holds its
+  frame's charge when it carries ``hr_frame``, and a copy decided before the
+  copy that took the charge holds it once an end of a copy that carries it
+  has been counted, because the frame keeps its charge until its last copy
+  ends. The link asks the copy count at the entry, and the return waits for
+  the answer, a few cycles, or for such an end counted later. The frame's
+  own return, when its last cell is read (unicast) or its last copy ends
   (replicated), is then dropped. Returns of equal size for one pair are
   interchangeable, so the first such return after the frame's end is the
   one dropped,
@@ -1473,7 +1474,7 @@ above, within ``F``. XOFF that a host's frames of the pair hold through
 headroom and replicated headroom charges therefore changes for the last time
 within ``D`` cycles of the cycle in which the last of them leaves the host's
 queues. Their occupancy leaves with drop mode only, so XOFF that it holds is
-bound only once the link enters drop mode (see `Known issues`_). While they
+bounded only once the link enters drop mode (see `Known issues`_). While they
 are in the queues, the queue rules judge them.
 
 A function on another host that shares the pair loses at most ``D`` cycles
