@@ -1648,8 +1648,7 @@ as follows:
        C's copy, host 0 takes the first beats of A's copy and stops. XOFF
        must change for the last time, to low, within ``D`` of the stop, with
        ``F`` the 72 cells of R and ``E - T`` for the early return (3,710
-       cycles). A known issue: the copy carries no ``hr_frame``, so no early
-       return is made.
+       cycles).
    * - ``stall_rep_copy_slow_then_stopped``
      -
      - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255. R is
@@ -1658,7 +1657,7 @@ as follows:
        replicated charge. Host 1 reads C's copy at once. Host 0 takes one
        beat in 16 cycles until it has begun A's copy and then stops. XOFF must
        change for the last time, to low, within ``D`` of the stop, with ``F``
-       the 72 cells of R and ``E - T`` (4,982 cycles). The same known issue.
+       the 72 cells of R and ``E - T`` (4,982 cycles).
    * - ``stall_full_rate_not_judged_0`` and ``_1``
      -
      - ``WDOG_TICK`` 1,024 with ``WDOG_LIMIT`` 0, ``SHARED_SIZE`` 0, class 3
@@ -1671,8 +1670,7 @@ as follows:
        before a tick start ``B``, and ``WDOG_LIMIT`` 2 is committed at
        ``B + 156``. The link must never show drop mode in ``WDOG_STATUS``, all
        40 copies must reach the host, and no copy is a lossless or watchdog
-       drop. A known issue: the link enters drop mode 2,267 cycles after the
-       descriptors and discards 8 copies.
+       drop.
    * - ``stall_shared_slow_host``
      -
      - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255,
@@ -1686,14 +1684,11 @@ as follows:
        ``F`` the 288 cells, 22 cycles for each of the three frames behind the
        one being read and one scan of F's queue (4,586 cycles). C must then
        take 98% of its partner's wire rate over 12,000 cycles, and no
-       lossless copy may be dropped. A known issue: a link holding only MIN
-       and SHARED frames is not judged, so XOFF stays up.
+       lossless copy may be dropped.
    * - ``stall_shared_stopped_host``
      -
      - As above with XON 50, and host 0 stops once F's first frame has begun.
-       The bound is counted from the stop. A known issue: the link enters drop
-       mode and discards the three waiting frames, but the 72 cells of the
-       frame being read stay in ``lossless_used`` above XON.
+       The bound is counted from the stop.
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
@@ -1935,9 +1930,12 @@ there.
      - a slow link is judged on a replicated copy decided ahead of its
        frame's charge, waiting behind a lossy frame
      - passes
-   * - top-level ``stall_rep_copy_stopped``
-     - a stopped link returns the charge of such a copy early
-     - known issue
+   * - top-level ``stall_rep_copy_stopped``, read_engine
+       ``stopped_copy_charge_counted``, ``stopped_copy_charge_later`` and
+       ``stopped_copy_without_charge``
+     - a stopped link returns the charge of such a copy early once the copy
+       count shows that its frame holds it, and never for a frame without one
+     - fail (the unit tests do not build)
    * - admission ``test_min_lowered_below_use``
      - MIN lowered below use, then the free-cell test
      - fails
@@ -1946,9 +1944,10 @@ there.
      - a stopped link's early return refilled by the partner with every pool
        full, no lossless drop
      - the unit test fails
-   * - top-level ``stall_link_shared_frame``
-     - row 86's case
-     - known issue
+   * - top-level ``stall_link_shared_frame``, pfc_wdog ``test_stall_occupancy``
+     - row 86's case, and the accounts take a stopped frame's occupancy out
+       once
+     - fail (the unit test does not build)
    * - read_engine ``replicated_last_discard_waits_for_walker``,
        cell_buffer ``held_last_chains``
      - only the discard that ends a replicated frame waits for the walker

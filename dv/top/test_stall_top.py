@@ -26,19 +26,7 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
          "stall_shared_slow_host", "stall_shared_stopped_host"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
-KNOWN = {
-    "stall_link_shared_frame": "the stall reserve holds only the headroom frame that a "
-    "stopped link is reading, so the MIN and SHARED charges of its frames keep "
-    "lossless_used above a low XON threshold for the whole stall",
-    "stall_rep_copy_stopped": "a stopped link makes no early return for the replicated copy "
-    "it is reading when the copy was decided ahead of its frame's replicated headroom "
-    "charge, so XOFF of the pair stays up while that copy is the charge's last holder",
-    "stall_rep_copy_slow_then_stopped": "as stall_rep_copy_stopped, with the host reading one "
-    "beat in 16 cycles before it stops and ticks of 1,024 cycles",
-    "stall_shared_stopped_host": "the stall reserve holds only the headroom frame that a "
-    "stopped link is reading, so the SHARED charge of that frame keeps lossless_used above "
-    "a low XON threshold for the whole stall",
-}
+KNOWN = {}
 
 _outcomes = {}
 
