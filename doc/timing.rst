@@ -805,6 +805,11 @@ the ORFS metrics of the last stage that finished.
      - finished, 0 router DRC violations
      - 459.5
      - 16.0
+   * - ``port_sched``, fifth run
+     - 38,973, no macros
+     - finished, 0 router DRC violations
+     - 277.0
+     - 13.5
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -860,8 +865,19 @@ the ORFS metrics of the last stage that finished.
   218.6 ps at the slow corner and 130.7 ps at the fast one, above the early
   value at both. The routed netlist passed the gate-level reset check. No
   top-level test has run on it.
+* TX port scheduler, fifth run, of the unit with its start-tag bounds. It ran
+  at commit ``437d815`` with the settings of the fourth run, on three threads
+  beside simulations, in 58 minutes. Repair after the clock tree found 3,971
+  hold endpoints and added 5,260 hold buffers, and detailed routing finished
+  with no violation. The final report gives setup +277.0 ps at the slow
+  corner and +966.7 ps at the fast one, and hold +118.6 ps and +13.5 ps, with
+  46,609 cells. The tree's least insertion delay was 212.5 ps at the slow
+  corner and 125.7 ps at the fast one, at or above the 125 ps early value,
+  and the run passes the ``make pnr`` check. The routed netlist passed the
+  gate-level reset check. No top-level test has run on it. The TX port
+  scheduler has not changed since that commit.
 * The gate-level reset check has been run on the host scheduler's
   synthesized netlist and on the TX port scheduler's routed netlists of its
-  third and fourth runs, and all passed. With reset held high from the start
+  third, fourth and fifth runs, and all passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and
   ``withdraw``, so it does see flops left at X.

@@ -221,7 +221,7 @@ accepted at it.
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
 | `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.46% of lines (5,381 of 5,410) and 98.69% of branches (2,037 of 2,064) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
-| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fourth run, at a commit before its start-tag bounds); the host scheduler and the queue manager have not finished, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
+| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler and the queue manager have not finished, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
 and the small build also whole. The per-unit figures, the worst paths and the
@@ -239,8 +239,8 @@ after buffering: `hum_queue_mgr` 179 ps, `hum_cell_buffer` 625 ps, `hum_acct`
 `hum_queue_mgr.tx` 327 ps. Their worst
 paths are in the timing note.
 
-The fourth run of the TX port scheduler is at commit `f2a4517`, before its
-start-tag bounds, so the unit as it is now has not been laid out.
+The fifth run of the TX port scheduler is at commit `437d815`, and the unit
+has not changed since.
 
 `make pnr` lays out three units one at a time at reduced sizes (timing note,
 Layout): `hum_rx_host_sched` and `hum_tx_port_sched` with 2 hosts of 8
@@ -257,7 +257,8 @@ over both corners at the last stage each run reached, in ps.
 | `queue_mgr`, one output, with the virtual-clock SDC | 35,545 after synthesis | 24 | global route (running) | +3.6 after clock tree | no violation after clock tree (1,464 hold buffers) | not finished |
 | `queue_mgr`, one output, with the virtual-clock SDC, again | 36,012 after synthesis | 24 | detailed route, first pass at 80% with 8,267 violations (stopped) | +4.65 after clock tree, -0.72 after global route | not read | misses setup by 0.72 ps after global route |
 | `port_sched`, third run, early I/O latency 150 ps | 39,021 after synthesis | 0 | finished, no router DRC violation | +508.4 (WC), +1,069.8 (BC) | +51.2 (WC), -40.3 (BC, outputs) | fails hold at BC, and its early latency was above its 129.2 ps BC tree |
-| `port_sched`, fourth run, early I/O latency 125 ps, hold margin 60 ps (`make pnr-port_sched`, `make pnr-gate-port_sched`) | 39,021 after synthesis | 0 | finished, no router DRC violation | +459.5 (WC), +1,044.7 (BC) | +118.7 (WC), +16.0 (BC) | passes the check and the gate-level reset check |
+| `port_sched`, fourth run, early I/O latency 125 ps, hold margin 60 ps, before the start-tag bounds | 39,021 after synthesis | 0 | finished, no router DRC violation | +459.5 (WC), +1,044.7 (BC) | +118.7 (WC), +16.0 (BC) | passes the check and the gate-level reset check |
+| `port_sched`, fifth run, settings of the fourth, with the start-tag bounds (`make pnr-port_sched`, `make pnr-gate-port_sched`) | 38,973 after synthesis | 0 | finished, no router DRC violation | +277.0 (WC), +966.7 (BC) | +118.6 (WC), +13.5 (BC) | passes the check and the gate-level reset check |
 
 ## Known issues
 
@@ -370,10 +371,8 @@ yet. Rows refer to the design review table.
   cells to depth 16, where the last free cell meets a release. k-induction on
   it did not close. The queue manager proof is bounded at 13 cycles and does
   not yet show an enqueue in the cycle that a dequeue empties the queue.
-- `make pnr`: the TX port scheduler passes (fourth run, at a commit before
-  its start-tag bounds, so not the unit as it is now). The host scheduler
-  has not been laid out again, and its layout wrapper did not elaborate until
-  this round. The queue manager at one output
+- `make pnr`: the TX port scheduler passes (fifth run, the unit as it is
+  now). The host scheduler has not finished a layout. The queue manager at one output
   (36,012 cells) was laid out again with the virtual-clock SDC: +4.65 ps of
   setup slack after the clock tree, -0.72 ps (total -1.57 ps) after global
   routing, and the detailed router's first pass was at 80% with 8,267
