@@ -1689,6 +1689,17 @@ as follows:
      -
      - As above with XON 50, and host 0 stops once F's first frame has begun.
        The bound is counted from the stop.
+   * - ``stall_owed_return_second_stop``
+     -
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 8. R, a
+       9,216-byte lossless frame copied to A (host 0) and B (host 1), takes
+       the pair's replicated share. Host 1 stops inside B's copy and host 0
+       inside A's, and XOFF must fall once one link has returned R's charge
+       early. Host 0 then reads A's copy and its link leaves drop mode, with
+       host 1 still stopped. A's next jumbo frame U takes headroom and host 0
+       stops inside it. XOFF must change for the last time, to low, within
+       ``D`` of the second stop, with ``F`` the 72 cells of U and ``E - T``
+       (4,986 cycles). Known issue, see ``KNOWN``.
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
