@@ -1699,7 +1699,7 @@ as follows:
        host 1 still stopped. A's next jumbo frame U takes headroom and host 0
        stops inside it. XOFF must change for the last time, to low, within
        ``D`` of the second stop, with ``F`` the 72 cells of U and ``E - T``
-       (4,986 cycles). Known issue, see ``KNOWN``.
+       (4,986 cycles).
 
 ``stall_flr_watchdog``, ``stall_flr_jumbo_isolation`` and
 ``stall_headroom_output`` failed before the fixes of rows 54, 57 and 51.
@@ -1933,6 +1933,12 @@ there.
    * - pfc_wdog ``test_wdog_early_bound_restop``
      - the early cells stay within one frame per host over three stops
      - passes
+   * - pfc_wdog ``test_wdog_owed_then_stop_again``, top-level
+       ``stall_owed_return_second_stop``
+     - a link that owes a replicated frame's return, whose last copy is on
+       another stopped link, returns the headroom of the next frame it stops
+       inside, and both own returns are dropped
+     - fail
    * - pfc_wdog ``test_wdog_slow_link_behind_lossy``
      - a link read at one beat in 200 cycles is judged while headroom frames
        wait behind its lossy frame, and XOFF ends within ``D``

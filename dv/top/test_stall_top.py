@@ -26,11 +26,7 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
          "stall_shared_slow_host", "stall_shared_stopped_host", "stall_owed_return_second_stop"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
-KNOWN = {
-    "stall_owed_return_second_stop": "a link that owes a replicated frame's dropped return makes "
-    "no early return for the next frame it stops inside, while the frame's last copy is held "
-    "by another stopped link",
-}
+KNOWN = {}
 
 _outcomes = {}
 

@@ -161,25 +161,59 @@ module hum_pfc_link
   // A replicated frame can be read by several stopped outputs at once. Only one of
   // them takes its charge back, and no other output takes it again until the
   // dropped return has put the frame back in its pair's count.
+  //
+  // A replicated frame can end on its output long before its last copy ends
+  // elsewhere. Its owed return then moves to a shared table, so that the output can
+  // return the headroom of its next frame early. Each frame whose charge went back
+  // early takes one of hosts slots until its own return is dropped, which keeps
+  // hr_early_cells within the stall reserve. An owed return waiting for the table
+  // holds a slot, so the table of hosts entries always has room for it.
+  localparam int unsigned OWED = HOSTS;
+  localparam int unsigned SLOT_W = $clog2(HOSTS + OWED + 1);
+  localparam int unsigned MATCH_W = HOSTS + OWED;
+
   logic [     HOSTS-1:0]             holder;  // owns an early return not yet matched
   logic [     HOSTS-1:0]             same_frame;
+  logic [     HOSTS-1:0]             want;  // could return its frame's charge now
   logic [     HOSTS-1:0]             move;
   logic [     HOSTS-1:0]             moved_q;  // returned early, last cell not read yet
   logic [     HOSTS-1:0]             owed_q;  // last cell read, its own return still to drop
   logic [     HOSTS-1:0]             send_q;  // early return still to send
   hr_t  [     HOSTS-1:0]             moved_hr_q;
   logic [     HOSTS-1:0][CELL_W-1:0] moved_head_q;
+  logic [    SLOT_W-1:0]             slots_used;
+  logic [    SLOT_W-1:0]             slots_free;
   logic [     HOSTS-1:0]             match;
+  logic [   MATCH_W-1:0]             match_all;
+  logic [   MATCH_W-1:0]             hit_all;
   logic                              drop_in;
   logic [     HOSTS-1:0]             drop_hit;  // the owed return taken by this input
   logic                              pass;
   logic                              send;
   logic [HOST_IDX_W-1:0]             send_host;
 
+  // Owed returns of replicated frames
+  logic [      OWED-1:0]             table_valid_q;
+  hr_t  [      OWED-1:0]             table_hr_q;
+  logic [      OWED-1:0][CELL_W-1:0] table_head_q;
+  logic [      OWED-1:0]             table_match;
+  logic [      OWED-1:0]             table_hit;
+  logic [     HOSTS-1:0]             store_ready;
+  logic [     HOSTS-1:0]             store;  // the owed return moves to the table
+  logic [      OWED-1:0]             table_take;
+  hr_t                               store_hr;
+  logic [    CELL_W-1:0]             store_head;
+
   assign holder = moved_q | owed_q | send_q;
 
   always_comb begin
-    match = '0;
+    slots_used = SLOT_W'($countones(holder)) + SLOT_W'($countones(table_valid_q));
+    slots_free = (slots_used >= SLOT_W'(HOSTS)) ? '0 : SLOT_W'(HOSTS) - slots_used;
+  end
+
+  always_comb begin
+    logic [SLOT_W-1:0] ahead;
+    ahead = '0;
     for (int unsigned h = 0; h < HOSTS; h++) begin
       same_frame[h] = 1'b0;
       for (int unsigned k = 0; k < HOSTS; k++) begin
@@ -191,11 +225,27 @@ module hum_pfc_link
           same_frame[h] = 1'b1;
         end
       end
-      move[h]  = out_drop_q[h] && held_valid[h] && !holder[h] && !(held_hr[h].rep && same_frame[h]);
+      for (int unsigned i = 0; i < OWED; i++) begin
+        if (table_valid_q[i] && table_head_q[i] == held_head[h]) same_frame[h] = 1'b1;
+      end
+      want[h] = out_drop_q[h] && held_valid[h] && !holder[h] && !(held_hr[h].rep && same_frame[h]);
+      move[h] = want[h] && (ahead < slots_free);
+      ahead   = ahead + SLOT_W'(want[h]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned h = 0; h < HOSTS; h++) begin
       match[h] = hr_in_valid && owed_q[h] && (hr_in == moved_hr_q[h]);
     end
-    drop_hit = match & (~match + 1'b1);
-    drop_in  = (match != '0);
+    for (int unsigned i = 0; i < OWED; i++) begin
+      table_match[i] = hr_in_valid && table_valid_q[i] && (hr_in == table_hr_q[i]);
+    end
+    match_all = {table_match, match};
+    hit_all   = match_all & (~match_all + 1'b1);
+    drop_hit  = hit_all[HOSTS-1:0];
+    table_hit = hit_all[MATCH_W-1:HOSTS];
+    drop_in   = (match_all != '0);
   end
 
   assign pass = hr_in_valid && !drop_in;
@@ -211,6 +261,23 @@ module hum_pfc_link
     end
   end
 
+  // Table store, lowest host into the lowest free entry, one a cycle
+  always_comb begin
+    logic found;
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      store_ready[h] = owed_q[h] && moved_hr_q[h].rep && !send_q[h] && !drop_hit[h];
+    end
+    store = store_ready & (~store_ready + 1'b1);
+    table_take = '0;
+    found = 1'b0;
+    for (int unsigned i = 0; i < OWED; i++) begin
+      if (!table_valid_q[i] && !found && (store != '0)) begin
+        table_take[i] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       moved_q <= '0;
@@ -222,7 +289,7 @@ module hum_pfc_link
         else if (moved_q[h] && !held_valid[h]) moved_q[h] <= 1'b0;
 
         if (moved_q[h] && !held_valid[h]) owed_q[h] <= 1'b1;
-        else if (drop_hit[h]) owed_q[h] <= 1'b0;
+        else if (drop_hit[h] || store[h]) owed_q[h] <= 1'b0;
 
         if (move[h]) send_q[h] <= 1'b1;
         else if (send && (send_host == HOST_IDX_W'(h))) send_q[h] <= 1'b0;
@@ -239,6 +306,37 @@ module hum_pfc_link
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < OWED; i++) begin
+        if (table_take[i]) table_valid_q[i] <= 1'b1;
+        else if (table_hit[i]) table_valid_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    store_hr   = '0;
+    store_head = '0;
+    for (int unsigned h = 0; h < HOSTS; h++) begin
+      if (store[h]) begin
+        store_hr   = moved_hr_q[h];
+        store_head = moved_head_q[h];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < OWED; i++) begin
+      if (table_take[i]) begin
+        table_hr_q[i]   <= store_hr;
+        table_head_q[i] <= store_head;
+      end
+    end
+  end
+
   assign hr_out_valid = pass || send;
   assign hr_out = pass ? hr_in : moved_hr_q[send_host];
 
@@ -246,7 +344,8 @@ module hum_pfc_link
   // A frame's cells count here from the cycle its early return leaves the pools,
   // two cycles after the send, and each unicast cell leaves in the cycle it is back
   // in the free count, three cycles after its read. A replicated frame's cells are
-  // freed only when its last copy ends, so they count until its return is dropped.
+  // freed only when its last copy ends, so they count until its return is dropped,
+  // in the table once its output has read it.
   logic [HOSTS-1:0]              early_q;
   logic [HOSTS-1:0]              send_mine;
   logic [HOSTS-1:0]              early_set;
@@ -263,6 +362,9 @@ module hum_pfc_link
       early_part[h] = !early_q[h] ? '0 : (moved_hr_q[h].rep ? moved_hr_q[h].ncells : left_q[h]);
       early_sum = early_sum + (CELL_W + 1)'(early_part[h]);
     end
+    for (int unsigned i = 0; i < OWED; i++) begin
+      if (table_valid_q[i]) early_sum = early_sum + (CELL_W + 1)'(table_hr_q[i].ncells);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,7 +375,8 @@ module hum_pfc_link
     end else begin
       for (int unsigned h = 0; h < HOSTS; h++) begin
         if (early_set[h]) early_q[h] <= 1'b1;
-        else if (moved_hr_q[h].rep ? drop_hit[h] : (moved_q[h] && !held_valid[h])) begin
+        else if (moved_hr_q[h].rep ? (drop_hit[h] || store[h]) : (moved_q[h] && !held_valid[h]))
+        begin
           early_q[h] <= 1'b0;
         end
       end
@@ -309,6 +412,35 @@ module hum_pfc_link
 
   a_early_holder :
   assert property (@(posedge clk) disable iff (!rst_n) (early_q & ~holder) == '0);
+
+  a_slots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_used) <= HOSTS);
+
+  a_table_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (store != '0) |-> $onehot(table_take));
+
+  a_table_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_take & table_valid_q) == '0);
+
+  a_table_hit_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_hit & ~table_valid_q) == '0);
+
+  a_store_early :
+  assert property (@(posedge clk) disable iff (!rst_n) (store & ~early_q) == '0);
+
+  for (genvar i = 0; i < OWED; i++) begin : g_table_check
+    for (genvar h = 0; h < HOSTS; h++) begin : g_host
+      a_table_one_holder :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (table_valid_q[i] && holder[h] && moved_hr_q[h].rep) |->
+          (table_head_q[i] != moved_head_q[h]));
+    end
+    for (genvar j = i + 1; j < OWED; j++) begin : g_entry
+      a_table_one_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (table_valid_q[i] && table_valid_q[j]) |-> (table_head_q[i] != table_head_q[j]));
+    end
+  end
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host_check
     a_slot_kept_range :

@@ -110,7 +110,7 @@ class Tb:
         self.moved = [False] * HOSTS  # its headroom went back early
         self.moved_hr = [None] * HOSTS
         self.moved_head = [None] * HOSTS
-        self.owed = [None] * HOSTS  # its own return, still to be dropped
+        self.owed = []  # (return, head, host) of ended frames, own return still to drop
         self.out_drop_seen = [0] * HOSTS
         self.link_high = [None] * HOSTS  # last cycle each link was seen in drop mode
         self.out_events = []  # (cycle, host, "enter" or "leave")
@@ -179,7 +179,7 @@ class Tb:
         self.xoff_model_log, self.xoff_dut_log = {}, {}
         self.model_started = False
         self.moved = [False] * HOSTS
-        self.owed = [None] * HOSTS
+        self.owed = []
         self.out_drop_seen = [0] * HOSTS
         dut.rst_n.value = 1
         self.k = 0
@@ -364,9 +364,9 @@ class Tb:
             self.pfc.rep_hr[p][c] += cells
         if hr:
             p, c, cells, rep_hr = hr
-            owed = [h for h in range(HOSTS) if self.owed[h] == (p, c, cells, rep_hr)]
+            owed = [e for e in self.owed if e[0] == (p, c, cells, rep_hr)]
             if owed:
-                self.owed[owed[0]] = None  # the return of a frame whose headroom went early
+                self.owed.remove(owed[0])  # the return of a frame whose headroom went early
             elif rep_hr:
                 self.pfc.rep_hr[p][c] -= cells
             else:
@@ -457,10 +457,16 @@ class Tb:
     def output_model(self):
         """An output in drop mode returns the headroom of the frame being read at once, and
         the first matching return after that frame's last cell is dropped. A replicated
-        frame's charge goes back from one output only, and no other output reading the same
-        frame returns it again while that output's return is owed. Entry and exit are taken
-        from the DUT here. The tests check their timing against the tick rules."""
+        frame's charge goes back from one output only, and no output returns it again while
+        its return is owed. A link that owes a unicast return makes no other early return
+        until it is dropped, and at most HOSTS frames whose charge went early are held at
+        once, lower hosts first. Entry and exit are taken from the DUT here. The tests check
+        their timing against the tick rules."""
         drop = int(self.dut.out_drop.value)
+        for h in range(HOSTS):
+            if self.moved[h] and not self.held[h]:
+                self.moved[h] = False
+                self.owed.append((self.moved_hr[h], self.moved_head[h], h))
         for h in range(HOSTS):
             now = drop >> h & 1
             if now != self.out_drop_seen[h]:
@@ -468,14 +474,13 @@ class Tb:
                 self.out_drop_seen[h] = now
             if now:
                 self.link_high[h] = self.k
-            if self.moved[h] and not self.held[h]:
-                self.moved[h] = False
-                self.owed[h] = self.moved_hr[h]
-            taken = any(k != h and (self.moved[k] or self.owed[k] is not None)
-                        and self.moved_hr[k][3] and self.moved_head[k] == self.held_head[h]
-                        for k in range(HOSTS))
-            if now and self.held[h] and not self.moved[h] and self.owed[h] is None \
-                    and not (self.held[h][3] and taken):
+            rep_taken = any(self.moved[k] and self.moved_hr[k][3]
+                            and self.moved_head[k] == self.held_head[h] for k in range(HOSTS))
+            rep_taken |= any(e[0][3] and e[1] == self.held_head[h] for e in self.owed)
+            uni_owed = any(e[2] == h and not e[0][3] for e in self.owed)
+            slots = sum(self.moved) + len(self.owed)
+            if now and self.held[h] and not self.moved[h] and not uni_owed \
+                    and not (self.held[h][3] and rep_taken) and slots < HOSTS:
                 self.moved[h] = True
                 self.moved_hr[h] = self.held[h]
                 self.moved_head[h] = self.held_head[h]
@@ -1194,6 +1199,79 @@ async def test_wdog_shared_replicated(dut):
 
 
 @cocotb.test()
+async def test_wdog_owed_then_stop_again(dut):
+    """Hosts 1 and 0 stop inside copies of one replicated frame R of pair (0, 3), and host 0
+    returns R's charge early. Host 0 then reads its copy to the end and its link leaves drop
+    mode, while host 1 stays stopped, so R's own return stays owed. Host 0 stops again inside
+    a unicast headroom frame U of the same pair. U's headroom must go back early in turn, so
+    XON follows the second entry within the PFC latency. When host 1 ends R's last copy and
+    host 0 ends U, both own returns are dropped and the accounts are whole."""
+    tb = Tb(dut, seed=49)
+    tick, limit = 200, 2
+    tb.pfc.lossless[0][3] = True
+    await tb.start(tick=tick, limit=limit, recovery=1)
+    peak = {"cells": 0}
+
+    def watch(tb):
+        peak["cells"] = max(peak["cells"], int(dut.hr_early_cells.value))
+
+    tb.charge_rep(0, 3, 40)
+    await tb.run(30)
+    start = tb.k + 1
+    tb.out_stall = [True, True]
+    tb.held = [(0, 3, 40, True), (0, 3, 40, True)]
+    tb.held_head = [1234, 1234]
+    await tb.run(tick * (limit + 2), watch)
+    for h in range(HOSTS):
+        check_entry(tb, h, start, limit, tick)
+    assert [e[1:] for e in tb.hr_out if e[0] > start] == [(0, 3, 40, True)]
+
+    # Host 0 ends its copy of R and leaves drop mode. Host 1 stays stopped inside R.
+    tb.out_stall = [False, True]
+    tb.held = [None, (0, 3, 40, True)]
+    mark = tb.k
+    await tb.run(tick * 2, watch)
+    assert [e for e in tb.out_events if e[0] > mark and e[1] == 0 and e[2] == "leave"], (
+        "setup: host 0's link stayed in drop mode")
+    assert int(dut.out_drop.value) >> 1 & 1, "setup: host 1's link left drop mode"
+
+    # U takes headroom, and host 0 stops inside it.
+    tb.charge(0, 3, 72, POOL_HEADROOM, hr=True)
+    await tb.run(10, watch)
+    assert int(dut.xoff_req.value) >> 3 & 1, "setup: no XOFF for U's headroom"
+    second = tb.k + 1
+    tb.out_stall = [True, True]
+    tb.held = [(0, 3, 72, False), (0, 3, 40, True)]
+    tb.held_head = [1500, 1234]
+    await tb.run(tick * (limit + 2), watch)
+    entry = check_entry(tb, 0, second, limit, tick)
+    early = [e[1:] for e in tb.hr_out if e[0] > second]
+    assert early == [(0, 3, 72, False)], f"early returns after the second stop {early}"
+    xon = [k for k, v in tb.xoff_dut_log[(0, 3)] if not v and k > entry]
+    assert xon and xon[0] - entry <= XOFF_LATENCY + 1, (
+        f"XOFF of pair (0, 3) held while host 0 owes R's return: XON {xon[:1]}, "
+        f"drop mode at {entry}")
+    assert peak["cells"] == 40 + 72, f"hr_early_cells peaked at {peak['cells']}"
+
+    # Both hosts read again and end their frames. The own returns are dropped.
+    tb.out_stall = [False, False]
+    tb.held = [None, None]
+    await tb.run(tick + 5, watch)
+    mark = tb.k
+    tb.release_hr(0, 3, 40, rep=True)
+    tb.release_hr(0, 3, 72)
+    await tb.run(10, watch)
+    assert [e[1:] for e in tb.hr_out if e[0] > mark] == [], "an own return passed"
+    await settle(tb)
+    assert int(dut.hr_early_cells.value) == 0, "cells left in hr_early_cells"
+    assert int(dut.rep_cells.value) == 0, "replicated charges left in the pair's count"
+    assert not int(dut.rep_wrap.value), "a replicated charge was returned twice"
+    assert not int(dut.xoff_req.value), "XOFF left raised"
+    tb.xoff_latencies((0, 3))
+    tb.check_watchdog()
+
+
+@cocotb.test()
 async def test_wdog_replicated_last_copy(dut):
     """A stopped link reads the last copy of a replicated frame that holds the replicated
     headroom charge of pair (0, 3), while a co-tenant's queue of class 3 drains a frame every
@@ -1474,9 +1552,9 @@ async def test_wdog_link_flush_ends_first(dut):
 async def test_wdog_early_bound_restop(dut):
     """Host 0 stops three times, each time inside a 72-cell replicated frame of port 1,
     class 2 whose last copy is held elsewhere and never ends. Each stop puts the link in
-    drop mode and each recovery takes it out. The first frame's charge goes back early, and
-    while its own return is owed the link takes no other charge back, so hr_early_cells
-    stays at 72 and never passes the stall reserve of 144 cells."""
+    drop mode and each recovery takes it out. The charges of the first two frames go back
+    early, which takes both early slots, so the third frame keeps its charge and
+    hr_early_cells never passes the stall reserve of 144 cells."""
     tb = Tb(dut, seed=48)
     tick, limit = 200, 2
     tb.pfc.lossless[1][2] = True
@@ -1503,8 +1581,8 @@ async def test_wdog_early_bound_restop(dut):
         assert [e for e in tb.out_events if e[0] > mark and e[2] == "leave"], (
             f"stop {stop}: the link stayed in drop mode")
     early = [e[1:] for e in tb.hr_out if e[1:3] == (1, 2)]
-    assert early == [(1, 2, 72, True)], f"early returns {early}"
-    assert peak["cells"] == 72, f"hr_early_cells reached {peak['cells']}, reserve 144"
+    assert early == [(1, 2, 72, True)] * 2, f"early returns {early}"
+    assert peak["cells"] == 144, f"hr_early_cells reached {peak['cells']}, reserve 144"
     assert not tb.errors, tb.errors[:5]
 
 
