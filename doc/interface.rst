@@ -598,7 +598,7 @@ one). ``hr_early`` counts the cells of frames whose headroom charge a host
 link in drop mode returned early and that are not yet freed (see `PFC and
 watchdog`_). These cells have left every pool and are held in the stall
 reserve, so a stopped link's frame reopens its pair's headroom with free
-cells behind it. A stopped link holds at most one such frame, so
+cells behind it. At most ``hosts`` such frames are held at once, so
 ``hr_early`` never passes the reserve. When the frame ends, its own return is
 dropped and its cells leave ``hr_early`` as they are freed, so nothing is
 returned twice.
@@ -1300,7 +1300,7 @@ judges every host link. A tick is *stalled* for link ``h`` when either
   of the tick, or
 * one lossless copy is in the link through the whole tick, being read or
   waiting behind the frame being read, and ``m_host_tvalid[h]`` is high and
-  ``m_host_tready[h]`` low in at least half of the tick's ``T`` cycles. A
+  ``m_host_tready[h]`` low in at least half of the tick's cycles. A
   frame is in the link from the cycle after its dequeue through the cycle in
   which its last cell is read or it is discarded, also after an early return
   of its charge. This catches a host that takes a beat now and then, whatever
@@ -1338,35 +1338,49 @@ In drop mode of link ``h``:
   its PCIe credit is returned to the host as for an FLR discard. If its
   function is not in FLR, the discard is reported (see below) and its RX
   descriptor is returned,
-* the frame whose cells the link has begun to read is sent whole when the host
-  reads again, because its first beats are already on the link. If it is
-  charged to MIN or SHARED, its cells leave ``lossless_used`` of its pair
-  once, within ``hosts + 2`` cycles of the entry, and its own release when
-  it leaves the link does not take them out again. If it holds a headroom
-  charge, the charge is returned in the first cycle of drop mode in which no
-  other headroom return is made, and XON of its pair follows within 4 cycles
-  of that unless another charge holds it. A unicast frame holds a charge when
-  it carries ``hr_frame``. A copy of a lossless replicated frame holds its
-  frame's charge when it carries ``hr_frame``, and a copy decided before the
-  copy that took the charge holds it once an end of a copy that carries it
-  has been counted, because the frame keeps its charge until its last copy
-  ends. The link asks the copy count at the entry, and the return waits for
-  the answer, a few cycles, or for such an end counted later. The frame's
-  own return, when its last cell is read (unicast) or its last copy ends
-  (replicated), is then dropped. Returns of equal size for one pair are
-  interchangeable, so the first such return after the frame's end is the
-  one dropped,
+* the frame whose cells the link has begun to read is sent whole when the
+  host reads again, because its first beats are already on the link. If it
+  is charged to MIN or SHARED, its cells leave ``lossless_used`` of its pair
+  once, within ``hosts + 2`` cycles of the entry or ``hosts + 3`` of the
+  frame's first read in drop mode, and its own release when it leaves the
+  link does not take them out again. The links' requests are taken one a
+  cycle, lowest host first, and a link makes one for each frame that it
+  starts in drop mode, so each further such frame of a lower host adds a
+  cycle to that bound. If it holds a headroom charge, the charge is returned
+  in the first cycle of drop mode in which no other headroom return is made,
+  and XON of its pair follows within 4 cycles of that unless another charge
+  holds it. A unicast frame holds a charge when it carries ``hr_frame``. A
+  copy of a lossless replicated frame holds its frame's charge when it
+  carries ``hr_frame``, and a copy decided before the copy that took the
+  charge holds it once an end of a copy that carries it has been counted,
+  because the frame keeps its charge until its last copy ends. The link asks
+  the copy count at the entry, or after the frame's first read in drop mode.
+  The question waits up to ``hosts - 1`` cycles to be taken, lowest host
+  first, and then for the copy count port, which it takes ahead of copy
+  ends. If the answer finds the charge, the copy holds it from 4 cycles
+  after the question is taken plus that wait. Otherwise it holds it once
+  such an end is counted later. The frame's own return, when its last cell
+  is read (unicast) or its last copy ends (replicated), is then dropped.
+  Returns of equal size for one pair are interchangeable, so the first such
+  return after the frame's end is the one dropped,
 * a replicated frame can be read by several stopped links at once. Only one
-  of them returns its charge, and no other link returns it again until that
-  link's dropped return has put the frame back in its pair's count, so a
-  charge never goes back twice,
+  of them returns its charge, and no link returns it again until the frame's
+  dropped return has put the frame back in its pair's count, so a charge
+  never goes back twice. A link whose copy has ended while the frame's own
+  return is still owed can return the charge of its next frame. A link that
+  owes a unicast frame's return makes no other early return until that
+  return is dropped,
+* at most ``hosts`` frames whose charge went back early are held at once,
+  from the early return until the frame's own return is dropped. A link
+  that finds ``hosts`` such frames keeps its frame's charge until one of
+  them is dropped, and free places go to the lower hosts first,
 * frames whose cells have all been read hold no headroom and are sent whole
   when the host reads again.
 
 **Early cells.** The cells of a frame whose headroom charge went back early
-stay in the buffer, outside every pool, until the host reads them, at most 72
-cells per link. The watchdog counts them in ``hr_early_cells``, and
-admission holds them in the stall reserve (see `Admission`_). Unicast and
+stay in the buffer, outside every pool, until the host reads them, at most
+``hosts`` frames of 72 cells. The watchdog counts them in ``hr_early_cells``,
+and admission holds them in the stall reserve (see `Admission`_). Unicast and
 replicated frames both enter the count. A frame enters the count
 in the cycle its charge leaves ``headroom_used`` or ``rep_hr_cells``, two
 cycles after the return. A unicast cell leaves the count in the cycle it is
@@ -1386,7 +1400,7 @@ frame is taken from the host's queues, and the flush scan empties them.
 
 The output leaves drop mode at the end of the first tick that is not stalled,
 which needs the host to take a beat and, while a lossless copy stays in the
-link through the tick, to take the offered beat in more than half of the
+link through the tick, to refuse the offered beat in fewer than half of the
 tick's cycles or the copy to end. If
 a flush of a queue of the host that is not in drop mode of its own is offered
 or running then, or the scan has not yet made one whole pass with no such
@@ -1458,15 +1472,18 @@ WDOG_LIMIT``:
   charges or the lossless occupancy of the host's frames therefore changes
   for the last time within ``D = (L + 2) T + F`` cycles of the stop. This
   does not hold while a frame whose cells have all been read waits in the
-  link's egress FIFO and its occupancy holds XOFF (see `Known issues`_). The
-  link stays in drop mode until the
-  host reads again, and none of the host's queues is judged meanwhile, so a
-  stop makes one XOFF episode on each pair, however long it lasts and however
-  many queues of the host hold frames of the pair. A queue caught by the queue
-  rules before the link can end XOFF briefly, and a copy admitted before the
-  link entered drop mode can raise it again, but both fall within the same
-  ``D`` cycles. A host that reads again and stops a second time makes one
-  more episode.
+  link's egress FIFO and its occupancy holds XOFF (see `Known issues`_). Nor
+  does it hold while the link reads a copy decided before its frame's
+  charging copy and the charging copy is still queued or read on another
+  link, because the early return waits for that copy's end, or while
+  ``hosts`` frames whose charge went back early are held. The link stays in
+  drop mode until the host reads again, and none of the host's queues is
+  judged meanwhile, so a stop makes one XOFF episode on each pair, however
+  long it lasts and however many queues of the host hold frames of the pair.
+  A queue caught by the queue rules before the link can end XOFF briefly,
+  and a copy admitted before the link entered drop mode can raise it again,
+  but both fall within the same ``D`` cycles. A host that reads again and
+  stops a second time makes one more episode.
 
 A host that reads slowly, and refuses the beat its link offers in at least
 half of the cycles of every tick, is held to the same bound. A lossless copy

@@ -868,12 +868,24 @@ address.
 
   A held replicated copy is moved like a unicast frame, except when another
   host holds a moved, owed or unsent return with ``rep`` set and the same head
-  cell, or when a lower host moves the same frame in the same cycle. Copies of
-  one frame on several stopped outputs therefore return its one charge once.
-  Once the owed return is dropped, the frame's charge is back in its pair's
-  count by the interchange argument, and another output still holding a copy
-  may move it again. A head cell reused by a later frame while such a return
-  is owed only delays that frame's move.
+  cell, when the owed table holds that head cell, or when a lower host moves
+  the same frame in the same cycle. Copies of one frame on several stopped
+  outputs therefore return its one charge once. Once the owed return is
+  dropped, the frame's charge is back in its pair's count by the interchange
+  argument, and another output still holding a copy may move it again. A head
+  cell reused by a later frame while such a return is owed only delays that
+  frame's move.
+
+  An owed replicated return whose early return has been sent leaves its host
+  for the owed table (``hosts`` entries, lowest host into the lowest free
+  entry, one a cycle), so the host can move its next frame while the frame's
+  last copy is held elsewhere. The table's entries are matched against
+  ``hr_in`` with the hosts' owed returns, the hosts first, and a match frees
+  its entry. Each host record and each table entry takes one of ``hosts``
+  early slots, and a move needs a free slot, lower hosts first. A record
+  waiting for the table holds a slot, so the table always has a free entry
+  for it (``a_table_room``), and ``hr_early_cells`` stays within ``hosts``
+  maximum frames (``a_early_bound``).
 
   The host links, the slots and the early returns are in ``hum_pfc_link``,
   which ``hum_pfc_wdog`` instantiates with its ``tick_last``.
@@ -882,7 +894,8 @@ address.
   The cells of frames whose return went early and that are not yet free,
   which admission holds in the stall reserve. Per
   host a flag is set when the early return is sent, if the frame is still
-  being read (unicast) or its return is still held (replicated). A unicast
+  being read (unicast) or its return is still held (replicated), and it moves
+  with the return into the owed table. A unicast
   frame counts ``held_left`` registered once, so with the sum's register a
   cell read in cycle ``t`` leaves the count in cycle ``t + 3``, when the cell
   buffer's free count has it. The flag falls when ``held_valid`` falls. A

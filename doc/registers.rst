@@ -680,10 +680,11 @@ Software must keep these rules. The block does not check them.
   lossless class needs its headroom and its share of replicated frames taken
   out of ``SHARED_SIZE``, and so does the replication queue. The last term is
   the stall reserve, one maximum frame per host link (144 cells in the small
-  build and 288 in the large one), which holds the frame that a stopped link
-  was reading once its headroom charge has gone back. The reset values break
-  this rule by ``REP_CELLS + hosts * 72`` cells (4,384 in the large build, 656
-  in the small), so software sets ``SHARED_SIZE`` to meet it before traffic.
+  build and 288 in the large one), which holds the frames whose headroom
+  charge a stopped link has returned early, at most ``hosts`` at once. The
+  reset values break this rule by ``REP_CELLS + hosts * 72`` cells (4,384 in
+  the large build, 656 in the small), so software sets ``SHARED_SIZE`` to
+  meet it before traffic.
 * ``XON < XOFF`` for hysteresis. With ``XON >= XOFF`` the pair still works,
   but ``xoff_req`` is high while both conditions hold.
 * ``sum(TX_PC_CAP) <= tx_cells``.
