@@ -1147,11 +1147,14 @@ stated in the interface specification.
        frames charged, XOFF cannot fall, and co-tenants of the pair get
        nothing.
      - Critical
-     - Not fixed. The frames a stopped link still holds in its output are not
-       taken out of ``lossless_used``, because that needs new ports from the
-       read engine.
-     - Top-level ``stall_link_shared_frame``: fails as a listed known issue
-       (XON never seen, due within 4,172 cycles).
+     - Fixed. In link drop mode the frame being read leaves ``lossless_used``
+       of its pair once (a stall port of the accounts), and its release does
+       not take it out again. The frames waiting behind it are discarded. A
+       fully read frame whose beats wait in the 8-beat egress FIFO keeps its
+       cells in ``lossless_used``, a stated limit.
+     - Top-level ``stall_link_shared_frame`` (XON 2,964 cycles after the stop
+       against 4,172) and ``stall_shared_stopped_host``, both failing before;
+       pfc_wdog ``test_stall_occupancy``.
    * - 87
      - A commit lowers a function's MIN below its use and raises SHARED_SIZE by
        the same amount. The rule holds for the new values, SHARED fills, and
@@ -1522,14 +1525,13 @@ stated in the interface specification.
        stopped again while an earlier replicated frame whose charge it returned
        early was still held by a copy on another host.
      - Major
-     - No change needed: each host link has one early-return slot and makes no
-       second early return while one is owed, so the early cells never pass one
-       frame per host. A side effect is stated: the second frame keeps its
-       headroom charge, so XOFF of its pair can stay high until the first
-       frame's last copy ends.
+     - Fixed by row 150's table. Every frame whose charge went back early holds
+       one of ``hosts`` slots until its own return is dropped, and a link that
+       finds no free slot keeps its frame's charge until one frees, so the
+       early cells never pass ``hosts`` maximum frames.
      - pfc_wdog ``test_wdog_early_bound_restop`` (three stops inside replicated
-       frames, early cells peak at 72 against 144), assertion
-       ``a_early_bound``.
+       frames, early cells peak at 144 against 144), assertions
+       ``a_early_bound`` and ``a_slots_bound``.
    * - 123
      - The cell reserve test errs towards admitting in normal operation: the
        cells of a headroom frame being read are freed before its charge
@@ -1732,13 +1734,14 @@ stated in the interface specification.
        tick was never judged (XOFF up about 144 ticks), and a host 0 that stops
        while reading A made no early return (XOFF up for the whole stop).
      - Critical
-     - Fixed in part. Admission marks every copy of a lossless replicated
-       frame (``rep_lossless`` in the PD), and the link rule counts such a copy
-       as a frame with a headroom charge, so the slow case is judged. The early
-       return of a started copy still looks at its own mark, so the stopped
-       case is a known issue of the specification.
-     - top-level ``stall_rep_copy_behind_lossy`` (fails before, passes),
-       ``stall_rep_copy_stopped`` (known issue).
+     - Fixed. Admission marks every lossless copy (``lossless`` in the PD), so
+       the slow case is judged. In link drop mode a started copy with the mark
+       and no ``hr_frame`` asks the copy counter whether its frame still holds
+       the charge, and the link returns it early if so.
+     - top-level ``stall_rep_copy_behind_lossy``, ``stall_rep_copy_stopped``
+       (XOFF low 1,594 cycles after the stop against 3,710) and
+       ``stall_rep_copy_slow_then_stopped``, the last two failing before;
+       read_engine tests of the question.
    * - 142
      - The link rule, the leave sentence and the term of ``F`` spoke of a frame
        that holds a headroom charge, while the design judges frames admitted
@@ -1753,10 +1756,11 @@ stated in the interface specification.
        the pair in the link, one beat per 4,096 cycles) lasts about 4.7 million
        cycles, far past it.
      - Minor
-     - Text fixed. The bound is stated for XOFF held by headroom and
-       replicated headroom charges, and the occupancy case is a stated limit
-       beside the stopped link's frames in its output.
-     - None (text).
+     - Fixed. Every lossless copy counts in the link rule, so such a link is
+       judged, its waiting frames are discarded and the frame being read leaves
+       ``lossless_used`` (row 86). The bound is stated again for XOFF held by
+       occupancy.
+     - Top-level ``stall_shared_slow_host`` (fails before, passes).
    * - 144
      - The test plan listed ``test_wdog_slow_link_behind_lossy`` as failing
        after the fix of row 127 had made it pass.
@@ -1811,6 +1815,70 @@ stated in the interface specification.
        tag, which puts an adder behind the service virtual time of the same
        cycle on a path with little slack. No fairness break is shown.
      - None.
+   * - 150
+     - The second link case judged a tick stalled when a lossless copy stayed
+       in the link through it, whatever beats the link took. A copy behind 15
+       maximum frames waits about 1,100 cycles at full rate, so with 1,024-cycle
+       ticks a host that took every beat it was offered entered drop mode and
+       lost 8 of 40 lossless copies.
+     - Critical
+     - Fixed. The second case also needs the link to have refused an offered
+       beat in at least half of the tick's cycles (a count up on a refusal and
+       down on every other cycle, its sign read at the tick end).
+     - Top-level ``stall_full_rate_not_judged_0`` and ``_1`` (fail before,
+       pass), pfc_wdog ``test_wdog_link_refusals``.
+   * - 151
+     - A link that owed a replicated frame's dropped return, because a copy
+       on another stopped host still held the frame, made no early return
+       for its next frame when it stopped again, so XOFF of that frame's pair
+       stayed up for as long as the other host was stopped.
+     - Major
+     - Fixed. An owed replicated return moves into a table shared by the
+       links, keyed by head cell, so the link is free for its next frame, and
+       the early cells move with it.
+     - Top-level ``stall_owed_return_second_stop`` (XOFF low 2,931 cycles after
+       the second stop against 4,986; fails before), pfc_wdog
+       ``test_wdog_owed_then_stop_again`` (fails before).
+   * - 152
+     - The rule for leaving link drop mode said the link must take the offered
+       beat in more than half of the tick's cycles, while the count goes down
+       in every cycle without a refusal, also with no beat offered. The stall
+       rule also named the tick's ``T`` cycles where a commit can change the
+       tick in progress.
+     - Minor
+     - Text fixed to the built rule: fewer than half of the tick's cycles
+       refused.
+     - None (text).
+   * - 153
+     - The early return of a copy decided before its frame's charging copy
+       waited for "a few cycles" of the copy counter's answer, with no number,
+       and ``D`` was claimed while the charging copy is still queued or read
+       on another link, which ``D`` does not bound.
+     - Minor
+     - Text fixed. The wait is stated as built, and the case is an exception
+       of the ``D`` bullet.
+     - None (text).
+   * - 154
+     - The occupancy of a stopped link's frame was said to leave within
+       ``hosts + 2`` cycles of the entry, but a frame can start after the
+       entry, and each further frame that a lower host starts in drop mode
+       adds a cycle.
+     - Minor
+     - Text fixed: ``hosts + 2`` cycles from the entry or ``hosts + 3`` from
+       the frame's first read in drop mode, plus one cycle for each such
+       frame of a lower host.
+     - None (text).
+   * - 155
+     - Headroom returns carry no head cell, so a return of the same pair and
+       size can be matched to another frame's owed entry. That frees the
+       guard against a second early return while the owed frame is still
+       read on another stopped link. Worked through, the accounts still
+       balance, because returns of one pair and size are interchangeable, but
+       the early cells count can be off until the later return comes.
+     - Minor
+     - Not fixed. The exact match needs the head cell carried with each
+       headroom return through the read engine and the top.
+     - None. Found by reasoning, not shown by a test.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
