@@ -3,14 +3,13 @@ module hum_pnr_host_sched
   import hum_pkg::*;
 #(
     parameter hum_cfg_t CFG = HUM_CFG_SMALL,
+    parameter int unsigned HOST = 1,
     localparam int unsigned NF = CFG.funcs_per_host,
     localparam int unsigned NC = CFG.classes,
     localparam int unsigned RET_W = 8
 ) (
     input logic clk,
     input logic rst_n,
-
-    input logic [HOST_W-1:0] host_id,
 
     // CONFIGURATION FIELDS
     input  logic [CFG.functions-1:0]               func_enable,
@@ -54,6 +53,7 @@ module hum_pnr_host_sched
     output logic pcie_overflow
 );
 
+  // The top ties each scheduler's host number, so it is a constant here too.
   // Fields the scheduler does not read are tied off, so they get no pins.
   rx_cfg_t cfg;
   rx_cfg_t cfg_shadow;
@@ -77,7 +77,7 @@ module hum_pnr_host_sched
   ) u_sched (
       .clk              (clk),
       .rst_n            (rst_n),
-      .host_id          (host_id),
+      .host_id          (HOST_W'(HOST)),
       .cfg              (cfg),
       .cfg_shadow       (cfg_shadow),
       .cfg_commit       (cfg_commit),
