@@ -68,13 +68,15 @@ yet done is listed under Known issues.
   sweep over the lossless queues, a programmable tick, limit and recovery,
   drop mode with a flush through the queue manager, status and interrupts.
   It also judges each host link: a link stopped for the limit discards its
-  frames not yet started, returning their RX descriptors, and returns the
-  headroom of the frame it is reading, replicated or not. While the link is
-  in drop mode its host's queues are judged with it, so one stall makes one
-  XOFF episode per pair. A link that keeps a frame admitted with a headroom
-  charge, or a copy of a lossless replicated frame, through a whole tick is
-  judged stalled whatever frame it is reading, so a host that takes a beat
-  now and then is caught too. Link drop mode is
+  frames not yet started, returning their RX descriptors, takes the frame it
+  is reading out of its pair's lossless occupancy and returns that frame's
+  headroom, replicated or not, also when the frame is a copy decided before
+  the copy that took the charge. While the link is in drop mode its host's
+  queues are judged with it, so one stall makes one XOFF episode per pair. A
+  link that keeps a lossless copy through a whole tick while refusing the
+  offered beat in at least half of its cycles is judged stalled whatever
+  frame it is reading, so a host that takes a beat now and then is caught
+  too, and a host that takes every beat it is offered never is. Link drop mode is
   shown in `WDOG_STATUS`, and its discards count as watchdog drops. The
   held-XOFF rule judges a served queue only while it holds a charged frame,
   so co-tenants within MIN on a paused pair keep their service.
@@ -208,8 +210,10 @@ accepted at it.
 | `make test`, `dv/top/test_lossless.py` `rep_limit_under`, `rep_limit_over`, `rep_limit_lossless` (small) | replicated copies just below the read limit all delivered; above it with the lossy limit at 32 entries, 70 of 466 replicated frames dropped whole and counted with no unicast frame lost and no lag; lossless broadcast above it: zero lossless drops, the partner paused | unicast unaffected, zero lossless drops |
 | `make test`, `dv/unit/stats` pause-time cases and `dv/top/test_lossless.py` `stats_pause_time` | per-queue RX and TX pause time equal to the model's count, with transitions in consecutive cycles, pause changing mid-backlog and reads in the cycle a queue empties | pause time per function and class |
 | `make test`, `dv/top/test_stall_top.py` link drop cases (small) | a stopped link's discards return their descriptors and count in `STAT[4]`, `WDOG_STATUS` shows link drop mode, and a stopped link reading the last copy of a replicated headroom frame lets XOFF fall within the bound (XON 2,962 cycles after the stop against 4,172) | as specified |
+| `make test`, `dv/top/test_stall_top.py` `stall_link_shared_frame`, `stall_shared_stopped_host`, `stall_shared_slow_host`, `stall_rep_copy_stopped`, `stall_rep_copy_slow_then_stopped`, `stall_owed_return_second_stop` (small) | XOFF held by a stopped or slow link's SHARED frames, by a replicated copy decided before its frame's charging copy, and by a headroom frame of a link that stops again while it owes a replicated return: the last XOFF change 2,964, 2,547, 2,733, 1,594, 2,944 and 2,931 cycles after the stop or the slow start, against `D` of 4,172, 4,586, 4,586, 3,710, 4,982 and 4,986; the co-tenant of the pair then takes its partner's wire rate (3,195 beats in 12,000 cycles against 3,193) | within `D = (L + 2) T + F` |
+| `make test`, `dv/top/test_stall_top.py` `stall_full_rate_not_judged_0` and `_1` and `dv/unit/pfc_wdog` `test_wdog_link_refusals` (small) | a host that takes every beat it is offered, with 40 lossless copies waiting in its link longer than a 1,024-cycle tick: never in drop mode, 40 of 40 copies delivered | no drop while the partner honours XOFF |
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
-| `make test`, `dv/top/test_stall_top.py` `stall_slow_host_lossy_ahead_1` to `_4`, `stall_rep_copy_behind_lossy` and `dv/unit/pfc_wdog` `test_wdog_slow_link_behind_lossy` (small) | a host taking one beat in 200 cycles with a lossy jumbo frame ahead of four headroom frames, or of a replicated copy holding its frame's charge: every XOFF change within the episode bound (13,736 to 16,690 cycles against about 3,900 before the link rule counted frames waiting in the link); `stall_rep_copy_stopped` fails (Known issues) | within `D = (L + 2) T + F` |
+| `make test`, `dv/top/test_stall_top.py` `stall_slow_host_lossy_ahead_1` to `_4`, `stall_rep_copy_behind_lossy` and `dv/unit/pfc_wdog` `test_wdog_slow_link_behind_lossy` (small) | a host taking one beat in 200 cycles with a lossy jumbo frame ahead of four headroom frames, or of a replicated copy holding its frame's charge: the last XOFF change 1,736 to 1,739 cycles after the slow reading began against `D` of 3,870 to 3,881, and 1,701 against 2,566 for the replicated copy | within `D = (L + 2) T + F` |
 | `make test`, `dv/top/test_lossless.py` `lossless_64`, `lossless_129`, `lossless_jumbo`, `lossless_mix` (large) | zero lossless drops with a partner that stops 540 cycles (1.5 us) after XOFF, unicast and replicated | zero lossless drops |
 | `make test`, `dv/top/test_lossless.py` `lossless_rep_headroom` (small) | ten two-copy lossless jumbo frames waiting in the replication queue, then 126 partner unicast frames of 129 bytes until it honours XOFF: zero lossless drops | zero lossless drops |
 | `make test`, `wdog_*` (small) and `dv/unit/pfc_wdog` | drop mode within one tick of the limit in every case; recovery after the programmed ticks; a stopped host link in drop mode 1,110 cycles after it stopped at a limit of 3 ticks of 300, XON 4 cycles later; `stall_headroom_output` (small): XON 4,597 cycles after host 0 stopped with headroom frames in its output, at a limit of 4 ticks of 1,024 | within one tick of the limit |
@@ -302,16 +306,22 @@ yet. Rows refer to the design review table.
   they passed at 0.82669 before the tied decisions and with the follow-on
   turn. Taking back the DWRR round restart did not change the figure, and
   the cause is not diagnosed. This is the fifth attempt at this target.
-- A stopped host link's frames in its output are not taken out of the pairs'
-  lossless occupancy, so XOFF can stay up through a stall
-  (`stall_link_shared_frame`, known issue, row 86). The stall reserve holds
-  only the frame being read, and its early headroom return is kept. XOFF held
-  by occupancy on a slowly read link is not bounded either (row 143).
-- A host link that stops while reading a replicated copy decided before the
-  copy that took its frame's replicated headroom charge makes no early
-  return, so XOFF of the pair stays up while that copy is the charge's last
-  holder (`stall_rep_copy_stopped`, known issue, row 141). The slowly read
-  case is judged.
+- A host link in drop mode takes only the frame it is reading out of its
+  pair's lossless occupancy. A fully read frame whose beats wait in the
+  8-beat egress FIFO keeps its MIN or SHARED cells there until the host
+  reads them, so with an XOFF threshold below them XOFF can stay up while
+  a host that stopped inside the last 8 beats of a frame stays stopped. The
+  early return of a replicated copy decided before its frame's charging copy
+  waits while the charging copy is still queued or read on another link, and
+  a link finds no free slot for an early return while `hosts` earlier frames
+  hold theirs. Both are exceptions of the episode bound in the
+  specification. Headroom returns carry no head cell, so a return can be
+  matched to another frame's owed entry of the same pair and size; worked
+  through, the accounts balance, but the early cells count can be off until
+  the later return comes (row 155, found by reasoning, no test). A host
+  ready less than half of the time whose link keeps a lossless copy through
+  a tick is judged, which at 1,024-cycle ticks includes moderately slow
+  hosts.
 - A frame dropped at the end of its arrival returns its headroom charge
   before its cells are freed (row 121), and the cell reserve test counts cells
   of a headroom frame being read as free before its charge returns (row 123).
