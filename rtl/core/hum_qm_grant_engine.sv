@@ -74,6 +74,9 @@ module hum_qm_grant_engine
   localparam int unsigned FUNC_IDX_W = $clog2(FUNCS);
   localparam int unsigned ROOM_W = 7;  // PCIe room in cells, saturated past any frame
   localparam logic [ROOM_W-1:0] ROOM_MAX = '1;
+  // A grant takes fewer bytes than its credit plus one frame, so a cap of all ones is
+  // never reached and stands for no cap.
+  localparam logic [CREDIT_W-1:0] CAP_NONE = '1;
 
   typedef enum logic [2:0] {
     SLOT_FREE,
@@ -90,6 +93,7 @@ module hum_qm_grant_engine
   logic cont[SLOTS];
   logic signed [CREDIT_W-1:0] own_credit[SLOTS];
   logic [DESC_W-1:0] own_desc[SLOTS];
+  logic [CREDIT_W-1:0] own_cap[SLOTS];
   logic own_ok[SLOTS];  // credit positive and descriptors left
   logic own_desc_zero[SLOTS];
   logic [PD_AW-1:0] ptr[SLOTS];  // next PD to read
@@ -109,6 +113,7 @@ module hum_qm_grant_engine
   logic [DESC_W-1:0] run_desc;
   logic run_ok;
   logic run_desc_zero;
+  logic [CREDIT_W-1:0] run_cap;  // cap left of the active grant after its first frame
   logic [CREDIT_W-1:0] cur_bytes;
   logic [DESC_W-1:0] cur_frames;
   logic rdq;  // PD read for the active grant returns now
@@ -142,6 +147,7 @@ module hum_qm_grant_engine
   logic a_inherit;
   logic signed [CREDIT_W-1:0] eff_credit;
   logic [DESC_W-1:0] eff_desc;
+  logic [CREDIT_W-1:0] eff_cap;
   logic eff_ok;
   logic eff_desc_zero;
   logic [PCIE_W:0] room_full;
@@ -158,6 +164,8 @@ module hum_qm_grant_engine
   logic fits;
   logic credit_more;
   logic desc_more;
+  logic cap_more;
+  logic pass_ok;  // credit and descriptors passed on are left
   logic left_ok;
   logic empty_after;
   logic finish;
@@ -256,7 +264,7 @@ module hum_qm_grant_engine
 
   // ACTIVE GRANT
   // A continuing grant, and any grant once it has taken a frame, works on the
-  // running credit.
+  // running credit. The cap belongs to the grant alone and is never passed on.
   assign a = act[IDX_W-1:0];
   assign act_held = (act != wr);
   assign a_ready = act_held && ready[a];
@@ -265,6 +273,7 @@ module hum_qm_grant_engine
   assign eff_desc = a_inherit ? run_desc : own_desc[a];
   assign eff_ok = a_inherit ? run_ok : own_ok[a];
   assign eff_desc_zero = a_inherit ? run_desc_zero : own_desc_zero[a];
+  assign eff_cap = started ? run_cap : own_cap[a];
 
   // The take of the previous cycle is not in pcie_credit yet. A frame fits when its
   // length is at most 128 bytes per cell of room, which keeps the add of the cell
@@ -288,7 +297,9 @@ module hum_qm_grant_engine
   assign fits = (len <= room_bytes);
   assign credit_more = (eff_credit > $signed({2'b00, len}));
   assign desc_more = (eff_desc > DESC_W'(1));
-  assign left_ok = credit_more && desc_more;
+  assign cap_more = (eff_cap > CREDIT_W'(len));
+  assign pass_ok = credit_more && desc_more;
+  assign left_ok = pass_ok && cap_more;
   assign empty_after = (rd_next == tail_live[a]);
   assign commit = rdq && !stop[a] && fits;
   assign finish = commit && (empty_after || !left_ok);
@@ -325,7 +336,7 @@ module hum_qm_grant_engine
     end
   end
 
-  assign chain_sel  = finish ? left_ok : eff_ok;
+  assign chain_sel  = finish ? pass_ok : eff_ok;
   assign zero_first = finish ? !desc_more : eff_desc_zero;
 
   hum_qm_grant_search #(
@@ -394,9 +405,9 @@ module hum_qm_grant_engine
 
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
-      end_at[k] = end_vec[IDX_W'(IDX_W'(k) - act[IDX_W-1:0])];
+      end_at[k]   = end_vec[IDX_W'(IDX_W'(k)-act[IDX_W-1:0])];
       pass_ptr[k] = ((IDX_W'(k) == a) && commit) ? rd_next : ptr[k];
-      pass_ne[k] = ((IDX_W'(k) == a) && commit) ? !empty_after : ne[k];
+      pass_ne[k]  = ((IDX_W'(k) == a) && commit) ? !empty_after : ne[k];
     end
     for (int unsigned k = 0; k < SLOTS; k++) begin
       follow_take[k] = (state[k] == SLOT_FOLLOW) && end_at[pred[k]] && !end_at[k];
@@ -509,7 +520,7 @@ module hum_qm_grant_engine
         if (!end_at[acc_pred]) state[wr[IDX_W-1:0]] <= SLOT_FOLLOW;
         else state[wr[IDX_W-1:0]] <= ready[acc_pred] ? SLOT_READY : SLOT_WAIT;
       end else if (accept) begin
-        state[wr[IDX_W-1:0]]     <= start_new ? SLOT_HEAD : SLOT_WAIT;
+        state[wr[IDX_W-1:0]] <= start_new ? SLOT_HEAD : SLOT_WAIT;
       end
       if (accept) begin
         withdrawn[wr[IDX_W-1:0]] <= 1'b0;
@@ -561,6 +572,7 @@ module hum_qm_grant_engine
       cont[wr[IDX_W-1:0]]          <= grant.cont;
       own_credit[wr[IDX_W-1:0]]    <= grant.credit;
       own_desc[wr[IDX_W-1:0]]      <= grant.desc;
+      own_cap[wr[IDX_W-1:0]]       <= (grant.cap == '0) ? CAP_NONE : grant.cap;
       own_ok[wr[IDX_W-1:0]]        <= (grant.credit > 0) && (grant.desc != '0);
       own_desc_zero[wr[IDX_W-1:0]] <= (grant.desc == '0);
     end
@@ -576,6 +588,7 @@ module hum_qm_grant_engine
       run_desc      <= '0;
       run_ok        <= 1'b0;
       run_desc_zero <= 1'b1;
+      run_cap       <= '0;
       cur_bytes     <= '0;
       cur_frames    <= '0;
       rdq           <= 1'b0;
@@ -591,8 +604,9 @@ module hum_qm_grant_engine
       if (commit) begin
         run_credit    <= credit_left;
         run_desc      <= desc_left;
-        run_ok        <= left_ok;
+        run_ok        <= pass_ok;
         run_desc_zero <= !desc_more;
+        run_cap       <= eff_cap - CREDIT_W'(len);
         cur_bytes     <= cur_bytes + CREDIT_W'(len);
         cur_frames    <= cur_frames + 1'b1;
         started       <= 1'b1;
@@ -677,8 +691,7 @@ module hum_qm_grant_engine
 
   // Every held grant finds room for its result
   a_done_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(held_count) + 32'(done_count) <= GRANTS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) + 32'(done_count) <= GRANTS);
 
   a_done_power :
   assert property (@(posedge clk) GRANTS == 2 ** DONE_IDX_W);
@@ -733,10 +746,14 @@ module hum_qm_grant_engine
   a_fire_granted :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> (rd_gnt && rd_req));
 
-  // Every grant that sends a frame has credit and descriptors left
+  // Every grant that sends a frame has credit, descriptors and cap left
   a_commit_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> ((eff_credit > 0) && (eff_desc != '0)));
+      commit |-> ((eff_credit > 0) && (eff_desc != '0) && (eff_cap != '0)));
+
+  // A grant that its cap ends passes on the credit it left
+  c_cap_end :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && !empty_after && pass_ok);
 
   a_ring_size :
   assert property (@(posedge clk) RING == 2 * SLOTS);

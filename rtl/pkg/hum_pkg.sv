@@ -244,6 +244,7 @@ package hum_pkg;
     logic [TURN_W-1:0]          turn;  // scheduler turn the grant belongs to
     logic [QUEUE_W-1:0]         qid;
     logic signed [CREDIT_W-1:0] credit;  // byte credit, positive at grant start
+    logic [CREDIT_W-1:0]        cap;  // bytes of its own class, no limit when zero
     logic [DESC_W-1:0]          desc;  // frames the grant may take
     logic                       cont;  // take credit and desc left by the previous grant
   } qm_grant_t;

@@ -15,7 +15,7 @@ PD_FIELDS = [("head", 15), ("len", 14), ("port", 1), ("pool", 2), ("hr", 1),
 PD_BITS = sum(w for _, w in PD_FIELDS)
 TURN_W = 4
 TURNS = 1 << TURN_W
-GRANT_BITS = TURN_W + QUEUE_W + 16 + 16 + 1
+GRANT_BITS = TURN_W + QUEUE_W + 16 + 16 + 16 + 1
 DONE_BITS = TURN_W + QUEUE_W + 16 + 16 + 3
 PCIE_W = 16
 NCELL_W = 7
@@ -67,11 +67,12 @@ class Entry:
 
 
 class Grant:
-    def __init__(self, out, qid, credit, desc, cycle, cont=0, turn=0):
+    def __init__(self, out, qid, credit, desc, cycle, cont=0, turn=0, cap=0):
         self.out = out
         self.turn = turn
         self.qid = qid
         self.credit = credit
+        self.cap = cap  # bytes of its own, no limit when zero
         self.desc = desc
         self.cont = cont
         self.cycle = cycle
@@ -259,10 +260,10 @@ class QmEnv:
                 if pick is not None:
                     self.grant_cur[o] = self.number_turn(o, pick)
             if self.grant_cur[o] is not None:
-                qid, credit, desc, cont, turn = self.grant_cur[o]
+                qid, credit, desc, cont, turn, cap = self.grant_cur[o]
                 valid |= 1 << o
-                word |= (((turn << (QUEUE_W + 33)) | (qid << 33) | ((credit & 0xFFFF) << 17)
-                          | (desc << 1) | cont) << (o * GRANT_BITS))
+                word |= (((turn << (QUEUE_W + 49)) | (qid << 49) | ((credit & 0xFFFF) << 33)
+                          | (cap << 17) | (desc << 1) | cont) << (o * GRANT_BITS))
         dut.grant_valid.value = valid
         dut.grant.value = word
 
@@ -340,8 +341,8 @@ class QmEnv:
         for o in range(self.outputs):
             if (grant_ready & grant_valid) >> o & 1:
                 assert len(self.grant_active[o]) < self.grants, f"too many grants on output {o}"
-                qid, credit, desc, cont, turn = self.grant_cur[o]
-                g = Grant(o, qid, credit, desc, cyc, cont, turn)
+                qid, credit, desc, cont, turn, cap = self.grant_cur[o]
+                g = Grant(o, qid, credit, desc, cyc, cont, turn, cap)
                 if self.turn_taken[o] is None or self.turn_taken[o][0] != turn:
                     self.turn_serial += 1
                     self.turn_taken[o] = (turn, self.turn_serial)
@@ -484,6 +485,7 @@ class QmEnv:
             assert entry.accepted <= horizon, "grant took a PD enqueued too late"
             if i > 0:
                 assert g.credit - total > 0, "grant went on after its credit was spent"
+                assert not g.cap or g.cap - total > 0, "grant went on after its cap was spent"
                 assert i < g.desc, "grant went on past its descriptors"
             total += entry.length
             entry.expect = (o, 0)
@@ -496,7 +498,7 @@ class QmEnv:
         must_see = bool(rest) and rest[0].accepted <= lower
         may_see = bool(rest) and rest[0].accepted <= horizon
         spent_desc = frames == g.desc
-        spent_credit = g.credit - total <= 0
+        spent_credit = g.credit - total <= 0 or (g.cap and g.cap - total <= 0)
         if got == "WITHDRAWN":
             assert frames == 0, f"withdrawn grant on {qid} took {frames} frames"
             assert any(g.cycle < c <= cyc and mask >> g.turn & 1
@@ -535,19 +537,24 @@ class QmEnv:
         return [d + (t,) for d, t in zip(self.done_log, self.done_turn_log) if d[1] == o]
 
     def number_turn(self, o, pick):
-        """Completes a scheduler pick to (qid, credit, desc, cont, turn). A pick with no
-        turn takes a new number when it starts a turn and the last one when it continues."""
-        if len(pick) == 5:
-            self.turn_last[o] = pick[4]
-            return tuple(pick)
-        pick = pick if len(pick) == 4 else pick + (0,)
+        """Completes a scheduler pick (qid, credit, desc[, cont[, turn[, cap]]]) to (qid,
+        credit, desc, cont, turn, cap). A pick with no turn, or turn None, takes a new
+        number when it starts a turn and the last one when it continues. A pick with no
+        cap has none."""
+        qid, credit, desc = pick[:3]
+        cont = pick[3] if len(pick) > 3 else 0
+        turn = pick[4] if len(pick) > 4 else None
+        cap = pick[5] if len(pick) > 5 else 0
+        if turn is not None:
+            self.turn_last[o] = turn
+            return (qid, credit, desc, cont, turn, cap)
         if self.turn_closed[o]:
             # The last turn was named, so no grant of it follows.
-            pick = pick[:3] + (0,)
+            cont = 0
             self.turn_closed[o] = False
-        if not pick[3]:
+        if not cont:
             self.turn_last[o] = (self.turn_last[o] + 1) % TURNS
-        return pick + (self.turn_last[o],)
+        return (qid, credit, desc, cont, self.turn_last[o], cap)
 
     def withdraw(self, cycle, o, mask):
         """Names the turns of MASK on output O in a withdraw at CYCLE."""
@@ -658,10 +665,11 @@ class QmEnv:
         return enq / max(1, hi - lo)
 
 
-def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3, again=0.0):
+def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3, again=0.0,
+                       cap_share=0.0):
     """Grants a random non-empty queue of the output, the way a host scheduler would. A
     queue that a grant of the same output holds is granted again with probability
-    AGAIN."""
+    AGAIN, and a grant carries a cap in the credit's range with probability CAP_SHARE."""
 
     def pick(o):
         busy = {g.qid for a in env.grant_active for g in a}
@@ -675,7 +683,10 @@ def standard_scheduler(env, credit=(1, 4096), desc=(1, 40), cont_share=0.3, agai
             return None
         q = env.rng.choice(cands)
         cont = int(env.rng.random() < cont_share)
-        return (q, env.rng.randint(*credit), env.rng.randint(*desc), cont)
+        pick = (q, env.rng.randint(*credit), env.rng.randint(*desc), cont)
+        if cap_share and env.rng.random() < cap_share:
+            pick += (None, env.rng.randint(*credit))
+        return pick
 
     return pick
 

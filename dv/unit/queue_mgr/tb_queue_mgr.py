@@ -637,6 +637,73 @@ async def test_dead_grants(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_capped_grants(dut):
+    """A grant with a cap stops once its own bytes reach the cap and passes on the credit
+    it left, never past the cap or the turn's credit by more than one frame less one
+    byte. A capped grant that continues a turn whose credit is spent ends with no frame
+    and costs no cycle, and a grant with no cap is not held to one."""
+    env = QmEnv(dut, config_from_env(), seed=23)
+    await env.start()
+    out = 0
+    fa, fb = owned_funcs(env, out)[:2]
+    qa = [queue_of(env, fa, c) for c in range(4)]
+    qb = [queue_of(env, fb, c) for c in range(4)]
+    await preload(env, [(qa[0], 64)] * 6 + [(qa[1], 64)] * 3 + [(qa[2], 300)] * 2
+                  + [(qa[3], 64)] * 2 + [(qb[0], 64)] * 4 + [(qb[1], 64), (qb[2], 64)]
+                  + [(qb[3], 64)] * 2)
+    log, env.probe = commit_log(env)
+    env.pcie[out] = 0
+    ta, tb, tc = fresh_turns(env, out, 1, 2, 3)
+    env.scheduler = turn_grants(env, [
+        (out, qa[0], 1000, 50, 0, ta, 200),  # cap spent on the fourth frame, 744 left
+        (out, qa[1], 0, 0, 1, ta, 100),  # cap spent on the second frame, 616 left
+        (out, qa[2], 0, 0, 1, ta, 0),  # no cap, runs empty, 16 left
+        (out, qa[3], 0, 0, 1, ta, 500),  # credit spent on the first frame
+        (out, qb[0], 130, 50, 0, tb, 1000),  # credit spent on the third frame
+        (out, qb[1], 0, 0, 1, tb, 100),  # no credit left
+        (out, qb[2], 0, 0, 1, tb, 64),  # no credit left
+        (out, qb[3], 3000, 50, 0, tc, 64),  # new turn, cap spent at once
+    ])
+    while env.stats["grants"] < 8:
+        await env.step()
+    await env.run(8)
+    assert not log, "a frame left with no PCIe credit"
+    env.pcie[out] = 4096
+    await env.run(60)
+    cycles = [c for c, o, _ in log if o == out]
+    got = [(q, frames, total, reason) for _, o, q, frames, total, reason in env.done_log
+           if o == out]
+    dut._log.info("commit cycles %s, grant ends %s", cycles, got)
+    assert got == [(qa[0], 4, 256, "CREDIT"), (qa[1], 2, 128, "CREDIT"),
+                   (qa[2], 2, 600, "EMPTY"), (qa[3], 1, 64, "CREDIT"),
+                   (qb[0], 3, 192, "CREDIT"), (qb[1], 0, 0, "CREDIT"),
+                   (qb[2], 0, 0, "CREDIT"), (qb[3], 1, 64, "CREDIT")]
+    assert [q for _, _, q in log] == ([qa[0]] * 4 + [qa[1]] * 2 + [qa[2]] * 2 + [qa[3]]
+                                      + [qb[0]] * 3 + [qb[3]])
+    assert cycles == list(range(cycles[0], cycles[0] + 13)), "a grant with no frame cost a cycle"
+    env.scheduler = standard_scheduler(env)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_random_caps(dut):
+    """Random traffic with half of the grants capped, every result checked by the model."""
+    env = QmEnv(dut, config_from_env(), seed=24)
+    await env.start()
+    env.enq_src = random_source(env, prob=0.7)
+    env.scheduler = standard_scheduler(env, credit=(1, 2048), again=0.2, cap_share=0.5)
+    env.deq_ready_prob = 0.8
+    env.slot_delay = (1, 12)
+    await env.run(8000)
+    await env.drain()
+    s = env.stats
+    dut._log.info("random caps: %s", s)
+    assert s["deq"] + s["discard"] == s["enq"]
+    for reason in ("CREDIT", "EMPTY", "DESC"):
+        assert s[reason] > 0, f"no grant ended by {reason}"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_withdraw(dut):
     """A withdraw ends every held grant of the named turns that have sent no frame, the
     active one too, with no frame and in grant order, and leaves the other turns alone.

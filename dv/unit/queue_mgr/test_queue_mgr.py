@@ -18,6 +18,7 @@ DIRECTED = ["test_random_traffic", "test_same_cycle_enqueue", "test_grant_ends",
             "test_pcie_wait", "test_slot_credits", "test_flush", "test_pd_exhaustion",
             "test_pcie_wide_credit", "test_nonempty_at_rest", "test_withdraw",
             "test_withdraw_at_commit", "test_withdraw_whole_turn", "test_pause", "test_func_stop", "test_dead_grants",
+            "test_capped_grants", "test_random_caps",
             "test_random_stops", "test_held_grant_flush", "test_flush_yield",
             "test_flush_waiting_grant"]
 
