@@ -1133,7 +1133,8 @@ charges and tags.
 credit ``C[f]``. The function is then served while ``C[f] > 0``. A grant
 passes the queue and the credit to the grant engine, which dequeues frames of
 that queue while the credit left is positive, the queue is not empty and the
-function's descriptor count is not zero. The bytes taken are subtracted, so
+function's descriptor count is not zero. A grant of a weighted class also stops
+once it has taken the class deficit it was given (below). The bytes taken are subtracted, so
 ``C[f]`` can go negative by up to one frame less one byte, and a negative
 credit is carried into the next decision, which may then issue no grant.
 A positive credit is cleared to zero when all of the function's queues have

@@ -375,7 +375,10 @@ Schedulers and queue manager
 
   A grant with ``cont`` set ignores its own ``credit`` and ``desc`` and takes
   the credit and descriptor count that the previous grant of the output left at
-  its end. A continuing grant whose inherited credit is not positive or whose
+  its end. A grant with a non-zero ``cap`` also stops once its own bytes reach
+  the cap, and passes on the credit it left like any other grant. The cap is
+  the grant's alone and is never passed on. A zero ``cap`` sets no limit, as on
+  every TX grant. A continuing grant whose inherited credit is not positive or whose
   count is zero ends with no frame (``GRANT_CREDIT`` or ``GRANT_DESC``), as does
   any grant whose queue is empty when it becomes active (``GRANT_EMPTY``). An
   enqueue is seen by this test from the cycle after its handshake. A grant that
@@ -391,8 +394,8 @@ Schedulers and queue manager
      * - Done reason
        - The grant ended because
      * - ``GRANT_CREDIT``
-       - the credit left was not positive after its last frame, or when it
-         became active
+       - the credit left or its own cap left was not positive after its last
+         frame, or the credit was not positive when it became active
      * - ``GRANT_EMPTY``
        - its queue held no frame
      * - ``GRANT_DESC``
@@ -409,27 +412,33 @@ Schedulers and queue manager
   grant engine, and issues the class grants of one function turn back to back. The first grant issued while no
   grant of the turn is in flight carries the function's credit and descriptor
   count, and every later one continues. A weighted class whose deficit is
-  below the credit is granted its deficit instead, and only with no grant of
-  the turn in flight. Nothing is issued behind such a capped grant until its
-  done, because a continuing grant would inherit the class limit as the
-  credit. Each class that is backlogged at a pick
-  is granted once per round, and a new round starts only when every grant of the
-  turn is done and ``q_nonempty`` has settled. It starts then when nothing is
-  left to pick, when a capped grant stops on its limit with credit left, and
-  when a class is passed over for lack of deficit. The last two leave the turn
-  exact, and without the restart a class already served in the round would
-  stay masked while the class just left was visited again ahead of it. When a done reports that the
-  credit or the descriptors ran out, no further grant of the turn is issued, and
-  those already queued end empty. A turn with nothing left to grant is closed
-  while its last grants run, and the next turn, of another function, can start
-  in the same cycle. Credit can still be positive after the closed turn's last
-  done only if each of its grants ran its queue empty, and it is then cleared.
-  The DWRR pointer stays on a class whose done spent the credit with deficit
-  left. A pick ahead of the dones can give a class its quantum before the turn is
-  known to reach it, so a grant that ends with no frame for lack of credit or
-  descriptors takes that quantum back. A class whose deficit would still not be
-  positive after its quantum is passed over only while no grant of the turn is in
-  flight.
+  below the credit (as of the last done, an upper bound while grants are in
+  flight) carries its deficit as the cap, so it takes ``min(C[f], D[q])`` and
+  the grants behind it go on with the credit it left.
+
+  Picks run ahead of the dones as if every grant in flight ends on its cap or
+  runs its queue empty, so each pick moves the DWRR pointer past its class. A
+  done that took frames and spent the credit or the descriptors sets the
+  pointer from its own outcome: on its class with deficit left, past it
+  otherwise, and for a strict class back to where its pick found the pointer.
+  No further grant of the turn is issued then, and those already queued end
+  with no frame and leave the pointer alone. A pick ahead of the dones can give
+  a class its quantum before the turn is known to reach it, so a grant that
+  ends with no frame for lack of credit or descriptors takes that quantum back.
+
+  Each class is granted once per round. The visit goes to the first weighted
+  class at or after the pointer that is backlogged or granted in the round, and
+  a granted class found first ends the round, because its deficit and queue
+  are known only from its done. A new round starts when every grant of the
+  turn is done and ``q_nonempty`` has settled. A class whose deficit would
+  still not be positive after its quantum is passed over, or served alone, only
+  then too, because whether it is the only backlogged class depends on the
+  grants in flight. A turn with nothing left to grant is closed while its last
+  grants run, and the next turn, of another function, can start in the same
+  cycle. A capped grant in flight holds the close, since it can stop with
+  credit left and its queue backlogged, which the next round serves. Credit
+  can still be positive after the closed turn's last done only if each of its
+  grants ran its queue empty, and it is then cleared.
 
   A class is granted only while its queue is not empty at the pick, and the
   turn engine waits two cycles after a done of the turn before it reads
@@ -1692,7 +1701,9 @@ end in that cycle.
 
 * The running credit and descriptor count of the output hold what the last
   grant to commit or end left. A grant with ``cont`` set, and any grant after
-  its first frame, works on them.
+  its first frame, works on them. The active grant's cap left is kept beside
+  them from its first frame, and the frame's commit compares the cap with the
+  length in parallel with the credit.
 * A PD that fails the PCIe check is not committed. Its length is kept, and the
   PD is read again once the credit covers it.
 * ``pause``, ``func_stop`` and a waiting flush of the slot's queue are

@@ -21,18 +21,21 @@ module hum_rx_sched_class
     output logic        [CIDX_W-1:0] weighted_class,
     output logic signed [ DEF_W-1:0] pick_deficit,
     output logic signed [ DEF_W-1:0] visit_deficit,
+    output logic                     visit_short,     // the quantum alone leaves it not positive
     output logic        [CIDX_W-1:0] next_class       // the class after the weighted one
 );
 
   typedef logic signed [DEF_W-1:0] deficit_t;
 
-  logic [NC-1:0] strict_ne;
-  logic [NC-1:0] weighted_ne;
+  logic [    NC-1:0] strict_ne;
+  logic [    NC-1:0] weighted_seen;
+  logic              seen_found;
+  logic [CIDX_W-1:0] seen_class;
 
-  assign cand_ne      = func_ne & ~issued;
-  assign strict_ne    = cand_ne & class_strict;
-  assign weighted_ne  = cand_ne & ~class_strict;
-  assign strict_found = |strict_ne;
+  assign cand_ne       = func_ne & ~issued;
+  assign strict_ne     = cand_ne & class_strict;
+  assign weighted_seen = (func_ne | issued) & ~class_strict;
+  assign strict_found  = |strict_ne;
 
   // STRICT
   // Strict classes go highest first.
@@ -44,14 +47,20 @@ module hum_rx_sched_class
   end
 
   // WEIGHTED
+  // The visit goes to the first class at or after the pointer that is backlogged
+  // or granted in this round. A granted class found first ends the round, because
+  // its deficit and queue are known only from its done.
   hum_ffs #(
       .N(NC)
   ) u_class_rr (
-      .vec  (weighted_ne),
+      .vec  (weighted_seen),
       .ptr  (ptr),
-      .found(weighted_found),
-      .index(weighted_class)
+      .found(seen_found),
+      .index(seen_class)
   );
+
+  assign weighted_found = seen_found && !issued[seen_class];
+  assign weighted_class = seen_class;
 
   // A weighted class is given its quantum when it is visited with no deficit
   // left. If that is still not enough to cover an earlier overshoot, the pick
@@ -67,10 +76,9 @@ module hum_rx_sched_class
   assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
   assign quantum = class_quantum[weighted_class];
   assign pick_deficit = deficit[weighted_class];
-  assign visit_deficit  = (pick_deficit > 0) ? pick_deficit
-                        : (weighted_alone && (pick_deficit + quantum <= 0))
-                        ? quantum
-                        : pick_deficit + quantum;
+  assign visit_short = (pick_deficit <= 0) && (pick_deficit + quantum <= 0);
+  assign visit_deficit = (pick_deficit > 0) ? pick_deficit
+      : (weighted_alone && visit_short) ? quantum : pick_deficit + quantum;
   assign next_class = (weighted_class == CIDX_W'(NC - 1)) ? '0 : weighted_class + 1'b1;
 
 endmodule

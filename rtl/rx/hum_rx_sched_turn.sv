@@ -86,6 +86,8 @@ module hum_rx_sched_turn
     logic weighted;
     deficit_t added;  // deficit given at the pick, taken back if the grant finds no credit
     deficit_t visit;  // class deficit after the pick
+    logic [CIDX_W-1:0] ptr;  // class pointer before the pick
+    logic capped;  // the class deficit may limit the grant
     logic last;  // last grant of a closed turn
     logic [SLOT_W-1:0] slot;  // row entry of its turn
   } issued_t;
@@ -123,10 +125,11 @@ module hum_rx_sched_turn
   // TURN ENGINE
   // Class grants of a turn are issued back to back. A grant issued while an
   // earlier grant of the turn is outstanding continues the turn, so the queue
-  // manager hands it the credit and descriptors the previous grant left. Each
-  // class backlogged at a pick is granted once until the turn's grants are all
-  // done. A turn with nothing left to grant is closed at once while its last
-  // grants run, and the next turn starts.
+  // manager hands it the credit and descriptors the previous grant left, and a
+  // weighted grant carries its class deficit as its own cap. Each class is
+  // granted once in a round, and the round ends when the visit comes back to a
+  // class granted in it. A turn with nothing left to grant is closed at once
+  // while its last grants run, and the next turn starts.
   turn_state_e                               turn_state;
   logic        [     LIDX_W-1:0]             turn_func;
   logic                                      turn_opened;  // its first grant is issued
@@ -177,9 +180,11 @@ module hum_rx_sched_turn
   logic                                      pick_strict;
   logic                                      pick_weighted;
   logic                                      pick_issue;
-  logic                                      pick_cap;  // the class deficit limits the grant
+  logic                                      pick_cap;  // the class deficit may limit the grant
   logic                                      turn_capped;  // a capped grant is in flight
-  logic                                      round_due;  // a capped grant stopped with credit left
+  logic                                      turn_more;  // a capped grant stopped with credit left
+  logic                                      close_held;
+  logic                                      visit_short;
   logic        [     CIDX_W-1:0]             pick_class;
   logic        [     CIDX_W-1:0]             pick_next_class;
   logic                                      head_busy;
@@ -198,9 +203,13 @@ module hum_rx_sched_turn
       && func_enable[turn_func];
 
   always_comb begin
-    turn_out = grant_valid_q && (grant_info_q.func == turn_func);
+    turn_out    = grant_valid_q && (grant_info_q.func == turn_func);
+    turn_capped = turn_out && grant_info_q.capped;
     for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (pend_valid[k] && (pend[k].func == turn_func)) turn_out = 1'b1;
+      if (pend_valid[k] && (pend[k].func == turn_func)) begin
+        turn_out = 1'b1;
+        if (pend[k].capped) turn_capped = 1'b1;
+      end
     end
   end
 
@@ -232,6 +241,7 @@ module hum_rx_sched_turn
       .weighted_class(weighted_class),
       .pick_deficit  (pick_deficit),
       .visit_deficit (visit_deficit),
+      .visit_short   (visit_short),
       .next_class    (pick_next_class)
   );
 
@@ -243,25 +253,28 @@ module hum_rx_sched_turn
       && ((turn_credit <= 0) || (turn_settled && !turn_can_send));
   assign pick_revive = pick_active && !pick_end && turn_exact && turn_settled && turn_dead;
   assign pick_round = pick_active && !pick_end && !turn_dead && turn_exact && turn_settled
-      && (round_due || (!strict_found && !weighted_found && (issued != '0)));
+      && !strict_found && !weighted_found && (issued != '0);
   // A turn whose credit ran out closes without waiting for the grants queued
-  // behind, which end empty.
-  assign pick_close = pick_active && !turn_exact && !turn_capped
-      && (turn_dead ? (turn_credit <= 0) : (!strict_found && !weighted_found));
-  assign pick_strict = pick_active && !pick_end && !turn_dead && !round_due && issue_free
-      && strict_found && (turn_exact || !turn_capped);
-  // A weighted class is granted min(C, D). With grants of the turn in flight the
-  // credit is known only as an upper bound, so a class whose deficit may be the
-  // smaller waits for the exact credit, and nothing continues behind a capped
-  // grant, because the queue manager would pass on the class limit as the credit.
-  assign pick_weighted = pick_active && !pick_end && !turn_dead && !round_due && issue_free
-      && !strict_found && weighted_found
-      && (turn_exact || (!turn_capped && (visit_deficit > 0)
-                         && (visit_deficit >= deficit_t'(turn_credit))));
+  // behind, which end empty. A capped grant can stop with credit left and its
+  // queue backlogged, which the next round serves, so the close waits while one
+  // is in flight or after one has stopped so.
+  assign close_held = turn_capped || turn_more;
+  assign pick_close = pick_active && !turn_exact
+      && (turn_dead ? (turn_credit <= 0) : (!close_held && (cand_ne == '0)));
+  assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && strict_found;
+  // A weighted class is granted min(C, D) as a grant capped at D. The picks run
+  // ahead of the dones as if every grant in flight ends on its cap or runs its
+  // queue empty. A grant that spends the credit instead leaves the pointer on its
+  // class, and the grants behind it end with no frame and give their quantum
+  // back. A class whose quantum would leave it not positive is passed over, or
+  // served alone, only with the turn exact and the nonempty flags settled.
+  assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
+      && !strict_found && weighted_found && (!visit_short || (turn_exact && turn_settled));
   assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
   assign pick_cap = pick_weighted && (visit_deficit < deficit_t'(turn_credit));
   assign pick_class = pick_strict ? strict_class : weighted_class;
-  assign pick_last = pick_issue && !pick_cap && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
+  assign pick_last = pick_issue && !pick_cap && !close_held
+      && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
 
   // A turn closes with its last grants in flight, and the next turn of another
   // function can start in the same cycle.
@@ -293,7 +306,7 @@ module hum_rx_sched_turn
     name_mask = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       logic [TAG_W-1:0] diff_finish;
-      diff_finish = ent_rec[e].finish - join_finish;
+      diff_finish  = ent_rec[e].finish - join_finish;
       ent_above[e] = ent_valid[e] && ent_busy[e] && (diff_finish != '0) && !diff_finish[TAG_W-1];
       if (ent_above[e] && ent_open[e]) name_mask[ent_turn[e]] = 1'b1;
     end
@@ -341,8 +354,7 @@ module hum_rx_sched_turn
       issued      <= '0;
       turn_dead   <= 1'b0;
       turn_opened <= 1'b0;
-      turn_capped <= 1'b0;
-      round_due   <= 1'b0;
+      turn_more   <= 1'b0;
       settle      <= '0;
     end else begin
       if (done_turn) settle <= SETTLE_W'(SETTLE);
@@ -353,19 +365,11 @@ module hum_rx_sched_turn
         turn_dead <= 1'b1;
       end
       if (pick_issue) turn_opened <= 1'b1;
-      if (pick_issue && pick_cap) turn_capped <= 1'b1;
-      else if (turn_exact || turn_pop) turn_capped <= 1'b0;
-      // A grant that its class limit stopped with credit left, and a class passed
-      // over for lack of deficit, restart the round once the nonempty flags have
-      // settled, so the next pick is the first backlogged class at the pointer.
-      // Otherwise a class already served in the round stays masked and the class
-      // just left is visited again ahead of it. Nothing of the turn is in flight
-      // in either case, so the credit and deficits are final.
-      if ((done_turn && done_info.weighted && (done.reason == GRANT_CREDIT)
-           && (done_credit_left > 0)) || (pick_weighted && (visit_deficit <= 0))) begin
-        round_due <= 1'b1;
-      end else if (turn_pop || turn_end || turn_drop || pick_round) begin
-        round_due <= 1'b0;
+      if (turn_pop || pick_round || pick_revive) begin
+        turn_more <= 1'b0;
+      end else if (done_turn && done_info.capped && (done.frames != '0)
+                   && (done.reason == GRANT_CREDIT) && (done_credit_left > 0)) begin
+        turn_more <= 1'b1;
       end
 
       case (turn_state)
@@ -421,7 +425,8 @@ module hum_rx_sched_turn
     if (pick_issue) begin
       grant_q.turn <= turn_opened ? ent_turn[cur] : next_turn;
       grant_q.qid <= queue_of(CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_class));
-      grant_q.credit <= pick_cap ? credit_t'(visit_deficit) : turn_credit;
+      grant_q.credit <= turn_credit;
+      grant_q.cap <= pick_cap ? CREDIT_W'(visit_deficit) : '0;
       grant_q.desc <= turn_desc;
       grant_q.cont <= !turn_exact;
       grant_info_q <= '{
@@ -430,6 +435,8 @@ module hum_rx_sched_turn
           weighted: !pick_strict,
           added: pick_strict ? '0 : visit_deficit - pick_deficit,
           visit: visit_deficit,
+          ptr: turn_ptr,
+          capped: pick_cap,
           last: pick_last,
           slot: cur
       };
@@ -537,23 +544,22 @@ module hum_rx_sched_turn
   //
   // A class that ran empty restarts from zero. A pick ahead of the dones may give
   // a class its quantum before the turn is known to reach it, so a grant that ends
-  // with no frame for lack of credit takes that quantum back. A class whose visit
-  // would not be enough to grant is passed over only with no grant of the turn in
-  // flight. Picks run ahead of the dones, so the pointer is set again by each
-  // done that took frames: past the class when it ran empty or spent its deficit,
-  // and on the class when the function's credit ran out first. A done with no
-  // frame that did not find its queue empty leaves the pointer alone, because its
-  // grant was issued after the turn's credit ran out. A class is granted once per
-  // round and nothing else writes its deficit until its done, so the done starts
-  // from the deficit its grant carries.
+  // with no frame for lack of credit takes that quantum back. Each pick moves the
+  // pointer past its class, as if the grant ends on its cap or runs its queue
+  // empty. A done that took frames and spent the credit or the descriptors sets
+  // the pointer again: past its class when it ran empty or spent its deficit, on
+  // the class otherwise, and for a strict class back to where the pick found it.
+  // The turn's grants behind it then take no frame and leave the pointer alone. A class is granted once per round and nothing else
+  // writes its deficit until its done, so the done starts from the deficit its
+  // grant carries.
   credit_t               done_base;  // credit of the done's function
   logic                  done_write;
   deficit_t              done_deficit;
   deficit_t              done_undo;
   deficit_t              done_value;
   logic                  done_moves;
+  logic                  done_spends;  // the done took the turn's last frame
   logic     [CIDX_W-1:0] done_ptr;
-  logic     [CIDX_W-1:0] pick_ptr;
   credit_t               credit_done;
 
   assign cur_row = ent_row[cur];
@@ -572,10 +578,12 @@ module hum_rx_sched_turn
   assign done_undo = done_info.visit - done_info.added;
   assign done_moves = (done.frames != '0) || (done.reason == GRANT_EMPTY);
   assign done_value = (done.reason == GRANT_EMPTY) ? '0 : (!done_moves ? done_undo : done_deficit);
-  assign done_ptr = ((done.reason == GRANT_EMPTY) || (done_deficit <= 0))
+  assign done_spends = (done.frames != '0)
+      && ((done.reason == GRANT_DESC) || (done_credit_left <= 0));
+  assign done_ptr = !done_info.weighted ? done_info.ptr
+      : ((done.reason == GRANT_EMPTY) || (done_deficit <= 0))
       ? ((done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1)
       : done_info.tclass;
-  assign pick_ptr = (visit_deficit > 0) ? weighted_class : pick_next_class;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,16 +635,14 @@ module hum_rx_sched_turn
             if ((weighted_class != turn_ptr) && !issued[turn_ptr])
               ent_row[e].deficit[turn_ptr] <= '0;
             ent_row[e].deficit[weighted_class] <= visit_deficit;
-            ent_row[e].dwrr_ptr <= pick_ptr;
+            ent_row[e].dwrr_ptr <= pick_next_class;
           end
           if (pick_end && (cur_row.credit > 0)) ent_row[e].credit <= '0;
         end
         if (done_write && (done_info.slot == SLOT_W'(e))) begin
           ent_row[e].credit <= credit_done;
-          if (done_info.weighted) begin
-            ent_row[e].deficit[done_info.tclass] <= done_value;
-            if (done_moves) ent_row[e].dwrr_ptr <= done_ptr;
-          end
+          if (done_info.weighted) ent_row[e].deficit[done_info.tclass] <= done_value;
+          if (done_spends) ent_row[e].dwrr_ptr <= done_ptr;
         end
       end
     end
@@ -713,13 +719,45 @@ module hum_rx_sched_turn
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid |-> (grant.credit <= credit_t'(QUANTUM_BYTES)));
 
-  // A capped grant is issued only with nothing of its turn in flight, so its done
-  // leaves the turn exact when the round restarts.
-  a_cap_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) (pick_issue && pick_cap) |-> turn_exact);
+  // A cap is a weighted class deficit below the turn's credit.
+  a_grant_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_valid && (grant.cap != '0)) |-> grant_info_q.weighted
+      && (grant.cap < CREDIT_W'(QUANTUM_BYTES)));
 
-  a_round_due_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) (round_due && pick_active) |-> turn_exact);
+  // A class has one grant in flight at most, and a class is passed over or served
+  // alone only with the turn exact and settled.
+  a_class_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_issue |-> !issued[pick_class]);
+
+  a_short_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_weighted && visit_short) |-> turn_exact && turn_settled);
+
+  // A turn with credit left never closes while a capped grant of it is in flight.
+  a_close_uncapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (turn_close && !turn_dead) |-> !close_held && !(pick_issue && pick_cap));
+
+  // Once a done has spent the turn's credit or descriptors, the grants of the turn
+  // issued before it take no frame, so the pointer it set stays.
+  logic [ENTRIES-1:0] ent_spent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_spent <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (done_valid && (done_info.slot == SLOT_W'(e)) && done_spends) ent_spent[e] <= 1'b1;
+        else if ((turn_pop && (alloc == SLOT_W'(e))) || (pick_issue && (cur == SLOT_W'(e))))
+          ent_spent[e] <= 1'b0;
+      end
+    end
+  end
+
+  a_spent_no_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && ent_spent[done_info.slot]) |-> (done.frames == '0));
 
   // Classes are granted only with their queue not empty.
   a_grant_nonempty :

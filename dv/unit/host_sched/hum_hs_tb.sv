@@ -32,17 +32,18 @@ module hum_hs_tb #(
     input  logic                         grant_ready,
     output logic [ hum_pkg::QUEUE_W-1:0] grant_qid,
     output logic [hum_pkg::CREDIT_W-1:0] grant_credit,
+    output logic [hum_pkg::CREDIT_W-1:0] grant_cap,
     output logic [  hum_pkg::DESC_W-1:0] grant_desc,
     output logic                         grant_cont,
-    output logic [ hum_pkg::TURN_W-1:0] grant_turn,
-    output logic [  hum_pkg::TURNS-1:0] withdraw_turns,
+    output logic [  hum_pkg::TURN_W-1:0] grant_turn,
+    output logic [   hum_pkg::TURNS-1:0] withdraw_turns,
 
     input logic                         done_valid,
     input logic [ hum_pkg::QUEUE_W-1:0] done_qid,
     input logic [hum_pkg::CREDIT_W-1:0] done_bytes,
     input logic [  hum_pkg::DESC_W-1:0] done_frames,
     input logic [                  2:0] done_reason,
-    input logic [ hum_pkg::TURN_W-1:0] done_turn,
+    input logic [  hum_pkg::TURN_W-1:0] done_turn,
 
     output logic [ hum_pkg::PCIE_W-1:0] pcie_credit,
     input  logic                        pcie_take_valid,
@@ -69,6 +70,7 @@ module hum_hs_tb #(
 
   assign grant_qid    = grant.qid;
   assign grant_credit = grant.credit;
+  assign grant_cap    = grant.cap;
   assign grant_desc   = grant.desc;
   assign grant_cont   = grant.cont;
   assign grant_turn   = grant.turn;

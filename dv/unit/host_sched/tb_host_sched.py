@@ -75,13 +75,14 @@ class Env:
         self.pcie_ovf_seen = False
         self.pcie_returned = 0
         self.held = deque()  # accepted grants, the active one first
+        self.dones = deque()  # results of ended grants, sent one per cycle
         self.left = (0, 0)  # credit and descriptors the last ended grant left
         self.last_func = None  # function of the last accepted grant
         self.egress = deque()  # frames on the host link, bytes left
         self.cycle = 0
         self.service = []  # (func, bytes) in dequeue order
         self.service_class = []  # (func, class, bytes)
-        self.grants = []  # (cycle, func, class, credit, desc)
+        self.grants = []  # (cycle, func, class, credit, desc, cap)
         self.decisions = []  # cycles of accepted WFQ decisions
         self.launches = []
         self.winners = []  # local function of each accepted decision
@@ -117,6 +118,7 @@ class Env:
         self.names = []  # cycles in which the scheduler named the turns above a joiner
         self.commits = []  # cycles of cfg_commit
         self.service_cycle = []  # (cycle, func, bytes)
+        self.frame_turns = []  # (cycle, turn sequence, class) of each frame taken
         self.backlog_log = {}  # func -> [(cycle, backlogged)] transitions
         self.track = set()
 
@@ -270,10 +272,13 @@ class Env:
                 self.egress.popleft()
 
         # Active grant: one frame per cycle, or the whole grant in instant mode. The
-        # next grant is taken while the active one runs.
-        room = len(self.held) < GRANT_DEPTH
+        # next grant is taken while the active one runs. Every grant held and every
+        # result not yet sent takes one of the grant engine's places.
+        room = len(self.held) + len(self.dones) < GRANT_DEPTH
         if self.held and (not self.stall or self.held[0]["withdrawn"]):
             self.serve_grant()
+        if self.dones:
+            self.send_done(self.dones.popleft())
         if room and int(dut.grant_valid.value):
             self.accept_grant()
 
@@ -366,6 +371,7 @@ class Env:
         dut = self.dut
         qid = int(dut.grant_qid.value)
         credit = signed16(int(dut.grant_credit.value))
+        cap = int(dut.grant_cap.value)
         desc = int(dut.grant_desc.value)
         cont = int(dut.grant_cont.value)
         func_global, tclass = divmod(qid, NC)
@@ -390,7 +396,7 @@ class Env:
             self.errors.append(f"cycle {self.cycle}: continuing grant without its turn")
         self.last_func = func
         self.strobe(dut.grant_ready)
-        self.grants.append((self.cycle, func, tclass, credit, desc))
+        self.grants.append((self.cycle, func, tclass, credit, desc, cap))
         turn = int(dut.grant_turn.value)
         # A turn's grants are issued together, so a new number starts a new turn.
         if turn != self.turn_last:
@@ -400,24 +406,45 @@ class Env:
         if any(g["turn"] == turn and g["func"] != func for g in self.held):
             self.errors.append(f"cycle {self.cycle}: turn {turn} in flight for two functions")
         self.held.append({"qid": qid, "turn": turn, "func": func, "class": tclass,
-                          "credit": credit,
+                          "credit": credit, "cap": cap or None,
                           "desc": desc, "cont": cont, "started": False, "bytes": 0,
                           "frames": 0, "withdrawn": False, "seq": self.turn_seq})
 
-    def serve_grant(self):
+    def send_done(self, rec):
         dut = self.dut
-        g = self.held[0]
-        q = self.queues[(g["func"], g["class"])]
-        if g["withdrawn"]:
-            self.strobe(dut.done_valid)
-            dut.done_qid.value = g["qid"]
-            dut.done_bytes.value = 0
-            dut.done_frames.value = 0
-            dut.done_reason.value = WITHDRAWN
-            dut.done_turn.value = g["turn"]
-            self.done_log.append((self.cycle, g["func"], g["seq"], WITHDRAWN, 0))
-            self.held.popleft()
-            return
+        g, reason = rec
+        self.strobe(dut.done_valid)
+        dut.done_qid.value = g["qid"]
+        dut.done_bytes.value = g["bytes"]
+        dut.done_frames.value = g["frames"]
+        dut.done_reason.value = reason
+        dut.done_turn.value = g["turn"]
+        self.done_log.append((self.cycle, g["func"], g["seq"], reason, g["bytes"]))
+
+    def end_grant(self, reason):
+        """Ends the active grant with REASON. Its result waits for the done port, and the
+        grants behind it that cannot send end in the same cycle, as the grant engine's
+        successor search ends them."""
+        while True:
+            g = self.held.popleft()
+            self.dones.append((g, reason))
+            if reason != WITHDRAWN:
+                self.desc[g["func"]] -= g["frames"]
+                self.left = (g["credit"], g["desc"] - g["frames"])
+            if not self.held:
+                return
+            g = self.held[0]
+            if g["withdrawn"]:
+                reason = WITHDRAWN
+                continue
+            if self.stall:
+                return
+            self.start_grant(g)
+            reason = self.end_reason(g)
+            if reason is None:
+                return
+
+    def start_grant(self, g):
         if not g["started"]:
             g["started"] = True
             if g["cont"]:
@@ -425,25 +452,30 @@ class Env:
                 if g["desc"] > self.desc[g["func"]]:
                     self.errors.append(f"cycle {self.cycle}: inherited desc {g['desc']}, "
                                        f"model {self.desc[g['func']]}")
+
+    def end_reason(self, g):
+        """Why G cannot take another frame, or None. A cap that ran out counts as
+        credit."""
+        if g["credit"] <= 0 or (g["cap"] is not None and g["bytes"] >= g["cap"]):
+            return CREDIT
+        if not self.queues[(g["func"], g["class"])]:
+            return EMPTY
+        if g["frames"] >= g["desc"]:
+            return DESC
+        return None
+
+    def serve_grant(self):
+        dut = self.dut
+        g = self.held[0]
+        q = self.queues[(g["func"], g["class"])]
+        if g["withdrawn"]:
+            self.end_grant(WITHDRAWN)
+            return
+        self.start_grant(g)
         while True:
-            reason = None
-            if g["credit"] <= 0:
-                reason = CREDIT
-            elif not q:
-                reason = EMPTY
-            elif g["frames"] >= g["desc"]:
-                reason = DESC
+            reason = self.end_reason(g)
             if reason is not None:
-                self.strobe(dut.done_valid)
-                dut.done_qid.value = g["qid"]
-                dut.done_bytes.value = g["bytes"]
-                dut.done_frames.value = g["frames"]
-                dut.done_reason.value = reason
-                dut.done_turn.value = g["turn"]
-                self.desc[g["func"]] -= g["frames"]
-                self.left = (g["credit"], g["desc"] - g["frames"])
-                self.done_log.append((self.cycle, g["func"], g["seq"], reason, g["bytes"]))
-                self.held.popleft()
+                self.end_grant(reason)
                 return
             length = q[0]
             if (not self.started[g["turn"]] and self.hold_first
@@ -480,8 +512,9 @@ class Env:
             self.service_class.append((g["func"], g["class"], length))
             self.delivered.append(self.cycle)
             self.service_cycle.append((self.cycle, g["func"], length))
+            self.frame_turns.append((self.cycle, g["seq"], g["class"]))
             if not self.instant:
-                if self.eager_done and (g["credit"] <= 0 or not q or g["frames"] >= g["desc"]):
+                if self.eager_done and self.end_reason(g) is not None:
                     continue
                 return
 
@@ -762,14 +795,18 @@ PORTS = 2 if LARGE else 1
 LINE_RATE = Fraction(PORTS * 100_000, (64 + 20) * 8 * 360)  # 64-byte frames of every port
 
 
-async def line_rate_run(dut, env, total, label, dominant=None):
-    """Feed TOTAL 64-byte frames at the line rate of every port and check, over the second
-    half, that the frames held for the host come back to the level they had at its start
-    during the last quarter of the run, and that by then every frame that arrived in between
-    has been taken. The rate over that stretch and the cycles without a frame are logged."""
+async def line_rate_run(dut, env, total, label, dominant=None, backlog=0):
+    """Feed TOTAL 64-byte frames at the line rate of every port, after BACKLOG frames queued
+    at once, and check, over the second half, that the frames held for the host come back to
+    the level they had at its start during the last quarter of the run, and that by then
+    every frame that arrived in between has been taken. The rate over that stretch and the
+    cycles without a frame are logged, and the delivered rate is returned."""
     for f in range(NF):
         env.give_desc(f, 60000)
     await env.start()
+    for _ in range(backlog):
+        env.queues[env.arrival_pick(env.rng)].append(64)
+        env.arrivals += 1
     stats = {"search": 0, "turns_full": 0, "turns_empty": 0, "engine_idle": 0, "no_grant": 0,
              "hold": 0, "head_blocks": 0}
     idle = {"grant_held": 0, "head_busy": 0, "picking": 0, "search": 0, "hold": 0, "other": 0}
@@ -810,7 +847,7 @@ async def line_rate_run(dut, env, total, label, dominant=None):
     env.arrival_rate = float(LINE_RATE)
     arrived = []  # cycle of each arrival
     start_cycle = env.cycle
-    while env.arrivals < total:
+    while env.arrivals < backlog + total:
         before = env.arrivals
         await FallingEdge(dut.clk)
         arrived += [env.cycle] * (env.arrivals - before)
@@ -844,10 +881,13 @@ async def line_rate_run(dut, env, total, label, dominant=None):
     taken = sum(1 for c in env.delivered if first_cycle < c <= last_cycle)
     came = sum(1 for c in arrived if first_cycle < c <= last_cycle)
     rate = Fraction(taken, last_cycle - first_cycle)
+    # Frames taken over the exact time in which the frames that came were offered
+    delivered = LINE_RATE * Fraction(taken, came)
     dut._log.info("second half: %d frames taken and %d arrived in %d cycles, %.4f frames per "
-                  "cycle (line %.4f)", taken, came, last_cycle - first_cycle, float(rate),
-                  float(LINE_RATE))
+                  "cycle, delivered at %.5f (line %.5f)", taken, came,
+                  last_cycle - first_cycle, float(rate), float(delivered), float(LINE_RATE))
     assert taken >= came, f"{taken} frames taken of {came} that arrived"
+    return delivered
 
 
 @cocotb.test()
@@ -873,6 +913,23 @@ async def host_line_rate_dominant(dut):
         return func, rng.randrange(NC)
     env.arrival_pick = pick
     await line_rate_run(dut, env, total, "dominant", dominant)
+
+
+@cocotb.test()
+async def host_line_rate_one_function(dut):
+    """64-byte frames of every port at line rate, all to one function of the host, each to
+    a random weighted class of weight 1, behind a backlog of 48 frames a class. The class
+    grants of a turn must not wait for each other's results, so the backlog drains and the
+    function alone is delivered at the line rate over the second half."""
+    total = int(os.environ.get("HS_RATE_FRAMES", 24000 if LARGE else 8000))
+    backlog = int(os.environ.get("HS_BACKLOG", 48 * NC))
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=24)
+    func = 7
+    env.arrival_pick = lambda rng: (func, rng.randrange(NC))
+    delivered = await line_rate_run(dut, env, total, "one function", backlog=backlog)
+    assert delivered >= LINE_RATE, (f"delivered at {float(delivered):.5f} frames per cycle, line "
+                                    f"rate {float(LINE_RATE):.5f}")
+    env.check_errors()
 
 
 # FAIRNESS WITH TURNS DECIDED AHEAD
@@ -1725,6 +1782,41 @@ async def dwrr_grant_size(dut):
                                f"the rule gives {expect[first]} ({wrong} of {len(seen)} differ)")
         while env.backlogged(func):
             await settle(env, 100)
+    env.check_errors()
+
+
+@cocotb.test()
+async def dwrr_capped_back_to_back(dut):
+    """One function alone on its host link with every weighted class of weight 1 backlogged
+    with 64-byte frames, after a first class of 8 frames. Each turn then grants the class at
+    the pointer the 512 bytes of deficit it has left, below the credit, and the next class
+    the rest of the credit. The next class's grant is issued behind the capped one, so the
+    frames of every turn leave one per cycle."""
+    f = 6
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=56)
+    await env.start()
+    env.give_desc(f, 60000)
+    for _ in range(8):
+        env.push(f, 0, 64)
+    for c in range(1, NC):
+        env.feed(f, c, repeat([64]))
+    await settle(env, 200)
+    start = len(env.frame_turns)
+    await settle(env, 6000)
+    env.stop(f)
+    frames = env.frame_turns[start:]
+    classes = {}
+    for _, turn, c in frames:
+        classes.setdefault(turn, set()).add(c)
+    split = sum(1 for seen in classes.values() if len(seen) > 1)
+    gaps = [(b[0] - a[0], a[0]) for a, b in zip(frames, frames[1:]) if a[1] == b[1]]
+    late = [(gap, cycle) for gap, cycle in gaps if gap > 1]
+    dut._log.info("%d frames in %d turns, %d of them over two classes, %d gaps inside a turn, "
+                  "the first %s", len(frames), len(classes), split, len(late), late[:3])
+    assert split > len(classes) // 2, f"setup: {split} of {len(classes)} turns over two classes"
+    assert not late, f"{len(late)} gaps between frames of one turn, the first {late[0]}"
+    while env.backlogged(f):
+        await settle(env, 100)
     env.check_errors()
 
 
