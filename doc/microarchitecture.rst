@@ -435,8 +435,9 @@ Schedulers and queue manager
   then too, because whether it is the only backlogged class depends on the
   grants in flight. A turn with nothing left to grant is closed while its last
   grants run, and the next turn, of another function, can start in the same
-  cycle. A capped grant in flight holds the close, since it can stop with
-  credit left and its queue backlogged, which the next round serves. Credit
+  cycle. A capped grant in flight, or one that stopped on its cap with credit
+  left, holds the close of a turn whose credit is not spent, since its queue is
+  then still backlogged and the next round serves it. Credit
   can still be positive after the closed turn's last done only if each of its
   grants ran its queue empty, and it is then cleared.
 

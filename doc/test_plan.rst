@@ -155,14 +155,20 @@ Measurements
   cycle without a frame while frames arrive is counted by its cause: grants
   held that send nothing, the head of the turn queue waiting for its
   function's entry, a turn being picked with no grant out, an empty turn queue
-  while a search runs, or a withdraw. ``host_line_rate_dominant`` is a listed
-  known issue of the large build. There the host takes 0.6681 frames per
-  cycle. The dominant function wins 512 of 6,163 decisions and takes 26.5
-  frames with each, and the cycles without a frame are 18.8% with grants held,
-  7.2% waiting for a search, 3.4% with the head of the turn queue waiting and
-  2.2% picking. The grant engine model spends a cycle on each grant that ends
-  with no frame, which the queue manager does not, so most of the cycles with
-  grants held are the model's.
+  while a search runs, or a withdraw. The grant engine model ends the grants
+  behind an ending grant that cannot send in the same cycle, as the queue
+  manager does, and sends their results one per cycle.
+  ``host_line_rate_dominant`` is a listed known issue of the large build.
+  There the host takes 0.6697 frames per cycle. The dominant function wins 477
+  of 5,775 decisions and takes 28.6 frames with each, and the cycles without a
+  frame are 14.8% with grants held, 6.8% waiting for a search, 4.4% with the
+  head of the turn queue waiting and 5.3% picking.
+  ``host_line_rate_one_function`` sends every frame to one function, each to a
+  random class of weight 1, behind a backlog of 48 frames a class, and is a
+  listed known issue too (0.7438 frames per cycle). Each turn spends its
+  credit in one or two classes, and the function's next turn waits for the
+  results of the grants picked ahead that end with no frame, one a cycle
+  (20.9% of the cycles with the head of the turn queue waiting).
 * **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
   off when their mean at the end of the offered run is at most one copy per
   function of the host above their mean at three quarters of it. The one-host
@@ -1984,6 +1990,19 @@ against the model. Each test failed on the design before the change, except
        of a weight-1 function enters service, four times. Its first turn
        starts at the finish tag of that turn
      - fails (starts one weight-1 charge, 32,768 units, lower)
+   * - host_sched ``dwrr_capped_back_to_back`` (both builds)
+     - one function alone with every weighted class of weight 1 backlogged
+       with 64-byte frames behind a first class of 8 frames, so each turn
+       grants the class at the pointer its 512 bytes of deficit left and the
+       next class the rest of the credit. The frames of every turn leave one
+       per cycle
+     - fails (139 gaps of 6 cycles in 140 turns, each after the capped grant)
+   * - queue_mgr ``test_capped_grants``, ``test_random_caps``
+     - a capped grant stops once its bytes reach its cap and passes on the
+       credit it left, and a capped grant that continues a spent turn ends
+       with no frame and costs no cycle. Random traffic with half of the
+       grants capped, every result checked by the model
+     - the grant has no cap before the change
 
 Cover points
 ------------
@@ -2249,8 +2268,9 @@ smaller build or an indirect measure), or not at all.
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
        ``review_egress_fifo`` (host 0 and one other),
        ``line_rate_heavy_joins``, ``line_rate_dominant`` (one host with a
-       dominant function) and the host scheduler unit test
-       ``host_line_rate_dominant``, expected failures.
+       dominant function) and the host scheduler unit tests
+       ``host_line_rate_dominant`` and ``host_line_rate_one_function``,
+       expected failures.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)
