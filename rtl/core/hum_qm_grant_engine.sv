@@ -118,6 +118,7 @@ module hum_qm_grant_engine
   logic [DESC_W-1:0] cur_frames;
   logic rdq;  // PD read for the active grant returns now
   logic [PD_AW-1:0] rdq_addr;
+  logic [CREDIT_W-1:0] rdq_cap;  // cap left of the grant whose PD read returns now
   logic wait_known;  // active grant waits for PCIe credit with its length known
   logic [LEN_W-1:0] wait_len;
   logic [SLOT_W-1:0] slot_count;
@@ -297,7 +298,7 @@ module hum_qm_grant_engine
   assign fits = (len <= room_bytes);
   assign credit_more = (eff_credit > $signed({2'b00, len}));
   assign desc_more = (eff_desc > DESC_W'(1));
-  assign cap_more = (eff_cap > CREDIT_W'(len));
+  assign cap_more = (rdq_cap > CREDIT_W'(len));
   assign pass_ok = credit_more && desc_more;
   assign left_ok = pass_ok && cap_more;
   assign empty_after = (rd_next == tail_live[a]);
@@ -606,7 +607,7 @@ module hum_qm_grant_engine
         run_desc      <= desc_left;
         run_ok        <= pass_ok;
         run_desc_zero <= !desc_more;
-        run_cap       <= eff_cap - CREDIT_W'(len);
+        run_cap       <= rdq_cap - CREDIT_W'(len);
         cur_bytes     <= cur_bytes + CREDIT_W'(len);
         cur_frames    <= cur_frames + 1'b1;
         started       <= 1'b1;
@@ -671,6 +672,14 @@ module hum_qm_grant_engine
 
   always_ff @(posedge clk) begin
     if (rd_fire) rdq_addr <= rd_addr;
+    // The cap of the frame read now is taken with the read, so that the commit
+    // compares the length with a register and not through the slot mux, which
+    // sits on the PD read address path.
+    if (rd_fire) begin
+      if (cont_read) rdq_cap <= rdq_cap - CREDIT_W'(len);
+      else if (switch_read) rdq_cap <= own_cap[tgt_idx];
+      else rdq_cap <= eff_cap;
+    end
     if (rdq && !commit) wait_len <= len;
   end
 
@@ -750,6 +759,9 @@ module hum_qm_grant_engine
   a_commit_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> ((eff_credit > 0) && (eff_desc != '0) && (eff_cap != '0)));
+
+  a_commit_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> (rdq_cap == eff_cap));
 
   // A grant that its cap ends passes on the credit it left
   c_cap_end :
