@@ -423,8 +423,8 @@ Schedulers and queue manager
   otherwise, and for a strict class back to where its pick found the pointer.
   No further grant of the turn is issued then, and those already queued end
   with no frame and leave the pointer alone. A pick ahead of the dones can give
-  a class its quantum before the turn is known to reach it, so a grant that
-  ends with no frame for lack of credit or descriptors takes that quantum back.
+  a class its quantum before the turn is known to reach it, so the quantum
+  reaches the class deficit only with the done of a grant that took a frame.
 
   Each class is granted once per round. The visit goes to the first weighted
   class at or after the pointer that is backlogged or granted in the round, and
@@ -897,7 +897,12 @@ address of the turn queue's head, and a turn starts only on the row read for
 it in the previous cycle. The turn engine copies the row into one of nine
 entries (the turn being picked and one for each of the eight grant slots), and picks and dones work on the entry, found through the slot that
 each grant carries. An entry is written back once its turn is no longer picked
-and none of its grants is in flight, one per cycle. A turn does not start
+and none of its grants is in flight, one per cycle. A done that spends the
+credit marks the turn's grants still held as dead, because they inherit no
+credit and take no frame, and their dones change nothing. The entry then
+retires without them, so the function's next turn waits only for the done
+that spent the credit and not for one done a cycle of every grant picked
+ahead. A turn does not start
 while its function holds an entry, so a row is never in the RAM and in an
 entry at once. A write-back in the cycle of the
 head's read is forwarded,
@@ -908,8 +913,9 @@ dropped at its retirement instead of written back, so the flag stays set and a
 done that reaches the entry after the FLR has completed changes nothing.
 
 A class is granted once per round and nothing else writes its deficit until
-its done, so the grant carries the deficit left by its pick and the done
-starts from it.
+its done, so the grant carries the deficit its pick gave it and the done writes
+that less the bytes taken. A pick writes no deficit of a class it grants, so a
+grant with no frame leaves the deficit as it was.
 
 **Decision rate.** We keep one search in flight, because a search issued
 before the previous winner is known returns the same winner. A search takes
@@ -961,14 +967,16 @@ clamped to zero.
 **Turn numbers.** A turn gets its number when its first grant is issued, from
 a counter modulo 16, and keeps it in its entry. A turn with no grant never
 takes a number. Every entry that has a number is unfinished, and there are at
-most nine, so numbers never repeat in flight. Each grant carries its turn's
+most nine, with the grants marked dead of at most one retired turn ahead of
+them, so numbers never repeat in flight. Each grant carries its turn's
 number and each done must return it.
 
 **Virtual times.** ``vfin`` is the finish tag of the latest decision and is
 the decision virtual time of the specification. ``vserve`` is the service
 virtual time, the finish tag of the oldest turn that has not finished and is
-not waiting as a named turn: the turn of the oldest grant in flight, else the
-turn being picked, else the head of the turn queue, else the turn decided in
+not waiting as a named turn: the turn of the oldest grant in flight (for a
+grant marked dead, from a copy of its retired turn's tags), else the turn being
+picked, else the head of the turn queue, else the turn decided in
 that cycle. ``vname`` is the start tag
 of the same turn. Both hold while nothing is unfinished and while a withdraw is
 pending. Tags of functions that are not eligible and are behind ``vname`` are

@@ -160,15 +160,15 @@ Measurements
   manager does, and sends their results one per cycle.
   ``host_line_rate_dominant`` is a listed known issue of the large build.
   There the host takes 0.6697 frames per cycle. The dominant function wins 477
-  of 5,775 decisions and takes 28.6 frames with each, and the cycles without a
-  frame are 14.8% with grants held, 6.8% waiting for a search, 4.4% with the
-  head of the turn queue waiting and 5.3% picking.
+  of 5,784 decisions and takes 28.6 frames with each, and the cycles without a
+  frame are 14.9% with grants held, 6.8% waiting for a search, 4.4% with the
+  head of the turn queue waiting and 5.2% picking.
   ``host_line_rate_one_function`` sends every frame to one function, each to a
-  random class of weight 1, behind a backlog of 48 frames a class, and is a
-  listed known issue too (0.7438 frames per cycle). Each turn spends its
-  credit in one or two classes, and the function's next turn waits for the
-  results of the grants picked ahead that end with no frame, one a cycle
-  (20.9% of the cycles with the head of the turn queue waiting).
+  random class of weight 1, behind a backlog of 48 frames a class, and passes
+  when the backlog has drained by the middle frame and the function is
+  delivered at the line rate over the second half. Each turn spends its credit
+  in one or two classes, and the function's next turn must not wait for the
+  results of the grants picked ahead that end with no frame.
 * **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
   off when their mean at the end of the offered run is at most one copy per
   function of the host above their mean at three quarters of it. The one-host
@@ -1942,10 +1942,10 @@ below was run on the design before its change.
 Host scheduler weight changes and class grants
 ----------------------------------------------
 
-The host scheduler's testbench checks five more rules of the specification
-against the model. Each test failed on the design before the change, except
-``commit_at_name``, a case of the naming cycle that a tag ceiling taken at
-``V`` alone would break.
+The host scheduler's and the queue manager's testbenches check these rules of
+the specification against the model. Each test failed on the design before the
+change, except ``commit_at_name``, a case of the naming cycle that a tag
+ceiling taken at ``V`` alone would break.
 
 .. list-table::
    :header-rows: 1
@@ -1997,6 +1997,12 @@ against the model. Each test failed on the design before the change, except
        next class the rest of the credit. The frames of every turn leave one
        per cycle
      - fails (139 gaps of 6 cycles in 140 turns, each after the capped grant)
+   * - host_sched ``host_line_rate_one_function`` (large)
+     - one function alone at 64-byte line rate, every frame to a random class
+       of weight 1, behind a backlog of 48 frames a class: the backlog drains
+       and the function is delivered at the line rate over the second half
+     - fails (0.7438 frames per cycle, 20.9% of the cycles with the head of
+       the turn queue waiting for the results of grants with no frame)
    * - queue_mgr ``test_capped_grants``, ``test_random_caps``
      - a capped grant stops once its bytes reach its cap and passes on the
        credit it left, and a capped grant that continues a spent turn ends
@@ -2268,9 +2274,9 @@ smaller build or an indirect measure), or not at all.
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
        ``review_egress_fifo`` (host 0 and one other),
        ``line_rate_heavy_joins``, ``line_rate_dominant`` (one host with a
-       dominant function) and the host scheduler unit tests
-       ``host_line_rate_dominant`` and ``host_line_rate_one_function``,
-       expected failures.
+       dominant function) and the host scheduler unit test
+       ``host_line_rate_dominant``, expected failures. One function alone
+       behind a backlog is ``host_line_rate_one_function``.
    * - TX throughput at full rate
      - ``tx_throughput_64``, ``tx_throughput_129``, ``tx_throughput_jumbo``
      - Exactly (31/75 per port)

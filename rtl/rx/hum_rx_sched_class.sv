@@ -19,7 +19,6 @@ module hum_rx_sched_class
     output logic        [CIDX_W-1:0] strict_class,
     output logic                     weighted_found,
     output logic        [CIDX_W-1:0] weighted_class,
-    output logic signed [ DEF_W-1:0] pick_deficit,
     output logic signed [ DEF_W-1:0] visit_deficit,
     output logic                     visit_short,     // the quantum alone leaves it not positive
     output logic        [CIDX_W-1:0] next_class       // the class after the weighted one
@@ -68,6 +67,7 @@ module hum_rx_sched_class
   // one backlogged is served at once and its debt forgiven, because no other
   // class can be owed anything then.
   // Classes already granted in the round still count as backlogged here.
+  deficit_t          pick_deficit;
   logic              weighted_alone;
   logic     [NC-1:0] weighted_all;
   deficit_t          quantum;

@@ -1,16 +1,18 @@
 // Grants of one host link that the queue manager holds, oldest first.
 module hum_rx_sched_pend #(
-    parameter type info_t = logic,  // record of an issued grant, with a field last
+    parameter type info_t = logic,  // record of an issued grant, with fields last and dead
     parameter int unsigned GRANT_DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic  offer,       // a grant is on offer
-    input logic  accept,      // the grant on offer is accepted
-    input info_t offer_info,
-    input logic  done_valid,  // the oldest grant is done
-    input logic  close,       // the turn closes with no candidate left
+    input logic                    offer,       // a grant is on offer
+    input logic                    accept,      // the grant on offer is accepted
+    input info_t                   offer_info,
+    input logic                    done_valid,  // the oldest grant is done
+    input logic                    close,       // the turn closes with no candidate left
+    input logic                    kill_offer,  // the grant on offer will take no frame
+    input logic  [GRANT_DEPTH-1:0] kill_pend,   // grants in flight that will take no frame
 
     output logic                    mark_offer,  // the grant on offer becomes its turn's last
     output info_t [GRANT_DEPTH-1:0] pend,
@@ -65,9 +67,11 @@ module hum_rx_sched_pend #(
     pend_marked = pend;
     for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
       if (mark_pend[k]) pend_marked[k].last = 1'b1;
+      if (kill_pend[k]) pend_marked[k].dead = 1'b1;
     end
     push_info = offer_info;
     if (mark_offer) push_info.last = 1'b1;
+    if (kill_offer) push_info.dead = 1'b1;
     pend_next = pend_marked;
     if (done_valid) begin
       for (int unsigned k = 0; k + 1 < GRANT_DEPTH; k++) pend_next[k] = pend_marked[k+1];
@@ -91,6 +95,10 @@ module hum_rx_sched_pend #(
 
   a_accept_offer :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> offer);
+
+  a_kill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((kill_pend & ~pend_valid) == '0) && (!kill_offer || offer));
 `endif
 
 endmodule

@@ -84,11 +84,11 @@ module hum_rx_sched_turn
     logic [LIDX_W-1:0] func;
     logic [CIDX_W-1:0] tclass;
     logic weighted;
-    deficit_t added;  // deficit given at the pick, taken back if the grant finds no credit
     deficit_t visit;  // class deficit after the pick
     logic [CIDX_W-1:0] ptr;  // class pointer before the pick
     logic capped;  // the class deficit may limit the grant
     logic last;  // last grant of a closed turn
+    logic dead;  // issued before a done that spent the turn's credit, takes no frame
     logic [SLOT_W-1:0] slot;  // row entry of its turn
   } issued_t;
 
@@ -147,6 +147,10 @@ module hum_rx_sched_turn
   issued_t                                   done_info;  // a done reads only the grant's own fields
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      done_withdrawn;
+  logic                                      done_live;  // the done of a grant not marked dead
+  logic                                      spend_kill;  // the done spent the credit
+  logic                                      kill_offer;
+  logic        [GRANT_DEPTH-1:0]             kill_pend;
   logic        [    ENTRIES-1:0]             ent_above;  // unfinished, after the joiner
   logic        [    ENTRIES-1:0]             ent_busy;  // picked or a grant in flight
 
@@ -165,7 +169,6 @@ module hum_rx_sched_turn
   logic                                      turn_settled;
   logic                                      slot_free;
   logic                                      issue_free;
-  deficit_t                                  pick_deficit;
   deficit_t                                  visit_deficit;
   logic                                      pick_active;
   logic                                      pick_end;
@@ -196,6 +199,7 @@ module hum_rx_sched_turn
   assign done_info = pend[0];
   assign done_local = done_info.func;
   assign done_withdrawn = (done.reason == GRANT_WITHDRAWN);
+  assign done_live = done_valid && !done_info.dead;
   assign func_ne = q_nonempty[turn_func*NC+:NC];
   assign turn_credit = cur_row.credit;
   assign turn_desc = desc_cnt[turn_func];
@@ -203,10 +207,10 @@ module hum_rx_sched_turn
       && func_enable[turn_func];
 
   always_comb begin
-    turn_out    = grant_valid_q && (grant_info_q.func == turn_func);
+    turn_out    = grant_valid_q && !grant_info_q.dead && (grant_info_q.func == turn_func);
     turn_capped = turn_out && grant_info_q.capped;
     for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (pend_valid[k] && (pend[k].func == turn_func)) begin
+      if (pend_valid[k] && !pend[k].dead && (pend[k].func == turn_func)) begin
         turn_out = 1'b1;
         if (pend[k].capped) turn_capped = 1'b1;
       end
@@ -239,7 +243,6 @@ module hum_rx_sched_turn
       .strict_class  (strict_class),
       .weighted_found(weighted_found),
       .weighted_class(weighted_class),
-      .pick_deficit  (pick_deficit),
       .visit_deficit (visit_deficit),
       .visit_short   (visit_short),
       .next_class    (pick_next_class)
@@ -283,12 +286,27 @@ module hum_rx_sched_turn
 
   // SERVICE
   // The oldest unfinished turn that is not waiting as a named turn gives the
-  // service virtual times.
+  // service virtual times. A turn whose entry has retired before the results of
+  // its grants that take no frame gives them from a copy.
+  logic [TAG_W-1:0] spent_start;
+  logic [TAG_W-1:0] spent_finish;
+
+  always_ff @(posedge clk) begin
+    if (spend_kill) begin
+      spent_start  <= ent_rec[done_info.slot].start;
+      spent_finish <= ent_rec[done_info.slot].finish;
+    end
+  end
+
   always_comb begin
     serve_valid  = 1'b0;
     serve_start  = ent_rec[pend[0].slot].start;
     serve_finish = ent_rec[pend[0].slot].finish;
-    if (pend_valid[0] && !ent_wait[pend[0].slot]) begin
+    if (pend_valid[0] && pend[0].dead) begin
+      serve_valid  = 1'b1;
+      serve_start  = spent_start;
+      serve_finish = spent_finish;
+    end else if (pend_valid[0] && !ent_wait[pend[0].slot]) begin
       serve_valid = 1'b1;
     end else if ((turn_state == TURN_PICK) && !ent_wait[cur]) begin
       serve_valid  = 1'b1;
@@ -433,15 +451,16 @@ module hum_rx_sched_turn
           func: turn_func,
           tclass: pick_class,
           weighted: !pick_strict,
-          added: pick_strict ? '0 : visit_deficit - pick_deficit,
           visit: visit_deficit,
           ptr: turn_ptr,
           capped: pick_cap,
           last: pick_last,
+          dead: spend_kill && (done_info.slot == cur),
           slot: cur
       };
-    end else if (mark_reg) begin
-      grant_info_q.last <= 1'b1;
+    end else begin
+      if (mark_reg) grant_info_q.last <= 1'b1;
+      if (kill_offer) grant_info_q.dead <= 1'b1;
     end
   end
 
@@ -460,6 +479,8 @@ module hum_rx_sched_turn
       .offer_info(grant_info_q),
       .done_valid(done_valid),
       .close     (pick_close),
+      .kill_offer(kill_offer),
+      .kill_pend (kill_pend),
       .mark_offer(mark_reg),
       .pend      (pend),
       .pend_valid(pend_valid)
@@ -489,16 +510,18 @@ module hum_rx_sched_turn
 
   // ENTRY RETIREMENT
   // An entry retires once its turn is no longer picked and none of its grants
-  // is in flight, one entry per cycle.
+  // is in flight but those marked dead, one entry per cycle.
   logic              retire;
   logic [SLOT_W-1:0] retire_slot;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       ent_busy[e] = (turn_state == TURN_PICK) && (cur == SLOT_W'(e));
-      if (grant_valid_q && (grant_info_q.slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
+      if (grant_valid_q && !grant_info_q.dead && (grant_info_q.slot == SLOT_W'(e))) begin
+        ent_busy[e] = 1'b1;
+      end
       for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-        if (pend_valid[k] && (pend[k].slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
+        if (pend_valid[k] && !pend[k].dead && (pend[k].slot == SLOT_W'(e))) ent_busy[e] = 1'b1;
       end
     end
     retire      = 1'b0;
@@ -542,22 +565,22 @@ module hum_rx_sched_turn
   // after a closed turn's last done only if each of its grants ran its queue
   // empty, so that credit is cleared.
   //
-  // A class that ran empty restarts from zero. A pick ahead of the dones may give
-  // a class its quantum before the turn is known to reach it, so a grant that ends
-  // with no frame for lack of credit takes that quantum back. Each pick moves the
-  // pointer past its class, as if the grant ends on its cap or runs its queue
-  // empty. A done that took frames and spent the credit or the descriptors sets
-  // the pointer again: past its class when it ran empty or spent its deficit, on
-  // the class otherwise, and for a strict class back to where the pick found it.
-  // The turn's grants behind it then take no frame and leave the pointer alone. A class is granted once per round and nothing else
-  // writes its deficit until its done, so the done starts from the deficit its
-  // grant carries.
+  // A class that ran empty restarts from zero. A granted class keeps its deficit
+  // until its done, which writes the deficit its grant carries less the bytes
+  // taken, so a grant that ends with no frame leaves it as it was, also when a
+  // pick ahead of the dones gave it a quantum. Each pick moves the pointer past
+  // its class, as if the grant ends on its cap or runs its queue empty. A done
+  // that took frames and spent the credit or the descriptors sets the pointer
+  // again: past its class when it ran empty or spent its deficit, on the class
+  // otherwise, and for a strict class back to where the pick found it. The
+  // turn's grants behind it then take no frame and leave the pointer alone.
+  //
+  // Once a done has spent the credit, the row is final and the grants of the
+  // turn still held are marked dead. Their results change nothing, so the entry
+  // retires without waiting for them and the function's next turn can start.
   credit_t               done_base;  // credit of the done's function
   logic                  done_write;
   deficit_t              done_deficit;
-  deficit_t              done_undo;
-  deficit_t              done_value;
-  logic                  done_moves;
   logic                  done_spends;  // the done took the turn's last frame
   logic     [CIDX_W-1:0] done_ptr;
   credit_t               credit_done;
@@ -566,20 +589,26 @@ module hum_rx_sched_turn
   assign turn_ptr = cur_row.dwrr_ptr;
   assign done_base = ent_row[done_info.slot].credit;
 
-  assign done_turn = done_valid && (done_info.func == turn_func) && (turn_state == TURN_PICK)
+  assign done_turn = done_live && (done_info.func == turn_func) && (turn_state == TURN_PICK)
       && !done_withdrawn;
   assign done_spend = (CREDIT_W + 2)'(done_base) - (CREDIT_W + 2)'({1'b0, done.bytes});
   assign done_credit_left = credit_clamp(done_spend);
-  assign done_write = done_valid;
+  assign done_write = done_live;
   assign credit_done = (((done.reason == GRANT_ABORT) || done_info.last) && (done_credit_left > 0))
       ? '0 : done_credit_left;
 
   assign done_deficit = done_info.visit - DEF_W'({1'b0, done.bytes});
-  assign done_undo = done_info.visit - done_info.added;
-  assign done_moves = (done.frames != '0) || (done.reason == GRANT_EMPTY);
-  assign done_value = (done.reason == GRANT_EMPTY) ? '0 : (!done_moves ? done_undo : done_deficit);
   assign done_spends = (done.frames != '0)
       && ((done.reason == GRANT_DESC) || (done_credit_left <= 0));
+  assign spend_kill = done_live && (done.frames != '0) && (done_credit_left <= 0);
+  assign kill_offer = spend_kill && grant_valid_q && (grant_info_q.slot == done_info.slot);
+
+  always_comb begin
+    kill_pend = '0;
+    for (int unsigned k = 1; k < GRANT_DEPTH; k++) begin
+      kill_pend[k] = spend_kill && pend_valid[k] && (pend[k].slot == done_info.slot);
+    end
+  end
   assign done_ptr = !done_info.weighted ? done_info.ptr
       : ((done.reason == GRANT_EMPTY) || (done_deficit <= 0))
       ? ((done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1)
@@ -608,7 +637,7 @@ module hum_rx_sched_turn
         end else begin
           if (flr[ent_func[e]]) ent_drop[e] <= 1'b1;
           if (name && ent_above[e]) ent_named[e] <= 1'b1;
-          if (done_valid && !done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_kept[e] <= 1'b1;
+          if (done_live && !done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_kept[e] <= 1'b1;
           if (pick_issue && !turn_opened && (cur == SLOT_W'(e))) begin
             ent_open[e] <= 1'b1;
             ent_turn[e] <= next_turn;
@@ -634,14 +663,17 @@ module hum_rx_sched_turn
           if (pick_weighted) begin
             if ((weighted_class != turn_ptr) && !issued[turn_ptr])
               ent_row[e].deficit[turn_ptr] <= '0;
-            ent_row[e].deficit[weighted_class] <= visit_deficit;
+            if (visit_deficit <= 0) ent_row[e].deficit[weighted_class] <= visit_deficit;
             ent_row[e].dwrr_ptr <= pick_next_class;
           end
           if (pick_end && (cur_row.credit > 0)) ent_row[e].credit <= '0;
         end
         if (done_write && (done_info.slot == SLOT_W'(e))) begin
           ent_row[e].credit <= credit_done;
-          if (done_info.weighted) ent_row[e].deficit[done_info.tclass] <= done_value;
+          if (done_info.weighted && (done.reason == GRANT_EMPTY))
+            ent_row[e].deficit[done_info.tclass] <= '0;
+          else if (done_info.weighted && (done.frames != '0))
+            ent_row[e].deficit[done_info.tclass] <= done_deficit;
           if (done_spends) ent_row[e].dwrr_ptr <= done_ptr;
         end
       end
@@ -661,10 +693,10 @@ module hum_rx_sched_turn
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (turn_pop && (alloc == SLOT_W'(e))) ent_sent[e] <= 1'b0;
-        else if (done_valid && (done.frames != '0) && (done_info.slot == SLOT_W'(e)))
+        else if (done_live && (done.frames != '0) && (done_info.slot == SLOT_W'(e)))
           ent_sent[e] <= 1'b1;
         if (turn_pop && (alloc == SLOT_W'(e))) ent_done_kept[e] <= 1'b0;
-        else if (done_valid && (done.reason != GRANT_WITHDRAWN) && (done_info.slot == SLOT_W'(e)))
+        else if (done_live && (done.reason != GRANT_WITHDRAWN) && (done_info.slot == SLOT_W'(e)))
           ent_done_kept[e] <= 1'b1;
       end
     end
@@ -709,7 +741,7 @@ module hum_rx_sched_turn
 
   a_named_no_issue_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> !ent_wait[grant_info_q.slot]);
+      (grant_valid && !grant_info_q.dead) |-> !ent_wait[grant_info_q.slot]);
 
   // Every decision grants at most one quantum.
   a_turn_quantum :
@@ -748,7 +780,7 @@ module hum_rx_sched_turn
       ent_spent <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (done_valid && (done_info.slot == SLOT_W'(e)) && done_spends) ent_spent[e] <= 1'b1;
+        if (done_live && (done_info.slot == SLOT_W'(e)) && done_spends) ent_spent[e] <= 1'b1;
         else if ((turn_pop && (alloc == SLOT_W'(e))) || (pick_issue && (cur == SLOT_W'(e))))
           ent_spent[e] <= 1'b0;
       end
@@ -757,7 +789,18 @@ module hum_rx_sched_turn
 
   a_spent_no_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (done_valid && ent_spent[done_info.slot]) |-> (done.frames == '0));
+      (done_live && ent_spent[done_info.slot]) |-> (done.frames == '0));
+
+  // A grant marked dead takes no frame and is never withdrawn, since its turn
+  // has sent one. Its entry may have retired, and the turn in service it gives
+  // is the spent one.
+  a_dead_no_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && done_info.dead) |-> (done.frames == '0) && !done_withdrawn);
+
+  a_kill_spent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spend_kill |-> (done_credit_left <= 0) && !done_info.dead);
 
   // Classes are granted only with their queue not empty.
   a_grant_nonempty :
@@ -765,7 +808,7 @@ module hum_rx_sched_turn
 
   a_done_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> ent_open[done_info.slot] && (done.turn == ent_turn[done_info.slot]));
+      done_live |-> ent_open[done_info.slot] && (done.turn == ent_turn[done_info.slot]));
 
   // Turn numbers of open entries are distinct.
   a_turn_number_free :
@@ -780,7 +823,7 @@ module hum_rx_sched_turn
   // Only grants of named turns come back withdrawn.
   a_withdrawn_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (done_valid && done_withdrawn) |-> ent_named[done_info.slot]);
+      (done_live && done_withdrawn) |-> ent_named[done_info.slot]);
 
   // A refunded turn sent no frame, and every done of it came back withdrawn.
   a_refund_unsent :
@@ -797,7 +840,7 @@ module hum_rx_sched_turn
 
   a_done_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> ent_valid[done_info.slot] && (ent_func[done_info.slot] == done_info.func));
+      done_live |-> ent_valid[done_info.slot] && (ent_func[done_info.slot] == done_info.func));
 
   a_cur_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,11 +22,10 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum
 # named and refunded, it is decided again ahead of the joiner.
 KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_virtual_times"]
 
-# Listed known issues of the large build. With three quarters of the frames to one function
-# the host falls behind the line rate, and so does one function alone behind a backlog. A
-# function's next turn waits for the results of every grant of its last turn, one a cycle,
-# also of the grants picked ahead that end with no frame.
-KNOWN_LARGE = ["host_line_rate_dominant", "host_line_rate_one_function"]
+# Listed known issue of the large build. With three quarters of the frames to one function
+# the host falls behind the line rate, because the dominant function wins only its weighted
+# share of the decisions.
+KNOWN_LARGE = ["host_line_rate_dominant"]
 
 TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched.py").read_text())
 
@@ -36,7 +35,8 @@ TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched
 LARGE_TESTS = ["charge_table", "decision_rate", "classes_strict_and_weighted",
                "weight_commit_charge", "host_line_rate", "join_leave_slow_link",
                "join_leave_random", "join_every_cycle_of_decision", "commit_under_load",
-               "pcie_pool_fairness", "desc_beyond_functions", "dwrr_capped_back_to_back"]
+               "pcie_pool_fairness", "desc_beyond_functions", "dwrr_capped_back_to_back",
+               "host_line_rate_one_function"]
 
 
 def bench(large, name, tests):
@@ -70,8 +70,8 @@ def test_host_sched_known():
 
 
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
-                   reason="known issue: one host at 64-byte line rate falls behind with one "
-                          "function taking three quarters of the frames (0.6697 frames per cycle) "
-                          "and with one function alone behind a backlog (0.7438)")
+                   reason="known issue: one host at 64-byte line rate with one function taking "
+                          "three quarters of the frames falls behind at 0.6697 frames per cycle, "
+                          "the function winning 477 of 5,784 decisions")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
