@@ -23,9 +23,9 @@ TURN_AHEAD = ("Known issue: a joiner starts at the finish tag of the turn in ser
               "it, so function 1 (weight 1) sends 13,311 bytes before function 3 (weight 8) "
               "against a bound of 12,672")
 HEAVY_JOINS = ("Known issue: one host falls well below the line rate when one function takes "
-               "half of its 64-byte frames (0.662 frames per cycle) and its held copies grow")
+               "half of its 64-byte frames (0.690 frames per cycle) and its held copies grow")
 DOMINANT = ("Known issue: one host with three quarters of its 64-byte frames to one function "
-            "is delivered at 0.626 frames per cycle and its held copies grow, because the "
+            "is delivered at 0.616 frames per cycle and its held copies grow, because the "
             "dominant function wins only its weighted share of about one search in ten cycles")
 ALL_HOSTS = ("Known issue: every host at 64-byte line rate is delivered at 0.82661 frames per "
              "cycle over the second half against 0.82667, since the tied decisions (0.82669 "
