@@ -118,7 +118,6 @@ module hum_qm_grant_engine
   logic [DESC_W-1:0] cur_frames;
   logic rdq;  // PD read for the active grant returns now
   logic [PD_AW-1:0] rdq_addr;
-  logic [CREDIT_W-1:0] rdq_cap;  // cap left of the grant whose PD read returns now
   logic wait_known;  // active grant waits for PCIe credit with its length known
   logic [LEN_W-1:0] wait_len;
   logic [SLOT_W-1:0] slot_count;
@@ -149,6 +148,8 @@ module hum_qm_grant_engine
   logic signed [CREDIT_W-1:0] eff_credit;
   logic [DESC_W-1:0] eff_desc;
   logic [CREDIT_W-1:0] eff_cap;
+  logic [SLOTS-1:0] act_hot;  // active slot, one-hot
+  logic [CREDIT_W-1:0] act_cap;
   logic eff_ok;
   logic eff_desc_zero;
   logic [PCIE_W:0] room_full;
@@ -274,7 +275,17 @@ module hum_qm_grant_engine
   assign eff_desc = a_inherit ? run_desc : own_desc[a];
   assign eff_ok = a_inherit ? run_ok : own_ok[a];
   assign eff_desc_zero = a_inherit ? run_desc_zero : own_desc_zero[a];
-  assign eff_cap = started ? run_cap : own_cap[a];
+
+  // The cap is selected by a one-hot copy of the active pointer, so that its
+  // select load stays off act, which drives the PD read address path.
+  always_comb begin
+    act_cap = '0;
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      if (act_hot[k]) act_cap = act_cap | own_cap[k];
+    end
+  end
+
+  assign eff_cap = started ? run_cap : act_cap;
 
   // The take of the previous cycle is not in pcie_credit yet. A frame fits when its
   // length is at most 128 bytes per cell of room, which keeps the add of the cell
@@ -298,7 +309,7 @@ module hum_qm_grant_engine
   assign fits = (len <= room_bytes);
   assign credit_more = (eff_credit > $signed({2'b00, len}));
   assign desc_more = (eff_desc > DESC_W'(1));
-  assign cap_more = (rdq_cap > CREDIT_W'(len));
+  assign cap_more = (eff_cap > CREDIT_W'(len));
   assign pass_ok = credit_more && desc_more;
   assign left_ok = pass_ok && cap_more;
   assign empty_after = (rd_next == tail_live[a]);
@@ -583,6 +594,7 @@ module hum_qm_grant_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act           <= '0;
+      act_hot       <= SLOTS'(1);
       wr            <= '0;
       started       <= 1'b0;
       run_credit    <= '0;
@@ -607,7 +619,7 @@ module hum_qm_grant_engine
         run_desc      <= desc_left;
         run_ok        <= pass_ok;
         run_desc_zero <= !desc_more;
-        run_cap       <= rdq_cap - CREDIT_W'(len);
+        run_cap       <= eff_cap - CREDIT_W'(len);
         cur_bytes     <= cur_bytes + CREDIT_W'(len);
         cur_frames    <= cur_frames + 1'b1;
         started       <= 1'b1;
@@ -618,6 +630,7 @@ module hum_qm_grant_engine
 
       if (act_held && a_end) begin
         act        <= tgt;
+        act_hot    <= SLOTS'(1) << tgt_idx;
         started    <= 1'b0;
         cur_bytes  <= '0;
         cur_frames <= '0;
@@ -672,14 +685,6 @@ module hum_qm_grant_engine
 
   always_ff @(posedge clk) begin
     if (rd_fire) rdq_addr <= rd_addr;
-    // The cap of the frame read now is taken with the read, so that the commit
-    // compares the length with a register and not through the slot mux, which
-    // sits on the PD read address path.
-    if (rd_fire) begin
-      if (cont_read) rdq_cap <= rdq_cap - CREDIT_W'(len);
-      else if (switch_read) rdq_cap <= own_cap[tgt_idx];
-      else rdq_cap <= eff_cap;
-    end
     if (rdq && !commit) wait_len <= len;
   end
 
@@ -760,8 +765,8 @@ module hum_qm_grant_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> ((eff_credit > 0) && (eff_desc != '0) && (eff_cap != '0)));
 
-  a_commit_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> (rdq_cap == eff_cap));
+  a_act_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) act_hot == (SLOTS'(1) << a));
 
   // A grant that its cap ends passes on the credit it left
   c_cap_end :
