@@ -23,8 +23,8 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum
 KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_virtual_times"]
 
 # Listed known issue of the large build. With three quarters of the frames to one function
-# the host falls behind the line rate. The grant engine model spends a cycle on each grant
-# that ends with no frame, which the queue manager does not, and that is most of the loss.
+# the host falls behind the line rate, because the dominant function wins only its weighted
+# share of the decisions.
 KNOWN_LARGE = ["host_line_rate_dominant"]
 
 TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched.py").read_text())
@@ -35,7 +35,8 @@ TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched
 LARGE_TESTS = ["charge_table", "decision_rate", "classes_strict_and_weighted",
                "weight_commit_charge", "host_line_rate", "join_leave_slow_link",
                "join_leave_random", "join_every_cycle_of_decision", "commit_under_load",
-               "pcie_pool_fairness", "desc_beyond_functions"]
+               "pcie_pool_fairness", "desc_beyond_functions", "dwrr_capped_back_to_back",
+               "host_line_rate_one_function"]
 
 
 def bench(large, name, tests):
@@ -70,8 +71,7 @@ def test_host_sched_known():
 
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
                    reason="known issue: one host at 64-byte line rate with one function taking "
-                          "three quarters of the frames falls behind at 0.6681 frames per cycle, "
-                          "18.8% of the cycles lost to grants with no frame in the grant engine "
-                          "model")
+                          "three quarters of the frames falls behind at 0.6697 frames per cycle, "
+                          "the function winning 477 of 5,784 decisions")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
