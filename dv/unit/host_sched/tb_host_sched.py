@@ -2006,3 +2006,52 @@ async def join_as_service_moves(dut):
     worst = pair_checks(env, [f_a, f_b], env.cycle, "join as the service moves")
     dut._log.info("worst spread over bound %.3f", worst)
     env.check_errors()
+
+
+@cocotb.test()
+async def flush_abort_mid_turn(dut):
+    """One function alone on its host link with weighted classes 0, 1 and 2 backlogged (eight
+    256-byte frames, two 256-byte frames and 300-byte frames), so its first turn of 2,048 bytes
+    issues one uncapped grant per class. After the class 0 grant has taken three frames a
+    flush of that queue, as the watchdog's drop mode makes it, ends the grant with
+    GRANT_ABORT. Classes 1 and 2 stay backlogged, so the credit is not cleared: class 1 takes
+    its two frames and class 2 the 768 bytes left, three frames. The turn leaves
+    2,048 - 768 - 512 - 900 = -132, and the function's next turn starts with 1,916."""
+    f = 5
+    frame_c2 = 300
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=57)
+    await env.start()
+    env.give_desc(f, 60000)
+    await settle(env, 50)
+    state = {"at": None, "grants": None}
+
+    def flush_class0(e):
+        if state["at"] is None and e.held and e.held[0]["func"] == f and e.held[0]["class"] == 0 \
+                and e.held[0]["frames"] >= 3:
+            state["at"] = e.cycle
+            state["grants"] = len(e.grants)
+            state["held"] = [(g["func"], g["class"]) for g in e.held]
+            e.queues[(f, 0)].clear()
+            e.end_grant(ABORT)
+    env.probe = flush_class0
+    for _ in range(8):
+        env.push(f, 0, 256)
+    for _ in range(2):
+        env.push(f, 1, 256)
+    env.feed(f, 2, repeat([frame_c2]))
+    await settle(env, 400)
+    env.stop(f)
+    assert state["at"] is not None, "setup: the class 0 grant was not flushed"
+    assert state["held"] == [(f, 0), (f, 1), (f, 2)], f"setup: grants held {state['held']}"
+    taken = sum(b for c, g, b in env.service_cycle if g == f)
+    first_turn = 768 + 512 + 3 * frame_c2
+    later = [credit for _, g, _, credit, _, _ in env.grants[state["grants"]:] if g == f]
+    dut._log.info("flush in cycle %d, %d bytes taken, next turn's credit %s", state["at"], taken,
+                  later[:1])
+    assert later, "no turn of the function after the flush"
+    expect = QUANTUM + (QUANTUM - first_turn)
+    assert later[0] == expect, (f"the turn after the flush started with credit {later[0]}, "
+                                f"the rule gives {expect}")
+    while env.backlogged(f):
+        await settle(env, 100)
+    env.check_errors()
