@@ -196,7 +196,8 @@ accepted at it.
 | `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82661 frames per cycle delivered over the second half (0.82669 before the tied decisions) (Known issues) | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
-| `make test`, `dv/top/test_sched.py` `line_rate_dominant`, `line_rate_heavy_joins` (large) and `dv/unit/host_sched` `host_line_rate_dominant` (large) | one host with three quarters of its 64-byte frames to one function: delivered at 0.62571 frames per cycle (0.288 before tied decisions); half to one function with joins: 0.66201 (0.61884 before); unit bench, three quarters: held frames peak at 5,841 and do not come back (0.2945 frames per cycle before); held copies growing in each (Known issues) | 0.8267 frames per cycle |
+| `make test`, `dv/top/test_sched.py` `line_rate_dominant`, `line_rate_heavy_joins`, `line_rate_dominant_classes`, `line_rate_one_function_classes` (large) and `dv/unit/host_sched` `host_line_rate_dominant` (large) | one host with three quarters of its 64-byte frames to one function: delivered at 0.61618 frames per cycle (0.62571 before the capped grants went out back to back, 0.288 before tied decisions); the same with every frame in a random weighted class: 0.60842 (0.57079 before); every frame to one function in random classes: 0.80509 (0.58885 before); half to one function with joins: 0.69019 (0.66201 before); unit bench, three quarters: 0.6697 (0.6224 before); held copies growing in each (Known issues) | 0.8267 frames per cycle |
+| `make test`, `dv/unit/host_sched` `host_line_rate_one_function` (large) and `dwrr_capped_back_to_back` (both builds) | one function alone in eight weighted classes behind a backlog: 0.82693 frames per cycle delivered over the second half (0.7438 before); capped class grants of one turn issued with no gap (139 gaps of 6 cycles in 140 turns before) | 0.8267 frames per cycle |
 | `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held; one deep queue with turns back to back (`test_deep_queue_turns`): 0.9237 with order and PD conservation; every grant one frame (`test_one_frame_grants`): no dequeue cycle lost; eight classes with short turns (`rx_large_turn`): 0.7056 (Known issues) | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/host_sched` `join_inside_a_search`, `kept_turns_beside_joins`, `join_behind_granted_turns`, `join_leave_random`, `join_leave_slow_link`, `fairness_long_mixed` (small) | selection on finish tags: 44 joins inside a search, none decided above the joiner; a weight-255 function joining 24 times beside a weight-1 function: 0.216 of the bound; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.946, 0.889 and 0.890 of the bound, 0.975 in the long mixed run; `turn_ahead_granted_join` fails (Known issues) | at most 1.0 of the bound |
 | `make test`, `dv/top/test_sched.py` `fairness_join_at_vtime`, `fairness_join_sweep`, `fairness_join_commit`, `fairness_join_flr`, `fairness_join_leave` and `dv/top/test_closure_top.py` `closure_search_window`, `closure_heavy_joins` (small) | joins behind turns decided ahead, swept across the first dequeue of a turn, against a weight commit and an FLR, inside a running search and repeated 24 times: within the bound (0.75 and 0.85 of it in the closure cases); `fairness_turn_ahead` fails at 13,311 bytes (Known issues) | at most 1.0 of the bound |
@@ -287,9 +288,15 @@ yet. Rows refer to the design review table.
   now freed as grants end, but in every refused cycle all eight slots hold
   grants that have not ended (row 81). One host with a dominant function
   stays below the line rate: `line_rate_dominant` (three quarters of the
-  frames to one function) at 0.62571 frames per cycle, `line_rate_heavy_joins`
-  (half, with joins) at 0.66201, and the held copies grow in both and in
-  the unit case `host_line_rate_dominant`. A search runs about every ten
+  frames to one function) at 0.61618 frames per cycle,
+  `line_rate_dominant_classes` (the same in random classes) at 0.60842,
+  `line_rate_heavy_joins` (half, with joins) at 0.69019, and the held copies
+  grow in each and in the unit case `host_line_rate_dominant`. One function
+  alone in random classes (`line_rate_one_function_classes`) reaches
+  0.80509, where the unit case of one function behind a backlog passes.
+  Issuing a capped class grant behind the last one of its turn raised the
+  classed cases (0.57079 and 0.58885 before) but took `line_rate_dominant`
+  from 0.62571 to 0.61618, for a reason not found. A search runs about every ten
   cycles and the dominant function wins only its weighted share of them,
   while each decision of a light function carries one or two frames.
   Deciding the functions tied with a winner from the same search doubled the
