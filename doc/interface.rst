@@ -1156,10 +1156,14 @@ quantum of ``2048 * class_weight[c]`` bytes:
 * A visited class with a positive deficit is granted ``min(C[f], D[q])``.
   The bytes taken come off both ``D[q]`` and ``C[f]``.
 * The pointer moves to the next class when the queue runs empty or ``D[q]`` is
-  no longer positive. It stays when ``C[f]`` runs out first.
+  no longer positive, also when ``C[f]`` runs out on the same frame. It stays
+  when ``C[f]`` or the descriptor count runs out with ``D[q]`` still positive.
 * A queue that runs empty restarts from a deficit of zero, and so does a class
   that the pointer passes because it is no longer backlogged. Otherwise a
-  negative deficit is carried.
+  negative deficit is carried. A grant takes at most one frame less one byte
+  past ``D[q]``.
+* A flush of a weighted queue counts as the queue running empty, so its
+  deficit restarts from zero and the pointer moves past it.
 
 The fairness target is the bound of self-clocked fair queuing: two
 continuously backlogged functions ``i`` and ``j`` on one host link receive

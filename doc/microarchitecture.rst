@@ -422,14 +422,20 @@ Schedulers and queue manager
   pointer from its own outcome: on its class with deficit left, past it
   otherwise, and for a strict class back to where its pick found the pointer.
   No further grant of the turn is issued then, and those already queued end
-  with no frame and leave the pointer alone. A pick ahead of the dones can give
+  with no frame and leave the pointer alone. This does not hold for a function
+  in FLR, whose grants can still take frames committed before ``func_stop``
+  while its entry reads zero credit. A done with ``GRANT_ABORT`` counts as one
+  that ran its queue empty. The first withdrawn done of a kept turn sets the
+  pointer back to where its pick found it, because the withdrawn classes were
+  not served. A pick ahead of the dones can give
   a class its quantum before the turn is known to reach it, so the quantum
   reaches the class deficit only with the done of a grant that took a frame.
 
   Each class is granted once per round. The visit goes to the first weighted
   class at or after the pointer that is backlogged or granted in the round, and
   a granted class found first ends the round, because its deficit and queue
-  are known only from its done. A new round starts when every grant of the
+  are known only from its done. Every weighted class that the visit skips
+  restarts from a zero deficit. A new round starts when every grant of the
   turn is done and ``q_nonempty`` has settled. A class whose deficit would
   still not be positive after its quantum is passed over, or served alone, only
   then too, because whether it is the only backlogged class depends on the
@@ -942,7 +948,7 @@ it in the previous cycle. The turn engine copies the row into one of nine
 entries (the turn being picked and one for each of the eight grant slots), and picks and dones work on the entry, found through the slot that
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A done that spends the
-credit marks the turn's grants still held as dead, because they inherit no
+credit, of a function not in FLR, marks the turn's grants still held as dead, because they inherit no
 credit and take no frame, and their dones change nothing. The entry then
 retires without them, so the function's next turn waits only for the done
 that spent the credit and not for one done a cycle of every grant picked
@@ -959,7 +965,7 @@ done that reaches the entry after the FLR has completed changes nothing.
 A class is granted once per round and nothing else writes its deficit until
 its done, so the grant carries the deficit its pick gave it and the done writes
 that less the bytes taken. A pick writes no deficit of a class it grants, so a
-grant with no frame leaves the deficit as it was.
+grant with no frame leaves the deficit as it was, unless its queue was flushed.
 
 **Decision rate.** We keep one search in flight, because a search issued
 before the previous winner is known returns the same winner. A search takes
@@ -1019,7 +1025,7 @@ number and each done must return it.
 the decision virtual time of the specification. ``vserve`` is the service
 virtual time, the finish tag of the oldest turn that has not finished and is
 not waiting as a named turn: the turn of the oldest grant in flight (for a
-grant marked dead, from a copy of its retired turn's tags), else the turn being
+grant marked dead, in flight or on offer, from a copy of its retired turn's tags), else the turn being
 picked, else the head of the turn queue, else the turn decided in
 that cycle. ``vname`` is the start tag
 of the same turn. Both hold while nothing is unfinished and while a withdraw is

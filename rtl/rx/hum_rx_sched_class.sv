@@ -21,7 +21,8 @@ module hum_rx_sched_class
     output logic        [CIDX_W-1:0] weighted_class,
     output logic signed [ DEF_W-1:0] visit_deficit,
     output logic                     visit_short,     // the quantum alone leaves it not positive
-    output logic        [CIDX_W-1:0] next_class       // the class after the weighted one
+    output logic        [CIDX_W-1:0] next_class,      // the class after the weighted one
+    output logic        [    NC-1:0] passed           // skipped from the pointer to it
 );
 
   typedef logic signed [DEF_W-1:0] deficit_t;
@@ -60,6 +61,16 @@ module hum_rx_sched_class
 
   assign weighted_found = seen_found && !issued[seen_class];
   assign weighted_class = seen_class;
+
+  // The classes the visit skips are neither backlogged nor granted, so their
+  // deficits restart from zero.
+  logic [NC-1:0] from_ptr;
+  logic [NC-1:0] below_seen;
+
+  assign from_ptr = ~((NC'(1) << ptr) - 1'b1);
+  assign below_seen = (NC'(1) << seen_class) - 1'b1;
+  assign passed     = ((seen_class >= ptr) ? (from_ptr & below_seen) : (from_ptr | below_seen))
+      & ~class_strict;
 
   // A weighted class is given its quantum when it is visited with no deficit
   // left. If that is still not enough to cover an earlier overshoot, the pick

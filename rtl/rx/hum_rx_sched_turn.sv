@@ -115,6 +115,7 @@ module hum_rx_sched_turn
   logic        [    ENTRIES-1:0]             ent_named;
   logic        [    ENTRIES-1:0]             ent_kept;  // a done came back not withdrawn
   logic        [    ENTRIES-1:0]             ent_wait;  // named, and no done has kept it
+  logic        [    ENTRIES-1:0]             ent_pulled;  // a done came back withdrawn
   logic        [     TURN_W-1:0]             next_turn;
   logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
   row_t        [    ENTRIES-1:0]             ent_row;
@@ -227,7 +228,8 @@ module hum_rx_sched_turn
   assign issue_busy = grant_valid_q;
 
   // CLASS CHOICE
-  logic strict_found;
+  logic          strict_found;
+  logic [NC-1:0] class_passed;
 
   hum_rx_sched_class #(
       .CFG(CFG)
@@ -245,7 +247,8 @@ module hum_rx_sched_turn
       .weighted_class(weighted_class),
       .visit_deficit (visit_deficit),
       .visit_short   (visit_short),
-      .next_class    (pick_next_class)
+      .next_class    (pick_next_class),
+      .passed        (class_passed)
   );
 
   // PICK DECISIONS
@@ -308,6 +311,10 @@ module hum_rx_sched_turn
       serve_finish = spent_finish;
     end else if (pend_valid[0] && !ent_wait[pend[0].slot]) begin
       serve_valid = 1'b1;
+    end else if (grant_valid_q && grant_info_q.dead) begin
+      serve_valid  = 1'b1;
+      serve_start  = spent_start;
+      serve_finish = spent_finish;
     end else if ((turn_state == TURN_PICK) && !ent_wait[cur]) begin
       serve_valid  = 1'b1;
       serve_start  = ent_rec[cur].start;
@@ -565,23 +572,29 @@ module hum_rx_sched_turn
   // after a closed turn's last done only if each of its grants ran its queue
   // empty, so that credit is cleared.
   //
-  // A class that ran empty restarts from zero. A granted class keeps its deficit
-  // until its done, which writes the deficit its grant carries less the bytes
-  // taken, so a grant that ends with no frame leaves it as it was, also when a
-  // pick ahead of the dones gave it a quantum. Each pick moves the pointer past
+  // A class that ran empty or was flushed restarts from zero. A granted class
+  // keeps its deficit until its done, which writes the deficit its grant carries
+  // less the bytes taken, so a grant that ends with no frame leaves it as it
+  // was, also when a pick ahead of the dones gave it a quantum. Each pick moves the pointer past
   // its class, as if the grant ends on its cap or runs its queue empty. A done
   // that took frames and spent the credit or the descriptors sets the pointer
   // again: past its class when it ran empty or spent its deficit, on the class
   // otherwise, and for a strict class back to where the pick found it. The
   // turn's grants behind it then take no frame and leave the pointer alone.
+  // The first withdrawn done of a kept turn sets the pointer back to where its
+  // pick found it, because the withdrawn classes were not served.
   //
   // Once a done has spent the credit, the row is final and the grants of the
   // turn still held are marked dead. Their results change nothing, so the entry
   // retires without waiting for them and the function's next turn can start.
+  // An entry in FLR reads zero credit while its grants may still commit frames
+  // from before func_stop took effect, so its dones never mark grants dead.
   credit_t               done_base;  // credit of the done's function
   logic                  done_write;
   deficit_t              done_deficit;
   logic                  done_spends;  // the done took the turn's last frame
+  logic                  done_gone;  // its queue ran empty or was flushed
+  logic                  done_row;  // the entry is not dropped for an FLR
   logic     [CIDX_W-1:0] done_ptr;
   credit_t               credit_done;
 
@@ -594,13 +607,14 @@ module hum_rx_sched_turn
   assign done_spend = (CREDIT_W + 2)'(done_base) - (CREDIT_W + 2)'({1'b0, done.bytes});
   assign done_credit_left = credit_clamp(done_spend);
   assign done_write = done_live;
-  assign credit_done = (((done.reason == GRANT_ABORT) || done_info.last) && (done_credit_left > 0))
-      ? '0 : done_credit_left;
+  assign credit_done = (done_info.last && (done_credit_left > 0)) ? '0 : done_credit_left;
 
   assign done_deficit = done_info.visit - DEF_W'({1'b0, done.bytes});
   assign done_spends = (done.frames != '0)
       && ((done.reason == GRANT_DESC) || (done_credit_left <= 0));
-  assign spend_kill = done_live && (done.frames != '0) && (done_credit_left <= 0);
+  assign done_gone = (done.reason == GRANT_EMPTY) || (done.reason == GRANT_ABORT);
+  assign done_row = !ent_drop[done_info.slot] && !flr[done_info.func];
+  assign spend_kill = done_live && done_row && (done.frames != '0) && (done_credit_left <= 0);
   assign kill_offer = spend_kill && grant_valid_q && (grant_info_q.slot == done_info.slot);
 
   always_comb begin
@@ -610,34 +624,37 @@ module hum_rx_sched_turn
     end
   end
   assign done_ptr = !done_info.weighted ? done_info.ptr
-      : ((done.reason == GRANT_EMPTY) || (done_deficit <= 0))
+      : (done_gone || (done_deficit <= 0))
       ? ((done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1)
       : done_info.tclass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid <= '0;
-      ent_drop  <= '0;
-      ent_open  <= '0;
-      ent_named <= '0;
-      ent_kept  <= '0;
-      ent_turn  <= '0;
-      cur       <= '0;
-      next_turn <= '0;
+      ent_valid  <= '0;
+      ent_drop   <= '0;
+      ent_open   <= '0;
+      ent_named  <= '0;
+      ent_kept   <= '0;
+      ent_pulled <= '0;
+      ent_turn   <= '0;
+      cur        <= '0;
+      next_turn  <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (turn_pop && (alloc == SLOT_W'(e))) begin
-          ent_valid[e] <= 1'b1;
-          ent_drop[e]  <= turn_head.flr || flr[turn_head.func[LIDX_W-1:0]];
-          ent_open[e]  <= 1'b0;
-          ent_named[e] <= 1'b0;
-          ent_kept[e]  <= 1'b0;
+          ent_valid[e]  <= 1'b1;
+          ent_drop[e]   <= turn_head.flr || flr[turn_head.func[LIDX_W-1:0]];
+          ent_open[e]   <= 1'b0;
+          ent_named[e]  <= 1'b0;
+          ent_kept[e]   <= 1'b0;
+          ent_pulled[e] <= 1'b0;
         end else if (retire && (retire_slot == SLOT_W'(e))) begin
           ent_valid[e] <= 1'b0;
         end else begin
           if (flr[ent_func[e]]) ent_drop[e] <= 1'b1;
           if (name && ent_above[e]) ent_named[e] <= 1'b1;
           if (done_live && !done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_kept[e] <= 1'b1;
+          if (done_live && done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_pulled[e] <= 1'b1;
           if (pick_issue && !turn_opened && (cur == SLOT_W'(e))) begin
             ent_open[e] <= 1'b1;
             ent_turn[e] <= next_turn;
@@ -661,8 +678,9 @@ module hum_rx_sched_turn
       end else begin
         if (pick_active && (cur == SLOT_W'(e))) begin
           if (pick_weighted) begin
-            if ((weighted_class != turn_ptr) && !issued[turn_ptr])
-              ent_row[e].deficit[turn_ptr] <= '0;
+            for (int unsigned c = 0; c < NC; c++) begin
+              if (class_passed[c]) ent_row[e].deficit[c] <= '0;
+            end
             if (visit_deficit <= 0) ent_row[e].deficit[weighted_class] <= visit_deficit;
             ent_row[e].dwrr_ptr <= pick_next_class;
           end
@@ -670,11 +688,11 @@ module hum_rx_sched_turn
         end
         if (done_write && (done_info.slot == SLOT_W'(e))) begin
           ent_row[e].credit <= credit_done;
-          if (done_info.weighted && (done.reason == GRANT_EMPTY))
-            ent_row[e].deficit[done_info.tclass] <= '0;
+          if (done_info.weighted && done_gone) ent_row[e].deficit[done_info.tclass] <= '0;
           else if (done_info.weighted && (done.frames != '0))
             ent_row[e].deficit[done_info.tclass] <= done_deficit;
           if (done_spends) ent_row[e].dwrr_ptr <= done_ptr;
+          if (done_withdrawn && !ent_pulled[e]) ent_row[e].dwrr_ptr <= done_info.ptr;
         end
       end
     end
@@ -780,7 +798,8 @@ module hum_rx_sched_turn
       ent_spent <= '0;
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (done_live && (done_info.slot == SLOT_W'(e)) && done_spends) ent_spent[e] <= 1'b1;
+        if (done_live && done_row && (done_info.slot == SLOT_W'(e)) && done_spends)
+          ent_spent[e] <= 1'b1;
         else if ((turn_pop && (alloc == SLOT_W'(e))) || (pick_issue && (cur == SLOT_W'(e))))
           ent_spent[e] <= 1'b0;
       end
