@@ -2084,6 +2084,26 @@ ceiling taken at ``V`` alone would break.
        and the function is delivered at the line rate over the second half
      - fails (0.7438 frames per cycle, 20.9% of the cycles with the head of
        the turn queue waiting for the results of grants with no frame)
+   * - host_sched ``flush_abort_mid_turn``
+     - a flush ends the first of three uncapped grants of a turn with
+       ``GRANT_ABORT`` after 768 bytes. The credit is passed on, the other
+       two classes take 1,412 bytes, and the next turn starts with 1,916
+     - fails (the grant behind a done that seemed to spend the credit is
+       marked dead and takes frames)
+   * - host_sched ``flr_in_a_chain``
+     - the results of a turn's grants come back while its function is in FLR,
+       one with frames taken before the FLR behind another with frames. No
+       grant is marked dead, and the next turn starts with 2,048
+     - fails (``a_dead_no_frame``)
+   * - host_sched ``dwrr_passed_class_restarts``
+     - a class left with a deficit of -952 and an empty queue is passed by
+       the pointer and restarts from zero, checked against the class model
+     - fails (the class is granted 1,096 instead of 2,048)
+   * - host_sched ``withdraw_kept_after_flush``
+     - a named turn is kept by a grant ended by a flush with no frame while
+       its other two grants are withdrawn. The next frame of the function is
+       of the first withdrawn class
+     - fails (the pointer stays past the withdrawn classes)
    * - queue_mgr ``test_capped_grants``, ``test_random_caps``
      - a capped grant stops once its bytes reach its cap and passes on the
        credit it left, and a capped grant that continues a spent turn ends

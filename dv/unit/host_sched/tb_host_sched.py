@@ -94,6 +94,7 @@ class Env:
         self.other_host_desc = 0
         self.stray_desc = deque()  # function numbers beyond the build, one return each
         self.eager_done = True  # a grant ends with its last frame, as the grant engine does
+        self.done_hold = False  # results wait in the done FIFO
         self.arrival_rate = 0.0  # 64-byte frames per cycle spread over every queue
         self.arrival_acc = 0.0
         self.arrival_pick = None  # (func, class) of each arrival, uniform when None
@@ -277,7 +278,7 @@ class Env:
         room = len(self.held) + len(self.dones) < GRANT_DEPTH
         if self.held and (not self.stall or self.held[0]["withdrawn"]):
             self.serve_grant()
-        if self.dones:
+        if self.dones and not self.done_hold:
             self.send_done(self.dones.popleft())
         if room and int(dut.grant_valid.value):
             self.accept_grant()
@@ -2054,4 +2055,134 @@ async def flush_abort_mid_turn(dut):
                                 f"the rule gives {expect}")
     while env.backlogged(f):
         await settle(env, 100)
+    env.check_errors()
+
+
+@cocotb.test()
+async def flr_in_a_chain(dut):
+    """One function alone with weighted classes 0, 1 and 2 backlogged with four 256-byte frames
+    each, so its first turn of 2,048 bytes issues one grant per class. The class 0 grant runs
+    its queue empty and its result waits in the done FIFO while the class 1 grant takes a frame.
+    The function then enters FLR, which ends that grant at its frame boundary and the class 2
+    grant with no frame (GRANT_ABORT), and the results come back while it is in FLR. A result that reaches the cleared row must not count as one that spent the
+    credit. After the FLR the function's next turn starts from a zero row with 2,048 bytes."""
+    f = 7
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=58)
+    await env.start()
+    env.give_desc(f, 1000)
+    await settle(env, 50)
+    state = {"flr": None, "grants": None}
+
+    def flr_after_second(e):
+        if (state["flr"] is None and e.held and e.held[0]["func"] == f
+                and e.held[0]["class"] == 1 and e.held[0]["frames"] >= 1):
+            state["flr"] = e.cycle
+            state["held"] = [(g["func"], g["class"]) for g in e.held]
+            e.end_grant(ABORT)
+            e.end_grant(ABORT)
+            e.set_flr(f, True)
+    env.probe = flr_after_second
+    env.done_hold = True
+    for c in range(3):
+        for _ in range(4):
+            env.push(f, c, 256)
+    await settle(env, 200)
+    assert state["flr"] is not None, "setup: the class 1 grant took no frame"
+    assert state["held"] == [(f, 1), (f, 2)], f"setup: grants held {state['held']}"
+    env.done_hold = False
+    await settle(env, 100)
+    env.set_flr(f, False)
+    await settle(env, 50)
+    state["grants"] = len(env.grants)
+    env.give_desc(f, 1000)
+    env.push(f, 2, 256)
+    await settle(env, 200)
+    later = [credit for _, g, _, credit, _, _ in env.grants[state["grants"]:] if g == f]
+    dut._log.info("FLR in cycle %d, credit after it %s", state["flr"], later[:1])
+    assert later == [QUANTUM], f"grant credits after the FLR {later}, the rule gives [{QUANTUM}]"
+    env.check_errors()
+
+
+@cocotb.test()
+async def dwrr_passed_class_restarts(dut):
+    """One function alone with weighted classes of weight 1. Class 2 takes two 1,500-byte
+    frames in the first turn and runs empty with a deficit of -952 that the grant's result
+    keeps, because the credit ran out on the same frame. Class 0 and then class 3 are served
+    alone, so the pointer goes from class 1 past the empty class 2 to class 3, and class 2
+    restarts from zero. Classes 2 and 3 are then backlogged with 1,000-byte frames and are
+    served as from a zero state."""
+    f = 8
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=59)
+    await env.start()
+    env.give_desc(f, 60000)
+    await settle(env, 50)
+    for c, frames in ((2, [1500, 1500]), (0, [100]), (3, [100])):
+        for length in frames:
+            env.push(f, c, length)
+        await settle(env, 300)
+        assert not env.backlogged(f), f"setup: class {c} not served"
+    start = len(env.service_class)
+    env.feed(f, 2, repeat([1000]))
+    env.feed(f, 3, repeat([1000]))
+    await settle(env, 2000)
+    env.stop(f)
+    seen = [(c, b) for g, c, b in env.service_class[start:] if g == f]
+    expect = dwrr_classes({2: 1, 3: 1}, {2: repeat([1000]), 3: repeat([1000])}, len(seen))
+    first = next((k for k, (a, b) in enumerate(zip(seen, expect)) if a != b), None)
+    dut._log.info("%d frames, the first classes %s", len(seen), [c for c, _ in seen[:8]])
+    assert len(seen) > 20, f"setup: only {len(seen)} frames"
+    assert first is None, f"frame {first} is {seen[first]}, the rule gives {expect[first]}"
+    while env.backlogged(f):
+        await settle(env, 100)
+    env.check_errors()
+
+
+@cocotb.test()
+async def withdraw_kept_after_flush(dut):
+    """Turn T of i (weight 1) holds grants for weighted classes 0, 1 and 2. Its class 0 queue
+    is flushed before any frame is taken, so that grant ends with GRANT_ABORT, and in the same
+    cycle j (weight 8) joins and names T. The grants of classes 1 and 2 are withdrawn and the
+    class 0 result keeps T, so T sends nothing. Class 0 is backlogged again, but the pointer
+    passed it when its queue was flushed and classes 1 and 2 were never served, so the next
+    frame of i is of class 1."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, class_weights=[1] * NC, seed=60)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    await env.start()
+    state = {"at": None, "seq": None, "start": None}
+
+    def hold_first(e, g):
+        return g["seq"] != state["seq"]
+
+    def flush_and_join(e):
+        if (state["at"] is None and len(e.held) == 3
+                and [(g["func"], g["class"]) for g in e.held] == [(f_i, 0), (f_i, 1), (f_i, 2)]):
+            state["at"] = e.cycle
+            state["start"] = len(e.service_class)
+            e.queues[(f_i, 0)].clear()
+            e.end_grant(ABORT)
+            for _ in range(4):
+                e.push(f_i, 0, 256)
+                e.push(f_j, 0, 1024)
+    env.hold_first = hold_first
+    env.probe = flush_and_join
+    state["seq"] = env.turn_seq + 1
+    for c in range(3):
+        for _ in range(4):
+            env.push(f_i, c, 256)
+    await settle(env, 600)
+    assert state["at"] is not None, "setup: T never held three grants"
+    assert any(c >= state["at"] for c in env.names), "setup: j's join named nothing"
+    assert turn_withdrawn(env, state["seq"]) == 2, (
+        f"setup: {turn_withdrawn(env, state['seq'])} grants of T withdrawn")
+    assert turn_sent(env, state["seq"]) == 0, "setup: T sent a frame"
+    env.hold_first = None
+    await settle(env, 400)
+    after = [c for g, c, _ in env.service_class[state["start"]:] if g == f_i]
+    dut._log.info("flush and join in cycle %d, classes of i after T %s", state["at"], after[:6])
+    assert after, "i sent nothing after T"
+    assert after[0] == 1, f"the first frame of i after T is of class {after[0]}, the rule gives 1"
     env.check_errors()

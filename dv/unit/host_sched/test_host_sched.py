@@ -27,12 +27,6 @@ KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_
 # share of the decisions.
 KNOWN_LARGE = ["host_line_rate_dominant"]
 
-# Listed known issue of the small build. A flush of one queue that ends a grant with
-# GRANT_ABORT clears the function's positive credit in the scheduler while the queue
-# manager passes the credit on to the grants behind it, which are then marked dead and
-# take frames.
-KNOWN_ABORT = ["flush_abort_mid_turn"]
-
 TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (HERE / "tb_host_sched.py").read_text())
 
 # Checks that depend on the large build's sizes (65 functions and eight classes per
@@ -64,7 +58,7 @@ def test_host_sched(large):
     if os.environ.get("HS_TESTS"):
         tests = os.environ["HS_TESTS"].split(",")
     else:
-        tests = [t for t in (LARGE_TESTS if large else TESTS) if t not in KNOWN + KNOWN_ABORT]
+        tests = [t for t in (LARGE_TESTS if large else TESTS) if t not in KNOWN]
     bench(large, f"sched/host_sched_{'large' if large else 'small'}", tests)
 
 
@@ -81,13 +75,3 @@ def test_host_sched_known():
                           "the function winning 477 of 5,784 decisions")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
-
-
-# The design's assertion a_dead_no_frame stops the simulation, which the runner reports
-# as a RuntimeError.
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit, RuntimeError),
-                   reason="known issue: a grant ended by a flush clears the positive credit, so a "
-                          "later done seems to spend it and the grants behind, marked dead, take "
-                          "frames that are never charged")
-def test_host_sched_abort_known():
-    bench(0, "sched/host_sched_abort_known", KNOWN_ABORT)
