@@ -427,9 +427,9 @@ Schedulers and queue manager
   while its entry reads zero credit. A done with ``GRANT_ABORT`` counts as one
   that ran its queue empty. The first withdrawn done of a kept turn sets the
   pointer back to where its pick found it, because the withdrawn classes were
-  not served. A pick ahead of the dones can give
-  a class its quantum before the turn is known to reach it, so the quantum
-  reaches the class deficit only with the done of a grant that took a frame.
+  not served. A pick ahead of the dones can give a class its quantum before
+  the turn is known to reach it, so the quantum reaches the class deficit only
+  with the done of a grant that took a frame.
 
   Each class is granted once per round. The visit goes to the first weighted
   class at or after the pointer that is backlogged or granted in the round, and
@@ -948,8 +948,9 @@ it in the previous cycle. The turn engine copies the row into one of nine
 entries (the turn being picked and one for each of the eight grant slots), and picks and dones work on the entry, found through the slot that
 each grant carries. An entry is written back once its turn is no longer picked
 and none of its grants is in flight, one per cycle. A done that spends the
-credit, of a function not in FLR, marks the turn's grants still held as dead, because they inherit no
-credit and take no frame, and their dones change nothing. The entry then
+credit, of a function not in FLR, marks the turn's grants still held as dead,
+because they inherit no credit and take no frame, and their dones change
+nothing. The entry then
 retires without them, so the function's next turn waits only for the done
 that spent the credit and not for one done a cycle of every grant picked
 ahead. A turn does not start
@@ -1025,8 +1026,8 @@ number and each done must return it.
 the decision virtual time of the specification. ``vserve`` is the service
 virtual time, the finish tag of the oldest turn that has not finished and is
 not waiting as a named turn: the turn of the oldest grant in flight (for a
-grant marked dead, in flight or on offer, from a copy of its retired turn's tags), else the turn being
-picked, else the head of the turn queue, else the turn decided in
+grant marked dead, in flight or on offer, from a copy of its retired turn's
+tags), else the turn being picked, else the head of the turn queue, else the turn decided in
 that cycle. ``vname`` is the start tag
 of the same turn. Both hold while nothing is unfinished and while a withdraw is
 pending. Tags of functions that are not eligible and are behind ``vname`` are
