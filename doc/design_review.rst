@@ -1879,6 +1879,72 @@ stated in the interface specification.
      - Not fixed. The exact match needs the head cell carried with each
        headroom return through the read engine and the top.
      - None. Found by reasoning, not shown by a test.
+   * - 156
+     - With grants of ``min(C, D)``, a weighted class whose deficit could be
+       below the credit waited for the exact credit, nothing went on behind a
+       capped grant and the round restart waited for the turn to settle, so
+       with eight classes of weight 1 a function's grants went one round trip
+       at a time (one function alone: 0.7438 frames per cycle on the unit
+       bench, 139 gaps of 6 cycles in 140 turns).
+     - Major
+     - Fixed. Each grant carries a class cap of its own beside the credit it
+       inherits, so a capped class is issued at once as a continuing grant
+       and the next class is visited behind it. The dones settle the
+       deficits and the pointer, and grants left behind a done that spent the
+       credit are dead and retire with the turn. The one-host figures are in
+       the README.
+     - host_sched ``dwrr_capped_back_to_back`` (both builds) and
+       ``host_line_rate_one_function`` (0.82693), both failing before;
+       queue_mgr ``test_capped_grants``, ``test_random_caps``.
+   * - 157
+     - The turn engine cleared the turn's credit at a done ended by a queue
+       flush, while the queue manager still passed the real credit to the
+       next grant of the turn, so the engine marked a grant dead that went on
+       to send frames, its bytes were never charged and the next turn
+       overlapped it. A grant dead from an entry in FLR could likewise have
+       sent frames.
+     - Major
+     - Fixed. A flush end keeps the credit and counts as a queue that ran
+       empty (deficit zero, pointer past the class), and no grant is marked
+       dead from an entry in FLR.
+     - host_sched ``flush_abort_mid_turn`` and ``flr_in_a_chain`` (both
+       failing before).
+   * - 158
+     - A named turn kept by a grant that ended before the withdraw left the
+       pointer past the classes whose grants were withdrawn, so they lost
+       their place in the round unserved.
+     - Minor
+     - Fixed. The first withdrawn done of a kept turn puts the pointer back
+       where its pick found it.
+     - host_sched ``withdraw_kept_after_flush`` (fails before).
+   * - 159
+     - Only the class at the pointer restarted from zero when passed, so a
+       class emptied by a flush and passed further on kept a negative deficit.
+     - Minor
+     - Fixed. A pick zeroes the deficit of every weighted class from the
+       pointer up to the class it finds.
+     - host_sched ``dwrr_passed_class_restarts`` (fails before).
+   * - 160
+     - The class rules did not say where the pointer goes when the
+       descriptors run out, or when the credit and the deficit run out on the
+       same frame, what a flush of a weighted queue does, or how far a
+       deficit can fall below zero.
+     - Minor
+     - Text fixed.
+     - None (text).
+   * - 161
+     - A dead grant still on offer, held by a flush, represented no turn, so
+       the service virtual time moved on to the next turn for a few cycles.
+     - Minor
+     - Fixed. The spent turn's copy gives the service virtual time then.
+     - None. No test holds a dead grant on offer.
+   * - 162
+     - A kept turn whose last grant was withdrawn has its positive credit
+       cleared by that grant's done, so the turn is charged a whole quantum
+       with less sent.
+     - Minor
+     - Not fixed. Found while fixing row 157, not shown by a test.
+     - None.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
