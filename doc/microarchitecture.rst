@@ -1748,9 +1748,11 @@ it and no stop is set (a read is issued only against a free output slot). In
 the same cycle the next read address is chosen from three candidates: the
 returned PD's next pointer when the grant goes on, or the head of the first
 held grant that can send, for either value of the credit the grant passes on.
-The successor search runs over the ring from registered state for both values,
-so the PD read only picks one of them at the end. The grants skipped on the way
-end in that cycle.
+The successor search runs over the ring from registered state for both values
+and selects the head pointer along with the grant. The address of a cycle
+without a commit is chosen beforehand as well, so the compares of the returned
+PD (PCIe fit, credit, cap and queue end) drive only the last selects of the read
+address and enable. The grants skipped on the way end in that cycle.
 
 * The running credit and descriptor count of the output hold what the last
   grant to commit or end left. A grant with ``cont`` set, and any grant after

@@ -197,9 +197,12 @@ module hum_qm_grant_engine
   logic [IDX_W-1:0] base_idx;
 
   // READ AND START
-  logic cont_read;
-  logic switch_read;
-  logic idle_read;
+  logic [SLOTS-1:0][PD_AW-1:0] ptr_vec;
+  logic [1:0][PD_AW-1:0] switch_addr;  // by value of the credit passed on
+  logic early_end;  // active grant ends with no commit now
+  logic send_on;  // the commit now leaves the grant sending
+  logic idle_fire;
+  logic [PD_AW-1:0] idle_addr;
   logic slot_room;
   logic has_wait;
   logic [IDX_W-1:0] wait_idx;
@@ -315,7 +318,9 @@ module hum_qm_grant_engine
   assign empty_after = (rd_next == tail_live[a]);
   assign commit = rdq && !stop[a] && fits;
   assign finish = commit && (empty_after || !left_ok);
-  assign a_end = finish || a_stop_end || a_dead || a_withdraw;
+  assign early_end = a_stop_end || a_dead || a_withdraw;
+  assign send_on = !empty_after && left_ok;
+  assign a_end = finish || early_end;
   assign credit_left = eff_credit - $signed({2'b00, len});
   assign desc_left = eff_desc - 1'b1;
 
@@ -345,6 +350,7 @@ module hum_qm_grant_engine
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
       own_desc_zero_vec[k] = own_desc_zero[k];
+      ptr_vec[k]           = ptr[k];
     end
   end
 
@@ -352,7 +358,8 @@ module hum_qm_grant_engine
   assign zero_first = finish ? !desc_more : eff_desc_zero;
 
   hum_qm_grant_search #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .PD_AW(PD_AW)
   ) u_search (
       .act          (act),
       .occupied     (occupied),
@@ -366,11 +373,13 @@ module hum_qm_grant_engine
       .aborted      (aborted_vec),
       .own_ok       (own_ok_vec),
       .own_desc_zero(own_desc_zero_vec),
+      .ptr          (ptr_vec),
       .a_end        (a_end),
       .chain_sel    (chain_sel),
       .zero_first   (zero_first),
       .chain_live   (chain_live),
       .ended_now    (ended_now),
+      .chain_ptr    (switch_addr),
       .tgt          (tgt),
       .tgt_live     (tgt_live),
       .chain_reason (chain_reason),
@@ -384,14 +393,15 @@ module hum_qm_grant_engine
   // The successor of the PD that returns now is read straight from the read data,
   // so one queue streams at one frame per cycle. When the grant ends, the read goes
   // to the first grant behind it that can send.
+  // The PD read data decides between these late. Both switch targets and the read
+  // without a commit are selected beforehand, so the compares of the read data
+  // drive only the last selects of the read address and the read enable.
   assign slot_room = (slot_count > SLOT_W'(rdq));
-  assign cont_read = commit && !finish;
-  assign switch_read = a_end && tgt_live;
-  assign idle_read = a_live_idle;
-  assign rd_req = init_done && slot_room
-      && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
-  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
-  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+  assign rd_req = init_done && slot_room && (rdq || a_live_idle || (early_end && chain_live[eff_ok]));
+  assign idle_fire = a_live_idle || (early_end && chain_live[eff_ok]);
+  assign idle_addr = early_end ? switch_addr[eff_ok] : ptr[a];
+  assign rd_fire = rd_gnt && (commit ? (send_on || chain_live[pass_ok]) : idle_fire);
+  assign rd_addr = commit ? (send_on ? rd_next : switch_addr[pass_ok]) : idle_addr;
 
   // FOLLOWERS
   // A grant of a queue that an earlier grant of this output holds takes no head read.
@@ -756,6 +766,18 @@ module hum_qm_grant_engine
   a_pcie_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (32'(pcie_take_cells) + 32'(take_prev) <= 32'(pcie_credit)));
+
+  // The late selects of the read give the read of the plain form
+  logic cont_read;
+  logic switch_read;
+
+  assign cont_read   = commit && !finish;
+  assign switch_read = a_end && tgt_live;
+
+  a_read_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_fire == (rd_gnt && (cont_read || switch_read || a_live_idle)))
+      && (rd_addr == (cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]))));
 
   a_fire_granted :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> (rd_gnt && rd_req));

@@ -3,6 +3,7 @@ module hum_qm_grant_search
   import hum_pkg::*;
 #(
     parameter  int unsigned SLOTS = 8,
+    parameter  int unsigned PD_AW = 15,
     localparam int unsigned IDX_W = $clog2(SLOTS),
     localparam int unsigned PTR_W = IDX_W + 1
 ) (
@@ -19,6 +20,7 @@ module hum_qm_grant_search
     input logic       [SLOTS-1:0] aborted,
     input logic       [SLOTS-1:0] own_ok,
     input logic       [SLOTS-1:0] own_desc_zero,
+    input logic       [SLOTS-1:0][PD_AW-1:0] ptr,
 
     // ACTIVE GRANT
     input logic a_end,
@@ -28,6 +30,7 @@ module hum_qm_grant_search
     // RESULT
     output logic       [      1:0] chain_live,    // by value of the credit passed on
     output logic       [SLOTS-1:0] ended_now,     // by ring position, the active one excluded
+    output logic       [1:0][PD_AW-1:0] chain_ptr,  // PD read on a switch, the active one's if none
     output logic       [PTR_W-1:0] tgt,
     output logic                   tgt_live,
     output grant_end_e [SLOTS-1:0] chain_reason,
@@ -39,6 +42,9 @@ module hum_qm_grant_search
   logic [1:0][PTR_W-1:0] chain_tgt;
 
   // SEARCH FOR BOTH CREDIT VALUES
+  // The PD pointer of a switch is selected along with the target, so that no
+  // select by the target index follows the search on the read address path. With
+  // no grant behind that can send, the active grant's pointer stands in.
   always_comb begin
     for (int unsigned x = 0; x < 2; x++) begin
       logic ok_prev;
@@ -47,6 +53,7 @@ module hum_qm_grant_search
       pass = 1'b1;
       chain_end[x] = '0;
       chain_tgt[x] = act + PTR_W'(SLOTS);
+      chain_ptr[x] = ptr[act[IDX_W-1:0]];
       chain_live[x] = 1'b0;
       for (int unsigned d = 1; d < SLOTS; d++) begin
         logic [IDX_W-1:0] k;
@@ -64,6 +71,7 @@ module hum_qm_grant_search
             chain_end[x][d] = 1'b1;
           end else begin
             chain_tgt[x]  = act + PTR_W'(d);
+            chain_ptr[x]  = live ? ptr[k] : ptr[act[IDX_W-1:0]];
             chain_live[x] = live;
           end
         end
