@@ -1752,7 +1752,11 @@ The successor search runs over the ring from registered state for both values
 and selects the head pointer along with the grant. The address of a cycle
 without a commit is chosen beforehand as well, so the compares of the returned
 PD (PCIe fit, credit, cap and queue end) drive only the last selects of the read
-address and enable. The grants skipped on the way end in that cycle.
+address and enable. The grants skipped on the way end in that cycle. The search
+terms and the active grant's end and read terms are formed for every slot first
+and then rotated or selected by a one-hot copy of the active pointer, and the
+credit each held grant sees is found as a sum of products rather than a chain
+along the ring.
 
 * The running credit and descriptor count of the output hold what the last
   grant to commit or end left. A grant with ``cont`` set, and any grant after

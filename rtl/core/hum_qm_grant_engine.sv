@@ -137,6 +137,7 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
   logic [SLOTS-1:0] held_back;  // turn named now and not started
+  logic [SLOTS-1:0] withdraw_due;  // named in the previous cycle and not started
   logic [SLOTS-1:0] withdraw_now;
   logic [SLOTS-1:0] abort_hit;
 
@@ -160,6 +161,10 @@ module hum_qm_grant_engine
   logic a_stop_end;
   logic a_dead;
   logic a_withdraw;
+  logic [SLOTS-1:0] ok_if_active;  // end and read terms of each slot as the active one
+  logic [SLOTS-1:0] stop_end_if_active;
+  logic [SLOTS-1:0] dead_if_active;
+  logic [SLOTS-1:0] idle_if_active;
 
   // COMMIT
   logic [LEN_W-1:0] len;
@@ -263,7 +268,7 @@ module hum_qm_grant_engine
     for (int unsigned d = 1; d < SLOTS; d++) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      withdraw_now[k] = occupied[k] && withdraw_q[turn[k]] && !slot_started[k];
+      withdraw_now[k] = withdraw_due[k];
     end
   end
 
@@ -276,7 +281,6 @@ module hum_qm_grant_engine
   assign a_inherit = cont[a] || started;
   assign eff_credit = a_inherit ? run_credit : own_credit[a];
   assign eff_desc = a_inherit ? run_desc : own_desc[a];
-  assign eff_ok = a_inherit ? run_ok : own_ok[a];
   assign eff_desc_zero = a_inherit ? run_desc_zero : own_desc_zero[a];
 
   // The cap is selected by a one-hot copy of the active pointer, so that its
@@ -299,11 +303,26 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
-  assign a_withdraw = act_held && occupied[a] && withdraw_q[turn[a]] && !slot_started[a];
-  assign a_stop_end = !held_back[a] && ((a_ready && stop[a]) || (act_held && aborted[a]));
-  assign a_dead = a_ready && !rdq && !started && !held_back[a] && !stop[a] && (!ne[a] || !eff_ok);
-  assign a_live_idle = a_ready && !rdq && !stop[a] && !held_back[a] && !a_withdraw && ne[a]
-      && eff_ok && (!wait_known || fits_wait);
+  // The end and read terms of the active grant are formed for every slot and
+  // selected by the one-hot active pointer last, so that they do not wait for the
+  // select tree of the active pointer.
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      withdraw_due[k] = occupied[k] && withdraw_q[turn[k]] && !slot_started[k];
+      ok_if_active[k] = (cont[k] || started) ? run_ok : own_ok[k];
+      stop_end_if_active[k] = !held_back[k] && ((ready[k] && stop[k]) || aborted[k]);
+      dead_if_active[k] = ready[k] && !rdq && !started && !held_back[k] && !stop[k]
+          && (!ne[k] || !ok_if_active[k]);
+      idle_if_active[k] = ready[k] && !rdq && !stop[k] && !held_back[k] && !withdraw_due[k]
+          && ne[k] && ok_if_active[k] && (!wait_known || fits_wait);
+    end
+  end
+
+  assign eff_ok = |(act_hot & ok_if_active);
+  assign a_withdraw = act_held && |(act_hot & withdraw_due);
+  assign a_stop_end = act_held && |(act_hot & stop_end_if_active);
+  assign a_dead = act_held && |(act_hot & dead_if_active);
+  assign a_live_idle = act_held && |(act_hot & idle_if_active);
 
   // COMMIT
   // Reads are issued only against a free output slot, so a returning PD waits only
@@ -340,12 +359,14 @@ module hum_qm_grant_engine
   // and the first grant that can send takes the read. Continuing grants see the
   // credit passed on, which for a finishing grant depends on the PD read now, so
   // the search runs for both values and the PD picks one at the end.
+  // The search looks only behind the active grant, where a withdraw due is a
+  // withdraw now, so its view of withdraws does not depend on the active pointer.
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
       cont_vec[k]          = cont[k];
       stop_vec[k]          = stop[k];
       stop_reason_vec[k]   = stop_reason[k];
-      gone_vec[k]          = withdrawn[k] || withdraw_now[k];
+      gone_vec[k]          = withdrawn[k] || withdraw_due[k];
       hold_vec[k]          = held_back[k];
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
@@ -362,6 +383,7 @@ module hum_qm_grant_engine
       .PD_AW(PD_AW)
   ) u_search (
       .act          (act),
+      .act_hot      (act_hot),
       .occupied     (occupied),
       .ready        (ready),
       .ne           (ne),

@@ -9,6 +9,7 @@ module hum_qm_grant_search
 ) (
     // RING
     input logic       [PTR_W-1:0] act,
+    input logic       [SLOTS-1:0] act_hot,       // active slot, one-hot
     input logic       [SLOTS-1:0] occupied,
     input logic       [SLOTS-1:0] ready,
     input logic       [SLOTS-1:0] ne,
@@ -41,41 +42,105 @@ module hum_qm_grant_search
   logic [1:0][SLOTS-1:0] chain_end;
   logic [1:0][PTR_W-1:0] chain_tgt;
 
+  // Per-slot terms, by slot
+  logic [SLOTS-1:0] inherit;  // takes the credit left ahead of it
+  logic [SLOTS-1:0] dead_ok;  // ends when its credit is left
+  logic [SLOTS-1:0] dead_spent;  // ends when its credit is spent
+  logic [SLOTS-1:0] live_ok;  // can send when its credit is left
+
+  // Ring positions behind the active grant, by distance
+  logic [SLOTS-1:0] inherit_at;
+  logic [SLOTS-1:0] own_ok_at;
+  logic [SLOTS-1:0] dead_ok_at;
+  logic [SLOTS-1:0] dead_spent_at;
+  logic [SLOTS-1:0] live_ok_at;
+  logic [SLOTS-1:0][PD_AW-1:0] ptr_at;
+  logic [PD_AW-1:0] ptr_act;
+
+  // Search results by value of the credit passed on, by distance
+  logic [1:0][SLOTS-1:0] ok;
+  logic [1:0][SLOTS-1:0] dead;
+  logic [1:0][SLOTS-1:0] pass;  // every grant between the active one and this one ends
+  logic [1:0][SLOTS-1:0] take;  // first grant that does not end and can send
+
+  // PER-SLOT TERMS
+  // The terms are formed before the rotation by the active pointer, so that only
+  // the rotation and the search itself follow the pointer.
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      inherit[k]    = cont[k] || gone[k];
+      dead_ok[k]    = occupied[k]
+          && (gone[k] || (!hold[k] && (aborted[k] || (ready[k] && (stop[k] || !ne[k])))));
+      dead_spent[k] = occupied[k] && (gone[k] || (!hold[k] && (aborted[k] || ready[k])));
+      live_ok[k]    = ready[k] && !gone[k] && !hold[k] && !stop[k] && ne[k];
+    end
+  end
+
+  // ROTATION
+  always_comb begin
+    ptr_act = '0;
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      if (act_hot[k]) ptr_act = ptr_act | ptr[k];
+    end
+    for (int unsigned d = 0; d < SLOTS; d++) begin
+      inherit_at[d]    = 1'b0;
+      own_ok_at[d]     = 1'b0;
+      dead_ok_at[d]    = 1'b0;
+      dead_spent_at[d] = 1'b0;
+      live_ok_at[d]    = 1'b0;
+      ptr_at[d]        = '0;
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        logic [IDX_W-1:0] j;
+        j = IDX_W'(k + d);
+        if (act_hot[k]) begin
+          inherit_at[d]    = inherit_at[d] | inherit[j];
+          own_ok_at[d]     = own_ok_at[d] | own_ok[j];
+          dead_ok_at[d]    = dead_ok_at[d] | dead_ok[j];
+          dead_spent_at[d] = dead_spent_at[d] | dead_spent[j];
+          live_ok_at[d]    = live_ok_at[d] | live_ok[j];
+          ptr_at[d]        = ptr_at[d] | ptr[j];
+        end
+      end
+    end
+  end
+
   // SEARCH FOR BOTH CREDIT VALUES
+  // A grant that inherits sees the credit of the last grant ahead of it that does
+  // not, or the credit passed on by the active one. Each position takes that grant
+  // directly, in a sum of products, rather than through a chain along the ring.
   // The PD pointer of a switch is selected along with the target, so that no
   // select by the target index follows the search on the read address path. With
   // no grant behind that can send, the active grant's pointer stands in.
   always_comb begin
     for (int unsigned x = 0; x < 2; x++) begin
-      logic ok_prev;
-      logic pass;
-      ok_prev = (x == 1);
-      pass = 1'b1;
-      chain_end[x] = '0;
-      chain_tgt[x] = act + PTR_W'(SLOTS);
-      chain_ptr[x] = ptr[act[IDX_W-1:0]];
-      chain_live[x] = 1'b0;
+      ok[x] = '0;
+      dead[x] = '0;
+      pass[x] = '0;
+      take[x] = '0;
       for (int unsigned d = 1; d < SLOTS; d++) begin
-        logic [IDX_W-1:0] k;
-        logic ok;
-        logic dead;
-        logic live;
-        k = IDX_W'(act + PTR_W'(d));
-        ok = (cont[k] || gone[k]) ? ok_prev : own_ok[k];
-        ok_prev = ok;
-        dead = occupied[k] && (gone[k]
-            || (!hold[k] && (aborted[k] || (ready[k] && (stop[k] || !ne[k] || !ok)))));
-        live = ready[k] && !gone[k] && !hold[k] && !stop[k] && ne[k] && ok;
-        if (pass) begin
-          if (dead) begin
-            chain_end[x][d] = 1'b1;
-          end else begin
-            chain_tgt[x]  = act + PTR_W'(d);
-            chain_ptr[x]  = live ? ptr[k] : ptr[act[IDX_W-1:0]];
-            chain_live[x] = live;
-          end
+        logic through;
+        through = 1'b1;
+        for (int j = int'(d); j >= 1; j--) begin
+          if (!inherit_at[j] && own_ok_at[j] && through) ok[x][d] = 1'b1;
+          through = through && inherit_at[j];
         end
-        pass = pass && dead;
+        if ((x == 1) && through) ok[x][d] = 1'b1;
+        dead[x][d] = ok[x][d] ? dead_ok_at[d] : dead_spent_at[d];
+        pass[x][d] = 1'b1;
+        for (int unsigned j = 1; j < d; j++) pass[x][d] = pass[x][d] && dead[x][j];
+        take[x][d] = pass[x][d] && !dead[x][d] && live_ok_at[d] && ok[x][d];
+      end
+
+      chain_end[x] = pass[x] & dead[x];
+      chain_live[x] = |take[x];
+      chain_ptr[x] = chain_live[x] ? '0 : ptr_act;
+      for (int unsigned d = 1; d < SLOTS; d++) begin
+        if (take[x][d]) chain_ptr[x] = chain_ptr[x] | ptr_at[d];
+      end
+
+      chain_tgt[x] = act + PTR_W'(SLOTS);
+      for (int d = SLOTS - 1; d >= 1; d--) begin
+        if (pass[x][d] && !dead[x][d]) chain_tgt[x] = act + PTR_W'(d);
       end
     end
   end
