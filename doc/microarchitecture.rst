@@ -1755,9 +1755,15 @@ it and no stop is set (a read is issued only against a free output slot). In
 the same cycle the next read address is chosen from three candidates: the
 returned PD's next pointer when the grant goes on, or the head of the first
 held grant that can send, for either value of the credit the grant passes on.
-The successor search runs over the ring from registered state for both values,
-so the PD read only picks one of them at the end. The grants skipped on the way
-end in that cycle.
+The successor search runs over the ring from registered state for both values
+and selects the head pointer along with the grant. The address of a cycle
+without a commit is chosen beforehand as well, so the compares of the returned
+PD (PCIe fit, credit, cap and queue end) drive only the last selects of the read
+address and enable. The grants skipped on the way end in that cycle. The search
+terms and the active grant's end and read terms are formed for every slot first
+and then rotated or selected by a one-hot copy of the active pointer, and the
+credit each held grant sees is found as a sum of products rather than a chain
+along the ring.
 
 * The running credit and descriptor count of the output hold what the last
   grant to commit or end left. A grant with ``cont`` set, and any grant after

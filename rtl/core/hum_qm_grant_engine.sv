@@ -137,6 +137,7 @@ module hum_qm_grant_engine
   logic [SLOTS-1:0] ready;
   logic [SLOTS-1:0] occupied;
   logic [SLOTS-1:0] held_back;  // turn named now and not started
+  logic [SLOTS-1:0] withdraw_due;  // named in the previous cycle and not started
   logic [SLOTS-1:0] withdraw_now;
   logic [SLOTS-1:0] abort_hit;
 
@@ -160,6 +161,10 @@ module hum_qm_grant_engine
   logic a_stop_end;
   logic a_dead;
   logic a_withdraw;
+  logic [SLOTS-1:0] ok_if_active;  // end and read terms of each slot as the active one
+  logic [SLOTS-1:0] stop_end_if_active;
+  logic [SLOTS-1:0] dead_if_active;
+  logic [SLOTS-1:0] idle_if_active;
 
   // COMMIT
   logic [LEN_W-1:0] len;
@@ -197,9 +202,12 @@ module hum_qm_grant_engine
   logic [IDX_W-1:0] base_idx;
 
   // READ AND START
-  logic cont_read;
-  logic switch_read;
-  logic idle_read;
+  logic [SLOTS-1:0][PD_AW-1:0] ptr_vec;
+  logic [1:0][PD_AW-1:0] switch_addr;  // by value of the credit passed on
+  logic early_end;  // active grant ends with no commit now
+  logic send_on;  // the commit now leaves the grant sending
+  logic idle_fire;
+  logic [PD_AW-1:0] idle_addr;
   logic slot_room;
   logic has_wait;
   logic [IDX_W-1:0] wait_idx;
@@ -260,7 +268,7 @@ module hum_qm_grant_engine
     for (int unsigned d = 1; d < SLOTS; d++) begin
       logic [IDX_W-1:0] k;
       k = IDX_W'(act + PTR_W'(d));
-      withdraw_now[k] = occupied[k] && withdraw_q[turn[k]] && !slot_started[k];
+      withdraw_now[k] = withdraw_due[k];
     end
   end
 
@@ -273,7 +281,6 @@ module hum_qm_grant_engine
   assign a_inherit = cont[a] || started;
   assign eff_credit = a_inherit ? run_credit : own_credit[a];
   assign eff_desc = a_inherit ? run_desc : own_desc[a];
-  assign eff_ok = a_inherit ? run_ok : own_ok[a];
   assign eff_desc_zero = a_inherit ? run_desc_zero : own_desc_zero[a];
 
   // The cap is selected by a one-hot copy of the active pointer, so that its
@@ -296,11 +303,26 @@ module hum_qm_grant_engine
   assign room_bytes = {room, 7'd0};
   assign fits_wait = (wait_len <= room_bytes);
 
-  assign a_withdraw = act_held && occupied[a] && withdraw_q[turn[a]] && !slot_started[a];
-  assign a_stop_end = !held_back[a] && ((a_ready && stop[a]) || (act_held && aborted[a]));
-  assign a_dead = a_ready && !rdq && !started && !held_back[a] && !stop[a] && (!ne[a] || !eff_ok);
-  assign a_live_idle = a_ready && !rdq && !stop[a] && !held_back[a] && !a_withdraw && ne[a]
-      && eff_ok && (!wait_known || fits_wait);
+  // The end and read terms of the active grant are formed for every slot and
+  // selected by the one-hot active pointer last, so that they do not wait for the
+  // select tree of the active pointer.
+  always_comb begin
+    for (int unsigned k = 0; k < SLOTS; k++) begin
+      withdraw_due[k] = occupied[k] && withdraw_q[turn[k]] && !slot_started[k];
+      ok_if_active[k] = (cont[k] || started) ? run_ok : own_ok[k];
+      stop_end_if_active[k] = !held_back[k] && ((ready[k] && stop[k]) || aborted[k]);
+      dead_if_active[k] = ready[k] && !rdq && !started && !held_back[k] && !stop[k]
+          && (!ne[k] || !ok_if_active[k]);
+      idle_if_active[k] = ready[k] && !rdq && !stop[k] && !held_back[k] && !withdraw_due[k]
+          && ne[k] && ok_if_active[k] && (!wait_known || fits_wait);
+    end
+  end
+
+  assign eff_ok = |(act_hot & ok_if_active);
+  assign a_withdraw = act_held && |(act_hot & withdraw_due);
+  assign a_stop_end = act_held && |(act_hot & stop_end_if_active);
+  assign a_dead = act_held && |(act_hot & dead_if_active);
+  assign a_live_idle = act_held && |(act_hot & idle_if_active);
 
   // COMMIT
   // Reads are issued only against a free output slot, so a returning PD waits only
@@ -315,7 +337,9 @@ module hum_qm_grant_engine
   assign empty_after = (rd_next == tail_live[a]);
   assign commit = rdq && !stop[a] && fits;
   assign finish = commit && (empty_after || !left_ok);
-  assign a_end = finish || a_stop_end || a_dead || a_withdraw;
+  assign early_end = a_stop_end || a_dead || a_withdraw;
+  assign send_on = !empty_after && left_ok;
+  assign a_end = finish || early_end;
   assign credit_left = eff_credit - $signed({2'b00, len});
   assign desc_left = eff_desc - 1'b1;
 
@@ -335,16 +359,19 @@ module hum_qm_grant_engine
   // and the first grant that can send takes the read. Continuing grants see the
   // credit passed on, which for a finishing grant depends on the PD read now, so
   // the search runs for both values and the PD picks one at the end.
+  // The search looks only behind the active grant, where a withdraw due is a
+  // withdraw now, so its view of withdraws does not depend on the active pointer.
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
       cont_vec[k]          = cont[k];
       stop_vec[k]          = stop[k];
       stop_reason_vec[k]   = stop_reason[k];
-      gone_vec[k]          = withdrawn[k] || withdraw_now[k];
+      gone_vec[k]          = withdrawn[k] || withdraw_due[k];
       hold_vec[k]          = held_back[k];
       aborted_vec[k]       = aborted[k];
       own_ok_vec[k]        = own_ok[k];
       own_desc_zero_vec[k] = own_desc_zero[k];
+      ptr_vec[k]           = ptr[k];
     end
   end
 
@@ -352,9 +379,11 @@ module hum_qm_grant_engine
   assign zero_first = finish ? !desc_more : eff_desc_zero;
 
   hum_qm_grant_search #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .PD_AW(PD_AW)
   ) u_search (
       .act          (act),
+      .act_hot      (act_hot),
       .occupied     (occupied),
       .ready        (ready),
       .ne           (ne),
@@ -366,11 +395,13 @@ module hum_qm_grant_engine
       .aborted      (aborted_vec),
       .own_ok       (own_ok_vec),
       .own_desc_zero(own_desc_zero_vec),
+      .ptr          (ptr_vec),
       .a_end        (a_end),
       .chain_sel    (chain_sel),
       .zero_first   (zero_first),
       .chain_live   (chain_live),
       .ended_now    (ended_now),
+      .chain_ptr    (switch_addr),
       .tgt          (tgt),
       .tgt_live     (tgt_live),
       .chain_reason (chain_reason),
@@ -384,14 +415,15 @@ module hum_qm_grant_engine
   // The successor of the PD that returns now is read straight from the read data,
   // so one queue streams at one frame per cycle. When the grant ends, the read goes
   // to the first grant behind it that can send.
+  // The PD read data decides between these late. Both switch targets and the read
+  // without a commit are selected beforehand, so the compares of the read data
+  // drive only the last selects of the read address and the read enable.
   assign slot_room = (slot_count > SLOT_W'(rdq));
-  assign cont_read = commit && !finish;
-  assign switch_read = a_end && tgt_live;
-  assign idle_read = a_live_idle;
-  assign rd_req = init_done && slot_room
-      && (rdq || a_live_idle || ((a_stop_end || a_dead || a_withdraw) && chain_live[eff_ok]));
-  assign rd_fire = rd_gnt && (cont_read || switch_read || idle_read);
-  assign rd_addr = cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]);
+  assign rd_req = init_done && slot_room && (rdq || a_live_idle || (early_end && chain_live[eff_ok]));
+  assign idle_fire = a_live_idle || (early_end && chain_live[eff_ok]);
+  assign idle_addr = early_end ? switch_addr[eff_ok] : ptr[a];
+  assign rd_fire = rd_gnt && (commit ? (send_on || chain_live[pass_ok]) : idle_fire);
+  assign rd_addr = commit ? (send_on ? rd_next : switch_addr[pass_ok]) : idle_addr;
 
   // FOLLOWERS
   // A grant of a queue that an earlier grant of this output holds takes no head read.
@@ -756,6 +788,18 @@ module hum_qm_grant_engine
   a_pcie_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (32'(pcie_take_cells) + 32'(take_prev) <= 32'(pcie_credit)));
+
+  // The late selects of the read give the read of the plain form
+  logic cont_read;
+  logic switch_read;
+
+  assign cont_read   = commit && !finish;
+  assign switch_read = a_end && tgt_live;
+
+  a_read_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_fire == (rd_gnt && (cont_read || switch_read || a_live_idle)))
+      && (rd_addr == (cont_read ? rd_next : (switch_read ? ptr[tgt_idx] : ptr[a]))));
 
   a_fire_granted :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> (rd_gnt && rd_req));
