@@ -99,6 +99,55 @@ scheduler, ``SYNTH_LIMIT=2400`` for the rest and ``SYNTH_LIMIT=1800`` for a
 last try of ``hum_tx_acct``, never more than three heavy
 jobs of ours at once (one of them a layout).
 
+Units changed by the host-link rule and the capped class grants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below changed with the host-link rule on refused beats, the stopped
+link's occupancy and owed return table, and the class cap of each grant. Each
+was run with ``make synth-small-<unit>`` or ``make SYNTH_LIMIT=2400
+synth-large-<unit>`` on the commit named, and the whole top was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Slack after buffering (ps)
+     - Cells
+     - Worst path
+   * - ``hum_rx_host_sched``, small, after the review fixes
+     - 317.9
+     - not noted
+     - ``u_wfq.vserve`` to ``turn_head``
+   * - ``hum_rx_host_sched``, large, at ``95d0b94``
+     - -267 (328 endpoints, total -10,500)
+     - 218,391
+     - ``u_wfq.vfin`` to ``u_wfq.turn_q[192]`` and ``turn_head``, and
+       ``u_turn.ent_func`` to ``u_wfq.tied_key`` (-184)
+   * - ``hum_queue_mgr``, small, with the late PD read select
+     - 371
+     - not noted
+     - ``g_out[0].u_engine.turn`` to ``u_tables.u_pd_store.fwd_data_q``
+   * - ``hum_queue_mgr``, large, with the late PD read select
+     - 303 (-4 with the class cap before it)
+     - not noted
+     - PD store read data to ``g_out[2].u_engine.ptr``
+   * - ``hum_pfc_wdog``, small, with the owed return table
+     - 1,517
+     - 14,938
+     - ``count_rdata`` to ``wd_drop_count``
+   * - ``hum_read_engine``, small, at ``95d0b94``
+     - 1,574
+     - 28,558
+     - ``g_context[1].u_context.pdq_read_idx`` to ``u_release.u_read_ends.slots``
+   * - ``hum_rx_admission``, small, with the lossless mark
+     - 303
+     - 47,741
+     - ``u_reserve.return_flight`` to ``u_decide.wait_timer``
+   * - ``hum_acct``, small, with the stall port
+     - 1,402
+     - 43,009
+     - ``rel_q_valid`` to ``func_headroom_used``
+
 Units changed by the closure revisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -174,13 +174,14 @@ to three times faster than before, the host scheduler's unit tests run on the
 large build only where they depend on its sizes, and the equivalence proofs
 take minutes instead of over an hour (`doc/flow.rst`).
 
-The last rehearsal of `.ci/run`, on a clean clone of this tree with an empty
-HOME on an 8-core machine with nothing else running, passed in 25 minutes
-(1,490 s): lint 23 s, `make test` 21 minutes (226 passed, 13 expected
-failures) beside elab 396 s, formal 134 s and the equivalence proofs 209 s,
-then coverage 8 s and mutants 191 s (53 killed, 4 proved equivalent, 2
-waived survivors). A rehearsal held to two cores took 72 minutes in the
-previous round and was not repeated.
+The last rehearsal of `.ci/run`, on a clean clone of commit `95d0b94` with an
+empty HOME on an 8-core machine that also ran a layout on three threads and a
+synthesis run, passed in 27 minutes (1,643 s): lint 27 s, `make test` 24
+minutes (234 passed, 13 expected failures) beside elab 376 s, formal 128 s
+and the equivalence proofs 207 s, then coverage 7 s and mutants 208 s (53
+killed, 4 proved equivalent, 2 waived survivors). Later commits change
+documents only. A rehearsal held to two cores took 72 minutes two rounds ago
+and was not repeated.
 
 ## Measured results
 
@@ -224,7 +225,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port: large build no idle cycle with frames queued in the second half of 160,000 cycles (0.3954 decisions per cycle); small build 10 idle cycles (Known issues) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
-| `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.46% of lines (5,381 of 5,410) and 98.69% of branches (2,037 of 2,064) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
+| `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.48% of lines (5,589 of 5,618) and 98.64% of branches (2,101 of 2,130) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler and the queue manager have not finished, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
@@ -234,8 +235,8 @@ runs that did not finish are in the timing note.
 
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
-| small | 21 units | 21 | 105.8 ps (`hum_rx_host_sched` with tied decisions, `make synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
-| large | 18 units | 18 | 26 ps (`hum_rx_admission`) | none (`hum_rx_host_sched` missed by 36 ps until its fast pick became one-hot, now 293 ps, `make synth-large-hum_rx_host_sched`) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
+| small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 317.9 ps (`make synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
+| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched`, -267 ps (`make SYNTH_LIMIT=2400 synth-large-hum_rx_host_sched`, Known issues) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
 
 The large units added in the last round, each run with `make
 synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
@@ -373,11 +374,15 @@ yet. Rows refer to the design review table.
   repeat one runner.
 - `make synth` gives no figure for the large `hum_tx_fetch_sched`,
   `hum_tx_acct` and `hum_tx_port_sched` and for the whole `hum_top` of either
-  build, so paths between units are not timed. Of the units changed this
-  round, the host scheduler (105.8 ps) and the TX port scheduler (582 ps) were
-  timed on the small build. The read engine, the watchdog and admission, which
-  gained the link rule's flops and the replicated copy mark, were not timed
-  again, and no large unit was.
+  build, so paths between units are not timed. The units changed this round
+  were timed on the small build, and the queue manager (303 ps) and the host
+  scheduler on the large one (timing note).
+- The large host scheduler misses 2,777 ps by 267 ps after buffering (328
+  endpoints): from the decision virtual time (`u_wfq.vfin`) to the next
+  turn's registers (`u_wfq.turn_q`, `turn_head`), and from the turn entries'
+  function (`u_turn.ent_func`) to the tied key (`u_wfq.tied_key`, -184 ps).
+  It was synthesized large for the first time since the tied decisions,
+  which the small build times at 317.9 ps. This is the first attempt at it.
 - Receive scheduling faults found by review and not fixed: a kept turn of a
   light function can leave its tag far above V, so a commit to a high weight
   makes it wait for a whole old charge (row 146; a ceiling built for it missed
@@ -412,6 +417,5 @@ yet. Rows refer to the design review table.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI time: 25 minutes on 8 cores in the rehearsal (see Build and test). On
-  two cores it is not measured for this round (72 minutes in the previous
-  one).
+- CI time: 27 minutes on 8 cores in the rehearsal (see Build and test). On
+  two cores it was last measured two rounds ago (72 minutes).
