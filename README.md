@@ -87,8 +87,9 @@ yet done is listed under Known issues.
   releases.
 - Queue manager (RX and TX) with per-queue PD lists, one enqueue and one
   dequeue per cycle, a grant engine that holds eight grants per output and
-  takes one frame per cycle across grant boundaries, slots freed as grants
-  end with the results in a done FIFO, a later grant of a held queue that
+  takes one frame per cycle across grant boundaries, a class cap of each
+  grant beside the credit it passes on to the next grant of its turn, slots
+  freed as grants end with the results in a done FIFO, a later grant of a held queue that
   follows the earlier one, a withdraw that takes back whole turns only (a turn
   with a frame dequeued, in the withdraw's own cycle included, is kept),
   received pause and function stop inputs, and flushes that every
@@ -101,7 +102,8 @@ yet done is listed under Known issues.
   ahead and numbered, a service virtual time for functions that join,
   withdraw of the turns that finish above a joiner, refunds that never cross
   an FLR, a byte credit per
-  function, strict then DWRR classes with grants of `min(C, D)`, weight
+  function, strict then DWRR classes with grants of `min(C, D)` issued one
+  behind another within a turn, weight
   commits divided in the background without stopping decisions, tags held
   within one charge of the virtual time across a commit, descriptor returns
   beyond the build ignored, and per-function state in 1R1W RAM.
