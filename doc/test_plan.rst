@@ -1926,9 +1926,6 @@ there.
      - grants of a function entering FLR end with no frame while the port is
        held mid-frame
      - fails
-   * - tx_port_sched ``busy_class_hold``
-     - a waiting heavy class with one queue does not idle the port
-     - passes (a measurement)
    * - pfc_wdog ``test_wdog_host_judged_as_one``, admission
        ``test_link_drop_events``, top-level ``stall_host_one_episode``
      - one XOFF episode per stall of a host with several queues on a pair
