@@ -123,6 +123,10 @@ synth-large-<unit>`` on the commit named, and the whole top was not run.
      - 218,391
      - ``u_wfq.vfin`` to ``u_wfq.turn_q[192]`` and ``turn_head``, and
        ``u_turn.ent_func`` to ``u_wfq.tied_key`` (-184)
+   * - ``hum_rx_host_sched``, large, at ``437d815``, before these changes
+     - -288 (1,513 endpoints)
+     - not noted
+     - ``u_turn.turn_func`` to ``turn_head``
    * - ``hum_queue_mgr``, small, with the late PD read select
      - 371
      - not noted

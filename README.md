@@ -383,8 +383,11 @@ yet. Rows refer to the design review table.
   endpoints): from the decision virtual time (`u_wfq.vfin`) to the next
   turn's registers (`u_wfq.turn_q`, `turn_head`), and from the turn entries'
   function (`u_turn.ent_func`) to the tied key (`u_wfq.tied_key`, -184 ps).
-  It was synthesized large for the first time since the tied decisions,
-  which the small build times at 317.9 ps. This is the first attempt at it.
+  It was synthesized large for the first time since the tied decisions. At
+  commit `437d815`, before this round's changes, it missed by 288 ps on 1,513
+  endpoints (`u_turn.turn_func` to `turn_head`), so the miss came with the
+  tied decisions, which the small build times at 317.9 ps now. This is the
+  first attempt at it.
 - Receive scheduling faults found by review and not fixed: a kept turn of a
   light function can leave its tag far above V, so a commit to a high weight
   makes it wait for a whole old charge (row 146; a ceiling built for it missed
