@@ -267,6 +267,9 @@ over both corners at the last stage each run reached, in ps.
 | `port_sched`, third run, early I/O latency 150 ps | 39,021 after synthesis | 0 | finished, no router DRC violation | +508.4 (WC), +1,069.8 (BC) | +51.2 (WC), -40.3 (BC, outputs) | fails hold at BC, and its early latency was above its 129.2 ps BC tree |
 | `port_sched`, fourth run, early I/O latency 125 ps, hold margin 60 ps, before the start-tag bounds | 39,021 after synthesis | 0 | finished, no router DRC violation | +459.5 (WC), +1,044.7 (BC) | +118.7 (WC), +16.0 (BC) | passes the check and the gate-level reset check |
 | `port_sched`, fifth run, settings of the fourth, with the start-tag bounds (`make pnr-port_sched`, `make pnr-gate-port_sched`) | 38,973 after synthesis | 0 | finished, no router DRC violation | +277.0 (WC), +966.7 (BC) | +118.6 (WC), +13.5 (BC) | passes the check and the gate-level reset check |
+| `host_sched`, second run, with the host number still a port (stopped) | 48,712 after synthesis | 0 | global route | -99.06 after global route (from the `host_id` port to the tags) | not read | misses setup |
+| `host_sched`, third run, host number tied, before the review fixes of the turn engine (stopped) | not noted | 0 | detailed route, first pass | -24.39 after global route (from the `func_weight` port to the tags) | not read | misses setup |
+| `host_sched`, fourth run, at commit `95d0b94` (`make pnr-host_sched PNR_CORES=3`) | 47,899 after synthesis | 0 | detailed route, first optimization pass with 12,886 violations at 40% when this table was written (13,193 after the first pass) | 0.0 after the clock tree, -3.96 (total -66.26) after global route, from the `q_nonempty` port | 173 hold buffers after global route (4,807 after the clock tree) | misses setup after global route, not finished |
 
 ## Known issues
 
@@ -399,7 +402,11 @@ yet. Rows refer to the design review table.
   it did not close. The queue manager proof is bounded at 13 cycles and does
   not yet show an enqueue in the cycle that a dequeue empties the queue.
 - `make pnr`: the TX port scheduler passes (fifth run, the unit as it is
-  now). The host scheduler has not finished a layout. The queue manager at one output
+  now). The host scheduler has not finished a layout. Its fourth run, of
+  the code as it is now, missed setup by 3.96 ps after global route (a path
+  from the `q_nonempty` port, whose budget is 30% of the period) and was in
+  detailed routing with about 13,000 violations after its first pass. This
+  is the fourth attempt at this unit. The queue manager at one output
   (36,012 cells) was laid out again with the virtual-clock SDC: +4.65 ps of
   setup slack after the clock tree, -0.72 ps (total -1.57 ps) after global
   routing, and the detailed router's first pass was at 80% with 8,267
