@@ -863,6 +863,16 @@ the ORFS metrics of the last stage that finished.
      - finished, 0 router DRC violations
      - 277.0
      - 13.5
+   * - ``host_sched``, second run
+     - 48,712, no macros
+     - global route done, run stopped
+     - -99.06
+     - not read
+   * - ``host_sched``, fourth run
+     - 47,899, no macros
+     - detailed route, about 13,000 violations after the first pass
+     - -3.96 after global route
+     - not read
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -918,6 +928,17 @@ the ORFS metrics of the last stage that finished.
   218.6 ps at the slow corner and 130.7 ps at the fast one, above the early
   value at both. The routed netlist passed the gate-level reset check. No
   top-level test has run on it.
+* Host scheduler, second to fourth runs. The second run, with the host
+  number still a port of the layout wrapper, missed setup by 99.06 ps after
+  global route on paths from ``host_id`` to the WFQ tags. The top ties the
+  host number of each scheduler, so the wrapper now ties it too. The third
+  run, before the review fixes of the turn engine, missed by 24.39 ps after
+  global route from the ``func_weight`` port, and was stopped so that the
+  fourth could run on the final code. The fourth run, at commit ``95d0b94``
+  by ``make pnr-host_sched PNR_CORES=3``, met setup after the clock tree
+  (4,807 hold buffers), missed by 3.96 ps (total -66.26 ps) after global
+  route from the ``q_nonempty`` port, and had 13,193 routing violations
+  after the detailed router's first pass, 12,886 at 40% of the next.
 * TX port scheduler, fifth run, of the unit with its start-tag bounds. It ran
   at commit ``437d815`` with the settings of the fourth run, on three threads
   beside simulations, in 58 minutes. Repair after the clock tree found 3,971
