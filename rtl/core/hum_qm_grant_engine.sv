@@ -263,14 +263,8 @@ module hum_qm_grant_engine
   // the started bits, which by then hold the frames committed in the naming cycle. In
   // the naming cycle a grant of a named turn not yet started reads no PD and does not
   // end, so no frame of a turn that is withdrawn commits after the naming cycle.
-  always_comb begin
-    withdraw_now = '0;
-    for (int unsigned d = 1; d < SLOTS; d++) begin
-      logic [IDX_W-1:0] k;
-      k = IDX_W'(act + PTR_W'(d));
-      withdraw_now[k] = withdraw_due[k];
-    end
-  end
+  // The active grant's own withdraw is a_withdraw.
+  assign withdraw_now = withdraw_due & ~act_hot;
 
   // ACTIVE GRANT
   // A continuing grant, and any grant once it has taken a frame, works on the

@@ -172,6 +172,7 @@ module hum_re_context
   logic rep_charged_q;  // the started frame's replicated charge is known to be held
   logic frame_end;
   logic charge_hit;
+  logic held_rep_lossless;  // the started frame is a copy of a lossless replicated frame
 
   // FRAMES IN FLIGHT
   logic [PDQ_DEPTH-1:0] pdq_live;  // pushed and not popped
@@ -507,9 +508,9 @@ module hum_re_context
   assign charge_hit = charge_valid && started && (charge_head == held_head);
   assign stall_req = started && link_drop && !stall_out_q &&
       (pdq[pdq_read_idx].pd.pool != POOL_HEADROOM);
+  assign held_rep_lossless = pdq[pdq_read_idx].pd.lossless && (held_copies > COPY_W'(1));
   assign query_req = started && link_drop && !asked_q && !rep_charged_q &&
-      pdq[pdq_read_idx].pd.lossless && !pdq[pdq_read_idx].pd.hr_frame &&
-      (held_copies > COPY_W'(1));
+      held_rep_lossless && !pdq[pdq_read_idx].pd.hr_frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -523,9 +524,7 @@ module hum_re_context
     end else begin
       if (stall_take) stall_out_q <= 1'b1;
       if (query_take) asked_q <= 1'b1;
-      if (charge_hit && pdq[pdq_read_idx].pd.lossless && (held_copies > COPY_W'(1))) begin
-        rep_charged_q <= 1'b1;
-      end
+      if (charge_hit && held_rep_lossless) rep_charged_q <= 1'b1;
     end
   end
 
