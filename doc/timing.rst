@@ -870,9 +870,9 @@ the ORFS metrics of the last stage that finished.
      - not read
    * - ``host_sched``, fourth run
      - 47,899, no macros
-     - detailed route, about 13,000 violations after the first pass
-     - -3.96 after global route
-     - not read
+     - finished, 0 router DRC violations
+     - -32.9
+     - 8.8
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -938,7 +938,13 @@ the ORFS metrics of the last stage that finished.
   by ``make pnr-host_sched PNR_CORES=3``, met setup after the clock tree
   (4,807 hold buffers), missed by 3.96 ps (total -66.26 ps) after global
   route from the ``q_nonempty`` port, and had 13,193 routing violations
-  after the detailed router's first pass, 12,886 at 40% of the next.
+  after the detailed router's first pass. It finished in 103 minutes with no
+  violation. The final report gives setup -32.9 ps at the slow corner (total
+  -2,678.9 ps, worst from the ``func_weight`` port) and +785.0 ps at the fast
+  one, and hold +116.0 ps and +8.8 ps, with 55,195 cells. The tree's least
+  insertion delay was 223.2 ps at the slow corner and 135.7 ps at the fast
+  one, below the default early value of 150 ps, so the check fails the run
+  on that too. The routed netlist passed the gate-level reset check.
 * TX port scheduler, fifth run, of the unit with its start-tag bounds. It ran
   at commit ``437d815`` with the settings of the fourth run, on three threads
   beside simulations, in 58 minutes. Repair after the clock tree found 3,971

@@ -229,7 +229,7 @@ accepted at it.
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
 | `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.48% of lines (5,589 of 5,618) and 98.64% of branches (2,101 of 2,130) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
-| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler and the queue manager have not finished, see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
+| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler finishes but misses setup by 32.9 ps and its early latency check; the queue manager has not finished; see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
 and the small build also whole. The per-unit figures, the worst paths and the
@@ -269,7 +269,7 @@ over both corners at the last stage each run reached, in ps.
 | `port_sched`, fifth run, settings of the fourth, with the start-tag bounds (`make pnr-port_sched`, `make pnr-gate-port_sched`) | 38,973 after synthesis | 0 | finished, no router DRC violation | +277.0 (WC), +966.7 (BC) | +118.6 (WC), +13.5 (BC) | passes the check and the gate-level reset check |
 | `host_sched`, second run, with the host number still a port (stopped) | 48,712 after synthesis | 0 | global route | -99.06 after global route (from the `host_id` port to the tags) | not read | misses setup |
 | `host_sched`, third run, host number tied, before the review fixes of the turn engine (stopped) | not noted | 0 | detailed route, first pass | -24.39 after global route (from the `func_weight` port to the tags) | not read | misses setup |
-| `host_sched`, fourth run, at commit `95d0b94` (`make pnr-host_sched PNR_CORES=3`) | 47,899 after synthesis | 0 | detailed route, first optimization pass with 12,886 violations at 40% when this table was written (13,193 after the first pass) | 0.0 after the clock tree, -3.96 (total -66.26) after global route, from the `q_nonempty` port | 173 hold buffers after global route (4,807 after the clock tree) | misses setup after global route, not finished |
+| `host_sched`, fourth run, at commit `95d0b94` (`make pnr-host_sched PNR_CORES=3`, `make pnr-gate-host_sched`) | 47,899 after synthesis, 55,195 final | 0 | finished, no router DRC violation | -32.9 (WC, total -2,678.9, from the `func_weight` port), +785.0 (BC) | +116.0 (WC), +8.8 (BC) | fails the check: setup at WC, and its 150 ps early latency is above its 135.7 ps BC tree; passes the gate-level reset check |
 
 ## Known issues
 
@@ -402,11 +402,14 @@ yet. Rows refer to the design review table.
   it did not close. The queue manager proof is bounded at 13 cycles and does
   not yet show an enqueue in the cycle that a dequeue empties the queue.
 - `make pnr`: the TX port scheduler passes (fifth run, the unit as it is
-  now). The host scheduler has not finished a layout. Its fourth run, of
-  the code as it is now, missed setup by 3.96 ps after global route (a path
-  from the `q_nonempty` port, whose budget is 30% of the period) and was in
-  detailed routing with about 13,000 violations after its first pass. This
-  is the fourth attempt at this unit. The queue manager at one output
+  now). The host scheduler's fourth run, of the code as it is now apart
+  from two later edits that keep behaviour, finished routing with no DRC
+  violation but fails the check: setup -32.9 ps at the slow corner (total
+  -2,678.9 ps, worst from the `func_weight` port, whose budget is 30% of the
+  period), and the 150 ps early I/O latency is above its 135.7 ps tree at
+  the fast corner (`HUM_IO_EARLY` is not set for this unit). Hold passes
+  (+116.0 and +8.8 ps) and so does the gate-level reset check. This is the
+  fourth attempt at this unit. The queue manager at one output
   (36,012 cells) was laid out again with the virtual-clock SDC: +4.65 ps of
   setup slack after the clock tree, -0.72 ps (total -1.57 ps) after global
   routing, and the detailed router's first pass was at 80% with 8,267
