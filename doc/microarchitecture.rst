@@ -443,9 +443,11 @@ Schedulers and queue manager
   grants run, and the next turn, of another function, can start in the same
   cycle. A capped grant in flight, or one that stopped on its cap with credit
   left, holds the close of a turn whose credit is not spent, since its queue is
-  then still backlogged and the next round serves it. Credit
-  can still be positive after the closed turn's last done only if each of its
-  grants ran its queue empty, and it is then cleared.
+  then still backlogged and the next round serves it. A turn ends with credit
+  left only when its function has nothing left to send, so an entry's
+  write-back clears a positive credit. The clear is made there rather than at a
+  done, because the last done of a closed turn can come in the cycle of its
+  close.
 
   A class is granted only while its queue is not empty at the pick, and the
   turn engine waits two cycles after a done of the turn before it reads

@@ -1,6 +1,6 @@
 // Grants of one host link that the queue manager holds, oldest first.
 module hum_rx_sched_pend #(
-    parameter type info_t = logic,  // record of an issued grant, with fields last and dead
+    parameter type info_t = logic,  // record of an issued grant, with field dead
     parameter int unsigned GRANT_DEPTH = 8
 ) (
     input logic clk,
@@ -10,29 +10,12 @@ module hum_rx_sched_pend #(
     input logic                    accept,      // the grant on offer is accepted
     input info_t                   offer_info,
     input logic                    done_valid,  // the oldest grant is done
-    input logic                    close,       // the turn closes with no candidate left
     input logic                    kill_offer,  // the grant on offer will take no frame
     input logic  [GRANT_DEPTH-1:0] kill_pend,   // grants in flight that will take no frame
 
-    output logic                    mark_offer,  // the grant on offer becomes its turn's last
     output info_t [GRANT_DEPTH-1:0] pend,
     output logic  [GRANT_DEPTH-1:0] pend_valid
 );
-
-  // MARKING
-  // A turn closed with no candidate left marks its youngest grant, which is on
-  // offer or else the youngest in flight.
-  logic [GRANT_DEPTH-1:0] mark_pend;
-
-  always_comb begin
-    mark_offer = close && offer;
-    mark_pend  = '0;
-    for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (close && !offer && pend_valid[k] && ((k + 1 == GRANT_DEPTH) || !pend_valid[k+1])) begin
-        mark_pend[k] = 1'b1;
-      end
-    end
-  end
 
   // SHIFT AND PUSH
   logic [GRANT_DEPTH-1:0] valid_next;
@@ -66,11 +49,9 @@ module hum_rx_sched_pend #(
     info_t                   push_info;
     pend_marked = pend;
     for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
-      if (mark_pend[k]) pend_marked[k].last = 1'b1;
       if (kill_pend[k]) pend_marked[k].dead = 1'b1;
     end
     push_info = offer_info;
-    if (mark_offer) push_info.last = 1'b1;
     if (kill_offer) push_info.dead = 1'b1;
     pend_next = pend_marked;
     if (done_valid) begin

@@ -87,7 +87,6 @@ module hum_rx_sched_turn
     deficit_t visit;  // class deficit after the pick
     logic [CIDX_W-1:0] ptr;  // class pointer before the pick
     logic capped;  // the class deficit may limit the grant
-    logic last;  // last grant of a closed turn
     logic dead;  // issued before a done that spent the turn's credit, takes no frame
     logic [SLOT_W-1:0] slot;  // row entry of its turn
   } issued_t;
@@ -154,8 +153,6 @@ module hum_rx_sched_turn
   logic        [GRANT_DEPTH-1:0]             kill_pend;
   logic        [    ENTRIES-1:0]             ent_above;  // unfinished, after the joiner
   logic        [    ENTRIES-1:0]             ent_busy;  // picked or a grant in flight
-
-  logic                                      mark_reg;  // the grant on offer closes its turn
 
   logic        [         NC-1:0]             func_ne;
   logic        [         NC-1:0]             cand_ne;
@@ -461,13 +458,11 @@ module hum_rx_sched_turn
           visit: visit_deficit,
           ptr: turn_ptr,
           capped: pick_cap,
-          last: pick_last,
           dead: spend_kill && (done_info.slot == cur),
           slot: cur
       };
-    end else begin
-      if (mark_reg) grant_info_q.last <= 1'b1;
-      if (kill_offer) grant_info_q.dead <= 1'b1;
+    end else if (kill_offer) begin
+      grant_info_q.dead <= 1'b1;
     end
   end
 
@@ -485,10 +480,8 @@ module hum_rx_sched_turn
       .accept    (grant_valid_q && grant_ready),
       .offer_info(grant_info_q),
       .done_valid(done_valid),
-      .close     (pick_close),
       .kill_offer(kill_offer),
       .kill_pend (kill_pend),
-      .mark_offer(mark_reg),
       .pend      (pend),
       .pend_valid(pend_valid)
   );
@@ -555,9 +548,20 @@ module hum_rx_sched_turn
   end
 
 
+  // A turn ends with credit left only when its function has nothing left to
+  // send, so a positive credit is cleared at the write-back. The clear is not
+  // made at a done, because a closed turn's last done can fall in the cycle of
+  // its close.
+  row_t retire_row;
+
+  always_comb begin
+    retire_row = ent_row[retire_slot];
+    if (retire_row.credit > 0) retire_row.credit = '0;
+  end
+
   assign ram_we    = retire && !ent_drop[retire_slot] && !ent_refund;
   assign ram_waddr = ent_func[retire_slot];
-  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : ent_row[retire_slot];
+  assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : retire_row;
 
   always_comb begin
     refund_wait = '0;
@@ -567,10 +571,7 @@ module hum_rx_sched_turn
   end
 
   // BYTE CREDIT AND CLASS DEFICITS
-  // The quantum at a turn's start, the spend at a done, and the clear of unused
-  // credit when the function has nothing left to send. Credit is still positive
-  // after a closed turn's last done only if each of its grants ran its queue
-  // empty, so that credit is cleared.
+  // The quantum at a turn's start and the spend at a done.
   //
   // A class that ran empty or was flushed restarts from zero. A granted class
   // keeps its deficit until its done, which writes the deficit its grant carries
@@ -596,7 +597,6 @@ module hum_rx_sched_turn
   logic                  done_gone;  // its queue ran empty or was flushed
   logic                  done_row;  // the entry is not dropped for an FLR
   logic     [CIDX_W-1:0] done_ptr;
-  credit_t               credit_done;
 
   assign cur_row = ent_row[cur];
   assign turn_ptr = cur_row.dwrr_ptr;
@@ -607,7 +607,6 @@ module hum_rx_sched_turn
   assign done_spend = (CREDIT_W + 2)'(done_base) - (CREDIT_W + 2)'({1'b0, done.bytes});
   assign done_credit_left = credit_clamp(done_spend);
   assign done_write = done_live;
-  assign credit_done = (done_info.last && (done_credit_left > 0)) ? '0 : done_credit_left;
 
   assign done_deficit = done_info.visit - DEF_W'({1'b0, done.bytes});
   assign done_spends = (done.frames != '0)
@@ -684,10 +683,9 @@ module hum_rx_sched_turn
             if (visit_deficit <= 0) ent_row[e].deficit[weighted_class] <= visit_deficit;
             ent_row[e].dwrr_ptr <= pick_next_class;
           end
-          if (pick_end && (cur_row.credit > 0)) ent_row[e].credit <= '0;
         end
         if (done_write && (done_info.slot == SLOT_W'(e))) begin
-          ent_row[e].credit <= credit_done;
+          ent_row[e].credit <= done_credit_left;
           if (done_info.weighted && done_gone) ent_row[e].deficit[done_info.tclass] <= '0;
           else if (done_info.weighted && (done.frames != '0))
             ent_row[e].deficit[done_info.tclass] <= done_deficit;

@@ -2186,3 +2186,54 @@ async def withdraw_kept_after_flush(dut):
     assert after, "i sent nothing after T"
     assert after[0] == 1, f"the first frame of i after T is of class {after[0]}, the rule gives 1"
     env.check_errors()
+
+
+@cocotb.test()
+async def close_at_last_done(dut):
+    """Function 0 of host 1 with weighted classes of weight 1. A 3,072-byte frame of class 1
+    leaves a credit of -1,024. Eight 200-byte frames of class 0 then give a turn of 1,024 bytes
+    that takes six frames, leaving a credit of -176 and a class 0 deficit of 848, with the
+    pointer on class 0. A 700-byte frame of class 2 comes meanwhile, so the next turn, of 1,872
+    bytes, grants class 0 capped at 848 and class 2 behind it. Both grants run their queues
+    empty, in consecutive cycles, and the turn ends with 772 bytes left. That credit is cleared,
+    so the function's next turn, for a frame of class 3, starts with 2,048."""
+    f = 0
+    env = Env(dut, host=1, weights=[1] * NF, class_weights=[1] * NC, seed=61)
+    await env.start()
+    env.give_desc(f, 1000)
+    await settle(env, 50)
+    env.push(f, 1, 3072)
+    await settle(env, 200)
+    state = {"pushed": None}
+
+    def class2_behind(e):
+        if state["pushed"] is None and len(e.queues[(f, 0)]) == 2:
+            state["pushed"] = e.cycle
+            e.push(f, 2, 700)
+    env.probe = class2_behind
+    start = len(env.grants)
+    done_start = len(env.done_log)
+    for _ in range(8):
+        env.push(f, 0, 200)
+    await settle(env, 300)
+    env.probe = None
+    assert not env.backlogged(f), "setup: frames of the function left"
+    grants = [(c, credit, cap) for _, g, c, credit, _, cap in env.grants[start:] if g == f]
+    dut._log.info("grants %s, dones %s", grants, env.done_log[done_start:])
+    assert grants[:2] == [(0, 1024, 0), (0, 1872, 848)], (
+        f"setup: class 0 grants {grants[:2]}, the rule gives 1,024 and then 1,872 capped at 848")
+    assert len(grants) == 3 and grants[2][0] == 2, "setup: no class 2 grant behind the capped one"
+    dones = [(cycle, reason, taken) for cycle, g, _, reason, taken in env.done_log[done_start:]
+             if g == f]
+    assert [(r, b) for _, r, b in dones[-2:]] == [(EMPTY, 400), (EMPTY, 700)], (
+        f"setup: the turn's dones {dones[-2:]}")
+    assert dones[-1][0] == dones[-2][0] + 1, f"setup: the turn's dones {dones[-2:]} not consecutive"
+    start = len(env.grants)
+    env.push(f, 3, 64)
+    await settle(env, 100)
+    later = [credit for _, g, _, credit, _, _ in env.grants[start:] if g == f]
+    dut._log.info("next turn's credit %s", later[:1])
+    assert later, "no turn of the function for the class 3 frame"
+    assert later[0] == QUANTUM, (f"the turn after the emptied one started with credit {later[0]}, "
+                                 f"the rule gives {QUANTUM}")
+    env.check_errors()
