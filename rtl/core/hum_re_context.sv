@@ -63,7 +63,8 @@ module hum_re_context
     input  logic              query_take,
     input  logic              charge_valid,  // a copy end found the frame's charge held
     input  logic [CELL_W-1:0] charge_head,
-    output logic              stall_req,     // the frame leaves its lossless occupancy
+    output logic              stall_req,     // a frame leaves its lossless occupancy
+    output hr_t               stall_hr,      // pair and cells of that frame
     input  logic              stall_take,
 
     // FRAMES WITH A HEADROOM CHARGE
@@ -165,9 +166,19 @@ module hum_re_context
   logic read_replicated;
   logic [LINK_DEPTH-1:0] link_held;  // entries read and not retired
   logic [LINK_DEPTH-1:0] link_stall_out;  // lossless occupancy already left
+  logic [LINK_DEPTH-1:0] link_waiting;  // read, and its last beat not yet taken
+  logic [LINK_IDX_W-1:0] link_end_idx;  // oldest waiting entry
 
-  // FRAME OF A STOPPED LINK
+  // FRAMES OF A STOPPED LINK
+  localparam int unsigned LINK_PICK_W = (LINK_DEPTH > 1) ? $clog2(LINK_DEPTH) : 1;
+
   logic stall_out_q;  // the started frame's occupancy has left
+  logic frame_stall_req;  // the started frame asks
+  logic [LINK_DEPTH-1:0] entry_stall_cand;
+  logic entry_stall_found;
+  logic entry_stall_req;  // a waiting entry asks, ahead of the started frame
+  logic [LINK_PICK_W-1:0] entry_stall_pick;
+  logic [LINK_IDX_W-1:0] entry_stall_idx;
   logic asked_q;  // the copy count was asked about the started frame
   logic rep_charged_q;  // the started frame's replicated charge is known to be held
   logic frame_end;
@@ -377,7 +388,7 @@ module hum_re_context
   assign rd_req = drop_offer || (!drop_req && !head_discarded && (ptrq_count != '0) &&
       ptrq_filled[ptrq_rd_idx] && ptrq_walked[ptrq_rd_idx] &&
       (egress_used != EGRESS_CNT_W'(EGRESS_BEATS)) && (link_room || !ptrq_last[ptrq_rd_idx]) &&
-      !(stall_req && ptrq_last[ptrq_rd_idx]));
+      !(frame_stall_req && ptrq_last[ptrq_rd_idx]));
   assign rd_ptr = ptrq_ptr[ptrq_rd_idx];
   assign rd_last = drop_offer || ptrq_last[ptrq_rd_idx];
   assign rd_pd = drop_req ? pdq[drop_idx] : pdq[pdq_read_idx];
@@ -417,6 +428,8 @@ module hum_re_context
       link_known     <= '0;
       link_held      <= '0;
       link_stall_out <= '0;
+      link_waiting   <= '0;
+      link_end_idx   <= '0;
     end else begin
       if (link_push) link_wr_idx <= (link_wr_idx == LINK_LAST) ? '0 : link_wr_idx + 1'b1;
       if (retire_take) link_rd_idx <= (link_rd_idx == LINK_LAST) ? '0 : link_rd_idx + 1'b1;
@@ -433,7 +446,14 @@ module hum_re_context
       if (retire_take) link_held[link_rd_idx] <= 1'b0;
       if (link_push) link_held[link_wr_idx] <= 1'b1;
 
+      if (egress_frame_end) begin
+        link_end_idx <= (link_end_idx == LINK_LAST) ? '0 : link_end_idx + 1'b1;
+        link_waiting[link_end_idx] <= 1'b0;
+      end
+      if (link_push) link_waiting[link_wr_idx] <= 1'b1;
+
       if (link_push) link_stall_out[link_wr_idx] <= stall_out_q;
+      if (stall_take && entry_stall_req) link_stall_out[entry_stall_idx] <= 1'b1;
     end
   end
 
@@ -493,11 +513,13 @@ module hum_re_context
   assign held_head = pdq[pdq_read_idx].pd.head;
   assign held_copies = pdq[pdq_read_idx].pd.copies;
 
-  // FRAME OF A STOPPED LINK
-  // In drop mode the started frame can neither be discarded nor finish. Its MIN or
-  // SHARED cells leave the lossless occupancy of its pair once, and its link entry
-  // is marked so that its retire does not take them out again. Its last cell is not
-  // read while that request waits, so the mark is set before the entry is written.
+  // FRAMES OF A STOPPED LINK
+  // In drop mode every MIN or SHARED frame that the link holds leaves the lossless
+  // occupancy of its pair once, oldest first, and its link entry is marked so that
+  // its retire does not take it out again. A waiting entry asks only until its last
+  // beat is taken, so its mark is set before it can retire. The started frame's last
+  // cell is not read while its request waits, so the mark is set before its entry
+  // is written.
   //
   // A lossless replicated copy without the headroom mark asks the copy count once
   // whether an end of its frame carried the charge. An answer with the charge, or a
@@ -506,8 +528,39 @@ module hum_re_context
   // handles them in order.
   assign frame_end = read_take && rd_last;
   assign charge_hit = charge_valid && started && (charge_head == held_head);
-  assign stall_req = started && link_drop && !stall_out_q &&
+  assign frame_stall_req = started && link_drop && !stall_out_q &&
       (pdq[pdq_read_idx].pd.pool != POOL_HEADROOM);
+
+  always_comb begin
+    for (int unsigned i = 0; i < LINK_DEPTH; i++) begin
+      entry_stall_cand[i] = link_waiting[i] && !link_stall_out[i] &&
+          (link_rel[i].pool != POOL_HEADROOM);
+    end
+  end
+
+  hum_ffs #(
+      .N(LINK_DEPTH)
+  ) u_entry_stall (
+      .vec  (entry_stall_cand),
+      .ptr  (LINK_PICK_W'(link_end_idx)),
+      .found(entry_stall_found),
+      .index(entry_stall_pick)
+  );
+
+  assign entry_stall_req = link_drop && entry_stall_found;
+  assign entry_stall_idx = LINK_IDX_W'(entry_stall_pick);
+  assign stall_req = entry_stall_req || frame_stall_req;
+
+  always_comb begin
+    stall_hr = held_hr;
+    stall_hr.rep = 1'b0;
+    if (entry_stall_req) begin
+      stall_hr.port   = link_rel[entry_stall_idx].port;
+      stall_hr.tclass = link_rel[entry_stall_idx].tclass;
+      stall_hr.ncells = link_rel[entry_stall_idx].ncells;
+    end
+  end
+
   assign held_rep_lossless = pdq[pdq_read_idx].pd.lossless && (held_copies > COPY_W'(1));
   assign query_req = started && link_drop && !asked_q && !rep_charged_q &&
       held_rep_lossless && !pdq[pdq_read_idx].pd.hr_frame;
@@ -522,7 +575,7 @@ module hum_re_context
       asked_q       <= 1'b0;
       rep_charged_q <= 1'b0;
     end else begin
-      if (stall_take) stall_out_q <= 1'b1;
+      if (stall_take && !entry_stall_req) stall_out_q <= 1'b1;
       if (query_take) asked_q <= 1'b1;
       if (charge_hit && held_rep_lossless) rep_charged_q <= 1'b1;
     end
@@ -664,12 +717,26 @@ module hum_re_context
   a_held_in_entries :
   assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> pdq_hr[pdq_read_idx]);
 
-  // The occupancy of a stopped frame leaves once, before its link entry is written.
+  // The occupancy of a stopped frame leaves once, before its link entry is written
+  // or while the entry waits for its last beat, so never in the cycle of its retire.
   a_stall_once :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_take |-> stall_req && !stall_out_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stall_take |-> entry_stall_req ? (link_waiting[entry_stall_idx] &&
+      !link_stall_out[entry_stall_idx]) : (frame_stall_req && !stall_out_q));
 
   a_stall_before_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) link_push |-> !stall_req);
+  assert property (@(posedge clk) disable iff (!rst_n) link_push |-> !frame_stall_req);
+
+  a_retire_departed :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> !link_waiting[link_rd_idx]);
+
+  a_link_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(link_waiting) == 32'(link_count) - 32'(link_departed));
+
+  a_frame_end_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_frame_end |-> link_waiting[link_end_idx]);
 
   a_query_once :
   assert property (@(posedge clk) disable iff (!rst_n) query_take |-> query_req);

@@ -156,6 +156,7 @@ module hum_read_engine
   logic    [     HOSTS-1:0] query_req;
   logic    [     HOSTS-1:0] query_take;
   logic    [     HOSTS-1:0] stall_req;
+  hr_t                      stall_hr                                                    [    HOSTS];
   logic    [     HOSTS-1:0] stall_take;
 
   // STOPPED FRAMES
@@ -291,6 +292,7 @@ module hum_read_engine
         .charge_valid    (charge_valid),
         .charge_head     (charge_head),
         .stall_req       (stall_req[h]),
+        .stall_hr        (stall_hr[h]),
         .stall_take      (stall_take[h]),
         .hr_entries      (hr_entries[h])
     );
@@ -349,8 +351,7 @@ module hum_read_engine
       query.ncells <= held_hr[query_host].ncells;
       query.copies <= held_copies[query_host];
     end
-    stall     <= held_hr[stall_host];
-    stall.rep <= 1'b0;
+    stall <= stall_hr[stall_host];
   end
 
   // RETIRE ARBITER

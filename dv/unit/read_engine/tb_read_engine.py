@@ -80,6 +80,7 @@ class Pd:
         self.start_cycle = None  # cycle of the first cell read
         self.push_cycle = None  # cycle the context took it
         self.left = False  # last beat left the host link
+        self.left_cycle = None
         self.hr_frame = None  # headroom mark of this copy when it differs from the frame's
         self.stalled = False  # its lossless occupancy left with its link's drop mode
 
@@ -209,6 +210,9 @@ class Bench:
         # Lossless occupancy taken out for frames of links in drop mode, and the marked
         # releases of those frames
         self.stalls = []  # (cycle, host, PD)
+        self.last_left = [None] * HOSTS  # (cycle, PD) of each host's last frame to leave
+        self.link_now = set()  # hosts in drop mode in this cycle and the one before
+        self.link_prev = set()
         self.due_stall_rel = Counter()
         self.got_stall_rel = Counter()
         self.rep_held = [None] * HOSTS  # first cycle a host held an unmarked copy's charge
@@ -360,6 +364,7 @@ class Bench:
             mask |= 1 << func
         dut.flr.value = mask
         dut.link_drop.value = sum(1 << h for h in self.link_hosts)
+        self.link_prev, self.link_now = self.link_now, set(self.link_hosts)
 
         if not self.query_held and self.cycle % 16 == 0:
             started = [pd.func for q in self.expect_host for pd in q if pd.started]
@@ -742,18 +747,28 @@ class Bench:
             self.due_stall_rel[pd.rel_key()] += 1
 
     def stall_seen(self, key):
-        """Lossless occupancy of a frame being read on a link in drop mode, taken out once
-        and only for a MIN or SHARED copy."""
-        for h in sorted(self.link_hosts):
-            for pd in self.expect_host[h]:
-                f = pd.frame
-                if (pd.started and not pd.read_end and not pd.stalled and f.pool != POOL_HEADROOM
-                        and (f.port, f.tclass, len(f.cells)) == key):
-                    pd.stalled = True
-                    self.stalls.append((self.cycle, h, pd))
-                    return
-        self.errors.append(f"cycle {self.cycle}: occupancy {key} taken out with no frame of a "
-                           "link in drop mode being read")
+        """Lossless occupancy of a MIN or SHARED frame held by a link in drop mode, taken
+        out once, oldest frame of the link first. The take was a cycle ago, so a frame
+        whose last beat left then still counts, and its release is owed the mark."""
+        for h in sorted(self.link_prev):
+            held_pds = [pd for pd in self.expect_host[h] if pd.started]
+            gone = self.last_left[h]
+            if gone is not None and gone[0] == self.cycle - 1:
+                held_pds.insert(0, gone[1])
+            oldest = [pd for pd in held_pds
+                      if not pd.stalled and pd.frame.pool != POOL_HEADROOM]
+            if not oldest:
+                continue
+            pd = oldest[0]
+            f = pd.frame
+            if (f.port, f.tclass, len(f.cells)) == key:
+                pd.stalled = True
+                if pd.left:
+                    self.due_stall_rel[pd.rel_key()] += 1
+                self.stalls.append((self.cycle, h, pd))
+                return
+        self.errors.append(f"cycle {self.cycle}: occupancy {key} taken out, and it is not "
+                           "that of the oldest such frame held by a link in drop mode")
 
     def read_ended(self, host, frame):
         """Last cell of a replicated copy read for a host."""
@@ -859,6 +874,8 @@ class Bench:
             self.errors.append(f"{where}: sideband {(func, tclass, length, ecn)}")
         if is_last:
             pd.left = True
+            pd.left_cycle = self.cycle
+            self.last_left[h] = (self.cycle, pd)
             self.copy_gone(pd)
             self.gone[(h, pd.func)] = self.cycle
             self.expect_host[h].popleft()
@@ -876,8 +893,10 @@ class Bench:
                 or sum(self.got_hr.values()) < sum(self.expect_hr.values()))
 
 
-async def reset(dut):
-    Clock(dut.clk, 10, unit="ns").start()
+async def reset(dut, clock=True):
+    """A run that resets again keeps the clock it started."""
+    if clock:
+        Clock(dut.clk, 10, unit="ns").start()
     for name in ("deq_valid", "walk_ready", "rd_ready", "copy_ready", "rcl_ready",
                  "walk_rsp_valid", "rd_rsp_valid", "copy_rsp_valid", "copy_rsp_last",
                  "copy_rsp_hr", "adm_end_valid", "m_tready", "flr", "link_drop",
@@ -1574,3 +1593,180 @@ async def stopped_copy_without_charge(dut):
         f"{frame.queries} questions, charge reported from {bench.rep_held[0]}"
     assert [(h, pd) for _, h, pd in bench.stalls] == [(0, f)], "F's occupancy not out once"
     await stopped_copy_end(bench, f)
+
+
+EGRESS_BEATS = RD_LAT + 5
+
+
+def occupancy_frames(bench, host):
+    """MIN and SHARED frames that a link holds: read in part or whole, not yet gone."""
+    return [pd for pd in bench.expect_host[host]
+            if pd.started and pd.frame.pool != POOL_HEADROOM]
+
+
+def enter_link_drop(bench, host):
+    """Link HOST enters drop mode, and its waiting frames are discarded as link discards."""
+    bench.link_hosts = {host}
+    bench.flr = set(range(host * FUNCS_PER_HOST, (host + 1) * FUNCS_PER_HOST))
+    bench.flr_real = set()
+
+
+def leave_link_drop(bench):
+    bench.link_hosts = set()
+    bench.flr = set()
+
+
+async def stopped_one_cell(dut, seed, pool=None, clock=True):
+    """Host 1 stops with one-cell frames of POOL, or of every pool, unicast and
+    replicated, filling its 8-beat output, and more frames waiting behind them."""
+    await reset(dut, clock)
+    ready = [1.0] * HOSTS
+    ready[1] = 0.0
+    bench = make(dut, seed, frames=16, lengths=[64, 100], copy_prob=0.3, hosts=[1],
+                 ready_prob=ready)
+    bench.pool = pool
+    await step_bench(bench, 300)
+    read = [pd for pd in bench.expect_host[1] if pd.read_end]
+    assert len(read) == EGRESS_BEATS and bench.beats[1] == 0, \
+        f"setup: {len(read)} frames read into host 1's output"
+    # No frame arrives for the host once its link is in drop mode.
+    bench.frames_left = 0
+    return bench, read
+
+
+@cocotb.test()
+async def stopped_output_frames_leave_occupancy(dut):
+    """Host 1 stops with eight one-cell frames waiting in its 8-beat output, and its link
+    enters drop mode. Every MIN or SHARED frame among them leaves its pair's lossless
+    occupancy once, oldest first and one a cycle, and its release when it leaves the
+    link carries the mark. HEADROOM frames are not taken out."""
+    bench, read = await stopped_one_cell(dut, 61)
+    lossless = [pd for pd in read if pd.frame.pool != POOL_HEADROOM]
+    assert 2 <= len(lossless) < len(read), f"setup: {len(lossless)} MIN or SHARED frames"
+    assert any(pd.frame.copies > 1 for pd in lossless), "setup: no replicated copy"
+    enter_link_drop(bench, 1)
+    drop = bench.cycle
+    await step_bench(bench, 40)
+    out = [pd for _, _, pd in bench.stalls]
+    dut._log.info("%d frames in host 1's output, %d MIN or SHARED, taken out in cycles %s "
+                  "after drop mode", len(read), len(lossless),
+                  [c - drop for c, _, _ in bench.stalls])
+    assert out == lossless, (f"{len(out)} of {len(lossless)} MIN or SHARED frames in the "
+                             "output left their occupancy, or out of order")
+    assert bench.stalls[-1][0] - drop <= len(lossless), "occupancy left later than one a cycle"
+    leave_link_drop(bench)
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
+    assert sum(bench.got_stall_rel.values()) == len(lossless)
+
+
+@cocotb.test()
+async def stopped_in_last_beats(dut):
+    """Host 1 takes beats of a 72-cell SHARED frame A until three are left and then stops.
+    A's cells have all been read, its last beats wait in the output and the next frame B,
+    a MIN copy of a lossless replicated frame with the headroom mark, is being read. In
+    drop mode A and then B leave their occupancy once, and both releases carry the
+    mark."""
+    await reset(dut)
+    bench = make(dut, 62, frames=0)
+    bench.flr_real = set()
+    a = bench.add_frame(9216, POOL_SHARED, False, 1, tclass=2)
+    b = bench.add_frame(9216, 0, True, 2, tclass=2)
+    b.rep_lossless = True
+    bench.expect_hr[(b.port, b.tclass, len(b.cells))] += 1
+    pa = Pd(a, 1, FUNCS_PER_HOST + 6, False)
+    pb = Pd(b, 1, FUNCS_PER_HOST + 6, False)
+    pb0 = Pd(b, 0, 6, False)
+    for pd in (pa, pb, pb0):
+        bench.pending.append(pd)
+        bench.expect_rel[pd.rel_key()] += 1
+    bench.unicast_pd[a] = pa
+    while bench.beat_index[1] < len(a.cells) - 3:
+        await step_bench(bench, 1)
+        assert bench.cycle < 1000, "setup: host 1 never reached A's last beats"
+    bench.ready_prob[1] = 0.0
+    await step_bench(bench, 50)
+    assert pa.read_end and not pa.left and pb.started and not pb.read_end, \
+        "setup: A not fully read with its last beats waiting, or B not being read"
+    enter_link_drop(bench, 1)
+    drop = bench.cycle
+    await step_bench(bench, 40)
+    dut._log.info("occupancy of %s taken out in cycles %s after drop mode",
+                  ["A" if pd is pa else "B" for _, _, pd in bench.stalls],
+                  [c - drop for c, _, _ in bench.stalls])
+    assert [pd for _, _, pd in bench.stalls] == [pa, pb], \
+        "A and B did not each leave their occupancy once, A first"
+    assert bench.stalls[-1][0] - drop <= 2, "occupancy left late"
+    leave_link_drop(bench)
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
+    assert bench.got_stall_rel[pa.rel_key()] == 1 and bench.got_stall_rel[pb.rel_key()] == 1
+
+
+@cocotb.test()
+async def link_drop_meets_frame_end(dut):
+    """Host 1 stops with eight one-cell MIN or SHARED frames in its output, then takes
+    beats in a run of cycles that starts before, in or after the cycle in which its link
+    enters drop mode. A frame whose last beat leaves in the cycle of the entry can still
+    leave its occupancy, and its release then carries the mark. Every frame still held
+    afterwards leaves once, and no release is marked twice or without its frame."""
+    same_cycle = 0
+    runs = [(before, length) for before in range(-2, 3) for length in (1, 3)]
+    for run, (before, length) in enumerate(runs):
+        bench, read = await stopped_one_cell(dut, 70 + run, pool=run % 2, clock=run == 0)
+        start = bench.cycle + 5
+        entry = start + before
+        while bench.cycle < start + length or bench.cycle <= entry:
+            bench.ready_prob[1] = 1.0 if start <= bench.cycle < start + length else 0.0
+            if bench.cycle == entry:
+                enter_link_drop(bench, 1)
+            await step_bench(bench, 1)
+        bench.ready_prob[1] = 0.0
+        await step_bench(bench, 30)
+        met = [pd for c, _, pd in bench.stalls if pd.left and pd.left_cycle == c - 1]
+        same_cycle += len(met)
+        held_now = occupancy_frames(bench, 1)
+        dut._log.info("run %d: beats from cycle %d for %d, drop mode from %d, %d frames gone, "
+                      "%d taken out, %d of them in the cycle of their last beat", run, start,
+                      length, entry, sum(pd.left for pd in read), len(bench.stalls), len(met))
+        assert held_now and all(pd.stalled for pd in held_now), \
+            f"run {run}: {sum(not pd.stalled for pd in held_now)} held frames keep occupancy"
+        assert len({id(pd) for _, _, pd in bench.stalls}) == len(bench.stalls), \
+            f"run {run}: a frame left its occupancy twice"
+        leave_link_drop(bench)
+        bench.ready_prob[1] = 1.0
+        await run_bench(bench, 20000)
+    assert same_cycle > 0, "no frame left its occupancy in the cycle of its last beat"
+
+
+@cocotb.test()
+async def link_drop_ends_with_frames_waiting(dut):
+    """Host 1's link enters drop mode with eight one-cell MIN frames in its output and
+    leaves it two cycles later, before all of them have left their occupancy. The host
+    takes three beats, and the link enters drop mode again. Frames taken out in the
+    first episode are not taken out again, the rest leave once, and the host then
+    drains with one marked release for each frame taken out."""
+    bench, read = await stopped_one_cell(dut, 81, pool=0)
+    enter_link_drop(bench, 1)
+    await step_bench(bench, 2)
+    leave_link_drop(bench)
+    await step_bench(bench, 2)
+    first = [pd for _, _, pd in bench.stalls]
+    assert 0 < len(first) < len(read), f"setup: {len(first)} frames out in the first episode"
+    bench.ready_prob[1] = 1.0
+    await step_bench(bench, 3)
+    bench.ready_prob[1] = 0.0
+    await step_bench(bench, 10)
+    enter_link_drop(bench, 1)
+    await step_bench(bench, 30)
+    out = [pd for _, _, pd in bench.stalls]
+    held_now = occupancy_frames(bench, 1)
+    dut._log.info("%d frames out in the first episode, %d gone between, %d out in all, "
+                  "%d still held", len(first), sum(pd.left for pd in read), len(out),
+                  len(held_now))
+    assert len(set(map(id, out))) == len(out), "a frame left its occupancy twice"
+    assert held_now and all(pd.stalled for pd in held_now), "a held frame keeps its occupancy"
+    leave_link_drop(bench)
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
+    assert sum(bench.got_stall_rel.values()) == len(out)
