@@ -1344,14 +1344,18 @@ In drop mode of link ``h``:
   function is not in FLR, the discard is reported (see below) and its RX
   descriptor is returned,
 * the frame whose cells the link has begun to read is sent whole when the
-  host reads again, because its first beats are already on the link. If it
-  is charged to MIN or SHARED, its cells leave ``lossless_used`` of its pair
-  once, within ``hosts + 2`` cycles of the entry or ``hosts + 3`` of the
-  frame's first read in drop mode, and its own release when it leaves the
-  link does not take them out again. The links' requests are taken one a
-  cycle, lowest host first, and a link makes one for each frame that it
-  starts in drop mode, so each further such frame of a lower host adds a
-  cycle to that bound. If it holds a headroom charge, the charge is returned
+  host reads again, because its first beats are already on the link. That
+  frame and every frame whose beats wait in the link's 8-beat egress FIFO,
+  unicast or a replicated copy, leave ``lossless_used`` of their pair once if
+  they are charged to MIN or SHARED, and the release of each when it leaves
+  the link does not take its cells out again. A link asks for its frames one
+  a cycle, oldest first, and the links' requests are taken one a cycle,
+  lowest host first. A frame leaves within ``hosts + 2`` cycles of the entry
+  or ``hosts + 3`` of its first read in drop mode, and each frame asked for
+  ahead of it by its own link, and each further frame of a lower host, adds
+  a cycle to that bound. A frame whose last beat is taken in the cycle of the
+  entry can leave either way, but only once. If the frame being read holds a
+  headroom charge, the charge is returned
   in the first cycle of drop mode in which no other headroom return is made,
   and XON of its pair follows within 4 cycles of that unless another charge
   holds it. A unicast frame holds a charge when it carries ``hr_frame``. A
@@ -1396,10 +1400,7 @@ last copy ends, and they leave the count two cycles after the frame's own
 return reaches the watchdog. The reclaim walker takes the chain a few cycles
 before that return and frees one cell per cycle, so the few cells freed in
 those cycles count both as free and in ``hr_early_cells``, and admission's
-cell reserve test can pass with that many cells too few. The MIN and
-SHARED charges of frames whose cells have all been read and whose beats wait
-in the 8-beat egress FIFO still count in ``lossless_used`` until they leave
-(see `Known issues`_). The output keeps
+cell reserve test can pass with that many cells too few. The output keeps
 the slots of its discarded frames until it leaves drop mode, so no further
 frame is taken from the host's queues, and the flush scan empties them.
 
@@ -1472,13 +1473,13 @@ WDOG_LIMIT``:
   T)`` for the early return of the frame the link is reading if it holds a
   headroom charge (see above). The reclaim walker frees one cell per cycle,
   and the link's discards find a waiting frame within one pass over the
-  link's frames, so small frames are paced by the discards.
+  link's frames, so small frames are paced by the discards. The frames that
+  the link holds leave their lossless occupancy within a tick of the entry,
+  as described above.
 * XOFF that the stop holds through headroom charges, replicated headroom
   charges or the lossless occupancy of the host's frames therefore changes
   for the last time within ``D = (L + 2) T + F`` cycles of the stop. This
-  does not hold while a frame whose cells have all been read waits in the
-  link's egress FIFO and its occupancy holds XOFF (see `Known issues`_). Nor
-  does it hold while the link reads a copy decided before its frame's
+  does not hold while the link reads a copy decided before its frame's
   charging copy and the charging copy is still queued or read on another
   link, because the early return waits for that copy's end, or while
   ``hosts`` frames whose charge went back early are held. The link stays in
@@ -2159,16 +2160,6 @@ Registers
 
 Known issues
 ------------
-
-* A host link in drop mode takes out of ``lossless_used`` only the frame it is
-  reading. A frame whose cells have all been read and whose beats wait in the
-  link's 8-beat egress FIFO keeps its MIN or SHARED cells there until it
-  leaves, which happens when the host stops or slows inside the last 8 beats
-  of a frame. With ``XOFF`` below them (for example 64 cells against a 72-cell
-  SHARED frame), XOFF of the pair stays high until the host has read those
-  beats, for as long as it is stopped, and the pair's co-tenants get nothing.
-  The reset thresholds (0xFFFF) raise XOFF on headroom alone and are not
-  affected.
 
 * Replicated copies are decided in admission slots and cell reads that
   unicast leaves free, within the read limit of `Replication and queues`_.

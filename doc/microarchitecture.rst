@@ -511,13 +511,17 @@ Read engine and accounts
 
 ``stall`` (pulse, ``acct_hr_t``) and ``rel_stall_out`` (level with ``rel``)
   While its link is in drop mode, a context takes the lossless occupancy of
-  the MIN or SHARED frame it has begun to read out once. The requests of the
-  contexts go out one per cycle, lowest host first, registered, and the
-  accounts lower ``lossless_used`` of the pair by the frame's cells and touch
-  no pool count. The context reads no last cell while its request waits, so
-  the frame's link entry is always written with the mark, and the release at
-  its retire carries ``rel_stall_out``, which keeps it out of
-  ``lossless_used``.
+  each MIN or SHARED frame it holds out once: the frame it has begun to read
+  and every link entry whose last beat has not yet been taken. It asks for
+  the oldest such frame first, the entries ahead of the frame being read,
+  and the requests of the contexts go out one per cycle, lowest host first,
+  registered. The accounts lower ``lossless_used`` of the pair by the frame's
+  cells and touch no pool count. The context reads no last cell while the
+  request of the frame being read waits, so that frame's link entry is
+  written with the mark. An entry sets its mark when its request is taken,
+  which is no later than the cycle of its last beat and so before its
+  retire. The release at the retire carries ``rel_stall_out``, which keeps
+  it out of ``lossless_used``.
 
 Registers
 ~~~~~~~~~
