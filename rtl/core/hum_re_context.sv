@@ -731,8 +731,9 @@ module hum_re_context
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> !link_waiting[link_rd_idx]);
 
   a_link_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(link_waiting) == 32'(link_count) - 32'(link_departed));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      link_waiting
+  ) == 32'(link_count) - 32'(link_departed));
 
   a_frame_end_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
