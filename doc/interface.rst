@@ -1354,10 +1354,10 @@ In drop mode of link ``h``:
   or ``hosts + 3`` of its first read in drop mode, and each frame asked for
   ahead of it by its own link, and each further frame of a lower host, adds
   a cycle to that bound. A frame whose last beat is taken in the cycle of the
-  entry can leave either way, but only once. If the frame being read holds a
-  headroom charge, the charge is returned
-  in the first cycle of drop mode in which no other headroom return is made,
-  and XON of its pair follows within 4 cycles of that unless another charge
+  entry leaves either early or with its own release, never both. If the
+  frame being read holds a headroom charge, the charge is returned in the
+  first cycle of drop mode in which no other headroom return is made, and
+  XON of its pair follows within 4 cycles of that unless another charge
   holds it. A unicast frame holds a charge when it carries ``hr_frame``. A
   copy of a lossless replicated frame holds its frame's charge when it
   carries ``hr_frame``, and a copy decided before the copy that took the
