@@ -23,7 +23,10 @@ SMALL = ["stall_flr_watchdog", "stall_flr_jumbo_isolation", "stall_headroom_outp
          "stall_slow_host_lossy_ahead_4", "stall_rep_copy_behind_lossy",
          "stall_rep_copy_stopped", "stall_full_rate_not_judged_0",
          "stall_full_rate_not_judged_1", "stall_rep_copy_slow_then_stopped",
-         "stall_shared_slow_host", "stall_shared_stopped_host", "stall_owed_return_second_stop"]
+         "stall_shared_slow_host", "stall_shared_stopped_host", "stall_owed_return_second_stop",
+         "stall_last_beats_1", "stall_last_beats_2", "stall_last_beats_3",
+         "stall_last_beats_short", "stall_last_beats_min", "stall_last_beats_replicated",
+         "stall_last_beats_resume", "stall_last_beats_frame_end"]
 
 # Tests that fail on a listed known issue, with the issue, by test.
 KNOWN = {}

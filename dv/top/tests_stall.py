@@ -1489,16 +1489,15 @@ async def stall_rep_copy_slow_then_stopped(dut):
                        "host 0 stopped inside A's copy, read at one beat in 16")
 
 
-async def shared_host_run(dut, seed, name, xon, stop):
-    """F of host 0 (MIN 0, alpha 8) takes SHARED for four lossless jumbo frames, 288 cells
-    against PC_THRESH XOFF 200, so XOFF rises on occupancy, and co-tenant C of host 1 (MIN
-    600 cells) shares the pair. Host 0 then reads one beat in 200 cycles, or, with STOP,
-    holds tready low once F's first frame has begun. Every change of XOFF must come within
-    D = (L + 2) T + F of the start of the slow reading or of the stop, the last to low. C's
-    partner, honoring XOFF at wire rate, then gets 98% of its wire rate, and no lossless copy
-    is dropped. Window: about 20,000 cycles."""
-    tick, limit, recovery = 1024, 2, 255
-    count, length, window = 4, 1024, 12000
+SHARED_WATCHDOG = (1024, 2, 255)  # WDOG_TICK, WDOG_LIMIT and WDOG_RECOVERY of these runs
+
+
+async def shared_start(dut, seed, xon, min_f=0):
+    """F of host 0 (MIN MIN_F, alpha code 9) and co-tenant C of host 1 (MIN 600 cells) share
+    port 0 class 3, lossless with PC_THRESH XOFF 200 and XON XON, over a SHARED pool of
+    1,500 cells. F has 16 descriptors, C 4,000. The testbench keeps F, C, F's queue, the
+    MAC and a log of the pair's XOFF."""
+    tick, limit, recovery = SHARED_WATCHDOG
 
     def setup(tb):
         b = tb.b
@@ -1508,44 +1507,128 @@ async def shared_host_run(dut, seed, name, xon, stop):
         tb.cfg.xon_thr[0][LOSSLESS] = xon
         tb.cfg.shared_size = 1500
         tb.cfg.alpha[tb.f] = ALPHA_MAX
+        tb.cfg.min[tb.f] = min_f
         tb.cfg.min[tb.c] = 600
         tb.cfg.wdog_tick = tick
     tb = await start(dut, seed, setup, flr=False)
     b = tb.b
-    f, c = tb.f, tb.c
     expect(rule_cells(tb) <= b.rx_cells, f"setup: the register rule needs {rule_cells(tb)} "
            f"cells of {b.rx_cells}")
     await wdog_setup(tb, tick, limit, recovery)
-    tb.dma.grant_desc(f, 16)
-    tb.dma.grant_desc(c, 4000)
+    tb.dma.grant_desc(tb.f, 16)
+    tb.dma.grant_desc(tb.c, 4000)
     for h in range(b.hosts):
         tb.dma.grant_pcie(h, 8192)
-    qf = b.queue(f, LOSSLESS)
-    tb.sb.make_optional([qf])
-    bit = xoff_bit(0, LOSSLESS)
-    log = XoffLog(tb, bit)
-    mac = start_mac(tb, probe=False)
+    tb.qf = b.queue(tb.f, LOSSLESS)
+    tb.sb.make_optional([tb.qf])
+    tb.xoff = XoffLog(tb, xoff_bit(0, LOSSLESS))
+    tb.wire = start_mac(tb, probe=False)
+    return tb
 
-    # F's frames in SHARED while host 0 holds them
-    tb.set_host_ready(0, 0)
-    frames = [tb.make_frame([f], LOSSLESS, JUMBO) for _ in range(count)]
+
+def copy_of(tb, frame, func):
+    return next(cp for cp in tb.frames[frame.fid][1] if cp.func == func)
+
+
+async def shared_arrive(tb, frames, pools, xoff=True):
+    """FRAMES arrive at wire rate, F's copies go to POOLS in the model and, with XOFF, XOFF
+    is up."""
+    mac = tb.wire
     for frame in frames:
         mac.arrive(frame)
     await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "F's frames")
     await cycles(tb, ENQUEUE_MARGIN)
-    pools = [tb.frames[fr.fid][1][0].pool for fr in frames]
-    expect(pools == ["shared"] * count, f"setup: the model puts F's frames in {pools}")
-    expect(log.level, "setup: XOFF not up on F's SHARED occupancy")
+    got = [copy_of(tb, fr, tb.f).pool for fr in frames]
+    expect(got == pools, f"setup: the model puts F's copies in {got}, not {pools}")
+    expect(tb.xoff.level or not xoff, "setup: XOFF not up on F's occupancy")
+
+
+def partner_start(tb, length):
+    """C's partner sends frames of LENGTH bytes at wire rate, honoring XOFF."""
+    def source():
+        while True:
+            yield tb.make_frame([tb.c], LOSSLESS, length, port=0)
+
+    mac = tb.wire
+    mac.partners = [LinkPartner(0, tb.b.classes, start=mac.now + 2, source=source(), depth=8)]
+
+
+async def partner_share(tb, since, what, name, length, window=12000):
+    """C, whose partner has sent since XON, must take 98% of its wire rate over WINDOW
+    cycles with no further change of XOFF."""
+    b, c = tb.b, tb.c
+    await cycles(tb, PFC_RESPONSE + 200)
+    mark = tb.sinks[1].func_beats[c]
+    start_window = tb.cycle
+    await cycles(tb, window)
+    got = tb.sinks[1].func_beats[c] - mark
+    share = Fraction(b.cells(length)) / wire_cycles(length) * window
+    tb.log.info("%s: C took %d beats in %d cycles, wire rate %.0f", name, got, window,
+                float(share))
+    expect(got >= SHARE * share, f"C took {got} beats over {window} cycles after {what}, "
+           f"98% of its partner's wire rate is {float(SHARE * share):.0f}")
+    expect(not tb.xoff.since(start_window), f"XOFF changed at "
+           f"{[w - since for w, _ in tb.xoff.since(start_window)]} cycles after {what} while C "
+           f"took its share")
+
+
+async def partner_stop(tb):
+    mac = tb.wire
+    mac.partners = []
+    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "the MAC to empty")
+
+
+async def shared_resume(tb, frames, name):
+    """Host 0 reads again, and F's frames that its link discarded are counted. Returns the
+    frames of F sent."""
+    f = tb.f
+    tb.set_host_ready(0, 1)
+    await tb.drain(100000)
+    await settle_optional(tb)
+    await tb.drain(100000)
+    sent = delivered_to(tb, f)
+    tb.sb.forget_optional()
+    tb.sb.loose_queues.discard(tb.qf)
+    discarded = [copy_of(tb, fr, f) for fr in frames if fr.fid not in sent]
+    tb.log.info("%s: %d of F's frames sent, %d discarded", name,
+                sum(fr.fid in sent for fr in frames), len(discarded))
+    if discarded:
+        await link_discards_counted(tb, discarded)
+    return sent
+
+
+async def shared_finish(tb):
+    counts = await tb.regs.counters()
+    expect(counts["drop_lossless"] == 0, f"CNT_DROP_LOSSLESS {counts['drop_lossless']}")
+    await tb.regs.write(R.WDOG_LIMIT, 0)
+    await tb.regs.commit()
+    await rx_fill_check(tb)
+    await finish(tb)
+
+
+async def shared_host_run(dut, seed, name, xon, stop):
+    """F of host 0 (MIN 0, alpha code 9) takes SHARED for four lossless jumbo frames, 288 cells
+    against PC_THRESH XOFF 200, so XOFF rises on occupancy, and co-tenant C of host 1 (MIN
+    600 cells) shares the pair. Host 0 then reads one beat in 200 cycles, or, with STOP,
+    holds tready low once F's first frame has begun. Every change of XOFF must come within
+    D = (L + 2) T + F of the start of the slow reading or of the stop, the last to low. C's
+    partner, honoring XOFF at wire rate, then gets 98% of its wire rate, and no lossless copy
+    is dropped. Window: about 20,000 cycles."""
+    tick, limit, _ = SHARED_WATCHDOG
+    count, length = 4, 1024
+    tb = await shared_start(dut, seed, xon)
+    b = tb.b
+    f, c, log = tb.f, tb.c, tb.xoff
+
+    # F's frames in SHARED while host 0 holds them
+    tb.set_host_ready(0, 0)
+    frames = [tb.make_frame([f], LOSSLESS, JUMBO) for _ in range(count)]
+    await shared_arrive(tb, frames, ["shared"] * count)
 
     # the slow reading or the stop, with C's partner sending from then on
     tb.sinks[0].set_pause_generator(slow_reader(SLOW_READ))
     since = (await stop_once_started(tb, 0)) if stop else tb.cycle
-
-    def source():
-        while True:
-            yield tb.make_frame([c], LOSSLESS, length, port=0)
-
-    mac.partners = [LinkPartner(0, b.classes, start=mac.now + 2, source=source(), depth=8)]
+    partner_start(tb, length)
     done = []
     polling = cocotb.start_soon(link_drop_poll(tb, 0, lambda: bool(done)))
     # F: the cells of F's four frames, 22 cycles for each of the three waiting behind the
@@ -1569,40 +1652,10 @@ async def shared_host_run(dut, seed, name, xon, stop):
                         f"0's link, link drop mode "
                         f"{'never seen' if entered is None else f'from {entered - since}'}")
     else:
-        await cycles(tb, PFC_RESPONSE + 200)
-        mark = tb.sinks[1].func_beats[c]
-        start_window = tb.cycle
-        await cycles(tb, window)
-        got = tb.sinks[1].func_beats[c] - mark
-        share = Fraction(b.cells(length)) / wire_cycles(length) * window
-        tb.log.info("%s: C took %d beats in %d cycles, wire rate %.0f", name, got, window,
-                    float(share))
-        expect(got >= SHARE * share, f"C took {got} beats over {window} cycles after {what}, "
-               f"98% of its partner's wire rate is {float(SHARE * share):.0f}")
-        expect(not log.since(start_window), f"XOFF changed at "
-               f"{[w - since for w, _ in log.since(start_window)]} cycles after {what} while C "
-               f"took its share")
-    mac.partners = []
-    await tb.wait_for(lambda: not mac.busy and not mac.queued(), 20000, "the MAC to empty")
-
-    # host 0 reads again, and F's frames that its link discarded are counted
-    tb.set_host_ready(0, 1)
-    await tb.drain(100000)
-    await settle_optional(tb)
-    await tb.drain(100000)
-    sent = delivered_to(tb, f)
-    tb.sb.forget_optional()
-    tb.sb.loose_queues.discard(qf)
-    discarded = [tb.frames[fr.fid][1][0] for fr in frames if fr.fid not in sent]
-    tb.log.info("%s: %d of F's frames sent, %d discarded", name, len(sent), len(discarded))
-    if discarded:
-        await link_discards_counted(tb, discarded)
-    counts = await tb.regs.counters()
-    expect(counts["drop_lossless"] == 0, f"CNT_DROP_LOSSLESS {counts['drop_lossless']}")
-    await tb.regs.write(R.WDOG_LIMIT, 0)
-    await tb.regs.commit()
-    await rx_fill_check(tb)
-    await finish(tb)
+        await partner_share(tb, since, what, name, length)
+    await partner_stop(tb)
+    await shared_resume(tb, frames, name)
+    await shared_finish(tb)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
@@ -1613,6 +1666,292 @@ async def stall_shared_slow_host(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="ms")
 async def stall_shared_stopped_host(dut):
     await shared_host_run(dut, 705, "stall_shared_stopped_host", 50, stop=True)
+
+
+# A HOST STOPPED IN THE LAST BEATS OF A FRAME
+STOP_LEAD = 2  # beats the host still takes after stop_at sees its target
+
+
+class BeatWatch:
+    """Cycle of the last beat of FUNC taken on HOST."""
+
+    def __init__(self, tb, host, func):
+        self.tb = tb
+        self.beats = tb.sinks[host].func_beats
+        self.func = func
+        self.count = self.beats[func]
+        self.last = None
+        tb.edge_steps.append(self.step)
+
+    def step(self):
+        if self.beats[self.func] != self.count:
+            self.count = self.beats[self.func]
+            self.last = self.tb.cycle
+
+    def close(self):
+        self.tb.edge_steps.remove(self.step)
+
+
+def stop_at(tb, host, func, target):
+    """tready of HOST high in every cycle until FUNC has taken TARGET beats there, then
+    low."""
+    beats = tb.sinks[host].func_beats
+    while beats[func] < target - STOP_LEAD:
+        yield False
+    while True:
+        yield True
+
+
+async def last_beats_episode(tb, arrivals, index, left, name, share):
+    """Host 0 reads one beat in 200 cycles while ARRIVALS, lists of (frames, F's pools),
+    arrive in turn. It then takes a beat in every cycle until LEFT beats of F's frame INDEX
+    of the episode are left, and holds tready low. XOFF of the pair must change for the last
+    time, to low, within D = (L + 2) T + F of the stop, and with SHARE, C's partner must
+    then get 98% of its wire rate. Returns the frames and the problems found."""
+    tick, limit, _ = SHARED_WATCHDOG
+    length = 1024
+    b, f, log = tb.b, tb.f, tb.xoff
+    sink = tb.sinks[0]
+    base = sink.func_beats[f]
+    tb.sb.make_optional([tb.qf])
+    sink.set_pause_generator(slow_reader(SLOW_READ))
+    frames = []
+    for group, pools in arrivals:
+        await shared_arrive(tb, group, pools, xoff=group is arrivals[-1][0])
+        await tb.wait_for(lambda: not tb.model.rep_queue, 20000, "the model to decide every copy")
+        frames += group
+    target = base + sum(b.cells(fr.length) for fr in frames[:index + 1]) - left
+    expect(sink.func_beats[f] < target - 8, f"setup: host 0 took {sink.func_beats[f] - base} "
+           f"beats at the slow rate, too close to the stop at {target - base}")
+
+    # every beat until the stop
+    watch = BeatWatch(tb, 0, f)
+    sink.set_pause_generator(stop_at(tb, 0, f, target))
+    await tb.wait_for(lambda: sink.func_beats[f] >= target - STOP_LEAD, 20000,
+                      f"host 0 to reach beat {target - base} of F's frames")
+    await cycles(tb, 16)
+    watch.close()
+    taken = sink.func_beats[f] - base
+    expect(taken == target - base, f"setup: host 0 took {taken} beats of F's frames, not "
+           f"{target - base}, so {target - base + left - taken} beats of frame {index} are left")
+    stopped = watch.last + 1
+    if share:
+        partner_start(tb, length)
+    done = []
+    polling = cocotb.start_soon(link_drop_poll(tb, 0, lambda: bool(done)))
+
+    # F: the cells of F's frames not yet taken whole at the stop, 22 cycles for each of them
+    # behind the first and one scan in case F's queue still holds a frame. These frames
+    # carry no hr_frame, so no early return is counted.
+    ends = {fid: when for when, _, func, _, _, fid, _ in tb.sb.delivered if func == f}
+    held = [fr for fr in frames if ends.get(fr.fid, stopped) >= watch.last - 1]
+    cells = sum(copy_of(tb, fr, f).ncells for fr in held)
+    bound, flush, _ = episode_bound(tb, tick, limit, cells, 1, waiting=len(held) - 1,
+                                    early=False)
+    await cycles(tb, stopped + bound + 1 - tb.cycle)
+    still = log.level
+    if still:
+        # how long the stop holds XOFF, for the report
+        while log.level and tb.cycle < stopped + 2 * bound:
+            await RisingEdge(tb.dut.clk)
+    changes = [(when - stopped, up) for when, up in log.since(stopped)]
+    done.append(tb.cycle)
+    entered, _ = await polling
+    tb.log.info("%s: host 0 stopped with %d beats of frame %d left, XOFF changes %s cycles "
+                "after the stop, D = %d (F = %d, %d frames held, %d cells), link drop mode from "
+                "%s, every XOFF change %s", name, left, index, changes, bound, flush, len(held),
+                cells, None if entered is None else entered - stopped,
+                [(w - stopped, up) for w, up in log.changes])
+    problems = []
+    last = [w for w, _ in changes if w <= bound]
+    if still:
+        after = (f"falls {changes[-1][0]} cycles after it" if not log.level else
+                 f"is still high {tb.cycle - stopped} cycles after it")
+        problems.append(f"XOFF of port 0 class {LOSSLESS} is high D = {bound} cycles (F = "
+                        f"{flush}) after host 0 stopped with {left} beats of F's frame {index} "
+                        f"left, and {after}, with changes at {last} within D, link drop mode "
+                        f"{'never seen' if entered is None else f'from {entered - stopped}'}")
+    elif changes and changes[-1][0] > bound:
+        problems.append(f"XOFF of port 0 class {LOSSLESS} changed at {[w for w, _ in changes]} "
+                        f"cycles after host 0 stopped with {left} beats of F's frame {index} "
+                        f"left, against D = {bound} (F = {flush})")
+    elif share:
+        await partner_share(tb, stopped, "the stop", name, length)
+    if share:
+        await partner_stop(tb)
+    return frames, problems
+
+
+async def pair_probe(tb, cells=8):
+    """lossless_used of the pair is zero once every frame of it has gone: with host 0 held
+    and PC_THRESH at XOFF CELLS and XON one below, XOFF stays low with CELLS - 1 one-cell
+    frames of F in MIN or SHARED, and rises with one more."""
+    f, log = tb.f, tb.xoff
+    expect(not log.level, "XOFF high once every frame of the pair has gone")
+    tb.set_host_ready(0, 0)
+    tb.cfg.xoff_thr[0][LOSSLESS] = cells
+    tb.cfg.xon_thr[0][LOSSLESS] = cells - 1
+    await tb.regs.apply(tb.cfg)
+    await cycles(tb, 16)
+    expect(not log.level, f"XOFF high with PC_THRESH XOFF {cells} and no frame of the pair")
+    frames = [tb.make_frame([f], LOSSLESS, 64) for _ in range(cells)]
+    await tb.feed(frames[:-1])
+    await tb.ingress_idle(20000)
+    await cycles(tb, ENQUEUE_MARGIN)
+    pools = {str(copy_of(tb, fr, f).pool) for fr in frames[:-1]}
+    expect(pools <= {"min", "shared"}, f"setup: the model puts the one-cell frames in {pools}")
+    expect(not log.level, f"XOFF high with {cells - 1} cells of the pair held and XOFF at "
+           f"{cells}, so lossless_used is above the cells held")
+    await tb.feed(frames[-1:])
+    await tb.ingress_idle(20000)
+    await tb.wait_for(lambda: log.level, ENQUEUE_MARGIN + XOFF_LATENCY,
+                      f"XOFF with {cells} cells of the pair held and XOFF at {cells}, so "
+                      f"lossless_used is below the cells held")
+    return frames
+
+
+async def func_probe(tb, length=1024, batch=16):
+    """F's MIN and SHARED accounts hold F's cells: with host 0 held, lossy frames of F are
+    fed until the model refuses two, and the scoreboard and the drop counters compare the
+    design's decisions with the model's."""
+    f = tb.f
+    frames = []
+    while sum(not copy_of(tb, fr, f).admitted for fr in frames) < 2:
+        expect(len(frames) < 400, "setup: the model admits 400 frames of F")
+        group = [tb.make_frame([f], 0, length) for _ in range(batch)]
+        await tb.feed(group, depth=8)
+        await tb.ingress_idle(20000)
+        frames += group
+    counts = await tb.regs.counters()
+    want = tb.model.totals()
+    expect(counts["drop_lossy"] == want["drop_lossy"], f"CNT_DROP_LOSSY {counts['drop_lossy']} "
+           f"with F's SHARED pool filled, the model counts {want['drop_lossy']}")
+    return frames
+
+
+async def last_beats_run(dut, seed, name, plan, index, left, xon=50, min_f=0, again=False):
+    """The configuration of the specification's isolation case with a stopped host: F of
+    host 0 and co-tenant C of host 1 on port 0 class 3, lossless. PLAN(tb) gives the
+    arrivals of one episode of last_beats_episode. With AGAIN, host 0 reads again as soon
+    as D has passed, its link must leave drop mode, and a second episode follows. Then host
+    0 reads again, the frame it stopped in is sent whole, the discarded frames are counted,
+    and the pair's lossless_used and F's accounts must hold exactly the cells of the frames
+    fed next."""
+    tick, _, _ = SHARED_WATCHDOG
+    tb = await shared_start(dut, seed, xon, min_f)
+    b, f = tb.b, tb.f
+    t = max(tick, b.queues)
+    problems = []
+    for episode in range(2 if again else 1):
+        frames, found = await last_beats_episode(tb, plan(tb), index, left, name,
+                                                 share=not again or episode == 1)
+        problems += [f"episode {episode}: {p}" for p in found] if again else found
+        sent = await shared_resume(tb, frames, name)
+        if left:
+            expect(frames[index].fid in sent, f"F's frame {index}, stopped {left} beats from "
+                   f"its end, was not sent whole once host 0 read again")
+        word = await tb.regs.read(R.WDOG_STATUS)
+        since = tb.cycle
+        while R.wdog_link_mode(word, 0) and tb.cycle < since + 4 * t:
+            word = await tb.regs.read(R.WDOG_STATUS)
+        expect(not R.wdog_link_mode(word, 0), f"host 0's link still in drop mode "
+               f"{tb.cycle - since} cycles after the host read again (WDOG_STATUS {word:#x})")
+
+    # the accounts
+    tb.dma.grant_desc(f, 255)
+    await pair_probe(tb)
+    await func_probe(tb)
+    tb.set_host_ready(0, 1)
+    await tb.drain(100000)
+    try:
+        await shared_finish(tb)
+    finally:
+        expect(not problems, "; ".join(problems))
+
+
+def four_jumbo(tb):
+    """The specification's case: four lossless jumbo frames of F, all in SHARED."""
+    return [([tb.make_frame([tb.f], LOSSLESS, JUMBO) for _ in range(4)], ["shared"] * 4)]
+
+
+def four_jumbo_min(tb):
+    return [([tb.make_frame([tb.f], LOSSLESS, JUMBO) for _ in range(4)], ["min"] * 4)]
+
+
+def jumbo_then_short(tb):
+    """Three lossless jumbo frames of F and eight one-beat frames behind them."""
+    frames = [tb.make_frame([tb.f], LOSSLESS, JUMBO) for _ in range(3)]
+    frames += [tb.make_frame([tb.f], LOSSLESS, 64) for _ in range(8)]
+    return [(frames, ["shared"] * len(frames))]
+
+
+def replicated_first(tb):
+    """R, a lossless jumbo frame copied to F and C, decided before three of F's own."""
+    f, c = tb.f, tb.c
+    return [([tb.make_frame([f, c], LOSSLESS, JUMBO)], ["shared"]),
+            ([tb.make_frame([f], LOSSLESS, JUMBO) for _ in range(3)], ["shared"] * 3)]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_1(dut):
+    """The isolation case of a stopped host. F's four lossless jumbo frames take 288 cells
+    of SHARED against XOFF 200 and XON 50 while host 0 reads one beat in 200 cycles. Host 0
+    then takes every beat until 1 beat of the first frame is left and stops, so the frame's
+    cells have all been read and its last beat waits in the egress FIFO. XOFF must change for
+    the last time within D = (L + 2) T + F of the stop, C must then get its share, and the
+    accounts must hold exactly the cells fed once host 0 reads again. Window: about 40,000
+    cycles."""
+    await last_beats_run(dut, 711, "stall_last_beats_1", four_jumbo, 0, 1)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_2(dut):
+    """As stall_last_beats_1, with 2 beats of the first frame left at the stop."""
+    await last_beats_run(dut, 712, "stall_last_beats_2", four_jumbo, 0, 2)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_3(dut):
+    """As stall_last_beats_1, with 3 beats of the first frame left at the stop."""
+    await last_beats_run(dut, 713, "stall_last_beats_3", four_jumbo, 0, 3)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_short(dut):
+    """As stall_last_beats_1 with three jumbo frames of F and eight one-beat frames behind
+    them, XON 4, and the stop right after the last beat of the third jumbo frame. The
+    one-beat frames' cells have been read, and they wait in the egress FIFO together, so
+    their 8 cells alone hold lossless_used above XON."""
+    await last_beats_run(dut, 714, "stall_last_beats_short", jumbo_then_short, 2, 0, xon=4)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_min(dut):
+    """As stall_last_beats_2 with F's MIN at 288 cells, so the frames are charged to MIN."""
+    await last_beats_run(dut, 715, "stall_last_beats_min", four_jumbo_min, 0, 2, min_f=288)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_replicated(dut):
+    """As stall_last_beats_2 with the first frame R copied to F and C. Host 1 reads C's copy
+    at once, and host 0 stops 2 beats from the end of F's copy, which is charged to SHARED."""
+    await last_beats_run(dut, 716, "stall_last_beats_replicated", replicated_first, 0, 2)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_resume(dut):
+    """As stall_last_beats_2, with host 0 reading again once D has passed, while the frame it
+    stopped in waits in the egress FIFO and the link is in drop mode. The frame is sent
+    whole, the link must leave drop mode, and a second stop in the same place must meet
+    the same bound, with C's share after it."""
+    await last_beats_run(dut, 717, "stall_last_beats_resume", four_jumbo, 0, 2, again=True)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def stall_last_beats_frame_end(dut):
+    """As stall_last_beats_1 with the stop right after the last beat of the first frame, so
+    that no frame whose cells have all been read waits in the egress FIFO."""
+    await last_beats_run(dut, 718, "stall_last_beats_frame_end", four_jumbo, 0, 0)
 
 
 # AN OWED REPLICATED RETURN ON A LINK THAT STOPS AGAIN
