@@ -1500,8 +1500,8 @@ above, within ``F``. XOFF that a host's frames of the pair hold through
 headroom and replicated headroom charges therefore changes for the last time
 within ``D`` cycles of the cycle in which the last of them leaves the host's
 queues. Their occupancy leaves with drop mode only, so XOFF that it holds is
-bounded only once the link enters drop mode (see `Known issues`_). While they
-are in the queues, the queue rules judge them.
+bounded only once the link enters drop mode. While they are in the queues, the
+queue rules judge them.
 
 A function on another host that shares the pair loses at most ``D`` cycles
 of its weighted share for each stop, so its 98% holds over every window of at
