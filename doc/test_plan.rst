@@ -172,10 +172,11 @@ Measurements
 * **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
   off when their mean at the end of the offered run is at most one copy per
   function of the host above their mean at three quarters of it. The one-host
-  runs (``review_egress_fifo``, ``line_rate_heavy_joins`` and
-  ``line_rate_dominant``) use a stricter judge. The held copies are averaged
-  over the third quarter and over the last quarter of the run, cut at the
-  arrivals of its frames, and the last mean must be no higher than the third.
+  runs (``review_egress_fifo``, ``line_rate_heavy_joins``,
+  ``line_rate_dominant`` and ``line_rate_dominant_seed``) use a stricter
+  judge. The held copies are averaged over the third quarter and over the
+  last quarter of the run, cut at the arrivals of its frames, and the last
+  mean must be no higher than the third.
 * **Rate windows.** Each rate is measured over the shortest run that decides
   it, and the held copies are judged over the same run.
   ``line_rate_all_hosts`` and ``review_egress_fifo`` send 20,000 frames (about
@@ -601,20 +602,29 @@ thresholds, so XOFF follows the headroom charge.
        window. Expected failure on the delivery rate and the levelling.
    * - ``line_rate_dominant``
      - large
-     - 20,000 64-byte frames at line rate to host 0 in random classes, 75% to
-       function 3 and the rest to functions of the host at random.
-       Descriptors are returned one pulse a cycle, round robin over the
-       host's functions, each pulse filling the next function below 255 back
-       to 255. PCIe credit stays near 16,000 cells and the link is always
-       ready. Lag 0, no copy dropped, delivery rate at least 0.8267 and the
-       held buffer levelling off as in ``review_egress_fifo``.
+     - 20,000 64-byte frames at line rate to host 0, each to function 3 with
+       probability 3/4 and otherwise to a function of the host at random, in
+       a random class at the reset class weights. Descriptors are returned
+       one pulse a cycle, round robin over the host's functions, each pulse
+       filling the next function below 255 back to 255. PCIe credit stays
+       near 16,000 cells and the link is always ready. Lag 0, no copy
+       dropped, delivery rate at least 0.8267 and the held buffer levelling
+       off as in ``review_egress_fifo``. Expected failure on the delivery
+       rate and the levelling.
+   * - ``line_rate_dominant_seed``
+     - large
+     - As ``line_rate_dominant`` with the seed that ``HUM_DOMINANT_SEED``
+       gives and a dominant function of host 0 drawn from that seed.
+       ``make test`` runs seed 501, and ``HUM_DOMINANT_SEEDS=all`` runs seeds
+       501 to 508, each in its own simulation. Expected failure on the
+       delivery rate and the levelling.
    * - ``line_rate_dominant_classes``
      - large
-     - As ``line_rate_dominant`` with function 0 dominant and another seed.
-       Every class is weighted with its reset weight of 1. Lag 0, no copy
-       dropped, every frame delivered exactly once in the order of its queue,
-       and a delivery rate of at least 0.8267. Expected failure on the
-       delivery rate.
+     - The traffic and credits of ``line_rate_dominant`` with another seed
+       and function 0 dominant. Lag 0, no copy dropped, every frame delivered
+       exactly once in the order of its queue, and a delivery rate of at
+       least 0.8267. Unlike ``line_rate_dominant`` it does not judge the held
+       buffer. Expected failure on the delivery rate.
    * - ``line_rate_one_function_classes``
      - large
      - As ``line_rate_dominant_classes`` with every frame to function 3 of
@@ -2371,8 +2381,9 @@ smaller build or an indirect measure), or not at all.
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
        ``review_egress_fifo`` (host 0 and one other),
-       ``line_rate_heavy_joins``, ``line_rate_dominant`` and
-       ``line_rate_dominant_classes`` (one host with a dominant function),
+       ``line_rate_heavy_joins``, ``line_rate_dominant``,
+       ``line_rate_dominant_seed`` and ``line_rate_dominant_classes`` (one
+       host with a dominant function),
        ``line_rate_one_function_classes`` (one function of one host) and the
        host scheduler unit test ``host_line_rate_dominant``, expected
        failures. One function alone behind a backlog is the host scheduler's

@@ -1,5 +1,6 @@
 """Host scheduler tests at line rate. Each test runs in its own simulation."""
 
+import os
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -31,9 +32,10 @@ DOMINANT = ("Known issue: one host with three quarters of its 64-byte frames to 
 ALL_HOSTS = ("Known issue: every host at 64-byte line rate is delivered at 0.82661 frames per "
              "cycle over the second half against 0.82667, since the tied decisions (0.82669 "
              "before them, and with the follow-on turn that was taken back for timing)")
-DOMINANT_CLASSES = ("Known issue: one host with three quarters of its 64-byte frames to one "
-                    "function, spread over eight weighted classes, is delivered well below the "
-                    "line rate over the second half")
+DOMINANT_CLASSES = ("Known issue: line_rate_dominant with another seed and dominant function "
+                    "is delivered well below the line rate over the second half")
+DOMINANT_SEED = ("Known issue: line_rate_dominant with other seeds and dominant functions is "
+                 "delivered well below the line rate over the second half")
 ONE_FUNCTION = ("Known issue: one host with every 64-byte frame to one function, spread over "
                 "eight weighted classes, is delivered well below the line rate over the second "
                 "half")
@@ -46,17 +48,19 @@ _outcomes = {}
 
 
 class KnownIssue(AssertionError):
-    """The test failed on the check that a listed known issue breaks, and on nothing else."""
+    """Expected by the xfail marks and never raised, so that any other failure fails. A
+    known issue is reported through pytest.xfail with its message, which gives the figure
+    measured."""
 
 
-def outcomes(build, testcase):
+def outcomes(build, testcase, env=None, suffix=""):
     """Outcome of each test by name, as (kind, message), from the simulation of one test."""
-    if (build, testcase) not in _outcomes:
-        name = f"verif_sched/top_{build}/{testcase}"
+    if (build, testcase, suffix) not in _outcomes:
+        name = f"verif_sched/top_{build}/{testcase}{suffix}"
         args = ["-GSMALL=1"] if build == "small" else []
         try:
             run(name, "hum_tb_top", sources(), "tests_sched", HERE, testcase=[testcase], seed=1,
-                extra_args=args, extra_env={"HUM_BUILD": build},
+                extra_args=args, extra_env={"HUM_BUILD": build, **(env or {})},
                 build_name=f"top/{build}")
         except (AssertionError, SystemExit):
             pass  # each test reports its own outcome below
@@ -69,16 +73,16 @@ def outcomes(build, testcase):
                     failure = case.find("error")
                 found[case.get("name")] = ("passed", "") if failure is None else (
                     failure.get("type") or "failed", failure.get("message") or "")
-        _outcomes[(build, testcase)] = found
-    return _outcomes[(build, testcase)]
+        _outcomes[(build, testcase, suffix)] = found
+    return _outcomes[(build, testcase, suffix)]
 
 
-def check(build, names, testcase):
-    outcome = outcomes(build, testcase).get(testcase)
+def check(build, names, testcase, env=None, suffix=""):
+    outcome = outcomes(build, testcase, env, suffix).get(testcase)
     assert outcome is not None, f"{testcase} did not run in the {build} build"
     kind, message = outcome
     if kind.endswith("KnownIssue"):
-        raise KnownIssue(message)
+        pytest.xfail(message)
     assert kind == "passed", f"{testcase}: {kind}: {message}"
 
 
@@ -96,3 +100,16 @@ def test_large(testcase):
 @pytest.mark.parametrize("testcase", marked(SMALL))
 def test_small(testcase):
     check("small", SMALL, testcase)
+
+
+# Seeds of line_rate_dominant_seed. The first runs in make test, and every one of them with
+# HUM_DOMINANT_SEEDS=all.
+DOMINANT_SEEDS = [501, 502, 503, 504, 505, 506, 507, 508]
+SEEDS_RUN = DOMINANT_SEEDS if os.environ.get("HUM_DOMINANT_SEEDS") == "all" else DOMINANT_SEEDS[:1]
+
+
+@pytest.mark.xfail(strict=True, raises=KnownIssue, reason=DOMINANT_SEED)
+@pytest.mark.parametrize("seed", SEEDS_RUN)
+def test_dominant_seed(seed):
+    check("large", LARGE, "line_rate_dominant_seed", env={"HUM_DOMINANT_SEED": str(seed)},
+          suffix=f"_{seed}")

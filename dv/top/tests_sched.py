@@ -2,6 +2,7 @@
 
 import itertools
 import os
+import random
 import sys
 from collections import Counter
 from fractions import Fraction
@@ -13,7 +14,7 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import fairness  # noqa: E402
+from model import fairness, load  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
@@ -749,28 +750,30 @@ def class_counts(tb, func):
     return counts
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def line_rate_dominant(dut):
-    """64-byte frames of both ports at line rate, 20,000 to host 0 in random classes: 75% to
-    one function and the rest to functions of the host at random. Descriptors are returned
-    round robin, one pulse a cycle, PCIe credit stays near 16,000 cells and the link is
-    always ready. Nothing lost, and delivered at the line rate with the held copies
-    levelling off."""
+async def dominant_run(dut, seed, local, name):
+    """64-byte frames of both ports at line rate, LINE_RATE_FRAMES of them to host 0 from
+    SEED. Each goes to local function LOCAL of host 0 with probability DOMINANT_SHARE and
+    otherwise to a function of host 0 at random (LOCAL included), in a random class at the
+    reset class weights. Credits as in host_zero_run. The ingress keeps up with the wire,
+    no copy is dropped, and the host is delivered at the line rate over the second half
+    with its held copies levelling off."""
     host = 0
 
     def pick(tb, funcs):
-        f = funcs[3] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
+        f = funcs[local] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
         return f, tb.rng.randrange(tb.b.classes)
 
-    tb, run, fids, ring = await host_zero_run(dut, 210, pick)
-    dominant = tb.b.funcs_of(host)[3]
+    tb, run, fids, ring = await host_zero_run(dut, seed, pick)
+    dominant = tb.b.funcs_of(host)[local]
     quarters = held_quarters(tb, fids, [host])
     third, last = quarters[host]
     share = sum(1 for _, h, f, *_ in tb.sb.delivered if f == dominant) / len(fids)
-    tb.log.info("dominant function %d (%.3f of the frames): %s, mean held %.2f over the third "
-                "quarter and %.2f over the last, fewest descriptors %d", dominant, share,
-                run.text(), float(third or 0), float(last or 0), ring.lowest)
-    got = await finish(tb, 20000, "line_rate_dominant")
+    tb.log.info("dominant function %d (%.3f of the frames), seed %d: %s, mean held %.2f over "
+                "the third quarter and %.2f over the last, fewest descriptors %d", dominant,
+                share, seed, run.text(), float(third or 0), float(last or 0), ring.lowest)
+    got = await finish(tb, 20000, name)
+    expect(not any(tb.cfg.class_strict) and set(tb.cfg.class_weight) == {1},
+           "setup: a class is strict or not of weight 1")
     expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
     expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
     drops = got["drop_lossy"] + got["drop_lossless"]
@@ -784,12 +787,28 @@ async def line_rate_dominant(dut):
     expect(not short, "; ".join(short), KnownIssue)
 
 
-# LINE RATE WITH THE CLASSES OF ONE FUNCTION
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant(dut):
+    """dominant_run with seed 210 and function 3 of host 0 dominant."""
+    await dominant_run(dut, 210, 3, "line_rate_dominant")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant_seed(dut):
+    """dominant_run with the seed that HUM_DOMINANT_SEED gives, and the dominant function of
+    host 0 drawn from that seed."""
+    seed = os.environ.get("HUM_DOMINANT_SEED")
+    expect(seed is not None, "setup: HUM_DOMINANT_SEED is not set")
+    local = random.Random(int(seed)).randrange(load(BUILD).funcs_per_host)
+    await dominant_run(dut, int(seed), local, f"line_rate_dominant_seed_{seed}")
+
+
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def line_rate_dominant_classes(dut):
-    """As line_rate_dominant with another seed and function 0 of host 0 dominant, judged on
-    the delivery rate alone. Every class is weighted at its reset weight of 1, so the
-    dominant function's grants are those of DWRR over all its classes."""
+    """The traffic and credits of line_rate_dominant with seed 213 and function 0 of host 0
+    dominant. The ingress keeps up with the wire, no copy is dropped, every frame is
+    delivered exactly once, and the host is delivered at the line rate over the second
+    half. Unlike line_rate_dominant, the held copies are not judged."""
 
     def pick(tb, funcs):
         f = funcs[0] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
@@ -804,6 +823,7 @@ async def line_rate_dominant_classes(dut):
     await host_zero_checks(tb, run, fids, "line_rate_dominant_classes")
 
 
+# LINE RATE WITH THE CLASSES OF ONE FUNCTION
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def line_rate_one_function_classes(dut):
     """64-byte frames of both ports at line rate, 20,000 to function 3 of host 0 alone, each
@@ -942,3 +962,4 @@ async def fairness_weight_commits_mix(dut):
     """As fairness_weight_commits with weights 2, 150 and 173, the first committed to 200
     and back to 2 three times."""
     await weight_commits(dut, 212, "fairness_weight_commits_mix", 2, 200, (150, 173))
+
