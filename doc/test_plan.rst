@@ -592,6 +592,22 @@ thresholds, so XOFF follows the headroom charge.
      - small
      - As ``fairness_weight_commits`` with weights 2, 150 and 173, the weight
        of function 1 committed to 200 and back to 2.
+   * - ``turn_credit_cleared``
+     - small
+     - Function 17 (weight 1) and function 22 of the same host (weight 8),
+       which is kept with 48 frames of 60 to 1,518 bytes waiting. In each of
+       8 cases, with the link always ready, function 17 gets frames in class
+       3 that leave a debt, then frames in classes 0 and 2. Its first turn
+       leaves class 0 a positive deficit below the next turn's credit, and
+       the next grants class 0 its deficit with class 2 behind it, both
+       running empty. In the first case the credit is -20, the deficit
+       1,975 and 838 bytes of credit are left at the close. The link is
+       then held while function 22 fills up, function 17 gets 40 frames of
+       60 bytes in class 1, and the link is released at 40% of cycles. Each
+       run of function 17's frames between frames of function 22, with
+       function 22 surely backlogged, is one turn, and it sends less than
+       2,048 bytes ahead of its last frame. The bound holds over every
+       backlogged window.
    * - ``line_rate_heavy_joins``
      - large
      - 5,000 64-byte frames at line rate to host 0, half to the queues of one
@@ -2396,15 +2412,17 @@ smaller build or an indirect measure), or not at all.
        ``fairness_join_at_vtime``, ``fairness_join_sweep``,
        ``fairness_join_commit``, ``fairness_join_flr``,
        ``fairness_weight_commits``, ``fairness_weight_commits_mix``,
-       ``line_rate_heavy_joins``, ``review_fixed_quantum``,
-       ``review_pcie_fairness``, ``review_byte_credit``, ``tx_fairness``,
-       ``tx_ets``
+       ``turn_credit_cleared``, ``line_rate_heavy_joins``,
+       ``review_fixed_quantum``, ``review_pcie_fairness``,
+       ``review_byte_credit``, ``tx_fairness``, ``tx_ets``
      - Exactly, in exact fractions over backlogged windows.
        ``fairness_turn_ahead`` is an expected failure.
    * - A decision grants up to 2,048 bytes
-     - ``review_byte_credit``
-     - Approximately, through the pair bound. Grant sizes are not seen at
-       the ports.
+     - ``review_byte_credit``, ``turn_credit_cleared``
+     - Approximately. ``review_byte_credit`` checks it through the pair
+       bound. ``turn_credit_cleared`` sees each turn as a run of one
+       function's frames between frames of a backlogged function, and
+       checks that it sends less than 2,048 bytes ahead of its last frame.
    * - Isolation: one host stalled, 98% of the weighted share
      - ``isolation``, ``flr_shares``, ``req_isolation_flood``,
        ``req_isolation_flood_backlogged``, ``req_isolation_line_rate``

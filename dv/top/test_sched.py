@@ -19,7 +19,8 @@ LARGE = ["line_rate_all_hosts", "line_rate_heavy_joins", "line_rate_dominant",
          "line_rate_dominant_classes", "line_rate_one_function_classes"]
 SMALL = ["fairness_turn_ahead", "fairness_join_leave", "weight_commit_load",
          "fairness_join_at_vtime", "fairness_join_sweep", "fairness_join_commit",
-         "fairness_join_flr", "fairness_weight_commits", "fairness_weight_commits_mix"]
+         "fairness_join_flr", "fairness_weight_commits", "fairness_weight_commits_mix",
+         "turn_credit_cleared"]
 TURN_AHEAD = ("Known issue: a joiner starts at the finish tag of the turn in service, and a "
               "turn that waits for PCIe credit, named and refunded, is decided again ahead of "
               "it, so function 1 (weight 1) sends 13,311 bytes before function 3 (weight 8) "

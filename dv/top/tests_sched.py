@@ -963,3 +963,152 @@ async def fairness_weight_commits_mix(dut):
     and back to 2 three times."""
     await weight_commits(dut, 212, "fairness_weight_commits_mix", 2, 200, (150, 173))
 
+
+# TURN CREDIT CLEARED WHEN THE QUEUES RUN EMPTY
+# Frames of the tested function per case, in bytes: a debt in class 3, then classes 0 and 2
+# together. The first leaves a credit of -20 and a class 0 deficit of 1,975, so the turn
+# that runs both classes empty starts with 2,028 bytes and ends with 838 unsent. The others
+# move the ends of its two grants.
+TURN_CASES = (
+    ((2000, 2043), (73, 200, 217), (773,)),
+    ((2000, 2043), (73, 417), (773,)),
+    ((2000, 2043), (73, 100, 100, 217), (773,)),
+    ((2000, 2043), (73, 200, 217), (300, 473)),
+    ((2000, 2043), (73, 200, 217), (60,)),
+    ((2000, 1072), (1200, 400), (500,)),
+    ((2000, 1072), (1200, 200, 200), (500,)),
+    ((2000, 1072), (1200, 400), (200, 300)),
+)
+TURN_DEBT_CLASS = 3
+TURN_DETECT_CLASS = 1
+TURN_DETECT_FRAMES = 40  # of TURN_DETECT_BYTES each, after each case
+TURN_DETECT_BYTES = 60
+TURN_PACER_WAITING = 48  # frames of the pacing function sent and not yet delivered
+TURN_PACER_WEIGHT = 8
+TURN_READY = 0.4  # share of cycles the link is ready after a hold, below the wire rate
+
+
+def turn_runs(seq, func, flags, other, slots):
+    """Maximal runs of FUNC's deliveries in SEQ that another delivery follows, as (first
+    index, last index), split into those over which OTHER was surely backlogged from SLOTS
+    deliveries before the run to its end, and the rest."""
+    judged, skipped = [], []
+    k = 0
+    while k < len(seq):
+        if seq[k][1] != func:
+            k += 1
+            continue
+        first = k
+        while k + 1 < len(seq) and seq[k + 1][1] == func:
+            k += 1
+        if k + 1 < len(seq):
+            low = max(0, first - slots)
+            (judged if all(flags[other][low:k + 1]) else skipped).append((first, k))
+        k += 1
+    return judged, skipped
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def turn_credit_cleared(dut):
+    """Function 17 (host 1, weight 1) and function 22 (weight 8) of the small build, with
+    the reset class weights. Function 22 is kept with 48 frames of 60 to 1,518 bytes in
+    random classes sent and not yet delivered. Each case of TURN_CASES runs with the host
+    link always ready. Function 17 first gets frames in class 3 that leave a debt, and
+    once they have left, frames in classes 0 and 2 together. Its first turn then takes the
+    first class 0 frame and leaves class 0 a positive deficit below the next turn's credit.
+    The next turn grants class 0 that deficit and class 2 behind it, both run empty, and
+    the turn closes with credit left. The link is then held until function 22's frames are
+    queued, function 17 gets 40 frames of 60 bytes in class 1, and the link is released
+    to be ready in 40% of cycles, so that a credit kept at the close shows in the next
+    turn.
+
+    With function 22 surely backlogged, a turn of function 17 is one run of its frames
+    between frames of function 22. A turn starts with at most 2,048 bytes of credit and
+    every frame but its last leaves the credit positive, so each such run less its last
+    frame stays below 2,048 bytes. The fairness bound holds for the pair over every
+    backlogged window."""
+    tb = Tb(dut, BUILD, seed=215)
+    b = tb.b
+    host = 1
+    tested, pacer = b.funcs_of(host)[0], b.funcs_of(host)[5]
+    weights = {tested: 1, pacer: TURN_PACER_WEIGHT}
+    for f, w in weights.items():
+        tb.cfg.weight[f] = w
+        tb.cfg.alpha[f] = ALPHA_MAX
+    await tb.start()
+    for f in weights:
+        tb.dma.grant_desc(f, 4000)
+    tb.dma.grant_pcie(host, 4096)
+    await tb.wait_for(tb.dma.idle, 400, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    since = len(tb.sb.delivered)
+    sent = {tested: 0, pacer: 0}
+    level = {"waiting": TURN_PACER_WAITING}
+
+    def top_up():
+        while sent[pacer] - tb.sb.per_func_frames[pacer] < level["waiting"]:
+            mac.arrive(tb.make_frame([pacer], tb.rng.randrange(b.classes),
+                                     tb.rng.randint(60, 1518)))
+            sent[pacer] += 1
+
+    async def until(cond, what):
+        for _ in range(40000):
+            if cond():
+                return
+            top_up()
+            await RisingEdge(dut.clk)
+        raise TestFailure(f"timeout waiting for {what}" + tb._progress())
+
+    def send(tclass, lengths):
+        for length in lengths:
+            mac.arrive(tb.make_frame([tested], tclass, length))
+            sent[tested] += 1
+
+    def drained():
+        return sent[tested] == tb.sb.per_func_frames[tested]
+
+    for debt, first, second in TURN_CASES:
+        # debt, then classes 0 and 2, with the link always ready
+        tb.set_host_ready(host, 1)
+        send(TURN_DEBT_CLASS, debt)
+        await until(drained, f"function {tested} to drain")
+        send(0, first)
+        send(2, second)
+        await until(drained, f"function {tested} to drain")
+
+        # small frames behind a backlog of function 22
+        tb.set_host_ready(host, 0)
+        await until(lambda: not mac.queued(), "the MAC to send")
+        send(TURN_DETECT_CLASS, [TURN_DETECT_BYTES] * TURN_DETECT_FRAMES)
+        await until(lambda: not mac.queued(), "the MAC to send")
+        for _ in range(ENQUEUE_MARGIN):
+            top_up()
+            await RisingEdge(dut.clk)
+        tb.set_host_ready(host, TURN_READY)
+        await until(drained, f"function {tested} to drain")
+    level["waiting"] = 0
+    await finish(tb, 200000, "turn_credit_cleared")
+
+    seq = link_sequence(tb, host, since)
+    flags = fairness.sure_backlog(seq, taken_cycles(mac), [tested, pacer], b.egress_frames,
+                                  ENQUEUE_MARGIN)
+    judged, skipped = turn_runs(seq, tested, flags, pacer, b.egress_frames)
+    over = []
+    longest = 0
+    for first, last in judged:
+        ahead = sum(d[2] for d in seq[first:last])
+        longest = max(longest, ahead)
+        if ahead >= 2048:
+            over.append((seq[last][0], last - first + 1, ahead, ahead + seq[last][2]))
+    bad, worst, checked = fairness.window_check(seq, flags, weights, [tested, pacer])
+    tb.log.info("turn credit: %d cases, %d runs of function %d judged and %d not, at most %d "
+                "bytes ahead of a run's last frame, worst pair at %.3f of the bound over %d "
+                "deliveries", len(TURN_CASES), len(judged), tested, len(skipped), longest,
+                float(worst), checked[(min(tested, pacer), max(tested, pacer))])
+    expect(len(judged) >= len(TURN_CASES), f"setup: {len(judged)} runs of function "
+           f"{tested} judged in {len(TURN_CASES)} cases")
+    expect(not over, f"{len(over)} turns of function {tested} sent 2,048 bytes or more ahead "
+           "of their last frame: " + "; ".join(
+               f"{n} frames ending at cycle {end}, {ahead} bytes ahead of the last and {total} "
+               "in all" for end, n, ahead, total in over[:4]))
+    expect(not bad, "fairness bound broken: " + report_pairs(bad))
