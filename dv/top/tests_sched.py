@@ -66,6 +66,17 @@ def report_pairs(bad):
                      for i, j, s, lim, k in bad[:4])
 
 
+async def start_weighted(tb, weights, desc):
+    """Start with WEIGHTS and the largest alpha on their functions, and give each of them
+    DESC descriptors."""
+    for f, w in weights.items():
+        tb.cfg.weight[f] = w
+        tb.cfg.alpha[f] = ALPHA_MAX
+    await tb.start()
+    for f in weights:
+        tb.dma.grant_desc(f, desc)
+
+
 class LinkGaps:
     """Runs of cycles in which a host link is ready but has no beat, with their start."""
 
@@ -131,12 +142,7 @@ async def fairness_turn_ahead(dut):
     host = 0
     i, j = b.funcs_of(host)[1], b.funcs_of(host)[3]
     weights = {i: 1, j: 8}
-    for f, w in weights.items():
-        tb.cfg.weight[f] = w
-        tb.cfg.alpha[f] = ALPHA_MAX
-    await tb.start()
-    for f in weights:
-        tb.dma.grant_desc(f, 200)
+    await start_weighted(tb, weights, 200)
     tb.set_host_ready(host, 0)
     tb.dma.grant_pcie(host, b.cells(2048))
     first = [tb.make_frame([i], 0, n) for n in (2048, 2047, 9216, 2048, 2048, 2048, 2048)]
@@ -182,12 +188,7 @@ async def fairness_join_leave(dut):
     weights = {f: tb.rng.randint(1, 255) for f in funcs}
     weights[funcs[0]] = 1
     weights[funcs[1]] = 255
-    for f, w in weights.items():
-        tb.cfg.weight[f] = w
-        tb.cfg.alpha[f] = ALPHA_MAX
-    await tb.start()
-    for f in funcs:
-        tb.dma.grant_desc(f, 4000)
+    await start_weighted(tb, weights, 4000)
     tb.dma.grant_pcie(host, 4096)
     tb.set_host_ready(host, 0.6)
     mac = start_mac(tb, probe=False)
@@ -750,20 +751,24 @@ def class_counts(tb, func):
     return counts
 
 
-async def dominant_run(dut, seed, local, name):
-    """64-byte frames of both ports at line rate, LINE_RATE_FRAMES of them to host 0 from
-    SEED. Each goes to local function LOCAL of host 0 with probability DOMINANT_SHARE and
-    otherwise to a function of host 0 at random (LOCAL included), in a random class at the
-    reset class weights. Credits as in host_zero_run. The ingress keeps up with the wire,
-    no copy is dropped, and the host is delivered at the line rate over the second half
-    with its held copies levelling off."""
-    host = 0
+def dominant_pick(local):
+    """Each frame to local function LOCAL of host 0 with probability DOMINANT_SHARE and
+    otherwise to a function of host 0 at random (LOCAL included), in a random class."""
 
     def pick(tb, funcs):
         f = funcs[local] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
         return f, tb.rng.randrange(tb.b.classes)
 
-    tb, run, fids, ring = await host_zero_run(dut, seed, pick)
+    return pick
+
+
+async def dominant_run(dut, seed, local, name):
+    """64-byte frames of both ports at line rate, LINE_RATE_FRAMES of them to host 0 from
+    SEED, each placed by dominant_pick(LOCAL) at the reset class weights. Credits as in
+    host_zero_run. The ingress keeps up with the wire, no copy is dropped, and the host is
+    delivered at the line rate over the second half with its held copies levelling off."""
+    host = 0
+    tb, run, fids, ring = await host_zero_run(dut, seed, dominant_pick(local))
     dominant = tb.b.funcs_of(host)[local]
     quarters = held_quarters(tb, fids, [host])
     third, last = quarters[host]
@@ -809,12 +814,7 @@ async def line_rate_dominant_classes(dut):
     dominant. The ingress keeps up with the wire, no copy is dropped, every frame is
     delivered exactly once, and the host is delivered at the line rate over the second
     half. Unlike line_rate_dominant, the held copies are not judged."""
-
-    def pick(tb, funcs):
-        f = funcs[0] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
-        return f, tb.rng.randrange(tb.b.classes)
-
-    tb, run, fids, ring = await host_zero_run(dut, 213, pick)
+    tb, run, fids, ring = await host_zero_run(dut, 213, dominant_pick(0))
     dominant = tb.b.funcs_of(0)[0]
     tb.log.info("dominant function %d, frames per class %s: %s, fewest descriptors %d",
                 dominant, class_counts(tb, dominant), run.text(), ring.lowest)
@@ -1032,12 +1032,7 @@ async def turn_credit_cleared(dut):
     host = 1
     tested, pacer = b.funcs_of(host)[0], b.funcs_of(host)[5]
     weights = {tested: 1, pacer: TURN_PACER_WEIGHT}
-    for f, w in weights.items():
-        tb.cfg.weight[f] = w
-        tb.cfg.alpha[f] = ALPHA_MAX
-    await tb.start()
-    for f in weights:
-        tb.dma.grant_desc(f, 4000)
+    await start_weighted(tb, weights, 4000)
     tb.dma.grant_pcie(host, 4096)
     await tb.wait_for(tb.dma.idle, 400, "credit pulses to go out")
     mac = start_mac(tb, probe=False)
