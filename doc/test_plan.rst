@@ -172,10 +172,11 @@ Measurements
 * **Held buffer.** In ``line_rate_all_hosts`` the held copies of a host level
   off when their mean at the end of the offered run is at most one copy per
   function of the host above their mean at three quarters of it. The one-host
-  runs (``review_egress_fifo``, ``line_rate_heavy_joins`` and
-  ``line_rate_dominant``) use a stricter judge. The held copies are averaged
-  over the third quarter and over the last quarter of the run, cut at the
-  arrivals of its frames, and the last mean must be no higher than the third.
+  runs (``review_egress_fifo``, ``line_rate_heavy_joins``,
+  ``line_rate_dominant`` and ``line_rate_dominant_seed``) use a stricter
+  judge. The held copies are averaged over the third quarter and over the
+  last quarter of the run, cut at the arrivals of its frames, and the last
+  mean must be no higher than the third.
 * **Rate windows.** Each rate is measured over the shortest run that decides
   it, and the held copies are judged over the same run.
   ``line_rate_all_hosts`` and ``review_egress_fifo`` send 20,000 frames (about
@@ -591,6 +592,22 @@ thresholds, so XOFF follows the headroom charge.
      - small
      - As ``fairness_weight_commits`` with weights 2, 150 and 173, the weight
        of function 1 committed to 200 and back to 2.
+   * - ``turn_credit_cleared``
+     - small
+     - Function 17 (weight 1) and function 22 of the same host (weight 8),
+       which is kept with 48 frames of 60 to 1,518 bytes waiting. In each of
+       8 cases, with the link always ready, function 17 gets frames in class
+       3 that leave a debt, then frames in classes 0 and 2. Its first turn
+       leaves class 0 a positive deficit below the next turn's credit, and
+       the next grants class 0 its deficit with class 2 behind it, both
+       running empty. In the first case the credit is -20, the deficit
+       1,975 and 838 bytes of credit are left at the close. The link is
+       then held while function 22 fills up, function 17 gets 40 frames of
+       60 bytes in class 1, and the link is released at 40% of cycles. Each
+       run of function 17's frames between frames of function 22, with
+       function 22 surely backlogged, is one turn, and it sends less than
+       2,048 bytes ahead of its last frame. The bound holds over every
+       backlogged window.
    * - ``line_rate_heavy_joins``
      - large
      - 5,000 64-byte frames at line rate to host 0, half to the queues of one
@@ -601,20 +618,29 @@ thresholds, so XOFF follows the headroom charge.
        window. Expected failure on the delivery rate and the levelling.
    * - ``line_rate_dominant``
      - large
-     - 20,000 64-byte frames at line rate to host 0 in random classes, 75% to
-       function 3 and the rest to functions of the host at random.
-       Descriptors are returned one pulse a cycle, round robin over the
-       host's functions, each pulse filling the next function below 255 back
-       to 255. PCIe credit stays near 16,000 cells and the link is always
-       ready. Lag 0, no copy dropped, delivery rate at least 0.8267 and the
-       held buffer levelling off as in ``review_egress_fifo``.
+     - 20,000 64-byte frames at line rate to host 0, each to function 3 with
+       probability 3/4 and otherwise to a function of the host at random, in
+       a random class at the reset class weights. Descriptors are returned
+       one pulse a cycle, round robin over the host's functions, each pulse
+       filling the next function below 255 back to 255. PCIe credit stays
+       near 16,000 cells and the link is always ready. Lag 0, no copy
+       dropped, delivery rate at least 0.8267 and the held buffer levelling
+       off as in ``review_egress_fifo``. Expected failure on the delivery
+       rate and the levelling.
+   * - ``line_rate_dominant_seed``
+     - large
+     - As ``line_rate_dominant`` with the seed that ``HUM_DOMINANT_SEED``
+       gives and a dominant function of host 0 drawn from that seed.
+       ``make test`` runs seed 501, and ``HUM_DOMINANT_SEEDS=all`` runs seeds
+       501 to 508, each in its own simulation. Expected failure on the
+       delivery rate and the levelling.
    * - ``line_rate_dominant_classes``
      - large
-     - As ``line_rate_dominant`` with function 0 dominant and another seed.
-       Every class is weighted with its reset weight of 1. Lag 0, no copy
-       dropped, every frame delivered exactly once in the order of its queue,
-       and a delivery rate of at least 0.8267. Expected failure on the
-       delivery rate.
+     - The traffic and credits of ``line_rate_dominant`` with another seed
+       and function 0 dominant. Lag 0, no copy dropped, every frame delivered
+       exactly once in the order of its queue, and a delivery rate of at
+       least 0.8267. Unlike ``line_rate_dominant`` it does not judge the held
+       buffer. Expected failure on the delivery rate.
    * - ``line_rate_one_function_classes``
      - large
      - As ``line_rate_dominant_classes`` with every frame to function 3 of
@@ -2371,8 +2397,9 @@ smaller build or an indirect measure), or not at all.
        ``review_same_cycle_enqueue``
      - Exactly (lag 0, 62/75 frames per cycle). One host alone is
        ``review_egress_fifo`` (host 0 and one other),
-       ``line_rate_heavy_joins``, ``line_rate_dominant`` and
-       ``line_rate_dominant_classes`` (one host with a dominant function),
+       ``line_rate_heavy_joins``, ``line_rate_dominant``,
+       ``line_rate_dominant_seed`` and ``line_rate_dominant_classes`` (one
+       host with a dominant function),
        ``line_rate_one_function_classes`` (one function of one host) and the
        host scheduler unit test ``host_line_rate_dominant``, expected
        failures. One function alone behind a backlog is the host scheduler's
@@ -2385,15 +2412,17 @@ smaller build or an indirect measure), or not at all.
        ``fairness_join_at_vtime``, ``fairness_join_sweep``,
        ``fairness_join_commit``, ``fairness_join_flr``,
        ``fairness_weight_commits``, ``fairness_weight_commits_mix``,
-       ``line_rate_heavy_joins``, ``review_fixed_quantum``,
-       ``review_pcie_fairness``, ``review_byte_credit``, ``tx_fairness``,
-       ``tx_ets``
+       ``turn_credit_cleared``, ``line_rate_heavy_joins``,
+       ``review_fixed_quantum``, ``review_pcie_fairness``,
+       ``review_byte_credit``, ``tx_fairness``, ``tx_ets``
      - Exactly, in exact fractions over backlogged windows.
        ``fairness_turn_ahead`` is an expected failure.
    * - A decision grants up to 2,048 bytes
-     - ``review_byte_credit``
-     - Approximately, through the pair bound. Grant sizes are not seen at
-       the ports.
+     - ``review_byte_credit``, ``turn_credit_cleared``
+     - Approximately. ``review_byte_credit`` checks it through the pair
+       bound. ``turn_credit_cleared`` sees each turn as a run of one
+       function's frames between frames of a backlogged function, and
+       checks that it sends less than 2,048 bytes ahead of its last frame.
    * - Isolation: one host stalled, 98% of the weighted share
      - ``isolation``, ``flr_shares``, ``req_isolation_flood``,
        ``req_isolation_flood_backlogged``, ``req_isolation_line_rate``
