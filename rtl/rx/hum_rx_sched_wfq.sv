@@ -407,6 +407,7 @@ module hum_rx_sched_wfq
   // A winner below the service virtual time is a joiner and starts there, which
   // is also the start its withdraw names from.
   logic [      NF-1:0] sel_onehot;
+  logic                win_eligible;
   logic [      NF-1:0] dec_onehot;
   logic                sel_take;
   logic [   TAG_W-1:0] win_start;
@@ -418,11 +419,15 @@ module hum_rx_sched_wfq
     for (int unsigned l = 0; l < NF; l++) sel_onehot[l] = (sel_index == LIDX_W'(l));
   end
 
-  assign sel_take   = !block && sel_valid && sel_found && !search_void && !drop;
-  assign dec_onehot = sel_valid ? sel_onehot : tied_onehot;
-  assign take       = dec_onehot & eligible & {NF{sel_take || tied_take}};
-  assign turn_push  = |take;
-  assign dec_index  = sel_valid ? sel_index : tied_index;
+  assign sel_take     = !block && sel_valid && sel_found && !search_void && !drop;
+  assign dec_onehot   = sel_valid ? sel_onehot : tied_onehot;
+  assign take         = dec_onehot & eligible & {NF{sel_take || tied_take}};
+  assign dec_index    = sel_valid ? sel_index : tied_index;
+  assign win_eligible = |(sel_onehot & eligible);
+
+  // The push is formed without the take vector, because a tied decision is
+  // taken only for an eligible function.
+  assign turn_push = (sel_take && win_eligible) || tied_take;
 
   always_comb begin
     win_start   = '0;
@@ -481,7 +486,7 @@ module hum_rx_sched_wfq
           finish: win_finish,
           residue: win_residue,
           divisor: win_divisor,
-          flr: 1'b0
+          flr: flr[dec_index]
       };
   assign turn_valid = (turn_count != '0);
   assign turn_head = turn_q[0];
@@ -497,27 +502,29 @@ module hum_rx_sched_wfq
   end
 
   // The FLR of a function marks its records here, as the turn engine marks its
-  // entries.
+  // entries. Each record is marked before it moves, so the mark reads only flops.
   always_ff @(posedge clk) begin
+    turn_t [TURN_DEPTH-1:0] marked;
     turn_t [TURN_DEPTH-1:0] shifted;
     logic  [    TCNT_W-1:0] fill;
-    shifted = turn_q;
+    marked = turn_q;
+    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+      if (flr[turn_q[k].func[LIDX_W-1:0]]) marked[k].flr = 1'b1;
+    end
+    shifted = marked;
     fill    = '0;
     if (name) begin
       for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
         if ((32'(turn_count) > k) && !queue_named[k]) begin
-          shifted[fill[TCNT_W-2:0]] = turn_q[k];
+          shifted[fill[TCNT_W-2:0]] = marked[k];
           fill = fill + 1'b1;
         end
       end
     end
     if (turn_pop) begin
-      for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = turn_q[k+1];
+      for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = marked[k+1];
     end
     if (turn_push) shifted[turn_count-TCNT_W'(turn_pop)] = push_rec;
-    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
-      if (flr[shifted[k].func[LIDX_W-1:0]]) shifted[k].flr = 1'b1;
-    end
     turn_q <= shifted;
   end
 
@@ -881,6 +888,9 @@ module hum_rx_sched_wfq
 
   a_take_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+
+  a_push_is_take :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_push == (|take));
 
   a_take_matches_index :
   assert property (@(posedge clk) disable iff (!rst_n)
