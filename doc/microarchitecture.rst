@@ -987,11 +987,12 @@ function that fails this clears ``tied_q``, and so do a joiner's detect, a
 withdraw, a refund, an FLR, a commit and a division. The next tied function
 and its key are found in the cycle before its decision and registered, from
 the pointer that the load or the previous tied decision leaves, so the test
-starts from flops and compares every key against one register. The next
-search is launched two cycles after the last tied decision, when its key has
-landed. At
-equal weights, functions that join at the service virtual time have equal
-finish tags, so one search decides all of them.
+starts from flops and compares every key against one register. At a load
+both pointers it can leave are searched, and the winner's eligibility picks
+one late. The next search is launched two cycles after the last tied
+decision, when its key has landed. At equal weights, functions that join at
+the service virtual time have equal finish tags, so one search decides all of
+them.
 
 Tied decisions matter most when one function takes most of a host's frames.
 That function wins only its weighted share of the decisions, while each of the

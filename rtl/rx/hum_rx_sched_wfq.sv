@@ -341,6 +341,7 @@ module hum_rx_sched_wfq
   logic              tied_ok;
   logic              tied_late;
   logic              tied_take;
+  logic              tied_room;
   logic              tied_clear;
 
   assign block = hold_q || (cool != '0) || rekey;
@@ -764,10 +765,16 @@ module hum_rx_sched_wfq
   logic              tied_found_take;
   logic [LIDX_W-1:0] tied_index_sel;
   logic [LIDX_W-1:0] tied_index_take;
-  logic [LIDX_W-1:0] tied_from_sel;  // pointer after a load from the search
+  logic [LIDX_W-1:0] tied_from_win;  // pointer after a load whose winner is decided
   logic [LIDX_W-1:0] tied_from_take;  // pointer after a tied decision
+  logic              tied_found_held;
+  logic              tied_found_win;
+  logic [LIDX_W-1:0] tied_index_held;
+  logic [LIDX_W-1:0] tied_index_win;
   logic [    NF-1:0] tied_onehot_sel;
   logic [    NF-1:0] tied_onehot_take;
+  logic [ TAG_W-1:0] tied_key_held;
+  logic [ TAG_W-1:0] tied_key_win;
   logic [ TAG_W-1:0] tied_key_sel;
   logic [ TAG_W-1:0] tied_key_take;
   logic [ TAG_W-1:0] tied_key_hold;
@@ -776,18 +783,32 @@ module hum_rx_sched_wfq
 
   assign tied_rest_sel = sel_tied & ~sel_onehot;
   assign tied_rest_take = tied_q & ~tied_onehot;
-  assign tied_from_sel  = !eligible[sel_index] ? rr_ptr
-                        : (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
+  assign tied_from_win  = (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
   assign tied_from_take = (tied_index == LAST_LOCAL) ? '0 : tied_index + 1'b1;
+
+  // Both pointers a load can leave are searched, and the winner's eligibility
+  // picks one late, because it comes from the turn engine's entries.
+  hum_ffs #(
+      .N(NF)
+  ) u_tied_held (
+      .vec  (tied_rest_sel),
+      .ptr  (rr_ptr),
+      .found(tied_found_held),
+      .index(tied_index_held)
+  );
 
   hum_ffs #(
       .N(NF)
-  ) u_tied_sel (
+  ) u_tied_win (
       .vec  (tied_rest_sel),
-      .ptr  (tied_from_sel),
-      .found(tied_found_sel),
-      .index(tied_index_sel)
+      .ptr  (tied_from_win),
+      .found(tied_found_win),
+      .index(tied_index_win)
   );
+
+  assign tied_found_sel = win_eligible ? tied_found_win : tied_found_held;
+  assign tied_index_sel = win_eligible ? tied_index_win : tied_index_held;
+  assign tied_key_sel   = win_eligible ? tied_key_win : tied_key_held;
 
   hum_ffs #(
       .N(NF)
@@ -799,13 +820,15 @@ module hum_rx_sched_wfq
   );
 
   always_comb begin
-    tied_key_sel  = '0;
+    tied_key_held = '0;
+    tied_key_win  = '0;
     tied_key_take = '0;
     tied_key_hold = '0;
     for (int unsigned l = 0; l < NF; l++) begin
       tied_onehot_sel[l]  = tied_found_sel && (tied_index_sel == LIDX_W'(l));
       tied_onehot_take[l] = tied_found_take && (tied_index_take == LIDX_W'(l));
-      if (tied_onehot_sel[l]) tied_key_sel = tied_key_sel | key_d[l];
+      if (tied_index_held == LIDX_W'(l)) tied_key_held = tied_key_held | key_d[l];
+      if (tied_index_win == LIDX_W'(l)) tied_key_win = tied_key_win | key_d[l];
       if (tied_onehot_take[l]) tied_key_take = tied_key_take | key_d[l];
       if (tied_onehot[l]) tied_key_hold = tied_key_hold | key_d[l];
     end
@@ -822,31 +845,41 @@ module hum_rx_sched_wfq
 
   assign tied_late = |tied_under;
   assign tied_ok = |(tied_onehot & tied_match) && !tied_late;
+  assign tied_room = (turn_count < TCNT_W'(TURN_DEPTH));
   assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid
       || (tied_found && !tied_ok);
-  assign tied_take = tied_found && !tied_clear && (turn_count < TCNT_W'(TURN_DEPTH));
+  assign tied_take = tied_found && !tied_clear && tied_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tied_q      <= '0;
-      tied_finish <= '0;
       tied_onehot <= '0;
-      tied_index  <= '0;
-      tied_key    <= '0;
     end else if (sel_take) begin
       tied_q      <= tied_rest_sel;
-      tied_finish <= win_finish;
       tied_onehot <= tied_onehot_sel;
-      tied_index  <= tied_index_sel;
-      tied_key    <= tied_key_sel;
     end else if (tied_clear) begin
       tied_q      <= '0;
       tied_onehot <= '0;
     end else if (tied_take) begin
       tied_q      <= tied_rest_take;
       tied_onehot <= tied_onehot_take;
-      tied_index  <= tied_index_take;
-      tied_key    <= tied_key_take;
+    end
+  end
+
+  // The index and key matter only while tied_q holds a function, so they load
+  // without waiting for the clear.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tied_finish <= '0;
+      tied_index  <= '0;
+      tied_key    <= '0;
+    end else if (sel_take) begin
+      tied_finish <= win_finish;
+      tied_index  <= tied_index_sel;
+      tied_key    <= tied_key_sel;
+    end else if (tied_room) begin
+      tied_index <= tied_index_take;
+      tied_key   <= tied_key_take;
     end else begin
       tied_key <= tied_key_hold;
     end
