@@ -1134,6 +1134,14 @@ new weight. An active entry whose divisor does not match its
 active weight, as after reset, is divided again and written straight into the
 active table. Decisions never wait on the divider.
 
+The compares against the active weights read registered copies of the active
+and shadow weights, so no active weight input reaches the tags in the cycle
+it changes. The active weights change only at a commit, to the shadow weights
+of the cycle before ``cfg_commit``. In the ``cfg_commit`` cycle the compares
+therefore take the registered shadow copy as the active weight, and in every
+other cycle the registered active copy. Each compare is formed both ways, and
+``cfg_commit`` picks one late.
+
 **Descriptor returns.** A return from ``rx_desc_valid`` is checked against
 the build's ``functions`` and the host's range of functions, decoded to a
 local function and registered before it is added, so the port drives only the

@@ -53,13 +53,33 @@ module hum_rx_sched_wfq
   end
 
   // WEIGHTS
+  // The compares against the active weights read registered copies, so no
+  // active weight input reaches the tags in the cycle it changes. The active
+  // weights change only at a commit, to the shadow weights of the cycle before
+  // cfg_commit, so the active weight in force is the shadow copy in that cycle
+  // and the active copy otherwise.
   logic [NF-1:0][WEIGHT_W-1:0] weight_n;
   logic [NF-1:0][WEIGHT_W-1:0] shadow_n;
+  logic [NF-1:0][WEIGHT_W-1:0] weight_q;  // active weight of the cycle before
+  logic [NF-1:0][WEIGHT_W-1:0] shadow_q;  // shadow weight of the cycle before
+  logic [NF-1:0][WEIGHT_W-1:0] weight_now;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      weight_n[l] = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
-      shadow_n[l] = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
+      weight_n[l]   = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
+      shadow_n[l]   = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
+      weight_now[l] = cfg_commit ? shadow_q[l] : weight_q[l];
+    end
+  end
+
+  // The reset weight of the register block is one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= {NF{WEIGHT_W'(1)}};
+      shadow_q <= {NF{WEIGHT_W'(1)}};
+    end else begin
+      weight_q <= weight_n;
+      shadow_q <= shadow_n;
     end
   end
 
@@ -588,6 +608,10 @@ module hum_rx_sched_wfq
   // with no matching shadow charge, as after reset, is divided again and
   // written straight into the active table.
   logic [      NF-1:0]               active_stale;
+  logic [      NF-1:0]               stale_keep;  // against the active copy
+  logic [      NF-1:0]               stale_copy;  // against the shadow copy, at a commit
+  logic                              div_fit_keep;
+  logic                              div_fit_copy;
   logic [      NF-1:0]               shadow_stale;
   logic [      NF-1:0][WEIGHT_W-1:0] div_weight;
   logic [      NF-1:0]               commit_take;
@@ -601,10 +625,12 @@ module hum_rx_sched_wfq
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      active_stale[l] = (divisor[l] != weight_n[l]);
+      stale_keep[l]   = (divisor[l] != weight_q[l]);
+      stale_copy[l]   = (divisor[l] != shadow_q[l]);
+      active_stale[l] = cfg_commit ? stale_copy[l] : stale_keep[l];
       shadow_stale[l] = (divisor_next[l] != shadow_n[l]);
-      div_weight[l]   = active_stale[l] ? weight_n[l] : shadow_n[l];
-      commit_take[l]  = cfg_commit && (divisor_next[l] == weight_n[l]);
+      div_weight[l]   = active_stale[l] ? weight_now[l] : shadow_n[l];
+      commit_take[l]  = cfg_commit && (divisor_next[l] == shadow_q[l]);
     end
   end
 
@@ -622,7 +648,9 @@ module hum_rx_sched_wfq
       .upd_weight(div_divisor)
   );
 
-  assign div_active = div_valid && active_stale[div_local] && (div_divisor == weight_n[div_local]);
+  assign div_fit_keep = stale_keep[div_local] && (div_divisor == weight_q[div_local]);
+  assign div_fit_copy = stale_copy[div_local] && (div_divisor == shadow_q[div_local]);
+  assign div_active = div_valid && (cfg_commit ? div_fit_copy : div_fit_keep);
   assign div_shadow = div_valid && (div_divisor == shadow_n[div_local]);
 
   // Until the divider has run after reset, every function is charged as weight one.
@@ -924,6 +952,10 @@ module hum_rx_sched_wfq
 
   a_push_is_take :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push == (|take));
+
+  // The copies give the active weight of every cycle but the first after reset.
+  a_weight_now :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (weight_now == weight_n));
 
   a_take_matches_index :
   assert property (@(posedge clk) disable iff (!rst_n)
