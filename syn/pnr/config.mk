@@ -30,8 +30,10 @@ endif
 
 # Early source latency of the neighbours' clock in ps, at most this unit's own
 # insertion delay at the fast corner (the SDC and the check read it). The TX
-# port scheduler's tree reached its first flop after 129 ps there.
+# port scheduler's tree reached its first flop after 129 ps there, and the host
+# scheduler's after 135.7 ps.
 HUM_IO_EARLY_port_sched := 125
+HUM_IO_EARLY_host_sched := 125
 export HUM_IO_EARLY ?= $(or $(HUM_IO_EARLY_$(PNR_UNIT)),150)
 
 export PLATFORM        = asap7
