@@ -983,18 +983,16 @@ at the minimum key. The functions tied with the winner are kept in ``tied_q``
 and decided after it, one per cycle, from the round-robin pointer. Each is
 decided while its next finish still equals the winner's (``tied_finish``) and
 no other eligible function has a lower key in the current snapshot. A tied
-function that fails this clears ``tied_q``, and so do a withdraw, a refund,
-an FLR, a commit and a division. A joiner's detect ends the tie from the next
-cycle through the hold, as it does for a search's decision in the same cycle,
-and a tied turn decided in the detect cycle is named like any other turn that
-finishes above the joiner. The next tied function and its key are found in
-the cycle before its decision and registered, from the pointer that the load
-or the previous tied decision leaves, so the test starts from flops and
-compares every key against one register. At a load both pointers it can leave
-are searched, and the winner's eligibility picks one late. The next search
-is launched two cycles after the last tied decision, when its key has landed.
-At equal weights, functions that join at the service virtual time have equal
-finish tags, so one search decides all of them.
+function that fails this clears ``tied_q``, and so do a joiner's detect, a
+withdraw, a refund, an FLR, a commit and a division. The next tied function
+and its key are found in the cycle before its decision and registered, from
+the pointer that the load or the previous tied decision leaves, so the test
+starts from flops and compares every key against one register. At a load
+both pointers it can leave are searched, and the winner's eligibility picks
+one late. The next search is launched two cycles after the last tied
+decision, when its key has landed. At equal weights, functions that join at
+the service virtual time have equal finish tags, so one search decides all of
+them.
 
 Tied decisions matter most when one function takes most of a host's frames.
 That function wins only its weighted share of the decisions, while each of the

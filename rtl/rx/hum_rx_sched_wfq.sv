@@ -874,9 +874,8 @@ module hum_rx_sched_wfq
   assign tied_late = |tied_under;
   assign tied_ok = |(tied_onehot & tied_match) && !tied_late;
   assign tied_room = (turn_count < TCNT_W'(TURN_DEPTH));
-  // A joiner found in this cycle ends the tie from the next cycle, through the
-  // hold, as it does for a search's decision in the same cycle.
-  assign tied_clear = block || refund_valid || cfg_commit || div_valid || (tied_found && !tied_ok);
+  assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid
+      || (tied_found && !tied_ok);
   assign tied_take = tied_found && !tied_clear && tied_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
