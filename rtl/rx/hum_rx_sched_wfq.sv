@@ -793,8 +793,6 @@ module hum_rx_sched_wfq
   logic              tied_found_take;
   logic [LIDX_W-1:0] tied_index_sel;
   logic [LIDX_W-1:0] tied_index_take;
-  logic [LIDX_W-1:0] tied_from_win;  // pointer after a load whose winner is decided
-  logic [LIDX_W-1:0] tied_from_take;  // pointer after a tied decision
   logic              tied_found_held;
   logic              tied_found_win;
   logic [LIDX_W-1:0] tied_index_held;
@@ -811,11 +809,10 @@ module hum_rx_sched_wfq
 
   assign tied_rest_sel = sel_tied & ~sel_onehot;
   assign tied_rest_take = tied_q & ~tied_onehot;
-  assign tied_from_win  = (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
-  assign tied_from_take = (tied_index == LAST_LOCAL) ? '0 : tied_index + 1'b1;
-
   // Both pointers a load can leave are searched, and the winner's eligibility
-  // picks one late, because it comes from the turn engine's entries.
+  // picks one late, because it comes from the turn engine's entries. The
+  // pointer past a decided function is taken as the function itself, whose
+  // bit is already out of the search, to keep the increment off the path.
   hum_ffs #(
       .N(NF)
   ) u_tied_held (
@@ -829,7 +826,7 @@ module hum_rx_sched_wfq
       .N(NF)
   ) u_tied_win (
       .vec  (tied_rest_sel),
-      .ptr  (tied_from_win),
+      .ptr  (sel_index),
       .found(tied_found_win),
       .index(tied_index_win)
   );
@@ -842,7 +839,7 @@ module hum_rx_sched_wfq
       .N(NF)
   ) u_tied_take (
       .vec  (tied_rest_take),
-      .ptr  (tied_from_take),
+      .ptr  (tied_index),
       .found(tied_found_take),
       .index(tied_index_take)
   );
