@@ -132,6 +132,7 @@ module hum_rx_sched_turn
   // while its last grants run, and the next turn starts.
   turn_state_e                               turn_state;
   logic        [     LIDX_W-1:0]             turn_func;
+  logic        [         NF-1:0]             turn_onehot;  // turn_func decoded
   logic                                      turn_opened;  // its first grant is issued
   logic        [         NC-1:0]             issued;  // classes granted in this round of the turn
   logic                                      turn_dead;  // a done of the turn spent its credit
@@ -198,11 +199,27 @@ module hum_rx_sched_turn
   assign done_local = done_info.func;
   assign done_withdrawn = (done.reason == GRANT_WITHDRAWN);
   assign done_live = done_valid && !done_info.dead;
-  assign func_ne = q_nonempty[turn_func*NC+:NC];
   assign turn_credit = cur_row.credit;
-  assign turn_desc = desc_cnt[turn_func];
-  assign turn_can_send  = (|func_ne) && (turn_desc != '0) && !flr[turn_func]
-      && func_enable[turn_func];
+
+  // The function's state is selected by the decoded register, so no bit of
+  // turn_func fans out to every function's queues and counts.
+  logic turn_flr;
+  logic turn_enable;
+
+  always_comb begin
+    func_ne     = '0;
+    turn_desc   = '0;
+    turn_flr    = 1'b0;
+    turn_enable = 1'b0;
+    for (int unsigned l = 0; l < NF; l++) begin
+      func_ne     = func_ne | (q_nonempty[l*NC+:NC] & {NC{turn_onehot[l]}});
+      turn_desc   = turn_desc | (desc_cnt[l] & {DESC_W{turn_onehot[l]}});
+      turn_flr    = turn_flr | (flr[l] && turn_onehot[l]);
+      turn_enable = turn_enable | (func_enable[l] && turn_onehot[l]);
+    end
+  end
+
+  assign turn_can_send = (|func_ne) && (turn_desc != '0) && !turn_flr && turn_enable;
 
   always_comb begin
     turn_out    = grant_valid_q && !grant_info_q.dead && (grant_info_q.func == turn_func);
@@ -366,6 +383,12 @@ module hum_rx_sched_turn
     end
   end
 
+  logic [NF-1:0] head_onehot;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) head_onehot[l] = (LIDX_W'(turn_head.func) == LIDX_W'(l));
+  end
+
   assign turn_pop = turn_valid && !head_busy && !hold && row_free && head_read
       && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
 
@@ -373,6 +396,7 @@ module hum_rx_sched_turn
     if (!rst_n) begin
       turn_state  <= TURN_IDLE;
       turn_func   <= '0;
+      turn_onehot <= NF'(1);
       issued      <= '0;
       turn_dead   <= 1'b0;
       turn_opened <= 1'b0;
@@ -398,6 +422,7 @@ module hum_rx_sched_turn
         TURN_IDLE: begin
           if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
+            turn_onehot <= head_onehot;
             issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b0;
@@ -411,6 +436,7 @@ module hum_rx_sched_turn
             turn_state <= TURN_IDLE;
           end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
+            turn_onehot <= head_onehot;
             issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b0;
@@ -698,6 +724,9 @@ module hum_rx_sched_turn
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  a_turn_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_onehot == (NF'(1) << turn_func));
+
   logic [ENTRIES-1:0] ent_sent;  // a done of the turn took a frame
   logic [ENTRIES-1:0] ent_done_kept;  // a done of the turn was not withdrawn
   logic [ENTRIES-1:0] ent_number_hit;
