@@ -991,11 +991,12 @@ function that fails this clears ``tied_q``, and so do a joiner's detect, a
 withdraw, a refund, an FLR, a commit and a division. The next tied function
 and its key are found in the cycle before its decision and registered, from
 the pointer that the load or the previous tied decision leaves, so the test
-starts from flops and compares every key against one register. The next
-search is launched two cycles after the last tied decision, when its key has
-landed. At
-equal weights, functions that join at the service virtual time have equal
-finish tags, so one search decides all of them.
+starts from flops and compares every key against one register. At a load
+both pointers it can leave are searched, and the winner's eligibility picks
+one late. The next search is launched two cycles after the last tied
+decision, when its key has landed. At equal weights, functions that join at
+the service virtual time have equal finish tags, so one search decides all of
+them.
 
 Tied decisions matter most when one function takes most of a host's frames.
 That function wins only its weighted share of the decisions, while each of the
@@ -1136,6 +1137,14 @@ less than one unit of ``2^-4`` per commit, where the plan would scale it to the
 new weight. An active entry whose divisor does not match its
 active weight, as after reset, is divided again and written straight into the
 active table. Decisions never wait on the divider.
+
+The compares against the active weights read registered copies of the active
+and shadow weights, so no active weight input reaches the tags in the cycle
+it changes. The active weights change only at a commit, to the shadow weights
+of the cycle before ``cfg_commit``. In the ``cfg_commit`` cycle the compares
+therefore take the registered shadow copy as the active weight, and in every
+other cycle the registered active copy. Each compare is formed both ways, and
+``cfg_commit`` picks one late.
 
 **Descriptor returns.** A return from ``rx_desc_valid`` is checked against
 the build's ``functions`` and the host's range of functions, decoded to a
