@@ -1147,14 +1147,18 @@ stated in the interface specification.
        frames charged, XOFF cannot fall, and co-tenants of the pair get
        nothing.
      - Critical
-     - Fixed. In link drop mode the frame being read leaves ``lossless_used``
-       of its pair once (a stall port of the accounts), and its release does
-       not take it out again. The frames waiting behind it are discarded. A
-       fully read frame whose beats wait in the 8-beat egress FIFO keeps its
-       cells in ``lossless_used``, a stated limit.
+     - Fixed. In link drop mode every MIN or SHARED frame the link holds
+       leaves ``lossless_used`` of its pair once, oldest first (a stall port
+       of the accounts), and its release does not take it out again. This
+       covers the frame being read and every fully read frame whose beats
+       wait in the 8-beat egress FIFO. The frames waiting behind it are
+       discarded.
      - Top-level ``stall_link_shared_frame`` (XON 2,964 cycles after the stop
        against 4,172) and ``stall_shared_stopped_host``, both failing before;
-       pfc_wdog ``test_stall_occupancy``.
+       ``stall_last_beats_1`` to ``_3``, ``_short``, ``_min``,
+       ``_replicated`` and ``_resume``, which failed with only the frame being
+       read taken out; pfc_wdog ``test_stall_occupancy``; read engine unit
+       cases of a host stopped in the last beats.
    * - 87
      - A commit lowers a function's MIN below its use and raises SHARED_SIZE by
        the same amount. The rule holds for the new values, SHARED fills, and

@@ -1721,6 +1721,40 @@ as follows:
      -
      - As above with XON 50, and host 0 stops once F's first frame has begun.
        The bound is counted from the stop.
+   * - ``stall_last_beats_1`` to ``_3``
+     -
+     - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 255,
+       ``SHARED_SIZE`` 1,500, pair XOFF 200 and XON 50. Four lossless jumbo
+       frames of F (host 0, ``FUNC.MIN`` 0) take 288 cells of SHARED while host
+       0 reads one beat in 200 cycles. Host 0 then takes every beat until 1, 2
+       or 3 beats of the first frame are left and stops, so the frame's cells
+       have all been read and its last beats wait in the egress FIFO. XOFF
+       must change for the last time within ``D`` of the stop (4,586 cycles),
+       C on host 1 must then get its share, and the accounts must hold
+       exactly the cells fed once host 0 reads again.
+   * - ``stall_last_beats_short``
+     -
+     - As above with three jumbo frames and eight one-beat frames behind
+       them, XON 4, and the stop after the last beat of the third jumbo
+       frame, so the one-beat frames wait in the egress FIFO together
+       (``D`` 4,488 cycles).
+   * - ``stall_last_beats_min``
+     -
+     - As ``stall_last_beats_2`` with ``FUNC.MIN`` of F at 288 cells, so the
+       frames are charged to MIN.
+   * - ``stall_last_beats_replicated``
+     -
+     - As ``stall_last_beats_2`` with the first frame copied to F and C. Host
+       1 reads its copy at once, and host 0 stops 2 beats from the end of F's.
+   * - ``stall_last_beats_resume``
+     -
+     - As ``stall_last_beats_2``, with host 0 reading again once ``D`` has
+       passed. The frame it stopped in is sent whole, the link leaves drop
+       mode, and a second stop in the same place meets the same bound.
+   * - ``stall_last_beats_frame_end``
+     -
+     - As ``stall_last_beats_1`` with the stop right after the first frame's
+       last beat, so no fully read frame waits in the egress FIFO.
    * - ``stall_owed_return_second_stop``
      -
      - ``WDOG_TICK`` 1,024, ``WDOG_LIMIT`` 2, ``WDOG_RECOVERY`` 8. R, a

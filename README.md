@@ -69,8 +69,8 @@ yet done is listed under Known issues.
   drop mode with a flush through the queue manager, status and interrupts.
   It also judges each host link: a link stopped for the limit discards its
   frames not yet started, returning their RX descriptors, takes the frame it
-  is reading out of its pair's lossless occupancy and returns that frame's
-  headroom, replicated or not, also when the frame is a copy decided before
+  is reading and every frame whose beats wait in its egress FIFO out of their
+  pairs' lossless occupancy and returns the read frame's headroom, replicated or not, also when the frame is a copy decided before
   the copy that took the charge. While the link is in drop mode its host's
   queues are judged with it, so one stall makes one XOFF episode per pair. A
   link that keeps a lossless copy through a whole tick while refusing the
@@ -214,6 +214,7 @@ accepted at it.
 | `make test`, `dv/unit/stats` pause-time cases and `dv/top/test_lossless.py` `stats_pause_time` | per-queue RX and TX pause time equal to the model's count, with transitions in consecutive cycles, pause changing mid-backlog and reads in the cycle a queue empties | pause time per function and class |
 | `make test`, `dv/top/test_stall_top.py` link drop cases (small) | a stopped link's discards return their descriptors and count in `STAT[4]`, `WDOG_STATUS` shows link drop mode, and a stopped link reading the last copy of a replicated headroom frame lets XOFF fall within the bound (XON 2,962 cycles after the stop against 4,172) | as specified |
 | `make test`, `dv/top/test_stall_top.py` `stall_link_shared_frame`, `stall_shared_stopped_host`, `stall_shared_slow_host`, `stall_rep_copy_stopped`, `stall_rep_copy_slow_then_stopped`, `stall_owed_return_second_stop` (small) | XOFF held by a stopped or slow link's SHARED frames, by a replicated copy decided before its frame's charging copy, and by a headroom frame of a link that stops again while it owes a replicated return: the last XOFF change 2,964, 2,547, 2,733, 1,594, 2,944 and 2,931 cycles after the stop or the slow start, against `D` of 4,172, 4,586, 4,586, 3,710, 4,982 and 4,986; the co-tenant of the pair then takes its partner's wire rate (3,195 beats in 12,000 cycles against 3,193) | within `D = (L + 2) T + F` |
+| `make test`, `dv/top/test_stall_top.py` `stall_last_beats_1` to `_3`, `_short`, `_min`, `_replicated`, `_resume`, `_frame_end` (small) | a host that stops with 1 to 3 beats of a lossless frame left, with one-beat frames waiting in its egress FIFO, with `FUNC.MIN` cells, with a replicated frame, twice, and at a frame's end: the last XOFF change 2,569 to 2,806 cycles after the stop against `D` of 4,488 and 4,586 (8,682 and more, with XOFF still high, before fully read frames in the egress FIFO left the occupancy); the co-tenant then takes 3,192 to 3,195 beats against a wire rate of 3,193 | within `D = (L + 2) T + F` |
 | `make test`, `dv/top/test_stall_top.py` `stall_full_rate_not_judged_0` and `_1` and `dv/unit/pfc_wdog` `test_wdog_link_refusals` (small) | a host that takes every beat it is offered, with 40 lossless copies waiting in its link longer than a 1,024-cycle tick: never in drop mode, 40 of 40 copies delivered | no drop while the partner honours XOFF |
 | `make test`, `dv/unit/pfc_wdog` | `xoff_req` changes 1 cycle after a charge and 2 after a release | within 4 cycles |
 | `make test`, `dv/top/test_stall_top.py` `stall_slow_host_lossy_ahead_1` to `_4`, `stall_rep_copy_behind_lossy` and `dv/unit/pfc_wdog` `test_wdog_slow_link_behind_lossy` (small) | a host taking one beat in 200 cycles with a lossy jumbo frame ahead of four headroom frames, or of a replicated copy holding its frame's charge: the last XOFF change 1,736 to 1,739 cycles after the slow reading began against `D` of 3,870 to 3,881, and 1,701 against 2,566 for the replicated copy | within `D = (L + 2) T + F` |
@@ -318,12 +319,7 @@ yet. Rows refer to the design review table.
   they passed at 0.82669 before the tied decisions and with the follow-on
   turn. Taking back the DWRR round restart did not change the figure, and
   the cause is not diagnosed. This is the fifth attempt at this target.
-- A host link in drop mode takes only the frame it is reading out of its
-  pair's lossless occupancy. A fully read frame whose beats wait in the
-  8-beat egress FIFO keeps its MIN or SHARED cells there until the host
-  reads them, so with an XOFF threshold below them XOFF can stay up while
-  a host that stopped inside the last 8 beats of a frame stays stopped. The
-  early return of a replicated copy decided before its frame's charging copy
+- The early return of a replicated copy decided before its frame's charging copy
   waits while the charging copy is still queued or read on another link, and
   a link finds no free slot for an early return while `hosts` earlier frames
   hold theirs. Both are exceptions of the episode bound in the
