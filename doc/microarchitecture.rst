@@ -436,18 +436,23 @@ Schedulers and queue manager
   a granted class found first ends the round, because its deficit and queue
   are known only from its done. Every weighted class that the visit skips
   restarts from a zero deficit. A new round starts when every grant of the
-  turn is done and ``q_nonempty`` has settled. A class whose deficit would
+  turn is done and ``q_nonempty`` has settled, or earlier after a capped grant
+  as below. A class whose deficit would
   still not be positive after its quantum is passed over, or served alone, only
   then too, because whether it is the only backlogged class depends on the
   grants in flight. A turn with nothing left to grant is closed while its last
   grants run, and the next turn, of another function, can start in the same
   cycle. A capped grant in flight, or one that stopped on its cap with credit
   left, holds the close of a turn whose credit is not spent, since its queue is
-  then still backlogged and the next round serves it. A turn ends with credit
-  left only when its function has nothing left to send, so an entry's
-  write-back clears a positive credit. The clear is made there rather than at a
-  done, because the last done of a closed turn can come in the cycle of its
-  close.
+  then still backlogged and the next round serves it. Once no capped grant is
+  in flight and the flags have settled, that next round starts behind the
+  grants still in flight, which count as granted in it, so the class left
+  backlogged is granted again at once and the turn can close while the grants
+  ahead of it run. That grant takes a frame only if they leave credit. A turn
+  ends with credit left only when its function has nothing left to send, so an
+  entry's write-back clears a positive credit. The clear is made there rather
+  than at a done, because the last done of a closed turn can come in the cycle
+  of its close.
 
   A class is granted only while its queue is not empty at the pick, and the
   turn engine waits two cycles after a done of the turn before it reads

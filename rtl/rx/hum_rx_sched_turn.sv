@@ -185,6 +185,8 @@ module hum_rx_sched_turn
   logic                                      turn_capped;  // a capped grant is in flight
   logic                                      turn_more;  // a capped grant stopped with credit left
   logic                                      close_held;
+  logic                                      pick_again;  // the next round starts behind grants
+  logic        [         NC-1:0]             turn_flight;  // classes of the turn in flight
   logic                                      visit_short;
   logic        [     CIDX_W-1:0]             pick_class;
   logic        [     CIDX_W-1:0]             pick_next_class;
@@ -207,9 +209,12 @@ module hum_rx_sched_turn
   always_comb begin
     turn_out    = grant_valid_q && !grant_info_q.dead && (grant_info_q.func == turn_func);
     turn_capped = turn_out && grant_info_q.capped;
+    turn_flight = '0;
+    if (turn_out) turn_flight[grant_info_q.tclass] = 1'b1;
     for (int unsigned k = 0; k < GRANT_DEPTH; k++) begin
       if (pend_valid[k] && !pend[k].dead && (pend[k].func == turn_func)) begin
         turn_out = 1'b1;
+        turn_flight[pend[k].tclass] = 1'b1;
         if (pend[k].capped) turn_capped = 1'b1;
       end
     end
@@ -262,6 +267,12 @@ module hum_rx_sched_turn
   // queue backlogged, which the next round serves, so the close waits while one
   // is in flight or after one has stopped so.
   assign close_held = turn_capped || turn_more;
+  // Once no capped grant is in flight and one has stopped on its cap, the next
+  // round starts at once with the classes still in flight left out, so the
+  // class left backlogged is granted behind them and the turn can close. The
+  // grant takes a frame only if the grants ahead of it leave credit.
+  assign pick_again = pick_active && !pick_end && !turn_dead && !turn_exact && turn_settled
+      && turn_more && !turn_capped && !strict_found && !weighted_found;
   assign pick_close = pick_active && !turn_exact
       && (turn_dead ? (turn_credit <= 0) : (!close_held && (cand_ne == '0)));
   assign pick_strict = pick_active && !pick_end && !turn_dead && issue_free && strict_found;
@@ -387,7 +398,7 @@ module hum_rx_sched_turn
         turn_dead <= 1'b1;
       end
       if (pick_issue) turn_opened <= 1'b1;
-      if (turn_pop || pick_round || pick_revive) begin
+      if (turn_pop || pick_round || pick_revive || pick_again) begin
         turn_more <= 1'b0;
       end else if (done_turn && done_info.capped && (done.frames != '0)
                    && (done.reason == GRANT_CREDIT) && (done_credit_left > 0)) begin
@@ -420,6 +431,8 @@ module hum_rx_sched_turn
           end else if (pick_revive || pick_round) begin
             issued    <= '0;
             turn_dead <= 1'b0;
+          end else if (pick_again) begin
+            issued <= turn_flight;
           end else if (pick_issue) begin
             issued[pick_class] <= 1'b1;
           end
