@@ -2237,3 +2237,157 @@ async def close_at_last_done(dut):
     assert later[0] == QUANTUM, (f"the turn after the emptied one started with credit {later[0]}, "
                                  f"the rule gives {QUANTUM}")
     env.check_errors()
+
+
+ROW_CIDX_W = max(1, (NC - 1).bit_length())
+ROW_W = 16 + NC * (8 + 11 + 2) + ROW_CIDX_W
+
+
+def writeback_probe(env, func, log):
+    """Log every write-back of FUNC's row: cycle, the entry's credit before the clear, and
+    the frames FUNC has queued, with the cycle the newest of them arrived."""
+    turn = env.dut.u_sched.u_turn
+    if not (int(turn.ram_we.value) and int(turn.ram_waddr.value) == func):
+        return
+    slot = int(turn.retire_slot.value)
+    rows = int(turn.ent_row.value)
+    row = (rows >> (slot * ROW_W)) & ((1 << ROW_W) - 1)
+    credit = signed16(row >> (ROW_W - 16))
+    queued = {c: len(env.queues[(func, c)]) for c in range(NC) if env.queues[(func, c)]}
+    log.append((env.cycle, credit, queued))
+
+
+@cocotb.test()
+async def late_arrival_keeps_credit(dut):
+    """Function 2 alone with weighted classes of weight 1. A 64-byte frame of class 0 gets a
+    turn of 2,048 bytes. Its grant waits, as for PCIe credit, for 30 cycles, and a 64-byte
+    frame of class 1 arrives 25 cycles before the class 0 frame is taken. When class 0 runs
+    empty, class 1 is backlogged, so by the Byte credit rule the 1,984 bytes left are not
+    cleared and the function is served on them: the class 1 grant carries 1,984."""
+    f = 2
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=71)
+    await env.start()
+    env.give_desc(f, 1000)
+    await settle(env, 50)
+    state = {"seen": None, "pushed": None}
+    log = []
+
+    def hold_first(e, g):
+        return g["func"] != f or e.cycle >= state["seen"] + 30
+
+    def probe(e):
+        if state["seen"] is None and e.held and e.held[0]["func"] == f:
+            state["seen"] = e.cycle
+        if state["seen"] is not None and state["pushed"] is None and e.cycle == state["seen"] + 5:
+            state["pushed"] = e.cycle
+            e.push(f, 1, 64)
+        writeback_probe(e, f, log)
+    env.hold_first = hold_first
+    env.probe = probe
+    start = len(env.grants)
+    env.push(f, 0, 64)
+    await settle(env, 300)
+    grants = [(c, credit) for _, g, c, credit, _, _ in env.grants[start:] if g == f]
+    dut._log.info("grants %s, write-backs (cycle, credit before clear, queued) %s, class 1 "
+                  "frame at %s, dones %s", grants, log, state["pushed"], env.done_log[-3:])
+    assert not env.backlogged(f), "setup: frames left"
+    assert grants[0] == (0, QUANTUM), f"setup: first grant {grants[0]}"
+    assert len(grants) == 2 and grants[1][0] == 1, f"setup: grants {grants}"
+    assert grants[1][1] == QUANTUM - 64, (
+        f"the class 1 grant carries {grants[1][1]}, the rule gives {QUANTUM - 64}: class 1 was "
+        f"backlogged when class 0 ran empty, so the credit left is not cleared")
+    env.check_errors()
+
+
+@cocotb.test()
+async def late_arrivals_fairness(dut):
+    """Functions 2 and 5 of weight 1 on a host link with little PCIe credit (one cell every
+    30 cycles). Function 5 is backlogged with 1,024-byte frames. Function 2 holds one 64-byte
+    frame, and while the grant for it waits for PCIe credit a 64-byte frame of its other class
+    arrives, so function 2 is never empty. The two are continuously backlogged, so
+    |S_2 - S_5| stays within the fairness bound of 2 * (2,048 + 9,216)."""
+    f_i, f_j = 2, 5
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, pcie_every=30, pcie_cells=1,
+              seed=72)
+    env.give_desc(f_i, 60000)
+    env.give_desc(f_j, 60000)
+    await env.start()
+    env.track = {f_i}
+    answered = set()
+    log = []
+
+    def probe(e):
+        for g in e.held:
+            if g["func"] == f_i and g["frames"] == 0 and (g["seq"], g["class"]) not in answered:
+                queued = [c for c in range(NC) if e.queues[(f_i, c)]]
+                if queued == [g["class"]] and len(e.queues[(f_i, g["class"])]) == 1:
+                    answered.add((g["seq"], g["class"]))
+                    e.push(f_i, 1 - g["class"], 64)
+        writeback_probe(e, f_i, log)
+    env.probe = probe
+    env.feed(f_j, 0, repeat([1024]))
+    env.push(f_i, 0, 64)
+    start = len(env.service)
+    await settle(env, 20000)
+    seq = env.service[start:]
+    spread = pair_spread(seq, env.weights, f_i, f_j)
+    bound = pair_bound(1, 1)
+    s_i = sum(b for g, b in seq if g == f_i)
+    s_j = sum(b for g, b in seq if g == f_j)
+    lost = [(c, cr, q) for c, cr, q in log if cr > 0 and q]
+    dut._log.info("S_i %d, S_j %d, spread %s, bound %s, backlog of i %s, write-backs with "
+                  "credit and frames queued %d of %d, first %s", s_i, s_j, float(spread),
+                  float(bound), env.backlog_log.get(f_i), len(lost), len(log), lost[:3])
+    assert len(env.backlog_log.get(f_i, [])) == 2, "setup: function 2 ran empty"
+    assert spread <= bound, f"spread {float(spread)} above the bound {float(bound)}"
+    env.check_errors()
+
+
+@cocotb.test()
+async def kept_turn_keeps_credit(dut):
+    """The case of withdraw_kept_after_flush: turn T of i holds grants for weighted classes
+    0, 1 and 2, class 0 is flushed before any frame (GRANT_ABORT) and j's join withdraws the
+    grants of classes 1 and 2. The class 0 result keeps T, and a kept turn is credited as one
+    never named, so the withdraw clears no credit. Classes 1 and 2 never ran empty and i has
+    descriptors, so T's 2,048 bytes may not be cleared when its entry is written back."""
+    f_i, f_j = 1, 3
+    weights = [1] * NF
+    weights[f_j] = 8
+    env = Env(dut, weights=weights, class_weights=[1] * NC, seed=60)
+    env.give_desc(f_i, 1000)
+    env.give_desc(f_j, 1000)
+    await env.start()
+    state = {"at": None, "seq": None}
+    log = []
+
+    def hold_first(e, g):
+        return g["seq"] != state["seq"]
+
+    def flush_and_join(e):
+        if (state["at"] is None and len(e.held) == 3
+                and [(g["func"], g["class"]) for g in e.held] == [(f_i, 0), (f_i, 1), (f_i, 2)]):
+            state["at"] = e.cycle
+            e.queues[(f_i, 0)].clear()
+            e.end_grant(ABORT)
+            for _ in range(4):
+                e.push(f_i, 0, 256)
+                e.push(f_j, 0, 1024)
+        writeback_probe(e, f_i, log)
+    env.hold_first = hold_first
+    env.probe = flush_and_join
+    state["seq"] = env.turn_seq + 1
+    for c in range(3):
+        for _ in range(4):
+            env.push(f_i, c, 256)
+    await settle(env, 600)
+    assert state["at"] is not None, "setup: T never held three grants"
+    assert turn_withdrawn(env, state["seq"]) == 2, "setup: T's grants not withdrawn"
+    assert turn_sent(env, state["seq"]) == 0, "setup: T sent a frame"
+    first = [(c, credit, q) for c, credit, q in log if c > state["at"]][0]
+
+    dut._log.info("flush and join in cycle %d, T's write-back (cycle, credit, queued) %s, "
+                  "write-backs %s", state["at"], first, log[:4])
+    assert not (first[1] > 0 and set(first[2]) & {1, 2}), (
+        f"T's entry written back in cycle {first[0]} with credit {first[1]} cleared while "
+        f"classes {first[2]} are queued; the withdraw clears no credit")
+    env.check_errors()
