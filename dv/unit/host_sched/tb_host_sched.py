@@ -2142,9 +2142,9 @@ async def withdraw_kept_after_flush(dut):
     """Turn T of i (weight 1) holds grants for weighted classes 0, 1 and 2. Its class 0 queue
     is flushed before any frame is taken, so that grant ends with GRANT_ABORT, and in the same
     cycle j (weight 8) joins and names T. The grants of classes 1 and 2 are withdrawn and the
-    class 0 result keeps T, so T sends nothing. Class 0 is backlogged again, but the pointer
-    passed it when its queue was flushed and classes 1 and 2 were never served, so the next
-    frame of i is of class 1."""
+    class 0 result keeps T, which goes on from its 2,048 bytes as a turn never named, with its
+    own turn number. Class 0 is backlogged again, but the pointer passed it when its queue was
+    flushed and classes 1 and 2 were never served, so the next frame of i is of class 1."""
     f_i, f_j = 1, 3
     weights = [1] * NF
     weights[f_j] = 8
@@ -2152,21 +2152,33 @@ async def withdraw_kept_after_flush(dut):
     env.give_desc(f_i, 1000)
     env.give_desc(f_j, 1000)
     await env.start()
-    state = {"at": None, "seq": None, "start": None}
+    state = {"at": None, "seq": None, "start": None, "turn": None}
+    later = []  # (cycle, turn, class, credit) of grants of i accepted after the flush
+
+    def withdrawn_since_flush(e):
+        return state["at"] is not None and any(c >= state["at"] for c, _ in e.withdraw_log)
 
     def hold_first(e, g):
-        return g["seq"] != state["seq"]
+        return g["seq"] != state["seq"] or withdrawn_since_flush(e)
 
     def flush_and_join(e):
         if (state["at"] is None and len(e.held) == 3
                 and [(g["func"], g["class"]) for g in e.held] == [(f_i, 0), (f_i, 1), (f_i, 2)]):
             state["at"] = e.cycle
             state["start"] = len(e.service_class)
+            state["turn"] = e.held[0]["turn"]
+            for g in e.held:
+                g["listed"] = True
             e.queues[(f_i, 0)].clear()
             e.end_grant(ABORT)
             for _ in range(4):
                 e.push(f_i, 0, 256)
                 e.push(f_j, 0, 1024)
+        if state["at"] is not None:
+            for g in e.held:
+                if g["func"] == f_i and not g.get("listed"):
+                    g["listed"] = True
+                    later.append((e.cycle, g["turn"], g["class"], g["credit"]))
     env.hold_first = hold_first
     env.probe = flush_and_join
     state["seq"] = env.turn_seq + 1
@@ -2176,13 +2188,16 @@ async def withdraw_kept_after_flush(dut):
     await settle(env, 600)
     assert state["at"] is not None, "setup: T never held three grants"
     assert any(c >= state["at"] for c in env.names), "setup: j's join named nothing"
-    assert turn_withdrawn(env, state["seq"]) == 2, (
-        f"setup: {turn_withdrawn(env, state['seq'])} grants of T withdrawn")
-    assert turn_sent(env, state["seq"]) == 0, "setup: T sent a frame"
-    env.hold_first = None
-    await settle(env, 400)
+    reasons = [(r, b) for _, g, s, r, b in env.done_log if s == state["seq"] and g == f_i][:3]
+    assert reasons == [(ABORT, 0), (WITHDRAWN, 0), (WITHDRAWN, 0)], (
+        f"setup: T's first results {reasons}, not one flushed and two withdrawn with no frame")
     after = [c for g, c, _ in env.service_class[state["start"]:] if g == f_i]
-    dut._log.info("flush and join in cycle %d, classes of i after T %s", state["at"], after[:6])
+    dut._log.info("flush and join in cycle %d, T is turn %d, grants of i after it %s, classes "
+                  "of i after T %s", state["at"], state["turn"], later[:4], after[:6])
+    assert later, "no grant of i after the flush"
+    assert later[0][1:] == (state["turn"], 1, QUANTUM), (
+        f"the first grant of i after the flush is {later[0][1:]} (turn, class, credit), the "
+        f"kept turn {state['turn']} goes on with class 1 and its {QUANTUM} bytes")
     assert after, "i sent nothing after T"
     assert after[0] == 1, f"the first frame of i after T is of class {after[0]}, the rule gives 1"
     env.check_errors()
@@ -2313,15 +2328,14 @@ async def late_arrivals_fairness(dut):
     env.give_desc(f_j, 60000)
     await env.start()
     env.track = {f_i}
-    answered = set()
     log = []
 
     def probe(e):
         for g in e.held:
-            if g["func"] == f_i and g["frames"] == 0 and (g["seq"], g["class"]) not in answered:
+            if g["func"] == f_i and g["frames"] == 0 and not g.get("answered"):
                 queued = [c for c in range(NC) if e.queues[(f_i, c)]]
                 if queued == [g["class"]] and len(e.queues[(f_i, g["class"])]) == 1:
-                    answered.add((g["seq"], g["class"]))
+                    g["answered"] = True
                     e.push(f_i, 1 - g["class"], 64)
         writeback_probe(e, f_i, log)
     env.probe = probe
@@ -2349,7 +2363,8 @@ async def kept_turn_keeps_credit(dut):
     0, 1 and 2, class 0 is flushed before any frame (GRANT_ABORT) and j's join withdraws the
     grants of classes 1 and 2. The class 0 result keeps T, and a kept turn is credited as one
     never named, so the withdraw clears no credit. Classes 1 and 2 never ran empty and i has
-    descriptors, so T's 2,048 bytes may not be cleared when its entry is written back."""
+    descriptors, so T's 2,048 bytes may not be cleared when its entry is written back. T's
+    first frame is held until the withdraw."""
     f_i, f_j = 1, 3
     weights = [1] * NF
     weights[f_j] = 8
@@ -2361,7 +2376,8 @@ async def kept_turn_keeps_credit(dut):
     log = []
 
     def hold_first(e, g):
-        return g["seq"] != state["seq"]
+        return g["seq"] != state["seq"] or (
+            state["at"] is not None and any(c >= state["at"] for c, _ in e.withdraw_log))
 
     def flush_and_join(e):
         if (state["at"] is None and len(e.held) == 3
@@ -2381,8 +2397,9 @@ async def kept_turn_keeps_credit(dut):
             env.push(f_i, c, 256)
     await settle(env, 600)
     assert state["at"] is not None, "setup: T never held three grants"
-    assert turn_withdrawn(env, state["seq"]) == 2, "setup: T's grants not withdrawn"
-    assert turn_sent(env, state["seq"]) == 0, "setup: T sent a frame"
+    reasons = [(r, b) for _, g, s, r, b in env.done_log if s == state["seq"] and g == f_i][:3]
+    assert reasons == [(ABORT, 0), (WITHDRAWN, 0), (WITHDRAWN, 0)], (
+        f"setup: T's first results {reasons}, not one flushed and two withdrawn with no frame")
     first = [(c, credit, q) for c, credit, q in log if c > state["at"]][0]
 
     dut._log.info("flush and join in cycle %d, T's write-back (cycle, credit, queued) %s, "
