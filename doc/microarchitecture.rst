@@ -443,11 +443,24 @@ Schedulers and queue manager
   grants run, and the next turn, of another function, can start in the same
   cycle. A capped grant in flight, or one that stopped on its cap with credit
   left, holds the close of a turn whose credit is not spent, since its queue is
-  then still backlogged and the next round serves it. A turn ends with credit
-  left only when its function has nothing left to send, so an entry's
-  write-back clears a positive credit. The clear is made there rather than at a
-  done, because the last done of a closed turn can come in the cycle of its
-  close.
+  then still backlogged and the next round serves it.
+
+  Frames can arrive after the close, so a closed turn can end its last grant
+  with credit left while its function can still send. Each done therefore
+  records whether the function can send on the credit it leaves: a queue of
+  the function is not empty, a descriptor is left, and the function is enabled
+  and not in FLR. A queue that a done of the function ran empty in the last two
+  cycles counts as empty, because its nonempty flag may not have fallen yet.
+  When the entry of a closed turn retires with that record set, it is not
+  written back. It waits until the turn being picked ends and then takes the
+  place of the next turn from the queue, with no new decision or charge. It
+  keeps its turn number and starts with every class counted as granted, so its
+  first round waits for settled nonempty flags, and the turn ends there if the
+  function can no longer send. A waiting turn gives ``vserve`` only once it is
+  picked again, so the service times take no input from waiting entries. Every
+  other entry that ends with credit left found its function unable to send,
+  and its write-back clears the positive credit. A named turn that was kept
+  after its close goes on in the same way, so the withdraw clears no credit.
 
   A class is granted only while its queue is not empty at the pick, and the
   turn engine waits two cycles after a done of the turn before it reads
@@ -949,7 +962,7 @@ address of the turn queue's head, and a turn starts only on the row read for
 it in the previous cycle. The turn engine copies the row into one of nine
 entries (the turn being picked and one for each of the eight grant slots), and picks and dones work on the entry, found through the slot that
 each grant carries. An entry is written back once its turn is no longer picked
-and none of its grants is in flight, one per cycle. A done that spends the
+or waiting to go on and none of its grants is in flight, one per cycle. A done that spends the
 credit, of a function not in FLR, marks the turn's grants still held as dead,
 because they inherit no credit and take no frame, and their dones change
 nothing. The entry then
@@ -1022,7 +1035,11 @@ a counter modulo 16, and keeps it in its entry. A turn with no grant never
 takes a number. Every entry that has a number is unfinished, and there are at
 most nine, with the grants marked dead of at most one retired turn ahead of
 them, so numbers never repeat in flight. Each grant carries its turn's
-number and each done must return it.
+number and each done must return it. A closed turn that goes on keeps its
+number. When its grants follow grants of other turns, the grant engine takes
+them for a new turn, and a withdraw that names it again takes back those that
+have not taken a frame. The turn is already kept and grants those classes again
+in its next round.
 
 **Virtual times.** ``vfin`` is the finish tag of the latest decision and is
 the decision virtual time of the specification. ``vserve`` is the service

@@ -2098,9 +2098,33 @@ ceiling taken at ``V`` alone would break.
      - fails (the class is granted 1,096 instead of 2,048)
    * - host_sched ``withdraw_kept_after_flush``
      - a named turn is kept by a grant ended by a flush with no frame while
-       its other two grants are withdrawn. The next frame of the function is
-       of the first withdrawn class
-     - fails (the pointer stays past the withdrawn classes)
+       its other two grants are withdrawn. It goes on from its 2,048 bytes
+       under its own turn number, and the next frame of the function is of the
+       first withdrawn class
+     - fails (the pointer stays past the withdrawn classes, and later the
+       first grant after the flush is of a new turn)
+   * - host_sched ``close_at_last_done``
+     - a turn closes in the cycle of its last done, with both of its grants
+       having run their queues empty and 772 bytes left. The next turn of the
+       function starts with 2,048
+     - fails (``a_turn_quantum``, the next turn starts with 2,820)
+   * - host_sched ``late_arrival_keeps_credit``
+     - a frame of another class arrives after a turn has closed and before
+       its only grant ends with 1,984 bytes left. The turn goes on, and the
+       grant for that frame carries 1,984
+     - fails (the credit is cleared, and the grant of a new turn carries
+       2,048)
+   * - host_sched ``late_arrivals_fairness``
+     - a function that always receives a frame of its other class while its
+       grant waits for PCIe credit, beside a backlogged function, on a host
+       given one cell every 30 cycles. The spread of the two stays within the
+       bound
+     - fails (77,440 against 22,528)
+   * - host_sched ``kept_turn_keeps_credit``
+     - the case of ``withdraw_kept_after_flush``. The kept turn's entry is
+       not written back with its 2,048 bytes cleared while classes it never
+       served are queued
+     - fails (written back with 2,048 cleared)
    * - queue_mgr ``test_capped_grants``, ``test_random_caps``
      - a capped grant stops once its bytes reach its cap and passes on the
        credit it left, and a capped grant that continues a spent turn ends

@@ -115,6 +115,8 @@ module hum_rx_sched_turn
   logic        [    ENTRIES-1:0]             ent_kept;  // a done came back not withdrawn
   logic        [    ENTRIES-1:0]             ent_wait;  // named, and no done has kept it
   logic        [    ENTRIES-1:0]             ent_pulled;  // a done came back withdrawn
+  logic        [    ENTRIES-1:0]             ent_more;  // its last done left credit to send
+  logic        [    ENTRIES-1:0]             ent_resume;  // closed, waiting to go on
   logic        [     TURN_W-1:0]             next_turn;
   logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
   row_t        [    ENTRIES-1:0]             ent_row;
@@ -129,7 +131,9 @@ module hum_rx_sched_turn
   // weighted grant carries its class deficit as its own cap. Each class is
   // granted once in a round, and the round ends when the visit comes back to a
   // class granted in it. A turn with nothing left to grant is closed at once
-  // while its last grants run, and the next turn starts.
+  // while its last grants run, and the next turn starts. A closed turn whose
+  // last done leaves credit while its function can still send goes on later
+  // from that credit, with no new decision.
   turn_state_e                               turn_state;
   logic        [     LIDX_W-1:0]             turn_func;
   logic                                      turn_opened;  // its first grant is issued
@@ -189,6 +193,9 @@ module hum_rx_sched_turn
   logic        [     CIDX_W-1:0]             pick_class;
   logic        [     CIDX_W-1:0]             pick_next_class;
   logic                                      head_busy;
+  logic                                      resume_valid;
+  logic                                      resume_go;
+  logic        [     SLOT_W-1:0]             resume_slot;
 
   logic                                      done_turn;
   logic signed [   CREDIT_W+1:0]             done_spend;
@@ -366,8 +373,26 @@ module hum_rx_sched_turn
     end
   end
 
-  assign turn_pop = turn_valid && !head_busy && !hold && row_free && head_read
+  assign turn_pop = turn_valid && !head_busy && !hold && row_free && head_read && !resume_valid
       && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
+
+  // A closed turn that goes on takes the place of the next turn from the queue,
+  // because it was decided earlier. All its classes count as granted, so its
+  // first round starts once the nonempty flags have settled, and it ends there
+  // if the function can no longer send.
+  always_comb begin
+    resume_valid = 1'b0;
+    resume_slot  = '0;
+    for (int unsigned e = ENTRIES; e > 0; e--) begin
+      if (ent_resume[e-1]) begin
+        resume_valid = 1'b1;
+        resume_slot  = SLOT_W'(e - 1);
+      end
+    end
+  end
+
+  assign resume_go = resume_valid && !hold
+      && ((turn_state == TURN_IDLE) || (turn_end && !turn_drop));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,7 +412,7 @@ module hum_rx_sched_turn
         turn_dead <= 1'b1;
       end
       if (pick_issue) turn_opened <= 1'b1;
-      if (turn_pop || pick_round || pick_revive) begin
+      if (turn_pop || resume_go || pick_round || pick_revive) begin
         turn_more <= 1'b0;
       end else if (done_turn && done_info.capped && (done.frames != '0)
                    && (done.reason == GRANT_CREDIT) && (done_credit_left > 0)) begin
@@ -396,7 +421,14 @@ module hum_rx_sched_turn
 
       case (turn_state)
         TURN_IDLE: begin
-          if (turn_pop) begin
+          if (resume_go) begin
+            turn_func   <= ent_func[resume_slot];
+            issued      <= '1;
+            turn_dead   <= 1'b0;
+            turn_opened <= 1'b1;
+            settle      <= SETTLE_W'(SETTLE);
+            turn_state  <= TURN_PICK;
+          end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
             issued      <= '0;
             turn_dead   <= 1'b0;
@@ -409,6 +441,12 @@ module hum_rx_sched_turn
         TURN_PICK: begin
           if (turn_drop) begin
             turn_state <= TURN_IDLE;
+          end else if (resume_go) begin
+            turn_func   <= ent_func[resume_slot];
+            issued      <= '1;
+            turn_dead   <= 1'b0;
+            turn_opened <= 1'b1;
+            settle      <= SETTLE_W'(SETTLE);
           end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
             issued      <= '0;
@@ -509,14 +547,14 @@ module hum_rx_sched_turn
   );
 
   // ENTRY RETIREMENT
-  // An entry retires once its turn is no longer picked and none of its grants
-  // is in flight but those marked dead, one entry per cycle.
+  // An entry retires once its turn is no longer picked or waiting to go on and
+  // none of its grants is in flight but those marked dead, one entry per cycle.
   logic              retire;
   logic [SLOT_W-1:0] retire_slot;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      ent_busy[e] = (turn_state == TURN_PICK) && (cur == SLOT_W'(e));
+      ent_busy[e] = ((turn_state == TURN_PICK) && (cur == SLOT_W'(e))) || ent_resume[e];
       if (grant_valid_q && !grant_info_q.dead && (grant_info_q.slot == SLOT_W'(e))) begin
         ent_busy[e] = 1'b1;
       end
@@ -548,18 +586,22 @@ module hum_rx_sched_turn
   end
 
 
-  // A turn ends with credit left only when its function has nothing left to
-  // send, so a positive credit is cleared at the write-back. The clear is not
-  // made at a done, because a closed turn's last done can fall in the cycle of
-  // its close.
+  // A closed turn whose last done left credit with the function able to send is
+  // not written back but goes on. Every other turn that ends with credit left
+  // found its function unable to send, so a positive credit is cleared at the
+  // write-back.
+  logic resume_set;
   row_t retire_row;
+
+  assign resume_set = retire && ent_more[retire_slot] && !ent_refund && !ent_drop[retire_slot]
+      && !flr[ent_func[retire_slot]];
 
   always_comb begin
     retire_row = ent_row[retire_slot];
     if (retire_row.credit > 0) retire_row.credit = '0;
   end
 
-  assign ram_we    = retire && !ent_drop[retire_slot] && !ent_refund;
+  assign ram_we    = retire && !resume_set && !ent_drop[retire_slot] && !ent_refund;
   assign ram_waddr = ent_func[retire_slot];
   assign ram_wdata = flr[ent_func[retire_slot]] ? '0 : retire_row;
 
@@ -622,6 +664,49 @@ module hum_rx_sched_turn
       kill_pend[k] = spend_kill && pend_valid[k] && (pend[k].slot == done_info.slot);
     end
   end
+
+  // A done records whether its function can still send from the credit it
+  // leaves, which decides at the retirement of a closed turn whether the turn
+  // goes on. The nonempty flag of a queue that a done of the function ran empty
+  // in the last SETTLE cycles may not have fallen yet, and that queue is taken
+  // as empty.
+  logic [SETTLE-1:0]             emptied_valid;
+  logic [SETTLE-1:0][LIDX_W-1:0] emptied_func;
+  logic [SETTLE-1:0][CIDX_W-1:0] emptied_class;
+  logic [    NC-1:0]             done_unsettled;
+  logic                          done_more;
+
+  always_comb begin
+    done_unsettled = '0;
+    if (done_gone) done_unsettled[done_info.tclass] = 1'b1;
+    for (int unsigned k = 0; k < SETTLE; k++) begin
+      if (emptied_valid[k] && (emptied_func[k] == done_info.func)) begin
+        done_unsettled[emptied_class[k]] = 1'b1;
+      end
+    end
+  end
+
+  assign done_more = done_row && func_enable[done_info.func] && (desc_cnt[done_info.func] != '0)
+      && (|(q_nonempty[done_info.func*NC+:NC] & ~done_unsettled)) && (done_credit_left > 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emptied_valid <= '0;
+    end else begin
+      emptied_valid[0] <= done_live && done_gone;
+      for (int unsigned k = 1; k < SETTLE; k++) emptied_valid[k] <= emptied_valid[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    emptied_func[0]  <= done_info.func;
+    emptied_class[0] <= done_info.tclass;
+    for (int unsigned k = 1; k < SETTLE; k++) begin
+      emptied_func[k]  <= emptied_func[k-1];
+      emptied_class[k] <= emptied_class[k-1];
+    end
+  end
+
   assign done_ptr = !done_info.weighted ? done_info.ptr
       : (done_gone || (done_deficit <= 0))
       ? ((done_info.tclass == CIDX_W'(NC - 1)) ? '0 : done_info.tclass + 1'b1)
@@ -635,6 +720,8 @@ module hum_rx_sched_turn
       ent_named  <= '0;
       ent_kept   <= '0;
       ent_pulled <= '0;
+      ent_more   <= '0;
+      ent_resume <= '0;
       ent_turn   <= '0;
       cur        <= '0;
       next_turn  <= '0;
@@ -647,10 +734,16 @@ module hum_rx_sched_turn
           ent_named[e]  <= 1'b0;
           ent_kept[e]   <= 1'b0;
           ent_pulled[e] <= 1'b0;
+          ent_more[e]   <= 1'b0;
+          ent_resume[e] <= 1'b0;
         end else if (retire && (retire_slot == SLOT_W'(e))) begin
-          ent_valid[e] <= 1'b0;
+          ent_valid[e]  <= resume_set;
+          ent_resume[e] <= resume_set;
         end else begin
           if (flr[ent_func[e]]) ent_drop[e] <= 1'b1;
+          if (done_live && (done_info.slot == SLOT_W'(e))) ent_more[e] <= done_more;
+          if (pick_end && (cur == SLOT_W'(e))) ent_more[e] <= 1'b0;
+          if ((resume_go && (resume_slot == SLOT_W'(e))) || flr[ent_func[e]]) ent_resume[e] <= 1'b0;
           if (name && ent_above[e]) ent_named[e] <= 1'b1;
           if (done_live && !done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_kept[e] <= 1'b1;
           if (done_live && done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_pulled[e] <= 1'b1;
@@ -661,6 +754,7 @@ module hum_rx_sched_turn
         end
       end
       if (turn_pop) cur <= alloc;
+      if (resume_go) cur <= resume_slot;
       if (pick_issue && !turn_opened) next_turn <= next_turn + 1'b1;
     end
   end
@@ -865,6 +959,15 @@ module hum_rx_sched_turn
 
   a_pop_with_state :
   assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> !name);
+
+  // A closed turn goes on only from a positive credit, never in a naming cycle.
+  a_resume_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (resume_go && !ent_drop[resume_slot] && !flr[ent_func[resume_slot]])
+      |-> (ent_row[resume_slot].credit > 0));
+
+  a_resume_no_name :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_go |-> !name && !turn_pop);
 `endif
 
 endmodule
