@@ -454,13 +454,14 @@ Schedulers and queue manager
   When the entry of a closed turn retires with that record set, it is not
   written back. It waits until the turn being picked ends and then takes the
   place of the next turn from the queue, with no new decision or charge. It
-  keeps its turn number and starts with every class counted as granted, so its
-  first round waits for settled nonempty flags, and the turn ends there if the
-  function can no longer send. A waiting turn gives ``vserve`` only once it is
-  picked again, so the service times take no input from waiting entries. Every
-  other entry that ends with credit left found its function unable to send,
-  and its write-back clears the positive credit. A named turn that was kept
-  after its close goes on in the same way, so the withdraw clears no credit.
+  keeps its turn number, and a class that a done of the function ran empty in
+  the last two cycles counts as granted in its first round, because its flag
+  may still be set. The turn then ends as any other. A waiting turn gives
+  ``vserve`` only once it is picked again, so the service times take no input
+  from waiting entries. Every other entry that ends with credit left found its
+  function unable to send, and its write-back clears the positive credit. A
+  named turn that was kept after its close goes on in the same way, so the
+  withdraw clears no credit.
 
   A class is granted only while its queue is not empty at the pick, and the
   turn engine waits two cycles after a done of the turn before it reads

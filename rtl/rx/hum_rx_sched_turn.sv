@@ -196,6 +196,9 @@ module hum_rx_sched_turn
   logic                                      resume_valid;
   logic                                      resume_go;
   logic        [     SLOT_W-1:0]             resume_slot;
+  logic        [     SETTLE-1:0]             emptied_valid;  // a done ran its queue empty
+  logic        [     SETTLE-1:0][LIDX_W-1:0] emptied_func;
+  logic        [     SETTLE-1:0][CIDX_W-1:0] emptied_class;
 
   logic                                      done_turn;
   logic signed [   CREDIT_W+1:0]             done_spend;
@@ -377,9 +380,12 @@ module hum_rx_sched_turn
       && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
 
   // A closed turn that goes on takes the place of the next turn from the queue,
-  // because it was decided earlier. All its classes count as granted, so its
-  // first round starts once the nonempty flags have settled, and it ends there
-  // if the function can no longer send.
+  // because it was decided earlier. A class that a done of the function ran
+  // empty in the last SETTLE cycles may still read as backlogged, so it counts
+  // as granted in the first round, and the round does not end before the
+  // flags have settled.
+  logic [NC-1:0] resume_unsettled;
+
   always_comb begin
     resume_valid = 1'b0;
     resume_slot  = '0;
@@ -387,6 +393,12 @@ module hum_rx_sched_turn
       if (ent_resume[e-1]) begin
         resume_valid = 1'b1;
         resume_slot  = SLOT_W'(e - 1);
+      end
+    end
+    resume_unsettled = '0;
+    for (int unsigned k = 0; k < SETTLE; k++) begin
+      if (emptied_valid[k] && (emptied_func[k] == ent_func[resume_slot])) begin
+        resume_unsettled[emptied_class[k]] = 1'b1;
       end
     end
   end
@@ -423,10 +435,10 @@ module hum_rx_sched_turn
         TURN_IDLE: begin
           if (resume_go) begin
             turn_func   <= ent_func[resume_slot];
-            issued      <= '1;
+            issued      <= resume_unsettled;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b1;
-            settle      <= SETTLE_W'(SETTLE);
+            settle      <= (resume_unsettled != '0) ? SETTLE_W'(SETTLE) : '0;
             turn_state  <= TURN_PICK;
           end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
@@ -443,10 +455,10 @@ module hum_rx_sched_turn
             turn_state <= TURN_IDLE;
           end else if (resume_go) begin
             turn_func   <= ent_func[resume_slot];
-            issued      <= '1;
+            issued      <= resume_unsettled;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b1;
-            settle      <= SETTLE_W'(SETTLE);
+            settle      <= (resume_unsettled != '0) ? SETTLE_W'(SETTLE) : '0;
           end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
             issued      <= '0;
@@ -670,11 +682,8 @@ module hum_rx_sched_turn
   // goes on. The nonempty flag of a queue that a done of the function ran empty
   // in the last SETTLE cycles may not have fallen yet, and that queue is taken
   // as empty.
-  logic [SETTLE-1:0]             emptied_valid;
-  logic [SETTLE-1:0][LIDX_W-1:0] emptied_func;
-  logic [SETTLE-1:0][CIDX_W-1:0] emptied_class;
-  logic [    NC-1:0]             done_unsettled;
-  logic                          done_more;
+  logic [NC-1:0] done_unsettled;
+  logic          done_more;
 
   always_comb begin
     done_unsettled = '0;
