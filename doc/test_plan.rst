@@ -2101,8 +2101,9 @@ ceiling taken at ``V`` alone would break.
        its other two grants are withdrawn. It goes on from its 2,048 bytes
        under its own turn number, and the next frame of the function is of the
        first withdrawn class
-     - fails (the pointer stays past the withdrawn classes, and later the
-       first grant after the flush is of a new turn)
+     - fails (the pointer stays past the withdrawn classes). With the kept
+       turn's credit cleared at its write-back, the first grant after the
+       flush is of a new turn
    * - host_sched ``close_at_last_done``
      - a turn closes in the cycle of its last done, with both of its grants
        having run their queues empty and 772 bytes left. The next turn of the
