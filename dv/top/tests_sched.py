@@ -2,6 +2,7 @@
 
 import itertools
 import os
+import random
 import sys
 from collections import Counter
 from fractions import Fraction
@@ -13,7 +14,7 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import fairness  # noqa: E402
+from model import fairness, load  # noqa: E402
 
 import hum_coverage as cover  # noqa: E402
 import hum_regs as R  # noqa: E402
@@ -63,6 +64,17 @@ def taken_cycles(mac):
 def report_pairs(bad):
     return "; ".join(f"functions {i},{j} spread {float(s):.0f} > {float(lim):.0f} from delivery {k}"
                      for i, j, s, lim, k in bad[:4])
+
+
+async def start_weighted(tb, weights, desc):
+    """Start with WEIGHTS and the largest alpha on their functions, and give each of them
+    DESC descriptors."""
+    for f, w in weights.items():
+        tb.cfg.weight[f] = w
+        tb.cfg.alpha[f] = ALPHA_MAX
+    await tb.start()
+    for f in weights:
+        tb.dma.grant_desc(f, desc)
 
 
 class LinkGaps:
@@ -130,12 +142,7 @@ async def fairness_turn_ahead(dut):
     host = 0
     i, j = b.funcs_of(host)[1], b.funcs_of(host)[3]
     weights = {i: 1, j: 8}
-    for f, w in weights.items():
-        tb.cfg.weight[f] = w
-        tb.cfg.alpha[f] = ALPHA_MAX
-    await tb.start()
-    for f in weights:
-        tb.dma.grant_desc(f, 200)
+    await start_weighted(tb, weights, 200)
     tb.set_host_ready(host, 0)
     tb.dma.grant_pcie(host, b.cells(2048))
     first = [tb.make_frame([i], 0, n) for n in (2048, 2047, 9216, 2048, 2048, 2048, 2048)]
@@ -181,12 +188,7 @@ async def fairness_join_leave(dut):
     weights = {f: tb.rng.randint(1, 255) for f in funcs}
     weights[funcs[0]] = 1
     weights[funcs[1]] = 255
-    for f, w in weights.items():
-        tb.cfg.weight[f] = w
-        tb.cfg.alpha[f] = ALPHA_MAX
-    await tb.start()
-    for f in funcs:
-        tb.dma.grant_desc(f, 4000)
+    await start_weighted(tb, weights, 4000)
     tb.dma.grant_pcie(host, 4096)
     tb.set_host_ready(host, 0.6)
     mac = start_mac(tb, probe=False)
@@ -749,28 +751,34 @@ def class_counts(tb, func):
     return counts
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def line_rate_dominant(dut):
-    """64-byte frames of both ports at line rate, 20,000 to host 0 in random classes: 75% to
-    one function and the rest to functions of the host at random. Descriptors are returned
-    round robin, one pulse a cycle, PCIe credit stays near 16,000 cells and the link is
-    always ready. Nothing lost, and delivered at the line rate with the held copies
-    levelling off."""
-    host = 0
+def dominant_pick(local):
+    """Each frame to local function LOCAL of host 0 with probability DOMINANT_SHARE and
+    otherwise to a function of host 0 at random (LOCAL included), in a random class."""
 
     def pick(tb, funcs):
-        f = funcs[3] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
+        f = funcs[local] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
         return f, tb.rng.randrange(tb.b.classes)
 
-    tb, run, fids, ring = await host_zero_run(dut, 210, pick)
-    dominant = tb.b.funcs_of(host)[3]
+    return pick
+
+
+async def dominant_run(dut, seed, local, name):
+    """64-byte frames of both ports at line rate, LINE_RATE_FRAMES of them to host 0 from
+    SEED, each placed by dominant_pick(LOCAL) at the reset class weights. Credits as in
+    host_zero_run. The ingress keeps up with the wire, no copy is dropped, and the host is
+    delivered at the line rate over the second half with its held copies levelling off."""
+    host = 0
+    tb, run, fids, ring = await host_zero_run(dut, seed, dominant_pick(local))
+    dominant = tb.b.funcs_of(host)[local]
     quarters = held_quarters(tb, fids, [host])
     third, last = quarters[host]
     share = sum(1 for _, h, f, *_ in tb.sb.delivered if f == dominant) / len(fids)
-    tb.log.info("dominant function %d (%.3f of the frames): %s, mean held %.2f over the third "
-                "quarter and %.2f over the last, fewest descriptors %d", dominant, share,
-                run.text(), float(third or 0), float(last or 0), ring.lowest)
-    got = await finish(tb, 20000, "line_rate_dominant")
+    tb.log.info("dominant function %d (%.3f of the frames), seed %d: %s, mean held %.2f over "
+                "the third quarter and %.2f over the last, fewest descriptors %d", dominant,
+                share, seed, run.text(), float(third or 0), float(last or 0), ring.lowest)
+    got = await finish(tb, 20000, name)
+    expect(not any(tb.cfg.class_strict) and set(tb.cfg.class_weight) == {1},
+           "setup: a class is strict or not of weight 1")
     expect(run.offered >= RATE_64, f"setup: offered {float(run.offered):.5f} per cycle")
     expect(run.worst_lag <= INGRESS_LAG, f"the ingress fell {run.worst_lag} cycles behind the wire")
     drops = got["drop_lossy"] + got["drop_lossless"]
@@ -784,18 +792,29 @@ async def line_rate_dominant(dut):
     expect(not short, "; ".join(short), KnownIssue)
 
 
-# LINE RATE WITH THE CLASSES OF ONE FUNCTION
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant(dut):
+    """dominant_run with seed 210 and function 3 of host 0 dominant."""
+    await dominant_run(dut, 210, 3, "line_rate_dominant")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def line_rate_dominant_seed(dut):
+    """dominant_run with the seed that HUM_DOMINANT_SEED gives, and the dominant function of
+    host 0 drawn from that seed."""
+    seed = os.environ.get("HUM_DOMINANT_SEED")
+    expect(seed is not None, "setup: HUM_DOMINANT_SEED is not set")
+    local = random.Random(int(seed)).randrange(load(BUILD).funcs_per_host)
+    await dominant_run(dut, int(seed), local, f"line_rate_dominant_seed_{seed}")
+
+
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def line_rate_dominant_classes(dut):
-    """As line_rate_dominant with another seed and function 0 of host 0 dominant, judged on
-    the delivery rate alone. Every class is weighted at its reset weight of 1, so the
-    dominant function's grants are those of DWRR over all its classes."""
-
-    def pick(tb, funcs):
-        f = funcs[0] if tb.rng.random() < DOMINANT_SHARE else tb.rng.choice(funcs)
-        return f, tb.rng.randrange(tb.b.classes)
-
-    tb, run, fids, ring = await host_zero_run(dut, 213, pick)
+    """The traffic and credits of line_rate_dominant with seed 213 and function 0 of host 0
+    dominant. The ingress keeps up with the wire, no copy is dropped, every frame is
+    delivered exactly once, and the host is delivered at the line rate over the second
+    half. Unlike line_rate_dominant, the held copies are not judged."""
+    tb, run, fids, ring = await host_zero_run(dut, 213, dominant_pick(0))
     dominant = tb.b.funcs_of(0)[0]
     tb.log.info("dominant function %d, frames per class %s: %s, fewest descriptors %d",
                 dominant, class_counts(tb, dominant), run.text(), ring.lowest)
@@ -804,6 +823,7 @@ async def line_rate_dominant_classes(dut):
     await host_zero_checks(tb, run, fids, "line_rate_dominant_classes")
 
 
+# LINE RATE WITH THE CLASSES OF ONE FUNCTION
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def line_rate_one_function_classes(dut):
     """64-byte frames of both ports at line rate, 20,000 to function 3 of host 0 alone, each
@@ -942,3 +962,148 @@ async def fairness_weight_commits_mix(dut):
     """As fairness_weight_commits with weights 2, 150 and 173, the first committed to 200
     and back to 2 three times."""
     await weight_commits(dut, 212, "fairness_weight_commits_mix", 2, 200, (150, 173))
+
+
+# TURN CREDIT CLEARED WHEN THE QUEUES RUN EMPTY
+# Frames of the tested function per case, in bytes: a debt in class 3, then classes 0 and 2
+# together. The first leaves a credit of -20 and a class 0 deficit of 1,975, so the turn
+# that runs both classes empty starts with 2,028 bytes and ends with 838 unsent. The others
+# move the ends of its two grants.
+TURN_CASES = (
+    ((2000, 2043), (73, 200, 217), (773,)),
+    ((2000, 2043), (73, 417), (773,)),
+    ((2000, 2043), (73, 100, 100, 217), (773,)),
+    ((2000, 2043), (73, 200, 217), (300, 473)),
+    ((2000, 2043), (73, 200, 217), (60,)),
+    ((2000, 1072), (1200, 400), (500,)),
+    ((2000, 1072), (1200, 200, 200), (500,)),
+    ((2000, 1072), (1200, 400), (200, 300)),
+)
+TURN_DEBT_CLASS = 3
+TURN_DETECT_CLASS = 1
+TURN_DETECT_FRAMES = 40  # of TURN_DETECT_BYTES each, after each case
+TURN_DETECT_BYTES = 60
+TURN_PACER_WAITING = 48  # frames of the pacing function sent and not yet delivered
+TURN_PACER_WEIGHT = 8
+TURN_READY = 0.4  # share of cycles the link is ready after a hold, below the wire rate
+
+
+def turn_runs(seq, func, flags, other, slots):
+    """Maximal runs of FUNC's deliveries in SEQ that another delivery follows, as (first
+    index, last index), split into those over which OTHER was surely backlogged from SLOTS
+    deliveries before the run to its end, and the rest."""
+    judged, skipped = [], []
+    k = 0
+    while k < len(seq):
+        if seq[k][1] != func:
+            k += 1
+            continue
+        first = k
+        while k + 1 < len(seq) and seq[k + 1][1] == func:
+            k += 1
+        if k + 1 < len(seq):
+            low = max(0, first - slots)
+            (judged if all(flags[other][low:k + 1]) else skipped).append((first, k))
+        k += 1
+    return judged, skipped
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def turn_credit_cleared(dut):
+    """Function 17 (host 1, weight 1) and function 22 (weight 8) of the small build, with
+    the reset class weights. Function 22 is kept with 48 frames of 60 to 1,518 bytes in
+    random classes sent and not yet delivered. Each case of TURN_CASES runs with the host
+    link always ready. Function 17 first gets frames in class 3 that leave a debt, and
+    once they have left, frames in classes 0 and 2 together. Its first turn then takes the
+    first class 0 frame and leaves class 0 a positive deficit below the next turn's credit.
+    The next turn grants class 0 that deficit and class 2 behind it, both run empty, and
+    the turn closes with credit left. The link is then held until function 22's frames are
+    queued, function 17 gets 40 frames of 60 bytes in class 1, and the link is released
+    to be ready in 40% of cycles, so that a credit kept at the close shows in the next
+    turn.
+
+    With function 22 surely backlogged, a turn of function 17 is one run of its frames
+    between frames of function 22. A turn starts with at most 2,048 bytes of credit and
+    every frame but its last leaves the credit positive, so each such run less its last
+    frame stays below 2,048 bytes. The fairness bound holds for the pair over every
+    backlogged window."""
+    tb = Tb(dut, BUILD, seed=215)
+    b = tb.b
+    host = 1
+    tested, pacer = b.funcs_of(host)[0], b.funcs_of(host)[5]
+    weights = {tested: 1, pacer: TURN_PACER_WEIGHT}
+    await start_weighted(tb, weights, 4000)
+    tb.dma.grant_pcie(host, 4096)
+    await tb.wait_for(tb.dma.idle, 400, "credit pulses to go out")
+    mac = start_mac(tb, probe=False)
+    since = len(tb.sb.delivered)
+    sent = {tested: 0, pacer: 0}
+    level = {"waiting": TURN_PACER_WAITING}
+
+    def top_up():
+        while sent[pacer] - tb.sb.per_func_frames[pacer] < level["waiting"]:
+            mac.arrive(tb.make_frame([pacer], tb.rng.randrange(b.classes),
+                                     tb.rng.randint(60, 1518)))
+            sent[pacer] += 1
+
+    async def until(cond, what):
+        for _ in range(40000):
+            if cond():
+                return
+            top_up()
+            await RisingEdge(dut.clk)
+        raise TestFailure(f"timeout waiting for {what}" + tb._progress())
+
+    def send(tclass, lengths):
+        for length in lengths:
+            mac.arrive(tb.make_frame([tested], tclass, length))
+            sent[tested] += 1
+
+    def drained():
+        return sent[tested] == tb.sb.per_func_frames[tested]
+
+    for debt, first, second in TURN_CASES:
+        # debt, then classes 0 and 2, with the link always ready
+        tb.set_host_ready(host, 1)
+        send(TURN_DEBT_CLASS, debt)
+        await until(drained, f"function {tested} to drain")
+        send(0, first)
+        send(2, second)
+        await until(drained, f"function {tested} to drain")
+
+        # small frames behind a backlog of function 22
+        tb.set_host_ready(host, 0)
+        await until(lambda: not mac.queued(), "the MAC to send")
+        send(TURN_DETECT_CLASS, [TURN_DETECT_BYTES] * TURN_DETECT_FRAMES)
+        await until(lambda: not mac.queued(), "the MAC to send")
+        for _ in range(ENQUEUE_MARGIN):
+            top_up()
+            await RisingEdge(dut.clk)
+        tb.set_host_ready(host, TURN_READY)
+        await until(drained, f"function {tested} to drain")
+    level["waiting"] = 0
+    await finish(tb, 200000, "turn_credit_cleared")
+
+    seq = link_sequence(tb, host, since)
+    flags = fairness.sure_backlog(seq, taken_cycles(mac), [tested, pacer], b.egress_frames,
+                                  ENQUEUE_MARGIN)
+    judged, skipped = turn_runs(seq, tested, flags, pacer, b.egress_frames)
+    over = []
+    longest = 0
+    for first, last in judged:
+        ahead = sum(d[2] for d in seq[first:last])
+        longest = max(longest, ahead)
+        if ahead >= 2048:
+            over.append((seq[last][0], last - first + 1, ahead, ahead + seq[last][2]))
+    bad, worst, checked = fairness.window_check(seq, flags, weights, [tested, pacer])
+    tb.log.info("turn credit: %d cases, %d runs of function %d judged and %d not, at most %d "
+                "bytes ahead of a run's last frame, worst pair at %.3f of the bound over %d "
+                "deliveries", len(TURN_CASES), len(judged), tested, len(skipped), longest,
+                float(worst), checked[(min(tested, pacer), max(tested, pacer))])
+    expect(len(judged) >= len(TURN_CASES), f"setup: {len(judged)} runs of function "
+           f"{tested} judged in {len(TURN_CASES)} cases")
+    expect(not over, f"{len(over)} turns of function {tested} sent 2,048 bytes or more ahead "
+           "of their last frame: " + "; ".join(
+               f"{n} frames ending at cycle {end}, {ahead} bytes ahead of the last and {total} "
+               "in all" for end, n, ahead, total in over[:4]))
+    expect(not bad, "fairness bound broken: " + report_pairs(bad))
