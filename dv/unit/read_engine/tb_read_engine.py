@@ -1770,3 +1770,157 @@ async def link_drop_ends_with_frames_waiting(dut):
     bench.ready_prob[1] = 1.0
     await run_bench(bench, 20000)
     assert sum(bench.got_stall_rel.values()) == len(out)
+
+
+def set_link_drop(bench, hosts):
+    """Links HOSTS are in drop mode, and their waiting frames may be discarded."""
+    bench.link_hosts = set(hosts)
+    bench.flr_real = set()
+    for h in hosts:
+        bench.flr |= set(range(h * FUNCS_PER_HOST, (h + 1) * FUNCS_PER_HOST))
+
+
+@cocotb.test()
+async def two_hosts_stop_together(dut):
+    """Hosts 0 and 1 stop with one-cell frames filling their 8-beat outputs, and both
+    links enter drop mode in one cycle. Host 0's MIN or SHARED frames leave their
+    occupancy first, oldest first, one a cycle, and then host 1's."""
+    await reset(dut)
+    ready = [1.0] * HOSTS
+    ready[0] = ready[1] = 0.0
+    bench = make(dut, 91, frames=32, lengths=[64, 100], copy_prob=0.3, hosts=[0, 1],
+                 ready_prob=ready)
+    await step_bench(bench, 400)
+    read = {h: [pd for pd in bench.expect_host[h] if pd.read_end] for h in (0, 1)}
+    assert all(len(read[h]) == EGRESS_BEATS for h in (0, 1)), \
+        f"setup: {[len(read[h]) for h in (0, 1)]} frames read into the outputs"
+    bench.frames_left = 0
+    lossless = [(h, pd) for h in (0, 1) for pd in occupancy_frames(bench, h)]
+    set_link_drop(bench, [0, 1])
+    drop = bench.cycle
+    await step_bench(bench, 60)
+    out = [(h, pd) for _, h, pd in bench.stalls]
+    cycles = [c - drop for c, _, _ in bench.stalls]
+    dut._log.info("hosts %s taken out in cycles %s", [h for h, _ in out], cycles)
+    assert out == lossless, "frames left out of order, or not every one once"
+    assert cycles == list(range(cycles[0], cycles[0] + len(cycles))), "not one a cycle"
+    bench.link_hosts = set()
+    bench.flr = set()
+    bench.ready_prob[0] = bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
+    assert sum(bench.got_stall_rel.values()) == len(lossless)
+
+
+@cocotb.test()
+async def link_drop_random_episodes(dut):
+    """Every host stops, reads slowly or reads at full rate in random phases, and each
+    link enters and leaves drop mode at random, one at a time. Every take is
+    that of the oldest such frame of the lowest link in drop mode, a link that stays in
+    drop mode takes every frame it holds out, and the marked releases match the takes."""
+    for seed in range(4):
+        await reset(dut, clock=seed == 0)
+        bench = make(dut, 100 + seed, frames=700, lengths=[64, 100, 129, (60, 600), (60, 4000)],
+                     copy_prob=0.3, discard_prob=0.05, ready_prob=[1.0] * HOSTS)
+        bench.flr_real = set()
+        # A copy end names no host, so each copy of a frame goes to its own host.
+        bench.spread = True
+        orig_choose = bench.choose_pd
+        open_funcs = set()
+
+        def choose(flush_ok, orig_choose=orig_choose):
+            # The model queue manager flushes nothing, so frames granted to a link in
+            # drop mode reach its context, which discards them.
+            bench.flr = set()
+            try:
+                return orig_choose(flush_ok)
+            finally:
+                bench.flr = open_funcs
+
+        bench.choose_pd = choose
+        rng = random.Random(200 + seed)
+        since = [None] * HOSTS
+        ended = [-10**9] * HOSTS
+        for _ in range(8000):
+            if rng.random() < 0.02:
+                h = rng.randrange(HOSTS)
+                bench.ready_prob[h] = rng.choice([0.0, 0.0, 0.0, 0.1, 0.5, 1.0])
+            if rng.random() < 0.02:
+                h = rng.randrange(HOSTS)
+                # A copy end does not name its host, so the model can tell a discarded
+                # copy only while one link at a time may discard.
+                others = [k for k in range(HOSTS) if k != h and
+                          (k in bench.link_hosts or bench.cycle - ended[k] < 300)]
+                if h in bench.link_hosts:
+                    bench.link_hosts.discard(h)
+                    ended[h] = bench.cycle
+                elif not others:
+                    bench.link_hosts.add(h)
+            # Discards decided in drop mode are checked a few cycles later.
+            open_funcs.clear()
+            for h in range(HOSTS):
+                if h in bench.link_hosts or bench.cycle - ended[h] < 300:
+                    open_funcs |= set(range(h * FUNCS_PER_HOST, (h + 1) * FUNCS_PER_HOST))
+            bench.flr = open_funcs
+            for h in range(HOSTS):
+                if h not in bench.link_hosts:
+                    since[h] = None
+                elif since[h] is None:
+                    since[h] = bench.cycle
+            await step_bench(bench, 1)
+            for h in bench.link_hosts:
+                if since[h] is None or bench.cycle - since[h] < 80:
+                    continue
+                late = [pd for pd in occupancy_frames(bench, h)
+                        if not pd.stalled and bench.cycle - pd.start_cycle >= 80]
+                assert not late, (f"seed {seed} cycle {bench.cycle}: host {h} in drop mode "
+                                  f"since {since[h]} keeps the occupancy of {len(late)} frames")
+        dut._log.info("seed %d: %d takes, %d frames delivered, %d discarded", seed,
+                      len(bench.stalls), bench.delivered, bench.dropped)
+        assert bench.stalls, "no frame left its occupancy"
+        bench.link_hosts = set()
+        bench.ready_prob = [1.0] * HOSTS
+        for _ in range(300):
+            await step_bench(bench, 1)
+            if not bench.frames_left:
+                break
+        await run_bench(bench, 400000)
+
+
+@cocotb.test()
+async def reset_in_link_drop(dut):
+    """A reset lands while host 1's link is in drop mode with its frames partly taken
+    out. Traffic and a new episode then run clean, with no mark left behind."""
+    bench, read = await stopped_one_cell(dut, 95)
+    enter_link_drop(bench, 1)
+    await step_bench(bench, 3)
+    assert bench.stalls, "setup: no frame taken out before the reset"
+    # The reset of the next setup lands here, in mid-episode.
+    bench, read = await stopped_one_cell(dut, 96, clock=False)
+    lossless = occupancy_frames(bench, 1)
+    enter_link_drop(bench, 1)
+    await step_bench(bench, 30)
+    assert [pd for _, _, pd in bench.stalls] == lossless, "frames not taken out once, in order"
+    leave_link_drop(bench)
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
+    assert sum(bench.got_stall_rel.values()) == len(lossless)
+
+
+@cocotb.test()
+async def flr_in_link_drop(dut):
+    """Host 1 stops with one-cell frames in its output, its link enters drop mode, and
+    the function of the oldest of them enters FLR. Its frames in the output still leave
+    their occupancy once with the others, oldest first, and their releases carry the
+    mark when the host reads again."""
+    bench, read = await stopped_one_cell(dut, 97)
+    lossless = occupancy_frames(bench, 1)
+    func = lossless[0].func
+    enter_link_drop(bench, 1)
+    bench.flr_real = {func}
+    await step_bench(bench, 30)
+    assert [pd for _, _, pd in bench.stalls] == lossless, "frames not taken out once, in order"
+    leave_link_drop(bench)
+    bench.flr = {func}
+    bench.ready_prob[1] = 1.0
+    await run_bench(bench, 20000)
+    assert sum(bench.got_stall_rel.values()) == len(lossless)
