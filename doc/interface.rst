@@ -718,11 +718,11 @@ or until it is discarded by a drop at end of frame, a flush, an FLR or the
 drop mode of its host link. A unicast copy discarded from the MIN pool or
 with a headroom charge holds them until its cells are free (see
 `Admission`_). Frames waiting in a host's output and frames being
-streamed therefore count. The one exception is the frame that a stopped host
-link has begun to read. When the link enters drop mode, the frame's headroom
-charge goes back while its cells move to the stall reserve, and its MIN or
-SHARED cells leave ``lossless_used`` while they stay in their pool (see `PFC
-and watchdog`_).
+streamed therefore count. The exceptions are the frames that a host link in
+drop mode holds. The frame it has begun to read returns its headroom charge
+while its cells move to the stall reserve, and that frame and every frame
+whose beats wait in the link's egress FIFO leave ``lossless_used`` while
+their MIN or SHARED cells stay in their pool (see `PFC and watchdog`_).
 
 A copy is refused as a **lossless drop** when its class is lossless on its
 port and it was refused at step 1 for lack of a PD or of cells, when it is
@@ -2064,7 +2064,8 @@ Requests that meet
        The end of the grant is reported after the grant ahead of it.
    * - FLR of ``f`` while the host link of ``f`` is in watchdog drop mode
      - Each waiting frame of ``f`` is discarded once. The frame being read
-       holds the FLR until it has left, as in any FLR.
+       and the frames in the link's egress FIFO hold the FLR until they have
+       left, as in any FLR.
    * - A host link takes a beat at the end of its last stalled tick, or in
        the cycle its output enters drop mode
      - A beat in the last cycle of the last stalled tick keeps the output out

@@ -539,10 +539,11 @@ Read engine and accounts
   registered. The accounts lower ``lossless_used`` of the pair by the frame's
   cells and touch no pool count. The context reads no last cell while the
   request of the frame being read waits, so that frame's link entry is
-  written with the mark. An entry sets its mark when its request is taken,
-  which is no later than the cycle of its last beat and so before its
-  retire. The release at the retire carries ``rel_stall_out``, which keeps
-  it out of ``lossless_used``.
+  written with the mark. A waiting entry whose request is taken before its
+  last beat leaves sets its mark then, before its retire, and its release
+  carries ``rel_stall_out``, which keeps it out of ``lossless_used``. An
+  entry whose last beat leaves first is no longer asked for and is released
+  as usual, so its cells leave ``lossless_used`` once either way.
 
 Registers
 ~~~~~~~~~
