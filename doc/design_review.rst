@@ -26,8 +26,10 @@ Rows 104 to 108 came from a review of the plan's revisions after the closure rev
 isolation and admission, receive scheduling and the queue manager). Row 125 came from a
 unit test of a fix. Rows 126 to 140 came from the tests, fixes and layouts of the
 following round, and rows 141 to 149 from three reviews of its changes (the watchdog's
-link rule, the receive and transmit scheduling changes, and tied decisions). The last
-eight passes read only the specification and the change. The rules the rows led to are
+link rule, the receive and transmit scheduling changes, and tied decisions). Rows 163
+to 166 came from a review of the byte credit at a turn's end, and rows 167 to 169 from a
+review of the occupancy of a stopped link's frames. The last ten passes read only the
+specification and the change. The rules the rows led to are
 stated in the interface specification.
 
 .. list-table::
@@ -1947,8 +1949,71 @@ stated in the interface specification.
        cleared by that grant's done, so the turn is charged a whole quantum
        with less sent.
      - Minor
-     - Not fixed. Found while fixing row 157, not shown by a test.
-     - None.
+     - Fixed with row 165. The kept turn goes on from its own credit.
+     - host_sched ``kept_turn_keeps_credit`` and ``withdraw_kept_after_flush``
+       (both fail before).
+   * - 163
+     - A frame of another class arrives after a turn has closed on its only
+       backlogged class and before that grant ends. The done leaves 1,984
+       bytes, and the entry's write-back cleared them with the class queued,
+       so the class waited for a new, charged decision whose grant carried
+       2,048 bytes.
+     - Major
+     - Fixed. A done records whether its function can still send on the
+       credit it leaves. A closed turn whose entry retires with that record
+       set is not written back, and goes on from its credit with no new
+       decision once the turn being picked ends, ahead of the next turn in
+       the queue.
+     - host_sched ``late_arrival_keeps_credit`` (fails before).
+   * - 164
+     - The case of row 163 kept up on a host with PCIe credit of one cell in
+       30 cycles: functions 2 and 5 at weight 1, function 2 never empty, a
+       frame of its other class arriving during each grant. Function 2 sent
+       2,496 bytes and function 5 79,872, a spread of 77,440 against the
+       bound of 22,528.
+     - Critical
+     - Fixed with row 163.
+     - host_sched ``late_arrivals_fairness``: spread 4,032 (fails before).
+   * - 165
+     - A turn kept by a withdraw after all its grants were issued was written
+       back with its 2,048 bytes cleared while its classes held frames, so it
+       sent nothing and its function was charged again. The specification
+       says a kept turn goes on as one never named.
+     - Minor
+     - Fixed with row 163. ``withdraw_kept_after_flush`` had asserted that
+       the kept turn sends nothing and now checks that it goes on.
+     - host_sched ``kept_turn_keeps_credit`` and ``withdraw_kept_after_flush``
+       (both fail before).
+   * - 166
+     - The turn engine notes said that a turn ends with credit left only when
+       its function has nothing left to send, which rows 163 to 165 disprove.
+     - Minor
+     - Text fixed.
+     - None (text).
+   * - 167
+     - The accounts section still named the frame being read as the one
+       exception to charges held until the last cell is read, while a link in
+       drop mode now takes every fully read frame in its egress FIFO out of
+       ``lossless_used`` too. A model written from that section would flag
+       the block.
+     - Minor
+     - Text fixed.
+     - None (text); read engine ``stopped_output_frames_leave_occupancy``
+       shows the behaviour.
+   * - 168
+     - The read context notes said every waiting entry is marked by the cycle
+       of its last beat. An entry of a second link in drop mode can depart
+       before its request is taken, and is then released as usual.
+     - Minor
+     - Text fixed. The behaviour was right.
+     - read engine ``two_hosts_stop_together`` and
+       ``link_drop_random_episodes``.
+   * - 169
+     - The meeting row for an FLR in drop mode named only the frame being
+       read as holding the FLR, not the frames in the egress FIFO.
+     - Minor
+     - Text fixed.
+     - read engine ``flr_in_link_drop``.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
