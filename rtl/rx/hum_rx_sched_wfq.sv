@@ -53,13 +53,33 @@ module hum_rx_sched_wfq
   end
 
   // WEIGHTS
+  // The compares against the active weights read registered copies, so no
+  // active weight input reaches the tags in the cycle it changes. The active
+  // weights change only at a commit, to the shadow weights of the cycle before
+  // cfg_commit, so the active weight in force is the shadow copy in that cycle
+  // and the active copy otherwise.
   logic [NF-1:0][WEIGHT_W-1:0] weight_n;
   logic [NF-1:0][WEIGHT_W-1:0] shadow_n;
+  logic [NF-1:0][WEIGHT_W-1:0] weight_q;  // active weight of the cycle before
+  logic [NF-1:0][WEIGHT_W-1:0] shadow_q;  // shadow weight of the cycle before
+  logic [NF-1:0][WEIGHT_W-1:0] weight_now;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      weight_n[l] = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
-      shadow_n[l] = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
+      weight_n[l]   = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
+      shadow_n[l]   = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
+      weight_now[l] = cfg_commit ? shadow_q[l] : weight_q[l];
+    end
+  end
+
+  // The reset weight of the register block is one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= {NF{WEIGHT_W'(1)}};
+      shadow_q <= {NF{WEIGHT_W'(1)}};
+    end else begin
+      weight_q <= weight_n;
+      shadow_q <= shadow_n;
     end
   end
 
@@ -341,6 +361,7 @@ module hum_rx_sched_wfq
   logic              tied_ok;
   logic              tied_late;
   logic              tied_take;
+  logic              tied_room;
   logic              tied_clear;
 
   assign block = hold_q || (cool != '0) || rekey;
@@ -407,6 +428,7 @@ module hum_rx_sched_wfq
   // A winner below the service virtual time is a joiner and starts there, which
   // is also the start its withdraw names from.
   logic [      NF-1:0] sel_onehot;
+  logic                win_eligible;
   logic [      NF-1:0] dec_onehot;
   logic                sel_take;
   logic [   TAG_W-1:0] win_start;
@@ -418,11 +440,15 @@ module hum_rx_sched_wfq
     for (int unsigned l = 0; l < NF; l++) sel_onehot[l] = (sel_index == LIDX_W'(l));
   end
 
-  assign sel_take   = !block && sel_valid && sel_found && !search_void && !drop;
-  assign dec_onehot = sel_valid ? sel_onehot : tied_onehot;
-  assign take       = dec_onehot & eligible & {NF{sel_take || tied_take}};
-  assign turn_push  = |take;
-  assign dec_index  = sel_valid ? sel_index : tied_index;
+  assign sel_take     = !block && sel_valid && sel_found && !search_void && !drop;
+  assign dec_onehot   = sel_valid ? sel_onehot : tied_onehot;
+  assign take         = dec_onehot & eligible & {NF{sel_take || tied_take}};
+  assign dec_index    = sel_valid ? sel_index : tied_index;
+  assign win_eligible = |(sel_onehot & eligible);
+
+  // The push is formed without the take vector, because a tied decision is
+  // taken only for an eligible function.
+  assign turn_push = (sel_take && win_eligible) || tied_take;
 
   always_comb begin
     win_start   = '0;
@@ -481,7 +507,7 @@ module hum_rx_sched_wfq
           finish: win_finish,
           residue: win_residue,
           divisor: win_divisor,
-          flr: 1'b0
+          flr: flr[dec_index]
       };
   assign turn_valid = (turn_count != '0);
   assign turn_head = turn_q[0];
@@ -497,27 +523,29 @@ module hum_rx_sched_wfq
   end
 
   // The FLR of a function marks its records here, as the turn engine marks its
-  // entries.
+  // entries. Each record is marked before it moves, so the mark reads only flops.
   always_ff @(posedge clk) begin
+    turn_t [TURN_DEPTH-1:0] marked;
     turn_t [TURN_DEPTH-1:0] shifted;
     logic  [    TCNT_W-1:0] fill;
-    shifted = turn_q;
+    marked = turn_q;
+    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+      if (flr[turn_q[k].func[LIDX_W-1:0]]) marked[k].flr = 1'b1;
+    end
+    shifted = marked;
     fill    = '0;
     if (name) begin
       for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
         if ((32'(turn_count) > k) && !queue_named[k]) begin
-          shifted[fill[TCNT_W-2:0]] = turn_q[k];
+          shifted[fill[TCNT_W-2:0]] = marked[k];
           fill = fill + 1'b1;
         end
       end
     end
     if (turn_pop) begin
-      for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = turn_q[k+1];
+      for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = marked[k+1];
     end
     if (turn_push) shifted[turn_count-TCNT_W'(turn_pop)] = push_rec;
-    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
-      if (flr[shifted[k].func[LIDX_W-1:0]]) shifted[k].flr = 1'b1;
-    end
     turn_q <= shifted;
   end
 
@@ -580,6 +608,10 @@ module hum_rx_sched_wfq
   // with no matching shadow charge, as after reset, is divided again and
   // written straight into the active table.
   logic [      NF-1:0]               active_stale;
+  logic [      NF-1:0]               stale_keep;  // against the active copy
+  logic [      NF-1:0]               stale_copy;  // against the shadow copy, at a commit
+  logic                              div_fit_keep;
+  logic                              div_fit_copy;
   logic [      NF-1:0]               shadow_stale;
   logic [      NF-1:0][WEIGHT_W-1:0] div_weight;
   logic [      NF-1:0]               commit_take;
@@ -593,10 +625,12 @@ module hum_rx_sched_wfq
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      active_stale[l] = (divisor[l] != weight_n[l]);
+      stale_keep[l]   = (divisor[l] != weight_q[l]);
+      stale_copy[l]   = (divisor[l] != shadow_q[l]);
+      active_stale[l] = cfg_commit ? stale_copy[l] : stale_keep[l];
       shadow_stale[l] = (divisor_next[l] != shadow_n[l]);
-      div_weight[l]   = active_stale[l] ? weight_n[l] : shadow_n[l];
-      commit_take[l]  = cfg_commit && (divisor_next[l] == weight_n[l]);
+      div_weight[l]   = active_stale[l] ? weight_now[l] : shadow_n[l];
+      commit_take[l]  = cfg_commit && (divisor_next[l] == shadow_q[l]);
     end
   end
 
@@ -614,7 +648,9 @@ module hum_rx_sched_wfq
       .upd_weight(div_divisor)
   );
 
-  assign div_active = div_valid && active_stale[div_local] && (div_divisor == weight_n[div_local]);
+  assign div_fit_keep = stale_keep[div_local] && (div_divisor == weight_q[div_local]);
+  assign div_fit_copy = stale_copy[div_local] && (div_divisor == shadow_q[div_local]);
+  assign div_active = div_valid && (cfg_commit ? div_fit_copy : div_fit_keep);
   assign div_shadow = div_valid && (div_divisor == shadow_n[div_local]);
 
   // Until the divider has run after reset, every function is charged as weight one.
@@ -757,10 +793,14 @@ module hum_rx_sched_wfq
   logic              tied_found_take;
   logic [LIDX_W-1:0] tied_index_sel;
   logic [LIDX_W-1:0] tied_index_take;
-  logic [LIDX_W-1:0] tied_from_sel;  // pointer after a load from the search
-  logic [LIDX_W-1:0] tied_from_take;  // pointer after a tied decision
+  logic              tied_found_held;
+  logic              tied_found_win;
+  logic [LIDX_W-1:0] tied_index_held;
+  logic [LIDX_W-1:0] tied_index_win;
   logic [    NF-1:0] tied_onehot_sel;
   logic [    NF-1:0] tied_onehot_take;
+  logic [ TAG_W-1:0] tied_key_held;
+  logic [ TAG_W-1:0] tied_key_win;
   logic [ TAG_W-1:0] tied_key_sel;
   logic [ TAG_W-1:0] tied_key_take;
   logic [ TAG_W-1:0] tied_key_hold;
@@ -769,36 +809,51 @@ module hum_rx_sched_wfq
 
   assign tied_rest_sel = sel_tied & ~sel_onehot;
   assign tied_rest_take = tied_q & ~tied_onehot;
-  assign tied_from_sel  = !eligible[sel_index] ? rr_ptr
-                        : (sel_index == LAST_LOCAL) ? '0 : sel_index + 1'b1;
-  assign tied_from_take = (tied_index == LAST_LOCAL) ? '0 : tied_index + 1'b1;
+  // Both pointers a load can leave are searched, and the winner's eligibility
+  // picks one late, because it comes from the turn engine's entries. The
+  // pointer past a decided function is taken as the function itself, whose
+  // bit is already out of the search, to keep the increment off the path.
+  hum_ffs #(
+      .N(NF)
+  ) u_tied_held (
+      .vec  (tied_rest_sel),
+      .ptr  (rr_ptr),
+      .found(tied_found_held),
+      .index(tied_index_held)
+  );
 
   hum_ffs #(
       .N(NF)
-  ) u_tied_sel (
+  ) u_tied_win (
       .vec  (tied_rest_sel),
-      .ptr  (tied_from_sel),
-      .found(tied_found_sel),
-      .index(tied_index_sel)
+      .ptr  (sel_index),
+      .found(tied_found_win),
+      .index(tied_index_win)
   );
+
+  assign tied_found_sel = win_eligible ? tied_found_win : tied_found_held;
+  assign tied_index_sel = win_eligible ? tied_index_win : tied_index_held;
+  assign tied_key_sel   = win_eligible ? tied_key_win : tied_key_held;
 
   hum_ffs #(
       .N(NF)
   ) u_tied_take (
       .vec  (tied_rest_take),
-      .ptr  (tied_from_take),
+      .ptr  (tied_index),
       .found(tied_found_take),
       .index(tied_index_take)
   );
 
   always_comb begin
-    tied_key_sel  = '0;
+    tied_key_held = '0;
+    tied_key_win  = '0;
     tied_key_take = '0;
     tied_key_hold = '0;
     for (int unsigned l = 0; l < NF; l++) begin
       tied_onehot_sel[l]  = tied_found_sel && (tied_index_sel == LIDX_W'(l));
       tied_onehot_take[l] = tied_found_take && (tied_index_take == LIDX_W'(l));
-      if (tied_onehot_sel[l]) tied_key_sel = tied_key_sel | key_d[l];
+      if (tied_index_held == LIDX_W'(l)) tied_key_held = tied_key_held | key_d[l];
+      if (tied_index_win == LIDX_W'(l)) tied_key_win = tied_key_win | key_d[l];
       if (tied_onehot_take[l]) tied_key_take = tied_key_take | key_d[l];
       if (tied_onehot[l]) tied_key_hold = tied_key_hold | key_d[l];
     end
@@ -815,31 +870,41 @@ module hum_rx_sched_wfq
 
   assign tied_late = |tied_under;
   assign tied_ok = |(tied_onehot & tied_match) && !tied_late;
+  assign tied_room = (turn_count < TCNT_W'(TURN_DEPTH));
   assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid
       || (tied_found && !tied_ok);
-  assign tied_take = tied_found && !tied_clear && (turn_count < TCNT_W'(TURN_DEPTH));
+  assign tied_take = tied_found && !tied_clear && tied_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tied_q      <= '0;
-      tied_finish <= '0;
       tied_onehot <= '0;
-      tied_index  <= '0;
-      tied_key    <= '0;
     end else if (sel_take) begin
       tied_q      <= tied_rest_sel;
-      tied_finish <= win_finish;
       tied_onehot <= tied_onehot_sel;
-      tied_index  <= tied_index_sel;
-      tied_key    <= tied_key_sel;
     end else if (tied_clear) begin
       tied_q      <= '0;
       tied_onehot <= '0;
     end else if (tied_take) begin
       tied_q      <= tied_rest_take;
       tied_onehot <= tied_onehot_take;
-      tied_index  <= tied_index_take;
-      tied_key    <= tied_key_take;
+    end
+  end
+
+  // The index and key matter only while tied_q holds a function, so they load
+  // without waiting for the clear.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tied_finish <= '0;
+      tied_index  <= '0;
+      tied_key    <= '0;
+    end else if (sel_take) begin
+      tied_finish <= win_finish;
+      tied_index  <= tied_index_sel;
+      tied_key    <= tied_key_sel;
+    end else if (tied_room) begin
+      tied_index <= tied_index_take;
+      tied_key   <= tied_key_take;
     end else begin
       tied_key <= tied_key_hold;
     end
@@ -881,6 +946,13 @@ module hum_rx_sched_wfq
 
   a_take_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+
+  a_push_is_take :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_push == (|take));
+
+  // The copies give the active weight of every cycle but the first after reset.
+  a_weight_now :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (weight_now == weight_n));
 
   a_take_matches_index :
   assert property (@(posedge clk) disable iff (!rst_n)
