@@ -988,7 +988,9 @@ and decided after it, one per cycle, from the round-robin pointer. Each is
 decided while its next finish still equals the winner's (``tied_finish``) and
 no other eligible function has a lower key in the current snapshot. A tied
 function that fails this clears ``tied_q``, and so do a joiner's detect, a
-withdraw, a refund, an FLR, a commit and a division. The next tied function
+withdraw, a refund, the take of a commit and a division. An FLR ends the tie
+only when the function in FLR is the next one tied, because it is then not
+eligible. The next tied function
 and its key are found in the cycle before its decision and registered, from
 the pointer that the load or the previous tied decision leaves, so the test
 starts from flops and compares every key against one register. At a load
@@ -1126,10 +1128,10 @@ A named turn can start below the joiner, which is why a kept one stays in the
 **Weight commit.** The charge tables are kept twice, for the active and for
 the shadow weights. The divider works through every function whose shadow
 charge does not match its shadow weight, and ``commit_ack`` is high while a
-commit is requested and none is left. ``cfg_commit`` copies each shadow charge
-whose weight is the new active weight into the active table, in the cycle
-in which the active weights change, and clears the residue of each function
-whose divisor changed. A turn record also keeps the divisor its residue counts
+commit is requested and none is left. The commit is taken in the cycle after
+``cfg_commit``, from a register of it (``commit_q``). That cycle copies each
+shadow charge whose weight is the new active weight into the active table,
+and clears the residue of each function whose divisor changed. A turn record also keeps the divisor its residue counts
 in, and a refund of a record whose divisor a commit has since replaced
 restarts the residue from zero, as the commit did for the live residue. The
 residue is therefore never read in units of an old weight. What is dropped is
@@ -1138,13 +1140,16 @@ new weight. An active entry whose divisor does not match its
 active weight, as after reset, is divided again and written straight into the
 active table. Decisions never wait on the divider.
 
-The compares against the active weights read registered copies of the active
-and shadow weights, so no active weight input reaches the tags in the cycle
-it changes. The active weights change only at a commit, to the shadow weights
-of the cycle before ``cfg_commit``. In the ``cfg_commit`` cycle the compares
-therefore take the registered shadow copy as the active weight, and in every
-other cycle the registered active copy. Each compare is formed both ways, and
-``cfg_commit`` picks one late.
+The weight ports and ``cfg_commit`` reach only registers. The compares read
+the registered copies of the active and shadow weights, and the registered
+active copy is the weight in force in every cycle, because the active weights
+change only at a commit and the take comes one cycle after they change. In
+the ``cfg_commit`` cycle the old weights and charges therefore still hold
+together. A shadow weight is seen by the divider and by ``commit_ack`` one
+cycle after it is written, which the register block covers, because a commit
+request is written in a later access than the weights. In the taking cycle
+the shadow charges are still those of the copied weights, since a division
+that lands there writes them only at its end.
 
 **Descriptor returns.** A return from ``rx_desc_valid`` is checked against
 the build's ``functions`` and the host's range of functions, decoded to a
@@ -1153,8 +1158,8 @@ compares. The count therefore moves one cycle after the pulse. The FLR bits
 are registered beside it, so a return made while its function was in FLR is
 dropped even when the FLR has ended by the time the return is added.
 
-In the cycle in which a function's divisor changes, by ``cfg_commit`` or by
-such a division, its tag is raised to ``vfin`` less its new quotient when it
+In the cycle in which a function's divisor changes, by the take of a commit or
+by such a division, its tag is raised to ``vfin`` less its new quotient when it
 is eligible and was in the cycle before, lies below that, and its
 ``fin_name_q`` is not below ``vfin`` (a joiner is left for the withdraw). The refund of a record whose divisor
 differs from the function's new divisor is raised the same way, against

@@ -53,22 +53,20 @@ module hum_rx_sched_wfq
   end
 
   // WEIGHTS
-  // The compares against the active weights read registered copies, so no
-  // active weight input reaches the tags in the cycle it changes. The active
-  // weights change only at a commit, to the shadow weights of the cycle before
-  // cfg_commit, so the active weight in force is the shadow copy in that cycle
-  // and the active copy otherwise.
+  // The weight ports reach only registers. The scheduler takes a commit from
+  // the registered cfg_commit, a cycle after the active weights change, so the
+  // registered active copy is the weight in force in every cycle and the old
+  // weights and charges hold together until the take.
   logic [NF-1:0][WEIGHT_W-1:0] weight_n;
   logic [NF-1:0][WEIGHT_W-1:0] shadow_n;
-  logic [NF-1:0][WEIGHT_W-1:0] weight_q;  // active weight of the cycle before
-  logic [NF-1:0][WEIGHT_W-1:0] shadow_q;  // shadow weight of the cycle before
-  logic [NF-1:0][WEIGHT_W-1:0] weight_now;
+  logic [NF-1:0][WEIGHT_W-1:0] weight_q;  // weight in force
+  logic [NF-1:0][WEIGHT_W-1:0] shadow_q;
+  logic                        commit_q;  // the commit is taken
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      weight_n[l]   = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
-      shadow_n[l]   = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
-      weight_now[l] = cfg_commit ? shadow_q[l] : weight_q[l];
+      weight_n[l] = (weight[l] == '0) ? WEIGHT_W'(1) : weight[l];
+      shadow_n[l] = (shadow_weight[l] == '0) ? WEIGHT_W'(1) : shadow_weight[l];
     end
   end
 
@@ -77,9 +75,11 @@ module hum_rx_sched_wfq
     if (!rst_n) begin
       weight_q <= {NF{WEIGHT_W'(1)}};
       shadow_q <= {NF{WEIGHT_W'(1)}};
+      commit_q <= 1'b0;
     end else begin
       weight_q <= weight_n;
       shadow_q <= shadow_n;
+      commit_q <= cfg_commit;
     end
   end
 
@@ -608,10 +608,6 @@ module hum_rx_sched_wfq
   // with no matching shadow charge, as after reset, is divided again and
   // written straight into the active table.
   logic [      NF-1:0]               active_stale;
-  logic [      NF-1:0]               stale_keep;  // against the active copy
-  logic [      NF-1:0]               stale_copy;  // against the shadow copy, at a commit
-  logic                              div_fit_keep;
-  logic                              div_fit_copy;
   logic [      NF-1:0]               shadow_stale;
   logic [      NF-1:0][WEIGHT_W-1:0] div_weight;
   logic [      NF-1:0]               commit_take;
@@ -625,12 +621,10 @@ module hum_rx_sched_wfq
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      stale_keep[l]   = (divisor[l] != weight_q[l]);
-      stale_copy[l]   = (divisor[l] != shadow_q[l]);
-      active_stale[l] = cfg_commit ? stale_copy[l] : stale_keep[l];
-      shadow_stale[l] = (divisor_next[l] != shadow_n[l]);
-      div_weight[l]   = active_stale[l] ? weight_now[l] : shadow_n[l];
-      commit_take[l]  = cfg_commit && (divisor_next[l] == shadow_q[l]);
+      active_stale[l] = (divisor[l] != weight_q[l]);
+      shadow_stale[l] = (divisor_next[l] != shadow_q[l]);
+      div_weight[l]   = active_stale[l] ? weight_q[l] : shadow_q[l];
+      commit_take[l]  = commit_q && (divisor_next[l] == weight_q[l]);
     end
   end
 
@@ -648,10 +642,8 @@ module hum_rx_sched_wfq
       .upd_weight(div_divisor)
   );
 
-  assign div_fit_keep = stale_keep[div_local] && (div_divisor == weight_q[div_local]);
-  assign div_fit_copy = stale_copy[div_local] && (div_divisor == shadow_q[div_local]);
-  assign div_active = div_valid && (cfg_commit ? div_fit_copy : div_fit_keep);
-  assign div_shadow = div_valid && (div_divisor == shadow_n[div_local]);
+  assign div_active = div_valid && active_stale[div_local] && (div_divisor == weight_q[div_local]);
+  assign div_shadow = div_valid && (div_divisor == shadow_q[div_local]);
 
   // Until the divider has run after reset, every function is charged as weight one.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -871,7 +863,7 @@ module hum_rx_sched_wfq
   assign tied_late = |tied_under;
   assign tied_ok = |(tied_onehot & tied_match) && !tied_late;
   assign tied_room = (turn_count < TCNT_W'(TURN_DEPTH));
-  assign tied_clear = block || detect || refund_valid || cfg_commit || div_valid
+  assign tied_clear = block || detect || refund_valid || commit_q || div_valid
       || (tied_found && !tied_ok);
   assign tied_take = tied_found && !tied_clear && tied_room;
 
@@ -950,9 +942,10 @@ module hum_rx_sched_wfq
   a_push_is_take :
   assert property (@(posedge clk) disable iff (!rst_n) turn_push == (|take));
 
-  // The copies give the active weight of every cycle but the first after reset.
-  a_weight_now :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (weight_now == weight_n));
+  // The active weights change only with cfg_commit.
+  a_weight_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !cfg_commit |-> (weight_q == weight_n));
 
   a_take_matches_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -961,7 +954,7 @@ module hum_rx_sched_wfq
   // The finish written by a decision is the winner's next finish after its charge.
   a_finish_after :
   assert property (@(posedge clk) disable iff (!rst_n)
-      turn_push && !cfg_commit && !div_valid && !flr[dec_index] && !refund[dec_index]
+      turn_push && !commit_q && !div_valid && !flr[dec_index] && !refund[dec_index]
       |=> (fin_q[$past(dec_index)] == tag_next_of[$past(dec_index)]));
 
   a_pointer_range :
