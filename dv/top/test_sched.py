@@ -28,11 +28,8 @@ TURN_AHEAD = ("Known issue: a joiner starts at the finish tag of the turn in ser
 HEAVY_JOINS = ("Known issue: one host falls well below the line rate when one function takes "
                "half of its 64-byte frames (0.690 frames per cycle) and its held copies grow")
 DOMINANT = ("Known issue: one host with three quarters of its 64-byte frames to one function "
-            "is delivered at 0.616 frames per cycle and its held copies grow, because the "
-            "dominant function wins only its weighted share of about one search in ten cycles")
-ALL_HOSTS = ("Known issue: every host at 64-byte line rate is delivered at 0.82661 frames per "
-             "cycle over the second half against 0.82667, since the tied decisions (0.82669 "
-             "before them, and with the follow-on turn that was taken back for timing)")
+            "is delivered well below the line rate over the second half and its held copies "
+            "grow")
 DOMINANT_CLASSES = ("Known issue: line_rate_dominant with another seed and dominant function "
                     "is delivered well below the line rate over the second half")
 DOMINANT_SEED = ("Known issue: line_rate_dominant with other seeds and dominant functions is "
@@ -41,7 +38,7 @@ ONE_FUNCTION = ("Known issue: one host with every 64-byte frame to one function,
                 "eight weighted classes, is delivered well below the line rate over the second "
                 "half")
 KNOWN = {"fairness_turn_ahead": TURN_AHEAD, "line_rate_heavy_joins": HEAVY_JOINS,
-         "line_rate_dominant": DOMINANT, "line_rate_all_hosts": ALL_HOSTS,
+         "line_rate_dominant": DOMINANT,
          "line_rate_dominant_classes": DOMINANT_CLASSES,
          "line_rate_one_function_classes": ONE_FUNCTION}
 
