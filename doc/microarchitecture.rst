@@ -459,11 +459,11 @@ Schedulers and queue manager
   When the entry of a closed turn retires with that record set, it is not
   written back. It waits until the turn being picked ends and then takes the
   place of the next turn from the queue, with no new decision or charge. It
-  keeps its turn number, and a class that a done of the function ran empty in
-  the last two cycles counts as granted in its first round, because its flag
-  may still be set. The turn then ends as any other. A waiting turn gives
-  ``vserve`` only once it is picked again, so the service times take no input
-  from waiting entries. Every other entry that ends with credit left found its
+  takes a new turn number with its next grant, and a class that a done of the
+  function ran empty in the last two cycles counts as granted in its first
+  round, because its flag may still be set. The turn then ends as any other.
+  A waiting turn gives ``vserve`` only once it is picked again, so the service
+  times take no input from waiting entries. Every other entry that ends with credit left found its
   function unable to send, and its write-back clears the positive credit. A
   named turn that was kept after its close goes on in the same way, so the
   withdraw clears no credit.
@@ -1045,15 +1045,20 @@ start is at or above ``vserve``, and a difference that reads negative is
 clamped to zero.
 
 **Turn numbers.** A turn gets its number when its first grant is issued, from
-a counter modulo 16, and keeps it in its entry. A turn with no grant never
-takes a number. Every entry that has a number is unfinished, and there are at
-most nine, with the grants marked dead of at most one retired turn ahead of
-them, so numbers never repeat in flight. Each grant carries its turn's
-number and each done must return it. A closed turn that goes on keeps its
-number. When its grants follow grants of other turns, the grant engine takes
-them for a new turn, and a withdraw that names it again takes back those that
-have not taken a frame. The turn is already kept and grants those classes again
-in its next round.
+a counter modulo 16, and keeps it in its entry until the entry retires. A turn
+with no grant never takes a number. Every entry that has a number is being
+picked, has grants in flight or is retiring, and there are at most nine, with
+the grants marked dead of at most one retired turn ahead of them, so numbers
+never repeat in flight. Each grant carries its turn's number and each done
+must return it.
+
+A closed turn that goes on gives up its number when its entry retires and
+takes a new one with its next grant. Such a turn can wait and go on many times
+while the turns between take numbers, so a number it kept would come round to
+a new turn with the old one still in flight. The grant engine takes its grants
+for a new turn, and a withdraw that names it again takes back those that have
+not taken a frame. The turn is already kept and grants those classes again in
+its next round.
 
 **Virtual times.** ``vfin`` is the finish tag of the latest decision and is
 the decision virtual time of the specification. ``vserve`` is the service

@@ -2159,11 +2159,11 @@ ceiling taken at ``V`` alone would break.
    * - host_sched ``withdraw_kept_after_flush``
      - a named turn is kept by a grant ended by a flush with no frame while
        its other two grants are withdrawn. It goes on from its 2,048 bytes
-       under its own turn number, and the next frame of the function is of the
-       first withdrawn class
+       with no new decision, under a new turn number, and the next frame of
+       the function is of the first withdrawn class
      - fails (the pointer stays past the withdrawn classes). With the kept
        turn's credit cleared at its write-back, the first grant after the
-       flush is of a new turn
+       flush comes from the function's next decision
    * - host_sched ``close_at_last_done``
      - a turn closes in the cycle of its last done, with both of its grants
        having run their queues empty and 772 bytes left. The next turn of the
@@ -2186,6 +2186,13 @@ ceiling taken at ``V`` alone would break.
        not written back with its 2,048 bytes cleared while classes it never
        served are queued
      - fails (written back with 2,048 cleared)
+   * - host_sched ``turn_numbers_behind_turns_going_on``
+     - 64-byte frames at 0.8 a cycle, half to one function and half to the
+       others at random. Turns of that function go on over more than 16 turn
+       numbers taken by the others, and no grant shares its number with a
+       grant held for another turn
+     - fails (``a_turn_number_free``, a new turn takes the number that a turn
+       going on still holds)
    * - queue_mgr ``test_capped_grants``, ``test_random_caps``
      - a capped grant stops once its bytes reach its cap and passes on the
        credit it left, and a capped grant that continues a spent turn ends

@@ -110,7 +110,7 @@ module hum_rx_sched_turn
   logic        [    ENTRIES-1:0]             ent_drop;  // FLR, not written back
   turn_t       [    ENTRIES-1:0]             ent_rec;
   logic        [    ENTRIES-1:0][TURN_W-1:0] ent_turn;
-  logic        [    ENTRIES-1:0]             ent_open;  // a grant was issued, so it has a number
+  logic        [    ENTRIES-1:0]             ent_open;  // a grant was issued, so it holds a number
   logic        [    ENTRIES-1:0]             ent_named;
   logic        [    ENTRIES-1:0]             ent_kept;  // a done came back not withdrawn
   logic        [    ENTRIES-1:0]             ent_wait;  // named, and no done has kept it
@@ -539,7 +539,7 @@ module hum_rx_sched_turn
 
   always_ff @(posedge clk) begin
     if (pick_issue) begin
-      grant_q.turn <= turn_opened ? ent_turn[cur] : next_turn;
+      grant_q.turn <= ent_open[cur] ? ent_turn[cur] : next_turn;
       grant_q.qid <= queue_of(CFG, host_base + FUNC_W'(turn_func), CLASS_W'(pick_class));
       grant_q.credit <= turn_credit;
       grant_q.cap <= pick_cap ? CREDIT_W'(visit_deficit) : '0;
@@ -645,7 +645,9 @@ module hum_rx_sched_turn
   // A closed turn whose last done left credit with the function able to send is
   // not written back but goes on. Every other turn that ends with credit left
   // found its function unable to send, so a positive credit is cleared at the
-  // write-back.
+  // write-back. A turn that goes on gives up its number here and takes a new one
+  // with its next grant, because it can go on again and again while later turns
+  // take numbers, and the counter would come round to the one it held.
   logic resume_set;
   row_t retire_row;
 
@@ -792,6 +794,7 @@ module hum_rx_sched_turn
         end else if (retire && (retire_slot == SLOT_W'(e))) begin
           ent_valid[e]  <= resume_set;
           ent_resume[e] <= resume_set;
+          ent_open[e]   <= 1'b0;
         end else begin
           if (flr[ent_func[e]]) ent_drop[e] <= 1'b1;
           if (done_live && (done_info.slot == SLOT_W'(e))) ent_more[e] <= done_more;
@@ -800,7 +803,7 @@ module hum_rx_sched_turn
           if (name && ent_above[e]) ent_named[e] <= 1'b1;
           if (done_live && !done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_kept[e] <= 1'b1;
           if (done_live && done_withdrawn && (done_info.slot == SLOT_W'(e))) ent_pulled[e] <= 1'b1;
-          if (pick_issue && !turn_opened && (cur == SLOT_W'(e))) begin
+          if (pick_issue && !ent_open[cur] && (cur == SLOT_W'(e))) begin
             ent_open[e] <= 1'b1;
             ent_turn[e] <= next_turn;
           end
@@ -808,7 +811,7 @@ module hum_rx_sched_turn
       end
       if (turn_pop) cur <= alloc;
       if (resume_go) cur <= resume_slot;
-      if (pick_issue && !turn_opened) next_turn <= next_turn + 1'b1;
+      if (pick_issue && !ent_open[cur]) next_turn <= next_turn + 1'b1;
     end
   end
 
@@ -980,7 +983,7 @@ module hum_rx_sched_turn
   // Turn numbers of open entries are distinct.
   a_turn_number_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (pick_issue && !turn_opened) |-> !(|(ent_valid & ent_open & ent_number_hit)));
+      (pick_issue && !ent_open[cur]) |-> !(|(ent_valid & ent_open & ent_number_hit)));
 
   // A withdrawn grant took no frame.
   a_withdrawn_empty :

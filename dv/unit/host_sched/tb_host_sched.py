@@ -2142,9 +2142,10 @@ async def withdraw_kept_after_flush(dut):
     """Turn T of i (weight 1) holds grants for weighted classes 0, 1 and 2. Its class 0 queue
     is flushed before any frame is taken, so that grant ends with GRANT_ABORT, and in the same
     cycle j (weight 8) joins and names T. The grants of classes 1 and 2 are withdrawn and the
-    class 0 result keeps T, which goes on from its 2,048 bytes as a turn never named, with its
-    own turn number. Class 0 is backlogged again, but the pointer passed it when its queue was
-    flushed and classes 1 and 2 were never served, so the next frame of i is of class 1."""
+    class 0 result keeps T, which goes on from its 2,048 bytes as a turn never named, with no
+    new decision of i and under a new turn number. Class 0 is backlogged again, but the
+    pointer passed it when its queue was flushed and classes 1 and 2 were never served, so the
+    next frame of i is of class 1."""
     f_i, f_j = 1, 3
     weights = [1] * NF
     weights[f_j] = 8
@@ -2154,6 +2155,8 @@ async def withdraw_kept_after_flush(dut):
     await env.start()
     state = {"at": None, "seq": None, "start": None, "turn": None}
     later = []  # (cycle, turn, class, credit) of grants of i accepted after the flush
+    engine = []  # (cycle, event) of the turn engine for i after the flush
+    turn = dut.u_sched.u_turn
 
     def withdrawn_since_flush(e):
         return state["at"] is not None and any(c >= state["at"] for c, _ in e.withdraw_log)
@@ -2175,6 +2178,10 @@ async def withdraw_kept_after_flush(dut):
                 e.push(f_i, 0, 256)
                 e.push(f_j, 0, 1024)
         if state["at"] is not None:
+            if int(turn.resume_go.value):
+                engine.append((e.cycle, "went on"))
+            if int(turn.turn_pop.value) and int(turn.head_onehot.value) >> f_i & 1:
+                engine.append((e.cycle, "decided"))
             for g in e.held:
                 if g["func"] == f_i and not g.get("listed"):
                     g["listed"] = True
@@ -2192,12 +2199,20 @@ async def withdraw_kept_after_flush(dut):
     assert reasons == [(ABORT, 0), (WITHDRAWN, 0), (WITHDRAWN, 0)], (
         f"setup: T's first results {reasons}, not one flushed and two withdrawn with no frame")
     after = [c for g, c, _ in env.service_class[state["start"]:] if g == f_i]
-    dut._log.info("flush and join in cycle %d, T is turn %d, grants of i after it %s, classes "
-                  "of i after T %s", state["at"], state["turn"], later[:4], after[:6])
+    dut._log.info("flush and join in cycle %d, T is turn %d, grants of i after it %s, turns "
+                  "of i started %s, classes of i after T %s", state["at"], state["turn"],
+                  later[:4], engine[:3], after[:6])
     assert later, "no grant of i after the flush"
-    assert later[0][1:] == (state["turn"], 1, QUANTUM), (
-        f"the first grant of i after the flush is {later[0][1:]} (turn, class, credit), the "
-        f"kept turn {state['turn']} goes on with class 1 and its {QUANTUM} bytes")
+    began = [event for c, event in engine if c < later[0][0]]
+    assert began == ["went on"], (
+        f"turns of i started before its first grant after the flush {began}, the kept turn "
+        f"goes on with no new decision")
+    assert later[0][1] != state["turn"], (
+        f"the kept turn goes on under its old number {state['turn']}, a closed turn that goes "
+        f"on takes a new one")
+    assert later[0][2:] == (1, QUANTUM), (
+        f"the first grant of i after the flush is {later[0][2:]} (class, credit), the kept "
+        f"turn goes on with class 1 and its {QUANTUM} bytes")
     assert after, "i sent nothing after T"
     assert after[0] == 1, f"the first frame of i after T is of class {after[0]}, the rule gives 1"
     env.check_errors()
@@ -2407,4 +2422,55 @@ async def kept_turn_keeps_credit(dut):
     assert not (first[1] > 0 and set(first[2]) & {1, 2}), (
         f"T's entry written back in cycle {first[0]} with credit {first[1]} cleared while "
         f"classes {first[2]} are queued; the withdraw clears no credit")
+    env.check_errors()
+
+
+@cocotb.test()
+async def turn_numbers_behind_turns_going_on(dut):
+    """64-byte frames at 0.8 a cycle, half to function 0 and half to the other functions at
+    random, each to a random class. The turns of function 0 close while its frames keep
+    arriving, so they go on from their own credit while many turns of light functions take
+    numbers. Turn numbers in flight stay distinct: no grant shares its number with a grant
+    held for another turn."""
+    heavy = 0
+    env = Env(dut, weights=[1] * NF, seed=1)
+    for f in range(NF):
+        env.give_desc(f, 60000)
+    await env.start()
+    turn = dut.u_sched.u_turn
+    state = {"numbers": 0, "resumes": 0, "span": 0, "first": {}}
+    clashes = []
+
+    def probe(e):
+        # numbers taken since each unfinished turn took its first one
+        if int(turn.resume_go.value):
+            state["resumes"] += 1
+        if int(turn.turn_pop.value):
+            state["first"][int(turn.alloc.value)] = None
+        valid = int(turn.ent_valid.value)
+        cur = int(turn.cur.value)
+        if int(turn.pick_issue.value) and not int(turn.ent_open.value) >> cur & 1:
+            if state["first"].get(cur) is None:
+                state["first"][cur] = state["numbers"]
+            for slot, first in state["first"].items():
+                if valid >> slot & 1 and first is not None:
+                    state["span"] = max(state["span"], state["numbers"] - first)
+            state["numbers"] += 1
+        owners = {}
+        for g in e.held:
+            owners.setdefault(g["turn"], set()).add(g["seq"])
+        clashes.extend((e.cycle, n) for n, seqs in owners.items() if len(seqs) > 1)
+    env.probe = probe
+    env.arrival_pick = lambda rng: ((heavy if rng.random() < 0.5 else rng.randrange(1, NF)),
+                                    rng.randrange(NC))
+    env.arrival_rate = 0.8
+    await settle(env, 4000)
+    env.arrival_rate = 0.0
+    await settle(env, 2000)
+    dut._log.info("%d turn numbers taken, %d turns went on, a turn lasted over %d numbers",
+                  state["numbers"], state["resumes"], state["span"])
+    assert state["resumes"] > 0, "setup: no turn went on"
+    assert state["span"] >= 16, f"setup: no turn lasted over 16 numbers ({state['span']})"
+    assert not clashes, f"turn numbers held for two turns (cycle, number) {clashes[:4]}"
+    assert not any(env.queues.values()), "frames left"
     env.check_errors()
