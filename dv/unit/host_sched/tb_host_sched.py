@@ -2408,3 +2408,131 @@ async def kept_turn_keeps_credit(dut):
         f"T's entry written back in cycle {first[0]} with credit {first[1]} cleared while "
         f"classes {first[2]} are queued; the withdraw clears no credit")
     env.check_errors()
+
+
+async def desc_zero_case(dut, delay):
+    """Function 2 alone with one descriptor and two 64-byte frames of class 0. The turn's one
+    grant takes the first frame with that descriptor and ends GRANT_DESC with 1,984 bytes left,
+    so the descriptor count reaches zero and the credit is cleared. A descriptor returned DELAY
+    cycles after that done makes the function eligible again, and its next grant is of a new
+    decision with 2,048 bytes."""
+    f = 2
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=81)
+    await env.start()
+    env.give_desc(f, 1)
+    await settle(env, 50)
+    state = {"done": None, "given": False}
+
+    def probe(e):
+        if state["done"] is None and e.done_log and e.done_log[-1][0] == e.cycle:
+            _, g, _, reason, _ = e.done_log[-1]
+            if g == f and reason == DESC:
+                state["done"] = e.cycle
+        if state["done"] is not None and not state["given"] and e.cycle >= state["done"] + delay:
+            state["given"] = True
+            e.give_desc(f, 1)
+    env.probe = probe
+    start = len(env.grants)
+    env.push(f, 0, 64)
+    env.push(f, 0, 64)
+    await settle(env, 300)
+    grants = [(c, credit, desc) for _, g, c, credit, desc, _ in env.grants[start:] if g == f]
+    dut._log.info("delay %d: grants %s, dones %s", delay, grants,
+                  [d for d in env.done_log if d[1] == f])
+    assert state["done"] is not None, "setup: no GRANT_DESC done"
+    assert grants[0] == (0, QUANTUM, 1), f"setup: first grant {grants[0]}"
+    assert len(grants) >= 2, f"setup: grants {grants}"
+    assert grants[1][1] == QUANTUM, (
+        f"the grant after the descriptor count reached zero carries {grants[1][1]}; the Byte "
+        f"credit rule clears the {QUANTUM - 64} bytes left, so it is of a new turn with {QUANTUM}")
+    env.check_errors()
+
+
+@cocotb.test()
+async def desc_zero_then_return(dut):
+    await desc_zero_case(dut, 0)
+
+
+@cocotb.test()
+async def desc_zero_then_late_return(dut):
+    await desc_zero_case(dut, 1)
+
+
+@cocotb.test()
+async def arrival_in_emptied_queue(dut):
+    """Function 2 alone with one 64-byte frame in each of weighted classes 0 and 1. Its turn
+    of 2,048 bytes grants both, and they run empty in consecutive cycles. A 64-byte frame of
+    class 0 arrives in the cycle in which the class 0 grant ends, so class 0 is not empty when
+    the class 1 grant ends with 1,920 bytes left. Not all the function's queues have run empty,
+    so by the Byte credit rule the credit is kept and the class 0 frame is granted on it."""
+    f = 2
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=82)
+    await env.start()
+    env.give_desc(f, 1000)
+    await settle(env, 50)
+    state = {"pushed": None}
+
+    def probe(e):
+        if state["pushed"] is None and e.done_log and e.done_log[-1][0] == e.cycle:
+            _, g, _, reason, _ = e.done_log[-1]
+            if g == f and reason == EMPTY and e.queues[(f, 1)]:
+                state["pushed"] = e.cycle
+                e.push(f, 0, 64)
+    env.probe = probe
+    start = len(env.grants)
+    env.push(f, 0, 64)
+    env.push(f, 1, 64)
+    await settle(env, 300)
+    grants = [(c, credit) for _, g, c, credit, _, _ in env.grants[start:] if g == f]
+    dones = [d for d in env.done_log if d[1] == f]
+    dut._log.info("grants %s, dones %s, class 0 frame pushed in cycle %s", grants, dones,
+                  state["pushed"])
+    assert state["pushed"] is not None, "setup: the class 0 grant did not end first"
+    assert grants[:2] == [(0, QUANTUM), (1, QUANTUM)], f"setup: grants {grants}"
+    assert [(r, b) for _, _, _, r, b in dones[:2]] == [(EMPTY, 64), (EMPTY, 64)], (
+        f"setup: dones {dones[:2]}")
+    assert len(grants) == 3 and grants[2][0] == 0, f"setup: grants {grants}"
+    assert grants[2][1] == QUANTUM - 128, (
+        f"the class 0 grant carries {grants[2][1]}; class 0 was not empty when the turn's last "
+        f"grant ended, so the {QUANTUM - 128} bytes left are kept")
+    env.check_errors()
+
+
+@cocotb.test()
+async def arrival_in_emptied_queue_fairness(dut):
+    """Functions 2 and 5 of weight 1. Function 5 is backlogged with 1,024-byte frames. Function
+    2 holds one 64-byte frame in each of classes 0 and 1, and each of its queues gets a new
+    frame in the cycle in which a grant runs it empty, so function 2 is never empty and each of
+    its turns sends 128 bytes. Both are continuously backlogged, so |S_2 - S_5| stays within
+    the fairness bound of 2 * (2,048 + 9,216)."""
+    f_i, f_j = 2, 5
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=83)
+    env.give_desc(f_i, 60000)
+    env.give_desc(f_j, 60000)
+    await env.start()
+    env.track = {f_i}
+    seen = set()
+
+    def probe(e):
+        for cycle, g, seq, reason, _ in e.done_log[-2:]:
+            if cycle == e.cycle and g == f_i and reason == EMPTY and (cycle, seq) not in seen:
+                seen.add((cycle, seq))
+                for c in (0, 1):
+                    if not e.queues[(f_i, c)]:
+                        e.push(f_i, c, 64)
+    env.probe = probe
+    env.feed(f_j, 0, repeat([1024]))
+    env.push(f_i, 0, 64)
+    env.push(f_i, 1, 64)
+    start = len(env.service)
+    await settle(env, 20000)
+    seq = env.service[start:]
+    spread = pair_spread(seq, env.weights, f_i, f_j)
+    bound = pair_bound(1, 1)
+    s_i = sum(b for g, b in seq if g == f_i)
+    s_j = sum(b for g, b in seq if g == f_j)
+    dut._log.info("S_i %d, S_j %d, spread %s, bound %s, backlog of i %s", s_i, s_j,
+                  float(spread), float(bound), env.backlog_log.get(f_i))
+    assert len(env.backlog_log.get(f_i, [])) == 2, "setup: function 2 ran empty"
+    assert spread <= bound, f"spread {float(spread)} above the bound {float(bound)}"
+    env.check_errors()
