@@ -2536,3 +2536,121 @@ async def arrival_in_emptied_queue_fairness(dut):
     assert len(env.backlog_log.get(f_i, [])) == 2, "setup: function 2 ran empty"
     assert spread <= bound, f"spread {float(spread)} above the bound {float(bound)}"
     env.check_errors()
+
+
+@cocotb.test()
+async def resume_stress(dut):
+    """Eight functions with random weights on a slow host link receive 64- to 1,500-byte frames
+    spread over their weighted classes at random, so queues run empty and refill around the
+    ends of grants and closed turns go on from their credit. Descriptors are returned in small
+    batches, PCIe credit comes back late, a weight commit and FLRs of one function fall in the
+    traffic. The scheduler's assertions and the testbench checks must hold throughout."""
+    rng = random.Random(91)
+    funcs = [0, 1, 3, 4, 6, 8, 10, NF - 1]
+    weights = [1] * NF
+    for f in funcs:
+        weights[f] = rng.choice([1, 2, 5, 17, 255])
+    env = Env(dut, weights=weights, class_weights=[1, 2, 1, 3][:NC] + [1] * (NC - 4),
+              seed=91)
+    env.pcie_delay = 40
+    env.pcie_grant = 200
+    env.link_share = 0.7
+    await env.start()
+    sizes = [64, 64, 64, 256, 1500]
+
+    def arrivals(e):
+        if e.rng.random() < 0.12:
+            f = e.rng.choice(funcs)
+            if not e.flr >> f & 1:
+                e.push(f, e.rng.randrange(NC), e.rng.choice(sizes))
+        for f in funcs:
+            if not e.flr >> f & 1 and e.desc[f] + e.desc_return[f] < 3 and e.rng.random() < 0.05:
+                e.give_desc(f, e.rng.randint(1, 4))
+    env.probe = arrivals
+    for step in range(12):
+        await settle(env, 2000)
+        if step == 4:
+            await env.commit([w if f not in funcs else rng.choice([1, 3, 200])
+                              for f, w in enumerate(env.weights)])
+        if step in (6, 9):
+            victim = funcs[step % len(funcs)]
+            env.set_flr(victim, True)
+            await settle(env, 300)
+            env.set_flr(victim, False)
+    dut._log.info("%d grants, %d frames, %d withdraws", len(env.grants), len(env.service),
+                  env.withdraws)
+    env.check_errors()
+
+
+@cocotb.test()
+async def late_arrival_last_descriptor(dut):
+    """The case of late_arrival_keeps_credit with one descriptor. Function 2 holds one 64-byte
+    frame of class 0 and a turn of 2,048 bytes grants it. A 64-byte frame of class 1 arrives
+    while the grant waits, and the grant then takes the class 0 frame with the function's only
+    descriptor and runs the queue empty. The descriptor count has reached zero, so the credit
+    is cleared and no grant is issued until a descriptor returns. The testbench returns one
+    200 cycles later, and the class 1 grant that follows is of a new turn with 2,048 bytes."""
+    f = 2
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=84)
+    await env.start()
+    env.give_desc(f, 1)
+    await settle(env, 50)
+    state = {"seen": None, "pushed": None, "done": None}
+
+    def hold_first(e, g):
+        return g["func"] != f or e.cycle >= state["seen"] + 30
+
+    def probe(e):
+        if state["seen"] is None and e.held and e.held[0]["func"] == f:
+            state["seen"] = e.cycle
+        if state["seen"] is not None and state["pushed"] is None and e.cycle == state["seen"] + 5:
+            state["pushed"] = e.cycle
+            e.push(f, 1, 64)
+        if state["done"] is None and e.done_log and e.done_log[-1][1] == f:
+            state["done"] = e.cycle
+    env.hold_first = hold_first
+    env.probe = probe
+    start = len(env.grants)
+    env.push(f, 0, 64)
+    await settle(env, 150)
+    early = [(c, credit, desc) for cyc, g, c, credit, desc, _ in env.grants[start:] if g == f]
+    dut._log.info("grants before the return %s, dones %s", early,
+                  [d for d in env.done_log if d[1] == f])
+    assert state["done"] is not None, "setup: the class 0 grant never ended"
+    assert early[0] == (0, QUANTUM, 1), f"setup: first grant {early[0]}"
+    assert len(early) == 1, f"grants {early[1:]} issued with the descriptor count at zero"
+    env.give_desc(f, 1)
+    await settle(env, 100)
+    later = [(c, credit) for _, g, c, credit, _, _ in env.grants[start:] if g == f]
+    assert later[1:] == [(1, QUANTUM)], (
+        f"grants after the return {later[1:]}, the rule gives one class 1 grant of {QUANTUM}")
+    env.check_errors()
+
+
+@cocotb.test()
+async def round_behind_grant_takes_last_descriptor(dut):
+    """Function 0 alone with weighted classes of weight 1 and exactly 15 descriptors. A
+    3,000-byte frame of class 0 leaves a credit of -952, and a turn of 1,096 bytes then takes six
+    200-byte frames of class 1, leaving a credit of -104 with the class 1 deficit at 848 and the
+    pointer on class 1. The next turn, of 1,944 bytes, grants class 1 capped at 848 and class 2
+    (three 64-byte frames) behind it. Class 1 stops on its cap with frames left, and the class 2
+    grant runs its queue empty with the last descriptor. The descriptor count is then zero, so
+    no further grant may be issued, and the scheduler's a_grant_desc must hold."""
+    f = 0
+    env = Env(dut, weights=[1] * NF, class_weights=[1] * NC, seed=85)
+    await env.start()
+    env.give_desc(f, 15)
+    await settle(env, 50)
+    env.push(f, 0, 3000)
+    await settle(env, 100)
+    for _ in range(20):
+        env.push(f, 1, 200)
+    for _ in range(3):
+        env.push(f, 2, 64)
+    start = len(env.grants)
+    await settle(env, 200)
+    grants = [(c, credit, cap) for _, g, c, credit, _, cap in env.grants[start:] if g == f]
+    dones = [(r, b) for _, g, _, r, b in env.done_log if g == f]
+    dut._log.info("grants %s, dones %s, descriptors left %d", grants, dones, env.desc[f])
+    assert env.desc[f] == 0, f"setup: {env.desc[f]} descriptors left"
+    env.check_errors()
