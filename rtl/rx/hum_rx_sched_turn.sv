@@ -458,7 +458,8 @@ module hum_rx_sched_turn
       else if (settle != '0) settle <= settle - 1'b1;
 
       if (done_turn && ((done.reason == GRANT_ABORT) || (done.reason == GRANT_DESC)
-                        || (done_credit_left <= 0))) begin
+                        || (done_credit_left <= 0)
+                        || (desc_cnt[done_info.func] <= DESC_W'(done.frames)))) begin
         turn_dead <= 1'b1;
       end
       if (pick_issue) turn_opened <= 1'b1;
@@ -739,7 +740,8 @@ module hum_rx_sched_turn
     end
   end
 
-  assign done_more = done_row && func_enable[done_info.func] && (desc_cnt[done_info.func] != '0)
+  assign done_more = done_row && func_enable[done_info.func]
+      && (desc_cnt[done_info.func] > DESC_W'(done.frames))
       && (|(q_nonempty[done_info.func*NC+:NC] & ~done_unsettled)) && (done_credit_left > 0);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,12 +23,9 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum
 KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_virtual_times"]
 
 # Listed known issues of the byte credit at a turn's end, run on the small build only. A done
-# judges whether its function can still send from the descriptor count before its own frames
-# are taken and with a queue emptied in the last two cycles counted empty, and a round started
-# behind a grant in flight can issue a grant with no descriptor left.
-KNOWN_CREDIT = ["desc_zero_then_return", "desc_zero_then_late_return", "arrival_in_emptied_queue",
-                "arrival_in_emptied_queue_fairness", "late_arrival_last_descriptor",
-                "round_behind_grant_takes_last_descriptor", "resume_stress"]
+# judges whether its function can still send with a queue emptied in the last two cycles
+# counted empty, so a frame that refills such a queue as its grant ends loses the credit left.
+KNOWN_CREDIT = ["arrival_in_emptied_queue", "arrival_in_emptied_queue_fairness"]
 
 # Listed known issue of the large build. With three quarters of the frames to one function
 # the host falls behind the line rate, because the dominant function wins only its weighted
@@ -86,9 +83,7 @@ def test_host_sched_large_known():
 
 
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit, RuntimeError),
-                   reason="known issue: a closed turn goes on from credit that the byte credit "
-                          "rule clears, keeps none when a frame arrives in a queue just run "
-                          "empty, and a round behind a grant in flight issues a grant with no "
-                          "descriptor")
+                   reason="known issue: a closed turn keeps no credit when a frame arrives in "
+                          "a queue its grant has just run empty")
 def test_host_sched_credit_known():
     bench(0, "sched/host_sched_credit_known", KNOWN_CREDIT)
