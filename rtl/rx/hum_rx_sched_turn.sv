@@ -58,6 +58,8 @@ module hum_rx_sched_turn
 
   localparam int unsigned SETTLE = 2;  // cycles for q_nonempty to follow a done
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+  localparam int unsigned HOLD = SETTLE + 1;  // the settled flags are sampled a cycle later
+  localparam int unsigned HOLD_W = $clog2(HOLD + 1);
   localparam logic signed [CREDIT_W-1:0] CREDIT_MAX = {1'b0, {(CREDIT_W - 1) {1'b1}}};
   localparam logic signed [CREDIT_W-1:0] CREDIT_MIN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
   localparam logic signed [CREDIT_W+1:0] QUANTUM_WIDE = (CREDIT_W + 2)'(QUANTUM_BYTES);
@@ -116,6 +118,9 @@ module hum_rx_sched_turn
   logic        [    ENTRIES-1:0]             ent_wait;  // named, and no done has kept it
   logic        [    ENTRIES-1:0]             ent_pulled;  // a done came back withdrawn
   logic        [    ENTRIES-1:0]             ent_more;  // its last done left credit to send
+  logic        [    ENTRIES-1:0][  HOLD_W-1:0] ent_age;  // cycles until its flags have settled
+  logic        [    ENTRIES-1:0]             ent_hold;  // left credit, flags not settled
+  logic        [    ENTRIES-1:0]             ent_can;  // its function could send, sampled
   logic        [    ENTRIES-1:0]             ent_resume;  // closed, waiting to go on
   logic        [     TURN_W-1:0]             next_turn;
   logic        [    ENTRIES-1:0][LIDX_W-1:0] ent_func;
@@ -199,9 +204,6 @@ module hum_rx_sched_turn
   logic                                      resume_valid;
   logic                                      resume_go;
   logic        [     SLOT_W-1:0]             resume_slot;
-  logic        [     SETTLE-1:0]             emptied_valid;  // a done ran its queue empty
-  logic        [     SETTLE-1:0][LIDX_W-1:0] emptied_func;
-  logic        [     SETTLE-1:0][CIDX_W-1:0] emptied_class;
 
   logic                                      done_turn;
   logic signed [   CREDIT_W+1:0]             done_spend;
@@ -414,11 +416,7 @@ module hum_rx_sched_turn
       && ((turn_state == TURN_IDLE) || (turn_end && (LIDX_W'(turn_head.func) != turn_func)));
 
   // A closed turn that goes on takes the place of the next turn from the queue,
-  // because it was decided earlier. A class that a done of the function ran
-  // empty in the last SETTLE cycles may still read as backlogged, so it counts
-  // as granted in the first round, and the round does not end before the
-  // flags have settled.
-  logic [NC-1:0] resume_unsettled;
+  // because it was decided earlier. Its flags have settled before it goes on.
   logic [NF-1:0] resume_onehot;
 
   always_comb begin
@@ -432,12 +430,6 @@ module hum_rx_sched_turn
     end
     resume_onehot = '0;
     for (int unsigned l = 0; l < NF; l++) resume_onehot[l] = (ent_func[resume_slot] == LIDX_W'(l));
-    resume_unsettled = '0;
-    for (int unsigned k = 0; k < SETTLE; k++) begin
-      if (emptied_valid[k] && (emptied_func[k] == ent_func[resume_slot])) begin
-        resume_unsettled[emptied_class[k]] = 1'b1;
-      end
-    end
   end
 
   assign resume_go = resume_valid && !hold
@@ -475,10 +467,10 @@ module hum_rx_sched_turn
           if (resume_go) begin
             turn_func   <= ent_func[resume_slot];
             turn_onehot <= resume_onehot;
-            issued      <= resume_unsettled;
+            issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b1;
-            settle      <= (resume_unsettled != '0) ? SETTLE_W'(SETTLE) : '0;
+            settle      <= '0;
             turn_state  <= TURN_PICK;
           end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
@@ -497,10 +489,10 @@ module hum_rx_sched_turn
           end else if (resume_go) begin
             turn_func   <= ent_func[resume_slot];
             turn_onehot <= resume_onehot;
-            issued      <= resume_unsettled;
+            issued      <= '0;
             turn_dead   <= 1'b0;
             turn_opened <= 1'b1;
-            settle      <= (resume_unsettled != '0) ? SETTLE_W'(SETTLE) : '0;
+            settle      <= '0;
           end else if (turn_pop) begin
             turn_func   <= LIDX_W'(turn_head.func);
             turn_onehot <= head_onehot;
@@ -604,14 +596,16 @@ module hum_rx_sched_turn
   );
 
   // ENTRY RETIREMENT
-  // An entry retires once its turn is no longer picked or waiting to go on and
-  // none of its grants is in flight but those marked dead, one entry per cycle.
+  // An entry retires once its turn is no longer picked or waiting to go on,
+  // none of its grants is in flight but those marked dead and the flags after
+  // its last done have settled if that done left credit, one entry per cycle.
   logic              retire;
   logic [SLOT_W-1:0] retire_slot;
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      ent_busy[e] = ((turn_state == TURN_PICK) && (cur == SLOT_W'(e))) || ent_resume[e];
+      ent_busy[e] = ((turn_state == TURN_PICK) && (cur == SLOT_W'(e))) || ent_resume[e]
+          || ent_hold[e];
       if (grant_valid_q && !grant_info_q.dead && (grant_info_q.slot == SLOT_W'(e))) begin
         ent_busy[e] = 1'b1;
       end
@@ -643,15 +637,15 @@ module hum_rx_sched_turn
   end
 
 
-  // A closed turn whose last done left credit with the function able to send is
-  // not written back but goes on. Every other turn that ends with credit left
-  // found its function unable to send, so a positive credit is cleared at the
-  // write-back.
+  // A closed turn whose last done left credit is not written back but goes on
+  // when its function can send once the flags have settled. Every other turn
+  // that ends with credit left found its function unable to send, so a
+  // positive credit is cleared at the write-back.
   logic resume_set;
   row_t retire_row;
 
-  assign resume_set = retire && ent_more[retire_slot] && !ent_refund && !ent_drop[retire_slot]
-      && !flr[ent_func[retire_slot]];
+  assign resume_set = retire && ent_more[retire_slot] && ent_can[retire_slot] && !ent_refund
+      && !ent_drop[retire_slot] && !flr[ent_func[retire_slot]];
 
   always_comb begin
     retire_row = ent_row[retire_slot];
@@ -722,43 +716,36 @@ module hum_rx_sched_turn
     end
   end
 
-  // A done records whether its function can still send from the credit it
-  // leaves, which decides at the retirement of a closed turn whether the turn
-  // goes on. The nonempty flag of a queue that a done of the function ran empty
-  // in the last SETTLE cycles may not have fallen yet, and that queue is taken
-  // as empty.
-  logic [NC-1:0] done_unsettled;
+  // A done that leaves credit with descriptors left holds its entry until the
+  // nonempty flags have followed it. The flag of a queue that the done ran
+  // empty may still be set, and one that a frame refilled in the same cycle
+  // stays set, so only the settled flags tell the two apart. The retirement
+  // then decides from the sampled flags whether the turn goes on.
   logic          done_more;
-
-  always_comb begin
-    done_unsettled = '0;
-    if (done_gone) done_unsettled[done_info.tclass] = 1'b1;
-    for (int unsigned k = 0; k < SETTLE; k++) begin
-      if (emptied_valid[k] && (emptied_func[k] == done_info.func)) begin
-        done_unsettled[emptied_class[k]] = 1'b1;
-      end
-    end
-  end
+  logic [NF-1:0] func_can;
 
   assign done_more = done_row && func_enable[done_info.func]
-      && (desc_cnt[done_info.func] > DESC_W'(done.frames))
-      && (|(q_nonempty[done_info.func*NC+:NC] & ~done_unsettled)) && (done_credit_left > 0);
+      && (desc_cnt[done_info.func] > DESC_W'(done.frames)) && (done_credit_left > 0);
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      func_can[l] = func_enable[l] && !flr[l] && (desc_cnt[l] != '0) && (|q_nonempty[l*NC+:NC]);
+    end
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      ent_hold[e] = ent_more[e] && (ent_age[e] != '0) && !ent_drop[e] && !ent_wait[e];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      emptied_valid <= '0;
+      ent_age <= '0;
+      ent_can <= '0;
     end else begin
-      emptied_valid[0] <= done_live && done_gone;
-      for (int unsigned k = 1; k < SETTLE; k++) emptied_valid[k] <= emptied_valid[k-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    emptied_func[0]  <= done_info.func;
-    emptied_class[0] <= done_info.tclass;
-    for (int unsigned k = 1; k < SETTLE; k++) begin
-      emptied_func[k]  <= emptied_func[k-1];
-      emptied_class[k] <= emptied_class[k-1];
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        ent_can[e] <= func_can[ent_func[e]];
+        if (done_live && (done_info.slot == SLOT_W'(e))) ent_age[e] <= HOLD_W'(HOLD);
+        else if (ent_age[e] != '0) ent_age[e] <= ent_age[e] - 1'b1;
+      end
     end
   end
 

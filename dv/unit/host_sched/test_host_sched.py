@@ -22,11 +22,6 @@ SOURCES = ["hum_pkg.sv", "hum_wfq_pkg.sv", "hum_ffs.sv", "hum_ram_1r1w.sv", "hum
 # named and refunded, it is decided again ahead of the joiner.
 KNOWN = ["turn_ahead_granted_join", "withdraw_at_first_dequeue", "join_at_equal_virtual_times"]
 
-# Listed known issues of the byte credit at a turn's end, run on the small build only. A done
-# judges whether its function can still send with a queue emptied in the last two cycles
-# counted empty, so a frame that refills such a queue as its grant ends loses the credit left.
-KNOWN_CREDIT = ["arrival_in_emptied_queue", "arrival_in_emptied_queue_fairness"]
-
 # Listed known issue of the large build. With three quarters of the frames to one function
 # the host falls behind the line rate, because the dominant function wins only its weighted
 # share of the decisions.
@@ -63,7 +58,7 @@ def test_host_sched(large):
     if os.environ.get("HS_TESTS"):
         tests = os.environ["HS_TESTS"].split(",")
     else:
-        tests = [t for t in (LARGE_TESTS if large else TESTS) if t not in KNOWN + KNOWN_CREDIT]
+        tests = [t for t in (LARGE_TESTS if large else TESTS) if t not in KNOWN]
     bench(large, f"sched/host_sched_{'large' if large else 'small'}", tests)
 
 
@@ -80,10 +75,3 @@ def test_host_sched_known():
                           "the function winning 477 of 5,784 decisions")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
-
-
-@pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit, RuntimeError),
-                   reason="known issue: a closed turn keeps no credit when a frame arrives in "
-                          "a queue its grant has just run empty")
-def test_host_sched_credit_known():
-    bench(0, "sched/host_sched_credit_known", KNOWN_CREDIT)
