@@ -1036,14 +1036,20 @@ further searches would decide them.
 **Turns decided ahead.** A decision starts a *turn* of its function, which
 is served by one or more grants. Turns can be decided before the grant engine
 reaches them. A turn *finishes* when the done of its last grant reaches the
-scheduler, or when it ends without a grant. The oldest turn that has not
-finished and is not waiting as a named turn (below) is the turn in service.
+scheduler, or when it ends without a grant. A turn whose last done leaves
+credit to be judged (Byte credit) finishes only when the judgment clears the
+credit, and one that goes on finishes when it ends again. The oldest turn
+that has not finished, is not waiting as a named turn (below) and is not
+waiting to be judged or to go on is the turn in service. A turn that goes on
+counts as younger than every turn with a grant issued before it went on.
 The host keeps a service virtual time ``Vs``, the finish tag of the turn in
 service, as self-clocked fair queuing takes the finish tag of the frame in
 service, and ``Vn``, the start tag of the turn in service. With no turn
-unfinished both hold. The tag of a function that is not eligible is raised to
-``Vn``. The tag of an eligible function is not, so a function that stays
-eligible keeps its place when ``Vs`` passes its tag.
+unfinished both hold. ``Vs`` and ``Vn`` therefore pass a turn while it waits
+to be judged or to go on, and return to its tags once it goes on and the
+turns ahead of it have finished. The tag of a function that is not eligible
+is raised to ``Vn``. The tag of an eligible function is not, so a function
+that stays eligible keeps its place when ``Vs`` passes its tag.
 
 **Withdraw.** A function that is eligible while some turn is unfinished, and
 whose next turn would finish below ``V``, has joined behind turns decided
@@ -1074,6 +1080,13 @@ bit gives the sign. Then:
   and credited, exactly as a turn never named, so the withdraw clears no
   credit. A grant that had already ended before the withdraw cycle counts as
   such a done, whatever its frames,
+* a turn waiting to be judged or to go on (Byte credit) is already kept, so
+  naming it changes nothing. A turn that has gone on keeps its number, and
+  its grants after it went on count for the grant engine as those of a new
+  turn, unless no grant of another turn came between them and its grants
+  before. A withdraw that names it then takes back each of those grants that
+  has dequeued no frame, and the turn goes on from the same credit and grants
+  those classes again,
 * a named turn whose grants all end ``GRANT_WITHDRAWN`` is refunded: the tag,
   residue, byte credit, class deficits and class pointer of its function
   return to their values before the turn, except that a tag is raised as
@@ -1140,8 +1153,19 @@ once it has taken the class deficit it was given (below). The bytes taken are su
 ``C[f]`` can go negative by up to one frame less one byte, and a negative
 credit is carried into the next decision, which may then issue no grant.
 A positive credit is cleared to zero when all of the function's queues have
-run empty or its descriptor count reaches zero, so a decision never grants more
-than 2,048 bytes.
+run empty (for a closed turn, as judged below) or its descriptor count reaches
+zero, so a decision never grants more than 2,048 bytes.
+
+A turn can close while its last grants run, once it has nothing left to grant,
+and frames can arrive before they end. When the last done of a closed turn
+leaves ``C[f] > 0`` and a descriptor (the count less that done's frames is not
+zero), the credit is judged from the function's eligibility no earlier than the
+third cycle after that done. A frame that has arrived by then keeps the
+credit, even in a queue that a grant of the turn ran empty. If the function is
+eligible, the turn *goes on*: it is served again from ``C[f]`` by the rules
+below, ahead of the decided turns that have issued no grant, with no new
+decision, so nothing is charged or added to ``C[f]``. Otherwise the credit is
+cleared. A turn that goes on can close and go on again in the same way.
 
 **Classes.** While ``C[f] > 0``, the highest backlogged strict class of ``f``
 is served first, with a grant of ``C[f]``. When no strict class is

@@ -451,22 +451,26 @@ Schedulers and queue manager
   ahead of it run. That grant takes a frame only if they leave credit.
 
   Frames can arrive after the close, so a closed turn can end its last grant
-  with credit left while its function can still send. Each done therefore
-  records whether the function can send on the credit it leaves: a queue of
-  the function is not empty, a descriptor is left, and the function is enabled
-  and not in FLR. A queue that a done of the function ran empty in the last two
-  cycles counts as empty, because its nonempty flag may not have fallen yet.
-  When the entry of a closed turn retires with that record set, it is not
-  written back. It waits until the turn being picked ends and then takes the
-  place of the next turn from the queue, with no new decision or charge. It
-  keeps its turn number, and a class that a done of the function ran empty in
-  the last two cycles counts as granted in its first round, because its flag
-  may still be set. The turn then ends as any other. A waiting turn gives
+  with credit left while its function can still send. A done that leaves
+  credit and a descriptor (the count less the done's frames is not zero), of
+  a function that is enabled and not in FLR, marks its entry, which then
+  does not retire before the fourth cycle after the done. A queue that the
+  done ran empty can still read as backlogged for two cycles, and one that a
+  frame refilled in the cycle of the done reads so throughout, so only the
+  flags of the third cycle tell them apart. Each entry samples into a flop
+  whether its function is eligible (a queue not empty, a descriptor left,
+  enabled and not in FLR), and the retirement reads that flop, which holds
+  the flags of the cycle before. A marked entry that retires with it set is not written back.
+  It waits until the turn being picked ends and then takes the place of the
+  next turn from the queue, with no new decision or charge, keeps its turn
+  number and ends as any other turn. A turn that ends while picked has read
+  the settled flags itself and clears the mark. While marked or waiting, the
+  entry counts as unfinished for naming and is already kept, but gives
   ``vserve`` only once it is picked again, so the service times take no input
-  from waiting entries. Every other entry that ends with credit left found its
-  function unable to send, and its write-back clears the positive credit. A
-  named turn that was kept after its close goes on in the same way, so the
-  withdraw clears no credit.
+  from it. Every other entry that ends with credit left found its function
+  unable to send, and its write-back clears the positive credit. A named turn
+  that was kept goes on in the same way, so the withdraw clears no credit,
+  and a refunded one retires without the wait.
 
   A class is granted only while its queue is not empty at the pick, and the
   turn engine waits two cycles after a done of the turn before it reads
@@ -1058,7 +1062,7 @@ in its next round.
 **Virtual times.** ``vfin`` is the finish tag of the latest decision and is
 the decision virtual time of the specification. ``vserve`` is the service
 virtual time, the finish tag of the oldest turn that has not finished and is
-not waiting as a named turn: the turn of the oldest grant in flight (for a
+not waiting as a named turn or to go on: the turn of the oldest grant in flight (for a
 grant marked dead, in flight or on offer, from a copy of its retired turn's
 tags), else the turn being picked, else the head of the turn queue, else the turn decided in
 that cycle. ``vname`` is the start tag
