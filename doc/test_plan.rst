@@ -159,10 +159,10 @@ Measurements
   behind an ending grant that cannot send in the same cycle, as the queue
   manager does, and sends their results one per cycle.
   ``host_line_rate_dominant`` is a listed known issue of the large build.
-  There the host takes 0.6697 frames per cycle. The dominant function wins 477
-  of 5,784 decisions and takes 28.6 frames with each, and the cycles without a
-  frame are 14.9% with grants held, 6.8% waiting for a search, 4.4% with the
-  head of the turn queue waiting and 5.2% picking.
+  There the host takes 0.6787 frames per cycle. The dominant function wins 496
+  of 5,725 decisions and takes 28.0 frames with each, and the cycles without a
+  frame are 14.6% with grants held, 6.3% waiting for a search, 4.3% with the
+  head of the turn queue waiting and 5.3% picking.
   ``host_line_rate_one_function`` sends every frame to one function, each to a
   random class of weight 1, behind a backlog of 48 frames a class, and passes
   when the backlog has drained by the middle frame and the function is

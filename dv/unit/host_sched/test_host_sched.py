@@ -71,7 +71,7 @@ def test_host_sched_known():
 
 @pytest.mark.xfail(strict=True, raises=(AssertionError, SystemExit),
                    reason="known issue: one host at 64-byte line rate with one function taking "
-                          "three quarters of the frames falls behind at 0.6697 frames per cycle, "
-                          "the function winning 477 of 5,784 decisions")
+                          "three quarters of the frames falls behind the line rate and its held "
+                          "frames grow")
 def test_host_sched_large_known():
     bench(1, "sched/host_sched_large_known", KNOWN_LARGE)
