@@ -152,6 +152,47 @@ synth-large-<unit>`` on the commit named, and the whole top was not run.
      - 43,009
      - ``rel_q_valid`` to ``func_headroom_used``
 
+Units changed by the byte credit rework and the stopped link's frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host scheduler changed with registered weight copies and a registered
+commit in the WFQ, tied searches from both pointers, a decoded turn function,
+rounds started behind grants in flight and closed turns that go on from their
+credit. The read engine changed with the stall requests of every frame a
+stopped link holds. Each row was run with ``make SYNTH_LIMIT=3000
+synth-<build>-<unit>`` on the commit named, and judged with
+``syn/timing_table.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Slack after buffering (ps)
+     - Cells
+     - Worst path
+   * - ``hum_rx_host_sched``, large, at ``c4317e4``, before the closed turns'
+       review fixes
+     - 256 (491 before buffering)
+     - 226,717
+     - ``u_turn.cur[0]`` to ``u_wfq.turn_q[229]``
+   * - ``hum_rx_host_sched``, large, at ``dda0689``, with them
+     - -12.7 (8 endpoints, total -44; 287 before buffering)
+     - 225,672
+     - ``u_wfq.vfin[1]`` to ``u_wfq.residue[496]``, and to ``u_wfq.fin_q``
+       (-6.9)
+   * - ``hum_read_engine``, small, with the stall requests
+     - 1,526.8
+     - 29,451
+     - ``remaining`` to ``u_release.u_read_ends.slots``
+   * - ``hum_read_engine``, large, with the stall requests
+     - 1,324
+     - 54,994
+     - ``pdq_read_idx`` to ``u_release.u_read_ends.slots``
+
+The buffered figure of the large host scheduler moves by up to about 200 ps
+between netlists that differ by one term, because abc does not see its
+high-fanout nets, so a margin of tens of picoseconds is not a stable result.
+
 Units changed by the closure revisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -873,6 +914,21 @@ the ORFS metrics of the last stage that finished.
      - finished, 0 router DRC violations
      - -32.9
      - 8.8
+   * - ``host_sched``, fifth run
+     - not noted (57,446 final), no macros
+     - finished, 0 router DRC violations
+     - -46.0
+     - 8.9
+   * - ``host_sched``, sixth run
+     - 48,845 (57,635 final), no macros
+     - finished, 0 router DRC violations
+     - -33.2
+     - 9.5
+   * - ``queue_mgr``, third run at one output
+     - 44,041 and 24 macros
+     - detailed route, stopped in its second pass
+     - -5.22 after global route
+     - -83.18 after global route
 
 * Host scheduler. Setup slack was 308 ps after placement, 218 ps after the
   clock tree and 110 ps after global route. Hold repair after the clock tree
@@ -956,8 +1012,38 @@ the ORFS metrics of the last stage that finished.
   and the run passes the ``make pnr`` check. The routed netlist passed the
   gate-level reset check. No top-level test has run on it. The TX port
   scheduler has not changed since that commit.
+* Host scheduler, fifth and sixth runs, with ``HUM_IO_EARLY`` at 125 ps and
+  the weight compares on registered copies, by ``make pnr-host_sched
+  pnr-gate-host_sched PNR_CORES=3``. The fifth run, of an early form of those
+  changes on commit ``de18d40``, missed setup by 13.7 ps after global route
+  and by 46.0 ps at the end (total -6,503.8 ps, 713 endpoints), every one of
+  them from an input port: ``cfg_commit`` to the tags (-46.0 ps),
+  ``shadow_weight`` to the divider (-45.4 ps), ``q_nonempty`` to the turn
+  entries and the turn queue (649 endpoints, -31.7 ps) and ``flr`` to the
+  tags (-15.7 ps). The WFQ now takes a commit from a registered
+  ``cfg_commit`` and compares registered shadow weights. The sixth run, at
+  commit ``c4317e4``, missed by 3.14 ps after global route and finished in
+  about 2 hours with no router violation. The final report gives setup
+  -33.2 ps at the slow corner (total -757.2 ps, worst from the ``flr[3]``
+  port to ``u_wfq.tag[0]``, with ``fin_q`` endpoints behind it) and +787.4 ps
+  at the fast one, and hold +101.4 ps and +9.5 ps. The tree's least insertion
+  delay was 218.2 ps at the slow corner and 131.9 ps at the fast one, above
+  the 125 ps early value, so the run fails the check on setup only. The
+  routed netlist passed the gate-level reset check. The turn engine changed
+  after that commit (closed turns judged on settled flags, the last
+  descriptor, turn numbers of turns that go on), and that code has not been
+  laid out.
+* Queue manager, third run at one output, at commit ``68520ae`` with the
+  default early latency of 150 ps. Synthesis gave 44,041 cells. Setup slack
+  was +0.42 ps and hold -128.6 ps after the clock tree, and -5.22 ps (total
+  -30.79 ps) and -83.18 ps after global route, the hold failures on outputs
+  such as ``pcie_take_valid`` and ``flush_done_qid``, where the 150 ps early
+  latency is above the unit's tree. The detailed router's first pass ended
+  with 13,347 violations, and the run was stopped in the second at 18.7 GB to
+  free the machine. ``HUM_IO_EARLY`` is not set for this unit.
 * The gate-level reset check has been run on the host scheduler's
-  synthesized netlist and on the TX port scheduler's routed netlists of its
-  third, fourth and fifth runs, and all passed. With reset held high from the start
+  synthesized netlist and routed netlists of its fourth to sixth runs, and
+  on the TX port scheduler's routed netlists of its third, fourth and fifth
+  runs, and all passed. With reset held high from the start
   the same check fails on ``grant``, ``grant_valid``, ``pcie_credit`` and
   ``withdraw``, so it does see flops left at X.
