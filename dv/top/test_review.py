@@ -61,9 +61,8 @@ RATE_SEED = int(os.environ.get("HUM_RATE_SEED", "1"))
 RATE_HOSTS = [0, 1 + (RATE_SEED - 1) % 3]
 
 
-# Every host stays listed: host 1 reached the line rate with the queue manager's change
-# alone, but not with the scheduler's finish-tag selection beside it.
-RATE_KNOWN = {0, 1, 2, 3}
+# Hosts 1 to 3 reach the line rate, and host 0 stays below it.
+RATE_KNOWN = {0}
 
 
 @pytest.mark.parametrize("host", [
