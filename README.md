@@ -102,8 +102,10 @@ yet done is listed under Known issues.
   ahead and numbered, a service virtual time for functions that join,
   withdraw of the turns that finish above a joiner, refunds that never cross
   an FLR, a byte credit per
-  function, strict then DWRR classes with grants of `min(C, D)` issued one
-  behind another within a turn, weight
+  function that a closed turn goes on from while its function can still
+  send, judged on settled queue flags, strict then DWRR classes with grants
+  of `min(C, D)` issued one behind another within a turn and the next round
+  started behind the grants in flight, weight
   commits divided in the background without stopping decisions, tags held
   within one charge of the virtual time across a commit, descriptor returns
   beyond the build ignored, and per-function state in 1R1W RAM.
@@ -195,10 +197,10 @@ accepted at it.
 | target and test | figure | requirement |
 |---|---|---|
 | `make test`, `dv/top/test_top.py` `throughput_64`, `throughput_129`, `throughput_jumbo` (large) | 64-, 129- and 9,216-byte frames at the wire rate of both ports accepted with no lag and delivered, no loss | 0.8267 frames and 0.932 beats per cycle, no loss |
-| `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82661 frames per cycle delivered over the second half (0.82669 before the tied decisions) (Known issues) | 0.8267 frames per cycle |
-| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large) | 20,000 64-byte frames to the 520 queues of host 0: accepted at 0.82672, delivered at 0.82630 frames per cycle over the second half, held copies still growing (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
+| `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82668 frames per cycle delivered over the second half, lag 0, held copies levelling off | 0.8267 frames per cycle |
+| `make test`, `dv/top/test_review.py` `review_egress_fifo` (large; host 0 and, by `HUM_RATE_SEED`, one of hosts 1 to 3) | 20,000 64-byte frames to the 520 queues of one host: hosts 1, 2 and 3 delivered at 0.82674, 0.82702 and 0.82672 frames per cycle over the second half with the held copies levelling off; host 0 at 0.82627 (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
 | `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
-| `make test`, `dv/top/test_sched.py` `line_rate_dominant`, `line_rate_heavy_joins`, `line_rate_dominant_classes`, `line_rate_one_function_classes` (large) and `dv/unit/host_sched` `host_line_rate_dominant` (large) | one host with three quarters of its 64-byte frames to one function: delivered at 0.61618 frames per cycle (0.62571 before the capped grants went out back to back, 0.288 before tied decisions); the same with every frame in a random weighted class: 0.60842 (0.57079 before); every frame to one function in random classes: 0.80509 (0.58885 before); half to one function with joins: 0.69019 (0.66201 before); unit bench, three quarters: 0.6697 (0.6224 before); held copies growing in each (Known issues) | 0.8267 frames per cycle |
+| `make test`, `dv/top/test_sched.py` `line_rate_dominant`, `line_rate_heavy_joins`, `line_rate_dominant_classes`, `line_rate_one_function_classes` (large) and `dv/unit/host_sched` `host_line_rate_dominant` (large) | one host with three quarters of its 64-byte frames to one function, in random classes: delivered at 0.63076 frames per cycle (0.62571 before the capped grants went out back to back, 0.288 before tied decisions); the same traffic with another seed and function 0 dominant (`line_rate_dominant_classes`): 0.62378; seeds 501 to 508 (`line_rate_dominant_seed`, `HUM_DOMINANT_SEEDS=all`): 0.62454, 0.62454, 0.61600, 0.62809, 0.62228, 0.62331, 0.62427 and 0.62019; every frame to one function in random classes: 0.81661; half to one function with joins: 0.69766; unit bench, three quarters: 0.6787; held copies growing in each (Known issues) | 0.8267 frames per cycle |
 | `make test`, `dv/unit/host_sched` `host_line_rate_one_function` (large) and `dwrr_capped_back_to_back` (both builds) | one function alone in eight weighted classes behind a backlog: 0.82693 frames per cycle delivered over the second half (0.7438 before); capped class grants of one turn issued with no gap (139 gaps of 6 cycles in 140 turns before) | 0.8267 frames per cycle |
 | `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held; one deep queue with turns back to back (`test_deep_queue_turns`): 0.9237 with order and PD conservation; every grant one frame (`test_one_frame_grants`): no dequeue cycle lost; eight classes with short turns (`rx_large_turn`): 0.7056 (Known issues) | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/host_sched` `join_inside_a_search`, `kept_turns_beside_joins`, `join_behind_granted_turns`, `join_leave_random`, `join_leave_slow_link`, `fairness_long_mixed` (small) | selection on finish tags: 44 joins inside a search, none decided above the joiner; a weight-255 function joining 24 times beside a weight-1 function: 0.216 of the bound; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.946, 0.889 and 0.890 of the bound, 0.975 in the long mixed run; `turn_ahead_granted_join` fails (Known issues) | at most 1.0 of the bound |
@@ -229,7 +231,7 @@ accepted at it.
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
 | `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.48% of lines (5,582 of 5,611) and 98.64% of branches (2,101 of 2,130) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
-| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler finishes but misses setup by 32.9 ps and its early latency check; the queue manager has not finished; see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
+| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler's sixth run finishes but misses setup by 33.2 ps from the `flr` port; the queue manager has not finished; see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
 and the small build also whole. The per-unit figures, the worst paths and the
@@ -237,8 +239,8 @@ runs that did not finish are in the timing note.
 
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
-| small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 317.9 ps (`make synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
-| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched`, -267 ps (`make SYNTH_LIMIT=2400 synth-large-hum_rx_host_sched`, Known issues) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
+| small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 560 ps (`make SYNTH_LIMIT=3000 synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
+| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched`, -12.7 ps (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`, Known issues) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
 
 The large units added in the last round, each run with `make
 synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
@@ -270,6 +272,9 @@ over both corners at the last stage each run reached, in ps.
 | `host_sched`, second run, with the host number still a port (stopped) | 48,712 after synthesis | 0 | global route | -99.06 after global route (from the `host_id` port to the tags) | not read | misses setup |
 | `host_sched`, third run, host number tied, before the review fixes of the turn engine (stopped) | not noted | 0 | detailed route, first pass | -24.39 after global route (from the `func_weight` port to the tags) | not read | misses setup |
 | `host_sched`, fourth run, at commit `95d0b94` (`make pnr-host_sched PNR_CORES=3`, `make pnr-gate-host_sched`) | 47,899 after synthesis, 55,195 final | 0 | finished, no router DRC violation | -32.9 (WC, total -2,678.9, from the `func_weight` port), +785.0 (BC) | +116.0 (WC), +8.8 (BC) | fails the check: setup at WC, and its 150 ps early latency is above its 135.7 ps BC tree; passes the gate-level reset check |
+| `queue_mgr`, third run at one output, at commit `68520ae` (stopped) | 44,041 after synthesis | 24 | detailed route, second pass | +0.42 after clock tree, -5.22 after global route | -128.6 after clock tree, -83.18 after global route (outputs) | misses setup and hold |
+| `host_sched`, fifth run, an early form of the registered weight copies on `de18d40`, early latency 125 ps (`make pnr-host_sched pnr-gate-host_sched PNR_CORES=3`) | 57,446 final | 0 | finished, no router DRC violation | -46.0 (WC, total -6,503.8, from the `cfg_commit`, `shadow_weight`, `q_nonempty` and `flr` ports), +776.8 (BC) | +117.8 (WC), +8.9 (BC) | fails the check on setup; passes the gate-level reset check |
+| `host_sched`, sixth run, at commit `c4317e4` (same targets) | 48,845 after synthesis, 57,635 final | 0 | finished, no router DRC violation | -33.2 (WC, total -757.2, from the `flr` port to `u_wfq.tag`), +787.4 (BC) | +101.4 (WC), +9.5 (BC) | fails the check on setup only; early latency 125 ps against a 131.9 ps BC tree; passes the gate-level reset check |
 
 ## Known issues
 
@@ -294,31 +299,26 @@ yet. Rows refer to the design review table.
   now freed as grants end, but in every refused cycle all eight slots hold
   grants that have not ended (row 81). One host with a dominant function
   stays below the line rate: `line_rate_dominant` (three quarters of the
-  frames to one function) at 0.61618 frames per cycle,
-  `line_rate_dominant_classes` (the same in random classes) at 0.60842,
-  `line_rate_heavy_joins` (half, with joins) at 0.69019, and the held copies
-  grow in each and in the unit case `host_line_rate_dominant`. One function
-  alone in random classes (`line_rate_one_function_classes`) reaches
-  0.80509, where the unit case of one function behind a backlog passes.
-  Issuing a capped class grant behind the last one of its turn raised the
-  classed cases (0.57079 and 0.58885 before) but took `line_rate_dominant`
-  from 0.62571 to 0.61618, for a reason not found. A search runs about every ten
-  cycles and the dominant function wins only its weighted share of them,
-  while each decision of a light function carries one or two frames.
-  Deciding the functions tied with a winner from the same search doubled the
-  rate. Starting the next turn of a function while its previous one has
-  grants in flight changed nothing alone, and starting it at its last
-  grant's done missed 2,777 ps and was taken back (rows 82, 139). A higher rate needs more
-  than one search result per search interval for untied functions.
-  `review_egress_fifo` (large build, 64-byte frames of both ports to
-  the 520 queues of one host) is delivered at 0.82650 frames per cycle on
-  host 0 and 0.82630 on host 1 over the second half, against 0.82667, with
-  the held copies still growing. Host 1 reached 0.82745 with the queue
-  manager's change alone, but not beside the scheduler's. All hosts at once
-  (`line_rate_all_hosts`) are delivered at 0.82661 against 0.82667, where
-  they passed at 0.82669 before the tied decisions and with the follow-on
-  turn. Taking back the DWRR round restart did not change the figure, and
-  the cause is not diagnosed. This is the fifth attempt at this target.
+  frames to one function, in random classes) at 0.63076 frames per cycle,
+  `line_rate_dominant_classes` (the same traffic with another seed and
+  function 0 dominant) at 0.62378, and `line_rate_heavy_joins` (half, with
+  joins) at 0.69766, and the held copies grow in each and in the unit case
+  `host_line_rate_dominant` (0.6787). One function alone in random classes
+  (`line_rate_one_function_classes`) reaches 0.81661, where the unit case of
+  one function behind a backlog passes. The rate given before the capped
+  grants went out back to back, 0.62571, is reached by one of the eight
+  seeds of `line_rate_dominant_seed` (0.62809). The others give 0.61600 to
+  0.62454, a mean of 0.62290 (`HUM_DOMINANT_SEEDS=all make test` runs them
+  all). Starting a turn's next round behind the grants in flight and letting
+  a closed turn go on from its own credit raised the mean from 0.618. Judging
+  that credit on settled queue flags, which the fairness bound needs, costs
+  part of it. A search runs about every ten cycles and the dominant function
+  wins only its weighted share of them, so a higher rate needs more than one
+  search result per search interval for untied functions. This is the second
+  attempt at the 0.62571 figure. `review_egress_fifo` (large build, 64-byte
+  frames of both ports to the 520 queues of one host) is delivered at 0.82627
+  frames per cycle on host 0 over the second half, against 0.82667, while
+  hosts 1 to 3 reach the line rate. This is the sixth attempt at this target.
 - The early return of a replicated copy decided before its frame's charging copy
   waits while the charging copy is still queued or read on another link, and
   a link finds no free slot for an early return while `hosts` earlier frames
@@ -377,15 +377,12 @@ yet. Rows refer to the design review table.
   build, so paths between units are not timed. The units changed this round
   were timed on the small build, and the queue manager (303 ps) and the host
   scheduler on the large one (timing note).
-- The large host scheduler misses 2,777 ps by 267 ps after buffering (328
-  endpoints): from the decision virtual time (`u_wfq.vfin`) to the next
-  turn's registers (`u_wfq.turn_q`, `turn_head`), and from the turn entries'
-  function (`u_turn.ent_func`) to the tied key (`u_wfq.tied_key`, -184 ps).
-  It was synthesized large for the first time since the tied decisions. At
-  commit `437d815`, before this round's changes, it missed by 288 ps on 1,513
-  endpoints (`u_turn.turn_func` to `turn_head`), so the miss came with the
-  tied decisions, which the small build times at 317.9 ps now. This is the
-  first attempt at it.
+- The large host scheduler misses 2,777 ps by 12.7 ps after buffering on 8
+  endpoints (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`), from the
+  decision virtual time (`u_wfq.vfin`) to the residues and finish tags. It
+  met it with 256 ps at commit `c4317e4`, before the closed turns' review
+  fixes, and the buffered figure moves by up to about 200 ps between netlists
+  that differ by one term. This is the second attempt at it.
 - Receive scheduling faults found by review and not fixed: a kept turn of a
   light function can leave its tag far above V, so a commit to a high weight
   makes it wait for a whole old charge (row 146; a ceiling built for it missed
@@ -397,22 +394,25 @@ yet. Rows refer to the design review table.
   it did not close. The queue manager proof is bounded at 13 cycles and does
   not yet show an enqueue in the cycle that a dequeue empties the queue.
 - `make pnr`: the TX port scheduler passes (fifth run, the unit as it is
-  now). The host scheduler's fourth run, of the code as it is now apart
-  from two later edits that keep behaviour, finished routing with no DRC
-  violation but fails the check: setup -32.9 ps at the slow corner (total
-  -2,678.9 ps, worst from the `func_weight` port, whose budget is 30% of the
-  period), and the 150 ps early I/O latency is above its 135.7 ps tree at
-  the fast corner (`HUM_IO_EARLY` is not set for this unit). Hold passes
-  (+116.0 and +8.8 ps) and so does the gate-level reset check. This is the
-  fourth attempt at this unit. The queue manager at one output
-  (36,012 cells) was laid out again with the virtual-clock SDC: +4.65 ps of
-  setup slack after the clock tree, -0.72 ps (total -1.57 ps) after global
-  routing, and the detailed router's first pass was at 80% with 8,267
-  violations and 13.9 GB after 34 minutes when it was stopped to free the
-  machine. Hold after global routing was not read. This is the second attempt
-  at this unit. The gate-level reset check has run on the host scheduler's
-  synthesized netlist and the TX port scheduler's routed netlists, and no
-  top-level test has run on a synthesized netlist of the whole block.
+  now). The host scheduler's sixth run, at commit `c4317e4`, finished
+  routing with no DRC violation but fails the check on setup: -33.2 ps at the
+  slow corner (total -757.2 ps), from the `flr` port to the WFQ tags, whose
+  budget is 30% of the period. Hold passes (+101.4 and +9.5 ps), the 125 ps
+  early latency is below its 131.9 ps tree, and the gate-level reset check
+  passes. Its fifth run, before the commit was registered, missed by 46.0 ps
+  from `cfg_commit`, `shadow_weight`, `q_nonempty` and `flr`. Registering
+  `flr` would let a function be decided in its first FLR cycle, and
+  `q_nonempty` (-31.7 ps in the fifth run) is still near its limit. The turn
+  engine's changes after `c4317e4` have not been laid out. This is the sixth
+  attempt at this unit, and the best figure is -32.9 ps (fourth run). The
+  queue manager's third run at one output (44,041 cells, early latency
+  150 ps) missed by 5.22 ps of setup and 83.18 ps of hold on outputs after
+  global route, and was stopped in the detailed router's second pass at
+  18.7 GB. `HUM_IO_EARLY` is not set for it. This is the third attempt at
+  this unit. The gate-level reset check has run on the host scheduler's
+  synthesized netlist and routed netlists and the TX port scheduler's routed
+  netlists, and no top-level test has run on a synthesized netlist of the
+  whole block.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. The
   units read and write one address in one cycle only where they forward in
