@@ -28,7 +28,9 @@ unit test of a fix. Rows 126 to 140 came from the tests, fixes and layouts of th
 following round, and rows 141 to 149 from three reviews of its changes (the watchdog's
 link rule, the receive and transmit scheduling changes, and tied decisions). Rows 163
 to 166 came from a review of the byte credit at a turn's end, and rows 167 to 169 from a
-review of the occupancy of a stopped link's frames. The last ten passes read only the
+review of the occupancy of a stopped link's frames. Rows 170 to 174 came from a review of
+the turn engine's next round behind grants in flight and of closed turns that go on, and
+row 175 from a top-level test of that change. The last eleven passes read only the
 specification and the change. The rules the rows led to are
 stated in the interface specification.
 
@@ -2014,6 +2016,61 @@ stated in the interface specification.
      - Minor
      - Text fixed.
      - read engine ``flr_in_link_drop``.
+   * - 170
+     - A turn's next round started behind a grant in flight that then took
+       the function's last descriptor. With no grant left in flight and the
+       flags not settled, the round's pick of a class stopped on its cap
+       issued a grant with a descriptor count of zero.
+     - Major
+     - Fixed. A done whose frames use the last descriptor ends the turn's
+       credit, as a done with ``GRANT_DESC`` does.
+     - host_sched ``round_behind_grant_takes_last_descriptor`` (stopped on
+       ``a_grant_desc`` before).
+   * - 171
+     - A done that took the last descriptor judged its function able to send
+       on the count before its own frames, so the closed turn went on and
+       issued a grant with no descriptor.
+     - Major
+     - Fixed. The count less the done's frames must not be zero.
+     - host_sched ``late_arrival_last_descriptor`` and ``resume_stress``
+       (stopped on ``a_grant_desc`` before).
+   * - 172
+     - A grant that ended on its last descriptor with 1,984 bytes left, and a
+       descriptor returned 0 or 1 cycles after that done: the next grant went
+       on from the 1,984 bytes instead of a new decision's 2,048.
+     - Minor
+     - Fixed with row 171.
+     - host_sched ``desc_zero_then_return`` and
+       ``desc_zero_then_late_return`` (fail before).
+   * - 173
+     - A frame arriving in the cycle its queue's grant ends was taken as an
+       empty queue by the two-cycle mask of the done, so the write-back
+       cleared the turn's credit. Repeated against a backlogged function of
+       the same weight, the spread was 2,259,968 bytes against the bound of
+       22,528, with the function never empty.
+     - Critical
+     - Fixed. A done that leaves credit and a descriptor holds its entry
+       until the fourth cycle after the done, and the entry goes on or is
+       written back on the flags of the third, which have settled.
+     - host_sched ``arrival_in_emptied_queue`` and
+       ``arrival_in_emptied_queue_fairness`` (fail before).
+   * - 174
+     - The interface specification had no turn that goes on, so its finish,
+       the service virtual time while it waits and a withdraw that names it
+       could not be checked from it.
+     - Minor
+     - Text fixed (Byte credit, Turns decided ahead, Withdraw).
+     - None (text).
+   * - 175
+     - A closed turn that went on kept its turn number, and while it went on
+       again and again other turns took numbers until the counter came round
+       to it, so two turns in flight had one number.
+     - Major
+     - Fixed. A turn gives up its number when it waits to go on and takes a
+       new one with its next grant.
+     - host_sched ``turn_numbers_behind_turns_going_on`` (stopped on
+       ``a_turn_number_free`` before) and top-level
+       ``line_rate_heavy_joins`` (stopped on it before).
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
