@@ -2046,6 +2046,18 @@ there.
    * - top-level ``flr_copy_in_flight``
      - FLRs around a replicated HEADROOM copy entering its read context
      - passes
+   * - read_engine ``two_hosts_stop_together``
+     - two links enter drop mode in one cycle. Their frames leave the
+       lossless occupancy lowest host first, oldest first
+     - passes
+   * - read_engine ``link_drop_random_episodes``
+     - random stops and slow phases on every host, drop mode entered and left
+       at random on several seeds. Every held frame leaves the occupancy in
+       order within 80 cycles, and marked releases equal the takes
+     - passes
+   * - read_engine ``reset_in_link_drop``, ``flr_in_link_drop``
+     - a reset and an FLR while a link is in drop mode with frames held
+     - passes
    * - pfc_wdog ``test_wdog_link_refusals``, top-level
        ``stall_full_rate_not_judged_0`` and ``_1``
      - a link that takes every beat it is offered is not judged while a
@@ -2193,6 +2205,26 @@ ceiling taken at ``V`` alone would break.
        grant held for another turn
      - fails (``a_turn_number_free``, a new turn takes the number that a turn
        going on still holds)
+   * - host_sched ``round_behind_grant_takes_last_descriptor``
+     - a round started behind a grant in flight that takes the function's
+       last descriptor. No grant is issued until a descriptor returns
+     - fails (``a_grant_desc``, a grant with no descriptor)
+   * - host_sched ``late_arrival_last_descriptor``, ``resume_stress``
+     - ``late_arrival_keeps_credit`` with one descriptor, which the grant
+       takes, and a random run of late arrivals. The credit is cleared and
+       no grant goes out without a descriptor
+     - fails (``a_grant_desc``)
+   * - host_sched ``desc_zero_then_return``, ``desc_zero_then_late_return``
+     - a grant ends on its last descriptor with 1,984 bytes left, and a
+       descriptor returns 0 or 1 cycles after the done. The next grant is a
+       new decision's 2,048 bytes
+     - fails (the next grant carries 1,984)
+   * - host_sched ``arrival_in_emptied_queue``,
+       ``arrival_in_emptied_queue_fairness``
+     - a frame arrives in the cycle its queue's grant ends. The turn keeps
+       its 1,920 bytes, and repeated beside a backlogged function the spread
+       stays within 22,528
+     - fails (the credit is cleared; spread 2,259,968)
    * - queue_mgr ``test_capped_grants``, ``test_random_caps``
      - a capped grant stops once its bytes reach its cap and passes on the
        credit it left, and a capped grant that continues a spent turn ends
