@@ -199,9 +199,9 @@ accepted at it.
 | `make test`, `dv/top/test_top.py` `throughput_64`, `throughput_129`, `throughput_jumbo` (large) | 64-, 129- and 9,216-byte frames at the wire rate of both ports accepted with no lag and delivered, no loss | 0.8267 frames and 0.932 beats per cycle, no loss |
 | `make test`, `dv/top/test_sched.py` `line_rate_all_hosts` (large) | 20,000 64-byte frames over every host: 0.82668 frames per cycle delivered over the second half, lag 0, held copies levelling off | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_review.py` `review_egress_fifo` (large; host 0 and, by `HUM_RATE_SEED`, one of hosts 1 to 3) | 20,000 64-byte frames to the 520 queues of one host: hosts 1, 2 and 3 delivered at 0.82674, 0.82702 and 0.82672 frames per cycle over the second half with the held copies levelling off; host 0 at 0.82627 (Known issues) | 0.8267 frames per cycle to one host, held buffer levelling off |
-| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8271 frames per cycle over the second half of 24,000 frames, held frames back to 325 after a peak of 411 | 0.8267 frames per cycle |
+| `make test`, `dv/unit/host_sched` `host_line_rate` (large, grant engine model) | 0.8339 frames per cycle over the second half of 24,000 frames, 387 frames held at the middle frame and at most 400 after | 0.8267 frames per cycle |
 | `make test`, `dv/top/test_sched.py` `line_rate_dominant`, `line_rate_heavy_joins`, `line_rate_dominant_classes`, `line_rate_one_function_classes` (large) and `dv/unit/host_sched` `host_line_rate_dominant` (large) | one host with three quarters of its 64-byte frames to one function, in random classes: delivered at 0.63076 frames per cycle (0.62571 before the capped grants went out back to back, 0.288 before tied decisions); the same traffic with another seed and function 0 dominant (`line_rate_dominant_classes`): 0.62378; seeds 501 to 508 (`line_rate_dominant_seed`, `HUM_DOMINANT_SEEDS=all`): 0.62454, 0.62454, 0.61600, 0.62809, 0.62228, 0.62331, 0.62427 and 0.62019; every frame to one function in random classes: 0.81661; half to one function with joins: 0.69766; unit bench, three quarters: 0.6787; held copies growing in each (Known issues) | 0.8267 frames per cycle |
-| `make test`, `dv/unit/host_sched` `host_line_rate_one_function` (large) and `dwrr_capped_back_to_back` (both builds) | one function alone in eight weighted classes behind a backlog: 0.82693 frames per cycle delivered over the second half (0.7438 before); capped class grants of one turn issued with no gap (139 gaps of 6 cycles in 140 turns before) | 0.8267 frames per cycle |
+| `make test`, `dv/unit/host_sched` `host_line_rate_one_function` (large) and `dwrr_capped_back_to_back` (both builds) | one function alone in eight weighted classes behind a backlog: 0.82686 frames per cycle delivered over the second half (0.7438 before the capped grants went out back to back); capped class grants of one turn issued with no gap (139 gaps of 6 cycles in 140 turns before) | 0.8267 frames per cycle |
 | `make test`, `dv/unit/queue_mgr` | one enqueue and one dequeue per cycle; one output with four classes and queues of 0 to 3 frames: 0.9308 frames per cycle with eight grants held; one deep queue with turns back to back (`test_deep_queue_turns`): 0.9237 with order and PD conservation; every grant one frame (`test_one_frame_grants`): no dequeue cycle lost; eight classes with short turns (`rx_large_turn`): 0.7056 (Known issues) | one enqueue and one dequeue per cycle |
 | `make test`, `dv/unit/host_sched` `join_inside_a_search`, `kept_turns_beside_joins`, `join_behind_granted_turns`, `join_leave_random`, `join_leave_slow_link`, `fairness_long_mixed` (small) | selection on finish tags: 44 joins inside a search, none decided above the joiner; a weight-255 function joining 24 times beside a weight-1 function: 0.216 of the bound; joins and leaves with weights 1 to 255 and frames of 60 to 9,216 bytes: worst pairs at 0.946, 0.889 and 0.890 of the bound, 0.975 in the long mixed run; `turn_ahead_granted_join` fails (Known issues) | at most 1.0 of the bound |
 | `make test`, `dv/top/test_sched.py` `fairness_join_at_vtime`, `fairness_join_sweep`, `fairness_join_commit`, `fairness_join_flr`, `fairness_join_leave` and `dv/top/test_closure_top.py` `closure_search_window`, `closure_heavy_joins` (small) | joins behind turns decided ahead, swept across the first dequeue of a turn, against a weight commit and an FLR, inside a running search and repeated 24 times: within the bound (0.75 and 0.85 of it in the closure cases); `fairness_turn_ahead` fails at 13,311 bytes (Known issues) | at most 1.0 of the bound |
