@@ -1074,10 +1074,14 @@ that cycle. ``vname`` is the start tag
 of the same turn. Both hold while nothing is unfinished and while a withdraw is
 pending. Tags of functions that are not eligible and are behind ``vname`` are
 raised to it, and a function that has just become eligible has its tag raised
-to ``vserve`` in the next cycle, so it starts at ``max(T, vserve)``. A second
-finish array, ``fin_name_q``, holds each
-function's tag plus its next charge without the raise to ``vserve``, which is
-the finish a joiner names from. A function that stays eligible keeps its tag, because
+to ``vserve`` in the next cycle, so it starts at ``max(T, vserve)``. A
+function's tag plus its next charge, without the raise to ``vserve``, is the
+finish a joiner names from. The register ``below`` holds, for each function,
+whether that finish (or, in the cycle the function is decided, the finish of
+the turn after) lies below the ``vfin`` that the cycle leaves. It is compared
+a cycle ahead against each value ``vfin`` can take, and the decision picks
+one, so the compare stays off the path into the take. A function that stays
+eligible keeps its tag, because
 raising it each time a turn finishes would move its finish away and starve a
 light function beside heavy ones. Tags of functions that are not
 eligible and are behind ``vserve`` are raised to it, and a function that has
@@ -1097,8 +1101,8 @@ frame (one that waits for PCIe credit) out of the naming, and
 bytes before a weight-8 joiner. A joiner's own turn decided in its detect cycle
 finishes above its naming finish and is taken back and decided again.
 
-**Withdraw.** A *joiner* is an eligible function whose ``fin_name_q`` is below
-``vfin`` while some turn is unfinished. The detect takes the lowest-numbered
+**Withdraw.** A *joiner* is an eligible function whose ``below`` bit is set
+while some turn is unfinished. The detect takes the lowest-numbered
 joiner and registers its tag and next charge. In the next cycle its naming
 finish, ``max(T, vname)`` plus the charge (``T`` plus the charge if it was
 already eligible), is registered as ``join_finish``. Grant issue and turn
@@ -1194,7 +1198,7 @@ dropped even when the FLR has ended by the time the return is added.
 In the cycle in which a function's divisor changes, by the take of a commit or
 by such a division, its tag is raised to ``vfin`` less its new quotient when it
 is eligible and was in the cycle before, lies below that, and its
-``fin_name_q`` is not below ``vfin`` (a joiner is left for the withdraw). The refund of a record whose divisor
+``below`` bit is clear (a joiner is left for the withdraw). The refund of a record whose divisor
 differs from the function's new divisor is raised the same way, against
 ``join_finish`` in the naming cycle. A change of divisor also voids the search
 in flight, drops a result in that cycle and blocks launches for two more

@@ -187,7 +187,6 @@ module hum_rx_sched_wfq
   // together, and the keys are one snapshot of both. A candidate enters the
   // search two cycles after it becomes eligible, with the key of that cycle.
   logic [NF-1:0][TAG_W-1:0] fin_q;
-  logic [NF-1:0][TAG_W-1:0] fin_name_q;  // finish from the tag alone, for the withdraw
   logic [   TAG_W-1:0]      vref;
   logic [NF-1:0][TAG_W-1:0] key_q;
   logic [NF-1:0]            cand_d;
@@ -207,7 +206,6 @@ module hum_rx_sched_wfq
     if (!rst_n) begin
       present_q  <= '0;
       fin_q      <= '0;
-      fin_name_q <= '0;
       vref       <= '0;
       key_q      <= '0;
       cand_d     <= '0;
@@ -219,8 +217,7 @@ module hum_rx_sched_wfq
       cand_q    <= cand_d & eligible;
       key_q     <= key_d;
       for (int unsigned l = 0; l < NF; l++) begin
-        fin_q[l]      <= take[l] ? fin_after_of[l] : tag_next_of[l];
-        fin_name_q[l] <= take[l] ? fin_after_of[l] : tag[l] + TAG_W'(charge_of[l]);
+        fin_q[l] <= take[l] ? fin_after_of[l] : tag_next_of[l];
       end
     end
   end
@@ -239,7 +236,7 @@ module hum_rx_sched_wfq
   // never saw the joiner, so its result is dropped and searched again. The
   // round-robin pointer moves to the joiner, so that it wins a tie with the
   // turns it took back.
-  logic [    NF-1:0] below;  // next finish under the latest decision
+  logic [    NF-1:0] below;  // next finish under the latest decision, registered
   logic [    NF-1:0] join_cand;
   logic [    NF-1:0] join_reach;
   logic [    NF-1:0] join_first;
@@ -257,14 +254,6 @@ module hum_rx_sched_wfq
   logic              unfinished;
   logic              detect;
   logic [       1:0] cool;  // cycles until the keys follow the refunded tags
-
-  always_comb begin
-    for (int unsigned l = 0; l < NF; l++) begin
-      logic [TAG_W-1:0] lead_fin;
-      lead_fin = fin_name_q[l] - vfin;
-      below[l] = lead_fin[TAG_W-1];
-    end
-  end
 
   assign unfinished  = serve_valid || (turn_count != '0);
   assign join_cand   = eligible & below;
@@ -481,6 +470,44 @@ module hum_rx_sched_wfq
         vfin   <= win_finish;
         rr_ptr <= (dec_index == LAST_LOCAL) ? '0 : dec_index + 1'b1;
       end
+    end
+  end
+
+  // JOINER TEST
+  // The finish a function would name from is its tag plus its next charge. Its
+  // test against vfin is made a cycle ahead against each value vfin can take,
+  // and the decision picks one late, to keep the compare off the path into the
+  // take. A decision moves vfin to the winner's next finish, and the winner's
+  // finish after that is never below it, so the winner's bit is cleared.
+  logic [NF-1:0] below_hold;
+  logic [NF-1:0] below_push;
+  logic [NF-1:0] below_name;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      logic [TAG_W-1:0] fin_name;
+      logic [TAG_W-1:0] lead_hold;
+      logic [TAG_W-1:0] lead_push;
+      logic [TAG_W-1:0] lead_name;
+      fin_name      = tag[l] + TAG_W'(charge_of[l]);
+      lead_hold     = fin_name - vfin;
+      lead_push     = fin_name - win_finish;
+      lead_name     = fin_name - join_finish_q;
+      below_hold[l] = lead_hold[TAG_W-1];
+      below_push[l] = lead_push[TAG_W-1] && !dec_onehot[l];
+      below_name[l] = lead_name[TAG_W-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below <= '0;
+    end else if (name) begin
+      below <= below_name;
+    end else if (turn_push) begin
+      below <= below_push;
+    end else begin
+      below <= below_hold;
     end
   end
 
@@ -1032,6 +1059,31 @@ module hum_rx_sched_wfq
 
   a_no_take_at_rekey :
   assert property (@(posedge clk) disable iff (!rst_n) rekey |-> !turn_push);
+
+  // The registered joiner test is the compare of the finish array it replaces.
+  logic [NF-1:0][TAG_W-1:0] fin_name_ref;
+  logic [NF-1:0]            below_ref;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_name_ref <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NF; l++) begin
+        fin_name_ref[l] <= take[l] ? fin_after_of[l] : tag[l] + TAG_W'(charge_of[l]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NF; l++) begin
+      logic [TAG_W-1:0] lead_ref;
+      lead_ref     = fin_name_ref[l] - vfin;
+      below_ref[l] = lead_ref[TAG_W-1];
+    end
+  end
+
+  a_below_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) below == below_ref);
 
   a_refund_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
