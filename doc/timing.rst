@@ -180,6 +180,11 @@ synth-<build>-<unit>`` on the commit named, and judged with
      - 225,672
      - ``u_wfq.vfin[1]`` to ``u_wfq.residue[496]``, and to ``u_wfq.fin_q``
        (-6.9)
+   * - ``hum_rx_host_sched``, large, at ``7a52d5b``, with the joiner test
+       registered
+     - 109.8 (428.5 before buffering)
+     - 226,593
+     - ``u_turn.ent_valid[6]`` to ``u_wfq.tag[27]``
    * - ``hum_read_engine``, small, with the stall requests
      - 1,526.8
      - 29,451

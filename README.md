@@ -240,7 +240,7 @@ runs that did not finish are in the timing note.
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
 | small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 560 ps (`make SYNTH_LIMIT=3000 synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
-| large | 18 units | 17 | 26 ps (`hum_rx_admission`) | `hum_rx_host_sched`, -12.7 ps (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`, Known issues) | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
+| large | 18 units | 18 | 26 ps (`hum_rx_admission`); `hum_rx_host_sched` 109.8 ps (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`) | none | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
 
 The large units added in the last round, each run with `make
 synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
@@ -375,14 +375,9 @@ yet. Rows refer to the design review table.
 - `make synth` gives no figure for the large `hum_tx_fetch_sched`,
   `hum_tx_acct` and `hum_tx_port_sched` and for the whole `hum_top` of either
   build, so paths between units are not timed. The units changed this round
-  were timed on the small build, and the queue manager (303 ps) and the host
-  scheduler on the large one (timing note).
-- The large host scheduler misses 2,777 ps by 12.7 ps after buffering on 8
-  endpoints (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`), from the
-  decision virtual time (`u_wfq.vfin`) to the residues and finish tags. It
-  met it with 256 ps at commit `c4317e4`, before the closed turns' review
-  fixes, and the buffered figure moves by up to about 200 ps between netlists
-  that differ by one term. This is the second attempt at it.
+  were timed on their own (timing note). The large host scheduler meets
+  2,777 ps with 109.8 ps, and its buffered figure moves by up to about 200 ps
+  between netlists that differ by one term.
 - Receive scheduling faults found by review and not fixed: a kept turn of a
   light function can leave its tag far above V, so a commit to a high weight
   makes it wait for a whole old charge (row 146; a ceiling built for it missed
