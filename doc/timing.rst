@@ -1036,8 +1036,8 @@ the ORFS metrics of the last stage that finished.
   the 125 ps early value, so the run fails the check on setup only. The
   routed netlist passed the gate-level reset check. The turn engine changed
   after that commit (closed turns judged on settled flags, the last
-  descriptor, turn numbers of turns that go on), and that code has not been
-  laid out.
+  descriptor, turn numbers of turns that go on), and so did the WFQ's joiner
+  test, and that code has not been laid out.
 * Queue manager, third run at one output, at commit ``68520ae`` with the
   default early latency of 150 ps. Synthesis gave 44,041 cells. Setup slack
   was +0.42 ps and hold -128.6 ps after the clock tree, and -5.22 ps (total

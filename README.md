@@ -398,7 +398,7 @@ yet. Rows refer to the design review table.
   from `cfg_commit`, `shadow_weight`, `q_nonempty` and `flr`. Registering
   `flr` would let a function be decided in its first FLR cycle, and
   `q_nonempty` (-31.7 ps in the fifth run) is still near its limit. The turn
-  engine's changes after `c4317e4` have not been laid out. This is the sixth
+  engine's and the WFQ's changes after `c4317e4` have not been laid out. This is the sixth
   attempt at this unit, and the best figure is -32.9 ps (fourth run). The
   queue manager's third run at one output (44,041 cells, early latency
   150 ps) missed by 5.22 ps of setup and 83.18 ps of hold on outputs after
