@@ -185,6 +185,10 @@ synth-<build>-<unit>`` on the commit named, and judged with
      - 109.8 (428.5 before buffering)
      - 226,593
      - ``u_turn.ent_valid[6]`` to ``u_wfq.tag[27]``
+   * - ``hum_rx_host_sched``, small, at ``7a52d5b``
+     - 522 (647 before buffering)
+     - 79,130
+     - ``u_wfq.vserve[1]`` to ``u_wfq.tag[233]``
    * - ``hum_read_engine``, small, with the stall requests
      - 1,526.8
      - 29,451

@@ -239,7 +239,7 @@ runs that did not finish are in the timing note.
 
 | `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
 |---|---|---|---|---|---|
-| small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 560 ps (`make SYNTH_LIMIT=3000 synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
+| small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 522 ps (`make SYNTH_LIMIT=3000 synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
 | large | 18 units | 18 | 26 ps (`hum_rx_admission`); `hum_rx_host_sched` 109.8 ps (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`) | none | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
 
 The large units added in the last round, each run with `make
