@@ -309,8 +309,8 @@ yet. Rows refer to the design review table.
   one function behind a backlog passes. The rate given before the capped
   grants went out back to back, 0.62571, is reached by one of the eight
   seeds of `line_rate_dominant_seed` (0.62809). The others give 0.61600 to
-  0.62454, a mean of 0.62290 (`HUM_DOMINANT_SEEDS=all make test` runs them
-  all). Starting a turn's next round behind the grants in flight and letting
+  0.62454, and the mean of the eight is 0.62290 (`HUM_DOMINANT_SEEDS=all make
+  test` runs them all). Starting a turn's next round behind the grants in flight and letting
   a closed turn go on from its own credit raised the mean from 0.618. Judging
   that credit on settled queue flags, which the fairness bound needs, costs
   part of it. A search runs about every ten cycles and the dominant function
