@@ -30,7 +30,8 @@ link rule, the receive and transmit scheduling changes, and tied decisions). Row
 to 166 came from a review of the byte credit at a turn's end, and rows 167 to 169 from a
 review of the occupancy of a stopped link's frames. Rows 170 to 174 came from a review of
 the turn engine's next round behind grants in flight and of closed turns that go on, and
-row 175 from a top-level test of that change. The last eleven passes read only the
+row 175 from a top-level test of that change. Row 176 came from a review of the
+registered commit and joiner test in the WFQ. The last twelve passes read only the
 specification and the change. The rules the rows led to are
 stated in the interface specification.
 
@@ -2071,6 +2072,17 @@ stated in the interface specification.
      - host_sched ``turn_numbers_behind_turns_going_on`` (stopped on
        ``a_turn_number_free`` before) and top-level
        ``line_rate_heavy_joins`` (stopped on it before).
+   * - 176
+     - The weight commit rule said new weights take effect from the second
+       cycle after the copy, while class weights are read from the active
+       copy and take effect a cycle earlier. A shadow weight written two
+       cycles before the copy can now reach the active copy before its charge
+       is ready, which the rule allows.
+     - Minor
+     - Text fixed. The class weights' cycle is stated.
+     - None (text). No fault was shown in the registered commit or the
+       registered joiner test, whose assertion ``a_below_ahead`` compares it
+       with the compare it replaced in every simulation.
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose

@@ -1123,8 +1123,9 @@ from zero. The order of decisions after a withdraw is not specified.
 **Weight commit.** Decisions go on while a commit is pending. Each host
 scheduler divides the charges of the changed shadow weights, one function in
 about 18 cycles, and acknowledges the commit when all are ready. The new
-weights and charges take effect together from the second cycle after the copy,
-and every decision before that uses the old ones. A
+function weights and charges take effect together from the second cycle after
+the copy, and every decision before that uses the old ones. Class weights are
+read from the active copy and take effect from the cycle after the copy. A
 shadow weight written while a commit is pending can reach the active copy
 before its charge is ready. That function is then charged at its previous
 weight until the scheduler has divided the new one.
