@@ -2287,6 +2287,27 @@ def writeback_probe(env, func, log):
     log.append((env.cycle, credit, queued))
 
 
+def hold_with_late_arrival(env, func, extra):
+    """Hold the first grant of FUNC for 30 cycles, as for PCIe credit, and push a 64-byte frame
+    of class 1 five cycles after the grant is first held. EXTRA runs in every cycle's probe.
+    Returns the cycles seen and pushed."""
+    state = {"seen": None, "pushed": None}
+
+    def hold_first(e, g):
+        return g["func"] != func or e.cycle >= state["seen"] + 30
+
+    def probe(e):
+        if state["seen"] is None and e.held and e.held[0]["func"] == func:
+            state["seen"] = e.cycle
+        if state["seen"] is not None and state["pushed"] is None and e.cycle == state["seen"] + 5:
+            state["pushed"] = e.cycle
+            e.push(func, 1, 64)
+        extra(e)
+    env.hold_first = hold_first
+    env.probe = probe
+    return state
+
+
 @cocotb.test()
 async def late_arrival_keeps_credit(dut):
     """Function 2 alone with weighted classes of weight 1. A 64-byte frame of class 0 gets a
@@ -2299,21 +2320,8 @@ async def late_arrival_keeps_credit(dut):
     await env.start()
     env.give_desc(f, 1000)
     await settle(env, 50)
-    state = {"seen": None, "pushed": None}
     log = []
-
-    def hold_first(e, g):
-        return g["func"] != f or e.cycle >= state["seen"] + 30
-
-    def probe(e):
-        if state["seen"] is None and e.held and e.held[0]["func"] == f:
-            state["seen"] = e.cycle
-        if state["seen"] is not None and state["pushed"] is None and e.cycle == state["seen"] + 5:
-            state["pushed"] = e.cycle
-            e.push(f, 1, 64)
-        writeback_probe(e, f, log)
-    env.hold_first = hold_first
-    env.probe = probe
+    state = hold_with_late_arrival(env, f, lambda e: writeback_probe(e, f, log))
     start = len(env.grants)
     env.push(f, 0, 64)
     await settle(env, 300)
@@ -2660,28 +2668,19 @@ async def late_arrival_last_descriptor(dut):
     await env.start()
     env.give_desc(f, 1)
     await settle(env, 50)
-    state = {"seen": None, "pushed": None, "done": None}
+    done = {"cycle": None}
 
-    def hold_first(e, g):
-        return g["func"] != f or e.cycle >= state["seen"] + 30
-
-    def probe(e):
-        if state["seen"] is None and e.held and e.held[0]["func"] == f:
-            state["seen"] = e.cycle
-        if state["seen"] is not None and state["pushed"] is None and e.cycle == state["seen"] + 5:
-            state["pushed"] = e.cycle
-            e.push(f, 1, 64)
-        if state["done"] is None and e.done_log and e.done_log[-1][1] == f:
-            state["done"] = e.cycle
-    env.hold_first = hold_first
-    env.probe = probe
+    def first_done(e):
+        if done["cycle"] is None and e.done_log and e.done_log[-1][1] == f:
+            done["cycle"] = e.cycle
+    hold_with_late_arrival(env, f, first_done)
     start = len(env.grants)
     env.push(f, 0, 64)
     await settle(env, 150)
     early = [(c, credit, desc) for cyc, g, c, credit, desc, _ in env.grants[start:] if g == f]
     dut._log.info("grants before the return %s, dones %s", early,
                   [d for d in env.done_log if d[1] == f])
-    assert state["done"] is not None, "setup: the class 0 grant never ended"
+    assert done["cycle"] is not None, "setup: the class 0 grant never ended"
     assert early[0] == (0, QUANTUM, 1), f"setup: first grant {early[0]}"
     assert len(early) == 1, f"grants {early[1:]} issued with the descriptor count at zero"
     env.give_desc(f, 1)
