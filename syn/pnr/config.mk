@@ -30,10 +30,11 @@ endif
 
 # Early source latency of the neighbours' clock in ps, at most this unit's own
 # insertion delay at the fast corner (the SDC and the check read it). The TX
-# port scheduler's tree reached its first flop after 129 ps there, and the host
-# scheduler's after 135.7 ps.
-HUM_IO_EARLY_port_sched := 125
-HUM_IO_EARLY_host_sched := 125
+# port scheduler's tree has reached its first flop after 124.7 to 129 ps there,
+# and the host scheduler's after 131.9 to 135.7 ps, so both keep 10 ps below
+# the least of those.
+HUM_IO_EARLY_port_sched := 115
+HUM_IO_EARLY_host_sched := 115
 export HUM_IO_EARLY ?= $(or $(HUM_IO_EARLY_$(PNR_UNIT)),150)
 
 export PLATFORM        = asap7
