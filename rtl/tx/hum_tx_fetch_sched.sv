@@ -177,6 +177,11 @@ module hum_tx_fetch_sched
   class_idx_t                            fwd_class;
   logic       [ PORT_W-1:0]              fwd_port;
   logic       [NCELL_W-1:0]              fwd_cells;
+  logic                                  fwd2_valid;  // issue two cycles back
+  func_idx_t                             fwd2_func;
+  class_idx_t                            fwd2_class;
+  logic       [ PORT_W-1:0]              fwd2_port;
+  logic       [NCELL_W-1:0]              fwd2_cells;
   logic                                  pop_q_valid;  // pop of the previous cycle
   logic       [  FUNCS-1:0]              freed;
 
@@ -216,6 +221,11 @@ module hum_tx_fetch_sched
       .fwd_class     (fwd_class),
       .fwd_port      (fwd_port),
       .fwd_cells     (fwd_cells),
+      .fwd2_valid    (fwd2_valid),
+      .fwd2_func     (fwd2_func),
+      .fwd2_class    (fwd2_class),
+      .fwd2_port     (fwd2_port),
+      .fwd2_cells    (fwd2_cells),
       .pop_valid     (pop_valid),
       .pop_func      (eval_func),
       .pop_class     (choice),
@@ -261,8 +271,6 @@ module hum_tx_fetch_sched
   logic                                      eval_ok;
   logic       [      FUNCS-1:0]              limited;
   logic                                      token_wait;
-  logic                                      fwd2_valid;  // issue two cycles back
-  func_idx_t                                 fwd2_func;
   logic       [    CLASSES-1:0]              fit_local;
   logic       [    CLASSES-1:0]              fit_pc;
   logic       [    CLASSES-1:0]              eligible;
@@ -274,6 +282,7 @@ module hum_tx_fetch_sched
   logic                                      choice_found;
   logic       [    NCELL_W-1:0]              choice_cells;
   sum_t                                      pool_room;
+  sum_t                                      cb_room;
   logic                                      fit_pool;
   logic                                      out_room;
   logic                                      issue;
@@ -393,11 +402,14 @@ module hum_tx_fetch_sched
       .index(choice)
   );
 
+  // The pool account shows an issue three cycles after it, and the cell buffer
+  // two cycles after it, because the reservation leaves through a register.
   assign choice_cells = row_cells[choice];
   assign pool_room = sum_t'(CFG.tx_cells) - sum_t'(pool_used) -
-      (fwd_valid ? sum_t'(fwd_cells) : '0);
-  assign fit_pool = (sum_t'(choice_cells) <= pool_room) &&
-      (sum_t'(choice_cells) <= sum_t'(cb_avail));
+      (fwd_valid ? sum_t'(fwd_cells) : '0) - (fwd2_valid ? sum_t'(fwd2_cells) : '0);
+  assign cb_room = sum_t'(cb_avail) - (fwd_valid ? sum_t'(fwd_cells) : '0);
+  assign fit_pool = (sum_t'(choice_cells) <= pool_room) && !cb_room[SUM_W-1] &&
+      (sum_t'(choice_cells) <= cb_room);
 
   // ROOM DOWNSTREAM
   // The fetch record leaves one cycle after the issue, so the issue of the previous
@@ -479,19 +491,6 @@ module hum_tx_fetch_sched
   // ===========================================================================
   // RESERVATION AND FETCH RECORD
   // ===========================================================================
-  assign rsv_valid = issue;
-  assign cb_rsv_valid = issue;
-  assign cb_rsv_cells = choice_cells;
-
-  always_comb begin
-    rsv        = '0;
-    rsv.func   = FUNC_W'(eval_func);
-    rsv.tclass = CLASS_W'(choice);
-    rsv.port   = row_port;
-    rsv.pool   = POOL_MIN;
-    rsv.ncells = choice_cells;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_valid  <= 1'b0;
@@ -512,7 +511,25 @@ module hum_tx_fetch_sched
       fwd_port  <= row_port;
       fwd_cells <= choice_cells;
     end
-    fwd2_func <= fwd_func;
+    fwd2_func  <= fwd_func;
+    fwd2_class <= fwd_class;
+    fwd2_port  <= fwd_port;
+    fwd2_cells <= fwd_cells;
+  end
+
+  // The reservations leave a cycle after the issue, from the issue registers, so
+  // that no input reaches them in the same cycle.
+  assign rsv_valid    = fwd_valid;
+  assign cb_rsv_valid = fwd_valid;
+  assign cb_rsv_cells = fwd_cells;
+
+  always_comb begin
+    rsv        = '0;
+    rsv.func   = FUNC_W'(fwd_func);
+    rsv.tclass = CLASS_W'(fwd_class);
+    rsv.port   = fwd_port;
+    rsv.pool   = POOL_MIN;
+    rsv.ncells = fwd_cells;
   end
 
   fetch_t record;

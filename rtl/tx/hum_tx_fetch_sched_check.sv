@@ -54,13 +54,18 @@ module hum_tx_fetch_sched_check
   logic [DBC_CNT_W-1:0] discard_count;
   logic [DBC_CNT_W-1:0] pop_ret_count;
 
-  // Ready from registers, with room for a discard of the doorbell held now.
-  assign s_db_ready = init_done && ((32'(discard_count) + 32'(db_q_valid)) < DBC_FIFO);
+  // Ready from registers, with room for a discard of the doorbell held now. The
+  // end of the sweep is registered too, so that no input reaches the ready.
+  logic                 init_q;
+
+  assign s_db_ready = init_q && ((32'(discard_count) + 32'(db_q_valid)) < DBC_FIFO);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      init_q     <= 1'b0;
       db_q_valid <= 1'b0;
     end else begin
+      init_q     <= init_done;
       db_q_valid <= s_db_valid && s_db_ready;
     end
   end

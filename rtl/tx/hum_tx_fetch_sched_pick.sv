@@ -38,6 +38,11 @@ module hum_tx_fetch_sched_pick
     input logic [CLASS_IDX_W-1:0] fwd_class,
     input logic [     PORT_W-1:0] fwd_port,
     input logic [    NCELL_W-1:0] fwd_cells,
+    input logic                   fwd2_valid,  // issue two cycles back
+    input logic [ FUNC_IDX_W-1:0] fwd2_func,
+    input logic [CLASS_IDX_W-1:0] fwd2_class,
+    input logic [     PORT_W-1:0] fwd2_port,
+    input logic [    NCELL_W-1:0] fwd2_cells,
     input logic                   pop_valid,
     input logic [ FUNC_IDX_W-1:0] pop_func,
     input logic [CLASS_IDX_W-1:0] pop_class,
@@ -137,9 +142,9 @@ module hum_tx_fetch_sched_pick
   // ROW READ
   // ===========================================================================
   // The selected function's heads and the room left under each of its caps are
-  // registered for the evaluation. The accounts show a reservation two cycles
-  // after its issue, so the room takes off the issue of the previous cycle here,
-  // and the evaluation takes off the issue of its own previous cycle.
+  // registered for the evaluation. The accounts show a reservation three cycles
+  // after its issue, so the room takes off the issues of the two previous cycles
+  // here, and the evaluation takes off the issue of its own previous cycle.
   logic [     CNT_W-1:0]            sel_func_used;
   logic [   CLASSES-1:0][CNT_W-1:0] sel_queue_used;
   logic [PORT_IDX_W-1:0]            sel_port_idx;
@@ -181,12 +186,19 @@ module hum_tx_fetch_sched_pick
       automatic
       logic
       pc_hit = fwd_valid && (fwd_port == sel_port) && (fwd_class == class_idx_t'(c));
+      automatic logic func_hit2 = fwd2_valid && (fwd2_func == sel_func);
+      automatic logic queue_hit2 = func_hit2 && (fwd2_class == class_idx_t'(c));
+      automatic
+      logic
+      pc_hit2 = fwd2_valid && (fwd2_port == sel_port) && (fwd2_class == class_idx_t'(c));
       sel_room_func[c] = sum_t'(sel_quota) - sum_t'(sel_func_used) - sum_t'(sel_cells[c]) -
-          (func_hit ? sum_t'(fwd_cells) : '0);
+          (func_hit ? sum_t'(fwd_cells) : '0) - (func_hit2 ? sum_t'(fwd2_cells) : '0);
       sel_room_queue[c] = (sum_t'(sel_quota) >> cfg.cap_shift[c]) - sum_t'(sel_queue_used[c]) -
-          sum_t'(sel_cells[c]) - (queue_hit ? sum_t'(fwd_cells) : '0);
+          sum_t'(sel_cells[c]) - (queue_hit ? sum_t'(fwd_cells) : '0) -
+          (queue_hit2 ? sum_t'(fwd2_cells) : '0);
       sel_room_pc[c] = sum_t'(cfg.pc_cap[sel_port_idx][c]) - sum_t'(pc_used[sel_port_idx][c]) -
-          sum_t'(sel_cells[c]) - (pc_hit ? sum_t'(fwd_cells) : '0);
+          sum_t'(sel_cells[c]) - (pc_hit ? sum_t'(fwd_cells) : '0) -
+          (pc_hit2 ? sum_t'(fwd2_cells) : '0);
     end
   end
 

@@ -1,6 +1,7 @@
 """Fetch scheduler and TX accounts against the doorbell, cap and account rules."""
 
 import cocotb
+from cocotb.triggers import Timer
 
 from txf_bench import CLASSES, FUNCTIONS, PORTS, TX_CELLS, Bench
 from txf_model import cells
@@ -458,4 +459,67 @@ async def test_void_on_stop(dut):
     assert bench.void_seen > 0, "no outstanding fetch came out void"
     late = [f for f in bench.fetch_funcs if f == 12]
     assert len(late) <= 1, f"{len(late)} fetches of the stopped function left"
+    bench.finish()
+
+
+# Outputs that must come from registers, and the inputs that must not reach them within
+# a cycle. m_fetch_valid still follows func_stop in the cycle, because no fetch of a
+# function may be offered once its FLR has started.
+REGISTERED_OUTPUTS = ("s_db_ready", "m_dbc_valid", "m_dbc_queue", "m_fetch_valid", "m_fetch_func",
+                      "m_fetch_class", "m_fetch_port", "m_fetch_len", "m_fetch_handle",
+                      "ofs_valid", "ofs_handle", "ofs_void", "fetched_valid", "fetched_func",
+                      "fetched_len", "rsv_valid", "rsv_func", "rsv_class", "rsv_port",
+                      "rsv_cells", "cb_rsv_valid", "cb_rsv_cells", "db_pending", "db_ovf",
+                      "err_valid", "err_func", "err_class", "commit_ack")
+STOP_OUTPUTS = tuple(n for n in REGISTERED_OUTPUTS if n != "m_fetch_valid")
+
+
+@cocotb.test()
+async def test_registered_outputs(dut):
+    """Under random traffic, every input of the scheduler is changed for part of each
+    cycle and put back before the clock edge, and no output may move with it."""
+    bench = Bench(dut, 23)
+    rng = bench.rng
+    bench.default_config(quota=400)
+    bench.fetch_ready_p = 0.7
+    bench.release_delay = lambda: rng.randint(10, 200)
+    await bench.start()
+    bench.source = random_source(rng)
+    moved = []
+
+    def outputs(names):
+        return {n: str(getattr(dut, n).value) for n in names}
+
+    async def probe(b):
+        await Timer(500, unit="ps")
+        trials = [
+            (REGISTERED_OUTPUTS, {
+                "init_done": 0, "fetch_ok": 0, "func_enable": 0, "cb_avail": 0,
+                "s_db_valid": 1 - int(dut.s_db_valid.value), "s_db_func": rng.randrange(64),
+                "s_db_class": rng.randrange(8), "s_db_len": rng.randrange(1 << 14),
+                "m_fetch_ready": 1 - int(dut.m_fetch_ready.value),
+                "ofs_ready": 1 - int(dut.ofs_ready.value), "cfg_commit": 1, "commit_req": 1}),
+            (STOP_OUTPUTS, {"func_stop": (1 << FUNCTIONS) - 1}),
+        ]
+        for names, changes in trials:
+            before = outputs(names)
+            saved = {n: getattr(dut, n).value for n in changes}
+            for n, v in changes.items():
+                getattr(dut, n).value = v
+            await Timer(500, unit="ps")
+            after = outputs(names)
+            for n, v in saved.items():
+                getattr(dut, n).value = v
+            await Timer(500, unit="ps")
+            diff = [n for n in names if before[n] != after[n]]
+            if diff:
+                moved.append((b.t, sorted(changes), diff))
+
+    bench.probe = probe
+    for _ in range(1500):
+        await bench.cycle()
+    bench.probe = None
+    await bench.drain()
+    assert len(bench.fetches) > 200, "too few fetches to mean anything"
+    assert not moved, f"outputs moved with inputs in the cycle: {moved[:3]}"
     bench.finish()

@@ -77,7 +77,18 @@ class Bench:
         self.pulsed = [0] * FUNCTIONS  # bytes of fetched pulses seen
         self.decided = [0] * FUNCTIONS  # bytes of issued fetches
         self.ok_driven = self.fetch_ok
+        # A reservation leaves in the cycle after its decision, so it is checked
+        # against the inputs and configuration of the cycle before.
+        self.ok_before = self.fetch_ok
+        self.stop_driven = 0
+        self.stop_before = 0
+        self.enable_driven = self.enable
+        self.enable_before = self.enable
+        self.cfg_before = None
+        self.db_taken = None  # doorbell taken in the last cycle, checked in this one
+        self.stop_clear = set()  # functions stopped in this cycle
         self.check_accounts_every = 1
+        self.probe = None  # coroutine run after the inputs are driven, before the sample
         self.failures = []
 
     # CONFIGURATION
@@ -155,6 +166,8 @@ class Bench:
         await FallingEdge(self.dut.clk)
         dut.init_done.value = 1
         self.t_init = self.t
+        await ReadOnly()
+        assert int(dut.s_db_ready.value) == 0, "s_db_ready followed init_done in its own cycle"
 
     # ONE CYCLE
     async def cycle(self):
@@ -168,6 +181,10 @@ class Bench:
         while self.pending_apply and self.pending_apply[0][0] <= t:
             _, target, func, tclass, port, delta = self.pending_apply.popleft()
             (self.view if target == "view" else self.lagged).move(func, tclass, port, delta)
+
+        self.ok_before = self.ok_driven
+        self.stop_before = self.stop_driven
+        self.enable_before = self.enable_driven
 
         # Configuration write, effective from the next cycle
         if self.cfg_writes:
@@ -201,6 +218,8 @@ class Bench:
         dut.ofs_ready.value = int(rng.random() < self.ofs_ready_p)
         dut.func_enable.value = self.enable
         dut.func_stop.value = self.stop
+        self.stop_driven = self.stop
+        self.enable_driven = self.enable
         if self.token_period:
             # Token model: a limited function may fetch while its credited bytes
             # cover every fetch it has been told about.
@@ -246,6 +265,8 @@ class Bench:
             self.pending_apply.append((t + 2, "lagged", func, tclass, port, -n))
             self.cb_free += n
 
+        if self.probe is not None:
+            await self.probe(self)
         await ReadOnly()
         self._sample()
 
@@ -263,24 +284,16 @@ class Bench:
         t = self.t
 
         # DOORBELL TAKEN
+        # It is checked and queued in the next cycle, after the pops decided in
+        # this one, against the enables of that cycle.
+        db_checked = self.db_taken
+        self.db_taken = None
         if self.presenting is not None and int(dut.s_db_ready.value):
             func, tclass, length, credit = self.presenting
-            live = bool((self.enable >> func) & 1 and not (self.stop >> func) & 1) \
-                if func < FUNCTIONS else False
-            outcome = self.doorbells.classify(func, tclass, length, live)
             q = (func * CLASSES + tclass) & QUEUE_MASK
-            names_queue = func < FUNCTIONS and tclass < CLASSES
             if credit:
                 self.credits[q] -= 1
-            # A doorbell that names no queue gets no credit back.
-            if outcome in ("bad", "off") and names_queue:
-                self.expected_ret[q] += 1
-            if outcome == "bad":
-                self.bad_sent.append((func, tclass))
-            elif outcome == "full":
-                self.expected_overflows += 1
-            elif outcome == "queued":
-                self.doorbells.push(func, tclass, length, self.handle)
+            self.db_taken = (func, tclass, length, self.handle)
             self.doorbells_taken.append(t)
             self.handle = (self.handle + 1) & 0xFFFF
             self.presenting = None
@@ -293,8 +306,8 @@ class Bench:
             n = int(dut.rsv_cells.value)
             self._check(int(dut.cb_rsv_valid.value) == 1 and int(dut.cb_rsv_cells.value) == n,
                         "cell buffer reservation differs from the account reservation")
-            self._check((self.ok_driven >> func) & 1, f"issue for function {func} with fetch_ok low")
-            self._check((self.enable >> func) & 1 and not (self.stop >> func) & 1,
+            self._check((self.ok_before >> func) & 1, f"issue for function {func} with fetch_ok low")
+            self._check((self.enable_before >> func) & 1 and not (self.stop_before >> func) & 1,
                         f"issue for function {func} that is disabled or stopped")
             self._check(port == self.cfg.port[func], f"issue on port {port}, function bound to "
                         f"{self.cfg.port[func]}")
@@ -329,6 +342,31 @@ class Bench:
             self.issues.append((t, func, tclass, port, n))
         else:
             self._check(int(dut.cb_rsv_valid.value) == 0, "cell buffer reservation without issue")
+
+        # STOPS AND DOORBELLS AFTER THE POPS
+        for func in sorted(self.stop_clear):
+            for k in range(CLASSES):
+                q = self.cfg.queue(func, k)
+                while self.doorbells.fifo[q]:
+                    self.doorbells.fifo[q].popleft()
+                    self.expected_ret[q] += 1
+        self.stop_clear = set()
+        if db_checked is not None:
+            func, tclass, length, handle = db_checked
+            live = bool((self.enable >> func) & 1 and not (self.stop >> func) & 1) \
+                if func < FUNCTIONS else False
+            outcome = self.doorbells.classify(func, tclass, length, live)
+            q = (func * CLASSES + tclass) & QUEUE_MASK
+            names_queue = func < FUNCTIONS and tclass < CLASSES
+            # A doorbell that names no queue gets no credit back.
+            if outcome in ("bad", "off") and names_queue:
+                self.expected_ret[q] += 1
+            if outcome == "bad":
+                self.bad_sent.append((func, tclass))
+            elif outcome == "full":
+                self.expected_overflows += 1
+            elif outcome == "queued":
+                self.doorbells.push(func, tclass, length, handle)
 
         # FETCH COMMAND
         offer = None
@@ -413,9 +451,12 @@ class Bench:
             want = [self.lagged.pc[p][c] for p in range(PORTS) for c in range(CLASSES)]
             self._check(pcs == want, f"cycle {t}: (port, class) accounts differ")
 
-        # CONFIGURATION TAKES EFFECT NEXT CYCLE
-        if self.cfg_pending is not None:
-            self._apply_cfg(*self.cfg_pending)
+        # CONFIGURATION
+        # A write takes effect in the next cycle. The model takes it a cycle later,
+        # when the reservations decided under it have left.
+        if self.cfg_before is not None:
+            self._apply_cfg(*self.cfg_before)
+        self.cfg_before = self.cfg_pending
 
     def _check(self, cond, message):
         if not cond and len(self.failures) < 20:
@@ -423,13 +464,10 @@ class Bench:
             self.dut._log.error(message)
 
     def stop_function(self, func):
-        """Stop a function and expect each of its doorbells back as a credit."""
+        """Stop a function and expect each of its doorbells back as a credit, once the
+        reservation decided in the cycle before the stop has left."""
         self.stop |= 1 << func
-        for k in range(CLASSES):
-            q = self.cfg.queue(func, k)
-            while self.doorbells.fifo[q]:
-                self.doorbells.fifo[q].popleft()
-                self.expected_ret[q] += 1
+        self.stop_clear.add(func)
 
     # SOURCES
     def credited(self, func, tclass):
@@ -440,7 +478,7 @@ class Bench:
         self.source = None
         for _ in range(limit):
             await self.cycle()
-            busy = (self.presenting is not None or self.expect_fetch or self.expect_ofs
+            busy = (self.presenting is not None or self.db_taken is not None or self.expect_fetch or self.expect_ofs
                     or self.releases or self.pending_apply
                     or any(self.doorbells.fifo[q] for q in range(QUEUES))
                     or self.returned != self.expected_ret)
