@@ -641,8 +641,8 @@ are not held, because a link in drop mode discards only the frames it already
 holds.
 
 After 8 cycles of waiting the access raises a hold to its source (``adm_hold``,
-``host_hold``, ``port_hold``, ``drop_hold``). Admission treats a hold like a
-commit request and issues no decision in that cycle, which empties its event
+``host_hold_next``, ``port_hold_next``, ``drop_hold``). Admission treats a hold
+like a commit request and issues no decision in that cycle, which empties its event
 slot eight cycles later. The hold pulses once per 8 cycles of waiting, so it
 costs admission at most one slot in 8 while software reads. The output
 adapters keep a last beat that is not yet offered off the link while the hold
@@ -1462,9 +1462,13 @@ Transmit contracts
   limited function low from the cycle after the pulse until then.
 
 ``rsv`` (pulse, ``acct_copy_t``) and ``cb_rsv`` (pulse, cells)
-  One per fetch, in the cycle of the decision. ``pool`` is unused on TX.
-  ``cb_avail`` must show a reservation from the next cycle, as the cell buffer
-  does.
+  One per fetch, from registers in the cycle after the decision (with
+  ``fetched``), so that no input of the fetch scheduler reaches them within a
+  cycle. ``pool`` is unused on TX. ``cb_avail`` must show a reservation from
+  the next cycle, as the cell buffer does. The accounts then show it three
+  cycles after the decision, so the fetch scheduler takes the issues of the
+  two cycles before off the room it reads, and those of the cycle before off
+  ``cb_avail``.
 
 ``rel`` (pulse, ``acct_copy_t``)
   From the read engine, a frame's cells released once its last beat has left
@@ -2414,6 +2418,9 @@ Statistics events (inputs of ``hum_stats``)
 
 Statistics holds (outputs of ``hum_stats``)
   * ``adm_hold`` (pulse): admission issues no decision in that cycle.
-  * ``host_hold[h]``, ``port_hold[p]`` (level): the output adapter offers no
-    new last beat. A beat already offered stays offered.
+  * ``host_hold_next[h]``, ``port_hold_next[p]`` (level): the output adapter
+    offers no new last beat from the next cycle. A beat already offered stays
+    offered. The adapter registers the hold, so that its link outputs come
+    from flops only, and the hold takes effect in the same cycle as the
+    statistics unit's own copy.
   * ``drop_hold`` (level): TX ingress ends no frame.

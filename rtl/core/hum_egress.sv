@@ -9,11 +9,10 @@ module hum_egress
     input logic rst_n,
 
     // BEATS FROM THE READ ENGINE
-    input  logic  beat_valid,  // pushed against the read engine's credit
-    input  beat_t beat,
-    output logic  beat_pop,
-    output logic  frame_end,
-    input  logic  hold,        // offer no new last beat
+    // The read engine counts the beats that leave from the link handshake itself.
+    input logic  beat_valid,  // pushed against the read engine's credit
+    input beat_t beat,
+    input logic  hold_next,   // offer no new last beat from the next cycle
 
     // HOST LINK
     output logic [ DATA_W-1:0] m_tdata,
@@ -37,17 +36,27 @@ module hum_egress
   beat_t               out_beat;
   logic  [COUNT_W-1:0] count;
   logic                shown;  // beat offered and not yet taken
+  logic                hold;
   logic                held;
   logic                offer;
+  logic                take;
 
   // A hold keeps back a last beat that is not yet offered, so the link ends no
-  // frame until the hold falls. A beat already offered stays offered.
+  // frame until the hold falls. A beat already offered stays offered. The hold
+  // comes a cycle early and is registered here, so that the link outputs come
+  // from flops only.
   assign held  = hold && out_beat.last && !shown;
   assign offer = out_valid && !held;
+  assign take  = offer && m_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) shown <= 1'b0;
-    else shown <= offer && !m_tready;
+    if (!rst_n) begin
+      shown <= 1'b0;
+      hold  <= 1'b0;
+    end else begin
+      shown <= offer && !m_tready;
+      hold  <= hold_next;
+    end
   end
 
   // BEAT FIFO
@@ -79,9 +88,6 @@ module hum_egress
   assign m_len    = offer ? out_beat.side.len : '0;
   assign m_ecn    = offer && out_beat.side.ecn;
 
-  assign beat_pop  = offer && m_tready;
-  assign frame_end = beat_pop && out_beat.last;
-
 `ifndef SYNTHESIS
   // ASSERTIONS
   logic               mid_frame;
@@ -94,14 +100,14 @@ module hum_egress
     if (!rst_n) begin
       mid_frame   <= 1'b0;
       frame_beats <= '0;
-    end else if (beat_pop) begin
+    end else if (take) begin
       mid_frame   <= !m_tlast;
       frame_beats <= m_tlast ? '0 : frame_beats + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_pop) begin
+    if (take) begin
       frame_func  <= m_func;
       frame_class <= m_class;
       frame_len   <= m_len;
@@ -136,9 +142,15 @@ module hum_egress
   // Each frame leaves as exactly its own cells, in order.
   a_frame_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_pop |-> (m_tlast == (frame_beats == cells_of_len(
+      take |-> (m_tlast == (frame_beats == cells_of_len(
       m_len
   ) - 1'b1)));
+
+  // Under a hold only a last beat already offered stays on the link.
+  a_hold_no_new_last :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold && m_tvalid && m_tlast) |-> $past(
+      m_tvalid && m_tlast && !m_tready
+  ));
 
   a_keep_full :
   assert property (@(posedge clk) disable iff (!rst_n) (m_tvalid && !m_tlast) |-> (m_tkeep == '1));

@@ -46,10 +46,10 @@ module hum_stats
     input logic [CFG.functions-1:0][PORT_W-1:0] tx_func_port, // active binding
 
     // HOLDS FOR AN ACCESS THAT HAS WAITED
-    output logic                 adm_hold,   // pulse, admission skips one decision slot
-    output logic [CFG.hosts-1:0] host_hold,  // level, no new last beat on the link
-    output logic [CFG.ports-1:0] port_hold,
-    output logic                 drop_hold   // level, TX ingress ends no frame
+    output logic                 adm_hold,        // pulse, admission skips one decision slot
+    output logic [CFG.hosts-1:0] host_hold_next,  // level from the next cycle, no new last beat
+    output logic [CFG.ports-1:0] port_hold_next,
+    output logic                 drop_hold        // level, TX ingress ends no frame
 );
 
   // SOURCES
@@ -268,6 +268,7 @@ module hum_stats
   logic rsp_valid_q;
   rsp_t rsp_q;
   logic [SOURCES-1:0] hold_q;
+  logic [SOURCES-1:0] hold_next;
 
   // Operations and results of every source
   logic [SOURCES-1:0] op_valid;
@@ -562,22 +563,25 @@ module hum_stats
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q <= '0;
-    end else begin
-      hold_q <= acc_pend & ~op_take & {SOURCES{acc_age == AGE_W'(HOLD_AFTER - 1)}};
-      for (int unsigned s = SRC_HOST; s < SOURCES; s++) begin
-        if (acc_pend[s] && !op_take[s] && hold_q[s]) hold_q[s] <= 1'b1;
-      end
-      hold_q[SOURCES-1:HELD] <= '0;
+  always_comb begin
+    hold_next = acc_pend & ~op_take & {SOURCES{acc_age == AGE_W'(HOLD_AFTER - 1)}};
+    for (int unsigned s = SRC_HOST; s < SOURCES; s++) begin
+      if (acc_pend[s] && !op_take[s] && hold_q[s]) hold_next[s] = 1'b1;
     end
+    hold_next[SOURCES-1:HELD] = '0;
   end
 
-  assign adm_hold  = hold_q[SRC_LOSSY] || hold_q[SRC_LOSSLESS];
-  assign host_hold = hold_q[SRC_HOST+:CFG.hosts];
-  assign port_hold = hold_q[SRC_PORT+:CFG.ports];
-  assign drop_hold = hold_q[SRC_DROP];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_q <= '0;
+    else hold_q <= hold_next;
+  end
+
+  // The output links take their holds a cycle early and register them, so that
+  // their link outputs come from flops only.
+  assign adm_hold       = hold_q[SRC_LOSSY] || hold_q[SRC_LOSSLESS];
+  assign host_hold_next = hold_next[SRC_HOST+:CFG.hosts];
+  assign port_hold_next = hold_next[SRC_PORT+:CFG.ports];
+  assign drop_hold      = hold_q[SRC_DROP];
 
   // ===========================================================================
   // COUNTER RAMS

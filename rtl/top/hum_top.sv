@@ -309,8 +309,8 @@ module hum_top
   stat_frame_t    [    CFG.ports-1:0]                             port_frame;
   stat_frame_t                                                    tx_drop;
   logic                                                           adm_hold;
-  logic           [    CFG.hosts-1:0]                             host_hold;
-  logic           [    CFG.ports-1:0]                             port_hold;
+  logic           [    CFG.hosts-1:0]                             host_hold_next;
+  logic           [    CFG.ports-1:0]                             port_hold_next;
   logic                                                           drop_hold;
 
   // REGISTERS
@@ -754,6 +754,11 @@ module hum_top
         .pcie_overflow(pcie_overflow[h])
     );
 
+    // The read engine sees a beat leave from the link handshake, so that tready
+    // reaches no output of the adapter.
+    assign egress_pop[h]       = m_host_tvalid[h] && m_host_tready[h];
+    assign egress_frame_end[h] = egress_pop[h] && m_host_tlast[h];
+
     hum_egress #(
         .CFG(CFG)
     ) u_egress (
@@ -761,9 +766,7 @@ module hum_top
         .rst_n(rst_n),
         .beat_valid(egress_valid[h]),
         .beat(egress_beat),
-        .beat_pop(egress_pop[h]),
-        .frame_end(egress_frame_end[h]),
-        .hold(host_hold[h]),
+        .hold_next(host_hold_next[h]),
         .m_tdata(m_host_tdata[h]),
         .m_tkeep(m_host_tkeep[h]),
         .m_tlast(m_host_tlast[h]),
@@ -880,7 +883,7 @@ module hum_top
       .m_port_class(m_port_class),
       .m_port_len(m_port_len),
       .pause_rx(pause_rx),
-      .port_hold(port_hold),
+      .port_hold_next(port_hold_next),
       .drop_hold(drop_hold),
       .flush_valid(tx_flush_valid),
       .flush_ready(tx_flush_ready),
@@ -942,15 +945,14 @@ module hum_top
       .tx_nonempty(tx_nonempty),
       .tx_func_port(tx_cfg.func_port[CFG.functions-1:0]),
       .adm_hold(adm_hold),
-      .host_hold(host_hold),
-      .port_hold(port_hold),
+      .host_hold_next(host_hold_next),
+      .port_hold_next(port_hold_next),
       .drop_hold(drop_hold)
   );
 
   // Status that only later units read
   logic unused;
 
-  assign unused = ^{err, m_fetch.port, cb_free_cells, cb_reserved_cells, class_used,
-                    port_used};
+  assign unused = ^{err, m_fetch.port, cb_free_cells, cb_reserved_cells, class_used, port_used};
 
 endmodule

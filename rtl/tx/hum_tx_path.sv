@@ -50,7 +50,7 @@ module hum_tx_path
     output logic [CFG.ports-1:0][    CLASS_W-1:0] m_port_class,
     output logic [CFG.ports-1:0][      LEN_W-1:0] m_port_len,
     input  logic [CFG.ports-1:0][CFG.classes-1:0] pause_rx,
-    input  logic [CFG.ports-1:0]                  port_hold,      // statistics holds
+    input  logic [CFG.ports-1:0]                  port_hold_next,  // statistics holds
     input  logic                                  drop_hold,
 
     // FUNCTION-LEVEL RESET
@@ -344,45 +344,45 @@ module hum_tx_path
   hum_cell_buffer #(
       .CB(CB)
   ) u_cell_buffer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (cb_init_done),
-      .cb_avail       (cb_avail),
-      .rsv_valid      (cb_rsv_valid),
-      .rsv_cells      (cb_rsv_cells),
-      .rsv_ret_valid  (rsv_ret_valid),
-      .rsv_ret_cells  (rsv_ret_cells),
-      .wr_valid       (wr_valid),
-      .wr_ready       (wr_ready),
-      .wr             (wr),
-      .wr_ptr         (wr_ptr),
-      .walk_valid     (walk_valid),
-      .walk_ready     (walk_ready),
-      .walk           (walk),
-      .walk_rsp_valid (walk_rsp_valid),
-      .walk_rsp       (walk_rsp),
-      .rd_valid       (rd_valid),
-      .rd_ready       (rd_ready),
-      .rd             (rd),
-      .rd_rsp_valid   (rd_rsp_valid),
-      .rd_rsp         (rd_rsp),
-      .copy_valid     (copy_valid),
-      .copy_ready     (copy_ready),
-      .copy           (copy),
-      .copy_rsp_valid (copy_rsp_valid),
-      .copy_rsp_last  (copy_rsp_last),
-      .copy_rsp_hr    (copy_rsp_hr),
-      .rcl_in_valid   (rcl_in_valid),
-      .rcl_in_ready   (rcl_in_ready),
-      .rcl_in         (rcl_in),
-      .rcl_rd_valid   (rcl_rd_valid),
-      .rcl_rd_ready   (rcl_rd_ready),
-      .rcl_rd         (rcl_rd),
-      .rcl_rd_held    (rcl_rd_held),
-      .rcl_held_done  (rcl_held_done),
-      .free_cells     (cb_free_cells),
-      .reserved_cells (cb_reserved_cells),
-      .reclaim_backlog(cb_reclaim_backlog),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (cb_init_done),
+      .cb_avail          (cb_avail),
+      .rsv_valid         (cb_rsv_valid),
+      .rsv_cells         (cb_rsv_cells),
+      .rsv_ret_valid     (rsv_ret_valid),
+      .rsv_ret_cells     (rsv_ret_cells),
+      .wr_valid          (wr_valid),
+      .wr_ready          (wr_ready),
+      .wr                (wr),
+      .wr_ptr            (wr_ptr),
+      .walk_valid        (walk_valid),
+      .walk_ready        (walk_ready),
+      .walk              (walk),
+      .walk_rsp_valid    (walk_rsp_valid),
+      .walk_rsp          (walk_rsp),
+      .rd_valid          (rd_valid),
+      .rd_ready          (rd_ready),
+      .rd                (rd),
+      .rd_rsp_valid      (rd_rsp_valid),
+      .rd_rsp            (rd_rsp),
+      .copy_valid        (copy_valid),
+      .copy_ready        (copy_ready),
+      .copy              (copy),
+      .copy_rsp_valid    (copy_rsp_valid),
+      .copy_rsp_last     (copy_rsp_last),
+      .copy_rsp_hr       (copy_rsp_hr),
+      .rcl_in_valid      (rcl_in_valid),
+      .rcl_in_ready      (rcl_in_ready),
+      .rcl_in            (rcl_in),
+      .rcl_rd_valid      (rcl_rd_valid),
+      .rcl_rd_ready      (rcl_rd_ready),
+      .rcl_rd            (rcl_rd),
+      .rcl_rd_held       (rcl_rd_held),
+      .rcl_held_done     (rcl_held_done),
+      .free_cells        (cb_free_cells),
+      .reserved_cells    (cb_reserved_cells),
+      .reclaim_backlog   (cb_reclaim_backlog),
       /* verilator lint_off PINCONNECTEMPTY */
       .rcl_last_held_done(),
       .reclaim_held      ()
@@ -578,6 +578,11 @@ module hum_tx_path
         .unsent     (port_unsent[p])
     );
 
+    // The read engine sees a beat leave from the link handshake, so that tready
+    // reaches no output of the adapter.
+    assign egress_pop[p]       = m_port_tvalid[p] && m_port_tready[p];
+    assign egress_frame_end[p] = egress_pop[p] && m_port_tlast[p];
+
     hum_egress #(
         .CFG(RE)
     ) u_egress (
@@ -585,9 +590,7 @@ module hum_tx_path
         .rst_n     (rst_n),
         .beat_valid(egress_valid[p]),
         .beat      (egress_beat),
-        .beat_pop  (egress_pop[p]),
-        .frame_end (egress_frame_end[p]),
-        .hold      (port_hold[p]),
+        .hold_next (port_hold_next[p]),
         .m_tdata   (m_port_tdata[p]),
         .m_tkeep   (m_port_tkeep[p]),
         .m_tlast   (m_port_tlast[p]),

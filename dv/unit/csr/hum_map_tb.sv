@@ -110,8 +110,8 @@ module hum_map_tb
       .tx_nonempty       ('0),
       .tx_func_port      ('0),
       .adm_hold          (adm_hold),
-      .host_hold         (host_hold),
-      .port_hold         (port_hold),
+      .host_hold_next    (host_hold),
+      .port_hold_next    (port_hold),
       .drop_hold         (drop_hold)
   );
 

@@ -273,6 +273,9 @@ module hum_re_tb
 
   // HOST EGRESS
   for (genvar h = 0; h < HOSTS; h++) begin : g_host
+    assign beat_pop[h]  = m_tvalid[h] && m_tready[h];
+    assign frame_end[h] = beat_pop[h] && m_tlast[h];
+
     hum_egress #(
         .CFG(CFG)
     ) u_egress (
@@ -280,9 +283,7 @@ module hum_re_tb
         .rst_n     (rst_n),
         .beat_valid(beat_valid[h]),
         .beat      (beat),
-        .beat_pop  (beat_pop[h]),
-        .frame_end (frame_end[h]),
-        .hold      (1'b0),
+        .hold_next (1'b0),
         .m_tdata   (m_tdata[h]),
         .m_tkeep   (m_tkeep[h]),
         .m_tlast   (m_tlast[h]),

@@ -31,8 +31,8 @@ module hum_stats_small
     input logic        [CFG.functions-1:0][     PORT_W-1:0] tx_func_port,
 
     output logic                 adm_hold,
-    output logic [CFG.hosts-1:0] host_hold,
-    output logic [CFG.ports-1:0] port_hold,
+    output logic [CFG.hosts-1:0] host_hold_next,
+    output logic [CFG.ports-1:0] port_hold_next,
     output logic                 drop_hold
 );
 
@@ -63,8 +63,8 @@ module hum_stats_small
       .tx_nonempty       (tx_nonempty),
       .tx_func_port      (tx_func_port),
       .adm_hold          (adm_hold),
-      .host_hold         (host_hold),
-      .port_hold         (port_hold),
+      .host_hold_next    (host_hold_next),
+      .port_hold_next    (port_hold_next),
       .drop_hold         (drop_hold)
   );
 

@@ -333,20 +333,23 @@ class Tb:
         holds = {}
         if int(dut.adm_hold.value):
             holds["adm"] = self.cycle + ADM_HOLD_DELAY
-        host = int(dut.host_hold.value)
-        port = int(dut.port_hold.value)
+        # The links register their holds, so a hold shown now holds the next cycle.
+        host = int(dut.host_hold_next.value)
+        port = int(dut.port_hold_next.value)
         for h in range(b["hosts"]):
             if host >> h & 1:
-                holds[f"host{h}"] = self.cycle
+                holds[f"host{h}"] = self.cycle + 1
         for p in range(b["ports"]):
             if port >> p & 1:
-                holds[f"port{p}"] = self.cycle
+                holds[f"port{p}"] = self.cycle + 1
         if int(dut.drop_hold.value):
             holds["drop"] = self.cycle + 1
         if holds:
             acc = self.current
             assert acc is not None and acc["raised"] and not acc["answered"], "hold with no access"
-            assert self.cycle - acc["raise_cycle"] > HOLD_AFTER, "hold before the access waited"
+            link_only = all(name.startswith(("host", "port")) for name in holds)
+            in_force = self.cycle + 1 if link_only else self.cycle
+            assert in_force - acc["raise_cycle"] > HOLD_AFTER, "hold before the access waited"
         for name, cycle in holds.items():
             self.blocked.add((name, cycle))
 
