@@ -253,7 +253,7 @@ pnr:
 	$(call need,yosys)
 	$(call need,openroad)
 	$(call need,iverilog)
-	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) $(PNR_GATES) || status=$$?; \
+	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) $(PNR_GATES) pnr-gate-top || status=$$?; \
 	  $(PYTHON3) syn/pnr/check.py $(PNR_DIR) $(PNR_UNITS) && exit $$status
 
 $(PNR_RUNS): pnr-%:
@@ -270,3 +270,24 @@ $(PNR_GATES): pnr-gate-%: pnr-%
 	@echo "pnr: gate-level reset check of $* (log in $(PNR_DIR)/gate_$*.log)"
 	$(PYTHON) syn/pnr/gate_reset.py $(PNR_DIR)/results/asap7/hum_$*/base/6_final.v \
 	  $(PNR_TOP_$*) $(PNR_DIR)/gate/$* > $(PNR_DIR)/gate_$*.log 2>&1
+
+# The synthesized netlist of the whole small build runs the smoke tests of both
+# directions in Verilator with the platform's cell models, and the reset check
+# in Icarus. The netlist comes from make synth (synth-small-hum_top).
+GATE_TOP_NETLIST ?= $(SYN_DIR)/small/hum_top/netlist.v
+GATE_TOP_LIMIT   ?= 10800
+
+.PHONY: pnr-gate-top
+
+pnr-gate-top:
+	$(call need,verilator)
+	$(call need,iverilog)
+	$(call need,timeout)
+	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
+	@test -f $(GATE_TOP_NETLIST) || { echo "make: $(GATE_TOP_NETLIST) missing, run make synth-small-hum_top first" >&2; exit 1; }
+	mkdir -p $(PNR_DIR)
+	@echo "pnr: gate-level top test and reset check (log in $(PNR_DIR)/gate_top.log)"
+	@HUM_SIM_JOBS=2 timeout $(GATE_TOP_LIMIT) $(PYTHON) syn/pnr/gate_top.py $(GATE_TOP_NETLIST) \
+	  $(PNR_DIR)/gate/top > $(PNR_DIR)/gate_top.log 2>&1 || { status=$$?; grep "^gate_top:" $(PNR_DIR)/gate_top.log >&2 || true; \
+	  test $$status -ne 124 || echo "make: $@ timed out after $(GATE_TOP_LIMIT) s" >&2; exit 1; }
+	@grep "^gate_top:" $(PNR_DIR)/gate_top.log

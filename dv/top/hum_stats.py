@@ -78,8 +78,8 @@ class StatsChecker:
     def _queue_bitmaps(self):
         """The non-empty bitmaps of the RX and TX queue managers, which the specification
         names as the source of every queue's pause time."""
-        top = self.tb.dut.dut
         try:
+            top = self.tb.dut.dut
             return top.u_rx_queue_mgr.q_nonempty, top.u_tx_path.u_queue_mgr.q_nonempty
         except AttributeError:
             return None
@@ -452,7 +452,9 @@ class StatsChecker:
                                         + (f"{low}" if low == high else f"{low} to {high}"))
         order = self.plan() if queues is None else list(queues)
         pauses = await self.probe_pause_regs()
-        if pauses and not self.bitmaps_found:
+        # Without the bitmaps (a netlist keeps no internal names) every queue's pause time
+        # is still known exactly, as zero, while no pair has been paused since the reset.
+        if pauses and not self.bitmaps_found and self.runs:
             raise StatsError("the queue managers' non-empty bitmaps are not found, so the "
                              "per-queue pause times cannot be checked")
         for q in order:

@@ -253,9 +253,14 @@ module hum_tb_top
   logic [HOSTS-1:0] dut_pcie_cred_valid;
   logic [HOSTS-1:0][7:0] dut_pcie_cred_cells;
 
+  // The gate-level run puts the synthesized netlist of the small build here, without parameters.
+`ifdef HUM_GATE
+  hum_top dut (
+`else
   hum_top #(
       .CFG(CFG)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_rx_tdata(lat_rx_tdata),

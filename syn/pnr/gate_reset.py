@@ -12,27 +12,66 @@ RESET_CYCLES = 16
 CHECK_CYCLES = 200
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[\d+:\d+\]\s+)?(\w+)\s*;", re.M)
 
-# Payload outputs that may stay unknown while their valid is low
+# Payload outputs that may stay unknown while their valid is low. A valid of several bits
+# qualifies as many equal slices of its payload, the lowest slice by bit 0.
 QUALIFIED = {
     "grant": "grant_valid",
     "done": "done_valid",
     "deq": "deq_valid",
     "flush_done_qid": "flush_done_valid",
     "pcie_take_cells": "pcie_take_valid",
+    "m_host_tdata": "m_host_tvalid",
+    "m_host_tkeep": "m_host_tvalid",
+    "m_host_tlast": "m_host_tvalid",
+    "m_host_func": "m_host_tvalid",
+    "m_host_class": "m_host_tvalid",
+    "m_host_len": "m_host_tvalid",
+    "m_host_ecn": "m_host_tvalid",
+    "m_dbc_queue": "m_dbc_valid",
+    "m_fetch_func": "m_fetch_valid",
+    "m_fetch_class": "m_fetch_valid",
+    "m_fetch_len": "m_fetch_valid",
+    "m_fetch_handle": "m_fetch_valid",
+    "m_port_tdata": "m_port_tvalid",
+    "m_port_tkeep": "m_port_tvalid",
+    "m_port_tlast": "m_port_tvalid",
+    "m_port_func": "m_port_tvalid",
+    "m_port_class": "m_port_tvalid",
+    "m_port_len": "m_port_tvalid",
+    "prdata": "pready",
 }
 
 
-def ports(netlist):
+def ports(netlist, top):
+    """Ports of module TOP, which need not be the only module of the netlist."""
+    text = Path(netlist).read_text()
+    body = re.search(rf"^module\s+\\?{top}\b.*?^endmodule", text, re.M | re.S)
+    assert body, f"no module {top} in the netlist"
     found = {"input": [], "output": []}
-    for direction, name in PORT.findall(Path(netlist).read_text()):
+    for direction, name in PORT.findall(body.group(0)):
         found[direction].append(name)
     return found
+
+
+def unknown_bits(value, valid_value):
+    """Whether VALUE has an unknown bit in a slice whose valid bit is not known zero."""
+    bits = str(value)
+    if valid_value is None:
+        return any(b not in "01" for b in bits)
+    flags = str(valid_value)
+    width = len(bits) // len(flags)
+    for lane, flag in enumerate(reversed(flags)):
+        if flag == "0":
+            continue
+        if any(b not in "01" for b in bits[len(bits) - (lane + 1) * width:len(bits) - lane * width]):
+            return True
+    return False
 
 
 @cocotb.test()
 async def reset_from_x(dut):
     """Hold reset with every input at zero and the flops at X, then require known outputs."""
-    found = ports(os.environ["GATE_NETLIST"])
+    found = ports(os.environ["GATE_NETLIST"], os.environ["GATE_TOP"])
     inputs = [name for name in found["input"] if name not in ("clk", "rst_n")]
     outputs = found["output"]
     assert outputs, "no outputs found in the netlist"
@@ -53,11 +92,8 @@ async def reset_from_x(dut):
             if value.is_resolvable:
                 continue
             valid = QUALIFIED.get(name)
-            if valid is not None:
-                valid_value = getattr(dut, valid).value
-                if valid_value.is_resolvable and int(valid_value) == 0:
-                    continue
-            unknown.setdefault(name, cycle)
+            if unknown_bits(value, None if valid is None else getattr(dut, valid).value):
+                unknown.setdefault(name, cycle)
     assert not unknown, "outputs unknown after reset (first cycle): " + ", ".join(
         f"{name} ({cycle})" for name, cycle in sorted(unknown.items()))
 
@@ -73,7 +109,8 @@ def main():
     runner.build(sources=[*models, here / "asap7_macros_sim.v", Path(netlist).resolve()],
                  hdl_toplevel=top, build_dir=build, always=True, timescale=("1ns", "1ps"))
     results = runner.test(test_module="gate_reset", hdl_toplevel=top, test_dir=here,
-                          build_dir=build, extra_env={"GATE_NETLIST": str(Path(netlist).resolve())})
+                          build_dir=build, extra_env={"GATE_NETLIST": str(Path(netlist).resolve()),
+                                                     "GATE_TOP": top})
     from cocotb_tools.runner import get_results
     total, failed = get_results(results)
     sys.exit(1 if failed or total == 0 else 0)
