@@ -271,15 +271,19 @@ $(PNR_GATES): pnr-gate-%: pnr-%
 	$(PYTHON) syn/pnr/gate_reset.py $(PNR_DIR)/results/asap7/hum_$*/base/6_final.v \
 	  $(PNR_TOP_$*) $(PNR_DIR)/gate/$* > $(PNR_DIR)/gate_$*.log 2>&1
 
-# The synthesized netlist of the whole small build runs the smoke tests of both
-# directions in Verilator with the platform's cell models, and the reset check
-# in Icarus. The netlist comes from make synth (synth-small-hum_top).
+# The synthesized netlist of the whole small build (from make synth, or make
+# synth-small-hum_top) runs the smoke tests of both directions in Verilator and
+# the reset check in Icarus, with each cell simulated as its Liberty function.
 GATE_TOP_NETLIST ?= $(SYN_DIR)/small/hum_top/netlist.v
 GATE_TOP_LIMIT   ?= 10800
+# Address space of each tool in kilobytes, so that a netlist too large for the
+# machine fails this run rather than another job on it.
+GATE_TOP_MEMORY  ?= 16000000
 
 .PHONY: pnr-gate-top
 
-pnr-gate-top:
+pnr-gate-top: synth-libs
+	$(call need,yosys)
 	$(call need,verilator)
 	$(call need,iverilog)
 	$(call need,timeout)
@@ -287,7 +291,7 @@ pnr-gate-top:
 	@test -f $(GATE_TOP_NETLIST) || { echo "make: $(GATE_TOP_NETLIST) missing, run make synth-small-hum_top first" >&2; exit 1; }
 	mkdir -p $(PNR_DIR)
 	@echo "pnr: gate-level top test and reset check (log in $(PNR_DIR)/gate_top.log)"
-	@HUM_SIM_JOBS=2 timeout $(GATE_TOP_LIMIT) $(PYTHON) syn/pnr/gate_top.py $(GATE_TOP_NETLIST) \
+	@ulimit -v $(GATE_TOP_MEMORY); HUM_SIM_JOBS=2 HUM_LIBS="$(SYN_LIBS)" timeout $(GATE_TOP_LIMIT) $(PYTHON) syn/pnr/gate_top.py $(GATE_TOP_NETLIST) \
 	  $(PNR_DIR)/gate/top > $(PNR_DIR)/gate_top.log 2>&1 || { status=$$?; grep "^gate_top:" $(PNR_DIR)/gate_top.log >&2 || true; \
 	  test $$status -ne 124 || echo "make: $@ timed out after $(GATE_TOP_LIMIT) s" >&2; exit 1; }
 	@grep "^gate_top:" $(PNR_DIR)/gate_top.log

@@ -833,6 +833,17 @@ What is run
   cycles after reset every output must be known, and a payload (``grant``,
   ``done``, ``deq``, ``flush_done_qid``, ``pcie_take_cells``) may be unknown
   only while its valid is low.
+* ``make pnr-gate-top`` takes the netlist of the whole small build from ``make
+  synth`` (``build/synth/small/hum_top/netlist.v``) through the top-level
+  testbench in Verilator, in place of ``hum_top`` in the same harness, and runs
+  the smoke tests of both directions (``smoke`` and ``tx_smoke``) with their
+  model, scoreboard, counter and statistics checks. The same netlist then goes
+  through the reset check above in Icarus, where a payload of ``hum_top`` may
+  be unknown only while the valid of its own host or port is low, and
+  ``prdata`` only while ``pready`` is low. Each cell is simulated as its
+  Liberty function (``syn/pnr/gate_cells.tcl``), because the netlist has
+  1,355,689 cells (244,000 flops) and the platform's cell models did not fit
+  in memory. A tool that runs past ``GATE_TOP_MEMORY`` fails the target.
 
 ``make pnr`` fails when a unit's flow fails, when the route or final report
 of a unit is missing, on any router DRC violation, on negative setup or hold
@@ -853,6 +864,15 @@ unit.
    * - ``PNR_CORES``
      - 2
      - Threads given to each ORFS step
+   * - ``GATE_TOP_NETLIST``
+     - ``build/synth/small/hum_top/netlist.v``
+     - Netlist of ``make pnr-gate-top``
+   * - ``GATE_TOP_LIMIT``
+     - 10800
+     - Seconds allowed for ``make pnr-gate-top``
+   * - ``GATE_TOP_MEMORY``
+     - 16000000
+     - Kilobytes of address space for each tool of ``make pnr-gate-top``
 
 A single unit runs with ``make pnr-host_sched`` and its gate-level check with
 ``make pnr-gate-host_sched``. ORFS keeps its results, logs and reports under

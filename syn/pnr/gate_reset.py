@@ -104,6 +104,9 @@ def main():
     netlist, top, build = sys.argv[1:4]
     cells = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/verilog/stdcell"
     models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    # GATE_CELLS names other views of the cells, for a netlist too large for these models
+    if os.environ.get("GATE_CELLS"):
+        models = [Path(os.environ["GATE_CELLS"])]
     here = Path(__file__).resolve().parent
     runner = get_runner("icarus")
     runner.build(sources=[*models, here / "asap7_macros_sim.v", Path(netlist).resolve()],

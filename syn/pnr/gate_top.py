@@ -1,6 +1,5 @@
 # Gate-level runs of the whole small build: usage gate_top.py NETLIST BUILD_DIR
-# One top-level test in Verilator on the synthesized netlist with the platform's cell models,
-# then the reset check of gate_reset.py in Icarus.
+# Environment: HUM_LIBS (cell libraries), as for syn/synth.tcl.
 import os
 import re
 import shutil
@@ -20,24 +19,19 @@ TOP = "hum_top"
 TESTS = os.environ.get("HUM_GATE_TESTS", "tests_rx:smoke,tests_tx:tx_smoke").split(",")
 SEED = 1
 
-# Cell models that Verilator does not need, or that a file already defines
-SKIP_CELLS = {"dff.v"}
-
 
 def fail(text):
     print(f"gate_top: {text}", file=sys.stderr)
     sys.exit(1)
 
 
-def cell_models():
-    home = os.environ.get("FLOW_HOME")
-    if not home:
-        fail("FLOW_HOME is not set")
-    cells = Path(home) / "platforms/asap7/verilog/stdcell"
-    models = sorted(p for p in cells.glob("*RVT*.v") if p.name not in SKIP_CELLS)
-    if not models:
-        fail(f"no ASAP7 cell models under {cells}")
-    return models + [cells / "empty.v"]
+def cell_views(out):
+    """Verilog views of the cells from their Liberty functions (syn/pnr/gate_cells.tcl)."""
+    env = dict(os.environ, HUM_GATE_CELLS=str(out))
+    out.parent.mkdir(parents=True, exist_ok=True)
+    done = subprocess.run(["yosys", "-q", "-c", str(HERE / "gate_cells.tcl")], env=env, cwd=ROOT)
+    if done.returncode != 0 or not out.is_file():
+        fail(f"yosys could not write the cell views (exit {done.returncode})")
 
 
 def main():
@@ -46,7 +40,7 @@ def main():
         fail(f"{netlist} missing, so there is no netlist to run")
     if not re.search(rf"^module\s+\\?{TOP}\b", netlist.read_text(), re.M):
         fail(f"{netlist} holds no module {TOP}")
-    for tool in ("verilator", "iverilog", "vvp"):
+    for tool in ("yosys", "verilator", "iverilog", "vvp"):
         if shutil.which(tool) is None:
             fail(f"{tool} not found on PATH")
 
@@ -57,13 +51,14 @@ def main():
         fail(f"{build} is not under {BUILD}")
     where = build.relative_to(BUILD)
 
+    cells = build / "cells.v"
+    cell_views(cells)
     package = [s for s in sources() if s.name == "hum_pkg.sv"]
     if len(package) != 1:
         fail("hum_pkg.sv not found in the file lists")
     harness = [ROOT / "dv/top/hum_tb_gate.vlt", ROOT / "dv/top/hum_tb_top.sv"]
-    files = cell_models() + [HERE / "asap7_macros_sim.v", netlist] + package + harness
-    args = ["-GSMALL=1", "+define+HUM_GATE", "--timescale", "1ns/1ps",
-            "-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-Wno-MULTIDRIVEN"]
+    files = [cells, HERE / "asap7_macros_sim.v", netlist] + package + harness
+    args = ["-GSMALL=1", "+define+HUM_GATE", "--timescale", "1ns/1ps", "-Wno-TIMESCALEMOD"]
 
     results = []
     for entry in TESTS:
@@ -81,7 +76,7 @@ def main():
 
     start = time.monotonic()
     reset = subprocess.run([sys.executable, str(HERE / "gate_reset.py"), str(netlist), TOP,
-                            str(build / "reset")])
+                            str(build / "reset")], env=dict(os.environ, GATE_CELLS=str(cells)))
     outcome = "passed" if reset.returncode == 0 else f"FAILED (exit {reset.returncode})"
     results.append(("reset_from_x", outcome, time.monotonic() - start))
     print(f"gate_top: reset_from_x {outcome} in {time.monotonic() - start:.0f} s", flush=True)
