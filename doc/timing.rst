@@ -844,6 +844,10 @@ What is run
   Liberty function (``syn/pnr/gate_cells.tcl``), because the netlist has
   1,355,689 cells (244,000 flops) and the platform's cell models did not fit
   in memory. A tool that runs past ``GATE_TOP_MEMORY`` fails the target.
+  It has not passed yet. With a limit of 10 GB both Verilator builds stopped
+  out of memory within two minutes, and on the shared 24 GB machine the
+  Icarus compile was stopped from outside at 4.5 and 8.6 GB, so neither the
+  tests nor the reset check has run on the netlist.
 
 ``make pnr`` fails when a unit's flow fails, when the route or final report
 of a unit is missing, on any router DRC violation, on negative setup or hold
