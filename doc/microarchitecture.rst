@@ -2057,6 +2057,21 @@ requester, each as one clocked expression, ``a_rx_offer_held`` that an offer
 is held and ``a_rx_turns`` the turn. A new flush can be taken in the cycle of
 the previous done.
 
+Every output of the arbiter comes from a flop, because the watchdog and the
+queue manager are laid out as units of their own and a path from one port to
+another could not meet hold and setup together. The watchdog's request is
+registered before it is offered, and its ready and its done reach it one
+cycle after the queue manager's take and done. The yield follows the
+registered request. The arbiter puts its next offer on the port while a flush
+runs, so that the queue manager can take it in the cycle of the done, and it
+may still change that offer until the port is free. The queue manager takes
+no flush while one runs, so only an offer on the free port counts and is
+held. The bound above is counted from the watchdog's own request to the
+queue manager's take and still holds, because the extra cycle of the request
+is spent while the other requester's offer or flush holds the port, or on a
+free port with no offer in front. ``test_no_feedthrough`` drives every input
+to random values before each clock edge and checks that no output moves.
+
 A pass flush yields to the watchdog. While the watchdog offers a flush and a
 pass flush is outstanding, ``hum_flr`` raises ``flush_yield`` to the queue
 manager. The queue manager then reads no further PD once the flush has
@@ -2078,7 +2093,7 @@ In the unit testbench an FLR pass flushes a queue of 40 jumbo frames, one PD
 every 72 cycles, when the watchdog asks for a flush of another function's
 queue. Without the yield the first watchdog flush waited 2,383 cycles (one of
 free port and 2,382 behind the FLR flush). With it each of three watchdog
-flushes waited three cycles (one of free port and two behind the FLR flush),
+flushes waited four cycles (one of free port and three behind the FLR flush),
 the queue yielded three times and was flushed whole, and the FLR completed.
 
 A grant of the function that waits behind another function's grant on a
@@ -2363,9 +2378,10 @@ Contracts added with FLR and statistics
 
 RX flush port
   ``hum_flr`` owns the RX queue manager's flush port and passes the watchdog's
-  flush requests through to it, taking turns with its own. An offer holds
-  ``flush_valid`` and ``flush_qid`` until it is taken. ``flush_done`` goes
-  to both, and each takes the dones of the queues it asked for. ``hum_flr``
+  flush requests on to it from a register, taking turns with its own. An
+  offer on the free port holds ``flush_valid`` and ``flush_qid`` until it is
+  taken. The watchdog's ready and done follow the queue manager's take and
+  done by one cycle. ``hum_flr``
   keeps at most one flush outstanding on each queue manager and routes the
   done to the requester of that flush, so a queue asked for by both is
   flushed twice. ``flush_yield`` and ``flush_done_more`` connect only the RX

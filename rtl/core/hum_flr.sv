@@ -165,8 +165,7 @@ module hum_flr
   assign released = accounts_zero && !read_inflight_q && !read_unsent_q;
   assign complete = (pass_state == PASS_CHECK) && released && swept_q[pass_idx_q];
 
-  assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES)
-      && !rx_resume_q && !rx_req_yielded;
+  assign rx_req_valid = (pass_state == PASS_FLUSH) && (rx_issued_q != CLASSES) && !rx_resume_q;
   assign tx_flush_valid = (pass_state == PASS_FLUSH) && (tx_issued_q != CLASSES);
   assign tx_flush_qid = pass_base_q + QUEUE_W'(tx_issued_q);
   assign tx_fire = tx_flush_valid && tx_flush_ready;
@@ -314,28 +313,36 @@ module hum_flr
   // it is taken, so each requester waits for at most one flush of the other. A pass
   // flush yields to a waiting watchdog flush after its next PD, and its queue is
   // offered again once the watchdog's flush has been taken.
-  logic rx_outstanding_q;  // a flush was taken and its done has not come
-  logic rx_owner_wd_q;  // the outstanding or last flush is the watchdog's
-  logic rx_hold_q;  // an offer is on the port and not yet taken
-  logic rx_hold_wd_q;  // the held offer is the watchdog's
-  logic rx_free;
-  logic turn_wd;
-  logic offer_wd;
-  logic offer_pass;
-  logic rx_fire;
+  //
+  // Every port of the arbiter is driven from flops, because the watchdog and the
+  // queue manager sit in other layout units. The watchdog's request is registered
+  // before it is offered, and its take and done reach it a cycle after the queue
+  // manager's. The next offer is already on the port while a flush runs, so it can
+  // be taken in the cycle of the done. It can still change until the port is free.
+  logic               rx_outstanding_q;  // a flush was taken and its done has not come
+  logic               rx_owner_wd_q;  // the outstanding or last flush is the watchdog's
+  logic               rx_hold_q;  // an offer was on the free port and not taken
+  logic               rx_hold_wd_q;  // the held offer is the watchdog's
+  logic               wd_req_q;  // the watchdog's flush waits for its take
+  logic [QUEUE_W-1:0] wd_qid_q;
+  logic               wd_taken_q;
+  logic               wd_done_q;
+  logic [QUEUE_W-1:0] wd_done_qid_q;
+  logic               rx_free;
+  logic               offer_wd;
+  logic               rx_fire;
+  logic               wd_taken;
 
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
-  assign rx_flush_yield = wd_flush_valid && rx_outstanding_q && !rx_owner_wd_q;
+  assign rx_flush_yield = wd_req_q && rx_outstanding_q && !rx_owner_wd_q;
   assign rx_req_yielded = rx_flush_done_valid && rx_flush_done_more && !rx_owner_wd_q;
-  assign turn_wd = rx_hold_q ? rx_hold_wd_q : (!rx_req_valid || !rx_owner_wd_q);
-  assign offer_wd = rx_free && wd_flush_valid && turn_wd;
-  assign offer_pass = rx_free && rx_req_valid && !offer_wd;
+  assign offer_wd = rx_hold_q ? rx_hold_wd_q : (wd_req_q && (!rx_req_valid || !rx_owner_wd_q));
 
-  assign rx_flush_valid = offer_wd || offer_pass;
-  assign rx_flush_qid = offer_wd ? wd_flush_qid : (pass_base_q + QUEUE_W'(rx_issued_q));
+  assign rx_flush_valid = wd_req_q || rx_req_valid;
+  assign rx_flush_qid = offer_wd ? wd_qid_q : (pass_base_q + QUEUE_W'(rx_issued_q));
   assign rx_fire = rx_flush_valid && rx_flush_ready;
-  assign wd_flush_ready = offer_wd && rx_flush_ready;
-  assign rx_req_ready = offer_pass && rx_flush_ready;
+  assign wd_taken = rx_fire && offer_wd;
+  assign rx_req_ready = rx_fire && !offer_wd;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,11 +351,21 @@ module hum_flr
       rx_hold_q        <= 1'b0;
       rx_hold_wd_q     <= 1'b0;
       rx_resume_q      <= 1'b0;
+      wd_req_q         <= 1'b0;
+      wd_qid_q         <= '0;
+      wd_taken_q       <= 1'b0;
+      wd_done_q        <= 1'b0;
+      wd_done_qid_q    <= '0;
     end else begin
-      if (wd_flush_ready || !wd_flush_valid) rx_resume_q <= 1'b0;
+      if (wd_taken || !wd_req_q) rx_resume_q <= 1'b0;
       else if (rx_req_yielded) rx_resume_q <= 1'b1;
 
-      rx_hold_q <= rx_flush_valid && !rx_flush_ready;
+      // The request is still high in the cycle of its registered take.
+      wd_req_q   <= wd_flush_valid && !wd_taken_q && !wd_taken;
+      wd_taken_q <= wd_taken;
+      if (wd_flush_valid) wd_qid_q <= wd_flush_qid;
+
+      rx_hold_q <= rx_flush_valid && !rx_flush_ready && rx_free;
       if (rx_flush_valid) rx_hold_wd_q <= offer_wd;
 
       if (rx_fire) begin
@@ -357,11 +374,15 @@ module hum_flr
       end else if (rx_flush_done_valid) begin
         rx_outstanding_q <= 1'b0;
       end
+
+      wd_done_q <= rx_flush_done_valid && rx_owner_wd_q;
+      if (rx_flush_done_valid) wd_done_qid_q <= rx_flush_done_qid;
     end
   end
 
-  assign wd_flush_done_valid = rx_flush_done_valid && rx_owner_wd_q;
-  assign wd_flush_done_qid = rx_flush_done_qid;
+  assign wd_flush_ready = wd_taken_q;
+  assign wd_flush_done_valid = wd_done_q;
+  assign wd_flush_done_qid = wd_done_qid_q;
   assign rx_req_done = rx_flush_done_valid && !rx_owner_wd_q && !rx_flush_done_more;
 
 `ifndef SYNTHESIS
@@ -414,10 +435,13 @@ module hum_flr
   logic [ YIELD_W-1:0] wd_busy_wait;  // cycles behind a pass flush since then
   logic [         1:0] wd_other;  // pass flushes running at the first offer or taken since
   logic [         1:0] pass_other;
+  logic                wd_asking;  // the watchdog's request, up to the queue manager's take
   logic                wd_waiting;
   logic                pass_waiting;
   logic [         1:0] wd_other_next;
   logic [         1:0] pass_other_next;
+
+  assign wd_asking = wd_flush_valid && !wd_taken_q;
 
   // A requester that rises behind a running flush of the other one counts it
   assign wd_other_next = wd_waiting ? wd_other :
@@ -435,8 +459,8 @@ module hum_flr
       wd_other       <= '0;
       pass_other     <= '0;
     end else begin
-      wd_waiting <= wd_flush_valid && !wd_flush_ready;
-      if (!wd_flush_valid || wd_flush_ready) begin
+      wd_waiting <= wd_asking && !wd_taken;
+      if (!wd_asking || wd_taken) begin
         wd_free_wait <= '0;
         wd_busy_wait <= '0;
         wd_other     <= '0;
@@ -451,8 +475,7 @@ module hum_flr
         pass_other     <= '0;
       end else begin
         if (rx_free && (pass_free_wait != '1)) pass_free_wait <= pass_free_wait + 1'b1;
-        pass_other <= (pass_other_next != '1) ? pass_other_next + 2'(wd_flush_ready) :
-            pass_other_next;
+        pass_other <= (pass_other_next != '1) ? pass_other_next + 2'(wd_taken) : pass_other_next;
       end
     end
   end
@@ -469,7 +492,7 @@ module hum_flr
   // An offer stays on the port until it is taken
   a_rx_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_flush_valid && !rx_flush_ready) |=> (rx_flush_valid && $stable(
+      (rx_flush_valid && !rx_flush_ready && rx_free) |=> (rx_flush_valid && $stable(
       rx_flush_qid
   ) && (offer_wd == $past(
       offer_wd
@@ -478,7 +501,7 @@ module hum_flr
   // With both waiting, the requester that did not own the last flush is taken next
   a_rx_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_fire && wd_flush_valid && rx_req_valid && !rx_hold_q) |-> (offer_wd == !rx_owner_wd_q));
+      (rx_fire && wd_req_q && rx_req_valid && !rx_hold_q) |-> (offer_wd == !rx_owner_wd_q));
 
   // A yielded pass flush hands the port to the watchdog, and its queue comes back
   a_rx_yield_to_wd :
@@ -489,11 +512,11 @@ module hum_flr
       rx_req_yielded |-> (pass_base_q + QUEUE_W'(rx_issued_q - 1'b1) == rx_flush_done_qid));
 
   c_rx_yield :
-  cover property (@(posedge clk) disable iff (!rst_n) rx_req_yielded && wd_flush_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) rx_req_yielded && wd_taken);
 
   c_rx_turn_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rx_hold_q && wd_flush_valid && rx_req_valid && !rx_flush_ready);
+      rx_hold_q && wd_req_q && rx_req_valid && !rx_flush_ready);
 
   a_tx_flush_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from feedthrough import probe
+
 FUNCTIONS = 34
 HOSTS = 2
 CLASSES = 4
@@ -27,11 +29,18 @@ ACCOUNTS = ("func_min_used", "func_shared_used", "func_headroom_used", "tx_func_
             "tx_db_pending", "wd_drop", "tx_grant_unsent")
 WIDTHS = (CNT_W, CNT_W, CNT_W, CNT_W, 1, CLASSES, 1)  # wd_drop: the function's queues
 UNSENT = ACCOUNTS.index("tx_grant_unsent")
+INPUTS = ("start_valid", "start_func", "sweep_done", "wd_flush_valid", "wd_flush_qid",
+          "rx_flush_ready", "rx_flush_done_valid", "rx_flush_done_more", "rx_flush_done_qid",
+          "tx_flush_ready", "tx_flush_done_valid", "tx_flush_done_qid", "inflight_hit") + ACCOUNTS
+OUTPUTS = ("flr_active", "done_valid", "done_func", "sweep_valid", "sweep_func",
+           "wd_flush_ready", "wd_flush_done_valid", "wd_flush_done_qid", "rx_flush_valid",
+           "rx_flush_qid", "rx_flush_yield", "tx_flush_valid", "tx_flush_qid", "inflight_func")
 
 
 class QueueManager:
     """Flush port of a queue manager: one flush at a time, done one or more cycles
-    after it was taken, and a new flush can be taken in the cycle of the done.
+    after it was taken, and a new flush can be taken in the cycle of the done. An offer
+    counts only while no flush runs, as one made while a flush runs can still change.
 
     Queues listed in pds hold that many PDs, each committed pd_cycles after the one
     before (the release path's pace), the first one after the head read. Such a flush
@@ -80,8 +89,10 @@ class QueueManager:
             ready = False
         return ready, self.done_now, self.qid
 
-    def offered(self, valid, ready, qid):
+    def offered(self, valid, ready, qid, free):
         """Count the offers of one queue refused in a row, for the take limit."""
+        if not free:
+            return
         if valid and not ready:
             self.refused = self.refused + 1 if qid == self.refused_qid else 1
             self.refused_qid = qid
@@ -154,6 +165,11 @@ class Bench:
         self.rx.yield_seen = False
         self.yields = []  # (queue, cycle) of each pass flush that yielded
         self.resume = None  # queue of a yielded pass flush and the watchdog takes then
+        self.rx_take = None  # (cycle, queue) of an RX take whose owner shows next cycle
+        self.wd_done_due = None  # (cycle, queue) of the watchdog's done passed on
+        self.rx_free = True
+        self.probe = False  # check every cycle that no output follows an input
+        self.feedthroughs = set()
         self.errors = []
 
     async def reset(self, first=False):
@@ -225,6 +241,9 @@ class Bench:
             for f in frames:
                 self.clear_since[f] = cycle + 1
         rx_free = not self.rx.busy or rx_done
+        self.rx_free = rx_free
+        if self.probe:
+            self.feedthroughs.update(await probe(dut, INPUTS, OUTPUTS, rng))
 
         await ReadOnly()
         query = int(dut.inflight_func.value)
@@ -256,12 +275,17 @@ class Bench:
             self.sweep_done_at = cycle + self.sweep_cycles
             self.sweeps.append(func)
 
-        # RX flush port shared with the watchdog
+        # RX flush port shared with the watchdog. The watchdog sees its take and its
+        # done a cycle after the queue manager, and the take tells whose offer it was.
         wd_ready = int(dut.wd_flush_ready.value)
         rx_valid = int(dut.rx_flush_valid.value)
         rx_qid = int(dut.rx_flush_qid.value)
-        self.rx.offered(rx_valid, rx_ready, rx_qid)
+        self.rx.offered(rx_valid, rx_ready, rx_qid, rx_free)
         self.rx.yield_seen = bool(int(dut.rx_flush_yield.value))
+        if self.rx_take is not None:
+            self.take_owner(cycle, bool(wd_ready))
+        elif wd_ready:
+            self.errors.append(f"cycle {cycle}: watchdog ready without its flush taken")
 
         # Watchdog wait from its first offer to its take: two offer windows of free port
         # and at most one FLR flush taken in between
@@ -273,60 +297,42 @@ class Bench:
                 self.wd_other_takes = int(self.rx.busy and not self.rx.owner_wd and not rx_done)
             self.wd_free_wait += int(rx_free)
             self.wd_busy_wait += int(not rx_free)
-            self.wd_other_takes += int(rx_valid and rx_ready and not wd_ready)
             self.wd_worst = max(self.wd_worst, (self.wd_free_wait, self.wd_other_takes))
             if (self.wd_free_wait > 2 * OFFER_WINDOW or self.wd_other_takes > 1
                     or self.wd_busy_wait > YIELD_MAX):
                 self.errors.append(f"cycle {cycle}: watchdog flush of {self.wd_qid} waited "
                                    f"{self.wd_free_wait} free cycles, {self.wd_busy_wait} "
                                    f"behind a flush and {self.wd_other_takes} FLR flushes")
-        if wd_ready:
-            self.wd_waits.append((self.wd_free_wait, self.wd_busy_wait))
-        if wd_ready or not self.wd_valid:
+        else:
             self.wd_free_wait = 0
             self.wd_busy_wait = 0
             self.wd_other_takes = 0
             self.wd_waiting = False
-        if rx_done:
-            owner_wd = self.rx.owner_wd
-            if owner_wd:
-                if not (int(dut.wd_flush_done_valid.value)
-                        and int(dut.wd_flush_done_qid.value) == rx_done_qid):
-                    self.errors.append(f"cycle {cycle}: watchdog done {rx_done_qid} not passed on")
-            else:
-                if int(dut.wd_flush_done_valid.value):
-                    self.errors.append(f"cycle {cycle}: done of an FLR flush sent to the watchdog")
-                if self.rx.more_now:
-                    self.yields.append((rx_done_qid, cycle))
-                    self.resume = (rx_done_qid, self.wd_taken)
-                else:
-                    self.flush_done(self.rx_flushed, rx_done_qid, self.rx_passes)
-            self.rx.busy = False
-        elif int(dut.wd_flush_done_valid.value):
-            self.errors.append(f"cycle {cycle}: watchdog done with no flush done")
-        if int(dut.wd_flush_done_valid.value):
+        wd_done = int(dut.wd_flush_done_valid.value)
+        if self.wd_done_due is not None and self.wd_done_due[0] == cycle:
+            if not (wd_done and int(dut.wd_flush_done_qid.value) == self.wd_done_due[1]):
+                self.errors.append(f"cycle {cycle}: watchdog done {self.wd_done_due[1]} "
+                                   "not passed on")
+            self.wd_done_due = None
+        elif wd_done:
+            self.errors.append(f"cycle {cycle}: watchdog done with no watchdog flush done")
+        if wd_done:
             if not self.wd_outstanding or int(dut.wd_flush_done_qid.value) != self.wd_qid:
                 self.errors.append(f"cycle {cycle}: unexpected watchdog done")
             self.wd_outstanding = False
             self.wd_dones += 1
-        if wd_ready and not (rx_valid and rx_ready and rx_qid == self.wd_qid and self.wd_valid):
-            self.errors.append(f"cycle {cycle}: watchdog ready without its flush taken")
+        if rx_done:
+            if self.rx.owner_wd:
+                self.wd_done_due = (cycle + 1, rx_done_qid)
+            elif self.rx.more_now:
+                self.yields.append((rx_done_qid, cycle))
+                self.resume = (rx_done_qid, self.wd_taken)
+            else:
+                self.flush_done(self.rx_flushed, rx_done_qid, self.rx_passes)
+            self.rx.busy = False
         if rx_valid and rx_ready:
             self.rx.taken(cycle, rx_qid)
-            self.rx.owner_wd = bool(wd_ready)
-            self.takes.append((cycle, rx_qid, bool(wd_ready)))
-            if wd_ready:
-                self.wd_valid = False
-                self.wd_outstanding = True
-                self.wd_taken += 1
-            elif rx_qid // CLASSES not in self.active:
-                self.errors.append(f"cycle {cycle}: RX flush of queue {rx_qid} outside FLR")
-            elif self.resume is not None:
-                # A yielded queue comes back first, after the watchdog's flush was taken
-                if rx_qid != self.resume[0] or self.wd_taken <= self.resume[1]:
-                    self.errors.append(f"cycle {cycle}: FLR flush of {rx_qid} taken after "
-                                       f"queue {self.resume[0]} yielded")
-                self.resume = None
+            self.rx_take = (cycle, rx_qid, self.wd_free_wait, self.wd_busy_wait)
 
         # TX flush port
         if tx_done:
@@ -348,6 +354,32 @@ class Bench:
             self.rx_flushed[start] = set()
             self.tx_flushed[start] = set()
             self.rx_passes[start] = 0
+
+    def take_owner(self, cycle, by_wd):
+        """The RX take of the cycle before was the watchdog's if its ready is up now."""
+        taken_at, qid, free, busy = self.rx_take
+        self.rx_take = None
+        self.rx.owner_wd = by_wd
+        self.takes.append((taken_at, qid, by_wd))
+        if by_wd:
+            if not self.wd_valid or qid != self.wd_qid:
+                self.errors.append(f"cycle {cycle}: watchdog ready, but queue {qid} "
+                                   f"was taken for it")
+            self.wd_waits.append((free, busy))
+            self.wd_valid = False
+            self.wd_outstanding = True
+            self.wd_taken += 1
+        else:
+            if self.wd_valid:
+                self.wd_other_takes += 1
+            if qid // CLASSES not in self.active:
+                self.errors.append(f"cycle {taken_at}: RX flush of queue {qid} outside FLR")
+            elif self.resume is not None:
+                # A yielded queue comes back first, after the watchdog's flush was taken
+                if qid != self.resume[0] or self.wd_taken <= self.resume[1]:
+                    self.errors.append(f"cycle {taken_at}: FLR flush of {qid} taken after "
+                                       f"queue {self.resume[0]} yielded")
+                self.resume = None
 
     def flush_done(self, flushed, qid, passes):
         func = qid // CLASSES
@@ -560,12 +592,13 @@ async def test_flush_windows(dut):
         await bench.step()
         valid = int(dut.rx_flush_valid.value)
         qid = int(dut.rx_flush_qid.value)
+        # An offer counts from the first cycle with no flush running
         if not valid:
             offered = None
         elif offered is not None and offered[0] == qid:
-            offered[1] += 1
+            offered[1] += int(bench.rx_free)
         else:
-            offered = [qid, 1]
+            offered = [qid, int(bench.rx_free)]
         if valid and int(dut.rx_flush_ready.value):
             windows.append(offered)
             offered = None
@@ -613,10 +646,10 @@ async def test_flush_turns(dut):
         taken = bench.wd_taken
         bench.wd_valid = True
         bench.wd_qid = (func + 1) * CLASSES
-        mark = len(bench.takes)
+        mark = bench.cycle  # F1 was taken in this cycle or before
         while bench.wd_taken == taken:
             await bench.run(1)
-        between = [q for _, q, wd in bench.takes[mark:] if not wd]
+        between = [q for c, q, wd in bench.takes if c > mark and not wd]
         assert not between, (f"FLR flush of queue {between[0]} taken after F1 of queue {f1} "
                              "while the watchdog waited")
         dut._log.info("watchdog taken %d cycles after F1's done, behind F1 only",
@@ -764,3 +797,33 @@ async def test_reset_mid_flr(dut):
     await bench.run_until_idle(2000)
     assert [f for f, *_ in bench.completed] == [4]
     bench.check_latency(PASS_BOUND)
+
+
+@cocotb.test()
+async def test_no_feedthrough(dut):
+    """Every output is driven from flops: in each cycle of FLRs with watchdog flushes,
+    yields and random port timing, driving every input to random values before the
+    clock edge changes no output."""
+    bench = Bench(dut, 14)
+    await bench.reset(first=True)
+    bench.sweep_cycles = 150
+    bench.wd_p = 0.3
+    bench.rx.pds = {q: bench.rng.choice([0, 0, 2]) for q in range(QUEUES)}
+    bench.rx.pd_cycles = 5
+    bench.probe = True
+    bench.requests = [2, 9, 20, 33]
+    for cycle in range(20 * SWEEP_CYCLES):
+        if cycle == 600:
+            bench.set_account(0, 9, 3)
+            bench.inflight[1].append(20)
+        if cycle == 1200:
+            bench.set_account(0, 9, 0)
+            bench.inflight[1].remove(20)
+        await bench.step()
+        assert not bench.feedthroughs, (
+            f"cycle {bench.cycle}: outputs that follow an input: {sorted(bench.feedthroughs)}")
+        if cycle > 1200 and not bench.active and not bench.requests:
+            break
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert not bench.active, f"FLRs of {sorted(bench.active)} never completed"
+    assert bench.wd_taken > 5 and bench.yields, "setup: no watchdog flush or yield"
