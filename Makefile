@@ -48,7 +48,8 @@ $(VENV)/.pins: Makefile
 # LINT
 # The layout wrappers of make pnr are read too, so that a port change of the
 # units they wrap fails here and not hours into a layout.
-PNR_WRAPPERS := hum_pnr_host_sched hum_pnr_port_sched
+PNR_WRAPPERS := hum_pnr_host_sched hum_pnr_port_sched hum_pnr_pfc_wdog hum_pnr_read_engine_tx \
+                hum_pnr_tokens hum_pnr_fetch_sched hum_pnr_admission hum_pnr_csr
 
 lint: $(addprefix lint-,$(BUILDS))
 	$(call need,slang)
@@ -232,20 +233,36 @@ $(SYN_RUNS): synth-%: synth-libs
 	  $(SYN_DIR)/$(subst -,/,$*) $(SYNTH_LIMIT)
 
 # PLACE AND ROUTE
-# The OpenROAD flow scripts take each listed unit at the reduced size of
-# syn/pnr/config.mk through to a routed layout, one unit at a time and smallest
-# first. The check then reads the flow's own reports and fails on any unit
-# that is not fully routed, has router DRC violations or negative setup or
-# hold slack at either corner, and on any report that is missing.
-PNR_UNITS  ?= host_sched port_sched queue_mgr
+# The OpenROAD flow scripts take every unit of the block at the reduced size of
+# syn/pnr/config.mk through to a routed layout, smallest first. Up to PNR_JOBS
+# of the smaller units run at once, and the three large ones (the schedulers
+# and the queue manager, each near 19 GB in detailed route) then run one at a
+# time. The check reads the flow's own reports and fails on any unit that is
+# not fully routed, has router DRC violations or negative setup or hold slack
+# at either corner, and on any report that is missing.
+PNR_SMALL  := flr read_engine_tx pfc_wdog tokens tx_acct read_engine acct stats \
+              tx_ingress rx_ingress fetch_sched admission cell_buffer egress csr
+PNR_LARGE  := host_sched port_sched queue_mgr queue_mgr_rx
+PNR_UNITS  ?= $(PNR_SMALL) $(PNR_LARGE)
 PNR_CORES  ?= 2
+PNR_JOBS   ?= 2
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
-PNR_RUNS   := $(addprefix pnr-,$(PNR_UNITS))
-PNR_GATES  := $(addprefix pnr-gate-,$(PNR_UNITS))
-PNR_TOP_host_sched := hum_pnr_host_sched
-PNR_TOP_port_sched := hum_pnr_port_sched
-PNR_TOP_queue_mgr  := hum_queue_mgr
+PNR_RUNS   := $(addprefix pnr-,$(PNR_SMALL) $(PNR_LARGE))
+PNR_GATES  := $(addprefix pnr-gate-,$(PNR_SMALL) $(PNR_LARGE))
+# Layout tops, for the gate-level check
+PNR_TOP     = $(or $(PNR_MODULE_$(1)),hum_pnr_$(1))
+PNR_MODULE_flr          := hum_flr
+PNR_MODULE_tx_acct      := hum_tx_acct
+PNR_MODULE_read_engine  := hum_read_engine
+PNR_MODULE_acct         := hum_acct
+PNR_MODULE_stats        := hum_stats
+PNR_MODULE_tx_ingress   := hum_tx_ingress
+PNR_MODULE_rx_ingress   := hum_rx_ingress
+PNR_MODULE_cell_buffer  := hum_cell_buffer
+PNR_MODULE_egress       := hum_egress
+PNR_MODULE_queue_mgr    := hum_queue_mgr
+PNR_MODULE_queue_mgr_rx := hum_queue_mgr
 
 .PHONY: pnr $(PNR_RUNS) $(PNR_GATES)
 
@@ -253,7 +270,9 @@ pnr:
 	$(call need,yosys)
 	$(call need,openroad)
 	$(call need,iverilog)
-	@status=0; $(MAKE) --no-print-directory -k $(PNR_RUNS) $(PNR_GATES) || status=$$?; \
+	@status=0; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-gate-,$(filter $(PNR_SMALL),$(PNR_UNITS))) || status=$$?; \
+	  $(MAKE) --no-print-directory -k -j1 $(addprefix pnr-gate-,$(filter-out $(PNR_SMALL),$(PNR_UNITS))) || status=$$?; \
 	  $(PYTHON3) syn/pnr/check.py $(PNR_DIR) $(PNR_UNITS) && exit $$status
 
 $(PNR_RUNS): pnr-%:
@@ -269,4 +288,4 @@ $(PNR_GATES): pnr-gate-%: pnr-%
 	@test -x $(PYTHON) || { echo "make: $(PYTHON) missing, run make venv first" >&2; exit 127; }
 	@echo "pnr: gate-level reset check of $* (log in $(PNR_DIR)/gate_$*.log)"
 	$(PYTHON) syn/pnr/gate_reset.py $(PNR_DIR)/results/asap7/hum_$*/base/6_final.v \
-	  $(PNR_TOP_$*) $(PNR_DIR)/gate/$* > $(PNR_DIR)/gate_$*.log 2>&1
+	  $(call PNR_TOP,$*) $(PNR_DIR)/gate/$* > $(PNR_DIR)/gate_$*.log 2>&1

@@ -12,21 +12,31 @@ RESET_CYCLES = 16
 CHECK_CYCLES = 200
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[\d+:\d+\]\s+)?(\w+)\s*;", re.M)
 
-# Payload outputs that may stay unknown while their valid is low
-QUALIFIED = {
-    "grant": "grant_valid",
-    "done": "done_valid",
-    "deq": "deq_valid",
-    "flush_done_qid": "flush_done_valid",
-    "pcie_take_cells": "pcie_take_valid",
-}
-
 
 def ports(netlist):
     found = {"input": [], "output": []}
     for direction, name in PORT.findall(Path(netlist).read_text()):
         found[direction].append(name)
     return found
+
+
+def qualifier(name, outputs):
+    """The valid output of a payload output, or None for a control output.
+
+    A payload is named by its valid with the suffix replaced (grant and
+    grant_valid, rd_rsp and rd_rsp_valid, flush_done_qid and flush_done_valid,
+    m_tdata and m_tvalid). A valid that is an input does not count, so a ready
+    is always a control output.
+    """
+    if name.endswith("_ready"):
+        return None
+    parts = name.split("_")
+    for cut in range(len(parts), 0, -1):
+        stem = "_".join(parts[:cut])
+        for valid in (f"{stem}_valid", f"{stem}_tvalid"):
+            if valid != name and valid in outputs:
+                return valid
+    return None
 
 
 @cocotb.test()
@@ -36,6 +46,7 @@ async def reset_from_x(dut):
     inputs = [name for name in found["input"] if name not in ("clk", "rst_n")]
     outputs = found["output"]
     assert outputs, "no outputs found in the netlist"
+    valids = {name: qualifier(name, outputs) for name in outputs}
 
     dut.rst_n.value = 0
     for name in inputs:
@@ -52,7 +63,7 @@ async def reset_from_x(dut):
             value = getattr(dut, name).value
             if value.is_resolvable:
                 continue
-            valid = QUALIFIED.get(name)
+            valid = valids[name]
             if valid is not None:
                 valid_value = getattr(dut, valid).value
                 if valid_value.is_resolvable and int(valid_value) == 0:
