@@ -89,6 +89,11 @@ export SYNTH_ARGS         = -noabc
 
 export ADDER_MAP_FILE =
 
+# The beat FIFOs of the ingress and egress adapters are flops of 4 to 8 beats
+# of 1,155 bits, past the flow's default limit of 4,096 bits for an inferred
+# memory. The RAM wrappers still map every RAM over 4,096 bits to macros.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # MACROS
 PNR_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_LEF_DIR  = $(FLOW_HOME)/platforms/asap7/lef
@@ -103,6 +108,10 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair may add as many buffers as hold needs (syn/pnr/repair.tcl).
+export PRE_CTS_TCL          = $(PNR_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/repair.tcl
 
 # Hold is repaired with a margin, because detailed routing took 40 ps of
 # hold slack from the outputs at the fast corner after repair had met it.
