@@ -100,6 +100,62 @@ module hum_csr_shadow
   localparam cfg_t CFG_RESET = reset_cfg();
   localparam tx_config_t TX_CFG_RESET = reset_tx_cfg();
 
+  // BUILD VIEW
+  // The decoder writes no entry past the build's functions, hosts, ports and
+  // classes. Every reader takes those entries at their reset values, so that
+  // synthesis keeps no flops for them in the small build.
+  function automatic cfg_t build_view(input cfg_t value);
+    cfg_t view;
+    view = CFG_RESET;
+    for (int unsigned f = 0; f < CFG.functions; f++) begin
+      view.func_enable[f] = value.func_enable[f];
+      view.func_weight[f] = value.func_weight[f];
+      view.func_min[f]    = value.func_min[f];
+      view.func_alpha[f]  = value.func_alpha[f];
+    end
+    view.shared_size = value.shared_size;
+    for (int unsigned h = 0; h < CFG.hosts; h++) view.host_quota[h] = value.host_quota[h];
+    for (int unsigned c = 0; c < CFG.classes; c++) begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        view.lossless[p][c] = value.lossless[p][c];
+        view.headroom[p][c] = value.headroom[p][c];
+        view.xoff_thr[p][c] = value.xoff_thr[p][c];
+        view.xon_thr[p][c]  = value.xon_thr[p][c];
+      end
+      view.ecn_enable[c]   = value.ecn_enable[c];
+      view.ecn_thr[c]      = value.ecn_thr[c];
+      view.class_strict[c] = value.class_strict[c];
+      view.class_weight[c] = value.class_weight[c];
+    end
+    view.wdog_tick     = value.wdog_tick;
+    view.wdog_limit    = value.wdog_limit;
+    view.wdog_recovery = value.wdog_recovery;
+    view.rep_lossy     = value.rep_lossy;
+    view.rep_xoff      = value.rep_xoff;
+    view.rep_cells     = value.rep_cells;
+    return view;
+  endfunction
+
+  function automatic tx_config_t build_tx_view(input tx_config_t value);
+    tx_config_t view;
+    view = TX_CFG_RESET;
+    for (int unsigned f = 0; f < CFG.functions; f++) begin
+      view.func_port[f]   = value.func_port[f];
+      view.func_weight[f] = value.func_weight[f];
+      view.func_quota[f]  = value.func_quota[f];
+      view.func_rate[f]   = value.func_rate[f];
+      view.func_burst[f]  = value.func_burst[f];
+    end
+    for (int unsigned c = 0; c < CFG.classes; c++) begin
+      view.class_weight[c] = value.class_weight[c];
+      view.class_strict[c] = value.class_strict[c];
+      view.cap_shift[c]    = value.cap_shift[c];
+      for (int unsigned p = 0; p < CFG.ports; p++) view.pc_cap[p][c] = value.pc_cap[p][c];
+    end
+    view.token_period = value.token_period;
+    return view;
+  endfunction
+
   // STATE
   // Both configuration copies are flops, because a commit copies every entry of
   // the shadow in one cycle and the consumers index the active tables freely.
@@ -110,6 +166,11 @@ module hum_csr_shadow
   logic       commit_req_q;
   logic       commit_done_q;
   logic       cfg_commit_q;
+  cfg_t       shadow_view;
+  tx_config_t tx_shadow_view;
+
+  assign shadow_view    = build_view(shadow_q);
+  assign tx_shadow_view = build_tx_view(tx_shadow_q);
 
   // SHADOW CONFIGURATION
   always_ff @(posedge clk or negedge rst_n) begin
@@ -118,15 +179,15 @@ module hum_csr_shadow
     end else if (write_ok) begin
       unique case (sel)
         REG_SHARED_SIZE: begin
-          shadow_q.shared_size <= merge16(shadow_q.shared_size, pwdata[15:0], pstrb[1:0]);
+          shadow_q.shared_size <= merge16(shadow_view.shared_size, pwdata[15:0], pstrb[1:0]);
         end
         REG_HOST_QUOTA: begin
           shadow_q.host_quota[host_index] <=
-              merge16(shadow_q.host_quota[host_index], pwdata[15:0], pstrb[1:0]);
+              merge16(shadow_view.host_quota[host_index], pwdata[15:0], pstrb[1:0]);
         end
         REG_CLASS: begin
           shadow_q.ecn_thr[class_index] <= merge16(
-              shadow_q.ecn_thr[class_index], pwdata[15:0], pstrb[1:0]
+              shadow_view.ecn_thr[class_index], pwdata[15:0], pstrb[1:0]
           );
           if (pstrb[2]) shadow_q.class_weight[class_index] <= pwdata[23:16];
           if (pstrb[3]) begin
@@ -136,21 +197,21 @@ module hum_csr_shadow
         end
         REG_PC_HEADROOM: begin
           shadow_q.headroom[port_index][class_index] <= merge16(
-              shadow_q.headroom[port_index][class_index], pwdata[15:0], pstrb[1:0]
+              shadow_view.headroom[port_index][class_index], pwdata[15:0], pstrb[1:0]
           );
           if (pstrb[3]) shadow_q.lossless[port_index][class_index] <= pwdata[31];
         end
         REG_PC_THRESH: begin
           shadow_q.xoff_thr[port_index][class_index] <= merge16(
-              shadow_q.xoff_thr[port_index][class_index], pwdata[15:0], pstrb[1:0]
+              shadow_view.xoff_thr[port_index][class_index], pwdata[15:0], pstrb[1:0]
           );
           shadow_q.xon_thr[port_index][class_index] <= merge16(
-              shadow_q.xon_thr[port_index][class_index], pwdata[31:16], pstrb[3:2]
+              shadow_view.xon_thr[port_index][class_index], pwdata[31:16], pstrb[3:2]
           );
         end
         REG_FUNC: begin
           shadow_q.func_min[func_index] <= merge16(
-              shadow_q.func_min[func_index], pwdata[15:0], pstrb[1:0]
+              shadow_view.func_min[func_index], pwdata[15:0], pstrb[1:0]
           );
           if (pstrb[2]) shadow_q.func_weight[func_index] <= pwdata[23:16];
           if (pstrb[3]) begin
@@ -170,11 +231,11 @@ module hum_csr_shadow
           if (pstrb[0]) shadow_q.wdog_recovery <= pwdata[7:0];
         end
         REG_REP_LIMIT: begin
-          shadow_q.rep_lossy <= merge16(shadow_q.rep_lossy, pwdata[15:0], pstrb[1:0]);
-          shadow_q.rep_xoff  <= merge16(shadow_q.rep_xoff, pwdata[31:16], pstrb[3:2]);
+          shadow_q.rep_lossy <= merge16(shadow_view.rep_lossy, pwdata[15:0], pstrb[1:0]);
+          shadow_q.rep_xoff  <= merge16(shadow_view.rep_xoff, pwdata[31:16], pstrb[3:2]);
         end
         REG_REP_CELLS: begin
-          shadow_q.rep_cells <= merge16(shadow_q.rep_cells, pwdata[15:0], pstrb[1:0]);
+          shadow_q.rep_cells <= merge16(shadow_view.rep_cells, pwdata[15:0], pstrb[1:0]);
         end
         default: ;
       endcase
@@ -188,7 +249,8 @@ module hum_csr_shadow
     end else if (write_ok) begin
       unique case (sel)
         REG_TOKEN_PERIOD: begin
-          tx_shadow_q.token_period <= merge16(tx_shadow_q.token_period, pwdata[15:0], pstrb[1:0]);
+          tx_shadow_q.token_period <=
+              merge16(tx_shadow_view.token_period, pwdata[15:0], pstrb[1:0]);
         end
         REG_TX_CLASS: begin
           if (pstrb[0]) tx_shadow_q.class_weight[class_index] <= pwdata[7:0];
@@ -197,21 +259,21 @@ module hum_csr_shadow
         end
         REG_TX_PC_CAP: begin
           tx_shadow_q.pc_cap[cap_port_index][class_index] <=
-              merge16(tx_shadow_q.pc_cap[cap_port_index][class_index], pwdata[15:0], pstrb[1:0]);
+              merge16(tx_shadow_view.pc_cap[cap_port_index][class_index], pwdata[15:0], pstrb[1:0]);
         end
         REG_TX_FUNC: begin
           tx_shadow_q.func_quota[tx_func_index] <= merge16(
-              tx_shadow_q.func_quota[tx_func_index], pwdata[15:0], pstrb[1:0]
+              tx_shadow_view.func_quota[tx_func_index], pwdata[15:0], pstrb[1:0]
           );
           if (pstrb[2]) tx_shadow_q.func_weight[tx_func_index] <= pwdata[23:16];
           if (pstrb[3]) tx_shadow_q.func_port[tx_func_index] <= pwdata[24];
         end
         REG_TX_RATE: begin
           tx_shadow_q.func_rate[tx_func_index] <= merge16(
-              tx_shadow_q.func_rate[tx_func_index], pwdata[15:0], pstrb[1:0]
+              tx_shadow_view.func_rate[tx_func_index], pwdata[15:0], pstrb[1:0]
           );
           tx_shadow_q.func_burst[tx_func_index] <= merge16(
-              tx_shadow_q.func_burst[tx_func_index], pwdata[31:16], pstrb[3:2]
+              tx_shadow_view.func_burst[tx_func_index], pwdata[31:16], pstrb[3:2]
           );
         end
         default: ;
@@ -237,8 +299,8 @@ module hum_csr_shadow
     end else begin
       cfg_commit_q <= commit_fire;
       if (commit_fire) begin
-        active_q      <= shadow_q;
-        tx_active_q   <= tx_shadow_q;
+        active_q      <= shadow_view;
+        tx_active_q   <= tx_shadow_view;
         commit_req_q  <= 1'b0;
         commit_done_q <= 1'b1;
       end else if (commit_write && !commit_req_q) begin
@@ -248,10 +310,10 @@ module hum_csr_shadow
     end
   end
 
-  assign shadow      = shadow_q;
-  assign tx_shadow   = tx_shadow_q;
-  assign active      = active_q;
-  assign tx_active   = tx_active_q;
+  assign shadow      = shadow_view;
+  assign tx_shadow   = tx_shadow_view;
+  assign active      = build_view(active_q);
+  assign tx_active   = build_tx_view(tx_active_q);
   assign commit_req  = commit_req_q;
   assign commit_done = commit_done_q;
   assign cfg_commit  = cfg_commit_q;
