@@ -318,7 +318,7 @@ fails as well, so the list stays current.
 Layout constraints
 ------------------
 
-``make pnr`` lays out one unit at a time, so each port of a layout meets a
+``make pnr`` lays out each unit on its own, so each port of a layout meets a
 neighbouring unit that is not there. ``syn/pnr/hum.sdc`` stands in for it with
 a maximum and a minimum delay on every port, as described in the timing note
 under *Layout*. These delays are given against a virtual clock ``clk_io`` of
@@ -336,8 +336,10 @@ delay, with a late and an early value.
   corner, where its edge comes soonest. Hold takes it for a neighbour's launch
   and setup for a neighbour's capture. It must not exceed the unit's own
   insertion delay at the fast corner, so it is set per unit in
-  ``syn/pnr/config.mk`` (``HUM_IO_EARLY``, 150 ps unless a unit's tree gives
-  a lower figure). ``syn/pnr/corner_slack.tcl`` writes the least insertion
+  ``syn/pnr/config.mk`` (``HUM_IO_EARLY_<unit>``). A unit's first figure is
+  chosen below any tree we expect of its size, and it is raised to about
+  10 ps below the tree its run reports. A lower figure is always the stricter
+  one. ``syn/pnr/corner_slack.tcl`` writes the least insertion
   delay of the built tree at each corner, and the check fails a unit whose
   early value is above it.
 * Against the ideal edge, an input that changes 20 ps after the edge looks like
@@ -354,6 +356,12 @@ delay, with a late and an early value.
   neighbour's capture at 450 ps, which is pessimistic by the difference
   between the trees, and output setup at the slow corner against a
   neighbour's capture at the early value, which is pessimistic too. Neither check is optimistic.
+* A path from an input port straight to an output port, with no flop in
+  between, must take at least 450 ps less the early value at the fast corner
+  (hold) and at most 661 ps plus the early value at the slow corner (setup).
+  ASAP7 cells are about twice as slow at the slow corner, so such a path can
+  meet both only in a unit whose own fast-corner tree is above about 100 ps.
+  A small unit with such a path fails the check.
 
 The period is set as ``clk_period``, because ORFS takes the delay target for
 its abc mapping from the first line of the SDC that sets that name.

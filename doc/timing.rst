@@ -762,37 +762,124 @@ negative slack after buffering. It lists every such unit on the way out.
 Layout
 ------
 
-``make pnr`` takes the schedulers and the queue manager through the stock
-OpenROAD flow scripts (ORFS) on the ASAP7 platform, from RTL to a routed
-layout, at the requirement's 360 MHz. The whole block is far past the 40,000
-cells up to which a block is laid out whole, so the units are laid out one at
-a time at reduced sizes. The RTL is the same as in every other build, and only
-the configuration struct is smaller.
+``make pnr`` takes every unit of the block through the stock OpenROAD flow
+scripts (ORFS) on the ASAP7 platform, from RTL to a routed layout, at the
+requirement's 360 MHz. The whole block is far past the 40,000 cells up to
+which a block is laid out whole, so it is laid out unit by unit, each at the
+reduced size of one configuration (``PNR_CFG`` in ``syn/pnr/config.mk``): 2
+hosts of 8 functions, 2 classes, 32 queues, one network port, 512 cells on
+each side in 8 banks and a 4-beat ingress skid FIFO. The RTL is the same as in
+every other build, and only the configuration struct is smaller. A unit that
+both directions share takes the view that its instance in the top takes
+(``cfg_tx_view`` for the TX read engine, ``cb_cfg_rx`` for the cell buffer).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Layout top
-     - Configuration
+     - Instances in the top
+     - Cells after synthesis
+   * - ``flr``
+     - ``hum_flr``
+     - ``u_flr``
+     - 3,532
+   * - ``read_engine_tx``
+     - ``hum_pnr_read_engine_tx`` around ``hum_read_engine``
+     - ``u_tx_path.u_read_engine``
+     - not yet run
+   * - ``pfc_wdog``
+     - ``hum_pnr_pfc_wdog``
+     - ``u_pfc_wdog``
+     - not yet run
+   * - ``tokens``
+     - ``hum_pnr_tokens`` around ``hum_tx_tokens``
+     - ``u_tx_path.u_tokens``
+     - not yet run
+   * - ``tx_acct``
+     - ``hum_tx_acct``
+     - ``u_tx_path.u_acct``
+     - 10,586
+   * - ``read_engine``
+     - ``hum_read_engine``
+     - ``u_rx_read_engine``
+     - 35,993
+   * - ``acct``
+     - ``hum_acct``
+     - ``u_rx_acct``
+     - 21,200
+   * - ``stats``
+     - ``hum_stats``
+     - ``u_stats``
+     - not yet run
+   * - ``tx_ingress``
+     - ``hum_tx_ingress``
+     - ``u_tx_path.u_ingress``
+     - not yet run
+   * - ``rx_ingress``
+     - ``hum_rx_ingress``
+     - ``u_rx_ingress``
+     - not yet run
+   * - ``fetch_sched``
+     - ``hum_pnr_fetch_sched`` around ``hum_tx_fetch_sched``
+     - ``u_tx_path.u_fetch``
+     - 38,476
+   * - ``admission``
+     - ``hum_pnr_admission`` around ``hum_rx_admission``
+     - ``u_rx_admission``
+     - not yet run
+   * - ``cell_buffer``
+     - ``hum_cell_buffer``
+     - ``u_rx_cell_buffer`` and ``u_tx_path.u_cell_buffer``
+     - 101,622 and 296 macros
+   * - ``egress``
+     - ``hum_egress``
+     - ``g_host[*].u_egress`` and ``u_tx_path.g_port[*].u_egress``
+     - 51,094
+   * - ``csr``
+     - ``hum_pnr_csr`` around ``hum_csr``
+     - ``u_csr``
+     - 22,592
    * - ``host_sched``
      - ``hum_pnr_host_sched`` around ``hum_rx_host_sched``
-     - 2 hosts of 8 functions, 2 classes, 32 queues
+     - ``g_host[*].u_sched``
+     - see below
    * - ``port_sched``
      - ``hum_pnr_port_sched`` around ``hum_tx_port_sched``
-     - the same configuration, 16 functions on one port
+     - ``u_tx_path.g_port[*].u_sched``
+     - see below
    * - ``queue_mgr``
-     - ``hum_queue_mgr``
-     - 32 queues, 2 classes, 1,056 PDs (1,024 cells), 1 output (2 in the
-       first run, 45,033 cells)
+     - ``hum_queue_mgr``, 32 queues, 2 classes, 1,056 PDs, 1 output
+     - ``u_tx_path.u_queue_mgr`` (one output per port)
+     - see below
+   * - ``queue_mgr_rx``
+     - ``hum_queue_mgr`` as above with 2 outputs
+     - ``u_rx_queue_mgr`` (one output per host)
+     - not yet run
 
-The configuration ports of the two schedulers carry every function of the
-large build, 8,700 bits for RX and 15,196 bits for TX in each of the active
-and shadow copies. Each layout top ties off the fields that its scheduler never
-reads and brings out the rest, so that the die is not sized by thousands of
-unused pins. The queue manager's PD banks pass 4,096 bits at 1,024 cells and
-become 16 ``fakeram7_128x64`` macros as at full size, and its free list
-becomes 8 ``fakeregfile_128x64`` macros.
+Some notes on the units.
+
+* A wrapper ``hum_pnr_<unit>`` is used only where the top ties some of a
+  unit's ports or passes it a configuration struct. The configuration structs
+  carry every function of the large build (8,700 bits for RX and 15,196 bits
+  for TX in each copy), so each wrapper brings out only the fields its unit
+  reads, for the functions, hosts, ports and classes of the build. The
+  register block's wrapper brings out the active fields and the shadow
+  weights that the schedulers read, and ties the commit acknowledges of the
+  host schedulers the build does not have high, as the top does. The TX read
+  engine's wrapper ties the admission, link and in-flight ports that the
+  transmit path ties, and leaves open the outputs it leaves open.
+* The RX and TX cell buffers are one netlist at these sizes, because only the
+  cell and bank counts shape it, and so are the host and port egress adapters,
+  whose host count only an assertion reads. Each is laid out once.
+* The egress adapter has no size in the configuration. Its beat FIFO holds 8
+  beats of 1,155 bits in flops, so it passes 40,000 cells at every size.
+* The ingress skid FIFO is cut from 16 to 4 beats in ``PNR_CFG``, because its
+  flops alone pass 40,000 cells at 16.
+* ``hum_top`` and ``hum_tx_path`` hold a little logic of their own, which no
+  layout covers: the registered reclaim count (a sum of four counts), the
+  commit acknowledge and overflow vectors, the link stall flags and the
+  per-port cell budget of the transmit path with its PCIe credit figure.
 
 What is run
 ~~~~~~~~~~~
@@ -802,11 +889,18 @@ What is run
   passed to the top with ``-G``. Yosys reads the RTL with the slang frontend,
   with ``-D HUM_RAM_MACROS`` and the RAM macro view of ``syn/hum_macros.f``.
   Generic synthesis runs with ``-noabc``, and ORFS maps with its own abc
-  script. The platform's adder map is not used.
+  script. The platform's adder map is not used. An inferred memory may have
+  up to 16,384 bits, because the adapters' beat FIFOs are flops, while every
+  RAM over 4,096 bits is a macro through the RAM wrappers.
 * Synthesis, placement, clock tree and repair use the slow corner (``WC``,
   SS libraries). Both the slow and the fast corner (``BC``, FF libraries) are
   timed at every stage. Macros get a 2 um halo.
   The core is filled to 40% and placed at a density of 0.55.
+* Timing repair after the clock tree and after global route may add any
+  number of buffers (``syn/pnr/repair.tcl`` passes ``-max_buffer_percent
+  100``). Every output is held against a neighbour's capture at 450 ps, which
+  takes several hold buffers per output, and in a small unit with many outputs
+  that passes the default cap of 20% of the instances (``RSZ-0060``).
 * One SDC, ``syn/pnr/hum.sdc``, has the 2,777 ps clock and a maximum and a
   minimum delay on every port, the reset included. A unit port meets another
   unit in the same clock domain, so 30% of the period (833 ps) is given to the
@@ -830,9 +924,12 @@ What is run
   and behavioural views of the macros (``syn/pnr/asap7_macros_sim.v``) whose
   contents and idle outputs are unknown. Every flop starts at X, every input
   is held at zero and reset is asserted for 16 cycles. In each of the 200
-  cycles after reset every output must be known, and a payload (``grant``,
-  ``done``, ``deq``, ``flush_done_qid``, ``pcie_take_cells``) may be unknown
-  only while its valid is low.
+  cycles after reset every output must be known, and a payload may be
+  unknown only while its valid is low. A payload is an output named as a
+  valid output with its last words replaced, for example ``grant`` and
+  ``grant_valid``, ``flush_done_qid`` and ``flush_done_valid``, ``m_tdata``
+  and ``m_tvalid``. A ready is never a payload, and a valid that is an input
+  does not count.
 
 ``make pnr`` fails when a unit's flow fails, when the route or final report
 of a unit is missing, on any router DRC violation, on negative setup or hold
@@ -848,8 +945,14 @@ unit.
      - Default
      - Meaning
    * - ``PNR_UNITS``
-     - ``host_sched port_sched queue_mgr``
-     - Units to lay out, one after the other
+     - every unit of the table above
+     - Units to lay out. The smaller ones go first, up to ``PNR_JOBS`` at
+       once, and then the schedulers and queue managers one at a time.
+   * - ``PNR_JOBS``
+     - 2
+     - Smaller units laid out side by side. A unit below 40,000 cells needs
+       up to about 6 GB, and each large one 16 to 19 GB in detailed route, so
+       the default suits a 24 GB machine.
    * - ``PNR_CORES``
      - 2
      - Threads given to each ORFS step
@@ -859,6 +962,14 @@ A single unit runs with ``make pnr-host_sched`` and its gate-level check with
 ``build/pnr/``, in ``results/asap7/hum_<unit>/base/`` and the matching
 ``logs`` and ``reports`` folders. ``6_corner_slack.rpt`` and
 ``6_corner_paths.rpt`` are in the reports folder.
+
+Results of the unit layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units other than the schedulers and the queue managers were first laid
+out in one session on a shared 8-core machine, each by ``make pnr-<unit>
+pnr-gate-<unit> PNR_CORES=2``, up to five at a time. The whole of ``make pnr``
+has not been run. RESULTS_TABLE
 
 Layout results
 ~~~~~~~~~~~~~~

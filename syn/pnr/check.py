@@ -68,18 +68,18 @@ def main():
         sys.exit("usage: check.py WORK_HOME UNIT...")
     work = Path(sys.argv[1])
     failed = False
-    print(f"{'unit':12} {'cells':>7} {'macros':>6} {'drc':>5} "
+    print(f"{'unit':14} {'cells':>7} {'macros':>6} {'drc':>5} "
           f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}  result")
     for unit in sys.argv[2:]:
         try:
             row, faults = check_unit(work, unit)
         except (FileNotFoundError, ValueError) as error:
-            print(f"{unit:12} FAIL: {error}")
+            print(f"{unit:14} FAIL: {error}")
             failed = True
             continue
         cells = "-" if row["cells"] is None else row["cells"]
         macros = "-" if row["macros"] is None else row["macros"]
-        print(f"{unit:12} {cells:>7} {macros:>6} {row['drc']!s:>5} "
+        print(f"{unit:14} {cells:>7} {macros:>6} {row['drc']!s:>5} "
               f"{row['setup_WC']!s:>9} {row['hold_WC']!s:>8} "
               f"{row['setup_BC']!s:>9} {row['hold_BC']!s:>8}  "
               + ("pass" if not faults else "FAIL: " + ", ".join(faults)))
