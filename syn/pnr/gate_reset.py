@@ -68,6 +68,25 @@ def unknown_bits(value, valid_value):
     return False
 
 
+def qualifier(name, outputs):
+    """The valid output of a payload output, or None for a control output.
+
+    A payload is named by its valid with the suffix replaced (grant and
+    grant_valid, rd_rsp and rd_rsp_valid, flush_done_qid and flush_done_valid,
+    m_tdata and m_tvalid). A valid that is an input does not count, so a ready
+    is always a control output.
+    """
+    if name.endswith("_ready"):
+        return None
+    parts = name.split("_")
+    for cut in range(len(parts), 0, -1):
+        stem = "_".join(parts[:cut])
+        for valid in (f"{stem}_valid", f"{stem}_tvalid"):
+            if valid != name and valid in outputs:
+                return valid
+    return None
+
+
 @cocotb.test()
 async def reset_from_x(dut):
     """Hold reset with every input at zero and the flops at X, then require known outputs."""
@@ -75,6 +94,7 @@ async def reset_from_x(dut):
     inputs = [name for name in found["input"] if name not in ("clk", "rst_n")]
     outputs = found["output"]
     assert outputs, "no outputs found in the netlist"
+    valids = {name: qualifier(name, outputs) for name in outputs}
 
     dut.rst_n.value = 0
     for name in inputs:
@@ -91,7 +111,7 @@ async def reset_from_x(dut):
             value = getattr(dut, name).value
             if value.is_resolvable:
                 continue
-            valid = QUALIFIED.get(name)
+            valid = QUALIFIED.get(name) or valids[name]
             if unknown_bits(value, None if valid is None else getattr(dut, valid).value):
                 unknown.setdefault(name, cycle)
     assert not unknown, "outputs unknown after reset (first cycle): " + ", ".join(
