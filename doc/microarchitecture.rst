@@ -1665,7 +1665,9 @@ The key and the write stage take the same start tag, the queue's tag held
 within one charge of ``V`` at the active weight. A finish tag below ``V``
 counts as ``V``, and a start tag more than the quotient and one unit ahead
 counts as that far ahead. Each limit is the sign of one adder beside the key
-or the charged tag, so the bounds add a three-way select to both stages. A
+or the charged tag, so the bounds add a three-way select to both stages. The
+charged tag is selected from ``V``, ``V`` plus the held charge, and the tag
+plus the charge, so no adder follows the select. A
 queue that stays backlogged at one weight never reaches either limit. The
 upper one acts only after a commit. The lower one acts for a queue that went
 idle and was backlogged again before the sweep reached its class, and for a
@@ -1678,7 +1680,10 @@ for the keys, and the class charges in flops. The divider
 ``hum_tx_port_sched_div`` takes 17 cycles per entry. After reset it fills the
 active bank from the active weights. A commit request fills the other bank from
 ``cfg_shadow``, ``commit_ack`` rises when it is done, and the banks swap at
-``cfg_commit``. A decision whose stored divisor differs from its active weight
+``cfg_commit``. Each function's quotient pair and each class's charge select
+their bank with a copy of the bank flag of their own, because one flag driving
+every key bit was the unit's longest path in synthesis. A decision whose
+stored divisor differs from its active weight
 is dropped and the active bank is divided again. A residue not below its
 divisor is taken as zero, which costs at most one unit.
 

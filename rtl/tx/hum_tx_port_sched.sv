@@ -98,7 +98,7 @@ module hum_tx_port_sched
   logic [NQ-1:0][ TAG_W-1:0] tag;
   logic [NC-1:0][ TAG_W-1:0] vtime;
   logic [NC-1:0][FIDX_W-1:0] rr_ptr;
-  logic                      bank;  // active bank of the charge tables
+  logic [NC-1:0]             class_bank;  // active bank of each class charge
   logic [NQ-1:0]             busy;  // grant in flight
   logic [NQ-1:0]             carry;  // the residue adds a unit at the next charge
   logic [NF-1:0][ QUO_W-1:0] func_quo;
@@ -289,7 +289,7 @@ module hum_tx_port_sched
   credit_t                credit_next;
   logic    [   TAG_W-1:0] read_vtime;
   logic    [   TAG_W-1:0] func_lead;
-  logic    [   TAG_W-1:0] func_finish;  // held finish tag less virtual time
+  logic    [   TAG_W-1:0] func_charged;  // held finish tag
   logic                   func_high;  // start tag held ahead
   logic    [WEIGHT_W-1:0] func_residue;
   logic    [  WEIGHT_W:0] func_sum;
@@ -301,7 +301,6 @@ module hum_tx_port_sched
   // A residue left from another weight is dropped, which costs at most one unit.
   assign read_vtime = vtime[read_class];
   assign read_qid = QIDX_W'(read_func) * QIDX_W'(NC) + QIDX_W'(read_class);
-  assign func_lead = tag[read_qid] - read_vtime;
   assign func_residue = (!flr_clear && (residue_rdata < charge_divisor)) ? residue_rdata : '0;
   assign func_sum = {1'b0, func_residue} + {1'b0, charge_rem};
   assign func_carry = (func_sum >= {1'b0, charge_divisor});
@@ -315,16 +314,21 @@ module hum_tx_port_sched
   // A queue that stays backlogged at one weight is always inside, so the bounds act
   // only after a commit, or when the queue refilled between the search that took
   // the candidates and the write that moved virtual time.
+  /* verilator lint_off PINCONNECTEMPTY */
   hum_tx_start_bound #(
       .TAG_W(TAG_W),
       .QUO_W(QUO_W)
   ) u_func_bound (
-      .lead  (func_lead),
-      .quo   (charge_quo),
-      .extra (func_carry),
-      .finish(func_finish),
-      .high  (func_high)
+      .tag    (tag[read_qid]),
+      .vtime  (read_vtime),
+      .quo    (charge_quo),
+      .extra  (func_carry),
+      .lead   (func_lead),
+      .finish (),
+      .charged(func_charged),
+      .high   (func_high)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // WRITE STAGE
   // Every read goes on to a two-entry write queue, so the RAM outputs never
@@ -344,7 +348,7 @@ module hum_tx_port_sched
     read_dec.cls   = read_class;
     read_dec.func  = read_func;
     read_dec.qid   = read_qid;
-    read_dec.tag   = read_vtime + func_finish;
+    read_dec.tag   = func_charged;
     if (func_high) read_dec.vtime = read_vtime + TAG_W'(charge_quo) + TAG_W'(1);
     else if (func_lead[TAG_W-1]) read_dec.vtime = read_vtime;
     else read_dec.vtime = tag[read_qid];
@@ -605,7 +609,7 @@ module hum_tx_port_sched
       .charge_quo     (charge_quo),
       .charge_rem     (charge_rem),
       .charge_divisor (charge_divisor),
-      .bank           (bank),
+      .class_bank     (class_bank),
       .func_quo       (func_quo),
       .class_upd_valid(class_upd_valid),
       .class_upd_bank (div_bank),
@@ -627,7 +631,7 @@ module hum_tx_port_sched
       .pause_rx    (pause_rx),
       .class_strict(class_strict),
       .class_weight(class_weight),
-      .bank        (bank),
+      .bank        (class_bank),
       .upd_valid   (class_upd_valid),
       .upd_bank    (div_bank),
       .upd_class   (class_upd_class),

@@ -30,7 +30,7 @@ module hum_tx_port_sched_charge
     output logic [   QUO_W-1:0] charge_quo,
     output logic [WEIGHT_W-1:0] charge_rem,
     output logic [WEIGHT_W-1:0] charge_divisor,
-    output logic                bank,            // active bank
+    output logic [      NC-1:0] class_bank,      // active bank of each class's charge
 
     // Quotients of the active bank, for the finish keys of every search
     output logic [NF-1:0][QUO_W-1:0] func_quo,
@@ -73,6 +73,7 @@ module hum_tx_port_sched_charge
   logic [ENTRY_W-1:0]               upd_entry;
   logic                             need_active;  // the active bank must be divided
   logic                             commit_ready;
+  logic                             bank;  // active bank
 
   always_comb begin
     for (int unsigned f = 0; f < NF; f++) begin
@@ -168,6 +169,22 @@ module hum_tx_port_sched_charge
   // also kept in flops, in both banks.
   logic [1:0][NF-1:0][QUO_W-1:0] quo_table;
 
+  // BANK FLAG COPIES
+  // Each function's quotients and each class's charge select the active bank
+  // with a copy of the bank flag of their own. One flag would drive every bit
+  // of the function and class keys, and its buffer tree was the longest path.
+  logic [NF-1:0] quo_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quo_bank   <= '0;
+      class_bank <= '0;
+    end else if (cfg_commit) begin
+      quo_bank   <= ~quo_bank;
+      class_bank <= ~class_bank;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned f = 0; f < NF; f++) begin
@@ -179,7 +196,9 @@ module hum_tx_port_sched_charge
     end
   end
 
-  assign func_quo = quo_table[bank];
+  always_comb begin
+    for (int unsigned f = 0; f < NF; f++) func_quo[f] = quo_table[quo_bank[f]][f];
+  end
 
   assign charge_quo = charge_rdata.quo;
   assign charge_rem = charge_rdata.rem;
@@ -198,6 +217,10 @@ module hum_tx_port_sched_charge
 
   a_decide_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> init_done);
+
+  a_bank_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (quo_bank == {NF{bank}}) && (class_bank == {NC{bank}}));
 
   a_commit_ack_ready :
   assert property (@(posedge clk) disable iff (!rst_n) commit_ack |-> !div_on || !div_shadow);

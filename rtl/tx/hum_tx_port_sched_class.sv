@@ -15,7 +15,7 @@ module hum_tx_port_sched_class
     input logic [NC-1:0]               pause_rx,
     input logic [NC-1:0]               class_strict,
     input logic [NC-1:0][WEIGHT_W-1:0] class_weight,  // active weights
-    input logic                        bank,          // active bank of the charges
+    input logic [NC-1:0]               bank,          // active bank of each class's charge
 
     // Charges from the divider
     input logic                upd_valid,
@@ -69,6 +69,7 @@ module hum_tx_port_sched_class
   logic    [    NC-1:0][  WEIGHT_W:0] class_sum;  // residue and remainder of the next charge
   logic    [    NC-1:0]               class_extra;  // the next charge adds a unit
   logic    [    NC-1:0][   TAG_W-1:0] class_finish;  // held finish tag less virtual time
+  logic    [    NC-1:0][   TAG_W-1:0] class_charged;  // held finish tag
   logic    [    NC-1:0]               class_high;  // start tag held ahead
   logic    [    NC-1:0][   TAG_W-1:0] class_key_q;
 
@@ -76,11 +77,10 @@ module hum_tx_port_sched_class
     for (int unsigned c = 0; c < NC; c++) begin
       logic [WEIGHT_W-1:0] divisor;
       logic [WEIGHT_W-1:0] left;
-      divisor         = class_charge[bank][c].divisor;
+      divisor         = class_charge[bank[c]][c].divisor;
       left            = (class_residue[c] < divisor) ? class_residue[c] : '0;
-      class_sum[c]    = {1'b0, left} + {1'b0, class_charge[bank][c].rem};
+      class_sum[c]    = {1'b0, left} + {1'b0, class_charge[bank[c]][c].rem};
       class_extra[c]  = (class_sum[c] >= {1'b0, divisor});
-      class_lead[c]   = class_tag[c] - class_vtime;
       class_behind[c] = class_lead[c][TAG_W-1];
       class_far[c]    = class_lead[c][TAG_W-1] && !class_lead[c][TAG_W-2];
     end
@@ -91,11 +91,14 @@ module hum_tx_port_sched_class
         .TAG_W(TAG_W),
         .QUO_W(QUO_W)
     ) u_bound (
-        .lead  (class_lead[c]),
-        .quo   (class_charge[bank][c].quo),
-        .extra (class_extra[c]),
-        .finish(class_finish[c]),
-        .high  (class_high[c])
+        .tag    (class_tag[c]),
+        .vtime  (class_vtime),
+        .quo    (class_charge[bank[c]][c].quo),
+        .extra  (class_extra[c]),
+        .lead   (class_lead[c]),
+        .finish (class_finish[c]),
+        .charged(class_charged[c]),
+        .high   (class_high[c])
     );
   end
 
@@ -167,13 +170,13 @@ module hum_tx_port_sched_class
     for (int unsigned c = 0; c < NC; c++) begin
       logic [WEIGHT_W-1:0] divisor;
       logic [   QUO_W-1:0] quo;
-      divisor = class_charge[bank][c].divisor;
-      quo = class_charge[bank][c].quo;
+      divisor = class_charge[bank[c]][c].divisor;
+      quo = class_charge[bank[c]][c].quo;
       class_stale[c] = (divisor != ((class_weight[c] == '0) ? WEIGHT_W'(1) : class_weight[c]));
       if (class_high[c]) class_vtime_next[c] = class_vtime + TAG_W'(quo) + TAG_W'(1);
       else if (class_behind[c]) class_vtime_next[c] = class_vtime;
       else class_vtime_next[c] = class_tag[c];
-      class_tag_next[c] = class_vtime + class_finish[c];
+      class_tag_next[c] = class_charged[c];
       class_residue_next[c] = class_extra[c] ? WEIGHT_W'(class_sum[c] - {1'b0, divisor})
                                              : WEIGHT_W'(class_sum[c]);
     end
@@ -273,7 +276,7 @@ module hum_tx_port_sched_class
 
   a_residue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> (class_residue_next[index] < class_charge[bank][index].divisor));
+      take |-> (class_residue_next[index] < class_charge[bank[index]][index].divisor));
 
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win));

@@ -95,13 +95,13 @@ module hum_tx_port_sched_search
   logic                         launch_valid;
   logic [CIDX_W-1:0]            launch_class;
 
-  logic [    NF-1:0][TAG_W-1:0] func_lead;
+  logic [    NF-1:0][TAG_W-1:0] func_tag;
   logic [    NF-1:0]            func_extra;
   logic [    NF-1:0][TAG_W-1:0] func_finish;
 
   always_comb begin
     for (int unsigned f = 0; f < NF; f++) begin
-      func_lead[f]  = tag[f*NC+32'(keys_class)] - keys_vtime;
+      func_tag[f]   = tag[f*NC+32'(keys_class)];
       func_extra[f] = carry[f*NC+32'(keys_class)];
     end
   end
@@ -113,11 +113,14 @@ module hum_tx_port_sched_search
         .TAG_W(TAG_W),
         .QUO_W(QUO_W)
     ) u_bound (
-        .lead  (func_lead[f]),
-        .quo   (func_quo[f]),
-        .extra (func_extra[f]),
-        .finish(func_finish[f]),
-        .high  ()
+        .tag    (func_tag[f]),
+        .vtime  (keys_vtime),
+        .quo    (func_quo[f]),
+        .extra  (func_extra[f]),
+        .lead   (),
+        .finish (func_finish[f]),
+        .charged(),
+        .high   ()
     );
   end
   /* verilator lint_on PINCONNECTEMPTY */
