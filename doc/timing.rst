@@ -202,6 +202,42 @@ The buffered figure of the large host scheduler moves by up to about 200 ps
 between netlists that differ by one term, because abc does not see its
 high-fanout nets, so a margin of tens of picoseconds is not a stable result.
 
+TX port scheduler with copies of the bank flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the start-tag bounds taken from one module, the small TX port scheduler
+missed the period. Its worst path ran from the charge tables' bank flag, which
+selected every function quotient of the search keys, through about 2.2 ns of
+buffers to ``u_search.func_key_q``. Each function's quotients and each class's
+charge now select their bank with a copy of the flag of their own, and the
+charged tags are selected from sums formed beside the bounds. Both rows were
+run with ``make synth-small-hum_tx_port_sched``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Slack after buffering (ps)
+     - Cells
+     - Worst path
+   * - ``7f290b7``, before
+     - -67.4 (35 endpoints, total -972.7; +114.2 before buffering)
+     - 94,588
+     - ``bank`` to ``u_search.func_key_q[194]``
+   * - ``dcb8fa5``, with the copies
+     - 416.8 (711.9 before buffering)
+     - 95,085
+     - ``u_search.keys_ptr[1]`` to ``u_search.func_key_q[95]``
+
+The large unit has no figure. ``make SYNTH_LIMIT=3000
+synth-large-hum_tx_port_sched`` timed out in the Yosys ``memory`` pass, and
+the search alone, run with ``make SYN_UNITS=hum_tx_port_sched_search
+SYN_BUILDS=large SYNTH_LIMIT=3000 synth-large-hum_tx_port_sched_search``,
+timed out in abc. In the
+large build the one flag drove 4,160 quotient selects against 544 in the small
+one, and each copy now drives 16 in both, so the path can only have become
+shorter there.
+
 Units changed by the closure revisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
