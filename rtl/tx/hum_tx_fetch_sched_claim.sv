@@ -23,6 +23,16 @@ module hum_tx_fetch_sched_claim
     input logic [   CFG.queues-1:0]                             over_cap,
     input logic [    CFG.ports-1:0][CFG.classes-1:0][CNT_W-1:0] pc_used,
 
+    // ISSUES OF THE TWO PREVIOUS CYCLES
+    input logic               fwd_valid,
+    input logic [ PORT_W-1:0] fwd_port,
+    input logic [CLASS_W-1:0] fwd_class,
+    input logic [NCELL_W-1:0] fwd_cells,
+    input logic               fwd2_valid,
+    input logic [ PORT_W-1:0] fwd2_port,
+    input logic [CLASS_W-1:0] fwd2_class,
+    input logic [NCELL_W-1:0] fwd2_cells,
+
     // EVALUATION
     input logic [     FUNC_W-1:0]              eval_func,
     input logic [     PORT_W-1:0]              eval_port,
@@ -152,6 +162,8 @@ module hum_tx_fetch_sched_claim
   logic          [CAP_IDX_W-1:0]              pass_index;
   port_idx_t                                  pass_port;
   class_idx_t                                 pass_class;
+  logic                                       fwd_hit;
+  logic                                       fwd2_hit;
   sum_t                                       search_room;
   logic          [    FUNCS-1:0]              waiting;
   logic          [    FUNCS-1:0][NCELL_W-1:0] waiting_cells;
@@ -188,12 +200,19 @@ module hum_tx_fetch_sched_claim
     end
   end
 
-  // No fetch against a cap issues while its claim is handed on, so the accounts
-  // already show every reservation made against it one cycle after the pick. The
-  // room is registered in three parts to keep the find short. Releases landing
-  // after it is read only make it smaller than it is.
+  // The accounts show a reservation three cycles after its issue, so the issues of
+  // the two previous cycles against the cap are taken off the room. The last owner's
+  // final issue is still one of them when the search starts right after the hand-on,
+  // and nothing else against the cap issues while its claim is handed on. The room
+  // is registered in three parts to keep the find short. Releases landing after it
+  // is read only make it smaller than it is.
+  assign fwd_hit = fwd_valid && (fwd_port == PORT_W'(search_port)) &&
+      (fwd_class == CLASS_W'(search_class));
+  assign fwd2_hit = fwd2_valid && (fwd2_port == PORT_W'(search_port)) &&
+      (fwd2_class == CLASS_W'(search_class));
   assign search_room = sum_t'(cfg.pc_cap[search_port][search_class]) -
-      sum_t'(pc_used[search_port][search_class]);
+      sum_t'(pc_used[search_port][search_class]) - (fwd_hit ? sum_t'(fwd_cells) : '0) -
+      (fwd2_hit ? sum_t'(fwd2_cells) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -523,3 +523,91 @@ async def test_registered_outputs(dut):
     assert len(bench.fetches) > 200, "too few fetches to mean anything"
     assert not moved, f"outputs moved with inputs in the cycle: {moved[:3]}"
     bench.finish()
+
+
+@cocotb.test()
+async def test_cap_claim_hand_on_room(dut):
+    """The hand-on search reads the room left under the cap with every reservation made
+    against it, including the claimant's last one still on its way to the accounts. Port 0
+    class 0 is capped at 144 cells and kept full by four functions' 1-cell frames, while J
+    waits with 72-cell frames. The cap is let out one cell at a time, so the claimant's
+    issue leaves no room and the claim must pass to the next function with a 1-cell head,
+    not to J."""
+    bench = Bench(dut, 21)
+    j_func = 1
+    small = [3, 7, 9, 12]
+    bench.default_config(quota=144, pc_cap=200)
+    for f in [j_func] + small:
+        bench.set_port(f, 0)
+    bench.set_pc_cap(0, 0, 144)
+    bench.fetch_ready_p = 0.5
+    bench.release_budget = 0
+    await bench.start()
+    flood = sweep_source([(f, 0) for f in small], 64)
+    state = {"rung": 0, "ring": False}
+
+    def source(b):
+        if state["ring"] and state["rung"] < 12 and b.credited(j_func, 0):
+            state["rung"] += 1
+            return (j_func, 0, 9216, True)
+        return flood(b)
+
+    bench.source = source
+    claim = dut.u_sched.u_claim
+    searches = []  # (cycle, room read, room in the model)
+    handons = []  # (cycle, last owner, next owner, next owner in the model)
+
+    async def cycles(n):
+        for _ in range(n):
+            await bench.cycle()
+            t = bench.t
+            if int(claim.search_state.value) == 1 and int(claim.search_port.value) == 0 \
+                    and int(claim.search_class.value) == 0:
+                # The model shows an issue two cycles after its decision, so the one
+                # decided in the cycle before is taken off here.
+                latest = sum(size for ti, f, c, p, size in bench.issues
+                             if p == 0 and c == 0 and ti == t)
+                want = bench.cfg.pc_cap[0][0] - bench.view.pc[0][0] - latest
+                searches.append((t, claim.search_room.value.to_signed(), want))
+            if int(claim.search_state.value) == 2 and int(claim.search_port.value) == 0 \
+                    and int(claim.search_class.value) == 0:
+                last = int(claim.search_from.value)
+                found = int(claim.next_found.value)
+                owner = int(claim.next_func.value) if found else None
+                handons.append((t, last, owner, waiting_after(last, searches[-1][2])))
+
+    def waiting_after(last, room):
+        """First function after the last owner, in function order, whose head on the cap
+        fits its quota and class cap but not the room."""
+        for k in range(1, FUNCTIONS):
+            f = (last + k) % FUNCTIONS
+            q = bench.cfg.queue(f, 0)
+            fifo = bench.doorbells.fifo[q]
+            if bench.cfg.port[f] != 0 or not fifo:
+                continue
+            n = cells(fifo[0][0])
+            fits = (bench.view.func[f] + n <= bench.cfg.quota[f]
+                    and bench.view.queue[q] + n <= bench.cfg.class_cap(f, 0))
+            if fits and n > room:
+                return f
+        return None
+
+    await cycles(600)
+    state["ring"] = True
+    await cycles(300)
+    for _ in range(60):
+        bench.release_budget = 1
+        while bench.release_budget:
+            await cycles(1)
+        await cycles(30)
+    bad = [row for row in searches if row[1] != row[2]]
+    wrong = [row for row in handons if row[2] != row[3]]
+    dut._log.info("%d searches of the cap, %d read a wrong room", len(searches), len(bad))
+    dut._log.info("hand-ons (cycle, last owner, next owner, model) %s", handons)
+    assert not bad, (f"{len(bad)} of {len(searches)} searches read a room other than the "
+                     f"model's, (cycle, read, model) {bad[:4]}")
+    assert not wrong, f"claim handed on to the wrong function, {wrong[:4]}"
+    assert len(handons) >= 4, f"only {len(handons)} hand-ons of the cap"
+    bench.release_budget = None
+    await bench.drain(limit=40000)
+    bench.finish()
