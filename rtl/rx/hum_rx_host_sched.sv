@@ -102,6 +102,23 @@ module hum_rx_host_sched
     end
   end
 
+  // The class fields reach the class choice from registers, so they take effect
+  // in the cycle after cfg_commit, together with the function weights, and no
+  // port sits ahead of the turn engine's picks. The reset values are those of
+  // the register block.
+  logic [NC-1:0]            class_strict_q;
+  logic [NC-1:0][DEF_W-1:0] class_quantum_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_strict_q  <= '0;
+      class_quantum_q <= {NC{DEF_W'(1) << CLASS_UNIT_SHIFT}};
+    end else begin
+      class_strict_q  <= class_strict;
+      class_quantum_q <= class_quantum;
+    end
+  end
+
   // ELIGIBILITY
   logic [NF-1:0]             backlog;
   logic [NF-1:0]             eligible;
@@ -171,8 +188,8 @@ module hum_rx_host_sched
       .rst_n         (rst_n),
       .host_base     (host_base),
       .func_enable   (func_enable),
-      .class_strict  (class_strict),
-      .class_quantum (class_quantum),
+      .class_strict  (class_strict_q),
+      .class_quantum (class_quantum_q),
       .q_nonempty    (q_nonempty),
       .flr           (flr),
       .desc_cnt      (desc_cnt),
@@ -232,23 +249,29 @@ module hum_rx_host_sched
   // DESCRIPTOR COUNTS
   // A return made while its function was in FLR is dropped, also when the FLR
   // has ended by the time the return is added.
+  //
+  // The registered return is added ahead, once alone and once with a refund,
+  // and the refund, which comes straight from a port, only selects the sum.
   logic [LIDX_W-1:0]             refund_local;
+  logic [    NF-1:0]             refund_hit;
+  logic [    NF-1:0][DESC_W+1:0] desc_base;
+  logic [    NF-1:0][DESC_W+1:0] desc_base_refund;
   logic [    NF-1:0][DESC_W+1:0] desc_sum;
 
   assign refund_local = LIDX_W'(desc_refund_func - host_base);
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      desc_sum[l] = {2'b00, desc_cnt[l]};
+      logic [DESC_W+1:0] spent;
+      desc_base[l] = {2'b00, desc_cnt[l]};
       if (ret_valid && (ret_local == LIDX_W'(l)) && !ret_flr[l]) begin
-        desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(ret_count);
+        desc_base[l] = desc_base[l] + (DESC_W + 2)'(ret_count);
       end
-      if (desc_refund_valid && (refund_local == LIDX_W'(l))) begin
-        desc_sum[l] = desc_sum[l] + (DESC_W + 2)'(1);
-      end
-      if (done_valid && (done_local == LIDX_W'(l))) begin
-        desc_sum[l] = desc_sum[l] - (DESC_W + 2)'(done.frames);
-      end
+      desc_base_refund[l] = desc_base[l] + (DESC_W + 2)'(1);
+      refund_hit[l] = desc_refund_valid && (refund_local == LIDX_W'(l));
+      spent = '0;
+      if (done_valid && (done_local == LIDX_W'(l))) spent = (DESC_W + 2)'(done.frames);
+      desc_sum[l] = refund_hit[l] ? (desc_base_refund[l] - spent) : (desc_base[l] - spent);
     end
   end
 

@@ -7,12 +7,13 @@ module hum_rx_sched_class
     localparam int unsigned CIDX_W = (NC > 1) ? $clog2(NC) : 1,
     localparam int unsigned DEF_W = WEIGHT_W + $clog2(QUANTUM_BYTES) + 2
 ) (
-    input logic        [    NC-1:0]            class_strict,
-    input logic        [    NC-1:0][DEF_W-1:0] class_quantum,
-    input logic        [    NC-1:0]            func_ne,        // queues of the turn's function
-    input logic        [    NC-1:0]            issued,         // granted in this round
-    input logic signed [    NC-1:0][DEF_W-1:0] deficit,
-    input logic        [CIDX_W-1:0]            ptr,
+    input logic        [      NC-1:0]            class_strict,
+    input logic        [      NC-1:0][DEF_W-1:0] class_quantum,
+    input logic        [      NC-1:0]            func_ne,        // queues of the turn's function
+    input logic        [      NC-1:0]            issued,         // granted in this round
+    input logic signed [      NC-1:0][DEF_W-1:0] deficit,
+    input logic        [  CIDX_W-1:0]            ptr,
+    input logic signed [CREDIT_W-1:0]            credit,         // byte credit of the turn
 
     output logic        [    NC-1:0] cand_ne,
     output logic                     strict_found,
@@ -21,6 +22,8 @@ module hum_rx_sched_class
     output logic        [CIDX_W-1:0] weighted_class,
     output logic signed [ DEF_W-1:0] visit_deficit,
     output logic                     visit_short,     // the quantum alone leaves it not positive
+    output logic                     visit_positive,  // the visit can grant
+    output logic                     visit_capped,    // the deficit is below the credit
     output logic        [CIDX_W-1:0] next_class,      // the class after the weighted one
     output logic        [    NC-1:0] passed           // skipped from the pointer to it
 );
@@ -78,18 +81,47 @@ module hum_rx_sched_class
   // one backlogged is served at once and its debt forgiven, because no other
   // class can be owed anything then.
   // Classes already granted in the round still count as backlogged here.
-  deficit_t          pick_deficit;
-  logic              weighted_alone;
-  logic     [NC-1:0] weighted_all;
-  deficit_t          quantum;
+  logic [NC-1:0] weighted_all;
+  logic          weighted_alone;
 
-  assign weighted_all = func_ne & ~class_strict;
+  assign weighted_all   = func_ne & ~class_strict;
   assign weighted_alone = (weighted_all != '0) && ((weighted_all & (weighted_all - 1'b1)) == '0);
-  assign quantum = class_quantum[weighted_class];
-  assign pick_deficit = deficit[weighted_class];
-  assign visit_short = (pick_deficit <= 0) && (pick_deficit + quantum <= 0);
-  assign visit_deficit = (pick_deficit > 0) ? pick_deficit
-      : (weighted_alone && visit_short) ? quantum : pick_deficit + quantum;
+
+  // VISIT OF EACH CLASS
+  // The deficit, credit and quanta come from registers and the queue flags only
+  // choose the class, so every class's visit and its tests are formed ahead and
+  // the flags select one of them late.
+  deficit_t [NC-1:0] visit_alone;  // the class is the only one backlogged
+  deficit_t [NC-1:0] visit_shared;
+  logic     [NC-1:0] short_of;
+  logic     [NC-1:0] positive_alone;
+  logic     [NC-1:0] positive_shared;
+  logic     [NC-1:0] capped_alone;
+  logic     [NC-1:0] capped_shared;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NC; c++) begin
+      deficit_t held;
+      deficit_t quantum;
+      deficit_t sum;
+      held               = deficit[c];
+      quantum            = class_quantum[c];
+      sum                = held + quantum;
+      short_of[c]        = (held <= 0) && (sum <= 0);
+      visit_shared[c]    = (held > 0) ? held : sum;
+      visit_alone[c]     = short_of[c] ? quantum : visit_shared[c];
+      positive_shared[c] = (visit_shared[c] > 0);
+      positive_alone[c]  = (visit_alone[c] > 0);
+      capped_shared[c]   = (visit_shared[c] < deficit_t'(credit));
+      capped_alone[c]    = (visit_alone[c] < deficit_t'(credit));
+    end
+  end
+
+  assign visit_short = short_of[weighted_class];
+  assign visit_deficit = weighted_alone ? visit_alone[weighted_class] : visit_shared[weighted_class];
+  assign visit_positive = weighted_alone ? positive_alone[weighted_class]
+      : positive_shared[weighted_class];
+  assign visit_capped = weighted_alone ? capped_alone[weighted_class] : capped_shared[weighted_class];
   assign next_class = (weighted_class == CIDX_W'(NC - 1)) ? '0 : weighted_class + 1'b1;
 
 endmodule

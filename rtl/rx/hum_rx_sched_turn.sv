@@ -198,6 +198,8 @@ module hum_rx_sched_turn
   logic                                      pick_again;  // the next round starts behind grants
   logic        [         NC-1:0]             turn_flight;  // classes of the turn in flight
   logic                                      visit_short;
+  logic                                      visit_positive;
+  logic                                      visit_capped;
   logic        [     CIDX_W-1:0]             pick_class;
   logic        [     CIDX_W-1:0]             pick_next_class;
   logic                                      head_busy;
@@ -271,6 +273,7 @@ module hum_rx_sched_turn
       .issued        (issued),
       .deficit       (cur_row.deficit),
       .ptr           (turn_ptr),
+      .credit        (turn_credit),
       .cand_ne       (cand_ne),
       .strict_found  (strict_found),
       .strict_class  (strict_class),
@@ -278,6 +281,8 @@ module hum_rx_sched_turn
       .weighted_class(weighted_class),
       .visit_deficit (visit_deficit),
       .visit_short   (visit_short),
+      .visit_positive(visit_positive),
+      .visit_capped  (visit_capped),
       .next_class    (pick_next_class),
       .passed        (class_passed)
   );
@@ -313,8 +318,8 @@ module hum_rx_sched_turn
   // served alone, only with the turn exact and the nonempty flags settled.
   assign pick_weighted = pick_active && !pick_end && !turn_dead && issue_free
       && !strict_found && weighted_found && (!visit_short || (turn_exact && turn_settled));
-  assign pick_issue = pick_strict || (pick_weighted && (visit_deficit > 0));
-  assign pick_cap = pick_weighted && (visit_deficit < deficit_t'(turn_credit));
+  assign pick_issue = pick_strict || (pick_weighted && visit_positive);
+  assign pick_cap = pick_weighted && visit_capped;
   assign pick_class = pick_strict ? strict_class : weighted_class;
   assign pick_last = pick_issue && !pick_cap && !close_held
       && ((cand_ne & ~(NC'(1) << pick_class)) == '0);
@@ -1008,6 +1013,12 @@ module hum_rx_sched_turn
 
   a_pop_with_state :
   assert property (@(posedge clk) disable iff (!rst_n) turn_pop |-> !name);
+
+  // The class visit's tests formed ahead are those of the chosen visit.
+  a_visit_tests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (visit_positive == (visit_deficit > 0))
+      && (visit_capped == (visit_deficit < deficit_t'(turn_credit))));
 
   // A closed turn goes on only from a positive credit, never in a naming cycle.
   a_resume_credit :

@@ -145,7 +145,7 @@ module hum_rx_sched_wfq
   logic [NF-1:0][   TAG_W-1:0] tag_next_of;  // finish of the next turn
   logic [NF-1:0][   TAG_W-1:0] fin_after_of;  // finish of the turn after it
   logic [NF-1:0][WEIGHT_W-1:0] residue_next_of;
-  logic [NF-1:0][   QUO_W:0]   charge_of;  // charge of the next turn
+  logic [NF-1:0][     QUO_W:0] charge_of;  // charge of the next turn
 
   // Kept apart from the block below, which the decision reads back through
   // vserve_next.
@@ -159,12 +159,12 @@ module hum_rx_sched_wfq
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
-      logic [  TAG_W-1:0] lead_serve;
-      logic [  TAG_W-1:0] lead_name;
-      logic [   WEIGHT_W:0] sum;
+      logic [   TAG_W-1:0] lead_serve;
+      logic [   TAG_W-1:0] lead_name;
+      logic [  WEIGHT_W:0] sum;
       logic [WEIGHT_W+1:0] twice;
-      logic                 carry;
-      logic [          1:0] extra;
+      logic                carry;
+      logic [         1:0] extra;
       lead_serve         = tag[l] - vserve;
       behind_serve[l]    = lead_serve[TAG_W-1];
       lead_name          = tag[l] - vname;
@@ -186,14 +186,14 @@ module hum_rx_sched_wfq
   // The finish array and the service virtual time it was taken at are registered
   // together, and the keys are one snapshot of both. A candidate enters the
   // search two cycles after it becomes eligible, with the key of that cycle.
-  logic [NF-1:0][TAG_W-1:0] fin_q;
-  logic [   TAG_W-1:0]      vref;
-  logic [NF-1:0][TAG_W-1:0] key_q;
-  logic [NF-1:0]            cand_d;
-  logic [NF-1:0]            cand_q;
-  logic [NF-1:0]            take;  // written this cycle, one-hot
-  logic [NF-1:0][TAG_W-1:0] key_lead;
-  logic [NF-1:0][TAG_W-1:0] key_d;
+  logic [   NF-1:0][TAG_W-1:0] fin_q;
+  logic [TAG_W-1:0]            vref;
+  logic [   NF-1:0][TAG_W-1:0] key_q;
+  logic [   NF-1:0]            cand_d;
+  logic [   NF-1:0]            cand_q;
+  logic [   NF-1:0]            take;  // written this cycle, one-hot
+  logic [   NF-1:0][TAG_W-1:0] key_lead;
+  logic [   NF-1:0][TAG_W-1:0] key_d;
 
   always_comb begin
     for (int unsigned l = 0; l < NF; l++) begin
@@ -204,12 +204,12 @@ module hum_rx_sched_wfq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      present_q  <= '0;
-      fin_q      <= '0;
-      vref       <= '0;
-      key_q      <= '0;
-      cand_d     <= '0;
-      cand_q     <= '0;
+      present_q <= '0;
+      fin_q     <= '0;
+      vref      <= '0;
+      key_q     <= '0;
+      cand_d    <= '0;
+      cand_q    <= '0;
     end else begin
       present_q <= present;
       vref      <= vserve;
@@ -437,7 +437,7 @@ module hum_rx_sched_wfq
 
   // The push is formed without the take vector, because a tied decision is
   // taken only for an eligible function.
-  assign turn_push = (sel_take && win_eligible) || tied_take;
+  assign turn_push    = (sel_take && win_eligible) || tied_take;
 
   always_comb begin
     win_start   = '0;
@@ -551,29 +551,34 @@ module hum_rx_sched_wfq
 
   // The FLR of a function marks its records here, as the turn engine marks its
   // entries. Each record is marked before it moves, so the mark reads only flops.
+  // The queue after a pop and the queue without one are both formed, and the
+  // pop, which comes late from the turn engine, only selects.
   always_ff @(posedge clk) begin
     turn_t [TURN_DEPTH-1:0] marked;
-    turn_t [TURN_DEPTH-1:0] shifted;
+    turn_t [TURN_DEPTH-1:0] held;
+    turn_t [TURN_DEPTH-1:0] popped;
     logic  [    TCNT_W-1:0] fill;
     marked = turn_q;
     for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
       if (flr[turn_q[k].func[LIDX_W-1:0]]) marked[k].flr = 1'b1;
     end
-    shifted = marked;
-    fill    = '0;
+    held = marked;
+    fill = '0;
     if (name) begin
       for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
         if ((32'(turn_count) > k) && !queue_named[k]) begin
-          shifted[fill[TCNT_W-2:0]] = marked[k];
+          held[fill[TCNT_W-2:0]] = marked[k];
           fill = fill + 1'b1;
         end
       end
     end
-    if (turn_pop) begin
-      for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) shifted[k] = marked[k+1];
+    popped = marked;
+    for (int unsigned k = 0; k + 1 < TURN_DEPTH; k++) popped[k] = marked[k+1];
+    for (int unsigned k = 0; k < TURN_DEPTH; k++) begin
+      if (turn_push && (32'(turn_count) == k)) held[k] = push_rec;
+      if (turn_push && (32'(turn_count) == k + 1)) popped[k] = push_rec;
     end
-    if (turn_push) shifted[turn_count-TCNT_W'(turn_pop)] = push_rec;
-    turn_q <= shifted;
+    turn_q <= turn_pop ? popped : held;
   end
 
   // REFUNDS
@@ -735,10 +740,10 @@ module hum_rx_sched_wfq
         quo_new[l]     = div_quo;
         divisor_new[l] = div_divisor;
       end
-      recharge[l]     = (divisor_new[l] != divisor[l]);
-      floor_tag[l]    = vfin_next - TAG_W'(quo_new[l]);
-      lead_commit     = tag[l] - floor_tag[l];
-      lead_refund     = refund_tag[l] - floor_tag[l];
+      recharge[l] = (divisor_new[l] != divisor[l]);
+      floor_tag[l] = vfin_next - TAG_W'(quo_new[l]);
+      lead_commit = tag[l] - floor_tag[l];
+      lead_refund = refund_tag[l] - floor_tag[l];
       raise_commit[l] = recharge[l] && present[l] && present_q[l] && !below[l]
           && lead_commit[TAG_W-1];
       raise_refund[l] = (refund_divisor[l] != divisor_new[l]) && lead_refund[TAG_W-1];
@@ -826,7 +831,7 @@ module hum_rx_sched_wfq
   logic [    NF-1:0] tied_match;  // next finish still the winner's
   logic [    NF-1:0] tied_under;  // key under the tied function's
 
-  assign tied_rest_sel = sel_tied & ~sel_onehot;
+  assign tied_rest_sel  = sel_tied & ~sel_onehot;
   assign tied_rest_take = tied_q & ~tied_onehot;
   // Both pointers a load can leave are searched, and the winner's eligibility
   // picks one late, because it comes from the turn engine's entries. The
@@ -971,8 +976,9 @@ module hum_rx_sched_wfq
 
   // The active weights change only with cfg_commit.
   a_weight_in_force :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !cfg_commit |-> (weight_q == weight_n));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !cfg_commit |-> (weight_q == weight_n));
 
   a_take_matches_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -982,7 +988,11 @@ module hum_rx_sched_wfq
   a_finish_after :
   assert property (@(posedge clk) disable iff (!rst_n)
       turn_push && !commit_q && !div_valid && !flr[dec_index] && !refund[dec_index]
-      |=> (fin_q[$past(dec_index)] == tag_next_of[$past(dec_index)]));
+      |=> (fin_q[$past(
+      dec_index
+  )] == tag_next_of[$past(
+      dec_index
+  )]));
 
   a_pointer_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(rr_ptr) < NF);
@@ -1055,7 +1065,9 @@ module hum_rx_sched_wfq
 
   a_commit_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|raise_commit) && !(|(refund | take | flr)) |=> &(floor_met | ~$past(raise_commit)));
+      (|raise_commit) && !(|(refund | take | flr)) |=> &(floor_met | ~$past(
+      raise_commit
+  )));
 
   a_no_take_at_rekey :
   assert property (@(posedge clk) disable iff (!rst_n) rekey |-> !turn_push);

@@ -2718,3 +2718,58 @@ async def round_behind_grant_takes_last_descriptor(dut):
     dut._log.info("grants %s, dones %s, descriptors left %d", grants, dones, env.desc[f])
     assert env.desc[f] == 0, f"setup: {env.desc[f]} descriptors left"
     env.check_errors()
+
+
+@cocotb.test()
+async def class_commit_cycle(dut):
+    """Function 0 alone, with two classes always backlogged and the strict bit moved from one
+    to the other by a commit every few cycles. The class fields take effect from the cycle
+    after cfg_commit, together with the function weights, so the first grant of a turn
+    picked in the cycle of cfg_commit still follows the strict bit before the commit, and
+    one picked in the cycle after follows the new one. The pick of a grant is the cycle
+    before it is first offered."""
+    low, high = 0, NC - 1
+    strict_of = [high, low]  # strict class before the first commit, then after each
+    env = Env(dut, seed=87)
+    await env.start()
+    rng = random.Random(8700)
+    dut.class_strict.value = 1 << strict_of[0]
+    env.give_desc(0, 60000)
+    env.feed(0, low, repeat([64]))
+    env.feed(0, high, repeat([64]))
+    commits = []  # cycles with cfg_commit high
+    firsts = []  # (pick cycle, class) of the grants that start a turn
+    seen = {"valid": 0, "accepted": False, "grants": 0, "next": 200}
+
+    def drive(e):
+        valid = int(dut.grant_valid.value)
+        fresh = valid and (not seen["valid"] or seen["accepted"])
+        if fresh and not int(dut.grant_cont.value):
+            firsts.append((e.cycle - 1, int(dut.grant_qid.value) % NC))
+        seen["accepted"] = len(e.grants) > seen["grants"]
+        seen["grants"] = len(e.grants)
+        seen["valid"] = valid
+        if e.cycle == seen["next"]:
+            commits.append(e.cycle)
+            dut.class_strict.value = 1 << strict_of[len(commits) % 2]
+            e.strobe(dut.cfg_commit)
+            seen["next"] = e.cycle + rng.randrange(3, 10)
+
+    env.probe = drive
+    await settle(env, 5000)
+    env.probe = None
+    at_commit = set(commits)
+    hits = sum(1 for pick, _ in firsts if pick in at_commit)
+    wrong = []
+    for pick, tclass in firsts:
+        if pick < commits[0]:
+            continue
+        before = sum(1 for t in commits if t < pick)
+        want = strict_of[before % 2]
+        if tclass != want:
+            wrong.append((pick, tclass, want, pick in at_commit))
+    dut._log.info("%d turns, %d commits, %d turns picked in a commit cycle", len(firsts),
+                  len(commits), hits)
+    assert hits >= 3, f"setup: only {hits} turns picked in the cycle of a commit"
+    assert not wrong, f"(pick cycle, class, class wanted, in the commit cycle): {wrong[:8]}"
+    env.check_errors()
