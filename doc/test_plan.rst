@@ -2127,6 +2127,14 @@ ceiling taken at ``V`` alone would break.
      - fails (3,176 of 3,299 frames differ, the first at a pass-over. With
        only the pass-over restarting the round, 2,185 of 3,726 differ, the
        first at a capped grant)
+   * - host_sched ``class_commit_cycle``
+     - one function with two classes always backlogged, and a commit every 3
+       to 9 cycles that moves the strict bit from one class to the other. The
+       first grant of every turn follows the strict bit in force in the cycle
+       of its pick, which is the new one only from the cycle after
+       ``cfg_commit``
+     - fails (the 17 turns picked in the cycle of ``cfg_commit`` follow the
+       new bit)
    * - host_sched ``commit_at_name``
      - a weight-1 function's turn is named after its first frame and kept, and
        its weight is committed to 255 in the naming cycle, while ``V`` sits at
