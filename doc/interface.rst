@@ -1124,9 +1124,9 @@ from zero. The order of decisions after a withdraw is not specified.
 scheduler divides the charges of the changed shadow weights, one function in
 about 18 cycles, and acknowledges the commit when all are ready. The new
 function weights and charges take effect together from the second cycle after
-the copy, and every decision before that uses the old ones. Class weights are
-read from the active copy and take effect from the cycle after the copy. A
-shadow weight written while a commit is pending can reach the active copy
+the copy, and every decision before that uses the old ones. Class weights and
+strict bits are read from the active copy and apply to class picks from the
+second cycle after the copy. A shadow weight written while a commit is pending can reach the active copy
 before its charge is ready. That function is then charged at its previous
 weight until the scheduler has divided the new one.
 
