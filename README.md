@@ -166,6 +166,7 @@ make mutants
 | `make formal` | SymbiYosys proofs of the selector, accounts, cell buffer and queue manager at small sizes (k-induction, or BMC of a stated depth), failing on any result but PASS |
 | `make mutants` | the planted one-line faults of `dv/mutants/mutants.csv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make synth` | per-unit ASAP7 slow-corner synthesis and register-to-register timing (outside CI) |
+| `make pnr` | every unit through the OpenROAD flow on ASAP7 at a reduced size, the layout check, the gate-level reset check of each routed unit and `make pnr-gate-top` (outside CI) |
 
 `.ci/run` installs `ccache` when it is missing, runs `make lint`, then `make
 test` niced on every core beside `make elab`, `make formal` and the mutant
@@ -231,51 +232,54 @@ accepted at it.
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
 | `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.49% of lines (5,701 of 5,730) and 98.65% of branches (2,123 of 2,152) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
-| `make synth` (ASAP7 slow corner, no placement, fanout buffered) | see the table below | 2,777 ps (360 MHz) |
-| `make pnr` (ORFS on ASAP7, schedulers and queue manager at reduced sizes, WC and BC corners) | the TX port scheduler passes (fifth run, the unit as it is now); the host scheduler's sixth run finishes but misses setup by 33.2 ps from the `flr` port; the queue manager has not finished; see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
+| `make synth` (ASAP7 slow corner, no placement, fanout buffered, 600 s per tool step) | fails: four large units and the whole small `hum_top` give no figure within the limit; see the table below | 2,777 ps (360 MHz) |
+| `make pnr` (ORFS on ASAP7, every unit at one reduced configuration, WC and BC corners) | fails: no unit of the current code has passed; see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
 `make synth` times every unit on its own register to register at 2,777 ps,
-and the small build also whole. The per-unit figures, the worst paths and the
-runs that did not finish are in the timing note.
+and the small build also whole, with 600 s for each tool step. In a full
+`make synth` of commit `9d30d5a` from a clean checkout on 8 cores, every unit
+of both builds that finished met 2,777 ps except the small
+`hum_tx_port_sched` (-67 ps from the bank flag to the search keys). The units
+changed since were run again on the small build only.
 
-| `make synth` build | units with a figure | meet 2,777 ps | least slack of those that meet | misses | no figure |
-|---|---|---|---|---|---|
-| small | 21 units | 21 | 108 ps (`hum_stats`, an earlier run); `hum_rx_host_sched` 522 ps (`make SYNTH_LIMIT=3000 synth-small-hum_rx_host_sched`) | none | whole `hum_top` (synthesis timed out at 3,000 s, not run again) |
-| large | 18 units | 18 | 26 ps (`hum_rx_admission`); `hum_rx_host_sched` 109.8 ps (`make SYNTH_LIMIT=3000 synth-large-hum_rx_host_sched`) | none | `hum_tx_fetch_sched` (timed out at 5,400 s, in abc), `hum_tx_acct` (timed out at 3,000 s, then stopped in abc), `hum_tx_port_sched` (stopped, not run again) |
+| `make synth` build | meet 2,777 ps | misses | no figure within 600 s |
+|---|---|---|---|
+| small | 20 units in the `9d30d5a` run; since then `hum_tx_port_sched` 416.8 ps (bank flag copies, `make synth-small-hum_tx_port_sched`), `hum_rx_host_sched` 476 ps, `hum_tx_fetch_sched` 307.5 ps, `hum_egress` 2,110 ps, `hum_flr` 1,428.7 ps, `hum_stats` 107.5 ps (each `make synth-small-<unit>`) | none | whole `hum_top` |
+| large | 17 units in the `9d30d5a` run, least 31 ps (`hum_stats`) | none | `hum_tx_fetch_sched`, `hum_tx_acct`, `hum_tx_port_sched`, `hum_rx_host_sched` |
 
-The large units added in the last round, each run with `make
-synth-large-<unit>` (`SYNTH_LIMIT=5400` or `2400`), give these least slacks
-after buffering: `hum_queue_mgr` 179 ps, `hum_cell_buffer` 625 ps, `hum_acct`
-1,329 ps, `hum_pfc_wdog` 1,328 ps, `hum_rx_ingress` 1,785 ps and
-`hum_queue_mgr.tx` 327 ps. Their worst
-paths are in the timing note.
+`make pnr` lays out every unit of the block on its own, from one ORFS
+configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/hum.sdc`), because
+the block is far past 40,000 cells. Every unit runs at one reduced
+configuration: 2 hosts of 8 functions, 2 classes, 32 queues, one port, 512
+cells on each side and a 4-beat ingress skid FIFO, and the queue managers with
+1,056 PDs (one output for the TX instance, two for the RX instance). A unit
+whose ports the top ties, or which reads a few fields of the configuration
+struct, is laid out inside a wrapper `syn/pnr/hum_pnr_<unit>.sv`. Up to
+`PNR_JOBS` of the smaller units run at once, then the schedulers and queue
+managers one at a time. The run fails on any unrouted net, router DRC
+violation, negative setup or hold slack at either corner, an early I/O
+latency above the unit's own fast-corner clock tree, or a failed gate-level
+reset check, and `make pnr-gate-top` runs the synthesized netlist of the
+whole small build (Known issues). Plain `make pnr` has not been run end to end. The
+latest run of each unit is below, each from `make pnr-<unit>
+pnr-gate-<unit> PNR_CORES=2`, slack in ps. Earlier runs are in the timing
+note.
 
-The fifth run of the TX port scheduler is at commit `437d815`, and the unit
-has not changed since.
-
-`make pnr` lays out three units one at a time at reduced sizes (timing note,
-Layout): `hum_rx_host_sched` and `hum_tx_port_sched` with 2 hosts of 8
-functions, 2 classes and 32 queues, and `hum_queue_mgr` with 32 queues, 2
-classes, 1,024 cells and 1 output (2 in the first run). Slack is the worst
-over both corners at the last stage each run reached, in ps.
-
-| `make pnr` unit | cells | macros | last stage reached | setup slack | hold slack | result |
+| `make pnr` unit | code laid out | cells (synthesis / final) | last stage | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|
-| `host_sched` | 35,051 after synthesis | 0 | detailed route (run stopped) | +109.9 after global route | +33.9 after global route (959 hold buffers) | not finished |
-| `queue_mgr` | 45,033 after synthesis | 24 | clock tree (stopped in global route) | +0.4 after clock tree | -281.8 after clock tree (`u_tables.e1_pd[12]`) | fails hold so far |
-| `port_sched` | 32,485 after synthesis | 0 | placement (run stopped in clock tree) | +439.2 after placement | +27.1 after placement, before hold repair | not finished |
-| `port_sched`, second run with the virtual-clock SDC | 33,181 after synthesis | 0 | clock tree (stopped in global route) | +346.6 after clock tree | +0.5 after clock tree (446 hold buffers, all on outputs) | not finished |
-| `queue_mgr`, one output, with the virtual-clock SDC | 35,545 after synthesis | 24 | global route (running) | +3.6 after clock tree | no violation after clock tree (1,464 hold buffers) | not finished |
-| `queue_mgr`, one output, with the virtual-clock SDC, again | 36,012 after synthesis | 24 | detailed route, first pass at 80% with 8,267 violations (stopped) | +4.65 after clock tree, -0.72 after global route | not read | misses setup by 0.72 ps after global route |
-| `port_sched`, third run, early I/O latency 150 ps | 39,021 after synthesis | 0 | finished, no router DRC violation | +508.4 (WC), +1,069.8 (BC) | +51.2 (WC), -40.3 (BC, outputs) | fails hold at BC, and its early latency was above its 129.2 ps BC tree |
-| `port_sched`, fourth run, early I/O latency 125 ps, hold margin 60 ps, before the start-tag bounds | 39,021 after synthesis | 0 | finished, no router DRC violation | +459.5 (WC), +1,044.7 (BC) | +118.7 (WC), +16.0 (BC) | passes the check and the gate-level reset check |
-| `port_sched`, fifth run, settings of the fourth, with the start-tag bounds (`make pnr-port_sched`, `make pnr-gate-port_sched`) | 38,973 after synthesis | 0 | finished, no router DRC violation | +277.0 (WC), +966.7 (BC) | +118.6 (WC), +13.5 (BC) | passes the check and the gate-level reset check |
-| `host_sched`, second run, with the host number still a port (stopped) | 48,712 after synthesis | 0 | global route | -99.06 after global route (from the `host_id` port to the tags) | not read | misses setup |
-| `host_sched`, third run, host number tied, before the review fixes of the turn engine (stopped) | not noted | 0 | detailed route, first pass | -24.39 after global route (from the `func_weight` port to the tags) | not read | misses setup |
-| `host_sched`, fourth run, at commit `95d0b94` (`make pnr-host_sched PNR_CORES=3`, `make pnr-gate-host_sched`) | 47,899 after synthesis, 55,195 final | 0 | finished, no router DRC violation | -32.9 (WC, total -2,678.9, from the `func_weight` port), +785.0 (BC) | +116.0 (WC), +8.8 (BC) | fails the check: setup at WC, and its 150 ps early latency is above its 135.7 ps BC tree; passes the gate-level reset check |
-| `queue_mgr`, third run at one output, at commit `68520ae` (stopped) | 44,041 after synthesis | 24 | detailed route, second pass | +0.42 after clock tree, -5.22 after global route | -128.6 after clock tree, -83.18 after global route (outputs) | misses setup and hold |
-| `host_sched`, fifth run, an early form of the registered weight copies on `de18d40`, early latency 125 ps (`make pnr-host_sched pnr-gate-host_sched PNR_CORES=3`) | 57,446 final | 0 | finished, no router DRC violation | -46.0 (WC, total -6,503.8, from the `cfg_commit`, `shadow_weight`, `q_nonempty` and `flr` ports), +776.8 (BC) | +117.8 (WC), +8.9 (BC) | fails the check on setup; passes the gate-level reset check |
-| `host_sched`, sixth run, at commit `c4317e4` (same targets) | 48,845 after synthesis, 57,635 final | 0 | finished, no router DRC violation | -33.2 (WC, total -757.2, from the `flr` port to `u_wfq.tag`), +787.4 (BC) | +101.4 (WC), +9.5 (BC) | fails the check on setup only; early latency 125 ps against a 131.9 ps BC tree; passes the gate-level reset check |
+| `port_sched` | `dcb8fa5`, early latency 115 ps | 40,355 / not final | detailed route (running when this was written) | +91.76 at WC after global route | 80 endpoints repaired after global route | not finished |
+| `host_sched` | `d92f5a0` | not final | detailed route (stopped to free memory) | -16.45 at WC after global route (`flr` port to the WFQ tags) | not read | misses setup |
+| `queue_mgr` | `9d30d5a` | 55,851 final, 24 macros | finished, no DRC violation | -31.8 / +450.9 | +88.9 / -109.7 | fails setup and hold |
+| `flr` | before the registered flush arbiter | 3,532 / 6,671 | finished, no DRC violation | +27.4 / +399.1 | -101.6 / -256.5 (watchdog flush pass-through) | fails hold, and its 60 ps early latency was above its 50.3 ps tree; gate-level check passes |
+| `tx_acct` | current | 10,586 | clock tree | met | -188.3 after 12,262 hold buffers | stopped at the repair buffer limit |
+| `acct` | current | 21,200 | clock tree | met | -20.8 after 23,623 hold buffers | stopped at the repair buffer limit |
+| `pfc_wdog` | current | 6,359 | detailed route (not finished) | not read | -295.2 after clock tree (`hr_in` to `hr_out`) | fails hold so far |
+| `csr` | current | 22,592 | global route (not finished) | not read | -334.5 after clock tree (APB inputs to `stat_req`) | fails hold so far |
+| `read_engine` | current | 35,993 | global route (not finished) | +2.5 after global route | -334.5 after clock tree (`rd_rsp` to `egress_beat`) | fails hold so far |
+| `fetch_sched` | before its registered reservations | 38,476, 7 macros | global route (stopped) | -76.1 after global route (`rsv_valid`) | -245.4 after clock tree | fails |
+| `egress` | before its registered outputs | 51,094 | clock tree (stopped) | not read | -196.3 after clock tree (`frame_end`) | fails |
+| `cell_buffer` | current | 101,622, 296 macros | macro placement (stopped) | not read | not read | not finished |
+| `read_engine_tx`, `tokens`, `stats`, `tx_ingress`, `rx_ingress`, `admission`, `queue_mgr_rx` | | | not run | | | not run |
 
 ## Known issues
 
@@ -373,12 +377,58 @@ yet. Rows refer to the design review table.
   size (`hum_top.sv`, `hum_rx_sched_turn.sv`, `hum_rx_sched_wfq.sv`,
   `hum_stats.sv`, `hum_tx_port_sched.sv`), and the top-level runners in `dv/top`
   repeat one runner.
-- `make synth` gives no figure for the large `hum_tx_fetch_sched`,
-  `hum_tx_acct` and `hum_tx_port_sched` and for the whole `hum_top` of either
-  build, so paths between units are not timed. The units changed this round
-  were timed on their own (timing note). The large host scheduler meets
-  2,777 ps with 109.8 ps, and its buffered figure moves by up to about 200 ps
-  between netlists that differ by one term.
+- `make synth` fails within its 600 s step limit. The large
+  `hum_tx_acct` keeps 2,080 x 16-bit queue accounts in flops with three write
+  ports, and abc gets it as one network of about a million nodes (its first
+  step alone took 1,471 s). The large `hum_tx_fetch_sched` keeps doorbell
+  state for 2,080 queues in flops and ran 2,139 s in the generic passes
+  before abc. The large `hum_tx_port_sched` and `hum_rx_host_sched` also run
+  past the limit (3,000 s runs timed out on a loaded machine; the host
+  scheduler had met 2,777 ps with 109.8 ps in an earlier 3,000 s run). The
+  mend is the architecture's move of these tables into RAM (rows 73 and 74),
+  not done. Keeping heavy submodules apart in synthesis and a cheaper abc
+  script were tried and did not bring them under the limit, and cost the
+  small host scheduler 200 ps, so they were not taken. The whole small
+  `hum_top` (1,355,689 cells) synthesized in 3,498 s with a longer limit, and
+  its timing step ran out of memory, so paths between units are not timed.
+- `make pnr` fails, and no unit of the current code has passed it (table
+  under Measured results). Two causes come from the SDC, whose neighbour
+  clock is 450 ps late and at most the unit's own fast-corner tree early at
+  both corners. A path from an input port straight to an output port must
+  then take at least 450 ps less the early latency at the fast corner and at
+  most 661 ps plus it at the slow corner, which no unit with a tree under
+  about 100 ps can meet. And every output must be held about 400 ps at the
+  fast corner, so units with hundreds of output bits (`tx_acct`, `acct`) need
+  more hold buffers than the repair limit of 100% of their cells allows. The
+  SDC and the hold margin were left as they are. The pass-through paths of
+  the egress adapters, the FLR flush arbiter and most of the fetch
+  scheduler's were moved behind flops, and their layouts were not run again
+  since. Pass-through paths remain in the read engine (`rd_rsp` to
+  `egress_beat`, `walk_rsp` to `walk`, `deq` to `deq_ready` and others; a
+  rework that removed all but one broke `stall_flr_jumbo_isolation` and was
+  not taken), the watchdog (`hr_in` to `hr_out`, `slot_free_in` to
+  `slot_free_out`), the register block (APB write to `stat_req` and
+  `flr_start`) and the fetch scheduler (`func_stop` to `m_fetch_valid`,
+  which the FLR start rule needs until the register block sends a registered
+  start). The host scheduler misses setup by 16.45 ps after global route from
+  the `flr` port (a registered eligibility was written but not tested, so it
+  was not taken). The queue manager misses 31.8 ps of setup and 109.7 ps of
+  hold at `9d30d5a`; a registered grant ready and PCIe take was written but
+  not finished or laid out, so it was not taken. The reduced cell buffer
+  tiles its 64-row banks into 296 narrow macros (101,622 cells) and needs
+  another reduced size, and the egress adapter is 51,094 cells at any size
+  from its flop FIFO. `read_engine_tx`, `tokens`, `stats`, `tx_ingress`,
+  `rx_ingress`, `admission` and `queue_mgr_rx` have not been laid out, and the
+  little logic of `hum_top` and `hum_tx_path` outside their units is in no
+  layout. The host scheduler has had eight runs, the best final figure -15.6 ps at
+  `9d30d5a`, and the queue manager four.
+- `make pnr-gate-top` (the whole small build's netlist from `make synth`
+  through the top-level smoke tests of both directions in Verilator, then the
+  reset check in Icarus) has not passed. At 1,355,689 cells the Verilator
+  builds needed more than 10 GB and the Icarus compile more than 8 GB, more
+  than the shared 24 GB machine could give, so neither the tests nor the
+  reset check has run on the netlist. The target also needs a netlist that
+  `make synth` does not yet produce within its limit.
 - Receive scheduling faults found by review and not fixed: a kept turn of a
   light function can leave its tag far above V, so a commit to a high weight
   makes it wait for a whole old charge (row 146; a ceiling built for it missed
@@ -389,26 +439,6 @@ yet. Rows refer to the design review table.
   cells to depth 16, where the last free cell meets a release. k-induction on
   it did not close. The queue manager proof is bounded at 13 cycles and does
   not yet show an enqueue in the cycle that a dequeue empties the queue.
-- `make pnr`: the TX port scheduler passes (fifth run, the unit as it is
-  now). The host scheduler's sixth run, at commit `c4317e4`, finished
-  routing with no DRC violation but fails the check on setup: -33.2 ps at the
-  slow corner (total -757.2 ps), from the `flr` port to the WFQ tags, whose
-  budget is 30% of the period. Hold passes (+101.4 and +9.5 ps), the 125 ps
-  early latency is below its 131.9 ps tree, and the gate-level reset check
-  passes. Its fifth run, before the commit was registered, missed by 46.0 ps
-  from `cfg_commit`, `shadow_weight`, `q_nonempty` and `flr`. Registering
-  `flr` would let a function be decided in its first FLR cycle, and
-  `q_nonempty` (-31.7 ps in the fifth run) is still near its limit. The turn
-  engine's and the WFQ's changes after `c4317e4` have not been laid out. This is the sixth
-  attempt at this unit, and the best figure is -32.9 ps (fourth run). The
-  queue manager's third run at one output (44,041 cells, early latency
-  150 ps) missed by 5.22 ps of setup and 83.18 ps of hold on outputs after
-  global route, and was stopped in the detailed router's second pass at
-  18.7 GB. `HUM_IO_EARLY` is not set for it. This is the third attempt at
-  this unit. The gate-level reset check has run on the host scheduler's
-  synthesized netlist and routed netlists and the TX port scheduler's routed
-  netlists, and no top-level test has run on a synthesized netlist of the
-  whole block.
 - The macro view of the 1R1W RAM assumes that the ASAP7 register file returns
   the old word when one address is read and written in the same cycle. The
   units read and write one address in one cycle only where they forward in
