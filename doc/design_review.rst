@@ -2083,6 +2083,56 @@ stated in the interface specification.
      - None (text). No fault was shown in the registered commit or the
        registered joiner test, whose assertion ``a_below_ahead`` compares it
        with the compare it replaced in every simulation.
+   * - 177
+     - The TX fetch scheduler's reservations now leave from registers a cycle
+       after the decision, so the claimant's own last reservation reaches the
+       cap's account a cycle later. The claim hand-on search still read the
+       account as if it were there: with a full cap, one cell released and
+       the claimant issuing, it read a room of 1 where the room was 0, and
+       handed the claim past three queues whose heads fitted to one that
+       needed 72 cells.
+     - Critical
+     - Fixed. The search takes the issues of the two previous cycles against
+       its cap off the room.
+     - tx_fetch ``test_cap_claim_hand_on_room`` (fails before).
+   * - 178
+     - The FLR unit's flush arbiter now registers the watchdog's request. A
+       pass request rising a cycle after the watchdog's, on a free port with
+       nothing on offer, took the turn, and the watchdog waited 8 free-port
+       cycles against the specification's 7 in the small build.
+     - Major
+     - Open while this table was written (see Known issues).
+     - flr review probe (``a_wd_flush_bound`` fires).
+   * - 179
+     - With the watchdog's request registered, a watchdog request and a pass
+       request raised in the same cycle, after a pass owned the last flush,
+       gave the port to the pass, against the rule that it goes to the
+       requester that did not own the last flush. The bound still held.
+     - Minor
+     - Open while this table was written (see Known issues).
+     - flr review probe.
+   * - 180
+     - The egress adapters, the fetch scheduler and the FLR arbiter were
+       changed to drive their outputs from flops. The review worked holds
+       that rise and fall in consecutive cycles, ``m_tready`` low under a
+       last beat, issues at the pool limit, refused issues, reset, FLR in the
+       cycle of a decision and a doorbell in the first cycle of
+       ``init_done``, and found no other fault. The specification's sentence
+       that an offer stays on the flush port until taken holds only for an
+       offer on a free port.
+     - Minor
+     - Text fixed with row 178.
+     - egress ``test_random_links``, tx_fetch ``test_registered_outputs``,
+       flr ``test_no_feedthrough`` (each fails before).
+   * - 181
+     - The host scheduler now takes the class fields from registers, so they
+       apply to class picks a cycle later than row 176 stated, together with
+       the function weights. The review found the restructured visit tests,
+       turn queue and descriptor counts equal to the old ones in every case
+       worked, and no fault.
+     - Minor
+     - Text fixed (Weight commit).
+     - host_sched ``class_commit_cycle`` (fails before).
 
 The review tests run from ``dv/top/test_review.py``, on the small build except
 ``review_broadcast``, which needs both ports, and ``review_egress_fifo``, whose
