@@ -1944,10 +1944,16 @@ cycle after the offer.
 
 The watchdog and the FLR passes take turns on the shared RX flush port. When
 both wait, the port is offered to the requester that did not own the last
-flush, and an offer stays on the port, with its queue unchanged, until it is
-taken. The turns therefore alternate after every flush for as long as both
-wait. Counted from a requester's first offer to its take, each requester
-waits for at most:
+flush. An offer made while the port is free stays on the port, with its queue
+unchanged, until it is taken, while an offer made during a flush can still
+change before the port is free. The turns therefore alternate after every
+flush for as long as both wait. The watchdog's request takes part in the turn
+from the cycle after it is raised, so a pass request raised in the same cycle
+on a free port with nothing on offer is offered first. A pass request raised
+in the next cycle waits behind the watchdog's, whichever requester owned the
+last flush. Counted from a requester's first offer to its take, with the
+watchdog's counted from the cycle in which it is raised, each requester waits
+for at most:
 
 * ``2 * (hosts + 2) - 1`` cycles in which no flush runs (11 in the large
   build, 7 in the small), and

@@ -660,6 +660,65 @@ async def test_flush_turns(dut):
     assert [f for f, *_ in bench.completed] == [func]
 
 
+async def _first_pass_offers(dut, seed, wd_first, wd_at, first):
+    """Start an FLR of function 3 on an idle port, after a watchdog flush when wd_first
+    is set, and raise a watchdog flush of queue 101 in cycle wd_at. The queue manager
+    takes each offer only at its take bound. Returns the cycle in which the pass asks
+    for its second pass when wd_first is clear, or its first one otherwise."""
+    bench = Bench(dut, seed)
+    await bench.reset(first=first)
+    bench.rx.ready_p = 0.0
+    bench.rx.max_delay = 1
+    if wd_first:
+        bench.wd_valid = True
+        bench.wd_qid = 100
+        while bench.wd_dones == 0:
+            await bench.step()
+        await bench.run(10)
+    else:
+        bench.sweep_cycles = 200
+    bench.requests = [3]
+    mark = bench.cycle + (0 if wd_first else 60)
+    asked = None
+    idle = True
+    offers = []  # (cycle, queue) of every offer on the free port
+    for _ in range(3000):
+        if bench.cycle + 1 == wd_at:
+            bench.wd_valid = True
+            bench.wd_qid = 101
+        await bench.step()
+        valid = int(dut.rx_flush_valid.value)
+        if valid and idle and asked is None and bench.cycle > mark:
+            asked = bench.cycle
+        idle = not valid and bench.rx_free
+        if valid and bench.rx_free:
+            offers.append((bench.cycle, int(dut.rx_flush_qid.value)))
+        if bench.cycle > 60 and not bench.active and not bench.requests:
+            break
+    return bench, asked, offers
+
+
+@cocotb.test()
+async def test_same_cycle_requests(dut):
+    """An FLR pass owned the last flush, and its next pass and the watchdog ask in the
+    same cycle on a free port with nothing on offer. The watchdog takes part in the turn
+    only from the cycle after it asks, so the pass is offered alone in that cycle, its
+    offer stays with its queue unchanged until it is taken, and the watchdog is taken
+    next, within its bound."""
+    _, asked, _ = await _first_pass_offers(dut, 78, False, None, True)
+    bench, _, offers = await _first_pass_offers(dut, 78, False, asked, False)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    after = [(c, q, wd) for c, q, wd in bench.takes if c >= asked]
+    dut._log.info("both ask in %d, takes %s", asked, after[:3])
+    pass_qid = 3 * CLASSES
+    assert [q for _, q, _ in after[:2]] == [pass_qid, 101], f"takes {after[:2]}"
+    held = [q for c, q in offers if asked <= c <= after[0][0]]
+    assert held == [pass_qid] * (after[0][0] - asked + 1), f"offers {held}"
+    wait = bench.wd_waits[-1][0] - 1  # free-port cycles before the take
+    assert wait <= 2 * OFFER_WINDOW - 1, f"the watchdog waited {wait} free cycles"
+    assert [f for f, *_ in bench.completed] == [3]
+
+
 @cocotb.test()
 async def test_watchdog_behind_jumbo_flush(dut):
     """An FLR pass flushes a queue of 40 jumbo frames, one PD every 72 cycles, when the
