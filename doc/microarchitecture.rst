@@ -2072,10 +2072,24 @@ runs, so that the queue manager can take it in the cycle of the done, and it
 may still change that offer until the port is free. The queue manager takes
 no flush while one runs, so only an offer on the free port counts and is
 held. The bound above is counted from the watchdog's own request to the
-queue manager's take and still holds, because the extra cycle of the request
-is spent while the other requester's offer or flush holds the port, or on a
-free port with no offer in front. ``test_no_feedthrough`` drives every input
-to random values before each clock edge and checks that no output moves.
+queue manager's take. The extra cycle of the request is spent while the other
+requester's offer or flush holds the port, or on a free port with nothing on
+offer. In the last case a pass request may rise in the cycle in which the
+registered request first shows, and the turn would then give the port to the
+pass whenever the watchdog owned the last flush. The watchdog would wait for
+two take bounds and a pass flush on top of its own registration cycle (eight
+free-port cycles in the small build, against seven). ``rx_req_asked_q`` holds
+the pass request of the cycle before, and a pass request in its first cycle
+goes behind a registered watchdog request, which asked first. The watchdog is
+then taken after at most four free-port cycles. ``a_rx_wd_first`` checks this
+case and ``a_rx_turns`` the turn in every other one. A watchdog request raised
+in the same cycle as a pass request on a free port with nothing on offer still
+goes second, because the pass offer is on the port before the registered
+request shows. The bound holds there, and the specification states the order.
+``test_watchdog_before_later_pass`` and ``test_same_cycle_requests`` run the
+two cases with every offer taken only at the take bound.
+``test_no_feedthrough`` drives every input to random values before each clock
+edge and checks that no output moves.
 
 A pass flush yields to the watchdog. While the watchdog offers a flush and a
 pass flush is outstanding, ``hum_flr`` raises ``flush_yield`` to the queue

@@ -319,10 +319,14 @@ module hum_flr
   // before it is offered, and its take and done reach it a cycle after the queue
   // manager's. The next offer is already on the port while a flush runs, so it can
   // be taken in the cycle of the done. It can still change until the port is free.
+  // A pass request in its first cycle goes behind a registered watchdog request,
+  // which was raised a cycle earlier. Otherwise the registration cycle would let a
+  // later pass overtake the watchdog on a free port.
   logic               rx_outstanding_q;  // a flush was taken and its done has not come
   logic               rx_owner_wd_q;  // the outstanding or last flush is the watchdog's
   logic               rx_hold_q;  // an offer was on the free port and not taken
   logic               rx_hold_wd_q;  // the held offer is the watchdog's
+  logic               rx_req_asked_q;  // the pass asked in the cycle before
   logic               wd_req_q;  // the watchdog's flush waits for its take
   logic [QUEUE_W-1:0] wd_qid_q;
   logic               wd_taken_q;
@@ -336,7 +340,8 @@ module hum_flr
   assign rx_free = !rx_outstanding_q || rx_flush_done_valid;
   assign rx_flush_yield = wd_req_q && rx_outstanding_q && !rx_owner_wd_q;
   assign rx_req_yielded = rx_flush_done_valid && rx_flush_done_more && !rx_owner_wd_q;
-  assign offer_wd = rx_hold_q ? rx_hold_wd_q : (wd_req_q && (!rx_req_valid || !rx_owner_wd_q));
+  assign offer_wd = rx_hold_q ? rx_hold_wd_q :
+      (wd_req_q && (!rx_req_valid || !rx_owner_wd_q || !rx_req_asked_q));
 
   assign rx_flush_valid = wd_req_q || rx_req_valid;
   assign rx_flush_qid = offer_wd ? wd_qid_q : (pass_base_q + QUEUE_W'(rx_issued_q));
@@ -350,6 +355,7 @@ module hum_flr
       rx_owner_wd_q    <= 1'b0;
       rx_hold_q        <= 1'b0;
       rx_hold_wd_q     <= 1'b0;
+      rx_req_asked_q   <= 1'b0;
       rx_resume_q      <= 1'b0;
       wd_req_q         <= 1'b0;
       wd_qid_q         <= '0;
@@ -367,6 +373,7 @@ module hum_flr
 
       rx_hold_q <= rx_flush_valid && !rx_flush_ready && rx_free;
       if (rx_flush_valid) rx_hold_wd_q <= offer_wd;
+      rx_req_asked_q <= rx_req_valid;
 
       if (rx_fire) begin
         rx_outstanding_q <= 1'b1;
@@ -501,7 +508,13 @@ module hum_flr
   // With both waiting, the requester that did not own the last flush is taken next
   a_rx_turns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rx_fire && wd_req_q && rx_req_valid && !rx_hold_q) |-> (offer_wd == !rx_owner_wd_q));
+      (rx_fire && wd_req_q && rx_req_valid && rx_req_asked_q && !rx_hold_q)
+      |-> (offer_wd == !rx_owner_wd_q));
+
+  // A pass request that rose after the watchdog's waits behind it
+  a_rx_wd_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wd_req_q && rx_req_valid && !rx_req_asked_q && !rx_hold_q) |-> offer_wd);
 
   // A yielded pass flush hands the port to the watchdog, and its queue comes back
   a_rx_yield_to_wd :

@@ -699,6 +699,25 @@ async def _first_pass_offers(dut, seed, wd_first, wd_at, first):
 
 
 @cocotb.test()
+async def test_watchdog_before_later_pass(dut):
+    """The watchdog owned the last flush and asks on a free port with nothing on offer.
+    An FLR pass asks in the next cycle, and the queue manager takes each offer only at
+    its take bound. The watchdog asked first, so it is taken first, within its bound
+    of free-port cycles, and the pass is taken after it."""
+    _, asked, _ = await _first_pass_offers(dut, 77, True, None, True)
+    bench, _, _ = await _first_pass_offers(dut, 77, True, asked - 1, False)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    after = [(c, q, wd) for c, q, wd in bench.takes if c >= asked - 1]
+    dut._log.info("watchdog asks in %d and the pass in %d, takes %s", asked - 1, asked,
+                  after[:3])
+    assert [q for _, q, _ in after[:2]] == [101, 3 * CLASSES], (
+        f"the pass went ahead of the watchdog: {after[:2]}")
+    wait = bench.wd_waits[-1][0] - 1  # free-port cycles before the take
+    assert wait <= 2 * OFFER_WINDOW - 1, f"the watchdog waited {wait} free cycles"
+    assert [f for f, *_ in bench.completed] == [3]
+
+
+@cocotb.test()
 async def test_same_cycle_requests(dut):
     """An FLR pass owned the last flush, and its next pass and the watchdog ask in the
     same cycle on a free port with nothing on offer. The watchdog takes part in the turn
