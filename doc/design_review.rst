@@ -2101,16 +2101,20 @@ stated in the interface specification.
        nothing on offer, took the turn, and the watchdog waited 8 free-port
        cycles against the specification's 7 in the small build.
      - Major
-     - Open while this table was written (see Known issues).
-     - flr review probe (``a_wd_flush_bound`` fires).
+     - Fixed. A pass request that rises the cycle after the watchdog's
+       waits behind it, and the watchdog is taken after 4 free-port cycles.
+     - flr ``test_watchdog_before_later_pass`` (``a_wd_flush_bound`` fires
+       before) and the assertion ``a_rx_wd_first``.
    * - 179
      - With the watchdog's request registered, a watchdog request and a pass
        request raised in the same cycle, after a pass owned the last flush,
        gave the port to the pass, against the rule that it goes to the
        requester that did not own the last flush. The bound still held.
      - Minor
-     - Open while this table was written (see Known issues).
-     - flr review probe.
+     - Text fixed. The specification states that the watchdog's request
+       takes part in the turns from the cycle after it is raised, which keeps
+       every bound. Holding back a pass instead would break the pass's bound.
+     - flr ``test_same_cycle_requests``.
    * - 180
      - The egress adapters, the fetch scheduler and the FLR arbiter were
        changed to drive their outputs from flops. The review worked holds
