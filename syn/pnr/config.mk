@@ -57,8 +57,9 @@ export VERILOG_TOP_PARAMS = $(or $(PNR_PARAMS_$(PNR_UNIT)),CFG $(PNR_CFG))
 # the least of those.
 HUM_IO_EARLY_port_sched := 115
 HUM_IO_EARLY_host_sched := 115
+# The FLR unit's tree reached its first flop after 50.3 ps at the fast corner.
+HUM_IO_EARLY_flr            := 40
 # First figures of the other units, below any tree we expect of their sizes
-HUM_IO_EARLY_flr            := 60
 HUM_IO_EARLY_read_engine_tx := 60
 HUM_IO_EARLY_pfc_wdog       := 60
 HUM_IO_EARLY_tokens         := 60
