@@ -179,14 +179,13 @@ to three times faster than before, the host scheduler's unit tests run on the
 large build only where they depend on its sizes, and the equivalence proofs
 take minutes instead of over an hour (`doc/flow.rst`).
 
-The last rehearsal of `.ci/run`, on a clean clone of commit `c6fb7d3` with an
-empty HOME on an 8-core machine with one other two-job simulation running,
-passed in 30 minutes (about 1,830 s): lint 37 s, `make test` 25 minutes
-(245 passed, 12 expected failures) beside elab 463 s, formal 152 s and the
-equivalence proofs 205 s, then coverage 10 s and mutants 282 s (53 killed, 4
-proved equivalent, 2 waived survivors). Later commits change documents only.
-A rehearsal held to two cores took 72 minutes three rounds ago and was not
-repeated.
+The last rehearsal of `.ci/run`, on a clean clone of commit `64250f4` with an
+empty HOME on an 8-core machine that was also running two layouts, passed in
+about 49 minutes: lint 39 s, `make test` 2,420 s (246 passed, 12 expected
+failures) beside elab 836 s, formal 210 s and the equivalence proofs 365 s,
+then coverage 20 s and mutants 483 s (54 killed, 3 proved equivalent, 2
+waived survivors). Later commits change documents only. A rehearsal held to
+two cores took 72 minutes several rounds ago and was not repeated.
 
 ## Measured results
 
@@ -231,7 +230,7 @@ accepted at it.
 | `make test`, `dv/unit/tx_port_sched` rate group | 64-byte frames over every TX queue at 0.4134 frames per cycle per port: large build no idle cycle with frames queued in the second half of 160,000 cycles (0.3954 decisions per cycle); small build 10 idle cycles (Known issues) | 0.4133 frames per cycle per port |
 | `make test`, `dv/top/test_tx.py` `tx_throughput_64`, `tx_ets`, `tx_token_many`, `tx_pfc`, `tx_fairness` | line rate on both ports, ETS and WFQ shares within the bound (worst 0.784 and 0.754), 113 functions at 10 Mb/s do not hold back an unlimited function, at most two maximum frames of a class after pause | as stated |
 | `make test`, `dv/top/test_tx.py` `tx_budget_discard` (small) | a frame discarded in the read engine ahead of an earlier frame's end: 10,216 bytes of the class start after pause (19,304 with the budget returned in slot order) | at most 18,432 bytes |
-| `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.49% of lines (5,701 of 5,730) and 98.65% of branches (2,123 of 2,152) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
+| `make test` and `make coverage` in the 8-core rehearsal of `.ci/run` on a clean clone (both builds, unit and top level) | 99.54% of lines (5,814 of 5,841) and 98.71% of branches (2,140 of 2,168) over `rtl/`, every cover point bin of the test plan hit or listed | 90% of lines and of branches |
 | `make synth` (ASAP7 slow corner, no placement, fanout buffered, 600 s per tool step) | fails: four large units and the whole small `hum_top` give no figure within the limit; see the table below | 2,777 ps (360 MHz) |
 | `make pnr` (ORFS on ASAP7, every unit at one reduced configuration, WC and BC corners) | fails: no unit of the current code has passed; see the second table below | every net routed, no router DRC violation, no negative setup or hold slack at 2,777 ps at either corner |
 
@@ -453,5 +452,7 @@ yet. Rows refer to the design review table.
   its cell edge database without finishing, so the large build is read and
   searched for latches and undriven variables but not checked for loops and
   drivers.
-- CI time: 30 minutes on 8 cores in the rehearsal (see Build and test). On
-  two cores it was last measured three rounds ago (72 minutes).
+- CI time: 49 minutes on 8 cores in the last rehearsal, with two layouts
+  running beside it (30 minutes on an otherwise quiet machine the round
+  before; see Build and test). On two cores it was last measured several
+  rounds ago (72 minutes).
