@@ -269,7 +269,7 @@ note.
 | `port_sched` | `dcb8fa5`, early latency 115 ps | 40,355 / not final | detailed route (running when this was written) | +91.76 at WC after global route | 80 endpoints repaired after global route | not finished |
 | `host_sched` | `d92f5a0` | not final | detailed route (stopped to free memory) | -16.45 at WC after global route (`flr` port to the WFQ tags) | not read | misses setup |
 | `queue_mgr` | `9d30d5a` | 55,851 final, 24 macros | finished, no DRC violation | -31.8 / +450.9 | +88.9 / -109.7 | fails setup and hold |
-| `flr` | before the registered flush arbiter | 3,532 / 6,671 | finished, no DRC violation | +27.4 / +399.1 | -101.6 / -256.5 (watchdog flush pass-through) | fails hold, and its 60 ps early latency was above its 50.3 ps tree; gate-level check passes |
+| `flr` | `64250f4`, early latency 40 ps | 7,600 final | finished, no DRC violation | -40.8 / +1,037.4 (a register to `rx_flush_qid`, padded for hold) | +87.8 / +52.1 | fails setup at WC; tree 57.5 ps at BC; gate-level check passes. Before the registered arbiter: hold -101.6 / -256.5 on the pass-through |
 | `tx_acct` | current | 10,586 | clock tree | met | -188.3 after 12,262 hold buffers | stopped at the repair buffer limit |
 | `acct` | current | 21,200 | clock tree | met | -20.8 after 23,623 hold buffers | stopped at the repair buffer limit |
 | `pfc_wdog` | current | 6,359 | detailed route (not finished) | not read | -295.2 after clock tree (`hr_in` to `hr_out`) | fails hold so far |
@@ -398,7 +398,10 @@ yet. Rows refer to the design review table.
   most 661 ps plus it at the slow corner, which no unit with a tree under
   about 100 ps can meet. And every output must be held about 400 ps at the
   fast corner, so units with hundreds of output bits (`tx_acct`, `acct`) need
-  more hold buffers than the repair limit of 100% of their cells allows. The
+  more hold buffers than the repair limit of 100% of their cells allows. A
+  unit with a small tree has too little room left for setup on a padded
+  output: the FLR unit, with no pass-through path left and hold met, misses
+  setup by 40.8 ps on a register-to-output path padded by 40 hold buffers. The
   SDC and the hold margin were left as they are. The pass-through paths of
   the egress adapters, the FLR flush arbiter and most of the fetch
   scheduler's were moved behind flops, and their layouts were not run again
