@@ -404,8 +404,8 @@ yet. Rows refer to the design review table.
   setup by 40.8 ps on a register-to-output path padded by 40 hold buffers. The
   SDC and the hold margin were left as they are. The pass-through paths of
   the egress adapters, the FLR flush arbiter and most of the fetch
-  scheduler's were moved behind flops, and their layouts were not run again
-  since. Pass-through paths remain in the read engine (`rd_rsp` to
+  scheduler's were moved behind flops. The egress and fetch scheduler layouts
+  were not run again since. Pass-through paths remain in the read engine (`rd_rsp` to
   `egress_beat`, `walk_rsp` to `walk`, `deq` to `deq_ready` and others; a
   rework that removed all but one broke `stall_flr_jumbo_isolation` and was
   not taken), the watchdog (`hr_in` to `hr_out`, `slot_free_in` to
